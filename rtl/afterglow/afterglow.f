@@ -1,0 +1,1 @@
+rtl/afterglow/ulm_afterglow.sv

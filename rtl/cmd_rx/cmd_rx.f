@@ -1,0 +1,1 @@
+rtl/cmd_rx/ulm_cmd_rx.sv

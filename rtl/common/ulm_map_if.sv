@@ -1,0 +1,12 @@
+// Hand-over of a nibble's error map to the formatter.
+interface ulm_map_if;
+  import ulm_pkg::*;
+
+  logic req;                 // pulse
+  logic [NTAG_W-1:0] tag;
+  logic ack;                 // pulse, map valid; the error manager's copy is freed
+  ulm_map_t map;
+
+  modport fmt(output req, output tag, input ack, input map);
+  modport em(input req, input tag, output ack, output map);
+endinterface

@@ -1,0 +1,13 @@
+// Aligned and masked port data, one transfer per crossing.
+interface ulm_pdat_if;
+  import ulm_pkg::*;
+
+  logic valid;
+  ulm_ctx_t ctx;
+  logic [NUM_PORTS-1:0][PORT_HIT_W-1:0] hits;  // channel-major: bit 8*ch+bin, zero for a port in error
+  logic [NUM_PORTS-1:0] port_err;               // port in error for this crossing
+  logic [NUM_PORTS-1:0] edge_clear;             // take bin 7 of the previous crossing as zero
+
+  modport src(output valid, output ctx, output hits, output port_err, output edge_clear);
+  modport dst(input valid, input ctx, input hits, input port_err, input edge_clear);
+endinterface

@@ -1,0 +1,288 @@
+// Shared widths, register map, record layout and types of the luminosity block.
+`ifndef ULM_NUM_SLOTS
+`define ULM_NUM_SLOTS 4096
+`endif
+
+package ulm_pkg;
+
+  // SIZES
+  localparam int NUM_SLOTS         = `ULM_NUM_SLOTS;  // bunch slots held in memory
+  localparam int MAX_SLOTS         = 4096;            // largest orbit the fields describe
+  localparam int NUM_PORTS         = 8;
+  localparam int PORT_CHANNELS     = 16;
+  localparam int NUM_BINS          = 8;
+  localparam int PORT_HIT_W        = PORT_CHANNELS * NUM_BINS;  // 128
+  localparam int PORT_TAG_W        = 12;
+  localparam int GROUPS_PER_PORT   = 4;
+  localparam int NUM_GROUPS        = NUM_PORTS * GROUPS_PER_PORT;  // 32
+  localparam int NUM_BANKS         = 4;
+  localparam int PORTS_PER_BANK    = 2;
+  localparam int NUM_PHASES        = 12;
+  localparam int PHASE_W           = 4;
+  localparam int FREE_PHASE        = 11;  // no unit acts in this phase: it may be held or skipped
+
+  localparam int BUNCH_W           = 12;
+  localparam int LEN_W             = 13;  // orbit length 80..4096
+  localparam int ORBIT_W           = 32;
+  localparam int NIBBLE_W          = 32;
+  localparam int NTAG_W            = 2;   // nibble tag
+  localparam int NUM_MAPS          = 1 << NTAG_W;
+  localparam int NSIZE_W           = 4;   // nibble size exponent 8..12
+  localparam int NSIZE_MIN         = 8;
+  localparam int NSIZE_MAX         = 12;
+  localparam int MIN_ORBIT         = 80;  // shortest orbit accepted at run enable
+  localparam int DELAY_W           = 6;   // port alignment delay 0..63
+  localparam int DELAY_DEPTH       = 64;
+
+  // GROUP COUNTS AND HISTOGRAM WORDS
+  localparam int HITCNT_W          = 5;   // 0..16 channels
+  localparam int ZC_W              = 13;  // zero crossings 0..4096, 8191 = poison
+  localparam int HS_W              = 17;  // hit sum 0..65536
+  localparam logic [ZC_W-1:0] ZC_POISON = '1;
+  localparam int HGROUP_W          = ZC_W + HS_W;  // 30
+  localparam int HDATA_W           = GROUPS_PER_PORT * HGROUP_W;  // 120
+  localparam int HCHECK_W          = 8;
+  localparam int HWORD_W           = HDATA_W + HCHECK_W;  // 128
+
+  // NUMERICS
+  localparam int MU_W              = 16;  // raw mu, unsigned Q4.12
+  localparam int MU_FRAC           = 12;
+  localparam logic [MU_W-1:0] MU_SAT = '1;
+  localparam int MUC_W             = 16;  // corrected mu, signed Q4.11
+  localparam int MUC_FRAC          = 11;
+  localparam int Y_W               = 20;  // afterglow recursion value, signed Q7.12
+  localparam int H_W               = 16;  // afterglow coefficient, unsigned Q0.16
+  localparam int K_MAX             = 128;
+  localparam int K_W               = 8;
+  localparam int GAIN_W            = 16;  // group gain, unsigned Q2.14
+  localparam int GAIN_FRAC         = 14;
+  localparam int INT_W             = 32;  // group integrals
+  localparam int LN2_Q16           = 45426;  // round(2^16 ln 2)
+  localparam int LOG_TABLE_SIZE    = 256;
+
+  // SLOT WORDS
+  localparam int SLOT_DATA_W       = 32;  // {corrected, raw}
+  localparam int SLOT_CHECK_W      = 7;
+  localparam int SLOT_WORD_W       = SLOT_DATA_W + SLOT_CHECK_W;  // 39
+  localparam int NUM_REC_SLOTS     = 2;
+  localparam int SLOT_RD_LAT       = 3;   // slot read request to rvalid, cycles
+
+  // COMMAND LINE
+  localparam int CHIP_ID_W         = 5;
+  localparam int REG_ADDR_W        = 10;
+  localparam int REG_DATA_W        = 32;
+  localparam int OPCODE_W          = 8;
+  localparam int GROUP_PAYLOAD_W   = 7;   // every eighth bit of a frame is a one
+  localparam int IDLE_GUARD        = 8;   // idle crossings needed after a flushed frame
+  localparam int SURVEILLANCE      = 171;
+  localparam int RDBK_GAP          = 3;   // crossings from read frame end to preamble
+  localparam int RDBK_BITS         = 35;  // '101' and 32 data bits
+  localparam int RDBK_BUSY         = 38;
+  localparam logic [OPCODE_W-1:0] OPC_BCR     = 8'hC7;
+  localparam logic [OPCODE_W-1:0] OPC_ECR     = 8'hAD;
+  localparam logic [OPCODE_W-1:0] OPC_SRESET  = 8'hF8;
+  localparam logic [OPCODE_W-1:0] OPC_NSTART  = 8'hEE;
+  localparam logic [OPCODE_W-1:0] OPC_WRITE   = 8'hDB;
+  localparam logic [OPCODE_W-1:0] OPC_READ    = 8'h94;
+
+  // REGISTER MAP
+  localparam logic [REG_ADDR_W-1:0] REG_ID          = 10'h000;  // RO
+  localparam logic [REG_ADDR_W-1:0] REG_CONTROL     = 10'h001;  // RW any time: run enable
+  localparam logic [REG_ADDR_W-1:0] REG_CLEAR       = 10'h002;  // W any time: counter clear
+  localparam logic [REG_ADDR_W-1:0] REG_SELFTEST    = 10'h003;  // W idle only: start
+  localparam logic [REG_ADDR_W-1:0] REG_STATUS      = 10'h004;  // RO
+  localparam logic [REG_ADDR_W-1:0] REG_SELFTEST_RESULT = 10'h005;  // RO, fail bit per RAM
+  localparam logic [REG_ADDR_W-1:0] REG_ORBIT_LEN   = 10'h010;  // config, idle only
+  localparam logic [REG_ADDR_W-1:0] REG_BC_OFFSET   = 10'h011;
+  localparam logic [REG_ADDR_W-1:0] REG_NIBBLE_SIZE = 10'h012;
+  localparam logic [REG_ADDR_W-1:0] REG_AFTERGLOW_K = 10'h013;
+  localparam logic [REG_ADDR_W-1:0] REG_STRAY       = 10'h014;
+  localparam logic [REG_ADDR_W-1:0] REG_GROUP_ENABLE = 10'h015;
+  localparam logic [REG_ADDR_W-1:0] REG_PORT_DELAY0 = 10'h018;  // ports 0..3, 8 bits each
+  localparam logic [REG_ADDR_W-1:0] REG_PORT_DELAY1 = 10'h019;  // ports 4..7
+  localparam logic [REG_ADDR_W-1:0] REG_LE_WINDOW0  = 10'h01A;  // ports 0..3, 8 bits each
+  localparam logic [REG_ADDR_W-1:0] REG_LE_WINDOW1  = 10'h01B;  // ports 4..7
+  localparam logic [REG_ADDR_W-1:0] REG_CHAN_MASK   = 10'h020;  // 4 words, 2 ports each
+  localparam logic [REG_ADDR_W-1:0] REG_GROUP_MASK  = 10'h030;  // 16 words, 2 groups each
+  localparam logic [REG_ADDR_W-1:0] REG_RF_COUNT    = 10'h040;  // 16 regfile counters, RO
+  localparam logic [REG_ADDR_W-1:0] REG_EM_COUNT    = 10'h080;  // 64 error manager counters, RO
+  localparam logic [REG_ADDR_W-1:0] REG_COEF_H      = 10'h100;  // 64 words, h[2i+1] low, h[2i+2] high
+  localparam logic [REG_ADDR_W-1:0] REG_COEF_GAIN   = 10'h140;  // 16 words, gain[2i] low, gain[2i+1] high
+  localparam logic [REG_ADDR_W-1:0] REG_COEF_FILL   = 10'h200;  // NUM_SLOTS/32 words, bit set = filled bunch
+  localparam int H_WORDS    = K_MAX / 2;
+  localparam int GAIN_WORDS = NUM_GROUPS / 2;
+  localparam int FILL_WORDS = (NUM_SLOTS + 31) / 32;
+  localparam int COEF_WORDS = H_WORDS + GAIN_WORDS + FILL_WORDS;  // coefficient store depth
+  localparam int COEF_ADDR_W = $clog2(COEF_WORDS);
+  localparam int COEF_GAIN_BASE = H_WORDS;
+  localparam int COEF_FILL_BASE = H_WORDS + GAIN_WORDS;
+  localparam logic [REG_DATA_W-1:0] ID_VALUE = 32'h554C_4D01;
+
+  // regfile counters (REG_RF_COUNT + index)
+  localparam int RFC_CMD_OPCODE    = 0;   // unknown opcode flushed
+  localparam int RFC_CMD_PARITY    = 1;   // bad parity or marker flushed
+  localparam int RFC_CMD_RELEASE   = 2;   // surveillance release
+  localparam int RFC_CMD_GUARD     = 3;   // frames lost while waiting for idle guard
+  localparam int RFC_READ_BUSY     = 4;   // read refused, read-back line busy
+  localparam int RFC_WRITE_REFUSED = 5;   // write refused outside idle
+  localparam int RFC_RUN_REFUSED   = 6;   // run enable refused
+  localparam int RFC_SELFTEST_REFUSED = 7;
+  localparam int RFC_CFG_VOTE      = 8;   // configuration copy outvoted
+  localparam int RFC_COEF_VOTE     = 9;   // coefficient copy outvoted
+  localparam int RFC_BAD_ADDR      = 10;  // write or read to an unmapped address
+  localparam int NUM_RF_COUNT      = 16;
+
+  // CONFIGURATION (voted, from the register file)
+  typedef struct packed {
+    logic [NUM_PORTS-1:0][PORT_CHANNELS-1:0] chan_mask;   // bit set = channel used
+    logic [NUM_GROUPS-1:0][PORT_CHANNELS-1:0] group_mask; // bit set = channel in group
+    logic [NUM_PORTS-1:0][DELAY_W-1:0] port_delay;
+    logic [NUM_PORTS-1:0][2:0] le_first;                  // first bin of the window
+    logic [NUM_PORTS-1:0][2:0] le_last;                   // last bin of the window
+    logic [NUM_GROUPS-1:0] group_enable;
+    logic [LEN_W-1:0] orbit_len;
+    logic [BUNCH_W-1:0] bc_offset;
+    logic [NSIZE_W-1:0] nibble_size;
+    logic [K_W-1:0] afterglow_k;
+    logic [7:0] stray_frac;                               // band as a fraction of the median, Q0.8
+    logic [3:0] stray_strikes;                            // M
+    logic [5:0] stray_min_clean;                          // fewest clean groups for an update
+  } ulm_cfg_t;
+
+  // control pulses and levels from the register file
+  typedef struct packed {
+    logic run_enable;       // level, accepted value
+    logic clear_counters;   // pulse
+    logic selftest_start;   // pulse
+  } ulm_ctrl_t;
+
+  // CROSSING CONTEXT
+  typedef struct packed {
+    logic [BUNCH_W-1:0] bunch;
+    logic [ORBIT_W-1:0] orbit;
+    logic [NTAG_W-1:0] tag;
+    logic restart;    // first orbit of a nibble
+    logic discard;    // restart whose old content is neither sent nor checked
+    logic run;        // crossing belongs to a nibble being counted
+    logic nib_bad;    // sticky: all groups of this nibble invalid so far
+  } ulm_ctx_t;
+
+  // HISTOGRAM WORD
+  typedef struct packed {
+    logic [ZC_W-1:0] zc;
+    logic [HS_W-1:0] hs;
+  } ulm_hgroup_t;
+
+  typedef ulm_hgroup_t [GROUPS_PER_PORT-1:0] ulm_hdata_t;
+
+  typedef enum logic [1:0] {
+    ECC_OK     = 2'd0,
+    ECC_CORR   = 2'd1,
+    ECC_UNCORR = 2'd2,
+    ECC_POISON = 2'd3
+  } ulm_ecc_e;
+
+  // ERROR EVENTS
+  typedef enum logic [4:0] {
+    EV_NONE         = 5'd0,
+    EV_NIB_OPEN     = 5'd1,   // a: nibble number, b: first orbit
+    EV_PORT_PARITY  = 5'd2,   // a: port mask, b: bunch
+    EV_PORT_TAG     = 5'd3,   // a: port mask, b: bunch
+    EV_BCR_EARLY    = 5'd4,   // b: {orbit offset, bunch}
+    EV_BCR_LATE     = 5'd5,
+    EV_BCR_MISSING  = 5'd6,
+    EV_BCR_JUMP     = 5'd7,   // b: position
+    EV_STROBE       = 5'd8,   // b: position
+    EV_HIST_SBE     = 5'd9,   // a: {port, bunch}
+    EV_HIST_DBE     = 5'd10,  // a: {port, bunch}, uncorrectable or poisoned at readout
+    EV_HIST_POISON  = 5'd11,  // a: {port, bunch}, poison written in a normal crossing
+    EV_EXCLUDED     = 5'd12,  // a: {port, bunch}, word left out by the mu unit
+    EV_SATURATED    = 5'd13,  // a: {group, bunch}, N0 = 0 left out of the average
+    EV_SLOT_SBE     = 5'd14,  // a: bunch
+    EV_SLOT_DBE     = 5'd15,  // a: bunch
+    EV_COEF_LOAD    = 5'd16,  // a: coefficient word, copies disagreed on a load
+    EV_DELAY_SBE    = 5'd17,  // reserved
+    EV_TIMEOUT      = 5'd18   // processing timeout
+  } ulm_ev_e;
+
+  typedef struct packed {
+    ulm_ev_e code;
+    logic [NTAG_W-1:0] tag;
+    logic [31:0] a;
+    logic [31:0] b;
+  } ulm_event_t;
+
+  // ERROR MAP, record header words 7 to 13
+  typedef struct packed {
+    logic first_slot_dbe_valid;
+    logic [6:0] reserved;
+    logic [7:0] coef_events;     // coefficient loads with a disagreeing copy, saturating
+    logic [3:0] spare;
+    logic [BUNCH_W-1:0] first_slot_dbe_bunch;
+  } ulm_map_w14_t;
+
+  typedef struct packed {
+    logic [7:0] port_flags;     // any port error
+    logic [7:0] port_tag_flags; // tag error among them
+    logic bcr_early;
+    logic bcr_late;
+    logic bcr_missing;
+    logic bcr_jump;
+    logic strobe;
+    logic all_invalid;
+    logic timeout;
+    logic reserved;
+    logic [7:0] bcr_count;      // BCR anomalies, saturating
+  } ulm_map_w7_t;
+
+  typedef struct packed {
+    logic [NIBBLE_W-1:0] nibble;
+    logic [ORBIT_W-1:0] first_orbit;
+    ulm_map_w7_t w7;
+    logic [31:0] jump_pos;       // w8: {orbit offset in nibble, bunch} of the first jump or strobe error
+    logic [15:0] hist_dbe;       // w9 high, saturating
+    logic [15:0] hist_sbe;       // w9 low, saturating
+    logic [31:0] hist_first;     // w10: {valid, 0[14:0], port[2:0], 0, bunch[11:0]} first uncorrectable
+    logic [15:0] saturated;      // w11 high
+    logic [15:0] excluded;       // w11 low
+    logic [31:0] excl_first;     // w12: {valid, 0[14:0], port[2:0], 0, bunch[11:0]} first excluded
+    logic [15:0] slot_dbe;       // w13 high
+    logic [15:0] slot_sbe;       // w13 low
+    ulm_map_w14_t w14;
+  } ulm_map_t;
+
+  // RECORD LAYOUT (word index)
+  localparam logic [7:0] REC_MAGIC   = 8'hA7;
+  localparam logic [3:0] REC_VERSION = 4'h1;
+  localparam int REC_FORMAT     = 0;   // {magic, version, 0[2:0], chip_id[4:0], 0[11:0]}
+  localparam int REC_NIBBLE     = 1;
+  localparam int REC_FIRST_ORB  = 2;
+  localparam int REC_GEOMETRY   = 3;   // {K[7:0], 0[3:0], nibble size[3:0], 0[2:0], orbit length[12:0]}
+  localparam int REC_VALID_MASK = 4;
+  localparam int REC_SKIP       = 5;
+  localparam int REC_PEDESTAL   = 6;   // signed Q4.11, sign extended
+  localparam int REC_MAP        = 7;   // words 7..14, ulm_map_t without nibble and first orbit
+  localparam int REC_MAP_WORDS  = 8;
+  localparam int REC_HDR_WORDS  = 15;
+  // then L bunch words {corrected, raw}, ceil(L/32) untrusted words,
+  // 32 pairs {mu integral, hit integral}, 2 trailer words, the CRC-32
+
+  // SELF-TEST BROADCAST
+  localparam int BIST_ADDR_W = 14;
+  typedef struct packed {
+    logic active;     // wrappers serve the test port only
+    logic ce;
+    logic we;
+    logic [BIST_ADDR_W-1:0] addr;
+    logic data;       // every bit of the word written with this value
+    logic check;      // compare the data read in the previous enabled cycle
+    logic expect_bit; // every bit of that word must equal this value
+    logic clear;      // clear the fail flags
+  } ulm_bist_t;
+
+  // HELPERS
+  function automatic logic [NTAG_W-1:0] prev_tag(input logic [NTAG_W-1:0] tag);
+    return tag - NTAG_W'(1);
+  endfunction
+
+endpackage

@@ -1,0 +1,29 @@
+// Idle and status bits of the units, and the counter read port of the error manager.
+interface ulm_stat_if;
+  import ulm_pkg::*;
+
+  logic seq_idle;            // run stopped at an orbit start
+  logic seq_locked;          // phase counter locked to the strobe
+  logic seq_run;             // run active
+  logic acc_idle;            // no crossing or readout in flight
+  logic mu_idle;
+  logic ag_idle;
+  logic fmt_idle;            // both slots FREE, nothing being sent
+  logic [2*NUM_REC_SLOTS-1:0] fmt_slot_state;
+  logic em_selftest_busy;
+  logic em_selftest_done;
+  logic [31:0] em_selftest_fail;
+  logic [5:0] cnt_addr;
+  logic [31:0] cnt_data;     // combinational from cnt_addr
+
+  modport seq(output seq_idle, output seq_locked, output seq_run);
+  modport acc(output acc_idle);
+  modport mu(output mu_idle);
+  modport ag(output ag_idle);
+  modport fmt(output fmt_idle, output fmt_slot_state);
+  modport em(output em_selftest_busy, output em_selftest_done, output em_selftest_fail,
+             input cnt_addr, output cnt_data);
+  modport rf(input seq_idle, input seq_locked, input seq_run, input acc_idle, input mu_idle,
+             input ag_idle, input fmt_idle, input fmt_slot_state, input em_selftest_busy,
+             input em_selftest_done, input em_selftest_fail, output cnt_addr, input cnt_data);
+endinterface

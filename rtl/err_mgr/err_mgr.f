@@ -1,0 +1,1 @@
+rtl/err_mgr/ulm_err_mgr.sv

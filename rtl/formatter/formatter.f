@@ -1,0 +1,1 @@
+rtl/formatter/ulm_formatter.sv

@@ -1,0 +1,1 @@
+rtl/group_reduce/ulm_group_reduce.sv

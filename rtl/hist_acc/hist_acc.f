@@ -1,0 +1,1 @@
+rtl/hist_acc/ulm_hist_acc.sv

@@ -1,0 +1,1 @@
+rtl/mu/ulm_mu.sv

@@ -1,0 +1,1 @@
+rtl/orbit_seq/ulm_orbit_seq.sv

@@ -1,0 +1,1 @@
+rtl/port_rx/ulm_port_rx.sv

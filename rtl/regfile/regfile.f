@@ -1,0 +1,1 @@
+rtl/regfile/ulm_regfile.sv

@@ -1,0 +1,2 @@
++define+ULM_NUM_SLOTS=256
+-f rtl/ulm.f
