@@ -4,6 +4,7 @@ module ulm_cmd_rx (
     input  logic rst_n,
     input  logic [ulm_pkg::CHIP_ID_W-1:0] chip_id,
     input  logic cmd_in,
+    ulm_ctx_if.unit ctx,
     output logic rdbk_out,
     output logic rdbk_oe,
     ulm_fast_if.rx fast,

@@ -51,6 +51,7 @@ module ulm_top
       .rst_n   (rst_n),
       .chip_id (chip_id),
       .cmd_in  (cmd_in),
+      .ctx     (ctx_bus),
       .rdbk_out(rdbk_out),
       .rdbk_oe (rdbk_oe),
       .fast    (fast),
