@@ -1,0 +1,141 @@
+#!/usr/bin/env python3
+"""Run the test list on the simulator or on Verilator and print one summary line."""
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import shlex
+import subprocess
+import sys
+import time
+
+TIMEOUT_S = 900
+
+
+def parse_list(path, classes):
+    tests = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            fields = [field.strip() for field in line.split("|")]
+            if len(fields) != 8:
+                sys.exit(f"{path}:{number}: expected 8 fields, found {len(fields)}")
+            name, filelist, top, seed, defines, plusargs, kind, status = fields
+            if kind not in ("short", "long"):
+                sys.exit(f"{path}:{number}: class must be short or long")
+            if status != "ok" and not status.startswith("known:"):
+                sys.exit(f"{path}:{number}: status must be ok or known:<reason>")
+            if kind not in classes:
+                continue
+            tests.append(dict(name=name, filelist=filelist, top=top, seed=int(seed),
+                              defines="" if defines == "-" else defines,
+                              plusargs="" if plusargs == "-" else plusargs,
+                              known=status != "ok", reason=status[6:].strip()))
+    return tests
+
+
+def run(cmd, log, cwd=None):
+    start = time.time()
+    with open(log, "w") as out:
+        try:
+            proc = subprocess.run(cmd, shell=True, stdout=out, stderr=subprocess.STDOUT,
+                                  timeout=TIMEOUT_S, cwd=cwd)
+            code = proc.returncode
+        except subprocess.TimeoutExpired:
+            out.write(f"\nRUNNER: wall-clock limit of {TIMEOUT_S} s reached\n")
+            code = -1
+    return code, time.time() - start
+
+
+def verdict(test, code, log):
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    passed = code == 0 and f"RESULT: PASS {test['name']}" in text
+    return passed
+
+
+def verilator_build(key, test, build, jobs):
+    folder = os.path.join(build, key)
+    os.makedirs(folder, exist_ok=True)
+    defines = " ".join(test["defines"].split())
+    cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "
+           f"-O2 -j {jobs} --top-module {test['top']} {defines} -f {test['filelist']} "
+           f"--Mdir {folder} -o sim")
+    code, _ = run(cmd, os.path.join(folder, "build.log"))
+    return code
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--sim", help="command template of the simulator")
+    parser.add_argument("--verilator", action="store_true")
+    parser.add_argument("--classes", default="short")
+    parser.add_argument("--only", default="", help="comma-separated test names")
+    args = parser.parse_args()
+    if not args.sim and not args.verilator:
+        sys.exit("give --sim or --verilator")
+
+    tests = parse_list(args.list, args.classes.split(","))
+    if args.only:
+        wanted = set(args.only.split(","))
+        tests = [test for test in tests if test["name"] in wanted]
+    if not tests:
+        sys.exit("no test selected")
+    os.makedirs(args.build, exist_ok=True)
+
+    builds = {}
+    if args.verilator:
+        for test in tests:
+            text = f"{test['filelist']}|{test['top']}|{test['defines']}"
+            test["key"] = hashlib.sha1(text.encode()).hexdigest()[:10]
+            builds.setdefault(test["key"], test)
+        failed_builds = set()
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 4)) as pool:
+            futures = {pool.submit(verilator_build, key, test, args.build, 4): key
+                       for key, test in builds.items()}
+            for future in concurrent.futures.as_completed(futures):
+                if future.result() != 0:
+                    failed_builds.add(futures[future])
+
+    def one(test):
+        log = os.path.join(args.build, f"{test['name']}.log")
+        if args.verilator:
+            if test["key"] in failed_builds:
+                with open(log, "w") as out:
+                    out.write("RUNNER: build failed, see build.log\n")
+                return test, False, 0.0
+            binary = os.path.join(args.build, test["key"], "sim")
+            cmd = (f"{binary} +verilator+seed+{test['seed']} +verilator+rand+reset+2 "
+                   f"{test['plusargs']}")
+        else:
+            cmd = args.sim.format(filelist=test["filelist"], top=test["top"], seed=test["seed"],
+                                  defines=test["defines"], plusargs=test["plusargs"])
+        code, seconds = run(cmd, log)
+        return test, verdict(test, code, log), seconds
+
+    passed = failed = known = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for test, ok, seconds in pool.map(one, tests):
+            if ok:
+                passed += 1
+                state = "PASS"
+            elif test["known"]:
+                known += 1
+                state = f"KNOWN FAIL ({test['reason']})"
+            else:
+                failed += 1
+                state = "FAIL"
+            print(f"{state:6s} {test['name']}  {seconds:7.1f} s", flush=True)
+    if known:
+        print(f"{known} known failures, listed in the known issues")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
