@@ -110,7 +110,7 @@ def main():
                     out.write("RUNNER: build failed, see build.log\n")
                 return test, False, 0.0
             binary = os.path.join(args.build, test["key"], "sim")
-            cmd = (f"{binary} +verilator+seed+{test['seed']} +verilator+rand+reset+2 "
+            cmd = (f"{binary} +verilator+seed+{test['seed']} +verilator+rand+reset+2 +verilator+error+limit+100000 "
                    f"{test['plusargs']}")
         else:
             cmd = args.sim.format(filelist=test["filelist"], top=test["top"], seed=test["seed"],

@@ -6,53 +6,65 @@ module ulm_secded_dec #(
     input  logic [DATA_W-1:0]  data,
     input  logic [CHECK_W-1:0] check,
     output logic [DATA_W-1:0]  data_out,
-    output logic               sbe,      // one bit corrected
-    output logic               dbe       // uncorrectable
+    output logic               sbe,       // one bit corrected
+    output logic               dbe        // uncorrectable
 );
 
   localparam int HAM_W = CHECK_W - 1;
 
-  function automatic int data_pos(input int j);
+  typedef logic [HAM_W-1:0][DATA_W-1:0] select_t;
+  typedef logic [DATA_W-1:0][HAM_W-1:0] position_t;
+
+  function automatic select_t check_select();
+    select_t sel;
     int pos;
-    int count;
+    sel = '0;
     pos   = 0;
-    count = -1;
-    while (count < j) begin
+    for (int j = 0; j < DATA_W; j++) begin
       pos++;
-      if ((pos & (pos - 1)) != 0) count++;
+      while ((pos & (pos - 1)) == 0) pos++;
+      for (int i = 0; i < HAM_W; i++) sel[i][j] = ((pos >> i) & 1) != 0;
     end
-    return pos;
+    return sel;
   endfunction
 
+  function automatic position_t data_position();
+    position_t position;
+    int pos;
+    pos = 0;
+    for (int j = 0; j < DATA_W; j++) begin
+      pos++;
+      while ((pos & (pos - 1)) == 0) pos++;
+      position[j] = HAM_W'(pos);
+    end
+    return position;
+  endfunction
+
+  localparam select_t SELECT = check_select();
+  localparam position_t POSITION = data_position();
+
+  // SYNDROME
   logic [HAM_W-1:0] syndrome;
   logic             odd;
 
-  always_comb begin
-    syndrome = check[HAM_W-1:0];
-    for (int i = 0; i < HAM_W; i++) begin
-      for (int j = 0; j < DATA_W; j++) begin
-        if (((data_pos(j) >> i) & 1) != 0) syndrome[i] = syndrome[i] ^ data[j];
-      end
-    end
+  for (genvar i = 0; i < HAM_W; i++) begin : g_syndrome
+    assign syndrome[i] = check[i] ^ (^(data & SELECT[i]));
   end
 
   assign odd = ^{data, check};
 
-  // SYNDROME DECODE
-  logic in_range;
+  // CORRECTION
+  logic [DATA_W-1:0] hit;
+  logic              check_bit;
 
-  always_comb begin
-    data_out = data;
-    in_range = (syndrome == '0) || ((syndrome & (syndrome - 1'b1)) == '0);
-    for (int j = 0; j < DATA_W; j++) begin
-      if (odd && (syndrome == HAM_W'(data_pos(j)))) begin
-        data_out[j] = ~data[j];
-        in_range    = 1'b1;
-      end
-    end
+  for (genvar j = 0; j < DATA_W; j++) begin : g_hit
+    assign hit[j] = syndrome == POSITION[j];
   end
 
-  assign sbe = odd && in_range;
-  assign dbe = (!odd && (syndrome != '0)) || (odd && !in_range);
+  // a syndrome of zero or a power of two points at a check bit
+  assign check_bit = (syndrome & (syndrome - 1'b1)) == '0;
+  assign data_out  = odd ? (data ^ hit) : data;
+  assign sbe       = odd && (check_bit || (hit != '0));
+  assign dbe       = odd ? !(check_bit || (hit != '0)) : (syndrome != '0);
 
 endmodule

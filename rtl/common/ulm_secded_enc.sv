@@ -9,28 +9,28 @@ module ulm_secded_enc #(
 
   localparam int HAM_W = CHECK_W - 1;
 
-  // code position of data bit j: the j-th position that is not a power of two
-  function automatic int data_pos(input int j);
+  typedef logic [HAM_W-1:0][DATA_W-1:0] select_t;
+
+  // data bit j sits at the j-th code position that is not a power of two
+  function automatic select_t check_select();
+    select_t sel;
     int pos;
-    int count;
+    sel = '0;
     pos   = 0;
-    count = -1;
-    while (count < j) begin
+    for (int j = 0; j < DATA_W; j++) begin
       pos++;
-      if ((pos & (pos - 1)) != 0) count++;
+      while ((pos & (pos - 1)) == 0) pos++;
+      for (int i = 0; i < HAM_W; i++) sel[i][j] = ((pos >> i) & 1) != 0;
     end
-    return pos;
+    return sel;
   endfunction
+
+  localparam select_t SELECT = check_select();
 
   logic [HAM_W-1:0] ham;
 
-  always_comb begin
-    ham = '0;
-    for (int i = 0; i < HAM_W; i++) begin
-      for (int j = 0; j < DATA_W; j++) begin
-        if (((data_pos(j) >> i) & 1) != 0) ham[i] = ham[i] ^ data[j];
-      end
-    end
+  for (genvar i = 0; i < HAM_W; i++) begin : g_ham
+    assign ham[i] = ^(data & SELECT[i]);
   end
 
   assign check = {^{data, ham}, ham};

@@ -68,9 +68,13 @@ module ulm_sram_sp #(
   if (USE_FF) begin : g_ff
     // FLIP-FLOP ARRAY
     logic [BITS-1:0] mem[WORDS];
+    logic in_range;
+
+    // an address past a depth that is not a power of two is dropped
+    assign in_range = 32'(ram_addr) < WORDS;
 
     always_ff @(posedge clk) begin
-      if (ram_ce) begin
+      if (ram_ce && in_range) begin
         if (ram_we) mem[ram_addr] <= ram_wdata;
         else rdata <= mem[ram_addr];
       end
@@ -93,7 +97,8 @@ module ulm_sram_sp #(
     assign wide_wdata = (COLS * MACRO_WIDTH)'(ram_wdata);
 
     always_ff @(posedge clk) begin
-      if (ram_ce && !ram_we) row_q <= row_sel;
+      if (!rst_n) row_q <= '0;
+      else if (ram_ce && !ram_we) row_q <= row_sel;
     end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
@@ -142,7 +147,11 @@ module ulm_sram_sp #(
       end
     end
 
-    assign rdata = row_rdata[row_q][BITS-1:0];
+    if (ROWS > 1) begin : g_mux
+      assign rdata = row_rdata[row_q][BITS-1:0];
+    end else begin : g_single
+      assign rdata = row_rdata[0][BITS-1:0];
+    end
   end
 
 endmodule
