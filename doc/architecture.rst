@@ -1,0 +1,167 @@
+Unukalhai-LUMI architecture
+===========================
+
+The block is one synchronous design on a 480 MHz clock, twelve cycles per 25 ns crossing. A
+triplicated phase counter locked to ``bx_strobe`` schedules every memory access, so the crossing path
+has no handshakes. Each unit boundary carries at most one ``valid`` pulse per crossing, and the crossing
+context (bunch, orbit, nibble tag, restart, discard, run, all-invalid) travels in the same registers as
+the data. Only the record output has flow control. ``NUM_SLOTS`` sets the memory depth: 4096 for the
+product and synthesis, 256 for place and route, 8 for the formal proofs.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Contents
+   * - ``ulm_cmd_rx``
+     - Serial decoder with the code table, triplicated fast-command decoders and length counter,
+       surveillance counter, idle guard, read-back shifter and line-busy count.
+   * - ``ulm_orbit_seq``
+     - Triplicated phase, bunch, orbit and nibble counters, BCR classification and adoption, strobe
+       check and relock, crossing context.
+   * - ``ulm_port_rx``
+     - Eight delay lines of 64 x 141 bits, parity and tag checks, channel masks, per-port error state.
+   * - ``ulm_group_reduce``
+     - Leading-edge detection, bin windows, 32 group masks, hit counts and zero flags.
+   * - ``ulm_hist_acc``
+     - Four histogram banks with SECDED, read-modify-write pipelines, read-and-restart, poison.
+   * - ``ulm_mu``
+     - Three log pipelines, gains, plausibility, reciprocal averaging, integrals, median and stray mask.
+   * - ``ulm_afterglow``
+     - Four MAC lanes, 128-entry history window, per-lane coefficient rotators, pedestal divider.
+   * - ``ulm_formatter``
+     - Two record slots, header and trailer, CRC-32, AXI4-Stream master.
+   * - ``ulm_regfile``
+     - Triplicated configuration with refresh, coefficient store in three copies with scrubber,
+       status and counters.
+   * - ``ulm_err_mgr``
+     - Four error maps indexed by nibble tag, event counters, March C- self-test of every RAM.
+
+The shared pieces sit in ``rtl/common``: the package, one interface per unit boundary, the RAM wrapper
+``ulm_sram_sp``, the SECDED encoder and decoder, ``ulm_tmr_copy``, ``ulm_tmr_reg`` and ``ulm_vote3``.
+
+Crossing schedule
+-----------------
+
+Phases 0 to 10 carry every fixed-phase action and RAM access. Phase 11 is kept free because the
+sequencer holds it for a late strobe and skips it for an early one, so a crossing lasts 11 to 23 cycles.
+Every unit finishes a crossing's work within 11 cycles and acts only on phases 0 to 10 or on ``valid``
+pulses.
+
+- Each histogram bank reads, reads, writes and writes in four fixed phases. The banks are staggered so
+  that readout words reach the mu unit evenly, at most 8 words (32 zero counts) per crossing.
+- Each delay line reads and writes once per crossing.
+- The log pipelines take one value per cycle each, 36 per crossing for 32 zero counts.
+- A histogram word is touched once per orbit, at least 80 crossings apart, and its read-modify-write
+  ends inside its crossing, so there is no read-after-write hazard.
+
+Memories
+--------
+
+Every RAM sits behind ``ulm_sram_sp``, which adds the self-test port. An array of up to 4096 bits is
+built from flip-flops. A larger one is tiled from ASAP7 fakeram macros, chosen by word width and
+stacked in rows by depth. Data sit in the low bits of a RAM word and the SECDED check bits above them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 22 18 18
+
+   * - RAM
+     - Words x bits
+     - Macro
+     - 4096 slots
+     - 256 slots
+   * - Histogram bank (4)
+     - 2 x ``NUM_SLOTS`` x 128
+     - ``fakeram_256x128``
+     - 32 per bank
+     - 2 per bank
+   * - Delay line (8)
+     - 64 x 141
+     - ``fakeram7_64x256``
+     - 1 per port
+     - 1 per port
+   * - Record slot (2)
+     - ``NUM_SLOTS`` x 39
+     - ``fakeram7_2048x39``
+     - 2 per slot
+     - 1 per slot
+   * - Coefficient copy (3)
+     - 208 or 88 x 32
+     - ``fakeram7_256x32``
+     - 1 per copy
+     - flip-flops
+
+The delay line wastes 115 bits of each macro word. We accept this because the macro set has no
+narrower 64-word macro.
+
+Protection
+----------
+
+Triplication
+~~~~~~~~~~~~
+
+Configuration and the sequencer's counters use ``ulm_tmr_reg``: three copies, a voter and the voted
+value written back to all copies every cycle, so one upset is outvoted and repaired in the next cycle.
+Each copy is its own ``ulm_tmr_copy`` module, kept through synthesis and layout, because synthesis
+would otherwise merge three flip-flops with the same clock, reset and next value and remove the voter.
+The stray mask and strike counters are triplicated in the same way.
+
+The coefficient store (h, gains, filling mask) is held in three copies. Reads are voted word by word,
+and a background scrubber writes the voted word back to all three. The mu unit and the afterglow load
+working copies once per nibble, so an upset in a working copy lasts at most one nibble.
+
+SECDED
+~~~~~~
+
+Histogram words use an extended Hamming code of 120 + 8 bits and slot words one of 32 + 7 bits. A
+single-bit error is corrected and, in the histogram, scrubbed by the write-back. A double-bit error in a
+normal crossing poisons the word (zero counts 8191) until its restart, where it is read out, excluded
+and listed. A double-bit error in a slot word is counted and its bunch recorded.
+
+Error attribution
+~~~~~~~~~~~~~~~~~
+
+Every detection is sent to the error manager as an event with the nibble tag of the crossing, or of
+the nibble whose data it concerns. Histogram readout events carry the previous tag, and BCR flags the
+tag of the expected position. The error manager keeps one map per tag and hands it to the formatter
+for the record, which keeps a fault inside the nibble it struck.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Budget
+     - Use
+     - Limit
+   * - Histogram bank slots per crossing
+     - 4
+     - 11
+   * - Delay line slots per crossing
+     - 2
+     - 11
+   * - Log values per crossing
+     - 32
+     - 36
+   * - Afterglow step, K = 128
+     - 32 cycles
+     - recursion latency 6 to 8
+   * - Nibble end to last word, L = 4096, K = 128
+     - about 316,500 cycles
+     - 400,000
+   * - Record at 90% sink stall
+     - about 43,000 cycles
+     - 256 x L x 12 cycles per nibble
+   * - Command line per orbit
+     - 8 + 64 + 8 crossings
+     - L >= 80
+
+The latency splits into readout (49,152 cycles), correction (2 x 4096 x 32 = 262,144), port delay up to
+756, reloads and pedestal divide about 200, and a record of 4306 words.

@@ -1,0 +1,898 @@
+Unukalhai-LUMI interface
+========================
+
+Unukalhai-LUMI counts empty and hit crossings in 32 channel groups for every bunch slot of the orbit,
+turns the counts of each luminosity nibble into a per-bunch pile-up estimate, and sends one CRC-checked
+record per nibble on a 32-bit AXI4-Stream. It runs on one clock of 480 MHz, twelve cycles per bunch
+crossing. A serial command line carries the fast commands and register access.
+
+The constants named here (``NUM_SLOTS``, ``MIN_ORBIT``, ``OPC_*``, ``REG_*``, ``RFC_*``, ``EV_*``) are
+those of the package ``ulm_pkg`` and of the software header ``sw/ulm_regs.h``. ``NUM_SLOTS`` is 4096 in the
+product and 256 in the layout build. L is the orbit length, n the nibble size exponent, N = 2^n the
+number of orbits in a nibble and K the afterglow depth.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, 480 MHz. Every input is sampled on its rising edge.
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low.
+   * - ``bx_strobe``
+     - in
+     - 1
+     - High for one cycle every twelve, in the first cycle of a bunch crossing.
+   * - ``chip_id``
+     - in
+     - 5
+     - Chip address for register access and the record header. Must be static.
+   * - ``cmd_in``
+     - in
+     - 1
+     - Serial command line, idle low, one bit per crossing.
+   * - ``rdbk_out``
+     - out
+     - 1
+     - Read-back data, one bit per crossing. Low when ``rdbk_oe`` is low.
+   * - ``rdbk_oe``
+     - out
+     - 1
+     - High while this chip drives the shared read-back line.
+   * - ``port_hits[p]``
+     - in
+     - 8 x 128
+     - Hit word of port p. Bit 8*ch + bin for channel 0..15 and bin 0..7 (bin 0 earliest).
+   * - ``port_tag[p]``
+     - in
+     - 8 x 12
+     - Bunch number of the data on port p, as counted by the digitizer.
+   * - ``port_parity[p]``
+     - in
+     - 8 x 1
+     - Even parity of port p over hits, tag and this bit.
+   * - ``m_axis_tdata``
+     - out
+     - 32
+     - Record word.
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - Record word valid.
+   * - ``m_axis_tready``
+     - in
+     - 1
+     - Sink ready.
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - High with the CRC word, the last word of a record.
+
+Every output comes from a flip-flop. No output depends combinationally on an input.
+
+Clocking and sampling
+---------------------
+
+The block keeps a phase counter (0 to 11) locked to ``bx_strobe``. When it is locked, phase 0 is the
+cycle in which ``bx_strobe`` is high. The first cycle of phase 0 is the crossing's sampling cycle:
+``port_hits``, ``port_tag``, ``port_parity`` and ``cmd_in`` are sampled on the clock edge that ends
+it, and nowhere else. The driver should hold these inputs stable for the whole crossing, from the
+strobe cycle to the cycle before the next strobe, so the sampling point inside the crossing does not
+matter.
+
+``rdbk_out`` and ``rdbk_oe`` change only on the clock edge that ends a sampling cycle, so the value for
+crossing X is present from the second cycle of X until the sampling cycle of X+1 included.
+
+Strobe check and relock
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The strobe is checked in every crossing. A crossing mismatches when the strobe is not high in its
+phase-0 cycle or is high in any other cycle. Each mismatching crossing of a run raises ``EV_STROBE``
+and marks its nibble all invalid. While the mismatch lasts the block keeps sampling at its own phase 0.
+
+When two consecutive strobes fall in the same phase p (1 to 11), the counter relocks without losing
+or repeating a crossing:
+
+- For p = 1 to 6 the strobe is late. Phase 11 of the current crossing is held for p more cycles, so
+  that one crossing lasts 12 + p cycles.
+- For p = 7 to 11 the strobe is early by 12 - p cycles. Phase 11 is skipped, giving crossings of 11
+  cycles, until the strobe falls in phase 0 again.
+
+Every strobe period maps to exactly one crossing before, during and after a relock. A single missing
+or stray strobe does not relock the counter. All mismatches of one relock are charged to the nibble of
+the first, and the number of ``EV_STROBE`` events in one relock is not specified.
+
+Reset
+-----
+
+Hardware reset
+~~~~~~~~~~~~~~
+
+``rst_n`` is synchronous and one low cycle is enough. While it is low and in the cycle after it rises,
+every output is low and no input is sampled. The reset clears the registers to the values of the
+register tables, every counter, the phase, bunch, orbit and nibble counters, the error maps, the stray
+mask and both record slots. It cuts a record being sent: ``m_axis_tvalid`` falls in the cycle after the
+first low ``rst_n`` and the sink must discard the words it holds of that record. The RAM contents,
+including the coefficient store, are not cleared, so software must write every coefficient word (or run
+the self-test and then write them) before the first run.
+
+After ``rst_n`` rises the first strobe locks the phase counter. That strobe's crossing is not sampled.
+The crossing of the next strobe is the first crossing after reset, with bunch 0 and orbit 0, and the run
+is off. The first nibble started after a hardware reset is numbered 0.
+
+Soft reset
+~~~~~~~~~~
+
+The soft reset is a fast command. It acts at the first orbit start after the command that does not lie
+inside a restart orbit (see `Orbit and nibble`_). At that orbit start the processing path (histogram
+pipelines, mu unit, afterglow unit, error maps, stray mask and strike counters, skip counter) returns
+to its idle state, and a record slot that is not being sent is freed without being sent. The record
+being sent goes out to its end. The command receiver, the read-back line, the registers, the counters
+and the port receivers are not affected, and the bunch and orbit counters keep counting. If the run is
+on, the nibble in progress is abandoned without a record and a new nibble starts with a discard restart
+at that orbit start.
+
+First crossing after each reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Port
+     - After hardware reset
+     - After soft reset
+   * - ``port_*``
+     - Sampled and written into the delay lines. Every port is in error (hits taken as zero) until it
+       rejoins.
+     - Sampled as usual. A port keeps its error state. The crossing is the first of the new nibble if
+       the run is on.
+   * - ``cmd_in``
+     - Sampled. The decoder first needs 8 idle crossings, as after a flushed frame.
+     - Sampled as usual. A frame in progress is completed.
+   * - ``rdbk_out``, ``rdbk_oe``
+     - Low. No read-back is pending.
+     - A read-back in progress continues.
+   * - AXI4-Stream
+     - ``m_axis_tvalid`` low until the first record.
+     - A record being sent continues without a gap.
+
+Orbit and nibble
+----------------
+
+Bunch and orbit counters
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Once locked, the bunch and orbit counters run in every crossing whether or not a run is active. The
+bunch counter counts 0 to L-1, and an orbit starts in the crossing with bunch 0, where the orbit
+counter advances. A new orbit length applies at once: the counter wraps to 0 after the first crossing
+whose bunch is at least min(L, ``NUM_SLOTS``) - 1. An ECR sets the orbit number of the orbit start
+where it acts to 0.
+
+A nibble is N orbits, starting at an orbit start. The nibble number advances by one at every nibble
+start: a nibble boundary, a nibble-start command, a run start and a soft reset during a run. Outside a
+run there are no nibbles and the nibble number stays. The nibble tag is the nibble number modulo 4.
+
+The first orbit of every nibble is its restart orbit. In its crossings the histogram words of the
+previous nibble are read out and restarted with the current crossing. After a run start, a
+nibble-start command or a soft reset the restart orbit is a discard restart, in which the old words
+are overwritten and not read out. A nibble counts every crossing of its N orbits, restart orbit
+included, so each group sees exactly N crossings per bunch.
+
+Commands acting at an orbit start
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+ECR, soft reset, nibble start, run enable and run disable act at the first orbit start after the
+command that does not begin a restart orbit or lie inside one. A command that arrives during the last
+orbit of a nibble or during a restart orbit therefore waits until the restart orbit has ended, and the
+readout of the previous nibble always completes.
+
+- Run enable starts a run and a new nibble with a discard restart. It also clears the stray mask and
+  strike counters.
+- Run disable stops the run. The nibble in progress is abandoned without a record. A nibble already
+  read out is processed and sent as usual.
+- Nibble start abandons the nibble in progress and starts a new one with a discard restart.
+- The run state at each such orbit start follows the accepted run enable bit of CONTROL at that
+  moment, so an enable and disable written between two orbit starts have no effect.
+
+When several commands are pending at the same orbit start they act together. The nibble number
+advances at most once, a run disable wins over a nibble start or soft reset (no nibble starts), and an
+ECR applies in every case.
+
+Bunch-counter reset
+~~~~~~~~~~~~~~~~~~~
+
+A BCR whose last bit is sampled in crossing C is on time when the bunch of crossing C is
+(``bc_offset`` - 1) mod L. Adopting it sets the bunch of crossing C+1 to ``bc_offset`` mod L. The
+offset absorbs the command and digitizer latency, so that after the port delays the data's bunch
+equals the local bunch.
+
+Each BCR is classified against the nearest expected position. With d = (bunch of C - expected) mod L
+folded into -L/2 < d <= L/2, the BCR is early for d < 0 and late for d > 0. An expected position with
+no BCR is missing when its window closes, L/2 crossings after it. Each flag is charged to the nibble of
+the expected position (``EV_BCR_EARLY``, ``EV_BCR_LATE``, ``EV_BCR_MISSING``).
+
+The counters flywheel through a single anomaly. After an anomaly the next BCR is adopted whatever its
+position. If the adoption moves the count it is a jump: ``EV_BCR_JUMP`` is raised and the nibble
+containing crossing C is all invalid. A jump is never taken when crossing C+1 lies inside a restart
+orbit. Such a BCR is classified but not adopted, and the first BCR after the restart orbit is adopted
+instead, so every restart orbit sweeps bunches 0 to L-1 once. Outside a run the same rules apply but no
+event is raised.
+
+Command line
+------------
+
+The line is idle low and carries one bit per crossing, most significant bit first. The decoder follows
+the structure of the previous generation's command decoder (The ATLAS TRT Electronics, section 2.4.4):
+a table of valid codes, triplicated fast-command decoding, a surveillance counter and read-back with a
+``101`` preamble.
+
+Frames
+~~~~~~
+
+Every frame opens with an 8-bit opcode whose first bit is 1. A ready decoder starts a frame at the first
+1 it samples. Frames may follow each other with no idle crossing between them.
+
+======== ======= ============= =========================================
+Opcode   Value   Frame length  Meaning
+======== ======= ============= =========================================
+BCR      0xC7    8             Bunch-counter reset
+ECR      0xAD    8             Event (orbit) counter reset
+SRESET   0xF8    8             Soft reset
+NSTART   0xEE    8             Nibble start
+WRITE    0xDB    64            Register write, 7 groups
+READ     0x94    32            Register read, 3 groups
+======== ======= ============= =========================================
+
+Any two opcodes differ in at least 3 bits. After the opcode, a write or read carries groups of 8 bits,
+each a 1 marker followed by 7 payload bits, so no frame holds more than 7 zeros in a row. The payload
+bits, in order, are:
+
+- write (49 bits): ``chip_id[4:0]``, ``addr[9:0]``, ``data[31:0]``, parity, one 0 pad
+- read (21 bits): ``chip_id[4:0]``, ``addr[9:0]``, parity, five 0 pads
+
+Parity is even: the parity bit equals the XOR of ``chip_id``, ``addr`` and, for a write, ``data``.
+Fast commands need no chip id and act in every chip. A write or read acts only in the chip whose
+``chip_id`` pin equals the frame's field. There is no broadcast id.
+
+Errors, flush and idle guard
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The decoder checks a frame bit by bit. The frame is flushed at the first bit that breaks the format:
+
+- an opcode that is not in the table, at its eighth bit (``RFC_CMD_OPCODE``)
+- a marker that is 0, or a pad that is 1, at that bit (``RFC_CMD_PARITY``)
+- a wrong parity, at the frame's last bit (``RFC_CMD_PARITY``)
+- a frame still open 171 crossings after its first bit, which only an upset can cause
+  (``RFC_CMD_RELEASE``, after the release of The ATLAS TRT Electronics, section 2.4.4)
+
+Every chip checks every frame and counts these errors. After a flush the decoder accepts nothing until
+it has sampled ``IDLE_GUARD`` = 8 consecutive idle (0) crossings, counting from the crossing after the
+flush. Because a frame never holds 8 zeros in a row, the guard always ends in a real idle gap. Every 1
+sampled during the wait whose previous sample was 0 counts once in ``RFC_CMD_GUARD``. A 1 in the
+crossing after the eighth idle crossing starts a frame.
+
+Fast commands
+~~~~~~~~~~~~~
+
+A fast command acts when its eighth bit is sampled in crossing C. A BCR follows `Bunch-counter reset`_.
+ECR, soft reset and nibble start act at an orbit start as given in `Commands acting at an orbit start`_.
+
+Register write
+~~~~~~~~~~~~~~
+
+A write whose last bit is sampled in crossing W is applied within 8 cycles of that sampling cycle, so
+it is seen by every crossing from W+1 on. A write may be refused by the access rules of `Registers`_.
+
+Register read and read-back
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A read whose last bit is sampled in crossing E captures the register within 8 cycles of that sampling
+cycle. The addressed chip drives ``1``, ``0``, ``1`` in crossings E+3 to E+5 and then data bits 31 down
+to 0 in crossings E+6 to E+37, with ``rdbk_oe`` high in exactly these 35 crossings. A later write does
+not change the bits being shifted out.
+
+Every chip, whatever its chip id, counts the line busy in crossings E+1 to E+38 after a well-formed
+read. A read whose read-back would start inside a busy window (E2 + 3 <= E + 38) is refused by every
+chip and counted in ``RFC_READ_BUSY``. A refused read opens no busy window. Two reads must therefore be
+at least 36 crossings apart, counted between their last bits. Write and fast-command frames may be sent
+during a read-back.
+
+Minimum orbit length
+~~~~~~~~~~~~~~~~~~~~
+
+A run cannot start with L below ``MIN_ORBIT`` = 80. An orbit of 80 crossings holds a BCR (8 bits), a
+write frame (64 bits) and the 8-crossing idle guard. So when the command source leaves at least 8 idle
+crossings in every orbit, one flipped bit costs at most the frame it hits and one BCR, and the decoder
+finds its guard within the same orbit.
+
+Port receiver
+-------------
+
+Each port is sampled once per crossing and written into its own delay line of 0 to 63 crossings
+(``PORT_DELAY``). The word sampled in crossing X is checked and used in crossing X + delay. A delay of 0
+bypasses the line.
+
+- Parity is good when the XOR of all 141 bits (hits, tag and parity) is 0.
+- The tag is good when it equals the local bunch of the crossing in which the word is used.
+- Channel masks (``CHAN_MASK``, bit set = channel used) clear the hits of unused channels.
+
+A port is in error after hardware reset, after a change of its delay and after a self-test. It leaves
+error once both conditions hold: its delay line has been refilled (delay crossings written since the
+change), and a crossing with bunch 0 has good parity and tag 0. It rejoins on that crossing, whose hits
+are used. A parity or tag error puts a port in error at once, the failing crossing included. While a
+port is in error its hits are taken as zero and its groups count that crossing as empty, so every
+crossing still counts. No parity or tag check is made during a refill.
+
+For every run crossing with a parity error on any port, one ``EV_PORT_PARITY`` is raised with the mask
+of failing ports. Tag errors raise ``EV_PORT_TAG`` in the same way. Both are raised whether or not the
+port is already in error. A port that was in error in any run crossing of a nibble is flagged for that
+nibble, and its four groups are left out of the nibble's valid-group mask.
+
+Group reducer
+-------------
+
+Each port has four groups. Group g = 4p + j of port p counts the channels of p selected by
+``GROUP_MASK`` word g.
+
+- A leading edge lies at bin k when bin k is set and the bin before it is clear. Before bin 0 comes
+  bin 7 of the same port in the previous crossing, after masking and error forcing.
+- Bin 7 of the previous crossing is taken as zero in the first crossing after hardware reset and in
+  the first crossing of every nibble (restart orbit, bunch 0), so no nibble depends on the data of the
+  one before.
+- A channel counts once when any of its leading edges lies in the window [``le_first``,
+  ``le_last``] of its port, both inclusive. The window is empty when ``le_first`` > ``le_last``.
+- The group's hit count is the number of counting channels in the group (0 to 16). The crossing is
+  empty for the group when the count is 0.
+
+Histogram
+---------
+
+For every bunch and group the histogram holds a 13-bit zero count (crossings in which the group was
+empty) and a 17-bit hit sum (sum of hit counts). Only run crossings count. The four groups of one
+port and bunch form one word, protected by SECDED.
+
+- In a normal crossing the word is read, a single-bit error is corrected (``EV_HIST_SBE``), the
+  crossing's counts are added and the word is written back.
+- In a crossing of a restart orbit the word is sent to the mu unit with its status and the crossing's
+  counts alone are written.
+- In a discard restart the counts alone are written and nothing is sent.
+- A double-bit error in a normal crossing poisons the word (``EV_HIST_POISON``). Its zero counts
+  become 8191 and stay there because the additions saturate.
+
+Each word read out has one of four statuses. An uncorrectable word read in a restart crossing has
+status ECC_UNCORR, a word with any zero count equal to 8191 has ECC_POISON, a corrected word
+ECC_CORR and any other ECC_OK. Each ECC_UNCORR or ECC_POISON word raises one ``EV_HIST_DBE``. The data of
+an uncorrectable word is used as stored. Events of a readout carry the tag of the nibble being read.
+
+Mu unit
+-------
+
+With N0 the zero count, hs the hit sum and n the nibble size, every group of every bunch of a read-out
+nibble yields a pile-up value. All shifts are arithmetic on non-negative integers unless stated.
+
+Logarithm
+~~~~~~~~~
+
+For N0 >= 1:
+
+- e = floor(log2 N0), M = N0 << (12 - e) (13 bits with the top bit set), i = M[11:4], f = M[3:0]
+- T[i] = round(65536 ln(1 + i/256)) for i = 0 to 256, so T[0] = 0 and T[256] = 45426 (``LN2_Q16``)
+- Lq = e * 45426 + T[i] + (((T[i+1] - T[i]) * f + 8) >> 4)
+- d = n * 45426 - Lq, taken as 0 when negative
+- mu = (d + 8) >> 4, unsigned Q4.12.
+
+For N0 = 0, mu = 0xFFFF. N0 > N only occurs in implausible words. The log is within 2 LSB of
+ln N - ln N0 for every N0 from 1 to N and every n from 8 to 12, and mu never rises as N0 grows.
+
+Gain
+~~~~
+
+Each group has a gain in unsigned Q2.14 (16384 = 1.0). The gained value is mu_g = 0xFFFF for N0 = 0,
+and min(0xFFFF, (mu * gain + 8192) >> 14) otherwise.
+
+Plausibility and exclusion
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A word is excluded when its status is ECC_UNCORR or ECC_POISON, or when any of its four groups fails
+N0 <= N and (N - N0) <= hs <= 16 (N - N0). Each excluded word raises one ``EV_EXCLUDED``.
+
+Averaging
+~~~~~~~~~
+
+A group is nibble-valid when it is enabled (``GROUP_ENABLE``), not stray-masked, its port is not
+flagged in the nibble, and the nibble is not all invalid. The nibble-valid groups form the header's
+valid-group mask.
+
+For bunch b a group is used when it is nibble-valid, its word is not excluded and N0 != 0. With c the
+number of used groups:
+
+- raw[b] = 0 when c = 0
+- otherwise raw[b] = min(0xFFFF, (S * R[c] + 32768) >> 16), with S the sum of mu_g over the used
+  groups, R[c] = round(65536 / c) for c = 2 to 32 and R[1] = 65536.
+
+The bunch is untrusted when some nibble-valid group was left out (excluded word or N0 = 0). Each
+nibble-valid group left out for N0 = 0 raises one ``EV_SATURATED``.
+
+Integrals
+~~~~~~~~~
+
+For every group g, over the bunches b < L whose word is not excluded, whatever the group's validity:
+
+- mu integral = sum of mu_g[b] (N0 = 0 adds 0xFFFF)
+- hit integral = sum of hs[b].
+
+Both are 32 bits and cannot overflow.
+
+Stray masking
+~~~~~~~~~~~~~
+
+At the end of each readout, including one whose nibble is dropped for lack of a slot, the stray mask
+is updated. A group is clean when it is enabled, its port is not flagged, no word of its port was
+excluded in this nibble and the nibble is not all invalid. With c_clean clean groups and
+M = ``strikes``:
+
+- Nothing is updated when c_clean < max(1, ``min_clean``).
+- The median is the ((c_clean - 1) >> 1)-th smallest mu integral of the clean groups (counting from 0).
+- A clean group is in band when abs(I - median) <= (median * ``frac``) >> 8.
+- An unmasked clean group out of band adds one to its strike count s. When s reaches M the group is
+  masked and s returns to 0. In band, s returns to 0.
+- A masked clean group in band adds one to s. When s reaches M the group is unmasked and s returns to
+  0. Out of band, s returns to 0.
+- A group that is not clean keeps s and its mask bit. M = 0 disables masking and keeps every mask bit 0.
+
+The new mask applies from the next nibble. Hardware reset, soft reset and run start clear the mask and
+the strike counts.
+
+Afterglow and pedestal
+----------------------
+
+With x[b] = raw[b], K = ``AFTERGLOW_K`` and h[k] the coefficients (unsigned Q0.16), the correction runs
+Q = 1 + ceil(K / L) passes over the orbit, steps t = 0 to Q*L - 1:
+
+- y[t] = sat20(x[t mod L] - ((acc + 32768) >>> 16)), with acc = sum over k = 1 to min(K, t) of
+  h[k] * y[t-k]
+- y is signed Q7.12 in 20 bits, sat20 clamps to [-2^19, 2^19 - 1] and >>> is an arithmetic shift
+- mu_c'[b] = sat16((y[(Q-1)L + b] + 1) >>> 1), signed Q4.11, with sat16 clamping to
+  [-32768, 32767].
+
+The pedestal uses the bunches marked empty in the filling mask (bit 0). With C empty bunches below L and
+S the sum of their mu_c', pedestal = 0 when C = 0, and otherwise
+sign(S) * floor((2 abs(S) + C) / (2C)), the mean rounded half away from zero. The value sent is
+corrected[b] = sat16(mu_c'[b] - pedestal), signed Q4.11.
+
+Record
+------
+
+One record is sent per read-out nibble that found a free slot. It has L + ceil(L/32) + 82 words
+(4306 at L = 4096), sent in this order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Word
+     - Content
+   * - 0
+     - Format: ``{0xA7[31:24], version 1 [23:20], 0[19:17], chip_id[16:12], 0[11:0]}``.
+   * - 1
+     - Nibble number.
+   * - 2
+     - First orbit: orbit number of the nibble's restart orbit.
+   * - 3
+     - Geometry: ``{K[31:24], 0[23:20], n[19:16], 0[15:13], L[12:0]}``.
+   * - 4
+     - Valid-group mask, bit g for group g.
+   * - 5
+     - Skip count.
+   * - 6
+     - Pedestal, signed Q4.11 sign-extended to 32 bits.
+   * - 7 to 14
+     - Error map, see below.
+   * - 15 to 14 + L
+     - Bunch word b: ``{corrected[31:16], raw[15:0]}``.
+   * - next ceil(L/32)
+     - Untrusted bitmap: bunch b is bit b mod 32 of word b/32. Bits at L and above are 0.
+   * - next 64
+     - Integrals: mu integral of group g, then hit integral of group g, for g = 0 to 31.
+   * - next
+     - Trailer 0: ``{slot DBE count[31:16], slot SBE count[15:0]}`` of the bunch words read while
+       sending, saturating.
+   * - next
+     - Trailer 1: ``{valid[31], 0[30:12], bunch[11:0]}`` of the first bunch word with a double-bit
+       error read while sending.
+   * - last
+     - CRC-32, with ``m_axis_tlast``.
+
+The skip count is the number of nibbles dropped since the previous record's nibble, for lack of a free
+slot or by a processing timeout. It is copied into the header when a nibble claims a slot and then
+cleared, saturates at 2^32 - 1, and is cleared by hardware and soft reset. Nibbles abandoned by run
+disable, nibble start or soft reset are not counted. Their numbers are simply missing.
+
+Error map
+~~~~~~~~~
+
+Words 7 to 14 carry the error map of the nibble (``ulm_map_t`` in the package). Counts saturate.
+"First" means lowest bunch, then lowest port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 78
+
+   * - Word
+     - Bits
+     - Field
+   * - 7
+     - 31:24
+     - ``port_flags``: port had a parity or tag error in a run crossing of the nibble.
+   * - 7
+     - 23:16
+     - ``port_tag_flags``: port had a tag error.
+   * - 7
+     - 15 to 12
+     - ``bcr_early``, ``bcr_late``, ``bcr_missing``, ``bcr_jump``.
+   * - 7
+     - 11
+     - ``strobe``: strobe mismatch.
+   * - 7
+     - 10
+     - ``all_invalid``: a jump or strobe mismatch made every group invalid.
+   * - 7
+     - 9
+     - ``timeout``: a processing timeout was reported for the nibble.
+   * - 7
+     - 8
+     - Reserved, 0.
+   * - 7
+     - 7:0
+     - ``bcr_count``: early, late and missing BCR events, saturating at 255.
+   * - 8
+     - 31:0
+     - ``jump_pos``: ``{orbit index in the nibble[31:12], bunch[11:0]}`` of the first jump or strobe
+       mismatch, 0 when neither occurred.
+   * - 9
+     - 31:16, 15:0
+     - ``hist_dbe`` (``EV_HIST_DBE``), ``hist_sbe`` (``EV_HIST_SBE``).
+   * - 10
+     - 31:0
+     - ``hist_first``: ``{valid[31], 0[30:16], port[15:13], 0[12], bunch[11:0]}`` of the first
+       ``EV_HIST_DBE``.
+   * - 11
+     - 31:16, 15:0
+     - ``saturated`` (``EV_SATURATED``), ``excluded`` (``EV_EXCLUDED``).
+   * - 12
+     - 31:0
+     - ``excl_first``: same layout as word 10, first excluded word.
+   * - 13
+     - 31:16, 15:0
+     - ``slot_dbe``, ``slot_sbe``: slot errors seen during correction.
+   * - 14
+     - 31
+     - ``first_slot_dbe_valid``.
+   * - 14
+     - 30:24
+     - Reserved, 0.
+   * - 14
+     - 23:16
+     - ``coef_events``: coefficient loads with a disagreeing copy (``EV_COEF_LOAD``), saturating.
+   * - 14
+     - 15:12
+     - Spare, 0.
+   * - 14
+     - 11:0
+     - ``first_slot_dbe_bunch``.
+
+A port still waiting to rejoin after an earlier error raises no new event, so it shows only in the
+valid-group mask. A slot double-bit error during correction leaves the untrusted bitmap as it is. The
+recursion carries the error to later bunches, so a reader must treat every corrected value of a record
+with ``slot_dbe`` != 0 as untrusted.
+
+CRC
+~~~
+
+The CRC-32 is that of IEEE 802.3 (polynomial 0x04C11DB7, reflected, initial value 0xFFFFFFFF, final
+XOR 0xFFFFFFFF). It covers words 0 to trailer 1, each word taken as four bytes, least significant byte
+first. The CRC of the ASCII bytes ``123456789`` is 0xCBF43926.
+
+AXI4-Stream output
+------------------
+
+- ``m_axis_tdata`` and ``m_axis_tvalid`` hold until the word is accepted with ``m_axis_tready``.
+- ``m_axis_tvalid`` never depends combinationally on ``m_axis_tready``.
+- While ``m_axis_tready`` stays high a record leaves at one word per cycle with no gap.
+- ``m_axis_tlast`` is high with the CRC word only. Records leave in increasing nibble order.
+- Only the hardware reset cuts a record. A soft reset, run disable or nibble start never does.
+
+The sink may stall up to 90% of cycles without a nibble being dropped. With K = 128, L = 4096 and a sink
+that is always ready, the CRC word of a nibble's record leaves within 400,000 cycles of the end of the
+nibble's last crossing.
+
+Record slots
+~~~~~~~~~~~~
+
+There are two record slots. A nibble claims the lowest-numbered free slot when its readout starts. With
+no free slot the nibble is dropped whole (the derandomizer rule of The ATLAS TRT Electronics, section
+2.4.2): its words are still read out and restarted and the stray mask is still updated, but nothing is
+sent and the skip count grows by one. A slot becomes free for a claim in the cycle after its CRC word is
+accepted.
+
+Registers
+---------
+
+Addresses are 10 bits and every register is 32 bits. Bits not listed read as 0 and ignore writes.
+Access codes: RO read only, RW read and write at any time, W write at any time (reads 0), CFG read at
+any time and write only when idle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 8 16 42
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Content
+   * - 0x000
+     - ID
+     - RO
+     - 0x554C4D01
+     - Block identifier.
+   * - 0x001
+     - CONTROL
+     - RW
+     - 0
+     - Bit 0 ``run_enable``, the accepted value.
+   * - 0x002
+     - CLEAR
+     - W
+     - 0
+     - Writing 1 to bit 0 clears every counter at 0x040 and 0x080.
+   * - 0x003
+     - SELFTEST
+     - W
+     - 0
+     - Writing 1 to bit 0 starts the self-test. Accepted only when idle.
+   * - 0x004
+     - STATUS
+     - RO
+     - 0x00000001
+     - See `STATUS`_.
+   * - 0x005
+     - SELFTEST_RESULT
+     - RO
+     - 0
+     - Fail bit per RAM, see `Self-test`_.
+   * - 0x010
+     - ORBIT_LEN
+     - CFG
+     - ``NUM_SLOTS``
+     - Bits 12:0, orbit length L.
+   * - 0x011
+     - BC_OFFSET
+     - CFG
+     - 0
+     - Bits 11:0, bunch set by a BCR.
+   * - 0x012
+     - NIBBLE_SIZE
+     - CFG
+     - 8
+     - Bits 3:0, n (N = 2^n orbits), 8 to 12.
+   * - 0x013
+     - AFTERGLOW_K
+     - CFG
+     - 0
+     - Bits 7:0, K, 0 to 128.
+   * - 0x014
+     - STRAY
+     - CFG
+     - 0
+     - ``min_clean[21:16]``, ``strikes[11:8]``, ``frac[7:0]`` (Q0.8).
+   * - 0x015
+     - GROUP_ENABLE
+     - CFG
+     - 0xFFFFFFFF
+     - Bit g enables group g.
+   * - 0x018, 0x019
+     - PORT_DELAY0, 1
+     - CFG
+     - 0
+     - Byte k holds the delay of port k (word 0) or 4 + k (word 1) in bits 5:0.
+   * - 0x01A, 0x01B
+     - LE_WINDOW0, 1
+     - CFG
+     - 0x38383838
+     - Byte k of port k or 4 + k: ``{le_last[5:3], le_first[2:0]}``.
+   * - 0x020 + i
+     - CHAN_MASK, i = 0 to 3
+     - CFG
+     - 0xFFFFFFFF
+     - Port 2i in bits 15:0, port 2i+1 in bits 31:16. Bit set = channel used.
+   * - 0x030 + i
+     - GROUP_MASK, i = 0 to 15
+     - CFG
+     - see text
+     - Group 2i in bits 15:0, group 2i+1 in bits 31:16. Bit set = channel in group.
+   * - 0x040 + i
+     - RF counters, i = 0 to 15
+     - RO
+     - 0
+     - See `Counters`_.
+   * - 0x080 + i
+     - EM counters, i = 0 to 63
+     - RO
+     - 0
+     - Number of events with code i.
+   * - 0x100 + i
+     - COEF_H, i = 0 to 63
+     - CFG
+     - not reset
+     - h[2i+1] in bits 15:0, h[2i+2] in bits 31:16.
+   * - 0x140 + i
+     - COEF_GAIN, i = 0 to 15
+     - CFG
+     - not reset
+     - gain of group 2i in bits 15:0, group 2i+1 in bits 31:16.
+   * - 0x200 + i
+     - COEF_FILL, i < ``NUM_SLOTS``/32
+     - CFG
+     - not reset
+     - Bunch 32i + j is bit j. Set = filled, clear = empty.
+
+At reset group g = 4p + j of every port covers channels 4j to 4j+3, so GROUP_MASK words with even i
+reset to 0x00F0000F and words with odd i to 0xF0000F00. Configuration values are held in triplicated
+registers whose voted value is written back every cycle. The coefficient words (h, gains and filling
+mask) are held in three voted copies that a scrubber repairs.
+
+Access rules
+~~~~~~~~~~~~
+
+The block is idle (STATUS bit 0) when the accepted run enable is 0, the run has stopped, no readout is
+pending, the mu and afterglow units are idle, both slots are FREE and no self-test is running.
+
+- A write to a CFG address when the block is not idle is ignored and counted in
+  ``RFC_WRITE_REFUSED``.
+- A SELFTEST start when the block is not idle is ignored and counted in ``RFC_SELFTEST_REFUSED``.
+- A run enable is refused, leaves CONTROL bit 0 at 0 and is counted in ``RFC_RUN_REFUSED`` when L is
+  below 80 or above ``NUM_SLOTS``, n is outside 8 to 12, K is above 128, or a self-test is running.
+- A read of an unmapped address returns 0, and a write to an unmapped or read-only address is ignored.
+  Both count in ``RFC_BAD_ADDR``. RF counter indices 11 to 15 and EM counter indices 19 to 63 are
+  mapped and read 0.
+- CONTROL and CLEAR are writable at any time. A write of CONTROL bit 0 = 0 is never refused.
+- A coefficient read during a self-test returns 0.
+
+Counters
+~~~~~~~~
+
+All counters are 32 bits, saturate at 0xFFFFFFFF, and are cleared by hardware reset and by CLEAR. A
+soft reset keeps them. When CLEAR and an increment meet in one cycle the counter ends at 0.
+
+======== ========================= ===================================================================
+Index    Name                      Counts
+======== ========================= ===================================================================
+0        RFC_CMD_OPCODE            frames flushed for an unknown opcode
+1        RFC_CMD_PARITY            frames flushed for a bad marker, pad or parity
+2        RFC_CMD_RELEASE           surveillance releases
+3        RFC_CMD_GUARD             1s after a 0 sampled while waiting for the idle guard
+4        RFC_READ_BUSY             reads refused because the read-back line was busy
+5        RFC_WRITE_REFUSED         CFG writes refused outside idle
+6        RFC_RUN_REFUSED           refused run enables
+7        RFC_SELFTEST_REFUSED      refused self-test starts
+8        RFC_CFG_VOTE              cycles in which a configuration copy was outvoted
+9        RFC_COEF_VOTE             coefficient reads (loads or scrubs) with a disagreeing copy
+10       RFC_BAD_ADDR              accesses to unmapped or read-only addresses
+======== ========================= ===================================================================
+
+The error manager counter at 0x080 + code counts every event of that code raised anywhere in the block.
+An upset in one coefficient copy is counted at least once in ``RFC_COEF_VOTE``.
+
+==== ================== ======================================================================
+Code Event              Raised
+==== ================== ======================================================================
+1    EV_NIB_OPEN        at every nibble start
+2    EV_PORT_PARITY     per run crossing with a parity error on any port
+3    EV_PORT_TAG        per run crossing with a tag error on any port
+4    EV_BCR_EARLY       per early BCR in a run
+5    EV_BCR_LATE        per late BCR in a run
+6    EV_BCR_MISSING     per missing BCR in a run
+7    EV_BCR_JUMP        per adoption that moved the count in a run
+8    EV_STROBE          per run crossing with a strobe mismatch
+9    EV_HIST_SBE        per corrected histogram word, in a normal or restart crossing
+10   EV_HIST_DBE        per word read out with status ECC_UNCORR or ECC_POISON
+11   EV_HIST_POISON     per word poisoned in a normal crossing
+12   EV_EXCLUDED        per word excluded by the mu unit
+13   EV_SATURATED       per nibble-valid group left out of an average for N0 = 0
+14   EV_SLOT_SBE        per corrected slot word, in correction or while sending
+15   EV_SLOT_DBE        per uncorrectable slot word, in correction or while sending
+16   EV_COEF_LOAD       per coefficient word loaded with a disagreeing copy
+17   EV_DELAY_SBE       reserved, never raised
+18   EV_TIMEOUT         per processing timeout
+==== ================== ======================================================================
+
+STATUS
+~~~~~~
+
+======= ============== ===================================================================
+Bits    Field          Meaning
+======= ============== ===================================================================
+0       idle           the block is idle (see `Access rules`_)
+1       run            a run is active
+2       locked         the phase counter is locked to the strobe
+3       st_busy        self-test running
+4       st_done        self-test finished, cleared when the next one starts
+5       reserved       0
+7:6     slot0          state of slot 0
+9:8     slot1          state of slot 1
+======= ============== ===================================================================
+
+A slot state is 0 FREE, 1 FILL or CORRECT, 2 READY (waiting to be sent) and 3 SEND.
+
+Self-test
+~~~~~~~~~
+
+Writing 1 to SELFTEST bit 0 while idle clears SELFTEST_RESULT and ``st_done`` and runs March C- over
+every RAM in parallel: the eight delay lines, the four histogram banks, the two record slots and the
+three coefficient copies. While it runs, STATUS bit 3 is high, the block is not idle and the crossing
+path writes no RAM. It ends within 2^18 cycles at ``NUM_SLOTS`` = 4096 with every word of every RAM zero,
+so the coefficient store reads 0 and software must reload it before the next run. Every port is then in
+error as after a delay change.
+
+====== ============================================
+Bits   RAM whose test failed
+====== ============================================
+7:0    delay line of port 0 to 7
+11:8   histogram bank 0 to 3
+13:12  record slot 0 and 1
+16:14  coefficient copy 0 to 2
+====== ============================================
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Write frame then read frame of the same address
+     - The read returns the written value, because frames are applied in line order.
+   * - Read frame then write frame of the same address
+     - The read-back carries the value captured at the read, even when the write arrives during the
+       read-back.
+   * - Counter read while events occur
+     - The value of some cycle within 8 cycles of the read's last sample. The order is free.
+   * - CLEAR and an event in the same cycle
+     - The counter ends at 0.
+   * - Run disable during a restart orbit
+     - It waits until the restart orbit ends. The read-out nibble is processed and sent, and the nibble
+       that began with the restart orbit is abandoned.
+   * - Run disable while a nibble is processed or sent
+     - Processing and sending complete. The block becomes idle only once both slots are FREE, so CFG
+       writes and self-test are refused until then.
+   * - Nibble start or soft reset during a restart orbit
+     - It waits until the restart orbit ends, as for run disable, then acts.
+   * - BCR whose adoption would fall in a restart orbit
+     - Not adopted. The first BCR after the restart orbit is adopted instead.
+   * - Soft reset while a record is being sent
+     - The record goes out whole. The other slot, if not FREE, is freed without being sent.
+   * - Readout start with both slots busy
+     - The nibble is dropped whole and counted in the next record's skip count.
+   * - Readout start in the cycle in which a CRC word is accepted
+     - The slot is still busy, so the nibble is dropped.
+   * - Several orbit-start commands pending at once
+     - See `Commands acting at an orbit start`_.
+   * - Two reads less than 36 crossings apart
+     - The second is refused by every chip and counted.
+   * - Run enable while a self-test runs
+     - Refused and counted.
