@@ -1,0 +1,130 @@
+#!/usr/bin/env python3
+"""Draw mutant lines with shuf and append them to the mutation table."""
+import argparse
+import os
+import re
+import subprocess
+import sys
+
+# Control logic lives in these units; the others form the data path.
+CONTROL_UNITS = ("cmd_rx", "orbit_seq", "regfile", "err_mgr")
+
+# Fixed operator list, tried in this order from a seeded start.
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (" + ", " - "),
+    (" - ", " + "),
+    (" < ", " <= "),
+    (" > ", " >= "),
+    (" >= ", " > "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" & ", " | "),
+    (" | ", " & "),
+    ("!", ""),
+    ("~", ""),
+]
+
+SKIP = re.compile(r"^\s*(//|`|module\b|endmodule|import\b|localparam\b|parameter\b|typedef\b|"
+                  r"input\b|output\b|logic\b|assert\b|assume\b|cover\b|property\b|\)|\(|end\b|"
+                  r"begin\b|else\s*$|default\b|function\b|endfunction|return\b)")
+
+
+def eligible(path):
+    rows = []
+    inside_assertion = False
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.rstrip("\n")
+            code = text.split("//", 1)[0]
+            if "property" in code or "assert" in code:
+                inside_assertion = True
+            if inside_assertion:
+                if ";" in code:
+                    inside_assertion = False
+                continue
+            if SKIP.match(code) or not code.strip():
+                continue
+            if any(old in code for old, _ in OPERATORS):
+                rows.append((path, number, text))
+    return rows
+
+
+def shuf_pick(lines, count, seed):
+    data = "".join(f"{index}\n" for index in range(len(lines)))
+    source = f"/tmp/ulm_mutant_seed_{seed}"
+    with open(source, "wb") as handle:
+        handle.write((str(seed) * 4096).encode())
+    out = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                         input=data, capture_output=True, text=True, check=True).stdout
+    return [lines[int(index)] for index in out.split()]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/table.tsv")
+    parser.add_argument("--units", required=True, help="comma-separated units to draw from")
+    parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--catch", required=True, help="unit=test pairs naming each unit's catching test")
+    args = parser.parse_args()
+
+    existing = set()
+    next_id = 1
+    if os.path.exists(args.table):
+        with open(args.table) as handle:
+            for line in handle:
+                if line.startswith("#") or not line.strip():
+                    continue
+                fields = line.rstrip("\n").split("\t")
+                existing.add((fields[1], fields[2]))
+                next_id = max(next_id, int(fields[0][1:]) + 1)
+
+    catch = dict(pair.split("=") for pair in args.catch.split(","))
+    units = args.units.split(",")
+    control = [unit for unit in units if unit in CONTROL_UNITS]
+    datapath = [unit for unit in units if unit not in CONTROL_UNITS]
+
+    def pool(unit_list):
+        rows = []
+        for unit in unit_list:
+            folder = os.path.join("rtl", unit)
+            for name in sorted(os.listdir(folder)):
+                if name.endswith(".sv") and "checker" not in name:
+                    rows.extend(eligible(os.path.join(folder, name)))
+        return [row for row in rows if (row[0], str(row[1])) not in existing]
+
+    halves = [(control, args.count // 2), (datapath, args.count - args.count // 2)]
+    if not control or not datapath:
+        halves = [(units, args.count)]
+    picked = []
+    for unit_list, count in halves:
+        candidates = pool(unit_list)
+        if len(candidates) < count:
+            sys.exit(f"only {len(candidates)} eligible lines in {unit_list}")
+        picked.extend(shuf_pick(candidates, count, args.seed))
+
+    new_rows = []
+    for offset, (path, number, text) in enumerate(picked):
+        choices = [(old, new) for old, new in OPERATORS if old in text]
+        old, new = choices[(args.seed + number + offset) % len(choices)]
+        mutated = text.replace(old, new, 1)
+        new_rows.append((f"M{next_id:02d}", path, str(number), text.strip(), mutated.strip(),
+                         catch[path.split("/")[1]]))
+        next_id += 1
+
+    header = not os.path.exists(args.table)
+    with open(args.table, "a") as handle:
+        if header:
+            handle.write("# id\tfile\tline\told text\tnew text\tcatching test\n")
+        for row in new_rows:
+            handle.write("\t".join(row) + "\n")
+    for row in new_rows:
+        print("\t".join(row))
+
+
+if __name__ == "__main__":
+    main()
