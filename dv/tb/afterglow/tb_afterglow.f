@@ -1,0 +1,12 @@
++define+ULM_NUM_SLOTS=4096
+rtl/common/ulm_pkg.sv
+rtl/common/ulm_ctx_if.sv
+rtl/common/ulm_cfg_if.sv
+rtl/common/ulm_job_if.sv
+rtl/common/ulm_coef_if.sv
+rtl/common/ulm_slot_if.sv
+rtl/common/ulm_err_if.sv
+rtl/common/ulm_stat_if.sv
+-f rtl/afterglow/afterglow.f
+rtl/afterglow/ulm_afterglow_checker.sv
+dv/tb/afterglow/tb_afterglow.sv

@@ -1,0 +1,597 @@
+// Unit testbench of the afterglow correction against a recursion model.
+module tb_afterglow;
+  import ulm_pkg::*;
+
+  localparam int WATCHDOG = 2_000_000;
+  localparam int FULL_STEPS = 2 * 4096 * 32;  // K = 128, L = 4096
+  localparam int OVERHEAD_MAX = 1000;
+  localparam int SLOT_ID = 1;
+
+  logic clk;
+  logic rst_n = 1'b0;
+  int   errors = 0;
+  int   cycles;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  task automatic fail(input string what);
+    errors++;
+    $error("%s", what);
+  endtask
+
+  // WATCHDOG
+  initial begin
+    cycles = 0;
+    forever begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > WATCHDOG) begin
+        $display("RESULT: FAIL tb_afterglow (watchdog)");
+        $fatal(1, "watchdog: test did not finish");
+      end
+    end
+  end
+
+  // DEVICE UNDER TEST
+  ulm_ctx_if ctx_bus ();
+  ulm_cfg_if cfg_bus ();
+  ulm_job_if job_bus ();
+  ulm_coef_if coef_bus ();
+  ulm_slot_if slot_bus ();
+  ulm_err_if err_bus ();
+  ulm_stat_if stat_bus ();
+
+  ulm_afterglow u_dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ctx  (ctx_bus),
+      .cfg  (cfg_bus),
+      .job  (job_bus),
+      .coef (coef_bus),
+      .slot (slot_bus),
+      .err  (err_bus),
+      .stat (stat_bus)
+  );
+
+  bind ulm_afterglow ulm_afterglow_checker u_checker (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .soft_reset     (ctx.soft_reset),
+      .afterglow_k    (cfg.cfg.afterglow_k),
+      .orbit_len      (cfg.cfg.orbit_len),
+      .job_start      (job.start),
+      .job_busy       (job.busy),
+      .job_done       (job.done),
+      .slot_req       (slot.req),
+      .slot_we        (slot.we),
+      .slot_addr      (slot.addr),
+      .slot_rvalid    (slot.rvalid),
+      .coef_req       (coef.req),
+      .coef_addr      (coef.addr),
+      .coef_ack       (coef.ack),
+      .err_valid      (err.valid),
+      .err_code       (err.ev.code),
+      .step_end       (step_end),
+      .result_pending (result_pending_q),
+      .y_valid        (y_valid),
+      .fill_consume   (fill_consume),
+      .fill_next_valid(fill_next_valid_q),
+      .result_bunch   (result_bunch_q),
+      .slot_event     (slot_event),
+      .coef_event     (coef_event),
+      .coef_hold      (coef_hold_q)
+  );
+
+  initial begin
+    ctx_bus.phase = '0;
+    ctx_bus.xing = 1'b0;
+    ctx_bus.ctx = '0;
+    ctx_bus.soft_reset = 1'b0;
+    cfg_bus.cfg = '0;
+    cfg_bus.ctrl = '0;
+    job_bus.start = 1'b0;
+    job_bus.slot = '0;
+    job_bus.tag = '0;
+  end
+
+  // SLOT SERVER
+  logic [SLOT_DATA_W-1:0] slot_mem[NUM_SLOTS];
+  logic [SLOT_DATA_W-1:0] slot_init[NUM_SLOTS];
+  bit slot_dbe[NUM_SLOTS];
+  bit slot_sbe[NUM_SLOTS];
+  bit slot_wflag[NUM_SLOTS];
+  int slot_writes;
+  logic [SLOT_RD_LAT-1:0] read_valid;
+  logic [SLOT_DATA_W-1:0] read_data[SLOT_RD_LAT];
+  logic [SLOT_RD_LAT-1:0] read_dbe;
+  logic [SLOT_RD_LAT-1:0] read_sbe;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid <= '0;
+    end else begin
+      read_valid <= {read_valid[SLOT_RD_LAT-2:0], slot_bus.req && !slot_bus.we};
+      for (int i = SLOT_RD_LAT - 1; i > 0; i--) begin
+        read_data[i] <= read_data[i-1];
+        read_dbe[i]  <= read_dbe[i-1];
+        read_sbe[i]  <= read_sbe[i-1];
+      end
+      read_data[0] <= slot_mem[slot_bus.addr];
+      read_dbe[0]  <= slot_dbe[slot_bus.addr];
+      read_sbe[0]  <= slot_sbe[slot_bus.addr];
+      if (slot_bus.req) begin
+        if (int'(slot_bus.slot) != SLOT_ID) begin
+          fail($sformatf("slot access to slot %0d", slot_bus.slot));
+        end
+        if (slot_bus.we) begin
+          slot_mem[slot_bus.addr] <= slot_bus.wdata;
+          slot_dbe[slot_bus.addr] <= 1'b0;
+          slot_sbe[slot_bus.addr] <= 1'b0;
+          slot_wflag[slot_bus.addr] <= slot_bus.wflag;
+          slot_writes <= slot_writes + 1;
+        end
+      end
+    end
+  end
+
+  assign slot_bus.rvalid = read_valid[SLOT_RD_LAT-1];
+  assign slot_bus.rdata  = read_data[SLOT_RD_LAT-1];
+  assign slot_bus.rdbe   = read_valid[SLOT_RD_LAT-1] && read_dbe[SLOT_RD_LAT-1];
+  assign slot_bus.rsbe   = read_valid[SLOT_RD_LAT-1] && read_sbe[SLOT_RD_LAT-1];
+
+  // COEFFICIENT STORE
+  logic [REG_DATA_W-1:0] coef_mem[COEF_WORDS];
+  int coef_disagree_addr = -1;
+  bit coef_disagree_all = 1'b0;
+  int coef_wait;
+  int coef_latency_max = 3;
+  logic [COEF_ADDR_W-1:0] coef_addr_seen;
+
+  always @(posedge clk) begin
+    coef_bus.ack <= 1'b0;
+    if (!rst_n) begin
+      coef_wait <= 0;
+    end else if (coef_wait > 1) begin
+      coef_wait <= coef_wait - 1;
+    end else if (coef_wait == 1) begin
+      coef_wait <= 0;
+      coef_bus.ack <= 1'b1;
+      coef_bus.rdata <= coef_mem[coef_addr_seen];
+      coef_bus.disagree <= coef_disagree_all || int'(coef_addr_seen) == coef_disagree_addr;
+    end else if (coef_bus.req && !coef_bus.ack) begin
+      coef_addr_seen <= coef_bus.addr;
+      coef_wait <= 1 + ($urandom % coef_latency_max);
+    end
+  end
+
+  // EVENT MONITOR
+  ulm_event_t events[$];
+
+  always @(posedge clk) begin
+    if (rst_n && err_bus.valid) begin
+      events.push_back(err_bus.ev);
+    end
+  end
+
+  // REFERENCE MODEL
+  int h[K_MAX+1];
+  logic [MU_W-1:0] x[NUM_SLOTS];
+  bit filled[NUM_SLOTS];
+  logic [MUC_W-1:0] muc_model[NUM_SLOTS];
+  logic [MUC_W-1:0] pedestal_model;
+  int y_clamps;
+  int muc_clamps;
+  int y_clamps_total = 0;
+  int muc_clamps_total = 0;
+
+  function automatic int sat(longint value, int bits);
+    longint high = (longint'(1) <<< (bits - 1)) - 1;
+    longint low = -(longint'(1) <<< (bits - 1));
+    if (value > high) return int'(high);
+    if (value < low) return int'(low);
+    return int'(value);
+  endfunction
+
+  function automatic int rounded_mean(longint sum, longint count);
+    longint magnitude;
+    longint quotient;
+    if (count == 0) return 0;
+    magnitude = (sum < 0) ? -sum : sum;
+    quotient  = (2 * magnitude + count) / (2 * count);
+    return int'((sum < 0) ? -quotient : quotient);
+  endfunction
+
+  task automatic run_model(input int k, input int len);
+    int passes;
+    int y[];
+    longint acc;
+    longint sum;
+    longint count;
+    longint value;
+    passes = 1 + (k + len - 1) / len;
+    y_clamps = 0;
+    muc_clamps = 0;
+    y = new[passes * len];
+    for (int t = 0; t < passes * len; t++) begin
+      acc = 0;
+      for (int j = 1; j <= k && j <= t; j++) begin
+        acc += longint'(h[j]) * longint'(y[t-j]);
+      end
+      value = longint'(x[t%len]) - ((acc + 32768) >>> 16);
+      y[t]  = sat(value, Y_W);
+      if (longint'(y[t]) != value) y_clamps++;
+    end
+    sum   = 0;
+    count = 0;
+    for (int b = 0; b < len; b++) begin
+      value = (longint'(y[(passes-1)*len+b]) + 1) >>> 1;
+      muc_model[b] = MUC_W'(sat(value, MUC_W));
+      if (longint'($signed(muc_model[b])) != value) muc_clamps++;
+      if (!filled[b]) begin
+        sum += longint'($signed(muc_model[b]));
+        count++;
+      end
+    end
+    pedestal_model = MUC_W'(rounded_mean(sum, count));
+    y_clamps_total += y_clamps;
+    muc_clamps_total += muc_clamps;
+  endtask
+
+  // STIMULUS
+  typedef enum int {
+    H_RANDOM,
+    H_SMALL,
+    H_MAX
+  } h_mode_e;
+
+  typedef enum int {
+    X_RANDOM,
+    X_LIMITS
+  } x_mode_e;
+
+  typedef enum int {
+    FILL_RANDOM,
+    FILL_FULL,
+    FILL_ABORT_GAP
+  } fill_mode_e;
+
+  function automatic logic [MU_W-1:0] random_raw(x_mode_e mode);
+    int pick = $urandom % 8;
+    if (mode == X_LIMITS || pick == 0) return ($urandom % 2 == 1) ? '1 : '0;
+    if (pick == 1) return MU_W'($urandom % 64);
+    return MU_W'($urandom);
+  endfunction
+
+  task automatic prepare(input int k, input int len, input h_mode_e h_mode, input x_mode_e x_mode,
+                         input fill_mode_e fill_mode);
+    for (int j = 0; j <= K_MAX; j++) begin
+      case (h_mode)
+        H_MAX:   h[j] = 32'hFFFF;
+        H_SMALL: h[j] = (j > k) ? 0 : int'($urandom % 512);
+        default: begin
+          case ($urandom % 8)
+            0: h[j] = 32'hFFFF;
+            1: h[j] = 0;
+            default: h[j] = int'($urandom % 65536);
+          endcase
+        end
+      endcase
+    end
+    h[0] = 0;
+    for (int i = 0; i < H_WORDS; i++) begin
+      coef_mem[i] = {16'(h[2*i+2]), 16'(h[2*i+1])};
+    end
+    // words beyond K hold stray values, which must be ignored
+    for (int j = k + 1; j <= K_MAX; j++) begin
+      h[j] = 0;
+    end
+    for (int i = COEF_GAIN_BASE; i < COEF_FILL_BASE; i++) begin
+      coef_mem[i] = $urandom;
+    end
+    for (int b = 0; b < NUM_SLOTS; b++) begin
+      case (fill_mode)
+        FILL_FULL: filled[b] = 1'b1;
+        FILL_ABORT_GAP: filled[b] = (b >= 3564 && b < 4095) ? 1'b0 : ((b % 40) < 36);
+        default: filled[b] = ($urandom % 3) != 0;
+      endcase
+    end
+    for (int i = 0; i < FILL_WORDS; i++) begin
+      for (int bit_index = 0; bit_index < 32; bit_index++) begin
+        coef_mem[COEF_FILL_BASE+i][bit_index] = filled[32*i+bit_index];
+      end
+    end
+    for (int b = 0; b < NUM_SLOTS; b++) begin
+      x[b] = random_raw(x_mode);
+      slot_mem[b] = {16'($urandom), x[b]};
+      slot_init[b] = slot_mem[b];
+      slot_dbe[b] = 1'b0;
+      slot_sbe[b] = 1'b0;
+      slot_wflag[b] = 1'b0;
+    end
+    slot_writes = 0;
+    coef_disagree_addr = -1;
+    events.delete();
+    cfg_bus.cfg.afterglow_k = K_W'(k);
+    cfg_bus.cfg.orbit_len   = LEN_W'(len);
+    if (len < 1 || len > NUM_SLOTS) fail($sformatf("orbit length %0d out of range", len));
+  endtask
+
+  task automatic start_job(input int tag);
+    @(negedge clk);
+    job_bus.start = 1'b1;
+    job_bus.slot  = 1'(SLOT_ID);
+    job_bus.tag   = NTAG_W'(tag % NUM_MAPS);
+    @(negedge clk);
+    job_bus.start = 1'b0;
+  endtask
+
+  task automatic wait_done(output int took, output logic [MUC_W-1:0] pedestal);
+    int begin_cycle = cycles;
+    while (!job_bus.done) begin
+      @(posedge clk);
+      #0.1;
+    end
+    pedestal = job_bus.pedestal;
+    took = cycles - begin_cycle;
+    @(posedge clk);
+  endtask
+
+  function automatic int count_events(ulm_ev_e code, int a, int tag);
+    int n = 0;
+    foreach (events[i]) begin
+      if (events[i].code == code && int'(events[i].a) == a && int'(events[i].tag) == tag) n++;
+    end
+    return n;
+  endfunction
+
+  task automatic check_results(input string name, input int k, input int len,
+                               input logic [MUC_W-1:0] pedestal, input int dbe_bunch);
+    int bad = 0;
+    for (int b = 0; b < NUM_SLOTS; b++) begin
+      logic [SLOT_DATA_W-1:0] expected;
+      expected = (b < len) ? {muc_model[b], x[b]} : slot_init[b];
+      if (slot_mem[b] !== expected) begin
+        if (bad < 5) begin
+          fail($sformatf("%s: bunch %0d holds %h, model %h", name, b, slot_mem[b], expected));
+        end
+        bad++;
+      end
+      if (b < len && slot_wflag[b] != (b == dbe_bunch)) begin
+        fail($sformatf("%s: bunch %0d written with wflag %0b", name, b, slot_wflag[b]));
+      end
+    end
+    if (bad > 0) begin
+      fail($sformatf("%s: %0d bunch words differ from the model", name, bad));
+    end
+    if (slot_writes != len) begin
+      fail($sformatf("%s: %0d slot writes, expected %0d", name, slot_writes, len));
+    end
+    if (pedestal !== pedestal_model) begin
+      fail($sformatf("%s: pedestal %0d, model %0d", name, $signed(pedestal), $signed(pedestal_model)
+           ));
+    end
+    $display(
+        "%s: K = %0d, L = %0d, pedestal %0d, %0d bunch words checked, %0d y and %0d mu clamped",
+        name, k, len, $signed(pedestal), len, y_clamps, muc_clamps);
+  endtask
+
+  task automatic run_case(input string name, input int k, input int len, input h_mode_e h_mode,
+                          input x_mode_e x_mode, input fill_mode_e fill_mode, output int took);
+    logic [MUC_W-1:0] pedestal;
+    prepare(k, len, h_mode, x_mode, fill_mode);
+    run_model(k, len);
+    start_job(k % NUM_MAPS);
+    wait_done(took, pedestal);
+    check_results(name, k, len, pedestal, -1);
+    if (events.size() != 0) begin
+      fail($sformatf("%s: %0d unexpected events", name, events.size()));
+    end
+  endtask
+
+  task automatic abort_job(input string name, input int delay);
+    prepare(64, 200, H_RANDOM, X_RANDOM, FILL_RANDOM);
+    start_job(1);
+    repeat (delay) @(posedge clk);
+    @(negedge clk);
+    ctx_bus.soft_reset = 1'b1;
+    @(negedge clk);
+    ctx_bus.soft_reset = 1'b0;
+    if (job_bus.busy || !stat_bus.ag_idle) fail($sformatf("%s: still busy after the abort", name));
+    for (int i = 0; i < 20000; i++) begin
+      @(posedge clk);
+      if (job_bus.done) fail($sformatf("%s: done after the abort", name));
+      if (slot_bus.req) fail($sformatf("%s: slot access after the abort", name));
+    end
+  endtask
+
+  // DIVIDER ALONE
+  logic divider_start = 1'b0;
+  logic signed [28:0] divider_sum;
+  logic [12:0] divider_count;
+  logic divider_done;
+  logic [MUC_W-1:0] divider_quotient;
+
+  ulm_afterglow_divider #(
+      .SUM_W  (29),
+      .COUNT_W(13)
+  ) u_divider (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .flush   (1'b0),
+      .start   (divider_start),
+      .sum     (divider_sum),
+      .count   (divider_count),
+      .done    (divider_done),
+      .quotient(divider_quotient)
+  );
+
+  task automatic divide_case(input longint sum, input int count);
+    @(negedge clk);
+    divider_sum   = 29'(sum);
+    divider_count = 13'(count);
+    divider_start = 1'b1;
+    @(negedge clk);
+    divider_start = 1'b0;
+    while (!divider_done) @(negedge clk);
+    if (divider_quotient !== MUC_W'(rounded_mean(sum, longint'(count)))) begin
+      fail($sformatf(
+           "divider: %0d / %0d gave %0d, model %0d",
+           sum,
+           count,
+           $signed(
+               divider_quotient
+           ),
+           rounded_mean(
+               sum, longint'(count)
+           )
+           ));
+    end
+  endtask
+
+  task automatic divider_tests();
+    int count;
+    longint sum;
+    longint offset;
+    divide_case(0, 0);
+    divide_case(5, 0);
+    divide_case(1, 2);
+    divide_case(-1, 2);
+    divide_case(3, 2);
+    divide_case(-3, 2);
+    divide_case(4096 * 32767, 4096);
+    divide_case(-4096 * 32768, 4096);
+    divide_case(-4095 * 32768, 4096);
+    for (int i = 0; i < 200; i++) begin
+      count = 1 + int'($urandom % 4096);
+      offset = longint'($urandom) % 7 - 3;
+      sum = longint'($signed(16'($urandom))) * longint'(count) / 2 + offset;
+      if (i % 4 == 0) begin
+        sum = (2 * (longint'($urandom) % 1000) + 1) * longint'(count) / 2;
+        if ($urandom % 2 == 1) sum = -sum;
+      end
+      divide_case(sum, count);
+    end
+    $display("divider: 209 cases checked");
+  endtask
+
+  // TEST SEQUENCE
+  initial begin
+    int took;
+    int dbe_bunch;
+    int sbe_bunch;
+    int disagree_word;
+    logic [MUC_W-1:0] pedestal;
+    void'($urandom(1));
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    if (!stat_bus.ag_idle || job_bus.busy) fail("not idle after reset");
+
+    divider_tests();
+
+    run_case("k0", 0, MIN_ORBIT, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
+    run_case("k1", 1, MIN_ORBIT, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
+    run_case("k4", 4, MIN_ORBIT, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
+    run_case("k127", 127, MIN_ORBIT, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
+    run_case("k128", 128, MIN_ORBIT, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
+    run_case("k128_hmax", 128, MIN_ORBIT, H_MAX, X_LIMITS, FILL_RANDOM, took);
+    run_case("k127_small", 127, MIN_ORBIT, H_SMALL, X_RANDOM, FILL_RANDOM, took);
+    run_case("k128_small", 128, MIN_ORBIT, H_SMALL, X_LIMITS, FILL_RANDOM, took);
+    run_case("k128_full", 128, MIN_ORBIT, H_SMALL, X_LIMITS, FILL_FULL, took);
+    run_case("k37_l100", 37, 100, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
+    run_case("k80_l80", 80, MIN_ORBIT, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
+    run_case("k128_l128", 128, 128, H_RANDOM, X_LIMITS, FILL_RANDOM, took);
+    run_case("k29_l96", 29, 96, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
+
+    // slot errors and a disagreeing coefficient copy
+    prepare(9, MIN_ORBIT, H_RANDOM, X_RANDOM, FILL_RANDOM);
+    dbe_bunch = 17;
+    sbe_bunch = 5;
+    disagree_word = 3;
+    slot_mem[dbe_bunch][3:0] = ~slot_mem[dbe_bunch][3:0];
+    x[dbe_bunch] = slot_mem[dbe_bunch][MU_W-1:0];
+    slot_dbe[dbe_bunch] = 1'b1;
+    slot_sbe[sbe_bunch] = 1'b1;
+    coef_disagree_addr = disagree_word;
+    run_model(9, MIN_ORBIT);
+    start_job(2);
+    wait_done(took, pedestal);
+    check_results("slot_errors", 9, MIN_ORBIT, pedestal, dbe_bunch);
+    if (count_events(EV_SLOT_DBE, dbe_bunch, 2) != 2) begin
+      fail($sformatf(
+           "slot_errors: %0d DBE events, expected one per pass",
+           count_events(
+               EV_SLOT_DBE, dbe_bunch, 2
+           )
+           ));
+    end
+    if (count_events(EV_SLOT_SBE, sbe_bunch, 2) != 2) begin
+      fail($sformatf(
+           "slot_errors: %0d SBE events, expected one per pass",
+           count_events(
+               EV_SLOT_SBE, sbe_bunch, 2
+           )
+           ));
+    end
+    if (count_events(EV_COEF_LOAD, disagree_word, 2) != 1) begin
+      fail($sformatf("slot_errors: no coefficient event for word %0d", disagree_word));
+    end
+    if (events.size() != 5) begin
+      fail($sformatf("slot_errors: %0d events, expected 5", events.size()));
+    end
+
+    // every coefficient read disagrees and every slot read is corrected
+    prepare(20, 200, H_RANDOM, X_RANDOM, FILL_RANDOM);
+    coef_disagree_all = 1'b1;
+    for (int b = 0; b < 200; b++) begin
+      slot_sbe[b] = 1'b1;
+    end
+    run_model(20, 200);
+    start_job(3);
+    wait_done(took, pedestal);
+    coef_disagree_all = 1'b0;
+    check_results("event_storm", 20, 200, pedestal, -1);
+    for (int b = 0; b < 200; b++) begin
+      if (count_events(EV_SLOT_SBE, b, 3) != 2) fail($sformatf("event_storm: bunch %0d", b));
+    end
+    for (int i = 0; i < 10; i++) begin
+      if (count_events(EV_COEF_LOAD, i, 3) != 1) fail($sformatf("event_storm: word %0d", i));
+    end
+    for (int i = 0; i < 7; i++) begin
+      if (count_events(EV_COEF_LOAD, COEF_FILL_BASE + i, 3) != 1) begin
+        fail($sformatf("event_storm: fill word %0d", i));
+      end
+    end
+    if (events.size() != 417) fail($sformatf("event_storm: %0d events", events.size()));
+
+    // aborts by soft reset in the run and in the load, each followed by a clean job
+    abort_job("abort_run", 3000);
+    run_case("after_abort_run", 64, 200, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
+    abort_job("abort_load", 12);
+    run_case("after_abort_load", 64, 200, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
+
+    // full orbit with an abort gap
+    run_case("k128_l4096", 128, 4096, H_SMALL, X_RANDOM, FILL_ABORT_GAP, took);
+    $display("k128_l4096: %0d cycles from job start to done (steps alone %0d)", took, FULL_STEPS);
+    if (took < FULL_STEPS || took > FULL_STEPS + OVERHEAD_MAX) begin
+      fail($sformatf(
+           "k128_l4096: %0d cycles, expected %0d plus at most %0d", took, FULL_STEPS, OVERHEAD_MAX
+           ));
+    end
+    if (!filled[4095] || filled[4094]) fail("abort gap not set up");
+
+    if (y_clamps_total == 0 || muc_clamps_total == 0) fail("saturation limits never reached");
+    errors += u_dut.u_checker.failures;
+    if (errors == 0) begin
+      $display("RESULT: PASS tb_afterglow");
+    end else begin
+      $display("RESULT: FAIL tb_afterglow (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+endmodule

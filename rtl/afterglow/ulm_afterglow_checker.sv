@@ -1,0 +1,211 @@
+// Bound assertions on the afterglow unit's job, slot and coefficient ports.
+module ulm_afterglow_checker
+  import ulm_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      soft_reset,
+    input logic    [        K_W-1:0] afterglow_k,
+    input logic    [      LEN_W-1:0] orbit_len,
+    input logic                      job_start,
+    input logic                      job_busy,
+    input logic                      job_done,
+    input logic                      slot_req,
+    input logic                      slot_we,
+    input logic    [    BUNCH_W-1:0] slot_addr,
+    input logic                      slot_rvalid,
+    input logic                      coef_req,
+    input logic    [COEF_ADDR_W-1:0] coef_addr,
+    input logic                      coef_ack,
+    input logic                      err_valid,
+    input ulm_ev_e                   err_code,
+    input logic                      step_end,
+    input logic                      result_pending,
+    input logic                      y_valid,
+    input logic                      fill_consume,
+    input logic                      fill_next_valid,
+    input logic    [    BUNCH_W-1:0] result_bunch,
+    input logic                      slot_event,
+    input logic                      coef_event,
+    input logic                      coef_hold
+);
+
+  localparam int STEP_MIN = 7;
+  localparam int STEP_W = 6;
+
+  logic [K_W-1:0] k_q;
+  logic [LEN_W-1:0] len_q;
+  logic [STEP_W-1:0] period_q;
+  logic [LEN_W-1:0] pass_reads_q;  // reads issued in the current pass
+  logic [LEN_W-1:0] pass_base_q;  // first step of the current pass
+  logic last_pass_q;
+  logic seen_read_q;
+  logic [STEP_W-1:0] since_read_q;
+  logic [LEN_W-1:0] writes_q;
+  logic [NUM_SLOTS-1:0] written_q;
+  logic slot_read;
+  logic slot_write;
+  logic accept;
+  logic [K_W-1:0] k_start;
+  logic [K_W-1:0] k_groups;
+
+  assign slot_read = slot_req && !slot_we;
+  assign slot_write = slot_req && slot_we;
+  assign accept = job_start && !job_busy;
+  assign k_start = (afterglow_k > K_W'(K_MAX)) ? K_W'(K_MAX) : afterglow_k;
+  assign k_groups = (k_start + K_W'(3)) >> 2;
+
+  // JOB TRACKING
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      seen_read_q <= 1'b0;
+      since_read_q <= '0;
+      pass_reads_q <= '0;
+      pass_base_q <= '0;
+      last_pass_q <= 1'b0;
+      writes_q <= '0;
+      written_q <= '0;
+    end else if (accept) begin
+      k_q <= k_start;
+      len_q <= orbit_len;
+      period_q <= STEP_W'((k_groups > K_W'(STEP_MIN)) ? k_groups : K_W'(STEP_MIN));
+      seen_read_q <= 1'b0;
+      since_read_q <= '0;
+      pass_reads_q <= '0;
+      pass_base_q <= '0;
+      last_pass_q <= k_start == '0;
+      writes_q <= '0;
+      written_q <= '0;
+    end else begin
+      if (since_read_q != '1) begin
+        since_read_q <= since_read_q + 1'b1;
+      end
+      if (slot_read) begin
+        seen_read_q  <= 1'b1;
+        since_read_q <= STEP_W'(1);
+        if (pass_reads_q == len_q - 1'b1) begin
+          pass_reads_q <= '0;
+          if (!last_pass_q) begin
+            pass_base_q <= pass_base_q + len_q;
+            last_pass_q <= pass_base_q + len_q >= LEN_W'(k_q);
+          end
+        end else begin
+          pass_reads_q <= pass_reads_q + 1'b1;
+        end
+      end
+      if (slot_write) begin
+        writes_q <= writes_q + 1'b1;
+        written_q[slot_addr] <= 1'b1;
+      end
+    end
+  end
+
+  int failures = 0;
+
+  function automatic void report(input string name);
+    failures++;
+    $error("%s failed", name);
+  endfunction
+
+  // JOB HANDSHAKE
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> !job_busy)
+  else report("a_start_idle");
+
+  a_busy_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset) accept |=> job_busy)
+  else report("a_busy_after_start");
+
+  a_busy_until_done :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+    job_busy && !job_done |=> job_busy)
+  else report("a_busy_until_done");
+
+  a_done_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) job_done |-> job_busy)
+  else report("a_done_while_busy");
+
+  a_idle_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n) job_done |=> !job_busy)
+  else report("a_idle_after_done");
+
+  a_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_reset |=> !job_busy)
+  else report("a_abort");
+
+  // SLOT ACCESS
+  a_slot_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !job_busy |-> !slot_req)
+  else report("a_slot_quiet");
+
+  a_write_last_pass :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+    slot_write |-> last_pass_q && seen_read_q)
+  else report("a_write_last_pass");
+
+  a_write_read_before :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+    slot_write |-> LEN_W'(slot_addr) < pass_reads_q || pass_reads_q == '0)
+  else report("a_write_read_before");
+
+  a_write_once :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+    slot_write |-> !written_q[slot_addr])
+  else report("a_write_once");
+
+  a_write_in_orbit :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+    slot_write |-> LEN_W'(slot_addr) < len_q)
+  else report("a_write_in_orbit");
+
+  a_every_bunch_written :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+    job_done |-> writes_q == len_q && pass_reads_q == '0 && last_pass_q)
+  else report("a_every_bunch_written");
+
+  a_step_period :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+    slot_read && seen_read_q |-> since_read_q == period_q)
+  else report("a_step_period");
+
+  a_read_return :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_rvalid |-> $past(
+      slot_read, SLOT_RD_LAT
+  ))
+  else report("a_read_return");
+
+  // COEFFICIENT HANDSHAKE
+  a_coef_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    coef_req && !coef_ack |=> coef_req && $stable(
+      coef_addr
+  ))
+  else report("a_coef_hold");
+
+  a_coef_ack_on_req :
+  assert property (@(posedge clk) disable iff (!rst_n) coef_ack |-> coef_req)
+  else report("a_coef_ack_on_req");
+
+  // INTERNAL INVARIANTS
+  a_result_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+    step_end |-> !result_pending || y_valid)
+  else report("a_result_in_time");
+
+  a_fill_word_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+    fill_consume && LEN_W'(result_bunch) < len_q - 1'b1 |-> fill_next_valid)
+  else report("a_fill_word_ready");
+
+  a_event_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+    slot_event && coef_hold |-> !coef_event)
+  else report("a_event_hold");
+
+  // EVENTS
+  a_event_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    err_valid |-> err_code inside {EV_SLOT_SBE, EV_SLOT_DBE, EV_COEF_LOAD})
+  else report("a_event_code");
+
+endmodule

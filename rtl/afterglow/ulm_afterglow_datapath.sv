@@ -1,0 +1,166 @@
+// History window, four MAC lanes and the subtract stage of the afterglow recursion.
+module ulm_afterglow_datapath
+  import ulm_pkg::*;
+#(
+    parameter int RING_W = 5
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     flush,        // abort, drop the results in flight
+    input  logic                     clear,        // job start, history and coefficients to zero
+    input  logic                     load,
+    input  logic                     load_odd,     // odd coefficient word
+    input  logic        [RING_W-1:0] load_pos,
+    input  logic        [   H_W-1:0] load_low,
+    input  logic        [   H_W-1:0] load_high,
+    input  logic        [RING_W-1:0] ring_last,
+    input  logic                     issue,
+    input  logic                     issue_first,
+    input  logic                     issue_last,   // k = 1 term, the step ends
+    input  logic        [RING_W-1:0] group,
+    input  logic        [  MU_W-1:0] x,            // raw mu of the step being finished
+    output logic signed [   Y_W-1:0] y,
+    output logic                     y_valid
+);
+
+  localparam int NUM_LANES = 4;
+  localparam int RING_DEPTH = K_MAX / NUM_LANES;
+  localparam int ACC_W = H_W + Y_W + 8;
+  localparam int ROUND_SHIFT = 16;
+  localparam logic signed [ACC_W-1:0] ROUND_HALF = ACC_W'(1) <<< (ROUND_SHIFT - 1);
+  localparam int CORR_W = ACC_W - ROUND_SHIFT;
+  localparam int DIFF_W = CORR_W + 2;
+  localparam logic signed [DIFF_W-1:0] Y_MAX = DIFF_W'((1 <<< (Y_W - 1)) - 1);
+  localparam logic signed [DIFF_W-1:0] Y_MIN = -DIFF_W'(1 <<< (Y_W - 1));
+
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+  } stage_t;
+
+  logic signed [Y_W-1:0] hist_q[K_MAX];  // hist_q[i] holds y[t-1-i]
+  logic signed [Y_W-1:0] taps[NUM_LANES][RING_DEPTH];
+  logic signed [ACC_W-1:0] acc[NUM_LANES];
+  logic [NUM_LANES-1:0] lane_load;
+  logic [H_W-1:0] lane_value[NUM_LANES];
+
+  stage_t operand_q;
+  stage_t part_q;
+  stage_t prod_q;
+  logic acc_done_q;
+  logic pair_valid_q;
+  logic sum_valid_q;
+  logic signed [ACC_W-1:0] pair_q[2];
+  logic signed [ACC_W-1:0] sum_q;
+  logic signed [CORR_W-1:0] corr;
+  logic signed [DIFF_W-1:0] diff;
+  logic signed [Y_W-1:0] y_next;
+
+  // CONTROL FLAGS
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      operand_q <= '0;
+      part_q <= '0;
+      prod_q <= '0;
+      acc_done_q <= 1'b0;
+      pair_valid_q <= 1'b0;
+      sum_valid_q <= 1'b0;
+      y_valid <= 1'b0;
+    end else begin
+      operand_q <= '{valid: issue, first: issue_first, last: issue_last};
+      part_q <= operand_q;
+      prod_q <= part_q;
+      acc_done_q <= prod_q.valid && prod_q.last;
+      pair_valid_q <= acc_done_q;
+      sum_valid_q <= pair_valid_q;
+      y_valid <= sum_valid_q;
+    end
+  end
+
+  // LANES
+  // Lane j takes the terms with k mod 4 = j. Word 2i holds h[4i+1] and h[4i+2],
+  // word 2i+1 holds h[4i+3] and h[4i+4].
+  assign lane_load[1]  = load && !load_odd;
+  assign lane_load[2]  = load && !load_odd;
+  assign lane_load[3]  = load && load_odd;
+  assign lane_load[0]  = load && load_odd;
+  assign lane_value[1] = load_low;
+  assign lane_value[2] = load_high;
+  assign lane_value[3] = load_low;
+  assign lane_value[0] = load_high;
+
+  for (genvar j = 0; j < NUM_LANES; j++) begin : g_lane
+    for (genvar m = 0; m < RING_DEPTH; m++) begin : g_tap
+      assign taps[j][m] = hist_q[NUM_LANES*m+(j+NUM_LANES-1)%NUM_LANES];
+    end
+
+    ulm_afterglow_lane #(
+        .RING_DEPTH(RING_DEPTH),
+        .RING_W    (RING_W),
+        .ACC_W     (ACC_W),
+        .ACC_INIT  ((j == 0) ? ROUND_HALF : '0)
+    ) u_lane (
+        .clk       (clk),
+        .clear     (clear),
+        .load      (lane_load[j]),
+        .load_pos  (load_pos),
+        .load_value(lane_value[j]),
+        .ring_last (ring_last),
+        .issue     (issue),
+        .group     (group),
+        .taps      (taps[j]),
+        .acc_en    (prod_q.valid),
+        .acc_first (prod_q.first),
+        .acc       (acc[j])
+    );
+  end
+
+  // LANE SUM
+  always_ff @(posedge clk) begin
+    if (acc_done_q) begin
+      pair_q[0] <= acc[0] + acc[1];
+      pair_q[1] <= acc[2] + acc[3];
+    end
+    if (pair_valid_q) begin
+      sum_q <= pair_q[0] + pair_q[1];
+    end
+  end
+
+  // SUBTRACT AND SATURATE
+  assign corr = CORR_W'(sum_q >>> ROUND_SHIFT);
+  assign diff = $signed({{(DIFF_W - MU_W) {1'b0}}, x}) - DIFF_W'(corr);
+
+  always_comb begin
+    if (diff > Y_MAX) begin
+      y_next = Y_W'(Y_MAX);
+    end else if (diff < Y_MIN) begin
+      y_next = Y_W'(Y_MIN);
+    end else begin
+      y_next = Y_W'(diff);
+    end
+  end
+
+  // HISTORY WINDOW
+  // The window shifts when a step ends, and the new y lands in entry 0 six
+  // cycles later. Entry 0 is read only in the last cycle of a step.
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      for (int i = 0; i < K_MAX; i++) begin
+        hist_q[i] <= '0;
+      end
+    end else begin
+      if (issue && issue_last) begin
+        for (int i = 1; i < K_MAX; i++) begin
+          hist_q[i] <= hist_q[i-1];
+        end
+      end
+      if (sum_valid_q) begin
+        hist_q[0] <= y_next;
+      end
+    end
+  end
+
+  assign y = hist_q[0];
+
+endmodule
