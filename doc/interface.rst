@@ -594,9 +594,9 @@ Words 7 to 14 carry the error map of the nibble (``ulm_map_t`` in the package). 
      - ``first_slot_dbe_bunch``.
 
 A port still waiting to rejoin after an earlier error raises no new event, so it shows only in the
-valid-group mask. A slot double-bit error during correction leaves the untrusted bitmap as it is. The
-recursion carries the error to later bunches, so a reader must treat every corrected value of a record
-with ``slot_dbe`` != 0 as untrusted.
+valid-group mask. A slot double-bit error read during correction also sets the untrusted bit of that
+bunch. The recursion carries the error to later bunches, so a reader must treat every corrected value
+of a record with ``slot_dbe`` != 0 as untrusted.
 
 CRC
 ~~~

@@ -1,0 +1,26 @@
+rtl/common/ulm_pkg.sv
+rtl/common/ulm_ctx_if.sv
+rtl/common/ulm_fast_if.sv
+rtl/common/ulm_reg_if.sv
+rtl/common/ulm_cfg_if.sv
+rtl/common/ulm_pdat_if.sv
+rtl/common/ulm_grp_if.sv
+rtl/common/ulm_rdo_if.sv
+rtl/common/ulm_slot_if.sv
+rtl/common/ulm_fill_if.sv
+rtl/common/ulm_job_if.sv
+rtl/common/ulm_coef_if.sv
+rtl/common/ulm_err_if.sv
+rtl/common/ulm_map_if.sv
+rtl/common/ulm_stat_if.sv
+rtl/common/ulm_bist_if.sv
+rtl/common/ulm_vote3.sv
+rtl/common/ulm_tmr_copy.sv
+rtl/common/ulm_tmr_reg.sv
+rtl/common/ulm_secded_enc.sv
+rtl/common/ulm_secded_dec.sv
+rtl/common/ulm_sram_sp.sv
+-f dv/ram/ram_models.f
+-f rtl/mu/mu.f
+rtl/mu/ulm_mu_checker.sv
+dv/tb/mu/tb_mu.sv

@@ -1,0 +1,594 @@
+// Smoke test of the mu unit against a bunch-level model over a few nibbles.
+module tb_mu;
+  import ulm_pkg::*;
+
+  localparam int ORBIT = 80;
+  localparam int NSIZE = 8;
+  localparam int ORBITS = 1 << NSIZE;
+  localparam int GAP_CROSSINGS = 24;
+  localparam int NIBBLES = 7;
+  localparam int WATCHDOG = 400_000;
+  localparam int STRAY_GROUP = 5;
+  localparam int FLAGGED_PORT = 2;
+  localparam int BAD_PORT = 6;  // uncorrectable and poisoned words
+  localparam int IMPLAUSIBLE_PORT = 7;
+  localparam int SATURATING_PORT = 6;  // this port and above see N0 = 0
+  localparam int SWEEP_NIBBLE = 5;
+  localparam int SHORT_NIBBLE = 2;  // crossings of 11 cycles
+  localparam int STRAY_MASK_BIT = 4 * NUM_GROUPS + STRAY_GROUP;  // mask above the counters
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  ulm_ctx_if ctx_bus ();
+  ulm_cfg_if cfg_bus ();
+  ulm_rdo_if rdo ();
+  ulm_coef_if coef ();
+  ulm_fill_if fill ();
+  ulm_slot_if slot ();
+  ulm_err_if err ();
+  ulm_stat_if stat ();
+
+  ulm_mu dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ctx  (ctx_bus),
+      .cfg  (cfg_bus),
+      .rdo  (rdo),
+      .coef (coef),
+      .fill (fill),
+      .slot (slot),
+      .err  (err),
+      .stat (stat)
+  );
+
+  bind ulm_mu ulm_mu_checker #(
+      .INPUT_DEPTH(INPUT_DEPTH)
+  ) u_checker (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (ctx.soft_reset),
+      .rdo_start  (rdo.start),
+      .rdo_valid  (rdo.valid),
+      .rdo_bunch  (rdo.bunch),
+      .rdo_done   (rdo.done),
+      .fill_claim (fill.claim),
+      .fill_avail (fill.avail),
+      .fill_int_wr(fill.int_wr),
+      .fill_done  (fill.done),
+      .slot_req   (slot.req),
+      .input_push (word_valid),
+      .input_pop  (input_pop),
+      .input_full (input_full),
+      .input_level(input_level)
+  );
+
+  int errors = 0;
+  int cycles = 0;
+
+  // MODEL STATE
+  int reference[LOG_TABLE_SIZE+1];
+  int recip[NUM_GROUPS+1];
+  int gain[NUM_GROUPS];
+  bit stray_mask[NUM_GROUPS];
+  int strike[NUM_GROUPS];
+  int zc[ORBIT][NUM_GROUPS];
+  int hs[ORBIT][NUM_GROUPS];
+  ulm_ecc_e ecc[ORBIT][NUM_PORTS];
+  bit excluded[ORBIT][NUM_PORTS];
+  int expect_raw[ORBIT];
+  bit expect_flag[ORBIT];
+  longint expect_int[2*NUM_GROUPS];
+  logic [NUM_GROUPS-1:0] expect_mask;
+  int expect_excluded;
+  int expect_saturated;
+
+  // OBSERVED
+  int got_writes;
+  int got_raw[ORBIT];
+  bit got_flag[ORBIT];
+  int got_addr[ORBIT];
+  int got_slot[ORBIT];
+  longint got_int[2*NUM_GROUPS];
+  int got_int_writes;
+  int got_done;
+  int got_done_slot;
+  logic [NUM_GROUPS-1:0] got_done_mask;
+  int got_excluded;
+  int got_saturated;
+  int got_coef_events;
+  int coef_event_addr;
+  int done_cycle;
+  int readout_end_cycle;
+  int worst_latency = 0;
+  int offered_slot = 0;
+  bit slot_free = 1'b1;
+  int disagree_addr = -1;
+  logic [5*NUM_GROUPS-1:0] upset;  // stray mask and strike counters
+  int crossing_cycles = NUM_PHASES;  // 11 while the sequencer skips the free phase
+
+  // LOG FORMULA
+  function automatic int model_mu(input int nsize, input int n0);
+    int exponent;
+    int mantissa;
+    int index;
+    int fraction;
+    int log_q16;
+    int distance;
+    if (n0 == 0) return int'(MU_SAT);
+    exponent = 0;
+    while ((n0 >> (exponent + 1)) != 0) exponent++;
+    mantissa = n0 << (12 - exponent);
+    index = (mantissa >> 4) % 256;
+    fraction = mantissa % 16;
+    log_q16 = exponent * LN2_Q16 + reference[index]
+        + (((reference[index+1] - reference[index]) * fraction + 8) >>> 4);
+    distance = nsize * LN2_Q16 - log_q16;
+    if (distance < 0) distance = 0;
+    return (distance + 8) >>> 4;
+  endfunction
+
+  function automatic int model_gained(input int n0, input int group_gain);
+    longint scaled;
+    if (n0 == 0) return int'(MU_SAT);
+    scaled = (longint'(model_mu(NSIZE, n0)) * group_gain + 8192) >>> 14;
+    return (scaled > 65535) ? 65535 : int'(scaled);
+  endfunction
+
+  // NIBBLE MODEL
+  task automatic model_nibble(input logic [NUM_PORTS-1:0] port_flags, input bit nib_bad);
+    bit nibble_valid[NUM_GROUPS];
+    bit port_excluded[NUM_PORTS];
+    bit clean[NUM_GROUPS];
+    longint clean_values[$];
+    int clean_count;
+    expect_excluded  = 0;
+    expect_saturated = 0;
+    for (int i = 0; i < 2 * NUM_GROUPS; i++) expect_int[i] = 0;
+    for (int p = 0; p < NUM_PORTS; p++) port_excluded[p] = 1'b0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      nibble_valid[g] = cfg_bus.cfg.group_enable[g] && !stray_mask[g]
+          && !port_flags[g/GROUPS_PER_PORT] && !nib_bad;
+      expect_mask[g] = nibble_valid[g];
+    end
+    for (int b = 0; b < ORBIT; b++) begin
+      longint sum;
+      int used;
+      bit untrusted;
+      bit saturated;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        excluded[b][p] = (ecc[b][p] == ECC_UNCORR) || (ecc[b][p] == ECC_POISON);
+        for (int j = 0; j < GROUPS_PER_PORT; j++) begin
+          int g;
+          g = GROUPS_PER_PORT * p + j;
+          if (zc[b][g] > ORBITS || hs[b][g] < ORBITS - zc[b][g]
+              || hs[b][g] > 16 * (ORBITS - zc[b][g])) begin
+            excluded[b][p] = 1'b1;
+          end
+        end
+        if (excluded[b][p]) begin
+          expect_excluded++;
+          port_excluded[p] = 1'b1;
+        end
+      end
+      sum = 0;
+      used = 0;
+      untrusted = 1'b0;
+      saturated = 1'b0;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        bit word_out;
+        int value;
+        word_out = excluded[b][g/GROUPS_PER_PORT];
+        value = model_gained(zc[b][g], gain[g]);
+        if (!word_out) begin
+          expect_int[2*g] += longint'(value);
+          expect_int[2*g+1] += longint'(hs[b][g]);
+        end
+        if (nibble_valid[g]) begin
+          if (word_out || zc[b][g] == 0) untrusted = 1'b1;
+          if (!word_out && zc[b][g] == 0) saturated = 1'b1;
+          if (!word_out && zc[b][g] != 0) begin
+            sum += longint'(value);
+            used++;
+          end
+        end
+      end
+      if (used == 0) expect_raw[b] = 0;
+      else begin
+        longint average;
+        average = (sum * recip[used] + 32768) >>> 16;
+        expect_raw[b] = (average > 65535) ? 65535 : int'(average);
+      end
+      expect_flag[b] = untrusted;
+      if (saturated) expect_saturated++;
+    end
+
+    // stray update
+    clean_count = 0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      clean[g] = cfg_bus.cfg.group_enable[g] && !port_flags[g/GROUPS_PER_PORT]
+          && !port_excluded[g/GROUPS_PER_PORT] && !nib_bad;
+      if (clean[g]) begin
+        clean_values.push_back(expect_int[2*g]);
+        clean_count++;
+      end
+    end
+    if (clean_count >= 1 && clean_count >= int'(cfg_bus.cfg.stray_min_clean)) begin
+      longint median;
+      longint band;
+      int strikes;
+      clean_values.sort();
+      median = clean_values[(clean_count-1)/2];
+      band = (median * longint'(cfg_bus.cfg.stray_frac)) >>> 8;
+      strikes = int'(cfg_bus.cfg.stray_strikes);
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        longint distance;
+        bit in_band;
+        if (!clean[g]) continue;
+        distance = expect_int[2*g] - median;
+        if (distance < 0) distance = -distance;
+        in_band = (distance <= band);
+        if (strikes == 0) begin
+          stray_mask[g] = 1'b0;
+          strike[g] = 0;
+        end else if (stray_mask[g] ? in_band : !in_band) begin
+          strike[g]++;
+          if (strike[g] == strikes) begin
+            stray_mask[g] = !stray_mask[g];
+            strike[g] = 0;
+          end
+        end else begin
+          strike[g] = 0;
+        end
+      end
+    end
+  endtask
+
+  // COEFFICIENT STORE
+  int coef_state = 0;
+  int coef_wait = 0;
+  int coef_addr = 0;
+
+  always @(posedge clk) begin
+    coef.ack <= 1'b0;
+    coef.disagree <= 1'b0;
+    if (!rst_n) coef_state <= 0;
+    else begin
+      case (coef_state)
+        0:
+        if (coef.req) begin
+          coef_wait  <= $urandom_range(0, 2);
+          coef_addr  <= int'(coef.addr);
+          coef_state <= 1;
+        end
+        1:
+        if (coef_wait == 0) begin
+          int word;
+          word = coef_addr - COEF_GAIN_BASE;
+          coef.ack <= 1'b1;
+          coef.rdata <= {16'(gain[2*word+1]), 16'(gain[2*word])};
+          coef.disagree <= (coef_addr == disagree_addr);
+          coef_state <= 2;
+        end else coef_wait <= coef_wait - 1;
+        default: coef_state <= 0;
+      endcase
+    end
+  end
+
+  // FORMATTER SIDE
+  assign fill.avail = slot_free;
+  assign fill.free_slot = 1'(offered_slot);
+  assign slot.rvalid = 1'b0;
+  assign slot.rdata = '0;
+  assign slot.rsbe = 1'b0;
+  assign slot.rdbe = 1'b0;
+
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > WATCHDOG) $fatal(1, "RESULT: FAIL tb_mu (watchdog after %0d cycles)", cycles);
+    if (rst_n && slot.req) begin
+      if (!slot.we) begin
+        errors++;
+        $error("slot read from the mu unit");
+      end else if (got_writes < ORBIT) begin
+        got_addr[got_writes] = int'(slot.addr);
+        got_raw[got_writes]  = int'(slot.wdata);
+        got_flag[got_writes] = slot.wflag;
+        got_slot[got_writes] = int'(slot.slot);
+      end
+      got_writes++;
+    end
+    if (rst_n && fill.int_wr) begin
+      got_int[int'(fill.int_idx)] = longint'(fill.int_data);
+      got_int_writes++;
+    end
+    if (rst_n && fill.done) begin
+      got_done++;
+      got_done_slot = int'(fill.done_slot);
+      got_done_mask = fill.done_mask;
+      done_cycle = cycles;
+    end
+    if (rst_n && rdo.done) readout_end_cycle = cycles;
+    if (rst_n && err.valid) begin
+      case (err.ev.code)
+        EV_EXCLUDED:  got_excluded++;
+        EV_SATURATED: got_saturated++;
+        EV_COEF_LOAD: begin
+          got_coef_events++;
+          coef_event_addr = int'(err.ev.a);
+        end
+        default: begin
+          errors++;
+          $error("unexpected event %s", err.ev.code.name());
+        end
+      endcase
+    end
+  end
+
+  // CROSSINGS
+  task automatic crossing(input int bunch, input bit restart, input bit discard, input int tag,
+                          input bit soft_reset, input int readout_tag, input bit readout,
+                          input logic [NUM_PORTS-1:0] port_flags, input bit nib_bad);
+    for (int phase = 0; phase < crossing_cycles; phase++) begin
+      @(negedge clk);
+      ctx_bus.phase = PHASE_W'(phase);
+      ctx_bus.xing = (phase == 0);
+      ctx_bus.soft_reset = (phase == 0) && soft_reset;
+      ctx_bus.ctx = '0;
+      ctx_bus.ctx.bunch = BUNCH_W'(bunch);
+      ctx_bus.ctx.tag = NTAG_W'(tag);
+      ctx_bus.ctx.restart = restart;
+      ctx_bus.ctx.discard = discard;
+      ctx_bus.ctx.run = 1'b1;
+      rdo.start = readout && bunch == 0 && phase == 0;
+      rdo.tag = NTAG_W'(readout_tag);
+      rdo.port_flags = port_flags;
+      rdo.nib_bad = nib_bad;
+      rdo.valid = 1'b0;
+      rdo.done = readout && bunch == ORBIT - 1 && phase == 10;
+      if (readout && phase >= 2 && phase < 2 + NUM_PORTS) begin
+        int port;
+        port = phase - 2;
+        rdo.valid = 1'b1;
+        rdo.bunch = BUNCH_W'(bunch);
+        rdo.port = 3'(port);
+        rdo.ecc = ecc[bunch][port];
+        for (int j = 0; j < GROUPS_PER_PORT; j++) begin
+          rdo.word[j].zc = ZC_W'(zc[bunch][GROUPS_PER_PORT*port+j]);
+          rdo.word[j].hs = HS_W'(hs[bunch][GROUPS_PER_PORT*port+j]);
+        end
+      end
+    end
+  endtask
+
+  task automatic idle_crossings(input int count, input int tag);
+    for (int c = 0; c < count; c++) crossing(c, 1'b0, 1'b0, tag, 1'b0, 0, 1'b0, '0, 1'b0);
+  endtask
+
+  // DATA
+  task automatic make_data(input int nibble);
+    for (int b = 0; b < ORBIT; b++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        int draw;
+        draw = $urandom_range(0, 199);
+        ecc[b][p] = (draw < 20) ? ECC_CORR : ECC_OK;
+        if (p == BAD_PORT && draw >= 190) ecc[b][p] = (draw >= 195) ? ECC_UNCORR : ECC_POISON;
+      end
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        int hit_crossings;
+        if (g == STRAY_GROUP && (nibble == 0 || nibble == 1 || nibble == 6)) begin
+          zc[b][g] = $urandom_range(20, 30);
+        end else if (g / GROUPS_PER_PORT >= SATURATING_PORT && $urandom_range(0, 49) == 0) begin
+          zc[b][g] = 0;
+        end else begin
+          zc[b][g] = $urandom_range(100, 120);
+        end
+        // leaves every count of used groups somewhere in the orbit
+        if (nibble == SWEEP_NIBBLE && b % 2 == 1) zc[b][g] = $urandom_range(1, 2);
+        if (nibble == SWEEP_NIBBLE && g < b % (NUM_GROUPS + 1)) zc[b][g] = 0;
+        if (ecc[b][g/GROUPS_PER_PORT] == ECC_POISON) zc[b][g] = int'(ZC_POISON);
+        hit_crossings = (zc[b][g] > ORBITS) ? 0 : ORBITS - zc[b][g];
+        hs[b][g] = $urandom_range(hit_crossings, 4 * hit_crossings);
+        if (g / GROUPS_PER_PORT == IMPLAUSIBLE_PORT)
+          case ($urandom_range(
+              0, 99
+          ))
+            0: hs[b][g] = 16 * hit_crossings + 1;
+            1: hs[b][g] = hit_crossings - 1;
+            2: zc[b][g] = ORBITS + 1;
+            default: ;
+          endcase
+      end
+    end
+  endtask
+
+  // COMPARE
+  task automatic check_nibble(input int nibble, input bit claimed, input int slot_index);
+    int mask_bits;
+    if (!claimed) begin
+      if (got_writes != 0 || got_int_writes != 0 || got_done != 0) begin
+        errors++;
+        $error("nibble %0d dropped, but %0d slot writes, %0d integral writes, %0d done", nibble,
+               got_writes, got_int_writes, got_done);
+      end
+    end else begin
+      if (got_writes != ORBIT) begin
+        errors++;
+        $error("nibble %0d: %0d slot writes", nibble, got_writes);
+      end
+      for (int b = 0; b < ORBIT && b < got_writes; b++) begin
+        if (got_addr[b] != b || got_slot[b] != slot_index || got_raw[b] != expect_raw[b]
+            || got_flag[b] != expect_flag[b]) begin
+          errors++;
+          $error(
+              "nibble %0d write %0d: slot %0d bunch %0d raw %0d flag %0d, expected bunch %0d raw %0d flag %0d",
+              nibble, b, got_slot[b], got_addr[b], got_raw[b], got_flag[b], b, expect_raw[b],
+              expect_flag[b]);
+        end
+      end
+      if (got_int_writes != 2 * NUM_GROUPS) begin
+        errors++;
+        $error("nibble %0d: %0d integral writes", nibble, got_int_writes);
+      end
+      for (int i = 0; i < 2 * NUM_GROUPS; i++) begin
+        if (got_int[i] != expect_int[i]) begin
+          errors++;
+          $error("nibble %0d integral %0d: %0d, expected %0d", nibble, i, got_int[i],
+                 expect_int[i]);
+        end
+      end
+      if (got_done != 1 || got_done_slot != slot_index || got_done_mask != expect_mask) begin
+        errors++;
+        $error("nibble %0d: %0d done, slot %0d mask %h, expected mask %h", nibble, got_done,
+               got_done_slot, got_done_mask, expect_mask);
+      end else if (done_cycle - readout_end_cycle > worst_latency) begin
+        worst_latency = done_cycle - readout_end_cycle;
+      end
+    end
+    if (got_excluded != expect_excluded || got_saturated != expect_saturated) begin
+      errors++;
+      $error("nibble %0d: %0d excluded and %0d saturated events, expected %0d and %0d", nibble,
+             got_excluded, got_saturated, expect_excluded, expect_saturated);
+    end
+    mask_bits = 0;
+    for (int g = 0; g < NUM_GROUPS; g++) mask_bits += stray_mask[g];
+    $display(
+        "nibble %0d: %0s, %0d excluded words, %0d saturated bunches, stray mask after %0d groups (group %0d %0b)",
+        nibble, claimed ? "claimed" : "dropped", expect_excluded, expect_saturated, mask_bits,
+        STRAY_GROUP, stray_mask[STRAY_GROUP]);
+  endtask
+
+  task automatic clear_observed();
+    got_writes = 0;
+    got_int_writes = 0;
+    got_done = 0;
+    got_excluded = 0;
+    got_saturated = 0;
+    for (int i = 0; i < 2 * NUM_GROUPS; i++) got_int[i] = -1;
+  endtask
+
+  // STIMULUS
+  initial begin
+    for (int i = 0; i <= LOG_TABLE_SIZE; i++) begin
+      reference[i] = int'($floor(65536.0 * $ln(1.0 + real'(i) / real'(LOG_TABLE_SIZE)) + 0.5));
+    end
+    recip[0] = 0;
+    recip[1] = 65536;
+    for (int c = 2; c <= NUM_GROUPS; c++) recip[c] = int'($floor(65536.0 / real'(c) + 0.5));
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      gain[g] = $urandom_range(15500, 17300);
+      stray_mask[g] = 1'b0;
+      strike[g] = 0;
+    end
+    gain[7] = 65535;
+    gain[12] = 0;
+
+    cfg_bus.cfg = '0;
+    cfg_bus.cfg.group_enable = 32'h7FFF_FFFF;
+    cfg_bus.cfg.orbit_len = LEN_W'(ORBIT);
+    cfg_bus.cfg.nibble_size = NSIZE_W'(NSIZE);
+    cfg_bus.cfg.stray_frac = 8'd38;
+    cfg_bus.cfg.stray_strikes = 4'd2;
+    cfg_bus.cfg.stray_min_clean = 6'd8;
+    cfg_bus.ctrl = '0;
+    ctx_bus.phase = '0;
+    ctx_bus.xing = 1'b0;
+    ctx_bus.soft_reset = 1'b0;
+    ctx_bus.ctx = '0;
+    rdo.start = 1'b0;
+    rdo.valid = 1'b0;
+    rdo.done = 1'b0;
+    rdo.tag = '0;
+    rdo.port_flags = '0;
+    rdo.nib_bad = 1'b0;
+    rdo.bunch = '0;
+    rdo.port = '0;
+    rdo.word = '0;
+    rdo.ecc = ECC_OK;
+    coef.ack = 1'b0;
+    coef.rdata = '0;
+    coef.disagree = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+
+    // run start: discard restart, then counting
+    disagree_addr = COEF_GAIN_BASE + 3;
+    clear_observed();
+    got_coef_events = 0;
+    for (int b = 0; b < ORBIT; b++) crossing(b, 1'b1, 1'b1, 0, 1'b0, 0, 1'b0, '0, 1'b0);
+    idle_crossings(GAP_CROSSINGS, 0);
+    if (got_coef_events != 1 || coef_event_addr != COEF_GAIN_BASE + 3) begin
+      errors++;
+      $error("%0d coefficient events at %0d, expected one at %0d", got_coef_events,
+             coef_event_addr, COEF_GAIN_BASE + 3);
+    end
+    disagree_addr = -1;
+
+    for (int nibble = 0; nibble < NIBBLES; nibble++) begin
+      logic [NUM_PORTS-1:0] port_flags;
+      bit nib_bad;
+      bit claimed;
+      int slot_index;
+      port_flags = (nibble == 1) ? NUM_PORTS'(1 << FLAGGED_PORT) : '0;
+      nib_bad = (nibble == 3);
+      slot_free = (nibble != 4);
+      claimed = slot_free;
+      slot_index = offered_slot;
+      crossing_cycles = (nibble == SHORT_NIBBLE) ? NUM_PHASES - 1 : NUM_PHASES;
+      make_data(nibble);
+      model_nibble(port_flags, nib_bad);
+      clear_observed();
+      for (int b = 0; b < ORBIT; b++) begin
+        crossing(b, 1'b1, 1'b0, (nibble + 1) % NUM_MAPS, 1'b0, nibble % NUM_MAPS, 1'b1, port_flags,
+                 nib_bad);
+      end
+      crossing_cycles = NUM_PHASES;
+      idle_crossings(GAP_CROSSINGS, (nibble + 1) % NUM_MAPS);
+      check_nibble(nibble, claimed, slot_index);
+      if (claimed) offered_slot = 1 - offered_slot;
+      if (!stat.mu_idle) begin
+        errors++;
+        $error("mu unit not idle after nibble %0d", nibble);
+      end
+
+      // an upset in one copy of the stray state is outvoted and rewritten
+      if (nibble == 1) begin
+        @(negedge clk);
+        upset = dut.u_stray.u_state.g_copy[1].u_copy.state;
+        upset[STRAY_MASK_BIT] = !upset[STRAY_MASK_BIT];
+        force dut.u_stray.u_state.g_copy[1].u_copy.state = upset;
+        @(negedge clk);
+        if (dut.u_stray.u_state.g_copy[1].u_copy.state == dut.u_stray.u_state.g_copy[0].u_copy.state) begin
+          errors++;
+          $error("upset was not injected into the stray copy");
+        end
+        release dut.u_stray.u_state.g_copy[1].u_copy.state;
+        repeat (2) @(negedge clk);
+        if (dut.u_stray.u_state.g_copy[1].u_copy.state != dut.u_stray.u_state.g_copy[0].u_copy.state) begin
+          errors++;
+          $error("upset in one stray copy was not rewritten");
+        end
+      end
+
+      // soft reset before the last nibble clears the stray state
+      if (nibble == NIBBLES - 2) begin
+        crossing(0, 1'b0, 1'b0, 0, 1'b1, 0, 1'b0, '0, 1'b0);
+        for (int b = 0; b < ORBIT; b++) crossing(b, 1'b1, 1'b1, 0, 1'b0, 0, 1'b0, '0, 1'b0);
+        idle_crossings(GAP_CROSSINGS, 0);
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          stray_mask[g] = 1'b0;
+          strike[g] = 0;
+        end
+      end
+    end
+
+    $display("latency from readout done to fill done %0d cycles, worst input buffer level %0d",
+             worst_latency, dut.u_checker.worst_level);
+    if (errors == 0) $display("RESULT: PASS tb_mu");
+    else $display("RESULT: FAIL tb_mu (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule

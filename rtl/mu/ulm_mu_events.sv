@@ -1,0 +1,80 @@
+// Event queue taking several sources per cycle and sending one event per cycle.
+module ulm_mu_events
+  import ulm_pkg::*;
+#(
+    parameter int SOURCES = 3,
+    parameter int DEPTH   = 16
+) (
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                flush,
+    input  logic          [        SOURCES-1:0] in_valid,
+    input  ulm_event_t                          in_event[SOURCES],
+    output logic                                empty,
+    output logic          [$clog2(DEPTH+1)-1:0] level,
+           ulm_err_if.src                       err
+);
+
+  localparam int PTR_W = $clog2(DEPTH);
+  localparam int LEVEL_W = $clog2(DEPTH + 1);
+
+  ulm_event_t store[DEPTH];
+  logic [PTR_W-1:0] write_ptr;
+  logic [PTR_W-1:0] read_ptr;
+  logic [LEVEL_W-1:0] pushes;
+  logic pop;
+
+  always_comb begin
+    pushes = '0;
+    for (int s = 0; s < SOURCES; s++) pushes = pushes + LEVEL_W'(in_valid[s]);
+  end
+
+  assign empty = (level == '0);
+  assign pop   = !empty;
+
+  // POINTERS
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      write_ptr <= '0;
+      read_ptr  <= '0;
+      level     <= '0;
+    end else begin
+      write_ptr <= write_ptr + PTR_W'(pushes);
+      read_ptr  <= read_ptr + PTR_W'(pop);
+      level     <= level + pushes - LEVEL_W'(pop);
+    end
+  end
+
+  // STORAGE
+  always_ff @(posedge clk) begin
+    logic [PTR_W-1:0] slot;
+    slot = write_ptr;
+    for (int s = 0; s < SOURCES; s++) begin
+      if (in_valid[s]) begin
+        store[slot] <= in_event[s];
+        slot = slot + PTR_W'(1);
+      end
+    end
+  end
+
+  // OUTPUT
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) err.valid <= 1'b0;
+    else err.valid <= pop;
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) err.ev <= store[read_ptr];
+  end
+
+  // ASSERTIONS
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (32'(level) + 32'(pushes) - 32'(pop)) <= DEPTH)
+  else $error("event queue overflow");
+
+  if ((DEPTH & (DEPTH - 1)) != 0) begin : g_depth_check
+    $error("event queue depth must be a power of two");
+  end
+
+endmodule

@@ -1,0 +1,68 @@
+// Unsigned multiplier taking a few bits of the second operand per pipeline stage.
+module ulm_mu_mult #(
+    parameter int A_W = 16,
+    parameter int B_W = 16,
+    parameter int CHUNK_W = 4,
+    parameter int TAG_W = 1
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               in_valid,
+    input  logic [    A_W-1:0] in_a,
+    input  logic [    B_W-1:0] in_b,
+    input  logic [  TAG_W-1:0] in_tag,
+    output logic               out_valid,
+    output logic [A_W+B_W-1:0] out_product,
+    output logic [  TAG_W-1:0] out_tag
+);
+
+  localparam int STAGES = (B_W + CHUNK_W - 1) / CHUNK_W;
+  localparam int PAD_W = STAGES * CHUNK_W;
+  localparam int P_W = A_W + B_W;
+
+  logic [STAGES-1:0] valid_q;
+  logic [A_W-1:0] a_q[STAGES];
+  logic [PAD_W-1:0] b_q[STAGES];
+  logic [P_W-1:0] sum_q[STAGES];
+  logic [TAG_W-1:0] tag_q[STAGES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) valid_q <= '0;
+    else valid_q <= {valid_q[STAGES-2:0], in_valid};
+  end
+
+  // PARTIAL PRODUCTS
+  for (genvar s = 0; s < STAGES; s++) begin : g_stage
+    logic [A_W-1:0] a_in;
+    logic [PAD_W-1:0] b_in;
+    logic [P_W-1:0] sum_in;
+    logic [TAG_W-1:0] tag_in;
+    logic [A_W+CHUNK_W-1:0] partial;
+
+    if (s == 0) begin : g_first
+      assign a_in   = in_a;
+      assign b_in   = PAD_W'(in_b);
+      assign sum_in = '0;
+      assign tag_in = in_tag;
+    end else begin : g_next
+      assign a_in   = a_q[s-1];
+      assign b_in   = b_q[s-1];
+      assign sum_in = sum_q[s-1];
+      assign tag_in = tag_q[s-1];
+    end
+
+    assign partial = a_in * b_in[s*CHUNK_W+:CHUNK_W];
+
+    always_ff @(posedge clk) begin
+      a_q[s]   <= a_in;
+      b_q[s]   <= b_in;
+      sum_q[s] <= sum_in + (P_W'(partial) << (s * CHUNK_W));
+      tag_q[s] <= tag_in;
+    end
+  end
+
+  assign out_valid   = valid_q[STAGES-1];
+  assign out_product = sum_q[STAGES-1];
+  assign out_tag     = tag_q[STAGES-1];
+
+endmodule
