@@ -422,8 +422,9 @@ number of used groups:
 - otherwise raw[b] = min(0xFFFF, (S * R[c] + 32768) >> 16), with S the sum of mu_g over the used
   groups, R[c] = round(65536 / c) for c = 2 to 32 and R[1] = 65536.
 
-The bunch is untrusted when some nibble-valid group was left out (excluded word or N0 = 0). Each
-nibble-valid group left out for N0 = 0 raises one ``EV_SATURATED``.
+The bunch is untrusted when some nibble-valid group was left out (excluded word or N0 = 0). A bunch
+with at least one nibble-valid group left out for N0 = 0 raises one ``EV_SATURATED``, so the map's
+``saturated`` field counts bunches.
 
 Integrals
 ~~~~~~~~~
