@@ -1,0 +1,81 @@
+// Assertions on the command receiver, bound to ulm_cmd_rx.
+module ulm_cmd_rx_checker
+  import ulm_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input logic       xing,
+    input logic [3:0] fast,
+    input logic       wr,
+    input logic       rd,
+    input logic       rvalid,
+    input logic [4:0] errors,
+    input logic       rdbk_out,
+    input logic       rdbk_oe,
+    input logic       line_busy,
+    input logic [7:0] surv
+);
+
+  localparam int GAP_W = 6;
+  localparam int MIN_CROSSING = NUM_PHASES - 1;
+  localparam int RVALID_LIMIT = 8;
+
+  logic [GAP_W-1:0] since_fast;
+  logic             any_fast;
+
+  assign any_fast = fast != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_fast <= '1;
+    else if (any_fast) since_fast <= '0;
+    else if (since_fast != '1) since_fast <= since_fast + 1'b1;
+  end
+
+  // CROSSING STROBE
+  a_xing_single :
+  assert property (@(posedge clk) disable iff (!rst_n) xing |=> !xing);
+
+  // FAST COMMANDS
+  a_fast_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fast));
+
+  a_fast_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) any_fast |-> $past(xing, 2));
+
+  a_fast_per_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      any_fast |-> since_fast >= GAP_W'(MIN_CROSSING - 1));
+
+  // REGISTER BUS
+  a_wr_rd_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(wr && rd));
+
+  a_bus_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr || rd || errors != '0) |-> $past(
+      xing, 2
+  ));
+
+  a_rvalid_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) rd |-> ##[1:RVALID_LIMIT] rvalid);
+
+  // READ-BACK LINE
+  a_oe_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) rdbk_oe |-> line_busy);
+
+  a_out_needs_oe :
+  assert property (@(posedge clk) disable iff (!rst_n) rdbk_out |-> rdbk_oe);
+
+  a_line_after_xing :
+  assert property (@(posedge clk) disable iff (!rst_n) ($changed(
+      rdbk_oe
+  ) || $changed(
+      rdbk_out
+  )) |-> $past(
+      xing
+  ));
+
+  // SURVEILLANCE
+  a_surv_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) surv < 8'(SURVEILLANCE));
+
+endmodule
