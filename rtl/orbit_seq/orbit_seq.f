@@ -1,1 +1,2 @@
+rtl/orbit_seq/ulm_orbit_phase.sv
 rtl/orbit_seq/ulm_orbit_seq.sv

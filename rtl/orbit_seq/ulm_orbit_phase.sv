@@ -1,0 +1,121 @@
+// Triplicated twelve-phase counter locked to the bunch strobe, with strobe check and relock.
+module ulm_orbit_phase
+  import ulm_pkg::*;
+(
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               bx_strobe,
+    output logic [PHASE_W-1:0] phase,
+    output logic               locked,
+    output logic               xing,
+    output logic               cross_end,    // last cycle of a crossing
+    output logic               strobe_first  // first mismatch of a relock episode
+);
+
+  localparam int LAST_LATE = 6;  // strobe phases 1..6 are taken as late, 7..11 as early
+  localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(NUM_PHASES - 1);
+  localparam logic [PHASE_W-1:0] SKIP_PHASE = PHASE_W'(NUM_PHASES - 2);
+
+  typedef struct packed {
+    logic locked;
+    logic [PHASE_W-1:0] phase;
+    logic [PHASE_W-1:0] hold_left;  // extra cycles of phase 11 in this crossing
+    logic [PHASE_W-1:0] skip_left;  // crossings that still skip phase 11
+  } phase_t;
+
+  localparam int STATE_W = $bits(phase_t);
+
+  phase_t state_q;
+  phase_t state_d;
+  logic [STATE_W-1:0] state_copy[3];
+
+  // TRIPLICATED STATE
+  for (genvar i = 0; i < 3; i++) begin : g_copy
+    ulm_tmr_copy #(
+        .WIDTH(STATE_W)
+    ) u_copy (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .d    (state_d),
+        .q    (state_copy[i])
+    );
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Copy disagreement is outvoted and rewritten here, nothing else is done with it.
+  ulm_vote3 #(
+      .WIDTH(STATE_W)
+  ) u_vote (
+      .a       (state_copy[0]),
+      .b       (state_copy[1]),
+      .c       (state_copy[2]),
+      .y       (state_q),
+      .mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // STROBE CHECK
+  logic               relocking;
+  logic               mismatch;
+  logic               aligned;
+  logic               episode;
+  logic               cand_valid;
+  logic [PHASE_W-1:0] cand_phase;
+  logic               relock_now;
+
+  assign relocking = (state_q.hold_left != '0) || (state_q.skip_left != '0);
+  assign xing = state_q.locked && (state_q.phase == '0);
+  assign aligned = xing && bx_strobe;
+  assign mismatch = state_q.locked && !relocking &&
+      ((bx_strobe && state_q.phase != '0) || (xing && !bx_strobe));
+  assign strobe_first = mismatch && !episode;
+  assign relock_now = mismatch && bx_strobe && cand_valid && (cand_phase == state_q.phase);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      episode    <= 1'b0;
+      cand_valid <= 1'b0;
+      cand_phase <= '0;
+    end else begin
+      if (mismatch) episode <= 1'b1;
+      else if (aligned && !relocking) episode <= 1'b0;
+
+      if (relock_now || aligned) begin
+        cand_valid <= 1'b0;
+      end else if (mismatch && bx_strobe) begin
+        cand_valid <= 1'b1;
+        cand_phase <= state_q.phase;
+      end
+    end
+  end
+
+  // PHASE ADVANCE
+  always_comb begin
+    state_d = state_q;
+    if (!state_q.locked) begin
+      if (bx_strobe) begin
+        state_d.locked = 1'b1;
+        state_d.phase  = PHASE_W'(1);
+      end
+    end else if (state_q.phase == LAST_PHASE && state_q.hold_left != '0) begin
+      state_d.hold_left = state_q.hold_left - 1'b1;
+    end else if (state_q.phase == LAST_PHASE) begin
+      state_d.phase = '0;
+    end else if (state_q.phase == SKIP_PHASE && state_q.skip_left != '0) begin
+      state_d.phase     = '0;
+      state_d.skip_left = state_q.skip_left - 1'b1;
+    end else begin
+      state_d.phase = state_q.phase + 1'b1;
+    end
+
+    if (relock_now) begin
+      if (state_q.phase <= PHASE_W'(LAST_LATE)) state_d.hold_left = state_q.phase;
+      else state_d.skip_left = PHASE_W'(NUM_PHASES) - state_q.phase;
+    end
+  end
+
+  assign phase     = state_q.phase;
+  assign locked    = state_q.locked;
+  assign cross_end = state_q.locked && state_d.phase == '0;
+
+endmodule

@@ -1,0 +1,18 @@
+// Checker binding for the orbit sequencer, listed only by testbenches.
+bind ulm_orbit_seq ulm_orbit_seq_checker u_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .locked         (locked),
+    .phase          (phase),
+    .xing           (xing),
+    .soft_reset     (ctx.soft_reset),
+    .bunch          (count_q.bunch),
+    .restart        (count_q.restart),
+    .discard        (count_q.discard),
+    .orbit_in_nibble(count_q.orbit_in_nibble),
+    .orbit_len      (orbit_len),
+    .slot_push      (slot_push),
+    .slot_pop       (slot_pop),
+    .slot_valid     (slot_valid),
+    .err_valid      (err.valid)
+);

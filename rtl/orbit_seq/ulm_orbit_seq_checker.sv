@@ -1,0 +1,84 @@
+// Assertions on the orbit sequencer, bound to ulm_orbit_seq.
+module ulm_orbit_seq_checker
+  import ulm_pkg::*;
+#(
+    parameter int NUM_EV_SLOTS = 6
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    locked,
+    input logic [     PHASE_W-1:0] phase,
+    input logic                    xing,
+    input logic                    soft_reset,
+    input logic [     BUNCH_W-1:0] bunch,
+    input logic                    restart,
+    input logic                    discard,
+    input logic [     NSIZE_MAX:0] orbit_in_nibble,
+    input logic [       LEN_W-1:0] orbit_len,
+    input logic [NUM_EV_SLOTS-1:0] slot_push,
+    input logic [NUM_EV_SLOTS-1:0] slot_pop,
+    input logic [NUM_EV_SLOTS-1:0] slot_valid,
+    input logic                    err_valid
+);
+
+  localparam int GAP_W = 5;
+  localparam int MAX_CROSSING = 2 * NUM_PHASES - 1;
+  localparam int STABLE_W = 5;
+
+  logic [GAP_W-1:0] since_xing;
+  logic [STABLE_W-1:0] len_stable;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_xing <= '0;
+    else if (xing) since_xing <= GAP_W'(1);
+    else if (since_xing != '0 && since_xing != '1) since_xing <= since_xing + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) len_stable <= '0;
+    else if (orbit_len != $past(orbit_len)) len_stable <= '0;
+    else if (len_stable != '1) len_stable <= len_stable + 1'b1;
+  end
+
+  // PHASE
+  a_phase_range :
+  assert property (@(posedge clk) disable iff (!rst_n) phase < PHASE_W'(NUM_PHASES));
+
+  a_xing_phase0 :
+  assert property (@(posedge clk) disable iff (!rst_n) xing == (locked && phase == '0));
+
+  a_xing_single :
+  assert property (@(posedge clk) disable iff (!rst_n) xing |=> !xing);
+
+  a_crossing_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xing && since_xing != '0 |-> since_xing >= GAP_W'(NUM_PHASES - 1) &&
+          since_xing <= GAP_W'(MAX_CROSSING));
+
+  a_soft_reset_xing :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_reset |-> xing);
+
+  // CONTEXT
+  a_bunch_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xing && orbit_len != '0 && len_stable == '1 |-> LEN_W'(bunch) < orbit_len);
+
+  a_restart_first_orbit :
+  assert property (@(posedge clk) disable iff (!rst_n) restart |-> orbit_in_nibble == '0);
+
+  a_restart_at_orbit_start :
+  assert property (@(posedge clk) disable iff (!rst_n) xing && restart && !$past(
+      restart
+  ) |-> bunch == '0);
+
+  a_discard_in_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) discard |-> restart);
+
+  // EVENT QUEUE
+  a_slot_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_push & slot_valid & ~slot_pop) == '0);
+
+  a_event_from_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> $past(slot_pop != '0));
+
+endmodule
