@@ -1,0 +1,842 @@
+// Directed test of the register file, coefficient store, error maps and self-test.
+`timescale 1ns / 1ps
+module tb_regs;
+  import ulm_pkg::*;
+
+  localparam int HIST_WORDS = 2 * NUM_SLOTS;
+  localparam int NUM_SOURCES = 6;
+  localparam int NUM_CODES = int'(EV_TIMEOUT) + 1;
+  localparam int WATCHDOG = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   errors = 0;
+  int   cycles = 0;
+
+  always #1 clk = ~clk;
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG) $fatal(1, "watchdog: test did not finish");
+  end
+
+  // INTERFACES
+  ulm_reg_if reg_bus ();
+  ulm_cfg_if cfg_bus ();
+  ulm_coef_if coef_mu ();
+  ulm_coef_if coef_ag ();
+  ulm_stat_if stat ();
+  ulm_ctx_if ctx_bus ();
+  ulm_map_if map_bus ();
+  ulm_err_if err_src[NUM_SOURCES] ();
+  ulm_bist_if #(.NUM_RAMS(NUM_PORTS)) bist_prx ();
+  ulm_bist_if #(.NUM_RAMS(NUM_BANKS)) bist_acc ();
+  ulm_bist_if #(.NUM_RAMS(NUM_REC_SLOTS)) bist_fmt ();
+  ulm_bist_if #(.NUM_RAMS(3)) bist_rf ();
+
+  // DESIGN
+  ulm_regfile u_regfile (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .reg_bus(reg_bus),
+      .cfg    (cfg_bus),
+      .coef_mu(coef_mu),
+      .coef_ag(coef_ag),
+      .stat   (stat),
+      .bist   (bist_rf)
+  );
+
+  ulm_err_mgr u_err_mgr (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .ctx     (ctx_bus),
+      .cfg     (cfg_bus),
+      .err_seq (err_src[0]),
+      .err_prx (err_src[1]),
+      .err_acc (err_src[2]),
+      .err_mu  (err_src[3]),
+      .err_ag  (err_src[4]),
+      .err_fmt (err_src[5]),
+      .map     (map_bus),
+      .stat    (stat),
+      .bist_prx(bist_prx),
+      .bist_acc(bist_acc),
+      .bist_fmt(bist_fmt),
+      .bist_rf (bist_rf)
+  );
+
+  // UNIT RAMS UNDER SELF-TEST
+  logic [PORT_HIT_W+PORT_TAG_W:0] prx_rdata[NUM_PORTS];
+  logic [127:0] acc_rdata[NUM_BANKS];
+  logic [SLOT_WORD_W-1:0] fmt_rdata[NUM_REC_SLOTS];
+
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_prx
+    ulm_sram_sp #(
+        .WORDS(DELAY_DEPTH),
+        .BITS (PORT_HIT_W + PORT_TAG_W + 1)
+    ) u_ram (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .ce       (1'b0),
+        .we       (1'b0),
+        .addr     ('0),
+        .wdata    ('0),
+        .rdata    (prx_rdata[i]),
+        .bist     (bist_prx.cmd),
+        .bist_fail(bist_prx.fail[i])
+    );
+  end
+
+  for (genvar i = 0; i < NUM_BANKS; i++) begin : g_acc
+    ulm_sram_sp #(
+        .WORDS(HIST_WORDS),
+        .BITS (128)
+    ) u_ram (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .ce       (1'b0),
+        .we       (1'b0),
+        .addr     ('0),
+        .wdata    ('0),
+        .rdata    (acc_rdata[i]),
+        .bist     (bist_acc.cmd),
+        .bist_fail(bist_acc.fail[i])
+    );
+  end
+
+  for (genvar i = 0; i < NUM_REC_SLOTS; i++) begin : g_fmt
+    ulm_sram_sp #(
+        .WORDS(NUM_SLOTS),
+        .BITS (SLOT_WORD_W)
+    ) u_ram (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .ce       (1'b0),
+        .we       (1'b0),
+        .addr     ('0),
+        .wdata    ('0),
+        .rdata    (fmt_rdata[i]),
+        .bist     (bist_fmt.cmd),
+        .bist_fail(bist_fmt.fail[i])
+    );
+  end
+
+  // EVENT DRIVERS
+  logic       [NUM_SOURCES-1:0] drv_valid;
+  ulm_event_t [NUM_SOURCES-1:0] drv_ev;
+
+  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_src
+    assign err_src[s].valid = drv_valid[s];
+    assign err_src[s].ev    = drv_ev[s];
+  end
+
+  // CHECK TASKS
+  task automatic check(input bit ok, input string what);
+    if (!ok) begin
+      errors++;
+      $error("%s", what);
+    end
+  endtask
+
+  task automatic check_eq(input logic [31:0] got, input logic [31:0] want, input string what);
+    if (got !== want) begin
+      errors++;
+      $error("%s: got %08h, expected %08h", what, got, want);
+    end
+  endtask
+
+  // REGISTER BUS
+  task automatic bus_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data);
+    @(negedge clk);
+    reg_bus.wr    = 1'b1;
+    reg_bus.addr  = addr;
+    reg_bus.wdata = data;
+    @(negedge clk);
+    reg_bus.wr = 1'b0;
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic bus_read(input logic [REG_ADDR_W-1:0] addr, output logic [31:0] data);
+    int waited;
+    @(negedge clk);
+    reg_bus.rd   = 1'b1;
+    reg_bus.addr = addr;
+    @(negedge clk);
+    reg_bus.rd = 1'b0;
+    waited = 1;
+    while (!reg_bus.rvalid && waited <= 8) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(reg_bus.rvalid === 1'b1, $sformatf("read of %03h not answered within 8 cycles", addr));
+    data = reg_bus.rdata;
+  endtask
+
+  task automatic expect_read(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] want,
+                             input string what);
+    logic [31:0] data;
+    bus_read(addr, data);
+    check_eq(data, want, $sformatf("%s (address %03h)", what, addr));
+  endtask
+
+  // REGISTER FILE COUNTERS
+  int rf_expect[NUM_RF_COUNT];
+  bit coef_vote_known = 1'b0;  // power-up RAM contents disagree until the store is loaded
+
+  task automatic check_rf_counts(input string when);
+    for (int i = 0; i < NUM_RF_COUNT; i++) begin
+      if (i == RFC_COEF_VOTE && !coef_vote_known) continue;
+      expect_read(REG_RF_COUNT + REG_ADDR_W'(i), rf_expect[i], $sformatf(
+                  "rf counter %0d %s", i, when));
+    end
+  endtask
+
+  // CONFIGURATION SHADOW
+  typedef struct {
+    logic [REG_ADDR_W-1:0] addr;
+    logic [31:0] mask;
+    logic [31:0] reset;
+  } reg_desc_t;
+
+  reg_desc_t config_regs[$];
+  logic [31:0] shadow[logic [REG_ADDR_W-1:0]];
+
+  function automatic logic [31:0] gmask_reset(input int word);
+    logic [15:0] low;
+    logic [15:0] high;
+    low  = 16'h000F << (4 * ((2 * word) % 4));
+    high = 16'h000F << (4 * ((2 * word + 1) % 4));
+    return {high, low};
+  endfunction
+
+  task automatic build_config_table();
+    config_regs.push_back('{REG_ORBIT_LEN, 32'h0000_1FFF, 32'(NUM_SLOTS)});
+    config_regs.push_back('{REG_BC_OFFSET, 32'h0000_0FFF, 32'h0});
+    config_regs.push_back('{REG_NIBBLE_SIZE, 32'h0000_000F, 32'd8});
+    config_regs.push_back('{REG_AFTERGLOW_K, 32'h0000_00FF, 32'h0});
+    config_regs.push_back('{REG_STRAY, 32'h003F_0FFF, 32'h0});
+    config_regs.push_back('{REG_GROUP_ENABLE, 32'hFFFF_FFFF, 32'hFFFF_FFFF});
+    config_regs.push_back('{REG_PORT_DELAY0, 32'h3F3F_3F3F, 32'h0});
+    config_regs.push_back('{REG_PORT_DELAY1, 32'h3F3F_3F3F, 32'h0});
+    config_regs.push_back('{REG_LE_WINDOW0, 32'h3F3F_3F3F, 32'h3838_3838});
+    config_regs.push_back('{REG_LE_WINDOW1, 32'h3F3F_3F3F, 32'h3838_3838});
+    for (int i = 0; i < 4; i++) begin
+      config_regs.push_back('{REG_CHAN_MASK + REG_ADDR_W'(i), 32'hFFFF_FFFF, 32'hFFFF_FFFF});
+    end
+    for (int i = 0; i < 16; i++) begin
+      config_regs.push_back('{REG_GROUP_MASK + REG_ADDR_W'(i), 32'hFFFF_FFFF, gmask_reset(i)});
+    end
+    foreach (config_regs[i]) shadow[config_regs[i].addr] = config_regs[i].reset;
+  endtask
+
+  // expected configuration record, built from the register layout
+  function automatic ulm_cfg_t expected_cfg();
+    ulm_cfg_t c;
+    logic [31:0] word;
+    c                 = '0;
+    c.orbit_len       = shadow[REG_ORBIT_LEN][12:0];
+    c.bc_offset       = shadow[REG_BC_OFFSET][11:0];
+    c.nibble_size     = shadow[REG_NIBBLE_SIZE][3:0];
+    c.afterglow_k     = shadow[REG_AFTERGLOW_K][7:0];
+    c.stray_min_clean = shadow[REG_STRAY][21:16];
+    c.stray_strikes   = shadow[REG_STRAY][11:8];
+    c.stray_frac      = shadow[REG_STRAY][7:0];
+    c.group_enable    = shadow[REG_GROUP_ENABLE];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      word            = shadow[REG_PORT_DELAY0+REG_ADDR_W'(p/4)];
+      c.port_delay[p] = word[8*(p%4)+:6];
+      word            = shadow[REG_LE_WINDOW0+REG_ADDR_W'(p/4)];
+      c.le_first[p]   = word[8*(p%4)+:3];
+      c.le_last[p]    = word[8*(p%4)+3+:3];
+      word            = shadow[REG_CHAN_MASK+REG_ADDR_W'(p/2)];
+      c.chan_mask[p]  = word[16*(p%2)+:16];
+    end
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      word            = shadow[REG_GROUP_MASK+REG_ADDR_W'(g/2)];
+      c.group_mask[g] = word[16*(g%2)+:16];
+    end
+    return c;
+  endfunction
+
+  task automatic check_config(input string when);
+    foreach (config_regs[i]) begin
+      expect_read(config_regs[i].addr, shadow[config_regs[i].addr], $sformatf("config %s", when));
+    end
+    check(cfg_bus.cfg === expected_cfg(), $sformatf("voted configuration record %s", when));
+  endtask
+
+  function automatic logic [31:0] legal_value(input logic [REG_ADDR_W-1:0] addr);
+    logic [31:0] value;
+    value = $urandom;
+    if (addr == REG_NIBBLE_SIZE) value = 32'(NSIZE_MIN + $urandom_range(0, NSIZE_MAX - NSIZE_MIN));
+    if (addr == REG_AFTERGLOW_K) value = 32'($urandom_range(0, K_MAX));
+    return value;
+  endfunction
+
+  // COEFFICIENT SHADOW
+  logic [31:0] coef_shadow[COEF_WORDS];
+
+  function automatic logic [REG_ADDR_W-1:0] coef_reg_addr(input int word);
+    if (word < COEF_FILL_BASE) return REG_COEF_H + REG_ADDR_W'(word);
+    return REG_COEF_FILL + REG_ADDR_W'(word - COEF_FILL_BASE);
+  endfunction
+
+  task automatic coef_client_read(input bit use_ag, input int word, output logic [31:0] data,
+                                  output logic disagree);
+    int waited;
+    @(negedge clk);
+    if (use_ag) begin
+      coef_ag.req  = 1'b1;
+      coef_ag.addr = COEF_ADDR_W'(word);
+    end else begin
+      coef_mu.req  = 1'b1;
+      coef_mu.addr = COEF_ADDR_W'(word);
+    end
+    waited = 0;
+    while (!(use_ag ? coef_ag.ack : coef_mu.ack) && waited < 20) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < 20, "coefficient client not acknowledged");
+    data     = use_ag ? coef_ag.rdata : coef_mu.rdata;
+    disagree = use_ag ? coef_ag.disagree : coef_mu.disagree;
+    @(negedge clk);
+    if (use_ag) coef_ag.req = 1'b0;
+    else coef_mu.req = 1'b0;
+  endtask
+
+  task automatic coef_client_burst(input bit use_ag, input int count);
+    logic [31:0] data;
+    logic disagree;
+    int word;
+    for (int i = 0; i < count; i++) begin
+      word = $urandom_range(0, COEF_WORDS - 1);
+      coef_client_read(use_ag, word, data, disagree);
+      check_eq(data, coef_shadow[word], $sformatf("client %0d word %0d", use_ag, word));
+      check(!disagree, "client saw a disagreement on a clean store");
+    end
+  endtask
+
+  // ERROR MAP MODEL
+  ulm_map_t model_map  [ NUM_MAPS];
+  int       model_count[NUM_CODES];
+
+  function automatic logic [15:0] sat16(input logic [15:0] v);
+    return (v == 16'hFFFF) ? v : v + 16'd1;
+  endfunction
+
+  function automatic logic [7:0] sat8(input logic [7:0] v);
+    return (v == 8'hFF) ? v : v + 8'd1;
+  endfunction
+
+  // field rules, applied one event at a time
+  // map position word of an event position {port[14:12], bunch[11:0]}
+  function automatic logic [31:0] place(input logic [31:0] a);
+    return {1'b1, 15'd0, a[14:12], 1'b0, a[11:0]};
+  endfunction
+
+  // lowest bunch first, then lowest port
+  function automatic bit lower(input logic [31:0] a, input logic [31:0] word);
+    return {a[11:0], a[14:12]} < {word[11:0], word[15:13]};
+  endfunction
+
+  task automatic model_apply(input ulm_event_t e);
+    ulm_map_t m;
+    m = model_map[e.tag];
+    case (e.code)
+      EV_PORT_PARITY: m.w7.port_flags |= e.a[7:0];
+      EV_PORT_TAG: begin
+        m.w7.port_flags |= e.a[7:0];
+        m.w7.port_tag_flags |= e.a[7:0];
+      end
+      EV_BCR_EARLY, EV_BCR_LATE, EV_BCR_MISSING, EV_BCR_JUMP, EV_STROBE: begin
+        if (e.code == EV_BCR_EARLY) m.w7.bcr_early = 1'b1;
+        if (e.code == EV_BCR_LATE) m.w7.bcr_late = 1'b1;
+        if (e.code == EV_BCR_MISSING) m.w7.bcr_missing = 1'b1;
+        if (e.code == EV_BCR_JUMP || e.code == EV_STROBE) begin
+          if (!m.w7.bcr_jump && !m.w7.strobe) m.jump_pos = e.b;
+          m.w7.all_invalid = 1'b1;
+        end
+        if (e.code == EV_BCR_JUMP) m.w7.bcr_jump = 1'b1;
+        if (e.code == EV_STROBE) m.w7.strobe = 1'b1;
+        else if (e.code != EV_BCR_JUMP) m.w7.bcr_count = sat8(m.w7.bcr_count);
+      end
+      EV_HIST_SBE: m.hist_sbe = sat16(m.hist_sbe);
+      EV_HIST_DBE: begin
+        m.hist_dbe = sat16(m.hist_dbe);
+        if (!m.hist_first[31] || lower(e.a, m.hist_first)) m.hist_first = place(e.a);
+      end
+      EV_EXCLUDED: begin
+        m.excluded = sat16(m.excluded);
+        if (!m.excl_first[31] || lower(e.a, m.excl_first)) m.excl_first = place(e.a);
+      end
+      EV_SATURATED: m.saturated = sat16(m.saturated);
+      EV_SLOT_SBE: m.slot_sbe = sat16(m.slot_sbe);
+      EV_SLOT_DBE: begin
+        m.slot_dbe = sat16(m.slot_dbe);
+        if (!m.w14.first_slot_dbe_valid || e.a[11:0] < m.w14.first_slot_dbe_bunch) begin
+          m.w14.first_slot_dbe_valid = 1'b1;
+          m.w14.first_slot_dbe_bunch = e.a[11:0];
+        end
+      end
+      EV_COEF_LOAD: m.w14.coef_events = sat8(m.w14.coef_events);
+      EV_TIMEOUT: m.w7.timeout = 1'b1;
+      default: ;
+    endcase
+    model_map[e.tag] = m;
+  endtask
+
+  // set one cycle of events and apply them to the model: openings first, then source order
+  task automatic apply_events(input logic [NUM_SOURCES-1:0] valid,
+                              input ulm_event_t evs[NUM_SOURCES], input bit soft_reset);
+    drv_valid = valid;
+    for (int s = 0; s < NUM_SOURCES; s++) drv_ev[s] = evs[s];
+    ctx_bus.soft_reset = soft_reset;
+    if (soft_reset) begin
+      for (int t = 0; t < NUM_MAPS; t++) model_map[t] = '0;
+    end
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      if (valid[s]) begin
+        model_count[evs[s].code]++;
+        if (evs[s].code == EV_NIB_OPEN) begin
+          model_map[evs[s].tag]             = '0;
+          model_map[evs[s].tag].nibble      = evs[s].a;
+          model_map[evs[s].tag].first_orbit = evs[s].b;
+        end
+      end
+    end
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      if (valid[s] && evs[s].code != EV_NIB_OPEN) model_apply(evs[s]);
+    end
+  endtask
+
+  task automatic drive_events(input logic [NUM_SOURCES-1:0] valid,
+                              input ulm_event_t evs[NUM_SOURCES], input bit soft_reset);
+    @(negedge clk);
+    apply_events(valid, evs, soft_reset);
+  endtask
+
+  task automatic random_cycle(input bit allow_soft_reset);
+    logic [NUM_SOURCES-1:0] valid;
+    ulm_event_t evs[NUM_SOURCES];
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      valid[s] = ($urandom_range(0, 99) < 60);
+      evs[s]   = random_event(s == 0);
+    end
+    apply_events(valid, evs, allow_soft_reset && ($urandom_range(0, 199) == 0));
+  endtask
+
+  task automatic idle_events();
+    @(negedge clk);
+    drv_valid          = '0;
+    ctx_bus.soft_reset = 1'b0;
+  endtask
+
+  function automatic ulm_event_t random_event(input bit allow_open);
+    ulm_event_t e;
+    int code;
+    code = allow_open ? $urandom_range(1, NUM_CODES - 1) : $urandom_range(2, NUM_CODES - 1);
+    e.code = ulm_ev_e'(code);
+    e.tag  = NTAG_W'($urandom);
+    e.a    = $urandom;
+    e.b    = $urandom;
+    return e;
+  endfunction
+
+  // Events of the request cycle belong to the handed-over map, later ones to the cleared entry.
+  task automatic take_map(input logic [NTAG_W-1:0] tag, input string what, input bit busy = 1'b0);
+    ulm_map_t want;
+    @(negedge clk);
+    map_bus.req = 1'b1;
+    map_bus.tag = tag;
+    if (busy) random_cycle(1'b1);
+    want = model_map[tag];
+    model_map[tag] = '0;
+    @(negedge clk);
+    map_bus.req = 1'b0;
+    if (busy) random_cycle(1'b0);
+    check(!map_bus.ack, "map acknowledged after one cycle");
+    @(negedge clk);
+    if (busy) random_cycle(1'b0);
+    check(map_bus.ack === 1'b1, "map not acknowledged two cycles after the request");
+    if (map_bus.map !== want) begin
+      errors++;
+      $error("%s: map of tag %0d differs\n got  %p\n want %p", what, tag, map_bus.map, want);
+    end
+  endtask
+
+  task automatic check_em_counts(input string when);
+    for (int k = 0; k < 64; k++) begin
+      expect_read(REG_EM_COUNT + REG_ADDR_W'(k), (k < NUM_CODES) ? model_count[k] : 0, $sformatf(
+                  "event counter %0d %s", k, when));
+    end
+  endtask
+
+  // SELF-TEST TASKS
+  task automatic wait_selftest_done();
+    logic [31:0] status;
+    int polls;
+    polls = 0;
+    do begin
+      repeat (200) @(negedge clk);
+      bus_read(REG_STATUS, status);
+      polls++;
+    end while (!status[4] && polls < 500);
+    check(status[4] && !status[3], "self-test did not finish");
+  endtask
+
+  task automatic check_rams_zero(input string when);
+    int bad;
+    bad = 0;
+    for (int a = 0; a < DELAY_DEPTH; a++) begin
+      if (g_prx[0].u_ram.g_macro.g_row[0].g_col[0].g_k3.u_macro.u_core.peek(a) !== '0) bad++;
+      if (g_prx[7].u_ram.g_macro.g_row[0].g_col[0].g_k3.u_macro.u_core.peek(a) !== '0) bad++;
+    end
+    for (int a = 0; a < 256; a++) begin
+      if (g_acc[0].u_ram.g_macro.g_row[0].g_col[0].g_k2.u_macro.u_core.peek(a) !== '0) bad++;
+      if (g_acc[2].u_ram.g_macro.g_row[1].g_col[0].g_k2.u_macro.u_core.peek(a) !== '0) bad++;
+      if (g_acc[2].u_ram.g_macro.g_row[0].g_col[0].g_k2.u_macro.u_core.peek(a) !== '0) bad++;
+      if (g_fmt[1].u_ram.g_macro.g_row[0].g_col[0].g_k1.u_macro.u_core.peek(a) !== '0) bad++;
+    end
+    for (int a = 0; a < COEF_WORDS; a++) begin
+      if (u_regfile.u_coef.g_copy[0].u_ram.g_ff.mem[a] !== '0) bad++;
+      if (u_regfile.u_coef.g_copy[1].u_ram.g_ff.mem[a] !== '0) bad++;
+      if (u_regfile.u_coef.g_copy[2].u_ram.g_ff.mem[a] !== '0) bad++;
+    end
+    check(bad == 0, $sformatf("%0d RAM words not zero %s", bad, when));
+  endtask
+
+  // STIMULUS
+  initial begin
+    logic [31:0] data;
+    logic [31:0] value;
+    logic disagree;
+    logic [12:0] len_before;
+    ulm_event_t evs[NUM_SOURCES];
+    logic [NUM_SOURCES-1:0] valid;
+
+    reg_bus.wr          = 1'b0;
+    reg_bus.rd          = 1'b0;
+    reg_bus.addr        = '0;
+    reg_bus.wdata       = '0;
+    reg_bus.err_opcode  = 1'b0;
+    reg_bus.err_parity  = 1'b0;
+    reg_bus.err_release = 1'b0;
+    reg_bus.err_guard   = 1'b0;
+    reg_bus.err_busy    = 1'b0;
+    stat.seq_idle       = 1'b1;
+    stat.seq_locked     = 1'b1;
+    stat.seq_run        = 1'b0;
+    stat.acc_idle       = 1'b1;
+    stat.mu_idle        = 1'b1;
+    stat.ag_idle        = 1'b1;
+    stat.fmt_idle       = 1'b1;
+    stat.fmt_slot_state = 4'b0000;
+    ctx_bus.phase       = '0;
+    ctx_bus.xing        = 1'b0;
+    ctx_bus.ctx         = '0;
+    ctx_bus.soft_reset  = 1'b0;
+    map_bus.req         = 1'b0;
+    map_bus.tag         = '0;
+    coef_mu.req         = 1'b0;
+    coef_mu.addr        = '0;
+    coef_ag.req         = 1'b0;
+    coef_ag.addr        = '0;
+    drv_valid           = '0;
+    drv_ev              = '0;
+    foreach (rf_expect[i]) rf_expect[i] = 0;
+    foreach (model_count[i]) model_count[i] = 0;
+    foreach (model_map[i]) model_map[i] = '0;
+    build_config_table();
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+
+    // RESET VALUES
+    expect_read(REG_ID, ID_VALUE, "identifier");
+    expect_read(REG_CONTROL, 32'h0, "control after reset");
+    expect_read(REG_STATUS, 32'h0000_0005, "status after reset");
+    check_config("after reset");
+    check_rf_counts("after reset");
+
+    // CONFIGURATION WRITE AND READ
+    for (int round = 0; round < 3; round++) begin
+      foreach (config_regs[i]) begin
+        value = legal_value(config_regs[i].addr);
+        bus_write(config_regs[i].addr, value);
+        shadow[config_regs[i].addr] = value & config_regs[i].mask;
+      end
+      check_config($sformatf("after write round %0d", round));
+    end
+
+    // RANGE REFUSALS
+    bus_write(REG_NIBBLE_SIZE, 32'd10);
+    shadow[REG_NIBBLE_SIZE] = 32'd10;
+    bus_write(REG_NIBBLE_SIZE, 32'd7);
+    bus_write(REG_NIBBLE_SIZE, 32'd13);
+    bus_write(REG_AFTERGLOW_K, 32'd128);
+    shadow[REG_AFTERGLOW_K] = 32'd128;
+    bus_write(REG_AFTERGLOW_K, 32'd129);
+    rf_expect[RFC_WRITE_REFUSED] += 3;
+    check_config("after out-of-range writes");
+    check_rf_counts("after out-of-range writes");
+
+    // REFUSAL OUTSIDE IDLE
+    stat.mu_idle = 1'b0;
+    expect_read(REG_STATUS, 32'h0000_0004, "status while busy");
+    bus_write(REG_ORBIT_LEN, 32'd100);
+    bus_write(REG_GROUP_MASK + 10'd3, 32'h1234_5678);
+    bus_write(REG_COEF_H + 10'd5, 32'hDEAD_BEEF);
+    bus_write(REG_SELFTEST, 32'h1);
+    rf_expect[RFC_WRITE_REFUSED] += 3;
+    rf_expect[RFC_SELFTEST_REFUSED] += 1;
+    check(!stat.em_selftest_busy, "self-test started outside idle");
+    stat.mu_idle = 1'b1;
+    check_config("after refused writes");
+    check_rf_counts("after refused writes");
+
+    // RUN ENABLE
+    bus_write(REG_ORBIT_LEN, 32'd79);
+    shadow[REG_ORBIT_LEN] = 32'd79;
+    bus_write(REG_CONTROL, 32'h1);
+    rf_expect[RFC_RUN_REFUSED]++;
+    expect_read(REG_CONTROL, 32'h0, "run refused below the shortest orbit");
+    bus_write(REG_ORBIT_LEN, 32'(NUM_SLOTS + 1));
+    shadow[REG_ORBIT_LEN] = 32'(NUM_SLOTS + 1);
+    bus_write(REG_CONTROL, 32'h1);
+    rf_expect[RFC_RUN_REFUSED]++;
+    expect_read(REG_CONTROL, 32'h0, "run refused above the slot count");
+    bus_write(REG_ORBIT_LEN, 32'd80);
+    shadow[REG_ORBIT_LEN] = 32'd80;
+    bus_write(REG_CONTROL, 32'h1);
+    expect_read(REG_CONTROL, 32'h1, "run accepted");
+    check(cfg_bus.ctrl.run_enable === 1'b1, "run enable not driven");
+    bus_write(REG_ORBIT_LEN, 32'd200);
+    bus_write(REG_SELFTEST, 32'h1);
+    rf_expect[RFC_WRITE_REFUSED]++;
+    rf_expect[RFC_SELFTEST_REFUSED]++;
+    bus_write(REG_CONTROL, 32'h0);
+    expect_read(REG_CONTROL, 32'h0, "run disabled");
+    check_config("after run enable");
+    check_rf_counts("after run enable");
+
+    // UNMAPPED ADDRESSES AND COMMAND ERRORS
+    expect_read(10'h3FF, 32'h0, "unmapped read");
+    expect_read(10'h006, 32'h0, "unmapped read");
+    expect_read(REG_COEF_FILL + 10'(FILL_WORDS), 32'h0, "read past the fill words");
+    bus_write(10'h3F0, 32'h1);
+    bus_write(REG_ID, 32'h1);
+    rf_expect[RFC_BAD_ADDR] += 5;
+    @(negedge clk);
+    reg_bus.err_opcode = 1'b1;
+    reg_bus.err_busy   = 1'b1;
+    @(negedge clk);
+    reg_bus.err_busy = 1'b0;
+    @(negedge clk);
+    reg_bus.err_opcode  = 1'b0;
+    reg_bus.err_parity  = 1'b1;
+    reg_bus.err_release = 1'b1;
+    reg_bus.err_guard   = 1'b1;
+    @(negedge clk);
+    reg_bus.err_parity  = 1'b0;
+    reg_bus.err_release = 1'b0;
+    reg_bus.err_guard   = 1'b0;
+    rf_expect[RFC_CMD_OPCODE] += 2;
+    rf_expect[RFC_READ_BUSY] += 1;
+    rf_expect[RFC_CMD_PARITY] += 1;
+    rf_expect[RFC_CMD_RELEASE] += 1;
+    rf_expect[RFC_CMD_GUARD] += 1;
+    check_rf_counts("after bad addresses");
+    bus_write(REG_CLEAR, 32'h1);
+    foreach (rf_expect[i]) rf_expect[i] = 0;
+    check_rf_counts("after clear");
+
+    // CONFIGURATION UPSET
+    len_before = cfg_bus.cfg.orbit_len;
+    @(negedge clk);
+    u_regfile.u_config.u_orbit_len.g_copy[1].u_copy.state =
+        u_regfile.u_config.u_orbit_len.g_copy[1].u_copy.state ^ 13'h0100;
+    #0.1;
+    check(cfg_bus.cfg.orbit_len === len_before, "flipped copy not outvoted");
+    @(negedge clk);
+    check(u_regfile.u_config.u_orbit_len.g_copy[1].u_copy.state === len_before,
+          "flipped copy not repaired after one cycle");
+    u_regfile.u_config.g_gmask_word[6].u_group_mask.g_copy[2].u_copy.state =
+        u_regfile.u_config.g_gmask_word[6].u_group_mask.g_copy[2].u_copy.state ^ 32'h8000_0001;
+    @(negedge clk);
+    check(
+        u_regfile.u_config.g_gmask_word[6].u_group_mask.g_copy[2].u_copy.state ===
+          shadow[REG_GROUP_MASK + 10'd6],
+        "flipped group mask copy not repaired");
+    rf_expect[RFC_CFG_VOTE] += 2;
+    check_config("after configuration upsets");
+    check_rf_counts("after configuration upsets");
+
+    // COEFFICIENT STORE
+    for (int w = 0; w < COEF_WORDS; w++) begin
+      coef_shadow[w] = $urandom;
+      bus_write(coef_reg_addr(w), coef_shadow[w]);
+    end
+    for (int w = 0; w < COEF_WORDS; w += 7) begin
+      expect_read(coef_reg_addr(w), coef_shadow[w], "coefficient read back");
+    end
+    expect_read(REG_COEF_GAIN + 10'd15, coef_shadow[COEF_GAIN_BASE+15], "last gain word");
+    repeat (4 * COEF_WORDS + 20) @(negedge clk);
+    bus_write(REG_CLEAR, 32'h1);
+    foreach (rf_expect[i]) rf_expect[i] = 0;
+    coef_vote_known = 1'b1;
+    check_rf_counts("after the coefficient load");
+    fork
+      coef_client_burst(1'b0, 150);
+      coef_client_burst(1'b1, 150);
+      begin
+        for (int i = 0; i < 10; i++) begin
+          value = $urandom_range(0, COEF_WORDS - 1);
+          expect_read(coef_reg_addr(value), coef_shadow[value], "coefficient read under load");
+        end
+      end
+    join
+
+    // COEFFICIENT UPSET, away from the scrubber's position
+    wait (u_regfile.u_coef.scrub_addr == COEF_ADDR_W'(50));
+    @(negedge clk);
+    u_regfile.u_coef.g_copy[1].u_ram.g_ff.mem[10][5] =
+        ~u_regfile.u_coef.g_copy[1].u_ram.g_ff.mem[10][5];
+    coef_client_read(1'b0, 10, data, disagree);
+    check_eq(data, coef_shadow[10], "client read of a word with a flipped copy");
+    check(disagree === 1'b1, "client read did not report the disagreement");
+    repeat (4 * COEF_WORDS + 20) @(negedge clk);
+    check(u_regfile.u_coef.g_copy[1].u_ram.g_ff.mem[10] === coef_shadow[10],
+          "scrubber did not repair the flipped word");
+    coef_client_read(1'b1, 10, data, disagree);
+    check_eq(data, coef_shadow[10], "client read after scrubbing");
+    check(disagree === 1'b0, "disagreement left after scrubbing");
+    rf_expect[RFC_COEF_VOTE] += 1;
+    check_rf_counts("after coefficient scrub");
+
+    // ERROR MAPS: a nibble opens, then all six sources report in one cycle
+    foreach (evs[s]) evs[s] = '0;
+    evs[0] = '{code: EV_NIB_OPEN, tag: 2'd1, a: 32'd1234, b: 32'd5678};
+    drive_events(6'b000001, evs, 1'b0);
+    evs[0] = '{code: EV_BCR_JUMP, tag: 2'd1, a: 32'd0, b: 32'h0003_0123};
+    evs[1] = '{code: EV_PORT_TAG, tag: 2'd1, a: 32'h0000_0024, b: 32'd17};
+    evs[2] = '{code: EV_HIST_DBE, tag: 2'd1, a: 32'h0000_5042, b: 32'd0};
+    evs[3] = '{code: EV_EXCLUDED, tag: 2'd1, a: 32'h0000_3011, b: 32'd0};
+    evs[4] = '{code: EV_SLOT_DBE, tag: 2'd1, a: 32'h0000_0077, b: 32'd0};
+    evs[5] = '{code: EV_COEF_LOAD, tag: 2'd1, a: 32'd3, b: 32'd0};
+    drive_events(6'b111111, evs, 1'b0);
+    evs[0] = '{code: EV_STROBE, tag: 2'd1, a: 32'd0, b: 32'h0004_0001};
+    evs[1] = '{code: EV_PORT_PARITY, tag: 2'd1, a: 32'h0000_0081, b: 32'd17};
+    evs[2] = '{code: EV_HIST_POISON, tag: 2'd1, a: 32'h0000_1001, b: 32'd0};
+    evs[3] = '{code: EV_SATURATED, tag: 2'd1, a: 32'h0000_3011, b: 32'd0};
+    evs[4] = '{code: EV_SLOT_SBE, tag: 2'd1, a: 32'h0000_0078, b: 32'd0};
+    evs[5] = '{code: EV_TIMEOUT, tag: 2'd1, a: 32'd0, b: 32'd0};
+    drive_events(6'b111111, evs, 1'b0);
+    evs[0] = '{code: EV_BCR_LATE, tag: 2'd1, a: 32'd0, b: 32'd9};
+    evs[1] = '{code: EV_PORT_PARITY, tag: 2'd3, a: 32'h0000_0002, b: 32'd17};
+    evs[2] = '{code: EV_HIST_SBE, tag: 2'd1, a: 32'h0000_1001, b: 32'd0};
+    evs[3] = '{code: EV_EXCLUDED, tag: 2'd1, a: 32'h0000_7FFF, b: 32'd0};
+    evs[4] = '{code: EV_SLOT_DBE, tag: 2'd1, a: 32'h0000_0079, b: 32'd0};
+    evs[5] = '{code: EV_COEF_LOAD, tag: 2'd1, a: 32'd3, b: 32'd0};
+    drive_events(6'b111111, evs, 1'b0);
+    idle_events();
+    check(model_map[1].w7.all_invalid && model_map[1].hist_dbe == 16'd1, "map model sanity");
+    take_map(2'd1, "directed map");
+    take_map(2'd1, "map after hand-over");
+    take_map(2'd3, "map of another tag");
+
+    // first positions when several sources report in the same cycle
+    evs[0] = '{code: EV_STROBE, tag: 2'd0, a: 32'd0, b: 32'h0000_0011};
+    evs[1] = '{code: EV_BCR_JUMP, tag: 2'd0, a: 32'd0, b: 32'h0000_0022};
+    evs[2] = '{code: EV_HIST_DBE, tag: 2'd0, a: 32'h0000_2005, b: 32'd0};
+    evs[3] = '{code: EV_EXCLUDED, tag: 2'd0, a: 32'h0000_1003, b: 32'd0};
+    evs[4] = '{code: EV_HIST_POISON, tag: 2'd0, a: 32'h0000_6006, b: 32'd0};
+    evs[5] = '{code: EV_EXCLUDED, tag: 2'd0, a: 32'h0000_4004, b: 32'd0};
+    drive_events(6'b111111, evs, 1'b0);
+    evs[0] = '{code: EV_NIB_OPEN, tag: 2'd3, a: 32'd77, b: 32'd88};
+    evs[1] = '{code: EV_SLOT_DBE, tag: 2'd3, a: 32'h0000_0101, b: 32'd0};
+    evs[2] = '{code: EV_SLOT_DBE, tag: 2'd3, a: 32'h0000_0202, b: 32'd0};
+    evs[3] = '{code: EV_DELAY_SBE, tag: 2'd3, a: 32'd0, b: 32'd0};
+    evs[4] = '{code: EV_BCR_MISSING, tag: 2'd3, a: 32'd0, b: 32'd0};
+    evs[5] = '{code: EV_BCR_EARLY, tag: 2'd3, a: 32'd0, b: 32'd0};
+    drive_events(6'b111111, evs, 1'b0);
+    idle_events();
+    check(model_map[0].hist_first == 32'h8000_4005 && model_map[3].nibble == 77,
+          "first position model sanity");
+    take_map(2'd0, "first positions");
+    take_map(2'd3, "opening with other events in the same cycle");
+
+    // saturation of the byte counters
+    for (int c = 0; c < 100; c++) begin
+      foreach (evs[s])
+      evs[s] = '{code: (s % 2) ? EV_COEF_LOAD : EV_BCR_EARLY, tag: 2'd2, a: 32'd0, b: 32'd0};
+      drive_events(6'b111111, evs, 1'b0);
+    end
+    idle_events();
+    check(model_map[2].w7.bcr_count == 8'hFF && model_map[2].w14.coef_events == 8'hFF,
+          "saturation model sanity");
+    take_map(2'd2, "saturated map");
+
+    // random traffic with hand-over and soft reset
+    for (int c = 0; c < 600; c++) begin
+      @(negedge clk);
+      random_cycle(1'b1);
+      if ($urandom_range(0, 19) == 0) take_map(NTAG_W'($urandom), "random map", 1'b1);
+    end
+    idle_events();
+    for (int t = 0; t < NUM_MAPS; t++) take_map(NTAG_W'(t), "map after random traffic");
+    repeat (4) @(negedge clk);
+    check_em_counts("after event traffic");
+
+    // soft reset clears every map
+    foreach (evs[s]) evs[s] = '0;
+    evs[2] = '{code: EV_HIST_SBE, tag: 2'd0, a: 32'd1, b: 32'd0};
+    drive_events(6'b000100, evs, 1'b0);
+    drive_events(6'b000000, evs, 1'b1);
+    idle_events();
+    take_map(2'd0, "map after soft reset");
+
+    bus_write(REG_CLEAR, 32'h2);
+    foreach (model_count[i]) model_count[i] = 0;
+    repeat (4) @(negedge clk);
+    check_em_counts("after clear");
+
+    // SELF-TEST, PASSING
+    bus_write(REG_SELFTEST, 32'h1);
+    expect_read(REG_STATUS, 32'h0000_000C, "status during self-test");
+    bus_write(REG_CONTROL, 32'h1);
+    bus_write(REG_BC_OFFSET, 32'h5);
+    expect_read(REG_CONTROL, 32'h0, "run refused during self-test");
+    rf_expect[RFC_RUN_REFUSED]++;
+    rf_expect[RFC_WRITE_REFUSED]++;
+    wait_selftest_done();
+    expect_read(REG_SELFTEST_RESULT, 32'h0, "self-test result of good RAMs");
+    expect_read(REG_STATUS, 32'h0000_0015, "status after self-test");
+    check_rams_zero("after a passing self-test");
+    for (int w = 0; w < COEF_WORDS; w += 5) begin
+      expect_read(coef_reg_addr(w), 32'h0, "coefficient word after self-test");
+      coef_shadow[w] = '0;
+    end
+    foreach (coef_shadow[w]) coef_shadow[w] = '0;
+    coef_client_burst(1'b0, 20);
+
+    // SELF-TEST, FAILING: flips land on words that the current element has not reached yet
+    bus_write(REG_SELFTEST, 32'h1);
+    wait (u_err_mgr.u_selftest.state == 4'd5 && u_err_mgr.u_selftest.addr < 14'd300);
+    @(negedge clk);
+    g_acc[2].u_ram.g_macro.g_row[0].g_col[0].g_k2.u_macro.u_core.flip(100, 7);
+    u_regfile.u_coef.g_copy[2].u_ram.g_ff.mem[3][0] = ~u_regfile.u_coef.g_copy[2].u_ram.g_ff.mem[3][0];
+    wait_selftest_done();
+    expect_read(REG_SELFTEST_RESULT, (32'h1 << (8 + 2)) | (32'h1 << (14 + 2)),
+                "self-test result with two upsets");
+    check_rams_zero("after a failing self-test");
+    check_rf_counts("at the end");
+
+    if (errors == 0) $display("RESULT: PASS tb_regs");
+    else $display("RESULT: FAIL tb_regs (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,36 @@
+// Checker binds for the register file and the error manager.
+bind ulm_regfile ulm_regfile_checker u_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .rd            (reg_bus.rd),
+    .rvalid        (reg_bus.rvalid),
+    .write_idle    (write_idle),
+    .test_active   (bist.cmd.active),
+    .mu_req        (coef_mu.req),
+    .mu_addr       (coef_mu.addr),
+    .mu_ack        (coef_mu.ack),
+    .ag_req        (coef_ag.req),
+    .ag_addr       (coef_ag.addr),
+    .ag_ack        (coef_ag.ack),
+    .cfg           (cfg.cfg),
+    .run_enable    (cfg.ctrl.run_enable),
+    .selftest_start(cfg.ctrl.selftest_start),
+    .selftest_busy (stat.em_selftest_busy)
+);
+
+bind ulm_err_mgr ulm_err_mgr_checker #(
+    .MARCH_DEPTH(MARCH_DEPTH)
+) u_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .map_req       (map.req),
+    .map_ack       (map.ack),
+    .bist_active   (march_cmd.active),
+    .bist_ce       (march_cmd.ce),
+    .bist_we       (march_cmd.we),
+    .bist_addr     (march_cmd.addr),
+    .selftest_start(cfg.ctrl.selftest_start),
+    .selftest_busy (march_busy),
+    .selftest_done (march_done),
+    .run_enable    (cfg.ctrl.run_enable)
+);

@@ -1,0 +1,243 @@
+// Coefficient store in three voted copies with fair client reads and a background scrubber.
+module ulm_coef_store
+  import ulm_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               reg_we,     // register write, all copies
+    input  logic                               reg_re,     // register read
+    input  logic             [COEF_ADDR_W-1:0] reg_addr,
+    input  logic             [ REG_DATA_W-1:0] reg_wdata,
+    output logic             [ REG_DATA_W-1:0] reg_rdata,  // voted word two cycles after reg_re
+    output logic                               repair,     // pulse, scrubber rewrote a word
+           ulm_coef_if.store                   coef_mu,
+           ulm_coef_if.store                   coef_ag,
+           ulm_bist_if.ram                     bist
+);
+
+  localparam int NUM_COPIES = 3;
+
+  typedef enum logic [1:0] {
+    OWNER_REG   = 2'd0,
+    OWNER_MU    = 2'd1,
+    OWNER_AG    = 2'd2,
+    OWNER_SCRUB = 2'd3
+  } owner_e;
+
+  typedef enum logic [1:0] {
+    SCRUB_READ  = 2'd0,
+    SCRUB_WAIT  = 2'd1,
+    SCRUB_WRITE = 2'd2
+  } scrub_e;
+
+  logic                     test_active;
+
+  // PORT SCHEDULE
+  logic                     ram_ce;
+  logic                     ram_we;
+  logic   [COEF_ADDR_W-1:0] ram_addr;
+  logic   [ REG_DATA_W-1:0] ram_wdata;
+  logic                     issue_read;
+  owner_e                   issue_owner;
+
+  logic                     mu_busy;
+  logic                     ag_busy;
+  logic                     mu_ready;
+  logic                     ag_ready;
+  logic                     grant_mu;
+  logic                     grant_ag;
+  logic                     last_ag;  // round robin: the last client grant went to ag
+
+  scrub_e                   scrub_state;
+  logic   [COEF_ADDR_W-1:0] scrub_addr;
+  logic   [ REG_DATA_W-1:0] scrub_data;
+  logic                     scrub_kill;
+  logic                     grant_scrub_read;
+  logic                     grant_scrub_write;
+
+  assign test_active = bist.cmd.active;
+  assign mu_ready    = coef_mu.req && !mu_busy;
+  assign ag_ready    = coef_ag.req && !ag_busy;
+
+  always_comb begin
+    ram_ce            = 1'b0;
+    ram_we            = 1'b0;
+    ram_addr          = reg_addr;
+    ram_wdata         = reg_wdata;
+    issue_read        = 1'b0;
+    issue_owner       = OWNER_REG;
+    grant_mu          = 1'b0;
+    grant_ag          = 1'b0;
+    grant_scrub_read  = 1'b0;
+    grant_scrub_write = 1'b0;
+
+    if (reg_we || reg_re) begin
+      ram_ce     = !test_active;
+      ram_we     = reg_we;
+      issue_read = reg_re;
+    end else if (test_active) begin
+      ram_ce = 1'b0;
+    end else if (scrub_state == SCRUB_WRITE) begin
+      ram_ce            = 1'b1;
+      ram_we            = 1'b1;
+      ram_addr          = scrub_addr;
+      ram_wdata         = scrub_data;
+      grant_scrub_write = 1'b1;
+    end else if (mu_ready || ag_ready) begin
+      grant_ag    = ag_ready && (!mu_ready || !last_ag);
+      grant_mu    = !grant_ag;
+      ram_ce      = 1'b1;
+      ram_addr    = grant_ag ? coef_ag.addr : coef_mu.addr;
+      issue_read  = 1'b1;
+      issue_owner = grant_ag ? OWNER_AG : OWNER_MU;
+    end else if (scrub_state == SCRUB_READ) begin
+      ram_ce           = 1'b1;
+      ram_addr         = scrub_addr;
+      issue_read       = 1'b1;
+      issue_owner      = OWNER_SCRUB;
+      grant_scrub_read = 1'b1;
+    end
+  end
+
+  // COPIES
+  logic [REG_DATA_W-1:0] copy_rdata[NUM_COPIES];
+
+  for (genvar i = 0; i < NUM_COPIES; i++) begin : g_copy
+    ulm_sram_sp #(
+        .WORDS(COEF_WORDS),
+        .BITS (REG_DATA_W)
+    ) u_ram (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .ce       (ram_ce),
+        .we       (ram_we),
+        .addr     (ram_addr),
+        .wdata    (ram_wdata),
+        .rdata    (copy_rdata[i]),
+        .bist     (bist.cmd),
+        .bist_fail(bist.fail[i])
+    );
+  end
+
+  // READ PIPELINE
+  logic                    read_valid;
+  owner_e                  read_owner;
+  logic                    read_void;  // issued while the self-test owned the RAMs
+  logic   [REG_DATA_W-1:0] voted;
+  logic                    voted_mismatch;
+  logic                    result_valid;
+  owner_e                  result_owner;
+  logic   [REG_DATA_W-1:0] result_data;
+  logic                    result_disagree;
+
+  ulm_vote3 #(
+      .WIDTH(REG_DATA_W)
+  ) u_vote (
+      .a       (copy_rdata[0]),
+      .b       (copy_rdata[1]),
+      .c       (copy_rdata[2]),
+      .y       (voted),
+      .mismatch(voted_mismatch)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid      <= 1'b0;
+      read_owner      <= OWNER_REG;
+      read_void       <= 1'b0;
+      result_valid    <= 1'b0;
+      result_owner    <= OWNER_REG;
+      result_data     <= '0;
+      result_disagree <= 1'b0;
+    end else begin
+      read_valid      <= issue_read;
+      read_owner      <= issue_owner;
+      read_void       <= test_active;
+      result_valid    <= read_valid;
+      result_owner    <= read_owner;
+      result_data     <= read_void ? '0 : voted;
+      result_disagree <= !read_void && voted_mismatch;
+    end
+  end
+
+  assign reg_rdata = result_data;
+
+  // CLIENT HANDSHAKE
+  logic ack_mu;
+  logic ack_ag;
+
+  assign ack_mu           = result_valid && (result_owner == OWNER_MU);
+  assign ack_ag           = result_valid && (result_owner == OWNER_AG);
+  assign coef_mu.ack      = ack_mu;
+  assign coef_mu.rdata    = result_data;
+  assign coef_mu.disagree = result_disagree;
+  assign coef_ag.ack      = ack_ag;
+  assign coef_ag.rdata    = result_data;
+  assign coef_ag.disagree = result_disagree;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mu_busy <= 1'b0;
+      ag_busy <= 1'b0;
+      last_ag <= 1'b0;
+    end else begin
+      if (grant_mu) mu_busy <= 1'b1;
+      else if (ack_mu) mu_busy <= 1'b0;
+      if (grant_ag) ag_busy <= 1'b1;
+      else if (ack_ag) ag_busy <= 1'b0;
+      if (grant_mu || grant_ag) last_ag <= grant_ag;
+    end
+  end
+
+  // SCRUBBER
+  logic                   scrub_result;
+  logic [COEF_ADDR_W-1:0] scrub_next_addr;
+
+  assign scrub_result = result_valid && (result_owner == OWNER_SCRUB) && (scrub_state == SCRUB_WAIT);
+  assign scrub_next_addr = (scrub_addr == COEF_ADDR_W'(COEF_WORDS - 1)) ? '0 :
+      scrub_addr + COEF_ADDR_W'(1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_state <= SCRUB_READ;
+      scrub_addr  <= '0;
+      scrub_data  <= '0;
+      scrub_kill  <= 1'b0;
+    end else if (test_active) begin
+      scrub_state <= SCRUB_READ;
+      scrub_kill  <= 1'b0;
+    end else begin
+      // A register write to the word in flight cancels the write-back of the old voted value.
+      if (reg_we && (reg_addr == scrub_addr) && (scrub_state != SCRUB_READ)) scrub_kill <= 1'b1;
+
+      unique case (scrub_state)
+        SCRUB_READ: begin
+          if (grant_scrub_read) scrub_state <= SCRUB_WAIT;
+        end
+        SCRUB_WAIT: begin
+          if (scrub_result) begin
+            if (result_disagree && !scrub_kill && !(reg_we && (reg_addr == scrub_addr))) begin
+              scrub_state <= SCRUB_WRITE;
+              scrub_data  <= result_data;
+            end else begin
+              scrub_state <= SCRUB_READ;
+              scrub_addr  <= scrub_next_addr;
+              scrub_kill  <= 1'b0;
+            end
+          end
+        end
+        SCRUB_WRITE: begin
+          if (grant_scrub_write || scrub_kill || (reg_we && (reg_addr == scrub_addr))) begin
+            scrub_state <= SCRUB_READ;
+            scrub_addr  <= scrub_next_addr;
+            scrub_kill  <= 1'b0;
+          end
+        end
+        default: scrub_state <= SCRUB_READ;
+      endcase
+    end
+  end
+
+  assign repair = grant_scrub_write;
+
+endmodule

@@ -1,0 +1,79 @@
+// Concurrent assertions on the register file, bound from the testbench.
+module ulm_regfile_checker
+  import ulm_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       rd,
+    input logic                       rvalid,
+    input logic                       write_idle,
+    input logic                       test_active,
+    input logic                       mu_req,
+    input logic     [COEF_ADDR_W-1:0] mu_addr,
+    input logic                       mu_ack,
+    input logic                       ag_req,
+    input logic     [COEF_ADDR_W-1:0] ag_addr,
+    input logic                       ag_ack,
+    input ulm_cfg_t                   cfg,
+    input logic                       run_enable,
+    input logic                       selftest_start,
+    input logic                       selftest_busy
+);
+
+  localparam int READ_LATENCY = 4;
+  localparam int MAX_READ_LATENCY = 8;
+  localparam int MAX_COEF_WAIT = 12;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // REGISTER BUS
+  a_read_answered :
+  assert property (rd |-> ##[1:MAX_READ_LATENCY] rvalid);
+
+  a_read_latency :
+  assert property (rvalid |-> $past(rd, READ_LATENCY));
+
+  // COEFFICIENT HANDSHAKES
+  a_mu_ack_after_req :
+  assert property (mu_ack |-> mu_req);
+
+  a_ag_ack_after_req :
+  assert property (ag_ack |-> ag_req);
+
+  a_mu_req_held :
+  assert property (mu_req && !mu_ack |=> mu_req && $stable(mu_addr));
+
+  a_ag_req_held :
+  assert property (ag_req && !ag_ack |=> ag_req && $stable(ag_addr));
+
+  a_mu_served :
+  assert property (disable iff (!rst_n || test_active) mu_req |-> ##[0:MAX_COEF_WAIT] mu_ack);
+
+  a_ag_served :
+  assert property (disable iff (!rst_n || test_active) ag_req |-> ##[0:MAX_COEF_WAIT] ag_ack);
+
+  // CONFIGURATION RANGES
+  a_nibble_size_range :
+  assert property (cfg.nibble_size >= NSIZE_W'(NSIZE_MIN) && cfg.nibble_size <= NSIZE_W'(NSIZE_MAX));
+
+  a_afterglow_k_range :
+  assert property (cfg.afterglow_k <= K_W'(K_MAX));
+
+  a_orbit_len_at_run :
+  assert property (run_enable |->
+      cfg.orbit_len >= LEN_W'(MIN_ORBIT) && cfg.orbit_len <= LEN_W'(NUM_SLOTS));
+
+  a_config_frozen :
+  assert property (!write_idle |=> $stable(cfg));
+
+  // SELF-TEST GUARD
+  a_selftest_start_idle :
+  assert property (selftest_start |-> $past(write_idle));
+
+  a_no_run_during_selftest :
+  assert property (selftest_busy |-> !run_enable);
+
+endmodule
