@@ -1,0 +1,57 @@
+// Concurrent assertions on the error manager, bound from the testbench.
+module ulm_err_mgr_checker
+  import ulm_pkg::*;
+#(
+    parameter int MARCH_DEPTH = 2 * NUM_SLOTS
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   map_req,
+    input logic                   map_ack,
+    input logic                   bist_active,
+    input logic                   bist_ce,
+    input logic                   bist_we,
+    input logic [BIST_ADDR_W-1:0] bist_addr,
+    input logic                   selftest_start,
+    input logic                   selftest_busy,
+    input logic                   selftest_done,
+    input logic                   run_enable
+);
+
+  localparam int ACK_LATENCY = 2;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // MAP HAND-OVER
+  a_map_acked :
+  assert property (map_req |-> ##ACK_LATENCY map_ack);
+
+  a_map_ack_after_req :
+  assert property (map_ack |-> $past(map_req, ACK_LATENCY));
+
+  // SELF-TEST
+  a_busy_done_exclusive :
+  assert property (!(selftest_busy && selftest_done));
+
+  a_active_only_busy :
+  assert property (bist_active |-> selftest_busy);
+
+  a_write_enabled :
+  assert property (bist_we |-> bist_ce && bist_active);
+
+  a_addr_in_depth :
+  assert property (bist_ce |-> 32'(bist_addr) < MARCH_DEPTH);
+
+  a_start_when_free :
+  assert property (selftest_start |-> !selftest_busy);
+
+  a_not_during_run :
+  assert property (selftest_busy |-> !run_enable);
+
+  a_done_on_finish :
+  assert property ($fell(selftest_busy) |-> selftest_done);
+
+endmodule
