@@ -1,0 +1,12 @@
+rtl/common/ulm_pkg.sv
+rtl/common/ulm_ctx_if.sv
+rtl/common/ulm_cfg_if.sv
+rtl/common/ulm_pdat_if.sv
+rtl/common/ulm_grp_if.sv
+rtl/common/ulm_err_if.sv
+rtl/common/ulm_bist_if.sv
+rtl/common/ulm_sram_sp.sv
+-f rtl/port_rx/port_rx.f
+-f rtl/group_reduce/group_reduce.f
+-f dv/ram/ram_models.f
+dv/tb/ports/tb_ports.sv
