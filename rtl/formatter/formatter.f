@@ -1,1 +1,3 @@
+rtl/formatter/ulm_fmt_slot_ram.sv
+rtl/formatter/ulm_fmt_sender.sv
 rtl/formatter/ulm_formatter.sv

@@ -1,0 +1,770 @@
+// Record formatter test with a software model of the record and CRC.
+module tb_formatter;
+  import ulm_pkg::*;
+
+  localparam int WATCHDOG = 2_000_000;
+  localparam int SLOT_W = $clog2(NUM_REC_SLOTS);
+  localparam logic [CHIP_ID_W-1:0] CHIP = 5'h13;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   errors = 0;
+  int   cycles = 0;
+  int   records = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG) $fatal(1, "watchdog: test did not finish after %0d cycles", WATCHDOG);
+  end
+
+  task automatic fail(input string what);
+    errors++;
+    $error("%s", what);
+  endtask
+
+  // DESIGN UNDER TEST
+  ulm_ctx_if ctx_bus ();
+  ulm_cfg_if cfg_bus ();
+  ulm_fill_if fill ();
+  ulm_slot_if slot_mu ();
+  ulm_slot_if slot_ag ();
+  ulm_job_if job ();
+  ulm_map_if map_bus ();
+  ulm_err_if err_fmt ();
+  ulm_stat_if stat ();
+  ulm_bist_if #(.NUM_RAMS(NUM_REC_SLOTS)) bist ();
+
+  logic [31:0] m_axis_tdata;
+  logic        m_axis_tvalid;
+  logic        m_axis_tready;
+  logic        m_axis_tlast;
+
+  ulm_formatter dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .chip_id      (CHIP),
+      .ctx          (ctx_bus),
+      .cfg          (cfg_bus),
+      .fill         (fill),
+      .slot_mu      (slot_mu),
+      .slot_ag      (slot_ag),
+      .job          (job),
+      .map          (map_bus),
+      .err          (err_fmt),
+      .stat         (stat),
+      .bist         (bist),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tlast (m_axis_tlast)
+  );
+
+  // CRC-32 MODEL
+  function automatic logic [31:0] crc_byte(input logic [31:0] crc, input logic [7:0] data);
+    logic [31:0] c;
+    c = crc ^ {24'b0, data};
+    for (int i = 0; i < 8; i++) c = c[0] ? ((c >> 1) ^ 32'hEDB8_8320) : (c >> 1);
+    return c;
+  endfunction
+
+  function automatic logic [31:0] crc_string(input string text);
+    logic [31:0] c;
+    c = '1;
+    for (int i = 0; i < text.len(); i++) c = crc_byte(c, text[i]);
+    return ~c;
+  endfunction
+
+  function automatic logic [15:0] sat16(input int value);
+    if (value > 32767) return 16'h7FFF;
+    if (value < -32768) return 16'h8000;
+    return value[15:0];
+  endfunction
+
+  // NIBBLE AND RECORD MODEL
+  class nibble_c;
+    int id;
+    logic [NTAG_W-1:0] tag;
+    int slot;
+    logic [31:0] skip;
+    int len;
+    logic [NSIZE_W-1:0] nsize;
+    logic [K_W-1:0] k;
+    logic [31:0] mask;
+    logic [15:0] raw[];
+    logic [15:0] muc[];
+    logic mu_flag[];
+    logic ag_flag[];
+    logic [31:0] integral[64];
+    logic [15:0] pedestal;
+    logic [31:0] map_words[10];
+    int sbe_bunch[$];  // one flipped bit each
+    int sbe_bit[$];
+    int dbe_bunch[$];  // two flipped data bits each
+    int dbe_bit0[$];
+    int dbe_bit1[$];
+    logic [31:0] words[$];
+
+    function new(int id_value, int len_value);
+      id = id_value;
+      tag = NTAG_W'(id_value);
+      len = len_value;
+      nsize = NSIZE_W'($urandom_range(NSIZE_MIN, NSIZE_MAX));
+      k = K_W'($urandom_range(0, 128));
+      mask = $urandom();
+      raw = new[len];
+      muc = new[len];
+      mu_flag = new[len];
+      ag_flag = new[len];
+      for (int b = 0; b < len; b++) begin
+        raw[b] = 16'($urandom());
+        muc[b] = ($urandom_range(0, 9) == 0) ?
+            {$urandom_range(0, 1) ? 2'b10 : 2'b01, 14'($urandom())} : 16'($urandom());
+        mu_flag[b] = $urandom_range(0, 9) == 0;
+        ag_flag[b] = $urandom_range(0, 19) == 0;
+      end
+      for (int i = 0; i < 64; i++) integral[i] = $urandom();
+      pedestal = ($urandom_range(0, 3) == 0) ? 16'h8000 + 16'($urandom_range(0, 3)) :
+          16'($urandom());
+    endfunction
+
+    function void build(input logic [CHIP_ID_W-1:0] chip);
+      logic [31:0] crc;
+      logic [31:0] data;
+      int sbe_count;
+      int dbe_count;
+      int first_dbe;
+      int untrusted_words;
+      words.delete();
+      words.push_back({8'hA7, 4'h1, 3'b0, chip, 12'b0});
+      words.push_back(map_words[0]);
+      words.push_back(map_words[1]);
+      words.push_back({k, 4'b0, nsize, 3'b0, 13'(len)});
+      words.push_back(mask);
+      words.push_back(skip);
+      words.push_back({{16{pedestal[15]}}, pedestal});
+      for (int w = 0; w < 8; w++) words.push_back(map_words[2+w]);
+      sbe_count = 0;
+      dbe_count = 0;
+      first_dbe = -1;
+      for (int b = 0; b < len; b++) begin
+        data = {muc[b], raw[b]};
+        foreach (sbe_bunch[i]) if (b == sbe_bunch[i]) sbe_count++;
+        foreach (dbe_bunch[i]) begin
+          if (b == dbe_bunch[i]) begin
+            data[dbe_bit0[i]] = ~data[dbe_bit0[i]];
+            data[dbe_bit1[i]] = ~data[dbe_bit1[i]];
+            dbe_count++;
+            if (first_dbe < 0) first_dbe = b;
+          end
+        end
+        words.push_back({sat16(int'(signed'(data[31:16])) - int'(signed'(pedestal))), data[15:0]});
+      end
+      untrusted_words = (len + 31) / 32;
+      for (int w = 0; w < untrusted_words; w++) begin
+        data = '0;
+        for (int i = 0; i < 32; i++) begin
+          if ((32 * w + i) < len) data[i] = mu_flag[32*w+i] | ag_flag[32*w+i];
+        end
+        words.push_back(data);
+      end
+      for (int i = 0; i < 64; i++) words.push_back(integral[i]);
+      words.push_back({16'(dbe_count), 16'(sbe_count)});
+      words.push_back({first_dbe >= 0, 19'b0, (first_dbe >= 0) ? 12'(first_dbe) : 12'b0});
+      crc = '1;
+      foreach (words[i]) begin
+        for (int byte_idx = 0; byte_idx < 4; byte_idx++) begin
+          crc = crc_byte(crc, words[i][8*byte_idx+:8]);
+        end
+      end
+      words.push_back(~crc);
+    endfunction
+  endclass
+
+  nibble_c slot_nibble[NUM_REC_SLOTS];
+  nibble_c send_order[$];
+  nibble_c sending;
+  logic [31:0] skip_model = 0;
+  int nibble_id = 0;
+
+  // CROSSINGS AND SOFT RESET
+  logic soft_request = 1'b0;
+  int phase_count = 0;
+
+  always @(posedge clk) begin
+    phase_count <= (phase_count == NUM_PHASES - 1) ? 0 : phase_count + 1;
+    ctx_bus.xing <= rst_n && (phase_count == NUM_PHASES - 1);
+    ctx_bus.phase <= PHASE_W'((phase_count == NUM_PHASES - 1) ? 0 : phase_count + 1);
+    ctx_bus.soft_reset <= rst_n && (phase_count == NUM_PHASES - 1) && soft_request;
+    if (phase_count == NUM_PHASES - 1) soft_request <= 1'b0;
+  end
+
+  // The design drops every slot not in SEND at the edge that samples the pulse.
+  always @(posedge clk) begin
+    if (rst_n && ctx_bus.soft_reset) begin
+      for (int s = 0; s < NUM_REC_SLOTS; s++) begin
+        if ((slot_nibble[s] != null) && (slot_nibble[s] != sending)) begin
+          for (int i = send_order.size() - 1; i >= 0; i--) begin
+            if (send_order[i] == slot_nibble[s]) send_order.delete(i);
+          end
+          slot_nibble[s] = null;
+        end
+      end
+      skip_model = 0;
+    end
+  end
+
+  // SINK
+  int   ready_percent = 100;
+  logic stall = 1'b0;
+
+  always @(posedge clk) begin
+    m_axis_tready <= !stall && ($urandom_range(0, 99) < ready_percent);
+  end
+
+  // RECORD MONITOR
+  logic [31:0] received[$];
+  int freed_slot = -1;
+  int freed_records = 0;
+  int first_cycle;
+  logic sink_held;
+  int full_rate_records = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && (received.size() != 0) && !m_axis_tready) sink_held = 1'b1;
+    if (rst_n && m_axis_tvalid && m_axis_tready) begin
+      if (received.size() == 0) begin
+        first_cycle = cycles;
+        sink_held   = 1'b0;
+      end
+      received.push_back(m_axis_tdata);
+      if (m_axis_tlast) begin
+        nibble_c n;
+        if (send_order.size() == 0) begin
+          fail("record received with none expected");
+        end else begin
+          int mismatches;
+          n = send_order.pop_front();
+          n.build(CHIP);
+          mismatches = 0;
+          if (received.size() != n.words.size()) begin
+            fail($sformatf(
+                 "record %0d has %0d words, expected %0d", n.id, received.size(), n.words.size()));
+          end
+          for (int i = 0; i < received.size() && i < n.words.size(); i++) begin
+            if (received[i] !== n.words[i]) begin
+              mismatches++;
+              if (mismatches <= 5) begin
+                fail($sformatf(
+                     "record %0d word %0d is %08h, expected %08h", n.id, i, received[i], n.words[i]
+                     ));
+              end
+            end
+          end
+          if (!sink_held) begin
+            full_rate_records++;
+            if (cycles - first_cycle != received.size() - 1) begin
+              fail($sformatf(
+                   "record %0d took %0d cycles for %0d words with the sink ready",
+                   n.id,
+                   cycles - first_cycle + 1,
+                   received.size()
+                   ));
+            end
+          end
+          if (n != sending) fail($sformatf("record %0d sent out of order", n.id));
+          freed_slot = n.slot;
+          sending = null;
+          records++;
+        end
+        received.delete();
+      end
+    end
+  end
+
+  // The slot is FREE one cycle after the last handshake, so the model follows mid-cycle.
+  always @(negedge clk) begin
+    if (records != freed_records) begin
+      slot_nibble[freed_slot] = null;
+      freed_records = records;
+    end
+  end
+
+  // ERROR MAP RESPONDER
+  logic map_hold = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && map_bus.req) begin
+      nibble_c n;
+      logic [NTAG_W-1:0] tag;
+      tag = map_bus.tag;
+      n   = (send_order.size() != 0) ? send_order[0] : null;
+      if ((n == null) || (n.tag != tag)) begin
+        fail($sformatf("map request for tag %0d out of order", tag));
+      end else begin
+        repeat ($urandom_range(0, 20)) @(posedge clk);
+        while (map_hold) @(posedge clk);
+        // a request abandoned by a soft reset gets no answer
+        if ((send_order.size() != 0) && (send_order[0] == n)) begin
+          for (int w = 0; w < 10; w++) n.map_words[w] = $urandom();
+          map_bus.ack <= 1'b1;
+          map_bus.map <= {
+            n.map_words[0],
+            n.map_words[1],
+            n.map_words[2],
+            n.map_words[3],
+            n.map_words[4],
+            n.map_words[5],
+            n.map_words[6],
+            n.map_words[7],
+            n.map_words[8],
+            n.map_words[9]
+          };
+          sending = n;
+          @(posedge clk);
+          map_bus.ack <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // SLOT READ LATENCY
+  logic [SLOT_DATA_W-1:0] ag_expect[$];
+  logic [SLOT_DATA_W-1:0] mu_expect[$];
+  int ag_issued[$];
+  logic [SLOT_DATA_W-1:0] ag_data[$];
+  int mu_issued[$];
+  logic [SLOT_DATA_W-1:0] mu_data[$];
+
+  always @(posedge clk) begin
+    if (rst_n && slot_ag.req && !slot_ag.we) begin
+      ag_issued.push_back(cycles);
+      ag_data.push_back(ag_expect.pop_front());
+    end
+    if (rst_n && slot_mu.req && !slot_mu.we) begin
+      mu_issued.push_back(cycles);
+      mu_data.push_back(mu_expect.pop_front());
+    end
+    if (rst_n && slot_ag.rvalid) begin
+      int issued;
+      logic [SLOT_DATA_W-1:0] data;
+      issued = ag_issued.pop_front();
+      data   = ag_data.pop_front();
+      if (cycles - issued != SLOT_RD_LAT)
+        fail($sformatf("afterglow read took %0d cycles", cycles - issued));
+      if (slot_ag.rdata !== data)
+        fail($sformatf("afterglow read %08h, expected %08h", slot_ag.rdata, data));
+      if (slot_ag.rsbe || slot_ag.rdbe) fail("afterglow read flagged an error");
+    end
+    if (rst_n && slot_mu.rvalid) begin
+      int issued;
+      logic [SLOT_DATA_W-1:0] data;
+      issued = mu_issued.pop_front();
+      data   = mu_data.pop_front();
+      if (cycles - issued != SLOT_RD_LAT)
+        fail($sformatf("mu read took %0d cycles", cycles - issued));
+      if (slot_mu.rdata !== data)
+        fail($sformatf("mu read %08h, expected %08h", slot_mu.rdata, data));
+    end
+  end
+
+  // SLOT RAM FAULTS
+  task automatic flip(input int slot, input int addr, input int bit_idx);
+    if (slot == 0)
+      dut.g_slot[0].u_ram.u_ram.g_macro.g_row[0].g_col[0].g_k1.u_macro.u_core.flip(addr, bit_idx);
+    else
+      dut.g_slot[1].u_ram.u_ram.g_macro.g_row[0].g_col[0].g_k1.u_macro.u_core.flip(addr, bit_idx);
+  endtask
+
+  // AFTERGLOW EMULATOR
+  // It stops at a soft reset, in the same edge as the design, as the afterglow unit does.
+  logic ag_aborted;
+  logic ag_hold = 1'b0;
+  int   ag_aborts = 0;
+
+  task automatic ag_cycle();
+    @(posedge clk);
+    if (ctx_bus.soft_reset) ag_aborted = 1'b1;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && job.start) begin
+      nibble_c n;
+      int slot;
+      int wait_cycles;
+      slot = int'(job.slot);
+      n = slot_nibble[slot];
+      ag_aborted = 1'b0;
+      if ((n == null) || (n.tag != job.tag)) begin
+        fail($sformatf("job start for slot %0d tag %0d unexpected", slot, job.tag));
+      end else begin
+        job.busy <= 1'b1;
+        while (ag_hold && !ag_aborted) ag_cycle();
+        wait_cycles = $urandom_range(1, 10);
+        for (int i = 0; i < wait_cycles && !ag_aborted; i++) ag_cycle();
+        for (int b = 0; b < n.len && !ag_aborted; b++) begin
+          slot_ag.req  <= 1'b1;
+          slot_ag.we   <= 1'b0;
+          slot_ag.slot <= SLOT_W'(slot);
+          slot_ag.addr <= BUNCH_W'(b);
+          ag_expect.push_back({16'h0, n.raw[b]});
+          ag_cycle();
+        end
+        slot_ag.req <= 1'b0;
+        for (int i = 0; i < 4 && !ag_aborted; i++) ag_cycle();
+        for (int b = 0; b < n.len && !ag_aborted; b++) begin
+          slot_ag.req   <= 1'b1;
+          slot_ag.we    <= 1'b1;
+          slot_ag.addr  <= BUNCH_W'(b);
+          slot_ag.wdata <= {n.muc[b], n.raw[b]};
+          slot_ag.wflag <= n.ag_flag[b];
+          ag_cycle();
+        end
+        slot_ag.req <= 1'b0;
+        for (int i = 0; i < 4 && !ag_aborted; i++) ag_cycle();
+        if (ag_aborted) begin
+          ag_aborts++;
+        end else begin
+          foreach (n.sbe_bunch[i]) flip(slot, n.sbe_bunch[i], n.sbe_bit[i]);
+          foreach (n.dbe_bunch[i]) begin
+            flip(slot, n.dbe_bunch[i], n.dbe_bit0[i]);
+            flip(slot, n.dbe_bunch[i], n.dbe_bit1[i]);
+          end
+          job.done     <= 1'b1;
+          job.pedestal <= n.pedestal;
+          @(posedge clk);
+          job.done <= 1'b0;
+        end
+        job.busy <= 1'b0;
+      end
+    end
+  end
+
+  // MU DRIVER
+  task automatic claim(input nibble_c n, output logic taken);
+    int occupied;
+    int lowest_free;
+    fill.claim     <= 1'b1;
+    fill.claim_tag <= n.tag;
+    @(posedge clk);
+    fill.claim <= 1'b0;
+    occupied = 0;
+    lowest_free = -1;
+    for (int s = NUM_REC_SLOTS - 1; s >= 0; s--) begin
+      if (slot_nibble[s] != null) occupied++;
+      else lowest_free = s;
+    end
+    taken = fill.avail;
+    if (fill.avail != (occupied < NUM_REC_SLOTS)) begin
+      fail($sformatf("avail %0d with %0d slots in use", fill.avail, occupied));
+    end
+    if (taken) begin
+      if (int'(fill.free_slot) != lowest_free) fail("free_slot is not the lowest free slot");
+      n.slot = int'(fill.free_slot);
+      n.skip = skip_model;
+      n.len = int'(cfg_bus.cfg.orbit_len);
+      n.nsize = cfg_bus.cfg.nibble_size;
+      n.k = cfg_bus.cfg.afterglow_k;
+      skip_model = 0;
+      slot_nibble[n.slot] = n;
+      send_order.push_back(n);
+    end else begin
+      skip_model++;
+    end
+  endtask
+
+  task automatic write_bunches(input nibble_c n, input int first, input int last);
+    for (int b = first; b <= last; b++) begin
+      slot_mu.req   <= 1'b1;
+      slot_mu.we    <= 1'b1;
+      slot_mu.slot  <= SLOT_W'(n.slot);
+      slot_mu.addr  <= BUNCH_W'(b);
+      slot_mu.wdata <= {16'h0, n.raw[b]};
+      slot_mu.wflag <= n.mu_flag[b];
+      @(posedge clk);
+    end
+    slot_mu.req <= 1'b0;
+  endtask
+
+  task automatic finish_fill(input nibble_c n);
+    for (int b = 0; b < 4; b++) begin
+      slot_mu.req  <= 1'b1;
+      slot_mu.we   <= 1'b0;
+      slot_mu.slot <= SLOT_W'(n.slot);
+      slot_mu.addr <= BUNCH_W'(b);
+      mu_expect.push_back({16'h0, n.raw[b]});
+      @(posedge clk);
+    end
+    slot_mu.req <= 1'b0;
+    for (int i = 0; i < 64; i++) begin
+      fill.int_wr   <= 1'b1;
+      fill.int_idx  <= 7'(i);
+      fill.int_data <= n.integral[i];
+      @(posedge clk);
+    end
+    fill.int_wr    <= 1'b0;
+    fill.done      <= 1'b1;
+    fill.done_slot <= SLOT_W'(n.slot);
+    fill.done_mask <= n.mask;
+    @(posedge clk);
+    fill.done <= 1'b0;
+  endtask
+
+  // Claims a slot for a new nibble and fills it; a dropped nibble writes nothing.
+  task automatic run_nibble(output nibble_c n, output logic taken);
+    n = new(nibble_id, int'(cfg_bus.cfg.orbit_len));
+    nibble_id++;
+    claim(n, taken);
+    if (taken) begin
+      write_bunches(n, 0, n.len - 1);
+      finish_fill(n);
+    end
+  endtask
+
+  task automatic set_geometry(input int len);
+    cfg_bus.cfg.orbit_len   <= LEN_W'(len);
+    cfg_bus.cfg.nibble_size <= NSIZE_W'($urandom_range(NSIZE_MIN, NSIZE_MAX));
+    cfg_bus.cfg.afterglow_k <= K_W'($urandom_range(0, 128));
+    @(posedge clk);
+  endtask
+
+  task automatic wait_records(input int count);
+    int limit;
+    limit = cycles + 400_000;
+    while ((records < count) && (cycles < limit)) @(posedge clk);
+    if (records < count) fail($sformatf("only %0d of %0d records arrived", records, count));
+  endtask
+
+  task automatic wait_state(input int slot, input logic [1:0] code);
+    int limit;
+    limit = cycles + 50_000;
+    while ((stat.fmt_slot_state[2*slot+:2] != code) && (cycles < limit)) @(posedge clk);
+    if (stat.fmt_slot_state[2*slot+:2] != code)
+      fail($sformatf("slot %0d never reached state %0d", slot, code));
+  endtask
+
+  // TEST SEQUENCE
+  int ready_percent_list[4] = '{100, 60, 10, 35};
+  int lengths[4] = '{100, MIN_ORBIT, 129, NUM_SLOTS};
+
+  initial begin
+    nibble_c n;
+    nibble_c held;
+    logic taken;
+    int expected_records;
+
+    cfg_bus.cfg = '0;
+    cfg_bus.ctrl = '0;
+    bist.cmd = '0;
+    fill.claim = 1'b0;
+    fill.claim_tag = '0;
+    fill.int_wr = 1'b0;
+    fill.int_idx = '0;
+    fill.int_data = '0;
+    fill.done = 1'b0;
+    fill.done_slot = '0;
+    fill.done_mask = '0;
+    slot_mu.req = 1'b0;
+    slot_mu.we = 1'b0;
+    slot_mu.slot = '0;
+    slot_mu.addr = '0;
+    slot_mu.wdata = '0;
+    slot_mu.wflag = 1'b0;
+    slot_ag.req = 1'b0;
+    slot_ag.we = 1'b0;
+    slot_ag.slot = '0;
+    slot_ag.addr = '0;
+    slot_ag.wdata = '0;
+    slot_ag.wflag = 1'b0;
+    job.busy = 1'b0;
+    job.done = 1'b0;
+    job.pedestal = '0;
+    map_bus.ack = 1'b0;
+    map_bus.map = '0;
+    ctx_bus.ctx = '0;
+
+    if (crc_string("123456789") != 32'hCBF4_3926) fail("CRC model fails its check value");
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (!stat.fmt_idle || !fill.avail) fail("not idle after reset");
+    expected_records = 0;
+
+    // NORMAL RECORDS UNDER BACKPRESSURE
+    foreach (ready_percent_list[i]) begin
+      ready_percent = ready_percent_list[i];
+      set_geometry(lengths[i]);
+      run_nibble(n, taken);
+      if (!taken) fail("claim refused with free slots");
+      expected_records++;
+      if (i == 2) begin
+        repeat (60) @(posedge clk);
+        stall = 1'b1;
+        repeat (5000) @(posedge clk);
+        stall = 1'b0;
+      end
+      wait_records(expected_records);
+    end
+
+    // BOTH SLOTS FULL, THIRD AND FOURTH CLAIMS DROPPED
+    set_geometry(100);
+    stall = 1'b1;
+    run_nibble(n, taken);
+    wait_state(n.slot, 2'd3);
+    run_nibble(n, taken);
+    wait_state(n.slot, 2'd2);
+    run_nibble(n, taken);
+    if (taken) fail("third claim taken with both slots full");
+    run_nibble(n, taken);
+    if (taken) fail("fourth claim taken with both slots full");
+    ready_percent = 10;
+    stall = 1'b0;
+    expected_records += 2;
+    wait_records(expected_records);
+    ready_percent = 70;
+    run_nibble(n, taken);
+    if (n.skip != 2) fail($sformatf("skip field %0d after two dropped nibbles", n.skip));
+    expected_records++;
+    wait_records(expected_records);
+
+    // SLOT RAM SINGLE AND DOUBLE BIT ERRORS
+    set_geometry(NUM_SLOTS);
+    ready_percent = 50;
+    n = new(nibble_id, NUM_SLOTS);
+    nibble_id++;
+    n.sbe_bunch.push_back(7);
+    n.sbe_bit.push_back(SLOT_DATA_W + 3);
+    claim(n, taken);
+    write_bunches(n, 0, n.len - 1);
+    finish_fill(n);
+    expected_records++;
+    wait_records(expected_records);
+
+    n = new(nibble_id, NUM_SLOTS);
+    nibble_id++;
+    n.sbe_bunch.push_back(3);
+    n.sbe_bit.push_back(12);
+    n.sbe_bunch.push_back(40);
+    n.sbe_bit.push_back(31);
+    n.dbe_bunch.push_back(NUM_SLOTS - 2);
+    n.dbe_bit0.push_back(2);
+    n.dbe_bit1.push_back(29);
+    n.dbe_bunch.push_back(NUM_SLOTS - 1);
+    n.dbe_bit0.push_back(17);
+    n.dbe_bit1.push_back(18);
+    claim(n, taken);
+    write_bunches(n, 0, n.len - 1);
+    finish_fill(n);
+    expected_records++;
+    wait_records(expected_records);
+
+    // SOFT RESET WHILE A RECORD IS SENT
+    set_geometry(120);
+    ready_percent = 30;
+    run_nibble(held, taken);
+    wait_state(held.slot, 2'd3);
+    repeat (50) @(posedge clk);
+    stall = 1'b1;
+    n = new(nibble_id, 120);
+    nibble_id++;
+    claim(n, taken);
+    write_bunches(n, 0, 59);
+    run_nibble(n, taken);
+    if (taken) fail("claim taken with one slot sending and one filling");
+    if (stat.fmt_slot_state != {2'd1, 2'd3} && stat.fmt_slot_state != {2'd3, 2'd1}) begin
+      fail($sformatf("slot states %b while sending and filling", stat.fmt_slot_state));
+    end
+    soft_request = 1'b1;
+    repeat (2 * NUM_PHASES) @(posedge clk);
+    if (skip_model != 0) fail("skip model not cleared");
+    if (!fill.avail) fail("no slot free after soft reset");
+    ready_percent = 20;
+    stall = 1'b0;
+    expected_records++;
+    wait_records(expected_records);
+    ready_percent = 100;
+    run_nibble(n, taken);
+    if (n.skip != 0) fail($sformatf("skip field %0d after soft reset", n.skip));
+    expected_records++;
+    wait_records(expected_records);
+
+    // RECORD ORDER WHEN A SLOT IS REUSED WHILE THE OTHER IS STILL IN CORRECTION
+    stall = 1'b1;
+    run_nibble(n, taken);
+    wait_state(n.slot, 2'd3);
+    ag_hold = 1'b1;
+    run_nibble(n, taken);
+    wait_state(n.slot, 2'd1);
+    ready_percent = 100;
+    stall = 1'b0;
+    expected_records++;
+    wait_records(expected_records);
+    repeat (5) @(posedge clk);
+    run_nibble(n, taken);
+    if (!taken) fail("claim of the slot freed by the sent record refused");
+    repeat (20) @(posedge clk);
+    ag_hold = 1'b0;
+    expected_records += 2;
+    wait_records(expected_records);
+
+    // SOFT RESET DURING THE CORRECTION
+    run_nibble(n, taken);
+    repeat (60) @(posedge clk);
+    if (stat.fmt_slot_state[2*n.slot+:2] != 2'd1) fail("slot not in correction");
+    soft_request = 1'b1;
+    repeat (2 * NUM_PHASES) @(posedge clk);
+    repeat (5) @(posedge clk);
+    if (!stat.fmt_idle) fail("slot kept after a soft reset during the correction");
+    if (ag_aborts != 1) fail("correction not stopped by the soft reset");
+    run_nibble(n, taken);
+    expected_records++;
+    wait_records(expected_records);
+
+    // SOFT RESET WHILE THE MAP IS REQUESTED
+    map_hold = 1'b1;
+    run_nibble(n, taken);
+    wait_state(n.slot, 2'd2);
+    repeat (5) @(posedge clk);
+    soft_request = 1'b1;
+    repeat (2 * NUM_PHASES) @(posedge clk);
+    map_hold = 1'b0;
+    repeat (30) @(posedge clk);
+    if (!stat.fmt_idle) fail("slot kept after a soft reset during the map request");
+    run_nibble(n, taken);
+    expected_records++;
+    wait_records(expected_records);
+
+    // HARDWARE RESET IN MID-RECORD, CLAIM IN THE FIRST CYCLE AFTER
+    ready_percent = 30;
+    run_nibble(n, taken);
+    wait_state(n.slot, 2'd3);
+    repeat (40) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    send_order.delete();
+    foreach (slot_nibble[s]) slot_nibble[s] = null;
+    sending = null;
+    skip_model = 0;
+    received.delete();
+    if (m_axis_tvalid || !stat.fmt_idle) fail("record not cut by the hardware reset");
+    rst_n <= 1'b1;
+    run_nibble(n, taken);
+    if (!taken || (n.slot != 0)) fail("claim in the first cycle after reset not taken by slot 0");
+    expected_records++;
+    wait_records(expected_records);
+
+    repeat (20) @(posedge clk);
+    if (!stat.fmt_idle) fail("not idle at the end");
+    if (send_order.size() != 0) fail($sformatf("%0d records missing", send_order.size()));
+    if (err_fmt.valid !== 1'b0) fail("unexpected event");
+    if (full_rate_records < 2) fail("fewer than two records sent with the sink always ready");
+
+    $display("%0d records checked in %0d cycles", records, cycles);
+    if (errors == 0) $display("RESULT: PASS tb_formatter");
+    else $display("RESULT: FAIL tb_formatter (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule

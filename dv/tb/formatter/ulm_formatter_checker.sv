@@ -1,0 +1,108 @@
+// Bound checks of the formatter's stream stability and slot ownership.
+module ulm_formatter_checker #(
+    parameter int NUM_SLOTS = 2,
+    parameter int SLOT_W = 1
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      m_axis_tvalid,
+    input logic                      m_axis_tready,
+    input logic                      m_axis_tlast,
+    input logic [         31:0]      m_axis_tdata,
+    input logic [NUM_SLOTS-1:0][2:0] slot_state,
+    input logic                      mu_req,
+    input logic [   SLOT_W-1:0]      mu_slot,
+    input logic                      ag_req,
+    input logic [   SLOT_W-1:0]      ag_slot,
+    input logic                      send_req,
+    input logic [   SLOT_W-1:0]      send_slot
+);
+
+  // slot state encoding of the design
+  localparam logic [2:0] FREE = 3'd0;
+  localparam logic [2:0] FILL = 3'd1;
+  localparam logic [2:0] CORRECT = 3'd2;
+  localparam logic [2:0] READY = 3'd3;
+  localparam logic [2:0] SEND = 3'd4;
+
+  // STREAM STABILITY
+  a_tvalid_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_axis_tvalid && !m_axis_tready) |=> m_axis_tvalid)
+  else $error("TVALID dropped before TREADY");
+
+  a_tdata_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_axis_tvalid && !m_axis_tready) |=> ($stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tlast
+  )))
+  else $error("TDATA or TLAST changed before TREADY");
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |=> !m_axis_tvalid)
+  else $error("TVALID high after reset");
+
+  // SLOT OWNERSHIP
+  a_mu_owns :
+  assert property (@(posedge clk) disable iff (!rst_n) mu_req |-> (slot_state[mu_slot] == FILL))
+  else $error("mu accessed slot %0d in state %0d", mu_slot, slot_state[mu_slot]);
+
+  a_ag_owns :
+  assert property (@(posedge clk) disable iff (!rst_n) ag_req |-> (slot_state[ag_slot] == CORRECT))
+  else $error("afterglow accessed slot %0d in state %0d", ag_slot, slot_state[ag_slot]);
+
+  a_send_owns :
+  assert property (@(posedge clk) disable iff (!rst_n) send_req |-> (slot_state[send_slot] == SEND))
+  else $error("sender read slot %0d in state %0d", send_slot, slot_state[send_slot]);
+
+  a_no_shared_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mu_req && ag_req && (mu_slot == ag_slot)))
+  else $error("two clients on slot %0d", mu_slot);
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
+    a_legal_step :
+    assert property (@(posedge clk) disable iff (!rst_n) (slot_state[s] != $past(
+        slot_state[s]
+    )) |-> (((slot_state[s] == FREE) && ($past(
+        slot_state[s]
+    ) != FREE)) || (($past(
+        slot_state[s]
+    ) == FREE) && (slot_state[s] == FILL)) || (($past(
+        slot_state[s]
+    ) == FILL) && (slot_state[s] == CORRECT)) || (($past(
+        slot_state[s]
+    ) == CORRECT) && (slot_state[s] == READY)) || (($past(
+        slot_state[s]
+    ) == READY) && (slot_state[s] == SEND))))
+    else $error("slot %0d stepped from %0d to %0d", s, $past(slot_state[s]), slot_state[s]);
+
+    for (genvar t = s + 1; t < NUM_SLOTS; t++) begin : g_pair
+      a_one_sender :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !((slot_state[s] == SEND) && (slot_state[t] == SEND)))
+      else $error("slots %0d and %0d both in SEND", s, t);
+    end
+  end
+
+endmodule
+
+bind ulm_formatter ulm_formatter_checker #(
+    .NUM_SLOTS(ulm_pkg::NUM_REC_SLOTS),
+    .SLOT_W   ($clog2(ulm_pkg::NUM_REC_SLOTS))
+) u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tlast (m_axis_tlast),
+    .m_axis_tdata (m_axis_tdata),
+    .slot_state   (slot_state),
+    .mu_req       (slot_mu.req),
+    .mu_slot      (slot_mu.slot),
+    .ag_req       (slot_ag.req),
+    .ag_slot      (slot_ag.slot),
+    .send_req     (send_rd_req),
+    .send_slot    (send_slot)
+);
