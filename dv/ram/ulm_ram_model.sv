@@ -7,8 +7,8 @@ module ulm_ram_model #(
     input  logic                     ce_in,
     input  logic                     we_in,
     input  logic [$clog2(DEPTH)-1:0] addr_in,
-    input  logic [WIDTH-1:0]         wd_in,
-    output logic [WIDTH-1:0]         rd_out
+    input  logic [        WIDTH-1:0] wd_in,
+    output logic [        WIDTH-1:0] rd_out
 );
 
   logic [WIDTH-1:0] mem[DEPTH];
@@ -21,11 +21,12 @@ module ulm_ram_model #(
   end
 
   // BIT-FLIP HOOKS
-  task automatic flip(input int unsigned addr, input int unsigned bit_idx);
+  task automatic flip(input logic [$clog2(DEPTH)-1:0] addr,
+                      input logic [$clog2(WIDTH)-1:0] bit_idx);
     mem[addr][bit_idx] = ~mem[addr][bit_idx];
   endtask
 
-  function automatic logic [WIDTH-1:0] peek(input int unsigned addr);
+  function automatic logic [WIDTH-1:0] peek(input logic [$clog2(DEPTH)-1:0] addr);
     return mem[addr];
   endfunction
 

@@ -3,15 +3,15 @@ module ulm_sram_sp #(
     parameter int WORDS = 64,
     parameter int BITS  = 32
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     ce,
-    input  logic                     we,
-    input  logic [$clog2(WORDS)-1:0] addr,
-    input  logic [BITS-1:0]          wdata,
-    output logic [BITS-1:0]          rdata,     // one cycle after a read
-    input  ulm_pkg::ulm_bist_t       bist,
-    output logic                     bist_fail
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   ce,
+    input  logic                                   we,
+    input  logic               [$clog2(WORDS)-1:0] addr,
+    input  logic               [         BITS-1:0] wdata,
+    output logic               [         BITS-1:0] rdata,     // one cycle after a read
+    input  ulm_pkg::ulm_bist_t                     bist,
+    output logic                                   bist_fail
 );
   import ulm_pkg::*;
 
@@ -19,7 +19,7 @@ module ulm_sram_sp #(
 
   // MACRO CHOICE
   localparam bit USE_FF = (WORDS * BITS) <= 4096;
-  localparam int KIND   = (BITS <= 32) ? 0 : (BITS <= 39) ? 1 : (BITS <= 128) ? 2 : 3;
+  localparam int KIND = (BITS <= 32) ? 0 : (BITS <= 39) ? 1 : (BITS <= 128) ? 2 : 3;
   localparam int MACRO_DEPTH = (KIND == 0) ? 256 : (KIND == 1) ? 2048 : (KIND == 2) ? 256 : 64;
   localparam int MACRO_WIDTH = (KIND == 0) ? 32 : (KIND == 1) ? 39 : (KIND == 2) ? 128 : 256;
   localparam int MACRO_AW = $clog2(MACRO_DEPTH);
@@ -28,11 +28,11 @@ module ulm_sram_sp #(
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
   // SELF-TEST MUX
-  logic                ram_ce;
-  logic                ram_we;
-  logic [ADDR_W-1:0]   ram_addr;
-  logic [BITS-1:0]     ram_wdata;
-  logic                bist_in_range;
+  logic              ram_ce;
+  logic              ram_we;
+  logic [ADDR_W-1:0] ram_addr;
+  logic [  BITS-1:0] ram_wdata;
+  logic              bist_in_range;
 
   assign bist_in_range = 32'(bist.addr) < WORDS;
 
@@ -82,7 +82,6 @@ module ulm_sram_sp #(
   end else begin : g_macro
     // MACRO TILES
     logic [ROW_W-1:0] row_sel;
-    logic [ROW_W-1:0] row_q;
     logic [MACRO_AW-1:0] macro_addr;
     logic [COLS*MACRO_WIDTH-1:0] wide_wdata;
     logic [COLS*MACRO_WIDTH-1:0] row_rdata[ROWS];
@@ -96,10 +95,6 @@ module ulm_sram_sp #(
     assign macro_addr = MACRO_AW'(ram_addr);
     assign wide_wdata = (COLS * MACRO_WIDTH)'(ram_wdata);
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) row_q <= '0;
-      else if (ram_ce && !ram_we) row_q <= row_sel;
-    end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       logic row_ce;
@@ -148,6 +143,13 @@ module ulm_sram_sp #(
     end
 
     if (ROWS > 1) begin : g_mux
+      logic [ROW_W-1:0] row_q;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) row_q <= '0;
+        else if (ram_ce && !ram_we) row_q <= row_sel;
+      end
+
       assign rdata = row_rdata[row_q][BITS-1:0];
     end else begin : g_single
       assign rdata = row_rdata[0][BITS-1:0];

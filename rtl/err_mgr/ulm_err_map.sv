@@ -15,7 +15,7 @@ module ulm_err_map
 );
 
   localparam int INC_W = $clog2(NUM_SOURCES + 1);
-  localparam int POS_W = 16;
+  localparam int POS_W = 15;  // {port, bunch} of an event
 
   ulm_map_t map_q;
 
@@ -32,17 +32,17 @@ module ulm_err_map
   endfunction
 
   // event a is {port[14:12], bunch[11:0]}; the map word is {valid, 0, port[15:13], 0, bunch[11:0]}
-  function automatic logic [31:0] position_word(input logic [POS_W-1:0] a);
+  function automatic logic [31:0] position_word(input logic [14:0] a);
     return {1'b1, 15'd0, a[14:12], 1'b0, a[BUNCH_W-1:0]};
   endfunction
 
   // lowest bunch first, then lowest port
-  function automatic logic [14:0] event_key(input logic [POS_W-1:0] a);
+  function automatic logic [14:0] event_key(input logic [14:0] a);
     return {a[BUNCH_W-1:0], a[14:12]};
   endfunction
 
-  function automatic logic [14:0] word_key(input logic [31:0] word);
-    return {word[BUNCH_W-1:0], word[15:13]};
+  function automatic logic [14:0] word_key(input logic [2:0] port, input logic [BUNCH_W-1:0] bunch);
+    return {bunch, port};
   endfunction
 
   // EVENT DECODE
@@ -198,9 +198,17 @@ module ulm_err_map
 
     // first positions
     if (jump_seen && !(base.w7.bcr_jump || base.w7.strobe)) merged.jump_pos = jump_b;
-    if (hist_seen && (!base.hist_first[31] || event_key(hist_a) < word_key(base.hist_first)))
+    if (hist_seen && (!base.hist_first[31] || event_key(
+            hist_a
+        ) < word_key(
+            base.hist_first[15:13], base.hist_first[BUNCH_W-1:0]
+        )))
       merged.hist_first = position_word(hist_a);
-    if (excl_seen && (!base.excl_first[31] || event_key(excl_a) < word_key(base.excl_first)))
+    if (excl_seen && (!base.excl_first[31] || event_key(
+            excl_a
+        ) < word_key(
+            base.excl_first[15:13], base.excl_first[BUNCH_W-1:0]
+        )))
       merged.excl_first = position_word(excl_a);
     if (slot_seen && (!base.w14.first_slot_dbe_valid ||
                       slot_a < base.w14.first_slot_dbe_bunch)) begin

@@ -87,7 +87,7 @@ module ulm_formatter (
       slot_mask[fill.done_slot] <= fill.done_mask;
     end
     if (fill.int_wr && (slot_state[fill_slot] == SLOT_FILL)) begin
-      slot_integral[fill_slot][fill.int_idx[5:0]] <= fill.int_data;
+      slot_integral[fill_slot][fill.int_idx] <= fill.int_data;
     end
   end
 

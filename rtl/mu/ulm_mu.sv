@@ -22,7 +22,7 @@ module ulm_mu
   localparam int EVENT_DEPTH = 16;
   localparam int EVENT_SOURCES = 3;
   localparam int GAIN_INDEX_W = $clog2(GAIN_WORDS);
-  localparam int INT_INDEX_W = 7;  // 2g: mu integral, 2g+1: hit integral
+  localparam int INT_INDEX_W = 6;  // 2g: mu integral, 2g+1: hit integral
   // Cycles from the last value entering a lane to its slot write, with margin.
   localparam int DRAIN_CYCLES = 24;
   localparam int DRAIN_W = $clog2(DRAIN_CYCLES + 1);
