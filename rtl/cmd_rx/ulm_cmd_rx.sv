@@ -83,7 +83,7 @@ module ulm_cmd_rx (
   for (genvar i = 0; i < 3; i++) begin : g_frame
     ulm_tmr_copy #(
         .WIDTH(FRAME_W),
-        .RESET({MODE_IDLE, COUNT_W'(0)})
+        .RESET({MODE_GUARD, COUNT_W'(0)})
     ) u_copy (
         .clk  (clk),
         .rst_n(rst_n),
@@ -173,7 +173,7 @@ module ulm_cmd_rx (
         end
 
         MODE_GUARD: begin
-          guard_hit = known_opcode;
+          guard_hit = cmd_bit && !history[0];
           if (cmd_bit) frame_d.count = '0;
           else if (frame_q.count == COUNT_W'(IDLE_GUARD - 1)) frame_d = '{MODE_IDLE, COUNT_W'(0)};
           else frame_d.count = frame_q.count + 1'b1;
