@@ -27,6 +27,9 @@ module ulm_orbit_seq (
 
   localparam int COUNT_W = $bits(count_t);
 
+  // The nibble number starts one below zero, so the first run starts nibble 0.
+  localparam count_t COUNT_RESET = '{nibble: '1, default: '0};
+
   // PHASE
   logic [PHASE_W-1:0] phase;
   logic               locked;
@@ -52,7 +55,8 @@ module ulm_orbit_seq (
 
   for (genvar i = 0; i < 3; i++) begin : g_count
     ulm_tmr_copy #(
-        .WIDTH(COUNT_W)
+        .WIDTH(COUNT_W),
+        .RESET(COUNT_RESET)
     ) u_copy (
         .clk  (clk),
         .rst_n(rst_n),
@@ -293,12 +297,14 @@ module ulm_orbit_seq (
 
   assign bunch_next = adopt ? BUNCH_W'(offset_mod) : (plan_orbit_last ? '0 : plan_bunch_inc);
   assign orbit_start = (bunch_next == '0);
-  assign boundary = orbit_start && plan_nibble_end;
+  assign boundary = orbit_start && plan_nibble_end && count_q.run;
   assign run_change = (cfg.ctrl.run_enable != count_q.run);
   assign act_now = orbit_start && !boundary && !first_cross &&
       (ecr_pend || nstart_pend || sreset_pend || run_change);
   assign run_start = act_now && run_change && cfg.ctrl.run_enable;
-  assign new_nibble = boundary || (act_now && (nstart_pend || sreset_pend || run_start));
+  // Outside a run there are no nibbles, and a run stop wins over a nibble start or soft reset.
+  assign new_nibble = boundary || (act_now && (run_start ||
+      (count_q.run && cfg.ctrl.run_enable && (nstart_pend || sreset_pend))));
   assign soft_reset_next = act_now && sreset_pend;
 
   always_comb begin
@@ -382,7 +388,7 @@ module ulm_orbit_seq (
 
     // Strobe and jump flags carry the tag of the next crossing, BCR flags that of their expected
     // position.
-    slot_push[SLOT_OPEN] = cross_end && (first_cross || new_nibble);
+    slot_push[SLOT_OPEN] = cross_end && !first_cross && new_nibble;
     push_ev[SLOT_OPEN] = '{EV_NIB_OPEN, next_tag, next_nibble, next_orbit};
 
     slot_push[SLOT_STROBE] = cross_end && !first_cross && strobe_now;
