@@ -89,7 +89,9 @@ cycle in which ``bx_strobe`` is high. The first cycle of phase 0 is the crossing
 ``port_hits``, ``port_tag``, ``port_parity`` and ``cmd_in`` are sampled on the clock edge that ends
 it, and nowhere else. The driver should hold these inputs stable for the whole crossing, from the
 strobe cycle to the cycle before the next strobe, so the sampling point inside the crossing does not
-matter.
+matter. While a strobe shift is being relocked the block keeps sampling at its own phase 0, so one
+command bit or port word can be sampled twice or lost in the crossings of the shift, as with any other
+single fault.
 
 ``rdbk_out`` and ``rdbk_oe`` change only on the clock edge that ends a sampling cycle, so the value for
 crossing X is present from the second cycle of X until the sampling cycle of X+1 included.
@@ -224,9 +226,11 @@ no BCR is missing when its window closes, L/2 crossings after it. Each flag is c
 the expected position (``EV_BCR_EARLY``, ``EV_BCR_LATE``, ``EV_BCR_MISSING``).
 
 The counters flywheel through a single anomaly. After an anomaly the next BCR is adopted whatever its
-position. If the adoption moves the count it is a jump: ``EV_BCR_JUMP`` is raised and the nibble
+position, and it is classified like any other BCR, so an adopted BCR off its expected position also
+raises ``EV_BCR_EARLY`` or ``EV_BCR_LATE``. An on-time BCR ends a pending adoption wherever it falls,
+because adopting it would not move the count. If the adoption moves the count it is a jump: ``EV_BCR_JUMP`` is raised and the nibble
 containing crossing C is all invalid. A jump is never taken when crossing C+1 lies inside a restart
-orbit. Such a BCR is classified but not adopted, and the first BCR after the restart orbit is adopted
+orbit by the count before the adoption. Such a BCR is classified but not adopted, and the first BCR after the restart orbit is adopted
 instead, so every restart orbit sweeps bunches 0 to L-1 once. Outside a run the same rules apply but no
 event is raised.
 
@@ -280,7 +284,8 @@ The decoder checks a frame bit by bit. The frame is flushed at the first bit tha
 Every chip checks every frame and counts these errors. After a flush the decoder accepts nothing until
 it has sampled ``IDLE_GUARD`` = 8 consecutive idle (0) crossings, counting from the crossing after the
 flush. Because a frame never holds 8 zeros in a row, the guard always ends in a real idle gap. Every 1
-sampled during the wait whose previous sample was 0 counts once in ``RFC_CMD_GUARD``. A 1 in the
+sampled during the wait whose previous sample was 0 counts once in ``RFC_CMD_GUARD``. The decoder
+leaves a hardware reset in this wait, with the sample before the first crossing taken as 0. A 1 in the
 crossing after the eighth idle crossing starts a frame.
 
 Fast commands
@@ -668,7 +673,7 @@ any time and write only when idle.
      - STATUS
      - RO
      - 0x00000001
-     - See `STATUS`_.
+     - See `STATUS`_. Bit 2 is set once the first strobe after reset has locked the phase counter.
    * - 0x005
      - SELFTEST_RESULT
      - RO
@@ -764,8 +769,10 @@ pending, the mu and afterglow units are idle, both slots are FREE and no self-te
 - A write to a CFG address when the block is not idle is ignored and counted in
   ``RFC_WRITE_REFUSED``.
 - A SELFTEST start when the block is not idle is ignored and counted in ``RFC_SELFTEST_REFUSED``.
+- A write of NIBBLE_SIZE outside 8 to 12 or of AFTERGLOW_K above 128 is ignored and counted in
+  ``RFC_WRITE_REFUSED``, so these registers always hold legal values. ORBIT_LEN stores any 13-bit value.
 - A run enable is refused, leaves CONTROL bit 0 at 0 and is counted in ``RFC_RUN_REFUSED`` when L is
-  below 80 or above ``NUM_SLOTS``, n is outside 8 to 12, K is above 128, or a self-test is running.
+  below 80 or above ``NUM_SLOTS``, or a self-test is running.
 - A read of an unmapped address returns 0, and a write to an unmapped or read-only address is ignored.
   Both count in ``RFC_BAD_ADDR``. RF counter indices 11 to 15 and EM counter indices 19 to 63 are
   mapped and read 0.
@@ -795,7 +802,9 @@ Index    Name                      Counts
 ======== ========================= ===================================================================
 
 The error manager counter at 0x080 + code counts every event of that code raised anywhere in the block.
-An upset in one coefficient copy is counted at least once in ``RFC_COEF_VOTE``.
+An upset in one coefficient copy is counted at least once in ``RFC_COEF_VOTE``. The coefficient copies
+are not cleared by reset, so this counter is meaningful only after every coefficient word has been
+written (software clears the counters then).
 
 ==== ================== ======================================================================
 Code Event              Raised

@@ -1,0 +1,11 @@
+rtl/cmd_rx/ulm_cmd_rx_checker.sv
+rtl/cmd_rx/ulm_cmd_rx_bind.sv
+rtl/orbit_seq/ulm_orbit_seq_checker.sv
+rtl/orbit_seq/ulm_orbit_seq_bind.sv
+rtl/regfile/ulm_regfile_checker.sv
+rtl/err_mgr/ulm_err_mgr_checker.sv
+dv/tb/regs/ulm_regs_bind.sv
+rtl/mu/ulm_mu_checker.sv
+rtl/afterglow/ulm_afterglow_checker.sv
+dv/tb/formatter/ulm_formatter_checker.sv
+dv/checkers/ulm_unit_binds.sv
