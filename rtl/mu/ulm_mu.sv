@@ -165,8 +165,9 @@ module ulm_mu
       load_pending <= 1'b0;
       pending_tag  <= '0;
     end else begin
-      if (ctx.xing) restart_prev <= ctx.ctx.restart;
-      if (ctx.xing && restart_prev && !ctx.ctx.restart) begin
+      // only a run's restart orbit counts, since the store may hold no coefficients before
+      if (ctx.xing) restart_prev <= ctx.ctx.restart && ctx.ctx.run;
+      if (ctx.xing && restart_prev && ctx.ctx.run && !ctx.ctx.restart) begin
         load_pending <= 1'b1;
         pending_tag  <= ctx.ctx.tag;
       end else if (load_start && !nibble_start) begin
