@@ -1,1 +1,2 @@
+rtl/hist_acc/ulm_hist_bank.sv
 rtl/hist_acc/ulm_hist_acc.sv

@@ -1,7 +1,7 @@
 // Histogram banks with read-modify-write, SECDED and read-and-restart.
 module ulm_hist_acc (
-    input  logic clk,
-    input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
     ulm_ctx_if.unit ctx,
     ulm_cfg_if.unit cfg,
     ulm_grp_if.dst in,
@@ -10,20 +10,247 @@ module ulm_hist_acc (
     ulm_stat_if.acc stat,
     ulm_bist_if.ram bist
 );
+  import ulm_pkg::*;
 
-  assign rdo.start = 1'b0;
-  assign rdo.tag = '0;
-  assign rdo.port_flags = '0;
-  assign rdo.nib_bad = 1'b0;
-  assign rdo.valid = 1'b0;
-  assign rdo.bunch = '0;
-  assign rdo.port = '0;
-  assign rdo.word = '0;
-  assign rdo.ecc = ulm_pkg::ECC_OK;
-  assign rdo.done = 1'b0;
-  assign err.valid = 1'b0;
-  assign err.ev = '0;
-  assign stat.acc_idle = 1'b1;
-  assign bist.fail = '0;
+  localparam int XFER_PHASE = 10;  // last phase of a crossing's bank work
+  localparam int BANK_PHASE_STEP = 2;
+  localparam int START_PHASE = 1;  // one phase ahead of the first readout word
+  localparam int DONE_PHASE = BANK_PHASE_STEP * (NUM_BANKS - 1) + 4;  // after the last word
+  localparam int PORT_W = $clog2(NUM_PORTS);
+
+  typedef logic [NUM_PORTS-1:0][GROUPS_PER_PORT-1:0] port_zero_t;
+  typedef logic [NUM_PORTS-1:0][GROUPS_PER_PORT-1:0][HITCNT_W-1:0] port_hits_t;
+
+  typedef struct packed {
+    logic [BUNCH_W-1:0] bunch;
+    logic [NTAG_W-1:0]  tag;
+    logic               restart;
+    logic               discard;
+    logic               readout_first;  // rdo.start before this crossing's words
+    logic               readout_last;   // rdo.done after this crossing's words
+    port_zero_t         zero;
+    port_hits_t         hits;
+  } work_t;
+
+  // INPUT CROSSING
+  logic  take;
+  logic  transfer;
+  logic  first_of_nibble;
+  logic  last_restart;
+  work_t incoming;
+  logic  drop_old;
+
+  // Crossings of the nibble abandoned by a soft reset are still on their way from
+  // the group reducer. Drop them until the discard restart arrives.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_old <= 1'b0;
+    end else if (ctx.soft_reset) begin
+      drop_old <= 1'b1;
+    end else if (in.valid && in.ctx.discard) begin
+      drop_old <= 1'b0;
+    end
+  end
+
+  assign take = in.valid && in.ctx.run && !ctx.soft_reset && (in.ctx.discard || !drop_old);
+  assign transfer = (ctx.phase == PHASE_W'(XFER_PHASE));
+
+  // A restart that does not follow a restart crossing opens a nibble, even if it
+  // began away from bunch 0.
+  assign first_of_nibble = in.ctx.restart && ((in.ctx.bunch == '0) || !last_restart);
+
+  always_comb begin
+    incoming.bunch = in.ctx.bunch;
+    incoming.tag = in.ctx.tag;
+    incoming.restart = in.ctx.restart || in.ctx.discard;
+    incoming.discard = in.ctx.discard;
+    incoming.readout_first = first_of_nibble && !in.ctx.discard;
+    incoming.readout_last = in.ctx.restart && !in.ctx.discard &&
+        ({1'b0, in.ctx.bunch} == (cfg.cfg.orbit_len - LEN_W'(1)));
+    incoming.zero = in.zero;
+    incoming.hits = in.hits;
+  end
+
+  // NIBBLE FLAGS
+  logic [NUM_PORTS-1:0] flag_acc;
+  logic                 last_nib_bad;
+  logic [NUM_PORTS-1:0] readout_flags;
+  logic                 readout_nib_bad;
+  logic [   NTAG_W-1:0] readout_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctx.soft_reset) begin
+      flag_acc        <= '0;
+      last_nib_bad    <= 1'b0;
+      last_restart    <= 1'b0;
+      readout_flags   <= '0;
+      readout_nib_bad <= 1'b0;
+      readout_tag     <= '0;
+    end else if (take) begin
+      if (first_of_nibble) begin
+        readout_flags   <= flag_acc;
+        readout_nib_bad <= last_nib_bad;
+        readout_tag     <= prev_tag(in.ctx.tag);
+        flag_acc        <= in.port_err;
+      end else begin
+        flag_acc <= flag_acc | in.port_err;
+      end
+      last_nib_bad <= in.ctx.nib_bad;
+      last_restart <= in.ctx.restart;
+    end
+  end
+
+  // PENDING AND ACTIVE CROSSING
+  logic  pend_valid;
+  work_t pend;
+  logic  act_valid;
+  work_t act;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctx.soft_reset) begin
+      pend_valid <= 1'b0;
+      act_valid  <= 1'b0;
+    end else begin
+      if (transfer) begin
+        pend_valid <= 1'b0;
+        act_valid  <= take || pend_valid;
+      end else if (take) begin
+        pend_valid <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take && !transfer) pend <= incoming;
+    if (transfer) act <= take ? incoming : pend;
+  end
+
+  // BANKS
+  logic       [NUM_BANKS-1:0]              bank_readout;
+  logic       [NUM_BANKS-1:0]              bank_port;
+  logic       [NUM_BANKS-1:0][BUNCH_W-1:0] bank_bunch;
+  ulm_hdata_t [NUM_BANKS-1:0]              bank_data;
+  ulm_ecc_e   [NUM_BANKS-1:0]              bank_ecc;
+  logic       [NUM_BANKS-1:0]              bank_event;
+  ulm_ev_e    [NUM_BANKS-1:0]              bank_event_code;
+  logic       [NUM_BANKS-1:0][ NTAG_W-1:0] bank_event_tag;
+  logic       [NUM_BANKS-1:0]              bank_busy;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    ulm_hist_bank #(
+        .READ_PHASE(BANK_PHASE_STEP * b)
+    ) u_bank (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .flush          (ctx.soft_reset),
+        .phase          (ctx.phase),
+        .xing_valid     (act_valid),
+        .xing_restart   (act.restart),
+        .xing_discard   (act.discard),
+        .xing_tag       (act.tag),
+        .xing_bunch     (act.bunch),
+        .zero           (act.zero[PORTS_PER_BANK*b+:PORTS_PER_BANK]),
+        .hits           (act.hits[PORTS_PER_BANK*b+:PORTS_PER_BANK]),
+        .word_readout   (bank_readout[b]),
+        .word_port      (bank_port[b]),
+        .word_bunch     (bank_bunch[b]),
+        .word_data      (bank_data[b]),
+        .word_ecc       (bank_ecc[b]),
+        .word_event     (bank_event[b]),
+        .word_event_code(bank_event_code[b]),
+        .word_event_tag (bank_event_tag[b]),
+        .busy           (bank_busy[b]),
+        .bist           (bist.cmd),
+        .bist_fail      (bist.fail[b])
+    );
+  end
+
+  // READOUT
+  logic start_q;
+  logic done_q;
+  logic readout_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctx.soft_reset) begin
+      start_q      <= 1'b0;
+      done_q       <= 1'b0;
+      readout_open <= 1'b0;
+    end else begin
+      start_q <= act_valid && act.readout_first && (ctx.phase == PHASE_W'(START_PHASE - 1));
+      done_q  <= act_valid && act.readout_last && (ctx.phase == PHASE_W'(DONE_PHASE - 1));
+      if (start_q) readout_open <= 1'b1;
+      else if (done_q) readout_open <= 1'b0;
+    end
+  end
+
+  assign rdo.start = start_q;
+  assign rdo.tag = readout_tag;
+  assign rdo.port_flags = readout_flags;
+  assign rdo.nib_bad = readout_nib_bad;
+  assign rdo.done = done_q;
+
+  always_comb begin
+    rdo.valid = 1'b0;
+    rdo.bunch = '0;
+    rdo.port  = '0;
+    rdo.word  = '0;
+    rdo.ecc   = ECC_OK;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (bank_readout[b]) begin
+        rdo.valid = 1'b1;
+        rdo.bunch = bank_bunch[b];
+        rdo.port  = PORT_W'(PORTS_PER_BANK * b) | PORT_W'(bank_port[b]);
+        rdo.word  = bank_data[b];
+        rdo.ecc   = bank_ecc[b];
+      end
+    end
+  end
+
+  // EVENTS
+  // Bank reads are staggered one word per cycle, so at most one bank raises an
+  // event in a cycle and a single output register is enough.
+  logic       event_valid;
+  ulm_event_t event_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_valid <= 1'b0;
+    end else begin
+      event_valid <= |bank_event;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (bank_event[b]) begin
+        event_q.code <= bank_event_code[b];
+        event_q.tag  <= bank_event_tag[b];
+        event_q.a    <= 32'({PORT_W'(PORTS_PER_BANK * b) | PORT_W'(bank_port[b]), bank_bunch[b]});
+        event_q.b    <= '0;
+      end
+    end
+  end
+
+  assign err.valid = event_valid;
+  assign err.ev = event_q;
+
+  // STATUS
+  assign stat.acc_idle = !pend_valid && !act_valid && !(|bank_busy) && !readout_open &&
+      !start_q && !event_valid;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_one_input_per_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n) !(take && pend_valid));
+
+  a_one_readout_word :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_readout));
+
+  a_one_event :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_event));
+
+  a_start_before_words :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rdo.valid && !readout_open));
+`endif
 
 endmodule

@@ -1,0 +1,35 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 90
+cover: mode cover
+cover: depth 110
+multiclock off
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -DULM_NUM_SLOTS=8 ulm_pkg.sv ulm_ctx_if.sv ulm_cfg_if.sv ulm_grp_if.sv ulm_rdo_if.sv ulm_err_if.sv ulm_stat_if.sv ulm_bist_if.sv ulm_secded_enc.sv ulm_secded_dec.sv ulm_sram_sp.sv ulm_hist_bank.sv ulm_hist_acc.sv ulm_hist_acc_formal.sv --top ulm_hist_acc_formal
+prep -top ulm_hist_acc_formal
+memory_map
+
+[files]
+../../../rtl/common/ulm_pkg.sv
+../../../rtl/common/ulm_ctx_if.sv
+../../../rtl/common/ulm_cfg_if.sv
+../../../rtl/common/ulm_grp_if.sv
+../../../rtl/common/ulm_rdo_if.sv
+../../../rtl/common/ulm_err_if.sv
+../../../rtl/common/ulm_stat_if.sv
+../../../rtl/common/ulm_bist_if.sv
+../../../rtl/common/ulm_secded_enc.sv
+../../../rtl/common/ulm_secded_dec.sv
+../../../rtl/common/ulm_sram_sp.sv
+../../../rtl/hist_acc/ulm_hist_bank.sv
+../../../rtl/hist_acc/ulm_hist_acc.sv
+ulm_hist_acc_formal.sv
