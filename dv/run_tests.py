@@ -52,7 +52,8 @@ def run(cmd, log, cwd=None):
 def verdict(test, code, log):
     with open(log, errors="replace") as handle:
         text = handle.read()
-    passed = code == 0 and f"RESULT: PASS {test['name']}" in text
+    passed = code == 0 and (f"RESULT: PASS {test['name']}\n" in text or
+                            f"RESULT: PASS {test['top']}\n" in text)
     return passed
 
 

@@ -84,9 +84,7 @@ def main():
                                       cwd=folder, timeout=run_tests.TIMEOUT_S).returncode
             except subprocess.TimeoutExpired:
                 return row, "TIMEOUT"
-        with open(log, errors="replace") as handle:
-            text = handle.read()
-        if f"RESULT: PASS {test['name']}" in text and code == 0:
+        if run_tests.verdict(test, code, log):
             return row, "SURVIVED"
         return row, "KILLED"
 
