@@ -135,7 +135,7 @@ module ulm_regfile (
       clear_em       <= 1'b0;
     end else begin
       selftest_start <= selftest_request && write_idle;
-      clear_em       <= wr_q && is_clear && wdata_q[1];
+      clear_em       <= wr_q && is_clear && wdata_q[0];
     end
   end
 

@@ -651,6 +651,7 @@ module tb_regs;
     check_rf_counts("after bad addresses");
     bus_write(REG_CLEAR, 32'h1);
     foreach (rf_expect[i]) rf_expect[i] = 0;
+    foreach (model_count[i]) model_count[i] = 0;
     check_rf_counts("after clear");
 
     // CONFIGURATION UPSET
@@ -686,6 +687,7 @@ module tb_regs;
     repeat (4 * COEF_WORDS + 20) @(negedge clk);
     bus_write(REG_CLEAR, 32'h1);
     foreach (rf_expect[i]) rf_expect[i] = 0;
+    foreach (model_count[i]) model_count[i] = 0;
     coef_vote_known = 1'b1;
     check_rf_counts("after the coefficient load");
     fork
@@ -798,8 +800,9 @@ module tb_regs;
     idle_events();
     take_map(2'd0, "map after soft reset");
 
-    bus_write(REG_CLEAR, 32'h2);
+    bus_write(REG_CLEAR, 32'h1);
     foreach (model_count[i]) model_count[i] = 0;
+    foreach (rf_expect[i]) rf_expect[i] = 0;
     repeat (4) @(negedge clk);
     check_em_counts("after clear");
 
