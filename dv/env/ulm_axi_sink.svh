@@ -1,0 +1,53 @@
+class ulm_axi_sink;
+
+  int unsigned stall_permille;  // chance of a stalled cycle
+  int unsigned long_stall_permille;  // chance per ten thousand cycles of a long stall
+  int unsigned long_stall_cycles = 20000;
+  bit hold;  // not ready until released
+  int unsigned stall_left;
+
+  bit [31:0] words[$];
+  word_q_t records[$];
+  int unsigned records_done;
+  longint unsigned words_taken;
+  longint unsigned ready_cycles;
+  longint unsigned cycles;
+  longint last_word_cycle;
+
+  function bit next_ready();
+    cycles++;
+    if (hold) return 0;
+    if (stall_left != 0) begin
+      stall_left--;
+      return 0;
+    end
+    if (long_stall_permille != 0 && $urandom_range(0, 9999) < long_stall_permille) begin
+      stall_left = $urandom_range(long_stall_cycles / 4, long_stall_cycles);
+      return 0;
+    end
+    if ($urandom_range(0, 999) < stall_permille) return 0;
+    ready_cycles++;
+    return 1;
+  endfunction
+
+  // Values seen at one clock edge
+  function bit take(longint cycle, bit valid, bit ready, bit [31:0] data, bit last);
+    if (!(valid && ready)) return 0;
+    words.push_back(data);
+    words_taken++;
+    last_word_cycle = cycle;
+    if (last) begin
+      records.push_back(words);
+      words.delete();
+      records_done++;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // A hardware reset cuts the record in flight
+  function void cut();
+    words.delete();
+  endfunction
+
+endclass

@@ -1,0 +1,132 @@
+class ulm_cfg;
+
+  // BLOCK SETTINGS
+  rand int unsigned orbit_len;
+  rand int unsigned nibble_size;
+  rand int unsigned afterglow_k;
+  rand int unsigned bc_offset;
+  rand bit [4:0] chip_id;
+  rand bit [7:0] stray_frac;
+  rand int unsigned stray_strikes;
+  rand int unsigned stray_min_clean;
+  bit [5:0] port_delay[TB_PORTS];
+  bit [2:0] le_first[TB_PORTS];
+  bit [2:0] le_last[TB_PORTS];
+  bit [15:0] chan_mask[TB_PORTS];
+  bit [15:0] group_mask[TB_GROUPS];
+  bit [31:0] group_enable;
+  bit [15:0] gain[TB_GROUPS];
+  bit [15:0] h[TB_MAX_K + 1];  // h[0] unused
+  bit fill[];  // set = filled bunch
+  bit [5:0] port_delay_live[TB_PORTS];  // delays the block holds now
+
+  // STIMULUS SETTINGS
+  rand int unsigned mu_milli;  // mean pile-up of a filled bunch, in 1/1000
+  int unsigned abort_gap = 8;
+  int unsigned train_gap = 0;
+  real glow_amplitude = 0.05;
+  real glow_decay = 0.5;
+  int unsigned glow_length = 6;
+  real noise_rate = 0.02;  // out-of-window noise per channel and crossing
+  bit full_rate = 0;  // every channel near 20 MHz
+  bit randomize_delays = 1;
+  bit randomize_masks = 1;
+
+  constraint c_geometry {
+    orbit_len inside {[TB_MIN_ORBIT : TB_NUM_SLOTS]};
+    nibble_size inside {[8 : 12]};
+    afterglow_k inside {[0 : TB_MAX_K]};
+    bc_offset < orbit_len;
+    stray_strikes inside {[0 : 7]};
+    stray_min_clean inside {[0 : 31]};
+    mu_milli inside {[200 : 2500]};
+  }
+
+  function new();
+    nibble_size = 8;
+    orbit_len = TB_MIN_ORBIT;
+    set_defaults();
+  endfunction
+
+  function void set_defaults();
+    afterglow_k = 4;
+    bc_offset = 0;
+    chip_id = 5'd3;
+    stray_frac = 8'd64;
+    stray_strikes = 0;
+    stray_min_clean = 4;
+    mu_milli = 1000;
+    group_enable = '1;
+    for (int p = 0; p < TB_PORTS; p++) begin
+      port_delay[p] = 6'(p * 3);
+      le_first[p] = 3'd1;
+      le_last[p] = 3'd4;
+      chan_mask[p] = 16'hFFFF;
+    end
+    for (int g = 0; g < TB_GROUPS; g++) begin
+      group_mask[g] = 16'hF << (4 * (g % 4));
+      gain[g] = 16'h4000;
+    end
+    for (int k = 0; k <= TB_MAX_K; k++) h[k] = 0;
+    for (int k = 1; k <= 4; k++) h[k] = 16'(3000 >> (k - 1));
+    build_fill();
+  endfunction
+
+  // Bunch trains of filled slots with an abort gap of empty ones at the orbit's end
+  function void build_fill();
+    fill = new[orbit_len];
+    for (int b = 0; b < int'(orbit_len); b++) begin
+      bit in_gap = b >= int'(orbit_len - abort_gap);
+      bit train_hole = (train_gap != 0) && ((b % 16) >= 16 - int'(train_gap));
+      fill[b] = !(in_gap || train_hole);
+    end
+  endfunction
+
+  // Arrays are filled here because randomize() mishandles them on one of the simulators
+  function void post_randomize();
+    if (randomize_delays) begin
+      for (int p = 0; p < TB_PORTS; p++) port_delay[p] = 6'($urandom_range(0, 63));
+    end
+    if (randomize_masks) begin
+      for (int p = 0; p < TB_PORTS; p++) begin
+        le_first[p] = 3'($urandom_range(0, 3));
+        le_last[p] = 3'($urandom_range(le_first[p], 7));
+        chan_mask[p] = 16'($urandom) | 16'h0F0F;
+      end
+      for (int g = 0; g < TB_GROUPS; g++) begin
+        group_mask[g] = 16'hF << (4 * (g % 4));
+        if ($urandom_range(0, 3) == 0) group_mask[g] = group_mask[g] | 16'($urandom);
+        gain[g] = 16'($urandom_range(16'h3000, 16'h5000));
+      end
+      group_enable = $urandom | 32'h0101_0101;
+    end
+    for (int k = 0; k <= TB_MAX_K; k++) h[k] = 0;
+    for (int k = 1; k <= int'(afterglow_k); k++) h[k] = 16'($urandom_range(0, 4000) >> (k > 8 ? 4 : 0));
+    build_fill();
+  endfunction
+
+  function void port_delay_live_reset();
+    foreach (port_delay_live[p]) port_delay_live[p] = 0;
+  endfunction
+
+  // True mean of visible interactions per group for one bunch, afterglow tail included
+  function real true_mu(int unsigned bunch);
+    real mu = 0.0;
+    real scale = glow_amplitude;
+    if (bunch >= fill.size()) return 0.0;
+    if (fill[bunch]) mu = real'(mu_milli) / 1000.0;
+    for (int k = 1; k <= int'(glow_length); k++) begin
+      int unsigned source = (bunch + orbit_len - k) % orbit_len;
+      if (source < fill.size() && fill[source]) mu += scale * real'(mu_milli) / 1000.0;
+      scale *= glow_decay;
+    end
+    return mu;
+  endfunction
+
+  function string describe();
+    return $sformatf("L=%0d n=%0d K=%0d bc_offset=%0d chip_id=%0d mu=%0.3f enable=%08h strikes=%0d",
+                     orbit_len, nibble_size, afterglow_k, bc_offset, chip_id,
+                     real'(mu_milli) / 1000.0, group_enable, stray_strikes);
+  endfunction
+
+endclass

@@ -1,0 +1,133 @@
+class ulm_digitizer;
+
+  ulm_cfg cfg;
+  int unsigned rate_permille = 0;  // random hits per channel and crossing, in 1/1000, any bin
+  real group_scale[TB_GROUPS];
+
+  // Data each port delivers, held until its context crossing
+  bit [TB_HIT_W-1:0] ring_hits[TB_PORTS][64];
+  bit [TB_TAG_W-1:0] ring_tag[TB_PORTS][64];
+  bit ring_parity[TB_PORTS][64];
+
+  // Faults armed for a context crossing
+  longint parity_fault_at[TB_PORTS];
+  longint tag_fault_at[TB_PORTS];
+
+  // Inputs of the crossing being driven
+  bit [TB_HIT_W-1:0] drive_hits[TB_PORTS];
+  bit [TB_TAG_W-1:0] drive_tag[TB_PORTS];
+  bit drive_parity[TB_PORTS];
+
+  longint unsigned channel_hits;  // channels with at least one bin set
+  longint unsigned channel_samples;
+
+  function new(ulm_cfg settings);
+    cfg = settings;
+    foreach (group_scale[g]) group_scale[g] = 1.0;
+    for (int p = 0; p < TB_PORTS; p++) begin
+      parity_fault_at[p] = -1;
+      tag_fault_at[p] = -1;
+      drive_hits[p] = '0;
+      drive_tag[p] = '0;
+      drive_parity[p] = 0;
+    end
+  endfunction
+
+  static function real uniform();
+    return (real'($urandom) + 0.5) / 4294967296.0;
+  endfunction
+
+  static function int unsigned poisson(real mean);
+    real limit;
+    real product = 1.0;
+    int unsigned count = 0;
+    if (mean <= 0.0) return 0;
+    limit = $exp(-mean);
+    forever begin
+      product *= uniform();
+      if (product <= limit) return count;
+      count++;
+    end
+  endfunction
+
+  // Pulse of one to two bins starting at a chosen bin
+  static function bit [7:0] pulse(int unsigned start, int unsigned width);
+    bit [7:0] shape = '0;
+    for (int b = int'(start); b < int'(start + width) && b < TB_BINS; b++) shape[b] = 1;
+    return shape;
+  endfunction
+
+  function bit [TB_HIT_W-1:0] physics(int unsigned port, int unsigned bunch);
+    bit [TB_HIT_W-1:0] word = '0;
+    real mean = cfg.true_mu(bunch);
+    int unsigned first = cfg.le_first[port];
+    int unsigned last = cfg.le_last[port];
+
+    // Interactions seen by each group
+    for (int j = 0; j < TB_GROUPS_PER_PORT; j++) begin
+      int unsigned interactions = poisson(mean * group_scale[4*port+j]);
+      for (int i = 0; i < int'(interactions); i++) begin
+        int unsigned channel = 4 * j + $urandom_range(0, 3);
+        int unsigned start = (last >= first) ? $urandom_range(first, last) : first;
+        word[8*channel+:8] = word[8*channel+:8] | pulse(start, $urandom_range(1, 2));
+      end
+    end
+
+    // Noise kept out of the window so that it never adds a count
+    for (int ch = 0; ch < TB_CHANNELS; ch++) begin
+      if (cfg.noise_rate > 0.0 && uniform() < cfg.noise_rate && last < 6) begin
+        word[8*ch+:8] = word[8*ch+:8] | pulse($urandom_range(last + 2, 7), 1);
+      end
+    end
+
+    // Near 20 MHz per channel, any bin
+    if (rate_permille != 0) begin
+      for (int ch = 0; ch < TB_CHANNELS; ch++) begin
+        if ($urandom_range(0, 999) < rate_permille) begin
+          word[8*ch+:8] = word[8*ch+:8] | pulse($urandom_range(0, 7), $urandom_range(1, 3));
+        end
+      end
+    end
+    return word;
+  endfunction
+
+  // Data leaving the digitizers in input crossing x, aimed at context crossing x + delay
+  function void generate_crossing(longint crossing, int unsigned bunch, int unsigned orbit_len);
+    for (int p = 0; p < TB_PORTS; p++) begin
+      longint target = crossing + cfg.port_delay[p];
+      int unsigned target_bunch = (bunch + cfg.port_delay[p]) % orbit_len;
+      int unsigned slot = int'(target % 64);
+      bit [TB_HIT_W-1:0] hits = physics(p, target_bunch);
+      bit [TB_TAG_W-1:0] tag = TB_TAG_W'(target_bunch);
+      bit parity;
+      if (tag_fault_at[p] == target) begin
+        tag = tag ^ TB_TAG_W'(1 << $urandom_range(0, TB_TAG_W - 1));
+        tag_fault_at[p] = -1;
+      end
+      parity = (^hits) ^ (^tag);
+      if (parity_fault_at[p] == target) begin
+        parity = !parity;
+        parity_fault_at[p] = -1;
+      end
+      for (int ch = 0; ch < TB_CHANNELS; ch++) if (hits[8*ch+:8] != 0) channel_hits++;
+      channel_samples += TB_CHANNELS;
+      ring_hits[p][slot] = hits;
+      ring_tag[p][slot] = tag;
+      ring_parity[p][slot] = parity;
+      drive_hits[p] = hits;
+      drive_tag[p] = tag;
+      drive_parity[p] = parity;
+    end
+  endfunction
+
+  function void context_data(longint crossing, output bit [TB_HIT_W-1:0] hits[TB_PORTS],
+                             output bit [TB_TAG_W-1:0] tag[TB_PORTS], output bit parity[TB_PORTS]);
+    for (int p = 0; p < TB_PORTS; p++) begin
+      int unsigned slot = int'(crossing % 64);
+      hits[p] = ring_hits[p][slot];
+      tag[p] = ring_tag[p][slot];
+      parity[p] = ring_parity[p][slot];
+    end
+  endfunction
+
+endclass

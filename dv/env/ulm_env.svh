@@ -1,0 +1,356 @@
+class ulm_env;
+
+  ulm_cfg cfg;
+  ulm_model model;
+  ulm_digitizer digitizer;
+  ulm_cmd_source commands;
+  ulm_rdbk_monitor rdbk;
+  ulm_axi_sink sink;
+  ulm_rdo_monitor readout;
+  ulm_scoreboard scoreboard;
+  ulm_coverage coverage;
+
+  // STROBE
+  int unsigned phase;
+  int unsigned crossing_cycles = TB_CYCLES_PER_XING;
+  int unsigned stretch_next;  // extra cycles in the next crossing only
+  int unsigned shorten_left;  // crossings of eleven cycles still to come
+  bit strobe;
+  int unsigned locking;  // strobes still to come before crossing 0
+  longint cycle;
+
+  // LOCAL COUNTERS AS THE BLOCK SHOULD KEEP THEM
+  longint crossing = -1;
+  int unsigned bunch;
+  int unsigned next_bunch;
+  int unsigned orbit;
+  int unsigned dut_orbit_len;
+  int unsigned dut_nibble_size;
+  bit run;
+  bit run_enable;  // accepted CONTROL bit 0
+  bit pending_ecr;
+  bit pending_nibble_start;
+  bit pending_soft_reset;
+  int unsigned orbit_in_nibble;
+  longint nibble_number = -1;
+  ulm_nibble current;
+  int unsigned skip_count;
+  longint refill_done[TB_PORTS];
+  bit selftest_running;
+
+  // Cycle at which each nibble ended
+  longint nibble_end_cycle[int unsigned];
+  int unsigned nibbles_finished;
+  int unsigned nibbles_dropped;
+  int unsigned records_expected;
+
+  // Error map bits that the tests cannot predict
+  bit [31:0] map_care_default[REC_MAP_WORDS];
+
+  // Refused writes to check
+  int unsigned writes_refused;
+  int unsigned runs_refused;
+  int unsigned selftests_refused;
+
+  // Raw mu of every bunch word received, for the statistics test
+  bit collect_raw;
+  int unsigned stat_raw[$];
+
+  // Drive values
+  bit cmd_bit;
+  int unsigned errors;
+
+  function new(ulm_cfg settings);
+    cfg = settings;
+    model = new(cfg);
+    digitizer = new(cfg);
+    commands = new(cfg);
+    rdbk = new();
+    sink = new();
+    readout = new();
+    scoreboard = new();
+    coverage = new();
+    foreach (map_care_default[i]) map_care_default[i] = '1;
+    hw_reset();
+  endfunction
+
+  // HARDWARE RESET
+  function void hw_reset();
+    crossing = -1;
+    locking = 2;
+    bunch = 0;
+    next_bunch = 0;
+    orbit = 0;
+    dut_orbit_len = TB_NUM_SLOTS;
+    dut_nibble_size = 8;
+    run = 0;
+    run_enable = 0;
+    pending_ecr = 0;
+    pending_nibble_start = 0;
+    pending_soft_reset = 0;
+    nibble_number = -1;
+    current = null;
+    skip_count = 0;
+    selftest_running = 0;
+    commands.pending.delete();
+    commands.current = null;
+    commands.bcr_enable = 0;
+    commands.busy_until = -1;
+    rdbk.reads.delete();
+    rdbk.chip_id = cfg.chip_id;
+    sink.cut();
+    readout.flush();
+    scoreboard.forget_all();
+    scoreboard.claims = 0;
+    scoreboard.released = 0;
+    scoreboard.last_number = -1;
+    cmd_bit = 0;
+    model.reset_state();
+    model.reset_front_end();
+    for (int p = 0; p < TB_PORTS; p++) refill_done[p] = 0;
+    cfg.port_delay_live_reset();
+  endfunction
+
+  // ONE CLOCK EDGE
+  // Called at every rising edge with the outputs seen in the cycle that ends there.
+  function void tick(bit rdbk_oe, bit rdbk_out);
+    cycle++;
+    if (phase + 1 >= crossing_cycles) begin
+      if (crossing >= 0) rdbk.sample(crossing, rdbk_oe, rdbk_out);
+      phase = 0;
+      strobe = 1;
+      crossing_cycles = TB_CYCLES_PER_XING + stretch_next;
+      stretch_next = 0;
+      if (shorten_left != 0) begin
+        crossing_cycles = TB_CYCLES_PER_XING - 1;
+        shorten_left--;
+      end
+      if (locking != 0) begin
+        locking--;
+        if (locking == 0) crossing_step();
+      end else crossing_step();
+    end else begin
+      phase++;
+      strobe = 0;
+    end
+  endfunction
+
+  // ONE CROSSING
+  function void crossing_step();
+    bit [TB_HIT_W-1:0] hits[TB_PORTS];
+    bit [TB_TAG_W-1:0] tag[TB_PORTS];
+    bit parity[TB_PORTS];
+    int unsigned counts[TB_GROUPS];
+    bit [TB_PORTS-1:0] error_now;
+    bit [TB_PORTS-1:0] parity_fail;
+    bit [TB_PORTS-1:0] tag_fail;
+    bit first_of_nibble;
+
+    crossing++;
+    bunch = next_bunch;
+    if (bunch == 0 && crossing != 0) orbit_start();
+    first_of_nibble = run && bunch == 0 && orbit_in_nibble == 0;
+
+    // Command line
+    cmd_bit = commands.next_bit(crossing, bunch, dut_orbit_len);
+    foreach (commands.finished[i]) frame_done(commands.finished[i]);
+
+    // Port data in, then the context crossing out of the delay lines
+    digitizer.generate_crossing(crossing, bunch, dut_orbit_len);
+    for (int p = 0; p < TB_PORTS; p++) begin
+      if (crossing < refill_done[p]) begin
+        model.port_error[p] = 1;
+        model.port_eligible[p] = 0;
+      end else model.port_eligible[p] = 1;
+    end
+    digitizer.context_data(crossing, hits, tag, parity);
+    model.front_end(bunch, first_of_nibble, hits, tag, parity, counts, error_now, parity_fail, tag_fail);
+    if (run && current != null) begin
+      current.crossings++;
+      current.port_flags |= error_now;
+      current.port_errors |= parity_fail | tag_fail;
+      current.port_tag_errors |= tag_fail;
+      for (int g = 0; g < TB_GROUPS; g++) current.add(bunch, g, counts[g]);
+    end
+
+    next_bunch = (bunch + 1 >= ((dut_orbit_len < TB_NUM_SLOTS) ? dut_orbit_len : TB_NUM_SLOTS)) ? 0 : bunch + 1;
+  endfunction
+
+  // ORBIT START
+  function void orbit_start();
+    bit boundary = 0;
+    orbit++;
+    if (run) begin
+      orbit_in_nibble++;
+      if (orbit_in_nibble == (1 << dut_nibble_size)) begin
+        boundary = 1;
+        finish_nibble();
+        open_nibble();
+      end
+    end
+    if (boundary) return;
+
+    // Commands waiting for an orbit start outside a restart orbit
+    if (pending_ecr) orbit = 0;
+    pending_ecr = 0;
+    if (pending_soft_reset) soft_reset();
+    if (run && !run_enable) begin
+      run = 0;
+      current = null;
+    end else if (!run && run_enable) begin
+      run = 1;
+      model.reset_state();
+      open_nibble();
+    end else if (run && (pending_nibble_start || pending_soft_reset)) begin
+      open_nibble();
+    end
+    pending_nibble_start = 0;
+    pending_soft_reset = 0;
+  endfunction
+
+  function void open_nibble();
+    nibble_number++;
+    orbit_in_nibble = 0;
+    current = new(int'(nibble_number), orbit, dut_orbit_len, dut_nibble_size);
+    foreach (map_care_default[i]) current.map_care[i] = map_care_default[i];
+    current.first_crossing = crossing;
+    nibble_end_cycle[int'(nibble_number)] = -1;
+  endfunction
+
+  function void soft_reset();
+    model.reset_state();
+    skip_count = 0;
+    scoreboard.forget_all();
+    if (scoreboard.claims > scoreboard.released) scoreboard.claims = scoreboard.released;
+  endfunction
+
+  // The nibble is complete: its readout starts now
+  function void finish_nibble();
+    ulm_expected_record rec;
+    if (current.crossings != current.orbit_len << current.nibble_size) begin
+      errors++;
+      $error("model: nibble %0d counted %0d crossings", current.number, current.crossings);
+    end
+    nibble_end_cycle[current.number] = cycle;
+    readout.expected.push_back(current);
+    nibbles_finished++;
+    if (scoreboard.busy_slots() >= 2) begin
+      current.dropped = 1;
+      nibbles_dropped++;
+      if (skip_count != 32'hFFFF_FFFF) skip_count++;
+      coverage.sample_record(3, sink.stall_permille, dut_nibble_size, cfg.afterglow_k);
+    end else begin
+      coverage.sample_record(scoreboard.busy_slots(), sink.stall_permille, dut_nibble_size, cfg.afterglow_k);
+      scoreboard.claims++;
+      current.skip_count = skip_count;
+      skip_count = 0;
+    end
+    rec = model.finish_nibble(current);
+    if (rec != null) begin
+      scoreboard.add(rec);
+      records_expected++;
+    end
+  endfunction
+
+  // FRAME EFFECTS
+  function void frame_done(ulm_frame frame);
+    coverage.sample_frame(frame);
+    case (frame.kind)
+      FRAME_FAST: begin
+        case (frame.opcode)
+          OPC_ECR: pending_ecr = 1;
+          OPC_SOFT_RESET: pending_soft_reset = 1;
+          OPC_NIBBLE_START: pending_nibble_start = 1;
+          default: ;
+        endcase
+      end
+      FRAME_WRITE: if (frame.chip_id == cfg.chip_id) apply_write(frame.addr, frame.data);
+      FRAME_READ: rdbk.expect_read(frame);
+      default: ;
+    endcase
+  endfunction
+
+  function bit idle();
+    return !run && !run_enable && scoreboard.busy_slots() == 0 && !selftest_running;
+  endfunction
+
+  function void apply_write(bit [9:0] addr, bit [31:0] data);
+    bit config_address = addr >= REG_ORBIT_LEN && addr < REG_RF_COUNTER || addr >= REG_COEF_H;
+    if (config_address && !idle()) begin
+      writes_refused++;
+      return;
+    end
+    case (addr)
+      REG_CONTROL: begin
+        if (data[0] && (dut_orbit_len < TB_MIN_ORBIT || dut_orbit_len > TB_NUM_SLOTS ||
+                        dut_nibble_size < 8 || dut_nibble_size > 12 || cfg.afterglow_k > TB_MAX_K ||
+                        selftest_running)) begin
+          runs_refused++;
+          run_enable = 0;
+        end else run_enable = data[0];
+      end
+      REG_SELFTEST: if (data[0] && !idle()) selftests_refused++;
+      REG_ORBIT_LEN: dut_orbit_len = data[12:0];
+      REG_NIBBLE_SIZE: dut_nibble_size = data[3:0];
+      REG_PORT_DELAY, REG_PORT_DELAY + 1: begin
+        for (int k = 0; k < 4; k++) begin
+          int unsigned p = 4 * (addr - REG_PORT_DELAY) + k;
+          if (data[8*k+:6] != cfg.port_delay_live[p]) begin
+            cfg.port_delay_live[p] = data[8*k+:6];
+            refill_done[p] = crossing + 1 + data[8*k+:6];
+          end
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // SETUP FRAMES
+  function void push_write(bit [9:0] addr, bit [31:0] data);
+    commands.push(ulm_frame::write(cfg.chip_id, addr, data));
+  endfunction
+
+  function void push_config();
+    bit [31:0] word;
+    push_write(REG_ORBIT_LEN, cfg.orbit_len);
+    push_write(REG_BC_OFFSET, cfg.bc_offset);
+    push_write(REG_NIBBLE_SIZE, cfg.nibble_size);
+    push_write(REG_AFTERGLOW_K, cfg.afterglow_k);
+    push_write(REG_STRAY, {10'b0, 6'(cfg.stray_min_clean), 4'b0, 4'(cfg.stray_strikes), cfg.stray_frac});
+    push_write(REG_GROUP_ENABLE, cfg.group_enable);
+    for (int i = 0; i < 2; i++) begin
+      for (int k = 0; k < 4; k++) word[8*k+:8] = {2'b0, cfg.port_delay[4*i+k]};
+      push_write(REG_PORT_DELAY + i, word);
+      for (int k = 0; k < 4; k++) word[8*k+:8] = {2'b0, cfg.le_last[4*i+k], cfg.le_first[4*i+k]};
+      push_write(REG_LE_WINDOW + i, word);
+    end
+    for (int i = 0; i < 4; i++) push_write(REG_CHAN_MASK + i, {cfg.chan_mask[2*i+1], cfg.chan_mask[2*i]});
+    for (int i = 0; i < 16; i++) push_write(REG_GROUP_MASK + i, {cfg.group_mask[2*i+1], cfg.group_mask[2*i]});
+    push_coefficients();
+  endfunction
+
+  function void push_coefficients();
+    for (int i = 0; i < 64; i++) push_write(REG_COEF_H + i, {cfg.h[2*i+2], cfg.h[2*i+1]});
+    for (int i = 0; i < 16; i++) push_write(REG_COEF_GAIN + i, {cfg.gain[2*i+1], cfg.gain[2*i]});
+    for (int i = 0; i < TB_NUM_SLOTS / 32; i++) begin
+      bit [31:0] word = '0;
+      for (int j = 0; j < 32; j++) if (32 * i + j < int'(cfg.orbit_len)) word[j] = cfg.fill[32*i+j];
+      push_write(REG_COEF_FILL + i, word);
+    end
+  endfunction
+
+  // RECORDS
+  function void record_taken();
+    word_q_t words = sink.records.pop_front();
+    scoreboard.check(words);
+    if (collect_raw && words.size() > REC_HEADER_WORDS) begin
+      int unsigned length = words[3][12:0];
+      for (int b = 0; b < int'(length); b++) stat_raw.push_back(words[REC_HEADER_WORDS+b][15:0]);
+    end
+  endfunction
+
+  function int unsigned total_errors();
+    return errors + scoreboard.errors + readout.mismatches + rdbk.errors;
+  endfunction
+
+endclass

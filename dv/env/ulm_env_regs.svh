@@ -1,0 +1,59 @@
+  // REGISTER MAP
+  localparam bit [9:0] REG_ID = 10'h000;
+  localparam bit [9:0] REG_CONTROL = 10'h001;
+  localparam bit [9:0] REG_CLEAR = 10'h002;
+  localparam bit [9:0] REG_SELFTEST = 10'h003;
+  localparam bit [9:0] REG_STATUS = 10'h004;
+  localparam bit [9:0] REG_SELFTEST_RESULT = 10'h005;
+  localparam bit [9:0] REG_ORBIT_LEN = 10'h010;
+  localparam bit [9:0] REG_BC_OFFSET = 10'h011;
+  localparam bit [9:0] REG_NIBBLE_SIZE = 10'h012;
+  localparam bit [9:0] REG_AFTERGLOW_K = 10'h013;
+  localparam bit [9:0] REG_STRAY = 10'h014;
+  localparam bit [9:0] REG_GROUP_ENABLE = 10'h015;
+  localparam bit [9:0] REG_PORT_DELAY = 10'h018;
+  localparam bit [9:0] REG_LE_WINDOW = 10'h01A;
+  localparam bit [9:0] REG_CHAN_MASK = 10'h020;
+  localparam bit [9:0] REG_GROUP_MASK = 10'h030;
+  localparam bit [9:0] REG_RF_COUNTER = 10'h040;
+  localparam bit [9:0] REG_EM_COUNTER = 10'h080;
+  localparam bit [9:0] REG_COEF_H = 10'h100;
+  localparam bit [9:0] REG_COEF_GAIN = 10'h140;
+  localparam bit [9:0] REG_COEF_FILL = 10'h200;
+  localparam bit [31:0] ID_VALUE = 32'h554C_4D01;
+
+  // RF COUNTERS
+  localparam int RFC_CMD_OPCODE = 0;
+  localparam int RFC_CMD_PARITY = 1;
+  localparam int RFC_CMD_RELEASE = 2;
+  localparam int RFC_CMD_GUARD = 3;
+  localparam int RFC_READ_BUSY = 4;
+  localparam int RFC_WRITE_REFUSED = 5;
+  localparam int RFC_RUN_REFUSED = 6;
+  localparam int RFC_SELFTEST_REFUSED = 7;
+  localparam int RFC_CFG_VOTE = 8;
+  localparam int RFC_COEF_VOTE = 9;
+  localparam int RFC_BAD_ADDR = 10;
+
+  // EVENT CODES
+  localparam int EV_NIB_OPEN = 1;
+  localparam int EV_PORT_PARITY = 2;
+  localparam int EV_PORT_TAG = 3;
+  localparam int EV_BCR_EARLY = 4;
+  localparam int EV_BCR_LATE = 5;
+  localparam int EV_BCR_MISSING = 6;
+  localparam int EV_BCR_JUMP = 7;
+  localparam int EV_STROBE = 8;
+  localparam int EV_HIST_SBE = 9;
+  localparam int EV_HIST_DBE = 10;
+  localparam int EV_HIST_POISON = 11;
+  localparam int EV_EXCLUDED = 12;
+  localparam int EV_SATURATED = 13;
+  localparam int EV_COEF_LOAD = 16;
+
+  // STATUS BITS
+  localparam int ST_IDLE = 0;
+  localparam int ST_RUN = 1;
+  localparam int ST_LOCKED = 2;
+  localparam int ST_SELFTEST_BUSY = 3;
+  localparam int ST_SELFTEST_DONE = 4;

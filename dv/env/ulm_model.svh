@@ -1,0 +1,365 @@
+class ulm_model;
+
+  ulm_cfg cfg;
+
+  // TABLES
+  int unsigned log_table[257];
+  int unsigned recip_table[33];
+
+  // STRAY MASK STATE
+  bit [31:0] stray_mask;
+  int unsigned stray_count[TB_GROUPS];
+
+  // FRONT-END STATE
+  bit port_error[TB_PORTS];
+  bit port_eligible[TB_PORTS];
+  bit [15:0] prev_bin7[TB_PORTS];
+
+  // RESULTS OF THE LAST PROCESSED NIBBLE
+  int unsigned raw[];
+  bit untrusted[];
+  int signed mu_c_prime[];
+  int signed corrected[];
+  int signed pedestal;
+  bit [31:0] valid_mask;
+  int unsigned mu_integral[TB_GROUPS];
+  int unsigned hit_integral[TB_GROUPS];
+  int unsigned saturated_count;
+  int unsigned excluded_count;
+  bit [31:0] excluded_first;
+
+  function new(ulm_cfg settings);
+    cfg = settings;
+    build_tables();
+    reset_state();
+  endfunction
+
+  function void build_tables();
+    for (int i = 0; i <= 256; i++) log_table[i] = $rtoi(65536.0 * $ln(1.0 + real'(i) / 256.0) + 0.5);
+    recip_table[0] = 0;
+    for (int c = 1; c <= 32; c++) recip_table[c] = $rtoi(65536.0 / real'(c) + 0.5);
+  endfunction
+
+  // Hardware reset, soft reset and run start
+  function void reset_state();
+    stray_mask = '0;
+    foreach (stray_count[g]) stray_count[g] = 0;
+  endfunction
+
+  function void reset_front_end();
+    for (int p = 0; p < TB_PORTS; p++) begin
+      port_error[p] = 1;
+      port_eligible[p] = 0;
+      prev_bin7[p] = '0;
+    end
+  endfunction
+
+  // LOG AND GAIN
+  function int unsigned log_mu(int unsigned n0, int unsigned nibble_size);
+    int unsigned e;
+    int unsigned mant;
+    int unsigned index;
+    int unsigned frac;
+    longint lq;
+    longint d;
+    if (n0 == 0) return MU_SAT;
+    e = $clog2(n0 + 1) - 1;
+    mant = (n0 << (12 - e)) & 13'h1FFF;
+    index = (mant >> 4) & 8'hFF;
+    frac = mant & 4'hF;
+    lq = longint'(e) * LN2_Q16 + log_table[index]
+       + (((longint'(log_table[index+1]) - log_table[index]) * frac + 8) >>> 4);
+    d = longint'(nibble_size) * LN2_Q16 - lq;
+    if (d < 0) d = 0;
+    return int'((d + 8) >>> 4);
+  endfunction
+
+  function int unsigned gain_mu(int unsigned mu, int unsigned n0, int unsigned gain);
+    longint product;
+    if (n0 == 0) return MU_SAT;
+    product = (longint'(mu) * gain + 8192) >>> 14;
+    return product > MU_SAT ? MU_SAT : int'(product);
+  endfunction
+
+  static function int signed sat20(longint value);
+    if (value > 524287) return 524287;
+    if (value < -524288) return -524288;
+    return int'(value);
+  endfunction
+
+  static function int signed sat16(longint value);
+    if (value > 32767) return 32767;
+    if (value < -32768) return -32768;
+    return int'(value);
+  endfunction
+
+  // FRONT END
+  // One context crossing: port data after the delay line, returns the 32 group counts.
+  function void front_end(input int unsigned bunch, input bit first_of_nibble,
+                          input bit [TB_HIT_W-1:0] hits[TB_PORTS], input bit [TB_TAG_W-1:0] tag[TB_PORTS],
+                          input bit parity[TB_PORTS], output int unsigned counts[TB_GROUPS],
+                          output bit [TB_PORTS-1:0] error_now, output bit [TB_PORTS-1:0] parity_fail,
+                          output bit [TB_PORTS-1:0] tag_fail);
+    for (int p = 0; p < TB_PORTS; p++) begin
+      bit parity_good = ((^hits[p]) ^ (^tag[p]) ^ parity[p]) == 1'b0;
+      bit tag_good = tag[p] == TB_TAG_W'(bunch);
+      bit good = parity_good && tag_good;
+      bit clear_edge = first_of_nibble;
+      bit [TB_HIT_W-1:0] data;
+      bit [15:0] edge_hit = '0;
+      parity_fail[p] = port_eligible[p] && !parity_good;
+      tag_fail[p] = port_eligible[p] && !tag_good;
+      if (!good) port_error[p] = 1;
+      else if (port_error[p] && port_eligible[p] && bunch == 0 && tag[p] == 0) begin
+        port_error[p] = 0;
+        clear_edge = 1;
+      end
+      error_now[p] = port_error[p];
+      data = '0;
+      if (!port_error[p]) begin
+        for (int ch = 0; ch < TB_CHANNELS; ch++) begin
+          if (cfg.chan_mask[p][ch]) data[8*ch+:8] = hits[p][8*ch+:8];
+        end
+      end
+      for (int ch = 0; ch < TB_CHANNELS; ch++) begin
+        bit previous = clear_edge ? 1'b0 : prev_bin7[p][ch];
+        for (int bin = 0; bin < TB_BINS; bin++) begin
+          bit cur = data[8*ch+bin];
+          if (cur && !previous && bin >= cfg.le_first[p] && bin <= cfg.le_last[p]) edge_hit[ch] = 1;
+          previous = cur;
+        end
+        prev_bin7[p][ch] = data[8*ch+7];
+      end
+      for (int j = 0; j < TB_GROUPS_PER_PORT; j++) begin
+        counts[4*p+j] = $countones(edge_hit & cfg.group_mask[4*p+j]);
+      end
+    end
+  endfunction
+
+  // NIBBLE PROCESSING
+  function bit word_excluded(ulm_nibble nib, int unsigned bunch, int unsigned port);
+    int unsigned n = 1 << nib.nibble_size;
+    if (nib.status[bunch*TB_PORTS+port] inside {ECC_UNCORR, ECC_POISON}) return 1;
+    for (int j = 0; j < TB_GROUPS_PER_PORT; j++) begin
+      int unsigned index = bunch * TB_GROUPS + port * TB_GROUPS_PER_PORT + j;
+      longint n0 = nib.zc[index];
+      longint hit = n - n0;
+      if (n0 > n) return 1;
+      if (nib.hs[index] < hit || nib.hs[index] > 16 * hit) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Raw mu, integrals and the stray update; the update is made even for a dropped nibble
+  function void process_readout(ulm_nibble nib);
+    int unsigned length = nib.orbit_len;
+    bit [TB_PORTS-1:0] port_excluded = '0;
+    bit [31:0] clean;
+    int unsigned clean_count = 0;
+    longint mu_sum[TB_GROUPS];
+    longint hit_sum[TB_GROUPS];
+
+    raw = new[length];
+    untrusted = new[length];
+    saturated_count = 0;
+    excluded_count = 0;
+    excluded_first = '0;
+    valid_mask = '0;
+    for (int g = 0; g < TB_GROUPS; g++) begin
+      bit nibble_valid = cfg.group_enable[g] && !stray_mask[g] && !nib.port_flags[g/4] && !nib.nib_bad;
+      valid_mask[g] = nibble_valid;
+      mu_sum[g] = 0;
+      hit_sum[g] = 0;
+    end
+
+    for (int b = 0; b < int'(length); b++) begin
+      bit excluded[TB_PORTS];
+      longint sum = 0;
+      int unsigned used = 0;
+      bit saturated_here;
+      untrusted[b] = 0;
+      for (int p = 0; p < TB_PORTS; p++) begin
+        excluded[p] = word_excluded(nib, b, p);
+        if (excluded[p]) begin
+          if (excluded_count == 0) excluded_first = {1'b1, 15'b0, 3'(p), 1'b0, 12'(b)};
+          port_excluded[p] = 1;
+          excluded_count++;
+        end
+      end
+      saturated_here = 0;
+      for (int g = 0; g < TB_GROUPS; g++) begin
+        int unsigned index = b * TB_GROUPS + g;
+        int unsigned n0 = nib.zc[index];
+        int unsigned mu_g = gain_mu(log_mu(n0, nib.nibble_size), n0, cfg.gain[g]);
+        if (!excluded[g/4]) begin
+          mu_sum[g] += mu_g;
+          hit_sum[g] += nib.hs[index];
+        end
+        if (valid_mask[g]) begin
+          if (excluded[g/4] || n0 == 0) begin
+            untrusted[b] = 1;
+            if (!excluded[g/4]) saturated_here = 1;
+          end else begin
+            sum += mu_g;
+            used++;
+          end
+        end
+      end
+      // one count per bunch with a saturated group left out
+      if (saturated_here) saturated_count++;
+      if (used == 0) raw[b] = 0;
+      else begin
+        longint scaled = (sum * recip_table[used] + 32768) >>> 16;
+        raw[b] = scaled > MU_SAT ? MU_SAT : int'(scaled);
+      end
+    end
+
+    for (int g = 0; g < TB_GROUPS; g++) begin
+      mu_integral[g] = 32'(mu_sum[g]);
+      hit_integral[g] = 32'(hit_sum[g]);
+    end
+
+    // Stray update
+    for (int g = 0; g < TB_GROUPS; g++) begin
+      clean[g] = cfg.group_enable[g] && !nib.port_flags[g/4] && !port_excluded[g/4] && !nib.nib_bad;
+      if (clean[g]) clean_count++;
+    end
+    if (clean_count >= ((cfg.stray_min_clean > 1) ? cfg.stray_min_clean : 1)) begin
+      int unsigned values[$];
+      longint median;
+      longint band;
+      for (int g = 0; g < TB_GROUPS; g++) if (clean[g]) values.push_back(mu_integral[g]);
+      values.sort();
+      median = values[(clean_count-1)>>1];
+      band = (median * cfg.stray_frac) >>> 8;
+      for (int g = 0; g < TB_GROUPS; g++) begin
+        longint distance;
+        bit in_band;
+        if (!clean[g] || cfg.stray_strikes == 0) continue;
+        distance = longint'(mu_integral[g]) - median;
+        if (distance < 0) distance = -distance;
+        in_band = distance <= band;
+        if (!stray_mask[g]) begin
+          if (in_band) stray_count[g] = 0;
+          else if (stray_count[g] + 1 == cfg.stray_strikes) begin
+            stray_mask[g] = 1;
+            stray_count[g] = 0;
+          end else stray_count[g]++;
+        end else begin
+          if (!in_band) stray_count[g] = 0;
+          else if (stray_count[g] + 1 == cfg.stray_strikes) begin
+            stray_mask[g] = 0;
+            stray_count[g] = 0;
+          end else stray_count[g]++;
+        end
+      end
+    end
+  endfunction
+
+  // AFTERGLOW AND PEDESTAL
+  function void correct(int unsigned length, int unsigned k_terms);
+    int unsigned passes = 1 + (k_terms + length - 1) / length;
+    int signed y[];
+    longint sum = 0;
+    int unsigned count = 0;
+
+    y = new[passes * length];
+    for (int t = 0; t < int'(passes * length); t++) begin
+      longint acc = 0;
+      int last_k = (int'(k_terms) < t) ? int'(k_terms) : t;
+      for (int k = 1; k <= last_k; k++) acc += longint'(cfg.h[k]) * y[t-k];
+      y[t] = sat20(longint'(raw[t%length]) - ((acc + 32768) >>> 16));
+    end
+    mu_c_prime = new[length];
+    for (int b = 0; b < int'(length); b++) begin
+      mu_c_prime[b] = sat16((longint'(y[(passes-1)*length+b]) + 1) >>> 1);
+    end
+
+    for (int b = 0; b < int'(length); b++) begin
+      if (!cfg.fill[b]) begin
+        sum += mu_c_prime[b];
+        count++;
+      end
+    end
+    if (count == 0) pedestal = 0;
+    else begin
+      longint magnitude = sum < 0 ? -sum : sum;
+      longint rounded = (2 * magnitude + count) / (2 * count);
+      pedestal = int'(sum < 0 ? -rounded : rounded);
+    end
+    corrected = new[length];
+    for (int b = 0; b < int'(length); b++) corrected[b] = sat16(longint'(mu_c_prime[b]) - pedestal);
+  endfunction
+
+  // RECORD
+  function ulm_expected_record build_record(ulm_nibble nib);
+    ulm_expected_record rec = new();
+    int unsigned length = nib.orbit_len;
+    bit [31:0] crc;
+
+    rec.number = nib.number;
+    rec.optional = nib.optional;
+    rec.words.push_back({8'(REC_FORMAT_TAG), 4'(REC_VERSION), 3'b0, cfg.chip_id, 12'b0});
+    rec.words.push_back(nib.number);
+    rec.words.push_back(nib.first_orbit);
+    rec.words.push_back({8'(cfg.afterglow_k), 4'b0, 4'(nib.nibble_size), 3'b0, 13'(length)});
+    rec.words.push_back(valid_mask);
+    rec.words.push_back(nib.skip_count);
+    rec.words.push_back(32'(pedestal));
+    for (int i = 0; i < REC_HEADER_WORDS; i++) rec.care.push_back('1);
+    predict_map(nib, rec);
+
+    for (int b = 0; b < int'(length); b++) begin
+      rec.words.push_back({16'(corrected[b]), 16'(raw[b])});
+      rec.care.push_back('1);
+    end
+    for (int w = 0; w < int'((length + 31) / 32); w++) begin
+      bit [31:0] flags = '0;
+      for (int i = 0; i < 32; i++) if (32 * w + i < int'(length)) flags[i] = untrusted[32*w+i];
+      rec.words.push_back(flags);
+      rec.care.push_back('1);
+    end
+    for (int g = 0; g < TB_GROUPS; g++) begin
+      rec.words.push_back(mu_integral[g]);
+      rec.words.push_back(hit_integral[g]);
+      rec.care.push_back(nib.counts_unknown ? '0 : '1);
+      rec.care.push_back(nib.counts_unknown ? '0 : '1);
+    end
+    rec.words.push_back('0);
+    rec.words.push_back('0);
+    rec.care.push_back('1);
+    rec.care.push_back('1);
+    crc = ulm_crc32::of_words(rec.words, rec.words.size());
+    rec.words.push_back(crc);
+    rec.care.push_back(nib.map_predicted() && !nib.counts_unknown ? 32'hFFFF_FFFF : 32'h0);
+    return rec;
+  endfunction
+
+  function void predict_map(ulm_nibble nib, ulm_expected_record rec);
+    bit [31:0] map[REC_MAP_WORDS];
+    foreach (map[i]) map[i] = '0;
+    map[0] = {nib.port_errors, nib.port_tag_errors, nib.bcr_flags, nib.strobe_flag, nib.nib_bad, 2'b0,
+              8'(nib.bcr_count)};
+    map[2] = {16'(nib.hist_dbe), 16'(nib.hist_sbe)};
+    map[3] = nib.hist_first;
+    map[4] = {16'(saturated_count > 16'hFFFF ? 16'hFFFF : saturated_count),
+              16'(excluded_count > 16'hFFFF ? 16'hFFFF : excluded_count)};
+    map[5] = excluded_first;
+    for (int i = 0; i < REC_MAP_WORDS; i++) begin
+      rec.words.push_back(map[i]);
+      rec.care[REC_MAP_FIRST+i] = nib.map_care[i];
+    end
+  endfunction
+
+  function ulm_expected_record finish_nibble(ulm_nibble nib);
+    process_readout(nib);
+    if (nib.dropped) return null;
+    correct(nib.orbit_len, cfg.afterglow_k);
+    return build_record(nib);
+  endfunction
+
+  static function int unsigned record_length(int unsigned length);
+    return REC_HEADER_WORDS + length + (length + 31) / 32 + 2 * TB_GROUPS + REC_TRAILER_WORDS + 1;
+  endfunction
+
+endclass

@@ -1,0 +1,74 @@
+class ulm_nibble;
+
+  int unsigned number;
+  int unsigned first_orbit;
+  int unsigned orbit_len;
+  int unsigned nibble_size;
+  int unsigned orbits_seen;
+  int unsigned crossings;
+  longint first_crossing;
+  bit [TB_PORTS-1:0] port_flags;
+  bit nib_bad;
+  bit [TB_PORTS-1:0] port_errors;  // parity or tag error seen in a run crossing
+  bit [TB_PORTS-1:0] port_tag_errors;
+  bit [3:0] bcr_flags;  // early, late, missing, jump
+  int unsigned bcr_count;
+  bit strobe_flag;
+  int unsigned hist_dbe;
+  int unsigned hist_sbe;
+  bit [31:0] hist_first;
+  bit counts_unknown;  // a strobe slip makes the counts of this nibble unpredictable
+  bit [31:0] map_care[REC_MAP_WORDS];
+  bit optional;  // its record may be lost to a reset
+  bit dropped;
+  int unsigned skip_count;
+
+  int unsigned zc[];  // index bunch * TB_GROUPS + group
+  int unsigned hs[];
+  bit [1:0] status[];  // index bunch * TB_PORTS + port
+
+  function new(int unsigned nibble, int unsigned orbit, int unsigned length, int unsigned size);
+    number = nibble;
+    first_orbit = orbit;
+    orbit_len = length;
+    nibble_size = size;
+    zc = new[orbit_len * TB_GROUPS];
+    hs = new[orbit_len * TB_GROUPS];
+    status = new[orbit_len * TB_PORTS];
+    foreach (zc[i]) begin
+      zc[i] = 0;
+      hs[i] = 0;
+    end
+    foreach (status[i]) status[i] = ECC_OK;
+    foreach (map_care[i]) map_care[i] = '1;
+  endfunction
+
+  function bit map_predicted();
+    foreach (map_care[i]) if (map_care[i] != '1) return 0;
+    return 1;
+  endfunction
+
+  function void add(int unsigned bunch, int unsigned group, int unsigned count);
+    int unsigned index = bunch * TB_GROUPS + group;
+    if (count == 0) zc[index]++;
+    hs[index] += count;
+  endfunction
+
+  // Four groups packed as the readout word, group 3 in the top bits
+  function bit [119:0] readout_word(int unsigned bunch, int unsigned port);
+    bit [119:0] word = '0;
+    for (int j = 0; j < TB_GROUPS_PER_PORT; j++) begin
+      int unsigned index = bunch * TB_GROUPS + port * TB_GROUPS_PER_PORT + j;
+      word[30*j+:30] = {13'(zc[index]), 17'(hs[index])};
+    end
+    return word;
+  endfunction
+
+  // Double-bit error found by the readout of this word
+  function void uncorrectable(int unsigned bunch, int unsigned port);
+    status[bunch*TB_PORTS+port] = ECC_UNCORR;
+    if (hist_dbe == 0) hist_first = {1'b1, 15'b0, 3'(port), 1'b0, 12'(bunch)};
+    hist_dbe++;
+  endfunction
+
+endclass

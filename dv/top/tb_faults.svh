@@ -1,0 +1,92 @@
+  // FAULT INJECTION
+  localparam int HIST_ROWS = 2 * TB_NUM_SLOTS / 256;
+  localparam int HIST_ROW_WORDS = 256;
+
+  bit flip_pending;
+  int unsigned flip_bank;
+  int unsigned flip_address;
+  int unsigned flip_bit;
+  int unsigned coef_copy;
+  int unsigned coef_word;
+  int unsigned coef_bit;
+  bit coef_pending;
+  int unsigned flips_done;
+
+`ifndef ULM_TB_NO_FAULTS
+  for (genvar row = 0; row < HIST_ROWS; row++) begin : g_hist_flip
+    always @(negedge clk) begin
+      if (flip_pending && flip_address / HIST_ROW_WORDS == row) begin
+        case (flip_bank)
+          0: `ULM_HIST_CORE(`ULM_HIST_BANK0, row).flip(flip_address % HIST_ROW_WORDS, flip_bit);
+          1: `ULM_HIST_CORE(`ULM_HIST_BANK1, row).flip(flip_address % HIST_ROW_WORDS, flip_bit);
+          2: `ULM_HIST_CORE(`ULM_HIST_BANK2, row).flip(flip_address % HIST_ROW_WORDS, flip_bit);
+          default: `ULM_HIST_CORE(`ULM_HIST_BANK3, row).flip(flip_address % HIST_ROW_WORDS, flip_bit);
+        endcase
+      end
+    end
+  end
+
+  // A coefficient copy is flip-flops at 256 slots and a macro above.
+  if (TB_NUM_SLOTS <= 256) begin : g_coef_flip_ff
+    always @(negedge clk) begin
+      if (coef_pending) begin
+        case (coef_copy)
+          0: `ULM_COEF_FF(`ULM_COEF_COPY0)[coef_word][coef_bit] = ~`ULM_COEF_FF(`ULM_COEF_COPY0)[coef_word][coef_bit];
+          1: `ULM_COEF_FF(`ULM_COEF_COPY1)[coef_word][coef_bit] = ~`ULM_COEF_FF(`ULM_COEF_COPY1)[coef_word][coef_bit];
+          default: `ULM_COEF_FF(`ULM_COEF_COPY2)[coef_word][coef_bit] = ~`ULM_COEF_FF(`ULM_COEF_COPY2)[coef_word][coef_bit];
+        endcase
+      end
+    end
+  end else begin : g_coef_flip_macro
+    always @(negedge clk) begin
+      if (coef_pending) begin
+        case (coef_copy)
+          0: `ULM_COEF_CORE(`ULM_COEF_COPY0).flip(coef_word, coef_bit);
+          1: `ULM_COEF_CORE(`ULM_COEF_COPY1).flip(coef_word, coef_bit);
+          default: `ULM_COEF_CORE(`ULM_COEF_COPY2).flip(coef_word, coef_bit);
+        endcase
+      end
+    end
+  end
+`endif
+
+  function automatic bit faults_compiled();
+`ifdef ULM_TB_NO_FAULTS
+    return 0;
+`else
+    return 1;
+`endif
+  endfunction
+
+  // Histogram word of a bunch and port: bank port/2, address {bunch, port[0]}
+  task automatic hist_flip(int unsigned bunch, int unsigned port, int unsigned bit_index);
+    if (!faults_compiled()) begin
+      test_errors++;
+      $error("fault injection is not compiled in this build");
+      return;
+    end
+    flip_bank = port / 2;
+    flip_address = 2 * bunch + port % 2;
+    flip_bit = bit_index;
+    flip_pending = 1;
+    @(negedge clk);
+    @(posedge clk);
+    flip_pending = 0;
+    flips_done++;
+  endtask
+
+  task automatic coef_flip(int unsigned copy, int unsigned word, int unsigned bit_index);
+    if (!faults_compiled()) begin
+      test_errors++;
+      $error("fault injection is not compiled in this build");
+      return;
+    end
+    coef_copy = copy;
+    coef_word = word;
+    coef_bit = bit_index;
+    coef_pending = 1;
+    @(negedge clk);
+    @(posedge clk);
+    coef_pending = 0;
+    flips_done++;
+  endtask

@@ -1,0 +1,7 @@
+-f rtl/ulm.f
+-f dv/ram/ram_models.f
++incdir+dv/env
++incdir+dv/top
+dv/env/ulm_env_pkg.sv
+dv/top/ulm_top_checker.sv
+dv/top/tb_top.sv

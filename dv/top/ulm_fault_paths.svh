@@ -1,0 +1,22 @@
+`ifndef ULM_FAULT_PATHS_SVH
+`define ULM_FAULT_PATHS_SVH
+
+// RAM WRAPPER INSTANCES
+`define ULM_HIST_BANK0 tb_top.dut.u_hist_acc.g_bank[0].u_bank.u_ram
+`define ULM_HIST_BANK1 tb_top.dut.u_hist_acc.g_bank[1].u_bank.u_ram
+`define ULM_HIST_BANK2 tb_top.dut.u_hist_acc.g_bank[2].u_bank.u_ram
+`define ULM_HIST_BANK3 tb_top.dut.u_hist_acc.g_bank[3].u_bank.u_ram
+`define ULM_COEF_COPY0 tb_top.dut.u_regfile.u_coef.g_copy[0].u_ram
+`define ULM_COEF_COPY1 tb_top.dut.u_regfile.u_coef.g_copy[1].u_ram
+`define ULM_COEF_COPY2 tb_top.dut.u_regfile.u_coef.g_copy[2].u_ram
+`define ULM_SLOT0 tb_top.dut.u_formatter.g_slot[0].u_ram.u_ram
+`define ULM_SLOT1 tb_top.dut.u_formatter.g_slot[1].u_ram.u_ram
+
+// MACRO CORES INSIDE THE WRAPPER
+// A histogram bank is fakeram_256x128 in rows of 256 words; a coefficient copy is
+// fakeram7_256x32 at 4096 slots and flip-flops at 256.
+`define ULM_HIST_CORE(bank, row) bank.g_macro.g_row[row].g_col[0].g_k2.u_macro.u_core
+`define ULM_COEF_CORE(copy) copy.g_macro.g_row[0].g_col[0].g_k0.u_macro.u_core
+`define ULM_COEF_FF(copy) copy.g_ff.mem
+
+`endif
