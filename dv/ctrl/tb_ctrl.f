@@ -1,0 +1,3 @@
+-f rtl/ulm.f
+-f dv/ram/ram_models.f
+dv/ctrl/tb_ctrl.sv

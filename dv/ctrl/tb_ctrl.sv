@@ -1,0 +1,1515 @@
+`timescale 1ns / 1fs
+
+// One copy of the triplicated orbit length register, flipped by the upset test
+`ifndef TB_ORBIT_LEN_COPY
+`define TB_ORBIT_LEN_COPY dut.u_regfile.u_config.u_orbit_len.g_copy[0].u_copy.state
+`endif
+
+module tb_ctrl;
+
+  // CONSTANTS
+  localparam int NumSlots = `ifdef ULM_NUM_SLOTS `ULM_NUM_SLOTS `else 4096 `endif;
+  localparam int NumPorts = 8;
+  localparam int FillWords = (NumSlots + 31) / 32;
+  localparam int ChipA = 1;
+  localparam int ChipB = 2;
+  localparam longint WatchdogCycles = 3_000_000;
+
+  localparam bit [7:0] OpcBcr = 8'hC7;
+  localparam bit [7:0] OpcEcr = 8'hAD;
+  localparam bit [7:0] OpcSreset = 8'hF8;
+  localparam bit [7:0] OpcNstart = 8'hEE;
+  localparam bit [7:0] OpcWrite = 8'hDB;
+  localparam bit [7:0] OpcRead = 8'h94;
+
+  localparam int RegId = 'h000;
+  localparam int RegControl = 'h001;
+  localparam int RegClear = 'h002;
+  localparam int RegSelftest = 'h003;
+  localparam int RegStatus = 'h004;
+  localparam int RegSelftestResult = 'h005;
+  localparam int RegOrbitLen = 'h010;
+  localparam int RegBcOffset = 'h011;
+  localparam int RegNibbleSize = 'h012;
+  localparam int RegAfterglowK = 'h013;
+  localparam int RegStray = 'h014;
+  localparam int RegGroupEnable = 'h015;
+  localparam int RegPortDelay0 = 'h018;
+  localparam int RegLeWindow0 = 'h01A;
+  localparam int RegChanMask0 = 'h020;
+  localparam int RegGroupMask0 = 'h030;
+  localparam int RegRfCount0 = 'h040;
+  localparam int RegEmCount0 = 'h080;
+  localparam int RegCoefH0 = 'h100;
+  localparam int RegCoefGain0 = 'h140;
+  localparam int RegCoefFill0 = 'h200;
+  localparam int IdValue = 32'h554C4D01;
+
+  localparam int RfcCmdOpcode = 0;
+  localparam int RfcCmdParity = 1;
+  localparam int RfcCmdGuard = 3;
+  localparam int RfcReadBusy = 4;
+  localparam int RfcWriteRefused = 5;
+  localparam int RfcRunRefused = 6;
+  localparam int RfcSelftestRefused = 7;
+  localparam int RfcCfgVote = 8;
+  localparam int RfcBadAddr = 10;
+
+  localparam int EvNibOpen = 1;
+  localparam int EvBcrEarly = 4;
+  localparam int EvBcrLate = 5;
+  localparam int EvBcrMissing = 6;
+  localparam int EvBcrJump = 7;
+  localparam int EvStrobe = 8;
+
+  localparam int StatusIdle = 0;
+  localparam int StatusRun = 1;
+  localparam int StatusLocked = 2;
+  localparam int StatusStBusy = 3;
+
+  localparam int MinOrbit = 80;
+  localparam int IdleGuard = 8;
+  localparam int BcrMissingPlan = 1000;
+
+  // CLOCK, RESET AND PINS
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic bx_strobe = 1'b0;
+  logic cmd_in = 1'b0;
+  logic [NumPorts-1:0][127:0] port_hits = '0;
+  logic [NumPorts-1:0][11:0] port_tag = '0;
+  logic [NumPorts-1:0] port_parity = '0;
+
+  logic rdbk_out_a;
+  logic rdbk_oe_a;
+  logic [31:0] tdata_a;
+  logic tvalid_a;
+  logic tlast_a;
+  logic rdbk_out_b;
+  logic rdbk_oe_b;
+  logic [31:0] tdata_b;
+  logic tvalid_b;
+  logic tlast_b;
+
+  always #1.0415 clk = ~clk;
+
+  // DEVICES
+  ulm_top dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .bx_strobe    (bx_strobe),
+      .chip_id      (5'(ChipA)),
+      .cmd_in       (cmd_in),
+      .rdbk_out     (rdbk_out_a),
+      .rdbk_oe      (rdbk_oe_a),
+      .port_hits    (port_hits),
+      .port_tag     (port_tag),
+      .port_parity  (port_parity),
+      .m_axis_tdata (tdata_a),
+      .m_axis_tvalid(tvalid_a),
+      .m_axis_tready(1'b1),
+      .m_axis_tlast (tlast_a)
+  );
+
+  // The second chip shares the command line; it is built only for the read-back test
+`ifdef TB_CTRL_PEER
+  ulm_top dut_peer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .bx_strobe    (bx_strobe),
+      .chip_id      (5'(ChipB)),
+      .cmd_in       (cmd_in),
+      .rdbk_out     (rdbk_out_b),
+      .rdbk_oe      (rdbk_oe_b),
+      .port_hits    (port_hits),
+      .port_tag     (port_tag),
+      .port_parity  (port_parity),
+      .m_axis_tdata (tdata_b),
+      .m_axis_tvalid(tvalid_b),
+      .m_axis_tready(1'b1),
+      .m_axis_tlast (tlast_b)
+  );
+`else
+  assign rdbk_out_b = 1'b0;
+  assign rdbk_oe_b = 1'b0;
+  assign tdata_b = '0;
+  assign tvalid_b = 1'b0;
+  assign tlast_b = 1'b0;
+`endif
+
+  // ERRORS AND WATCHDOG
+  int crossing = 0;               // strobe count, one per bunch crossing
+  string test_name = "";
+  int errors = 0;
+  longint cycle = 0;
+
+  int printed = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    printed++;
+    if (printed <= 200) $error("t=%0t crossing=%0d: %s", $time, crossing, message);
+  endfunction
+
+  function automatic void check_value(string what, longint seen, longint expected);
+    if (seen != expected) fail($sformatf("%s: expected 0x%0h, seen 0x%0h", what, expected, seen));
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == WatchdogCycles) begin
+      $display("RESULT: FAIL %s (%0d errors)", test_name, errors + 1);
+      $fatal(1, "watchdog: no end after %0d cycles", WatchdogCycles);
+    end
+  end
+
+  // STROBE AND COMMAND LINE DRIVER
+  int strobe_countdown = 0;
+  int strobe_shift = 0;
+  bit cmd_queue[$];
+  longint bits_queued = 0;
+  longint bits_sent = 0;
+  int last_bit_crossing = 0;
+  event strobe_event;
+
+  bit oe_log_a[int];
+  bit out_log_a[int];
+  bit oe_log_b[int];
+  bit out_log_b[int];
+
+  always @(posedge clk) begin
+    if (strobe_countdown == 0) begin
+      bx_strobe <= 1'b1;
+      strobe_countdown <= 11 + strobe_shift;
+      strobe_shift = 0;
+      crossing = crossing + 1;
+      if (cmd_queue.size() > 0) begin
+        cmd_in <= cmd_queue.pop_front();
+        bits_sent = bits_sent + 1;
+        last_bit_crossing = crossing;
+      end else begin
+        cmd_in <= 1'b0;
+      end
+      ->strobe_event;
+    end else begin
+      bx_strobe <= 1'b0;
+      strobe_countdown <= strobe_countdown - 1;
+    end
+
+    // read-back value of the current crossing, taken mid-crossing
+    if (strobe_countdown == 6) begin
+      oe_log_a[crossing] = rdbk_oe_a;
+      out_log_a[crossing] = rdbk_out_a;
+      oe_log_b[crossing] = rdbk_oe_b;
+      out_log_b[crossing] = rdbk_out_b;
+    end
+  end
+
+  // READ-BACK LINE CHECKS
+  bit reset_sampled = 1'b0;
+  bit in_reset = 1'b1;
+  bit trace = 1'b0;
+  logic previous_oe_a = 1'b0;
+  logic previous_oe_b = 1'b0;
+
+  always @(posedge clk) begin
+    if (trace && (rdbk_oe_a !== previous_oe_a || rdbk_oe_b !== previous_oe_b)) begin
+      $display("%0t trace: crossing %0d rdbk_oe A %b B %b", $time, crossing, rdbk_oe_a, rdbk_oe_b);
+    end
+    previous_oe_a <= rdbk_oe_a;
+    previous_oe_b <= rdbk_oe_b;
+  end
+
+  logic [5:0] previous_idle = '0;
+
+  always @(posedge clk) begin
+    logic [5:0] idle;
+    idle = {dut.stat.seq_idle, dut.stat.acc_idle, dut.stat.mu_idle, dut.stat.ag_idle,
+            dut.stat.fmt_idle, dut.stat.em_selftest_busy};
+    if (trace && idle !== previous_idle) begin
+      $display("%0t trace: crossing %0d idle flags seq acc mu ag fmt st_busy = %b", $time, crossing, idle);
+    end
+    previous_idle <= idle;
+  end
+
+  always @(posedge clk) begin
+    if (reset_sampled) begin
+      if (rdbk_oe_a && rdbk_oe_b) fail("both chips drive the read-back line");
+      if (!rdbk_oe_a && rdbk_out_a) fail("chip A rdbk_out high while rdbk_oe low");
+      if (!rdbk_oe_b && rdbk_out_b) fail("chip B rdbk_out high while rdbk_oe low");
+      if (in_reset && (rdbk_oe_a || rdbk_out_a || tvalid_a || tlast_a)) fail("output high during reset");
+    end
+    if (!rst_n) reset_sampled <= 1'b1;
+    in_reset <= !rst_n;
+  end
+
+  assert property (@(posedge clk) disable iff (cycle < 4) !(rdbk_oe_a && rdbk_oe_b))
+  else $error("read-back drivers overlap");
+
+  // SEQUENCER REFERENCE MODEL
+  typedef struct {
+    int bunch;
+    longint orbit;
+    int nibble;
+    bit run;
+    bit restart;
+    bit discard;
+    int index;
+    bit nib_bad;
+  } seq_state_t;
+
+  typedef struct {
+    seq_state_t s;
+    bit acted;
+    bit nib_open;
+    bit soft_pulse;
+  } advance_t;
+
+  typedef struct {
+    longint position;   // crossing number of the expected BCR
+    bit matched;
+    bit run;
+    int nibble;
+  } expectation_t;
+
+  seq_state_t cur;
+  int model_crossing = 0;
+  bit model_started = 1'b0;
+  bit expect_soft_pulse = 1'b0;
+  int strobes_since_reset = 0;
+
+  // Register shadow, written under the access rules
+  int unsigned shadow[int];
+  bit run_enable = 1'b0;
+  bit pend_ecr = 1'b0;
+  bit pend_nstart = 1'b0;
+  bit pend_sreset = 1'b0;
+
+  // Decoder model
+  int guard_left = IdleGuard;
+  bit previous_sample = 1'b0;
+  bit frame_bits[$];
+  int frame_length = 0;
+  longint read_busy_until = -1;
+
+  // BCR classification
+  expectation_t expectations[$];
+  bit anomaly_pending = 1'b0;
+
+  // Expected counters
+  int exp_rfc[16];
+  int exp_ev[64];
+
+  // BCR source
+  bit bcr_source_on = 1'b0;
+  int bcr_perm_delta = 0;
+  int bcr_plan[longint];          // key nibble * 4096 + orbit index, value delta or missing
+
+  // Strobe fault bookkeeping
+  int strobe_bad_nibble = -1000;
+
+  event model_stepped;
+  longint xing_total = 0;
+  longint strobe_total = 0;
+
+  function automatic int orbit_length();
+    int length = shadow[RegOrbitLen] & 32'h1FFF;
+    if (length > NumSlots) length = NumSlots;
+    if (length < 1) length = 1;
+    return length;
+  endfunction
+
+  function automatic int expected_bcr_bunch();
+    int length = orbit_length();
+    return ((shadow[RegBcOffset] & 32'hFFF) + length - 1) % length;
+  endfunction
+
+  function automatic int nibble_orbits();
+    return 1 << (shadow[RegNibbleSize] & 32'hF);
+  endfunction
+
+  function automatic void shadow_reset();
+    shadow.delete();
+    shadow[RegControl] = 0;
+    shadow[RegOrbitLen] = NumSlots;
+    shadow[RegBcOffset] = 0;
+    shadow[RegNibbleSize] = 8;
+    shadow[RegAfterglowK] = 0;
+    shadow[RegStray] = 0;
+    shadow[RegGroupEnable] = 32'hFFFFFFFF;
+    shadow[RegPortDelay0] = 0;
+    shadow[RegPortDelay0+1] = 0;
+    shadow[RegLeWindow0] = 32'h38383838;
+    shadow[RegLeWindow0+1] = 32'h38383838;
+    for (int i = 0; i < 4; i++) shadow[RegChanMask0+i] = 32'hFFFFFFFF;
+    for (int i = 0; i < 16; i++) shadow[RegGroupMask0+i] = (i % 2 == 0) ? 32'h00F0000F : 32'hF0000F00;
+  endfunction
+
+  function automatic int unsigned field_mask(int address);
+    case (address)
+      RegOrbitLen: return 32'h1FFF;
+      RegBcOffset: return 32'hFFF;
+      RegNibbleSize: return 32'hF;
+      RegAfterglowK: return 32'hFF;
+      RegStray: return 32'h003F0FFF;
+      RegPortDelay0, RegPortDelay0 + 1: return 32'h3F3F3F3F;
+      RegLeWindow0, RegLeWindow0 + 1: return 32'h3F3F3F3F;
+      default: return 32'hFFFFFFFF;
+    endcase
+  endfunction
+
+  function automatic bit is_cfg(int address);
+    if (address >= RegOrbitLen && address <= RegGroupEnable) return 1'b1;
+    if (address >= RegPortDelay0 && address <= RegLeWindow0 + 1) return 1'b1;
+    if (address >= RegChanMask0 && address < RegChanMask0 + 4) return 1'b1;
+    if (address >= RegGroupMask0 && address < RegGroupMask0 + 16) return 1'b1;
+    if (address >= RegCoefH0 && address < RegCoefH0 + 64) return 1'b1;
+    if (address >= RegCoefGain0 && address < RegCoefGain0 + 16) return 1'b1;
+    if (address >= RegCoefFill0 && address < RegCoefFill0 + FillWords) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit is_mapped(int address);
+    if (address >= RegId && address <= RegSelftestResult) return 1'b1;
+    if (address >= RegRfCount0 && address < RegRfCount0 + 16) return 1'b1;
+    if (address >= RegEmCount0 && address < RegEmCount0 + 64) return 1'b1;
+    return is_cfg(address);
+  endfunction
+
+  // Processing units are not modelled, so tests write configuration only while running or once
+  // STATUS shows idle
+  function automatic bit model_idle();
+    return !run_enable && !cur.run;
+  endfunction
+
+  function automatic void model_reset();
+    cur = '{bunch: 0, orbit: 0, nibble: -1, run: 0, restart: 0, discard: 0, index: 0, nib_bad: 0};
+    shadow_reset();
+    run_enable = 1'b0;
+    pend_ecr = 1'b0;
+    pend_nstart = 1'b0;
+    pend_sreset = 1'b0;
+    guard_left = IdleGuard;
+    previous_sample = 1'b0;
+    frame_bits.delete();
+    frame_length = 0;
+    read_busy_until = -1;
+    expectations.delete();
+    anomaly_pending = 1'b0;
+    expect_soft_pulse = 1'b0;
+    model_started = 1'b0;
+    foreach (exp_rfc[i]) exp_rfc[i] = 0;
+    foreach (exp_ev[i]) exp_ev[i] = 0;
+  endfunction
+
+  // Orbit start bookkeeping for a crossing whose bunch becomes next_bunch
+  function automatic advance_t advance(seq_state_t s, int next_bunch);
+    advance_t a;
+    a.s = s;
+    a.acted = 1'b0;
+    a.nib_open = 1'b0;
+    a.soft_pulse = 1'b0;
+    a.s.bunch = next_bunch;
+    if (next_bunch != 0) return a;
+
+    a.s.orbit = s.orbit + 1;
+    a.s.index = s.index + 1;
+    a.s.restart = 1'b0;
+    a.s.discard = 1'b0;
+    if (s.run && a.s.index >= nibble_orbits()) begin
+      a.s.nibble = s.nibble + 1;
+      a.s.index = 0;
+      a.s.restart = 1'b1;
+      a.s.nib_bad = 1'b0;
+      a.nib_open = 1'b1;
+      return a;
+    end
+
+    a.acted = 1'b1;
+    if (pend_ecr) a.s.orbit = 0;
+    if (pend_sreset) a.soft_pulse = 1'b1;
+    if (s.run && !run_enable) begin
+      a.s.run = 1'b0;
+    end else if ((!s.run && run_enable) || (s.run && (pend_nstart || pend_sreset))) begin
+      a.s.run = 1'b1;
+      a.s.nibble = s.nibble + 1;
+      a.s.index = 0;
+      a.s.restart = 1'b1;
+      a.s.discard = 1'b1;
+      a.s.nib_bad = 1'b0;
+      a.nib_open = 1'b1;
+    end
+    return a;
+  endfunction
+
+  function automatic void model_write(int chip, int address, int unsigned data);
+    if (chip != ChipA) return;
+    if (!is_mapped(address) || address == RegId || address == RegStatus ||
+        address == RegSelftestResult || (address >= RegRfCount0 && address < RegEmCount0 + 64)) begin
+      exp_rfc[RfcBadAddr]++;
+      return;
+    end
+    if (address == RegControl) begin
+      if (data[0]) begin
+        int length = shadow[RegOrbitLen] & 32'h1FFF;
+        if (length < MinOrbit || length > NumSlots) begin
+          exp_rfc[RfcRunRefused]++;
+          run_enable = 1'b0;
+        end else begin
+          run_enable = 1'b1;
+        end
+      end else begin
+        run_enable = 1'b0;
+      end
+      shadow[RegControl] = run_enable;
+      return;
+    end
+    if (address == RegClear) begin
+      if (data[0]) begin
+        foreach (exp_rfc[i]) exp_rfc[i] = 0;
+        foreach (exp_ev[i]) exp_ev[i] = 0;
+      end
+      return;
+    end
+    if (address == RegSelftest) begin
+      if (data[0] && !model_idle()) exp_rfc[RfcSelftestRefused]++;
+      return;
+    end
+    if (is_cfg(address)) begin
+      bit legal = 1'b1;
+      if (address == RegNibbleSize) legal = (data[3:0] >= 8 && data[3:0] <= 12);
+      if (address == RegAfterglowK) legal = (data[7:0] <= 128);
+      if (model_idle() && legal) shadow[address] = data & field_mask(address);
+      else exp_rfc[RfcWriteRefused]++;
+    end
+  endfunction
+
+  // Decoder model, one sample per crossing, giving the opcode of a frame completed in it
+  function automatic int decode_bit(bit sample, output int chip, output int address,
+                                    output int unsigned data);
+    int result = -1;
+    chip = -1;
+    address = -1;
+    data = 0;
+
+    if (guard_left > 0) begin
+      if (sample) begin
+        if (!previous_sample) exp_rfc[RfcCmdGuard]++;
+        guard_left = IdleGuard;
+      end else begin
+        guard_left--;
+      end
+      previous_sample = sample;
+      return -1;
+    end
+    previous_sample = sample;
+
+    if (frame_bits.size() == 0 && !sample) return -1;
+    frame_bits.push_back(sample);
+
+    if (frame_bits.size() == 8) begin
+      bit [7:0] opcode;
+      for (int i = 0; i < 8; i++) opcode[7-i] = frame_bits[i];
+      case (opcode)
+        OpcBcr, OpcEcr, OpcSreset, OpcNstart: begin
+          frame_bits.delete();
+          return int'(opcode);
+        end
+        OpcWrite: frame_length = 64;
+        OpcRead: frame_length = 32;
+        default: begin
+          exp_rfc[RfcCmdOpcode]++;
+          frame_bits.delete();
+          guard_left = IdleGuard;
+          return -1;
+        end
+      endcase
+      return -1;
+    end
+
+    if (frame_bits.size() > 8) begin
+      int position = frame_bits.size() - 1;
+      bit bad = 1'b0;
+      if ((position - 8) % 8 == 0 && !sample) bad = 1'b1;
+      if (frame_length == 64 && position == 63 && sample) bad = 1'b1;
+      if (frame_length == 32 && position >= 27 && sample) bad = 1'b1;
+      if (bad) begin
+        exp_rfc[RfcCmdParity]++;
+        frame_bits.delete();
+        guard_left = IdleGuard;
+        return -1;
+      end
+      if (frame_bits.size() == frame_length) begin
+        bit payload[$];
+        bit parity = 1'b0;
+        bit [7:0] opcode;
+        for (int i = 0; i < 8; i++) opcode[7-i] = frame_bits[i];
+        for (int i = 8; i < frame_length; i++) if ((i - 8) % 8 != 0) payload.push_back(frame_bits[i]);
+        chip = 0;
+        address = 0;
+        for (int i = 0; i < 5; i++) chip = (chip << 1) | payload[i];
+        for (int i = 5; i < 15; i++) address = (address << 1) | payload[i];
+        for (int i = 0; i < 15; i++) parity ^= payload[i];
+        if (opcode == OpcWrite) begin
+          for (int i = 15; i < 47; i++) data = (data << 1) | payload[i];
+          for (int i = 15; i < 48; i++) parity ^= payload[i];
+        end else begin
+          parity ^= payload[15];
+        end
+        frame_bits.delete();
+        if (parity) begin
+          exp_rfc[RfcCmdParity]++;
+          guard_left = IdleGuard;
+          return -1;
+        end
+        result = int'(opcode);
+      end
+    end
+    return result;
+  endfunction
+
+  // One crossing of the model, giving the context expected for it
+  function automatic seq_state_t model_step(bit sample, output bit jump_here);
+    seq_state_t seen = cur;
+    int chip;
+    int address;
+    int unsigned data;
+    int opcode;
+    int length = orbit_length();
+    int expected_bunch = expected_bcr_bunch();
+    bit bcr_here = 1'b0;
+    bit adopt = 1'b0;
+    int next_bunch;
+    advance_t flywheel;
+    advance_t next;
+
+    jump_here = 1'b0;
+    opcode = decode_bit(sample, chip, address, data);
+    case (opcode)
+      OpcBcr: bcr_here = 1'b1;
+      OpcEcr: pend_ecr = 1'b1;
+      OpcSreset: pend_sreset = 1'b1;
+      OpcNstart: pend_nstart = 1'b1;
+      OpcWrite: model_write(chip, address, data);
+      OpcRead: begin
+        if (model_crossing + 3 <= read_busy_until) exp_rfc[RfcReadBusy]++;
+        else read_busy_until = model_crossing + 38;
+      end
+      default: ;
+    endcase
+
+    // expected BCR position
+    if (cur.bunch == expected_bunch) begin
+      bit matched = 1'b0;
+      foreach (expectations[i]) begin
+        if (expectations[i].position == model_crossing) matched = 1'b1;
+      end
+      if (!matched) begin
+        expectations.push_back('{position: model_crossing, matched: 1'b0, run: cur.run,
+                                 nibble: cur.nibble});
+      end
+    end
+
+    // classification
+    if (bcr_here) begin
+      int distance = (cur.bunch - expected_bunch + length) % length;
+      if (distance > length / 2) distance -= length;
+      if (distance < 0) begin
+        expectations.push_back('{position: model_crossing - distance, matched: 1'b1,
+                                 run: cur.run, nibble: cur.nibble});
+        if (cur.run) exp_ev[EvBcrEarly]++;
+      end else begin
+        foreach (expectations[i]) begin
+          if (expectations[i].position == model_crossing - distance) expectations[i].matched = 1'b1;
+        end
+        if (distance > 0 && cur.run) exp_ev[EvBcrLate]++;
+      end
+      if (distance != 0) begin
+        if (anomaly_pending) adopt = 1'b1;
+        else anomaly_pending = 1'b1;
+      end else begin
+        anomaly_pending = 1'b0;
+      end
+      if (distance != 0 || cur.run) begin
+        $display("%0t model: BCR at crossing %0d bunch %0d orbit index %0d nibble %0d, d = %0d",
+                 $time, model_crossing, cur.bunch, cur.index, cur.nibble, distance);
+      end
+    end
+
+    // missing BCR when the window closes
+    for (int i = expectations.size() - 1; i >= 0; i--) begin
+      if (expectations[i].position + length / 2 <= model_crossing) begin
+        if (!expectations[i].matched) begin
+          if (expectations[i].run) exp_ev[EvBcrMissing]++;
+          anomaly_pending = 1'b1;
+          if (expectations[i].run) $display("%0t model: BCR missing at crossing %0d nibble %0d", $time,
+                   expectations[i].position, expectations[i].nibble);
+        end
+        expectations.delete(i);
+      end
+    end
+
+    // next bunch, with adoption unless it lands in a restart orbit; a length written in this
+    // crossing already sets the wrap
+    length = orbit_length();
+    next_bunch = (cur.bunch >= length - 1) ? 0 : cur.bunch + 1;
+    flywheel = advance(cur, next_bunch);
+    next = flywheel;
+    if (adopt) begin
+      if (flywheel.s.restart && flywheel.s.run) begin
+        $display("%0t model: adoption deferred, crossing %0d in a restart orbit", $time,
+                 model_crossing + 1);
+      end else begin
+        seq_state_t marked = cur;
+        anomaly_pending = 1'b0;
+        if (cur.run) begin
+          exp_ev[EvBcrJump]++;
+          marked.nib_bad = 1'b1;
+        end
+        jump_here = 1'b1;
+        next = advance(marked, (shadow[RegBcOffset] & 32'hFFF) % length);
+        expectations.delete();
+        $display("%0t model: jump at crossing %0d, bunch %0d -> %0d", $time, model_crossing,
+                 cur.bunch, next.s.bunch);
+      end
+    end
+
+    if (next.acted) begin
+      pend_ecr = 1'b0;
+      pend_nstart = 1'b0;
+      pend_sreset = 1'b0;
+    end
+    if (next.nib_open) begin
+      exp_ev[EvNibOpen]++;
+      $display("%0t model: nibble %0d opens at crossing %0d (orbit %0d, discard %0d)", $time,
+               next.s.nibble, model_crossing + 1, next.s.orbit, next.s.discard);
+    end
+    expect_soft_pulse = next.soft_pulse;
+    cur = next.s;
+    model_crossing++;
+    return seen;
+  endfunction
+
+  // BCR source, on time unless a plan entry or a permanent shift says otherwise
+  function automatic void bcr_source(bit jumped);
+    int length = orbit_length();
+    int delta = bcr_perm_delta;
+    longint key = longint'(cur.nibble) * 4096 + cur.index;
+    int push_bunch;
+    if (jumped) bcr_perm_delta = 0;
+    if (!bcr_source_on) return;
+    if (bcr_plan.exists(key)) delta = bcr_plan[key];
+    if (delta == BcrMissingPlan) return;
+    push_bunch = (expected_bcr_bunch() - 7 + delta + 2 * length) % length;
+    if (cur.bunch != push_bunch) return;
+    if (cmd_queue.size() != 0) begin
+      fail("testbench: BCR slot taken by another frame");
+      return;
+    end
+    for (int i = 7; i >= 0; i--) cmd_queue.push_back(OpcBcr[i]);
+    bits_queued += 8;
+  endfunction
+
+  // CONTEXT CHECK AT EVERY CROSSING
+  bit checking = 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+      strobes_since_reset = 0;
+    end else begin
+      if (bx_strobe) begin
+        strobes_since_reset++;
+        strobe_total++;
+      end
+      if (dut.ctx_bus.xing) begin
+        seq_state_t expected;
+        bit jump_here;
+        xing_total++;
+        if (!model_started) begin
+          model_started = 1'b1;
+          if (strobes_since_reset != 2 || !bx_strobe) begin
+            fail($sformatf("first crossing after reset at strobe %0d, expected the second",
+                           strobes_since_reset));
+          end
+        end
+        expected = model_step(cmd_in, jump_here);
+        if (checking) compare_context(expected, jump_here);
+        bcr_source(jump_here);
+        for (int p = 0; p < NumPorts; p++) begin
+          port_tag[p] <= 12'(cur.bunch);
+          port_parity[p] <= ^12'(cur.bunch);
+        end
+        ->model_stepped;
+      end
+    end
+  end
+
+  int context_errors = 0;
+  bit previous_soft_pulse = 1'b0;
+  int tag_offset = 0;             // taken from the design after one reported tag mismatch
+
+  // After a reported mismatch the model follows the design's count, so later checks stay useful
+  function automatic void resync_counters();
+    int length = orbit_length();
+    int seen_bunch = int'(dut.ctx_bus.ctx.bunch);
+    cur.bunch = (seen_bunch >= length - 1) ? 0 : seen_bunch + 1;
+    cur.orbit = longint'(dut.ctx_bus.ctx.orbit) + ((cur.bunch == 0) ? 1 : 0);
+  endfunction
+
+  function automatic void compare_context(seq_state_t expected, bit jump_here);
+    string seen;
+    bit bad = 1'b0;
+    int orbit_width = $bits(dut.ctx_bus.ctx.orbit);
+    longint orbit_mask = (longint'(1) << orbit_width) - 1;
+    if (int'(dut.ctx_bus.ctx.bunch) != expected.bunch) bad = 1'b1;
+    if ((longint'(dut.ctx_bus.ctx.orbit) & orbit_mask) != (expected.orbit & orbit_mask)) bad = 1'b1;
+    if (dut.ctx_bus.ctx.run != expected.run) bad = 1'b1;
+    if (expected.run) begin
+      if (int'(dut.ctx_bus.ctx.tag) != ((expected.nibble + tag_offset) & 3)) begin
+        fail($sformatf("context: nibble %0d has tag %0d, expected %0d; later tags are checked with this offset",
+                       expected.nibble, dut.ctx_bus.ctx.tag, (expected.nibble + tag_offset) & 3));
+        tag_offset = (int'(dut.ctx_bus.ctx.tag) - expected.nibble) & 3;
+      end
+      if (dut.ctx_bus.ctx.restart != expected.restart) bad = 1'b1;
+      if (dut.ctx_bus.ctx.discard != expected.discard) bad = 1'b1;
+      if (expected.nibble == strobe_bad_nibble) begin
+        // a strobe mismatch may set nib_bad at any crossing of the struck nibble
+      end else if (!jump_here && dut.ctx_bus.ctx.nib_bad != expected.nib_bad) begin
+        bad = 1'b1;
+      end
+    end
+    if (dut.ctx_bus.soft_reset != previous_soft_pulse) bad = 1'b1;
+    previous_soft_pulse = expect_soft_pulse;
+    if (bad) begin
+      context_errors++;
+      resync_counters();
+      if (context_errors > 12) begin
+        errors++;
+        return;
+      end
+      seen = $sformatf("bunch %0d orbit %0d tag %0d restart %0d discard %0d run %0d nib_bad %0d soft %0d",
+                       dut.ctx_bus.ctx.bunch, dut.ctx_bus.ctx.orbit, dut.ctx_bus.ctx.tag,
+                       dut.ctx_bus.ctx.restart, dut.ctx_bus.ctx.discard, dut.ctx_bus.ctx.run,
+                       dut.ctx_bus.ctx.nib_bad, dut.ctx_bus.soft_reset);
+      fail($sformatf("context: expected bunch %0d orbit %0d tag %0d restart %0d discard %0d run %0d nib_bad %0d soft %0d, seen %s",
+                     expected.bunch, expected.orbit & orbit_mask, (expected.nibble + tag_offset) & 3,
+                     expected.restart, expected.discard, expected.run, expected.nib_bad,
+                     previous_soft_pulse, seen));
+    end
+  endfunction
+
+  // COMMAND FRAMES
+  function automatic void frame_fast(bit [7:0] opcode, ref bit bits[$]);
+    for (int i = 7; i >= 0; i--) bits.push_back(opcode[i]);
+  endfunction
+
+  function automatic void frame_groups(bit payload[$], ref bit bits[$]);
+    for (int i = 0; i < payload.size(); i++) begin
+      if (i % 7 == 0) bits.push_back(1'b1);
+      bits.push_back(payload[i]);
+    end
+  endfunction
+
+  function automatic void frame_write(int chip, int address, int unsigned data, ref bit bits[$]);
+    bit payload[$];
+    bit parity = 1'b0;
+    for (int i = 4; i >= 0; i--) payload.push_back(chip[i]);
+    for (int i = 9; i >= 0; i--) payload.push_back(address[i]);
+    for (int i = 31; i >= 0; i--) payload.push_back(data[i]);
+    foreach (payload[i]) parity ^= payload[i];
+    payload.push_back(parity);
+    payload.push_back(1'b0);
+    frame_fast(OpcWrite, bits);
+    frame_groups(payload, bits);
+  endfunction
+
+  function automatic void frame_read(int chip, int address, ref bit bits[$]);
+    bit payload[$];
+    bit parity = 1'b0;
+    for (int i = 4; i >= 0; i--) payload.push_back(chip[i]);
+    for (int i = 9; i >= 0; i--) payload.push_back(address[i]);
+    foreach (payload[i]) parity ^= payload[i];
+    payload.push_back(parity);
+    for (int i = 0; i < 5; i++) payload.push_back(1'b0);
+    frame_fast(OpcRead, bits);
+    frame_groups(payload, bits);
+  endfunction
+
+  // Frames go out at a crossing boundary of the model, clear of the BCR slot
+  function automatic bit frame_fits(int frame_bits_count);
+    int length = orbit_length();
+    int start;
+    int distance;
+    if (cmd_queue.size() != 0) return 1'b0;
+    if (!bcr_source_on) return 1'b1;
+    start = (expected_bcr_bunch() - 7 + length) % length;
+    distance = (start - cur.bunch + length) % length;
+    return distance >= frame_bits_count + 6;
+  endfunction
+
+  task automatic send_bits(bit bits[$], output int last_crossing);
+    longint target;
+    do @(model_stepped); while (!frame_fits(bits.size()));
+    foreach (bits[i]) cmd_queue.push_back(bits[i]);
+    bits_queued += bits.size();
+    target = bits_queued;
+    wait (bits_sent >= target);
+    last_crossing = last_bit_crossing;
+  endtask
+
+  // Push at once, for the first crossings after a reset when the model is not stepping
+  task automatic send_bits_now(bit bits[$]);
+    foreach (bits[i]) cmd_queue.push_back(bits[i]);
+    bits_queued += bits.size();
+  endtask
+
+  task automatic wait_crossings(int count);
+    repeat (count) @(strobe_event);
+  endtask
+
+  task automatic wait_model(int bunch, int index = -1);
+    do @(model_stepped); while (!(cur.bunch == bunch && (index < 0 || cur.index == index)));
+  endtask
+
+  // REGISTER ACCESS
+  task automatic reg_write(int address, int unsigned data, int chip = ChipA);
+    bit bits[$];
+    int last;
+    frame_write(chip, address, data, bits);
+    send_bits(bits, last);
+    wait_crossings(2);
+  endtask
+
+  // Read-back of crossings E+1 .. E+38 on both chips
+  function automatic bit check_readback(int chip, int last, output int unsigned data);
+    bit ok = 1'b1;
+    data = 0;
+    for (int x = last + 1; x <= last + 38; x++) begin
+      bit drive = (x >= last + 3 && x <= last + 37);
+      bit oe_mine = (chip == ChipA) ? oe_log_a[x] : oe_log_b[x];
+      bit out_mine = (chip == ChipA) ? out_log_a[x] : out_log_b[x];
+      bit oe_other = (chip == ChipA) ? oe_log_b[x] : oe_log_a[x];
+      // E+1 and E+2 may still carry an earlier read-back of this chip
+      if (oe_mine != drive && x >= last + 3) begin
+        fail($sformatf("read-back chip %0d crossing E+%0d: rdbk_oe %0d, expected %0d", chip,
+                       x - last, oe_mine, drive));
+        ok = 1'b0;
+      end
+      if (oe_other && drive) begin
+        fail($sformatf("read-back chip %0d crossing E+%0d: the other chip drives", chip, x - last));
+        ok = 1'b0;
+      end
+      if (x >= last + 3 && x <= last + 5) begin
+        bit preamble = (x != last + 4);
+        if (out_mine != preamble) begin
+          fail($sformatf("read-back preamble bit at E+%0d is %0d", x - last, out_mine));
+          ok = 1'b0;
+        end
+      end else if (x >= last + 6 && x <= last + 37) begin
+        data = {data[30:0], out_mine};
+      end
+    end
+    return ok;
+  endfunction
+
+  function automatic void check_no_readback(int first, int final_crossing, string why);
+    for (int x = first; x <= final_crossing; x++) begin
+      if (oe_log_a[x] || oe_log_b[x]) begin
+        fail($sformatf("%s: rdbk_oe high in crossing %0d (A %0d, B %0d)", why, x, oe_log_a[x],
+                       oe_log_b[x]));
+        return;
+      end
+    end
+  endfunction
+
+  int last_read_crossing = -100;
+
+  task automatic reg_read(int address, output int unsigned data, input int chip = ChipA);
+    bit bits[$];
+    int last;
+    frame_read(chip, address, bits);
+    while (crossing + 1 + bits.size() + 8 < last_read_crossing + 36) @(strobe_event);
+    send_bits(bits, last);
+    last_read_crossing = last;
+    while (crossing < last + 40) @(strobe_event);
+    void'(check_readback(chip, last, data));
+  endtask
+
+  task automatic read_expect(int address, int unsigned expected, string what, int chip = ChipA);
+    int unsigned data;
+    reg_read(address, data, chip);
+    check_value($sformatf("%s (0x%03h, chip %0d)", what, address, chip), data, expected);
+  endtask
+
+  task automatic read_shadow(int address);
+    read_expect(address, shadow.exists(address) ? shadow[address] : 0, "register");
+  endtask
+
+  task automatic check_rf_counter(int index, int expected, int chip = ChipA);
+    read_expect(RegRfCount0 + index, expected, $sformatf("RF counter %0d", index), chip);
+  endtask
+
+  task automatic check_em_counter(int code, int expected);
+    read_expect(RegEmCount0 + code, expected, $sformatf("EM counter %0d", code));
+  endtask
+
+  task automatic read_status(output int unsigned status);
+    reg_read(RegStatus, status);
+  endtask
+
+  task automatic wait_idle(int tries = 40);
+    int unsigned status = 0;
+    for (int i = 0; i < tries; i++) begin
+      read_status(status);
+      if (status[StatusIdle]) return;
+      wait_crossings(200);
+    end
+    fail($sformatf("block not idle, STATUS 0x%0h (seq_idle %b acc_idle %b mu_idle %b ag_idle %b fmt_idle %b st_busy %b)",
+                   status, dut.stat.seq_idle, dut.stat.acc_idle, dut.stat.mu_idle, dut.stat.ag_idle,
+                   dut.stat.fmt_idle, dut.stat.em_selftest_busy));
+  endtask
+
+  // BRING-UP
+  // Reset is released mid-crossing, away from a strobe
+  task automatic hardware_reset(int low_cycles = 4);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (low_cycles) @(posedge clk);
+    while (strobe_countdown != 6) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic finish_test();
+    if (context_errors > 0) $display("tb_ctrl: %0d context mismatches", context_errors);
+    if (errors == 0) begin
+      $display("RESULT: PASS %s", test_name);
+      $finish;
+    end else begin
+      $display("RESULT: FAIL %s (%0d errors)", test_name, errors);
+      $fatal(1, "test failed");
+    end
+  endtask
+
+  task automatic start_up();
+    model_reset();
+    repeat (30) @(posedge clk);
+    while (strobe_countdown != 6) @(posedge clk);
+    rst_n <= 1'b1;
+    for (int i = 0; i < 40 && !model_started; i++) @(strobe_event);
+    if (!model_started) begin
+      fail("no crossing after reset");
+      finish_test();
+    end
+    wait_crossings(IdleGuard + 2);
+    if ($isunknown({dut.stat.seq_idle, dut.stat.acc_idle, dut.stat.mu_idle, dut.stat.ag_idle,
+                    dut.stat.fmt_idle, dut.stat.em_selftest_busy})) begin
+      fail($sformatf("idle flags unknown after reset: seq %b acc %b mu %b ag %b fmt %b st_busy %b",
+                     dut.stat.seq_idle, dut.stat.acc_idle, dut.stat.mu_idle, dut.stat.ag_idle,
+                     dut.stat.fmt_idle, dut.stat.em_selftest_busy));
+    end
+  endtask
+
+  // The coefficient store is not reset, so every word is written before a run
+  task automatic write_coefficients();
+    for (int i = 0; i < 64; i++) reg_write(RegCoefH0 + i, 0);
+    for (int i = 0; i < 16; i++) reg_write(RegCoefGain0 + i, 32'h4000_4000);
+    for (int i = 0; i < FillWords; i++) reg_write(RegCoefFill0 + i, 32'hFFFF_FFFF);
+  endtask
+
+  task automatic configure_run(int length, int size, int offset);
+    write_coefficients();
+    reg_write(RegOrbitLen, length);
+    reg_write(RegNibbleSize, size);
+    reg_write(RegBcOffset, offset);
+  endtask
+
+  // Counters are cleared once the run is on and its first nibble is counted, so events raised
+  // before it do not count here
+  task automatic start_run();
+    reg_write(RegControl, 1);
+    do @(model_stepped); while (!cur.run);
+    wait_crossings(orbit_length() + 8);
+    check_em_counter(EvNibOpen, 1);
+    reg_write(RegClear, 1);
+    check_em_counter(EvNibOpen, 0);
+  endtask
+
+  // TESTS
+  task automatic test_reg_map_reset_rw();
+    int unsigned status;
+    int unmapped[$] = '{'h006, 'h00F, 'h016, 'h017, 'h01C, 'h01F, 'h024, 'h02F, 'h0C0, 'h0FF,
+                        'h150, 'h1FF, 'h200 + FillWords, 'h2FF, 'h3FF};
+    int readonly[$] = '{RegId, RegStatus, RegSelftestResult, RegRfCount0, RegEmCount0, 'h3FE};
+
+    // reset values
+    read_expect(RegId, IdValue, "ID");
+    read_expect(RegControl, 0, "CONTROL");
+    read_expect(RegClear, 0, "CLEAR");
+    read_expect(RegSelftest, 0, "SELFTEST");
+    read_status(status);
+    check_value("STATUS after reset", status, 32'h5);
+    read_expect(RegSelftestResult, 0, "SELFTEST_RESULT");
+    for (int a = RegOrbitLen; a <= RegGroupEnable; a++) read_shadow(a);
+    for (int a = RegPortDelay0; a <= RegLeWindow0 + 1; a++) read_shadow(a);
+    for (int a = RegChanMask0; a < RegChanMask0 + 4; a++) read_shadow(a);
+    for (int a = RegGroupMask0; a < RegGroupMask0 + 16; a++) read_shadow(a);
+    // the coefficient copies are not reset, so RFC_COEF_VOTE may count from the start
+    for (int i = 0; i < 16; i++) if (i != 9) check_rf_counter(i, 0);
+    for (int i = 0; i < 64; i++) check_em_counter(i, 0);
+
+    // configuration registers while idle
+    for (int a = RegOrbitLen; a <= RegLeWindow0 + 1; a++) begin
+      int unsigned reset_value;
+      if (a == 'h016 || a == 'h017) continue;
+      reset_value = shadow[a];
+      reg_write(a, 32'hFFFFFFFF);
+      read_shadow(a);
+      reg_write(a, 32'h5A5A5A5A ^ a);
+      read_shadow(a);
+      reg_write(a, reset_value);
+    end
+    for (int a = RegChanMask0; a < RegChanMask0 + 4; a++) begin
+      reg_write(a, 32'h1234_0000 + a);
+      read_shadow(a);
+    end
+    for (int a = RegGroupMask0; a < RegGroupMask0 + 16; a++) begin
+      reg_write(a, 32'h8000_0001 << (a % 8) | a);
+      read_shadow(a);
+    end
+
+    // coefficient store
+    for (int i = 0; i < 64; i++) reg_write(RegCoefH0 + i, 32'hA000_0000 + i * 32'h0101_0303);
+    for (int i = 0; i < 16; i++) reg_write(RegCoefGain0 + i, 32'h4000_4000 ^ (i * 32'h0011_0077));
+    for (int i = 0; i < FillWords; i++) reg_write(RegCoefFill0 + i, ~(32'h1 << i));
+    for (int i = 0; i < 64; i++) read_shadow(RegCoefH0 + i);
+    for (int i = 0; i < 16; i++) read_shadow(RegCoefGain0 + i);
+    for (int i = 0; i < FillWords; i++) read_shadow(RegCoefFill0 + i);
+    check_rf_counter(RfcBadAddr, 0);
+
+    check_rf_counter(RfcWriteRefused, exp_rfc[RfcWriteRefused]);
+    check_value("model refused writes of illegal NIBBLE_SIZE and AFTERGLOW_K", exp_rfc[RfcWriteRefused], 2);
+
+    // unmapped and read-only addresses
+    foreach (unmapped[i]) read_expect(unmapped[i], 0, "unmapped address");
+    foreach (readonly[i]) reg_write(readonly[i], 32'hFFFF_FFFF);
+    read_expect(RegId, IdValue, "ID after write");
+    check_rf_counter(RfcBadAddr, unmapped.size() + readonly.size());
+    check_value("model BAD_ADDR count", exp_rfc[RfcBadAddr], readonly.size());
+
+    // counter clear
+    reg_write(RegClear, 1);
+    check_rf_counter(RfcBadAddr, 0);
+    for (int i = 1; i < 19; i++) check_em_counter(i, 0);
+
+    // run enable bit of CONTROL
+    reg_write(RegOrbitLen, 120);
+    reg_write(RegControl, 1);
+    read_expect(RegControl, 1, "CONTROL after run enable");
+    reg_write(RegControl, 0);
+    read_expect(RegControl, 0, "CONTROL after run disable");
+  endtask
+
+  task automatic test_cfg_write_refused_busy();
+    int unsigned status;
+    int unsigned coefficient = 32'h0F0F_1234;
+    bcr_source_on = 1'b1;
+    configure_run(200, 8, 0);
+    reg_write(RegCoefH0, coefficient);
+    reg_write(RegCoefGain0 + 3, 32'h4000_4000);
+    read_expect(RegCoefH0, coefficient, "COEF_H0 written while idle");
+    start_run();
+    read_expect(RegCoefH0, coefficient, "COEF_H0 read while running");
+    wait_crossings(300);
+
+    // refused while running
+    read_status(status);
+    check_value("STATUS run and idle bits while running", status & 3, 2);
+    reg_write(RegOrbitLen, 120);
+    reg_write(RegCoefH0, 32'h1234_5678);
+    reg_write(RegSelftest, 1);
+    read_expect(RegOrbitLen, 200, "ORBIT_LEN after refused write");
+    read_expect(RegCoefH0, coefficient, "COEF_H0 after refused write");
+    check_rf_counter(RfcWriteRefused, 2);
+    check_rf_counter(RfcSelftestRefused, 1);
+    read_status(status);
+    check_value("STATUS self-test busy after refused start", status[StatusStBusy], 0);
+
+    // disable accepted, run still active until the next orbit start
+    wait_model(0);
+    reg_write(RegControl, 0);
+    reg_write(RegOrbitLen, 150);
+    check_value("model run still active when the write lands", exp_rfc[RfcWriteRefused], 3);
+    do @(model_stepped); while (cur.run);
+    wait_idle();
+    read_expect(RegOrbitLen, 200, "ORBIT_LEN after write between disable and stop");
+    check_rf_counter(RfcWriteRefused, 3);
+
+    // accepted again once idle
+    reg_write(RegOrbitLen, 120);
+    reg_write(RegCoefH0, 32'h1234_5678);
+    read_expect(RegOrbitLen, 120, "ORBIT_LEN once idle");
+    read_expect(RegCoefH0, 32'h1234_5678, "COEF_H0 once idle");
+    check_rf_counter(RfcWriteRefused, 3);
+  endtask
+
+  task automatic test_run_refused_short_orbit();
+    int unsigned status;
+    int lengths[2] = '{MinOrbit - 1, NumSlots + 1};
+
+    // orbit lengths outside 80 to NUM_SLOTS are stored, the run enable is refused
+    foreach (lengths[i]) begin
+      reg_write(RegOrbitLen, lengths[i]);
+      read_expect(RegOrbitLen, lengths[i], "ORBIT_LEN stores any 13-bit value");
+      reg_write(RegControl, 1);
+      read_expect(RegControl, 0, $sformatf("CONTROL after enable with L = %0d", lengths[i]));
+      read_status(status);
+      check_value("STATUS run after refused enable", status[StatusRun], 0);
+      check_rf_counter(RfcRunRefused, i + 1);
+      reg_write(RegOrbitLen, MinOrbit);
+    end
+
+    // illegal nibble size and depth are refused at the write
+    reg_write(RegNibbleSize, 7);
+    reg_write(RegNibbleSize, 13);
+    reg_write(RegAfterglowK, 129);
+    read_expect(RegNibbleSize, 8, "NIBBLE_SIZE after writes of 7 and 13");
+    read_expect(RegAfterglowK, 0, "AFTERGLOW_K after a write of 129");
+    check_rf_counter(RfcWriteRefused, 3);
+
+    // the minimum orbit length is accepted
+    write_coefficients();
+    reg_write(RegOrbitLen, MinOrbit);
+    reg_write(RegControl, 1);
+    read_expect(RegControl, 1, "CONTROL after enable with L = 80");
+    do @(model_stepped); while (!cur.run);
+    wait_crossings(100);
+    read_status(status);
+    check_value("STATUS run with L = 80", status[StatusRun], 1);
+    check_rf_counter(RfcRunRefused, $size(lengths));
+  endtask
+
+  task automatic send_two_reads(int chip_first, int chip_second, int gap, output int first_last);
+    bit bits[$];
+    int last;
+    frame_read(chip_first, RegId, bits);
+    repeat (gap) bits.push_back(1'b0);
+    frame_read(chip_second, RegId, bits);
+    while (crossing < last_read_crossing + 40) @(strobe_event);
+    send_bits(bits, last);
+    first_last = last - 32 - gap;
+    if (trace) $display("%0t trace: reads to chips %0d and %0d end in crossings %0d and %0d", $time,
+                        chip_first, chip_second, first_last, last);
+    last_read_crossing = last;
+    while (crossing < last + 40) @(strobe_event);
+  endtask
+
+  task automatic test_read_back_to_back();
+    int first;
+    int unsigned data;
+    int refused = 0;
+
+    // same chip, back to back
+    send_two_reads(ChipA, ChipA, 0, first);
+    if (check_readback(ChipA, first, data)) check_value("first read data", data, IdValue);
+    check_no_readback(first + 39, first + 32 + 38, "refused second read");
+    refused++;
+
+    // two chips, back to back
+    send_two_reads(ChipA, ChipB, 0, first);
+    if (check_readback(ChipA, first, data)) check_value("first read data", data, IdValue);
+    check_no_readback(first + 39, first + 32 + 38, "refused read to chip B");
+    refused++;
+
+    // 35 crossings apart is still refused
+    send_two_reads(ChipB, ChipA, 3, first);
+    if (check_readback(ChipB, first, data)) check_value("chip B read data", data, IdValue);
+    check_no_readback(first + 39, first + 35 + 38, "read 35 crossings later");
+    refused++;
+
+    // 36 crossings apart is the minimum spacing
+    send_two_reads(ChipA, ChipB, 4, first);
+    if (check_readback(ChipA, first, data)) check_value("chip A read data", data, IdValue);
+    if (check_readback(ChipB, first + 36, data)) check_value("chip B read data", data, IdValue);
+
+    check_value("model refused reads", exp_rfc[RfcReadBusy], refused);
+    check_rf_counter(RfcReadBusy, refused, ChipA);
+    check_rf_counter(RfcReadBusy, refused, ChipB);
+  endtask
+
+  function automatic void plan_bcr(int nibble, int index, int delta);
+    bcr_plan[longint'(nibble) * 4096 + index] = delta;
+  endfunction
+
+  task automatic check_bcr_counters();
+    check_em_counter(EvBcrEarly, exp_ev[EvBcrEarly]);
+    check_em_counter(EvBcrLate, exp_ev[EvBcrLate]);
+    check_em_counter(EvBcrMissing, exp_ev[EvBcrMissing]);
+    check_em_counter(EvBcrJump, exp_ev[EvBcrJump]);
+    check_em_counter(EvNibOpen, exp_ev[EvNibOpen]);
+  endtask
+
+  task automatic test_bcr_early_late_missing();
+    int last_orbit = (1 << 8) - 1;
+    bcr_source_on = 1'b1;
+    configure_run(MinOrbit, 8, 0);
+
+    // nibble 0: middle orbits, and late into the restart orbit of nibble 1
+    plan_bcr(0, 10, 1);
+    plan_bcr(0, 13, BcrMissingPlan);
+    plan_bcr(0, 100, -2);
+    plan_bcr(0, 103, 3);
+    plan_bcr(0, last_orbit - 3, BcrMissingPlan);
+    plan_bcr(0, last_orbit, 1);
+
+    // nibble 1: missing in the restart orbit, early late in the nibble
+    plan_bcr(1, 0, BcrMissingPlan);
+    plan_bcr(1, 3, -1);
+    plan_bcr(1, 200, 1);
+    plan_bcr(1, last_orbit - 3, -1);
+
+    // nibble 2: early in the restart orbit, missing in the last orbits, late by 4 into nibble 3
+    plan_bcr(2, 0, -1);
+    plan_bcr(2, 3, 2);
+    plan_bcr(2, last_orbit - 2, BcrMissingPlan);
+    plan_bcr(2, last_orbit, 4);
+
+    start_run();
+    do @(model_stepped); while (!(cur.nibble == 3 && cur.index == 3));
+    check_value("model jumps", exp_ev[EvBcrJump], 0);
+    check_value("model early", exp_ev[EvBcrEarly], 4);
+    check_value("model late", exp_ev[EvBcrLate], 6);
+    check_value("model missing", exp_ev[EvBcrMissing], 4);
+    check_bcr_counters();
+  endtask
+
+  task automatic test_bcr_adoption_after_restart();
+    int last_orbit = (1 << 8) - 1;
+    bcr_source_on = 1'b1;
+    configure_run(MinOrbit, 8, 0);
+    start_run();
+
+    // late by 5 from the second last orbit of nibble 1 on, so the second late BCR falls in the
+    // restart orbit of nibble 2 and the third is adopted in its second orbit
+    do @(model_stepped); while (!(cur.nibble == 1 && cur.index == last_orbit - 1 && cur.bunch == 2));
+    bcr_perm_delta = 5;
+
+    // the deferred BCR is classified before the adopting one arrives
+    do @(model_stepped); while (!(cur.nibble == 2 && cur.index == 0 && cur.bunch == 8));
+    check_value("model late before adoption", exp_ev[EvBcrLate], 2);
+    check_em_counter(EvBcrLate, exp_ev[EvBcrLate]);
+    do @(model_stepped); while (!(cur.nibble == 2 && cur.index == 4));
+    check_value("model late", exp_ev[EvBcrLate], 3);
+    check_value("model jumps", exp_ev[EvBcrJump], 1);
+    do @(model_stepped); while (!(cur.nibble == 3 && cur.index == 2));
+    check_bcr_counters();
+  endtask
+
+  task automatic test_strobe_shift_relock();
+    int unsigned status;
+    longint strobe_mark;
+    longint xing_mark;
+    int shifts[2] = '{1, 11};
+    bcr_source_on = 1'b1;
+    configure_run(MinOrbit, 8, 0);
+    start_run();
+    wait_crossings(20);
+
+    foreach (shifts[i]) begin
+      int nibble = i;
+      do @(model_stepped); while (!(cur.nibble == nibble && cur.index == 60 && cur.bunch == 30));
+      strobe_mark = strobe_total;
+      xing_mark = xing_total;
+      strobe_bad_nibble = cur.nibble;
+      strobe_shift = shifts[i];
+      wait_crossings(200);
+      check_value($sformatf("crossings against strobes after shift by %0d", shifts[i]),
+                  xing_total - xing_mark, strobe_total - strobe_mark);
+      read_status(status);
+      check_value("STATUS locked after relock", status[StatusLocked], 1);
+      do @(model_stepped); while (!(cur.nibble == nibble && cur.index == (1 << 8) - 1 && cur.bunch == MinOrbit - 1));
+      if (!dut.ctx_bus.ctx.nib_bad) fail($sformatf("nibble %0d not marked after strobe shift", nibble));
+      check_value($sformatf("crossings against strobes to the end of nibble %0d", nibble),
+                  xing_total - xing_mark, strobe_total - strobe_mark);
+    end
+    do @(model_stepped); while (!(cur.nibble == strobe_bad_nibble + 1 && cur.index == 5));
+    strobe_bad_nibble = -1000;
+    do @(model_stepped); while (!(cur.index == 10));
+    if (exp_ev[EvStrobe] != 0) fail("model raised strobe events");
+    reg_read(RegEmCount0 + EvStrobe, status);
+    if (status == 0) fail("no EV_STROBE counted after two strobe shifts");
+    check_bcr_counters();
+  endtask
+
+  logic [31:0] copy_value;
+
+  task automatic test_cfg_upset_outvoted();
+    int unsigned votes;
+    bcr_source_on = 1'b1;
+    configure_run(100, 8, 0);
+    start_run();
+    wait_crossings(250);
+
+    // one copy flipped for one cycle while running
+    do @(model_stepped); while (cur.bunch != 40);
+    @(negedge clk);
+    copy_value = `TB_ORBIT_LEN_COPY;
+    force `TB_ORBIT_LEN_COPY = copy_value ^ 32'h40;
+    @(negedge clk);
+    release `TB_ORBIT_LEN_COPY;
+    wait_crossings(300);
+    read_expect(RegOrbitLen, 100, "ORBIT_LEN after one-copy upset");
+    reg_read(RegRfCount0 + RfcCfgVote, votes);
+    if (votes < 1 || votes > 3) fail($sformatf("RFC_CFG_VOTE is %0d after a one-cycle upset", votes));
+
+    // again while idle, on a different bit
+    reg_write(RegControl, 0);
+    do @(model_stepped); while (cur.run);
+    wait_idle();
+    @(negedge clk);
+    copy_value = `TB_ORBIT_LEN_COPY;
+    force `TB_ORBIT_LEN_COPY = copy_value ^ 32'h1;
+    @(negedge clk);
+    release `TB_ORBIT_LEN_COPY;
+    wait_crossings(300);
+    read_expect(RegOrbitLen, 100, "ORBIT_LEN after idle upset");
+    reg_read(RegRfCount0 + RfcCfgVote, votes);
+    if (votes < 2 || votes > 6) fail($sformatf("RFC_CFG_VOTE is %0d after two upsets", votes));
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    bit bits[$];
+    int last;
+    int unsigned data;
+    int first;
+    bcr_source_on = 1'b1;
+    configure_run(120, 8, 60);
+    start_run();
+    wait_crossings(400);
+    reg_read(RegId + 'h3FF, data);
+    check_rf_counter(RfcBadAddr, 1);
+
+    read_expect(RegBcOffset, 60, "BC_OFFSET before the soft reset");
+
+    // soft reset, a read-back running across it and a read starting in its first crossing
+    wait_model(20);
+    send_fast(OpcSreset);
+    wait_model(119 - 36);
+    bits.delete();
+    frame_read(ChipA, RegBcOffset, bits);
+    send_bits(bits, first);
+    if (trace) $display("%0t trace: read across the soft reset ends in crossing %0d", $time, first);
+    wait_model(0);
+    if (!expect_soft_pulse) fail("model: soft reset does not act at this orbit start");
+    bits.delete();
+    frame_read(ChipA, RegOrbitLen, bits);
+    send_bits_now(bits);
+    wait (bits_sent == bits_queued);
+    last = last_bit_crossing;
+    while (crossing < last + 40) @(strobe_event);
+    if (check_readback(ChipA, first, data)) check_value("read-back across soft reset", data, 60);
+    if (check_readback(ChipA, last, data)) check_value("read in the first crossing after soft reset", data, 120);
+    last_read_crossing = last;
+    check_rf_counter(RfcBadAddr, 1);
+    check_rf_counter(RfcReadBusy, 0);
+    read_expect(RegControl, 1, "CONTROL after soft reset");
+    check_em_counter(EvNibOpen, exp_ev[EvNibOpen]);
+
+    // hardware reset during a read-back
+    bits.delete();
+    frame_read(ChipA, RegOrbitLen, bits);
+    send_bits(bits, last);
+    wait_crossings(10);
+    cmd_queue.delete();
+    bits_queued = bits_sent;
+    checking = 1'b0;
+    hardware_reset(3);
+    checking = 1'b1;
+    @(posedge clk);
+    if (rdbk_oe_a || tvalid_a) fail("outputs not low in the cycle after reset");
+
+    // write frame starting in the first crossing after reset is lost to the idle guard
+    bcr_source_on = 1'b0;
+    @(strobe_event);
+    bits.delete();
+    frame_write(ChipA, RegBcOffset, 5, bits);
+    send_bits_now(bits);
+    wait (bits_sent == bits_queued);
+    wait_crossings(IdleGuard + 2);
+    read_expect(RegBcOffset, 0, "BC_OFFSET after frame lost to the guard");
+    read_expect(RegOrbitLen, NumSlots, "ORBIT_LEN after hardware reset");
+    read_expect(RegControl, 0, "CONTROL after hardware reset");
+    check_rf_counter(RfcCmdGuard, exp_rfc[RfcCmdGuard]);
+    if (exp_rfc[RfcCmdGuard] == 0) fail("model counted no guard ones");
+    check_rf_counter(RfcBadAddr, 0);
+  endtask
+
+  task automatic send_fast(bit [7:0] opcode);
+    bit bits[$];
+    int last;
+    frame_fast(opcode, bits);
+    send_bits(bits, last);
+  endtask
+
+  task automatic test_orbit_start_commands();
+    int last_orbit = (1 << 8) - 1;
+    bcr_source_on = 1'b1;
+    configure_run(100, 8, 10);
+    start_run();
+
+    // ECR and nibble start in ordinary orbits
+    do @(model_stepped); while (!(cur.index == 8 && cur.bunch == 40));
+    send_fast(OpcEcr);
+    do @(model_stepped); while (!(cur.index == 12 && cur.bunch == 40));
+    send_fast(OpcNstart);
+    do @(model_stepped); while (!(cur.index == 0 && cur.bunch == 30));
+    if (!cur.discard) fail("model: nibble start gave no discard restart");
+
+    // ECR during a restart orbit acts at the orbit start after it
+    send_fast(OpcEcr);
+    do @(model_stepped); while (!(cur.index == 3));
+
+    // ECR and nibble start in the last orbit of a nibble wait past the restart orbit
+    do @(model_stepped); while (!(cur.index == last_orbit && cur.bunch == 20));
+    send_fast(OpcEcr);
+    send_fast(OpcNstart);
+
+    // nibble start during the discard restart orbit
+    do @(model_stepped); while (!(cur.nibble == 3 && cur.index == 0 && cur.bunch == 50));
+    send_fast(OpcNstart);
+    do @(model_stepped); while (!(cur.index == 4));
+    check_em_counter(EvNibOpen, exp_ev[EvNibOpen]);
+    check_value("model nibble starts since the clear", exp_ev[EvNibOpen], 4);
+    check_bcr_counters();
+  endtask
+
+  // MAIN
+  initial begin
+    model_reset();
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "reg_map_reset_rw";
+    trace = $test$plusargs("TRACE");
+    $display("tb_ctrl: test %s, NUM_SLOTS %0d", test_name, NumSlots);
+`ifndef TB_CTRL_PEER
+    if (test_name == "read_back_to_back") fail("the read-back test needs the second chip (TB_CTRL_PEER)");
+`endif
+    start_up();
+
+    case (test_name)
+      "reg_map_reset_rw": test_reg_map_reset_rw();
+      "cfg_write_refused_busy": test_cfg_write_refused_busy();
+      "run_refused_short_orbit": test_run_refused_short_orbit();
+      "read_back_to_back": test_read_back_to_back();
+      "bcr_early_late_missing": test_bcr_early_late_missing();
+      "bcr_adoption_after_restart": test_bcr_adoption_after_restart();
+      "strobe_shift_relock": test_strobe_shift_relock();
+      "cfg_upset_outvoted": test_cfg_upset_outvoted();
+      "reset_mid_traffic": test_reset_mid_traffic();
+      "orbit_start_commands": test_orbit_start_commands();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    wait_crossings(4);
+    finish_test();
+  end
+
+endmodule
