@@ -332,6 +332,7 @@
   task automatic stray_readmission_with_faults();
     int unsigned group = 13;
     int unsigned port = group / 4;
+    int unsigned filled = 40;
     short_orbit(80);
     cfg.stray_strikes = 2;
     cfg.stray_min_clean = 8;
@@ -342,7 +343,8 @@
     for (int g = 0; g < TB_GROUPS; g++) cfg.gain[g] = 16'h4000;
     cfg.abort_gap = 0;
     cfg.build_fill();
-    for (int b = 0; b < int'(cfg.orbit_len) - 1; b++) cfg.fill[b] = 0;
+    // one filled bunch, whose word is struck after its last update of the nibble
+    for (int b = 0; b < int'(cfg.orbit_len); b++) cfg.fill[b] = (b == filled);
     cfg.glow_amplitude = 0.0;
     cfg.mu_milli = 2000;
     env.digitizer.group_scale[group] = 0.3;
@@ -360,11 +362,10 @@
     wait_nibbles(1);
     wait_position(10, 0);
     env.digitizer.parity_fault_at[(port + 2) % TB_PORTS] = env.crossing + 20;
-    wait_position((1 << cfg.nibble_size) - 1, cfg.orbit_len - 1);
-    wait_position(0, 20);
-    hist_flip(cfg.orbit_len - 1, port, 7);
-    hist_flip(cfg.orbit_len - 1, port, 90);
-    foreach (env.readout.expected[i]) env.readout.expected[i].uncorrectable(cfg.orbit_len - 1, port);
+    wait_position((1 << cfg.nibble_size) - 1, filled + 20);
+    hist_flip(filled, port, 7);
+    hist_flip(filled, port, 90);
+    env.current.uncorrectable(filled, port);
     wait_nibbles(3);
     stop_run();
     drain();
