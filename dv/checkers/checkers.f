@@ -5,7 +5,14 @@ rtl/orbit_seq/ulm_orbit_seq_bind.sv
 rtl/regfile/ulm_regfile_checker.sv
 rtl/err_mgr/ulm_err_mgr_checker.sv
 dv/tb/regs/ulm_regs_bind.sv
+rtl/port_rx/ulm_port_rx_checker.sv
+rtl/group_reduce/ulm_group_reduce_checker.sv
 rtl/mu/ulm_mu_checker.sv
+rtl/mu/ulm_mu_fifo_checker.sv
+rtl/mu/ulm_mu_events_checker.sv
+rtl/mu/ulm_mu_integ_checker.sv
+rtl/mu/ulm_mu_bunch_checker.sv
 rtl/afterglow/ulm_afterglow_checker.sv
-dv/tb/formatter/ulm_formatter_checker.sv
+rtl/formatter/ulm_formatter_checker.sv
+rtl/formatter/ulm_fmt_sender_checker.sv
 dv/checkers/ulm_unit_binds.sv

@@ -48,3 +48,99 @@ bind ulm_afterglow ulm_afterglow_checker u_checker (
     .coef_event     (coef_event),
     .coef_hold      (coef_hold_q)
 );
+
+bind ulm_mu_fifo ulm_mu_fifo_checker u_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .push (push),
+    .pop  (pop),
+    .full (full),
+    .empty(empty)
+);
+
+bind ulm_mu_events ulm_mu_events_checker #(
+    .DEPTH(DEPTH)
+) u_checker (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .flush (flush),
+    .level (level),
+    .pushes(pushes),
+    .pop   (pop)
+);
+
+bind ulm_mu_integ ulm_mu_integ_checker u_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .lane_counts(counts),
+    .lane_result(in_result)
+);
+
+bind ulm_mu_bunch ulm_mu_bunch_checker u_checker (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .closes(closes)
+);
+
+bind ulm_port_rx ulm_port_rx_checker #(
+    .NUM_STAGES (NUM_STAGES),
+    .STAGE_STATE(STAGE_STATE)
+) u_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .xing             (ctx.xing),
+    .stage            (stage),
+    .tag_event_pending(tag_event_pending),
+    .out_valid        (out.valid),
+    .out_port_err     (out.port_err),
+    .out_hits         (out.hits)
+);
+
+bind ulm_group_reduce ulm_group_reduce_checker u_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in.valid),
+    .out_valid(out.valid),
+    .out_hits (out.hits),
+    .out_zero (out.zero)
+);
+
+bind ulm_formatter ulm_formatter_checker #(
+    .NUM_SLOTS(ulm_pkg::NUM_REC_SLOTS),
+    .SLOT_W   ($clog2(ulm_pkg::NUM_REC_SLOTS))
+) u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tlast (m_axis_tlast),
+    .m_axis_tdata (m_axis_tdata),
+    .slot_state   (slot_state),
+    .mu_req       (slot_mu.req),
+    .mu_slot      (slot_mu.slot),
+    .ag_req       (slot_ag.req),
+    .ag_slot      (slot_ag.slot),
+    .send_req     (send_rd_req),
+    .send_slot    (send_slot),
+    .job_start    (job.start)
+);
+
+bind ulm_fmt_sender ulm_fmt_sender_checker #(
+    .FIFO_DEPTH(FIFO_DEPTH)
+) u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .start        (start),
+    .busy         (busy),
+    .push         (push),
+    .load         (load),
+    .fifo_count   (fifo_count),
+    .reserved     (reserved),
+    .bunch_arrives(arrive.valid && (arrive.section == SEC_BUNCH)),
+    .rd_valid     (rd_valid),
+    .m_axis_tdata (m_axis_tdata),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tlast (m_axis_tlast)
+);

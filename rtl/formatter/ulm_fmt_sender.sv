@@ -8,7 +8,10 @@ module ulm_fmt_sender (
     input  logic [    ulm_pkg::REC_HDR_WORDS-1:0][31:0] header,
     output logic                                        rd_req,
     output logic [$clog2(ulm_pkg::NUM_SLOTS)-1:0]       rd_addr,
+    // Read only by the bound checker, which checks the slot read latency.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                                        rd_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [      ulm_pkg::SLOT_DATA_W-1:0]       rd_data,
     input  logic                                        rd_sbe,
     input  logic                                        rd_dbe,
@@ -306,44 +309,5 @@ module ulm_fmt_sender (
 
   assign done = m_axis_tvalid && m_axis_tready && m_axis_tlast;
   assign busy = issuing || (reserved != '0) || m_axis_tvalid;
-
-  // ASSERTIONS
-`ifndef SYNTHESIS
-  a_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      push |-> ((fifo_count < (FIFO_AW + 1)'(FIFO_DEPTH)) || load))
-  else $error("skid FIFO overflow");
-
-  a_fifo_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) load |-> (fifo_count != '0))
-  else $error("skid FIFO underflow");
-
-  a_reserved_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) reserved <= (FIFO_AW + 1)'(FIFO_DEPTH))
-  else $error("more words in flight than FIFO entries");
-
-  a_read_returns :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (arrive.valid && (arrive.section == SEC_BUNCH)) |-> rd_valid)
-  else $error("slot read did not return after %0d cycles", SLOT_RD_LAT);
-
-  a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy)
-  else $error("record started while the previous one is in flight");
-
-  a_tvalid_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (m_axis_tvalid && !m_axis_tready) |=> m_axis_tvalid)
-  else $error("TVALID dropped without TREADY");
-
-  a_tdata_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (m_axis_tvalid && !m_axis_tready) |=> ($stable(
-      m_axis_tdata
-  ) && $stable(
-      m_axis_tlast
-  )))
-  else $error("TDATA or TLAST changed without TREADY");
-`endif
 
 endmodule

@@ -426,31 +426,4 @@ module ulm_formatter (
   assign err.valid = 1'b0;
   assign err.ev    = '0;
 
-  // ASSERTIONS
-`ifndef SYNTHESIS
-  a_one_send :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !((slot_state[0] == SLOT_SEND) && (slot_state[1] == SLOT_SEND)))
-  else $error("both slots in SEND");
-
-  a_mu_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      slot_mu.req |-> (slot_state[slot_mu.slot] == SLOT_FILL))
-  else $error("mu access to a slot it does not own");
-
-  a_ag_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      slot_ag.req |-> (slot_state[slot_ag.slot] == SLOT_CORRECT))
-  else $error("afterglow access to a slot it does not own");
-
-  a_send_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      send_rd_req |-> (slot_state[send_slot] == SLOT_SEND))
-  else $error("sender read of a slot not in SEND");
-
-  a_job_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) job.start |=> !job.start)
-  else $error("job start longer than one cycle");
-`endif
-
 endmodule

@@ -96,18 +96,4 @@ module ulm_group_reduce (
     end
   end
 
-  // ASSERTIONS
-`ifndef SYNTHESIS
-  a_one_per_crossing :
-  assert property (@(posedge clk) disable iff (!rst_n) in.valid |=> !in.valid)
-  else $error("port data valid on consecutive cycles");
-
-  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_check
-    a_count_range :
-    assert property (@(posedge clk) disable iff (!rst_n) out.valid |->
-        ((out.hits[g] <= HITCNT_W'(PORT_CHANNELS)) && (out.zero[g] == (out.hits[g] == '0))))
-    else $error("group %0d count out of range", g);
-  end
-`endif
-
 endmodule

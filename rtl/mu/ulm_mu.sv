@@ -273,9 +273,9 @@ module ulm_mu
   // INPUT FIFO
   logic input_pop;
   logic input_empty;
-  logic input_full;
-  // Read only by the bound checker, which records the worst occupancy.
+  // Read only by the bound checker, which checks for overflow and records the worst occupancy.
   /* verilator lint_off UNUSEDSIGNAL */
+  logic input_full;
   logic [INPUT_LEVEL_W-1:0] input_level;
   /* verilator lint_on UNUSEDSIGNAL */
   ulm_mu_word_t head;
@@ -295,10 +295,6 @@ module ulm_mu
       .full     (input_full),
       .level    (input_level)
   );
-
-  a_input_room :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) word_valid |-> !input_full || input_pop)
-  else $error("mu input FIFO overflow");
 
   // UNPACK INTO LANES
   ulm_mu_value_t buffer[BUFFER_DEPTH];

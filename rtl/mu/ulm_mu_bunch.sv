@@ -239,9 +239,4 @@ module ulm_mu_bunch
     out_untrusted <= averaged.untrusted;
   end
 
-  // ASSERTIONS
-  a_one_close :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(closes))
-  else $error("two bunches closed in one cycle");
-
 endmodule

@@ -67,12 +67,7 @@ module ulm_mu_events
     if (pop) err.ev <= store[read_ptr];
   end
 
-  // ASSERTIONS
-  a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      (32'(level) + 32'(pushes) - 32'(pop)) <= DEPTH)
-  else $error("event queue overflow");
-
+  // PARAMETER CHECK
   if ((DEPTH & (DEPTH - 1)) != 0) begin : g_depth_check
     $error("event queue depth must be a power of two");
   end

@@ -48,13 +48,4 @@ module ulm_mu_fifo #(
   assign empty = (level == '0);
   assign full  = (level == LEVEL_W'(DEPTH));
 
-  // ASSERTIONS
-  a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) push |-> !full || pop)
-  else $error("FIFO overflow");
-
-  a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) pop |-> !empty)
-  else $error("FIFO underflow");
-
 endmodule

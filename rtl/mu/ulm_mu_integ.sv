@@ -39,12 +39,4 @@ module ulm_mu_integ
     end
   end
 
-  // ASSERTIONS
-  for (genvar l = 1; l < LANES; l++) begin : g_distinct
-    a_distinct_groups :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        counts[l] && counts[l-1] |-> in_result[l].side.group != in_result[l-1].side.group)
-    else $error("two lanes update one integral");
-  end
-
 endmodule

@@ -252,22 +252,4 @@ module ulm_port_rx (
     end
   end
 
-  // ASSERTIONS
-`ifndef SYNTHESIS
-  a_xing_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) ctx.xing |-> (stage == '0))
-  else $error("xing closer than %0d cycles", NUM_STAGES + 1);
-
-  a_event_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_event_pending |-> !stage[STAGE_STATE])
-  else $error("queued tag event overtaken by a new crossing");
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_check
-    a_error_hits_zero :
-    assert property (@(posedge clk) disable iff (!rst_n) (out.valid && out.port_err[p]) |->
-        (out.hits[p] == '0))
-    else $error("port %0d in error with hits", p);
-  end
-`endif
-
 endmodule

@@ -14,5 +14,6 @@ rtl/common/ulm_secded_dec.sv
 rtl/common/ulm_sram_sp.sv
 -f rtl/formatter/formatter.f
 -f dv/ram/ram_models.f
-dv/tb/formatter/ulm_formatter_checker.sv
+rtl/formatter/ulm_formatter_checker.sv
+rtl/formatter/ulm_fmt_sender_checker.sv
 dv/tb/formatter/tb_formatter.sv

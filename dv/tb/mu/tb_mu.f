@@ -23,4 +23,8 @@ rtl/common/ulm_sram_sp.sv
 -f dv/ram/ram_models.f
 -f rtl/mu/mu.f
 rtl/mu/ulm_mu_checker.sv
+rtl/mu/ulm_mu_fifo_checker.sv
+rtl/mu/ulm_mu_events_checker.sv
+rtl/mu/ulm_mu_integ_checker.sv
+rtl/mu/ulm_mu_bunch_checker.sv
 dv/tb/mu/tb_mu.sv

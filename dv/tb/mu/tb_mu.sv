@@ -65,6 +65,40 @@ module tb_mu;
       .input_level(input_level)
   );
 
+  bind ulm_mu_fifo ulm_mu_fifo_checker u_checker (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .push (push),
+      .pop  (pop),
+      .full (full),
+      .empty(empty)
+  );
+
+  bind ulm_mu_events ulm_mu_events_checker #(
+      .DEPTH(DEPTH)
+  ) u_checker (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .flush (flush),
+      .level (level),
+      .pushes(pushes),
+      .pop   (pop)
+  );
+
+  bind ulm_mu_integ ulm_mu_integ_checker u_checker (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lane_counts(counts),
+      .lane_result(in_result)
+  );
+
+  bind ulm_mu_bunch ulm_mu_bunch_checker u_checker (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .closes(closes)
+  );
+
   int errors = 0;
   int cycles = 0;
 

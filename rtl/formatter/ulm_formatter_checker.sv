@@ -1,4 +1,4 @@
-// Bound checks of the formatter's stream stability and slot ownership.
+// Bound checks of the formatter's stream stability, slot ownership and job start.
 module ulm_formatter_checker #(
     parameter int NUM_SLOTS = 2,
     parameter int SLOT_W = 1
@@ -15,7 +15,8 @@ module ulm_formatter_checker #(
     input logic                      ag_req,
     input logic [   SLOT_W-1:0]      ag_slot,
     input logic                      send_req,
-    input logic [   SLOT_W-1:0]      send_slot
+    input logic [   SLOT_W-1:0]      send_slot,
+    input logic                      job_start
 );
 
   // slot state encoding of the design
@@ -86,23 +87,9 @@ module ulm_formatter_checker #(
     end
   end
 
-endmodule
+  // AFTERGLOW JOB
+  a_job_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |=> !job_start)
+  else $error("job start longer than one cycle");
 
-bind ulm_formatter ulm_formatter_checker #(
-    .NUM_SLOTS(ulm_pkg::NUM_REC_SLOTS),
-    .SLOT_W   ($clog2(ulm_pkg::NUM_REC_SLOTS))
-) u_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .m_axis_tvalid(m_axis_tvalid),
-    .m_axis_tready(m_axis_tready),
-    .m_axis_tlast (m_axis_tlast),
-    .m_axis_tdata (m_axis_tdata),
-    .slot_state   (slot_state),
-    .mu_req       (slot_mu.req),
-    .mu_slot      (slot_mu.slot),
-    .ag_req       (slot_ag.req),
-    .ag_slot      (slot_ag.slot),
-    .send_req     (send_rd_req),
-    .send_slot    (send_slot)
-);
+endmodule
