@@ -9,7 +9,7 @@ import subprocess
 import sys
 import time
 
-TIMEOUT_S = 900
+TIMEOUT_S = int(os.environ.get("ULM_TEST_TIMEOUT", "900"))
 
 
 def parse_list(path, classes):
@@ -52,8 +52,10 @@ def run(cmd, log, cwd=None):
 def verdict(test, code, log):
     with open(log, errors="replace") as handle:
         text = handle.read()
-    passed = code == 0 and (f"RESULT: PASS {test['name']}\n" in text or
-                            f"RESULT: PASS {test['top']}\n" in text)
+    # An assertion or $error that the testbench did not count still fails the test.
+    flagged = "%Error" in text or "Assertion failed" in text
+    passed = code == 0 and not flagged and (f"RESULT: PASS {test['name']}\n" in text or
+                                            f"RESULT: PASS {test['top']}\n" in text)
     return passed
 
 
