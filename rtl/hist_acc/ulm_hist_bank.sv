@@ -184,10 +184,25 @@ module ulm_hist_bank
     end
   end
 
+  // ENCODE
+  // The check bits are registered with the sum, because the write cycle
+  // already spends most of the period on the self-test mux and the write data
+  // fanout to every macro row.
+  logic [HCHECK_W-1:0] sum_check;
+
+  ulm_secded_enc #(
+      .DATA_W (HDATA_W),
+      .CHECK_W(HCHECK_W)
+  ) u_enc (
+      .data (sum_groups),
+      .check(sum_check)
+  );
+
   // STAGE 3: WRITE-BACK
-  logic                    s3_valid;
-  logic       [ADDR_W-1:0] s3_addr;
-  ulm_hdata_t              s3_data;
+  logic                      s3_valid;
+  logic       [  ADDR_W-1:0] s3_addr;
+  ulm_hdata_t                s3_data;
+  logic       [HCHECK_W-1:0] s3_check;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -199,21 +214,11 @@ module ulm_hist_bank
 
   always_ff @(posedge clk) begin
     if (s2_valid) begin
-      s3_addr <= {s2_bunch[SLOT_AW-1:0], s2_port};
-      s3_data <= sum_groups;
+      s3_addr  <= {s2_bunch[SLOT_AW-1:0], s2_port};
+      s3_data  <= sum_groups;
+      s3_check <= sum_check;
     end
   end
-
-  // ENCODE
-  logic [HCHECK_W-1:0] write_check;
-
-  ulm_secded_enc #(
-      .DATA_W (HDATA_W),
-      .CHECK_W(HCHECK_W)
-  ) u_enc (
-      .data (s3_data),
-      .check(write_check)
-  );
 
   // BANK RAM
   logic              ram_ce;
@@ -231,7 +236,7 @@ module ulm_hist_bank
       .ce       (ram_ce),
       .we       (s3_valid),
       .addr     (ram_addr),
-      .wdata    ({write_check, s3_data}),
+      .wdata    ({s3_check, s3_data}),
       .rdata    (read_word),
       .bist     (bist),
       .bist_fail(bist_fail)
