@@ -24,14 +24,14 @@ otherwise.
        status bit. Configuration and coefficient writes and self-test are accepted only when idle,
        otherwise refused and counted. Run enable is refused during self-test, and self-test leaves the
        coefficient store zero.
-     - not yet covered
+     - ``stop_then_selftest_refused``, ``cfg_write_refused_busy``
    * - DR-2
      - The pedestal needs corrected mu of empty bunches that the last pass produces only at its end.
        Subtracting it later from stored rounded values changes the rounding, so model and RTL differ.
      - serious
      - The last pass stores mu_c' in signed Q4.11. The pedestal is the rounded mean of mu_c' over empty
        bunches, and the formatter subtracts it with saturation on the send path.
-     - not yet covered
+     - ``abort_gap_k_above_orbit``, ``filled_bunch_last_slot``, ``tb_afterglow``
    * - DR-3
      - One flipped bit in a write opcode hides the frame length, and the decoder finds a soft reset or
        nibble start inside the data field.
@@ -39,13 +39,13 @@ otherwise.
      - After any flush the decoder waits for 8 idle crossings, more than the longest zero run inside a
        frame. No opcode appears in a misaligned window. The proof covers two frames with idle around
        them and one flip anywhere.
-     - not yet covered
+     - ``make formal`` (bounded proof of two frames with one flip), ``tb_cmd_rx_flip``, ``tb_cmd_rx``
    * - DR-4
      - A double-bit error in a single SECDED coefficient store is reloaded every nibble and cannot be
        rewritten during a run, so a bad gain corrupts raw mu unflagged.
      - serious
      - Three copies with word-wise vote and a scrubber. Working copies are reloaded every nibble.
-     - not yet covered
+     - ``coefficient_copy_upset``, ``tb_regs``
    * - DR-5
      - A double-bit error at the restart of the only filled bunch pushes one group's integral out of
        band, breaks its readmission streak, and the next nibble averages 31 groups unflagged. Port
@@ -53,59 +53,59 @@ otherwise.
      - serious
      - Groups that are not clean in a nibble are left out of the median, and their strike counts and
        mask bits are frozen. With too few clean groups nothing is updated.
-     - not yet covered
+     - ``stray_readmission_with_faults``
    * - DR-6
      - At very short orbits BCRs alone fill the command line, other frames displace BCRs, and after one
        flipped bit framing never finds an idle point.
      - serious
      - Minimum orbit length of 80, checked at run enable. The small-size proofs drive BCR straight into
        the sequencer.
-     - not yet covered
+     - ``short_orbit_run_refused``, ``run_refused_short_orbit``
    * - DR-7
      - Two reads back to back make two chips drive the read-back line at once, or find one chip's
        shifter busy.
      - moderate
      - Every chip decodes every read and keeps a 38-crossing busy count. A read that would overlap is
        refused by every chip and counted. Reads must be 36 crossings apart.
-     - not yet covered
+     - ``back_to_back_reads``, ``read_back_to_back``, ``tb_cmd_rx``
    * - DR-8
      - The strobe moves and stays moved. Relocking only at run start or soft reset leaves every later
        nibble invalid.
      - moderate
      - Relock when two consecutive strobes agree on a new phase, without losing or repeating a
        crossing. All mismatches of one relock go to the nibble of the first.
-     - not yet covered
+     - ``strobe_late_1``, ``strobe_late_11``, ``strobe_shift_relock``
    * - DR-9
      - A BCR one crossing late at a nibble boundary flags one nibble missing and the next late, two
        flags for one fault.
      - minor
      - Classify each BCR against the nearest expected position, decide missing when its window closes,
        and charge the flag to the nibble of the expected position.
-     - not yet covered
+     - ``bcr_misplaced_at_boundaries``, ``bcr_early_late_missing``, ``bcr_early_in_restart_orbit``
    * - DR-10
      - With K > L two passes leave most wraparound terms at zero, about 300 LSB off the cyclic result.
      - minor
      - 1 + ceil(K/L) passes, which is two when K <= L.
-     - not yet covered
+     - ``abort_gap_k_above_orbit``, ``tb_afterglow``
    * - DR-11
      - With all banks reading in the same phases the zero counts arrive in two bursts and the log
        pipelines need a large skid buffer.
      - minor
      - Stagger the bank phases so readout words arrive evenly.
-     - not yet covered
+     - input-buffer assertion of the mu checker in ``counting_exact_full_rate_stalled`` and ``tb_mu``
    * - R2-1
      - Synthesis merges the three copies of a triplicated register (same clock, reset and next value)
        and removes the voter, so an upset is no longer outvoted.
      - serious
      - Each copy is its own ``ulm_tmr_copy`` module, kept through synthesis and layout. Single-copy
        flips are repeated on the synthesized netlist.
-     - not yet covered
+     - ``make synth`` keeps every ``ulm_tmr_copy`` instance and its registers (counted). The flips on the synthesized netlist are not run yet.
    * - R2-2
      - Relocking to an early strobe by stretching phase 11 skips one strobe period, so a crossing is
        lost and the counts of its nibble are short.
      - serious
      - Stretch phase 11 only for a late strobe. For an early one, skip the free phase 11 until aligned.
-     - not yet covered
+     - ``strobe_late_11``, ``strobe_shift_relock``
    * - R2-3
      - A port error on a nibble's last crossing forces its bin 7 to zero, so a pulse that runs on into
        the next nibble's first crossing shows a false leading edge at bin 0. That nibble then depends
@@ -113,17 +113,17 @@ otherwise.
      - moderate
      - Bin 7 of the previous crossing is taken as zero in the first crossing of every nibble, whatever
        the previous crossing held.
-     - not yet covered
+     - ``port_parity_error_last_crossing``
    * - R2-4
      - A group with N0 = 0 enters the bunch average as 16.0 without a flag.
      - serious
      - Such a group is left out of that bunch's average, and the bunch is set in the record's untrusted
        bitmap.
-     - not yet covered
+     - ``counting_exact_full_rate_stalled``, ``tb_mu``
    * - R2-5
      - Upsets in the flip-flops of the mu and afterglow units (stray mask, working coefficients,
        history window) are neither corrected nor flagged.
      - serious
      - Stray mask and strike counters are triplicated with refresh. Parity on the working coefficients
        and the history window is not built yet.
-     - not yet covered
+     - ``tb_mu`` (upset in one stray-mask copy). Parity is not covered because it is not built.

@@ -1,3 +1,4 @@
+rtl/hist_acc/ulm_hist_acc_checker.sv
 rtl/cmd_rx/ulm_cmd_rx_checker.sv
 rtl/cmd_rx/ulm_cmd_rx_bind.sv
 rtl/orbit_seq/ulm_orbit_seq_checker.sv

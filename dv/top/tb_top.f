@@ -1,5 +1,6 @@
 -f rtl/ulm.f
 -f dv/ram/ram_models.f
+-f dv/checkers/checkers.f
 +incdir+dv/env
 +incdir+dv/top
 dv/env/ulm_env_pkg.sv
