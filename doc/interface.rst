@@ -106,10 +106,12 @@ and marks its nibble all invalid. While the mismatch lasts the block keeps sampl
 When two consecutive strobes fall in the same phase p (1 to 11), the counter relocks without losing
 or repeating a crossing:
 
-- For p = 1 to 6 the strobe is late. Phase 11 of the current crossing is held for p more cycles, so
-  that one crossing lasts 12 + p cycles.
-- For p = 7 to 11 the strobe is early by 12 - p cycles. Phase 11 is skipped, giving crossings of 11
-  cycles, until the strobe falls in phase 0 again.
+- When every strobe so far has had its crossing, the strobe is late. Phase 11 of the current crossing
+  is held for p more cycles, so that one crossing lasts 12 + p cycles.
+- When one strobe is still without its crossing, the strobe is early by 12 - p cycles. Phase 11 is
+  skipped, giving crossings of 11 cycles, until the strobe falls in phase 0 again.
+- The phase decides only where the count of strobes and crossings does not: p = 1 to 6 is late and
+  p = 7 to 11 is early.
 
 Every strobe period maps to exactly one crossing before, during and after a relock. A single missing
 or stray strobe does not relock the counter. All mismatches of one relock are charged to the nibble of

@@ -12,7 +12,10 @@ module ulm_orbit_phase
     output logic               strobe_first  // first mismatch of a relock episode
 );
 
-  localparam int LAST_LATE = 6;  // strobe phases 1..6 are taken as late, 7..11 as early
+  localparam int LAST_LATE = 6;  // phases 1..6 are late, 7..11 early, when the balance is open
+  localparam int BALANCE_W = 4;
+  localparam logic signed [BALANCE_W-1:0] BALANCE_MAX = {1'b0, {(BALANCE_W - 1) {1'b1}}};
+  localparam logic signed [BALANCE_W-1:0] BALANCE_MIN = {1'b1, {(BALANCE_W - 1) {1'b0}}};
   localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(NUM_PHASES - 1);
   localparam logic [PHASE_W-1:0] SKIP_PHASE = PHASE_W'(NUM_PHASES - 2);
 
@@ -55,13 +58,18 @@ module ulm_orbit_phase
   /* verilator lint_on PINCONNECTEMPTY */
 
   // STROBE CHECK
-  logic               relocking;
-  logic               mismatch;
-  logic               aligned;
-  logic               episode;
-  logic               cand_valid;
-  logic [PHASE_W-1:0] cand_phase;
-  logic               relock_now;
+  logic                        relocking;
+  logic                        mismatch;
+  logic                        aligned;
+  logic                        episode;
+  logic                        cand_valid;
+  logic        [  PHASE_W-1:0] cand_phase;
+  logic                        relock_now;
+  logic                        relock_late;
+
+  // Strobes minus crossings since the last aligned crossing, saturating
+  logic signed [BALANCE_W-1:0] balance;
+  logic signed [BALANCE_W-1:0] balance_now;
 
   assign relocking = (state_q.hold_left != '0) || (state_q.skip_left != '0);
   assign xing = state_q.locked && (state_q.phase == '0);
@@ -71,12 +79,28 @@ module ulm_orbit_phase
   assign strobe_first = mismatch && !episode;
   assign relock_now = mismatch && bx_strobe && cand_valid && (cand_phase == state_q.phase);
 
+  // A strobe shifted later by more than half a crossing shows the phase of an early one. Holding
+  // leaves the balance as it is and skipping adds one crossing, so the balance picks the direction
+  // that keeps one crossing per strobe period. The phase decides only when neither can.
+  assign balance_now = (balance == BALANCE_MAX) ? balance : balance + 1'b1;
+  always_comb begin
+    if (balance_now == '0) relock_late = 1'b1;
+    else if (balance_now == BALANCE_W'(1)) relock_late = 1'b0;
+    else relock_late = state_q.phase <= PHASE_W'(LAST_LATE);
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       episode    <= 1'b0;
       cand_valid <= 1'b0;
       cand_phase <= '0;
+      balance    <= '0;
     end else begin
+      if (aligned && !relocking) balance <= '0;
+      else if (bx_strobe && state_q.locked && !xing && balance != BALANCE_MAX)
+        balance <= balance + 1'b1;
+      else if (xing && !bx_strobe && balance != BALANCE_MIN) balance <= balance - 1'b1;
+
       if (mismatch) episode <= 1'b1;
       else if (aligned && !relocking) episode <= 1'b0;
 
@@ -108,9 +132,16 @@ module ulm_orbit_phase
       state_d.phase = state_q.phase + 1'b1;
     end
 
-    if (relock_now) begin
-      if (state_q.phase <= PHASE_W'(LAST_LATE)) state_d.hold_left = state_q.phase;
-      else state_d.skip_left = PHASE_W'(NUM_PHASES) - state_q.phase;
+    // A late relock found in phase 11 stays there, its own cycle counting as the first held one.
+    if (relock_now && relock_late) begin
+      if (state_q.phase == LAST_PHASE) begin
+        state_d.phase     = LAST_PHASE;
+        state_d.hold_left = state_q.phase - 1'b1;
+      end else begin
+        state_d.hold_left = state_q.phase;
+      end
+    end else if (relock_now) begin
+      state_d.skip_left = PHASE_W'(NUM_PHASES) - state_q.phase;
     end
   end
 

@@ -79,8 +79,13 @@ module ulm_orbit_seq (
   /* verilator lint_on PINCONNECTEMPTY */
 
   // ORBIT GEOMETRY
-  // Configuration only changes while the run is stopped, so it is taken through two register
-  // stages to keep the modulo arithmetic off the crossing-end path.
+  // Configuration only changes while the run is stopped, so it is taken through register stages
+  // to keep the modulo arithmetic off the crossing-end path.
+  localparam logic [LEN_W-1:0] SLOTS_LEN = LEN_W'(NUM_SLOTS);
+  localparam int MOD_STEP_BITS = 2;  // offset bits reduced per cycle
+  localparam int MOD_STEPS = BUNCH_W / MOD_STEP_BITS;
+  localparam int MOD_COUNT_W = $clog2(MOD_STEPS + 1);
+
   logic [LEN_W-1:0] orbit_len;
   logic [LEN_W-1:0] half_len;
   logic [LEN_W-1:0] offset_mod;
@@ -88,31 +93,72 @@ module ulm_orbit_seq (
   logic [LEN_W-1:0] close_bunch;
   logic [OIN_W-1:0] nibble_last;
   logic [LEN_W-1:0] len_in;
-  logic [LEN_W-1:0] offset_in;
   logic [LEN_W-1:0] expect_in;
   logic [LEN_W-1:0] close_sum;
 
-  // An orbit length of zero (register reset value) counts the full 12-bit range.
-  assign len_in    = (cfg.cfg.orbit_len == '0) ? LEN_W'(MAX_SLOTS) : cfg.cfg.orbit_len;
-  assign offset_in = LEN_W'(cfg.cfg.bc_offset);
+  // The bunch counter wraps at min(L, NUM_SLOTS), and L = 0 leaves every crossing at bunch 0.
+  always_comb begin
+    if (cfg.cfg.orbit_len == '0) len_in = LEN_W'(1);
+    else if (cfg.cfg.orbit_len > SLOTS_LEN) len_in = SLOTS_LEN;
+    else len_in = cfg.cfg.orbit_len;
+  end
+
   assign expect_in = (offset_mod == '0) ? orbit_len - 1'b1 : offset_mod - 1'b1;
   assign close_sum = expect_in + half_len;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      orbit_len    <= LEN_W'(MAX_SLOTS);
-      half_len     <= LEN_W'(MAX_SLOTS / 2);
-      offset_mod   <= '0;
+      orbit_len    <= SLOTS_LEN;
+      half_len     <= SLOTS_LEN >> 1;
       nibble_last  <= '0;
-      expect_bunch <= LEN_W'(MAX_SLOTS - 1);
+      expect_bunch <= SLOTS_LEN - 1'b1;
       close_bunch  <= '0;
     end else begin
       orbit_len    <= len_in;
       half_len     <= len_in >> 1;
-      offset_mod   <= (offset_in >= len_in) ? offset_in - len_in : offset_in;
       nibble_last  <= (OIN_W'(1) << cfg.cfg.nibble_size) - 1'b1;
       expect_bunch <= expect_in;
       close_bunch  <= (close_sum >= orbit_len) ? close_sum - orbit_len : close_sum;
+    end
+  end
+
+  // BC OFFSET MODULO
+  // Long division by the orbit length, two offset bits per cycle, restarted on any change.
+  logic [BUNCH_W-1:0] mod_offset;
+  logic [LEN_W-1:0] mod_len;
+  logic [BUNCH_W-1:0] mod_bits;  // offset bits not yet shifted in
+  logic [LEN_W-1:0] mod_rem;
+  logic [LEN_W-1:0] mod_rem_next;
+  logic [MOD_COUNT_W-1:0] mod_left;
+
+  always_comb begin
+    mod_rem_next = mod_rem;
+    for (int i = 0; i < MOD_STEP_BITS; i++) begin
+      mod_rem_next = {mod_rem_next[LEN_W-2:0], mod_bits[BUNCH_W-1-i]};
+      if (mod_rem_next >= mod_len) mod_rem_next = mod_rem_next - mod_len;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mod_offset <= '0;
+      mod_len    <= SLOTS_LEN;
+      mod_bits   <= '0;
+      mod_rem    <= '0;
+      mod_left   <= '0;
+      offset_mod <= '0;
+    end else if (cfg.cfg.bc_offset != mod_offset || len_in != mod_len) begin
+      mod_offset <= cfg.cfg.bc_offset;
+      mod_len    <= len_in;
+      mod_bits   <= cfg.cfg.bc_offset;
+      mod_rem    <= '0;
+      mod_left   <= MOD_COUNT_W'(MOD_STEPS);
+    end else if (mod_left != '0) begin
+      mod_bits <= mod_bits << MOD_STEP_BITS;
+      mod_rem  <= mod_rem_next;
+      mod_left <= mod_left - 1'b1;
+    end else begin
+      offset_mod <= mod_rem;
     end
   end
 
@@ -213,16 +259,21 @@ module ulm_orbit_seq (
   logic              found_cur;
   logic              found_next;
   logic              expect_valid;
+  logic              expect_run;
   logic [NTAG_W-1:0] expect_tag;
   logic [      31:0] expect_pos;
   logic              early_pend;
+  logic              early_run;
   logic [      31:0] early_pos;
   logic              anomaly;
+  logic              defer;
   logic              adopt;
-  logic              jump;
   logic              flag_early;
+  logic              flag_early_adopt;
   logic              flag_late;
   logic              flag_missing;
+  logic              flag_jump;
+  logic              flag_strobe;
   logic [      31:0] here_pos;
 
   // A BCR pulse in the last cycle of a crossing still belongs to that crossing.
@@ -234,22 +285,30 @@ module ulm_orbit_seq (
   assign on_time = bcr_now && plan_on_time;
   assign is_late = bcr_now && plan_late;
   assign is_early = bcr_now && plan_early;
-  assign adopt = bcr_now && anomaly && !(count_q.restart && !plan_orbit_last);
-  assign jump = adopt && !on_time;
-  assign flag_late = is_late && !adopt;
-  assign flag_missing = at_close && expect_valid && !found_cur && !is_late && !on_time;
 
-  // An early flag waits for its expected crossing, so that it carries the tag of that nibble.
-  assign flag_early = early_pend && (at_expect || adopt);
+  // An adoption is deferred while the flywheel count puts the next crossing in a restart orbit.
+  // An on-time BCR would not move the count, so it ends the anomaly instead.
+  assign adopt = bcr_now && anomaly && !on_time && !defer;
+  assign flag_late = is_late && count_q.run;
+  assign flag_missing = at_close && expect_valid && !found_cur && !is_late && !on_time && expect_run;
+  assign flag_jump = adopt && count_q.run;
+  assign flag_strobe = strobe_now && count_q.run;
+
+  // An early flag waits for its expected crossing, so that it carries the tag of that nibble. The
+  // adopting BCR moves the count past that crossing, so its own early flag is raised at once.
+  assign flag_early = early_pend && (at_expect || adopt) && early_run;
+  assign flag_early_adopt = adopt && is_early && count_q.run;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       found_cur    <= 1'b0;
       found_next   <= 1'b0;
       expect_valid <= 1'b0;
+      expect_run   <= 1'b0;
       expect_tag   <= '0;
       expect_pos   <= '0;
       early_pend   <= 1'b0;
+      early_run    <= 1'b0;
       early_pos    <= '0;
       anomaly      <= 1'b0;
     end else if (cross_end) begin
@@ -257,6 +316,7 @@ module ulm_orbit_seq (
         found_cur    <= 1'b1;
         found_next   <= 1'b0;
         expect_valid <= 1'b1;
+        expect_run   <= count_q.run;
         expect_tag   <= count_q.nibble[NTAG_W-1:0];
         expect_pos   <= here_pos;
         early_pend   <= 1'b0;
@@ -266,6 +326,7 @@ module ulm_orbit_seq (
           found_cur    <= found_next || on_time;
           found_next   <= 1'b0;
           expect_valid <= 1'b1;
+          expect_run   <= count_q.run;
           expect_tag   <= count_q.nibble[NTAG_W-1:0];
           expect_pos   <= here_pos;
         end else if (is_late) begin
@@ -274,13 +335,15 @@ module ulm_orbit_seq (
           found_next <= 1'b1;
         end
 
-        if (flag_early) early_pend <= 1'b0;
-        if (is_early && !early_pend) begin
+        if (at_expect) early_pend <= 1'b0;
+        if (is_early && (!early_pend || at_expect)) begin
           early_pend <= 1'b1;
+          early_run  <= count_q.run;
           early_pos  <= here_pos;
         end
 
         if (is_early || is_late || flag_missing) anomaly <= 1'b1;
+        else if (on_time) anomaly <= 1'b0;
       end
     end
   end
@@ -294,6 +357,12 @@ module ulm_orbit_seq (
   logic               first_cross;
   logic [BUNCH_W-1:0] bunch_next;
   logic               soft_reset_next;
+  logic               restart_ahead;
+
+  // Restart orbit by the flywheel count, for the adoption deferral
+  assign restart_ahead = (plan_nibble_end && count_q.run) || (!first_cross &&
+      cfg.ctrl.run_enable && (!count_q.run || nstart_pend || sreset_pend));
+  assign defer = plan_orbit_last ? restart_ahead : (count_q.restart && count_q.run);
 
   assign bunch_next = adopt ? BUNCH_W'(offset_mod) : (plan_orbit_last ? '0 : plan_bunch_inc);
   assign orbit_start = (bunch_next == '0);
@@ -324,7 +393,7 @@ module ulm_orbit_seq (
         count_d.restart         = 1'b0;
         count_d.discard         = 1'b0;
       end
-      if (strobe_now || jump) count_d.nib_bad = 1'b1;
+      if (flag_strobe || flag_jump) count_d.nib_bad = 1'b1;
     end else if (cross_end) begin
       count_d.restart = 1'b1;
       count_d.discard = 1'b1;
@@ -364,10 +433,11 @@ module ulm_orbit_seq (
     SLOT_JUMP    = 3'd2,
     SLOT_EARLY   = 3'd3,
     SLOT_LATE    = 3'd4,
-    SLOT_MISSING = 3'd5
+    SLOT_MISSING = 3'd5,
+    SLOT_EARLY_ADOPT = 3'd6
   } slot_e;
 
-  localparam int NUM_EV_SLOTS = 6;
+  localparam int NUM_EV_SLOTS = 7;
 
   logic       [NUM_EV_SLOTS-1:0] slot_valid;
   ulm_event_t                    slot_ev     [NUM_EV_SLOTS];
@@ -391,10 +461,10 @@ module ulm_orbit_seq (
     slot_push[SLOT_OPEN] = cross_end && !first_cross && new_nibble;
     push_ev[SLOT_OPEN] = '{EV_NIB_OPEN, next_tag, next_nibble, next_orbit};
 
-    slot_push[SLOT_STROBE] = cross_end && !first_cross && strobe_now;
+    slot_push[SLOT_STROBE] = cross_end && !first_cross && flag_strobe;
     push_ev[SLOT_STROBE] = '{EV_STROBE, next_tag, '0, here_pos};
 
-    slot_push[SLOT_JUMP] = cross_end && !first_cross && jump;
+    slot_push[SLOT_JUMP] = cross_end && !first_cross && flag_jump;
     push_ev[SLOT_JUMP] = '{EV_BCR_JUMP, next_tag, '0, here_pos};
 
     slot_push[SLOT_EARLY] = cross_end && !first_cross && flag_early;
@@ -405,6 +475,9 @@ module ulm_orbit_seq (
 
     slot_push[SLOT_MISSING] = cross_end && !first_cross && flag_missing;
     push_ev[SLOT_MISSING] = '{EV_BCR_MISSING, expect_tag, '0, expect_pos};
+
+    slot_push[SLOT_EARLY_ADOPT] = cross_end && !first_cross && flag_early_adopt;
+    push_ev[SLOT_EARLY_ADOPT] = '{EV_BCR_EARLY, count_q.nibble[NTAG_W-1:0], '0, here_pos};
   end
 
   always_comb begin

@@ -1,5 +1,7 @@
 // Checker binding for the orbit sequencer, listed only by testbenches.
-bind ulm_orbit_seq ulm_orbit_seq_checker u_checker (
+bind ulm_orbit_seq ulm_orbit_seq_checker #(
+    .NUM_EV_SLOTS(NUM_EV_SLOTS)
+) u_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .locked         (locked),
