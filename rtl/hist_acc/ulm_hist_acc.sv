@@ -22,23 +22,29 @@ module ulm_hist_acc (
   typedef logic [NUM_PORTS-1:0][GROUPS_PER_PORT-1:0][HITCNT_W-1:0] port_hits_t;
 
   typedef struct packed {
-    logic [BUNCH_W-1:0] bunch;
-    logic [NTAG_W-1:0]  tag;
-    logic               restart;
-    logic               discard;
-    logic               readout_first;  // rdo.start before this crossing's words
-    logic               readout_last;   // rdo.done after this crossing's words
-    port_zero_t         zero;
-    port_hits_t         hits;
+    logic [BUNCH_W-1:0]   bunch;
+    logic [NTAG_W-1:0]    tag;
+    logic                 restart;
+    logic                 discard;
+    logic                 readout_first;    // rdo.start before this crossing's words
+    logic                 readout_last;     // rdo.done after this crossing's words
+    logic [NUM_PORTS-1:0] readout_flags;    // header of the nibble read out
+    logic                 readout_nib_bad;
+    port_zero_t           zero;
+    port_hits_t           hits;
   } work_t;
 
+  // NIBBLE FLAGS
+  logic  [NUM_PORTS-1:0] flag_acc;
+  logic                  last_nib_bad;
+
   // INPUT CROSSING
-  logic  take;
-  logic  transfer;
-  logic  first_of_nibble;
-  logic  last_restart;
-  work_t incoming;
-  logic  drop_old;
+  logic                  take;
+  logic                  transfer;
+  logic                  first_of_nibble;
+  logic                  last_restart;
+  work_t                 incoming;
+  logic                  drop_old;
 
   // Crossings of the nibble abandoned by a soft reset are still on their way from
   // the group reducer. Drop them until the discard restart arrives.
@@ -67,31 +73,21 @@ module ulm_hist_acc (
     incoming.readout_first = first_of_nibble && !in.ctx.discard;
     incoming.readout_last = in.ctx.restart && !in.ctx.discard &&
         ({1'b0, in.ctx.bunch} == (cfg.cfg.orbit_len - LEN_W'(1)));
+    incoming.readout_flags = flag_acc;
+    incoming.readout_nib_bad = last_nib_bad;
     incoming.zero = in.zero;
     incoming.hits = in.hits;
   end
 
-  // NIBBLE FLAGS
-  logic [NUM_PORTS-1:0] flag_acc;
-  logic                 last_nib_bad;
-  logic [NUM_PORTS-1:0] readout_flags;
-  logic                 readout_nib_bad;
-  logic [   NTAG_W-1:0] readout_tag;
-
+  // FLAG ACCUMULATION
   always_ff @(posedge clk) begin
     if (!rst_n || ctx.soft_reset) begin
-      flag_acc        <= '0;
-      last_nib_bad    <= 1'b0;
-      last_restart    <= 1'b0;
-      readout_flags   <= '0;
-      readout_nib_bad <= 1'b0;
-      readout_tag     <= '0;
+      flag_acc     <= '0;
+      last_nib_bad <= 1'b0;
+      last_restart <= 1'b0;
     end else if (take) begin
       if (first_of_nibble) begin
-        readout_flags   <= flag_acc;
-        readout_nib_bad <= last_nib_bad;
-        readout_tag     <= prev_tag(in.ctx.tag);
-        flag_acc        <= in.port_err;
+        flag_acc <= in.port_err;
       end else begin
         flag_acc <= flag_acc | in.port_err;
       end
@@ -166,9 +162,15 @@ module ulm_hist_acc (
   end
 
   // READOUT
-  logic start_q;
-  logic done_q;
-  logic readout_open;
+  logic                 open_readout;
+  logic                 start_q;
+  logic                 done_q;
+  logic                 readout_open;
+  logic [   NTAG_W-1:0] header_tag;
+  logic [NUM_PORTS-1:0] header_flags;
+  logic                 header_nib_bad;
+
+  assign open_readout = act_valid && act.readout_first && (ctx.phase == PHASE_W'(START_PHASE - 1));
 
   always_ff @(posedge clk) begin
     if (!rst_n || ctx.soft_reset) begin
@@ -176,17 +178,32 @@ module ulm_hist_acc (
       done_q       <= 1'b0;
       readout_open <= 1'b0;
     end else begin
-      start_q <= act_valid && act.readout_first && (ctx.phase == PHASE_W'(START_PHASE - 1));
+      start_q <= open_readout;
       done_q  <= act_valid && act.readout_last && (ctx.phase == PHASE_W'(DONE_PHASE - 1));
       if (start_q) readout_open <= 1'b1;
       else if (done_q) readout_open <= 1'b0;
     end
   end
 
+  // The header is taken from the crossing that opens the readout and held until
+  // the next one. The next nibble's restart can arrive while the last words of
+  // this readout are still in the banks.
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctx.soft_reset) begin
+      header_tag     <= '0;
+      header_flags   <= '0;
+      header_nib_bad <= 1'b0;
+    end else if (open_readout) begin
+      header_tag     <= prev_tag(act.tag);
+      header_flags   <= act.readout_flags;
+      header_nib_bad <= act.readout_nib_bad;
+    end
+  end
+
   assign rdo.start = start_q;
-  assign rdo.tag = readout_tag;
-  assign rdo.port_flags = readout_flags;
-  assign rdo.nib_bad = readout_nib_bad;
+  assign rdo.tag = header_tag;
+  assign rdo.port_flags = header_flags;
+  assign rdo.nib_bad = header_nib_bad;
   assign rdo.done = done_q;
 
   always_comb begin
