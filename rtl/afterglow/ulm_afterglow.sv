@@ -15,7 +15,7 @@ module ulm_afterglow
 
   localparam int NUM_LANES = 4;
   localparam int RING_W = $clog2(K_MAX / NUM_LANES);
-  localparam int STEP_MIN = 7;  // recursion latency, from the k = 1 issue to y in the window
+  localparam int STEP_MIN = 8;  // recursion latency, from the k = 1 issue to y in the window
   localparam int H_COUNT_W = $clog2(H_WORDS + 1);
   localparam int FILL_W = $clog2(FILL_WORDS + 1);
   localparam int BIT_W = $clog2(REG_DATA_W);
@@ -217,8 +217,8 @@ module ulm_afterglow
 
   // SLOT ACCESS
   // Reads go out in the second cycle of a step and return in the fifth. The
-  // write of a result comes in the eighth cycle, which wraps to the first
-  // cycle of the next step when a step is seven cycles long.
+  // write of a result comes in the ninth cycle, which wraps to the first
+  // cycle of the next step when a step is eight cycles long.
   assign read_return  = read_track_q[SLOT_RD_LAT-1] && slot.rvalid;
   assign result_write = y_valid && result_pending_q && result_last_q;
 

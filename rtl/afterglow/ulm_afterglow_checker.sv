@@ -30,7 +30,7 @@ module ulm_afterglow_checker
     input logic                      coef_hold
 );
 
-  localparam int STEP_MIN = 7;
+  localparam int STEP_MIN = 8;
   localparam int STEP_W = 6;
 
   logic [K_W-1:0] k_q;

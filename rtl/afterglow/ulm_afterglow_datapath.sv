@@ -26,6 +26,8 @@ module ulm_afterglow_datapath
   localparam int NUM_LANES = 4;
   localparam int RING_DEPTH = K_MAX / NUM_LANES;
   localparam int ACC_W = H_W + Y_W + 8;
+  localparam int LOW_W = ACC_W / 2;
+  localparam int HIGH_W = ACC_W - LOW_W;
   localparam int ROUND_SHIFT = 16;
   localparam logic signed [ACC_W-1:0] ROUND_HALF = ACC_W'(1) <<< (ROUND_SHIFT - 1);
   localparam int CORR_W = ACC_W - ROUND_SHIFT;
@@ -41,17 +43,26 @@ module ulm_afterglow_datapath
 
   logic signed [Y_W-1:0] hist_q[K_MAX];  // hist_q[i] holds y[t-1-i]
   logic signed [Y_W-1:0] taps[NUM_LANES][RING_DEPTH];
-  logic signed [ACC_W-1:0] acc[NUM_LANES];
   logic [NUM_LANES-1:0] lane_load;
   logic [H_W-1:0] lane_value[NUM_LANES];
 
   stage_t operand_q;
   stage_t part_q;
-  stage_t prod_q;
+  logic prod_last_q;
   logic acc_done_q;
+  logic pair_low_valid_q;
   logic pair_valid_q;
   logic sum_valid_q;
-  logic signed [ACC_W-1:0] pair_q[2];
+  logic [LOW_W-1:0] acc_low[NUM_LANES];
+  logic [HIGH_W-1:0] acc_high[NUM_LANES];
+  logic [LOW_W:0] pair_low_sum[2];
+  logic [LOW_W-1:0] pair_low_q[2];
+  logic [1:0] pair_carry_q;
+  logic [HIGH_W-1:0] pair_high_q[2];
+  logic [LOW_W:0] sum_low;
+  logic [LOW_W-1:0] sum_low_q;
+  logic sum_carry_q;
+  logic [HIGH_W-1:0] sum_high_q;
   logic signed [ACC_W-1:0] sum_q;
   logic signed [CORR_W-1:0] corr;
   logic signed [DIFF_W-1:0] diff;
@@ -62,17 +73,19 @@ module ulm_afterglow_datapath
     if (!rst_n || flush) begin
       operand_q <= '0;
       part_q <= '0;
-      prod_q <= '0;
+      prod_last_q <= 1'b0;
       acc_done_q <= 1'b0;
+      pair_low_valid_q <= 1'b0;
       pair_valid_q <= 1'b0;
       sum_valid_q <= 1'b0;
       y_valid <= 1'b0;
     end else begin
       operand_q <= '{valid: issue, first: issue_first, last: issue_last};
       part_q <= operand_q;
-      prod_q <= part_q;
-      acc_done_q <= prod_q.valid && prod_q.last;
-      pair_valid_q <= acc_done_q;
+      prod_last_q <= part_q.valid && part_q.last;
+      acc_done_q <= prod_last_q;
+      pair_low_valid_q <= acc_done_q;
+      pair_valid_q <= pair_low_valid_q;
       sum_valid_q <= pair_valid_q;
       y_valid <= sum_valid_q;
     end
@@ -99,9 +112,12 @@ module ulm_afterglow_datapath
         .RING_DEPTH(RING_DEPTH),
         .RING_W    (RING_W),
         .ACC_W     (ACC_W),
+        .LOW_W     (LOW_W),
         .ACC_INIT  ((j == 0) ? ROUND_HALF : '0)
     ) u_lane (
         .clk       (clk),
+        .rst_n     (rst_n),
+        .flush     (flush),
         .clear     (clear),
         .load      (lane_load[j]),
         .load_pos  (load_pos),
@@ -110,26 +126,47 @@ module ulm_afterglow_datapath
         .issue     (issue),
         .group     (group),
         .taps      (taps[j]),
-        .acc_en    (prod_q.valid),
-        .acc_first (prod_q.first),
-        .acc       (acc[j])
+        .part_valid(part_q.valid),
+        .part_first(part_q.first),
+        .acc_low   (acc_low[j]),
+        .acc_high  (acc_high[j])
     );
   end
 
   // LANE SUM
-  always_ff @(posedge clk) begin
-    if (acc_done_q) begin
-      pair_q[0] <= acc[0] + acc[1];
-      pair_q[1] <= acc[2] + acc[3];
-    end
-    if (pair_valid_q) begin
-      sum_q <= pair_q[0] + pair_q[1];
+  // Both adder levels keep the split of the accumulators, so the high half of
+  // every sum follows its low half by one cycle.
+  for (genvar i = 0; i < 2; i++) begin : g_pair
+    assign pair_low_sum[i] = (LOW_W + 1)'(acc_low[2*i]) + (LOW_W + 1)'(acc_low[2*i+1]);
+
+    always_ff @(posedge clk) begin
+      if (acc_done_q) begin
+        pair_low_q[i]   <= pair_low_sum[i][LOW_W-1:0];
+        pair_carry_q[i] <= pair_low_sum[i][LOW_W];
+      end
+      if (pair_low_valid_q) begin
+        pair_high_q[i] <= acc_high[2*i] + acc_high[2*i+1] + HIGH_W'(pair_carry_q[i]);
+      end
     end
   end
 
+  assign sum_low = (LOW_W + 1)'(pair_low_q[0]) + (LOW_W + 1)'(pair_low_q[1]);
+
+  always_ff @(posedge clk) begin
+    if (pair_low_valid_q) begin
+      sum_low_q   <= sum_low[LOW_W-1:0];
+      sum_carry_q <= sum_low[LOW_W];
+    end
+    if (pair_valid_q) begin
+      sum_high_q <= pair_high_q[0] + pair_high_q[1] + HIGH_W'(sum_carry_q);
+    end
+  end
+
+  assign sum_q = {sum_high_q, sum_low_q};
+
   // SUBTRACT AND SATURATE
-  assign corr = CORR_W'(sum_q >>> ROUND_SHIFT);
-  assign diff = $signed({{(DIFF_W - MU_W) {1'b0}}, x}) - DIFF_W'(corr);
+  assign corr  = CORR_W'(sum_q >>> ROUND_SHIFT);
+  assign diff  = $signed({{(DIFF_W - MU_W) {1'b0}}, x}) - DIFF_W'(corr);
 
   always_comb begin
     if (diff > Y_MAX) begin
@@ -142,7 +179,7 @@ module ulm_afterglow_datapath
   end
 
   // HISTORY WINDOW
-  // The window shifts when a step ends, and the new y lands in entry 0 six
+  // The window shifts when a step ends, and the new y lands in entry 0 seven
   // cycles later. Entry 0 is read only in the last cycle of a step.
   always_ff @(posedge clk) begin
     if (clear) begin

@@ -22,6 +22,7 @@ module ulm_afterglow_divider
 
   typedef enum logic [1:0] {
     DIV_IDLE,
+    DIV_NUMERATOR,
     DIV_SHIFT,
     DIV_SIGN
   } div_state_e;
@@ -54,8 +55,11 @@ module ulm_afterglow_divider
         DIV_IDLE: begin
           if (start) begin
             step_q  <= STEP_W'(NUM_W - 1);
-            state_q <= (count == '0) ? DIV_SIGN : DIV_SHIFT;
+            state_q <= DIV_NUMERATOR;
           end
+        end
+        DIV_NUMERATOR: begin
+          state_q <= (den_q == '0) ? DIV_SIGN : DIV_SHIFT;
         end
         DIV_SHIFT: begin
           step_q <= step_q - 1'b1;
@@ -81,15 +85,20 @@ module ulm_afterglow_divider
   end
 
   // DATA
+  // The magnitude is registered before 2|S| + C is formed, so the negation and
+  // the add each have a cycle of their own.
   always_ff @(posedge clk) begin
     case (state_q)
       DIV_IDLE: begin
         if (start) begin
           negative_q <= sum[SUM_W-1];
-          num_q <= {magnitude, 1'b0} + NUM_W'(count);
+          num_q <= NUM_W'(magnitude);
           den_q <= {count, 1'b0};
           rem_q <= '0;
         end
+      end
+      DIV_NUMERATOR: begin
+        num_q <= {num_q[SUM_W-1:0], 1'b0} + NUM_W'(den_q[DEN_W-1:1]);
       end
       DIV_SHIFT: begin
         rem_q <= DEN_W'(fits ? rem_trial : rem_shifted);

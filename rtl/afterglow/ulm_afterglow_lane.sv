@@ -5,32 +5,49 @@ module ulm_afterglow_lane
     parameter int                      RING_DEPTH = 32,
     parameter int                      RING_W     = 5,
     parameter int                      ACC_W      = 44,
+    parameter int                      LOW_W      = 22,
     parameter logic signed [ACC_W-1:0] ACC_INIT   = '0
 ) (
-    input  logic                     clk,
-    input  logic                     clear,                   // job start
-    input  logic                     load,
-    input  logic        [RING_W-1:0] load_pos,
-    input  logic        [   H_W-1:0] load_value,
-    input  logic        [RING_W-1:0] ring_last,               // step length minus one
-    input  logic                     issue,
-    input  logic        [RING_W-1:0] group,
-    input  logic signed [   Y_W-1:0] taps      [RING_DEPTH],
-    input  logic                     acc_en,
-    input  logic                     acc_first,
-    output logic signed [ ACC_W-1:0] acc
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          flush,
+    input  logic                          clear,                   // job start
+    input  logic                          load,
+    input  logic        [     RING_W-1:0] load_pos,
+    input  logic        [        H_W-1:0] load_value,
+    input  logic        [     RING_W-1:0] ring_last,               // step length minus one
+    input  logic                          issue,
+    input  logic        [     RING_W-1:0] group,
+    input  logic signed [        Y_W-1:0] taps      [RING_DEPTH],
+    input  logic                          part_valid,              // partial products valid
+    input  logic                          part_first,
+    output logic        [      LOW_W-1:0] acc_low,
+    output logic        [ACC_W-LOW_W-1:0] acc_high                 // one cycle behind acc_low
 );
 
-  localparam int Y_LOW_W = Y_W / 2;  // low part of y, unsigned
-  localparam int PART_W = H_W + Y_LOW_W + 1;
+  localparam int NUM_PARTS = 4;
+  localparam int Y_PART_W = Y_W / NUM_PARTS;  // slice of y, the top one signed
+  localparam int PART_W = H_W + Y_PART_W + 1;
   localparam int PROD_W = H_W + Y_W + 1;
+  localparam int HIGH_W = ACC_W - LOW_W;
+  localparam logic [LOW_W-1:0] INIT_LOW = ACC_INIT[LOW_W-1:0];
+  localparam logic [HIGH_W-1:0] INIT_HIGH = ACC_INIT[ACC_W-1:LOW_W];
 
   logic [H_W-1:0] ring_q[RING_DEPTH];
   logic [H_W-1:0] coef_q;
   logic signed [Y_W-1:0] y_q;
-  logic signed [PART_W-1:0] part_low_q;
-  logic signed [PART_W-1:0] part_high_q;
+  logic signed [PART_W-1:0] part_q[NUM_PARTS];
   logic signed [PROD_W-1:0] prod_q;
+  logic [LOW_W:0] low_sum;
+  logic carry_q;
+  logic [HIGH_W-1:0] prod_high_q;
+
+  // Every lane keeps its own accumulate flags, because one shared copy
+  // drives too many select and enable inputs to make the clock.
+  (* keep = "yes" *) logic acc_en_q;
+  (* keep = "yes" *) logic acc_first_q;
+  (* keep = "yes" *) logic high_en_q;
+  (* keep = "yes" *) logic high_first_q;
 
   // COEFFICIENT RING
   for (genvar i = 0; i < RING_DEPTH; i++) begin : g_ring
@@ -62,21 +79,60 @@ module ulm_afterglow_lane
   end
 
   // PARTIAL PRODUCTS
-  // The 16 x 20 product is split at bit 10 of y, so each half is a 16 x 10
-  // multiply that fits one cycle at the slow corner.
-  always_ff @(posedge clk) begin
-    part_low_q  <= PART_W'($signed({1'b0, coef_q}) * $signed({1'b0, y_q[Y_LOW_W-1:0]}));
-    part_high_q <= PART_W'($signed({1'b0, coef_q}) * $signed(y_q[Y_W-1:Y_LOW_W]));
+  // The 16 x 20 product is split into four 16 x 5 slices of y, because even a
+  // 16 x 10 multiply misses the clock at the slow corner.
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_part
+    if (p == NUM_PARTS - 1) begin : g_signed
+      always_ff @(posedge clk) begin
+        part_q[p] <= PART_W'($signed({1'b0, coef_q}) * $signed(y_q[Y_W-1:p*Y_PART_W]));
+      end
+    end else begin : g_unsigned
+      always_ff @(posedge clk) begin
+        part_q[p] <=
+            $signed({1'b0, (PART_W - 1)'(coef_q) * (PART_W - 1)'(y_q[p*Y_PART_W+:Y_PART_W])});
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
-    prod_q <= (PROD_W'(part_high_q) <<< Y_LOW_W) + PROD_W'(part_low_q);
+    prod_q <= (PROD_W'(part_q[3]) <<< (3 * Y_PART_W)) + (PROD_W'(part_q[2]) <<< (2 * Y_PART_W)) +
+        (PROD_W'(part_q[1]) <<< Y_PART_W) + PROD_W'(part_q[0]);
+  end
+
+  // ACCUMULATE FLAGS
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      acc_en_q     <= 1'b0;
+      acc_first_q  <= 1'b0;
+      high_en_q    <= 1'b0;
+      high_first_q <= 1'b0;
+    end else begin
+      acc_en_q     <= part_valid;
+      acc_first_q  <= part_valid && part_first;
+      high_en_q    <= acc_en_q;
+      high_first_q <= acc_first_q;
+    end
   end
 
   // ACCUMULATE
+  // The accumulator is split in two halves with the carry registered between
+  // them, and the high half adds one cycle later.
+  assign low_sum = (LOW_W + 1)'(acc_first_q ? INIT_LOW : acc_low) + (LOW_W + 1)'(prod_q[LOW_W-1:0]);
+
   always_ff @(posedge clk) begin
-    if (acc_en) begin
-      acc <= (acc_first ? ACC_INIT : acc) + ACC_W'(prod_q);
+    if (acc_en_q) begin
+      acc_low <= low_sum[LOW_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    carry_q <= low_sum[LOW_W];
+    prod_high_q <= HIGH_W'(ACC_W'(prod_q) >>> LOW_W);
+  end
+
+  always_ff @(posedge clk) begin
+    if (high_en_q) begin
+      acc_high <= (high_first_q ? INIT_HIGH : acc_high) + prod_high_q + HIGH_W'(carry_q);
     end
   end
 
