@@ -33,9 +33,16 @@ module ulm_err_mgr (
   localparam int MARCH_DEPTH = max_int(max_int(2 * NUM_SLOTS, DELAY_DEPTH), COEF_WORDS);
 
   // EVENT STAGE
+  logic       [NUM_SOURCES-1:0] source_valid;
+  ulm_event_t [NUM_SOURCES-1:0] source_ev;
   logic       [NUM_SOURCES-1:0] ev_valid;
   ulm_event_t [NUM_SOURCES-1:0] ev;
   logic                         soft_reset_q;
+
+  assign source_valid = {
+    err_fmt.valid, err_ag.valid, err_mu.valid, err_acc.valid, err_prx.valid, err_seq.valid
+  };
+  assign source_ev = {err_fmt.ev, err_ag.ev, err_mu.ev, err_acc.ev, err_prx.ev, err_seq.ev};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -43,10 +50,8 @@ module ulm_err_mgr (
       ev           <= '0;
       soft_reset_q <= 1'b0;
     end else begin
-      ev_valid <= {
-        err_fmt.valid, err_ag.valid, err_mu.valid, err_acc.valid, err_prx.valid, err_seq.valid
-      };
-      ev <= {err_fmt.ev, err_ag.ev, err_mu.ev, err_acc.ev, err_prx.ev, err_seq.ev};
+      ev_valid     <= source_valid;
+      ev           <= source_ev;
       soft_reset_q <= ctx.soft_reset;
     end
   end
@@ -75,8 +80,8 @@ module ulm_err_mgr (
         .rst_n   (rst_n),
         .flush   (soft_reset_q),
         .take    (map_req_q && (map_tag_q == NTAG_W'(t))),
-        .ev_valid(ev_valid),
-        .ev      (ev),
+        .ev_valid(source_valid),
+        .ev      (source_ev),
         .merged  (merged[t])
     );
   end
@@ -159,10 +164,32 @@ module ulm_err_mgr (
       .done (march_done)
   );
 
-  assign bist_prx.cmd = march_cmd;
-  assign bist_acc.cmd = march_cmd;
-  assign bist_fmt.cmd = march_cmd;
-  assign bist_rf.cmd = march_cmd;
+  // COMMAND COPIES
+  // Every unit gets its own registered copy of the command, kept apart in
+  // synthesis, so no single net drives the address mux of every wrapper.
+  (* keep = "yes" *)ulm_bist_t bist_prx_q;
+  (* keep = "yes" *)ulm_bist_t bist_acc_q;
+  (* keep = "yes" *)ulm_bist_t bist_fmt_q;
+  (* keep = "yes" *)ulm_bist_t bist_rf_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bist_prx_q <= '0;
+      bist_acc_q <= '0;
+      bist_fmt_q <= '0;
+      bist_rf_q  <= '0;
+    end else begin
+      bist_prx_q <= march_cmd;
+      bist_acc_q <= march_cmd;
+      bist_fmt_q <= march_cmd;
+      bist_rf_q  <= march_cmd;
+    end
+  end
+
+  assign bist_prx.cmd = bist_prx_q;
+  assign bist_acc.cmd = bist_acc_q;
+  assign bist_fmt.cmd = bist_fmt_q;
+  assign bist_rf.cmd = bist_rf_q;
 
   assign stat.em_selftest_busy = march_busy;
   assign stat.em_selftest_done = march_done;

@@ -1,4 +1,4 @@
-// March C- sequencer driving the self-test broadcast of every RAM wrapper.
+// March C- sequencer driving the self-test command of every RAM wrapper.
 module ulm_march_test
   import ulm_pkg::*;
 #(
@@ -24,7 +24,8 @@ module ulm_march_test
     MARCH_DR1W0  = 4'd6,  // down r1 w0
     MARCH_R0     = 4'd7,  // up r0
     MARCH_FINISH = 4'd8,
-    MARCH_END    = 4'd9
+    MARCH_END    = 4'd9,
+    MARCH_SETTLE = 4'd10
   } march_e;
 
   march_e                   state;
@@ -89,10 +90,16 @@ module ulm_march_test
         end
 
         MARCH_END: begin
+          state <= MARCH_SETTLE;
+          cmd   <= '0;
+        end
+
+        // The wrappers receive the command one register stage later, so busy
+        // is held for one more cycle and done rises with the last fail flags.
+        MARCH_SETTLE: begin
           state <= MARCH_IDLE;
           busy  <= 1'b0;
           done  <= 1'b1;
-          cmd   <= '0;
         end
 
         default: begin
