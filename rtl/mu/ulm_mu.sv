@@ -24,7 +24,7 @@ module ulm_mu
   localparam int GAIN_INDEX_W = $clog2(GAIN_WORDS);
   localparam int INT_INDEX_W = 6;  // 2g: mu integral, 2g+1: hit integral
   // Cycles from the last value entering a lane to its slot write, with margin.
-  localparam int DRAIN_CYCLES = 24;
+  localparam int DRAIN_CYCLES = 28;
   localparam int DRAIN_W = $clog2(DRAIN_CYCLES + 1);
 
   typedef enum logic [1:0] {
@@ -214,25 +214,28 @@ module ulm_mu
   assign coef.addr = COEF_ADDR_W'(COEF_GAIN_BASE) + COEF_ADDR_W'(gain_index);
 
   // READOUT INPUT
-  logic word_valid;
-  ulm_hdata_t word_data;
-  logic [BUNCH_W-1:0] word_bunch;
-  logic [PORT_W-1:0] word_port;
-  ulm_ecc_e word_ecc;
-  ulm_mu_word_t word_in;
-  logic [PORT_W-1:0] word_count;
-  logic [NUM_PORTS-1:0] port_excluded;
+  logic read_valid;
+  ulm_hdata_t read_data;
+  logic [BUNCH_W-1:0] read_bunch;
+  logic [PORT_W-1:0] read_port;
+  ulm_ecc_e read_ecc;
+  logic [PORT_W-1:0] read_count;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) word_valid <= 1'b0;
-    else word_valid <= rdo.valid && (state == S_RUN);
+    if (!rst_n || flush) read_valid <= 1'b0;
+    else read_valid <= rdo.valid && (state == S_RUN);
   end
 
   always_ff @(posedge clk) begin
-    word_data  <= rdo.word;
-    word_bunch <= rdo.bunch;
-    word_port  <= rdo.port;
-    word_ecc   <= rdo.ecc;
+    read_data  <= rdo.word;
+    read_bunch <= rdo.bunch;
+    read_port  <= rdo.port;
+    read_ecc   <= rdo.ecc;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || nibble_start) read_count <= '0;
+    else if (read_valid) read_count <= read_count + PORT_W'(1);
   end
 
   // PLAUSIBILITY
@@ -242,32 +245,46 @@ module ulm_mu
   assign orbits = ZC_W'(1) << nsize;
 
   always_comb begin
-    implausible = (word_ecc == ECC_UNCORR) || (word_ecc == ECC_POISON);
+    implausible = (read_ecc == ECC_UNCORR) || (read_ecc == ECC_POISON);
     for (int j = 0; j < GROUPS_PER_PORT; j++) begin
       logic [ZC_W-1:0] hit_crossings;
-      hit_crossings = orbits - word_data[j].zc;
-      if (word_data[j].zc > orbits) implausible = 1'b1;
-      if (word_data[j].hs < HS_W'(hit_crossings)) implausible = 1'b1;
-      if (word_data[j].hs > (HS_W'(hit_crossings) << 4)) implausible = 1'b1;
+      hit_crossings = orbits - read_data[j].zc;
+      if (read_data[j].zc > orbits) implausible = 1'b1;
+      if (read_data[j].hs < HS_W'(hit_crossings)) implausible = 1'b1;
+      if (read_data[j].hs > (HS_W'(hit_crossings) << 4)) implausible = 1'b1;
     end
   end
 
-  assign word_in = '{
-          word: word_data,
-          bunch: word_bunch,
-          port: word_port,
-          excluded: implausible,
-          last: (word_count == PORT_W'(NUM_PORTS - 1))
-      };
+  // CHECKED WORD
+  logic word_valid;
+  ulm_mu_word_t word_in;
+  logic [BUNCH_W-1:0] word_bunch;
+  logic [PORT_W-1:0] word_port;
+  logic word_excluded;
+  logic [NUM_PORTS-1:0] port_excluded;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush || nibble_start) begin
-      word_count    <= '0;
-      port_excluded <= '0;
-    end else if (word_valid) begin
-      word_count <= word_count + PORT_W'(1);
-      if (implausible) port_excluded[word_port] <= 1'b1;
-    end
+    if (!rst_n || flush) word_valid <= 1'b0;
+    else word_valid <= read_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    word_in <= '{
+        word: read_data,
+        bunch: read_bunch,
+        port: read_port,
+        excluded: implausible,
+        last: (read_count == PORT_W'(NUM_PORTS - 1))
+    };
+  end
+
+  assign word_bunch = word_in.bunch;
+  assign word_port = word_in.port;
+  assign word_excluded = word_in.excluded;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || nibble_start) port_excluded <= '0;
+    else if (word_valid && word_excluded) port_excluded[word_port] <= 1'b1;
   end
 
   // INPUT FIFO
@@ -408,7 +425,7 @@ module ulm_mu
   logic front_busy;
   logic [DRAIN_W-1:0] drain_count;
 
-  assign front_busy = word_valid || !input_empty || (buffered != '0);
+  assign front_busy = read_valid || word_valid || !input_empty || (buffered != '0);
   assign drained = readout_done && !front_busy && (drain_count == '0);
 
   always_ff @(posedge clk) begin
@@ -484,7 +501,7 @@ module ulm_mu
 
   assign event_valid[0] = loading && coef.ack && coef.disagree;
   assign event_data[0]  = '{code: EV_COEF_LOAD, tag: load_tag, a: 32'(coef.addr), b: '0};
-  assign event_valid[1] = word_valid && implausible;
+  assign event_valid[1] = word_valid && word_excluded;
   assign event_data[1]  = '{code: EV_EXCLUDED, tag: tag, a: 32'({word_port, word_bunch}), b: '0};
   assign event_valid[2] = sat_valid;
   assign event_data[2]  = '{code: EV_SATURATED, tag: tag, a: 32'({sat_group, sat_bunch}), b: '0};

@@ -85,13 +85,9 @@ module ulm_mu_bunch
     end
   end
 
-  // ACCUMULATE
-  logic [MU_SUM_W-1:0] acc_sum;
-  logic [COUNT_W-1:0] acc_count;
-  logic acc_untrusted;
-  logic acc_saturated;
-  logic [GROUP_W-1:0] acc_sat_group;
-
+  // LANE SUMS
+  // The lanes are summed into head (bunch that closes) and tail (next bunch) parts one cycle
+  // before the accumulator, to keep the lane adders off the accumulator loop.
   logic [MU_SUM_W-1:0] head_sum;
   logic [COUNT_W-1:0] head_count;
   logic head_untrusted;
@@ -104,8 +100,6 @@ module ulm_mu_bunch
   logic tail_saturated;
   logic [GROUP_W-1:0] tail_sat_group;
 
-  // Mask the lane values before the sum so that no multiplexer sits between the adders
-  // and synthesis can build one carry-save tree.
   logic [LANES-1:0][MU_SUM_W-1:0] head_part;
   logic [LANES-1:0][MU_SUM_W-1:0] tail_part;
 
@@ -117,7 +111,7 @@ module ulm_mu_bunch
   end
 
   always_comb begin
-    head_sum = acc_sum;
+    head_sum = '0;
     tail_sum = '0;
     for (int l = 0; l < LANES; l++) begin
       head_sum = head_sum + head_part[l];
@@ -126,10 +120,10 @@ module ulm_mu_bunch
   end
 
   always_comb begin
-    head_count = acc_count;
-    head_untrusted = acc_untrusted;
-    head_saturated = acc_saturated;
-    head_sat_group = acc_sat_group;
+    head_count = '0;
+    head_untrusted = 1'b0;
+    head_saturated = 1'b0;
+    head_sat_group = '0;
     head_bunch = '0;
     tail_count = '0;
     tail_untrusted = 1'b0;
@@ -155,6 +149,68 @@ module ulm_mu_bunch
     end
   end
 
+  logic step_close;
+  logic [MU_SUM_W-1:0] step_head_sum;
+  logic [COUNT_W-1:0] step_head_count;
+  logic step_head_untrusted;
+  logic step_head_saturated;
+  logic [GROUP_W-1:0] step_head_sat_group;
+  logic [BUNCH_W-1:0] step_head_bunch;
+  logic [MU_SUM_W-1:0] step_tail_sum;
+  logic [COUNT_W-1:0] step_tail_count;
+  logic step_tail_untrusted;
+  logic step_tail_saturated;
+  logic [GROUP_W-1:0] step_tail_sat_group;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      step_close          <= 1'b0;
+      step_head_sum       <= '0;
+      step_head_count     <= '0;
+      step_head_untrusted <= 1'b0;
+      step_head_saturated <= 1'b0;
+      step_tail_sum       <= '0;
+      step_tail_count     <= '0;
+      step_tail_untrusted <= 1'b0;
+      step_tail_saturated <= 1'b0;
+    end else begin
+      step_close          <= close;
+      step_head_sum       <= head_sum;
+      step_head_count     <= head_count;
+      step_head_untrusted <= head_untrusted;
+      step_head_saturated <= head_saturated;
+      step_tail_sum       <= tail_sum;
+      step_tail_count     <= tail_count;
+      step_tail_untrusted <= tail_untrusted;
+      step_tail_saturated <= tail_saturated;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    step_head_sat_group <= head_sat_group;
+    step_head_bunch     <= head_bunch;
+    step_tail_sat_group <= tail_sat_group;
+  end
+
+  // ACCUMULATE
+  logic [MU_SUM_W-1:0] acc_sum;
+  logic [COUNT_W-1:0] acc_count;
+  logic acc_untrusted;
+  logic acc_saturated;
+  logic [GROUP_W-1:0] acc_sat_group;
+
+  logic [MU_SUM_W-1:0] bunch_sum;
+  logic [COUNT_W-1:0] bunch_count;
+  logic bunch_untrusted;
+  logic bunch_saturated;
+  logic [GROUP_W-1:0] bunch_sat_group;
+
+  assign bunch_sum = acc_sum + step_head_sum;
+  assign bunch_count = acc_count + step_head_count;
+  assign bunch_untrusted = acc_untrusted || step_head_untrusted;
+  assign bunch_saturated = acc_saturated || step_head_saturated;
+  assign bunch_sat_group = acc_saturated ? acc_sat_group : step_head_sat_group;
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       acc_sum       <= '0;
@@ -162,18 +218,18 @@ module ulm_mu_bunch
       acc_untrusted <= 1'b0;
       acc_saturated <= 1'b0;
       acc_sat_group <= '0;
-    end else if (close) begin
-      acc_sum       <= tail_sum;
-      acc_count     <= tail_count;
-      acc_untrusted <= tail_untrusted;
-      acc_saturated <= tail_saturated;
-      acc_sat_group <= tail_sat_group;
+    end else if (step_close) begin
+      acc_sum       <= step_tail_sum;
+      acc_count     <= step_tail_count;
+      acc_untrusted <= step_tail_untrusted;
+      acc_saturated <= step_tail_saturated;
+      acc_sat_group <= step_tail_sat_group;
     end else begin
-      acc_sum       <= head_sum;
-      acc_count     <= head_count;
-      acc_untrusted <= head_untrusted;
-      acc_saturated <= head_saturated;
-      acc_sat_group <= head_sat_group;
+      acc_sum       <= bunch_sum;
+      acc_count     <= bunch_count;
+      acc_untrusted <= bunch_untrusted;
+      acc_saturated <= bunch_saturated;
+      acc_sat_group <= bunch_sat_group;
     end
   end
 
@@ -188,17 +244,34 @@ module ulm_mu_bunch
       closed_valid <= 1'b0;
       sat_valid    <= 1'b0;
     end else begin
-      closed_valid <= close;
-      sat_valid    <= close && head_saturated;
+      closed_valid <= step_close;
+      sat_valid    <= step_close && bunch_saturated;
     end
   end
 
   always_ff @(posedge clk) begin
-    closed_sum   <= head_sum;
-    closed_count <= head_count;
-    closed       <= '{bunch: head_bunch, untrusted: head_untrusted};
-    sat_group    <= head_sat_group;
-    sat_bunch    <= head_bunch;
+    closed_sum   <= bunch_sum;
+    closed_count <= bunch_count;
+    closed       <= '{bunch: step_head_bunch, untrusted: bunch_untrusted};
+    sat_group    <= bunch_sat_group;
+    sat_bunch    <= step_head_bunch;
+  end
+
+  // RECIPROCAL
+  logic recip_valid;
+  logic [MU_SUM_W-1:0] recip_sum;
+  logic [RECIP_W-1:0] recip;
+  ulm_mu_bunch_t recip_bunch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) recip_valid <= 1'b0;
+    else recip_valid <= closed_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    recip_sum   <= closed_sum;
+    recip       <= reciprocal(closed_count);
+    recip_bunch <= closed;
   end
 
   // AVERAGE
@@ -214,10 +287,10 @@ module ulm_mu_bunch
   ) u_average (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (closed_valid),
-      .in_a       (closed_sum),
-      .in_b       (reciprocal(closed_count)),
-      .in_tag     (closed),
+      .in_valid   (recip_valid),
+      .in_a       (recip_sum),
+      .in_b       (recip),
+      .in_tag     (recip_bunch),
       .out_valid  (average_valid),
       .out_product(product),
       .out_tag    (averaged)

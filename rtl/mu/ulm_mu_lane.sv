@@ -46,6 +46,23 @@ module ulm_mu_lane
       .out_tag  (log_side)
   );
 
+  // GAIN SELECT
+  logic select_valid;
+  logic [MU_W-1:0] select_mu;
+  logic [GAIN_W-1:0] select_gain;
+  ulm_mu_side_t select_side;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) select_valid <= 1'b0;
+    else select_valid <= log_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    select_mu   <= log_mu;
+    select_gain <= gains[log_side.group];
+    select_side <= log_side;
+  end
+
   // GAIN
   logic gain_valid;
   logic [PRODUCT_W-1:0] product;
@@ -59,10 +76,10 @@ module ulm_mu_lane
   ) u_gain (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (log_valid),
-      .in_a       (log_mu),
-      .in_b       (gains[log_side.group]),
-      .in_tag     (log_side),
+      .in_valid   (select_valid),
+      .in_a       (select_mu),
+      .in_b       (select_gain),
+      .in_tag     (select_side),
       .out_valid  (gain_valid),
       .out_product(product),
       .out_tag    (gain_side)

@@ -16,13 +16,16 @@ module ulm_mu_mult #(
     output logic [  TAG_W-1:0] out_tag
 );
 
-  localparam int STAGES = (B_W + CHUNK_W - 1) / CHUNK_W;
-  localparam int PAD_W = STAGES * CHUNK_W;
+  localparam int CHUNKS = (B_W + CHUNK_W - 1) / CHUNK_W;
+  localparam int STAGES = CHUNKS + 1;
+  localparam int PAD_W = CHUNKS * CHUNK_W;
   localparam int P_W = A_W + B_W;
+  localparam int PARTIAL_W = A_W + CHUNK_W;
 
   logic [STAGES-1:0] valid_q;
   logic [A_W-1:0] a_q[STAGES];
   logic [PAD_W-1:0] b_q[STAGES];
+  logic [PARTIAL_W-1:0] partial_q[STAGES];
   logic [P_W-1:0] sum_q[STAGES];
   logic [TAG_W-1:0] tag_q[STAGES];
 
@@ -31,32 +34,38 @@ module ulm_mu_mult #(
     else valid_q <= {valid_q[STAGES-2:0], in_valid};
   end
 
-  // PARTIAL PRODUCTS
+  // PARTIAL PRODUCTS AND ACCUMULATE
+  // Stage s forms partial product s while it adds partial product s - 1. The multiply and the
+  // add of a chunk sit in different cycles to keep each stage short.
   for (genvar s = 0; s < STAGES; s++) begin : g_stage
-    logic [A_W-1:0] a_in;
+    logic [  A_W-1:0] a_in;
     logic [PAD_W-1:0] b_in;
-    logic [P_W-1:0] sum_in;
     logic [TAG_W-1:0] tag_in;
-    logic [A_W+CHUNK_W-1:0] partial;
 
     if (s == 0) begin : g_first
       assign a_in   = in_a;
       assign b_in   = PAD_W'(in_b);
-      assign sum_in = '0;
       assign tag_in = in_tag;
     end else begin : g_next
+      logic [P_W-1:0] sum_in;
+
       assign a_in   = a_q[s-1];
       assign b_in   = b_q[s-1];
-      assign sum_in = sum_q[s-1];
       assign tag_in = tag_q[s-1];
+      assign sum_in = (s == 1) ? '0 : sum_q[s-1];
+
+      always_ff @(posedge clk) begin
+        sum_q[s] <= sum_in + (P_W'(partial_q[s-1]) << ((s - 1) * CHUNK_W));
+      end
     end
 
-    assign partial = a_in * b_in[s*CHUNK_W+:CHUNK_W];
+    if (s < CHUNKS) begin : g_partial
+      always_ff @(posedge clk) partial_q[s] <= a_in * b_in[s*CHUNK_W+:CHUNK_W];
+    end
 
     always_ff @(posedge clk) begin
       a_q[s]   <= a_in;
       b_q[s]   <= b_in;
-      sum_q[s] <= sum_in + (P_W'(partial) << (s * CHUNK_W));
       tag_q[s] <= tag_in;
     end
   end

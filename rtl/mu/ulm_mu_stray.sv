@@ -19,17 +19,30 @@ module ulm_mu_stray
 
   localparam int COMPARE_LANES = 4;  // groups ranked against all others per cycle
   localparam int SWEEPS = NUM_GROUPS / COMPARE_LANES;
+  localparam int RANK_STEPS = SWEEPS + 2;  // select, compare and count stages
+  localparam int STEP_W = $clog2(RANK_STEPS);
   localparam int SWEEP_W = $clog2(SWEEPS);
   localparam int RANK_W = GROUP_W + 1;
   localparam int STRIKE_W = 4;
-  localparam int LIMIT_W = INT_W + 8;
+  localparam int FRACTION_W = 8;
+  localparam int DIGIT_W = 4;
+  localparam int DIGITS = FRACTION_W / DIGIT_W;
+  localparam int HALF_W = INT_W / 2;
+  localparam int HALVES = 2;
+  localparam int PART_W = HALF_W + DIGIT_W;
+  localparam int HALF_PRODUCT_W = HALF_W + FRACTION_W;
+  localparam int LIMIT_W = INT_W + FRACTION_W;
+  localparam int BOUND_W = INT_W + 1;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     S_IDLE,
     S_RANK,
     S_SELECT,
-    S_LIMIT_LOW,
-    S_LIMIT_HIGH,
+    S_PRODUCTS,
+    S_HALVES,
+    S_LIMIT,
+    S_BOUNDS_LOW,
+    S_BOUNDS_HIGH,
     S_BAND,
     S_UPDATE
   } state_e;
@@ -40,12 +53,18 @@ module ulm_mu_stray
   } stray_t;
 
   state_e state;
-  logic [SWEEP_W-1:0] sweep;
+  logic [STEP_W-1:0] step;
   logic [NUM_GROUPS-1:0] clean_q;
   logic [COUNT_W-1:0] clean_count;
   logic [RANK_W-1:0] rank[NUM_GROUPS];
   logic [INT_W-1:0] median;
+  logic [HALVES-1:0][DIGITS-1:0][PART_W-1:0] part;
+  logic [HALVES-1:0][HALF_PRODUCT_W-1:0] half_product;
   logic [LIMIT_W-1:0] limit;
+  logic [BOUND_W-1:0] band_low;
+  logic [BOUND_W-1:0] band_high;
+  logic high_carry;
+  logic low_borrow;
   logic [NUM_GROUPS-1:0] in_band;
   logic update_enable;
 
@@ -53,17 +72,23 @@ module ulm_mu_stray
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       state <= S_IDLE;
-      sweep <= '0;
+      step  <= '0;
     end else begin
       case (state)
-        S_IDLE: if (start) state <= S_RANK;
-        S_RANK: begin
-          sweep <= sweep + SWEEP_W'(1);
-          if (sweep == SWEEP_W'(SWEEPS - 1)) state <= S_SELECT;
+        S_IDLE: begin
+          step <= '0;
+          if (start) state <= S_RANK;
         end
-        S_SELECT: state <= S_LIMIT_LOW;
-        S_LIMIT_LOW: state <= S_LIMIT_HIGH;
-        S_LIMIT_HIGH: state <= S_BAND;
+        S_RANK: begin
+          step <= step + STEP_W'(1);
+          if (step == STEP_W'(RANK_STEPS - 1)) state <= S_SELECT;
+        end
+        S_SELECT: state <= S_PRODUCTS;
+        S_PRODUCTS: state <= S_HALVES;
+        S_HALVES: state <= S_LIMIT;
+        S_LIMIT: state <= S_BOUNDS_LOW;
+        S_BOUNDS_LOW: state <= S_BOUNDS_HIGH;
+        S_BOUNDS_HIGH: state <= S_BAND;
         S_BAND: state <= S_UPDATE;
         S_UPDATE: state <= S_IDLE;
         default: state <= S_IDLE;
@@ -90,35 +115,70 @@ module ulm_mu_stray
   end
 
   // RANK SWEEP
+  // A sweep selects four groups, compares them with every group and counts, one cycle each.
+  // The integrals must hold still until the band test, which they do once the lanes drain.
   function automatic logic ranks_below(input logic [INT_W-1:0] other, input int other_index,
                                        input logic [INT_W-1:0] own, input int own_index);
     return (other < own) || ((other == own) && (other_index < own_index));
   endfunction
 
+  logic select_valid;
+  logic [SWEEP_W-1:0] select_sweep;
+  logic [COMPARE_LANES-1:0] select_clean;
+  logic [COMPARE_LANES-1:0][INT_W-1:0] selected;
+  logic compare_valid;
+  logic [NUM_GROUPS-1:0][COMPARE_LANES-1:0] below;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      select_valid  <= 1'b0;
+      compare_valid <= 1'b0;
+    end else begin
+      select_valid  <= (state == S_RANK) && (step < STEP_W'(SWEEPS));
+      compare_valid <= select_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    select_sweep <= SWEEP_W'(step);
+    for (int c = 0; c < COMPARE_LANES; c++) begin
+      select_clean[c] <= clean_q[int'(SWEEP_W'(step))*COMPARE_LANES+c];
+      selected[c]     <= mu_integral[int'(SWEEP_W'(step))*COMPARE_LANES+c];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int c = 0; c < COMPARE_LANES; c++) begin
+        below[g][c] <= select_clean[c] &&
+            ranks_below(selected[c], int'(select_sweep) * COMPARE_LANES + c, mu_integral[g], g);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (state == S_IDLE) begin
       for (int g = 0; g < NUM_GROUPS; g++) rank[g] <= '0;
-    end else if (state == S_RANK) begin
+    end else if (compare_valid) begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        logic [RANK_W-1:0] below;
-        below = '0;
-        for (int c = 0; c < COMPARE_LANES; c++) begin
-          int other;
-          other = int'(sweep) * COMPARE_LANES + c;
-          if (clean_q[other] && ranks_below(mu_integral[other], other, mu_integral[g], g)) begin
-            below = below + RANK_W'(1);
-          end
-        end
-        rank[g] <= rank[g] + below;
+        logic [RANK_W-1:0] count;
+        count = '0;
+        for (int c = 0; c < COMPARE_LANES; c++) count = count + RANK_W'(below[g][c]);
+        rank[g] <= rank[g] + count;
       end
     end
   end
 
   // MEDIAN AND BAND
+  // Synthesis builds ripple adders. The limit and the band bounds are therefore formed from
+  // 16-bit halves over several cycles. The band test compares each integral with median - limit and
+  // median + limit. The limit never exceeds the median, so the low bound stays positive.
   logic [RANK_W-1:0] target;
   logic [ INT_W-1:0] median_now;
+  logic [ INT_W-1:0] half_width;
 
   assign target = RANK_W'((clean_count - COUNT_W'(1)) >> 1);
+  assign half_width = INT_W'(limit >> FRACTION_W);
 
   always_comb begin
     median_now = '0;
@@ -130,16 +190,38 @@ module ulm_mu_stray
   always_ff @(posedge clk) begin
     case (state)
       S_SELECT: median <= median_now;
-      S_LIMIT_LOW: limit <= LIMIT_W'(median * fraction[3:0]);
-      S_LIMIT_HIGH: limit <= limit + (LIMIT_W'(median * fraction[7:4]) << 4);
-      S_BAND: begin
-        for (int g = 0; g < NUM_GROUPS; g++) begin
-          logic [INT_W-1:0] distance;
-          distance = (mu_integral[g] > median) ? mu_integral[g] - median : median - mu_integral[g];
-          in_band[g] <= (LIMIT_W'(distance) <= (limit >> 8));
+      S_PRODUCTS: begin
+        for (int h = 0; h < HALVES; h++) begin
+          for (int d = 0; d < DIGITS; d++) begin
+            part[h][d] <= median[h*HALF_W+:HALF_W] * fraction[d*DIGIT_W+:DIGIT_W];
+          end
         end
       end
-      default: ;
+      S_HALVES: begin
+        for (int h = 0; h < HALVES; h++) begin
+          half_product[h] <= HALF_PRODUCT_W'(part[h][0]) + (HALF_PRODUCT_W'(part[h][1]) << DIGIT_W);
+        end
+      end
+      S_LIMIT:  limit <= LIMIT_W'(half_product[0]) + (LIMIT_W'(half_product[1]) << HALF_W);
+      S_BOUNDS_LOW: begin
+        {high_carry, band_high[HALF_W-1:0]} <= (HALF_W + 1)'(median[HALF_W-1:0])
+            + (HALF_W + 1)'(half_width[HALF_W-1:0]);
+        {low_borrow, band_low[HALF_W-1:0]} <= (HALF_W + 1)'(median[HALF_W-1:0])
+            - (HALF_W + 1)'(half_width[HALF_W-1:0]);
+      end
+      S_BOUNDS_HIGH: begin
+        band_high[BOUND_W-1:HALF_W] <= (HALF_W + 1)'(median[INT_W-1:HALF_W])
+            + (HALF_W + 1)'(half_width[INT_W-1:HALF_W]) + (HALF_W + 1)'(high_carry);
+        band_low[BOUND_W-1:HALF_W] <= (HALF_W + 1)'(median[INT_W-1:HALF_W])
+            - (HALF_W + 1)'(half_width[INT_W-1:HALF_W]) - (HALF_W + 1)'(low_borrow);
+      end
+      S_BAND: begin
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          in_band[g] <= (BOUND_W'(mu_integral[g]) >= band_low)
+              && (BOUND_W'(mu_integral[g]) <= band_high);
+        end
+      end
+      default:  ;
     endcase
   end
 
