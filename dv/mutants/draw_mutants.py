@@ -11,21 +11,21 @@ CONTROL_UNITS = ("cmd_rx", "orbit_seq", "regfile", "err_mgr")
 
 # Fixed operator list, tried in this order from a seeded start.
 OPERATORS = [
-    ("==", "!="),
-    ("!=", "=="),
-    ("&&", "||"),
-    ("||", "&&"),
-    (" + ", " - "),
-    (" - ", " + "),
-    (" < ", " <= "),
-    (" > ", " >= "),
-    (" >= ", " > "),
-    ("1'b1", "1'b0"),
-    ("1'b0", "1'b1"),
-    (" & ", " | "),
-    (" | ", " & "),
-    ("!", ""),
-    ("~", ""),
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r" < ", " <= "),
+    (r" > ", " >= "),
+    (r" >= ", " > "),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+    (r"!(?!=)", ""),
+    (r"~", ""),
 ]
 
 SKIP = re.compile(r"^\s*(//|`|module\b|endmodule|import\b|localparam\b|parameter\b|typedef\b|"
@@ -48,7 +48,7 @@ def eligible(path):
                 continue
             if SKIP.match(code) or not code.strip():
                 continue
-            if any(old in code for old, _ in OPERATORS):
+            if any(re.search(old, code) for old, _ in OPERATORS):
                 rows.append((path, number, text))
     return rows
 
@@ -109,9 +109,10 @@ def main():
 
     new_rows = []
     for offset, (path, number, text) in enumerate(picked):
-        choices = [(old, new) for old, new in OPERATORS if old in text]
+        code = text.split("//", 1)[0]
+        choices = [(old, new) for old, new in OPERATORS if re.search(old, code)]
         old, new = choices[(args.seed + number + offset) % len(choices)]
-        mutated = text.replace(old, new, 1)
+        mutated = re.sub(old, new, code, count=1).rstrip()
         new_rows.append((f"M{next_id:02d}", path, str(number), text.strip(), mutated.strip(),
                          catch[path.split("/")[1]]))
         next_id += 1

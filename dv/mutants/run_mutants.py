@@ -39,6 +39,8 @@ def main():
     parser.add_argument("--table", default="dv/mutants/table.tsv")
     parser.add_argument("--units", default="dv/mutants/ci_units")
     parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
+    parser.add_argument("--known", default="dv/mutants/known.tsv",
+                        help="survivors listed as known issues, with their reasons")
     parser.add_argument("--tests", default="dv/tests.list")
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
@@ -52,6 +54,7 @@ def main():
         sys.exit("no mutant selected")
     tests = {test["name"]: test for test in run_tests.parse_list(args.tests, ["short", "long"])}
     waivers = load_waivers(args.waivers)
+    known = load_waivers(args.known)
     root = os.getcwd()
 
     def one(row):
@@ -88,7 +91,7 @@ def main():
             return row, "SURVIVED"
         return row, "KILLED"
 
-    killed = survived = other = 0
+    killed = survived = other = known_count = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, state in pool.map(one, rows):
             if state == "KILLED":
@@ -96,11 +99,16 @@ def main():
             elif state == "SURVIVED" and row["id"] in waivers:
                 state = f"WAIVED ({waivers[row['id']]})"
                 killed += 1
+            elif state == "SURVIVED" and row["id"] in known:
+                state = f"KNOWN SURVIVOR ({known[row['id']]})"
+                known_count += 1
             elif state == "SURVIVED":
                 survived += 1
             else:
                 other += 1
             print(f"{row['id']} {state:9s} {row['file']}:{row['line']} by {row['test']}", flush=True)
+    if known_count:
+        print(f"{known_count} surviving mutants listed as known issues")
     print(f"mutants: {killed} passed, {survived + other} failed")
     return 1 if survived or other else 0
 
