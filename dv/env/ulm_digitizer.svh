@@ -120,6 +120,21 @@ class ulm_digitizer;
     end
   endfunction
 
+  // Flip a bit of the stored word {hits, tag, parity} for context crossings first to last
+  function void flip_stored(int unsigned port, longint first, longint last, int unsigned bit_index);
+    for (longint target = first; target <= last; target++) begin
+      int unsigned slot = int'(target % 64);
+      if (bit_index == 0) ring_parity[port][slot] = !ring_parity[port][slot];
+      else if (bit_index <= TB_TAG_W) ring_tag[port][slot][bit_index-1] = !ring_tag[port][slot][bit_index-1];
+      else ring_hits[port][slot][bit_index-1-TB_TAG_W] = !ring_hits[port][slot][bit_index-1-TB_TAG_W];
+    end
+  endfunction
+
+  function bit [TB_HIT_W+TB_TAG_W:0] stored_word(int unsigned port, longint target);
+    int unsigned slot = int'(target % 64);
+    return {ring_hits[port][slot], ring_tag[port][slot], ring_parity[port][slot]};
+  endfunction
+
   function void context_data(longint crossing, output bit [TB_HIT_W-1:0] hits[TB_PORTS],
                              output bit [TB_TAG_W-1:0] tag[TB_PORTS], output bit parity[TB_PORTS]);
     for (int p = 0; p < TB_PORTS; p++) begin

@@ -90,3 +90,48 @@
     coef_pending = 0;
     flips_done++;
   endtask
+
+  // DELAY LINES
+  localparam int LINE_WORDS = 64;
+  localparam int LINE_MACRO_W = 256;
+
+  function automatic logic [LINE_MACRO_W-1:0] line_peek(int unsigned port, int unsigned address);
+`ifdef ULM_TB_NO_FAULTS
+    return 'x;
+`else
+    case (port)
+      0: return `ULM_LINE_CORE(`ULM_PORT_LINE(0)).peek(6'(address));
+      1: return `ULM_LINE_CORE(`ULM_PORT_LINE(1)).peek(6'(address));
+      2: return `ULM_LINE_CORE(`ULM_PORT_LINE(2)).peek(6'(address));
+      3: return `ULM_LINE_CORE(`ULM_PORT_LINE(3)).peek(6'(address));
+      4: return `ULM_LINE_CORE(`ULM_PORT_LINE(4)).peek(6'(address));
+      5: return `ULM_LINE_CORE(`ULM_PORT_LINE(5)).peek(6'(address));
+      6: return `ULM_LINE_CORE(`ULM_PORT_LINE(6)).peek(6'(address));
+      default: return `ULM_LINE_CORE(`ULM_PORT_LINE(7)).peek(6'(address));
+    endcase
+`endif
+  endfunction
+
+  // Same bit in every word of the line, at once
+  task automatic line_flip_all(int unsigned port, int unsigned bit_index);
+    if (!faults_compiled()) begin
+      test_errors++;
+      $error("fault injection is not compiled in this build");
+      return;
+    end
+`ifndef ULM_TB_NO_FAULTS
+    for (int address = 0; address < LINE_WORDS; address++) begin
+      case (port)
+        0: `ULM_LINE_CORE(`ULM_PORT_LINE(0)).flip(6'(address), 8'(bit_index));
+        1: `ULM_LINE_CORE(`ULM_PORT_LINE(1)).flip(6'(address), 8'(bit_index));
+        2: `ULM_LINE_CORE(`ULM_PORT_LINE(2)).flip(6'(address), 8'(bit_index));
+        3: `ULM_LINE_CORE(`ULM_PORT_LINE(3)).flip(6'(address), 8'(bit_index));
+        4: `ULM_LINE_CORE(`ULM_PORT_LINE(4)).flip(6'(address), 8'(bit_index));
+        5: `ULM_LINE_CORE(`ULM_PORT_LINE(5)).flip(6'(address), 8'(bit_index));
+        6: `ULM_LINE_CORE(`ULM_PORT_LINE(6)).flip(6'(address), 8'(bit_index));
+        default: `ULM_LINE_CORE(`ULM_PORT_LINE(7)).flip(6'(address), 8'(bit_index));
+      endcase
+    end
+`endif
+    flips_done++;
+  endtask

@@ -540,6 +540,98 @@
     check_counter(RFC_WRITE_REFUSED, 0, "no write refused");
   endtask
 
+  task automatic next_free_phase();
+    do @(negedge clk); while (env.phase != TB_CYCLES_PER_XING - 1);
+  endtask
+
+  // Every word in flight must be found in the line as {hits, tag, parity} from bit 0
+  task automatic check_line_layout(int unsigned port, longint first, longint last);
+    bit [LINE_MACRO_W-1:0] stored[LINE_WORDS];
+    for (int address = 0; address < LINE_WORDS; address++) stored[address] = line_peek(port, address);
+    for (longint target = first; target <= last; target++) begin
+      bit [TB_HIT_W+TB_TAG_W:0] expected = env.digitizer.stored_word(port, target);
+      int found = -1;
+      for (int address = 0; address < LINE_WORDS; address++) begin
+        if (stored[address] === LINE_MACRO_W'(expected)) found = address;
+      end
+      if (found < 0) begin
+        test_errors++;
+        $error("port %0d word for crossing %0d (tag %03h) not found in the line", port, target,
+               expected[TB_TAG_W:1]);
+        for (int address = 0; address < LINE_WORDS; address++) begin
+          $display("line %0d address %2d: %h", port, address, stored[address]);
+        end
+      end else begin
+        $display("port %0d word for crossing %0d (tag %03h, parity %0d) at address %0d", port, target,
+                 expected[TB_TAG_W:1], expected[0], found);
+      end
+    end
+  endtask
+
+  // Every word of one delay line struck in the free phase, with `delay` words in flight
+  task automatic delay_line_bit_flip();
+    int unsigned port = 3;
+    int unsigned delay = 5;
+    int unsigned bit_index = 1 + TB_TAG_W + 8 * 5 + 2;  // channel 5, bin 2
+    longint struck;
+    short_orbit(80);
+    cfg.port_delay[port] = 6'(delay);
+    $display("%s", cfg.describe());
+    hardware_reset();
+    configure();
+    start_run();
+    wait_nibbles(1);
+    wait_position(100, 30);
+
+    next_free_phase();
+    struck = env.crossing;
+    check_line_layout(port, struck + 1, struck + delay);
+    line_flip_all(port, bit_index);
+    env.digitizer.flip_stored(port, struck + 1, struck + delay, bit_index);
+    env.coverage.sample_fault(0, 1);
+    crossings(delay + 1);
+    if (!env.current.port_errors[port] || env.current.port_tag_errors != 0) begin
+      test_errors++;
+      $error("model: parity errors %02h, tag errors %02h after the strike on port %0d",
+             env.current.port_errors, env.current.port_tag_errors, port);
+    end
+
+    wait_nibbles(2);
+    stop_run();
+    drain();
+    check_matched(3);
+    check_reg(REG_EM_COUNTER + EV_PORT_PARITY, delay, "parity events from the struck line");
+    check_reg(REG_EM_COUNTER + EV_PORT_TAG, 0, "tag events");
+  endtask
+
+  task automatic delay_change_refused_in_run();
+    bit [31:0] delays = '0;
+    bit [31:0] changed;
+    short_orbit(80);
+    $display("%s", cfg.describe());
+    for (int k = 0; k < 4; k++) delays[8*k+:8] = {2'b0, cfg.port_delay[k]};
+    changed = delays ^ 32'h2A15_0B31;
+    hardware_reset();
+    configure();
+    start_run();
+    wait_nibbles(1);
+    wait_position(20, 10);
+
+    write_reg(REG_PORT_DELAY, changed);
+    if (env.writes_refused != 1) begin
+      test_errors++;
+      $error("model: %0d writes refused, expected 1", env.writes_refused);
+    end
+    check_reg(REG_PORT_DELAY, delays, "delays after the refused write");
+    check_counter(RFC_WRITE_REFUSED, 1, "delay write refused in a run");
+
+    wait_nibbles(2);
+    stop_run();
+    drain();
+    check_matched(3);
+    check_reg(REG_PORT_DELAY, delays, "delays after the run");
+  endtask
+
   task automatic check_matched(int unsigned records);
     if (env.scoreboard.matched < records) begin
       test_errors++;
@@ -576,6 +668,8 @@
       "strobe_late_11": strobe_shift(11);
       "bcr_misplaced_at_boundaries": bcr_misplaced_at_boundaries();
       "abort_gap_k_above_orbit": abort_gap_k_above_orbit();
+      "delay_line_bit_flip": delay_line_bit_flip();
+      "delay_change_refused_in_run": delay_change_refused_in_run();
       default: begin
         test_errors++;
         $error("unknown test %s", name);

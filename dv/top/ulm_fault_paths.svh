@@ -11,6 +11,7 @@
 `define ULM_COEF_COPY2 tb_top.dut.u_regfile.u_coef.g_copy[2].u_ram
 `define ULM_SLOT0 tb_top.dut.u_formatter.g_slot[0].u_ram.u_ram
 `define ULM_SLOT1 tb_top.dut.u_formatter.g_slot[1].u_ram.u_ram
+`define ULM_PORT_LINE(port) tb_top.dut.u_port_rx.g_line[port].u_line
 
 // MACRO CORES INSIDE THE WRAPPER
 // A histogram bank is fakeram_256x128 in rows of 256 words; a coefficient copy is
@@ -18,5 +19,7 @@
 `define ULM_HIST_CORE(bank, row) bank.g_macro.g_row[row].g_col[0].g_k2.u_macro.u_core
 `define ULM_COEF_CORE(copy) copy.g_macro.g_row[0].g_col[0].g_k0.u_macro.u_core
 `define ULM_COEF_FF(copy) copy.g_ff.mem
+// A delay line is one fakeram7_64x256 in every build.
+`define ULM_LINE_CORE(line) line.g_macro.g_row[0].g_col[0].g_k3.u_macro.u_core
 
 `endif
