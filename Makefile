@@ -9,7 +9,7 @@ RAM_F    := dv/ram/ram_models.f
 WAIVERS  := lint/waivers.vlt
 VERILATOR_LINT = verilator --lint-only -Wall $(WAIVERS) --top-module ulm_top
 
-.PHONY: all lint lint-verilator lint-slang elab test test-verilator clean
+.PHONY: all lint lint-verilator lint-slang elab test test-verilator soak mutants formal clean
 
 all: lint elab test
 
@@ -37,9 +37,49 @@ test:
 test-verilator:
 	python3 dv/run_tests.py --list dv/tests.list --build $(BUILD)/vl --jobs $(JOBS) --verilator
 
+# Long tests at 4096 slots, outside CI.
+soak:
+	ULM_TEST_TIMEOUT=7200 python3 dv/run_tests.py --list dv/tests.list --build $(BUILD)/soak \
+	  --jobs $(JOBS) --verilator --classes long
+
+# FORMAL
+# Bounded proofs of the command decoder, outside CI. The accumulator harness in dv/formal/hist_acc
+# is not run here, because its bounded depth stops short of a full readout.
+CMD_PROOFS := ff fw fr wf rf rr wr_1 wr_2 wr_3 rw_1 rw_2 rw_3 ww_1 ww_2 ww_3 ww_4 ww_5 ww_6
+
+formal:
+	cd dv/formal/cmd_rx && for task in $(CMD_PROOFS); do \
+	  sby -f -d $(CURDIR)/$(BUILD)/formal/cmd_rx_$$task cmd_rx.sby $$task || exit 1; done
+
+# MUTANTS
+mutants:
+	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS) --sim '$(SIM_RUN)'
+
+# SYNTHESIS
+include tools/synth.mk
+
+SYNTH_DIR := $(BUILD)/synth
+SLACK_CHECK = awk '$$1 ~ /^-?[0-9]+(\.[0-9]+)?$$/ { slack = $$1; seen = 1 } \
+  END { if (!seen) { print FILENAME ": no worst slack was written"; exit 1 } \
+        if (slack < 0) { print FILENAME ": worst setup slack " slack " ps is negative"; exit 1 } \
+        print FILENAME ": worst setup slack " slack " ps" }'
+
+.PHONY: synth synth-product synth-layout
+synth: synth-product synth-layout
+
+synth-product:
+	rm -f $(SYNTH_DIR)/ulm/worst_slack.txt
+	$(call SYNTH_RUN,$(RTL_F),$(SYNTH_DIR)/ulm)
+	@$(SLACK_CHECK) $(SYNTH_DIR)/ulm/worst_slack.txt
+
+synth-layout:
+	rm -f $(SYNTH_DIR)/ulm_pnr/worst_slack.txt
+	$(call SYNTH_RUN,$(PNR_F),$(SYNTH_DIR)/ulm_pnr)
+	@$(SLACK_CHECK) $(SYNTH_DIR)/ulm_pnr/worst_slack.txt
+
 clean:
 	rm -rf $(BUILD)
 
 # CONTINUOUS INTEGRATION
 .PHONY: ci
-ci: lint elab test
+ci: lint elab test mutants
