@@ -52,8 +52,9 @@ sequencer holds it for a late strobe and skips it for an early one, so a crossin
 Every unit finishes a crossing's work within 11 cycles and acts only on phases 0 to 10 or on ``valid``
 pulses.
 
-- Each histogram bank reads, reads, writes and writes in four fixed phases. The banks are staggered so
-  that readout words reach the mu unit evenly, at most 8 words (32 zero counts) per crossing.
+- Each histogram bank reads, reads, writes and writes in four fixed phases: bank b reads in phases 2b
+  and 2b+1 and writes in 2b+3 and 2b+4, so bank 3 ends in phase 10. Readout words therefore reach the
+  mu unit one per cycle in phases 2 to 9, at most 8 words (32 zero counts) per crossing.
 - Each delay line reads and writes once per crossing.
 - The log pipelines take one value per cycle each, 36 per crossing for 32 zero counts.
 - A histogram word is touched once per orbit, at least 80 crossings apart, and its read-modify-write
@@ -152,9 +153,9 @@ Budgets
      - 36
    * - Afterglow step, K = 128
      - 32 cycles
-     - recursion latency 6 to 8
+     - recursion latency 8
    * - Nibble end to last word, L = 4096, K = 128
-     - about 316,500 cycles
+     - 316,023 cycles (``make soak``)
      - 400,000
    * - Record at 90% sink stall
      - about 43,000 cycles
