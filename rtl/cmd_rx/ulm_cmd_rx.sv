@@ -191,7 +191,7 @@ module ulm_cmd_rx (
   end
 
   // SURVEILLANCE
-  // The 171-crossing limit is taken from The ATLAS TRT Electronics, section Command decoder. The
+  // The 171-crossing limit is taken from The ATLAS TRT Electronics, section 2.4.4 (Command decoder). The
   // counter also runs through the guard, so a line that never goes idle is reported periodically.
   assign release_due = bit_valid && (frame_q.mode != MODE_IDLE) &&
       (surv_q == SURV_W'(SURVEILLANCE - 1));
