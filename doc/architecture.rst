@@ -155,7 +155,7 @@ Budgets
      - 32 cycles
      - recursion latency 8
    * - Nibble end to last word, L = 4096, K = 128
-     - 316,023 cycles (``make soak``)
+     - 316,030 cycles (``make soak``)
      - 400,000
    * - Record at 90% sink stall
      - about 43,000 cycles
