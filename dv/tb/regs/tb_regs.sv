@@ -837,6 +837,29 @@ module tb_regs;
     check_rams_zero("after a failing self-test");
     check_rf_counts("at the end");
 
+    // COEFFICIENT UPSETS IN ADJACENT WORDS, both repaired on one pass
+    coef_shadow[20] = 32'hA5C3_0F96;
+    coef_shadow[21] = 32'h3C69_E187;
+    bus_write(coef_reg_addr(20), coef_shadow[20]);
+    bus_write(coef_reg_addr(21), coef_shadow[21]);
+    wait (u_regfile.u_coef.scrub_addr == COEF_ADDR_W'(10));
+    @(negedge clk);
+    u_regfile.u_coef.g_copy[1].u_ram.g_ff.mem[20][4] =
+        ~u_regfile.u_coef.g_copy[1].u_ram.g_ff.mem[20][4];
+    u_regfile.u_coef.g_copy[0].u_ram.g_ff.mem[21][30] =
+        ~u_regfile.u_coef.g_copy[0].u_ram.g_ff.mem[21][30];
+    wait (u_regfile.u_coef.scrub_addr == COEF_ADDR_W'(22));
+    @(negedge clk);
+    check(u_regfile.u_coef.g_copy[1].u_ram.g_ff.mem[20] === coef_shadow[20],
+          "word 20 not repaired on the scrubber's first pass");
+    check(u_regfile.u_coef.g_copy[0].u_ram.g_ff.mem[21] === coef_shadow[21],
+          "word 21 not repaired on the pass that repaired word 20");
+    for (int w = 20; w < 22; w++) begin
+      coef_client_read(1'b1, w, data, disagree);
+      check_eq(data, coef_shadow[w], $sformatf("client read of word %0d after scrubbing", w));
+      check(disagree === 1'b0, $sformatf("disagreement left on word %0d", w));
+    end
+
     if (errors == 0) $display("RESULT: PASS tb_regs");
     else $display("RESULT: FAIL tb_regs (%0d errors)", errors);
     $finish;
