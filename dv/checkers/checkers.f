@@ -16,4 +16,8 @@ rtl/mu/ulm_mu_bunch_checker.sv
 rtl/afterglow/ulm_afterglow_checker.sv
 rtl/formatter/ulm_formatter_checker.sv
 rtl/formatter/ulm_fmt_sender_checker.sv
-dv/checkers/ulm_unit_binds.sv
+dv/checkers/ulm_mu_bind.sv
+dv/checkers/ulm_afterglow_bind.sv
+dv/checkers/ulm_ports_bind.sv
+dv/checkers/ulm_formatter_bind.sv
+dv/checkers/ulm_hist_acc_bind.sv

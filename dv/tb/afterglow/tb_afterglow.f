@@ -9,4 +9,5 @@ rtl/common/ulm_err_if.sv
 rtl/common/ulm_stat_if.sv
 -f rtl/afterglow/afterglow.f
 rtl/afterglow/ulm_afterglow_checker.sv
+dv/checkers/ulm_afterglow_bind.sv
 dv/tb/afterglow/tb_afterglow.sv

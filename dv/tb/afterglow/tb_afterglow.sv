@@ -56,35 +56,6 @@ module tb_afterglow;
       .stat (stat_bus)
   );
 
-  bind ulm_afterglow ulm_afterglow_checker u_checker (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .soft_reset     (ctx.soft_reset),
-      .afterglow_k    (cfg.cfg.afterglow_k),
-      .orbit_len      (cfg.cfg.orbit_len),
-      .job_start      (job.start),
-      .job_busy       (job.busy),
-      .job_done       (job.done),
-      .slot_req       (slot.req),
-      .slot_we        (slot.we),
-      .slot_addr      (slot.addr),
-      .slot_rvalid    (slot.rvalid),
-      .coef_req       (coef.req),
-      .coef_addr      (coef.addr),
-      .coef_ack       (coef.ack),
-      .err_valid      (err.valid),
-      .err_code       (err.ev.code),
-      .step_end       (step_end),
-      .result_pending (result_pending_q),
-      .y_valid        (y_valid),
-      .fill_consume   (fill_consume),
-      .fill_next_valid(fill_next_valid_q),
-      .result_bunch   (result_bunch_q),
-      .slot_event     (slot_event),
-      .coef_event     (coef_event),
-      .coef_hold      (coef_hold_q)
-  );
-
   initial begin
     ctx_bus.phase = '0;
     ctx_bus.xing = 1'b0;

@@ -16,4 +16,5 @@ rtl/common/ulm_sram_sp.sv
 -f dv/ram/ram_models.f
 rtl/formatter/ulm_formatter_checker.sv
 rtl/formatter/ulm_fmt_sender_checker.sv
+dv/checkers/ulm_formatter_bind.sv
 dv/tb/formatter/tb_formatter.sv

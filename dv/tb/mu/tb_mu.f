@@ -27,4 +27,5 @@ rtl/mu/ulm_mu_fifo_checker.sv
 rtl/mu/ulm_mu_events_checker.sv
 rtl/mu/ulm_mu_integ_checker.sv
 rtl/mu/ulm_mu_bunch_checker.sv
+dv/checkers/ulm_mu_bind.sv
 dv/tb/mu/tb_mu.sv

@@ -11,4 +11,5 @@ rtl/common/ulm_sram_sp.sv
 -f dv/ram/ram_models.f
 rtl/port_rx/ulm_port_rx_checker.sv
 rtl/group_reduce/ulm_group_reduce_checker.sv
+dv/checkers/ulm_ports_bind.sv
 dv/tb/ports/tb_ports.sv

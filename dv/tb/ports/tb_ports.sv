@@ -59,29 +59,6 @@ module tb_ports;
       .out  (grp)
   );
 
-  bind ulm_port_rx ulm_port_rx_checker #(
-      .NUM_STAGES (NUM_STAGES),
-      .STAGE_STATE(STAGE_STATE)
-  ) u_checker (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .xing             (ctx.xing),
-      .stage            (stage),
-      .tag_event_pending(tag_event_pending),
-      .out_valid        (out.valid),
-      .out_port_err     (out.port_err),
-      .out_hits         (out.hits)
-  );
-
-  bind ulm_group_reduce ulm_group_reduce_checker u_checker (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (in.valid),
-      .out_valid(out.valid),
-      .out_hits (out.hits),
-      .out_zero (out.zero)
-  );
-
   // STIMULUS RECORD
   typedef struct {
     logic [PORT_HIT_W-1:0] hits;

@@ -1,0 +1,39 @@
+// Checker bindings of the formatter.
+bind ulm_formatter ulm_formatter_checker #(
+    .NUM_SLOTS(ulm_pkg::NUM_REC_SLOTS),
+    .SLOT_W   ($clog2(ulm_pkg::NUM_REC_SLOTS))
+) u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tlast (m_axis_tlast),
+    .m_axis_tdata (m_axis_tdata),
+    .slot_state   (slot_state),
+    .mu_req       (slot_mu.req),
+    .mu_slot      (slot_mu.slot),
+    .ag_req       (slot_ag.req),
+    .ag_slot      (slot_ag.slot),
+    .send_req     (send_rd_req),
+    .send_slot    (send_slot),
+    .job_start    (job.start)
+);
+
+bind ulm_fmt_sender ulm_fmt_sender_checker #(
+    .FIFO_DEPTH(FIFO_DEPTH)
+) u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .start        (start),
+    .busy         (busy),
+    .push         (push),
+    .load         (load),
+    .fifo_count   (fifo_count),
+    .reserved     (reserved),
+    .bunch_arrives(arrive.valid && (arrive.section == SEC_BUNCH)),
+    .rd_valid     (rd_valid),
+    .m_axis_tdata (m_axis_tdata),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tlast (m_axis_tlast)
+);
