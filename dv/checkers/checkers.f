@@ -1,11 +1,11 @@
 rtl/hist_acc/ulm_hist_acc_checker.sv
 rtl/cmd_rx/ulm_cmd_rx_checker.sv
-rtl/cmd_rx/ulm_cmd_rx_bind.sv
+dv/checkers/ulm_cmd_rx_bind.sv
 rtl/orbit_seq/ulm_orbit_seq_checker.sv
-rtl/orbit_seq/ulm_orbit_seq_bind.sv
+dv/checkers/ulm_orbit_seq_bind.sv
 rtl/regfile/ulm_regfile_checker.sv
 rtl/err_mgr/ulm_err_mgr_checker.sv
-dv/tb/regs/ulm_regs_bind.sv
+dv/checkers/ulm_regs_bind.sv
 rtl/port_rx/ulm_port_rx_checker.sv
 rtl/group_reduce/ulm_group_reduce_checker.sv
 rtl/mu/ulm_mu_checker.sv

@@ -6,7 +6,7 @@ rtl/common/ulm_vote3.sv
 rtl/common/ulm_tmr_copy.sv
 -f rtl/cmd_rx/cmd_rx.f
 rtl/cmd_rx/ulm_cmd_rx_checker.sv
-rtl/cmd_rx/ulm_cmd_rx_bind.sv
+dv/checkers/ulm_cmd_rx_bind.sv
 dv/formal/cmd_rx/ulm_cmd_stream.sv
 dv/formal/cmd_rx/ulm_cmd_flip_checker.sv
 dv/formal/cmd_rx/tb_cmd_rx_flip.sv

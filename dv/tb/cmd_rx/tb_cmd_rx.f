@@ -6,6 +6,6 @@ rtl/common/ulm_vote3.sv
 rtl/common/ulm_tmr_copy.sv
 -f rtl/cmd_rx/cmd_rx.f
 rtl/cmd_rx/ulm_cmd_rx_checker.sv
-rtl/cmd_rx/ulm_cmd_rx_bind.sv
+dv/checkers/ulm_cmd_rx_bind.sv
 dv/tb/cmd_rx/tb_cmd_rx_regs.sv
 dv/tb/cmd_rx/tb_cmd_rx.sv

@@ -17,5 +17,5 @@ rtl/common/ulm_sram_sp.sv
 rtl/regfile/ulm_regfile_checker.sv
 rtl/err_mgr/ulm_err_mgr_checker.sv
 -f dv/ram/ram_models.f
-dv/tb/regs/ulm_regs_bind.sv
+dv/checkers/ulm_regs_bind.sv
 dv/tb/regs/tb_regs.sv
