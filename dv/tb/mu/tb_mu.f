@@ -1,3 +1,4 @@
++incdir+dv/tb/mu_log
 rtl/common/ulm_pkg.sv
 rtl/common/ulm_ctx_if.sv
 rtl/common/ulm_fast_if.sv

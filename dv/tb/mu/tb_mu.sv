@@ -48,7 +48,6 @@ module tb_mu;
   int cycles = 0;
 
   // MODEL STATE
-  int reference[LOG_TABLE_SIZE+1];
   int recip[NUM_GROUPS+1];
   int gain[NUM_GROUPS];
   bit stray_mask[NUM_GROUPS];
@@ -88,26 +87,7 @@ module tb_mu;
   logic [5*NUM_GROUPS-1:0] upset;  // stray mask and strike counters
   int crossing_cycles = NUM_PHASES;  // 11 while the sequencer skips the free phase
 
-  // LOG FORMULA
-  function automatic int model_mu(input int nsize, input int n0);
-    int exponent;
-    int mantissa;
-    int index;
-    int fraction;
-    int log_q16;
-    int distance;
-    if (n0 == 0) return int'(MU_SAT);
-    exponent = 0;
-    while ((n0 >> (exponent + 1)) != 0) exponent++;
-    mantissa = n0 << (12 - exponent);
-    index = (mantissa >> 4) % 256;
-    fraction = mantissa % 16;
-    log_q16 = exponent * LN2_Q16 + reference[index]
-        + (((reference[index+1] - reference[index]) * fraction + 8) >>> 4);
-    distance = nsize * LN2_Q16 - log_q16;
-    if (distance < 0) distance = 0;
-    return (distance + 8) >>> 4;
-  endfunction
+  `include "ulm_log_reference.svh"
 
   function automatic int model_gained(input int n0, input int group_gain);
     longint scaled;
@@ -450,9 +430,7 @@ module tb_mu;
 
   // STIMULUS
   initial begin
-    for (int i = 0; i <= LOG_TABLE_SIZE; i++) begin
-      reference[i] = int'($floor(65536.0 * $ln(1.0 + real'(i) / real'(LOG_TABLE_SIZE)) + 0.5));
-    end
+    build_reference();
     recip[0] = 0;
     recip[1] = 65536;
     for (int c = 2; c <= NUM_GROUPS; c++) recip[c] = int'($floor(65536.0 / real'(c) + 0.5));

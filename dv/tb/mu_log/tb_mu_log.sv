@@ -24,7 +24,6 @@ module tb_mu_log;
   int worst_n0 = 0;
   int worst_nsize = 0;
   int previous_mu = 0;
-  int reference[LOG_TABLE_SIZE+1];
 
   always #1 clk = ~clk;
 
@@ -42,26 +41,7 @@ module tb_mu_log;
       .out_tag  (out_tag)
   );
 
-  // REFERENCE FORMULA
-  function automatic int model_mu(input int nsize, input int n0);
-    int exponent;
-    int mantissa;
-    int index;
-    int fraction;
-    int log_q16;
-    int distance;
-    if (n0 == 0) return int'(MU_SAT);
-    exponent = 0;
-    while ((n0 >> (exponent + 1)) != 0) exponent++;
-    mantissa = n0 << (12 - exponent);
-    index = (mantissa >> 4) % 256;
-    fraction = mantissa % 16;
-    log_q16 = exponent * LN2_Q16 + reference[index]
-        + (((reference[index+1] - reference[index]) * fraction + 8) >>> 4);
-    distance = nsize * LN2_Q16 - log_q16;
-    if (distance < 0) distance = 0;
-    return (distance + 8) >>> 4;
-  endfunction
+  `include "ulm_log_reference.svh"
 
   // CHECK OUTPUT
   always @(posedge clk) begin
@@ -114,9 +94,7 @@ module tb_mu_log;
 
   // STIMULUS
   initial begin
-    for (int i = 0; i <= LOG_TABLE_SIZE; i++) begin
-      reference[i] = int'($floor(65536.0 * $ln(1.0 + real'(i) / real'(LOG_TABLE_SIZE)) + 0.5));
-    end
+    build_reference();
     if (reference[LOG_TABLE_SIZE] != LN2_Q16) begin
       errors++;
       $error("reference table ends at %0d, not %0d", reference[LOG_TABLE_SIZE], LN2_Q16);
