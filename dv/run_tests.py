@@ -4,7 +4,6 @@ import argparse
 import concurrent.futures
 import hashlib
 import os
-import shlex
 import subprocess
 import sys
 import time

@@ -3,12 +3,15 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import shutil
 import subprocess
 import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), ".."))
 import run_tests  # noqa: E402
+
+COMPILE_ERROR = re.compile(r"^[^\s:]+:\d+: error: ", re.MULTILINE)
 
 
 def load_table(path):
@@ -81,14 +84,16 @@ def main():
         cmd = args.sim.format(filelist=test["filelist"], top=test["top"], seed=test["seed"],
                               defines=test["defines"], plusargs=test["plusargs"])
         log = os.path.join(folder, "run.log")
-        with open(log, "w") as out:
-            try:
-                code = subprocess.run(cmd, shell=True, stdout=out, stderr=subprocess.STDOUT,
-                                      cwd=folder, timeout=run_tests.TIMEOUT_S).returncode
-            except subprocess.TimeoutExpired:
-                return row, "TIMEOUT"
+        code, _ = run_tests.run(cmd, log, cwd=folder)
         if run_tests.verdict(test, code, log):
             return row, "SURVIVED"
+        with open(log, errors="replace") as handle:
+            text = handle.read()
+        # A wall-clock limit or a compile error of the simulator is no kill.
+        if "RUNNER: wall-clock limit" in text:
+            return row, "TIMEOUT"
+        if COMPILE_ERROR.search(text):
+            return row, "NO BUILD"
         return row, "KILLED"
 
     killed = survived = other = known_count = 0
