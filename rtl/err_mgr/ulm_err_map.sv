@@ -86,7 +86,6 @@ module ulm_err_map
   always_comb begin
     found = '0;
 
-    // The lowest source wins a tie for a first position.
     for (int s = 0; s < NUM_SOURCES; s++) begin
       hit[s] = ev_valid[s] && (ev[s].tag == TAG);
       if (hit[s]) begin
