@@ -518,7 +518,9 @@ One record is sent per read-out nibble that found a free slot. It has L + ceil(L
      - Trailer 0: ``{slot DBE count[31:16], slot SBE count[15:0]}`` of the bunch words read while
        sending, saturating.
    * - next
-     - Trailer 1: ``{valid[31], 0[30:12], bunch[11:0]}`` of the first bunch word with a double-bit
+     - Trailer 1: ``{valid[31], header_parity[30], integral_parity[29], 0[28:12], bunch[11:0]}``.
+       ``header_parity`` and ``integral_parity`` are set when a header field or an integral of the
+       slot failed its parity check while sending. The other fields describe the first bunch word with a double-bit
        error read while sending.
    * - last
      - CRC-32, with ``m_axis_tlast``.
@@ -558,10 +560,10 @@ Words 7 to 14 carry the error map of the nibble (``ulm_map_t`` in the package). 
      - ``all_invalid``: a jump or strobe mismatch made every group invalid.
    * - 7
      - 9
-     - ``timeout``: a processing timeout was reported for the nibble.
+     - ``timeout``: a processing timeout or illegal state was reported for the nibble.
    * - 7
      - 8
-     - Reserved, 0.
+     - ``parity``: a working-state word of the nibble failed its parity check (see `Fault handling`_).
    * - 7
      - 7:0
      - ``bcr_count``: early, late and missing BCR events, saturating at 255.
@@ -634,6 +636,31 @@ no free slot the nibble is dropped whole (the derandomizer rule of The ATLAS TRT
 2.4.2): its words are still read out and restarted and the stray mask is still updated, but nothing is
 sent and the skip count grows by one. A slot becomes free for a claim in the cycle after its CRC word is
 accepted.
+
+Fault handling
+--------------
+
+The block is built to survive one flipped bit in any flip-flop or RAM word, one flipped bit on the
+command line, one port crossing with bad data, tag or parity, one misplaced or missing BCR and one
+strobe slip. The target is that only the struck nibble's affected groups or words are flagged and the
+next nibble is exact.
+
+Working-state parity
+~~~~~~~~~~~~~~~~~~~~
+
+State that lives for a nibble carries one even-parity bit per word, checked at every read. A failure
+raises ``EV_PARITY`` in the struck nibble's map (``parity`` bit of word 7) and marks exactly the results
+that used the word:
+
+- An integral of the mu unit or of a record slot that failed parity is sent as 0xFFFFFFFF
+  (``INT_POISON``), a value that no sum can reach, and its group is not clean for the stray mask.
+
+Processing faults and recovery
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every state machine of the processing path detects unreachable encodings, and every processing unit
+has a progress bound. A unit that finds either raises ``EV_ILLEGAL`` or ``EV_TIMEOUT`` with the tag of
+the nibble in processing.
 
 Registers
 ---------
@@ -776,7 +803,7 @@ pending, the mu and afterglow units are idle, both slots are FREE and no self-te
 - A run enable is refused, leaves CONTROL bit 0 at 0 and is counted in ``RFC_RUN_REFUSED`` when L is
   below 80 or above ``NUM_SLOTS``, or a self-test is running.
 - A read of an unmapped address returns 0, and a write to an unmapped or read-only address is ignored.
-  Both count in ``RFC_BAD_ADDR``. RF counter indices 11 to 15 and EM counter indices 19 to 63 are
+  Both count in ``RFC_BAD_ADDR``. RF counter indices 11 to 15 and EM counter indices 21 to 63 are
   mapped and read 0.
 - CONTROL and CLEAR are writable at any time. A write of CONTROL bit 0 = 0 is never refused.
 - A coefficient read during a self-test returns 0.
@@ -828,7 +855,9 @@ Code Event              Raised
 15   EV_SLOT_DBE        per uncorrectable slot word, in correction or while sending
 16   EV_COEF_LOAD       per coefficient word loaded with a disagreeing copy
 17   EV_DELAY_SBE       reserved, never raised
-18   EV_TIMEOUT         per processing timeout
+18   EV_TIMEOUT         per processing unit that passed its progress bound
+19   EV_ILLEGAL         per processing unit found in an unreachable state
+20   EV_PARITY          per working-state word read with a parity failure
 ==== ================== ======================================================================
 
 STATUS

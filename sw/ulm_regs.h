@@ -146,6 +146,8 @@
 #define ULM_EV_COEF_LOAD     16u
 #define ULM_EV_DELAY_SBE     17u
 #define ULM_EV_TIMEOUT       18u
+#define ULM_EV_ILLEGAL       19u
+#define ULM_EV_PARITY        20u
 
 /* RECORD LAYOUT */
 #define ULM_REC_MAGIC        0xA7u

@@ -202,8 +202,26 @@ package ulm_pkg;
     EV_SLOT_DBE     = 5'd15,  // a: bunch
     EV_COEF_LOAD    = 5'd16,  // a: coefficient word, copies disagreed on a load
     EV_DELAY_SBE    = 5'd17,  // reserved
-    EV_TIMEOUT      = 5'd18   // processing timeout
+    EV_TIMEOUT      = 5'd18,  // a: unit, progress bound passed
+    EV_ILLEGAL      = 5'd19,  // a: unit, unreachable state or impossible combination
+    EV_PARITY       = 5'd20   // a: {unit[31:28], field[27:24], index[23:0]}, working-state parity
   } ulm_ev_e;
+
+  localparam int NUM_EV_CODES = int'(EV_PARITY) + 1;
+
+  // processing units, in EV_TIMEOUT, EV_ILLEGAL and EV_PARITY events
+  typedef enum logic [3:0] {
+    UNIT_ACC = 4'd0,
+    UNIT_MU  = 4'd1,
+    UNIT_AG  = 4'd2,
+    UNIT_FMT = 4'd3,
+    UNIT_SEQ = 4'd4,
+    UNIT_CMD = 4'd5,
+    UNIT_EM  = 4'd6
+  } ulm_unit_e;
+
+  // an integral whose working copy failed parity is sent as this value, which no sum can reach
+  localparam logic [INT_W-1:0] INT_POISON = '1;
 
   typedef struct packed {
     ulm_ev_e code;
@@ -230,8 +248,8 @@ package ulm_pkg;
     logic bcr_jump;
     logic strobe;
     logic all_invalid;
-    logic timeout;
-    logic reserved;
+    logic timeout;              // processing timeout or illegal state
+    logic parity;               // working-state parity failure
     logic [7:0] bcr_count;      // BCR anomalies, saturating
   } ulm_map_w7_t;
 

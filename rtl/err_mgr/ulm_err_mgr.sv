@@ -20,7 +20,7 @@ module ulm_err_mgr (
   import ulm_pkg::*;
 
   localparam int NUM_SOURCES = 6;
-  localparam int NUM_CODES = int'(EV_TIMEOUT) + 1;
+  localparam int NUM_CODES = NUM_EV_CODES;
   localparam int CODE_W = $bits(ulm_ev_e);
   localparam int COUNT_W = 32;
   localparam int INC_W = $clog2(NUM_SOURCES + 1);

@@ -5,7 +5,7 @@ module tb_regs;
 
   localparam int HIST_WORDS = 2 * NUM_SLOTS;
   localparam int NUM_SOURCES = 6;
-  localparam int NUM_CODES = int'(EV_TIMEOUT) + 1;
+  localparam int NUM_CODES = NUM_EV_CODES;
   localparam int WATCHDOG = 400000;
 
   logic clk = 1'b0;
