@@ -597,8 +597,11 @@ Words 7 to 14 carry the error map of the nibble (``ulm_map_t`` in the package). 
      - 23:16
      - ``coef_events``: coefficient loads with a disagreeing copy (``EV_COEF_LOAD``), saturating.
    * - 14
-     - 15:12
+     - 15:13
      - Spare, 0.
+   * - 14
+     - 12
+     - ``ag_parity``: working state of the afterglow unit failed its parity check in this nibble.
    * - 14
      - 11:0
      - ``first_slot_dbe_bunch``.
@@ -654,6 +657,9 @@ that used the word:
 
 - An integral of the mu unit or of a record slot that failed parity is sent as 0xFFFFFFFF
   (``INT_POISON``), a value that no sum can reach, and its group is not clean for the stray mask.
+- A parity failure in the afterglow unit's coefficients or history sets ``ag_parity`` (word 14 bit 12).
+  As with ``slot_dbe``, a reader must then treat every corrected value of the record as untrusted. The
+  raw values stay trusted.
 
 Processing faults and recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -235,7 +235,8 @@ package ulm_pkg;
     logic first_slot_dbe_valid;
     logic [6:0] reserved;
     logic [7:0] coef_events;     // coefficient loads with a disagreeing copy, saturating
-    logic [3:0] spare;
+    logic [2:0] spare;
+    logic ag_parity;             // afterglow working state failed parity: every corrected value untrusted
     logic [BUNCH_W-1:0] first_slot_dbe_bunch;
   } ulm_map_w14_t;
 
