@@ -664,9 +664,25 @@ that used the word:
 Processing faults and recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every state machine of the processing path detects unreachable encodings, and every processing unit
-has a progress bound. A unit that finds either raises ``EV_ILLEGAL`` or ``EV_TIMEOUT`` with the tag of
-the nibble in processing.
+Every state machine of the processing path (mu unit, afterglow unit, record slots and sender) detects
+unreachable encodings and impossible combinations, and every processing unit has a progress bound,
+given with the unit below. A unit that finds either stops writing any slot, raises ``EV_ILLEGAL`` or
+``EV_TIMEOUT`` with the tag of the nibble in processing (the map's ``timeout`` bit), and waits.
+
+- The nibble in processing is the one whose slot is in FILL or CORRECT. It is dropped: its slot is
+  freed without being sent and the skip count grows by one. A READY slot and a record being sent are
+  kept and go out as usual.
+- The units are reinitialized at the next nibble boundary, before its readout starts, so that readout
+  finds the units idle and the dropped nibble's slot free. The accumulation path keeps counting
+  throughout, so the next nibble's record is exact.
+- The stray mask and strike counts are updated at the end of a readout unless the mu unit faulted
+  during that readout, in which case they keep their values.
+- A fault of the sender itself (an unreachable sender state, or a sender counter that fails parity)
+  ends the record being sent at once. The sender adds one word with ``m_axis_tlast`` high that holds
+  the CRC-32 over the words of the record sent so far, frees the slot and counts the nibble in the skip
+  count. The sink sees a record shorter than L + ceil(L/32) + 82 words that ends in a correct CRC, and
+  must discard it by its length.
+- A fault found while no nibble is in processing drops nothing and only counts the event.
 
 Registers
 ---------
