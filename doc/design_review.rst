@@ -127,3 +127,43 @@ otherwise.
      - Stray mask and strike counters are triplicated with refresh. Parity on the working coefficients
        and the history window is not built yet.
      - ``tb_mu`` (upset in one stray-mask copy). Parity is not covered because it is not built.
+   * - R3-mu-1
+     - An upset in the mu unit's gain working copy or in a group integral changes the averages, the
+       integrals and the stray mask of the nibble without a flag.
+     - serious
+     - Parity per gain and per integral part, checked at every read, with exact marking rules:
+       bunches that read a failing gain are untrusted and its group left out, failing integrals are
+       sent as ``INT_POISON`` and their groups are not clean. One ``EV_PARITY`` per word and nibble.
+     - ``tb_mu`` (gain upset before a readout, mu and hit integral upsets during one, clean nibble
+       after each)
+   * - R3-mu-2
+     - An upset in a state machine or counter of the mu unit (nibble state, word counter, drain
+       counter, FIFO pointers, stray step) skips or repeats words, bunches or integral writes
+       without a flag, or locks the unit.
+     - serious
+     - Parity on every state machine and counter, checks of impossible combinations, a bunch order
+       check, and a progress bound of L + 32 crossings. Either raises the unit's fault, which stops
+       its slot and stray writes until the reinit. Context, claim and loader state are triplicated.
+     - ``tb_mu`` (nibble state upset mid-readout, unreachable stray state, stalled readout, counter
+       upset while idle, each followed by a reinit and an exact nibble)
+   * - R3-mu-3
+     - A flip in the progress counter raises a timeout in a healthy unit and drops its nibble.
+     - moderate
+     - The progress counter and the fault state are held in three voted copies.
+     - ``tb_mu`` (one counter copy set to all ones during a readout, no fault)
+   * - R3-mu-4
+     - The stray update ran about 20 cycles after the drain, so a fault later in the same readout
+       dropped the nibble but kept its stray update.
+     - moderate
+     - The update waits and is applied in the hand-over cycle, only when the unit has not faulted.
+     - ``tb_mu`` (unreachable stray state, mask checked after the reinit)
+   * - R3-mu-5
+     - A readout that starts while the gain copy is still loading buffers its words in the 16-word
+       input FIFO. A load of 16 words at a few cycles each outlasts it, so words are lost. Normal
+       operation loads after each restart orbit and never meets this, but a reinit right after a
+       late fault did in the unit testbench.
+     - moderate
+     - Open. The bunch order check turns the lost words into a unit fault, so nothing is sent wrong.
+       The reinit keeps the gain copy, and a faulted unit still loads, so the copy is ready before
+       the next nibble boundary.
+     - ``tb_mu`` waits for the load before its reinit after the stalled readout

@@ -657,6 +657,8 @@ that used the word:
 
 - An integral of the mu unit or of a record slot that failed parity is sent as 0xFFFFFFFF
   (``INT_POISON``), a value that no sum can reach, and its group is not clean for the stray mask.
+- A gain of the mu unit's working copy that failed parity makes untrusted every bunch that read it
+  and poisons both integrals of its group (see `Mu unit faults`_).
 - A parity failure in the afterglow unit's coefficients or history sets ``ag_parity`` (word 14 bit 12).
   As with ``slot_dbe``, a reader must then treat every corrected value of the record as untrusted. The
   raw values stay trusted.
@@ -683,6 +685,159 @@ given with the unit below. A unit that finds either stops writing any slot, rais
   count. The sink sees a record shorter than L + ceil(L/32) + 82 words that ends in a correct CRC, and
   must discard it by its length.
 - A fault found while no nibble is in processing drops nothing and only counts the event.
+
+Mu unit faults
+~~~~~~~~~~~~~~
+
+The mu unit protects the state that lives through a readout as follows. Registers that live only a
+few cycles in a pipeline are left unprotected and listed under exposures below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 22 36
+
+   * - State
+     - Protection
+     - On a failure
+   * - Gain working copy, one word per group
+     - even parity per gain
+     - bunch untrusted, group poisoned
+   * - Mu and hit integral of each group, each kept as a low part with its pending carry and a
+       high part
+     - even parity per part
+     - integral poisoned
+   * - Stray update working words: clean set with its count, rank of each group, median, in-band
+       flags
+     - even parity per word
+     - stray update skipped
+   * - State machines and counters: nibble state with integral index, stray state with its step,
+       word counter, unpack level, drain counter, bunch order counter, pointers and level of the
+       input FIFO and of the event queue
+     - even parity per register
+     - unit fault (illegal state)
+   * - Nibble context (tag, n, port flags, all-invalid, valid-group mask), slot claim, gain loader,
+       excluded-port flags, run and load flags, progress counter, fault state
+     - three copies, voted and written back every cycle
+     - corrected, no event
+
+Gain and integral parity
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every value of every word read out reads the gain of its group, excluded words and N0 = 0 included.
+When that read fails parity for bunch b:
+
+- The value is left out of raw[b]. It is not used, does not count in c and raises no
+  ``EV_SATURATED``.
+- Bunch b is untrusted, whether or not the group is nibble-valid.
+- Both integrals of the group are sent as ``INT_POISON`` and the group is not clean.
+
+The copy is reloaded only after the next restart orbit, so every later bunch of the readout reads
+the same failing gain. The next readout uses the reloaded copy.
+
+The integrals are checked in every cycle from the readout start until the unit is idle again. An
+integral whose part fails is sent as ``INT_POISON`` for the rest of the nibble and its group is not
+clean. The other integral of the group is sent as usual.
+
+Every failing word raises one ``EV_PARITY`` per nibble, at its first failure, with the tag of the
+nibble being read and ``a = {UNIT_MU, field, index}``:
+
+====== ============================ ========= =======================================
+Field  Word                         Index     b
+====== ============================ ========= =======================================
+0      gain                         group     bunch of the first failing read
+1      mu integral                  group     0
+2      hit integral                 group     0
+3      stray update working word    0         0
+====== ============================ ========= =======================================
+
+When words fail in the same cycle only one event is raised, for the first of gains, mu integrals and
+hit integrals, lowest group first. This takes two faults.
+
+Stray update
+^^^^^^^^^^^^
+
+The clean set of the stray update is fixed when the readout has drained after its last bunch word,
+taking poisoned groups as not clean. The new mask and strike counts are applied in the cycle in which
+the unit hands the nibble over, which for a nibble without a slot is the cycle in which its fill done
+would have been sent. The update of a readout is skipped, and the mask and strike counts keep their values, when
+one of the following occurs before that cycle:
+
+- a stray working word fails parity in a cycle that reads it
+- an integral of a group of the clean set fails parity
+- the unit faults.
+
+A fault found after the hand-over leaves the update in place.
+
+Unit fault and progress bound
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The unit faults (``EV_ILLEGAL``) when a state machine or counter of the table above fails parity,
+when a state is unreachable, or when one of these combinations occurs:
+
+- a bunch closes out of the order 0 to L-1, or the readout drains with fewer than L bunches closed
+- the integral index is not 0 outside the integral writes, or the readout is marked done while the
+  unit is idle or not done while it writes the integrals
+- the stray update runs while the unit is idle or still reading
+- a slot is held while the claim is still pending
+- the gain loader is loading while its copy is ready, aborting while not loading, or idle with a
+  word index other than 0
+
+The unit is busy from a readout start until it is idle again, and while it loads gains. It faults with
+``timeout`` set (``EV_TIMEOUT``) when it has been busy for more than L + 32 crossings. A healthy unit
+needs L crossings for a readout and about 100 cycles after it, and a few crossings for a gain load. The progress counter and
+the fault state are held in three copies, so one flipped bit neither raises nor hides a fault.
+
+While the fault is raised, the unit writes no bunch word, integral, claim or fill done, does not
+apply the stray update, accepts no readout start and holds its state. It still loads gains and sends
+its queued events. The fault, ``timeout`` and the tag (that of the last readout started) are held
+until the reinit. A soft reset clears the working state but not the fault.
+
+In the cycle after the reinit pulse the unit is idle and has cleared its working state: input FIFO,
+unpack buffer, lanes' results in flight, bunch and integral accumulators, parity flags, counters and
+event queue. The stray mask, strike counts and gain working copy are kept. The copy is kept because a
+load takes longer than the gap between the reinit and the readout, and a corrupted gain is still
+caught by its parity. A readout may start in the crossing after the reinit.
+
+Exposures
+^^^^^^^^^
+
+A flipped bit in these registers can change one value of the struck nibble without a flag. The
+window is the time a register holds a live value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 34 22
+
+   * - Registers
+     - Effect
+     - Window (cycles)
+   * - Readout input and checked word
+     - counts, status or exclusion of one word
+     - 2 per word
+   * - Input FIFO entries and unpack buffer
+     - one word or one group value
+     - 1 to 3 per word at full rate
+   * - Log pipeline, gain select, gain multiplier, lane output
+     - one gained value: one bunch average and one integral
+     - 13 per value
+   * - Valid bits of the lanes and the adder inputs of the integrals
+     - one addition to one integral gained, lost or changed
+     - every cycle of the readout
+   * - Lane sums, bunch accumulator, closed bunch, reciprocal, average multiplier and rounding
+     - raw value or untrusted flag of one bunch
+     - 20 per bunch, up to 32 with long crossings
+   * - Valid and last bits of the bunch path
+     - an extra or lost bunch close, caught by the bunch order check as a fault
+     - every cycle of the readout
+   * - Event queue entries and the gain load tag
+     - fields or tag of one event
+     - up to 16 per event
+   * - Stray select and compare stages, products, limit, band bounds
+     - the stray update of one readout
+     - 1 to 2, once per readout
+   * - Integral output register
+     - one integral in the slot
+     - 1 per integral
 
 Registers
 ---------

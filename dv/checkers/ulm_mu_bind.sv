@@ -5,6 +5,8 @@ bind ulm_mu ulm_mu_checker #(
     .clk        (clk),
     .rst_n      (rst_n),
     .flush      (ctx.soft_reset),
+    .fault      (rcv.fault),
+    .reinit     (rcv.reinit),
     .rdo_start  (rdo.start),
     .rdo_valid  (rdo.valid),
     .rdo_bunch  (rdo.bunch),

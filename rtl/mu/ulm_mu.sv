@@ -12,7 +12,8 @@ module ulm_mu
           ulm_fill_if.mu     fill,
           ulm_slot_if.client slot,
           ulm_err_if.src     err,
-          ulm_stat_if.mu     stat
+          ulm_stat_if.mu     stat,
+          ulm_rcv_if.unit    rcv
 );
 
   localparam int INPUT_DEPTH = 16;  // readout words
@@ -20,12 +21,14 @@ module ulm_mu
   localparam int BUFFER_DEPTH = 6;  // unpacked values
   localparam int BUFFER_W = $clog2(BUFFER_DEPTH + 1);
   localparam int EVENT_DEPTH = 16;
-  localparam int EVENT_SOURCES = 3;
+  localparam int EVENT_SOURCES = 5;
   localparam int GAIN_INDEX_W = $clog2(GAIN_WORDS);
   localparam int INT_INDEX_W = 6;  // 2g: mu integral, 2g+1: hit integral
+  localparam int SLOT_ID_W = $clog2(NUM_REC_SLOTS);
   // Cycles from the last value entering a lane to its slot write, with margin.
   localparam int DRAIN_CYCLES = 28;
   localparam int DRAIN_W = $clog2(DRAIN_CYCLES + 1);
+  localparam int PROGRESS_MARGIN = 32;  // crossings beyond L from readout start to idle
 
   typedef enum logic [1:0] {
     S_IDLE,
@@ -34,59 +37,159 @@ module ulm_mu
     S_FINISH
   } state_e;
 
-  // SCHEDULE AND RUN START
+  // RECOVERY
+  // A soft reset and a reinit both clear the working state. Only the soft reset clears the
+  // stray mask, and only the reinit clears the fault.
   logic flush;
-  logic run_seen;
+  logic reinit;
+  logic restart;
+  logic fault;
+  logic illegal;
+  logic overdue;
+  logic stopped;  // no slot, fill or stray write in this cycle
+
+  assign flush   = ctx.soft_reset;
+  assign reinit  = rcv.reinit;
+  assign restart = flush || reinit;
+  assign stopped = fault || illegal || overdue;
+
+  // SCHEDULE AND RUN START
+  typedef struct packed {
+    logic run_seen;
+    logic restart_prev;  // previous crossing was in a run's restart orbit
+    logic load_pending;
+    logic [NTAG_W-1:0] pending_tag;
+  } schedule_t;
+
+  schedule_t schedule;
+  schedule_t schedule_next;
   logic run_start;
+  logic load_pending;
+  logic [NTAG_W-1:0] pending_tag;
+  logic load_start;
+  logic nibble_start;
+  // A disagreeing copy is repaired by the refresh and has no event code of its own.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [6:0] copy_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign flush = ctx.soft_reset;
-  assign run_start = ctx.xing && ctx.ctx.run && !run_seen;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) run_seen <= 1'b0;
-    else if (ctx.xing) run_seen <= ctx.ctx.run;
+  always_comb begin
+    schedule_next = schedule;
+    if (ctx.xing) begin
+      schedule_next.run_seen     = ctx.ctx.run;
+      schedule_next.restart_prev = ctx.ctx.restart && ctx.ctx.run;
+    end
+    // only a run's restart orbit counts, since the store may hold no coefficients before
+    if (ctx.xing && schedule.restart_prev && ctx.ctx.run && !ctx.ctx.restart) begin
+      schedule_next.load_pending = 1'b1;
+      schedule_next.pending_tag  = ctx.ctx.tag;
+    end else if (load_start && !nibble_start) begin
+      schedule_next.load_pending = 1'b0;
+    end
   end
 
+  ulm_tmr_reg #(
+      .WIDTH($bits(schedule_t))
+  ) u_schedule (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (schedule_next),
+      .q       (schedule),
+      .mismatch(copy_mismatch[0])
+  );
+
+  assign run_start = ctx.xing && ctx.ctx.run && !schedule.run_seen;
+  assign load_pending = schedule.load_pending;
+  assign pending_tag = schedule.pending_tag;
+
   // NIBBLE STATE
+  typedef struct packed {
+    state_e state;
+    logic readout_done;
+    logic [INT_INDEX_W-1:0] int_index;
+  } control_t;
+
+  control_t control;
+  control_t control_next;
+  logic control_error;
   state_e state;
-  logic nibble_start;
   logic readout_done;
-  logic drained;
   logic [INT_INDEX_W-1:0] int_index;
+  logic nibble_end;
+  logic drained;
   logic stray_busy;
+  logic stray_ready;
   logic stray_start;
 
-  assign nibble_start = rdo.start && (state == S_IDLE);
+  assign nibble_start = rdo.start && (state == S_IDLE) && !fault;
+  assign nibble_end   = (state == S_FINISH) && stray_ready && !stopped;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      state        <= S_IDLE;
-      readout_done <= 1'b0;
-      int_index    <= '0;
-    end else begin
+  // A faulted unit holds its state until the reinit.
+  always_comb begin
+    control_next = control;
+    if (!fault) begin
       case (state)
         S_IDLE: begin
-          readout_done <= 1'b0;
-          int_index    <= '0;
-          if (nibble_start) state <= S_RUN;
+          control_next.readout_done = 1'b0;
+          control_next.int_index = '0;
+          if (nibble_start) control_next.state = S_RUN;
         end
         S_RUN: begin
-          if (rdo.done) readout_done <= 1'b1;
-          if (drained) state <= S_WRITE;
+          if (rdo.done) control_next.readout_done = 1'b1;
+          if (drained) control_next.state = S_WRITE;
         end
         S_WRITE: begin
-          int_index <= int_index + INT_INDEX_W'(1);
-          if (int_index == INT_INDEX_W'(2 * NUM_GROUPS - 1)) state <= S_FINISH;
+          control_next.int_index = int_index + INT_INDEX_W'(1);
+          if (int_index == INT_INDEX_W'(2 * NUM_GROUPS - 1)) control_next.state = S_FINISH;
         end
-        S_FINISH: if (!stray_busy) state <= S_IDLE;
-        default:  state <= S_IDLE;
+        S_FINISH: begin
+          if (nibble_end) begin
+            control_next.state = S_IDLE;
+            control_next.readout_done = 1'b0;
+          end
+        end
+        default: control_next.state = S_IDLE;
       endcase
     end
   end
 
-  assign stray_start = (state == S_RUN) && drained;
+  ulm_mu_parity_reg #(
+      .WIDTH($bits(control_t)),
+      .RESET({S_IDLE, 1'b0, INT_INDEX_W'(0)})
+  ) u_control (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(restart),
+      .d    (control_next),
+      .q    (control),
+      .error(control_error)
+  );
+
+  assign state = control.state;
+  assign readout_done = control.readout_done;
+  assign int_index = control.int_index;
+  assign stray_start = (state == S_RUN) && drained && !fault;
 
   // NIBBLE CONTEXT
+  typedef struct packed {
+    logic [NTAG_W-1:0] tag;
+    logic [NSIZE_W-1:0] nsize;
+    logic [NUM_PORTS-1:0] port_flags;
+    logic nib_bad;
+    logic [NUM_GROUPS-1:0] valid_groups;
+  } context_t;
+
+  localparam context_t CONTEXT_RESET = '{
+      tag: '0,
+      nsize: NSIZE_W'(NSIZE_MIN),
+      port_flags: '0,
+      nib_bad: 1'b0,
+      valid_groups: '0
+  };
+
+  context_t nibble;
+  context_t nibble_next;
   logic [NTAG_W-1:0] tag;
   logic [NSIZE_W-1:0] nsize;
   logic [NUM_PORTS-1:0] port_flags;
@@ -99,114 +202,152 @@ module ulm_mu
     for (int g = 0; g < NUM_GROUPS; g++) flagged_groups[g] = rdo.port_flags[g/GROUPS_PER_PORT];
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tag          <= '0;
-      nsize        <= NSIZE_W'(NSIZE_MIN);
-      port_flags   <= '0;
-      nib_bad      <= 1'b0;
-      valid_groups <= '0;
-    end else if (nibble_start) begin
-      tag <= rdo.tag;
-      nsize <= cfg.cfg.nibble_size;
-      port_flags <= rdo.port_flags;
-      nib_bad <= rdo.nib_bad;
-      valid_groups <= cfg.cfg.group_enable & ~stray_mask & ~flagged_groups
+  always_comb begin
+    nibble_next = nibble;
+    if (nibble_start) begin
+      nibble_next.tag = rdo.tag;
+      nibble_next.nsize = cfg.cfg.nibble_size;
+      nibble_next.port_flags = rdo.port_flags;
+      nibble_next.nib_bad = rdo.nib_bad;
+      nibble_next.valid_groups = cfg.cfg.group_enable & ~stray_mask & ~flagged_groups
           & ~{NUM_GROUPS{rdo.nib_bad}};
     end
   end
 
+  ulm_tmr_reg #(
+      .WIDTH($bits(context_t)),
+      .RESET(CONTEXT_RESET)
+  ) u_context (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (nibble_next),
+      .q       (nibble),
+      .mismatch(copy_mismatch[1])
+  );
+
+  assign tag = nibble.tag;
+  assign nsize = nibble.nsize;
+  assign port_flags = nibble.port_flags;
+  assign nib_bad = nibble.nib_bad;
+  assign valid_groups = nibble.valid_groups;
+
   // SLOT CLAIM
+  typedef struct packed {
+    logic claim_pending;
+    logic slot_held;
+    logic [SLOT_ID_W-1:0] slot_id;
+  } claim_t;
+
+  claim_t claim;
+  claim_t claim_next;
   logic claim_pending;
   logic slot_held;
-  logic [$clog2(NUM_REC_SLOTS)-1:0] slot_id;
+  logic [SLOT_ID_W-1:0] slot_id;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      claim_pending <= 1'b0;
-      slot_held     <= 1'b0;
-      slot_id       <= '0;
-    end else begin
-      claim_pending <= nibble_start;
-      if (nibble_start) slot_held <= 1'b0;
+  always_comb begin
+    claim_next = claim;
+    if (restart) claim_next = '0;
+    else begin
+      claim_next.claim_pending = nibble_start;
+      if (nibble_start) claim_next.slot_held = 1'b0;
       else if (claim_pending) begin
-        slot_held <= fill.avail;
-        slot_id   <= fill.free_slot;
-      end else if (fill.done) slot_held <= 1'b0;
+        claim_next.slot_held = fill.avail && !fault;
+        claim_next.slot_id   = fill.free_slot;
+      end else if (fill.done) claim_next.slot_held = 1'b0;
     end
   end
 
-  assign fill.claim     = claim_pending;
+  ulm_tmr_reg #(
+      .WIDTH($bits(claim_t))
+  ) u_claim (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (claim_next),
+      .q       (claim),
+      .mismatch(copy_mismatch[2])
+  );
+
+  assign claim_pending  = claim.claim_pending;
+  assign slot_held      = claim.slot_held;
+  assign slot_id        = claim.slot_id;
+  assign fill.claim     = claim_pending && !fault;
   assign fill.claim_tag = tag;
 
   // GAIN LOAD
   // Load the working copy after each restart orbit, once the previous readout is finished,
   // so that the next readout never waits on the store. A readout that finds no fresh copy
-  // loads one first and holds its words in the input buffer meanwhile.
-  logic restart_prev;
-  logic load_pending;
-  logic [NTAG_W-1:0] pending_tag;
-  logic load_start;
+  // loads one first and holds its words in the input buffer meanwhile. A faulted unit still
+  // loads, because a load takes longer than the gap between the reinit and the readout.
+  typedef struct packed {
+    logic loading;
+    logic load_abort;
+    logic gains_ready;
+    logic [GAIN_INDEX_W-1:0] gain_index;
+  } loader_t;
+
+  loader_t loader;
+  loader_t loader_next;
   logic loading;
   logic load_abort;
   logic gains_ready;
   logic [NTAG_W-1:0] load_tag;
   logic [GAIN_INDEX_W-1:0] gain_index;
   logic [NUM_GROUPS-1:0][GAIN_W-1:0] gains;
-  logic nibble_end;
+  logic [NUM_GROUPS-1:0] gain_parity;
 
-  assign nibble_end = (state == S_FINISH) && !stray_busy;
   assign load_start = !loading && !flush
-      && (nibble_start ? !gains_ready : (load_pending && state == S_IDLE));
+      && (nibble_start ? !gains_ready : (load_pending && (state == S_IDLE || fault)));
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      restart_prev <= 1'b0;
-      load_pending <= 1'b0;
-      pending_tag  <= '0;
+  always_comb begin
+    loader_next = loader;
+    if (load_start) begin
+      loader_next = '{loading: 1'b1, load_abort: 1'b0, gains_ready: 1'b0, gain_index: '0};
     end else begin
-      // only a run's restart orbit counts, since the store may hold no coefficients before
-      if (ctx.xing) restart_prev <= ctx.ctx.restart && ctx.ctx.run;
-      if (ctx.xing && restart_prev && ctx.ctx.run && !ctx.ctx.restart) begin
-        load_pending <= 1'b1;
-        pending_tag  <= ctx.ctx.tag;
-      end else if (load_start && !nibble_start) begin
-        load_pending <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      loading     <= 1'b0;
-      load_abort  <= 1'b0;
-      gains_ready <= 1'b0;
-      gain_index  <= '0;
-      load_tag    <= '0;
-    end else if (load_start) begin
-      loading     <= 1'b1;
-      load_abort  <= 1'b0;
-      gains_ready <= 1'b0;
-      gain_index  <= '0;
-      load_tag    <= nibble_start ? rdo.tag : pending_tag;
-    end else begin
-      if (flush || nibble_end) gains_ready <= 1'b0;
-      if (flush && loading) load_abort <= 1'b1;
+      if (flush || nibble_end) loader_next.gains_ready = 1'b0;
+      if (flush && loading) loader_next.load_abort = 1'b1;
       if (loading && coef.ack) begin
-        gain_index <= gain_index + GAIN_INDEX_W'(1);
+        loader_next.gain_index = gain_index + GAIN_INDEX_W'(1);
         if (load_abort || flush || gain_index == GAIN_INDEX_W'(GAIN_WORDS - 1)) begin
-          loading     <= 1'b0;
-          load_abort  <= 1'b0;
-          gains_ready <= !(load_abort || flush);
+          loader_next = '{
+              loading: 1'b0,
+              load_abort: 1'b0,
+              gains_ready: !(load_abort || flush),
+              gain_index: '0
+          };
         end
       end
     end
   end
 
+  ulm_tmr_reg #(
+      .WIDTH($bits(loader_t))
+  ) u_loader (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (loader_next),
+      .q       (loader),
+      .mismatch(copy_mismatch[3])
+  );
+
+  assign loading     = loader.loading;
+  assign load_abort  = loader.load_abort;
+  assign gains_ready = loader.gains_ready;
+  assign gain_index  = loader.gain_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) load_tag <= '0;
+    else if (load_start) load_tag <= nibble_start ? rdo.tag : pending_tag;
+  end
+
   always_ff @(posedge clk) begin
     if (loading && coef.ack) begin
-      gains[2*gain_index]   <= coef.rdata[GAIN_W-1:0];
-      gains[2*gain_index+1] <= coef.rdata[2*GAIN_W-1:GAIN_W];
+      gains[2*gain_index]         <= coef.rdata[GAIN_W-1:0];
+      gains[2*gain_index+1]       <= coef.rdata[2*GAIN_W-1:GAIN_W];
+      gain_parity[2*gain_index]   <= ^coef.rdata[GAIN_W-1:0];
+      gain_parity[2*gain_index+1] <= ^coef.rdata[2*GAIN_W-1:GAIN_W];
     end
   end
 
@@ -221,8 +362,10 @@ module ulm_mu
   ulm_ecc_e read_ecc;
   logic [PORT_W-1:0] read_count;
 
+  logic read_count_error;
+
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) read_valid <= 1'b0;
+    if (!rst_n || restart) read_valid <= 1'b0;
     else read_valid <= rdo.valid && (state == S_RUN);
   end
 
@@ -233,10 +376,16 @@ module ulm_mu
     read_ecc   <= rdo.ecc;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush || nibble_start) read_count <= '0;
-    else if (read_valid) read_count <= read_count + PORT_W'(1);
-  end
+  ulm_mu_parity_reg #(
+      .WIDTH(PORT_W)
+  ) u_read_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(restart || nibble_start),
+      .d    (read_valid ? read_count + PORT_W'(1) : read_count),
+      .q    (read_count),
+      .error(read_count_error)
+  );
 
   // PLAUSIBILITY
   logic [ZC_W-1:0] orbits;
@@ -264,7 +413,7 @@ module ulm_mu
   logic [NUM_PORTS-1:0] port_excluded;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) word_valid <= 1'b0;
+    if (!rst_n || restart) word_valid <= 1'b0;
     else word_valid <= read_valid;
   end
 
@@ -282,10 +431,24 @@ module ulm_mu
   assign word_port = word_in.port;
   assign word_excluded = word_in.excluded;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush || nibble_start) port_excluded <= '0;
-    else if (word_valid && word_excluded) port_excluded[word_port] <= 1'b1;
+  logic [NUM_PORTS-1:0] port_excluded_next;
+
+  always_comb begin
+    port_excluded_next = port_excluded;
+    if (restart || nibble_start) port_excluded_next = '0;
+    else if (word_valid && word_excluded) port_excluded_next[word_port] = 1'b1;
   end
+
+  ulm_tmr_reg #(
+      .WIDTH(NUM_PORTS)
+  ) u_port_excluded (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (port_excluded_next),
+      .q       (port_excluded),
+      .mismatch(copy_mismatch[4])
+  );
 
   // INPUT FIFO
   logic input_pop;
@@ -295,6 +458,7 @@ module ulm_mu
   logic input_full;
   logic [INPUT_LEVEL_W-1:0] input_level;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic input_error;
   ulm_mu_word_t head;
 
   ulm_mu_fifo #(
@@ -303,14 +467,15 @@ module ulm_mu
   ) u_input (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (flush),
+      .flush    (restart),
       .push     (word_valid),
       .push_data(word_in),
       .pop      (input_pop),
       .head     (head),
       .empty    (input_empty),
       .full     (input_full),
-      .level    (input_level)
+      .level    (input_level),
+      .error    (input_error)
   );
 
   // UNPACK INTO LANES
@@ -338,10 +503,18 @@ module ulm_mu
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) buffered <= '0;
-    else buffered <= kept + (input_pop ? BUFFER_W'(GROUPS_PER_PORT) : '0);
-  end
+  logic buffered_error;
+
+  ulm_mu_parity_reg #(
+      .WIDTH(BUFFER_W)
+  ) u_buffered (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(restart),
+      .d    (kept + (input_pop ? BUFFER_W'(GROUPS_PER_PORT) : '0)),
+      .q    (buffered),
+      .error(buffered_error)
+  );
 
   // Kept values shift down by the number issued and the popped word lands behind them.
   // Every index below is a constant, so no read can pass the end of an array.
@@ -364,13 +537,14 @@ module ulm_mu
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     ulm_mu_lane u_lane (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (BUFFER_W'(l) < issued),
-        .nsize     (nsize),
-        .in_value  (buffer[l]),
-        .gains     (gains),
-        .out_result(result[l])
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (BUFFER_W'(l) < issued),
+        .nsize      (nsize),
+        .in_value   (buffer[l]),
+        .gains      (gains),
+        .gain_parity(gain_parity),
+        .out_result (result[l])
     );
   end
 
@@ -384,7 +558,7 @@ module ulm_mu
   logic [GROUP_W-1:0] sat_group;
   logic [BUNCH_W-1:0] sat_bunch;
 
-  assign nibble_clear = nibble_start || flush;
+  assign nibble_clear = nibble_start || restart;
 
   ulm_mu_bunch u_bunch (
       .clk          (clk),
@@ -401,24 +575,58 @@ module ulm_mu
       .sat_bunch    (sat_bunch)
   );
 
-  assign slot.req   = bunch_valid && slot_held && (state == S_RUN);
+  assign slot.req   = bunch_valid && slot_held && (state == S_RUN) && !fault;
   assign slot.we    = 1'b1;
   assign slot.slot  = slot_id;
   assign slot.addr  = bunch_number;
   assign slot.wdata = {16'h0, bunch_raw};
   assign slot.wflag = bunch_untrusted;
 
+  // BUNCH ORDER
+  // Bunches close in order 0 to L-1, so a lost or extra close is found at once.
+  logic [LEN_W-1:0] next_bunch;
+  logic next_bunch_error;
+  logic order_error;
+
+  ulm_mu_parity_reg #(
+      .WIDTH(LEN_W)
+  ) u_next_bunch (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(restart || nibble_start),
+      .d    ((bunch_valid && state == S_RUN) ? next_bunch + LEN_W'(1) : next_bunch),
+      .q    (next_bunch),
+      .error(next_bunch_error)
+  );
+
+  assign order_error = (bunch_valid && state == S_RUN
+      && (LEN_W'(bunch_number) != next_bunch || next_bunch >= cfg.cfg.orbit_len))
+      || (stray_start && next_bunch != cfg.cfg.orbit_len);
+
   // GROUP INTEGRALS
   logic [NUM_GROUPS-1:0][INT_W-1:0] mu_integral;
   logic [NUM_GROUPS-1:0][INT_W-1:0] hit_integral;
+  logic [NUM_GROUPS-1:0] mu_poison;
+  logic [NUM_GROUPS-1:0] hit_poison;
+  logic integral_event;
+  ulm_mu_parity_field_e integral_field;
+  logic [GROUP_W-1:0] integral_group;
+  logic [BUNCH_W-1:0] integral_bunch;
 
   ulm_mu_integ u_integ (
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (nibble_clear),
+      .check       (state != S_IDLE),
       .in_result   (result),
       .mu_integral (mu_integral),
-      .hit_integral(hit_integral)
+      .hit_integral(hit_integral),
+      .mu_poison   (mu_poison),
+      .hit_poison  (hit_poison),
+      .event_valid (integral_event),
+      .event_field (integral_field),
+      .event_group (integral_group),
+      .event_bunch (integral_bunch)
   );
 
   // DRAIN
@@ -428,30 +636,44 @@ module ulm_mu
   assign front_busy = read_valid || word_valid || !input_empty || (buffered != '0);
   assign drained = readout_done && !front_busy && (drain_count == '0);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush || front_busy) drain_count <= DRAIN_W'(DRAIN_CYCLES);
-    else if (drain_count != '0) drain_count <= drain_count - DRAIN_W'(1);
-  end
+  logic drain_error;
+
+  ulm_mu_parity_reg #(
+      .WIDTH(DRAIN_W),
+      .RESET(DRAIN_W'(DRAIN_CYCLES))
+  ) u_drain (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(restart || front_busy),
+      .d    ((drain_count != '0) ? drain_count - DRAIN_W'(1) : drain_count),
+      .q    (drain_count),
+      .error(drain_error)
+  );
 
   // INTEGRAL WRITES
   logic [GROUP_W-1:0] int_group;
 
   assign int_group = int_index[GROUP_W:1];
 
+  logic int_poisoned;
+
+  assign int_poisoned = int_index[0] ? hit_poison[int_group] : mu_poison[int_group];
+
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) fill.int_wr <= 1'b0;
-    else fill.int_wr <= (state == S_WRITE) && slot_held;
+    if (!rst_n || restart) fill.int_wr <= 1'b0;
+    else fill.int_wr <= (state == S_WRITE) && slot_held && !stopped;
   end
 
   always_ff @(posedge clk) begin
-    fill.int_idx  <= int_index;
-    fill.int_data <= int_index[0] ? hit_integral[int_group] : mu_integral[int_group];
+    fill.int_idx <= int_index;
+    if (int_poisoned) fill.int_data <= INT_POISON;
+    else fill.int_data <= int_index[0] ? hit_integral[int_group] : mu_integral[int_group];
   end
 
   // HAND-OVER
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) fill.done <= 1'b0;
-    else fill.done <= (state == S_FINISH) && !stray_busy && slot_held;
+    if (!rst_n || restart) fill.done <= 1'b0;
+    else fill.done <= nibble_end && slot_held;
   end
 
   always_ff @(posedge clk) begin
@@ -462,49 +684,69 @@ module ulm_mu
   // STRAY MASKING
   logic [NUM_GROUPS-1:0] clean;
   logic stray_clear;
-  // A disagreeing copy is repaired by the refresh and has no event code of its own.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic stray_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       clean[g] = cfg.cfg.group_enable[g] && !port_flags[g/GROUPS_PER_PORT]
-          && !port_excluded[g/GROUPS_PER_PORT] && !nib_bad;
+          && !port_excluded[g/GROUPS_PER_PORT] && !nib_bad && !mu_poison[g] && !hit_poison[g];
     end
   end
 
   assign stray_clear = flush || run_start;
 
+  logic stray_illegal;
+  logic stray_parity_event;
+
   ulm_mu_stray u_stray (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (stray_clear),
-      .start      (stray_start),
-      .clean      (clean),
-      .mu_integral(mu_integral),
-      .strikes    (cfg.cfg.stray_strikes),
-      .fraction   (cfg.cfg.stray_frac),
-      .min_clean  (cfg.cfg.stray_min_clean),
-      .mask       (stray_mask),
-      .busy       (stray_busy),
-      .mismatch   (stray_mismatch)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (stray_clear),
+      .reinit      (reinit),
+      .start       (stray_start),
+      .commit      (nibble_end),
+      .clean       (clean),
+      .mu_integral (mu_integral),
+      .poisoned    (mu_poison | hit_poison),
+      .strikes     (cfg.cfg.stray_strikes),
+      .fraction    (cfg.cfg.stray_frac),
+      .min_clean   (cfg.cfg.stray_min_clean),
+      .mask        (stray_mask),
+      .busy        (stray_busy),
+      .ready       (stray_ready),
+      .illegal     (stray_illegal),
+      .parity_event(stray_parity_event),
+      .mismatch    (copy_mismatch[5])
   );
 
   // EVENTS
   logic [EVENT_SOURCES-1:0] event_valid;
   ulm_event_t event_data[EVENT_SOURCES];
   logic events_empty;
+  logic events_error;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(EVENT_DEPTH+1)-1:0] event_level;  // for the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign event_valid[0] = loading && coef.ack && coef.disagree;
-  assign event_data[0]  = '{code: EV_COEF_LOAD, tag: load_tag, a: 32'(coef.addr), b: '0};
+  assign event_data[0] = '{code: EV_COEF_LOAD, tag: load_tag, a: 32'(coef.addr), b: '0};
   assign event_valid[1] = word_valid && word_excluded;
-  assign event_data[1]  = '{code: EV_EXCLUDED, tag: tag, a: 32'({word_port, word_bunch}), b: '0};
+  assign event_data[1] = '{code: EV_EXCLUDED, tag: tag, a: 32'({word_port, word_bunch}), b: '0};
   assign event_valid[2] = sat_valid;
-  assign event_data[2]  = '{code: EV_SATURATED, tag: tag, a: 32'({sat_group, sat_bunch}), b: '0};
+  assign event_data[2] = '{code: EV_SATURATED, tag: tag, a: 32'({sat_group, sat_bunch}), b: '0};
+  assign event_valid[3] = integral_event;
+  assign event_data[3] = '{
+          code: EV_PARITY,
+          tag: tag,
+          a: {UNIT_MU, integral_field, 24'(integral_group)},
+          b: 32'(integral_bunch)
+      };
+  assign event_valid[4] = stray_parity_event;
+  assign event_data[4] = '{
+          code: EV_PARITY,
+          tag: tag,
+          a: {UNIT_MU, PARITY_STRAY, 24'(0)},
+          b: '0
+      };
 
   ulm_mu_events #(
       .SOURCES(EVENT_SOURCES),
@@ -512,16 +754,57 @@ module ulm_mu
   ) u_events (
       .clk     (clk),
       .rst_n   (rst_n),
-      .flush   (flush),
+      .flush   (restart),
       .in_valid(event_valid),
       .in_event(event_data),
       .empty   (events_empty),
       .level   (event_level),
+      .error   (events_error),
       .err     (err)
   );
 
+  // ILLEGAL STATES
+  // Besides the parity failures, these combinations cannot occur: the stray update runs only
+  // while the integrals are written, the integral index moves only in S_WRITE, a claim is
+  // answered before a slot is held, and a load ends with its index back at 0.
+  always_comb begin
+    illegal = control_error || read_count_error || buffered_error || drain_error
+        || next_bunch_error || order_error || input_error || events_error || stray_illegal;
+    if (state == S_IDLE && readout_done) illegal = 1'b1;
+    if ((state == S_WRITE || state == S_FINISH) && !readout_done) illegal = 1'b1;
+    if (state != S_WRITE && int_index != '0) illegal = 1'b1;
+    if (stray_busy && (state == S_IDLE || state == S_RUN)) illegal = 1'b1;
+    if (claim_pending && slot_held) illegal = 1'b1;
+    if (loading && gains_ready) illegal = 1'b1;
+    if (load_abort && !loading) illegal = 1'b1;
+    if (!loading && gain_index != '0) illegal = 1'b1;
+  end
+
+  // FAULT AND PROGRESS
+  logic timeout;
+
+  ulm_mu_guard #(
+      .MARGIN(PROGRESS_MARGIN)
+  ) u_guard (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .xing     (ctx.xing),
+      .orbit_len(cfg.cfg.orbit_len),
+      .busy     ((state != S_IDLE) || loading),
+      .illegal  (illegal),
+      .reinit   (reinit),
+      .overdue  (overdue),
+      .fault    (fault),
+      .timeout  (timeout),
+      .mismatch (copy_mismatch[6])
+  );
+
+  assign rcv.fault = fault;
+  assign rcv.timeout = timeout;
+  assign rcv.tag = tag;
+
   // STATUS
   assign stat.mu_idle = (state == S_IDLE) && !front_busy && (drain_count == '0) && events_empty
-      && !stray_busy && !loading;
+      && !stray_busy && !loading && !fault;
 
 endmodule

@@ -72,10 +72,14 @@ module ulm_mu_bunch
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       logic nibble_valid;
+      logic gain_bad;  // left out and untrusted, whatever the group's validity
       nibble_valid = in_result[l].valid && valid_groups[in_result[l].side.group];
-      used[l] = nibble_valid && !in_result[l].side.excluded && !in_result[l].side.zero;
-      left_out[l] = nibble_valid && (in_result[l].side.excluded || in_result[l].side.zero);
-      saturated[l] = nibble_valid && !in_result[l].side.excluded && in_result[l].side.zero;
+      gain_bad = in_result[l].valid && in_result[l].side.gain_bad;
+      used[l] = nibble_valid && !in_result[l].side.excluded && !in_result[l].side.zero && !gain_bad;
+      left_out[l] = (nibble_valid && (in_result[l].side.excluded || in_result[l].side.zero))
+          || gain_bad;
+      saturated[l] = nibble_valid && !in_result[l].side.excluded && in_result[l].side.zero
+          && !gain_bad;
       closes[l] = in_result[l].valid && in_result[l].side.last;
     end
     close = |closes;

@@ -6,6 +6,8 @@ module ulm_mu_checker #(
     input logic                             clk,
     input logic                             rst_n,
     input logic                             flush,
+    input logic                             fault,
+    input logic                             reinit,
     input logic                             rdo_start,
     input logic [     ulm_pkg::BUNCH_W-1:0] rdo_bunch,
     input logic                             rdo_valid,
@@ -27,7 +29,7 @@ module ulm_mu_checker #(
   logic [ulm_pkg::BUNCH_W-1:0] open_bunch;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush || rdo_start) word_count <= '0;
+    if (!rst_n || flush || reinit || rdo_start) word_count <= '0;
     else if (rdo_valid) word_count <= word_count + 1'b1;
     if (rdo_valid) open_bunch <= rdo_bunch;
   end
@@ -43,8 +45,9 @@ module ulm_mu_checker #(
   int   done_wait;
   int   worst_level;
 
+  // A faulted nibble is never handed over, and the reinit drops it.
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n || flush || fault || reinit) begin
       claim_held <= 1'b0;
       done_due   <= 1'b0;
       done_wait  <= 0;
@@ -95,5 +98,19 @@ module ulm_mu_checker #(
   a_done_in_time :
   assert property (@(posedge clk) disable iff (!rst_n || flush) done_wait < DONE_TIMEOUT)
   else $error("no fill done %0d cycles after readout end", done_wait);
+
+  // FAULT
+  a_fault_held :
+  assert property (@(posedge clk) disable iff (!rst_n) fault && !reinit |=> fault)
+  else $error("fault dropped without a reinit");
+
+  a_reinit_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) reinit |=> !fault)
+  else $error("fault still raised after the reinit");
+
+  a_quiet_when_faulted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fault |-> !slot_req && !fill_int_wr && !fill_done && !fill_claim)
+  else $error("slot or fill write from a faulted unit");
 
 endmodule

@@ -5,14 +5,15 @@ module ulm_mu_events
     parameter int SOURCES = 3,
     parameter int DEPTH   = 16
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                flush,
-    input  logic          [        SOURCES-1:0] in_valid,
-    input  ulm_event_t                          in_event[SOURCES],
-    output logic                                empty,
-    output logic          [$clog2(DEPTH+1)-1:0] level,
-           ulm_err_if.src                       err
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic [SOURCES-1:0] in_valid,
+    input ulm_event_t in_event[SOURCES],
+    output logic empty,
+    output logic [$clog2(DEPTH+1)-1:0] level,
+    output logic error,  // pointer or level failed parity
+    ulm_err_if.src err
 );
 
   localparam int PTR_W = $clog2(DEPTH);
@@ -33,17 +34,35 @@ module ulm_mu_events
   assign pop   = !empty;
 
   // POINTERS
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      write_ptr <= '0;
-      read_ptr  <= '0;
-      level     <= '0;
-    end else begin
-      write_ptr <= write_ptr + PTR_W'(pushes);
-      read_ptr  <= read_ptr + PTR_W'(pop);
-      level     <= level + pushes - LEVEL_W'(pop);
-    end
+  typedef struct packed {
+    logic [PTR_W-1:0]   write_ptr;
+    logic [PTR_W-1:0]   read_ptr;
+    logic [LEVEL_W-1:0] level;
+  } control_t;
+
+  control_t control;
+  control_t control_next;
+
+  always_comb begin
+    control_next.write_ptr = control.write_ptr + PTR_W'(pushes);
+    control_next.read_ptr  = control.read_ptr + PTR_W'(pop);
+    control_next.level     = control.level + pushes - LEVEL_W'(pop);
   end
+
+  ulm_mu_parity_reg #(
+      .WIDTH($bits(control_t))
+  ) u_control (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(flush),
+      .d    (control_next),
+      .q    (control),
+      .error(error)
+  );
+
+  assign write_ptr = control.write_ptr;
+  assign read_ptr  = control.read_ptr;
+  assign level     = control.level;
 
   // STORAGE
   always_ff @(posedge clk) begin

@@ -12,7 +12,8 @@ module ulm_mu_fifo #(
     output logic [          WIDTH-1:0] head,
     output logic                       empty,
     output logic                       full,
-    output logic [$clog2(DEPTH+1)-1:0] level
+    output logic [$clog2(DEPTH+1)-1:0] level,
+    output logic                       error       // pointer or level failed parity
 );
 
   localparam int PTR_W = $clog2(DEPTH);
@@ -27,17 +28,36 @@ module ulm_mu_fifo #(
   endfunction
 
   // POINTERS
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      write_ptr <= '0;
-      read_ptr  <= '0;
-      level     <= '0;
-    end else begin
-      if (push) write_ptr <= advance(write_ptr);
-      if (pop) read_ptr <= advance(read_ptr);
-      level <= level + LEVEL_W'(push) - LEVEL_W'(pop);
-    end
+  typedef struct packed {
+    logic [PTR_W-1:0]   write_ptr;
+    logic [PTR_W-1:0]   read_ptr;
+    logic [LEVEL_W-1:0] level;
+  } control_t;
+
+  control_t control;
+  control_t control_next;
+
+  always_comb begin
+    control_next = control;
+    if (push) control_next.write_ptr = advance(control.write_ptr);
+    if (pop) control_next.read_ptr = advance(control.read_ptr);
+    control_next.level = control.level + LEVEL_W'(push) - LEVEL_W'(pop);
   end
+
+  ulm_mu_parity_reg #(
+      .WIDTH($bits(control_t))
+  ) u_control (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(flush),
+      .d    (control_next),
+      .q    (control),
+      .error(error)
+  );
+
+  assign write_ptr = control.write_ptr;
+  assign read_ptr  = control.read_ptr;
+  assign level     = control.level;
 
   // STORAGE
   always_ff @(posedge clk) begin

@@ -1,14 +1,21 @@
-// Per-group mu and hit integrals over the bunches of one nibble.
+// Per-group mu and hit integrals over the bunches of one nibble, with parity per part.
 module ulm_mu_integ
   import ulm_pkg::*;
   import ulm_mu_pkg::*;
 (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  logic                                       clear,
-    input  ulm_mu_result_t                             in_result   [LANES],
-    output logic           [NUM_GROUPS-1:0][INT_W-1:0] mu_integral,
-    output logic           [NUM_GROUPS-1:0][INT_W-1:0] hit_integral
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic check,  // integrals in use
+    input ulm_mu_result_t in_result[LANES],
+    output logic [NUM_GROUPS-1:0][INT_W-1:0] mu_integral,
+    output logic [NUM_GROUPS-1:0][INT_W-1:0] hit_integral,
+    output logic [NUM_GROUPS-1:0] mu_poison,
+    output logic [NUM_GROUPS-1:0] hit_poison,
+    output logic event_valid,
+    output ulm_mu_parity_field_e event_field,
+    output logic [GROUP_W-1:0] event_group,
+    output logic [BUNCH_W-1:0] event_bunch
 );
 
   // LANE SELECT
@@ -18,6 +25,7 @@ module ulm_mu_integ
   logic [NUM_GROUPS-1:0] group_counts;
   logic [NUM_GROUPS-1:0][MU_W-1:0] mu_add;
   logic [NUM_GROUPS-1:0][HS_W-1:0] hs_add;
+  logic [NUM_GROUPS-1:0] gain_bad;
   logic [NUM_GROUPS-1:0] add_valid;
   logic [NUM_GROUPS-1:0][MU_W-1:0] mu_add_q;
   logic [NUM_GROUPS-1:0][HS_W-1:0] hs_add_q;
@@ -41,6 +49,19 @@ module ulm_mu_integ
     end
   end
 
+  // excluded words read their gain too
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      gain_bad[g] = 1'b0;
+      for (int l = 0; l < LANES; l++) begin
+        if (in_result[l].valid && in_result[l].side.gain_bad
+            && in_result[l].side.group == GROUP_W'(g)) begin
+          gain_bad[g] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) add_valid <= '0;
     else add_valid <= group_counts;
@@ -55,6 +76,8 @@ module ulm_mu_integ
   // Synthesis builds ripple adders. Each integral is therefore kept as a low part that takes
   // the lane value and a high part that takes the low part's carry one cycle later. The
   // outputs are exact two cycles after the lanes go idle, well before the integrals are read.
+  // The pending carry shares the low part's parity bit, because a flipped carry would move
+  // the high part without breaking its own parity.
   localparam int LOW_W = HS_W + 1;
   localparam int HIGH_W = INT_W - LOW_W;
 
@@ -65,25 +88,58 @@ module ulm_mu_integ
   logic [NUM_GROUPS-1:0][HIGH_W-1:0] hit_high;
   logic [NUM_GROUPS-1:0] hit_carry;
 
+  logic [NUM_GROUPS-1:0][LOW_W-1:0] mu_low_next;
+  logic [NUM_GROUPS-1:0][HIGH_W-1:0] mu_high_next;
+  logic [NUM_GROUPS-1:0] mu_carry_next;
+  logic [NUM_GROUPS-1:0][LOW_W-1:0] hit_low_next;
+  logic [NUM_GROUPS-1:0][HIGH_W-1:0] hit_high_next;
+  logic [NUM_GROUPS-1:0] hit_carry_next;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      mu_high_next[g]  = mu_high[g] + HIGH_W'(mu_carry[g]);
+      hit_high_next[g] = hit_high[g] + HIGH_W'(hit_carry[g]);
+      if (add_valid[g]) begin
+        {mu_carry_next[g], mu_low_next[g]} = (LOW_W + 1)'(mu_low[g]) + (LOW_W + 1)'(mu_add_q[g]);
+        {hit_carry_next[g], hit_low_next[g]} = (LOW_W + 1)'(hit_low[g]) + (LOW_W + 1)'(hs_add_q[g]);
+      end else begin
+        mu_low_next[g]    = mu_low[g];
+        hit_low_next[g]   = hit_low[g];
+        mu_carry_next[g]  = 1'b0;
+        hit_carry_next[g] = 1'b0;
+      end
+    end
+  end
+
+  logic [NUM_GROUPS-1:0] mu_low_parity;
+  logic [NUM_GROUPS-1:0] mu_high_parity;
+  logic [NUM_GROUPS-1:0] hit_low_parity;
+  logic [NUM_GROUPS-1:0] hit_high_parity;
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      mu_low    <= '0;
-      mu_high   <= '0;
-      mu_carry  <= '0;
-      hit_low   <= '0;
-      hit_high  <= '0;
-      hit_carry <= '0;
+      mu_low          <= '0;
+      mu_high         <= '0;
+      mu_carry        <= '0;
+      hit_low         <= '0;
+      hit_high        <= '0;
+      hit_carry       <= '0;
+      mu_low_parity   <= '0;
+      mu_high_parity  <= '0;
+      hit_low_parity  <= '0;
+      hit_high_parity <= '0;
     end else begin
+      mu_low    <= mu_low_next;
+      mu_high   <= mu_high_next;
+      mu_carry  <= mu_carry_next;
+      hit_low   <= hit_low_next;
+      hit_high  <= hit_high_next;
+      hit_carry <= hit_carry_next;
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        mu_high[g]  <= mu_high[g] + HIGH_W'(mu_carry[g]);
-        hit_high[g] <= hit_high[g] + HIGH_W'(hit_carry[g]);
-        if (add_valid[g]) begin
-          {mu_carry[g], mu_low[g]}   <= (LOW_W + 1)'(mu_low[g]) + (LOW_W + 1)'(mu_add_q[g]);
-          {hit_carry[g], hit_low[g]} <= (LOW_W + 1)'(hit_low[g]) + (LOW_W + 1)'(hs_add_q[g]);
-        end else begin
-          mu_carry[g]  <= 1'b0;
-          hit_carry[g] <= 1'b0;
-        end
+        mu_low_parity[g]   <= ^{mu_carry_next[g], mu_low_next[g]};
+        mu_high_parity[g]  <= ^mu_high_next[g];
+        hit_low_parity[g]  <= ^{hit_carry_next[g], hit_low_next[g]};
+        hit_high_parity[g] <= ^hit_high_next[g];
       end
     end
   end
@@ -93,6 +149,100 @@ module ulm_mu_integ
       mu_integral[g]  = {mu_high[g], mu_low[g]};
       hit_integral[g] = {hit_high[g], hit_low[g]};
     end
+  end
+
+  // PARITY CHECK
+  // Every part is checked in every cycle in which the integrals are in use, and a failure stays
+  // marked until the next clear.
+  logic [NUM_GROUPS-1:0] mu_error;
+  logic [NUM_GROUPS-1:0] hit_error;
+  logic [NUM_GROUPS-1:0] gain_failed;
+  logic [NUM_GROUPS-1:0] mu_failed;
+  logic [NUM_GROUPS-1:0] hit_failed;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      mu_error[g] = check && ((^{mu_carry[g], mu_low[g], mu_low_parity[g]})
+          || (^{mu_high[g], mu_high_parity[g]}));
+      hit_error[g] = check && ((^{hit_carry[g], hit_low[g], hit_low_parity[g]})
+          || (^{hit_high[g], hit_high_parity[g]}));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      gain_failed <= '0;
+      mu_failed   <= '0;
+      hit_failed  <= '0;
+    end else begin
+      gain_failed <= gain_failed | gain_bad;
+      mu_failed   <= mu_failed | mu_error;
+      hit_failed  <= hit_failed | hit_error;
+    end
+  end
+
+  assign mu_poison  = gain_failed | mu_failed | mu_error;
+  assign hit_poison = gain_failed | hit_failed | hit_error;
+
+  // PARITY EVENTS
+  // One event per word and nibble, at its first failure. Failures in one cycle are reported
+  // lowest first: gains, then mu integrals, then hit integrals. Only a double fault fails two.
+  logic [NUM_GROUPS-1:0] gain_new;
+  logic [NUM_GROUPS-1:0] mu_new;
+  logic [NUM_GROUPS-1:0] hit_new;
+  logic found;
+  ulm_mu_parity_field_e found_field;
+  logic [GROUP_W-1:0] found_group;
+  logic [BUNCH_W-1:0] found_bunch;
+
+  assign gain_new = gain_bad & ~gain_failed;
+  assign mu_new   = mu_error & ~mu_failed;
+  assign hit_new  = hit_error & ~hit_failed;
+
+  always_comb begin
+    found = 1'b0;
+    found_field = PARITY_GAIN;
+    found_group = '0;
+    found_bunch = '0;
+    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
+      if (hit_new[g]) begin
+        found = 1'b1;
+        found_field = PARITY_HIT_INTEGRAL;
+        found_group = GROUP_W'(g);
+      end
+    end
+    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
+      if (mu_new[g]) begin
+        found = 1'b1;
+        found_field = PARITY_MU_INTEGRAL;
+        found_group = GROUP_W'(g);
+      end
+    end
+    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
+      if (gain_new[g]) begin
+        found = 1'b1;
+        found_field = PARITY_GAIN;
+        found_group = GROUP_W'(g);
+      end
+    end
+    for (int l = LANES - 1; l >= 0; l--) begin
+      if (in_result[l].valid && in_result[l].side.gain_bad
+          && in_result[l].side.group == found_group) begin
+        found_bunch = in_result[l].side.bunch;
+      end
+    end
+    if (found_field != PARITY_GAIN) found_bunch = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) event_valid <= 1'b0;
+    else event_valid <= found;
+  end
+
+  always_ff @(posedge clk) begin
+    event_field <= found_field;
+    event_group <= found_group;
+    event_bunch <= found_bunch;
   end
 
 endmodule

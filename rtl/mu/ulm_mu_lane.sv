@@ -9,6 +9,7 @@ module ulm_mu_lane
     input  logic           [   NSIZE_W-1:0]             nsize,
     input  ulm_mu_value_t                               in_value,
     input  logic           [NUM_GROUPS-1:0][GAIN_W-1:0] gains,
+    input  logic           [NUM_GROUPS-1:0]             gain_parity,
     output ulm_mu_result_t                              out_result
 );
 
@@ -29,7 +30,8 @@ module ulm_mu_lane
           bunch: in_value.bunch,
           excluded: in_value.excluded,
           last: in_value.last,
-          zero: (in_value.zc == '0)
+          zero: (in_value.zc == '0),
+          gain_bad: 1'b0
       };
 
   ulm_mu_log #(
@@ -50,7 +52,9 @@ module ulm_mu_lane
   logic select_valid;
   logic [MU_W-1:0] select_mu;
   logic [GAIN_W-1:0] select_gain;
+  logic select_parity;
   ulm_mu_side_t select_side;
+  ulm_mu_side_t checked_side;
 
   always_ff @(posedge clk) begin
     if (!rst_n) select_valid <= 1'b0;
@@ -58,9 +62,16 @@ module ulm_mu_lane
   end
 
   always_ff @(posedge clk) begin
-    select_mu   <= log_mu;
+    select_mu <= log_mu;
     select_gain <= gains[log_side.group];
+    select_parity <= gain_parity[log_side.group];
     select_side <= log_side;
+  end
+
+  // GAIN CHECK
+  always_comb begin
+    checked_side = select_side;
+    checked_side.gain_bad = ^{select_gain, select_parity};
   end
 
   // GAIN
@@ -79,7 +90,7 @@ module ulm_mu_lane
       .in_valid   (select_valid),
       .in_a       (select_mu),
       .in_b       (select_gain),
-      .in_tag     (select_side),
+      .in_tag     (checked_side),
       .out_valid  (gain_valid),
       .out_product(product),
       .out_tag    (gain_side)

@@ -36,6 +36,7 @@ package ulm_mu_pkg;
     logic excluded;
     logic last;
     logic zero;  // N0 = 0
+    logic gain_bad;  // the group's gain failed parity when this value read it
   } ulm_mu_side_t;
 
   // gained mu of one group
@@ -44,6 +45,14 @@ package ulm_mu_pkg;
     logic [MU_W-1:0] mu;
     ulm_mu_side_t side;
   } ulm_mu_result_t;
+
+  // EV_PARITY fields of the mu unit
+  typedef enum logic [3:0] {
+    PARITY_GAIN = 4'd0,
+    PARITY_MU_INTEGRAL = 4'd1,
+    PARITY_HIT_INTEGRAL = 4'd2,
+    PARITY_STRAY = 4'd3
+  } ulm_mu_parity_field_e;
 
   // one bunch average on its way to the slot
   typedef struct packed {

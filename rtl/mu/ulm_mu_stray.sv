@@ -6,14 +6,20 @@ module ulm_mu_stray
     input  logic                             clk,
     input  logic                             rst_n,
     input  logic                             clear,
+    input  logic                             reinit,        // back to idle, mask and strikes kept
     input  logic                             start,
+    input  logic                             commit,        // nibble ends without a fault
     input  logic [NUM_GROUPS-1:0]            clean,
     input  logic [NUM_GROUPS-1:0][INT_W-1:0] mu_integral,
+    input  logic [NUM_GROUPS-1:0]            poisoned,      // integral failed parity
     input  logic [           3:0]            strikes,
     input  logic [           7:0]            fraction,
     input  logic [           5:0]            min_clean,
     output logic [NUM_GROUPS-1:0]            mask,
     output logic                             busy,
+    output logic                             ready,         // waiting for the commit
+    output logic                             illegal,
+    output logic                             parity_event,
     output logic                             mismatch
 );
 
@@ -66,37 +72,70 @@ module ulm_mu_stray
   logic high_carry;
   logic low_borrow;
   logic [NUM_GROUPS-1:0] in_band;
+  logic in_band_parity;
   logic update_enable;
 
   // CONTROL
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      state <= S_IDLE;
-      step  <= '0;
-    end else begin
-      case (state)
-        S_IDLE: begin
-          step <= '0;
-          if (start) state <= S_RANK;
-        end
-        S_RANK: begin
-          step <= step + STEP_W'(1);
-          if (step == STEP_W'(RANK_STEPS - 1)) state <= S_SELECT;
-        end
-        S_SELECT: state <= S_PRODUCTS;
-        S_PRODUCTS: state <= S_HALVES;
-        S_HALVES: state <= S_LIMIT;
-        S_LIMIT: state <= S_BOUNDS_LOW;
-        S_BOUNDS_LOW: state <= S_BOUNDS_HIGH;
-        S_BOUNDS_HIGH: state <= S_BAND;
-        S_BAND: state <= S_UPDATE;
-        S_UPDATE: state <= S_IDLE;
-        default: state <= S_IDLE;
-      endcase
-    end
+  typedef struct packed {
+    state_e state;
+    logic [STEP_W-1:0] step;
+  } control_t;
+
+  control_t control;
+  control_t control_next;
+  logic control_error;
+
+  always_comb begin
+    control_next = control;
+    case (state)
+      S_IDLE: begin
+        control_next.step = '0;
+        if (start) control_next.state = S_RANK;
+      end
+      S_RANK: begin
+        control_next.step = step + STEP_W'(1);
+        if (step == STEP_W'(RANK_STEPS - 1)) control_next.state = S_SELECT;
+      end
+      S_SELECT: control_next.state = S_PRODUCTS;
+      S_PRODUCTS: control_next.state = S_HALVES;
+      S_HALVES: control_next.state = S_LIMIT;
+      S_LIMIT: control_next.state = S_BOUNDS_LOW;
+      S_BOUNDS_LOW: control_next.state = S_BOUNDS_HIGH;
+      S_BOUNDS_HIGH: control_next.state = S_BAND;
+      S_BAND: control_next.state = S_UPDATE;
+      S_UPDATE: if (commit) control_next.state = S_IDLE;
+      default: control_next.state = S_IDLE;
+    endcase
   end
 
-  assign busy = (state != S_IDLE);
+  ulm_mu_parity_reg #(
+      .WIDTH($bits(control_t)),
+      .RESET({S_IDLE, STEP_W'(0)})
+  ) u_control (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(clear || reinit),
+      .d    (control_next),
+      .q    (control),
+      .error(control_error)
+  );
+
+  assign state = control.state;
+  assign step  = control.step;
+  assign busy  = (state != S_IDLE);
+  assign ready = (state == S_UPDATE);
+
+  // The step stays at RANK_STEPS from the select to the update.
+  always_comb begin
+    illegal = control_error;
+    case (state)
+      S_IDLE, S_RANK: ;
+      S_SELECT, S_PRODUCTS, S_HALVES, S_LIMIT, S_BOUNDS_LOW, S_BOUNDS_HIGH, S_BAND, S_UPDATE:
+      if (step != STEP_W'(RANK_STEPS)) illegal = 1'b1;
+      default: illegal = 1'b1;
+    endcase
+    if (state == S_RANK && step >= STEP_W'(RANK_STEPS)) illegal = 1'b1;
+  end
 
   // CLEAN GROUPS
   logic [COUNT_W-1:0] count_now;
@@ -106,11 +145,16 @@ module ulm_mu_stray
     for (int g = 0; g < NUM_GROUPS; g++) count_now = count_now + COUNT_W'(clean[g]);
   end
 
+  logic clean_parity;
+
   always_ff @(posedge clk) begin
     if (state == S_IDLE && start) begin
+      logic enable;
+      enable = (count_now != '0) && (COUNT_W'(min_clean) <= count_now);
       clean_q       <= clean;
       clean_count   <= count_now;
-      update_enable <= (count_now != '0) && (COUNT_W'(min_clean) <= count_now);
+      update_enable <= enable;
+      clean_parity  <= ^{clean, count_now, enable};
     end
   end
 
@@ -156,15 +200,21 @@ module ulm_mu_stray
     end
   end
 
+  logic [NUM_GROUPS-1:0] rank_parity;
+
   always_ff @(posedge clk) begin
     if (state == S_IDLE) begin
       for (int g = 0; g < NUM_GROUPS; g++) rank[g] <= '0;
+      rank_parity <= '0;
     end else if (compare_valid) begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
         logic [RANK_W-1:0] count;
+        logic [RANK_W-1:0] total;
         count = '0;
         for (int c = 0; c < COMPARE_LANES; c++) count = count + RANK_W'(below[g][c]);
-        rank[g] <= rank[g] + count;
+        total = rank[g] + count;
+        rank[g] <= total;
+        rank_parity[g] <= ^total;
       end
     end
   end
@@ -185,6 +235,12 @@ module ulm_mu_stray
     for (int g = 0; g < NUM_GROUPS; g++) begin
       if (clean_q[g] && rank[g] == target) median_now = median_now | mu_integral[g];
     end
+  end
+
+  logic median_parity;
+
+  always_ff @(posedge clk) begin
+    if (state == S_SELECT) median_parity <= ^median_now;
   end
 
   always_ff @(posedge clk) begin
@@ -216,14 +272,45 @@ module ulm_mu_stray
             - (HALF_W + 1)'(half_width[INT_W-1:HALF_W]) - (HALF_W + 1)'(low_borrow);
       end
       S_BAND: begin
+        logic [NUM_GROUPS-1:0] band;
         for (int g = 0; g < NUM_GROUPS; g++) begin
-          in_band[g] <= (BOUND_W'(mu_integral[g]) >= band_low)
+          band[g] = (BOUND_W'(mu_integral[g]) >= band_low)
               && (BOUND_W'(mu_integral[g]) <= band_high);
         end
+        in_band <= band;
+        in_band_parity <= ^band;
       end
       default:  ;
     endcase
   end
+
+  // WORKING STATE CHECK
+  // Each word is checked in the states that read it. A failure, or a clean group whose
+  // integral fails parity during the run, skips the update of this readout.
+  logic [NUM_GROUPS-1:0] rank_error;
+  logic working_error;
+  logic working_failed;
+  logic skip;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) rank_error[g] = ^{rank[g], rank_parity[g]};
+    working_error = 1'b0;
+    if (busy && ^{clean_q, clean_count, update_enable, clean_parity}) working_error = 1'b1;
+    if ((state == S_RANK || state == S_SELECT) && (rank_error != '0)) working_error = 1'b1;
+    if ((state == S_PRODUCTS || state == S_BOUNDS_LOW || state == S_BOUNDS_HIGH)
+        && ^{median, median_parity}) begin
+      working_error = 1'b1;
+    end
+    if (state == S_UPDATE && ^{in_band, in_band_parity}) working_error = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || reinit || (state == S_IDLE)) working_failed <= 1'b0;
+    else if (working_error) working_failed <= 1'b1;
+  end
+
+  assign parity_event = working_error && !working_failed;
+  assign skip = working_failed || working_error || ((poisoned & clean_q) != '0);
 
   // STRIKE UPDATE
   stray_t current;
@@ -253,7 +340,7 @@ module ulm_mu_stray
     end
   end
 
-  assign write = clear || (state == S_UPDATE && update_enable);
+  assign write = clear || (state == S_UPDATE && commit && update_enable && !skip);
 
   ulm_tmr_reg #(
       .WIDTH($bits(stray_t))

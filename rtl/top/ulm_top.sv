@@ -40,6 +40,7 @@ module ulm_top
   ulm_err_if err_mu ();
   ulm_err_if err_ag ();
   ulm_err_if err_fmt ();
+  ulm_rcv_if rcv_mu ();
   ulm_bist_if #(.NUM_RAMS(NUM_PORTS)) bist_prx ();
   ulm_bist_if #(.NUM_RAMS(NUM_BANKS)) bist_acc ();
   ulm_bist_if #(.NUM_RAMS(NUM_REC_SLOTS)) bist_fmt ();
@@ -125,8 +126,17 @@ module ulm_top
       .fill (fill),
       .slot (slot_mu),
       .err  (err_mu),
-      .stat (stat)
+      .stat (stat),
+      .rcv  (rcv_mu)
   );
+
+  // The error manager's side of the recovery port is not connected yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic mu_fault_report;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rcv_mu.reinit   = 1'b0;
+  assign mu_fault_report = ^{rcv_mu.fault, rcv_mu.timeout, rcv_mu.tag};
 
   ulm_afterglow u_afterglow (
       .clk  (clk),

@@ -1,6 +1,7 @@
 // Smoke test of the mu unit against a bunch-level model over a few nibbles.
 module tb_mu;
   import ulm_pkg::*;
+  import ulm_mu_pkg::*;
 
   localparam int ORBIT = 80;
   localparam int NSIZE = 8;
@@ -16,6 +17,7 @@ module tb_mu;
   localparam int SWEEP_NIBBLE = 5;
   localparam int SHORT_NIBBLE = 2;  // crossings of 11 cycles
   localparam int STRAY_MASK_BIT = 4 * NUM_GROUPS + STRAY_GROUP;  // mask above the counters
+  localparam int PROGRESS_MARGIN = 32;  // crossings beyond the orbit from readout start to idle
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -30,6 +32,7 @@ module tb_mu;
   ulm_slot_if slot ();
   ulm_err_if err ();
   ulm_stat_if stat ();
+  ulm_rcv_if rcv ();
 
   ulm_mu dut (
       .clk  (clk),
@@ -41,7 +44,8 @@ module tb_mu;
       .fill (fill),
       .slot (slot),
       .err  (err),
-      .stat (stat)
+      .stat (stat),
+      .rcv  (rcv)
   );
 
   int errors = 0;
@@ -86,6 +90,24 @@ module tb_mu;
   int disagree_addr = -1;
   logic [5*NUM_GROUPS-1:0] upset;  // stray mask and strike counters
   int crossing_cycles = NUM_PHASES;  // 11 while the sequencer skips the free phase
+
+  // INJECTED FAULTS
+  int bad_gain_group = -1;  // gain copy failing parity for the whole readout
+  int poison_mu_group = -1;  // integral failing parity during the readout
+  int poison_hit_group = -1;
+  bit stray_frozen = 1'b0;  // the unit faults, so the stray state keeps its values
+  bit suppress_done = 1'b0;  // readout never ends, which stalls the unit
+  bit fault_expected = 1'b0;
+  logic [31:0] expect_parity_a[$];  // in order of arrival
+  logic [NUM_GROUPS-1:0][GAIN_W-1:0] upset_gains;
+  logic [NUM_GROUPS-1:0][17:0] upset_low;
+  logic [NUM_GROUPS-1:0][13:0] upset_high;
+  logic [8:0] upset_control;
+  logic [2:0] upset_count;
+  int got_parity;
+  logic [31:0] got_parity_a[$];
+  logic [31:0] got_parity_b[$];
+  logic [NTAG_W-1:0] got_parity_tag[$];
 
   `include "ulm_log_reference.svh"
 
@@ -145,7 +167,9 @@ module tb_mu;
           expect_int[2*g] += longint'(value);
           expect_int[2*g+1] += longint'(hs[b][g]);
         end
-        if (nibble_valid[g]) begin
+        if (g == bad_gain_group) begin
+          untrusted = 1'b1;
+        end else if (nibble_valid[g]) begin
           if (word_out || zc[b][g] == 0) untrusted = 1'b1;
           if (!word_out && zc[b][g] == 0) saturated = 1'b1;
           if (!word_out && zc[b][g] != 0) begin
@@ -164,11 +188,20 @@ module tb_mu;
       if (saturated) expect_saturated++;
     end
 
+    if (bad_gain_group >= 0) begin
+      expect_int[2*bad_gain_group]   = longint'(INT_POISON);
+      expect_int[2*bad_gain_group+1] = longint'(INT_POISON);
+    end
+    if (poison_mu_group >= 0) expect_int[2*poison_mu_group] = longint'(INT_POISON);
+    if (poison_hit_group >= 0) expect_int[2*poison_hit_group+1] = longint'(INT_POISON);
+
     // stray update
+    if (stray_frozen) return;
     clean_count = 0;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       clean[g] = cfg_bus.cfg.group_enable[g] && !port_flags[g/GROUPS_PER_PORT]
-          && !port_excluded[g/GROUPS_PER_PORT] && !nib_bad;
+          && !port_excluded[g/GROUPS_PER_PORT] && !nib_bad && g != bad_gain_group
+          && g != poison_mu_group && g != poison_hit_group;
       if (clean[g]) begin
         clean_values.push_back(expect_int[2*g]);
         clean_count++;
@@ -270,6 +303,11 @@ module tb_mu;
       done_cycle = cycles;
     end
     if (rst_n && rdo.done) readout_end_cycle = cycles;
+    if (rst_n && rcv.fault && !fault_expected) begin
+      errors++;
+      $error("unexpected fault, timeout %0b", rcv.timeout);
+      fault_expected = 1'b1;
+    end
     if (rst_n && err.valid) begin
       case (err.ev.code)
         EV_EXCLUDED:  got_excluded++;
@@ -277,6 +315,12 @@ module tb_mu;
         EV_COEF_LOAD: begin
           got_coef_events++;
           coef_event_addr = int'(err.ev.a);
+        end
+        EV_PARITY: begin
+          got_parity++;
+          got_parity_a.push_back(err.ev.a);
+          got_parity_b.push_back(err.ev.b);
+          got_parity_tag.push_back(err.ev.tag);
         end
         default: begin
           errors++;
@@ -306,7 +350,7 @@ module tb_mu;
       rdo.port_flags = port_flags;
       rdo.nib_bad = nib_bad;
       rdo.valid = 1'b0;
-      rdo.done = readout && bunch == ORBIT - 1 && phase == 10;
+      rdo.done = readout && bunch == ORBIT - 1 && phase == 10 && !suppress_done;
       if (readout && phase >= 2 && phase < 2 + NUM_PORTS) begin
         int port;
         port = phase - 2;
@@ -406,6 +450,18 @@ module tb_mu;
         worst_latency = done_cycle - readout_end_cycle;
       end
     end
+    if (got_parity_a != expect_parity_a) begin
+      errors++;
+      $error("nibble %0d: %0d parity events, expected %0d", nibble, got_parity,
+             expect_parity_a.size());
+    end
+    foreach (got_parity_a[i]) begin
+      if (got_parity_b[i] != 0 || got_parity_tag[i] != NTAG_W'(nibble)) begin
+        errors++;
+        $error("nibble %0d: parity event a %h b %h tag %0d", nibble, got_parity_a[i],
+               got_parity_b[i], got_parity_tag[i]);
+      end
+    end
     if (got_excluded != expect_excluded || got_saturated != expect_saturated) begin
       errors++;
       $error("nibble %0d: %0d excluded and %0d saturated events, expected %0d and %0d", nibble,
@@ -425,7 +481,224 @@ module tb_mu;
     got_done = 0;
     got_excluded = 0;
     got_saturated = 0;
+    got_parity = 0;
+    got_parity_a.delete();
+    got_parity_b.delete();
+    got_parity_tag.delete();
     for (int i = 0; i < 2 * NUM_GROUPS; i++) got_int[i] = -1;
+  endtask
+
+  // FAULT SCENARIOS
+  // An upset is a force released at once, so the register keeps the flipped value until its
+  // next write, as after a real flip.
+  function automatic logic [31:0] parity_address(input int field, input int group);
+    return {4'(UNIT_MU), 4'(field), 24'(group)};
+  endfunction
+
+  task automatic readout(input int nibble);
+    for (int b = 0; b < ORBIT; b++) begin
+      crossing(b, 1'b1, 1'b0, (nibble + 1) % NUM_MAPS, 1'b0, nibble % NUM_MAPS, 1'b1, '0, 1'b0);
+    end
+  endtask
+
+  task automatic healthy_nibble(input int nibble);
+    int slot_index;
+    slot_index = offered_slot;
+    make_data(nibble);
+    model_nibble('0, 1'b0);
+    clear_observed();
+    readout(nibble);
+    idle_crossings(GAP_CROSSINGS, (nibble + 1) % NUM_MAPS);
+    check_nibble(nibble, 1'b1, slot_index);
+    offered_slot = 1 - offered_slot;
+    expect_parity_a.delete();
+    if (!stat.mu_idle) begin
+      errors++;
+      $error("mu unit not idle after nibble %0d", nibble);
+    end
+  endtask
+
+  task automatic upset_gain(input int group, input int bit_index);
+    @(negedge clk);
+    upset_gains = dut.gains;
+    upset_gains[group][bit_index] = !upset_gains[group][bit_index];
+    force dut.gains = upset_gains;
+    release dut.gains;
+  endtask
+
+  task automatic wait_bunch(input int bunch);
+    @(negedge clk iff (rdo.valid && int'(rdo.bunch) == bunch));
+  endtask
+
+  // The faulted nibble keeps its correct slot writes up to the fault and writes nothing after.
+  task automatic check_faulted(input int nibble, input bit timeout, input int min_writes,
+                               input int max_writes);
+    if (!rcv.fault || rcv.timeout != timeout || int'(rcv.tag) != nibble % NUM_MAPS) begin
+      errors++;
+      $error("nibble %0d: fault %0b timeout %0b tag %0d, expected fault, timeout %0b, tag %0d",
+             nibble, rcv.fault, rcv.timeout, rcv.tag, timeout, nibble % NUM_MAPS);
+    end
+    if (got_writes < min_writes || got_writes > max_writes || got_int_writes != 0
+        || got_done != 0) begin
+      errors++;
+      $error(
+          "nibble %0d faulted: %0d slot writes (%0d to %0d expected), %0d integral writes, %0d done",
+          nibble, got_writes, min_writes, max_writes, got_int_writes, got_done);
+    end
+    for (int b = 0; b < got_writes && b < ORBIT; b++) begin
+      if (got_addr[b] != b || got_raw[b] != expect_raw[b] || got_flag[b] != expect_flag[b]) begin
+        errors++;
+        $error(
+            "nibble %0d faulted, write %0d: bunch %0d raw %0d flag %0d, expected raw %0d flag %0d",
+            nibble, b, got_addr[b], got_raw[b], got_flag[b], expect_raw[b], expect_flag[b]);
+      end
+    end
+    $display("nibble %0d: faulted (timeout %0b) after %0d slot writes", nibble, rcv.timeout,
+             got_writes);
+  endtask
+
+  // The reinit returns the unit to idle in the next cycle with its stray state kept.
+  task automatic reinit_unit(input int nibble);
+    @(negedge clk);
+    rcv.reinit = 1'b1;
+    @(negedge clk);
+    rcv.reinit = 1'b0;
+    if (rcv.fault || dut.state != dut.S_IDLE || dut.u_stray.busy) begin
+      errors++;
+      $error("nibble %0d: unit not idle after the reinit", nibble);
+    end
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (dut.stray_mask[g] != stray_mask[g]) begin
+        errors++;
+        $error("nibble %0d: stray mask bit %0d changed by the fault", nibble, g);
+      end
+    end
+    fault_expected = 1'b0;
+  endtask
+
+  task automatic fault_scenarios();
+    int nibble;
+    int count;
+    nibble = NIBBLES;
+
+    // upset gain copy: every bunch untrusted, the group left out and its integrals poisoned
+    upset_gain(9, 3);
+    bad_gain_group = 9;
+    expect_parity_a.push_back(parity_address(PARITY_GAIN, 9));
+    healthy_nibble(nibble++);
+    bad_gain_group = -1;
+
+    // the reload after the restart orbit repairs the copy
+    healthy_nibble(nibble++);
+
+    // upset integrals, and one copy of the progress counter that must not fault the unit
+    poison_mu_group  = 3;
+    poison_hit_group = 20;
+    expect_parity_a.push_back(parity_address(PARITY_MU_INTEGRAL, 3));
+    expect_parity_a.push_back(parity_address(PARITY_HIT_INTEGRAL, 20));
+    fork
+      healthy_nibble(nibble++);
+      begin
+        wait_bunch(40);
+        upset_low = dut.u_integ.mu_low;
+        upset_low[3][5] = !upset_low[3][5];
+        force dut.u_integ.mu_low = upset_low;
+        release dut.u_integ.mu_low;
+        wait_bunch(50);
+        upset_high = dut.u_integ.hit_high;
+        upset_high[20][0] = !upset_high[20][0];
+        force dut.u_integ.hit_high = upset_high;
+        release dut.u_integ.hit_high;
+        wait_bunch(60);
+        force dut.u_guard.u_crossings.g_copy[0].u_copy.state = '1;
+        release dut.u_guard.u_crossings.g_copy[0].u_copy.state;
+      end
+    join
+    poison_mu_group  = -1;
+    poison_hit_group = -1;
+    healthy_nibble(nibble++);
+
+    // S_RUN flipped to S_FINISH in the middle of the readout
+    make_data(nibble);
+    stray_frozen = 1'b1;
+    model_nibble('0, 1'b0);
+    clear_observed();
+    fault_expected = 1'b1;
+    fork
+      readout(nibble);
+      begin
+        wait_bunch(40);
+        upset_control = dut.u_control.q;
+        upset_control[8] = !upset_control[8];
+        force dut.u_control.q = upset_control;
+        release dut.u_control.q;
+      end
+    join
+    idle_crossings(GAP_CROSSINGS, (nibble + 1) % NUM_MAPS);
+    check_faulted(nibble, 1'b0, 30, 40);
+    stray_frozen = 1'b0;
+    reinit_unit(nibble++);
+    healthy_nibble(nibble++);
+
+    // a readout that never ends passes the progress bound
+    make_data(nibble);
+    stray_frozen = 1'b1;
+    model_nibble('0, 1'b0);
+    clear_observed();
+    fault_expected = 1'b1;
+    suppress_done  = 1'b1;
+    readout(nibble);
+    suppress_done = 1'b0;
+    count = ORBIT;
+    while (!rcv.fault && count < ORBIT + 2 * PROGRESS_MARGIN) begin
+      idle_crossings(1, (nibble + 1) % NUM_MAPS);
+      count++;
+    end
+    if (count < ORBIT + PROGRESS_MARGIN || count > ORBIT + PROGRESS_MARGIN + 2) begin
+      errors++;
+      $error("nibble %0d: timeout after %0d crossings, expected %0d", nibble, count,
+             ORBIT + PROGRESS_MARGIN + 1);
+    end
+    check_faulted(nibble, 1'b1, ORBIT, ORBIT);
+    // the gain load after the restart orbit waits for the fault, so give it time to finish
+    idle_crossings(GAP_CROSSINGS, (nibble + 1) % NUM_MAPS);
+    stray_frozen = 1'b0;
+    reinit_unit(nibble++);
+    healthy_nibble(nibble++);
+
+    // unreachable stray state while the integrals are written
+    make_data(nibble);
+    stray_frozen = 1'b1;
+    model_nibble('0, 1'b0);
+    clear_observed();
+    fault_expected = 1'b1;
+    fork
+      readout(nibble);
+      begin
+        @(negedge clk iff dut.u_stray.busy);
+        force dut.u_stray.u_control.q = '1;
+        release dut.u_stray.u_control.q;
+      end
+    join
+    idle_crossings(GAP_CROSSINGS, (nibble + 1) % NUM_MAPS);
+    check_faulted(nibble, 1'b0, ORBIT, ORBIT);
+    stray_frozen = 1'b0;
+    reinit_unit(nibble++);
+    healthy_nibble(nibble++);
+
+    // a counter upset while no nibble is in processing is reported with the last tag
+    fault_expected = 1'b1;
+    @(negedge clk);
+    upset_count = dut.u_read_count.q ^ 3'b100;
+    force dut.u_read_count.q = upset_count;
+    release dut.u_read_count.q;
+    idle_crossings(2, (nibble + 1) % NUM_MAPS);
+    if (!rcv.fault || rcv.timeout || int'(rcv.tag) != (nibble - 1) % NUM_MAPS) begin
+      errors++;
+      $error("idle upset: fault %0b timeout %0b tag %0d", rcv.fault, rcv.timeout, rcv.tag);
+    end
+    reinit_unit(nibble);
+    healthy_nibble(nibble++);
   endtask
 
   // STIMULUS
@@ -467,6 +740,7 @@ module tb_mu;
     coef.ack = 1'b0;
     coef.rdata = '0;
     coef.disagree = 1'b0;
+    rcv.reinit = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
 
@@ -540,6 +814,8 @@ module tb_mu;
         end
       end
     end
+
+    fault_scenarios();
 
     $display("latency from readout done to fill done %0d cycles, worst input buffer level %0d",
              worst_latency, dut.u_checker.worst_level);
