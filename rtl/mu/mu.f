@@ -2,6 +2,7 @@ rtl/mu/ulm_mu_log_table_pkg.sv
 rtl/mu/ulm_mu_pkg.sv
 rtl/mu/ulm_mu_parity_reg.sv
 rtl/mu/ulm_mu_guard.sv
+rtl/mu/ulm_mu_gains.sv
 rtl/mu/ulm_mu_fifo.sv
 rtl/mu/ulm_mu_mult.sv
 rtl/mu/ulm_mu_events.sv

@@ -22,7 +22,6 @@ module ulm_mu
   localparam int BUFFER_W = $clog2(BUFFER_DEPTH + 1);
   localparam int EVENT_DEPTH = 16;
   localparam int EVENT_SOURCES = 5;
-  localparam int GAIN_INDEX_W = $clog2(GAIN_WORDS);
   localparam int INT_INDEX_W = 6;  // 2g: mu integral, 2g+1: hit integral
   localparam int SLOT_ID_W = $clog2(NUM_REC_SLOTS);
   // Cycles from the last value entering a lane to its slot write, with margin.
@@ -53,55 +52,20 @@ module ulm_mu
   assign restart = flush || reinit;
   assign stopped = fault || illegal || overdue;
 
-  // SCHEDULE AND RUN START
-  typedef struct packed {
-    logic run_seen;
-    logic restart_prev;  // previous crossing was in a run's restart orbit
-    logic load_pending;
-    logic [NTAG_W-1:0] pending_tag;
-  } schedule_t;
-
-  schedule_t schedule;
-  schedule_t schedule_next;
+  // RUN START AND GAIN COPY
   logic run_start;
-  logic load_pending;
-  logic [NTAG_W-1:0] pending_tag;
-  logic load_start;
   logic nibble_start;
+  logic gains_ready;
+  logic loading;
+  logic gains_illegal;
+  logic [NUM_GROUPS-1:0][GAIN_W-1:0] gains;
+  logic [NUM_GROUPS-1:0] gain_parity;
+  logic coef_event;
+  ulm_event_t coef_event_data;
   // A disagreeing copy is repaired by the refresh and has no event code of its own.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [6:0] copy_mismatch;
+  logic [5:0] copy_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    schedule_next = schedule;
-    if (ctx.xing) begin
-      schedule_next.run_seen     = ctx.ctx.run;
-      schedule_next.restart_prev = ctx.ctx.restart && ctx.ctx.run;
-    end
-    // only a run's restart orbit counts, since the store may hold no coefficients before
-    if (ctx.xing && schedule.restart_prev && ctx.ctx.run && !ctx.ctx.restart) begin
-      schedule_next.load_pending = 1'b1;
-      schedule_next.pending_tag  = ctx.ctx.tag;
-    end else if (load_start && !nibble_start) begin
-      schedule_next.load_pending = 1'b0;
-    end
-  end
-
-  ulm_tmr_reg #(
-      .WIDTH($bits(schedule_t))
-  ) u_schedule (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .we      (1'b1),
-      .wdata   (schedule_next),
-      .q       (schedule),
-      .mismatch(copy_mismatch[0])
-  );
-
-  assign run_start = ctx.xing && ctx.ctx.run && !schedule.run_seen;
-  assign load_pending = schedule.load_pending;
-  assign pending_tag = schedule.pending_tag;
 
   // NIBBLE STATE
   typedef struct packed {
@@ -170,6 +134,31 @@ module ulm_mu
   assign readout_done = control.readout_done;
   assign int_index = control.int_index;
   assign stray_start = (state == S_RUN) && drained && !fault;
+
+  // GAINS
+  ulm_mu_gains u_gains (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .xing        (ctx.xing),
+      .run         (ctx.ctx.run),
+      .restart     (ctx.ctx.restart),
+      .tag         (ctx.ctx.tag),
+      .flush       (flush),
+      .nibble_start(nibble_start),
+      .start_tag   (rdo.tag),
+      .nibble_end  (nibble_end),
+      .unit_free   ((state == S_IDLE) || fault),
+      .run_start   (run_start),
+      .gains_ready (gains_ready),
+      .loading     (loading),
+      .gains       (gains),
+      .gain_parity (gain_parity),
+      .event_valid (coef_event),
+      .event_data  (coef_event_data),
+      .illegal     (gains_illegal),
+      .mismatch    (copy_mismatch[0]),
+      .coef        (coef)
+  );
 
   // NIBBLE CONTEXT
   typedef struct packed {
@@ -275,85 +264,6 @@ module ulm_mu
   assign fill.claim     = claim_pending && !fault;
   assign fill.claim_tag = tag;
 
-  // GAIN LOAD
-  // Load the working copy after each restart orbit, once the previous readout is finished,
-  // so that the next readout never waits on the store. A readout that finds no fresh copy
-  // loads one first and holds its words in the input buffer meanwhile. A faulted unit still
-  // loads, because a load takes longer than the gap between the reinit and the readout.
-  typedef struct packed {
-    logic loading;
-    logic load_abort;
-    logic gains_ready;
-    logic [GAIN_INDEX_W-1:0] gain_index;
-  } loader_t;
-
-  loader_t loader;
-  loader_t loader_next;
-  logic loading;
-  logic load_abort;
-  logic gains_ready;
-  logic [NTAG_W-1:0] load_tag;
-  logic [GAIN_INDEX_W-1:0] gain_index;
-  logic [NUM_GROUPS-1:0][GAIN_W-1:0] gains;
-  logic [NUM_GROUPS-1:0] gain_parity;
-
-  assign load_start = !loading && !flush
-      && (nibble_start ? !gains_ready : (load_pending && (state == S_IDLE || fault)));
-
-  always_comb begin
-    loader_next = loader;
-    if (load_start) begin
-      loader_next = '{loading: 1'b1, load_abort: 1'b0, gains_ready: 1'b0, gain_index: '0};
-    end else begin
-      if (flush || nibble_end) loader_next.gains_ready = 1'b0;
-      if (flush && loading) loader_next.load_abort = 1'b1;
-      if (loading && coef.ack) begin
-        loader_next.gain_index = gain_index + GAIN_INDEX_W'(1);
-        if (load_abort || flush || gain_index == GAIN_INDEX_W'(GAIN_WORDS - 1)) begin
-          loader_next = '{
-              loading: 1'b0,
-              load_abort: 1'b0,
-              gains_ready: !(load_abort || flush),
-              gain_index: '0
-          };
-        end
-      end
-    end
-  end
-
-  ulm_tmr_reg #(
-      .WIDTH($bits(loader_t))
-  ) u_loader (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .we      (1'b1),
-      .wdata   (loader_next),
-      .q       (loader),
-      .mismatch(copy_mismatch[3])
-  );
-
-  assign loading     = loader.loading;
-  assign load_abort  = loader.load_abort;
-  assign gains_ready = loader.gains_ready;
-  assign gain_index  = loader.gain_index;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) load_tag <= '0;
-    else if (load_start) load_tag <= nibble_start ? rdo.tag : pending_tag;
-  end
-
-  always_ff @(posedge clk) begin
-    if (loading && coef.ack) begin
-      gains[2*gain_index]         <= coef.rdata[GAIN_W-1:0];
-      gains[2*gain_index+1]       <= coef.rdata[2*GAIN_W-1:GAIN_W];
-      gain_parity[2*gain_index]   <= ^coef.rdata[GAIN_W-1:0];
-      gain_parity[2*gain_index+1] <= ^coef.rdata[2*GAIN_W-1:GAIN_W];
-    end
-  end
-
-  assign coef.req  = loading;
-  assign coef.addr = COEF_ADDR_W'(COEF_GAIN_BASE) + COEF_ADDR_W'(gain_index);
-
   // READOUT INPUT
   logic read_valid;
   ulm_hdata_t read_data;
@@ -447,7 +357,7 @@ module ulm_mu
       .we      (1'b1),
       .wdata   (port_excluded_next),
       .q       (port_excluded),
-      .mismatch(copy_mismatch[4])
+      .mismatch(copy_mismatch[3])
   );
 
   // INPUT FIFO
@@ -715,7 +625,7 @@ module ulm_mu
       .ready       (stray_ready),
       .illegal     (stray_illegal),
       .parity_event(stray_parity_event),
-      .mismatch    (copy_mismatch[5])
+      .mismatch    (copy_mismatch[4])
   );
 
   // EVENTS
@@ -727,8 +637,8 @@ module ulm_mu
   logic [$clog2(EVENT_DEPTH+1)-1:0] event_level;  // for the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign event_valid[0] = loading && coef.ack && coef.disagree;
-  assign event_data[0] = '{code: EV_COEF_LOAD, tag: load_tag, a: 32'(coef.addr), b: '0};
+  assign event_valid[0] = coef_event;
+  assign event_data[0] = coef_event_data;
   assign event_valid[1] = word_valid && word_excluded;
   assign event_data[1] = '{code: EV_EXCLUDED, tag: tag, a: 32'({word_port, word_bunch}), b: '0};
   assign event_valid[2] = sat_valid;
@@ -765,8 +675,8 @@ module ulm_mu
 
   // ILLEGAL STATES
   // Besides the parity failures, these combinations cannot occur: the stray update runs only
-  // while the integrals are written, the integral index moves only in S_WRITE, a claim is
-  // answered before a slot is held, and a load ends with its index back at 0.
+  // while the integrals are written, the integral index moves only in S_WRITE, and a claim is
+  // answered before a slot is held.
   always_comb begin
     illegal = control_error || read_count_error || buffered_error || drain_error
         || next_bunch_error || order_error || input_error || events_error || stray_illegal;
@@ -775,9 +685,7 @@ module ulm_mu
     if (state != S_WRITE && int_index != '0) illegal = 1'b1;
     if (stray_busy && (state == S_IDLE || state == S_RUN)) illegal = 1'b1;
     if (claim_pending && slot_held) illegal = 1'b1;
-    if (loading && gains_ready) illegal = 1'b1;
-    if (load_abort && !loading) illegal = 1'b1;
-    if (!loading && gain_index != '0) illegal = 1'b1;
+    if (gains_illegal) illegal = 1'b1;
   end
 
   // FAULT AND PROGRESS
@@ -796,7 +704,7 @@ module ulm_mu
       .overdue  (overdue),
       .fault    (fault),
       .timeout  (timeout),
-      .mismatch (copy_mismatch[6])
+      .mismatch (copy_mismatch[5])
   );
 
   assign rcv.fault = fault;

@@ -520,10 +520,10 @@ module tb_mu;
 
   task automatic upset_gain(input int group, input int bit_index);
     @(negedge clk);
-    upset_gains = dut.gains;
+    upset_gains = dut.u_gains.gains;
     upset_gains[group][bit_index] = !upset_gains[group][bit_index];
-    force dut.gains = upset_gains;
-    release dut.gains;
+    force dut.u_gains.gains = upset_gains;
+    release dut.u_gains.gains;
   endtask
 
   task automatic wait_bunch(input int bunch);
