@@ -784,8 +784,9 @@ when a state is unreachable, or when one of these combinations occurs:
 
 The unit is busy from a readout start until it is idle again, and while it loads gains. It faults with
 ``timeout`` set (``EV_TIMEOUT``) when it has been busy for more than L + 32 crossings. A healthy unit
-needs L crossings for a readout and about 100 cycles after it, and a few crossings for a gain load. The progress counter and
-the fault state are held in three copies, so one flipped bit neither raises nor hides a fault.
+needs L crossings for a readout and about 100 cycles after it, and a few crossings for a gain load.
+The progress counter and the fault state are held in three copies, so one flipped bit neither raises
+nor hides a fault.
 
 While the fault is raised, the unit writes no bunch word, integral, claim or fill done, does not
 apply the stray update, accepts no readout start and holds its state. It still loads gains and sends
@@ -793,7 +794,7 @@ its queued events. The fault, ``timeout`` and the tag (that of the last readout 
 until the reinit. A soft reset clears the working state but not the fault.
 
 In the cycle after the reinit pulse the unit is idle and has cleared its working state: input FIFO,
-unpack buffer, lanes' results in flight, bunch and integral accumulators, parity flags, counters and
+unpack buffer, values in the lanes, bunch and integral accumulators, parity flags, counters and
 event queue. The stray mask, strike counts and gain working copy are kept. The copy is kept because a
 load takes longer than the gap between the reinit and the readout, and a corrupted gain is still
 caught by its parity. A readout may start in the crossing after the reinit.

@@ -443,12 +443,17 @@ module ulm_mu
   end
 
   // LOG AND GAIN LANES
+  // A soft reset or reinit also drops the values in flight, so none reaches the next readout.
+  logic lane_rst_n;
+
+  assign lane_rst_n = rst_n && !restart;
+
   ulm_mu_result_t result[LANES];
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     ulm_mu_lane u_lane (
         .clk        (clk),
-        .rst_n      (rst_n),
+        .rst_n      (lane_rst_n),
         .in_valid   (BUFFER_W'(l) < issued),
         .nsize      (nsize),
         .in_value   (buffer[l]),

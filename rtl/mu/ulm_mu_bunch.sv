@@ -290,7 +290,7 @@ module ulm_mu_bunch
       .TAG_W  ($bits(ulm_mu_bunch_t))
   ) u_average (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (rst_n && !clear),
       .in_valid   (recip_valid),
       .in_a       (recip_sum),
       .in_b       (recip),
