@@ -699,6 +699,30 @@ module tb_mu;
     end
     reinit_unit(nibble);
     healthy_nibble(nibble++);
+
+    // a reinit three cycles after the fault, while the lanes still hold values, and the next
+    // readout right after it
+    make_data(nibble);
+    stray_frozen = 1'b1;
+    model_nibble('0, 1'b0);
+    clear_observed();
+    fault_expected = 1'b1;
+    fork
+      for (int b = 0; b <= ORBIT / 2; b++) begin
+        crossing(b, 1'b1, 1'b0, (nibble + 1) % NUM_MAPS, 1'b0, nibble % NUM_MAPS, 1'b1, '0, 1'b0);
+      end
+      begin
+        @(negedge clk iff (rdo.valid && int'(rdo.bunch) == ORBIT / 2 && rdo.port == 3'(NUM_PORTS - 1)));
+        upset_control = dut.u_control.q;
+        upset_control[8] = !upset_control[8];
+        force dut.u_control.q = upset_control;
+        release dut.u_control.q;
+      end
+    join
+    check_faulted(nibble, 1'b0, ORBIT / 2 - 8, ORBIT / 2);
+    stray_frozen = 1'b0;
+    reinit_unit(nibble++);
+    healthy_nibble(nibble++);
   endtask
 
   // STIMULUS
