@@ -167,3 +167,10 @@ otherwise.
        The reinit keeps the gain copy, and a faulted unit still loads, so the copy is ready before
        the next nibble boundary.
      - ``tb_mu`` waits for the load before its reinit after the stalled readout
+   * - R3-mu-6
+     - The log lanes and the average multiplier kept their values over a soft reset or reinit. A
+       readout starting within about 15 cycles would have received them as its first values.
+     - moderate
+     - Their valid pipelines are cleared by the soft reset and the reinit, and the multiplier's by
+       the clear of the bunch stage.
+     - ``tb_mu`` (reinit three cycles after a fault, next readout right after it)
