@@ -402,8 +402,9 @@ module tb_ctrl;
     foreach (exp_ev[i]) exp_ev[i] = 0;
   endfunction
 
-  // Orbit start bookkeeping for a crossing whose bunch becomes next_bunch
-  function automatic advance_t advance(seq_state_t s, int next_bunch);
+  // Orbit start bookkeeping for a crossing whose bunch becomes next_bunch. An orbit start made by
+  // a jump in a run neither ends the nibble nor lets a command act.
+  function automatic advance_t advance(seq_state_t s, int next_bunch, bit jumped = 1'b0);
     advance_t a;
     a.s = s;
     a.acted = 1'b0;
@@ -416,6 +417,7 @@ module tb_ctrl;
     a.s.index = s.index + 1;
     a.s.restart = 1'b0;
     a.s.discard = 1'b0;
+    if (jumped && s.run) return a;
     if (s.run && a.s.index >= nibble_orbits()) begin
       a.s.nibble = s.nibble + 1;
       a.s.index = 0;
@@ -667,7 +669,7 @@ module tb_ctrl;
           marked.nib_bad = 1'b1;
         end
         jump_here = 1'b1;
-        next = advance(marked, (shadow[RegBcOffset] & 32'hFFF) % length);
+        next = advance(marked, (shadow[RegBcOffset] & 32'hFFF) % length, 1'b1);
         expectations.delete();
         $display("%0t model: jump at crossing %0d, bunch %0d -> %0d", $time, model_crossing,
                  cur.bunch, next.s.bunch);

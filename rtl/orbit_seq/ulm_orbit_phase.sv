@@ -58,16 +58,20 @@ module ulm_orbit_phase
   /* verilator lint_on PINCONNECTEMPTY */
 
   // STROBE CHECK
+  typedef struct packed {
+    logic                        episode;
+    logic                        cand_valid;
+    logic [PHASE_W-1:0]          cand_phase;
+    logic signed [BALANCE_W-1:0] balance;  // strobes minus crossings since alignment, saturating
+  } relock_t;
+
+  relock_t                     relock_q;
+  relock_t                     relock_d;
   logic                        relocking;
   logic                        mismatch;
   logic                        aligned;
-  logic                        episode;
-  logic                        cand_valid;
-  logic        [  PHASE_W-1:0] cand_phase;
   logic                        relock_now;
   logic                        relock_late;
-
-  // Strobes minus crossings since the last aligned crossing, saturating
   logic signed [BALANCE_W-1:0] balance;
   logic signed [BALANCE_W-1:0] balance_now;
 
@@ -76,8 +80,10 @@ module ulm_orbit_phase
   assign aligned = xing && bx_strobe;
   assign mismatch = state_q.locked && !relocking &&
       ((bx_strobe && state_q.phase != '0) || (xing && !bx_strobe));
-  assign strobe_first = mismatch && !episode;
-  assign relock_now = mismatch && bx_strobe && cand_valid && (cand_phase == state_q.phase);
+  assign strobe_first = mismatch && !relock_q.episode;
+  assign relock_now = mismatch && bx_strobe && relock_q.cand_valid &&
+      (relock_q.cand_phase == state_q.phase);
+  assign balance = relock_q.balance;
 
   // A strobe shifted later by more than half a crossing shows the phase of an early one. Holding
   // leaves the balance as it is and skipping adds one crossing, so the balance picks the direction
@@ -89,29 +95,36 @@ module ulm_orbit_phase
     else relock_late = state_q.phase <= PHASE_W'(LAST_LATE);
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      episode    <= 1'b0;
-      cand_valid <= 1'b0;
-      cand_phase <= '0;
-      balance    <= '0;
-    end else begin
-      if (aligned && !relocking) balance <= '0;
-      else if (bx_strobe && state_q.locked && !xing && balance != BALANCE_MAX)
-        balance <= balance + 1'b1;
-      else if (xing && !bx_strobe && balance != BALANCE_MIN) balance <= balance - 1'b1;
+  always_comb begin
+    relock_d = relock_q;
+    if (aligned && !relocking) relock_d.balance = '0;
+    else if (bx_strobe && state_q.locked && !xing && balance != BALANCE_MAX)
+      relock_d.balance = balance + 1'b1;
+    else if (xing && !bx_strobe && balance != BALANCE_MIN) relock_d.balance = balance - 1'b1;
 
-      if (mismatch) episode <= 1'b1;
-      else if (aligned && !relocking) episode <= 1'b0;
+    if (mismatch) relock_d.episode = 1'b1;
+    else if (aligned && !relocking) relock_d.episode = 1'b0;
 
-      if (relock_now || aligned) begin
-        cand_valid <= 1'b0;
-      end else if (mismatch && bx_strobe) begin
-        cand_valid <= 1'b1;
-        cand_phase <= state_q.phase;
-      end
+    if (relock_now || aligned) begin
+      relock_d.cand_valid = 1'b0;
+    end else if (mismatch && bx_strobe) begin
+      relock_d.cand_valid = 1'b1;
+      relock_d.cand_phase = state_q.phase;
     end
   end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ulm_tmr_reg #(
+      .WIDTH($bits(relock_t))
+  ) u_relock (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (relock_d),
+      .q       (relock_q),
+      .mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // PHASE ADVANCE
   always_comb begin

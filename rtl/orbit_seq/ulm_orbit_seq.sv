@@ -86,6 +86,24 @@ module ulm_orbit_seq (
   localparam int MOD_STEPS = BUNCH_W / MOD_STEP_BITS;
   localparam int MOD_COUNT_W = $clog2(MOD_STEPS + 1);
 
+  typedef struct packed {
+    logic [LEN_W-1:0] orbit_len;
+    logic [LEN_W-1:0] half_len;
+    logic [LEN_W-1:0] expect_bunch;
+    logic [LEN_W-1:0] close_bunch;
+    logic [OIN_W-1:0] nibble_last;
+  } geom_t;
+
+  localparam geom_t GEOM_RESET = '{
+      orbit_len: SLOTS_LEN,
+      half_len: SLOTS_LEN >> 1,
+      expect_bunch: SLOTS_LEN - 1'b1,
+      close_bunch: '0,
+      nibble_last: '0
+  };
+
+  geom_t            geom_q;
+  geom_t            geom_d;
   logic [LEN_W-1:0] orbit_len;
   logic [LEN_W-1:0] half_len;
   logic [LEN_W-1:0] offset_mod;
@@ -106,149 +124,230 @@ module ulm_orbit_seq (
   assign expect_in = (offset_mod == '0) ? orbit_len - 1'b1 : offset_mod - 1'b1;
   assign close_sum = expect_in + half_len;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      orbit_len    <= SLOTS_LEN;
-      half_len     <= SLOTS_LEN >> 1;
-      nibble_last  <= '0;
-      expect_bunch <= SLOTS_LEN - 1'b1;
-      close_bunch  <= '0;
-    end else begin
-      orbit_len    <= len_in;
-      half_len     <= len_in >> 1;
-      nibble_last  <= (OIN_W'(1) << cfg.cfg.nibble_size) - 1'b1;
-      expect_bunch <= expect_in;
-      close_bunch  <= (close_sum >= orbit_len) ? close_sum - orbit_len : close_sum;
-    end
+  always_comb begin
+    geom_d.orbit_len    = len_in;
+    geom_d.half_len     = len_in >> 1;
+    geom_d.nibble_last  = (OIN_W'(1) << cfg.cfg.nibble_size) - 1'b1;
+    geom_d.expect_bunch = expect_in;
+    geom_d.close_bunch  = (close_sum >= orbit_len) ? close_sum - orbit_len : close_sum;
   end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ulm_tmr_reg #(
+      .WIDTH($bits(geom_t)),
+      .RESET(GEOM_RESET)
+  ) u_geom (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (geom_d),
+      .q       (geom_q),
+      .mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign orbit_len    = geom_q.orbit_len;
+  assign half_len     = geom_q.half_len;
+  assign expect_bunch = geom_q.expect_bunch;
+  assign close_bunch  = geom_q.close_bunch;
+  assign nibble_last  = geom_q.nibble_last;
 
   // BC OFFSET MODULO
   // Long division by the orbit length, two offset bits per cycle, restarted on any change.
-  logic [BUNCH_W-1:0] mod_offset;
-  logic [LEN_W-1:0] mod_len;
-  logic [BUNCH_W-1:0] mod_bits;  // offset bits not yet shifted in
-  logic [LEN_W-1:0] mod_rem;
+  typedef struct packed {
+    logic [BUNCH_W-1:0]     offset;  // offset being divided
+    logic [LEN_W-1:0]       len;
+    logic [BUNCH_W-1:0]     bits;    // offset bits not yet shifted in
+    logic [LEN_W-1:0]       rem;
+    logic [MOD_COUNT_W-1:0] left;
+    logic [LEN_W-1:0]       result;
+  } mod_t;
+
+  localparam mod_t MOD_RESET = '{len: SLOTS_LEN, default: '0};
+
+  mod_t             mod_q;
+  mod_t             mod_d;
   logic [LEN_W-1:0] mod_rem_next;
-  logic [MOD_COUNT_W-1:0] mod_left;
 
   always_comb begin
-    mod_rem_next = mod_rem;
+    mod_rem_next = mod_q.rem;
     for (int i = 0; i < MOD_STEP_BITS; i++) begin
-      mod_rem_next = {mod_rem_next[LEN_W-2:0], mod_bits[BUNCH_W-1-i]};
-      if (mod_rem_next >= mod_len) mod_rem_next = mod_rem_next - mod_len;
+      mod_rem_next = {mod_rem_next[LEN_W-2:0], mod_q.bits[BUNCH_W-1-i]};
+      if (mod_rem_next >= mod_q.len) mod_rem_next = mod_rem_next - mod_q.len;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mod_offset <= '0;
-      mod_len    <= SLOTS_LEN;
-      mod_bits   <= '0;
-      mod_rem    <= '0;
-      mod_left   <= '0;
-      offset_mod <= '0;
-    end else if (cfg.cfg.bc_offset != mod_offset || len_in != mod_len) begin
-      mod_offset <= cfg.cfg.bc_offset;
-      mod_len    <= len_in;
-      mod_bits   <= cfg.cfg.bc_offset;
-      mod_rem    <= '0;
-      mod_left   <= MOD_COUNT_W'(MOD_STEPS);
-    end else if (mod_left != '0) begin
-      mod_bits <= mod_bits << MOD_STEP_BITS;
-      mod_rem  <= mod_rem_next;
-      mod_left <= mod_left - 1'b1;
+  always_comb begin
+    mod_d = mod_q;
+    if (cfg.cfg.bc_offset != mod_q.offset || len_in != mod_q.len) begin
+      mod_d.offset = cfg.cfg.bc_offset;
+      mod_d.len    = len_in;
+      mod_d.bits   = cfg.cfg.bc_offset;
+      mod_d.rem    = '0;
+      mod_d.left   = MOD_COUNT_W'(MOD_STEPS);
+    end else if (mod_q.left != '0) begin
+      mod_d.bits = mod_q.bits << MOD_STEP_BITS;
+      mod_d.rem  = mod_rem_next;
+      mod_d.left = mod_q.left - 1'b1;
     end else begin
-      offset_mod <= mod_rem;
+      mod_d.result = mod_q.rem;
     end
   end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ulm_tmr_reg #(
+      .WIDTH($bits(mod_t)),
+      .RESET(MOD_RESET)
+  ) u_mod (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (mod_d),
+      .q       (mod_q),
+      .mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign offset_mod = mod_q.result;
 
   // CROSSING PLAN
   // The counters hold for at least ten cycles before a crossing ends, so everything derived
   // from them alone is registered here and settled when the crossing ends.
-  logic [   LEN_W-1:0] bunch_wide;
-  logic [   LEN_W-1:0] bunch_inc;
-  logic [   LEN_W-1:0] delta_diff;
-  logic [   LEN_W-1:0] delta;
-  logic [ BUNCH_W-1:0] plan_bunch_inc;
-  logic                plan_orbit_last;
-  logic                plan_nibble_end;
-  logic                plan_at_expect;
-  logic                plan_at_close;
-  logic                plan_on_time;
-  logic                plan_late;
-  logic                plan_early;
-  logic [ ORBIT_W-1:0] plan_orbit_inc;
-  logic [NIBBLE_W-1:0] plan_nibble_inc;
+  typedef struct packed {
+    logic [BUNCH_W-1:0]  bunch_inc;
+    logic                orbit_last;
+    logic                nibble_end;
+    logic                at_expect;
+    logic                at_close;
+    logic                on_time;
+    logic                late;
+    logic                early;
+    logic [ORBIT_W-1:0]  orbit_inc;
+    logic [NIBBLE_W-1:0] nibble_inc;
+  } plan_t;
+
+  plan_t            plan_q;
+  plan_t            plan_d;
+  logic [LEN_W-1:0] bunch_wide;
+  logic [LEN_W-1:0] bunch_inc;
+  logic [LEN_W-1:0] delta_diff;
+  logic [LEN_W-1:0] delta;
 
   assign bunch_wide = LEN_W'(count_q.bunch);
   assign bunch_inc  = bunch_wide + 1'b1;
   assign delta_diff = bunch_wide - expect_bunch;
   assign delta      = (bunch_wide >= expect_bunch) ? delta_diff : delta_diff + orbit_len;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      plan_bunch_inc  <= '0;
-      plan_orbit_last <= 1'b0;
-      plan_nibble_end <= 1'b0;
-      plan_at_expect  <= 1'b0;
-      plan_at_close   <= 1'b0;
-      plan_on_time    <= 1'b0;
-      plan_late       <= 1'b0;
-      plan_early      <= 1'b0;
-      plan_orbit_inc  <= '0;
-      plan_nibble_inc <= '0;
-    end else begin
-      plan_bunch_inc  <= BUNCH_W'(bunch_inc);
-      plan_orbit_last <= (bunch_inc >= orbit_len);
-      plan_nibble_end <= (count_q.orbit_in_nibble >= nibble_last);
-      plan_at_expect  <= (bunch_wide == expect_bunch);
-      plan_at_close   <= (bunch_wide == close_bunch);
-      plan_on_time    <= (delta == '0);
-      plan_late       <= (delta != '0) && (delta <= half_len);
-      plan_early      <= (delta > half_len);
-      plan_orbit_inc  <= count_q.orbit + 1'b1;
-      plan_nibble_inc <= count_q.nibble + 1'b1;
-    end
+  always_comb begin
+    plan_d.bunch_inc  = BUNCH_W'(bunch_inc);
+    plan_d.orbit_last = (bunch_inc >= orbit_len);
+    plan_d.nibble_end = (count_q.orbit_in_nibble >= nibble_last);
+    plan_d.at_expect  = (bunch_wide == expect_bunch);
+    plan_d.at_close   = (bunch_wide == close_bunch);
+    plan_d.on_time    = (delta == '0);
+    plan_d.late       = (delta != '0) && (delta <= half_len);
+    plan_d.early      = (delta > half_len);
+    plan_d.orbit_inc  = count_q.orbit + 1'b1;
+    plan_d.nibble_inc = count_q.nibble + 1'b1;
   end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ulm_tmr_reg #(
+      .WIDTH($bits(plan_t))
+  ) u_plan (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (plan_d),
+      .q       (plan_q),
+      .mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // COMMANDS IN THIS CROSSING
-  logic bcr_seen;
-  logic ecr_pend;
-  logic nstart_pend;
-  logic sreset_pend;
-  logic strobe_pend;
-  logic act_now;
+  typedef struct packed {
+    logic first_cross;  // the crossing after lock, which keeps the reset counts
+    logic bcr_seen;
+    logic strobe_pend;
+    logic ecr;
+    logic nstart;
+    logic sreset;
+    logic soft_reset;   // context pulse
+  } pend_t;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bcr_seen    <= 1'b0;
-      strobe_pend <= 1'b0;
-    end else if (cross_end) begin
-      bcr_seen    <= 1'b0;
-      strobe_pend <= 1'b0;
+  localparam pend_t PEND_RESET = '{first_cross: 1'b1, default: '0};
+
+  pend_t pend_q;
+  pend_t pend_d;
+  logic  bcr_seen;
+  logic  ecr_pend;
+  logic  nstart_pend;
+  logic  sreset_pend;
+  logic  strobe_pend;
+  logic  first_cross;
+  logic  act_now;
+  logic  soft_reset_next;
+
+  // A BCR pulse in the last cycle of a crossing still belongs to that crossing, and a command
+  // that arrives in the cycle where pending commands act is kept for the next orbit.
+  always_comb begin
+    pend_d = pend_q;
+    if (cross_end) begin
+      pend_d.bcr_seen    = 1'b0;
+      pend_d.strobe_pend = 1'b0;
+      pend_d.first_cross = 1'b0;
     end else begin
-      if (fast.bcr && locked) bcr_seen <= 1'b1;
-      if (strobe_first) strobe_pend <= 1'b1;
+      if (fast.bcr && locked) pend_d.bcr_seen = 1'b1;
+      if (strobe_first) pend_d.strobe_pend = 1'b1;
     end
+
+    if (fast.ecr) pend_d.ecr = 1'b1;
+    else if (cross_end && act_now) pend_d.ecr = 1'b0;
+    if (fast.nibble_start) pend_d.nstart = 1'b1;
+    else if (cross_end && act_now) pend_d.nstart = 1'b0;
+    if (fast.soft_reset) pend_d.sreset = 1'b1;
+    else if (cross_end && act_now) pend_d.sreset = 1'b0;
+
+    pend_d.soft_reset = cross_end && soft_reset_next;
   end
 
-  // A command that arrives in the cycle where pending commands act is kept for the next orbit.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ecr_pend    <= 1'b0;
-      nstart_pend <= 1'b0;
-      sreset_pend <= 1'b0;
-    end else begin
-      if (fast.ecr) ecr_pend <= 1'b1;
-      else if (cross_end && act_now) ecr_pend <= 1'b0;
-      if (fast.nibble_start) nstart_pend <= 1'b1;
-      else if (cross_end && act_now) nstart_pend <= 1'b0;
-      if (fast.soft_reset) sreset_pend <= 1'b1;
-      else if (cross_end && act_now) sreset_pend <= 1'b0;
-    end
-  end
+  /* verilator lint_off PINCONNECTEMPTY */
+  ulm_tmr_reg #(
+      .WIDTH($bits(pend_t)),
+      .RESET(PEND_RESET)
+  ) u_pend (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (pend_d),
+      .q       (pend_q),
+      .mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign bcr_seen    = pend_q.bcr_seen;
+  assign strobe_pend = pend_q.strobe_pend;
+  assign ecr_pend    = pend_q.ecr;
+  assign nstart_pend = pend_q.nstart;
+  assign sreset_pend = pend_q.sreset;
+  assign first_cross = pend_q.first_cross;
 
   // BCR CHECK
+  typedef struct packed {
+    logic              found_cur;
+    logic              found_next;
+    logic              expect_valid;
+    logic              expect_run;
+    logic [NTAG_W-1:0] expect_tag;
+    logic [31:0]       expect_pos;
+    logic              early_pend;
+    logic              early_run;
+    logic [31:0]       early_pos;
+    logic              anomaly;
+  } check_t;
+
+  check_t            check_q;
+  check_t            check_d;
   logic              bcr_now;
   logic              strobe_now;
   logic              on_time;
@@ -256,16 +355,6 @@ module ulm_orbit_seq (
   logic              is_early;
   logic              at_expect;
   logic              at_close;
-  logic              found_cur;
-  logic              found_next;
-  logic              expect_valid;
-  logic              expect_run;
-  logic [NTAG_W-1:0] expect_tag;
-  logic [      31:0] expect_pos;
-  logic              early_pend;
-  logic              early_run;
-  logic [      31:0] early_pos;
-  logic              anomaly;
   logic              defer;
   logic              adopt;
   logic              flag_early;
@@ -276,77 +365,78 @@ module ulm_orbit_seq (
   logic              flag_strobe;
   logic [      31:0] here_pos;
 
-  // A BCR pulse in the last cycle of a crossing still belongs to that crossing.
   assign bcr_now = locked && (bcr_seen || fast.bcr);
   assign strobe_now = strobe_pend || strobe_first;
   assign here_pos = {OFFSET_W'(count_q.orbit_in_nibble), count_q.bunch};
-  assign at_expect = plan_at_expect;
-  assign at_close = plan_at_close;
-  assign on_time = bcr_now && plan_on_time;
-  assign is_late = bcr_now && plan_late;
-  assign is_early = bcr_now && plan_early;
+  assign at_expect = plan_q.at_expect;
+  assign at_close = plan_q.at_close;
+  assign on_time = bcr_now && plan_q.on_time;
+  assign is_late = bcr_now && plan_q.late;
+  assign is_early = bcr_now && plan_q.early;
 
   // An adoption is deferred while the flywheel count puts the next crossing in a restart orbit.
   // An on-time BCR would not move the count, so it ends the anomaly instead.
-  assign adopt = bcr_now && anomaly && !on_time && !defer;
+  assign adopt = bcr_now && check_q.anomaly && !on_time && !defer;
   assign flag_late = is_late && count_q.run;
-  assign flag_missing = at_close && expect_valid && !found_cur && !is_late && !on_time && expect_run;
+  assign flag_missing = at_close && check_q.expect_valid && !check_q.found_cur && !is_late &&
+      !on_time && check_q.expect_run;
   assign flag_jump = adopt && count_q.run;
   assign flag_strobe = strobe_now && count_q.run;
 
   // An early flag waits for its expected crossing, so that it carries the tag of that nibble. The
   // adopting BCR moves the count past that crossing, so its own early flag is raised at once.
-  assign flag_early = early_pend && (at_expect || adopt) && early_run;
+  assign flag_early = check_q.early_pend && (at_expect || adopt) && check_q.early_run;
   assign flag_early_adopt = adopt && is_early && count_q.run;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      found_cur    <= 1'b0;
-      found_next   <= 1'b0;
-      expect_valid <= 1'b0;
-      expect_run   <= 1'b0;
-      expect_tag   <= '0;
-      expect_pos   <= '0;
-      early_pend   <= 1'b0;
-      early_run    <= 1'b0;
-      early_pos    <= '0;
-      anomaly      <= 1'b0;
+  always_comb begin
+    check_d = check_q;
+    if (cross_end && adopt) begin
+      check_d.found_cur    = 1'b1;
+      check_d.found_next   = 1'b0;
+      check_d.expect_valid = 1'b1;
+      check_d.expect_run   = count_q.run;
+      check_d.expect_tag   = count_q.nibble[NTAG_W-1:0];
+      check_d.expect_pos   = here_pos;
+      check_d.early_pend   = 1'b0;
+      check_d.anomaly      = 1'b0;
     end else if (cross_end) begin
-      if (adopt) begin
-        found_cur    <= 1'b1;
-        found_next   <= 1'b0;
-        expect_valid <= 1'b1;
-        expect_run   <= count_q.run;
-        expect_tag   <= count_q.nibble[NTAG_W-1:0];
-        expect_pos   <= here_pos;
-        early_pend   <= 1'b0;
-        anomaly      <= 1'b0;
-      end else begin
-        if (at_expect) begin
-          found_cur    <= found_next || on_time;
-          found_next   <= 1'b0;
-          expect_valid <= 1'b1;
-          expect_run   <= count_q.run;
-          expect_tag   <= count_q.nibble[NTAG_W-1:0];
-          expect_pos   <= here_pos;
-        end else if (is_late) begin
-          found_cur <= 1'b1;
-        end else if (is_early) begin
-          found_next <= 1'b1;
-        end
-
-        if (at_expect) early_pend <= 1'b0;
-        if (is_early && (!early_pend || at_expect)) begin
-          early_pend <= 1'b1;
-          early_run  <= count_q.run;
-          early_pos  <= here_pos;
-        end
-
-        if (is_early || is_late || flag_missing) anomaly <= 1'b1;
-        else if (on_time) anomaly <= 1'b0;
+      if (at_expect) begin
+        check_d.found_cur    = check_q.found_next || on_time;
+        check_d.found_next   = 1'b0;
+        check_d.expect_valid = 1'b1;
+        check_d.expect_run   = count_q.run;
+        check_d.expect_tag   = count_q.nibble[NTAG_W-1:0];
+        check_d.expect_pos   = here_pos;
+      end else if (is_late) begin
+        check_d.found_cur = 1'b1;
+      end else if (is_early) begin
+        check_d.found_next = 1'b1;
       end
+
+      if (at_expect) check_d.early_pend = 1'b0;
+      if (is_early && (!check_q.early_pend || at_expect)) begin
+        check_d.early_pend = 1'b1;
+        check_d.early_run  = count_q.run;
+        check_d.early_pos  = here_pos;
+      end
+
+      if (is_early || is_late || flag_missing) check_d.anomaly = 1'b1;
+      else if (on_time) check_d.anomaly = 1'b0;
     end
   end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ulm_tmr_reg #(
+      .WIDTH($bits(check_t))
+  ) u_check (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (check_d),
+      .q       (check_q),
+      .mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // NEXT CROSSING
   logic               orbit_start;
@@ -354,21 +444,22 @@ module ulm_orbit_seq (
   logic               run_change;
   logic               run_start;
   logic               new_nibble;
-  logic               first_cross;
   logic [BUNCH_W-1:0] bunch_next;
-  logic               soft_reset_next;
   logic               restart_ahead;
 
   // Restart orbit by the flywheel count, for the adoption deferral
-  assign restart_ahead = (plan_nibble_end && count_q.run) || (!first_cross &&
+  assign restart_ahead = (plan_q.nibble_end && count_q.run) || (!first_cross &&
       cfg.ctrl.run_enable && (!count_q.run || nstart_pend || sreset_pend));
-  assign defer = plan_orbit_last ? restart_ahead : (count_q.restart && count_q.run);
+  assign defer = plan_q.orbit_last ? restart_ahead : (count_q.restart && count_q.run);
 
-  assign bunch_next = adopt ? BUNCH_W'(offset_mod) : (plan_orbit_last ? '0 : plan_bunch_inc);
+  // The crossing data of a jump has already left with its own context, so an orbit start made by
+  // a jump in a run neither ends the nibble nor lets a command act. The nibble of the jump goes on
+  // to the next orbit start and is marked in its remaining crossings.
+  assign bunch_next = adopt ? BUNCH_W'(offset_mod) : (plan_q.orbit_last ? '0 : plan_q.bunch_inc);
   assign orbit_start = (bunch_next == '0);
-  assign boundary = orbit_start && plan_nibble_end && count_q.run;
+  assign boundary = orbit_start && plan_q.nibble_end && count_q.run && !flag_jump;
   assign run_change = (cfg.ctrl.run_enable != count_q.run);
-  assign act_now = orbit_start && !boundary && !first_cross &&
+  assign act_now = orbit_start && !flag_jump && !boundary && !first_cross &&
       (ecr_pend || nstart_pend || sreset_pend || run_change);
   assign run_start = act_now && run_change && cfg.ctrl.run_enable;
   // Outside a run there are no nibbles, and a run stop wins over a nibble start or soft reset.
@@ -380,10 +471,10 @@ module ulm_orbit_seq (
     count_d = count_q;
     if (cross_end && !first_cross) begin
       count_d.bunch = bunch_next;
-      if (orbit_start) count_d.orbit = (act_now && ecr_pend) ? '0 : plan_orbit_inc;
+      if (orbit_start) count_d.orbit = (act_now && ecr_pend) ? '0 : plan_q.orbit_inc;
       if (act_now) count_d.run = cfg.ctrl.run_enable;
       if (new_nibble) begin
-        count_d.nibble          = plan_nibble_inc;
+        count_d.nibble          = plan_q.nibble_inc;
         count_d.orbit_in_nibble = '0;
         count_d.restart         = 1'b1;
         count_d.discard         = !boundary;
@@ -400,18 +491,8 @@ module ulm_orbit_seq (
     end
   end
 
-  // The first crossing after lock keeps the reset counts, so the first nibble is nibble 0.
-  always_ff @(posedge clk) begin
-    if (!rst_n) first_cross <= 1'b1;
-    else if (cross_end) first_cross <= 1'b0;
-  end
-
   // CONTEXT
-  always_ff @(posedge clk) begin
-    if (!rst_n) ctx.soft_reset <= 1'b0;
-    else ctx.soft_reset <= cross_end && soft_reset_next;
-  end
-
+  assign ctx.soft_reset  = pend_q.soft_reset;
   assign ctx.phase       = phase;
   assign ctx.xing        = xing;
   assign ctx.ctx.bunch   = count_q.bunch;
@@ -468,13 +549,13 @@ module ulm_orbit_seq (
     push_ev[SLOT_JUMP] = '{EV_BCR_JUMP, next_tag, '0, here_pos};
 
     slot_push[SLOT_EARLY] = cross_end && !first_cross && flag_early;
-    push_ev[SLOT_EARLY] = '{EV_BCR_EARLY, count_q.nibble[NTAG_W-1:0], '0, early_pos};
+    push_ev[SLOT_EARLY] = '{EV_BCR_EARLY, count_q.nibble[NTAG_W-1:0], '0, check_q.early_pos};
 
     slot_push[SLOT_LATE] = cross_end && !first_cross && flag_late;
-    push_ev[SLOT_LATE] = '{EV_BCR_LATE, expect_tag, '0, here_pos};
+    push_ev[SLOT_LATE] = '{EV_BCR_LATE, check_q.expect_tag, '0, here_pos};
 
     slot_push[SLOT_MISSING] = cross_end && !first_cross && flag_missing;
-    push_ev[SLOT_MISSING] = '{EV_BCR_MISSING, expect_tag, '0, expect_pos};
+    push_ev[SLOT_MISSING] = '{EV_BCR_MISSING, check_q.expect_tag, '0, check_q.expect_pos};
 
     slot_push[SLOT_EARLY_ADOPT] = cross_end && !first_cross && flag_early_adopt;
     push_ev[SLOT_EARLY_ADOPT] = '{EV_BCR_EARLY, count_q.nibble[NTAG_W-1:0], '0, here_pos};
@@ -487,18 +568,36 @@ module ulm_orbit_seq (
     end
   end
 
+  // Only the valid bits are triplicated. An event waits here for at most seven cycles.
+  logic [NUM_EV_SLOTS-1:0] slot_valid_d;
+
+  always_comb begin
+    slot_valid_d = slot_valid;
+    for (int i = 0; i < NUM_EV_SLOTS; i++) begin
+      if (slot_push[i]) slot_valid_d[i] = 1'b1;
+      else if (slot_pop[i]) slot_valid_d[i] = 1'b0;
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ulm_tmr_reg #(
+      .WIDTH(NUM_EV_SLOTS)
+  ) u_slot_valid (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (slot_valid_d),
+      .q       (slot_valid),
+      .mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slot_valid <= '0;
       for (int i = 0; i < NUM_EV_SLOTS; i++) slot_ev[i] <= '0;
     end else begin
       for (int i = 0; i < NUM_EV_SLOTS; i++) begin
-        if (slot_push[i]) begin
-          slot_valid[i] <= 1'b1;
-          slot_ev[i]    <= push_ev[i];
-        end else if (slot_pop[i]) begin
-          slot_valid[i] <= 1'b0;
-        end
+        if (slot_push[i]) slot_ev[i] <= push_ev[i];
       end
     end
   end
