@@ -59,21 +59,21 @@ module ulm_cmd_rx (
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bit_valid <= 1'b0;
-      cmd_bit   <= 1'b0;
+      cmd_bit <= 1'b0;
+      history <= '0;
     end else begin
-      bit_valid <= ctx.xing;
       if (ctx.xing) cmd_bit <= cmd_in;
+      if (bit_valid) history <= window[OPCODE_W-2:0];
     end
   end
 
   assign window      = {history[OPCODE_W-2:0], cmd_bit};
   assign payload_now = {payload, cmd_bit};
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) history <= '0;
-    else if (bit_valid) history <= window[OPCODE_W-2:0];
-  end
+  // The sample strobe is triplicated with the line control at the end, because a repeated sample
+  // could shift a frame past its checks. A flip in the sample or the history acts as a flipped line
+  // bit, which the code table and parity catch.
+  logic bit_valid_d;
 
   // TRIPLICATED FRAME STATE
   frame_t frame_q;
@@ -206,11 +206,6 @@ module ulm_cmd_rx (
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) surv_q <= '0;
-    else surv_q <= surv_d;
-  end
-
-  always_ff @(posedge clk) begin
     if (bit_valid && (frame_q.mode == MODE_WRITE || frame_q.mode == MODE_READ) && !marker_slot) begin
       payload <= payload_now[PAYLOAD_W-2:0];
     end
@@ -254,114 +249,195 @@ module ulm_cmd_rx (
   logic [CHIP_ID_W-1:0] read_chip;
   logic                 line_busy;
   logic [   LINE_W-1:0] line_count;
+  logic                 line_busy_d;
+  logic [   LINE_W-1:0] line_count_d;
   logic                 read_refused;
   logic                 read_taken;
   logic                 read_own;
+  logic                 write_own;
 
   assign write_chip   = payload_now[PAYLOAD_W-1-:CHIP_ID_W];
   assign read_chip    = payload_now[READ_TOP-:CHIP_ID_W];
   assign read_refused = read_done && line_busy && (line_count + 1'b1 <= LAST_FREE_START);
   assign read_taken   = read_done && !read_refused;
   assign read_own     = read_taken && (read_chip == chip_id);
+  assign write_own    = write_done && (write_chip == chip_id);
 
+  // A wrong error pulse costs one count, so only the access itself is triplicated below.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      reg_bus.wr          <= 1'b0;
-      reg_bus.rd          <= 1'b0;
-      reg_bus.addr        <= '0;
-      reg_bus.wdata       <= '0;
-      reg_bus.err_opcode  <= 1'b0;
       reg_bus.err_parity  <= 1'b0;
       reg_bus.err_release <= 1'b0;
       reg_bus.err_guard   <= 1'b0;
       reg_bus.err_busy    <= 1'b0;
+      reg_bus.err_opcode  <= 1'b0;
     end else begin
-      reg_bus.wr          <= write_done && (write_chip == chip_id);
-      reg_bus.rd          <= read_own;
       reg_bus.err_opcode  <= flush_opcode;
       reg_bus.err_parity  <= flush_format;
       reg_bus.err_release <= release_now;
       reg_bus.err_guard   <= guard_hit;
       reg_bus.err_busy    <= read_refused;
-      if (write_done && (write_chip == chip_id)) begin
-        reg_bus.addr  <= payload_now[PAYLOAD_W-1-CHIP_ID_W-:REG_ADDR_W];
-        reg_bus.wdata <= payload_now[REG_DATA_W+WRITE_PADS:WRITE_PADS+1];
-      end else if (read_own) begin
-        reg_bus.addr <= payload_now[READ_TOP-CHIP_ID_W-:REG_ADDR_W];
-      end
     end
   end
 
+  typedef struct packed {
+    logic                  wr;
+    logic                  rd;
+    logic [REG_ADDR_W-1:0] addr;
+    logic [REG_DATA_W-1:0] wdata;
+  } access_t;
+
+  access_t access_q;
+  access_t access_d;
+
+  always_comb begin
+    access_d    = access_q;
+    access_d.wr = write_own;
+    access_d.rd = read_own;
+    if (write_own) begin
+      access_d.addr  = payload_now[PAYLOAD_W-1-CHIP_ID_W-:REG_ADDR_W];
+      access_d.wdata = payload_now[REG_DATA_W+WRITE_PADS:WRITE_PADS+1];
+    end else if (read_own) begin
+      access_d.addr = payload_now[READ_TOP-CHIP_ID_W-:REG_ADDR_W];
+    end
+  end
+
+  assign reg_bus.wr    = access_q.wr;
+  assign reg_bus.rd    = access_q.rd;
+  assign reg_bus.addr  = access_q.addr;
+  assign reg_bus.wdata = access_q.wdata;
+
   // LINE BUSY WINDOW
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      line_busy  <= 1'b0;
-      line_count <= '0;
-    end else if (read_taken) begin
-      line_busy  <= 1'b1;
-      line_count <= '0;
+  always_comb begin
+    line_busy_d  = line_busy;
+    line_count_d = line_count;
+    if (read_taken) begin
+      line_busy_d  = 1'b1;
+      line_count_d = '0;
     end else if (bit_valid && line_busy) begin
-      line_count <= line_count + 1'b1;
-      if (line_count == LINE_W'(RDBK_BUSY)) line_busy <= 1'b0;
+      line_count_d = line_count + 1'b1;
+      if (line_count == LINE_W'(RDBK_BUSY)) line_busy_d = 1'b0;
     end
   end
 
   // READ-BACK
-  logic                   rdata_wait;
-  logic [ REG_DATA_W-1:0] rdbk_hold;
-  logic                   rdbk_armed;
-  logic [            1:0] rdbk_wait;
-  logic [  RDBK_BITS-2:0] rdbk_shift;
-  logic [RDBK_LEFT_W-1:0] rdbk_left;
+  typedef struct packed {
+    logic                   data_wait;  // read issued, data not yet returned
+    logic                   armed;
+    logic [1:0]             wait_left;  // crossings to the preamble
+    logic [RDBK_LEFT_W-1:0] bits_left;
+  } rdbk_t;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rdata_wait <= 1'b0;
-    end else if (reg_bus.rd) begin
-      rdata_wait <= 1'b1;
-    end else if (reg_bus.rvalid) begin
-      rdata_wait <= 1'b0;
+  rdbk_t                rdbk_q;
+  rdbk_t                rdbk_d;
+  logic [REG_DATA_W-1:0] rdbk_hold;
+  logic [RDBK_BITS-2:0]  rdbk_shift;
+  logic                  rdbk_start;
+
+  assign rdbk_start = ctx.xing && rdbk_q.armed && rdbk_q.wait_left == 2'd1;
+
+  always_comb begin
+    rdbk_d = rdbk_q;
+    if (reg_bus.rd) rdbk_d.data_wait = 1'b1;
+    else if (reg_bus.rvalid) rdbk_d.data_wait = 1'b0;
+
+    if (read_own) begin
+      rdbk_d.armed     = 1'b1;
+      rdbk_d.wait_left = 2'(RDBK_GAP);
+    end else if (ctx.xing && rdbk_q.armed) begin
+      rdbk_d.wait_left = rdbk_q.wait_left - 1'b1;
+      if (rdbk_q.wait_left == 2'd1) rdbk_d.armed = 1'b0;
     end
+
+    if (rdbk_start) rdbk_d.bits_left = RDBK_LEFT_W'(RDBK_BITS - 1);
+    else if (ctx.xing && rdbk_q.bits_left != '0) rdbk_d.bits_left = rdbk_q.bits_left - 1'b1;
   end
 
   always_ff @(posedge clk) begin
-    if (rdata_wait && reg_bus.rvalid) rdbk_hold <= reg_bus.rdata;
+    if (rdbk_q.data_wait && reg_bus.rvalid) rdbk_hold <= reg_bus.rdata;
   end
 
-  // Outputs are registered on xing so that they change in the cycle after it.
+  // Outputs are registered on xing so that they change in the cycle after it. The enable is
+  // rewritten in every crossing, so a flip in an output flip-flop lasts one crossing at most.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rdbk_armed <= 1'b0;
-      rdbk_wait  <= '0;
       rdbk_shift <= '0;
-      rdbk_left  <= '0;
       rdbk_out   <= 1'b0;
       rdbk_oe    <= 1'b0;
-    end else begin
-      if (read_own) begin
-        rdbk_armed <= 1'b1;
-        rdbk_wait  <= 2'(RDBK_GAP);
-      end else if (ctx.xing && rdbk_armed) begin
-        rdbk_wait <= rdbk_wait - 1'b1;
-        if (rdbk_wait == 2'd1) rdbk_armed <= 1'b0;
-      end
-
-      if (ctx.xing) begin
-        if (rdbk_armed && rdbk_wait == 2'd1) begin
-          rdbk_out   <= PREAMBLE[2];
-          rdbk_oe    <= 1'b1;
-          rdbk_shift <= {PREAMBLE[1:0], rdbk_hold};
-          rdbk_left  <= RDBK_LEFT_W'(RDBK_BITS - 1);
-        end else if (rdbk_left != '0) begin
-          rdbk_out   <= rdbk_shift[RDBK_BITS-2];
-          rdbk_shift <= {rdbk_shift[RDBK_BITS-3:0], 1'b0};
-          rdbk_left  <= rdbk_left - 1'b1;
-        end else begin
-          rdbk_out <= 1'b0;
-          rdbk_oe  <= 1'b0;
-        end
+    end else if (ctx.xing) begin
+      if (rdbk_start) begin
+        rdbk_out   <= PREAMBLE[2];
+        rdbk_oe    <= 1'b1;
+        rdbk_shift <= {PREAMBLE[1:0], rdbk_hold};
+      end else if (rdbk_q.bits_left != '0) begin
+        rdbk_out   <= rdbk_shift[RDBK_BITS-2];
+        rdbk_oe    <= 1'b1;
+        rdbk_shift <= {rdbk_shift[RDBK_BITS-3:0], 1'b0};
+      end else begin
+        rdbk_out <= 1'b0;
+        rdbk_oe  <= 1'b0;
       end
     end
   end
+
+  // TRIPLICATED LINE CONTROL
+  assign bit_valid_d = ctx.xing;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ulm_tmr_reg #(
+      .WIDTH(1)
+  ) u_bit_valid (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (bit_valid_d),
+      .q       (bit_valid),
+      .mismatch()
+  );
+
+  ulm_tmr_reg #(
+      .WIDTH(SURV_W)
+  ) u_surv (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (surv_d),
+      .q       (surv_q),
+      .mismatch()
+  );
+
+  ulm_tmr_reg #(
+      .WIDTH(1 + LINE_W)
+  ) u_line (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   ({line_busy_d, line_count_d}),
+      .q       ({line_busy, line_count}),
+      .mismatch()
+  );
+
+  ulm_tmr_reg #(
+      .WIDTH($bits(access_t))
+  ) u_access (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (access_d),
+      .q       (access_q),
+      .mismatch()
+  );
+
+  ulm_tmr_reg #(
+      .WIDTH($bits(rdbk_t))
+  ) u_rdbk (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (rdbk_d),
+      .q       (rdbk_q),
+      .mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

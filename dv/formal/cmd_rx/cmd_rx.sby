@@ -75,6 +75,7 @@ prep -top ulm_cmd_rx_formal
 ../../../rtl/common/ulm_reg_if.sv
 ../../../rtl/common/ulm_vote3.sv
 ../../../rtl/common/ulm_tmr_copy.sv
+../../../rtl/common/ulm_tmr_reg.sv
 ../../../rtl/cmd_rx/ulm_cmd_fast_dec.sv
 ../../../rtl/cmd_rx/ulm_cmd_rx.sv
 ulm_cmd_stream.sv

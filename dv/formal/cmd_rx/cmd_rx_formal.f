@@ -4,6 +4,7 @@ ulm_fast_if.sv
 ulm_reg_if.sv
 ulm_vote3.sv
 ulm_tmr_copy.sv
+ulm_tmr_reg.sv
 ulm_cmd_fast_dec.sv
 ulm_cmd_rx.sv
 ulm_cmd_stream.sv
