@@ -5,6 +5,22 @@
 `define TB_ORBIT_LEN_COPY dut.u_regfile.u_config.u_orbit_len.g_copy[0].u_copy.state
 `endif
 
+// One copy of a triplicated register inverted for one cycle
+`define TB_FLIP(PATH) \
+  begin \
+    flip_value = 128'(PATH); \
+    force PATH = ~flip_value; \
+    @(negedge clk); \
+    release PATH; \
+  end
+
+`define TB_FLIP_COPY(BASE, GEN, K) \
+  case (K) \
+    0: `TB_FLIP(BASE.GEN[0].u_copy.state) \
+    1: `TB_FLIP(BASE.GEN[1].u_copy.state) \
+    default: `TB_FLIP(BASE.GEN[2].u_copy.state) \
+  endcase
+
 module tb_ctrl;
 
   // CONSTANTS
@@ -68,6 +84,7 @@ module tb_ctrl;
   localparam int StatusStBusy = 3;
 
   localparam int MinOrbit = 80;
+  localparam int NumPhases = 12;
   localparam int IdleGuard = 8;
   localparam int BcrMissingPlan = 1000;
 
@@ -245,6 +262,35 @@ module tb_ctrl;
 
   assert property (@(posedge clk) disable iff (cycle < 4) !(rdbk_oe_a && rdbk_oe_b))
   else $error("read-back drivers overlap");
+
+  // RECORD HEADERS
+  localparam int WordNibble = 1;
+  localparam int WordValidGroups = 4;
+  localparam int WordMap7 = 7;
+  localparam int MapAllInvalid = 10;
+  localparam int MapBcrJump = 12;
+
+  int rec_word = 0;
+  int unsigned rec_head[16];
+  int unsigned rec_valid_groups[int];  // by nibble number
+  int unsigned rec_map7[int];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rec_word = 0;
+    end else if (tvalid_a) begin
+      if (rec_word < 16) rec_head[rec_word] = tdata_a;
+      if (tlast_a) begin
+        rec_valid_groups[rec_head[WordNibble]] = rec_head[WordValidGroups];
+        rec_map7[rec_head[WordNibble]] = rec_head[WordMap7];
+        if (trace) $display("%0t trace: record of nibble %0d, valid groups 0x%0h, map word 7 0x%0h",
+                            $time, rec_head[WordNibble], rec_head[WordValidGroups], rec_head[WordMap7]);
+        rec_word = 0;
+      end else begin
+        rec_word++;
+      end
+    end
+  end
 
   // SEQUENCER REFERENCE MODEL
   typedef struct {
@@ -1485,6 +1531,98 @@ module tb_ctrl;
     check_bcr_counters();
   endtask
 
+  // A jump in the last orbit to bunch 0 stays in its own nibble, which ends one orbit later
+  task automatic test_bcr_jump_at_nibble_end();
+    int last_orbit = (1 << 8) - 1;
+    int jump_bunch = MinOrbit - 1 - 5;
+    bcr_source_on = 1'b1;
+    configure_run(MinOrbit, 8, 0);
+    start_run();
+
+    // early by 5 from the second last orbit of nibble 1, so the BCR of its last orbit is adopted
+    do @(model_stepped); while (!(cur.nibble == 1 && cur.index == last_orbit - 1 && cur.bunch == 2));
+    bcr_perm_delta = -5;
+    do @(model_stepped); while (!(cur.nibble == 1 && cur.index == last_orbit && cur.bunch == jump_bunch));
+    @(model_stepped);
+    check_value("model bunch after the jump", cur.bunch, 0);
+    check_value("model nibble after the jump", cur.nibble, 1);
+    check_value("model jumps", exp_ev[EvBcrJump], 1);
+    @(model_stepped);
+    check_value("bunch after the jump", dut.ctx_bus.ctx.bunch, 0);
+    if (!dut.ctx_bus.ctx.nib_bad) fail("crossing after the jump not marked");
+
+    // the next nibble opens clean at the orbit start after
+    do @(model_stepped); while (!(cur.nibble == 2 && cur.index == 0 && cur.bunch == 1));
+    if (dut.ctx_bus.ctx.nib_bad) fail("nibble after the jump marked");
+    do @(model_stepped); while (!(cur.nibble == 3 && cur.index == 1));
+    wait_crossings(MinOrbit);
+    check_bcr_counters();
+    wait_crossings(400);
+
+    foreach (rec_map7[nibble]) begin
+      $display("tb_ctrl: record of nibble %0d, valid groups 0x%08h, map word 7 0x%08h", nibble,
+               rec_valid_groups[nibble], rec_map7[nibble]);
+    end
+    for (int nibble = 1; nibble <= 2; nibble++) begin
+      if (!rec_map7.exists(nibble)) begin
+        fail($sformatf("no record of nibble %0d", nibble));
+      end else begin
+        bit bad = (nibble == 1);
+        check_value($sformatf("nibble %0d all_invalid", nibble), rec_map7[nibble][MapAllInvalid], bad);
+        check_value($sformatf("nibble %0d bcr_jump", nibble), rec_map7[nibble][MapBcrJump], bad);
+        if (bad && rec_valid_groups[nibble] != 0) fail("valid groups left in the nibble of the jump");
+        if (!bad && rec_valid_groups[nibble] == 0) fail("no valid group in the nibble after the jump");
+      end
+    end
+  endtask
+
+  // SEQUENCER UPSETS
+  localparam int SeqRegisters = 9;
+  logic [127:0] flip_value;
+
+  task automatic flip_seq_copy(int register, int copy);
+    case (register)
+      0: `TB_FLIP_COPY(dut.u_orbit_seq, g_count, copy)
+      1: `TB_FLIP_COPY(dut.u_orbit_seq.u_phase, g_copy, copy)
+      2: `TB_FLIP_COPY(dut.u_orbit_seq.u_phase.u_relock, g_copy, copy)
+      3: `TB_FLIP_COPY(dut.u_orbit_seq.u_geom, g_copy, copy)
+      4: `TB_FLIP_COPY(dut.u_orbit_seq.u_mod, g_copy, copy)
+      5: `TB_FLIP_COPY(dut.u_orbit_seq.u_plan, g_copy, copy)
+      6: `TB_FLIP_COPY(dut.u_orbit_seq.u_pend, g_copy, copy)
+      7: `TB_FLIP_COPY(dut.u_orbit_seq.u_check, g_copy, copy)
+      default: `TB_FLIP_COPY(dut.u_orbit_seq.u_slot_valid, g_copy, copy)
+    endcase
+  endtask
+
+  // Every copy of every triplicated sequencer register is inverted for one cycle in every phase,
+  // across an orbit start, a nibble boundary, a pending ECR and a late BCR
+  task automatic test_seq_upset_outvoted();
+    int last_orbit = (1 << 8) - 1;
+    int flips = 0;
+    bcr_source_on = 1'b1;
+    configure_run(MinOrbit, 8, 10);
+    plan_bcr(1, 0, 1);
+    start_run();
+
+    do @(model_stepped); while (!(cur.nibble == 0 && cur.index == last_orbit - 1 && cur.bunch == 30));
+    send_fast(OpcEcr);
+    for (int step = 0; step < 3 * SeqRegisters * NumPhases; step++) begin
+      int register = step % SeqRegisters;
+      int phase = (step / SeqRegisters) % NumPhases;
+      int copy = (step + step / (SeqRegisters * NumPhases)) % 3;
+      @(negedge clk);
+      while (dut.ctx_bus.phase != 4'(phase)) @(negedge clk);
+      flip_seq_copy(register, copy);
+      flips++;
+    end
+    $display("tb_ctrl: %0d single-copy flips, model at nibble %0d orbit index %0d", flips, cur.nibble,
+             cur.index);
+    do @(model_stepped); while (!(cur.nibble == 1 && cur.index == 4));
+    check_value("model late", exp_ev[EvBcrLate], 1);
+    check_bcr_counters();
+    check_em_counter(EvStrobe, 0);
+  endtask
+
   // MAIN
   initial begin
     model_reset();
@@ -1507,6 +1645,8 @@ module tb_ctrl;
       "cfg_upset_outvoted": test_cfg_upset_outvoted();
       "reset_mid_traffic": test_reset_mid_traffic();
       "orbit_start_commands": test_orbit_start_commands();
+      "bcr_jump_at_nibble_end": test_bcr_jump_at_nibble_end();
+      "seq_upset_outvoted": test_seq_upset_outvoted();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

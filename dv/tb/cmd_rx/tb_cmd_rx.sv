@@ -1,4 +1,21 @@
 // Testbench of the command receiver against a bit-level model of the command line.
+
+// One copy of a triplicated register of chip 0 inverted for one cycle
+`define TB_RX_FLIP(PATH) \
+  begin \
+    flip_value = 128'(PATH); \
+    force PATH = ~flip_value; \
+    @(negedge clk); \
+    release PATH; \
+  end
+
+`define TB_RX_FLIP_COPY(BASE, GEN, K) \
+  case (K) \
+    0: `TB_RX_FLIP(BASE.GEN[0].u_copy.state) \
+    1: `TB_RX_FLIP(BASE.GEN[1].u_copy.state) \
+    default: `TB_RX_FLIP(BASE.GEN[2].u_copy.state) \
+  endcase
+
 module tb_cmd_rx;
   import ulm_pkg::*;
 
@@ -723,6 +740,66 @@ module tb_cmd_rx;
     drain(45);
   endtask
 
+  // Every copy of every triplicated control register is inverted for one cycle at every offset
+  // from the crossing strobe while frames, read-backs and a flush go by, with no effect.
+  localparam int RX_REGISTERS = 6;
+  logic [127:0] flip_value;
+
+  task automatic flip_rx_copy(int register, int copy);
+    case (register)
+      0: `TB_RX_FLIP_COPY(g_dut[0].u_dut.u_bit_valid, g_copy, copy)
+      1: `TB_RX_FLIP_COPY(g_dut[0].u_dut.u_surv, g_copy, copy)
+      2: `TB_RX_FLIP_COPY(g_dut[0].u_dut.u_line, g_copy, copy)
+      3: `TB_RX_FLIP_COPY(g_dut[0].u_dut.u_access, g_copy, copy)
+      4: `TB_RX_FLIP_COPY(g_dut[0].u_dut.u_rdbk, g_copy, copy)
+      default: `TB_RX_FLIP_COPY(g_dut[0].u_dut, g_frame, copy)
+    endcase
+  endtask
+
+  task automatic test_control_upset();
+    bit done;
+    int flips;
+    done  = 0;
+    flips = 0;
+    clear_counts();
+    fork
+      begin
+        for (int r = 0; r < 3; r++) begin
+          push_write(CHIP_A, 10'h021 + 10'(r), 32'h5A5A_0000 + 32'(r));
+          push_fast(OPC_BCR);
+          push_read(CHIP_A, 10'h021 + 10'(r));
+          push_idle(2);
+          push_fast(OPC_ECR);
+          push_fast(8'h81);
+          push_idle(IDLE_GUARD);
+          push_read(CHIP_B, 10'h030);
+          push_idle(40);
+        end
+        drain(45);
+        done = 1;
+      end
+      begin
+        while (!done) begin
+          int register;
+          int offset;
+          int copy;
+          register = flips % RX_REGISTERS;
+          offset = (flips / RX_REGISTERS) % NUM_PHASES;
+          copy = (flips + flips / (RX_REGISTERS * NUM_PHASES)) % 3;
+          @(negedge clk);
+          while (phase_count != offset) @(negedge clk);
+          flip_rx_copy(register, copy);
+          flips++;
+        end
+      end
+    join
+    if (flips < 3 * RX_REGISTERS * NUM_PHASES) fail($sformatf("only %0d flips", flips));
+    expect_counts("control upset", 0, 6, 3, 3, 3, 0, 0, -1, 0);
+    expect_counts("control upset", 1, 6, 0, 3, 3, 0, 0, -1, 0);
+    if (count_rdbk_bits[0] != 3 * RDBK_BITS * NUM_PHASES)
+      fail($sformatf("chip 0 drove %0d cycles under upsets", count_rdbk_bits[0]));
+  endtask
+
   initial begin
     for (int d = 0; d < NUM_DUT; d++) model[d] = new(CHIPS[d]);
     errors        = 0;
@@ -747,6 +824,7 @@ module tb_cmd_rx;
     test_single_flip_read();
     test_read_spacing();
     test_upset();
+    test_control_upset();
     test_reset();
     test_random(6000);
 
