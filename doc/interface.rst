@@ -198,9 +198,10 @@ Commands acting at an orbit start
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ECR, soft reset, nibble start, run enable and run disable act at the first orbit start after the
-command that does not begin a restart orbit or lie inside one. A command that arrives during the last
-orbit of a nibble or during a restart orbit therefore waits until the restart orbit has ended, and the
-readout of the previous nibble always completes.
+command that does not begin a restart orbit or lie inside one, and that a jump in a run did not make
+(see `Bunch-counter reset`_). A command that arrives during the last orbit of a nibble or during a
+restart orbit therefore waits until the restart orbit has ended, and the readout of the previous nibble
+always completes.
 
 - Run enable starts a run and a new nibble with a discard restart. It also clears the stray mask and
   strike counters.
@@ -235,6 +236,12 @@ containing crossing C is all invalid. A jump is never taken when crossing C+1 li
 orbit by the count before the adoption. Such a BCR is classified but not adopted, and the first BCR after the restart orbit is adopted
 instead, so every restart orbit sweeps bunches 0 to L-1 once. Outside a run the same rules apply but no
 event is raised.
+
+When ``bc_offset`` mod L is 0, a jump in a run makes crossing C+1 an orbit start. That orbit start
+never ends the nibble and no command acts there. The nibble containing C goes on to the next orbit
+start, so it can last one orbit more than N, and every crossing from C+1 on carries its all-invalid
+mark. A jump in the last orbit of a nibble therefore leaves exactly that nibble all invalid, and the
+next nibble opens clean one orbit later. The orbit counter advances at that orbit start as at any other.
 
 Command line
 ------------
@@ -683,6 +690,86 @@ given with the unit below. A unit that finds either stops writing any slot, rais
   count. The sink sees a record shorter than L + ceil(L/32) + 82 words that ends in a correct CRC, and
   must discard it by its length.
 - A fault found while no nibble is in processing drops nothing and only counts the event.
+
+Orbit sequencer faults
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every register of the orbit sequencer that outlives a crossing is triplicated, and each copy is
+rewritten with the voted value in every cycle, so one flipped bit is outvoted at once and gone in the
+next cycle:
+
+- the phase counter with its hold and skip counts, and the relock state (candidate phase, episode
+  flag, strobe balance)
+- the bunch, orbit, nibble and orbit-in-nibble counters with the restart, discard, run and all-invalid
+  bits of the context
+- the orbit geometry (L, L/2, the expected BCR position, the position where its window closes, the last
+  orbit index of a nibble), recomputed in every cycle from the voted configuration
+- the ``bc_offset`` mod L division with its result
+- the crossing plan, the values of the next crossing that all counter copies take when a crossing ends
+- the pending ECR, soft reset and nibble start, the first-crossing flag, the BCR and strobe mismatch
+  seen in the current crossing, and the soft-reset pulse of the context
+- the BCR classification (found flags, expected position with its run bit and tag, pending early BCR
+  with its position, anomaly) and the valid bits of the event slots
+
+The run enable, orbit length, nibble size and offset come from the voted configuration. What remains
+exposed is the event path to the error manager:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Register
+     - Window
+     - Effect of one flipped bit
+   * - Event slot (code, tag, position)
+     - up to 7 cycles after a crossing end
+     - One event with a wrong code, tag or position. A wrong tag charges it to another nibble's map.
+   * - Event output (valid, event)
+     - 1 cycle
+     - One event changed, or one extra ``EV_NONE`` event.
+
+Command receiver faults
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The command receiver triplicates its control state in the same way: the frame mode and bit count, the
+sample strobe, the surveillance counter, the line-busy flag and count, the register access (write and
+read pulses, address, write data) and the read-back control (data wait, armed flag, crossings to the
+preamble, bits left). Each fast-command decoder has its own output register and the three are voted.
+
+The data registers are not triplicated. A flipped bit there costs at most the frame it hits, as one
+flipped bit on the line does, because the opcodes differ in at least 3 bits and every payload bit of a
+write or read is covered by the parity bit or is a pad checked for 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Register
+     - Window
+     - Effect of one flipped bit
+   * - Sampled line bit
+     - 1 cycle
+     - Same as one flipped bit on the line.
+   * - Opcode history (7 bits)
+     - 7 crossings
+     - The opcode is not in the table, so the frame is flushed and counted in ``RFC_CMD_OPCODE``. In the
+       idle guard, one ``RFC_CMD_GUARD`` count more or less.
+   * - Payload shift register (48 bits)
+     - up to 56 crossings, to the frame's last bit
+     - The frame fails its parity or pad check, is flushed and counted in ``RFC_CMD_PARITY``.
+   * - Error pulses to the counters
+     - 1 cycle
+     - One count more or less in one of ``RFC_CMD_OPCODE`` to ``RFC_READ_BUSY``.
+   * - Read data and read-back shifter
+     - up to 37 crossings, to the bit's output
+     - One wrong data bit in the read-back of that read.
+   * - ``rdbk_out``, ``rdbk_oe``
+     - 1 crossing
+     - One read-back bit wrong or not driven, or the line driven for one crossing outside the window,
+       which can corrupt one bit of another chip's read-back.
+
+A flush leaves the decoder in the idle guard, so frames sent before the next 8 idle crossings are lost
+as after a flipped line bit (see `Minimum orbit length`_).
 
 Registers
 ---------
