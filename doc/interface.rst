@@ -194,12 +194,23 @@ nibble-start command or a soft reset the restart orbit is a discard restart, in 
 are overwritten and not read out. A nibble counts every crossing of its N orbits, restart orbit
 included, so each group sees exactly N crossings per bunch.
 
+Marked crossings
+~~~~~~~~~~~~~~~~
+
+A crossing C of a run is marked when a BCR adopted in it makes a jump (see `Bunch-counter reset`_) or
+when it holds the first strobe mismatch of a relock (see `Strobe check and relock`_). Its nibble is
+then all invalid. When C+1 is an orbit start, that orbit start never ends the nibble and no command
+acts there. The nibble containing C goes on to the next orbit start, so it can last one orbit more
+than N, and the next nibble opens clean there. The orbit counter advances as at any other orbit start.
+A nibble that ran one orbit long can show excluded words, because a zero count of N + 1 fails the
+plausibility check.
+
 Commands acting at an orbit start
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ECR, soft reset, nibble start, run enable and run disable act at the first orbit start after the
-command that does not begin a restart orbit or lie inside one, and that a jump in a run did not make
-(see `Bunch-counter reset`_). A command that arrives during the last orbit of a nibble or during a
+command that does not begin a restart orbit or lie inside one, and that does not follow a marked
+crossing (see `Marked crossings`_). A command that arrives during the last orbit of a nibble or during a
 restart orbit therefore waits until the restart orbit has ended, and the readout of the previous nibble
 always completes.
 
@@ -237,11 +248,8 @@ orbit by the count before the adoption. Such a BCR is classified but not adopted
 instead, so every restart orbit sweeps bunches 0 to L-1 once. Outside a run the same rules apply but no
 event is raised.
 
-When ``bc_offset`` mod L is 0, a jump in a run makes crossing C+1 an orbit start. That orbit start
-never ends the nibble and no command acts there. The nibble containing C goes on to the next orbit
-start, so it can last one orbit more than N, and every crossing from C+1 on carries its all-invalid
-mark. A jump in the last orbit of a nibble therefore leaves exactly that nibble all invalid, and the
-next nibble opens clean one orbit later. The orbit counter advances at that orbit start as at any other.
+When ``bc_offset`` mod L is 0, the jump makes crossing C+1 an orbit start, which follows a marked
+crossing (see `Marked crossings`_).
 
 Command line
 ------------

@@ -268,6 +268,7 @@ module tb_ctrl;
   localparam int WordValidGroups = 4;
   localparam int WordMap7 = 7;
   localparam int MapAllInvalid = 10;
+  localparam int MapStrobe = 11;
   localparam int MapBcrJump = 12;
 
   int rec_word = 0;
@@ -1576,6 +1577,38 @@ module tb_ctrl;
     end
   endtask
 
+  // A late strobe whose first mismatch lies in the last crossing of a nibble marks that nibble
+  task automatic test_strobe_slip_at_nibble_end();
+    int last_orbit = (1 << 8) - 1;
+    bcr_source_on = 1'b1;
+    configure_run(MinOrbit, 8, 0);
+    start_run();
+
+    // The nibble boundary moves with the mark, which the context model does not follow, so the
+    // records are checked instead.
+    do @(model_stepped); while (!(cur.nibble == 1 && cur.index == last_orbit && cur.bunch == MinOrbit - 2));
+    checking = 1'b0;
+    strobe_shift = 3;
+    do @(model_stepped); while (!(cur.nibble == 3 && cur.index == 1));
+    wait_crossings(400);
+
+    foreach (rec_map7[nibble]) begin
+      $display("tb_ctrl: record of nibble %0d, valid groups 0x%08h, map word 7 0x%08h", nibble,
+               rec_valid_groups[nibble], rec_map7[nibble]);
+    end
+    for (int nibble = 1; nibble <= 2; nibble++) begin
+      if (!rec_map7.exists(nibble)) begin
+        fail($sformatf("no record of nibble %0d", nibble));
+      end else begin
+        bit bad = (nibble == 1);
+        check_value($sformatf("nibble %0d all_invalid", nibble), rec_map7[nibble][MapAllInvalid], bad);
+        check_value($sformatf("nibble %0d strobe", nibble), rec_map7[nibble][MapStrobe], bad);
+        if (bad && rec_valid_groups[nibble] != 0) fail("valid groups left in the nibble of the slip");
+        if (!bad && rec_valid_groups[nibble] == 0) fail("no valid group in the nibble after the slip");
+      end
+    end
+  endtask
+
   // SEQUENCER UPSETS
   localparam int SeqRegisters = 9;
   logic [127:0] flip_value;
@@ -1647,6 +1680,7 @@ module tb_ctrl;
       "orbit_start_commands": test_orbit_start_commands();
       "bcr_jump_at_nibble_end": test_bcr_jump_at_nibble_end();
       "seq_upset_outvoted": test_seq_upset_outvoted();
+      "strobe_slip_at_nibble_end": test_strobe_slip_at_nibble_end();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -446,20 +446,22 @@ module ulm_orbit_seq (
   logic               new_nibble;
   logic [BUNCH_W-1:0] bunch_next;
   logic               restart_ahead;
+  logic               mark_now;
 
   // Restart orbit by the flywheel count, for the adoption deferral
   assign restart_ahead = (plan_q.nibble_end && count_q.run) || (!first_cross &&
       cfg.ctrl.run_enable && (!count_q.run || nstart_pend || sreset_pend));
   assign defer = plan_q.orbit_last ? restart_ahead : (count_q.restart && count_q.run);
 
-  // The crossing data of a jump has already left with its own context, so an orbit start made by
-  // a jump in a run neither ends the nibble nor lets a command act. The nibble of the jump goes on
-  // to the next orbit start and is marked in its remaining crossings.
+  // A jump or strobe mismatch is known only after its crossing has left with its context, so the
+  // mark goes to the next crossing. An orbit start right after a marked crossing therefore neither
+  // ends the nibble nor lets a command act, and the marked nibble runs to the next orbit start.
+  assign mark_now = flag_jump || flag_strobe;
   assign bunch_next = adopt ? BUNCH_W'(offset_mod) : (plan_q.orbit_last ? '0 : plan_q.bunch_inc);
   assign orbit_start = (bunch_next == '0);
-  assign boundary = orbit_start && plan_q.nibble_end && count_q.run && !flag_jump;
+  assign boundary = orbit_start && plan_q.nibble_end && count_q.run && !mark_now;
   assign run_change = (cfg.ctrl.run_enable != count_q.run);
-  assign act_now = orbit_start && !flag_jump && !boundary && !first_cross &&
+  assign act_now = orbit_start && !mark_now && !boundary && !first_cross &&
       (ecr_pend || nstart_pend || sreset_pend || run_change);
   assign run_start = act_now && run_change && cfg.ctrl.run_enable;
   // Outside a run there are no nibbles, and a run stop wins over a nibble start or soft reset.
@@ -484,7 +486,7 @@ module ulm_orbit_seq (
         count_d.restart         = 1'b0;
         count_d.discard         = 1'b0;
       end
-      if (flag_strobe || flag_jump) count_d.nib_bad = 1'b1;
+      if (mark_now) count_d.nib_bad = 1'b1;
     end else if (cross_end) begin
       count_d.restart = 1'b1;
       count_d.discard = 1'b1;
