@@ -127,3 +127,35 @@ otherwise.
      - Stray mask and strike counters are triplicated with refresh. Parity on the working coefficients
        and the history window is not built yet.
      - ``tb_mu`` (upset in one stray-mask copy). Parity is not covered because it is not built.
+   * - R3-seq-1
+     - One flipped bit in a pending soft reset, nibble start or ECR flag, in the crossing plan or in the
+       orbit geometry of the sequencer reaches all three counter copies when a crossing ends. It gives a
+       spurious soft reset, or renumbers every later orbit or nibble.
+     - serious
+     - Every sequencer register that outlives a crossing is triplicated with refresh, including the
+       relock state, the BCR classification and the event valid bits. Geometry and plan are recomputed
+       from voted state in every cycle into triplicated registers.
+     - ``seq_upset_outvoted``
+   * - R3-seq-2
+     - The remainder of ``bc_offset`` mod L is held until the configuration changes, so one flipped bit
+       moves every later adoption.
+     - serious
+     - The division and its result are triplicated with refresh.
+     - ``seq_upset_outvoted``
+   * - R3-seq-3
+     - A jump to bunch 0 in the last orbit of a nibble, or a strobe slip whose first mismatch lies in the
+       last crossing of a nibble, marks the next nibble all invalid. The struck nibble, whose last context
+       has already left, is sent as valid.
+     - serious
+     - An orbit start right after a marked crossing neither ends the nibble nor lets a command act, so
+       the marked nibble runs to the next orbit start and the next nibble opens clean.
+     - ``bcr_jump_at_nibble_end``, ``strobe_slip_at_nibble_end``
+   * - R3-seq-4
+     - A flipped bit in the command receiver's single write pulse replays the last write's data to the
+       last address read, and one in the read-back count or enable drives the shared line outside the
+       read-back window.
+     - serious
+     - Sample strobe, surveillance counter, line-busy count, register access and read-back control are
+       triplicated with refresh, and the read-back outputs are rewritten in every crossing. The data
+       registers are left single, because the code table and parity bound a flip there to its frame.
+     - ``tb_cmd_rx`` (control upsets), ``make formal``
