@@ -12,6 +12,8 @@ bind ulm_orbit_seq ulm_orbit_seq_checker #(
     .restart        (count_q.restart),
     .discard        (count_q.discard),
     .orbit_in_nibble(count_q.orbit_in_nibble),
+    .nibble_last    (nibble_last),
+    .run            (count_q.run),
     .orbit_len      (orbit_len),
     .slot_push      (slot_push),
     .slot_pop       (slot_pop),

@@ -14,6 +14,8 @@ module ulm_orbit_seq_checker
     input logic                    restart,
     input logic                    discard,
     input logic [     NSIZE_MAX:0] orbit_in_nibble,
+    input logic [     NSIZE_MAX:0] nibble_last,
+    input logic                    run,
     input logic [       LEN_W-1:0] orbit_len,
     input logic [NUM_EV_SLOTS-1:0] slot_push,
     input logic [NUM_EV_SLOTS-1:0] slot_pop,
@@ -70,6 +72,11 @@ module ulm_orbit_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n) xing && restart && !$past(
       restart
   ) |-> bunch == '0);
+
+  // A marked nibble may run one orbit long, never more
+  a_nibble_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xing && run |-> orbit_in_nibble <= nibble_last + 1'b1);
 
   a_discard_in_restart :
   assert property (@(posedge clk) disable iff (!rst_n) discard |-> restart);
