@@ -2,7 +2,10 @@
 bind ulm_afterglow ulm_afterglow_checker u_checker (
     .clk            (clk),
     .rst_n          (rst_n),
-    .soft_reset     (ctx.soft_reset),
+    .soft_reset     (flush),
+    .reinit         (rcv.reinit),
+    .fault          (rcv.fault),
+    .write_skip     (write_skip),
     .afterglow_k    (cfg.cfg.afterglow_k),
     .orbit_len      (cfg.cfg.orbit_len),
     .job_start      (job.start),
@@ -25,5 +28,5 @@ bind ulm_afterglow ulm_afterglow_checker u_checker (
     .result_bunch   (result_bunch_q),
     .slot_event     (slot_event),
     .coef_event     (coef_event),
-    .coef_hold      (coef_hold_q)
+    .coef_hold      (u_guard.coef_hold)
 );

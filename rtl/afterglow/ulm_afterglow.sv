@@ -10,7 +10,8 @@ module ulm_afterglow
     ulm_coef_if.client coef,
     ulm_slot_if.client slot,
     ulm_err_if.src err,
-    ulm_stat_if.ag stat
+    ulm_stat_if.ag stat,
+    ulm_rcv_if.unit rcv
 );
 
   localparam int NUM_LANES = 4;
@@ -25,15 +26,28 @@ module ulm_afterglow
   localparam logic signed [Y_W:0] MUC_MAX = (Y_W + 1)'((1 <<< (MUC_W - 1)) - 1);
   localparam logic signed [Y_W:0] MUC_MIN = -(Y_W + 1)'(1 <<< (MUC_W - 1));
 
-  typedef enum logic [2:0] {
-    AG_IDLE,
-    AG_LOAD,
-    AG_RUN,
-    AG_DRAIN,
-    AG_DIVIDE
+  // Every code has even weight, so one flipped bit gives an unused code.
+  typedef enum logic [3:0] {
+    AG_IDLE   = 4'b0000,
+    AG_LOAD   = 4'b0011,
+    AG_RUN    = 4'b0101,
+    AG_DRAIN  = 4'b0110,
+    AG_DIVIDE = 4'b1001,
+    AG_FAULT  = 4'b1010
   } ag_state_e;
 
+  // parity event fields
+  localparam logic [3:0] FIELD_COEF = 4'd1;
+  localparam logic [3:0] FIELD_HIST = 4'd2;
+  localparam logic [3:0] FIELD_FILL = 4'd3;
+  localparam logic [3:0] FIELD_PEDESTAL = 4'd4;
+  localparam logic [3:0] FIELD_PIPE = 4'd5;
+  localparam logic [3:0] FIELD_RESULT = 4'd6;
+
   ag_state_e state_q;
+  logic flush;  // soft reset or reinit
+  logic active;
+  logic faulted;
 
   // job settings
   logic [SLOT_SEL_W-1:0] slot_q;
@@ -43,8 +57,13 @@ module ulm_afterglow
   logic [RING_W-1:0] ring_last_q;  // step length minus one
   logic [H_COUNT_W-1:0] h_words_q;
   logic [FILL_W-1:0] fill_words_q;
+  logic job_parity_q;
   logic [K_W-1:0] k_start;
   logic [K_W-1:0] k_groups;
+  logic [RING_W-1:0] ring_last_start;
+  logic [H_COUNT_W-1:0] h_words_start;
+  logic [FILL_W-1:0] fill_words_start;
+  localparam logic [RING_W-1:0] RING_LAST_RESET = RING_W'(STEP_MIN - 1);
 
   // step sequencing
   logic [RING_W-1:0] cycle_q;
@@ -52,6 +71,12 @@ module ulm_afterglow
   logic [LEN_W-1:0] pass_base_q;  // first step of the pass
   logic [LEN_W-1:0] pass_next;
   logic last_pass_q;
+  logic [RING_W-1:0] cycle_next;
+  logic [BUNCH_W-1:0] bunch_next;
+  logic [LEN_W-1:0] pass_base_next;
+  logic last_pass_next;
+  logic step_parity_q;
+  logic step_read_q;  // the read of the step has returned
   logic issue;
   logic issue_first;
   logic issue_last;
@@ -63,6 +88,7 @@ module ulm_afterglow
   logic read_return;
   logic [MU_W-1:0] x_hold_q;
   logic x_dbe_q;
+  logic x_parity_q;
   logic slot_req_q;
   logic slot_we_q;
   logic [BUNCH_W-1:0] slot_addr_q;
@@ -75,6 +101,10 @@ module ulm_afterglow
   logic result_dbe_q;
   logic [BUNCH_W-1:0] result_bunch_q;
   logic [MU_W-1:0] result_x_q;
+  logic result_x_parity_q;
+  logic result_bunch_parity_q;
+  logic result_bad_q;  // the result word or its bunch failed parity
+  logic write_skip;
   logic signed [Y_W-1:0] y;
   logic y_valid;
   logic signed [Y_W:0] y_round;
@@ -91,8 +121,21 @@ module ulm_afterglow
   logic [FILL_W-1:0] fill_next_word_q;
   logic [REG_DATA_W-1:0] fill_cur_q;
   logic [REG_DATA_W-1:0] fill_next_q;
+  logic fill_cur_parity_q;
+  logic fill_next_parity_q;
   logic fill_cur_valid_q;
   logic fill_next_valid_q;
+  logic coef_req_next;
+  logic coef_live_next;
+  logic [COEF_ADDR_W-1:0] coef_addr_next;
+  logic coef_fill_next;
+  logic fetch_parity_q;
+  logic [H_COUNT_W-1:0] h_next_next;
+  logic [FILL_W-1:0] fill_next_word_next;
+  logic fill_cur_valid_next;
+  logic fill_next_valid_next;
+  logic load_parity_q;
+  logic fill_data_parity;
   logic want_h;
   logic want_fill;
   logic h_ack;
@@ -108,22 +151,51 @@ module ulm_afterglow
   logic [MUC_W-1:0] pedestal_value_q;
   logic signed [SUM_W-1:0] pedestal_sum_q;
   logic [COUNT_W-1:0] pedestal_count_q;
+  logic signed [SUM_W-1:0] pedestal_sum_next;
+  logic [COUNT_W-1:0] pedestal_count_next;
+  logic pedestal_parity_q;
   logic divider_start;
   logic divider_done;
   logic [MUC_W-1:0] divider_quotient;
+  logic divider_busy;
+  logic divider_illegal;
+  logic check_done;
+  logic [MUC_W-1:0] check_quotient;
+  logic check_busy;
+  logic check_illegal;
+
+  // checks
+  logic coef_error;
+  logic hist_error;
+  logic pipe_error;
+  logic fill_error_q;
+  logic pedestal_error_q;
+  logic quotient_error;
+  logic state_known;
+  logic job_error;
+  logic step_error;
+  logic fetch_error;
+  logic load_error;
+  logic combination_error;
+  logic illegal_q;
+  logic timeout;
+  logic fault_q;
+  logic timeout_q;
+  logic parity_fail;
+  logic [3:0] parity_field;
 
   // events
   logic slot_event;
-  ulm_event_t slot_event_data;
   logic coef_event;
-  logic coef_hold_q;
-  logic [COEF_ADDR_W-1:0] coef_hold_addr_q;
-  logic err_valid_q;
-  ulm_event_t err_ev_q;
 
   // JOB SETTINGS
-  assign k_start  = (cfg.cfg.afterglow_k > K_W'(K_MAX)) ? K_W'(K_MAX) : cfg.cfg.afterglow_k;
+  assign flush = ctx.soft_reset || rcv.reinit;
+  assign k_start = (cfg.cfg.afterglow_k > K_W'(K_MAX)) ? K_W'(K_MAX) : cfg.cfg.afterglow_k;
   assign k_groups = (k_start + K_W'(NUM_LANES - 1)) >> $clog2(NUM_LANES);
+  assign ring_last_start = RING_W'((k_groups > K_W'(STEP_MIN)) ? k_groups - 1'b1 :
+                                   K_W'(STEP_MIN - 1));
+  assign h_words_start = H_COUNT_W'((k_start + 1'b1) >> 1);
+  assign fill_words_start = FILL_W'((cfg.cfg.orbit_len + LEN_W'(REG_DATA_W - 1)) >> BIT_W);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -131,17 +203,20 @@ module ulm_afterglow
       tag_q <= '0;
       k_q <= '0;
       len_q <= '0;
-      ring_last_q <= RING_W'(STEP_MIN - 1);
+      ring_last_q <= RING_LAST_RESET;
       h_words_q <= '0;
       fill_words_q <= '0;
+      job_parity_q <= ^RING_LAST_RESET;
     end else if (state_q == AG_IDLE && job.start) begin
       slot_q <= job.slot;
       tag_q <= job.tag;
       k_q <= k_start;
       len_q <= cfg.cfg.orbit_len;
-      ring_last_q <= RING_W'((k_groups > K_W'(STEP_MIN)) ? k_groups - 1'b1 : K_W'(STEP_MIN - 1));
-      h_words_q <= H_COUNT_W'((k_start + 1'b1) >> 1);
-      fill_words_q <= FILL_W'((cfg.cfg.orbit_len + LEN_W'(REG_DATA_W - 1)) >> BIT_W);
+      ring_last_q <= ring_last_start;
+      h_words_q <= h_words_start;
+      fill_words_q <= fill_words_start;
+      job_parity_q <= ^{job.slot, job.tag, k_start, cfg.cfg.orbit_len, ring_last_start,
+                        h_words_start, fill_words_start};
     end
   end
 
@@ -151,8 +226,10 @@ module ulm_afterglow
   assign divider_start = state_q == AG_DRAIN && !result_pending_q && !pedestal_add_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || ctx.soft_reset) begin
+    if (!rst_n || flush) begin
       state_q <= AG_IDLE;
+    end else if (fault_q) begin
+      state_q <= AG_FAULT;
     end else begin
       case (state_q)
         AG_IDLE: begin
@@ -176,14 +253,16 @@ module ulm_afterglow
           end
         end
         AG_DIVIDE: begin
-          if (divider_done) begin
+          if (divider_done && check_done) begin
             state_q <= AG_IDLE;
           end
         end
-        default: state_q <= AG_IDLE;
+        default: state_q <= AG_FAULT;
       endcase
     end
   end
+
+  assign active = state_q inside {AG_LOAD, AG_RUN, AG_DRAIN, AG_DIVIDE};
 
   // STEP SEQUENCING
   assign issue = state_q == AG_RUN;
@@ -192,26 +271,41 @@ module ulm_afterglow
   assign step_end = issue && issue_last;
   assign pass_next = pass_base_q + len_q;
 
+  always_comb begin
+    cycle_next = cycle_q;
+    bunch_next = bunch_q;
+    pass_base_next = pass_base_q;
+    last_pass_next = last_pass_q;
+    if (state_q == AG_IDLE) begin
+      cycle_next = '0;
+      bunch_next = '0;
+      pass_base_next = '0;
+      last_pass_next = k_start == '0;
+    end else if (issue) begin
+      cycle_next = issue_last ? '0 : cycle_q + 1'b1;
+      if (issue_last) begin
+        bunch_next = orbit_end ? '0 : bunch_q + 1'b1;
+        if (orbit_end) begin
+          pass_base_next = pass_next;
+          last_pass_next = pass_next >= LEN_W'(k_q);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (!rst_n || ctx.soft_reset) begin
+    if (!rst_n || flush) begin
       cycle_q <= '0;
       bunch_q <= '0;
       pass_base_q <= '0;
       last_pass_q <= 1'b0;
-    end else if (state_q == AG_IDLE) begin
-      cycle_q <= '0;
-      bunch_q <= '0;
-      pass_base_q <= '0;
-      last_pass_q <= k_start == '0;
-    end else if (issue) begin
-      cycle_q <= issue_last ? '0 : cycle_q + 1'b1;
-      if (issue_last) begin
-        bunch_q <= orbit_end ? '0 : bunch_q + 1'b1;
-        if (orbit_end) begin
-          pass_base_q <= pass_next;
-          last_pass_q <= pass_next >= LEN_W'(k_q);
-        end
-      end
+      step_parity_q <= 1'b0;
+    end else begin
+      cycle_q <= cycle_next;
+      bunch_q <= bunch_next;
+      pass_base_q <= pass_base_next;
+      last_pass_q <= last_pass_next;
+      step_parity_q <= ^{cycle_next, bunch_next, pass_base_next, last_pass_next};
     end
   end
 
@@ -221,16 +315,23 @@ module ulm_afterglow
   // cycle of the next step when a step is eight cycles long.
   assign read_return  = read_track_q[SLOT_RD_LAT-1] && slot.rvalid;
   assign result_write = y_valid && result_pending_q && result_last_q;
+  assign write_skip   = result_write && result_bad_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || ctx.soft_reset) begin
+    if (!rst_n || flush) begin
       read_track_q <= '0;
       slot_req_q <= 1'b0;
       slot_we_q <= 1'b0;
+      step_read_q <= 1'b0;
     end else begin
       read_track_q <= {read_track_q[SLOT_RD_LAT-2:0], slot_req_q && !slot_we_q};
-      slot_req_q <= result_write || (issue && issue_first);
-      slot_we_q <= result_write;
+      slot_req_q <= (result_write && !result_bad_q) || (issue && issue_first);
+      slot_we_q <= result_write && !result_bad_q;
+      if (step_end) begin
+        step_read_q <= 1'b0;
+      end else if (read_return) begin
+        step_read_q <= 1'b1;
+      end
     end
   end
 
@@ -251,12 +352,14 @@ module ulm_afterglow
 
   always_ff @(posedge clk) begin
     if (read_return) begin
-      x_hold_q <= slot.rdata[MU_W-1:0];
-      x_dbe_q  <= slot.rdbe;
+      x_hold_q   <= slot.rdata[MU_W-1:0];
+      x_dbe_q    <= slot.rdbe;
+      x_parity_q <= ^{slot.rdbe, slot.rdata[MU_W-1:0]};
     end
   end
 
-  assign slot.req = slot_req_q;
+  // A faulted unit writes nothing, including a request already registered.
+  assign slot.req = slot_req_q && !faulted;
   assign slot.we = slot_we_q;
   assign slot.slot = slot_q;
   assign slot.addr = slot_addr_q;
@@ -265,7 +368,7 @@ module ulm_afterglow
 
   // RESULTS
   always_ff @(posedge clk) begin
-    if (!rst_n || ctx.soft_reset || state_q == AG_IDLE) begin
+    if (!rst_n || flush || state_q == AG_IDLE) begin
       result_pending_q <= 1'b0;
     end else if (step_end) begin
       result_pending_q <= 1'b1;
@@ -280,6 +383,19 @@ module ulm_afterglow
       result_dbe_q <= x_dbe_q;
       result_bunch_q <= bunch_q;
       result_x_q <= x_hold_q;
+      result_x_parity_q <= x_parity_q;
+      result_bunch_parity_q <= ^bunch_q;
+    end
+  end
+
+  // A result word or bunch that fails parity is not written, so the raw value
+  // in the slot stays as it was filled.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      result_bad_q <= 1'b0;
+    end else begin
+      result_bad_q <= result_pending_q && ((^{result_x_parity_q, result_dbe_q, result_x_q}) ||
+                                           (^{result_bunch_parity_q, result_bunch_q}));
     end
   end
 
@@ -293,8 +409,8 @@ module ulm_afterglow
   ) u_datapath (
       .clk        (clk),
       .rst_n      (rst_n),
-      .flush      (ctx.soft_reset),
-      .clear      (state_q == AG_IDLE && job.start),
+      .flush      (flush),
+      .clear      ((state_q == AG_IDLE && job.start) || flush),
       .load       (h_ack),
       .load_odd   (h_word[0]),
       .load_pos   (h_pos),
@@ -307,14 +423,17 @@ module ulm_afterglow
       .group      (ring_last_q - cycle_q),
       .x          (result_x_q),
       .y          (y),
-      .y_valid    (y_valid)
+      .y_valid    (y_valid),
+      .coef_error (coef_error),
+      .hist_error (hist_error),
+      .pipe_error (pipe_error)
   );
 
   // COEFFICIENT FETCH
   // A request is dropped for one cycle after its ack, so the store never
   // takes the held request for a second one.
   assign want_h = state_q == AG_LOAD && !h_loaded;
-  assign want_fill = state_q != AG_IDLE && state_q != AG_DIVIDE && fill_next_word_q < fill_words_q
+  assign want_fill = state_q inside {AG_LOAD, AG_RUN, AG_DRAIN} && fill_next_word_q < fill_words_q
                      && !(fill_cur_valid_q && fill_next_valid_q);
   assign h_ack = coef.ack && coef_req_q && coef_live_q && !coef_fill_q;
   assign fill_ack = coef.ack && coef_req_q && coef_live_q && coef_fill_q;
@@ -322,35 +441,44 @@ module ulm_afterglow
   assign h_pos = ring_last_q - RING_W'(h_word >> 1);
   assign h_high = (K_W'({h_word, 1'b0}) + K_W'(2) > k_q) ? '0 : coef.rdata[REG_DATA_W-1:H_W];
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      coef_req_q  <= 1'b0;
-      coef_live_q <= 1'b0;
-    end else begin
-      if (coef_req_q && coef.ack) begin
-        coef_req_q <= 1'b0;
-      end else if (!coef_req_q && !ctx.soft_reset && (want_h || want_fill)) begin
-        coef_req_q  <= 1'b1;
-        coef_live_q <= 1'b1;
-      end
-      if (ctx.soft_reset) begin
-        coef_live_q <= 1'b0;
+  always_comb begin
+    coef_req_next  = coef_req_q;
+    coef_live_next = coef_live_q;
+    coef_addr_next = coef_addr_q;
+    coef_fill_next = coef_fill_q;
+    if (coef_req_q && coef.ack) begin
+      coef_req_next = 1'b0;
+    end else if (!coef_req_q && !flush && (want_h || want_fill)) begin
+      coef_req_next  = 1'b1;
+      coef_live_next = 1'b1;
+    end
+    if (flush) begin
+      coef_live_next = 1'b0;
+    end
+    if (!coef_req_q) begin
+      if (want_h) begin
+        coef_addr_next = COEF_ADDR_W'(h_next_q);
+        coef_fill_next = 1'b0;
+      end else begin
+        coef_addr_next = COEF_ADDR_W'(COEF_FILL_BASE) + COEF_ADDR_W'(fill_next_word_q);
+        coef_fill_next = 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      coef_req_q <= 1'b0;
+      coef_live_q <= 1'b0;
       coef_addr_q <= '0;
       coef_fill_q <= 1'b0;
-    end else if (!coef_req_q) begin
-      if (want_h) begin
-        coef_addr_q <= COEF_ADDR_W'(h_next_q);
-        coef_fill_q <= 1'b0;
-      end else begin
-        coef_addr_q <= COEF_ADDR_W'(COEF_FILL_BASE) + COEF_ADDR_W'(fill_next_word_q);
-        coef_fill_q <= 1'b1;
-      end
+      fetch_parity_q <= 1'b0;
+    end else begin
+      coef_req_q <= coef_req_next;
+      coef_live_q <= coef_live_next;
+      coef_addr_q <= coef_addr_next;
+      coef_fill_q <= coef_fill_next;
+      fetch_parity_q <= ^{coef_req_next, coef_live_next, coef_addr_next, coef_fill_next};
     end
   end
 
@@ -359,27 +487,49 @@ module ulm_afterglow
 
   // FILLING MASK
   assign fill_consume = result_write && (result_bunch_q[BIT_W-1:0] == '1);
+  assign fill_data_parity = ^coef.rdata;
+
+  always_comb begin
+    h_next_next = h_next_q;
+    fill_next_word_next = fill_next_word_q;
+    fill_cur_valid_next = fill_cur_valid_q;
+    fill_next_valid_next = fill_next_valid_q;
+    if (state_q == AG_IDLE) begin
+      h_next_next = '0;
+      fill_next_word_next = '0;
+      fill_cur_valid_next = 1'b0;
+      fill_next_valid_next = 1'b0;
+    end else begin
+      if (h_ack) begin
+        h_next_next = h_next_q + 1'b1;
+      end
+      if (fill_ack) begin
+        fill_next_word_next = fill_next_word_q + 1'b1;
+      end
+      if (fill_consume) begin
+        fill_cur_valid_next  = fill_next_valid_q || fill_ack;
+        fill_next_valid_next = fill_next_valid_q && fill_ack;
+      end else if (fill_ack) begin
+        fill_cur_valid_next  = 1'b1;
+        fill_next_valid_next = fill_cur_valid_q;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || state_q == AG_IDLE) begin
+    if (!rst_n || flush) begin
       h_next_q <= '0;
       fill_next_word_q <= '0;
       fill_cur_valid_q <= 1'b0;
       fill_next_valid_q <= 1'b0;
+      load_parity_q <= 1'b0;
     end else begin
-      if (h_ack) begin
-        h_next_q <= h_next_q + 1'b1;
-      end
-      if (fill_ack) begin
-        fill_next_word_q <= fill_next_word_q + 1'b1;
-      end
-      if (fill_consume) begin
-        fill_cur_valid_q  <= fill_next_valid_q || fill_ack;
-        fill_next_valid_q <= fill_next_valid_q && fill_ack;
-      end else if (fill_ack) begin
-        fill_cur_valid_q  <= 1'b1;
-        fill_next_valid_q <= fill_cur_valid_q;
-      end
+      h_next_q <= h_next_next;
+      fill_next_word_q <= fill_next_word_next;
+      fill_cur_valid_q <= fill_cur_valid_next;
+      fill_next_valid_q <= fill_next_valid_next;
+      load_parity_q <= ^{h_next_next, fill_next_word_next, fill_cur_valid_next,
+                         fill_next_valid_next};
     end
   end
 
@@ -387,27 +537,44 @@ module ulm_afterglow
     if (fill_consume) begin
       if (fill_next_valid_q) begin
         fill_cur_q <= fill_next_q;
+        fill_cur_parity_q <= fill_next_parity_q;
         if (fill_ack) begin
           fill_next_q <= coef.rdata;
+          fill_next_parity_q <= fill_data_parity;
         end
       end else if (fill_ack) begin
         fill_cur_q <= coef.rdata;
+        fill_cur_parity_q <= fill_data_parity;
       end
     end else if (fill_ack) begin
       if (fill_cur_valid_q) begin
         fill_next_q <= coef.rdata;
+        fill_next_parity_q <= fill_data_parity;
       end else begin
         fill_cur_q <= coef.rdata;
+        fill_cur_parity_q <= fill_data_parity;
       end
     end
   end
 
   // PEDESTAL
   always_ff @(posedge clk) begin
-    if (!rst_n || ctx.soft_reset) begin
+    if (!rst_n || flush) begin
       pedestal_add_q <= 1'b0;
     end else begin
       pedestal_add_q <= result_write && !fill_cur_q[result_bunch_q[BIT_W-1:0]];
+    end
+  end
+
+  always_comb begin
+    pedestal_sum_next   = pedestal_sum_q;
+    pedestal_count_next = pedestal_count_q;
+    if (state_q == AG_IDLE) begin
+      pedestal_sum_next   = '0;
+      pedestal_count_next = '0;
+    end else if (pedestal_add_q) begin
+      pedestal_sum_next   = pedestal_sum_q + SUM_W'($signed(pedestal_value_q));
+      pedestal_count_next = pedestal_count_q + 1'b1;
     end
   end
 
@@ -415,81 +582,176 @@ module ulm_afterglow
     if (result_write) begin
       pedestal_value_q <= muc;
     end
-    if (state_q == AG_IDLE) begin
-      pedestal_sum_q   <= '0;
-      pedestal_count_q <= '0;
-    end else if (pedestal_add_q) begin
-      pedestal_sum_q   <= pedestal_sum_q + SUM_W'($signed(pedestal_value_q));
-      pedestal_count_q <= pedestal_count_q + 1'b1;
-    end
+    pedestal_sum_q <= pedestal_sum_next;
+    pedestal_count_q <= pedestal_count_next;
+    pedestal_parity_q <= ^{pedestal_sum_next, pedestal_count_next};
   end
 
+  // Two dividers work on the same sum. A quotient that differs means that one
+  // of them was upset, and the pedestal is then untrusted.
   ulm_afterglow_divider #(
       .SUM_W  (SUM_W),
       .COUNT_W(COUNT_W)
   ) u_divider (
       .clk     (clk),
       .rst_n   (rst_n),
-      .flush   (ctx.soft_reset),
+      .flush   (flush),
       .start   (divider_start),
       .sum     (pedestal_sum_q),
       .count   (pedestal_count_q),
       .done    (divider_done),
-      .quotient(divider_quotient)
+      .quotient(divider_quotient),
+      .busy    (divider_busy),
+      .illegal (divider_illegal)
   );
 
-  assign job.busy = state_q != AG_IDLE;
-  assign job.done = state_q == AG_DIVIDE && divider_done;
+  ulm_afterglow_divider #(
+      .SUM_W  (SUM_W),
+      .COUNT_W(COUNT_W)
+  ) u_divider_check (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .flush   (flush),
+      .start   (divider_start),
+      .sum     (pedestal_sum_q),
+      .count   (pedestal_count_q),
+      .done    (check_done),
+      .quotient(check_quotient),
+      .busy    (check_busy),
+      .illegal (check_illegal)
+  );
+
+  assign quotient_error = state_q == AG_DIVIDE && divider_done && check_done &&
+                          divider_quotient != check_quotient;
+
+  assign job.busy = state_q != AG_IDLE || fault_q;
+  assign job.done = state_q == AG_DIVIDE && divider_done && check_done && !fault_q;
   assign job.pedestal = divider_quotient;
-  assign stat.ag_idle = state_q == AG_IDLE;
+  assign stat.ag_idle = !job.busy;
 
-  // EVENTS
-  // A slot event and a coefficient event can meet in one cycle, so the
-  // coefficient event waits one cycle in a holding register.
-  assign slot_event = read_return && (slot.rdbe || slot.rsbe);
-  assign coef_event = coef.ack && coef_req_q && coef_live_q && coef.disagree;
-
-  always_comb begin
-    slot_event_data = '0;
-    slot_event_data.code = slot.rdbe ? EV_SLOT_DBE : EV_SLOT_SBE;
-    slot_event_data.tag = tag_q;
-    slot_event_data.a = 32'(bunch_q);
+  // PARITY CHECKS
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      fill_error_q <= 1'b0;
+      pedestal_error_q <= 1'b0;
+    end else begin
+      fill_error_q <= (fill_cur_valid_q && (^{fill_cur_parity_q, fill_cur_q})) ||
+                      (fill_next_valid_q && (^{fill_next_parity_q, fill_next_q}));
+      pedestal_error_q <= state_q inside {AG_RUN, AG_DRAIN, AG_DIVIDE} &&
+                          (^{pedestal_parity_q, pedestal_sum_q, pedestal_count_q});
+    end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || ctx.soft_reset) begin
-      coef_hold_q <= 1'b0;
-      err_valid_q <= 1'b0;
+  assign parity_fail = coef_error || hist_error || fill_error_q || pedestal_error_q ||
+                       quotient_error || pipe_error || write_skip;
+
+  always_comb begin
+    if (coef_error) begin
+      parity_field = FIELD_COEF;
+    end else if (hist_error) begin
+      parity_field = FIELD_HIST;
+    end else if (fill_error_q) begin
+      parity_field = FIELD_FILL;
+    end else if (pedestal_error_q || quotient_error) begin
+      parity_field = FIELD_PEDESTAL;
+    end else if (pipe_error) begin
+      parity_field = FIELD_PIPE;
     end else begin
-      err_valid_q <= slot_event || coef_event || coef_hold_q;
-      if (slot_event) begin
-        coef_hold_q <= coef_hold_q || coef_event;
-      end else begin
-        coef_hold_q <= coef_hold_q && coef_event;
+      parity_field = FIELD_RESULT;
+    end
+  end
+
+  // STATE CHECKS
+  assign state_known = state_q inside {AG_IDLE, AG_LOAD, AG_RUN, AG_DRAIN, AG_DIVIDE, AG_FAULT};
+  assign job_error = ^{job_parity_q, slot_q, tag_q, k_q, len_q, ring_last_q, h_words_q,
+                       fill_words_q};
+  assign step_error = ^{step_parity_q, cycle_q, bunch_q, pass_base_q, last_pass_q};
+  assign fetch_error = ^{fetch_parity_q, coef_req_q, coef_live_q, coef_addr_q, coef_fill_q};
+  assign load_error = ^{load_parity_q, h_next_q, fill_next_word_q, fill_cur_valid_q,
+                        fill_next_valid_q};
+
+  always_comb begin
+    combination_error = 1'b0;
+    if (result_pending_q && !(state_q inside {AG_RUN, AG_DRAIN, AG_FAULT})) begin
+      combination_error = 1'b1;
+    end
+    if ((y_valid && !result_pending_q) || (step_end && result_pending_q && !y_valid)) begin
+      combination_error = 1'b1;
+    end
+    if (issue && (cycle_q > ring_last_q || LEN_W'(bunch_q) >= len_q)) begin
+      combination_error = 1'b1;
+    end
+    if ((read_return && step_read_q) || (step_end && !step_read_q)) begin
+      combination_error = 1'b1;
+    end
+    if (read_track_q[SLOT_RD_LAT-1] && !slot.rvalid) begin
+      combination_error = 1'b1;
+    end
+    if ((fill_next_valid_q && !fill_cur_valid_q) || (fill_consume && !fill_cur_valid_q)) begin
+      combination_error = 1'b1;
+    end
+    if (fill_consume && LEN_W'(result_bunch_q) < len_q - 1'b1 && !fill_next_valid_q) begin
+      combination_error = 1'b1;
+    end
+    if (state_q == AG_DIVIDE && !divider_busy && !divider_done) begin
+      combination_error = 1'b1;
+    end
+    if ((divider_busy || check_busy) && !(state_q inside {AG_DIVIDE, AG_FAULT})) begin
+      combination_error = 1'b1;
+    end
+    if (divider_done != check_done || divider_illegal || check_illegal) begin
+      combination_error = 1'b1;
+    end
+  end
+
+  // FAULT
+  // The fault is held both in fault_q and in the FAULT state, so that one
+  // flipped bit can neither clear it nor leave the unit stuck past a reinit.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      illegal_q <= 1'b0;
+      fault_q   <= 1'b0;
+      timeout_q <= 1'b0;
+    end else begin
+      illegal_q <= !state_known || job_error || step_error || fetch_error || load_error ||
+                   combination_error;
+      fault_q <= fault_q || illegal_q || timeout;
+      if (!faulted && timeout && !illegal_q) begin
+        timeout_q <= 1'b1;
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (coef_event && !(slot_event && coef_hold_q)) begin
-      coef_hold_addr_q <= coef_addr_q;
-    end
-  end
+  assign faulted = fault_q || state_q == AG_FAULT;
+  assign rcv.fault = faulted;
+  assign rcv.timeout = timeout_q;
+  assign rcv.tag = tag_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err_ev_q <= '0;
-    end else if (slot_event) begin
-      err_ev_q <= slot_event_data;
-    end else if (coef_hold_q || coef_event) begin
-      err_ev_q <= '0;
-      err_ev_q.code <= EV_COEF_LOAD;
-      err_ev_q.tag <= tag_q;
-      err_ev_q.a <= 32'(coef_hold_q ? coef_hold_addr_q : coef_addr_q);
-    end
-  end
+  ulm_afterglow_guard #(
+      .RING_W(RING_W)
+  ) u_guard (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .start       (state_q == AG_IDLE && job.start),
+      .active      (active),
+      .len         (len_q),
+      .ring_last   (ring_last_q),
+      .k           (k_q),
+      .timeout     (timeout),
+      .tag         (tag_q),
+      .bunch       (bunch_q),
+      .slot_event  (slot_event),
+      .slot_rdbe   (slot.rdbe),
+      .coef_event  (coef_event),
+      .coef_addr   (coef_addr_q),
+      .parity_fail (parity_fail && active),
+      .parity_field(parity_field),
+      .err_valid   (err.valid),
+      .err_ev      (err.ev)
+  );
 
-  assign err.valid = err_valid_q;
-  assign err.ev = err_ev_q;
+  assign slot_event = read_return && (slot.rdbe || slot.rsbe);
+  assign coef_event = coef.ack && coef_req_q && coef_live_q && coef.disagree;
 
 endmodule

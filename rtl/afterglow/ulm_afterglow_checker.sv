@@ -4,7 +4,10 @@ module ulm_afterglow_checker
 (
     input logic                      clk,
     input logic                      rst_n,
-    input logic                      soft_reset,
+    input logic                      soft_reset,       // soft reset or reinit
+    input logic                      reinit,
+    input logic                      fault,
+    input logic                      write_skip,       // result failed parity, not written
     input logic    [        K_W-1:0] afterglow_k,
     input logic    [      LEN_W-1:0] orbit_len,
     input logic                      job_start,
@@ -42,6 +45,7 @@ module ulm_afterglow_checker
   logic seen_read_q;
   logic [STEP_W-1:0] since_read_q;
   logic [LEN_W-1:0] writes_q;
+  logic [LEN_W-1:0] skips_q;
   logic [NUM_SLOTS-1:0] written_q;
   logic slot_read;
   logic slot_write;
@@ -64,6 +68,7 @@ module ulm_afterglow_checker
       pass_base_q <= '0;
       last_pass_q <= 1'b0;
       writes_q <= '0;
+      skips_q <= '0;
       written_q <= '0;
     end else if (accept) begin
       k_q <= k_start;
@@ -75,8 +80,12 @@ module ulm_afterglow_checker
       pass_base_q <= '0;
       last_pass_q <= k_start == '0;
       writes_q <= '0;
+      skips_q <= '0;
       written_q <= '0;
     end else begin
+      if (write_skip) begin
+        skips_q <= skips_q + 1'b1;
+      end
       if (since_read_q != '1) begin
         since_read_q <= since_read_q + 1'b1;
       end
@@ -113,11 +122,11 @@ module ulm_afterglow_checker
   else report("a_start_idle");
 
   a_busy_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset) accept |=> job_busy)
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || fault) accept |=> job_busy)
   else report("a_busy_after_start");
 
   a_busy_until_done :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || fault)
     job_busy && !job_done |=> job_busy)
   else report("a_busy_until_done");
 
@@ -139,32 +148,32 @@ module ulm_afterglow_checker
   else report("a_slot_quiet");
 
   a_write_last_pass :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || fault)
     slot_write |-> last_pass_q && seen_read_q)
   else report("a_write_last_pass");
 
   a_write_read_before :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || fault)
     slot_write |-> LEN_W'(slot_addr) < pass_reads_q || pass_reads_q == '0)
   else report("a_write_read_before");
 
   a_write_once :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || fault)
     slot_write |-> !written_q[slot_addr])
   else report("a_write_once");
 
   a_write_in_orbit :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || fault)
     slot_write |-> LEN_W'(slot_addr) < len_q)
   else report("a_write_in_orbit");
 
   a_every_bunch_written :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
-    job_done |-> writes_q == len_q && pass_reads_q == '0 && last_pass_q)
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || fault)
+    job_done |-> writes_q + skips_q == len_q && pass_reads_q == '0 && last_pass_q)
   else report("a_every_bunch_written");
 
   a_step_period :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || fault)
     slot_read && seen_read_q |-> since_read_q == period_q)
   else report("a_step_period");
 
@@ -188,24 +197,41 @@ module ulm_afterglow_checker
 
   // INTERNAL INVARIANTS
   a_result_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || fault)
     step_end |-> !result_pending || y_valid)
   else report("a_result_in_time");
 
   a_fill_word_ready :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || fault)
     fill_consume && LEN_W'(result_bunch) < len_q - 1'b1 |-> fill_next_valid)
   else report("a_fill_word_ready");
 
   a_event_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || fault)
     slot_event && coef_hold |-> !coef_event)
   else report("a_event_hold");
 
   // EVENTS
   a_event_code :
   assert property (@(posedge clk) disable iff (!rst_n)
-    err_valid |-> err_code inside {EV_SLOT_SBE, EV_SLOT_DBE, EV_COEF_LOAD})
+    err_valid |-> err_code inside {EV_SLOT_SBE, EV_SLOT_DBE, EV_COEF_LOAD, EV_PARITY})
   else report("a_event_code");
+
+  // FAULT AND RECOVERY
+  a_fault_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) fault |-> !slot_req && !job_done)
+  else report("a_fault_quiet");
+
+  a_fault_held :
+  assert property (@(posedge clk) disable iff (!rst_n) fault && !soft_reset |=> fault)
+  else report("a_fault_held");
+
+  a_fault_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) fault |-> job_busy)
+  else report("a_fault_busy");
+
+  a_reinit_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) reinit |=> !job_busy && !fault)
+  else report("a_reinit_idle");
 
 endmodule

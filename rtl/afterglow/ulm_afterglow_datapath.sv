@@ -20,7 +20,10 @@ module ulm_afterglow_datapath
     input  logic        [RING_W-1:0] group,
     input  logic        [  MU_W-1:0] x,            // raw mu of the step being finished
     output logic signed [   Y_W-1:0] y,
-    output logic                     y_valid
+    output logic                     y_valid,
+    output logic                     coef_error,   // a coefficient failed parity
+    output logic                     hist_error,   // a history entry failed parity
+    output logic                     pipe_error    // a stage or lane flag was upset
 );
 
   localparam int NUM_LANES = 4;
@@ -39,10 +42,18 @@ module ulm_afterglow_datapath
     logic valid;
     logic first;
     logic last;
+    logic parity;
   } stage_t;
 
   logic signed [Y_W-1:0] hist_q[K_MAX];  // hist_q[i] holds y[t-1-i]
+  logic [K_MAX-1:0] hist_parity_q;
   logic signed [Y_W-1:0] taps[NUM_LANES][RING_DEPTH];
+  logic [RING_DEPTH-1:0] taps_parity[NUM_LANES];
+  logic [NUM_LANES-1:0] lane_coef_error;
+  logic [NUM_LANES-1:0] lane_tap_error;
+  logic [3:0] lane_flags[NUM_LANES];
+  logic lane_mismatch;
+  logic stage_error;
   logic [NUM_LANES-1:0] lane_load;
   logic [H_W-1:0] lane_value[NUM_LANES];
 
@@ -67,6 +78,7 @@ module ulm_afterglow_datapath
   logic signed [CORR_W-1:0] corr;
   logic signed [DIFF_W-1:0] diff;
   logic signed [Y_W-1:0] y_next;
+  logic y_parity_next;
 
   // CONTROL FLAGS
   always_ff @(posedge clk) begin
@@ -80,7 +92,12 @@ module ulm_afterglow_datapath
       sum_valid_q <= 1'b0;
       y_valid <= 1'b0;
     end else begin
-      operand_q <= '{valid: issue, first: issue_first, last: issue_last};
+      operand_q <= '{
+          valid: issue,
+          first: issue_first,
+          last: issue_last,
+          parity: issue ^ issue_first ^ issue_last
+      };
       part_q <= operand_q;
       prod_last_q <= part_q.valid && part_q.last;
       acc_done_q <= prod_last_q;
@@ -106,6 +123,7 @@ module ulm_afterglow_datapath
   for (genvar j = 0; j < NUM_LANES; j++) begin : g_lane
     for (genvar m = 0; m < RING_DEPTH; m++) begin : g_tap
       assign taps[j][m] = hist_q[NUM_LANES*m+(j+NUM_LANES-1)%NUM_LANES];
+      assign taps_parity[j][m] = hist_parity_q[NUM_LANES*m+(j+NUM_LANES-1)%NUM_LANES];
     end
 
     ulm_afterglow_lane #(
@@ -115,22 +133,51 @@ module ulm_afterglow_datapath
         .LOW_W     (LOW_W),
         .ACC_INIT  ((j == 0) ? ROUND_HALF : '0)
     ) u_lane (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .flush     (flush),
-        .clear     (clear),
-        .load      (lane_load[j]),
-        .load_pos  (load_pos),
-        .load_value(lane_value[j]),
-        .ring_last (ring_last),
-        .issue     (issue),
-        .group     (group),
-        .taps      (taps[j]),
-        .part_valid(part_q.valid),
-        .part_first(part_q.first),
-        .acc_low   (acc_low[j]),
-        .acc_high  (acc_high[j])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .flush        (flush),
+        .clear        (clear),
+        .load         (lane_load[j]),
+        .load_pos     (load_pos),
+        .load_value   (lane_value[j]),
+        .ring_last    (ring_last),
+        .issue        (issue),
+        .group        (group),
+        .taps         (taps[j]),
+        .taps_parity  (taps_parity[j]),
+        .operand_valid(operand_q.valid),
+        .part_valid   (part_q.valid),
+        .part_first   (part_q.first),
+        .acc_low      (acc_low[j]),
+        .acc_high     (acc_high[j]),
+        .coef_error   (lane_coef_error[j]),
+        .tap_error    (lane_tap_error[j]),
+        .flags        (lane_flags[j])
     );
+  end
+
+  // CONTROL CHECKS
+  // The four lanes keep equal copies of the accumulate flags, so a copy that
+  // differs from lane 0 was upset.
+  always_comb begin
+    lane_mismatch = 1'b0;
+    for (int j = 1; j < NUM_LANES; j++) begin
+      lane_mismatch = lane_mismatch || (lane_flags[j] != lane_flags[0]);
+    end
+  end
+
+  assign stage_error = (^operand_q) || (^part_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      coef_error <= 1'b0;
+      hist_error <= 1'b0;
+      pipe_error <= 1'b0;
+    end else begin
+      coef_error <= |lane_coef_error;
+      hist_error <= |lane_tap_error;
+      pipe_error <= lane_mismatch || stage_error;
+    end
   end
 
   // LANE SUM
@@ -168,13 +215,18 @@ module ulm_afterglow_datapath
   assign corr  = CORR_W'(sum_q >>> ROUND_SHIFT);
   assign diff  = $signed({{(DIFF_W - MU_W) {1'b0}}, x}) - DIFF_W'(corr);
 
+  // The parity of the new entry comes from diff beside the clamp, so it is
+  // ready as soon as y_next and does not lengthen the recursion.
   always_comb begin
     if (diff > Y_MAX) begin
       y_next = Y_W'(Y_MAX);
+      y_parity_next = ^Y_W'(Y_MAX);
     end else if (diff < Y_MIN) begin
       y_next = Y_W'(Y_MIN);
+      y_parity_next = ^Y_W'(Y_MIN);
     end else begin
       y_next = Y_W'(diff);
+      y_parity_next = ^diff[Y_W-1:0];
     end
   end
 
@@ -186,14 +238,17 @@ module ulm_afterglow_datapath
       for (int i = 0; i < K_MAX; i++) begin
         hist_q[i] <= '0;
       end
+      hist_parity_q <= '0;
     end else begin
       if (issue && issue_last) begin
         for (int i = 1; i < K_MAX; i++) begin
           hist_q[i] <= hist_q[i-1];
         end
+        hist_parity_q[K_MAX-1:1] <= hist_parity_q[K_MAX-2:0];
       end
       if (sum_valid_q) begin
         hist_q[0] <= y_next;
+        hist_parity_q[0] <= y_parity_next;
       end
     end
   end

@@ -12,7 +12,9 @@ module ulm_afterglow_divider
     input  logic signed [  SUM_W-1:0] sum,
     input  logic        [COUNT_W-1:0] count,
     output logic                      done,
-    output logic        [  MUC_W-1:0] quotient
+    output logic        [  MUC_W-1:0] quotient,
+    output logic                      busy,
+    output logic                      illegal    // state or step count upset
 );
 
   localparam int NUM_W = SUM_W + 1;  // 2|S| + C
@@ -20,15 +22,19 @@ module ulm_afterglow_divider
   localparam int REM_W = DEN_W + 1;
   localparam int STEP_W = $clog2(NUM_W + 1);
 
-  typedef enum logic [1:0] {
-    DIV_IDLE,
-    DIV_NUMERATOR,
-    DIV_SHIFT,
-    DIV_SIGN
+  // Every code has even weight, so one flipped bit gives an unused code.
+  typedef enum logic [2:0] {
+    DIV_IDLE      = 3'b000,
+    DIV_NUMERATOR = 3'b011,
+    DIV_SHIFT     = 3'b101,
+    DIV_SIGN      = 3'b110
   } div_state_e;
 
   div_state_e state_q;
   logic [STEP_W-1:0] step_q;
+  logic [STEP_W-1:0] step_next;
+  logic step_parity_q;
+  logic state_known;
   logic negative_q;
   logic [NUM_W-1:0] num_q;
   logic [DEN_W-1:0] den_q;
@@ -44,17 +50,28 @@ module ulm_afterglow_divider
   assign fits = rem_shifted >= REM_W'(den_q);
 
   // CONTROL
+  always_comb begin
+    step_next = step_q;
+    if (state_q == DIV_IDLE && start) begin
+      step_next = STEP_W'(NUM_W - 1);
+    end else if (state_q == DIV_SHIFT) begin
+      step_next = step_q - 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       state_q <= DIV_IDLE;
       step_q <= '0;
+      step_parity_q <= 1'b0;
       done <= 1'b0;
     end else begin
       done <= 1'b0;
+      step_q <= step_next;
+      step_parity_q <= ^step_next;
       case (state_q)
         DIV_IDLE: begin
           if (start) begin
-            step_q  <= STEP_W'(NUM_W - 1);
             state_q <= DIV_NUMERATOR;
           end
         end
@@ -62,7 +79,6 @@ module ulm_afterglow_divider
           state_q <= (den_q == '0) ? DIV_SIGN : DIV_SHIFT;
         end
         DIV_SHIFT: begin
-          step_q <= step_q - 1'b1;
           if (step_q == '0) begin
             state_q <= DIV_SIGN;
           end
@@ -73,6 +89,20 @@ module ulm_afterglow_divider
         end
         default: state_q <= DIV_IDLE;
       endcase
+    end
+  end
+
+  // STATE CHECK
+  // The step count is checked in every state, because a flip while idle would
+  // shorten the next division.
+  assign state_known = state_q inside {DIV_IDLE, DIV_NUMERATOR, DIV_SHIFT, DIV_SIGN};
+  assign busy = state_q != DIV_IDLE;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      illegal <= 1'b0;
+    end else begin
+      illegal <= !state_known || (^{step_parity_q, step_q}) || (done && state_q != DIV_IDLE);
     end
   end
 

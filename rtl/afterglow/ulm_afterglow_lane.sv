@@ -8,21 +8,26 @@ module ulm_afterglow_lane
     parameter int                      LOW_W      = 22,
     parameter logic signed [ACC_W-1:0] ACC_INIT   = '0
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          flush,
-    input  logic                          clear,                   // job start
-    input  logic                          load,
-    input  logic        [     RING_W-1:0] load_pos,
-    input  logic        [        H_W-1:0] load_value,
-    input  logic        [     RING_W-1:0] ring_last,               // step length minus one
-    input  logic                          issue,
-    input  logic        [     RING_W-1:0] group,
-    input  logic signed [        Y_W-1:0] taps      [RING_DEPTH],
-    input  logic                          part_valid,              // partial products valid
-    input  logic                          part_first,
-    output logic        [      LOW_W-1:0] acc_low,
-    output logic        [ACC_W-LOW_W-1:0] acc_high                 // one cycle behind acc_low
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic clear,  // job start
+    input logic load,
+    input logic [RING_W-1:0] load_pos,
+    input logic [H_W-1:0] load_value,
+    input logic [RING_W-1:0] ring_last,  // step length minus one
+    input logic issue,
+    input logic [RING_W-1:0] group,
+    input logic signed [Y_W-1:0] taps[RING_DEPTH],
+    input logic [RING_DEPTH-1:0] taps_parity,
+    input logic operand_valid,
+    input logic part_valid,  // partial products valid
+    input logic part_first,
+    output logic [LOW_W-1:0] acc_low,
+    output logic [ACC_W-LOW_W-1:0] acc_high,  // one cycle behind acc_low
+    output logic coef_error,
+    output logic tap_error,
+    output logic [3:0] flags  // accumulate flags, for the lane compare
 );
 
   localparam int NUM_PARTS = 4;
@@ -33,9 +38,11 @@ module ulm_afterglow_lane
   localparam logic [LOW_W-1:0] INIT_LOW = ACC_INIT[LOW_W-1:0];
   localparam logic [HIGH_W-1:0] INIT_HIGH = ACC_INIT[ACC_W-1:LOW_W];
 
-  logic [H_W-1:0] ring_q[RING_DEPTH];
+  logic [H_W:0] ring_q[RING_DEPTH];  // parity on top
   logic [H_W-1:0] coef_q;
+  logic coef_parity_q;
   logic signed [Y_W-1:0] y_q;
+  logic y_parity_q;
   logic signed [PART_W-1:0] part_q[NUM_PARTS];
   logic signed [PROD_W-1:0] prod_q;
   logic [LOW_W:0] low_sum;
@@ -51,7 +58,7 @@ module ulm_afterglow_lane
 
   // COEFFICIENT RING
   for (genvar i = 0; i < RING_DEPTH; i++) begin : g_ring
-    logic [H_W-1:0] next;
+    logic [H_W:0] next;
 
     if (i == RING_DEPTH - 1) begin : g_tail
       assign next = ring_q[0];
@@ -63,7 +70,7 @@ module ulm_afterglow_lane
       if (clear) begin
         ring_q[i] <= '0;
       end else if (load && load_pos == RING_W'(i)) begin
-        ring_q[i] <= load_value;
+        ring_q[i] <= {^load_value, load_value};
       end else if (issue) begin
         ring_q[i] <= next;
       end
@@ -73,8 +80,22 @@ module ulm_afterglow_lane
   // OPERANDS
   always_ff @(posedge clk) begin
     if (issue) begin
-      coef_q <= ring_q[0];
+      {coef_parity_q, coef_q} <= ring_q[0];
       y_q <= taps[group];
+      y_parity_q <= taps_parity[group];
+    end
+  end
+
+  // OPERAND PARITY
+  // Both operands are checked one cycle after they are taken, beside the
+  // multiply, so the check adds nothing to the recursion path.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      coef_error <= 1'b0;
+      tap_error  <= 1'b0;
+    end else begin
+      coef_error <= operand_valid && (^{coef_parity_q, coef_q});
+      tap_error  <= operand_valid && (^{y_parity_q, y_q});
     end
   end
 
@@ -113,6 +134,8 @@ module ulm_afterglow_lane
       high_first_q <= acc_first_q;
     end
   end
+
+  assign flags = {acc_en_q, acc_first_q, high_en_q, high_first_q};
 
   // ACCUMULATE
   // The accumulator is split in two halves with the carry registered between

@@ -128,6 +128,12 @@ module ulm_top
       .stat (stat)
   );
 
+  // The fault report waits for its consumer, and the unit is never reinitialized until then.
+  ulm_rcv_if rcv_ag ();
+  logic unused_rcv_ag;
+  assign rcv_ag.reinit = 1'b0;
+  assign unused_rcv_ag = ^{rcv_ag.fault, rcv_ag.timeout, rcv_ag.tag};
+
   ulm_afterglow u_afterglow (
       .clk  (clk),
       .rst_n(rst_n),
@@ -137,7 +143,8 @@ module ulm_top
       .coef (coef_ag),
       .slot (slot_ag),
       .err  (err_ag),
-      .stat (stat)
+      .stat (stat),
+      .rcv  (rcv_ag)
   );
 
   ulm_formatter u_formatter (

@@ -43,6 +43,7 @@ module tb_afterglow;
   ulm_slot_if slot_bus ();
   ulm_err_if err_bus ();
   ulm_stat_if stat_bus ();
+  ulm_rcv_if rcv_bus ();
 
   ulm_afterglow u_dut (
       .clk  (clk),
@@ -53,7 +54,8 @@ module tb_afterglow;
       .coef (coef_bus),
       .slot (slot_bus),
       .err  (err_bus),
-      .stat (stat_bus)
+      .stat (stat_bus),
+      .rcv  (rcv_bus)
   );
 
   initial begin
@@ -66,6 +68,7 @@ module tb_afterglow;
     job_bus.start = 1'b0;
     job_bus.slot = '0;
     job_bus.tag = '0;
+    rcv_bus.reinit = 1'b0;
   end
 
   // SLOT SERVER
@@ -378,6 +381,207 @@ module tb_afterglow;
     end
   endtask
 
+
+  // FAULT INJECTION
+  // An upset is a flipped bit written at the falling edge, the way a particle
+  // would leave it for the next rising edge.
+  localparam int FAULT_CASE_K = 64;
+  localparam int FAULT_CASE_LEN = 200;
+  localparam int FAULT_WAIT_MAX = 20000;
+  localparam logic [3:0] FIELD_COEF = 4'd1;
+  localparam logic [3:0] FIELD_HIST = 4'd2;
+  localparam logic [3:0] FIELD_FILL = 4'd3;
+  localparam logic [3:0] FIELD_PEDESTAL = 4'd4;
+  localparam logic [3:0] FIELD_RESULT = 4'd6;
+
+  typedef enum int {
+    UPSET_RING,
+    UPSET_HIST,
+    UPSET_FILL,
+    UPSET_RESULT_X,
+    UPSET_QUOTIENT,
+    UPSET_STATE,
+    UPSET_BUNCH,
+    UPSET_PASS,
+    UPSET_DIVIDER_STEP,
+    UPSET_NONE
+  } upset_e;
+
+  task automatic wait_steps(input int steps);
+    int seen = 0;
+    while (seen < steps) begin
+      @(posedge clk);
+      if (u_dut.step_end) seen++;
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic apply_upset(input upset_e upset);
+    case (upset)
+      UPSET_RING: begin
+        u_dut.u_datapath.g_lane[1].u_lane.ring_q[3][5] =
+            ~u_dut.u_datapath.g_lane[1].u_lane.ring_q[3][5];
+      end
+      UPSET_HIST: u_dut.u_datapath.hist_q[10][7] = ~u_dut.u_datapath.hist_q[10][7];
+      UPSET_FILL: u_dut.fill_cur_q[20] = ~u_dut.fill_cur_q[20];
+      UPSET_RESULT_X: u_dut.result_x_q[2] = ~u_dut.result_x_q[2];
+      UPSET_QUOTIENT: u_dut.u_divider.num_q[1] = ~u_dut.u_divider.num_q[1];
+      UPSET_STATE: u_dut.state_q[2] = ~u_dut.state_q[2];
+      UPSET_BUNCH: u_dut.bunch_q[3] = ~u_dut.bunch_q[3];
+      UPSET_PASS: u_dut.last_pass_q = ~u_dut.last_pass_q;
+      UPSET_DIVIDER_STEP: u_dut.u_divider.step_q[1] = ~u_dut.u_divider.step_q[1];
+      default: ;
+    endcase
+  endtask
+
+  function automatic int count_parity(int tag, logic [3:0] field);
+    int n = 0;
+    foreach (events[i]) begin
+      if (events[i].code == EV_PARITY && int'(events[i].tag) == tag % NUM_MAPS &&
+          events[i].a[31:28] == UNIT_AG && events[i].a[27:24] == field) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  function automatic int count_code(ulm_ev_e code);
+    int n = 0;
+    foreach (events[i]) begin
+      if (events[i].code == code) n++;
+    end
+    return n;
+  endfunction
+
+  // A parity failure leaves the job running to its end. Every raw value must
+  // still be in the slot, and the failing word is reported once.
+  task automatic parity_case(input string name, input upset_e upset, input logic [3:0] field,
+                             input int tag, input int skipped);
+    int took;
+    logic [MUC_W-1:0] pedestal;
+    prepare(FAULT_CASE_K, FAULT_CASE_LEN, H_RANDOM, X_RANDOM, FILL_RANDOM);
+    run_model(FAULT_CASE_K, FAULT_CASE_LEN);
+    start_job(tag);
+    if (upset == UPSET_QUOTIENT) begin
+      // late in the division, so that the flipped bit stays inside the quotient
+      while (!u_dut.u_divider.busy) @(posedge clk);
+      repeat (25) @(posedge clk);
+      @(negedge clk);
+    end else begin
+      wait_steps(FAULT_CASE_LEN + 37);
+      // past the step end, so that the result register holds the step's raw value
+      repeat (2) @(negedge clk);
+    end
+    apply_upset(upset);
+    wait_done(took, pedestal);
+    if (rcv_bus.fault) fail($sformatf("%s: fault raised for a parity failure", name));
+    for (int b = 0; b < FAULT_CASE_LEN; b++) begin
+      if (slot_mem[b][MU_W-1:0] !== x[b]) begin
+        fail($sformatf("%s: raw value of bunch %0d changed to %h", name, b, slot_mem[b][MU_W-1:0]));
+      end
+    end
+    if (slot_writes != FAULT_CASE_LEN - skipped) begin
+      fail($sformatf(
+           "%s: %0d slot writes, expected %0d", name, slot_writes, FAULT_CASE_LEN - skipped));
+    end
+    repeat (4) @(posedge clk);
+    if (count_parity(tag, field) != 1 || count_code(EV_PARITY) != 1) begin
+      fail($sformatf(
+           "%s: %0d parity events of field %0d, %0d in all, expected one",
+           name,
+           count_parity(
+               tag, field
+           ),
+           field,
+           count_code(
+               EV_PARITY
+           )
+           ));
+    end
+    $display("%s: job done, one parity event of field %0d, raw values kept", name, field);
+  endtask
+
+  task automatic pulse_reinit();
+    @(negedge clk);
+    rcv_bus.reinit = 1'b1;
+    @(negedge clk);
+    rcv_bus.reinit = 1'b0;
+  endtask
+
+  // An illegal state or a passed bound stops the unit until the reinit. It
+  // must neither write a slot word nor end the job while it waits.
+  task automatic fault_case(input string name, input upset_e upset, input bit stall, input int tag);
+    int writes_at_fault;
+    int waited = 0;
+    bit stalled = 1'b0;
+    prepare(FAULT_CASE_K, FAULT_CASE_LEN, H_RANDOM, X_RANDOM, FILL_RANDOM);
+    start_job(tag);
+    if (stall) begin
+      coef_latency_max = 1;
+      while (!coef_bus.req) @(posedge clk);
+      force coef_bus.ack = 1'b0;
+      stalled = 1'b1;
+    end else if (upset == UPSET_DIVIDER_STEP) begin
+      while (job_bus.busy) @(posedge clk);
+      @(negedge clk);
+      apply_upset(upset);
+    end else begin
+      wait_steps(FAULT_CASE_LEN / 2);
+      apply_upset(upset);
+    end
+    while (!rcv_bus.fault) begin
+      @(posedge clk);
+      waited++;
+      if (job_bus.done) fail($sformatf("%s: job done instead of a fault", name));
+      if (waited > 4 * FULL_STEPS) begin
+        fail($sformatf("%s: no fault", name));
+        break;
+      end
+    end
+    if (stall) begin
+      $display("%s: fault %0d cycles after the stall", name, waited);
+    end
+    if (rcv_bus.timeout !== stall) begin
+      fail($sformatf("%s: timeout flag %0b, expected %0b", name, rcv_bus.timeout, stall));
+    end
+    if (int'(rcv_bus.tag) != tag % NUM_MAPS) begin
+      fail($sformatf("%s: fault tag %0d, expected %0d", name, rcv_bus.tag, tag % NUM_MAPS));
+    end
+    writes_at_fault = slot_writes;
+    for (int i = 0; i < FAULT_WAIT_MAX; i++) begin
+      @(posedge clk);
+      if (job_bus.done) fail($sformatf("%s: done while faulted", name));
+      if (slot_bus.req) fail($sformatf("%s: slot access while faulted", name));
+      if (!rcv_bus.fault || !job_bus.busy) fail($sformatf("%s: fault not held", name));
+    end
+    if (slot_writes != writes_at_fault) fail($sformatf("%s: slot written while faulted", name));
+    pulse_reinit();
+    if (job_bus.busy || rcv_bus.fault || rcv_bus.timeout || !stat_bus.ag_idle) begin
+      fail($sformatf("%s: not idle after the reinit", name));
+    end
+    if (stalled) begin
+      release coef_bus.ack;
+      coef_latency_max = 3;
+    end
+    repeat (20) @(posedge clk);
+    if (count_code(EV_PARITY) != 0) fail($sformatf("%s: parity event for a fault", name));
+    $display("%s: fault held until the reinit, unit idle after it", name);
+  endtask
+
+  task automatic reinit_job(input string name, input int delay);
+    prepare(64, 200, H_RANDOM, X_RANDOM, FILL_RANDOM);
+    start_job(1);
+    repeat (delay) @(posedge clk);
+    pulse_reinit();
+    if (job_bus.busy || !stat_bus.ag_idle) fail($sformatf("%s: still busy after the reinit", name));
+    for (int i = 0; i < 20000; i++) begin
+      @(posedge clk);
+      if (job_bus.done) fail($sformatf("%s: done after the reinit", name));
+      if (slot_bus.req) fail($sformatf("%s: slot access after the reinit", name));
+    end
+    if (events.size() != 0) fail($sformatf("%s: %0d events", name, events.size()));
+  endtask
+
   // DIVIDER ALONE
   logic divider_start = 1'b0;
   logic signed [28:0] divider_sum;
@@ -544,6 +748,33 @@ module tb_afterglow;
     run_case("after_abort_run", 64, 200, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
     abort_job("abort_load", 12);
     run_case("after_abort_load", 64, 200, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
+
+
+    // working-state parity: the job completes and the next job is exact
+    parity_case("parity_ring", UPSET_RING, FIELD_COEF, 5, 0);
+    run_case("after_parity_ring", 64, 200, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
+    parity_case("parity_hist", UPSET_HIST, FIELD_HIST, 6, 0);
+    run_case("after_parity_hist", 128, MIN_ORBIT, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
+    parity_case("parity_fill", UPSET_FILL, FIELD_FILL, 7, 0);
+    run_case("after_parity_fill", 4, 200, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
+    parity_case("parity_result", UPSET_RESULT_X, FIELD_RESULT, 8, 1);
+    run_case("after_parity_result", 1, 200, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
+    parity_case("parity_quotient", UPSET_QUOTIENT, FIELD_PEDESTAL, 9, 0);
+    run_case("after_parity_quotient", 0, 200, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
+
+    // illegal states, a passed bound and a bare reinit: the next job is exact
+    fault_case("fault_state", UPSET_STATE, 1'b0, 10);
+    run_case("after_fault_state", 64, 200, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
+    fault_case("fault_bunch", UPSET_BUNCH, 1'b0, 11);
+    run_case("after_fault_bunch", 127, 200, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
+    fault_case("fault_pass", UPSET_PASS, 1'b0, 12);
+    run_case("after_fault_pass", 128, MIN_ORBIT, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
+    fault_case("fault_divider_idle", UPSET_DIVIDER_STEP, 1'b0, 13);
+    run_case("after_fault_divider_idle", 37, 100, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
+    fault_case("timeout_load", UPSET_NONE, 1'b1, 14);
+    run_case("after_timeout_load", 64, 200, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
+    reinit_job("reinit_run", 3000);
+    run_case("after_reinit_run", 64, 200, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
 
     // full orbit with an abort gap
     run_case("k128_l4096", 128, 4096, H_SMALL, X_RANDOM, FILL_ABORT_GAP, took);
