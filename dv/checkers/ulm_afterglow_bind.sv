@@ -5,7 +5,7 @@ bind ulm_afterglow ulm_afterglow_checker u_checker (
     .soft_reset     (flush),
     .reinit         (rcv.reinit),
     .fault          (rcv.fault),
-    .write_skip     (write_skip),
+    .write_skip     (result_write && result_bad_q),
     .afterglow_k    (cfg.cfg.afterglow_k),
     .orbit_len      (cfg.cfg.orbit_len),
     .job_start      (job.start),

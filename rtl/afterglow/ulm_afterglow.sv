@@ -33,6 +33,7 @@ module ulm_afterglow
     AG_RUN    = 4'b0101,
     AG_DRAIN  = 4'b0110,
     AG_DIVIDE = 4'b1001,
+    AG_REPORT = 4'b1100,
     AG_FAULT  = 4'b1010
   } ag_state_e;
 
@@ -104,7 +105,7 @@ module ulm_afterglow
   logic result_x_parity_q;
   logic result_bunch_parity_q;
   logic result_bad_q;  // the result word or its bunch failed parity
-  logic write_skip;
+  logic result_error;
   logic signed [Y_W-1:0] y;
   logic y_valid;
   logic signed [Y_W:0] y_round;
@@ -182,6 +183,7 @@ module ulm_afterglow
   logic fault_q;
   logic timeout_q;
   logic parity_fail;
+  logic events_quiet;  // no event waiting or on the port
   logic [3:0] parity_field;
 
   // events
@@ -254,6 +256,11 @@ module ulm_afterglow
         end
         AG_DIVIDE: begin
           if (divider_done && check_done) begin
+            state_q <= AG_REPORT;
+          end
+        end
+        AG_REPORT: begin
+          if (events_quiet) begin
             state_q <= AG_IDLE;
           end
         end
@@ -262,7 +269,7 @@ module ulm_afterglow
     end
   end
 
-  assign active = state_q inside {AG_LOAD, AG_RUN, AG_DRAIN, AG_DIVIDE};
+  assign active = state_q inside {AG_LOAD, AG_RUN, AG_DRAIN, AG_DIVIDE, AG_REPORT};
 
   // STEP SEQUENCING
   assign issue = state_q == AG_RUN;
@@ -315,7 +322,7 @@ module ulm_afterglow
   // cycle of the next step when a step is eight cycles long.
   assign read_return  = read_track_q[SLOT_RD_LAT-1] && slot.rvalid;
   assign result_write = y_valid && result_pending_q && result_last_q;
-  assign write_skip   = result_write && result_bad_q;
+  assign result_error = y_valid && result_pending_q && result_bad_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -384,7 +391,7 @@ module ulm_afterglow
       result_bunch_q <= bunch_q;
       result_x_q <= x_hold_q;
       result_x_parity_q <= x_parity_q;
-      result_bunch_parity_q <= ^bunch_q;
+      result_bunch_parity_q <= ^{last_pass_q, bunch_q};
     end
   end
 
@@ -394,8 +401,9 @@ module ulm_afterglow
     if (!rst_n || flush) begin
       result_bad_q <= 1'b0;
     end else begin
-      result_bad_q <= result_pending_q && ((^{result_x_parity_q, result_dbe_q, result_x_q}) ||
-                                           (^{result_bunch_parity_q, result_bunch_q}));
+      result_bad_q <= result_pending_q &&
+          ((^{result_x_parity_q, result_dbe_q, result_x_q}) ||
+           (^{result_bunch_parity_q, result_last_q, result_bunch_q}));
     end
   end
 
@@ -625,7 +633,9 @@ module ulm_afterglow
                           divider_quotient != check_quotient;
 
   assign job.busy = state_q != AG_IDLE || fault_q;
-  assign job.done = state_q == AG_DIVIDE && divider_done && check_done && !fault_q;
+  // The job ends once its events are out, so that the map holds a parity
+  // failure found by the quotient compare before the record is sent.
+  assign job.done = state_q == AG_REPORT && events_quiet && !fault_q;
   assign job.pedestal = divider_quotient;
   assign stat.ag_idle = !job.busy;
 
@@ -643,7 +653,7 @@ module ulm_afterglow
   end
 
   assign parity_fail = coef_error || hist_error || fill_error_q || pedestal_error_q ||
-                       quotient_error || pipe_error || write_skip;
+                       quotient_error || pipe_error || result_error;
 
   always_comb begin
     if (coef_error) begin
@@ -662,7 +672,9 @@ module ulm_afterglow
   end
 
   // STATE CHECKS
-  assign state_known = state_q inside {AG_IDLE, AG_LOAD, AG_RUN, AG_DRAIN, AG_DIVIDE, AG_FAULT};
+  assign state_known = state_q inside {
+      AG_IDLE, AG_LOAD, AG_RUN, AG_DRAIN, AG_DIVIDE, AG_REPORT, AG_FAULT
+  };
   assign job_error = ^{job_parity_q, slot_q, tag_q, k_q, len_q, ring_last_q, h_words_q,
                        fill_words_q};
   assign step_error = ^{step_parity_q, cycle_q, bunch_q, pass_base_q, last_pass_q};
@@ -747,6 +759,7 @@ module ulm_afterglow
       .coef_addr   (coef_addr_q),
       .parity_fail (parity_fail && active),
       .parity_field(parity_field),
+      .events_quiet(events_quiet),
       .err_valid   (err.valid),
       .err_ev      (err.ev)
   );

@@ -21,6 +21,7 @@ module ulm_afterglow_guard
     input logic [COEF_ADDR_W-1:0] coef_addr,
     input logic parity_fail,
     input logic [3:0] parity_field,
+    output logic events_quiet,
     output logic err_valid,
     output ulm_event_t err_ev
 );
@@ -101,7 +102,8 @@ module ulm_afterglow_guard
   // EVENT OUTPUT
   // A slot event and a coefficient event can meet in one cycle, so the
   // coefficient event waits one cycle in a holding register.
-  assign parity_send = parity_pending_q && !slot_event && !coef_event && !coef_hold;
+  assign parity_send  = parity_pending_q && !slot_event && !coef_event && !coef_hold;
+  assign events_quiet = !parity_pending_q && !err_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin

@@ -475,6 +475,7 @@ module tb_afterglow;
     apply_upset(upset);
     wait_done(took, pedestal);
     if (rcv_bus.fault) fail($sformatf("%s: fault raised for a parity failure", name));
+    if (count_code(EV_PARITY) == 0) fail($sformatf("%s: parity event after the job ended", name));
     for (int b = 0; b < FAULT_CASE_LEN; b++) begin
       if (slot_mem[b][MU_W-1:0] !== x[b]) begin
         fail($sformatf("%s: raw value of bunch %0d changed to %h", name, b, slot_mem[b][MU_W-1:0]));
