@@ -657,7 +657,8 @@ that used the word:
 
 - An integral of the mu unit or of a record slot that failed parity is sent as 0xFFFFFFFF
   (``INT_POISON``), a value that no sum can reach, and its group is not clean for the stray mask.
-- A parity failure in the afterglow unit's coefficients or history sets ``ag_parity`` (word 14 bit 12).
+- A parity failure in the afterglow unit's coefficients, history, filling mask, pedestal or result
+  words sets ``ag_parity`` (word 14 bit 12).
   As with ``slot_dbe``, a reader must then treat every corrected value of the record as untrusted. The
   raw values stay trusted.
 
@@ -683,6 +684,114 @@ given with the unit below. A unit that finds either stops writing any slot, rais
   count. The sink sees a record shorter than L + ceil(L/32) + 82 words that ends in a correct CRC, and
   must discard it by its length.
 - A fault found while no nibble is in processing drops nothing and only counts the event.
+
+Afterglow unit faults
+~~~~~~~~~~~~~~~~~~~~~
+
+A job of the afterglow unit runs Q = 1 + ceil(K / L) passes of L steps, each P = max(ceil(K / 4), 8)
+cycles long, after the coefficient load and before the drain and the pedestal division. Its progress
+bound, from the job start to ``done``, is
+
+    B = Q * L * P + 2048 cycles.
+
+The unit takes Q as 1 + (K > 0) + (K > L), which equals 1 + ceil(K / L) for every L of 64 and more. At
+K = 128 and L = 4096 the bound is 264,192 cycles, against 262,517 for a job. The fault with ``timeout``
+rises at most B + 3 cycles after the start.
+
+The unit checks its control state in every cycle. Each of the following raises the fault without
+``timeout``:
+
+- a state of the unit or of a pedestal divider outside its code set. Every code has even weight, so one
+  flipped bit always gives an unused code.
+- a parity failure of the job settings (slot, tag, K, L and the lengths derived from them), of the
+  step, bunch and pass counters, of a divider's step count, or of the coefficient fetch (request,
+  address and word counts).
+- a combination that normal operation never produces: a result with no step pending, a step that ends
+  without its result or without its slot read, two slot reads in one step, a read that does not return,
+  a counter out of its range, a filling-mask word used before it arrived, or the two pedestal dividers
+  ending in different cycles.
+
+The fault rises within two cycles of the detection and is held, with ``timeout`` and with ``tag`` set to
+the tag of the last job accepted, until ``reinit``. While it is high the unit keeps ``busy`` high, sends
+no slot request and never pulses ``done``. A fault found while no job runs is held in the same way, so
+the error manager must reinitialize the unit after it as well. One cycle after the ``reinit`` pulse the
+unit is idle, with its history window, coefficient rings, counters and pending results cleared. A
+``reinit`` without a fault ends the job in the same way, without ``done``. The fault is held both in a
+flag and in a state of its own, so that one flipped bit can neither clear it nor keep it past
+``reinit``.
+
+The following words carry parity. The first failure of a job raises one ``EV_PARITY`` with the job's
+tag and a = ``{UNIT_AG, field, bunch of the step in progress}``. Later failures in the same job raise
+nothing more. The job runs to its end, and ``done`` follows the event by at least one cycle, so the
+event is in the nibble's map before its record is sent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 60 30
+
+   * - Field
+     - Word
+     - Checked
+   * - 1
+     - Coefficient ring entry of a lane, 16 + 1 bits, with the operand register that takes it.
+     - At every use.
+   * - 2
+     - History window entry, 20 + 1 bits, with the operand register that takes it.
+     - At every tap read.
+   * - 3
+     - Filling-mask word held for the pass, 32 + 1 bits.
+     - Every cycle while held.
+   * - 4
+     - Pedestal sum and count. The quotients of the two pedestal dividers, which must agree.
+     - Every cycle, and at the end of the division.
+   * - 5
+     - Step flags of the multiply-accumulate pipeline. The accumulate flags, of which each of the four
+       lanes holds a copy.
+     - Every cycle.
+   * - 6
+     - Result word (raw value and double-error flag), its bunch and its pass.
+     - At the write.
+   * - 7
+     - Sum of a step. Its residue modulo 3 is formed from the operands of every product and compared
+       with the residue of the sum of the four lanes, which covers the partial products, products,
+       accumulators and lane sums.
+     - At the end of every step.
+
+A result word that fails its check is not written, so its bunch word keeps the raw value written by
+the fill. The corrected value of that bunch is then whatever the fill left, which ``ag_parity`` already
+marks as untrusted.
+
+The registers below are not checked. An upset in one of them can change values of the struck nibble
+without a flag. The window is the time in which a flipped bit still reaches a result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Registers
+     - Window
+     - Effect
+   * - Newest history entry after the last step of the job
+     - 1 cycle
+     - Corrected value of the orbit's last bunch.
+   * - Slot write address, data and flag
+     - 1 cycle per step
+     - One bunch word, raw value included, is wrong or lands on another bunch.
+   * - Pedestal add flag and value
+     - 1 cycle per bunch
+     - The pedestal, and so every corrected value.
+   * - Event output and the coefficient event held back
+     - 1 to 2 cycles
+     - One event with a wrong code, tag or address.
+   * - Pending parity event and its field, expected residues of the lanes
+     - Until sent, whole step
+     - A false ``EV_PARITY``, or a wrong field or bunch.
+   * - Progress counter, bound and cycles per pass
+     - Whole job
+     - A false timeout, which drops the nibble.
+   * - Timeout flag
+     - While faulted
+     - The fault is reported as ``EV_ILLEGAL`` instead of ``EV_TIMEOUT``, or the reverse.
 
 Registers
 ---------

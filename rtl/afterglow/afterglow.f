@@ -1,3 +1,4 @@
+rtl/afterglow/ulm_afterglow_pkg.sv
 rtl/afterglow/ulm_afterglow_lane.sv
 rtl/afterglow/ulm_afterglow_datapath.sv
 rtl/afterglow/ulm_afterglow_divider.sv

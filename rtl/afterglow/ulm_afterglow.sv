@@ -2,16 +2,16 @@
 module ulm_afterglow
   import ulm_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-    ulm_ctx_if.unit ctx,
-    ulm_cfg_if.unit cfg,
-    ulm_job_if.ag job,
-    ulm_coef_if.client coef,
-    ulm_slot_if.client slot,
-    ulm_err_if.src err,
-    ulm_stat_if.ag stat,
-    ulm_rcv_if.unit rcv
+    input logic              clk,
+    input logic              rst_n,
+          ulm_ctx_if.unit    ctx,
+          ulm_cfg_if.unit    cfg,
+          ulm_job_if.ag      job,
+          ulm_coef_if.client coef,
+          ulm_slot_if.client slot,
+          ulm_err_if.src     err,
+          ulm_stat_if.ag     stat,
+          ulm_rcv_if.unit    rcv
 );
 
   localparam int NUM_LANES = 4;
@@ -44,6 +44,7 @@ module ulm_afterglow
   localparam logic [3:0] FIELD_PEDESTAL = 4'd4;
   localparam logic [3:0] FIELD_PIPE = 4'd5;
   localparam logic [3:0] FIELD_RESULT = 4'd6;
+  localparam logic [3:0] FIELD_SUM = 4'd7;
 
   ag_state_e state_q;
   logic flush;  // soft reset or reinit
@@ -169,6 +170,7 @@ module ulm_afterglow
   logic coef_error;
   logic hist_error;
   logic pipe_error;
+  logic sum_error;
   logic fill_error_q;
   logic pedestal_error_q;
   logic quotient_error;
@@ -434,7 +436,8 @@ module ulm_afterglow
       .y_valid    (y_valid),
       .coef_error (coef_error),
       .hist_error (hist_error),
-      .pipe_error (pipe_error)
+      .pipe_error (pipe_error),
+      .sum_error  (sum_error)
   );
 
   // COEFFICIENT FETCH
@@ -653,7 +656,7 @@ module ulm_afterglow
   end
 
   assign parity_fail = coef_error || hist_error || fill_error_q || pedestal_error_q ||
-                       quotient_error || pipe_error || result_error;
+                       quotient_error || pipe_error || sum_error || result_error;
 
   always_comb begin
     if (coef_error) begin
@@ -666,6 +669,8 @@ module ulm_afterglow
       parity_field = FIELD_PEDESTAL;
     end else if (pipe_error) begin
       parity_field = FIELD_PIPE;
+    end else if (sum_error) begin
+      parity_field = FIELD_SUM;
     end else begin
       parity_field = FIELD_RESULT;
     end

@@ -1,6 +1,7 @@
 // History window, four MAC lanes and the subtract stage of the afterglow recursion.
 module ulm_afterglow_datapath
   import ulm_pkg::*;
+  import ulm_afterglow_pkg::*;
 #(
     parameter int RING_W = 5
 ) (
@@ -23,7 +24,8 @@ module ulm_afterglow_datapath
     output logic                     y_valid,
     output logic                     coef_error,   // a coefficient failed parity
     output logic                     hist_error,   // a history entry failed parity
-    output logic                     pipe_error    // a stage or lane flag was upset
+    output logic                     pipe_error,   // a stage or lane flag was upset
+    output logic                     sum_error     // the step sum disagrees with its residue
 );
 
   localparam int NUM_LANES = 4;
@@ -54,6 +56,8 @@ module ulm_afterglow_datapath
   logic [3:0] lane_flags[NUM_LANES];
   logic lane_mismatch;
   logic stage_error;
+  residue_t lane_residue[NUM_LANES];
+  residue_t sum_residue_q;
   logic [NUM_LANES-1:0] lane_load;
   logic [H_W-1:0] lane_value[NUM_LANES];
 
@@ -152,7 +156,8 @@ module ulm_afterglow_datapath
         .acc_high     (acc_high[j]),
         .coef_error   (lane_coef_error[j]),
         .tap_error    (lane_tap_error[j]),
-        .flags        (lane_flags[j])
+        .flags        (lane_flags[j]),
+        .acc_residue  (lane_residue[j])
     );
   end
 
@@ -211,9 +216,33 @@ module ulm_afterglow_datapath
 
   assign sum_q = {sum_high_q, sum_low_q};
 
+  // SUM CHECK
+  // The lane residues are final when the accumulators are, and are taken then
+  // because the next step starts to accumulate one cycle later.
+  always_ff @(posedge clk) begin
+    if (acc_done_q) begin
+      sum_residue_q <= residue_add(
+          residue_add(
+              lane_residue[0], lane_residue[1]
+          ),
+          residue_add(
+              lane_residue[2], lane_residue[3])
+      );
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      sum_error <= 1'b0;
+    end else begin
+      sum_error <= sum_valid_q &&
+          residue_signed(RESIDUE_IN_W'($unsigned(sum_q)), sum_q[ACC_W-1]) != sum_residue_q;
+    end
+  end
+
   // SUBTRACT AND SATURATE
-  assign corr  = CORR_W'(sum_q >>> ROUND_SHIFT);
-  assign diff  = $signed({{(DIFF_W - MU_W) {1'b0}}, x}) - DIFF_W'(corr);
+  assign corr = CORR_W'(sum_q >>> ROUND_SHIFT);
+  assign diff = $signed({{(DIFF_W - MU_W) {1'b0}}, x}) - DIFF_W'(corr);
 
   // The parity of the new entry comes from diff beside the clamp, so it is
   // ready as soon as y_next and does not lengthen the recursion.

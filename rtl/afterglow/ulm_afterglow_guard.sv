@@ -4,26 +4,26 @@ module ulm_afterglow_guard
 #(
     parameter int RING_W = 5
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic flush,
-    input logic start,  // job accepted
-    input logic active,  // job between start and done
-    input logic [LEN_W-1:0] len,
-    input logic [RING_W-1:0] ring_last,  // step length minus one
-    input logic [K_W-1:0] k,
-    output logic timeout,
-    input logic [NTAG_W-1:0] tag,
-    input logic [BUNCH_W-1:0] bunch,  // step in progress
-    input logic slot_event,  // slot read with a corrected or double error
-    input logic slot_rdbe,
-    input logic coef_event,
-    input logic [COEF_ADDR_W-1:0] coef_addr,
-    input logic parity_fail,
-    input logic [3:0] parity_field,
-    output logic events_quiet,
-    output logic err_valid,
-    output ulm_event_t err_ev
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         flush,
+    input  logic                         start,         // job accepted
+    input  logic                         active,        // job between start and done
+    input  logic       [      LEN_W-1:0] len,
+    input  logic       [     RING_W-1:0] ring_last,     // step length minus one
+    input  logic       [        K_W-1:0] k,
+    output logic                         timeout,
+    input  logic       [     NTAG_W-1:0] tag,
+    input  logic       [    BUNCH_W-1:0] bunch,         // step in progress
+    input  logic                         slot_event,    // slot read with an error
+    input  logic                         slot_rdbe,
+    input  logic                         coef_event,
+    input  logic       [COEF_ADDR_W-1:0] coef_addr,
+    input  logic                         parity_fail,
+    input  logic       [            3:0] parity_field,
+    output logic                         events_quiet,
+    output logic                         err_valid,
+    output ulm_event_t                   err_ev
 );
 
   localparam int PERIOD_W = RING_W + 1;

@@ -1,6 +1,7 @@
 // One multiply-accumulate lane of the afterglow recursion.
 module ulm_afterglow_lane
   import ulm_pkg::*;
+  import ulm_afterglow_pkg::*;
 #(
     parameter int                      RING_DEPTH = 32,
     parameter int                      RING_W     = 5,
@@ -8,26 +9,27 @@ module ulm_afterglow_lane
     parameter int                      LOW_W      = 22,
     parameter logic signed [ACC_W-1:0] ACC_INIT   = '0
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic flush,
-    input logic clear,  // job start
-    input logic load,
-    input logic [RING_W-1:0] load_pos,
-    input logic [H_W-1:0] load_value,
-    input logic [RING_W-1:0] ring_last,  // step length minus one
-    input logic issue,
-    input logic [RING_W-1:0] group,
-    input logic signed [Y_W-1:0] taps[RING_DEPTH],
-    input logic [RING_DEPTH-1:0] taps_parity,
-    input logic operand_valid,
-    input logic part_valid,  // partial products valid
-    input logic part_first,
-    output logic [LOW_W-1:0] acc_low,
-    output logic [ACC_W-LOW_W-1:0] acc_high,  // one cycle behind acc_low
-    output logic coef_error,
-    output logic tap_error,
-    output logic [3:0] flags  // accumulate flags, for the lane compare
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          flush,
+    input  logic                          clear,                      // job start
+    input  logic                          load,
+    input  logic        [     RING_W-1:0] load_pos,
+    input  logic        [        H_W-1:0] load_value,
+    input  logic        [     RING_W-1:0] ring_last,                  // step length minus one
+    input  logic                          issue,
+    input  logic        [     RING_W-1:0] group,
+    input  logic signed [        Y_W-1:0] taps         [RING_DEPTH],
+    input  logic        [ RING_DEPTH-1:0] taps_parity,
+    input  logic                          operand_valid,
+    input  logic                          part_valid,                 // partial products valid
+    input  logic                          part_first,
+    output logic        [      LOW_W-1:0] acc_low,
+    output logic        [ACC_W-LOW_W-1:0] acc_high,                   // one cycle behind acc_low
+    output logic                          coef_error,
+    output logic                          tap_error,
+    output logic        [            3:0] flags,                      // for the lane compare
+    output residue_t                      acc_residue                 // expected, modulo 3
 );
 
   localparam int NUM_PARTS = 4;
@@ -37,6 +39,9 @@ module ulm_afterglow_lane
   localparam int HIGH_W = ACC_W - LOW_W;
   localparam logic [LOW_W-1:0] INIT_LOW = ACC_INIT[LOW_W-1:0];
   localparam logic [HIGH_W-1:0] INIT_HIGH = ACC_INIT[ACC_W-1:LOW_W];
+  localparam residue_t INIT_RESIDUE = residue_signed(
+      RESIDUE_IN_W'($unsigned(ACC_INIT)), ACC_INIT[ACC_W-1]
+  );
 
   logic [H_W:0] ring_q[RING_DEPTH];  // parity on top
   logic [H_W-1:0] coef_q;
@@ -48,6 +53,8 @@ module ulm_afterglow_lane
   logic [LOW_W:0] low_sum;
   logic carry_q;
   logic [HIGH_W-1:0] prod_high_q;
+  residue_t part_residue_q;
+  residue_t prod_residue_q;
 
   // Every lane keeps its own accumulate flags, because one shared copy
   // drives too many select and enable inputs to make the clock.
@@ -136,6 +143,24 @@ module ulm_afterglow_lane
   end
 
   assign flags = {acc_en_q, acc_first_q, high_en_q, high_first_q};
+
+  // EXPECTED RESIDUE
+  // The residue of every product is formed from the operands and follows the
+  // product down the pipeline. The datapath compares the sum of the lanes
+  // with it, which catches an upset in any partial product or accumulator.
+  always_ff @(posedge clk) begin
+    part_residue_q <= residue_mul(
+        residue_unsigned(
+            RESIDUE_IN_W'(coef_q)
+        ),
+        residue_signed(
+            RESIDUE_IN_W'($unsigned(y_q)), y_q[Y_W-1])
+    );
+    prod_residue_q <= part_residue_q;
+    if (acc_en_q) begin
+      acc_residue <= residue_add(acc_first_q ? INIT_RESIDUE : acc_residue, prod_residue_q);
+    end
+  end
 
   // ACCUMULATE
   // The accumulator is split in two halves with the carry registered between

@@ -393,12 +393,15 @@ module tb_afterglow;
   localparam logic [3:0] FIELD_FILL = 4'd3;
   localparam logic [3:0] FIELD_PEDESTAL = 4'd4;
   localparam logic [3:0] FIELD_RESULT = 4'd6;
+  localparam logic [3:0] FIELD_SUM = 4'd7;
 
   typedef enum int {
     UPSET_RING,
     UPSET_HIST,
     UPSET_FILL,
     UPSET_RESULT_X,
+    UPSET_ACCUMULATOR,
+    UPSET_LANE_SUM,
     UPSET_QUOTIENT,
     UPSET_STATE,
     UPSET_BUNCH,
@@ -425,6 +428,11 @@ module tb_afterglow;
       UPSET_HIST: u_dut.u_datapath.hist_q[10][7] = ~u_dut.u_datapath.hist_q[10][7];
       UPSET_FILL: u_dut.fill_cur_q[20] = ~u_dut.fill_cur_q[20];
       UPSET_RESULT_X: u_dut.result_x_q[2] = ~u_dut.result_x_q[2];
+      UPSET_ACCUMULATOR: begin
+        u_dut.u_datapath.g_lane[2].u_lane.acc_low[17] =
+            ~u_dut.u_datapath.g_lane[2].u_lane.acc_low[17];
+      end
+      UPSET_LANE_SUM: u_dut.u_datapath.pair_high_q[1][3] = ~u_dut.u_datapath.pair_high_q[1][3];
       UPSET_QUOTIENT: u_dut.u_divider.num_q[1] = ~u_dut.u_divider.num_q[1];
       UPSET_STATE: u_dut.state_q[2] = ~u_dut.state_q[2];
       UPSET_BUNCH: u_dut.bunch_q[3] = ~u_dut.bunch_q[3];
@@ -471,6 +479,17 @@ module tb_afterglow;
       wait_steps(FAULT_CASE_LEN + 37);
       // past the step end, so that the result register holds the step's raw value
       repeat (2) @(negedge clk);
+    end
+    // a lane sum lives for one cycle, and an accumulator is reloaded in the
+    // first cycle of a step
+    if (upset == UPSET_LANE_SUM) begin
+      while (!u_dut.u_datapath.pair_valid_q) @(negedge clk);
+    end
+    if (upset == UPSET_ACCUMULATOR) begin
+      while (!u_dut.u_datapath.g_lane[2].u_lane.acc_en_q ||
+             u_dut.u_datapath.g_lane[2].u_lane.acc_first_q) begin
+        @(negedge clk);
+      end
     end
     apply_upset(upset);
     wait_done(took, pedestal);
@@ -761,6 +780,9 @@ module tb_afterglow;
     parity_case("parity_result", UPSET_RESULT_X, FIELD_RESULT, 8, 1);
     run_case("after_parity_result", 1, 200, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
     parity_case("parity_quotient", UPSET_QUOTIENT, FIELD_PEDESTAL, 9, 0);
+    parity_case("residue_accumulator", UPSET_ACCUMULATOR, FIELD_SUM, 10, 0);
+    run_case("after_residue_accumulator", 128, 200, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
+    parity_case("residue_lane_sum", UPSET_LANE_SUM, FIELD_SUM, 11, 0);
     run_case("after_parity_quotient", 0, 200, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
 
     // illegal states, a passed bound and a bare reinit: the next job is exact
