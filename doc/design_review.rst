@@ -127,3 +127,46 @@ otherwise.
      - Stray mask and strike counters are triplicated with refresh. Parity on the working coefficients
        and the history window is not built yet.
      - ``tb_mu`` (upset in one stray-mask copy). Parity is not covered because it is not built.
+   * - R3-ag-1
+     - An upset in the afterglow unit's state, step, bunch or pass counter or coefficient fetch makes
+       the job run a wrong schedule or never end, without a flag.
+     - serious
+     - State codes of even weight, parity on the job settings, counters and fetch state, checks of
+       impossible combinations and a progress bound. A fault stops every slot write and is held on the
+       recovery port until reinit.
+     - ``tb_afterglow`` (state, bunch, pass and divider-step upsets, a stalled coefficient load, a
+       bare reinit). The error manager's side of the recovery is tied off in the top, so no top-level
+       test covers it yet.
+   * - R3-ag-2
+     - An upset in a working coefficient, history entry, filling-mask word, pedestal sum, pedestal
+       divider or multiply-accumulate stage changes corrected values without a flag.
+     - serious
+     - Parity per word, a residue check modulo 3 on every step sum and a second pedestal divider. The
+       first failure of a job raises one ``EV_PARITY``, which sets ``ag_parity``.
+     - ``tb_afterglow`` (ring, history, filling-mask, quotient, accumulator and lane-sum upsets)
+   * - R3-ag-3
+     - An upset in the raw value or bunch of a result, between its slot read and its write, puts a
+       wrong raw value into the record.
+     - serious
+     - Parity travels with the value from the read to the write. A result that fails is not written,
+       so the bunch keeps the raw value of the fill.
+     - ``tb_afterglow`` (result upset, every raw value compared)
+   * - R3-ag-4
+     - A pedestal mismatch is found only when the division ends, and the formatter can take the map
+       before the event reaches it.
+     - moderate
+     - The job ends only after the unit's events are out.
+     - ``tb_afterglow`` (the parity event precedes ``done``)
+   * - R3-ag-5
+     - An upset in the slot write address, data or flag, or in the pedestal add flag or value, still
+       changes the record without a flag. Each lives one cycle per step or per bunch.
+     - moderate
+     - None. The registers and their windows are listed as exposures in the specification.
+     - Not covered. The upset campaign measures them.
+   * - R3-ag-6
+     - A reinit pulse raised by one flipped bit while the afterglow unit runs ends its job without
+       ``done``, so the slot in CORRECT waits until the next reinit.
+     - moderate
+     - None in the afterglow unit. The error manager must raise reinit only at a nibble boundary after
+       a held fault.
+     - ``tb_afterglow`` covers the unit's response to a bare reinit only.
