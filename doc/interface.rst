@@ -733,10 +733,10 @@ event is in the nibble's map before its record is sent.
      - Word
      - Checked
    * - 1
-     - Coefficient ring entry of a lane, 16 + 1 bits, with the operand register that takes it.
+     - Coefficient ring entry of a lane, 16 + 1 bits, and the copy of it taken for the check.
      - At every use.
    * - 2
-     - History window entry, 20 + 1 bits, with the operand register that takes it.
+     - History window entry, 20 + 1 bits, and the copy of it taken for the check.
      - At every tap read.
    * - 3
      - Filling-mask word held for the pass, 32 + 1 bits.
@@ -771,6 +771,10 @@ without a flag. The window is the time in which a flipped bit still reaches a re
    * - Registers
      - Window
      - Effect
+   * - Multiplier operands of a lane
+     - 1 cycle per term
+     - y of one step, when the other operand is a multiple of 3 and the residue check cannot see the
+       error. The recursion carries it into the next K steps, weighted by h.
    * - Newest history entry after the last step of the job
      - 1 cycle
      - Corrected value of the orbit's last bunch.

@@ -45,9 +45,9 @@ module ulm_afterglow_lane
 
   logic [H_W:0] ring_q[RING_DEPTH];  // parity on top
   logic [H_W-1:0] coef_q;
-  logic coef_parity_q;
   logic signed [Y_W-1:0] y_q;
-  logic y_parity_q;
+  residue_t coef_residue;
+  residue_t y_residue;
   logic signed [PART_W-1:0] part_q[NUM_PARTS];
   logic signed [PROD_W-1:0] prod_q;
   logic [LOW_W:0] low_sum;
@@ -87,22 +87,32 @@ module ulm_afterglow_lane
   // OPERANDS
   always_ff @(posedge clk) begin
     if (issue) begin
-      {coef_parity_q, coef_q} <= ring_q[0];
+      coef_q <= ring_q[0][H_W-1:0];
       y_q <= taps[group];
-      y_parity_q <= taps_parity[group];
     end
   end
 
-  // OPERAND PARITY
-  // Both operands are checked one cycle after they are taken, beside the
-  // multiply, so the check adds nothing to the recursion path.
+  // OPERAND CHECK
+  // The checks work on copies of the operands, because the extra load on the
+  // operand registers made the partial products miss the clock. The copies
+  // are checked one cycle after they are taken, beside the multiply.
+  (* keep = "yes" *)logic [H_W:0] coef_check_q;
+  (* keep = "yes" *)logic [Y_W:0] tap_check_q;
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      coef_check_q <= ring_q[0];
+      tap_check_q  <= {taps_parity[group], taps[group]};
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       coef_error <= 1'b0;
       tap_error  <= 1'b0;
     end else begin
-      coef_error <= operand_valid && (^{coef_parity_q, coef_q});
-      tap_error  <= operand_valid && (^{y_parity_q, y_q});
+      coef_error <= operand_valid && (^coef_check_q);
+      tap_error  <= operand_valid && (^tap_check_q);
     end
   end
 
@@ -145,17 +155,14 @@ module ulm_afterglow_lane
   assign flags = {acc_en_q, acc_first_q, high_en_q, high_first_q};
 
   // EXPECTED RESIDUE
-  // The residue of every product is formed from the operands and follows the
-  // product down the pipeline. The datapath compares the sum of the lanes
+  // The residue of every product is formed from the operand copies and follows
+  // the product down the pipeline. The datapath compares the sum of the lanes
   // with it, which catches an upset in any partial product or accumulator.
+  assign coef_residue = residue_unsigned(RESIDUE_IN_W'(coef_check_q[H_W-1:0]));
+  assign y_residue = residue_signed(RESIDUE_IN_W'(tap_check_q[Y_W-1:0]), tap_check_q[Y_W-1]);
+
   always_ff @(posedge clk) begin
-    part_residue_q <= residue_mul(
-        residue_unsigned(
-            RESIDUE_IN_W'(coef_q)
-        ),
-        residue_signed(
-            RESIDUE_IN_W'($unsigned(y_q)), y_q[Y_W-1])
-    );
+    part_residue_q <= residue_mul(coef_residue, y_residue);
     prod_residue_q <= part_residue_q;
     if (acc_en_q) begin
       acc_residue <= residue_add(acc_first_q ? INIT_RESIDUE : acc_residue, prod_residue_q);
