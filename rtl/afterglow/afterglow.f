@@ -2,5 +2,6 @@ rtl/afterglow/ulm_afterglow_pkg.sv
 rtl/afterglow/ulm_afterglow_lane.sv
 rtl/afterglow/ulm_afterglow_datapath.sv
 rtl/afterglow/ulm_afterglow_divider.sv
+rtl/afterglow/ulm_afterglow_fetch.sv
 rtl/afterglow/ulm_afterglow_guard.sv
 rtl/afterglow/ulm_afterglow.sv

@@ -115,38 +115,15 @@ module ulm_afterglow
   logic result_write;
 
   // coefficient and filling-mask fetch
-  logic coef_req_q;
-  logic [COEF_ADDR_W-1:0] coef_addr_q;
-  logic coef_fill_q;
-  logic coef_live_q;
-  logic [H_COUNT_W-1:0] h_next_q;
-  logic [FILL_W-1:0] fill_next_word_q;
-  logic [REG_DATA_W-1:0] fill_cur_q;
-  logic [REG_DATA_W-1:0] fill_next_q;
-  logic fill_cur_parity_q;
-  logic fill_next_parity_q;
-  logic fill_cur_valid_q;
-  logic fill_next_valid_q;
-  logic coef_req_next;
-  logic coef_live_next;
-  logic [COEF_ADDR_W-1:0] coef_addr_next;
-  logic coef_fill_next;
-  logic fetch_parity_q;
-  logic [H_COUNT_W-1:0] h_next_next;
-  logic [FILL_W-1:0] fill_next_word_next;
-  logic fill_cur_valid_next;
-  logic fill_next_valid_next;
-  logic load_parity_q;
-  logic fill_data_parity;
-  logic want_h;
-  logic want_fill;
-  logic h_ack;
-  logic fill_ack;
-  logic fill_consume;
   logic h_loaded;
-  logic [H_COUNT_W-2:0] h_word;
+  logic h_load;
+  logic h_load_odd;
   logic [RING_W-1:0] h_pos;
   logic [H_W-1:0] h_high;
+  logic fill_ready;
+  logic result_empty;
+  logic [COEF_ADDR_W-1:0] coef_event_addr;
+  logic fetch_illegal;
 
   // pedestal
   logic pedestal_add_q;
@@ -171,14 +148,12 @@ module ulm_afterglow
   logic hist_error;
   logic pipe_error;
   logic sum_error;
-  logic fill_error_q;
+  logic fill_error;
   logic pedestal_error_q;
   logic quotient_error;
   logic state_known;
   logic job_error;
   logic step_error;
-  logic fetch_error;
-  logic load_error;
   logic combination_error;
   logic illegal_q;
   logic timeout;
@@ -201,8 +176,10 @@ module ulm_afterglow
   assign h_words_start = H_COUNT_W'((k_start + 1'b1) >> 1);
   assign fill_words_start = FILL_W'((cfg.cfg.orbit_len + LEN_W'(REG_DATA_W - 1)) >> BIT_W);
 
+  // The settings are cleared by a reinit as well, because a flipped setting
+  // would otherwise raise the fault again as soon as the reinit ends it.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush) begin
       slot_q <= '0;
       tag_q <= '0;
       k_q <= '0;
@@ -225,7 +202,6 @@ module ulm_afterglow
   end
 
   // STATE
-  assign h_loaded = h_next_q == h_words_q;
   assign orbit_end = bunch_q == BUNCH_W'(len_q - 1'b1);
   assign divider_start = state_q == AG_DRAIN && !result_pending_q && !pedestal_add_q;
 
@@ -242,7 +218,7 @@ module ulm_afterglow
           end
         end
         AG_LOAD: begin
-          if (h_loaded && fill_cur_valid_q) begin
+          if (h_loaded && fill_ready) begin
             state_q <= AG_RUN;
           end
         end
@@ -421,8 +397,8 @@ module ulm_afterglow
       .rst_n      (rst_n),
       .flush      (flush),
       .clear      ((state_q == AG_IDLE && job.start) || flush),
-      .load       (h_ack),
-      .load_odd   (h_word[0]),
+      .load       (h_load),
+      .load_odd   (h_load_odd),
       .load_pos   (h_pos),
       .load_low   (coef.rdata[H_W-1:0]),
       .load_high  (h_high),
@@ -440,140 +416,45 @@ module ulm_afterglow
       .sum_error  (sum_error)
   );
 
-  // COEFFICIENT FETCH
-  // A request is dropped for one cycle after its ack, so the store never
-  // takes the held request for a second one.
-  assign want_h = state_q == AG_LOAD && !h_loaded;
-  assign want_fill = state_q inside {AG_LOAD, AG_RUN, AG_DRAIN} && fill_next_word_q < fill_words_q
-                     && !(fill_cur_valid_q && fill_next_valid_q);
-  assign h_ack = coef.ack && coef_req_q && coef_live_q && !coef_fill_q;
-  assign fill_ack = coef.ack && coef_req_q && coef_live_q && coef_fill_q;
-  assign h_word = coef_addr_q[H_COUNT_W-2:0];
-  assign h_pos = ring_last_q - RING_W'(h_word >> 1);
-  assign h_high = (K_W'({h_word, 1'b0}) + K_W'(2) > k_q) ? '0 : coef.rdata[REG_DATA_W-1:H_W];
-
-  always_comb begin
-    coef_req_next  = coef_req_q;
-    coef_live_next = coef_live_q;
-    coef_addr_next = coef_addr_q;
-    coef_fill_next = coef_fill_q;
-    if (coef_req_q && coef.ack) begin
-      coef_req_next = 1'b0;
-    end else if (!coef_req_q && !flush && (want_h || want_fill)) begin
-      coef_req_next  = 1'b1;
-      coef_live_next = 1'b1;
-    end
-    if (flush) begin
-      coef_live_next = 1'b0;
-    end
-    if (!coef_req_q) begin
-      if (want_h) begin
-        coef_addr_next = COEF_ADDR_W'(h_next_q);
-        coef_fill_next = 1'b0;
-      end else begin
-        coef_addr_next = COEF_ADDR_W'(COEF_FILL_BASE) + COEF_ADDR_W'(fill_next_word_q);
-        coef_fill_next = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      coef_req_q <= 1'b0;
-      coef_live_q <= 1'b0;
-      coef_addr_q <= '0;
-      coef_fill_q <= 1'b0;
-      fetch_parity_q <= 1'b0;
-    end else begin
-      coef_req_q <= coef_req_next;
-      coef_live_q <= coef_live_next;
-      coef_addr_q <= coef_addr_next;
-      coef_fill_q <= coef_fill_next;
-      fetch_parity_q <= ^{coef_req_next, coef_live_next, coef_addr_next, coef_fill_next};
-    end
-  end
-
-  assign coef.req = coef_req_q;
-  assign coef.addr = coef_addr_q;
-
-  // FILLING MASK
-  assign fill_consume = result_write && (result_bunch_q[BIT_W-1:0] == '1);
-  assign fill_data_parity = ^coef.rdata;
-
-  always_comb begin
-    h_next_next = h_next_q;
-    fill_next_word_next = fill_next_word_q;
-    fill_cur_valid_next = fill_cur_valid_q;
-    fill_next_valid_next = fill_next_valid_q;
-    if (state_q == AG_IDLE) begin
-      h_next_next = '0;
-      fill_next_word_next = '0;
-      fill_cur_valid_next = 1'b0;
-      fill_next_valid_next = 1'b0;
-    end else begin
-      if (h_ack) begin
-        h_next_next = h_next_q + 1'b1;
-      end
-      if (fill_ack) begin
-        fill_next_word_next = fill_next_word_q + 1'b1;
-      end
-      if (fill_consume) begin
-        fill_cur_valid_next  = fill_next_valid_q || fill_ack;
-        fill_next_valid_next = fill_next_valid_q && fill_ack;
-      end else if (fill_ack) begin
-        fill_cur_valid_next  = 1'b1;
-        fill_next_valid_next = fill_cur_valid_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      h_next_q <= '0;
-      fill_next_word_q <= '0;
-      fill_cur_valid_q <= 1'b0;
-      fill_next_valid_q <= 1'b0;
-      load_parity_q <= 1'b0;
-    end else begin
-      h_next_q <= h_next_next;
-      fill_next_word_q <= fill_next_word_next;
-      fill_cur_valid_q <= fill_cur_valid_next;
-      fill_next_valid_q <= fill_next_valid_next;
-      load_parity_q <= ^{h_next_next, fill_next_word_next, fill_cur_valid_next,
-                         fill_next_valid_next};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fill_consume) begin
-      if (fill_next_valid_q) begin
-        fill_cur_q <= fill_next_q;
-        fill_cur_parity_q <= fill_next_parity_q;
-        if (fill_ack) begin
-          fill_next_q <= coef.rdata;
-          fill_next_parity_q <= fill_data_parity;
-        end
-      end else if (fill_ack) begin
-        fill_cur_q <= coef.rdata;
-        fill_cur_parity_q <= fill_data_parity;
-      end
-    end else if (fill_ack) begin
-      if (fill_cur_valid_q) begin
-        fill_next_q <= coef.rdata;
-        fill_next_parity_q <= fill_data_parity;
-      end else begin
-        fill_cur_q <= coef.rdata;
-        fill_cur_parity_q <= fill_data_parity;
-      end
-    end
-  end
+  // COEFFICIENT AND FILLING-MASK FETCH
+  ulm_afterglow_fetch #(
+      .RING_W   (RING_W),
+      .H_COUNT_W(H_COUNT_W),
+      .FILL_W   (FILL_W)
+  ) u_fetch (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .idle        (state_q == AG_IDLE),
+      .loading     (state_q == AG_LOAD),
+      .fetching    (state_q inside {AG_LOAD, AG_RUN, AG_DRAIN}),
+      .k           (k_q),
+      .ring_last   (ring_last_q),
+      .len         (len_q),
+      .h_words     (h_words_q),
+      .fill_words  (fill_words_q),
+      .result_write(result_write),
+      .result_bunch(result_bunch_q),
+      .coef        (coef),
+      .h_loaded    (h_loaded),
+      .load        (h_load),
+      .load_odd    (h_load_odd),
+      .load_pos    (h_pos),
+      .load_high   (h_high),
+      .fill_ready  (fill_ready),
+      .empty       (result_empty),
+      .coef_event  (coef_event),
+      .coef_addr   (coef_event_addr),
+      .illegal     (fetch_illegal),
+      .fill_error  (fill_error)
+  );
 
   // PEDESTAL
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       pedestal_add_q <= 1'b0;
     end else begin
-      pedestal_add_q <= result_write && !fill_cur_q[result_bunch_q[BIT_W-1:0]];
+      pedestal_add_q <= result_write && result_empty;
     end
   end
 
@@ -645,17 +526,14 @@ module ulm_afterglow
   // PARITY CHECKS
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      fill_error_q <= 1'b0;
       pedestal_error_q <= 1'b0;
     end else begin
-      fill_error_q <= (fill_cur_valid_q && (^{fill_cur_parity_q, fill_cur_q})) ||
-                      (fill_next_valid_q && (^{fill_next_parity_q, fill_next_q}));
       pedestal_error_q <= state_q inside {AG_RUN, AG_DRAIN, AG_DIVIDE} &&
                           (^{pedestal_parity_q, pedestal_sum_q, pedestal_count_q});
     end
   end
 
-  assign parity_fail = coef_error || hist_error || fill_error_q || pedestal_error_q ||
+  assign parity_fail = coef_error || hist_error || fill_error || pedestal_error_q ||
                        quotient_error || pipe_error || sum_error || result_error;
 
   always_comb begin
@@ -663,7 +541,7 @@ module ulm_afterglow
       parity_field = FIELD_COEF;
     end else if (hist_error) begin
       parity_field = FIELD_HIST;
-    end else if (fill_error_q) begin
+    end else if (fill_error) begin
       parity_field = FIELD_FILL;
     end else if (pedestal_error_q || quotient_error) begin
       parity_field = FIELD_PEDESTAL;
@@ -683,9 +561,6 @@ module ulm_afterglow
   assign job_error = ^{job_parity_q, slot_q, tag_q, k_q, len_q, ring_last_q, h_words_q,
                        fill_words_q};
   assign step_error = ^{step_parity_q, cycle_q, bunch_q, pass_base_q, last_pass_q};
-  assign fetch_error = ^{fetch_parity_q, coef_req_q, coef_live_q, coef_addr_q, coef_fill_q};
-  assign load_error = ^{load_parity_q, h_next_q, fill_next_word_q, fill_cur_valid_q,
-                        fill_next_valid_q};
 
   always_comb begin
     combination_error = 1'b0;
@@ -702,12 +577,6 @@ module ulm_afterglow
       combination_error = 1'b1;
     end
     if (read_track_q[SLOT_RD_LAT-1] && !slot.rvalid) begin
-      combination_error = 1'b1;
-    end
-    if ((fill_next_valid_q && !fill_cur_valid_q) || (fill_consume && !fill_cur_valid_q)) begin
-      combination_error = 1'b1;
-    end
-    if (fill_consume && LEN_W'(result_bunch_q) < len_q - 1'b1 && !fill_next_valid_q) begin
       combination_error = 1'b1;
     end
     if (state_q == AG_DIVIDE && !divider_busy && !divider_done) begin
@@ -730,9 +599,8 @@ module ulm_afterglow
       fault_q   <= 1'b0;
       timeout_q <= 1'b0;
     end else begin
-      illegal_q <= !state_known || job_error || step_error || fetch_error || load_error ||
-                   combination_error;
-      fault_q <= fault_q || illegal_q || timeout;
+      illegal_q <= !state_known || job_error || step_error || fetch_illegal || combination_error;
+      fault_q   <= fault_q || illegal_q || timeout;
       if (!faulted && timeout && !illegal_q) begin
         timeout_q <= 1'b1;
       end
@@ -761,7 +629,7 @@ module ulm_afterglow
       .slot_event  (slot_event),
       .slot_rdbe   (slot.rdbe),
       .coef_event  (coef_event),
-      .coef_addr   (coef_addr_q),
+      .coef_addr   (coef_event_addr),
       .parity_fail (parity_fail && active),
       .parity_field(parity_field),
       .events_quiet(events_quiet),
@@ -770,6 +638,5 @@ module ulm_afterglow
   );
 
   assign slot_event = read_return && (slot.rdbe || slot.rsbe);
-  assign coef_event = coef.ack && coef_req_q && coef_live_q && coef.disagree;
 
 endmodule

@@ -7,6 +7,7 @@ module ulm_afterglow_checker
     input logic                      soft_reset,       // soft reset or reinit
     input logic                      reinit,
     input logic                      fault,
+    input logic                      fetch_upset,      // fetch state failed its check
     input logic                      write_skip,       // result failed parity, not written
     input logic    [        K_W-1:0] afterglow_k,
     input logic    [      LEN_W-1:0] orbit_len,
@@ -185,7 +186,7 @@ module ulm_afterglow_checker
 
   // COEFFICIENT HANDSHAKE
   a_coef_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fetch_upset)
     coef_req && !coef_ack |=> coef_req && $stable(
       coef_addr
   ))

@@ -392,6 +392,7 @@ module tb_afterglow;
   localparam logic [3:0] FIELD_HIST = 4'd2;
   localparam logic [3:0] FIELD_FILL = 4'd3;
   localparam logic [3:0] FIELD_PEDESTAL = 4'd4;
+  localparam logic [3:0] FIELD_PIPE = 4'd5;
   localparam logic [3:0] FIELD_RESULT = 4'd6;
   localparam logic [3:0] FIELD_SUM = 4'd7;
 
@@ -403,7 +404,11 @@ module tb_afterglow;
     UPSET_ACCUMULATOR,
     UPSET_LANE_SUM,
     UPSET_QUOTIENT,
+    UPSET_LANE_FLAG,
     UPSET_STATE,
+    UPSET_SETTINGS,
+    UPSET_FETCH,
+    UPSET_Y_VALID,
     UPSET_BUNCH,
     UPSET_PASS,
     UPSET_DIVIDER_STEP,
@@ -426,7 +431,7 @@ module tb_afterglow;
             ~u_dut.u_datapath.g_lane[1].u_lane.ring_q[3][5];
       end
       UPSET_HIST: u_dut.u_datapath.hist_q[10][7] = ~u_dut.u_datapath.hist_q[10][7];
-      UPSET_FILL: u_dut.fill_cur_q[20] = ~u_dut.fill_cur_q[20];
+      UPSET_FILL: u_dut.u_fetch.fill_cur_q[20] = ~u_dut.u_fetch.fill_cur_q[20];
       UPSET_RESULT_X: u_dut.result_x_q[2] = ~u_dut.result_x_q[2];
       UPSET_ACCUMULATOR: begin
         u_dut.u_datapath.g_lane[2].u_lane.acc_low[17] =
@@ -434,7 +439,14 @@ module tb_afterglow;
       end
       UPSET_LANE_SUM: u_dut.u_datapath.pair_high_q[1][3] = ~u_dut.u_datapath.pair_high_q[1][3];
       UPSET_QUOTIENT: u_dut.u_divider.num_q[1] = ~u_dut.u_divider.num_q[1];
+      UPSET_LANE_FLAG: begin
+        u_dut.u_datapath.g_lane[0].u_lane.acc_first_q =
+            ~u_dut.u_datapath.g_lane[0].u_lane.acc_first_q;
+      end
       UPSET_STATE: u_dut.state_q[2] = ~u_dut.state_q[2];
+      UPSET_SETTINGS: u_dut.len_q[3] = ~u_dut.len_q[3];
+      UPSET_FETCH: u_dut.u_fetch.coef_addr_q[2] = ~u_dut.u_fetch.coef_addr_q[2];
+      UPSET_Y_VALID: u_dut.u_datapath.y_valid = ~u_dut.u_datapath.y_valid;
       UPSET_BUNCH: u_dut.bunch_q[3] = ~u_dut.bunch_q[3];
       UPSET_PASS: u_dut.last_pass_q = ~u_dut.last_pass_q;
       UPSET_DIVIDER_STEP: u_dut.u_divider.step_q[1] = ~u_dut.u_divider.step_q[1];
@@ -541,6 +553,10 @@ module tb_afterglow;
       while (!coef_bus.req) @(posedge clk);
       force coef_bus.ack = 1'b0;
       stalled = 1'b1;
+    end else if (upset == UPSET_FETCH) begin
+      while (!coef_bus.req) @(posedge clk);
+      @(negedge clk);
+      apply_upset(upset);
     end else if (upset == UPSET_DIVIDER_STEP) begin
       while (job_bus.busy) @(posedge clk);
       @(negedge clk);
@@ -783,6 +799,7 @@ module tb_afterglow;
     parity_case("residue_accumulator", UPSET_ACCUMULATOR, FIELD_SUM, 10, 0);
     run_case("after_residue_accumulator", 128, 200, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
     parity_case("residue_lane_sum", UPSET_LANE_SUM, FIELD_SUM, 11, 0);
+    parity_case("lane_flag", UPSET_LANE_FLAG, FIELD_PIPE, 12, 0);
     run_case("after_parity_quotient", 0, 200, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
 
     // illegal states, a passed bound and a bare reinit: the next job is exact
@@ -793,6 +810,12 @@ module tb_afterglow;
     fault_case("fault_pass", UPSET_PASS, 1'b0, 12);
     run_case("after_fault_pass", 128, MIN_ORBIT, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
     fault_case("fault_divider_idle", UPSET_DIVIDER_STEP, 1'b0, 13);
+    run_case("after_fault_divider_idle", 37, 100, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
+    fault_case("fault_settings", UPSET_SETTINGS, 1'b0, 14);
+    run_case("after_fault_settings", 80, MIN_ORBIT, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
+    fault_case("fault_fetch", UPSET_FETCH, 1'b0, 15);
+    run_case("after_fault_fetch", 64, 200, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
+    fault_case("fault_y_valid", UPSET_Y_VALID, 1'b0, 16);
     run_case("after_fault_divider_idle", 37, 100, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
     fault_case("timeout_load", UPSET_NONE, 1'b1, 14);
     run_case("after_timeout_load", 64, 200, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
