@@ -412,7 +412,8 @@ module tb_afterglow;
     UPSET_BUNCH,
     UPSET_PASS,
     UPSET_DIVIDER_STEP,
-    UPSET_NONE
+    UPSET_NONE,
+    UPSET_STALL_DRAIN
   } upset_e;
 
   task automatic wait_steps(input int steps);
@@ -548,7 +549,11 @@ module tb_afterglow;
     bit stalled = 1'b0;
     prepare(FAULT_CASE_K, FAULT_CASE_LEN, H_RANDOM, X_RANDOM, FILL_RANDOM);
     start_job(tag);
-    if (stall) begin
+    if (stall && upset == UPSET_STALL_DRAIN) begin
+      // a held pedestal add keeps the divider from starting
+      wait_steps(FAULT_CASE_LEN / 2);
+      force u_dut.pedestal_add_q = 1'b1;
+    end else if (stall) begin
       coef_latency_max = 1;
       while (!coef_bus.req) @(posedge clk);
       force coef_bus.ack = 1'b0;
@@ -599,6 +604,7 @@ module tb_afterglow;
       release coef_bus.ack;
       coef_latency_max = 3;
     end
+    if (stall && upset == UPSET_STALL_DRAIN) release u_dut.pedestal_add_q;
     repeat (20) @(posedge clk);
     if (count_code(EV_PARITY) != 0) fail($sformatf("%s: parity event for a fault", name));
     $display("%s: fault held until the reinit, unit idle after it", name);
@@ -819,6 +825,8 @@ module tb_afterglow;
     run_case("after_fault_divider_idle", 37, 100, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
     fault_case("timeout_load", UPSET_NONE, 1'b1, 14);
     run_case("after_timeout_load", 64, 200, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
+    fault_case("timeout_drain", UPSET_STALL_DRAIN, 1'b1, 17);
+    run_case("after_timeout_drain", 64, 200, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
     reinit_job("reinit_run", 3000);
     run_case("after_reinit_run", 64, 200, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
 
