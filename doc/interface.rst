@@ -712,14 +712,13 @@ The unit checks its control state in every cycle. Each of the following raises t
   ending in different cycles.
 
 The fault rises within two cycles of the detection and is held, with ``timeout`` and with ``tag`` set to
-the tag of the last job accepted, until ``reinit``. While it is high the unit keeps ``busy`` high, sends
-no slot request and never pulses ``done``. A fault found while no job runs is held in the same way, so
-the error manager must reinitialize the unit after it as well. One cycle after the ``reinit`` pulse the
-unit is idle, with its job settings, history window, coefficient rings, counters and pending results
-cleared. A
-``reinit`` without a fault ends the job in the same way, without ``done``. The fault is held both in a
-flag and in a state of its own, so that one flipped bit can neither clear it nor keep it past
-``reinit``.
+the tag of the job (when no job runs, of the last one, or 0 after a reinit), until ``reinit``. While it
+is high the unit keeps ``busy`` high, sends no slot request and never pulses ``done``. A fault found
+while no job runs is held in the same way, so the error manager must reinitialize the unit after it as
+well. One cycle after the ``reinit`` pulse the unit is idle, with its job settings, history window,
+coefficient rings, counters and pending results cleared. A ``reinit`` without a fault ends the job in
+the same way, without ``done``. The fault is held both in a flag and in a state of its own, so that one
+flipped bit can neither clear it nor keep it past ``reinit``.
 
 The following words carry parity. The first failure of a job raises one ``EV_PARITY`` with the job's
 tag and a = ``{UNIT_AG, field, bunch of the step in progress}``. Later failures in the same job raise
