@@ -2,16 +2,16 @@
 module ulm_afterglow
   import ulm_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-          ulm_ctx_if.unit    ctx,
-          ulm_cfg_if.unit    cfg,
-          ulm_job_if.ag      job,
-          ulm_coef_if.client coef,
-          ulm_slot_if.client slot,
-          ulm_err_if.src     err,
-          ulm_stat_if.ag     stat,
-          ulm_rcv_if.unit    rcv
+    input logic clk,
+    input logic rst_n,
+    ulm_ctx_if.unit ctx,
+    ulm_cfg_if.unit cfg,
+    ulm_job_if.ag job,
+    ulm_coef_if.client coef,
+    ulm_slot_if.client slot,
+    ulm_err_if.src err,
+    ulm_stat_if.ag stat,
+    ulm_rcv_if.unit rcv
 );
 
   localparam int NUM_LANES = 4;
