@@ -35,10 +35,6 @@ module ulm_afterglow_datapath
   localparam int HIGH_W = ACC_W - LOW_W;
   localparam int ROUND_SHIFT = 16;
   localparam logic signed [ACC_W-1:0] ROUND_HALF = ACC_W'(1) <<< (ROUND_SHIFT - 1);
-  localparam int CORR_W = ACC_W - ROUND_SHIFT;
-  localparam int DIFF_W = CORR_W + 2;
-  localparam logic signed [DIFF_W-1:0] Y_MAX = DIFF_W'((1 <<< (Y_W - 1)) - 1);
-  localparam logic signed [DIFF_W-1:0] Y_MIN = -DIFF_W'(1 <<< (Y_W - 1));
 
   typedef struct packed {
     logic valid;
@@ -50,14 +46,6 @@ module ulm_afterglow_datapath
   logic signed [Y_W-1:0] hist_q[K_MAX];  // hist_q[i] holds y[t-1-i]
   logic [K_MAX-1:0] hist_parity_q;
   logic signed [Y_W-1:0] taps[NUM_LANES][RING_DEPTH];
-  logic [RING_DEPTH-1:0] taps_parity[NUM_LANES];
-  logic [NUM_LANES-1:0] lane_coef_error;
-  logic [NUM_LANES-1:0] lane_tap_error;
-  logic [3:0] lane_flags[NUM_LANES];
-  logic lane_mismatch;
-  logic stage_error;
-  residue_t lane_residue[NUM_LANES];
-  residue_t sum_residue_q;
   logic [NUM_LANES-1:0] lane_load;
   logic [H_W-1:0] lane_value[NUM_LANES];
 
@@ -79,10 +67,6 @@ module ulm_afterglow_datapath
   logic sum_carry_q;
   logic [HIGH_W-1:0] sum_high_q;
   logic signed [ACC_W-1:0] sum_q;
-  logic signed [CORR_W-1:0] corr;
-  logic signed [DIFF_W-1:0] diff;
-  logic signed [Y_W-1:0] y_next;
-  logic y_parity_next;
 
   // CONTROL FLAGS
   always_ff @(posedge clk) begin
@@ -113,6 +97,12 @@ module ulm_afterglow_datapath
   end
 
   // LANES
+  logic [RING_DEPTH-1:0] taps_parity[NUM_LANES];
+  logic [NUM_LANES-1:0] lane_coef_error;
+  logic [NUM_LANES-1:0] lane_tap_error;
+  logic [3:0] lane_flags[NUM_LANES];
+  residue_t lane_residue[NUM_LANES];
+
   // Lane j takes the terms with k mod 4 = j. Word 2i holds h[4i+1] and h[4i+2],
   // word 2i+1 holds h[4i+3] and h[4i+4].
   assign lane_load[1]  = load && !load_odd;
@@ -162,6 +152,9 @@ module ulm_afterglow_datapath
   end
 
   // CONTROL CHECKS
+  logic lane_mismatch;
+  logic stage_error;
+
   // The four lanes keep equal copies of the accumulate flags, so a copy that
   // differs from lane 0 was upset.
   always_comb begin
@@ -217,6 +210,8 @@ module ulm_afterglow_datapath
   assign sum_q = {sum_high_q, sum_low_q};
 
   // SUM CHECK
+  residue_t sum_residue_q;
+
   // The lane residues are final when the accumulators are, and are taken then
   // because the next step starts to accumulate one cycle later.
   always_ff @(posedge clk) begin
@@ -241,6 +236,16 @@ module ulm_afterglow_datapath
   end
 
   // SUBTRACT AND SATURATE
+  localparam int CORR_W = ACC_W - ROUND_SHIFT;
+  localparam int DIFF_W = CORR_W + 2;
+  localparam logic signed [DIFF_W-1:0] Y_MAX = DIFF_W'((1 <<< (Y_W - 1)) - 1);
+  localparam logic signed [DIFF_W-1:0] Y_MIN = -DIFF_W'(1 <<< (Y_W - 1));
+
+  logic signed [CORR_W-1:0] corr;
+  logic signed [DIFF_W-1:0] diff;
+  logic signed [Y_W-1:0] y_next;
+  logic y_parity_next;
+
   assign corr = CORR_W'(sum_q >>> ROUND_SHIFT);
   assign diff = $signed({{(DIFF_W - MU_W) {1'b0}}, x}) - DIFF_W'(corr);
 
