@@ -694,9 +694,9 @@ bound, from the job start to ``done``, is
 
     B = Q * L * P + 2048 cycles.
 
-The unit takes Q as 1 + (K > 0) + (K > L), which equals 1 + ceil(K / L) for every L of 64 and more. At
-K = 128 and L = 4096 the bound is 264,192 cycles, against about 262,500 for a job. The fault with ``timeout``
-rises at most B + 3 cycles after the start.
+The unit takes Q as 1 + (K > 0) + (K > L), which equals 1 + ceil(K / L) for every L of 64 and more.
+At K = 128 and L = 4096 the bound is 264,192 cycles, against about 262,500 for a job. The fault with
+``timeout`` rises at most B + 3 cycles after the start.
 
 The unit checks its control state in every cycle. Each of the following raises the fault without
 ``timeout``:
