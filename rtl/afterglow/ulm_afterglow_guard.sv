@@ -32,8 +32,8 @@ module ulm_afterglow_guard
   localparam int MARGIN = 2048;  // load, drain and divide
   localparam int INDEX_W = 24;
 
-  logic [PASS_CYCLES_W-1:0] orbit_cycles_q;
-  logic [BOUND_W-1:0] passes_cycles;
+  logic [PASS_CYCLES_W-1:0] pass_cycles_q;
+  logic [BOUND_W-1:0] job_cycles;
   logic [BOUND_W-1:0] bound_q;
   logic [BOUND_W-1:0] elapsed_q;
   logic coef_hold;
@@ -49,17 +49,17 @@ module ulm_afterglow_guard
   // Q = 1 + ceil(K / L) taken as at most 3, which holds for L >= 64. It is
   // recomputed every cycle from the job settings, so an upset in it lasts one
   // cycle.
-  assign passes_cycles = BOUND_W'(orbit_cycles_q) +
-                         ((k != '0) ? BOUND_W'(orbit_cycles_q) : '0) +
-                         ((LEN_W'(k) > len) ? BOUND_W'(orbit_cycles_q) : '0);
+  assign job_cycles = BOUND_W'(pass_cycles_q) +
+                     ((k != '0) ? BOUND_W'(pass_cycles_q) : '0) +
+                     ((LEN_W'(k) > len) ? BOUND_W'(pass_cycles_q) : '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      orbit_cycles_q <= '0;
+      pass_cycles_q <= '0;
       bound_q <= BOUND_W'(MARGIN);
     end else begin
-      orbit_cycles_q <= PASS_CYCLES_W'(len) * PASS_CYCLES_W'(PERIOD_W'(ring_last) + PERIOD_W'(1));
-      bound_q <= passes_cycles + BOUND_W'(MARGIN);
+      pass_cycles_q <= PASS_CYCLES_W'(len) * PASS_CYCLES_W'(PERIOD_W'(ring_last) + PERIOD_W'(1));
+      bound_q <= job_cycles + BOUND_W'(MARGIN);
     end
   end
 
