@@ -47,6 +47,7 @@ module ulm_afterglow_checker
   logic [STEP_W-1:0] since_read_q;
   logic [LEN_W-1:0] writes_q;
   logic [LEN_W-1:0] skips_q;
+  logic parity_sent_q;
   logic [NUM_SLOTS-1:0] written_q;
   logic slot_read;
   logic slot_write;
@@ -217,6 +218,25 @@ module ulm_afterglow_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     err_valid |-> err_code inside {EV_SLOT_SBE, EV_SLOT_DBE, EV_COEF_LOAD, EV_PARITY})
   else report("a_event_code");
+
+  // PARITY EVENT
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset || accept) begin
+      parity_sent_q <= 1'b0;
+    end else if (err_valid && err_code == EV_PARITY) begin
+      parity_sent_q <= 1'b1;
+    end
+  end
+
+  a_parity_once :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+    err_valid && err_code == EV_PARITY |-> !parity_sent_q)
+  else report("a_parity_once");
+
+  a_parity_before_done :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+    job_done |-> !(err_valid && err_code == EV_PARITY))
+  else report("a_parity_before_done");
 
   // FAULT AND RECOVERY
   a_fault_quiet :
