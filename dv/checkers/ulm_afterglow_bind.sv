@@ -2,7 +2,11 @@
 bind ulm_afterglow ulm_afterglow_checker u_checker (
     .clk            (clk),
     .rst_n          (rst_n),
-    .soft_reset     (ctx.soft_reset),
+    .soft_reset     (flush),
+    .reinit         (rcv.reinit),
+    .fault          (rcv.fault),
+    .fetch_upset    (u_fetch.illegal),
+    .write_skip     (result_write && result_bad_q),
     .afterglow_k    (cfg.cfg.afterglow_k),
     .orbit_len      (cfg.cfg.orbit_len),
     .job_start      (job.start),
@@ -20,10 +24,10 @@ bind ulm_afterglow ulm_afterglow_checker u_checker (
     .step_end       (step_end),
     .result_pending (result_pending_q),
     .y_valid        (y_valid),
-    .fill_consume   (fill_consume),
-    .fill_next_valid(fill_next_valid_q),
+    .fill_consume   (u_fetch.fill_consume),
+    .fill_next_valid(u_fetch.fill_next_valid_q),
     .result_bunch   (result_bunch_q),
     .slot_event     (slot_event),
     .coef_event     (coef_event),
-    .coef_hold      (coef_hold_q)
+    .coef_hold      (u_guard.coef_hold)
 );

@@ -1,6 +1,7 @@
 // One multiply-accumulate lane of the afterglow recursion.
 module ulm_afterglow_lane
   import ulm_pkg::*;
+  import ulm_afterglow_pkg::*;
 #(
     parameter int                      RING_DEPTH = 32,
     parameter int                      RING_W     = 5,
@@ -11,18 +12,24 @@ module ulm_afterglow_lane
     input  logic                          clk,
     input  logic                          rst_n,
     input  logic                          flush,
-    input  logic                          clear,                   // job start
+    input  logic                          clear,                      // job start
     input  logic                          load,
     input  logic        [     RING_W-1:0] load_pos,
     input  logic        [        H_W-1:0] load_value,
-    input  logic        [     RING_W-1:0] ring_last,               // step length minus one
+    input  logic        [     RING_W-1:0] ring_last,                  // step length minus one
     input  logic                          issue,
     input  logic        [     RING_W-1:0] group,
-    input  logic signed [        Y_W-1:0] taps      [RING_DEPTH],
-    input  logic                          part_valid,              // partial products valid
+    input  logic signed [        Y_W-1:0] taps         [RING_DEPTH],
+    input  logic        [ RING_DEPTH-1:0] taps_parity,
+    input  logic                          operand_valid,
+    input  logic                          part_valid,                 // partial products valid
     input  logic                          part_first,
     output logic        [      LOW_W-1:0] acc_low,
-    output logic        [ACC_W-LOW_W-1:0] acc_high                 // one cycle behind acc_low
+    output logic        [ACC_W-LOW_W-1:0] acc_high,                   // one cycle behind acc_low
+    output logic                          coef_error,
+    output logic                          tap_error,
+    output logic        [            3:0] flags,                      // for the lane compare
+    output residue_t                      acc_residue                 // expected, modulo 3
 );
 
   localparam int NUM_PARTS = 4;
@@ -32,15 +39,22 @@ module ulm_afterglow_lane
   localparam int HIGH_W = ACC_W - LOW_W;
   localparam logic [LOW_W-1:0] INIT_LOW = ACC_INIT[LOW_W-1:0];
   localparam logic [HIGH_W-1:0] INIT_HIGH = ACC_INIT[ACC_W-1:LOW_W];
+  localparam residue_t INIT_RESIDUE = residue_signed(
+      RESIDUE_IN_W'($unsigned(ACC_INIT)), ACC_INIT[ACC_W-1]
+  );
 
-  logic [H_W-1:0] ring_q[RING_DEPTH];
+  logic [H_W:0] ring_q[RING_DEPTH];  // parity on top
   logic [H_W-1:0] coef_q;
   logic signed [Y_W-1:0] y_q;
+  residue_t coef_residue;
+  residue_t y_residue;
   logic signed [PART_W-1:0] part_q[NUM_PARTS];
   logic signed [PROD_W-1:0] prod_q;
   logic [LOW_W:0] low_sum;
   logic carry_q;
   logic [HIGH_W-1:0] prod_high_q;
+  residue_t part_residue_q;
+  residue_t prod_residue_q;
 
   // Every lane keeps its own accumulate flags, because one shared copy
   // drives too many select and enable inputs to make the clock.
@@ -51,7 +65,7 @@ module ulm_afterglow_lane
 
   // COEFFICIENT RING
   for (genvar i = 0; i < RING_DEPTH; i++) begin : g_ring
-    logic [H_W-1:0] next;
+    logic [H_W:0] next;
 
     if (i == RING_DEPTH - 1) begin : g_tail
       assign next = ring_q[0];
@@ -63,7 +77,7 @@ module ulm_afterglow_lane
       if (clear) begin
         ring_q[i] <= '0;
       end else if (load && load_pos == RING_W'(i)) begin
-        ring_q[i] <= load_value;
+        ring_q[i] <= {^load_value, load_value};
       end else if (issue) begin
         ring_q[i] <= next;
       end
@@ -73,8 +87,32 @@ module ulm_afterglow_lane
   // OPERANDS
   always_ff @(posedge clk) begin
     if (issue) begin
-      coef_q <= ring_q[0];
+      coef_q <= ring_q[0][H_W-1:0];
       y_q <= taps[group];
+    end
+  end
+
+  // OPERAND CHECK
+  // The checks work on copies of the operands, because the extra load on the
+  // operand registers made the partial products miss the clock. The copies
+  // are checked one cycle after they are taken, beside the multiply.
+  (* keep = "yes" *)logic [H_W:0] coef_check_q;
+  (* keep = "yes" *)logic [Y_W:0] tap_check_q;
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      coef_check_q <= ring_q[0];
+      tap_check_q  <= {taps_parity[group], taps[group]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      coef_error <= 1'b0;
+      tap_error  <= 1'b0;
+    end else begin
+      coef_error <= operand_valid && (^coef_check_q);
+      tap_error  <= operand_valid && (^tap_check_q);
     end
   end
 
@@ -111,6 +149,23 @@ module ulm_afterglow_lane
       acc_first_q  <= part_valid && part_first;
       high_en_q    <= acc_en_q;
       high_first_q <= acc_first_q;
+    end
+  end
+
+  assign flags = {acc_en_q, acc_first_q, high_en_q, high_first_q};
+
+  // EXPECTED RESIDUE
+  // The residue of every product is formed from the operand copies and follows
+  // the product down the pipeline. The datapath compares the sum of the lanes
+  // with it, which catches an upset in any partial product or accumulator.
+  assign coef_residue = residue_unsigned(RESIDUE_IN_W'(coef_check_q[H_W-1:0]));
+  assign y_residue = residue_signed(RESIDUE_IN_W'(tap_check_q[Y_W-1:0]), tap_check_q[Y_W-1]);
+
+  always_ff @(posedge clk) begin
+    part_residue_q <= residue_mul(coef_residue, y_residue);
+    prod_residue_q <= part_residue_q;
+    if (acc_en_q) begin
+      acc_residue <= residue_add(acc_first_q ? INIT_RESIDUE : acc_residue, prod_residue_q);
     end
   end
 

@@ -137,6 +137,11 @@ module ulm_top
 
   assign rcv_mu.reinit   = 1'b0;
   assign mu_fault_report = ^{rcv_mu.fault, rcv_mu.timeout, rcv_mu.tag};
+  // The fault report waits for its consumer, and the unit is never reinitialized until then.
+  ulm_rcv_if rcv_ag ();
+  logic unused_rcv_ag;
+  assign rcv_ag.reinit = 1'b0;
+  assign unused_rcv_ag = ^{rcv_ag.fault, rcv_ag.timeout, rcv_ag.tag};
 
   ulm_afterglow u_afterglow (
       .clk  (clk),
@@ -147,7 +152,8 @@ module ulm_top
       .coef (coef_ag),
       .slot (slot_ag),
       .err  (err_ag),
-      .stat (stat)
+      .stat (stat),
+      .rcv  (rcv_ag)
   );
 
   ulm_formatter u_formatter (
