@@ -936,6 +936,7 @@ write or read is covered by the parity bit or is a pad checked for 0.
 
 A flush leaves the decoder in the idle guard, so frames sent before the next 8 idle crossings are lost
 as after a flipped line bit (see `Minimum orbit length`_).
+
 Afterglow unit faults
 ~~~~~~~~~~~~~~~~~~~~~
 
