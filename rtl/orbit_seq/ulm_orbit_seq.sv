@@ -527,13 +527,19 @@ module ulm_orbit_seq (
   logic       [NUM_EV_SLOTS-1:0] slot_push;
   ulm_event_t                    push_ev     [NUM_EV_SLOTS];
   logic       [NUM_EV_SLOTS-1:0] slot_pop;
-  logic       [      NTAG_W-1:0] next_tag;
-  logic       [    NIBBLE_W-1:0] next_nibble;
-  logic       [     ORBIT_W-1:0] next_orbit;
+  logic       [NUM_EV_SLOTS-1:0] slot_load;
+  logic       [      NTAG_W-1:0] count_tag;
+  logic       [      NTAG_W-1:0] open_tag;
+  logic       [    NIBBLE_W-1:0] open_nibble;
+  logic       [     ORBIT_W-1:0] open_orbit;
 
-  assign next_nibble = count_d.nibble;
-  assign next_orbit  = count_d.orbit;
-  assign next_tag    = count_d.nibble[NTAG_W-1:0];
+  // The event fields are taken from registers alone, so the strobe reaches only the valid bits. A
+  // nibble opens only at an orbit start that carries no mark, where an ECR acts unless the nibble
+  // ends there. A marked crossing never opens a nibble, so the next crossing keeps its tag.
+  assign count_tag   = count_q.nibble[NTAG_W-1:0];
+  assign open_nibble = plan_q.nibble_inc;
+  assign open_tag    = plan_q.nibble_inc[NTAG_W-1:0];
+  assign open_orbit  = (ecr_pend && !(plan_q.nibble_end && count_q.run)) ? '0 : plan_q.orbit_inc;
 
   always_comb begin
     slot_push = '0;
@@ -542,16 +548,16 @@ module ulm_orbit_seq (
     // Strobe and jump flags carry the tag of the next crossing, BCR flags that of their expected
     // position.
     slot_push[SLOT_OPEN] = cross_end && !first_cross && new_nibble;
-    push_ev[SLOT_OPEN] = '{EV_NIB_OPEN, next_tag, next_nibble, next_orbit};
+    push_ev[SLOT_OPEN] = '{EV_NIB_OPEN, open_tag, open_nibble, open_orbit};
 
     slot_push[SLOT_STROBE] = cross_end && !first_cross && flag_strobe;
-    push_ev[SLOT_STROBE] = '{EV_STROBE, next_tag, '0, here_pos};
+    push_ev[SLOT_STROBE] = '{EV_STROBE, count_tag, '0, here_pos};
 
     slot_push[SLOT_JUMP] = cross_end && !first_cross && flag_jump;
-    push_ev[SLOT_JUMP] = '{EV_BCR_JUMP, next_tag, '0, here_pos};
+    push_ev[SLOT_JUMP] = '{EV_BCR_JUMP, count_tag, '0, here_pos};
 
     slot_push[SLOT_EARLY] = cross_end && !first_cross && flag_early;
-    push_ev[SLOT_EARLY] = '{EV_BCR_EARLY, count_q.nibble[NTAG_W-1:0], '0, check_q.early_pos};
+    push_ev[SLOT_EARLY] = '{EV_BCR_EARLY, count_tag, '0, check_q.early_pos};
 
     slot_push[SLOT_LATE] = cross_end && !first_cross && flag_late;
     push_ev[SLOT_LATE] = '{EV_BCR_LATE, check_q.expect_tag, '0, here_pos};
@@ -560,7 +566,7 @@ module ulm_orbit_seq (
     push_ev[SLOT_MISSING] = '{EV_BCR_MISSING, check_q.expect_tag, '0, check_q.expect_pos};
 
     slot_push[SLOT_EARLY_ADOPT] = cross_end && !first_cross && flag_early_adopt;
-    push_ev[SLOT_EARLY_ADOPT] = '{EV_BCR_EARLY, count_q.nibble[NTAG_W-1:0], '0, here_pos};
+    push_ev[SLOT_EARLY_ADOPT] = '{EV_BCR_EARLY, count_tag, '0, here_pos};
   end
 
   always_comb begin
@@ -594,12 +600,15 @@ module ulm_orbit_seq (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // A free slot follows its event fields in every cycle, and a valid one holds them.
+  assign slot_load = ~slot_valid | slot_pop;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < NUM_EV_SLOTS; i++) slot_ev[i] <= '0;
     end else begin
       for (int i = 0; i < NUM_EV_SLOTS; i++) begin
-        if (slot_push[i]) slot_ev[i] <= push_ev[i];
+        if (slot_load[i]) slot_ev[i] <= push_ev[i];
       end
     end
   end

@@ -4,23 +4,31 @@ module ulm_orbit_seq_checker
 #(
     parameter int NUM_EV_SLOTS = 6
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    locked,
-    input logic [     PHASE_W-1:0] phase,
-    input logic                    xing,
-    input logic                    soft_reset,
-    input logic [     BUNCH_W-1:0] bunch,
-    input logic                    restart,
-    input logic                    discard,
-    input logic [     NSIZE_MAX:0] orbit_in_nibble,
-    input logic [     NSIZE_MAX:0] nibble_last,
-    input logic                    run,
-    input logic [       LEN_W-1:0] orbit_len,
-    input logic [NUM_EV_SLOTS-1:0] slot_push,
-    input logic [NUM_EV_SLOTS-1:0] slot_pop,
-    input logic [NUM_EV_SLOTS-1:0] slot_valid,
-    input logic                    err_valid
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          locked,
+    input logic       [     PHASE_W-1:0] phase,
+    input logic                          xing,
+    input logic                          soft_reset,
+    input logic       [     BUNCH_W-1:0] bunch,
+    input logic                          restart,
+    input logic                          discard,
+    input logic       [     NSIZE_MAX:0] orbit_in_nibble,
+    input logic       [     NSIZE_MAX:0] nibble_last,
+    input logic                          run,
+    input logic       [       LEN_W-1:0] orbit_len,
+    input logic       [    NIBBLE_W-1:0] nibble,
+    input logic       [     ORBIT_W-1:0] orbit,
+    input logic                          open_push,
+    input ulm_event_t                    open_ev,
+    input logic                          strobe_push,
+    input ulm_event_t                    strobe_ev,
+    input logic                          jump_push,
+    input ulm_event_t                    jump_ev,
+    input logic       [NUM_EV_SLOTS-1:0] slot_push,
+    input logic       [NUM_EV_SLOTS-1:0] slot_pop,
+    input logic       [NUM_EV_SLOTS-1:0] slot_valid,
+    input logic                          err_valid
 );
 
   localparam int GAP_W = 5;
@@ -87,5 +95,19 @@ module ulm_orbit_seq_checker
 
   a_event_from_slot :
   assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> $past(slot_pop != '0));
+
+  // The slots take their fields from registers, so check them against the counters they precede
+  a_open_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      open_push |=> open_ev.tag == nibble[NTAG_W-1:0] && open_ev.a == 32'(nibble) &&
+          open_ev.b == 32'(orbit));
+
+  a_strobe_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      strobe_push |=> strobe_ev.tag == nibble[NTAG_W-1:0]);
+
+  a_jump_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jump_push |=> jump_ev.tag == nibble[NTAG_W-1:0]);
 
 endmodule
