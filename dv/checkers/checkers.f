@@ -1,4 +1,5 @@
 rtl/hist_acc/ulm_hist_acc_checker.sv
+rtl/hist_acc/ulm_hist_bank_checker.sv
 rtl/cmd_rx/ulm_cmd_rx_checker.sv
 dv/checkers/ulm_cmd_rx_bind.sv
 rtl/orbit_seq/ulm_orbit_seq_checker.sv

@@ -1,4 +1,4 @@
-// Checker binding of the histogram accumulator.
+// Checker bindings of the histogram accumulator and its banks.
 bind ulm_hist_acc ulm_hist_acc_checker u_checker (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -20,5 +20,28 @@ bind ulm_hist_acc ulm_hist_acc_checker u_checker (
     .rdo_word     (rdo.word),
     .rdo_ecc      (rdo.ecc),
     .rdo_done     (rdo.done),
-    .event_sources(bank_event)
+    .event_sources(bank_event),
+    .take         (take),
+    .pend_valid   (pend_valid),
+    .word_sources (bank_readout),
+    .readout_open (readout_open)
+);
+
+bind ulm_hist_bank ulm_hist_bank_checker #(
+    .READ_PHASE(READ_PHASE)
+) u_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .phase    (phase),
+    .read_ce  (read_ce),
+    .read_addr(read_addr),
+    .s1_valid (s1_valid),
+    .s1_bunch (s1_bunch),
+    .s1_port  (s1_port),
+    .s2_valid (s2_valid),
+    .s2_bunch (s2_bunch),
+    .s2_port  (s2_port),
+    .s3_valid (s3_valid),
+    .s3_addr  (s3_addr),
+    .ram_ce   (ram_ce)
 );

@@ -255,19 +255,4 @@ module ulm_hist_acc (
   assign stat.acc_idle = !pend_valid && !act_valid && !(|bank_busy) && !readout_open &&
       !start_q && !event_valid;
 
-  // ASSERTIONS
-`ifndef SYNTHESIS
-  a_one_input_per_crossing :
-  assert property (@(posedge clk) disable iff (!rst_n) !(take && pend_valid));
-
-  a_one_readout_word :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_readout));
-
-  a_one_event :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_event));
-
-  a_start_before_words :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rdo.valid && !readout_open));
-`endif
-
 endmodule

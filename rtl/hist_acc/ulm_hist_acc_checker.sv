@@ -22,14 +22,20 @@ module ulm_hist_acc_checker
     input ulm_hdata_t                         rdo_word,
     input ulm_ecc_e                           rdo_ecc,
     input logic                               rdo_done,
-    input logic       [        NUM_BANKS-1:0] event_sources
+    input logic       [        NUM_BANKS-1:0] event_sources,
+    input logic                               take,
+    input logic                               pend_valid,
+    input logic       [        NUM_BANKS-1:0] word_sources,
+    input logic                               readout_open
 );
 
   localparam int COUNT_W = ZC_W + 1;
   localparam int SLOT_AW = $clog2(NUM_SLOTS);
   localparam int MAX_HITS = 16;
 
+`ifndef FORMAL
   // SHADOW COUNTS
+  // The counts are left out of the proofs, which check one watched word instead.
   // Per bunch and group, the checker counts the crossings with hits and the
   // crossings of the nibble, and remembers the tag of the restart that began the
   // count. A restart copies the running counts into the readout snapshot.
@@ -70,6 +76,8 @@ module ulm_hist_acc_checker
     end
   end
 
+`endif
+
   // READOUT WINDOW
   logic              open;
   logic              open_nib_bad;
@@ -91,6 +99,7 @@ module ulm_hist_acc_checker
     end
   end
 
+`ifndef FORMAL
   // WORD CHECK
   // A word is checked when its count began with a restart of the nibble being
   // read out, the nibble is not flagged bad and the word decoded cleanly.
@@ -119,30 +128,47 @@ module ulm_hist_acc_checker
     end
   end
 
-  // INVARIANTS
   a_zero_plus_hit_is_n :
   assert property (@(posedge clk) disable iff (!rst_n) check_word |-> sum_ok && length_ok);
 
   a_hit_sum_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) check_word |-> hits_ok);
+`endif
+
+  // CONTROL INVARIANTS
+  // One expression each, so the proofs take them as they are.
+  logic one_event;
+  logic one_word;
+
+  assign one_event = (event_sources & (event_sources - NUM_BANKS'(1))) == '0;
+  assign one_word  = (word_sources & (word_sources - NUM_BANKS'(1))) == '0;
 
   a_slot_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (in_valid |-> 32'(in_bunch) < NUM_SLOTS) and (rdo_valid |-> 32'(rdo_bunch) < NUM_SLOTS));
+      (!in_valid || (32'(in_bunch) < NUM_SLOTS)) && (!rdo_valid || (32'(rdo_bunch) < NUM_SLOTS)));
 
   a_word_inside_readout :
-  assert property (@(posedge clk) disable iff (!rst_n) rdo_valid |-> open);
+  assert property (@(posedge clk) disable iff (!rst_n) !rdo_valid || open);
 
   a_start_when_closed :
-  assert property (@(posedge clk) disable iff (!rst_n) rdo_start |-> !open && !rdo_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !rdo_start || (!open && !rdo_valid));
 
   a_done_when_open :
-  assert property (@(posedge clk) disable iff (!rst_n) rdo_done |-> open && !rdo_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !rdo_done || (open && !rdo_valid));
 
   a_readout_tag_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rdo_valid |-> rdo_tag == open_tag);
+  assert property (@(posedge clk) disable iff (!rst_n) !rdo_valid || (rdo_tag == open_tag));
 
   a_event_register_not_overrun :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(event_sources));
+  assert property (@(posedge clk) disable iff (!rst_n) one_event);
+
+  a_one_input_per_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n) !(take && pend_valid));
+
+  a_one_readout_word :
+  assert property (@(posedge clk) disable iff (!rst_n) one_word);
+
+  a_start_before_words :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rdo_valid && !readout_open));
 
 endmodule

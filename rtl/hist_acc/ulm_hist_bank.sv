@@ -32,7 +32,6 @@ module ulm_hist_bank
   localparam int ADDR_W = SLOT_AW + 1;
   localparam int BANK_WORDS = PORTS_PER_BANK * NUM_SLOTS;
   localparam logic [HS_W-1:0] HS_MAX = '1;
-  localparam int WRITE_DELAY = 3;  // read phase to write phase
 
   // READ ISSUE
   logic              issue;
@@ -243,32 +242,5 @@ module ulm_hist_bank
   );
 
   assign busy = s1_valid || s2_valid || s3_valid;
-
-  // ASSERTIONS
-`ifndef SYNTHESIS
-  logic [ADDR_W-1:0] s1_addr;
-  logic [ADDR_W-1:0] s2_addr;
-
-  assign s1_addr = {s1_bunch[SLOT_AW-1:0], s1_port};
-  assign s2_addr = {s2_bunch[SLOT_AW-1:0], s2_port};
-
-  a_no_collision :
-  assert property (@(posedge clk) disable iff (!rst_n) !(read_ce && s3_valid));
-
-  a_no_read_before_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(read_ce && ((s1_valid && (s1_addr == read_addr)) ||
-                    (s2_valid && (s2_addr == read_addr)) ||
-                    (s3_valid && (s3_addr == read_addr)))));
-
-  a_write_in_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !s3_valid || (phase == PHASE_W'(READ_PHASE + WRITE_DELAY)) ||
-      (phase == PHASE_W'(READ_PHASE + WRITE_DELAY + 1)));
-
-  a_free_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(ram_ce && (phase == PHASE_W'(FREE_PHASE))));
-`endif
 
 endmodule

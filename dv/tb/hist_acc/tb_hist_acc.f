@@ -12,5 +12,6 @@ rtl/common/ulm_sram_sp.sv
 -f dv/ram/ram_models.f
 -f rtl/hist_acc/hist_acc.f
 rtl/hist_acc/ulm_hist_acc_checker.sv
+rtl/hist_acc/ulm_hist_bank_checker.sv
 dv/checkers/ulm_hist_acc_bind.sv
 dv/tb/hist_acc/tb_hist_acc.sv
