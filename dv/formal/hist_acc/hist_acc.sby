@@ -1,22 +1,30 @@
 [tasks]
+prove
+pdr
 bmc
 cover
 
 [options]
+prove: mode prove
+prove: depth 16
+pdr: mode prove
 bmc: mode bmc
-bmc: depth 90
+bmc: depth 60
 cover: mode cover
-cover: depth 110
+cover: depth 130
 multiclock off
 
 [engines]
+prove: smtbmc yices
+pdr: abc pdr
 bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -DULM_NUM_SLOTS=8 ulm_pkg.sv ulm_ctx_if.sv ulm_cfg_if.sv ulm_grp_if.sv ulm_rdo_if.sv ulm_err_if.sv ulm_stat_if.sv ulm_bist_if.sv ulm_secded_enc.sv ulm_secded_dec.sv ulm_sram_sp.sv ulm_hist_bank.sv ulm_hist_acc.sv ulm_hist_acc_formal.sv --top ulm_hist_acc_formal
+read_slang -DULM_NUM_SLOTS=8 -DFORMAL ulm_pkg.sv ulm_ctx_if.sv ulm_cfg_if.sv ulm_grp_if.sv ulm_rdo_if.sv ulm_err_if.sv ulm_stat_if.sv ulm_bist_if.sv ulm_secded_enc.sv ulm_secded_dec.sv ulm_sram_sp.sv ulm_hist_bank.sv ulm_hist_acc.sv ulm_hist_acc_checker.sv ulm_hist_bank_checker.sv ulm_hist_acc_bind.sv ulm_hist_acc_formal.sv --top ulm_hist_acc_formal
 prep -top ulm_hist_acc_formal
-memory_map
+pdr: memory_map
+bmc: memory_map
 
 [files]
 ../../../rtl/common/ulm_pkg.sv
@@ -32,4 +40,7 @@ memory_map
 ../../../rtl/common/ulm_sram_sp.sv
 ../../../rtl/hist_acc/ulm_hist_bank.sv
 ../../../rtl/hist_acc/ulm_hist_acc.sv
+../../../rtl/hist_acc/ulm_hist_acc_checker.sv
+../../../rtl/hist_acc/ulm_hist_bank_checker.sv
+../../../dv/checkers/ulm_hist_acc_bind.sv
 ulm_hist_acc_formal.sv

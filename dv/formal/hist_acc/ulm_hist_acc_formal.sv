@@ -2,7 +2,7 @@
 module ulm_hist_acc_formal
   import ulm_pkg::*;
 #(
-    parameter int ORBIT_LEN = 2,
+    parameter int ORBIT_LEN = NUM_SLOTS,
     parameter int NIBBLE_ORBITS = 2,
     parameter int IN_PHASE = 4
 ) (
@@ -17,8 +17,11 @@ module ulm_hist_acc_formal
 );
 
   localparam int SLOT_AW = $clog2(NUM_SLOTS);
-  localparam int ORBIT_W = $clog2(NIBBLE_ORBITS + 1);
-  localparam int READS_W = 4;
+  localparam int PORT_W = $clog2(NUM_PORTS);
+  localparam int BANK_W = $clog2(NUM_BANKS);
+  localparam int ORBIT_COUNT_W = $clog2(NIBBLE_ORBITS + 1);
+  localparam int XFER_PHASE = 10;
+  localparam logic [HS_W-1:0] HS_MAX = '1;
 
   // RESET
   logic [1:0] reset_count = '0;
@@ -51,11 +54,11 @@ module ulm_hist_acc_formal
   // CROSSING CONTEXT
   // A BCR ends the orbit early, except inside a restart orbit where it is never
   // taken. The first crossing after reset opens a discard restart.
-  ulm_ctx_t               ctx;
-  logic                   started;
-  logic     [ORBIT_W-1:0] orbit_in_nibble;
-  logic                   orbit_start;
-  logic                   last_of_orbit;
+  ulm_ctx_t                     ctx;
+  logic                         started;
+  logic     [ORBIT_COUNT_W-1:0] orbit_in_nibble;
+  logic                         orbit_start;
+  logic                         last_of_orbit;
 
   assign last_of_orbit = (32'(ctx.bunch) == ORBIT_LEN - 1) || (bcr && !ctx.restart);
   assign orbit_start   = last_of_orbit && (32'(orbit_in_nibble) == NIBBLE_ORBITS - 1);
@@ -82,7 +85,7 @@ module ulm_hist_acc_formal
           ctx.discard     <= 1'b0;
           ctx.nib_bad     <= 1'b0;
         end else begin
-          orbit_in_nibble <= orbit_in_nibble + ORBIT_W'(1);
+          orbit_in_nibble <= orbit_in_nibble + ORBIT_COUNT_W'(1);
           ctx.restart     <= 1'b0;
           ctx.discard     <= 1'b0;
           ctx.nib_bad     <= ctx.nib_bad || (32'(ctx.bunch) != ORBIT_LEN - 1);
@@ -116,16 +119,17 @@ module ulm_hist_acc_formal
   ulm_bist_if #(.NUM_RAMS(NUM_BANKS)) bist ();
 
   always_comb begin
-    ctx_bus.phase         = phase;
-    ctx_bus.xing          = xing;
-    ctx_bus.ctx           = ctx;
-    ctx_bus.soft_reset    = 1'b0;
-    cfg_bus.cfg           = '0;
-    cfg_bus.cfg.orbit_len = LEN_W'(ORBIT_LEN);
-    cfg_bus.ctrl          = '0;
-    grp.valid             = held_valid && (phase == PHASE_W'(IN_PHASE));
-    grp.ctx               = held_ctx;
-    grp.hits              = hits;
+    ctx_bus.phase           = phase;
+    ctx_bus.xing            = xing;
+    ctx_bus.ctx             = ctx;
+    ctx_bus.soft_reset      = 1'b0;
+    cfg_bus.cfg             = '0;
+    cfg_bus.cfg.orbit_len   = LEN_W'(ORBIT_LEN);
+    cfg_bus.cfg.nibble_size = NSIZE_W'($clog2(NIBBLE_ORBITS));
+    cfg_bus.ctrl            = '0;
+    grp.valid               = held_valid && (phase == PHASE_W'(IN_PHASE));
+    grp.ctx                 = held_ctx;
+    grp.hits                = hits;
     for (int g = 0; g < NUM_GROUPS; g++) grp.zero[g] = (hits[g] == '0);
     grp.port_err = port_err;
     bist.cmd     = '0;
@@ -144,9 +148,14 @@ module ulm_hist_acc_formal
   );
 
   // WATCHED WORD
-  // The watched word is chosen freely during reset and held afterwards.
+  // The solver picks one bunch and port during reset, and they are held after.
+  // Bank b reads its even port in phase 2b and its odd port one phase later. The
+  // word leaves two phases after its read and is written back one phase after that.
   logic [SLOT_AW-1:0] watched_bunch;
-  logic [$clog2(NUM_PORTS)-1:0] watched_port;
+  logic [ PORT_W-1:0] watched_port;
+  logic [ BANK_W-1:0] watched_bank;
+  logic [PHASE_W-1:0] out_phase;
+  logic [PHASE_W-1:0] write_phase;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -155,48 +164,125 @@ module ulm_hist_acc_formal
     end
   end
 
-  logic [    ZC_W-1:0] shadow_zc;
-  logic [    HS_W-1:0] shadow_hs;
-  logic [    ZC_W-1:0] expected_zc;
-  logic [    HS_W-1:0] expected_hs;
-  logic                expected_valid;
-  logic [ READS_W-1:0] reads;
-  logic                readout_open;
-  logic                watched_in;
-  logic                watched_out;
-  logic [HITCNT_W-1:0] watched_hits;
+  assign watched_bank = watched_port[PORT_W-1:1];
+  assign out_phase = PHASE_W'(2 * watched_bank) + PHASE_W'(watched_port[0]) + PHASE_W'(2);
+  assign write_phase = out_phase + PHASE_W'(1);
 
-  assign watched_in = grp.valid && (grp.ctx.bunch == BUNCH_W'(watched_bunch));
-  assign watched_out  = rdo.valid && (rdo.bunch == BUNCH_W'(watched_bunch)) &&
-      (rdo.port == watched_port);
-  assign watched_hits = hits[GROUPS_PER_PORT*watched_port];
+  // CROSSING STAGES
+  // A crossing waits from its arrival to the transfer phase and is then active
+  // until the next transfer. Only the watched port's counts are kept.
+  typedef struct packed {
+    logic                                     valid;
+    logic [BUNCH_W-1:0]                       bunch;
+    logic                                     restart;  // restart or discard
+    logic                                     discard;
+    logic [GROUPS_PER_PORT-1:0]               zero;
+    logic [GROUPS_PER_PORT-1:0][HITCNT_W-1:0] hits;
+  } stage_t;
+
+  stage_t arriving;
+  stage_t waiting;
+  stage_t active;
+  logic   transfer;
+
+  always_comb begin
+    arriving.valid   = grp.valid;
+    arriving.bunch   = grp.ctx.bunch;
+    arriving.restart = grp.ctx.restart || grp.ctx.discard;
+    arriving.discard = grp.ctx.discard;
+    arriving.zero    = grp.zero[GROUPS_PER_PORT*watched_port+:GROUPS_PER_PORT];
+    arriving.hits    = grp.hits[GROUPS_PER_PORT*watched_port+:GROUPS_PER_PORT];
+  end
+
+  assign transfer = (phase == PHASE_W'(XFER_PHASE));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      expected_valid <= 1'b0;
-      reads          <= '0;
-      readout_open   <= 1'b0;
-    end else begin
-      if (watched_in) begin
-        if (grp.ctx.restart) begin
-          expected_zc    <= shadow_zc;
-          expected_hs    <= shadow_hs;
-          expected_valid <= !grp.ctx.discard;
-          shadow_zc      <= ZC_W'(watched_hits == '0);
-          shadow_hs      <= HS_W'(watched_hits);
-        end else begin
-          shadow_zc <= shadow_zc + ZC_W'(watched_hits == '0);
-          shadow_hs <= shadow_hs + HS_W'(watched_hits);
-        end
-      end
-      if (rdo.start) begin
-        readout_open <= 1'b1;
-        reads        <= '0;
-      end else if (watched_out) begin
-        reads <= reads + READS_W'(1);
-      end
-      if (rdo.done) readout_open <= 1'b0;
+      waiting.valid <= 1'b0;
+      active.valid  <= 1'b0;
+    end else if (transfer) begin
+      waiting.valid <= 1'b0;
+      active        <= waiting;
+    end else if (arriving.valid) begin
+      waiting <= arriving;
     end
+  end
+
+  // REFERENCE WORD
+  // The counts since the word's last restart, with the saturation of the spec,
+  // updated when the active crossing writes the word back.
+  ulm_hdata_t stored;
+  ulm_hdata_t updated;
+  logic       known;
+  logic       active_watched;
+  logic       stored_poison;
+
+  assign active_watched = active.valid && (active.bunch == BUNCH_W'(watched_bunch));
+
+  always_comb begin
+    stored_poison = 1'b0;
+    for (int j = 0; j < GROUPS_PER_PORT; j++) begin
+      logic [ZC_W:0] zc_sum;
+      logic [HS_W:0] hs_sum;
+
+      zc_sum = {1'b0, stored[j].zc} + (ZC_W + 1)'(active.zero[j]);
+      hs_sum = {1'b0, stored[j].hs} + (HS_W + 1)'(active.hits[j]);
+      if (active.restart) begin
+        updated[j].zc = ZC_W'(active.zero[j]);
+        updated[j].hs = HS_W'(active.hits[j]);
+      end else begin
+        updated[j].zc = zc_sum[ZC_W] ? ZC_POISON : zc_sum[ZC_W-1:0];
+        updated[j].hs = hs_sum[HS_W] ? HS_MAX : hs_sum[HS_W-1:0];
+      end
+      if (stored[j].zc == ZC_POISON) stored_poison = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      known <= 1'b0;
+    end else if (active_watched && (phase == write_phase)) begin
+      stored <= updated;
+      known  <= 1'b1;
+    end
+  end
+
+  // READOUT TRACKING
+  // A restart crossing owes one read of the word. Reads of one nibble are counted
+  // from the active restart of bunch 0.
+  logic       watched_out;
+  logic       owed;
+  logic       read_done;
+  logic [1:0] reads;
+  logic       window;
+
+  assign watched_out = rdo.valid && (rdo.bunch == BUNCH_W'(watched_bunch)) &&
+      (rdo.port == watched_port);
+  assign owed = active_watched && active.restart && !active.discard;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || transfer) begin
+      read_done <= 1'b0;
+    end else if (watched_out) begin
+      read_done <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reads <= '0;
+    end else if (transfer && waiting.valid && waiting.restart && !waiting.discard &&
+                 (waiting.bunch == '0)) begin
+      reads <= '0;
+    end else if (watched_out && (reads != 2'd3)) begin
+      reads <= reads + 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) window <= 1'b0;
+    else if (rdo.start) window <= 1'b1;
+    else if (rdo.done) window <= 1'b0;
   end
 
   // PROPERTIES
@@ -204,23 +290,126 @@ module ulm_hist_acc_formal
     if (rst_n) begin
       assume (32'(watched_bunch) < ORBIT_LEN);
       for (int g = 0; g < NUM_GROUPS; g++) assume (hits[g] <= HITCNT_W'(16));
-      // Only the watched group carries hits, to keep the ECC logic of the other
-      // words constant for the solver.
-      for (int g = 0; g < NUM_GROUPS; g++)
-      if (g != GROUPS_PER_PORT * int'(watched_port)) assume (hits[g] == '0);
     end
   end
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      if (rdo.valid) assert (readout_open);
-      if (rdo.valid) assert (32'(rdo.bunch) < ORBIT_LEN);
-      if (watched_out) assert (expected_valid && (reads == '0));
-      if (watched_out) assert (rdo.word[0].zc == expected_zc);
-      if (watched_out) assert (rdo.word[0].hs == expected_hs);
-      if (watched_out) assert (rdo.ecc == ECC_OK);
-      if (rdo.done) assert ((reads + READS_W'(watched_out)) == READS_W'(1));
-      if (stat.acc_idle) assert (!readout_open);
+      // a word leaves once, in its restart crossing, with the counts since the last restart
+      if (watched_out) assert (owed && known && !read_done && (phase == out_phase));
+      if (watched_out) assert (rdo.word == stored);
+      if (watched_out) assert (rdo.ecc == (stored_poison ? ECC_POISON : ECC_OK));
+      if (owed && (phase == write_phase)) assert (read_done);
+      // every word of a nibble is read out once between start and done
+      if (rdo.done) assert (reads == 2'd1);
+      if (rdo.valid) assert (window);
+    end
+  end
+
+  // INDUCTION INVARIANTS
+  // Facts of the harness and of the accumulator's pipeline that let the proof
+  // close without walking a whole nibble.
+  logic [HWORD_W-1:0] bank_word [NUM_BANKS];
+  logic [HWORD_W-1:0] watched_word;
+  logic [HCHECK_W-1:0] stored_check;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_peek
+    assign bank_word[b] = dut.g_bank[b].u_bank.u_ram.g_ff.mem[{watched_bunch, watched_port[0]}];
+  end
+
+  assign watched_word = bank_word[watched_bank];
+
+  logic successor;       // ctx follows held_ctx in a restart orbit
+  logic before_arrival;  // held_ctx is still to arrive in this crossing
+  logic reading;         // the active crossing reads the previous nibble out
+  logic early;           // ahead of the readout start
+
+  function automatic logic opens(stage_t stage);
+    return stage.valid && stage.restart && !stage.discard && (stage.bunch == '0);
+  endfunction
+
+  function automatic logic closes(stage_t stage);
+    return stage.valid && stage.restart && !stage.discard &&
+        (32'(stage.bunch) == ORBIT_LEN - 1);
+  endfunction
+
+  assign successor = held_ctx.restart && (held_ctx.discard == ctx.discard) &&
+      (held_ctx.bunch == ctx.bunch - BUNCH_W'(1));
+  assign before_arrival = (phase >= PHASE_W'(1)) && (phase <= PHASE_W'(IN_PHASE));
+  assign reading = active.valid && active.restart && !active.discard;
+  assign early = (phase == PHASE_W'(FREE_PHASE)) || (phase <= PHASE_W'(1));
+
+  ulm_secded_enc #(
+      .DATA_W (HDATA_W),
+      .CHECK_W(HCHECK_W)
+  ) u_stored_check (
+      .data (stored),
+      .check(stored_check)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (phase <= PHASE_W'(FREE_PHASE));
+      if (started) assert (ctx.run && (32'(ctx.bunch) < ORBIT_LEN));
+      if (started) assert (32'(orbit_in_nibble) < NIBBLE_ORBITS);
+      if (started) assert (ctx.restart == (orbit_in_nibble == '0));
+      if (started) assert (!ctx.discard || ctx.restart);
+      if (held_valid) assert (held_ctx.run && (32'(held_ctx.bunch) < ORBIT_LEN));
+      if (held_valid) assert (!held_ctx.discard || held_ctx.restart);
+      if (held_valid) assert (started);
+      assert (!dut.drop_old);
+      assert (dut.pend_valid == waiting.valid);
+      assert (dut.act_valid == active.valid);
+      if (waiting.valid) assert (phase > PHASE_W'(IN_PHASE) && phase <= PHASE_W'(XFER_PHASE));
+      if (waiting.valid) assert (dut.pend.bunch == waiting.bunch);
+      if (waiting.valid) assert (dut.pend.restart == waiting.restart);
+      if (waiting.valid) assert (dut.pend.discard == waiting.discard);
+      if (waiting.valid) assert (dut.pend.zero[watched_port] == waiting.zero);
+      if (waiting.valid) assert (dut.pend.hits[watched_port] == waiting.hits);
+      if (active.valid) assert (dut.act.bunch == active.bunch);
+      if (active.valid) assert (dut.act.restart == active.restart);
+      if (active.valid) assert (dut.act.discard == active.discard);
+      if (active.valid) assert (dut.act.zero[watched_port] == active.zero);
+      if (active.valid) assert (dut.act.hits[watched_port] == active.hits);
+      if (active.valid) assert (32'(active.bunch) < ORBIT_LEN);
+      if (known) assert (watched_word == {stored_check, stored});
+
+      // consecutive crossings of a restart orbit
+      if (started && ctx.restart && (ctx.bunch != '0)) assert (held_valid && successor);
+      if (waiting.valid && waiting.restart && (waiting.bunch != '0))
+        assert (active.valid && active.restart && (active.discard == waiting.discard) &&
+                (active.bunch == waiting.bunch - BUNCH_W'(1)));
+      if (before_arrival && held_valid && held_ctx.restart && (held_ctx.bunch != '0))
+        assert (active.valid && active.restart && (active.discard == held_ctx.discard) &&
+                (active.bunch == held_ctx.bunch - BUNCH_W'(1)));
+      if (!before_arrival && held_valid) assert (dut.last_restart == held_ctx.restart);
+      if (before_arrival && active.valid) assert (dut.last_restart == active.restart);
+      if (before_arrival && !active.valid) assert (!dut.last_restart && !waiting.valid);
+      if (held_valid && (phase > PHASE_W'(IN_PHASE)) && (phase <= PHASE_W'(XFER_PHASE)))
+        assert (waiting.valid);
+      if (waiting.valid) assert (held_valid && (held_ctx.bunch == waiting.bunch));
+
+      // readout control
+      if (waiting.valid) assert (dut.pend.readout_first == opens(waiting));
+      if (waiting.valid) assert (dut.pend.readout_last == closes(waiting));
+      if (active.valid) assert (dut.act.readout_first == opens(active));
+      if (active.valid) assert (dut.act.readout_last == closes(active));
+      assert (dut.readout_open == (reading && !(opens(active) && early)));
+      assert (dut.start_q == (opens(active) && (phase == PHASE_W'(1))));
+      assert (dut.done_q == (closes(active) && (phase == PHASE_W'(XFER_PHASE))));
+      assert (window == dut.readout_open);
+      assert (dut.u_checker.open == dut.readout_open);
+      if (dut.readout_open) assert (dut.u_checker.open_tag == dut.header_tag);
+
+      // reads of the running readout, and the word written before its first read
+      if (reading && (active.bunch < BUNCH_W'(watched_bunch))) assert (reads == 2'd0);
+      if (reading && (active.bunch == BUNCH_W'(watched_bunch))) assert (reads == 2'(read_done));
+      if (reading && (active.bunch > BUNCH_W'(watched_bunch))) assert (reads == 2'd1);
+      if (active.valid && !active.discard) assert (known);
+      if (active.valid && active.discard && (active.bunch > BUNCH_W'(watched_bunch)))
+        assert (known);
+      if (waiting.valid && !waiting.discard && !active.valid) assert (1'b0);
+      if (read_done) assert (owed);
     end
   end
 
@@ -236,7 +425,7 @@ module ulm_hist_acc_formal
   always_ff @(posedge clk) begin
     if (rst_n) cover (rdo.done);
     if (rst_n) cover (rdo.done && short_orbit_seen);
-    if (rst_n) cover (watched_out && expected_valid && (expected_zc != '0) && (expected_hs != '0));
+    if (rst_n) cover (watched_out && (stored[0].zc != '0) && (stored[0].hs != '0));
   end
 
 endmodule
