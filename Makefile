@@ -43,13 +43,13 @@ soak:
 	  --jobs $(JOBS) --verilator --classes long
 
 # FORMAL
-# Bounded proofs of the command decoder, outside CI. The accumulator harness in dv/formal/hist_acc
-# is not run here, because its bounded depth stops short of a full readout.
-CMD_PROOFS := ff fw fr wf rf rr wr_1 wr_2 wr_3 rw_1 rw_2 rw_3 ww_1 ww_2 ww_3 ww_4 ww_5 ww_6
+# Every task of the command decoder proof and the unbounded read-and-restart proof of the
+# accumulator. A task passes only on a PASS status; a failed, undecided or missing result fails.
+FORMAL_JOBS ?= 3
+FORMAL_PROOFS := dv/formal/cmd_rx/cmd_rx.sby dv/formal/hist_acc/hist_acc.sby:prove
 
 formal:
-	cd dv/formal/cmd_rx && for task in $(CMD_PROOFS); do \
-	  sby -f -d $(CURDIR)/$(BUILD)/formal/cmd_rx_$$task cmd_rx.sby $$task || exit 1; done
+	python3 dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) $(FORMAL_PROOFS)
 
 # MUTANTS
 mutants:
@@ -82,4 +82,4 @@ clean:
 
 # CONTINUOUS INTEGRATION
 .PHONY: ci
-ci: lint elab test mutants
+ci: lint elab test mutants formal

@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Apply each mutant of the table to a copy of the tree and run its catching test."""
+"""Apply each mutant of the table to a copy of the tree and run its catching test or its proof."""
 import argparse
 import concurrent.futures
+import difflib
 import os
 import re
 import shutil
@@ -12,6 +13,15 @@ sys.path.insert(0, os.path.join(os.path.dirname(__file__), ".."))
 import run_tests  # noqa: E402
 
 COMPILE_ERROR = re.compile(r"^[^\s:]+:\d+: error: ", re.MULTILINE)
+
+# The RTL moves under the table. A row's line is followed from the commit that added the row to
+# the tree of today through a line diff. Without that commit, the old text is looked for this many
+# lines either side of the row's number, and exactly one match is taken.
+SEARCH_WINDOW = 150
+
+# The proofs read both trees at 8 slots.
+PROOF_DEFINES = "-DULM_NUM_SLOTS=8"
+PROOF_TIMEOUT_S = 1200
 
 
 def load_table(path):
@@ -37,6 +47,150 @@ def load_waivers(path):
     return waivers
 
 
+def load_proofs(path):
+    proofs = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                if line.startswith("#") or not line.strip():
+                    continue
+                ident, method, top, files, reason = line.rstrip("\n").split("\t")
+                if method not in ("matched", "miter"):
+                    sys.exit(f"{path}: {ident}: the method must be matched or miter")
+                proofs[ident] = dict(method=method, top=top, files=files.split(), reason=reason)
+    return proofs
+
+
+def row_commits(table):
+    """Commit that added each row of the table, from git blame, or {} outside a repository."""
+    blame = subprocess.run(["git", "blame", "--line-porcelain", table], capture_output=True,
+                           text=True)
+    commits = {}
+    if blame.returncode != 0:
+        return commits
+    commit = None
+    for line in blame.stdout.split("\n"):
+        if re.match(r"^[0-9a-f]{40} ", line):
+            commit = line.split()[0]
+        elif line.startswith("\t") and not line.startswith("\t#") and commit:
+            if commit.strip("0"):
+                commits[line[1:].split("\t", 1)[0]] = commit
+    return commits
+
+
+def locate(lines, row, commit):
+    """Index of the row's line in today's file, or None with the reason."""
+    if commit:
+        shown = subprocess.run(["git", "show", f"{commit}:{row['file']}"], capture_output=True,
+                               text=True)
+        then = shown.stdout.split("\n") if shown.returncode == 0 else []
+        if len(then) >= row["line"] and then[row["line"] - 1].strip() == row["old"]:
+            matcher = difflib.SequenceMatcher(None, then, lines, autojunk=False)
+            for tag, old_low, old_high, new_low, _ in matcher.get_opcodes():
+                if tag == "equal" and old_low <= row["line"] - 1 < old_high:
+                    return new_low + row["line"] - 1 - old_low, None
+            return None, f"line {row['line']} of {commit[:12]} was changed or removed since"
+    low = max(0, row["line"] - 1 - SEARCH_WINDOW)
+    high = min(len(lines), row["line"] + SEARCH_WINDOW)
+    found = [index for index in range(low, high) if lines[index].strip() == row["old"]]
+    if len(found) == 1:
+        return found[0], None
+    if not found:
+        return None, f"no line within {SEARCH_WINDOW} lines of {row['line']} holds the old text"
+    numbers = ", ".join(str(index + 1) for index in found)
+    return None, f"the old text is on lines {numbers}, so the row is ambiguous"
+
+
+def design_script(root, files, top, name):
+    """Yosys commands that read one tree, open a wrapper's interfaces and name the module."""
+    sources = " ".join(os.path.join(root, file) for file in files)
+    commands = [
+        f"read_slang {PROOF_DEFINES} {sources} --top {top}",
+        f"hierarchy -check -top {top}",
+        "proc",
+        "flatten",
+    ]
+    if top.endswith("_equiv"):
+        # A wrapper holds the unit's interfaces: undriven signals become inputs and the
+        # others outputs, so the miter compares every interface signal.
+        commands += [
+            "setundef -undriven -expose",
+            "expose w:* w:dut.* %d w:$* %d x:* %d",
+        ]
+    commands += [
+        "memory -nomap",
+        "memory_map",
+        "opt_clean",
+        f"rename {top} {name}",
+        f"design -stash {name}",
+    ]
+    return commands
+
+
+def prove(row, proof, root, folder):
+    """Prove the mutated unit equal to the original, by induction over the registers matched by
+    name (matched) or by a miter of the two units from equal start states (miter)."""
+    work = os.path.join(folder, "proof")
+    os.makedirs(work, exist_ok=True)
+    designs = design_script(root, proof["files"], proof["top"], "gold")
+    designs += design_script(folder, proof["files"], proof["top"], "gate")
+
+    if proof["method"] == "matched":
+        script = designs + [
+            "design -copy-from gold -as gold gold",
+            "design -copy-from gate -as gate gate",
+            "equiv_make gold gate equiv",
+            "hierarchy -top equiv",
+            "async2sync",
+            "equiv_simple -seq 5",
+            "equiv_induct -seq 5",
+            "equiv_status -assert",
+        ]
+        matched = os.path.join(work, "matched.ys")
+        with open(matched, "w") as handle:
+            handle.write("\n".join(script) + "\n")
+        try:
+            result = subprocess.run(["yosys", "-q", "-l", os.path.join(work, "matched.log"), "-s",
+                                     matched], capture_output=True, timeout=PROOF_TIMEOUT_S,
+                                    cwd=work)
+        except subprocess.TimeoutExpired:
+            return "PROOF TIMEOUT"
+        return "EQUIVALENT" if result.returncode == 0 else "PROOF FAIL"
+
+    script = list(designs)
+    # Both copies start with every register at zero, so the untouched registers merge and
+    # only the mutated logic is left to prove. The keep marks of the triplicated copies are
+    # dropped for the same reason.
+    script += [
+        "design -copy-from gold -as gold gold",
+        "design -copy-from gate -as gate gate",
+        "miter -equiv -flatten -make_assert -ignore_gold_x gold gate miter",
+        "hierarchy -top miter",
+        "setattr -unset keep",
+        "setundef -zero -init",
+        "opt -full",
+        "opt_merge -share_all",
+        "opt_clean",
+    ]
+    config = os.path.join(work, f"{row['id']}.sby")
+    with open(config, "w") as handle:
+        handle.write("[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n")
+        handle.write("\n".join(script) + "\n")
+    log = os.path.join(work, "sby.log")
+    with open(log, "w") as out:
+        try:
+            subprocess.run(["sby", "-f", "-d", os.path.join(work, "run"), config], stdout=out,
+                           stderr=subprocess.STDOUT, timeout=PROOF_TIMEOUT_S, cwd=work)
+        except subprocess.TimeoutExpired:
+            return "PROOF TIMEOUT"
+    status = os.path.join(work, "run", "status")
+    if not os.path.exists(status):
+        return "PROOF ERROR"
+    with open(status) as handle:
+        words = handle.read().split()
+    return "EQUIVALENT" if words[:1] == ["PASS"] else f"PROOF {(words or ['ERROR'])[0]}"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/table.tsv")
@@ -44,7 +198,10 @@ def main():
     parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
     parser.add_argument("--known", default="dv/mutants/known.tsv",
                         help="survivors listed as known issues, with their reasons")
+    parser.add_argument("--proofs", default="dv/mutants/proofs.tsv",
+                        help="mutants proved equivalent, with the unit the proof reads")
     parser.add_argument("--tests", default="dv/tests.list")
+    parser.add_argument("--only", help="comma-separated mutant ids")
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--sim", required=True, help="command template of the simulator")
@@ -53,11 +210,16 @@ def main():
     with open(args.units) as handle:
         units = {line.strip() for line in handle if line.strip() and not line.startswith("#")}
     rows = [row for row in load_table(args.table) if row["file"].split("/")[1] in units]
+    if args.only:
+        wanted = set(args.only.split(","))
+        rows = [row for row in rows if row["id"] in wanted]
     if not rows:
         sys.exit("no mutant selected")
     tests = {test["name"]: test for test in run_tests.parse_list(args.tests, ["short", "long"])}
     waivers = load_waivers(args.waivers)
     known = load_waivers(args.known)
+    proofs = load_proofs(args.proofs)
+    commits = row_commits(args.table)
     root = os.getcwd()
 
     def one(row):
@@ -68,12 +230,15 @@ def main():
         target = os.path.join(folder, row["file"])
         with open(target) as handle:
             lines = handle.read().split("\n")
-        text = lines[row["line"] - 1]
-        if text.strip() != row["old"]:
-            return row, "LINE GONE"
-        lines[row["line"] - 1] = text.replace(row["old"], row["new"])
+        index, reason = locate(lines, row, commits.get(row["id"]))
+        if index is None:
+            return row, f"LINE GONE ({reason})"
+        row["found"] = index + 1
+        lines[index] = lines[index].replace(row["old"], row["new"])
         with open(target, "w") as handle:
             handle.write("\n".join(lines))
+        if row["id"] in proofs:
+            return row, prove(row, proofs[row["id"]], root, folder)
         test = tests.get(row["test"])
         if test is None:
             return row, "NO TEST"
@@ -96,11 +261,15 @@ def main():
             return row, "NO BUILD"
         return row, "KILLED"
 
-    killed = survived = other = known_count = 0
+    killed = survived = other = known_count = equivalent = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, state in pool.map(one, rows):
             if state == "KILLED":
                 killed += 1
+            elif state == "EQUIVALENT":
+                proof = proofs[row["id"]]
+                state = f"EQUIVALENT by {proof['method']} proof ({proof['reason']})"
+                equivalent += 1
             elif state == "SURVIVED" and row["id"] in waivers:
                 state = f"WAIVED ({waivers[row['id']]})"
                 killed += 1
@@ -111,10 +280,16 @@ def main():
                 survived += 1
             else:
                 other += 1
-            print(f"{row['id']} {state:9s} {row['file']}:{row['line']} by {row['test']}", flush=True)
+            where = f"{row['file']}:{row.get('found', row['line'])}"
+            if row.get("found", row["line"]) != row["line"]:
+                where += f" (table line {row['line']})"
+            check = "proof" if row["id"] in proofs else row["test"]
+            print(f"{row['id']} {state:9s} {where} by {check}", flush=True)
     if known_count:
         print(f"{known_count} surviving mutants listed as known issues")
-    print(f"mutants: {killed} passed, {survived + other} failed")
+    if equivalent:
+        print(f"{equivalent} mutants proved equivalent")
+    print(f"mutants: {killed + equivalent} passed, {survived + other} failed")
     return 1 if survived or other else 0
 
 
