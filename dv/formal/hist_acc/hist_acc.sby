@@ -6,7 +6,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 16
+prove: depth 6
 pdr: mode prove
 bmc: mode bmc
 bmc: depth 60

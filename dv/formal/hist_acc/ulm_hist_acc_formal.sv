@@ -313,9 +313,45 @@ module ulm_hist_acc_formal
   logic [HWORD_W-1:0] watched_word;
   logic [HCHECK_W-1:0] stored_check;
 
+  // watched bank's pipeline, one stage per phase after its read
+  typedef struct packed {
+    logic                                     s1_here;
+    logic [HWORD_W-1:0]                       read_word;
+    logic                                     s2_here;
+    logic                                     s2_restart;
+    logic                                     s2_dbe;
+    logic [GROUPS_PER_PORT-1:0]               s2_zero;
+    logic [GROUPS_PER_PORT-1:0][HITCNT_W-1:0] s2_hits;
+    ulm_hdata_t                               word_data;
+    logic                                     s3_here;
+    ulm_hdata_t                               s3_data;
+    logic [HCHECK_W-1:0]                      s3_check;
+  } bank_view_t;
+
+  bank_view_t bank_view[NUM_BANKS];
+  bank_view_t view;
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_peek
     assign bank_word[b] = dut.g_bank[b].u_bank.u_ram.g_ff.mem[{watched_bunch, watched_port[0]}];
+    assign bank_view[b].s1_here = dut.g_bank[b].u_bank.s1_valid &&
+        (dut.g_bank[b].u_bank.s1_bunch == BUNCH_W'(watched_bunch)) &&
+        (dut.g_bank[b].u_bank.s1_port == watched_port[0]) && !dut.g_bank[b].u_bank.s1_discard;
+    assign bank_view[b].read_word = dut.g_bank[b].u_bank.read_word;
+    assign bank_view[b].s2_here = dut.g_bank[b].u_bank.s2_valid &&
+        (dut.g_bank[b].u_bank.s2_bunch == BUNCH_W'(watched_bunch)) &&
+        (dut.g_bank[b].u_bank.s2_port == watched_port[0]);
+    assign bank_view[b].s2_restart = dut.g_bank[b].u_bank.s2_restart;
+    assign bank_view[b].s2_dbe = dut.g_bank[b].u_bank.s2_dbe;
+    assign bank_view[b].s2_zero = dut.g_bank[b].u_bank.s2_zero;
+    assign bank_view[b].s2_hits = dut.g_bank[b].u_bank.s2_hits;
+    assign bank_view[b].word_data = dut.g_bank[b].u_bank.word_data;
+    assign bank_view[b].s3_here = dut.g_bank[b].u_bank.s3_valid &&
+        (dut.g_bank[b].u_bank.s3_addr == {watched_bunch, watched_port[0]});
+    assign bank_view[b].s3_data = dut.g_bank[b].u_bank.s3_data;
+    assign bank_view[b].s3_check = dut.g_bank[b].u_bank.s3_check;
   end
+
+  assign view = bank_view[watched_bank];
 
   assign watched_word = bank_word[watched_bank];
 
@@ -323,9 +359,23 @@ module ulm_hist_acc_formal
   logic before_arrival;  // held_ctx is still to arrive in this crossing
   logic reading;         // the active crossing reads the previous nibble out
   logic early;           // ahead of the readout start
+  logic after_out;       // past the watched word's output phase in this crossing
 
   function automatic logic opens(stage_t stage);
     return stage.valid && stage.restart && !stage.discard && (stage.bunch == '0);
+  endfunction
+
+  function automatic logic first_context(ulm_ctx_t value);
+    return value.run && value.restart && value.discard && (value.bunch == '0);
+  endfunction
+
+  function automatic logic same_crossing(stage_t stage);
+    return stage.valid && (stage.bunch == held_ctx.bunch) && (stage.discard == held_ctx.discard) &&
+        (stage.restart == (held_ctx.restart || held_ctx.discard));
+  endfunction
+
+  function automatic logic last_bunch(logic [BUNCH_W-1:0] bunch);
+    return 32'(bunch) == ORBIT_LEN - 1;
   endfunction
 
   function automatic logic closes(stage_t stage);
@@ -338,6 +388,17 @@ module ulm_hist_acc_formal
   assign before_arrival = (phase >= PHASE_W'(1)) && (phase <= PHASE_W'(IN_PHASE));
   assign reading = active.valid && active.restart && !active.discard;
   assign early = (phase == PHASE_W'(FREE_PHASE)) || (phase <= PHASE_W'(1));
+  assign after_out = (phase > out_phase) && (phase <= PHASE_W'(XFER_PHASE));
+
+  logic [HCHECK_W-1:0] updated_check;
+
+  ulm_secded_enc #(
+      .DATA_W (HDATA_W),
+      .CHECK_W(HCHECK_W)
+  ) u_updated_check (
+      .data (updated),
+      .check(updated_check)
+  );
 
   ulm_secded_enc #(
       .DATA_W (HDATA_W),
@@ -350,6 +411,7 @@ module ulm_hist_acc_formal
   always_ff @(posedge clk) begin
     if (rst_n) begin
       assert (phase <= PHASE_W'(FREE_PHASE));
+      if (!started) assert (orbit_in_nibble == '0);
       if (started) assert (ctx.run && (32'(ctx.bunch) < ORBIT_LEN));
       if (started) assert (32'(orbit_in_nibble) < NIBBLE_ORBITS);
       if (started) assert (ctx.restart == (orbit_in_nibble == '0));
@@ -372,7 +434,19 @@ module ulm_hist_acc_formal
       if (active.valid) assert (dut.act.zero[watched_port] == active.zero);
       if (active.valid) assert (dut.act.hits[watched_port] == active.hits);
       if (active.valid) assert (32'(active.bunch) < ORBIT_LEN);
+      if (waiting.valid) assert (!waiting.discard || waiting.restart);
+      if (active.valid) assert (!active.discard || active.restart);
       if (known) assert (watched_word == {stored_check, stored});
+      if (view.s1_here) assert (active_watched && (phase == out_phase - PHASE_W'(1)));
+      if (view.s1_here && !active.restart) assert (known);
+      if (view.s1_here && known) assert (view.read_word == {stored_check, stored});
+      if (view.s2_here) assert (active_watched && (phase == out_phase));
+      if (view.s2_here) assert ((view.s2_zero == active.zero) && (view.s2_hits == active.hits));
+      if (view.s2_here) assert (view.s2_restart == active.restart);
+      if (view.s2_here && !active.restart) assert (!view.s2_dbe);
+      if (view.s2_here && known && !active.discard) assert (view.word_data == stored);
+      if (view.s3_here) assert (active_watched && (phase == write_phase));
+      if (view.s3_here) assert ((view.s3_data == updated) && (view.s3_check == updated_check));
 
       // consecutive crossings of a restart orbit
       if (started && ctx.restart && (ctx.bunch != '0)) assert (held_valid && successor);
@@ -382,12 +456,28 @@ module ulm_hist_acc_formal
       if (before_arrival && held_valid && held_ctx.restart && (held_ctx.bunch != '0))
         assert (active.valid && active.restart && (active.discard == held_ctx.discard) &&
                 (active.bunch == held_ctx.bunch - BUNCH_W'(1)));
+      if (held_valid && held_ctx.restart && !last_bunch(held_ctx.bunch))
+        assert (ctx.restart && (ctx.discard == held_ctx.discard) &&
+                (ctx.bunch == held_ctx.bunch + BUNCH_W'(1)));
+      if (waiting.valid && active.valid && active.restart && !last_bunch(active.bunch))
+        assert (waiting.restart && (waiting.discard == active.discard) &&
+                (waiting.bunch == active.bunch + BUNCH_W'(1)));
+      if (before_arrival && held_valid && active.valid && active.restart &&
+          !last_bunch(active.bunch))
+        assert (held_ctx.restart && (held_ctx.discard == active.discard) &&
+                (held_ctx.bunch == active.bunch + BUNCH_W'(1)));
+      if (held_valid && !held_ctx.discard) assert (!ctx.discard);
+      if (waiting.valid && active.valid && !active.discard) assert (!waiting.discard);
+      if (before_arrival && held_valid && active.valid && !active.discard)
+        assert (!held_ctx.discard);
       if (!before_arrival && held_valid) assert (dut.last_restart == held_ctx.restart);
       if (before_arrival && active.valid) assert (dut.last_restart == active.restart);
-      if (before_arrival && !active.valid) assert (!dut.last_restart && !waiting.valid);
+      if (!active.valid && !waiting.valid) assert (!dut.last_restart);
       if (held_valid && (phase > PHASE_W'(IN_PHASE)) && (phase <= PHASE_W'(XFER_PHASE)))
         assert (waiting.valid);
-      if (waiting.valid) assert (held_valid && (held_ctx.bunch == waiting.bunch));
+      if (waiting.valid) assert (held_valid && same_crossing(waiting));
+      if (held_valid && ((phase == PHASE_W'(FREE_PHASE)) || (phase == '0)))
+        assert (same_crossing(active));
 
       // readout control
       if (waiting.valid) assert (dut.pend.readout_first == opens(waiting));
@@ -408,8 +498,16 @@ module ulm_hist_acc_formal
       if (active.valid && !active.discard) assert (known);
       if (active.valid && active.discard && (active.bunch > BUNCH_W'(watched_bunch)))
         assert (known);
-      if (waiting.valid && !waiting.discard && !active.valid) assert (1'b0);
-      if (read_done) assert (owed);
+      if (active_watched && (phase > write_phase) && (phase <= PHASE_W'(XFER_PHASE)))
+        assert (known);
+
+      // the first crossings after reset
+      if (!started) assert (!held_valid && !waiting.valid && !active.valid);
+      if (started && !held_valid) assert (first_context(ctx) && !waiting.valid && !active.valid);
+      if (!active.valid && held_valid) assert (first_context(held_ctx));
+      if (!active.valid && waiting.valid) assert (waiting.discard && (waiting.bunch == '0));
+      if (read_done) assert (owed && after_out);
+      if (owed && after_out) assert (read_done);
     end
   end
 
