@@ -30,18 +30,20 @@ bind ulm_hist_acc ulm_hist_acc_checker u_checker (
 bind ulm_hist_bank ulm_hist_bank_checker #(
     .READ_PHASE(READ_PHASE)
 ) u_checker (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .phase    (phase),
-    .read_ce  (read_ce),
-    .read_addr(read_addr),
-    .s1_valid (s1_valid),
-    .s1_bunch (s1_bunch),
-    .s1_port  (s1_port),
-    .s2_valid (s2_valid),
-    .s2_bunch (s2_bunch),
-    .s2_port  (s2_port),
-    .s3_valid (s3_valid),
-    .s3_addr  (s3_addr),
-    .ram_ce   (ram_ce)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .phase       (phase),
+    .read_ce     (read_ce),
+    .read_addr   (read_addr),
+    .s1_valid    (s1_valid),
+    .s1_bunch    (s1_bunch),
+    .s1_port     (s1_port),
+    .s2_valid    (s2_valid),
+    .s2_bunch    (s2_bunch),
+    .s2_port     (s2_port),
+    .s3_valid    (s3_valid),
+    .s3_addr     (s3_addr),
+    .ram_ce      (ram_ce),
+    .word_readout(word_readout),
+    .word_event  (word_event)
 );

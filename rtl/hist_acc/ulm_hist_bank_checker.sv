@@ -17,7 +17,9 @@ module ulm_hist_bank_checker
     input logic                       s2_port,
     input logic                       s3_valid,
     input logic [$clog2(NUM_SLOTS):0] s3_addr,
-    input logic                       ram_ce
+    input logic                       ram_ce,
+    input logic                       word_readout,
+    input logic                       word_event
 );
 
   localparam int SLOT_AW = $clog2(NUM_SLOTS);
@@ -44,6 +46,15 @@ module ulm_hist_bank_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       !s3_valid || (phase == PHASE_W'(READ_PHASE + WRITE_DELAY)) ||
       (phase == PHASE_W'(READ_PHASE + WRITE_DELAY + 1)));
+
+  a_read_stage_in_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !s1_valid || (phase == PHASE_W'(READ_PHASE + 1)) || (phase == PHASE_W'(READ_PHASE + 2)));
+
+  a_word_stage_in_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(s2_valid || word_readout || word_event) || (phase == PHASE_W'(READ_PHASE + 2)) ||
+      (phase == PHASE_W'(READ_PHASE + 3)));
 
   a_free_phase :
   assert property (@(posedge clk) disable iff (!rst_n)

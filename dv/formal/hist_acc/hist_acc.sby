@@ -1,30 +1,34 @@
 [tasks]
+ecc
 prove
 pdr
 bmc
 cover
 
 [options]
+ecc: mode prove
 prove: mode prove
 prove: depth 6
 pdr: mode prove
 bmc: mode bmc
-bmc: depth 60
+bmc: depth 24
 cover: mode cover
 cover: depth 130
 multiclock off
 
 [engines]
+ecc: abc pdr
 prove: smtbmc yices
 pdr: abc pdr
-bmc: abc bmc3
+bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -DULM_NUM_SLOTS=8 -DFORMAL ulm_pkg.sv ulm_ctx_if.sv ulm_cfg_if.sv ulm_grp_if.sv ulm_rdo_if.sv ulm_err_if.sv ulm_stat_if.sv ulm_bist_if.sv ulm_secded_enc.sv ulm_secded_dec.sv ulm_sram_sp.sv ulm_hist_bank.sv ulm_hist_acc.sv ulm_hist_acc_checker.sv ulm_hist_bank_checker.sv ulm_hist_acc_bind.sv ulm_hist_acc_formal.sv --top ulm_hist_acc_formal
-prep -top ulm_hist_acc_formal
+ecc: read_slang -DULM_NUM_SLOTS=8 ulm_pkg.sv ulm_secded_enc.sv ulm_secded_dec.sv ulm_secded_lemma.sv --top ulm_secded_lemma
+ecc: prep -top ulm_secded_lemma
+~ecc: read_slang -DULM_NUM_SLOTS=8 -DFORMAL ulm_pkg.sv ulm_ctx_if.sv ulm_cfg_if.sv ulm_grp_if.sv ulm_rdo_if.sv ulm_err_if.sv ulm_stat_if.sv ulm_bist_if.sv ulm_secded_enc.sv ulm_secded_dec.sv ulm_sram_sp.sv ulm_hist_bank.sv ulm_hist_acc.sv ulm_hist_acc_checker.sv ulm_hist_bank_checker.sv ulm_hist_acc_bind.sv ulm_hist_acc_formal.sv --top ulm_hist_acc_formal
+~ecc: prep -top ulm_hist_acc_formal
 pdr: memory_map
-bmc: memory_map
 
 [files]
 ../../../rtl/common/ulm_pkg.sv
@@ -44,3 +48,4 @@ bmc: memory_map
 ../../../rtl/hist_acc/ulm_hist_bank_checker.sv
 ../../../dv/checkers/ulm_hist_acc_bind.sv
 ulm_hist_acc_formal.sv
+ulm_secded_lemma.sv

@@ -311,12 +311,14 @@ module ulm_hist_acc_formal
   // close without walking a whole nibble.
   logic [HWORD_W-1:0] bank_word [NUM_BANKS];
   logic [HWORD_W-1:0] watched_word;
-  logic [HCHECK_W-1:0] stored_check;
 
   // watched bank's pipeline, one stage per phase after its read
   typedef struct packed {
     logic                                     s1_here;
     logic [HWORD_W-1:0]                       read_word;
+    logic [HDATA_W-1:0]                       dec_data;
+    logic                                     dec_sbe;
+    logic                                     dec_dbe;
     logic                                     s2_here;
     logic                                     s2_restart;
     logic                                     s2_dbe;
@@ -337,6 +339,9 @@ module ulm_hist_acc_formal
         (dut.g_bank[b].u_bank.s1_bunch == BUNCH_W'(watched_bunch)) &&
         (dut.g_bank[b].u_bank.s1_port == watched_port[0]) && !dut.g_bank[b].u_bank.s1_discard;
     assign bank_view[b].read_word = dut.g_bank[b].u_bank.read_word;
+    assign bank_view[b].dec_data = dut.g_bank[b].u_bank.dec_data;
+    assign bank_view[b].dec_sbe = dut.g_bank[b].u_bank.dec_sbe;
+    assign bank_view[b].dec_dbe = dut.g_bank[b].u_bank.dec_dbe;
     assign bank_view[b].s2_here = dut.g_bank[b].u_bank.s2_valid &&
         (dut.g_bank[b].u_bank.s2_bunch == BUNCH_W'(watched_bunch)) &&
         (dut.g_bank[b].u_bank.s2_port == watched_port[0]);
@@ -390,23 +395,42 @@ module ulm_hist_acc_formal
   assign early = (phase == PHASE_W'(FREE_PHASE)) || (phase <= PHASE_W'(1));
   assign after_out = (phase > out_phase) && (phase <= PHASE_W'(XFER_PHASE));
 
-  logic [HCHECK_W-1:0] updated_check;
+  // Check bits of the stored, read and written words, each computed on the word's
+  // own data so that the solver compares like with like instead of XOR trees.
+  logic [HCHECK_W-1:0] word_check;
+  logic [HCHECK_W-1:0] read_check;
+  logic [HCHECK_W-1:0] write_check;
 
   ulm_secded_enc #(
       .DATA_W (HDATA_W),
       .CHECK_W(HCHECK_W)
-  ) u_updated_check (
-      .data (updated),
-      .check(updated_check)
+  ) u_word_check (
+      .data (watched_word[HDATA_W-1:0]),
+      .check(word_check)
   );
 
   ulm_secded_enc #(
       .DATA_W (HDATA_W),
       .CHECK_W(HCHECK_W)
-  ) u_stored_check (
-      .data (stored),
-      .check(stored_check)
+  ) u_read_check (
+      .data (view.read_word[HDATA_W-1:0]),
+      .check(read_check)
   );
+
+  ulm_secded_enc #(
+      .DATA_W (HDATA_W),
+      .CHECK_W(HCHECK_W)
+  ) u_write_check (
+      .data (view.s3_data),
+      .check(write_check)
+  );
+
+  // A word that carries its own check bits decodes clean. The lemma is proved on
+  // its own by the ecc task (ulm_secded_lemma) and assumed here.
+  always_comb begin
+    if (view.read_word[HWORD_W-1:HDATA_W] == read_check)
+      assume ((view.dec_data == view.read_word[HDATA_W-1:0]) && !view.dec_sbe && !view.dec_dbe);
+  end
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -436,17 +460,24 @@ module ulm_hist_acc_formal
       if (active.valid) assert (32'(active.bunch) < ORBIT_LEN);
       if (waiting.valid) assert (!waiting.discard || waiting.restart);
       if (active.valid) assert (!active.discard || active.restart);
-      if (known) assert (watched_word == {stored_check, stored});
+      if (known) assert ((watched_word[HDATA_W-1:0] == stored) &&
+                         (watched_word[HWORD_W-1:HDATA_W] == word_check));
       if (view.s1_here) assert (active_watched && (phase == out_phase - PHASE_W'(1)));
       if (view.s1_here && !active.restart) assert (known);
-      if (view.s1_here && known) assert (view.read_word == {stored_check, stored});
+      if (view.s1_here && known)
+        assert ((view.read_word[HDATA_W-1:0] == stored) &&
+                (view.read_word[HWORD_W-1:HDATA_W] == read_check));
       if (view.s2_here) assert (active_watched && (phase == out_phase));
       if (view.s2_here) assert ((view.s2_zero == active.zero) && (view.s2_hits == active.hits));
       if (view.s2_here) assert (view.s2_restart == active.restart);
       if (view.s2_here && !active.restart) assert (!view.s2_dbe);
       if (view.s2_here && known && !active.discard) assert (view.word_data == stored);
       if (view.s3_here) assert (active_watched && (phase == write_phase));
-      if (view.s3_here) assert ((view.s3_data == updated) && (view.s3_check == updated_check));
+      if (active_watched && !active.discard && (phase == out_phase - PHASE_W'(1)))
+        assert (view.s1_here);
+      if (active_watched && (phase == out_phase)) assert (view.s2_here);
+      if (active_watched && (phase == write_phase)) assert (view.s3_here);
+      if (view.s3_here) assert ((view.s3_data == updated) && (view.s3_check == write_check));
 
       // consecutive crossings of a restart orbit
       if (started && ctx.restart && (ctx.bunch != '0)) assert (held_valid && successor);
