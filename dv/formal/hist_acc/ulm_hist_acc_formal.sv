@@ -315,6 +315,8 @@ module ulm_hist_acc_formal
   // watched bank's pipeline, one stage per phase after its read
   typedef struct packed {
     logic                                     s1_here;
+    logic [GROUPS_PER_PORT-1:0]               s1_zero;
+    logic [GROUPS_PER_PORT-1:0][HITCNT_W-1:0] s1_hits;
     logic [HWORD_W-1:0]                       read_word;
     logic [HDATA_W-1:0]                       dec_data;
     logic                                     dec_sbe;
@@ -337,7 +339,9 @@ module ulm_hist_acc_formal
     assign bank_word[b] = dut.g_bank[b].u_bank.u_ram.g_ff.mem[{watched_bunch, watched_port[0]}];
     assign bank_view[b].s1_here = dut.g_bank[b].u_bank.s1_valid &&
         (dut.g_bank[b].u_bank.s1_bunch == BUNCH_W'(watched_bunch)) &&
-        (dut.g_bank[b].u_bank.s1_port == watched_port[0]) && !dut.g_bank[b].u_bank.s1_discard;
+        (dut.g_bank[b].u_bank.s1_port == watched_port[0]);
+    assign bank_view[b].s1_zero = dut.g_bank[b].u_bank.s1_zero;
+    assign bank_view[b].s1_hits = dut.g_bank[b].u_bank.s1_hits;
     assign bank_view[b].read_word = dut.g_bank[b].u_bank.read_word;
     assign bank_view[b].dec_data = dut.g_bank[b].u_bank.dec_data;
     assign bank_view[b].dec_sbe = dut.g_bank[b].u_bank.dec_sbe;
@@ -357,6 +361,25 @@ module ulm_hist_acc_formal
   end
 
   assign view = bank_view[watched_bank];
+
+  // every bank's stages carry the active crossing
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_stages
+    always_ff @(posedge clk) begin
+      if (rst_n && dut.g_bank[b].u_bank.s1_valid)
+        assert (active.valid && (dut.g_bank[b].u_bank.s1_bunch == active.bunch) &&
+                (dut.g_bank[b].u_bank.s1_discard == active.discard) &&
+                (dut.g_bank[b].u_bank.s1_restart == active.restart) &&
+                (dut.g_bank[b].u_bank.s1_port == (phase == PHASE_W'(2 * b + 2))));
+      if (rst_n && dut.g_bank[b].u_bank.s2_valid)
+        assert (active.valid && (dut.g_bank[b].u_bank.s2_bunch == active.bunch) &&
+                (dut.g_bank[b].u_bank.s2_restart == active.restart) &&
+                (dut.g_bank[b].u_bank.s2_port == (phase == PHASE_W'(2 * b + 3))));
+      if (rst_n && dut.g_bank[b].u_bank.s3_valid)
+        assert (active.valid &&
+                (dut.g_bank[b].u_bank.s3_addr == {active.bunch[SLOT_AW-1:0],
+                                                  phase == PHASE_W'(2 * b + 4)}));
+    end
+  end
 
   assign watched_word = bank_word[watched_bank];
 
@@ -464,7 +487,8 @@ module ulm_hist_acc_formal
                          (watched_word[HWORD_W-1:HDATA_W] == word_check));
       if (view.s1_here) assert (active_watched && (phase == out_phase - PHASE_W'(1)));
       if (view.s1_here && !active.restart) assert (known);
-      if (view.s1_here && known)
+      if (view.s1_here) assert ((view.s1_zero == active.zero) && (view.s1_hits == active.hits));
+      if (view.s1_here && known && !active.discard)
         assert ((view.read_word[HDATA_W-1:0] == stored) &&
                 (view.read_word[HWORD_W-1:HDATA_W] == read_check));
       if (view.s2_here) assert (active_watched && (phase == out_phase));
@@ -473,8 +497,7 @@ module ulm_hist_acc_formal
       if (view.s2_here && !active.restart) assert (!view.s2_dbe);
       if (view.s2_here && known && !active.discard) assert (view.word_data == stored);
       if (view.s3_here) assert (active_watched && (phase == write_phase));
-      if (active_watched && !active.discard && (phase == out_phase - PHASE_W'(1)))
-        assert (view.s1_here);
+      if (active_watched && (phase == out_phase - PHASE_W'(1))) assert (view.s1_here);
       if (active_watched && (phase == out_phase)) assert (view.s2_here);
       if (active_watched && (phase == write_phase)) assert (view.s3_here);
       if (view.s3_here) assert ((view.s3_data == updated) && (view.s3_check == write_check));
@@ -539,6 +562,7 @@ module ulm_hist_acc_formal
       if (!active.valid && waiting.valid) assert (waiting.discard && (waiting.bunch == '0));
       if (read_done) assert (owed && after_out);
       if (owed && after_out) assert (read_done);
+      if (owed && (phase == out_phase)) assert (watched_out);
     end
   end
 
