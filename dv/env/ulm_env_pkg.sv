@@ -67,6 +67,7 @@ package ulm_env_pkg;
   `include "ulm_axi_sink.svh"
   `include "ulm_rdo_monitor.svh"
   `include "ulm_scoreboard.svh"
+  `include "ulm_upset_check.svh"
   `include "ulm_coverage.svh"
   `include "ulm_env.svh"
   `include "ulm_model_selftest.svh"

@@ -3,6 +3,7 @@
 -f dv/checkers/checkers.f
 +incdir+dv/env
 +incdir+dv/top
++incdir+dv/upset
 dv/env/ulm_env_pkg.sv
 dv/top/ulm_top_checker.sv
 dv/top/tb_top.sv

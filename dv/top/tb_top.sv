@@ -54,6 +54,8 @@ module tb_top;
   bit env_ready;
   bit seeded;
 
+  `include "tb_upset.svh"
+
   // Every edge: sample the outputs of the cycle that ends, then drive the next one
   always @(posedge clk) begin
     cycles <= cycles + 1;
@@ -64,11 +66,12 @@ module tb_top;
     if (env_ready) begin
       if (rst_n) begin
         if (env.sink.take(env.cycle, m_axis_tvalid === 1'b1, m_axis_tready, m_axis_tdata, m_axis_tlast === 1'b1)) begin
-          env.record_taken();
+          if (upset_active) upset_take_record();
+          else env.record_taken();
         end
-        sample_readout();
+        if (!upset_active) sample_readout();
       end
-      env.tick(rdbk_oe === 1'b1, rdbk_out === 1'b1);
+      env.tick(rdbk_oe === 1'b1 && !upset_active, rdbk_out === 1'b1 && !upset_active);
       bx_strobe <= env.strobe;
       if (env.strobe) begin
         cmd_in <= env.cmd_bit;

@@ -1,0 +1,302 @@
+// Judges the records around one injected upset against the fault-free model and keeps the tallies.
+class ulm_upset_check;
+
+  // OUTCOMES, WORST LAST
+  localparam int NONE = 0;
+  localparam int FLAGGED = 1;
+  localparam int SILENT = 2;
+  localparam int LATER = 3;
+  localparam int HANG = 4;
+  localparam int OUTCOMES = 5;
+  localparam bit [31:0] INT_POISON = 32'hFFFF_FFFF;
+
+  // TALLIES BY UNIT AND BY CLASS
+  string unit_names[$];
+  string class_names[$];
+  int unsigned by_unit[][OUTCOMES];
+  int unsigned by_class[][OUTCOMES];
+  int unsigned spread_only;  // silent strikes whose only unflagged values are corrected ones after a flagged raw one
+  string offenders[$];
+
+  function new(string units[$], string classes[$]);
+    unit_names = units;
+    class_names = classes;
+    by_unit = new[units.size()];
+    by_class = new[classes.size()];
+    foreach (by_unit[u, o]) by_unit[u][o] = 0;
+    foreach (by_class[c, o]) by_class[c][o] = 0;
+  endfunction
+
+  static function string outcome_name(int outcome);
+    case (outcome)
+      NONE: return "none";
+      FLAGGED: return "flagged";
+      SILENT: return "silent";
+      LATER: return "later";
+      default: return "hang";
+    endcase
+  endfunction
+
+  // RECORD LAYOUT
+  static function int unsigned untrusted_first(int unsigned length);
+    return REC_HEADER_WORDS + length;
+  endfunction
+
+  static function int unsigned integral_first(int unsigned length);
+    return REC_HEADER_WORDS + length + (length + 31) / 32;
+  endfunction
+
+  static function int unsigned trailer_first(int unsigned length);
+    return integral_first(length) + 2 * TB_GROUPS;
+  endfunction
+
+  static function bit crc_good(word_q_t words);
+    if (words.size() < 2) return 0;
+    return ulm_crc32::of_words(words, words.size() - 1) == words[words.size()-1];
+  endfunction
+
+  // MAP FIELDS
+  // Counts may only grow and flags may only appear; a first-position field may move only when
+  // some count or flag grew.
+  static function void map_compare(bit [31:0] got[REC_MAP_WORDS], bit [31:0] want[REC_MAP_WORDS],
+                                   output bit grew, output bit lost, output bit moved);
+    grew = 0;
+    lost = 0;
+    moved = 0;
+
+    // word 7
+    if ((want[0][31:8] & ~got[0][31:8]) != 0) lost = 1;
+    if ((got[0][31:8] & ~want[0][31:8]) != 0) grew = 1;
+    count_field(got[0][7:0], want[0][7:0], grew, lost);
+
+    // words 9, 11 and 13
+    for (int i = 2; i <= 6; i += 2) begin
+      count_field(got[i][31:16], want[i][31:16], grew, lost);
+      count_field(got[i][15:0], want[i][15:0], grew, lost);
+    end
+
+    // word 14
+    if (want[7][31] && !got[7][31] || want[7][12] && !got[7][12]) lost = 1;
+    if (got[7][31] && !want[7][31] || got[7][12] && !want[7][12]) grew = 1;
+    if (got[7][30:24] != want[7][30:24] || got[7][15:13] != want[7][15:13]) lost = 1;
+    count_field(got[7][23:16], want[7][23:16], grew, lost);
+
+    // positions: words 8, 10, 12 and word 14 bits 11:0
+    if (got[1] != want[1] || got[3] != want[3] || got[5] != want[5] || got[7][11:0] != want[7][11:0]) moved = 1;
+  endfunction
+
+  static function void count_field(int unsigned got, int unsigned want, inout bit grew, inout bit lost);
+    if (got > want) grew = 1;
+    if (got < want) lost = 1;
+  endfunction
+
+  // STRUCK RECORD
+  // Returns NONE, FLAGGED or SILENT. `extra_skip` is the number of nibbles that the block dropped and the
+  // model did not since the previous record. `why` names the first unflagged difference, or the flags.
+  function int judge_struck(word_q_t got, ulm_expected_record rec, int unsigned extra_skip, output string why,
+                            output bit spread);
+    int unsigned length = rec.words[3][12:0];
+    int unsigned first_untrusted = untrusted_first(length);
+    int unsigned first_integral = integral_first(length);
+    int unsigned trailer = trailer_first(length);
+    bit [31:0] got_map[REC_MAP_WORDS];
+    bit [31:0] want_map[REC_MAP_WORDS];
+    bit header_parity, integral_parity, slot_dbe, ag_parity, all_invalid;
+    bit mask_shrunk, excluded_grew, new_untrusted, map_grew, map_lost, map_moved;
+    bit raw_flagged_at[];
+    int unsigned silent_words;
+    int unsigned corrected_only;
+    string flags;
+
+    spread = 0;
+    if (got.size() != rec.length()) begin
+      if (!crc_good(got)) begin
+        why = $sformatf("%0d of %0d words with a bad CRC", got.size(), rec.length());
+        return FLAGGED;
+      end
+      if (got.size() < rec.length()) begin
+        why = $sformatf("ended early after %0d of %0d words", got.size(), rec.length());
+        return FLAGGED;
+      end
+      why = $sformatf("%0d words, %0d expected, with a good CRC", got.size(), rec.length());
+      return SILENT;
+    end
+    if (!crc_good(got)) begin
+      why = "bad CRC";
+      return FLAGGED;
+    end
+    if (differences(got, rec, extra_skip) == 0) begin
+      why = "";
+      return NONE;
+    end
+
+    // Flags the record carries
+    header_parity = got[trailer+1][30];
+    integral_parity = got[trailer+1][29];
+    slot_dbe = got[13][31:16] != 0;
+    ag_parity = got[14][12];
+    all_invalid = got[7][10];
+    mask_shrunk = (got[4] & ~rec.words[4]) == 0 && got[4] != rec.words[4];
+    excluded_grew = got[11][15:0] > rec.words[11][15:0];
+    for (int i = 0; i < REC_MAP_WORDS; i++) begin
+      got_map[i] = got[REC_MAP_FIRST+i];
+      want_map[i] = rec.words[REC_MAP_FIRST+i];
+    end
+    map_compare(got_map, want_map, map_grew, map_lost, map_moved);
+    new_untrusted = 0;
+    for (int w = int'(first_untrusted); w < int'(first_integral); w++) begin
+      if ((got[w] & ~rec.words[w]) != 0) new_untrusted = 1;
+    end
+    raw_flagged_at = new[length];
+    foreach (raw_flagged_at[b]) raw_flagged_at[b] = 0;
+
+    // Raw values first: a flagged raw difference may carry into corrected values and the pedestal
+    for (int b = 0; b < int'(length); b++) begin
+      bit [31:0] diff = (got[REC_HEADER_WORDS+b] ^ rec.words[REC_HEADER_WORDS+b]) & rec.care[REC_HEADER_WORDS+b];
+      if (diff[15:0] != 0 && untrusted_bit(got, first_untrusted, b)) raw_flagged_at[b] = 1;
+    end
+
+    silent_words = 0;
+    corrected_only = 0;
+    why = "";
+    for (int i = 0; i < int'(rec.length()) - 1; i++) begin
+      bit [31:0] diff = (got[i] ^ rec.words[i]) & rec.care[i];
+      bit covered = 1;
+      bit corrected = 0;
+      if (i == 5) diff = (got[i] ^ (rec.words[i] + extra_skip)) & rec.care[i];
+      if (diff == 0) continue;
+      if (i < 4) covered = header_parity;
+      else if (i == 4) covered = header_parity || mask_shrunk;
+      else if (i == 5) covered = header_parity;
+      else if (i == 6) begin
+        covered = header_parity || slot_dbe || ag_parity || mask_shrunk || all_invalid;
+        corrected = 1;
+      end else if (i < REC_HEADER_WORDS) covered = header_parity || !map_lost && (map_grew || !map_moved);
+      else if (i < int'(first_untrusted)) begin
+        int unsigned b = i - REC_HEADER_WORDS;
+        bit trusted_raw = !untrusted_bit(got, first_untrusted, b) && !mask_shrunk && !all_invalid;
+        bit trusted_corrected = trusted_raw && !slot_dbe && !ag_parity;
+        if (diff[15:0] != 0 && trusted_raw) covered = 0;
+        if (diff[31:16] != 0 && trusted_corrected) begin
+          covered = 0;
+          if (diff[15:0] == 0) corrected = 1;
+        end
+      end else if (i < int'(first_integral)) begin
+        // An untrusted bit may appear; one may vanish only when its groups left the mask
+        covered = (rec.words[i] & ~got[i]) == 0 || mask_shrunk || all_invalid;
+      end else if (i < int'(trailer)) begin
+        int unsigned group = (i - first_integral) / 2;
+        covered = got[i] == INT_POISON || integral_parity || !got[4][group] || excluded_grew || all_invalid;
+      end else if (i == int'(trailer)) begin
+        covered = got[i][31:16] >= rec.words[i][31:16] && got[i][15:0] >= rec.words[i][15:0];
+      end else begin
+        covered = (rec.words[i][31:29] & ~got[i][31:29]) == 0 && diff[28:12] == 0 && (got[i][31] || diff[11:0] == 0);
+      end
+      if (!covered) begin
+        silent_words++;
+        if (corrected) corrected_only++;
+        if (why == "") begin
+          why = $sformatf("word %0d (%s) %08h, expected %08h", i, ulm_scoreboard::word_name(i, length), got[i],
+                          rec.words[i]);
+        end
+      end
+    end
+    if (silent_words != 0) begin
+      // Only corrected values, downstream of a flagged raw value: the recursion carried it
+      foreach (raw_flagged_at[b]) if (raw_flagged_at[b]) spread = corrected_only == silent_words;
+      why = $sformatf("%s, %0d unflagged words", why, silent_words);
+      return SILENT;
+    end
+
+    flags = "";
+    if (header_parity) flags = {flags, " header_parity"};
+    if (integral_parity) flags = {flags, " integral_parity"};
+    if (slot_dbe) flags = {flags, " slot_dbe"};
+    if (ag_parity) flags = {flags, " ag_parity"};
+    if (all_invalid) flags = {flags, " all_invalid"};
+    if (mask_shrunk) flags = {flags, " mask"};
+    if (new_untrusted) flags = {flags, " untrusted"};
+    if (map_grew) flags = {flags, " map"};
+    why = flags.len() > 0 ? flags.substr(1, flags.len() - 1) : "flags";
+    return FLAGGED;
+  endfunction
+
+  static function bit untrusted_bit(word_q_t words, int unsigned first_untrusted, int unsigned bunch);
+    return words[first_untrusted+bunch/32][bunch%32];
+  endfunction
+
+  // Words that differ where the model cares, the CRC word left out and the skip count allowed to grow
+  static function int unsigned differences(word_q_t got, ulm_expected_record rec, int unsigned extra_skip);
+    int unsigned count = 0;
+    for (int i = 0; i < int'(rec.length()) - 1 && i < int'(got.size()); i++) begin
+      bit [31:0] want = i == 5 ? rec.words[i] + extra_skip : rec.words[i];
+      if (((got[i] ^ want) & rec.care[i]) != 0) count++;
+    end
+    return count;
+  endfunction
+
+  // RECORD AFTER THE STRUCK ONES
+  function bit judge_later(word_q_t got, ulm_expected_record rec, int unsigned extra_skip, output string why);
+    int unsigned length = rec.words[3][12:0];
+    if (got.size() != rec.length()) begin
+      why = $sformatf("%0d words, expected %0d", got.size(), rec.length());
+      return 0;
+    end
+    if (!crc_good(got)) begin
+      why = "bad CRC";
+      return 0;
+    end
+    for (int i = 0; i < int'(rec.length()) - 1; i++) begin
+      bit [31:0] want = i == 5 ? rec.words[i] + extra_skip : rec.words[i];
+      if (((got[i] ^ want) & rec.care[i]) != 0) begin
+        why = $sformatf("word %0d (%s) %08h, expected %08h, %0d words differ", i,
+                        ulm_scoreboard::word_name(i, length), got[i], want, differences(got, rec, extra_skip));
+        return 0;
+      end
+    end
+    why = "";
+    return 1;
+  endfunction
+
+  // TALLIES
+  function void tally(int unsigned unit, int unsigned kind, int outcome, bit spread, string reg_name);
+    by_unit[unit][outcome]++;
+    by_class[kind][outcome]++;
+    if (outcome == SILENT && spread) spread_only++;
+    if (outcome >= SILENT) offenders.push_back($sformatf("%s %s", outcome_name(outcome), reg_name));
+  endfunction
+
+  function int unsigned total(int outcome);
+    int unsigned sum = 0;
+    foreach (by_unit[u]) sum += by_unit[u][outcome];
+    return sum;
+  endfunction
+
+  function void report();
+    int unsigned sums[OUTCOMES];
+    $display("UPSET_TABLE %-16s %8s %10s %8s %8s %8s %6s", "unit", "strikes", "no_effect", "flagged", "silent",
+             "later", "hang");
+    foreach (sums[o]) sums[o] = 0;
+    foreach (by_unit[u]) begin
+      int unsigned strikes = 0;
+      for (int o = 0; o < OUTCOMES; o++) begin
+        strikes += by_unit[u][o];
+        sums[o] += by_unit[u][o];
+      end
+      $display("UPSET_TABLE %-16s %8d %10d %8d %8d %8d %6d", unit_names[u], strikes, by_unit[u][NONE],
+               by_unit[u][FLAGGED], by_unit[u][SILENT], by_unit[u][LATER], by_unit[u][HANG]);
+    end
+    $display("UPSET_TABLE %-16s %8d %10d %8d %8d %8d %6d", "all", sums[0] + sums[1] + sums[2] + sums[3] + sums[4],
+             sums[NONE], sums[FLAGGED], sums[SILENT], sums[LATER], sums[HANG]);
+    foreach (by_class[c]) begin
+      int unsigned strikes = 0;
+      for (int o = 0; o < OUTCOMES; o++) strikes += by_class[c][o];
+      $display("UPSET_TABLE %-16s %8d %10d %8d %8d %8d %6d", {"class ", class_names[c]}, strikes, by_class[c][NONE],
+               by_class[c][FLAGGED], by_class[c][SILENT], by_class[c][LATER], by_class[c][HANG]);
+    end
+    $display("silent strikes whose unflagged words are all corrected values after a flagged raw value: %0d",
+             spread_only);
+    foreach (offenders[i]) $display("UPSET_OFFENDER %s", offenders[i]);
+  endfunction
+
+endclass

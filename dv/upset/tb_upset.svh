@@ -1,0 +1,388 @@
+  // Single-bit upsets in the flip-flops of the block, judged record by record against the model.
+
+`ifdef ULM_UPSET
+  `include "upset_regs.svh"
+`endif
+
+  // CAMPAIGN STATE
+  bit upset_active;  // records go to the campaign and the read-back line is not judged
+  ulm_upset_check upset;
+  longint upset_line_cycles;  // cycles with the read-back line driven during the campaign
+
+  // One strike at a time: its register and bit, when it fell and the nibbles it may touch
+  int unsigned strike_count;
+  bit strike_open;
+  int unsigned strike_reg;
+  int unsigned strike_word;
+  int unsigned strike_bit;
+  int unsigned strike_unit;
+  int unsigned strike_kind;
+  longint strike_cycle;
+  longint strike_nibble;
+  longint struck_first;
+  longint struck_last;
+  bit strike_busy;
+  int strike_outcome;
+  bit strike_spread;
+  string strike_why;
+  bit strike_next_seen;
+  longint strike_line_start;
+  int skip_adjust;  // nibbles the block dropped and the model did not, since the last record
+  longint last_number;  // nibble of the last record received
+  longint busy_window;
+
+  always @(posedge clk) begin
+    if (upset_active && rdbk_oe === 1'b1) upset_line_cycles <= upset_line_cycles + 1;
+  end
+
+  function automatic void strike_note(int outcome, string why);
+    if (outcome > strike_outcome) begin
+      strike_outcome = outcome;
+      strike_why = why;
+    end else if (outcome == strike_outcome && strike_why == "") strike_why = why;
+  endfunction
+
+  // RECORDS DURING THE CAMPAIGN
+  // Expected records stay in the scoreboard's table, which the campaign empties itself.
+  function automatic longint oldest_owed();
+    longint oldest = -1;
+    foreach (env.scoreboard.expected[number]) begin
+      if (!env.scoreboard.expected[number].optional && (oldest < 0 || number < oldest)) oldest = number;
+    end
+    return oldest;
+  endfunction
+
+  // Nibbles owed before `number` that never came: the block dropped them
+  function automatic void upset_missing_before(longint number);
+    int unsigned owed[$];
+    foreach (env.scoreboard.expected[key]) begin
+      if (key < number && !env.scoreboard.expected[key].optional) owed.push_back(key);
+    end
+    foreach (owed[i]) begin
+      longint key = owed[i];
+      env.scoreboard.expected.delete(key);
+      env.scoreboard.released++;
+      skip_adjust++;
+      if (strike_open && key >= struck_first && key <= struck_last) begin
+        strike_note(upset.FLAGGED, $sformatf("nibble %0d dropped", key));
+      end else if (strike_open && key > struck_last) begin
+        strike_note(upset.LATER, $sformatf("nibble %0d after the struck ones never came", key));
+        strike_next_seen = 1;
+      end else begin
+        test_errors++;
+        $error("nibble %0d never came and no strike was made before it", key);
+      end
+    end
+  endfunction
+
+  function automatic void upset_take_record();
+    word_q_t words = env.sink.records.pop_front();
+    longint number = words.size() >= 2 ? longint'(words[1]) : -1;
+    ulm_expected_record rec;
+    string why;
+    bit spread;
+    int outcome;
+
+    env.scoreboard.received++;
+    if (number < 0 || !env.scoreboard.expected.exists(number)) begin
+      // A record of a nibble that the model dropped, or one whose number was struck
+      longint owed = oldest_owed();
+      if (number > last_number && number <= env.nibble_number && (owed < 0 || number < owed)) begin
+        last_number = number;
+        skip_adjust--;
+        if (strike_open && number >= struck_first && number <= struck_last) begin
+          strike_note(upset.FLAGGED, $sformatf("record %0d sent, which the model dropped", number));
+        end else if (strike_open) begin
+          strike_note(upset.LATER, $sformatf("record %0d sent, which the model dropped", number));
+          strike_next_seen = 1;
+        end else begin
+          test_errors++;
+          $error("record %0d sent, which the model dropped, and no strike made", number);
+        end
+        return;
+      end
+      if (owed < 0) begin
+        if (strike_open) strike_note(upset.SILENT, $sformatf("record %0d with nothing owed", number));
+        else begin
+          test_errors++;
+          $error("record %0d arrived with nothing owed and no strike made", number);
+        end
+        return;
+      end
+      number = owed;
+    end
+    upset_missing_before(number);
+    env.scoreboard.released++;
+    last_number = number;
+    rec = env.scoreboard.expected[number];
+    env.scoreboard.expected.delete(number);
+    if (env.nibble_end_cycle.exists(int'(number)) && env.nibble_end_cycle[int'(number)] > 0) begin
+      longint latency = env.cycle - env.nibble_end_cycle[int'(number)];
+      if (latency > busy_window) busy_window = latency;
+    end
+
+    if (strike_open && number >= struck_first && number <= struck_last) begin
+      outcome = upset.judge_struck(words, rec, skip_adjust, why, spread);
+      if (outcome != upset.NONE) why = $sformatf("record %0d: %s", number, why);
+      if (outcome == upset.SILENT && !strike_spread) strike_spread = spread;
+      strike_note(outcome, why);
+    end else if (!upset.judge_later(words, rec, skip_adjust, why)) begin
+      if (strike_open) strike_note(upset.LATER, $sformatf("record %0d: %s", number, why));
+      else begin
+        test_errors++;
+        $error("record %0d differs with no strike made: %s", number, why);
+      end
+    end
+    if (strike_open && number > struck_last) strike_next_seen = 1;
+    skip_adjust = 0;
+  endfunction
+
+`ifdef ULM_UPSET
+  // STRIKE CHOICE
+  longint unsigned upset_bits_total;
+  longint unsigned upset_bits_end[];  // running total of bits at the end of each register
+  int unsigned draw_reg;
+  int unsigned draw_word;
+  int unsigned draw_bit;
+  int unsigned draw_unit;
+  int unsigned draw_kind;
+
+  function automatic void upset_build_draw(string only_unit);
+    longint unsigned sum = 0;
+    upset_bits_end = new[UPSET_REGS];
+    for (int i = 0; i < UPSET_REGS; i++) begin
+      int unsigned unit, kind, words, width;
+      upset_reg_shape(i, unit, kind, words, width);
+      if (upset_unit_compiled(unit) && (only_unit == "" || upset_unit_name(unit) == only_unit)) begin
+        sum += width * (words == 0 ? 1 : words);
+      end
+      upset_bits_end[i] = sum;
+    end
+    upset_bits_total = sum;
+  endfunction
+
+  // Uniform over bits, or over registers and then over their bits
+  function automatic void upset_draw(bit per_register, string only_unit);
+    int unsigned unit, kind, words, width;
+    if (per_register) begin
+      do begin
+        draw_reg = $urandom_range(0, UPSET_REGS - 1);
+        upset_reg_shape(draw_reg, unit, kind, words, width);
+      end while (!upset_unit_compiled(unit) || only_unit != "" && upset_unit_name(unit) != only_unit);
+      draw_word = words == 0 ? 0 : $urandom_range(0, words - 1);
+      draw_bit = $urandom_range(0, width - 1);
+    end else begin
+      longint unsigned pick = {$urandom, $urandom} % upset_bits_total;
+      longint unsigned offset;
+      draw_reg = 0;
+      while (upset_bits_end[draw_reg] <= pick) draw_reg++;
+      offset = pick - (draw_reg == 0 ? 0 : upset_bits_end[draw_reg-1]);
+      upset_reg_shape(draw_reg, unit, kind, words, width);
+      draw_word = offset / width;
+      draw_bit = offset % width;
+    end
+    draw_unit = unit;
+    draw_kind = kind;
+  endfunction
+
+  function automatic string strike_name();
+    int unsigned unit, kind, words, width;
+    upset_reg_shape(strike_reg, unit, kind, words, width);
+    if (words != 0) return $sformatf("%s[%0d][%0d]", upset_reg_path(strike_reg), strike_word, strike_bit);
+    if (width == 1) return upset_reg_path(strike_reg);
+    return $sformatf("%s[%0d]", upset_reg_path(strike_reg), strike_bit);
+  endfunction
+
+  // Crossings left in the nibble being counted, this one included
+  function automatic longint crossings_left();
+    return longint'((1 << env.dut_nibble_size) - 1 - env.orbit_in_nibble) * env.dut_orbit_len +
+           (env.dut_orbit_len - 1 - env.bunch) + 1;
+  endfunction
+
+  // A delay line holds up to 63 crossings ahead, so a strike this close to the end may reach the next nibble
+  localparam int LINE_REACH = 64 + 4;
+
+  task automatic strike_now();
+    longint owed = oldest_owed();
+    @(negedge clk);
+    strike_reg = draw_reg;
+    strike_word = draw_word;
+    strike_bit = draw_bit;
+    strike_unit = draw_unit;
+    strike_kind = draw_kind;
+    strike_cycle = cycles;
+    strike_nibble = env.nibble_number;
+    struck_last = crossings_left() <= LINE_REACH ? strike_nibble + 1 : strike_nibble;
+    struck_first = (owed >= 0 && owed < strike_nibble) ? owed : strike_nibble;
+    strike_outcome = upset.NONE;
+    strike_why = "";
+    strike_spread = 0;
+    strike_next_seen = 0;
+    strike_line_start = upset_line_cycles;
+    strike_open = 1;
+    if (!upset_flip(strike_reg, strike_word, strike_bit)) begin
+      test_errors++;
+      $error("the flip of %s changed more or less than one bit", strike_name());
+    end
+  endtask
+
+  task automatic strike_close();
+    string line = upset_line_cycles != strike_line_start ? " (read-back line driven)" : "";
+    $display("UPSET_STRIKE %0d unit=%s class=%s reg=%s cycle=%0d nibble=%0d struck=%0d..%0d window=%s outcome=%s why=%s%s",
+             strike_count, upset_unit_name(strike_unit), upset_class_name(strike_kind), strike_name(), strike_cycle,
+             strike_nibble, struck_first, struck_last, strike_busy ? "busy" : "any",
+             ulm_upset_check::outcome_name(strike_outcome), strike_why, line);
+    upset.tally(strike_unit, strike_kind, strike_outcome, strike_spread, strike_name());
+    strike_open = 0;
+    strike_count++;
+  endtask
+
+  // Fresh start after a strike that left a trace: reset, configure and run
+  task automatic upset_restart();
+    upset_active = 0;
+    hardware_reset();
+    env.scoreboard.expected.delete();
+    env.readout.expected.delete();
+    skip_adjust = 0;
+    last_number = -1;
+    configure();
+    start_run();
+    upset_active = 1;
+  endtask
+
+  // CAMPAIGN
+  task automatic upset_campaign();
+    int unsigned strikes;
+    int unsigned busy_permille;
+    string draw;
+    string only_unit;
+    string fail_on;
+    string reset_after;
+    int unsigned stall_permille;
+    int unsigned failing = 0;
+    longint next_nibble;
+    longint unsigned nibble_length;
+    string units[$];
+    string classes[$];
+
+    if (!$value$plusargs("UPSET_STRIKES=%d", strikes)) strikes = 10;
+    if (!$value$plusargs("UPSET_BUSY_PERMILLE=%d", busy_permille)) busy_permille = 300;
+    if (!$value$plusargs("UPSET_DRAW=%s", draw)) draw = "bit";
+    if (!$value$plusargs("UPSET_UNIT=%s", only_unit)) only_unit = "";
+    if (!$value$plusargs("UPSET_FAIL_ON=%s", fail_on)) fail_on = "later,hang";
+    if (!$value$plusargs("UPSET_RESET=%s", reset_after)) reset_after = "effect";
+    for (int u = 0; u < UPSET_UNITS; u++) units.push_back(upset_unit_name(u));
+    for (int c = 0; c < UPSET_CLASSES; c++) classes.push_back(upset_class_name(c));
+    upset = new(units, classes);
+    upset_build_draw(only_unit);
+    if (upset_bits_total == 0) begin
+      test_errors++;
+      $error("no register of unit '%s' in the upset table", only_unit);
+      return;
+    end
+
+    // Full traffic on a short orbit, the sink stalling up to 90% with long stalls
+    if (!cfg.randomize() with {
+      orbit_len inside {[TB_MIN_ORBIT : TB_MIN_ORBIT + 24]};
+      nibble_size == 8;
+      afterglow_k dist {[0 : 16] :/ 1, [17 : 127] :/ 1, 128 :/ 2};
+      stray_strikes inside {[0 : 3]};
+    }) begin
+      test_errors++;
+      $error("test settings could not be randomized");
+      return;
+    end
+    stall_permille = $urandom_range(0, 900);
+    env.sink.stall_permille = stall_permille;
+    env.sink.long_stall_permille = 1;
+    env.sink.long_stall_cycles = 4000;
+    env.digitizer.rate_permille = $urandom_range(0, 110);
+    nibble_length = nibble_cycles();
+    busy_window = nibble_length / 8;
+    $display("%s", cfg.describe());
+    $display("upset campaign: %0d strikes, %0d registers, %0d bits%s, draw %s, %0d permille in the processing window, sink stalls %0d permille, hit rate %0d permille, failing on %s",
+             strikes, UPSET_REGS, upset_bits_total, only_unit == "" ? "" : {" of ", only_unit}, draw, busy_permille,
+             stall_permille, env.digitizer.rate_permille, fail_on);
+
+    // Checkers inside the block see the upsets too: they are off, and the records are judged instead
+    $assertoff(0, dut);
+    hardware_reset();
+    configure();
+    start_run();
+    upset_active = 1;
+    last_number = -1;
+    next_nibble = env.nibble_number;
+
+    for (int made = 0; made < int'(strikes); made++) begin
+      longint offset;
+      longint deadline;
+      watchdog_cycles = cycles + 10 * nibble_length + 1_000_000;
+
+      // In the window in which the previous nibble is processed and sent, or anywhere in what is left
+      // of the nibble being counted, once the record after the last struck nibble has come
+      upset_draw(draw == "register", only_unit);
+      strike_busy = $urandom_range(0, 999) < busy_permille;
+      if (strike_busy) begin
+        while (!(env.run && env.nibble_number >= next_nibble + 1)) @(posedge clk);
+        offset = {$urandom} % (busy_window + 1);
+      end else begin
+        while (!(env.run && env.nibble_number >= next_nibble)) @(posedge clk);
+        offset = {$urandom} % (crossings_left() * TB_CYCLES_PER_XING - TB_CYCLES_PER_XING + 1);
+      end
+      clocks(int'(offset));
+
+      // Records up to here belong to the previous strike
+      if (strike_open) strike_close();
+      strike_now();
+
+      // Wait for the first record after the struck nibbles, or give up on a hang
+      deadline = cycles + 4 * nibble_length + 20 * env.sink.long_stall_cycles + 200_000;
+      while (!strike_next_seen && cycles < deadline) @(posedge clk);
+      if (!strike_next_seen) strike_note(upset.HANG, $sformatf("no record after nibble %0d within %0d cycles",
+                                                              struck_last, deadline - strike_cycle));
+
+      // Records until the next strike are charged to this one
+      next_nibble = env.nibble_number;
+      if (strike_outcome == upset.HANG || strike_outcome == upset.LATER ||
+          strike_outcome != upset.NONE && reset_after == "effect") begin
+        strike_close();
+        upset_restart();
+        next_nibble = env.nibble_number;
+      end
+      env.readout.expected.delete();
+    end
+    if (strike_open) begin
+      while (!(env.run && env.nibble_number >= next_nibble + 1)) @(posedge clk);
+      strike_close();
+    end
+
+    upset_active = 0;
+    $display("upset campaign: %0d strikes, %0d records, read-back line driven in %0d cycles", strike_count,
+             env.scoreboard.received, upset_line_cycles);
+    upset.report();
+    for (int o = upset.NONE; o < upset.OUTCOMES; o++) begin
+      if (fail_on.len() != 0 && has_word(fail_on, ulm_upset_check::outcome_name(o))) failing += upset.total(o);
+    end
+    if (failing != 0) begin
+      test_errors++;
+      $display("upset campaign: %0d strikes with an outcome in '%s'", failing, fail_on);
+    end
+  endtask
+`else
+  task automatic upset_campaign();
+    test_errors++;
+    $error("the upset table is not compiled in this build (define ULM_UPSET)");
+  endtask
+`endif
+
+  // Whether a comma-separated list holds a word
+  function automatic bit has_word(string list, string word);
+    int start = 0;
+    for (int i = 0; i <= list.len(); i++) begin
+      if (i == list.len() || list[i] == ",") begin
+        if (list.substr(start, i - 1) == word) return 1;
+        start = i + 1;
+      end
+    end
+    return 0;
+  endfunction
