@@ -51,6 +51,24 @@ formal:
 	cd dv/formal/cmd_rx && for task in $(CMD_PROOFS); do \
 	  sby -f -d $(CURDIR)/$(BUILD)/formal/cmd_rx_$$task cmd_rx.sby $$task || exit 1; done
 
+# UPSET CAMPAIGN
+# One flipped bit per strike in the flip-flops of the layout build, outside CI. The register table is
+# generated from the elaborated design and committed; rerun upset-regs whenever registers change.
+# Each run compiles the flips of one unit only, which keeps the simulator fast; UPSET_SEEDS runs per unit
+# of UPSET_STRIKES strikes each.
+UPSET_SEEDS   ?= 4
+UPSET_STRIKES ?= 50
+UPSET_JOBS    ?= 3
+
+.PHONY: upset upset-regs
+upset-regs:
+	python3 dv/upset/gen_upset_regs.py -f $(PNR_F) -f $(RAM_F) --build $(BUILD)/upset-regs \
+	  --include dv/upset/upset_regs.svh --table dv/upset/upset_regs.tsv
+
+upset:
+	python3 dv/upset/run_upset.py --build $(BUILD)/upset --seeds $(UPSET_SEEDS) --strikes $(UPSET_STRIKES) \
+	  --jobs $(UPSET_JOBS) --per-unit --sim '$(SIM_RUN)'
+
 # MUTANTS
 mutants:
 	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS) --sim '$(SIM_RUN)'

@@ -670,10 +670,6 @@
       "abort_gap_k_above_orbit": abort_gap_k_above_orbit();
       "delay_line_bit_flip": delay_line_bit_flip();
       "delay_change_refused_in_run": delay_change_refused_in_run();
-      "upset_campaign": upset_campaign();
-      default: begin
-        test_errors++;
-        $error("unknown test %s", name);
-      end
+      default: upset_or_unknown(name);
     endcase
   endtask

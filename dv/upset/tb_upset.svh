@@ -375,6 +375,15 @@
   endtask
 `endif
 
+  // Every test named upset_campaign or upset_campaign_<anything> runs the campaign
+  task automatic upset_or_unknown(string name);
+    if (name.substr(0, 13) == "upset_campaign") upset_campaign();
+    else begin
+      test_errors++;
+      $error("unknown test %s", name);
+    end
+  endtask
+
   // Whether a comma-separated list holds a word
   function automatic bit has_word(string list, string word);
     int start = 0;

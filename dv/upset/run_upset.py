@@ -1,0 +1,166 @@
+#!/usr/bin/env python3
+"""Run the upset campaign over several seeds in parallel and add up the strikes by unit."""
+import argparse
+import collections
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+
+OUTCOMES = ["none", "flagged", "silent", "later", "hang"]
+UNITS = ["u_cmd_rx", "u_orbit_seq", "u_regfile", "u_port_rx", "u_group_reduce", "u_hist_acc", "u_mu",
+         "u_afterglow", "u_formatter", "u_err_mgr"]
+FILELIST = "dv/top/tb_top.f"
+DEFINES = "+define+ULM_NUM_SLOTS=256 +define+ULM_UPSET"
+STRIKE = re.compile(r"^UPSET_STRIKE (\d+) unit=(\S+) class=(\S+) reg=(\S+) cycle=(\d+) nibble=(\d+) "
+                    r"struck=(\d+)\.\.(\d+) window=(\S+) outcome=(\S+) why=(.*)$")
+
+
+def run(cmd, log, timeout):
+    with open(log, "w") as out:
+        try:
+            return subprocess.run(cmd, shell=True, stdout=out, stderr=subprocess.STDOUT, timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            out.write(f"\nRUNNER: wall-clock limit of {timeout} s reached\n")
+            return -1
+
+
+def parse(log):
+    """Strikes of one log, and whether the run reached its summary."""
+    strikes = []
+    finished = False
+    unparsed = []
+    with open(log, errors="replace") as handle:
+        for line in handle:
+            line = line.rstrip("\n")
+            if line.startswith("UPSET_STRIKE"):
+                match = STRIKE.match(line)
+                if not match or match.group(10) not in OUTCOMES:
+                    unparsed.append(line)
+                    continue
+                strikes.append(dict(unit=match.group(2), kind=match.group(3), reg=match.group(4),
+                                    window=match.group(9), outcome=match.group(10), why=match.group(11)))
+            elif line.startswith("upset campaign:") and " records, " in line:
+                finished = True
+    return strikes, finished, unparsed
+
+
+def table(strikes, key, names):
+    rows = collections.OrderedDict((name, collections.Counter()) for name in names)
+    for strike in strikes:
+        rows.setdefault(strike[key], collections.Counter())[strike["outcome"]] += 1
+    lines = [f"{'':16s} {'strikes':>8s} {'no effect':>10s} {'flagged':>8s} {'silent':>8s} {'later':>8s} {'hang':>6s}"]
+    total = collections.Counter()
+    for name, counts in rows.items():
+        total.update(counts)
+        lines.append(f"{name:16s} {sum(counts.values()):8d} {counts['none']:10d} {counts['flagged']:8d} "
+                     f"{counts['silent']:8d} {counts['later']:8d} {counts['hang']:6d}")
+    lines.append(f"{'all':16s} {sum(total.values()):8d} {total['none']:10d} {total['flagged']:8d} "
+                 f"{total['silent']:8d} {total['later']:8d} {total['hang']:6d}")
+    return lines
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--seeds", type=int, default=3)
+    parser.add_argument("--first-seed", type=int, default=101)
+    parser.add_argument("--strikes", type=int, default=700, help="strikes per seed")
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--sim", help="command template of the simulator")
+    parser.add_argument("--verilator", action="store_true")
+    parser.add_argument("--plusargs", default="")
+    parser.add_argument("--fail-on", default="later,hang")
+    parser.add_argument("--timeout", type=int, default=6 * 3600)
+    parser.add_argument("--per-unit", action="store_true",
+                        help="one build per unit with only its flips compiled, each seed striking that unit")
+    parser.add_argument("--collect", action="store_true", help="only add up the logs already in --build")
+    args = parser.parse_args()
+    os.makedirs(args.build, exist_ok=True)
+
+    # One run per seed, or per unit and seed
+    runs = []
+    for number in range(args.seeds):
+        seed = args.first_seed + number
+        if args.per_unit:
+            for index, unit in enumerate(UNITS):
+                macro = f"ULM_UPSET_{unit[2:].upper()}"
+                runs.append(dict(name=f"{unit}_{seed}", seed=seed * 100 + index,
+                                 defines=f"{DEFINES} +define+ULM_UPSET_ONE_UNIT +define+{macro}",
+                                 plusargs=f"+UPSET_UNIT={unit}"))
+        else:
+            runs.append(dict(name=f"{seed}", seed=seed, defines=DEFINES, plusargs=""))
+    for item in runs:
+        item["log"] = os.path.join(args.build, f"upset_{item['name']}.log")
+
+    if not args.collect:
+        if not args.sim and not args.verilator:
+            sys.exit("give --sim or --verilator")
+        binary = os.path.join(args.build, "vl", "sim")
+        if args.verilator and args.per_unit:
+            sys.exit("--per-unit needs one build per unit; give --sim")
+        if args.verilator:
+            cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -j {args.jobs} "
+                   f"--top-module tb_top {DEFINES} -f {FILELIST} --Mdir {os.path.join(args.build, 'vl')} -o sim")
+            if run(cmd, os.path.join(args.build, "build.log"), args.timeout) != 0:
+                sys.exit(f"the build failed, see {os.path.join(args.build, 'build.log')}")
+
+        def one(item):
+            seed = item["seed"]
+            plusargs = (f"+TEST=upset_campaign +SEED={seed} +UPSET_STRIKES={args.strikes} "
+                        f"+UPSET_FAIL_ON={args.fail_on} {item['plusargs']} {args.plusargs}")
+            if args.verilator:
+                cmd = f"{binary} +verilator+seed+{seed} +verilator+rand+reset+2 {plusargs}"
+            else:
+                cmd = args.sim.format(filelist=FILELIST, top="tb_top", seed=seed, defines=item["defines"],
+                                      plusargs=plusargs)
+            start = time.time()
+            code = run(cmd, item["log"], args.timeout)
+            return item, code, time.time() - start
+
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            for item, code, seconds in pool.map(one, runs):
+                print(f"run {item['name']}: exit {code} after {seconds:.0f} s", flush=True)
+
+    strikes = []
+    problems = []
+    for item in runs:
+        if not os.path.exists(item["log"]):
+            problems.append(f"run {item['name']}: no log")
+            continue
+        found, finished, unparsed = parse(item["log"])
+        strikes += found
+        if not finished:
+            problems.append(f"run {item['name']}: the run ended before its summary ({len(found)} strikes logged)")
+        for line in unparsed:
+            problems.append(f"run {item['name']}: line not understood: {line}")
+
+    print(f"{len(strikes)} strikes from {len(runs)} runs of {args.strikes} strikes")
+    print("\n".join(table(strikes, "unit", UNITS)))
+    print()
+    print("\n".join(table(strikes, "kind", ["ff", "tmr", "ffram"])))
+    print()
+    busy = [strike for strike in strikes if strike["window"] == "busy"]
+    print(f"{len(busy)} strikes in the processing window of the previous nibble, "
+          f"{len(strikes) - len(busy)} anywhere in the nibble")
+
+    offenders = collections.Counter((strike["outcome"], strike["unit"], re.sub(r"\[\d+\]$", "", strike["reg"]))
+                                    for strike in strikes if strike["outcome"] in ("silent", "later", "hang"))
+    if offenders:
+        print("\nregisters with silent corruption, later-nibble errors or hangs (count, outcome, unit, register):")
+        for (outcome, unit, reg), count in sorted(offenders.items(), key=lambda item: (-item[1], item[0])):
+            example = next(strike["why"] for strike in strikes
+                           if strike["outcome"] == outcome and re.sub(r"\[\d+\]$", "", strike["reg"]) == reg)
+            print(f"{count:4d} {outcome:7s} {unit:15s} {reg}  ({example})")
+
+    failing = [strike for strike in strikes if strike["outcome"] in args.fail_on.split(",")]
+    for problem in problems:
+        print(f"INCOMPLETE: {problem}")
+    print(f"{len(failing)} strikes with an outcome in '{args.fail_on}'")
+    return 1 if failing or problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
