@@ -116,9 +116,10 @@
     last_number = number;
     rec = env.scoreboard.expected[number];
     env.scoreboard.expected.delete(number);
-    if (env.nibble_end_cycle.exists(int'(number)) && env.nibble_end_cycle[int'(number)] > 0) begin
+    // The processing window is learnt from records that no strike touched
+    if (!(strike_open && number >= struck_first && number <= struck_last) && env.nibble_end_cycle.exists(int'(number)) && env.nibble_end_cycle[int'(number)] > 0) begin
       longint latency = env.cycle - env.nibble_end_cycle[int'(number)];
-      if (latency > busy_window) busy_window = latency;
+      if (latency > busy_window && latency < nibble_cycles() / 2) busy_window = latency;
     end
 
     if (strike_open && number >= struck_first && number <= struck_last) begin
@@ -239,8 +240,8 @@
 
   // Fresh start after a strike that left a trace: reset, configure and run
   task automatic upset_restart();
-    upset_active = 0;
     hardware_reset();
+    upset_active = 0;
     env.scoreboard.expected.delete();
     env.readout.expected.delete();
     skip_adjust = 0;
