@@ -104,6 +104,7 @@ class ulm_upset_check;
     bit header_parity, integral_parity, slot_dbe, ag_parity, all_invalid;
     bit mask_shrunk, excluded_grew, new_untrusted, map_grew, map_lost, map_moved;
     bit raw_flagged_at[];
+    bit invalid_group, integral_poison;
     int unsigned silent_words;
     int unsigned corrected_only;
     string flags;
@@ -142,6 +143,8 @@ class ulm_upset_check;
       got_map[i] = got[REC_MAP_FIRST+i];
       want_map[i] = rec.words[REC_MAP_FIRST+i];
     end
+    // Groups that left the mask raise no EV_SATURATED, so that count may fall with them
+    if ((mask_shrunk || all_invalid) && got_map[4][31:16] < want_map[4][31:16]) want_map[4][31:16] = got_map[4][31:16];
     map_compare(got_map, want_map, map_grew, map_lost, map_moved);
     new_untrusted = 0;
     for (int w = int'(first_untrusted); w < int'(first_integral); w++) begin
@@ -158,6 +161,8 @@ class ulm_upset_check;
 
     silent_words = 0;
     corrected_only = 0;
+    invalid_group = 0;
+    integral_poison = 0;
     why = "";
     for (int i = 0; i < int'(rec.length()) - 1; i++) begin
       bit [31:0] diff = (got[i] ^ rec.words[i]) & rec.care[i];
@@ -187,6 +192,8 @@ class ulm_upset_check;
       end else if (i < int'(trailer)) begin
         int unsigned group = (i - first_integral) / 2;
         covered = got[i] == INT_POISON || integral_parity || !got[4][group] || excluded_grew || all_invalid;
+        if (got[i] == INT_POISON) integral_poison = 1;
+        else if (!got[4][group]) invalid_group = 1;
       end else if (i == int'(trailer)) begin
         covered = got[i][31:16] >= rec.words[i][31:16] && got[i][15:0] >= rec.words[i][15:0];
       end else begin
@@ -217,6 +224,9 @@ class ulm_upset_check;
     if (mask_shrunk) flags = {flags, " mask"};
     if (new_untrusted) flags = {flags, " untrusted"};
     if (map_grew) flags = {flags, " map"};
+    if (excluded_grew) flags = {flags, " excluded"};
+    if (integral_poison) flags = {flags, " int_poison"};
+    if (invalid_group) flags = {flags, " integral_of_invalid_group"};
     why = flags.len() > 0 ? flags.substr(1, flags.len() - 1) : "flags";
     return FLAGGED;
   endfunction

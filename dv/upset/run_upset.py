@@ -77,6 +77,7 @@ def main():
     parser.add_argument("--per-unit", action="store_true",
                         help="one build per unit with only its flips compiled, each seed striking that unit")
     parser.add_argument("--collect", action="store_true", help="only add up the logs already in --build")
+    parser.add_argument("--keep-finished", action="store_true", help="do not rerun a run whose log is complete")
     args = parser.parse_args()
     os.makedirs(args.build, exist_ok=True)
 
@@ -120,8 +121,10 @@ def main():
             code = run(cmd, item["log"], args.timeout)
             return item, code, time.time() - start
 
+        todo = [item for item in runs
+                if not (args.keep_finished and os.path.exists(item["log"]) and parse(item["log"])[1])]
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            for item, code, seconds in pool.map(one, runs):
+            for item, code, seconds in pool.map(one, todo):
                 print(f"run {item['name']}: exit {code} after {seconds:.0f} s", flush=True)
 
     strikes = []
