@@ -190,17 +190,20 @@ def flip_branch(index, reg):
         return [f"      {index}: begin",
                 f"        logic [{element - 1}:0] held = {ref};",
                 f"        {ref}[bit_index % {element}] = ~{ref}[bit_index % {element}];",
-                f"        return ({ref} ^ held) == ({element}'(1) << (bit_index % {element}));",
+                f"        if ($isunknown(held[bit_index % {element}])) return 2;",
+                f"        return {ref} === (held ^ ({element}'(1) << (bit_index % {element}))) ? 1 : 0;",
                 "      end"]
     if width == 1:
         return [f"      {index}: begin",
+                f"        logic held = {ref};",
                 f"        {ref} = ~{ref};",
-                "        return 1'b1;",
+                "        return $isunknown(held) ? 2 : 1;",
                 "      end"]
     return [f"      {index}: begin",
             f"        logic [{width - 1}:0] held = {ref};",
             f"        {ref}[bit_index] = ~{ref}[bit_index];",
-            f"        return ({ref} ^ held) == ({width}'(1) << bit_index);",
+            "        if ($isunknown(held[bit_index])) return 2;",
+            f"        return {ref} === (held ^ ({width}'(1) << bit_index)) ? 1 : 0;",
             "      end"]
 
 
@@ -271,8 +274,8 @@ def write_include(path, registers, command):
               "    endcase",
               "  endfunction",
               "",
-              "  // Flip one bit and report whether exactly that bit changed",
-              "  function automatic bit upset_flip(int unsigned index, int unsigned word, int unsigned bit_index);",
+              "  // Flip one bit: 1 when exactly that bit changed, 2 when it held an unknown value, 0 otherwise",
+              "  function automatic int upset_flip(int unsigned index, int unsigned word, int unsigned bit_index);",
               "    case (index)"]
     kept = None
     for index, reg in enumerate(registers):
@@ -283,7 +286,7 @@ def write_include(path, registers, command):
             kept = reg["unit"]
         lines += flip_branch(index, reg)
     lines.append("`endif")
-    lines += ["      default: return 1'b0;",
+    lines += ["      default: return 0;",
               "    endcase",
               "  endfunction",
               ""]

@@ -26,6 +26,7 @@
   bit strike_spread;
   string strike_why;
   bit strike_next_seen;
+  bit strike_unknown;  // the struck bit held an unknown value
   longint strike_line_start;
   int skip_adjust;  // nibbles the block dropped and the model did not, since the last record
   longint last_number;  // nibble of the last record received
@@ -221,14 +222,21 @@
     strike_next_seen = 0;
     strike_line_start = upset_line_cycles;
     strike_open = 1;
-    if (!upset_flip(strike_reg, strike_word, strike_bit)) begin
-      test_errors++;
-      $error("the flip of %s changed more or less than one bit", strike_name());
-    end
+    strike_unknown = 0;
+    case (upset_flip(strike_reg, strike_word, strike_bit))
+      1: ;
+      // A word never written since reset holds X in simulation and one value or the other in silicon
+      2: strike_unknown = 1;
+      default: begin
+        test_errors++;
+        $error("the flip of %s changed more or less than one bit", strike_name());
+      end
+    endcase
   endtask
 
   task automatic strike_close();
     string line = upset_line_cycles != strike_line_start ? " (read-back line driven)" : "";
+    if (strike_unknown) line = {line, " (the bit held X)"};
     $display("UPSET_STRIKE %0d unit=%s class=%s reg=%s cycle=%0d nibble=%0d struck=%0d..%0d window=%s outcome=%s why=%s%s",
              strike_count, upset_unit_name(strike_unit), upset_class_name(strike_kind), strike_name(), strike_cycle,
              strike_nibble, struck_first, struck_last, strike_busy ? "busy" : "any",

@@ -3000,6697 +3000,8130 @@
     endcase
   endfunction
 
-  // Flip one bit and report whether exactly that bit changed
-  function automatic bit upset_flip(int unsigned index, int unsigned word, int unsigned bit_index);
+  // Flip one bit: 1 when exactly that bit changed, 2 when it held an unknown value, 0 otherwise
+  function automatic int upset_flip(int unsigned index, int unsigned word, int unsigned bit_index);
     case (index)
 `ifdef ULM_UPSET_CMD_RX_KEPT
       0: begin
         logic [9:0] held = dut.reg_bus.addr;
         dut.reg_bus.addr[bit_index] = ~dut.reg_bus.addr[bit_index];
-        return (dut.reg_bus.addr ^ held) == (10'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.reg_bus.addr === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
       1: begin
+        logic held = dut.reg_bus.err_busy;
         dut.reg_bus.err_busy = ~dut.reg_bus.err_busy;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       2: begin
+        logic held = dut.reg_bus.err_guard;
         dut.reg_bus.err_guard = ~dut.reg_bus.err_guard;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       3: begin
+        logic held = dut.reg_bus.err_opcode;
         dut.reg_bus.err_opcode = ~dut.reg_bus.err_opcode;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       4: begin
+        logic held = dut.reg_bus.err_parity;
         dut.reg_bus.err_parity = ~dut.reg_bus.err_parity;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       5: begin
+        logic held = dut.reg_bus.err_release;
         dut.reg_bus.err_release = ~dut.reg_bus.err_release;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       6: begin
+        logic held = dut.reg_bus.rd;
         dut.reg_bus.rd = ~dut.reg_bus.rd;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       7: begin
         logic [31:0] held = dut.reg_bus.wdata;
         dut.reg_bus.wdata[bit_index] = ~dut.reg_bus.wdata[bit_index];
-        return (dut.reg_bus.wdata ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.reg_bus.wdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       8: begin
+        logic held = dut.reg_bus.wr;
         dut.reg_bus.wr = ~dut.reg_bus.wr;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       9: begin
+        logic held = dut.u_cmd_rx.bit_valid;
         dut.u_cmd_rx.bit_valid = ~dut.u_cmd_rx.bit_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       10: begin
+        logic held = dut.u_cmd_rx.cmd_bit;
         dut.u_cmd_rx.cmd_bit = ~dut.u_cmd_rx.cmd_bit;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       11: begin
         logic [3:0] held = dut.u_cmd_rx.g_fast[0].u_dec.u_copy.state;
         dut.u_cmd_rx.g_fast[0].u_dec.u_copy.state[bit_index] = ~dut.u_cmd_rx.g_fast[0].u_dec.u_copy.state[bit_index];
-        return (dut.u_cmd_rx.g_fast[0].u_dec.u_copy.state ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_cmd_rx.g_fast[0].u_dec.u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       12: begin
         logic [3:0] held = dut.u_cmd_rx.g_fast[1].u_dec.u_copy.state;
         dut.u_cmd_rx.g_fast[1].u_dec.u_copy.state[bit_index] = ~dut.u_cmd_rx.g_fast[1].u_dec.u_copy.state[bit_index];
-        return (dut.u_cmd_rx.g_fast[1].u_dec.u_copy.state ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_cmd_rx.g_fast[1].u_dec.u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       13: begin
         logic [3:0] held = dut.u_cmd_rx.g_fast[2].u_dec.u_copy.state;
         dut.u_cmd_rx.g_fast[2].u_dec.u_copy.state[bit_index] = ~dut.u_cmd_rx.g_fast[2].u_dec.u_copy.state[bit_index];
-        return (dut.u_cmd_rx.g_fast[2].u_dec.u_copy.state ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_cmd_rx.g_fast[2].u_dec.u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       14: begin
         logic [9:0] held = dut.u_cmd_rx.g_frame[0].u_copy.state;
         dut.u_cmd_rx.g_frame[0].u_copy.state[bit_index] = ~dut.u_cmd_rx.g_frame[0].u_copy.state[bit_index];
-        return (dut.u_cmd_rx.g_frame[0].u_copy.state ^ held) == (10'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_cmd_rx.g_frame[0].u_copy.state === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
       15: begin
         logic [9:0] held = dut.u_cmd_rx.g_frame[1].u_copy.state;
         dut.u_cmd_rx.g_frame[1].u_copy.state[bit_index] = ~dut.u_cmd_rx.g_frame[1].u_copy.state[bit_index];
-        return (dut.u_cmd_rx.g_frame[1].u_copy.state ^ held) == (10'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_cmd_rx.g_frame[1].u_copy.state === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
       16: begin
         logic [9:0] held = dut.u_cmd_rx.g_frame[2].u_copy.state;
         dut.u_cmd_rx.g_frame[2].u_copy.state[bit_index] = ~dut.u_cmd_rx.g_frame[2].u_copy.state[bit_index];
-        return (dut.u_cmd_rx.g_frame[2].u_copy.state ^ held) == (10'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_cmd_rx.g_frame[2].u_copy.state === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
       17: begin
         logic [6:0] held = dut.u_cmd_rx.history;
         dut.u_cmd_rx.history[bit_index] = ~dut.u_cmd_rx.history[bit_index];
-        return (dut.u_cmd_rx.history ^ held) == (7'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_cmd_rx.history === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
       18: begin
+        logic held = dut.u_cmd_rx.line_busy;
         dut.u_cmd_rx.line_busy = ~dut.u_cmd_rx.line_busy;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       19: begin
         logic [5:0] held = dut.u_cmd_rx.line_count;
         dut.u_cmd_rx.line_count[bit_index] = ~dut.u_cmd_rx.line_count[bit_index];
-        return (dut.u_cmd_rx.line_count ^ held) == (6'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_cmd_rx.line_count === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
       20: begin
         logic [47:0] held = dut.u_cmd_rx.payload;
         dut.u_cmd_rx.payload[bit_index] = ~dut.u_cmd_rx.payload[bit_index];
-        return (dut.u_cmd_rx.payload ^ held) == (48'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_cmd_rx.payload === (held ^ (48'(1) << bit_index)) ? 1 : 0;
       end
       21: begin
+        logic held = dut.u_cmd_rx.rdata_wait;
         dut.u_cmd_rx.rdata_wait = ~dut.u_cmd_rx.rdata_wait;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       22: begin
+        logic held = dut.u_cmd_rx.rdbk_armed;
         dut.u_cmd_rx.rdbk_armed = ~dut.u_cmd_rx.rdbk_armed;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       23: begin
         logic [31:0] held = dut.u_cmd_rx.rdbk_hold;
         dut.u_cmd_rx.rdbk_hold[bit_index] = ~dut.u_cmd_rx.rdbk_hold[bit_index];
-        return (dut.u_cmd_rx.rdbk_hold ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_cmd_rx.rdbk_hold === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       24: begin
         logic [5:0] held = dut.u_cmd_rx.rdbk_left;
         dut.u_cmd_rx.rdbk_left[bit_index] = ~dut.u_cmd_rx.rdbk_left[bit_index];
-        return (dut.u_cmd_rx.rdbk_left ^ held) == (6'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_cmd_rx.rdbk_left === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
       25: begin
+        logic held = dut.u_cmd_rx.rdbk_oe;
         dut.u_cmd_rx.rdbk_oe = ~dut.u_cmd_rx.rdbk_oe;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       26: begin
+        logic held = dut.u_cmd_rx.rdbk_out;
         dut.u_cmd_rx.rdbk_out = ~dut.u_cmd_rx.rdbk_out;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       27: begin
         logic [33:0] held = dut.u_cmd_rx.rdbk_shift;
         dut.u_cmd_rx.rdbk_shift[bit_index] = ~dut.u_cmd_rx.rdbk_shift[bit_index];
-        return (dut.u_cmd_rx.rdbk_shift ^ held) == (34'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_cmd_rx.rdbk_shift === (held ^ (34'(1) << bit_index)) ? 1 : 0;
       end
       28: begin
         logic [1:0] held = dut.u_cmd_rx.rdbk_wait;
         dut.u_cmd_rx.rdbk_wait[bit_index] = ~dut.u_cmd_rx.rdbk_wait[bit_index];
-        return (dut.u_cmd_rx.rdbk_wait ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_cmd_rx.rdbk_wait === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       29: begin
         logic [7:0] held = dut.u_cmd_rx.surv_q;
         dut.u_cmd_rx.surv_q[bit_index] = ~dut.u_cmd_rx.surv_q[bit_index];
-        return (dut.u_cmd_rx.surv_q ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_cmd_rx.surv_q === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
 `endif
 `ifdef ULM_UPSET_ORBIT_SEQ_KEPT
       30: begin
+        logic held = dut.ctx_bus.soft_reset;
         dut.ctx_bus.soft_reset = ~dut.ctx_bus.soft_reset;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       31: begin
         logic [31:0] held = dut.err_seq.ev.a;
         dut.err_seq.ev.a[bit_index] = ~dut.err_seq.ev.a[bit_index];
-        return (dut.err_seq.ev.a ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.err_seq.ev.a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       32: begin
         logic [31:0] held = dut.err_seq.ev.b;
         dut.err_seq.ev.b[bit_index] = ~dut.err_seq.ev.b[bit_index];
-        return (dut.err_seq.ev.b ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.err_seq.ev.b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       33: begin
         logic [4:0] held = dut.err_seq.ev.code;
         dut.err_seq.ev.code[bit_index] = ~dut.err_seq.ev.code[bit_index];
-        return (dut.err_seq.ev.code ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.err_seq.ev.code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       34: begin
         logic [1:0] held = dut.err_seq.ev.tag;
         dut.err_seq.ev.tag[bit_index] = ~dut.err_seq.ev.tag[bit_index];
-        return (dut.err_seq.ev.tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.err_seq.ev.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       35: begin
+        logic held = dut.err_seq.valid;
         dut.err_seq.valid = ~dut.err_seq.valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       36: begin
+        logic held = dut.u_orbit_seq.anomaly;
         dut.u_orbit_seq.anomaly = ~dut.u_orbit_seq.anomaly;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       37: begin
+        logic held = dut.u_orbit_seq.bcr_seen;
         dut.u_orbit_seq.bcr_seen = ~dut.u_orbit_seq.bcr_seen;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       38: begin
         logic [12:0] held = dut.u_orbit_seq.close_bunch;
         dut.u_orbit_seq.close_bunch[bit_index] = ~dut.u_orbit_seq.close_bunch[bit_index];
-        return (dut.u_orbit_seq.close_bunch ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_orbit_seq.close_bunch === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       39: begin
+        logic held = dut.u_orbit_seq.early_pend;
         dut.u_orbit_seq.early_pend = ~dut.u_orbit_seq.early_pend;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       40: begin
         logic [31:0] held = dut.u_orbit_seq.early_pos;
         dut.u_orbit_seq.early_pos[bit_index] = ~dut.u_orbit_seq.early_pos[bit_index];
-        return (dut.u_orbit_seq.early_pos ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_orbit_seq.early_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       41: begin
+        logic held = dut.u_orbit_seq.early_run;
         dut.u_orbit_seq.early_run = ~dut.u_orbit_seq.early_run;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       42: begin
+        logic held = dut.u_orbit_seq.ecr_pend;
         dut.u_orbit_seq.ecr_pend = ~dut.u_orbit_seq.ecr_pend;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       43: begin
         logic [12:0] held = dut.u_orbit_seq.expect_bunch;
         dut.u_orbit_seq.expect_bunch[bit_index] = ~dut.u_orbit_seq.expect_bunch[bit_index];
-        return (dut.u_orbit_seq.expect_bunch ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_orbit_seq.expect_bunch === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       44: begin
         logic [31:0] held = dut.u_orbit_seq.expect_pos;
         dut.u_orbit_seq.expect_pos[bit_index] = ~dut.u_orbit_seq.expect_pos[bit_index];
-        return (dut.u_orbit_seq.expect_pos ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_orbit_seq.expect_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       45: begin
+        logic held = dut.u_orbit_seq.expect_run;
         dut.u_orbit_seq.expect_run = ~dut.u_orbit_seq.expect_run;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       46: begin
         logic [1:0] held = dut.u_orbit_seq.expect_tag;
         dut.u_orbit_seq.expect_tag[bit_index] = ~dut.u_orbit_seq.expect_tag[bit_index];
-        return (dut.u_orbit_seq.expect_tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_orbit_seq.expect_tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       47: begin
+        logic held = dut.u_orbit_seq.expect_valid;
         dut.u_orbit_seq.expect_valid = ~dut.u_orbit_seq.expect_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       48: begin
+        logic held = dut.u_orbit_seq.first_cross;
         dut.u_orbit_seq.first_cross = ~dut.u_orbit_seq.first_cross;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       49: begin
+        logic held = dut.u_orbit_seq.found_cur;
         dut.u_orbit_seq.found_cur = ~dut.u_orbit_seq.found_cur;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       50: begin
+        logic held = dut.u_orbit_seq.found_next;
         dut.u_orbit_seq.found_next = ~dut.u_orbit_seq.found_next;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       51: begin
         logic [92:0] held = dut.u_orbit_seq.g_count[0].u_copy.state;
         dut.u_orbit_seq.g_count[0].u_copy.state[bit_index] = ~dut.u_orbit_seq.g_count[0].u_copy.state[bit_index];
-        return (dut.u_orbit_seq.g_count[0].u_copy.state ^ held) == (93'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_orbit_seq.g_count[0].u_copy.state === (held ^ (93'(1) << bit_index)) ? 1 : 0;
       end
       52: begin
         logic [92:0] held = dut.u_orbit_seq.g_count[1].u_copy.state;
         dut.u_orbit_seq.g_count[1].u_copy.state[bit_index] = ~dut.u_orbit_seq.g_count[1].u_copy.state[bit_index];
-        return (dut.u_orbit_seq.g_count[1].u_copy.state ^ held) == (93'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_orbit_seq.g_count[1].u_copy.state === (held ^ (93'(1) << bit_index)) ? 1 : 0;
       end
       53: begin
         logic [92:0] held = dut.u_orbit_seq.g_count[2].u_copy.state;
         dut.u_orbit_seq.g_count[2].u_copy.state[bit_index] = ~dut.u_orbit_seq.g_count[2].u_copy.state[bit_index];
-        return (dut.u_orbit_seq.g_count[2].u_copy.state ^ held) == (93'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_orbit_seq.g_count[2].u_copy.state === (held ^ (93'(1) << bit_index)) ? 1 : 0;
       end
       54: begin
         logic [12:0] held = dut.u_orbit_seq.half_len;
         dut.u_orbit_seq.half_len[bit_index] = ~dut.u_orbit_seq.half_len[bit_index];
-        return (dut.u_orbit_seq.half_len ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_orbit_seq.half_len === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       55: begin
         logic [11:0] held = dut.u_orbit_seq.mod_bits;
         dut.u_orbit_seq.mod_bits[bit_index] = ~dut.u_orbit_seq.mod_bits[bit_index];
-        return (dut.u_orbit_seq.mod_bits ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_orbit_seq.mod_bits === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       56: begin
         logic [2:0] held = dut.u_orbit_seq.mod_left;
         dut.u_orbit_seq.mod_left[bit_index] = ~dut.u_orbit_seq.mod_left[bit_index];
-        return (dut.u_orbit_seq.mod_left ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_orbit_seq.mod_left === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       57: begin
         logic [12:0] held = dut.u_orbit_seq.mod_len;
         dut.u_orbit_seq.mod_len[bit_index] = ~dut.u_orbit_seq.mod_len[bit_index];
-        return (dut.u_orbit_seq.mod_len ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_orbit_seq.mod_len === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       58: begin
         logic [11:0] held = dut.u_orbit_seq.mod_offset;
         dut.u_orbit_seq.mod_offset[bit_index] = ~dut.u_orbit_seq.mod_offset[bit_index];
-        return (dut.u_orbit_seq.mod_offset ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_orbit_seq.mod_offset === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       59: begin
         logic [12:0] held = dut.u_orbit_seq.mod_rem;
         dut.u_orbit_seq.mod_rem[bit_index] = ~dut.u_orbit_seq.mod_rem[bit_index];
-        return (dut.u_orbit_seq.mod_rem ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_orbit_seq.mod_rem === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       60: begin
         logic [12:0] held = dut.u_orbit_seq.nibble_last;
         dut.u_orbit_seq.nibble_last[bit_index] = ~dut.u_orbit_seq.nibble_last[bit_index];
-        return (dut.u_orbit_seq.nibble_last ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_orbit_seq.nibble_last === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       61: begin
+        logic held = dut.u_orbit_seq.nstart_pend;
         dut.u_orbit_seq.nstart_pend = ~dut.u_orbit_seq.nstart_pend;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       62: begin
         logic [12:0] held = dut.u_orbit_seq.offset_mod;
         dut.u_orbit_seq.offset_mod[bit_index] = ~dut.u_orbit_seq.offset_mod[bit_index];
-        return (dut.u_orbit_seq.offset_mod ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_orbit_seq.offset_mod === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       63: begin
         logic [12:0] held = dut.u_orbit_seq.orbit_len;
         dut.u_orbit_seq.orbit_len[bit_index] = ~dut.u_orbit_seq.orbit_len[bit_index];
-        return (dut.u_orbit_seq.orbit_len ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_orbit_seq.orbit_len === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       64: begin
+        logic held = dut.u_orbit_seq.plan_at_close;
         dut.u_orbit_seq.plan_at_close = ~dut.u_orbit_seq.plan_at_close;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       65: begin
+        logic held = dut.u_orbit_seq.plan_at_expect;
         dut.u_orbit_seq.plan_at_expect = ~dut.u_orbit_seq.plan_at_expect;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       66: begin
         logic [11:0] held = dut.u_orbit_seq.plan_bunch_inc;
         dut.u_orbit_seq.plan_bunch_inc[bit_index] = ~dut.u_orbit_seq.plan_bunch_inc[bit_index];
-        return (dut.u_orbit_seq.plan_bunch_inc ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_orbit_seq.plan_bunch_inc === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       67: begin
+        logic held = dut.u_orbit_seq.plan_early;
         dut.u_orbit_seq.plan_early = ~dut.u_orbit_seq.plan_early;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       68: begin
+        logic held = dut.u_orbit_seq.plan_late;
         dut.u_orbit_seq.plan_late = ~dut.u_orbit_seq.plan_late;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       69: begin
+        logic held = dut.u_orbit_seq.plan_nibble_end;
         dut.u_orbit_seq.plan_nibble_end = ~dut.u_orbit_seq.plan_nibble_end;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       70: begin
         logic [31:0] held = dut.u_orbit_seq.plan_nibble_inc;
         dut.u_orbit_seq.plan_nibble_inc[bit_index] = ~dut.u_orbit_seq.plan_nibble_inc[bit_index];
-        return (dut.u_orbit_seq.plan_nibble_inc ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_orbit_seq.plan_nibble_inc === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       71: begin
+        logic held = dut.u_orbit_seq.plan_on_time;
         dut.u_orbit_seq.plan_on_time = ~dut.u_orbit_seq.plan_on_time;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       72: begin
         logic [31:0] held = dut.u_orbit_seq.plan_orbit_inc;
         dut.u_orbit_seq.plan_orbit_inc[bit_index] = ~dut.u_orbit_seq.plan_orbit_inc[bit_index];
-        return (dut.u_orbit_seq.plan_orbit_inc ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_orbit_seq.plan_orbit_inc === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       73: begin
+        logic held = dut.u_orbit_seq.plan_orbit_last;
         dut.u_orbit_seq.plan_orbit_last = ~dut.u_orbit_seq.plan_orbit_last;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       74: begin
         logic [70:0] held = dut.u_orbit_seq.slot_ev[word];
         dut.u_orbit_seq.slot_ev[word][bit_index] = ~dut.u_orbit_seq.slot_ev[word][bit_index];
-        return (dut.u_orbit_seq.slot_ev[word] ^ held) == (71'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_orbit_seq.slot_ev[word] === (held ^ (71'(1) << bit_index)) ? 1 : 0;
       end
       75: begin
         logic [6:0] held = dut.u_orbit_seq.slot_valid;
         dut.u_orbit_seq.slot_valid[bit_index] = ~dut.u_orbit_seq.slot_valid[bit_index];
-        return (dut.u_orbit_seq.slot_valid ^ held) == (7'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_orbit_seq.slot_valid === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
       76: begin
+        logic held = dut.u_orbit_seq.sreset_pend;
         dut.u_orbit_seq.sreset_pend = ~dut.u_orbit_seq.sreset_pend;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       77: begin
+        logic held = dut.u_orbit_seq.strobe_pend;
         dut.u_orbit_seq.strobe_pend = ~dut.u_orbit_seq.strobe_pend;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       78: begin
         logic [3:0] held = dut.u_orbit_seq.u_phase.balance;
         dut.u_orbit_seq.u_phase.balance[bit_index] = ~dut.u_orbit_seq.u_phase.balance[bit_index];
-        return (dut.u_orbit_seq.u_phase.balance ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_orbit_seq.u_phase.balance === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       79: begin
         logic [3:0] held = dut.u_orbit_seq.u_phase.cand_phase;
         dut.u_orbit_seq.u_phase.cand_phase[bit_index] = ~dut.u_orbit_seq.u_phase.cand_phase[bit_index];
-        return (dut.u_orbit_seq.u_phase.cand_phase ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_orbit_seq.u_phase.cand_phase === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       80: begin
+        logic held = dut.u_orbit_seq.u_phase.cand_valid;
         dut.u_orbit_seq.u_phase.cand_valid = ~dut.u_orbit_seq.u_phase.cand_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       81: begin
+        logic held = dut.u_orbit_seq.u_phase.episode;
         dut.u_orbit_seq.u_phase.episode = ~dut.u_orbit_seq.u_phase.episode;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       82: begin
         logic [12:0] held = dut.u_orbit_seq.u_phase.g_copy[0].u_copy.state;
         dut.u_orbit_seq.u_phase.g_copy[0].u_copy.state[bit_index] = ~dut.u_orbit_seq.u_phase.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_orbit_seq.u_phase.g_copy[0].u_copy.state ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_orbit_seq.u_phase.g_copy[0].u_copy.state === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       83: begin
         logic [12:0] held = dut.u_orbit_seq.u_phase.g_copy[1].u_copy.state;
         dut.u_orbit_seq.u_phase.g_copy[1].u_copy.state[bit_index] = ~dut.u_orbit_seq.u_phase.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_orbit_seq.u_phase.g_copy[1].u_copy.state ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_orbit_seq.u_phase.g_copy[1].u_copy.state === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       84: begin
         logic [12:0] held = dut.u_orbit_seq.u_phase.g_copy[2].u_copy.state;
         dut.u_orbit_seq.u_phase.g_copy[2].u_copy.state[bit_index] = ~dut.u_orbit_seq.u_phase.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_orbit_seq.u_phase.g_copy[2].u_copy.state ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_orbit_seq.u_phase.g_copy[2].u_copy.state === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
 `endif
 `ifdef ULM_UPSET_REGFILE_KEPT
       85: begin
         logic [31:0] held = dut.reg_bus.rdata;
         dut.reg_bus.rdata[bit_index] = ~dut.reg_bus.rdata[bit_index];
-        return (dut.reg_bus.rdata ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.reg_bus.rdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       86: begin
+        logic held = dut.reg_bus.rvalid;
         dut.reg_bus.rvalid = ~dut.reg_bus.rvalid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       87: begin
         logic [9:0] held = dut.u_regfile.addr_q;
         dut.u_regfile.addr_q[bit_index] = ~dut.u_regfile.addr_q[bit_index];
-        return (dut.u_regfile.addr_q ^ held) == (10'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.addr_q === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
       88: begin
+        logic held = dut.u_regfile.clear_em;
         dut.u_regfile.clear_em = ~dut.u_regfile.clear_em;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       89: begin
+        logic held = dut.u_regfile.coef_stage1;
         dut.u_regfile.coef_stage1 = ~dut.u_regfile.coef_stage1;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       90: begin
+        logic held = dut.u_regfile.coef_stage2;
         dut.u_regfile.coef_stage2 = ~dut.u_regfile.coef_stage2;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       91: begin
         logic [31:0] held = dut.u_regfile.local_stage1;
         dut.u_regfile.local_stage1[bit_index] = ~dut.u_regfile.local_stage1[bit_index];
-        return (dut.u_regfile.local_stage1 ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.local_stage1 === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       92: begin
         logic [31:0] held = dut.u_regfile.local_stage2;
         dut.u_regfile.local_stage2[bit_index] = ~dut.u_regfile.local_stage2[bit_index];
-        return (dut.u_regfile.local_stage2 ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.local_stage2 === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       93: begin
+        logic held = dut.u_regfile.rd_q;
         dut.u_regfile.rd_q = ~dut.u_regfile.rd_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       94: begin
+        logic held = dut.u_regfile.read_stage1;
         dut.u_regfile.read_stage1 = ~dut.u_regfile.read_stage1;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       95: begin
+        logic held = dut.u_regfile.read_stage2;
         dut.u_regfile.read_stage2 = ~dut.u_regfile.read_stage2;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       96: begin
         logic [31:0] held = dut.u_regfile.rf_count[word];
         dut.u_regfile.rf_count[word][bit_index] = ~dut.u_regfile.rf_count[word][bit_index];
-        return (dut.u_regfile.rf_count[word] ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.rf_count[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       97: begin
+        logic held = dut.u_regfile.selftest_start;
         dut.u_regfile.selftest_start = ~dut.u_regfile.selftest_start;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       98: begin
+        logic held = dut.u_regfile.u_coef.ag_busy;
         dut.u_regfile.u_coef.ag_busy = ~dut.u_regfile.u_coef.ag_busy;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       99: begin
+        logic held = dut.u_regfile.u_coef.g_copy[0].u_ram.bist_fail;
         dut.u_regfile.u_coef.g_copy[0].u_ram.bist_fail = ~dut.u_regfile.u_coef.g_copy[0].u_ram.bist_fail;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       100: begin
         logic [31:0] held = dut.u_regfile.u_coef.g_copy[0].u_ram.g_ff.mem[word];
         dut.u_regfile.u_coef.g_copy[0].u_ram.g_ff.mem[word][bit_index] = ~dut.u_regfile.u_coef.g_copy[0].u_ram.g_ff.mem[word][bit_index];
-        return (dut.u_regfile.u_coef.g_copy[0].u_ram.g_ff.mem[word] ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_coef.g_copy[0].u_ram.g_ff.mem[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       101: begin
         logic [31:0] held = dut.u_regfile.u_coef.g_copy[0].u_ram.rdata;
         dut.u_regfile.u_coef.g_copy[0].u_ram.rdata[bit_index] = ~dut.u_regfile.u_coef.g_copy[0].u_ram.rdata[bit_index];
-        return (dut.u_regfile.u_coef.g_copy[0].u_ram.rdata ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_coef.g_copy[0].u_ram.rdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       102: begin
+        logic held = dut.u_regfile.u_coef.g_copy[0].u_ram.read_done;
         dut.u_regfile.u_coef.g_copy[0].u_ram.read_done = ~dut.u_regfile.u_coef.g_copy[0].u_ram.read_done;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       103: begin
+        logic held = dut.u_regfile.u_coef.g_copy[1].u_ram.bist_fail;
         dut.u_regfile.u_coef.g_copy[1].u_ram.bist_fail = ~dut.u_regfile.u_coef.g_copy[1].u_ram.bist_fail;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       104: begin
         logic [31:0] held = dut.u_regfile.u_coef.g_copy[1].u_ram.g_ff.mem[word];
         dut.u_regfile.u_coef.g_copy[1].u_ram.g_ff.mem[word][bit_index] = ~dut.u_regfile.u_coef.g_copy[1].u_ram.g_ff.mem[word][bit_index];
-        return (dut.u_regfile.u_coef.g_copy[1].u_ram.g_ff.mem[word] ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_coef.g_copy[1].u_ram.g_ff.mem[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       105: begin
         logic [31:0] held = dut.u_regfile.u_coef.g_copy[1].u_ram.rdata;
         dut.u_regfile.u_coef.g_copy[1].u_ram.rdata[bit_index] = ~dut.u_regfile.u_coef.g_copy[1].u_ram.rdata[bit_index];
-        return (dut.u_regfile.u_coef.g_copy[1].u_ram.rdata ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_coef.g_copy[1].u_ram.rdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       106: begin
+        logic held = dut.u_regfile.u_coef.g_copy[1].u_ram.read_done;
         dut.u_regfile.u_coef.g_copy[1].u_ram.read_done = ~dut.u_regfile.u_coef.g_copy[1].u_ram.read_done;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       107: begin
+        logic held = dut.u_regfile.u_coef.g_copy[2].u_ram.bist_fail;
         dut.u_regfile.u_coef.g_copy[2].u_ram.bist_fail = ~dut.u_regfile.u_coef.g_copy[2].u_ram.bist_fail;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       108: begin
         logic [31:0] held = dut.u_regfile.u_coef.g_copy[2].u_ram.g_ff.mem[word];
         dut.u_regfile.u_coef.g_copy[2].u_ram.g_ff.mem[word][bit_index] = ~dut.u_regfile.u_coef.g_copy[2].u_ram.g_ff.mem[word][bit_index];
-        return (dut.u_regfile.u_coef.g_copy[2].u_ram.g_ff.mem[word] ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_coef.g_copy[2].u_ram.g_ff.mem[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       109: begin
         logic [31:0] held = dut.u_regfile.u_coef.g_copy[2].u_ram.rdata;
         dut.u_regfile.u_coef.g_copy[2].u_ram.rdata[bit_index] = ~dut.u_regfile.u_coef.g_copy[2].u_ram.rdata[bit_index];
-        return (dut.u_regfile.u_coef.g_copy[2].u_ram.rdata ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_coef.g_copy[2].u_ram.rdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       110: begin
+        logic held = dut.u_regfile.u_coef.g_copy[2].u_ram.read_done;
         dut.u_regfile.u_coef.g_copy[2].u_ram.read_done = ~dut.u_regfile.u_coef.g_copy[2].u_ram.read_done;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       111: begin
+        logic held = dut.u_regfile.u_coef.last_ag;
         dut.u_regfile.u_coef.last_ag = ~dut.u_regfile.u_coef.last_ag;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       112: begin
+        logic held = dut.u_regfile.u_coef.mu_busy;
         dut.u_regfile.u_coef.mu_busy = ~dut.u_regfile.u_coef.mu_busy;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       113: begin
         logic [1:0] held = dut.u_regfile.u_coef.read_owner;
         dut.u_regfile.u_coef.read_owner[bit_index] = ~dut.u_regfile.u_coef.read_owner[bit_index];
-        return (dut.u_regfile.u_coef.read_owner ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_coef.read_owner === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       114: begin
+        logic held = dut.u_regfile.u_coef.read_valid;
         dut.u_regfile.u_coef.read_valid = ~dut.u_regfile.u_coef.read_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       115: begin
+        logic held = dut.u_regfile.u_coef.read_void;
         dut.u_regfile.u_coef.read_void = ~dut.u_regfile.u_coef.read_void;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       116: begin
         logic [31:0] held = dut.u_regfile.u_coef.result_data;
         dut.u_regfile.u_coef.result_data[bit_index] = ~dut.u_regfile.u_coef.result_data[bit_index];
-        return (dut.u_regfile.u_coef.result_data ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_coef.result_data === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       117: begin
+        logic held = dut.u_regfile.u_coef.result_disagree;
         dut.u_regfile.u_coef.result_disagree = ~dut.u_regfile.u_coef.result_disagree;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       118: begin
         logic [1:0] held = dut.u_regfile.u_coef.result_owner;
         dut.u_regfile.u_coef.result_owner[bit_index] = ~dut.u_regfile.u_coef.result_owner[bit_index];
-        return (dut.u_regfile.u_coef.result_owner ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_coef.result_owner === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       119: begin
+        logic held = dut.u_regfile.u_coef.result_valid;
         dut.u_regfile.u_coef.result_valid = ~dut.u_regfile.u_coef.result_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       120: begin
         logic [6:0] held = dut.u_regfile.u_coef.scrub_addr;
         dut.u_regfile.u_coef.scrub_addr[bit_index] = ~dut.u_regfile.u_coef.scrub_addr[bit_index];
-        return (dut.u_regfile.u_coef.scrub_addr ^ held) == (7'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_coef.scrub_addr === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
       121: begin
         logic [31:0] held = dut.u_regfile.u_coef.scrub_data;
         dut.u_regfile.u_coef.scrub_data[bit_index] = ~dut.u_regfile.u_coef.scrub_data[bit_index];
-        return (dut.u_regfile.u_coef.scrub_data ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_coef.scrub_data === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       122: begin
+        logic held = dut.u_regfile.u_coef.scrub_kill;
         dut.u_regfile.u_coef.scrub_kill = ~dut.u_regfile.u_coef.scrub_kill;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       123: begin
         logic [1:0] held = dut.u_regfile.u_coef.scrub_state;
         dut.u_regfile.u_coef.scrub_state[bit_index] = ~dut.u_regfile.u_coef.scrub_state[bit_index];
-        return (dut.u_regfile.u_coef.scrub_state ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_coef.scrub_state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       124: begin
         logic [31:0] held = dut.u_regfile.u_config.g_chan_word[0].u_chan_mask.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.g_chan_word[0].u_chan_mask.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_chan_word[0].u_chan_mask.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_chan_word[0].u_chan_mask.g_copy[0].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_chan_word[0].u_chan_mask.g_copy[0].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       125: begin
         logic [31:0] held = dut.u_regfile.u_config.g_chan_word[0].u_chan_mask.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.g_chan_word[0].u_chan_mask.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_chan_word[0].u_chan_mask.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_chan_word[0].u_chan_mask.g_copy[1].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_chan_word[0].u_chan_mask.g_copy[1].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       126: begin
         logic [31:0] held = dut.u_regfile.u_config.g_chan_word[0].u_chan_mask.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.g_chan_word[0].u_chan_mask.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_chan_word[0].u_chan_mask.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_chan_word[0].u_chan_mask.g_copy[2].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_chan_word[0].u_chan_mask.g_copy[2].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       127: begin
         logic [31:0] held = dut.u_regfile.u_config.g_chan_word[1].u_chan_mask.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.g_chan_word[1].u_chan_mask.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_chan_word[1].u_chan_mask.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_chan_word[1].u_chan_mask.g_copy[0].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_chan_word[1].u_chan_mask.g_copy[0].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       128: begin
         logic [31:0] held = dut.u_regfile.u_config.g_chan_word[1].u_chan_mask.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.g_chan_word[1].u_chan_mask.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_chan_word[1].u_chan_mask.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_chan_word[1].u_chan_mask.g_copy[1].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_chan_word[1].u_chan_mask.g_copy[1].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       129: begin
         logic [31:0] held = dut.u_regfile.u_config.g_chan_word[1].u_chan_mask.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.g_chan_word[1].u_chan_mask.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_chan_word[1].u_chan_mask.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_chan_word[1].u_chan_mask.g_copy[2].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_chan_word[1].u_chan_mask.g_copy[2].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       130: begin
         logic [31:0] held = dut.u_regfile.u_config.g_chan_word[2].u_chan_mask.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.g_chan_word[2].u_chan_mask.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_chan_word[2].u_chan_mask.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_chan_word[2].u_chan_mask.g_copy[0].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_chan_word[2].u_chan_mask.g_copy[0].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       131: begin
         logic [31:0] held = dut.u_regfile.u_config.g_chan_word[2].u_chan_mask.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.g_chan_word[2].u_chan_mask.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_chan_word[2].u_chan_mask.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_chan_word[2].u_chan_mask.g_copy[1].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_chan_word[2].u_chan_mask.g_copy[1].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       132: begin
         logic [31:0] held = dut.u_regfile.u_config.g_chan_word[2].u_chan_mask.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.g_chan_word[2].u_chan_mask.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_chan_word[2].u_chan_mask.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_chan_word[2].u_chan_mask.g_copy[2].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_chan_word[2].u_chan_mask.g_copy[2].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       133: begin
         logic [31:0] held = dut.u_regfile.u_config.g_chan_word[3].u_chan_mask.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.g_chan_word[3].u_chan_mask.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_chan_word[3].u_chan_mask.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_chan_word[3].u_chan_mask.g_copy[0].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_chan_word[3].u_chan_mask.g_copy[0].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       134: begin
         logic [31:0] held = dut.u_regfile.u_config.g_chan_word[3].u_chan_mask.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.g_chan_word[3].u_chan_mask.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_chan_word[3].u_chan_mask.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_chan_word[3].u_chan_mask.g_copy[1].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_chan_word[3].u_chan_mask.g_copy[1].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       135: begin
         logic [31:0] held = dut.u_regfile.u_config.g_chan_word[3].u_chan_mask.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.g_chan_word[3].u_chan_mask.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_chan_word[3].u_chan_mask.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_chan_word[3].u_chan_mask.g_copy[2].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_chan_word[3].u_chan_mask.g_copy[2].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       136: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[0].u_group_mask.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[0].u_group_mask.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[0].u_group_mask.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[0].u_group_mask.g_copy[0].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[0].u_group_mask.g_copy[0].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       137: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[0].u_group_mask.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[0].u_group_mask.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[0].u_group_mask.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[0].u_group_mask.g_copy[1].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[0].u_group_mask.g_copy[1].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       138: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[0].u_group_mask.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[0].u_group_mask.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[0].u_group_mask.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[0].u_group_mask.g_copy[2].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[0].u_group_mask.g_copy[2].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       139: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[10].u_group_mask.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[10].u_group_mask.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[10].u_group_mask.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[10].u_group_mask.g_copy[0].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[10].u_group_mask.g_copy[0].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       140: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[10].u_group_mask.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[10].u_group_mask.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[10].u_group_mask.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[10].u_group_mask.g_copy[1].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[10].u_group_mask.g_copy[1].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       141: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[10].u_group_mask.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[10].u_group_mask.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[10].u_group_mask.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[10].u_group_mask.g_copy[2].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[10].u_group_mask.g_copy[2].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       142: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[11].u_group_mask.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[11].u_group_mask.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[11].u_group_mask.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[11].u_group_mask.g_copy[0].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[11].u_group_mask.g_copy[0].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       143: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[11].u_group_mask.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[11].u_group_mask.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[11].u_group_mask.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[11].u_group_mask.g_copy[1].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[11].u_group_mask.g_copy[1].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       144: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[11].u_group_mask.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[11].u_group_mask.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[11].u_group_mask.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[11].u_group_mask.g_copy[2].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[11].u_group_mask.g_copy[2].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       145: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[12].u_group_mask.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[12].u_group_mask.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[12].u_group_mask.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[12].u_group_mask.g_copy[0].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[12].u_group_mask.g_copy[0].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       146: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[12].u_group_mask.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[12].u_group_mask.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[12].u_group_mask.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[12].u_group_mask.g_copy[1].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[12].u_group_mask.g_copy[1].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       147: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[12].u_group_mask.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[12].u_group_mask.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[12].u_group_mask.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[12].u_group_mask.g_copy[2].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[12].u_group_mask.g_copy[2].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       148: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[13].u_group_mask.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[13].u_group_mask.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[13].u_group_mask.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[13].u_group_mask.g_copy[0].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[13].u_group_mask.g_copy[0].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       149: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[13].u_group_mask.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[13].u_group_mask.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[13].u_group_mask.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[13].u_group_mask.g_copy[1].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[13].u_group_mask.g_copy[1].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       150: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[13].u_group_mask.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[13].u_group_mask.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[13].u_group_mask.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[13].u_group_mask.g_copy[2].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[13].u_group_mask.g_copy[2].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       151: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[14].u_group_mask.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[14].u_group_mask.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[14].u_group_mask.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[14].u_group_mask.g_copy[0].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[14].u_group_mask.g_copy[0].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       152: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[14].u_group_mask.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[14].u_group_mask.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[14].u_group_mask.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[14].u_group_mask.g_copy[1].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[14].u_group_mask.g_copy[1].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       153: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[14].u_group_mask.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[14].u_group_mask.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[14].u_group_mask.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[14].u_group_mask.g_copy[2].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[14].u_group_mask.g_copy[2].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       154: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[15].u_group_mask.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[15].u_group_mask.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[15].u_group_mask.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[15].u_group_mask.g_copy[0].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[15].u_group_mask.g_copy[0].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       155: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[15].u_group_mask.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[15].u_group_mask.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[15].u_group_mask.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[15].u_group_mask.g_copy[1].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[15].u_group_mask.g_copy[1].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       156: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[15].u_group_mask.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[15].u_group_mask.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[15].u_group_mask.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[15].u_group_mask.g_copy[2].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[15].u_group_mask.g_copy[2].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       157: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[1].u_group_mask.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[1].u_group_mask.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[1].u_group_mask.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[1].u_group_mask.g_copy[0].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[1].u_group_mask.g_copy[0].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       158: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[1].u_group_mask.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[1].u_group_mask.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[1].u_group_mask.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[1].u_group_mask.g_copy[1].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[1].u_group_mask.g_copy[1].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       159: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[1].u_group_mask.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[1].u_group_mask.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[1].u_group_mask.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[1].u_group_mask.g_copy[2].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[1].u_group_mask.g_copy[2].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       160: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[2].u_group_mask.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[2].u_group_mask.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[2].u_group_mask.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[2].u_group_mask.g_copy[0].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[2].u_group_mask.g_copy[0].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       161: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[2].u_group_mask.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[2].u_group_mask.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[2].u_group_mask.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[2].u_group_mask.g_copy[1].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[2].u_group_mask.g_copy[1].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       162: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[2].u_group_mask.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[2].u_group_mask.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[2].u_group_mask.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[2].u_group_mask.g_copy[2].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[2].u_group_mask.g_copy[2].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       163: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[3].u_group_mask.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[3].u_group_mask.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[3].u_group_mask.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[3].u_group_mask.g_copy[0].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[3].u_group_mask.g_copy[0].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       164: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[3].u_group_mask.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[3].u_group_mask.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[3].u_group_mask.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[3].u_group_mask.g_copy[1].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[3].u_group_mask.g_copy[1].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       165: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[3].u_group_mask.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[3].u_group_mask.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[3].u_group_mask.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[3].u_group_mask.g_copy[2].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[3].u_group_mask.g_copy[2].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       166: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[4].u_group_mask.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[4].u_group_mask.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[4].u_group_mask.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[4].u_group_mask.g_copy[0].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[4].u_group_mask.g_copy[0].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       167: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[4].u_group_mask.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[4].u_group_mask.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[4].u_group_mask.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[4].u_group_mask.g_copy[1].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[4].u_group_mask.g_copy[1].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       168: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[4].u_group_mask.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[4].u_group_mask.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[4].u_group_mask.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[4].u_group_mask.g_copy[2].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[4].u_group_mask.g_copy[2].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       169: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[5].u_group_mask.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[5].u_group_mask.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[5].u_group_mask.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[5].u_group_mask.g_copy[0].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[5].u_group_mask.g_copy[0].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       170: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[5].u_group_mask.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[5].u_group_mask.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[5].u_group_mask.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[5].u_group_mask.g_copy[1].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[5].u_group_mask.g_copy[1].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       171: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[5].u_group_mask.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[5].u_group_mask.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[5].u_group_mask.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[5].u_group_mask.g_copy[2].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[5].u_group_mask.g_copy[2].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       172: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[6].u_group_mask.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[6].u_group_mask.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[6].u_group_mask.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[6].u_group_mask.g_copy[0].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[6].u_group_mask.g_copy[0].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       173: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[6].u_group_mask.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[6].u_group_mask.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[6].u_group_mask.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[6].u_group_mask.g_copy[1].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[6].u_group_mask.g_copy[1].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       174: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[6].u_group_mask.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[6].u_group_mask.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[6].u_group_mask.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[6].u_group_mask.g_copy[2].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[6].u_group_mask.g_copy[2].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       175: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[7].u_group_mask.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[7].u_group_mask.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[7].u_group_mask.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[7].u_group_mask.g_copy[0].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[7].u_group_mask.g_copy[0].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       176: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[7].u_group_mask.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[7].u_group_mask.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[7].u_group_mask.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[7].u_group_mask.g_copy[1].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[7].u_group_mask.g_copy[1].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       177: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[7].u_group_mask.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[7].u_group_mask.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[7].u_group_mask.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[7].u_group_mask.g_copy[2].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[7].u_group_mask.g_copy[2].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       178: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[8].u_group_mask.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[8].u_group_mask.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[8].u_group_mask.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[8].u_group_mask.g_copy[0].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[8].u_group_mask.g_copy[0].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       179: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[8].u_group_mask.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[8].u_group_mask.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[8].u_group_mask.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[8].u_group_mask.g_copy[1].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[8].u_group_mask.g_copy[1].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       180: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[8].u_group_mask.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[8].u_group_mask.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[8].u_group_mask.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[8].u_group_mask.g_copy[2].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[8].u_group_mask.g_copy[2].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       181: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[9].u_group_mask.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[9].u_group_mask.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[9].u_group_mask.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[9].u_group_mask.g_copy[0].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[9].u_group_mask.g_copy[0].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       182: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[9].u_group_mask.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[9].u_group_mask.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[9].u_group_mask.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[9].u_group_mask.g_copy[1].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[9].u_group_mask.g_copy[1].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       183: begin
         logic [31:0] held = dut.u_regfile.u_config.g_gmask_word[9].u_group_mask.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.g_gmask_word[9].u_group_mask.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_gmask_word[9].u_group_mask.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_gmask_word[9].u_group_mask.g_copy[2].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_gmask_word[9].u_group_mask.g_copy[2].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       184: begin
         logic [23:0] held = dut.u_regfile.u_config.g_port_word[0].u_le_window.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.g_port_word[0].u_le_window.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_port_word[0].u_le_window.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_port_word[0].u_le_window.g_copy[0].u_copy.state ^ held) == (24'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_port_word[0].u_le_window.g_copy[0].u_copy.state === (held ^ (24'(1) << bit_index)) ? 1 : 0;
       end
       185: begin
         logic [23:0] held = dut.u_regfile.u_config.g_port_word[0].u_le_window.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.g_port_word[0].u_le_window.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_port_word[0].u_le_window.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_port_word[0].u_le_window.g_copy[1].u_copy.state ^ held) == (24'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_port_word[0].u_le_window.g_copy[1].u_copy.state === (held ^ (24'(1) << bit_index)) ? 1 : 0;
       end
       186: begin
         logic [23:0] held = dut.u_regfile.u_config.g_port_word[0].u_le_window.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.g_port_word[0].u_le_window.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_port_word[0].u_le_window.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_port_word[0].u_le_window.g_copy[2].u_copy.state ^ held) == (24'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_port_word[0].u_le_window.g_copy[2].u_copy.state === (held ^ (24'(1) << bit_index)) ? 1 : 0;
       end
       187: begin
         logic [23:0] held = dut.u_regfile.u_config.g_port_word[0].u_port_delay.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.g_port_word[0].u_port_delay.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_port_word[0].u_port_delay.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_port_word[0].u_port_delay.g_copy[0].u_copy.state ^ held) == (24'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_port_word[0].u_port_delay.g_copy[0].u_copy.state === (held ^ (24'(1) << bit_index)) ? 1 : 0;
       end
       188: begin
         logic [23:0] held = dut.u_regfile.u_config.g_port_word[0].u_port_delay.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.g_port_word[0].u_port_delay.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_port_word[0].u_port_delay.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_port_word[0].u_port_delay.g_copy[1].u_copy.state ^ held) == (24'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_port_word[0].u_port_delay.g_copy[1].u_copy.state === (held ^ (24'(1) << bit_index)) ? 1 : 0;
       end
       189: begin
         logic [23:0] held = dut.u_regfile.u_config.g_port_word[0].u_port_delay.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.g_port_word[0].u_port_delay.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_port_word[0].u_port_delay.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_port_word[0].u_port_delay.g_copy[2].u_copy.state ^ held) == (24'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_port_word[0].u_port_delay.g_copy[2].u_copy.state === (held ^ (24'(1) << bit_index)) ? 1 : 0;
       end
       190: begin
         logic [23:0] held = dut.u_regfile.u_config.g_port_word[1].u_le_window.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.g_port_word[1].u_le_window.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_port_word[1].u_le_window.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_port_word[1].u_le_window.g_copy[0].u_copy.state ^ held) == (24'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_port_word[1].u_le_window.g_copy[0].u_copy.state === (held ^ (24'(1) << bit_index)) ? 1 : 0;
       end
       191: begin
         logic [23:0] held = dut.u_regfile.u_config.g_port_word[1].u_le_window.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.g_port_word[1].u_le_window.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_port_word[1].u_le_window.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_port_word[1].u_le_window.g_copy[1].u_copy.state ^ held) == (24'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_port_word[1].u_le_window.g_copy[1].u_copy.state === (held ^ (24'(1) << bit_index)) ? 1 : 0;
       end
       192: begin
         logic [23:0] held = dut.u_regfile.u_config.g_port_word[1].u_le_window.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.g_port_word[1].u_le_window.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_port_word[1].u_le_window.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_port_word[1].u_le_window.g_copy[2].u_copy.state ^ held) == (24'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_port_word[1].u_le_window.g_copy[2].u_copy.state === (held ^ (24'(1) << bit_index)) ? 1 : 0;
       end
       193: begin
         logic [23:0] held = dut.u_regfile.u_config.g_port_word[1].u_port_delay.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.g_port_word[1].u_port_delay.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_port_word[1].u_port_delay.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_port_word[1].u_port_delay.g_copy[0].u_copy.state ^ held) == (24'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_port_word[1].u_port_delay.g_copy[0].u_copy.state === (held ^ (24'(1) << bit_index)) ? 1 : 0;
       end
       194: begin
         logic [23:0] held = dut.u_regfile.u_config.g_port_word[1].u_port_delay.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.g_port_word[1].u_port_delay.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_port_word[1].u_port_delay.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_port_word[1].u_port_delay.g_copy[1].u_copy.state ^ held) == (24'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_port_word[1].u_port_delay.g_copy[1].u_copy.state === (held ^ (24'(1) << bit_index)) ? 1 : 0;
       end
       195: begin
         logic [23:0] held = dut.u_regfile.u_config.g_port_word[1].u_port_delay.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.g_port_word[1].u_port_delay.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.g_port_word[1].u_port_delay.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.g_port_word[1].u_port_delay.g_copy[2].u_copy.state ^ held) == (24'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.g_port_word[1].u_port_delay.g_copy[2].u_copy.state === (held ^ (24'(1) << bit_index)) ? 1 : 0;
       end
       196: begin
         logic [7:0] held = dut.u_regfile.u_config.u_afterglow_k.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.u_afterglow_k.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.u_afterglow_k.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.u_afterglow_k.g_copy[0].u_copy.state ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.u_afterglow_k.g_copy[0].u_copy.state === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       197: begin
         logic [7:0] held = dut.u_regfile.u_config.u_afterglow_k.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.u_afterglow_k.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.u_afterglow_k.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.u_afterglow_k.g_copy[1].u_copy.state ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.u_afterglow_k.g_copy[1].u_copy.state === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       198: begin
         logic [7:0] held = dut.u_regfile.u_config.u_afterglow_k.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.u_afterglow_k.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.u_afterglow_k.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.u_afterglow_k.g_copy[2].u_copy.state ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.u_afterglow_k.g_copy[2].u_copy.state === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       199: begin
         logic [11:0] held = dut.u_regfile.u_config.u_bc_offset.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.u_bc_offset.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.u_bc_offset.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.u_bc_offset.g_copy[0].u_copy.state ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.u_bc_offset.g_copy[0].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       200: begin
         logic [11:0] held = dut.u_regfile.u_config.u_bc_offset.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.u_bc_offset.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.u_bc_offset.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.u_bc_offset.g_copy[1].u_copy.state ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.u_bc_offset.g_copy[1].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       201: begin
         logic [11:0] held = dut.u_regfile.u_config.u_bc_offset.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.u_bc_offset.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.u_bc_offset.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.u_bc_offset.g_copy[2].u_copy.state ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.u_bc_offset.g_copy[2].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       202: begin
         logic [31:0] held = dut.u_regfile.u_config.u_group_enable.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.u_group_enable.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.u_group_enable.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.u_group_enable.g_copy[0].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.u_group_enable.g_copy[0].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       203: begin
         logic [31:0] held = dut.u_regfile.u_config.u_group_enable.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.u_group_enable.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.u_group_enable.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.u_group_enable.g_copy[1].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.u_group_enable.g_copy[1].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       204: begin
         logic [31:0] held = dut.u_regfile.u_config.u_group_enable.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.u_group_enable.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.u_group_enable.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.u_group_enable.g_copy[2].u_copy.state ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.u_group_enable.g_copy[2].u_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       205: begin
         logic [3:0] held = dut.u_regfile.u_config.u_nibble_size.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.u_nibble_size.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.u_nibble_size.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.u_nibble_size.g_copy[0].u_copy.state ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.u_nibble_size.g_copy[0].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       206: begin
         logic [3:0] held = dut.u_regfile.u_config.u_nibble_size.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.u_nibble_size.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.u_nibble_size.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.u_nibble_size.g_copy[1].u_copy.state ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.u_nibble_size.g_copy[1].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       207: begin
         logic [3:0] held = dut.u_regfile.u_config.u_nibble_size.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.u_nibble_size.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.u_nibble_size.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.u_nibble_size.g_copy[2].u_copy.state ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.u_nibble_size.g_copy[2].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       208: begin
         logic [12:0] held = dut.u_regfile.u_config.u_orbit_len.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.u_orbit_len.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.u_orbit_len.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.u_orbit_len.g_copy[0].u_copy.state ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.u_orbit_len.g_copy[0].u_copy.state === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       209: begin
         logic [12:0] held = dut.u_regfile.u_config.u_orbit_len.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.u_orbit_len.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.u_orbit_len.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.u_orbit_len.g_copy[1].u_copy.state ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.u_orbit_len.g_copy[1].u_copy.state === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       210: begin
         logic [12:0] held = dut.u_regfile.u_config.u_orbit_len.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.u_orbit_len.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.u_orbit_len.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.u_orbit_len.g_copy[2].u_copy.state ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.u_orbit_len.g_copy[2].u_copy.state === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       211: begin
+        logic held = dut.u_regfile.u_config.u_run_enable.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.u_run_enable.g_copy[0].u_copy.state = ~dut.u_regfile.u_config.u_run_enable.g_copy[0].u_copy.state;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       212: begin
+        logic held = dut.u_regfile.u_config.u_run_enable.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.u_run_enable.g_copy[1].u_copy.state = ~dut.u_regfile.u_config.u_run_enable.g_copy[1].u_copy.state;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       213: begin
+        logic held = dut.u_regfile.u_config.u_run_enable.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.u_run_enable.g_copy[2].u_copy.state = ~dut.u_regfile.u_config.u_run_enable.g_copy[2].u_copy.state;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       214: begin
         logic [17:0] held = dut.u_regfile.u_config.u_stray.g_copy[0].u_copy.state;
         dut.u_regfile.u_config.u_stray.g_copy[0].u_copy.state[bit_index] = ~dut.u_regfile.u_config.u_stray.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.u_stray.g_copy[0].u_copy.state ^ held) == (18'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.u_stray.g_copy[0].u_copy.state === (held ^ (18'(1) << bit_index)) ? 1 : 0;
       end
       215: begin
         logic [17:0] held = dut.u_regfile.u_config.u_stray.g_copy[1].u_copy.state;
         dut.u_regfile.u_config.u_stray.g_copy[1].u_copy.state[bit_index] = ~dut.u_regfile.u_config.u_stray.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.u_stray.g_copy[1].u_copy.state ^ held) == (18'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.u_stray.g_copy[1].u_copy.state === (held ^ (18'(1) << bit_index)) ? 1 : 0;
       end
       216: begin
         logic [17:0] held = dut.u_regfile.u_config.u_stray.g_copy[2].u_copy.state;
         dut.u_regfile.u_config.u_stray.g_copy[2].u_copy.state[bit_index] = ~dut.u_regfile.u_config.u_stray.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_regfile.u_config.u_stray.g_copy[2].u_copy.state ^ held) == (18'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.u_config.u_stray.g_copy[2].u_copy.state === (held ^ (18'(1) << bit_index)) ? 1 : 0;
       end
       217: begin
         logic [31:0] held = dut.u_regfile.wdata_q;
         dut.u_regfile.wdata_q[bit_index] = ~dut.u_regfile.wdata_q[bit_index];
-        return (dut.u_regfile.wdata_q ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_regfile.wdata_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       218: begin
+        logic held = dut.u_regfile.wr_q;
         dut.u_regfile.wr_q = ~dut.u_regfile.wr_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
 `endif
 `ifdef ULM_UPSET_PORT_RX_KEPT
       219: begin
         logic [31:0] held = dut.err_prx.ev.a;
         dut.err_prx.ev.a[bit_index] = ~dut.err_prx.ev.a[bit_index];
-        return (dut.err_prx.ev.a ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.err_prx.ev.a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       220: begin
         logic [31:0] held = dut.err_prx.ev.b;
         dut.err_prx.ev.b[bit_index] = ~dut.err_prx.ev.b[bit_index];
-        return (dut.err_prx.ev.b ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.err_prx.ev.b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       221: begin
         logic [4:0] held = dut.err_prx.ev.code;
         dut.err_prx.ev.code[bit_index] = ~dut.err_prx.ev.code[bit_index];
-        return (dut.err_prx.ev.code ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.err_prx.ev.code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       222: begin
         logic [1:0] held = dut.err_prx.ev.tag;
         dut.err_prx.ev.tag[bit_index] = ~dut.err_prx.ev.tag[bit_index];
-        return (dut.err_prx.ev.tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.err_prx.ev.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       223: begin
+        logic held = dut.err_prx.valid;
         dut.err_prx.valid = ~dut.err_prx.valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       224: begin
         logic [11:0] held = dut.pdat.ctx.bunch;
         dut.pdat.ctx.bunch[bit_index] = ~dut.pdat.ctx.bunch[bit_index];
-        return (dut.pdat.ctx.bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.pdat.ctx.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       225: begin
+        logic held = dut.pdat.ctx.discard;
         dut.pdat.ctx.discard = ~dut.pdat.ctx.discard;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       226: begin
+        logic held = dut.pdat.ctx.nib_bad;
         dut.pdat.ctx.nib_bad = ~dut.pdat.ctx.nib_bad;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       227: begin
         logic [31:0] held = dut.pdat.ctx.orbit;
         dut.pdat.ctx.orbit[bit_index] = ~dut.pdat.ctx.orbit[bit_index];
-        return (dut.pdat.ctx.orbit ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.pdat.ctx.orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       228: begin
+        logic held = dut.pdat.ctx.restart;
         dut.pdat.ctx.restart = ~dut.pdat.ctx.restart;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       229: begin
+        logic held = dut.pdat.ctx.run;
         dut.pdat.ctx.run = ~dut.pdat.ctx.run;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       230: begin
         logic [1:0] held = dut.pdat.ctx.tag;
         dut.pdat.ctx.tag[bit_index] = ~dut.pdat.ctx.tag[bit_index];
-        return (dut.pdat.ctx.tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.pdat.ctx.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       231: begin
         logic [7:0] held = dut.pdat.edge_clear;
         dut.pdat.edge_clear[bit_index] = ~dut.pdat.edge_clear[bit_index];
-        return (dut.pdat.edge_clear ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.pdat.edge_clear === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       232: begin
         logic [127:0] held = dut.pdat.hits[word];
         dut.pdat.hits[word][bit_index] = ~dut.pdat.hits[word][bit_index];
-        return (dut.pdat.hits[word] ^ held) == (128'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.pdat.hits[word] === (held ^ (128'(1) << bit_index)) ? 1 : 0;
       end
       233: begin
         logic [7:0] held = dut.pdat.port_err;
         dut.pdat.port_err[bit_index] = ~dut.pdat.port_err[bit_index];
-        return (dut.pdat.port_err ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.pdat.port_err === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       234: begin
+        logic held = dut.pdat.valid;
         dut.pdat.valid = ~dut.pdat.valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       235: begin
         logic [11:0] held = dut.u_port_rx.ctx_q.bunch;
         dut.u_port_rx.ctx_q.bunch[bit_index] = ~dut.u_port_rx.ctx_q.bunch[bit_index];
-        return (dut.u_port_rx.ctx_q.bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.ctx_q.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       236: begin
+        logic held = dut.u_port_rx.ctx_q.discard;
         dut.u_port_rx.ctx_q.discard = ~dut.u_port_rx.ctx_q.discard;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       237: begin
+        logic held = dut.u_port_rx.ctx_q.nib_bad;
         dut.u_port_rx.ctx_q.nib_bad = ~dut.u_port_rx.ctx_q.nib_bad;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       238: begin
         logic [31:0] held = dut.u_port_rx.ctx_q.orbit;
         dut.u_port_rx.ctx_q.orbit[bit_index] = ~dut.u_port_rx.ctx_q.orbit[bit_index];
-        return (dut.u_port_rx.ctx_q.orbit ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.ctx_q.orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       239: begin
+        logic held = dut.u_port_rx.ctx_q.restart;
         dut.u_port_rx.ctx_q.restart = ~dut.u_port_rx.ctx_q.restart;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       240: begin
+        logic held = dut.u_port_rx.ctx_q.run;
         dut.u_port_rx.ctx_q.run = ~dut.u_port_rx.ctx_q.run;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       241: begin
         logic [1:0] held = dut.u_port_rx.ctx_q.tag;
         dut.u_port_rx.ctx_q.tag[bit_index] = ~dut.u_port_rx.ctx_q.tag[bit_index];
-        return (dut.u_port_rx.ctx_q.tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.ctx_q.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       242: begin
         logic [7:0] held = dut.u_port_rx.delay_changed;
         dut.u_port_rx.delay_changed[bit_index] = ~dut.u_port_rx.delay_changed[bit_index];
-        return (dut.u_port_rx.delay_changed ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.delay_changed === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       243: begin
         logic [5:0] held = dut.u_port_rx.delay_q[word];
         dut.u_port_rx.delay_q[word][bit_index] = ~dut.u_port_rx.delay_q[word][bit_index];
-        return (dut.u_port_rx.delay_q[word] ^ held) == (6'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.delay_q[word] === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
       244: begin
         logic [5:0] held = dut.u_port_rx.fill_count[word];
         dut.u_port_rx.fill_count[word][bit_index] = ~dut.u_port_rx.fill_count[word][bit_index];
-        return (dut.u_port_rx.fill_count[word] ^ held) == (6'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.fill_count[word] === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
       245: begin
+        logic held = dut.u_port_rx.g_line[0].u_line.bist_fail;
         dut.u_port_rx.g_line[0].u_line.bist_fail = ~dut.u_port_rx.g_line[0].u_line.bist_fail;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       246: begin
+        logic held = dut.u_port_rx.g_line[0].u_line.read_done;
         dut.u_port_rx.g_line[0].u_line.read_done = ~dut.u_port_rx.g_line[0].u_line.read_done;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       247: begin
+        logic held = dut.u_port_rx.g_line[1].u_line.bist_fail;
         dut.u_port_rx.g_line[1].u_line.bist_fail = ~dut.u_port_rx.g_line[1].u_line.bist_fail;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       248: begin
+        logic held = dut.u_port_rx.g_line[1].u_line.read_done;
         dut.u_port_rx.g_line[1].u_line.read_done = ~dut.u_port_rx.g_line[1].u_line.read_done;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       249: begin
+        logic held = dut.u_port_rx.g_line[2].u_line.bist_fail;
         dut.u_port_rx.g_line[2].u_line.bist_fail = ~dut.u_port_rx.g_line[2].u_line.bist_fail;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       250: begin
+        logic held = dut.u_port_rx.g_line[2].u_line.read_done;
         dut.u_port_rx.g_line[2].u_line.read_done = ~dut.u_port_rx.g_line[2].u_line.read_done;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       251: begin
+        logic held = dut.u_port_rx.g_line[3].u_line.bist_fail;
         dut.u_port_rx.g_line[3].u_line.bist_fail = ~dut.u_port_rx.g_line[3].u_line.bist_fail;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       252: begin
+        logic held = dut.u_port_rx.g_line[3].u_line.read_done;
         dut.u_port_rx.g_line[3].u_line.read_done = ~dut.u_port_rx.g_line[3].u_line.read_done;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       253: begin
+        logic held = dut.u_port_rx.g_line[4].u_line.bist_fail;
         dut.u_port_rx.g_line[4].u_line.bist_fail = ~dut.u_port_rx.g_line[4].u_line.bist_fail;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       254: begin
+        logic held = dut.u_port_rx.g_line[4].u_line.read_done;
         dut.u_port_rx.g_line[4].u_line.read_done = ~dut.u_port_rx.g_line[4].u_line.read_done;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       255: begin
+        logic held = dut.u_port_rx.g_line[5].u_line.bist_fail;
         dut.u_port_rx.g_line[5].u_line.bist_fail = ~dut.u_port_rx.g_line[5].u_line.bist_fail;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       256: begin
+        logic held = dut.u_port_rx.g_line[5].u_line.read_done;
         dut.u_port_rx.g_line[5].u_line.read_done = ~dut.u_port_rx.g_line[5].u_line.read_done;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       257: begin
+        logic held = dut.u_port_rx.g_line[6].u_line.bist_fail;
         dut.u_port_rx.g_line[6].u_line.bist_fail = ~dut.u_port_rx.g_line[6].u_line.bist_fail;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       258: begin
+        logic held = dut.u_port_rx.g_line[6].u_line.read_done;
         dut.u_port_rx.g_line[6].u_line.read_done = ~dut.u_port_rx.g_line[6].u_line.read_done;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       259: begin
+        logic held = dut.u_port_rx.g_line[7].u_line.bist_fail;
         dut.u_port_rx.g_line[7].u_line.bist_fail = ~dut.u_port_rx.g_line[7].u_line.bist_fail;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       260: begin
+        logic held = dut.u_port_rx.g_line[7].u_line.read_done;
         dut.u_port_rx.g_line[7].u_line.read_done = ~dut.u_port_rx.g_line[7].u_line.read_done;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       261: begin
         logic [127:0] held = dut.u_port_rx.hits_q[word];
         dut.u_port_rx.hits_q[word][bit_index] = ~dut.u_port_rx.hits_q[word][bit_index];
-        return (dut.u_port_rx.hits_q[word] ^ held) == (128'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.hits_q[word] === (held ^ (128'(1) << bit_index)) ? 1 : 0;
       end
       262: begin
         logic [7:0] held = dut.u_port_rx.in_error;
         dut.u_port_rx.in_error[bit_index] = ~dut.u_port_rx.in_error[bit_index];
-        return (dut.u_port_rx.in_error ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.in_error === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       263: begin
         logic [127:0] held = dut.u_port_rx.line_in[0].hits;
         dut.u_port_rx.line_in[0].hits[bit_index] = ~dut.u_port_rx.line_in[0].hits[bit_index];
-        return (dut.u_port_rx.line_in[0].hits ^ held) == (128'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.line_in[0].hits === (held ^ (128'(1) << bit_index)) ? 1 : 0;
       end
       264: begin
+        logic held = dut.u_port_rx.line_in[0].parity;
         dut.u_port_rx.line_in[0].parity = ~dut.u_port_rx.line_in[0].parity;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       265: begin
         logic [11:0] held = dut.u_port_rx.line_in[0].tag;
         dut.u_port_rx.line_in[0].tag[bit_index] = ~dut.u_port_rx.line_in[0].tag[bit_index];
-        return (dut.u_port_rx.line_in[0].tag ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.line_in[0].tag === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       266: begin
         logic [127:0] held = dut.u_port_rx.line_in[1].hits;
         dut.u_port_rx.line_in[1].hits[bit_index] = ~dut.u_port_rx.line_in[1].hits[bit_index];
-        return (dut.u_port_rx.line_in[1].hits ^ held) == (128'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.line_in[1].hits === (held ^ (128'(1) << bit_index)) ? 1 : 0;
       end
       267: begin
+        logic held = dut.u_port_rx.line_in[1].parity;
         dut.u_port_rx.line_in[1].parity = ~dut.u_port_rx.line_in[1].parity;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       268: begin
         logic [11:0] held = dut.u_port_rx.line_in[1].tag;
         dut.u_port_rx.line_in[1].tag[bit_index] = ~dut.u_port_rx.line_in[1].tag[bit_index];
-        return (dut.u_port_rx.line_in[1].tag ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.line_in[1].tag === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       269: begin
         logic [127:0] held = dut.u_port_rx.line_in[2].hits;
         dut.u_port_rx.line_in[2].hits[bit_index] = ~dut.u_port_rx.line_in[2].hits[bit_index];
-        return (dut.u_port_rx.line_in[2].hits ^ held) == (128'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.line_in[2].hits === (held ^ (128'(1) << bit_index)) ? 1 : 0;
       end
       270: begin
+        logic held = dut.u_port_rx.line_in[2].parity;
         dut.u_port_rx.line_in[2].parity = ~dut.u_port_rx.line_in[2].parity;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       271: begin
         logic [11:0] held = dut.u_port_rx.line_in[2].tag;
         dut.u_port_rx.line_in[2].tag[bit_index] = ~dut.u_port_rx.line_in[2].tag[bit_index];
-        return (dut.u_port_rx.line_in[2].tag ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.line_in[2].tag === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       272: begin
         logic [127:0] held = dut.u_port_rx.line_in[3].hits;
         dut.u_port_rx.line_in[3].hits[bit_index] = ~dut.u_port_rx.line_in[3].hits[bit_index];
-        return (dut.u_port_rx.line_in[3].hits ^ held) == (128'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.line_in[3].hits === (held ^ (128'(1) << bit_index)) ? 1 : 0;
       end
       273: begin
+        logic held = dut.u_port_rx.line_in[3].parity;
         dut.u_port_rx.line_in[3].parity = ~dut.u_port_rx.line_in[3].parity;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       274: begin
         logic [11:0] held = dut.u_port_rx.line_in[3].tag;
         dut.u_port_rx.line_in[3].tag[bit_index] = ~dut.u_port_rx.line_in[3].tag[bit_index];
-        return (dut.u_port_rx.line_in[3].tag ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.line_in[3].tag === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       275: begin
         logic [127:0] held = dut.u_port_rx.line_in[4].hits;
         dut.u_port_rx.line_in[4].hits[bit_index] = ~dut.u_port_rx.line_in[4].hits[bit_index];
-        return (dut.u_port_rx.line_in[4].hits ^ held) == (128'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.line_in[4].hits === (held ^ (128'(1) << bit_index)) ? 1 : 0;
       end
       276: begin
+        logic held = dut.u_port_rx.line_in[4].parity;
         dut.u_port_rx.line_in[4].parity = ~dut.u_port_rx.line_in[4].parity;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       277: begin
         logic [11:0] held = dut.u_port_rx.line_in[4].tag;
         dut.u_port_rx.line_in[4].tag[bit_index] = ~dut.u_port_rx.line_in[4].tag[bit_index];
-        return (dut.u_port_rx.line_in[4].tag ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.line_in[4].tag === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       278: begin
         logic [127:0] held = dut.u_port_rx.line_in[5].hits;
         dut.u_port_rx.line_in[5].hits[bit_index] = ~dut.u_port_rx.line_in[5].hits[bit_index];
-        return (dut.u_port_rx.line_in[5].hits ^ held) == (128'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.line_in[5].hits === (held ^ (128'(1) << bit_index)) ? 1 : 0;
       end
       279: begin
+        logic held = dut.u_port_rx.line_in[5].parity;
         dut.u_port_rx.line_in[5].parity = ~dut.u_port_rx.line_in[5].parity;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       280: begin
         logic [11:0] held = dut.u_port_rx.line_in[5].tag;
         dut.u_port_rx.line_in[5].tag[bit_index] = ~dut.u_port_rx.line_in[5].tag[bit_index];
-        return (dut.u_port_rx.line_in[5].tag ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.line_in[5].tag === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       281: begin
         logic [127:0] held = dut.u_port_rx.line_in[6].hits;
         dut.u_port_rx.line_in[6].hits[bit_index] = ~dut.u_port_rx.line_in[6].hits[bit_index];
-        return (dut.u_port_rx.line_in[6].hits ^ held) == (128'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.line_in[6].hits === (held ^ (128'(1) << bit_index)) ? 1 : 0;
       end
       282: begin
+        logic held = dut.u_port_rx.line_in[6].parity;
         dut.u_port_rx.line_in[6].parity = ~dut.u_port_rx.line_in[6].parity;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       283: begin
         logic [11:0] held = dut.u_port_rx.line_in[6].tag;
         dut.u_port_rx.line_in[6].tag[bit_index] = ~dut.u_port_rx.line_in[6].tag[bit_index];
-        return (dut.u_port_rx.line_in[6].tag ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.line_in[6].tag === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       284: begin
         logic [127:0] held = dut.u_port_rx.line_in[7].hits;
         dut.u_port_rx.line_in[7].hits[bit_index] = ~dut.u_port_rx.line_in[7].hits[bit_index];
-        return (dut.u_port_rx.line_in[7].hits ^ held) == (128'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.line_in[7].hits === (held ^ (128'(1) << bit_index)) ? 1 : 0;
       end
       285: begin
+        logic held = dut.u_port_rx.line_in[7].parity;
         dut.u_port_rx.line_in[7].parity = ~dut.u_port_rx.line_in[7].parity;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       286: begin
         logic [11:0] held = dut.u_port_rx.line_in[7].tag;
         dut.u_port_rx.line_in[7].tag[bit_index] = ~dut.u_port_rx.line_in[7].tag[bit_index];
-        return (dut.u_port_rx.line_in[7].tag ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.line_in[7].tag === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       287: begin
         logic [7:0] held = dut.u_port_rx.parity_bad_q;
         dut.u_port_rx.parity_bad_q[bit_index] = ~dut.u_port_rx.parity_bad_q[bit_index];
-        return (dut.u_port_rx.parity_bad_q ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.parity_bad_q === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       288: begin
+        logic held = dut.u_port_rx.primed;
         dut.u_port_rx.primed = ~dut.u_port_rx.primed;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       289: begin
         logic [7:0] held = dut.u_port_rx.refilled_q;
         dut.u_port_rx.refilled_q[bit_index] = ~dut.u_port_rx.refilled_q[bit_index];
-        return (dut.u_port_rx.refilled_q ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.refilled_q === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       290: begin
+        logic held = dut.u_port_rx.run_last;
         dut.u_port_rx.run_last = ~dut.u_port_rx.run_last;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       291: begin
         logic [3:0] held = dut.u_port_rx.stage;
         dut.u_port_rx.stage[bit_index] = ~dut.u_port_rx.stage[bit_index];
-        return (dut.u_port_rx.stage ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.stage === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       292: begin
         logic [7:0] held = dut.u_port_rx.tag_bad_q;
         dut.u_port_rx.tag_bad_q[bit_index] = ~dut.u_port_rx.tag_bad_q[bit_index];
-        return (dut.u_port_rx.tag_bad_q ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.tag_bad_q === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       293: begin
+        logic held = dut.u_port_rx.tag_event_pending;
         dut.u_port_rx.tag_event_pending = ~dut.u_port_rx.tag_event_pending;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       294: begin
         logic [31:0] held = dut.u_port_rx.tag_event_q.a;
         dut.u_port_rx.tag_event_q.a[bit_index] = ~dut.u_port_rx.tag_event_q.a[bit_index];
-        return (dut.u_port_rx.tag_event_q.a ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.tag_event_q.a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       295: begin
         logic [31:0] held = dut.u_port_rx.tag_event_q.b;
         dut.u_port_rx.tag_event_q.b[bit_index] = ~dut.u_port_rx.tag_event_q.b[bit_index];
-        return (dut.u_port_rx.tag_event_q.b ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.tag_event_q.b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       296: begin
         logic [4:0] held = dut.u_port_rx.tag_event_q.code;
         dut.u_port_rx.tag_event_q.code[bit_index] = ~dut.u_port_rx.tag_event_q.code[bit_index];
-        return (dut.u_port_rx.tag_event_q.code ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.tag_event_q.code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       297: begin
         logic [1:0] held = dut.u_port_rx.tag_event_q.tag;
         dut.u_port_rx.tag_event_q.tag[bit_index] = ~dut.u_port_rx.tag_event_q.tag[bit_index];
-        return (dut.u_port_rx.tag_event_q.tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.tag_event_q.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       298: begin
         logic [5:0] held = dut.u_port_rx.write_ptr;
         dut.u_port_rx.write_ptr[bit_index] = ~dut.u_port_rx.write_ptr[bit_index];
-        return (dut.u_port_rx.write_ptr ^ held) == (6'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_port_rx.write_ptr === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
 `endif
 `ifdef ULM_UPSET_GROUP_REDUCE_KEPT
       299: begin
         logic [11:0] held = dut.grp.ctx.bunch;
         dut.grp.ctx.bunch[bit_index] = ~dut.grp.ctx.bunch[bit_index];
-        return (dut.grp.ctx.bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.grp.ctx.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       300: begin
+        logic held = dut.grp.ctx.discard;
         dut.grp.ctx.discard = ~dut.grp.ctx.discard;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       301: begin
+        logic held = dut.grp.ctx.nib_bad;
         dut.grp.ctx.nib_bad = ~dut.grp.ctx.nib_bad;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       302: begin
         logic [31:0] held = dut.grp.ctx.orbit;
         dut.grp.ctx.orbit[bit_index] = ~dut.grp.ctx.orbit[bit_index];
-        return (dut.grp.ctx.orbit ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.grp.ctx.orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       303: begin
+        logic held = dut.grp.ctx.restart;
         dut.grp.ctx.restart = ~dut.grp.ctx.restart;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       304: begin
+        logic held = dut.grp.ctx.run;
         dut.grp.ctx.run = ~dut.grp.ctx.run;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       305: begin
         logic [1:0] held = dut.grp.ctx.tag;
         dut.grp.ctx.tag[bit_index] = ~dut.grp.ctx.tag[bit_index];
-        return (dut.grp.ctx.tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.grp.ctx.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       306: begin
         logic [4:0] held = dut.grp.hits[word];
         dut.grp.hits[word][bit_index] = ~dut.grp.hits[word][bit_index];
-        return (dut.grp.hits[word] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.grp.hits[word] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       307: begin
         logic [7:0] held = dut.grp.port_err;
         dut.grp.port_err[bit_index] = ~dut.grp.port_err[bit_index];
-        return (dut.grp.port_err ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.grp.port_err === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       308: begin
+        logic held = dut.grp.valid;
         dut.grp.valid = ~dut.grp.valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       309: begin
         logic [31:0] held = dut.grp.zero;
         dut.grp.zero[bit_index] = ~dut.grp.zero[bit_index];
-        return (dut.grp.zero ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.grp.zero === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       310: begin
         logic [11:0] held = dut.u_group_reduce.edge_ctx.bunch;
         dut.u_group_reduce.edge_ctx.bunch[bit_index] = ~dut.u_group_reduce.edge_ctx.bunch[bit_index];
-        return (dut.u_group_reduce.edge_ctx.bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_group_reduce.edge_ctx.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       311: begin
+        logic held = dut.u_group_reduce.edge_ctx.discard;
         dut.u_group_reduce.edge_ctx.discard = ~dut.u_group_reduce.edge_ctx.discard;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       312: begin
+        logic held = dut.u_group_reduce.edge_ctx.nib_bad;
         dut.u_group_reduce.edge_ctx.nib_bad = ~dut.u_group_reduce.edge_ctx.nib_bad;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       313: begin
         logic [31:0] held = dut.u_group_reduce.edge_ctx.orbit;
         dut.u_group_reduce.edge_ctx.orbit[bit_index] = ~dut.u_group_reduce.edge_ctx.orbit[bit_index];
-        return (dut.u_group_reduce.edge_ctx.orbit ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_group_reduce.edge_ctx.orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       314: begin
+        logic held = dut.u_group_reduce.edge_ctx.restart;
         dut.u_group_reduce.edge_ctx.restart = ~dut.u_group_reduce.edge_ctx.restart;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       315: begin
+        logic held = dut.u_group_reduce.edge_ctx.run;
         dut.u_group_reduce.edge_ctx.run = ~dut.u_group_reduce.edge_ctx.run;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       316: begin
         logic [1:0] held = dut.u_group_reduce.edge_ctx.tag;
         dut.u_group_reduce.edge_ctx.tag[bit_index] = ~dut.u_group_reduce.edge_ctx.tag[bit_index];
-        return (dut.u_group_reduce.edge_ctx.tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_group_reduce.edge_ctx.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       317: begin
         logic [15:0] held = dut.u_group_reduce.edge_hit[word];
         dut.u_group_reduce.edge_hit[word][bit_index] = ~dut.u_group_reduce.edge_hit[word][bit_index];
-        return (dut.u_group_reduce.edge_hit[word] ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_group_reduce.edge_hit[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       318: begin
         logic [7:0] held = dut.u_group_reduce.edge_port_err;
         dut.u_group_reduce.edge_port_err[bit_index] = ~dut.u_group_reduce.edge_port_err[bit_index];
-        return (dut.u_group_reduce.edge_port_err ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_group_reduce.edge_port_err === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       319: begin
+        logic held = dut.u_group_reduce.edge_valid;
         dut.u_group_reduce.edge_valid = ~dut.u_group_reduce.edge_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       320: begin
         logic [15:0] held = dut.u_group_reduce.last_bin[word];
         dut.u_group_reduce.last_bin[word][bit_index] = ~dut.u_group_reduce.last_bin[word][bit_index];
-        return (dut.u_group_reduce.last_bin[word] ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_group_reduce.last_bin[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
 `endif
 `ifdef ULM_UPSET_HIST_ACC_KEPT
       321: begin
         logic [11:0] held = dut.u_hist_acc.act.bunch;
         dut.u_hist_acc.act.bunch[bit_index] = ~dut.u_hist_acc.act.bunch[bit_index];
-        return (dut.u_hist_acc.act.bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       322: begin
+        logic held = dut.u_hist_acc.act.discard;
         dut.u_hist_acc.act.discard = ~dut.u_hist_acc.act.discard;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       323: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[0][0];
         dut.u_hist_acc.act.hits[0][0][bit_index] = ~dut.u_hist_acc.act.hits[0][0][bit_index];
-        return (dut.u_hist_acc.act.hits[0][0] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[0][0] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       324: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[0][1];
         dut.u_hist_acc.act.hits[0][1][bit_index] = ~dut.u_hist_acc.act.hits[0][1][bit_index];
-        return (dut.u_hist_acc.act.hits[0][1] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[0][1] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       325: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[0][2];
         dut.u_hist_acc.act.hits[0][2][bit_index] = ~dut.u_hist_acc.act.hits[0][2][bit_index];
-        return (dut.u_hist_acc.act.hits[0][2] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[0][2] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       326: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[0][3];
         dut.u_hist_acc.act.hits[0][3][bit_index] = ~dut.u_hist_acc.act.hits[0][3][bit_index];
-        return (dut.u_hist_acc.act.hits[0][3] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[0][3] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       327: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[1][0];
         dut.u_hist_acc.act.hits[1][0][bit_index] = ~dut.u_hist_acc.act.hits[1][0][bit_index];
-        return (dut.u_hist_acc.act.hits[1][0] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[1][0] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       328: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[1][1];
         dut.u_hist_acc.act.hits[1][1][bit_index] = ~dut.u_hist_acc.act.hits[1][1][bit_index];
-        return (dut.u_hist_acc.act.hits[1][1] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[1][1] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       329: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[1][2];
         dut.u_hist_acc.act.hits[1][2][bit_index] = ~dut.u_hist_acc.act.hits[1][2][bit_index];
-        return (dut.u_hist_acc.act.hits[1][2] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[1][2] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       330: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[1][3];
         dut.u_hist_acc.act.hits[1][3][bit_index] = ~dut.u_hist_acc.act.hits[1][3][bit_index];
-        return (dut.u_hist_acc.act.hits[1][3] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[1][3] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       331: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[2][0];
         dut.u_hist_acc.act.hits[2][0][bit_index] = ~dut.u_hist_acc.act.hits[2][0][bit_index];
-        return (dut.u_hist_acc.act.hits[2][0] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[2][0] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       332: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[2][1];
         dut.u_hist_acc.act.hits[2][1][bit_index] = ~dut.u_hist_acc.act.hits[2][1][bit_index];
-        return (dut.u_hist_acc.act.hits[2][1] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[2][1] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       333: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[2][2];
         dut.u_hist_acc.act.hits[2][2][bit_index] = ~dut.u_hist_acc.act.hits[2][2][bit_index];
-        return (dut.u_hist_acc.act.hits[2][2] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[2][2] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       334: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[2][3];
         dut.u_hist_acc.act.hits[2][3][bit_index] = ~dut.u_hist_acc.act.hits[2][3][bit_index];
-        return (dut.u_hist_acc.act.hits[2][3] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[2][3] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       335: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[3][0];
         dut.u_hist_acc.act.hits[3][0][bit_index] = ~dut.u_hist_acc.act.hits[3][0][bit_index];
-        return (dut.u_hist_acc.act.hits[3][0] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[3][0] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       336: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[3][1];
         dut.u_hist_acc.act.hits[3][1][bit_index] = ~dut.u_hist_acc.act.hits[3][1][bit_index];
-        return (dut.u_hist_acc.act.hits[3][1] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[3][1] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       337: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[3][2];
         dut.u_hist_acc.act.hits[3][2][bit_index] = ~dut.u_hist_acc.act.hits[3][2][bit_index];
-        return (dut.u_hist_acc.act.hits[3][2] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[3][2] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       338: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[3][3];
         dut.u_hist_acc.act.hits[3][3][bit_index] = ~dut.u_hist_acc.act.hits[3][3][bit_index];
-        return (dut.u_hist_acc.act.hits[3][3] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[3][3] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       339: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[4][0];
         dut.u_hist_acc.act.hits[4][0][bit_index] = ~dut.u_hist_acc.act.hits[4][0][bit_index];
-        return (dut.u_hist_acc.act.hits[4][0] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[4][0] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       340: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[4][1];
         dut.u_hist_acc.act.hits[4][1][bit_index] = ~dut.u_hist_acc.act.hits[4][1][bit_index];
-        return (dut.u_hist_acc.act.hits[4][1] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[4][1] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       341: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[4][2];
         dut.u_hist_acc.act.hits[4][2][bit_index] = ~dut.u_hist_acc.act.hits[4][2][bit_index];
-        return (dut.u_hist_acc.act.hits[4][2] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[4][2] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       342: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[4][3];
         dut.u_hist_acc.act.hits[4][3][bit_index] = ~dut.u_hist_acc.act.hits[4][3][bit_index];
-        return (dut.u_hist_acc.act.hits[4][3] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[4][3] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       343: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[5][0];
         dut.u_hist_acc.act.hits[5][0][bit_index] = ~dut.u_hist_acc.act.hits[5][0][bit_index];
-        return (dut.u_hist_acc.act.hits[5][0] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[5][0] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       344: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[5][1];
         dut.u_hist_acc.act.hits[5][1][bit_index] = ~dut.u_hist_acc.act.hits[5][1][bit_index];
-        return (dut.u_hist_acc.act.hits[5][1] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[5][1] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       345: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[5][2];
         dut.u_hist_acc.act.hits[5][2][bit_index] = ~dut.u_hist_acc.act.hits[5][2][bit_index];
-        return (dut.u_hist_acc.act.hits[5][2] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[5][2] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       346: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[5][3];
         dut.u_hist_acc.act.hits[5][3][bit_index] = ~dut.u_hist_acc.act.hits[5][3][bit_index];
-        return (dut.u_hist_acc.act.hits[5][3] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[5][3] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       347: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[6][0];
         dut.u_hist_acc.act.hits[6][0][bit_index] = ~dut.u_hist_acc.act.hits[6][0][bit_index];
-        return (dut.u_hist_acc.act.hits[6][0] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[6][0] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       348: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[6][1];
         dut.u_hist_acc.act.hits[6][1][bit_index] = ~dut.u_hist_acc.act.hits[6][1][bit_index];
-        return (dut.u_hist_acc.act.hits[6][1] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[6][1] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       349: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[6][2];
         dut.u_hist_acc.act.hits[6][2][bit_index] = ~dut.u_hist_acc.act.hits[6][2][bit_index];
-        return (dut.u_hist_acc.act.hits[6][2] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[6][2] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       350: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[6][3];
         dut.u_hist_acc.act.hits[6][3][bit_index] = ~dut.u_hist_acc.act.hits[6][3][bit_index];
-        return (dut.u_hist_acc.act.hits[6][3] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[6][3] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       351: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[7][0];
         dut.u_hist_acc.act.hits[7][0][bit_index] = ~dut.u_hist_acc.act.hits[7][0][bit_index];
-        return (dut.u_hist_acc.act.hits[7][0] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[7][0] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       352: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[7][1];
         dut.u_hist_acc.act.hits[7][1][bit_index] = ~dut.u_hist_acc.act.hits[7][1][bit_index];
-        return (dut.u_hist_acc.act.hits[7][1] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[7][1] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       353: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[7][2];
         dut.u_hist_acc.act.hits[7][2][bit_index] = ~dut.u_hist_acc.act.hits[7][2][bit_index];
-        return (dut.u_hist_acc.act.hits[7][2] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[7][2] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       354: begin
         logic [4:0] held = dut.u_hist_acc.act.hits[7][3];
         dut.u_hist_acc.act.hits[7][3][bit_index] = ~dut.u_hist_acc.act.hits[7][3][bit_index];
-        return (dut.u_hist_acc.act.hits[7][3] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.hits[7][3] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       355: begin
+        logic held = dut.u_hist_acc.act.readout_first;
         dut.u_hist_acc.act.readout_first = ~dut.u_hist_acc.act.readout_first;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       356: begin
         logic [7:0] held = dut.u_hist_acc.act.readout_flags;
         dut.u_hist_acc.act.readout_flags[bit_index] = ~dut.u_hist_acc.act.readout_flags[bit_index];
-        return (dut.u_hist_acc.act.readout_flags ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.readout_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       357: begin
+        logic held = dut.u_hist_acc.act.readout_last;
         dut.u_hist_acc.act.readout_last = ~dut.u_hist_acc.act.readout_last;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       358: begin
+        logic held = dut.u_hist_acc.act.readout_nib_bad;
         dut.u_hist_acc.act.readout_nib_bad = ~dut.u_hist_acc.act.readout_nib_bad;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       359: begin
+        logic held = dut.u_hist_acc.act.restart;
         dut.u_hist_acc.act.restart = ~dut.u_hist_acc.act.restart;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       360: begin
         logic [1:0] held = dut.u_hist_acc.act.tag;
         dut.u_hist_acc.act.tag[bit_index] = ~dut.u_hist_acc.act.tag[bit_index];
-        return (dut.u_hist_acc.act.tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       361: begin
         logic [3:0] held = dut.u_hist_acc.act.zero[word];
         dut.u_hist_acc.act.zero[word][bit_index] = ~dut.u_hist_acc.act.zero[word][bit_index];
-        return (dut.u_hist_acc.act.zero[word] ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.act.zero[word] === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       362: begin
+        logic held = dut.u_hist_acc.act_valid;
         dut.u_hist_acc.act_valid = ~dut.u_hist_acc.act_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       363: begin
+        logic held = dut.u_hist_acc.done_q;
         dut.u_hist_acc.done_q = ~dut.u_hist_acc.done_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       364: begin
+        logic held = dut.u_hist_acc.drop_old;
         dut.u_hist_acc.drop_old = ~dut.u_hist_acc.drop_old;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       365: begin
         logic [31:0] held = dut.u_hist_acc.event_q.a;
         dut.u_hist_acc.event_q.a[bit_index] = ~dut.u_hist_acc.event_q.a[bit_index];
-        return (dut.u_hist_acc.event_q.a ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.event_q.a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       366: begin
         logic [31:0] held = dut.u_hist_acc.event_q.b;
         dut.u_hist_acc.event_q.b[bit_index] = ~dut.u_hist_acc.event_q.b[bit_index];
-        return (dut.u_hist_acc.event_q.b ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.event_q.b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       367: begin
         logic [4:0] held = dut.u_hist_acc.event_q.code;
         dut.u_hist_acc.event_q.code[bit_index] = ~dut.u_hist_acc.event_q.code[bit_index];
-        return (dut.u_hist_acc.event_q.code ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.event_q.code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       368: begin
         logic [1:0] held = dut.u_hist_acc.event_q.tag;
         dut.u_hist_acc.event_q.tag[bit_index] = ~dut.u_hist_acc.event_q.tag[bit_index];
-        return (dut.u_hist_acc.event_q.tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.event_q.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       369: begin
+        logic held = dut.u_hist_acc.event_valid;
         dut.u_hist_acc.event_valid = ~dut.u_hist_acc.event_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       370: begin
         logic [7:0] held = dut.u_hist_acc.flag_acc;
         dut.u_hist_acc.flag_acc[bit_index] = ~dut.u_hist_acc.flag_acc[bit_index];
-        return (dut.u_hist_acc.flag_acc ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.flag_acc === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       371: begin
         logic [11:0] held = dut.u_hist_acc.g_bank[0].u_bank.s1_bunch;
         dut.u_hist_acc.g_bank[0].u_bank.s1_bunch[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.s1_bunch[bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.s1_bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.s1_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       372: begin
+        logic held = dut.u_hist_acc.g_bank[0].u_bank.s1_discard;
         dut.u_hist_acc.g_bank[0].u_bank.s1_discard = ~dut.u_hist_acc.g_bank[0].u_bank.s1_discard;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       373: begin
         logic [4:0] held = dut.u_hist_acc.g_bank[0].u_bank.s1_hits[word];
         dut.u_hist_acc.g_bank[0].u_bank.s1_hits[word][bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.s1_hits[word][bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.s1_hits[word] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.s1_hits[word] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       374: begin
+        logic held = dut.u_hist_acc.g_bank[0].u_bank.s1_port;
         dut.u_hist_acc.g_bank[0].u_bank.s1_port = ~dut.u_hist_acc.g_bank[0].u_bank.s1_port;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       375: begin
+        logic held = dut.u_hist_acc.g_bank[0].u_bank.s1_restart;
         dut.u_hist_acc.g_bank[0].u_bank.s1_restart = ~dut.u_hist_acc.g_bank[0].u_bank.s1_restart;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       376: begin
         logic [1:0] held = dut.u_hist_acc.g_bank[0].u_bank.s1_tag;
         dut.u_hist_acc.g_bank[0].u_bank.s1_tag[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.s1_tag[bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.s1_tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.s1_tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       377: begin
+        logic held = dut.u_hist_acc.g_bank[0].u_bank.s1_valid;
         dut.u_hist_acc.g_bank[0].u_bank.s1_valid = ~dut.u_hist_acc.g_bank[0].u_bank.s1_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       378: begin
         logic [3:0] held = dut.u_hist_acc.g_bank[0].u_bank.s1_zero;
         dut.u_hist_acc.g_bank[0].u_bank.s1_zero[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.s1_zero[bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.s1_zero ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.s1_zero === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       379: begin
         logic [11:0] held = dut.u_hist_acc.g_bank[0].u_bank.s2_bunch;
         dut.u_hist_acc.g_bank[0].u_bank.s2_bunch[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.s2_bunch[bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.s2_bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.s2_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       380: begin
+        logic held = dut.u_hist_acc.g_bank[0].u_bank.s2_dbe;
         dut.u_hist_acc.g_bank[0].u_bank.s2_dbe = ~dut.u_hist_acc.g_bank[0].u_bank.s2_dbe;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       381: begin
         logic [4:0] held = dut.u_hist_acc.g_bank[0].u_bank.s2_hits[word];
         dut.u_hist_acc.g_bank[0].u_bank.s2_hits[word][bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.s2_hits[word][bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.s2_hits[word] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.s2_hits[word] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       382: begin
+        logic held = dut.u_hist_acc.g_bank[0].u_bank.s2_port;
         dut.u_hist_acc.g_bank[0].u_bank.s2_port = ~dut.u_hist_acc.g_bank[0].u_bank.s2_port;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       383: begin
+        logic held = dut.u_hist_acc.g_bank[0].u_bank.s2_restart;
         dut.u_hist_acc.g_bank[0].u_bank.s2_restart = ~dut.u_hist_acc.g_bank[0].u_bank.s2_restart;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       384: begin
+        logic held = dut.u_hist_acc.g_bank[0].u_bank.s2_valid;
         dut.u_hist_acc.g_bank[0].u_bank.s2_valid = ~dut.u_hist_acc.g_bank[0].u_bank.s2_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       385: begin
         logic [3:0] held = dut.u_hist_acc.g_bank[0].u_bank.s2_zero;
         dut.u_hist_acc.g_bank[0].u_bank.s2_zero[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.s2_zero[bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.s2_zero ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.s2_zero === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       386: begin
         logic [8:0] held = dut.u_hist_acc.g_bank[0].u_bank.s3_addr;
         dut.u_hist_acc.g_bank[0].u_bank.s3_addr[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.s3_addr[bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.s3_addr ^ held) == (9'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.s3_addr === (held ^ (9'(1) << bit_index)) ? 1 : 0;
       end
       387: begin
         logic [7:0] held = dut.u_hist_acc.g_bank[0].u_bank.s3_check;
         dut.u_hist_acc.g_bank[0].u_bank.s3_check[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.s3_check[bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.s3_check ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.s3_check === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       388: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[0].u_bank.s3_data[0].hs;
         dut.u_hist_acc.g_bank[0].u_bank.s3_data[0].hs[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.s3_data[0].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.s3_data[0].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.s3_data[0].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       389: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[0].u_bank.s3_data[0].zc;
         dut.u_hist_acc.g_bank[0].u_bank.s3_data[0].zc[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.s3_data[0].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.s3_data[0].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.s3_data[0].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       390: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[0].u_bank.s3_data[1].hs;
         dut.u_hist_acc.g_bank[0].u_bank.s3_data[1].hs[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.s3_data[1].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.s3_data[1].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.s3_data[1].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       391: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[0].u_bank.s3_data[1].zc;
         dut.u_hist_acc.g_bank[0].u_bank.s3_data[1].zc[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.s3_data[1].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.s3_data[1].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.s3_data[1].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       392: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[0].u_bank.s3_data[2].hs;
         dut.u_hist_acc.g_bank[0].u_bank.s3_data[2].hs[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.s3_data[2].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.s3_data[2].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.s3_data[2].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       393: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[0].u_bank.s3_data[2].zc;
         dut.u_hist_acc.g_bank[0].u_bank.s3_data[2].zc[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.s3_data[2].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.s3_data[2].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.s3_data[2].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       394: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[0].u_bank.s3_data[3].hs;
         dut.u_hist_acc.g_bank[0].u_bank.s3_data[3].hs[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.s3_data[3].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.s3_data[3].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.s3_data[3].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       395: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[0].u_bank.s3_data[3].zc;
         dut.u_hist_acc.g_bank[0].u_bank.s3_data[3].zc[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.s3_data[3].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.s3_data[3].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.s3_data[3].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       396: begin
+        logic held = dut.u_hist_acc.g_bank[0].u_bank.s3_valid;
         dut.u_hist_acc.g_bank[0].u_bank.s3_valid = ~dut.u_hist_acc.g_bank[0].u_bank.s3_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       397: begin
+        logic held = dut.u_hist_acc.g_bank[0].u_bank.u_ram.bist_fail;
         dut.u_hist_acc.g_bank[0].u_bank.u_ram.bist_fail = ~dut.u_hist_acc.g_bank[0].u_bank.u_ram.bist_fail;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       398: begin
+        logic held = dut.u_hist_acc.g_bank[0].u_bank.u_ram.g_macro.g_mux.row_q;
         dut.u_hist_acc.g_bank[0].u_bank.u_ram.g_macro.g_mux.row_q = ~dut.u_hist_acc.g_bank[0].u_bank.u_ram.g_macro.g_mux.row_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       399: begin
+        logic held = dut.u_hist_acc.g_bank[0].u_bank.u_ram.read_done;
         dut.u_hist_acc.g_bank[0].u_bank.u_ram.read_done = ~dut.u_hist_acc.g_bank[0].u_bank.u_ram.read_done;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       400: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[0].u_bank.word_data[0].hs;
         dut.u_hist_acc.g_bank[0].u_bank.word_data[0].hs[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.word_data[0].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.word_data[0].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.word_data[0].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       401: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[0].u_bank.word_data[0].zc;
         dut.u_hist_acc.g_bank[0].u_bank.word_data[0].zc[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.word_data[0].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.word_data[0].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.word_data[0].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       402: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[0].u_bank.word_data[1].hs;
         dut.u_hist_acc.g_bank[0].u_bank.word_data[1].hs[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.word_data[1].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.word_data[1].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.word_data[1].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       403: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[0].u_bank.word_data[1].zc;
         dut.u_hist_acc.g_bank[0].u_bank.word_data[1].zc[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.word_data[1].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.word_data[1].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.word_data[1].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       404: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[0].u_bank.word_data[2].hs;
         dut.u_hist_acc.g_bank[0].u_bank.word_data[2].hs[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.word_data[2].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.word_data[2].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.word_data[2].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       405: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[0].u_bank.word_data[2].zc;
         dut.u_hist_acc.g_bank[0].u_bank.word_data[2].zc[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.word_data[2].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.word_data[2].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.word_data[2].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       406: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[0].u_bank.word_data[3].hs;
         dut.u_hist_acc.g_bank[0].u_bank.word_data[3].hs[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.word_data[3].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.word_data[3].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.word_data[3].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       407: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[0].u_bank.word_data[3].zc;
         dut.u_hist_acc.g_bank[0].u_bank.word_data[3].zc[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.word_data[3].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.word_data[3].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.word_data[3].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       408: begin
         logic [1:0] held = dut.u_hist_acc.g_bank[0].u_bank.word_ecc;
         dut.u_hist_acc.g_bank[0].u_bank.word_ecc[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.word_ecc[bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.word_ecc ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.word_ecc === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       409: begin
+        logic held = dut.u_hist_acc.g_bank[0].u_bank.word_event;
         dut.u_hist_acc.g_bank[0].u_bank.word_event = ~dut.u_hist_acc.g_bank[0].u_bank.word_event;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       410: begin
         logic [4:0] held = dut.u_hist_acc.g_bank[0].u_bank.word_event_code;
         dut.u_hist_acc.g_bank[0].u_bank.word_event_code[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.word_event_code[bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.word_event_code ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.word_event_code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       411: begin
         logic [1:0] held = dut.u_hist_acc.g_bank[0].u_bank.word_event_tag;
         dut.u_hist_acc.g_bank[0].u_bank.word_event_tag[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.word_event_tag[bit_index];
-        return (dut.u_hist_acc.g_bank[0].u_bank.word_event_tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.word_event_tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       412: begin
+        logic held = dut.u_hist_acc.g_bank[0].u_bank.word_readout;
         dut.u_hist_acc.g_bank[0].u_bank.word_readout = ~dut.u_hist_acc.g_bank[0].u_bank.word_readout;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       413: begin
         logic [11:0] held = dut.u_hist_acc.g_bank[1].u_bank.s1_bunch;
         dut.u_hist_acc.g_bank[1].u_bank.s1_bunch[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.s1_bunch[bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.s1_bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.s1_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       414: begin
+        logic held = dut.u_hist_acc.g_bank[1].u_bank.s1_discard;
         dut.u_hist_acc.g_bank[1].u_bank.s1_discard = ~dut.u_hist_acc.g_bank[1].u_bank.s1_discard;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       415: begin
         logic [4:0] held = dut.u_hist_acc.g_bank[1].u_bank.s1_hits[word];
         dut.u_hist_acc.g_bank[1].u_bank.s1_hits[word][bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.s1_hits[word][bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.s1_hits[word] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.s1_hits[word] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       416: begin
+        logic held = dut.u_hist_acc.g_bank[1].u_bank.s1_port;
         dut.u_hist_acc.g_bank[1].u_bank.s1_port = ~dut.u_hist_acc.g_bank[1].u_bank.s1_port;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       417: begin
+        logic held = dut.u_hist_acc.g_bank[1].u_bank.s1_restart;
         dut.u_hist_acc.g_bank[1].u_bank.s1_restart = ~dut.u_hist_acc.g_bank[1].u_bank.s1_restart;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       418: begin
         logic [1:0] held = dut.u_hist_acc.g_bank[1].u_bank.s1_tag;
         dut.u_hist_acc.g_bank[1].u_bank.s1_tag[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.s1_tag[bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.s1_tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.s1_tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       419: begin
+        logic held = dut.u_hist_acc.g_bank[1].u_bank.s1_valid;
         dut.u_hist_acc.g_bank[1].u_bank.s1_valid = ~dut.u_hist_acc.g_bank[1].u_bank.s1_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       420: begin
         logic [3:0] held = dut.u_hist_acc.g_bank[1].u_bank.s1_zero;
         dut.u_hist_acc.g_bank[1].u_bank.s1_zero[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.s1_zero[bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.s1_zero ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.s1_zero === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       421: begin
         logic [11:0] held = dut.u_hist_acc.g_bank[1].u_bank.s2_bunch;
         dut.u_hist_acc.g_bank[1].u_bank.s2_bunch[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.s2_bunch[bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.s2_bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.s2_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       422: begin
+        logic held = dut.u_hist_acc.g_bank[1].u_bank.s2_dbe;
         dut.u_hist_acc.g_bank[1].u_bank.s2_dbe = ~dut.u_hist_acc.g_bank[1].u_bank.s2_dbe;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       423: begin
         logic [4:0] held = dut.u_hist_acc.g_bank[1].u_bank.s2_hits[word];
         dut.u_hist_acc.g_bank[1].u_bank.s2_hits[word][bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.s2_hits[word][bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.s2_hits[word] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.s2_hits[word] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       424: begin
+        logic held = dut.u_hist_acc.g_bank[1].u_bank.s2_port;
         dut.u_hist_acc.g_bank[1].u_bank.s2_port = ~dut.u_hist_acc.g_bank[1].u_bank.s2_port;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       425: begin
+        logic held = dut.u_hist_acc.g_bank[1].u_bank.s2_restart;
         dut.u_hist_acc.g_bank[1].u_bank.s2_restart = ~dut.u_hist_acc.g_bank[1].u_bank.s2_restart;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       426: begin
+        logic held = dut.u_hist_acc.g_bank[1].u_bank.s2_valid;
         dut.u_hist_acc.g_bank[1].u_bank.s2_valid = ~dut.u_hist_acc.g_bank[1].u_bank.s2_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       427: begin
         logic [3:0] held = dut.u_hist_acc.g_bank[1].u_bank.s2_zero;
         dut.u_hist_acc.g_bank[1].u_bank.s2_zero[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.s2_zero[bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.s2_zero ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.s2_zero === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       428: begin
         logic [8:0] held = dut.u_hist_acc.g_bank[1].u_bank.s3_addr;
         dut.u_hist_acc.g_bank[1].u_bank.s3_addr[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.s3_addr[bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.s3_addr ^ held) == (9'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.s3_addr === (held ^ (9'(1) << bit_index)) ? 1 : 0;
       end
       429: begin
         logic [7:0] held = dut.u_hist_acc.g_bank[1].u_bank.s3_check;
         dut.u_hist_acc.g_bank[1].u_bank.s3_check[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.s3_check[bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.s3_check ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.s3_check === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       430: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[1].u_bank.s3_data[0].hs;
         dut.u_hist_acc.g_bank[1].u_bank.s3_data[0].hs[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.s3_data[0].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.s3_data[0].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.s3_data[0].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       431: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[1].u_bank.s3_data[0].zc;
         dut.u_hist_acc.g_bank[1].u_bank.s3_data[0].zc[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.s3_data[0].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.s3_data[0].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.s3_data[0].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       432: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[1].u_bank.s3_data[1].hs;
         dut.u_hist_acc.g_bank[1].u_bank.s3_data[1].hs[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.s3_data[1].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.s3_data[1].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.s3_data[1].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       433: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[1].u_bank.s3_data[1].zc;
         dut.u_hist_acc.g_bank[1].u_bank.s3_data[1].zc[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.s3_data[1].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.s3_data[1].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.s3_data[1].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       434: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[1].u_bank.s3_data[2].hs;
         dut.u_hist_acc.g_bank[1].u_bank.s3_data[2].hs[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.s3_data[2].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.s3_data[2].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.s3_data[2].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       435: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[1].u_bank.s3_data[2].zc;
         dut.u_hist_acc.g_bank[1].u_bank.s3_data[2].zc[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.s3_data[2].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.s3_data[2].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.s3_data[2].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       436: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[1].u_bank.s3_data[3].hs;
         dut.u_hist_acc.g_bank[1].u_bank.s3_data[3].hs[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.s3_data[3].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.s3_data[3].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.s3_data[3].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       437: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[1].u_bank.s3_data[3].zc;
         dut.u_hist_acc.g_bank[1].u_bank.s3_data[3].zc[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.s3_data[3].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.s3_data[3].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.s3_data[3].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       438: begin
+        logic held = dut.u_hist_acc.g_bank[1].u_bank.s3_valid;
         dut.u_hist_acc.g_bank[1].u_bank.s3_valid = ~dut.u_hist_acc.g_bank[1].u_bank.s3_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       439: begin
+        logic held = dut.u_hist_acc.g_bank[1].u_bank.u_ram.bist_fail;
         dut.u_hist_acc.g_bank[1].u_bank.u_ram.bist_fail = ~dut.u_hist_acc.g_bank[1].u_bank.u_ram.bist_fail;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       440: begin
+        logic held = dut.u_hist_acc.g_bank[1].u_bank.u_ram.g_macro.g_mux.row_q;
         dut.u_hist_acc.g_bank[1].u_bank.u_ram.g_macro.g_mux.row_q = ~dut.u_hist_acc.g_bank[1].u_bank.u_ram.g_macro.g_mux.row_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       441: begin
+        logic held = dut.u_hist_acc.g_bank[1].u_bank.u_ram.read_done;
         dut.u_hist_acc.g_bank[1].u_bank.u_ram.read_done = ~dut.u_hist_acc.g_bank[1].u_bank.u_ram.read_done;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       442: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[1].u_bank.word_data[0].hs;
         dut.u_hist_acc.g_bank[1].u_bank.word_data[0].hs[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.word_data[0].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.word_data[0].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.word_data[0].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       443: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[1].u_bank.word_data[0].zc;
         dut.u_hist_acc.g_bank[1].u_bank.word_data[0].zc[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.word_data[0].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.word_data[0].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.word_data[0].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       444: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[1].u_bank.word_data[1].hs;
         dut.u_hist_acc.g_bank[1].u_bank.word_data[1].hs[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.word_data[1].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.word_data[1].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.word_data[1].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       445: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[1].u_bank.word_data[1].zc;
         dut.u_hist_acc.g_bank[1].u_bank.word_data[1].zc[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.word_data[1].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.word_data[1].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.word_data[1].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       446: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[1].u_bank.word_data[2].hs;
         dut.u_hist_acc.g_bank[1].u_bank.word_data[2].hs[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.word_data[2].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.word_data[2].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.word_data[2].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       447: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[1].u_bank.word_data[2].zc;
         dut.u_hist_acc.g_bank[1].u_bank.word_data[2].zc[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.word_data[2].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.word_data[2].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.word_data[2].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       448: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[1].u_bank.word_data[3].hs;
         dut.u_hist_acc.g_bank[1].u_bank.word_data[3].hs[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.word_data[3].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.word_data[3].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.word_data[3].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       449: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[1].u_bank.word_data[3].zc;
         dut.u_hist_acc.g_bank[1].u_bank.word_data[3].zc[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.word_data[3].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.word_data[3].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.word_data[3].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       450: begin
         logic [1:0] held = dut.u_hist_acc.g_bank[1].u_bank.word_ecc;
         dut.u_hist_acc.g_bank[1].u_bank.word_ecc[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.word_ecc[bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.word_ecc ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.word_ecc === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       451: begin
+        logic held = dut.u_hist_acc.g_bank[1].u_bank.word_event;
         dut.u_hist_acc.g_bank[1].u_bank.word_event = ~dut.u_hist_acc.g_bank[1].u_bank.word_event;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       452: begin
         logic [4:0] held = dut.u_hist_acc.g_bank[1].u_bank.word_event_code;
         dut.u_hist_acc.g_bank[1].u_bank.word_event_code[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.word_event_code[bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.word_event_code ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.word_event_code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       453: begin
         logic [1:0] held = dut.u_hist_acc.g_bank[1].u_bank.word_event_tag;
         dut.u_hist_acc.g_bank[1].u_bank.word_event_tag[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.word_event_tag[bit_index];
-        return (dut.u_hist_acc.g_bank[1].u_bank.word_event_tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.word_event_tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       454: begin
+        logic held = dut.u_hist_acc.g_bank[1].u_bank.word_readout;
         dut.u_hist_acc.g_bank[1].u_bank.word_readout = ~dut.u_hist_acc.g_bank[1].u_bank.word_readout;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       455: begin
         logic [11:0] held = dut.u_hist_acc.g_bank[2].u_bank.s1_bunch;
         dut.u_hist_acc.g_bank[2].u_bank.s1_bunch[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.s1_bunch[bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.s1_bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.s1_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       456: begin
+        logic held = dut.u_hist_acc.g_bank[2].u_bank.s1_discard;
         dut.u_hist_acc.g_bank[2].u_bank.s1_discard = ~dut.u_hist_acc.g_bank[2].u_bank.s1_discard;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       457: begin
         logic [4:0] held = dut.u_hist_acc.g_bank[2].u_bank.s1_hits[word];
         dut.u_hist_acc.g_bank[2].u_bank.s1_hits[word][bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.s1_hits[word][bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.s1_hits[word] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.s1_hits[word] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       458: begin
+        logic held = dut.u_hist_acc.g_bank[2].u_bank.s1_port;
         dut.u_hist_acc.g_bank[2].u_bank.s1_port = ~dut.u_hist_acc.g_bank[2].u_bank.s1_port;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       459: begin
+        logic held = dut.u_hist_acc.g_bank[2].u_bank.s1_restart;
         dut.u_hist_acc.g_bank[2].u_bank.s1_restart = ~dut.u_hist_acc.g_bank[2].u_bank.s1_restart;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       460: begin
         logic [1:0] held = dut.u_hist_acc.g_bank[2].u_bank.s1_tag;
         dut.u_hist_acc.g_bank[2].u_bank.s1_tag[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.s1_tag[bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.s1_tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.s1_tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       461: begin
+        logic held = dut.u_hist_acc.g_bank[2].u_bank.s1_valid;
         dut.u_hist_acc.g_bank[2].u_bank.s1_valid = ~dut.u_hist_acc.g_bank[2].u_bank.s1_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       462: begin
         logic [3:0] held = dut.u_hist_acc.g_bank[2].u_bank.s1_zero;
         dut.u_hist_acc.g_bank[2].u_bank.s1_zero[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.s1_zero[bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.s1_zero ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.s1_zero === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       463: begin
         logic [11:0] held = dut.u_hist_acc.g_bank[2].u_bank.s2_bunch;
         dut.u_hist_acc.g_bank[2].u_bank.s2_bunch[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.s2_bunch[bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.s2_bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.s2_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       464: begin
+        logic held = dut.u_hist_acc.g_bank[2].u_bank.s2_dbe;
         dut.u_hist_acc.g_bank[2].u_bank.s2_dbe = ~dut.u_hist_acc.g_bank[2].u_bank.s2_dbe;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       465: begin
         logic [4:0] held = dut.u_hist_acc.g_bank[2].u_bank.s2_hits[word];
         dut.u_hist_acc.g_bank[2].u_bank.s2_hits[word][bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.s2_hits[word][bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.s2_hits[word] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.s2_hits[word] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       466: begin
+        logic held = dut.u_hist_acc.g_bank[2].u_bank.s2_port;
         dut.u_hist_acc.g_bank[2].u_bank.s2_port = ~dut.u_hist_acc.g_bank[2].u_bank.s2_port;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       467: begin
+        logic held = dut.u_hist_acc.g_bank[2].u_bank.s2_restart;
         dut.u_hist_acc.g_bank[2].u_bank.s2_restart = ~dut.u_hist_acc.g_bank[2].u_bank.s2_restart;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       468: begin
+        logic held = dut.u_hist_acc.g_bank[2].u_bank.s2_valid;
         dut.u_hist_acc.g_bank[2].u_bank.s2_valid = ~dut.u_hist_acc.g_bank[2].u_bank.s2_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       469: begin
         logic [3:0] held = dut.u_hist_acc.g_bank[2].u_bank.s2_zero;
         dut.u_hist_acc.g_bank[2].u_bank.s2_zero[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.s2_zero[bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.s2_zero ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.s2_zero === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       470: begin
         logic [8:0] held = dut.u_hist_acc.g_bank[2].u_bank.s3_addr;
         dut.u_hist_acc.g_bank[2].u_bank.s3_addr[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.s3_addr[bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.s3_addr ^ held) == (9'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.s3_addr === (held ^ (9'(1) << bit_index)) ? 1 : 0;
       end
       471: begin
         logic [7:0] held = dut.u_hist_acc.g_bank[2].u_bank.s3_check;
         dut.u_hist_acc.g_bank[2].u_bank.s3_check[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.s3_check[bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.s3_check ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.s3_check === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       472: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[2].u_bank.s3_data[0].hs;
         dut.u_hist_acc.g_bank[2].u_bank.s3_data[0].hs[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.s3_data[0].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.s3_data[0].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.s3_data[0].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       473: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[2].u_bank.s3_data[0].zc;
         dut.u_hist_acc.g_bank[2].u_bank.s3_data[0].zc[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.s3_data[0].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.s3_data[0].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.s3_data[0].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       474: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[2].u_bank.s3_data[1].hs;
         dut.u_hist_acc.g_bank[2].u_bank.s3_data[1].hs[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.s3_data[1].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.s3_data[1].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.s3_data[1].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       475: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[2].u_bank.s3_data[1].zc;
         dut.u_hist_acc.g_bank[2].u_bank.s3_data[1].zc[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.s3_data[1].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.s3_data[1].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.s3_data[1].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       476: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[2].u_bank.s3_data[2].hs;
         dut.u_hist_acc.g_bank[2].u_bank.s3_data[2].hs[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.s3_data[2].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.s3_data[2].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.s3_data[2].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       477: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[2].u_bank.s3_data[2].zc;
         dut.u_hist_acc.g_bank[2].u_bank.s3_data[2].zc[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.s3_data[2].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.s3_data[2].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.s3_data[2].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       478: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[2].u_bank.s3_data[3].hs;
         dut.u_hist_acc.g_bank[2].u_bank.s3_data[3].hs[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.s3_data[3].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.s3_data[3].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.s3_data[3].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       479: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[2].u_bank.s3_data[3].zc;
         dut.u_hist_acc.g_bank[2].u_bank.s3_data[3].zc[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.s3_data[3].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.s3_data[3].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.s3_data[3].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       480: begin
+        logic held = dut.u_hist_acc.g_bank[2].u_bank.s3_valid;
         dut.u_hist_acc.g_bank[2].u_bank.s3_valid = ~dut.u_hist_acc.g_bank[2].u_bank.s3_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       481: begin
+        logic held = dut.u_hist_acc.g_bank[2].u_bank.u_ram.bist_fail;
         dut.u_hist_acc.g_bank[2].u_bank.u_ram.bist_fail = ~dut.u_hist_acc.g_bank[2].u_bank.u_ram.bist_fail;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       482: begin
+        logic held = dut.u_hist_acc.g_bank[2].u_bank.u_ram.g_macro.g_mux.row_q;
         dut.u_hist_acc.g_bank[2].u_bank.u_ram.g_macro.g_mux.row_q = ~dut.u_hist_acc.g_bank[2].u_bank.u_ram.g_macro.g_mux.row_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       483: begin
+        logic held = dut.u_hist_acc.g_bank[2].u_bank.u_ram.read_done;
         dut.u_hist_acc.g_bank[2].u_bank.u_ram.read_done = ~dut.u_hist_acc.g_bank[2].u_bank.u_ram.read_done;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       484: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[2].u_bank.word_data[0].hs;
         dut.u_hist_acc.g_bank[2].u_bank.word_data[0].hs[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.word_data[0].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.word_data[0].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.word_data[0].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       485: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[2].u_bank.word_data[0].zc;
         dut.u_hist_acc.g_bank[2].u_bank.word_data[0].zc[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.word_data[0].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.word_data[0].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.word_data[0].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       486: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[2].u_bank.word_data[1].hs;
         dut.u_hist_acc.g_bank[2].u_bank.word_data[1].hs[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.word_data[1].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.word_data[1].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.word_data[1].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       487: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[2].u_bank.word_data[1].zc;
         dut.u_hist_acc.g_bank[2].u_bank.word_data[1].zc[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.word_data[1].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.word_data[1].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.word_data[1].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       488: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[2].u_bank.word_data[2].hs;
         dut.u_hist_acc.g_bank[2].u_bank.word_data[2].hs[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.word_data[2].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.word_data[2].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.word_data[2].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       489: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[2].u_bank.word_data[2].zc;
         dut.u_hist_acc.g_bank[2].u_bank.word_data[2].zc[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.word_data[2].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.word_data[2].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.word_data[2].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       490: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[2].u_bank.word_data[3].hs;
         dut.u_hist_acc.g_bank[2].u_bank.word_data[3].hs[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.word_data[3].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.word_data[3].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.word_data[3].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       491: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[2].u_bank.word_data[3].zc;
         dut.u_hist_acc.g_bank[2].u_bank.word_data[3].zc[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.word_data[3].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.word_data[3].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.word_data[3].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       492: begin
         logic [1:0] held = dut.u_hist_acc.g_bank[2].u_bank.word_ecc;
         dut.u_hist_acc.g_bank[2].u_bank.word_ecc[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.word_ecc[bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.word_ecc ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.word_ecc === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       493: begin
+        logic held = dut.u_hist_acc.g_bank[2].u_bank.word_event;
         dut.u_hist_acc.g_bank[2].u_bank.word_event = ~dut.u_hist_acc.g_bank[2].u_bank.word_event;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       494: begin
         logic [4:0] held = dut.u_hist_acc.g_bank[2].u_bank.word_event_code;
         dut.u_hist_acc.g_bank[2].u_bank.word_event_code[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.word_event_code[bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.word_event_code ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.word_event_code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       495: begin
         logic [1:0] held = dut.u_hist_acc.g_bank[2].u_bank.word_event_tag;
         dut.u_hist_acc.g_bank[2].u_bank.word_event_tag[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.word_event_tag[bit_index];
-        return (dut.u_hist_acc.g_bank[2].u_bank.word_event_tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.word_event_tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       496: begin
+        logic held = dut.u_hist_acc.g_bank[2].u_bank.word_readout;
         dut.u_hist_acc.g_bank[2].u_bank.word_readout = ~dut.u_hist_acc.g_bank[2].u_bank.word_readout;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       497: begin
         logic [11:0] held = dut.u_hist_acc.g_bank[3].u_bank.s1_bunch;
         dut.u_hist_acc.g_bank[3].u_bank.s1_bunch[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.s1_bunch[bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.s1_bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.s1_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       498: begin
+        logic held = dut.u_hist_acc.g_bank[3].u_bank.s1_discard;
         dut.u_hist_acc.g_bank[3].u_bank.s1_discard = ~dut.u_hist_acc.g_bank[3].u_bank.s1_discard;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       499: begin
         logic [4:0] held = dut.u_hist_acc.g_bank[3].u_bank.s1_hits[word];
         dut.u_hist_acc.g_bank[3].u_bank.s1_hits[word][bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.s1_hits[word][bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.s1_hits[word] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.s1_hits[word] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       500: begin
+        logic held = dut.u_hist_acc.g_bank[3].u_bank.s1_port;
         dut.u_hist_acc.g_bank[3].u_bank.s1_port = ~dut.u_hist_acc.g_bank[3].u_bank.s1_port;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       501: begin
+        logic held = dut.u_hist_acc.g_bank[3].u_bank.s1_restart;
         dut.u_hist_acc.g_bank[3].u_bank.s1_restart = ~dut.u_hist_acc.g_bank[3].u_bank.s1_restart;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       502: begin
         logic [1:0] held = dut.u_hist_acc.g_bank[3].u_bank.s1_tag;
         dut.u_hist_acc.g_bank[3].u_bank.s1_tag[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.s1_tag[bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.s1_tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.s1_tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       503: begin
+        logic held = dut.u_hist_acc.g_bank[3].u_bank.s1_valid;
         dut.u_hist_acc.g_bank[3].u_bank.s1_valid = ~dut.u_hist_acc.g_bank[3].u_bank.s1_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       504: begin
         logic [3:0] held = dut.u_hist_acc.g_bank[3].u_bank.s1_zero;
         dut.u_hist_acc.g_bank[3].u_bank.s1_zero[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.s1_zero[bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.s1_zero ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.s1_zero === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       505: begin
         logic [11:0] held = dut.u_hist_acc.g_bank[3].u_bank.s2_bunch;
         dut.u_hist_acc.g_bank[3].u_bank.s2_bunch[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.s2_bunch[bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.s2_bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.s2_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       506: begin
+        logic held = dut.u_hist_acc.g_bank[3].u_bank.s2_dbe;
         dut.u_hist_acc.g_bank[3].u_bank.s2_dbe = ~dut.u_hist_acc.g_bank[3].u_bank.s2_dbe;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       507: begin
         logic [4:0] held = dut.u_hist_acc.g_bank[3].u_bank.s2_hits[word];
         dut.u_hist_acc.g_bank[3].u_bank.s2_hits[word][bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.s2_hits[word][bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.s2_hits[word] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.s2_hits[word] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       508: begin
+        logic held = dut.u_hist_acc.g_bank[3].u_bank.s2_port;
         dut.u_hist_acc.g_bank[3].u_bank.s2_port = ~dut.u_hist_acc.g_bank[3].u_bank.s2_port;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       509: begin
+        logic held = dut.u_hist_acc.g_bank[3].u_bank.s2_restart;
         dut.u_hist_acc.g_bank[3].u_bank.s2_restart = ~dut.u_hist_acc.g_bank[3].u_bank.s2_restart;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       510: begin
+        logic held = dut.u_hist_acc.g_bank[3].u_bank.s2_valid;
         dut.u_hist_acc.g_bank[3].u_bank.s2_valid = ~dut.u_hist_acc.g_bank[3].u_bank.s2_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       511: begin
         logic [3:0] held = dut.u_hist_acc.g_bank[3].u_bank.s2_zero;
         dut.u_hist_acc.g_bank[3].u_bank.s2_zero[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.s2_zero[bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.s2_zero ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.s2_zero === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       512: begin
         logic [8:0] held = dut.u_hist_acc.g_bank[3].u_bank.s3_addr;
         dut.u_hist_acc.g_bank[3].u_bank.s3_addr[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.s3_addr[bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.s3_addr ^ held) == (9'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.s3_addr === (held ^ (9'(1) << bit_index)) ? 1 : 0;
       end
       513: begin
         logic [7:0] held = dut.u_hist_acc.g_bank[3].u_bank.s3_check;
         dut.u_hist_acc.g_bank[3].u_bank.s3_check[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.s3_check[bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.s3_check ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.s3_check === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       514: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[3].u_bank.s3_data[0].hs;
         dut.u_hist_acc.g_bank[3].u_bank.s3_data[0].hs[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.s3_data[0].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.s3_data[0].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.s3_data[0].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       515: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[3].u_bank.s3_data[0].zc;
         dut.u_hist_acc.g_bank[3].u_bank.s3_data[0].zc[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.s3_data[0].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.s3_data[0].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.s3_data[0].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       516: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[3].u_bank.s3_data[1].hs;
         dut.u_hist_acc.g_bank[3].u_bank.s3_data[1].hs[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.s3_data[1].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.s3_data[1].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.s3_data[1].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       517: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[3].u_bank.s3_data[1].zc;
         dut.u_hist_acc.g_bank[3].u_bank.s3_data[1].zc[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.s3_data[1].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.s3_data[1].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.s3_data[1].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       518: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[3].u_bank.s3_data[2].hs;
         dut.u_hist_acc.g_bank[3].u_bank.s3_data[2].hs[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.s3_data[2].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.s3_data[2].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.s3_data[2].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       519: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[3].u_bank.s3_data[2].zc;
         dut.u_hist_acc.g_bank[3].u_bank.s3_data[2].zc[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.s3_data[2].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.s3_data[2].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.s3_data[2].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       520: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[3].u_bank.s3_data[3].hs;
         dut.u_hist_acc.g_bank[3].u_bank.s3_data[3].hs[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.s3_data[3].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.s3_data[3].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.s3_data[3].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       521: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[3].u_bank.s3_data[3].zc;
         dut.u_hist_acc.g_bank[3].u_bank.s3_data[3].zc[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.s3_data[3].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.s3_data[3].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.s3_data[3].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       522: begin
+        logic held = dut.u_hist_acc.g_bank[3].u_bank.s3_valid;
         dut.u_hist_acc.g_bank[3].u_bank.s3_valid = ~dut.u_hist_acc.g_bank[3].u_bank.s3_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       523: begin
+        logic held = dut.u_hist_acc.g_bank[3].u_bank.u_ram.bist_fail;
         dut.u_hist_acc.g_bank[3].u_bank.u_ram.bist_fail = ~dut.u_hist_acc.g_bank[3].u_bank.u_ram.bist_fail;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       524: begin
+        logic held = dut.u_hist_acc.g_bank[3].u_bank.u_ram.g_macro.g_mux.row_q;
         dut.u_hist_acc.g_bank[3].u_bank.u_ram.g_macro.g_mux.row_q = ~dut.u_hist_acc.g_bank[3].u_bank.u_ram.g_macro.g_mux.row_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       525: begin
+        logic held = dut.u_hist_acc.g_bank[3].u_bank.u_ram.read_done;
         dut.u_hist_acc.g_bank[3].u_bank.u_ram.read_done = ~dut.u_hist_acc.g_bank[3].u_bank.u_ram.read_done;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       526: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[3].u_bank.word_data[0].hs;
         dut.u_hist_acc.g_bank[3].u_bank.word_data[0].hs[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.word_data[0].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.word_data[0].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.word_data[0].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       527: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[3].u_bank.word_data[0].zc;
         dut.u_hist_acc.g_bank[3].u_bank.word_data[0].zc[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.word_data[0].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.word_data[0].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.word_data[0].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       528: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[3].u_bank.word_data[1].hs;
         dut.u_hist_acc.g_bank[3].u_bank.word_data[1].hs[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.word_data[1].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.word_data[1].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.word_data[1].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       529: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[3].u_bank.word_data[1].zc;
         dut.u_hist_acc.g_bank[3].u_bank.word_data[1].zc[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.word_data[1].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.word_data[1].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.word_data[1].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       530: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[3].u_bank.word_data[2].hs;
         dut.u_hist_acc.g_bank[3].u_bank.word_data[2].hs[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.word_data[2].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.word_data[2].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.word_data[2].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       531: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[3].u_bank.word_data[2].zc;
         dut.u_hist_acc.g_bank[3].u_bank.word_data[2].zc[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.word_data[2].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.word_data[2].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.word_data[2].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       532: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[3].u_bank.word_data[3].hs;
         dut.u_hist_acc.g_bank[3].u_bank.word_data[3].hs[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.word_data[3].hs[bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.word_data[3].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.word_data[3].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       533: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[3].u_bank.word_data[3].zc;
         dut.u_hist_acc.g_bank[3].u_bank.word_data[3].zc[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.word_data[3].zc[bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.word_data[3].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.word_data[3].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       534: begin
         logic [1:0] held = dut.u_hist_acc.g_bank[3].u_bank.word_ecc;
         dut.u_hist_acc.g_bank[3].u_bank.word_ecc[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.word_ecc[bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.word_ecc ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.word_ecc === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       535: begin
+        logic held = dut.u_hist_acc.g_bank[3].u_bank.word_event;
         dut.u_hist_acc.g_bank[3].u_bank.word_event = ~dut.u_hist_acc.g_bank[3].u_bank.word_event;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       536: begin
         logic [4:0] held = dut.u_hist_acc.g_bank[3].u_bank.word_event_code;
         dut.u_hist_acc.g_bank[3].u_bank.word_event_code[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.word_event_code[bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.word_event_code ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.word_event_code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       537: begin
         logic [1:0] held = dut.u_hist_acc.g_bank[3].u_bank.word_event_tag;
         dut.u_hist_acc.g_bank[3].u_bank.word_event_tag[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.word_event_tag[bit_index];
-        return (dut.u_hist_acc.g_bank[3].u_bank.word_event_tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.word_event_tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       538: begin
+        logic held = dut.u_hist_acc.g_bank[3].u_bank.word_readout;
         dut.u_hist_acc.g_bank[3].u_bank.word_readout = ~dut.u_hist_acc.g_bank[3].u_bank.word_readout;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       539: begin
         logic [7:0] held = dut.u_hist_acc.header_flags;
         dut.u_hist_acc.header_flags[bit_index] = ~dut.u_hist_acc.header_flags[bit_index];
-        return (dut.u_hist_acc.header_flags ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.header_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       540: begin
+        logic held = dut.u_hist_acc.header_nib_bad;
         dut.u_hist_acc.header_nib_bad = ~dut.u_hist_acc.header_nib_bad;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       541: begin
         logic [1:0] held = dut.u_hist_acc.header_tag;
         dut.u_hist_acc.header_tag[bit_index] = ~dut.u_hist_acc.header_tag[bit_index];
-        return (dut.u_hist_acc.header_tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.header_tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       542: begin
+        logic held = dut.u_hist_acc.last_nib_bad;
         dut.u_hist_acc.last_nib_bad = ~dut.u_hist_acc.last_nib_bad;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       543: begin
+        logic held = dut.u_hist_acc.last_restart;
         dut.u_hist_acc.last_restart = ~dut.u_hist_acc.last_restart;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       544: begin
         logic [11:0] held = dut.u_hist_acc.pend.bunch;
         dut.u_hist_acc.pend.bunch[bit_index] = ~dut.u_hist_acc.pend.bunch[bit_index];
-        return (dut.u_hist_acc.pend.bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       545: begin
+        logic held = dut.u_hist_acc.pend.discard;
         dut.u_hist_acc.pend.discard = ~dut.u_hist_acc.pend.discard;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       546: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[0][0];
         dut.u_hist_acc.pend.hits[0][0][bit_index] = ~dut.u_hist_acc.pend.hits[0][0][bit_index];
-        return (dut.u_hist_acc.pend.hits[0][0] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[0][0] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       547: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[0][1];
         dut.u_hist_acc.pend.hits[0][1][bit_index] = ~dut.u_hist_acc.pend.hits[0][1][bit_index];
-        return (dut.u_hist_acc.pend.hits[0][1] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[0][1] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       548: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[0][2];
         dut.u_hist_acc.pend.hits[0][2][bit_index] = ~dut.u_hist_acc.pend.hits[0][2][bit_index];
-        return (dut.u_hist_acc.pend.hits[0][2] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[0][2] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       549: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[0][3];
         dut.u_hist_acc.pend.hits[0][3][bit_index] = ~dut.u_hist_acc.pend.hits[0][3][bit_index];
-        return (dut.u_hist_acc.pend.hits[0][3] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[0][3] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       550: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[1][0];
         dut.u_hist_acc.pend.hits[1][0][bit_index] = ~dut.u_hist_acc.pend.hits[1][0][bit_index];
-        return (dut.u_hist_acc.pend.hits[1][0] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[1][0] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       551: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[1][1];
         dut.u_hist_acc.pend.hits[1][1][bit_index] = ~dut.u_hist_acc.pend.hits[1][1][bit_index];
-        return (dut.u_hist_acc.pend.hits[1][1] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[1][1] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       552: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[1][2];
         dut.u_hist_acc.pend.hits[1][2][bit_index] = ~dut.u_hist_acc.pend.hits[1][2][bit_index];
-        return (dut.u_hist_acc.pend.hits[1][2] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[1][2] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       553: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[1][3];
         dut.u_hist_acc.pend.hits[1][3][bit_index] = ~dut.u_hist_acc.pend.hits[1][3][bit_index];
-        return (dut.u_hist_acc.pend.hits[1][3] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[1][3] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       554: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[2][0];
         dut.u_hist_acc.pend.hits[2][0][bit_index] = ~dut.u_hist_acc.pend.hits[2][0][bit_index];
-        return (dut.u_hist_acc.pend.hits[2][0] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[2][0] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       555: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[2][1];
         dut.u_hist_acc.pend.hits[2][1][bit_index] = ~dut.u_hist_acc.pend.hits[2][1][bit_index];
-        return (dut.u_hist_acc.pend.hits[2][1] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[2][1] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       556: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[2][2];
         dut.u_hist_acc.pend.hits[2][2][bit_index] = ~dut.u_hist_acc.pend.hits[2][2][bit_index];
-        return (dut.u_hist_acc.pend.hits[2][2] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[2][2] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       557: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[2][3];
         dut.u_hist_acc.pend.hits[2][3][bit_index] = ~dut.u_hist_acc.pend.hits[2][3][bit_index];
-        return (dut.u_hist_acc.pend.hits[2][3] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[2][3] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       558: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[3][0];
         dut.u_hist_acc.pend.hits[3][0][bit_index] = ~dut.u_hist_acc.pend.hits[3][0][bit_index];
-        return (dut.u_hist_acc.pend.hits[3][0] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[3][0] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       559: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[3][1];
         dut.u_hist_acc.pend.hits[3][1][bit_index] = ~dut.u_hist_acc.pend.hits[3][1][bit_index];
-        return (dut.u_hist_acc.pend.hits[3][1] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[3][1] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       560: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[3][2];
         dut.u_hist_acc.pend.hits[3][2][bit_index] = ~dut.u_hist_acc.pend.hits[3][2][bit_index];
-        return (dut.u_hist_acc.pend.hits[3][2] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[3][2] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       561: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[3][3];
         dut.u_hist_acc.pend.hits[3][3][bit_index] = ~dut.u_hist_acc.pend.hits[3][3][bit_index];
-        return (dut.u_hist_acc.pend.hits[3][3] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[3][3] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       562: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[4][0];
         dut.u_hist_acc.pend.hits[4][0][bit_index] = ~dut.u_hist_acc.pend.hits[4][0][bit_index];
-        return (dut.u_hist_acc.pend.hits[4][0] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[4][0] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       563: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[4][1];
         dut.u_hist_acc.pend.hits[4][1][bit_index] = ~dut.u_hist_acc.pend.hits[4][1][bit_index];
-        return (dut.u_hist_acc.pend.hits[4][1] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[4][1] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       564: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[4][2];
         dut.u_hist_acc.pend.hits[4][2][bit_index] = ~dut.u_hist_acc.pend.hits[4][2][bit_index];
-        return (dut.u_hist_acc.pend.hits[4][2] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[4][2] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       565: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[4][3];
         dut.u_hist_acc.pend.hits[4][3][bit_index] = ~dut.u_hist_acc.pend.hits[4][3][bit_index];
-        return (dut.u_hist_acc.pend.hits[4][3] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[4][3] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       566: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[5][0];
         dut.u_hist_acc.pend.hits[5][0][bit_index] = ~dut.u_hist_acc.pend.hits[5][0][bit_index];
-        return (dut.u_hist_acc.pend.hits[5][0] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[5][0] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       567: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[5][1];
         dut.u_hist_acc.pend.hits[5][1][bit_index] = ~dut.u_hist_acc.pend.hits[5][1][bit_index];
-        return (dut.u_hist_acc.pend.hits[5][1] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[5][1] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       568: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[5][2];
         dut.u_hist_acc.pend.hits[5][2][bit_index] = ~dut.u_hist_acc.pend.hits[5][2][bit_index];
-        return (dut.u_hist_acc.pend.hits[5][2] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[5][2] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       569: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[5][3];
         dut.u_hist_acc.pend.hits[5][3][bit_index] = ~dut.u_hist_acc.pend.hits[5][3][bit_index];
-        return (dut.u_hist_acc.pend.hits[5][3] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[5][3] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       570: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[6][0];
         dut.u_hist_acc.pend.hits[6][0][bit_index] = ~dut.u_hist_acc.pend.hits[6][0][bit_index];
-        return (dut.u_hist_acc.pend.hits[6][0] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[6][0] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       571: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[6][1];
         dut.u_hist_acc.pend.hits[6][1][bit_index] = ~dut.u_hist_acc.pend.hits[6][1][bit_index];
-        return (dut.u_hist_acc.pend.hits[6][1] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[6][1] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       572: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[6][2];
         dut.u_hist_acc.pend.hits[6][2][bit_index] = ~dut.u_hist_acc.pend.hits[6][2][bit_index];
-        return (dut.u_hist_acc.pend.hits[6][2] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[6][2] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       573: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[6][3];
         dut.u_hist_acc.pend.hits[6][3][bit_index] = ~dut.u_hist_acc.pend.hits[6][3][bit_index];
-        return (dut.u_hist_acc.pend.hits[6][3] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[6][3] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       574: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[7][0];
         dut.u_hist_acc.pend.hits[7][0][bit_index] = ~dut.u_hist_acc.pend.hits[7][0][bit_index];
-        return (dut.u_hist_acc.pend.hits[7][0] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[7][0] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       575: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[7][1];
         dut.u_hist_acc.pend.hits[7][1][bit_index] = ~dut.u_hist_acc.pend.hits[7][1][bit_index];
-        return (dut.u_hist_acc.pend.hits[7][1] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[7][1] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       576: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[7][2];
         dut.u_hist_acc.pend.hits[7][2][bit_index] = ~dut.u_hist_acc.pend.hits[7][2][bit_index];
-        return (dut.u_hist_acc.pend.hits[7][2] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[7][2] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       577: begin
         logic [4:0] held = dut.u_hist_acc.pend.hits[7][3];
         dut.u_hist_acc.pend.hits[7][3][bit_index] = ~dut.u_hist_acc.pend.hits[7][3][bit_index];
-        return (dut.u_hist_acc.pend.hits[7][3] ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.hits[7][3] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       578: begin
+        logic held = dut.u_hist_acc.pend.readout_first;
         dut.u_hist_acc.pend.readout_first = ~dut.u_hist_acc.pend.readout_first;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       579: begin
         logic [7:0] held = dut.u_hist_acc.pend.readout_flags;
         dut.u_hist_acc.pend.readout_flags[bit_index] = ~dut.u_hist_acc.pend.readout_flags[bit_index];
-        return (dut.u_hist_acc.pend.readout_flags ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.readout_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       580: begin
+        logic held = dut.u_hist_acc.pend.readout_last;
         dut.u_hist_acc.pend.readout_last = ~dut.u_hist_acc.pend.readout_last;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       581: begin
+        logic held = dut.u_hist_acc.pend.readout_nib_bad;
         dut.u_hist_acc.pend.readout_nib_bad = ~dut.u_hist_acc.pend.readout_nib_bad;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       582: begin
+        logic held = dut.u_hist_acc.pend.restart;
         dut.u_hist_acc.pend.restart = ~dut.u_hist_acc.pend.restart;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       583: begin
         logic [1:0] held = dut.u_hist_acc.pend.tag;
         dut.u_hist_acc.pend.tag[bit_index] = ~dut.u_hist_acc.pend.tag[bit_index];
-        return (dut.u_hist_acc.pend.tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       584: begin
         logic [3:0] held = dut.u_hist_acc.pend.zero[word];
         dut.u_hist_acc.pend.zero[word][bit_index] = ~dut.u_hist_acc.pend.zero[word][bit_index];
-        return (dut.u_hist_acc.pend.zero[word] ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.pend.zero[word] === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       585: begin
+        logic held = dut.u_hist_acc.pend_valid;
         dut.u_hist_acc.pend_valid = ~dut.u_hist_acc.pend_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       586: begin
+        logic held = dut.u_hist_acc.readout_open;
         dut.u_hist_acc.readout_open = ~dut.u_hist_acc.readout_open;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       587: begin
+        logic held = dut.u_hist_acc.start_q;
         dut.u_hist_acc.start_q = ~dut.u_hist_acc.start_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
 `endif
 `ifdef ULM_UPSET_MU_KEPT
       588: begin
         logic [31:0] held = dut.err_mu.ev.a;
         dut.err_mu.ev.a[bit_index] = ~dut.err_mu.ev.a[bit_index];
-        return (dut.err_mu.ev.a ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.err_mu.ev.a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       589: begin
         logic [31:0] held = dut.err_mu.ev.b;
         dut.err_mu.ev.b[bit_index] = ~dut.err_mu.ev.b[bit_index];
-        return (dut.err_mu.ev.b ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.err_mu.ev.b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       590: begin
         logic [4:0] held = dut.err_mu.ev.code;
         dut.err_mu.ev.code[bit_index] = ~dut.err_mu.ev.code[bit_index];
-        return (dut.err_mu.ev.code ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.err_mu.ev.code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       591: begin
         logic [1:0] held = dut.err_mu.ev.tag;
         dut.err_mu.ev.tag[bit_index] = ~dut.err_mu.ev.tag[bit_index];
-        return (dut.err_mu.ev.tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.err_mu.ev.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       592: begin
+        logic held = dut.err_mu.valid;
         dut.err_mu.valid = ~dut.err_mu.valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       593: begin
+        logic held = dut.fill.done;
         dut.fill.done = ~dut.fill.done;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       594: begin
         logic [31:0] held = dut.fill.done_mask;
         dut.fill.done_mask[bit_index] = ~dut.fill.done_mask[bit_index];
-        return (dut.fill.done_mask ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.fill.done_mask === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       595: begin
+        logic held = dut.fill.done_slot;
         dut.fill.done_slot = ~dut.fill.done_slot;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       596: begin
         logic [31:0] held = dut.fill.int_data;
         dut.fill.int_data[bit_index] = ~dut.fill.int_data[bit_index];
-        return (dut.fill.int_data ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.fill.int_data === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       597: begin
         logic [5:0] held = dut.fill.int_idx;
         dut.fill.int_idx[bit_index] = ~dut.fill.int_idx[bit_index];
-        return (dut.fill.int_idx ^ held) == (6'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.fill.int_idx === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
       598: begin
+        logic held = dut.fill.int_wr;
         dut.fill.int_wr = ~dut.fill.int_wr;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       599: begin
         logic [48:0] held = dut.u_mu.buffer[word];
         dut.u_mu.buffer[word][bit_index] = ~dut.u_mu.buffer[word][bit_index];
-        return (dut.u_mu.buffer[word] ^ held) == (49'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.buffer[word] === (held ^ (49'(1) << bit_index)) ? 1 : 0;
       end
       600: begin
         logic [2:0] held = dut.u_mu.buffered;
         dut.u_mu.buffered[bit_index] = ~dut.u_mu.buffered[bit_index];
-        return (dut.u_mu.buffered ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.buffered === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       601: begin
+        logic held = dut.u_mu.claim_pending;
         dut.u_mu.claim_pending = ~dut.u_mu.claim_pending;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       602: begin
         logic [4:0] held = dut.u_mu.drain_count;
         dut.u_mu.drain_count[bit_index] = ~dut.u_mu.drain_count[bit_index];
-        return (dut.u_mu.drain_count ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.drain_count === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       603: begin
         logic [15:0] held = dut.u_mu.g_lane[0].u_lane.out_result.mu;
         dut.u_mu.g_lane[0].u_lane.out_result.mu[bit_index] = ~dut.u_mu.g_lane[0].u_lane.out_result.mu[bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.out_result.mu ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.out_result.mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       604: begin
         logic [11:0] held = dut.u_mu.g_lane[0].u_lane.out_result.side.bunch;
         dut.u_mu.g_lane[0].u_lane.out_result.side.bunch[bit_index] = ~dut.u_mu.g_lane[0].u_lane.out_result.side.bunch[bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.out_result.side.bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.out_result.side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       605: begin
+        logic held = dut.u_mu.g_lane[0].u_lane.out_result.side.excluded;
         dut.u_mu.g_lane[0].u_lane.out_result.side.excluded = ~dut.u_mu.g_lane[0].u_lane.out_result.side.excluded;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       606: begin
         logic [4:0] held = dut.u_mu.g_lane[0].u_lane.out_result.side.group;
         dut.u_mu.g_lane[0].u_lane.out_result.side.group[bit_index] = ~dut.u_mu.g_lane[0].u_lane.out_result.side.group[bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.out_result.side.group ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.out_result.side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       607: begin
         logic [16:0] held = dut.u_mu.g_lane[0].u_lane.out_result.side.hs;
         dut.u_mu.g_lane[0].u_lane.out_result.side.hs[bit_index] = ~dut.u_mu.g_lane[0].u_lane.out_result.side.hs[bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.out_result.side.hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.out_result.side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       608: begin
+        logic held = dut.u_mu.g_lane[0].u_lane.out_result.side.last;
         dut.u_mu.g_lane[0].u_lane.out_result.side.last = ~dut.u_mu.g_lane[0].u_lane.out_result.side.last;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       609: begin
+        logic held = dut.u_mu.g_lane[0].u_lane.out_result.side.zero;
         dut.u_mu.g_lane[0].u_lane.out_result.side.zero = ~dut.u_mu.g_lane[0].u_lane.out_result.side.zero;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       610: begin
+        logic held = dut.u_mu.g_lane[0].u_lane.out_result.valid;
         dut.u_mu.g_lane[0].u_lane.out_result.valid = ~dut.u_mu.g_lane[0].u_lane.out_result.valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       611: begin
         logic [15:0] held = dut.u_mu.g_lane[0].u_lane.select_gain;
         dut.u_mu.g_lane[0].u_lane.select_gain[bit_index] = ~dut.u_mu.g_lane[0].u_lane.select_gain[bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.select_gain ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.select_gain === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       612: begin
         logic [15:0] held = dut.u_mu.g_lane[0].u_lane.select_mu;
         dut.u_mu.g_lane[0].u_lane.select_mu[bit_index] = ~dut.u_mu.g_lane[0].u_lane.select_mu[bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.select_mu ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.select_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       613: begin
         logic [11:0] held = dut.u_mu.g_lane[0].u_lane.select_side.bunch;
         dut.u_mu.g_lane[0].u_lane.select_side.bunch[bit_index] = ~dut.u_mu.g_lane[0].u_lane.select_side.bunch[bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.select_side.bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.select_side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       614: begin
+        logic held = dut.u_mu.g_lane[0].u_lane.select_side.excluded;
         dut.u_mu.g_lane[0].u_lane.select_side.excluded = ~dut.u_mu.g_lane[0].u_lane.select_side.excluded;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       615: begin
         logic [4:0] held = dut.u_mu.g_lane[0].u_lane.select_side.group;
         dut.u_mu.g_lane[0].u_lane.select_side.group[bit_index] = ~dut.u_mu.g_lane[0].u_lane.select_side.group[bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.select_side.group ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.select_side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       616: begin
         logic [16:0] held = dut.u_mu.g_lane[0].u_lane.select_side.hs;
         dut.u_mu.g_lane[0].u_lane.select_side.hs[bit_index] = ~dut.u_mu.g_lane[0].u_lane.select_side.hs[bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.select_side.hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.select_side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       617: begin
+        logic held = dut.u_mu.g_lane[0].u_lane.select_side.last;
         dut.u_mu.g_lane[0].u_lane.select_side.last = ~dut.u_mu.g_lane[0].u_lane.select_side.last;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       618: begin
+        logic held = dut.u_mu.g_lane[0].u_lane.select_side.zero;
         dut.u_mu.g_lane[0].u_lane.select_side.zero = ~dut.u_mu.g_lane[0].u_lane.select_side.zero;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       619: begin
+        logic held = dut.u_mu.g_lane[0].u_lane.select_valid;
         dut.u_mu.g_lane[0].u_lane.select_valid = ~dut.u_mu.g_lane[0].u_lane.select_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       620: begin
         logic [15:0] held = dut.u_mu.g_lane[0].u_lane.u_gain.a_q[word];
         dut.u_mu.g_lane[0].u_lane.u_gain.a_q[word][bit_index] = ~dut.u_mu.g_lane[0].u_lane.u_gain.a_q[word][bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.u_gain.a_q[word] ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.u_gain.a_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       621: begin
         logic [15:0] held = dut.u_mu.g_lane[0].u_lane.u_gain.b_q[word];
         dut.u_mu.g_lane[0].u_lane.u_gain.b_q[word][bit_index] = ~dut.u_mu.g_lane[0].u_lane.u_gain.b_q[word][bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.u_gain.b_q[word] ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.u_gain.b_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       622: begin
         logic [19:0] held = dut.u_mu.g_lane[0].u_lane.u_gain.partial_q[word];
         dut.u_mu.g_lane[0].u_lane.u_gain.partial_q[word][bit_index] = ~dut.u_mu.g_lane[0].u_lane.u_gain.partial_q[word][bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.u_gain.partial_q[word] ^ held) == (20'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.u_gain.partial_q[word] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
       623: begin
         logic [31:0] held = dut.u_mu.g_lane[0].u_lane.u_gain.sum_q[word];
         dut.u_mu.g_lane[0].u_lane.u_gain.sum_q[word][bit_index] = ~dut.u_mu.g_lane[0].u_lane.u_gain.sum_q[word][bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.u_gain.sum_q[word] ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.u_gain.sum_q[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       624: begin
         logic [36:0] held = dut.u_mu.g_lane[0].u_lane.u_gain.tag_q[word];
         dut.u_mu.g_lane[0].u_lane.u_gain.tag_q[word][bit_index] = ~dut.u_mu.g_lane[0].u_lane.u_gain.tag_q[word][bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.u_gain.tag_q[word] ^ held) == (37'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.u_gain.tag_q[word] === (held ^ (37'(1) << bit_index)) ? 1 : 0;
       end
       625: begin
         logic [4:0] held = dut.u_mu.g_lane[0].u_lane.u_gain.valid_q;
         dut.u_mu.g_lane[0].u_lane.u_gain.valid_q[bit_index] = ~dut.u_mu.g_lane[0].u_lane.u_gain.valid_q[bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.u_gain.valid_q ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.u_gain.valid_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       626: begin
         logic [15:0] held = dut.u_mu.g_lane[0].u_lane.u_log.out_mu;
         dut.u_mu.g_lane[0].u_lane.u_log.out_mu[bit_index] = ~dut.u_mu.g_lane[0].u_lane.u_log.out_mu[bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.u_log.out_mu ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.u_log.out_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       627: begin
         logic [3:0] held = dut.u_mu.g_lane[0].u_lane.u_log.s1_exp;
         dut.u_mu.g_lane[0].u_lane.u_log.s1_exp[bit_index] = ~dut.u_mu.g_lane[0].u_lane.u_log.s1_exp[bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.u_log.s1_exp ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.u_log.s1_exp === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       628: begin
         logic [12:0] held = dut.u_mu.g_lane[0].u_lane.u_log.s1_n0;
         dut.u_mu.g_lane[0].u_lane.u_log.s1_n0[bit_index] = ~dut.u_mu.g_lane[0].u_lane.u_log.s1_n0[bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.u_log.s1_n0 ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.u_log.s1_n0 === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       629: begin
         logic [3:0] held = dut.u_mu.g_lane[0].u_lane.u_log.s1_nsize;
         dut.u_mu.g_lane[0].u_lane.u_log.s1_nsize[bit_index] = ~dut.u_mu.g_lane[0].u_lane.u_log.s1_nsize[bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.u_log.s1_nsize ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.u_log.s1_nsize === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       630: begin
+        logic held = dut.u_mu.g_lane[0].u_lane.u_log.s1_zero;
         dut.u_mu.g_lane[0].u_lane.u_log.s1_zero = ~dut.u_mu.g_lane[0].u_lane.u_log.s1_zero;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       631: begin
         logic [20:0] held = dut.u_mu.g_lane[0].u_lane.u_log.s2_elog;
         dut.u_mu.g_lane[0].u_lane.u_log.s2_elog[bit_index] = ~dut.u_mu.g_lane[0].u_lane.u_log.s2_elog[bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.u_log.s2_elog ^ held) == (21'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.u_log.s2_elog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
       632: begin
         logic [3:0] held = dut.u_mu.g_lane[0].u_lane.u_log.s2_frac;
         dut.u_mu.g_lane[0].u_lane.u_log.s2_frac[bit_index] = ~dut.u_mu.g_lane[0].u_lane.u_log.s2_frac[bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.u_log.s2_frac ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.u_log.s2_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       633: begin
         logic [7:0] held = dut.u_mu.g_lane[0].u_lane.u_log.s2_index;
         dut.u_mu.g_lane[0].u_lane.u_log.s2_index[bit_index] = ~dut.u_mu.g_lane[0].u_lane.u_log.s2_index[bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.u_log.s2_index ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.u_log.s2_index === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       634: begin
         logic [20:0] held = dut.u_mu.g_lane[0].u_lane.u_log.s2_nlog;
         dut.u_mu.g_lane[0].u_lane.u_log.s2_nlog[bit_index] = ~dut.u_mu.g_lane[0].u_lane.u_log.s2_nlog[bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.u_log.s2_nlog ^ held) == (21'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.u_log.s2_nlog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
       635: begin
+        logic held = dut.u_mu.g_lane[0].u_lane.u_log.s2_zero;
         dut.u_mu.g_lane[0].u_lane.u_log.s2_zero = ~dut.u_mu.g_lane[0].u_lane.u_log.s2_zero;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       636: begin
         logic [20:0] held = dut.u_mu.g_lane[0].u_lane.u_log.s3_base;
         dut.u_mu.g_lane[0].u_lane.u_log.s3_base[bit_index] = ~dut.u_mu.g_lane[0].u_lane.u_log.s3_base[bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.u_log.s3_base ^ held) == (21'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.u_log.s3_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
       637: begin
         logic [3:0] held = dut.u_mu.g_lane[0].u_lane.u_log.s3_frac;
         dut.u_mu.g_lane[0].u_lane.u_log.s3_frac[bit_index] = ~dut.u_mu.g_lane[0].u_lane.u_log.s3_frac[bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.u_log.s3_frac ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.u_log.s3_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       638: begin
         logic [15:0] held = dut.u_mu.g_lane[0].u_lane.u_log.s3_high;
         dut.u_mu.g_lane[0].u_lane.u_log.s3_high[bit_index] = ~dut.u_mu.g_lane[0].u_lane.u_log.s3_high[bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.u_log.s3_high ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.u_log.s3_high === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       639: begin
         logic [15:0] held = dut.u_mu.g_lane[0].u_lane.u_log.s3_low;
         dut.u_mu.g_lane[0].u_lane.u_log.s3_low[bit_index] = ~dut.u_mu.g_lane[0].u_lane.u_log.s3_low[bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.u_log.s3_low ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.u_log.s3_low === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       640: begin
+        logic held = dut.u_mu.g_lane[0].u_lane.u_log.s3_zero;
         dut.u_mu.g_lane[0].u_lane.u_log.s3_zero = ~dut.u_mu.g_lane[0].u_lane.u_log.s3_zero;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       641: begin
         logic [20:0] held = dut.u_mu.g_lane[0].u_lane.u_log.s4_base;
         dut.u_mu.g_lane[0].u_lane.u_log.s4_base[bit_index] = ~dut.u_mu.g_lane[0].u_lane.u_log.s4_base[bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.u_log.s4_base ^ held) == (21'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.u_log.s4_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
       642: begin
         logic [8:0] held = dut.u_mu.g_lane[0].u_lane.u_log.s4_interp;
         dut.u_mu.g_lane[0].u_lane.u_log.s4_interp[bit_index] = ~dut.u_mu.g_lane[0].u_lane.u_log.s4_interp[bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.u_log.s4_interp ^ held) == (9'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.u_log.s4_interp === (held ^ (9'(1) << bit_index)) ? 1 : 0;
       end
       643: begin
+        logic held = dut.u_mu.g_lane[0].u_lane.u_log.s4_zero;
         dut.u_mu.g_lane[0].u_lane.u_log.s4_zero = ~dut.u_mu.g_lane[0].u_lane.u_log.s4_zero;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       644: begin
         logic [19:0] held = dut.u_mu.g_lane[0].u_lane.u_log.s5_distance;
         dut.u_mu.g_lane[0].u_lane.u_log.s5_distance[bit_index] = ~dut.u_mu.g_lane[0].u_lane.u_log.s5_distance[bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.u_log.s5_distance ^ held) == (20'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.u_log.s5_distance === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
       645: begin
+        logic held = dut.u_mu.g_lane[0].u_lane.u_log.s5_zero;
         dut.u_mu.g_lane[0].u_lane.u_log.s5_zero = ~dut.u_mu.g_lane[0].u_lane.u_log.s5_zero;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       646: begin
         logic [36:0] held = dut.u_mu.g_lane[0].u_lane.u_log.tag_q[word];
         dut.u_mu.g_lane[0].u_lane.u_log.tag_q[word][bit_index] = ~dut.u_mu.g_lane[0].u_lane.u_log.tag_q[word][bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.u_log.tag_q[word] ^ held) == (37'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.u_log.tag_q[word] === (held ^ (37'(1) << bit_index)) ? 1 : 0;
       end
       647: begin
         logic [5:0] held = dut.u_mu.g_lane[0].u_lane.u_log.valid_q;
         dut.u_mu.g_lane[0].u_lane.u_log.valid_q[bit_index] = ~dut.u_mu.g_lane[0].u_lane.u_log.valid_q[bit_index];
-        return (dut.u_mu.g_lane[0].u_lane.u_log.valid_q ^ held) == (6'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[0].u_lane.u_log.valid_q === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
       648: begin
         logic [15:0] held = dut.u_mu.g_lane[1].u_lane.out_result.mu;
         dut.u_mu.g_lane[1].u_lane.out_result.mu[bit_index] = ~dut.u_mu.g_lane[1].u_lane.out_result.mu[bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.out_result.mu ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.out_result.mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       649: begin
         logic [11:0] held = dut.u_mu.g_lane[1].u_lane.out_result.side.bunch;
         dut.u_mu.g_lane[1].u_lane.out_result.side.bunch[bit_index] = ~dut.u_mu.g_lane[1].u_lane.out_result.side.bunch[bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.out_result.side.bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.out_result.side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       650: begin
+        logic held = dut.u_mu.g_lane[1].u_lane.out_result.side.excluded;
         dut.u_mu.g_lane[1].u_lane.out_result.side.excluded = ~dut.u_mu.g_lane[1].u_lane.out_result.side.excluded;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       651: begin
         logic [4:0] held = dut.u_mu.g_lane[1].u_lane.out_result.side.group;
         dut.u_mu.g_lane[1].u_lane.out_result.side.group[bit_index] = ~dut.u_mu.g_lane[1].u_lane.out_result.side.group[bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.out_result.side.group ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.out_result.side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       652: begin
         logic [16:0] held = dut.u_mu.g_lane[1].u_lane.out_result.side.hs;
         dut.u_mu.g_lane[1].u_lane.out_result.side.hs[bit_index] = ~dut.u_mu.g_lane[1].u_lane.out_result.side.hs[bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.out_result.side.hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.out_result.side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       653: begin
+        logic held = dut.u_mu.g_lane[1].u_lane.out_result.side.last;
         dut.u_mu.g_lane[1].u_lane.out_result.side.last = ~dut.u_mu.g_lane[1].u_lane.out_result.side.last;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       654: begin
+        logic held = dut.u_mu.g_lane[1].u_lane.out_result.side.zero;
         dut.u_mu.g_lane[1].u_lane.out_result.side.zero = ~dut.u_mu.g_lane[1].u_lane.out_result.side.zero;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       655: begin
+        logic held = dut.u_mu.g_lane[1].u_lane.out_result.valid;
         dut.u_mu.g_lane[1].u_lane.out_result.valid = ~dut.u_mu.g_lane[1].u_lane.out_result.valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       656: begin
         logic [15:0] held = dut.u_mu.g_lane[1].u_lane.select_gain;
         dut.u_mu.g_lane[1].u_lane.select_gain[bit_index] = ~dut.u_mu.g_lane[1].u_lane.select_gain[bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.select_gain ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.select_gain === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       657: begin
         logic [15:0] held = dut.u_mu.g_lane[1].u_lane.select_mu;
         dut.u_mu.g_lane[1].u_lane.select_mu[bit_index] = ~dut.u_mu.g_lane[1].u_lane.select_mu[bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.select_mu ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.select_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       658: begin
         logic [11:0] held = dut.u_mu.g_lane[1].u_lane.select_side.bunch;
         dut.u_mu.g_lane[1].u_lane.select_side.bunch[bit_index] = ~dut.u_mu.g_lane[1].u_lane.select_side.bunch[bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.select_side.bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.select_side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       659: begin
+        logic held = dut.u_mu.g_lane[1].u_lane.select_side.excluded;
         dut.u_mu.g_lane[1].u_lane.select_side.excluded = ~dut.u_mu.g_lane[1].u_lane.select_side.excluded;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       660: begin
         logic [4:0] held = dut.u_mu.g_lane[1].u_lane.select_side.group;
         dut.u_mu.g_lane[1].u_lane.select_side.group[bit_index] = ~dut.u_mu.g_lane[1].u_lane.select_side.group[bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.select_side.group ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.select_side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       661: begin
         logic [16:0] held = dut.u_mu.g_lane[1].u_lane.select_side.hs;
         dut.u_mu.g_lane[1].u_lane.select_side.hs[bit_index] = ~dut.u_mu.g_lane[1].u_lane.select_side.hs[bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.select_side.hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.select_side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       662: begin
+        logic held = dut.u_mu.g_lane[1].u_lane.select_side.last;
         dut.u_mu.g_lane[1].u_lane.select_side.last = ~dut.u_mu.g_lane[1].u_lane.select_side.last;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       663: begin
+        logic held = dut.u_mu.g_lane[1].u_lane.select_side.zero;
         dut.u_mu.g_lane[1].u_lane.select_side.zero = ~dut.u_mu.g_lane[1].u_lane.select_side.zero;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       664: begin
+        logic held = dut.u_mu.g_lane[1].u_lane.select_valid;
         dut.u_mu.g_lane[1].u_lane.select_valid = ~dut.u_mu.g_lane[1].u_lane.select_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       665: begin
         logic [15:0] held = dut.u_mu.g_lane[1].u_lane.u_gain.a_q[word];
         dut.u_mu.g_lane[1].u_lane.u_gain.a_q[word][bit_index] = ~dut.u_mu.g_lane[1].u_lane.u_gain.a_q[word][bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.u_gain.a_q[word] ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.u_gain.a_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       666: begin
         logic [15:0] held = dut.u_mu.g_lane[1].u_lane.u_gain.b_q[word];
         dut.u_mu.g_lane[1].u_lane.u_gain.b_q[word][bit_index] = ~dut.u_mu.g_lane[1].u_lane.u_gain.b_q[word][bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.u_gain.b_q[word] ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.u_gain.b_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       667: begin
         logic [19:0] held = dut.u_mu.g_lane[1].u_lane.u_gain.partial_q[word];
         dut.u_mu.g_lane[1].u_lane.u_gain.partial_q[word][bit_index] = ~dut.u_mu.g_lane[1].u_lane.u_gain.partial_q[word][bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.u_gain.partial_q[word] ^ held) == (20'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.u_gain.partial_q[word] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
       668: begin
         logic [31:0] held = dut.u_mu.g_lane[1].u_lane.u_gain.sum_q[word];
         dut.u_mu.g_lane[1].u_lane.u_gain.sum_q[word][bit_index] = ~dut.u_mu.g_lane[1].u_lane.u_gain.sum_q[word][bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.u_gain.sum_q[word] ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.u_gain.sum_q[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       669: begin
         logic [36:0] held = dut.u_mu.g_lane[1].u_lane.u_gain.tag_q[word];
         dut.u_mu.g_lane[1].u_lane.u_gain.tag_q[word][bit_index] = ~dut.u_mu.g_lane[1].u_lane.u_gain.tag_q[word][bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.u_gain.tag_q[word] ^ held) == (37'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.u_gain.tag_q[word] === (held ^ (37'(1) << bit_index)) ? 1 : 0;
       end
       670: begin
         logic [4:0] held = dut.u_mu.g_lane[1].u_lane.u_gain.valid_q;
         dut.u_mu.g_lane[1].u_lane.u_gain.valid_q[bit_index] = ~dut.u_mu.g_lane[1].u_lane.u_gain.valid_q[bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.u_gain.valid_q ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.u_gain.valid_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       671: begin
         logic [15:0] held = dut.u_mu.g_lane[1].u_lane.u_log.out_mu;
         dut.u_mu.g_lane[1].u_lane.u_log.out_mu[bit_index] = ~dut.u_mu.g_lane[1].u_lane.u_log.out_mu[bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.u_log.out_mu ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.u_log.out_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       672: begin
         logic [3:0] held = dut.u_mu.g_lane[1].u_lane.u_log.s1_exp;
         dut.u_mu.g_lane[1].u_lane.u_log.s1_exp[bit_index] = ~dut.u_mu.g_lane[1].u_lane.u_log.s1_exp[bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.u_log.s1_exp ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.u_log.s1_exp === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       673: begin
         logic [12:0] held = dut.u_mu.g_lane[1].u_lane.u_log.s1_n0;
         dut.u_mu.g_lane[1].u_lane.u_log.s1_n0[bit_index] = ~dut.u_mu.g_lane[1].u_lane.u_log.s1_n0[bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.u_log.s1_n0 ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.u_log.s1_n0 === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       674: begin
         logic [3:0] held = dut.u_mu.g_lane[1].u_lane.u_log.s1_nsize;
         dut.u_mu.g_lane[1].u_lane.u_log.s1_nsize[bit_index] = ~dut.u_mu.g_lane[1].u_lane.u_log.s1_nsize[bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.u_log.s1_nsize ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.u_log.s1_nsize === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       675: begin
+        logic held = dut.u_mu.g_lane[1].u_lane.u_log.s1_zero;
         dut.u_mu.g_lane[1].u_lane.u_log.s1_zero = ~dut.u_mu.g_lane[1].u_lane.u_log.s1_zero;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       676: begin
         logic [20:0] held = dut.u_mu.g_lane[1].u_lane.u_log.s2_elog;
         dut.u_mu.g_lane[1].u_lane.u_log.s2_elog[bit_index] = ~dut.u_mu.g_lane[1].u_lane.u_log.s2_elog[bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.u_log.s2_elog ^ held) == (21'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.u_log.s2_elog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
       677: begin
         logic [3:0] held = dut.u_mu.g_lane[1].u_lane.u_log.s2_frac;
         dut.u_mu.g_lane[1].u_lane.u_log.s2_frac[bit_index] = ~dut.u_mu.g_lane[1].u_lane.u_log.s2_frac[bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.u_log.s2_frac ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.u_log.s2_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       678: begin
         logic [7:0] held = dut.u_mu.g_lane[1].u_lane.u_log.s2_index;
         dut.u_mu.g_lane[1].u_lane.u_log.s2_index[bit_index] = ~dut.u_mu.g_lane[1].u_lane.u_log.s2_index[bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.u_log.s2_index ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.u_log.s2_index === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       679: begin
         logic [20:0] held = dut.u_mu.g_lane[1].u_lane.u_log.s2_nlog;
         dut.u_mu.g_lane[1].u_lane.u_log.s2_nlog[bit_index] = ~dut.u_mu.g_lane[1].u_lane.u_log.s2_nlog[bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.u_log.s2_nlog ^ held) == (21'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.u_log.s2_nlog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
       680: begin
+        logic held = dut.u_mu.g_lane[1].u_lane.u_log.s2_zero;
         dut.u_mu.g_lane[1].u_lane.u_log.s2_zero = ~dut.u_mu.g_lane[1].u_lane.u_log.s2_zero;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       681: begin
         logic [20:0] held = dut.u_mu.g_lane[1].u_lane.u_log.s3_base;
         dut.u_mu.g_lane[1].u_lane.u_log.s3_base[bit_index] = ~dut.u_mu.g_lane[1].u_lane.u_log.s3_base[bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.u_log.s3_base ^ held) == (21'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.u_log.s3_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
       682: begin
         logic [3:0] held = dut.u_mu.g_lane[1].u_lane.u_log.s3_frac;
         dut.u_mu.g_lane[1].u_lane.u_log.s3_frac[bit_index] = ~dut.u_mu.g_lane[1].u_lane.u_log.s3_frac[bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.u_log.s3_frac ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.u_log.s3_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       683: begin
         logic [15:0] held = dut.u_mu.g_lane[1].u_lane.u_log.s3_high;
         dut.u_mu.g_lane[1].u_lane.u_log.s3_high[bit_index] = ~dut.u_mu.g_lane[1].u_lane.u_log.s3_high[bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.u_log.s3_high ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.u_log.s3_high === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       684: begin
         logic [15:0] held = dut.u_mu.g_lane[1].u_lane.u_log.s3_low;
         dut.u_mu.g_lane[1].u_lane.u_log.s3_low[bit_index] = ~dut.u_mu.g_lane[1].u_lane.u_log.s3_low[bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.u_log.s3_low ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.u_log.s3_low === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       685: begin
+        logic held = dut.u_mu.g_lane[1].u_lane.u_log.s3_zero;
         dut.u_mu.g_lane[1].u_lane.u_log.s3_zero = ~dut.u_mu.g_lane[1].u_lane.u_log.s3_zero;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       686: begin
         logic [20:0] held = dut.u_mu.g_lane[1].u_lane.u_log.s4_base;
         dut.u_mu.g_lane[1].u_lane.u_log.s4_base[bit_index] = ~dut.u_mu.g_lane[1].u_lane.u_log.s4_base[bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.u_log.s4_base ^ held) == (21'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.u_log.s4_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
       687: begin
         logic [8:0] held = dut.u_mu.g_lane[1].u_lane.u_log.s4_interp;
         dut.u_mu.g_lane[1].u_lane.u_log.s4_interp[bit_index] = ~dut.u_mu.g_lane[1].u_lane.u_log.s4_interp[bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.u_log.s4_interp ^ held) == (9'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.u_log.s4_interp === (held ^ (9'(1) << bit_index)) ? 1 : 0;
       end
       688: begin
+        logic held = dut.u_mu.g_lane[1].u_lane.u_log.s4_zero;
         dut.u_mu.g_lane[1].u_lane.u_log.s4_zero = ~dut.u_mu.g_lane[1].u_lane.u_log.s4_zero;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       689: begin
         logic [19:0] held = dut.u_mu.g_lane[1].u_lane.u_log.s5_distance;
         dut.u_mu.g_lane[1].u_lane.u_log.s5_distance[bit_index] = ~dut.u_mu.g_lane[1].u_lane.u_log.s5_distance[bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.u_log.s5_distance ^ held) == (20'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.u_log.s5_distance === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
       690: begin
+        logic held = dut.u_mu.g_lane[1].u_lane.u_log.s5_zero;
         dut.u_mu.g_lane[1].u_lane.u_log.s5_zero = ~dut.u_mu.g_lane[1].u_lane.u_log.s5_zero;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       691: begin
         logic [36:0] held = dut.u_mu.g_lane[1].u_lane.u_log.tag_q[word];
         dut.u_mu.g_lane[1].u_lane.u_log.tag_q[word][bit_index] = ~dut.u_mu.g_lane[1].u_lane.u_log.tag_q[word][bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.u_log.tag_q[word] ^ held) == (37'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.u_log.tag_q[word] === (held ^ (37'(1) << bit_index)) ? 1 : 0;
       end
       692: begin
         logic [5:0] held = dut.u_mu.g_lane[1].u_lane.u_log.valid_q;
         dut.u_mu.g_lane[1].u_lane.u_log.valid_q[bit_index] = ~dut.u_mu.g_lane[1].u_lane.u_log.valid_q[bit_index];
-        return (dut.u_mu.g_lane[1].u_lane.u_log.valid_q ^ held) == (6'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[1].u_lane.u_log.valid_q === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
       693: begin
         logic [15:0] held = dut.u_mu.g_lane[2].u_lane.out_result.mu;
         dut.u_mu.g_lane[2].u_lane.out_result.mu[bit_index] = ~dut.u_mu.g_lane[2].u_lane.out_result.mu[bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.out_result.mu ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.out_result.mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       694: begin
         logic [11:0] held = dut.u_mu.g_lane[2].u_lane.out_result.side.bunch;
         dut.u_mu.g_lane[2].u_lane.out_result.side.bunch[bit_index] = ~dut.u_mu.g_lane[2].u_lane.out_result.side.bunch[bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.out_result.side.bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.out_result.side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       695: begin
+        logic held = dut.u_mu.g_lane[2].u_lane.out_result.side.excluded;
         dut.u_mu.g_lane[2].u_lane.out_result.side.excluded = ~dut.u_mu.g_lane[2].u_lane.out_result.side.excluded;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       696: begin
         logic [4:0] held = dut.u_mu.g_lane[2].u_lane.out_result.side.group;
         dut.u_mu.g_lane[2].u_lane.out_result.side.group[bit_index] = ~dut.u_mu.g_lane[2].u_lane.out_result.side.group[bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.out_result.side.group ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.out_result.side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       697: begin
         logic [16:0] held = dut.u_mu.g_lane[2].u_lane.out_result.side.hs;
         dut.u_mu.g_lane[2].u_lane.out_result.side.hs[bit_index] = ~dut.u_mu.g_lane[2].u_lane.out_result.side.hs[bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.out_result.side.hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.out_result.side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       698: begin
+        logic held = dut.u_mu.g_lane[2].u_lane.out_result.side.last;
         dut.u_mu.g_lane[2].u_lane.out_result.side.last = ~dut.u_mu.g_lane[2].u_lane.out_result.side.last;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       699: begin
+        logic held = dut.u_mu.g_lane[2].u_lane.out_result.side.zero;
         dut.u_mu.g_lane[2].u_lane.out_result.side.zero = ~dut.u_mu.g_lane[2].u_lane.out_result.side.zero;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       700: begin
+        logic held = dut.u_mu.g_lane[2].u_lane.out_result.valid;
         dut.u_mu.g_lane[2].u_lane.out_result.valid = ~dut.u_mu.g_lane[2].u_lane.out_result.valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       701: begin
         logic [15:0] held = dut.u_mu.g_lane[2].u_lane.select_gain;
         dut.u_mu.g_lane[2].u_lane.select_gain[bit_index] = ~dut.u_mu.g_lane[2].u_lane.select_gain[bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.select_gain ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.select_gain === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       702: begin
         logic [15:0] held = dut.u_mu.g_lane[2].u_lane.select_mu;
         dut.u_mu.g_lane[2].u_lane.select_mu[bit_index] = ~dut.u_mu.g_lane[2].u_lane.select_mu[bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.select_mu ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.select_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       703: begin
         logic [11:0] held = dut.u_mu.g_lane[2].u_lane.select_side.bunch;
         dut.u_mu.g_lane[2].u_lane.select_side.bunch[bit_index] = ~dut.u_mu.g_lane[2].u_lane.select_side.bunch[bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.select_side.bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.select_side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       704: begin
+        logic held = dut.u_mu.g_lane[2].u_lane.select_side.excluded;
         dut.u_mu.g_lane[2].u_lane.select_side.excluded = ~dut.u_mu.g_lane[2].u_lane.select_side.excluded;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       705: begin
         logic [4:0] held = dut.u_mu.g_lane[2].u_lane.select_side.group;
         dut.u_mu.g_lane[2].u_lane.select_side.group[bit_index] = ~dut.u_mu.g_lane[2].u_lane.select_side.group[bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.select_side.group ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.select_side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       706: begin
         logic [16:0] held = dut.u_mu.g_lane[2].u_lane.select_side.hs;
         dut.u_mu.g_lane[2].u_lane.select_side.hs[bit_index] = ~dut.u_mu.g_lane[2].u_lane.select_side.hs[bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.select_side.hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.select_side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       707: begin
+        logic held = dut.u_mu.g_lane[2].u_lane.select_side.last;
         dut.u_mu.g_lane[2].u_lane.select_side.last = ~dut.u_mu.g_lane[2].u_lane.select_side.last;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       708: begin
+        logic held = dut.u_mu.g_lane[2].u_lane.select_side.zero;
         dut.u_mu.g_lane[2].u_lane.select_side.zero = ~dut.u_mu.g_lane[2].u_lane.select_side.zero;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       709: begin
+        logic held = dut.u_mu.g_lane[2].u_lane.select_valid;
         dut.u_mu.g_lane[2].u_lane.select_valid = ~dut.u_mu.g_lane[2].u_lane.select_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       710: begin
         logic [15:0] held = dut.u_mu.g_lane[2].u_lane.u_gain.a_q[word];
         dut.u_mu.g_lane[2].u_lane.u_gain.a_q[word][bit_index] = ~dut.u_mu.g_lane[2].u_lane.u_gain.a_q[word][bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.u_gain.a_q[word] ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.u_gain.a_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       711: begin
         logic [15:0] held = dut.u_mu.g_lane[2].u_lane.u_gain.b_q[word];
         dut.u_mu.g_lane[2].u_lane.u_gain.b_q[word][bit_index] = ~dut.u_mu.g_lane[2].u_lane.u_gain.b_q[word][bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.u_gain.b_q[word] ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.u_gain.b_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       712: begin
         logic [19:0] held = dut.u_mu.g_lane[2].u_lane.u_gain.partial_q[word];
         dut.u_mu.g_lane[2].u_lane.u_gain.partial_q[word][bit_index] = ~dut.u_mu.g_lane[2].u_lane.u_gain.partial_q[word][bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.u_gain.partial_q[word] ^ held) == (20'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.u_gain.partial_q[word] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
       713: begin
         logic [31:0] held = dut.u_mu.g_lane[2].u_lane.u_gain.sum_q[word];
         dut.u_mu.g_lane[2].u_lane.u_gain.sum_q[word][bit_index] = ~dut.u_mu.g_lane[2].u_lane.u_gain.sum_q[word][bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.u_gain.sum_q[word] ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.u_gain.sum_q[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       714: begin
         logic [36:0] held = dut.u_mu.g_lane[2].u_lane.u_gain.tag_q[word];
         dut.u_mu.g_lane[2].u_lane.u_gain.tag_q[word][bit_index] = ~dut.u_mu.g_lane[2].u_lane.u_gain.tag_q[word][bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.u_gain.tag_q[word] ^ held) == (37'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.u_gain.tag_q[word] === (held ^ (37'(1) << bit_index)) ? 1 : 0;
       end
       715: begin
         logic [4:0] held = dut.u_mu.g_lane[2].u_lane.u_gain.valid_q;
         dut.u_mu.g_lane[2].u_lane.u_gain.valid_q[bit_index] = ~dut.u_mu.g_lane[2].u_lane.u_gain.valid_q[bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.u_gain.valid_q ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.u_gain.valid_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       716: begin
         logic [15:0] held = dut.u_mu.g_lane[2].u_lane.u_log.out_mu;
         dut.u_mu.g_lane[2].u_lane.u_log.out_mu[bit_index] = ~dut.u_mu.g_lane[2].u_lane.u_log.out_mu[bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.u_log.out_mu ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.u_log.out_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       717: begin
         logic [3:0] held = dut.u_mu.g_lane[2].u_lane.u_log.s1_exp;
         dut.u_mu.g_lane[2].u_lane.u_log.s1_exp[bit_index] = ~dut.u_mu.g_lane[2].u_lane.u_log.s1_exp[bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.u_log.s1_exp ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.u_log.s1_exp === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       718: begin
         logic [12:0] held = dut.u_mu.g_lane[2].u_lane.u_log.s1_n0;
         dut.u_mu.g_lane[2].u_lane.u_log.s1_n0[bit_index] = ~dut.u_mu.g_lane[2].u_lane.u_log.s1_n0[bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.u_log.s1_n0 ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.u_log.s1_n0 === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       719: begin
         logic [3:0] held = dut.u_mu.g_lane[2].u_lane.u_log.s1_nsize;
         dut.u_mu.g_lane[2].u_lane.u_log.s1_nsize[bit_index] = ~dut.u_mu.g_lane[2].u_lane.u_log.s1_nsize[bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.u_log.s1_nsize ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.u_log.s1_nsize === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       720: begin
+        logic held = dut.u_mu.g_lane[2].u_lane.u_log.s1_zero;
         dut.u_mu.g_lane[2].u_lane.u_log.s1_zero = ~dut.u_mu.g_lane[2].u_lane.u_log.s1_zero;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       721: begin
         logic [20:0] held = dut.u_mu.g_lane[2].u_lane.u_log.s2_elog;
         dut.u_mu.g_lane[2].u_lane.u_log.s2_elog[bit_index] = ~dut.u_mu.g_lane[2].u_lane.u_log.s2_elog[bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.u_log.s2_elog ^ held) == (21'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.u_log.s2_elog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
       722: begin
         logic [3:0] held = dut.u_mu.g_lane[2].u_lane.u_log.s2_frac;
         dut.u_mu.g_lane[2].u_lane.u_log.s2_frac[bit_index] = ~dut.u_mu.g_lane[2].u_lane.u_log.s2_frac[bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.u_log.s2_frac ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.u_log.s2_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       723: begin
         logic [7:0] held = dut.u_mu.g_lane[2].u_lane.u_log.s2_index;
         dut.u_mu.g_lane[2].u_lane.u_log.s2_index[bit_index] = ~dut.u_mu.g_lane[2].u_lane.u_log.s2_index[bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.u_log.s2_index ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.u_log.s2_index === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       724: begin
         logic [20:0] held = dut.u_mu.g_lane[2].u_lane.u_log.s2_nlog;
         dut.u_mu.g_lane[2].u_lane.u_log.s2_nlog[bit_index] = ~dut.u_mu.g_lane[2].u_lane.u_log.s2_nlog[bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.u_log.s2_nlog ^ held) == (21'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.u_log.s2_nlog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
       725: begin
+        logic held = dut.u_mu.g_lane[2].u_lane.u_log.s2_zero;
         dut.u_mu.g_lane[2].u_lane.u_log.s2_zero = ~dut.u_mu.g_lane[2].u_lane.u_log.s2_zero;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       726: begin
         logic [20:0] held = dut.u_mu.g_lane[2].u_lane.u_log.s3_base;
         dut.u_mu.g_lane[2].u_lane.u_log.s3_base[bit_index] = ~dut.u_mu.g_lane[2].u_lane.u_log.s3_base[bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.u_log.s3_base ^ held) == (21'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.u_log.s3_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
       727: begin
         logic [3:0] held = dut.u_mu.g_lane[2].u_lane.u_log.s3_frac;
         dut.u_mu.g_lane[2].u_lane.u_log.s3_frac[bit_index] = ~dut.u_mu.g_lane[2].u_lane.u_log.s3_frac[bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.u_log.s3_frac ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.u_log.s3_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       728: begin
         logic [15:0] held = dut.u_mu.g_lane[2].u_lane.u_log.s3_high;
         dut.u_mu.g_lane[2].u_lane.u_log.s3_high[bit_index] = ~dut.u_mu.g_lane[2].u_lane.u_log.s3_high[bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.u_log.s3_high ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.u_log.s3_high === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       729: begin
         logic [15:0] held = dut.u_mu.g_lane[2].u_lane.u_log.s3_low;
         dut.u_mu.g_lane[2].u_lane.u_log.s3_low[bit_index] = ~dut.u_mu.g_lane[2].u_lane.u_log.s3_low[bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.u_log.s3_low ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.u_log.s3_low === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       730: begin
+        logic held = dut.u_mu.g_lane[2].u_lane.u_log.s3_zero;
         dut.u_mu.g_lane[2].u_lane.u_log.s3_zero = ~dut.u_mu.g_lane[2].u_lane.u_log.s3_zero;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       731: begin
         logic [20:0] held = dut.u_mu.g_lane[2].u_lane.u_log.s4_base;
         dut.u_mu.g_lane[2].u_lane.u_log.s4_base[bit_index] = ~dut.u_mu.g_lane[2].u_lane.u_log.s4_base[bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.u_log.s4_base ^ held) == (21'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.u_log.s4_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
       732: begin
         logic [8:0] held = dut.u_mu.g_lane[2].u_lane.u_log.s4_interp;
         dut.u_mu.g_lane[2].u_lane.u_log.s4_interp[bit_index] = ~dut.u_mu.g_lane[2].u_lane.u_log.s4_interp[bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.u_log.s4_interp ^ held) == (9'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.u_log.s4_interp === (held ^ (9'(1) << bit_index)) ? 1 : 0;
       end
       733: begin
+        logic held = dut.u_mu.g_lane[2].u_lane.u_log.s4_zero;
         dut.u_mu.g_lane[2].u_lane.u_log.s4_zero = ~dut.u_mu.g_lane[2].u_lane.u_log.s4_zero;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       734: begin
         logic [19:0] held = dut.u_mu.g_lane[2].u_lane.u_log.s5_distance;
         dut.u_mu.g_lane[2].u_lane.u_log.s5_distance[bit_index] = ~dut.u_mu.g_lane[2].u_lane.u_log.s5_distance[bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.u_log.s5_distance ^ held) == (20'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.u_log.s5_distance === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
       735: begin
+        logic held = dut.u_mu.g_lane[2].u_lane.u_log.s5_zero;
         dut.u_mu.g_lane[2].u_lane.u_log.s5_zero = ~dut.u_mu.g_lane[2].u_lane.u_log.s5_zero;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       736: begin
         logic [36:0] held = dut.u_mu.g_lane[2].u_lane.u_log.tag_q[word];
         dut.u_mu.g_lane[2].u_lane.u_log.tag_q[word][bit_index] = ~dut.u_mu.g_lane[2].u_lane.u_log.tag_q[word][bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.u_log.tag_q[word] ^ held) == (37'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.u_log.tag_q[word] === (held ^ (37'(1) << bit_index)) ? 1 : 0;
       end
       737: begin
         logic [5:0] held = dut.u_mu.g_lane[2].u_lane.u_log.valid_q;
         dut.u_mu.g_lane[2].u_lane.u_log.valid_q[bit_index] = ~dut.u_mu.g_lane[2].u_lane.u_log.valid_q[bit_index];
-        return (dut.u_mu.g_lane[2].u_lane.u_log.valid_q ^ held) == (6'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_lane[2].u_lane.u_log.valid_q === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
       738: begin
         logic [3:0] held = dut.u_mu.gain_index;
         dut.u_mu.gain_index[bit_index] = ~dut.u_mu.gain_index[bit_index];
-        return (dut.u_mu.gain_index ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.gain_index === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       739: begin
         logic [15:0] held = dut.u_mu.gains[word];
         dut.u_mu.gains[word][bit_index] = ~dut.u_mu.gains[word][bit_index];
-        return (dut.u_mu.gains[word] ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.gains[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       740: begin
+        logic held = dut.u_mu.gains_ready;
         dut.u_mu.gains_ready = ~dut.u_mu.gains_ready;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       741: begin
         logic [5:0] held = dut.u_mu.int_index;
         dut.u_mu.int_index[bit_index] = ~dut.u_mu.int_index[bit_index];
-        return (dut.u_mu.int_index ^ held) == (6'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.int_index === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
       742: begin
+        logic held = dut.u_mu.load_abort;
         dut.u_mu.load_abort = ~dut.u_mu.load_abort;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       743: begin
+        logic held = dut.u_mu.load_pending;
         dut.u_mu.load_pending = ~dut.u_mu.load_pending;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       744: begin
         logic [1:0] held = dut.u_mu.load_tag;
         dut.u_mu.load_tag[bit_index] = ~dut.u_mu.load_tag[bit_index];
-        return (dut.u_mu.load_tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.load_tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       745: begin
+        logic held = dut.u_mu.loading;
         dut.u_mu.loading = ~dut.u_mu.loading;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       746: begin
+        logic held = dut.u_mu.nib_bad;
         dut.u_mu.nib_bad = ~dut.u_mu.nib_bad;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       747: begin
         logic [3:0] held = dut.u_mu.nsize;
         dut.u_mu.nsize[bit_index] = ~dut.u_mu.nsize[bit_index];
-        return (dut.u_mu.nsize ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.nsize === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       748: begin
         logic [1:0] held = dut.u_mu.pending_tag;
         dut.u_mu.pending_tag[bit_index] = ~dut.u_mu.pending_tag[bit_index];
-        return (dut.u_mu.pending_tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.pending_tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       749: begin
         logic [7:0] held = dut.u_mu.port_excluded;
         dut.u_mu.port_excluded[bit_index] = ~dut.u_mu.port_excluded[bit_index];
-        return (dut.u_mu.port_excluded ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.port_excluded === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       750: begin
         logic [7:0] held = dut.u_mu.port_flags;
         dut.u_mu.port_flags[bit_index] = ~dut.u_mu.port_flags[bit_index];
-        return (dut.u_mu.port_flags ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       751: begin
         logic [11:0] held = dut.u_mu.read_bunch;
         dut.u_mu.read_bunch[bit_index] = ~dut.u_mu.read_bunch[bit_index];
-        return (dut.u_mu.read_bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.read_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       752: begin
         logic [2:0] held = dut.u_mu.read_count;
         dut.u_mu.read_count[bit_index] = ~dut.u_mu.read_count[bit_index];
-        return (dut.u_mu.read_count ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.read_count === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       753: begin
         logic [16:0] held = dut.u_mu.read_data[0].hs;
         dut.u_mu.read_data[0].hs[bit_index] = ~dut.u_mu.read_data[0].hs[bit_index];
-        return (dut.u_mu.read_data[0].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.read_data[0].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       754: begin
         logic [12:0] held = dut.u_mu.read_data[0].zc;
         dut.u_mu.read_data[0].zc[bit_index] = ~dut.u_mu.read_data[0].zc[bit_index];
-        return (dut.u_mu.read_data[0].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.read_data[0].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       755: begin
         logic [16:0] held = dut.u_mu.read_data[1].hs;
         dut.u_mu.read_data[1].hs[bit_index] = ~dut.u_mu.read_data[1].hs[bit_index];
-        return (dut.u_mu.read_data[1].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.read_data[1].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       756: begin
         logic [12:0] held = dut.u_mu.read_data[1].zc;
         dut.u_mu.read_data[1].zc[bit_index] = ~dut.u_mu.read_data[1].zc[bit_index];
-        return (dut.u_mu.read_data[1].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.read_data[1].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       757: begin
         logic [16:0] held = dut.u_mu.read_data[2].hs;
         dut.u_mu.read_data[2].hs[bit_index] = ~dut.u_mu.read_data[2].hs[bit_index];
-        return (dut.u_mu.read_data[2].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.read_data[2].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       758: begin
         logic [12:0] held = dut.u_mu.read_data[2].zc;
         dut.u_mu.read_data[2].zc[bit_index] = ~dut.u_mu.read_data[2].zc[bit_index];
-        return (dut.u_mu.read_data[2].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.read_data[2].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       759: begin
         logic [16:0] held = dut.u_mu.read_data[3].hs;
         dut.u_mu.read_data[3].hs[bit_index] = ~dut.u_mu.read_data[3].hs[bit_index];
-        return (dut.u_mu.read_data[3].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.read_data[3].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       760: begin
         logic [12:0] held = dut.u_mu.read_data[3].zc;
         dut.u_mu.read_data[3].zc[bit_index] = ~dut.u_mu.read_data[3].zc[bit_index];
-        return (dut.u_mu.read_data[3].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.read_data[3].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       761: begin
         logic [1:0] held = dut.u_mu.read_ecc;
         dut.u_mu.read_ecc[bit_index] = ~dut.u_mu.read_ecc[bit_index];
-        return (dut.u_mu.read_ecc ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.read_ecc === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       762: begin
         logic [2:0] held = dut.u_mu.read_port;
         dut.u_mu.read_port[bit_index] = ~dut.u_mu.read_port[bit_index];
-        return (dut.u_mu.read_port ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.read_port === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       763: begin
+        logic held = dut.u_mu.read_valid;
         dut.u_mu.read_valid = ~dut.u_mu.read_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       764: begin
+        logic held = dut.u_mu.readout_done;
         dut.u_mu.readout_done = ~dut.u_mu.readout_done;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       765: begin
+        logic held = dut.u_mu.restart_prev;
         dut.u_mu.restart_prev = ~dut.u_mu.restart_prev;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       766: begin
+        logic held = dut.u_mu.run_seen;
         dut.u_mu.run_seen = ~dut.u_mu.run_seen;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       767: begin
+        logic held = dut.u_mu.slot_held;
         dut.u_mu.slot_held = ~dut.u_mu.slot_held;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       768: begin
+        logic held = dut.u_mu.slot_id;
         dut.u_mu.slot_id = ~dut.u_mu.slot_id;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       769: begin
         logic [1:0] held = dut.u_mu.state;
         dut.u_mu.state[bit_index] = ~dut.u_mu.state[bit_index];
-        return (dut.u_mu.state ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       770: begin
         logic [1:0] held = dut.u_mu.tag;
         dut.u_mu.tag[bit_index] = ~dut.u_mu.tag[bit_index];
-        return (dut.u_mu.tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       771: begin
         logic [5:0] held = dut.u_mu.u_bunch.acc_count;
         dut.u_mu.u_bunch.acc_count[bit_index] = ~dut.u_mu.u_bunch.acc_count[bit_index];
-        return (dut.u_mu.u_bunch.acc_count ^ held) == (6'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_bunch.acc_count === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
       772: begin
         logic [4:0] held = dut.u_mu.u_bunch.acc_sat_group;
         dut.u_mu.u_bunch.acc_sat_group[bit_index] = ~dut.u_mu.u_bunch.acc_sat_group[bit_index];
-        return (dut.u_mu.u_bunch.acc_sat_group ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_bunch.acc_sat_group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       773: begin
+        logic held = dut.u_mu.u_bunch.acc_saturated;
         dut.u_mu.u_bunch.acc_saturated = ~dut.u_mu.u_bunch.acc_saturated;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       774: begin
         logic [21:0] held = dut.u_mu.u_bunch.acc_sum;
         dut.u_mu.u_bunch.acc_sum[bit_index] = ~dut.u_mu.u_bunch.acc_sum[bit_index];
-        return (dut.u_mu.u_bunch.acc_sum ^ held) == (22'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_bunch.acc_sum === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
       775: begin
+        logic held = dut.u_mu.u_bunch.acc_untrusted;
         dut.u_mu.u_bunch.acc_untrusted = ~dut.u_mu.u_bunch.acc_untrusted;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       776: begin
         logic [11:0] held = dut.u_mu.u_bunch.closed.bunch;
         dut.u_mu.u_bunch.closed.bunch[bit_index] = ~dut.u_mu.u_bunch.closed.bunch[bit_index];
-        return (dut.u_mu.u_bunch.closed.bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_bunch.closed.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       777: begin
+        logic held = dut.u_mu.u_bunch.closed.untrusted;
         dut.u_mu.u_bunch.closed.untrusted = ~dut.u_mu.u_bunch.closed.untrusted;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       778: begin
         logic [5:0] held = dut.u_mu.u_bunch.closed_count;
         dut.u_mu.u_bunch.closed_count[bit_index] = ~dut.u_mu.u_bunch.closed_count[bit_index];
-        return (dut.u_mu.u_bunch.closed_count ^ held) == (6'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_bunch.closed_count === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
       779: begin
         logic [21:0] held = dut.u_mu.u_bunch.closed_sum;
         dut.u_mu.u_bunch.closed_sum[bit_index] = ~dut.u_mu.u_bunch.closed_sum[bit_index];
-        return (dut.u_mu.u_bunch.closed_sum ^ held) == (22'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_bunch.closed_sum === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
       780: begin
+        logic held = dut.u_mu.u_bunch.closed_valid;
         dut.u_mu.u_bunch.closed_valid = ~dut.u_mu.u_bunch.closed_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       781: begin
         logic [11:0] held = dut.u_mu.u_bunch.out_bunch;
         dut.u_mu.u_bunch.out_bunch[bit_index] = ~dut.u_mu.u_bunch.out_bunch[bit_index];
-        return (dut.u_mu.u_bunch.out_bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_bunch.out_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       782: begin
         logic [15:0] held = dut.u_mu.u_bunch.out_raw;
         dut.u_mu.u_bunch.out_raw[bit_index] = ~dut.u_mu.u_bunch.out_raw[bit_index];
-        return (dut.u_mu.u_bunch.out_raw ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_bunch.out_raw === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       783: begin
+        logic held = dut.u_mu.u_bunch.out_untrusted;
         dut.u_mu.u_bunch.out_untrusted = ~dut.u_mu.u_bunch.out_untrusted;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       784: begin
+        logic held = dut.u_mu.u_bunch.out_valid;
         dut.u_mu.u_bunch.out_valid = ~dut.u_mu.u_bunch.out_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       785: begin
         logic [16:0] held = dut.u_mu.u_bunch.recip;
         dut.u_mu.u_bunch.recip[bit_index] = ~dut.u_mu.u_bunch.recip[bit_index];
-        return (dut.u_mu.u_bunch.recip ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_bunch.recip === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       786: begin
         logic [11:0] held = dut.u_mu.u_bunch.recip_bunch.bunch;
         dut.u_mu.u_bunch.recip_bunch.bunch[bit_index] = ~dut.u_mu.u_bunch.recip_bunch.bunch[bit_index];
-        return (dut.u_mu.u_bunch.recip_bunch.bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_bunch.recip_bunch.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       787: begin
+        logic held = dut.u_mu.u_bunch.recip_bunch.untrusted;
         dut.u_mu.u_bunch.recip_bunch.untrusted = ~dut.u_mu.u_bunch.recip_bunch.untrusted;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       788: begin
         logic [21:0] held = dut.u_mu.u_bunch.recip_sum;
         dut.u_mu.u_bunch.recip_sum[bit_index] = ~dut.u_mu.u_bunch.recip_sum[bit_index];
-        return (dut.u_mu.u_bunch.recip_sum ^ held) == (22'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_bunch.recip_sum === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
       789: begin
+        logic held = dut.u_mu.u_bunch.recip_valid;
         dut.u_mu.u_bunch.recip_valid = ~dut.u_mu.u_bunch.recip_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       790: begin
         logic [11:0] held = dut.u_mu.u_bunch.sat_bunch;
         dut.u_mu.u_bunch.sat_bunch[bit_index] = ~dut.u_mu.u_bunch.sat_bunch[bit_index];
-        return (dut.u_mu.u_bunch.sat_bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_bunch.sat_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       791: begin
         logic [4:0] held = dut.u_mu.u_bunch.sat_group;
         dut.u_mu.u_bunch.sat_group[bit_index] = ~dut.u_mu.u_bunch.sat_group[bit_index];
-        return (dut.u_mu.u_bunch.sat_group ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_bunch.sat_group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       792: begin
+        logic held = dut.u_mu.u_bunch.sat_valid;
         dut.u_mu.u_bunch.sat_valid = ~dut.u_mu.u_bunch.sat_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       793: begin
+        logic held = dut.u_mu.u_bunch.step_close;
         dut.u_mu.u_bunch.step_close = ~dut.u_mu.u_bunch.step_close;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       794: begin
         logic [11:0] held = dut.u_mu.u_bunch.step_head_bunch;
         dut.u_mu.u_bunch.step_head_bunch[bit_index] = ~dut.u_mu.u_bunch.step_head_bunch[bit_index];
-        return (dut.u_mu.u_bunch.step_head_bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_bunch.step_head_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       795: begin
         logic [5:0] held = dut.u_mu.u_bunch.step_head_count;
         dut.u_mu.u_bunch.step_head_count[bit_index] = ~dut.u_mu.u_bunch.step_head_count[bit_index];
-        return (dut.u_mu.u_bunch.step_head_count ^ held) == (6'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_bunch.step_head_count === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
       796: begin
         logic [4:0] held = dut.u_mu.u_bunch.step_head_sat_group;
         dut.u_mu.u_bunch.step_head_sat_group[bit_index] = ~dut.u_mu.u_bunch.step_head_sat_group[bit_index];
-        return (dut.u_mu.u_bunch.step_head_sat_group ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_bunch.step_head_sat_group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       797: begin
+        logic held = dut.u_mu.u_bunch.step_head_saturated;
         dut.u_mu.u_bunch.step_head_saturated = ~dut.u_mu.u_bunch.step_head_saturated;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       798: begin
         logic [21:0] held = dut.u_mu.u_bunch.step_head_sum;
         dut.u_mu.u_bunch.step_head_sum[bit_index] = ~dut.u_mu.u_bunch.step_head_sum[bit_index];
-        return (dut.u_mu.u_bunch.step_head_sum ^ held) == (22'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_bunch.step_head_sum === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
       799: begin
+        logic held = dut.u_mu.u_bunch.step_head_untrusted;
         dut.u_mu.u_bunch.step_head_untrusted = ~dut.u_mu.u_bunch.step_head_untrusted;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       800: begin
         logic [5:0] held = dut.u_mu.u_bunch.step_tail_count;
         dut.u_mu.u_bunch.step_tail_count[bit_index] = ~dut.u_mu.u_bunch.step_tail_count[bit_index];
-        return (dut.u_mu.u_bunch.step_tail_count ^ held) == (6'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_bunch.step_tail_count === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
       801: begin
         logic [4:0] held = dut.u_mu.u_bunch.step_tail_sat_group;
         dut.u_mu.u_bunch.step_tail_sat_group[bit_index] = ~dut.u_mu.u_bunch.step_tail_sat_group[bit_index];
-        return (dut.u_mu.u_bunch.step_tail_sat_group ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_bunch.step_tail_sat_group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       802: begin
+        logic held = dut.u_mu.u_bunch.step_tail_saturated;
         dut.u_mu.u_bunch.step_tail_saturated = ~dut.u_mu.u_bunch.step_tail_saturated;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       803: begin
         logic [21:0] held = dut.u_mu.u_bunch.step_tail_sum;
         dut.u_mu.u_bunch.step_tail_sum[bit_index] = ~dut.u_mu.u_bunch.step_tail_sum[bit_index];
-        return (dut.u_mu.u_bunch.step_tail_sum ^ held) == (22'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_bunch.step_tail_sum === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
       804: begin
+        logic held = dut.u_mu.u_bunch.step_tail_untrusted;
         dut.u_mu.u_bunch.step_tail_untrusted = ~dut.u_mu.u_bunch.step_tail_untrusted;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       805: begin
         logic [21:0] held = dut.u_mu.u_bunch.u_average.a_q[word];
         dut.u_mu.u_bunch.u_average.a_q[word][bit_index] = ~dut.u_mu.u_bunch.u_average.a_q[word][bit_index];
-        return (dut.u_mu.u_bunch.u_average.a_q[word] ^ held) == (22'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_bunch.u_average.a_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
       806: begin
         logic [19:0] held = dut.u_mu.u_bunch.u_average.b_q[word];
         dut.u_mu.u_bunch.u_average.b_q[word][bit_index] = ~dut.u_mu.u_bunch.u_average.b_q[word][bit_index];
-        return (dut.u_mu.u_bunch.u_average.b_q[word] ^ held) == (20'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_bunch.u_average.b_q[word] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
       807: begin
         logic [25:0] held = dut.u_mu.u_bunch.u_average.partial_q[word];
         dut.u_mu.u_bunch.u_average.partial_q[word][bit_index] = ~dut.u_mu.u_bunch.u_average.partial_q[word][bit_index];
-        return (dut.u_mu.u_bunch.u_average.partial_q[word] ^ held) == (26'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_bunch.u_average.partial_q[word] === (held ^ (26'(1) << bit_index)) ? 1 : 0;
       end
       808: begin
         logic [38:0] held = dut.u_mu.u_bunch.u_average.sum_q[word];
         dut.u_mu.u_bunch.u_average.sum_q[word][bit_index] = ~dut.u_mu.u_bunch.u_average.sum_q[word][bit_index];
-        return (dut.u_mu.u_bunch.u_average.sum_q[word] ^ held) == (39'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_bunch.u_average.sum_q[word] === (held ^ (39'(1) << bit_index)) ? 1 : 0;
       end
       809: begin
         logic [12:0] held = dut.u_mu.u_bunch.u_average.tag_q[word];
         dut.u_mu.u_bunch.u_average.tag_q[word][bit_index] = ~dut.u_mu.u_bunch.u_average.tag_q[word][bit_index];
-        return (dut.u_mu.u_bunch.u_average.tag_q[word] ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_bunch.u_average.tag_q[word] === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       810: begin
         logic [5:0] held = dut.u_mu.u_bunch.u_average.valid_q;
         dut.u_mu.u_bunch.u_average.valid_q[bit_index] = ~dut.u_mu.u_bunch.u_average.valid_q[bit_index];
-        return (dut.u_mu.u_bunch.u_average.valid_q ^ held) == (6'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_bunch.u_average.valid_q === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
       811: begin
         logic [4:0] held = dut.u_mu.u_events.level;
         dut.u_mu.u_events.level[bit_index] = ~dut.u_mu.u_events.level[bit_index];
-        return (dut.u_mu.u_events.level ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_events.level === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       812: begin
         logic [3:0] held = dut.u_mu.u_events.read_ptr;
         dut.u_mu.u_events.read_ptr[bit_index] = ~dut.u_mu.u_events.read_ptr[bit_index];
-        return (dut.u_mu.u_events.read_ptr ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_events.read_ptr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       813: begin
         logic [70:0] held = dut.u_mu.u_events.store[word];
         dut.u_mu.u_events.store[word][bit_index] = ~dut.u_mu.u_events.store[word][bit_index];
-        return (dut.u_mu.u_events.store[word] ^ held) == (71'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_events.store[word] === (held ^ (71'(1) << bit_index)) ? 1 : 0;
       end
       814: begin
         logic [3:0] held = dut.u_mu.u_events.write_ptr;
         dut.u_mu.u_events.write_ptr[bit_index] = ~dut.u_mu.u_events.write_ptr[bit_index];
-        return (dut.u_mu.u_events.write_ptr ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_events.write_ptr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       815: begin
         logic [4:0] held = dut.u_mu.u_input.level;
         dut.u_mu.u_input.level[bit_index] = ~dut.u_mu.u_input.level[bit_index];
-        return (dut.u_mu.u_input.level ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_input.level === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       816: begin
         logic [3:0] held = dut.u_mu.u_input.read_ptr;
         dut.u_mu.u_input.read_ptr[bit_index] = ~dut.u_mu.u_input.read_ptr[bit_index];
-        return (dut.u_mu.u_input.read_ptr ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_input.read_ptr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       817: begin
         logic [136:0] held = dut.u_mu.u_input.store[word];
         dut.u_mu.u_input.store[word][bit_index] = ~dut.u_mu.u_input.store[word][bit_index];
-        return (dut.u_mu.u_input.store[word] ^ held) == (137'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_input.store[word] === (held ^ (137'(1) << bit_index)) ? 1 : 0;
       end
       818: begin
         logic [3:0] held = dut.u_mu.u_input.write_ptr;
         dut.u_mu.u_input.write_ptr[bit_index] = ~dut.u_mu.u_input.write_ptr[bit_index];
-        return (dut.u_mu.u_input.write_ptr ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_input.write_ptr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       819: begin
         logic [31:0] held = dut.u_mu.u_integ.add_valid;
         dut.u_mu.u_integ.add_valid[bit_index] = ~dut.u_mu.u_integ.add_valid[bit_index];
-        return (dut.u_mu.u_integ.add_valid ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_integ.add_valid === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       820: begin
         logic [31:0] held = dut.u_mu.u_integ.hit_carry;
         dut.u_mu.u_integ.hit_carry[bit_index] = ~dut.u_mu.u_integ.hit_carry[bit_index];
-        return (dut.u_mu.u_integ.hit_carry ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_integ.hit_carry === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       821: begin
         logic [13:0] held = dut.u_mu.u_integ.hit_high[word];
         dut.u_mu.u_integ.hit_high[word][bit_index] = ~dut.u_mu.u_integ.hit_high[word][bit_index];
-        return (dut.u_mu.u_integ.hit_high[word] ^ held) == (14'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_integ.hit_high[word] === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
       822: begin
         logic [17:0] held = dut.u_mu.u_integ.hit_low[word];
         dut.u_mu.u_integ.hit_low[word][bit_index] = ~dut.u_mu.u_integ.hit_low[word][bit_index];
-        return (dut.u_mu.u_integ.hit_low[word] ^ held) == (18'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_integ.hit_low[word] === (held ^ (18'(1) << bit_index)) ? 1 : 0;
       end
       823: begin
         logic [16:0] held = dut.u_mu.u_integ.hs_add_q[word];
         dut.u_mu.u_integ.hs_add_q[word][bit_index] = ~dut.u_mu.u_integ.hs_add_q[word][bit_index];
-        return (dut.u_mu.u_integ.hs_add_q[word] ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_integ.hs_add_q[word] === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       824: begin
         logic [15:0] held = dut.u_mu.u_integ.mu_add_q[word];
         dut.u_mu.u_integ.mu_add_q[word][bit_index] = ~dut.u_mu.u_integ.mu_add_q[word][bit_index];
-        return (dut.u_mu.u_integ.mu_add_q[word] ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_integ.mu_add_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       825: begin
         logic [31:0] held = dut.u_mu.u_integ.mu_carry;
         dut.u_mu.u_integ.mu_carry[bit_index] = ~dut.u_mu.u_integ.mu_carry[bit_index];
-        return (dut.u_mu.u_integ.mu_carry ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_integ.mu_carry === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       826: begin
         logic [13:0] held = dut.u_mu.u_integ.mu_high[word];
         dut.u_mu.u_integ.mu_high[word][bit_index] = ~dut.u_mu.u_integ.mu_high[word][bit_index];
-        return (dut.u_mu.u_integ.mu_high[word] ^ held) == (14'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_integ.mu_high[word] === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
       827: begin
         logic [17:0] held = dut.u_mu.u_integ.mu_low[word];
         dut.u_mu.u_integ.mu_low[word][bit_index] = ~dut.u_mu.u_integ.mu_low[word][bit_index];
-        return (dut.u_mu.u_integ.mu_low[word] ^ held) == (18'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_integ.mu_low[word] === (held ^ (18'(1) << bit_index)) ? 1 : 0;
       end
       828: begin
         logic [32:0] held = dut.u_mu.u_stray.band_high;
         dut.u_mu.u_stray.band_high[bit_index] = ~dut.u_mu.u_stray.band_high[bit_index];
-        return (dut.u_mu.u_stray.band_high ^ held) == (33'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_stray.band_high === (held ^ (33'(1) << bit_index)) ? 1 : 0;
       end
       829: begin
         logic [32:0] held = dut.u_mu.u_stray.band_low;
         dut.u_mu.u_stray.band_low[bit_index] = ~dut.u_mu.u_stray.band_low[bit_index];
-        return (dut.u_mu.u_stray.band_low ^ held) == (33'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_stray.band_low === (held ^ (33'(1) << bit_index)) ? 1 : 0;
       end
       830: begin
         logic [3:0] held = dut.u_mu.u_stray.below[word];
         dut.u_mu.u_stray.below[word][bit_index] = ~dut.u_mu.u_stray.below[word][bit_index];
-        return (dut.u_mu.u_stray.below[word] ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_stray.below[word] === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       831: begin
         logic [5:0] held = dut.u_mu.u_stray.clean_count;
         dut.u_mu.u_stray.clean_count[bit_index] = ~dut.u_mu.u_stray.clean_count[bit_index];
-        return (dut.u_mu.u_stray.clean_count ^ held) == (6'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_stray.clean_count === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
       832: begin
         logic [31:0] held = dut.u_mu.u_stray.clean_q;
         dut.u_mu.u_stray.clean_q[bit_index] = ~dut.u_mu.u_stray.clean_q[bit_index];
-        return (dut.u_mu.u_stray.clean_q ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_stray.clean_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       833: begin
+        logic held = dut.u_mu.u_stray.compare_valid;
         dut.u_mu.u_stray.compare_valid = ~dut.u_mu.u_stray.compare_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       834: begin
         logic [23:0] held = dut.u_mu.u_stray.half_product[word];
         dut.u_mu.u_stray.half_product[word][bit_index] = ~dut.u_mu.u_stray.half_product[word][bit_index];
-        return (dut.u_mu.u_stray.half_product[word] ^ held) == (24'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_stray.half_product[word] === (held ^ (24'(1) << bit_index)) ? 1 : 0;
       end
       835: begin
+        logic held = dut.u_mu.u_stray.high_carry;
         dut.u_mu.u_stray.high_carry = ~dut.u_mu.u_stray.high_carry;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       836: begin
         logic [31:0] held = dut.u_mu.u_stray.in_band;
         dut.u_mu.u_stray.in_band[bit_index] = ~dut.u_mu.u_stray.in_band[bit_index];
-        return (dut.u_mu.u_stray.in_band ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_stray.in_band === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       837: begin
         logic [39:0] held = dut.u_mu.u_stray.limit;
         dut.u_mu.u_stray.limit[bit_index] = ~dut.u_mu.u_stray.limit[bit_index];
-        return (dut.u_mu.u_stray.limit ^ held) == (40'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_stray.limit === (held ^ (40'(1) << bit_index)) ? 1 : 0;
       end
       838: begin
+        logic held = dut.u_mu.u_stray.low_borrow;
         dut.u_mu.u_stray.low_borrow = ~dut.u_mu.u_stray.low_borrow;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       839: begin
         logic [31:0] held = dut.u_mu.u_stray.median;
         dut.u_mu.u_stray.median[bit_index] = ~dut.u_mu.u_stray.median[bit_index];
-        return (dut.u_mu.u_stray.median ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_stray.median === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       840: begin
         logic [19:0] held = dut.u_mu.u_stray.part[0][0];
         dut.u_mu.u_stray.part[0][0][bit_index] = ~dut.u_mu.u_stray.part[0][0][bit_index];
-        return (dut.u_mu.u_stray.part[0][0] ^ held) == (20'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_stray.part[0][0] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
       841: begin
         logic [19:0] held = dut.u_mu.u_stray.part[0][1];
         dut.u_mu.u_stray.part[0][1][bit_index] = ~dut.u_mu.u_stray.part[0][1][bit_index];
-        return (dut.u_mu.u_stray.part[0][1] ^ held) == (20'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_stray.part[0][1] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
       842: begin
         logic [19:0] held = dut.u_mu.u_stray.part[1][0];
         dut.u_mu.u_stray.part[1][0][bit_index] = ~dut.u_mu.u_stray.part[1][0][bit_index];
-        return (dut.u_mu.u_stray.part[1][0] ^ held) == (20'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_stray.part[1][0] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
       843: begin
         logic [19:0] held = dut.u_mu.u_stray.part[1][1];
         dut.u_mu.u_stray.part[1][1][bit_index] = ~dut.u_mu.u_stray.part[1][1][bit_index];
-        return (dut.u_mu.u_stray.part[1][1] ^ held) == (20'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_stray.part[1][1] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
       844: begin
         logic [5:0] held = dut.u_mu.u_stray.rank[word];
         dut.u_mu.u_stray.rank[word][bit_index] = ~dut.u_mu.u_stray.rank[word][bit_index];
-        return (dut.u_mu.u_stray.rank[word] ^ held) == (6'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_stray.rank[word] === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
       845: begin
         logic [3:0] held = dut.u_mu.u_stray.select_clean;
         dut.u_mu.u_stray.select_clean[bit_index] = ~dut.u_mu.u_stray.select_clean[bit_index];
-        return (dut.u_mu.u_stray.select_clean ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_stray.select_clean === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       846: begin
         logic [2:0] held = dut.u_mu.u_stray.select_sweep;
         dut.u_mu.u_stray.select_sweep[bit_index] = ~dut.u_mu.u_stray.select_sweep[bit_index];
-        return (dut.u_mu.u_stray.select_sweep ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_stray.select_sweep === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       847: begin
+        logic held = dut.u_mu.u_stray.select_valid;
         dut.u_mu.u_stray.select_valid = ~dut.u_mu.u_stray.select_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       848: begin
         logic [31:0] held = dut.u_mu.u_stray.selected[word];
         dut.u_mu.u_stray.selected[word][bit_index] = ~dut.u_mu.u_stray.selected[word][bit_index];
-        return (dut.u_mu.u_stray.selected[word] ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_stray.selected[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       849: begin
         logic [3:0] held = dut.u_mu.u_stray.state;
         dut.u_mu.u_stray.state[bit_index] = ~dut.u_mu.u_stray.state[bit_index];
-        return (dut.u_mu.u_stray.state ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_stray.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       850: begin
         logic [3:0] held = dut.u_mu.u_stray.step;
         dut.u_mu.u_stray.step[bit_index] = ~dut.u_mu.u_stray.step[bit_index];
-        return (dut.u_mu.u_stray.step ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_stray.step === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       851: begin
         logic [159:0] held = dut.u_mu.u_stray.u_state.g_copy[0].u_copy.state;
         dut.u_mu.u_stray.u_state.g_copy[0].u_copy.state[bit_index] = ~dut.u_mu.u_stray.u_state.g_copy[0].u_copy.state[bit_index];
-        return (dut.u_mu.u_stray.u_state.g_copy[0].u_copy.state ^ held) == (160'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_stray.u_state.g_copy[0].u_copy.state === (held ^ (160'(1) << bit_index)) ? 1 : 0;
       end
       852: begin
         logic [159:0] held = dut.u_mu.u_stray.u_state.g_copy[1].u_copy.state;
         dut.u_mu.u_stray.u_state.g_copy[1].u_copy.state[bit_index] = ~dut.u_mu.u_stray.u_state.g_copy[1].u_copy.state[bit_index];
-        return (dut.u_mu.u_stray.u_state.g_copy[1].u_copy.state ^ held) == (160'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_stray.u_state.g_copy[1].u_copy.state === (held ^ (160'(1) << bit_index)) ? 1 : 0;
       end
       853: begin
         logic [159:0] held = dut.u_mu.u_stray.u_state.g_copy[2].u_copy.state;
         dut.u_mu.u_stray.u_state.g_copy[2].u_copy.state[bit_index] = ~dut.u_mu.u_stray.u_state.g_copy[2].u_copy.state[bit_index];
-        return (dut.u_mu.u_stray.u_state.g_copy[2].u_copy.state ^ held) == (160'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.u_stray.u_state.g_copy[2].u_copy.state === (held ^ (160'(1) << bit_index)) ? 1 : 0;
       end
       854: begin
+        logic held = dut.u_mu.u_stray.update_enable;
         dut.u_mu.u_stray.update_enable = ~dut.u_mu.u_stray.update_enable;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       855: begin
         logic [31:0] held = dut.u_mu.valid_groups;
         dut.u_mu.valid_groups[bit_index] = ~dut.u_mu.valid_groups[bit_index];
-        return (dut.u_mu.valid_groups ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.valid_groups === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       856: begin
         logic [11:0] held = dut.u_mu.word_in.bunch;
         dut.u_mu.word_in.bunch[bit_index] = ~dut.u_mu.word_in.bunch[bit_index];
-        return (dut.u_mu.word_in.bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.word_in.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       857: begin
+        logic held = dut.u_mu.word_in.excluded;
         dut.u_mu.word_in.excluded = ~dut.u_mu.word_in.excluded;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       858: begin
+        logic held = dut.u_mu.word_in.last;
         dut.u_mu.word_in.last = ~dut.u_mu.word_in.last;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       859: begin
         logic [2:0] held = dut.u_mu.word_in.port;
         dut.u_mu.word_in.port[bit_index] = ~dut.u_mu.word_in.port[bit_index];
-        return (dut.u_mu.word_in.port ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.word_in.port === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       860: begin
         logic [16:0] held = dut.u_mu.word_in.word[0].hs;
         dut.u_mu.word_in.word[0].hs[bit_index] = ~dut.u_mu.word_in.word[0].hs[bit_index];
-        return (dut.u_mu.word_in.word[0].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.word_in.word[0].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       861: begin
         logic [12:0] held = dut.u_mu.word_in.word[0].zc;
         dut.u_mu.word_in.word[0].zc[bit_index] = ~dut.u_mu.word_in.word[0].zc[bit_index];
-        return (dut.u_mu.word_in.word[0].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.word_in.word[0].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       862: begin
         logic [16:0] held = dut.u_mu.word_in.word[1].hs;
         dut.u_mu.word_in.word[1].hs[bit_index] = ~dut.u_mu.word_in.word[1].hs[bit_index];
-        return (dut.u_mu.word_in.word[1].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.word_in.word[1].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       863: begin
         logic [12:0] held = dut.u_mu.word_in.word[1].zc;
         dut.u_mu.word_in.word[1].zc[bit_index] = ~dut.u_mu.word_in.word[1].zc[bit_index];
-        return (dut.u_mu.word_in.word[1].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.word_in.word[1].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       864: begin
         logic [16:0] held = dut.u_mu.word_in.word[2].hs;
         dut.u_mu.word_in.word[2].hs[bit_index] = ~dut.u_mu.word_in.word[2].hs[bit_index];
-        return (dut.u_mu.word_in.word[2].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.word_in.word[2].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       865: begin
         logic [12:0] held = dut.u_mu.word_in.word[2].zc;
         dut.u_mu.word_in.word[2].zc[bit_index] = ~dut.u_mu.word_in.word[2].zc[bit_index];
-        return (dut.u_mu.word_in.word[2].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.word_in.word[2].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       866: begin
         logic [16:0] held = dut.u_mu.word_in.word[3].hs;
         dut.u_mu.word_in.word[3].hs[bit_index] = ~dut.u_mu.word_in.word[3].hs[bit_index];
-        return (dut.u_mu.word_in.word[3].hs ^ held) == (17'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.word_in.word[3].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
       867: begin
         logic [12:0] held = dut.u_mu.word_in.word[3].zc;
         dut.u_mu.word_in.word[3].zc[bit_index] = ~dut.u_mu.word_in.word[3].zc[bit_index];
-        return (dut.u_mu.word_in.word[3].zc ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.word_in.word[3].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       868: begin
+        logic held = dut.u_mu.word_valid;
         dut.u_mu.word_valid = ~dut.u_mu.word_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
 `endif
 `ifdef ULM_UPSET_AFTERGLOW_KEPT
       869: begin
         logic [11:0] held = dut.u_afterglow.bunch_q;
         dut.u_afterglow.bunch_q[bit_index] = ~dut.u_afterglow.bunch_q[bit_index];
-        return (dut.u_afterglow.bunch_q ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.bunch_q === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       870: begin
         logic [6:0] held = dut.u_afterglow.coef_addr_q;
         dut.u_afterglow.coef_addr_q[bit_index] = ~dut.u_afterglow.coef_addr_q[bit_index];
-        return (dut.u_afterglow.coef_addr_q ^ held) == (7'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.coef_addr_q === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
       871: begin
+        logic held = dut.u_afterglow.coef_fill_q;
         dut.u_afterglow.coef_fill_q = ~dut.u_afterglow.coef_fill_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       872: begin
         logic [6:0] held = dut.u_afterglow.coef_hold_addr_q;
         dut.u_afterglow.coef_hold_addr_q[bit_index] = ~dut.u_afterglow.coef_hold_addr_q[bit_index];
-        return (dut.u_afterglow.coef_hold_addr_q ^ held) == (7'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.coef_hold_addr_q === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
       873: begin
+        logic held = dut.u_afterglow.coef_hold_q;
         dut.u_afterglow.coef_hold_q = ~dut.u_afterglow.coef_hold_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       874: begin
+        logic held = dut.u_afterglow.coef_live_q;
         dut.u_afterglow.coef_live_q = ~dut.u_afterglow.coef_live_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       875: begin
+        logic held = dut.u_afterglow.coef_req_q;
         dut.u_afterglow.coef_req_q = ~dut.u_afterglow.coef_req_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       876: begin
         logic [4:0] held = dut.u_afterglow.cycle_q;
         dut.u_afterglow.cycle_q[bit_index] = ~dut.u_afterglow.cycle_q[bit_index];
-        return (dut.u_afterglow.cycle_q ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.cycle_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       877: begin
         logic [31:0] held = dut.u_afterglow.err_ev_q.a;
         dut.u_afterglow.err_ev_q.a[bit_index] = ~dut.u_afterglow.err_ev_q.a[bit_index];
-        return (dut.u_afterglow.err_ev_q.a ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.err_ev_q.a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       878: begin
         logic [31:0] held = dut.u_afterglow.err_ev_q.b;
         dut.u_afterglow.err_ev_q.b[bit_index] = ~dut.u_afterglow.err_ev_q.b[bit_index];
-        return (dut.u_afterglow.err_ev_q.b ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.err_ev_q.b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       879: begin
         logic [4:0] held = dut.u_afterglow.err_ev_q.code;
         dut.u_afterglow.err_ev_q.code[bit_index] = ~dut.u_afterglow.err_ev_q.code[bit_index];
-        return (dut.u_afterglow.err_ev_q.code ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.err_ev_q.code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       880: begin
         logic [1:0] held = dut.u_afterglow.err_ev_q.tag;
         dut.u_afterglow.err_ev_q.tag[bit_index] = ~dut.u_afterglow.err_ev_q.tag[bit_index];
-        return (dut.u_afterglow.err_ev_q.tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.err_ev_q.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       881: begin
+        logic held = dut.u_afterglow.err_valid_q;
         dut.u_afterglow.err_valid_q = ~dut.u_afterglow.err_valid_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       882: begin
         logic [31:0] held = dut.u_afterglow.fill_cur_q;
         dut.u_afterglow.fill_cur_q[bit_index] = ~dut.u_afterglow.fill_cur_q[bit_index];
-        return (dut.u_afterglow.fill_cur_q ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.fill_cur_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       883: begin
+        logic held = dut.u_afterglow.fill_cur_valid_q;
         dut.u_afterglow.fill_cur_valid_q = ~dut.u_afterglow.fill_cur_valid_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       884: begin
         logic [31:0] held = dut.u_afterglow.fill_next_q;
         dut.u_afterglow.fill_next_q[bit_index] = ~dut.u_afterglow.fill_next_q[bit_index];
-        return (dut.u_afterglow.fill_next_q ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.fill_next_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       885: begin
+        logic held = dut.u_afterglow.fill_next_valid_q;
         dut.u_afterglow.fill_next_valid_q = ~dut.u_afterglow.fill_next_valid_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       886: begin
         logic [3:0] held = dut.u_afterglow.fill_next_word_q;
         dut.u_afterglow.fill_next_word_q[bit_index] = ~dut.u_afterglow.fill_next_word_q[bit_index];
-        return (dut.u_afterglow.fill_next_word_q ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.fill_next_word_q === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       887: begin
         logic [3:0] held = dut.u_afterglow.fill_words_q;
         dut.u_afterglow.fill_words_q[bit_index] = ~dut.u_afterglow.fill_words_q[bit_index];
-        return (dut.u_afterglow.fill_words_q ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.fill_words_q === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       888: begin
         logic [6:0] held = dut.u_afterglow.h_next_q;
         dut.u_afterglow.h_next_q[bit_index] = ~dut.u_afterglow.h_next_q[bit_index];
-        return (dut.u_afterglow.h_next_q ^ held) == (7'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.h_next_q === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
       889: begin
         logic [6:0] held = dut.u_afterglow.h_words_q;
         dut.u_afterglow.h_words_q[bit_index] = ~dut.u_afterglow.h_words_q[bit_index];
-        return (dut.u_afterglow.h_words_q ^ held) == (7'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.h_words_q === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
       890: begin
         logic [7:0] held = dut.u_afterglow.k_q;
         dut.u_afterglow.k_q[bit_index] = ~dut.u_afterglow.k_q[bit_index];
-        return (dut.u_afterglow.k_q ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.k_q === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       891: begin
+        logic held = dut.u_afterglow.last_pass_q;
         dut.u_afterglow.last_pass_q = ~dut.u_afterglow.last_pass_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       892: begin
         logic [12:0] held = dut.u_afterglow.len_q;
         dut.u_afterglow.len_q[bit_index] = ~dut.u_afterglow.len_q[bit_index];
-        return (dut.u_afterglow.len_q ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.len_q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       893: begin
         logic [12:0] held = dut.u_afterglow.pass_base_q;
         dut.u_afterglow.pass_base_q[bit_index] = ~dut.u_afterglow.pass_base_q[bit_index];
-        return (dut.u_afterglow.pass_base_q ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.pass_base_q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       894: begin
+        logic held = dut.u_afterglow.pedestal_add_q;
         dut.u_afterglow.pedestal_add_q = ~dut.u_afterglow.pedestal_add_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       895: begin
         logic [12:0] held = dut.u_afterglow.pedestal_count_q;
         dut.u_afterglow.pedestal_count_q[bit_index] = ~dut.u_afterglow.pedestal_count_q[bit_index];
-        return (dut.u_afterglow.pedestal_count_q ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.pedestal_count_q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       896: begin
         logic [28:0] held = dut.u_afterglow.pedestal_sum_q;
         dut.u_afterglow.pedestal_sum_q[bit_index] = ~dut.u_afterglow.pedestal_sum_q[bit_index];
-        return (dut.u_afterglow.pedestal_sum_q ^ held) == (29'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.pedestal_sum_q === (held ^ (29'(1) << bit_index)) ? 1 : 0;
       end
       897: begin
         logic [15:0] held = dut.u_afterglow.pedestal_value_q;
         dut.u_afterglow.pedestal_value_q[bit_index] = ~dut.u_afterglow.pedestal_value_q[bit_index];
-        return (dut.u_afterglow.pedestal_value_q ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.pedestal_value_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       898: begin
         logic [2:0] held = dut.u_afterglow.read_track_q;
         dut.u_afterglow.read_track_q[bit_index] = ~dut.u_afterglow.read_track_q[bit_index];
-        return (dut.u_afterglow.read_track_q ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.read_track_q === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       899: begin
         logic [11:0] held = dut.u_afterglow.result_bunch_q;
         dut.u_afterglow.result_bunch_q[bit_index] = ~dut.u_afterglow.result_bunch_q[bit_index];
-        return (dut.u_afterglow.result_bunch_q ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.result_bunch_q === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       900: begin
+        logic held = dut.u_afterglow.result_dbe_q;
         dut.u_afterglow.result_dbe_q = ~dut.u_afterglow.result_dbe_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       901: begin
+        logic held = dut.u_afterglow.result_last_q;
         dut.u_afterglow.result_last_q = ~dut.u_afterglow.result_last_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       902: begin
+        logic held = dut.u_afterglow.result_pending_q;
         dut.u_afterglow.result_pending_q = ~dut.u_afterglow.result_pending_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       903: begin
         logic [15:0] held = dut.u_afterglow.result_x_q;
         dut.u_afterglow.result_x_q[bit_index] = ~dut.u_afterglow.result_x_q[bit_index];
-        return (dut.u_afterglow.result_x_q ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.result_x_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       904: begin
         logic [4:0] held = dut.u_afterglow.ring_last_q;
         dut.u_afterglow.ring_last_q[bit_index] = ~dut.u_afterglow.ring_last_q[bit_index];
-        return (dut.u_afterglow.ring_last_q ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.ring_last_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       905: begin
         logic [11:0] held = dut.u_afterglow.slot_addr_q;
         dut.u_afterglow.slot_addr_q[bit_index] = ~dut.u_afterglow.slot_addr_q[bit_index];
-        return (dut.u_afterglow.slot_addr_q ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.slot_addr_q === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       906: begin
+        logic held = dut.u_afterglow.slot_q;
         dut.u_afterglow.slot_q = ~dut.u_afterglow.slot_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       907: begin
+        logic held = dut.u_afterglow.slot_req_q;
         dut.u_afterglow.slot_req_q = ~dut.u_afterglow.slot_req_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       908: begin
         logic [31:0] held = dut.u_afterglow.slot_wdata_q;
         dut.u_afterglow.slot_wdata_q[bit_index] = ~dut.u_afterglow.slot_wdata_q[bit_index];
-        return (dut.u_afterglow.slot_wdata_q ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.slot_wdata_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       909: begin
+        logic held = dut.u_afterglow.slot_we_q;
         dut.u_afterglow.slot_we_q = ~dut.u_afterglow.slot_we_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       910: begin
+        logic held = dut.u_afterglow.slot_wflag_q;
         dut.u_afterglow.slot_wflag_q = ~dut.u_afterglow.slot_wflag_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       911: begin
         logic [2:0] held = dut.u_afterglow.state_q;
         dut.u_afterglow.state_q[bit_index] = ~dut.u_afterglow.state_q[bit_index];
-        return (dut.u_afterglow.state_q ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.state_q === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       912: begin
         logic [1:0] held = dut.u_afterglow.tag_q;
         dut.u_afterglow.tag_q[bit_index] = ~dut.u_afterglow.tag_q[bit_index];
-        return (dut.u_afterglow.tag_q ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.tag_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       913: begin
+        logic held = dut.u_afterglow.u_datapath.acc_done_q;
         dut.u_afterglow.u_datapath.acc_done_q = ~dut.u_afterglow.u_datapath.acc_done_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       914: begin
+        logic held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_en_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_en_q = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_en_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       915: begin
+        logic held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_first_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_first_q = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_first_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       916: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_high;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_high[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_high[bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_high ^ held) == (22'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_high === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
       917: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_low;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_low[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_low[bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_low ^ held) == (22'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_low === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
       918: begin
+        logic held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.carry_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.carry_q = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.carry_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       919: begin
         logic [15:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_q[bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_q ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       920: begin
+        logic held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.high_en_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.high_en_q = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.high_en_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       921: begin
+        logic held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.high_first_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.high_first_q = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.high_first_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       922: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.part_q[word];
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.part_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.part_q[word][bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[0].u_lane.part_q[word] ^ held) == (22'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[0].u_lane.part_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
       923: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_high_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_high_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_high_q[bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_high_q ^ held) == (22'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_high_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
       924: begin
         logic [36:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_q[bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_q ^ held) == (37'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_q === (held ^ (37'(1) << bit_index)) ? 1 : 0;
       end
       925: begin
         logic [15:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.ring_q[word];
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.ring_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.ring_q[word][bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[0].u_lane.ring_q[word] ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[0].u_lane.ring_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       926: begin
         logic [19:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_q[bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_q ^ held) == (20'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_q === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
       927: begin
+        logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_en_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_en_q = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_en_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       928: begin
+        logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_first_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_first_q = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_first_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       929: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_high;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_high[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_high[bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_high ^ held) == (22'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_high === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
       930: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_low;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_low[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_low[bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_low ^ held) == (22'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_low === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
       931: begin
+        logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.carry_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.carry_q = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.carry_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       932: begin
         logic [15:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_q[bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_q ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       933: begin
+        logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.high_en_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.high_en_q = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.high_en_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       934: begin
+        logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.high_first_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.high_first_q = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.high_first_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       935: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_q[word];
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_q[word][bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_q[word] ^ held) == (22'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
       936: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_high_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_high_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_high_q[bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_high_q ^ held) == (22'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_high_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
       937: begin
         logic [36:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_q[bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_q ^ held) == (37'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_q === (held ^ (37'(1) << bit_index)) ? 1 : 0;
       end
       938: begin
         logic [15:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.ring_q[word];
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.ring_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.ring_q[word][bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[1].u_lane.ring_q[word] ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[1].u_lane.ring_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       939: begin
         logic [19:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_q[bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_q ^ held) == (20'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_q === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
       940: begin
+        logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_en_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_en_q = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_en_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       941: begin
+        logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_first_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_first_q = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_first_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       942: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_high;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_high[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_high[bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_high ^ held) == (22'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_high === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
       943: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_low;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_low[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_low[bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_low ^ held) == (22'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_low === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
       944: begin
+        logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.carry_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.carry_q = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.carry_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       945: begin
         logic [15:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_q[bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_q ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       946: begin
+        logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.high_en_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.high_en_q = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.high_en_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       947: begin
+        logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.high_first_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.high_first_q = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.high_first_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       948: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_q[word];
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_q[word][bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_q[word] ^ held) == (22'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
       949: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_high_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_high_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_high_q[bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_high_q ^ held) == (22'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_high_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
       950: begin
         logic [36:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_q[bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_q ^ held) == (37'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_q === (held ^ (37'(1) << bit_index)) ? 1 : 0;
       end
       951: begin
         logic [15:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.ring_q[word];
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.ring_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.ring_q[word][bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[2].u_lane.ring_q[word] ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[2].u_lane.ring_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       952: begin
         logic [19:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_q[bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_q ^ held) == (20'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_q === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
       953: begin
+        logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_en_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_en_q = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_en_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       954: begin
+        logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_first_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_first_q = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_first_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       955: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_high;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_high[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_high[bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_high ^ held) == (22'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_high === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
       956: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_low;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_low[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_low[bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_low ^ held) == (22'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_low === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
       957: begin
+        logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.carry_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.carry_q = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.carry_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       958: begin
         logic [15:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_q[bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_q ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       959: begin
+        logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.high_en_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.high_en_q = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.high_en_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       960: begin
+        logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.high_first_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.high_first_q = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.high_first_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       961: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_q[word];
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_q[word][bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_q[word] ^ held) == (22'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
       962: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_high_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_high_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_high_q[bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_high_q ^ held) == (22'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_high_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
       963: begin
         logic [36:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_q[bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_q ^ held) == (37'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_q === (held ^ (37'(1) << bit_index)) ? 1 : 0;
       end
       964: begin
         logic [15:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.ring_q[word];
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.ring_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.ring_q[word][bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[3].u_lane.ring_q[word] ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[3].u_lane.ring_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       965: begin
         logic [19:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_q[bit_index];
-        return (dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_q ^ held) == (20'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_q === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
       966: begin
         logic [19:0] held = dut.u_afterglow.u_datapath.hist_q[word];
         dut.u_afterglow.u_datapath.hist_q[word][bit_index] = ~dut.u_afterglow.u_datapath.hist_q[word][bit_index];
-        return (dut.u_afterglow.u_datapath.hist_q[word] ^ held) == (20'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.hist_q[word] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
       967: begin
+        logic held = dut.u_afterglow.u_datapath.operand_q.first;
         dut.u_afterglow.u_datapath.operand_q.first = ~dut.u_afterglow.u_datapath.operand_q.first;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       968: begin
+        logic held = dut.u_afterglow.u_datapath.operand_q.last;
         dut.u_afterglow.u_datapath.operand_q.last = ~dut.u_afterglow.u_datapath.operand_q.last;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       969: begin
+        logic held = dut.u_afterglow.u_datapath.operand_q.valid;
         dut.u_afterglow.u_datapath.operand_q.valid = ~dut.u_afterglow.u_datapath.operand_q.valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       970: begin
+        logic held = dut.u_afterglow.u_datapath.pair_carry_q[0:0];
         dut.u_afterglow.u_datapath.pair_carry_q[0:0] = ~dut.u_afterglow.u_datapath.pair_carry_q[0:0];
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       971: begin
+        logic held = dut.u_afterglow.u_datapath.pair_carry_q[1:1];
         dut.u_afterglow.u_datapath.pair_carry_q[1:1] = ~dut.u_afterglow.u_datapath.pair_carry_q[1:1];
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       972: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.pair_high_q[word];
         dut.u_afterglow.u_datapath.pair_high_q[word][bit_index] = ~dut.u_afterglow.u_datapath.pair_high_q[word][bit_index];
-        return (dut.u_afterglow.u_datapath.pair_high_q[word] ^ held) == (22'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.pair_high_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
       973: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.pair_low_q[word];
         dut.u_afterglow.u_datapath.pair_low_q[word][bit_index] = ~dut.u_afterglow.u_datapath.pair_low_q[word][bit_index];
-        return (dut.u_afterglow.u_datapath.pair_low_q[word] ^ held) == (22'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.pair_low_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
       974: begin
+        logic held = dut.u_afterglow.u_datapath.pair_low_valid_q;
         dut.u_afterglow.u_datapath.pair_low_valid_q = ~dut.u_afterglow.u_datapath.pair_low_valid_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       975: begin
+        logic held = dut.u_afterglow.u_datapath.pair_valid_q;
         dut.u_afterglow.u_datapath.pair_valid_q = ~dut.u_afterglow.u_datapath.pair_valid_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       976: begin
+        logic held = dut.u_afterglow.u_datapath.part_q.first;
         dut.u_afterglow.u_datapath.part_q.first = ~dut.u_afterglow.u_datapath.part_q.first;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       977: begin
+        logic held = dut.u_afterglow.u_datapath.part_q.last;
         dut.u_afterglow.u_datapath.part_q.last = ~dut.u_afterglow.u_datapath.part_q.last;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       978: begin
+        logic held = dut.u_afterglow.u_datapath.part_q.valid;
         dut.u_afterglow.u_datapath.part_q.valid = ~dut.u_afterglow.u_datapath.part_q.valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       979: begin
+        logic held = dut.u_afterglow.u_datapath.prod_last_q;
         dut.u_afterglow.u_datapath.prod_last_q = ~dut.u_afterglow.u_datapath.prod_last_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       980: begin
+        logic held = dut.u_afterglow.u_datapath.sum_carry_q;
         dut.u_afterglow.u_datapath.sum_carry_q = ~dut.u_afterglow.u_datapath.sum_carry_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       981: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.sum_high_q;
         dut.u_afterglow.u_datapath.sum_high_q[bit_index] = ~dut.u_afterglow.u_datapath.sum_high_q[bit_index];
-        return (dut.u_afterglow.u_datapath.sum_high_q ^ held) == (22'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.sum_high_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
       982: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.sum_low_q;
         dut.u_afterglow.u_datapath.sum_low_q[bit_index] = ~dut.u_afterglow.u_datapath.sum_low_q[bit_index];
-        return (dut.u_afterglow.u_datapath.sum_low_q ^ held) == (22'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.sum_low_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
       983: begin
+        logic held = dut.u_afterglow.u_datapath.sum_valid_q;
         dut.u_afterglow.u_datapath.sum_valid_q = ~dut.u_afterglow.u_datapath.sum_valid_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       984: begin
+        logic held = dut.u_afterglow.u_datapath.y_valid;
         dut.u_afterglow.u_datapath.y_valid = ~dut.u_afterglow.u_datapath.y_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       985: begin
         logic [13:0] held = dut.u_afterglow.u_divider.den_q;
         dut.u_afterglow.u_divider.den_q[bit_index] = ~dut.u_afterglow.u_divider.den_q[bit_index];
-        return (dut.u_afterglow.u_divider.den_q ^ held) == (14'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_divider.den_q === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
       986: begin
+        logic held = dut.u_afterglow.u_divider.done;
         dut.u_afterglow.u_divider.done = ~dut.u_afterglow.u_divider.done;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       987: begin
+        logic held = dut.u_afterglow.u_divider.negative_q;
         dut.u_afterglow.u_divider.negative_q = ~dut.u_afterglow.u_divider.negative_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       988: begin
         logic [29:0] held = dut.u_afterglow.u_divider.num_q;
         dut.u_afterglow.u_divider.num_q[bit_index] = ~dut.u_afterglow.u_divider.num_q[bit_index];
-        return (dut.u_afterglow.u_divider.num_q ^ held) == (30'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_divider.num_q === (held ^ (30'(1) << bit_index)) ? 1 : 0;
       end
       989: begin
         logic [15:0] held = dut.u_afterglow.u_divider.quotient;
         dut.u_afterglow.u_divider.quotient[bit_index] = ~dut.u_afterglow.u_divider.quotient[bit_index];
-        return (dut.u_afterglow.u_divider.quotient ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_divider.quotient === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       990: begin
         logic [13:0] held = dut.u_afterglow.u_divider.rem_q;
         dut.u_afterglow.u_divider.rem_q[bit_index] = ~dut.u_afterglow.u_divider.rem_q[bit_index];
-        return (dut.u_afterglow.u_divider.rem_q ^ held) == (14'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_divider.rem_q === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
       991: begin
         logic [1:0] held = dut.u_afterglow.u_divider.state_q;
         dut.u_afterglow.u_divider.state_q[bit_index] = ~dut.u_afterglow.u_divider.state_q[bit_index];
-        return (dut.u_afterglow.u_divider.state_q ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_divider.state_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       992: begin
         logic [4:0] held = dut.u_afterglow.u_divider.step_q;
         dut.u_afterglow.u_divider.step_q[bit_index] = ~dut.u_afterglow.u_divider.step_q[bit_index];
-        return (dut.u_afterglow.u_divider.step_q ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_divider.step_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       993: begin
+        logic held = dut.u_afterglow.x_dbe_q;
         dut.u_afterglow.x_dbe_q = ~dut.u_afterglow.x_dbe_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       994: begin
         logic [15:0] held = dut.u_afterglow.x_hold_q;
         dut.u_afterglow.x_hold_q[bit_index] = ~dut.u_afterglow.x_hold_q[bit_index];
-        return (dut.u_afterglow.x_hold_q ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.x_hold_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
 `endif
 `ifdef ULM_UPSET_FORMATTER_KEPT
       995: begin
+        logic held = dut.job.slot;
         dut.job.slot = ~dut.job.slot;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       996: begin
+        logic held = dut.job.start;
         dut.job.start = ~dut.job.start;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       997: begin
         logic [1:0] held = dut.job.tag;
         dut.job.tag[bit_index] = ~dut.job.tag[bit_index];
-        return (dut.job.tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.job.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       998: begin
+        logic held = dut.map_bus.req;
         dut.map_bus.req = ~dut.map_bus.req;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       999: begin
         logic [1:0] held = dut.map_bus.tag;
         dut.map_bus.tag[bit_index] = ~dut.map_bus.tag[bit_index];
-        return (dut.map_bus.tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.map_bus.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       1000: begin
+        logic held = dut.u_formatter.fill_slot;
         dut.u_formatter.fill_slot = ~dut.u_formatter.fill_slot;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1001: begin
+        logic held = dut.u_formatter.first_slot;
         dut.u_formatter.first_slot = ~dut.u_formatter.first_slot;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1002: begin
         logic [7:0] held = dut.u_formatter.g_slot[0].u_ram.access_addr;
         dut.u_formatter.g_slot[0].u_ram.access_addr[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.access_addr[bit_index];
-        return (dut.u_formatter.g_slot[0].u_ram.access_addr ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.g_slot[0].u_ram.access_addr === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1003: begin
+        logic held = dut.u_formatter.g_slot[0].u_ram.access_ce;
         dut.u_formatter.g_slot[0].u_ram.access_ce = ~dut.u_formatter.g_slot[0].u_ram.access_ce;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1004: begin
         logic [6:0] held = dut.u_formatter.g_slot[0].u_ram.access_check;
         dut.u_formatter.g_slot[0].u_ram.access_check[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.access_check[bit_index];
-        return (dut.u_formatter.g_slot[0].u_ram.access_check ^ held) == (7'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.g_slot[0].u_ram.access_check === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
       1005: begin
         logic [31:0] held = dut.u_formatter.g_slot[0].u_ram.access_data;
         dut.u_formatter.g_slot[0].u_ram.access_data[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.access_data[bit_index];
-        return (dut.u_formatter.g_slot[0].u_ram.access_data ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.g_slot[0].u_ram.access_data === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1006: begin
         logic [1:0] held = dut.u_formatter.g_slot[0].u_ram.access_owner;
         dut.u_formatter.g_slot[0].u_ram.access_owner[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.access_owner[bit_index];
-        return (dut.u_formatter.g_slot[0].u_ram.access_owner ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.g_slot[0].u_ram.access_owner === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       1007: begin
+        logic held = dut.u_formatter.g_slot[0].u_ram.access_we;
         dut.u_formatter.g_slot[0].u_ram.access_we = ~dut.u_formatter.g_slot[0].u_ram.access_we;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1008: begin
         logic [31:0] held = dut.u_formatter.g_slot[0].u_ram.rdata;
         dut.u_formatter.g_slot[0].u_ram.rdata[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.rdata[bit_index];
-        return (dut.u_formatter.g_slot[0].u_ram.rdata ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.g_slot[0].u_ram.rdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1009: begin
+        logic held = dut.u_formatter.g_slot[0].u_ram.rdbe;
         dut.u_formatter.g_slot[0].u_ram.rdbe = ~dut.u_formatter.g_slot[0].u_ram.rdbe;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1010: begin
         logic [1:0] held = dut.u_formatter.g_slot[0].u_ram.read_owner;
         dut.u_formatter.g_slot[0].u_ram.read_owner[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.read_owner[bit_index];
-        return (dut.u_formatter.g_slot[0].u_ram.read_owner ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.g_slot[0].u_ram.read_owner === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       1011: begin
+        logic held = dut.u_formatter.g_slot[0].u_ram.read_pending;
         dut.u_formatter.g_slot[0].u_ram.read_pending = ~dut.u_formatter.g_slot[0].u_ram.read_pending;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1012: begin
         logic [1:0] held = dut.u_formatter.g_slot[0].u_ram.rowner;
         dut.u_formatter.g_slot[0].u_ram.rowner[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.rowner[bit_index];
-        return (dut.u_formatter.g_slot[0].u_ram.rowner ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.g_slot[0].u_ram.rowner === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       1013: begin
+        logic held = dut.u_formatter.g_slot[0].u_ram.rsbe;
         dut.u_formatter.g_slot[0].u_ram.rsbe = ~dut.u_formatter.g_slot[0].u_ram.rsbe;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1014: begin
+        logic held = dut.u_formatter.g_slot[0].u_ram.rvalid;
         dut.u_formatter.g_slot[0].u_ram.rvalid = ~dut.u_formatter.g_slot[0].u_ram.rvalid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1015: begin
+        logic held = dut.u_formatter.g_slot[0].u_ram.u_ram.bist_fail;
         dut.u_formatter.g_slot[0].u_ram.u_ram.bist_fail = ~dut.u_formatter.g_slot[0].u_ram.u_ram.bist_fail;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1016: begin
+        logic held = dut.u_formatter.g_slot[0].u_ram.u_ram.read_done;
         dut.u_formatter.g_slot[0].u_ram.u_ram.read_done = ~dut.u_formatter.g_slot[0].u_ram.u_ram.read_done;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1017: begin
         logic [7:0] held = dut.u_formatter.g_slot[1].u_ram.access_addr;
         dut.u_formatter.g_slot[1].u_ram.access_addr[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.access_addr[bit_index];
-        return (dut.u_formatter.g_slot[1].u_ram.access_addr ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.g_slot[1].u_ram.access_addr === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1018: begin
+        logic held = dut.u_formatter.g_slot[1].u_ram.access_ce;
         dut.u_formatter.g_slot[1].u_ram.access_ce = ~dut.u_formatter.g_slot[1].u_ram.access_ce;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1019: begin
         logic [6:0] held = dut.u_formatter.g_slot[1].u_ram.access_check;
         dut.u_formatter.g_slot[1].u_ram.access_check[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.access_check[bit_index];
-        return (dut.u_formatter.g_slot[1].u_ram.access_check ^ held) == (7'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.g_slot[1].u_ram.access_check === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
       1020: begin
         logic [31:0] held = dut.u_formatter.g_slot[1].u_ram.access_data;
         dut.u_formatter.g_slot[1].u_ram.access_data[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.access_data[bit_index];
-        return (dut.u_formatter.g_slot[1].u_ram.access_data ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.g_slot[1].u_ram.access_data === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1021: begin
         logic [1:0] held = dut.u_formatter.g_slot[1].u_ram.access_owner;
         dut.u_formatter.g_slot[1].u_ram.access_owner[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.access_owner[bit_index];
-        return (dut.u_formatter.g_slot[1].u_ram.access_owner ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.g_slot[1].u_ram.access_owner === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       1022: begin
+        logic held = dut.u_formatter.g_slot[1].u_ram.access_we;
         dut.u_formatter.g_slot[1].u_ram.access_we = ~dut.u_formatter.g_slot[1].u_ram.access_we;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1023: begin
         logic [31:0] held = dut.u_formatter.g_slot[1].u_ram.rdata;
         dut.u_formatter.g_slot[1].u_ram.rdata[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.rdata[bit_index];
-        return (dut.u_formatter.g_slot[1].u_ram.rdata ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.g_slot[1].u_ram.rdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1024: begin
+        logic held = dut.u_formatter.g_slot[1].u_ram.rdbe;
         dut.u_formatter.g_slot[1].u_ram.rdbe = ~dut.u_formatter.g_slot[1].u_ram.rdbe;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1025: begin
         logic [1:0] held = dut.u_formatter.g_slot[1].u_ram.read_owner;
         dut.u_formatter.g_slot[1].u_ram.read_owner[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.read_owner[bit_index];
-        return (dut.u_formatter.g_slot[1].u_ram.read_owner ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.g_slot[1].u_ram.read_owner === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       1026: begin
+        logic held = dut.u_formatter.g_slot[1].u_ram.read_pending;
         dut.u_formatter.g_slot[1].u_ram.read_pending = ~dut.u_formatter.g_slot[1].u_ram.read_pending;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1027: begin
         logic [1:0] held = dut.u_formatter.g_slot[1].u_ram.rowner;
         dut.u_formatter.g_slot[1].u_ram.rowner[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.rowner[bit_index];
-        return (dut.u_formatter.g_slot[1].u_ram.rowner ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.g_slot[1].u_ram.rowner === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       1028: begin
+        logic held = dut.u_formatter.g_slot[1].u_ram.rsbe;
         dut.u_formatter.g_slot[1].u_ram.rsbe = ~dut.u_formatter.g_slot[1].u_ram.rsbe;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1029: begin
+        logic held = dut.u_formatter.g_slot[1].u_ram.rvalid;
         dut.u_formatter.g_slot[1].u_ram.rvalid = ~dut.u_formatter.g_slot[1].u_ram.rvalid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1030: begin
+        logic held = dut.u_formatter.g_slot[1].u_ram.u_ram.bist_fail;
         dut.u_formatter.g_slot[1].u_ram.u_ram.bist_fail = ~dut.u_formatter.g_slot[1].u_ram.u_ram.bist_fail;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1031: begin
+        logic held = dut.u_formatter.g_slot[1].u_ram.u_ram.read_done;
         dut.u_formatter.g_slot[1].u_ram.u_ram.read_done = ~dut.u_formatter.g_slot[1].u_ram.u_ram.read_done;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1032: begin
+        logic held = dut.u_formatter.job_active;
         dut.u_formatter.job_active = ~dut.u_formatter.job_active;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1033: begin
+        logic held = dut.u_formatter.job_slot;
         dut.u_formatter.job_slot = ~dut.u_formatter.job_slot;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1034: begin
         logic [31:0] held = dut.u_formatter.map_q.excl_first;
         dut.u_formatter.map_q.excl_first[bit_index] = ~dut.u_formatter.map_q.excl_first[bit_index];
-        return (dut.u_formatter.map_q.excl_first ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1035: begin
         logic [15:0] held = dut.u_formatter.map_q.excluded;
         dut.u_formatter.map_q.excluded[bit_index] = ~dut.u_formatter.map_q.excluded[bit_index];
-        return (dut.u_formatter.map_q.excluded ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1036: begin
         logic [31:0] held = dut.u_formatter.map_q.first_orbit;
         dut.u_formatter.map_q.first_orbit[bit_index] = ~dut.u_formatter.map_q.first_orbit[bit_index];
-        return (dut.u_formatter.map_q.first_orbit ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1037: begin
         logic [15:0] held = dut.u_formatter.map_q.hist_dbe;
         dut.u_formatter.map_q.hist_dbe[bit_index] = ~dut.u_formatter.map_q.hist_dbe[bit_index];
-        return (dut.u_formatter.map_q.hist_dbe ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1038: begin
         logic [31:0] held = dut.u_formatter.map_q.hist_first;
         dut.u_formatter.map_q.hist_first[bit_index] = ~dut.u_formatter.map_q.hist_first[bit_index];
-        return (dut.u_formatter.map_q.hist_first ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1039: begin
         logic [15:0] held = dut.u_formatter.map_q.hist_sbe;
         dut.u_formatter.map_q.hist_sbe[bit_index] = ~dut.u_formatter.map_q.hist_sbe[bit_index];
-        return (dut.u_formatter.map_q.hist_sbe ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1040: begin
         logic [31:0] held = dut.u_formatter.map_q.jump_pos;
         dut.u_formatter.map_q.jump_pos[bit_index] = ~dut.u_formatter.map_q.jump_pos[bit_index];
-        return (dut.u_formatter.map_q.jump_pos ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1041: begin
         logic [31:0] held = dut.u_formatter.map_q.nibble;
         dut.u_formatter.map_q.nibble[bit_index] = ~dut.u_formatter.map_q.nibble[bit_index];
-        return (dut.u_formatter.map_q.nibble ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1042: begin
         logic [15:0] held = dut.u_formatter.map_q.saturated;
         dut.u_formatter.map_q.saturated[bit_index] = ~dut.u_formatter.map_q.saturated[bit_index];
-        return (dut.u_formatter.map_q.saturated ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1043: begin
         logic [15:0] held = dut.u_formatter.map_q.slot_dbe;
         dut.u_formatter.map_q.slot_dbe[bit_index] = ~dut.u_formatter.map_q.slot_dbe[bit_index];
-        return (dut.u_formatter.map_q.slot_dbe ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1044: begin
         logic [15:0] held = dut.u_formatter.map_q.slot_sbe;
         dut.u_formatter.map_q.slot_sbe[bit_index] = ~dut.u_formatter.map_q.slot_sbe[bit_index];
-        return (dut.u_formatter.map_q.slot_sbe ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1045: begin
+        logic held = dut.u_formatter.map_q.w14.ag_parity;
         dut.u_formatter.map_q.w14.ag_parity = ~dut.u_formatter.map_q.w14.ag_parity;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1046: begin
         logic [7:0] held = dut.u_formatter.map_q.w14.coef_events;
         dut.u_formatter.map_q.w14.coef_events[bit_index] = ~dut.u_formatter.map_q.w14.coef_events[bit_index];
-        return (dut.u_formatter.map_q.w14.coef_events ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1047: begin
         logic [11:0] held = dut.u_formatter.map_q.w14.first_slot_dbe_bunch;
         dut.u_formatter.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_formatter.map_q.w14.first_slot_dbe_bunch[bit_index];
-        return (dut.u_formatter.map_q.w14.first_slot_dbe_bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       1048: begin
+        logic held = dut.u_formatter.map_q.w14.first_slot_dbe_valid;
         dut.u_formatter.map_q.w14.first_slot_dbe_valid = ~dut.u_formatter.map_q.w14.first_slot_dbe_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1049: begin
         logic [6:0] held = dut.u_formatter.map_q.w14.reserved;
         dut.u_formatter.map_q.w14.reserved[bit_index] = ~dut.u_formatter.map_q.w14.reserved[bit_index];
-        return (dut.u_formatter.map_q.w14.reserved ^ held) == (7'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
       1050: begin
         logic [2:0] held = dut.u_formatter.map_q.w14.spare;
         dut.u_formatter.map_q.w14.spare[bit_index] = ~dut.u_formatter.map_q.w14.spare[bit_index];
-        return (dut.u_formatter.map_q.w14.spare ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1051: begin
+        logic held = dut.u_formatter.map_q.w7.all_invalid;
         dut.u_formatter.map_q.w7.all_invalid = ~dut.u_formatter.map_q.w7.all_invalid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1052: begin
         logic [7:0] held = dut.u_formatter.map_q.w7.bcr_count;
         dut.u_formatter.map_q.w7.bcr_count[bit_index] = ~dut.u_formatter.map_q.w7.bcr_count[bit_index];
-        return (dut.u_formatter.map_q.w7.bcr_count ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1053: begin
+        logic held = dut.u_formatter.map_q.w7.bcr_early;
         dut.u_formatter.map_q.w7.bcr_early = ~dut.u_formatter.map_q.w7.bcr_early;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1054: begin
+        logic held = dut.u_formatter.map_q.w7.bcr_jump;
         dut.u_formatter.map_q.w7.bcr_jump = ~dut.u_formatter.map_q.w7.bcr_jump;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1055: begin
+        logic held = dut.u_formatter.map_q.w7.bcr_late;
         dut.u_formatter.map_q.w7.bcr_late = ~dut.u_formatter.map_q.w7.bcr_late;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1056: begin
+        logic held = dut.u_formatter.map_q.w7.bcr_missing;
         dut.u_formatter.map_q.w7.bcr_missing = ~dut.u_formatter.map_q.w7.bcr_missing;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1057: begin
+        logic held = dut.u_formatter.map_q.w7.parity;
         dut.u_formatter.map_q.w7.parity = ~dut.u_formatter.map_q.w7.parity;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1058: begin
         logic [7:0] held = dut.u_formatter.map_q.w7.port_flags;
         dut.u_formatter.map_q.w7.port_flags[bit_index] = ~dut.u_formatter.map_q.w7.port_flags[bit_index];
-        return (dut.u_formatter.map_q.w7.port_flags ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1059: begin
         logic [7:0] held = dut.u_formatter.map_q.w7.port_tag_flags;
         dut.u_formatter.map_q.w7.port_tag_flags[bit_index] = ~dut.u_formatter.map_q.w7.port_tag_flags[bit_index];
-        return (dut.u_formatter.map_q.w7.port_tag_flags ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1060: begin
+        logic held = dut.u_formatter.map_q.w7.strobe;
         dut.u_formatter.map_q.w7.strobe = ~dut.u_formatter.map_q.w7.strobe;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1061: begin
+        logic held = dut.u_formatter.map_q.w7.timeout;
         dut.u_formatter.map_q.w7.timeout = ~dut.u_formatter.map_q.w7.timeout;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1062: begin
+        logic held = dut.u_formatter.send_slot;
         dut.u_formatter.send_slot = ~dut.u_formatter.send_slot;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1063: begin
         logic [1:0] held = dut.u_formatter.send_state;
         dut.u_formatter.send_state[bit_index] = ~dut.u_formatter.send_state[bit_index];
-        return (dut.u_formatter.send_state ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.send_state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       1064: begin
+        logic held = dut.u_formatter.sender_start;
         dut.u_formatter.sender_start = ~dut.u_formatter.sender_start;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1065: begin
         logic [31:0] held = dut.u_formatter.skip_count;
         dut.u_formatter.skip_count[bit_index] = ~dut.u_formatter.skip_count[bit_index];
-        return (dut.u_formatter.skip_count ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.skip_count === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1066: begin
         logic [31:0] held = dut.u_formatter.slot_integral[word][bit_index / 32];
         dut.u_formatter.slot_integral[word][bit_index / 32][bit_index % 32] = ~dut.u_formatter.slot_integral[word][bit_index / 32][bit_index % 32];
-        return (dut.u_formatter.slot_integral[word][bit_index / 32] ^ held) == (32'(1) << (bit_index % 32));
+        if ($isunknown(held[bit_index % 32])) return 2;
+        return dut.u_formatter.slot_integral[word][bit_index / 32] === (held ^ (32'(1) << (bit_index % 32))) ? 1 : 0;
       end
       1067: begin
         logic [7:0] held = dut.u_formatter.slot_k[word];
         dut.u_formatter.slot_k[word][bit_index] = ~dut.u_formatter.slot_k[word][bit_index];
-        return (dut.u_formatter.slot_k[word] ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.slot_k[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1068: begin
         logic [12:0] held = dut.u_formatter.slot_len[word];
         dut.u_formatter.slot_len[word][bit_index] = ~dut.u_formatter.slot_len[word][bit_index];
-        return (dut.u_formatter.slot_len[word] ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.slot_len[word] === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       1069: begin
         logic [31:0] held = dut.u_formatter.slot_mask[word];
         dut.u_formatter.slot_mask[word][bit_index] = ~dut.u_formatter.slot_mask[word][bit_index];
-        return (dut.u_formatter.slot_mask[word] ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.slot_mask[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1070: begin
         logic [3:0] held = dut.u_formatter.slot_nsize[word];
         dut.u_formatter.slot_nsize[word][bit_index] = ~dut.u_formatter.slot_nsize[word][bit_index];
-        return (dut.u_formatter.slot_nsize[word] ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.slot_nsize[word] === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       1071: begin
         logic [15:0] held = dut.u_formatter.slot_pedestal[word];
         dut.u_formatter.slot_pedestal[word][bit_index] = ~dut.u_formatter.slot_pedestal[word][bit_index];
-        return (dut.u_formatter.slot_pedestal[word] ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.slot_pedestal[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1072: begin
         logic [31:0] held = dut.u_formatter.slot_skip[word];
         dut.u_formatter.slot_skip[word][bit_index] = ~dut.u_formatter.slot_skip[word][bit_index];
-        return (dut.u_formatter.slot_skip[word] ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.slot_skip[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1073: begin
         logic [2:0] held = dut.u_formatter.slot_state[word];
         dut.u_formatter.slot_state[word][bit_index] = ~dut.u_formatter.slot_state[word][bit_index];
-        return (dut.u_formatter.slot_state[word] ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.slot_state[word] === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1074: begin
         logic [1:0] held = dut.u_formatter.slot_tag[word];
         dut.u_formatter.slot_tag[word][bit_index] = ~dut.u_formatter.slot_tag[word][bit_index];
-        return (dut.u_formatter.slot_tag[word] ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.slot_tag[word] === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       1075: begin
         logic [255:0] held = dut.u_formatter.slot_untrusted[word];
         dut.u_formatter.slot_untrusted[word][bit_index] = ~dut.u_formatter.slot_untrusted[word][bit_index];
-        return (dut.u_formatter.slot_untrusted[word] ^ held) == (256'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.slot_untrusted[word] === (held ^ (256'(1) << bit_index)) ? 1 : 0;
       end
       1076: begin
         logic [31:0] held = dut.u_formatter.u_sender.crc;
         dut.u_formatter.u_sender.crc[bit_index] = ~dut.u_formatter.u_sender.crc[bit_index];
-        return (dut.u_formatter.u_sender.crc ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.crc === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1077: begin
         logic [15:0] held = dut.u_formatter.u_sender.dbe_count;
         dut.u_formatter.u_sender.dbe_count[bit_index] = ~dut.u_formatter.u_sender.dbe_count[bit_index];
-        return (dut.u_formatter.u_sender.dbe_count ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.dbe_count === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1078: begin
         logic [12:0] held = dut.u_formatter.u_sender.desc[1].idx;
         dut.u_formatter.u_sender.desc[1].idx[bit_index] = ~dut.u_formatter.u_sender.desc[1].idx[bit_index];
-        return (dut.u_formatter.u_sender.desc[1].idx ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.desc[1].idx === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       1079: begin
         logic [2:0] held = dut.u_formatter.u_sender.desc[1].section;
         dut.u_formatter.u_sender.desc[1].section[bit_index] = ~dut.u_formatter.u_sender.desc[1].section[bit_index];
-        return (dut.u_formatter.u_sender.desc[1].section ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.desc[1].section === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1080: begin
+        logic held = dut.u_formatter.u_sender.desc[1].valid;
         dut.u_formatter.u_sender.desc[1].valid = ~dut.u_formatter.u_sender.desc[1].valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1081: begin
         logic [12:0] held = dut.u_formatter.u_sender.desc[2].idx;
         dut.u_formatter.u_sender.desc[2].idx[bit_index] = ~dut.u_formatter.u_sender.desc[2].idx[bit_index];
-        return (dut.u_formatter.u_sender.desc[2].idx ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.desc[2].idx === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       1082: begin
         logic [2:0] held = dut.u_formatter.u_sender.desc[2].section;
         dut.u_formatter.u_sender.desc[2].section[bit_index] = ~dut.u_formatter.u_sender.desc[2].section[bit_index];
-        return (dut.u_formatter.u_sender.desc[2].section ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.desc[2].section === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1083: begin
+        logic held = dut.u_formatter.u_sender.desc[2].valid;
         dut.u_formatter.u_sender.desc[2].valid = ~dut.u_formatter.u_sender.desc[2].valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1084: begin
         logic [12:0] held = dut.u_formatter.u_sender.desc[3].idx;
         dut.u_formatter.u_sender.desc[3].idx[bit_index] = ~dut.u_formatter.u_sender.desc[3].idx[bit_index];
-        return (dut.u_formatter.u_sender.desc[3].idx ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.desc[3].idx === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       1085: begin
         logic [2:0] held = dut.u_formatter.u_sender.desc[3].section;
         dut.u_formatter.u_sender.desc[3].section[bit_index] = ~dut.u_formatter.u_sender.desc[3].section[bit_index];
-        return (dut.u_formatter.u_sender.desc[3].section ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.desc[3].section === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1086: begin
+        logic held = dut.u_formatter.u_sender.desc[3].valid;
         dut.u_formatter.u_sender.desc[3].valid = ~dut.u_formatter.u_sender.desc[3].valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1087: begin
         logic [3:0] held = dut.u_formatter.u_sender.fifo_count;
         dut.u_formatter.u_sender.fifo_count[bit_index] = ~dut.u_formatter.u_sender.fifo_count[bit_index];
-        return (dut.u_formatter.u_sender.fifo_count ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.fifo_count === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       1088: begin
         logic [32:0] held = dut.u_formatter.u_sender.fifo_mem[word];
         dut.u_formatter.u_sender.fifo_mem[word][bit_index] = ~dut.u_formatter.u_sender.fifo_mem[word][bit_index];
-        return (dut.u_formatter.u_sender.fifo_mem[word] ^ held) == (33'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.fifo_mem[word] === (held ^ (33'(1) << bit_index)) ? 1 : 0;
       end
       1089: begin
         logic [2:0] held = dut.u_formatter.u_sender.fifo_rd;
         dut.u_formatter.u_sender.fifo_rd[bit_index] = ~dut.u_formatter.u_sender.fifo_rd[bit_index];
-        return (dut.u_formatter.u_sender.fifo_rd ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.fifo_rd === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1090: begin
         logic [2:0] held = dut.u_formatter.u_sender.fifo_wr;
         dut.u_formatter.u_sender.fifo_wr[bit_index] = ~dut.u_formatter.u_sender.fifo_wr[bit_index];
-        return (dut.u_formatter.u_sender.fifo_wr ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.fifo_wr === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1091: begin
         logic [11:0] held = dut.u_formatter.u_sender.first_dbe_bunch;
         dut.u_formatter.u_sender.first_dbe_bunch[bit_index] = ~dut.u_formatter.u_sender.first_dbe_bunch[bit_index];
-        return (dut.u_formatter.u_sender.first_dbe_bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.first_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       1092: begin
+        logic held = dut.u_formatter.u_sender.first_dbe_valid;
         dut.u_formatter.u_sender.first_dbe_valid = ~dut.u_formatter.u_sender.first_dbe_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1093: begin
         logic [31:0] held = dut.u_formatter.u_sender.header_q;
         dut.u_formatter.u_sender.header_q[bit_index] = ~dut.u_formatter.u_sender.header_q[bit_index];
-        return (dut.u_formatter.u_sender.header_q ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.header_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1094: begin
         logic [12:0] held = dut.u_formatter.u_sender.idx;
         dut.u_formatter.u_sender.idx[bit_index] = ~dut.u_formatter.u_sender.idx[bit_index];
-        return (dut.u_formatter.u_sender.idx ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.idx === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       1095: begin
         logic [31:0] held = dut.u_formatter.u_sender.integral_q;
         dut.u_formatter.u_sender.integral_q[bit_index] = ~dut.u_formatter.u_sender.integral_q[bit_index];
-        return (dut.u_formatter.u_sender.integral_q ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.integral_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1096: begin
+        logic held = dut.u_formatter.u_sender.issuing;
         dut.u_formatter.u_sender.issuing = ~dut.u_formatter.u_sender.issuing;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1097: begin
         logic [12:0] held = dut.u_formatter.u_sender.length_q;
         dut.u_formatter.u_sender.length_q[bit_index] = ~dut.u_formatter.u_sender.length_q[bit_index];
-        return (dut.u_formatter.u_sender.length_q ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.length_q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       1098: begin
         logic [31:0] held = dut.u_formatter.u_sender.m_axis_tdata;
         dut.u_formatter.u_sender.m_axis_tdata[bit_index] = ~dut.u_formatter.u_sender.m_axis_tdata[bit_index];
-        return (dut.u_formatter.u_sender.m_axis_tdata ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.m_axis_tdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1099: begin
+        logic held = dut.u_formatter.u_sender.m_axis_tlast;
         dut.u_formatter.u_sender.m_axis_tlast = ~dut.u_formatter.u_sender.m_axis_tlast;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1100: begin
+        logic held = dut.u_formatter.u_sender.m_axis_tvalid;
         dut.u_formatter.u_sender.m_axis_tvalid = ~dut.u_formatter.u_sender.m_axis_tvalid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1101: begin
         logic [3:0] held = dut.u_formatter.u_sender.reserved;
         dut.u_formatter.u_sender.reserved[bit_index] = ~dut.u_formatter.u_sender.reserved[bit_index];
-        return (dut.u_formatter.u_sender.reserved ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.reserved === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       1102: begin
         logic [15:0] held = dut.u_formatter.u_sender.sbe_count;
         dut.u_formatter.u_sender.sbe_count[bit_index] = ~dut.u_formatter.u_sender.sbe_count[bit_index];
-        return (dut.u_formatter.u_sender.sbe_count ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.sbe_count === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1103: begin
         logic [2:0] held = dut.u_formatter.u_sender.section;
         dut.u_formatter.u_sender.section[bit_index] = ~dut.u_formatter.u_sender.section[bit_index];
-        return (dut.u_formatter.u_sender.section ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.section === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1104: begin
         logic [31:0] held = dut.u_formatter.u_sender.untrusted_q;
         dut.u_formatter.u_sender.untrusted_q[bit_index] = ~dut.u_formatter.u_sender.untrusted_q[bit_index];
-        return (dut.u_formatter.u_sender.untrusted_q ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.untrusted_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1105: begin
         logic [12:0] held = dut.u_formatter.u_sender.untrusted_words;
         dut.u_formatter.u_sender.untrusted_words[bit_index] = ~dut.u_formatter.u_sender.untrusted_words[bit_index];
-        return (dut.u_formatter.u_sender.untrusted_words ^ held) == (13'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.untrusted_words === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       1106: begin
+        logic held = dut.u_formatter.u_sender.word_is_crc;
         dut.u_formatter.u_sender.word_is_crc = ~dut.u_formatter.u_sender.word_is_crc;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1107: begin
         logic [31:0] held = dut.u_formatter.u_sender.word_q;
         dut.u_formatter.u_sender.word_q[bit_index] = ~dut.u_formatter.u_sender.word_q[bit_index];
-        return (dut.u_formatter.u_sender.word_q ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.word_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1108: begin
+        logic held = dut.u_formatter.u_sender.word_valid;
         dut.u_formatter.u_sender.word_valid = ~dut.u_formatter.u_sender.word_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
 `endif
 `ifdef ULM_UPSET_ERR_MGR_KEPT
       1109: begin
+        logic held = dut.map_bus.ack;
         dut.map_bus.ack = ~dut.map_bus.ack;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1110: begin
         logic [31:0] held = dut.map_bus.map.excl_first;
         dut.map_bus.map.excl_first[bit_index] = ~dut.map_bus.map.excl_first[bit_index];
-        return (dut.map_bus.map.excl_first ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.map_bus.map.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1111: begin
         logic [15:0] held = dut.map_bus.map.excluded;
         dut.map_bus.map.excluded[bit_index] = ~dut.map_bus.map.excluded[bit_index];
-        return (dut.map_bus.map.excluded ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.map_bus.map.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1112: begin
         logic [31:0] held = dut.map_bus.map.first_orbit;
         dut.map_bus.map.first_orbit[bit_index] = ~dut.map_bus.map.first_orbit[bit_index];
-        return (dut.map_bus.map.first_orbit ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.map_bus.map.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1113: begin
         logic [15:0] held = dut.map_bus.map.hist_dbe;
         dut.map_bus.map.hist_dbe[bit_index] = ~dut.map_bus.map.hist_dbe[bit_index];
-        return (dut.map_bus.map.hist_dbe ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.map_bus.map.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1114: begin
         logic [31:0] held = dut.map_bus.map.hist_first;
         dut.map_bus.map.hist_first[bit_index] = ~dut.map_bus.map.hist_first[bit_index];
-        return (dut.map_bus.map.hist_first ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.map_bus.map.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1115: begin
         logic [15:0] held = dut.map_bus.map.hist_sbe;
         dut.map_bus.map.hist_sbe[bit_index] = ~dut.map_bus.map.hist_sbe[bit_index];
-        return (dut.map_bus.map.hist_sbe ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.map_bus.map.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1116: begin
         logic [31:0] held = dut.map_bus.map.jump_pos;
         dut.map_bus.map.jump_pos[bit_index] = ~dut.map_bus.map.jump_pos[bit_index];
-        return (dut.map_bus.map.jump_pos ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.map_bus.map.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1117: begin
         logic [31:0] held = dut.map_bus.map.nibble;
         dut.map_bus.map.nibble[bit_index] = ~dut.map_bus.map.nibble[bit_index];
-        return (dut.map_bus.map.nibble ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.map_bus.map.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1118: begin
         logic [15:0] held = dut.map_bus.map.saturated;
         dut.map_bus.map.saturated[bit_index] = ~dut.map_bus.map.saturated[bit_index];
-        return (dut.map_bus.map.saturated ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.map_bus.map.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1119: begin
         logic [15:0] held = dut.map_bus.map.slot_dbe;
         dut.map_bus.map.slot_dbe[bit_index] = ~dut.map_bus.map.slot_dbe[bit_index];
-        return (dut.map_bus.map.slot_dbe ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.map_bus.map.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1120: begin
         logic [15:0] held = dut.map_bus.map.slot_sbe;
         dut.map_bus.map.slot_sbe[bit_index] = ~dut.map_bus.map.slot_sbe[bit_index];
-        return (dut.map_bus.map.slot_sbe ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.map_bus.map.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1121: begin
+        logic held = dut.map_bus.map.w14.ag_parity;
         dut.map_bus.map.w14.ag_parity = ~dut.map_bus.map.w14.ag_parity;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1122: begin
         logic [7:0] held = dut.map_bus.map.w14.coef_events;
         dut.map_bus.map.w14.coef_events[bit_index] = ~dut.map_bus.map.w14.coef_events[bit_index];
-        return (dut.map_bus.map.w14.coef_events ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.map_bus.map.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1123: begin
         logic [11:0] held = dut.map_bus.map.w14.first_slot_dbe_bunch;
         dut.map_bus.map.w14.first_slot_dbe_bunch[bit_index] = ~dut.map_bus.map.w14.first_slot_dbe_bunch[bit_index];
-        return (dut.map_bus.map.w14.first_slot_dbe_bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.map_bus.map.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       1124: begin
+        logic held = dut.map_bus.map.w14.first_slot_dbe_valid;
         dut.map_bus.map.w14.first_slot_dbe_valid = ~dut.map_bus.map.w14.first_slot_dbe_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1125: begin
         logic [6:0] held = dut.map_bus.map.w14.reserved;
         dut.map_bus.map.w14.reserved[bit_index] = ~dut.map_bus.map.w14.reserved[bit_index];
-        return (dut.map_bus.map.w14.reserved ^ held) == (7'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.map_bus.map.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
       1126: begin
         logic [2:0] held = dut.map_bus.map.w14.spare;
         dut.map_bus.map.w14.spare[bit_index] = ~dut.map_bus.map.w14.spare[bit_index];
-        return (dut.map_bus.map.w14.spare ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.map_bus.map.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1127: begin
+        logic held = dut.map_bus.map.w7.all_invalid;
         dut.map_bus.map.w7.all_invalid = ~dut.map_bus.map.w7.all_invalid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1128: begin
         logic [7:0] held = dut.map_bus.map.w7.bcr_count;
         dut.map_bus.map.w7.bcr_count[bit_index] = ~dut.map_bus.map.w7.bcr_count[bit_index];
-        return (dut.map_bus.map.w7.bcr_count ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.map_bus.map.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1129: begin
+        logic held = dut.map_bus.map.w7.bcr_early;
         dut.map_bus.map.w7.bcr_early = ~dut.map_bus.map.w7.bcr_early;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1130: begin
+        logic held = dut.map_bus.map.w7.bcr_jump;
         dut.map_bus.map.w7.bcr_jump = ~dut.map_bus.map.w7.bcr_jump;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1131: begin
+        logic held = dut.map_bus.map.w7.bcr_late;
         dut.map_bus.map.w7.bcr_late = ~dut.map_bus.map.w7.bcr_late;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1132: begin
+        logic held = dut.map_bus.map.w7.bcr_missing;
         dut.map_bus.map.w7.bcr_missing = ~dut.map_bus.map.w7.bcr_missing;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1133: begin
+        logic held = dut.map_bus.map.w7.parity;
         dut.map_bus.map.w7.parity = ~dut.map_bus.map.w7.parity;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1134: begin
         logic [7:0] held = dut.map_bus.map.w7.port_flags;
         dut.map_bus.map.w7.port_flags[bit_index] = ~dut.map_bus.map.w7.port_flags[bit_index];
-        return (dut.map_bus.map.w7.port_flags ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.map_bus.map.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1135: begin
         logic [7:0] held = dut.map_bus.map.w7.port_tag_flags;
         dut.map_bus.map.w7.port_tag_flags[bit_index] = ~dut.map_bus.map.w7.port_tag_flags[bit_index];
-        return (dut.map_bus.map.w7.port_tag_flags ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.map_bus.map.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1136: begin
+        logic held = dut.map_bus.map.w7.strobe;
         dut.map_bus.map.w7.strobe = ~dut.map_bus.map.w7.strobe;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1137: begin
+        logic held = dut.map_bus.map.w7.timeout;
         dut.map_bus.map.w7.timeout = ~dut.map_bus.map.w7.timeout;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1138: begin
+        logic held = dut.u_err_mgr.bist_acc_q.active;
         dut.u_err_mgr.bist_acc_q.active = ~dut.u_err_mgr.bist_acc_q.active;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1139: begin
         logic [13:0] held = dut.u_err_mgr.bist_acc_q.addr;
         dut.u_err_mgr.bist_acc_q.addr[bit_index] = ~dut.u_err_mgr.bist_acc_q.addr[bit_index];
-        return (dut.u_err_mgr.bist_acc_q.addr ^ held) == (14'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.bist_acc_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
       1140: begin
+        logic held = dut.u_err_mgr.bist_acc_q.ce;
         dut.u_err_mgr.bist_acc_q.ce = ~dut.u_err_mgr.bist_acc_q.ce;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1141: begin
+        logic held = dut.u_err_mgr.bist_acc_q.check;
         dut.u_err_mgr.bist_acc_q.check = ~dut.u_err_mgr.bist_acc_q.check;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1142: begin
+        logic held = dut.u_err_mgr.bist_acc_q.clear;
         dut.u_err_mgr.bist_acc_q.clear = ~dut.u_err_mgr.bist_acc_q.clear;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1143: begin
+        logic held = dut.u_err_mgr.bist_acc_q.data;
         dut.u_err_mgr.bist_acc_q.data = ~dut.u_err_mgr.bist_acc_q.data;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1144: begin
+        logic held = dut.u_err_mgr.bist_acc_q.expect_bit;
         dut.u_err_mgr.bist_acc_q.expect_bit = ~dut.u_err_mgr.bist_acc_q.expect_bit;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1145: begin
+        logic held = dut.u_err_mgr.bist_acc_q.we;
         dut.u_err_mgr.bist_acc_q.we = ~dut.u_err_mgr.bist_acc_q.we;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1146: begin
+        logic held = dut.u_err_mgr.bist_fmt_q.active;
         dut.u_err_mgr.bist_fmt_q.active = ~dut.u_err_mgr.bist_fmt_q.active;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1147: begin
         logic [13:0] held = dut.u_err_mgr.bist_fmt_q.addr;
         dut.u_err_mgr.bist_fmt_q.addr[bit_index] = ~dut.u_err_mgr.bist_fmt_q.addr[bit_index];
-        return (dut.u_err_mgr.bist_fmt_q.addr ^ held) == (14'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.bist_fmt_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
       1148: begin
+        logic held = dut.u_err_mgr.bist_fmt_q.ce;
         dut.u_err_mgr.bist_fmt_q.ce = ~dut.u_err_mgr.bist_fmt_q.ce;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1149: begin
+        logic held = dut.u_err_mgr.bist_fmt_q.check;
         dut.u_err_mgr.bist_fmt_q.check = ~dut.u_err_mgr.bist_fmt_q.check;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1150: begin
+        logic held = dut.u_err_mgr.bist_fmt_q.clear;
         dut.u_err_mgr.bist_fmt_q.clear = ~dut.u_err_mgr.bist_fmt_q.clear;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1151: begin
+        logic held = dut.u_err_mgr.bist_fmt_q.data;
         dut.u_err_mgr.bist_fmt_q.data = ~dut.u_err_mgr.bist_fmt_q.data;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1152: begin
+        logic held = dut.u_err_mgr.bist_fmt_q.expect_bit;
         dut.u_err_mgr.bist_fmt_q.expect_bit = ~dut.u_err_mgr.bist_fmt_q.expect_bit;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1153: begin
+        logic held = dut.u_err_mgr.bist_fmt_q.we;
         dut.u_err_mgr.bist_fmt_q.we = ~dut.u_err_mgr.bist_fmt_q.we;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1154: begin
+        logic held = dut.u_err_mgr.bist_prx_q.active;
         dut.u_err_mgr.bist_prx_q.active = ~dut.u_err_mgr.bist_prx_q.active;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1155: begin
         logic [13:0] held = dut.u_err_mgr.bist_prx_q.addr;
         dut.u_err_mgr.bist_prx_q.addr[bit_index] = ~dut.u_err_mgr.bist_prx_q.addr[bit_index];
-        return (dut.u_err_mgr.bist_prx_q.addr ^ held) == (14'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.bist_prx_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
       1156: begin
+        logic held = dut.u_err_mgr.bist_prx_q.ce;
         dut.u_err_mgr.bist_prx_q.ce = ~dut.u_err_mgr.bist_prx_q.ce;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1157: begin
+        logic held = dut.u_err_mgr.bist_prx_q.check;
         dut.u_err_mgr.bist_prx_q.check = ~dut.u_err_mgr.bist_prx_q.check;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1158: begin
+        logic held = dut.u_err_mgr.bist_prx_q.clear;
         dut.u_err_mgr.bist_prx_q.clear = ~dut.u_err_mgr.bist_prx_q.clear;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1159: begin
+        logic held = dut.u_err_mgr.bist_prx_q.data;
         dut.u_err_mgr.bist_prx_q.data = ~dut.u_err_mgr.bist_prx_q.data;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1160: begin
+        logic held = dut.u_err_mgr.bist_prx_q.expect_bit;
         dut.u_err_mgr.bist_prx_q.expect_bit = ~dut.u_err_mgr.bist_prx_q.expect_bit;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1161: begin
+        logic held = dut.u_err_mgr.bist_prx_q.we;
         dut.u_err_mgr.bist_prx_q.we = ~dut.u_err_mgr.bist_prx_q.we;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1162: begin
+        logic held = dut.u_err_mgr.bist_rf_q.active;
         dut.u_err_mgr.bist_rf_q.active = ~dut.u_err_mgr.bist_rf_q.active;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1163: begin
         logic [13:0] held = dut.u_err_mgr.bist_rf_q.addr;
         dut.u_err_mgr.bist_rf_q.addr[bit_index] = ~dut.u_err_mgr.bist_rf_q.addr[bit_index];
-        return (dut.u_err_mgr.bist_rf_q.addr ^ held) == (14'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.bist_rf_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
       1164: begin
+        logic held = dut.u_err_mgr.bist_rf_q.ce;
         dut.u_err_mgr.bist_rf_q.ce = ~dut.u_err_mgr.bist_rf_q.ce;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1165: begin
+        logic held = dut.u_err_mgr.bist_rf_q.check;
         dut.u_err_mgr.bist_rf_q.check = ~dut.u_err_mgr.bist_rf_q.check;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1166: begin
+        logic held = dut.u_err_mgr.bist_rf_q.clear;
         dut.u_err_mgr.bist_rf_q.clear = ~dut.u_err_mgr.bist_rf_q.clear;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1167: begin
+        logic held = dut.u_err_mgr.bist_rf_q.data;
         dut.u_err_mgr.bist_rf_q.data = ~dut.u_err_mgr.bist_rf_q.data;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1168: begin
+        logic held = dut.u_err_mgr.bist_rf_q.expect_bit;
         dut.u_err_mgr.bist_rf_q.expect_bit = ~dut.u_err_mgr.bist_rf_q.expect_bit;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1169: begin
+        logic held = dut.u_err_mgr.bist_rf_q.we;
         dut.u_err_mgr.bist_rf_q.we = ~dut.u_err_mgr.bist_rf_q.we;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1170: begin
         logic [31:0] held = dut.u_err_mgr.block_count[word];
         dut.u_err_mgr.block_count[word][bit_index] = ~dut.u_err_mgr.block_count[word][bit_index];
-        return (dut.u_err_mgr.block_count[word] ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.block_count[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1171: begin
         logic [2:0] held = dut.u_err_mgr.code_inc[word];
         dut.u_err_mgr.code_inc[word][bit_index] = ~dut.u_err_mgr.code_inc[word][bit_index];
-        return (dut.u_err_mgr.code_inc[word] ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.code_inc[word] === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1172: begin
         logic [31:0] held = dut.u_err_mgr.ev[0].a;
         dut.u_err_mgr.ev[0].a[bit_index] = ~dut.u_err_mgr.ev[0].a[bit_index];
-        return (dut.u_err_mgr.ev[0].a ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.ev[0].a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1173: begin
         logic [31:0] held = dut.u_err_mgr.ev[0].b;
         dut.u_err_mgr.ev[0].b[bit_index] = ~dut.u_err_mgr.ev[0].b[bit_index];
-        return (dut.u_err_mgr.ev[0].b ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.ev[0].b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1174: begin
         logic [4:0] held = dut.u_err_mgr.ev[0].code;
         dut.u_err_mgr.ev[0].code[bit_index] = ~dut.u_err_mgr.ev[0].code[bit_index];
-        return (dut.u_err_mgr.ev[0].code ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.ev[0].code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       1175: begin
         logic [1:0] held = dut.u_err_mgr.ev[0].tag;
         dut.u_err_mgr.ev[0].tag[bit_index] = ~dut.u_err_mgr.ev[0].tag[bit_index];
-        return (dut.u_err_mgr.ev[0].tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.ev[0].tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       1176: begin
         logic [31:0] held = dut.u_err_mgr.ev[1].a;
         dut.u_err_mgr.ev[1].a[bit_index] = ~dut.u_err_mgr.ev[1].a[bit_index];
-        return (dut.u_err_mgr.ev[1].a ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.ev[1].a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1177: begin
         logic [31:0] held = dut.u_err_mgr.ev[1].b;
         dut.u_err_mgr.ev[1].b[bit_index] = ~dut.u_err_mgr.ev[1].b[bit_index];
-        return (dut.u_err_mgr.ev[1].b ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.ev[1].b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1178: begin
         logic [4:0] held = dut.u_err_mgr.ev[1].code;
         dut.u_err_mgr.ev[1].code[bit_index] = ~dut.u_err_mgr.ev[1].code[bit_index];
-        return (dut.u_err_mgr.ev[1].code ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.ev[1].code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       1179: begin
         logic [1:0] held = dut.u_err_mgr.ev[1].tag;
         dut.u_err_mgr.ev[1].tag[bit_index] = ~dut.u_err_mgr.ev[1].tag[bit_index];
-        return (dut.u_err_mgr.ev[1].tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.ev[1].tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       1180: begin
         logic [31:0] held = dut.u_err_mgr.ev[2].a;
         dut.u_err_mgr.ev[2].a[bit_index] = ~dut.u_err_mgr.ev[2].a[bit_index];
-        return (dut.u_err_mgr.ev[2].a ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.ev[2].a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1181: begin
         logic [31:0] held = dut.u_err_mgr.ev[2].b;
         dut.u_err_mgr.ev[2].b[bit_index] = ~dut.u_err_mgr.ev[2].b[bit_index];
-        return (dut.u_err_mgr.ev[2].b ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.ev[2].b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1182: begin
         logic [4:0] held = dut.u_err_mgr.ev[2].code;
         dut.u_err_mgr.ev[2].code[bit_index] = ~dut.u_err_mgr.ev[2].code[bit_index];
-        return (dut.u_err_mgr.ev[2].code ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.ev[2].code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       1183: begin
         logic [1:0] held = dut.u_err_mgr.ev[2].tag;
         dut.u_err_mgr.ev[2].tag[bit_index] = ~dut.u_err_mgr.ev[2].tag[bit_index];
-        return (dut.u_err_mgr.ev[2].tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.ev[2].tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       1184: begin
         logic [31:0] held = dut.u_err_mgr.ev[3].a;
         dut.u_err_mgr.ev[3].a[bit_index] = ~dut.u_err_mgr.ev[3].a[bit_index];
-        return (dut.u_err_mgr.ev[3].a ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.ev[3].a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1185: begin
         logic [31:0] held = dut.u_err_mgr.ev[3].b;
         dut.u_err_mgr.ev[3].b[bit_index] = ~dut.u_err_mgr.ev[3].b[bit_index];
-        return (dut.u_err_mgr.ev[3].b ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.ev[3].b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1186: begin
         logic [4:0] held = dut.u_err_mgr.ev[3].code;
         dut.u_err_mgr.ev[3].code[bit_index] = ~dut.u_err_mgr.ev[3].code[bit_index];
-        return (dut.u_err_mgr.ev[3].code ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.ev[3].code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       1187: begin
         logic [1:0] held = dut.u_err_mgr.ev[3].tag;
         dut.u_err_mgr.ev[3].tag[bit_index] = ~dut.u_err_mgr.ev[3].tag[bit_index];
-        return (dut.u_err_mgr.ev[3].tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.ev[3].tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       1188: begin
         logic [31:0] held = dut.u_err_mgr.ev[4].a;
         dut.u_err_mgr.ev[4].a[bit_index] = ~dut.u_err_mgr.ev[4].a[bit_index];
-        return (dut.u_err_mgr.ev[4].a ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.ev[4].a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1189: begin
         logic [31:0] held = dut.u_err_mgr.ev[4].b;
         dut.u_err_mgr.ev[4].b[bit_index] = ~dut.u_err_mgr.ev[4].b[bit_index];
-        return (dut.u_err_mgr.ev[4].b ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.ev[4].b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1190: begin
         logic [4:0] held = dut.u_err_mgr.ev[4].code;
         dut.u_err_mgr.ev[4].code[bit_index] = ~dut.u_err_mgr.ev[4].code[bit_index];
-        return (dut.u_err_mgr.ev[4].code ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.ev[4].code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       1191: begin
         logic [1:0] held = dut.u_err_mgr.ev[4].tag;
         dut.u_err_mgr.ev[4].tag[bit_index] = ~dut.u_err_mgr.ev[4].tag[bit_index];
-        return (dut.u_err_mgr.ev[4].tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.ev[4].tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       1192: begin
         logic [31:0] held = dut.u_err_mgr.ev[5].a;
         dut.u_err_mgr.ev[5].a[bit_index] = ~dut.u_err_mgr.ev[5].a[bit_index];
-        return (dut.u_err_mgr.ev[5].a ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.ev[5].a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1193: begin
         logic [31:0] held = dut.u_err_mgr.ev[5].b;
         dut.u_err_mgr.ev[5].b[bit_index] = ~dut.u_err_mgr.ev[5].b[bit_index];
-        return (dut.u_err_mgr.ev[5].b ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.ev[5].b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1194: begin
         logic [4:0] held = dut.u_err_mgr.ev[5].code;
         dut.u_err_mgr.ev[5].code[bit_index] = ~dut.u_err_mgr.ev[5].code[bit_index];
-        return (dut.u_err_mgr.ev[5].code ^ held) == (5'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.ev[5].code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       1195: begin
         logic [1:0] held = dut.u_err_mgr.ev[5].tag;
         dut.u_err_mgr.ev[5].tag[bit_index] = ~dut.u_err_mgr.ev[5].tag[bit_index];
-        return (dut.u_err_mgr.ev[5].tag ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.ev[5].tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       1196: begin
         logic [5:0] held = dut.u_err_mgr.ev_valid;
         dut.u_err_mgr.ev_valid[bit_index] = ~dut.u_err_mgr.ev_valid[bit_index];
-        return (dut.u_err_mgr.ev_valid ^ held) == (6'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.ev_valid === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
       1197: begin
+        logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_early;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1198: begin
+        logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_jump;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1199: begin
+        logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_late;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1200: begin
+        logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_missing;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1201: begin
+        logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_strobe;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1202: begin
+        logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_timeout;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1203: begin
         logic [14:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.excl_a[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.found_q.excl_a ^ held) == (15'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
       1204: begin
+        logic held = dut.u_err_mgr.g_map[0].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.excl_seen;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1205: begin
         logic [14:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.hist_a[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.found_q.hist_a ^ held) == (15'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
       1206: begin
+        logic held = dut.u_err_mgr.g_map[0].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.hist_seen;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1207: begin
         logic [2:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1208: begin
         logic [2:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1209: begin
         logic [2:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1210: begin
         logic [2:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1211: begin
         logic [2:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1212: begin
         logic [2:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1213: begin
         logic [2:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1214: begin
         logic [2:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1215: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[0].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.jump_b[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.found_q.jump_b ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1216: begin
+        logic held = dut.u_err_mgr.g_map[0].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.jump_seen;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1217: begin
+        logic held = dut.u_err_mgr.g_map[0].u_map.found_q.open;
         dut.u_err_mgr.g_map[0].u_map.found_q.open = ~dut.u_err_mgr.g_map[0].u_map.found_q.open;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1218: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1219: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1220: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[0].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.port_or[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.found_q.port_or ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1221: begin
         logic [11:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.slot_a[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.found_q.slot_a ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       1222: begin
+        logic held = dut.u_err_mgr.g_map[0].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.slot_seen;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1223: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[0].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.tag_or[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.found_q.tag_or ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1224: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[0].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.excl_first[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.map_q.excl_first ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1225: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[0].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.excluded[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.map_q.excluded ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1226: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1227: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1228: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[0].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.hist_first[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.map_q.hist_first ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1229: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1230: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1231: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[0].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.nibble[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.map_q.nibble ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1232: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[0].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.saturated[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.map_q.saturated ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1233: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1234: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1235: begin
+        logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1236: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1237: begin
         logic [11:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       1238: begin
+        logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1239: begin
         logic [6:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved ^ held) == (7'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
       1240: begin
         logic [2:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1241: begin
+        logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1242: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1243: begin
+        logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1244: begin
+        logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1245: begin
+        logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1246: begin
+        logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1247: begin
+        logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.parity;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1248: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1249: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags[bit_index];
-        return (dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1250: begin
+        logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.strobe;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1251: begin
+        logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.timeout;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1252: begin
+        logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_early;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1253: begin
+        logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_jump;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1254: begin
+        logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_late;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1255: begin
+        logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_missing;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1256: begin
+        logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_strobe;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1257: begin
+        logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_timeout;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1258: begin
         logic [14:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.excl_a[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.found_q.excl_a ^ held) == (15'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
       1259: begin
+        logic held = dut.u_err_mgr.g_map[1].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.excl_seen;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1260: begin
         logic [14:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.hist_a[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.found_q.hist_a ^ held) == (15'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
       1261: begin
+        logic held = dut.u_err_mgr.g_map[1].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.hist_seen;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1262: begin
         logic [2:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1263: begin
         logic [2:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1264: begin
         logic [2:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1265: begin
         logic [2:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1266: begin
         logic [2:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1267: begin
         logic [2:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1268: begin
         logic [2:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1269: begin
         logic [2:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1270: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[1].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.jump_b[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.found_q.jump_b ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1271: begin
+        logic held = dut.u_err_mgr.g_map[1].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.jump_seen;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1272: begin
+        logic held = dut.u_err_mgr.g_map[1].u_map.found_q.open;
         dut.u_err_mgr.g_map[1].u_map.found_q.open = ~dut.u_err_mgr.g_map[1].u_map.found_q.open;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1273: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1274: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1275: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[1].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.port_or[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.found_q.port_or ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1276: begin
         logic [11:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.slot_a[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.found_q.slot_a ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       1277: begin
+        logic held = dut.u_err_mgr.g_map[1].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.slot_seen;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1278: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[1].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.tag_or[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.found_q.tag_or ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1279: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[1].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.excl_first[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.map_q.excl_first ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1280: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[1].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.excluded[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.map_q.excluded ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1281: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1282: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1283: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[1].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.hist_first[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.map_q.hist_first ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1284: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1285: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1286: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[1].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.nibble[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.map_q.nibble ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1287: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[1].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.saturated[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.map_q.saturated ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1288: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1289: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1290: begin
+        logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1291: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1292: begin
         logic [11:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       1293: begin
+        logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1294: begin
         logic [6:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved ^ held) == (7'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
       1295: begin
         logic [2:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1296: begin
+        logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1297: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1298: begin
+        logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1299: begin
+        logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1300: begin
+        logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1301: begin
+        logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1302: begin
+        logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.parity;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1303: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1304: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags[bit_index];
-        return (dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1305: begin
+        logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.strobe;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1306: begin
+        logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.timeout;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1307: begin
+        logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_early;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1308: begin
+        logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_jump;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1309: begin
+        logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_late;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1310: begin
+        logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_missing;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1311: begin
+        logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_strobe;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1312: begin
+        logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_timeout;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1313: begin
         logic [14:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.excl_a[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.found_q.excl_a ^ held) == (15'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
       1314: begin
+        logic held = dut.u_err_mgr.g_map[2].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.excl_seen;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1315: begin
         logic [14:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.hist_a[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.found_q.hist_a ^ held) == (15'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
       1316: begin
+        logic held = dut.u_err_mgr.g_map[2].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.hist_seen;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1317: begin
         logic [2:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1318: begin
         logic [2:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1319: begin
         logic [2:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1320: begin
         logic [2:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1321: begin
         logic [2:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1322: begin
         logic [2:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1323: begin
         logic [2:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1324: begin
         logic [2:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1325: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[2].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.jump_b[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.found_q.jump_b ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1326: begin
+        logic held = dut.u_err_mgr.g_map[2].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.jump_seen;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1327: begin
+        logic held = dut.u_err_mgr.g_map[2].u_map.found_q.open;
         dut.u_err_mgr.g_map[2].u_map.found_q.open = ~dut.u_err_mgr.g_map[2].u_map.found_q.open;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1328: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1329: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1330: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[2].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.port_or[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.found_q.port_or ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1331: begin
         logic [11:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.slot_a[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.found_q.slot_a ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       1332: begin
+        logic held = dut.u_err_mgr.g_map[2].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.slot_seen;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1333: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[2].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.tag_or[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.found_q.tag_or ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1334: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[2].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.excl_first[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.map_q.excl_first ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1335: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[2].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.excluded[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.map_q.excluded ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1336: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1337: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1338: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[2].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.hist_first[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.map_q.hist_first ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1339: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1340: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1341: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[2].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.nibble[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.map_q.nibble ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1342: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[2].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.saturated[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.map_q.saturated ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1343: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1344: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1345: begin
+        logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1346: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1347: begin
         logic [11:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       1348: begin
+        logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1349: begin
         logic [6:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved ^ held) == (7'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
       1350: begin
         logic [2:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1351: begin
+        logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1352: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1353: begin
+        logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1354: begin
+        logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1355: begin
+        logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1356: begin
+        logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1357: begin
+        logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.parity;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1358: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1359: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags[bit_index];
-        return (dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1360: begin
+        logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.strobe;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1361: begin
+        logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.timeout;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1362: begin
+        logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_early;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1363: begin
+        logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_jump;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1364: begin
+        logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_late;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1365: begin
+        logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_missing;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1366: begin
+        logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_strobe;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1367: begin
+        logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_timeout;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1368: begin
         logic [14:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.excl_a[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.found_q.excl_a ^ held) == (15'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
       1369: begin
+        logic held = dut.u_err_mgr.g_map[3].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.excl_seen;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1370: begin
         logic [14:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.hist_a[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.found_q.hist_a ^ held) == (15'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
       1371: begin
+        logic held = dut.u_err_mgr.g_map[3].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.hist_seen;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1372: begin
         logic [2:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1373: begin
         logic [2:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1374: begin
         logic [2:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1375: begin
         logic [2:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1376: begin
         logic [2:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1377: begin
         logic [2:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1378: begin
         logic [2:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1379: begin
         logic [2:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1380: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[3].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.jump_b[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.found_q.jump_b ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1381: begin
+        logic held = dut.u_err_mgr.g_map[3].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.jump_seen;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1382: begin
+        logic held = dut.u_err_mgr.g_map[3].u_map.found_q.open;
         dut.u_err_mgr.g_map[3].u_map.found_q.open = ~dut.u_err_mgr.g_map[3].u_map.found_q.open;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1383: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1384: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1385: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[3].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.port_or[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.found_q.port_or ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1386: begin
         logic [11:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.slot_a[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.found_q.slot_a ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       1387: begin
+        logic held = dut.u_err_mgr.g_map[3].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.slot_seen;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1388: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[3].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.tag_or[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.found_q.tag_or ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1389: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[3].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.excl_first[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.map_q.excl_first ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1390: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[3].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.excluded[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.map_q.excluded ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1391: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1392: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1393: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[3].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.hist_first[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.map_q.hist_first ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1394: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1395: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1396: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[3].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.nibble[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.map_q.nibble ^ held) == (32'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1397: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[3].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.saturated[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.map_q.saturated ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1398: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1399: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe ^ held) == (16'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1400: begin
+        logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1401: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1402: begin
         logic [11:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch ^ held) == (12'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
       1403: begin
+        logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1404: begin
         logic [6:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved ^ held) == (7'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
       1405: begin
         logic [2:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare ^ held) == (3'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
       1406: begin
+        logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1407: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1408: begin
+        logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1409: begin
+        logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1410: begin
+        logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1411: begin
+        logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1412: begin
+        logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.parity;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1413: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1414: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags[bit_index];
-        return (dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags ^ held) == (8'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       1415: begin
+        logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.strobe;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1416: begin
+        logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.timeout;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1417: begin
+        logic held = dut.u_err_mgr.map_req_q;
         dut.u_err_mgr.map_req_q = ~dut.u_err_mgr.map_req_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1418: begin
         logic [1:0] held = dut.u_err_mgr.map_tag_q;
         dut.u_err_mgr.map_tag_q[bit_index] = ~dut.u_err_mgr.map_tag_q[bit_index];
-        return (dut.u_err_mgr.map_tag_q ^ held) == (2'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.map_tag_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       1419: begin
+        logic held = dut.u_err_mgr.soft_reset_q;
         dut.u_err_mgr.soft_reset_q = ~dut.u_err_mgr.soft_reset_q;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1420: begin
         logic [13:0] held = dut.u_err_mgr.u_selftest.addr;
         dut.u_err_mgr.u_selftest.addr[bit_index] = ~dut.u_err_mgr.u_selftest.addr[bit_index];
-        return (dut.u_err_mgr.u_selftest.addr ^ held) == (14'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.u_selftest.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
       1421: begin
+        logic held = dut.u_err_mgr.u_selftest.busy;
         dut.u_err_mgr.u_selftest.busy = ~dut.u_err_mgr.u_selftest.busy;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1422: begin
+        logic held = dut.u_err_mgr.u_selftest.cmd.active;
         dut.u_err_mgr.u_selftest.cmd.active = ~dut.u_err_mgr.u_selftest.cmd.active;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1423: begin
         logic [13:0] held = dut.u_err_mgr.u_selftest.cmd.addr;
         dut.u_err_mgr.u_selftest.cmd.addr[bit_index] = ~dut.u_err_mgr.u_selftest.cmd.addr[bit_index];
-        return (dut.u_err_mgr.u_selftest.cmd.addr ^ held) == (14'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.u_selftest.cmd.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
       1424: begin
+        logic held = dut.u_err_mgr.u_selftest.cmd.ce;
         dut.u_err_mgr.u_selftest.cmd.ce = ~dut.u_err_mgr.u_selftest.cmd.ce;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1425: begin
+        logic held = dut.u_err_mgr.u_selftest.cmd.check;
         dut.u_err_mgr.u_selftest.cmd.check = ~dut.u_err_mgr.u_selftest.cmd.check;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1426: begin
+        logic held = dut.u_err_mgr.u_selftest.cmd.clear;
         dut.u_err_mgr.u_selftest.cmd.clear = ~dut.u_err_mgr.u_selftest.cmd.clear;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1427: begin
+        logic held = dut.u_err_mgr.u_selftest.cmd.data;
         dut.u_err_mgr.u_selftest.cmd.data = ~dut.u_err_mgr.u_selftest.cmd.data;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1428: begin
+        logic held = dut.u_err_mgr.u_selftest.cmd.expect_bit;
         dut.u_err_mgr.u_selftest.cmd.expect_bit = ~dut.u_err_mgr.u_selftest.cmd.expect_bit;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1429: begin
+        logic held = dut.u_err_mgr.u_selftest.cmd.we;
         dut.u_err_mgr.u_selftest.cmd.we = ~dut.u_err_mgr.u_selftest.cmd.we;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1430: begin
+        logic held = dut.u_err_mgr.u_selftest.done;
         dut.u_err_mgr.u_selftest.done = ~dut.u_err_mgr.u_selftest.done;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
       1431: begin
         logic [3:0] held = dut.u_err_mgr.u_selftest.state;
         dut.u_err_mgr.u_selftest.state[bit_index] = ~dut.u_err_mgr.u_selftest.state[bit_index];
-        return (dut.u_err_mgr.u_selftest.state ^ held) == (4'(1) << bit_index);
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_err_mgr.u_selftest.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
       1432: begin
+        logic held = dut.u_err_mgr.u_selftest.write_step;
         dut.u_err_mgr.u_selftest.write_step = ~dut.u_err_mgr.u_selftest.write_step;
-        return 1'b1;
+        return $isunknown(held) ? 2 : 1;
       end
 `endif
-      default: return 1'b0;
+      default: return 0;
     endcase
   endfunction
