@@ -53,6 +53,24 @@ FORMAL_PROOFS := dv/formal/cmd_rx/cmd_rx.sby dv/formal/hist_acc/hist_acc.sby:ecc
 formal:
 	python3 dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) $(FORMAL_PROOFS)
 
+# UPSET CAMPAIGN
+# One flipped bit per strike in the flip-flops of the layout build, outside CI. The register table is
+# generated from the elaborated design and committed; rerun upset-regs whenever registers change.
+# Each run compiles the flips of one unit only, which keeps the simulator fast; UPSET_SEEDS runs per unit
+# of UPSET_STRIKES strikes each.
+UPSET_SEEDS   ?= 4
+UPSET_STRIKES ?= 50
+UPSET_JOBS    ?= 3
+
+.PHONY: upset upset-regs
+upset-regs:
+	python3 dv/upset/gen_upset_regs.py -f $(PNR_F) -f $(RAM_F) --build $(BUILD)/upset-regs \
+	  --include dv/upset/upset_regs.svh --table dv/upset/upset_regs.tsv
+
+upset:
+	python3 dv/upset/run_upset.py --build $(BUILD)/upset --seeds $(UPSET_SEEDS) --strikes $(UPSET_STRIKES) \
+	  --jobs $(UPSET_JOBS) --per-unit --sim '$(SIM_RUN)'
+
 # MUTANTS
 mutants:
 	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS) --sim '$(SIM_RUN)'
