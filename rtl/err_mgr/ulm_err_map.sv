@@ -11,11 +11,14 @@ module ulm_err_map
     input  logic                         take,      // hand over, clear after the registered events
     input  logic       [NUM_SOURCES-1:0] ev_valid,  // folded in one cycle later
     input  ulm_event_t [NUM_SOURCES-1:0] ev,
-    output ulm_map_t                     merged     // map including the registered events
+    output ulm_map_t                     merged,    // map including the registered events
+    output logic                         bad,       // a stored word fails its parity
+    output logic       [            3:0] bad_word   // record word of the lowest failing one
 );
 
   localparam int INC_W = $clog2(NUM_SOURCES + 1);
   localparam int POS_W = 15;  // {port, bunch} of an event
+  localparam int MAP_WORDS = $bits(ulm_map_t) / 32;
 
   ulm_map_t map_q;
 
@@ -61,6 +64,8 @@ module ulm_err_map
     logic                any_jump;
     logic                any_strobe;
     logic                any_timeout;
+    logic                any_parity;
+    logic                any_ag_parity;
     logic [INC_W-1:0]    inc_bcr;
     logic [INC_W-1:0]    inc_hist_sbe;
     logic [INC_W-1:0]    inc_hist_dbe;
@@ -95,7 +100,7 @@ module ulm_err_map
             found.open_nibble = ev[s].a;
             found.open_orbit  = ev[s].b;
           end
-          EV_PORT_PARITY: found.port_or = found.port_or | ev[s].a[7:0];
+          EV_PORT_PARITY:         found.port_or = found.port_or | ev[s].a[7:0];
           EV_PORT_TAG: begin
             found.port_or = found.port_or | ev[s].a[7:0];
             found.tag_or  = found.tag_or | ev[s].a[7:0];
@@ -118,7 +123,7 @@ module ulm_err_map
             if (!found.jump_seen) found.jump_b = ev[s].b;
             found.jump_seen = 1'b1;
           end
-          EV_HIST_SBE:    found.inc_hist_sbe = found.inc_hist_sbe + INC_W'(1);
+          EV_HIST_SBE:            found.inc_hist_sbe = found.inc_hist_sbe + INC_W'(1);
           // a poisoned word is counted once, by its readout
           EV_HIST_DBE: begin
             found.inc_hist_dbe = found.inc_hist_dbe + INC_W'(1);
@@ -132,17 +137,21 @@ module ulm_err_map
               found.excl_a = ev[s].a[POS_W-1:0];
             found.excl_seen = 1'b1;
           end
-          EV_SATURATED:   found.inc_saturated = found.inc_saturated + INC_W'(1);
-          EV_SLOT_SBE:    found.inc_slot_sbe = found.inc_slot_sbe + INC_W'(1);
+          EV_SATURATED:           found.inc_saturated = found.inc_saturated + INC_W'(1);
+          EV_SLOT_SBE:            found.inc_slot_sbe = found.inc_slot_sbe + INC_W'(1);
           EV_SLOT_DBE: begin
             found.inc_slot_dbe = found.inc_slot_dbe + INC_W'(1);
             if (!found.slot_seen || ev[s].a[BUNCH_W-1:0] < found.slot_a)
               found.slot_a = ev[s].a[BUNCH_W-1:0];
             found.slot_seen = 1'b1;
           end
-          EV_COEF_LOAD:   found.inc_coef = found.inc_coef + INC_W'(1);
-          EV_TIMEOUT:     found.any_timeout = 1'b1;
-          default:        ;
+          EV_COEF_LOAD:           found.inc_coef = found.inc_coef + INC_W'(1);
+          EV_TIMEOUT, EV_ILLEGAL: found.any_timeout = 1'b1;
+          EV_PARITY: begin
+            found.any_parity = 1'b1;
+            if (ev[s].a[31:28] == UNIT_AG) found.any_ag_parity = 1'b1;
+          end
+          default:                ;
         endcase
       end
     end
@@ -174,6 +183,8 @@ module ulm_err_map
     merged.w7.strobe         = base.w7.strobe || found_q.any_strobe;
     merged.w7.all_invalid    = base.w7.all_invalid || found_q.any_jump || found_q.any_strobe;
     merged.w7.timeout        = base.w7.timeout || found_q.any_timeout;
+    merged.w7.parity         = base.w7.parity || found_q.any_parity;
+    merged.w14.ag_parity     = base.w14.ag_parity || found_q.any_ag_parity;
     merged.w7.bcr_count      = add_sat8(base.w7.bcr_count, found_q.inc_bcr);
     merged.hist_sbe          = add_sat16(base.hist_sbe, found_q.inc_hist_sbe);
     merged.hist_dbe          = add_sat16(base.hist_dbe, found_q.inc_hist_dbe);
@@ -208,6 +219,43 @@ module ulm_err_map
   always_ff @(posedge clk) begin
     if (!rst_n || take) map_q <= '0;
     else map_q <= merged;
+  end
+
+  // WORD PARITY
+  // The map is rewritten in every cycle, so each word carries its parity error forward: the new
+  // parity bit is that of the new word, flipped when the old word failed its check. Only a
+  // cleared or newly opened map starts afresh.
+  logic [MAP_WORDS-1:0] map_par;
+  logic [MAP_WORDS-1:0] word_err;
+  logic                 fresh;
+
+  assign fresh = flush || found_q.open;
+
+  always_comb begin
+    for (int w = 0; w < MAP_WORDS; w++) word_err[w] = map_par[w] ^ (^map_q[32*w+:32]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || take) begin
+      map_par <= '0;
+    end else begin
+      for (int w = 0; w < MAP_WORDS; w++) begin
+        map_par[w] <= (^merged[32*w+:32]) ^ (word_err[w] && !fresh);
+      end
+    end
+  end
+
+  // flat word w is record word 14 - w, except the nibble (1) and the first orbit (2) on top
+  always_comb begin
+    bad      = word_err != '0;
+    bad_word = '0;
+    for (int w = 0; w < MAP_WORDS; w++) begin
+      if (word_err[w]) begin
+        if (w == MAP_WORDS - 1) bad_word = 4'd1;
+        else if (w == MAP_WORDS - 2) bad_word = 4'd2;
+        else bad_word = 4'(14 - w);
+      end
+    end
   end
 
 endmodule

@@ -1,3 +1,4 @@
 rtl/formatter/ulm_fmt_slot_ram.sv
 rtl/formatter/ulm_fmt_sender.sv
+rtl/formatter/ulm_fmt_guard.sv
 rtl/formatter/ulm_formatter.sv

@@ -1,30 +1,38 @@
 // Record word sequencer, CRC-32, skid FIFO and AXI4-Stream master.
 module ulm_fmt_sender (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic                                        start,
-    input  logic [            ulm_pkg::LEN_W-1:0]       orbit_len,
-    input  logic [            ulm_pkg::MUC_W-1:0]       pedestal,
-    input  logic [    ulm_pkg::REC_HDR_WORDS-1:0][31:0] header,
-    output logic                                        rd_req,
-    output logic [$clog2(ulm_pkg::NUM_SLOTS)-1:0]       rd_addr,
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input logic abort,  // cut the open record
+    input logic header_parity,  // a header field failed
+    input logic [ulm_pkg::LEN_W-1:0] orbit_len,
+    input logic [ulm_pkg::MUC_W-1:0] pedestal,
+    input logic [ulm_pkg::REC_HDR_WORDS-1:0][31:0] header,
+    output logic rd_req,
+    output logic [$clog2(ulm_pkg::NUM_SLOTS)-1:0] rd_addr,
     // Read only by the bound checker, which checks the slot read latency.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                                        rd_valid,
+    input logic rd_valid,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [      ulm_pkg::SLOT_DATA_W-1:0]       rd_data,
-    input  logic                                        rd_sbe,
-    input  logic                                        rd_dbe,
-    output logic [          ulm_pkg::BUNCH_W-6:0]       untrusted_idx,
-    input  logic [                          31:0]       untrusted_word,
-    output logic [                           5:0]       integral_idx,
-    input  logic [                          31:0]       integral_word,
-    output logic                                        busy,
-    output logic                                        done,
-    output logic [                          31:0]       m_axis_tdata,
-    output logic                                        m_axis_tvalid,
-    input  logic                                        m_axis_tready,
-    output logic                                        m_axis_tlast
+    input logic [ulm_pkg::SLOT_DATA_W-1:0] rd_data,
+    input logic rd_sbe,
+    input logic rd_dbe,
+    output logic [ulm_pkg::BUNCH_W-6:0] untrusted_idx,
+    input logic [31:0] untrusted_word,
+    output logic untrusted_fetch,
+    output logic [5:0] integral_idx,
+    input logic [31:0] integral_word,
+    input logic integral_bad,
+    output logic integral_fetch,
+    output logic busy,
+    output logic done,
+    output logic fault,  // own state failed
+    output logic fault_parity,  // with fault: a counter
+    output logic cut_done,  // with done: record was cut
+    output logic [31:0] m_axis_tdata,
+    output logic m_axis_tvalid,
+    input logic m_axis_tready,
+    output logic m_axis_tlast
 );
   import ulm_pkg::*;
 
@@ -35,14 +43,22 @@ module ulm_fmt_sender (
   localparam int TRAILER_WORDS = 2;
   localparam logic [31:0] CRC_POLY_REFLECTED = 32'hEDB8_8320;
 
-  typedef enum logic [2:0] {
-    SEC_HEADER,
-    SEC_BUNCH,
-    SEC_UNTRUSTED,
-    SEC_INTEGRAL,
-    SEC_TRAILER,
-    SEC_CRC
+  // Legal codes have even parity, so one flipped bit always gives an illegal code.
+  typedef enum logic [3:0] {
+    SEC_IDLE      = 4'b0000,
+    SEC_HEADER    = 4'b0011,
+    SEC_BUNCH     = 4'b0101,
+    SEC_UNTRUSTED = 4'b0110,
+    SEC_INTEGRAL  = 4'b1001,
+    SEC_TRAILER   = 4'b1010,
+    SEC_CRC       = 4'b1100
   } section_e;
+
+  function automatic logic section_legal(input section_e code);
+    return (code == SEC_IDLE) || (code == SEC_HEADER) || (code == SEC_BUNCH) ||
+        (code == SEC_UNTRUSTED) || (code == SEC_INTEGRAL) || (code == SEC_TRAILER) ||
+        (code == SEC_CRC);
+  endfunction
 
   typedef struct packed {
     logic             valid;
@@ -53,24 +69,32 @@ module ulm_fmt_sender (
   // RECORD GEOMETRY
   logic [LEN_W-1:0] length_q;
   logic [IDX_W-1:0] untrusted_words;
+  logic             geometry_par;
 
   always_ff @(posedge clk) begin
     if (start) begin
       length_q        <= orbit_len;
       untrusted_words <= IDX_W'((orbit_len + LEN_W'(31)) >> 5);
+      geometry_par    <= ^{orbit_len, IDX_W'((orbit_len + LEN_W'(31)) >> 5)};
     end
   end
 
   // ISSUE
-  logic                 issuing;
   section_e             section;
   logic     [IDX_W-1:0] idx;
+  logic                 idx_par;
   logic     [FIFO_AW:0] reserved;  // words issued and not yet in the output register
+  logic                 reserved_par;
   logic                 issue;
   logic                 load;
   logic                 section_end;
+  logic                 cut;  // record cut after a fault, waiting to send its CRC word
+  logic                 cut_now;
+  logic                 record_open;
 
-  assign issue = issuing && (reserved < (FIFO_AW + 1)'(FIFO_DEPTH));
+  assign issue = (section != SEC_IDLE) && section_legal(
+      section
+  ) && !cut && (reserved < (FIFO_AW + 1)'(FIFO_DEPTH));
 
   always_comb begin
     unique case (section)
@@ -85,27 +109,30 @@ module ulm_fmt_sender (
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      issuing <= 1'b0;
-      section <= SEC_HEADER;
+      section <= SEC_IDLE;
       idx     <= '0;
+      idx_par <= 1'b0;
     end else if (start) begin
-      issuing <= 1'b1;
       section <= SEC_HEADER;
       idx     <= '0;
+      idx_par <= 1'b0;
+    end else if (cut_now || !section_legal(section)) begin
+      section <= SEC_IDLE;
+      idx     <= '0;
+      idx_par <= 1'b0;
     end else if (issue) begin
-      idx <= idx + 1'b1;
+      idx     <= idx + 1'b1;
+      idx_par <= ^(idx + 1'b1);
       if (section_end) begin
-        idx <= '0;
+        idx     <= '0;
+        idx_par <= 1'b0;
         unique case (section)
           SEC_HEADER:    section <= (length_q == '0) ? SEC_INTEGRAL : SEC_BUNCH;
           SEC_BUNCH:     section <= SEC_UNTRUSTED;
           SEC_UNTRUSTED: section <= SEC_INTEGRAL;
           SEC_INTEGRAL:  section <= SEC_TRAILER;
           SEC_TRAILER:   section <= SEC_CRC;
-          default: begin
-            section <= SEC_HEADER;
-            issuing <= 1'b0;
-          end
+          default:       section <= SEC_IDLE;
         endcase
       end
     end
@@ -119,7 +146,7 @@ module ulm_fmt_sender (
   word_desc_t [SLOT_RD_LAT:1] desc;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || cut_now) begin
       desc <= '0;
     end else begin
       desc[1] <= '{valid: issue, section: section, idx: idx};
@@ -135,6 +162,8 @@ module ulm_fmt_sender (
   logic       [       15:0] dbe_count;
   logic                     first_dbe_valid;
   logic       [BUNCH_W-1:0] first_dbe_bunch;
+  logic                     trailer_par;
+  logic                     integral_parity;
   logic       [    MUC_W:0] corrected_wide;
   logic       [  MUC_W-1:0] corrected;
   logic       [       31:0] untrusted_mask;
@@ -148,9 +177,11 @@ module ulm_fmt_sender (
   logic       [31:0] untrusted_q;
   logic       [31:0] integral_q;
 
-  assign fetch         = desc[SLOT_RD_LAT-1];
-  assign untrusted_idx = fetch.idx[BUNCH_W-6:0];
-  assign integral_idx  = fetch.idx[5:0];
+  assign fetch           = desc[SLOT_RD_LAT-1];
+  assign untrusted_idx   = fetch.idx[BUNCH_W-6:0];
+  assign integral_idx    = fetch.idx[5:0];
+  assign untrusted_fetch = fetch.valid && (fetch.section == SEC_UNTRUSTED);
+  assign integral_fetch  = fetch.valid && (fetch.section == SEC_INTEGRAL);
 
   always_comb begin
     header_word = '0;
@@ -161,8 +192,8 @@ module ulm_fmt_sender (
 
   always_ff @(posedge clk) begin
     if (fetch.valid && (fetch.section == SEC_HEADER)) header_q <= header_word;
-    if (fetch.valid && (fetch.section == SEC_UNTRUSTED)) untrusted_q <= untrusted_word;
-    if (fetch.valid && (fetch.section == SEC_INTEGRAL)) integral_q <= integral_word;
+    if (untrusted_fetch) untrusted_q <= untrusted_word;
+    if (integral_fetch) integral_q <= integral_word;
   end
 
   assign tail_bits = length_q[4:0];
@@ -190,33 +221,56 @@ module ulm_fmt_sender (
       SEC_UNTRUSTED: word = untrusted_q & untrusted_mask;
       SEC_INTEGRAL:  word = integral_q;
       SEC_TRAILER: begin
-        if (arrive.idx[0]) word = {first_dbe_valid, 19'b0, first_dbe_bunch};
-        else word = {dbe_count, sbe_count};
+        if (arrive.idx[0]) begin
+          word = {first_dbe_valid, header_parity, integral_parity, 17'b0, first_dbe_bunch};
+        end else begin
+          word = {dbe_count, sbe_count};
+        end
       end
       default:       word = '0;
     endcase
   end
 
   // SLOT ERRORS WHILE SENDING
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sbe_count       <= '0;
-      dbe_count       <= '0;
-      first_dbe_valid <= 1'b0;
-      first_dbe_bunch <= '0;
-    end else if (start) begin
-      sbe_count       <= '0;
-      dbe_count       <= '0;
-      first_dbe_valid <= 1'b0;
-      first_dbe_bunch <= '0;
-    end else if (arrive.valid && (arrive.section == SEC_BUNCH)) begin
-      if (rd_sbe && (sbe_count != '1)) sbe_count <= sbe_count + 1'b1;
-      if (rd_dbe && (dbe_count != '1)) dbe_count <= dbe_count + 1'b1;
+  logic [       15:0] sbe_next;
+  logic [       15:0] dbe_next;
+  logic               first_valid_next;
+  logic [BUNCH_W-1:0] first_bunch_next;
+
+  always_comb begin
+    sbe_next         = sbe_count;
+    dbe_next         = dbe_count;
+    first_valid_next = first_dbe_valid;
+    first_bunch_next = first_dbe_bunch;
+    if (arrive.valid && (arrive.section == SEC_BUNCH)) begin
+      if (rd_sbe && (sbe_count != '1)) sbe_next = sbe_count + 1'b1;
+      if (rd_dbe && (dbe_count != '1)) dbe_next = dbe_count + 1'b1;
       if (rd_dbe && !first_dbe_valid) begin
-        first_dbe_valid <= 1'b1;
-        first_dbe_bunch <= arrive.idx[BUNCH_W-1:0];
+        first_valid_next = 1'b1;
+        first_bunch_next = arrive.idx[BUNCH_W-1:0];
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      sbe_count       <= '0;
+      dbe_count       <= '0;
+      first_dbe_valid <= 1'b0;
+      first_dbe_bunch <= '0;
+      trailer_par     <= 1'b0;
+    end else begin
+      sbe_count       <= sbe_next;
+      dbe_count       <= dbe_next;
+      first_dbe_valid <= first_valid_next;
+      first_dbe_bunch <= first_bunch_next;
+      trailer_par     <= ^{sbe_next, dbe_next, first_valid_next, first_bunch_next};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) integral_parity <= 1'b0;
+    else if (integral_fetch && integral_bad) integral_parity <= 1'b1;
   end
 
   // CRC-32
@@ -237,7 +291,7 @@ module ulm_fmt_sender (
   logic [31:0] push_data;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || cut_now) begin
       word_valid  <= 1'b0;
       word_is_crc <= 1'b0;
     end else begin
@@ -268,35 +322,113 @@ module ulm_fmt_sender (
   logic [   FIFO_AW-1:0]       fifo_wr;
   logic [   FIFO_AW-1:0]       fifo_rd;
   logic [     FIFO_AW:0]       fifo_count;
+  logic [   FIFO_AW-1:0]       fifo_wr_next;
+  logic [   FIFO_AW-1:0]       fifo_rd_next;
+  logic [     FIFO_AW:0]       fifo_count_next;
+  logic [     FIFO_AW:0]       reserved_next;
+  logic                        fifo_par;
 
-  assign load = (fifo_count != '0) && (!m_axis_tvalid || m_axis_tready);
+  assign load = !cut && (fifo_count != '0) && (!m_axis_tvalid || m_axis_tready);
 
   always_ff @(posedge clk) begin
     if (push) fifo_mem[fifo_wr] <= {word_is_crc, push_data};
   end
 
+  always_comb begin
+    fifo_wr_next    = fifo_wr + FIFO_AW'(push);
+    fifo_rd_next    = fifo_rd + FIFO_AW'(load);
+    fifo_count_next = fifo_count + (FIFO_AW + 1)'(push) - (FIFO_AW + 1)'(load);
+    reserved_next   = reserved + (FIFO_AW + 1)'(issue) - (FIFO_AW + 1)'(load);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cut_now) begin
+      fifo_wr      <= '0;
+      fifo_rd      <= '0;
+      fifo_count   <= '0;
+      reserved     <= '0;
+      fifo_par     <= 1'b0;
+      reserved_par <= 1'b0;
+    end else begin
+      fifo_wr      <= fifo_wr_next;
+      fifo_rd      <= fifo_rd_next;
+      fifo_count   <= fifo_count_next;
+      reserved     <= reserved_next;
+      fifo_par     <= ^{fifo_wr_next, fifo_rd_next, fifo_count_next};
+      reserved_par <= ^reserved_next;
+    end
+  end
+
+  // FAULT CHECKS
+  // Every counter and pointer carries a parity bit, checked in every cycle, and every section
+  // code in flight must be legal.
+  logic parity_bad;
+  logic state_bad;
+
+  assign parity_bad = record_open && ((^{idx, idx_par} != 1'b0) ||
+      (^{reserved, reserved_par} != 1'b0) || (^{fifo_wr, fifo_rd, fifo_count, fifo_par} != 1'b0) ||
+      (^{sbe_count, dbe_count, first_dbe_valid, first_dbe_bunch, trailer_par} != 1'b0) ||
+      (^{length_q, untrusted_words, geometry_par} != 1'b0));
+
+  always_comb begin
+    state_bad = !section_legal(section);
+    for (int s = 1; s <= SLOT_RD_LAT; s++) begin
+      if (desc[s].valid && ((desc[s].section == SEC_IDLE) || !section_legal(desc[s].section))) begin
+        state_bad = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fifo_wr    <= '0;
-      fifo_rd    <= '0;
-      fifo_count <= '0;
-      reserved   <= '0;
+      fault        <= 1'b0;
+      fault_parity <= 1'b0;
     end else begin
-      if (push) fifo_wr <= fifo_wr + 1'b1;
-      if (load) fifo_rd <= fifo_rd + 1'b1;
-      fifo_count <= fifo_count + (FIFO_AW + 1)'(push) - (FIFO_AW + 1)'(load);
-      reserved   <= reserved + (FIFO_AW + 1)'(issue) - (FIFO_AW + 1)'(load);
+      fault        <= parity_bad || state_bad;
+      fault_parity <= parity_bad && !state_bad;
+    end
+  end
+
+  // RECORD CUT
+  // After a fault the words in flight are dropped and one word closes the record with the
+  // CRC of the words that the sink has accepted.
+  logic [31:0] crc_sent;
+  logic [31:0] crc_sent_next;
+  logic        accept;
+
+  assign accept = m_axis_tvalid && m_axis_tready;
+  assign crc_sent_next = accept ? crc32_word(crc_sent, m_axis_tdata) : crc_sent;
+  assign cut_now = (fault || abort) && record_open && !cut && !(m_axis_tvalid && m_axis_tlast);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) crc_sent <= '1;
+    else crc_sent <= crc_sent_next;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_open <= 1'b0;
+      cut         <= 1'b0;
+    end else begin
+      if (start) record_open <= 1'b1;
+      else if (done) record_open <= 1'b0;
+      if (cut_now) cut <= 1'b1;
+      else if (done) cut <= 1'b0;
     end
   end
 
   // AXI4-STREAM OUTPUT
+  logic cut_load;
+
+  assign cut_load = cut && !(m_axis_tvalid && m_axis_tlast) && (!m_axis_tvalid || m_axis_tready);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       m_axis_tvalid <= 1'b0;
       m_axis_tlast  <= 1'b0;
-    end else if (load) begin
+    end else if (load || cut_load) begin
       m_axis_tvalid <= 1'b1;
-      m_axis_tlast  <= fifo_mem[fifo_rd][32];
+      m_axis_tlast  <= cut_load || fifo_mem[fifo_rd][32];
     end else if (m_axis_tready) begin
       m_axis_tvalid <= 1'b0;
       m_axis_tlast  <= 1'b0;
@@ -304,10 +436,12 @@ module ulm_fmt_sender (
   end
 
   always_ff @(posedge clk) begin
-    if (load) m_axis_tdata <= fifo_mem[fifo_rd][31:0];
+    if (cut_load) m_axis_tdata <= ~crc_sent_next;
+    else if (load) m_axis_tdata <= fifo_mem[fifo_rd][31:0];
   end
 
-  assign done = m_axis_tvalid && m_axis_tready && m_axis_tlast;
-  assign busy = issuing || (reserved != '0) || m_axis_tvalid;
+  assign done     = accept && m_axis_tlast;
+  assign cut_done = done && cut;
+  assign busy     = (section != SEC_IDLE) || (reserved != '0) || m_axis_tvalid || cut;
 
 endmodule

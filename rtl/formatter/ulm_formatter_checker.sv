@@ -9,7 +9,7 @@ module ulm_formatter_checker #(
     input logic                      m_axis_tready,
     input logic                      m_axis_tlast,
     input logic [         31:0]      m_axis_tdata,
-    input logic [NUM_SLOTS-1:0][2:0] slot_state,
+    input logic [NUM_SLOTS-1:0][3:0] slot_state,
     input logic                      mu_req,
     input logic [   SLOT_W-1:0]      mu_slot,
     input logic                      ag_req,
@@ -20,11 +20,16 @@ module ulm_formatter_checker #(
 );
 
   // slot state encoding of the design
-  localparam logic [2:0] FREE = 3'd0;
-  localparam logic [2:0] FILL = 3'd1;
-  localparam logic [2:0] CORRECT = 3'd2;
-  localparam logic [2:0] READY = 3'd3;
-  localparam logic [2:0] SEND = 3'd4;
+  localparam logic [3:0] FREE = 4'b0000;
+  localparam logic [3:0] FILL = 4'b0011;
+  localparam logic [3:0] CORRECT = 4'b0101;
+  localparam logic [3:0] READY = 4'b0110;
+  localparam logic [3:0] SEND = 4'b1001;
+
+  function automatic logic legal(input logic [3:0] code);
+    return (code == FREE) || (code == FILL) || (code == CORRECT) || (code == READY) ||
+        (code == SEND);
+  endfunction
 
   // STREAM STABILITY
   a_tvalid_hold :
@@ -63,9 +68,14 @@ module ulm_formatter_checker #(
   else $error("two clients on slot %0d", mu_slot);
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
+    // An illegal code is the design's own detection, checked by the fault tests.
     a_legal_step :
-    assert property (@(posedge clk) disable iff (!rst_n) (slot_state[s] != $past(
+    assert property (@(posedge clk) disable iff (!rst_n) ((slot_state[s] != $past(
         slot_state[s]
+    )) && legal(
+        slot_state[s]
+    ) && legal(
+        $past(slot_state[s])
     )) |-> (((slot_state[s] == FREE) && ($past(
         slot_state[s]
     ) != FREE)) || (($past(

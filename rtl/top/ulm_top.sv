@@ -12,7 +12,7 @@ module ulm_top
     input  logic [NUM_PORTS-1:0][PORT_HIT_W-1:0] port_hits,
     input  logic [NUM_PORTS-1:0][PORT_TAG_W-1:0] port_tag,
     input  logic [NUM_PORTS-1:0]                 port_parity,
-    output logic [31:0]                          m_axis_tdata,
+    output logic [         31:0]                 m_axis_tdata,
     output logic                                 m_axis_tvalid,
     input  logic                                 m_axis_tready,
     output logic                                 m_axis_tlast
@@ -40,10 +40,22 @@ module ulm_top
   ulm_err_if err_mu ();
   ulm_err_if err_ag ();
   ulm_err_if err_fmt ();
+  ulm_rcv_if rcv_mu ();
+  ulm_rcv_if rcv_ag ();
+  ulm_rcv_if rcv_fmt ();
+  logic recovery_pending;
   ulm_bist_if #(.NUM_RAMS(NUM_PORTS)) bist_prx ();
   ulm_bist_if #(.NUM_RAMS(NUM_BANKS)) bist_acc ();
   ulm_bist_if #(.NUM_RAMS(NUM_REC_SLOTS)) bist_fmt ();
   ulm_bist_if #(.NUM_RAMS(3)) bist_rf ();
+
+  // The mu unit and the afterglow do not report faults yet, so their lines are held low.
+  assign rcv_mu.fault   = 1'b0;
+  assign rcv_mu.timeout = 1'b0;
+  assign rcv_mu.tag     = '0;
+  assign rcv_ag.fault   = 1'b0;
+  assign rcv_ag.timeout = 1'b0;
+  assign rcv_ag.tag     = '0;
 
   // CONTROL PATH
   ulm_cmd_rx u_cmd_rx (
@@ -154,6 +166,8 @@ module ulm_top
       .err          (err_fmt),
       .stat         (stat),
       .bist         (bist_fmt),
+      .rcv          (rcv_fmt),
+      .rcv_hold     (recovery_pending),
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
@@ -161,22 +175,26 @@ module ulm_top
   );
 
   ulm_err_mgr u_err_mgr (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .ctx     (ctx_bus),
-      .cfg     (cfg_bus),
-      .err_seq (err_seq),
-      .err_prx (err_prx),
-      .err_acc (err_acc),
-      .err_mu  (err_mu),
-      .err_ag  (err_ag),
-      .err_fmt (err_fmt),
-      .map     (map_bus),
-      .stat    (stat),
-      .bist_prx(bist_prx),
-      .bist_acc(bist_acc),
-      .bist_fmt(bist_fmt),
-      .bist_rf (bist_rf)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctx             (ctx_bus),
+      .cfg             (cfg_bus),
+      .err_seq         (err_seq),
+      .err_prx         (err_prx),
+      .err_acc         (err_acc),
+      .err_mu          (err_mu),
+      .err_ag          (err_ag),
+      .err_fmt         (err_fmt),
+      .rcv_mu          (rcv_mu),
+      .rcv_ag          (rcv_ag),
+      .rcv_fmt         (rcv_fmt),
+      .recovery_pending(recovery_pending),
+      .map             (map_bus),
+      .stat            (stat),
+      .bist_prx        (bist_prx),
+      .bist_acc        (bist_acc),
+      .bist_fmt        (bist_fmt),
+      .bist_rf         (bist_rf)
   );
 
 endmodule

@@ -35,6 +35,8 @@ module tb_formatter;
   ulm_err_if err_fmt ();
   ulm_stat_if stat ();
   ulm_bist_if #(.NUM_RAMS(NUM_REC_SLOTS)) bist ();
+  ulm_rcv_if rcv ();
+  logic        rcv_hold = 1'b0;
 
   logic [31:0] m_axis_tdata;
   logic        m_axis_tvalid;
@@ -55,6 +57,8 @@ module tb_formatter;
       .err          (err_fmt),
       .stat         (stat),
       .bist         (bist),
+      .rcv          (rcv),
+      .rcv_hold     (rcv_hold),
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
@@ -73,6 +77,15 @@ module tb_formatter;
     logic [31:0] c;
     c = '1;
     for (int i = 0; i < text.len(); i++) c = crc_byte(c, text[i]);
+    return ~c;
+  endfunction
+
+  function automatic logic [31:0] crc_words(input logic [31:0] words[$], input int count);
+    logic [31:0] c;
+    c = '1;
+    for (int i = 0; i < count; i++) begin
+      for (int b = 0; b < 4; b++) c = crc_byte(c, words[i][8*b+:8]);
+    end
     return ~c;
   endfunction
 
@@ -99,6 +112,9 @@ module tb_formatter;
     logic [31:0] integral[64];
     logic [15:0] pedestal;
     logic [31:0] map_words[10];
+    logic header_parity;  // trailer bits expected after an upset
+    logic integral_parity;
+    int ones_words[$];  // untrusted words sent as all ones
     int sbe_bunch[$];  // one flipped bit each
     int sbe_bit[$];
     int dbe_bunch[$];  // two flipped data bits each
@@ -127,6 +143,8 @@ module tb_formatter;
       for (int i = 0; i < 64; i++) integral[i] = $urandom();
       pedestal = ($urandom_range(0, 3) == 0) ? 16'h8000 + 16'($urandom_range(0, 3)) :
           16'($urandom());
+      header_parity = 1'b0;
+      integral_parity = 1'b0;
     endfunction
 
     function void build(input logic [CHIP_ID_W-1:0] chip);
@@ -165,13 +183,22 @@ module tb_formatter;
       for (int w = 0; w < untrusted_words; w++) begin
         data = '0;
         for (int i = 0; i < 32; i++) begin
-          if ((32 * w + i) < len) data[i] = mu_flag[32*w+i] | ag_flag[32*w+i];
+          if ((32 * w + i) < len) begin
+            data[i] = mu_flag[32*w+i] | ag_flag[32*w+i];
+            foreach (ones_words[j]) if (ones_words[j] == w) data[i] = 1'b1;
+          end
         end
         words.push_back(data);
       end
       for (int i = 0; i < 64; i++) words.push_back(integral[i]);
       words.push_back({16'(dbe_count), 16'(sbe_count)});
-      words.push_back({first_dbe >= 0, 19'b0, (first_dbe >= 0) ? 12'(first_dbe) : 12'b0});
+      words.push_back({
+                      first_dbe >= 0,
+                      header_parity,
+                      integral_parity,
+                      17'b0,
+                      (first_dbe >= 0) ? 12'(first_dbe) : 12'b0
+                      });
       crc = '1;
       foreach (words[i]) begin
         for (int byte_idx = 0; byte_idx < 4; byte_idx++) begin
@@ -225,6 +252,8 @@ module tb_formatter;
 
   // RECORD MONITOR
   logic [31:0] received[$];
+  logic cut_expected = 1'b0;  // the next record ends early in a CRC of the words sent
+  int cut_words = 0;
   int freed_slot = -1;
   int freed_records = 0;
   int first_cycle;
@@ -245,14 +274,52 @@ module tb_formatter;
           fail("record received with none expected");
         end else begin
           int mismatches;
+          bit was_cut;
           n = send_order.pop_front();
           n.build(CHIP);
           mismatches = 0;
-          if (received.size() != n.words.size()) begin
+          was_cut = cut_expected;
+          if (cut_expected) begin
+            cut_expected = 1'b0;
+            cut_words = received.size();
+            skip_model += n.skip + 1;
+            if (received.size() >= n.words.size()) begin
+              fail($sformatf(
+                   "cut record %0d has %0d words, full length %0d",
+                   n.id,
+                   received.size(),
+                   n.words.size()
+                   ));
+            end
+            if (received[received.size()-1] !== crc_words(received, received.size() - 1)) begin
+              fail($sformatf(
+                   "cut record %0d ends in %08h, CRC of the words sent is %08h",
+                   n.id,
+                   received[received.size()-1],
+                   crc_words(
+                       received, received.size() - 1
+                   )
+                   ));
+            end
+            for (int i = 0; i < received.size() - 1; i++) begin
+              if (received[i] !== n.words[i]) begin
+                mismatches++;
+                if (mismatches <= 5) begin
+                  fail($sformatf(
+                       "cut record %0d word %0d is %08h, expected %08h",
+                       n.id,
+                       i,
+                       received[i],
+                       n.words[i]
+                       ));
+                end
+              end
+            end
+          end else if (received.size() != n.words.size()) begin
             fail($sformatf(
                  "record %0d has %0d words, expected %0d", n.id, received.size(), n.words.size()));
           end
-          for (int i = 0; i < received.size() && i < n.words.size(); i++) begin
+          for (int i = 0; !was_cut && i < received.size() && i < n.words.size(); i++) begin
             if (received[i] !== n.words[i]) begin
               mismatches++;
               if (mismatches <= 5) begin
@@ -262,7 +329,7 @@ module tb_formatter;
               end
             end
           end
-          if (!sink_held) begin
+          if (!sink_held && !was_cut) begin
             full_rate_records++;
             if (cycles - first_cycle != received.size() - 1) begin
               fail($sformatf(
@@ -378,14 +445,14 @@ module tb_formatter;
   endtask
 
   // AFTERGLOW EMULATOR
-  // It stops at a soft reset, in the same edge as the design, as the afterglow unit does.
+  // It stops at a soft reset or reinit, in the same edge as the design, as the afterglow unit does.
   logic ag_aborted;
   logic ag_hold = 1'b0;
   int   ag_aborts = 0;
 
   task automatic ag_cycle();
     @(posedge clk);
-    if (ctx_bus.soft_reset) ag_aborted = 1'b1;
+    if (ctx_bus.soft_reset || rcv.reinit) ag_aborted = 1'b1;
   endtask
 
   always @(posedge clk) begin
@@ -544,6 +611,72 @@ module tb_formatter;
       fail($sformatf("slot %0d never reached state %0d", slot, code));
   endtask
 
+  // EVENTS AND RECOVERY
+  localparam logic [3:0] FIELD_HEADER = 4'd1;
+  localparam logic [3:0] FIELD_INTEGRAL = 4'd2;
+  localparam logic [3:0] FIELD_UNTRUSTED = 4'd3;
+  localparam logic [3:0] FIELD_SENDER = 4'd4;
+
+  ulm_event_t events[$];
+
+  always @(posedge clk) begin
+    if (rst_n && err_fmt.valid) events.push_back(err_fmt.ev);
+  end
+
+  // Removes one event of the formatter with this code, tag, field and index.
+  task automatic expect_event(input ulm_ev_e code, input logic [NTAG_W-1:0] tag,
+                              input logic [3:0] field, input int index, input string what);
+    int found;
+    found = -1;
+    foreach (events[i]) begin
+      if ((found < 0) && (events[i].code == code) && (events[i].tag == tag) &&
+          ((code != EV_PARITY) || (events[i].a[31:28] == UNIT_FMT)) &&
+          ((code == EV_PARITY) || (events[i].a == 32'(UNIT_FMT))) &&
+          ((code != EV_PARITY) || ((events[i].a[27:24] == field) &&
+                                   ((index < 0) || (events[i].a[23:0] == 24'(index))))))
+        found = i;
+    end
+    if (found < 0) begin
+      fail($sformatf("%s: no event %s tag %0d field %0d", what, code.name(), tag, field));
+      foreach (events[i])
+      $display("  event %s tag %0d a %08h", events[i].code.name(), events[i].tag, events[i].a);
+    end else events.delete(found);
+  endtask
+
+  // Every slot in FILL or CORRECT, and every illegal one, is dropped and counted.
+  task automatic reinit_units();
+    for (int s = 0; s < NUM_REC_SLOTS; s++) begin
+      if ((slot_nibble[s] != null) && (slot_nibble[s] != sending) &&
+          (stat.fmt_slot_state[2*s+:2] == 2'd1)) begin
+        for (int i = send_order.size() - 1; i >= 0; i--) begin
+          if (send_order[i] == slot_nibble[s]) send_order.delete(i);
+        end
+        skip_model += slot_nibble[s].skip + 1;
+        slot_nibble[s] = null;
+      end
+    end
+    rcv.reinit <= 1'b1;
+    @(posedge clk);
+    rcv.reinit <= 1'b0;
+  endtask
+
+  task automatic wait_fault(input int limit_cycles, input logic timeout,
+                            input logic [NTAG_W-1:0] tag, input string what);
+    int limit;
+    limit = cycles + limit_cycles;
+    while (!rcv.fault && (cycles < limit)) @(posedge clk);
+    if (!rcv.fault) fail($sformatf("%s: no fault after %0d cycles", what, limit_cycles));
+    else if ((rcv.timeout !== timeout) || (rcv.tag !== tag))
+      fail($sformatf(
+           "%s: fault with timeout %0b tag %0d, expected %0b and %0d",
+           what,
+           rcv.timeout,
+           rcv.tag,
+           timeout,
+           tag
+           ));
+  endtask
+
   // TEST SEQUENCE
   int ready_percent_list[4] = '{100, 60, 10, 35};
   int lengths[4] = '{100, MIN_ORBIT, 129, NUM_SLOTS};
@@ -553,6 +686,7 @@ module tb_formatter;
     nibble_c held;
     logic taken;
     int expected_records;
+    logic [31:0] skip_before;
 
     cfg_bus.cfg = '0;
     cfg_bus.ctrl = '0;
@@ -583,6 +717,7 @@ module tb_formatter;
     map_bus.ack = 1'b0;
     map_bus.map = '0;
     ctx_bus.ctx = '0;
+    rcv.reinit = 1'b0;
 
     if (crc_string("123456789") != 32'hCBF4_3926) fail("CRC model fails its check value");
 
@@ -736,6 +871,155 @@ module tb_formatter;
     expected_records++;
     wait_records(expected_records);
 
+    // REINIT DROPS A FILL SLOT AND KEEPS A READY ONE
+    skip_before = skip_model;
+    set_geometry(100);
+    ready_percent = 100;
+    map_hold = 1'b1;
+    run_nibble(held, taken);
+    wait_state(held.slot, 2'd2);
+    n = new(nibble_id, 100);
+    nibble_id++;
+    claim(n, taken);
+    write_bunches(n, 0, 49);
+    repeat (10) @(posedge clk);
+    if (rcv.fault) fail("fault raised by a slot in FILL inside its bound");
+    reinit_units();
+    repeat (3) @(posedge clk);
+    if (stat.fmt_slot_state[2*n.slot+:2] != 2'd0) fail("FILL slot not freed by reinit");
+    if (stat.fmt_slot_state[2*held.slot+:2] != 2'd2) fail("READY slot not kept by reinit");
+    map_hold = 1'b0;
+    expected_records++;
+    wait_records(expected_records);
+
+    // REINIT DROPS A SLOT IN CORRECTION
+    ag_hold = 1'b1;
+    run_nibble(n, taken);
+    repeat (20) @(posedge clk);
+    if (!job.busy) fail("correction job not started");
+    expected_records = ag_aborts;
+    reinit_units();
+    repeat (5) @(posedge clk);
+    ag_hold = 1'b0;
+    if (ag_aborts != expected_records + 1) fail("correction not stopped by reinit");
+    if (!stat.fmt_idle) fail("slot in correction not freed by reinit");
+    expected_records = records;
+    run_nibble(n, taken);
+    if (n.skip != 2) fail($sformatf("skip field %0d after two nibbles dropped by reinit", n.skip));
+    if (n.skip != skip_before + 2) fail("skip count of a dropped nibble lost");
+    expected_records++;
+    wait_records(expected_records);
+
+    // PROGRESS BOUND OF A SLOT LEFT IN FILL
+    n = new(nibble_id, 100);
+    nibble_id++;
+    claim(n, taken);
+    write_bunches(n, 0, 9);
+    rcv_hold = 1'b1;
+    repeat (32 * (100 + 64) + 100) @(posedge clk);
+    if (rcv.fault) fail("progress bound passed while a recovery was pending");
+    rcv_hold = 1'b0;
+    repeat (32 * (100 + 64) - 200) @(posedge clk);
+    if (rcv.fault) fail("progress bound passed early");
+    wait_fault(300, 1'b1, n.tag, "slot left in FILL");
+    if (job.start) fail("job started");
+    reinit_units();
+    repeat (2) @(posedge clk);
+    if (rcv.fault) fail("fault held after reinit");
+    if (!stat.fmt_idle) fail("slot left in FILL not freed by reinit");
+
+    // ILLEGAL STATE OF A WAITING SLOT
+    stall = 1'b1;
+    run_nibble(held, taken);
+    wait_state(held.slot, 2'd3);
+    run_nibble(n, taken);
+    wait_state(n.slot, 2'd2);
+    @(negedge clk);
+    dut.slot_state[n.slot][2] = ~dut.slot_state[n.slot][2];
+    wait_fault(3, 1'b0, n.tag, "READY slot with a flipped state bit");
+    if (stat.fmt_slot_state[2*n.slot+:2] != 2'd1) fail("illegal slot state not shown as busy");
+    repeat (20) @(posedge clk);
+    reinit_units();
+    repeat (2) @(posedge clk);
+    if (stat.fmt_slot_state[2*n.slot+:2] != 2'd0) fail("illegal slot not freed by reinit");
+    stall = 1'b0;
+    expected_records++;
+    wait_records(expected_records);
+
+    // SKIP COUNTER, HEADER, INTEGRAL AND BITMAP PARITY AT SEND
+    @(negedge clk);
+    dut.skip_count[4] = ~dut.skip_count[4];
+    skip_model = skip_model ^ 32'h10;
+    map_hold = 1'b1;
+    run_nibble(n, taken);
+    wait_state(n.slot, 2'd2);
+    @(negedge clk);
+    dut.slot_integral[n.slot][17][9] = ~dut.slot_integral[n.slot][17][9];
+    dut.untrusted_bits[n.slot][1][3] = ~dut.untrusted_bits[n.slot][1][3];
+    n.header_parity = 1'b1;
+    n.integral[17] = INT_POISON;
+    n.integral_parity = 1'b1;
+    n.ones_words.push_back(1);
+    map_hold = 1'b0;
+    expected_records++;
+    wait_records(expected_records);
+    expect_event(EV_PARITY, n.tag, FIELD_HEADER, -1, "skip counter");
+    expect_event(EV_PARITY, n.tag, FIELD_INTEGRAL, 17, "integral");
+    expect_event(EV_PARITY, n.tag, FIELD_UNTRUSTED, 1, "bitmap word");
+
+    map_hold = 1'b1;
+    run_nibble(n, taken);
+    wait_state(n.slot, 2'd2);
+    @(negedge clk);
+    dut.slot_mask[n.slot][5] = ~dut.slot_mask[n.slot][5];
+    n.mask[5] = ~n.mask[5];
+    n.header_parity = 1'b1;
+    map_hold = 1'b0;
+    expected_records++;
+    wait_records(expected_records);
+    expect_event(EV_PARITY, n.tag, FIELD_HEADER, -1, "valid-group mask");
+
+    // an upset in the map copy after the header has left shows in the trailer
+    run_nibble(n, taken);
+    wait (received.size() >= 40);
+    @(negedge clk);
+    dut.map_q.jump_pos[3] = ~dut.map_q.jump_pos[3];
+    n.header_parity = 1'b1;
+    expected_records++;
+    wait_records(expected_records);
+    expect_event(EV_PARITY, n.tag, FIELD_HEADER, -1, "map copy while sending");
+    if (events.size() != 0) fail($sformatf("%0d extra events after parity upsets", events.size()));
+
+    // SENDER FAULTS MID-RECORD
+    set_geometry(NUM_SLOTS);
+    for (int kind = 0; kind < 3; kind++) begin
+      ready_percent = 60;
+      run_nibble(n, taken);
+      wait_state(n.slot, 2'd3);
+      wait (received.size() >= 40);
+      @(negedge clk);
+      cut_expected = 1'b1;
+      if (kind == 0) dut.u_sender.idx[3] = ~dut.u_sender.idx[3];
+      else if (kind == 1) dut.u_sender.section[1] = ~dut.u_sender.section[1];
+      else dut.send_state[1] = ~dut.send_state[1];
+      expected_records++;
+      wait_records(expected_records);
+      if ((cut_words < 41) || (cut_words > 60)) begin
+        fail($sformatf("sender fault %0d: record cut after %0d words", kind, cut_words));
+      end
+      if (kind == 0) expect_event(EV_PARITY, n.tag, FIELD_SENDER, -1, "sender counter");
+      else expect_event(EV_ILLEGAL, n.tag, 4'd0, -1, "sender state");
+      repeat (5) @(posedge clk);
+      if (!stat.fmt_idle) fail($sformatf("sender fault %0d: slot not freed", kind));
+      ready_percent = 100;
+      run_nibble(n, taken);
+      if (n.skip != 1) fail($sformatf("sender fault %0d: skip field %0d", kind, n.skip));
+      expected_records++;
+      wait_records(expected_records);
+    end
+    if (events.size() != 0) fail($sformatf("%0d extra events after sender faults", events.size()));
+    if (rcv.fault) fail("processing fault raised by a sender fault");
+
     // HARDWARE RESET IN MID-RECORD, CLAIM IN THE FIRST CYCLE AFTER
     ready_percent = 30;
     run_nibble(n, taken);
@@ -759,6 +1043,8 @@ module tb_formatter;
     if (!stat.fmt_idle) fail("not idle at the end");
     if (send_order.size() != 0) fail($sformatf("%0d records missing", send_order.size()));
     if (err_fmt.valid !== 1'b0) fail("unexpected event");
+    if (events.size() != 0) fail($sformatf("%0d unexpected events", events.size()));
+    if (rcv.fault) fail("processing fault at the end");
     if (full_rate_records < 2) fail("fewer than two records sent with the sink always ready");
 
     $display("%0d records checked in %0d cycles", records, cycles);

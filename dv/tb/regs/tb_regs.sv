@@ -30,6 +30,10 @@ module tb_regs;
   ulm_ctx_if ctx_bus ();
   ulm_map_if map_bus ();
   ulm_err_if err_src[NUM_SOURCES] ();
+  ulm_rcv_if rcv_mu ();
+  ulm_rcv_if rcv_ag ();
+  ulm_rcv_if rcv_fmt ();
+  logic recovery_pending;
   ulm_bist_if #(.NUM_RAMS(NUM_PORTS)) bist_prx ();
   ulm_bist_if #(.NUM_RAMS(NUM_BANKS)) bist_acc ();
   ulm_bist_if #(.NUM_RAMS(NUM_REC_SLOTS)) bist_fmt ();
@@ -48,22 +52,26 @@ module tb_regs;
   );
 
   ulm_err_mgr u_err_mgr (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .ctx     (ctx_bus),
-      .cfg     (cfg_bus),
-      .err_seq (err_src[0]),
-      .err_prx (err_src[1]),
-      .err_acc (err_src[2]),
-      .err_mu  (err_src[3]),
-      .err_ag  (err_src[4]),
-      .err_fmt (err_src[5]),
-      .map     (map_bus),
-      .stat    (stat),
-      .bist_prx(bist_prx),
-      .bist_acc(bist_acc),
-      .bist_fmt(bist_fmt),
-      .bist_rf (bist_rf)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctx             (ctx_bus),
+      .cfg             (cfg_bus),
+      .err_seq         (err_src[0]),
+      .err_prx         (err_src[1]),
+      .err_acc         (err_src[2]),
+      .err_mu          (err_src[3]),
+      .err_ag          (err_src[4]),
+      .err_fmt         (err_src[5]),
+      .rcv_mu          (rcv_mu),
+      .rcv_ag          (rcv_ag),
+      .rcv_fmt         (rcv_fmt),
+      .recovery_pending(recovery_pending),
+      .map             (map_bus),
+      .stat            (stat),
+      .bist_prx        (bist_prx),
+      .bist_acc        (bist_acc),
+      .bist_fmt        (bist_fmt),
+      .bist_rf         (bist_rf)
   );
 
   // UNIT RAMS UNDER SELF-TEST
@@ -130,6 +138,59 @@ module tb_regs;
     assign err_src[s].valid = drv_valid[s];
     assign err_src[s].ev    = drv_ev[s];
   end
+
+  // RECOVERY DRIVERS
+  int reinit_pulses = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rcv_mu.reinit) reinit_pulses++;
+    if (rst_n && ((rcv_mu.reinit !== rcv_ag.reinit) || (rcv_mu.reinit !== rcv_fmt.reinit))) begin
+      errors++;
+      $error("reinit differs between the units");
+    end
+  end
+
+  // Raises a held fault and applies its event to the model.
+  task automatic raise_fault(input int unit, input bit timeout, input logic [NTAG_W-1:0] tag);
+    ulm_event_t e;
+    @(negedge clk);
+    e = '{code: timeout ? EV_TIMEOUT : EV_ILLEGAL, tag: tag, a: 32'd0, b: 32'd0};
+    if (unit == 0) begin
+      rcv_mu.fault = 1'b1;
+      rcv_mu.timeout = timeout;
+      rcv_mu.tag = tag;
+      e.a = 32'(UNIT_MU);
+    end else if (unit == 1) begin
+      rcv_ag.fault = 1'b1;
+      rcv_ag.timeout = timeout;
+      rcv_ag.tag = tag;
+      e.a = 32'(UNIT_AG);
+    end else begin
+      rcv_fmt.fault = 1'b1;
+      rcv_fmt.timeout = timeout;
+      rcv_fmt.tag = tag;
+      e.a = 32'(UNIT_FMT);
+    end
+    model_count[e.code]++;
+    model_apply(e);
+  endtask
+
+  // One crossing of the given context; every unit drops its fault in the cycle after reinit.
+  task automatic crossing(input bit restart, input bit run, input logic [BUNCH_W-1:0] bunch);
+    @(negedge clk);
+    ctx_bus.xing = 1'b1;
+    ctx_bus.ctx.restart = restart;
+    ctx_bus.ctx.run = run;
+    ctx_bus.ctx.bunch = bunch;
+    @(negedge clk);
+    ctx_bus.xing = 1'b0;
+    if (rcv_mu.reinit) begin
+      rcv_mu.fault  = 1'b0;
+      rcv_ag.fault  = 1'b0;
+      rcv_fmt.fault = 1'b0;
+    end
+    repeat (3) @(negedge clk);
+  endtask
 
   // CHECK TASKS
   task automatic check(input bit ok, input string what);
@@ -381,7 +442,11 @@ module tb_regs;
         end
       end
       EV_COEF_LOAD: m.w14.coef_events = sat8(m.w14.coef_events);
-      EV_TIMEOUT: m.w7.timeout = 1'b1;
+      EV_TIMEOUT, EV_ILLEGAL: m.w7.timeout = 1'b1;
+      EV_PARITY: begin
+        m.w7.parity = 1'b1;
+        if (e.a[31:28] == UNIT_AG) m.w14.ag_parity = 1'b1;
+      end
       default: ;
     endcase
     model_map[e.tag] = m;
@@ -537,6 +602,15 @@ module tb_regs;
     ctx_bus.xing        = 1'b0;
     ctx_bus.ctx         = '0;
     ctx_bus.soft_reset  = 1'b0;
+    rcv_mu.fault        = 1'b0;
+    rcv_mu.timeout      = 1'b0;
+    rcv_mu.tag          = '0;
+    rcv_ag.fault        = 1'b0;
+    rcv_ag.timeout      = 1'b0;
+    rcv_ag.tag          = '0;
+    rcv_fmt.fault       = 1'b0;
+    rcv_fmt.timeout     = 1'b0;
+    rcv_fmt.tag         = '0;
     map_bus.req         = 1'b0;
     map_bus.tag         = '0;
     coef_mu.req         = 1'b0;
@@ -805,6 +879,85 @@ module tb_regs;
     foreach (rf_expect[i]) rf_expect[i] = 0;
     repeat (4) @(negedge clk);
     check_em_counts("after clear");
+
+    // RECOVERY: a fault counts once, sets the timeout bit of its tag and waits for a boundary
+    raise_fault(0, 1'b0, 2'd2);
+    repeat (20) @(negedge clk);
+    check(reinit_pulses == 0, "reinit before a nibble boundary");
+    check(recovery_pending === 1'b1, "no recovery pending after a fault");
+    crossing(1'b0, 1'b1, 12'd5);
+    crossing(1'b0, 1'b1, 12'd0);
+    check(reinit_pulses == 0, "reinit at an orbit start inside a nibble");
+    crossing(1'b1, 1'b1, 12'd0);
+    check(reinit_pulses == 1, "no reinit at the first crossing of a restart orbit");
+    check(recovery_pending === 1'b0, "recovery still pending after reinit");
+    raise_fault(0, 1'b0, 2'd2);
+    crossing(1'b1, 1'b1, 12'd1);
+    crossing(1'b0, 1'b1, 12'd0);
+    check(reinit_pulses == 1, "reinit inside or after a restart orbit");
+    crossing(1'b1, 1'b1, 12'd0);
+    check(reinit_pulses == 2, "no reinit at the next restart orbit");
+    crossing(1'b0, 1'b1, 12'd1);
+    crossing(1'b1, 1'b1, 12'd0);
+    check(reinit_pulses == 2, "second reinit without a new fault");
+    take_map(2'd2, "map after an illegal state");
+
+    // two units fault, one by timeout; the run stops, so the next orbit start recovers
+    raise_fault(1, 1'b1, 2'd3);
+    raise_fault(2, 1'b0, 2'd3);
+    crossing(1'b0, 1'b0, 12'd3);
+    check(reinit_pulses == 2, "reinit outside a run away from an orbit start");
+    crossing(1'b0, 1'b0, 12'd0);
+    check(reinit_pulses == 3, "no reinit at an orbit start outside a run");
+    take_map(2'd3, "map after a timeout and an illegal state");
+
+    // one flipped copy of the pending flag neither starts nor loses a recovery
+    @(negedge clk);
+    u_err_mgr.u_pending.g_copy[1].u_copy.state = 1'b1;
+    crossing(1'b1, 1'b1, 12'd0);
+    check(reinit_pulses == 3, "reinit from one flipped copy of the pending flag");
+    raise_fault(0, 1'b1, 2'd0);
+    repeat (3) @(negedge clk);
+    u_err_mgr.u_pending.g_copy[0].u_copy.state = 1'b0;
+    @(negedge clk);
+    rcv_mu.fault = 1'b0;  // a unit may drop its line, the flag holds the recovery
+    crossing(1'b0, 1'b1, 12'd0);
+    crossing(1'b1, 1'b1, 12'd0);
+    check(reinit_pulses == 4, "recovery lost after a flipped copy of the pending flag");
+    take_map(2'd0, "map after a timeout");
+
+    // PARITY EVENTS: ag_parity only for the afterglow unit
+    foreach (evs[s]) evs[s] = '0;
+    evs[4] = '{code: EV_PARITY, tag: 2'd1, a: {UNIT_AG, 4'd2, 24'd5}, b: 32'd0};
+    evs[5] = '{code: EV_PARITY, tag: 2'd2, a: {UNIT_FMT, 4'd2, 24'd17}, b: 32'd0};
+    drive_events(6'b110000, evs, 1'b0);
+    evs[3] = '{code: EV_ILLEGAL, tag: 2'd1, a: 32'(UNIT_MU), b: 32'd0};
+    evs[4] = '{code: EV_PARITY, tag: 2'd3, a: {UNIT_MU, 4'd1, 24'd9}, b: 32'd0};
+    evs[5] = '{code: EV_NONE, tag: 2'd0, a: 32'd0, b: 32'd0};
+    drive_events(6'b011000, evs, 1'b0);
+    idle_events();
+    check(
+        model_map[1].w14.ag_parity && !model_map[2].w14.ag_parity && model_map[2].w7.parity &&
+          model_map[1].w7.timeout,
+        "parity model sanity");
+    take_map(2'd1, "map with afterglow parity");
+    take_map(2'd2, "map with formatter parity");
+    take_map(2'd3, "map with mu parity");
+
+    // MAP WORD PARITY: a flipped map bit is handed over as stored with the parity bit set
+    evs[0] = '{code: EV_NIB_OPEN, tag: 2'd1, a: 32'd4321, b: 32'd8765};
+    drive_events(6'b000001, evs, 1'b0);
+    idle_events();
+    repeat (3) @(negedge clk);
+    u_err_mgr.g_map[1].u_map.map_q.hist_first[4] = ~u_err_mgr.g_map[1].u_map.map_q.hist_first[4];
+    model_map[1].hist_first[4] = ~model_map[1].hist_first[4];
+    repeat (10) @(negedge clk);
+    model_map[1].w7.parity = 1'b1;
+    model_count[EV_PARITY]++;
+    take_map(2'd1, "map with a flipped bit");
+    take_map(2'd1, "map after a parity failure");
+    repeat (4) @(negedge clk);
+    check_em_counts("after recovery and parity events");
 
     // SELF-TEST, PASSING
     bus_write(REG_SELFTEST, 32'h1);

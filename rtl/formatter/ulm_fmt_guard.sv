@@ -1,0 +1,111 @@
+// Illegal slot combinations and the progress bound of the formatter's processing side.
+module ulm_fmt_guard #(
+    parameter int SLOT_W = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [ulm_pkg::NUM_REC_SLOTS-1:0] is_legal,
+    input logic [ulm_pkg::NUM_REC_SLOTS-1:0] is_fill,
+    input logic [ulm_pkg::NUM_REC_SLOTS-1:0] is_correct,
+    input logic [ulm_pkg::NUM_REC_SLOTS-1:0] is_send,
+    input logic [ulm_pkg::NUM_REC_SLOTS-1:0] send_owned,  // slot of the sender
+    input logic [ulm_pkg::NUM_REC_SLOTS-1:0][ulm_pkg::NTAG_W-1:0] slot_tag,
+    input logic [SLOT_W-1:0] fill_slot,
+    input logic job_active,
+    input logic [SLOT_W-1:0] job_slot,
+    input logic [ulm_pkg::LEN_W-1:0] orbit_len,
+    input logic [ulm_pkg::K_W-1:0] afterglow_k,
+    input logic hold,  // recovery pending
+    input logic reinit,
+    input logic soft_reset,
+    output logic fault,
+    output logic timeout,
+    output logic [ulm_pkg::NTAG_W-1:0] tag
+);
+  import ulm_pkg::*;
+
+  localparam int PROGRESS_W = 24;
+  localparam int FILL_SHIFT = 5;  // 32 cycles per crossing of the readout orbit, with margin
+  localparam int CORRECT_SHIFT = 7;  // two jobs of up to 33 cycles per step
+  localparam int BOUND_MARGIN = 64;
+
+  // PROGRESS BOUNDS
+  logic [PROGRESS_W-1:0] fill_bound;
+  logic [PROGRESS_W-1:0] correct_bound;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_bound    <= '1;
+      correct_bound <= '1;
+    end else begin
+      fill_bound <= (PROGRESS_W'(orbit_len) + PROGRESS_W'(BOUND_MARGIN)) << FILL_SHIFT;
+      correct_bound <= ((PROGRESS_W'(orbit_len) << 1) + PROGRESS_W'(afterglow_k) +
+                        PROGRESS_W'(BOUND_MARGIN)) << CORRECT_SHIFT;
+    end
+  end
+
+  // PROGRESS COUNTERS
+  logic [NUM_REC_SLOTS-1:0][PROGRESS_W-1:0] progress;
+  logic [NUM_REC_SLOTS-1:0]                 was_fill;
+  logic [NUM_REC_SLOTS-1:0]                 overdue;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      progress <= '0;
+      was_fill <= '0;
+    end else begin
+      for (int s = 0; s < NUM_REC_SLOTS; s++) begin
+        was_fill[s] <= is_fill[s];
+        if (!(is_fill[s] || is_correct[s]) || (was_fill[s] != is_fill[s]) || reinit || soft_reset)
+        begin
+          progress[s] <= '0;
+        end else if (!hold && !fault && !overdue[s]) begin
+          progress[s] <= progress[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_REC_SLOTS; s++) begin
+      overdue[s] = (is_fill[s] && (progress[s] >= fill_bound)) ||
+          (is_correct[s] && (progress[s] >= correct_bound));
+    end
+  end
+
+  // IMPOSSIBLE COMBINATIONS
+  logic [NUM_REC_SLOTS-1:0] bad_slot;
+  logic                     bad_pair;
+  logic                     illegal;
+  logic                     late;
+  logic [       NTAG_W-1:0] fault_tag;
+
+  always_comb begin
+    for (int s = 0; s < NUM_REC_SLOTS; s++) begin
+      bad_slot[s] = (!is_legal[s] && !send_owned[s]) ||
+          (is_fill[s] && (SLOT_W'(s) != fill_slot)) || (is_send[s] && !send_owned[s]);
+    end
+    bad_pair = ($countones(is_fill) > 1) || ($countones(is_send) > 1) ||
+        (job_active && !is_correct[job_slot]);
+    illegal = (bad_slot != '0) || bad_pair;
+    late = overdue != '0;
+    fault_tag = slot_tag[job_slot];
+    for (int s = NUM_REC_SLOTS - 1; s >= 0; s--) begin
+      if (bad_slot[s] || overdue[s]) fault_tag = slot_tag[s];
+    end
+  end
+
+  // FAULT, HELD UNTIL REINIT
+  always_ff @(posedge clk) begin
+    if (!rst_n || reinit || soft_reset) begin
+      fault   <= 1'b0;
+      timeout <= 1'b0;
+      tag     <= '0;
+    end else if (!fault && (illegal || late)) begin
+      fault   <= 1'b1;
+      timeout <= !illegal;
+      tag     <= fault_tag;
+    end
+  end
+
+endmodule
