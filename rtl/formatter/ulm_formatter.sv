@@ -24,10 +24,7 @@ module ulm_formatter (
 
   localparam int SLOT_W = $clog2(NUM_REC_SLOTS);
   localparam int ADDR_W = $clog2(NUM_SLOTS);
-  localparam int UNTRUSTED_WORDS = (NUM_SLOTS + 31) / 32;
-  localparam int NUM_INTEGRALS = 2 * NUM_GROUPS;
   localparam int SKIP_W = 32;
-  localparam int MAP_WORDS = REC_MAP_WORDS + 2;  // with nibble and first orbit
 
   // EV_PARITY fields of this unit
   localparam logic [3:0] FIELD_HEADER = 4'd1;
@@ -88,21 +85,22 @@ module ulm_formatter (
   );
 
   // SLOT STATE
-  slot_state_e [NUM_REC_SLOTS-1:0] slot_state;
-  logic        [NUM_REC_SLOTS-1:0] slot_free;
-  logic        [NUM_REC_SLOTS-1:0] is_legal;
-  logic        [NUM_REC_SLOTS-1:0] is_fill;
-  logic        [NUM_REC_SLOTS-1:0] is_correct;
-  logic        [NUM_REC_SLOTS-1:0] is_ready;
-  logic        [NUM_REC_SLOTS-1:0] is_send;
-  logic        [NUM_REC_SLOTS-1:0] send_owned;
-  logic        [NUM_REC_SLOTS-1:0] drop;
-  logic        [       SLOT_W-1:0] oldest;
-  logic        [       SLOT_W-1:0] send_slot;
-  logic        [       SKIP_W-1:0] skip_count;
-  logic                            skip_par;
-  logic                            claim_ok;
-  send_state_e                     send_state;
+  slot_state_e [NUM_REC_SLOTS-1:0]             slot_state;
+  logic        [NUM_REC_SLOTS-1:0]             slot_free;
+  logic        [NUM_REC_SLOTS-1:0]             is_legal;
+  logic        [NUM_REC_SLOTS-1:0]             is_fill;
+  logic        [NUM_REC_SLOTS-1:0]             is_correct;
+  logic        [NUM_REC_SLOTS-1:0]             is_ready;
+  logic        [NUM_REC_SLOTS-1:0]             is_send;
+  logic        [NUM_REC_SLOTS-1:0]             send_owned;
+  logic        [NUM_REC_SLOTS-1:0]             drop;
+  logic        [       SLOT_W-1:0]             oldest;
+  logic        [       SLOT_W-1:0]             send_slot;
+  logic        [       SKIP_W-1:0]             skip_count;
+  logic        [NUM_REC_SLOTS-1:0][SKIP_W-1:0] slot_skip;
+  logic                                        skip_par;
+  logic                                        claim_ok;
+  send_state_e                                 send_state;
 
   always_comb begin
     for (int s = 0; s < NUM_REC_SLOTS; s++) begin
@@ -122,42 +120,6 @@ module ulm_formatter (
   assign fill.free_slot = slot_free[0] ? SLOT_W'(0) : SLOT_W'(1);
   assign oldest         = slot_free[control.first_slot] ? ~control.first_slot : control.first_slot;
   assign claim_ok       = fill.claim && fill.avail && !ctx.soft_reset;
-
-  // SLOT HEADER FIELDS
-  // Every field carries an even-parity bit, checked while the record is sent.
-  logic [NUM_REC_SLOTS-1:0][    SKIP_W-1:0] slot_skip;
-  logic [NUM_REC_SLOTS-1:0][     LEN_W-1:0] slot_len;
-  logic [NUM_REC_SLOTS-1:0][   NSIZE_W-1:0] slot_nsize;
-  logic [NUM_REC_SLOTS-1:0][       K_W-1:0] slot_k;
-  logic [NUM_REC_SLOTS-1:0][NUM_GROUPS-1:0] slot_mask;
-  logic [NUM_REC_SLOTS-1:0][     MUC_W-1:0] slot_pedestal;
-  logic [NUM_REC_SLOTS-1:0]                 skip_field_par;
-  logic [NUM_REC_SLOTS-1:0]                 geometry_par;
-  logic [NUM_REC_SLOTS-1:0]                 mask_par;
-  logic [NUM_REC_SLOTS-1:0]                 pedestal_par;
-  logic [        INT_W-1:0]                 slot_integral  [NUM_REC_SLOTS] [NUM_INTEGRALS];
-  logic [NUM_INTEGRALS-1:0]                 integral_par   [NUM_REC_SLOTS];
-
-  // The skip count copied into a header keeps its own parity bit, so an upset in the counter
-  // shows in the record that reports it.
-  always_ff @(posedge clk) begin
-    if (claim_ok) begin
-      slot_skip[fill.free_slot] <= skip_count;
-      skip_field_par[fill.free_slot] <= skip_par;
-      slot_len[fill.free_slot] <= cfg.cfg.orbit_len;
-      slot_nsize[fill.free_slot] <= cfg.cfg.nibble_size;
-      slot_k[fill.free_slot] <= cfg.cfg.afterglow_k;
-      geometry_par[fill.free_slot]   <= ^{cfg.cfg.orbit_len, cfg.cfg.nibble_size, cfg.cfg.afterglow_k};
-    end
-    if (fill.done && is_fill[fill.done_slot]) begin
-      slot_mask[fill.done_slot] <= fill.done_mask;
-      mask_par[fill.done_slot]  <= ^fill.done_mask;
-    end
-    if (fill.int_wr && is_fill[control.fill_slot]) begin
-      slot_integral[control.fill_slot][fill.int_idx] <= fill.int_data;
-      integral_par[control.fill_slot][fill.int_idx]  <= ^fill.int_data;
-    end
-  end
 
   // JOB HAND-OFF
   logic              job_waiting;
@@ -196,29 +158,19 @@ module ulm_formatter (
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (control.job_active && job.done) begin
-      slot_pedestal[control.job_slot] <= job.pedestal;
-      pedestal_par[control.job_slot]  <= ^job.pedestal;
-    end
-  end
-
   // MAP REQUEST AND SEND CONTROL
-  ulm_map_t                    map_q;
-  logic     [   MAP_WORDS-1:0] map_par;
-  logic     [MAP_WORDS*32-1:0] map_flat;
-  logic                        sender_start;
-  logic                        sender_done;
-  logic                        sender_cut_done;
-  logic                        sender_busy;
-  logic                        sender_fault;
-  logic                        sender_fault_parity;
-  logic                        sender_fault_q;
-  logic                        send_fault;
-  logic                        send_abort;
-  logic                        cut_free;
-  logic                        cut_skip;
-  logic                        sent_whole;
+  logic sender_start;
+  logic sender_done;
+  logic sender_cut_done;
+  logic sender_busy;
+  logic sender_fault;
+  logic sender_fault_parity;
+  logic sender_fault_q;
+  logic send_fault;
+  logic send_abort;
+  logic cut_free;
+  logic cut_skip;
+  logic sent_whole;
 
   // A sender fault, an illegal send state or a send slot in the wrong state cut the record.
   assign send_fault = ((send_state != SEND_IDLE) && (send_state != SEND_MAP) &&
@@ -272,15 +224,6 @@ module ulm_formatter (
           end
         endcase
       end
-    end
-  end
-
-  assign map_flat = map_q[MAP_WORDS*32-1:0];
-
-  always_ff @(posedge clk) begin
-    if ((send_state == SEND_MAP) && map.ack && !send_fault) begin
-      map_q <= map.map;
-      for (int w = 0; w < MAP_WORDS; w++) map_par[w] <= ^map.map[32*w+:32];
     end
   end
 
@@ -472,37 +415,6 @@ module ulm_formatter (
 
   assign bist.fail = ram_fail;
 
-  // UNTRUSTED BITMAP
-  // The mu unit writes the bunches in order, so its write of bit 0 starts the word afresh. The
-  // afterglow can only add untrusted bunches, so its flag is ORed in. Each word keeps a parity bit.
-  logic [31:0] untrusted_bits[NUM_REC_SLOTS][UNTRUSTED_WORDS];
-  logic        untrusted_par [NUM_REC_SLOTS][UNTRUSTED_WORDS];
-
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < NUM_REC_SLOTS; s++) begin
-      logic [ADDR_W-6:0] word_idx;
-      logic [       4:0] bit_idx;
-      logic              old_bit;
-      word_idx = ram_addr[s][ADDR_W-1:5];
-      bit_idx  = ram_addr[s][4:0];
-      old_bit  = untrusted_bits[s][word_idx][bit_idx];
-      if (ram_req[s] && ram_we[s]) begin
-        if (ram_owner[s] == OWNER_MU) begin
-          if (bit_idx == '0) begin
-            untrusted_bits[s][word_idx] <= {31'b0, slot_mu.wflag};
-            untrusted_par[s][word_idx]  <= slot_mu.wflag;
-          end else begin
-            untrusted_bits[s][word_idx][bit_idx] <= slot_mu.wflag;
-            untrusted_par[s][word_idx] <= untrusted_par[s][word_idx] ^ old_bit ^ slot_mu.wflag;
-          end
-        end else if (slot_ag.wflag && !old_bit) begin
-          untrusted_bits[s][word_idx][bit_idx] <= 1'b1;
-          untrusted_par[s][word_idx]           <= !untrusted_par[s][word_idx];
-        end
-      end
-    end
-  end
-
   // READ RETURN
   logic                   send_rd_valid;
   logic [SLOT_DATA_W-1:0] send_rd_data;
@@ -548,80 +460,88 @@ module ulm_formatter (
     end
   end
 
-  // RECORD SENDER
+  // SLOT FIELDS
   logic [REC_HDR_WORDS-1:0][31:0] header;
-  logic [      BUNCH_W-6:0]       untrusted_idx;
-  logic [              5:0]       integral_idx;
-  logic [             31:0]       untrusted_stored;
-  logic                           untrusted_stored_par;
-  logic                           untrusted_bad;
-  logic [             31:0]       untrusted_word;
-  logic                           untrusted_fetch;
-  logic [             31:0]       integral_stored;
-  logic                           integral_bad;
-  logic [             31:0]       integral_word;
-  logic                           integral_fetch;
+  logic [        LEN_W-1:0]       send_len;
+  logic [        MUC_W-1:0]       send_pedestal;
   logic                           header_bad;
   logic                           header_flag;
+  logic [      BUNCH_W-6:0]       untrusted_idx;
+  logic [             31:0]       untrusted_word;
+  logic                           untrusted_bad;
+  logic                           untrusted_fetch;
+  logic [              5:0]       integral_idx;
+  logic [             31:0]       integral_word;
+  logic                           integral_bad;
+  logic                           integral_fetch;
+  logic [NUM_REC_SLOTS-1:0]       flag_wr;
+  logic [NUM_REC_SLOTS-1:0]       flag_from_mu;
 
   always_comb begin
-    header[REC_FORMAT] = {REC_MAGIC, REC_VERSION, 3'b0, chip_id, 12'b0};
-    header[REC_NIBBLE] = map_q.nibble;
-    header[REC_FIRST_ORB] = map_q.first_orbit;
-    header[REC_GEOMETRY] = {
-      slot_k[send_slot], 4'b0, slot_nsize[send_slot], 3'b0, slot_len[send_slot]
-    };
-    header[REC_VALID_MASK] = slot_mask[send_slot];
-    header[REC_SKIP] = slot_skip[send_slot];
-    header[REC_PEDESTAL] = 32'(signed'(slot_pedestal[send_slot]));
-    for (int w = 0; w < REC_MAP_WORDS; w++) begin
-      header[REC_MAP+w] = map_flat[(REC_MAP_WORDS-w)*32-1-:32];
+    for (int s = 0; s < NUM_REC_SLOTS; s++) begin
+      flag_wr[s]      = ram_req[s] && ram_we[s];
+      flag_from_mu[s] = ram_owner[s] == OWNER_MU;
     end
   end
 
-  // HEADER PARITY
+  ulm_fmt_fields #(
+      .SLOT_W(SLOT_W)
+  ) u_fields (
+      .clk           (clk),
+      .chip_id       (chip_id),
+      .claim         (claim_ok),
+      .claim_slot    (fill.free_slot),
+      .skip_count    (skip_count),
+      .skip_par      (skip_par),
+      .orbit_len     (cfg.cfg.orbit_len),
+      .nibble_size   (cfg.cfg.nibble_size),
+      .afterglow_k   (cfg.cfg.afterglow_k),
+      .mask_wr       (fill.done && is_fill[fill.done_slot]),
+      .mask_slot     (fill.done_slot),
+      .mask          (fill.done_mask),
+      .int_wr        (fill.int_wr && is_fill[control.fill_slot]),
+      .int_slot      (control.fill_slot),
+      .int_idx       (fill.int_idx),
+      .int_data      (fill.int_data),
+      .pedestal_wr   (control.job_active && job.done),
+      .pedestal_slot (control.job_slot),
+      .pedestal      (job.pedestal),
+      .flag_wr       (flag_wr),
+      .flag_from_mu  (flag_from_mu),
+      .flag_addr     (ram_addr),
+      .mu_flag       (slot_mu.wflag),
+      .ag_flag       (slot_ag.wflag),
+      .map_wr        ((send_state == SEND_MAP) && map.ack && !send_fault),
+      .map_in        (map.map),
+      .send_slot     (send_slot),
+      .header        (header),
+      .send_len      (send_len),
+      .send_pedestal (send_pedestal),
+      .header_bad    (header_bad),
+      .untrusted_idx (untrusted_idx),
+      .untrusted_word(untrusted_word),
+      .untrusted_bad (untrusted_bad),
+      .integral_idx  (integral_idx),
+      .integral_word (integral_word),
+      .integral_bad  (integral_bad),
+      .slot_skip     (slot_skip)
+  );
+
   // The fields are checked in every cycle of the record, so an upset while sending is seen too.
-  always_comb begin
-    header_bad = (^{slot_skip[send_slot], skip_field_par[send_slot]} != 1'b0) ||
-        (^{slot_len[send_slot], slot_nsize[send_slot], slot_k[send_slot], geometry_par[send_slot]}
-         != 1'b0) || (^{slot_mask[send_slot], mask_par[send_slot]} != 1'b0) ||
-        (^{slot_pedestal[send_slot], pedestal_par[send_slot]} != 1'b0);
-    for (int w = 0; w < MAP_WORDS; w++) begin
-      if (^{map_flat[32*w+:32], map_par[w]} != 1'b0) header_bad = 1'b1;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n || sender_start) header_flag <= 1'b0;
     else if ((send_state == SEND_RUN) && header_bad) header_flag <= 1'b1;
   end
 
-  // A bitmap word with bad parity goes out as all ones, so its bunches are marked untrusted.
-  always_comb begin
-    untrusted_stored     = '0;
-    untrusted_stored_par = 1'b0;
-    for (int w = 0; w < UNTRUSTED_WORDS; w++) begin
-      if (untrusted_idx == (BUNCH_W - 5)'(w)) begin
-        untrusted_stored     = untrusted_bits[send_slot][w];
-        untrusted_stored_par = untrusted_par[send_slot][w];
-      end
-    end
-    untrusted_bad  = ^{untrusted_stored, untrusted_stored_par} != 1'b0;
-    untrusted_word = untrusted_bad ? '1 : untrusted_stored;
-  end
-
-  assign integral_stored = slot_integral[send_slot][integral_idx];
-  assign integral_bad    = ^{integral_stored, integral_par[send_slot][integral_idx]} != 1'b0;
-  assign integral_word   = integral_bad ? INT_POISON : integral_stored;
-
+  // RECORD SENDER
   ulm_fmt_sender u_sender (
       .clk            (clk),
       .rst_n          (rst_n),
       .start          (sender_start),
       .abort          (send_abort),
       .header_parity  (header_flag),
-      .orbit_len      (slot_len[send_slot]),
-      .pedestal       (slot_pedestal[send_slot]),
+      .orbit_len      (send_len),
+      .pedestal       (send_pedestal),
       .header         (header),
       .rd_req         (send_rd_req),
       .rd_addr        (send_rd_addr),

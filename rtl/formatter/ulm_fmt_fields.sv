@@ -1,0 +1,191 @@
+// Header fields, integrals and untrusted bitmaps of the record slots, each word with parity.
+module ulm_fmt_fields #(
+    parameter int SLOT_W = 1
+) (
+    input logic clk,
+    input logic [ulm_pkg::CHIP_ID_W-1:0] chip_id,
+    // claim
+    input logic claim,
+    input logic [SLOT_W-1:0] claim_slot,
+    input logic [31:0] skip_count,
+    input logic skip_par,
+    input logic [ulm_pkg::LEN_W-1:0] orbit_len,
+    input logic [ulm_pkg::NSIZE_W-1:0] nibble_size,
+    input logic [ulm_pkg::K_W-1:0] afterglow_k,
+    // fill and correction results
+    input logic mask_wr,
+    input logic [SLOT_W-1:0] mask_slot,
+    input logic [ulm_pkg::NUM_GROUPS-1:0] mask,
+    input logic int_wr,
+    input logic [SLOT_W-1:0] int_slot,
+    input logic [5:0] int_idx,
+    input logic [ulm_pkg::INT_W-1:0] int_data,
+    input logic pedestal_wr,
+    input logic [SLOT_W-1:0] pedestal_slot,
+    input logic [ulm_pkg::MUC_W-1:0] pedestal,
+    // untrusted flags, with each slot's bunch write
+    input logic [ulm_pkg::NUM_REC_SLOTS-1:0] flag_wr,
+    input logic [ulm_pkg::NUM_REC_SLOTS-1:0] flag_from_mu,
+    input logic [ulm_pkg::NUM_REC_SLOTS-1:0][$clog2(ulm_pkg::NUM_SLOTS)-1:0] flag_addr,
+    input logic mu_flag,
+    input logic ag_flag,
+    // map of the record being sent
+    input logic map_wr,
+    input ulm_pkg::ulm_map_t map_in,
+    // send side
+    input logic [SLOT_W-1:0] send_slot,
+    output logic [ulm_pkg::REC_HDR_WORDS-1:0][31:0] header,
+    output logic [ulm_pkg::LEN_W-1:0] send_len,
+    output logic [ulm_pkg::MUC_W-1:0] send_pedestal,
+    output logic header_bad,
+    input logic [ulm_pkg::BUNCH_W-6:0] untrusted_idx,
+    output logic [31:0] untrusted_word,
+    output logic untrusted_bad,
+    input logic [5:0] integral_idx,
+    output logic [31:0] integral_word,
+    output logic integral_bad,
+    output logic [ulm_pkg::NUM_REC_SLOTS-1:0][31:0] slot_skip
+);
+  import ulm_pkg::*;
+
+  localparam int ADDR_W = $clog2(NUM_SLOTS);
+  localparam int UNTRUSTED_WORDS = (NUM_SLOTS + 31) / 32;
+  localparam int NUM_INTEGRALS = 2 * NUM_GROUPS;
+  localparam int MAP_WORDS = REC_MAP_WORDS + 2;  // with nibble and first orbit
+
+  // HEADER FIELDS
+  logic [NUM_REC_SLOTS-1:0][     LEN_W-1:0] slot_len;
+  logic [NUM_REC_SLOTS-1:0][   NSIZE_W-1:0] slot_nsize;
+  logic [NUM_REC_SLOTS-1:0][       K_W-1:0] slot_k;
+  logic [NUM_REC_SLOTS-1:0][NUM_GROUPS-1:0] slot_mask;
+  logic [NUM_REC_SLOTS-1:0][     MUC_W-1:0] slot_pedestal;
+  logic [NUM_REC_SLOTS-1:0]                 skip_field_par;
+  logic [NUM_REC_SLOTS-1:0]                 geometry_par;
+  logic [NUM_REC_SLOTS-1:0]                 mask_par;
+  logic [NUM_REC_SLOTS-1:0]                 pedestal_par;
+  logic [        INT_W-1:0]                 slot_integral  [NUM_REC_SLOTS] [NUM_INTEGRALS];
+  logic [NUM_INTEGRALS-1:0]                 integral_par   [NUM_REC_SLOTS];
+
+  // The skip count copied into a header keeps its own parity bit, so an upset in the counter
+  // shows in the record that reports it.
+  always_ff @(posedge clk) begin
+    if (claim) begin
+      slot_skip[claim_slot]      <= skip_count;
+      skip_field_par[claim_slot] <= skip_par;
+      slot_len[claim_slot]       <= orbit_len;
+      slot_nsize[claim_slot]     <= nibble_size;
+      slot_k[claim_slot]         <= afterglow_k;
+      geometry_par[claim_slot]   <= ^{orbit_len, nibble_size, afterglow_k};
+    end
+    if (mask_wr) begin
+      slot_mask[mask_slot] <= mask;
+      mask_par[mask_slot]  <= ^mask;
+    end
+    if (int_wr) begin
+      slot_integral[int_slot][int_idx] <= int_data;
+      integral_par[int_slot][int_idx]  <= ^int_data;
+    end
+    if (pedestal_wr) begin
+      slot_pedestal[pedestal_slot] <= pedestal;
+      pedestal_par[pedestal_slot]  <= ^pedestal;
+    end
+  end
+
+  // MAP COPY
+  ulm_map_t                    map_q;
+  logic     [   MAP_WORDS-1:0] map_par;
+  logic     [MAP_WORDS*32-1:0] map_flat;
+
+  assign map_flat = map_q[MAP_WORDS*32-1:0];
+
+  always_ff @(posedge clk) begin
+    if (map_wr) begin
+      map_q <= map_in;
+      for (int w = 0; w < MAP_WORDS; w++) map_par[w] <= ^map_in[32*w+:32];
+    end
+  end
+
+  // UNTRUSTED BITMAP
+  // The mu unit writes the bunches in order, so its write of bit 0 starts the word afresh. The
+  // afterglow can only add untrusted bunches, so its flag is ORed in. Each word keeps a parity bit.
+  logic [31:0] untrusted_bits[NUM_REC_SLOTS][UNTRUSTED_WORDS];
+  logic        untrusted_par [NUM_REC_SLOTS][UNTRUSTED_WORDS];
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NUM_REC_SLOTS; s++) begin
+      logic [ADDR_W-6:0] word_idx;
+      logic [       4:0] bit_idx;
+      logic              old_bit;
+      word_idx = flag_addr[s][ADDR_W-1:5];
+      bit_idx  = flag_addr[s][4:0];
+      old_bit  = untrusted_bits[s][word_idx][bit_idx];
+      if (flag_wr[s]) begin
+        if (flag_from_mu[s]) begin
+          if (bit_idx == '0) begin
+            untrusted_bits[s][word_idx] <= {31'b0, mu_flag};
+            untrusted_par[s][word_idx]  <= mu_flag;
+          end else begin
+            untrusted_bits[s][word_idx][bit_idx] <= mu_flag;
+            untrusted_par[s][word_idx] <= untrusted_par[s][word_idx] ^ old_bit ^ mu_flag;
+          end
+        end else if (ag_flag && !old_bit) begin
+          untrusted_bits[s][word_idx][bit_idx] <= 1'b1;
+          untrusted_par[s][word_idx]           <= !untrusted_par[s][word_idx];
+        end
+      end
+    end
+  end
+
+  // HEADER WORDS
+  assign send_len      = slot_len[send_slot];
+  assign send_pedestal = slot_pedestal[send_slot];
+
+  always_comb begin
+    header[REC_FORMAT] = {REC_MAGIC, REC_VERSION, 3'b0, chip_id, 12'b0};
+    header[REC_NIBBLE] = map_q.nibble;
+    header[REC_FIRST_ORB] = map_q.first_orbit;
+    header[REC_GEOMETRY] = {
+      slot_k[send_slot], 4'b0, slot_nsize[send_slot], 3'b0, slot_len[send_slot]
+    };
+    header[REC_VALID_MASK] = slot_mask[send_slot];
+    header[REC_SKIP] = slot_skip[send_slot];
+    header[REC_PEDESTAL] = 32'(signed'(slot_pedestal[send_slot]));
+    for (int w = 0; w < REC_MAP_WORDS; w++) begin
+      header[REC_MAP+w] = map_flat[(REC_MAP_WORDS-w)*32-1-:32];
+    end
+  end
+
+  // PARITY CHECKS
+  always_comb begin
+    header_bad = (^{slot_skip[send_slot], skip_field_par[send_slot]} != 1'b0) ||
+        (^{slot_len[send_slot], slot_nsize[send_slot], slot_k[send_slot], geometry_par[send_slot]}
+         != 1'b0) || (^{slot_mask[send_slot], mask_par[send_slot]} != 1'b0) ||
+        (^{slot_pedestal[send_slot], pedestal_par[send_slot]} != 1'b0);
+    for (int w = 0; w < MAP_WORDS; w++) begin
+      if (^{map_flat[32*w+:32], map_par[w]} != 1'b0) header_bad = 1'b1;
+    end
+  end
+
+  // A bitmap word with bad parity goes out as all ones, so its bunches are marked untrusted.
+  logic [31:0] untrusted_stored;
+  logic        untrusted_stored_par;
+  logic [31:0] integral_stored;
+
+  always_comb begin
+    untrusted_stored     = '0;
+    untrusted_stored_par = 1'b0;
+    for (int w = 0; w < UNTRUSTED_WORDS; w++) begin
+      if (untrusted_idx == (BUNCH_W - 5)'(w)) begin
+        untrusted_stored     = untrusted_bits[send_slot][w];
+        untrusted_stored_par = untrusted_par[send_slot][w];
+      end
+    end
+    untrusted_bad  = ^{untrusted_stored, untrusted_stored_par} != 1'b0;
+    untrusted_word = untrusted_bad ? '1 : untrusted_stored;
+  end
+
+  assign integral_stored = slot_integral[send_slot][integral_idx];
+  assign integral_bad    = ^{integral_stored, integral_par[send_slot][integral_idx]} != 1'b0;
+  assign integral_word   = integral_bad ? INT_POISON : integral_stored;
+
+endmodule
