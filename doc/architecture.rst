@@ -34,12 +34,14 @@ Units
    * - ``ulm_afterglow``
      - Four MAC lanes, 128-entry history window, per-lane coefficient rotators, pedestal divider.
    * - ``ulm_formatter``
-     - Two record slots, header and trailer, CRC-32, AXI4-Stream master.
+     - Two record slots with their header fields, integrals and untrusted bitmaps, slot guard and
+       progress bound, header and trailer, CRC-32, AXI4-Stream master.
    * - ``ulm_regfile``
      - Triplicated configuration with refresh, coefficient store in three copies with scrubber,
        status and counters.
    * - ``ulm_err_mgr``
-     - Four error maps indexed by nibble tag, event counters, March C- self-test of every RAM.
+     - Four error maps indexed by nibble tag, event counters, recovery policy, March C- self-test of
+       every RAM.
 
 The shared pieces sit in ``rtl/common``: the package, one interface per unit boundary, the RAM wrapper
 ``ulm_sram_sp``, the SECDED encoder and decoder, ``ulm_tmr_copy``, ``ulm_tmr_reg`` and ``ulm_vote3``.
@@ -131,6 +133,34 @@ Every detection is sent to the error manager as an event with the nibble tag of 
 the nibble whose data it concerns. Histogram readout events carry the previous tag, and BCR flags the
 tag of the expected position. The error manager keeps one map per tag and hands it to the formatter
 for the record, which keeps a fault inside the nibble it struck.
+
+Fault detection and recovery
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+State that lives for a nibble in the formatter carries parity: each slot header field, each word of
+the map copy, each integral and each 32-bit word of the untrusted bitmap. The checks run on the send
+path, where a failing word is sent as stored, as ``INT_POISON`` or as all ones and the trailer says so.
+The error maps carry a parity bit per word that follows every update, so an upset survives until the
+hand-over check.
+
+Control state uses codes with a Hamming distance of two (slot states, send control, sender sections),
+and the slot pointers, tags and the recovery-pending flag are triplicated with ``ulm_tmr_reg``. The
+sender's counters and pointers carry parity checked in every cycle. A slot guard (``ulm_fmt_guard``)
+finds impossible slot combinations and keeps the progress bound.
+
+Each processing unit reports a fault on its own ``ulm_rcv_if`` line and waits. The error manager
+counts it, marks the map of its tag and, at the first crossing of the next restart orbit, sends one
+``reinit`` pulse to the mu unit, the afterglow unit and the formatter. The readout of that restart orbit
+reaches the mu unit later, so it finds every unit idle. The sender does not wait for a boundary: it
+closes a faulted record at once with the CRC of the words already accepted, and the sink drops the
+short record.
+
+The untrusted bitmap stays in flip-flops, outside ``ulm_sram_sp``. Each slot's bitmap is 4,096 bits at
+4,096 slots, so the wrapper would build it from flip-flops too, and with a parity bit per word it would
+pass the limit and map to macros 33 bits wide, which the set does not have. The bitmap is written one
+bit at a time, and the macros have no write mask, so every flag would also need a read-modify-write.
+The 128 parity bits per slot sit beside the bitmap. Self-test does not cover it, because it holds no
+RAM cells, and the mu unit rewrites every word of it in each fill.
 
 Budgets
 -------

@@ -519,16 +519,20 @@ One record is sent per read-out nibble that found a free slot. It has L + ceil(L
        sending, saturating.
    * - next
      - Trailer 1: ``{valid[31], header_parity[30], integral_parity[29], 0[28:12], bunch[11:0]}``.
-       ``header_parity`` and ``integral_parity`` are set when a header field or an integral of the
-       slot failed its parity check while sending. The other fields describe the first bunch word with a double-bit
+       ``header_parity`` is set when a header field of the slot or a word of its map copy failed its
+       parity check between the record's start and this word, and ``integral_parity`` when an
+       integral failed its check. The other fields describe the first bunch word with a double-bit
        error read while sending.
    * - last
      - CRC-32, with ``m_axis_tlast``.
 
-The skip count is the number of nibbles dropped since the previous record's nibble, for lack of a free
-slot or by a processing timeout. It is copied into the header when a nibble claims a slot and then
-cleared, saturates at 2^32 - 1, and is cleared by hardware and soft reset. Nibbles abandoned by run
-disable, nibble start or soft reset are not counted. Their numbers are simply missing.
+The skip count is the number of nibbles dropped since the previous whole record's nibble, for lack of
+a free slot, by a processing fault or by a cut record. It is copied into the header when a nibble
+claims a slot and then cleared, saturates at 2^32 - 1, and is cleared by hardware and soft reset. When
+a nibble that holds a slot is dropped or its record is cut, the skip count of its header comes back
+into the counter with one more for the nibble itself, because the sink never sees that header.
+Nibbles abandoned by run disable, nibble start or soft reset are not counted. Their numbers are simply
+missing.
 
 Error map
 ~~~~~~~~~
@@ -560,10 +564,11 @@ Words 7 to 14 carry the error map of the nibble (``ulm_map_t`` in the package). 
      - ``all_invalid``: a jump or strobe mismatch made every group invalid.
    * - 7
      - 9
-     - ``timeout``: a processing timeout or illegal state was reported for the nibble.
+     - ``timeout``: ``EV_TIMEOUT`` or ``EV_ILLEGAL`` was raised with the nibble's tag.
    * - 7
      - 8
-     - ``parity``: a working-state word of the nibble failed its parity check (see `Fault handling`_).
+     - ``parity``: ``EV_PARITY`` was raised with the nibble's tag, or a word of this map failed its
+       parity check at hand-over (see `Fault handling`_).
    * - 7
      - 7:0
      - ``bcr_count``: early, late and missing BCR events, saturating at 255.
@@ -601,10 +606,13 @@ Words 7 to 14 carry the error map of the nibble (``ulm_map_t`` in the package). 
      - Spare, 0.
    * - 14
      - 12
-     - ``ag_parity``: working state of the afterglow unit failed its parity check in this nibble.
+     - ``ag_parity``: ``EV_PARITY`` of unit ``UNIT_AG`` was raised with the nibble's tag.
    * - 14
      - 11:0
      - ``first_slot_dbe_bunch``.
+
+The map is handed over when the nibble's record starts, so events that the formatter raises while
+sending reach the counters only. The record's trailer shows them.
 
 A port still waiting to rejoin after an earlier error raises no new event, so it shows only in the
 valid-group mask. A slot double-bit error read during correction also sets the untrusted bit of that
@@ -660,29 +668,125 @@ that used the word:
 - A parity failure in the afterglow unit's coefficients or history sets ``ag_parity`` (word 14 bit 12).
   As with ``slot_dbe``, a reader must then treat every corrected value of the record as untrusted. The
   raw values stay trusted.
+- A record slot keeps a parity bit on each header field (skip count, geometry, valid-group mask,
+  pedestal), on each word of the map copy taken at the record's start (nibble, first orbit, words 7
+  to 14), on each of its 64 integrals and on each 32-bit word of its untrusted bitmap. They are checked
+  while the record is sent. A header field or map word that fails is sent as stored and sets
+  ``header_parity`` in trailer 1, so the reader must then treat the header and every corrected value as
+  untrusted. A failing integral is sent as ``INT_POISON`` and sets ``integral_parity``. A failing bitmap
+  word is sent as all ones below L, so its 32 bunches are untrusted.
+- The skip counter keeps a parity bit that travels with the count into the header, so an upset in the
+  counter shows as ``header_parity`` in the record that reports it.
+- Each word of an error map in the error manager keeps a parity bit. The map is rewritten in every
+  cycle, and a word that failed its check keeps failing until the map is cleared or opened. At
+  hand-over a failing word is sent as stored, the map's ``parity`` bit is set and one ``EV_PARITY`` of
+  unit ``UNIT_EM`` is counted.
+
+The formatter and the error manager give these fields in ``EV_PARITY``
+(``a = {unit[31:28], field[27:24], index[23:0]}``):
+
+========= ===== ================ ===========================================================
+Unit      Field Word             Index
+========= ===== ================ ===========================================================
+UNIT_FMT  1     header field     slot number
+UNIT_FMT  2     integral         integral number (2g mu, 2g + 1 hit)
+UNIT_FMT  3     untrusted word   bitmap word number
+UNIT_FMT  4     sender counter   slot number
+UNIT_EM   1     map word         record word number of the lowest failing word (1, 2, 7 to 14)
+========= ===== ================ ===========================================================
+
+A header failure raises one event per record, however many fields fail. ``EV_TIMEOUT`` and
+``EV_ILLEGAL`` carry the unit in ``a`` (``a = unit``).
 
 Processing faults and recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every state machine of the processing path (mu unit, afterglow unit, record slots and sender) detects
 unreachable encodings and impossible combinations, and every processing unit has a progress bound,
-given with the unit below. A unit that finds either stops writing any slot, raises ``EV_ILLEGAL`` or
-``EV_TIMEOUT`` with the tag of the nibble in processing (the map's ``timeout`` bit), and waits.
+given with the unit below. A unit that finds either stops writing any slot and raises ``fault`` on its
+recovery line (``ulm_rcv_if``) with ``timeout`` and the tag of the nibble in processing. It holds them
+until the error manager's ``reinit`` pulse and drops ``fault`` in the cycle after it.
 
-- The nibble in processing is the one whose slot is in FILL or CORRECT. It is dropped: its slot is
-  freed without being sent and the skip count grows by one. A READY slot and a record being sent are
-  kept and go out as usual.
-- The units are reinitialized at the next nibble boundary, before its readout starts, so that readout
-  finds the units idle and the dropped nibble's slot free. The accumulation path keeps counting
-  throughout, so the next nibble's record is exact.
+- The error manager counts one ``EV_TIMEOUT`` or ``EV_ILLEGAL`` for each rising ``fault`` and sets the
+  ``timeout`` bit of the map of that tag. It then holds a recovery-pending flag, triplicated with
+  refresh.
+- With recovery pending, ``reinit`` pulses once, to the mu unit, the afterglow unit and the formatter, in
+  the cycle after the first crossing of a restart orbit (the crossing whose context has ``restart`` set
+  after one without it). That crossing opens the readout of the new nibble, and the readout's first word
+  reaches the mu unit later, so the readout finds the units idle and the dropped nibble's slot free.
+  Outside a run the pulse comes after the next crossing with bunch 0, and a soft reset also ends a
+  pending recovery, so a run that stops never leaves a unit waiting.
+- While a recovery is pending, the formatter starts no correction job and its progress bound is
+  paused. The accumulation path keeps counting throughout, so the next nibble's record is exact.
+- At ``reinit`` the formatter frees every slot in FILL or CORRECT, and every slot with an unreachable
+  state code that is not the sender's. Such a nibble is dropped and counted in the skip count (see
+  `Record`_). A READY slot and a record being sent are kept and go out as usual. A correction still
+  running at that boundary is dropped too, which only happens when it has run for a whole nibble.
 - The stray mask and strike counts are updated at the end of a readout unless the mu unit faulted
   during that readout, in which case they keep their values.
-- A fault of the sender itself (an unreachable sender state, or a sender counter that fails parity)
-  ends the record being sent at once. The sender adds one word with ``m_axis_tlast`` high that holds
-  the CRC-32 over the words of the record sent so far, frees the slot and counts the nibble in the skip
-  count. The sink sees a record shorter than L + ceil(L/32) + 82 words that ends in a correct CRC, and
-  must discard it by its length.
+- A fault of the sender itself (an unreachable sender or send-control state, a sender counter that
+  fails parity, or the slot being sent found in a state other than SEND) ends the record being sent at
+  once. The words still inside the formatter are dropped, and after the word on the stream is accepted
+  the sender adds one word with ``m_axis_tlast`` high that holds the CRC-32 over the words of the record
+  that the sink has accepted. It then frees the slot and counts the nibble in the skip count. The sink
+  sees a record shorter than L + ceil(L/32) + 82 words that ends in a correct CRC, and must discard it
+  by its length. A fault raised while the record's own CRC word waits on the stream lets the record end
+  whole and counts nothing. The formatter raises ``EV_ILLEGAL`` (unreachable state) or ``EV_PARITY``
+  (field 4) with the record's tag. The sender needs no reinit.
 - A fault found while no nibble is in processing drops nothing and only counts the event.
+
+Formatter and error manager faults
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Slot states and the send-control state use codes of even parity, so one flipped bit always gives an
+unreachable code. The sender's section code is built the same way. Slot pointers and tags, the job
+flag and the recovery-pending flag are triplicated with refresh.
+
+============ ======== ==================== ========
+Slot state   Code     Send-control state   Code
+============ ======== ==================== ========
+FREE         0000     IDLE                 000
+FILL         0011     MAP                  011
+CORRECT      0101     RUN                  101
+READY        0110     CUT                  110
+SEND         1001
+============ ======== ==================== ========
+
+The formatter's processing side raises ``EV_ILLEGAL`` (through its recovery line) for a slot with an
+unreachable code that the sender does not own, two slots in FILL, two in SEND, a slot in SEND that the
+sender does not own, a slot in FILL other than the last one claimed, and a running correction whose
+slot is not in CORRECT. Two slots in CORRECT are legal, because one can wait for the afterglow unit.
+The tag is that of the lowest failing slot.
+
+Its progress bound counts the cycles that a slot stays in one state, while no recovery is pending. It
+raises ``EV_TIMEOUT`` when a slot stays in FILL for 32 (L + 64) cycles or in CORRECT for
+128 (2L + K + 64) cycles, which covers a readout at 23 cycles per crossing and two corrections in a
+row. At L = 4096 and K = 128 these are 133,120 and 1,073,152 cycles.
+
+The sender has no progress bound, because the sink may stall for any time.
+
+The flip-flops below are not protected. One upset in them can change one value of the struck record or
+one count without a flag, within the window given.
+
+=============================================== ================================== ==================
+Register                                        Effect of one upset                Window
+=============================================== ================================== ==================
+sender descriptor pipeline, valid and index     one word lost, repeated or taken   3 cycles per word
+                                                from the wrong position, with a
+                                                matching CRC
+sender word register and fetch registers        one record word, with a matching   2 cycles per word
+(header, bitmap, integral)                      CRC
+error manager's map output register             one map word of the record         1 cycle per record
+error manager's event stage and decode          one map field or one block count   1 cycle per event
+register of each map
+block counters (EM counters 0 to 20)            one count                          until cleared
+formatter progress counters                     a nibble dropped early by a        while a slot is in
+                                                false ``EV_TIMEOUT``               FILL or CORRECT
+recovery line edge detector                     one fault counted twice            while a fault is
+                                                                                   held
+=============================================== ================================== ==================
+
+Upsets in the stream registers, the skid FIFO and the CRC register give a record whose CRC fails.
 
 Registers
 ---------
@@ -877,8 +981,8 @@ Code Event              Raised
 15   EV_SLOT_DBE        per uncorrectable slot word, in correction or while sending
 16   EV_COEF_LOAD       per coefficient word loaded with a disagreeing copy
 17   EV_DELAY_SBE       reserved, never raised
-18   EV_TIMEOUT         per processing unit that passed its progress bound
-19   EV_ILLEGAL         per processing unit found in an unreachable state
+18   EV_TIMEOUT         per fault of a processing unit that passed its progress bound
+19   EV_ILLEGAL         per fault of a processing unit or of the sender in an unreachable state
 20   EV_PARITY          per working-state word read with a parity failure
 ==== ================== ======================================================================
 
