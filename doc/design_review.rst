@@ -127,3 +127,56 @@ otherwise.
      - Stray mask and strike counters are triplicated with refresh. Parity on the working coefficients
        and the history window is not built yet.
      - ``tb_mu`` (upset in one stray-mask copy). Parity is not covered because it is not built.
+   * - R3-fmt-1
+     - A nibble dropped at a recovery, or whose record is cut, takes the skip count of its own header
+       with it, so the next record under-reports the nibbles lost since the last whole record.
+     - moderate
+     - The dropped or cut slot gives its header's skip count back to the counter, with one more for
+       itself. A slot flag, triplicated, tells whether the slot holds a nibble whatever its code.
+     - ``tb_formatter`` (reinit of a FILL and a CORRECT slot, sender faults)
+   * - R3-fmt-2
+     - With binary slot codes one flipped bit moves a slot between legal states (FREE to FILL, READY
+       to CORRECT), and stale slot contents can be sent with a good CRC and no flag.
+     - serious
+     - Slot, send-control and sender section codes have even parity, so one flip gives an unreachable
+       code. The slot guard also checks the pairings of slots, pointers and the running job.
+     - ``tb_formatter`` (flipped READY slot, flipped sender and send-control states)
+   * - R3-fmt-3
+     - Draining the skid FIFO after a sender counter upset can repeat or lose words, so a CRC taken
+       when words enter the FIFO need not match what the sink received.
+     - moderate
+     - A cut flushes the words inside the sender and closes the record with a second CRC kept over the
+       words the sink accepted.
+     - ``tb_formatter`` (index parity, section and send-control upsets mid-record)
+   * - R3-fmt-4
+     - A unit that faults during a readout waits for the next nibble boundary, so the formatter's own
+       FILL bound passes meanwhile and the fault is counted twice.
+     - minor
+     - The formatter's progress bound is paused while a recovery is pending.
+     - ``tb_formatter`` (bound held by the pending flag)
+   * - R3-fmt-5
+     - The error maps are rewritten in every cycle, so a parity bit computed from the new word would
+       hide an upset after one cycle, long before the hand-over check.
+     - serious
+     - Each word's parity carries its error forward until the map is cleared or opened.
+     - ``tb_regs`` (flipped map bit, handed over with ``parity`` set)
+   * - R3-fmt-6
+     - A flip of the idle send-control state drops the READY slot that the send pointer names,
+       although no record had started. The nibble is counted in the skip count, not lost silently.
+     - minor
+     - Not fixed. The send pointer is triplicated, so the dropped slot is the oldest READY one or none.
+     - Not covered by a test.
+   * - R3-fmt-7
+     - The block counters, the sender's descriptor and word registers and the map output register are
+       not protected. One upset changes one count or one record word without a flag.
+     - minor
+     - Not fixed. Listed with their windows in the specification's exposures table, for the upset
+       campaign to measure.
+     - Not covered by a test.
+   * - R3-fmt-8
+     - The mu unit and the afterglow do not drive their recovery lines yet, so the top level holds them
+       low and no top-level test runs a recovery.
+     - moderate
+     - Open until those units report faults. The error manager side is tested in ``tb_regs`` and the
+       formatter side in ``tb_formatter``.
+     - Not covered at the top level.

@@ -194,6 +194,7 @@
 #define ULM_MAP7_STROBE           (1u << 11)
 #define ULM_MAP7_ALL_INVALID      (1u << 10)
 #define ULM_MAP7_TIMEOUT          (1u << 9)
+#define ULM_MAP7_PARITY           (1u << 8)
 #define ULM_MAP7_BCR_COUNT_MASK   0xFFu
 
 /* error map, words 8 to 14 */
@@ -211,11 +212,29 @@
 #define ULM_MAP_BUNCH_MASK       0xFFFu
 #define ULM_MAP14_COEF_SHIFT     16u
 #define ULM_MAP14_COEF_MASK      0xFFu
+#define ULM_MAP14_AG_PARITY      (1u << 12)
 #define ULM_COUNT_HIGH_SHIFT     16u
 #define ULM_COUNT_LOW_MASK       0xFFFFu
 
 /* trailer */
-#define ULM_TRL_FIRST_VALID  (1u << 31)
+#define ULM_TRL_FIRST_VALID      (1u << 31)
+#define ULM_TRL_HEADER_PARITY    (1u << 30)
+#define ULM_TRL_INTEGRAL_PARITY  (1u << 29)
+#define ULM_INT_POISON           0xFFFFFFFFu
+
+/* EV_PARITY, EV_TIMEOUT and EV_ILLEGAL event fields */
+#define ULM_UNIT_ACC  0u
+#define ULM_UNIT_MU   1u
+#define ULM_UNIT_AG   2u
+#define ULM_UNIT_FMT  3u
+#define ULM_UNIT_SEQ  4u
+#define ULM_UNIT_CMD  5u
+#define ULM_UNIT_EM   6u
+#define ULM_FMT_FIELD_HEADER     1u
+#define ULM_FMT_FIELD_INTEGRAL   2u
+#define ULM_FMT_FIELD_UNTRUSTED  3u
+#define ULM_FMT_FIELD_SENDER     4u
+#define ULM_EM_FIELD_MAP         1u
 
 /* CRC-32 */
 #define ULM_CRC_POLY_REFLECTED 0xEDB88320u
