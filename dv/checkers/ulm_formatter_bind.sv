@@ -16,7 +16,10 @@ bind ulm_formatter ulm_formatter_checker #(
     .ag_slot      (slot_ag.slot),
     .send_req     (send_rd_req),
     .send_slot    (send_slot),
-    .job_start    (job.start)
+    .job_start    (job.start),
+    .fault        (rcv.fault),
+    .reinit       (rcv.reinit),
+    .soft_reset   (ctx.soft_reset)
 );
 
 bind ulm_fmt_sender ulm_fmt_sender_checker #(

@@ -32,5 +32,8 @@ bind ulm_err_mgr ulm_err_mgr_checker #(
     .selftest_start(cfg.ctrl.selftest_start),
     .selftest_busy (march_busy),
     .selftest_done (march_done),
-    .run_enable    (cfg.ctrl.run_enable)
+    .run_enable    (cfg.ctrl.run_enable),
+    .reinit        (reinit_q),
+    .pending       (pending),
+    .fault         (rcv_fault != '0)
 );

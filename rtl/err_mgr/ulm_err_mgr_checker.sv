@@ -15,7 +15,10 @@ module ulm_err_mgr_checker
     input logic                   selftest_start,
     input logic                   selftest_busy,
     input logic                   selftest_done,
-    input logic                   run_enable
+    input logic                   run_enable,
+    input logic                   reinit,
+    input logic                   pending,
+    input logic                   fault
 );
 
   localparam int ACK_LATENCY = 2;
@@ -53,5 +56,15 @@ module ulm_err_mgr_checker
 
   a_done_on_finish :
   assert property ($fell(selftest_busy) |-> selftest_done);
+
+  // RECOVERY
+  a_reinit_pulse :
+  assert property (reinit |=> !reinit);
+
+  a_reinit_pending :
+  assert property (reinit |-> $past(pending));
+
+  a_fault_pends :
+  assert property (($rose(fault) && !reinit && !$past(reinit)) |=> pending);
 
 endmodule

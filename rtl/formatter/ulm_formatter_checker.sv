@@ -16,7 +16,10 @@ module ulm_formatter_checker #(
     input logic [   SLOT_W-1:0]      ag_slot,
     input logic                      send_req,
     input logic [   SLOT_W-1:0]      send_slot,
-    input logic                      job_start
+    input logic                      job_start,
+    input logic                      fault,
+    input logic                      reinit,
+    input logic                      soft_reset
 );
 
   // slot state encoding of the design
@@ -96,6 +99,19 @@ module ulm_formatter_checker #(
       else $error("slots %0d and %0d both in SEND", s, t);
     end
   end
+
+  // RECOVERY
+  a_fault_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (fault && !reinit && !soft_reset) |=> fault)
+  else $error("processing fault dropped before reinit");
+
+  a_fault_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) reinit |=> !fault)
+  else $error("processing fault held after reinit");
+
+  a_no_job_in_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) fault |=> !job_start)
+  else $error("job started while a processing fault is held");
 
   // AFTERGLOW JOB
   a_job_pulse :
