@@ -393,16 +393,14 @@ module ulm_fmt_sender (
   // After a fault the words in flight are dropped and one word closes the record with the
   // CRC of the words that the sink has accepted.
   logic [31:0] crc_sent;
-  logic [31:0] crc_sent_next;
   logic        accept;
 
-  assign accept = m_axis_tvalid && m_axis_tready;
-  assign crc_sent_next = accept ? crc32_word(crc_sent, m_axis_tdata) : crc_sent;
+  assign accept  = m_axis_tvalid && m_axis_tready;
   assign cut_now = (fault || abort) && record_open && !cut && !(m_axis_tvalid && m_axis_tlast);
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) crc_sent <= '1;
-    else crc_sent <= crc_sent_next;
+    else if (accept) crc_sent <= crc32_word(crc_sent, m_axis_tdata);
   end
 
   always_ff @(posedge clk) begin
@@ -418,9 +416,11 @@ module ulm_fmt_sender (
   end
 
   // AXI4-STREAM OUTPUT
+  // The CRC word of a cut record waits for an empty output register, to keep TREADY off the CRC
+  // logic.
   logic cut_load;
 
-  assign cut_load = cut && !(m_axis_tvalid && m_axis_tlast) && (!m_axis_tvalid || m_axis_tready);
+  assign cut_load = cut && !m_axis_tvalid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -436,7 +436,7 @@ module ulm_fmt_sender (
   end
 
   always_ff @(posedge clk) begin
-    if (cut_load) m_axis_tdata <= ~crc_sent_next;
+    if (cut_load) m_axis_tdata <= ~crc_sent;
     else if (load) m_axis_tdata <= fifo_mem[fifo_rd][31:0];
   end
 
