@@ -646,7 +646,8 @@ There are two record slots. A nibble claims the lowest-numbered free slot when i
 no free slot the nibble is dropped whole (the derandomizer rule of The ATLAS TRT Electronics, section
 2.4.2): its words are still read out and restarted and the stray mask is still updated, but nothing is
 sent and the skip count grows by one. A slot becomes free for a claim in the cycle after its CRC word is
-accepted.
+accepted, or two cycles after it when a sender fault was raised during the record (see
+`Processing faults and recovery`_).
 
 Fault handling
 --------------
@@ -716,12 +717,15 @@ until the error manager's ``reinit`` pulse and drops ``fault`` in the cycle afte
   reaches the mu unit later, so the readout finds the units idle and the dropped nibble's slot free.
   Outside a run the pulse comes after the next crossing with bunch 0, and a soft reset also ends a
   pending recovery, so a run that stops never leaves a unit waiting.
-- While a recovery is pending, the formatter starts no correction job and its progress bound is
-  paused. The accumulation path keeps counting throughout, so the next nibble's record is exact.
-- At ``reinit`` the formatter frees every slot in FILL or CORRECT, and every slot with an unreachable
-  state code that is not the sender's. Such a nibble is dropped and counted in the skip count (see
-  `Record`_). A READY slot and a record being sent are kept and go out as usual. A correction still
-  running at that boundary is dropped too, which only happens when it has run for a whole nibble.
+- While a recovery is pending, the formatter's progress bound is paused. It still starts correction
+  jobs unless it holds a fault itself, so a nibble that waits in CORRECT behind a mu fault is still
+  corrected and sent. The accumulation path keeps counting throughout, so the next nibble's record is
+  exact.
+- At ``reinit`` the formatter frees every slot in FILL or CORRECT, and every slot in SEND or with an
+  unreachable state code that the sender does not own. Such a nibble is dropped and counted in the
+  skip count (see `Record`_). A READY slot and a record being sent are kept and go out as usual. A
+  correction still running at that boundary is dropped too, which only happens to a correction that
+  has not ended within the nibble after its readout.
 - The stray mask and strike counts are updated at the end of a readout unless the mu unit faulted
   during that readout, in which case they keep their values.
 - A fault of the sender itself (an unreachable sender or send-control state, a sender counter that

@@ -140,9 +140,11 @@ module ulm_formatter (
     end
   end
 
-  // A unit with a pending recovery starts no job, because the job would be dropped.
+  // A job still starts while another unit's recovery is pending, because a correction ends long
+  // before the next nibble boundary and its nibble is then saved. A held fault of the formatter
+  // itself stops it.
   assign job_launch = !ctx.soft_reset && !rcv.reinit && !control.job_active && job_waiting &&
-      !job.busy && !proc_fault && !rcv_hold;
+      !job.busy && !proc_fault;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -928,6 +928,13 @@ module tb_formatter;
     if (rcv.fault) fail("fault held after reinit");
     if (!stat.fmt_idle) fail("slot left in FILL not freed by reinit");
 
+    // A NIBBLE IS STILL CORRECTED AND SENT WHILE ANOTHER UNIT'S RECOVERY IS PENDING
+    rcv_hold = 1'b1;
+    run_nibble(n, taken);
+    expected_records++;
+    wait_records(expected_records);
+    rcv_hold = 1'b0;
+
     // ILLEGAL STATE OF A WAITING SLOT
     stall = 1'b1;
     run_nibble(held, taken);
