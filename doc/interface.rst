@@ -674,8 +674,10 @@ that used the word:
   to 14), on each of its 64 integrals and on each 32-bit word of its untrusted bitmap. They are checked
   while the record is sent. A header field or map word that fails is sent as stored and sets
   ``header_parity`` in trailer 1, so the reader must then treat the header and every corrected value as
-  untrusted. A failing integral is sent as ``INT_POISON`` and sets ``integral_parity``. A failing bitmap
-  word is sent as all ones below L, so its 32 bunches are untrusted.
+  untrusted. A map copy whose nibble number modulo 4 differs from the slot's tag counts as a failing
+  map word, which catches an upset in the tag of the map request. A failing integral is sent as
+  ``INT_POISON`` and sets ``integral_parity``. A failing bitmap word is sent as all ones below L, so
+  its 32 bunches are untrusted.
 - The skip counter keeps a parity bit that travels with the count into the header, so an upset in the
   counter shows as ``header_parity`` in the record that reports it.
 - Each word of an error map in the error manager keeps a parity bit. The map is rewritten in every

@@ -32,6 +32,7 @@ module ulm_fmt_fields #(
     // map of the record being sent
     input logic map_wr,
     input ulm_pkg::ulm_map_t map_in,
+    input logic [ulm_pkg::NTAG_W-1:0] map_tag,  // tag of the slot
     // send side
     input logic [SLOT_W-1:0] send_slot,
     output logic [ulm_pkg::REC_HDR_WORDS-1:0][31:0] header,
@@ -92,15 +93,18 @@ module ulm_fmt_fields #(
   end
 
   // MAP COPY
+  // A map of another nibble, after an upset in a request tag, counts as a failing header word.
   ulm_map_t                    map_q;
   logic     [   MAP_WORDS-1:0] map_par;
   logic     [MAP_WORDS*32-1:0] map_flat;
+  logic                        map_other;
 
   assign map_flat = map_q[MAP_WORDS*32-1:0];
 
   always_ff @(posedge clk) begin
     if (map_wr) begin
-      map_q <= map_in;
+      map_q     <= map_in;
+      map_other <= map_in.nibble[NTAG_W-1:0] != map_tag;
       for (int w = 0; w < MAP_WORDS; w++) map_par[w] <= ^map_in[32*w+:32];
     end
   end
@@ -160,7 +164,7 @@ module ulm_fmt_fields #(
     header_bad = (^{slot_skip[send_slot], skip_field_par[send_slot]} != 1'b0) ||
         (^{slot_len[send_slot], slot_nsize[send_slot], slot_k[send_slot], geometry_par[send_slot]}
          != 1'b0) || (^{slot_mask[send_slot], mask_par[send_slot]} != 1'b0) ||
-        (^{slot_pedestal[send_slot], pedestal_par[send_slot]} != 1'b0);
+        (^{slot_pedestal[send_slot], pedestal_par[send_slot]} != 1'b0) || map_other;
     for (int w = 0; w < MAP_WORDS; w++) begin
       if (^{map_flat[32*w+:32], map_par[w]} != 1'b0) header_bad = 1'b1;
     end

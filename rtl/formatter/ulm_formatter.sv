@@ -259,21 +259,43 @@ module ulm_formatter (
   end
 
   // SLOT LIFE CYCLE
+  // The nibbles lost in one cycle are summed into a register, with its own parity bit, and added to
+  // the skip count in the next cycle to keep the slot decode and the wide adds apart. A dropped or
+  // cut nibble gives back the skip count of its header, which the sink never sees.
+  logic [SKIP_W+1:0] skip_add;
+  logic [SKIP_W+1:0] skip_add_q;
+  logic              skip_add_par;
   logic [SKIP_W+1:0] skip_sum;
   logic [SKIP_W-1:0] skip_next;
+  logic              skip_next_par;
 
-  // A dropped or cut nibble gives back the skip count of its header, which the sink never sees.
   always_comb begin
-    skip_sum = (SKIP_W + 2)'(skip_count) + (SKIP_W + 2)'(fill.claim && !fill.avail);
+    skip_add = (SKIP_W + 2)'(fill.claim && !fill.avail);
     for (int s = 0; s < NUM_REC_SLOTS; s++) begin
       if (rcv.reinit && drop[s] && control.held[s]) begin
-        skip_sum = skip_sum + (SKIP_W + 2)'(slot_skip[s]) + 1'b1;
+        skip_add = skip_add + (SKIP_W + 2)'(slot_skip[s]) + 1'b1;
       end
     end
     if (cut_skip && control.held[send_slot]) begin
-      skip_sum = skip_sum + (SKIP_W + 2)'(slot_skip[send_slot]) + 1'b1;
+      skip_add = skip_add + (SKIP_W + 2)'(slot_skip[send_slot]) + 1'b1;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctx.soft_reset) begin
+      skip_add_q   <= '0;
+      skip_add_par <= 1'b0;
+    end else begin
+      skip_add_q   <= skip_add;
+      skip_add_par <= ^skip_add;
+    end
+  end
+
+  // An error in the count or in the addend flips the new parity bit, so it reaches the header.
+  always_comb begin
+    skip_sum = (SKIP_W + 2)'(skip_count) + skip_add_q;
     skip_next = (skip_sum > (SKIP_W + 2)'({SKIP_W{1'b1}})) ? '1 : skip_sum[SKIP_W-1:0];
+    skip_next_par = ^{skip_next, skip_par, skip_count, skip_add_par, skip_add_q};
   end
 
   always_ff @(posedge clk) begin
@@ -295,7 +317,7 @@ module ulm_formatter (
         skip_par   <= 1'b0;
       end else begin
         skip_count <= skip_next;
-        skip_par   <= ^{skip_next, skip_par, skip_count};
+        skip_par   <= skip_next_par;
       end
       if (claim_ok) slot_state[fill.free_slot] <= SLOT_FILL;
       if (fill.done && is_fill[fill.done_slot]) slot_state[fill.done_slot] <= SLOT_CORRECT;
@@ -493,8 +515,8 @@ module ulm_formatter (
       .chip_id       (chip_id),
       .claim         (claim_ok),
       .claim_slot    (fill.free_slot),
-      .skip_count    (skip_count),
-      .skip_par      (skip_par),
+      .skip_count    (skip_next),
+      .skip_par      (skip_next_par),
       .orbit_len     (cfg.cfg.orbit_len),
       .nibble_size   (cfg.cfg.nibble_size),
       .afterglow_k   (cfg.cfg.afterglow_k),
@@ -515,6 +537,7 @@ module ulm_formatter (
       .ag_flag       (slot_ag.wflag),
       .map_wr        ((send_state == SEND_MAP) && map.ack && !send_fault),
       .map_in        (map.map),
+      .map_tag       (control.tag[send_slot]),
       .send_slot     (send_slot),
       .header        (header),
       .send_len      (send_len),

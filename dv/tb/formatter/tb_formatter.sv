@@ -360,6 +360,7 @@ module tb_formatter;
 
   // ERROR MAP RESPONDER
   logic map_hold = 1'b0;
+  logic map_wrong_tag = 1'b0;  // answer the next request with the map of another tag
 
   always @(posedge clk) begin
     if (rst_n && map_bus.req) begin
@@ -375,6 +376,12 @@ module tb_formatter;
         // a request abandoned by a soft reset gets no answer
         if ((send_order.size() != 0) && (send_order[0] == n)) begin
           for (int w = 0; w < 10; w++) n.map_words[w] = $urandom();
+          n.map_words[0][NTAG_W-1:0] = n.tag;
+          if (map_wrong_tag) begin
+            n.map_words[0][NTAG_W-1:0] = n.tag + 1'b1;
+            n.header_parity = 1'b1;
+            map_wrong_tag = 1'b0;
+          end
           map_bus.ack <= 1'b1;
           map_bus.map <= {
             n.map_words[0],
@@ -995,6 +1002,13 @@ module tb_formatter;
     expected_records++;
     wait_records(expected_records);
     expect_event(EV_PARITY, n.tag, FIELD_HEADER, -1, "map copy while sending");
+
+    // the map of another nibble, as after an upset in the request tag
+    map_wrong_tag = 1'b1;
+    run_nibble(n, taken);
+    expected_records++;
+    wait_records(expected_records);
+    expect_event(EV_PARITY, n.tag, FIELD_HEADER, -1, "map of another tag");
     if (events.size() != 0) fail($sformatf("%0d extra events after parity upsets", events.size()));
 
     // SENDER FAULTS MID-RECORD
