@@ -530,7 +530,8 @@ The skip count is the number of nibbles dropped since the previous whole record'
 a free slot, by a processing fault or by a cut record. It is copied into the header when a nibble
 claims a slot and then cleared, saturates at 2^32 - 1, and is cleared by hardware and soft reset. When
 a nibble that holds a slot is dropped or its record is cut, the skip count of its header comes back
-into the counter with one more for the nibble itself, because the sink never sees that header.
+into the counter with one more for the nibble itself, because the sink never sees that header. A
+nibble lost in the cycle just before a claim is counted in the following record.
 Nibbles abandoned by run disable, nibble start or soft reset are not counted. Their numbers are simply
 missing.
 

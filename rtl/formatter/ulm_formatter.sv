@@ -260,8 +260,9 @@ module ulm_formatter (
 
   // SLOT LIFE CYCLE
   // The nibbles lost in one cycle are summed into a register, with its own parity bit, and added to
-  // the skip count in the next cycle to keep the slot decode and the wide adds apart. A dropped or
-  // cut nibble gives back the skip count of its header, which the sink never sees.
+  // the skip count in the next cycle to keep the slot decode and the wide adds apart. A claim in
+  // that next cycle leaves them to the following record. A dropped or cut nibble gives back the skip
+  // count of its header, which the sink never sees.
   logic [SKIP_W+1:0] skip_add;
   logic [SKIP_W+1:0] skip_add_q;
   logic              skip_add_par;
@@ -313,8 +314,8 @@ module ulm_formatter (
       skip_par   <= 1'b0;
     end else begin
       if (claim_ok) begin
-        skip_count <= '0;
-        skip_par   <= 1'b0;
+        skip_count <= skip_add_q[SKIP_W-1:0];
+        skip_par   <= skip_add_par ^ (^skip_add_q[SKIP_W+1:SKIP_W]);
       end else begin
         skip_count <= skip_next;
         skip_par   <= skip_next_par;
@@ -515,8 +516,8 @@ module ulm_formatter (
       .chip_id       (chip_id),
       .claim         (claim_ok),
       .claim_slot    (fill.free_slot),
-      .skip_count    (skip_next),
-      .skip_par      (skip_next_par),
+      .skip_count    (skip_count),
+      .skip_par      (skip_par),
       .orbit_len     (cfg.cfg.orbit_len),
       .nibble_size   (cfg.cfg.nibble_size),
       .afterglow_k   (cfg.cfg.afterglow_k),
