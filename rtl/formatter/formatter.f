@@ -2,4 +2,5 @@ rtl/formatter/ulm_fmt_slot_ram.sv
 rtl/formatter/ulm_fmt_sender.sv
 rtl/formatter/ulm_fmt_guard.sv
 rtl/formatter/ulm_fmt_fields.sv
+rtl/formatter/ulm_fmt_skip.sv
 rtl/formatter/ulm_formatter.sv

@@ -3,6 +3,7 @@ module ulm_fmt_fields #(
     parameter int SLOT_W = 1
 ) (
     input logic clk,
+    input logic rst_n,
     input logic [ulm_pkg::CHIP_ID_W-1:0] chip_id,
     // claim
     input logic claim,
@@ -45,7 +46,8 @@ module ulm_fmt_fields #(
     input logic [5:0] integral_idx,
     output logic [31:0] integral_word,
     output logic integral_bad,
-    output logic [ulm_pkg::NUM_REC_SLOTS-1:0][31:0] slot_skip
+    output logic [ulm_pkg::NUM_REC_SLOTS-1:0][31:0] slot_skip,
+    output logic [ulm_pkg::NUM_REC_SLOTS-1:0] slot_skip_err  // a stored skip count fails parity
 );
   import ulm_pkg::*;
 
@@ -92,6 +94,10 @@ module ulm_fmt_fields #(
     end
   end
 
+  always_comb begin
+    for (int s = 0; s < NUM_REC_SLOTS; s++) slot_skip_err[s] = ^{slot_skip[s], skip_field_par[s]};
+  end
+
   // MAP COPY
   // A map of another nibble, after an upset in a request tag, counts as a failing header word.
   ulm_map_t                    map_q;
@@ -112,27 +118,47 @@ module ulm_fmt_fields #(
   // UNTRUSTED BITMAP
   // The mu unit writes the bunches in order, so its write of bit 0 starts the word afresh. The
   // afterglow can only add untrusted bunches, so its flag is ORed in. Each word keeps a parity bit.
-  logic [31:0] untrusted_bits[NUM_REC_SLOTS][UNTRUSTED_WORDS];
-  logic        untrusted_par [NUM_REC_SLOTS][UNTRUSTED_WORDS];
+  // The arrays are packed flip-flops, which synthesis does not take for a memory.
+  logic [NUM_REC_SLOTS-1:0][UNTRUSTED_WORDS-1:0][31:0] untrusted_bits;
+  logic [NUM_REC_SLOTS-1:0][UNTRUSTED_WORDS-1:0]       untrusted_par;
+
+  // The write request is registered to keep the slot-state decode off the 4,096 bit enables.
+  logic [NUM_REC_SLOTS-1:0]                            flag_wr_q;
+  logic [NUM_REC_SLOTS-1:0]                            flag_from_mu_q;
+  logic [NUM_REC_SLOTS-1:0][         ADDR_W-1:0]       flag_addr_q;
+  logic                                                mu_flag_q;
+  logic                                                ag_flag_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) flag_wr_q <= '0;
+    else flag_wr_q <= flag_wr;
+  end
+
+  always_ff @(posedge clk) begin
+    flag_from_mu_q <= flag_from_mu;
+    flag_addr_q    <= flag_addr;
+    mu_flag_q      <= mu_flag;
+    ag_flag_q      <= ag_flag;
+  end
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < NUM_REC_SLOTS; s++) begin
       logic [ADDR_W-6:0] word_idx;
       logic [       4:0] bit_idx;
       logic              old_bit;
-      word_idx = flag_addr[s][ADDR_W-1:5];
-      bit_idx  = flag_addr[s][4:0];
+      word_idx = flag_addr_q[s][ADDR_W-1:5];
+      bit_idx  = flag_addr_q[s][4:0];
       old_bit  = untrusted_bits[s][word_idx][bit_idx];
-      if (flag_wr[s]) begin
-        if (flag_from_mu[s]) begin
+      if (flag_wr_q[s]) begin
+        if (flag_from_mu_q[s]) begin
           if (bit_idx == '0) begin
-            untrusted_bits[s][word_idx] <= {31'b0, mu_flag};
-            untrusted_par[s][word_idx]  <= mu_flag;
+            untrusted_bits[s][word_idx] <= {31'b0, mu_flag_q};
+            untrusted_par[s][word_idx]  <= mu_flag_q;
           end else begin
-            untrusted_bits[s][word_idx][bit_idx] <= mu_flag;
-            untrusted_par[s][word_idx] <= untrusted_par[s][word_idx] ^ old_bit ^ mu_flag;
+            untrusted_bits[s][word_idx][bit_idx] <= mu_flag_q;
+            untrusted_par[s][word_idx] <= untrusted_par[s][word_idx] ^ old_bit ^ mu_flag_q;
           end
-        end else if (ag_flag && !old_bit) begin
+        end else if (ag_flag_q && !old_bit) begin
           untrusted_bits[s][word_idx][bit_idx] <= 1'b1;
           untrusted_par[s][word_idx]           <= !untrusted_par[s][word_idx];
         end

@@ -259,67 +259,43 @@ module ulm_formatter (
   end
 
   // SLOT LIFE CYCLE
-  // The nibbles lost in one cycle are summed into a register, with its own parity bit, and added to
-  // the skip count in the next cycle to keep the slot decode and the wide adds apart. A claim in
-  // that next cycle leaves them to the following record. A dropped or cut nibble gives back the skip
-  // count of its header, which the sink never sees.
-  logic [SKIP_W+1:0] skip_add;
-  logic [SKIP_W+1:0] skip_add_q;
-  logic              skip_add_par;
-  logic [SKIP_W+1:0] skip_sum;
-  logic [SKIP_W-1:0] skip_next;
-  logic              skip_next_par;
+  // A dropped or cut nibble gives back the skip count of its header, which the sink never sees.
+  logic [NUM_REC_SLOTS-1:0] skip_drop;
+  logic [NUM_REC_SLOTS-1:0] slot_skip_err;
 
   always_comb begin
-    skip_add = (SKIP_W + 2)'(fill.claim && !fill.avail);
     for (int s = 0; s < NUM_REC_SLOTS; s++) begin
-      if (rcv.reinit && drop[s] && control.held[s]) begin
-        skip_add = skip_add + (SKIP_W + 2)'(slot_skip[s]) + 1'b1;
-      end
-    end
-    if (cut_skip && control.held[send_slot]) begin
-      skip_add = skip_add + (SKIP_W + 2)'(slot_skip[send_slot]) + 1'b1;
+      skip_drop[s] = rcv.reinit && drop[s] && control.held[s] && !ctx.soft_reset;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || ctx.soft_reset) begin
-      skip_add_q   <= '0;
-      skip_add_par <= 1'b0;
-    end else begin
-      skip_add_q   <= skip_add;
-      skip_add_par <= ^skip_add;
-    end
-  end
-
-  // An error in the count or in the addend flips the new parity bit, so it reaches the header.
-  always_comb begin
-    skip_sum = (SKIP_W + 2)'(skip_count) + skip_add_q;
-    skip_next = (skip_sum > (SKIP_W + 2)'({SKIP_W{1'b1}})) ? '1 : skip_sum[SKIP_W-1:0];
-    skip_next_par = ^{skip_next, skip_par, skip_count, skip_add_par, skip_add_q};
-  end
+  ulm_fmt_skip #(
+      .SLOT_W(SLOT_W)
+  ) u_skip (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (ctx.soft_reset),
+      .claim        (claim_ok),
+      .claim_fail   (fill.claim && !fill.avail && !ctx.soft_reset),
+      .drop         (skip_drop),
+      .cut          (cut_skip && control.held[send_slot] && !ctx.soft_reset),
+      .cut_slot     (send_slot),
+      .slot_skip    (slot_skip),
+      .slot_skip_err(slot_skip_err),
+      .count        (skip_count),
+      .parity       (skip_par)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_state <= {NUM_REC_SLOTS{SLOT_FREE}};
-      skip_count <= '0;
-      skip_par   <= 1'b0;
     end else if (ctx.soft_reset) begin
       // The record being sent completes; everything else is dropped.
       for (int s = 0; s < NUM_REC_SLOTS; s++) begin
         if (!is_send[s]) slot_state[s] <= SLOT_FREE;
         if (is_send[s] && sender_done) slot_state[s] <= SLOT_FREE;
       end
-      skip_count <= '0;
-      skip_par   <= 1'b0;
     end else begin
-      if (claim_ok) begin
-        skip_count <= skip_add_q[SKIP_W-1:0];
-        skip_par   <= skip_add_par ^ (^skip_add_q[SKIP_W+1:SKIP_W]);
-      end else begin
-        skip_count <= skip_next;
-        skip_par   <= skip_next_par;
-      end
       if (claim_ok) slot_state[fill.free_slot] <= SLOT_FILL;
       if (fill.done && is_fill[fill.done_slot]) slot_state[fill.done_slot] <= SLOT_CORRECT;
       if (control.job_active && job.done && is_correct[control.job_slot]) begin
@@ -513,6 +489,7 @@ module ulm_formatter (
       .SLOT_W(SLOT_W)
   ) u_fields (
       .clk           (clk),
+      .rst_n         (rst_n),
       .chip_id       (chip_id),
       .claim         (claim_ok),
       .claim_slot    (fill.free_slot),
@@ -550,7 +527,8 @@ module ulm_formatter (
       .integral_idx  (integral_idx),
       .integral_word (integral_word),
       .integral_bad  (integral_bad),
-      .slot_skip     (slot_skip)
+      .slot_skip     (slot_skip),
+      .slot_skip_err (slot_skip_err)
   );
 
   // The fields are checked in every cycle of the record, so an upset while sending is seen too.

@@ -962,7 +962,7 @@ module tb_formatter;
 
     // SKIP COUNTER, HEADER, INTEGRAL AND BITMAP PARITY AT SEND
     @(negedge clk);
-    dut.skip_count[4] = ~dut.skip_count[4];
+    dut.u_skip.count[4] = ~dut.u_skip.count[4];
     skip_model = skip_model ^ 32'h10;
     map_hold = 1'b1;
     run_nibble(n, taken);
