@@ -790,7 +790,7 @@ block counters (EM counters 0 to 20)            one count                       
 formatter progress counters                     a nibble dropped early by a        while a slot is in
                                                 false ``EV_TIMEOUT``               FILL or CORRECT
 untrusted bitmap write register                 one bunch's untrusted bit          1 cycle per write
-skip counter event and sum registers, and the  one skip count                     1 or 2 cycles per
+skip counter event and sum registers, and the   one skip count                     1 or 2 cycles per
 count in the cycle after it changes                                                lost nibble
 recovery line edge detector                     one fault counted twice            while a fault is
                                                                                    held
