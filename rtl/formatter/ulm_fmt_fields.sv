@@ -47,7 +47,7 @@ module ulm_fmt_fields #(
     output logic [31:0] integral_word,
     output logic integral_bad,
     output logic [ulm_pkg::NUM_REC_SLOTS-1:0][31:0] slot_skip,
-    output logic [ulm_pkg::NUM_REC_SLOTS-1:0] slot_skip_err  // a stored skip count fails parity
+    output logic [ulm_pkg::NUM_REC_SLOTS-1:0] slot_skip_par
 );
   import ulm_pkg::*;
 
@@ -94,9 +94,7 @@ module ulm_fmt_fields #(
     end
   end
 
-  always_comb begin
-    for (int s = 0; s < NUM_REC_SLOTS; s++) slot_skip_err[s] = ^{slot_skip[s], skip_field_par[s]};
-  end
+  assign slot_skip_par = skip_field_par;
 
   // MAP COPY
   // A map of another nibble, after an upset in a request tag, counts as a failing header word.

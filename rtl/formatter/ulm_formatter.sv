@@ -261,7 +261,7 @@ module ulm_formatter (
   // SLOT LIFE CYCLE
   // A dropped or cut nibble gives back the skip count of its header, which the sink never sees.
   logic [NUM_REC_SLOTS-1:0] skip_drop;
-  logic [NUM_REC_SLOTS-1:0] slot_skip_err;
+  logic [NUM_REC_SLOTS-1:0] slot_skip_par;
 
   always_comb begin
     for (int s = 0; s < NUM_REC_SLOTS; s++) begin
@@ -281,7 +281,7 @@ module ulm_formatter (
       .cut          (cut_skip && control.held[send_slot] && !ctx.soft_reset),
       .cut_slot     (send_slot),
       .slot_skip    (slot_skip),
-      .slot_skip_err(slot_skip_err),
+      .slot_skip_par(slot_skip_par),
       .count        (skip_count),
       .parity       (skip_par)
   );
@@ -528,7 +528,7 @@ module ulm_formatter (
       .integral_word (integral_word),
       .integral_bad  (integral_bad),
       .slot_skip     (slot_skip),
-      .slot_skip_err (slot_skip_err)
+      .slot_skip_par (slot_skip_par)
   );
 
   // The fields are checked in every cycle of the record, so an upset while sending is seen too.
