@@ -120,16 +120,30 @@ module ulm_fmt_fields #(
   logic [NUM_REC_SLOTS-1:0][UNTRUSTED_WORDS-1:0][31:0] untrusted_bits;
   logic [NUM_REC_SLOTS-1:0][UNTRUSTED_WORDS-1:0]       untrusted_par;
 
-  // The write request is registered to keep the slot-state decode off the 4,096 bit enables.
+  // The write request is registered twice. The first stage decodes the slot states and reads the
+  // old bit, and the second writes the bit and its word's parity, so neither the decode nor the
+  // 4,096-way read meets the bit enables. The read takes the bit from the second stage when that
+  // stage writes the same word.
   logic [NUM_REC_SLOTS-1:0]                            flag_wr_q;
   logic [NUM_REC_SLOTS-1:0]                            flag_from_mu_q;
   logic [NUM_REC_SLOTS-1:0][         ADDR_W-1:0]       flag_addr_q;
   logic                                                mu_flag_q;
   logic                                                ag_flag_q;
+  logic [NUM_REC_SLOTS-1:0]                            write_q;
+  logic [NUM_REC_SLOTS-1:0]                            from_mu_q;
+  logic [NUM_REC_SLOTS-1:0][         ADDR_W-1:0]       write_addr_q;
+  logic [NUM_REC_SLOTS-1:0]                            new_bit_q;
+  logic [NUM_REC_SLOTS-1:0]                            old_bit_q;
+  logic [NUM_REC_SLOTS-1:0]                            old_bit;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) flag_wr_q <= '0;
-    else flag_wr_q <= flag_wr;
+    if (!rst_n) begin
+      flag_wr_q <= '0;
+      write_q   <= '0;
+    end else begin
+      flag_wr_q <= flag_wr;
+      write_q   <= flag_wr_q;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -137,28 +151,46 @@ module ulm_fmt_fields #(
     flag_addr_q    <= flag_addr;
     mu_flag_q      <= mu_flag;
     ag_flag_q      <= ag_flag;
+    from_mu_q      <= flag_from_mu_q;
+    write_addr_q   <= flag_addr_q;
+    for (int s = 0; s < NUM_REC_SLOTS; s++) begin
+      new_bit_q[s] <= flag_from_mu_q[s] ? mu_flag_q : ag_flag_q;
+      old_bit_q[s] <= old_bit[s];
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_REC_SLOTS; s++) begin
+      logic stored;
+      logic same_word;
+      stored = untrusted_bits[s][flag_addr_q[s][ADDR_W-1:5]][flag_addr_q[s][4:0]];
+      same_word = write_q[s] && (write_addr_q[s][ADDR_W-1:5] == flag_addr_q[s][ADDR_W-1:5]);
+      old_bit[s] = stored;
+      if (same_word && from_mu_q[s] && (write_addr_q[s][4:0] == '0)) old_bit[s] = 1'b0;
+      if (same_word && (write_addr_q[s][4:0] == flag_addr_q[s][4:0])) begin
+        old_bit[s] = from_mu_q[s] ? new_bit_q[s] : (stored || new_bit_q[s]);
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < NUM_REC_SLOTS; s++) begin
       logic [ADDR_W-6:0] word_idx;
       logic [       4:0] bit_idx;
-      logic              old_bit;
-      word_idx = flag_addr_q[s][ADDR_W-1:5];
-      bit_idx  = flag_addr_q[s][4:0];
-      old_bit  = untrusted_bits[s][word_idx][bit_idx];
-      if (flag_wr_q[s]) begin
-        if (flag_from_mu_q[s]) begin
+      word_idx = write_addr_q[s][ADDR_W-1:5];
+      bit_idx  = write_addr_q[s][4:0];
+      if (write_q[s]) begin
+        if (from_mu_q[s]) begin
           if (bit_idx == '0) begin
-            untrusted_bits[s][word_idx] <= {31'b0, mu_flag_q};
-            untrusted_par[s][word_idx]  <= mu_flag_q;
+            untrusted_bits[s][word_idx] <= {31'b0, new_bit_q[s]};
+            untrusted_par[s][word_idx]  <= new_bit_q[s];
           end else begin
-            untrusted_bits[s][word_idx][bit_idx] <= mu_flag_q;
-            untrusted_par[s][word_idx] <= untrusted_par[s][word_idx] ^ old_bit ^ mu_flag_q;
+            untrusted_bits[s][word_idx][bit_idx] <= new_bit_q[s];
+            untrusted_par[s][word_idx] <= untrusted_par[s][word_idx] ^ old_bit_q[s] ^ new_bit_q[s];
           end
-        end else if (ag_flag_q && !old_bit) begin
+        end else if (new_bit_q[s]) begin
           untrusted_bits[s][word_idx][bit_idx] <= 1'b1;
-          untrusted_par[s][word_idx]           <= !untrusted_par[s][word_idx];
+          untrusted_par[s][word_idx] <= untrusted_par[s][word_idx] ^ !old_bit_q[s];
         end
       end
     end
