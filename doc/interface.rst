@@ -789,7 +789,7 @@ register of each map
 block counters (EM counters 0 to 20)            one count                          until cleared
 formatter progress counters                     a nibble dropped early by a        while a slot is in
                                                 false ``EV_TIMEOUT``               FILL or CORRECT
-untrusted bitmap write register                 one bunch's untrusted bit          1 cycle per write
+untrusted bitmap write registers                one bunch's untrusted bit          2 cycles per write
 skip counter in the cycle after it changes      one skip count                     1 cycle per change
 recovery line edge detector                     one fault counted twice            while a fault is
                                                                                    held
