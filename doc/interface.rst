@@ -531,7 +531,7 @@ a free slot, by a processing fault or by a cut record. It is copied into the hea
 claims a slot and then cleared, saturates at 2^32 - 1, and is cleared by hardware and soft reset. When
 a nibble that holds a slot is dropped or its record is cut, the skip count of its header comes back
 into the counter with one more for the nibble itself, because the sink never sees that header. A
-nibble lost less than five cycles before a claim can be counted in the following record.
+nibble lost less than eight cycles before a claim can be counted in the following record.
 Nibbles abandoned by run disable, nibble start or soft reset are not counted. Their numbers are simply
 missing.
 
@@ -790,7 +790,8 @@ block counters (EM counters 0 to 20)            one count                       
 formatter progress counters                     a nibble dropped early by a        while a slot is in
                                                 false ``EV_TIMEOUT``               FILL or CORRECT
 untrusted bitmap write registers                one bunch's untrusted bit          2 cycles per write
-skip counter in the cycle after it changes      one skip count                     1 cycle per change
+skip counter operand register, and the count    one skip count                     1 cycle per change
+in the cycle after it changes
 recovery line edge detector                     one fault counted twice            while a fault is
                                                                                    held
 =============================================== ================================== ==================

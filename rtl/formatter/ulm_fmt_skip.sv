@@ -78,9 +78,13 @@ module ulm_fmt_skip #(
     end
   end
 
+  // The chosen loss is registered before the add, to keep the vote and the select off the adder.
   logic              serving;
   logic [SKIP_W-1:0] operand;
   logic              operand_err;
+  logic              serving_q;
+  logic [SKIP_W-1:0] operand_q;
+  logic              operand_err_q;
 
   always_comb begin
     serving     = serve != '0;
@@ -91,6 +95,18 @@ module ulm_fmt_skip #(
         operand     = value[i];
         operand_err = ^{value[i], value_par[i]};
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      serving_q     <= 1'b0;
+      operand_q     <= '0;
+      operand_err_q <= 1'b0;
+    end else begin
+      serving_q     <= serving;
+      operand_q     <= operand;
+      operand_err_q <= operand_err;
     end
   end
 
@@ -108,7 +124,7 @@ module ulm_fmt_skip #(
   assign err_now = changed_q ? err_q : (par_q ^ (^count));
 
   always_comb begin
-    sum = (claim ? SUM_W'(0) : SUM_W'(count)) + SUM_W'(operand) + SUM_W'(serving);
+    sum = (claim ? SUM_W'(0) : SUM_W'(count)) + SUM_W'(operand_q) + SUM_W'(serving_q);
     count_next = sum[SKIP_W] ? '1 : sum[SKIP_W-1:0];
   end
 
@@ -121,8 +137,8 @@ module ulm_fmt_skip #(
     end else begin
       count     <= count_next;
       par_q     <= parity;
-      changed_q <= claim || serving;
-      err_q     <= (claim ? 1'b0 : err_now) ^ (serving && operand_err);
+      changed_q <= claim || serving_q;
+      err_q     <= (claim ? 1'b0 : err_now) ^ (serving_q && operand_err_q);
     end
   end
 
