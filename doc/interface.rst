@@ -787,6 +787,7 @@ error manager's map output register             one map word of the record      
 error manager's event stage and decode          one map field or one block count   1 cycle per event
 register of each map
 block counters (EM counters 0 to 20)            one count                          until cleared
+error map word in the cycle after an update     one map word                       1 cycle per event
 formatter progress counters                     a nibble dropped early by a        while a slot is in
                                                 false ``EV_TIMEOUT``               FILL or CORRECT
 untrusted bitmap write registers                one bunch's untrusted bit          2 cycles per write

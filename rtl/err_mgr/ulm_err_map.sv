@@ -222,26 +222,35 @@ module ulm_err_map
   end
 
   // WORD PARITY
-  // The map is rewritten in every cycle, so each word carries its parity error forward: the new
-  // parity bit is that of the new word, flipped when the old word failed its check. Only a
-  // cleared or newly opened map starts afresh.
+  // A word can change only in a cycle with a registered event, a flush or a hand-over. The parity
+  // bit of a changed word is formed in the next cycle from the stored word, with the error it
+  // carried, so no parity tree follows the map update. An error survives every update until the
+  // map is cleared or opened.
   logic [MAP_WORDS-1:0] map_par;
+  logic [MAP_WORDS-1:0] carried_err;
   logic [MAP_WORDS-1:0] word_err;
+  logic [MAP_WORDS-1:0] word_par;
+  logic                 changed_q;
   logic                 fresh;
 
   assign fresh = flush || found_q.open;
 
   always_comb begin
-    for (int w = 0; w < MAP_WORDS; w++) word_err[w] = map_par[w] ^ (^map_q[32*w+:32]);
+    for (int w = 0; w < MAP_WORDS; w++) begin
+      word_par[w] = changed_q ? ((^map_q[32*w+:32]) ^ carried_err[w]) : map_par[w];
+      word_err[w] = changed_q ? carried_err[w] : (map_par[w] ^ (^map_q[32*w+:32]));
+    end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || take) begin
-      map_par <= '0;
+      map_par     <= '0;
+      carried_err <= '0;
+      changed_q   <= 1'b1;
     end else begin
-      for (int w = 0; w < MAP_WORDS; w++) begin
-        map_par[w] <= (^merged[32*w+:32]) ^ (word_err[w] && !fresh);
-      end
+      map_par     <= word_par;
+      carried_err <= fresh ? '0 : word_err;
+      changed_q   <= (found_q != '0) || flush;
     end
   end
 
