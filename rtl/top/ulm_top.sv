@@ -12,7 +12,7 @@ module ulm_top
     input  logic [NUM_PORTS-1:0][PORT_HIT_W-1:0] port_hits,
     input  logic [NUM_PORTS-1:0][PORT_TAG_W-1:0] port_tag,
     input  logic [NUM_PORTS-1:0]                 port_parity,
-    output logic [31:0]                          m_axis_tdata,
+    output logic [         31:0]                 m_axis_tdata,
     output logic                                 m_axis_tvalid,
     input  logic                                 m_axis_tready,
     output logic                                 m_axis_tlast
@@ -41,6 +41,9 @@ module ulm_top
   ulm_err_if err_ag ();
   ulm_err_if err_fmt ();
   ulm_rcv_if rcv_mu ();
+  ulm_rcv_if rcv_ag ();
+  ulm_rcv_if rcv_fmt ();
+  logic recovery_pending;
   ulm_bist_if #(.NUM_RAMS(NUM_PORTS)) bist_prx ();
   ulm_bist_if #(.NUM_RAMS(NUM_BANKS)) bist_acc ();
   ulm_bist_if #(.NUM_RAMS(NUM_REC_SLOTS)) bist_fmt ();
@@ -130,19 +133,6 @@ module ulm_top
       .rcv  (rcv_mu)
   );
 
-  // The error manager's side of the recovery port is not connected yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic mu_fault_report;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign rcv_mu.reinit   = 1'b0;
-  assign mu_fault_report = ^{rcv_mu.fault, rcv_mu.timeout, rcv_mu.tag};
-  // The fault report waits for its consumer, and the unit is never reinitialized until then.
-  ulm_rcv_if rcv_ag ();
-  logic unused_rcv_ag;
-  assign rcv_ag.reinit = 1'b0;
-  assign unused_rcv_ag = ^{rcv_ag.fault, rcv_ag.timeout, rcv_ag.tag};
-
   ulm_afterglow u_afterglow (
       .clk  (clk),
       .rst_n(rst_n),
@@ -170,6 +160,8 @@ module ulm_top
       .err          (err_fmt),
       .stat         (stat),
       .bist         (bist_fmt),
+      .rcv          (rcv_fmt),
+      .rcv_hold     (recovery_pending),
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
@@ -177,22 +169,26 @@ module ulm_top
   );
 
   ulm_err_mgr u_err_mgr (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .ctx     (ctx_bus),
-      .cfg     (cfg_bus),
-      .err_seq (err_seq),
-      .err_prx (err_prx),
-      .err_acc (err_acc),
-      .err_mu  (err_mu),
-      .err_ag  (err_ag),
-      .err_fmt (err_fmt),
-      .map     (map_bus),
-      .stat    (stat),
-      .bist_prx(bist_prx),
-      .bist_acc(bist_acc),
-      .bist_fmt(bist_fmt),
-      .bist_rf (bist_rf)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctx             (ctx_bus),
+      .cfg             (cfg_bus),
+      .err_seq         (err_seq),
+      .err_prx         (err_prx),
+      .err_acc         (err_acc),
+      .err_mu          (err_mu),
+      .err_ag          (err_ag),
+      .err_fmt         (err_fmt),
+      .rcv_mu          (rcv_mu),
+      .rcv_ag          (rcv_ag),
+      .rcv_fmt         (rcv_fmt),
+      .recovery_pending(recovery_pending),
+      .map             (map_bus),
+      .stat            (stat),
+      .bist_prx        (bist_prx),
+      .bist_acc        (bist_acc),
+      .bist_fmt        (bist_fmt),
+      .bist_rf         (bist_rf)
   );
 
 endmodule

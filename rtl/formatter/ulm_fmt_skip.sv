@@ -1,0 +1,145 @@
+// Skip counter of the record slots, with a parity bit that follows the count.
+module ulm_fmt_skip #(
+    parameter int SLOT_W = 1
+) (
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    clear,          // soft reset
+    input  logic                                    claim,          // a claim takes the count
+    input  logic                                    claim_fail,     // a nibble found no slot
+    input  logic [ulm_pkg::NUM_REC_SLOTS-1:0]       drop,           // held slot dropped at reinit
+    input  logic                                    cut,            // held slot of a cut record
+    input  logic [                SLOT_W-1:0]       cut_slot,
+    input  logic [ulm_pkg::NUM_REC_SLOTS-1:0][31:0] slot_skip,      // skip counts in the headers
+    input  logic [ulm_pkg::NUM_REC_SLOTS-1:0]       slot_skip_par,
+    output logic [                      31:0]       count,
+    output logic                                    parity
+);
+  import ulm_pkg::*;
+
+  localparam int SKIP_W = 32;
+  localparam int SUM_W = SKIP_W + 1;
+  localparam int NUM_LOSSES = NUM_REC_SLOTS + 2;  // failed claim, drops, cut
+
+  // LOST NIBBLES
+  // Each loss is held with the header count it gives back, copied with its parity bit when the loss
+  // happens, before a new claim can overwrite the freed slot's header. The losses are added one per
+  // cycle, so one adder serves them all. A claim before a loss is added leaves it to the following
+  // record.
+  logic [NUM_LOSSES-1:0]             pending;
+  logic [NUM_LOSSES-1:0][SKIP_W-1:0] value;
+  logic [NUM_LOSSES-1:0]             value_par;
+  logic [NUM_LOSSES-1:0]             event_now;
+  logic [NUM_LOSSES-1:0]             serve;
+
+  assign event_now = {cut, drop, claim_fail};
+
+  always_comb begin
+    serve = '0;
+    for (int i = NUM_LOSSES - 1; i >= 0; i--) begin
+      if (pending[i]) serve = NUM_LOSSES'(1) << i;
+    end
+  end
+
+  // The pending flags are triplicated, because a flag set by an upset would add a stale count.
+  logic [NUM_LOSSES-1:0] pending_next;
+  // An outvoted copy is rewritten in the next cycle and needs no count.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                  pending_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pending_next = clear ? '0 : ((pending & ~serve) | event_now);
+
+  ulm_tmr_reg #(
+      .WIDTH(NUM_LOSSES)
+  ) u_pending (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (pending_next),
+      .q       (pending),
+      .mismatch(pending_mismatch)
+  );
+
+  always_ff @(posedge clk) begin
+    if (claim_fail) begin
+      value[0]     <= '0;
+      value_par[0] <= 1'b0;
+    end
+    for (int s = 0; s < NUM_REC_SLOTS; s++) begin
+      if (drop[s]) begin
+        value[1+s]     <= slot_skip[s];
+        value_par[1+s] <= slot_skip_par[s];
+      end
+    end
+    if (cut) begin
+      value[NUM_LOSSES-1]     <= slot_skip[cut_slot];
+      value_par[NUM_LOSSES-1] <= slot_skip_par[cut_slot];
+    end
+  end
+
+  // The chosen loss is registered before the add, to keep the vote and the select off the adder.
+  logic              serving;
+  logic [SKIP_W-1:0] operand;
+  logic              operand_err;
+  logic              serving_q;
+  logic [SKIP_W-1:0] operand_q;
+  logic              operand_err_q;
+
+  always_comb begin
+    serving     = serve != '0;
+    operand     = '0;
+    operand_err = 1'b0;
+    for (int i = 0; i < NUM_LOSSES; i++) begin
+      if (serve[i]) begin
+        operand     = value[i];
+        operand_err = ^{value[i], value_par[i]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      serving_q     <= 1'b0;
+      operand_q     <= '0;
+      operand_err_q <= 1'b0;
+    end else begin
+      serving_q     <= serving;
+      operand_q     <= operand;
+      operand_err_q <= operand_err;
+    end
+  end
+
+  // COUNT
+  // The parity bit of a new count is formed in the cycle after the change, from the count itself and
+  // the error of the operand, so no parity tree follows the adder. An error survives every update.
+  logic [ SUM_W-1:0] sum;
+  logic [SKIP_W-1:0] count_next;
+  logic              par_q;
+  logic              changed_q;
+  logic              err_q;
+  logic              err_now;
+
+  assign parity  = changed_q ? ((^count) ^ err_q) : par_q;
+  assign err_now = changed_q ? err_q : (par_q ^ (^count));
+
+  always_comb begin
+    sum = (claim ? SUM_W'(0) : SUM_W'(count)) + SUM_W'(operand_q) + SUM_W'(serving_q);
+    count_next = sum[SKIP_W] ? '1 : sum[SKIP_W-1:0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      count     <= '0;
+      par_q     <= 1'b0;
+      changed_q <= 1'b0;
+      err_q     <= 1'b0;
+    end else begin
+      count     <= count_next;
+      par_q     <= parity;
+      changed_q <= claim || serving_q;
+      err_q     <= (claim ? 1'b0 : err_now) ^ (serving_q && operand_err_q);
+    end
+  end
+
+endmodule
