@@ -34,8 +34,11 @@ class ulm_env;
   int unsigned orbit_in_nibble;
   longint nibble_number = -1;
   ulm_nibble current;
+  ulm_nibble last_finished;
   int unsigned skip_count;
   longint refill_done[TB_PORTS];
+  bit adopt_next_bcr;  // the next BCR follows an anomaly and is adopted wherever it falls
+  int jump_to = -1;  // bunch of the next crossing after an adopted BCR
   bit selftest_running;
 
   // Cycle at which each nibble ended
@@ -104,6 +107,9 @@ class ulm_env;
     scoreboard.claims = 0;
     scoreboard.released = 0;
     scoreboard.last_number = -1;
+    scoreboard.reset_accounting();
+    adopt_next_bcr = 0;
+    jump_to = -1;
     cmd_bit = 0;
     model.reset_state();
     model.reset_front_end();
@@ -174,6 +180,10 @@ class ulm_env;
     end
 
     next_bunch = (bunch + 1 >= ((dut_orbit_len < TB_NUM_SLOTS) ? dut_orbit_len : TB_NUM_SLOTS)) ? 0 : bunch + 1;
+    if (jump_to >= 0) begin
+      next_bunch = jump_to;
+      jump_to = -1;
+    end
   endfunction
 
   // ORBIT START
@@ -196,6 +206,7 @@ class ulm_env;
     if (pending_soft_reset) soft_reset();
     if (run && !run_enable) begin
       run = 0;
+      if (current != null) scoreboard.note_fate(current.number, FATE_ABANDON);
       current = null;
     end else if (!run && run_enable) begin
       run = 1;
@@ -209,6 +220,7 @@ class ulm_env;
   endfunction
 
   function void open_nibble();
+    if (current != null) scoreboard.note_fate(current.number, FATE_ABANDON);
     nibble_number++;
     orbit_in_nibble = 0;
     current = new(int'(nibble_number), orbit, dut_orbit_len, dut_nibble_size);
@@ -220,6 +232,7 @@ class ulm_env;
   function void soft_reset();
     model.reset_state();
     skip_count = 0;
+    scoreboard.clear_skips();
     scoreboard.forget_all();
     if (scoreboard.claims > scoreboard.released) scoreboard.claims = scoreboard.released;
   endfunction
@@ -227,7 +240,7 @@ class ulm_env;
   // The nibble is complete: its readout starts now
   function void finish_nibble();
     ulm_expected_record rec;
-    if (current.crossings != current.orbit_len << current.nibble_size) begin
+    if (current.crossings != current.orbit_len << current.nibble_size && !current.short_orbit) begin
       errors++;
       $error("model: nibble %0d counted %0d crossings", current.number, current.crossings);
     end
@@ -236,12 +249,14 @@ class ulm_env;
     nibbles_finished++;
     if (scoreboard.busy_slots() >= 2) begin
       current.dropped = 1;
+      scoreboard.note_fate(current.number, FATE_DROP);
       nibbles_dropped++;
       if (skip_count != 32'hFFFF_FFFF) skip_count++;
       coverage.sample_record(3, sink.stall_permille, dut_nibble_size, cfg.afterglow_k);
     end else begin
       coverage.sample_record(scoreboard.busy_slots(), sink.stall_permille, dut_nibble_size, cfg.afterglow_k);
       scoreboard.claims++;
+      scoreboard.note_fate(current.number, FATE_RECORD);
       current.skip_count = skip_count;
       skip_count = 0;
     end
@@ -250,6 +265,54 @@ class ulm_env;
       scoreboard.add(rec);
       records_expected++;
     end
+    last_finished = current;
+    current = null;
+  endfunction
+
+  // FAULTS REPORTED BY A DIRECTED TEST
+  // The nibble in processing is dropped and counted in the next claim's skip count. A fault of the
+  // mu unit during the readout also cancels that readout's stray update.
+  function void processing_drop(ulm_nibble nib, bit mu_fault);
+    if (!scoreboard.expected.exists(nib.number)) begin
+      errors++;
+      $error("model: nibble %0d has no record to drop", nib.number);
+      return;
+    end
+    scoreboard.expected.delete(nib.number);
+    scoreboard.released++;
+    scoreboard.note_fate(nib.number, FATE_DROP);
+    nib.dropped = 1;
+    records_expected--;
+    nibbles_dropped++;
+    if (skip_count != 32'hFFFF_FFFF) skip_count++;
+    if (mu_fault) model.undo_stray_update(nib);
+  endfunction
+
+  // The record being sent ends early; the nibble counts as dropped
+  function void sender_fault(ulm_nibble nib);
+    if (!scoreboard.expected.exists(nib.number)) begin
+      errors++;
+      $error("model: nibble %0d has no record being sent", nib.number);
+      return;
+    end
+    nib.ends_early = 1;
+    scoreboard.expected[nib.number].ends_early = 1;
+    scoreboard.note_fate(nib.number, FATE_DROP);
+    nibbles_dropped++;
+    if (skip_count != 32'hFFFF_FFFF) skip_count++;
+  endfunction
+
+  // Predict the record of the last finished nibble again after a test reported a fault in it
+  function void repredict(ulm_nibble nib);
+    ulm_expected_record rec;
+    if (nib != last_finished || nib.dropped) begin
+      errors++;
+      $error("model: nibble %0d can no longer be predicted again", nib.number);
+      return;
+    end
+    model.undo_stray_update(nib);
+    rec = model.finish_nibble(nib);
+    scoreboard.add(rec);
   endfunction
 
   // FRAME EFFECTS
@@ -258,6 +321,7 @@ class ulm_env;
     case (frame.kind)
       FRAME_FAST: begin
         case (frame.opcode)
+          OPC_BCR: if (adopt_next_bcr) adopt_bcr();
           OPC_ECR: pending_ecr = 1;
           OPC_SOFT_RESET: pending_soft_reset = 1;
           OPC_NIBBLE_START: pending_nibble_start = 1;
@@ -268,6 +332,21 @@ class ulm_env;
       FRAME_READ: rdbk.expect_read(frame);
       default: ;
     endcase
+  endfunction
+
+  // An adopted BCR in this crossing sets the next bunch to the offset; a move is a jump
+  function void adopt_bcr();
+    int unsigned length = (dut_orbit_len < TB_NUM_SLOTS) ? dut_orbit_len : TB_NUM_SLOTS;
+    int unsigned target = cfg.bc_offset % length;
+    adopt_next_bcr = 0;
+    if ((bunch + 1) % length == target) return;
+    jump_to = int'(target);
+    if (run && current != null) begin
+      if (!current.nib_bad && !current.strobe_flag) current.jump_pos = {20'(orbit_in_nibble), 12'(bunch)};
+      current.nib_bad = 1;
+      current.bcr_flags[0] = 1;
+      current.short_orbit = 1;
+    end
   endfunction
 
   function bit idle();

@@ -24,6 +24,7 @@ package ulm_env_pkg;
   localparam int ZC_POISON = 8191;
   localparam int HS_MAX = (1 << 17) - 1;
   localparam int MU_SAT = 16'hFFFF;
+  localparam bit [31:0] INT_POISON = 32'hFFFF_FFFF;
 
   // RECORD LAYOUT
   localparam int REC_FORMAT_TAG = 8'hA7;
@@ -54,6 +55,14 @@ package ulm_env_pkg;
   `include "ulm_env_regs.svh"
 
   typedef bit [31:0] word_q_t[$];
+
+  // What became of a nibble that was started in a run
+  typedef enum int {
+    FATE_RECORD,
+    FATE_DROP,  // counted in the skip count: no free slot, processing fault or sender fault
+    FATE_ABANDON,  // run stop, nibble start or soft reset
+    FATE_CLEARED  // dropped, but a soft reset cleared the skip count since
+  } nibble_fate_e;
 
   `include "ulm_crc32.svh"
   `include "ulm_cfg.svh"

@@ -50,6 +50,10 @@
   localparam int EV_EXCLUDED = 12;
   localparam int EV_SATURATED = 13;
   localparam int EV_COEF_LOAD = 16;
+  localparam int EV_TIMEOUT = 18;
+  localparam int EV_ILLEGAL = 19;
+  localparam int EV_PARITY = 20;
+  localparam int EM_CODES_USED = 21;  // EM counter indices from here to 63 read 0
 
   // STATUS BITS
   localparam int ST_IDLE = 0;

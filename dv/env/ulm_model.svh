@@ -159,6 +159,8 @@ class ulm_model;
     longint mu_sum[TB_GROUPS];
     longint hit_sum[TB_GROUPS];
 
+    nib.stray_mask_before = stray_mask;
+    foreach (stray_count[g]) nib.stray_count_before[g] = stray_count[g];
     raw = new[length];
     untrusted = new[length];
     saturated_count = 0;
@@ -215,13 +217,14 @@ class ulm_model;
     end
 
     for (int g = 0; g < TB_GROUPS; g++) begin
-      mu_integral[g] = 32'(mu_sum[g]);
+      mu_integral[g] = nib.mu_poison[g] ? INT_POISON : 32'(mu_sum[g]);
       hit_integral[g] = 32'(hit_sum[g]);
     end
 
     // Stray update
     for (int g = 0; g < TB_GROUPS; g++) begin
-      clean[g] = cfg.group_enable[g] && !nib.port_flags[g/4] && !port_excluded[g/4] && !nib.nib_bad;
+      clean[g] = cfg.group_enable[g] && !nib.port_flags[g/4] && !port_excluded[g/4] && !nib.nib_bad &&
+                 !nib.mu_poison[g];
       if (clean[g]) clean_count++;
     end
     if (clean_count >= ((cfg.stray_min_clean > 1) ? cfg.stray_min_clean : 1)) begin
@@ -307,44 +310,62 @@ class ulm_model;
     rec.words.push_back(nib.skip_count);
     rec.words.push_back(32'(pedestal));
     for (int i = 0; i < REC_HEADER_WORDS; i++) rec.care.push_back('1);
+    if (nib.ag_parity || nib.gain_group >= 0) rec.care[6] = '0;
     predict_map(nib, rec);
+    if (nib.header_word >= 0) rec.care[nib.header_word] = '0;
 
     for (int b = 0; b < int'(length); b++) begin
+      bit [31:0] care = '1;
+      if (nib.ag_parity || nib.gain_group >= 0) care[31:16] = '0;
+      if (nib.gain_group >= 0 && b >= nib.gain_bunch - nib.gain_window) care[15:0] = '0;
       rec.words.push_back({16'(corrected[b]), 16'(raw[b])});
-      rec.care.push_back('1);
+      rec.care.push_back(care);
     end
     for (int w = 0; w < int'((length + 31) / 32); w++) begin
       bit [31:0] flags = '0;
-      for (int i = 0; i < 32; i++) if (32 * w + i < int'(length)) flags[i] = untrusted[32*w+i];
+      bit [31:0] care = '1;
+      for (int i = 0; i < 32; i++) begin
+        int b = 32 * w + i;
+        if (b >= int'(length)) continue;
+        flags[i] = untrusted[b];
+        if (nib.gain_group >= 0 && valid_mask[nib.gain_group]) begin
+          // The struck gain marks every later bunch of a valid group; the edge of the window is open
+          if (b >= nib.gain_bunch + nib.gain_window) flags[i] = 1;
+          else if (b >= nib.gain_bunch - nib.gain_window) care[i] = 0;
+        end
+      end
       rec.words.push_back(flags);
-      rec.care.push_back('1);
+      rec.care.push_back(care);
     end
     for (int g = 0; g < TB_GROUPS; g++) begin
-      rec.words.push_back(mu_integral[g]);
-      rec.words.push_back(hit_integral[g]);
-      rec.care.push_back(nib.counts_unknown ? '0 : '1);
+      rec.words.push_back(nib.integral_word == 2 * g ? INT_POISON : mu_integral[g]);
+      rec.words.push_back(nib.integral_word == 2 * g + 1 ? INT_POISON : hit_integral[g]);
+      rec.care.push_back(nib.counts_unknown || nib.gain_group == g ? '0 : '1);
       rec.care.push_back(nib.counts_unknown ? '0 : '1);
     end
     rec.words.push_back('0);
-    rec.words.push_back('0);
+    rec.words.push_back({1'b0, nib.header_word >= 0, nib.integral_word >= 0, 29'b0});
     rec.care.push_back('1);
     rec.care.push_back('1);
     crc = ulm_crc32::of_words(rec.words, rec.words.size());
     rec.words.push_back(crc);
-    rec.care.push_back(nib.map_predicted() && !nib.counts_unknown ? 32'hFFFF_FFFF : 32'h0);
+    rec.care.push_back(rec.all_cared() && !nib.counts_unknown ? 32'hFFFF_FFFF : 32'h0);
+    rec.ends_early = nib.ends_early;
     return rec;
   endfunction
 
   function void predict_map(ulm_nibble nib, ulm_expected_record rec);
     bit [31:0] map[REC_MAP_WORDS];
     foreach (map[i]) map[i] = '0;
-    map[0] = {nib.port_errors, nib.port_tag_errors, nib.bcr_flags, nib.strobe_flag, nib.nib_bad, 2'b0,
-              8'(nib.bcr_count)};
+    map[0] = {nib.port_errors, nib.port_tag_errors, nib.bcr_flags, nib.strobe_flag, nib.nib_bad,
+              nib.timeout_flag, nib.parity_flag, 8'(nib.bcr_count)};
+    map[1] = nib.jump_pos;
     map[2] = {16'(nib.hist_dbe), 16'(nib.hist_sbe)};
     map[3] = nib.hist_first;
     map[4] = {16'(saturated_count > 16'hFFFF ? 16'hFFFF : saturated_count),
               16'(excluded_count > 16'hFFFF ? 16'hFFFF : excluded_count)};
     map[5] = excluded_first;
+    map[7] = {19'b0, nib.ag_parity, 12'b0};
     for (int i = 0; i < REC_MAP_WORDS; i++) begin
       rec.words.push_back(map[i]);
       rec.care[REC_MAP_FIRST+i] = nib.map_care[i];
@@ -356,6 +377,12 @@ class ulm_model;
     if (nib.dropped) return null;
     correct(nib.orbit_len, cfg.afterglow_k);
     return build_record(nib);
+  endfunction
+
+  // Put back the stray state from before this nibble's update, so its readout can be predicted again
+  function void undo_stray_update(ulm_nibble nib);
+    stray_mask = nib.stray_mask_before;
+    foreach (stray_count[g]) stray_count[g] = nib.stray_count_before[g];
   endfunction
 
   static function int unsigned record_length(int unsigned length);

@@ -61,6 +61,59 @@ class ulm_model_selftest;
       $error("pedestal %0d, expected 136", model.pedestal);
     end
 
+    errors += scoreboard_checks();
+    return errors;
+  endfunction
+
+  // A record cut short by a sender fault, and the skip-count accounting between records
+  static function int unsigned scoreboard_checks();
+    int unsigned errors = 0;
+    ulm_scoreboard board = new();
+    ulm_expected_record rec;
+    word_q_t words;
+
+    rec = new();
+    rec.number = 1;
+    rec.ends_early = 1;
+    for (int i = 0; i < 40; i++) begin
+      rec.words.push_back(32'(i * 7919) ^ 32'h5A5A_0000);
+      rec.care.push_back('1);
+    end
+    rec.words[1] = 1;
+    board.add(rec);
+    for (int i = 0; i < 20; i++) words.push_back(rec.words[i]);
+    words[19] = ~words[19];  // the word in flight at the fault is not compared
+    words.push_back(ulm_crc32::of_words(words, words.size()));
+    board.note_fate(0, FATE_ABANDON);
+    board.note_fate(1, FATE_DROP);
+    board.check(words);
+    if (board.errors != 0 || board.ended_early != 1) begin
+      errors++;
+      $error("selftest: a short record with a good CRC gave %0d errors, %0d ended early", board.errors,
+             board.ended_early);
+    end
+
+    // Record 2 must carry skip count 1 for nibble 1
+    rec = new();
+    rec.number = 2;
+    for (int i = 0; i < 8; i++) begin
+      rec.words.push_back(i == 1 ? 32'd2 : (i == 5 ? 32'd1 : 32'(i)));
+      rec.care.push_back('1);
+    end
+    board.add(rec);
+    words.delete();
+    foreach (rec.words[i]) words.push_back(rec.words[i]);
+    words.push_back(ulm_crc32::of_words(words, words.size()));
+    rec.words.push_back(words[words.size()-1]);
+    rec.care.push_back('1);
+    board.note_fate(2, FATE_RECORD);
+    board.check(words);
+    if (board.errors != 0 || board.matched != 1) begin
+      errors++;
+      $error("selftest: the record after a sender fault gave %0d errors, %0d matched", board.errors,
+             board.matched);
+    end
+
     return errors;
   endfunction
 

@@ -23,6 +23,23 @@ class ulm_nibble;
   bit dropped;
   int unsigned skip_count;
 
+  // FAULTS A DIRECTED TEST REPORTS
+  bit timeout_flag;  // map word 7 bit 9, seen only where the nibble still has a record
+  bit parity_flag;  // map word 7 bit 8
+  bit ag_parity;  // map word 14 bit 12: corrected values and the pedestal are not compared
+  bit [31:0] mu_poison;  // mu integral of the group failed parity
+  int gain_group = -1;  // gain working copy failed parity
+  int gain_bunch;  // first bunch that reads the struck gain
+  int gain_window;  // bunches either side whose marking is left open
+  int header_word = -1;  // slot header word that failed parity while sending
+  int integral_word = -1;  // slot integral word, 0 to 63, that failed parity while sending
+  bit ends_early;  // the sender ends the record early
+  bit readout_cut;  // words withheld from the mu unit on purpose
+  bit short_orbit;  // a jump cut the last orbit short
+  bit [31:0] jump_pos;
+  bit [31:0] stray_mask_before;  // stray state before this nibble's update
+  int unsigned stray_count_before[TB_GROUPS];
+
   int unsigned zc[];  // index bunch * TB_GROUPS + group
   int unsigned hs[];
   bit [1:0] status[];  // index bunch * TB_PORTS + port

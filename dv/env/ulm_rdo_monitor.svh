@@ -77,7 +77,7 @@ class ulm_rdo_monitor;
       $error("readout done with no readout active");
       return;
     end
-    if (seen_count != active.orbit_len * TB_PORTS) begin
+    if (seen_count != active.orbit_len * TB_PORTS && !active.readout_cut) begin
       mismatches++;
       $error("readout of nibble %0d delivered %0d words, expected %0d", active.number, seen_count,
              active.orbit_len * TB_PORTS);

@@ -8,6 +8,9 @@ class ulm_scoreboard;
   longint last_number = -1;
   int unsigned claims;  // slots claimed since the last hardware reset
   int unsigned released;  // records completed since then
+  int unsigned ended_early;  // records cut short by a sender fault, as expected
+  longint last_full = -1;  // last record checked in full
+  nibble_fate_e fate[int unsigned];
 
   function void add(ulm_expected_record rec);
     expected[rec.number] = rec;
@@ -23,41 +26,115 @@ class ulm_scoreboard;
     bit [31:0] crc;
     received++;
     released++;
-    if (words.size() < REC_HEADER_WORDS + 4) begin
-      errors++;
-      $error("record of %0d words is too short", words.size());
-      return;
-    end
+    if (words.size() < 3) begin
+      if (!early_expected(number)) begin
+        errors++;
+        $error("record of %0d words is too short to name its nibble", words.size());
+        return;
+      end
+    end else number = words[1];
     crc = ulm_crc32::of_words(words, words.size() - 1);
     if (crc != words[words.size()-1]) begin
       errors++;
-      $error("record %0d: CRC %08h, computed over its words %08h", words[1], words[words.size()-1], crc);
+      $error("record %0d: CRC %08h, computed over its words %08h", number, words[words.size()-1], crc);
     end
-    number = words[1];
     if (last_number >= 0 && longint'(number) <= last_number) begin
       errors++;
       $error("record %0d arrived after record %0d", number, last_number);
     end
     last_number = number;
     // A record is found by its nibble number, or failing that by its first orbit
-    if (!expected.exists(number) || expected[number].words[2] != words[2]) begin
+    if (!expected.exists(number) || (words.size() > 2 && expected[number].words[2] != words[2])) begin
       int unsigned other;
       bit found = 0;
       foreach (expected[key]) begin
-        if (!found && expected[key].words[2] == words[2]) begin
+        if (!found && words.size() > 2 && expected[key].words[2] == words[2]) begin
           other = key;
           found = 1;
         end
       end
       errors++;
-      $error("record %0d (first orbit %0d) does not match the number of an expected record", number, words[2]);
+      if (fate.exists(number) && fate[number] == FATE_DROP) begin
+        $error("record %0d arrived, but its nibble should have been dropped", number);
+      end else begin
+        $error("record %0d (first orbit %0d) does not match the number of an expected record", number,
+               words.size() > 2 ? words[2] : 0);
+      end
       if (!found) return;
       $display("comparing it with expected record %0d, which has the same first orbit", other);
       number = other;
     end
     rec = expected[number];
     expected.delete(number);
+    if (rec.ends_early) begin
+      check_early_end(words, rec);
+      return;
+    end
+    account(number, rec.care[5] == '1 ? words[5] : rec.words[5]);
     if (compare(words, rec)) matched++;
+  endfunction
+
+  // SENDER FAULT
+  // The record stops early with one CRC word over what was sent, so it is shorter than a full one.
+  // Every word before the last data word must match, because the fault ends the record at once.
+  function void check_early_end(word_q_t words, ulm_expected_record rec);
+    int unsigned bad = 0;
+    if (words.size() >= rec.length()) begin
+      errors++;
+      $error("record %0d should have ended early after the sender fault, but has %0d words", rec.number,
+             words.size());
+      return;
+    end
+    for (int i = 0; i + 2 < int'(words.size()); i++) begin
+      if (((words[i] ^ rec.words[i]) & rec.care[i]) != 0) begin
+        bad++;
+        if (bad <= 8) begin
+          $error("record %0d, ended early, word %0d (%s): %08h, expected %08h", rec.number, i,
+                 word_name(i, rec.words[3][12:0]), words[i], rec.words[i]);
+        end
+      end
+    end
+    if (bad != 0) errors++;
+    else ended_early++;
+    $display("record %0d ended early after %0d of %0d words, as the sender fault requires", rec.number,
+             words.size(), rec.length());
+  endfunction
+
+  function bit early_expected(output int unsigned number);
+    foreach (expected[key]) begin
+      if (expected[key].ends_early) begin
+        number = key;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // NIBBLE ACCOUNTING
+  // Between two full records every nibble number was dropped and counted, or abandoned.
+  function void note_fate(int unsigned number, nibble_fate_e value);
+    fate[number] = value;
+  endfunction
+
+  // A soft reset clears the skip count, so drops before it are no longer counted
+  function void clear_skips();
+    foreach (fate[number]) if (longint'(number) > last_full && fate[number] == FATE_DROP) fate[number] = FATE_CLEARED;
+  endfunction
+
+  function void account(int unsigned number, bit [31:0] skip);
+    int unsigned drops = 0;
+    for (longint k = last_full + 1; k < longint'(number); k++) begin
+      if (!fate.exists(int'(k))) begin
+        errors++;
+        $error("nibble %0d has no record before record %0d and was neither dropped nor abandoned", k, number);
+      end else if (fate[int'(k)] == FATE_DROP) drops++;
+    end
+    if (drops != skip) begin
+      errors++;
+      $error("record %0d has skip count %0d, but %0d nibbles were dropped since the previous record", number,
+             skip, drops);
+    end
+    last_full = number;
   endfunction
 
   function bit compare(word_q_t words, ulm_expected_record rec);
@@ -112,6 +189,11 @@ class ulm_scoreboard;
       end
     end
     return count;
+  endfunction
+
+  function void reset_accounting();
+    fate.delete();
+    last_full = -1;
   endfunction
 
   function void forget_all();

@@ -671,8 +671,12 @@
       "delay_line_bit_flip": delay_line_bit_flip();
       "delay_change_refused_in_run": delay_change_refused_in_run();
       default: begin
-        test_errors++;
-        $error("unknown test %s", name);
+        bit found;
+        run_fault_test(name, found);
+        if (!found) begin
+          test_errors++;
+          $error("unknown test %s", name);
+        end
       end
     endcase
   endtask

@@ -22,4 +22,33 @@
 // A delay line is one fakeram7_64x256 in every build.
 `define ULM_LINE_CORE(line) line.g_macro.g_row[0].g_col[0].g_k3.u_macro.u_core
 
+// PROCESSING UNITS, whose bound checkers are paused while a struck nibble is dropped
+`define ULM_MU_UNIT tb_top.dut.u_mu
+`define ULM_AG_UNIT tb_top.dut.u_afterglow
+`define ULM_FMT_UNIT tb_top.dut.u_formatter
+
+// UNIT BOUNDARIES HELD BY THE STALL TESTS
+`define ULM_RDO_VALID tb_top.dut.rdo.valid
+`define ULM_SLOT_AG_RVALID tb_top.dut.slot_ag.rvalid
+`define ULM_JOB_DONE tb_top.dut.job.done
+
+// PROCESSING STATE REGISTERS
+// One flipped bit of each must give an encoding that its unit finds unreachable.
+`define ULM_MU_STATE tb_top.dut.u_mu.state
+`define ULM_AG_STATE tb_top.dut.u_afterglow.state_q
+`define ULM_SLOT_STATE(slot) tb_top.dut.u_formatter.slot_state[slot]
+`define ULM_SENDER_STATE tb_top.dut.u_formatter.u_sender.section
+`define ULM_SENDER_COUNTER tb_top.dut.u_formatter.u_sender.idx
+
+// WORKING STATE WITH PARITY
+// A slot integral is word 2g (mu) or 2g + 1 (hit) of group g, as in the record.
+`define ULM_MU_INTEGRAL(group) tb_top.dut.u_mu.u_integ.mu_low[group]
+`define ULM_MU_GAIN(group) tb_top.dut.u_mu.gains[group]
+`define ULM_AG_HISTORY(index) tb_top.dut.u_afterglow.u_datapath.hist_q[index]
+`define ULM_SLOT_SKIP(slot) tb_top.dut.u_formatter.slot_skip[slot]
+`define ULM_SLOT_INTEGRAL(slot, word) tb_top.dut.u_formatter.slot_integral[slot][word]
+
+// One bit flipped in place
+`define ULM_FLIP(target, bit_index) target[bit_index] = ~target[bit_index]
+
 `endif

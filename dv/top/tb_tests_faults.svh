@@ -1,0 +1,429 @@
+  // FAULT HANDLING TESTS
+
+  typedef enum int {
+    FLIP_MU_STATE,
+    FLIP_AG_STATE,
+    FLIP_SLOT_STATE,
+    FLIP_SENDER_STATE,
+    FLIP_SENDER_COUNTER,
+    FLIP_MU_INTEGRAL,
+    FLIP_MU_GAIN,
+    FLIP_AG_HISTORY,
+    FLIP_SLOT_SKIP,
+    FLIP_SLOT_INTEGRAL
+  } flip_target_e;
+
+  localparam int STRUCK_READOUT_BUNCH = 40;
+  localparam int CORRECTION_DELAY = 500;  // cycles after the job start, with the slot in CORRECT
+
+  // One bit of a processing register, flipped between two clock edges
+  task automatic flip_register(flip_target_e target, int unsigned index, int unsigned bit_index);
+    if (!faults_compiled()) begin
+      test_errors++;
+      $error("fault injection is not compiled in this build");
+      return;
+    end
+    @(negedge clk);
+`ifndef ULM_TB_NO_FAULTS
+    case (target)
+      FLIP_MU_STATE: `ULM_FLIP(`ULM_MU_STATE, bit_index);
+      FLIP_AG_STATE: `ULM_FLIP(`ULM_AG_STATE, bit_index);
+      FLIP_SLOT_STATE: begin
+        if (index == 0) `ULM_FLIP(`ULM_SLOT_STATE(0), bit_index);
+        else `ULM_FLIP(`ULM_SLOT_STATE(1), bit_index);
+      end
+      FLIP_SENDER_STATE: `ULM_FLIP(`ULM_SENDER_STATE, bit_index);
+      FLIP_SENDER_COUNTER: `ULM_FLIP(`ULM_SENDER_COUNTER, bit_index);
+      FLIP_MU_INTEGRAL: `ULM_FLIP(`ULM_MU_INTEGRAL(index), bit_index);
+      FLIP_MU_GAIN: `ULM_FLIP(`ULM_MU_GAIN(index), bit_index);
+      FLIP_AG_HISTORY: `ULM_FLIP(`ULM_AG_HISTORY(index), bit_index);
+      FLIP_SLOT_SKIP: begin
+        if (index == 0) `ULM_FLIP(`ULM_SLOT_SKIP(0), bit_index);
+        else `ULM_FLIP(`ULM_SLOT_SKIP(1), bit_index);
+      end
+      default: begin
+        if (index / 64 == 0) `ULM_FLIP(`ULM_SLOT_INTEGRAL(0, index % 64), bit_index);
+        else `ULM_FLIP(`ULM_SLOT_INTEGRAL(1, index % 64), bit_index);
+      end
+    endcase
+`endif
+    flips_done++;
+    $display("cycle %0d crossing %0d: flipped bit %0d of %s[%0d]", cycles, env.crossing, bit_index, target.name(),
+             index);
+  endtask
+
+  // The bound checkers of the processing path assert progress that a struck unit cannot make, so
+  // they pause from the strike until the units are reinitialized at the next nibble boundary.
+  bit checkers_paused;
+
+  task automatic pause_processing_checkers();
+    $assertoff(0, `ULM_MU_UNIT, `ULM_AG_UNIT, `ULM_FMT_UNIT);
+    checkers_paused = 1;
+    $display("crossing %0d: processing checkers paused", env.crossing);
+  endtask
+
+  task automatic resume_processing_checkers();
+    if (!checkers_paused) return;
+    $asserton(0, `ULM_MU_UNIT, `ULM_AG_UNIT, `ULM_FMT_UNIT);
+    checkers_paused = 0;
+    $display("crossing %0d: processing checkers on again", env.crossing);
+  endtask
+
+  // COMMON STEPS
+  // Two nibbles, then the readout of nibble 1 starts and its processing can be struck
+  task automatic fault_run_start();
+    hardware_reset();
+    configure();
+    start_run();
+    wait_nibbles(2);
+  endtask
+
+  // Nibble 2 claims a slot with the skip count and must be exact, then the run stops
+  task automatic fault_run_end(int unsigned records);
+    wait_nibbles(1);
+    crossings(2);
+    resume_processing_checkers();
+    stop_run();
+    drain();
+    check_matched(records);
+  endtask
+
+  task automatic wait_readout_bunch(int unsigned bunch);
+    do @(posedge clk); while (!(dut.rdo.valid === 1'b1 && dut.rdo.bunch == bunch));
+  endtask
+
+  task automatic wait_job_start(output int unsigned slot);
+    do @(posedge clk); while (dut.job.start !== 1'b1);
+    slot = dut.job.slot;
+  endtask
+
+  // Wait for an orbit of the current nibble, telling whether the held correction still finished
+  task automatic count_job_done(int unsigned orbit_index);
+    int unsigned done = 0;
+    while (!(env.run && env.orbit_in_nibble == orbit_index && env.bunch == 0)) begin
+      @(posedge clk);
+      if (dut.job.done === 1'b1) done++;
+    end
+    $display("crossing %0d: %0d correction jobs reported done while the slot reads were held", env.crossing,
+             done);
+  endtask
+
+  // Counter of one event code, with the least count the fault must give
+  task automatic check_event_at_least(int code, int unsigned least, string what);
+    bit [31:0] value;
+    read_reg(REG_EM_COUNTER + 10'(code), value);
+    $display("%s: event counter %0d = %0d, at least %0d expected", what, code, value, least);
+    if (value < least) begin
+      test_errors++;
+      $error("%s: event counter %0d reads %0d, expected at least %0d", what, code, value, least);
+    end
+  endtask
+
+  task automatic check_event(int code, int unsigned expected, string what);
+    check_reg(REG_EM_COUNTER + 10'(code), expected, what);
+  endtask
+
+  function automatic void report_drop(ulm_nibble struck, bit mu_fault);
+    $display("nibble %0d in processing is struck: expected dropped, counted in the next skip count", struck.number);
+    env.processing_drop(struck, mu_fault);
+  endfunction
+
+  // BCR JUMP AT A NIBBLE BOUNDARY
+  // The BCR of orbit N-2 is missing, so the next one is adopted wherever it falls. It comes early in
+  // the last orbit, so the jump cuts nibble n short and its next crossing opens nibble n + 1.
+  task automatic bcr_jump_at_nibble_boundary();
+    int unsigned last_orbit;
+    int unsigned early = 10;
+    short_orbit(80);
+    cfg.bc_offset = 0;
+    for (int p = 0; p < TB_PORTS; p++) cfg.port_delay[p] = 0;
+    $display("%s", cfg.describe());
+    hardware_reset();
+    configure();
+    start_run();
+    last_orbit = (1 << cfg.nibble_size) - 1;
+    wait_nibbles(1);
+
+    wait_position(last_orbit - 1, 10);
+    env.commands.bcr_skip_next = 1;
+    env.current.bcr_flags[1] = 1;
+    env.current.bcr_count++;
+    env.coverage.sample_fault(3, 0);
+
+    // The missing BCR's window closes in bunch 39 of the last orbit
+    wait_position(last_orbit, 45);
+    env.commands.bcr_shift = -int'(early);
+    env.adopt_next_bcr = 1;
+    env.current.bcr_flags[3] = 1;
+    env.current.bcr_count++;
+    env.coverage.sample_fault(1, 0);
+    wait_nibbles(1);
+    $display("nibble %0d: jump at %08h, all invalid %b", env.last_finished.number, env.last_finished.jump_pos,
+             env.last_finished.nib_bad);
+    if (!env.last_finished.short_orbit) begin
+      test_errors++;
+      $error("model: the BCR was not adopted as a jump in nibble %0d", env.last_finished.number);
+    end
+
+    wait_nibbles(1);
+    stop_run();
+    drain();
+    check_matched(3);
+    check_event(EV_BCR_JUMP, 1, "jump events");
+    check_event(EV_BCR_MISSING, 1, "missing BCR events");
+    check_event(EV_BCR_EARLY, 1, "early BCR events");
+  endtask
+
+  // EVENT COUNTERS
+  task automatic event_counters_unused_read_zero();
+    hardware_reset();
+    crossings(IDLE_GUARD + 2);
+    for (int code = EV_TIMEOUT; code < 64; code++) check_event(code, 0, $sformatf("event counter %0d after reset", code));
+  endtask
+
+  // PROCESSING FAULTS
+  task automatic mu_illegal_state();
+    ulm_nibble struck;
+    short_orbit(80);
+    fault_run_start();
+    struck = env.last_finished;
+    wait_readout_bunch(STRUCK_READOUT_BUNCH);
+    flip_register(FLIP_MU_STATE, 0, 0);
+    pause_processing_checkers();
+    report_drop(struck, 1);
+    fault_run_end(2);
+    check_event_at_least(EV_ILLEGAL, 1, "illegal state of the mu unit");
+  endtask
+
+  // The readout words stop reaching the mu unit until the restart orbit ends
+  task automatic mu_stall_timeout();
+    ulm_nibble struck;
+    short_orbit(80);
+    fault_run_start();
+    struck = env.last_finished;
+    wait_readout_bunch(STRUCK_READOUT_BUNCH);
+    @(negedge clk);
+    force `ULM_RDO_VALID = 1'b0;
+    struck.readout_cut = 1;
+    pause_processing_checkers();
+    report_drop(struck, 1);
+    while (env.orbit_in_nibble == 0) @(posedge clk);
+    @(negedge clk);
+    release `ULM_RDO_VALID;
+    fault_run_end(2);
+    check_event_at_least(EV_TIMEOUT, 1, "mu unit stalled");
+  endtask
+
+  task automatic afterglow_illegal_state();
+    ulm_nibble struck;
+    int unsigned slot;
+    short_orbit(80);
+    fault_run_start();
+    struck = env.last_finished;
+    wait_job_start(slot);
+    clocks(CORRECTION_DELAY);
+    flip_register(FLIP_AG_STATE, 0, 0);
+    pause_processing_checkers();
+    report_drop(struck, 0);
+    fault_run_end(2);
+    check_event_at_least(EV_ILLEGAL, 1, "illegal state of the afterglow unit");
+  endtask
+
+  // Slot reads never return to the afterglow unit until late in the next nibble
+  task automatic afterglow_stall_timeout();
+    ulm_nibble struck;
+    int unsigned slot;
+    short_orbit(80);
+    fault_run_start();
+    struck = env.last_finished;
+    wait_job_start(slot);
+    clocks(CORRECTION_DELAY);
+    @(negedge clk);
+    force `ULM_SLOT_AG_RVALID = 1'b0;
+    pause_processing_checkers();
+    report_drop(struck, 0);
+    count_job_done((1 << cfg.nibble_size) - 4);
+    @(negedge clk);
+    release `ULM_SLOT_AG_RVALID;
+    fault_run_end(2);
+    check_event_at_least(EV_TIMEOUT, 1, "afterglow unit stalled");
+  endtask
+
+  task automatic slot_illegal_state();
+    ulm_nibble struck;
+    int unsigned slot;
+    short_orbit(80);
+    fault_run_start();
+    struck = env.last_finished;
+    wait_job_start(slot);
+    clocks(CORRECTION_DELAY);
+    flip_register(FLIP_SLOT_STATE, slot, 0);
+    pause_processing_checkers();
+    report_drop(struck, 0);
+    fault_run_end(2);
+    check_event_at_least(EV_ILLEGAL, 1, "illegal state of the slot in correction");
+  endtask
+
+  // The correction never reports done, so the slot stays in CORRECT
+  task automatic slot_stall_timeout();
+    ulm_nibble struck;
+    int unsigned slot;
+    short_orbit(80);
+    fault_run_start();
+    struck = env.last_finished;
+    wait_job_start(slot);
+    @(negedge clk);
+    force `ULM_JOB_DONE = 1'b0;
+    pause_processing_checkers();
+    report_drop(struck, 0);
+    wait_position((1 << cfg.nibble_size) - 4, 0);
+    @(negedge clk);
+    release `ULM_JOB_DONE;
+    fault_run_end(2);
+    check_event_at_least(EV_TIMEOUT, 1, "slot stalled in correction");
+  endtask
+
+  // The record of nibble 1 is struck after this many words have left
+  task automatic sender_fault(flip_target_e target, int unsigned bit_index);
+    ulm_nibble struck;
+    int unsigned sent = 30;
+    short_orbit(80);
+    env.sink.stall_permille = 0;
+    fault_run_start();
+    struck = env.last_finished;
+    while (!(env.sink.words.size() >= sent && env.sink.words[1] == struck.number)) @(posedge clk);
+    flip_register(target, 0, bit_index);
+    pause_processing_checkers();
+    env.sender_fault(struck);
+    fault_run_end(2);
+    if (env.scoreboard.ended_early != 1) begin
+      test_errors++;
+      $error("%0d records ended early as the sender fault requires, expected 1", env.scoreboard.ended_early);
+    end
+  endtask
+
+  task automatic sender_illegal_state();
+    sender_fault(FLIP_SENDER_STATE, 0);
+    check_event_at_least(EV_ILLEGAL, 1, "illegal state of the sender");
+  endtask
+
+  task automatic sender_counter_parity();
+    sender_fault(FLIP_SENDER_COUNTER, 2);
+    check_event_at_least(EV_PARITY, 1, "sender counter parity");
+  endtask
+
+  // WORKING-STATE PARITY
+  // The struck nibble keeps its record, flagged as the spec requires, and nothing is dropped
+  task automatic parity_run_end(string what);
+    fault_run_end(3);
+    check_event_at_least(EV_PARITY, 1, what);
+    check_event(EV_TIMEOUT, 0, "no timeout");
+    check_event(EV_ILLEGAL, 0, "no illegal state");
+  endtask
+
+  task automatic mu_integral_parity();
+    ulm_nibble struck;
+    int unsigned group = 16;
+    short_orbit(80);
+    fault_run_start();
+    struck = env.last_finished;
+    wait_readout_bunch(STRUCK_READOUT_BUNCH);
+    flip_register(FLIP_MU_INTEGRAL, group, 3);
+    struck.parity_flag = 1;
+    struck.mu_poison[group] = 1;
+    env.repredict(struck);
+    parity_run_end("mu integral parity");
+  endtask
+
+  task automatic gain_parity();
+    ulm_nibble struck;
+    int unsigned group = 8;
+    short_orbit(80);
+    fault_run_start();
+    struck = env.last_finished;
+    wait_readout_bunch(STRUCK_READOUT_BUNCH);
+    flip_register(FLIP_MU_GAIN, group, 12);
+    struck.parity_flag = 1;
+    struck.gain_group = group;
+    struck.gain_bunch = STRUCK_READOUT_BUNCH;
+    struck.gain_window = 8;
+    env.repredict(struck);
+    parity_run_end("gain parity");
+  endtask
+
+  // With K = 128 every history word is read in each step of the last pass
+  task automatic afterglow_history_parity();
+    ulm_nibble struck;
+    int unsigned slot;
+    short_orbit(80);
+    cfg.afterglow_k = 128;
+    for (int k = 1; k <= 128; k++) cfg.h[k] = 16'($urandom_range(0, 1500) >> (k > 4 ? 3 : 0));
+    fault_run_start();
+    struck = env.last_finished;
+    wait_job_start(slot);
+    clocks(150 * 32);
+    if (dut.job.busy !== 1'b1) begin
+      test_errors++;
+      $error("the correction ended before the history was struck");
+    end
+    flip_register(FLIP_AG_HISTORY, 37, 5);
+    struck.parity_flag = 1;
+    struck.ag_parity = 1;
+    env.repredict(struck);
+    parity_run_end("afterglow history parity");
+  endtask
+
+  task automatic slot_header_parity();
+    ulm_nibble struck;
+    int unsigned slot;
+    short_orbit(80);
+    fault_run_start();
+    struck = env.last_finished;
+    wait_job_start(slot);
+    clocks(CORRECTION_DELAY);
+    flip_register(FLIP_SLOT_SKIP, slot, 1);
+    struck.header_word = 5;
+    struck.map_care[0][8] = 0;
+    env.repredict(struck);
+    parity_run_end("slot header parity");
+  endtask
+
+  task automatic slot_integral_parity();
+    ulm_nibble struck;
+    int unsigned slot;
+    int unsigned word = 2 * 24;
+    short_orbit(80);
+    fault_run_start();
+    struck = env.last_finished;
+    wait_job_start(slot);
+    clocks(CORRECTION_DELAY);
+    flip_register(FLIP_SLOT_INTEGRAL, 64 * slot + word, 7);
+    $display("mu integral %0d of nibble %0d is %08h before the strike", word / 2, struck.number,
+             env.model.mu_integral[word/2]);
+    struck.integral_word = word;
+    struck.map_care[0][8] = 0;
+    env.repredict(struck);
+    parity_run_end("slot integral parity");
+  endtask
+
+  task automatic run_fault_test(string name, output bit found);
+    found = 1;
+    case (name)
+      "bcr_jump_at_nibble_boundary": bcr_jump_at_nibble_boundary();
+      "event_counters_unused_read_zero": event_counters_unused_read_zero();
+      "mu_illegal_state": mu_illegal_state();
+      "mu_stall_timeout": mu_stall_timeout();
+      "afterglow_illegal_state": afterglow_illegal_state();
+      "afterglow_stall_timeout": afterglow_stall_timeout();
+      "slot_illegal_state": slot_illegal_state();
+      "slot_stall_timeout": slot_stall_timeout();
+      "sender_illegal_state": sender_illegal_state();
+      "sender_counter_parity": sender_counter_parity();
+      "mu_integral_parity": mu_integral_parity();
+      "gain_parity": gain_parity();
+      "afterglow_history_parity": afterglow_history_parity();
+      "slot_header_parity": slot_header_parity();
+      "slot_integral_parity": slot_integral_parity();
+      default: found = 0;
+    endcase
+  endtask
