@@ -25,7 +25,6 @@ class ulm_scoreboard;
     ulm_expected_record rec;
     bit [31:0] crc;
     received++;
-    released++;
     if (words.size() < 3) begin
       if (!early_expected(number)) begin
         errors++;
@@ -33,6 +32,8 @@ class ulm_scoreboard;
         return;
       end
     end else number = words[1];
+    // The slot of a nibble dropped in processing was already given back
+    if (!dropped_in_processing(number)) released++;
     crc = ulm_crc32::of_words(words, words.size() - 1);
     if (crc != words[words.size()-1]) begin
       errors++;
@@ -98,6 +99,11 @@ class ulm_scoreboard;
     else ended_early++;
     $display("record %0d ended early after %0d of %0d words, as the sender fault requires", rec.number,
              words.size(), rec.length());
+  endfunction
+
+  function bit dropped_in_processing(int unsigned number);
+    if (!fate.exists(number) || fate[number] != FATE_DROP) return 0;
+    return !(expected.exists(number) && expected[number].ends_early);
   endfunction
 
   function bit early_expected(output int unsigned number);

@@ -62,9 +62,15 @@
     $display("crossing %0d: processing checkers paused", env.crossing);
   endtask
 
+  // The coefficient store's checker sees the acknowledge that a stall test holds low
+  task automatic pause_store_checker();
+    $assertoff(0, `ULM_RF_UNIT);
+    checkers_paused = 1;
+  endtask
+
   task automatic resume_processing_checkers();
     if (!checkers_paused) return;
-    $asserton(0, `ULM_MU_UNIT, `ULM_AG_UNIT, `ULM_FMT_UNIT);
+    $asserton(0, `ULM_MU_UNIT, `ULM_AG_UNIT, `ULM_FMT_UNIT, `ULM_RF_UNIT);
     checkers_paused = 0;
     $display("crossing %0d: processing checkers on again", env.crossing);
   endtask
@@ -104,8 +110,7 @@
       @(posedge clk);
       if (dut.job.done === 1'b1) done++;
     end
-    $display("crossing %0d: %0d correction jobs reported done while the slot reads were held", env.crossing,
-             done);
+    $display("crossing %0d: %0d correction jobs reported done while the unit was held", env.crossing, done);
   endtask
 
   // Counter of one event code, with the least count the fault must give
@@ -195,6 +200,39 @@
     check_event_at_least(EV_ILLEGAL, 1, "illegal state of the mu unit");
   endtask
 
+  // Nibble 0's record is held in SEND by the sink while nibble 1 is struck, and must go out whole
+  task automatic mu_illegal_state_while_sending();
+    ulm_nibble struck;
+    short_orbit(80);
+    env.sink.hold = 1;
+    fault_run_start();
+    struck = env.last_finished;
+    wait_readout_bunch(STRUCK_READOUT_BUNCH);
+    if (m_axis_tvalid !== 1'b1 || env.scoreboard.received != 0) begin
+      test_errors++;
+      $error("nibble 0's record is not held in the sender at the strike (%0d records received)",
+             env.scoreboard.received);
+    end
+    flip_register(FLIP_MU_STATE, 0, 0);
+    pause_processing_checkers();
+    report_drop(struck, 1);
+    crossings(2 * cfg.orbit_len);
+    env.sink.hold = 0;
+    fault_run_end(2);
+    check_event_at_least(EV_ILLEGAL, 1, "illegal state of the mu unit with a record being sent");
+  endtask
+
+  // Struck between readouts: nothing is dropped and the event is only counted
+  task automatic mu_illegal_state_idle();
+    short_orbit(80);
+    fault_run_start();
+    wait_position(100, 0);
+    flip_register(FLIP_MU_STATE, 0, 0);
+    pause_processing_checkers();
+    fault_run_end(3);
+    check_event_at_least(EV_ILLEGAL, 1, "illegal state of the idle mu unit");
+  endtask
+
   // The readout words stop reaching the mu unit until the restart orbit ends
   task automatic mu_stall_timeout();
     ulm_nibble struck;
@@ -229,22 +267,22 @@
     check_event_at_least(EV_ILLEGAL, 1, "illegal state of the afterglow unit");
   endtask
 
-  // Slot reads never return to the afterglow unit until late in the next nibble
+  // Coefficient loads of the afterglow unit are never acknowledged, from the readout of the struck
+  // nibble until late in the next one. Holding the slot read valid instead does not stall the unit,
+  // because it takes slot data at a fixed latency.
   task automatic afterglow_stall_timeout();
     ulm_nibble struck;
-    int unsigned slot;
     short_orbit(80);
     fault_run_start();
     struck = env.last_finished;
-    wait_job_start(slot);
-    clocks(CORRECTION_DELAY);
     @(negedge clk);
-    force `ULM_SLOT_AG_RVALID = 1'b0;
+    force `ULM_COEF_AG_ACK = 1'b0;
     pause_processing_checkers();
+    pause_store_checker();
     report_drop(struck, 0);
     count_job_done((1 << cfg.nibble_size) - 4);
     @(negedge clk);
-    release `ULM_SLOT_AG_RVALID;
+    release `ULM_COEF_AG_ACK;
     fault_run_end(2);
     check_event_at_least(EV_TIMEOUT, 1, "afterglow unit stalled");
   endtask
@@ -412,6 +450,8 @@
       "bcr_jump_at_nibble_boundary": bcr_jump_at_nibble_boundary();
       "event_counters_unused_read_zero": event_counters_unused_read_zero();
       "mu_illegal_state": mu_illegal_state();
+      "mu_illegal_state_idle": mu_illegal_state_idle();
+      "mu_illegal_state_while_sending": mu_illegal_state_while_sending();
       "mu_stall_timeout": mu_stall_timeout();
       "afterglow_illegal_state": afterglow_illegal_state();
       "afterglow_stall_timeout": afterglow_stall_timeout();

@@ -26,10 +26,11 @@
 `define ULM_MU_UNIT tb_top.dut.u_mu
 `define ULM_AG_UNIT tb_top.dut.u_afterglow
 `define ULM_FMT_UNIT tb_top.dut.u_formatter
+`define ULM_RF_UNIT tb_top.dut.u_regfile
 
 // UNIT BOUNDARIES HELD BY THE STALL TESTS
 `define ULM_RDO_VALID tb_top.dut.rdo.valid
-`define ULM_SLOT_AG_RVALID tb_top.dut.slot_ag.rvalid
+`define ULM_COEF_AG_ACK tb_top.dut.coef_ag.ack
 `define ULM_JOB_DONE tb_top.dut.job.done
 
 // PROCESSING STATE REGISTERS
