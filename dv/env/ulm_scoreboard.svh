@@ -124,7 +124,9 @@ class ulm_scoreboard;
 
   // A soft reset clears the skip count, so drops before it are no longer counted
   function void clear_skips();
-    foreach (fate[number]) if (longint'(number) > last_full && fate[number] == FATE_DROP) fate[number] = FATE_CLEARED;
+    foreach (fate[number]) begin
+      if (longint'(number) > last_full && fate[number] == FATE_DROP) fate[number] = FATE_CLEARED;
+    end
   endfunction
 
   function void account(int unsigned number, bit [31:0] skip);

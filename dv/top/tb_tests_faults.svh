@@ -95,12 +95,12 @@
   endtask
 
   task automatic wait_readout_bunch(int unsigned bunch);
-    do @(posedge clk); while (!(dut.rdo.valid === 1'b1 && dut.rdo.bunch == bunch));
+    do @(posedge clk); while (!(`ULM_RDO.valid === 1'b1 && `ULM_RDO.bunch == bunch));
   endtask
 
   task automatic wait_job_start(output int unsigned slot);
-    do @(posedge clk); while (dut.job.start !== 1'b1);
-    slot = dut.job.slot;
+    do @(posedge clk); while (`ULM_JOB.start !== 1'b1);
+    slot = `ULM_JOB.slot;
   endtask
 
   // Wait for an orbit of the current nibble, telling whether the held correction still finished
@@ -108,7 +108,7 @@
     int unsigned done = 0;
     while (!(env.run && env.orbit_in_nibble == orbit_index && env.bunch == 0)) begin
       @(posedge clk);
-      if (dut.job.done === 1'b1) done++;
+      if (`ULM_JOB.done === 1'b1) done++;
     end
     $display("crossing %0d: %0d correction jobs reported done while the unit was held", env.crossing, done);
   endtask
@@ -183,7 +183,9 @@
   task automatic event_counters_unused_read_zero();
     hardware_reset();
     crossings(IDLE_GUARD + 2);
-    for (int code = EV_TIMEOUT; code < 64; code++) check_event(code, 0, $sformatf("event counter %0d after reset", code));
+    for (int code = EV_TIMEOUT; code < 64; code++) begin
+      check_event(code, 0, $sformatf("event counter %0d after reset", code));
+    end
   endtask
 
   // PROCESSING FAULTS
@@ -400,7 +402,7 @@
     struck = env.last_finished;
     wait_job_start(slot);
     clocks(150 * 32);
-    if (dut.job.busy !== 1'b1) begin
+    if (`ULM_JOB.busy !== 1'b1) begin
       test_errors++;
       $error("the correction ended before the history was struck");
     end
