@@ -39,6 +39,7 @@ class ulm_env;
   longint refill_done[TB_PORTS];
   bit adopt_next_bcr;  // the next BCR follows an anomaly and is adopted wherever it falls
   int jump_to = -1;  // bunch of the next crossing after an adopted BCR
+  bit marked_orbit_start;  // the next orbit start follows a marked crossing: no boundary, no command
   bit selftest_running;
 
   // Cycle at which each nibble ended
@@ -110,6 +111,7 @@ class ulm_env;
     scoreboard.reset_accounting();
     adopt_next_bcr = 0;
     jump_to = -1;
+    marked_orbit_start = 0;
     cmd_bit = 0;
     model.reset_state();
     model.reset_front_end();
@@ -190,6 +192,11 @@ class ulm_env;
   function void orbit_start();
     bit boundary = 0;
     orbit++;
+    // The marked nibble goes on for one orbit more, and the next one opens at the orbit start after it
+    if (marked_orbit_start) begin
+      marked_orbit_start = 0;
+      return;
+    end
     if (run) begin
       orbit_in_nibble++;
       if (orbit_in_nibble == (1 << dut_nibble_size)) begin
@@ -284,7 +291,7 @@ class ulm_env;
     nib.dropped = 1;
     records_expected--;
     nibbles_dropped++;
-    if (skip_count != 32'hFFFF_FFFF) skip_count++;
+    count_lost_header(nib);
     if (mu_fault) model.undo_stray_update(nib);
   endfunction
 
@@ -299,7 +306,13 @@ class ulm_env;
     scoreboard.expected[nib.number].ends_early = 1;
     scoreboard.note_fate(nib.number, FATE_DROP);
     nibbles_dropped++;
-    if (skip_count != 32'hFFFF_FFFF) skip_count++;
+    count_lost_header(nib);
+  endfunction
+
+  // The sink never sees the lost header, so its skip count comes back with one more for the nibble
+  function void count_lost_header(ulm_nibble nib);
+    longint total = longint'(skip_count) + nib.skip_count + 1;
+    skip_count = total > 32'hFFFF_FFFF ? 32'hFFFF_FFFF : 32'(total);
   endfunction
 
   // Predict the record of the last finished nibble again after a test reported a fault in it
@@ -341,6 +354,7 @@ class ulm_env;
     adopt_next_bcr = 0;
     if ((bunch + 1) % length == target) return;
     jump_to = int'(target);
+    if (target == 0) marked_orbit_start = 1;
     if (run && current != null) begin
       if (!current.nib_bad && !current.strobe_flag) current.jump_pos = {20'(orbit_in_nibble), 12'(bunch)};
       current.nib_bad = 1;

@@ -197,6 +197,11 @@ class ulm_model;
           mu_sum[g] += mu_g;
           hit_sum[g] += nib.hs[index];
         end
+        // A gain that failed parity leaves its value out and makes the bunch untrusted
+        if (g == nib.gain_group && b >= nib.gain_bunch) begin
+          untrusted[b] = 1;
+          continue;
+        end
         if (valid_mask[g]) begin
           if (excluded[g/4] || n0 == 0) begin
             untrusted[b] = 1;
@@ -217,14 +222,14 @@ class ulm_model;
     end
 
     for (int g = 0; g < TB_GROUPS; g++) begin
-      mu_integral[g] = nib.mu_poison[g] ? INT_POISON : 32'(mu_sum[g]);
-      hit_integral[g] = 32'(hit_sum[g]);
+      mu_integral[g] = nib.mu_poison[g] || nib.gain_group == g ? INT_POISON : 32'(mu_sum[g]);
+      hit_integral[g] = nib.gain_group == g ? INT_POISON : 32'(hit_sum[g]);
     end
 
     // Stray update
     for (int g = 0; g < TB_GROUPS; g++) begin
       clean[g] = cfg.group_enable[g] && !nib.port_flags[g/4] && !port_excluded[g/4] && !nib.nib_bad &&
-                 !nib.mu_poison[g];
+                 !nib.mu_poison[g] && nib.gain_group != g;
       if (clean[g]) clean_count++;
     end
     if (clean_count >= ((cfg.stray_min_clean > 1) ? cfg.stray_min_clean : 1)) begin
@@ -317,7 +322,7 @@ class ulm_model;
     for (int b = 0; b < int'(length); b++) begin
       bit [31:0] care = '1;
       if (nib.ag_parity || nib.gain_group >= 0) care[31:16] = '0;
-      if (nib.gain_group >= 0 && b >= nib.gain_bunch - nib.gain_window) care[15:0] = '0;
+      if (nib.in_gain_window(b)) care[15:0] = '0;
       rec.words.push_back({16'(corrected[b]), 16'(raw[b])});
       rec.care.push_back(care);
     end
@@ -328,11 +333,8 @@ class ulm_model;
         int b = 32 * w + i;
         if (b >= int'(length)) continue;
         flags[i] = untrusted[b];
-        if (nib.gain_group >= 0 && valid_mask[nib.gain_group]) begin
-          // The struck gain marks every later bunch of a valid group; the edge of the window is open
-          if (b >= nib.gain_bunch + nib.gain_window) flags[i] = 1;
-          else if (b >= nib.gain_bunch - nib.gain_window) care[i] = 0;
-        end
+        // The first bunch that reads the struck gain is known only within a window
+        if (nib.in_gain_window(b)) care[i] = 0;
       end
       rec.words.push_back(flags);
       rec.care.push_back(care);
@@ -340,7 +342,7 @@ class ulm_model;
     for (int g = 0; g < TB_GROUPS; g++) begin
       rec.words.push_back(nib.integral_word == 2 * g ? INT_POISON : mu_integral[g]);
       rec.words.push_back(nib.integral_word == 2 * g + 1 ? INT_POISON : hit_integral[g]);
-      rec.care.push_back(nib.counts_unknown || nib.gain_group == g ? '0 : '1);
+      rec.care.push_back(nib.counts_unknown ? '0 : '1);
       rec.care.push_back(nib.counts_unknown ? '0 : '1);
     end
     rec.words.push_back('0);

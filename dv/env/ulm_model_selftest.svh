@@ -82,7 +82,6 @@ class ulm_model_selftest;
     rec.words[1] = 1;
     board.add(rec);
     for (int i = 0; i < 20; i++) words.push_back(rec.words[i]);
-    words[19] = ~words[19];  // the word in flight at the fault is not compared
     words.push_back(ulm_crc32::of_words(words, words.size()));
     board.note_fate(0, FATE_ABANDON);
     board.note_fate(1, FATE_DROP);

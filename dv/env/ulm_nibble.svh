@@ -60,6 +60,11 @@ class ulm_nibble;
     foreach (map_care[i]) map_care[i] = '1;
   endfunction
 
+  // The first bunch that reads a struck gain is known only within a window
+  function bit in_gain_window(int bunch);
+    return gain_group >= 0 && bunch >= gain_bunch - gain_window && bunch < gain_bunch + gain_window;
+  endfunction
+
   function bit map_predicted();
     foreach (map_care[i]) if (map_care[i] != '1) return 0;
     return 1;

@@ -76,8 +76,8 @@ class ulm_scoreboard;
   endfunction
 
   // SENDER FAULT
-  // The record stops early with one CRC word over what was sent, so it is shorter than a full one.
-  // Every word before the last data word must match, because the fault ends the record at once.
+  // The record stops early with one CRC word over the words the sink accepted, so it is shorter than a
+  // full one, and every word before the CRC word must match.
   function void check_early_end(word_q_t words, ulm_expected_record rec);
     int unsigned bad = 0;
     if (words.size() >= rec.length()) begin
@@ -86,7 +86,7 @@ class ulm_scoreboard;
              words.size());
       return;
     end
-    for (int i = 0; i + 2 < int'(words.size()); i++) begin
+    for (int i = 0; i + 1 < int'(words.size()); i++) begin
       if (((words[i] ^ rec.words[i]) & rec.care[i]) != 0) begin
         bad++;
         if (bad <= 8) begin

@@ -113,15 +113,10 @@
     $display("crossing %0d: %0d correction jobs reported done while the unit was held", env.crossing, done);
   endtask
 
-  // Counter of one event code, with the least count the fault must give
-  task automatic check_event_at_least(int code, int unsigned least, string what);
-    bit [31:0] value;
-    read_reg(REG_EM_COUNTER + 10'(code), value);
-    $display("%s: event counter %0d = %0d, at least %0d expected", what, code, value, least);
-    if (value < least) begin
-      test_errors++;
-      $error("%s: event counter %0d reads %0d, expected at least %0d", what, code, value, least);
-    end
+  // One fault of a unit gives one event of its code and none of the other
+  task automatic check_unit_fault(bit timeout, string what);
+    check_event(EV_TIMEOUT, timeout ? 1 : 0, {what, ", timeouts"});
+    check_event(EV_ILLEGAL, timeout ? 0 : 1, {what, ", illegal states"});
   endtask
 
   task automatic check_event(int code, int unsigned expected, string what);
@@ -199,10 +194,11 @@
     pause_processing_checkers();
     report_drop(struck, 1);
     fault_run_end(2);
-    check_event_at_least(EV_ILLEGAL, 1, "illegal state of the mu unit");
+    check_unit_fault(0, "illegal state of the mu unit");
   endtask
 
-  // Nibble 0's record is held in SEND by the sink while nibble 1 is struck, and must go out whole
+  // Nibble 0's record is held in SEND by the sink while nibble 1 is struck and through the reinit at
+  // the next boundary, and must still go out whole
   task automatic mu_illegal_state_while_sending();
     ulm_nibble struck;
     short_orbit(80);
@@ -218,10 +214,14 @@
     flip_register(FLIP_MU_STATE, 0, 0);
     pause_processing_checkers();
     report_drop(struck, 1);
+    wait_nibbles(1);
     crossings(2 * cfg.orbit_len);
+    resume_processing_checkers();
     env.sink.hold = 0;
-    fault_run_end(2);
-    check_event_at_least(EV_ILLEGAL, 1, "illegal state of the mu unit with a record being sent");
+    stop_run();
+    drain();
+    check_matched(2);
+    check_unit_fault(0, "illegal state of the mu unit with a record being sent");
   endtask
 
   // Struck between readouts: nothing is dropped and the event is only counted
@@ -232,7 +232,7 @@
     flip_register(FLIP_MU_STATE, 0, 0);
     pause_processing_checkers();
     fault_run_end(3);
-    check_event_at_least(EV_ILLEGAL, 1, "illegal state of the idle mu unit");
+    check_unit_fault(0, "illegal state of the idle mu unit");
   endtask
 
   // The readout words stop reaching the mu unit until the restart orbit ends
@@ -251,7 +251,7 @@
     @(negedge clk);
     release `ULM_RDO_VALID;
     fault_run_end(2);
-    check_event_at_least(EV_TIMEOUT, 1, "mu unit stalled");
+    check_unit_fault(1, "mu unit stalled");
   endtask
 
   task automatic afterglow_illegal_state();
@@ -266,7 +266,7 @@
     pause_processing_checkers();
     report_drop(struck, 0);
     fault_run_end(2);
-    check_event_at_least(EV_ILLEGAL, 1, "illegal state of the afterglow unit");
+    check_unit_fault(0, "illegal state of the afterglow unit");
   endtask
 
   // Coefficient loads of the afterglow unit are never acknowledged, from the readout of the struck
@@ -286,7 +286,7 @@
     @(negedge clk);
     release `ULM_COEF_AG_ACK;
     fault_run_end(2);
-    check_event_at_least(EV_TIMEOUT, 1, "afterglow unit stalled");
+    check_unit_fault(1, "afterglow unit stalled");
   endtask
 
   task automatic slot_illegal_state();
@@ -301,7 +301,7 @@
     pause_processing_checkers();
     report_drop(struck, 0);
     fault_run_end(2);
-    check_event_at_least(EV_ILLEGAL, 1, "illegal state of the slot in correction");
+    check_unit_fault(0, "illegal state of the slot in correction");
   endtask
 
   // The correction never reports done, so the slot stays in CORRECT
@@ -320,7 +320,7 @@
     @(negedge clk);
     release `ULM_JOB_DONE;
     fault_run_end(2);
-    check_event_at_least(EV_TIMEOUT, 1, "slot stalled in correction");
+    check_unit_fault(1, "slot stalled in correction");
   endtask
 
   // The record of nibble 1 is struck after this many words have left
@@ -344,19 +344,20 @@
 
   task automatic sender_illegal_state();
     sender_fault(FLIP_SENDER_STATE, 0);
-    check_event_at_least(EV_ILLEGAL, 1, "illegal state of the sender");
+    check_unit_fault(0, "illegal state of the sender");
   endtask
 
   task automatic sender_counter_parity();
     sender_fault(FLIP_SENDER_COUNTER, 2);
-    check_event_at_least(EV_PARITY, 1, "sender counter parity");
+    check_event(EV_PARITY, 1, "sender counter parity");
+    check_event(EV_ILLEGAL, 0, "sender counter parity, illegal states");
   endtask
 
   // WORKING-STATE PARITY
   // The struck nibble keeps its record, flagged as the spec requires, and nothing is dropped
   task automatic parity_run_end(string what);
     fault_run_end(3);
-    check_event_at_least(EV_PARITY, 1, what);
+    check_event(EV_PARITY, 1, what);
     check_event(EV_TIMEOUT, 0, "no timeout");
     check_event(EV_ILLEGAL, 0, "no illegal state");
   endtask
@@ -423,7 +424,6 @@
     clocks(CORRECTION_DELAY);
     flip_register(FLIP_SLOT_SKIP, slot, 1);
     struck.header_word = 5;
-    struck.map_care[0][8] = 0;
     env.repredict(struck);
     parity_run_end("slot header parity");
   endtask
@@ -441,7 +441,6 @@
     $display("mu integral %0d of nibble %0d is %08h before the strike", word / 2, struck.number,
              env.model.mu_integral[word/2]);
     struck.integral_word = word;
-    struck.map_care[0][8] = 0;
     env.repredict(struck);
     parity_run_end("slot integral parity");
   endtask
