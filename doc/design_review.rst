@@ -129,18 +129,12 @@ otherwise.
      - ``tb_mu`` (upset in one stray-mask copy). Parity is not covered because it is not built.
    * - R3-ver-1
      - A BCR is missing at the end of orbit N-2 of nibble 1, and the next one comes 10 crossings early
-       in the last orbit (bunch 69 at L = 80), so its adoption jumps to bunch 0 and opens nibble 2.
-       Nibble 1 should be all invalid with ``jump_pos`` 0x000FF045 and map word 7 0x0000B402, and
-       nibble 2 exact. Nibble 1 comes out valid (map word 7 0x0000A002), and nibble 2 all invalid with
-       the jump and its position.
+       in the last orbit (bunch 69 at L = 80), so its adoption jumps to bunch 0. Nibble 1 should be all
+       invalid with ``jump_pos`` 0x000FF045 and map word 7 0x0000B402, and nibble 2 exact. Nibble 1
+       came out valid (map word 7 0x0000A002) and nibble 2 all invalid with the jump and its position.
+       Because nibble 1 was taken as valid with its last orbit cut short, the accumulator checker's
+       ``a_zero_plus_hit_is_n`` also failed for the 80 words of bunches 70 to 79.
      - serious
-     - Open: charge the jump to the nibble that holds crossing C.
-     - ``bcr_jump_at_nibble_boundary``
-   * - R3-ver-2
-     - In the same case the accumulator checker's ``a_zero_plus_hit_is_n`` fails for the 80 words of
-       bunches 70 to 79, whose last orbit the jump cut short. The nibble is all invalid, so its counts
-       cannot reach N there.
-     - minor
-     - Open: excuse the invariant for a nibble cut short by a jump, or state the count in the
-       specification.
+     - A crossing with a jump is marked, and its nibble runs on to the next orbit start. The test passes
+       on a trial merge of the sequencer changes.
      - ``bcr_jump_at_nibble_boundary``

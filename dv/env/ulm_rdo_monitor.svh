@@ -10,7 +10,8 @@ class ulm_rdo_monitor;
   int unsigned ecc_seen[4];
 
   function void start(bit [1:0] tag, bit [TB_PORTS-1:0] port_flags, bit nib_bad);
-    if (active != null) begin
+    // A readout whose end a test withheld is closed by the next start
+    if (active != null && !active.readout_cut) begin
       mismatches++;
       $error("readout of nibble %0d started before the previous one ended", active.number);
     end

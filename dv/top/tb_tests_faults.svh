@@ -62,15 +62,21 @@
     $display("crossing %0d: processing checkers paused", env.crossing);
   endtask
 
-  // The coefficient store's checker sees the acknowledge that a stall test holds low
+  // The checkers of the coefficient store and of the accumulator see the handshake that a stall test
+  // holds low
   task automatic pause_store_checker();
     $assertoff(0, `ULM_RF_UNIT);
     checkers_paused = 1;
   endtask
 
+  task automatic pause_readout_checker();
+    $assertoff(0, `ULM_ACC_UNIT);
+    checkers_paused = 1;
+  endtask
+
   task automatic resume_processing_checkers();
     if (!checkers_paused) return;
-    $asserton(0, `ULM_MU_UNIT, `ULM_AG_UNIT, `ULM_FMT_UNIT, `ULM_RF_UNIT);
+    $asserton(0, `ULM_MU_UNIT, `ULM_AG_UNIT, `ULM_FMT_UNIT, `ULM_RF_UNIT, `ULM_ACC_UNIT);
     checkers_paused = 0;
     $display("crossing %0d: processing checkers on again", env.crossing);
   endtask
@@ -113,10 +119,17 @@
     $display("crossing %0d: %0d correction jobs reported done while the unit was held", env.crossing, done);
   endtask
 
-  // One fault of a unit gives one event of its code and none of the other
+  // The struck unit's fault gives its code, and no fault of the other kind is raised. A unit that
+  // the first one starves may fault as well, so the count of the expected code is a lower bound.
   task automatic check_unit_fault(bit timeout, string what);
-    check_event(EV_TIMEOUT, timeout ? 1 : 0, {what, ", timeouts"});
-    check_event(EV_ILLEGAL, timeout ? 0 : 1, {what, ", illegal states"});
+    bit [31:0] value;
+    read_reg(REG_EM_COUNTER + 10'(timeout ? EV_TIMEOUT : EV_ILLEGAL), value);
+    $display("%s: %0d %s events", what, value, timeout ? "timeout" : "illegal-state");
+    if (value == 0) begin
+      test_errors++;
+      $error("%s: no %s event was counted", what, timeout ? "timeout" : "illegal-state");
+    end
+    check_event(timeout ? EV_ILLEGAL : EV_TIMEOUT, 0, {what, ", no event of the other kind"});
   endtask
 
   task automatic check_event(int code, int unsigned expected, string what);
@@ -235,7 +248,9 @@
     check_unit_fault(0, "illegal state of the idle mu unit");
   endtask
 
-  // The readout words stop reaching the mu unit until the restart orbit ends
+  // The readout words and its end stop reaching the mu unit until the restart orbit ends, so the unit
+  // waits for words that never come. Holding the words alone would end the readout short, which the
+  // unit reports as an illegal combination.
   task automatic mu_stall_timeout();
     ulm_nibble struck;
     short_orbit(80);
@@ -244,12 +259,15 @@
     wait_readout_bunch(STRUCK_READOUT_BUNCH);
     @(negedge clk);
     force `ULM_RDO_VALID = 1'b0;
+    force `ULM_RDO_DONE = 1'b0;
     struck.readout_cut = 1;
     pause_processing_checkers();
+    pause_readout_checker();
     report_drop(struck, 1);
-    while (env.orbit_in_nibble == 0) @(posedge clk);
+    while (env.orbit_in_nibble < 2) @(posedge clk);
     @(negedge clk);
     release `ULM_RDO_VALID;
+    release `ULM_RDO_DONE;
     fault_run_end(2);
     check_unit_fault(1, "mu unit stalled");
   endtask

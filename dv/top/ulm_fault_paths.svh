@@ -27,11 +27,13 @@
 `define ULM_AG_UNIT tb_top.dut.u_afterglow
 `define ULM_FMT_UNIT tb_top.dut.u_formatter
 `define ULM_RF_UNIT tb_top.dut.u_regfile
+`define ULM_ACC_UNIT tb_top.dut.u_hist_acc
 
 // UNIT BOUNDARIES WATCHED OR HELD BY THE FAULT TESTS
 `define ULM_RDO tb_top.dut.rdo
 `define ULM_JOB tb_top.dut.job
 `define ULM_RDO_VALID tb_top.dut.rdo.valid
+`define ULM_RDO_DONE tb_top.dut.rdo.done
 `define ULM_COEF_AG_ACK tb_top.dut.coef_ag.ack
 `define ULM_JOB_DONE tb_top.dut.job.done
 
