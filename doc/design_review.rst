@@ -138,3 +138,12 @@ otherwise.
      - A crossing with a jump is marked, and its nibble runs on to the next orbit start. The test passes
        on a trial merge of the sequencer changes.
      - ``bcr_jump_at_nibble_boundary``
+   * - R3-ver-2
+     - One flipped bit of the state of the slot in CORRECT (nibble 1, 500 cycles into its correction)
+       is counted twice in ``EV_ILLEGAL``: the formatter faults, and 6 cycles later the afterglow unit
+       faults because its slot reads no longer return. The records are right, so only the count is
+       off.
+     - minor
+     - Open: either mask a starved unit's fault while a recovery is pending, or state that one upset
+       can count once per unit.
+     - ``slot_illegal_state`` (checks at least one)

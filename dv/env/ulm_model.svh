@@ -332,7 +332,7 @@ class ulm_model;
       for (int i = 0; i < 32; i++) begin
         int b = 32 * w + i;
         if (b >= int'(length)) continue;
-        flags[i] = untrusted[b];
+        flags[i] = untrusted[b] || w == nib.bitmap_word;
         // The first bunch that reads the struck gain is known only within a window
         if (nib.in_gain_window(b)) care[i] = 0;
       end

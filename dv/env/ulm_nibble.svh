@@ -33,6 +33,7 @@ class ulm_nibble;
   int gain_window;  // bunches either side whose marking is left open
   int header_word = -1;  // slot header word that failed parity while sending
   int integral_word = -1;  // slot integral word, 0 to 63, that failed parity while sending
+  int bitmap_word = -1;  // untrusted bitmap word that failed parity while sending
   bit ends_early;  // the sender ends the record early
   bit readout_cut;  // words withheld from the mu unit on purpose
   bit short_orbit;  // a jump cut the last orbit short

@@ -10,14 +10,24 @@
     FLIP_MU_GAIN,
     FLIP_AG_HISTORY,
     FLIP_SLOT_SKIP,
-    FLIP_SLOT_INTEGRAL
+    FLIP_SLOT_INTEGRAL,
+    FLIP_SLOT_BITMAP
   } flip_target_e;
 
   localparam int STRUCK_READOUT_BUNCH = 40;
   localparam int CORRECTION_DELAY = 500;  // cycles after the job start, with the slot in CORRECT
 
+`define TB_FLIP_CHECKED(target, bit_index) \
+  begin \
+    old_value = 64'(target); \
+    `ULM_FLIP(target, bit_index); \
+    new_value = 64'(target); \
+  end
+
   // One bit of a processing register, flipped between two clock edges
   task automatic flip_register(flip_target_e target, int unsigned index, int unsigned bit_index);
+    logic [63:0] old_value = '0;
+    logic [63:0] new_value = '0;
     if (!faults_compiled()) begin
       test_errors++;
       $error("fault injection is not compiled in this build");
@@ -26,27 +36,43 @@
     @(negedge clk);
 `ifndef ULM_TB_NO_FAULTS
     case (target)
-      FLIP_MU_STATE: `ULM_FLIP(`ULM_MU_STATE, bit_index);
-      FLIP_AG_STATE: `ULM_FLIP(`ULM_AG_STATE, bit_index);
+      FLIP_MU_STATE: `TB_FLIP_CHECKED(`ULM_MU_STATE, bit_index)
+      FLIP_AG_STATE: `TB_FLIP_CHECKED(`ULM_AG_STATE, bit_index)
       FLIP_SLOT_STATE: begin
-        if (index == 0) `ULM_FLIP(`ULM_SLOT_STATE(0), bit_index);
-        else `ULM_FLIP(`ULM_SLOT_STATE(1), bit_index);
+        if (index == 0) `TB_FLIP_CHECKED(`ULM_SLOT_STATE(0), bit_index)
+        else `TB_FLIP_CHECKED(`ULM_SLOT_STATE(1), bit_index)
       end
-      FLIP_SENDER_STATE: `ULM_FLIP(`ULM_SENDER_STATE, bit_index);
-      FLIP_SENDER_COUNTER: `ULM_FLIP(`ULM_SENDER_COUNTER, bit_index);
-      FLIP_MU_INTEGRAL: `ULM_FLIP(`ULM_MU_INTEGRAL(index), bit_index);
-      FLIP_MU_GAIN: `ULM_FLIP(`ULM_MU_GAIN(index), bit_index);
-      FLIP_AG_HISTORY: `ULM_FLIP(`ULM_AG_HISTORY(index), bit_index);
+      FLIP_SENDER_STATE: `TB_FLIP_CHECKED(`ULM_SENDER_STATE, bit_index)
+      FLIP_SENDER_COUNTER: `TB_FLIP_CHECKED(`ULM_SENDER_COUNTER, bit_index)
+      FLIP_MU_INTEGRAL: `TB_FLIP_CHECKED(`ULM_MU_INTEGRAL(index), bit_index)
+      FLIP_MU_GAIN: `TB_FLIP_CHECKED(`ULM_MU_GAIN(index), bit_index)
+      FLIP_AG_HISTORY: `TB_FLIP_CHECKED(`ULM_AG_HISTORY(index), bit_index)
       FLIP_SLOT_SKIP: begin
-        if (index == 0) `ULM_FLIP(`ULM_SLOT_SKIP(0), bit_index);
-        else `ULM_FLIP(`ULM_SLOT_SKIP(1), bit_index);
+        if (index == 0) `TB_FLIP_CHECKED(`ULM_SLOT_SKIP(0), bit_index)
+        else `TB_FLIP_CHECKED(`ULM_SLOT_SKIP(1), bit_index)
+      end
+      FLIP_SLOT_INTEGRAL: begin
+        if (index / 64 == 0) `TB_FLIP_CHECKED(`ULM_SLOT_INTEGRAL(0, index % 64), bit_index)
+        else `TB_FLIP_CHECKED(`ULM_SLOT_INTEGRAL(1, index % 64), bit_index)
       end
       default: begin
-        if (index / 64 == 0) `ULM_FLIP(`ULM_SLOT_INTEGRAL(0, index % 64), bit_index);
-        else `ULM_FLIP(`ULM_SLOT_INTEGRAL(1, index % 64), bit_index);
+        if (index == 0) begin
+          old_value = 64'(`ULM_SLOT_BITMAP_BIT(0, bit_index));
+          `ULM_SLOT_BITMAP_BIT(0, bit_index) = ~`ULM_SLOT_BITMAP_BIT(0, bit_index);
+          new_value = 64'(`ULM_SLOT_BITMAP_BIT(0, bit_index));
+        end else begin
+          old_value = 64'(`ULM_SLOT_BITMAP_BIT(1, bit_index));
+          `ULM_SLOT_BITMAP_BIT(1, bit_index) = ~`ULM_SLOT_BITMAP_BIT(1, bit_index);
+          new_value = 64'(`ULM_SLOT_BITMAP_BIT(1, bit_index));
+        end
       end
     endcase
 `endif
+    // A path that no longer names the register can leave it unchanged without a compile error
+    if (old_value === new_value) begin
+      test_errors++;
+      $error("the flip left %s[%0d] at %0h: check its path in ulm_fault_paths.svh", target.name(), index, old_value);
+    end
     flips_done++;
     $display("cycle %0d crossing %0d: flipped bit %0d of %s[%0d]", cycles, env.crossing, bit_index, target.name(),
              index);
@@ -463,6 +489,23 @@
     parity_run_end("slot integral parity");
   endtask
 
+  // A bitmap word that fails is sent as all ones below L. The correction rewrites the bitmap, so the
+  // word is struck after the job ends.
+  task automatic slot_bitmap_parity();
+    ulm_nibble struck;
+    int unsigned slot;
+    int unsigned word = 1;
+    short_orbit(80);
+    fault_run_start();
+    struck = env.last_finished;
+    wait_job_start(slot);
+    do @(posedge clk); while (`ULM_JOB.done !== 1'b1);
+    flip_register(FLIP_SLOT_BITMAP, slot, 32 * word + 9);
+    struck.bitmap_word = word;
+    env.repredict(struck);
+    parity_run_end("slot bitmap parity");
+  endtask
+
   task automatic run_fault_test(string name, output bit found);
     found = 1;
     case (name)
@@ -483,6 +526,7 @@
       "afterglow_history_parity": afterglow_history_parity();
       "slot_header_parity": slot_header_parity();
       "slot_integral_parity": slot_integral_parity();
+      "slot_bitmap_parity": slot_bitmap_parity();
       default: found = 0;
     endcase
   endtask

@@ -52,6 +52,7 @@
 `define ULM_AG_HISTORY(index) tb_top.dut.u_afterglow.u_datapath.hist_q[index]
 `define ULM_SLOT_SKIP(slot) tb_top.dut.u_formatter.slot_skip[slot]
 `define ULM_SLOT_INTEGRAL(slot, word) tb_top.dut.u_formatter.slot_integral[slot][word]
+`define ULM_SLOT_BITMAP_BIT(slot, bunch) tb_top.dut.u_formatter.slot_untrusted[slot][bunch]
 
 // One bit flipped in place
 `define ULM_FLIP(target, bit_index) target[bit_index] = ~target[bit_index]
