@@ -354,7 +354,7 @@ class ulm_env;
     adopt_next_bcr = 0;
     if ((bunch + 1) % length == target) return;
     jump_to = int'(target);
-    if (target == 0) marked_orbit_start = 1;
+    if (target == 0 && run) marked_orbit_start = 1;
     if (run && current != null) begin
       if (!current.nib_bad && !current.strobe_flag) current.jump_pos = {20'(orbit_in_nibble), 12'(bunch)};
       current.nib_bad = 1;
