@@ -302,3 +302,23 @@ otherwise.
      - Open until those units report faults. The error manager side is tested in ``tb_regs`` and the
        formatter side in ``tb_formatter``.
      - Not covered at the top level.
+   * - R3-ver-1
+     - A BCR is missing at the end of orbit N-2 of nibble 1, and the next one comes 10 crossings early
+       in the last orbit (bunch 69 at L = 80), so its adoption jumps to bunch 0. Nibble 1 should be all
+       invalid with ``jump_pos`` 0x000FF045 and map word 7 0x0000B402, and nibble 2 exact. Nibble 1
+       came out valid (map word 7 0x0000A002) and nibble 2 all invalid with the jump and its position.
+       Because nibble 1 was taken as valid with its last orbit cut short, the accumulator checker's
+       ``a_zero_plus_hit_is_n`` also failed for the 80 words of bunches 70 to 79.
+     - serious
+     - A crossing with a jump is marked, and its nibble runs on to the next orbit start. The test passes
+       on a trial merge of the sequencer changes.
+     - ``bcr_jump_at_nibble_boundary``
+   * - R3-ver-2
+     - One flipped bit of the state of the slot in CORRECT (nibble 1, 500 cycles into its correction)
+       is counted twice in ``EV_ILLEGAL``: the formatter faults, and 6 cycles later the afterglow unit
+       faults because its slot reads no longer return. The records are right, so only the count is
+       off.
+     - minor
+     - Open: either mask a starved unit's fault while a recovery is pending, or state that one upset
+       can count once per unit.
+     - ``slot_illegal_state`` (checks at least one)

@@ -10,7 +10,8 @@ class ulm_rdo_monitor;
   int unsigned ecc_seen[4];
 
   function void start(bit [1:0] tag, bit [TB_PORTS-1:0] port_flags, bit nib_bad);
-    if (active != null) begin
+    // A readout whose end a test withheld is closed by the next start
+    if (active != null && !active.readout_cut) begin
       mismatches++;
       $error("readout of nibble %0d started before the previous one ended", active.number);
     end
@@ -77,7 +78,7 @@ class ulm_rdo_monitor;
       $error("readout done with no readout active");
       return;
     end
-    if (seen_count != active.orbit_len * TB_PORTS) begin
+    if (seen_count != active.orbit_len * TB_PORTS && !active.readout_cut) begin
       mismatches++;
       $error("readout of nibble %0d delivered %0d words, expected %0d", active.number, seen_count,
              active.orbit_len * TB_PORTS);

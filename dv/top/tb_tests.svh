@@ -670,6 +670,10 @@
       "abort_gap_k_above_orbit": abort_gap_k_above_orbit();
       "delay_line_bit_flip": delay_line_bit_flip();
       "delay_change_refused_in_run": delay_change_refused_in_run();
-      default: upset_or_unknown(name);
+      default: begin
+        bit found;
+        run_fault_test(name, found);
+        if (!found) upset_or_unknown(name);
+      end
     endcase
   endtask
