@@ -9,7 +9,7 @@ RAM_F    := dv/ram/ram_models.f
 WAIVERS  := lint/waivers.vlt
 VERILATOR_LINT = verilator --lint-only -Wall $(WAIVERS) --top-module ulm_top
 
-.PHONY: all lint lint-verilator lint-slang elab test test-verilator soak mutants formal clean
+.PHONY: all lint lint-verilator lint-slang elab test test-verilator soak coverage mutants formal clean
 
 all: lint elab test
 
@@ -41,6 +41,23 @@ test-verilator:
 soak:
 	ULM_TEST_TIMEOUT=7200 python3 dv/run_tests.py --list dv/tests.list --build $(BUILD)/soak \
 	  --jobs $(JOBS) --verilator --classes long
+
+# COVERAGE
+# Line and branch coverage of rtl/ over the short list on Verilator, merged per source line, and the
+# covergroup bins. Fails below 90% lines or branches, or with a bin never hit and not listed in
+# dv/coverage/gaps.tsv. Exclusions are listed with their reasons in dv/coverage/exclusions.tsv.
+COV_DIR := $(BUILD)/coverage
+
+coverage:
+	rm -rf $(COV_DIR)/data $(COV_DIR)/merged.dat
+	python3 dv/run_tests.py --list dv/tests.list --build $(COV_DIR) --jobs $(JOBS) \
+	  --coverage $(COV_DIR)/data; tests=$$?; \
+	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat || exit 1; \
+	python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --exclusions dv/coverage/exclusions.tsv \
+	  --gaps dv/coverage/gaps.tsv --threshold 90 > $(COV_DIR)/report.txt; report=$$?; \
+	sed -n '/^LINE AND BRANCH/,/^excluded/p;/^bins hit/p;/^RESULT/p' $(COV_DIR)/report.txt; \
+	echo "full report in $(COV_DIR)/report.txt"; \
+	test $$tests -eq 0 -a $$report -eq 0
 
 # FORMAL
 # Bounded proofs of the command decoder, outside CI. The accumulator harness in dv/formal/hist_acc
@@ -82,4 +99,4 @@ clean:
 
 # CONTINUOUS INTEGRATION
 .PHONY: ci
-ci: lint elab test mutants
+ci: lint elab test coverage mutants

@@ -58,11 +58,12 @@ def verdict(test, code, log):
     return passed
 
 
-def verilator_build(key, test, build, jobs):
+def verilator_build(key, test, build, jobs, coverage):
     folder = os.path.join(build, key)
     os.makedirs(folder, exist_ok=True)
     defines = " ".join(test["defines"].split())
-    cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "
+    options = "--coverage-line --coverage-user " if coverage else ""
+    cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style {options}"
            f"-O2 -j {jobs} --top-module {test['top']} {defines} -f {test['filelist']} "
            f"--Mdir {folder} -o sim")
     code, _ = run(cmd, os.path.join(folder, "build.log"))
@@ -78,7 +79,13 @@ def main():
     parser.add_argument("--verilator", action="store_true")
     parser.add_argument("--classes", default="short")
     parser.add_argument("--only", default="", help="comma-separated test names")
+    parser.add_argument("--coverage", default="",
+                        help="folder for one line and branch coverage file per test (Verilator)")
+    parser.add_argument("--build-jobs", type=int, default=4, help="threads of one Verilator build")
     args = parser.parse_args()
+    if args.coverage:
+        args.verilator = True
+        os.makedirs(args.coverage, exist_ok=True)
     if not args.sim and not args.verilator:
         sys.exit("give --sim or --verilator")
 
@@ -97,8 +104,10 @@ def main():
             test["key"] = hashlib.sha1(text.encode()).hexdigest()[:10]
             builds.setdefault(test["key"], test)
         failed_builds = set()
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 4)) as pool:
-            futures = {pool.submit(verilator_build, key, test, args.build, 4): key
+        threads = max(1, min(args.build_jobs, args.jobs))
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // threads)) as pool:
+            futures = {pool.submit(verilator_build, key, test, args.build, threads,
+                                   bool(args.coverage)): key
                        for key, test in builds.items()}
             for future in concurrent.futures.as_completed(futures):
                 if future.result() != 0:
@@ -114,6 +123,9 @@ def main():
             binary = os.path.join(args.build, test["key"], "sim")
             cmd = (f"{binary} +verilator+seed+{test['seed']} +verilator+rand+reset+2 +verilator+error+limit+100000 "
                    f"{test['plusargs']}")
+            if args.coverage:
+                data = os.path.abspath(os.path.join(args.coverage, f"{test['name']}.dat"))
+                cmd += f" +verilator+coverage+file+{data}"
         else:
             cmd = args.sim.format(filelist=test["filelist"], top=test["top"], seed=test["seed"],
                                   defines=test["defines"], plusargs=test["plusargs"])

@@ -9,6 +9,11 @@ class ulm_coverage;
   int stall_level;
   int nibble_size;
   int k_terms;
+  int fault_kind;
+  int fault_position;
+  int refusal;
+  int event_code;
+  int held_nibbles;
 
   covergroup cg_command;
     cp_kind: coverpoint frame_kind {bins fast = {0}; bins write = {1}; bins read = {2}; bins raw = {3};}
@@ -17,39 +22,88 @@ class ulm_coverage;
     }
   endgroup
 
+  covergroup cg_refusal;
+    cp_refusal: coverpoint refusal {
+      bins read_busy = {4}; bins write_refused = {5}; bins run_refused = {6}; bins selftest_refused = {7};
+    }
+  endgroup
+
   covergroup cg_fault;
-    cp_bcr: coverpoint bcr_anomaly {bins early = {1}; bins late = {2}; bins missing = {3};}
+    cp_bcr: coverpoint bcr_anomaly {bins early = {1}; bins late = {2}; bins missing = {3}; bins jump = {4};}
     cp_port: coverpoint port_error {bins parity = {1}; bins tag = {2};}
+  endgroup
+
+  // Kind and position codes are those of the top-level random test
+  covergroup cg_fault_position;
+    cp_fault: coverpoint fault_kind {
+      bins port_parity = {0}; bins port_tag = {1}; bins bcr_early = {2}; bins bcr_late = {3};
+      bins bcr_missing = {4}; bins strobe_early = {5}; bins strobe_late = {6}; bins hist_sbe = {7};
+      bins hist_dbe = {8}; bins coef_copy = {9}; bins command_bit = {10}; bins slot_word = {11};
+    }
+    cp_position: coverpoint fault_position {
+      bins first_crossing = {0}; bins restart_orbit = {1}; bins middle = {2}; bins last_orbit = {3};
+      bins last_crossing = {4};
+    }
+    cx_fault_position: cross cp_fault, cp_position;
   endgroup
 
   covergroup cg_readout;
     cp_ecc: coverpoint ecc_status {bins ok = {0}; bins corrected = {1}; bins uncorrectable = {2}; bins poison = {3};}
   endgroup
 
+  // Slots as a nibble's readout starts: claim with both free, claim of the second slot, drop
   covergroup cg_record;
-    cp_slots: coverpoint slots_busy {bins none = {0}; bins one = {1}; bins both = {2}; bins dropped = {3};}
+    cp_slots: coverpoint slots_busy {bins both_free = {0}; bins both_busy = {1}; bins dropped = {3};}
     cp_stall: coverpoint stall_level {bins ready = {0}; bins light = {[1 : 300]}; bins heavy = {[301 : 899]}; bins max = {[900 : 1000]};}
     cp_size: coverpoint nibble_size {bins size[] = {[8 : 12]};}
-    cp_k: coverpoint k_terms {bins zero = {0}; bins short_k = {[1 : 8]}; bins mid = {[9 : 127]}; bins full = {128};}
+    cp_k: coverpoint k_terms {
+      bins zero = {0}; bins one = {1}; bins four = {4}; bins k127 = {127}; bins full = {128};
+      bins other = {[2 : 3], [5 : 126]};
+    }
+  endgroup
+
+  covergroup cg_backpressure;
+    cp_held: coverpoint held_nibbles {bins two_nibbles = {2};}
+  endgroup
+
+  covergroup cg_event;
+    cp_code: coverpoint event_code {bins code[] = {[1 : 20]};}
   endgroup
 
   function new();
     cg_command = new();
+    cg_refusal = new();
     cg_fault = new();
+    cg_fault_position = new();
     cg_readout = new();
     cg_record = new();
+    cg_backpressure = new();
+    cg_event = new();
   endfunction
 
   function void sample_frame(ulm_frame frame);
     frame_kind = int'(frame.kind);
     fast_code = frame.kind == FRAME_FAST ? int'(frame.opcode) : -1;
     cg_command.sample();
+    if (frame.kind == FRAME_READ && frame.refused) sample_refusal(4);
+  endfunction
+
+  function void sample_refusal(int counter);
+    refusal = counter;
+    cg_refusal.sample();
   endfunction
 
   function void sample_fault(int bcr, int port);
     bcr_anomaly = bcr;
     port_error = port;
     cg_fault.sample();
+  endfunction
+
+  function void sample_fault_at(int kind, int position);
+    fault_kind = kind;
+    fault_position = position;
+    cg_fault_position.sample();
+    if (kind <= 1) sample_fault(0, kind + 1);
   endfunction
 
   function void sample_ecc(int status);
@@ -63,6 +117,16 @@ class ulm_coverage;
     nibble_size = size;
     k_terms = k;
     cg_record.sample();
+  endfunction
+
+  function void sample_backpressure(int nibbles);
+    held_nibbles = nibbles;
+    cg_backpressure.sample();
+  endfunction
+
+  function void sample_event(int code);
+    event_code = code;
+    cg_event.sample();
   endfunction
 
 endclass

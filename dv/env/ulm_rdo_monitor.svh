@@ -61,7 +61,7 @@ class ulm_rdo_monitor;
       $error("readout nibble %0d bunch %0d port %0d: ECC status %0d, expected %0d", active.number,
              bunch, port, ecc, status);
     end
-    if (status == ECC_UNCORR || active.counts_unknown) return;
+    if (status inside {ECC_UNCORR, ECC_POISON} || active.counts_unknown) return;
     if (data !== active.readout_word(bunch, port)) begin
       mismatches++;
       if (mismatches < 20) begin

@@ -112,6 +112,7 @@ module tb_top;
   `include "tb_faults.svh"
   `include "tb_steps.svh"
   `include "tb_tests.svh"
+  `include "tb_tests_random.svh"
 
   function automatic int unsigned errors();
     return test_errors + (env == null ? 0 : env.total_errors());

@@ -1,0 +1,570 @@
+  // RANDOM REGRESSION
+
+  // Fault kinds and positions, as the coverage report names them
+  localparam int FK_PORT_PARITY = 0;
+  localparam int FK_PORT_TAG = 1;
+  localparam int FK_BCR_EARLY = 2;
+  localparam int FK_BCR_LATE = 3;
+  localparam int FK_BCR_MISSING = 4;
+  localparam int FK_STROBE_EARLY = 5;
+  localparam int FK_STROBE_LATE = 6;
+  localparam int FK_HIST_SBE = 7;
+  localparam int FK_HIST_DBE = 8;
+  localparam int FK_COEF = 9;
+  localparam int FK_COMMAND = 10;
+  localparam int FK_SLOT = 11;
+  localparam int FK_KINDS = 12;
+
+  localparam int FP_FIRST_CROSSING = 0;
+  localparam int FP_RESTART_ORBIT = 1;
+  localparam int FP_MIDDLE = 2;
+  localparam int FP_LAST_ORBIT = 3;
+  localparam int FP_LAST_CROSSING = 4;
+
+  int unsigned random_faults[FK_KINDS];
+  int unsigned command_flips;
+  int unsigned reads_refused_sent;
+  int unsigned soft_resets_sent;
+  int unsigned holds_done;
+  longint fault_nibble = -1;  // last nibble charged with a fault
+  longint port_fault_crossing[TB_PORTS];
+  longint hist_sbe_nibble = -1;  // nibble whose readout SBE count is not predicted
+
+  // REFUSAL AND EVENT COVERAGE
+  int unsigned seen_writes_refused;
+  int unsigned seen_runs_refused;
+  int unsigned seen_selftests_refused;
+
+  always @(posedge clk) begin
+    if (env_ready && env != null) begin
+      if (env.writes_refused != seen_writes_refused) env.coverage.sample_refusal(RFC_WRITE_REFUSED);
+      if (env.runs_refused != seen_runs_refused) env.coverage.sample_refusal(RFC_RUN_REFUSED);
+      if (env.selftests_refused != seen_selftests_refused) env.coverage.sample_refusal(RFC_SELFTEST_REFUSED);
+      seen_writes_refused = env.writes_refused;
+      seen_runs_refused = env.runs_refused;
+      seen_selftests_refused = env.selftests_refused;
+    end
+  end
+
+  // A read that may fail without failing the test; used for coverage only
+  task automatic peek_reg(bit [9:0] addr, output bit [31:0] value, output bit ok);
+    ulm_frame frame = ulm_frame::read(cfg.chip_id, addr);
+    longint start = env.crossing;
+    ok = 0;
+    value = '0;
+    env.commands.push(frame);
+    while (!frame.sent && env.crossing < start + 400) @(posedge clk);
+    if (!frame.sent || frame.refused) return;
+    while (!frame.readback_done && env.crossing < frame.last_crossing + RDBK_DELAY + RDBK_BITS + 2) begin
+      @(posedge clk);
+    end
+    ok = frame.readback_done;
+    value = frame.readback;
+  endtask
+
+  // Every event counter read once at the end of a top-level test
+  task automatic sample_event_counters();
+    bit [31:0] value;
+    bit ok;
+    int unsigned read_ok = 0;
+    if (env.crossing < 0 || !rst_n || !env.commands.idle() || errors() != 0) return;
+    for (int code = 1; code <= 20; code++) begin
+      peek_reg(REG_EM_COUNTER + 10'(code), value, ok);
+      if (!ok) continue;
+      read_ok++;
+      if (value != 0) env.coverage.sample_event(code);
+    end
+    $display("event counters read for coverage: %0d of 20", read_ok);
+  endtask
+
+  // POSITION OF A CROSSING IN ITS NIBBLE
+  function automatic longint nibble_end_crossing();
+    return env.current.first_crossing + (longint'(env.current.orbit_len) << env.current.nibble_size);
+  endfunction
+
+  function automatic int position_of(longint target, longint first, int unsigned length, int unsigned size);
+    longint offset = target - first;
+    longint span = longint'(length) << size;
+    if (offset == 0) return FP_FIRST_CROSSING;
+    if (offset == span - 1) return FP_LAST_CROSSING;
+    if (offset < length) return FP_RESTART_ORBIT;
+    if (offset >= span - length) return FP_LAST_ORBIT;
+    return FP_MIDDLE;
+  endfunction
+
+  function automatic void count_fault(int kind, int position);
+    random_faults[kind]++;
+    env.coverage.sample_fault_at(kind, position);
+    $display("fault %0d at position %0d of nibble %0d (now crossing %0d, bunch %0d, orbit %0d of nibble %0d)", kind,
+             position, fault_nibble, env.crossing, env.bunch, env.orbit_in_nibble, env.nibble_number);
+  endfunction
+
+  function automatic bit fault_allowed(longint nibble);
+    return env.run && env.run_enable && env.current != null && nibble > fault_nibble;
+  endfunction
+
+  // SETTINGS
+  function automatic int unsigned pick_k();
+    int unsigned corners[5] = '{0, 1, 4, 127, 128};
+    if ($urandom_range(0, 9) < 4) return corners[$urandom_range(0, 4)];
+    return $urandom_range(0, TB_MAX_K);
+  endfunction
+
+  task automatic random_settings(bit long_run);
+    int unsigned length;
+    int unsigned size;
+    int unsigned depth = pick_k();
+    if (long_run) begin
+      size = $urandom_range(8, 12);
+      if (size >= 10) length = $urandom_range(TB_MIN_ORBIT, 160);
+      else if (size == 9) length = $urandom_range(TB_MIN_ORBIT, 600);
+      else length = $urandom_range(TB_MIN_ORBIT, TB_NUM_SLOTS);
+    end else begin
+      size = $urandom_range(0, 4) == 0 ? 9 : 8;
+      length = $urandom_range(0, 9) < 7 ? $urandom_range(TB_MIN_ORBIT, 160) : $urandom_range(TB_MIN_ORBIT, TB_NUM_SLOTS);
+      if (size == 9 && length > 120) length = $urandom_range(TB_MIN_ORBIT, 120);
+    end
+    if (!cfg.randomize() with {
+      orbit_len == length;
+      nibble_size == size;
+      afterglow_k == depth;
+    }) begin
+      test_errors++;
+      $error("test settings could not be randomized");
+    end
+
+    // Stimulus settings drawn after the block settings
+    cfg.abort_gap = $urandom_range(0, cfg.orbit_len / 4);
+    cfg.train_gap = $urandom_range(0, 3) == 0 ? $urandom_range(1, 4) : 0;
+    cfg.glow_amplitude = real'($urandom_range(0, 100)) / 1000.0;
+    cfg.glow_decay = real'($urandom_range(200, 700)) / 1000.0;
+    cfg.glow_length = $urandom_range(1, 8);
+    cfg.noise_rate = real'($urandom_range(0, 50)) / 1000.0;
+    cfg.build_fill();
+    if ($urandom_range(0, 3) == 0) cfg.fill[cfg.orbit_len-1] = 1;
+    env.digitizer.rate_permille = $urandom_range(0, 3) == 0 ? 110 : $urandom_range(0, 110);
+    env.sink.stall_permille = $urandom_range(0, 3) == 0 ? 900 : $urandom_range(0, 900);
+    env.sink.long_stall_permille = $urandom_range(0, 2);
+    env.sink.long_stall_cycles = $urandom_range(500, 20000);
+    $display("%s", cfg.describe());
+    $display("abort gap %0d, train gap %0d, rate %0d permille, stall %0d permille, long stalls %0d per 10000 cycles up to %0d",
+             cfg.abort_gap, cfg.train_gap, env.digitizer.rate_permille, env.sink.stall_permille,
+             env.sink.long_stall_permille, env.sink.long_stall_cycles);
+    for (int p = 0; p < TB_PORTS; p++) begin
+      $display("port %0d: delay %0d, window %0d to %0d, channels %04h", p, cfg.port_delay[p], cfg.le_first[p],
+               cfg.le_last[p], cfg.chan_mask[p]);
+    end
+  endtask
+
+  // FAULTS
+
+  // Port parity or tag error aimed at one context crossing
+  task automatic random_port_fault(bit tag);
+    int unsigned port = $urandom_range(0, TB_PORTS - 1);
+    int unsigned length = env.current.orbit_len;
+    longint first = env.current.first_crossing;
+    longint finish = nibble_end_crossing();
+    longint target;
+    longint nibble = env.nibble_number;
+    int position;
+    case ($urandom_range(0, 4))
+      0: begin
+        target = finish;
+        nibble++;
+      end
+      1: target = finish - 1;
+      2: target = finish - length + $urandom_range(0, length - 1);
+      3: begin
+        target = finish + $urandom_range(0, length - 1);
+        nibble++;
+      end
+      default: target = env.crossing + 70 + $urandom_range(0, length);
+    endcase
+    if (target < env.crossing + 66 || target >= finish + length || !fault_allowed(nibble)) return;
+    if (target < finish && nibble != env.nibble_number) return;
+    if (target >= finish) position = position_of(target, finish, length, env.current.nibble_size);
+    else position = position_of(target, first, length, env.current.nibble_size);
+    if (tag) env.digitizer.tag_fault_at[port] = target;
+    else env.digitizer.parity_fault_at[port] = target;
+    port_fault_crossing[port] = target;
+    fault_nibble = nibble;
+    count_fault(tag ? FK_PORT_TAG : FK_PORT_PARITY, position);
+  endtask
+
+  // Early, late or missing BCR, charged to the nibble of its expected crossing
+  task automatic random_bcr_fault();
+    int unsigned length = env.dut_orbit_len;
+    int kind = FK_BCR_EARLY + $urandom_range(0, 2);
+    longint expected_at;
+    longint nibble = env.nibble_number;
+    int position;
+    wait_commands();
+    while (env.bunch != (cfg.bc_offset + 10) % length) @(posedge clk);
+    expected_at = env.crossing + length - 11;
+    if (env.current == null || !env.run) return;
+    if (expected_at >= nibble_end_crossing()) nibble++;
+    if (!fault_allowed(nibble) || (nibble != env.nibble_number && env.orbit_in_nibble + 1 < (1 << env.dut_nibble_size))) return;
+    case (kind)
+      FK_BCR_EARLY: env.commands.bcr_shift = -1;
+      FK_BCR_LATE: env.commands.bcr_shift = 1;
+      default: env.commands.bcr_skip_next = 1;
+    endcase
+    fault_nibble = nibble;
+    while (env.crossing < expected_at) @(posedge clk);
+    if (!env.run || env.current == null || env.nibble_number != nibble) begin
+      $display("BCR fault at crossing %0d fell outside the planned nibble", expected_at);
+      return;
+    end
+    position = position_of(expected_at, env.current.first_crossing, env.current.orbit_len, env.current.nibble_size);
+    case (kind)
+      FK_BCR_EARLY: env.current.bcr_flags[3] = 1;
+      FK_BCR_LATE: env.current.bcr_flags[2] = 1;
+      default: env.current.bcr_flags[1] = 1;
+    endcase
+    env.current.bcr_count++;
+    count_fault(kind, position);
+    env.coverage.sample_fault(kind == FK_BCR_EARLY ? 1 : kind == FK_BCR_LATE ? 2 : 3, 0);
+  endtask
+
+  // A strobe moved by 1 to 11 cycles, clear of commands and of the BCR
+  task automatic random_strobe_fault();
+    int unsigned late = $urandom_range(1, 11);
+    int unsigned length = env.dut_orbit_len;
+    int unsigned start;
+    wait_commands();
+    while (env.bunch != (cfg.bc_offset + 12) % length) @(posedge clk);
+    start = (cfg.bc_offset + 12 + $urandom_range(0, length - 40)) % length;
+    while (env.bunch != start) @(posedge clk);
+    if (env.bunch + 12 >= length || !fault_allowed(env.nibble_number)) return;
+    fault_nibble = env.nibble_number;
+    env.current.nib_bad = 1;
+    env.current.counts_unknown = 1;
+    env.current.strobe_flag = 1;
+    foreach (env.current.map_care[i]) env.current.map_care[i] = '0;
+    if (late < 6) env.stretch_next = late;
+    else env.shorten_left = 12 - late;
+    count_fault(late < 6 ? FK_STROBE_LATE : FK_STROBE_EARLY,
+                position_of(env.crossing, env.current.first_crossing, env.current.orbit_len, env.current.nibble_size));
+    crossings(16);
+  endtask
+
+  // Histogram word struck after its update in the current crossing
+  task automatic random_hist_fault(bit double);
+    int unsigned length = env.current.orbit_len;
+    int unsigned last_orbit = (1 << env.current.nibble_size) - 1;
+    int unsigned bunch;
+    int unsigned port = $urandom_range(0, TB_PORTS - 1);
+    int unsigned first_bit = $urandom_range(0, 127);
+    int unsigned second_bit = (first_bit + $urandom_range(1, 127)) % 128;
+    int unsigned orbit_index;
+    int position;
+    ulm_nibble struck;
+    case ($urandom_range(0, 2))
+      0: orbit_index = 0;
+      1: orbit_index = last_orbit;
+      default: orbit_index = $urandom_range(1, last_orbit - 1);
+    endcase
+    if (orbit_index < env.orbit_in_nibble || (orbit_index == env.orbit_in_nibble && env.bunch > length - 30)) return;
+    if (!fault_allowed(env.nibble_number)) return;
+    fault_nibble = env.nibble_number;
+    bunch = $urandom_range(0, length - 25);
+    wait_position(orbit_index, bunch + 20);
+    struck = env.current;
+    if (struck == null || struck.number != fault_nibble) return;
+    hist_flip(bunch, port, first_bit);
+    if (double) hist_flip(bunch, port, second_bit);
+    position = orbit_index == 0 ? FP_RESTART_ORBIT : orbit_index == last_orbit ? FP_LAST_ORBIT : FP_MIDDLE;
+    if (double) begin
+      // Found at the readout in the last orbit, poisoned by the next update otherwise
+      if (orbit_index == last_orbit) struck.uncorrectable(bunch, port);
+      else begin
+        struck.status[bunch*TB_PORTS+port] = ECC_POISON;
+        if (struck.hist_dbe == 0) struck.hist_first = {1'b1, 15'b0, 3'(port), 1'b0, 12'(bunch)};
+        struck.hist_dbe++;
+      end
+    end else begin
+      if (orbit_index == last_orbit) begin
+        struck.status[bunch*TB_PORTS+port] = ECC_CORR;
+        struck.map_care[2][15:0] = '0;
+        hist_sbe_nibble = struck.number;
+      end else struck.hist_sbe++;
+    end
+    count_fault(double ? FK_HIST_DBE : FK_HIST_SBE, position);
+  endtask
+
+  // The corrected count of a readout SBE may be charged to the nibble that holds the readout
+  always @(posedge clk) begin
+    if (hist_sbe_nibble >= 0 && env.current != null && longint'(env.current.number) == hist_sbe_nibble + 1) begin
+      env.current.map_care[2][15:0] = '0;
+      hist_sbe_nibble = -1;
+    end
+  end
+
+  // One coefficient copy word upset; the vote hides it, only the load count shows
+  task automatic random_coef_fault();
+    int unsigned words = 64 + 16 + TB_NUM_SLOTS / 32;
+    if (!fault_allowed(env.nibble_number)) return;
+    fault_nibble = env.nibble_number;
+    env.map_care_default[7] = 32'hFF00_FFFF;
+    env.current.map_care[7] = 32'hFF00_FFFF;
+    coef_flip($urandom_range(0, 2), $urandom_range(0, words - 1), $urandom_range(0, 31));
+    count_fault(FK_COEF, position_of(env.crossing, env.current.first_crossing, env.current.orbit_len,
+                                     env.current.nibble_size));
+  endtask
+
+  // One flipped bit in a read frame; the frame must be flushed and cost nothing else
+  task automatic random_command_fault();
+    ulm_frame frame;
+    int unsigned length = env.dut_orbit_len;
+    int unsigned flipped = $urandom_range(1, 31);
+    wait_commands();
+    while (env.bunch != cfg.bc_offset % length) @(posedge clk);
+    if (!fault_allowed(env.nibble_number)) return;
+    frame = ulm_frame::read(cfg.chip_id, REG_ID);
+    frame.kind = FRAME_RAW;
+    frame.free_position = 1;
+    frame.bits[flipped] = !frame.bits[flipped];
+    fault_nibble = env.nibble_number;
+    env.commands.push(frame);
+    wait_sent(frame, "read frame with a flipped bit");
+    count_fault(FK_COMMAND, position_of(frame.start_crossing, env.current.first_crossing, env.current.orbit_len,
+                                        env.current.nibble_size));
+    command_flips++;
+    crossings(IDLE_GUARD + 2);
+  endtask
+
+  task automatic random_fault();
+    case ($urandom_range(0, 9))
+      0: random_port_fault(0);
+      1: random_port_fault(1);
+      2, 3: random_bcr_fault();
+      4: random_strobe_fault();
+      5: random_hist_fault(0);
+      6: random_hist_fault(1);
+      7: random_coef_fault();
+      default: random_command_fault();
+    endcase
+  endtask
+
+  // COMMANDS
+  task automatic random_read();
+    bit [31:0] value;
+    bit [9:0] addr;
+    bit [31:0] expected;
+    case ($urandom_range(0, 3))
+      0: begin
+        addr = REG_ID;
+        expected = ID_VALUE;
+      end
+      1: begin
+        addr = REG_ORBIT_LEN;
+        expected = cfg.orbit_len;
+      end
+      2: begin
+        addr = REG_NIBBLE_SIZE;
+        expected = cfg.nibble_size;
+      end
+      default: begin
+        addr = REG_AFTERGLOW_K;
+        expected = cfg.afterglow_k;
+      end
+    endcase
+    check_reg(addr, expected, "random read");
+  endtask
+
+  task automatic random_back_to_back_reads();
+    ulm_frame first;
+    ulm_frame second;
+    bit other_chip = $urandom_range(0, 1);
+    wait_commands();
+    first = ulm_frame::read(other_chip ? cfg.chip_id ^ 5'(1 << $urandom_range(0, 4)) : cfg.chip_id, REG_ID);
+    second = ulm_frame::read(cfg.chip_id, REG_ORBIT_LEN);
+    first.follower = second;
+    env.commands.push(first);
+    wait_sent(second, "second of two back-to-back reads", 2000);
+    crossings(RDBK_DELAY + RDBK_BITS + 4);
+    if (second.refused) reads_refused_sent++;
+    if (!second.refused || (!other_chip && first.readback != ID_VALUE)) begin
+      test_errors++;
+      $error("back-to-back reads, other chip first %b: first read %08h, second refused %b", other_chip,
+             first.readback, second.refused);
+    end
+  endtask
+
+  task automatic random_refused_write();
+    bit [9:0] addr;
+    case ($urandom_range(0, 5))
+      0: addr = REG_GROUP_ENABLE;
+      1: addr = REG_STRAY;
+      2: addr = REG_GROUP_MASK + 10'($urandom_range(0, 15));
+      3: addr = REG_COEF_H + 10'($urandom_range(0, 63));
+      4: addr = REG_COEF_GAIN + 10'($urandom_range(0, 15));
+      default: addr = REG_COEF_FILL + 10'($urandom_range(0, TB_NUM_SLOTS / 32 - 1));
+    endcase
+    if (!env.run) return;
+    write_reg(addr, $urandom);
+  endtask
+
+  task automatic random_fast(bit [7:0] code);
+    ulm_frame frame = ulm_frame::fast(code);
+    env.commands.push(frame);
+    wait_sent(frame, "fast command");
+    if (code == OPC_SOFT_RESET) soft_resets_sent++;
+  endtask
+
+  // Both slots held across two nibble ends, so exactly one nibble is dropped
+  task automatic random_hold();
+    int unsigned target = env.nibbles_finished + 2;
+    env.sink.hold = 1;
+    while (env.nibbles_finished < target && env.run) @(posedge clk);
+    crossings(env.dut_orbit_len * 3);
+    env.sink.hold = 0;
+    holds_done++;
+    env.coverage.sample_backpressure(2);
+  endtask
+
+  task automatic random_command();
+    int unsigned last_orbit = (1 << env.dut_nibble_size) - 1;
+    bit quiet = env.orbit_in_nibble >= 1 && env.orbit_in_nibble + 2 < last_orbit;
+    case ($urandom_range(0, 39))
+      0, 1, 2, 3, 4, 5, 6, 7: random_read();
+      8, 9, 10: random_back_to_back_reads();
+      11, 12, 13, 14, 15: random_refused_write();
+      16, 17: random_fast(OPC_ECR);
+      18: random_fast(OPC_NIBBLE_START);
+      19: if (quiet && env.scoreboard.busy_slots() == 0 && env.sink.words.size() == 0) random_fast(OPC_SOFT_RESET);
+      20: begin
+        stop_run();
+        crossings($urandom_range(0, 3 * env.dut_orbit_len));
+        start_run();
+      end
+      21: if ($urandom_range(0, 1) == 0) random_hold();
+      default: random_fault();
+    endcase
+  endtask
+
+  // TOP-LEVEL RANDOM TEST
+  task automatic random_regression(bit long_run);
+    int unsigned nibbles;
+    longint opened;
+    int unsigned abandoned = 0;
+    int unsigned finished = 0;
+    int unsigned lost = 0;
+    bit [31:0] value;
+    if (!$value$plusargs("NIBBLES=%d", nibbles)) nibbles = long_run ? 4 : 6;
+    foreach (port_fault_crossing[p]) port_fault_crossing[p] = -1;
+    random_settings(long_run);
+    hardware_reset();
+    configure();
+    start_run();
+
+    while (env.nibbles_finished < nibbles) begin
+      crossings($urandom_range(1, (env.dut_orbit_len << env.dut_nibble_size) / 6));
+      if (env.run) random_command();
+      else start_run();
+    end
+    stop_run();
+    drain();
+
+    // Every nibble opened ended in a record, a drop or an abandon
+    opened = env.nibble_number + 1;
+    for (int n = 0; n < opened; n++) begin
+      if (!env.nibble_end_cycle.exists(n) || env.nibble_end_cycle[n] < 0) abandoned++;
+      else finished++;
+    end
+    foreach (env.scoreboard.expected[number]) if (env.scoreboard.expected[number].optional) lost++;
+    $display("nibbles opened %0d: finished %0d (records %0d, dropped %0d), abandoned %0d; records matched %0d, lost to a soft reset %0d",
+             opened, finished, env.records_expected, env.nibbles_dropped, abandoned, env.scoreboard.matched, lost);
+    if (finished != env.records_expected + env.nibbles_dropped || env.scoreboard.matched + lost != env.records_expected
+        || env.scoreboard.received != env.scoreboard.matched || (lost != 0 && soft_resets_sent == 0)) begin
+      test_errors++;
+      $error("nibbles not accounted for");
+    end
+    if (holds_done != 0 && env.nibbles_dropped < holds_done) begin
+      test_errors++;
+      $error("%0d holds of the sink across two nibble ends dropped only %0d nibbles", holds_done, env.nibbles_dropped);
+    end
+    foreach (random_faults[k]) if (random_faults[k] != 0) $display("fault kind %0d injected %0d times", k, random_faults[k]);
+
+    // Counters the model predicts
+    check_counter(RFC_WRITE_REFUSED, env.writes_refused, "CFG writes refused in a run");
+    check_counter(RFC_READ_BUSY, reads_refused_sent, "reads refused for a busy line");
+    check_counter(RFC_BAD_ADDR, 0, "no access to an unmapped address");
+    read_reg(REG_RF_COUNTER + RFC_CMD_OPCODE, value);
+    begin
+      bit [31:0] parity;
+      read_reg(REG_RF_COUNTER + RFC_CMD_PARITY, parity);
+      if (value + parity != command_flips) begin
+        test_errors++;
+        $error("%0d command frames flushed (opcode %0d, parity %0d), %0d frames were sent with a flipped bit",
+               value + parity, value, parity, command_flips);
+      end
+    end
+    sample_event_counters();
+  endtask
+
+  // DIRECTED RUNS AT EVERY NIBBLE SIZE
+  task automatic records_at_nibble_size(int unsigned size, int unsigned records);
+    if (!cfg.randomize() with {
+      orbit_len == TB_MIN_ORBIT;
+      nibble_size == size;
+      stray_strikes == 0;
+    }) begin
+      test_errors++;
+      $error("test settings could not be randomized");
+    end
+    env.sink.stall_permille = 500;
+    $display("%s", cfg.describe());
+    hardware_reset();
+    run_records(records);
+    sample_event_counters();
+  endtask
+
+  // Every crossing counted once at 20 MHz per channel and a sink stalled 90% of cycles
+  task automatic counting_at_nibble_size(int unsigned size);
+    if (!cfg.randomize() with {
+      orbit_len == TB_MIN_ORBIT;
+      nibble_size == size;
+      afterglow_k <= 16;
+      stray_strikes == 0;
+    }) begin
+      test_errors++;
+      $error("test settings could not be randomized");
+    end
+    env.digitizer.rate_permille = 110;
+    env.sink.stall_permille = 900;
+    env.sink.long_stall_permille = 1;
+    env.sink.long_stall_cycles = 4000;
+    $display("%s", cfg.describe());
+    hardware_reset();
+    run_records(2);
+    $display("full rate: %0d readouts, %0d words checked, %0d mismatches, %0.1f MHz per channel, sink ready %0.1f%% of cycles",
+             env.readout.readouts, env.readout.words_checked, env.readout.mismatches,
+             40.0 * real'(env.digitizer.channel_hits) / real'(env.digitizer.channel_samples),
+             100.0 * real'(env.sink.ready_cycles) / real'(env.sink.cycles));
+    if (env.readout.readouts < 2 || env.nibbles_dropped != 0) begin
+      test_errors++;
+      $error("%0d readouts checked, %0d nibbles dropped", env.readout.readouts, env.nibbles_dropped);
+    end
+  endtask
+
+  // Full orbit at the product size with bunch NUM_SLOTS - 1 filled, one record
+  task automatic filled_last_slot_full_orbit();
+    int unsigned slots = TB_NUM_SLOTS;
+    if (!cfg.randomize() with {
+      orbit_len == slots;
+      nibble_size == 8;
+      afterglow_k <= 16;
+      stray_strikes == 0;
+    }) begin
+      test_errors++;
+      $error("test settings could not be randomized");
+    end
+    cfg.abort_gap = 40;
+    cfg.build_fill();
+    cfg.fill[cfg.orbit_len-1] = 1;
+    env.sink.stall_permille = 0;
+    $display("%s", cfg.describe());
+    hardware_reset();
+    run_records(1);
+  endtask
