@@ -670,8 +670,6 @@
       "abort_gap_k_above_orbit": abort_gap_k_above_orbit();
       "delay_line_bit_flip": delay_line_bit_flip();
       "delay_change_refused_in_run": delay_change_refused_in_run();
-      "random_short": random_regression(0);
-      "random_long": random_regression(1);
       "records_nibble_size_9": records_at_nibble_size(9, 2);
       "records_nibble_size_10": records_at_nibble_size(10, 1);
       "records_nibble_size_11": records_at_nibble_size(11, 1);
@@ -679,8 +677,12 @@
       "counting_exact_nibble_size_9": counting_at_nibble_size(9);
       "filled_bunch_last_slot_full_orbit": filled_last_slot_full_orbit();
       default: begin
-        test_errors++;
-        $error("unknown test %s", name);
+        bit known;
+        random_test(name, known);
+        if (!known) begin
+          test_errors++;
+          $error("unknown test %s", name);
+        end
       end
     endcase
   endtask

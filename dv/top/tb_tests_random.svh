@@ -104,9 +104,10 @@
   endfunction
 
   // SETTINGS
+  // Corner depths come from the seed, so a few seeds see all of them
   function automatic int unsigned pick_k();
     int unsigned corners[5] = '{0, 1, 4, 127, 128};
-    if ($urandom_range(0, 9) < 4) return corners[$urandom_range(0, 4)];
+    if ($urandom_range(0, 9) < 7) return corners[seed % 5];
     return $urandom_range(0, TB_MAX_K);
   endfunction
 
@@ -132,6 +133,13 @@
       test_errors++;
       $error("test settings could not be randomized");
     end
+
+    // Offsets 0 and 1 put the expected BCR on the last or first crossing of a nibble
+    case ($urandom_range(0, 7))
+      0, 1: cfg.bc_offset = 0;
+      2: cfg.bc_offset = 1;
+      default: ;
+    endcase
 
     // Stimulus settings drawn after the block settings
     cfg.abort_gap = $urandom_range(0, cfg.orbit_len / 4);
@@ -303,8 +311,36 @@
   // One coefficient copy word upset; the vote hides it, only the load count shows
   task automatic random_coef_fault();
     int unsigned words = 64 + 16 + TB_NUM_SLOTS / 32;
-    if (!fault_allowed(env.nibble_number)) return;
+    int unsigned length = env.dut_orbit_len;
+    int unsigned last_orbit = (1 << env.dut_nibble_size) - 1;
+    int unsigned orbit_index;
+    int unsigned bunch;
+    case ($urandom_range(0, 4))
+      0: begin
+        orbit_index = 0;
+        bunch = 0;
+      end
+      1: begin
+        orbit_index = last_orbit;
+        bunch = length - 1;
+      end
+      2: begin
+        orbit_index = 0;
+        bunch = $urandom_range(1, length - 1);
+      end
+      3: begin
+        orbit_index = last_orbit;
+        bunch = $urandom_range(0, length - 2);
+      end
+      default: begin
+        orbit_index = $urandom_range(1, last_orbit - 1);
+        bunch = $urandom_range(0, length - 1);
+      end
+    endcase
+    if (orbit_index < env.orbit_in_nibble || !fault_allowed(env.nibble_number)) return;
     fault_nibble = env.nibble_number;
+    wait_position(orbit_index, bunch);
+    if (env.current == null || env.nibble_number != fault_nibble) return;
     env.map_care_default[7] = 32'hFF00_FFFF;
     env.current.map_care[7] = 32'hFF00_FFFF;
     coef_flip($urandom_range(0, 2), $urandom_range(0, words - 1), $urandom_range(0, 31));
@@ -317,14 +353,22 @@
     ulm_frame frame;
     int unsigned length = env.dut_orbit_len;
     int unsigned flipped = $urandom_range(1, 31);
+    int unsigned last_orbit = (1 << env.dut_nibble_size) - 1;
+    int unsigned orbit_index;
+    case ($urandom_range(0, 2))
+      0: orbit_index = 0;
+      1: orbit_index = last_orbit;
+      default: orbit_index = $urandom_range(1, last_orbit - 1);
+    endcase
+    if (orbit_index < env.orbit_in_nibble || !fault_allowed(env.nibble_number)) return;
+    fault_nibble = env.nibble_number;
     wait_commands();
-    while (env.bunch != cfg.bc_offset % length) @(posedge clk);
-    if (!fault_allowed(env.nibble_number)) return;
+    wait_position(orbit_index, cfg.bc_offset % length);
+    if (env.nibble_number != fault_nibble) return;
     frame = ulm_frame::read(cfg.chip_id, REG_ID);
     frame.kind = FRAME_RAW;
     frame.free_position = 1;
     frame.bits[flipped] = !frame.bits[flipped];
-    fault_nibble = env.nibble_number;
     env.commands.push(frame);
     wait_sent(frame, "read frame with a flipped bit");
     count_fault(FK_COMMAND, position_of(frame.start_crossing, env.current.first_crossing, env.current.orbit_len,
@@ -333,8 +377,125 @@
     crossings(IDLE_GUARD + 2);
   endtask
 
+  // SLOT WORD UPSETS
+  // Only the first 2048 words of a slot are struck, so every build reaches them through macro row 0.
+  localparam int SLOT_MACRO_WORDS = 2048;
+  localparam int SLOT_WORD_W = 39;
+
+  bit slot_flip_pending;
+  int unsigned slot_flip_slot;
+  int unsigned slot_flip_address;
+  int unsigned slot_flip_bit;
+
+`ifndef ULM_TB_NO_FAULTS
+  always @(negedge clk) begin
+    if (slot_flip_pending) begin
+      if (slot_flip_slot == 0) `ULM_SLOT0.g_macro.g_row[0].g_col[0].g_k1.u_macro.u_core.flip(11'(slot_flip_address), 6'(slot_flip_bit));
+      else `ULM_SLOT1.g_macro.g_row[0].g_col[0].g_k1.u_macro.u_core.flip(11'(slot_flip_address), 6'(slot_flip_bit));
+    end
+  end
+`endif
+
+  function automatic logic [SLOT_WORD_W-1:0] slot_peek(int unsigned slot, int unsigned address);
+`ifdef ULM_TB_NO_FAULTS
+    return 'x;
+`else
+    if (slot == 0) return `ULM_SLOT0.g_macro.g_row[0].g_col[0].g_k1.u_macro.u_core.peek(11'(address));
+    return `ULM_SLOT1.g_macro.g_row[0].g_col[0].g_k1.u_macro.u_core.peek(11'(address));
+`endif
+  endfunction
+
+  task automatic slot_flip(int unsigned slot, int unsigned address, int unsigned bit_index);
+    slot_flip_slot = slot;
+    slot_flip_address = address;
+    slot_flip_bit = bit_index;
+    slot_flip_pending = 1;
+    @(negedge clk);
+    @(posedge clk);
+    slot_flip_pending = 0;
+  endtask
+
+  // A bunch word of a record held in its slot by the sink, found by its content, struck before it is sent
+  task automatic random_slot_fault(bit double);
+    int unsigned last_orbit = (1 << env.dut_nibble_size) - 1;
+    int unsigned target;
+    longint limit;
+    ulm_expected_record rec;
+    bit [31:0] slot_word;
+    int unsigned number;
+    int unsigned length;
+    int unsigned bunch;
+    int found_slot = -1;
+    int found_address = -1;
+    int hits = 0;
+    int unsigned first_bit = $urandom_range(0, SLOT_WORD_W - 1);
+    int unsigned second_bit = (first_bit + $urandom_range(1, SLOT_WORD_W - 1)) % SLOT_WORD_W;
+    if (!faults_compiled() || !fault_allowed(env.nibble_number) || env.orbit_in_nibble >= last_orbit) return;
+    wait_position(last_orbit, 0);
+    if (env.scoreboard.busy_slots() != 0 || env.sink.words.size() != 0 || m_axis_tvalid === 1'b1) return;
+    if (!fault_allowed(env.nibble_number)) return;
+    fault_nibble = env.nibble_number + 1;
+    env.sink.hold = 1;
+    target = env.nibbles_finished + 1;
+    while (env.nibbles_finished < target && env.run) @(posedge clk);
+    limit = env.crossing + 4 * env.dut_orbit_len + 2000;
+    while (m_axis_tvalid !== 1'b1 && env.crossing < limit) @(posedge clk);
+    if (m_axis_tvalid !== 1'b1 || env.scoreboard.expected.size() == 0) begin
+      env.sink.hold = 0;
+      return;
+    end
+    void'(env.scoreboard.expected.first(number));
+    rec = env.scoreboard.expected[number];
+    length = rec.words[3][12:0];
+    bunch = $urandom_range(16, length - 1);
+
+    // A slot holds the corrected value before the pedestal is taken off, as the model's last nibble has it
+    if (env.model.raw.size() != length) begin
+      env.sink.hold = 0;
+      return;
+    end
+    slot_word = {16'(env.model.mu_c_prime[bunch]), 16'(env.model.raw[bunch])};
+
+    // The struck word must be the only one in both slots that holds its value
+    for (int slot = 0; slot < 2; slot++) begin
+      for (int address = 0; address < SLOT_MACRO_WORDS; address++) begin
+        logic [SLOT_WORD_W-1:0] stored = slot_peek(slot, address);
+        for (int shift = 0; shift <= SLOT_WORD_W - 32; shift++) begin
+          if (stored[shift+:32] === slot_word) begin
+            found_slot = slot;
+            found_address = address;
+            hits++;
+          end
+        end
+      end
+    end
+    if (hits != 1 || bunch >= SLOT_MACRO_WORDS) begin
+      $display("slot fault not placed: bunch %0d word %08h found %0d times", bunch, slot_word, hits);
+      for (int address = 0; address < 4; address++) begin
+        $display("slot words at %0d: %010h %010h, record bunch word %08h", address, slot_peek(0, address),
+                 slot_peek(1, address), rec.words[REC_HEADER_WORDS+address]);
+      end
+      env.sink.hold = 0;
+      return;
+    end
+
+    slot_flip(found_slot, found_address, first_bit);
+    if (double) slot_flip(found_slot, found_address, second_bit);
+    if (double) begin
+      rec.words[rec.length()-3] = 32'h0001_0000;
+      rec.words[rec.length()-2] = {1'b1, 19'b0, 12'(bunch)};
+      rec.care[REC_HEADER_WORDS+bunch] = '0;
+    end else rec.words[rec.length()-3] = 32'h0000_0001;
+    rec.care[rec.length()-1] = '0;
+    $display("slot %0d address %0d (bunch %0d of record %0d) struck at bits %0d%s", found_slot, found_address, bunch,
+             number, first_bit, double ? $sformatf(" and %0d", second_bit) : "");
+    count_fault(FK_SLOT, position_of(env.crossing, env.current.first_crossing, env.current.orbit_len,
+                                     env.current.nibble_size));
+    env.sink.hold = 0;
+  endtask
+
   task automatic random_fault();
-    case ($urandom_range(0, 9))
+    case ($urandom_range(0, 11))
       0: random_port_fault(0);
       1: random_port_fault(1);
       2, 3: random_bcr_fault();
@@ -342,6 +503,8 @@
       5: random_hist_fault(0);
       6: random_hist_fault(1);
       7: random_coef_fault();
+      8: random_slot_fault(0);
+      9: random_slot_fault(1);
       default: random_command_fault();
     endcase
   endtask
@@ -412,11 +575,12 @@
     if (code == OPC_SOFT_RESET) soft_resets_sent++;
   endtask
 
-  // Both slots held across two nibble ends, so exactly one nibble is dropped
+  // The sink held until both slots are full and a nibble is dropped
   task automatic random_hold();
-    int unsigned target = env.nibbles_finished + 2;
+    int unsigned target = env.nibbles_dropped + 1;
+    int unsigned limit = env.nibbles_finished + 4;
     env.sink.hold = 1;
-    while (env.nibbles_finished < target && env.run) @(posedge clk);
+    while (env.nibbles_dropped < target && env.nibbles_finished < limit && env.run) @(posedge clk);
     crossings(env.dut_orbit_len * 3);
     env.sink.hold = 0;
     holds_done++;
@@ -459,7 +623,8 @@
     start_run();
 
     while (env.nibbles_finished < nibbles) begin
-      crossings($urandom_range(1, (env.dut_orbit_len << env.dut_nibble_size) / 6));
+      crossings($urandom_range((env.dut_orbit_len << env.dut_nibble_size) / 8,
+                               (env.dut_orbit_len << env.dut_nibble_size) / 3));
       if (env.run) random_command();
       else start_run();
     end
@@ -501,6 +666,14 @@
       end
     end
     sample_event_counters();
+  endtask
+
+  // Names random_short_<seed> and random_long_<anything> select the two weightings
+  task automatic random_test(string name, output bit known);
+    known = 1;
+    if (name.len() >= 12 && name.substr(0, 11) == "random_short") random_regression(0);
+    else if (name.len() >= 11 && name.substr(0, 10) == "random_long") random_regression(1);
+    else known = 0;
   endtask
 
   // DIRECTED RUNS AT EVERY NIBBLE SIZE
