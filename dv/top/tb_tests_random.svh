@@ -99,6 +99,17 @@
              position, fault_nibble, env.crossing, env.bunch, env.orbit_in_nibble, env.nibble_number);
   endfunction
 
+  // A sweep asks for one position; -1 leaves it to the seed
+  int wanted_position = -1;
+  int wanted_kind = -1;
+  int port_case[5] = '{0, 3, 4, 2, 1};
+  int orbit_case[5] = '{3, 0, 2, 1, 3};
+  int coef_case[5] = '{0, 2, 4, 3, 1};
+
+  function automatic bit position_wanted(int position);
+    return wanted_position < 0 || position == wanted_position;
+  endfunction
+
   function automatic bit fault_allowed(longint nibble);
     return env.run && env.run_enable && env.current != null && nibble > fault_nibble;
   endfunction
@@ -175,7 +186,7 @@
     longint target;
     longint nibble = env.nibble_number;
     int position;
-    case ($urandom_range(0, 4))
+    case (wanted_position >= 0 ? port_case[wanted_position] : $urandom_range(0, 4))
       0: begin
         target = finish;
         nibble++;
@@ -192,6 +203,7 @@
     if (target < finish && nibble != env.nibble_number) return;
     if (target >= finish) position = position_of(target, finish, length, env.current.nibble_size);
     else position = position_of(target, first, length, env.current.nibble_size);
+    if (!position_wanted(position)) return;
     if (tag) env.digitizer.tag_fault_at[port] = target;
     else env.digitizer.parity_fault_at[port] = target;
     port_fault_crossing[port] = target;
@@ -202,7 +214,7 @@
   // Early, late or missing BCR, charged to the nibble of its expected crossing
   task automatic random_bcr_fault();
     int unsigned length = env.dut_orbit_len;
-    int kind = FK_BCR_EARLY + $urandom_range(0, 2);
+    int kind = wanted_kind >= FK_BCR_EARLY && wanted_kind <= FK_BCR_MISSING ? wanted_kind : FK_BCR_EARLY + $urandom_range(0, 2);
     longint expected_at;
     longint nibble = env.nibble_number;
     int position;
@@ -212,6 +224,10 @@
     if (env.current == null || !env.run) return;
     if (expected_at >= nibble_end_crossing()) nibble++;
     if (!fault_allowed(nibble) || (nibble != env.nibble_number && env.orbit_in_nibble + 1 < (1 << env.dut_nibble_size))) return;
+    if (nibble == env.nibble_number) begin
+      position = position_of(expected_at, env.current.first_crossing, env.current.orbit_len, env.current.nibble_size);
+    end else position = position_of(expected_at, nibble_end_crossing(), env.current.orbit_len, env.current.nibble_size);
+    if (!position_wanted(position)) return;
     case (kind)
       FK_BCR_EARLY: env.commands.bcr_shift = -1;
       FK_BCR_LATE: env.commands.bcr_shift = 1;
@@ -238,12 +254,23 @@
   task automatic random_strobe_fault();
     int unsigned late = $urandom_range(1, 11);
     int unsigned length = env.dut_orbit_len;
+    int unsigned last_orbit = (1 << env.dut_nibble_size) - 1;
+    int unsigned orbit_index;
     int unsigned start;
-    wait_commands();
-    while (env.bunch != (cfg.bc_offset + 12) % length) @(posedge clk);
+    if (wanted_kind == FK_STROBE_LATE) late = $urandom_range(1, 5);
+    if (wanted_kind == FK_STROBE_EARLY) late = $urandom_range(6, 11);
+    case (wanted_position >= 0 ? orbit_case[wanted_position] : $urandom_range(0, 2))
+      0: orbit_index = 0;
+      1: orbit_index = last_orbit;
+      default: orbit_index = $urandom_range(1, last_orbit - 1);
+    endcase
+    if (orbit_index < env.orbit_in_nibble || !fault_allowed(env.nibble_number)) return;
     start = (cfg.bc_offset + 12 + $urandom_range(0, length - 40)) % length;
-    while (env.bunch != start) @(posedge clk);
+    wait_commands();
+    wait_position(orbit_index, start);
     if (env.bunch + 12 >= length || !fault_allowed(env.nibble_number)) return;
+    if (!position_wanted(position_of(env.crossing, env.current.first_crossing, env.current.orbit_len,
+                                     env.current.nibble_size))) return;
     fault_nibble = env.nibble_number;
     env.current.nib_bad = 1;
     env.current.counts_unknown = 1;
@@ -267,11 +294,12 @@
     int unsigned orbit_index;
     int position;
     ulm_nibble struck;
-    case ($urandom_range(0, 2))
+    case (wanted_position >= 0 ? orbit_case[wanted_position] : $urandom_range(0, 2))
       0: orbit_index = 0;
       1: orbit_index = last_orbit;
       default: orbit_index = $urandom_range(1, last_orbit - 1);
     endcase
+    if (wanted_position == FP_FIRST_CROSSING || wanted_position == FP_LAST_CROSSING) return;
     if (orbit_index < env.orbit_in_nibble || (orbit_index == env.orbit_in_nibble && env.bunch > length - 30)) return;
     if (!fault_allowed(env.nibble_number)) return;
     fault_nibble = env.nibble_number;
@@ -315,7 +343,7 @@
     int unsigned last_orbit = (1 << env.dut_nibble_size) - 1;
     int unsigned orbit_index;
     int unsigned bunch;
-    case ($urandom_range(0, 4))
+    case (wanted_position >= 0 ? coef_case[wanted_position] : $urandom_range(0, 4))
       0: begin
         orbit_index = 0;
         bunch = 0;
@@ -355,11 +383,12 @@
     int unsigned flipped = $urandom_range(1, 31);
     int unsigned last_orbit = (1 << env.dut_nibble_size) - 1;
     int unsigned orbit_index;
-    case ($urandom_range(0, 2))
+    case (wanted_position >= 0 ? orbit_case[wanted_position] : $urandom_range(0, 2))
       0: orbit_index = 0;
       1: orbit_index = last_orbit;
       default: orbit_index = $urandom_range(1, last_orbit - 1);
     endcase
+    if (wanted_position == FP_FIRST_CROSSING || wanted_position == FP_LAST_CROSSING) return;
     if (orbit_index < env.orbit_in_nibble || !fault_allowed(env.nibble_number)) return;
     fault_nibble = env.nibble_number;
     wait_commands();
@@ -668,12 +697,89 @@
     sample_event_counters();
   endtask
 
+  // FAULT POSITION SWEEPS
+  // One fault per nibble, each kind at each position it can take; a position not reached in three
+  // nibbles fails the test.
+  bit slot_double;
+
+  task automatic fault_of_kind(int kind);
+    case (kind)
+      FK_PORT_PARITY: random_port_fault(0);
+      FK_PORT_TAG: random_port_fault(1);
+      FK_BCR_EARLY, FK_BCR_LATE, FK_BCR_MISSING: random_bcr_fault();
+      FK_STROBE_EARLY, FK_STROBE_LATE: random_strobe_fault();
+      FK_HIST_SBE: random_hist_fault(0);
+      FK_HIST_DBE: random_hist_fault(1);
+      FK_COEF: random_coef_fault();
+      FK_COMMAND: random_command_fault();
+      default: random_slot_fault(slot_double);
+    endcase
+  endtask
+
+  task automatic fault_sweep(int kinds[$], int positions[$], int offset);
+    int unsigned length = $urandom_range(TB_MIN_ORBIT, 100);
+    if (!cfg.randomize() with {
+      orbit_len == length;
+      nibble_size == 8;
+      stray_strikes == 0;
+    }) begin
+      test_errors++;
+      $error("test settings could not be randomized");
+    end
+    if (offset >= 0) cfg.bc_offset = offset;
+    env.sink.stall_permille = 300;
+    $display("%s", cfg.describe());
+    hardware_reset();
+    configure();
+    start_run();
+    foreach (kinds[k]) begin
+      foreach (positions[i]) begin
+        int unsigned placed = random_faults[kinds[k]];
+        int unsigned limit = env.nibbles_finished + 3;
+        if (kinds[k] == FK_SLOT && i > 1) continue;
+        wanted_kind = kinds[k];
+        wanted_position = kinds[k] == FK_SLOT ? -1 : positions[i];
+        slot_double = i == 1;
+        while (random_faults[kinds[k]] == placed && env.nibbles_finished < limit) begin
+          fault_of_kind(kinds[k]);
+          crossings(1);
+        end
+        if (random_faults[kinds[k]] == placed) begin
+          test_errors++;
+          $error("fault kind %0d was not placed at position %0d within three nibbles", kinds[k], positions[i]);
+        end
+      end
+    end
+    wanted_kind = -1;
+    wanted_position = -1;
+    wait_nibbles(2);
+    stop_run();
+    drain();
+    check_matched(4);
+    sample_event_counters();
+  endtask
+
   // Names random_short_<seed> and random_long_<anything> select the two weightings
   task automatic random_test(string name, output bit known);
     known = 1;
     if (name.len() >= 12 && name.substr(0, 11) == "random_short") random_regression(0);
     else if (name.len() >= 11 && name.substr(0, 10) == "random_long") random_regression(1);
-    else known = 0;
+    else if (name == "fault_sweep_ports") begin
+      fault_sweep('{FK_PORT_PARITY, FK_PORT_TAG}, '{FP_FIRST_CROSSING, FP_RESTART_ORBIT, FP_MIDDLE, FP_LAST_ORBIT,
+                                                   FP_LAST_CROSSING}, -1);
+    end else if (name == "fault_sweep_bcr") begin
+      // Offset 0 puts the expected BCR on the last bunch of the orbit
+      fault_sweep('{FK_BCR_EARLY, FK_BCR_LATE, FK_BCR_MISSING}, '{FP_RESTART_ORBIT, FP_MIDDLE, FP_LAST_ORBIT,
+                                                                   FP_LAST_CROSSING}, 0);
+    end else if (name == "fault_sweep_bcr_first") begin
+      fault_sweep('{FK_BCR_EARLY, FK_BCR_LATE, FK_BCR_MISSING}, '{FP_FIRST_CROSSING}, 1);
+    end else if (name == "fault_sweep_state") begin
+      fault_sweep('{FK_STROBE_EARLY, FK_STROBE_LATE, FK_HIST_SBE, FK_HIST_DBE, FK_COMMAND},
+                  '{FP_RESTART_ORBIT, FP_MIDDLE, FP_LAST_ORBIT}, -1);
+    end else if (name == "fault_sweep_stores") begin
+      fault_sweep('{FK_SLOT, FK_COEF}, '{FP_FIRST_CROSSING, FP_RESTART_ORBIT, FP_MIDDLE, FP_LAST_ORBIT,
+                                         FP_LAST_CROSSING}, -1);
+    end else known = 0;
   endtask
 
   // DIRECTED RUNS AT EVERY NIBBLE SIZE
