@@ -28,7 +28,8 @@
   int unsigned holds_done;
   longint fault_nibble = -1;  // last nibble charged with a fault
   longint port_fault_crossing[TB_PORTS];
-  longint hist_sbe_nibble = -1;  // nibble whose readout SBE count is not predicted
+  longint hist_sbe_nibble = -1;
+  longint bcr_quiet_until = -1;  // first crossing at which a BCR fault may be planned  // nibble whose readout SBE count is not predicted
 
   // REFUSAL AND EVENT COVERAGE
   int unsigned seen_writes_refused;
@@ -221,7 +222,7 @@
     wait_commands();
     while (env.bunch != (cfg.bc_offset + 10) % length) @(posedge clk);
     expected_at = env.crossing + length - 11;
-    if (env.current == null || !env.run) return;
+    if (env.current == null || !env.run || env.crossing < bcr_quiet_until) return;
     if (expected_at >= nibble_end_crossing()) nibble++;
     if (!fault_allowed(nibble) || (nibble != env.nibble_number && env.orbit_in_nibble + 1 < (1 << env.dut_nibble_size))) return;
     if (nibble == env.nibble_number) begin
@@ -234,6 +235,9 @@
       default: env.commands.bcr_skip_next = 1;
     endcase
     fault_nibble = nibble;
+
+    // The next BCR must be on time, or its adoption would be a jump: two anomalies in a row
+    bcr_quiet_until = expected_at + 2 * length;
     while (env.crossing < expected_at) @(posedge clk);
     if (!env.run || env.current == null || env.nibble_number != nibble) begin
       $display("BCR fault at crossing %0d fell outside the planned nibble", expected_at);
@@ -730,6 +734,9 @@
     env.sink.stall_permille = 300;
     $display("%s", cfg.describe());
     hardware_reset();
+    fault_nibble = -1;
+    bcr_quiet_until = -1;
+    hist_sbe_nibble = -1;
     configure();
     start_run();
     foreach (kinds[k]) begin
@@ -768,11 +775,11 @@
       fault_sweep('{FK_PORT_PARITY, FK_PORT_TAG}, '{FP_FIRST_CROSSING, FP_RESTART_ORBIT, FP_MIDDLE, FP_LAST_ORBIT,
                                                    FP_LAST_CROSSING}, -1);
     end else if (name == "fault_sweep_bcr") begin
-      // Offset 0 puts the expected BCR on the last bunch of the orbit
-      fault_sweep('{FK_BCR_EARLY, FK_BCR_LATE, FK_BCR_MISSING}, '{FP_RESTART_ORBIT, FP_MIDDLE, FP_LAST_ORBIT,
-                                                                   FP_LAST_CROSSING}, 0);
-    end else if (name == "fault_sweep_bcr_first") begin
+      fault_sweep('{FK_BCR_EARLY, FK_BCR_LATE, FK_BCR_MISSING}, '{FP_RESTART_ORBIT, FP_MIDDLE, FP_LAST_ORBIT}, 40);
+    end else if (name == "fault_sweep_bcr_edges") begin
+      // Offset 1 puts the expected BCR on bunch 0, offset 0 on the last bunch of the orbit
       fault_sweep('{FK_BCR_EARLY, FK_BCR_LATE, FK_BCR_MISSING}, '{FP_FIRST_CROSSING}, 1);
+      fault_sweep('{FK_BCR_EARLY, FK_BCR_LATE, FK_BCR_MISSING}, '{FP_LAST_CROSSING}, 0);
     end else if (name == "fault_sweep_state") begin
       fault_sweep('{FK_STROBE_EARLY, FK_STROBE_LATE, FK_HIST_SBE, FK_HIST_DBE, FK_COMMAND},
                   '{FP_RESTART_ORBIT, FP_MIDDLE, FP_LAST_ORBIT}, -1);
