@@ -55,7 +55,7 @@ class ulm_coverage;
   covergroup cg_record;
     cp_slots: coverpoint slots_busy {bins both_free = {0}; bins both_busy = {1}; bins dropped = {3};}
     cp_stall: coverpoint stall_level {bins ready = {0}; bins light = {[1 : 300]}; bins heavy = {[301 : 899]}; bins max = {[900 : 1000]};}
-    cp_size: coverpoint nibble_size {bins size[] = {[8 : 12]};}
+    cp_size: coverpoint nibble_size {bins n8 = {8}; bins n9 = {9}; bins n10 = {10}; bins n11 = {11}; bins n12 = {12};}
     cp_k: coverpoint k_terms {
       bins zero = {0}; bins one = {1}; bins four = {4}; bins k127 = {127}; bins full = {128};
       bins other = {[2 : 3], [5 : 126]};
@@ -67,7 +67,13 @@ class ulm_coverage;
   endgroup
 
   covergroup cg_event;
-    cp_code: coverpoint event_code {bins code[] = {[1 : 20]};}
+    cp_code: coverpoint event_code {
+      bins nib_open = {1}; bins port_parity = {2}; bins port_tag = {3}; bins bcr_early = {4}; bins bcr_late = {5};
+      bins bcr_missing = {6}; bins bcr_jump = {7}; bins strobe = {8}; bins hist_sbe = {9}; bins hist_dbe = {10};
+      bins hist_poison = {11}; bins excluded = {12}; bins saturated = {13}; bins slot_sbe = {14};
+      bins slot_dbe = {15}; bins coef_load = {16}; bins delay_sbe = {17}; bins timeout = {18};
+      bins illegal = {19}; bins parity = {20};
+    }
   endgroup
 
   function new();
