@@ -129,7 +129,9 @@
     int unsigned depth = pick_k();
     if (long_run) begin
       size = $urandom_range(8, 12);
-      if (size >= 10) length = $urandom_range(TB_MIN_ORBIT, 160);
+      if (TB_NUM_SLOTS > 256 && $urandom_range(0, 1) == 0) size = 8;
+      if (size == 8 && TB_NUM_SLOTS > 256 && $urandom_range(0, 1) == 0) length = $urandom_range(TB_NUM_SLOTS / 4, TB_NUM_SLOTS);
+      else if (size >= 10) length = $urandom_range(TB_MIN_ORBIT, 160);
       else if (size == 9) length = $urandom_range(TB_MIN_ORBIT, 600);
       else length = $urandom_range(TB_MIN_ORBIT, TB_NUM_SLOTS);
     end else begin
