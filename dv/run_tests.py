@@ -4,11 +4,13 @@ import argparse
 import concurrent.futures
 import hashlib
 import os
+import signal
 import subprocess
 import sys
 import time
 
 TIMEOUT_S = int(os.environ.get("ULM_TEST_TIMEOUT", "900"))
+BUILD_TIMEOUT_S = int(os.environ.get("ULM_BUILD_TIMEOUT", "3600"))
 
 
 def parse_list(path, classes):
@@ -35,15 +37,19 @@ def parse_list(path, classes):
     return tests
 
 
-def run(cmd, log, cwd=None):
+def run(cmd, log, cwd=None, limit=None):
+    limit = limit or TIMEOUT_S
     start = time.time()
     with open(log, "w") as out:
+        # A session of its own, so that a time-out ends the compiler and simulator under the shell too
+        proc = subprocess.Popen(cmd, shell=True, stdout=out, stderr=subprocess.STDOUT, cwd=cwd,
+                                start_new_session=True)
         try:
-            proc = subprocess.run(cmd, shell=True, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=TIMEOUT_S, cwd=cwd)
-            code = proc.returncode
+            code = proc.wait(timeout=limit)
         except subprocess.TimeoutExpired:
-            out.write(f"\nRUNNER: wall-clock limit of {TIMEOUT_S} s reached\n")
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            out.write(f"\nRUNNER: wall-clock limit of {limit} s reached\n")
             code = -1
     return code, time.time() - start
 
@@ -66,7 +72,7 @@ def verilator_build(key, test, build, jobs, coverage):
     cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style {options}"
            f"-O2 -j {jobs} --top-module {test['top']} {defines} -f {test['filelist']} "
            f"--Mdir {folder} -o sim")
-    code, _ = run(cmd, os.path.join(folder, "build.log"))
+    code, _ = run(cmd, os.path.join(folder, "build.log"), limit=BUILD_TIMEOUT_S)
     return code
 
 
