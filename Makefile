@@ -50,7 +50,7 @@ COV_DIR := $(BUILD)/coverage
 
 coverage:
 	rm -rf $(COV_DIR)/data $(COV_DIR)/merged.dat
-	python3 dv/run_tests.py --list dv/tests.list --build $(COV_DIR) --jobs $(JOBS) \
+	python3 dv/run_tests.py --list dv/tests.list --build $(COV_DIR) --jobs $(JOBS) --build-jobs 1 \
 	  --coverage $(COV_DIR)/data; tests=$$?; \
 	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat || exit 1; \
 	python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --exclusions dv/coverage/exclusions.tsv \
