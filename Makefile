@@ -46,6 +46,8 @@ soak:
 # Line and branch coverage of rtl/ over the short list on Verilator, merged per source line, and the
 # covergroup bins. Fails below 90% lines or branches, or with a bin never hit and not listed in
 # dv/coverage/gaps.tsv. Exclusions are listed with their reasons in dv/coverage/exclusions.tsv.
+# The builds run side by side with one thread each, because every large testbench compile waits on
+# one big generated file.
 COV_DIR := $(BUILD)/coverage
 
 coverage:
