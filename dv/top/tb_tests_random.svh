@@ -15,6 +15,10 @@
   localparam int FK_SLOT = 11;
   localparam int FK_KINDS = 12;
 
+  // Event codes the register header does not name
+  localparam bit [9:0] EVENT_SLOT_SBE = 14;
+  localparam bit [9:0] EVENT_SLOT_DBE = 15;
+
   localparam int FP_FIRST_CROSSING = 0;
   localparam int FP_RESTART_ORBIT = 1;
   localparam int FP_MIDDLE = 2;
@@ -29,7 +33,9 @@
   longint fault_nibble = -1;  // last nibble charged with a fault
   longint port_fault_crossing[TB_PORTS];
   longint hist_sbe_nibble = -1;
-  longint bcr_quiet_until = -1;  // first crossing at which a BCR fault may be planned  // nibble whose readout SBE count is not predicted
+  longint bcr_quiet_until = -1;  // first crossing at which a BCR fault may be planned
+  int unsigned slot_sbe_done;
+  int unsigned slot_dbe_done;  // nibble whose readout SBE count is not predicted
 
   // REFUSAL AND EVENT COVERAGE
   int unsigned seen_writes_refused;
@@ -73,7 +79,10 @@
       peek_reg(REG_EM_COUNTER + 10'(code), value, ok);
       if (!ok) continue;
       read_ok++;
-      if (value != 0) env.coverage.sample_event(code);
+      if (value != 0) begin
+        env.coverage.sample_event(code);
+        $display("event counter %0d: %0d", code, value);
+      end
     end
     $display("event counters read for coverage: %0d of 20", read_ok);
   endtask
@@ -214,6 +223,12 @@
     count_fault(tag ? FK_PORT_TAG : FK_PORT_PARITY, position);
   endtask
 
+  function automatic int unsigned longest_delay();
+    int unsigned longest = 0;
+    foreach (cfg.port_delay[p]) if (cfg.port_delay[p] > longest) longest = cfg.port_delay[p];
+    return longest;
+  endfunction
+
   // Early, late or missing BCR, charged to the nibble of its expected crossing
   task automatic random_bcr_fault();
     int unsigned length = env.dut_orbit_len;
@@ -274,7 +289,10 @@
     start = (cfg.bc_offset + 12 + $urandom_range(0, length - 40)) % length;
     wait_commands();
     wait_position(orbit_index, start);
+    // A port word sampled twice or lost in the slip leaves its delay line up to 63 crossings later,
+    // so the slip must end early enough for that word to land in the same nibble.
     if (env.bunch + 12 >= length || !fault_allowed(env.nibble_number)) return;
+    if (env.crossing + 14 + longest_delay() >= nibble_end_crossing()) return;
     if (!position_wanted(position_of(env.crossing, env.current.first_crossing, env.current.orbit_len,
                                      env.current.nibble_size))) return;
     fault_nibble = env.nibble_number;
@@ -526,6 +544,8 @@
              number, first_bit, double ? $sformatf(" and %0d", second_bit) : "");
     count_fault(FK_SLOT, position_of(env.crossing, env.current.first_crossing, env.current.orbit_len,
                                      env.current.nibble_size));
+    if (double) slot_dbe_done++;
+    else slot_sbe_done++;
     env.sink.hold = 0;
   endtask
 
@@ -733,6 +753,9 @@
       $error("test settings could not be randomized");
     end
     if (offset >= 0) cfg.bc_offset = offset;
+
+    // Short port delays leave room for a strobe slip late in the last orbit
+    foreach (cfg.port_delay[p]) cfg.port_delay[p] = 6'($urandom_range(0, 15));
     env.sink.stall_permille = 300;
     $display("%s", cfg.describe());
     hardware_reset();
@@ -740,6 +763,11 @@
     bcr_quiet_until = -1;
     hist_sbe_nibble = -1;
     configure();
+
+    // Counters from zero once every coefficient word is written
+    write_reg(REG_CLEAR, 32'h1);
+    slot_sbe_done = 0;
+    slot_dbe_done = 0;
     start_run();
     foreach (kinds[k]) begin
       foreach (positions[i]) begin
@@ -765,6 +793,26 @@
     stop_run();
     drain();
     check_matched(4);
+
+    // Every struck slot word and coefficient copy is counted
+    if (slot_sbe_done + slot_dbe_done + random_faults[FK_COEF] != 0) begin
+      bit [31:0] value;
+      read_reg(REG_EM_COUNTER + EVENT_SLOT_SBE, value);
+      if (value < slot_sbe_done) begin
+        test_errors++;
+        $error("EV_SLOT_SBE counter %0d after %0d slot words with one flipped bit", value, slot_sbe_done);
+      end
+      read_reg(REG_EM_COUNTER + EVENT_SLOT_DBE, value);
+      if (value < slot_dbe_done) begin
+        test_errors++;
+        $error("EV_SLOT_DBE counter %0d after %0d slot words with two flipped bits", value, slot_dbe_done);
+      end
+      read_reg(REG_RF_COUNTER + RFC_COEF_VOTE, value);
+      if (value < random_faults[FK_COEF]) begin
+        test_errors++;
+        $error("RFC_COEF_VOTE %0d after %0d coefficient copy upsets", value, random_faults[FK_COEF]);
+      end
+    end
     sample_event_counters();
   endtask
 
