@@ -42,8 +42,12 @@
   int unsigned seen_runs_refused;
   int unsigned seen_selftests_refused;
 
+  int unsigned seen_drops;
+
   always @(posedge clk) begin
     if (env_ready && env != null) begin
+      if (env.nibbles_dropped > seen_drops && env.sink.hold) env.coverage.sample_backpressure(2);
+      seen_drops = env.nibbles_dropped;
       if (env.writes_refused != seen_writes_refused) env.coverage.sample_refusal(RFC_WRITE_REFUSED);
       if (env.runs_refused != seen_runs_refused) env.coverage.sample_refusal(RFC_RUN_REFUSED);
       if (env.selftests_refused != seen_selftests_refused) env.coverage.sample_refusal(RFC_SELFTEST_REFUSED);
@@ -125,17 +129,17 @@
   endfunction
 
   // SETTINGS
-  // Corner depths come from the seed, so a few seeds see all of them
-  function automatic int unsigned pick_k();
+  // Short runs take their corner depth from the seed, so five seeds in a row see all of them
+  function automatic int unsigned pick_k(bit long_run);
     int unsigned corners[5] = '{0, 1, 4, 127, 128};
-    if ($urandom_range(0, 9) < 7) return corners[seed % 5];
+    if (!long_run || $urandom_range(0, 9) < 4) return corners[seed % 5];
     return $urandom_range(0, TB_MAX_K);
   endfunction
 
   task automatic random_settings(bit long_run);
     int unsigned length;
     int unsigned size;
-    int unsigned depth = pick_k();
+    int unsigned depth = pick_k(long_run);
     if (long_run) begin
       size = $urandom_range(8, 12);
       if (TB_NUM_SLOTS > 256 && $urandom_range(0, 1) == 0) size = 8;
@@ -639,7 +643,6 @@
     crossings(env.dut_orbit_len * 3);
     env.sink.hold = 0;
     holds_done++;
-    env.coverage.sample_backpressure(2);
   endtask
 
   task automatic random_command();
