@@ -9,7 +9,7 @@ RAM_F    := dv/ram/ram_models.f
 WAIVERS  := lint/waivers.vlt
 VERILATOR_LINT = verilator --lint-only -Wall $(WAIVERS) --top-module ulm_top
 
-.PHONY: all lint lint-verilator lint-slang elab test test-verilator soak mutants formal clean
+.PHONY: all lint lint-verilator lint-slang elab test test-verilator soak coverage mutants formal clean
 
 all: lint elab test
 
@@ -41,6 +41,25 @@ test-verilator:
 soak:
 	ULM_TEST_TIMEOUT=7200 python3 dv/run_tests.py --list dv/tests.list --build $(BUILD)/soak \
 	  --jobs $(JOBS) --verilator --classes long
+
+# COVERAGE
+# Line and branch coverage of rtl/ over the short list on Verilator, merged per source line, and the
+# covergroup bins. Fails below 90% lines or branches, or with a bin never hit and not listed in
+# dv/coverage/gaps.tsv. Exclusions are listed with their reasons in dv/coverage/exclusions.tsv.
+# The builds run side by side with one thread each, because every large testbench compile waits on
+# one big generated file.
+COV_DIR := $(BUILD)/coverage
+
+coverage:
+	rm -rf $(COV_DIR)/data $(COV_DIR)/merged.dat
+	python3 dv/run_tests.py --list dv/tests.list --build $(COV_DIR) --jobs $(JOBS) --build-jobs 1 \
+	  --coverage $(COV_DIR)/data; tests=$$?; \
+	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat || exit 1; \
+	python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --exclusions dv/coverage/exclusions.tsv \
+	  --gaps dv/coverage/gaps.tsv --threshold 90 > $(COV_DIR)/report.txt; report=$$?; \
+	sed -n '/^LINE AND BRANCH/,/^excluded/p;/^bins hit/p;/^RESULT/p' $(COV_DIR)/report.txt; \
+	echo "full report in $(COV_DIR)/report.txt"; \
+	test $$tests -eq 0 -a $$report -eq 0
 
 # FORMAL
 # Every task of the command decoder proof, and of the accumulator the check-bit lemma and the
@@ -102,4 +121,4 @@ clean:
 
 # CONTINUOUS INTEGRATION
 .PHONY: ci
-ci: lint elab test mutants formal
+ci: lint test elab coverage formal mutants

@@ -4,11 +4,13 @@ import argparse
 import concurrent.futures
 import hashlib
 import os
+import signal
 import subprocess
 import sys
 import time
 
 TIMEOUT_S = int(os.environ.get("ULM_TEST_TIMEOUT", "900"))
+BUILD_TIMEOUT_S = int(os.environ.get("ULM_BUILD_TIMEOUT", "3600"))
 
 
 def parse_list(path, classes):
@@ -35,15 +37,19 @@ def parse_list(path, classes):
     return tests
 
 
-def run(cmd, log, cwd=None):
+def run(cmd, log, cwd=None, limit=None):
+    limit = limit or TIMEOUT_S
     start = time.time()
     with open(log, "w") as out:
+        # A session of its own, so that a time-out ends the compiler and simulator under the shell too
+        proc = subprocess.Popen(cmd, shell=True, stdout=out, stderr=subprocess.STDOUT, cwd=cwd,
+                                start_new_session=True)
         try:
-            proc = subprocess.run(cmd, shell=True, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=TIMEOUT_S, cwd=cwd)
-            code = proc.returncode
+            code = proc.wait(timeout=limit)
         except subprocess.TimeoutExpired:
-            out.write(f"\nRUNNER: wall-clock limit of {TIMEOUT_S} s reached\n")
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            out.write(f"\nRUNNER: wall-clock limit of {limit} s reached\n")
             code = -1
     return code, time.time() - start
 
@@ -58,14 +64,15 @@ def verdict(test, code, log):
     return passed
 
 
-def verilator_build(key, test, build, jobs):
+def verilator_build(key, test, build, jobs, coverage):
     folder = os.path.join(build, key)
     os.makedirs(folder, exist_ok=True)
     defines = " ".join(test["defines"].split())
-    cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "
+    options = "--coverage-line --coverage-user " if coverage else ""
+    cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style {options}"
            f"-O2 -j {jobs} --top-module {test['top']} {defines} -f {test['filelist']} "
            f"--Mdir {folder} -o sim")
-    code, _ = run(cmd, os.path.join(folder, "build.log"))
+    code, _ = run(cmd, os.path.join(folder, "build.log"), limit=BUILD_TIMEOUT_S)
     return code
 
 
@@ -78,7 +85,13 @@ def main():
     parser.add_argument("--verilator", action="store_true")
     parser.add_argument("--classes", default="short")
     parser.add_argument("--only", default="", help="comma-separated test names")
+    parser.add_argument("--coverage", default="",
+                        help="folder for one line and branch coverage file per test (Verilator)")
+    parser.add_argument("--build-jobs", type=int, default=4, help="threads of one Verilator build")
     args = parser.parse_args()
+    if args.coverage:
+        args.verilator = True
+        os.makedirs(args.coverage, exist_ok=True)
     if not args.sim and not args.verilator:
         sys.exit("give --sim or --verilator")
 
@@ -97,8 +110,10 @@ def main():
             test["key"] = hashlib.sha1(text.encode()).hexdigest()[:10]
             builds.setdefault(test["key"], test)
         failed_builds = set()
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 4)) as pool:
-            futures = {pool.submit(verilator_build, key, test, args.build, 4): key
+        threads = max(1, min(args.build_jobs, args.jobs))
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // threads)) as pool:
+            futures = {pool.submit(verilator_build, key, test, args.build, threads,
+                                   bool(args.coverage)): key
                        for key, test in builds.items()}
             for future in concurrent.futures.as_completed(futures):
                 if future.result() != 0:
@@ -114,6 +129,9 @@ def main():
             binary = os.path.join(args.build, test["key"], "sim")
             cmd = (f"{binary} +verilator+seed+{test['seed']} +verilator+rand+reset+2 +verilator+error+limit+100000 "
                    f"{test['plusargs']}")
+            if args.coverage:
+                data = os.path.abspath(os.path.join(args.coverage, f"{test['name']}.dat"))
+                cmd += f" +verilator+coverage+file+{data}"
         else:
             cmd = args.sim.format(filelist=test["filelist"], top=test["top"], seed=test["seed"],
                                   defines=test["defines"], plusargs=test["plusargs"])
