@@ -1,0 +1,14 @@
+# Place and route, equivalence and netlist simulation commands, included by the Makefile.
+
+# PLACE AND ROUTE
+# The stock OpenROAD flow scripts run on the router, which takes OpenROAD's command line.
+PNR_EXE ?= $(shell command -v laypnr)
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
+  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(JOBS)
+
+# A run: $(call PNR_RUN,netlist,output folder)
+PNR_RUN = mkdir -p $(2) && cd $(2) && $(PNR_FLOW) ULM_NETLIST=$(1)
+
+# Sign-off figures of a run: $(call PNR_SIGNOFF,netlist,output folder,log)
+PNR_SIGNOFF = cd $(2) && $(PNR_FLOW) ULM_NETLIST=$(1) run RUN_SCRIPT=$(CURDIR)/pnr/signoff.tcl \
+  RUN_LOG_NAME_STEM=signoff > $(3) 2>&1
