@@ -77,6 +77,24 @@ synth-layout:
 	$(call SYNTH_RUN,$(PNR_F),$(SYNTH_DIR)/ulm_pnr)
 	@$(SLACK_CHECK) $(SYNTH_DIR)/ulm_pnr/worst_slack.txt
 
+# PLACE AND ROUTE
+# The layout build (256 slots) through the stock flow, then the sign-off check of its reports.
+include tools/pnr.mk
+
+PNR_DIR     := $(BUILD)/pnr
+PNR_NETLIST := $(abspath $(SYNTH_DIR)/ulm_pnr/ulm_top.v)
+PNR_LOGS    := $(PNR_DIR)/logs/asap7/ulm/base
+
+.PHONY: pnr pnr-netlist
+pnr-netlist:
+	rm -f $(SYNTH_DIR)/ulm_pnr/ulm_top.v
+	$(call SYNTH_RUN,$(PNR_F),$(SYNTH_DIR)/ulm_pnr)
+
+pnr: pnr-netlist
+	$(call PNR_RUN,$(PNR_NETLIST),$(PNR_DIR))
+	$(call PNR_SIGNOFF,$(PNR_NETLIST),$(PNR_DIR),$(abspath $(PNR_DIR))/signoff.log)
+	python3 pnr/check_layout.py $(PNR_DIR)/signoff.log $(PNR_LOGS)/5_2_route.json "WC BC"
+
 clean:
 	rm -rf $(BUILD)
 
