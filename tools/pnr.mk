@@ -12,3 +12,7 @@ PNR_RUN = mkdir -p $(2) && cd $(2) && $(PNR_FLOW) ULM_NETLIST=$(1)
 # Sign-off figures of a run: $(call PNR_SIGNOFF,netlist,output folder,log)
 PNR_SIGNOFF = cd $(2) && $(PNR_FLOW) ULM_NETLIST=$(1) run RUN_SCRIPT=$(CURDIR)/pnr/signoff.tcl \
   RUN_LOG_NAME_STEM=signoff > $(3) 2>&1
+
+# NETLIST SIMULATION
+# $(call NETLIST_SIM,file list,top,log): the cell models without their timing, from an unknown state
+NETLIST_SIM = poppy sim -f $(1) --top $(2) -nospecify > $(3) 2>&1 && grep -q "RESULT: PASS $(2)" $(3)
