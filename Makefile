@@ -95,6 +95,35 @@ pnr: pnr-netlist
 	$(call PNR_SIGNOFF,$(PNR_NETLIST),$(PNR_DIR),$(abspath $(PNR_DIR))/signoff.log)
 	python3 pnr/check_layout.py $(PNR_DIR)/signoff.log $(PNR_LOGS)/5_2_route.json "WC BC"
 
+# NETLIST SIMULATION
+# The synthesized netlist of the layout build, with the kit's cell models and the macro models.
+NETLIST_DIR := $(BUILD)/netlist
+CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+
+.PHONY: netlist
+netlist: pnr-netlist
+	mkdir -p $(NETLIST_DIR)
+	{ for model in $(CELL_MODELS); do echo "-v $$model"; done; echo $(PNR_NETLIST); cat $(RAM_F); \
+	  echo dv/netlist/tb_reset_from_x.sv; } > $(NETLIST_DIR)/reset.f
+	$(call NETLIST_SIM,$(NETLIST_DIR)/reset.f,tb_reset_from_x,$(NETLIST_DIR)/reset.log)
+
+# EQUIVALENCE
+# The routed netlist of the layout build against its RTL.
+include tools/equiv.mk
+
+comma := ,
+space := $(subst ,, )
+EQUIV_DIR := $(BUILD)/equiv
+
+.PHONY: equiv
+equiv:
+	test -f $(PNR_DIR)/results/asap7/ulm/base/6_final.v || { echo "no routed netlist: run make pnr first"; exit 1; }
+	rm -rf $(EQUIV_DIR)
+	$(call EQUIV_REF,$(PNR_F),$(EQUIV_DIR))
+	cp $(PNR_DIR)/results/asap7/ulm/base/6_final.v $(EQUIV_DIR)/in/netlist.v
+	$(call EQUIV_JOB,$(EQUIV_DIR))
+	$(call EQUIV_RUN,$(EQUIV_DIR))
+
 clean:
 	rm -rf $(BUILD)
 
