@@ -95,13 +95,16 @@ module tb_top;
     endcase
   endfunction
 
+  // The readout monitor watches the unit boundary inside the block, which a netlist does not keep.
   function automatic void sample_readout();
+`ifndef ULM_NETLIST
     if (dut.rdo.start === 1'b1) env.readout.start(2'(dut.rdo.tag), 8'(dut.rdo.port_flags), dut.rdo.nib_bad === 1'b1);
     if (dut.rdo.valid === 1'b1) begin
       env.readout.word(int'(dut.rdo.bunch), int'(dut.rdo.port), 120'(dut.rdo.word), ecc_code(2'(dut.rdo.ecc)));
       env.coverage.sample_ecc(int'(ecc_code(2'(dut.rdo.ecc))));
     end
     if (dut.rdo.done === 1'b1) env.readout.done();
+`endif
   endfunction
 
   // WATCHDOG
@@ -112,11 +115,15 @@ module tb_top;
     end
   end
 
-  `include "tb_faults.svh"
   `include "tb_steps.svh"
+`ifdef ULM_NETLIST
+  `include "tb_tests_netlist.svh"
+`else
+  `include "tb_faults.svh"
   `include "tb_tests.svh"
   `include "tb_tests_faults.svh"
   `include "tb_tests_random.svh"
+`endif
 
   function automatic int unsigned errors();
     return test_errors + (env == null ? 0 : env.total_errors());
