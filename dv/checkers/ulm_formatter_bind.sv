@@ -17,6 +17,7 @@ bind ulm_formatter ulm_formatter_checker #(
     .send_req     (send_rd_req),
     .send_slot    (send_slot),
     .job_start    (job.start),
+    .word_events  ({slot_sbe || slot_dbe, integral_event, untrusted_event}),
     .fault        (rcv.fault),
     .reinit       (rcv.reinit),
     .soft_reset   (ctx.soft_reset)

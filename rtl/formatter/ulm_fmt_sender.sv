@@ -24,6 +24,9 @@ module ulm_fmt_sender (
     input logic [31:0] integral_word,
     input logic integral_bad,
     output logic integral_fetch,
+    output logic slot_sbe,  // bunch word arrived corrected
+    output logic slot_dbe,  // bunch word arrived uncorrectable
+    output logic [ulm_pkg::BUNCH_W-1:0] slot_bunch,
     output logic busy,
     output logic done,
     output logic fault,  // own state failed
@@ -251,6 +254,10 @@ module ulm_fmt_sender (
       end
     end
   end
+
+  assign slot_sbe   = arrive.valid && (arrive.section == SEC_BUNCH) && rd_sbe;
+  assign slot_dbe   = arrive.valid && (arrive.section == SEC_BUNCH) && rd_dbe;
+  assign slot_bunch = arrive.idx[BUNCH_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin

@@ -538,6 +538,10 @@ module ulm_formatter (
   end
 
   // RECORD SENDER
+  logic               slot_sbe;
+  logic               slot_dbe;
+  logic [BUNCH_W-1:0] slot_bunch;
+
   ulm_fmt_sender u_sender (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -560,6 +564,9 @@ module ulm_formatter (
       .integral_word  (integral_word),
       .integral_bad   (integral_bad),
       .integral_fetch (integral_fetch),
+      .slot_sbe       (slot_sbe),
+      .slot_dbe       (slot_dbe),
+      .slot_bunch     (slot_bunch),
       .busy           (sender_busy),
       .done           (sender_done),
       .fault          (sender_fault),
@@ -586,15 +593,36 @@ module ulm_formatter (
   assign stat.fmt_idle = (slot_free == '1) && (send_state == SEND_IDLE) && !sender_busy;
 
   // EVENTS
-  // Parity failures of fetched words leave at once, at most one per cycle. The rarer header and
-  // sender events wait in pending flags. Processing faults go to the error manager through rcv.
-  logic              header_pending;
-  logic              sender_pending;
-  logic              sender_pending_parity;
-  logic              header_flag_q;
-  logic [NTAG_W-1:0] send_tag;
+  // Slot word errors and parity failures of fetched words leave at the arrive stage of their word,
+  // so at most one of them is raised per cycle. The fetched word's check result is held one cycle
+  // for this. The rarer header and sender events wait in pending flags. Processing faults go to the
+  // error manager through rcv.
+  logic               header_pending;
+  logic               sender_pending;
+  logic               sender_pending_parity;
+  logic               header_flag_q;
+  logic [ NTAG_W-1:0] send_tag;
+  logic               integral_event;
+  logic [        5:0] integral_event_idx;
+  logic               untrusted_event;
+  logic [BUNCH_W-6:0] untrusted_event_idx;
 
   assign send_tag = control.tag[send_slot];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      integral_event  <= 1'b0;
+      untrusted_event <= 1'b0;
+    end else begin
+      integral_event  <= integral_fetch && integral_bad;
+      untrusted_event <= untrusted_fetch && untrusted_bad;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    integral_event_idx  <= integral_idx;
+    untrusted_event_idx <= untrusted_idx;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -616,20 +644,28 @@ module ulm_formatter (
       end
       err.valid <= 1'b0;
       err.ev    <= '0;
-      if (integral_fetch && integral_bad) begin
+      if (slot_sbe || slot_dbe) begin
         err.valid <= 1'b1;
         err.ev <= '{
-            code: EV_PARITY,
+            code: slot_dbe ? EV_SLOT_DBE : EV_SLOT_SBE,
             tag: send_tag,
-            a: {UNIT_FMT, FIELD_INTEGRAL, 24'(integral_idx)},
+            a: 32'(slot_bunch),
             b: 32'd0
         };
-      end else if (untrusted_fetch && untrusted_bad) begin
+      end else if (integral_event) begin
         err.valid <= 1'b1;
         err.ev <= '{
             code: EV_PARITY,
             tag: send_tag,
-            a: {UNIT_FMT, FIELD_UNTRUSTED, 24'(untrusted_idx)},
+            a: {UNIT_FMT, FIELD_INTEGRAL, 24'(integral_event_idx)},
+            b: 32'd0
+        };
+      end else if (untrusted_event) begin
+        err.valid <= 1'b1;
+        err.ev <= '{
+            code: EV_PARITY,
+            tag: send_tag,
+            a: {UNIT_FMT, FIELD_UNTRUSTED, 24'(untrusted_event_idx)},
             b: 32'd0
         };
       end else if (header_pending) begin

@@ -17,6 +17,7 @@ module ulm_formatter_checker #(
     input logic                      send_req,
     input logic [   SLOT_W-1:0]      send_slot,
     input logic                      job_start,
+    input logic [          2:0]      word_events,    // slot error, integral and bitmap parity
     input logic                      fault,
     input logic                      reinit,
     input logic                      soft_reset
@@ -112,6 +113,11 @@ module ulm_formatter_checker #(
   a_no_job_in_fault :
   assert property (@(posedge clk) disable iff (!rst_n) fault |=> !job_start)
   else $error("job started while a processing fault is held");
+
+  // EVENTS
+  a_one_word_event :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(word_events))
+  else $error("two word events of the record in one cycle");
 
   // AFTERGLOW JOB
   a_job_pulse :

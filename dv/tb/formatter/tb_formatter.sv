@@ -650,6 +650,23 @@ module tb_formatter;
     end else events.delete(found);
   endtask
 
+  // Removes one slot word event with this code, tag and bunch.
+  task automatic expect_slot_event(input ulm_ev_e code, input logic [NTAG_W-1:0] tag,
+                                   input int bunch, input string what);
+    int found;
+    found = -1;
+    foreach (events[i]) begin
+      if ((found < 0) && (events[i].code == code) && (events[i].tag == tag) &&
+          (events[i].a == 32'(bunch)))
+        found = i;
+    end
+    if (found < 0) begin
+      fail($sformatf("%s: no event %s tag %0d bunch %0d", what, code.name(), tag, bunch));
+      foreach (events[i])
+      $display("  event %s tag %0d a %08h", events[i].code.name(), events[i].tag, events[i].a);
+    end else events.delete(found);
+  endtask
+
   // Every slot in FILL or CORRECT, and every illegal one, is dropped and counted.
   task automatic reinit_units();
     for (int s = 0; s < NUM_REC_SLOTS; s++) begin
@@ -783,7 +800,12 @@ module tb_formatter;
     finish_fill(n);
     expected_records++;
     wait_records(expected_records);
+    expect_slot_event(EV_SLOT_SBE, n.tag, 7, "check bit flipped");
+    if (events.size() != 0) fail($sformatf("%0d extra events after one slot error", events.size()));
 
+    // the last bunch word and the first bitmap word both fail, as close as the stream allows
+    ready_percent = 100;
+    map_hold = 1'b1;
     n = new(nibble_id, NUM_SLOTS);
     nibble_id++;
     n.sbe_bunch.push_back(3);
@@ -799,8 +821,19 @@ module tb_formatter;
     claim(n, taken);
     write_bunches(n, 0, n.len - 1);
     finish_fill(n);
+    wait_state(n.slot, 2'd2);
+    @(negedge clk);
+    dut.u_fields.untrusted_bits[n.slot][0][5] = ~dut.u_fields.untrusted_bits[n.slot][0][5];
+    n.ones_words.push_back(0);
+    map_hold = 1'b0;
     expected_records++;
     wait_records(expected_records);
+    expect_slot_event(EV_SLOT_SBE, n.tag, 3, "data bit 12 flipped");
+    expect_slot_event(EV_SLOT_SBE, n.tag, 40, "data bit 31 flipped");
+    expect_slot_event(EV_SLOT_DBE, n.tag, NUM_SLOTS - 2, "data bits 2 and 29 flipped");
+    expect_slot_event(EV_SLOT_DBE, n.tag, NUM_SLOTS - 1, "data bits 17 and 18 flipped");
+    expect_event(EV_PARITY, n.tag, FIELD_UNTRUSTED, 0, "bitmap word after the last bunch");
+    if (events.size() != 0) fail($sformatf("%0d extra events after slot errors", events.size()));
 
     // SOFT RESET WHILE A RECORD IS SENT
     set_geometry(120);
