@@ -14,5 +14,6 @@ PNR_SIGNOFF = cd $(2) && $(PNR_FLOW) ULM_NETLIST=$(1) run RUN_SCRIPT=$(CURDIR)/p
   RUN_LOG_NAME_STEM=signoff > $(3) 2>&1
 
 # NETLIST SIMULATION
-# $(call NETLIST_SIM,file list,top,log): the cell models without their timing, from an unknown state
-NETLIST_SIM = poppy sim -f $(1) --top $(2) -nospecify > $(3) 2>&1 && grep -q "RESULT: PASS $(2)" $(3)
+# $(call NETLIST_SIM,file list,top,log,plusargs,test name): the cell models without their timing, from an
+# unknown state
+NETLIST_SIM = poppy sim -f $(1) --top $(2) $(4) -nospecify > $(3) 2>&1 && grep -q "RESULT: PASS $(5)" $(3)
