@@ -144,7 +144,12 @@ netlist: pnr-netlist
 	mkdir -p $(NETLIST_DIR)
 	{ for model in $(CELL_MODELS); do echo "-v $$model"; done; echo $(PNR_NETLIST); cat $(RAM_F); \
 	  echo dv/netlist/tb_reset_from_x.sv; } > $(NETLIST_DIR)/reset.f
-	$(call NETLIST_SIM,$(NETLIST_DIR)/reset.f,tb_reset_from_x,$(NETLIST_DIR)/reset.log)
+	$(call NETLIST_SIM,$(NETLIST_DIR)/reset.f,tb_reset_from_x,$(NETLIST_DIR)/reset.log,,tb_reset_from_x)
+	{ for model in $(CELL_MODELS); do echo "-v $$model"; done; echo +define+ULM_NUM_SLOTS=256; \
+	  echo +define+ULM_NETLIST; echo $(PNR_NETLIST); cat $(RAM_F); echo rtl/common/ulm_pkg.sv; \
+	  echo +incdir+dv/env; echo +incdir+dv/top; echo +incdir+dv/upset; echo +incdir+dv/netlist; \
+	  echo dv/env/ulm_env_pkg.sv; echo dv/top/tb_top.sv; } > $(NETLIST_DIR)/records.f
+	$(call NETLIST_SIM,$(NETLIST_DIR)/records.f,tb_top,$(NETLIST_DIR)/records.log,+TEST=netlist_records +SEED=1,netlist_records)
 
 # EQUIVALENCE
 # The routed netlist of the layout build against its RTL.
