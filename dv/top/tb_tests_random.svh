@@ -870,7 +870,9 @@
       test_errors++;
       $error("test settings could not be randomized");
     end
-    env.digitizer.rate_permille = 110;
+    // Half the crossings of every channel carry a hit before the physics adds its own, so the
+    // measured rate stays at 20 MHz or above whatever mu the seed draws.
+    env.digitizer.rate_permille = 500;
     env.sink.stall_permille = 900;
     env.sink.long_stall_permille = 1;
     env.sink.long_stall_cycles = 4000;
@@ -881,6 +883,10 @@
              env.readout.readouts, env.readout.words_checked, env.readout.mismatches,
              40.0 * real'(env.digitizer.channel_hits) / real'(env.digitizer.channel_samples),
              100.0 * real'(env.sink.ready_cycles) / real'(env.sink.cycles));
+    if (40.0 * real'(env.digitizer.channel_hits) / real'(env.digitizer.channel_samples) < 20.0) begin
+      test_errors++;
+      $error("hit rate below 20 MHz per channel");
+    end
     if (env.readout.readouts < 2 || env.nibbles_dropped != 0) begin
       test_errors++;
       $error("%0d readouts checked, %0d nibbles dropped", env.readout.readouts, env.nibbles_dropped);
