@@ -41,7 +41,7 @@ def run(cmd, log, cwd=None, limit=None):
     limit = limit or TIMEOUT_S
     start = time.time()
     with open(log, "w") as out:
-        # A session of its own, so that a time-out ends the compiler and simulator under the shell too
+        # Its own process group, so that a time-out ends the compiler and simulator under the shell too
         proc = subprocess.Popen(cmd, shell=True, stdout=out, stderr=subprocess.STDOUT, cwd=cwd,
                                 start_new_session=True)
         try:
