@@ -124,9 +124,11 @@ otherwise.
      - Upsets in the flip-flops of the mu and afterglow units (stray mask, working coefficients,
        history window) are neither corrected nor flagged.
      - serious
-     - Stray mask and strike counters are triplicated with refresh. Parity on the working coefficients
-       and the history window is not built yet.
-     - ``tb_mu`` (upset in one stray-mask copy). Parity is not covered because it is not built.
+     - Stray mask and strike counters are triplicated with refresh. The working gains and integrals of
+       the mu unit and the coefficients, history and sums of the afterglow carry parity (R3-mu-1,
+       R3-ag-1).
+     - ``tb_mu`` (upset in one stray-mask copy), ``gain_parity``, ``mu_integral_parity``,
+       ``afterglow_history_parity``, ``tb_afterglow``
    * - R3-mu-1
      - An upset in the mu unit's gain working copy or in a group integral changes the averages, the
        integrals and the stray mask of the nibble without a flag.

@@ -1109,6 +1109,7 @@ without a flag. The window is the time in which a flipped bit still reaches a re
    * - Timeout flag
      - While faulted
      - The fault is reported as ``EV_ILLEGAL`` instead of ``EV_TIMEOUT``, or the reverse.
+
 Formatter and error manager faults
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
