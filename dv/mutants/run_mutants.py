@@ -78,6 +78,39 @@ def row_commits(table):
     return commits
 
 
+def enclosing(lines, index):
+    """Texts of the block openers around a line, found by indentation, innermost first."""
+    chain = []
+    depth = len(lines[index]) - len(lines[index].lstrip())
+    for number in range(index - 1, -1, -1):
+        text = lines[number]
+        if not text.strip() or text.lstrip().startswith("//"):
+            continue
+        indent = len(text) - len(text.lstrip())
+        if indent < depth:
+            chain.append(text.strip())
+            depth = indent
+            if depth == 0:
+                break
+    return chain
+
+
+def moved_line(then, lines, row):
+    """Index of a line that the diff shows as removed and added again elsewhere, or None.
+
+    The diff cannot match a line that moved past its neighbours, for example when the statements
+    of a reset branch were reordered. Such a line is followed only when its text is unique in the
+    old and in today's file and the block openers around it are the same in both.
+    """
+    old_found = [index for index, text in enumerate(then) if text.strip() == row["old"]]
+    new_found = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if len(old_found) != 1 or len(new_found) != 1:
+        return None
+    if enclosing(then, old_found[0]) != enclosing(lines, new_found[0]):
+        return None
+    return new_found[0]
+
+
 def locate(lines, row, commit):
     """Index of the row's line in today's file, or None with the reason."""
     if commit:
@@ -89,6 +122,9 @@ def locate(lines, row, commit):
             for tag, old_low, old_high, new_low, _ in matcher.get_opcodes():
                 if tag == "equal" and old_low <= row["line"] - 1 < old_high:
                     return new_low + row["line"] - 1 - old_low, None
+            moved = moved_line(then, lines, row)
+            if moved is not None:
+                return moved, None
             return None, f"line {row['line']} of {commit[:12]} was changed or removed since"
     low = max(0, row["line"] - 1 - SEARCH_WINDOW)
     high = min(len(lines), row["line"] + SEARCH_WINDOW)
