@@ -6,6 +6,9 @@ import re
 import subprocess
 import sys
 
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run_mutants  # noqa: E402
+
 # Control logic lives in these units; the others form the data path.
 CONTROL_UNITS = ("cmd_rx", "orbit_seq", "regfile", "err_mgr")
 
@@ -82,6 +85,17 @@ def main():
                 fields = line.rstrip("\n").split("\t")
                 existing.add((fields[1], fields[2]))
                 next_id = max(next_id, int(fields[0][1:]) + 1)
+
+        # Rows are followed to where their lines are today, so a moved line is not drawn twice.
+        commits = run_mutants.row_commits(args.table)
+        for row in run_mutants.load_table(args.table):
+            if not os.path.exists(row["file"]):
+                continue
+            with open(row["file"]) as handle:
+                lines = handle.read().split("\n")
+            index, _ = run_mutants.locate(lines, row, commits.get(row["id"]))
+            if index is not None:
+                existing.add((row["file"], str(index + 1)))
 
     catch = dict(pair.split("=") for pair in args.catch.split(","))
     units = args.units.split(",")
