@@ -11,6 +11,7 @@ module ulm_afterglow_equiv (
   ulm_slot_if slot ();
   ulm_err_if err ();
   ulm_stat_if stat ();
+  ulm_rcv_if rcv ();
 
   ulm_afterglow dut (
       .clk  (clk),
@@ -21,7 +22,8 @@ module ulm_afterglow_equiv (
       .coef (coef),
       .slot (slot),
       .err  (err),
-      .stat (stat)
+      .stat (stat),
+      .rcv  (rcv)
   );
 
 endmodule
