@@ -17,6 +17,7 @@ class ulm_upset_check;
   int unsigned by_class[][OUTCOMES];
   int unsigned spread_only;  // silent strikes whose only unflagged values are corrected ones after a flagged raw one
   string offenders[$];
+  bit empty[];  // filling mask, set = empty bunch
 
   function new(string units[$], string classes[$]);
     unit_names = units;
@@ -53,6 +54,30 @@ class ulm_upset_check;
   static function bit crc_good(word_q_t words);
     if (words.size() < 2) return 0;
     return ulm_crc32::of_words(words, words.size() - 1) == words[words.size()-1];
+  endfunction
+
+  // A sender fault ends the record early with a good CRC, and the nibble goes into the skip count
+  static function bit is_cut(word_q_t got, ulm_expected_record rec);
+    return got.size() < rec.length() && crc_good(got);
+  endfunction
+
+  // Raw values that a corrected value depends on
+  // The corrected value of bunch b uses the raw values of bunches b - K to b, modulo L, and the
+  // pedestal, which is formed from the empty bunches.
+  function void corrected_untrusted(word_q_t got, int unsigned length, int unsigned depth,
+                                    output bit suspect[], output bit empty_untrusted);
+    int unsigned first = untrusted_first(length);
+    empty_untrusted = 0;
+    suspect = new[length];
+    for (int b = 0; b < int'(length); b++) begin
+      suspect[b] = 0;
+      if (untrusted_bit(got, first, b) && b < empty.size() && empty[b]) empty_untrusted = 1;
+    end
+    for (int b = 0; b < int'(length); b++) begin
+      for (int k = 0; k <= int'(depth); k++) begin
+        if (untrusted_bit(got, first, (b - k + int'(length) * 2) % length)) suspect[b] = 1;
+      end
+    end
   endfunction
 
   // MAP FIELDS
@@ -101,7 +126,8 @@ class ulm_upset_check;
     int unsigned trailer = trailer_first(length);
     bit [31:0] got_map[REC_MAP_WORDS];
     bit [31:0] want_map[REC_MAP_WORDS];
-    bit header_parity, integral_parity, slot_dbe, ag_parity, all_invalid;
+    bit header_parity, integral_parity, slot_dbe, ag_parity, all_invalid, map_parity, empty_untrusted;
+    bit suspect[];
     bit mask_shrunk, excluded_grew, new_untrusted, map_grew, map_lost, map_moved;
     bit raw_flagged_at[];
     bit invalid_group, integral_poison;
@@ -116,7 +142,7 @@ class ulm_upset_check;
         return FLAGGED;
       end
       if (got.size() < rec.length()) begin
-        why = $sformatf("ended early after %0d of %0d words", got.size(), rec.length());
+        why = $sformatf("cut after %0d of %0d words", got.size(), rec.length());
         return FLAGGED;
       end
       why = $sformatf("%0d words, %0d expected, with a good CRC", got.size(), rec.length());
@@ -137,6 +163,8 @@ class ulm_upset_check;
     slot_dbe = got[13][31:16] != 0;
     ag_parity = got[14][12];
     all_invalid = got[7][10];
+    map_parity = got[7][8] && !rec.words[7][8];
+    corrected_untrusted(got, length, rec.words[3][31:24], suspect, empty_untrusted);
     mask_shrunk = (got[4] & ~rec.words[4]) == 0 && got[4] != rec.words[4];
     excluded_grew = got[11][15:0] > rec.words[11][15:0];
     for (int i = 0; i < REC_MAP_WORDS; i++) begin
@@ -170,17 +198,20 @@ class ulm_upset_check;
       bit corrected = 0;
       if (i == 5) diff = (got[i] ^ (rec.words[i] + extra_skip)) & rec.care[i];
       if (diff == 0) continue;
-      if (i < 4) covered = header_parity;
+      if (i == 1 || i == 2) covered = header_parity || map_parity;
+      else if (i < 4) covered = header_parity;
       else if (i == 4) covered = header_parity || mask_shrunk;
       else if (i == 5) covered = header_parity;
       else if (i == 6) begin
-        covered = header_parity || slot_dbe || ag_parity || mask_shrunk || all_invalid;
+        covered = header_parity || slot_dbe || ag_parity || mask_shrunk || all_invalid || empty_untrusted;
         corrected = 1;
-      end else if (i < REC_HEADER_WORDS) covered = header_parity || !map_lost && (map_grew || !map_moved);
-      else if (i < int'(first_untrusted)) begin
+      end else if (i < REC_HEADER_WORDS) begin
+        covered = header_parity || map_parity || !map_lost && (map_grew || !map_moved);
+      end else if (i < int'(first_untrusted)) begin
         int unsigned b = i - REC_HEADER_WORDS;
         bit trusted_raw = !untrusted_bit(got, first_untrusted, b) && !mask_shrunk && !all_invalid;
-        bit trusted_corrected = trusted_raw && !slot_dbe && !ag_parity;
+        bit trusted_corrected = trusted_raw && !slot_dbe && !ag_parity && !header_parity && !suspect[b] &&
+                                !empty_untrusted;
         if (diff[15:0] != 0 && trusted_raw) covered = 0;
         if (diff[31:16] != 0 && trusted_corrected) begin
           covered = 0;
@@ -217,12 +248,14 @@ class ulm_upset_check;
 
     flags = "";
     if (header_parity) flags = {flags, " header_parity"};
+    if (map_parity) flags = {flags, " map_parity"};
     if (integral_parity) flags = {flags, " integral_parity"};
     if (slot_dbe) flags = {flags, " slot_dbe"};
     if (ag_parity) flags = {flags, " ag_parity"};
     if (all_invalid) flags = {flags, " all_invalid"};
     if (mask_shrunk) flags = {flags, " mask"};
     if (new_untrusted) flags = {flags, " untrusted"};
+    if (empty_untrusted) flags = {flags, " empty_untrusted"};
     if (map_grew) flags = {flags, " map"};
     if (excluded_grew) flags = {flags, " excluded"};
     if (integral_poison) flags = {flags, " int_poison"};
@@ -246,7 +279,10 @@ class ulm_upset_check;
   endfunction
 
   // RECORD AFTER THE STRUCK ONES
-  function bit judge_later(word_q_t got, ulm_expected_record rec, int unsigned extra_skip, output string why);
+  // A nibble marked by a jump or strobe mismatch may run one orbit long, which moves the first orbit
+  // of every later nibble by one.
+  function bit judge_later(word_q_t got, ulm_expected_record rec, int unsigned extra_skip, bit orbit_shift,
+                           output string why);
     int unsigned length = rec.words[3][12:0];
     if (got.size() != rec.length()) begin
       why = $sformatf("%0d words, expected %0d", got.size(), rec.length());
@@ -258,6 +294,7 @@ class ulm_upset_check;
     end
     for (int i = 0; i < int'(rec.length()) - 1; i++) begin
       bit [31:0] want = i == 5 ? rec.words[i] + extra_skip : rec.words[i];
+      if (i == 2 && orbit_shift && got[i] == want + 1) continue;
       if (((got[i] ^ want) & rec.care[i]) != 0) begin
         why = $sformatf("word %0d (%s) %08h, expected %08h, %0d words differ", i,
                         ulm_scoreboard::word_name(i, length), got[i], want, differences(got, rec, extra_skip));

@@ -26,6 +26,7 @@
   bit strike_spread;
   string strike_why;
   bit strike_next_seen;
+  bit strike_marked;  // a struck record became all invalid, so its nibble may have run one orbit long
   bit strike_unknown;  // the struck bit held an unknown value
   longint strike_line_start;
   int skip_adjust;  // nibbles the block dropped and the model did not, since the last record
@@ -128,7 +129,8 @@
       if (outcome != upset.NONE) why = $sformatf("record %0d: %s", number, why);
       if (outcome == upset.SILENT && !strike_spread) strike_spread = spread;
       strike_note(outcome, why);
-    end else if (!upset.judge_later(words, rec, skip_adjust, why)) begin
+      if (words.size() > 7 && words[7][10] && !rec.words[7][10]) strike_marked = 1;
+    end else if (!upset.judge_later(words, rec, skip_adjust, strike_open && strike_marked, why)) begin
       if (strike_open) strike_note(upset.LATER, $sformatf("record %0d: %s", number, why));
       else begin
         test_errors++;
@@ -136,7 +138,10 @@
       end
     end
     if (strike_open && number > struck_last) strike_next_seen = 1;
-    skip_adjust = 0;
+
+    // A cut record's nibble, with the skip count its header carried, is counted in the next record
+    if (ulm_upset_check::is_cut(words, rec)) skip_adjust = skip_adjust + int'(rec.words[5]) + 1;
+    else skip_adjust = 0;
   endfunction
 
 `ifdef ULM_UPSET
@@ -220,6 +225,7 @@
     strike_why = "";
     strike_spread = 0;
     strike_next_seen = 0;
+    strike_marked = 0;
     strike_line_start = upset_line_cycles;
     strike_open = 1;
     strike_unknown = 0;
@@ -309,6 +315,8 @@
     nibble_length = nibble_cycles();
     busy_window = nibble_length / 8;
     $display("%s", cfg.describe());
+    upset.empty = new[cfg.fill.size()];
+    foreach (cfg.fill[b]) upset.empty[b] = !cfg.fill[b];
     $display("upset campaign: %0d strikes, %0d registers, %0d bits%s, draw %s, %0d permille in the processing window, sink stalls %0d permille, hit rate %0d permille, failing on %s",
              strikes, UPSET_REGS, upset_bits_total, only_unit == "" ? "" : {" of ", only_unit}, draw, busy_permille,
              stall_permille, env.digitizer.rate_permille, fail_on);
