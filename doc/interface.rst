@@ -1167,6 +1167,33 @@ recovery line edge detector                     one fault counted twice         
 
 Upsets in the stream registers, the skid FIFO and the CRC register give a record whose CRC fails.
 
+Accumulation path exposures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The port receiver, the group reducer and the accumulator hold a crossing's data for less than one
+crossing before it is written into a histogram word with its check bits. Their configuration is
+triplicated and their error states are rewritten in every crossing, but the data registers below carry
+no protection. A flip there changes one crossing's contribution to one word of the struck nibble
+without a flag. The upset campaign found such cases in each of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Register
+     - Window
+     - Effect of one flip
+   * - Port word after the delay line and its parity check
+     - Under one crossing
+     - One channel's bins of one crossing, so one group's hit count or zero flag.
+   * - Group hit counts and leading-edge terms of the reducer
+     - Under one crossing
+     - One group's hit count or zero flag of one crossing.
+   * - Accumulator pipeline (crossing counts, pending and read-modify-write stages, word before
+       encoding)
+     - Under one crossing
+     - One word's counts off by one crossing's contribution, for example a hit sum off by 8.
+
 Registers
 ---------
 
