@@ -313,7 +313,7 @@ otherwise.
        ``a_zero_plus_hit_is_n`` also failed for the 80 words of bunches 70 to 79.
      - serious
      - A crossing with a jump is marked, and its nibble runs on to the next orbit start. The test passes
-       on a trial merge of the sequencer changes.
+       with the sequencer changes merged.
      - ``bcr_jump_at_nibble_boundary``
    * - R3-ver-2
      - One flipped bit of the state of the slot in CORRECT (nibble 1, 500 cycles into its correction)
@@ -324,3 +324,23 @@ otherwise.
      - Open: either mask a starved unit's fault while a recovery is pending, or state that one upset
        can count once per unit.
      - ``slot_illegal_state`` (checks at least one)
+   * - R3-ups-1
+     - Upset campaign before the hardening: one flipped bit of the sender's FIFO count stops the record
+       stream, and no record leaves for 1.47 million cycles.
+     - serious
+     - The sender's pointers and count carry parity. A failure is a sender fault, which cuts the record
+       with a CRC word over what was accepted and counts the nibble in the skip count.
+     - ``sender_counter_parity``, ``make upset``
+   * - R3-ups-2
+     - Upset campaign before the hardening: one flipped bit of the sequencer's offset remainder makes
+       every later nibble all invalid.
+     - serious
+     - The remainder is recomputed from voted state into triplicated registers (R3-seq-1).
+     - ``seq_upset_outvoted``, ``make upset``
+   * - R3-ups-3
+     - Upset campaign: one flipped bit of a crossing's hit count in the accumulator pipeline moves one
+       hit integral by 8 with no flag.
+     - minor
+     - None. The register lives under one crossing, and the specification lists it among the
+       accumulation path exposures.
+     - ``make upset``
