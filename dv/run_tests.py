@@ -7,6 +7,7 @@ import os
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 TIMEOUT_S = int(os.environ.get("ULM_TEST_TIMEOUT", "900"))
@@ -37,6 +38,20 @@ def parse_list(path, classes):
     return tests
 
 
+def read_not_run(path):
+    rows = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.split("\t")
+            if len(fields) != 2 or not fields[1].strip():
+                sys.exit(f"{path}:{number}: expected a test name and a reason, tab-separated")
+            rows[fields[0].strip()] = fields[1].strip()
+    return rows
+
+
 def run(cmd, log, cwd=None, limit=None):
     limit = limit or TIMEOUT_S
     start = time.time()
@@ -64,6 +79,30 @@ def verdict(test, code, log):
     return passed
 
 
+def source_bytes(filelist, seen=None):
+    """Bytes of the sources and include folders a file list names, as a guess at its build time."""
+    seen = set() if seen is None else seen
+    total = 0
+    if filelist in seen or not os.path.isfile(filelist):
+        return total
+    seen.add(filelist)
+    with open(filelist) as handle:
+        for line in handle:
+            line = line.split("//", 1)[0].strip()
+            if line.startswith("-f "):
+                total += source_bytes(line[3:].strip(), seen)
+            elif line.startswith("+incdir+"):
+                for folder in line[len("+incdir+"):].split("+"):
+                    if os.path.isdir(folder) and folder not in seen:
+                        seen.add(folder)
+                        total += sum(os.path.getsize(os.path.join(folder, name))
+                                     for name in os.listdir(folder)
+                                     if os.path.isfile(os.path.join(folder, name)))
+            elif line and not line.startswith(("-", "+")) and os.path.isfile(line):
+                total += os.path.getsize(line)
+    return total
+
+
 def verilator_build(key, test, build, jobs, coverage):
     folder = os.path.join(build, key)
     os.makedirs(folder, exist_ok=True)
@@ -88,6 +127,8 @@ def main():
     parser.add_argument("--coverage", default="",
                         help="folder for one line and branch coverage file per test (Verilator)")
     parser.add_argument("--build-jobs", type=int, default=4, help="threads of one Verilator build")
+    parser.add_argument("--not-run", default="",
+                        help="tab-separated list of test names left out of this run, each with its reason")
     args = parser.parse_args()
     if args.coverage:
         args.verilator = True
@@ -96,9 +137,18 @@ def main():
         sys.exit("give --sim or --verilator")
 
     tests = parse_list(args.list, args.classes.split(","))
+    not_run = read_not_run(args.not_run) if args.not_run else {}
+    names = {test["name"] for test in tests}
+    for name in not_run:
+        if name not in names:
+            sys.exit(f"{args.not_run}: {name} is not a selected test of {args.list}")
     if args.only:
         wanted = set(args.only.split(","))
         tests = [test for test in tests if test["name"] in wanted]
+    left_out = [test for test in tests if test["name"] in not_run]
+    for test in left_out:
+        print(f"NOT RUN {test['name']}  ({not_run[test['name']]})", flush=True)
+    tests = [test for test in tests if test["name"] not in not_run]
     if not tests:
         sys.exit("no test selected")
     os.makedirs(args.build, exist_ok=True)
@@ -109,15 +159,8 @@ def main():
             text = f"{test['filelist']}|{test['top']}|{test['defines']}"
             test["key"] = hashlib.sha1(text.encode()).hexdigest()[:10]
             builds.setdefault(test["key"], test)
-        failed_builds = set()
-        threads = max(1, min(args.build_jobs, args.jobs))
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // threads)) as pool:
-            futures = {pool.submit(verilator_build, key, test, args.build, threads,
-                                   bool(args.coverage)): key
-                       for key, test in builds.items()}
-            for future in concurrent.futures.as_completed(futures):
-                if future.result() != 0:
-                    failed_builds.add(futures[future])
+    failed_builds = set()
+    threads = max(1, min(args.build_jobs, args.jobs))
 
     def one(test):
         log = os.path.join(args.build, f"{test['name']}.log")
@@ -138,22 +181,56 @@ def main():
         code, seconds = run(cmd, log)
         return test, verdict(test, code, log), seconds
 
-    passed = failed = known = 0
+    # Every build and test shares one pool of --jobs workers. The largest builds start first, and the
+    # tests of a build start as soon as it is done, so the long testbench compiles are not left to the end.
+    build_slots = threading.BoundedSemaphore(max(1, args.jobs // threads))
+    results = []
+    pending = []
+    lock = threading.Lock()
+
+    def build_then_queue(key, first, pool):
+        with build_slots:
+            code = verilator_build(key, first, args.build, threads, bool(args.coverage))
+        with lock:
+            if code != 0:
+                failed_builds.add(key)
+            for test in tests:
+                if test["key"] == key:
+                    pending.append(pool.submit(one, test))
+
+    build_start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for test, ok, seconds in pool.map(one, tests):
-            if ok:
-                passed += 1
-                state = "PASS"
-            elif test["known"]:
-                known += 1
-                state = f"KNOWN FAIL ({test['reason']})"
-            else:
-                failed += 1
-                state = "FAIL"
+        if args.verilator:
+            rows = {key: sum(1 for test in tests if test["key"] == key) for key in builds}
+            order = sorted(builds, key=lambda key: (-source_bytes(builds[key]["filelist"]), -rows[key]))
+            build_futures = [pool.submit(build_then_queue, key, builds[key], pool) for key in order]
+            concurrent.futures.wait(build_futures)
+            for future in build_futures:
+                future.result()
+            print(f"builds done in {time.time() - build_start:.0f} s", flush=True)
+        else:
+            pending = [pool.submit(one, test) for test in tests]
+        for future in concurrent.futures.as_completed(list(pending)):
+            results.append(future.result())
+            test, ok, seconds = results[-1]
+            state = "PASS" if ok else (f"KNOWN FAIL ({test['reason']})" if test["known"] else "FAIL")
             print(f"{state:6s} {test['name']}  {seconds:7.1f} s", flush=True)
+
+    passed = failed = known = 0
+    for test, ok, _ in results:
+        if ok:
+            passed += 1
+        elif test["known"]:
+            known += 1
+        else:
+            failed += 1
+    if len(results) != len(tests):
+        failed += len(tests) - len(results)
+        print(f"{len(tests) - len(results)} tests did not run")
     if known:
         print(f"{known} known failures, listed in the known issues")
-    print(f"{passed} passed, {failed} failed")
+    print(f"{passed} passed, {failed} failed" + (f", {len(left_out)} not run as listed in {args.not_run}"
+                                                  if left_out else ""))
     return 1 if failed else 0
 
 
