@@ -137,19 +137,26 @@ def main():
     print("\nCOVERGROUP BINS")
     reasons = {row[0]: row[1] for row in gaps}
     missed = 0
+    stale_gaps = 0
     for name, count in bins.items():
         state = "hit" if count else ("gap, " + reasons[name] if name in reasons else "NOT HIT")
         if not count and name not in reasons:
             missed += 1
+        if count and name in reasons:
+            # A listed reason that no longer holds must leave the list
+            state = f"hit, but listed in {args.gaps}"
+            stale_gaps += 1
         print(f"{name:70s} {count:8d}  {state}")
     for name in reasons:
         if name not in bins:
             print(f"{args.gaps}: bin {name} is not in the coverage data")
             missed += 1
     hit = sum(1 for count in bins.values() if count)
-    print(f"bins hit {hit} of {len(bins)}, {missed} never hit without a listed reason")
+    print(f"bins hit {hit} of {len(bins)}, {len(bins) - hit - missed} listed gaps, "
+          f"{missed} never hit without a listed reason, {stale_gaps} hit but listed")
 
-    failed = line_pct < args.threshold or branch_pct < args.threshold or stale or missed or not bins
+    failed = (line_pct < args.threshold or branch_pct < args.threshold or stale or missed or stale_gaps
+              or not bins)
     print("RESULT: " + ("FAIL" if failed else "PASS") + " coverage")
     return 1 if failed else 0
 

@@ -154,12 +154,21 @@
     if (value == 0) begin
       test_errors++;
       $error("%s: no %s event was counted", what, timeout ? "timeout" : "illegal-state");
-    end
+    end else env.coverage.sample_event(timeout ? EV_TIMEOUT : EV_ILLEGAL);
     check_event(timeout ? EV_ILLEGAL : EV_TIMEOUT, 0, {what, ", no event of the other kind"});
   endtask
 
+  // An event counter found raised as expected is also sampled for coverage
   task automatic check_event(int code, int unsigned expected, string what);
-    check_reg(REG_EM_COUNTER + 10'(code), expected, what);
+    bit [31:0] value;
+    read_reg(REG_EM_COUNTER + 10'(code), value);
+    if (value != expected) begin
+      test_errors++;
+      $error("%s: register %03h reads %08h, expected %08h", what, REG_EM_COUNTER + 10'(code), value, expected);
+    end else begin
+      $display("%s: register %03h = %08h", what, REG_EM_COUNTER + 10'(code), value);
+      if (value != 0) env.coverage.sample_event(code);
+    end
   endtask
 
   function automatic void report_drop(ulm_nibble struck, bit mu_fault);
@@ -202,7 +211,7 @@
     if (!env.last_finished.short_orbit) begin
       test_errors++;
       $error("model: the BCR was not adopted as a jump in nibble %0d", env.last_finished.number);
-    end
+    end else env.coverage.sample_fault(4, 0);
 
     wait_nibbles(1);
     stop_run();
