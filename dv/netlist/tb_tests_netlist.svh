@@ -2,6 +2,7 @@
   // Records checked at the ports only, with no fault hooks and no monitor inside the block.
 
   task automatic run_test(string name);
+    env_ready = 1;
     if (name != "netlist_records") begin
       test_errors++;
       $error("unknown netlist test %s", name);
