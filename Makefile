@@ -47,12 +47,14 @@ soak:
 # covergroup bins. Fails below 90% lines or branches, or with a bin never hit and not listed in
 # dv/coverage/gaps.tsv. Exclusions are listed with their reasons in dv/coverage/exclusions.tsv, and
 # the tests left out of this run in dv/coverage/not_run.tsv. The builds run side by side with one
-# thread each, largest first.
+# thread each, largest first, with the C++ at -O0, so the tests run slower and get a longer wall-clock
+# limit.
 COV_DIR := $(BUILD)/coverage
 
 coverage:
 	rm -rf $(COV_DIR)/data $(COV_DIR)/merged.dat
-	python3 dv/run_tests.py --list dv/tests.list --build $(COV_DIR) --jobs $(JOBS) --build-jobs 1 \
+	ULM_TEST_TIMEOUT=3600 python3 dv/run_tests.py --list dv/tests.list --build $(COV_DIR) --jobs $(JOBS) \
+	  --build-jobs 1 \
 	  --coverage $(COV_DIR)/data --not-run dv/coverage/not_run.tsv; tests=$$?; \
 	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat || exit 1; \
 	python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --exclusions dv/coverage/exclusions.tsv \
