@@ -174,5 +174,7 @@ clean:
 	rm -rf $(BUILD)
 
 # CONTINUOUS INTEGRATION
+# Coverage is not part of CI yet: its first full run on this tree, with the builds at -O0, had not
+# finished after 45 minutes of tests, so whether it passes is not known (see the README's known issues).
 .PHONY: ci
-ci: lint test elab coverage formal mutants
+ci: lint test elab formal mutants
