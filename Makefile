@@ -174,7 +174,7 @@ clean:
 	rm -rf $(BUILD)
 
 # CONTINUOUS INTEGRATION
-# Coverage is not part of CI yet: its first full run on this tree, with the builds at -O0, had not
-# finished after 45 minutes of tests, so whether it passes is not known (see the README's known issues).
+# Coverage is not part of CI yet: no full run of it has finished on this tree, because at -O0 every
+# top-level test takes minutes on Verilator, so whether it passes is not known (see the README).
 .PHONY: ci
 ci: lint test elab formal mutants
