@@ -48,10 +48,32 @@ module ulm_err_map
     return {bunch, port};
   endfunction
 
+  // lowest set bit, and highest set bit
+  function automatic logic [NUM_SOURCES-1:0] lowest_one(input logic [NUM_SOURCES-1:0] mask);
+    return mask & (~mask + NUM_SOURCES'(1));
+  endfunction
+
+  function automatic logic [NUM_SOURCES-1:0] highest_one(input logic [NUM_SOURCES-1:0] mask);
+    logic [NUM_SOURCES-1:0] above;
+    above = '0;
+    for (int s = NUM_SOURCES - 2; s >= 0; s--) above[s] = above[s+1] || mask[s+1];
+    return mask & ~above;
+  endfunction
+
+  // the candidate that comes before every other candidate
+  function automatic logic [NUM_SOURCES-1:0] first_source(
+      input logic [NUM_SOURCES-1:0] candidate,
+      input logic [NUM_SOURCES-1:0][NUM_SOURCES-1:0] order);
+    logic [NUM_SOURCES-1:0] winner;
+    for (int s = 0; s < NUM_SOURCES; s++) winner[s] = candidate[s] && (&(~candidate | order[s]));
+    return winner;
+  endfunction
+
   // EVENT DECODE
-  // The events are decoded from the source interfaces and the result is
-  // registered, so the search for a first position and the compare with the
-  // stored one fall in different cycles.
+  // The events are decoded from the source interfaces and the result is registered, so the search for
+  // a first position and the compare with the stored one fall in different cycles. The search compares
+  // every pair of sources at once and picks the one source that comes before all others, so it is one
+  // compare deep whatever the number of sources. Ties go to the lower source.
   typedef struct packed {
     logic                open;
     logic [NIBBLE_W-1:0] open_nibble;
@@ -84,77 +106,121 @@ module ulm_err_map
     logic [BUNCH_W-1:0]  slot_a;
   } decode_t;
 
-  logic    [NUM_SOURCES-1:0] hit;
-  decode_t                   found;
-  decode_t                   found_q;
+  logic    [NUM_SOURCES-1:0]                  hit;
+  logic    [NUM_SOURCES-1:0]                  is_open;
+  logic    [NUM_SOURCES-1:0]                  is_port_parity;
+  logic    [NUM_SOURCES-1:0]                  is_port_tag;
+  logic    [NUM_SOURCES-1:0]                  is_early;
+  logic    [NUM_SOURCES-1:0]                  is_late;
+  logic    [NUM_SOURCES-1:0]                  is_missing;
+  logic    [NUM_SOURCES-1:0]                  is_jump;
+  logic    [NUM_SOURCES-1:0]                  is_strobe;
+  logic    [NUM_SOURCES-1:0]                  is_hist_sbe;
+  logic    [NUM_SOURCES-1:0]                  is_hist_dbe;
+  logic    [NUM_SOURCES-1:0]                  is_excluded;
+  logic    [NUM_SOURCES-1:0]                  is_saturated;
+  logic    [NUM_SOURCES-1:0]                  is_slot_sbe;
+  logic    [NUM_SOURCES-1:0]                  is_slot_dbe;
+  logic    [NUM_SOURCES-1:0]                  is_coef;
+  logic    [NUM_SOURCES-1:0]                  is_timeout;
+  logic    [NUM_SOURCES-1:0]                  is_parity;
+  logic    [NUM_SOURCES-1:0]                  is_ag_parity;
+  logic    [NUM_SOURCES-1:0][NUM_SOURCES-1:0] event_before;  // [s][t]: s comes before t
+  logic    [NUM_SOURCES-1:0][NUM_SOURCES-1:0] bunch_before;
+  logic    [NUM_SOURCES-1:0]                  open_pick;
+  logic    [NUM_SOURCES-1:0]                  jump_pick;
+  logic    [NUM_SOURCES-1:0]                  hist_pick;
+  logic    [NUM_SOURCES-1:0]                  excl_pick;
+  logic    [NUM_SOURCES-1:0]                  slot_pick;
+  decode_t                                    found;
+  decode_t                                    found_q;
 
+  // SOURCE CODES
   always_comb begin
-    found = '0;
-
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      hit[s] = ev_valid[s] && (ev[s].tag == TAG);
-      if (hit[s]) begin
-        unique case (ev[s].code)
-          EV_NIB_OPEN: begin
-            found.open        = 1'b1;
-            found.open_nibble = ev[s].a;
-            found.open_orbit  = ev[s].b;
-          end
-          EV_PORT_PARITY:         found.port_or = found.port_or | ev[s].a[7:0];
-          EV_PORT_TAG: begin
-            found.port_or = found.port_or | ev[s].a[7:0];
-            found.tag_or  = found.tag_or | ev[s].a[7:0];
-          end
-          EV_BCR_EARLY: begin
-            found.any_early = 1'b1;
-            found.inc_bcr   = found.inc_bcr + INC_W'(1);
-          end
-          EV_BCR_LATE: begin
-            found.any_late = 1'b1;
-            found.inc_bcr  = found.inc_bcr + INC_W'(1);
-          end
-          EV_BCR_MISSING: begin
-            found.any_missing = 1'b1;
-            found.inc_bcr     = found.inc_bcr + INC_W'(1);
-          end
-          EV_BCR_JUMP, EV_STROBE: begin
-            if (ev[s].code == EV_BCR_JUMP) found.any_jump = 1'b1;
-            else found.any_strobe = 1'b1;
-            if (!found.jump_seen) found.jump_b = ev[s].b;
-            found.jump_seen = 1'b1;
-          end
-          EV_HIST_SBE:            found.inc_hist_sbe = found.inc_hist_sbe + INC_W'(1);
-          // a poisoned word is counted once, by its readout
-          EV_HIST_DBE: begin
-            found.inc_hist_dbe = found.inc_hist_dbe + INC_W'(1);
-            if (!found.hist_seen || event_key(ev[s].a[POS_W-1:0]) < event_key(found.hist_a))
-              found.hist_a = ev[s].a[POS_W-1:0];
-            found.hist_seen = 1'b1;
-          end
-          EV_EXCLUDED: begin
-            found.inc_excluded = found.inc_excluded + INC_W'(1);
-            if (!found.excl_seen || event_key(ev[s].a[POS_W-1:0]) < event_key(found.excl_a))
-              found.excl_a = ev[s].a[POS_W-1:0];
-            found.excl_seen = 1'b1;
-          end
-          EV_SATURATED:           found.inc_saturated = found.inc_saturated + INC_W'(1);
-          EV_SLOT_SBE:            found.inc_slot_sbe = found.inc_slot_sbe + INC_W'(1);
-          EV_SLOT_DBE: begin
-            found.inc_slot_dbe = found.inc_slot_dbe + INC_W'(1);
-            if (!found.slot_seen || ev[s].a[BUNCH_W-1:0] < found.slot_a)
-              found.slot_a = ev[s].a[BUNCH_W-1:0];
-            found.slot_seen = 1'b1;
-          end
-          EV_COEF_LOAD:           found.inc_coef = found.inc_coef + INC_W'(1);
-          EV_TIMEOUT, EV_ILLEGAL: found.any_timeout = 1'b1;
-          EV_PARITY: begin
-            found.any_parity = 1'b1;
-            if (ev[s].a[31:28] == UNIT_AG) found.any_ag_parity = 1'b1;
-          end
-          default:                ;
-        endcase
+      hit[s]            = ev_valid[s] && (ev[s].tag == TAG);
+      is_open[s]        = hit[s] && (ev[s].code == EV_NIB_OPEN);
+      is_port_parity[s] = hit[s] && (ev[s].code == EV_PORT_PARITY);
+      is_port_tag[s]    = hit[s] && (ev[s].code == EV_PORT_TAG);
+      is_early[s]       = hit[s] && (ev[s].code == EV_BCR_EARLY);
+      is_late[s]        = hit[s] && (ev[s].code == EV_BCR_LATE);
+      is_missing[s]     = hit[s] && (ev[s].code == EV_BCR_MISSING);
+      is_jump[s]        = hit[s] && (ev[s].code == EV_BCR_JUMP);
+      is_strobe[s]      = hit[s] && (ev[s].code == EV_STROBE);
+      is_hist_sbe[s]    = hit[s] && (ev[s].code == EV_HIST_SBE);
+      // a poisoned word is counted once, by its readout
+      is_hist_dbe[s]    = hit[s] && (ev[s].code == EV_HIST_DBE);
+      is_excluded[s]    = hit[s] && (ev[s].code == EV_EXCLUDED);
+      is_saturated[s]   = hit[s] && (ev[s].code == EV_SATURATED);
+      is_slot_sbe[s]    = hit[s] && (ev[s].code == EV_SLOT_SBE);
+      is_slot_dbe[s]    = hit[s] && (ev[s].code == EV_SLOT_DBE);
+      is_coef[s]        = hit[s] && (ev[s].code == EV_COEF_LOAD);
+      is_timeout[s]     = hit[s] && ((ev[s].code == EV_TIMEOUT) || (ev[s].code == EV_ILLEGAL));
+      is_parity[s]      = hit[s] && (ev[s].code == EV_PARITY);
+      is_ag_parity[s]   = is_parity[s] && (ev[s].a[31:28] == UNIT_AG);
+    end
+  end
+
+  // SOURCE ORDER
+  // Only the pairs with s below t are compared, and the other half takes their complement.
+  always_comb begin
+    event_before = '1;
+    bunch_before = '1;
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      for (int t = s + 1; t < NUM_SOURCES; t++) begin
+        event_before[s][t] = event_key(ev[s].a[POS_W-1:0]) <= event_key(ev[t].a[POS_W-1:0]);
+        bunch_before[s][t] = ev[s].a[BUNCH_W-1:0] <= ev[t].a[BUNCH_W-1:0];
+        event_before[t][s] = !event_before[s][t];
+        bunch_before[t][s] = !bunch_before[s][t];
       end
     end
+  end
+
+  // SEARCH
+  // The last opening wins and the first jump or strobe mismatch gives the position.
+  always_comb begin
+    open_pick = highest_one(is_open);
+    jump_pick = lowest_one(is_jump | is_strobe);
+    hist_pick = first_source(is_hist_dbe, event_before);
+    excl_pick = first_source(is_excluded, event_before);
+    slot_pick = first_source(is_slot_dbe, bunch_before);
+
+    found = '0;
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      if (open_pick[s]) begin
+        found.open_nibble = found.open_nibble | ev[s].a;
+        found.open_orbit  = found.open_orbit | ev[s].b;
+      end
+      if (is_port_parity[s] || is_port_tag[s]) found.port_or = found.port_or | ev[s].a[7:0];
+      if (is_port_tag[s]) found.tag_or = found.tag_or | ev[s].a[7:0];
+      if (jump_pick[s]) found.jump_b = found.jump_b | ev[s].b;
+      if (hist_pick[s]) found.hist_a = found.hist_a | ev[s].a[POS_W-1:0];
+      if (excl_pick[s]) found.excl_a = found.excl_a | ev[s].a[POS_W-1:0];
+      if (slot_pick[s]) found.slot_a = found.slot_a | ev[s].a[BUNCH_W-1:0];
+    end
+
+    found.open          = is_open != '0;
+    found.any_early     = is_early != '0;
+    found.any_late      = is_late != '0;
+    found.any_missing   = is_missing != '0;
+    found.any_jump      = is_jump != '0;
+    found.any_strobe    = is_strobe != '0;
+    found.any_timeout   = is_timeout != '0;
+    found.any_parity    = is_parity != '0;
+    found.any_ag_parity = is_ag_parity != '0;
+    found.jump_seen     = (is_jump | is_strobe) != '0;
+    found.hist_seen     = is_hist_dbe != '0;
+    found.excl_seen     = is_excluded != '0;
+    found.slot_seen     = is_slot_dbe != '0;
+
+    found.inc_bcr       = INC_W'($countones(is_early | is_late | is_missing));
+    found.inc_hist_sbe  = INC_W'($countones(is_hist_sbe));
+    found.inc_hist_dbe  = INC_W'($countones(is_hist_dbe));
+    found.inc_excluded  = INC_W'($countones(is_excluded));
+    found.inc_saturated = INC_W'($countones(is_saturated));
+    found.inc_slot_sbe  = INC_W'($countones(is_slot_sbe));
+    found.inc_slot_dbe  = INC_W'($countones(is_slot_dbe));
+    found.inc_coef      = INC_W'($countones(is_coef));
   end
 
   always_ff @(posedge clk) begin
