@@ -501,11 +501,25 @@ module tb_regs;
   function automatic ulm_event_t random_event(input bit allow_open);
     ulm_event_t e;
     int code;
+    int pick;
     code = allow_open ? $urandom_range(1, NUM_CODES - 1) : $urandom_range(2, NUM_CODES - 1);
     e.code = ulm_ev_e'(code);
     e.tag  = NTAG_W'($urandom);
     e.a    = $urandom;
     e.b    = $urandom;
+
+    // crowd half of the events onto the position codes and a few positions, so that sources tie
+    // and cross in one cycle
+    pick = $urandom_range(0, 3);
+    if ($urandom_range(0, 1) == 0) begin
+      case (pick)
+        0: e.code = EV_HIST_DBE;
+        1: e.code = EV_EXCLUDED;
+        2: e.code = EV_SLOT_DBE;
+        default: e.code = $urandom_range(0, 1) ? EV_BCR_JUMP : EV_STROBE;
+      endcase
+      e.a[14:0] = {3'($urandom_range(0, 2)), 12'($urandom_range(0, 3))};
+    end
     return e;
   endfunction
 
@@ -829,7 +843,7 @@ module tb_regs;
     evs[2] = '{code: EV_HIST_DBE, tag: 2'd0, a: 32'h0000_2005, b: 32'd0};
     evs[3] = '{code: EV_EXCLUDED, tag: 2'd0, a: 32'h0000_1003, b: 32'd0};
     evs[4] = '{code: EV_HIST_POISON, tag: 2'd0, a: 32'h0000_6006, b: 32'd0};
-    evs[5] = '{code: EV_EXCLUDED, tag: 2'd0, a: 32'h0000_4004, b: 32'd0};
+    evs[5] = '{code: EV_EXCLUDED, tag: 2'd0, a: 32'h0000_0003, b: 32'd0};
     drive_events(6'b111111, evs, 1'b0);
     evs[0] = '{code: EV_NIB_OPEN, tag: 2'd3, a: 32'd77, b: 32'd88};
     evs[1] = '{code: EV_SLOT_DBE, tag: 2'd3, a: 32'h0000_0101, b: 32'd0};
@@ -841,6 +855,7 @@ module tb_regs;
     idle_events();
     check(model_map[0].hist_first == 32'h8000_4005 && model_map[3].nibble == 77,
           "first position model sanity");
+    check(model_map[0].excl_first == 32'h8000_0003, "port order model sanity");
     take_map(2'd0, "first positions");
     take_map(2'd3, "opening with other events in the same cycle");
 
