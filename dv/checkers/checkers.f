@@ -6,6 +6,7 @@ rtl/orbit_seq/ulm_orbit_seq_checker.sv
 dv/checkers/ulm_orbit_seq_bind.sv
 rtl/regfile/ulm_regfile_checker.sv
 rtl/err_mgr/ulm_err_mgr_checker.sv
+rtl/err_mgr/ulm_err_map_checker.sv
 dv/checkers/ulm_regs_bind.sv
 rtl/port_rx/ulm_port_rx_checker.sv
 rtl/group_reduce/ulm_group_reduce_checker.sv

@@ -1,4 +1,4 @@
-// Checker binds for the register file and the error manager.
+// Checker binds for the register file, the error manager and its maps.
 bind ulm_regfile ulm_regfile_checker u_checker (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -36,4 +36,22 @@ bind ulm_err_mgr ulm_err_mgr_checker #(
     .reinit        (reinit_q),
     .pending       (pending),
     .fault         (rcv_fault != '0)
+);
+
+bind ulm_err_map ulm_err_map_checker #(
+    .NUM_SOURCES(NUM_SOURCES)
+) u_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ev            (ev),
+    .open_candidate(is_open),
+    .open_pick     (open_pick),
+    .jump_candidate(is_jump | is_strobe),
+    .jump_pick     (jump_pick),
+    .hist_candidate(is_hist_dbe),
+    .hist_pick     (hist_pick),
+    .excl_candidate(is_excluded),
+    .excl_pick     (excl_pick),
+    .slot_candidate(is_slot_dbe),
+    .slot_pick     (slot_pick)
 );

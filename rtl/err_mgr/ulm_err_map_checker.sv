@@ -1,0 +1,85 @@
+// Concurrent assertions on the first-position search of an error map, bound from the testbench.
+module ulm_err_map_checker
+  import ulm_pkg::*;
+#(
+    parameter int NUM_SOURCES = 6
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input ulm_event_t [NUM_SOURCES-1:0] ev,
+    input logic       [NUM_SOURCES-1:0] open_candidate,
+    input logic       [NUM_SOURCES-1:0] open_pick,
+    input logic       [NUM_SOURCES-1:0] jump_candidate,
+    input logic       [NUM_SOURCES-1:0] jump_pick,
+    input logic       [NUM_SOURCES-1:0] hist_candidate,
+    input logic       [NUM_SOURCES-1:0] hist_pick,
+    input logic       [NUM_SOURCES-1:0] excl_candidate,
+    input logic       [NUM_SOURCES-1:0] excl_pick,
+    input logic       [NUM_SOURCES-1:0] slot_candidate,
+    input logic       [NUM_SOURCES-1:0] slot_pick
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // one pick exactly when there is a candidate, and it is one of them
+  function automatic bit picked_one(input logic [NUM_SOURCES-1:0] candidate,
+                                    input logic [NUM_SOURCES-1:0] pick);
+    return ((candidate == '0) ? (pick == '0) : $onehot(pick)) && ((pick & ~candidate) == '0);
+  endfunction
+
+  // no candidate lies before the pick, by {bunch, port} or by bunch alone
+  function automatic bit none_before(input ulm_event_t [NUM_SOURCES-1:0] events,
+                                     input logic [NUM_SOURCES-1:0] candidate,
+                                     input logic [NUM_SOURCES-1:0] pick, input bit bunch_only);
+    logic [14:0] pick_key;
+    logic [14:0] key;
+    bit          result;
+    pick_key = '0;
+    result   = 1'b1;
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      key = bunch_only ? {events[s].a[BUNCH_W-1:0], 3'd0} : {events[s].a[BUNCH_W-1:0], events[s].a[14:12]};
+      if (pick[s]) pick_key = key;
+    end
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      key = bunch_only ? {events[s].a[BUNCH_W-1:0], 3'd0} : {events[s].a[BUNCH_W-1:0], events[s].a[14:12]};
+      if (candidate[s] && (key < pick_key)) result = 1'b0;
+    end
+    return result;
+  endfunction
+
+  // PICKS
+  a_open_pick :
+  assert property (picked_one(open_candidate, open_pick));
+
+  a_jump_pick :
+  assert property (picked_one(jump_candidate, jump_pick));
+
+  a_hist_pick :
+  assert property (picked_one(hist_candidate, hist_pick));
+
+  a_excl_pick :
+  assert property (picked_one(excl_candidate, excl_pick));
+
+  a_slot_pick :
+  assert property (picked_one(slot_candidate, slot_pick));
+
+  // ORDER
+  a_open_last :
+  assert property ((open_candidate & ~((open_pick << 1) - 1'b1)) == '0);
+
+  a_jump_first :
+  assert property ((jump_candidate & (jump_pick - 1'b1)) == '0);
+
+  a_hist_first :
+  assert property (none_before(ev, hist_candidate, hist_pick, 1'b0));
+
+  a_excl_first :
+  assert property (none_before(ev, excl_candidate, excl_pick, 1'b0));
+
+  a_slot_first :
+  assert property (none_before(ev, slot_candidate, slot_pick, 1'b1));
+
+endmodule
