@@ -57,6 +57,10 @@ read_rtl -top ulm_top {*}$read_options {*}[dict get $sources files]
 read_sdc $sdc_file
 
 # SYNTHESIS
+# The build times the netlist with ideal clocks and no buffering, where a few long carry chains came out
+# tens of ps short while the tool's own layout estimate met them. Synthesis aims at 95% of the period
+# to leave that margin; the check itself still uses the full period.
+set_layout_estimate -figures {aim 0.95}
 synthesize -removed $out_dir/removed.txt
 
 # REPORTS
