@@ -22,7 +22,7 @@ bind ulm_hist_acc ulm_hist_acc_checker u_checker (
     .rdo_done     (rdo.done),
     .event_sources(bank_event),
     .take         (take),
-    .pend_valid   (pend_valid),
+    .pend_valid   (pend.valid),
     .word_sources (bank_readout),
     .readout_open (readout_open)
 );
@@ -33,17 +33,12 @@ bind ulm_hist_bank ulm_hist_bank_checker #(
     .clk         (clk),
     .rst_n       (rst_n),
     .phase       (phase),
-    .read_ce     (read_ce),
-    .read_addr   (read_addr),
-    .s1_valid    (s1_valid),
-    .s1_bunch    (s1_bunch),
-    .s1_port     (s1_port),
-    .s2_valid    (s2_valid),
-    .s2_bunch    (s2_bunch),
-    .s2_port     (s2_port),
-    .s3_valid    (s3_valid),
-    .s3_addr     (s3_addr),
+    .xing_valid  (xing_valid),
+    .xing_discard(xing_discard),
+    .read_slot   (read_slot),
+    .write_slot  (write_slot),
     .ram_ce      (ram_ce),
+    .ram_we      (write_slot),
     .word_readout(word_readout),
     .word_event  (word_event)
 );

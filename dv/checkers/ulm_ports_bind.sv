@@ -8,6 +8,7 @@ bind ulm_port_rx ulm_port_rx_checker #(
     .xing             (ctx.xing),
     .stage            (stage),
     .tag_event_pending(tag_event_pending),
+    .late_fail        (late_fail),
     .out_valid        (out.valid),
     .out_port_err     (out.port_err),
     .out_hits         (out.hits)

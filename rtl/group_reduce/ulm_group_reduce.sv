@@ -8,12 +8,28 @@ module ulm_group_reduce (
 );
   import ulm_pkg::*;
 
-  // LEADING EDGES IN THE WINDOW
+  // INPUT CHECKS
+  // The port word and the held bin 7 are checked against their parity bits where they are read.
+  // A failing port is handled as a parity error of this crossing.
   logic [NUM_PORTS-1:0][PORT_CHANNELS-1:0] last_bin;  // bin 7 of the previous crossing
-  logic [NUM_PORTS-1:0][PORT_CHANNELS-1:0] channel_hit;
+  logic [NUM_PORTS-1:0]                    last_bin_parity;
+  logic [NUM_PORTS-1:0]                    last_bin_used;
+  logic [NUM_PORTS-1:0]                    input_fail;
   logic                                    nibble_first;
 
   assign nibble_first = in.ctx.restart && (in.ctx.bunch == '0);
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      last_bin_used[p] = !in.edge_clear[p] && !nibble_first;
+      input_fail[p] = in.valid && ((^in.hits[p]) != in.hits_parity[p] ||
+          (last_bin_used[p] && ((^last_bin[p]) != last_bin_parity[p])));
+    end
+  end
+
+  // LEADING EDGES IN THE WINDOW
+  logic [NUM_PORTS-1:0][PORT_CHANNELS-1:0] channel_hit;
+  logic [NUM_PORTS-1:0][PORT_CHANNELS-1:0] newest_bin;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -25,20 +41,9 @@ module ulm_group_reduce (
         logic [NUM_BINS-1:0] channel_bins;
         logic                earlier_bin;
         channel_bins = in.hits[p][ch*NUM_BINS+:NUM_BINS];
-        earlier_bin = last_bin[p][ch] && !in.edge_clear[p] && !nibble_first;
+        earlier_bin = last_bin[p][ch] && last_bin_used[p];
         channel_hit[p][ch] = |(channel_bins & ~{channel_bins[NUM_BINS-2:0], earlier_bin} & window);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      last_bin <= '0;
-    end else if (in.valid) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        for (int ch = 0; ch < PORT_CHANNELS; ch++) begin
-          last_bin[p][ch] <= in.hits[p][ch*NUM_BINS+NUM_BINS-1];
-        end
+        newest_bin[p][ch] = channel_bins[NUM_BINS-1];
       end
     end
   end
@@ -48,6 +53,9 @@ module ulm_group_reduce (
   ulm_ctx_t                                    edge_ctx;
   logic     [NUM_PORTS-1:0]                    edge_port_err;
   logic     [NUM_PORTS-1:0][PORT_CHANNELS-1:0] edge_hit;
+  logic     [NUM_PORTS-1:0]                    edge_parity;
+  logic     [NUM_PORTS-1:0]                    edge_fail;
+  logic     [NUM_PORTS-1:0]                    port_fail;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -55,12 +63,40 @@ module ulm_group_reduce (
       edge_ctx      <= '0;
       edge_port_err <= '0;
       edge_hit      <= '0;
+      edge_parity   <= '0;
+      edge_fail     <= '0;
     end else begin
       edge_valid <= in.valid;
       if (in.valid) begin
         edge_ctx      <= in.ctx;
         edge_port_err <= in.port_err;
         edge_hit      <= channel_hit;
+        edge_fail     <= input_fail;
+        for (int p = 0; p < NUM_PORTS; p++) edge_parity[p] <= ^channel_hit[p];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_fail[p] = edge_valid && (edge_fail[p] || ((^edge_hit[p]) != edge_parity[p]));
+    end
+  end
+
+  // A failing port counts as in error in this crossing, so its bin 7 goes to zero as well.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_bin        <= '0;
+      last_bin_parity <= '0;
+    end else if (in.valid) begin
+      last_bin <= newest_bin;
+      for (int p = 0; p < NUM_PORTS; p++) last_bin_parity[p] <= ^newest_bin[p];
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (port_fail[p]) begin
+          last_bin[p]        <= '0;
+          last_bin_parity[p] <= 1'b0;
+        end
       end
     end
   end
@@ -76,21 +112,39 @@ module ulm_group_reduce (
     return {1'b0, level3[0]} + {1'b0, level3[1]};
   endfunction
 
+  logic [NUM_GROUPS-1:0][HITCNT_W-1:0] group_hits;
+  logic [NUM_GROUPS-1:0]               group_zero;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      logic [PORT_CHANNELS-1:0] counted;
+      counted = port_fail[g/GROUPS_PER_PORT] ? '0 : (edge_hit[g/GROUPS_PER_PORT] & cfg.cfg.group_mask[g]);
+      group_hits[g] = count_ones(counted);
+      group_zero[g] = counted == '0;
+    end
+  end
+
+  // The check bit is formed from the count just computed, after the edge parity check that
+  // covers the count's source.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out.valid    <= 1'b0;
-      out.ctx      <= '0;
-      out.hits     <= '0;
-      out.zero     <= '0;
-      out.port_err <= '0;
+      out.valid        <= 1'b0;
+      out.ctx          <= '0;
+      out.hits         <= '0;
+      out.zero         <= '0;
+      out.check        <= '0;
+      out.port_err     <= '0;
+      in.recheck_fail  <= '0;
     end else begin
-      out.valid <= edge_valid;
+      out.valid       <= edge_valid;
+      in.recheck_fail <= port_fail;
       if (edge_valid) begin
         out.ctx      <= edge_ctx;
-        out.port_err <= edge_port_err;
+        out.port_err <= edge_port_err | port_fail;
         for (int g = 0; g < NUM_GROUPS; g++) begin
-          out.hits[g] <= count_ones(edge_hit[g/GROUPS_PER_PORT] & cfg.cfg.group_mask[g]);
-          out.zero[g] <= (edge_hit[g/GROUPS_PER_PORT] & cfg.cfg.group_mask[g]) == '0;
+          out.hits[g]  <= group_hits[g];
+          out.zero[g]  <= group_zero[g];
+          out.check[g] <= ^{group_hits[g], group_zero[g]};
         end
       end
     end

@@ -22,6 +22,7 @@ module ulm_hist_acc (
   typedef logic [NUM_PORTS-1:0][GROUPS_PER_PORT-1:0][HITCNT_W-1:0] port_hits_t;
 
   typedef struct packed {
+    logic                 valid;
     logic [BUNCH_W-1:0]   bunch;
     logic [NTAG_W-1:0]    tag;
     logic                 restart;
@@ -30,9 +31,13 @@ module ulm_hist_acc (
     logic                 readout_last;     // rdo.done after this crossing's words
     logic [NUM_PORTS-1:0] readout_flags;    // header of the nibble read out
     logic                 readout_nib_bad;
-    port_zero_t           zero;
-    port_hits_t           hits;
-  } work_t;
+  } control_t;
+
+  typedef struct packed {
+    port_zero_t zero;
+    port_hits_t hits;
+    port_zero_t check;  // even parity over {hits, zero, check} of each group
+  } counts_t;
 
   // NIBBLE FLAGS
   logic  [NUM_PORTS-1:0] flag_acc;
@@ -43,7 +48,8 @@ module ulm_hist_acc (
   logic                  transfer;
   logic                  first_of_nibble;
   logic                  last_restart;
-  work_t                 incoming;
+  control_t              incoming;
+  counts_t               incoming_counts;
   logic                  drop_old;
 
   // Crossings of the nibble abandoned by a soft reset are still on their way from
@@ -66,6 +72,7 @@ module ulm_hist_acc (
   assign first_of_nibble = in.ctx.restart && ((in.ctx.bunch == '0) || !last_restart);
 
   always_comb begin
+    incoming.valid = 1'b1;
     incoming.bunch = in.ctx.bunch;
     incoming.tag = in.ctx.tag;
     incoming.restart = in.ctx.restart || in.ctx.discard;
@@ -75,8 +82,9 @@ module ulm_hist_acc (
         ({1'b0, in.ctx.bunch} == (cfg.cfg.orbit_len - LEN_W'(1)));
     incoming.readout_flags = flag_acc;
     incoming.readout_nib_bad = last_nib_bad;
-    incoming.zero = in.zero;
-    incoming.hits = in.hits;
+    incoming_counts.zero = in.zero;
+    incoming_counts.hits = in.hits;
+    incoming_counts.check = in.check;
   end
 
   // FLAG ACCUMULATION
@@ -97,28 +105,59 @@ module ulm_hist_acc (
   end
 
   // PENDING AND ACTIVE CROSSING
-  logic  pend_valid;
-  work_t pend;
-  logic  act_valid;
-  work_t act;
+  // The control of both stages is triplicated, because the banks take their addresses and
+  // schedule from it. The counts carry a parity bit per group, checked in the banks.
+  control_t pend;
+  control_t pend_next;
+  control_t act;
+  control_t act_next;
+  // A disagreeing copy is outvoted and rewritten in the same cycle, so nothing reads these.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     pend_mismatch;
+  logic     act_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+  counts_t  pend_counts;
+  counts_t  act_counts;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || ctx.soft_reset) begin
-      pend_valid <= 1'b0;
-      act_valid  <= 1'b0;
-    end else begin
-      if (transfer) begin
-        pend_valid <= 1'b0;
-        act_valid  <= take || pend_valid;
-      end else if (take) begin
-        pend_valid <= 1'b1;
-      end
+  always_comb begin
+    pend_next = pend;
+    act_next  = act;
+    if (ctx.soft_reset) begin
+      pend_next.valid = 1'b0;
+      act_next.valid  = 1'b0;
+    end else if (transfer) begin
+      pend_next.valid = 1'b0;
+      act_next        = take ? incoming : pend;
+    end else if (take) begin
+      pend_next = incoming;
     end
   end
 
+  ulm_tmr_reg #(
+      .WIDTH($bits(control_t))
+  ) u_pend (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (pend_next),
+      .q       (pend),
+      .mismatch(pend_mismatch)
+  );
+
+  ulm_tmr_reg #(
+      .WIDTH($bits(control_t))
+  ) u_act (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (act_next),
+      .q       (act),
+      .mismatch(act_mismatch)
+  );
+
   always_ff @(posedge clk) begin
-    if (take && !transfer) pend <= incoming;
-    if (transfer) act <= take ? incoming : pend;
+    if (take && !transfer) pend_counts <= incoming_counts;
+    if (transfer) act_counts <= take ? incoming_counts : pend_counts;
   end
 
   // BANKS
@@ -140,13 +179,14 @@ module ulm_hist_acc (
         .rst_n          (rst_n),
         .flush          (ctx.soft_reset),
         .phase          (ctx.phase),
-        .xing_valid     (act_valid),
+        .xing_valid     (act.valid),
         .xing_restart   (act.restart),
         .xing_discard   (act.discard),
         .xing_tag       (act.tag),
         .xing_bunch     (act.bunch),
-        .zero           (act.zero[PORTS_PER_BANK*b+:PORTS_PER_BANK]),
-        .hits           (act.hits[PORTS_PER_BANK*b+:PORTS_PER_BANK]),
+        .zero           (act_counts.zero[PORTS_PER_BANK*b+:PORTS_PER_BANK]),
+        .hits           (act_counts.hits[PORTS_PER_BANK*b+:PORTS_PER_BANK]),
+        .check          (act_counts.check[PORTS_PER_BANK*b+:PORTS_PER_BANK]),
         .word_readout   (bank_readout[b]),
         .word_port      (bank_port[b]),
         .word_bunch     (bank_bunch[b]),
@@ -170,7 +210,7 @@ module ulm_hist_acc (
   logic [NUM_PORTS-1:0] header_flags;
   logic                 header_nib_bad;
 
-  assign open_readout = act_valid && act.readout_first && (ctx.phase == PHASE_W'(START_PHASE - 1));
+  assign open_readout = act.valid && act.readout_first && (ctx.phase == PHASE_W'(START_PHASE - 1));
 
   always_ff @(posedge clk) begin
     if (!rst_n || ctx.soft_reset) begin
@@ -179,7 +219,7 @@ module ulm_hist_acc (
       readout_open <= 1'b0;
     end else begin
       start_q <= open_readout;
-      done_q  <= act_valid && act.readout_last && (ctx.phase == PHASE_W'(DONE_PHASE - 1));
+      done_q  <= act.valid && act.readout_last && (ctx.phase == PHASE_W'(DONE_PHASE - 1));
       if (start_q) readout_open <= 1'b1;
       else if (done_q) readout_open <= 1'b0;
     end
@@ -252,7 +292,7 @@ module ulm_hist_acc (
   assign err.ev = event_q;
 
   // STATUS
-  assign stat.acc_idle = !pend_valid && !act_valid && !(|bank_busy) && !readout_open &&
+  assign stat.acc_idle = !pend.valid && !act.valid && !(|bank_busy) && !readout_open &&
       !start_q && !event_valid;
 
 endmodule

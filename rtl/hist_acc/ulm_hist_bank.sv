@@ -15,6 +15,7 @@ module ulm_hist_bank
     input logic [BUNCH_W-1:0] xing_bunch,
     input logic [PORTS_PER_BANK-1:0][GROUPS_PER_PORT-1:0] zero,
     input logic [PORTS_PER_BANK-1:0][GROUPS_PER_PORT-1:0][HITCNT_W-1:0] hits,
+    input logic [PORTS_PER_BANK-1:0][GROUPS_PER_PORT-1:0] check,
     output logic word_readout,  // decoded word for the mu unit
     output logic word_port,
     output logic [BUNCH_W-1:0] word_bunch,
@@ -32,47 +33,33 @@ module ulm_hist_bank
   localparam int ADDR_W = SLOT_AW + 1;
   localparam int BANK_WORDS = PORTS_PER_BANK * NUM_SLOTS;
   localparam logic [HS_W-1:0] HS_MAX = '1;
+  // Two check bits flipped give a nonzero syndrome with even overall parity, which the
+  // decoder reports as uncorrectable.
+  localparam logic [HCHECK_W-1:0] CHECK_SPOIL = HCHECK_W'(3);
 
-  // READ ISSUE
-  logic              issue;
-  logic              issue_port;
-  logic              read_ce;
-  logic [ADDR_W-1:0] read_addr;
+  // SCHEDULE
+  // Every stage takes its port from the phase and its bunch and flags from the held crossing,
+  // which stays in place from phase 10 of the previous crossing to phase 10 of this one. No
+  // copy of them is carried down the pipeline.
+  logic read_slot;
+  logic decode_slot;
+  logic add_slot;
+  logic write_slot;
+  logic read_port;
+  logic add_port;
+  logic write_port;
 
-  assign issue_port = (phase == PHASE_W'(READ_PHASE + 1));
-  assign issue = xing_valid && ((phase == PHASE_W'(READ_PHASE)) || issue_port);
-  assign read_ce = issue && !xing_discard;
-  assign read_addr = {xing_bunch[SLOT_AW-1:0], issue_port};
-
-  // STAGE 1: RAM READ
-  logic                                     s1_valid;
-  logic                                     s1_port;
-  logic                                     s1_restart;
-  logic                                     s1_discard;
-  logic [         NTAG_W-1:0]               s1_tag;
-  logic [        BUNCH_W-1:0]               s1_bunch;
-  logic [GROUPS_PER_PORT-1:0]               s1_zero;
-  logic [GROUPS_PER_PORT-1:0][HITCNT_W-1:0] s1_hits;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      s1_valid <= 1'b0;
-    end else begin
-      s1_valid <= issue;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue) begin
-      s1_port    <= issue_port;
-      s1_restart <= xing_restart || xing_discard;
-      s1_discard <= xing_discard;
-      s1_tag     <= xing_tag;
-      s1_bunch   <= xing_bunch;
-      s1_zero    <= zero[issue_port];
-      s1_hits    <= hits[issue_port];
-    end
-  end
+  assign read_slot = xing_valid && ((phase == PHASE_W'(READ_PHASE)) ||
+      (phase == PHASE_W'(READ_PHASE + 1)));
+  assign decode_slot = xing_valid && ((phase == PHASE_W'(READ_PHASE + 1)) ||
+      (phase == PHASE_W'(READ_PHASE + 2)));
+  assign add_slot = xing_valid && ((phase == PHASE_W'(READ_PHASE + 2)) ||
+      (phase == PHASE_W'(READ_PHASE + 3)));
+  assign write_slot = xing_valid && ((phase == PHASE_W'(READ_PHASE + 3)) ||
+      (phase == PHASE_W'(READ_PHASE + 4)));
+  assign read_port = (phase == PHASE_W'(READ_PHASE + 1));
+  assign add_port = (phase == PHASE_W'(READ_PHASE + 3));
+  assign write_port = (phase == PHASE_W'(READ_PHASE + 4));
 
   // DECODE
   logic       [HWORD_W-1:0] read_word;
@@ -82,8 +69,8 @@ module ulm_hist_bank
   logic                     dec_dbe;
   logic                     dec_poison;
   ulm_ecc_e                 dec_ecc;
-  logic                     s1_readout;
-  logic                     s1_normal;
+  logic                     decode_readout;
+  logic                     decode_normal;
 
   ulm_secded_dec #(
       .DATA_W (HDATA_W),
@@ -97,8 +84,8 @@ module ulm_hist_bank
   );
 
   assign dec_groups = dec_data;
-  assign s1_readout = s1_valid && s1_restart && !s1_discard;
-  assign s1_normal  = s1_valid && !s1_restart;
+  assign decode_readout = decode_slot && xing_restart && !xing_discard;
+  assign decode_normal = decode_slot && !xing_restart;
 
   always_comb begin
     dec_poison = 1'b0;
@@ -114,65 +101,60 @@ module ulm_hist_bank
     else dec_ecc = ECC_OK;
   end
 
-  // STAGE 2: DECODED WORD
-  logic                                     s2_valid;
-  logic                                     s2_port;
-  logic                                     s2_restart;
-  logic                                     s2_dbe;
-  logic [        BUNCH_W-1:0]               s2_bunch;
-  logic [GROUPS_PER_PORT-1:0]               s2_zero;
-  logic [GROUPS_PER_PORT-1:0][HITCNT_W-1:0] s2_hits;
+  // DECODED WORD
+  logic s2_dbe;
+  logic word_parity;  // even parity of word_data, taken before the register
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      s2_valid     <= 1'b0;
-      word_readout <= 1'b0;
-      word_event   <= 1'b0;
+      word_event <= 1'b0;
     end else begin
-      s2_valid     <= s1_valid;
-      word_readout <= s1_readout;
-      word_event   <= (s1_readout && (dec_ecc != ECC_OK)) || (s1_normal && (dec_sbe || dec_dbe));
+      word_event <= (decode_readout && (dec_ecc != ECC_OK)) || (decode_normal && (dec_sbe || dec_dbe));
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_valid) begin
-      s2_port    <= s1_port;
-      s2_restart <= s1_restart;
-      s2_dbe     <= s1_normal && dec_dbe;
-      s2_bunch   <= s1_bunch;
-      s2_zero    <= s1_zero;
-      s2_hits    <= s1_hits;
-      word_data  <= dec_groups;
-      word_ecc   <= dec_ecc;
-      if (s1_restart) begin
+    if (decode_slot) begin
+      s2_dbe      <= decode_normal && dec_dbe;
+      word_data   <= dec_groups;
+      word_parity <= ^dec_groups;
+      word_ecc    <= dec_ecc;
+      if (xing_restart) begin
         word_event_code <= (dec_ecc == ECC_CORR) ? EV_HIST_SBE : EV_HIST_DBE;
-        word_event_tag  <= prev_tag(s1_tag);
+        word_event_tag  <= prev_tag(xing_tag);
       end else begin
         word_event_code <= dec_dbe ? EV_HIST_POISON : EV_HIST_SBE;
-        word_event_tag  <= s1_tag;
+        word_event_tag  <= xing_tag;
       end
     end
   end
 
-  assign word_port  = s2_port;
-  assign word_bunch = s2_bunch;
+  assign word_readout = add_slot && xing_restart && !xing_discard;
+  assign word_port    = add_port;
+  assign word_bunch   = xing_bunch;
 
   // ADD
   // A double-bit error in a normal crossing writes poison, every zero count at
   // 8191 and the hit sums at their maximum. The saturating add keeps it there.
-  ulm_hdata_t sum_groups;
+  logic       [GROUPS_PER_PORT-1:0]               add_zero;
+  logic       [GROUPS_PER_PORT-1:0][HITCNT_W-1:0] add_hits;
+  logic       [GROUPS_PER_PORT-1:0]               add_check;
+  ulm_hdata_t                                     sum_groups;
+
+  assign add_zero  = zero[add_port];
+  assign add_hits  = hits[add_port];
+  assign add_check = check[add_port];
 
   always_comb begin
     for (int j = 0; j < GROUPS_PER_PORT; j++) begin
       logic [ZC_W:0] zc_sum;
       logic [HS_W:0] hs_sum;
 
-      zc_sum = {1'b0, word_data[j].zc} + (ZC_W + 1)'(s2_zero[j]);
-      hs_sum = {1'b0, word_data[j].hs} + (HS_W + 1)'(s2_hits[j]);
-      if (s2_restart) begin
-        sum_groups[j].zc = ZC_W'(s2_zero[j]);
-        sum_groups[j].hs = HS_W'(s2_hits[j]);
+      zc_sum = {1'b0, word_data[j].zc} + (ZC_W + 1)'(add_zero[j]);
+      hs_sum = {1'b0, word_data[j].hs} + (HS_W + 1)'(add_hits[j]);
+      if (xing_restart) begin
+        sum_groups[j].zc = ZC_W'(add_zero[j]);
+        sum_groups[j].hs = HS_W'(add_hits[j]);
       end else if (s2_dbe) begin
         sum_groups[j].zc = ZC_POISON;
         sum_groups[j].hs = HS_MAX;
@@ -182,6 +164,22 @@ module ulm_hist_bank
       end
     end
   end
+
+  // ADD CHECK
+  // The crossing's counts and the old word are checked beside the adder. A failure writes the
+  // word with spoiled check bits, so it is found like a double-bit error.
+  logic [GROUPS_PER_PORT-1:0] count_fail;
+  logic                       word_fail;
+  logic                       add_fail;
+
+  always_comb begin
+    for (int j = 0; j < GROUPS_PER_PORT; j++) begin
+      count_fail[j] = ^{add_hits[j], add_zero[j], add_check[j]};
+    end
+  end
+
+  assign word_fail = !xing_restart && ((^word_data) != word_parity);
+  assign add_fail  = (count_fail != '0) || word_fail;
 
   // ENCODE
   // The check bits are registered with the sum, because the write cycle
@@ -197,25 +195,14 @@ module ulm_hist_bank
       .check(sum_check)
   );
 
-  // STAGE 3: WRITE-BACK
-  logic                      s3_valid;
-  logic       [  ADDR_W-1:0] s3_addr;
+  // WRITE-BACK
   ulm_hdata_t                s3_data;
   logic       [HCHECK_W-1:0] s3_check;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      s3_valid <= 1'b0;
-    end else begin
-      s3_valid <= s2_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s2_valid) begin
-      s3_addr  <= {s2_bunch[SLOT_AW-1:0], s2_port};
+    if (add_slot) begin
       s3_data  <= sum_groups;
-      s3_check <= sum_check;
+      s3_check <= add_fail ? (sum_check ^ CHECK_SPOIL) : sum_check;
     end
   end
 
@@ -223,8 +210,8 @@ module ulm_hist_bank
   logic              ram_ce;
   logic [ADDR_W-1:0] ram_addr;
 
-  assign ram_ce   = read_ce || s3_valid;
-  assign ram_addr = s3_valid ? s3_addr : read_addr;
+  assign ram_ce   = (read_slot && !xing_discard) || write_slot;
+  assign ram_addr = {xing_bunch[SLOT_AW-1:0], write_slot ? write_port : read_port};
 
   ulm_sram_sp #(
       .WORDS(BANK_WORDS),
@@ -233,7 +220,7 @@ module ulm_hist_bank
       .clk      (clk),
       .rst_n    (rst_n),
       .ce       (ram_ce),
-      .we       (s3_valid),
+      .we       (write_slot),
       .addr     (ram_addr),
       .wdata    ({s3_check, s3_data}),
       .rdata    (read_word),
@@ -241,6 +228,6 @@ module ulm_hist_bank
       .bist_fail(bist_fail)
   );
 
-  assign busy = s1_valid || s2_valid || s3_valid;
+  assign busy = decode_slot || add_slot || write_slot;
 
 endmodule

@@ -117,6 +117,8 @@ module ulm_port_rx (
   // PARITY AND TAG CHECK
   line_word_t [NUM_PORTS-1:0] delayed;
   logic [NUM_PORTS-1:0][PORT_HIT_W-1:0] hits_q;
+  logic [NUM_PORTS-1:0][PORT_HIT_W-1:0] hits_masked;
+  logic [NUM_PORTS-1:0] hits_parity_q;
   logic [NUM_PORTS-1:0] parity_bad_q;
   logic [NUM_PORTS-1:0] tag_bad_q;
   logic [NUM_PORTS-1:0] refilled;
@@ -144,13 +146,22 @@ module ulm_port_rx (
     end
   end
 
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int ch = 0; ch < PORT_CHANNELS; ch++) begin
+        hits_masked[p][ch*NUM_BINS+:NUM_BINS] =
+            cfg.cfg.chan_mask[p][ch] ? delayed[p].hits[ch*NUM_BINS+:NUM_BINS] : '0;
+      end
+    end
+  end
+
+  // The masked word takes a new parity bit here, in the cycle of the line check, so that the
+  // reducer can check every register between the two.
   always_ff @(posedge clk) begin
     if (stage[STAGE_CHECK]) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        for (int ch = 0; ch < PORT_CHANNELS; ch++) begin
-          hits_q[p][ch*NUM_BINS+:NUM_BINS] <=
-              cfg.cfg.chan_mask[p][ch] ? delayed[p].hits[ch*NUM_BINS+:NUM_BINS] : '0;
-        end
+        hits_q[p]        <= hits_masked[p];
+        hits_parity_q[p] <= ^hits_masked[p];
       end
     end
   end
@@ -161,6 +172,7 @@ module ulm_port_rx (
   logic [NUM_PORTS-1:0] error_now;
   logic                 primed;  // a crossing has been processed since reset
   logic                 run_last;
+  logic [NUM_PORTS-1:0] late_fail;  // the reducer's check failed for the crossing in ctx_q
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -170,15 +182,22 @@ module ulm_port_rx (
     end
   end
 
+  // A port whose crossing failed in the reducer stays in error as after a parity error.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      in_error <= '1;
-      primed   <= 1'b0;
-      run_last <= 1'b0;
-    end else if (stage[STAGE_STATE]) begin
-      in_error <= error_now;
-      primed   <= 1'b1;
-      run_last <= ctx_q.run;
+      in_error  <= '1;
+      primed    <= 1'b0;
+      run_last  <= 1'b0;
+      late_fail <= '0;
+    end else begin
+      late_fail <= out.recheck_fail;
+      if (stage[STAGE_STATE]) begin
+        in_error <= error_now;
+        primed   <= 1'b1;
+        run_last <= ctx_q.run;
+      end else if (late_fail != '0) begin
+        in_error <= in_error | late_fail;
+      end
     end
   end
 
@@ -205,7 +224,8 @@ module ulm_port_rx (
   always_ff @(posedge clk) begin
     if (stage[STAGE_STATE]) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        out.hits[p] <= error_now[p] ? '0 : hits_q[p];
+        out.hits[p]        <= error_now[p] ? '0 : hits_q[p];
+        out.hits_parity[p] <= !error_now[p] && hits_parity_q[p];
       end
     end
   end
@@ -215,6 +235,7 @@ module ulm_port_rx (
   ulm_event_t tag_event_q;
   ulm_event_t parity_event;
   ulm_event_t tag_event;
+  ulm_event_t late_event;
 
   always_comb begin
     parity_event      = '0;
@@ -225,9 +246,13 @@ module ulm_port_rx (
     tag_event         = parity_event;
     tag_event.code    = EV_PORT_TAG;
     tag_event.a       = 32'(tag_bad_q);
+    late_event        = parity_event;
+    late_event.a      = 32'(late_fail);
   end
 
-  // A crossing with both kinds sends the tag event one cycle after the parity event.
+  // A crossing with both kinds sends the tag event one cycle after the parity event. A failure
+  // found by the reducer comes back at least two cycles later and is sent as a parity event of
+  // its own.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err.valid         <= 1'b0;
@@ -248,6 +273,9 @@ module ulm_port_rx (
       end else if (tag_event_pending) begin
         err.valid <= 1'b1;
         err.ev    <= tag_event_q;
+      end else if (ctx_q.run && (late_fail != '0)) begin
+        err.valid <= 1'b1;
+        err.ev    <= late_event;
       end
     end
   end

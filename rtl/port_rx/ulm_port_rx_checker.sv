@@ -10,6 +10,7 @@ module ulm_port_rx_checker
     input logic                                 xing,
     input logic [ NUM_STAGES:1]                 stage,
     input logic                                 tag_event_pending,
+    input logic [NUM_PORTS-1:0]                 late_fail,
     input logic                                 out_valid,
     input logic [NUM_PORTS-1:0]                 out_port_err,
     input logic [NUM_PORTS-1:0][PORT_HIT_W-1:0] out_hits
@@ -23,6 +24,12 @@ module ulm_port_rx_checker
   a_event_queue :
   assert property (@(posedge clk) disable iff (!rst_n) tag_event_pending |-> !stage[STAGE_STATE])
   else $error("queued tag event overtaken by a new crossing");
+
+  // The reducer's failures come back between two crossings' events
+  a_late_fail_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (late_fail != '0) |->
+      !(stage[STAGE_STATE] || tag_event_pending))
+  else $error("reducer failure collides with the crossing's own events");
 
   // PORT ERROR STATE
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_check

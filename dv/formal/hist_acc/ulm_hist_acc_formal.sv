@@ -131,6 +131,7 @@ module ulm_hist_acc_formal
     grp.ctx                 = held_ctx;
     grp.hits                = hits;
     for (int g = 0; g < NUM_GROUPS; g++) grp.zero[g] = (hits[g] == '0);
+    for (int g = 0; g < NUM_GROUPS; g++) grp.check[g] = ^{hits[g], grp.zero[g]};
     grp.port_err = port_err;
     bist.cmd     = '0;
   end
@@ -315,8 +316,6 @@ module ulm_hist_acc_formal
   // watched bank's pipeline, one stage per phase after its read
   typedef struct packed {
     logic                                     s1_here;
-    logic [GROUPS_PER_PORT-1:0]               s1_zero;
-    logic [GROUPS_PER_PORT-1:0][HITCNT_W-1:0] s1_hits;
     logic [HWORD_W-1:0]                       read_word;
     logic [HDATA_W-1:0]                       dec_data;
     logic                                     dec_sbe;
@@ -337,47 +336,58 @@ module ulm_hist_acc_formal
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_peek
     assign bank_word[b] = dut.g_bank[b].u_bank.u_ram.g_ff.mem[{watched_bunch, watched_port[0]}];
-    assign bank_view[b].s1_here = dut.g_bank[b].u_bank.s1_valid &&
-        (dut.g_bank[b].u_bank.s1_bunch == BUNCH_W'(watched_bunch)) &&
-        (dut.g_bank[b].u_bank.s1_port == watched_port[0]);
-    assign bank_view[b].s1_zero = dut.g_bank[b].u_bank.s1_zero;
-    assign bank_view[b].s1_hits = dut.g_bank[b].u_bank.s1_hits;
+    assign bank_view[b].s1_here = dut.g_bank[b].u_bank.decode_slot &&
+        (dut.g_bank[b].u_bank.xing_bunch == BUNCH_W'(watched_bunch)) &&
+        ((phase == PHASE_W'(2 * b + 2)) == watched_port[0]);
     assign bank_view[b].read_word = dut.g_bank[b].u_bank.read_word;
     assign bank_view[b].dec_data = dut.g_bank[b].u_bank.dec_data;
     assign bank_view[b].dec_sbe = dut.g_bank[b].u_bank.dec_sbe;
     assign bank_view[b].dec_dbe = dut.g_bank[b].u_bank.dec_dbe;
-    assign bank_view[b].s2_here = dut.g_bank[b].u_bank.s2_valid &&
-        (dut.g_bank[b].u_bank.s2_bunch == BUNCH_W'(watched_bunch)) &&
-        (dut.g_bank[b].u_bank.s2_port == watched_port[0]);
-    assign bank_view[b].s2_restart = dut.g_bank[b].u_bank.s2_restart;
+    assign bank_view[b].s2_here = dut.g_bank[b].u_bank.add_slot &&
+        (dut.g_bank[b].u_bank.xing_bunch == BUNCH_W'(watched_bunch)) &&
+        (dut.g_bank[b].u_bank.add_port == watched_port[0]);
+    assign bank_view[b].s2_restart = dut.g_bank[b].u_bank.xing_restart;
     assign bank_view[b].s2_dbe = dut.g_bank[b].u_bank.s2_dbe;
-    assign bank_view[b].s2_zero = dut.g_bank[b].u_bank.s2_zero;
-    assign bank_view[b].s2_hits = dut.g_bank[b].u_bank.s2_hits;
+    assign bank_view[b].s2_zero = dut.g_bank[b].u_bank.add_zero;
+    assign bank_view[b].s2_hits = dut.g_bank[b].u_bank.add_hits;
     assign bank_view[b].word_data = dut.g_bank[b].u_bank.word_data;
-    assign bank_view[b].s3_here = dut.g_bank[b].u_bank.s3_valid &&
-        (dut.g_bank[b].u_bank.s3_addr == {watched_bunch, watched_port[0]});
+    assign bank_view[b].s3_here = dut.g_bank[b].u_bank.write_slot &&
+        (dut.g_bank[b].u_bank.ram_addr == {watched_bunch, watched_port[0]});
     assign bank_view[b].s3_data = dut.g_bank[b].u_bank.s3_data;
     assign bank_view[b].s3_check = dut.g_bank[b].u_bank.s3_check;
   end
 
   assign view = bank_view[watched_bank];
 
-  // every bank's stages carry the active crossing
+  // every bank's stages carry the active crossing, and its checks pass
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_stages
     always_ff @(posedge clk) begin
-      if (rst_n && dut.g_bank[b].u_bank.s1_valid)
-        assert (active.valid && (dut.g_bank[b].u_bank.s1_bunch == active.bunch) &&
-                (dut.g_bank[b].u_bank.s1_discard == active.discard) &&
-                (dut.g_bank[b].u_bank.s1_restart == active.restart) &&
-                (dut.g_bank[b].u_bank.s1_port == (phase == PHASE_W'(2 * b + 2))));
-      if (rst_n && dut.g_bank[b].u_bank.s2_valid)
-        assert (active.valid && (dut.g_bank[b].u_bank.s2_bunch == active.bunch) &&
-                (dut.g_bank[b].u_bank.s2_restart == active.restart) &&
-                (dut.g_bank[b].u_bank.s2_port == (phase == PHASE_W'(2 * b + 3))));
-      if (rst_n && dut.g_bank[b].u_bank.s3_valid)
+      if (rst_n && dut.g_bank[b].u_bank.decode_slot)
+        assert (active.valid && (dut.g_bank[b].u_bank.xing_bunch == active.bunch) &&
+                (dut.g_bank[b].u_bank.xing_discard == active.discard) &&
+                (dut.g_bank[b].u_bank.xing_restart == active.restart));
+      if (rst_n && dut.g_bank[b].u_bank.add_slot)
+        assert (active.valid && !dut.g_bank[b].u_bank.add_fail);
+      if (rst_n && dut.g_bank[b].u_bank.write_slot)
         assert (active.valid &&
-                (dut.g_bank[b].u_bank.s3_addr == {active.bunch[SLOT_AW-1:0],
-                                                  phase == PHASE_W'(2 * b + 4)}));
+                (dut.g_bank[b].u_bank.ram_addr == {active.bunch[SLOT_AW-1:0],
+                                                   phase == PHASE_W'(2 * b + 4)}));
+    end
+  end
+
+  // the counts of every port keep their parity in both crossing stages
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int j = 0; j < GROUPS_PER_PORT; j++) begin
+          if (waiting.valid)
+            assert (!(^{dut.pend_counts.hits[p][j], dut.pend_counts.zero[p][j],
+                        dut.pend_counts.check[p][j]}));
+          if (active.valid)
+            assert (!(^{dut.act_counts.hits[p][j], dut.act_counts.zero[p][j],
+                        dut.act_counts.check[p][j]}));
+        end
+      end
     end
   end
 
@@ -467,19 +477,19 @@ module ulm_hist_acc_formal
       if (held_valid) assert (!held_ctx.discard || held_ctx.restart);
       if (held_valid) assert (started);
       assert (!dut.drop_old);
-      assert (dut.pend_valid == waiting.valid);
-      assert (dut.act_valid == active.valid);
+      assert (dut.pend.valid == waiting.valid);
+      assert (dut.act.valid == active.valid);
       if (waiting.valid) assert (phase > PHASE_W'(IN_PHASE) && phase <= PHASE_W'(XFER_PHASE));
       if (waiting.valid) assert (dut.pend.bunch == waiting.bunch);
       if (waiting.valid) assert (dut.pend.restart == waiting.restart);
       if (waiting.valid) assert (dut.pend.discard == waiting.discard);
-      if (waiting.valid) assert (dut.pend.zero[watched_port] == waiting.zero);
-      if (waiting.valid) assert (dut.pend.hits[watched_port] == waiting.hits);
+      if (waiting.valid) assert (dut.pend_counts.zero[watched_port] == waiting.zero);
+      if (waiting.valid) assert (dut.pend_counts.hits[watched_port] == waiting.hits);
       if (active.valid) assert (dut.act.bunch == active.bunch);
       if (active.valid) assert (dut.act.restart == active.restart);
       if (active.valid) assert (dut.act.discard == active.discard);
-      if (active.valid) assert (dut.act.zero[watched_port] == active.zero);
-      if (active.valid) assert (dut.act.hits[watched_port] == active.hits);
+      if (active.valid) assert (dut.act_counts.zero[watched_port] == active.zero);
+      if (active.valid) assert (dut.act_counts.hits[watched_port] == active.hits);
       if (active.valid) assert (32'(active.bunch) < ORBIT_LEN);
       if (waiting.valid) assert (!waiting.discard || waiting.restart);
       if (active.valid) assert (!active.discard || active.restart);
@@ -487,7 +497,6 @@ module ulm_hist_acc_formal
                          (watched_word[HWORD_W-1:HDATA_W] == word_check));
       if (view.s1_here) assert (active_watched && (phase == out_phase - PHASE_W'(1)));
       if (view.s1_here && !active.restart) assert (known);
-      if (view.s1_here) assert ((view.s1_zero == active.zero) && (view.s1_hits == active.hits));
       if (view.s1_here && known && !active.discard)
         assert ((view.read_word[HDATA_W-1:0] == stored) &&
                 (view.read_word[HWORD_W-1:HDATA_W] == read_check));

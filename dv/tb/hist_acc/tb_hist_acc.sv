@@ -341,6 +341,13 @@ module tb_hist_acc #(
   bit    prev_valid;
   bit    soft_reset_now;
 
+  function automatic logic [NUM_GROUPS-1:0] count_check(
+      input logic [NUM_GROUPS-1:0][HITCNT_W-1:0] hits, input logic [NUM_GROUPS-1:0] zero);
+    logic [NUM_GROUPS-1:0] check;
+    for (int g = 0; g < NUM_GROUPS; g++) check[g] = ^{hits[g], zero[g]};
+    return check;
+  endfunction
+
   task automatic drive_crossing(input xing_t x, input bit soft_reset_pulse);
     int len;
     int r;
@@ -365,6 +372,7 @@ module tb_hist_acc #(
         grp.ctx      <= prev_xing.ctx;
         grp.hits     <= prev_xing.hits;
         grp.zero     <= prev_xing.zero;
+        grp.check    <= count_check(prev_xing.hits, prev_xing.zero);
         grp.port_err <= prev_xing.port_err;
       end else begin
         grp.valid <= 1'b0;
@@ -631,6 +639,7 @@ module tb_hist_acc #(
     grp.ctx = '0;
     grp.hits = '0;
     grp.zero = '0;
+    grp.check = '0;
     grp.port_err = '0;
     bist.cmd = '0;
     tag = '0;

@@ -7,6 +7,9 @@ rtl/common/ulm_rdo_if.sv
 rtl/common/ulm_err_if.sv
 rtl/common/ulm_stat_if.sv
 rtl/common/ulm_bist_if.sv
+rtl/common/ulm_vote3.sv
+rtl/common/ulm_tmr_copy.sv
+rtl/common/ulm_tmr_reg.sv
 rtl/common/ulm_secded_enc.sv
 rtl/common/ulm_secded_dec.sv
 rtl/common/ulm_sram_sp.sv
