@@ -24,11 +24,14 @@ Units
      - Triplicated phase, bunch, orbit and nibble counters, BCR classification and adoption, strobe
        check and relock, crossing context.
    * - ``ulm_port_rx``
-     - Eight delay lines of 64 x 141 bits, parity and tag checks, channel masks, per-port error state.
+     - Eight delay lines of 64 x 141 bits, parity and tag checks, channel masks, per-port error state,
+       parity of the masked word.
    * - ``ulm_group_reduce``
-     - Leading-edge detection, bin windows, 32 group masks, hit counts and zero flags.
+     - Leading-edge detection, bin windows, 32 group masks, hit counts and zero flags, checks of the
+       port word, held bin 7 and edge terms.
    * - ``ulm_hist_acc``
-     - Four histogram banks with SECDED, read-modify-write pipelines, read-and-restart, poison.
+     - Four histogram banks with SECDED, read-modify-write pipelines with count and word checks,
+       triplicated crossing control, read-and-restart, poison.
    * - ``ulm_mu``
      - Three log pipelines, gains, plausibility, reciprocal averaging, integrals, median and stray mask.
    * - ``ulm_afterglow``
@@ -125,6 +128,30 @@ Histogram words use an extended Hamming code of 120 + 8 bits and slot words one 
 single-bit error is corrected and, in the histogram, scrubbed by the write-back. A double-bit error in a
 normal crossing poisons the word (zero counts 8191) until its restart, where it is read out, excluded
 and listed. A double-bit error in a slot word is counted and its bunch recorded.
+
+Accumulation path
+~~~~~~~~~~~~~~~~~
+
+Between the delay line and the histogram write the data lives for less than a crossing, so we check
+it with parity bits instead of triplicating it. Each bit is formed from the logic that feeds a
+register and checked after the register's last use, so a flip in the data or in the bit gives a
+mismatch:
+
+- The port receiver forms one parity bit per port over the masked word and the port's error and
+  edge-clear flags, in the cycle of the line check. The reducer checks it where it reads the word, and
+  checks the held bin 7 and the registered edge terms against bits of their own.
+- A port that fails in the reducer is zeroed for that crossing, and the reducer sends the failure back
+  to the port receiver. The receiver puts the port in error and raises ``EV_PORT_PARITY`` for the
+  crossing, so the record shows exactly a port parity error.
+- The reducer forms one parity bit per group over the count and zero flag. The bank checks it in the
+  add cycle, together with a parity bit over the decoded old word, and on a failure writes the sum
+  with check bits 0 and 1 flipped. The word then reads as a double-bit error.
+
+The pending and active crossing stages of the accumulator keep their control (valid, bunch, tag,
+restart, discard, readout flags) in ``ulm_tmr_reg``. The banks carry no copy of bunch, port or valid
+down their pipelines. Each stage decodes its slot from the voted phase and takes the bunch from the
+active stage, which holds still from phase 10 of one crossing to phase 10 of the next. The checks
+add no pipeline stage, so the bank still reads, reads, writes and writes in phases 2b to 2b + 4.
 
 Error attribution
 ~~~~~~~~~~~~~~~~~

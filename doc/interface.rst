@@ -362,6 +362,12 @@ of failing ports. Tag errors raise ``EV_PORT_TAG`` in the same way. Both are rai
 port is already in error. A port that was in error in any run crossing of a nibble is flagged for that
 nibble, and its four groups are left out of the nibble's valid-group mask.
 
+The group reducer checks each port's data again where it reads it (see `Accumulation path checks`_).
+A port that fails there is treated exactly as a port with a parity error in that crossing: its hits are
+taken as zero, it stays in error until it rejoins, and it is flagged for the nibble. The failure raises
+an ``EV_PORT_PARITY`` of its own for that crossing, with the mask of the ports that failed in the
+reducer, so a crossing with a parity error at the port and another in the reducer raises two events.
+
 Group reducer
 -------------
 
@@ -392,6 +398,8 @@ port and bunch form one word, protected by SECDED.
 - In a discard restart the counts alone are written and nothing is sent.
 - A double-bit error in a normal crossing poisons the word (``EV_HIST_POISON``). Its zero counts
   become 8191 and stay there because the additions saturate.
+- A word whose crossing counts or old value fail their check in the read-modify-write is written with
+  check bits that decode as a double-bit error (see `Accumulation path checks`_).
 
 Each word read out has one of four statuses. An uncorrectable word read in a restart crossing has
 status ECC_UNCORR, a word with any zero count equal to 8191 has ECC_POISON, a corrected word
@@ -1167,14 +1175,70 @@ recovery line edge detector                     one fault counted twice         
 
 Upsets in the stream registers, the skid FIFO and the CRC register give a record whose CRC fails.
 
-Accumulation path exposures
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Accumulation path checks
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 The port receiver, the group reducer and the accumulator hold a crossing's data for less than one
 crossing before it is written into a histogram word with its check bits. Their configuration is
-triplicated and their error states are rewritten in every crossing, but the data registers below carry
-no protection. A flip there changes one crossing's contribution to one word of the struck nibble
-without a flag. The upset campaign found such cases in each of them.
+triplicated and their error states are rewritten in every crossing. The data carries the following
+checks from the delay line to the histogram write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 34 32
+
+   * - Registers
+     - Check
+     - On a failure
+   * - Masked port word after the line check, with the port's error and edge-clear flags
+     - one even-parity bit per port, formed in the cycle of the line check and checked where the
+       reducer reads the word
+     - port parity error of that crossing
+   * - Bin 7 of each port held for the next crossing
+     - one even-parity bit per port, checked when the next crossing uses it
+     - port parity error of the crossing that uses it
+   * - Leading-edge terms of the reducer, with the port's error flag
+     - one even-parity bit per port, formed from the edge logic and checked where the counts are
+       formed
+     - port parity error of that crossing
+   * - Group hit counts and zero flags, in the reducer's output and in the accumulator's pending and
+       active stages
+     - one even-parity bit per group over count and zero flag, formed in the reducer after the edge
+       check and checked in the read-modify-write
+     - histogram word error
+   * - Decoded old word of the read-modify-write
+     - one even-parity bit over the 120 data bits, formed from the decoder's output and checked in the
+       read-modify-write of a normal crossing
+     - histogram word error
+   * - Control of the accumulator's pending and active stages (valid, bunch, tag, restart, discard,
+       readout start and end, readout header)
+     - three copies, voted and written back every cycle
+     - corrected, no event
+   * - Sum and its check bits before the write
+     - the check bits are formed before the register, so the next read finds one flipped bit as a
+       single-bit error
+     - corrected, ``EV_HIST_SBE``
+   * - Bank schedule: port, bunch and stage of each read, decode, add and write
+     - no register of its own. The bank takes them from the voted phase and the active stage.
+     - none needed
+
+A port parity error found in the reducer follows the rules of `Port receiver`_. The reducer also
+clears the port's held bin 7, as a zero word would.
+
+A histogram word error is written as follows. The read-modify-write computes the sum as usual and
+flips check bits 0 and 1 of its check word before the write. The next read of the word finds a
+double-bit error and is handled as one: in a normal crossing the word is poisoned and
+``EV_HIST_POISON`` is counted, and at the readout the word has status ECC_UNCORR, or ECC_POISON when a
+normal crossing poisoned it first. Either way it raises one ``EV_HIST_DBE``, which the record shows in
+``hist_dbe`` and ``hist_first``, and the word is excluded. The write itself raises no event. A failure in
+a restart crossing spoils the first count of the new nibble, so the word is flagged in the nibble that
+the struck crossing belongs to. A flipped check bit gives only a flag, because every check compares a
+bit formed before the register with the data after it.
+
+Accumulation path exposures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A flipped bit in these registers can still change one crossing's contribution without a flag.
 
 .. list-table::
    :header-rows: 1
@@ -1183,16 +1247,22 @@ without a flag. The upset campaign found such cases in each of them.
    * - Register
      - Window
      - Effect of one flip
-   * - Port word after the delay line and its parity check
+   * - Crossing context carried with the data through the port receiver and the reducer (bunch,
+       tag, restart, discard, run)
      - Under one crossing
-     - One channel's bins of one crossing, so one group's hit count or zero flag.
-   * - Group hit counts and leading-edge terms of the reducer
-     - Under one crossing
-     - One group's hit count or zero flag of one crossing.
-   * - Accumulator pipeline (crossing counts, pending and read-modify-write stages, word before
-       encoding)
-     - Under one crossing
-     - One word's counts off by one crossing's contribution, for example a hit sum off by 8.
+     - One crossing's counts go to another word, or the crossing is taken as a restart. A flipped
+       bunch in the port receiver's copy also fails every port's tag check, which flags the crossing.
+   * - Port error flags of the reducer's output, and the accumulator's nibble port flags
+     - Under one crossing, or to the readout for the nibble flags
+     - One port left out of the valid-group mask, or kept in it, without an event.
+   * - Double-bit flag of the decoded word
+     - 1 cycle per word
+     - The word is poisoned without ``EV_HIST_POISON``. The readout still shows it as ECC_POISON.
+
+Closing the first row needs a parity bit on the context from the sequencer through both units, and a
+failure found there cannot name the word the crossing belonged to. The accumulator cannot take the
+context from the sequencer instead, because its input may deliver a crossing's counts as late as the
+next crossing.
 
 Registers
 ---------

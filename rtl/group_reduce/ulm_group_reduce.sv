@@ -9,8 +9,8 @@ module ulm_group_reduce (
   import ulm_pkg::*;
 
   // INPUT CHECKS
-  // The port word and the held bin 7 are checked against their parity bits where they are read.
-  // A failing port is handled as a parity error of this crossing.
+  // The port word with its error and edge flags, and the held bin 7, are checked against their
+  // parity bits where they are read. A failing port is handled as a parity error of this crossing.
   logic [NUM_PORTS-1:0][PORT_CHANNELS-1:0] last_bin;  // bin 7 of the previous crossing
   logic [NUM_PORTS-1:0]                    last_bin_parity;
   logic [NUM_PORTS-1:0]                    last_bin_used;
@@ -22,8 +22,9 @@ module ulm_group_reduce (
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       last_bin_used[p] = !in.edge_clear[p] && !nibble_first;
-      input_fail[p] = in.valid && ((^in.hits[p]) != in.hits_parity[p] ||
-          (last_bin_used[p] && ((^last_bin[p]) != last_bin_parity[p])));
+      input_fail[p] = in.valid &&
+          (((^{in.hits[p], in.port_err[p], in.edge_clear[p]}) != in.parity[p]) ||
+           (last_bin_used[p] && ((^last_bin[p]) != last_bin_parity[p])));
     end
   end
 
@@ -72,14 +73,15 @@ module ulm_group_reduce (
         edge_port_err <= in.port_err;
         edge_hit      <= channel_hit;
         edge_fail     <= input_fail;
-        for (int p = 0; p < NUM_PORTS; p++) edge_parity[p] <= ^channel_hit[p];
+        for (int p = 0; p < NUM_PORTS; p++) edge_parity[p] <= ^{channel_hit[p], in.port_err[p]};
       end
     end
   end
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      port_fail[p] = edge_valid && (edge_fail[p] || ((^edge_hit[p]) != edge_parity[p]));
+      port_fail[p] = edge_valid && (edge_fail[p] ||
+          ((^{edge_hit[p], edge_port_err[p]}) != edge_parity[p]));
     end
   end
 
@@ -118,7 +120,8 @@ module ulm_group_reduce (
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       logic [PORT_CHANNELS-1:0] counted;
-      counted = port_fail[g/GROUPS_PER_PORT] ? '0 : (edge_hit[g/GROUPS_PER_PORT] & cfg.cfg.group_mask[g]);
+      counted = port_fail[g/GROUPS_PER_PORT] ? '0 :
+          (edge_hit[g/GROUPS_PER_PORT] & cfg.cfg.group_mask[g]);
       group_hits[g] = count_ones(counted);
       group_zero[g] = counted == '0;
     end
@@ -128,13 +131,13 @@ module ulm_group_reduce (
   // covers the count's source.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out.valid        <= 1'b0;
-      out.ctx          <= '0;
-      out.hits         <= '0;
-      out.zero         <= '0;
-      out.check        <= '0;
-      out.port_err     <= '0;
-      in.recheck_fail  <= '0;
+      out.valid       <= 1'b0;
+      out.ctx         <= '0;
+      out.hits        <= '0;
+      out.zero        <= '0;
+      out.check       <= '0;
+      out.port_err    <= '0;
+      in.recheck_fail <= '0;
     end else begin
       out.valid       <= edge_valid;
       in.recheck_fail <= port_fail;

@@ -109,7 +109,8 @@ module ulm_hist_bank
     if (!rst_n || flush) begin
       word_event <= 1'b0;
     end else begin
-      word_event <= (decode_readout && (dec_ecc != ECC_OK)) || (decode_normal && (dec_sbe || dec_dbe));
+      word_event <= (decode_readout && (dec_ecc != ECC_OK)) ||
+          (decode_normal && (dec_sbe || dec_dbe));
     end
   end
 

@@ -202,6 +202,17 @@ module ulm_port_rx (
   end
 
   // PORT DATA OUTPUT
+  logic [NUM_PORTS-1:0] edge_clear;
+  logic [NUM_PORTS-1:0] out_parity;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      edge_clear[p] = !primed || (ctx_q.run && !run_last) ||
+          ((in_error[p] || delay_changed[p]) && !error_now[p]);
+      out_parity[p] = (!error_now[p] && hits_parity_q[p]) ^ error_now[p] ^ edge_clear[p];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out.valid      <= 1'b0;
@@ -211,12 +222,9 @@ module ulm_port_rx (
     end else begin
       out.valid <= stage[STAGE_STATE];
       if (stage[STAGE_STATE]) begin
-        out.ctx      <= ctx_q;
-        out.port_err <= error_now;
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          out.edge_clear[p] <= !primed || (ctx_q.run && !run_last) ||
-              ((in_error[p] || delay_changed[p]) && !error_now[p]);
-        end
+        out.ctx        <= ctx_q;
+        out.port_err   <= error_now;
+        out.edge_clear <= edge_clear;
       end
     end
   end
@@ -224,8 +232,8 @@ module ulm_port_rx (
   always_ff @(posedge clk) begin
     if (stage[STAGE_STATE]) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        out.hits[p]        <= error_now[p] ? '0 : hits_q[p];
-        out.hits_parity[p] <= !error_now[p] && hits_parity_q[p];
+        out.hits[p]   <= error_now[p] ? '0 : hits_q[p];
+        out.parity[p] <= out_parity[p];
       end
     end
   end
