@@ -123,6 +123,7 @@ module tb_top;
   `include "tb_tests.svh"
   `include "tb_tests_faults.svh"
   `include "tb_tests_random.svh"
+  `include "tb_tests_exposures_acc.svh"
 `endif
 
   function automatic int unsigned errors();

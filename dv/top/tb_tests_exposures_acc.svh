@@ -1,0 +1,294 @@
+  // ACCUMULATION PATH CHECKS
+  // One bit of a register between the delay line and the histogram write is flipped for one crossing.
+  // The struck nibble's record must show a port parity error of that crossing or a histogram word
+  // error, and the next nibble must be exact.
+
+`define ULM_ACC_PDAT tb_top.dut.pdat
+`define ULM_ACC_GRP tb_top.dut.grp
+`define ULM_ACC_PHASE tb_top.dut.ctx_bus.phase
+`define ULM_ACC_REDUCE tb_top.dut.u_group_reduce
+`define ULM_ACC_HIST tb_top.dut.u_hist_acc
+`define ULM_ACC_BANK(bank) tb_top.dut.u_hist_acc.g_bank[bank].u_bank
+
+  localparam int EXPOSURE_PORT = 5;
+  localparam int EXPOSURE_DELAY = 3;
+  localparam int EXPOSURE_ORBIT = 100;
+  localparam int EXPOSURE_BUNCH = 30;
+  localparam int EXPOSURE_AHEAD = 2;  // crossings from the planning point to the struck crossing
+  localparam int ACT_BUNCH_BIT = 18;  // bunch bit 3 in a copy of the active stage's control
+
+  // COMMON STEPS
+  // The struck port has a delay line, so that its data for the struck crossing is already in the
+  // model's ring when the strike is planned.
+  task automatic exposure_run_start();
+    short_orbit(80);
+    cfg.port_delay[EXPOSURE_PORT] = 6'(EXPOSURE_DELAY);
+    $display("%s", cfg.describe());
+    hardware_reset();
+    configure();
+    start_run();
+    wait_nibbles(1);
+  endtask
+
+  task automatic exposure_run_end();
+    wait_nibbles(2);
+    stop_run();
+    drain();
+    check_matched(3);
+  endtask
+
+  // The crossing EXPOSURE_AHEAD crossings on, of the current nibble, and its bunch
+  task automatic plan_strike(int unsigned orbit_index, output longint crossing, output int unsigned bunch,
+                             output ulm_nibble struck);
+    wait_position(orbit_index, EXPOSURE_BUNCH);
+    crossing = env.crossing + EXPOSURE_AHEAD;
+    bunch = EXPOSURE_BUNCH + EXPOSURE_AHEAD;
+    struck = env.current;
+  endtask
+
+  // The model takes the crossing as a parity error of the port
+  function automatic void expect_port_error(int unsigned port, longint crossing);
+    env.digitizer.flip_stored(port, crossing, crossing, 0);
+    env.coverage.sample_fault(0, 1);
+  endfunction
+
+  // The word reads as uncorrectable at the readout in the last orbit, and is poisoned by the next
+  // update otherwise
+  function automatic void expect_word_error(ulm_nibble struck, int unsigned bunch, int unsigned port,
+                                            bit last_orbit);
+    if (last_orbit) struck.uncorrectable(bunch, port);
+    else begin
+      struck.status[bunch*TB_PORTS+port] = ECC_POISON;
+      if (struck.hist_dbe == 0) struck.hist_first = {1'b1, 15'b0, 3'(port), 1'b0, 12'(bunch)};
+      struck.hist_dbe++;
+    end
+  endfunction
+
+  function automatic void report_flip(string what, logic [63:0] old_value, logic [63:0] new_value);
+    flips_done++;
+    if (old_value === new_value) begin
+      test_errors++;
+      $error("the flip left %s at %0h: check its path", what, old_value);
+    end
+    $display("cycle %0d crossing %0d: flipped %s, %0h to %0h", cycles, env.crossing, what, old_value,
+             new_value);
+  endfunction
+
+`define TB_ACC_FLIP(target, bit_index, what) \
+  begin \
+    logic [63:0] old_value = 64'(target); \
+    `ULM_FLIP(target, bit_index); \
+    report_flip(what, old_value, 64'(target)); \
+  end
+
+  task automatic wait_port_data(int unsigned bunch);
+    do @(negedge clk); while (!(`ULM_ACC_PDAT.valid === 1'b1 && `ULM_ACC_PDAT.ctx.bunch == bunch));
+  endtask
+
+  // Negedge of a cycle in which the active stage holds the crossing of the bunch
+  task automatic wait_active(int unsigned bunch, int phase);
+    do @(negedge clk);
+    while (!(`ULM_ACC_HIST.act.valid === 1'b1 && `ULM_ACC_HIST.act.bunch == bunch &&
+             (phase < 0 || `ULM_ACC_PHASE == phase)));
+  endtask
+
+  task automatic require_faults(output bit missing);
+    missing = !faults_compiled();
+    if (missing) begin
+      test_errors++;
+      $error("fault injection is not compiled in this build");
+    end
+  endtask
+
+  // PORT WORD AT THE REDUCER INPUT
+  task automatic acc_flip_port_word();
+    longint crossing;
+    int unsigned bunch;
+    ulm_nibble struck;
+    bit missing;
+    require_faults(missing);
+    if (missing) return;
+    exposure_run_start();
+    plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
+    expect_port_error(EXPOSURE_PORT, crossing);
+    wait_port_data(bunch);
+`ifndef ULM_TB_NO_FAULTS
+    `TB_ACC_FLIP(`ULM_ACC_PDAT.hits[EXPOSURE_PORT], 8 * 6 + 2, "port word, channel 6 bin 2")
+`endif
+    exposure_run_end();
+    check_event(EV_PORT_PARITY, 1, "port parity events");
+    check_event(EV_HIST_DBE, 0, "no histogram word error");
+  endtask
+
+  // The parity bit itself
+  task automatic acc_flip_port_parity_bit();
+    longint crossing;
+    int unsigned bunch;
+    ulm_nibble struck;
+    bit missing;
+    require_faults(missing);
+    if (missing) return;
+    exposure_run_start();
+    plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
+    expect_port_error(EXPOSURE_PORT, crossing);
+    wait_port_data(bunch);
+`ifndef ULM_TB_NO_FAULTS
+    `TB_ACC_FLIP(`ULM_ACC_PDAT.parity, EXPOSURE_PORT, "port word parity bit")
+`endif
+    exposure_run_end();
+    check_event(EV_PORT_PARITY, 1, "port parity events");
+  endtask
+
+  // LEADING-EDGE TERMS
+  task automatic acc_flip_edge_term();
+    longint crossing;
+    int unsigned bunch;
+    ulm_nibble struck;
+    bit missing;
+    require_faults(missing);
+    if (missing) return;
+    exposure_run_start();
+    plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
+    expect_port_error(EXPOSURE_PORT, crossing);
+    do @(negedge clk);
+    while (!(`ULM_ACC_REDUCE.edge_valid === 1'b1 && `ULM_ACC_REDUCE.edge_ctx.bunch == bunch));
+`ifndef ULM_TB_NO_FAULTS
+    `TB_ACC_FLIP(`ULM_ACC_REDUCE.edge_hit[EXPOSURE_PORT], 9, "edge term of channel 9")
+`endif
+    exposure_run_end();
+    check_event(EV_PORT_PARITY, 1, "port parity events");
+  endtask
+
+  // Bin 7 held from the crossing before the struck one
+  task automatic acc_flip_held_bin();
+    longint crossing;
+    int unsigned bunch;
+    ulm_nibble struck;
+    bit missing;
+    require_faults(missing);
+    if (missing) return;
+    exposure_run_start();
+    plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
+    expect_port_error(EXPOSURE_PORT, crossing);
+    wait_port_data(bunch - 1);
+    @(negedge clk);
+`ifndef ULM_TB_NO_FAULTS
+    `TB_ACC_FLIP(`ULM_ACC_REDUCE.last_bin[EXPOSURE_PORT], 4, "held bin 7 of channel 4")
+`endif
+    exposure_run_end();
+    check_event(EV_PORT_PARITY, 1, "port parity events");
+  endtask
+
+  // GROUP COUNTS
+  // Bit 3 of a count moves the hit sum by 8, the case the upset campaign found.
+  task automatic acc_flip_active_count();
+    longint crossing;
+    int unsigned bunch;
+    ulm_nibble struck;
+    bit missing;
+    require_faults(missing);
+    if (missing) return;
+    exposure_run_start();
+    plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
+    wait_active(bunch, 0);
+`ifndef ULM_TB_NO_FAULTS
+    `TB_ACC_FLIP(`ULM_ACC_HIST.act_counts.hits[EXPOSURE_PORT][1], 3, "active count of group 1")
+`endif
+    expect_word_error(struck, bunch, EXPOSURE_PORT, 0);
+    exposure_run_end();
+    check_event(EV_HIST_DBE, 1, "histogram word errors");
+    check_event(EV_HIST_POISON, 1, "poisoned by the next update");
+    check_event(EV_PORT_PARITY, 0, "no port parity event");
+  endtask
+
+  // The count's parity bit at the reducer output
+  task automatic acc_flip_count_check_bit();
+    longint crossing;
+    int unsigned bunch;
+    ulm_nibble struck;
+    bit missing;
+    require_faults(missing);
+    if (missing) return;
+    exposure_run_start();
+    plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
+    do @(negedge clk); while (!(`ULM_ACC_GRP.valid === 1'b1 && `ULM_ACC_GRP.ctx.bunch == bunch));
+`ifndef ULM_TB_NO_FAULTS
+    `TB_ACC_FLIP(`ULM_ACC_GRP.check, 4 * EXPOSURE_PORT + 2, "count parity bit of group 2")
+`endif
+    expect_word_error(struck, bunch, EXPOSURE_PORT, 0);
+    exposure_run_end();
+    check_event(EV_HIST_DBE, 1, "histogram word errors");
+    check_event(EV_HIST_POISON, 1, "poisoned by the next update");
+  endtask
+
+  // DECODED OLD WORD
+  // Struck in the add cycle of the last orbit, so the readout finds the word uncorrectable.
+  task automatic acc_flip_old_word();
+    longint crossing;
+    int unsigned bunch;
+    ulm_nibble struck;
+    bit missing;
+    int unsigned bank = EXPOSURE_PORT / 2;
+    int add_phase = 2 * int'(bank) + 2 + EXPOSURE_PORT % 2;
+    require_faults(missing);
+    if (missing) return;
+    exposure_run_start();
+    plan_strike((1 << cfg.nibble_size) - 1, crossing, bunch, struck);
+    wait_active(bunch, add_phase);
+`ifndef ULM_TB_NO_FAULTS
+    case (bank)
+      0: `TB_ACC_FLIP(`ULM_ACC_BANK(0).word_data[2].hs, 3, "old word, hit sum of group 2")
+      1: `TB_ACC_FLIP(`ULM_ACC_BANK(1).word_data[2].hs, 3, "old word, hit sum of group 2")
+      2: `TB_ACC_FLIP(`ULM_ACC_BANK(2).word_data[2].hs, 3, "old word, hit sum of group 2")
+      default: `TB_ACC_FLIP(`ULM_ACC_BANK(3).word_data[2].hs, 3, "old word, hit sum of group 2")
+    endcase
+`endif
+    expect_word_error(struck, bunch, EXPOSURE_PORT, 1);
+    exposure_run_end();
+    check_event(EV_HIST_DBE, 1, "histogram word errors");
+    check_event(EV_HIST_POISON, 0, "no poison");
+  endtask
+
+  // ACTIVE STAGE CONTROL
+  // One copy of the triplicated control is outvoted, and the record is exact.
+  task automatic acc_flip_active_control();
+    longint crossing;
+    int unsigned bunch;
+    ulm_nibble struck;
+    bit missing;
+    logic [ulm_pkg::BUNCH_W-1:0] voted;
+    require_faults(missing);
+    if (missing) return;
+    exposure_run_start();
+    plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
+    wait_active(bunch, 0);
+`ifndef ULM_TB_NO_FAULTS
+    `TB_ACC_FLIP(`ULM_ACC_HIST.u_act.g_copy[0].u_copy.state, ACT_BUNCH_BIT, "bunch bit 3 of one control copy")
+    voted = `ULM_ACC_HIST.act.bunch;
+    if (voted != bunch) begin
+      test_errors++;
+      $error("the voted bunch of the active stage is %0d after the flip, expected %0d", voted, bunch);
+    end
+`endif
+    exposure_run_end();
+    check_event(EV_HIST_DBE, 0, "no histogram word error");
+    check_event(EV_HIST_SBE, 0, "no corrected word");
+    check_event(EV_PORT_PARITY, 0, "no port parity event");
+  endtask
+
+  task automatic run_exposure_test(string name, output bit found);
+    found = 1;
+    case (name)
+      "acc_flip_port_word": acc_flip_port_word();
+      "acc_flip_port_parity_bit": acc_flip_port_parity_bit();
+      "acc_flip_edge_term": acc_flip_edge_term();
+      "acc_flip_held_bin": acc_flip_held_bin();
+      "acc_flip_active_count": acc_flip_active_count();
+      "acc_flip_count_check_bit": acc_flip_count_check_bit();
+      "acc_flip_old_word": acc_flip_old_word();
+      "acc_flip_active_control": acc_flip_active_control();
+      default: found = 0;
+    endcase
+  endtask
+
+`undef TB_ACC_FLIP
