@@ -1223,7 +1223,9 @@ checks from the delay line to the histogram write.
      - none needed
 
 A port parity error found in the reducer follows the rules of `Port receiver`_. The reducer also
-clears the port's held bin 7, as a zero word would.
+clears the port's held bin 7, as a zero word would. In a restart crossing the decoded word goes to the
+mu unit instead of the adder, and its register is listed with the mu unit's readout input under
+`Exposures`_.
 
 A histogram word error is written as follows. The read-modify-write computes the sum as usual and
 flips check bits 0 and 1 of its check word before the write. The next read of the word finds a
@@ -1258,6 +1260,13 @@ A flipped bit in these registers can still change one crossing's contribution wi
    * - Double-bit flag of the decoded word
      - 1 cycle per word
      - The word is poisoned without ``EV_HIST_POISON``. The readout still shows it as ECC_POISON.
+   * - Readout header and control of the accumulator (header tag, port flags and all-invalid bit, start
+       and done pulses, open flag, restart history)
+     - Up to one nibble
+     - The header of one readout is wrong, or its start or end is out of place.
+   * - Event flag and event register of the banks and of the accumulator
+     - 1 to 2 cycles per event
+     - One event with a wrong code, tag or position, or one event more or less.
 
 Closing the first row needs a parity bit on the context from the sequencer through both units, and a
 failure found there cannot name the word the crossing belonged to. The accumulator cannot take the
