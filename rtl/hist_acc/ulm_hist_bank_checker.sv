@@ -43,8 +43,15 @@ module ulm_hist_bank_checker
       !(ram_ce && (phase == PHASE_W'(FREE_PHASE))));
 
   // Every read of a crossing is followed by its write three phases later
+  logic [WRITE_DELAY-1:0] reads_ago;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reads_ago <= '0;
+    else reads_ago <= {reads_ago[WRITE_DELAY-2:0], read_slot && !xing_discard};
+  end
+
   a_read_then_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (read_slot && !xing_discard) |-> ##3 (write_slot || !xing_valid));
+      !reads_ago[WRITE_DELAY-1] || write_slot || !xing_valid);
 
 endmodule
