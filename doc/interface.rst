@@ -1237,6 +1237,10 @@ a restart crossing spoils the first count of the new nibble, so the word is flag
 the struck crossing belongs to. A flipped check bit gives only a flag, because every check compares a
 bit formed before the register with the data after it.
 
+Either kind of failure leaves the port's groups out of the clean set of the struck nibble's stray
+update, as any port error or excluded word does. With stray masking on, the masks of later nibbles can
+therefore differ from those of a run without the upset, while following `Stray masking`_ exactly.
+
 Accumulation path exposures
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
