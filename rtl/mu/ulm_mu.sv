@@ -18,8 +18,7 @@ module ulm_mu
 
   localparam int INPUT_DEPTH = 16;  // readout words
   localparam int INPUT_LEVEL_W = $clog2(INPUT_DEPTH + 1);
-  localparam int BUFFER_DEPTH = 6;  // unpacked values
-  localparam int BUFFER_W = $clog2(BUFFER_DEPTH + 1);
+  localparam int COPIES = 2;  // front end and bunch path, each compared at its output
   localparam int EVENT_DEPTH = 16;
   localparam int EVENT_SOURCES = 5;
   localparam int INT_INDEX_W = 6;  // 2g: mu integral, 2g+1: hit integral
@@ -261,92 +260,95 @@ module ulm_mu
   assign claim_pending  = claim.claim_pending;
   assign slot_held      = claim.slot_held;
   assign slot_id        = claim.slot_id;
-  assign fill.claim     = claim_pending && !fault;
+  // A claim pending when the unit faults still goes out, so that the formatter counts the nibble
+  // in the skip count, either as a failed claim or when the reinit frees the slot.
+  assign fill.claim     = claim_pending;
   assign fill.claim_tag = tag;
 
-  // READOUT INPUT
-  logic read_valid;
-  ulm_hdata_t read_data;
-  logic [BUNCH_W-1:0] read_bunch;
-  logic [PORT_W-1:0] read_port;
-  ulm_ecc_e read_ecc;
-  logic [PORT_W-1:0] read_count;
+  // FRONT END IN TWO COPIES
+  // Both copies take the same readout words and must give the same lane results. Copy 0 feeds the
+  // bunch averages and the integrals, and copy 1 is only compared with it.
+  logic [COPIES-1:0] copy_word_valid;
+  logic [BUNCH_W-1:0] copy_word_bunch[COPIES];
+  logic [PORT_W-1:0] copy_word_port[COPIES];
+  logic [COPIES-1:0] copy_word_excluded;
+  // The FIFO status of copy 1 is not read, because an overflow there shows as a lane mismatch.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [COPIES-1:0] copy_pop;
+  logic [COPIES-1:0] copy_full;
+  logic [INPUT_LEVEL_W-1:0] copy_level[COPIES];
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [COPIES-1:0] copy_busy;
+  logic [COPIES-1:0] copy_error;
+  ulm_mu_result_t copy_result[COPIES][LANES];
 
-  logic read_count_error;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || restart) read_valid <= 1'b0;
-    else read_valid <= rdo.valid && (state == S_RUN);
+  for (genvar c = 0; c < COPIES; c++) begin : g_front
+    ulm_mu_front #(
+        .INPUT_DEPTH(INPUT_DEPTH)
+    ) u_front (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .restart      (restart),
+        .nibble_start (nibble_start),
+        .running      (state == S_RUN),
+        .gains_ready  (gains_ready),
+        .nsize        (nsize),
+        .rdo_valid    (rdo.valid),
+        .rdo_word     (rdo.word),
+        .rdo_bunch    (rdo.bunch),
+        .rdo_port     (rdo.port),
+        .rdo_ecc      (rdo.ecc),
+        .gains        (gains),
+        .gain_parity  (gain_parity),
+        .word_valid   (copy_word_valid[c]),
+        .word_bunch   (copy_word_bunch[c]),
+        .word_port    (copy_word_port[c]),
+        .word_excluded(copy_word_excluded[c]),
+        .input_pop    (copy_pop[c]),
+        .input_full   (copy_full[c]),
+        .input_level  (copy_level[c]),
+        .busy         (copy_busy[c]),
+        .error        (copy_error[c]),
+        .result       (copy_result[c])
+    );
   end
 
-  always_ff @(posedge clk) begin
-    read_data  <= rdo.word;
-    read_bunch <= rdo.bunch;
-    read_port  <= rdo.port;
-    read_ecc   <= rdo.ecc;
-  end
-
-  ulm_mu_parity_reg #(
-      .WIDTH(PORT_W)
-  ) u_read_count (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .clear(restart || nibble_start),
-      .d    (read_valid ? read_count + PORT_W'(1) : read_count),
-      .q    (read_count),
-      .error(read_count_error)
-  );
-
-  // PLAUSIBILITY
-  logic [ZC_W-1:0] orbits;
-  logic implausible;
-
-  assign orbits = ZC_W'(1) << nsize;
-
-  always_comb begin
-    implausible = (read_ecc == ECC_UNCORR) || (read_ecc == ECC_POISON);
-    for (int j = 0; j < GROUPS_PER_PORT; j++) begin
-      logic [ZC_W-1:0] hit_crossings;
-      hit_crossings = orbits - read_data[j].zc;
-      if (read_data[j].zc > orbits) implausible = 1'b1;
-      if (read_data[j].hs < HS_W'(hit_crossings)) implausible = 1'b1;
-      if (read_data[j].hs > (HS_W'(hit_crossings) << 4)) implausible = 1'b1;
-    end
-  end
-
-  // CHECKED WORD
+  // Read only by the bound checker, which checks for overflow and records the worst occupancy.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic word_valid;
-  ulm_mu_word_t word_in;
-  logic [BUNCH_W-1:0] word_bunch;
-  logic [PORT_W-1:0] word_port;
-  logic word_excluded;
+  logic input_pop;
+  logic input_full;
+  logic [INPUT_LEVEL_W-1:0] input_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign word_valid  = copy_word_valid[0];
+  assign input_pop   = copy_pop[0];
+  assign input_full  = copy_full[0];
+  assign input_level = copy_level[0];
+
+  // EXCLUDED WORDS
+  // A word excluded by either copy raises the event and marks its port, so that a flipped bit can
+  // add an exclusion but never hide one.
+  logic [COPIES-1:0] copy_excludes;
+  logic excluded_valid;
+  logic [BUNCH_W-1:0] excluded_bunch;
+  logic [PORT_W-1:0] excluded_port;
   logic [NUM_PORTS-1:0] port_excluded;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || restart) word_valid <= 1'b0;
-    else word_valid <= read_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    word_in <= '{
-        word: read_data,
-        bunch: read_bunch,
-        port: read_port,
-        excluded: implausible,
-        last: (read_count == PORT_W'(NUM_PORTS - 1))
-    };
-  end
-
-  assign word_bunch = word_in.bunch;
-  assign word_port = word_in.port;
-  assign word_excluded = word_in.excluded;
-
   logic [NUM_PORTS-1:0] port_excluded_next;
+
+  assign copy_excludes  = copy_word_valid & copy_word_excluded;
+  assign excluded_valid = copy_excludes != '0;
+  assign excluded_bunch = copy_excludes[0] ? copy_word_bunch[0] : copy_word_bunch[1];
+  assign excluded_port  = copy_excludes[0] ? copy_word_port[0] : copy_word_port[1];
 
   always_comb begin
     port_excluded_next = port_excluded;
     if (restart || nibble_start) port_excluded_next = '0;
-    else if (word_valid && word_excluded) port_excluded_next[word_port] = 1'b1;
+    else begin
+      for (int c = 0; c < COPIES; c++) begin
+        if (copy_excludes[c]) port_excluded_next[copy_word_port[c]] = 1'b1;
+      end
+    end
   end
 
   ulm_tmr_reg #(
@@ -360,142 +362,86 @@ module ulm_mu
       .mismatch(copy_mismatch[3])
   );
 
-  // INPUT FIFO
-  logic input_pop;
-  logic input_empty;
-  // Read only by the bound checker, which checks for overflow and records the worst occupancy.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic input_full;
-  logic [INPUT_LEVEL_W-1:0] input_level;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic input_error;
-  ulm_mu_word_t head;
-
-  ulm_mu_fifo #(
-      .WIDTH($bits(ulm_mu_word_t)),
-      .DEPTH(INPUT_DEPTH)
-  ) u_input (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (restart),
-      .push     (word_valid),
-      .push_data(word_in),
-      .pop      (input_pop),
-      .head     (head),
-      .empty    (input_empty),
-      .full     (input_full),
-      .level    (input_level),
-      .error    (input_error)
-  );
-
-  // UNPACK INTO LANES
-  ulm_mu_value_t buffer[BUFFER_DEPTH];
-  logic [BUFFER_W-1:0] buffered;
-  logic [BUFFER_W-1:0] issued;
-  logic [BUFFER_W-1:0] kept;
-  ulm_mu_value_t head_values[GROUPS_PER_PORT];
-
-  assign issued = (buffered > BUFFER_W'(LANES)) ? BUFFER_W'(LANES) : buffered;
-  assign kept = buffered - issued;
-  assign input_pop = !input_empty && gains_ready
-      && (kept <= BUFFER_W'(BUFFER_DEPTH - GROUPS_PER_PORT));
+  // LANE COMPARE
+  // A lane whose copies disagree marks its bunch untrusted and poisons the group that either copy
+  // names. Idle stages are not compared, because a flip there carries no value.
+  ulm_mu_result_t result[LANES];
+  logic [LANES-1:0] lane_mismatch;
+  logic [NUM_GROUPS-1:0] lane_groups_bad;
 
   always_comb begin
-    for (int j = 0; j < GROUPS_PER_PORT; j++) begin
-      head_values[j] = '{
-          zc: head.word[j].zc,
-          hs: head.word[j].hs,
-          group: GROUP_W'({head.port, 2'(j)}),
-          bunch: head.bunch,
-          excluded: head.excluded,
-          last: head.last && (j == GROUPS_PER_PORT - 1)
-      };
-    end
-  end
-
-  logic buffered_error;
-
-  ulm_mu_parity_reg #(
-      .WIDTH(BUFFER_W)
-  ) u_buffered (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .clear(restart),
-      .d    (kept + (input_pop ? BUFFER_W'(GROUPS_PER_PORT) : '0)),
-      .q    (buffered),
-      .error(buffered_error)
-  );
-
-  // Kept values shift down by the number issued and the popped word lands behind them.
-  // Every index below is a constant, so no read can pass the end of an array.
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < BUFFER_DEPTH; p++) begin
-      if (BUFFER_W'(p) < kept) begin
-        for (int i = 1; i <= LANES; i++) begin
-          if (p + i < BUFFER_DEPTH && issued == BUFFER_W'(i)) buffer[p] <= buffer[p+i];
-        end
-      end else if (input_pop) begin
-        for (int j = 0; j < GROUPS_PER_PORT; j++) begin
-          if (p >= j && kept == BUFFER_W'(p - j)) buffer[p] <= head_values[j];
+    lane_groups_bad = '0;
+    for (int l = 0; l < LANES; l++) begin
+      result[l] = copy_result[0][l];
+      lane_mismatch[l] = (copy_result[0][l].valid != copy_result[1][l].valid)
+          || (copy_result[0][l].valid && (copy_result[0][l] != copy_result[1][l]));
+      for (int c = 0; c < COPIES; c++) begin
+        if (lane_mismatch[l] && copy_result[c][l].valid) begin
+          lane_groups_bad[copy_result[c][l].side.group] = 1'b1;
         end
       end
     end
   end
 
-  // LOG AND GAIN LANES
-  // A soft reset or reinit also drops the values in flight, so none reaches the next readout.
-  logic lane_rst_n;
+  // BUNCH AVERAGE IN TWO COPIES
+  logic nibble_clear;
+  logic [COPIES-1:0] copy_bunch_valid;
+  logic [BUNCH_W-1:0] copy_bunch_number[COPIES];
+  logic [MU_W-1:0] copy_bunch_raw[COPIES];
+  logic [COPIES-1:0] copy_bunch_untrusted;
+  logic [COPIES-1:0] copy_sat_valid;
+  logic [GROUP_W-1:0] copy_sat_group[COPIES];
+  logic [BUNCH_W-1:0] copy_sat_bunch[COPIES];
 
-  assign lane_rst_n = rst_n && !restart;
+  assign nibble_clear = nibble_start || restart;
 
-  ulm_mu_result_t result[LANES];
-
-  for (genvar l = 0; l < LANES; l++) begin : g_lane
-    ulm_mu_lane u_lane (
-        .clk        (clk),
-        .rst_n      (lane_rst_n),
-        .in_valid   (BUFFER_W'(l) < issued),
-        .nsize      (nsize),
-        .in_value   (buffer[l]),
-        .gains      (gains),
-        .gain_parity(gain_parity),
-        .out_result (result[l])
+  for (genvar c = 0; c < COPIES; c++) begin : g_bunch
+    ulm_mu_bunch u_bunch (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .clear        (nibble_clear),
+        .in_result    (result),
+        .in_suspect   (lane_mismatch),
+        .valid_groups (valid_groups),
+        .out_valid    (copy_bunch_valid[c]),
+        .out_bunch    (copy_bunch_number[c]),
+        .out_raw      (copy_bunch_raw[c]),
+        .out_untrusted(copy_bunch_untrusted[c]),
+        .sat_valid    (copy_sat_valid[c]),
+        .sat_group    (copy_sat_group[c]),
+        .sat_bunch    (copy_sat_bunch[c])
     );
   end
 
-  // BUNCH AVERAGE
-  logic nibble_clear;
+  // BUNCH COMPARE
+  // A bunch whose copies disagree on its number, raw value or flag is written untrusted. Copies
+  // that disagree on a close fault the unit, as a lost or extra close would.
   logic bunch_valid;
   logic [BUNCH_W-1:0] bunch_number;
-  logic [MU_W-1:0] bunch_raw;
-  logic bunch_untrusted;
+  logic bunch_mismatch;
+  logic close_mismatch;
   logic sat_valid;
   logic [GROUP_W-1:0] sat_group;
   logic [BUNCH_W-1:0] sat_bunch;
 
-  assign nibble_clear = nibble_start || restart;
+  assign bunch_valid = copy_bunch_valid[0];
+  assign bunch_number = copy_bunch_number[0];
+  assign close_mismatch = copy_bunch_valid[0] != copy_bunch_valid[1];
+  assign bunch_mismatch = (copy_bunch_number[0] != copy_bunch_number[1])
+      || (copy_bunch_raw[0] != copy_bunch_raw[1])
+      || (copy_bunch_untrusted[0] != copy_bunch_untrusted[1]);
 
-  ulm_mu_bunch u_bunch (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (nibble_clear),
-      .in_result    (result),
-      .valid_groups (valid_groups),
-      .out_valid    (bunch_valid),
-      .out_bunch    (bunch_number),
-      .out_raw      (bunch_raw),
-      .out_untrusted(bunch_untrusted),
-      .sat_valid    (sat_valid),
-      .sat_group    (sat_group),
-      .sat_bunch    (sat_bunch)
-  );
+  // either copy raises the saturation event
+  assign sat_valid = copy_sat_valid != '0;
+  assign sat_group = copy_sat_valid[0] ? copy_sat_group[0] : copy_sat_group[1];
+  assign sat_bunch = copy_sat_valid[0] ? copy_sat_bunch[0] : copy_sat_bunch[1];
 
   assign slot.req   = bunch_valid && slot_held && (state == S_RUN) && !fault;
   assign slot.we    = 1'b1;
   assign slot.slot  = slot_id;
   assign slot.addr  = bunch_number;
-  assign slot.wdata = {16'h0, bunch_raw};
-  assign slot.wflag = bunch_untrusted;
+  assign slot.wdata = {16'h0, copy_bunch_raw[0]};
+  assign slot.wflag = copy_bunch_untrusted[0] || bunch_mismatch;
 
   // BUNCH ORDER
   // Bunches close in order 0 to L-1, so a lost or extra close is found at once.
@@ -534,6 +480,7 @@ module ulm_mu
       .clear       (nibble_clear),
       .check       (state != S_IDLE),
       .in_result   (result),
+      .lane_bad    (lane_groups_bad),
       .mu_integral (mu_integral),
       .hit_integral(hit_integral),
       .mu_poison   (mu_poison),
@@ -548,7 +495,7 @@ module ulm_mu
   logic front_busy;
   logic [DRAIN_W-1:0] drain_count;
 
-  assign front_busy = read_valid || word_valid || !input_empty || (buffered != '0);
+  assign front_busy = copy_busy != '0;
   assign drained = readout_done && !front_busy && (drain_count == '0);
 
   logic drain_error;
@@ -574,16 +521,49 @@ module ulm_mu
 
   assign int_poisoned = int_index[0] ? hit_poison[int_group] : mu_poison[int_group];
 
+  logic int_write;
+  logic [INT_W-1:0] int_value;
+
+  assign int_write = (state == S_WRITE) && slot_held && !stopped;
+  assign int_value = int_poisoned ? INT_POISON
+      : (int_index[0] ? hit_integral[int_group] : mu_integral[int_group]);
+
   always_ff @(posedge clk) begin
     if (!rst_n || restart) fill.int_wr <= 1'b0;
-    else fill.int_wr <= (state == S_WRITE) && slot_held && !stopped;
+    else fill.int_wr <= int_write;
   end
 
   always_ff @(posedge clk) begin
-    fill.int_idx <= int_index;
-    if (int_poisoned) fill.int_data <= INT_POISON;
-    else fill.int_data <= int_index[0] ? hit_integral[int_group] : mu_integral[int_group];
+    fill.int_idx  <= int_index;
+    fill.int_data <= int_value;
   end
+
+  // INTEGRAL OUTPUT CHECK
+  // A second register takes the same write, in an instance of its own so that synthesis keeps it.
+  // A disagreement faults the unit, which drops the nibble and counts it in the skip count.
+  typedef struct packed {
+    logic write;
+    logic [INT_INDEX_W-1:0] index;
+    logic [INT_W-1:0] value;
+  } int_out_t;
+
+  int_out_t int_out;
+  int_out_t int_check;
+  logic output_mismatch;
+
+  assign int_out = '{write: int_write, index: int_index, value: int_value};
+
+  ulm_tmr_copy #(
+      .WIDTH($bits(int_out_t))
+  ) u_int_check (
+      .clk  (clk),
+      .rst_n(rst_n && !restart),
+      .d    (int_out),
+      .q    (int_check)
+  );
+
+  assign output_mismatch = (fill.int_wr != int_check.write)
+      || (int_check.write && ((fill.int_idx != int_check.index) || (fill.int_data != int_check.value)));
 
   // HAND-OVER
   always_ff @(posedge clk) begin
@@ -644,8 +624,8 @@ module ulm_mu
 
   assign event_valid[0] = coef_event;
   assign event_data[0] = coef_event_data;
-  assign event_valid[1] = word_valid && word_excluded;
-  assign event_data[1] = '{code: EV_EXCLUDED, tag: tag, a: 32'({word_port, word_bunch}), b: '0};
+  assign event_valid[1] = excluded_valid;
+  assign event_data[1] = '{code: EV_EXCLUDED, tag: tag, a: 32'({excluded_port, excluded_bunch}), b: '0};
   assign event_valid[2] = sat_valid;
   assign event_data[2] = '{code: EV_SATURATED, tag: tag, a: 32'({sat_group, sat_bunch}), b: '0};
   assign event_valid[3] = integral_event;
@@ -683,8 +663,8 @@ module ulm_mu
   // while the integrals are written, the integral index moves only in S_WRITE, and a claim is
   // answered before a slot is held.
   always_comb begin
-    illegal = control_error || read_count_error || buffered_error || drain_error
-        || next_bunch_error || order_error || input_error || events_error || stray_illegal;
+    illegal = control_error || (copy_error != '0) || drain_error || next_bunch_error || order_error
+        || close_mismatch || output_mismatch || events_error || stray_illegal;
     if (state == S_IDLE && readout_done) illegal = 1'b1;
     if ((state == S_WRITE || state == S_FINISH) && !readout_done) illegal = 1'b1;
     if (state != S_WRITE && int_index != '0) illegal = 1'b1;

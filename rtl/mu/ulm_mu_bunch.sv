@@ -1,4 +1,5 @@
 // Per-bunch sum of the used groups, reciprocal average and slot word.
+(* keep_hierarchy = "yes" *)
 module ulm_mu_bunch
   import ulm_pkg::*;
   import ulm_mu_pkg::*;
@@ -7,6 +8,7 @@ module ulm_mu_bunch
     input  logic                            rst_n,
     input  logic                            clear,
     input  ulm_mu_result_t                  in_result    [LANES],
+    input  logic           [     LANES-1:0] in_suspect,             // lane copies disagree
     input  logic           [NUM_GROUPS-1:0] valid_groups,
     output logic                            out_valid,
     output logic           [   BUNCH_W-1:0] out_bunch,
@@ -77,7 +79,7 @@ module ulm_mu_bunch
       gain_bad = in_result[l].valid && in_result[l].side.gain_bad;
       used[l] = nibble_valid && !in_result[l].side.excluded && !in_result[l].side.zero && !gain_bad;
       left_out[l] = (nibble_valid && (in_result[l].side.excluded || in_result[l].side.zero))
-          || gain_bad;
+          || gain_bad || in_suspect[l];
       saturated[l] = nibble_valid && !in_result[l].side.excluded && in_result[l].side.zero
           && !gain_bad;
       closes[l] = in_result[l].valid && in_result[l].side.last;

@@ -110,7 +110,12 @@ module ulm_mu_checker #(
 
   a_quiet_when_faulted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fault |-> !slot_req && !fill_int_wr && !fill_done && !fill_claim)
+      fault |-> !slot_req && !fill_int_wr && !fill_done)
   else $error("slot or fill write from a faulted unit");
+
+  // Only the claim of a readout that started just before the fault may still go out.
+  a_claim_when_faulted :
+  assert property (@(posedge clk) disable iff (!rst_n) fault && fill_claim |-> $past(rdo_start))
+  else $error("claim from a faulted unit without a readout start");
 
 endmodule

@@ -12,7 +12,7 @@ module ulm_mu_events
     input ulm_event_t in_event[SOURCES],
     output logic empty,
     output logic [$clog2(DEPTH+1)-1:0] level,
-    output logic error,  // pointer or level failed parity
+    output logic error,  // pointer, level or sent entry failed parity
     ulm_err_if.src err
 );
 
@@ -20,6 +20,9 @@ module ulm_mu_events
   localparam int LEVEL_W = $clog2(DEPTH + 1);
 
   ulm_event_t store[DEPTH];
+  logic [DEPTH-1:0] store_parity;
+  logic control_error;
+  logic entry_error;
   logic [PTR_W-1:0] write_ptr;
   logic [PTR_W-1:0] read_ptr;
   logic [LEVEL_W-1:0] pushes;
@@ -57,7 +60,7 @@ module ulm_mu_events
       .clear(flush),
       .d    (control_next),
       .q    (control),
-      .error(error)
+      .error(control_error)
   );
 
   assign write_ptr = control.write_ptr;
@@ -71,10 +74,16 @@ module ulm_mu_events
     for (int s = 0; s < SOURCES; s++) begin
       if (in_valid[s]) begin
         store[slot] <= in_event[s];
+        store_parity[slot] <= ^in_event[s];
         slot = slot + PTR_W'(1);
       end
     end
   end
+
+  // ENTRY CHECK
+  // An entry that fails parity is still sent, and the error faults the unit.
+  assign entry_error = pop && ^{store[read_ptr], store_parity[read_ptr]};
+  assign error = control_error || entry_error;
 
   // OUTPUT
   always_ff @(posedge clk) begin

@@ -86,6 +86,7 @@ module ulm_mu_gains
   logic load_abort;
   logic [GAIN_INDEX_W-1:0] gain_index;
   logic [NTAG_W-1:0] load_tag;
+  logic load_tag_error;
 
   assign load_start = !loading && !flush
       && (nibble_start ? !gains_ready : (schedule.load_pending && unit_free));
@@ -130,12 +131,18 @@ module ulm_mu_gains
 
   // A load ends with its index back at 0.
   assign illegal = (loading && gains_ready) || (load_abort && !loading)
-      || (!loading && gain_index != '0);
+      || (!loading && gain_index != '0) || load_tag_error;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) load_tag <= '0;
-    else if (load_start) load_tag <= nibble_start ? start_tag : schedule.pending_tag;
-  end
+  ulm_mu_parity_reg #(
+      .WIDTH(NTAG_W)
+  ) u_load_tag (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .d    (load_start ? (nibble_start ? start_tag : schedule.pending_tag) : load_tag),
+      .q    (load_tag),
+      .error(load_tag_error)
+  );
 
   // WORKING COPY
   always_ff @(posedge clk) begin

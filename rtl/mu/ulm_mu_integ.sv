@@ -8,6 +8,7 @@ module ulm_mu_integ
     input logic clear,
     input logic check,  // integrals in use
     input ulm_mu_result_t in_result[LANES],
+    input logic [NUM_GROUPS-1:0] lane_bad,  // lane copies disagree on a value of the group
     output logic [NUM_GROUPS-1:0][INT_W-1:0] mu_integral,
     output logic [NUM_GROUPS-1:0][INT_W-1:0] hit_integral,
     output logic [NUM_GROUPS-1:0] mu_poison,
@@ -29,9 +30,16 @@ module ulm_mu_integ
   logic [NUM_GROUPS-1:0] add_valid;
   logic [NUM_GROUPS-1:0][MU_W-1:0] mu_add_q;
   logic [NUM_GROUPS-1:0][HS_W-1:0] hs_add_q;
+  logic [LANES-1:0] lane_parity;
+  logic [NUM_GROUPS-1:0] add_parity;
+  logic [NUM_GROUPS-1:0] add_parity_q;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) counts[l] = in_result[l].valid && !in_result[l].side.excluded;
+  end
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) lane_parity[l] = ^{1'b1, in_result[l].mu, in_result[l].side.hs};
   end
 
   always_comb begin
@@ -39,11 +47,13 @@ module ulm_mu_integ
       group_counts[g] = 1'b0;
       mu_add[g] = '0;
       hs_add[g] = '0;
+      add_parity[g] = 1'b0;
       for (int l = 0; l < LANES; l++) begin
         if (counts[l] && in_result[l].side.group == GROUP_W'(g)) begin
           group_counts[g] = 1'b1;
           mu_add[g] = mu_add[g] | in_result[l].mu;
           hs_add[g] = hs_add[g] | in_result[l].side.hs;
+          add_parity[g] = add_parity[g] | lane_parity[l];
         end
       end
     end
@@ -70,6 +80,18 @@ module ulm_mu_integ
   always_ff @(posedge clk) begin
     mu_add_q <= mu_add;
     hs_add_q <= hs_add;
+    add_parity_q <= add_parity;
+  end
+
+  // ADDER INPUT CHECK
+  // The parity of each lane value travels with it into the adder input and covers its valid bit,
+  // so a lost, added or changed addition poisons the group.
+  logic [NUM_GROUPS-1:0] add_error;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      add_error[g] = check && ^{add_valid[g], mu_add_q[g], hs_add_q[g], add_parity_q[g]};
+    end
   end
 
   // ACCUMULATE
@@ -159,6 +181,10 @@ module ulm_mu_integ
   logic [NUM_GROUPS-1:0] gain_failed;
   logic [NUM_GROUPS-1:0] mu_failed;
   logic [NUM_GROUPS-1:0] hit_failed;
+  logic [NUM_GROUPS-1:0] lane_error;
+  logic [NUM_GROUPS-1:0] lane_failed;
+
+  assign lane_error = lane_bad | add_error;
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -174,22 +200,26 @@ module ulm_mu_integ
       gain_failed <= '0;
       mu_failed   <= '0;
       hit_failed  <= '0;
+      lane_failed <= '0;
     end else begin
       gain_failed <= gain_failed | gain_bad;
       mu_failed   <= mu_failed | mu_error;
       hit_failed  <= hit_failed | hit_error;
+      lane_failed <= lane_failed | lane_error;
     end
   end
 
-  assign mu_poison  = gain_failed | mu_failed | mu_error;
-  assign hit_poison = gain_failed | hit_failed | hit_error;
+  assign mu_poison  = gain_failed | lane_failed | mu_failed | mu_error;
+  assign hit_poison = gain_failed | lane_failed | hit_failed | hit_error;
 
   // PARITY EVENTS
   // One event per word and nibble, at its first failure. Failures in one cycle are reported
-  // lowest first: gains, then mu integrals, then hit integrals. Only a double fault fails two.
+  // lowest first: gains, then mu integrals, then hit integrals, then lane values. Only a double
+  // fault fails two.
   logic [NUM_GROUPS-1:0] gain_new;
   logic [NUM_GROUPS-1:0] mu_new;
   logic [NUM_GROUPS-1:0] hit_new;
+  logic [NUM_GROUPS-1:0] lane_new;
   logic found;
   ulm_mu_parity_field_e found_field;
   logic [GROUP_W-1:0] found_group;
@@ -198,12 +228,20 @@ module ulm_mu_integ
   assign gain_new = gain_bad & ~gain_failed;
   assign mu_new   = mu_error & ~mu_failed;
   assign hit_new  = hit_error & ~hit_failed;
+  assign lane_new = lane_error & ~lane_failed;
 
   always_comb begin
     found = 1'b0;
     found_field = PARITY_GAIN;
     found_group = '0;
     found_bunch = '0;
+    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
+      if (lane_new[g]) begin
+        found = 1'b1;
+        found_field = PARITY_LANE;
+        found_group = GROUP_W'(g);
+      end
+    end
     for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
       if (hit_new[g]) begin
         found = 1'b1;

@@ -51,7 +51,8 @@ package ulm_mu_pkg;
     PARITY_GAIN = 4'd0,
     PARITY_MU_INTEGRAL = 4'd1,
     PARITY_HIT_INTEGRAL = 4'd2,
-    PARITY_STRAY = 4'd3
+    PARITY_STRAY = 4'd3,
+    PARITY_LANE = 4'd4  // lane copies disagree or an adder input fails parity
   } ulm_mu_parity_field_e;
 
   // one bunch average on its way to the slot

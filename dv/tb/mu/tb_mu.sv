@@ -689,9 +689,9 @@ module tb_mu;
     // a counter upset while no nibble is in processing is reported with the last tag
     fault_expected = 1'b1;
     @(negedge clk);
-    upset_count = dut.u_read_count.q ^ 3'b100;
-    force dut.u_read_count.q = upset_count;
-    release dut.u_read_count.q;
+    upset_count = dut.g_front[0].u_front.u_read_count.q ^ 3'b100;
+    force dut.g_front[0].u_front.u_read_count.q = upset_count;
+    release dut.g_front[0].u_front.u_read_count.q;
     idle_crossings(2, (nibble + 1) % NUM_MAPS);
     if (!rcv.fault || rcv.timeout || int'(rcv.tag) != (nibble - 1) % NUM_MAPS) begin
       errors++;
