@@ -31,6 +31,7 @@ Units
      - Four histogram banks with SECDED, read-modify-write pipelines, read-and-restart, poison.
    * - ``ulm_mu``
      - Three log pipelines, gains, plausibility, reciprocal averaging, integrals, median and stray mask.
+       The front end and the bunch path are built twice and compared.
    * - ``ulm_afterglow``
      - Four MAC lanes, 128-entry history window, per-lane coefficient rotators, pedestal divider.
    * - ``ulm_formatter``
@@ -147,6 +148,16 @@ Control state uses codes with a Hamming distance of two (slot states, send contr
 and the slot pointers, tags and the recovery-pending flag are triplicated with ``ulm_tmr_reg``. The
 sender's counters and pointers carry parity checked in every cycle. A slot guard (``ulm_fmt_guard``)
 finds impossible slot combinations and keeps the progress bound.
+
+The mu unit's datapath lives only a few cycles per value, so it is checked by duplication rather
+than by parity. Its front end (readout registers, input FIFO, unpack buffer and the three log and
+gain lanes) sits in ``ulm_mu_front`` and its bunch path in ``ulm_mu_bunch``, each instantiated twice
+and kept as separate instances in synthesis so that the copies are never merged. The lane outputs and
+the slot writes of the two copies are compared. A disagreement marks the bunch untrusted and poisons
+the group, as a gain parity failure does, and a disagreement on a bunch close faults the unit. The
+adder inputs of the integrals carry a parity bit from the lane value, and the integral output
+register is compared with a second register, whose mismatch faults the unit. This costs a second
+input FIFO of 16 words and three more lanes, but no pipeline stage, so the drain time is unchanged.
 
 Each processing unit reports a fault on its own ``ulm_rcv_if`` line and waits. The error manager
 counts it, marks the map of its tag and, at the first crossing of the next restart orbit, sends one

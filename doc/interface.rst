@@ -767,8 +767,8 @@ until the error manager's ``reinit`` pulse and drops ``fault`` in the cycle afte
 Mu unit faults
 ~~~~~~~~~~~~~~
 
-The mu unit protects the state that lives through a readout as follows. Registers that live only a
-few cycles in a pipeline are left unprotected and listed under exposures below.
+The mu unit protects its state as follows. The few registers left unprotected are listed under
+exposures below.
 
 .. list-table::
    :header-rows: 1
@@ -797,6 +797,26 @@ few cycles in a pipeline are left unprotected and listed under exposures below.
        excluded-port flags, run and load flags, progress counter, fault state
      - three copies, voted and written back every cycle
      - corrected, no event
+   * - Front end: readout input, checked word, input FIFO, unpack buffer, log pipelines, gain
+       select, gain multipliers, lane outputs
+     - two copies, compared at the lane outputs
+     - bunch untrusted, group poisoned (see `Lane compare`_)
+   * - Adder inputs of the integrals, with their valid bits
+     - even parity per group, formed from the lane value
+     - group poisoned (see `Lane compare`_)
+   * - Bunch path: lane sums, bunch accumulator, closed bunch, reciprocal, average multiplier,
+       rounding
+     - two copies, compared at the slot write
+     - bunch untrusted, or unit fault when the copies disagree on a bunch close
+   * - Integral output register (write, index, value)
+     - second register, compared in every cycle
+     - unit fault
+   * - Event queue entries
+     - even parity per entry, checked when the entry is sent
+     - unit fault, the entry is sent as stored
+   * - Gain load tag
+     - even parity
+     - unit fault
 
 Gain and integral parity
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -826,10 +846,36 @@ Field  Word                         Index     b
 1      mu integral                  group     0
 2      hit integral                 group     0
 3      stray update working word    0         0
+4      lane value                   group     0
 ====== ============================ ========= =======================================
 
-When words fail in the same cycle only one event is raised, for the first of gains, mu integrals and
-hit integrals, lowest group first. This takes two faults.
+When words fail in the same cycle only one event is raised, for the first of gains, mu integrals,
+hit integrals and lane values, lowest group first. This takes two faults.
+
+Lane compare
+^^^^^^^^^^^^
+
+The front end is built twice. Both copies take every readout word, and the three lane outputs of
+the two copies are compared in every cycle in which either copy holds a value (valid bit, mu and
+sideband). Copy 0 feeds the bunch averages and the integrals. When the copies disagree on a lane:
+
+- The bunch that the value of copy 0 falls in is untrusted. Its raw value and its ``EV_SATURATED``
+  are those of copy 0, so the raw value may include the value.
+- Both integrals of the group named by either copy are sent as ``INT_POISON`` and the group is not
+  clean.
+
+The value of each lane also carries an even parity bit, formed over the valid bit, mu and the hit
+sum, into the adder inputs of the integrals. A group whose adder input fails this check is handled
+as in the second point. Both failures raise ``EV_PARITY`` field 4 once per group and nibble.
+
+The bunch path is also built twice, and both copies take the lane outputs of copy 0. A bunch whose
+copies disagree on its number, raw value or untrusted flag is written as copy 0 gives it, marked
+untrusted. Copies that disagree on whether a bunch closes fault the unit. An excluded word or a
+saturated bunch seen by either copy raises its event, so an upset in one copy can add such an event
+but not remove one.
+
+An upset in copy 1, in a parity bit or in the integral check register causes the same flag as one in
+the register it checks.
 
 Stray update
 ^^^^^^^^^^^^
@@ -859,6 +905,9 @@ when a state is unreachable, or when one of these combinations occurs:
 - a slot is held while the claim is still pending
 - the gain loader is loading while its copy is ready, aborting while not loading, or idle with a
   word index other than 0
+- the two copies of the bunch path disagree on a bunch close
+- the integral write differs from its check register
+- an event queue entry or the gain load tag fails parity
 
 The unit is busy from a readout start until it is idle again, and while it loads gains. It faults with
 ``timeout`` set (``EV_TIMEOUT``) when it has been busy for more than L + 32 crossings. A healthy unit
@@ -866,9 +915,11 @@ needs L crossings for a readout and about 100 cycles after it, and a few crossin
 The progress counter and the fault state are held in three copies, so one flipped bit neither raises
 nor hides a fault.
 
-While the fault is raised, the unit writes no bunch word, integral, claim or fill done, does not
-apply the stray update, accepts no readout start and holds its state. It still loads gains and sends
-its queued events. The fault, ``timeout`` and the tag (that of the last readout started) are held
+While the fault is raised, the unit writes no bunch word, integral or fill done, does not apply the
+stray update, accepts no readout start and holds its state. It still loads gains and sends its queued
+events. A claim pending when the fault is raised, one cycle after a readout start, still goes out.
+The nibble then either fails its claim or takes a slot that the reinit frees, and is counted in the
+skip count either way. The fault, ``timeout`` and the tag (that of the last readout started) are held
 until the reinit. A soft reset clears the working state but not the fault.
 
 In the cycle after the reinit pulse the unit is idle and has cleared its working state: input FIFO,
@@ -880,8 +931,8 @@ caught by its parity. A readout may start in the crossing after the reinit.
 Exposures
 ^^^^^^^^^
 
-A flipped bit in these registers can change one value of the struck nibble without a flag. The
-window is the time a register holds a live value.
+A flipped bit in these registers can change a value of the struck nibble without a flag. The window
+is the time a register holds a live value.
 
 .. list-table::
    :header-rows: 1
@@ -890,33 +941,20 @@ window is the time a register holds a live value.
    * - Registers
      - Effect
      - Window (cycles)
-   * - Readout input and checked word
-     - counts, status or exclusion of one word
-     - 2 per word
-   * - Input FIFO entries and unpack buffer
-     - one word or one group value
-     - 1 to 3 per word at full rate
-   * - Log pipeline, gain select, gain multiplier, lane output
-     - one gained value: one bunch average and one integral
-     - 13 per value
-   * - Valid bits of the lanes and the adder inputs of the integrals
-     - one addition to one integral gained, lost or changed
-     - every cycle of the readout
-   * - Lane sums, bunch accumulator, closed bunch, reciprocal, average multiplier and rounding
-     - raw value or untrusted flag of one bunch
-     - 20 per bunch, up to 32 with long crossings
-   * - Valid and last bits of the bunch path
-     - an extra or lost bunch close, caught by the bunch order check as a fault
-     - every cycle of the readout
-   * - Event queue entries and the gain load tag
-     - fields or tag of one event
-     - up to 16 per event
    * - Stray select and compare stages, products, limit, band bounds
      - the stray update of one readout
      - 1 to 2, once per readout
-   * - Integral output register
-     - one integral in the slot
-     - 1 per integral
+   * - Event source registers (integral parity event, saturation event of a bunch) and the event
+       output register
+     - fields or tag of one event
+     - 1 per event
+   * - Hand-over registers (fill done, its slot and valid-group mask)
+     - the hand-over of one nibble
+     - 1 per nibble
+
+The stray stages are read once, in consecutive states, and a second copy of them would double the
+median and band logic for a window of a few cycles per readout. The event and hand-over registers
+feed another unit in the next cycle, which keeps no check bit for them.
 
 Orbit sequencer faults
 ~~~~~~~~~~~~~~~~~~~~~~
