@@ -679,6 +679,7 @@
       default: begin
         bit found;
         run_fault_test(name, found);
+        if (!found) run_exposure_test(name, found);
         if (!found) random_test(name, found);
         if (!found) upset_or_unknown(name);
       end

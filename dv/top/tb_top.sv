@@ -122,6 +122,7 @@ module tb_top;
   `include "tb_faults.svh"
   `include "tb_tests.svh"
   `include "tb_tests_faults.svh"
+  `include "tb_tests_exposures_mu.svh"
   `include "tb_tests_random.svh"
 `endif
 

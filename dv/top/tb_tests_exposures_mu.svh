@@ -1,0 +1,208 @@
+  // MU UNIT UPSET TESTS
+  // One bit of a mu unit register is flipped while it holds a value of the readout. The struck
+  // nibble's record must be exact or flagged, and the next record exact.
+
+  // REGISTERS STRUCK
+`define TB_MU_FRONT(copy) tb_top.dut.u_mu.g_front[copy].u_front
+`define TB_MU_BUNCH(copy) tb_top.dut.u_mu.g_bunch[copy].u_bunch
+`define TB_MU_INTEG tb_top.dut.u_mu.u_integ
+`define TB_MU_LOAD_TAG tb_top.dut.u_mu.u_gains.u_load_tag.q
+`define TB_MU_DRAIN tb_top.dut.u_mu.u_drain.q
+`define TB_MU_STATE tb_top.dut.u_mu.state
+`define TB_FILL tb_top.dut.fill
+
+  typedef enum int {
+    MU_STRIKE_READ_DATA,
+    MU_STRIKE_CHECKED_WORD,
+    MU_STRIKE_FIFO_HEAD,
+    MU_STRIKE_BUFFER,
+    MU_STRIKE_SELECT_MU,
+    MU_STRIKE_LANE_OUTPUT,
+    MU_STRIKE_ADD_VALID,
+    MU_STRIKE_BUNCH_SUM,
+    MU_STRIKE_CLOSED_SUM,
+    MU_STRIKE_LOAD_TAG,
+    MU_STRIKE_INT_OUTPUT,
+    MU_STRIKE_START_FAULT
+  } mu_strike_e;
+
+  localparam int MU_STRIKE_WAIT = 20_000;  // cycles to find the register holding a value
+
+`define TB_MU_FLIP(target, bit_index) \
+  begin \
+    old_value = 256'(target); \
+    target[bit_index] = ~target[bit_index]; \
+    new_value = 256'(target); \
+  end
+
+  // Wait for the register to hold a live value, then flip one bit of it between two edges
+  task automatic mu_strike(mu_strike_e target, int unsigned copy, int unsigned bit_index, output bit done);
+    logic [255:0] old_value = '0;
+    logic [255:0] new_value = '0;
+    int unsigned waited = 0;
+    bit live = 0;
+    done = 0;
+    if (!faults_compiled()) begin
+      test_errors++;
+      $error("fault injection is not compiled in this build");
+      return;
+    end
+`ifndef ULM_TB_NO_FAULTS
+    while (!live && waited < MU_STRIKE_WAIT) begin
+      @(negedge clk);
+      waited++;
+      case (target)
+        MU_STRIKE_READ_DATA: live = `TB_MU_FRONT(0).read_valid === 1'b1;
+        MU_STRIKE_CHECKED_WORD: live = copy == 0 ? `TB_MU_FRONT(0).word_valid === 1'b1
+                                                 : `TB_MU_FRONT(1).word_valid === 1'b1;
+        MU_STRIKE_FIFO_HEAD: live = `TB_MU_FRONT(0).u_input.level >= 2;
+        MU_STRIKE_BUFFER: live = `TB_MU_FRONT(0).buffered != 0;
+        MU_STRIKE_SELECT_MU: live = `TB_MU_FRONT(0).g_lane[1].u_lane.select_valid === 1'b1;
+        MU_STRIKE_LANE_OUTPUT: live = `TB_MU_FRONT(1).g_lane[2].u_lane.out_result.valid === 1'b1;
+        MU_STRIKE_ADD_VALID: live = `TB_MU_INTEG.add_valid != 0;
+        MU_STRIKE_BUNCH_SUM: live = `TB_MU_BUNCH(0).acc_count != 0 && `TB_MU_BUNCH(0).step_close === 1'b0;
+        MU_STRIKE_CLOSED_SUM: live = `TB_MU_BUNCH(1).closed_valid === 1'b1;
+        MU_STRIKE_LOAD_TAG: live = int'(`TB_MU_STATE) == 1;  // S_RUN
+        MU_STRIKE_INT_OUTPUT: live = `TB_FILL.int_wr === 1'b1 && `TB_FILL.int_idx == 6'd20;
+        default: live = tb_top.dut.rdo.start === 1'b1 && int'(`TB_MU_STATE) == 0;  // S_IDLE
+      endcase
+    end
+    if (!live) begin
+      test_errors++;
+      $error("%s never held a value within %0d cycles", target.name(), MU_STRIKE_WAIT);
+      return;
+    end
+    case (target)
+      MU_STRIKE_READ_DATA: `TB_MU_FLIP(`TB_MU_FRONT(0).read_data[1].hs, bit_index)
+      MU_STRIKE_CHECKED_WORD: begin
+        if (copy == 0) `TB_MU_FLIP(`TB_MU_FRONT(0).word_in, bit_index)
+        else `TB_MU_FLIP(`TB_MU_FRONT(1).word_in, bit_index)
+      end
+      MU_STRIKE_FIFO_HEAD: begin
+        int unsigned head = `TB_MU_FRONT(0).u_input.read_ptr;
+        `TB_MU_FLIP(`TB_MU_FRONT(0).u_input.store[head], bit_index)
+      end
+      MU_STRIKE_BUFFER: `TB_MU_FLIP(`TB_MU_FRONT(0).buffer[0], bit_index)
+      MU_STRIKE_SELECT_MU: `TB_MU_FLIP(`TB_MU_FRONT(0).g_lane[1].u_lane.select_mu, bit_index)
+      MU_STRIKE_LANE_OUTPUT: `TB_MU_FLIP(`TB_MU_FRONT(1).g_lane[2].u_lane.out_result, bit_index)
+      MU_STRIKE_ADD_VALID: begin
+        int unsigned group = 0;
+        while (`TB_MU_INTEG.add_valid[group] !== 1'b1) group++;
+        $display("adder input of group %0d struck", group);
+        `TB_MU_FLIP(`TB_MU_INTEG.add_valid, group)
+      end
+      MU_STRIKE_BUNCH_SUM: `TB_MU_FLIP(`TB_MU_BUNCH(0).acc_sum, bit_index)
+      MU_STRIKE_CLOSED_SUM: `TB_MU_FLIP(`TB_MU_BUNCH(1).closed_sum, bit_index)
+      MU_STRIKE_LOAD_TAG: `TB_MU_FLIP(`TB_MU_LOAD_TAG, bit_index)
+      MU_STRIKE_INT_OUTPUT: `TB_MU_FLIP(`TB_FILL.int_data, bit_index)
+      default: `TB_MU_FLIP(`TB_MU_DRAIN, bit_index)
+    endcase
+`endif
+    // A path that no longer names the register can leave it unchanged without a compile error
+    if (old_value === new_value) begin
+      test_errors++;
+      $error("the flip left %s at %0h", target.name(), old_value);
+      return;
+    end
+    flips_done++;
+    done = 1;
+    $display("cycle %0d crossing %0d: flipped bit %0d of %s copy %0d, %0h to %0h", cycles, env.crossing, bit_index,
+             target.name(), copy, old_value, new_value);
+  endtask
+
+  // STRUCK RUN
+  // The records are judged as the upset campaign judges them, against the fault-free model. The
+  // stray update is off, so a skipped update cannot change a later record.
+  task automatic mu_exposure(mu_strike_e target, int unsigned copy, int unsigned bit_index, int expected_code,
+                             string expected_flag);
+    string units[$] = '{"u_mu"};
+    string classes[$] = '{"ff"};
+    bit done;
+    bit [31:0] count;
+    longint deadline;
+
+    short_orbit(80);
+    hardware_reset();
+    configure();
+    start_run();
+    upset = new(units, classes);
+    upset.empty = new[cfg.fill.size()];
+    foreach (cfg.fill[b]) upset.empty[b] = !cfg.fill[b];
+    last_number = -1;
+    skip_adjust = 0;
+    strike_open = 0;
+    upset_active = 1;
+
+    // Nibble 1 is read out while nibble 2 is counted
+    wait_nibbles(2);
+    struck_first = env.last_finished.number;
+    struck_last = struck_first;
+    strike_outcome = upset.NONE;
+    strike_why = "";
+    strike_spread = 0;
+    strike_next_seen = 0;
+    strike_marked = 0;
+    strike_open = 1;
+    pause_processing_checkers();
+    mu_strike(target, copy, bit_index, done);
+    if (!done) begin
+      upset_active = 0;
+      return;
+    end
+
+    // The record after the struck one shows the skip count and the state the strike left
+    deadline = cycles + 4 * nibble_cycles();
+    while (!strike_next_seen && cycles < deadline) @(posedge clk);
+    if (!strike_next_seen) strike_note(upset.HANG, "no record after the struck nibble");
+    resume_processing_checkers();
+    stop_run();
+    drain();
+    upset_active = 0;
+    strike_open = 0;
+    env.readout.expected.delete();
+
+    $display("nibble %0d struck: outcome %s (%s)", struck_first, ulm_upset_check::outcome_name(strike_outcome),
+             strike_why);
+    if (strike_outcome != upset.FLAGGED) begin
+      test_errors++;
+      $error("%s: the struck record is %s, expected flagged (%s)", target.name(),
+             ulm_upset_check::outcome_name(strike_outcome), strike_why);
+    end else if (expected_flag != "" && !has_word(words_of(strike_why), expected_flag)) begin
+      test_errors++;
+      $error("%s: the struck record shows '%s', expected %s", target.name(), strike_why, expected_flag);
+    end
+    if (expected_code >= 0) begin
+      read_reg(REG_EM_COUNTER + 10'(expected_code), count);
+      $display("%s: %0d events of code %0d", target.name(), count, expected_code);
+      if (count == 0) begin
+        test_errors++;
+        $error("%s: no event of code %0d was counted", target.name(), expected_code);
+      end
+    end
+  endtask
+
+  // The flag names of a judgement as a comma-separated list
+  function automatic string words_of(string text);
+    string list = "";
+    foreach (text[i]) list = {list, text[i] == " " ? "," : string'(text[i])};
+    return list;
+  endfunction
+
+  task automatic run_exposure_test(string name, output bit found);
+    found = 1;
+    case (name)
+      "mu_upset_readout_input": mu_exposure(MU_STRIKE_READ_DATA, 0, 6, EV_PARITY, "int_poison");
+      "mu_upset_checked_word_check_copy": mu_exposure(MU_STRIKE_CHECKED_WORD, 1, 1, -1, "");
+      "mu_upset_input_fifo": mu_exposure(MU_STRIKE_FIFO_HEAD, 0, 22, EV_PARITY, "int_poison");
+      "mu_upset_unpack_buffer": mu_exposure(MU_STRIKE_BUFFER, 0, 38, EV_PARITY, "int_poison");
+      "mu_upset_gain_select": mu_exposure(MU_STRIKE_SELECT_MU, 0, 10, EV_PARITY, "int_poison");
+      "mu_upset_lane_output_check_copy": mu_exposure(MU_STRIKE_LANE_OUTPUT, 1, 20, EV_PARITY, "int_poison");
+      "mu_upset_adder_valid": mu_exposure(MU_STRIKE_ADD_VALID, 0, 0, EV_PARITY, "int_poison");
+      "mu_upset_bunch_accumulator": mu_exposure(MU_STRIKE_BUNCH_SUM, 0, 9, -1, "untrusted");
+      "mu_upset_closed_bunch_check_copy": mu_exposure(MU_STRIKE_CLOSED_SUM, 1, 9, -1, "untrusted");
+      "mu_upset_gain_load_tag": mu_exposure(MU_STRIKE_LOAD_TAG, 0, 0, EV_ILLEGAL, "");
+      "mu_upset_integral_output": mu_exposure(MU_STRIKE_INT_OUTPUT, 0, 4, EV_ILLEGAL, "");
+      "mu_fault_before_claim": mu_exposure(MU_STRIKE_START_FAULT, 0, 0, EV_ILLEGAL, "");
+      default: found = 0;
+    endcase
+  endtask
