@@ -145,7 +145,9 @@ to its idle state, and a record slot that is not being sent is freed without bei
 being sent goes out to its end. The command receiver, the read-back line, the registers, the counters
 and the port receivers are not affected, and the bunch and orbit counters keep counting. If the run is
 on, the nibble in progress is abandoned without a record and a new nibble starts with a discard restart
-at that orbit start.
+at that orbit start. A soft reset that waited for a restart orbit acts at the orbit start right after
+it, while the last words of that readout can still be on their way to the mu unit. They are discarded
+with the rest of the processing path, and their events are not counted.
 
 First crossing after each reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
