@@ -13,6 +13,8 @@ class ulm_axi_sink;
   longint unsigned ready_cycles;
   longint unsigned cycles;
   longint last_word_cycle;
+  bit valid_now;  // valid in the cycle that just ended
+  bit took_last;  // a CRC word was accepted in that cycle
 
   function bit next_ready();
     cycles++;
@@ -32,6 +34,8 @@ class ulm_axi_sink;
 
   // Values seen at one clock edge
   function bit take(longint cycle, bit valid, bit ready, bit [31:0] data, bit last);
+    valid_now = valid;
+    took_last = valid && ready && last;
     if (!(valid && ready)) return 0;
     words.push_back(data);
     words_taken++;
@@ -45,9 +49,16 @@ class ulm_axi_sink;
     return 0;
   endfunction
 
+  // A record has words on the stream that the sink has not all taken
+  function bit on_stream();
+    return words.size() != 0 || (valid_now && !took_last);
+  endfunction
+
   // A hardware reset cuts the record in flight
   function void cut();
     words.delete();
+    valid_now = 0;
+    took_last = 0;
   endfunction
 
 endclass

@@ -12,8 +12,12 @@ class ulm_coverage;
   int fault_kind;
   int fault_position;
   int refusal;
+  int refusal_reason;
   int event_code;
   int held_nibbles;
+  int reset_slots;
+  int reset_skips;
+  int reset_run;
 
   covergroup cg_command;
     cp_kind: coverpoint frame_kind {bins fast = {0}; bins write = {1}; bins read = {2}; bins raw = {3};}
@@ -22,9 +26,15 @@ class ulm_coverage;
     }
   endgroup
 
+  // Refusals by RF counter index, and the reason where one counter has several
   covergroup cg_refusal;
     cp_refusal: coverpoint refusal {
       bins read_busy = {4}; bins write_refused = {5}; bins run_refused = {6}; bins selftest_refused = {7};
+      bins bad_addr = {10};
+    }
+    cp_reason: coverpoint refusal_reason {
+      bins write_busy = {1}; bins write_value = {2}; bins run_short_orbit = {3}; bins run_long_orbit = {4};
+      bins run_selftest = {5}; bins bad_write = {6}; bins bad_read = {7};
     }
   endgroup
 
@@ -66,6 +76,16 @@ class ulm_coverage;
     cp_held: coverpoint held_nibbles {bins two_nibbles = {2};}
   endgroup
 
+  // Slots as a soft reset acts: slots busy times two, plus one when a record is on the stream
+  covergroup cg_soft_reset;
+    cp_slots: coverpoint reset_slots {
+      bins free = {0}; bins one_waiting = {2}; bins one_sending = {3}; bins both_waiting = {4};
+      bins both_sending = {5};
+    }
+    cp_skips: coverpoint reset_skips {bins none = {0}; bins dropped = {1};}
+    cp_run: coverpoint reset_run {bins stopped = {0}; bins running = {1};}
+  endgroup
+
   covergroup cg_event;
     cp_code: coverpoint event_code {
       bins nib_open = {1}; bins port_parity = {2}; bins port_tag = {3}; bins bcr_early = {4}; bins bcr_late = {5};
@@ -85,6 +105,7 @@ class ulm_coverage;
     cg_record = new();
     cg_backpressure = new();
     cg_event = new();
+    cg_soft_reset = new();
   endfunction
 
   function void sample_frame(ulm_frame frame);
@@ -94,9 +115,17 @@ class ulm_coverage;
     if (frame.kind == FRAME_READ && frame.refused) sample_refusal(4);
   endfunction
 
-  function void sample_refusal(int counter);
+  function void sample_refusal(int counter, int reason = 0);
     refusal = counter;
+    refusal_reason = reason;
     cg_refusal.sample();
+  endfunction
+
+  function void sample_soft_reset(int busy, bit sending, bit dropped, bit running);
+    reset_slots = 2 * busy + int'(sending);
+    reset_skips = int'(dropped);
+    reset_run = int'(running);
+    cg_soft_reset.sample();
   endfunction
 
   function void sample_fault(int bcr, int port);

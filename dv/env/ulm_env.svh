@@ -42,6 +42,19 @@ class ulm_env;
   bit marked_orbit_start;  // the next orbit start follows a marked crossing: no boundary, no command
   bit selftest_running;
 
+  // SOFT RESET
+  // The model acts on the orbit start a few cycles before the block does. A record that entered SEND
+  // in those cycles is kept by the block, so the oldest record not yet on the stream is kept only when
+  // its first word comes within SEND_WINDOW cycles of the soft reset, or of the end of the record that
+  // was on the stream then.
+  localparam int SEND_WINDOW = 96;
+  longint soft_reset_cycle = -1;
+  longint kept_record = -1;  // on the stream when the soft reset acted
+  longint kept_done_cycle = -1;
+  longint maybe_record = -1;  // kept only if it shows on the stream in time
+  int unsigned soft_resets_acted;
+  int unsigned records_freed;
+
   // Cycle at which each nibble ended
   longint nibble_end_cycle[int unsigned];
   int unsigned nibbles_finished;
@@ -53,6 +66,8 @@ class ulm_env;
 
   // Refused writes to check
   int unsigned writes_refused;
+  int unsigned values_refused;  // NIBBLE_SIZE or AFTERGLOW_K out of range, also in writes_refused
+  int unsigned bad_accesses;  // unmapped or read-only addresses
   int unsigned runs_refused;
   int unsigned selftests_refused;
 
@@ -96,6 +111,9 @@ class ulm_env;
     current = null;
     skip_count = 0;
     selftest_running = 0;
+    kept_record = -1;
+    kept_done_cycle = -1;
+    maybe_record = -1;
     commands.pending.delete();
     commands.current = null;
     commands.bcr_enable = 0;
@@ -123,6 +141,7 @@ class ulm_env;
   // Called at every rising edge with the outputs seen in the cycle that ends there.
   function void tick(bit rdbk_oe, bit rdbk_out);
     cycle++;
+    settle_soft_reset();
     if (phase + 1 >= crossing_cycles) begin
       if (crossing >= 0) rdbk.sample(crossing, rdbk_oe, rdbk_out);
       phase = 0;
@@ -236,12 +255,62 @@ class ulm_env;
     nibble_end_cycle[int'(nibble_number)] = -1;
   endfunction
 
+  // The record on the stream goes out whole, every other slot is freed and the skip count is cleared
   function void soft_reset();
+    int unsigned numbers[$];
+    coverage.sample_soft_reset(scoreboard.busy_slots(), sink.on_stream(), skip_count != 0, run);
     model.reset_state();
     skip_count = 0;
-    scoreboard.clear_skips();
-    scoreboard.forget_all();
-    if (scoreboard.claims > scoreboard.released) scoreboard.claims = scoreboard.released;
+    soft_resets_acted++;
+
+    // The words of the restart orbit's last crossing are still in the histogram pipeline, which returns
+    // to idle with the rest of the processing path. The nibble read out loses its slot at the same time.
+    if (readout.active != null) readout.active.readout_cut = 1;
+    soft_reset_cycle = cycle;
+    kept_record = -1;
+    kept_done_cycle = -1;
+    maybe_record = -1;
+    scoreboard.slot_records(numbers);
+    if (numbers.size() != 0 && sink.on_stream()) kept_record = numbers.pop_front();
+    if (numbers.size() != 0) begin
+      maybe_record = numbers.pop_front();
+      scoreboard.expected[maybe_record].optional = 1;
+    end
+    foreach (numbers[i]) free_record(numbers[i]);
+
+    // Drops after the youngest record kept were in the skip counter or in a freed header
+    scoreboard.clear_drops(maybe_record >= 0 ? maybe_record : kept_record, longint'(nibble_number) + 1);
+    $display("model: soft reset in crossing %0d, %0d slots busy, record %0d on the stream, record %0d kept if sent in time",
+             crossing, scoreboard.busy_slots(), kept_record, maybe_record);
+  endfunction
+
+  function void free_record(int unsigned number);
+    scoreboard.free_slot(number);
+    records_freed++;
+    $display("model: the soft reset frees the slot of nibble %0d", number);
+  endfunction
+
+  // Once per cycle: decide whether the record that may have been in SEND was kept
+  function void settle_soft_reset();
+    longint since = soft_reset_cycle;
+    if (maybe_record < 0) return;
+    if (kept_record >= 0) begin
+      if (kept_done_cycle < 0 && !scoreboard.expected.exists(int'(kept_record))) kept_done_cycle = cycle;
+      if (kept_done_cycle < 0 && cycle <= soft_reset_cycle + SEND_WINDOW) return;
+      if (kept_done_cycle < 0) since = -1;
+      else if (kept_done_cycle > soft_reset_cycle + SEND_WINDOW) since = -1;
+      else since = kept_done_cycle;
+    end
+    if (since >= 0 && sink.on_stream()) begin
+      if (scoreboard.expected.exists(int'(maybe_record))) scoreboard.expected[int'(maybe_record)].optional = 0;
+      $display("model: record %0d was in SEND when the soft reset acted", maybe_record);
+      maybe_record = -1;
+      return;
+    end
+    if (since >= 0 && cycle <= since + SEND_WINDOW) return;
+    if (scoreboard.expected.exists(int'(maybe_record))) free_record(int'(maybe_record));
+    scoreboard.clear_drops(kept_record, maybe_record);
+    maybe_record = -1;
   endfunction
 
   // The nibble is complete: its readout starts now
@@ -341,8 +410,19 @@ class ulm_env;
           default: ;
         endcase
       end
-      FRAME_WRITE: if (frame.chip_id == cfg.chip_id) apply_write(frame.addr, frame.data);
-      FRAME_READ: rdbk.expect_read(frame);
+      FRAME_WRITE: begin
+        if (frame.chip_id == cfg.chip_id && !writable(frame.addr)) begin
+          bad_accesses++;
+          coverage.sample_refusal(RFC_BAD_ADDR, 6);
+        end else if (frame.chip_id == cfg.chip_id) apply_write(frame.addr, frame.data);
+      end
+      FRAME_READ: begin
+        if (frame.chip_id == cfg.chip_id && !frame.refused && !mapped(frame.addr)) begin
+          bad_accesses++;
+          coverage.sample_refusal(RFC_BAD_ADDR, 7);
+        end
+        rdbk.expect_read(frame);
+      end
       default: ;
     endcase
   endfunction
@@ -363,6 +443,25 @@ class ulm_env;
     end
   endfunction
 
+  // ADDRESS MAP
+  static function bit mapped(bit [9:0] addr);
+    if (addr <= REG_SELFTEST_RESULT) return 1;
+    if (addr >= REG_ORBIT_LEN && addr <= REG_GROUP_ENABLE) return 1;
+    if (addr >= REG_PORT_DELAY && addr < REG_PORT_DELAY + 4) return 1;
+    if (addr >= REG_CHAN_MASK && addr < REG_CHAN_MASK + 4) return 1;
+    if (addr >= REG_GROUP_MASK && addr < REG_GROUP_MASK + 16) return 1;
+    if (addr >= REG_RF_COUNTER && addr < REG_RF_COUNTER + 16) return 1;
+    if (addr >= REG_EM_COUNTER && addr < REG_EM_COUNTER + 64) return 1;
+    if (addr >= REG_COEF_H && addr < REG_COEF_GAIN + 16) return 1;
+    return addr >= REG_COEF_FILL && addr < REG_COEF_FILL + TB_NUM_SLOTS / 32;
+  endfunction
+
+  static function bit writable(bit [9:0] addr);
+    if (addr == REG_ID || addr == REG_STATUS || addr == REG_SELFTEST_RESULT) return 0;
+    if (addr >= REG_RF_COUNTER && addr < REG_EM_COUNTER + 64) return 0;
+    return mapped(addr);
+  endfunction
+
   function bit idle();
     return !run && !run_enable && scoreboard.busy_slots() == 0 && !selftest_running;
   endfunction
@@ -371,20 +470,29 @@ class ulm_env;
     bit config_address = addr >= REG_ORBIT_LEN && addr < REG_RF_COUNTER || addr >= REG_COEF_H;
     if (config_address && !idle()) begin
       writes_refused++;
+      coverage.sample_refusal(RFC_WRITE_REFUSED, 1);
       return;
     end
     case (addr)
       REG_CONTROL: begin
-        if (data[0] && (dut_orbit_len < TB_MIN_ORBIT || dut_orbit_len > TB_NUM_SLOTS ||
-                        dut_nibble_size < 8 || dut_nibble_size > 12 || cfg.afterglow_k > TB_MAX_K ||
-                        selftest_running)) begin
+        if (data[0] && (dut_orbit_len < TB_MIN_ORBIT || dut_orbit_len > TB_NUM_SLOTS || selftest_running)) begin
           runs_refused++;
           run_enable = 0;
+          coverage.sample_refusal(RFC_RUN_REFUSED, selftest_running ? 5 : dut_orbit_len < TB_MIN_ORBIT ? 3 : 4);
         end else run_enable = data[0];
       end
-      REG_SELFTEST: if (data[0] && !idle()) selftests_refused++;
+      REG_SELFTEST: begin
+        if (data[0] && !idle()) begin
+          selftests_refused++;
+          coverage.sample_refusal(RFC_SELFTEST_REFUSED);
+        end else if (data[0]) selftest_running = 1;
+      end
       REG_ORBIT_LEN: dut_orbit_len = data[12:0];
-      REG_NIBBLE_SIZE: dut_nibble_size = data[3:0];
+      REG_NIBBLE_SIZE: begin
+        if (data[3:0] < 8 || data[3:0] > 12) value_refused();
+        else dut_nibble_size = data[3:0];
+      end
+      REG_AFTERGLOW_K: if (data[7:0] > TB_MAX_K) value_refused();
       REG_PORT_DELAY, REG_PORT_DELAY + 1: begin
         for (int k = 0; k < 4; k++) begin
           int unsigned p = 4 * (addr - REG_PORT_DELAY) + k;
@@ -396,6 +504,22 @@ class ulm_env;
       end
       default: ;
     endcase
+  endfunction
+
+  function void value_refused();
+    writes_refused++;
+    values_refused++;
+    coverage.sample_refusal(RFC_WRITE_REFUSED, 2);
+  endfunction
+
+  // The test saw STATUS end the self-test: every RAM is zero and every port in error as after a delay
+  // change
+  function void selftest_finished();
+    selftest_running = 0;
+    for (int p = 0; p < TB_PORTS; p++) begin
+      model.port_error[p] = 1;
+      refill_done[p] = crossing + 1 + cfg.port_delay_live[p];
+    end
   endfunction
 
   // SETUP FRAMES

@@ -13,7 +13,8 @@ class ulm_rdo_monitor;
     // A readout whose end a test withheld is closed by the next start
     if (active != null && !active.readout_cut) begin
       mismatches++;
-      $error("readout of nibble %0d started before the previous one ended", active.number);
+      $error("readout of nibble %0d started before the previous one ended, after %0d of %0d words", active.number,
+             seen_count, active.orbit_len * TB_PORTS);
     end
     if (expected.size() == 0) begin
       mismatches++;

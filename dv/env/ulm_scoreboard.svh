@@ -17,7 +17,21 @@ class ulm_scoreboard;
   endfunction
 
   function int unsigned busy_slots();
-    return claims - released;
+    return claims > released ? claims - released : 0;
+  endfunction
+
+  // Nibbles whose records still hold a slot, oldest first
+  function void slot_records(ref int unsigned numbers[$]);
+    numbers.delete();
+    foreach (expected[number]) if (!expected[number].optional) numbers.push_back(number);
+    numbers.sort();
+  endfunction
+
+  // A soft reset frees the slot without sending its record, and the nibble's number is simply missing
+  function void free_slot(int unsigned number);
+    expected.delete(number);
+    fate[number] = FATE_ABANDON;
+    released++;
   endfunction
 
   function void check(word_q_t words);
@@ -32,8 +46,8 @@ class ulm_scoreboard;
         return;
       end
     end else number = words[1];
-    // The slot of a nibble dropped in processing was already given back
-    if (!dropped_in_processing(number)) released++;
+    // The slot of a nibble dropped in processing or freed by a soft reset was already given back
+    if (!dropped_in_processing(number) && !(fate.exists(number) && fate[number] == FATE_ABANDON)) released++;
     crc = ulm_crc32::of_words(words, words.size() - 1);
     if (crc != words[words.size()-1]) begin
       errors++;
@@ -57,6 +71,8 @@ class ulm_scoreboard;
       errors++;
       if (fate.exists(number) && fate[number] == FATE_DROP) begin
         $error("record %0d arrived, but its nibble should have been dropped", number);
+      end else if (fate.exists(number) && fate[number] == FATE_ABANDON) begin
+        $error("record %0d arrived, but its nibble was abandoned or its slot freed by a soft reset", number);
       end else begin
         $error("record %0d (first orbit %0d) does not match the number of an expected record", number,
                words.size() > 2 ? words[2] : 0);
@@ -122,10 +138,14 @@ class ulm_scoreboard;
     fate[number] = value;
   endfunction
 
-  // A soft reset clears the skip count, so drops before it are no longer counted
-  function void clear_skips();
+  // Drops held in the skip counter or in the header of a freed record are no longer counted once a soft
+  // reset clears them
+  function void clear_drops(longint low, longint high);
     foreach (fate[number]) begin
-      if (longint'(number) > last_full && fate[number] == FATE_DROP) fate[number] = FATE_CLEARED;
+      if (longint'(number) > low && longint'(number) > last_full && longint'(number) < high &&
+          fate[number] == FATE_DROP) begin
+        fate[number] = FATE_CLEARED;
+      end
     end
   endfunction
 

@@ -29,7 +29,9 @@
   int unsigned command_flips;
   int unsigned reads_refused_sent;
   int unsigned soft_resets_sent;
+  int unsigned held_soft_resets;
   int unsigned holds_done;
+  bit soft_reset_focus;  // the command mix of the soft_reset_busy tests
   longint fault_nibble = -1;  // last nibble charged with a fault
   longint port_fault_crossing[TB_PORTS];
   longint hist_sbe_nibble = -1;
@@ -37,23 +39,13 @@
   int unsigned slot_sbe_done;
   int unsigned slot_dbe_done;  // nibble whose readout SBE count is not predicted
 
-  // REFUSAL AND EVENT COVERAGE
-  int unsigned seen_writes_refused;
-  int unsigned seen_runs_refused;
-  int unsigned seen_selftests_refused;
-
+  // BACKPRESSURE COVERAGE
   int unsigned seen_drops;
 
   always @(posedge clk) begin
     if (env_ready && env != null) begin
       if (env.nibbles_dropped > seen_drops && env.sink.hold) env.coverage.sample_backpressure(2);
       seen_drops = env.nibbles_dropped;
-      if (env.writes_refused != seen_writes_refused) env.coverage.sample_refusal(RFC_WRITE_REFUSED);
-      if (env.runs_refused != seen_runs_refused) env.coverage.sample_refusal(RFC_RUN_REFUSED);
-      if (env.selftests_refused != seen_selftests_refused) env.coverage.sample_refusal(RFC_SELFTEST_REFUSED);
-      seen_writes_refused = env.writes_refused;
-      seen_runs_refused = env.runs_refused;
-      seen_selftests_refused = env.selftests_refused;
     end
   end
 
@@ -634,6 +626,31 @@
     if (code == OPC_SOFT_RESET) soft_resets_sent++;
   endtask
 
+  // SOFT RESET WITH BUSY SLOTS
+  // The sink holds a record on the stream until the other slot is claimed, or until a nibble is dropped
+  // as well, and a soft reset then frees the waiting slot while the held record goes out whole.
+  task automatic random_held_soft_reset(bit until_drop);
+    int unsigned limit = env.nibbles_finished + 4;
+    int unsigned drops = env.nibbles_dropped;
+    int unsigned acted = env.soft_resets_acted;
+    longint deadline;
+    env.sink.hold = 1;
+    while (env.run && env.nibbles_finished < limit &&
+           !(m_axis_tvalid === 1'b1 && env.scoreboard.busy_slots() >= 2 && (!until_drop || env.nibbles_dropped > drops))) begin
+      @(posedge clk);
+    end
+    if (m_axis_tvalid === 1'b1 && env.scoreboard.busy_slots() >= 2) begin
+      $display("crossing %0d: soft reset sent with both slots busy, a record held on the stream and %0d nibbles dropped",
+               env.crossing, env.nibbles_dropped - drops);
+      random_fast(OPC_SOFT_RESET);
+      deadline = env.crossing + 4 * env.dut_orbit_len;
+      while (env.soft_resets_acted == acted && env.crossing < deadline) @(posedge clk);
+      crossings($urandom_range(0, 2 * env.dut_orbit_len));
+      held_soft_resets++;
+    end
+    env.sink.hold = 0;
+  endtask
+
   // The sink held until both slots are full and a nibble is dropped
   task automatic random_hold();
     int unsigned target = env.nibbles_dropped + 1;
@@ -645,19 +662,61 @@
     holds_done++;
   endtask
 
+  // IDLE REFUSALS
+  // Out-of-range values, a run enable with an orbit longer than the slots, and accesses to unmapped or
+  // read-only addresses, all made once the block is idle so that only the reason under test refuses them
+  task automatic random_idle_refusals();
+    longint limit = env.crossing + 64 * env.dut_orbit_len;
+    bit [31:0] value;
+    bit ok;
+    bit [9:0] unmapped[4] = '{10'h006, 10'h016, 10'h150, 10'h3FF};
+    while (!env.idle() && env.crossing < limit) @(posedge clk);
+    if (!env.idle()) return;
+    case ($urandom_range(0, 4))
+      0: write_reg(REG_NIBBLE_SIZE, $urandom_range(0, 1) ? $urandom_range(0, 7) : $urandom_range(13, 15));
+      1: write_reg(REG_AFTERGLOW_K, $urandom_range(TB_MAX_K + 1, 255));
+      2: write_reg($urandom_range(0, 1) ? unmapped[$urandom_range(0, 3)] : REG_ID, $urandom);
+      3: begin
+        peek_reg(unmapped[$urandom_range(0, 3)], value, ok);
+        if (ok && value != 0) begin
+          test_errors++;
+          $error("read of an unmapped address returned %08h", value);
+        end
+      end
+      default: begin
+        // BCRs pause while the counter wraps at the slot count, then the orbit length is put back
+        env.commands.bcr_enable = 0;
+        write_reg(REG_ORBIT_LEN, $urandom_range(TB_NUM_SLOTS + 1, 8191));
+        write_reg(REG_CONTROL, 32'h1);
+        crossings(3 * TB_MIN_ORBIT);
+        write_reg(REG_ORBIT_LEN, cfg.orbit_len);
+        env.commands.bcr_enable = 1;
+        crossings(3 * cfg.orbit_len);
+      end
+    endcase
+  endtask
+
   task automatic random_command();
-    int unsigned last_orbit = (1 << env.dut_nibble_size) - 1;
-    bit quiet = env.orbit_in_nibble >= 1 && env.orbit_in_nibble + 2 < last_orbit;
-    case ($urandom_range(0, 39))
+    int unsigned pick = $urandom_range(0, 39);
+    if (soft_reset_focus && $urandom_range(0, 2) == 0) pick = 19;
+    case (pick)
       0, 1, 2, 3, 4, 5, 6, 7: random_read();
       8, 9, 10: random_back_to_back_reads();
       11, 12, 13, 14, 15: random_refused_write();
       16, 17: random_fast(OPC_ECR);
       18: random_fast(OPC_NIBBLE_START);
-      19: if (quiet && env.scoreboard.busy_slots() == 0 && env.sink.words.size() == 0) random_fast(OPC_SOFT_RESET);
+      19: begin
+        case ($urandom_range(0, 3))
+          0: random_held_soft_reset(0);
+          1: random_held_soft_reset(1);
+          default: random_fast(OPC_SOFT_RESET);
+        endcase
+      end
       20: begin
         stop_run();
         crossings($urandom_range(0, 3 * env.dut_orbit_len));
+        if ($urandom_range(0, 2) == 0) random_fast(OPC_SOFT_RESET);
+        if ($urandom_range(0, 1) == 0) random_idle_refusals();
         start_run();
       end
       21: if ($urandom_range(0, 1) == 0) random_hold();
@@ -688,6 +747,10 @@
     end
     stop_run();
     drain();
+    if (env.readout.active != null && !env.readout.active.readout_cut) begin
+      test_errors++;
+      $error("the readout of nibble %0d never ended", env.readout.active.number);
+    end
 
     // Every nibble opened ended in a record, a drop or an abandon
     opened = env.nibble_number + 1;
@@ -696,12 +759,20 @@
       else finished++;
     end
     foreach (env.scoreboard.expected[number]) if (env.scoreboard.expected[number].optional) lost++;
-    $display("nibbles opened %0d: finished %0d (records %0d, dropped %0d), abandoned %0d; records matched %0d, lost to a soft reset %0d",
-             opened, finished, env.records_expected, env.nibbles_dropped, abandoned, env.scoreboard.matched, lost);
-    if (finished != env.records_expected + env.nibbles_dropped || env.scoreboard.matched + lost != env.records_expected
-        || env.scoreboard.received != env.scoreboard.matched || (lost != 0 && soft_resets_sent == 0)) begin
+    $display("nibbles opened %0d: finished %0d (records %0d, dropped %0d), abandoned %0d; records matched %0d, freed by a soft reset %0d, left undecided %0d",
+             opened, finished, env.records_expected, env.nibbles_dropped, abandoned, env.scoreboard.matched,
+             env.records_freed, lost);
+    $display("soft resets sent %0d, acted %0d, with both slots busy and a record held on the stream %0d",
+             soft_resets_sent, env.soft_resets_acted, held_soft_resets);
+    if (finished != env.records_expected + env.nibbles_dropped ||
+        env.scoreboard.matched + env.records_freed != env.records_expected ||
+        env.scoreboard.received != env.scoreboard.matched || lost != 0) begin
       test_errors++;
       $error("nibbles not accounted for");
+    end
+    if (soft_reset_focus && held_soft_resets == 0) begin
+      test_errors++;
+      $error("no soft reset was sent with both slots busy");
     end
     if (holds_done != 0 && env.nibbles_dropped < holds_done) begin
       test_errors++;
@@ -712,7 +783,7 @@
     // Counters the model predicts
     check_counter(RFC_WRITE_REFUSED, env.writes_refused, "CFG writes refused in a run");
     check_counter(RFC_READ_BUSY, reads_refused_sent, "reads refused for a busy line");
-    check_counter(RFC_BAD_ADDR, 0, "no access to an unmapped address");
+    check_counter(RFC_BAD_ADDR, env.bad_accesses, "accesses to unmapped or read-only addresses");
     read_reg(REG_RF_COUNTER + RFC_CMD_OPCODE, value);
     begin
       bit [31:0] parity;
@@ -819,11 +890,35 @@
     sample_event_counters();
   endtask
 
+  // ONE UPSET, ONE EVENT
+  // One flipped bit of the state of the slot in correction. The formatter faults, and the afterglow
+  // unit, whose slot reads then stop returning, must not count a second EV_ILLEGAL for the same upset.
+  task automatic slot_illegal_state_counted_once();
+    ulm_nibble struck;
+    int unsigned slot;
+    short_orbit(80);
+    fault_run_start();
+    struck = env.last_finished;
+    wait_job_start(slot);
+    clocks(CORRECTION_DELAY);
+    flip_register(FLIP_SLOT_STATE, slot, 0);
+    pause_processing_checkers();
+    report_drop(struck, 0);
+    fault_run_end(2);
+    check_event(EV_ILLEGAL, 1, "one slot state upset, EV_ILLEGAL");
+    check_event(EV_TIMEOUT, 0, "one slot state upset, EV_TIMEOUT");
+  endtask
+
   // Names random_short_<seed> and random_long_<anything> select the two weightings
   task automatic random_test(string name, output bit known);
     known = 1;
     if (name.len() >= 12 && name.substr(0, 11) == "random_short") random_regression(0);
+    else if (name.len() >= 15 && name.substr(0, 14) == "soft_reset_busy") begin
+      soft_reset_focus = 1;
+      random_regression(0);
+    end
     else if (name.len() >= 11 && name.substr(0, 10) == "random_long") random_regression(1);
+    else if (name == "slot_illegal_state_counted_once") slot_illegal_state_counted_once();
     else if (name == "fault_sweep_ports") begin
       fault_sweep('{FK_PORT_PARITY, FK_PORT_TAG}, '{FP_FIRST_CROSSING, FP_RESTART_ORBIT, FP_MIDDLE, FP_LAST_ORBIT,
                                                    FP_LAST_CROSSING}, -1);
