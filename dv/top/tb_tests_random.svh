@@ -607,7 +607,8 @@
 
   task automatic random_refused_write();
     bit [9:0] addr;
-    case ($urandom_range(0, 5))
+    case ($urandom_range(0, 6))
+      6: addr = REG_SELFTEST;
       0: addr = REG_GROUP_ENABLE;
       1: addr = REG_STRAY;
       2: addr = REG_GROUP_MASK + 10'($urandom_range(0, 15));
@@ -616,7 +617,7 @@
       default: addr = REG_COEF_FILL + 10'($urandom_range(0, TB_NUM_SLOTS / 32 - 1));
     endcase
     if (!env.run) return;
-    write_reg(addr, $urandom);
+    write_reg(addr, addr == REG_SELFTEST ? 32'h1 : $urandom);
   endtask
 
   task automatic random_fast(bit [7:0] code);
@@ -627,26 +628,27 @@
   endtask
 
   // SOFT RESET WITH BUSY SLOTS
-  // The sink holds a record on the stream until the other slot is claimed, or until a nibble is dropped
-  // as well, and a soft reset then frees the waiting slot while the held record goes out whole.
-  task automatic random_held_soft_reset(bit until_drop);
+  // The sink holds a record on the stream until `slots` slots are busy, and for `until_drop` until a
+  // nibble is dropped as well. A soft reset then frees the waiting slot while the held record goes out
+  // whole.
+  task automatic random_held_soft_reset(int unsigned slots, bit until_drop);
     int unsigned limit = env.nibbles_finished + 4;
     int unsigned drops = env.nibbles_dropped;
     int unsigned acted = env.soft_resets_acted;
     longint deadline;
     env.sink.hold = 1;
     while (env.run && env.nibbles_finished < limit &&
-           !(m_axis_tvalid === 1'b1 && env.scoreboard.busy_slots() >= 2 && (!until_drop || env.nibbles_dropped > drops))) begin
+           !(m_axis_tvalid === 1'b1 && env.scoreboard.busy_slots() >= slots && (!until_drop || env.nibbles_dropped > drops))) begin
       @(posedge clk);
     end
-    if (m_axis_tvalid === 1'b1 && env.scoreboard.busy_slots() >= 2) begin
-      $display("crossing %0d: soft reset sent with both slots busy, a record held on the stream and %0d nibbles dropped",
-               env.crossing, env.nibbles_dropped - drops);
+    if (m_axis_tvalid === 1'b1 && env.scoreboard.busy_slots() >= slots) begin
+      $display("crossing %0d: soft reset sent with %0d slots busy, a record held on the stream and %0d nibbles dropped",
+               env.crossing, env.scoreboard.busy_slots(), env.nibbles_dropped - drops);
       random_fast(OPC_SOFT_RESET);
       deadline = env.crossing + 4 * env.dut_orbit_len;
       while (env.soft_resets_acted == acted && env.crossing < deadline) @(posedge clk);
       crossings($urandom_range(0, 2 * env.dut_orbit_len));
-      held_soft_resets++;
+      if (slots >= 2) held_soft_resets++;
     end
     env.sink.hold = 0;
   endtask
@@ -663,42 +665,69 @@
   endtask
 
   // IDLE REFUSALS
-  // Out-of-range values, a run enable with an orbit longer than the slots, and accesses to unmapped or
-  // read-only addresses, all made once the block is idle so that only the reason under test refuses them
-  task automatic random_idle_refusals();
-    longint limit = env.crossing + 64 * env.dut_orbit_len;
+  // Made once the block is idle, so that only the reason under test refuses them: out-of-range values,
+  // accesses to unmapped or read-only addresses, a run enable with an orbit longer than the slots and
+  // one during a self-test.
+  localparam int SELFTEST_CROSSINGS = (1 << 18) / TB_CYCLES_PER_XING;
+
+  task automatic idle_refusals();
     bit [31:0] value;
     bit ok;
     bit [9:0] unmapped[4] = '{10'h006, 10'h016, 10'h150, 10'h3FF};
+    longint limit = env.crossing + 64 * env.dut_orbit_len;
     while (!env.idle() && env.crossing < limit) @(posedge clk);
-    if (!env.idle()) return;
-    case ($urandom_range(0, 4))
-      0: write_reg(REG_NIBBLE_SIZE, $urandom_range(0, 1) ? $urandom_range(0, 7) : $urandom_range(13, 15));
-      1: write_reg(REG_AFTERGLOW_K, $urandom_range(TB_MAX_K + 1, 255));
-      2: write_reg($urandom_range(0, 1) ? unmapped[$urandom_range(0, 3)] : REG_ID, $urandom);
-      3: begin
-        peek_reg(unmapped[$urandom_range(0, 3)], value, ok);
-        if (ok && value != 0) begin
-          test_errors++;
-          $error("read of an unmapped address returned %08h", value);
-        end
-      end
-      default: begin
-        // BCRs pause while the counter wraps at the slot count, then the orbit length is put back
-        env.commands.bcr_enable = 0;
-        write_reg(REG_ORBIT_LEN, $urandom_range(TB_NUM_SLOTS + 1, 8191));
-        write_reg(REG_CONTROL, 32'h1);
-        crossings(3 * TB_MIN_ORBIT);
-        write_reg(REG_ORBIT_LEN, cfg.orbit_len);
-        env.commands.bcr_enable = 1;
-        crossings(3 * cfg.orbit_len);
-      end
-    endcase
+    crossings(4);
+    if (!env.idle()) begin
+      test_errors++;
+      $error("the block did not become idle for the refusal checks");
+      return;
+    end
+    write_reg(REG_NIBBLE_SIZE, $urandom_range(0, 1) ? $urandom_range(0, 7) : $urandom_range(13, 15));
+    write_reg(REG_AFTERGLOW_K, $urandom_range(TB_MAX_K + 1, 255));
+    check_reg(REG_NIBBLE_SIZE, cfg.nibble_size, "nibble size after an out-of-range write");
+    check_reg(REG_AFTERGLOW_K, cfg.afterglow_k, "afterglow depth after an out-of-range write");
+    write_reg(unmapped[$urandom_range(0, 3)], $urandom);
+    write_reg(REG_ID, $urandom);
+    peek_reg(unmapped[$urandom_range(0, 3)], value, ok);
+    if (!ok || value != 0) begin
+      test_errors++;
+      $error("read of an unmapped address: read-back %b, value %08h", ok, value);
+    end
+
+    // BCRs pause while the counter wraps at the slot count
+    env.commands.bcr_enable = 0;
+    write_reg(REG_ORBIT_LEN, $urandom_range(TB_NUM_SLOTS + 1, 8191));
+    write_reg(REG_CONTROL, 32'h1);
+    check_reg(REG_CONTROL, 32'h0, "run enable with an orbit longer than the slots");
+    write_reg(REG_ORBIT_LEN, cfg.orbit_len);
+    env.commands.bcr_enable = 1;
+    crossings(3 * cfg.orbit_len);
+
+    // The self-test leaves every RAM at zero, the coefficient store included, so it comes last
+    env.push_write(REG_SELFTEST, 32'h1);
+    write_reg(REG_CONTROL, 32'h1);
+    limit = env.crossing + SELFTEST_CROSSINGS;
+    do read_reg(REG_STATUS, value); while (value[ST_SELFTEST_BUSY] && env.crossing < limit);
+    if (value[ST_SELFTEST_BUSY] || !value[ST_SELFTEST_DONE]) begin
+      test_errors++;
+      $error("self-test still running after %0d crossings, STATUS %08h", SELFTEST_CROSSINGS, value);
+    end
+    env.selftest_finished();
+    check_reg(REG_SELFTEST_RESULT, 32'h0, "self-test result");
+    check_reg(REG_CONTROL, 32'h0, "run enable during the self-test");
   endtask
+
+  // The soft_reset_busy tests take the soft reset cases in turn
+  int unsigned soft_reset_case;
 
   task automatic random_command();
     int unsigned pick = $urandom_range(0, 39);
-    if (soft_reset_focus && $urandom_range(0, 2) == 0) pick = 19;
+    int unsigned scenario = $urandom_range(0, 5);
+    if (soft_reset_focus && $urandom_range(0, 1) == 0) begin
+      pick = 19;
+      scenario = soft_reset_case % 6;
+      soft_reset_case++;
+    end
     case (pick)
       0, 1, 2, 3, 4, 5, 6, 7: random_read();
       8, 9, 10: random_back_to_back_reads();
@@ -706,9 +735,22 @@
       16, 17: random_fast(OPC_ECR);
       18: random_fast(OPC_NIBBLE_START);
       19: begin
-        case ($urandom_range(0, 3))
-          0: random_held_soft_reset(0);
-          1: random_held_soft_reset(1);
+        case (scenario)
+          0: random_held_soft_reset(2, 0);
+          1: random_held_soft_reset(2, 1);
+          4: random_held_soft_reset(1, 0);
+          2: begin
+            // It waits for the restart orbit to end, with the slot of the nibble read out in FILL
+            wait_commands();
+            wait_position(0, 1);
+            random_fast(OPC_SOFT_RESET);
+          end
+          3: begin
+            stop_run();
+            random_fast(OPC_SOFT_RESET);
+            crossings($urandom_range(1, 3) * env.dut_orbit_len);
+            start_run();
+          end
           default: random_fast(OPC_SOFT_RESET);
         endcase
       end
@@ -716,7 +758,6 @@
         stop_run();
         crossings($urandom_range(0, 3 * env.dut_orbit_len));
         if ($urandom_range(0, 2) == 0) random_fast(OPC_SOFT_RESET);
-        if ($urandom_range(0, 1) == 0) random_idle_refusals();
         start_run();
       end
       21: if ($urandom_range(0, 1) == 0) random_hold();
@@ -780,8 +821,12 @@
     end
     foreach (random_faults[k]) if (random_faults[k] != 0) $display("fault kind %0d injected %0d times", k, random_faults[k]);
 
+    idle_refusals();
+
     // Counters the model predicts
-    check_counter(RFC_WRITE_REFUSED, env.writes_refused, "CFG writes refused in a run");
+    check_counter(RFC_WRITE_REFUSED, env.writes_refused, "CFG writes refused in a run or out of range");
+    check_counter(RFC_RUN_REFUSED, env.runs_refused, "run enables refused");
+    check_counter(RFC_SELFTEST_REFUSED, env.selftests_refused, "self-test starts refused in a run");
     check_counter(RFC_READ_BUSY, reads_refused_sent, "reads refused for a busy line");
     check_counter(RFC_BAD_ADDR, env.bad_accesses, "accesses to unmapped or read-only addresses");
     read_reg(REG_RF_COUNTER + RFC_CMD_OPCODE, value);
