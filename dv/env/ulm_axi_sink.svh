@@ -15,6 +15,8 @@ class ulm_axi_sink;
   longint last_word_cycle;
   bit valid_now;  // valid in the cycle that just ended
   bit took_last;  // a CRC word was accepted in that cycle
+  bit steady;  // ready in every cycle since the record's first word
+  int unsigned gaps;  // cycles without a word inside a record while the sink stayed ready
 
   function bit next_ready();
     cycles++;
@@ -36,7 +38,12 @@ class ulm_axi_sink;
   function bit take(longint cycle, bit valid, bit ready, bit [31:0] data, bit last);
     valid_now = valid;
     took_last = valid && ready && last;
+    if (words.size() != 0) begin
+      if (!ready) steady = 0;
+      else if (!valid && steady) gaps++;
+    end
     if (!(valid && ready)) return 0;
+    if (words.size() == 0) steady = 1;
     words.push_back(data);
     words_taken++;
     last_word_cycle = cycle;

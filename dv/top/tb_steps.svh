@@ -122,7 +122,7 @@
     forever begin
       int unsigned owed = 0;
       foreach (env.scoreboard.expected[number]) if (!env.scoreboard.expected[number].optional) owed++;
-      if (owed == 0 && env.sink.words.size() == 0 && m_axis_tvalid !== 1'b1) break;
+      if (owed == 0 && env.sink.words.size() == 0 && m_axis_tvalid !== 1'b1 && env.maybe_record < 0) break;
       if (cycles - start > limit_cycles) break;
       @(posedge clk);
     end

@@ -630,11 +630,15 @@
   // SOFT RESET WITH BUSY SLOTS
   // The sink holds a record on the stream until `slots` slots are busy, and for `until_drop` until a
   // nibble is dropped as well. A soft reset then frees the waiting slot while the held record goes out
-  // whole.
-  task automatic random_held_soft_reset(int unsigned slots, bit until_drop);
+  // whole. With `race` the sink is released at full rate so that the held record ends within a few
+  // crossings of the orbit start where the soft reset acts, and the waiting record may or may not have
+  // entered SEND by then.
+  task automatic random_held_soft_reset(int unsigned slots, bit until_drop, bit race = 0);
     int unsigned limit = env.nibbles_finished + 4;
     int unsigned drops = env.nibbles_dropped;
     int unsigned acted = env.soft_resets_acted;
+    int unsigned stall = env.sink.stall_permille;
+    int unsigned long_stall = env.sink.long_stall_permille;
     longint deadline;
     env.sink.hold = 1;
     while (env.run && env.nibbles_finished < limit &&
@@ -645,12 +649,24 @@
       $display("crossing %0d: soft reset sent with %0d slots busy, a record held on the stream and %0d nibbles dropped",
                env.crossing, env.scoreboard.busy_slots(), env.nibbles_dropped - drops);
       random_fast(OPC_SOFT_RESET);
+      if (race && env.run && env.orbit_in_nibble == 0) begin
+        int remaining = ulm_model::record_length(env.dut_orbit_len) - env.sink.words.size();
+        int release_bunch = int'(env.dut_orbit_len) - 1 - remaining / TB_CYCLES_PER_XING + $urandom_range(0, 6) - 4;
+        if (release_bunch > int'(env.bunch)) wait_position(0, release_bunch);
+        $display("crossing %0d: sink released with %0d words of the held record left", env.crossing, remaining);
+        env.sink.stall_permille = 0;
+        env.sink.long_stall_permille = 0;
+        env.sink.stall_left = 0;
+        env.sink.hold = 0;
+      end
       deadline = env.crossing + 4 * env.dut_orbit_len;
       while (env.soft_resets_acted == acted && env.crossing < deadline) @(posedge clk);
       crossings($urandom_range(0, 2 * env.dut_orbit_len));
       if (slots >= 2) held_soft_resets++;
     end
     env.sink.hold = 0;
+    env.sink.stall_permille = stall;
+    env.sink.long_stall_permille = long_stall;
   endtask
 
   // The sink held until both slots are full and a nibble is dropped
@@ -722,10 +738,10 @@
 
   task automatic random_command();
     int unsigned pick = $urandom_range(0, 39);
-    int unsigned scenario = $urandom_range(0, 5);
+    int unsigned scenario = $urandom_range(0, 6);
     if (soft_reset_focus && $urandom_range(0, 1) == 0) begin
       pick = 19;
-      scenario = soft_reset_case % 6;
+      scenario = soft_reset_case % 7;
       soft_reset_case++;
     end
     case (pick)
@@ -739,6 +755,7 @@
           0: random_held_soft_reset(2, 0);
           1: random_held_soft_reset(2, 1);
           4: random_held_soft_reset(1, 0);
+          5: random_held_soft_reset(2, 0, 1);
           2: begin
             // It waits for the restart orbit to end, with the slot of the nibble read out in FILL
             wait_commands();
@@ -788,6 +805,10 @@
     end
     stop_run();
     drain();
+    if (env.sink.gaps != 0) begin
+      test_errors++;
+      $error("%0d cycles without a word inside a record while the sink stayed ready", env.sink.gaps);
+    end
     if (env.readout.active != null && !env.readout.active.readout_cut) begin
       test_errors++;
       $error("the readout of nibble %0d never ended", env.readout.active.number);
