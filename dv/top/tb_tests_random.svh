@@ -630,8 +630,9 @@
   // SOFT RESET WITH BUSY SLOTS
   // The sink holds a record on the stream until `slots` slots are busy, and for `until_drop` until a
   // nibble is dropped as well. A soft reset then frees the waiting slot while the held record goes out
-  // whole. With `race` the sink is released at full rate so that the held record ends within a few
-  // crossings of the orbit start where the soft reset acts, and the waiting record may or may not have
+  // whole. With `race` the soft reset waits until the waiting record is READY (a correction takes at
+  // most eight orbits), and the sink is released at full rate so that the held record ends within a few
+  // crossings of the orbit start where the soft reset acts. The waiting record may or may not have
   // entered SEND by then.
   task automatic random_held_soft_reset(int unsigned slots, bit until_drop, bit race = 0);
     int unsigned limit = env.nibbles_finished + 4;
@@ -648,11 +649,12 @@
     if (m_axis_tvalid === 1'b1 && env.scoreboard.busy_slots() >= slots) begin
       $display("crossing %0d: soft reset sent with %0d slots busy, a record held on the stream and %0d nibbles dropped",
                env.crossing, env.scoreboard.busy_slots(), env.nibbles_dropped - drops);
+      if (race) wait_position(10, 0);
       random_fast(OPC_SOFT_RESET);
-      if (race && env.run && env.orbit_in_nibble == 0) begin
+      if (race && env.run && env.orbit_in_nibble != 0) begin
         int remaining = ulm_model::record_length(env.dut_orbit_len) - env.sink.words.size();
         int release_bunch = int'(env.dut_orbit_len) - 1 - remaining / TB_CYCLES_PER_XING + $urandom_range(0, 6) - 4;
-        if (release_bunch > int'(env.bunch)) wait_position(0, release_bunch);
+        if (release_bunch > int'(env.bunch)) wait_position(env.orbit_in_nibble, release_bunch);
         $display("crossing %0d: sink released with %0d words of the held record left", env.crossing, remaining);
         env.sink.stall_permille = 0;
         env.sink.long_stall_permille = 0;
