@@ -29,7 +29,9 @@
   int unsigned command_flips;
   int unsigned reads_refused_sent;
   int unsigned soft_resets_sent;
+  int unsigned held_soft_resets;
   int unsigned holds_done;
+  bit soft_reset_focus;  // the command mix of the soft_reset_busy tests
   longint fault_nibble = -1;  // last nibble charged with a fault
   longint port_fault_crossing[TB_PORTS];
   longint hist_sbe_nibble = -1;
@@ -37,23 +39,13 @@
   int unsigned slot_sbe_done;
   int unsigned slot_dbe_done;  // nibble whose readout SBE count is not predicted
 
-  // REFUSAL AND EVENT COVERAGE
-  int unsigned seen_writes_refused;
-  int unsigned seen_runs_refused;
-  int unsigned seen_selftests_refused;
-
+  // BACKPRESSURE COVERAGE
   int unsigned seen_drops;
 
   always @(posedge clk) begin
     if (env_ready && env != null) begin
       if (env.nibbles_dropped > seen_drops && env.sink.hold) env.coverage.sample_backpressure(2);
       seen_drops = env.nibbles_dropped;
-      if (env.writes_refused != seen_writes_refused) env.coverage.sample_refusal(RFC_WRITE_REFUSED);
-      if (env.runs_refused != seen_runs_refused) env.coverage.sample_refusal(RFC_RUN_REFUSED);
-      if (env.selftests_refused != seen_selftests_refused) env.coverage.sample_refusal(RFC_SELFTEST_REFUSED);
-      seen_writes_refused = env.writes_refused;
-      seen_runs_refused = env.runs_refused;
-      seen_selftests_refused = env.selftests_refused;
     end
   end
 
@@ -615,7 +607,8 @@
 
   task automatic random_refused_write();
     bit [9:0] addr;
-    case ($urandom_range(0, 5))
+    case ($urandom_range(0, 6))
+      6: addr = REG_SELFTEST;
       0: addr = REG_GROUP_ENABLE;
       1: addr = REG_STRAY;
       2: addr = REG_GROUP_MASK + 10'($urandom_range(0, 15));
@@ -624,7 +617,7 @@
       default: addr = REG_COEF_FILL + 10'($urandom_range(0, TB_NUM_SLOTS / 32 - 1));
     endcase
     if (!env.run) return;
-    write_reg(addr, $urandom);
+    write_reg(addr, addr == REG_SELFTEST ? 32'h1 : $urandom);
   endtask
 
   task automatic random_fast(bit [7:0] code);
@@ -632,6 +625,50 @@
     env.commands.push(frame);
     wait_sent(frame, "fast command");
     if (code == OPC_SOFT_RESET) soft_resets_sent++;
+  endtask
+
+  // SOFT RESET WITH BUSY SLOTS
+  // The sink holds a record on the stream until `slots` slots are busy, and for `until_drop` until a
+  // nibble is dropped as well. A soft reset then frees the waiting slot while the held record goes out
+  // whole. With `race` the soft reset waits until the waiting record is READY (a correction takes at
+  // most eight orbits), and the sink is released at full rate so that the held record ends within a few
+  // crossings of the orbit start where the soft reset acts. The waiting record may or may not have
+  // entered SEND by then.
+  task automatic random_held_soft_reset(int unsigned slots, bit until_drop, bit race = 0);
+    int unsigned limit = env.nibbles_finished + 4;
+    int unsigned drops = env.nibbles_dropped;
+    int unsigned acted = env.soft_resets_acted;
+    int unsigned stall = env.sink.stall_permille;
+    int unsigned long_stall = env.sink.long_stall_permille;
+    longint deadline;
+    env.sink.hold = 1;
+    while (env.run && env.nibbles_finished < limit &&
+           !(m_axis_tvalid === 1'b1 && env.scoreboard.busy_slots() >= slots && (!until_drop || env.nibbles_dropped > drops))) begin
+      @(posedge clk);
+    end
+    if (m_axis_tvalid === 1'b1 && env.scoreboard.busy_slots() >= slots) begin
+      $display("crossing %0d: soft reset sent with %0d slots busy, a record held on the stream and %0d nibbles dropped",
+               env.crossing, env.scoreboard.busy_slots(), env.nibbles_dropped - drops);
+      if (race) wait_position(10, 0);
+      random_fast(OPC_SOFT_RESET);
+      if (race && env.run && env.orbit_in_nibble != 0) begin
+        int remaining = ulm_model::record_length(env.dut_orbit_len) - env.sink.words.size();
+        int release_bunch = int'(env.dut_orbit_len) - 1 - remaining / TB_CYCLES_PER_XING + $urandom_range(0, 6) - 4;
+        if (release_bunch > int'(env.bunch)) wait_position(env.orbit_in_nibble, release_bunch);
+        $display("crossing %0d: sink released with %0d words of the held record left", env.crossing, remaining);
+        env.sink.stall_permille = 0;
+        env.sink.long_stall_permille = 0;
+        env.sink.stall_left = 0;
+        env.sink.hold = 0;
+      end
+      deadline = env.crossing + 4 * env.dut_orbit_len;
+      while (env.soft_resets_acted == acted && env.crossing < deadline) @(posedge clk);
+      crossings($urandom_range(0, 2 * env.dut_orbit_len));
+      if (slots >= 2) held_soft_resets++;
+    end
+    env.sink.hold = 0;
+    env.sink.stall_permille = stall;
+    env.sink.long_stall_permille = long_stall;
   endtask
 
   // The sink held until both slots are full and a nibble is dropped
@@ -645,19 +682,101 @@
     holds_done++;
   endtask
 
+  // IDLE REFUSALS
+  // Made once the block is idle, so that only the reason under test refuses them: out-of-range values,
+  // accesses to unmapped or read-only addresses, a run enable with an orbit longer than the slots and
+  // one during a self-test.
+  localparam int SELFTEST_CROSSINGS = (1 << 18) / TB_CYCLES_PER_XING;
+
+  task automatic idle_refusals();
+    bit [31:0] value;
+    bit ok;
+    bit [9:0] unmapped[4] = '{10'h006, 10'h016, 10'h150, 10'h3FF};
+    longint limit = env.crossing + 64 * env.dut_orbit_len;
+    while (!env.idle() && env.crossing < limit) @(posedge clk);
+    crossings(4);
+    if (!env.idle()) begin
+      test_errors++;
+      $error("the block did not become idle for the refusal checks");
+      return;
+    end
+    write_reg(REG_NIBBLE_SIZE, $urandom_range(0, 1) ? $urandom_range(0, 7) : $urandom_range(13, 15));
+    write_reg(REG_AFTERGLOW_K, $urandom_range(TB_MAX_K + 1, 255));
+    check_reg(REG_NIBBLE_SIZE, cfg.nibble_size, "nibble size after an out-of-range write");
+    check_reg(REG_AFTERGLOW_K, cfg.afterglow_k, "afterglow depth after an out-of-range write");
+    write_reg(unmapped[$urandom_range(0, 3)], $urandom);
+    write_reg(REG_ID, $urandom);
+    peek_reg(unmapped[$urandom_range(0, 3)], value, ok);
+    if (!ok || value != 0) begin
+      test_errors++;
+      $error("read of an unmapped address: read-back %b, value %08h", ok, value);
+    end
+
+    // BCRs pause while the counter wraps at the slot count
+    env.commands.bcr_enable = 0;
+    write_reg(REG_ORBIT_LEN, $urandom_range(TB_NUM_SLOTS + 1, 8191));
+    write_reg(REG_CONTROL, 32'h1);
+    check_reg(REG_CONTROL, 32'h0, "run enable with an orbit longer than the slots");
+    write_reg(REG_ORBIT_LEN, cfg.orbit_len);
+    env.commands.bcr_enable = 1;
+    crossings(3 * cfg.orbit_len);
+
+    // The self-test leaves every RAM at zero, the coefficient store included, so it comes last
+    env.push_write(REG_SELFTEST, 32'h1);
+    write_reg(REG_CONTROL, 32'h1);
+    limit = env.crossing + SELFTEST_CROSSINGS;
+    do read_reg(REG_STATUS, value); while (value[ST_SELFTEST_BUSY] && env.crossing < limit);
+    if (value[ST_SELFTEST_BUSY] || !value[ST_SELFTEST_DONE]) begin
+      test_errors++;
+      $error("self-test still running after %0d crossings, STATUS %08h", SELFTEST_CROSSINGS, value);
+    end
+    env.selftest_finished();
+    check_reg(REG_SELFTEST_RESULT, 32'h0, "self-test result");
+    check_reg(REG_CONTROL, 32'h0, "run enable during the self-test");
+  endtask
+
+  // The soft_reset_busy tests take the soft reset cases in turn
+  int unsigned soft_reset_case;
+
   task automatic random_command();
-    int unsigned last_orbit = (1 << env.dut_nibble_size) - 1;
-    bit quiet = env.orbit_in_nibble >= 1 && env.orbit_in_nibble + 2 < last_orbit;
-    case ($urandom_range(0, 39))
+    int unsigned pick = $urandom_range(0, 39);
+    int unsigned scenario = $urandom_range(0, 6);
+    if (soft_reset_focus && $urandom_range(0, 1) == 0) begin
+      pick = 19;
+      scenario = soft_reset_case % 7;
+      soft_reset_case++;
+    end
+    case (pick)
       0, 1, 2, 3, 4, 5, 6, 7: random_read();
       8, 9, 10: random_back_to_back_reads();
       11, 12, 13, 14, 15: random_refused_write();
       16, 17: random_fast(OPC_ECR);
       18: random_fast(OPC_NIBBLE_START);
-      19: if (quiet && env.scoreboard.busy_slots() == 0 && env.sink.words.size() == 0) random_fast(OPC_SOFT_RESET);
+      19: begin
+        case (scenario)
+          0: random_held_soft_reset(2, 0);
+          1: random_held_soft_reset(2, 1);
+          4: random_held_soft_reset(1, 0);
+          5: random_held_soft_reset(2, 0, 1);
+          2: begin
+            // It waits for the restart orbit to end, with the slot of the nibble read out in FILL
+            wait_commands();
+            wait_position(0, 1);
+            random_fast(OPC_SOFT_RESET);
+          end
+          3: begin
+            stop_run();
+            random_fast(OPC_SOFT_RESET);
+            crossings($urandom_range(1, 3) * env.dut_orbit_len);
+            start_run();
+          end
+          default: random_fast(OPC_SOFT_RESET);
+        endcase
+      end
       20: begin
         stop_run();
         crossings($urandom_range(0, 3 * env.dut_orbit_len));
+        if ($urandom_range(0, 2) == 0) random_fast(OPC_SOFT_RESET);
         start_run();
       end
       21: if ($urandom_range(0, 1) == 0) random_hold();
@@ -688,6 +807,14 @@
     end
     stop_run();
     drain();
+    if (env.sink.gaps != 0) begin
+      test_errors++;
+      $error("%0d cycles without a word inside a record while the sink stayed ready", env.sink.gaps);
+    end
+    if (env.readout.active != null && !env.readout.active.readout_cut) begin
+      test_errors++;
+      $error("the readout of nibble %0d never ended", env.readout.active.number);
+    end
 
     // Every nibble opened ended in a record, a drop or an abandon
     opened = env.nibble_number + 1;
@@ -696,12 +823,20 @@
       else finished++;
     end
     foreach (env.scoreboard.expected[number]) if (env.scoreboard.expected[number].optional) lost++;
-    $display("nibbles opened %0d: finished %0d (records %0d, dropped %0d), abandoned %0d; records matched %0d, lost to a soft reset %0d",
-             opened, finished, env.records_expected, env.nibbles_dropped, abandoned, env.scoreboard.matched, lost);
-    if (finished != env.records_expected + env.nibbles_dropped || env.scoreboard.matched + lost != env.records_expected
-        || env.scoreboard.received != env.scoreboard.matched || (lost != 0 && soft_resets_sent == 0)) begin
+    $display("nibbles opened %0d: finished %0d (records %0d, dropped %0d), abandoned %0d; records matched %0d, freed by a soft reset %0d, left undecided %0d",
+             opened, finished, env.records_expected, env.nibbles_dropped, abandoned, env.scoreboard.matched,
+             env.records_freed, lost);
+    $display("soft resets sent %0d, acted %0d, with both slots busy and a record held on the stream %0d",
+             soft_resets_sent, env.soft_resets_acted, held_soft_resets);
+    if (finished != env.records_expected + env.nibbles_dropped ||
+        env.scoreboard.matched + env.records_freed != env.records_expected ||
+        env.scoreboard.received != env.scoreboard.matched || lost != 0) begin
       test_errors++;
       $error("nibbles not accounted for");
+    end
+    if (soft_reset_focus && held_soft_resets == 0) begin
+      test_errors++;
+      $error("no soft reset was sent with both slots busy");
     end
     if (holds_done != 0 && env.nibbles_dropped < holds_done) begin
       test_errors++;
@@ -709,10 +844,14 @@
     end
     foreach (random_faults[k]) if (random_faults[k] != 0) $display("fault kind %0d injected %0d times", k, random_faults[k]);
 
+    idle_refusals();
+
     // Counters the model predicts
-    check_counter(RFC_WRITE_REFUSED, env.writes_refused, "CFG writes refused in a run");
+    check_counter(RFC_WRITE_REFUSED, env.writes_refused, "CFG writes refused in a run or out of range");
+    check_counter(RFC_RUN_REFUSED, env.runs_refused, "run enables refused");
+    check_counter(RFC_SELFTEST_REFUSED, env.selftests_refused, "self-test starts refused in a run");
     check_counter(RFC_READ_BUSY, reads_refused_sent, "reads refused for a busy line");
-    check_counter(RFC_BAD_ADDR, 0, "no access to an unmapped address");
+    check_counter(RFC_BAD_ADDR, env.bad_accesses, "accesses to unmapped or read-only addresses");
     read_reg(REG_RF_COUNTER + RFC_CMD_OPCODE, value);
     begin
       bit [31:0] parity;
@@ -819,11 +958,35 @@
     sample_event_counters();
   endtask
 
+  // ONE UPSET, ONE EVENT
+  // One flipped bit of the state of the slot in correction. The formatter faults, and the afterglow
+  // unit, whose slot reads then stop returning, must not count a second EV_ILLEGAL for the same upset.
+  task automatic slot_illegal_state_counted_once();
+    ulm_nibble struck;
+    int unsigned slot;
+    short_orbit(80);
+    fault_run_start();
+    struck = env.last_finished;
+    wait_job_start(slot);
+    clocks(CORRECTION_DELAY);
+    flip_register(FLIP_SLOT_STATE, slot, 0);
+    pause_processing_checkers();
+    report_drop(struck, 0);
+    fault_run_end(2);
+    check_event(EV_ILLEGAL, 1, "one slot state upset, EV_ILLEGAL");
+    check_event(EV_TIMEOUT, 0, "one slot state upset, EV_TIMEOUT");
+  endtask
+
   // Names random_short_<seed> and random_long_<anything> select the two weightings
   task automatic random_test(string name, output bit known);
     known = 1;
     if (name.len() >= 12 && name.substr(0, 11) == "random_short") random_regression(0);
+    else if (name.len() >= 15 && name.substr(0, 14) == "soft_reset_busy") begin
+      soft_reset_focus = 1;
+      random_regression(0);
+    end
     else if (name.len() >= 11 && name.substr(0, 10) == "random_long") random_regression(1);
+    else if (name == "slot_illegal_state_counted_once") slot_illegal_state_counted_once();
     else if (name == "fault_sweep_ports") begin
       fault_sweep('{FK_PORT_PARITY, FK_PORT_TAG}, '{FP_FIRST_CROSSING, FP_RESTART_ORBIT, FP_MIDDLE, FP_LAST_ORBIT,
                                                    FP_LAST_CROSSING}, -1);
