@@ -188,7 +188,7 @@
     return list;
   endfunction
 
-  task automatic run_exposure_test(string name, output bit found);
+  task automatic run_mu_exposure_test(string name, output bit found);
     found = 1;
     case (name)
       "mu_upset_readout_input": mu_exposure(MU_STRIKE_READ_DATA, 0, 6, EV_PARITY, "int_poison");
