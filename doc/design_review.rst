@@ -321,9 +321,8 @@ otherwise.
        faults because its slot reads no longer return. The records are right, so only the count is
        off.
      - minor
-     - Open: either mask a starved unit's fault while a recovery is pending, or state that one upset
-       can count once per unit.
-     - ``slot_illegal_state`` (checks at least one)
+     - Fixed: a fault that rises while a recovery is pending is neither counted nor mapped.
+     - ``slot_illegal_state_counted_once``
    * - R3-ups-1
      - Upset campaign before the hardening: one flipped bit of the sender's FIFO count stops the record
        stream, and no record leaves for 1.47 million cycles.

@@ -745,7 +745,9 @@ until the error manager's ``reinit`` pulse and drops ``fault`` in the cycle afte
 
 - The error manager counts one ``EV_TIMEOUT`` or ``EV_ILLEGAL`` for each rising ``fault`` and sets the
   ``timeout`` bit of the map of that tag. It then holds a recovery-pending flag, triplicated with
-  refresh.
+  refresh. A ``fault`` that rises while the flag is set is neither counted nor mapped. Such a fault
+  is usually a unit starved by the first one (the afterglow unit waiting on a faulted slot), and the
+  reinit clears it with the others, so one upset counts one event.
 - With recovery pending, ``reinit`` pulses once, to the mu unit, the afterglow unit and the formatter, in
   the cycle after the first crossing of a restart orbit (the crossing whose context has ``restart`` set
   after one without it). That crossing opens the readout of the new nibble, and the readout's first word

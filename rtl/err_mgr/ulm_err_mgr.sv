@@ -98,7 +98,9 @@ module ulm_err_mgr (
   assign recovery_pending = pending;
 
   // EVENT STAGE
-  // Each fault counts once, when it rises.
+  // Each fault counts once, when it rises. A fault that rises while a recovery is already pending is
+  // not counted, because it is most often a unit starved by the first fault, and the reinit clears it
+  // with the others.
   logic       [NUM_SOURCES-1:0] source_valid;
   ulm_event_t [NUM_SOURCES-1:0] source_ev;
   logic       [NUM_SOURCES-1:0] ev_valid;
@@ -139,7 +141,7 @@ module ulm_err_mgr (
 
   assign source_valid = {
     map_req_q && map_bad,
-    rcv_fault & ~rcv_seen,
+    rcv_fault & ~rcv_seen & {NUM_RCV{!pending}},
     err_fmt.valid,
     err_ag.valid,
     err_mu.valid,

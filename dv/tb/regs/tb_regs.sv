@@ -141,9 +141,13 @@ module tb_regs;
 
   // RECOVERY DRIVERS
   int reinit_pulses = 0;
+  bit model_pending = 0;  // a counted fault waits for its reinit
 
   always @(posedge clk) begin
-    if (rst_n && rcv_mu.reinit) reinit_pulses++;
+    if (rst_n && rcv_mu.reinit) begin
+      reinit_pulses++;
+      model_pending = 0;
+    end
     if (rst_n && ((rcv_mu.reinit !== rcv_ag.reinit) || (rcv_mu.reinit !== rcv_fmt.reinit))) begin
       errors++;
       $error("reinit differs between the units");
@@ -171,8 +175,12 @@ module tb_regs;
       rcv_fmt.tag = tag;
       e.a = 32'(UNIT_FMT);
     end
-    model_count[e.code]++;
-    model_apply(e);
+    // a fault that rises while a recovery is pending is neither counted nor mapped
+    if (!model_pending) begin
+      model_count[e.code]++;
+      model_apply(e);
+      model_pending = 1;
+    end
   endtask
 
   // One crossing of the given context; every unit drops its fault in the cycle after reinit.
