@@ -154,6 +154,14 @@ down their pipelines. Each stage decodes its slot from the voted phase and takes
 active stage, which holds still from phase 10 of one crossing to phase 10 of the next. The checks
 add no pipeline stage, so the bank still reads, reads, writes and writes in phases 2b to 2b + 4.
 
+At 4096 slots a bank is tiled from 32 macro rows, so its enable, write enable and address each drive
+32 macro pins. The bank therefore decodes its RAM command one cycle ahead, from the next phase and the
+value the active stage takes at the end of the cycle, and holds it in its own ``ulm_tmr_reg``. The
+macros are driven from that voter with the whole cycle for the fan-out. The next phase is simply the
+following one up to phase 10. After phase 10 the sequencer may hold phase 11 or go straight to 0, so
+bank 0 arms its read of port 0 in phases 10 and 11 and issues it only when the phase is 0. The bound
+checker compares the registered command with the schedule decoded from the phase in every cycle.
+
 Error attribution
 ~~~~~~~~~~~~~~~~~
 

@@ -1256,7 +1256,11 @@ checks from the delay line to the histogram write.
      - the check bits are formed before the register, so the next read finds one flipped bit as a
        single-bit error
      - corrected, ``EV_HIST_SBE``
-   * - Bank schedule: port, bunch and stage of each read, decode, add and write
+   * - Bank RAM command (enable, write enable, address and the armed read of phase 0), decoded one
+       cycle ahead from the voted phase and the next value of the active stage
+     - three copies, voted and rewritten every cycle
+     - corrected, no event
+   * - Bank schedule: port, bunch and stage of each decode, add and write-back
      - no register of its own. The bank takes them from the voted phase and the active stage.
      - none needed
 

@@ -35,10 +35,11 @@ bind ulm_hist_bank ulm_hist_bank_checker #(
     .phase       (phase),
     .xing_valid  (xing_valid),
     .xing_discard(xing_discard),
-    .read_slot   (read_slot),
+    .xing_bunch  (xing_bunch),
     .write_slot  (write_slot),
     .ram_ce      (ram_ce),
-    .ram_we      (write_slot),
+    .ram_we      (ram_we),
+    .ram_addr    (ram_addr),
     .word_readout(word_readout),
     .word_event  (word_event)
 );

@@ -95,18 +95,23 @@ module ulm_sram_sp #(
     assign macro_addr = MACRO_AW'(ram_addr);
     assign wide_wdata = (COLS * MACRO_WIDTH)'(ram_wdata);
 
-
+    // The write enable is gated per row like the enable, so every macro pin hangs on a gate of
+    // its own and the shared write enable, which also feeds the read tracking, stays lightly loaded.
     for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic row_hit;
       logic row_ce;
+      logic row_we;
 
-      assign row_ce = ram_ce && (row_sel == ROW_W'(r));
+      assign row_hit = (row_sel == ROW_W'(r));
+      assign row_ce  = ram_ce && row_hit;
+      assign row_we  = ram_we && row_hit;
 
       for (genvar c = 0; c < COLS; c++) begin : g_col
         if (KIND == 0) begin : g_k0
           fakeram7_256x32 u_macro (
               .clk    (clk),
               .ce_in  (row_ce),
-              .we_in  (ram_we),
+              .we_in  (row_we),
               .addr_in(macro_addr),
               .wd_in  (wide_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
@@ -115,7 +120,7 @@ module ulm_sram_sp #(
           fakeram7_2048x39 u_macro (
               .clk    (clk),
               .ce_in  (row_ce),
-              .we_in  (ram_we),
+              .we_in  (row_we),
               .addr_in(macro_addr),
               .wd_in  (wide_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
@@ -124,7 +129,7 @@ module ulm_sram_sp #(
           fakeram_256x128 u_macro (
               .clk    (clk),
               .ce_in  (row_ce),
-              .we_in  (ram_we),
+              .we_in  (row_we),
               .addr_in(macro_addr),
               .wd_in  (wide_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
@@ -133,7 +138,7 @@ module ulm_sram_sp #(
           fakeram7_64x256 u_macro (
               .clk    (clk),
               .ce_in  (row_ce),
-              .we_in  (ram_we),
+              .we_in  (row_we),
               .addr_in(macro_addr),
               .wd_in  (wide_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])

@@ -17,6 +17,7 @@ module ulm_hist_acc (
   localparam int START_PHASE = 1;  // one phase ahead of the first readout word
   localparam int DONE_PHASE = BANK_PHASE_STEP * (NUM_BANKS - 1) + 4;  // after the last word
   localparam int PORT_W = $clog2(NUM_PORTS);
+  localparam int SLOT_AW = $clog2(NUM_SLOTS);
 
   typedef logic [NUM_PORTS-1:0][GROUPS_PER_PORT-1:0] port_zero_t;
   typedef logic [NUM_PORTS-1:0][GROUPS_PER_PORT-1:0][HITCNT_W-1:0] port_hits_t;
@@ -184,6 +185,9 @@ module ulm_hist_acc (
         .xing_discard   (act.discard),
         .xing_tag       (act.tag),
         .xing_bunch     (act.bunch),
+        .next_valid     (act_next.valid),
+        .next_discard   (act_next.discard),
+        .next_slot      (act_next.bunch[SLOT_AW-1:0]),
         .zero           (act_counts.zero[PORTS_PER_BANK*b+:PORTS_PER_BANK]),
         .hits           (act_counts.hits[PORTS_PER_BANK*b+:PORTS_PER_BANK]),
         .check          (act_counts.check[PORTS_PER_BANK*b+:PORTS_PER_BANK]),

@@ -13,6 +13,9 @@ module ulm_hist_bank
     input logic xing_discard,
     input logic [NTAG_W-1:0] xing_tag,
     input logic [BUNCH_W-1:0] xing_bunch,
+    input logic next_valid,  // held crossing of the next cycle
+    input logic next_discard,
+    input logic [$clog2(NUM_SLOTS)-1:0] next_slot,
     input logic [PORTS_PER_BANK-1:0][GROUPS_PER_PORT-1:0] zero,
     input logic [PORTS_PER_BANK-1:0][GROUPS_PER_PORT-1:0][HITCNT_W-1:0] hits,
     input logic [PORTS_PER_BANK-1:0][GROUPS_PER_PORT-1:0] check,
@@ -41,25 +44,65 @@ module ulm_hist_bank
   // Every stage takes its port from the phase and its bunch and flags from the held crossing,
   // which stays in place from phase 10 of the previous crossing to phase 10 of this one. No
   // copy of them is carried down the pipeline.
-  logic read_slot;
   logic decode_slot;
   logic add_slot;
   logic write_slot;
-  logic read_port;
   logic add_port;
-  logic write_port;
 
-  assign read_slot = xing_valid && ((phase == PHASE_W'(READ_PHASE)) ||
-      (phase == PHASE_W'(READ_PHASE + 1)));
   assign decode_slot = xing_valid && ((phase == PHASE_W'(READ_PHASE + 1)) ||
       (phase == PHASE_W'(READ_PHASE + 2)));
   assign add_slot = xing_valid && ((phase == PHASE_W'(READ_PHASE + 2)) ||
       (phase == PHASE_W'(READ_PHASE + 3)));
   assign write_slot = xing_valid && ((phase == PHASE_W'(READ_PHASE + 3)) ||
       (phase == PHASE_W'(READ_PHASE + 4)));
-  assign read_port = (phase == PHASE_W'(READ_PHASE + 1));
   assign add_port = (phase == PHASE_W'(READ_PHASE + 3));
-  assign write_port = (phase == PHASE_W'(READ_PHASE + 4));
+
+  // RAM COMMAND
+  // The command is decoded one cycle ahead, from the next phase and the crossing the active stage
+  // will hold, and kept in three copies, so the address, write enable and row enables of every
+  // macro row come from a voter. Up to phase 10 the next phase is the following one. After phase
+  // 10 the sequencer may hold phase 11 or go to 0, so the read of port 0 in phase 0 is armed in
+  // phases 10 and 11 and issued only when the phase is 0.
+  typedef struct packed {
+    logic              read;
+    logic              write;
+    logic              first;  // read port 0 if the phase is 0
+    logic [ADDR_W-1:0] addr;
+  } command_t;
+
+  logic [PHASE_W-1:0] phase_next;
+  logic               next_port;
+  command_t           command_next;
+  command_t           command;
+  // A disagreeing copy is outvoted, and the next command rewrites all three.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               command_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign phase_next = phase + PHASE_W'(1);
+  assign next_port = (phase_next == PHASE_W'(READ_PHASE + 1)) ||
+      (phase_next == PHASE_W'(READ_PHASE + 4));
+
+  always_comb begin
+    command_next.read = next_valid && !next_discard &&
+        ((phase_next == PHASE_W'(READ_PHASE)) || (phase_next == PHASE_W'(READ_PHASE + 1)));
+    command_next.write = next_valid &&
+        ((phase_next == PHASE_W'(READ_PHASE + 3)) || (phase_next == PHASE_W'(READ_PHASE + 4)));
+    command_next.first = (READ_PHASE == 0) && next_valid && !next_discard &&
+        ((phase == PHASE_W'(FREE_PHASE - 1)) || (phase == PHASE_W'(FREE_PHASE)));
+    command_next.addr = {next_slot, next_port};
+  end
+
+  ulm_tmr_reg #(
+      .WIDTH($bits(command_t))
+  ) u_command (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (command_next),
+      .q       (command),
+      .mismatch(command_mismatch)
+  );
 
   // DECODE
   logic       [HWORD_W-1:0] read_word;
@@ -209,10 +252,12 @@ module ulm_hist_bank
 
   // BANK RAM
   logic              ram_ce;
+  logic              ram_we;
   logic [ADDR_W-1:0] ram_addr;
 
-  assign ram_ce   = (read_slot && !xing_discard) || write_slot;
-  assign ram_addr = {xing_bunch[SLOT_AW-1:0], write_slot ? write_port : read_port};
+  assign ram_ce = command.read || command.write || (command.first && (phase == '0));
+  assign ram_we = command.write;
+  assign ram_addr = command.addr;
 
   ulm_sram_sp #(
       .WORDS(BANK_WORDS),
@@ -221,7 +266,7 @@ module ulm_hist_bank
       .clk      (clk),
       .rst_n    (rst_n),
       .ce       (ram_ce),
-      .we       (write_slot),
+      .we       (ram_we),
       .addr     (ram_addr),
       .wdata    ({s3_check, s3_data}),
       .rdata    (read_word),
