@@ -58,11 +58,9 @@ module ulm_hist_bank
   assign add_port = (phase == PHASE_W'(READ_PHASE + 3));
 
   // RAM COMMAND
-  // The command is decoded one cycle ahead, from the next phase and the crossing the active stage
-  // will hold, and kept in three copies, so the address, write enable and row enables of every
-  // macro row come from a voter. Up to phase 10 the next phase is the following one. After phase
-  // 10 the sequencer may hold phase 11 or go to 0, so the read of port 0 in phase 0 is armed in
-  // phases 10 and 11 and issued only when the phase is 0.
+  // The command is decoded a cycle ahead and kept in three copies, so the macro rows are driven
+  // from a voter. Phases 1 to 10 always follow the phase before them, but phase 0 may follow 10
+  // or 11, so the read of phase 0 is armed in both and issued only when the phase is 0.
   typedef struct packed {
     logic              read;
     logic              write;
@@ -70,13 +68,13 @@ module ulm_hist_bank
     logic [ADDR_W-1:0] addr;
   } command_t;
 
-  logic [PHASE_W-1:0] phase_next;
-  logic               next_port;
-  command_t           command_next;
-  command_t           command;
+  logic     [PHASE_W-1:0] phase_next;
+  logic                   next_port;
+  command_t               command_next;
+  command_t               command;
   // A disagreeing copy is outvoted, and the next command rewrites all three.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic               command_mismatch;
+  logic                   command_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign phase_next = phase + PHASE_W'(1);
@@ -255,8 +253,8 @@ module ulm_hist_bank
   logic              ram_we;
   logic [ADDR_W-1:0] ram_addr;
 
-  assign ram_ce = command.read || command.write || (command.first && (phase == '0));
-  assign ram_we = command.write;
+  assign ram_ce   = command.read || command.write || (command.first && (phase == '0));
+  assign ram_we   = command.write;
   assign ram_addr = command.addr;
 
   ulm_sram_sp #(

@@ -13,7 +13,7 @@ module ulm_hist_bank_checker
     input logic               write_slot,
     input logic               ram_ce,
     input logic               ram_we,
-    input logic [ADDR_W-1:0]  ram_addr,
+    input logic [ ADDR_W-1:0] ram_addr,
     input logic               word_readout,
     input logic               word_event
 );
