@@ -71,7 +71,9 @@ Memories
 
 Every RAM sits behind ``ulm_sram_sp``, which adds the self-test port. An array of up to 4096 bits is
 built from flip-flops. A larger one is tiled from ASAP7 fakeram macros, chosen by word width and
-stacked in rows by depth. Data sit in the low bits of a RAM word and the SECDED check bits above them.
+stacked in rows by depth. Each row of macros gets its own enable and write enable, gated by the row
+bits of the address, so no macro pin loads the shared enables. Data sit in the low bits of a RAM word
+and the SECDED check bits above them.
 
 .. list-table::
    :header-rows: 1
@@ -159,7 +161,8 @@ At 4096 slots a bank is tiled from 32 macro rows, so its enable, write enable an
 value the active stage takes at the end of the cycle, and holds it in its own ``ulm_tmr_reg``. The
 macros are driven from that voter with the whole cycle for the fan-out. The next phase is simply the
 following one up to phase 10. After phase 10 the sequencer may hold phase 11 or go straight to 0, so
-bank 0 arms its read of port 0 in phases 10 and 11 and issues it only when the phase is 0. The bound
+bank 0 arms its read of port 0 in phases 10 and 11 and issues it only when the phase is 0. That one
+enable still passes the phase compare, which adds a few gates ahead of the row enables. The bound
 checker compares the registered command with the schedule decoded from the phase in every cycle.
 
 Error attribution
