@@ -4,18 +4,18 @@ module ulm_hist_bank_checker
 #(
     parameter int READ_PHASE = 0
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic [PHASE_W-1:0] phase,
-    input logic               xing_valid,
-    input logic               xing_discard,
-    input logic [BUNCH_W-1:0] xing_bunch,
-    input logic               write_slot,
-    input logic               ram_ce,
-    input logic               ram_we,
-    input logic [ ADDR_W-1:0] ram_addr,
-    input logic               word_readout,
-    input logic               word_event
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic [        PHASE_W-1:0] phase,
+    input logic                       xing_valid,
+    input logic                       xing_discard,
+    input logic [        BUNCH_W-1:0] xing_bunch,
+    input logic                       write_slot,
+    input logic                       ram_ce,
+    input logic                       ram_we,
+    input logic [$clog2(NUM_SLOTS):0] ram_addr,      // bunch slot and port
+    input logic                       word_readout,
+    input logic                       word_event
 );
 
   localparam int WRITE_DELAY = 3;  // read phase to write phase
