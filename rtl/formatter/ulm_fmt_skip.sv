@@ -18,7 +18,8 @@ module ulm_fmt_skip #(
   import ulm_pkg::*;
 
   localparam int SKIP_W = 32;
-  localparam int SUM_W = SKIP_W + 1;
+  localparam int ADD_W = SKIP_W + 1;
+  localparam int SUM_W = SKIP_W + 2;
   localparam int NUM_LOSSES = NUM_REC_SLOTS + 2;  // failed claim, drops, cut
 
   // LOST NIBBLES
@@ -78,12 +79,13 @@ module ulm_fmt_skip #(
     end
   end
 
-  // The chosen loss is registered before the add, to keep the vote and the select off the adder.
+  // The chosen loss is registered with its lost nibble already added, to keep the vote, the select and
+  // the carry-in off the adder.
   logic              serving;
   logic [SKIP_W-1:0] operand;
   logic              operand_err;
   logic              serving_q;
-  logic [SKIP_W-1:0] operand_q;
+  logic [ ADD_W-1:0] addend_q;
   logic              operand_err_q;
 
   always_comb begin
@@ -101,11 +103,11 @@ module ulm_fmt_skip #(
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       serving_q     <= 1'b0;
-      operand_q     <= '0;
+      addend_q      <= '0;
       operand_err_q <= 1'b0;
     end else begin
       serving_q     <= serving;
-      operand_q     <= operand;
+      addend_q      <= serving ? ADD_W'(operand) + ADD_W'(1) : '0;
       operand_err_q <= operand_err;
     end
   end
@@ -115,6 +117,7 @@ module ulm_fmt_skip #(
   // the error of the operand, so no parity tree follows the adder. An error survives every update.
   logic [ SUM_W-1:0] sum;
   logic [SKIP_W-1:0] count_next;
+  logic [SKIP_W-1:0] claim_next;
   logic              par_q;
   logic              changed_q;
   logic              err_q;
@@ -123,9 +126,11 @@ module ulm_fmt_skip #(
   assign parity  = changed_q ? ((^count) ^ err_q) : par_q;
   assign err_now = changed_q ? err_q : (par_q ^ (^count));
 
+  // A claim starts the count again from the loss alone, so it only selects between two results.
   always_comb begin
-    sum = (claim ? SUM_W'(0) : SUM_W'(count)) + SUM_W'(operand_q) + SUM_W'(serving_q);
-    count_next = sum[SKIP_W] ? '1 : sum[SKIP_W-1:0];
+    sum        = SUM_W'(count) + SUM_W'(addend_q);
+    claim_next = addend_q[SKIP_W] ? '1 : addend_q[SKIP_W-1:0];
+    count_next = claim ? claim_next : ((sum[SUM_W-1:SKIP_W] != '0) ? '1 : sum[SKIP_W-1:0]);
   end
 
   always_ff @(posedge clk) begin
