@@ -1105,7 +1105,8 @@ event is in the nibble's map before its record is sent.
      - Filling-mask word held for the pass, 32 + 1 bits.
      - Every cycle while held.
    * - 4
-     - Pedestal sum and count. The quotients of the two pedestal dividers, which must agree.
+     - Pedestal sum and count, kept twice, which must agree. The quotients of the two pedestal
+       dividers, which must agree.
      - Every cycle, and at the end of the division.
    * - 5
      - Step flags of the multiply-accumulate pipeline. The accumulate flags, of which each of the four

@@ -132,7 +132,10 @@ module ulm_afterglow
   logic [COUNT_W-1:0] pedestal_count_q;
   logic signed [SUM_W-1:0] pedestal_sum_next;
   logic [COUNT_W-1:0] pedestal_count_next;
-  logic pedestal_parity_q;
+  logic signed [SUM_W-1:0] pedestal_sum_copy;
+  logic [COUNT_W-1:0] pedestal_count_copy;
+  logic signed [SUM_W-1:0] pedestal_sum_copy_next;
+  logic [COUNT_W-1:0] pedestal_count_copy_next;
   logic divider_start;
   logic divider_done;
   logic [MUC_W-1:0] divider_quotient;
@@ -476,8 +479,30 @@ module ulm_afterglow
     end
     pedestal_sum_q <= pedestal_sum_next;
     pedestal_count_q <= pedestal_count_next;
-    pedestal_parity_q <= ^{pedestal_sum_next, pedestal_count_next};
   end
+
+  // The sum and count are kept twice and compared, because a parity bit formed behind the adder
+  // did not fit in the cycle. The copy adds the same values on its own state.
+  always_comb begin
+    pedestal_sum_copy_next   = pedestal_sum_copy;
+    pedestal_count_copy_next = pedestal_count_copy;
+    if (state_q == AG_IDLE) begin
+      pedestal_sum_copy_next   = '0;
+      pedestal_count_copy_next = '0;
+    end else if (pedestal_add_q) begin
+      pedestal_sum_copy_next   = pedestal_sum_copy + SUM_W'($signed(pedestal_value_q));
+      pedestal_count_copy_next = pedestal_count_copy + 1'b1;
+    end
+  end
+
+  ulm_tmr_copy #(
+      .WIDTH(SUM_W + COUNT_W)
+  ) u_pedestal_copy (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    ({pedestal_sum_copy_next, pedestal_count_copy_next}),
+      .q    ({pedestal_sum_copy, pedestal_count_copy})
+  );
 
   // Two dividers work on the same sum. A quotient that differs means that one
   // of them was upset, and the pedestal is then untrusted.
@@ -529,7 +554,7 @@ module ulm_afterglow
       pedestal_error_q <= 1'b0;
     end else begin
       pedestal_error_q <= state_q inside {AG_RUN, AG_DRAIN, AG_DIVIDE} &&
-                          (^{pedestal_parity_q, pedestal_sum_q, pedestal_count_q});
+                          ({pedestal_sum_q, pedestal_count_q} != {pedestal_sum_copy, pedestal_count_copy});
     end
   end
 
