@@ -230,46 +230,59 @@ module ulm_mu_integ
   assign hit_new  = hit_error & ~hit_failed;
   assign lane_new = lane_error & ~lane_failed;
 
+  // Each kind finds its lowest group on its own, and the kinds are then taken in order. The bunch
+  // only goes with a gain failure, so it follows the gain search alone and stays off the integral
+  // and lane checks.
+  logic               gain_found;
+  logic               mu_found;
+  logic               hit_found;
+  logic               lane_found;
+  logic [GROUP_W-1:0] gain_group;
+  logic [GROUP_W-1:0] mu_group;
+  logic [GROUP_W-1:0] hit_group;
+  logic [GROUP_W-1:0] lane_group;
+
   always_comb begin
-    found = 1'b0;
+    gain_group = '0;
+    mu_group   = '0;
+    hit_group  = '0;
+    lane_group = '0;
+    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
+      if (gain_new[g]) gain_group = GROUP_W'(g);
+      if (mu_new[g]) mu_group = GROUP_W'(g);
+      if (hit_new[g]) hit_group = GROUP_W'(g);
+      if (lane_new[g]) lane_group = GROUP_W'(g);
+    end
+    gain_found = gain_new != '0;
+    mu_found   = mu_new != '0;
+    hit_found  = hit_new != '0;
+    lane_found = lane_new != '0;
+  end
+
+  always_comb begin
+    found       = gain_found || mu_found || hit_found || lane_found;
     found_field = PARITY_GAIN;
-    found_group = '0;
-    found_bunch = '0;
-    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
-      if (lane_new[g]) begin
-        found = 1'b1;
-        found_field = PARITY_LANE;
-        found_group = GROUP_W'(g);
-      end
-    end
-    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
-      if (hit_new[g]) begin
-        found = 1'b1;
-        found_field = PARITY_HIT_INTEGRAL;
-        found_group = GROUP_W'(g);
-      end
-    end
-    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
-      if (mu_new[g]) begin
-        found = 1'b1;
+    found_group = gain_group;
+    if (!gain_found) begin
+      if (mu_found) begin
         found_field = PARITY_MU_INTEGRAL;
-        found_group = GROUP_W'(g);
+        found_group = mu_group;
+      end else if (hit_found) begin
+        found_field = PARITY_HIT_INTEGRAL;
+        found_group = hit_group;
+      end else if (lane_found) begin
+        found_field = PARITY_LANE;
+        found_group = lane_group;
       end
     end
-    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
-      if (gain_new[g]) begin
-        found = 1'b1;
-        found_field = PARITY_GAIN;
-        found_group = GROUP_W'(g);
-      end
-    end
+
+    found_bunch = '0;
     for (int l = LANES - 1; l >= 0; l--) begin
-      if (in_result[l].valid && in_result[l].side.gain_bad
-          && in_result[l].side.group == found_group) begin
+      if (gain_found && in_result[l].valid && in_result[l].side.gain_bad
+          && in_result[l].side.group == gain_group) begin
         found_bunch = in_result[l].side.bunch;
       end
     end
-    if (found_field != PARITY_GAIN) found_bunch = '0;
   end
 
   always_ff @(posedge clk) begin
