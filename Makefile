@@ -152,6 +152,24 @@ netlist: pnr-netlist
 	  echo +incdir+dv/env; echo +incdir+dv/top; echo +incdir+dv/upset; echo +incdir+dv/netlist; \
 	  echo dv/env/ulm_env_pkg.sv; echo dv/top/tb_top.sv; } > $(NETLIST_DIR)/records.f
 	$(call NETLIST_SIM,$(NETLIST_DIR)/records.f,tb_top,$(NETLIST_DIR)/records.log,+TEST=netlist_records +SEED=1,netlist_records)
+	$(MAKE) --no-print-directory netlist-flips
+
+# Single-copy flips of every triplicated register on the same netlist. The flip-flops of each copy are
+# listed from the netlist first, which fails when two copies share a flip-flop or a copy has none.
+.PHONY: netlist-flips
+netlist-flips:
+	mkdir -p $(NETLIST_DIR)
+	test -f $(PNR_NETLIST) || { echo "no synthesized netlist: run make pnr-netlist first"; exit 1; }
+	python3 dv/netlist/tmr_flops.py --table dv/upset/upset_regs.tsv --netlist $(PNR_NETLIST) \
+	  --cell-models $(CELL_MODELS) --out-table $(NETLIST_DIR)/tmr_flops.tsv \
+	  --out-include $(NETLIST_DIR)/tmr_flips.svh > $(NETLIST_DIR)/tmr_flops.log; status=$$?; \
+	grep -v '^  ' $(NETLIST_DIR)/tmr_flops.log; test $$status -eq 0
+	{ for model in $(CELL_MODELS); do echo "-v $$model"; done; echo +define+ULM_NUM_SLOTS=256; \
+	  echo +define+ULM_NETLIST; echo +define+ULM_TMR_FLIPS; echo $(PNR_NETLIST); cat $(RAM_F); \
+	  echo rtl/common/ulm_pkg.sv; echo +incdir+dv/env; echo +incdir+dv/top; echo +incdir+dv/upset; \
+	  echo +incdir+dv/netlist; echo +incdir+$(NETLIST_DIR); echo dv/env/ulm_env_pkg.sv; \
+	  echo dv/top/tb_top.sv; } > $(NETLIST_DIR)/flips.f
+	$(call NETLIST_SIM,$(NETLIST_DIR)/flips.f,tb_top,$(NETLIST_DIR)/flips.log,+TEST=netlist_tmr_flips +SEED=1,netlist_tmr_flips)
 
 # EQUIVALENCE
 # The routed netlist of the layout build against its RTL.
