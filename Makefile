@@ -156,13 +156,19 @@ netlist: pnr-netlist
 
 # Single-copy flips of every triplicated register on the same netlist. The flip-flops of each copy are
 # listed from the netlist first, which fails when two copies share a flip-flop or a copy has none.
+# TMR_FLIPS_PER_REGISTER flips of each register are spread over its copies and bits; 0 flips every
+# flip-flop of every copy, which takes about four times as long because every forced net slows the
+# simulator down.
+TMR_FLIPS_PER_REGISTER ?= 12
+
 .PHONY: netlist-flips
 netlist-flips:
 	mkdir -p $(NETLIST_DIR)
 	test -f $(PNR_NETLIST) || { echo "no synthesized netlist: run make pnr-netlist first"; exit 1; }
 	python3 dv/netlist/tmr_flops.py --table dv/upset/upset_regs.tsv --netlist $(PNR_NETLIST) \
 	  --cell-models $(CELL_MODELS) --out-table $(NETLIST_DIR)/tmr_flops.tsv \
-	  --out-include $(NETLIST_DIR)/tmr_flips.svh > $(NETLIST_DIR)/tmr_flops.log; status=$$?; \
+	  --out-include $(NETLIST_DIR)/tmr_flips.svh --flips-per-register $(TMR_FLIPS_PER_REGISTER) \
+	  > $(NETLIST_DIR)/tmr_flops.log; status=$$?; \
 	grep -v '^  ' $(NETLIST_DIR)/tmr_flops.log; test $$status -eq 0
 	{ for model in $(CELL_MODELS); do echo "-v $$model"; done; echo +define+ULM_NUM_SLOTS=256; \
 	  echo +define+ULM_NETLIST; echo +define+ULM_TMR_FLIPS; echo $(PNR_NETLIST); cat $(RAM_F); \

@@ -28,10 +28,11 @@
   endtask
 
   // SINGLE-COPY FLIPS OF THE TRIPLICATED REGISTERS
-  // One flip-flop of one copy at a time is forced to its complement for one cycle, every flip-flop of
-  // every copy in turn. The flips end early in the second nibble, after the first record has been
-  // sent. Both records must match the model, and every counter must stay where the traffic puts it.
-  int unsigned flip_spacing = 4;  // crossings from one flip to the next
+  // One flip-flop of one copy at a time is forced to its complement for one cycle, each flip-flop of
+  // the list in turn, spread over one nibble. The flips end early in the second nibble, after the first
+  // record has been sent. Both records must match the model, and every counter must stay where the
+  // traffic puts it.
+  int unsigned flip_spacing;  // crossings from one flip to the next, at least 4
   int unsigned flip_cases;
   int unsigned flip_cases_shown;
   longint unsigned event_sums[int];  // expected count of a traffic event, summed over the records
@@ -48,6 +49,8 @@
     int unsigned copy_flips[3] = '{0, 0, 0};
     int unsigned last_nibble;
 
+    flip_spacing = int'(nibble_span) / TMR_FLIPS;
+    if (flip_spacing < 4) flip_spacing = 4;
     void'($value$plusargs("FLIP_SPACING=%d", flip_spacing));
     span = longint'(TMR_FLIPS) * flip_spacing;
     start = nibble_span + nibble_span / 8 - span;

@@ -337,18 +337,32 @@ def sv_path(scope, parts):
 
 
 # FLIP ORDER
-def flip_order(bits_of):
-    """Every bit of every copy, one register after the other, with the copies rotated."""
+def flip_order(bits_of, per_register):
+    """Bits of every copy, one register after the other, with the copies rotated.
+
+    With a count per register (at most three times its width), flip j of a register takes the middle
+    bit of the j-th of that many equal slices of its width, so the flips spread over the bits as well
+    as the copies.
+    """
     queues = []
     for position, (register, bits) in enumerate(bits_of.items()):
         by_copy = [[b for b in bits if b["copy"] == c] for c in range(3)]
         order = []
-        step = 0
-        while any(by_copy):
-            copy = (position + step) % 3
-            if by_copy[copy]:
-                order.append(by_copy[copy].pop(0))
-            step += 1
+        if per_register:
+            width = len(by_copy[0])
+            count = min(per_register, 3 * width)
+            for j in range(count):
+                copy = (position + j) % 3
+                bit = ((2 * j + 1) * width) // (2 * count)
+                if by_copy[copy][bit] not in order:
+                    order.append(by_copy[copy][bit])
+        else:
+            step = 0
+            while any(by_copy):
+                copy = (position + step) % 3
+                if by_copy[copy]:
+                    order.append(by_copy[copy].pop(0))
+                step += 1
         queues.append(order)
     flips = []
     while any(queues):
@@ -563,6 +577,8 @@ def main():
     parser.add_argument("--output-port", default="q")
     parser.add_argument("--clock-pin", default="CLK")
     parser.add_argument("--gate-pin", default="GCLK", help="output pin that marks a clock gate")
+    parser.add_argument("--flips-per-register", type=int, default=0,
+                        help="flips of each register, spread over its copies and bits (0: every bit of every copy)")
     parser.add_argument("--out-table", required=True)
     parser.add_argument("--out-include", required=True)
     args = parser.parse_args()
@@ -599,7 +615,7 @@ def main():
     bits_of = collections.OrderedDict()
     for record in complete:
         bits_of.setdefault(record["register"], []).append(record)
-    flips = flip_order(bits_of)
+    flips = flip_order(bits_of, args.flips_per_register)
 
     os.makedirs(os.path.dirname(os.path.abspath(args.out_table)), exist_ok=True)
     os.makedirs(os.path.dirname(os.path.abspath(args.out_include)), exist_ok=True)
