@@ -1,18 +1,11 @@
 #!/usr/bin/env python3
 """List the flip-flops of every copy of every triplicated register in the synthesized netlist.
 
-Each copy of a triplicated register is an instance of the copy module, which synthesis keeps as its
-own level of hierarchy. For every copy listed in the register table, the script finds that instance,
-traces each bit of its output back through buffers and inverters to a storage cell, and checks that
-the three copies of a register hold disjoint, non-empty sets of storage cells and drive three
-different nets. Any copy, bit or cell that cannot be resolved fails the run.
-
-It writes a table of the flip-flops and an SV include for the netlist flip test: a flip list that
-visits every register in turn and rotates the copies, with tasks that force and release the output
-of one flip-flop and a function that tells whether the three copies of its bit agree.
-
-With --rtl it writes the same include for the RTL registers of the table instead, so that the test
-can be tried on the RTL.
+Each output bit of a copy instance is traced back through buffers and inverters to a storage cell.
+The run fails when a copy of the register table is missing, has no flip-flop or feeds a bit through,
+or when two copies share a flip-flop or an output net. The SV include it writes forces one of these
+flip-flops at a time. With --rtl the include writes the RTL register bits instead, because a forced
+variable keeps its forced value after the release.
 """
 import argparse
 import collections
