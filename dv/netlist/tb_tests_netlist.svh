@@ -93,6 +93,7 @@
       copy_flips[copy]++;
       if (first_record_cycle < 0 && env.scoreboard.received != 0) first_record_cycle = cycles;
       last_flip_cycle = flip_cycle;
+      if ((index + 1) % 100 == 0) $display("flips: %0d of %0d made by cycle %0d", index + 1, TMR_FLIPS, cycles);
     end
     last_nibble = int'(env.nibble_number);
     $display("flips made: %0d (copy 0: %0d, copy 1: %0d, copy 2: %0d, configuration: %0d), last in cycle %0d, nibble %0d",
