@@ -156,9 +156,9 @@ netlist: pnr-netlist
 
 # Single-copy flips of every triplicated register on the same netlist. The flip-flops of each copy are
 # listed from the netlist first, which fails when two copies share a flip-flop or a copy has none.
-# TMR_FLIPS_PER_REGISTER flips of each register are spread over its copies and bits; 0 flips every
-# flip-flop of every copy, which takes about four times as long because every forced net slows the
-# simulator down.
+# TMR_FLIPS_PER_REGISTER flips of each register are spread over its copies and bits. With 0 every
+# flip-flop of every copy is flipped, but every forced net slows the simulator down: such a run went
+# about four times slower than one with 174 flips and was stopped after an hour.
 TMR_FLIPS_PER_REGISTER ?= 12
 
 .PHONY: netlist-flips
