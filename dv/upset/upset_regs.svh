@@ -54,7 +54,7 @@
 `endif
 
   // REGISTER TABLE
-  localparam int UPSET_REGS = 1792;
+  localparam int UPSET_REGS = 1804;
   localparam int UPSET_UNITS = 10;
   localparam int UPSET_CLASSES = 3;
 
@@ -486,118 +486,118 @@
       359: begin unit = 5; kind = 0; words = 0; width = 13; end
       360: begin unit = 5; kind = 0; words = 0; width = 17; end
       361: begin unit = 5; kind = 0; words = 0; width = 13; end
-      362: begin unit = 5; kind = 0; words = 0; width = 1; end
-      363: begin unit = 5; kind = 0; words = 0; width = 1; end
-      364: begin unit = 5; kind = 0; words = 0; width = 1; end
-      365: begin unit = 5; kind = 0; words = 0; width = 17; end
-      366: begin unit = 5; kind = 0; words = 0; width = 13; end
-      367: begin unit = 5; kind = 0; words = 0; width = 17; end
-      368: begin unit = 5; kind = 0; words = 0; width = 13; end
-      369: begin unit = 5; kind = 0; words = 0; width = 17; end
-      370: begin unit = 5; kind = 0; words = 0; width = 13; end
-      371: begin unit = 5; kind = 0; words = 0; width = 17; end
-      372: begin unit = 5; kind = 0; words = 0; width = 13; end
-      373: begin unit = 5; kind = 0; words = 0; width = 2; end
-      374: begin unit = 5; kind = 0; words = 0; width = 1; end
-      375: begin unit = 5; kind = 0; words = 0; width = 5; end
+      362: begin unit = 5; kind = 1; words = 0; width = 12; end
+      363: begin unit = 5; kind = 1; words = 0; width = 12; end
+      364: begin unit = 5; kind = 1; words = 0; width = 12; end
+      365: begin unit = 5; kind = 0; words = 0; width = 1; end
+      366: begin unit = 5; kind = 0; words = 0; width = 1; end
+      367: begin unit = 5; kind = 0; words = 0; width = 1; end
+      368: begin unit = 5; kind = 0; words = 0; width = 17; end
+      369: begin unit = 5; kind = 0; words = 0; width = 13; end
+      370: begin unit = 5; kind = 0; words = 0; width = 17; end
+      371: begin unit = 5; kind = 0; words = 0; width = 13; end
+      372: begin unit = 5; kind = 0; words = 0; width = 17; end
+      373: begin unit = 5; kind = 0; words = 0; width = 13; end
+      374: begin unit = 5; kind = 0; words = 0; width = 17; end
+      375: begin unit = 5; kind = 0; words = 0; width = 13; end
       376: begin unit = 5; kind = 0; words = 0; width = 2; end
       377: begin unit = 5; kind = 0; words = 0; width = 1; end
-      378: begin unit = 5; kind = 0; words = 0; width = 1; end
-      379: begin unit = 5; kind = 0; words = 0; width = 8; end
-      380: begin unit = 5; kind = 0; words = 0; width = 17; end
-      381: begin unit = 5; kind = 0; words = 0; width = 13; end
-      382: begin unit = 5; kind = 0; words = 0; width = 17; end
-      383: begin unit = 5; kind = 0; words = 0; width = 13; end
-      384: begin unit = 5; kind = 0; words = 0; width = 17; end
-      385: begin unit = 5; kind = 0; words = 0; width = 13; end
-      386: begin unit = 5; kind = 0; words = 0; width = 17; end
-      387: begin unit = 5; kind = 0; words = 0; width = 13; end
-      388: begin unit = 5; kind = 0; words = 0; width = 1; end
-      389: begin unit = 5; kind = 0; words = 0; width = 1; end
-      390: begin unit = 5; kind = 0; words = 0; width = 1; end
-      391: begin unit = 5; kind = 0; words = 0; width = 17; end
-      392: begin unit = 5; kind = 0; words = 0; width = 13; end
-      393: begin unit = 5; kind = 0; words = 0; width = 17; end
-      394: begin unit = 5; kind = 0; words = 0; width = 13; end
-      395: begin unit = 5; kind = 0; words = 0; width = 17; end
-      396: begin unit = 5; kind = 0; words = 0; width = 13; end
+      378: begin unit = 5; kind = 0; words = 0; width = 5; end
+      379: begin unit = 5; kind = 0; words = 0; width = 2; end
+      380: begin unit = 5; kind = 0; words = 0; width = 1; end
+      381: begin unit = 5; kind = 0; words = 0; width = 1; end
+      382: begin unit = 5; kind = 0; words = 0; width = 8; end
+      383: begin unit = 5; kind = 0; words = 0; width = 17; end
+      384: begin unit = 5; kind = 0; words = 0; width = 13; end
+      385: begin unit = 5; kind = 0; words = 0; width = 17; end
+      386: begin unit = 5; kind = 0; words = 0; width = 13; end
+      387: begin unit = 5; kind = 0; words = 0; width = 17; end
+      388: begin unit = 5; kind = 0; words = 0; width = 13; end
+      389: begin unit = 5; kind = 0; words = 0; width = 17; end
+      390: begin unit = 5; kind = 0; words = 0; width = 13; end
+      391: begin unit = 5; kind = 1; words = 0; width = 12; end
+      392: begin unit = 5; kind = 1; words = 0; width = 12; end
+      393: begin unit = 5; kind = 1; words = 0; width = 12; end
+      394: begin unit = 5; kind = 0; words = 0; width = 1; end
+      395: begin unit = 5; kind = 0; words = 0; width = 1; end
+      396: begin unit = 5; kind = 0; words = 0; width = 1; end
       397: begin unit = 5; kind = 0; words = 0; width = 17; end
       398: begin unit = 5; kind = 0; words = 0; width = 13; end
-      399: begin unit = 5; kind = 0; words = 0; width = 2; end
-      400: begin unit = 5; kind = 0; words = 0; width = 1; end
-      401: begin unit = 5; kind = 0; words = 0; width = 5; end
-      402: begin unit = 5; kind = 0; words = 0; width = 2; end
-      403: begin unit = 5; kind = 0; words = 0; width = 1; end
-      404: begin unit = 5; kind = 0; words = 0; width = 1; end
-      405: begin unit = 5; kind = 0; words = 0; width = 8; end
-      406: begin unit = 5; kind = 0; words = 0; width = 17; end
-      407: begin unit = 5; kind = 0; words = 0; width = 13; end
-      408: begin unit = 5; kind = 0; words = 0; width = 17; end
-      409: begin unit = 5; kind = 0; words = 0; width = 13; end
-      410: begin unit = 5; kind = 0; words = 0; width = 17; end
-      411: begin unit = 5; kind = 0; words = 0; width = 13; end
+      399: begin unit = 5; kind = 0; words = 0; width = 17; end
+      400: begin unit = 5; kind = 0; words = 0; width = 13; end
+      401: begin unit = 5; kind = 0; words = 0; width = 17; end
+      402: begin unit = 5; kind = 0; words = 0; width = 13; end
+      403: begin unit = 5; kind = 0; words = 0; width = 17; end
+      404: begin unit = 5; kind = 0; words = 0; width = 13; end
+      405: begin unit = 5; kind = 0; words = 0; width = 2; end
+      406: begin unit = 5; kind = 0; words = 0; width = 1; end
+      407: begin unit = 5; kind = 0; words = 0; width = 5; end
+      408: begin unit = 5; kind = 0; words = 0; width = 2; end
+      409: begin unit = 5; kind = 0; words = 0; width = 1; end
+      410: begin unit = 5; kind = 0; words = 0; width = 1; end
+      411: begin unit = 5; kind = 0; words = 0; width = 8; end
       412: begin unit = 5; kind = 0; words = 0; width = 17; end
       413: begin unit = 5; kind = 0; words = 0; width = 13; end
-      414: begin unit = 5; kind = 0; words = 0; width = 1; end
-      415: begin unit = 5; kind = 0; words = 0; width = 1; end
-      416: begin unit = 5; kind = 0; words = 0; width = 1; end
-      417: begin unit = 5; kind = 0; words = 0; width = 17; end
-      418: begin unit = 5; kind = 0; words = 0; width = 13; end
-      419: begin unit = 5; kind = 0; words = 0; width = 17; end
-      420: begin unit = 5; kind = 0; words = 0; width = 13; end
-      421: begin unit = 5; kind = 0; words = 0; width = 17; end
-      422: begin unit = 5; kind = 0; words = 0; width = 13; end
-      423: begin unit = 5; kind = 0; words = 0; width = 17; end
-      424: begin unit = 5; kind = 0; words = 0; width = 13; end
-      425: begin unit = 5; kind = 0; words = 0; width = 2; end
-      426: begin unit = 5; kind = 0; words = 0; width = 1; end
-      427: begin unit = 5; kind = 0; words = 0; width = 5; end
-      428: begin unit = 5; kind = 0; words = 0; width = 2; end
-      429: begin unit = 5; kind = 0; words = 0; width = 1; end
-      430: begin unit = 5; kind = 0; words = 0; width = 1; end
-      431: begin unit = 5; kind = 0; words = 0; width = 8; end
+      414: begin unit = 5; kind = 0; words = 0; width = 17; end
+      415: begin unit = 5; kind = 0; words = 0; width = 13; end
+      416: begin unit = 5; kind = 0; words = 0; width = 17; end
+      417: begin unit = 5; kind = 0; words = 0; width = 13; end
+      418: begin unit = 5; kind = 0; words = 0; width = 17; end
+      419: begin unit = 5; kind = 0; words = 0; width = 13; end
+      420: begin unit = 5; kind = 1; words = 0; width = 12; end
+      421: begin unit = 5; kind = 1; words = 0; width = 12; end
+      422: begin unit = 5; kind = 1; words = 0; width = 12; end
+      423: begin unit = 5; kind = 0; words = 0; width = 1; end
+      424: begin unit = 5; kind = 0; words = 0; width = 1; end
+      425: begin unit = 5; kind = 0; words = 0; width = 1; end
+      426: begin unit = 5; kind = 0; words = 0; width = 17; end
+      427: begin unit = 5; kind = 0; words = 0; width = 13; end
+      428: begin unit = 5; kind = 0; words = 0; width = 17; end
+      429: begin unit = 5; kind = 0; words = 0; width = 13; end
+      430: begin unit = 5; kind = 0; words = 0; width = 17; end
+      431: begin unit = 5; kind = 0; words = 0; width = 13; end
       432: begin unit = 5; kind = 0; words = 0; width = 17; end
       433: begin unit = 5; kind = 0; words = 0; width = 13; end
-      434: begin unit = 5; kind = 0; words = 0; width = 17; end
-      435: begin unit = 5; kind = 0; words = 0; width = 13; end
-      436: begin unit = 5; kind = 0; words = 0; width = 17; end
-      437: begin unit = 5; kind = 0; words = 0; width = 13; end
-      438: begin unit = 5; kind = 0; words = 0; width = 17; end
-      439: begin unit = 5; kind = 0; words = 0; width = 13; end
-      440: begin unit = 5; kind = 0; words = 0; width = 1; end
-      441: begin unit = 5; kind = 0; words = 0; width = 1; end
-      442: begin unit = 5; kind = 0; words = 0; width = 1; end
+      434: begin unit = 5; kind = 0; words = 0; width = 2; end
+      435: begin unit = 5; kind = 0; words = 0; width = 1; end
+      436: begin unit = 5; kind = 0; words = 0; width = 5; end
+      437: begin unit = 5; kind = 0; words = 0; width = 2; end
+      438: begin unit = 5; kind = 0; words = 0; width = 1; end
+      439: begin unit = 5; kind = 0; words = 0; width = 1; end
+      440: begin unit = 5; kind = 0; words = 0; width = 8; end
+      441: begin unit = 5; kind = 0; words = 0; width = 17; end
+      442: begin unit = 5; kind = 0; words = 0; width = 13; end
       443: begin unit = 5; kind = 0; words = 0; width = 17; end
       444: begin unit = 5; kind = 0; words = 0; width = 13; end
       445: begin unit = 5; kind = 0; words = 0; width = 17; end
       446: begin unit = 5; kind = 0; words = 0; width = 13; end
       447: begin unit = 5; kind = 0; words = 0; width = 17; end
       448: begin unit = 5; kind = 0; words = 0; width = 13; end
-      449: begin unit = 5; kind = 0; words = 0; width = 17; end
-      450: begin unit = 5; kind = 0; words = 0; width = 13; end
-      451: begin unit = 5; kind = 0; words = 0; width = 2; end
+      449: begin unit = 5; kind = 1; words = 0; width = 12; end
+      450: begin unit = 5; kind = 1; words = 0; width = 12; end
+      451: begin unit = 5; kind = 1; words = 0; width = 12; end
       452: begin unit = 5; kind = 0; words = 0; width = 1; end
-      453: begin unit = 5; kind = 0; words = 0; width = 5; end
-      454: begin unit = 5; kind = 0; words = 0; width = 2; end
-      455: begin unit = 5; kind = 0; words = 0; width = 1; end
-      456: begin unit = 5; kind = 0; words = 0; width = 8; end
-      457: begin unit = 5; kind = 0; words = 0; width = 1; end
-      458: begin unit = 5; kind = 0; words = 0; width = 2; end
-      459: begin unit = 5; kind = 0; words = 0; width = 1; end
-      460: begin unit = 5; kind = 0; words = 0; width = 1; end
-      461: begin unit = 5; kind = 0; words = 8; width = 4; end
-      462: begin unit = 5; kind = 0; words = 0; width = 5; end
-      463: begin unit = 5; kind = 0; words = 0; width = 5; end
-      464: begin unit = 5; kind = 0; words = 0; width = 5; end
+      453: begin unit = 5; kind = 0; words = 0; width = 1; end
+      454: begin unit = 5; kind = 0; words = 0; width = 1; end
+      455: begin unit = 5; kind = 0; words = 0; width = 17; end
+      456: begin unit = 5; kind = 0; words = 0; width = 13; end
+      457: begin unit = 5; kind = 0; words = 0; width = 17; end
+      458: begin unit = 5; kind = 0; words = 0; width = 13; end
+      459: begin unit = 5; kind = 0; words = 0; width = 17; end
+      460: begin unit = 5; kind = 0; words = 0; width = 13; end
+      461: begin unit = 5; kind = 0; words = 0; width = 17; end
+      462: begin unit = 5; kind = 0; words = 0; width = 13; end
+      463: begin unit = 5; kind = 0; words = 0; width = 2; end
+      464: begin unit = 5; kind = 0; words = 0; width = 1; end
       465: begin unit = 5; kind = 0; words = 0; width = 5; end
-      466: begin unit = 5; kind = 0; words = 0; width = 5; end
-      467: begin unit = 5; kind = 0; words = 0; width = 5; end
-      468: begin unit = 5; kind = 0; words = 0; width = 5; end
-      469: begin unit = 5; kind = 0; words = 0; width = 5; end
-      470: begin unit = 5; kind = 0; words = 0; width = 5; end
-      471: begin unit = 5; kind = 0; words = 0; width = 5; end
-      472: begin unit = 5; kind = 0; words = 0; width = 5; end
-      473: begin unit = 5; kind = 0; words = 0; width = 5; end
+      466: begin unit = 5; kind = 0; words = 0; width = 2; end
+      467: begin unit = 5; kind = 0; words = 0; width = 1; end
+      468: begin unit = 5; kind = 0; words = 0; width = 8; end
+      469: begin unit = 5; kind = 0; words = 0; width = 1; end
+      470: begin unit = 5; kind = 0; words = 0; width = 2; end
+      471: begin unit = 5; kind = 0; words = 0; width = 1; end
+      472: begin unit = 5; kind = 0; words = 0; width = 1; end
+      473: begin unit = 5; kind = 0; words = 8; width = 4; end
       474: begin unit = 5; kind = 0; words = 0; width = 5; end
       475: begin unit = 5; kind = 0; words = 0; width = 5; end
       476: begin unit = 5; kind = 0; words = 0; width = 5; end
@@ -618,1012 +618,1012 @@
       491: begin unit = 5; kind = 0; words = 0; width = 5; end
       492: begin unit = 5; kind = 0; words = 0; width = 5; end
       493: begin unit = 5; kind = 0; words = 0; width = 5; end
-      494: begin unit = 5; kind = 0; words = 8; width = 4; end
-      495: begin unit = 5; kind = 0; words = 0; width = 1; end
-      496: begin unit = 5; kind = 0; words = 0; width = 1; end
-      497: begin unit = 5; kind = 1; words = 0; width = 28; end
-      498: begin unit = 5; kind = 1; words = 0; width = 28; end
-      499: begin unit = 5; kind = 1; words = 0; width = 28; end
-      500: begin unit = 5; kind = 1; words = 0; width = 28; end
-      501: begin unit = 5; kind = 1; words = 0; width = 28; end
-      502: begin unit = 5; kind = 1; words = 0; width = 28; end
-      503: begin unit = 6; kind = 0; words = 0; width = 32; end
-      504: begin unit = 6; kind = 0; words = 0; width = 32; end
-      505: begin unit = 6; kind = 0; words = 0; width = 5; end
-      506: begin unit = 6; kind = 0; words = 0; width = 2; end
-      507: begin unit = 6; kind = 0; words = 0; width = 1; end
-      508: begin unit = 6; kind = 0; words = 0; width = 1; end
-      509: begin unit = 6; kind = 0; words = 0; width = 32; end
-      510: begin unit = 6; kind = 0; words = 0; width = 1; end
-      511: begin unit = 6; kind = 0; words = 0; width = 32; end
-      512: begin unit = 6; kind = 0; words = 0; width = 6; end
-      513: begin unit = 6; kind = 0; words = 0; width = 1; end
-      514: begin unit = 6; kind = 0; words = 0; width = 6; end
-      515: begin unit = 6; kind = 0; words = 0; width = 5; end
-      516: begin unit = 6; kind = 0; words = 0; width = 1; end
-      517: begin unit = 6; kind = 0; words = 0; width = 22; end
-      518: begin unit = 6; kind = 0; words = 0; width = 1; end
-      519: begin unit = 6; kind = 0; words = 0; width = 12; end
+      494: begin unit = 5; kind = 0; words = 0; width = 5; end
+      495: begin unit = 5; kind = 0; words = 0; width = 5; end
+      496: begin unit = 5; kind = 0; words = 0; width = 5; end
+      497: begin unit = 5; kind = 0; words = 0; width = 5; end
+      498: begin unit = 5; kind = 0; words = 0; width = 5; end
+      499: begin unit = 5; kind = 0; words = 0; width = 5; end
+      500: begin unit = 5; kind = 0; words = 0; width = 5; end
+      501: begin unit = 5; kind = 0; words = 0; width = 5; end
+      502: begin unit = 5; kind = 0; words = 0; width = 5; end
+      503: begin unit = 5; kind = 0; words = 0; width = 5; end
+      504: begin unit = 5; kind = 0; words = 0; width = 5; end
+      505: begin unit = 5; kind = 0; words = 0; width = 5; end
+      506: begin unit = 5; kind = 0; words = 8; width = 4; end
+      507: begin unit = 5; kind = 0; words = 0; width = 1; end
+      508: begin unit = 5; kind = 0; words = 0; width = 1; end
+      509: begin unit = 5; kind = 1; words = 0; width = 28; end
+      510: begin unit = 5; kind = 1; words = 0; width = 28; end
+      511: begin unit = 5; kind = 1; words = 0; width = 28; end
+      512: begin unit = 5; kind = 1; words = 0; width = 28; end
+      513: begin unit = 5; kind = 1; words = 0; width = 28; end
+      514: begin unit = 5; kind = 1; words = 0; width = 28; end
+      515: begin unit = 6; kind = 0; words = 0; width = 32; end
+      516: begin unit = 6; kind = 0; words = 0; width = 32; end
+      517: begin unit = 6; kind = 0; words = 0; width = 5; end
+      518: begin unit = 6; kind = 0; words = 0; width = 2; end
+      519: begin unit = 6; kind = 0; words = 0; width = 1; end
       520: begin unit = 6; kind = 0; words = 0; width = 1; end
-      521: begin unit = 6; kind = 0; words = 0; width = 6; end
-      522: begin unit = 6; kind = 0; words = 0; width = 22; end
-      523: begin unit = 6; kind = 0; words = 0; width = 1; end
-      524: begin unit = 6; kind = 0; words = 0; width = 12; end
-      525: begin unit = 6; kind = 0; words = 0; width = 16; end
-      526: begin unit = 6; kind = 0; words = 0; width = 1; end
-      527: begin unit = 6; kind = 0; words = 0; width = 1; end
-      528: begin unit = 6; kind = 0; words = 0; width = 17; end
-      529: begin unit = 6; kind = 0; words = 0; width = 12; end
+      521: begin unit = 6; kind = 0; words = 0; width = 32; end
+      522: begin unit = 6; kind = 0; words = 0; width = 1; end
+      523: begin unit = 6; kind = 0; words = 0; width = 32; end
+      524: begin unit = 6; kind = 0; words = 0; width = 6; end
+      525: begin unit = 6; kind = 0; words = 0; width = 1; end
+      526: begin unit = 6; kind = 0; words = 0; width = 6; end
+      527: begin unit = 6; kind = 0; words = 0; width = 5; end
+      528: begin unit = 6; kind = 0; words = 0; width = 1; end
+      529: begin unit = 6; kind = 0; words = 0; width = 22; end
       530: begin unit = 6; kind = 0; words = 0; width = 1; end
-      531: begin unit = 6; kind = 0; words = 0; width = 22; end
+      531: begin unit = 6; kind = 0; words = 0; width = 12; end
       532: begin unit = 6; kind = 0; words = 0; width = 1; end
-      533: begin unit = 6; kind = 0; words = 0; width = 12; end
-      534: begin unit = 6; kind = 0; words = 0; width = 5; end
+      533: begin unit = 6; kind = 0; words = 0; width = 6; end
+      534: begin unit = 6; kind = 0; words = 0; width = 22; end
       535: begin unit = 6; kind = 0; words = 0; width = 1; end
-      536: begin unit = 6; kind = 0; words = 0; width = 1; end
-      537: begin unit = 6; kind = 0; words = 0; width = 12; end
-      538: begin unit = 6; kind = 0; words = 0; width = 6; end
-      539: begin unit = 6; kind = 0; words = 0; width = 5; end
-      540: begin unit = 6; kind = 0; words = 0; width = 1; end
-      541: begin unit = 6; kind = 0; words = 0; width = 22; end
+      536: begin unit = 6; kind = 0; words = 0; width = 12; end
+      537: begin unit = 6; kind = 0; words = 0; width = 16; end
+      538: begin unit = 6; kind = 0; words = 0; width = 1; end
+      539: begin unit = 6; kind = 0; words = 0; width = 1; end
+      540: begin unit = 6; kind = 0; words = 0; width = 17; end
+      541: begin unit = 6; kind = 0; words = 0; width = 12; end
       542: begin unit = 6; kind = 0; words = 0; width = 1; end
-      543: begin unit = 6; kind = 0; words = 0; width = 6; end
-      544: begin unit = 6; kind = 0; words = 0; width = 5; end
-      545: begin unit = 6; kind = 0; words = 0; width = 1; end
-      546: begin unit = 6; kind = 0; words = 0; width = 22; end
+      543: begin unit = 6; kind = 0; words = 0; width = 22; end
+      544: begin unit = 6; kind = 0; words = 0; width = 1; end
+      545: begin unit = 6; kind = 0; words = 0; width = 12; end
+      546: begin unit = 6; kind = 0; words = 0; width = 5; end
       547: begin unit = 6; kind = 0; words = 0; width = 1; end
-      548: begin unit = 6; kind = 0; words = 6; width = 22; end
-      549: begin unit = 6; kind = 0; words = 6; width = 20; end
-      550: begin unit = 6; kind = 0; words = 6; width = 26; end
-      551: begin unit = 6; kind = 0; words = 6; width = 39; end
-      552: begin unit = 6; kind = 0; words = 6; width = 13; end
-      553: begin unit = 6; kind = 0; words = 0; width = 6; end
-      554: begin unit = 6; kind = 0; words = 0; width = 6; end
-      555: begin unit = 6; kind = 0; words = 0; width = 5; end
-      556: begin unit = 6; kind = 0; words = 0; width = 1; end
-      557: begin unit = 6; kind = 0; words = 0; width = 22; end
-      558: begin unit = 6; kind = 0; words = 0; width = 1; end
-      559: begin unit = 6; kind = 0; words = 0; width = 12; end
-      560: begin unit = 6; kind = 0; words = 0; width = 1; end
-      561: begin unit = 6; kind = 0; words = 0; width = 6; end
-      562: begin unit = 6; kind = 0; words = 0; width = 22; end
-      563: begin unit = 6; kind = 0; words = 0; width = 1; end
-      564: begin unit = 6; kind = 0; words = 0; width = 12; end
-      565: begin unit = 6; kind = 0; words = 0; width = 16; end
-      566: begin unit = 6; kind = 0; words = 0; width = 1; end
-      567: begin unit = 6; kind = 0; words = 0; width = 1; end
-      568: begin unit = 6; kind = 0; words = 0; width = 17; end
-      569: begin unit = 6; kind = 0; words = 0; width = 12; end
+      548: begin unit = 6; kind = 0; words = 0; width = 1; end
+      549: begin unit = 6; kind = 0; words = 0; width = 12; end
+      550: begin unit = 6; kind = 0; words = 0; width = 6; end
+      551: begin unit = 6; kind = 0; words = 0; width = 5; end
+      552: begin unit = 6; kind = 0; words = 0; width = 1; end
+      553: begin unit = 6; kind = 0; words = 0; width = 22; end
+      554: begin unit = 6; kind = 0; words = 0; width = 1; end
+      555: begin unit = 6; kind = 0; words = 0; width = 6; end
+      556: begin unit = 6; kind = 0; words = 0; width = 5; end
+      557: begin unit = 6; kind = 0; words = 0; width = 1; end
+      558: begin unit = 6; kind = 0; words = 0; width = 22; end
+      559: begin unit = 6; kind = 0; words = 0; width = 1; end
+      560: begin unit = 6; kind = 0; words = 6; width = 22; end
+      561: begin unit = 6; kind = 0; words = 6; width = 20; end
+      562: begin unit = 6; kind = 0; words = 6; width = 26; end
+      563: begin unit = 6; kind = 0; words = 6; width = 39; end
+      564: begin unit = 6; kind = 0; words = 6; width = 13; end
+      565: begin unit = 6; kind = 0; words = 0; width = 6; end
+      566: begin unit = 6; kind = 0; words = 0; width = 6; end
+      567: begin unit = 6; kind = 0; words = 0; width = 5; end
+      568: begin unit = 6; kind = 0; words = 0; width = 1; end
+      569: begin unit = 6; kind = 0; words = 0; width = 22; end
       570: begin unit = 6; kind = 0; words = 0; width = 1; end
-      571: begin unit = 6; kind = 0; words = 0; width = 22; end
+      571: begin unit = 6; kind = 0; words = 0; width = 12; end
       572: begin unit = 6; kind = 0; words = 0; width = 1; end
-      573: begin unit = 6; kind = 0; words = 0; width = 12; end
-      574: begin unit = 6; kind = 0; words = 0; width = 5; end
+      573: begin unit = 6; kind = 0; words = 0; width = 6; end
+      574: begin unit = 6; kind = 0; words = 0; width = 22; end
       575: begin unit = 6; kind = 0; words = 0; width = 1; end
-      576: begin unit = 6; kind = 0; words = 0; width = 1; end
-      577: begin unit = 6; kind = 0; words = 0; width = 12; end
-      578: begin unit = 6; kind = 0; words = 0; width = 6; end
-      579: begin unit = 6; kind = 0; words = 0; width = 5; end
-      580: begin unit = 6; kind = 0; words = 0; width = 1; end
-      581: begin unit = 6; kind = 0; words = 0; width = 22; end
+      576: begin unit = 6; kind = 0; words = 0; width = 12; end
+      577: begin unit = 6; kind = 0; words = 0; width = 16; end
+      578: begin unit = 6; kind = 0; words = 0; width = 1; end
+      579: begin unit = 6; kind = 0; words = 0; width = 1; end
+      580: begin unit = 6; kind = 0; words = 0; width = 17; end
+      581: begin unit = 6; kind = 0; words = 0; width = 12; end
       582: begin unit = 6; kind = 0; words = 0; width = 1; end
-      583: begin unit = 6; kind = 0; words = 0; width = 6; end
-      584: begin unit = 6; kind = 0; words = 0; width = 5; end
-      585: begin unit = 6; kind = 0; words = 0; width = 1; end
-      586: begin unit = 6; kind = 0; words = 0; width = 22; end
+      583: begin unit = 6; kind = 0; words = 0; width = 22; end
+      584: begin unit = 6; kind = 0; words = 0; width = 1; end
+      585: begin unit = 6; kind = 0; words = 0; width = 12; end
+      586: begin unit = 6; kind = 0; words = 0; width = 5; end
       587: begin unit = 6; kind = 0; words = 0; width = 1; end
-      588: begin unit = 6; kind = 0; words = 6; width = 22; end
-      589: begin unit = 6; kind = 0; words = 6; width = 20; end
-      590: begin unit = 6; kind = 0; words = 6; width = 26; end
-      591: begin unit = 6; kind = 0; words = 6; width = 39; end
-      592: begin unit = 6; kind = 0; words = 6; width = 13; end
-      593: begin unit = 6; kind = 0; words = 0; width = 6; end
-      594: begin unit = 6; kind = 0; words = 6; width = 49; end
-      595: begin unit = 6; kind = 0; words = 0; width = 16; end
-      596: begin unit = 6; kind = 0; words = 0; width = 12; end
+      588: begin unit = 6; kind = 0; words = 0; width = 1; end
+      589: begin unit = 6; kind = 0; words = 0; width = 12; end
+      590: begin unit = 6; kind = 0; words = 0; width = 6; end
+      591: begin unit = 6; kind = 0; words = 0; width = 5; end
+      592: begin unit = 6; kind = 0; words = 0; width = 1; end
+      593: begin unit = 6; kind = 0; words = 0; width = 22; end
+      594: begin unit = 6; kind = 0; words = 0; width = 1; end
+      595: begin unit = 6; kind = 0; words = 0; width = 6; end
+      596: begin unit = 6; kind = 0; words = 0; width = 5; end
       597: begin unit = 6; kind = 0; words = 0; width = 1; end
-      598: begin unit = 6; kind = 0; words = 0; width = 1; end
-      599: begin unit = 6; kind = 0; words = 0; width = 5; end
-      600: begin unit = 6; kind = 0; words = 0; width = 17; end
-      601: begin unit = 6; kind = 0; words = 0; width = 1; end
-      602: begin unit = 6; kind = 0; words = 0; width = 1; end
-      603: begin unit = 6; kind = 0; words = 0; width = 1; end
-      604: begin unit = 6; kind = 0; words = 0; width = 16; end
-      605: begin unit = 6; kind = 0; words = 0; width = 16; end
-      606: begin unit = 6; kind = 0; words = 0; width = 1; end
-      607: begin unit = 6; kind = 0; words = 0; width = 12; end
-      608: begin unit = 6; kind = 0; words = 0; width = 1; end
+      598: begin unit = 6; kind = 0; words = 0; width = 22; end
+      599: begin unit = 6; kind = 0; words = 0; width = 1; end
+      600: begin unit = 6; kind = 0; words = 6; width = 22; end
+      601: begin unit = 6; kind = 0; words = 6; width = 20; end
+      602: begin unit = 6; kind = 0; words = 6; width = 26; end
+      603: begin unit = 6; kind = 0; words = 6; width = 39; end
+      604: begin unit = 6; kind = 0; words = 6; width = 13; end
+      605: begin unit = 6; kind = 0; words = 0; width = 6; end
+      606: begin unit = 6; kind = 0; words = 6; width = 49; end
+      607: begin unit = 6; kind = 0; words = 0; width = 16; end
+      608: begin unit = 6; kind = 0; words = 0; width = 12; end
       609: begin unit = 6; kind = 0; words = 0; width = 1; end
-      610: begin unit = 6; kind = 0; words = 0; width = 5; end
-      611: begin unit = 6; kind = 0; words = 0; width = 17; end
-      612: begin unit = 6; kind = 0; words = 0; width = 1; end
+      610: begin unit = 6; kind = 0; words = 0; width = 1; end
+      611: begin unit = 6; kind = 0; words = 0; width = 5; end
+      612: begin unit = 6; kind = 0; words = 0; width = 17; end
       613: begin unit = 6; kind = 0; words = 0; width = 1; end
       614: begin unit = 6; kind = 0; words = 0; width = 1; end
-      615: begin unit = 6; kind = 0; words = 5; width = 16; end
-      616: begin unit = 6; kind = 0; words = 5; width = 16; end
-      617: begin unit = 6; kind = 0; words = 5; width = 20; end
-      618: begin unit = 6; kind = 0; words = 5; width = 32; end
-      619: begin unit = 6; kind = 0; words = 5; width = 38; end
-      620: begin unit = 6; kind = 0; words = 0; width = 5; end
-      621: begin unit = 6; kind = 0; words = 0; width = 16; end
-      622: begin unit = 6; kind = 0; words = 0; width = 4; end
-      623: begin unit = 6; kind = 0; words = 0; width = 13; end
-      624: begin unit = 6; kind = 0; words = 0; width = 4; end
+      615: begin unit = 6; kind = 0; words = 0; width = 1; end
+      616: begin unit = 6; kind = 0; words = 0; width = 16; end
+      617: begin unit = 6; kind = 0; words = 0; width = 16; end
+      618: begin unit = 6; kind = 0; words = 0; width = 1; end
+      619: begin unit = 6; kind = 0; words = 0; width = 12; end
+      620: begin unit = 6; kind = 0; words = 0; width = 1; end
+      621: begin unit = 6; kind = 0; words = 0; width = 1; end
+      622: begin unit = 6; kind = 0; words = 0; width = 5; end
+      623: begin unit = 6; kind = 0; words = 0; width = 17; end
+      624: begin unit = 6; kind = 0; words = 0; width = 1; end
       625: begin unit = 6; kind = 0; words = 0; width = 1; end
-      626: begin unit = 6; kind = 0; words = 0; width = 21; end
-      627: begin unit = 6; kind = 0; words = 0; width = 4; end
-      628: begin unit = 6; kind = 0; words = 0; width = 8; end
-      629: begin unit = 6; kind = 0; words = 0; width = 21; end
-      630: begin unit = 6; kind = 0; words = 0; width = 1; end
-      631: begin unit = 6; kind = 0; words = 0; width = 21; end
-      632: begin unit = 6; kind = 0; words = 0; width = 4; end
+      626: begin unit = 6; kind = 0; words = 0; width = 1; end
+      627: begin unit = 6; kind = 0; words = 5; width = 16; end
+      628: begin unit = 6; kind = 0; words = 5; width = 16; end
+      629: begin unit = 6; kind = 0; words = 5; width = 20; end
+      630: begin unit = 6; kind = 0; words = 5; width = 32; end
+      631: begin unit = 6; kind = 0; words = 5; width = 38; end
+      632: begin unit = 6; kind = 0; words = 0; width = 5; end
       633: begin unit = 6; kind = 0; words = 0; width = 16; end
-      634: begin unit = 6; kind = 0; words = 0; width = 16; end
-      635: begin unit = 6; kind = 0; words = 0; width = 1; end
-      636: begin unit = 6; kind = 0; words = 0; width = 21; end
-      637: begin unit = 6; kind = 0; words = 0; width = 9; end
-      638: begin unit = 6; kind = 0; words = 0; width = 1; end
-      639: begin unit = 6; kind = 0; words = 0; width = 20; end
-      640: begin unit = 6; kind = 0; words = 0; width = 1; end
-      641: begin unit = 6; kind = 0; words = 6; width = 38; end
-      642: begin unit = 6; kind = 0; words = 0; width = 6; end
-      643: begin unit = 6; kind = 0; words = 0; width = 16; end
-      644: begin unit = 6; kind = 0; words = 0; width = 12; end
-      645: begin unit = 6; kind = 0; words = 0; width = 1; end
-      646: begin unit = 6; kind = 0; words = 0; width = 1; end
-      647: begin unit = 6; kind = 0; words = 0; width = 5; end
-      648: begin unit = 6; kind = 0; words = 0; width = 17; end
-      649: begin unit = 6; kind = 0; words = 0; width = 1; end
+      634: begin unit = 6; kind = 0; words = 0; width = 4; end
+      635: begin unit = 6; kind = 0; words = 0; width = 13; end
+      636: begin unit = 6; kind = 0; words = 0; width = 4; end
+      637: begin unit = 6; kind = 0; words = 0; width = 1; end
+      638: begin unit = 6; kind = 0; words = 0; width = 21; end
+      639: begin unit = 6; kind = 0; words = 0; width = 4; end
+      640: begin unit = 6; kind = 0; words = 0; width = 8; end
+      641: begin unit = 6; kind = 0; words = 0; width = 21; end
+      642: begin unit = 6; kind = 0; words = 0; width = 1; end
+      643: begin unit = 6; kind = 0; words = 0; width = 21; end
+      644: begin unit = 6; kind = 0; words = 0; width = 4; end
+      645: begin unit = 6; kind = 0; words = 0; width = 16; end
+      646: begin unit = 6; kind = 0; words = 0; width = 16; end
+      647: begin unit = 6; kind = 0; words = 0; width = 1; end
+      648: begin unit = 6; kind = 0; words = 0; width = 21; end
+      649: begin unit = 6; kind = 0; words = 0; width = 9; end
       650: begin unit = 6; kind = 0; words = 0; width = 1; end
-      651: begin unit = 6; kind = 0; words = 0; width = 1; end
-      652: begin unit = 6; kind = 0; words = 0; width = 16; end
-      653: begin unit = 6; kind = 0; words = 0; width = 16; end
-      654: begin unit = 6; kind = 0; words = 0; width = 1; end
-      655: begin unit = 6; kind = 0; words = 0; width = 12; end
-      656: begin unit = 6; kind = 0; words = 0; width = 1; end
+      651: begin unit = 6; kind = 0; words = 0; width = 20; end
+      652: begin unit = 6; kind = 0; words = 0; width = 1; end
+      653: begin unit = 6; kind = 0; words = 6; width = 38; end
+      654: begin unit = 6; kind = 0; words = 0; width = 6; end
+      655: begin unit = 6; kind = 0; words = 0; width = 16; end
+      656: begin unit = 6; kind = 0; words = 0; width = 12; end
       657: begin unit = 6; kind = 0; words = 0; width = 1; end
-      658: begin unit = 6; kind = 0; words = 0; width = 5; end
-      659: begin unit = 6; kind = 0; words = 0; width = 17; end
-      660: begin unit = 6; kind = 0; words = 0; width = 1; end
+      658: begin unit = 6; kind = 0; words = 0; width = 1; end
+      659: begin unit = 6; kind = 0; words = 0; width = 5; end
+      660: begin unit = 6; kind = 0; words = 0; width = 17; end
       661: begin unit = 6; kind = 0; words = 0; width = 1; end
       662: begin unit = 6; kind = 0; words = 0; width = 1; end
-      663: begin unit = 6; kind = 0; words = 5; width = 16; end
-      664: begin unit = 6; kind = 0; words = 5; width = 16; end
-      665: begin unit = 6; kind = 0; words = 5; width = 20; end
-      666: begin unit = 6; kind = 0; words = 5; width = 32; end
-      667: begin unit = 6; kind = 0; words = 5; width = 38; end
-      668: begin unit = 6; kind = 0; words = 0; width = 5; end
-      669: begin unit = 6; kind = 0; words = 0; width = 16; end
-      670: begin unit = 6; kind = 0; words = 0; width = 4; end
-      671: begin unit = 6; kind = 0; words = 0; width = 13; end
-      672: begin unit = 6; kind = 0; words = 0; width = 4; end
+      663: begin unit = 6; kind = 0; words = 0; width = 1; end
+      664: begin unit = 6; kind = 0; words = 0; width = 16; end
+      665: begin unit = 6; kind = 0; words = 0; width = 16; end
+      666: begin unit = 6; kind = 0; words = 0; width = 1; end
+      667: begin unit = 6; kind = 0; words = 0; width = 12; end
+      668: begin unit = 6; kind = 0; words = 0; width = 1; end
+      669: begin unit = 6; kind = 0; words = 0; width = 1; end
+      670: begin unit = 6; kind = 0; words = 0; width = 5; end
+      671: begin unit = 6; kind = 0; words = 0; width = 17; end
+      672: begin unit = 6; kind = 0; words = 0; width = 1; end
       673: begin unit = 6; kind = 0; words = 0; width = 1; end
-      674: begin unit = 6; kind = 0; words = 0; width = 21; end
-      675: begin unit = 6; kind = 0; words = 0; width = 4; end
-      676: begin unit = 6; kind = 0; words = 0; width = 8; end
-      677: begin unit = 6; kind = 0; words = 0; width = 21; end
-      678: begin unit = 6; kind = 0; words = 0; width = 1; end
-      679: begin unit = 6; kind = 0; words = 0; width = 21; end
-      680: begin unit = 6; kind = 0; words = 0; width = 4; end
+      674: begin unit = 6; kind = 0; words = 0; width = 1; end
+      675: begin unit = 6; kind = 0; words = 5; width = 16; end
+      676: begin unit = 6; kind = 0; words = 5; width = 16; end
+      677: begin unit = 6; kind = 0; words = 5; width = 20; end
+      678: begin unit = 6; kind = 0; words = 5; width = 32; end
+      679: begin unit = 6; kind = 0; words = 5; width = 38; end
+      680: begin unit = 6; kind = 0; words = 0; width = 5; end
       681: begin unit = 6; kind = 0; words = 0; width = 16; end
-      682: begin unit = 6; kind = 0; words = 0; width = 16; end
-      683: begin unit = 6; kind = 0; words = 0; width = 1; end
-      684: begin unit = 6; kind = 0; words = 0; width = 21; end
-      685: begin unit = 6; kind = 0; words = 0; width = 9; end
-      686: begin unit = 6; kind = 0; words = 0; width = 1; end
-      687: begin unit = 6; kind = 0; words = 0; width = 20; end
-      688: begin unit = 6; kind = 0; words = 0; width = 1; end
-      689: begin unit = 6; kind = 0; words = 6; width = 38; end
-      690: begin unit = 6; kind = 0; words = 0; width = 6; end
-      691: begin unit = 6; kind = 0; words = 0; width = 16; end
-      692: begin unit = 6; kind = 0; words = 0; width = 12; end
-      693: begin unit = 6; kind = 0; words = 0; width = 1; end
-      694: begin unit = 6; kind = 0; words = 0; width = 1; end
-      695: begin unit = 6; kind = 0; words = 0; width = 5; end
-      696: begin unit = 6; kind = 0; words = 0; width = 17; end
-      697: begin unit = 6; kind = 0; words = 0; width = 1; end
+      682: begin unit = 6; kind = 0; words = 0; width = 4; end
+      683: begin unit = 6; kind = 0; words = 0; width = 13; end
+      684: begin unit = 6; kind = 0; words = 0; width = 4; end
+      685: begin unit = 6; kind = 0; words = 0; width = 1; end
+      686: begin unit = 6; kind = 0; words = 0; width = 21; end
+      687: begin unit = 6; kind = 0; words = 0; width = 4; end
+      688: begin unit = 6; kind = 0; words = 0; width = 8; end
+      689: begin unit = 6; kind = 0; words = 0; width = 21; end
+      690: begin unit = 6; kind = 0; words = 0; width = 1; end
+      691: begin unit = 6; kind = 0; words = 0; width = 21; end
+      692: begin unit = 6; kind = 0; words = 0; width = 4; end
+      693: begin unit = 6; kind = 0; words = 0; width = 16; end
+      694: begin unit = 6; kind = 0; words = 0; width = 16; end
+      695: begin unit = 6; kind = 0; words = 0; width = 1; end
+      696: begin unit = 6; kind = 0; words = 0; width = 21; end
+      697: begin unit = 6; kind = 0; words = 0; width = 9; end
       698: begin unit = 6; kind = 0; words = 0; width = 1; end
-      699: begin unit = 6; kind = 0; words = 0; width = 1; end
-      700: begin unit = 6; kind = 0; words = 0; width = 16; end
-      701: begin unit = 6; kind = 0; words = 0; width = 16; end
-      702: begin unit = 6; kind = 0; words = 0; width = 1; end
-      703: begin unit = 6; kind = 0; words = 0; width = 12; end
-      704: begin unit = 6; kind = 0; words = 0; width = 1; end
+      699: begin unit = 6; kind = 0; words = 0; width = 20; end
+      700: begin unit = 6; kind = 0; words = 0; width = 1; end
+      701: begin unit = 6; kind = 0; words = 6; width = 38; end
+      702: begin unit = 6; kind = 0; words = 0; width = 6; end
+      703: begin unit = 6; kind = 0; words = 0; width = 16; end
+      704: begin unit = 6; kind = 0; words = 0; width = 12; end
       705: begin unit = 6; kind = 0; words = 0; width = 1; end
-      706: begin unit = 6; kind = 0; words = 0; width = 5; end
-      707: begin unit = 6; kind = 0; words = 0; width = 17; end
-      708: begin unit = 6; kind = 0; words = 0; width = 1; end
+      706: begin unit = 6; kind = 0; words = 0; width = 1; end
+      707: begin unit = 6; kind = 0; words = 0; width = 5; end
+      708: begin unit = 6; kind = 0; words = 0; width = 17; end
       709: begin unit = 6; kind = 0; words = 0; width = 1; end
       710: begin unit = 6; kind = 0; words = 0; width = 1; end
-      711: begin unit = 6; kind = 0; words = 5; width = 16; end
-      712: begin unit = 6; kind = 0; words = 5; width = 16; end
-      713: begin unit = 6; kind = 0; words = 5; width = 20; end
-      714: begin unit = 6; kind = 0; words = 5; width = 32; end
-      715: begin unit = 6; kind = 0; words = 5; width = 38; end
-      716: begin unit = 6; kind = 0; words = 0; width = 5; end
-      717: begin unit = 6; kind = 0; words = 0; width = 16; end
-      718: begin unit = 6; kind = 0; words = 0; width = 4; end
-      719: begin unit = 6; kind = 0; words = 0; width = 13; end
-      720: begin unit = 6; kind = 0; words = 0; width = 4; end
+      711: begin unit = 6; kind = 0; words = 0; width = 1; end
+      712: begin unit = 6; kind = 0; words = 0; width = 16; end
+      713: begin unit = 6; kind = 0; words = 0; width = 16; end
+      714: begin unit = 6; kind = 0; words = 0; width = 1; end
+      715: begin unit = 6; kind = 0; words = 0; width = 12; end
+      716: begin unit = 6; kind = 0; words = 0; width = 1; end
+      717: begin unit = 6; kind = 0; words = 0; width = 1; end
+      718: begin unit = 6; kind = 0; words = 0; width = 5; end
+      719: begin unit = 6; kind = 0; words = 0; width = 17; end
+      720: begin unit = 6; kind = 0; words = 0; width = 1; end
       721: begin unit = 6; kind = 0; words = 0; width = 1; end
-      722: begin unit = 6; kind = 0; words = 0; width = 21; end
-      723: begin unit = 6; kind = 0; words = 0; width = 4; end
-      724: begin unit = 6; kind = 0; words = 0; width = 8; end
-      725: begin unit = 6; kind = 0; words = 0; width = 21; end
-      726: begin unit = 6; kind = 0; words = 0; width = 1; end
-      727: begin unit = 6; kind = 0; words = 0; width = 21; end
-      728: begin unit = 6; kind = 0; words = 0; width = 4; end
+      722: begin unit = 6; kind = 0; words = 0; width = 1; end
+      723: begin unit = 6; kind = 0; words = 5; width = 16; end
+      724: begin unit = 6; kind = 0; words = 5; width = 16; end
+      725: begin unit = 6; kind = 0; words = 5; width = 20; end
+      726: begin unit = 6; kind = 0; words = 5; width = 32; end
+      727: begin unit = 6; kind = 0; words = 5; width = 38; end
+      728: begin unit = 6; kind = 0; words = 0; width = 5; end
       729: begin unit = 6; kind = 0; words = 0; width = 16; end
-      730: begin unit = 6; kind = 0; words = 0; width = 16; end
-      731: begin unit = 6; kind = 0; words = 0; width = 1; end
-      732: begin unit = 6; kind = 0; words = 0; width = 21; end
-      733: begin unit = 6; kind = 0; words = 0; width = 9; end
-      734: begin unit = 6; kind = 0; words = 0; width = 1; end
-      735: begin unit = 6; kind = 0; words = 0; width = 20; end
-      736: begin unit = 6; kind = 0; words = 0; width = 1; end
-      737: begin unit = 6; kind = 0; words = 6; width = 38; end
-      738: begin unit = 6; kind = 0; words = 0; width = 6; end
-      739: begin unit = 6; kind = 0; words = 0; width = 12; end
-      740: begin unit = 6; kind = 0; words = 0; width = 17; end
-      741: begin unit = 6; kind = 0; words = 0; width = 13; end
-      742: begin unit = 6; kind = 0; words = 0; width = 17; end
-      743: begin unit = 6; kind = 0; words = 0; width = 13; end
-      744: begin unit = 6; kind = 0; words = 0; width = 17; end
-      745: begin unit = 6; kind = 0; words = 0; width = 13; end
-      746: begin unit = 6; kind = 0; words = 0; width = 17; end
-      747: begin unit = 6; kind = 0; words = 0; width = 13; end
-      748: begin unit = 6; kind = 0; words = 0; width = 2; end
-      749: begin unit = 6; kind = 0; words = 0; width = 3; end
-      750: begin unit = 6; kind = 0; words = 0; width = 1; end
-      751: begin unit = 6; kind = 0; words = 0; width = 1; end
-      752: begin unit = 6; kind = 0; words = 0; width = 3; end
-      753: begin unit = 6; kind = 0; words = 16; width = 137; end
-      754: begin unit = 6; kind = 0; words = 0; width = 1; end
+      730: begin unit = 6; kind = 0; words = 0; width = 4; end
+      731: begin unit = 6; kind = 0; words = 0; width = 13; end
+      732: begin unit = 6; kind = 0; words = 0; width = 4; end
+      733: begin unit = 6; kind = 0; words = 0; width = 1; end
+      734: begin unit = 6; kind = 0; words = 0; width = 21; end
+      735: begin unit = 6; kind = 0; words = 0; width = 4; end
+      736: begin unit = 6; kind = 0; words = 0; width = 8; end
+      737: begin unit = 6; kind = 0; words = 0; width = 21; end
+      738: begin unit = 6; kind = 0; words = 0; width = 1; end
+      739: begin unit = 6; kind = 0; words = 0; width = 21; end
+      740: begin unit = 6; kind = 0; words = 0; width = 4; end
+      741: begin unit = 6; kind = 0; words = 0; width = 16; end
+      742: begin unit = 6; kind = 0; words = 0; width = 16; end
+      743: begin unit = 6; kind = 0; words = 0; width = 1; end
+      744: begin unit = 6; kind = 0; words = 0; width = 21; end
+      745: begin unit = 6; kind = 0; words = 0; width = 9; end
+      746: begin unit = 6; kind = 0; words = 0; width = 1; end
+      747: begin unit = 6; kind = 0; words = 0; width = 20; end
+      748: begin unit = 6; kind = 0; words = 0; width = 1; end
+      749: begin unit = 6; kind = 0; words = 6; width = 38; end
+      750: begin unit = 6; kind = 0; words = 0; width = 6; end
+      751: begin unit = 6; kind = 0; words = 0; width = 12; end
+      752: begin unit = 6; kind = 0; words = 0; width = 17; end
+      753: begin unit = 6; kind = 0; words = 0; width = 13; end
+      754: begin unit = 6; kind = 0; words = 0; width = 17; end
       755: begin unit = 6; kind = 0; words = 0; width = 13; end
-      756: begin unit = 6; kind = 0; words = 0; width = 1; end
-      757: begin unit = 6; kind = 0; words = 0; width = 3; end
-      758: begin unit = 6; kind = 0; words = 0; width = 12; end
-      759: begin unit = 6; kind = 0; words = 0; width = 1; end
-      760: begin unit = 6; kind = 0; words = 0; width = 1; end
+      756: begin unit = 6; kind = 0; words = 0; width = 17; end
+      757: begin unit = 6; kind = 0; words = 0; width = 13; end
+      758: begin unit = 6; kind = 0; words = 0; width = 17; end
+      759: begin unit = 6; kind = 0; words = 0; width = 13; end
+      760: begin unit = 6; kind = 0; words = 0; width = 2; end
       761: begin unit = 6; kind = 0; words = 0; width = 3; end
-      762: begin unit = 6; kind = 0; words = 0; width = 17; end
-      763: begin unit = 6; kind = 0; words = 0; width = 13; end
-      764: begin unit = 6; kind = 0; words = 0; width = 17; end
-      765: begin unit = 6; kind = 0; words = 0; width = 13; end
-      766: begin unit = 6; kind = 0; words = 0; width = 17; end
+      762: begin unit = 6; kind = 0; words = 0; width = 1; end
+      763: begin unit = 6; kind = 0; words = 0; width = 1; end
+      764: begin unit = 6; kind = 0; words = 0; width = 3; end
+      765: begin unit = 6; kind = 0; words = 16; width = 137; end
+      766: begin unit = 6; kind = 0; words = 0; width = 1; end
       767: begin unit = 6; kind = 0; words = 0; width = 13; end
-      768: begin unit = 6; kind = 0; words = 0; width = 17; end
-      769: begin unit = 6; kind = 0; words = 0; width = 13; end
-      770: begin unit = 6; kind = 0; words = 0; width = 1; end
-      771: begin unit = 6; kind = 0; words = 6; width = 49; end
-      772: begin unit = 6; kind = 0; words = 0; width = 16; end
-      773: begin unit = 6; kind = 0; words = 0; width = 12; end
-      774: begin unit = 6; kind = 0; words = 0; width = 1; end
-      775: begin unit = 6; kind = 0; words = 0; width = 1; end
-      776: begin unit = 6; kind = 0; words = 0; width = 5; end
-      777: begin unit = 6; kind = 0; words = 0; width = 17; end
-      778: begin unit = 6; kind = 0; words = 0; width = 1; end
-      779: begin unit = 6; kind = 0; words = 0; width = 1; end
-      780: begin unit = 6; kind = 0; words = 0; width = 1; end
-      781: begin unit = 6; kind = 0; words = 0; width = 16; end
-      782: begin unit = 6; kind = 0; words = 0; width = 16; end
-      783: begin unit = 6; kind = 0; words = 0; width = 1; end
-      784: begin unit = 6; kind = 0; words = 0; width = 12; end
-      785: begin unit = 6; kind = 0; words = 0; width = 1; end
+      768: begin unit = 6; kind = 0; words = 0; width = 1; end
+      769: begin unit = 6; kind = 0; words = 0; width = 3; end
+      770: begin unit = 6; kind = 0; words = 0; width = 12; end
+      771: begin unit = 6; kind = 0; words = 0; width = 1; end
+      772: begin unit = 6; kind = 0; words = 0; width = 1; end
+      773: begin unit = 6; kind = 0; words = 0; width = 3; end
+      774: begin unit = 6; kind = 0; words = 0; width = 17; end
+      775: begin unit = 6; kind = 0; words = 0; width = 13; end
+      776: begin unit = 6; kind = 0; words = 0; width = 17; end
+      777: begin unit = 6; kind = 0; words = 0; width = 13; end
+      778: begin unit = 6; kind = 0; words = 0; width = 17; end
+      779: begin unit = 6; kind = 0; words = 0; width = 13; end
+      780: begin unit = 6; kind = 0; words = 0; width = 17; end
+      781: begin unit = 6; kind = 0; words = 0; width = 13; end
+      782: begin unit = 6; kind = 0; words = 0; width = 1; end
+      783: begin unit = 6; kind = 0; words = 6; width = 49; end
+      784: begin unit = 6; kind = 0; words = 0; width = 16; end
+      785: begin unit = 6; kind = 0; words = 0; width = 12; end
       786: begin unit = 6; kind = 0; words = 0; width = 1; end
-      787: begin unit = 6; kind = 0; words = 0; width = 5; end
-      788: begin unit = 6; kind = 0; words = 0; width = 17; end
-      789: begin unit = 6; kind = 0; words = 0; width = 1; end
+      787: begin unit = 6; kind = 0; words = 0; width = 1; end
+      788: begin unit = 6; kind = 0; words = 0; width = 5; end
+      789: begin unit = 6; kind = 0; words = 0; width = 17; end
       790: begin unit = 6; kind = 0; words = 0; width = 1; end
       791: begin unit = 6; kind = 0; words = 0; width = 1; end
-      792: begin unit = 6; kind = 0; words = 5; width = 16; end
-      793: begin unit = 6; kind = 0; words = 5; width = 16; end
-      794: begin unit = 6; kind = 0; words = 5; width = 20; end
-      795: begin unit = 6; kind = 0; words = 5; width = 32; end
-      796: begin unit = 6; kind = 0; words = 5; width = 38; end
-      797: begin unit = 6; kind = 0; words = 0; width = 5; end
-      798: begin unit = 6; kind = 0; words = 0; width = 16; end
-      799: begin unit = 6; kind = 0; words = 0; width = 4; end
-      800: begin unit = 6; kind = 0; words = 0; width = 13; end
-      801: begin unit = 6; kind = 0; words = 0; width = 4; end
+      792: begin unit = 6; kind = 0; words = 0; width = 1; end
+      793: begin unit = 6; kind = 0; words = 0; width = 16; end
+      794: begin unit = 6; kind = 0; words = 0; width = 16; end
+      795: begin unit = 6; kind = 0; words = 0; width = 1; end
+      796: begin unit = 6; kind = 0; words = 0; width = 12; end
+      797: begin unit = 6; kind = 0; words = 0; width = 1; end
+      798: begin unit = 6; kind = 0; words = 0; width = 1; end
+      799: begin unit = 6; kind = 0; words = 0; width = 5; end
+      800: begin unit = 6; kind = 0; words = 0; width = 17; end
+      801: begin unit = 6; kind = 0; words = 0; width = 1; end
       802: begin unit = 6; kind = 0; words = 0; width = 1; end
-      803: begin unit = 6; kind = 0; words = 0; width = 21; end
-      804: begin unit = 6; kind = 0; words = 0; width = 4; end
-      805: begin unit = 6; kind = 0; words = 0; width = 8; end
-      806: begin unit = 6; kind = 0; words = 0; width = 21; end
-      807: begin unit = 6; kind = 0; words = 0; width = 1; end
-      808: begin unit = 6; kind = 0; words = 0; width = 21; end
-      809: begin unit = 6; kind = 0; words = 0; width = 4; end
+      803: begin unit = 6; kind = 0; words = 0; width = 1; end
+      804: begin unit = 6; kind = 0; words = 5; width = 16; end
+      805: begin unit = 6; kind = 0; words = 5; width = 16; end
+      806: begin unit = 6; kind = 0; words = 5; width = 20; end
+      807: begin unit = 6; kind = 0; words = 5; width = 32; end
+      808: begin unit = 6; kind = 0; words = 5; width = 38; end
+      809: begin unit = 6; kind = 0; words = 0; width = 5; end
       810: begin unit = 6; kind = 0; words = 0; width = 16; end
-      811: begin unit = 6; kind = 0; words = 0; width = 16; end
-      812: begin unit = 6; kind = 0; words = 0; width = 1; end
-      813: begin unit = 6; kind = 0; words = 0; width = 21; end
-      814: begin unit = 6; kind = 0; words = 0; width = 9; end
-      815: begin unit = 6; kind = 0; words = 0; width = 1; end
-      816: begin unit = 6; kind = 0; words = 0; width = 20; end
-      817: begin unit = 6; kind = 0; words = 0; width = 1; end
-      818: begin unit = 6; kind = 0; words = 6; width = 38; end
-      819: begin unit = 6; kind = 0; words = 0; width = 6; end
-      820: begin unit = 6; kind = 0; words = 0; width = 16; end
-      821: begin unit = 6; kind = 0; words = 0; width = 12; end
-      822: begin unit = 6; kind = 0; words = 0; width = 1; end
-      823: begin unit = 6; kind = 0; words = 0; width = 1; end
-      824: begin unit = 6; kind = 0; words = 0; width = 5; end
-      825: begin unit = 6; kind = 0; words = 0; width = 17; end
-      826: begin unit = 6; kind = 0; words = 0; width = 1; end
+      811: begin unit = 6; kind = 0; words = 0; width = 4; end
+      812: begin unit = 6; kind = 0; words = 0; width = 13; end
+      813: begin unit = 6; kind = 0; words = 0; width = 4; end
+      814: begin unit = 6; kind = 0; words = 0; width = 1; end
+      815: begin unit = 6; kind = 0; words = 0; width = 21; end
+      816: begin unit = 6; kind = 0; words = 0; width = 4; end
+      817: begin unit = 6; kind = 0; words = 0; width = 8; end
+      818: begin unit = 6; kind = 0; words = 0; width = 21; end
+      819: begin unit = 6; kind = 0; words = 0; width = 1; end
+      820: begin unit = 6; kind = 0; words = 0; width = 21; end
+      821: begin unit = 6; kind = 0; words = 0; width = 4; end
+      822: begin unit = 6; kind = 0; words = 0; width = 16; end
+      823: begin unit = 6; kind = 0; words = 0; width = 16; end
+      824: begin unit = 6; kind = 0; words = 0; width = 1; end
+      825: begin unit = 6; kind = 0; words = 0; width = 21; end
+      826: begin unit = 6; kind = 0; words = 0; width = 9; end
       827: begin unit = 6; kind = 0; words = 0; width = 1; end
-      828: begin unit = 6; kind = 0; words = 0; width = 1; end
-      829: begin unit = 6; kind = 0; words = 0; width = 16; end
-      830: begin unit = 6; kind = 0; words = 0; width = 16; end
-      831: begin unit = 6; kind = 0; words = 0; width = 1; end
-      832: begin unit = 6; kind = 0; words = 0; width = 12; end
-      833: begin unit = 6; kind = 0; words = 0; width = 1; end
+      828: begin unit = 6; kind = 0; words = 0; width = 20; end
+      829: begin unit = 6; kind = 0; words = 0; width = 1; end
+      830: begin unit = 6; kind = 0; words = 6; width = 38; end
+      831: begin unit = 6; kind = 0; words = 0; width = 6; end
+      832: begin unit = 6; kind = 0; words = 0; width = 16; end
+      833: begin unit = 6; kind = 0; words = 0; width = 12; end
       834: begin unit = 6; kind = 0; words = 0; width = 1; end
-      835: begin unit = 6; kind = 0; words = 0; width = 5; end
-      836: begin unit = 6; kind = 0; words = 0; width = 17; end
-      837: begin unit = 6; kind = 0; words = 0; width = 1; end
+      835: begin unit = 6; kind = 0; words = 0; width = 1; end
+      836: begin unit = 6; kind = 0; words = 0; width = 5; end
+      837: begin unit = 6; kind = 0; words = 0; width = 17; end
       838: begin unit = 6; kind = 0; words = 0; width = 1; end
       839: begin unit = 6; kind = 0; words = 0; width = 1; end
-      840: begin unit = 6; kind = 0; words = 5; width = 16; end
-      841: begin unit = 6; kind = 0; words = 5; width = 16; end
-      842: begin unit = 6; kind = 0; words = 5; width = 20; end
-      843: begin unit = 6; kind = 0; words = 5; width = 32; end
-      844: begin unit = 6; kind = 0; words = 5; width = 38; end
-      845: begin unit = 6; kind = 0; words = 0; width = 5; end
-      846: begin unit = 6; kind = 0; words = 0; width = 16; end
-      847: begin unit = 6; kind = 0; words = 0; width = 4; end
-      848: begin unit = 6; kind = 0; words = 0; width = 13; end
-      849: begin unit = 6; kind = 0; words = 0; width = 4; end
+      840: begin unit = 6; kind = 0; words = 0; width = 1; end
+      841: begin unit = 6; kind = 0; words = 0; width = 16; end
+      842: begin unit = 6; kind = 0; words = 0; width = 16; end
+      843: begin unit = 6; kind = 0; words = 0; width = 1; end
+      844: begin unit = 6; kind = 0; words = 0; width = 12; end
+      845: begin unit = 6; kind = 0; words = 0; width = 1; end
+      846: begin unit = 6; kind = 0; words = 0; width = 1; end
+      847: begin unit = 6; kind = 0; words = 0; width = 5; end
+      848: begin unit = 6; kind = 0; words = 0; width = 17; end
+      849: begin unit = 6; kind = 0; words = 0; width = 1; end
       850: begin unit = 6; kind = 0; words = 0; width = 1; end
-      851: begin unit = 6; kind = 0; words = 0; width = 21; end
-      852: begin unit = 6; kind = 0; words = 0; width = 4; end
-      853: begin unit = 6; kind = 0; words = 0; width = 8; end
-      854: begin unit = 6; kind = 0; words = 0; width = 21; end
-      855: begin unit = 6; kind = 0; words = 0; width = 1; end
-      856: begin unit = 6; kind = 0; words = 0; width = 21; end
-      857: begin unit = 6; kind = 0; words = 0; width = 4; end
+      851: begin unit = 6; kind = 0; words = 0; width = 1; end
+      852: begin unit = 6; kind = 0; words = 5; width = 16; end
+      853: begin unit = 6; kind = 0; words = 5; width = 16; end
+      854: begin unit = 6; kind = 0; words = 5; width = 20; end
+      855: begin unit = 6; kind = 0; words = 5; width = 32; end
+      856: begin unit = 6; kind = 0; words = 5; width = 38; end
+      857: begin unit = 6; kind = 0; words = 0; width = 5; end
       858: begin unit = 6; kind = 0; words = 0; width = 16; end
-      859: begin unit = 6; kind = 0; words = 0; width = 16; end
-      860: begin unit = 6; kind = 0; words = 0; width = 1; end
-      861: begin unit = 6; kind = 0; words = 0; width = 21; end
-      862: begin unit = 6; kind = 0; words = 0; width = 9; end
-      863: begin unit = 6; kind = 0; words = 0; width = 1; end
-      864: begin unit = 6; kind = 0; words = 0; width = 20; end
-      865: begin unit = 6; kind = 0; words = 0; width = 1; end
-      866: begin unit = 6; kind = 0; words = 6; width = 38; end
-      867: begin unit = 6; kind = 0; words = 0; width = 6; end
-      868: begin unit = 6; kind = 0; words = 0; width = 16; end
-      869: begin unit = 6; kind = 0; words = 0; width = 12; end
-      870: begin unit = 6; kind = 0; words = 0; width = 1; end
-      871: begin unit = 6; kind = 0; words = 0; width = 1; end
-      872: begin unit = 6; kind = 0; words = 0; width = 5; end
-      873: begin unit = 6; kind = 0; words = 0; width = 17; end
-      874: begin unit = 6; kind = 0; words = 0; width = 1; end
+      859: begin unit = 6; kind = 0; words = 0; width = 4; end
+      860: begin unit = 6; kind = 0; words = 0; width = 13; end
+      861: begin unit = 6; kind = 0; words = 0; width = 4; end
+      862: begin unit = 6; kind = 0; words = 0; width = 1; end
+      863: begin unit = 6; kind = 0; words = 0; width = 21; end
+      864: begin unit = 6; kind = 0; words = 0; width = 4; end
+      865: begin unit = 6; kind = 0; words = 0; width = 8; end
+      866: begin unit = 6; kind = 0; words = 0; width = 21; end
+      867: begin unit = 6; kind = 0; words = 0; width = 1; end
+      868: begin unit = 6; kind = 0; words = 0; width = 21; end
+      869: begin unit = 6; kind = 0; words = 0; width = 4; end
+      870: begin unit = 6; kind = 0; words = 0; width = 16; end
+      871: begin unit = 6; kind = 0; words = 0; width = 16; end
+      872: begin unit = 6; kind = 0; words = 0; width = 1; end
+      873: begin unit = 6; kind = 0; words = 0; width = 21; end
+      874: begin unit = 6; kind = 0; words = 0; width = 9; end
       875: begin unit = 6; kind = 0; words = 0; width = 1; end
-      876: begin unit = 6; kind = 0; words = 0; width = 1; end
-      877: begin unit = 6; kind = 0; words = 0; width = 16; end
-      878: begin unit = 6; kind = 0; words = 0; width = 16; end
-      879: begin unit = 6; kind = 0; words = 0; width = 1; end
-      880: begin unit = 6; kind = 0; words = 0; width = 12; end
-      881: begin unit = 6; kind = 0; words = 0; width = 1; end
+      876: begin unit = 6; kind = 0; words = 0; width = 20; end
+      877: begin unit = 6; kind = 0; words = 0; width = 1; end
+      878: begin unit = 6; kind = 0; words = 6; width = 38; end
+      879: begin unit = 6; kind = 0; words = 0; width = 6; end
+      880: begin unit = 6; kind = 0; words = 0; width = 16; end
+      881: begin unit = 6; kind = 0; words = 0; width = 12; end
       882: begin unit = 6; kind = 0; words = 0; width = 1; end
-      883: begin unit = 6; kind = 0; words = 0; width = 5; end
-      884: begin unit = 6; kind = 0; words = 0; width = 17; end
-      885: begin unit = 6; kind = 0; words = 0; width = 1; end
+      883: begin unit = 6; kind = 0; words = 0; width = 1; end
+      884: begin unit = 6; kind = 0; words = 0; width = 5; end
+      885: begin unit = 6; kind = 0; words = 0; width = 17; end
       886: begin unit = 6; kind = 0; words = 0; width = 1; end
       887: begin unit = 6; kind = 0; words = 0; width = 1; end
-      888: begin unit = 6; kind = 0; words = 5; width = 16; end
-      889: begin unit = 6; kind = 0; words = 5; width = 16; end
-      890: begin unit = 6; kind = 0; words = 5; width = 20; end
-      891: begin unit = 6; kind = 0; words = 5; width = 32; end
-      892: begin unit = 6; kind = 0; words = 5; width = 38; end
-      893: begin unit = 6; kind = 0; words = 0; width = 5; end
-      894: begin unit = 6; kind = 0; words = 0; width = 16; end
-      895: begin unit = 6; kind = 0; words = 0; width = 4; end
-      896: begin unit = 6; kind = 0; words = 0; width = 13; end
-      897: begin unit = 6; kind = 0; words = 0; width = 4; end
+      888: begin unit = 6; kind = 0; words = 0; width = 1; end
+      889: begin unit = 6; kind = 0; words = 0; width = 16; end
+      890: begin unit = 6; kind = 0; words = 0; width = 16; end
+      891: begin unit = 6; kind = 0; words = 0; width = 1; end
+      892: begin unit = 6; kind = 0; words = 0; width = 12; end
+      893: begin unit = 6; kind = 0; words = 0; width = 1; end
+      894: begin unit = 6; kind = 0; words = 0; width = 1; end
+      895: begin unit = 6; kind = 0; words = 0; width = 5; end
+      896: begin unit = 6; kind = 0; words = 0; width = 17; end
+      897: begin unit = 6; kind = 0; words = 0; width = 1; end
       898: begin unit = 6; kind = 0; words = 0; width = 1; end
-      899: begin unit = 6; kind = 0; words = 0; width = 21; end
-      900: begin unit = 6; kind = 0; words = 0; width = 4; end
-      901: begin unit = 6; kind = 0; words = 0; width = 8; end
-      902: begin unit = 6; kind = 0; words = 0; width = 21; end
-      903: begin unit = 6; kind = 0; words = 0; width = 1; end
-      904: begin unit = 6; kind = 0; words = 0; width = 21; end
-      905: begin unit = 6; kind = 0; words = 0; width = 4; end
+      899: begin unit = 6; kind = 0; words = 0; width = 1; end
+      900: begin unit = 6; kind = 0; words = 5; width = 16; end
+      901: begin unit = 6; kind = 0; words = 5; width = 16; end
+      902: begin unit = 6; kind = 0; words = 5; width = 20; end
+      903: begin unit = 6; kind = 0; words = 5; width = 32; end
+      904: begin unit = 6; kind = 0; words = 5; width = 38; end
+      905: begin unit = 6; kind = 0; words = 0; width = 5; end
       906: begin unit = 6; kind = 0; words = 0; width = 16; end
-      907: begin unit = 6; kind = 0; words = 0; width = 16; end
-      908: begin unit = 6; kind = 0; words = 0; width = 1; end
-      909: begin unit = 6; kind = 0; words = 0; width = 21; end
-      910: begin unit = 6; kind = 0; words = 0; width = 9; end
-      911: begin unit = 6; kind = 0; words = 0; width = 1; end
-      912: begin unit = 6; kind = 0; words = 0; width = 20; end
-      913: begin unit = 6; kind = 0; words = 0; width = 1; end
-      914: begin unit = 6; kind = 0; words = 6; width = 38; end
-      915: begin unit = 6; kind = 0; words = 0; width = 6; end
-      916: begin unit = 6; kind = 0; words = 0; width = 12; end
-      917: begin unit = 6; kind = 0; words = 0; width = 17; end
-      918: begin unit = 6; kind = 0; words = 0; width = 13; end
-      919: begin unit = 6; kind = 0; words = 0; width = 17; end
-      920: begin unit = 6; kind = 0; words = 0; width = 13; end
-      921: begin unit = 6; kind = 0; words = 0; width = 17; end
-      922: begin unit = 6; kind = 0; words = 0; width = 13; end
-      923: begin unit = 6; kind = 0; words = 0; width = 17; end
-      924: begin unit = 6; kind = 0; words = 0; width = 13; end
-      925: begin unit = 6; kind = 0; words = 0; width = 2; end
-      926: begin unit = 6; kind = 0; words = 0; width = 3; end
-      927: begin unit = 6; kind = 0; words = 0; width = 1; end
-      928: begin unit = 6; kind = 0; words = 0; width = 1; end
-      929: begin unit = 6; kind = 0; words = 0; width = 3; end
-      930: begin unit = 6; kind = 0; words = 16; width = 137; end
-      931: begin unit = 6; kind = 0; words = 0; width = 1; end
+      907: begin unit = 6; kind = 0; words = 0; width = 4; end
+      908: begin unit = 6; kind = 0; words = 0; width = 13; end
+      909: begin unit = 6; kind = 0; words = 0; width = 4; end
+      910: begin unit = 6; kind = 0; words = 0; width = 1; end
+      911: begin unit = 6; kind = 0; words = 0; width = 21; end
+      912: begin unit = 6; kind = 0; words = 0; width = 4; end
+      913: begin unit = 6; kind = 0; words = 0; width = 8; end
+      914: begin unit = 6; kind = 0; words = 0; width = 21; end
+      915: begin unit = 6; kind = 0; words = 0; width = 1; end
+      916: begin unit = 6; kind = 0; words = 0; width = 21; end
+      917: begin unit = 6; kind = 0; words = 0; width = 4; end
+      918: begin unit = 6; kind = 0; words = 0; width = 16; end
+      919: begin unit = 6; kind = 0; words = 0; width = 16; end
+      920: begin unit = 6; kind = 0; words = 0; width = 1; end
+      921: begin unit = 6; kind = 0; words = 0; width = 21; end
+      922: begin unit = 6; kind = 0; words = 0; width = 9; end
+      923: begin unit = 6; kind = 0; words = 0; width = 1; end
+      924: begin unit = 6; kind = 0; words = 0; width = 20; end
+      925: begin unit = 6; kind = 0; words = 0; width = 1; end
+      926: begin unit = 6; kind = 0; words = 6; width = 38; end
+      927: begin unit = 6; kind = 0; words = 0; width = 6; end
+      928: begin unit = 6; kind = 0; words = 0; width = 12; end
+      929: begin unit = 6; kind = 0; words = 0; width = 17; end
+      930: begin unit = 6; kind = 0; words = 0; width = 13; end
+      931: begin unit = 6; kind = 0; words = 0; width = 17; end
       932: begin unit = 6; kind = 0; words = 0; width = 13; end
-      933: begin unit = 6; kind = 0; words = 0; width = 1; end
-      934: begin unit = 6; kind = 0; words = 0; width = 3; end
-      935: begin unit = 6; kind = 0; words = 0; width = 12; end
-      936: begin unit = 6; kind = 0; words = 0; width = 1; end
-      937: begin unit = 6; kind = 0; words = 0; width = 1; end
+      933: begin unit = 6; kind = 0; words = 0; width = 17; end
+      934: begin unit = 6; kind = 0; words = 0; width = 13; end
+      935: begin unit = 6; kind = 0; words = 0; width = 17; end
+      936: begin unit = 6; kind = 0; words = 0; width = 13; end
+      937: begin unit = 6; kind = 0; words = 0; width = 2; end
       938: begin unit = 6; kind = 0; words = 0; width = 3; end
-      939: begin unit = 6; kind = 0; words = 0; width = 17; end
-      940: begin unit = 6; kind = 0; words = 0; width = 13; end
-      941: begin unit = 6; kind = 0; words = 0; width = 17; end
-      942: begin unit = 6; kind = 0; words = 0; width = 13; end
-      943: begin unit = 6; kind = 0; words = 0; width = 17; end
+      939: begin unit = 6; kind = 0; words = 0; width = 1; end
+      940: begin unit = 6; kind = 0; words = 0; width = 1; end
+      941: begin unit = 6; kind = 0; words = 0; width = 3; end
+      942: begin unit = 6; kind = 0; words = 16; width = 137; end
+      943: begin unit = 6; kind = 0; words = 0; width = 1; end
       944: begin unit = 6; kind = 0; words = 0; width = 13; end
-      945: begin unit = 6; kind = 0; words = 0; width = 17; end
-      946: begin unit = 6; kind = 0; words = 0; width = 13; end
-      947: begin unit = 6; kind = 0; words = 0; width = 1; end
-      948: begin unit = 6; kind = 1; words = 0; width = 3; end
-      949: begin unit = 6; kind = 1; words = 0; width = 3; end
-      950: begin unit = 6; kind = 1; words = 0; width = 3; end
-      951: begin unit = 6; kind = 1; words = 0; width = 47; end
-      952: begin unit = 6; kind = 1; words = 0; width = 47; end
-      953: begin unit = 6; kind = 1; words = 0; width = 47; end
-      954: begin unit = 6; kind = 0; words = 0; width = 1; end
-      955: begin unit = 6; kind = 0; words = 0; width = 9; end
-      956: begin unit = 6; kind = 0; words = 0; width = 1; end
-      957: begin unit = 6; kind = 0; words = 0; width = 5; end
-      958: begin unit = 6; kind = 0; words = 16; width = 71; end
-      959: begin unit = 6; kind = 0; words = 0; width = 16; end
-      960: begin unit = 6; kind = 0; words = 0; width = 1; end
-      961: begin unit = 6; kind = 0; words = 0; width = 13; end
-      962: begin unit = 6; kind = 0; words = 0; width = 32; end
-      963: begin unit = 6; kind = 0; words = 32; width = 16; end
-      964: begin unit = 6; kind = 0; words = 0; width = 1; end
-      965: begin unit = 6; kind = 0; words = 0; width = 2; end
-      966: begin unit = 6; kind = 1; words = 0; width = 7; end
-      967: begin unit = 6; kind = 1; words = 0; width = 7; end
-      968: begin unit = 6; kind = 1; words = 0; width = 7; end
-      969: begin unit = 6; kind = 1; words = 0; width = 5; end
-      970: begin unit = 6; kind = 1; words = 0; width = 5; end
-      971: begin unit = 6; kind = 1; words = 0; width = 5; end
-      972: begin unit = 6; kind = 1; words = 0; width = 14; end
-      973: begin unit = 6; kind = 1; words = 0; width = 14; end
-      974: begin unit = 6; kind = 1; words = 0; width = 14; end
-      975: begin unit = 6; kind = 1; words = 0; width = 2; end
-      976: begin unit = 6; kind = 1; words = 0; width = 2; end
-      977: begin unit = 6; kind = 1; words = 0; width = 2; end
-      978: begin unit = 6; kind = 1; words = 0; width = 39; end
-      979: begin unit = 6; kind = 0; words = 0; width = 32; end
-      980: begin unit = 6; kind = 0; words = 0; width = 32; end
-      981: begin unit = 6; kind = 0; words = 0; width = 12; end
-      982: begin unit = 6; kind = 0; words = 0; width = 4; end
-      983: begin unit = 6; kind = 0; words = 0; width = 5; end
-      984: begin unit = 6; kind = 0; words = 0; width = 1; end
-      985: begin unit = 6; kind = 0; words = 0; width = 32; end
-      986: begin unit = 6; kind = 0; words = 0; width = 32; end
-      987: begin unit = 6; kind = 0; words = 0; width = 32; end
-      988: begin unit = 6; kind = 0; words = 32; width = 14; end
-      989: begin unit = 6; kind = 0; words = 0; width = 32; end
-      990: begin unit = 6; kind = 0; words = 32; width = 18; end
+      945: begin unit = 6; kind = 0; words = 0; width = 1; end
+      946: begin unit = 6; kind = 0; words = 0; width = 3; end
+      947: begin unit = 6; kind = 0; words = 0; width = 12; end
+      948: begin unit = 6; kind = 0; words = 0; width = 1; end
+      949: begin unit = 6; kind = 0; words = 0; width = 1; end
+      950: begin unit = 6; kind = 0; words = 0; width = 3; end
+      951: begin unit = 6; kind = 0; words = 0; width = 17; end
+      952: begin unit = 6; kind = 0; words = 0; width = 13; end
+      953: begin unit = 6; kind = 0; words = 0; width = 17; end
+      954: begin unit = 6; kind = 0; words = 0; width = 13; end
+      955: begin unit = 6; kind = 0; words = 0; width = 17; end
+      956: begin unit = 6; kind = 0; words = 0; width = 13; end
+      957: begin unit = 6; kind = 0; words = 0; width = 17; end
+      958: begin unit = 6; kind = 0; words = 0; width = 13; end
+      959: begin unit = 6; kind = 0; words = 0; width = 1; end
+      960: begin unit = 6; kind = 1; words = 0; width = 3; end
+      961: begin unit = 6; kind = 1; words = 0; width = 3; end
+      962: begin unit = 6; kind = 1; words = 0; width = 3; end
+      963: begin unit = 6; kind = 1; words = 0; width = 47; end
+      964: begin unit = 6; kind = 1; words = 0; width = 47; end
+      965: begin unit = 6; kind = 1; words = 0; width = 47; end
+      966: begin unit = 6; kind = 0; words = 0; width = 1; end
+      967: begin unit = 6; kind = 0; words = 0; width = 9; end
+      968: begin unit = 6; kind = 0; words = 0; width = 1; end
+      969: begin unit = 6; kind = 0; words = 0; width = 5; end
+      970: begin unit = 6; kind = 0; words = 16; width = 71; end
+      971: begin unit = 6; kind = 0; words = 0; width = 16; end
+      972: begin unit = 6; kind = 0; words = 0; width = 1; end
+      973: begin unit = 6; kind = 0; words = 0; width = 13; end
+      974: begin unit = 6; kind = 0; words = 0; width = 32; end
+      975: begin unit = 6; kind = 0; words = 32; width = 16; end
+      976: begin unit = 6; kind = 0; words = 0; width = 1; end
+      977: begin unit = 6; kind = 0; words = 0; width = 2; end
+      978: begin unit = 6; kind = 1; words = 0; width = 7; end
+      979: begin unit = 6; kind = 1; words = 0; width = 7; end
+      980: begin unit = 6; kind = 1; words = 0; width = 7; end
+      981: begin unit = 6; kind = 1; words = 0; width = 5; end
+      982: begin unit = 6; kind = 1; words = 0; width = 5; end
+      983: begin unit = 6; kind = 1; words = 0; width = 5; end
+      984: begin unit = 6; kind = 1; words = 0; width = 14; end
+      985: begin unit = 6; kind = 1; words = 0; width = 14; end
+      986: begin unit = 6; kind = 1; words = 0; width = 14; end
+      987: begin unit = 6; kind = 1; words = 0; width = 2; end
+      988: begin unit = 6; kind = 1; words = 0; width = 2; end
+      989: begin unit = 6; kind = 1; words = 0; width = 2; end
+      990: begin unit = 6; kind = 1; words = 0; width = 39; end
       991: begin unit = 6; kind = 0; words = 0; width = 32; end
-      992: begin unit = 6; kind = 0; words = 32; width = 17; end
-      993: begin unit = 6; kind = 0; words = 0; width = 32; end
-      994: begin unit = 6; kind = 0; words = 32; width = 16; end
-      995: begin unit = 6; kind = 0; words = 0; width = 32; end
-      996: begin unit = 6; kind = 0; words = 0; width = 32; end
-      997: begin unit = 6; kind = 0; words = 32; width = 14; end
+      992: begin unit = 6; kind = 0; words = 0; width = 32; end
+      993: begin unit = 6; kind = 0; words = 0; width = 12; end
+      994: begin unit = 6; kind = 0; words = 0; width = 4; end
+      995: begin unit = 6; kind = 0; words = 0; width = 5; end
+      996: begin unit = 6; kind = 0; words = 0; width = 1; end
+      997: begin unit = 6; kind = 0; words = 0; width = 32; end
       998: begin unit = 6; kind = 0; words = 0; width = 32; end
-      999: begin unit = 6; kind = 0; words = 32; width = 18; end
-      1000: begin unit = 6; kind = 0; words = 0; width = 32; end
-      1001: begin unit = 6; kind = 0; words = 0; width = 1; end
-      1002: begin unit = 6; kind = 0; words = 0; width = 13; end
-      1003: begin unit = 6; kind = 1; words = 0; width = 8; end
-      1004: begin unit = 6; kind = 1; words = 0; width = 8; end
-      1005: begin unit = 6; kind = 1; words = 0; width = 8; end
-      1006: begin unit = 6; kind = 0; words = 0; width = 33; end
-      1007: begin unit = 6; kind = 0; words = 0; width = 33; end
-      1008: begin unit = 6; kind = 0; words = 32; width = 4; end
-      1009: begin unit = 6; kind = 0; words = 0; width = 6; end
-      1010: begin unit = 6; kind = 0; words = 0; width = 1; end
-      1011: begin unit = 6; kind = 0; words = 0; width = 32; end
-      1012: begin unit = 6; kind = 0; words = 0; width = 1; end
-      1013: begin unit = 6; kind = 0; words = 2; width = 24; end
-      1014: begin unit = 6; kind = 0; words = 0; width = 1; end
-      1015: begin unit = 6; kind = 0; words = 0; width = 32; end
-      1016: begin unit = 6; kind = 0; words = 0; width = 1; end
-      1017: begin unit = 6; kind = 0; words = 0; width = 40; end
-      1018: begin unit = 6; kind = 0; words = 0; width = 1; end
-      1019: begin unit = 6; kind = 0; words = 0; width = 32; end
-      1020: begin unit = 6; kind = 0; words = 0; width = 1; end
-      1021: begin unit = 6; kind = 0; words = 0; width = 20; end
-      1022: begin unit = 6; kind = 0; words = 0; width = 20; end
-      1023: begin unit = 6; kind = 0; words = 0; width = 20; end
-      1024: begin unit = 6; kind = 0; words = 0; width = 20; end
-      1025: begin unit = 6; kind = 0; words = 32; width = 6; end
-      1026: begin unit = 6; kind = 0; words = 0; width = 32; end
-      1027: begin unit = 6; kind = 0; words = 0; width = 4; end
-      1028: begin unit = 6; kind = 0; words = 0; width = 3; end
-      1029: begin unit = 6; kind = 0; words = 0; width = 1; end
-      1030: begin unit = 6; kind = 0; words = 4; width = 32; end
-      1031: begin unit = 6; kind = 0; words = 0; width = 1; end
-      1032: begin unit = 6; kind = 0; words = 0; width = 8; end
-      1033: begin unit = 6; kind = 1; words = 0; width = 160; end
-      1034: begin unit = 6; kind = 1; words = 0; width = 160; end
-      1035: begin unit = 6; kind = 1; words = 0; width = 160; end
-      1036: begin unit = 6; kind = 0; words = 0; width = 1; end
-      1037: begin unit = 6; kind = 0; words = 0; width = 1; end
-      1038: begin unit = 7; kind = 0; words = 0; width = 12; end
-      1039: begin unit = 7; kind = 0; words = 0; width = 5; end
-      1040: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1041: begin unit = 7; kind = 0; words = 0; width = 4; end
-      1042: begin unit = 7; kind = 0; words = 0; width = 7; end
-      1043: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1044: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1045: begin unit = 7; kind = 0; words = 0; width = 8; end
-      1046: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1047: begin unit = 7; kind = 0; words = 0; width = 13; end
-      1048: begin unit = 7; kind = 0; words = 0; width = 13; end
-      1049: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1050: begin unit = 7; kind = 0; words = 0; width = 13; end
-      1051: begin unit = 7; kind = 0; words = 0; width = 1; end
+      999: begin unit = 6; kind = 0; words = 0; width = 32; end
+      1000: begin unit = 6; kind = 0; words = 32; width = 14; end
+      1001: begin unit = 6; kind = 0; words = 0; width = 32; end
+      1002: begin unit = 6; kind = 0; words = 32; width = 18; end
+      1003: begin unit = 6; kind = 0; words = 0; width = 32; end
+      1004: begin unit = 6; kind = 0; words = 32; width = 17; end
+      1005: begin unit = 6; kind = 0; words = 0; width = 32; end
+      1006: begin unit = 6; kind = 0; words = 32; width = 16; end
+      1007: begin unit = 6; kind = 0; words = 0; width = 32; end
+      1008: begin unit = 6; kind = 0; words = 0; width = 32; end
+      1009: begin unit = 6; kind = 0; words = 32; width = 14; end
+      1010: begin unit = 6; kind = 0; words = 0; width = 32; end
+      1011: begin unit = 6; kind = 0; words = 32; width = 18; end
+      1012: begin unit = 6; kind = 0; words = 0; width = 32; end
+      1013: begin unit = 6; kind = 0; words = 0; width = 1; end
+      1014: begin unit = 6; kind = 0; words = 0; width = 13; end
+      1015: begin unit = 6; kind = 1; words = 0; width = 8; end
+      1016: begin unit = 6; kind = 1; words = 0; width = 8; end
+      1017: begin unit = 6; kind = 1; words = 0; width = 8; end
+      1018: begin unit = 6; kind = 0; words = 0; width = 33; end
+      1019: begin unit = 6; kind = 0; words = 0; width = 33; end
+      1020: begin unit = 6; kind = 0; words = 32; width = 4; end
+      1021: begin unit = 6; kind = 0; words = 0; width = 6; end
+      1022: begin unit = 6; kind = 0; words = 0; width = 1; end
+      1023: begin unit = 6; kind = 0; words = 0; width = 32; end
+      1024: begin unit = 6; kind = 0; words = 0; width = 1; end
+      1025: begin unit = 6; kind = 0; words = 2; width = 24; end
+      1026: begin unit = 6; kind = 0; words = 0; width = 1; end
+      1027: begin unit = 6; kind = 0; words = 0; width = 32; end
+      1028: begin unit = 6; kind = 0; words = 0; width = 1; end
+      1029: begin unit = 6; kind = 0; words = 0; width = 40; end
+      1030: begin unit = 6; kind = 0; words = 0; width = 1; end
+      1031: begin unit = 6; kind = 0; words = 0; width = 32; end
+      1032: begin unit = 6; kind = 0; words = 0; width = 1; end
+      1033: begin unit = 6; kind = 0; words = 0; width = 20; end
+      1034: begin unit = 6; kind = 0; words = 0; width = 20; end
+      1035: begin unit = 6; kind = 0; words = 0; width = 20; end
+      1036: begin unit = 6; kind = 0; words = 0; width = 20; end
+      1037: begin unit = 6; kind = 0; words = 32; width = 6; end
+      1038: begin unit = 6; kind = 0; words = 0; width = 32; end
+      1039: begin unit = 6; kind = 0; words = 0; width = 4; end
+      1040: begin unit = 6; kind = 0; words = 0; width = 3; end
+      1041: begin unit = 6; kind = 0; words = 0; width = 1; end
+      1042: begin unit = 6; kind = 0; words = 4; width = 32; end
+      1043: begin unit = 6; kind = 0; words = 0; width = 1; end
+      1044: begin unit = 6; kind = 0; words = 0; width = 8; end
+      1045: begin unit = 6; kind = 1; words = 0; width = 160; end
+      1046: begin unit = 6; kind = 1; words = 0; width = 160; end
+      1047: begin unit = 6; kind = 1; words = 0; width = 160; end
+      1048: begin unit = 6; kind = 0; words = 0; width = 1; end
+      1049: begin unit = 6; kind = 0; words = 0; width = 1; end
+      1050: begin unit = 7; kind = 0; words = 0; width = 12; end
+      1051: begin unit = 7; kind = 0; words = 0; width = 5; end
       1052: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1053: begin unit = 7; kind = 0; words = 0; width = 29; end
-      1054: begin unit = 7; kind = 0; words = 0; width = 16; end
-      1055: begin unit = 7; kind = 0; words = 0; width = 3; end
+      1053: begin unit = 7; kind = 0; words = 0; width = 4; end
+      1054: begin unit = 7; kind = 0; words = 0; width = 7; end
+      1055: begin unit = 7; kind = 0; words = 0; width = 1; end
       1056: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1057: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1058: begin unit = 7; kind = 0; words = 0; width = 12; end
-      1059: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1060: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1057: begin unit = 7; kind = 0; words = 0; width = 8; end
+      1058: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1059: begin unit = 7; kind = 0; words = 0; width = 13; end
+      1060: begin unit = 7; kind = 0; words = 0; width = 13; end
       1061: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1062: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1063: begin unit = 7; kind = 0; words = 0; width = 16; end
-      1064: begin unit = 7; kind = 0; words = 0; width = 5; end
-      1065: begin unit = 7; kind = 0; words = 0; width = 12; end
-      1066: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1062: begin unit = 7; kind = 0; words = 0; width = 13; end
+      1063: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1064: begin unit = 7; kind = 0; words = 0; width = 29; end
+      1065: begin unit = 7; kind = 0; words = 0; width = 16; end
+      1066: begin unit = 7; kind = 0; words = 0; width = 3; end
       1067: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1068: begin unit = 7; kind = 0; words = 0; width = 32; end
-      1069: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1068: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1069: begin unit = 7; kind = 0; words = 0; width = 12; end
       1070: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1071: begin unit = 7; kind = 0; words = 0; width = 4; end
+      1071: begin unit = 7; kind = 0; words = 0; width = 1; end
       1072: begin unit = 7; kind = 0; words = 0; width = 1; end
       1073: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1074: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1075: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1076: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1074: begin unit = 7; kind = 0; words = 0; width = 16; end
+      1075: begin unit = 7; kind = 0; words = 0; width = 5; end
+      1076: begin unit = 7; kind = 0; words = 0; width = 12; end
       1077: begin unit = 7; kind = 0; words = 0; width = 1; end
       1078: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1079: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1080: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1081: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1082: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1079: begin unit = 7; kind = 0; words = 0; width = 32; end
+      1080: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1081: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1082: begin unit = 7; kind = 0; words = 0; width = 4; end
       1083: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1084: begin unit = 7; kind = 0; words = 0; width = 17; end
-      1085: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1086: begin unit = 7; kind = 0; words = 0; width = 16; end
+      1084: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1085: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1086: begin unit = 7; kind = 0; words = 0; width = 1; end
       1087: begin unit = 7; kind = 0; words = 0; width = 1; end
       1088: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1089: begin unit = 7; kind = 0; words = 4; width = 22; end
-      1090: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1089: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1090: begin unit = 7; kind = 0; words = 0; width = 1; end
       1091: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1092: begin unit = 7; kind = 0; words = 0; width = 37; end
+      1092: begin unit = 7; kind = 0; words = 0; width = 22; end
       1093: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1094: begin unit = 7; kind = 0; words = 32; width = 17; end
-      1095: begin unit = 7; kind = 0; words = 0; width = 21; end
+      1094: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1095: begin unit = 7; kind = 0; words = 0; width = 17; end
       1096: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1097: begin unit = 7; kind = 0; words = 0; width = 20; end
+      1097: begin unit = 7; kind = 0; words = 0; width = 16; end
       1098: begin unit = 7; kind = 0; words = 0; width = 1; end
       1099: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1100: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1101: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1102: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1103: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1104: begin unit = 7; kind = 0; words = 0; width = 17; end
-      1105: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1106: begin unit = 7; kind = 0; words = 0; width = 16; end
+      1100: begin unit = 7; kind = 0; words = 4; width = 22; end
+      1101: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1102: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1103: begin unit = 7; kind = 0; words = 0; width = 37; end
+      1104: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1105: begin unit = 7; kind = 0; words = 32; width = 17; end
+      1106: begin unit = 7; kind = 0; words = 0; width = 21; end
       1107: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1108: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1109: begin unit = 7; kind = 0; words = 4; width = 22; end
-      1110: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1108: begin unit = 7; kind = 0; words = 0; width = 20; end
+      1109: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1110: begin unit = 7; kind = 0; words = 0; width = 1; end
       1111: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1112: begin unit = 7; kind = 0; words = 0; width = 37; end
+      1112: begin unit = 7; kind = 0; words = 0; width = 22; end
       1113: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1114: begin unit = 7; kind = 0; words = 32; width = 17; end
-      1115: begin unit = 7; kind = 0; words = 0; width = 21; end
+      1114: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1115: begin unit = 7; kind = 0; words = 0; width = 17; end
       1116: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1117: begin unit = 7; kind = 0; words = 0; width = 20; end
+      1117: begin unit = 7; kind = 0; words = 0; width = 16; end
       1118: begin unit = 7; kind = 0; words = 0; width = 1; end
       1119: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1120: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1121: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1122: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1123: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1124: begin unit = 7; kind = 0; words = 0; width = 17; end
-      1125: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1126: begin unit = 7; kind = 0; words = 0; width = 16; end
+      1120: begin unit = 7; kind = 0; words = 4; width = 22; end
+      1121: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1122: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1123: begin unit = 7; kind = 0; words = 0; width = 37; end
+      1124: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1125: begin unit = 7; kind = 0; words = 32; width = 17; end
+      1126: begin unit = 7; kind = 0; words = 0; width = 21; end
       1127: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1128: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1129: begin unit = 7; kind = 0; words = 4; width = 22; end
-      1130: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1128: begin unit = 7; kind = 0; words = 0; width = 20; end
+      1129: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1130: begin unit = 7; kind = 0; words = 0; width = 1; end
       1131: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1132: begin unit = 7; kind = 0; words = 0; width = 37; end
+      1132: begin unit = 7; kind = 0; words = 0; width = 22; end
       1133: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1134: begin unit = 7; kind = 0; words = 32; width = 17; end
-      1135: begin unit = 7; kind = 0; words = 0; width = 21; end
+      1134: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1135: begin unit = 7; kind = 0; words = 0; width = 17; end
       1136: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1137: begin unit = 7; kind = 0; words = 0; width = 20; end
+      1137: begin unit = 7; kind = 0; words = 0; width = 16; end
       1138: begin unit = 7; kind = 0; words = 0; width = 1; end
       1139: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1140: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1141: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1142: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1143: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1144: begin unit = 7; kind = 0; words = 0; width = 17; end
-      1145: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1146: begin unit = 7; kind = 0; words = 0; width = 16; end
+      1140: begin unit = 7; kind = 0; words = 4; width = 22; end
+      1141: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1142: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1143: begin unit = 7; kind = 0; words = 0; width = 37; end
+      1144: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1145: begin unit = 7; kind = 0; words = 32; width = 17; end
+      1146: begin unit = 7; kind = 0; words = 0; width = 21; end
       1147: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1148: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1149: begin unit = 7; kind = 0; words = 4; width = 22; end
-      1150: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1148: begin unit = 7; kind = 0; words = 0; width = 20; end
+      1149: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1150: begin unit = 7; kind = 0; words = 0; width = 1; end
       1151: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1152: begin unit = 7; kind = 0; words = 0; width = 37; end
+      1152: begin unit = 7; kind = 0; words = 0; width = 22; end
       1153: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1154: begin unit = 7; kind = 0; words = 32; width = 17; end
-      1155: begin unit = 7; kind = 0; words = 0; width = 21; end
+      1154: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1155: begin unit = 7; kind = 0; words = 0; width = 17; end
       1156: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1157: begin unit = 7; kind = 0; words = 0; width = 20; end
+      1157: begin unit = 7; kind = 0; words = 0; width = 16; end
       1158: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1159: begin unit = 7; kind = 0; words = 0; width = 128; end
-      1160: begin unit = 7; kind = 0; words = 128; width = 20; end
-      1161: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1162: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1163: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1164: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1165: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1166: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1167: begin unit = 7; kind = 0; words = 2; width = 22; end
-      1168: begin unit = 7; kind = 0; words = 2; width = 22; end
+      1159: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1160: begin unit = 7; kind = 0; words = 4; width = 22; end
+      1161: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1162: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1163: begin unit = 7; kind = 0; words = 0; width = 37; end
+      1164: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1165: begin unit = 7; kind = 0; words = 32; width = 17; end
+      1166: begin unit = 7; kind = 0; words = 0; width = 21; end
+      1167: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1168: begin unit = 7; kind = 0; words = 0; width = 20; end
       1169: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1170: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1171: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1170: begin unit = 7; kind = 0; words = 0; width = 128; end
+      1171: begin unit = 7; kind = 0; words = 128; width = 20; end
       1172: begin unit = 7; kind = 0; words = 0; width = 1; end
       1173: begin unit = 7; kind = 0; words = 0; width = 1; end
       1174: begin unit = 7; kind = 0; words = 0; width = 1; end
       1175: begin unit = 7; kind = 0; words = 0; width = 1; end
       1176: begin unit = 7; kind = 0; words = 0; width = 1; end
       1177: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1178: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1179: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1180: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1181: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1178: begin unit = 7; kind = 0; words = 2; width = 22; end
+      1179: begin unit = 7; kind = 0; words = 2; width = 22; end
+      1180: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1181: begin unit = 7; kind = 0; words = 0; width = 1; end
       1182: begin unit = 7; kind = 0; words = 0; width = 1; end
       1183: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1184: begin unit = 7; kind = 0; words = 0; width = 14; end
+      1184: begin unit = 7; kind = 0; words = 0; width = 1; end
       1185: begin unit = 7; kind = 0; words = 0; width = 1; end
       1186: begin unit = 7; kind = 0; words = 0; width = 1; end
       1187: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1188: begin unit = 7; kind = 0; words = 0; width = 30; end
-      1189: begin unit = 7; kind = 0; words = 0; width = 16; end
-      1190: begin unit = 7; kind = 0; words = 0; width = 14; end
-      1191: begin unit = 7; kind = 0; words = 0; width = 3; end
-      1192: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1193: begin unit = 7; kind = 0; words = 0; width = 5; end
-      1194: begin unit = 7; kind = 0; words = 0; width = 14; end
-      1195: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1188: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1189: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1190: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1191: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1192: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1193: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1194: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1195: begin unit = 7; kind = 0; words = 0; width = 14; end
       1196: begin unit = 7; kind = 0; words = 0; width = 1; end
       1197: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1198: begin unit = 7; kind = 0; words = 0; width = 30; end
-      1199: begin unit = 7; kind = 0; words = 0; width = 16; end
-      1200: begin unit = 7; kind = 0; words = 0; width = 14; end
-      1201: begin unit = 7; kind = 0; words = 0; width = 3; end
-      1202: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1203: begin unit = 7; kind = 0; words = 0; width = 5; end
-      1204: begin unit = 7; kind = 0; words = 0; width = 7; end
-      1205: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1198: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1199: begin unit = 7; kind = 0; words = 0; width = 30; end
+      1200: begin unit = 7; kind = 0; words = 0; width = 16; end
+      1201: begin unit = 7; kind = 0; words = 0; width = 14; end
+      1202: begin unit = 7; kind = 0; words = 0; width = 3; end
+      1203: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1204: begin unit = 7; kind = 0; words = 0; width = 5; end
+      1205: begin unit = 7; kind = 0; words = 0; width = 14; end
       1206: begin unit = 7; kind = 0; words = 0; width = 1; end
       1207: begin unit = 7; kind = 0; words = 0; width = 1; end
       1208: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1209: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1210: begin unit = 7; kind = 0; words = 0; width = 32; end
-      1211: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1212: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1209: begin unit = 7; kind = 0; words = 0; width = 30; end
+      1210: begin unit = 7; kind = 0; words = 0; width = 16; end
+      1211: begin unit = 7; kind = 0; words = 0; width = 14; end
+      1212: begin unit = 7; kind = 0; words = 0; width = 3; end
       1213: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1214: begin unit = 7; kind = 0; words = 0; width = 32; end
-      1215: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1216: begin unit = 7; kind = 0; words = 0; width = 4; end
-      1217: begin unit = 7; kind = 0; words = 0; width = 7; end
+      1214: begin unit = 7; kind = 0; words = 0; width = 5; end
+      1215: begin unit = 7; kind = 0; words = 0; width = 7; end
+      1216: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1217: begin unit = 7; kind = 0; words = 0; width = 1; end
       1218: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1219: begin unit = 7; kind = 0; words = 0; width = 21; end
+      1219: begin unit = 7; kind = 0; words = 0; width = 1; end
       1220: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1221: begin unit = 7; kind = 0; words = 0; width = 7; end
-      1222: begin unit = 7; kind = 0; words = 0; width = 21; end
-      1223: begin unit = 7; kind = 0; words = 0; width = 32; end
-      1224: begin unit = 7; kind = 0; words = 0; width = 32; end
-      1225: begin unit = 7; kind = 0; words = 0; width = 5; end
-      1226: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1227: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1228: begin unit = 7; kind = 0; words = 0; width = 12; end
-      1229: begin unit = 7; kind = 0; words = 0; width = 4; end
-      1230: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1221: begin unit = 7; kind = 0; words = 0; width = 32; end
+      1222: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1223: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1224: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1225: begin unit = 7; kind = 0; words = 0; width = 32; end
+      1226: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1227: begin unit = 7; kind = 0; words = 0; width = 4; end
+      1228: begin unit = 7; kind = 0; words = 0; width = 7; end
+      1229: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1230: begin unit = 7; kind = 0; words = 0; width = 21; end
       1231: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1232: begin unit = 7; kind = 0; words = 0; width = 19; end
-      1233: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1234: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1235: begin unit = 7; kind = 0; words = 0; width = 16; end
-      1236: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1237: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1238: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1239: begin unit = 8; kind = 0; words = 0; width = 5; end
-      1240: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1241: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1242: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1243: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1244: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1245: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1246: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1247: begin unit = 8; kind = 0; words = 0; width = 8; end
-      1248: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1249: begin unit = 8; kind = 0; words = 0; width = 7; end
+      1232: begin unit = 7; kind = 0; words = 0; width = 7; end
+      1233: begin unit = 7; kind = 0; words = 0; width = 21; end
+      1234: begin unit = 7; kind = 0; words = 0; width = 32; end
+      1235: begin unit = 7; kind = 0; words = 0; width = 32; end
+      1236: begin unit = 7; kind = 0; words = 0; width = 5; end
+      1237: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1238: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1239: begin unit = 7; kind = 0; words = 0; width = 12; end
+      1240: begin unit = 7; kind = 0; words = 0; width = 4; end
+      1241: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1242: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1243: begin unit = 7; kind = 0; words = 0; width = 19; end
+      1244: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1245: begin unit = 7; kind = 1; words = 0; width = 42; end
+      1246: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1247: begin unit = 7; kind = 0; words = 0; width = 16; end
+      1248: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1249: begin unit = 8; kind = 0; words = 0; width = 32; end
       1250: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1251: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1252: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1253: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1251: begin unit = 8; kind = 0; words = 0; width = 5; end
+      1252: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1253: begin unit = 8; kind = 0; words = 0; width = 1; end
       1254: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1255: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1256: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1257: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1258: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1259: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1255: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1256: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1257: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1258: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1259: begin unit = 8; kind = 0; words = 0; width = 8; end
       1260: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1261: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1262: begin unit = 8; kind = 0; words = 0; width = 8; end
-      1263: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1264: begin unit = 8; kind = 0; words = 0; width = 7; end
+      1261: begin unit = 8; kind = 0; words = 0; width = 7; end
+      1262: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1263: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1264: begin unit = 8; kind = 0; words = 0; width = 1; end
       1265: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1266: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1267: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1268: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1269: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1270: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1266: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1267: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1268: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1269: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1270: begin unit = 8; kind = 0; words = 0; width = 1; end
       1271: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1272: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1272: begin unit = 8; kind = 0; words = 0; width = 1; end
       1273: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1274: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1274: begin unit = 8; kind = 0; words = 0; width = 8; end
       1275: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1276: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1277: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1278: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1276: begin unit = 8; kind = 0; words = 0; width = 7; end
+      1277: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1278: begin unit = 8; kind = 0; words = 0; width = 2; end
       1279: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1280: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1281: begin unit = 8; kind = 0; words = 0; width = 6; end
-      1282: begin unit = 8; kind = 0; words = 0; width = 3; end
+      1280: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1281: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1282: begin unit = 8; kind = 0; words = 0; width = 2; end
       1283: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1284: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1284: begin unit = 8; kind = 0; words = 0; width = 2; end
       1285: begin unit = 8; kind = 0; words = 0; width = 1; end
       1286: begin unit = 8; kind = 0; words = 0; width = 1; end
       1287: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1288: begin unit = 8; kind = 0; words = 2; width = 4; end
-      1289: begin unit = 8; kind = 1; words = 0; width = 11; end
-      1290: begin unit = 8; kind = 1; words = 0; width = 11; end
-      1291: begin unit = 8; kind = 1; words = 0; width = 11; end
+      1288: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1289: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1290: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1291: begin unit = 8; kind = 0; words = 0; width = 1; end
       1292: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1293: begin unit = 8; kind = 0; words = 2; width = 8; end
-      1294: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1295: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1296: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1297: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1298: begin unit = 8; kind = 0; words = 2; width = 64; end
+      1293: begin unit = 8; kind = 0; words = 0; width = 6; end
+      1294: begin unit = 8; kind = 0; words = 0; width = 3; end
+      1295: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1296: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1297: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1298: begin unit = 8; kind = 0; words = 0; width = 1; end
       1299: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1300: begin unit = 8; kind = 0; words = 0; width = 10; end
-      1301: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1302: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1303: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1304: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1305: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1306: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1307: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1308: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1309: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1310: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1311: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1312: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1313: begin unit = 8; kind = 0; words = 0; width = 8; end
-      1314: begin unit = 8; kind = 0; words = 0; width = 12; end
-      1315: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1316: begin unit = 8; kind = 0; words = 0; width = 7; end
-      1317: begin unit = 8; kind = 0; words = 0; width = 3; end
-      1318: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1319: begin unit = 8; kind = 0; words = 0; width = 8; end
-      1320: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1321: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1322: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1323: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1300: begin unit = 8; kind = 0; words = 2; width = 4; end
+      1301: begin unit = 8; kind = 1; words = 0; width = 11; end
+      1302: begin unit = 8; kind = 1; words = 0; width = 11; end
+      1303: begin unit = 8; kind = 1; words = 0; width = 11; end
+      1304: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1305: begin unit = 8; kind = 0; words = 2; width = 8; end
+      1306: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1307: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1308: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1309: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1310: begin unit = 8; kind = 0; words = 2; width = 64; end
+      1311: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1312: begin unit = 8; kind = 0; words = 0; width = 10; end
+      1313: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1314: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1315: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1316: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1317: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1318: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1319: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1320: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1321: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1322: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1323: begin unit = 8; kind = 0; words = 0; width = 16; end
       1324: begin unit = 8; kind = 0; words = 0; width = 1; end
       1325: begin unit = 8; kind = 0; words = 0; width = 8; end
-      1326: begin unit = 8; kind = 0; words = 0; width = 8; end
+      1326: begin unit = 8; kind = 0; words = 0; width = 12; end
       1327: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1328: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1329: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1328: begin unit = 8; kind = 0; words = 0; width = 7; end
+      1329: begin unit = 8; kind = 0; words = 0; width = 3; end
       1330: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1331: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1332: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1333: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1334: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1335: begin unit = 8; kind = 0; words = 2; width = 2048; end
-      1336: begin unit = 8; kind = 0; words = 2; width = 8; end
-      1337: begin unit = 8; kind = 0; words = 2; width = 13; end
-      1338: begin unit = 8; kind = 0; words = 2; width = 32; end
-      1339: begin unit = 8; kind = 0; words = 2; width = 4; end
-      1340: begin unit = 8; kind = 0; words = 2; width = 16; end
-      1341: begin unit = 8; kind = 0; words = 2; width = 32; end
-      1342: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1343: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1344: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1345: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1346: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1347: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1348: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1349: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1350: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1351: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1352: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1353: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1331: begin unit = 8; kind = 0; words = 0; width = 8; end
+      1332: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1333: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1334: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1335: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1336: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1337: begin unit = 8; kind = 0; words = 0; width = 8; end
+      1338: begin unit = 8; kind = 0; words = 0; width = 8; end
+      1339: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1340: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1341: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1342: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1343: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1344: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1345: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1346: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1347: begin unit = 8; kind = 0; words = 2; width = 2048; end
+      1348: begin unit = 8; kind = 0; words = 2; width = 8; end
+      1349: begin unit = 8; kind = 0; words = 2; width = 13; end
+      1350: begin unit = 8; kind = 0; words = 2; width = 32; end
+      1351: begin unit = 8; kind = 0; words = 2; width = 4; end
+      1352: begin unit = 8; kind = 0; words = 2; width = 16; end
+      1353: begin unit = 8; kind = 0; words = 2; width = 32; end
       1354: begin unit = 8; kind = 0; words = 0; width = 32; end
       1355: begin unit = 8; kind = 0; words = 0; width = 32; end
       1356: begin unit = 8; kind = 0; words = 0; width = 32; end
       1357: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1358: begin unit = 8; kind = 0; words = 2; width = 8; end
-      1359: begin unit = 8; kind = 0; words = 2; width = 8; end
-      1360: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1361: begin unit = 8; kind = 0; words = 0; width = 24; end
-      1362: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1363: begin unit = 8; kind = 0; words = 0; width = 24; end
-      1364: begin unit = 8; kind = 0; words = 2; width = 24; end
-      1365: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1366: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1367: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1358: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1359: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1360: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1361: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1362: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1363: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1364: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1365: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1366: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1367: begin unit = 8; kind = 0; words = 0; width = 32; end
       1368: begin unit = 8; kind = 0; words = 0; width = 32; end
       1369: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1370: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1371: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1372: begin unit = 8; kind = 0; words = 0; width = 13; end
-      1373: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1370: begin unit = 8; kind = 0; words = 2; width = 8; end
+      1371: begin unit = 8; kind = 0; words = 2; width = 8; end
+      1372: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1373: begin unit = 8; kind = 0; words = 0; width = 24; end
       1374: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1375: begin unit = 8; kind = 0; words = 0; width = 13; end
-      1376: begin unit = 8; kind = 0; words = 0; width = 4; end
-      1377: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1378: begin unit = 8; kind = 0; words = 0; width = 13; end
-      1379: begin unit = 8; kind = 0; words = 0; width = 4; end
-      1380: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1381: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1375: begin unit = 8; kind = 0; words = 0; width = 24; end
+      1376: begin unit = 8; kind = 0; words = 2; width = 24; end
+      1377: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1378: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1379: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1380: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1381: begin unit = 8; kind = 0; words = 0; width = 32; end
       1382: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1383: begin unit = 8; kind = 0; words = 0; width = 4; end
-      1384: begin unit = 8; kind = 0; words = 8; width = 33; end
-      1385: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1386: begin unit = 8; kind = 0; words = 0; width = 3; end
-      1387: begin unit = 8; kind = 0; words = 0; width = 3; end
-      1388: begin unit = 8; kind = 0; words = 0; width = 12; end
+      1383: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1384: begin unit = 8; kind = 0; words = 0; width = 13; end
+      1385: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1386: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1387: begin unit = 8; kind = 0; words = 0; width = 13; end
+      1388: begin unit = 8; kind = 0; words = 0; width = 4; end
       1389: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1390: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1391: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1392: begin unit = 8; kind = 0; words = 0; width = 13; end
+      1390: begin unit = 8; kind = 0; words = 0; width = 13; end
+      1391: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1392: begin unit = 8; kind = 0; words = 0; width = 1; end
       1393: begin unit = 8; kind = 0; words = 0; width = 1; end
       1394: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1395: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1396: begin unit = 8; kind = 0; words = 0; width = 13; end
-      1397: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1398: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1399: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1400: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1401: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1395: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1396: begin unit = 8; kind = 0; words = 8; width = 33; end
+      1397: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1398: begin unit = 8; kind = 0; words = 0; width = 3; end
+      1399: begin unit = 8; kind = 0; words = 0; width = 3; end
+      1400: begin unit = 8; kind = 0; words = 0; width = 12; end
+      1401: begin unit = 8; kind = 0; words = 0; width = 1; end
       1402: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1403: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1404: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1403: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1404: begin unit = 8; kind = 0; words = 0; width = 13; end
       1405: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1406: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1407: begin unit = 8; kind = 0; words = 0; width = 13; end
-      1408: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1406: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1407: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1408: begin unit = 8; kind = 0; words = 0; width = 13; end
       1409: begin unit = 8; kind = 0; words = 0; width = 32; end
       1410: begin unit = 8; kind = 0; words = 0; width = 1; end
       1411: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1412: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1413: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1412: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1413: begin unit = 8; kind = 0; words = 0; width = 4; end
       1414: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1415: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1416: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1415: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1416: begin unit = 8; kind = 0; words = 0; width = 4; end
       1417: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1418: begin unit = 8; kind = 1; words = 0; width = 4; end
-      1419: begin unit = 8; kind = 1; words = 0; width = 4; end
-      1420: begin unit = 8; kind = 1; words = 0; width = 4; end
-      1421: begin unit = 8; kind = 0; words = 4; width = 32; end
-      1422: begin unit = 8; kind = 0; words = 0; width = 4; end
-      1423: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1424: begin unit = 8; kind = 0; words = 0; width = 7; end
-      1425: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1426: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1427: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1428: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1429: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1430: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1431: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1432: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1433: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1434: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1435: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1436: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1418: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1419: begin unit = 8; kind = 0; words = 0; width = 13; end
+      1420: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1421: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1422: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1423: begin unit = 8; kind = 0; words = 0; width = 33; end
+      1424: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1425: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1426: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1427: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1428: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1429: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1430: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1431: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1432: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1433: begin unit = 8; kind = 0; words = 4; width = 32; end
+      1434: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1435: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1436: begin unit = 8; kind = 0; words = 0; width = 7; end
       1437: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1438: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1439: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1440: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1441: begin unit = 9; kind = 0; words = 0; width = 7; end
-      1442: begin unit = 9; kind = 0; words = 0; width = 3; end
-      1443: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1444: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1445: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1446: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1447: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1448: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1438: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1439: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1440: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1441: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1442: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1443: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1444: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1445: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1446: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1447: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1448: begin unit = 9; kind = 0; words = 0; width = 16; end
       1449: begin unit = 9; kind = 0; words = 0; width = 1; end
       1450: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1451: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1451: begin unit = 9; kind = 0; words = 0; width = 12; end
       1452: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1453: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1454: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1455: begin unit = 9; kind = 0; words = 0; width = 14; end
-      1456: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1453: begin unit = 9; kind = 0; words = 0; width = 7; end
+      1454: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1455: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1456: begin unit = 9; kind = 0; words = 0; width = 8; end
       1457: begin unit = 9; kind = 0; words = 0; width = 1; end
       1458: begin unit = 9; kind = 0; words = 0; width = 1; end
       1459: begin unit = 9; kind = 0; words = 0; width = 1; end
       1460: begin unit = 9; kind = 0; words = 0; width = 1; end
       1461: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1462: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1463: begin unit = 9; kind = 0; words = 0; width = 14; end
+      1462: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1463: begin unit = 9; kind = 0; words = 0; width = 8; end
       1464: begin unit = 9; kind = 0; words = 0; width = 1; end
       1465: begin unit = 9; kind = 0; words = 0; width = 1; end
       1466: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1467: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1467: begin unit = 9; kind = 0; words = 0; width = 14; end
       1468: begin unit = 9; kind = 0; words = 0; width = 1; end
       1469: begin unit = 9; kind = 0; words = 0; width = 1; end
       1470: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1471: begin unit = 9; kind = 0; words = 0; width = 14; end
+      1471: begin unit = 9; kind = 0; words = 0; width = 1; end
       1472: begin unit = 9; kind = 0; words = 0; width = 1; end
       1473: begin unit = 9; kind = 0; words = 0; width = 1; end
       1474: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1475: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1475: begin unit = 9; kind = 0; words = 0; width = 14; end
       1476: begin unit = 9; kind = 0; words = 0; width = 1; end
       1477: begin unit = 9; kind = 0; words = 0; width = 1; end
       1478: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1479: begin unit = 9; kind = 0; words = 0; width = 14; end
+      1479: begin unit = 9; kind = 0; words = 0; width = 1; end
       1480: begin unit = 9; kind = 0; words = 0; width = 1; end
       1481: begin unit = 9; kind = 0; words = 0; width = 1; end
       1482: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1483: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1483: begin unit = 9; kind = 0; words = 0; width = 14; end
       1484: begin unit = 9; kind = 0; words = 0; width = 1; end
       1485: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1486: begin unit = 9; kind = 0; words = 21; width = 32; end
-      1487: begin unit = 9; kind = 0; words = 21; width = 4; end
-      1488: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1489: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1490: begin unit = 9; kind = 0; words = 0; width = 5; end
-      1491: begin unit = 9; kind = 0; words = 0; width = 2; end
-      1492: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1493: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1494: begin unit = 9; kind = 0; words = 0; width = 5; end
-      1495: begin unit = 9; kind = 0; words = 0; width = 2; end
-      1496: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1497: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1498: begin unit = 9; kind = 0; words = 0; width = 5; end
-      1499: begin unit = 9; kind = 0; words = 0; width = 2; end
+      1486: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1487: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1488: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1489: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1490: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1491: begin unit = 9; kind = 0; words = 0; width = 14; end
+      1492: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1493: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1494: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1495: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1496: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1497: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1498: begin unit = 9; kind = 0; words = 21; width = 32; end
+      1499: begin unit = 9; kind = 0; words = 21; width = 4; end
       1500: begin unit = 9; kind = 0; words = 0; width = 32; end
       1501: begin unit = 9; kind = 0; words = 0; width = 32; end
       1502: begin unit = 9; kind = 0; words = 0; width = 5; end
@@ -1652,270 +1652,282 @@
       1525: begin unit = 9; kind = 0; words = 0; width = 32; end
       1526: begin unit = 9; kind = 0; words = 0; width = 5; end
       1527: begin unit = 9; kind = 0; words = 0; width = 2; end
-      1528: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1529: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1530: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1531: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1532: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1533: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1534: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1535: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1536: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1537: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1538: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1539: begin unit = 9; kind = 0; words = 0; width = 15; end
-      1540: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1541: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1528: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1529: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1530: begin unit = 9; kind = 0; words = 0; width = 5; end
+      1531: begin unit = 9; kind = 0; words = 0; width = 2; end
+      1532: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1533: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1534: begin unit = 9; kind = 0; words = 0; width = 5; end
+      1535: begin unit = 9; kind = 0; words = 0; width = 2; end
+      1536: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1537: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1538: begin unit = 9; kind = 0; words = 0; width = 5; end
+      1539: begin unit = 9; kind = 0; words = 0; width = 2; end
+      1540: begin unit = 9; kind = 0; words = 0; width = 10; end
+      1541: begin unit = 9; kind = 0; words = 0; width = 10; end
       1542: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1543: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1544: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1545: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1546: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1547: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1548: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1549: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1550: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1551: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1543: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1544: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1545: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1546: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1547: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1548: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1549: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1550: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1551: begin unit = 9; kind = 0; words = 0; width = 15; end
       1552: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1553: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1554: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1555: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1556: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1557: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1558: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1559: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1560: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1561: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1562: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1553: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1554: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1555: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1556: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1557: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1558: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1559: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1560: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1561: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1562: begin unit = 9; kind = 0; words = 0; width = 4; end
       1563: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1564: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1565: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1566: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1564: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1565: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1566: begin unit = 9; kind = 0; words = 0; width = 32; end
       1567: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1568: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1569: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1570: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1571: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1572: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1573: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1574: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1575: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1576: begin unit = 9; kind = 0; words = 0; width = 7; end
-      1577: begin unit = 9; kind = 0; words = 0; width = 3; end
-      1578: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1579: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1580: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1581: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1582: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1583: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1568: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1569: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1570: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1571: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1572: begin unit = 9; kind = 0; words = 0; width = 10; end
+      1573: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1574: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1575: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1576: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1577: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1578: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1579: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1580: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1581: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1582: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1583: begin unit = 9; kind = 0; words = 0; width = 16; end
       1584: begin unit = 9; kind = 0; words = 0; width = 1; end
       1585: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1586: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1586: begin unit = 9; kind = 0; words = 0; width = 12; end
       1587: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1588: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1589: begin unit = 9; kind = 0; words = 0; width = 10; end
+      1588: begin unit = 9; kind = 0; words = 0; width = 7; end
+      1589: begin unit = 9; kind = 0; words = 0; width = 3; end
       1590: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1591: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1591: begin unit = 9; kind = 0; words = 0; width = 8; end
       1592: begin unit = 9; kind = 0; words = 0; width = 1; end
       1593: begin unit = 9; kind = 0; words = 0; width = 1; end
       1594: begin unit = 9; kind = 0; words = 0; width = 1; end
       1595: begin unit = 9; kind = 0; words = 0; width = 1; end
       1596: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1597: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1598: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1599: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1597: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1598: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1599: begin unit = 9; kind = 0; words = 0; width = 1; end
       1600: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1601: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1601: begin unit = 9; kind = 0; words = 0; width = 10; end
       1602: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1603: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1604: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1605: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1606: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1607: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1608: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1609: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1610: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1611: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1603: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1604: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1605: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1606: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1607: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1608: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1609: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1610: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1611: begin unit = 9; kind = 0; words = 0; width = 15; end
       1612: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1613: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1614: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1615: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1616: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1617: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1618: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1619: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1620: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1621: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1622: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1613: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1614: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1615: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1616: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1617: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1618: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1619: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1620: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1621: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1622: begin unit = 9; kind = 0; words = 0; width = 4; end
       1623: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1624: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1625: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1626: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1624: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1625: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1626: begin unit = 9; kind = 0; words = 0; width = 32; end
       1627: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1628: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1629: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1630: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1631: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1632: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1633: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1634: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1635: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1636: begin unit = 9; kind = 0; words = 0; width = 7; end
-      1637: begin unit = 9; kind = 0; words = 0; width = 3; end
-      1638: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1639: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1640: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1641: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1642: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1643: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1628: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1629: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1630: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1631: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1632: begin unit = 9; kind = 0; words = 0; width = 10; end
+      1633: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1634: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1635: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1636: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1637: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1638: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1639: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1640: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1641: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1642: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1643: begin unit = 9; kind = 0; words = 0; width = 16; end
       1644: begin unit = 9; kind = 0; words = 0; width = 1; end
       1645: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1646: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1646: begin unit = 9; kind = 0; words = 0; width = 12; end
       1647: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1648: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1649: begin unit = 9; kind = 0; words = 0; width = 10; end
+      1648: begin unit = 9; kind = 0; words = 0; width = 7; end
+      1649: begin unit = 9; kind = 0; words = 0; width = 3; end
       1650: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1651: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1651: begin unit = 9; kind = 0; words = 0; width = 8; end
       1652: begin unit = 9; kind = 0; words = 0; width = 1; end
       1653: begin unit = 9; kind = 0; words = 0; width = 1; end
       1654: begin unit = 9; kind = 0; words = 0; width = 1; end
       1655: begin unit = 9; kind = 0; words = 0; width = 1; end
       1656: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1657: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1658: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1659: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1657: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1658: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1659: begin unit = 9; kind = 0; words = 0; width = 1; end
       1660: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1661: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1661: begin unit = 9; kind = 0; words = 0; width = 10; end
       1662: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1663: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1664: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1665: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1666: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1667: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1668: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1669: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1670: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1671: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1663: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1664: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1665: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1666: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1667: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1668: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1669: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1670: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1671: begin unit = 9; kind = 0; words = 0; width = 15; end
       1672: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1673: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1674: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1675: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1676: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1677: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1678: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1679: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1680: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1681: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1682: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1673: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1674: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1675: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1676: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1677: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1678: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1679: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1680: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1681: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1682: begin unit = 9; kind = 0; words = 0; width = 4; end
       1683: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1684: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1685: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1686: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1684: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1685: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1686: begin unit = 9; kind = 0; words = 0; width = 32; end
       1687: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1688: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1689: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1690: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1691: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1692: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1693: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1694: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1695: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1696: begin unit = 9; kind = 0; words = 0; width = 7; end
-      1697: begin unit = 9; kind = 0; words = 0; width = 3; end
-      1698: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1699: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1700: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1701: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1702: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1703: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1688: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1689: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1690: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1691: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1692: begin unit = 9; kind = 0; words = 0; width = 10; end
+      1693: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1694: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1695: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1696: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1697: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1698: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1699: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1700: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1701: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1702: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1703: begin unit = 9; kind = 0; words = 0; width = 16; end
       1704: begin unit = 9; kind = 0; words = 0; width = 1; end
       1705: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1706: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1706: begin unit = 9; kind = 0; words = 0; width = 12; end
       1707: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1708: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1709: begin unit = 9; kind = 0; words = 0; width = 10; end
+      1708: begin unit = 9; kind = 0; words = 0; width = 7; end
+      1709: begin unit = 9; kind = 0; words = 0; width = 3; end
       1710: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1711: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1711: begin unit = 9; kind = 0; words = 0; width = 8; end
       1712: begin unit = 9; kind = 0; words = 0; width = 1; end
       1713: begin unit = 9; kind = 0; words = 0; width = 1; end
       1714: begin unit = 9; kind = 0; words = 0; width = 1; end
       1715: begin unit = 9; kind = 0; words = 0; width = 1; end
       1716: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1717: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1718: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1719: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1717: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1718: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1719: begin unit = 9; kind = 0; words = 0; width = 1; end
       1720: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1721: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1721: begin unit = 9; kind = 0; words = 0; width = 10; end
       1722: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1723: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1724: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1725: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1726: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1727: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1728: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1729: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1730: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1731: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1723: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1724: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1725: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1726: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1727: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1728: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1729: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1730: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1731: begin unit = 9; kind = 0; words = 0; width = 15; end
       1732: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1733: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1734: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1735: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1736: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1737: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1738: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1739: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1740: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1741: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1742: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1733: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1734: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1735: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1736: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1737: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1738: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1739: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1740: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1741: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1742: begin unit = 9; kind = 0; words = 0; width = 4; end
       1743: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1744: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1745: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1746: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1744: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1745: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1746: begin unit = 9; kind = 0; words = 0; width = 32; end
       1747: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1748: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1749: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1750: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1751: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1752: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1753: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1754: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1755: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1756: begin unit = 9; kind = 0; words = 0; width = 7; end
-      1757: begin unit = 9; kind = 0; words = 0; width = 3; end
-      1758: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1759: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1760: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1761: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1762: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1763: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1748: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1749: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1750: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1751: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1752: begin unit = 9; kind = 0; words = 0; width = 10; end
+      1753: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1754: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1755: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1756: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1757: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1758: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1759: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1760: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1761: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1762: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1763: begin unit = 9; kind = 0; words = 0; width = 16; end
       1764: begin unit = 9; kind = 0; words = 0; width = 1; end
       1765: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1766: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1766: begin unit = 9; kind = 0; words = 0; width = 12; end
       1767: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1768: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1769: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1770: begin unit = 9; kind = 0; words = 0; width = 2; end
-      1771: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1768: begin unit = 9; kind = 0; words = 0; width = 7; end
+      1769: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1770: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1771: begin unit = 9; kind = 0; words = 0; width = 8; end
       1772: begin unit = 9; kind = 0; words = 0; width = 1; end
       1773: begin unit = 9; kind = 0; words = 0; width = 1; end
       1774: begin unit = 9; kind = 0; words = 0; width = 1; end
       1775: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1776: begin unit = 9; kind = 1; words = 0; width = 1; end
-      1777: begin unit = 9; kind = 1; words = 0; width = 1; end
-      1778: begin unit = 9; kind = 1; words = 0; width = 1; end
-      1779: begin unit = 9; kind = 0; words = 0; width = 14; end
+      1776: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1777: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1778: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1779: begin unit = 9; kind = 0; words = 0; width = 1; end
       1780: begin unit = 9; kind = 0; words = 0; width = 1; end
       1781: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1782: begin unit = 9; kind = 0; words = 0; width = 14; end
-      1783: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1782: begin unit = 9; kind = 0; words = 0; width = 2; end
+      1783: begin unit = 9; kind = 0; words = 0; width = 3; end
       1784: begin unit = 9; kind = 0; words = 0; width = 1; end
       1785: begin unit = 9; kind = 0; words = 0; width = 1; end
       1786: begin unit = 9; kind = 0; words = 0; width = 1; end
       1787: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1788: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1789: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1790: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1791: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1788: begin unit = 9; kind = 1; words = 0; width = 1; end
+      1789: begin unit = 9; kind = 1; words = 0; width = 1; end
+      1790: begin unit = 9; kind = 1; words = 0; width = 1; end
+      1791: begin unit = 9; kind = 0; words = 0; width = 14; end
+      1792: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1793: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1794: begin unit = 9; kind = 0; words = 0; width = 14; end
+      1795: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1796: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1797: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1798: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1799: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1800: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1801: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1802: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1803: begin unit = 9; kind = 0; words = 0; width = 1; end
       default: begin unit = 0; kind = 0; words = 0; width = 0; end
     endcase
   endfunction
@@ -2284,1436 +2296,1448 @@
       359: return "u_hist_acc.g_bank[0].u_bank.s3_data[2].zc";
       360: return "u_hist_acc.g_bank[0].u_bank.s3_data[3].hs";
       361: return "u_hist_acc.g_bank[0].u_bank.s3_data[3].zc";
-      362: return "u_hist_acc.g_bank[0].u_bank.u_ram.bist_fail";
-      363: return "u_hist_acc.g_bank[0].u_bank.u_ram.g_macro.g_mux.row_q";
-      364: return "u_hist_acc.g_bank[0].u_bank.u_ram.read_done";
-      365: return "u_hist_acc.g_bank[0].u_bank.word_data[0].hs";
-      366: return "u_hist_acc.g_bank[0].u_bank.word_data[0].zc";
-      367: return "u_hist_acc.g_bank[0].u_bank.word_data[1].hs";
-      368: return "u_hist_acc.g_bank[0].u_bank.word_data[1].zc";
-      369: return "u_hist_acc.g_bank[0].u_bank.word_data[2].hs";
-      370: return "u_hist_acc.g_bank[0].u_bank.word_data[2].zc";
-      371: return "u_hist_acc.g_bank[0].u_bank.word_data[3].hs";
-      372: return "u_hist_acc.g_bank[0].u_bank.word_data[3].zc";
-      373: return "u_hist_acc.g_bank[0].u_bank.word_ecc";
-      374: return "u_hist_acc.g_bank[0].u_bank.word_event";
-      375: return "u_hist_acc.g_bank[0].u_bank.word_event_code";
-      376: return "u_hist_acc.g_bank[0].u_bank.word_event_tag";
-      377: return "u_hist_acc.g_bank[0].u_bank.word_parity";
-      378: return "u_hist_acc.g_bank[1].u_bank.s2_dbe";
-      379: return "u_hist_acc.g_bank[1].u_bank.s3_check";
-      380: return "u_hist_acc.g_bank[1].u_bank.s3_data[0].hs";
-      381: return "u_hist_acc.g_bank[1].u_bank.s3_data[0].zc";
-      382: return "u_hist_acc.g_bank[1].u_bank.s3_data[1].hs";
-      383: return "u_hist_acc.g_bank[1].u_bank.s3_data[1].zc";
-      384: return "u_hist_acc.g_bank[1].u_bank.s3_data[2].hs";
-      385: return "u_hist_acc.g_bank[1].u_bank.s3_data[2].zc";
-      386: return "u_hist_acc.g_bank[1].u_bank.s3_data[3].hs";
-      387: return "u_hist_acc.g_bank[1].u_bank.s3_data[3].zc";
-      388: return "u_hist_acc.g_bank[1].u_bank.u_ram.bist_fail";
-      389: return "u_hist_acc.g_bank[1].u_bank.u_ram.g_macro.g_mux.row_q";
-      390: return "u_hist_acc.g_bank[1].u_bank.u_ram.read_done";
-      391: return "u_hist_acc.g_bank[1].u_bank.word_data[0].hs";
-      392: return "u_hist_acc.g_bank[1].u_bank.word_data[0].zc";
-      393: return "u_hist_acc.g_bank[1].u_bank.word_data[1].hs";
-      394: return "u_hist_acc.g_bank[1].u_bank.word_data[1].zc";
-      395: return "u_hist_acc.g_bank[1].u_bank.word_data[2].hs";
-      396: return "u_hist_acc.g_bank[1].u_bank.word_data[2].zc";
-      397: return "u_hist_acc.g_bank[1].u_bank.word_data[3].hs";
-      398: return "u_hist_acc.g_bank[1].u_bank.word_data[3].zc";
-      399: return "u_hist_acc.g_bank[1].u_bank.word_ecc";
-      400: return "u_hist_acc.g_bank[1].u_bank.word_event";
-      401: return "u_hist_acc.g_bank[1].u_bank.word_event_code";
-      402: return "u_hist_acc.g_bank[1].u_bank.word_event_tag";
-      403: return "u_hist_acc.g_bank[1].u_bank.word_parity";
-      404: return "u_hist_acc.g_bank[2].u_bank.s2_dbe";
-      405: return "u_hist_acc.g_bank[2].u_bank.s3_check";
-      406: return "u_hist_acc.g_bank[2].u_bank.s3_data[0].hs";
-      407: return "u_hist_acc.g_bank[2].u_bank.s3_data[0].zc";
-      408: return "u_hist_acc.g_bank[2].u_bank.s3_data[1].hs";
-      409: return "u_hist_acc.g_bank[2].u_bank.s3_data[1].zc";
-      410: return "u_hist_acc.g_bank[2].u_bank.s3_data[2].hs";
-      411: return "u_hist_acc.g_bank[2].u_bank.s3_data[2].zc";
-      412: return "u_hist_acc.g_bank[2].u_bank.s3_data[3].hs";
-      413: return "u_hist_acc.g_bank[2].u_bank.s3_data[3].zc";
-      414: return "u_hist_acc.g_bank[2].u_bank.u_ram.bist_fail";
-      415: return "u_hist_acc.g_bank[2].u_bank.u_ram.g_macro.g_mux.row_q";
-      416: return "u_hist_acc.g_bank[2].u_bank.u_ram.read_done";
-      417: return "u_hist_acc.g_bank[2].u_bank.word_data[0].hs";
-      418: return "u_hist_acc.g_bank[2].u_bank.word_data[0].zc";
-      419: return "u_hist_acc.g_bank[2].u_bank.word_data[1].hs";
-      420: return "u_hist_acc.g_bank[2].u_bank.word_data[1].zc";
-      421: return "u_hist_acc.g_bank[2].u_bank.word_data[2].hs";
-      422: return "u_hist_acc.g_bank[2].u_bank.word_data[2].zc";
-      423: return "u_hist_acc.g_bank[2].u_bank.word_data[3].hs";
-      424: return "u_hist_acc.g_bank[2].u_bank.word_data[3].zc";
-      425: return "u_hist_acc.g_bank[2].u_bank.word_ecc";
-      426: return "u_hist_acc.g_bank[2].u_bank.word_event";
-      427: return "u_hist_acc.g_bank[2].u_bank.word_event_code";
-      428: return "u_hist_acc.g_bank[2].u_bank.word_event_tag";
-      429: return "u_hist_acc.g_bank[2].u_bank.word_parity";
-      430: return "u_hist_acc.g_bank[3].u_bank.s2_dbe";
-      431: return "u_hist_acc.g_bank[3].u_bank.s3_check";
-      432: return "u_hist_acc.g_bank[3].u_bank.s3_data[0].hs";
-      433: return "u_hist_acc.g_bank[3].u_bank.s3_data[0].zc";
-      434: return "u_hist_acc.g_bank[3].u_bank.s3_data[1].hs";
-      435: return "u_hist_acc.g_bank[3].u_bank.s3_data[1].zc";
-      436: return "u_hist_acc.g_bank[3].u_bank.s3_data[2].hs";
-      437: return "u_hist_acc.g_bank[3].u_bank.s3_data[2].zc";
-      438: return "u_hist_acc.g_bank[3].u_bank.s3_data[3].hs";
-      439: return "u_hist_acc.g_bank[3].u_bank.s3_data[3].zc";
-      440: return "u_hist_acc.g_bank[3].u_bank.u_ram.bist_fail";
-      441: return "u_hist_acc.g_bank[3].u_bank.u_ram.g_macro.g_mux.row_q";
-      442: return "u_hist_acc.g_bank[3].u_bank.u_ram.read_done";
-      443: return "u_hist_acc.g_bank[3].u_bank.word_data[0].hs";
-      444: return "u_hist_acc.g_bank[3].u_bank.word_data[0].zc";
-      445: return "u_hist_acc.g_bank[3].u_bank.word_data[1].hs";
-      446: return "u_hist_acc.g_bank[3].u_bank.word_data[1].zc";
-      447: return "u_hist_acc.g_bank[3].u_bank.word_data[2].hs";
-      448: return "u_hist_acc.g_bank[3].u_bank.word_data[2].zc";
-      449: return "u_hist_acc.g_bank[3].u_bank.word_data[3].hs";
-      450: return "u_hist_acc.g_bank[3].u_bank.word_data[3].zc";
-      451: return "u_hist_acc.g_bank[3].u_bank.word_ecc";
-      452: return "u_hist_acc.g_bank[3].u_bank.word_event";
-      453: return "u_hist_acc.g_bank[3].u_bank.word_event_code";
-      454: return "u_hist_acc.g_bank[3].u_bank.word_event_tag";
-      455: return "u_hist_acc.g_bank[3].u_bank.word_parity";
-      456: return "u_hist_acc.header_flags";
-      457: return "u_hist_acc.header_nib_bad";
-      458: return "u_hist_acc.header_tag";
-      459: return "u_hist_acc.last_nib_bad";
-      460: return "u_hist_acc.last_restart";
-      461: return "u_hist_acc.pend_counts.check";
-      462: return "u_hist_acc.pend_counts.hits[0][0]";
-      463: return "u_hist_acc.pend_counts.hits[0][1]";
-      464: return "u_hist_acc.pend_counts.hits[0][2]";
-      465: return "u_hist_acc.pend_counts.hits[0][3]";
-      466: return "u_hist_acc.pend_counts.hits[1][0]";
-      467: return "u_hist_acc.pend_counts.hits[1][1]";
-      468: return "u_hist_acc.pend_counts.hits[1][2]";
-      469: return "u_hist_acc.pend_counts.hits[1][3]";
-      470: return "u_hist_acc.pend_counts.hits[2][0]";
-      471: return "u_hist_acc.pend_counts.hits[2][1]";
-      472: return "u_hist_acc.pend_counts.hits[2][2]";
-      473: return "u_hist_acc.pend_counts.hits[2][3]";
-      474: return "u_hist_acc.pend_counts.hits[3][0]";
-      475: return "u_hist_acc.pend_counts.hits[3][1]";
-      476: return "u_hist_acc.pend_counts.hits[3][2]";
-      477: return "u_hist_acc.pend_counts.hits[3][3]";
-      478: return "u_hist_acc.pend_counts.hits[4][0]";
-      479: return "u_hist_acc.pend_counts.hits[4][1]";
-      480: return "u_hist_acc.pend_counts.hits[4][2]";
-      481: return "u_hist_acc.pend_counts.hits[4][3]";
-      482: return "u_hist_acc.pend_counts.hits[5][0]";
-      483: return "u_hist_acc.pend_counts.hits[5][1]";
-      484: return "u_hist_acc.pend_counts.hits[5][2]";
-      485: return "u_hist_acc.pend_counts.hits[5][3]";
-      486: return "u_hist_acc.pend_counts.hits[6][0]";
-      487: return "u_hist_acc.pend_counts.hits[6][1]";
-      488: return "u_hist_acc.pend_counts.hits[6][2]";
-      489: return "u_hist_acc.pend_counts.hits[6][3]";
-      490: return "u_hist_acc.pend_counts.hits[7][0]";
-      491: return "u_hist_acc.pend_counts.hits[7][1]";
-      492: return "u_hist_acc.pend_counts.hits[7][2]";
-      493: return "u_hist_acc.pend_counts.hits[7][3]";
-      494: return "u_hist_acc.pend_counts.zero";
-      495: return "u_hist_acc.readout_open";
-      496: return "u_hist_acc.start_q";
-      497: return "u_hist_acc.u_act.g_copy[0].u_copy.state";
-      498: return "u_hist_acc.u_act.g_copy[1].u_copy.state";
-      499: return "u_hist_acc.u_act.g_copy[2].u_copy.state";
-      500: return "u_hist_acc.u_pend.g_copy[0].u_copy.state";
-      501: return "u_hist_acc.u_pend.g_copy[1].u_copy.state";
-      502: return "u_hist_acc.u_pend.g_copy[2].u_copy.state";
-      503: return "err_mu.ev.a";
-      504: return "err_mu.ev.b";
-      505: return "err_mu.ev.code";
-      506: return "err_mu.ev.tag";
-      507: return "err_mu.valid";
-      508: return "fill.done";
-      509: return "fill.done_mask";
-      510: return "fill.done_slot";
-      511: return "fill.int_data";
-      512: return "fill.int_idx";
-      513: return "fill.int_wr";
-      514: return "u_mu.g_bunch[0].u_bunch.acc_count";
-      515: return "u_mu.g_bunch[0].u_bunch.acc_sat_group";
-      516: return "u_mu.g_bunch[0].u_bunch.acc_saturated";
-      517: return "u_mu.g_bunch[0].u_bunch.acc_sum";
-      518: return "u_mu.g_bunch[0].u_bunch.acc_untrusted";
-      519: return "u_mu.g_bunch[0].u_bunch.closed.bunch";
-      520: return "u_mu.g_bunch[0].u_bunch.closed.untrusted";
-      521: return "u_mu.g_bunch[0].u_bunch.closed_count";
-      522: return "u_mu.g_bunch[0].u_bunch.closed_sum";
-      523: return "u_mu.g_bunch[0].u_bunch.closed_valid";
-      524: return "u_mu.g_bunch[0].u_bunch.out_bunch";
-      525: return "u_mu.g_bunch[0].u_bunch.out_raw";
-      526: return "u_mu.g_bunch[0].u_bunch.out_untrusted";
-      527: return "u_mu.g_bunch[0].u_bunch.out_valid";
-      528: return "u_mu.g_bunch[0].u_bunch.recip";
-      529: return "u_mu.g_bunch[0].u_bunch.recip_bunch.bunch";
-      530: return "u_mu.g_bunch[0].u_bunch.recip_bunch.untrusted";
-      531: return "u_mu.g_bunch[0].u_bunch.recip_sum";
-      532: return "u_mu.g_bunch[0].u_bunch.recip_valid";
-      533: return "u_mu.g_bunch[0].u_bunch.sat_bunch";
-      534: return "u_mu.g_bunch[0].u_bunch.sat_group";
-      535: return "u_mu.g_bunch[0].u_bunch.sat_valid";
-      536: return "u_mu.g_bunch[0].u_bunch.step_close";
-      537: return "u_mu.g_bunch[0].u_bunch.step_head_bunch";
-      538: return "u_mu.g_bunch[0].u_bunch.step_head_count";
-      539: return "u_mu.g_bunch[0].u_bunch.step_head_sat_group";
-      540: return "u_mu.g_bunch[0].u_bunch.step_head_saturated";
-      541: return "u_mu.g_bunch[0].u_bunch.step_head_sum";
-      542: return "u_mu.g_bunch[0].u_bunch.step_head_untrusted";
-      543: return "u_mu.g_bunch[0].u_bunch.step_tail_count";
-      544: return "u_mu.g_bunch[0].u_bunch.step_tail_sat_group";
-      545: return "u_mu.g_bunch[0].u_bunch.step_tail_saturated";
-      546: return "u_mu.g_bunch[0].u_bunch.step_tail_sum";
-      547: return "u_mu.g_bunch[0].u_bunch.step_tail_untrusted";
-      548: return "u_mu.g_bunch[0].u_bunch.u_average.a_q";
-      549: return "u_mu.g_bunch[0].u_bunch.u_average.b_q";
-      550: return "u_mu.g_bunch[0].u_bunch.u_average.partial_q";
-      551: return "u_mu.g_bunch[0].u_bunch.u_average.sum_q";
-      552: return "u_mu.g_bunch[0].u_bunch.u_average.tag_q";
-      553: return "u_mu.g_bunch[0].u_bunch.u_average.valid_q";
-      554: return "u_mu.g_bunch[1].u_bunch.acc_count";
-      555: return "u_mu.g_bunch[1].u_bunch.acc_sat_group";
-      556: return "u_mu.g_bunch[1].u_bunch.acc_saturated";
-      557: return "u_mu.g_bunch[1].u_bunch.acc_sum";
-      558: return "u_mu.g_bunch[1].u_bunch.acc_untrusted";
-      559: return "u_mu.g_bunch[1].u_bunch.closed.bunch";
-      560: return "u_mu.g_bunch[1].u_bunch.closed.untrusted";
-      561: return "u_mu.g_bunch[1].u_bunch.closed_count";
-      562: return "u_mu.g_bunch[1].u_bunch.closed_sum";
-      563: return "u_mu.g_bunch[1].u_bunch.closed_valid";
-      564: return "u_mu.g_bunch[1].u_bunch.out_bunch";
-      565: return "u_mu.g_bunch[1].u_bunch.out_raw";
-      566: return "u_mu.g_bunch[1].u_bunch.out_untrusted";
-      567: return "u_mu.g_bunch[1].u_bunch.out_valid";
-      568: return "u_mu.g_bunch[1].u_bunch.recip";
-      569: return "u_mu.g_bunch[1].u_bunch.recip_bunch.bunch";
-      570: return "u_mu.g_bunch[1].u_bunch.recip_bunch.untrusted";
-      571: return "u_mu.g_bunch[1].u_bunch.recip_sum";
-      572: return "u_mu.g_bunch[1].u_bunch.recip_valid";
-      573: return "u_mu.g_bunch[1].u_bunch.sat_bunch";
-      574: return "u_mu.g_bunch[1].u_bunch.sat_group";
-      575: return "u_mu.g_bunch[1].u_bunch.sat_valid";
-      576: return "u_mu.g_bunch[1].u_bunch.step_close";
-      577: return "u_mu.g_bunch[1].u_bunch.step_head_bunch";
-      578: return "u_mu.g_bunch[1].u_bunch.step_head_count";
-      579: return "u_mu.g_bunch[1].u_bunch.step_head_sat_group";
-      580: return "u_mu.g_bunch[1].u_bunch.step_head_saturated";
-      581: return "u_mu.g_bunch[1].u_bunch.step_head_sum";
-      582: return "u_mu.g_bunch[1].u_bunch.step_head_untrusted";
-      583: return "u_mu.g_bunch[1].u_bunch.step_tail_count";
-      584: return "u_mu.g_bunch[1].u_bunch.step_tail_sat_group";
-      585: return "u_mu.g_bunch[1].u_bunch.step_tail_saturated";
-      586: return "u_mu.g_bunch[1].u_bunch.step_tail_sum";
-      587: return "u_mu.g_bunch[1].u_bunch.step_tail_untrusted";
-      588: return "u_mu.g_bunch[1].u_bunch.u_average.a_q";
-      589: return "u_mu.g_bunch[1].u_bunch.u_average.b_q";
-      590: return "u_mu.g_bunch[1].u_bunch.u_average.partial_q";
-      591: return "u_mu.g_bunch[1].u_bunch.u_average.sum_q";
-      592: return "u_mu.g_bunch[1].u_bunch.u_average.tag_q";
-      593: return "u_mu.g_bunch[1].u_bunch.u_average.valid_q";
-      594: return "u_mu.g_front[0].u_front.buffer";
-      595: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.mu";
-      596: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.bunch";
-      597: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.excluded";
-      598: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.gain_bad";
-      599: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.group";
-      600: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.hs";
-      601: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.last";
-      602: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.zero";
-      603: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.valid";
-      604: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_gain";
-      605: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_mu";
-      606: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_parity";
-      607: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.bunch";
-      608: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.excluded";
-      609: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.gain_bad";
-      610: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.group";
-      611: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.hs";
-      612: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.last";
-      613: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.zero";
-      614: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_valid";
-      615: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.a_q";
-      616: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.b_q";
-      617: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.partial_q";
-      618: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.sum_q";
-      619: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.tag_q";
-      620: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.valid_q";
-      621: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.out_mu";
-      622: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_exp";
-      623: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_n0";
-      624: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_nsize";
-      625: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_zero";
-      626: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_elog";
-      627: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_frac";
-      628: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_index";
-      629: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_nlog";
-      630: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_zero";
-      631: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_base";
-      632: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_frac";
-      633: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_high";
-      634: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_low";
-      635: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_zero";
-      636: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_base";
-      637: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_interp";
-      638: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_zero";
-      639: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s5_distance";
-      640: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s5_zero";
-      641: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.tag_q";
-      642: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.valid_q";
-      643: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.mu";
-      644: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.bunch";
-      645: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.excluded";
-      646: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.gain_bad";
-      647: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.group";
-      648: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.hs";
-      649: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.last";
-      650: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.zero";
-      651: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.valid";
-      652: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_gain";
-      653: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_mu";
-      654: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_parity";
-      655: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.bunch";
-      656: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.excluded";
-      657: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.gain_bad";
-      658: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.group";
-      659: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.hs";
-      660: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.last";
-      661: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.zero";
-      662: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_valid";
-      663: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.a_q";
-      664: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.b_q";
-      665: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.partial_q";
-      666: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.sum_q";
-      667: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.tag_q";
-      668: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.valid_q";
-      669: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.out_mu";
-      670: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_exp";
-      671: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_n0";
-      672: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_nsize";
-      673: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_zero";
-      674: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_elog";
-      675: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_frac";
-      676: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_index";
-      677: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_nlog";
-      678: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_zero";
-      679: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_base";
-      680: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_frac";
-      681: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_high";
-      682: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_low";
-      683: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_zero";
-      684: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_base";
-      685: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_interp";
-      686: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_zero";
-      687: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s5_distance";
-      688: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s5_zero";
-      689: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.tag_q";
-      690: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.valid_q";
-      691: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.mu";
-      692: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.bunch";
-      693: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.excluded";
-      694: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.gain_bad";
-      695: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.group";
-      696: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.hs";
-      697: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.last";
-      698: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.zero";
-      699: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.valid";
-      700: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_gain";
-      701: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_mu";
-      702: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_parity";
-      703: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.bunch";
-      704: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.excluded";
-      705: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.gain_bad";
-      706: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.group";
-      707: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.hs";
-      708: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.last";
-      709: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.zero";
-      710: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_valid";
-      711: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.a_q";
-      712: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.b_q";
-      713: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.partial_q";
-      714: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.sum_q";
-      715: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.tag_q";
-      716: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.valid_q";
-      717: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.out_mu";
-      718: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_exp";
-      719: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_n0";
-      720: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_nsize";
-      721: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_zero";
-      722: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_elog";
-      723: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_frac";
-      724: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_index";
-      725: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_nlog";
-      726: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_zero";
-      727: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_base";
-      728: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_frac";
-      729: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_high";
-      730: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_low";
-      731: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_zero";
-      732: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_base";
-      733: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_interp";
-      734: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_zero";
-      735: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s5_distance";
-      736: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s5_zero";
-      737: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.tag_q";
-      738: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.valid_q";
-      739: return "u_mu.g_front[0].u_front.read_bunch";
-      740: return "u_mu.g_front[0].u_front.read_data[0].hs";
-      741: return "u_mu.g_front[0].u_front.read_data[0].zc";
-      742: return "u_mu.g_front[0].u_front.read_data[1].hs";
-      743: return "u_mu.g_front[0].u_front.read_data[1].zc";
-      744: return "u_mu.g_front[0].u_front.read_data[2].hs";
-      745: return "u_mu.g_front[0].u_front.read_data[2].zc";
-      746: return "u_mu.g_front[0].u_front.read_data[3].hs";
-      747: return "u_mu.g_front[0].u_front.read_data[3].zc";
-      748: return "u_mu.g_front[0].u_front.read_ecc";
-      749: return "u_mu.g_front[0].u_front.read_port";
-      750: return "u_mu.g_front[0].u_front.read_valid";
-      751: return "u_mu.g_front[0].u_front.u_buffered.parity";
-      752: return "u_mu.g_front[0].u_front.u_buffered.q";
-      753: return "u_mu.g_front[0].u_front.u_input.store";
-      754: return "u_mu.g_front[0].u_front.u_input.u_control.parity";
-      755: return "u_mu.g_front[0].u_front.u_input.u_control.q";
-      756: return "u_mu.g_front[0].u_front.u_read_count.parity";
-      757: return "u_mu.g_front[0].u_front.u_read_count.q";
-      758: return "u_mu.g_front[0].u_front.word_in.bunch";
-      759: return "u_mu.g_front[0].u_front.word_in.excluded";
-      760: return "u_mu.g_front[0].u_front.word_in.last";
-      761: return "u_mu.g_front[0].u_front.word_in.port";
-      762: return "u_mu.g_front[0].u_front.word_in.word[0].hs";
-      763: return "u_mu.g_front[0].u_front.word_in.word[0].zc";
-      764: return "u_mu.g_front[0].u_front.word_in.word[1].hs";
-      765: return "u_mu.g_front[0].u_front.word_in.word[1].zc";
-      766: return "u_mu.g_front[0].u_front.word_in.word[2].hs";
-      767: return "u_mu.g_front[0].u_front.word_in.word[2].zc";
-      768: return "u_mu.g_front[0].u_front.word_in.word[3].hs";
-      769: return "u_mu.g_front[0].u_front.word_in.word[3].zc";
-      770: return "u_mu.g_front[0].u_front.word_valid";
-      771: return "u_mu.g_front[1].u_front.buffer";
-      772: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.mu";
-      773: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.bunch";
-      774: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.excluded";
-      775: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.gain_bad";
-      776: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.group";
-      777: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.hs";
-      778: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.last";
-      779: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.zero";
-      780: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.valid";
-      781: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_gain";
-      782: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_mu";
-      783: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_parity";
-      784: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.bunch";
-      785: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.excluded";
-      786: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.gain_bad";
-      787: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.group";
-      788: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.hs";
-      789: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.last";
-      790: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.zero";
-      791: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_valid";
-      792: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.a_q";
-      793: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.b_q";
-      794: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.partial_q";
-      795: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.sum_q";
-      796: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.tag_q";
-      797: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.valid_q";
-      798: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.out_mu";
-      799: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_exp";
-      800: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_n0";
-      801: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_nsize";
-      802: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_zero";
-      803: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_elog";
-      804: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_frac";
-      805: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_index";
-      806: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_nlog";
-      807: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_zero";
-      808: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_base";
-      809: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_frac";
-      810: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_high";
-      811: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_low";
-      812: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_zero";
-      813: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_base";
-      814: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_interp";
-      815: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_zero";
-      816: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s5_distance";
-      817: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s5_zero";
-      818: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.tag_q";
-      819: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.valid_q";
-      820: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.mu";
-      821: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.bunch";
-      822: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.excluded";
-      823: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.gain_bad";
-      824: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.group";
-      825: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.hs";
-      826: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.last";
-      827: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.zero";
-      828: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.valid";
-      829: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_gain";
-      830: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_mu";
-      831: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_parity";
-      832: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.bunch";
-      833: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.excluded";
-      834: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.gain_bad";
-      835: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.group";
-      836: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.hs";
-      837: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.last";
-      838: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.zero";
-      839: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_valid";
-      840: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.a_q";
-      841: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.b_q";
-      842: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.partial_q";
-      843: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.sum_q";
-      844: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.tag_q";
-      845: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.valid_q";
-      846: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.out_mu";
-      847: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_exp";
-      848: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_n0";
-      849: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_nsize";
-      850: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_zero";
-      851: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_elog";
-      852: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_frac";
-      853: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_index";
-      854: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_nlog";
-      855: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_zero";
-      856: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_base";
-      857: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_frac";
-      858: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_high";
-      859: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_low";
-      860: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_zero";
-      861: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_base";
-      862: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_interp";
-      863: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_zero";
-      864: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s5_distance";
-      865: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s5_zero";
-      866: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.tag_q";
-      867: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.valid_q";
-      868: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.mu";
-      869: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.bunch";
-      870: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.excluded";
-      871: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.gain_bad";
-      872: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.group";
-      873: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.hs";
-      874: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.last";
-      875: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.zero";
-      876: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.valid";
-      877: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_gain";
-      878: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_mu";
-      879: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_parity";
-      880: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.bunch";
-      881: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.excluded";
-      882: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.gain_bad";
-      883: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.group";
-      884: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.hs";
-      885: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.last";
-      886: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.zero";
-      887: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_valid";
-      888: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.a_q";
-      889: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.b_q";
-      890: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.partial_q";
-      891: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.sum_q";
-      892: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.tag_q";
-      893: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.valid_q";
-      894: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.out_mu";
-      895: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_exp";
-      896: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_n0";
-      897: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_nsize";
-      898: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_zero";
-      899: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_elog";
-      900: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_frac";
-      901: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_index";
-      902: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_nlog";
-      903: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_zero";
-      904: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_base";
-      905: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_frac";
-      906: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_high";
-      907: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_low";
-      908: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_zero";
-      909: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_base";
-      910: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_interp";
-      911: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_zero";
-      912: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s5_distance";
-      913: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s5_zero";
-      914: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.tag_q";
-      915: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.valid_q";
-      916: return "u_mu.g_front[1].u_front.read_bunch";
-      917: return "u_mu.g_front[1].u_front.read_data[0].hs";
-      918: return "u_mu.g_front[1].u_front.read_data[0].zc";
-      919: return "u_mu.g_front[1].u_front.read_data[1].hs";
-      920: return "u_mu.g_front[1].u_front.read_data[1].zc";
-      921: return "u_mu.g_front[1].u_front.read_data[2].hs";
-      922: return "u_mu.g_front[1].u_front.read_data[2].zc";
-      923: return "u_mu.g_front[1].u_front.read_data[3].hs";
-      924: return "u_mu.g_front[1].u_front.read_data[3].zc";
-      925: return "u_mu.g_front[1].u_front.read_ecc";
-      926: return "u_mu.g_front[1].u_front.read_port";
-      927: return "u_mu.g_front[1].u_front.read_valid";
-      928: return "u_mu.g_front[1].u_front.u_buffered.parity";
-      929: return "u_mu.g_front[1].u_front.u_buffered.q";
-      930: return "u_mu.g_front[1].u_front.u_input.store";
-      931: return "u_mu.g_front[1].u_front.u_input.u_control.parity";
-      932: return "u_mu.g_front[1].u_front.u_input.u_control.q";
-      933: return "u_mu.g_front[1].u_front.u_read_count.parity";
-      934: return "u_mu.g_front[1].u_front.u_read_count.q";
-      935: return "u_mu.g_front[1].u_front.word_in.bunch";
-      936: return "u_mu.g_front[1].u_front.word_in.excluded";
-      937: return "u_mu.g_front[1].u_front.word_in.last";
-      938: return "u_mu.g_front[1].u_front.word_in.port";
-      939: return "u_mu.g_front[1].u_front.word_in.word[0].hs";
-      940: return "u_mu.g_front[1].u_front.word_in.word[0].zc";
-      941: return "u_mu.g_front[1].u_front.word_in.word[1].hs";
-      942: return "u_mu.g_front[1].u_front.word_in.word[1].zc";
-      943: return "u_mu.g_front[1].u_front.word_in.word[2].hs";
-      944: return "u_mu.g_front[1].u_front.word_in.word[2].zc";
-      945: return "u_mu.g_front[1].u_front.word_in.word[3].hs";
-      946: return "u_mu.g_front[1].u_front.word_in.word[3].zc";
-      947: return "u_mu.g_front[1].u_front.word_valid";
-      948: return "u_mu.u_claim.g_copy[0].u_copy.state";
-      949: return "u_mu.u_claim.g_copy[1].u_copy.state";
-      950: return "u_mu.u_claim.g_copy[2].u_copy.state";
-      951: return "u_mu.u_context.g_copy[0].u_copy.state";
-      952: return "u_mu.u_context.g_copy[1].u_copy.state";
-      953: return "u_mu.u_context.g_copy[2].u_copy.state";
-      954: return "u_mu.u_control.parity";
-      955: return "u_mu.u_control.q";
-      956: return "u_mu.u_drain.parity";
-      957: return "u_mu.u_drain.q";
-      958: return "u_mu.u_events.store";
-      959: return "u_mu.u_events.store_parity";
-      960: return "u_mu.u_events.u_control.parity";
-      961: return "u_mu.u_events.u_control.q";
-      962: return "u_mu.u_gains.gain_parity";
-      963: return "u_mu.u_gains.gains";
-      964: return "u_mu.u_gains.u_load_tag.parity";
-      965: return "u_mu.u_gains.u_load_tag.q";
-      966: return "u_mu.u_gains.u_loader.g_copy[0].u_copy.state";
-      967: return "u_mu.u_gains.u_loader.g_copy[1].u_copy.state";
-      968: return "u_mu.u_gains.u_loader.g_copy[2].u_copy.state";
-      969: return "u_mu.u_gains.u_schedule.g_copy[0].u_copy.state";
-      970: return "u_mu.u_gains.u_schedule.g_copy[1].u_copy.state";
-      971: return "u_mu.u_gains.u_schedule.g_copy[2].u_copy.state";
-      972: return "u_mu.u_guard.u_crossings.g_copy[0].u_copy.state";
-      973: return "u_mu.u_guard.u_crossings.g_copy[1].u_copy.state";
-      974: return "u_mu.u_guard.u_crossings.g_copy[2].u_copy.state";
-      975: return "u_mu.u_guard.u_state.g_copy[0].u_copy.state";
-      976: return "u_mu.u_guard.u_state.g_copy[1].u_copy.state";
-      977: return "u_mu.u_guard.u_state.g_copy[2].u_copy.state";
-      978: return "u_mu.u_int_check.state";
-      979: return "u_mu.u_integ.add_parity_q";
-      980: return "u_mu.u_integ.add_valid";
-      981: return "u_mu.u_integ.event_bunch";
-      982: return "u_mu.u_integ.event_field";
-      983: return "u_mu.u_integ.event_group";
-      984: return "u_mu.u_integ.event_valid";
-      985: return "u_mu.u_integ.gain_failed";
-      986: return "u_mu.u_integ.hit_carry";
-      987: return "u_mu.u_integ.hit_failed";
-      988: return "u_mu.u_integ.hit_high";
-      989: return "u_mu.u_integ.hit_high_parity";
-      990: return "u_mu.u_integ.hit_low";
-      991: return "u_mu.u_integ.hit_low_parity";
-      992: return "u_mu.u_integ.hs_add_q";
-      993: return "u_mu.u_integ.lane_failed";
-      994: return "u_mu.u_integ.mu_add_q";
-      995: return "u_mu.u_integ.mu_carry";
-      996: return "u_mu.u_integ.mu_failed";
-      997: return "u_mu.u_integ.mu_high";
-      998: return "u_mu.u_integ.mu_high_parity";
-      999: return "u_mu.u_integ.mu_low";
-      1000: return "u_mu.u_integ.mu_low_parity";
-      1001: return "u_mu.u_next_bunch.parity";
-      1002: return "u_mu.u_next_bunch.q";
-      1003: return "u_mu.u_port_excluded.g_copy[0].u_copy.state";
-      1004: return "u_mu.u_port_excluded.g_copy[1].u_copy.state";
-      1005: return "u_mu.u_port_excluded.g_copy[2].u_copy.state";
-      1006: return "u_mu.u_stray.band_high";
-      1007: return "u_mu.u_stray.band_low";
-      1008: return "u_mu.u_stray.below";
-      1009: return "u_mu.u_stray.clean_count";
-      1010: return "u_mu.u_stray.clean_parity";
-      1011: return "u_mu.u_stray.clean_q";
-      1012: return "u_mu.u_stray.compare_valid";
-      1013: return "u_mu.u_stray.half_product";
-      1014: return "u_mu.u_stray.high_carry";
-      1015: return "u_mu.u_stray.in_band";
-      1016: return "u_mu.u_stray.in_band_parity";
-      1017: return "u_mu.u_stray.limit";
-      1018: return "u_mu.u_stray.low_borrow";
-      1019: return "u_mu.u_stray.median";
-      1020: return "u_mu.u_stray.median_parity";
-      1021: return "u_mu.u_stray.part[0][0]";
-      1022: return "u_mu.u_stray.part[0][1]";
-      1023: return "u_mu.u_stray.part[1][0]";
-      1024: return "u_mu.u_stray.part[1][1]";
-      1025: return "u_mu.u_stray.rank";
-      1026: return "u_mu.u_stray.rank_parity";
-      1027: return "u_mu.u_stray.select_clean";
-      1028: return "u_mu.u_stray.select_sweep";
-      1029: return "u_mu.u_stray.select_valid";
-      1030: return "u_mu.u_stray.selected";
-      1031: return "u_mu.u_stray.u_control.parity";
-      1032: return "u_mu.u_stray.u_control.q";
-      1033: return "u_mu.u_stray.u_state.g_copy[0].u_copy.state";
-      1034: return "u_mu.u_stray.u_state.g_copy[1].u_copy.state";
-      1035: return "u_mu.u_stray.u_state.g_copy[2].u_copy.state";
-      1036: return "u_mu.u_stray.update_enable";
-      1037: return "u_mu.u_stray.working_failed";
-      1038: return "u_afterglow.bunch_q";
-      1039: return "u_afterglow.cycle_q";
-      1040: return "u_afterglow.fault_q";
-      1041: return "u_afterglow.fill_words_q";
-      1042: return "u_afterglow.h_words_q";
-      1043: return "u_afterglow.illegal_q";
-      1044: return "u_afterglow.job_parity_q";
-      1045: return "u_afterglow.k_q";
-      1046: return "u_afterglow.last_pass_q";
-      1047: return "u_afterglow.len_q";
-      1048: return "u_afterglow.pass_base_q";
-      1049: return "u_afterglow.pedestal_add_q";
-      1050: return "u_afterglow.pedestal_count_q";
-      1051: return "u_afterglow.pedestal_error_q";
-      1052: return "u_afterglow.pedestal_parity_q";
-      1053: return "u_afterglow.pedestal_sum_q";
-      1054: return "u_afterglow.pedestal_value_q";
-      1055: return "u_afterglow.read_track_q";
-      1056: return "u_afterglow.result_bad_q";
-      1057: return "u_afterglow.result_bunch_parity_q";
-      1058: return "u_afterglow.result_bunch_q";
-      1059: return "u_afterglow.result_dbe_q";
-      1060: return "u_afterglow.result_last_q";
-      1061: return "u_afterglow.result_pending_q";
-      1062: return "u_afterglow.result_x_parity_q";
-      1063: return "u_afterglow.result_x_q";
-      1064: return "u_afterglow.ring_last_q";
-      1065: return "u_afterglow.slot_addr_q";
-      1066: return "u_afterglow.slot_q";
-      1067: return "u_afterglow.slot_req_q";
-      1068: return "u_afterglow.slot_wdata_q";
-      1069: return "u_afterglow.slot_we_q";
-      1070: return "u_afterglow.slot_wflag_q";
-      1071: return "u_afterglow.state_q";
-      1072: return "u_afterglow.step_parity_q";
-      1073: return "u_afterglow.step_read_q";
-      1074: return "u_afterglow.tag_q";
-      1075: return "u_afterglow.timeout_q";
-      1076: return "u_afterglow.u_datapath.acc_done_q";
-      1077: return "u_afterglow.u_datapath.coef_error";
-      1078: return "u_afterglow.u_datapath.g_lane[0].u_lane.acc_en_q";
-      1079: return "u_afterglow.u_datapath.g_lane[0].u_lane.acc_first_q";
-      1080: return "u_afterglow.u_datapath.g_lane[0].u_lane.acc_high";
-      1081: return "u_afterglow.u_datapath.g_lane[0].u_lane.acc_low";
-      1082: return "u_afterglow.u_datapath.g_lane[0].u_lane.acc_residue";
-      1083: return "u_afterglow.u_datapath.g_lane[0].u_lane.carry_q";
-      1084: return "u_afterglow.u_datapath.g_lane[0].u_lane.coef_check_q";
-      1085: return "u_afterglow.u_datapath.g_lane[0].u_lane.coef_error";
-      1086: return "u_afterglow.u_datapath.g_lane[0].u_lane.coef_q";
-      1087: return "u_afterglow.u_datapath.g_lane[0].u_lane.high_en_q";
-      1088: return "u_afterglow.u_datapath.g_lane[0].u_lane.high_first_q";
-      1089: return "u_afterglow.u_datapath.g_lane[0].u_lane.part_q";
-      1090: return "u_afterglow.u_datapath.g_lane[0].u_lane.part_residue_q";
-      1091: return "u_afterglow.u_datapath.g_lane[0].u_lane.prod_high_q";
-      1092: return "u_afterglow.u_datapath.g_lane[0].u_lane.prod_q";
-      1093: return "u_afterglow.u_datapath.g_lane[0].u_lane.prod_residue_q";
-      1094: return "u_afterglow.u_datapath.g_lane[0].u_lane.ring_q";
-      1095: return "u_afterglow.u_datapath.g_lane[0].u_lane.tap_check_q";
-      1096: return "u_afterglow.u_datapath.g_lane[0].u_lane.tap_error";
-      1097: return "u_afterglow.u_datapath.g_lane[0].u_lane.y_q";
-      1098: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_en_q";
-      1099: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_first_q";
-      1100: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_high";
-      1101: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_low";
-      1102: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_residue";
-      1103: return "u_afterglow.u_datapath.g_lane[1].u_lane.carry_q";
-      1104: return "u_afterglow.u_datapath.g_lane[1].u_lane.coef_check_q";
-      1105: return "u_afterglow.u_datapath.g_lane[1].u_lane.coef_error";
-      1106: return "u_afterglow.u_datapath.g_lane[1].u_lane.coef_q";
-      1107: return "u_afterglow.u_datapath.g_lane[1].u_lane.high_en_q";
-      1108: return "u_afterglow.u_datapath.g_lane[1].u_lane.high_first_q";
-      1109: return "u_afterglow.u_datapath.g_lane[1].u_lane.part_q";
-      1110: return "u_afterglow.u_datapath.g_lane[1].u_lane.part_residue_q";
-      1111: return "u_afterglow.u_datapath.g_lane[1].u_lane.prod_high_q";
-      1112: return "u_afterglow.u_datapath.g_lane[1].u_lane.prod_q";
-      1113: return "u_afterglow.u_datapath.g_lane[1].u_lane.prod_residue_q";
-      1114: return "u_afterglow.u_datapath.g_lane[1].u_lane.ring_q";
-      1115: return "u_afterglow.u_datapath.g_lane[1].u_lane.tap_check_q";
-      1116: return "u_afterglow.u_datapath.g_lane[1].u_lane.tap_error";
-      1117: return "u_afterglow.u_datapath.g_lane[1].u_lane.y_q";
-      1118: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_en_q";
-      1119: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_first_q";
-      1120: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_high";
-      1121: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_low";
-      1122: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_residue";
-      1123: return "u_afterglow.u_datapath.g_lane[2].u_lane.carry_q";
-      1124: return "u_afterglow.u_datapath.g_lane[2].u_lane.coef_check_q";
-      1125: return "u_afterglow.u_datapath.g_lane[2].u_lane.coef_error";
-      1126: return "u_afterglow.u_datapath.g_lane[2].u_lane.coef_q";
-      1127: return "u_afterglow.u_datapath.g_lane[2].u_lane.high_en_q";
-      1128: return "u_afterglow.u_datapath.g_lane[2].u_lane.high_first_q";
-      1129: return "u_afterglow.u_datapath.g_lane[2].u_lane.part_q";
-      1130: return "u_afterglow.u_datapath.g_lane[2].u_lane.part_residue_q";
-      1131: return "u_afterglow.u_datapath.g_lane[2].u_lane.prod_high_q";
-      1132: return "u_afterglow.u_datapath.g_lane[2].u_lane.prod_q";
-      1133: return "u_afterglow.u_datapath.g_lane[2].u_lane.prod_residue_q";
-      1134: return "u_afterglow.u_datapath.g_lane[2].u_lane.ring_q";
-      1135: return "u_afterglow.u_datapath.g_lane[2].u_lane.tap_check_q";
-      1136: return "u_afterglow.u_datapath.g_lane[2].u_lane.tap_error";
-      1137: return "u_afterglow.u_datapath.g_lane[2].u_lane.y_q";
-      1138: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_en_q";
-      1139: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_first_q";
-      1140: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_high";
-      1141: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_low";
-      1142: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_residue";
-      1143: return "u_afterglow.u_datapath.g_lane[3].u_lane.carry_q";
-      1144: return "u_afterglow.u_datapath.g_lane[3].u_lane.coef_check_q";
-      1145: return "u_afterglow.u_datapath.g_lane[3].u_lane.coef_error";
-      1146: return "u_afterglow.u_datapath.g_lane[3].u_lane.coef_q";
-      1147: return "u_afterglow.u_datapath.g_lane[3].u_lane.high_en_q";
-      1148: return "u_afterglow.u_datapath.g_lane[3].u_lane.high_first_q";
-      1149: return "u_afterglow.u_datapath.g_lane[3].u_lane.part_q";
-      1150: return "u_afterglow.u_datapath.g_lane[3].u_lane.part_residue_q";
-      1151: return "u_afterglow.u_datapath.g_lane[3].u_lane.prod_high_q";
-      1152: return "u_afterglow.u_datapath.g_lane[3].u_lane.prod_q";
-      1153: return "u_afterglow.u_datapath.g_lane[3].u_lane.prod_residue_q";
-      1154: return "u_afterglow.u_datapath.g_lane[3].u_lane.ring_q";
-      1155: return "u_afterglow.u_datapath.g_lane[3].u_lane.tap_check_q";
-      1156: return "u_afterglow.u_datapath.g_lane[3].u_lane.tap_error";
-      1157: return "u_afterglow.u_datapath.g_lane[3].u_lane.y_q";
-      1158: return "u_afterglow.u_datapath.hist_error";
-      1159: return "u_afterglow.u_datapath.hist_parity_q";
-      1160: return "u_afterglow.u_datapath.hist_q";
-      1161: return "u_afterglow.u_datapath.operand_q.first";
-      1162: return "u_afterglow.u_datapath.operand_q.last";
-      1163: return "u_afterglow.u_datapath.operand_q.parity";
-      1164: return "u_afterglow.u_datapath.operand_q.valid";
-      1165: return "u_afterglow.u_datapath.pair_carry_q[0:0]";
-      1166: return "u_afterglow.u_datapath.pair_carry_q[1:1]";
-      1167: return "u_afterglow.u_datapath.pair_high_q";
-      1168: return "u_afterglow.u_datapath.pair_low_q";
-      1169: return "u_afterglow.u_datapath.pair_low_valid_q";
-      1170: return "u_afterglow.u_datapath.pair_valid_q";
-      1171: return "u_afterglow.u_datapath.part_q.first";
-      1172: return "u_afterglow.u_datapath.part_q.last";
-      1173: return "u_afterglow.u_datapath.part_q.parity";
-      1174: return "u_afterglow.u_datapath.part_q.valid";
-      1175: return "u_afterglow.u_datapath.pipe_error";
-      1176: return "u_afterglow.u_datapath.prod_last_q";
-      1177: return "u_afterglow.u_datapath.sum_carry_q";
-      1178: return "u_afterglow.u_datapath.sum_error";
-      1179: return "u_afterglow.u_datapath.sum_high_q";
-      1180: return "u_afterglow.u_datapath.sum_low_q";
-      1181: return "u_afterglow.u_datapath.sum_residue_q";
-      1182: return "u_afterglow.u_datapath.sum_valid_q";
-      1183: return "u_afterglow.u_datapath.y_valid";
-      1184: return "u_afterglow.u_divider.den_q";
-      1185: return "u_afterglow.u_divider.done";
-      1186: return "u_afterglow.u_divider.illegal";
-      1187: return "u_afterglow.u_divider.negative_q";
-      1188: return "u_afterglow.u_divider.num_q";
-      1189: return "u_afterglow.u_divider.quotient";
-      1190: return "u_afterglow.u_divider.rem_q";
-      1191: return "u_afterglow.u_divider.state_q";
-      1192: return "u_afterglow.u_divider.step_parity_q";
-      1193: return "u_afterglow.u_divider.step_q";
-      1194: return "u_afterglow.u_divider_check.den_q";
-      1195: return "u_afterglow.u_divider_check.done";
-      1196: return "u_afterglow.u_divider_check.illegal";
-      1197: return "u_afterglow.u_divider_check.negative_q";
-      1198: return "u_afterglow.u_divider_check.num_q";
-      1199: return "u_afterglow.u_divider_check.quotient";
-      1200: return "u_afterglow.u_divider_check.rem_q";
-      1201: return "u_afterglow.u_divider_check.state_q";
-      1202: return "u_afterglow.u_divider_check.step_parity_q";
-      1203: return "u_afterglow.u_divider_check.step_q";
-      1204: return "u_afterglow.u_fetch.coef_addr_q";
-      1205: return "u_afterglow.u_fetch.coef_fill_q";
-      1206: return "u_afterglow.u_fetch.coef_live_q";
-      1207: return "u_afterglow.u_fetch.coef_req_q";
-      1208: return "u_afterglow.u_fetch.fetch_parity_q";
-      1209: return "u_afterglow.u_fetch.fill_cur_parity_q";
-      1210: return "u_afterglow.u_fetch.fill_cur_q";
-      1211: return "u_afterglow.u_fetch.fill_cur_valid_q";
-      1212: return "u_afterglow.u_fetch.fill_error";
-      1213: return "u_afterglow.u_fetch.fill_next_parity_q";
-      1214: return "u_afterglow.u_fetch.fill_next_q";
-      1215: return "u_afterglow.u_fetch.fill_next_valid_q";
-      1216: return "u_afterglow.u_fetch.fill_next_word_q";
-      1217: return "u_afterglow.u_fetch.h_next_q";
-      1218: return "u_afterglow.u_fetch.load_parity_q";
-      1219: return "u_afterglow.u_guard.bound_q";
-      1220: return "u_afterglow.u_guard.coef_hold";
-      1221: return "u_afterglow.u_guard.coef_hold_addr_q";
-      1222: return "u_afterglow.u_guard.elapsed_q";
-      1223: return "u_afterglow.u_guard.err_ev.a";
-      1224: return "u_afterglow.u_guard.err_ev.b";
-      1225: return "u_afterglow.u_guard.err_ev.code";
-      1226: return "u_afterglow.u_guard.err_ev.tag";
-      1227: return "u_afterglow.u_guard.err_valid";
-      1228: return "u_afterglow.u_guard.parity_bunch_q";
-      1229: return "u_afterglow.u_guard.parity_field_q";
-      1230: return "u_afterglow.u_guard.parity_pending_q";
-      1231: return "u_afterglow.u_guard.parity_seen_q";
-      1232: return "u_afterglow.u_guard.pass_cycles_q";
-      1233: return "u_afterglow.u_guard.timeout";
-      1234: return "u_afterglow.x_dbe_q";
-      1235: return "u_afterglow.x_hold_q";
-      1236: return "u_afterglow.x_parity_q";
-      1237: return "err_fmt.ev.a";
-      1238: return "err_fmt.ev.b";
-      1239: return "err_fmt.ev.code";
-      1240: return "err_fmt.ev.tag";
-      1241: return "err_fmt.valid";
-      1242: return "job.slot";
-      1243: return "job.start";
-      1244: return "job.tag";
-      1245: return "map_bus.req";
-      1246: return "map_bus.tag";
-      1247: return "u_formatter.g_slot[0].u_ram.access_addr";
-      1248: return "u_formatter.g_slot[0].u_ram.access_ce";
-      1249: return "u_formatter.g_slot[0].u_ram.access_check";
-      1250: return "u_formatter.g_slot[0].u_ram.access_data";
-      1251: return "u_formatter.g_slot[0].u_ram.access_owner";
-      1252: return "u_formatter.g_slot[0].u_ram.access_we";
-      1253: return "u_formatter.g_slot[0].u_ram.rdata";
-      1254: return "u_formatter.g_slot[0].u_ram.rdbe";
-      1255: return "u_formatter.g_slot[0].u_ram.read_owner";
-      1256: return "u_formatter.g_slot[0].u_ram.read_pending";
-      1257: return "u_formatter.g_slot[0].u_ram.rowner";
-      1258: return "u_formatter.g_slot[0].u_ram.rsbe";
-      1259: return "u_formatter.g_slot[0].u_ram.rvalid";
-      1260: return "u_formatter.g_slot[0].u_ram.u_ram.bist_fail";
-      1261: return "u_formatter.g_slot[0].u_ram.u_ram.read_done";
-      1262: return "u_formatter.g_slot[1].u_ram.access_addr";
-      1263: return "u_formatter.g_slot[1].u_ram.access_ce";
-      1264: return "u_formatter.g_slot[1].u_ram.access_check";
-      1265: return "u_formatter.g_slot[1].u_ram.access_data";
-      1266: return "u_formatter.g_slot[1].u_ram.access_owner";
-      1267: return "u_formatter.g_slot[1].u_ram.access_we";
-      1268: return "u_formatter.g_slot[1].u_ram.rdata";
-      1269: return "u_formatter.g_slot[1].u_ram.rdbe";
-      1270: return "u_formatter.g_slot[1].u_ram.read_owner";
-      1271: return "u_formatter.g_slot[1].u_ram.read_pending";
-      1272: return "u_formatter.g_slot[1].u_ram.rowner";
-      1273: return "u_formatter.g_slot[1].u_ram.rsbe";
-      1274: return "u_formatter.g_slot[1].u_ram.rvalid";
-      1275: return "u_formatter.g_slot[1].u_ram.u_ram.bist_fail";
-      1276: return "u_formatter.g_slot[1].u_ram.u_ram.read_done";
-      1277: return "u_formatter.header_flag";
-      1278: return "u_formatter.header_flag_q";
-      1279: return "u_formatter.header_pending";
-      1280: return "u_formatter.integral_event";
-      1281: return "u_formatter.integral_event_idx";
-      1282: return "u_formatter.send_state";
-      1283: return "u_formatter.sender_fault_q";
-      1284: return "u_formatter.sender_pending";
-      1285: return "u_formatter.sender_pending_parity";
-      1286: return "u_formatter.sender_start";
-      1287: return "u_formatter.sent_whole";
-      1288: return "u_formatter.slot_state";
-      1289: return "u_formatter.u_control.g_copy[0].u_copy.state";
-      1290: return "u_formatter.u_control.g_copy[1].u_copy.state";
-      1291: return "u_formatter.u_control.g_copy[2].u_copy.state";
-      1292: return "u_formatter.u_fields.ag_flag_q";
-      1293: return "u_formatter.u_fields.flag_addr_q";
-      1294: return "u_formatter.u_fields.flag_from_mu_q";
-      1295: return "u_formatter.u_fields.flag_wr_q";
-      1296: return "u_formatter.u_fields.from_mu_q";
-      1297: return "u_formatter.u_fields.geometry_par";
-      1298: return "u_formatter.u_fields.integral_par";
-      1299: return "u_formatter.u_fields.map_other";
-      1300: return "u_formatter.u_fields.map_par";
-      1301: return "u_formatter.u_fields.map_q.excl_first";
-      1302: return "u_formatter.u_fields.map_q.excluded";
-      1303: return "u_formatter.u_fields.map_q.first_orbit";
-      1304: return "u_formatter.u_fields.map_q.hist_dbe";
-      1305: return "u_formatter.u_fields.map_q.hist_first";
-      1306: return "u_formatter.u_fields.map_q.hist_sbe";
-      1307: return "u_formatter.u_fields.map_q.jump_pos";
-      1308: return "u_formatter.u_fields.map_q.nibble";
-      1309: return "u_formatter.u_fields.map_q.saturated";
-      1310: return "u_formatter.u_fields.map_q.slot_dbe";
-      1311: return "u_formatter.u_fields.map_q.slot_sbe";
-      1312: return "u_formatter.u_fields.map_q.w14.ag_parity";
-      1313: return "u_formatter.u_fields.map_q.w14.coef_events";
-      1314: return "u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch";
-      1315: return "u_formatter.u_fields.map_q.w14.first_slot_dbe_valid";
-      1316: return "u_formatter.u_fields.map_q.w14.reserved";
-      1317: return "u_formatter.u_fields.map_q.w14.spare";
-      1318: return "u_formatter.u_fields.map_q.w7.all_invalid";
-      1319: return "u_formatter.u_fields.map_q.w7.bcr_count";
-      1320: return "u_formatter.u_fields.map_q.w7.bcr_early";
-      1321: return "u_formatter.u_fields.map_q.w7.bcr_jump";
-      1322: return "u_formatter.u_fields.map_q.w7.bcr_late";
-      1323: return "u_formatter.u_fields.map_q.w7.bcr_missing";
-      1324: return "u_formatter.u_fields.map_q.w7.parity";
-      1325: return "u_formatter.u_fields.map_q.w7.port_flags";
-      1326: return "u_formatter.u_fields.map_q.w7.port_tag_flags";
-      1327: return "u_formatter.u_fields.map_q.w7.strobe";
-      1328: return "u_formatter.u_fields.map_q.w7.timeout";
-      1329: return "u_formatter.u_fields.mask_par";
-      1330: return "u_formatter.u_fields.mu_flag_q";
-      1331: return "u_formatter.u_fields.new_bit_q";
-      1332: return "u_formatter.u_fields.old_bit_q";
-      1333: return "u_formatter.u_fields.pedestal_par";
-      1334: return "u_formatter.u_fields.skip_field_par";
-      1335: return "u_formatter.u_fields.slot_integral";
-      1336: return "u_formatter.u_fields.slot_k";
-      1337: return "u_formatter.u_fields.slot_len";
-      1338: return "u_formatter.u_fields.slot_mask";
-      1339: return "u_formatter.u_fields.slot_nsize";
-      1340: return "u_formatter.u_fields.slot_pedestal";
-      1341: return "u_formatter.u_fields.slot_skip";
-      1342: return "u_formatter.u_fields.untrusted_bits[0][0]";
-      1343: return "u_formatter.u_fields.untrusted_bits[0][1]";
-      1344: return "u_formatter.u_fields.untrusted_bits[0][2]";
-      1345: return "u_formatter.u_fields.untrusted_bits[0][3]";
-      1346: return "u_formatter.u_fields.untrusted_bits[0][4]";
-      1347: return "u_formatter.u_fields.untrusted_bits[0][5]";
-      1348: return "u_formatter.u_fields.untrusted_bits[0][6]";
-      1349: return "u_formatter.u_fields.untrusted_bits[0][7]";
-      1350: return "u_formatter.u_fields.untrusted_bits[1][0]";
-      1351: return "u_formatter.u_fields.untrusted_bits[1][1]";
-      1352: return "u_formatter.u_fields.untrusted_bits[1][2]";
-      1353: return "u_formatter.u_fields.untrusted_bits[1][3]";
-      1354: return "u_formatter.u_fields.untrusted_bits[1][4]";
-      1355: return "u_formatter.u_fields.untrusted_bits[1][5]";
-      1356: return "u_formatter.u_fields.untrusted_bits[1][6]";
-      1357: return "u_formatter.u_fields.untrusted_bits[1][7]";
-      1358: return "u_formatter.u_fields.untrusted_par";
-      1359: return "u_formatter.u_fields.write_addr_q";
-      1360: return "u_formatter.u_fields.write_q";
-      1361: return "u_formatter.u_guard.correct_bound";
-      1362: return "u_formatter.u_guard.fault";
-      1363: return "u_formatter.u_guard.fill_bound";
-      1364: return "u_formatter.u_guard.progress";
-      1365: return "u_formatter.u_guard.tag";
-      1366: return "u_formatter.u_guard.timeout";
-      1367: return "u_formatter.u_guard.was_fill";
-      1368: return "u_formatter.u_sender.crc";
-      1369: return "u_formatter.u_sender.crc_sent";
-      1370: return "u_formatter.u_sender.cut";
-      1371: return "u_formatter.u_sender.dbe_count";
-      1372: return "u_formatter.u_sender.desc[1].idx";
-      1373: return "u_formatter.u_sender.desc[1].section";
-      1374: return "u_formatter.u_sender.desc[1].valid";
-      1375: return "u_formatter.u_sender.desc[2].idx";
-      1376: return "u_formatter.u_sender.desc[2].section";
-      1377: return "u_formatter.u_sender.desc[2].valid";
-      1378: return "u_formatter.u_sender.desc[3].idx";
-      1379: return "u_formatter.u_sender.desc[3].section";
-      1380: return "u_formatter.u_sender.desc[3].valid";
-      1381: return "u_formatter.u_sender.fault";
-      1382: return "u_formatter.u_sender.fault_parity";
-      1383: return "u_formatter.u_sender.fifo_count";
-      1384: return "u_formatter.u_sender.fifo_mem";
-      1385: return "u_formatter.u_sender.fifo_par";
-      1386: return "u_formatter.u_sender.fifo_rd";
-      1387: return "u_formatter.u_sender.fifo_wr";
-      1388: return "u_formatter.u_sender.first_dbe_bunch";
-      1389: return "u_formatter.u_sender.first_dbe_valid";
-      1390: return "u_formatter.u_sender.geometry_par";
-      1391: return "u_formatter.u_sender.header_q";
-      1392: return "u_formatter.u_sender.idx";
-      1393: return "u_formatter.u_sender.idx_par";
-      1394: return "u_formatter.u_sender.integral_parity";
-      1395: return "u_formatter.u_sender.integral_q";
-      1396: return "u_formatter.u_sender.length_q";
-      1397: return "u_formatter.u_sender.m_axis_tdata";
-      1398: return "u_formatter.u_sender.m_axis_tlast";
-      1399: return "u_formatter.u_sender.m_axis_tvalid";
-      1400: return "u_formatter.u_sender.record_open";
-      1401: return "u_formatter.u_sender.reserved";
-      1402: return "u_formatter.u_sender.reserved_par";
-      1403: return "u_formatter.u_sender.sbe_count";
-      1404: return "u_formatter.u_sender.section";
-      1405: return "u_formatter.u_sender.trailer_par";
-      1406: return "u_formatter.u_sender.untrusted_q";
-      1407: return "u_formatter.u_sender.untrusted_words";
-      1408: return "u_formatter.u_sender.word_is_crc";
-      1409: return "u_formatter.u_sender.word_q";
-      1410: return "u_formatter.u_sender.word_valid";
-      1411: return "u_formatter.u_skip.changed_q";
-      1412: return "u_formatter.u_skip.count";
-      1413: return "u_formatter.u_skip.err_q";
-      1414: return "u_formatter.u_skip.operand_err_q";
-      1415: return "u_formatter.u_skip.operand_q";
-      1416: return "u_formatter.u_skip.par_q";
-      1417: return "u_formatter.u_skip.serving_q";
-      1418: return "u_formatter.u_skip.u_pending.g_copy[0].u_copy.state";
-      1419: return "u_formatter.u_skip.u_pending.g_copy[1].u_copy.state";
-      1420: return "u_formatter.u_skip.u_pending.g_copy[2].u_copy.state";
-      1421: return "u_formatter.u_skip.value";
-      1422: return "u_formatter.u_skip.value_par";
-      1423: return "u_formatter.untrusted_event";
-      1424: return "u_formatter.untrusted_event_idx";
-      1425: return "map_bus.ack";
-      1426: return "map_bus.map.excl_first";
-      1427: return "map_bus.map.excluded";
-      1428: return "map_bus.map.first_orbit";
-      1429: return "map_bus.map.hist_dbe";
-      1430: return "map_bus.map.hist_first";
-      1431: return "map_bus.map.hist_sbe";
-      1432: return "map_bus.map.jump_pos";
-      1433: return "map_bus.map.nibble";
-      1434: return "map_bus.map.saturated";
-      1435: return "map_bus.map.slot_dbe";
-      1436: return "map_bus.map.slot_sbe";
-      1437: return "map_bus.map.w14.ag_parity";
-      1438: return "map_bus.map.w14.coef_events";
-      1439: return "map_bus.map.w14.first_slot_dbe_bunch";
-      1440: return "map_bus.map.w14.first_slot_dbe_valid";
-      1441: return "map_bus.map.w14.reserved";
-      1442: return "map_bus.map.w14.spare";
-      1443: return "map_bus.map.w7.all_invalid";
-      1444: return "map_bus.map.w7.bcr_count";
-      1445: return "map_bus.map.w7.bcr_early";
-      1446: return "map_bus.map.w7.bcr_jump";
-      1447: return "map_bus.map.w7.bcr_late";
-      1448: return "map_bus.map.w7.bcr_missing";
-      1449: return "map_bus.map.w7.parity";
-      1450: return "map_bus.map.w7.port_flags";
-      1451: return "map_bus.map.w7.port_tag_flags";
-      1452: return "map_bus.map.w7.strobe";
-      1453: return "map_bus.map.w7.timeout";
-      1454: return "u_err_mgr.bist_acc_q.active";
-      1455: return "u_err_mgr.bist_acc_q.addr";
-      1456: return "u_err_mgr.bist_acc_q.ce";
-      1457: return "u_err_mgr.bist_acc_q.check";
-      1458: return "u_err_mgr.bist_acc_q.clear";
-      1459: return "u_err_mgr.bist_acc_q.data";
-      1460: return "u_err_mgr.bist_acc_q.expect_bit";
-      1461: return "u_err_mgr.bist_acc_q.we";
-      1462: return "u_err_mgr.bist_fmt_q.active";
-      1463: return "u_err_mgr.bist_fmt_q.addr";
-      1464: return "u_err_mgr.bist_fmt_q.ce";
-      1465: return "u_err_mgr.bist_fmt_q.check";
-      1466: return "u_err_mgr.bist_fmt_q.clear";
-      1467: return "u_err_mgr.bist_fmt_q.data";
-      1468: return "u_err_mgr.bist_fmt_q.expect_bit";
-      1469: return "u_err_mgr.bist_fmt_q.we";
-      1470: return "u_err_mgr.bist_prx_q.active";
-      1471: return "u_err_mgr.bist_prx_q.addr";
-      1472: return "u_err_mgr.bist_prx_q.ce";
-      1473: return "u_err_mgr.bist_prx_q.check";
-      1474: return "u_err_mgr.bist_prx_q.clear";
-      1475: return "u_err_mgr.bist_prx_q.data";
-      1476: return "u_err_mgr.bist_prx_q.expect_bit";
-      1477: return "u_err_mgr.bist_prx_q.we";
-      1478: return "u_err_mgr.bist_rf_q.active";
-      1479: return "u_err_mgr.bist_rf_q.addr";
-      1480: return "u_err_mgr.bist_rf_q.ce";
-      1481: return "u_err_mgr.bist_rf_q.check";
-      1482: return "u_err_mgr.bist_rf_q.clear";
-      1483: return "u_err_mgr.bist_rf_q.data";
-      1484: return "u_err_mgr.bist_rf_q.expect_bit";
-      1485: return "u_err_mgr.bist_rf_q.we";
-      1486: return "u_err_mgr.block_count";
-      1487: return "u_err_mgr.code_inc";
-      1488: return "u_err_mgr.ev[0].a";
-      1489: return "u_err_mgr.ev[0].b";
-      1490: return "u_err_mgr.ev[0].code";
-      1491: return "u_err_mgr.ev[0].tag";
-      1492: return "u_err_mgr.ev[1].a";
-      1493: return "u_err_mgr.ev[1].b";
-      1494: return "u_err_mgr.ev[1].code";
-      1495: return "u_err_mgr.ev[1].tag";
-      1496: return "u_err_mgr.ev[2].a";
-      1497: return "u_err_mgr.ev[2].b";
-      1498: return "u_err_mgr.ev[2].code";
-      1499: return "u_err_mgr.ev[2].tag";
-      1500: return "u_err_mgr.ev[3].a";
-      1501: return "u_err_mgr.ev[3].b";
-      1502: return "u_err_mgr.ev[3].code";
-      1503: return "u_err_mgr.ev[3].tag";
-      1504: return "u_err_mgr.ev[4].a";
-      1505: return "u_err_mgr.ev[4].b";
-      1506: return "u_err_mgr.ev[4].code";
-      1507: return "u_err_mgr.ev[4].tag";
-      1508: return "u_err_mgr.ev[5].a";
-      1509: return "u_err_mgr.ev[5].b";
-      1510: return "u_err_mgr.ev[5].code";
-      1511: return "u_err_mgr.ev[5].tag";
-      1512: return "u_err_mgr.ev[6].a";
-      1513: return "u_err_mgr.ev[6].b";
-      1514: return "u_err_mgr.ev[6].code";
-      1515: return "u_err_mgr.ev[6].tag";
-      1516: return "u_err_mgr.ev[7].a";
-      1517: return "u_err_mgr.ev[7].b";
-      1518: return "u_err_mgr.ev[7].code";
-      1519: return "u_err_mgr.ev[7].tag";
-      1520: return "u_err_mgr.ev[8].a";
-      1521: return "u_err_mgr.ev[8].b";
-      1522: return "u_err_mgr.ev[8].code";
-      1523: return "u_err_mgr.ev[8].tag";
-      1524: return "u_err_mgr.ev[9].a";
-      1525: return "u_err_mgr.ev[9].b";
-      1526: return "u_err_mgr.ev[9].code";
-      1527: return "u_err_mgr.ev[9].tag";
-      1528: return "u_err_mgr.ev_valid";
-      1529: return "u_err_mgr.g_map[0].u_map.carried_err";
-      1530: return "u_err_mgr.g_map[0].u_map.changed_q";
-      1531: return "u_err_mgr.g_map[0].u_map.found_q.any_ag_parity";
-      1532: return "u_err_mgr.g_map[0].u_map.found_q.any_early";
-      1533: return "u_err_mgr.g_map[0].u_map.found_q.any_jump";
-      1534: return "u_err_mgr.g_map[0].u_map.found_q.any_late";
-      1535: return "u_err_mgr.g_map[0].u_map.found_q.any_missing";
-      1536: return "u_err_mgr.g_map[0].u_map.found_q.any_parity";
-      1537: return "u_err_mgr.g_map[0].u_map.found_q.any_strobe";
-      1538: return "u_err_mgr.g_map[0].u_map.found_q.any_timeout";
-      1539: return "u_err_mgr.g_map[0].u_map.found_q.excl_a";
-      1540: return "u_err_mgr.g_map[0].u_map.found_q.excl_seen";
-      1541: return "u_err_mgr.g_map[0].u_map.found_q.hist_a";
-      1542: return "u_err_mgr.g_map[0].u_map.found_q.hist_seen";
-      1543: return "u_err_mgr.g_map[0].u_map.found_q.inc_bcr";
-      1544: return "u_err_mgr.g_map[0].u_map.found_q.inc_coef";
-      1545: return "u_err_mgr.g_map[0].u_map.found_q.inc_excluded";
-      1546: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe";
-      1547: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe";
-      1548: return "u_err_mgr.g_map[0].u_map.found_q.inc_saturated";
-      1549: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe";
-      1550: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe";
-      1551: return "u_err_mgr.g_map[0].u_map.found_q.jump_b";
-      1552: return "u_err_mgr.g_map[0].u_map.found_q.jump_seen";
-      1553: return "u_err_mgr.g_map[0].u_map.found_q.open";
-      1554: return "u_err_mgr.g_map[0].u_map.found_q.open_nibble";
-      1555: return "u_err_mgr.g_map[0].u_map.found_q.open_orbit";
-      1556: return "u_err_mgr.g_map[0].u_map.found_q.port_or";
-      1557: return "u_err_mgr.g_map[0].u_map.found_q.slot_a";
-      1558: return "u_err_mgr.g_map[0].u_map.found_q.slot_seen";
-      1559: return "u_err_mgr.g_map[0].u_map.found_q.tag_or";
-      1560: return "u_err_mgr.g_map[0].u_map.map_par";
-      1561: return "u_err_mgr.g_map[0].u_map.map_q.excl_first";
-      1562: return "u_err_mgr.g_map[0].u_map.map_q.excluded";
-      1563: return "u_err_mgr.g_map[0].u_map.map_q.first_orbit";
-      1564: return "u_err_mgr.g_map[0].u_map.map_q.hist_dbe";
-      1565: return "u_err_mgr.g_map[0].u_map.map_q.hist_first";
-      1566: return "u_err_mgr.g_map[0].u_map.map_q.hist_sbe";
-      1567: return "u_err_mgr.g_map[0].u_map.map_q.jump_pos";
-      1568: return "u_err_mgr.g_map[0].u_map.map_q.nibble";
-      1569: return "u_err_mgr.g_map[0].u_map.map_q.saturated";
-      1570: return "u_err_mgr.g_map[0].u_map.map_q.slot_dbe";
-      1571: return "u_err_mgr.g_map[0].u_map.map_q.slot_sbe";
-      1572: return "u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity";
-      1573: return "u_err_mgr.g_map[0].u_map.map_q.w14.coef_events";
-      1574: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch";
-      1575: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid";
-      1576: return "u_err_mgr.g_map[0].u_map.map_q.w14.reserved";
-      1577: return "u_err_mgr.g_map[0].u_map.map_q.w14.spare";
-      1578: return "u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid";
-      1579: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count";
-      1580: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early";
-      1581: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump";
-      1582: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late";
-      1583: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing";
-      1584: return "u_err_mgr.g_map[0].u_map.map_q.w7.parity";
-      1585: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_flags";
-      1586: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags";
-      1587: return "u_err_mgr.g_map[0].u_map.map_q.w7.strobe";
-      1588: return "u_err_mgr.g_map[0].u_map.map_q.w7.timeout";
-      1589: return "u_err_mgr.g_map[1].u_map.carried_err";
-      1590: return "u_err_mgr.g_map[1].u_map.changed_q";
-      1591: return "u_err_mgr.g_map[1].u_map.found_q.any_ag_parity";
-      1592: return "u_err_mgr.g_map[1].u_map.found_q.any_early";
-      1593: return "u_err_mgr.g_map[1].u_map.found_q.any_jump";
-      1594: return "u_err_mgr.g_map[1].u_map.found_q.any_late";
-      1595: return "u_err_mgr.g_map[1].u_map.found_q.any_missing";
-      1596: return "u_err_mgr.g_map[1].u_map.found_q.any_parity";
-      1597: return "u_err_mgr.g_map[1].u_map.found_q.any_strobe";
-      1598: return "u_err_mgr.g_map[1].u_map.found_q.any_timeout";
-      1599: return "u_err_mgr.g_map[1].u_map.found_q.excl_a";
-      1600: return "u_err_mgr.g_map[1].u_map.found_q.excl_seen";
-      1601: return "u_err_mgr.g_map[1].u_map.found_q.hist_a";
-      1602: return "u_err_mgr.g_map[1].u_map.found_q.hist_seen";
-      1603: return "u_err_mgr.g_map[1].u_map.found_q.inc_bcr";
-      1604: return "u_err_mgr.g_map[1].u_map.found_q.inc_coef";
-      1605: return "u_err_mgr.g_map[1].u_map.found_q.inc_excluded";
-      1606: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe";
-      1607: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe";
-      1608: return "u_err_mgr.g_map[1].u_map.found_q.inc_saturated";
-      1609: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe";
-      1610: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe";
-      1611: return "u_err_mgr.g_map[1].u_map.found_q.jump_b";
-      1612: return "u_err_mgr.g_map[1].u_map.found_q.jump_seen";
-      1613: return "u_err_mgr.g_map[1].u_map.found_q.open";
-      1614: return "u_err_mgr.g_map[1].u_map.found_q.open_nibble";
-      1615: return "u_err_mgr.g_map[1].u_map.found_q.open_orbit";
-      1616: return "u_err_mgr.g_map[1].u_map.found_q.port_or";
-      1617: return "u_err_mgr.g_map[1].u_map.found_q.slot_a";
-      1618: return "u_err_mgr.g_map[1].u_map.found_q.slot_seen";
-      1619: return "u_err_mgr.g_map[1].u_map.found_q.tag_or";
-      1620: return "u_err_mgr.g_map[1].u_map.map_par";
-      1621: return "u_err_mgr.g_map[1].u_map.map_q.excl_first";
-      1622: return "u_err_mgr.g_map[1].u_map.map_q.excluded";
-      1623: return "u_err_mgr.g_map[1].u_map.map_q.first_orbit";
-      1624: return "u_err_mgr.g_map[1].u_map.map_q.hist_dbe";
-      1625: return "u_err_mgr.g_map[1].u_map.map_q.hist_first";
-      1626: return "u_err_mgr.g_map[1].u_map.map_q.hist_sbe";
-      1627: return "u_err_mgr.g_map[1].u_map.map_q.jump_pos";
-      1628: return "u_err_mgr.g_map[1].u_map.map_q.nibble";
-      1629: return "u_err_mgr.g_map[1].u_map.map_q.saturated";
-      1630: return "u_err_mgr.g_map[1].u_map.map_q.slot_dbe";
-      1631: return "u_err_mgr.g_map[1].u_map.map_q.slot_sbe";
-      1632: return "u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity";
-      1633: return "u_err_mgr.g_map[1].u_map.map_q.w14.coef_events";
-      1634: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch";
-      1635: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid";
-      1636: return "u_err_mgr.g_map[1].u_map.map_q.w14.reserved";
-      1637: return "u_err_mgr.g_map[1].u_map.map_q.w14.spare";
-      1638: return "u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid";
-      1639: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count";
-      1640: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early";
-      1641: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump";
-      1642: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late";
-      1643: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing";
-      1644: return "u_err_mgr.g_map[1].u_map.map_q.w7.parity";
-      1645: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_flags";
-      1646: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags";
-      1647: return "u_err_mgr.g_map[1].u_map.map_q.w7.strobe";
-      1648: return "u_err_mgr.g_map[1].u_map.map_q.w7.timeout";
-      1649: return "u_err_mgr.g_map[2].u_map.carried_err";
-      1650: return "u_err_mgr.g_map[2].u_map.changed_q";
-      1651: return "u_err_mgr.g_map[2].u_map.found_q.any_ag_parity";
-      1652: return "u_err_mgr.g_map[2].u_map.found_q.any_early";
-      1653: return "u_err_mgr.g_map[2].u_map.found_q.any_jump";
-      1654: return "u_err_mgr.g_map[2].u_map.found_q.any_late";
-      1655: return "u_err_mgr.g_map[2].u_map.found_q.any_missing";
-      1656: return "u_err_mgr.g_map[2].u_map.found_q.any_parity";
-      1657: return "u_err_mgr.g_map[2].u_map.found_q.any_strobe";
-      1658: return "u_err_mgr.g_map[2].u_map.found_q.any_timeout";
-      1659: return "u_err_mgr.g_map[2].u_map.found_q.excl_a";
-      1660: return "u_err_mgr.g_map[2].u_map.found_q.excl_seen";
-      1661: return "u_err_mgr.g_map[2].u_map.found_q.hist_a";
-      1662: return "u_err_mgr.g_map[2].u_map.found_q.hist_seen";
-      1663: return "u_err_mgr.g_map[2].u_map.found_q.inc_bcr";
-      1664: return "u_err_mgr.g_map[2].u_map.found_q.inc_coef";
-      1665: return "u_err_mgr.g_map[2].u_map.found_q.inc_excluded";
-      1666: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe";
-      1667: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe";
-      1668: return "u_err_mgr.g_map[2].u_map.found_q.inc_saturated";
-      1669: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe";
-      1670: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe";
-      1671: return "u_err_mgr.g_map[2].u_map.found_q.jump_b";
-      1672: return "u_err_mgr.g_map[2].u_map.found_q.jump_seen";
-      1673: return "u_err_mgr.g_map[2].u_map.found_q.open";
-      1674: return "u_err_mgr.g_map[2].u_map.found_q.open_nibble";
-      1675: return "u_err_mgr.g_map[2].u_map.found_q.open_orbit";
-      1676: return "u_err_mgr.g_map[2].u_map.found_q.port_or";
-      1677: return "u_err_mgr.g_map[2].u_map.found_q.slot_a";
-      1678: return "u_err_mgr.g_map[2].u_map.found_q.slot_seen";
-      1679: return "u_err_mgr.g_map[2].u_map.found_q.tag_or";
-      1680: return "u_err_mgr.g_map[2].u_map.map_par";
-      1681: return "u_err_mgr.g_map[2].u_map.map_q.excl_first";
-      1682: return "u_err_mgr.g_map[2].u_map.map_q.excluded";
-      1683: return "u_err_mgr.g_map[2].u_map.map_q.first_orbit";
-      1684: return "u_err_mgr.g_map[2].u_map.map_q.hist_dbe";
-      1685: return "u_err_mgr.g_map[2].u_map.map_q.hist_first";
-      1686: return "u_err_mgr.g_map[2].u_map.map_q.hist_sbe";
-      1687: return "u_err_mgr.g_map[2].u_map.map_q.jump_pos";
-      1688: return "u_err_mgr.g_map[2].u_map.map_q.nibble";
-      1689: return "u_err_mgr.g_map[2].u_map.map_q.saturated";
-      1690: return "u_err_mgr.g_map[2].u_map.map_q.slot_dbe";
-      1691: return "u_err_mgr.g_map[2].u_map.map_q.slot_sbe";
-      1692: return "u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity";
-      1693: return "u_err_mgr.g_map[2].u_map.map_q.w14.coef_events";
-      1694: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch";
-      1695: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid";
-      1696: return "u_err_mgr.g_map[2].u_map.map_q.w14.reserved";
-      1697: return "u_err_mgr.g_map[2].u_map.map_q.w14.spare";
-      1698: return "u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid";
-      1699: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count";
-      1700: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early";
-      1701: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump";
-      1702: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late";
-      1703: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing";
-      1704: return "u_err_mgr.g_map[2].u_map.map_q.w7.parity";
-      1705: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_flags";
-      1706: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags";
-      1707: return "u_err_mgr.g_map[2].u_map.map_q.w7.strobe";
-      1708: return "u_err_mgr.g_map[2].u_map.map_q.w7.timeout";
-      1709: return "u_err_mgr.g_map[3].u_map.carried_err";
-      1710: return "u_err_mgr.g_map[3].u_map.changed_q";
-      1711: return "u_err_mgr.g_map[3].u_map.found_q.any_ag_parity";
-      1712: return "u_err_mgr.g_map[3].u_map.found_q.any_early";
-      1713: return "u_err_mgr.g_map[3].u_map.found_q.any_jump";
-      1714: return "u_err_mgr.g_map[3].u_map.found_q.any_late";
-      1715: return "u_err_mgr.g_map[3].u_map.found_q.any_missing";
-      1716: return "u_err_mgr.g_map[3].u_map.found_q.any_parity";
-      1717: return "u_err_mgr.g_map[3].u_map.found_q.any_strobe";
-      1718: return "u_err_mgr.g_map[3].u_map.found_q.any_timeout";
-      1719: return "u_err_mgr.g_map[3].u_map.found_q.excl_a";
-      1720: return "u_err_mgr.g_map[3].u_map.found_q.excl_seen";
-      1721: return "u_err_mgr.g_map[3].u_map.found_q.hist_a";
-      1722: return "u_err_mgr.g_map[3].u_map.found_q.hist_seen";
-      1723: return "u_err_mgr.g_map[3].u_map.found_q.inc_bcr";
-      1724: return "u_err_mgr.g_map[3].u_map.found_q.inc_coef";
-      1725: return "u_err_mgr.g_map[3].u_map.found_q.inc_excluded";
-      1726: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe";
-      1727: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe";
-      1728: return "u_err_mgr.g_map[3].u_map.found_q.inc_saturated";
-      1729: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe";
-      1730: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe";
-      1731: return "u_err_mgr.g_map[3].u_map.found_q.jump_b";
-      1732: return "u_err_mgr.g_map[3].u_map.found_q.jump_seen";
-      1733: return "u_err_mgr.g_map[3].u_map.found_q.open";
-      1734: return "u_err_mgr.g_map[3].u_map.found_q.open_nibble";
-      1735: return "u_err_mgr.g_map[3].u_map.found_q.open_orbit";
-      1736: return "u_err_mgr.g_map[3].u_map.found_q.port_or";
-      1737: return "u_err_mgr.g_map[3].u_map.found_q.slot_a";
-      1738: return "u_err_mgr.g_map[3].u_map.found_q.slot_seen";
-      1739: return "u_err_mgr.g_map[3].u_map.found_q.tag_or";
-      1740: return "u_err_mgr.g_map[3].u_map.map_par";
-      1741: return "u_err_mgr.g_map[3].u_map.map_q.excl_first";
-      1742: return "u_err_mgr.g_map[3].u_map.map_q.excluded";
-      1743: return "u_err_mgr.g_map[3].u_map.map_q.first_orbit";
-      1744: return "u_err_mgr.g_map[3].u_map.map_q.hist_dbe";
-      1745: return "u_err_mgr.g_map[3].u_map.map_q.hist_first";
-      1746: return "u_err_mgr.g_map[3].u_map.map_q.hist_sbe";
-      1747: return "u_err_mgr.g_map[3].u_map.map_q.jump_pos";
-      1748: return "u_err_mgr.g_map[3].u_map.map_q.nibble";
-      1749: return "u_err_mgr.g_map[3].u_map.map_q.saturated";
-      1750: return "u_err_mgr.g_map[3].u_map.map_q.slot_dbe";
-      1751: return "u_err_mgr.g_map[3].u_map.map_q.slot_sbe";
-      1752: return "u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity";
-      1753: return "u_err_mgr.g_map[3].u_map.map_q.w14.coef_events";
-      1754: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch";
-      1755: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid";
-      1756: return "u_err_mgr.g_map[3].u_map.map_q.w14.reserved";
-      1757: return "u_err_mgr.g_map[3].u_map.map_q.w14.spare";
-      1758: return "u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid";
-      1759: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count";
-      1760: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early";
-      1761: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump";
-      1762: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late";
-      1763: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing";
-      1764: return "u_err_mgr.g_map[3].u_map.map_q.w7.parity";
-      1765: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_flags";
-      1766: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags";
-      1767: return "u_err_mgr.g_map[3].u_map.map_q.w7.strobe";
-      1768: return "u_err_mgr.g_map[3].u_map.map_q.w7.timeout";
-      1769: return "u_err_mgr.map_req_q";
-      1770: return "u_err_mgr.map_tag_q";
-      1771: return "u_err_mgr.rcv_seen";
-      1772: return "u_err_mgr.reinit_hold";
-      1773: return "u_err_mgr.reinit_q";
-      1774: return "u_err_mgr.restart_q";
-      1775: return "u_err_mgr.soft_reset_q";
-      1776: return "u_err_mgr.u_pending.g_copy[0].u_copy.state";
-      1777: return "u_err_mgr.u_pending.g_copy[1].u_copy.state";
-      1778: return "u_err_mgr.u_pending.g_copy[2].u_copy.state";
-      1779: return "u_err_mgr.u_selftest.addr";
-      1780: return "u_err_mgr.u_selftest.busy";
-      1781: return "u_err_mgr.u_selftest.cmd.active";
-      1782: return "u_err_mgr.u_selftest.cmd.addr";
-      1783: return "u_err_mgr.u_selftest.cmd.ce";
-      1784: return "u_err_mgr.u_selftest.cmd.check";
-      1785: return "u_err_mgr.u_selftest.cmd.clear";
-      1786: return "u_err_mgr.u_selftest.cmd.data";
-      1787: return "u_err_mgr.u_selftest.cmd.expect_bit";
-      1788: return "u_err_mgr.u_selftest.cmd.we";
-      1789: return "u_err_mgr.u_selftest.done";
-      1790: return "u_err_mgr.u_selftest.state";
-      1791: return "u_err_mgr.u_selftest.write_step";
+      362: return "u_hist_acc.g_bank[0].u_bank.u_command.g_copy[0].u_copy.state";
+      363: return "u_hist_acc.g_bank[0].u_bank.u_command.g_copy[1].u_copy.state";
+      364: return "u_hist_acc.g_bank[0].u_bank.u_command.g_copy[2].u_copy.state";
+      365: return "u_hist_acc.g_bank[0].u_bank.u_ram.bist_fail";
+      366: return "u_hist_acc.g_bank[0].u_bank.u_ram.g_macro.g_mux.row_q";
+      367: return "u_hist_acc.g_bank[0].u_bank.u_ram.read_done";
+      368: return "u_hist_acc.g_bank[0].u_bank.word_data[0].hs";
+      369: return "u_hist_acc.g_bank[0].u_bank.word_data[0].zc";
+      370: return "u_hist_acc.g_bank[0].u_bank.word_data[1].hs";
+      371: return "u_hist_acc.g_bank[0].u_bank.word_data[1].zc";
+      372: return "u_hist_acc.g_bank[0].u_bank.word_data[2].hs";
+      373: return "u_hist_acc.g_bank[0].u_bank.word_data[2].zc";
+      374: return "u_hist_acc.g_bank[0].u_bank.word_data[3].hs";
+      375: return "u_hist_acc.g_bank[0].u_bank.word_data[3].zc";
+      376: return "u_hist_acc.g_bank[0].u_bank.word_ecc";
+      377: return "u_hist_acc.g_bank[0].u_bank.word_event";
+      378: return "u_hist_acc.g_bank[0].u_bank.word_event_code";
+      379: return "u_hist_acc.g_bank[0].u_bank.word_event_tag";
+      380: return "u_hist_acc.g_bank[0].u_bank.word_parity";
+      381: return "u_hist_acc.g_bank[1].u_bank.s2_dbe";
+      382: return "u_hist_acc.g_bank[1].u_bank.s3_check";
+      383: return "u_hist_acc.g_bank[1].u_bank.s3_data[0].hs";
+      384: return "u_hist_acc.g_bank[1].u_bank.s3_data[0].zc";
+      385: return "u_hist_acc.g_bank[1].u_bank.s3_data[1].hs";
+      386: return "u_hist_acc.g_bank[1].u_bank.s3_data[1].zc";
+      387: return "u_hist_acc.g_bank[1].u_bank.s3_data[2].hs";
+      388: return "u_hist_acc.g_bank[1].u_bank.s3_data[2].zc";
+      389: return "u_hist_acc.g_bank[1].u_bank.s3_data[3].hs";
+      390: return "u_hist_acc.g_bank[1].u_bank.s3_data[3].zc";
+      391: return "u_hist_acc.g_bank[1].u_bank.u_command.g_copy[0].u_copy.state";
+      392: return "u_hist_acc.g_bank[1].u_bank.u_command.g_copy[1].u_copy.state";
+      393: return "u_hist_acc.g_bank[1].u_bank.u_command.g_copy[2].u_copy.state";
+      394: return "u_hist_acc.g_bank[1].u_bank.u_ram.bist_fail";
+      395: return "u_hist_acc.g_bank[1].u_bank.u_ram.g_macro.g_mux.row_q";
+      396: return "u_hist_acc.g_bank[1].u_bank.u_ram.read_done";
+      397: return "u_hist_acc.g_bank[1].u_bank.word_data[0].hs";
+      398: return "u_hist_acc.g_bank[1].u_bank.word_data[0].zc";
+      399: return "u_hist_acc.g_bank[1].u_bank.word_data[1].hs";
+      400: return "u_hist_acc.g_bank[1].u_bank.word_data[1].zc";
+      401: return "u_hist_acc.g_bank[1].u_bank.word_data[2].hs";
+      402: return "u_hist_acc.g_bank[1].u_bank.word_data[2].zc";
+      403: return "u_hist_acc.g_bank[1].u_bank.word_data[3].hs";
+      404: return "u_hist_acc.g_bank[1].u_bank.word_data[3].zc";
+      405: return "u_hist_acc.g_bank[1].u_bank.word_ecc";
+      406: return "u_hist_acc.g_bank[1].u_bank.word_event";
+      407: return "u_hist_acc.g_bank[1].u_bank.word_event_code";
+      408: return "u_hist_acc.g_bank[1].u_bank.word_event_tag";
+      409: return "u_hist_acc.g_bank[1].u_bank.word_parity";
+      410: return "u_hist_acc.g_bank[2].u_bank.s2_dbe";
+      411: return "u_hist_acc.g_bank[2].u_bank.s3_check";
+      412: return "u_hist_acc.g_bank[2].u_bank.s3_data[0].hs";
+      413: return "u_hist_acc.g_bank[2].u_bank.s3_data[0].zc";
+      414: return "u_hist_acc.g_bank[2].u_bank.s3_data[1].hs";
+      415: return "u_hist_acc.g_bank[2].u_bank.s3_data[1].zc";
+      416: return "u_hist_acc.g_bank[2].u_bank.s3_data[2].hs";
+      417: return "u_hist_acc.g_bank[2].u_bank.s3_data[2].zc";
+      418: return "u_hist_acc.g_bank[2].u_bank.s3_data[3].hs";
+      419: return "u_hist_acc.g_bank[2].u_bank.s3_data[3].zc";
+      420: return "u_hist_acc.g_bank[2].u_bank.u_command.g_copy[0].u_copy.state";
+      421: return "u_hist_acc.g_bank[2].u_bank.u_command.g_copy[1].u_copy.state";
+      422: return "u_hist_acc.g_bank[2].u_bank.u_command.g_copy[2].u_copy.state";
+      423: return "u_hist_acc.g_bank[2].u_bank.u_ram.bist_fail";
+      424: return "u_hist_acc.g_bank[2].u_bank.u_ram.g_macro.g_mux.row_q";
+      425: return "u_hist_acc.g_bank[2].u_bank.u_ram.read_done";
+      426: return "u_hist_acc.g_bank[2].u_bank.word_data[0].hs";
+      427: return "u_hist_acc.g_bank[2].u_bank.word_data[0].zc";
+      428: return "u_hist_acc.g_bank[2].u_bank.word_data[1].hs";
+      429: return "u_hist_acc.g_bank[2].u_bank.word_data[1].zc";
+      430: return "u_hist_acc.g_bank[2].u_bank.word_data[2].hs";
+      431: return "u_hist_acc.g_bank[2].u_bank.word_data[2].zc";
+      432: return "u_hist_acc.g_bank[2].u_bank.word_data[3].hs";
+      433: return "u_hist_acc.g_bank[2].u_bank.word_data[3].zc";
+      434: return "u_hist_acc.g_bank[2].u_bank.word_ecc";
+      435: return "u_hist_acc.g_bank[2].u_bank.word_event";
+      436: return "u_hist_acc.g_bank[2].u_bank.word_event_code";
+      437: return "u_hist_acc.g_bank[2].u_bank.word_event_tag";
+      438: return "u_hist_acc.g_bank[2].u_bank.word_parity";
+      439: return "u_hist_acc.g_bank[3].u_bank.s2_dbe";
+      440: return "u_hist_acc.g_bank[3].u_bank.s3_check";
+      441: return "u_hist_acc.g_bank[3].u_bank.s3_data[0].hs";
+      442: return "u_hist_acc.g_bank[3].u_bank.s3_data[0].zc";
+      443: return "u_hist_acc.g_bank[3].u_bank.s3_data[1].hs";
+      444: return "u_hist_acc.g_bank[3].u_bank.s3_data[1].zc";
+      445: return "u_hist_acc.g_bank[3].u_bank.s3_data[2].hs";
+      446: return "u_hist_acc.g_bank[3].u_bank.s3_data[2].zc";
+      447: return "u_hist_acc.g_bank[3].u_bank.s3_data[3].hs";
+      448: return "u_hist_acc.g_bank[3].u_bank.s3_data[3].zc";
+      449: return "u_hist_acc.g_bank[3].u_bank.u_command.g_copy[0].u_copy.state";
+      450: return "u_hist_acc.g_bank[3].u_bank.u_command.g_copy[1].u_copy.state";
+      451: return "u_hist_acc.g_bank[3].u_bank.u_command.g_copy[2].u_copy.state";
+      452: return "u_hist_acc.g_bank[3].u_bank.u_ram.bist_fail";
+      453: return "u_hist_acc.g_bank[3].u_bank.u_ram.g_macro.g_mux.row_q";
+      454: return "u_hist_acc.g_bank[3].u_bank.u_ram.read_done";
+      455: return "u_hist_acc.g_bank[3].u_bank.word_data[0].hs";
+      456: return "u_hist_acc.g_bank[3].u_bank.word_data[0].zc";
+      457: return "u_hist_acc.g_bank[3].u_bank.word_data[1].hs";
+      458: return "u_hist_acc.g_bank[3].u_bank.word_data[1].zc";
+      459: return "u_hist_acc.g_bank[3].u_bank.word_data[2].hs";
+      460: return "u_hist_acc.g_bank[3].u_bank.word_data[2].zc";
+      461: return "u_hist_acc.g_bank[3].u_bank.word_data[3].hs";
+      462: return "u_hist_acc.g_bank[3].u_bank.word_data[3].zc";
+      463: return "u_hist_acc.g_bank[3].u_bank.word_ecc";
+      464: return "u_hist_acc.g_bank[3].u_bank.word_event";
+      465: return "u_hist_acc.g_bank[3].u_bank.word_event_code";
+      466: return "u_hist_acc.g_bank[3].u_bank.word_event_tag";
+      467: return "u_hist_acc.g_bank[3].u_bank.word_parity";
+      468: return "u_hist_acc.header_flags";
+      469: return "u_hist_acc.header_nib_bad";
+      470: return "u_hist_acc.header_tag";
+      471: return "u_hist_acc.last_nib_bad";
+      472: return "u_hist_acc.last_restart";
+      473: return "u_hist_acc.pend_counts.check";
+      474: return "u_hist_acc.pend_counts.hits[0][0]";
+      475: return "u_hist_acc.pend_counts.hits[0][1]";
+      476: return "u_hist_acc.pend_counts.hits[0][2]";
+      477: return "u_hist_acc.pend_counts.hits[0][3]";
+      478: return "u_hist_acc.pend_counts.hits[1][0]";
+      479: return "u_hist_acc.pend_counts.hits[1][1]";
+      480: return "u_hist_acc.pend_counts.hits[1][2]";
+      481: return "u_hist_acc.pend_counts.hits[1][3]";
+      482: return "u_hist_acc.pend_counts.hits[2][0]";
+      483: return "u_hist_acc.pend_counts.hits[2][1]";
+      484: return "u_hist_acc.pend_counts.hits[2][2]";
+      485: return "u_hist_acc.pend_counts.hits[2][3]";
+      486: return "u_hist_acc.pend_counts.hits[3][0]";
+      487: return "u_hist_acc.pend_counts.hits[3][1]";
+      488: return "u_hist_acc.pend_counts.hits[3][2]";
+      489: return "u_hist_acc.pend_counts.hits[3][3]";
+      490: return "u_hist_acc.pend_counts.hits[4][0]";
+      491: return "u_hist_acc.pend_counts.hits[4][1]";
+      492: return "u_hist_acc.pend_counts.hits[4][2]";
+      493: return "u_hist_acc.pend_counts.hits[4][3]";
+      494: return "u_hist_acc.pend_counts.hits[5][0]";
+      495: return "u_hist_acc.pend_counts.hits[5][1]";
+      496: return "u_hist_acc.pend_counts.hits[5][2]";
+      497: return "u_hist_acc.pend_counts.hits[5][3]";
+      498: return "u_hist_acc.pend_counts.hits[6][0]";
+      499: return "u_hist_acc.pend_counts.hits[6][1]";
+      500: return "u_hist_acc.pend_counts.hits[6][2]";
+      501: return "u_hist_acc.pend_counts.hits[6][3]";
+      502: return "u_hist_acc.pend_counts.hits[7][0]";
+      503: return "u_hist_acc.pend_counts.hits[7][1]";
+      504: return "u_hist_acc.pend_counts.hits[7][2]";
+      505: return "u_hist_acc.pend_counts.hits[7][3]";
+      506: return "u_hist_acc.pend_counts.zero";
+      507: return "u_hist_acc.readout_open";
+      508: return "u_hist_acc.start_q";
+      509: return "u_hist_acc.u_act.g_copy[0].u_copy.state";
+      510: return "u_hist_acc.u_act.g_copy[1].u_copy.state";
+      511: return "u_hist_acc.u_act.g_copy[2].u_copy.state";
+      512: return "u_hist_acc.u_pend.g_copy[0].u_copy.state";
+      513: return "u_hist_acc.u_pend.g_copy[1].u_copy.state";
+      514: return "u_hist_acc.u_pend.g_copy[2].u_copy.state";
+      515: return "err_mu.ev.a";
+      516: return "err_mu.ev.b";
+      517: return "err_mu.ev.code";
+      518: return "err_mu.ev.tag";
+      519: return "err_mu.valid";
+      520: return "fill.done";
+      521: return "fill.done_mask";
+      522: return "fill.done_slot";
+      523: return "fill.int_data";
+      524: return "fill.int_idx";
+      525: return "fill.int_wr";
+      526: return "u_mu.g_bunch[0].u_bunch.acc_count";
+      527: return "u_mu.g_bunch[0].u_bunch.acc_sat_group";
+      528: return "u_mu.g_bunch[0].u_bunch.acc_saturated";
+      529: return "u_mu.g_bunch[0].u_bunch.acc_sum";
+      530: return "u_mu.g_bunch[0].u_bunch.acc_untrusted";
+      531: return "u_mu.g_bunch[0].u_bunch.closed.bunch";
+      532: return "u_mu.g_bunch[0].u_bunch.closed.untrusted";
+      533: return "u_mu.g_bunch[0].u_bunch.closed_count";
+      534: return "u_mu.g_bunch[0].u_bunch.closed_sum";
+      535: return "u_mu.g_bunch[0].u_bunch.closed_valid";
+      536: return "u_mu.g_bunch[0].u_bunch.out_bunch";
+      537: return "u_mu.g_bunch[0].u_bunch.out_raw";
+      538: return "u_mu.g_bunch[0].u_bunch.out_untrusted";
+      539: return "u_mu.g_bunch[0].u_bunch.out_valid";
+      540: return "u_mu.g_bunch[0].u_bunch.recip";
+      541: return "u_mu.g_bunch[0].u_bunch.recip_bunch.bunch";
+      542: return "u_mu.g_bunch[0].u_bunch.recip_bunch.untrusted";
+      543: return "u_mu.g_bunch[0].u_bunch.recip_sum";
+      544: return "u_mu.g_bunch[0].u_bunch.recip_valid";
+      545: return "u_mu.g_bunch[0].u_bunch.sat_bunch";
+      546: return "u_mu.g_bunch[0].u_bunch.sat_group";
+      547: return "u_mu.g_bunch[0].u_bunch.sat_valid";
+      548: return "u_mu.g_bunch[0].u_bunch.step_close";
+      549: return "u_mu.g_bunch[0].u_bunch.step_head_bunch";
+      550: return "u_mu.g_bunch[0].u_bunch.step_head_count";
+      551: return "u_mu.g_bunch[0].u_bunch.step_head_sat_group";
+      552: return "u_mu.g_bunch[0].u_bunch.step_head_saturated";
+      553: return "u_mu.g_bunch[0].u_bunch.step_head_sum";
+      554: return "u_mu.g_bunch[0].u_bunch.step_head_untrusted";
+      555: return "u_mu.g_bunch[0].u_bunch.step_tail_count";
+      556: return "u_mu.g_bunch[0].u_bunch.step_tail_sat_group";
+      557: return "u_mu.g_bunch[0].u_bunch.step_tail_saturated";
+      558: return "u_mu.g_bunch[0].u_bunch.step_tail_sum";
+      559: return "u_mu.g_bunch[0].u_bunch.step_tail_untrusted";
+      560: return "u_mu.g_bunch[0].u_bunch.u_average.a_q";
+      561: return "u_mu.g_bunch[0].u_bunch.u_average.b_q";
+      562: return "u_mu.g_bunch[0].u_bunch.u_average.partial_q";
+      563: return "u_mu.g_bunch[0].u_bunch.u_average.sum_q";
+      564: return "u_mu.g_bunch[0].u_bunch.u_average.tag_q";
+      565: return "u_mu.g_bunch[0].u_bunch.u_average.valid_q";
+      566: return "u_mu.g_bunch[1].u_bunch.acc_count";
+      567: return "u_mu.g_bunch[1].u_bunch.acc_sat_group";
+      568: return "u_mu.g_bunch[1].u_bunch.acc_saturated";
+      569: return "u_mu.g_bunch[1].u_bunch.acc_sum";
+      570: return "u_mu.g_bunch[1].u_bunch.acc_untrusted";
+      571: return "u_mu.g_bunch[1].u_bunch.closed.bunch";
+      572: return "u_mu.g_bunch[1].u_bunch.closed.untrusted";
+      573: return "u_mu.g_bunch[1].u_bunch.closed_count";
+      574: return "u_mu.g_bunch[1].u_bunch.closed_sum";
+      575: return "u_mu.g_bunch[1].u_bunch.closed_valid";
+      576: return "u_mu.g_bunch[1].u_bunch.out_bunch";
+      577: return "u_mu.g_bunch[1].u_bunch.out_raw";
+      578: return "u_mu.g_bunch[1].u_bunch.out_untrusted";
+      579: return "u_mu.g_bunch[1].u_bunch.out_valid";
+      580: return "u_mu.g_bunch[1].u_bunch.recip";
+      581: return "u_mu.g_bunch[1].u_bunch.recip_bunch.bunch";
+      582: return "u_mu.g_bunch[1].u_bunch.recip_bunch.untrusted";
+      583: return "u_mu.g_bunch[1].u_bunch.recip_sum";
+      584: return "u_mu.g_bunch[1].u_bunch.recip_valid";
+      585: return "u_mu.g_bunch[1].u_bunch.sat_bunch";
+      586: return "u_mu.g_bunch[1].u_bunch.sat_group";
+      587: return "u_mu.g_bunch[1].u_bunch.sat_valid";
+      588: return "u_mu.g_bunch[1].u_bunch.step_close";
+      589: return "u_mu.g_bunch[1].u_bunch.step_head_bunch";
+      590: return "u_mu.g_bunch[1].u_bunch.step_head_count";
+      591: return "u_mu.g_bunch[1].u_bunch.step_head_sat_group";
+      592: return "u_mu.g_bunch[1].u_bunch.step_head_saturated";
+      593: return "u_mu.g_bunch[1].u_bunch.step_head_sum";
+      594: return "u_mu.g_bunch[1].u_bunch.step_head_untrusted";
+      595: return "u_mu.g_bunch[1].u_bunch.step_tail_count";
+      596: return "u_mu.g_bunch[1].u_bunch.step_tail_sat_group";
+      597: return "u_mu.g_bunch[1].u_bunch.step_tail_saturated";
+      598: return "u_mu.g_bunch[1].u_bunch.step_tail_sum";
+      599: return "u_mu.g_bunch[1].u_bunch.step_tail_untrusted";
+      600: return "u_mu.g_bunch[1].u_bunch.u_average.a_q";
+      601: return "u_mu.g_bunch[1].u_bunch.u_average.b_q";
+      602: return "u_mu.g_bunch[1].u_bunch.u_average.partial_q";
+      603: return "u_mu.g_bunch[1].u_bunch.u_average.sum_q";
+      604: return "u_mu.g_bunch[1].u_bunch.u_average.tag_q";
+      605: return "u_mu.g_bunch[1].u_bunch.u_average.valid_q";
+      606: return "u_mu.g_front[0].u_front.buffer";
+      607: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.mu";
+      608: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.bunch";
+      609: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.excluded";
+      610: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.gain_bad";
+      611: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.group";
+      612: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.hs";
+      613: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.last";
+      614: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.zero";
+      615: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.valid";
+      616: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_gain";
+      617: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_mu";
+      618: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_parity";
+      619: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.bunch";
+      620: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.excluded";
+      621: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.gain_bad";
+      622: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.group";
+      623: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.hs";
+      624: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.last";
+      625: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.zero";
+      626: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_valid";
+      627: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.a_q";
+      628: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.b_q";
+      629: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.partial_q";
+      630: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.sum_q";
+      631: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.tag_q";
+      632: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.valid_q";
+      633: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.out_mu";
+      634: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_exp";
+      635: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_n0";
+      636: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_nsize";
+      637: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_zero";
+      638: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_elog";
+      639: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_frac";
+      640: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_index";
+      641: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_nlog";
+      642: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_zero";
+      643: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_base";
+      644: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_frac";
+      645: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_high";
+      646: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_low";
+      647: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_zero";
+      648: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_base";
+      649: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_interp";
+      650: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_zero";
+      651: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s5_distance";
+      652: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s5_zero";
+      653: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.tag_q";
+      654: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.valid_q";
+      655: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.mu";
+      656: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.bunch";
+      657: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.excluded";
+      658: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.gain_bad";
+      659: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.group";
+      660: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.hs";
+      661: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.last";
+      662: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.zero";
+      663: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.valid";
+      664: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_gain";
+      665: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_mu";
+      666: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_parity";
+      667: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.bunch";
+      668: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.excluded";
+      669: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.gain_bad";
+      670: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.group";
+      671: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.hs";
+      672: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.last";
+      673: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.zero";
+      674: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_valid";
+      675: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.a_q";
+      676: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.b_q";
+      677: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.partial_q";
+      678: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.sum_q";
+      679: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.tag_q";
+      680: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.valid_q";
+      681: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.out_mu";
+      682: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_exp";
+      683: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_n0";
+      684: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_nsize";
+      685: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_zero";
+      686: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_elog";
+      687: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_frac";
+      688: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_index";
+      689: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_nlog";
+      690: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_zero";
+      691: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_base";
+      692: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_frac";
+      693: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_high";
+      694: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_low";
+      695: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_zero";
+      696: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_base";
+      697: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_interp";
+      698: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_zero";
+      699: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s5_distance";
+      700: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s5_zero";
+      701: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.tag_q";
+      702: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.valid_q";
+      703: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.mu";
+      704: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.bunch";
+      705: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.excluded";
+      706: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.gain_bad";
+      707: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.group";
+      708: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.hs";
+      709: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.last";
+      710: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.zero";
+      711: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.valid";
+      712: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_gain";
+      713: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_mu";
+      714: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_parity";
+      715: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.bunch";
+      716: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.excluded";
+      717: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.gain_bad";
+      718: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.group";
+      719: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.hs";
+      720: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.last";
+      721: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.zero";
+      722: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_valid";
+      723: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.a_q";
+      724: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.b_q";
+      725: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.partial_q";
+      726: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.sum_q";
+      727: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.tag_q";
+      728: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.valid_q";
+      729: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.out_mu";
+      730: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_exp";
+      731: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_n0";
+      732: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_nsize";
+      733: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_zero";
+      734: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_elog";
+      735: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_frac";
+      736: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_index";
+      737: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_nlog";
+      738: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_zero";
+      739: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_base";
+      740: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_frac";
+      741: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_high";
+      742: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_low";
+      743: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_zero";
+      744: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_base";
+      745: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_interp";
+      746: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_zero";
+      747: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s5_distance";
+      748: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s5_zero";
+      749: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.tag_q";
+      750: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.valid_q";
+      751: return "u_mu.g_front[0].u_front.read_bunch";
+      752: return "u_mu.g_front[0].u_front.read_data[0].hs";
+      753: return "u_mu.g_front[0].u_front.read_data[0].zc";
+      754: return "u_mu.g_front[0].u_front.read_data[1].hs";
+      755: return "u_mu.g_front[0].u_front.read_data[1].zc";
+      756: return "u_mu.g_front[0].u_front.read_data[2].hs";
+      757: return "u_mu.g_front[0].u_front.read_data[2].zc";
+      758: return "u_mu.g_front[0].u_front.read_data[3].hs";
+      759: return "u_mu.g_front[0].u_front.read_data[3].zc";
+      760: return "u_mu.g_front[0].u_front.read_ecc";
+      761: return "u_mu.g_front[0].u_front.read_port";
+      762: return "u_mu.g_front[0].u_front.read_valid";
+      763: return "u_mu.g_front[0].u_front.u_buffered.parity";
+      764: return "u_mu.g_front[0].u_front.u_buffered.q";
+      765: return "u_mu.g_front[0].u_front.u_input.store";
+      766: return "u_mu.g_front[0].u_front.u_input.u_control.parity";
+      767: return "u_mu.g_front[0].u_front.u_input.u_control.q";
+      768: return "u_mu.g_front[0].u_front.u_read_count.parity";
+      769: return "u_mu.g_front[0].u_front.u_read_count.q";
+      770: return "u_mu.g_front[0].u_front.word_in.bunch";
+      771: return "u_mu.g_front[0].u_front.word_in.excluded";
+      772: return "u_mu.g_front[0].u_front.word_in.last";
+      773: return "u_mu.g_front[0].u_front.word_in.port";
+      774: return "u_mu.g_front[0].u_front.word_in.word[0].hs";
+      775: return "u_mu.g_front[0].u_front.word_in.word[0].zc";
+      776: return "u_mu.g_front[0].u_front.word_in.word[1].hs";
+      777: return "u_mu.g_front[0].u_front.word_in.word[1].zc";
+      778: return "u_mu.g_front[0].u_front.word_in.word[2].hs";
+      779: return "u_mu.g_front[0].u_front.word_in.word[2].zc";
+      780: return "u_mu.g_front[0].u_front.word_in.word[3].hs";
+      781: return "u_mu.g_front[0].u_front.word_in.word[3].zc";
+      782: return "u_mu.g_front[0].u_front.word_valid";
+      783: return "u_mu.g_front[1].u_front.buffer";
+      784: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.mu";
+      785: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.bunch";
+      786: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.excluded";
+      787: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.gain_bad";
+      788: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.group";
+      789: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.hs";
+      790: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.last";
+      791: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.zero";
+      792: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.valid";
+      793: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_gain";
+      794: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_mu";
+      795: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_parity";
+      796: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.bunch";
+      797: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.excluded";
+      798: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.gain_bad";
+      799: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.group";
+      800: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.hs";
+      801: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.last";
+      802: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.zero";
+      803: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_valid";
+      804: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.a_q";
+      805: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.b_q";
+      806: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.partial_q";
+      807: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.sum_q";
+      808: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.tag_q";
+      809: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.valid_q";
+      810: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.out_mu";
+      811: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_exp";
+      812: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_n0";
+      813: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_nsize";
+      814: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_zero";
+      815: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_elog";
+      816: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_frac";
+      817: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_index";
+      818: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_nlog";
+      819: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_zero";
+      820: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_base";
+      821: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_frac";
+      822: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_high";
+      823: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_low";
+      824: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_zero";
+      825: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_base";
+      826: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_interp";
+      827: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_zero";
+      828: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s5_distance";
+      829: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s5_zero";
+      830: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.tag_q";
+      831: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.valid_q";
+      832: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.mu";
+      833: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.bunch";
+      834: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.excluded";
+      835: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.gain_bad";
+      836: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.group";
+      837: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.hs";
+      838: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.last";
+      839: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.zero";
+      840: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.valid";
+      841: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_gain";
+      842: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_mu";
+      843: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_parity";
+      844: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.bunch";
+      845: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.excluded";
+      846: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.gain_bad";
+      847: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.group";
+      848: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.hs";
+      849: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.last";
+      850: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.zero";
+      851: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_valid";
+      852: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.a_q";
+      853: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.b_q";
+      854: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.partial_q";
+      855: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.sum_q";
+      856: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.tag_q";
+      857: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.valid_q";
+      858: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.out_mu";
+      859: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_exp";
+      860: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_n0";
+      861: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_nsize";
+      862: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_zero";
+      863: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_elog";
+      864: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_frac";
+      865: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_index";
+      866: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_nlog";
+      867: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_zero";
+      868: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_base";
+      869: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_frac";
+      870: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_high";
+      871: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_low";
+      872: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_zero";
+      873: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_base";
+      874: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_interp";
+      875: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_zero";
+      876: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s5_distance";
+      877: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s5_zero";
+      878: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.tag_q";
+      879: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.valid_q";
+      880: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.mu";
+      881: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.bunch";
+      882: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.excluded";
+      883: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.gain_bad";
+      884: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.group";
+      885: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.hs";
+      886: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.last";
+      887: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.zero";
+      888: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.valid";
+      889: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_gain";
+      890: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_mu";
+      891: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_parity";
+      892: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.bunch";
+      893: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.excluded";
+      894: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.gain_bad";
+      895: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.group";
+      896: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.hs";
+      897: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.last";
+      898: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.zero";
+      899: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_valid";
+      900: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.a_q";
+      901: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.b_q";
+      902: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.partial_q";
+      903: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.sum_q";
+      904: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.tag_q";
+      905: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.valid_q";
+      906: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.out_mu";
+      907: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_exp";
+      908: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_n0";
+      909: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_nsize";
+      910: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_zero";
+      911: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_elog";
+      912: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_frac";
+      913: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_index";
+      914: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_nlog";
+      915: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_zero";
+      916: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_base";
+      917: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_frac";
+      918: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_high";
+      919: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_low";
+      920: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_zero";
+      921: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_base";
+      922: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_interp";
+      923: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_zero";
+      924: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s5_distance";
+      925: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s5_zero";
+      926: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.tag_q";
+      927: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.valid_q";
+      928: return "u_mu.g_front[1].u_front.read_bunch";
+      929: return "u_mu.g_front[1].u_front.read_data[0].hs";
+      930: return "u_mu.g_front[1].u_front.read_data[0].zc";
+      931: return "u_mu.g_front[1].u_front.read_data[1].hs";
+      932: return "u_mu.g_front[1].u_front.read_data[1].zc";
+      933: return "u_mu.g_front[1].u_front.read_data[2].hs";
+      934: return "u_mu.g_front[1].u_front.read_data[2].zc";
+      935: return "u_mu.g_front[1].u_front.read_data[3].hs";
+      936: return "u_mu.g_front[1].u_front.read_data[3].zc";
+      937: return "u_mu.g_front[1].u_front.read_ecc";
+      938: return "u_mu.g_front[1].u_front.read_port";
+      939: return "u_mu.g_front[1].u_front.read_valid";
+      940: return "u_mu.g_front[1].u_front.u_buffered.parity";
+      941: return "u_mu.g_front[1].u_front.u_buffered.q";
+      942: return "u_mu.g_front[1].u_front.u_input.store";
+      943: return "u_mu.g_front[1].u_front.u_input.u_control.parity";
+      944: return "u_mu.g_front[1].u_front.u_input.u_control.q";
+      945: return "u_mu.g_front[1].u_front.u_read_count.parity";
+      946: return "u_mu.g_front[1].u_front.u_read_count.q";
+      947: return "u_mu.g_front[1].u_front.word_in.bunch";
+      948: return "u_mu.g_front[1].u_front.word_in.excluded";
+      949: return "u_mu.g_front[1].u_front.word_in.last";
+      950: return "u_mu.g_front[1].u_front.word_in.port";
+      951: return "u_mu.g_front[1].u_front.word_in.word[0].hs";
+      952: return "u_mu.g_front[1].u_front.word_in.word[0].zc";
+      953: return "u_mu.g_front[1].u_front.word_in.word[1].hs";
+      954: return "u_mu.g_front[1].u_front.word_in.word[1].zc";
+      955: return "u_mu.g_front[1].u_front.word_in.word[2].hs";
+      956: return "u_mu.g_front[1].u_front.word_in.word[2].zc";
+      957: return "u_mu.g_front[1].u_front.word_in.word[3].hs";
+      958: return "u_mu.g_front[1].u_front.word_in.word[3].zc";
+      959: return "u_mu.g_front[1].u_front.word_valid";
+      960: return "u_mu.u_claim.g_copy[0].u_copy.state";
+      961: return "u_mu.u_claim.g_copy[1].u_copy.state";
+      962: return "u_mu.u_claim.g_copy[2].u_copy.state";
+      963: return "u_mu.u_context.g_copy[0].u_copy.state";
+      964: return "u_mu.u_context.g_copy[1].u_copy.state";
+      965: return "u_mu.u_context.g_copy[2].u_copy.state";
+      966: return "u_mu.u_control.parity";
+      967: return "u_mu.u_control.q";
+      968: return "u_mu.u_drain.parity";
+      969: return "u_mu.u_drain.q";
+      970: return "u_mu.u_events.store";
+      971: return "u_mu.u_events.store_parity";
+      972: return "u_mu.u_events.u_control.parity";
+      973: return "u_mu.u_events.u_control.q";
+      974: return "u_mu.u_gains.gain_parity";
+      975: return "u_mu.u_gains.gains";
+      976: return "u_mu.u_gains.u_load_tag.parity";
+      977: return "u_mu.u_gains.u_load_tag.q";
+      978: return "u_mu.u_gains.u_loader.g_copy[0].u_copy.state";
+      979: return "u_mu.u_gains.u_loader.g_copy[1].u_copy.state";
+      980: return "u_mu.u_gains.u_loader.g_copy[2].u_copy.state";
+      981: return "u_mu.u_gains.u_schedule.g_copy[0].u_copy.state";
+      982: return "u_mu.u_gains.u_schedule.g_copy[1].u_copy.state";
+      983: return "u_mu.u_gains.u_schedule.g_copy[2].u_copy.state";
+      984: return "u_mu.u_guard.u_crossings.g_copy[0].u_copy.state";
+      985: return "u_mu.u_guard.u_crossings.g_copy[1].u_copy.state";
+      986: return "u_mu.u_guard.u_crossings.g_copy[2].u_copy.state";
+      987: return "u_mu.u_guard.u_state.g_copy[0].u_copy.state";
+      988: return "u_mu.u_guard.u_state.g_copy[1].u_copy.state";
+      989: return "u_mu.u_guard.u_state.g_copy[2].u_copy.state";
+      990: return "u_mu.u_int_check.state";
+      991: return "u_mu.u_integ.add_parity_q";
+      992: return "u_mu.u_integ.add_valid";
+      993: return "u_mu.u_integ.event_bunch";
+      994: return "u_mu.u_integ.event_field";
+      995: return "u_mu.u_integ.event_group";
+      996: return "u_mu.u_integ.event_valid";
+      997: return "u_mu.u_integ.gain_failed";
+      998: return "u_mu.u_integ.hit_carry";
+      999: return "u_mu.u_integ.hit_failed";
+      1000: return "u_mu.u_integ.hit_high";
+      1001: return "u_mu.u_integ.hit_high_parity";
+      1002: return "u_mu.u_integ.hit_low";
+      1003: return "u_mu.u_integ.hit_low_parity";
+      1004: return "u_mu.u_integ.hs_add_q";
+      1005: return "u_mu.u_integ.lane_failed";
+      1006: return "u_mu.u_integ.mu_add_q";
+      1007: return "u_mu.u_integ.mu_carry";
+      1008: return "u_mu.u_integ.mu_failed";
+      1009: return "u_mu.u_integ.mu_high";
+      1010: return "u_mu.u_integ.mu_high_parity";
+      1011: return "u_mu.u_integ.mu_low";
+      1012: return "u_mu.u_integ.mu_low_parity";
+      1013: return "u_mu.u_next_bunch.parity";
+      1014: return "u_mu.u_next_bunch.q";
+      1015: return "u_mu.u_port_excluded.g_copy[0].u_copy.state";
+      1016: return "u_mu.u_port_excluded.g_copy[1].u_copy.state";
+      1017: return "u_mu.u_port_excluded.g_copy[2].u_copy.state";
+      1018: return "u_mu.u_stray.band_high";
+      1019: return "u_mu.u_stray.band_low";
+      1020: return "u_mu.u_stray.below";
+      1021: return "u_mu.u_stray.clean_count";
+      1022: return "u_mu.u_stray.clean_parity";
+      1023: return "u_mu.u_stray.clean_q";
+      1024: return "u_mu.u_stray.compare_valid";
+      1025: return "u_mu.u_stray.half_product";
+      1026: return "u_mu.u_stray.high_carry";
+      1027: return "u_mu.u_stray.in_band";
+      1028: return "u_mu.u_stray.in_band_parity";
+      1029: return "u_mu.u_stray.limit";
+      1030: return "u_mu.u_stray.low_borrow";
+      1031: return "u_mu.u_stray.median";
+      1032: return "u_mu.u_stray.median_parity";
+      1033: return "u_mu.u_stray.part[0][0]";
+      1034: return "u_mu.u_stray.part[0][1]";
+      1035: return "u_mu.u_stray.part[1][0]";
+      1036: return "u_mu.u_stray.part[1][1]";
+      1037: return "u_mu.u_stray.rank";
+      1038: return "u_mu.u_stray.rank_parity";
+      1039: return "u_mu.u_stray.select_clean";
+      1040: return "u_mu.u_stray.select_sweep";
+      1041: return "u_mu.u_stray.select_valid";
+      1042: return "u_mu.u_stray.selected";
+      1043: return "u_mu.u_stray.u_control.parity";
+      1044: return "u_mu.u_stray.u_control.q";
+      1045: return "u_mu.u_stray.u_state.g_copy[0].u_copy.state";
+      1046: return "u_mu.u_stray.u_state.g_copy[1].u_copy.state";
+      1047: return "u_mu.u_stray.u_state.g_copy[2].u_copy.state";
+      1048: return "u_mu.u_stray.update_enable";
+      1049: return "u_mu.u_stray.working_failed";
+      1050: return "u_afterglow.bunch_q";
+      1051: return "u_afterglow.cycle_q";
+      1052: return "u_afterglow.fault_q";
+      1053: return "u_afterglow.fill_words_q";
+      1054: return "u_afterglow.h_words_q";
+      1055: return "u_afterglow.illegal_q";
+      1056: return "u_afterglow.job_parity_q";
+      1057: return "u_afterglow.k_q";
+      1058: return "u_afterglow.last_pass_q";
+      1059: return "u_afterglow.len_q";
+      1060: return "u_afterglow.pass_base_q";
+      1061: return "u_afterglow.pedestal_add_q";
+      1062: return "u_afterglow.pedestal_count_q";
+      1063: return "u_afterglow.pedestal_error_q";
+      1064: return "u_afterglow.pedestal_sum_q";
+      1065: return "u_afterglow.pedestal_value_q";
+      1066: return "u_afterglow.read_track_q";
+      1067: return "u_afterglow.result_bad_q";
+      1068: return "u_afterglow.result_bunch_parity_q";
+      1069: return "u_afterglow.result_bunch_q";
+      1070: return "u_afterglow.result_dbe_q";
+      1071: return "u_afterglow.result_last_q";
+      1072: return "u_afterglow.result_pending_q";
+      1073: return "u_afterglow.result_x_parity_q";
+      1074: return "u_afterglow.result_x_q";
+      1075: return "u_afterglow.ring_last_q";
+      1076: return "u_afterglow.slot_addr_q";
+      1077: return "u_afterglow.slot_q";
+      1078: return "u_afterglow.slot_req_q";
+      1079: return "u_afterglow.slot_wdata_q";
+      1080: return "u_afterglow.slot_we_q";
+      1081: return "u_afterglow.slot_wflag_q";
+      1082: return "u_afterglow.state_q";
+      1083: return "u_afterglow.step_parity_q";
+      1084: return "u_afterglow.step_read_q";
+      1085: return "u_afterglow.tag_q";
+      1086: return "u_afterglow.timeout_q";
+      1087: return "u_afterglow.u_datapath.acc_done_q";
+      1088: return "u_afterglow.u_datapath.coef_error";
+      1089: return "u_afterglow.u_datapath.g_lane[0].u_lane.acc_en_q";
+      1090: return "u_afterglow.u_datapath.g_lane[0].u_lane.acc_first_q";
+      1091: return "u_afterglow.u_datapath.g_lane[0].u_lane.acc_high";
+      1092: return "u_afterglow.u_datapath.g_lane[0].u_lane.acc_low";
+      1093: return "u_afterglow.u_datapath.g_lane[0].u_lane.acc_residue";
+      1094: return "u_afterglow.u_datapath.g_lane[0].u_lane.carry_q";
+      1095: return "u_afterglow.u_datapath.g_lane[0].u_lane.coef_check_q";
+      1096: return "u_afterglow.u_datapath.g_lane[0].u_lane.coef_error";
+      1097: return "u_afterglow.u_datapath.g_lane[0].u_lane.coef_q";
+      1098: return "u_afterglow.u_datapath.g_lane[0].u_lane.high_en_q";
+      1099: return "u_afterglow.u_datapath.g_lane[0].u_lane.high_first_q";
+      1100: return "u_afterglow.u_datapath.g_lane[0].u_lane.part_q";
+      1101: return "u_afterglow.u_datapath.g_lane[0].u_lane.part_residue_q";
+      1102: return "u_afterglow.u_datapath.g_lane[0].u_lane.prod_high_q";
+      1103: return "u_afterglow.u_datapath.g_lane[0].u_lane.prod_q";
+      1104: return "u_afterglow.u_datapath.g_lane[0].u_lane.prod_residue_q";
+      1105: return "u_afterglow.u_datapath.g_lane[0].u_lane.ring_q";
+      1106: return "u_afterglow.u_datapath.g_lane[0].u_lane.tap_check_q";
+      1107: return "u_afterglow.u_datapath.g_lane[0].u_lane.tap_error";
+      1108: return "u_afterglow.u_datapath.g_lane[0].u_lane.y_q";
+      1109: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_en_q";
+      1110: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_first_q";
+      1111: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_high";
+      1112: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_low";
+      1113: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_residue";
+      1114: return "u_afterglow.u_datapath.g_lane[1].u_lane.carry_q";
+      1115: return "u_afterglow.u_datapath.g_lane[1].u_lane.coef_check_q";
+      1116: return "u_afterglow.u_datapath.g_lane[1].u_lane.coef_error";
+      1117: return "u_afterglow.u_datapath.g_lane[1].u_lane.coef_q";
+      1118: return "u_afterglow.u_datapath.g_lane[1].u_lane.high_en_q";
+      1119: return "u_afterglow.u_datapath.g_lane[1].u_lane.high_first_q";
+      1120: return "u_afterglow.u_datapath.g_lane[1].u_lane.part_q";
+      1121: return "u_afterglow.u_datapath.g_lane[1].u_lane.part_residue_q";
+      1122: return "u_afterglow.u_datapath.g_lane[1].u_lane.prod_high_q";
+      1123: return "u_afterglow.u_datapath.g_lane[1].u_lane.prod_q";
+      1124: return "u_afterglow.u_datapath.g_lane[1].u_lane.prod_residue_q";
+      1125: return "u_afterglow.u_datapath.g_lane[1].u_lane.ring_q";
+      1126: return "u_afterglow.u_datapath.g_lane[1].u_lane.tap_check_q";
+      1127: return "u_afterglow.u_datapath.g_lane[1].u_lane.tap_error";
+      1128: return "u_afterglow.u_datapath.g_lane[1].u_lane.y_q";
+      1129: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_en_q";
+      1130: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_first_q";
+      1131: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_high";
+      1132: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_low";
+      1133: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_residue";
+      1134: return "u_afterglow.u_datapath.g_lane[2].u_lane.carry_q";
+      1135: return "u_afterglow.u_datapath.g_lane[2].u_lane.coef_check_q";
+      1136: return "u_afterglow.u_datapath.g_lane[2].u_lane.coef_error";
+      1137: return "u_afterglow.u_datapath.g_lane[2].u_lane.coef_q";
+      1138: return "u_afterglow.u_datapath.g_lane[2].u_lane.high_en_q";
+      1139: return "u_afterglow.u_datapath.g_lane[2].u_lane.high_first_q";
+      1140: return "u_afterglow.u_datapath.g_lane[2].u_lane.part_q";
+      1141: return "u_afterglow.u_datapath.g_lane[2].u_lane.part_residue_q";
+      1142: return "u_afterglow.u_datapath.g_lane[2].u_lane.prod_high_q";
+      1143: return "u_afterglow.u_datapath.g_lane[2].u_lane.prod_q";
+      1144: return "u_afterglow.u_datapath.g_lane[2].u_lane.prod_residue_q";
+      1145: return "u_afterglow.u_datapath.g_lane[2].u_lane.ring_q";
+      1146: return "u_afterglow.u_datapath.g_lane[2].u_lane.tap_check_q";
+      1147: return "u_afterglow.u_datapath.g_lane[2].u_lane.tap_error";
+      1148: return "u_afterglow.u_datapath.g_lane[2].u_lane.y_q";
+      1149: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_en_q";
+      1150: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_first_q";
+      1151: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_high";
+      1152: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_low";
+      1153: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_residue";
+      1154: return "u_afterglow.u_datapath.g_lane[3].u_lane.carry_q";
+      1155: return "u_afterglow.u_datapath.g_lane[3].u_lane.coef_check_q";
+      1156: return "u_afterglow.u_datapath.g_lane[3].u_lane.coef_error";
+      1157: return "u_afterglow.u_datapath.g_lane[3].u_lane.coef_q";
+      1158: return "u_afterglow.u_datapath.g_lane[3].u_lane.high_en_q";
+      1159: return "u_afterglow.u_datapath.g_lane[3].u_lane.high_first_q";
+      1160: return "u_afterglow.u_datapath.g_lane[3].u_lane.part_q";
+      1161: return "u_afterglow.u_datapath.g_lane[3].u_lane.part_residue_q";
+      1162: return "u_afterglow.u_datapath.g_lane[3].u_lane.prod_high_q";
+      1163: return "u_afterglow.u_datapath.g_lane[3].u_lane.prod_q";
+      1164: return "u_afterglow.u_datapath.g_lane[3].u_lane.prod_residue_q";
+      1165: return "u_afterglow.u_datapath.g_lane[3].u_lane.ring_q";
+      1166: return "u_afterglow.u_datapath.g_lane[3].u_lane.tap_check_q";
+      1167: return "u_afterglow.u_datapath.g_lane[3].u_lane.tap_error";
+      1168: return "u_afterglow.u_datapath.g_lane[3].u_lane.y_q";
+      1169: return "u_afterglow.u_datapath.hist_error";
+      1170: return "u_afterglow.u_datapath.hist_parity_q";
+      1171: return "u_afterglow.u_datapath.hist_q";
+      1172: return "u_afterglow.u_datapath.operand_q.first";
+      1173: return "u_afterglow.u_datapath.operand_q.last";
+      1174: return "u_afterglow.u_datapath.operand_q.parity";
+      1175: return "u_afterglow.u_datapath.operand_q.valid";
+      1176: return "u_afterglow.u_datapath.pair_carry_q[0:0]";
+      1177: return "u_afterglow.u_datapath.pair_carry_q[1:1]";
+      1178: return "u_afterglow.u_datapath.pair_high_q";
+      1179: return "u_afterglow.u_datapath.pair_low_q";
+      1180: return "u_afterglow.u_datapath.pair_low_valid_q";
+      1181: return "u_afterglow.u_datapath.pair_valid_q";
+      1182: return "u_afterglow.u_datapath.part_q.first";
+      1183: return "u_afterglow.u_datapath.part_q.last";
+      1184: return "u_afterglow.u_datapath.part_q.parity";
+      1185: return "u_afterglow.u_datapath.part_q.valid";
+      1186: return "u_afterglow.u_datapath.pipe_error";
+      1187: return "u_afterglow.u_datapath.prod_last_q";
+      1188: return "u_afterglow.u_datapath.sum_carry_q";
+      1189: return "u_afterglow.u_datapath.sum_error";
+      1190: return "u_afterglow.u_datapath.sum_high_q";
+      1191: return "u_afterglow.u_datapath.sum_low_q";
+      1192: return "u_afterglow.u_datapath.sum_residue_q";
+      1193: return "u_afterglow.u_datapath.sum_valid_q";
+      1194: return "u_afterglow.u_datapath.y_valid";
+      1195: return "u_afterglow.u_divider.den_q";
+      1196: return "u_afterglow.u_divider.done";
+      1197: return "u_afterglow.u_divider.illegal";
+      1198: return "u_afterglow.u_divider.negative_q";
+      1199: return "u_afterglow.u_divider.num_q";
+      1200: return "u_afterglow.u_divider.quotient";
+      1201: return "u_afterglow.u_divider.rem_q";
+      1202: return "u_afterglow.u_divider.state_q";
+      1203: return "u_afterglow.u_divider.step_parity_q";
+      1204: return "u_afterglow.u_divider.step_q";
+      1205: return "u_afterglow.u_divider_check.den_q";
+      1206: return "u_afterglow.u_divider_check.done";
+      1207: return "u_afterglow.u_divider_check.illegal";
+      1208: return "u_afterglow.u_divider_check.negative_q";
+      1209: return "u_afterglow.u_divider_check.num_q";
+      1210: return "u_afterglow.u_divider_check.quotient";
+      1211: return "u_afterglow.u_divider_check.rem_q";
+      1212: return "u_afterglow.u_divider_check.state_q";
+      1213: return "u_afterglow.u_divider_check.step_parity_q";
+      1214: return "u_afterglow.u_divider_check.step_q";
+      1215: return "u_afterglow.u_fetch.coef_addr_q";
+      1216: return "u_afterglow.u_fetch.coef_fill_q";
+      1217: return "u_afterglow.u_fetch.coef_live_q";
+      1218: return "u_afterglow.u_fetch.coef_req_q";
+      1219: return "u_afterglow.u_fetch.fetch_parity_q";
+      1220: return "u_afterglow.u_fetch.fill_cur_parity_q";
+      1221: return "u_afterglow.u_fetch.fill_cur_q";
+      1222: return "u_afterglow.u_fetch.fill_cur_valid_q";
+      1223: return "u_afterglow.u_fetch.fill_error";
+      1224: return "u_afterglow.u_fetch.fill_next_parity_q";
+      1225: return "u_afterglow.u_fetch.fill_next_q";
+      1226: return "u_afterglow.u_fetch.fill_next_valid_q";
+      1227: return "u_afterglow.u_fetch.fill_next_word_q";
+      1228: return "u_afterglow.u_fetch.h_next_q";
+      1229: return "u_afterglow.u_fetch.load_parity_q";
+      1230: return "u_afterglow.u_guard.bound_q";
+      1231: return "u_afterglow.u_guard.coef_hold";
+      1232: return "u_afterglow.u_guard.coef_hold_addr_q";
+      1233: return "u_afterglow.u_guard.elapsed_q";
+      1234: return "u_afterglow.u_guard.err_ev.a";
+      1235: return "u_afterglow.u_guard.err_ev.b";
+      1236: return "u_afterglow.u_guard.err_ev.code";
+      1237: return "u_afterglow.u_guard.err_ev.tag";
+      1238: return "u_afterglow.u_guard.err_valid";
+      1239: return "u_afterglow.u_guard.parity_bunch_q";
+      1240: return "u_afterglow.u_guard.parity_field_q";
+      1241: return "u_afterglow.u_guard.parity_pending_q";
+      1242: return "u_afterglow.u_guard.parity_seen_q";
+      1243: return "u_afterglow.u_guard.pass_cycles_q";
+      1244: return "u_afterglow.u_guard.timeout";
+      1245: return "u_afterglow.u_pedestal_copy.state";
+      1246: return "u_afterglow.x_dbe_q";
+      1247: return "u_afterglow.x_hold_q";
+      1248: return "u_afterglow.x_parity_q";
+      1249: return "err_fmt.ev.a";
+      1250: return "err_fmt.ev.b";
+      1251: return "err_fmt.ev.code";
+      1252: return "err_fmt.ev.tag";
+      1253: return "err_fmt.valid";
+      1254: return "job.slot";
+      1255: return "job.start";
+      1256: return "job.tag";
+      1257: return "map_bus.req";
+      1258: return "map_bus.tag";
+      1259: return "u_formatter.g_slot[0].u_ram.access_addr";
+      1260: return "u_formatter.g_slot[0].u_ram.access_ce";
+      1261: return "u_formatter.g_slot[0].u_ram.access_check";
+      1262: return "u_formatter.g_slot[0].u_ram.access_data";
+      1263: return "u_formatter.g_slot[0].u_ram.access_owner";
+      1264: return "u_formatter.g_slot[0].u_ram.access_we";
+      1265: return "u_formatter.g_slot[0].u_ram.rdata";
+      1266: return "u_formatter.g_slot[0].u_ram.rdbe";
+      1267: return "u_formatter.g_slot[0].u_ram.read_owner";
+      1268: return "u_formatter.g_slot[0].u_ram.read_pending";
+      1269: return "u_formatter.g_slot[0].u_ram.rowner";
+      1270: return "u_formatter.g_slot[0].u_ram.rsbe";
+      1271: return "u_formatter.g_slot[0].u_ram.rvalid";
+      1272: return "u_formatter.g_slot[0].u_ram.u_ram.bist_fail";
+      1273: return "u_formatter.g_slot[0].u_ram.u_ram.read_done";
+      1274: return "u_formatter.g_slot[1].u_ram.access_addr";
+      1275: return "u_formatter.g_slot[1].u_ram.access_ce";
+      1276: return "u_formatter.g_slot[1].u_ram.access_check";
+      1277: return "u_formatter.g_slot[1].u_ram.access_data";
+      1278: return "u_formatter.g_slot[1].u_ram.access_owner";
+      1279: return "u_formatter.g_slot[1].u_ram.access_we";
+      1280: return "u_formatter.g_slot[1].u_ram.rdata";
+      1281: return "u_formatter.g_slot[1].u_ram.rdbe";
+      1282: return "u_formatter.g_slot[1].u_ram.read_owner";
+      1283: return "u_formatter.g_slot[1].u_ram.read_pending";
+      1284: return "u_formatter.g_slot[1].u_ram.rowner";
+      1285: return "u_formatter.g_slot[1].u_ram.rsbe";
+      1286: return "u_formatter.g_slot[1].u_ram.rvalid";
+      1287: return "u_formatter.g_slot[1].u_ram.u_ram.bist_fail";
+      1288: return "u_formatter.g_slot[1].u_ram.u_ram.read_done";
+      1289: return "u_formatter.header_flag";
+      1290: return "u_formatter.header_flag_q";
+      1291: return "u_formatter.header_pending";
+      1292: return "u_formatter.integral_event";
+      1293: return "u_formatter.integral_event_idx";
+      1294: return "u_formatter.send_state";
+      1295: return "u_formatter.sender_fault_q";
+      1296: return "u_formatter.sender_pending";
+      1297: return "u_formatter.sender_pending_parity";
+      1298: return "u_formatter.sender_start";
+      1299: return "u_formatter.sent_whole";
+      1300: return "u_formatter.slot_state";
+      1301: return "u_formatter.u_control.g_copy[0].u_copy.state";
+      1302: return "u_formatter.u_control.g_copy[1].u_copy.state";
+      1303: return "u_formatter.u_control.g_copy[2].u_copy.state";
+      1304: return "u_formatter.u_fields.ag_flag_q";
+      1305: return "u_formatter.u_fields.flag_addr_q";
+      1306: return "u_formatter.u_fields.flag_from_mu_q";
+      1307: return "u_formatter.u_fields.flag_wr_q";
+      1308: return "u_formatter.u_fields.from_mu_q";
+      1309: return "u_formatter.u_fields.geometry_par";
+      1310: return "u_formatter.u_fields.integral_par";
+      1311: return "u_formatter.u_fields.map_other";
+      1312: return "u_formatter.u_fields.map_par";
+      1313: return "u_formatter.u_fields.map_q.excl_first";
+      1314: return "u_formatter.u_fields.map_q.excluded";
+      1315: return "u_formatter.u_fields.map_q.first_orbit";
+      1316: return "u_formatter.u_fields.map_q.hist_dbe";
+      1317: return "u_formatter.u_fields.map_q.hist_first";
+      1318: return "u_formatter.u_fields.map_q.hist_sbe";
+      1319: return "u_formatter.u_fields.map_q.jump_pos";
+      1320: return "u_formatter.u_fields.map_q.nibble";
+      1321: return "u_formatter.u_fields.map_q.saturated";
+      1322: return "u_formatter.u_fields.map_q.slot_dbe";
+      1323: return "u_formatter.u_fields.map_q.slot_sbe";
+      1324: return "u_formatter.u_fields.map_q.w14.ag_parity";
+      1325: return "u_formatter.u_fields.map_q.w14.coef_events";
+      1326: return "u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch";
+      1327: return "u_formatter.u_fields.map_q.w14.first_slot_dbe_valid";
+      1328: return "u_formatter.u_fields.map_q.w14.reserved";
+      1329: return "u_formatter.u_fields.map_q.w14.spare";
+      1330: return "u_formatter.u_fields.map_q.w7.all_invalid";
+      1331: return "u_formatter.u_fields.map_q.w7.bcr_count";
+      1332: return "u_formatter.u_fields.map_q.w7.bcr_early";
+      1333: return "u_formatter.u_fields.map_q.w7.bcr_jump";
+      1334: return "u_formatter.u_fields.map_q.w7.bcr_late";
+      1335: return "u_formatter.u_fields.map_q.w7.bcr_missing";
+      1336: return "u_formatter.u_fields.map_q.w7.parity";
+      1337: return "u_formatter.u_fields.map_q.w7.port_flags";
+      1338: return "u_formatter.u_fields.map_q.w7.port_tag_flags";
+      1339: return "u_formatter.u_fields.map_q.w7.strobe";
+      1340: return "u_formatter.u_fields.map_q.w7.timeout";
+      1341: return "u_formatter.u_fields.mask_par";
+      1342: return "u_formatter.u_fields.mu_flag_q";
+      1343: return "u_formatter.u_fields.new_bit_q";
+      1344: return "u_formatter.u_fields.old_bit_q";
+      1345: return "u_formatter.u_fields.pedestal_par";
+      1346: return "u_formatter.u_fields.skip_field_par";
+      1347: return "u_formatter.u_fields.slot_integral";
+      1348: return "u_formatter.u_fields.slot_k";
+      1349: return "u_formatter.u_fields.slot_len";
+      1350: return "u_formatter.u_fields.slot_mask";
+      1351: return "u_formatter.u_fields.slot_nsize";
+      1352: return "u_formatter.u_fields.slot_pedestal";
+      1353: return "u_formatter.u_fields.slot_skip";
+      1354: return "u_formatter.u_fields.untrusted_bits[0][0]";
+      1355: return "u_formatter.u_fields.untrusted_bits[0][1]";
+      1356: return "u_formatter.u_fields.untrusted_bits[0][2]";
+      1357: return "u_formatter.u_fields.untrusted_bits[0][3]";
+      1358: return "u_formatter.u_fields.untrusted_bits[0][4]";
+      1359: return "u_formatter.u_fields.untrusted_bits[0][5]";
+      1360: return "u_formatter.u_fields.untrusted_bits[0][6]";
+      1361: return "u_formatter.u_fields.untrusted_bits[0][7]";
+      1362: return "u_formatter.u_fields.untrusted_bits[1][0]";
+      1363: return "u_formatter.u_fields.untrusted_bits[1][1]";
+      1364: return "u_formatter.u_fields.untrusted_bits[1][2]";
+      1365: return "u_formatter.u_fields.untrusted_bits[1][3]";
+      1366: return "u_formatter.u_fields.untrusted_bits[1][4]";
+      1367: return "u_formatter.u_fields.untrusted_bits[1][5]";
+      1368: return "u_formatter.u_fields.untrusted_bits[1][6]";
+      1369: return "u_formatter.u_fields.untrusted_bits[1][7]";
+      1370: return "u_formatter.u_fields.untrusted_par";
+      1371: return "u_formatter.u_fields.write_addr_q";
+      1372: return "u_formatter.u_fields.write_q";
+      1373: return "u_formatter.u_guard.correct_bound";
+      1374: return "u_formatter.u_guard.fault";
+      1375: return "u_formatter.u_guard.fill_bound";
+      1376: return "u_formatter.u_guard.progress";
+      1377: return "u_formatter.u_guard.tag";
+      1378: return "u_formatter.u_guard.timeout";
+      1379: return "u_formatter.u_guard.was_fill";
+      1380: return "u_formatter.u_sender.crc";
+      1381: return "u_formatter.u_sender.crc_sent";
+      1382: return "u_formatter.u_sender.cut";
+      1383: return "u_formatter.u_sender.dbe_count";
+      1384: return "u_formatter.u_sender.desc[1].idx";
+      1385: return "u_formatter.u_sender.desc[1].section";
+      1386: return "u_formatter.u_sender.desc[1].valid";
+      1387: return "u_formatter.u_sender.desc[2].idx";
+      1388: return "u_formatter.u_sender.desc[2].section";
+      1389: return "u_formatter.u_sender.desc[2].valid";
+      1390: return "u_formatter.u_sender.desc[3].idx";
+      1391: return "u_formatter.u_sender.desc[3].section";
+      1392: return "u_formatter.u_sender.desc[3].valid";
+      1393: return "u_formatter.u_sender.fault";
+      1394: return "u_formatter.u_sender.fault_parity";
+      1395: return "u_formatter.u_sender.fifo_count";
+      1396: return "u_formatter.u_sender.fifo_mem";
+      1397: return "u_formatter.u_sender.fifo_par";
+      1398: return "u_formatter.u_sender.fifo_rd";
+      1399: return "u_formatter.u_sender.fifo_wr";
+      1400: return "u_formatter.u_sender.first_dbe_bunch";
+      1401: return "u_formatter.u_sender.first_dbe_valid";
+      1402: return "u_formatter.u_sender.geometry_par";
+      1403: return "u_formatter.u_sender.header_q";
+      1404: return "u_formatter.u_sender.idx";
+      1405: return "u_formatter.u_sender.idx_par";
+      1406: return "u_formatter.u_sender.integral_parity";
+      1407: return "u_formatter.u_sender.integral_q";
+      1408: return "u_formatter.u_sender.length_q";
+      1409: return "u_formatter.u_sender.m_axis_tdata";
+      1410: return "u_formatter.u_sender.m_axis_tlast";
+      1411: return "u_formatter.u_sender.m_axis_tvalid";
+      1412: return "u_formatter.u_sender.record_open";
+      1413: return "u_formatter.u_sender.reserved";
+      1414: return "u_formatter.u_sender.reserved_par";
+      1415: return "u_formatter.u_sender.sbe_count";
+      1416: return "u_formatter.u_sender.section";
+      1417: return "u_formatter.u_sender.trailer_par";
+      1418: return "u_formatter.u_sender.untrusted_q";
+      1419: return "u_formatter.u_sender.untrusted_words";
+      1420: return "u_formatter.u_sender.word_is_crc";
+      1421: return "u_formatter.u_sender.word_q";
+      1422: return "u_formatter.u_sender.word_valid";
+      1423: return "u_formatter.u_skip.addend_q";
+      1424: return "u_formatter.u_skip.changed_q";
+      1425: return "u_formatter.u_skip.count";
+      1426: return "u_formatter.u_skip.err_q";
+      1427: return "u_formatter.u_skip.operand_err_q";
+      1428: return "u_formatter.u_skip.par_q";
+      1429: return "u_formatter.u_skip.serving_q";
+      1430: return "u_formatter.u_skip.u_pending.g_copy[0].u_copy.state";
+      1431: return "u_formatter.u_skip.u_pending.g_copy[1].u_copy.state";
+      1432: return "u_formatter.u_skip.u_pending.g_copy[2].u_copy.state";
+      1433: return "u_formatter.u_skip.value";
+      1434: return "u_formatter.u_skip.value_par";
+      1435: return "u_formatter.untrusted_event";
+      1436: return "u_formatter.untrusted_event_idx";
+      1437: return "map_bus.ack";
+      1438: return "map_bus.map.excl_first";
+      1439: return "map_bus.map.excluded";
+      1440: return "map_bus.map.first_orbit";
+      1441: return "map_bus.map.hist_dbe";
+      1442: return "map_bus.map.hist_first";
+      1443: return "map_bus.map.hist_sbe";
+      1444: return "map_bus.map.jump_pos";
+      1445: return "map_bus.map.nibble";
+      1446: return "map_bus.map.saturated";
+      1447: return "map_bus.map.slot_dbe";
+      1448: return "map_bus.map.slot_sbe";
+      1449: return "map_bus.map.w14.ag_parity";
+      1450: return "map_bus.map.w14.coef_events";
+      1451: return "map_bus.map.w14.first_slot_dbe_bunch";
+      1452: return "map_bus.map.w14.first_slot_dbe_valid";
+      1453: return "map_bus.map.w14.reserved";
+      1454: return "map_bus.map.w14.spare";
+      1455: return "map_bus.map.w7.all_invalid";
+      1456: return "map_bus.map.w7.bcr_count";
+      1457: return "map_bus.map.w7.bcr_early";
+      1458: return "map_bus.map.w7.bcr_jump";
+      1459: return "map_bus.map.w7.bcr_late";
+      1460: return "map_bus.map.w7.bcr_missing";
+      1461: return "map_bus.map.w7.parity";
+      1462: return "map_bus.map.w7.port_flags";
+      1463: return "map_bus.map.w7.port_tag_flags";
+      1464: return "map_bus.map.w7.strobe";
+      1465: return "map_bus.map.w7.timeout";
+      1466: return "u_err_mgr.bist_acc_q.active";
+      1467: return "u_err_mgr.bist_acc_q.addr";
+      1468: return "u_err_mgr.bist_acc_q.ce";
+      1469: return "u_err_mgr.bist_acc_q.check";
+      1470: return "u_err_mgr.bist_acc_q.clear";
+      1471: return "u_err_mgr.bist_acc_q.data";
+      1472: return "u_err_mgr.bist_acc_q.expect_bit";
+      1473: return "u_err_mgr.bist_acc_q.we";
+      1474: return "u_err_mgr.bist_fmt_q.active";
+      1475: return "u_err_mgr.bist_fmt_q.addr";
+      1476: return "u_err_mgr.bist_fmt_q.ce";
+      1477: return "u_err_mgr.bist_fmt_q.check";
+      1478: return "u_err_mgr.bist_fmt_q.clear";
+      1479: return "u_err_mgr.bist_fmt_q.data";
+      1480: return "u_err_mgr.bist_fmt_q.expect_bit";
+      1481: return "u_err_mgr.bist_fmt_q.we";
+      1482: return "u_err_mgr.bist_prx_q.active";
+      1483: return "u_err_mgr.bist_prx_q.addr";
+      1484: return "u_err_mgr.bist_prx_q.ce";
+      1485: return "u_err_mgr.bist_prx_q.check";
+      1486: return "u_err_mgr.bist_prx_q.clear";
+      1487: return "u_err_mgr.bist_prx_q.data";
+      1488: return "u_err_mgr.bist_prx_q.expect_bit";
+      1489: return "u_err_mgr.bist_prx_q.we";
+      1490: return "u_err_mgr.bist_rf_q.active";
+      1491: return "u_err_mgr.bist_rf_q.addr";
+      1492: return "u_err_mgr.bist_rf_q.ce";
+      1493: return "u_err_mgr.bist_rf_q.check";
+      1494: return "u_err_mgr.bist_rf_q.clear";
+      1495: return "u_err_mgr.bist_rf_q.data";
+      1496: return "u_err_mgr.bist_rf_q.expect_bit";
+      1497: return "u_err_mgr.bist_rf_q.we";
+      1498: return "u_err_mgr.block_count";
+      1499: return "u_err_mgr.code_inc";
+      1500: return "u_err_mgr.ev[0].a";
+      1501: return "u_err_mgr.ev[0].b";
+      1502: return "u_err_mgr.ev[0].code";
+      1503: return "u_err_mgr.ev[0].tag";
+      1504: return "u_err_mgr.ev[1].a";
+      1505: return "u_err_mgr.ev[1].b";
+      1506: return "u_err_mgr.ev[1].code";
+      1507: return "u_err_mgr.ev[1].tag";
+      1508: return "u_err_mgr.ev[2].a";
+      1509: return "u_err_mgr.ev[2].b";
+      1510: return "u_err_mgr.ev[2].code";
+      1511: return "u_err_mgr.ev[2].tag";
+      1512: return "u_err_mgr.ev[3].a";
+      1513: return "u_err_mgr.ev[3].b";
+      1514: return "u_err_mgr.ev[3].code";
+      1515: return "u_err_mgr.ev[3].tag";
+      1516: return "u_err_mgr.ev[4].a";
+      1517: return "u_err_mgr.ev[4].b";
+      1518: return "u_err_mgr.ev[4].code";
+      1519: return "u_err_mgr.ev[4].tag";
+      1520: return "u_err_mgr.ev[5].a";
+      1521: return "u_err_mgr.ev[5].b";
+      1522: return "u_err_mgr.ev[5].code";
+      1523: return "u_err_mgr.ev[5].tag";
+      1524: return "u_err_mgr.ev[6].a";
+      1525: return "u_err_mgr.ev[6].b";
+      1526: return "u_err_mgr.ev[6].code";
+      1527: return "u_err_mgr.ev[6].tag";
+      1528: return "u_err_mgr.ev[7].a";
+      1529: return "u_err_mgr.ev[7].b";
+      1530: return "u_err_mgr.ev[7].code";
+      1531: return "u_err_mgr.ev[7].tag";
+      1532: return "u_err_mgr.ev[8].a";
+      1533: return "u_err_mgr.ev[8].b";
+      1534: return "u_err_mgr.ev[8].code";
+      1535: return "u_err_mgr.ev[8].tag";
+      1536: return "u_err_mgr.ev[9].a";
+      1537: return "u_err_mgr.ev[9].b";
+      1538: return "u_err_mgr.ev[9].code";
+      1539: return "u_err_mgr.ev[9].tag";
+      1540: return "u_err_mgr.ev_valid";
+      1541: return "u_err_mgr.g_map[0].u_map.carried_err";
+      1542: return "u_err_mgr.g_map[0].u_map.changed_q";
+      1543: return "u_err_mgr.g_map[0].u_map.found_q.any_ag_parity";
+      1544: return "u_err_mgr.g_map[0].u_map.found_q.any_early";
+      1545: return "u_err_mgr.g_map[0].u_map.found_q.any_jump";
+      1546: return "u_err_mgr.g_map[0].u_map.found_q.any_late";
+      1547: return "u_err_mgr.g_map[0].u_map.found_q.any_missing";
+      1548: return "u_err_mgr.g_map[0].u_map.found_q.any_parity";
+      1549: return "u_err_mgr.g_map[0].u_map.found_q.any_strobe";
+      1550: return "u_err_mgr.g_map[0].u_map.found_q.any_timeout";
+      1551: return "u_err_mgr.g_map[0].u_map.found_q.excl_a";
+      1552: return "u_err_mgr.g_map[0].u_map.found_q.excl_seen";
+      1553: return "u_err_mgr.g_map[0].u_map.found_q.hist_a";
+      1554: return "u_err_mgr.g_map[0].u_map.found_q.hist_seen";
+      1555: return "u_err_mgr.g_map[0].u_map.found_q.inc_bcr";
+      1556: return "u_err_mgr.g_map[0].u_map.found_q.inc_coef";
+      1557: return "u_err_mgr.g_map[0].u_map.found_q.inc_excluded";
+      1558: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe";
+      1559: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe";
+      1560: return "u_err_mgr.g_map[0].u_map.found_q.inc_saturated";
+      1561: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe";
+      1562: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe";
+      1563: return "u_err_mgr.g_map[0].u_map.found_q.jump_b";
+      1564: return "u_err_mgr.g_map[0].u_map.found_q.jump_seen";
+      1565: return "u_err_mgr.g_map[0].u_map.found_q.open";
+      1566: return "u_err_mgr.g_map[0].u_map.found_q.open_nibble";
+      1567: return "u_err_mgr.g_map[0].u_map.found_q.open_orbit";
+      1568: return "u_err_mgr.g_map[0].u_map.found_q.port_or";
+      1569: return "u_err_mgr.g_map[0].u_map.found_q.slot_a";
+      1570: return "u_err_mgr.g_map[0].u_map.found_q.slot_seen";
+      1571: return "u_err_mgr.g_map[0].u_map.found_q.tag_or";
+      1572: return "u_err_mgr.g_map[0].u_map.map_par";
+      1573: return "u_err_mgr.g_map[0].u_map.map_q.excl_first";
+      1574: return "u_err_mgr.g_map[0].u_map.map_q.excluded";
+      1575: return "u_err_mgr.g_map[0].u_map.map_q.first_orbit";
+      1576: return "u_err_mgr.g_map[0].u_map.map_q.hist_dbe";
+      1577: return "u_err_mgr.g_map[0].u_map.map_q.hist_first";
+      1578: return "u_err_mgr.g_map[0].u_map.map_q.hist_sbe";
+      1579: return "u_err_mgr.g_map[0].u_map.map_q.jump_pos";
+      1580: return "u_err_mgr.g_map[0].u_map.map_q.nibble";
+      1581: return "u_err_mgr.g_map[0].u_map.map_q.saturated";
+      1582: return "u_err_mgr.g_map[0].u_map.map_q.slot_dbe";
+      1583: return "u_err_mgr.g_map[0].u_map.map_q.slot_sbe";
+      1584: return "u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity";
+      1585: return "u_err_mgr.g_map[0].u_map.map_q.w14.coef_events";
+      1586: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch";
+      1587: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid";
+      1588: return "u_err_mgr.g_map[0].u_map.map_q.w14.reserved";
+      1589: return "u_err_mgr.g_map[0].u_map.map_q.w14.spare";
+      1590: return "u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid";
+      1591: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count";
+      1592: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early";
+      1593: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump";
+      1594: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late";
+      1595: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing";
+      1596: return "u_err_mgr.g_map[0].u_map.map_q.w7.parity";
+      1597: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_flags";
+      1598: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags";
+      1599: return "u_err_mgr.g_map[0].u_map.map_q.w7.strobe";
+      1600: return "u_err_mgr.g_map[0].u_map.map_q.w7.timeout";
+      1601: return "u_err_mgr.g_map[1].u_map.carried_err";
+      1602: return "u_err_mgr.g_map[1].u_map.changed_q";
+      1603: return "u_err_mgr.g_map[1].u_map.found_q.any_ag_parity";
+      1604: return "u_err_mgr.g_map[1].u_map.found_q.any_early";
+      1605: return "u_err_mgr.g_map[1].u_map.found_q.any_jump";
+      1606: return "u_err_mgr.g_map[1].u_map.found_q.any_late";
+      1607: return "u_err_mgr.g_map[1].u_map.found_q.any_missing";
+      1608: return "u_err_mgr.g_map[1].u_map.found_q.any_parity";
+      1609: return "u_err_mgr.g_map[1].u_map.found_q.any_strobe";
+      1610: return "u_err_mgr.g_map[1].u_map.found_q.any_timeout";
+      1611: return "u_err_mgr.g_map[1].u_map.found_q.excl_a";
+      1612: return "u_err_mgr.g_map[1].u_map.found_q.excl_seen";
+      1613: return "u_err_mgr.g_map[1].u_map.found_q.hist_a";
+      1614: return "u_err_mgr.g_map[1].u_map.found_q.hist_seen";
+      1615: return "u_err_mgr.g_map[1].u_map.found_q.inc_bcr";
+      1616: return "u_err_mgr.g_map[1].u_map.found_q.inc_coef";
+      1617: return "u_err_mgr.g_map[1].u_map.found_q.inc_excluded";
+      1618: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe";
+      1619: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe";
+      1620: return "u_err_mgr.g_map[1].u_map.found_q.inc_saturated";
+      1621: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe";
+      1622: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe";
+      1623: return "u_err_mgr.g_map[1].u_map.found_q.jump_b";
+      1624: return "u_err_mgr.g_map[1].u_map.found_q.jump_seen";
+      1625: return "u_err_mgr.g_map[1].u_map.found_q.open";
+      1626: return "u_err_mgr.g_map[1].u_map.found_q.open_nibble";
+      1627: return "u_err_mgr.g_map[1].u_map.found_q.open_orbit";
+      1628: return "u_err_mgr.g_map[1].u_map.found_q.port_or";
+      1629: return "u_err_mgr.g_map[1].u_map.found_q.slot_a";
+      1630: return "u_err_mgr.g_map[1].u_map.found_q.slot_seen";
+      1631: return "u_err_mgr.g_map[1].u_map.found_q.tag_or";
+      1632: return "u_err_mgr.g_map[1].u_map.map_par";
+      1633: return "u_err_mgr.g_map[1].u_map.map_q.excl_first";
+      1634: return "u_err_mgr.g_map[1].u_map.map_q.excluded";
+      1635: return "u_err_mgr.g_map[1].u_map.map_q.first_orbit";
+      1636: return "u_err_mgr.g_map[1].u_map.map_q.hist_dbe";
+      1637: return "u_err_mgr.g_map[1].u_map.map_q.hist_first";
+      1638: return "u_err_mgr.g_map[1].u_map.map_q.hist_sbe";
+      1639: return "u_err_mgr.g_map[1].u_map.map_q.jump_pos";
+      1640: return "u_err_mgr.g_map[1].u_map.map_q.nibble";
+      1641: return "u_err_mgr.g_map[1].u_map.map_q.saturated";
+      1642: return "u_err_mgr.g_map[1].u_map.map_q.slot_dbe";
+      1643: return "u_err_mgr.g_map[1].u_map.map_q.slot_sbe";
+      1644: return "u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity";
+      1645: return "u_err_mgr.g_map[1].u_map.map_q.w14.coef_events";
+      1646: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch";
+      1647: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid";
+      1648: return "u_err_mgr.g_map[1].u_map.map_q.w14.reserved";
+      1649: return "u_err_mgr.g_map[1].u_map.map_q.w14.spare";
+      1650: return "u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid";
+      1651: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count";
+      1652: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early";
+      1653: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump";
+      1654: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late";
+      1655: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing";
+      1656: return "u_err_mgr.g_map[1].u_map.map_q.w7.parity";
+      1657: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_flags";
+      1658: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags";
+      1659: return "u_err_mgr.g_map[1].u_map.map_q.w7.strobe";
+      1660: return "u_err_mgr.g_map[1].u_map.map_q.w7.timeout";
+      1661: return "u_err_mgr.g_map[2].u_map.carried_err";
+      1662: return "u_err_mgr.g_map[2].u_map.changed_q";
+      1663: return "u_err_mgr.g_map[2].u_map.found_q.any_ag_parity";
+      1664: return "u_err_mgr.g_map[2].u_map.found_q.any_early";
+      1665: return "u_err_mgr.g_map[2].u_map.found_q.any_jump";
+      1666: return "u_err_mgr.g_map[2].u_map.found_q.any_late";
+      1667: return "u_err_mgr.g_map[2].u_map.found_q.any_missing";
+      1668: return "u_err_mgr.g_map[2].u_map.found_q.any_parity";
+      1669: return "u_err_mgr.g_map[2].u_map.found_q.any_strobe";
+      1670: return "u_err_mgr.g_map[2].u_map.found_q.any_timeout";
+      1671: return "u_err_mgr.g_map[2].u_map.found_q.excl_a";
+      1672: return "u_err_mgr.g_map[2].u_map.found_q.excl_seen";
+      1673: return "u_err_mgr.g_map[2].u_map.found_q.hist_a";
+      1674: return "u_err_mgr.g_map[2].u_map.found_q.hist_seen";
+      1675: return "u_err_mgr.g_map[2].u_map.found_q.inc_bcr";
+      1676: return "u_err_mgr.g_map[2].u_map.found_q.inc_coef";
+      1677: return "u_err_mgr.g_map[2].u_map.found_q.inc_excluded";
+      1678: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe";
+      1679: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe";
+      1680: return "u_err_mgr.g_map[2].u_map.found_q.inc_saturated";
+      1681: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe";
+      1682: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe";
+      1683: return "u_err_mgr.g_map[2].u_map.found_q.jump_b";
+      1684: return "u_err_mgr.g_map[2].u_map.found_q.jump_seen";
+      1685: return "u_err_mgr.g_map[2].u_map.found_q.open";
+      1686: return "u_err_mgr.g_map[2].u_map.found_q.open_nibble";
+      1687: return "u_err_mgr.g_map[2].u_map.found_q.open_orbit";
+      1688: return "u_err_mgr.g_map[2].u_map.found_q.port_or";
+      1689: return "u_err_mgr.g_map[2].u_map.found_q.slot_a";
+      1690: return "u_err_mgr.g_map[2].u_map.found_q.slot_seen";
+      1691: return "u_err_mgr.g_map[2].u_map.found_q.tag_or";
+      1692: return "u_err_mgr.g_map[2].u_map.map_par";
+      1693: return "u_err_mgr.g_map[2].u_map.map_q.excl_first";
+      1694: return "u_err_mgr.g_map[2].u_map.map_q.excluded";
+      1695: return "u_err_mgr.g_map[2].u_map.map_q.first_orbit";
+      1696: return "u_err_mgr.g_map[2].u_map.map_q.hist_dbe";
+      1697: return "u_err_mgr.g_map[2].u_map.map_q.hist_first";
+      1698: return "u_err_mgr.g_map[2].u_map.map_q.hist_sbe";
+      1699: return "u_err_mgr.g_map[2].u_map.map_q.jump_pos";
+      1700: return "u_err_mgr.g_map[2].u_map.map_q.nibble";
+      1701: return "u_err_mgr.g_map[2].u_map.map_q.saturated";
+      1702: return "u_err_mgr.g_map[2].u_map.map_q.slot_dbe";
+      1703: return "u_err_mgr.g_map[2].u_map.map_q.slot_sbe";
+      1704: return "u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity";
+      1705: return "u_err_mgr.g_map[2].u_map.map_q.w14.coef_events";
+      1706: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch";
+      1707: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid";
+      1708: return "u_err_mgr.g_map[2].u_map.map_q.w14.reserved";
+      1709: return "u_err_mgr.g_map[2].u_map.map_q.w14.spare";
+      1710: return "u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid";
+      1711: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count";
+      1712: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early";
+      1713: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump";
+      1714: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late";
+      1715: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing";
+      1716: return "u_err_mgr.g_map[2].u_map.map_q.w7.parity";
+      1717: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_flags";
+      1718: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags";
+      1719: return "u_err_mgr.g_map[2].u_map.map_q.w7.strobe";
+      1720: return "u_err_mgr.g_map[2].u_map.map_q.w7.timeout";
+      1721: return "u_err_mgr.g_map[3].u_map.carried_err";
+      1722: return "u_err_mgr.g_map[3].u_map.changed_q";
+      1723: return "u_err_mgr.g_map[3].u_map.found_q.any_ag_parity";
+      1724: return "u_err_mgr.g_map[3].u_map.found_q.any_early";
+      1725: return "u_err_mgr.g_map[3].u_map.found_q.any_jump";
+      1726: return "u_err_mgr.g_map[3].u_map.found_q.any_late";
+      1727: return "u_err_mgr.g_map[3].u_map.found_q.any_missing";
+      1728: return "u_err_mgr.g_map[3].u_map.found_q.any_parity";
+      1729: return "u_err_mgr.g_map[3].u_map.found_q.any_strobe";
+      1730: return "u_err_mgr.g_map[3].u_map.found_q.any_timeout";
+      1731: return "u_err_mgr.g_map[3].u_map.found_q.excl_a";
+      1732: return "u_err_mgr.g_map[3].u_map.found_q.excl_seen";
+      1733: return "u_err_mgr.g_map[3].u_map.found_q.hist_a";
+      1734: return "u_err_mgr.g_map[3].u_map.found_q.hist_seen";
+      1735: return "u_err_mgr.g_map[3].u_map.found_q.inc_bcr";
+      1736: return "u_err_mgr.g_map[3].u_map.found_q.inc_coef";
+      1737: return "u_err_mgr.g_map[3].u_map.found_q.inc_excluded";
+      1738: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe";
+      1739: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe";
+      1740: return "u_err_mgr.g_map[3].u_map.found_q.inc_saturated";
+      1741: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe";
+      1742: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe";
+      1743: return "u_err_mgr.g_map[3].u_map.found_q.jump_b";
+      1744: return "u_err_mgr.g_map[3].u_map.found_q.jump_seen";
+      1745: return "u_err_mgr.g_map[3].u_map.found_q.open";
+      1746: return "u_err_mgr.g_map[3].u_map.found_q.open_nibble";
+      1747: return "u_err_mgr.g_map[3].u_map.found_q.open_orbit";
+      1748: return "u_err_mgr.g_map[3].u_map.found_q.port_or";
+      1749: return "u_err_mgr.g_map[3].u_map.found_q.slot_a";
+      1750: return "u_err_mgr.g_map[3].u_map.found_q.slot_seen";
+      1751: return "u_err_mgr.g_map[3].u_map.found_q.tag_or";
+      1752: return "u_err_mgr.g_map[3].u_map.map_par";
+      1753: return "u_err_mgr.g_map[3].u_map.map_q.excl_first";
+      1754: return "u_err_mgr.g_map[3].u_map.map_q.excluded";
+      1755: return "u_err_mgr.g_map[3].u_map.map_q.first_orbit";
+      1756: return "u_err_mgr.g_map[3].u_map.map_q.hist_dbe";
+      1757: return "u_err_mgr.g_map[3].u_map.map_q.hist_first";
+      1758: return "u_err_mgr.g_map[3].u_map.map_q.hist_sbe";
+      1759: return "u_err_mgr.g_map[3].u_map.map_q.jump_pos";
+      1760: return "u_err_mgr.g_map[3].u_map.map_q.nibble";
+      1761: return "u_err_mgr.g_map[3].u_map.map_q.saturated";
+      1762: return "u_err_mgr.g_map[3].u_map.map_q.slot_dbe";
+      1763: return "u_err_mgr.g_map[3].u_map.map_q.slot_sbe";
+      1764: return "u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity";
+      1765: return "u_err_mgr.g_map[3].u_map.map_q.w14.coef_events";
+      1766: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch";
+      1767: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid";
+      1768: return "u_err_mgr.g_map[3].u_map.map_q.w14.reserved";
+      1769: return "u_err_mgr.g_map[3].u_map.map_q.w14.spare";
+      1770: return "u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid";
+      1771: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count";
+      1772: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early";
+      1773: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump";
+      1774: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late";
+      1775: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing";
+      1776: return "u_err_mgr.g_map[3].u_map.map_q.w7.parity";
+      1777: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_flags";
+      1778: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags";
+      1779: return "u_err_mgr.g_map[3].u_map.map_q.w7.strobe";
+      1780: return "u_err_mgr.g_map[3].u_map.map_q.w7.timeout";
+      1781: return "u_err_mgr.map_req_q";
+      1782: return "u_err_mgr.map_tag_q";
+      1783: return "u_err_mgr.rcv_seen";
+      1784: return "u_err_mgr.reinit_hold";
+      1785: return "u_err_mgr.reinit_q";
+      1786: return "u_err_mgr.restart_q";
+      1787: return "u_err_mgr.soft_reset_q";
+      1788: return "u_err_mgr.u_pending.g_copy[0].u_copy.state";
+      1789: return "u_err_mgr.u_pending.g_copy[1].u_copy.state";
+      1790: return "u_err_mgr.u_pending.g_copy[2].u_copy.state";
+      1791: return "u_err_mgr.u_selftest.addr";
+      1792: return "u_err_mgr.u_selftest.busy";
+      1793: return "u_err_mgr.u_selftest.cmd.active";
+      1794: return "u_err_mgr.u_selftest.cmd.addr";
+      1795: return "u_err_mgr.u_selftest.cmd.ce";
+      1796: return "u_err_mgr.u_selftest.cmd.check";
+      1797: return "u_err_mgr.u_selftest.cmd.clear";
+      1798: return "u_err_mgr.u_selftest.cmd.data";
+      1799: return "u_err_mgr.u_selftest.cmd.expect_bit";
+      1800: return "u_err_mgr.u_selftest.cmd.we";
+      1801: return "u_err_mgr.u_selftest.done";
+      1802: return "u_err_mgr.u_selftest.state";
+      1803: return "u_err_mgr.u_selftest.write_step";
       default: return "?";
     endcase
   endfunction
@@ -5816,818 +5840,890 @@
         return dut.u_hist_acc.g_bank[0].u_bank.s3_data[3].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       362: begin
+        logic [11:0] held = dut.u_hist_acc.g_bank[0].u_bank.u_command.g_copy[0].u_copy.state;
+        dut.u_hist_acc.g_bank[0].u_bank.u_command.g_copy[0].u_copy.state[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.u_command.g_copy[0].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.u_command.g_copy[0].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
+      end
+      363: begin
+        logic [11:0] held = dut.u_hist_acc.g_bank[0].u_bank.u_command.g_copy[1].u_copy.state;
+        dut.u_hist_acc.g_bank[0].u_bank.u_command.g_copy[1].u_copy.state[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.u_command.g_copy[1].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.u_command.g_copy[1].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
+      end
+      364: begin
+        logic [11:0] held = dut.u_hist_acc.g_bank[0].u_bank.u_command.g_copy[2].u_copy.state;
+        dut.u_hist_acc.g_bank[0].u_bank.u_command.g_copy[2].u_copy.state[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.u_command.g_copy[2].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[0].u_bank.u_command.g_copy[2].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
+      end
+      365: begin
         logic held = dut.u_hist_acc.g_bank[0].u_bank.u_ram.bist_fail;
         dut.u_hist_acc.g_bank[0].u_bank.u_ram.bist_fail = ~dut.u_hist_acc.g_bank[0].u_bank.u_ram.bist_fail;
         return $isunknown(held) ? 2 : 1;
       end
-      363: begin
+      366: begin
         logic held = dut.u_hist_acc.g_bank[0].u_bank.u_ram.g_macro.g_mux.row_q;
         dut.u_hist_acc.g_bank[0].u_bank.u_ram.g_macro.g_mux.row_q = ~dut.u_hist_acc.g_bank[0].u_bank.u_ram.g_macro.g_mux.row_q;
         return $isunknown(held) ? 2 : 1;
       end
-      364: begin
+      367: begin
         logic held = dut.u_hist_acc.g_bank[0].u_bank.u_ram.read_done;
         dut.u_hist_acc.g_bank[0].u_bank.u_ram.read_done = ~dut.u_hist_acc.g_bank[0].u_bank.u_ram.read_done;
         return $isunknown(held) ? 2 : 1;
       end
-      365: begin
+      368: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[0].u_bank.word_data[0].hs;
         dut.u_hist_acc.g_bank[0].u_bank.word_data[0].hs[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.word_data[0].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[0].u_bank.word_data[0].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      366: begin
+      369: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[0].u_bank.word_data[0].zc;
         dut.u_hist_acc.g_bank[0].u_bank.word_data[0].zc[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.word_data[0].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[0].u_bank.word_data[0].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      367: begin
+      370: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[0].u_bank.word_data[1].hs;
         dut.u_hist_acc.g_bank[0].u_bank.word_data[1].hs[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.word_data[1].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[0].u_bank.word_data[1].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      368: begin
+      371: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[0].u_bank.word_data[1].zc;
         dut.u_hist_acc.g_bank[0].u_bank.word_data[1].zc[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.word_data[1].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[0].u_bank.word_data[1].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      369: begin
+      372: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[0].u_bank.word_data[2].hs;
         dut.u_hist_acc.g_bank[0].u_bank.word_data[2].hs[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.word_data[2].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[0].u_bank.word_data[2].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      370: begin
+      373: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[0].u_bank.word_data[2].zc;
         dut.u_hist_acc.g_bank[0].u_bank.word_data[2].zc[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.word_data[2].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[0].u_bank.word_data[2].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      371: begin
+      374: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[0].u_bank.word_data[3].hs;
         dut.u_hist_acc.g_bank[0].u_bank.word_data[3].hs[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.word_data[3].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[0].u_bank.word_data[3].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      372: begin
+      375: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[0].u_bank.word_data[3].zc;
         dut.u_hist_acc.g_bank[0].u_bank.word_data[3].zc[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.word_data[3].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[0].u_bank.word_data[3].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      373: begin
+      376: begin
         logic [1:0] held = dut.u_hist_acc.g_bank[0].u_bank.word_ecc;
         dut.u_hist_acc.g_bank[0].u_bank.word_ecc[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.word_ecc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[0].u_bank.word_ecc === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      374: begin
+      377: begin
         logic held = dut.u_hist_acc.g_bank[0].u_bank.word_event;
         dut.u_hist_acc.g_bank[0].u_bank.word_event = ~dut.u_hist_acc.g_bank[0].u_bank.word_event;
         return $isunknown(held) ? 2 : 1;
       end
-      375: begin
+      378: begin
         logic [4:0] held = dut.u_hist_acc.g_bank[0].u_bank.word_event_code;
         dut.u_hist_acc.g_bank[0].u_bank.word_event_code[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.word_event_code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[0].u_bank.word_event_code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      376: begin
+      379: begin
         logic [1:0] held = dut.u_hist_acc.g_bank[0].u_bank.word_event_tag;
         dut.u_hist_acc.g_bank[0].u_bank.word_event_tag[bit_index] = ~dut.u_hist_acc.g_bank[0].u_bank.word_event_tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[0].u_bank.word_event_tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      377: begin
+      380: begin
         logic held = dut.u_hist_acc.g_bank[0].u_bank.word_parity;
         dut.u_hist_acc.g_bank[0].u_bank.word_parity = ~dut.u_hist_acc.g_bank[0].u_bank.word_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      378: begin
+      381: begin
         logic held = dut.u_hist_acc.g_bank[1].u_bank.s2_dbe;
         dut.u_hist_acc.g_bank[1].u_bank.s2_dbe = ~dut.u_hist_acc.g_bank[1].u_bank.s2_dbe;
         return $isunknown(held) ? 2 : 1;
       end
-      379: begin
+      382: begin
         logic [7:0] held = dut.u_hist_acc.g_bank[1].u_bank.s3_check;
         dut.u_hist_acc.g_bank[1].u_bank.s3_check[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.s3_check[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[1].u_bank.s3_check === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      380: begin
+      383: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[1].u_bank.s3_data[0].hs;
         dut.u_hist_acc.g_bank[1].u_bank.s3_data[0].hs[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.s3_data[0].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[1].u_bank.s3_data[0].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      381: begin
+      384: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[1].u_bank.s3_data[0].zc;
         dut.u_hist_acc.g_bank[1].u_bank.s3_data[0].zc[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.s3_data[0].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[1].u_bank.s3_data[0].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      382: begin
+      385: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[1].u_bank.s3_data[1].hs;
         dut.u_hist_acc.g_bank[1].u_bank.s3_data[1].hs[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.s3_data[1].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[1].u_bank.s3_data[1].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      383: begin
+      386: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[1].u_bank.s3_data[1].zc;
         dut.u_hist_acc.g_bank[1].u_bank.s3_data[1].zc[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.s3_data[1].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[1].u_bank.s3_data[1].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      384: begin
+      387: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[1].u_bank.s3_data[2].hs;
         dut.u_hist_acc.g_bank[1].u_bank.s3_data[2].hs[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.s3_data[2].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[1].u_bank.s3_data[2].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      385: begin
+      388: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[1].u_bank.s3_data[2].zc;
         dut.u_hist_acc.g_bank[1].u_bank.s3_data[2].zc[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.s3_data[2].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[1].u_bank.s3_data[2].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      386: begin
+      389: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[1].u_bank.s3_data[3].hs;
         dut.u_hist_acc.g_bank[1].u_bank.s3_data[3].hs[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.s3_data[3].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[1].u_bank.s3_data[3].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      387: begin
+      390: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[1].u_bank.s3_data[3].zc;
         dut.u_hist_acc.g_bank[1].u_bank.s3_data[3].zc[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.s3_data[3].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[1].u_bank.s3_data[3].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      388: begin
+      391: begin
+        logic [11:0] held = dut.u_hist_acc.g_bank[1].u_bank.u_command.g_copy[0].u_copy.state;
+        dut.u_hist_acc.g_bank[1].u_bank.u_command.g_copy[0].u_copy.state[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.u_command.g_copy[0].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.u_command.g_copy[0].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
+      end
+      392: begin
+        logic [11:0] held = dut.u_hist_acc.g_bank[1].u_bank.u_command.g_copy[1].u_copy.state;
+        dut.u_hist_acc.g_bank[1].u_bank.u_command.g_copy[1].u_copy.state[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.u_command.g_copy[1].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.u_command.g_copy[1].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
+      end
+      393: begin
+        logic [11:0] held = dut.u_hist_acc.g_bank[1].u_bank.u_command.g_copy[2].u_copy.state;
+        dut.u_hist_acc.g_bank[1].u_bank.u_command.g_copy[2].u_copy.state[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.u_command.g_copy[2].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[1].u_bank.u_command.g_copy[2].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
+      end
+      394: begin
         logic held = dut.u_hist_acc.g_bank[1].u_bank.u_ram.bist_fail;
         dut.u_hist_acc.g_bank[1].u_bank.u_ram.bist_fail = ~dut.u_hist_acc.g_bank[1].u_bank.u_ram.bist_fail;
         return $isunknown(held) ? 2 : 1;
       end
-      389: begin
+      395: begin
         logic held = dut.u_hist_acc.g_bank[1].u_bank.u_ram.g_macro.g_mux.row_q;
         dut.u_hist_acc.g_bank[1].u_bank.u_ram.g_macro.g_mux.row_q = ~dut.u_hist_acc.g_bank[1].u_bank.u_ram.g_macro.g_mux.row_q;
         return $isunknown(held) ? 2 : 1;
       end
-      390: begin
+      396: begin
         logic held = dut.u_hist_acc.g_bank[1].u_bank.u_ram.read_done;
         dut.u_hist_acc.g_bank[1].u_bank.u_ram.read_done = ~dut.u_hist_acc.g_bank[1].u_bank.u_ram.read_done;
         return $isunknown(held) ? 2 : 1;
       end
-      391: begin
+      397: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[1].u_bank.word_data[0].hs;
         dut.u_hist_acc.g_bank[1].u_bank.word_data[0].hs[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.word_data[0].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[1].u_bank.word_data[0].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      392: begin
+      398: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[1].u_bank.word_data[0].zc;
         dut.u_hist_acc.g_bank[1].u_bank.word_data[0].zc[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.word_data[0].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[1].u_bank.word_data[0].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      393: begin
+      399: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[1].u_bank.word_data[1].hs;
         dut.u_hist_acc.g_bank[1].u_bank.word_data[1].hs[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.word_data[1].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[1].u_bank.word_data[1].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      394: begin
+      400: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[1].u_bank.word_data[1].zc;
         dut.u_hist_acc.g_bank[1].u_bank.word_data[1].zc[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.word_data[1].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[1].u_bank.word_data[1].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      395: begin
+      401: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[1].u_bank.word_data[2].hs;
         dut.u_hist_acc.g_bank[1].u_bank.word_data[2].hs[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.word_data[2].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[1].u_bank.word_data[2].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      396: begin
+      402: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[1].u_bank.word_data[2].zc;
         dut.u_hist_acc.g_bank[1].u_bank.word_data[2].zc[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.word_data[2].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[1].u_bank.word_data[2].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      397: begin
+      403: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[1].u_bank.word_data[3].hs;
         dut.u_hist_acc.g_bank[1].u_bank.word_data[3].hs[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.word_data[3].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[1].u_bank.word_data[3].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      398: begin
+      404: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[1].u_bank.word_data[3].zc;
         dut.u_hist_acc.g_bank[1].u_bank.word_data[3].zc[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.word_data[3].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[1].u_bank.word_data[3].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      399: begin
+      405: begin
         logic [1:0] held = dut.u_hist_acc.g_bank[1].u_bank.word_ecc;
         dut.u_hist_acc.g_bank[1].u_bank.word_ecc[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.word_ecc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[1].u_bank.word_ecc === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      400: begin
+      406: begin
         logic held = dut.u_hist_acc.g_bank[1].u_bank.word_event;
         dut.u_hist_acc.g_bank[1].u_bank.word_event = ~dut.u_hist_acc.g_bank[1].u_bank.word_event;
         return $isunknown(held) ? 2 : 1;
       end
-      401: begin
+      407: begin
         logic [4:0] held = dut.u_hist_acc.g_bank[1].u_bank.word_event_code;
         dut.u_hist_acc.g_bank[1].u_bank.word_event_code[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.word_event_code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[1].u_bank.word_event_code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      402: begin
+      408: begin
         logic [1:0] held = dut.u_hist_acc.g_bank[1].u_bank.word_event_tag;
         dut.u_hist_acc.g_bank[1].u_bank.word_event_tag[bit_index] = ~dut.u_hist_acc.g_bank[1].u_bank.word_event_tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[1].u_bank.word_event_tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      403: begin
+      409: begin
         logic held = dut.u_hist_acc.g_bank[1].u_bank.word_parity;
         dut.u_hist_acc.g_bank[1].u_bank.word_parity = ~dut.u_hist_acc.g_bank[1].u_bank.word_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      404: begin
+      410: begin
         logic held = dut.u_hist_acc.g_bank[2].u_bank.s2_dbe;
         dut.u_hist_acc.g_bank[2].u_bank.s2_dbe = ~dut.u_hist_acc.g_bank[2].u_bank.s2_dbe;
         return $isunknown(held) ? 2 : 1;
       end
-      405: begin
+      411: begin
         logic [7:0] held = dut.u_hist_acc.g_bank[2].u_bank.s3_check;
         dut.u_hist_acc.g_bank[2].u_bank.s3_check[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.s3_check[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[2].u_bank.s3_check === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      406: begin
+      412: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[2].u_bank.s3_data[0].hs;
         dut.u_hist_acc.g_bank[2].u_bank.s3_data[0].hs[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.s3_data[0].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[2].u_bank.s3_data[0].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      407: begin
+      413: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[2].u_bank.s3_data[0].zc;
         dut.u_hist_acc.g_bank[2].u_bank.s3_data[0].zc[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.s3_data[0].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[2].u_bank.s3_data[0].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      408: begin
+      414: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[2].u_bank.s3_data[1].hs;
         dut.u_hist_acc.g_bank[2].u_bank.s3_data[1].hs[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.s3_data[1].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[2].u_bank.s3_data[1].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      409: begin
+      415: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[2].u_bank.s3_data[1].zc;
         dut.u_hist_acc.g_bank[2].u_bank.s3_data[1].zc[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.s3_data[1].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[2].u_bank.s3_data[1].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      410: begin
+      416: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[2].u_bank.s3_data[2].hs;
         dut.u_hist_acc.g_bank[2].u_bank.s3_data[2].hs[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.s3_data[2].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[2].u_bank.s3_data[2].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      411: begin
+      417: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[2].u_bank.s3_data[2].zc;
         dut.u_hist_acc.g_bank[2].u_bank.s3_data[2].zc[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.s3_data[2].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[2].u_bank.s3_data[2].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      412: begin
+      418: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[2].u_bank.s3_data[3].hs;
         dut.u_hist_acc.g_bank[2].u_bank.s3_data[3].hs[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.s3_data[3].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[2].u_bank.s3_data[3].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      413: begin
+      419: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[2].u_bank.s3_data[3].zc;
         dut.u_hist_acc.g_bank[2].u_bank.s3_data[3].zc[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.s3_data[3].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[2].u_bank.s3_data[3].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      414: begin
+      420: begin
+        logic [11:0] held = dut.u_hist_acc.g_bank[2].u_bank.u_command.g_copy[0].u_copy.state;
+        dut.u_hist_acc.g_bank[2].u_bank.u_command.g_copy[0].u_copy.state[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.u_command.g_copy[0].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.u_command.g_copy[0].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
+      end
+      421: begin
+        logic [11:0] held = dut.u_hist_acc.g_bank[2].u_bank.u_command.g_copy[1].u_copy.state;
+        dut.u_hist_acc.g_bank[2].u_bank.u_command.g_copy[1].u_copy.state[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.u_command.g_copy[1].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.u_command.g_copy[1].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
+      end
+      422: begin
+        logic [11:0] held = dut.u_hist_acc.g_bank[2].u_bank.u_command.g_copy[2].u_copy.state;
+        dut.u_hist_acc.g_bank[2].u_bank.u_command.g_copy[2].u_copy.state[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.u_command.g_copy[2].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[2].u_bank.u_command.g_copy[2].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
+      end
+      423: begin
         logic held = dut.u_hist_acc.g_bank[2].u_bank.u_ram.bist_fail;
         dut.u_hist_acc.g_bank[2].u_bank.u_ram.bist_fail = ~dut.u_hist_acc.g_bank[2].u_bank.u_ram.bist_fail;
         return $isunknown(held) ? 2 : 1;
       end
-      415: begin
+      424: begin
         logic held = dut.u_hist_acc.g_bank[2].u_bank.u_ram.g_macro.g_mux.row_q;
         dut.u_hist_acc.g_bank[2].u_bank.u_ram.g_macro.g_mux.row_q = ~dut.u_hist_acc.g_bank[2].u_bank.u_ram.g_macro.g_mux.row_q;
         return $isunknown(held) ? 2 : 1;
       end
-      416: begin
+      425: begin
         logic held = dut.u_hist_acc.g_bank[2].u_bank.u_ram.read_done;
         dut.u_hist_acc.g_bank[2].u_bank.u_ram.read_done = ~dut.u_hist_acc.g_bank[2].u_bank.u_ram.read_done;
         return $isunknown(held) ? 2 : 1;
       end
-      417: begin
+      426: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[2].u_bank.word_data[0].hs;
         dut.u_hist_acc.g_bank[2].u_bank.word_data[0].hs[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.word_data[0].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[2].u_bank.word_data[0].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      418: begin
+      427: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[2].u_bank.word_data[0].zc;
         dut.u_hist_acc.g_bank[2].u_bank.word_data[0].zc[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.word_data[0].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[2].u_bank.word_data[0].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      419: begin
+      428: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[2].u_bank.word_data[1].hs;
         dut.u_hist_acc.g_bank[2].u_bank.word_data[1].hs[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.word_data[1].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[2].u_bank.word_data[1].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      420: begin
+      429: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[2].u_bank.word_data[1].zc;
         dut.u_hist_acc.g_bank[2].u_bank.word_data[1].zc[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.word_data[1].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[2].u_bank.word_data[1].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      421: begin
+      430: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[2].u_bank.word_data[2].hs;
         dut.u_hist_acc.g_bank[2].u_bank.word_data[2].hs[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.word_data[2].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[2].u_bank.word_data[2].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      422: begin
+      431: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[2].u_bank.word_data[2].zc;
         dut.u_hist_acc.g_bank[2].u_bank.word_data[2].zc[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.word_data[2].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[2].u_bank.word_data[2].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      423: begin
+      432: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[2].u_bank.word_data[3].hs;
         dut.u_hist_acc.g_bank[2].u_bank.word_data[3].hs[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.word_data[3].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[2].u_bank.word_data[3].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      424: begin
+      433: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[2].u_bank.word_data[3].zc;
         dut.u_hist_acc.g_bank[2].u_bank.word_data[3].zc[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.word_data[3].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[2].u_bank.word_data[3].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      425: begin
+      434: begin
         logic [1:0] held = dut.u_hist_acc.g_bank[2].u_bank.word_ecc;
         dut.u_hist_acc.g_bank[2].u_bank.word_ecc[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.word_ecc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[2].u_bank.word_ecc === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      426: begin
+      435: begin
         logic held = dut.u_hist_acc.g_bank[2].u_bank.word_event;
         dut.u_hist_acc.g_bank[2].u_bank.word_event = ~dut.u_hist_acc.g_bank[2].u_bank.word_event;
         return $isunknown(held) ? 2 : 1;
       end
-      427: begin
+      436: begin
         logic [4:0] held = dut.u_hist_acc.g_bank[2].u_bank.word_event_code;
         dut.u_hist_acc.g_bank[2].u_bank.word_event_code[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.word_event_code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[2].u_bank.word_event_code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      428: begin
+      437: begin
         logic [1:0] held = dut.u_hist_acc.g_bank[2].u_bank.word_event_tag;
         dut.u_hist_acc.g_bank[2].u_bank.word_event_tag[bit_index] = ~dut.u_hist_acc.g_bank[2].u_bank.word_event_tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[2].u_bank.word_event_tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      429: begin
+      438: begin
         logic held = dut.u_hist_acc.g_bank[2].u_bank.word_parity;
         dut.u_hist_acc.g_bank[2].u_bank.word_parity = ~dut.u_hist_acc.g_bank[2].u_bank.word_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      430: begin
+      439: begin
         logic held = dut.u_hist_acc.g_bank[3].u_bank.s2_dbe;
         dut.u_hist_acc.g_bank[3].u_bank.s2_dbe = ~dut.u_hist_acc.g_bank[3].u_bank.s2_dbe;
         return $isunknown(held) ? 2 : 1;
       end
-      431: begin
+      440: begin
         logic [7:0] held = dut.u_hist_acc.g_bank[3].u_bank.s3_check;
         dut.u_hist_acc.g_bank[3].u_bank.s3_check[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.s3_check[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[3].u_bank.s3_check === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      432: begin
+      441: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[3].u_bank.s3_data[0].hs;
         dut.u_hist_acc.g_bank[3].u_bank.s3_data[0].hs[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.s3_data[0].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[3].u_bank.s3_data[0].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      433: begin
+      442: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[3].u_bank.s3_data[0].zc;
         dut.u_hist_acc.g_bank[3].u_bank.s3_data[0].zc[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.s3_data[0].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[3].u_bank.s3_data[0].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      434: begin
+      443: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[3].u_bank.s3_data[1].hs;
         dut.u_hist_acc.g_bank[3].u_bank.s3_data[1].hs[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.s3_data[1].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[3].u_bank.s3_data[1].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      435: begin
+      444: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[3].u_bank.s3_data[1].zc;
         dut.u_hist_acc.g_bank[3].u_bank.s3_data[1].zc[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.s3_data[1].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[3].u_bank.s3_data[1].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      436: begin
+      445: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[3].u_bank.s3_data[2].hs;
         dut.u_hist_acc.g_bank[3].u_bank.s3_data[2].hs[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.s3_data[2].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[3].u_bank.s3_data[2].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      437: begin
+      446: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[3].u_bank.s3_data[2].zc;
         dut.u_hist_acc.g_bank[3].u_bank.s3_data[2].zc[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.s3_data[2].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[3].u_bank.s3_data[2].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      438: begin
+      447: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[3].u_bank.s3_data[3].hs;
         dut.u_hist_acc.g_bank[3].u_bank.s3_data[3].hs[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.s3_data[3].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[3].u_bank.s3_data[3].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      439: begin
+      448: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[3].u_bank.s3_data[3].zc;
         dut.u_hist_acc.g_bank[3].u_bank.s3_data[3].zc[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.s3_data[3].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[3].u_bank.s3_data[3].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      440: begin
+      449: begin
+        logic [11:0] held = dut.u_hist_acc.g_bank[3].u_bank.u_command.g_copy[0].u_copy.state;
+        dut.u_hist_acc.g_bank[3].u_bank.u_command.g_copy[0].u_copy.state[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.u_command.g_copy[0].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.u_command.g_copy[0].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
+      end
+      450: begin
+        logic [11:0] held = dut.u_hist_acc.g_bank[3].u_bank.u_command.g_copy[1].u_copy.state;
+        dut.u_hist_acc.g_bank[3].u_bank.u_command.g_copy[1].u_copy.state[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.u_command.g_copy[1].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.u_command.g_copy[1].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
+      end
+      451: begin
+        logic [11:0] held = dut.u_hist_acc.g_bank[3].u_bank.u_command.g_copy[2].u_copy.state;
+        dut.u_hist_acc.g_bank[3].u_bank.u_command.g_copy[2].u_copy.state[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.u_command.g_copy[2].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_hist_acc.g_bank[3].u_bank.u_command.g_copy[2].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
+      end
+      452: begin
         logic held = dut.u_hist_acc.g_bank[3].u_bank.u_ram.bist_fail;
         dut.u_hist_acc.g_bank[3].u_bank.u_ram.bist_fail = ~dut.u_hist_acc.g_bank[3].u_bank.u_ram.bist_fail;
         return $isunknown(held) ? 2 : 1;
       end
-      441: begin
+      453: begin
         logic held = dut.u_hist_acc.g_bank[3].u_bank.u_ram.g_macro.g_mux.row_q;
         dut.u_hist_acc.g_bank[3].u_bank.u_ram.g_macro.g_mux.row_q = ~dut.u_hist_acc.g_bank[3].u_bank.u_ram.g_macro.g_mux.row_q;
         return $isunknown(held) ? 2 : 1;
       end
-      442: begin
+      454: begin
         logic held = dut.u_hist_acc.g_bank[3].u_bank.u_ram.read_done;
         dut.u_hist_acc.g_bank[3].u_bank.u_ram.read_done = ~dut.u_hist_acc.g_bank[3].u_bank.u_ram.read_done;
         return $isunknown(held) ? 2 : 1;
       end
-      443: begin
+      455: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[3].u_bank.word_data[0].hs;
         dut.u_hist_acc.g_bank[3].u_bank.word_data[0].hs[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.word_data[0].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[3].u_bank.word_data[0].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      444: begin
+      456: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[3].u_bank.word_data[0].zc;
         dut.u_hist_acc.g_bank[3].u_bank.word_data[0].zc[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.word_data[0].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[3].u_bank.word_data[0].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      445: begin
+      457: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[3].u_bank.word_data[1].hs;
         dut.u_hist_acc.g_bank[3].u_bank.word_data[1].hs[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.word_data[1].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[3].u_bank.word_data[1].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      446: begin
+      458: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[3].u_bank.word_data[1].zc;
         dut.u_hist_acc.g_bank[3].u_bank.word_data[1].zc[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.word_data[1].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[3].u_bank.word_data[1].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      447: begin
+      459: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[3].u_bank.word_data[2].hs;
         dut.u_hist_acc.g_bank[3].u_bank.word_data[2].hs[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.word_data[2].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[3].u_bank.word_data[2].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      448: begin
+      460: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[3].u_bank.word_data[2].zc;
         dut.u_hist_acc.g_bank[3].u_bank.word_data[2].zc[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.word_data[2].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[3].u_bank.word_data[2].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      449: begin
+      461: begin
         logic [16:0] held = dut.u_hist_acc.g_bank[3].u_bank.word_data[3].hs;
         dut.u_hist_acc.g_bank[3].u_bank.word_data[3].hs[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.word_data[3].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[3].u_bank.word_data[3].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      450: begin
+      462: begin
         logic [12:0] held = dut.u_hist_acc.g_bank[3].u_bank.word_data[3].zc;
         dut.u_hist_acc.g_bank[3].u_bank.word_data[3].zc[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.word_data[3].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[3].u_bank.word_data[3].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      451: begin
+      463: begin
         logic [1:0] held = dut.u_hist_acc.g_bank[3].u_bank.word_ecc;
         dut.u_hist_acc.g_bank[3].u_bank.word_ecc[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.word_ecc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[3].u_bank.word_ecc === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      452: begin
+      464: begin
         logic held = dut.u_hist_acc.g_bank[3].u_bank.word_event;
         dut.u_hist_acc.g_bank[3].u_bank.word_event = ~dut.u_hist_acc.g_bank[3].u_bank.word_event;
         return $isunknown(held) ? 2 : 1;
       end
-      453: begin
+      465: begin
         logic [4:0] held = dut.u_hist_acc.g_bank[3].u_bank.word_event_code;
         dut.u_hist_acc.g_bank[3].u_bank.word_event_code[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.word_event_code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[3].u_bank.word_event_code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      454: begin
+      466: begin
         logic [1:0] held = dut.u_hist_acc.g_bank[3].u_bank.word_event_tag;
         dut.u_hist_acc.g_bank[3].u_bank.word_event_tag[bit_index] = ~dut.u_hist_acc.g_bank[3].u_bank.word_event_tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.g_bank[3].u_bank.word_event_tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      455: begin
+      467: begin
         logic held = dut.u_hist_acc.g_bank[3].u_bank.word_parity;
         dut.u_hist_acc.g_bank[3].u_bank.word_parity = ~dut.u_hist_acc.g_bank[3].u_bank.word_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      456: begin
+      468: begin
         logic [7:0] held = dut.u_hist_acc.header_flags;
         dut.u_hist_acc.header_flags[bit_index] = ~dut.u_hist_acc.header_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.header_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      457: begin
+      469: begin
         logic held = dut.u_hist_acc.header_nib_bad;
         dut.u_hist_acc.header_nib_bad = ~dut.u_hist_acc.header_nib_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      458: begin
+      470: begin
         logic [1:0] held = dut.u_hist_acc.header_tag;
         dut.u_hist_acc.header_tag[bit_index] = ~dut.u_hist_acc.header_tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.header_tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      459: begin
+      471: begin
         logic held = dut.u_hist_acc.last_nib_bad;
         dut.u_hist_acc.last_nib_bad = ~dut.u_hist_acc.last_nib_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      460: begin
+      472: begin
         logic held = dut.u_hist_acc.last_restart;
         dut.u_hist_acc.last_restart = ~dut.u_hist_acc.last_restart;
         return $isunknown(held) ? 2 : 1;
       end
-      461: begin
+      473: begin
         logic [3:0] held = dut.u_hist_acc.pend_counts.check[word];
         dut.u_hist_acc.pend_counts.check[word][bit_index] = ~dut.u_hist_acc.pend_counts.check[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.check[word] === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      462: begin
+      474: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[0][0];
         dut.u_hist_acc.pend_counts.hits[0][0][bit_index] = ~dut.u_hist_acc.pend_counts.hits[0][0][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[0][0] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      463: begin
+      475: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[0][1];
         dut.u_hist_acc.pend_counts.hits[0][1][bit_index] = ~dut.u_hist_acc.pend_counts.hits[0][1][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[0][1] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      464: begin
+      476: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[0][2];
         dut.u_hist_acc.pend_counts.hits[0][2][bit_index] = ~dut.u_hist_acc.pend_counts.hits[0][2][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[0][2] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      465: begin
+      477: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[0][3];
         dut.u_hist_acc.pend_counts.hits[0][3][bit_index] = ~dut.u_hist_acc.pend_counts.hits[0][3][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[0][3] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      466: begin
+      478: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[1][0];
         dut.u_hist_acc.pend_counts.hits[1][0][bit_index] = ~dut.u_hist_acc.pend_counts.hits[1][0][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[1][0] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      467: begin
+      479: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[1][1];
         dut.u_hist_acc.pend_counts.hits[1][1][bit_index] = ~dut.u_hist_acc.pend_counts.hits[1][1][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[1][1] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      468: begin
+      480: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[1][2];
         dut.u_hist_acc.pend_counts.hits[1][2][bit_index] = ~dut.u_hist_acc.pend_counts.hits[1][2][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[1][2] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      469: begin
+      481: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[1][3];
         dut.u_hist_acc.pend_counts.hits[1][3][bit_index] = ~dut.u_hist_acc.pend_counts.hits[1][3][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[1][3] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      470: begin
+      482: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[2][0];
         dut.u_hist_acc.pend_counts.hits[2][0][bit_index] = ~dut.u_hist_acc.pend_counts.hits[2][0][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[2][0] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      471: begin
+      483: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[2][1];
         dut.u_hist_acc.pend_counts.hits[2][1][bit_index] = ~dut.u_hist_acc.pend_counts.hits[2][1][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[2][1] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      472: begin
+      484: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[2][2];
         dut.u_hist_acc.pend_counts.hits[2][2][bit_index] = ~dut.u_hist_acc.pend_counts.hits[2][2][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[2][2] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      473: begin
+      485: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[2][3];
         dut.u_hist_acc.pend_counts.hits[2][3][bit_index] = ~dut.u_hist_acc.pend_counts.hits[2][3][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[2][3] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      474: begin
+      486: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[3][0];
         dut.u_hist_acc.pend_counts.hits[3][0][bit_index] = ~dut.u_hist_acc.pend_counts.hits[3][0][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[3][0] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      475: begin
+      487: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[3][1];
         dut.u_hist_acc.pend_counts.hits[3][1][bit_index] = ~dut.u_hist_acc.pend_counts.hits[3][1][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[3][1] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      476: begin
+      488: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[3][2];
         dut.u_hist_acc.pend_counts.hits[3][2][bit_index] = ~dut.u_hist_acc.pend_counts.hits[3][2][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[3][2] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      477: begin
+      489: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[3][3];
         dut.u_hist_acc.pend_counts.hits[3][3][bit_index] = ~dut.u_hist_acc.pend_counts.hits[3][3][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[3][3] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      478: begin
+      490: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[4][0];
         dut.u_hist_acc.pend_counts.hits[4][0][bit_index] = ~dut.u_hist_acc.pend_counts.hits[4][0][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[4][0] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      479: begin
+      491: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[4][1];
         dut.u_hist_acc.pend_counts.hits[4][1][bit_index] = ~dut.u_hist_acc.pend_counts.hits[4][1][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[4][1] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      480: begin
+      492: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[4][2];
         dut.u_hist_acc.pend_counts.hits[4][2][bit_index] = ~dut.u_hist_acc.pend_counts.hits[4][2][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[4][2] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      481: begin
+      493: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[4][3];
         dut.u_hist_acc.pend_counts.hits[4][3][bit_index] = ~dut.u_hist_acc.pend_counts.hits[4][3][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[4][3] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      482: begin
+      494: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[5][0];
         dut.u_hist_acc.pend_counts.hits[5][0][bit_index] = ~dut.u_hist_acc.pend_counts.hits[5][0][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[5][0] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      483: begin
+      495: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[5][1];
         dut.u_hist_acc.pend_counts.hits[5][1][bit_index] = ~dut.u_hist_acc.pend_counts.hits[5][1][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[5][1] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      484: begin
+      496: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[5][2];
         dut.u_hist_acc.pend_counts.hits[5][2][bit_index] = ~dut.u_hist_acc.pend_counts.hits[5][2][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[5][2] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      485: begin
+      497: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[5][3];
         dut.u_hist_acc.pend_counts.hits[5][3][bit_index] = ~dut.u_hist_acc.pend_counts.hits[5][3][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[5][3] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      486: begin
+      498: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[6][0];
         dut.u_hist_acc.pend_counts.hits[6][0][bit_index] = ~dut.u_hist_acc.pend_counts.hits[6][0][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[6][0] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      487: begin
+      499: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[6][1];
         dut.u_hist_acc.pend_counts.hits[6][1][bit_index] = ~dut.u_hist_acc.pend_counts.hits[6][1][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[6][1] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      488: begin
+      500: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[6][2];
         dut.u_hist_acc.pend_counts.hits[6][2][bit_index] = ~dut.u_hist_acc.pend_counts.hits[6][2][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[6][2] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      489: begin
+      501: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[6][3];
         dut.u_hist_acc.pend_counts.hits[6][3][bit_index] = ~dut.u_hist_acc.pend_counts.hits[6][3][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[6][3] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      490: begin
+      502: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[7][0];
         dut.u_hist_acc.pend_counts.hits[7][0][bit_index] = ~dut.u_hist_acc.pend_counts.hits[7][0][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[7][0] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      491: begin
+      503: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[7][1];
         dut.u_hist_acc.pend_counts.hits[7][1][bit_index] = ~dut.u_hist_acc.pend_counts.hits[7][1][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[7][1] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      492: begin
+      504: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[7][2];
         dut.u_hist_acc.pend_counts.hits[7][2][bit_index] = ~dut.u_hist_acc.pend_counts.hits[7][2][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[7][2] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      493: begin
+      505: begin
         logic [4:0] held = dut.u_hist_acc.pend_counts.hits[7][3];
         dut.u_hist_acc.pend_counts.hits[7][3][bit_index] = ~dut.u_hist_acc.pend_counts.hits[7][3][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.hits[7][3] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      494: begin
+      506: begin
         logic [3:0] held = dut.u_hist_acc.pend_counts.zero[word];
         dut.u_hist_acc.pend_counts.zero[word][bit_index] = ~dut.u_hist_acc.pend_counts.zero[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.pend_counts.zero[word] === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      495: begin
+      507: begin
         logic held = dut.u_hist_acc.readout_open;
         dut.u_hist_acc.readout_open = ~dut.u_hist_acc.readout_open;
         return $isunknown(held) ? 2 : 1;
       end
-      496: begin
+      508: begin
         logic held = dut.u_hist_acc.start_q;
         dut.u_hist_acc.start_q = ~dut.u_hist_acc.start_q;
         return $isunknown(held) ? 2 : 1;
       end
-      497: begin
+      509: begin
         logic [27:0] held = dut.u_hist_acc.u_act.g_copy[0].u_copy.state;
         dut.u_hist_acc.u_act.g_copy[0].u_copy.state[bit_index] = ~dut.u_hist_acc.u_act.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.u_act.g_copy[0].u_copy.state === (held ^ (28'(1) << bit_index)) ? 1 : 0;
       end
-      498: begin
+      510: begin
         logic [27:0] held = dut.u_hist_acc.u_act.g_copy[1].u_copy.state;
         dut.u_hist_acc.u_act.g_copy[1].u_copy.state[bit_index] = ~dut.u_hist_acc.u_act.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.u_act.g_copy[1].u_copy.state === (held ^ (28'(1) << bit_index)) ? 1 : 0;
       end
-      499: begin
+      511: begin
         logic [27:0] held = dut.u_hist_acc.u_act.g_copy[2].u_copy.state;
         dut.u_hist_acc.u_act.g_copy[2].u_copy.state[bit_index] = ~dut.u_hist_acc.u_act.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.u_act.g_copy[2].u_copy.state === (held ^ (28'(1) << bit_index)) ? 1 : 0;
       end
-      500: begin
+      512: begin
         logic [27:0] held = dut.u_hist_acc.u_pend.g_copy[0].u_copy.state;
         dut.u_hist_acc.u_pend.g_copy[0].u_copy.state[bit_index] = ~dut.u_hist_acc.u_pend.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.u_pend.g_copy[0].u_copy.state === (held ^ (28'(1) << bit_index)) ? 1 : 0;
       end
-      501: begin
+      513: begin
         logic [27:0] held = dut.u_hist_acc.u_pend.g_copy[1].u_copy.state;
         dut.u_hist_acc.u_pend.g_copy[1].u_copy.state[bit_index] = ~dut.u_hist_acc.u_pend.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_hist_acc.u_pend.g_copy[1].u_copy.state === (held ^ (28'(1) << bit_index)) ? 1 : 0;
       end
-      502: begin
+      514: begin
         logic [27:0] held = dut.u_hist_acc.u_pend.g_copy[2].u_copy.state;
         dut.u_hist_acc.u_pend.g_copy[2].u_copy.state[bit_index] = ~dut.u_hist_acc.u_pend.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
@@ -6635,5217 +6731,5218 @@
       end
 `endif
 `ifdef ULM_UPSET_MU_KEPT
-      503: begin
+      515: begin
         logic [31:0] held = dut.err_mu.ev.a;
         dut.err_mu.ev.a[bit_index] = ~dut.err_mu.ev.a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.err_mu.ev.a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      504: begin
+      516: begin
         logic [31:0] held = dut.err_mu.ev.b;
         dut.err_mu.ev.b[bit_index] = ~dut.err_mu.ev.b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.err_mu.ev.b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      505: begin
+      517: begin
         logic [4:0] held = dut.err_mu.ev.code;
         dut.err_mu.ev.code[bit_index] = ~dut.err_mu.ev.code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.err_mu.ev.code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      506: begin
+      518: begin
         logic [1:0] held = dut.err_mu.ev.tag;
         dut.err_mu.ev.tag[bit_index] = ~dut.err_mu.ev.tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.err_mu.ev.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      507: begin
+      519: begin
         logic held = dut.err_mu.valid;
         dut.err_mu.valid = ~dut.err_mu.valid;
         return $isunknown(held) ? 2 : 1;
       end
-      508: begin
+      520: begin
         logic held = dut.fill.done;
         dut.fill.done = ~dut.fill.done;
         return $isunknown(held) ? 2 : 1;
       end
-      509: begin
+      521: begin
         logic [31:0] held = dut.fill.done_mask;
         dut.fill.done_mask[bit_index] = ~dut.fill.done_mask[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.fill.done_mask === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      510: begin
+      522: begin
         logic held = dut.fill.done_slot;
         dut.fill.done_slot = ~dut.fill.done_slot;
         return $isunknown(held) ? 2 : 1;
       end
-      511: begin
+      523: begin
         logic [31:0] held = dut.fill.int_data;
         dut.fill.int_data[bit_index] = ~dut.fill.int_data[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.fill.int_data === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      512: begin
+      524: begin
         logic [5:0] held = dut.fill.int_idx;
         dut.fill.int_idx[bit_index] = ~dut.fill.int_idx[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.fill.int_idx === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      513: begin
+      525: begin
         logic held = dut.fill.int_wr;
         dut.fill.int_wr = ~dut.fill.int_wr;
         return $isunknown(held) ? 2 : 1;
       end
-      514: begin
+      526: begin
         logic [5:0] held = dut.u_mu.g_bunch[0].u_bunch.acc_count;
         dut.u_mu.g_bunch[0].u_bunch.acc_count[bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.acc_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.acc_count === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      515: begin
+      527: begin
         logic [4:0] held = dut.u_mu.g_bunch[0].u_bunch.acc_sat_group;
         dut.u_mu.g_bunch[0].u_bunch.acc_sat_group[bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.acc_sat_group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.acc_sat_group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      516: begin
+      528: begin
         logic held = dut.u_mu.g_bunch[0].u_bunch.acc_saturated;
         dut.u_mu.g_bunch[0].u_bunch.acc_saturated = ~dut.u_mu.g_bunch[0].u_bunch.acc_saturated;
         return $isunknown(held) ? 2 : 1;
       end
-      517: begin
+      529: begin
         logic [21:0] held = dut.u_mu.g_bunch[0].u_bunch.acc_sum;
         dut.u_mu.g_bunch[0].u_bunch.acc_sum[bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.acc_sum[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.acc_sum === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      518: begin
+      530: begin
         logic held = dut.u_mu.g_bunch[0].u_bunch.acc_untrusted;
         dut.u_mu.g_bunch[0].u_bunch.acc_untrusted = ~dut.u_mu.g_bunch[0].u_bunch.acc_untrusted;
         return $isunknown(held) ? 2 : 1;
       end
-      519: begin
+      531: begin
         logic [11:0] held = dut.u_mu.g_bunch[0].u_bunch.closed.bunch;
         dut.u_mu.g_bunch[0].u_bunch.closed.bunch[bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.closed.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.closed.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      520: begin
+      532: begin
         logic held = dut.u_mu.g_bunch[0].u_bunch.closed.untrusted;
         dut.u_mu.g_bunch[0].u_bunch.closed.untrusted = ~dut.u_mu.g_bunch[0].u_bunch.closed.untrusted;
         return $isunknown(held) ? 2 : 1;
       end
-      521: begin
+      533: begin
         logic [5:0] held = dut.u_mu.g_bunch[0].u_bunch.closed_count;
         dut.u_mu.g_bunch[0].u_bunch.closed_count[bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.closed_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.closed_count === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      522: begin
+      534: begin
         logic [21:0] held = dut.u_mu.g_bunch[0].u_bunch.closed_sum;
         dut.u_mu.g_bunch[0].u_bunch.closed_sum[bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.closed_sum[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.closed_sum === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      523: begin
+      535: begin
         logic held = dut.u_mu.g_bunch[0].u_bunch.closed_valid;
         dut.u_mu.g_bunch[0].u_bunch.closed_valid = ~dut.u_mu.g_bunch[0].u_bunch.closed_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      524: begin
+      536: begin
         logic [11:0] held = dut.u_mu.g_bunch[0].u_bunch.out_bunch;
         dut.u_mu.g_bunch[0].u_bunch.out_bunch[bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.out_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.out_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      525: begin
+      537: begin
         logic [15:0] held = dut.u_mu.g_bunch[0].u_bunch.out_raw;
         dut.u_mu.g_bunch[0].u_bunch.out_raw[bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.out_raw[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.out_raw === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      526: begin
+      538: begin
         logic held = dut.u_mu.g_bunch[0].u_bunch.out_untrusted;
         dut.u_mu.g_bunch[0].u_bunch.out_untrusted = ~dut.u_mu.g_bunch[0].u_bunch.out_untrusted;
         return $isunknown(held) ? 2 : 1;
       end
-      527: begin
+      539: begin
         logic held = dut.u_mu.g_bunch[0].u_bunch.out_valid;
         dut.u_mu.g_bunch[0].u_bunch.out_valid = ~dut.u_mu.g_bunch[0].u_bunch.out_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      528: begin
+      540: begin
         logic [16:0] held = dut.u_mu.g_bunch[0].u_bunch.recip;
         dut.u_mu.g_bunch[0].u_bunch.recip[bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.recip[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.recip === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      529: begin
+      541: begin
         logic [11:0] held = dut.u_mu.g_bunch[0].u_bunch.recip_bunch.bunch;
         dut.u_mu.g_bunch[0].u_bunch.recip_bunch.bunch[bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.recip_bunch.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.recip_bunch.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      530: begin
+      542: begin
         logic held = dut.u_mu.g_bunch[0].u_bunch.recip_bunch.untrusted;
         dut.u_mu.g_bunch[0].u_bunch.recip_bunch.untrusted = ~dut.u_mu.g_bunch[0].u_bunch.recip_bunch.untrusted;
         return $isunknown(held) ? 2 : 1;
       end
-      531: begin
+      543: begin
         logic [21:0] held = dut.u_mu.g_bunch[0].u_bunch.recip_sum;
         dut.u_mu.g_bunch[0].u_bunch.recip_sum[bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.recip_sum[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.recip_sum === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      532: begin
+      544: begin
         logic held = dut.u_mu.g_bunch[0].u_bunch.recip_valid;
         dut.u_mu.g_bunch[0].u_bunch.recip_valid = ~dut.u_mu.g_bunch[0].u_bunch.recip_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      533: begin
+      545: begin
         logic [11:0] held = dut.u_mu.g_bunch[0].u_bunch.sat_bunch;
         dut.u_mu.g_bunch[0].u_bunch.sat_bunch[bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.sat_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.sat_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      534: begin
+      546: begin
         logic [4:0] held = dut.u_mu.g_bunch[0].u_bunch.sat_group;
         dut.u_mu.g_bunch[0].u_bunch.sat_group[bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.sat_group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.sat_group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      535: begin
+      547: begin
         logic held = dut.u_mu.g_bunch[0].u_bunch.sat_valid;
         dut.u_mu.g_bunch[0].u_bunch.sat_valid = ~dut.u_mu.g_bunch[0].u_bunch.sat_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      536: begin
+      548: begin
         logic held = dut.u_mu.g_bunch[0].u_bunch.step_close;
         dut.u_mu.g_bunch[0].u_bunch.step_close = ~dut.u_mu.g_bunch[0].u_bunch.step_close;
         return $isunknown(held) ? 2 : 1;
       end
-      537: begin
+      549: begin
         logic [11:0] held = dut.u_mu.g_bunch[0].u_bunch.step_head_bunch;
         dut.u_mu.g_bunch[0].u_bunch.step_head_bunch[bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.step_head_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.step_head_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      538: begin
+      550: begin
         logic [5:0] held = dut.u_mu.g_bunch[0].u_bunch.step_head_count;
         dut.u_mu.g_bunch[0].u_bunch.step_head_count[bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.step_head_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.step_head_count === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      539: begin
+      551: begin
         logic [4:0] held = dut.u_mu.g_bunch[0].u_bunch.step_head_sat_group;
         dut.u_mu.g_bunch[0].u_bunch.step_head_sat_group[bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.step_head_sat_group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.step_head_sat_group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      540: begin
+      552: begin
         logic held = dut.u_mu.g_bunch[0].u_bunch.step_head_saturated;
         dut.u_mu.g_bunch[0].u_bunch.step_head_saturated = ~dut.u_mu.g_bunch[0].u_bunch.step_head_saturated;
         return $isunknown(held) ? 2 : 1;
       end
-      541: begin
+      553: begin
         logic [21:0] held = dut.u_mu.g_bunch[0].u_bunch.step_head_sum;
         dut.u_mu.g_bunch[0].u_bunch.step_head_sum[bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.step_head_sum[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.step_head_sum === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      542: begin
+      554: begin
         logic held = dut.u_mu.g_bunch[0].u_bunch.step_head_untrusted;
         dut.u_mu.g_bunch[0].u_bunch.step_head_untrusted = ~dut.u_mu.g_bunch[0].u_bunch.step_head_untrusted;
         return $isunknown(held) ? 2 : 1;
       end
-      543: begin
+      555: begin
         logic [5:0] held = dut.u_mu.g_bunch[0].u_bunch.step_tail_count;
         dut.u_mu.g_bunch[0].u_bunch.step_tail_count[bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.step_tail_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.step_tail_count === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      544: begin
+      556: begin
         logic [4:0] held = dut.u_mu.g_bunch[0].u_bunch.step_tail_sat_group;
         dut.u_mu.g_bunch[0].u_bunch.step_tail_sat_group[bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.step_tail_sat_group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.step_tail_sat_group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      545: begin
+      557: begin
         logic held = dut.u_mu.g_bunch[0].u_bunch.step_tail_saturated;
         dut.u_mu.g_bunch[0].u_bunch.step_tail_saturated = ~dut.u_mu.g_bunch[0].u_bunch.step_tail_saturated;
         return $isunknown(held) ? 2 : 1;
       end
-      546: begin
+      558: begin
         logic [21:0] held = dut.u_mu.g_bunch[0].u_bunch.step_tail_sum;
         dut.u_mu.g_bunch[0].u_bunch.step_tail_sum[bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.step_tail_sum[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.step_tail_sum === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      547: begin
+      559: begin
         logic held = dut.u_mu.g_bunch[0].u_bunch.step_tail_untrusted;
         dut.u_mu.g_bunch[0].u_bunch.step_tail_untrusted = ~dut.u_mu.g_bunch[0].u_bunch.step_tail_untrusted;
         return $isunknown(held) ? 2 : 1;
       end
-      548: begin
+      560: begin
         logic [21:0] held = dut.u_mu.g_bunch[0].u_bunch.u_average.a_q[word];
         dut.u_mu.g_bunch[0].u_bunch.u_average.a_q[word][bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.u_average.a_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.u_average.a_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      549: begin
+      561: begin
         logic [19:0] held = dut.u_mu.g_bunch[0].u_bunch.u_average.b_q[word];
         dut.u_mu.g_bunch[0].u_bunch.u_average.b_q[word][bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.u_average.b_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.u_average.b_q[word] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      550: begin
+      562: begin
         logic [25:0] held = dut.u_mu.g_bunch[0].u_bunch.u_average.partial_q[word];
         dut.u_mu.g_bunch[0].u_bunch.u_average.partial_q[word][bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.u_average.partial_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.u_average.partial_q[word] === (held ^ (26'(1) << bit_index)) ? 1 : 0;
       end
-      551: begin
+      563: begin
         logic [38:0] held = dut.u_mu.g_bunch[0].u_bunch.u_average.sum_q[word];
         dut.u_mu.g_bunch[0].u_bunch.u_average.sum_q[word][bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.u_average.sum_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.u_average.sum_q[word] === (held ^ (39'(1) << bit_index)) ? 1 : 0;
       end
-      552: begin
+      564: begin
         logic [12:0] held = dut.u_mu.g_bunch[0].u_bunch.u_average.tag_q[word];
         dut.u_mu.g_bunch[0].u_bunch.u_average.tag_q[word][bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.u_average.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.u_average.tag_q[word] === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      553: begin
+      565: begin
         logic [5:0] held = dut.u_mu.g_bunch[0].u_bunch.u_average.valid_q;
         dut.u_mu.g_bunch[0].u_bunch.u_average.valid_q[bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.u_average.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.u_average.valid_q === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      554: begin
+      566: begin
         logic [5:0] held = dut.u_mu.g_bunch[1].u_bunch.acc_count;
         dut.u_mu.g_bunch[1].u_bunch.acc_count[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.acc_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.acc_count === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      555: begin
+      567: begin
         logic [4:0] held = dut.u_mu.g_bunch[1].u_bunch.acc_sat_group;
         dut.u_mu.g_bunch[1].u_bunch.acc_sat_group[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.acc_sat_group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.acc_sat_group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      556: begin
+      568: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.acc_saturated;
         dut.u_mu.g_bunch[1].u_bunch.acc_saturated = ~dut.u_mu.g_bunch[1].u_bunch.acc_saturated;
         return $isunknown(held) ? 2 : 1;
       end
-      557: begin
+      569: begin
         logic [21:0] held = dut.u_mu.g_bunch[1].u_bunch.acc_sum;
         dut.u_mu.g_bunch[1].u_bunch.acc_sum[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.acc_sum[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.acc_sum === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      558: begin
+      570: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.acc_untrusted;
         dut.u_mu.g_bunch[1].u_bunch.acc_untrusted = ~dut.u_mu.g_bunch[1].u_bunch.acc_untrusted;
         return $isunknown(held) ? 2 : 1;
       end
-      559: begin
+      571: begin
         logic [11:0] held = dut.u_mu.g_bunch[1].u_bunch.closed.bunch;
         dut.u_mu.g_bunch[1].u_bunch.closed.bunch[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.closed.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.closed.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      560: begin
+      572: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.closed.untrusted;
         dut.u_mu.g_bunch[1].u_bunch.closed.untrusted = ~dut.u_mu.g_bunch[1].u_bunch.closed.untrusted;
         return $isunknown(held) ? 2 : 1;
       end
-      561: begin
+      573: begin
         logic [5:0] held = dut.u_mu.g_bunch[1].u_bunch.closed_count;
         dut.u_mu.g_bunch[1].u_bunch.closed_count[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.closed_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.closed_count === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      562: begin
+      574: begin
         logic [21:0] held = dut.u_mu.g_bunch[1].u_bunch.closed_sum;
         dut.u_mu.g_bunch[1].u_bunch.closed_sum[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.closed_sum[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.closed_sum === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      563: begin
+      575: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.closed_valid;
         dut.u_mu.g_bunch[1].u_bunch.closed_valid = ~dut.u_mu.g_bunch[1].u_bunch.closed_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      564: begin
+      576: begin
         logic [11:0] held = dut.u_mu.g_bunch[1].u_bunch.out_bunch;
         dut.u_mu.g_bunch[1].u_bunch.out_bunch[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.out_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.out_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      565: begin
+      577: begin
         logic [15:0] held = dut.u_mu.g_bunch[1].u_bunch.out_raw;
         dut.u_mu.g_bunch[1].u_bunch.out_raw[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.out_raw[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.out_raw === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      566: begin
+      578: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.out_untrusted;
         dut.u_mu.g_bunch[1].u_bunch.out_untrusted = ~dut.u_mu.g_bunch[1].u_bunch.out_untrusted;
         return $isunknown(held) ? 2 : 1;
       end
-      567: begin
+      579: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.out_valid;
         dut.u_mu.g_bunch[1].u_bunch.out_valid = ~dut.u_mu.g_bunch[1].u_bunch.out_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      568: begin
+      580: begin
         logic [16:0] held = dut.u_mu.g_bunch[1].u_bunch.recip;
         dut.u_mu.g_bunch[1].u_bunch.recip[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.recip[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.recip === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      569: begin
+      581: begin
         logic [11:0] held = dut.u_mu.g_bunch[1].u_bunch.recip_bunch.bunch;
         dut.u_mu.g_bunch[1].u_bunch.recip_bunch.bunch[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.recip_bunch.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.recip_bunch.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      570: begin
+      582: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.recip_bunch.untrusted;
         dut.u_mu.g_bunch[1].u_bunch.recip_bunch.untrusted = ~dut.u_mu.g_bunch[1].u_bunch.recip_bunch.untrusted;
         return $isunknown(held) ? 2 : 1;
       end
-      571: begin
+      583: begin
         logic [21:0] held = dut.u_mu.g_bunch[1].u_bunch.recip_sum;
         dut.u_mu.g_bunch[1].u_bunch.recip_sum[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.recip_sum[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.recip_sum === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      572: begin
+      584: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.recip_valid;
         dut.u_mu.g_bunch[1].u_bunch.recip_valid = ~dut.u_mu.g_bunch[1].u_bunch.recip_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      573: begin
+      585: begin
         logic [11:0] held = dut.u_mu.g_bunch[1].u_bunch.sat_bunch;
         dut.u_mu.g_bunch[1].u_bunch.sat_bunch[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.sat_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.sat_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      574: begin
+      586: begin
         logic [4:0] held = dut.u_mu.g_bunch[1].u_bunch.sat_group;
         dut.u_mu.g_bunch[1].u_bunch.sat_group[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.sat_group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.sat_group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      575: begin
+      587: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.sat_valid;
         dut.u_mu.g_bunch[1].u_bunch.sat_valid = ~dut.u_mu.g_bunch[1].u_bunch.sat_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      576: begin
+      588: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.step_close;
         dut.u_mu.g_bunch[1].u_bunch.step_close = ~dut.u_mu.g_bunch[1].u_bunch.step_close;
         return $isunknown(held) ? 2 : 1;
       end
-      577: begin
+      589: begin
         logic [11:0] held = dut.u_mu.g_bunch[1].u_bunch.step_head_bunch;
         dut.u_mu.g_bunch[1].u_bunch.step_head_bunch[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.step_head_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.step_head_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      578: begin
+      590: begin
         logic [5:0] held = dut.u_mu.g_bunch[1].u_bunch.step_head_count;
         dut.u_mu.g_bunch[1].u_bunch.step_head_count[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.step_head_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.step_head_count === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      579: begin
+      591: begin
         logic [4:0] held = dut.u_mu.g_bunch[1].u_bunch.step_head_sat_group;
         dut.u_mu.g_bunch[1].u_bunch.step_head_sat_group[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.step_head_sat_group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.step_head_sat_group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      580: begin
+      592: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.step_head_saturated;
         dut.u_mu.g_bunch[1].u_bunch.step_head_saturated = ~dut.u_mu.g_bunch[1].u_bunch.step_head_saturated;
         return $isunknown(held) ? 2 : 1;
       end
-      581: begin
+      593: begin
         logic [21:0] held = dut.u_mu.g_bunch[1].u_bunch.step_head_sum;
         dut.u_mu.g_bunch[1].u_bunch.step_head_sum[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.step_head_sum[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.step_head_sum === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      582: begin
+      594: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.step_head_untrusted;
         dut.u_mu.g_bunch[1].u_bunch.step_head_untrusted = ~dut.u_mu.g_bunch[1].u_bunch.step_head_untrusted;
         return $isunknown(held) ? 2 : 1;
       end
-      583: begin
+      595: begin
         logic [5:0] held = dut.u_mu.g_bunch[1].u_bunch.step_tail_count;
         dut.u_mu.g_bunch[1].u_bunch.step_tail_count[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.step_tail_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.step_tail_count === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      584: begin
+      596: begin
         logic [4:0] held = dut.u_mu.g_bunch[1].u_bunch.step_tail_sat_group;
         dut.u_mu.g_bunch[1].u_bunch.step_tail_sat_group[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.step_tail_sat_group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.step_tail_sat_group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      585: begin
+      597: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.step_tail_saturated;
         dut.u_mu.g_bunch[1].u_bunch.step_tail_saturated = ~dut.u_mu.g_bunch[1].u_bunch.step_tail_saturated;
         return $isunknown(held) ? 2 : 1;
       end
-      586: begin
+      598: begin
         logic [21:0] held = dut.u_mu.g_bunch[1].u_bunch.step_tail_sum;
         dut.u_mu.g_bunch[1].u_bunch.step_tail_sum[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.step_tail_sum[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.step_tail_sum === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      587: begin
+      599: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.step_tail_untrusted;
         dut.u_mu.g_bunch[1].u_bunch.step_tail_untrusted = ~dut.u_mu.g_bunch[1].u_bunch.step_tail_untrusted;
         return $isunknown(held) ? 2 : 1;
       end
-      588: begin
+      600: begin
         logic [21:0] held = dut.u_mu.g_bunch[1].u_bunch.u_average.a_q[word];
         dut.u_mu.g_bunch[1].u_bunch.u_average.a_q[word][bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.u_average.a_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.u_average.a_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      589: begin
+      601: begin
         logic [19:0] held = dut.u_mu.g_bunch[1].u_bunch.u_average.b_q[word];
         dut.u_mu.g_bunch[1].u_bunch.u_average.b_q[word][bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.u_average.b_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.u_average.b_q[word] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      590: begin
+      602: begin
         logic [25:0] held = dut.u_mu.g_bunch[1].u_bunch.u_average.partial_q[word];
         dut.u_mu.g_bunch[1].u_bunch.u_average.partial_q[word][bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.u_average.partial_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.u_average.partial_q[word] === (held ^ (26'(1) << bit_index)) ? 1 : 0;
       end
-      591: begin
+      603: begin
         logic [38:0] held = dut.u_mu.g_bunch[1].u_bunch.u_average.sum_q[word];
         dut.u_mu.g_bunch[1].u_bunch.u_average.sum_q[word][bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.u_average.sum_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.u_average.sum_q[word] === (held ^ (39'(1) << bit_index)) ? 1 : 0;
       end
-      592: begin
+      604: begin
         logic [12:0] held = dut.u_mu.g_bunch[1].u_bunch.u_average.tag_q[word];
         dut.u_mu.g_bunch[1].u_bunch.u_average.tag_q[word][bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.u_average.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.u_average.tag_q[word] === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      593: begin
+      605: begin
         logic [5:0] held = dut.u_mu.g_bunch[1].u_bunch.u_average.valid_q;
         dut.u_mu.g_bunch[1].u_bunch.u_average.valid_q[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.u_average.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.u_average.valid_q === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      594: begin
+      606: begin
         logic [48:0] held = dut.u_mu.g_front[0].u_front.buffer[word];
         dut.u_mu.g_front[0].u_front.buffer[word][bit_index] = ~dut.u_mu.g_front[0].u_front.buffer[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.buffer[word] === (held ^ (49'(1) << bit_index)) ? 1 : 0;
       end
-      595: begin
+      607: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.mu;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.mu[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      596: begin
+      608: begin
         logic [11:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.bunch;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.bunch[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      597: begin
+      609: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.excluded;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.excluded = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      598: begin
+      610: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.gain_bad;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.gain_bad = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.gain_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      599: begin
+      611: begin
         logic [4:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.group;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.group[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      600: begin
+      612: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.hs;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.hs[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      601: begin
+      613: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.last;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.last = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.last;
         return $isunknown(held) ? 2 : 1;
       end
-      602: begin
+      614: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.zero;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.zero = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.zero;
         return $isunknown(held) ? 2 : 1;
       end
-      603: begin
+      615: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.valid;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.valid = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.valid;
         return $isunknown(held) ? 2 : 1;
       end
-      604: begin
+      616: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_gain;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_gain[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_gain[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_gain === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      605: begin
+      617: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_mu;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_mu[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      606: begin
+      618: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_parity;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_parity = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      607: begin
+      619: begin
         logic [11:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.bunch;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.bunch[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      608: begin
+      620: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.excluded;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.excluded = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      609: begin
+      621: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.gain_bad;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.gain_bad = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.gain_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      610: begin
+      622: begin
         logic [4:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.group;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.group[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      611: begin
+      623: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.hs;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.hs[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      612: begin
+      624: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.last;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.last = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.last;
         return $isunknown(held) ? 2 : 1;
       end
-      613: begin
+      625: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.zero;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.zero = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.zero;
         return $isunknown(held) ? 2 : 1;
       end
-      614: begin
+      626: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_valid;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_valid = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      615: begin
+      627: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.a_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.a_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.a_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.a_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      616: begin
+      628: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.b_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.b_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.b_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.b_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      617: begin
+      629: begin
         logic [19:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.partial_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.partial_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.partial_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.partial_q[word] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      618: begin
+      630: begin
         logic [31:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.sum_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.sum_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.sum_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.sum_q[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      619: begin
+      631: begin
         logic [37:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.tag_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.tag_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.tag_q[word] === (held ^ (38'(1) << bit_index)) ? 1 : 0;
       end
-      620: begin
+      632: begin
         logic [4:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.valid_q;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.valid_q[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.valid_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      621: begin
+      633: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.out_mu;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.out_mu[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.out_mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.out_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      622: begin
+      634: begin
         logic [3:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_exp;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_exp[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_exp[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_exp === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      623: begin
+      635: begin
         logic [12:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_n0;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_n0[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_n0[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_n0 === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      624: begin
+      636: begin
         logic [3:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_nsize;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_nsize[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_nsize[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_nsize === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      625: begin
+      637: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_zero;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_zero = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      626: begin
+      638: begin
         logic [20:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_elog;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_elog[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_elog[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_elog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      627: begin
+      639: begin
         logic [3:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_frac;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_frac[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_frac[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      628: begin
+      640: begin
         logic [7:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_index;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_index[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_index[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_index === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      629: begin
+      641: begin
         logic [20:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_nlog;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_nlog[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_nlog[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_nlog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      630: begin
+      642: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_zero;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_zero = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      631: begin
+      643: begin
         logic [20:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_base;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_base[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_base[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      632: begin
+      644: begin
         logic [3:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_frac;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_frac[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_frac[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      633: begin
+      645: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_high;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_high[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_high[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_high === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      634: begin
+      646: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_low;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_low[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_low[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_low === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      635: begin
+      647: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_zero;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_zero = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      636: begin
+      648: begin
         logic [20:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_base;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_base[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_base[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      637: begin
+      649: begin
         logic [8:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_interp;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_interp[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_interp[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_interp === (held ^ (9'(1) << bit_index)) ? 1 : 0;
       end
-      638: begin
+      650: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_zero;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_zero = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      639: begin
+      651: begin
         logic [19:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s5_distance;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s5_distance[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s5_distance[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s5_distance === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      640: begin
+      652: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s5_zero;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s5_zero = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s5_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      641: begin
+      653: begin
         logic [37:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.tag_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.tag_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.tag_q[word] === (held ^ (38'(1) << bit_index)) ? 1 : 0;
       end
-      642: begin
+      654: begin
         logic [5:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.valid_q;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.valid_q[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.valid_q === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      643: begin
+      655: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.mu;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.mu[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      644: begin
+      656: begin
         logic [11:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.bunch;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.bunch[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      645: begin
+      657: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.excluded;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.excluded = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      646: begin
+      658: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.gain_bad;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.gain_bad = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.gain_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      647: begin
+      659: begin
         logic [4:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.group;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.group[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      648: begin
+      660: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.hs;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.hs[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      649: begin
+      661: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.last;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.last = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.last;
         return $isunknown(held) ? 2 : 1;
       end
-      650: begin
+      662: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.zero;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.zero = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.zero;
         return $isunknown(held) ? 2 : 1;
       end
-      651: begin
+      663: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.valid;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.valid = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.valid;
         return $isunknown(held) ? 2 : 1;
       end
-      652: begin
+      664: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_gain;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_gain[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_gain[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_gain === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      653: begin
+      665: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_mu;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_mu[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      654: begin
+      666: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_parity;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_parity = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      655: begin
+      667: begin
         logic [11:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.bunch;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.bunch[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      656: begin
+      668: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.excluded;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.excluded = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      657: begin
+      669: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.gain_bad;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.gain_bad = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.gain_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      658: begin
+      670: begin
         logic [4:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.group;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.group[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      659: begin
+      671: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.hs;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.hs[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      660: begin
+      672: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.last;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.last = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.last;
         return $isunknown(held) ? 2 : 1;
       end
-      661: begin
+      673: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.zero;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.zero = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.zero;
         return $isunknown(held) ? 2 : 1;
       end
-      662: begin
+      674: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_valid;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_valid = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      663: begin
+      675: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.a_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.a_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.a_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.a_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      664: begin
+      676: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.b_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.b_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.b_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.b_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      665: begin
+      677: begin
         logic [19:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.partial_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.partial_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.partial_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.partial_q[word] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      666: begin
+      678: begin
         logic [31:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.sum_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.sum_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.sum_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.sum_q[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      667: begin
+      679: begin
         logic [37:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.tag_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.tag_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.tag_q[word] === (held ^ (38'(1) << bit_index)) ? 1 : 0;
       end
-      668: begin
+      680: begin
         logic [4:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.valid_q;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.valid_q[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.valid_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      669: begin
+      681: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.out_mu;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.out_mu[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.out_mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.out_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      670: begin
+      682: begin
         logic [3:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_exp;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_exp[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_exp[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_exp === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      671: begin
+      683: begin
         logic [12:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_n0;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_n0[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_n0[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_n0 === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      672: begin
+      684: begin
         logic [3:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_nsize;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_nsize[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_nsize[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_nsize === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      673: begin
+      685: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_zero;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_zero = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      674: begin
+      686: begin
         logic [20:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_elog;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_elog[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_elog[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_elog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      675: begin
+      687: begin
         logic [3:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_frac;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_frac[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_frac[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      676: begin
+      688: begin
         logic [7:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_index;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_index[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_index[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_index === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      677: begin
+      689: begin
         logic [20:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_nlog;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_nlog[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_nlog[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_nlog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      678: begin
+      690: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_zero;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_zero = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      679: begin
+      691: begin
         logic [20:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_base;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_base[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_base[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      680: begin
+      692: begin
         logic [3:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_frac;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_frac[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_frac[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      681: begin
+      693: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_high;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_high[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_high[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_high === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      682: begin
+      694: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_low;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_low[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_low[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_low === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      683: begin
+      695: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_zero;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_zero = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      684: begin
+      696: begin
         logic [20:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_base;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_base[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_base[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      685: begin
+      697: begin
         logic [8:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_interp;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_interp[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_interp[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_interp === (held ^ (9'(1) << bit_index)) ? 1 : 0;
       end
-      686: begin
+      698: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_zero;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_zero = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      687: begin
+      699: begin
         logic [19:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s5_distance;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s5_distance[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s5_distance[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s5_distance === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      688: begin
+      700: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s5_zero;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s5_zero = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s5_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      689: begin
+      701: begin
         logic [37:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.tag_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.tag_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.tag_q[word] === (held ^ (38'(1) << bit_index)) ? 1 : 0;
       end
-      690: begin
+      702: begin
         logic [5:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.valid_q;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.valid_q[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.valid_q === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      691: begin
+      703: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.mu;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.mu[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      692: begin
+      704: begin
         logic [11:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.bunch;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.bunch[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      693: begin
+      705: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.excluded;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.excluded = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      694: begin
+      706: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.gain_bad;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.gain_bad = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.gain_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      695: begin
+      707: begin
         logic [4:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.group;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.group[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      696: begin
+      708: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.hs;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.hs[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      697: begin
+      709: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.last;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.last = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.last;
         return $isunknown(held) ? 2 : 1;
       end
-      698: begin
+      710: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.zero;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.zero = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.zero;
         return $isunknown(held) ? 2 : 1;
       end
-      699: begin
+      711: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.valid;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.valid = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.valid;
         return $isunknown(held) ? 2 : 1;
       end
-      700: begin
+      712: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_gain;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_gain[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_gain[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_gain === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      701: begin
+      713: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_mu;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_mu[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      702: begin
+      714: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_parity;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_parity = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      703: begin
+      715: begin
         logic [11:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.bunch;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.bunch[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      704: begin
+      716: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.excluded;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.excluded = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      705: begin
+      717: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.gain_bad;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.gain_bad = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.gain_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      706: begin
+      718: begin
         logic [4:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.group;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.group[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      707: begin
+      719: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.hs;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.hs[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      708: begin
+      720: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.last;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.last = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.last;
         return $isunknown(held) ? 2 : 1;
       end
-      709: begin
+      721: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.zero;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.zero = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.zero;
         return $isunknown(held) ? 2 : 1;
       end
-      710: begin
+      722: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_valid;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_valid = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      711: begin
+      723: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.a_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.a_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.a_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.a_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      712: begin
+      724: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.b_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.b_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.b_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.b_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      713: begin
+      725: begin
         logic [19:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.partial_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.partial_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.partial_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.partial_q[word] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      714: begin
+      726: begin
         logic [31:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.sum_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.sum_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.sum_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.sum_q[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      715: begin
+      727: begin
         logic [37:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.tag_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.tag_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.tag_q[word] === (held ^ (38'(1) << bit_index)) ? 1 : 0;
       end
-      716: begin
+      728: begin
         logic [4:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.valid_q;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.valid_q[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.valid_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      717: begin
+      729: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.out_mu;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.out_mu[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.out_mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.out_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      718: begin
+      730: begin
         logic [3:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_exp;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_exp[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_exp[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_exp === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      719: begin
+      731: begin
         logic [12:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_n0;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_n0[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_n0[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_n0 === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      720: begin
+      732: begin
         logic [3:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_nsize;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_nsize[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_nsize[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_nsize === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      721: begin
+      733: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_zero;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_zero = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      722: begin
+      734: begin
         logic [20:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_elog;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_elog[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_elog[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_elog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      723: begin
+      735: begin
         logic [3:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_frac;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_frac[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_frac[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      724: begin
+      736: begin
         logic [7:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_index;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_index[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_index[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_index === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      725: begin
+      737: begin
         logic [20:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_nlog;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_nlog[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_nlog[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_nlog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      726: begin
+      738: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_zero;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_zero = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      727: begin
+      739: begin
         logic [20:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_base;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_base[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_base[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      728: begin
+      740: begin
         logic [3:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_frac;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_frac[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_frac[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      729: begin
+      741: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_high;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_high[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_high[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_high === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      730: begin
+      742: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_low;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_low[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_low[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_low === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      731: begin
+      743: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_zero;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_zero = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      732: begin
+      744: begin
         logic [20:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_base;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_base[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_base[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      733: begin
+      745: begin
         logic [8:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_interp;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_interp[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_interp[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_interp === (held ^ (9'(1) << bit_index)) ? 1 : 0;
       end
-      734: begin
+      746: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_zero;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_zero = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      735: begin
+      747: begin
         logic [19:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s5_distance;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s5_distance[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s5_distance[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s5_distance === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      736: begin
+      748: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s5_zero;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s5_zero = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s5_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      737: begin
+      749: begin
         logic [37:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.tag_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.tag_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.tag_q[word] === (held ^ (38'(1) << bit_index)) ? 1 : 0;
       end
-      738: begin
+      750: begin
         logic [5:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.valid_q;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.valid_q[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.valid_q === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      739: begin
+      751: begin
         logic [11:0] held = dut.u_mu.g_front[0].u_front.read_bunch;
         dut.u_mu.g_front[0].u_front.read_bunch[bit_index] = ~dut.u_mu.g_front[0].u_front.read_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.read_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      740: begin
+      752: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.read_data[0].hs;
         dut.u_mu.g_front[0].u_front.read_data[0].hs[bit_index] = ~dut.u_mu.g_front[0].u_front.read_data[0].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.read_data[0].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      741: begin
+      753: begin
         logic [12:0] held = dut.u_mu.g_front[0].u_front.read_data[0].zc;
         dut.u_mu.g_front[0].u_front.read_data[0].zc[bit_index] = ~dut.u_mu.g_front[0].u_front.read_data[0].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.read_data[0].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      742: begin
+      754: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.read_data[1].hs;
         dut.u_mu.g_front[0].u_front.read_data[1].hs[bit_index] = ~dut.u_mu.g_front[0].u_front.read_data[1].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.read_data[1].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      743: begin
+      755: begin
         logic [12:0] held = dut.u_mu.g_front[0].u_front.read_data[1].zc;
         dut.u_mu.g_front[0].u_front.read_data[1].zc[bit_index] = ~dut.u_mu.g_front[0].u_front.read_data[1].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.read_data[1].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      744: begin
+      756: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.read_data[2].hs;
         dut.u_mu.g_front[0].u_front.read_data[2].hs[bit_index] = ~dut.u_mu.g_front[0].u_front.read_data[2].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.read_data[2].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      745: begin
+      757: begin
         logic [12:0] held = dut.u_mu.g_front[0].u_front.read_data[2].zc;
         dut.u_mu.g_front[0].u_front.read_data[2].zc[bit_index] = ~dut.u_mu.g_front[0].u_front.read_data[2].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.read_data[2].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      746: begin
+      758: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.read_data[3].hs;
         dut.u_mu.g_front[0].u_front.read_data[3].hs[bit_index] = ~dut.u_mu.g_front[0].u_front.read_data[3].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.read_data[3].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      747: begin
+      759: begin
         logic [12:0] held = dut.u_mu.g_front[0].u_front.read_data[3].zc;
         dut.u_mu.g_front[0].u_front.read_data[3].zc[bit_index] = ~dut.u_mu.g_front[0].u_front.read_data[3].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.read_data[3].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      748: begin
+      760: begin
         logic [1:0] held = dut.u_mu.g_front[0].u_front.read_ecc;
         dut.u_mu.g_front[0].u_front.read_ecc[bit_index] = ~dut.u_mu.g_front[0].u_front.read_ecc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.read_ecc === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      749: begin
+      761: begin
         logic [2:0] held = dut.u_mu.g_front[0].u_front.read_port;
         dut.u_mu.g_front[0].u_front.read_port[bit_index] = ~dut.u_mu.g_front[0].u_front.read_port[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.read_port === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      750: begin
+      762: begin
         logic held = dut.u_mu.g_front[0].u_front.read_valid;
         dut.u_mu.g_front[0].u_front.read_valid = ~dut.u_mu.g_front[0].u_front.read_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      751: begin
+      763: begin
         logic held = dut.u_mu.g_front[0].u_front.u_buffered.parity;
         dut.u_mu.g_front[0].u_front.u_buffered.parity = ~dut.u_mu.g_front[0].u_front.u_buffered.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      752: begin
+      764: begin
         logic [2:0] held = dut.u_mu.g_front[0].u_front.u_buffered.q;
         dut.u_mu.g_front[0].u_front.u_buffered.q[bit_index] = ~dut.u_mu.g_front[0].u_front.u_buffered.q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.u_buffered.q === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      753: begin
+      765: begin
         logic [136:0] held = dut.u_mu.g_front[0].u_front.u_input.store[word];
         dut.u_mu.g_front[0].u_front.u_input.store[word][bit_index] = ~dut.u_mu.g_front[0].u_front.u_input.store[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.u_input.store[word] === (held ^ (137'(1) << bit_index)) ? 1 : 0;
       end
-      754: begin
+      766: begin
         logic held = dut.u_mu.g_front[0].u_front.u_input.u_control.parity;
         dut.u_mu.g_front[0].u_front.u_input.u_control.parity = ~dut.u_mu.g_front[0].u_front.u_input.u_control.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      755: begin
+      767: begin
         logic [12:0] held = dut.u_mu.g_front[0].u_front.u_input.u_control.q;
         dut.u_mu.g_front[0].u_front.u_input.u_control.q[bit_index] = ~dut.u_mu.g_front[0].u_front.u_input.u_control.q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.u_input.u_control.q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      756: begin
+      768: begin
         logic held = dut.u_mu.g_front[0].u_front.u_read_count.parity;
         dut.u_mu.g_front[0].u_front.u_read_count.parity = ~dut.u_mu.g_front[0].u_front.u_read_count.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      757: begin
+      769: begin
         logic [2:0] held = dut.u_mu.g_front[0].u_front.u_read_count.q;
         dut.u_mu.g_front[0].u_front.u_read_count.q[bit_index] = ~dut.u_mu.g_front[0].u_front.u_read_count.q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.u_read_count.q === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      758: begin
+      770: begin
         logic [11:0] held = dut.u_mu.g_front[0].u_front.word_in.bunch;
         dut.u_mu.g_front[0].u_front.word_in.bunch[bit_index] = ~dut.u_mu.g_front[0].u_front.word_in.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.word_in.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      759: begin
+      771: begin
         logic held = dut.u_mu.g_front[0].u_front.word_in.excluded;
         dut.u_mu.g_front[0].u_front.word_in.excluded = ~dut.u_mu.g_front[0].u_front.word_in.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      760: begin
+      772: begin
         logic held = dut.u_mu.g_front[0].u_front.word_in.last;
         dut.u_mu.g_front[0].u_front.word_in.last = ~dut.u_mu.g_front[0].u_front.word_in.last;
         return $isunknown(held) ? 2 : 1;
       end
-      761: begin
+      773: begin
         logic [2:0] held = dut.u_mu.g_front[0].u_front.word_in.port;
         dut.u_mu.g_front[0].u_front.word_in.port[bit_index] = ~dut.u_mu.g_front[0].u_front.word_in.port[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.word_in.port === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      762: begin
+      774: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.word_in.word[0].hs;
         dut.u_mu.g_front[0].u_front.word_in.word[0].hs[bit_index] = ~dut.u_mu.g_front[0].u_front.word_in.word[0].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.word_in.word[0].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      763: begin
+      775: begin
         logic [12:0] held = dut.u_mu.g_front[0].u_front.word_in.word[0].zc;
         dut.u_mu.g_front[0].u_front.word_in.word[0].zc[bit_index] = ~dut.u_mu.g_front[0].u_front.word_in.word[0].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.word_in.word[0].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      764: begin
+      776: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.word_in.word[1].hs;
         dut.u_mu.g_front[0].u_front.word_in.word[1].hs[bit_index] = ~dut.u_mu.g_front[0].u_front.word_in.word[1].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.word_in.word[1].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      765: begin
+      777: begin
         logic [12:0] held = dut.u_mu.g_front[0].u_front.word_in.word[1].zc;
         dut.u_mu.g_front[0].u_front.word_in.word[1].zc[bit_index] = ~dut.u_mu.g_front[0].u_front.word_in.word[1].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.word_in.word[1].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      766: begin
+      778: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.word_in.word[2].hs;
         dut.u_mu.g_front[0].u_front.word_in.word[2].hs[bit_index] = ~dut.u_mu.g_front[0].u_front.word_in.word[2].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.word_in.word[2].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      767: begin
+      779: begin
         logic [12:0] held = dut.u_mu.g_front[0].u_front.word_in.word[2].zc;
         dut.u_mu.g_front[0].u_front.word_in.word[2].zc[bit_index] = ~dut.u_mu.g_front[0].u_front.word_in.word[2].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.word_in.word[2].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      768: begin
+      780: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.word_in.word[3].hs;
         dut.u_mu.g_front[0].u_front.word_in.word[3].hs[bit_index] = ~dut.u_mu.g_front[0].u_front.word_in.word[3].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.word_in.word[3].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      769: begin
+      781: begin
         logic [12:0] held = dut.u_mu.g_front[0].u_front.word_in.word[3].zc;
         dut.u_mu.g_front[0].u_front.word_in.word[3].zc[bit_index] = ~dut.u_mu.g_front[0].u_front.word_in.word[3].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.word_in.word[3].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      770: begin
+      782: begin
         logic held = dut.u_mu.g_front[0].u_front.word_valid;
         dut.u_mu.g_front[0].u_front.word_valid = ~dut.u_mu.g_front[0].u_front.word_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      771: begin
+      783: begin
         logic [48:0] held = dut.u_mu.g_front[1].u_front.buffer[word];
         dut.u_mu.g_front[1].u_front.buffer[word][bit_index] = ~dut.u_mu.g_front[1].u_front.buffer[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.buffer[word] === (held ^ (49'(1) << bit_index)) ? 1 : 0;
       end
-      772: begin
+      784: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.mu;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.mu[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      773: begin
+      785: begin
         logic [11:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.bunch;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.bunch[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      774: begin
+      786: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.excluded;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.excluded = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      775: begin
+      787: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.gain_bad;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.gain_bad = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.gain_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      776: begin
+      788: begin
         logic [4:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.group;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.group[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      777: begin
+      789: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.hs;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.hs[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      778: begin
+      790: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.last;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.last = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.last;
         return $isunknown(held) ? 2 : 1;
       end
-      779: begin
+      791: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.zero;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.zero = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.zero;
         return $isunknown(held) ? 2 : 1;
       end
-      780: begin
+      792: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.valid;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.valid = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.valid;
         return $isunknown(held) ? 2 : 1;
       end
-      781: begin
+      793: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_gain;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_gain[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_gain[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_gain === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      782: begin
+      794: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_mu;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_mu[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      783: begin
+      795: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_parity;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_parity = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      784: begin
+      796: begin
         logic [11:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.bunch;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.bunch[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      785: begin
+      797: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.excluded;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.excluded = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      786: begin
+      798: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.gain_bad;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.gain_bad = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.gain_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      787: begin
+      799: begin
         logic [4:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.group;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.group[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      788: begin
+      800: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.hs;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.hs[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      789: begin
+      801: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.last;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.last = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.last;
         return $isunknown(held) ? 2 : 1;
       end
-      790: begin
+      802: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.zero;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.zero = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.zero;
         return $isunknown(held) ? 2 : 1;
       end
-      791: begin
+      803: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_valid;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_valid = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      792: begin
+      804: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.a_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.a_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.a_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.a_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      793: begin
+      805: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.b_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.b_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.b_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.b_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      794: begin
+      806: begin
         logic [19:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.partial_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.partial_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.partial_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.partial_q[word] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      795: begin
+      807: begin
         logic [31:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.sum_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.sum_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.sum_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.sum_q[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      796: begin
+      808: begin
         logic [37:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.tag_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.tag_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.tag_q[word] === (held ^ (38'(1) << bit_index)) ? 1 : 0;
       end
-      797: begin
+      809: begin
         logic [4:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.valid_q;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.valid_q[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.valid_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      798: begin
+      810: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.out_mu;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.out_mu[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.out_mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.out_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      799: begin
+      811: begin
         logic [3:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_exp;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_exp[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_exp[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_exp === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      800: begin
+      812: begin
         logic [12:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_n0;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_n0[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_n0[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_n0 === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      801: begin
+      813: begin
         logic [3:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_nsize;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_nsize[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_nsize[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_nsize === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      802: begin
+      814: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_zero;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_zero = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      803: begin
+      815: begin
         logic [20:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_elog;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_elog[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_elog[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_elog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      804: begin
+      816: begin
         logic [3:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_frac;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_frac[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_frac[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      805: begin
+      817: begin
         logic [7:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_index;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_index[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_index[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_index === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      806: begin
+      818: begin
         logic [20:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_nlog;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_nlog[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_nlog[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_nlog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      807: begin
+      819: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_zero;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_zero = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      808: begin
+      820: begin
         logic [20:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_base;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_base[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_base[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      809: begin
+      821: begin
         logic [3:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_frac;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_frac[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_frac[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      810: begin
+      822: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_high;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_high[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_high[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_high === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      811: begin
+      823: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_low;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_low[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_low[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_low === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      812: begin
+      824: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_zero;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_zero = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      813: begin
+      825: begin
         logic [20:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_base;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_base[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_base[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      814: begin
+      826: begin
         logic [8:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_interp;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_interp[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_interp[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_interp === (held ^ (9'(1) << bit_index)) ? 1 : 0;
       end
-      815: begin
+      827: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_zero;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_zero = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      816: begin
+      828: begin
         logic [19:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s5_distance;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s5_distance[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s5_distance[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s5_distance === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      817: begin
+      829: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s5_zero;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s5_zero = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s5_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      818: begin
+      830: begin
         logic [37:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.tag_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.tag_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.tag_q[word] === (held ^ (38'(1) << bit_index)) ? 1 : 0;
       end
-      819: begin
+      831: begin
         logic [5:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.valid_q;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.valid_q[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.valid_q === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      820: begin
+      832: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.mu;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.mu[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      821: begin
+      833: begin
         logic [11:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.bunch;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.bunch[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      822: begin
+      834: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.excluded;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.excluded = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      823: begin
+      835: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.gain_bad;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.gain_bad = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.gain_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      824: begin
+      836: begin
         logic [4:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.group;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.group[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      825: begin
+      837: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.hs;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.hs[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      826: begin
+      838: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.last;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.last = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.last;
         return $isunknown(held) ? 2 : 1;
       end
-      827: begin
+      839: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.zero;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.zero = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.zero;
         return $isunknown(held) ? 2 : 1;
       end
-      828: begin
+      840: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.valid;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.valid = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.valid;
         return $isunknown(held) ? 2 : 1;
       end
-      829: begin
+      841: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_gain;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_gain[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_gain[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_gain === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      830: begin
+      842: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_mu;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_mu[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      831: begin
+      843: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_parity;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_parity = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      832: begin
+      844: begin
         logic [11:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.bunch;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.bunch[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      833: begin
+      845: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.excluded;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.excluded = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      834: begin
+      846: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.gain_bad;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.gain_bad = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.gain_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      835: begin
+      847: begin
         logic [4:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.group;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.group[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      836: begin
+      848: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.hs;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.hs[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      837: begin
+      849: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.last;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.last = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.last;
         return $isunknown(held) ? 2 : 1;
       end
-      838: begin
+      850: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.zero;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.zero = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.zero;
         return $isunknown(held) ? 2 : 1;
       end
-      839: begin
+      851: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_valid;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_valid = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      840: begin
+      852: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.a_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.a_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.a_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.a_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      841: begin
+      853: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.b_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.b_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.b_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.b_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      842: begin
+      854: begin
         logic [19:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.partial_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.partial_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.partial_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.partial_q[word] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      843: begin
+      855: begin
         logic [31:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.sum_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.sum_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.sum_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.sum_q[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      844: begin
+      856: begin
         logic [37:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.tag_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.tag_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.tag_q[word] === (held ^ (38'(1) << bit_index)) ? 1 : 0;
       end
-      845: begin
+      857: begin
         logic [4:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.valid_q;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.valid_q[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.valid_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      846: begin
+      858: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.out_mu;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.out_mu[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.out_mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.out_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      847: begin
+      859: begin
         logic [3:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_exp;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_exp[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_exp[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_exp === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      848: begin
+      860: begin
         logic [12:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_n0;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_n0[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_n0[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_n0 === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      849: begin
+      861: begin
         logic [3:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_nsize;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_nsize[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_nsize[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_nsize === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      850: begin
+      862: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_zero;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_zero = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      851: begin
+      863: begin
         logic [20:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_elog;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_elog[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_elog[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_elog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      852: begin
+      864: begin
         logic [3:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_frac;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_frac[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_frac[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      853: begin
+      865: begin
         logic [7:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_index;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_index[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_index[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_index === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      854: begin
+      866: begin
         logic [20:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_nlog;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_nlog[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_nlog[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_nlog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      855: begin
+      867: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_zero;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_zero = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      856: begin
+      868: begin
         logic [20:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_base;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_base[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_base[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      857: begin
+      869: begin
         logic [3:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_frac;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_frac[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_frac[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      858: begin
+      870: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_high;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_high[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_high[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_high === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      859: begin
+      871: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_low;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_low[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_low[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_low === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      860: begin
+      872: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_zero;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_zero = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      861: begin
+      873: begin
         logic [20:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_base;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_base[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_base[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      862: begin
+      874: begin
         logic [8:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_interp;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_interp[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_interp[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_interp === (held ^ (9'(1) << bit_index)) ? 1 : 0;
       end
-      863: begin
+      875: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_zero;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_zero = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      864: begin
+      876: begin
         logic [19:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s5_distance;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s5_distance[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s5_distance[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s5_distance === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      865: begin
+      877: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s5_zero;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s5_zero = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s5_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      866: begin
+      878: begin
         logic [37:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.tag_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.tag_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.tag_q[word] === (held ^ (38'(1) << bit_index)) ? 1 : 0;
       end
-      867: begin
+      879: begin
         logic [5:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.valid_q;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.valid_q[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.valid_q === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      868: begin
+      880: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.mu;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.mu[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      869: begin
+      881: begin
         logic [11:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.bunch;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.bunch[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      870: begin
+      882: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.excluded;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.excluded = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      871: begin
+      883: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.gain_bad;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.gain_bad = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.gain_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      872: begin
+      884: begin
         logic [4:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.group;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.group[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      873: begin
+      885: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.hs;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.hs[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      874: begin
+      886: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.last;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.last = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.last;
         return $isunknown(held) ? 2 : 1;
       end
-      875: begin
+      887: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.zero;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.zero = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.zero;
         return $isunknown(held) ? 2 : 1;
       end
-      876: begin
+      888: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.valid;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.valid = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.valid;
         return $isunknown(held) ? 2 : 1;
       end
-      877: begin
+      889: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_gain;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_gain[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_gain[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_gain === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      878: begin
+      890: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_mu;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_mu[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      879: begin
+      891: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_parity;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_parity = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      880: begin
+      892: begin
         logic [11:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.bunch;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.bunch[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      881: begin
+      893: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.excluded;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.excluded = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      882: begin
+      894: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.gain_bad;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.gain_bad = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.gain_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      883: begin
+      895: begin
         logic [4:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.group;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.group[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      884: begin
+      896: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.hs;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.hs[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      885: begin
+      897: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.last;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.last = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.last;
         return $isunknown(held) ? 2 : 1;
       end
-      886: begin
+      898: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.zero;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.zero = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.zero;
         return $isunknown(held) ? 2 : 1;
       end
-      887: begin
+      899: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_valid;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_valid = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      888: begin
+      900: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.a_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.a_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.a_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.a_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      889: begin
+      901: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.b_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.b_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.b_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.b_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      890: begin
+      902: begin
         logic [19:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.partial_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.partial_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.partial_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.partial_q[word] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      891: begin
+      903: begin
         logic [31:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.sum_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.sum_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.sum_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.sum_q[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      892: begin
+      904: begin
         logic [37:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.tag_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.tag_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.tag_q[word] === (held ^ (38'(1) << bit_index)) ? 1 : 0;
       end
-      893: begin
+      905: begin
         logic [4:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.valid_q;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.valid_q[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.valid_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      894: begin
+      906: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.out_mu;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.out_mu[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.out_mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.out_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      895: begin
+      907: begin
         logic [3:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_exp;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_exp[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_exp[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_exp === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      896: begin
+      908: begin
         logic [12:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_n0;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_n0[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_n0[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_n0 === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      897: begin
+      909: begin
         logic [3:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_nsize;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_nsize[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_nsize[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_nsize === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      898: begin
+      910: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_zero;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_zero = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      899: begin
+      911: begin
         logic [20:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_elog;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_elog[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_elog[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_elog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      900: begin
+      912: begin
         logic [3:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_frac;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_frac[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_frac[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      901: begin
+      913: begin
         logic [7:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_index;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_index[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_index[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_index === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      902: begin
+      914: begin
         logic [20:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_nlog;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_nlog[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_nlog[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_nlog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      903: begin
+      915: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_zero;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_zero = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      904: begin
+      916: begin
         logic [20:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_base;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_base[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_base[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      905: begin
+      917: begin
         logic [3:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_frac;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_frac[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_frac[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      906: begin
+      918: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_high;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_high[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_high[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_high === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      907: begin
+      919: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_low;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_low[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_low[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_low === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      908: begin
+      920: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_zero;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_zero = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      909: begin
+      921: begin
         logic [20:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_base;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_base[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_base[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      910: begin
+      922: begin
         logic [8:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_interp;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_interp[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_interp[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_interp === (held ^ (9'(1) << bit_index)) ? 1 : 0;
       end
-      911: begin
+      923: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_zero;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_zero = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      912: begin
+      924: begin
         logic [19:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s5_distance;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s5_distance[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s5_distance[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s5_distance === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      913: begin
+      925: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s5_zero;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s5_zero = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s5_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      914: begin
+      926: begin
         logic [37:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.tag_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.tag_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.tag_q[word] === (held ^ (38'(1) << bit_index)) ? 1 : 0;
       end
-      915: begin
+      927: begin
         logic [5:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.valid_q;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.valid_q[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.valid_q === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      916: begin
+      928: begin
         logic [11:0] held = dut.u_mu.g_front[1].u_front.read_bunch;
         dut.u_mu.g_front[1].u_front.read_bunch[bit_index] = ~dut.u_mu.g_front[1].u_front.read_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.read_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      917: begin
+      929: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.read_data[0].hs;
         dut.u_mu.g_front[1].u_front.read_data[0].hs[bit_index] = ~dut.u_mu.g_front[1].u_front.read_data[0].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.read_data[0].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      918: begin
+      930: begin
         logic [12:0] held = dut.u_mu.g_front[1].u_front.read_data[0].zc;
         dut.u_mu.g_front[1].u_front.read_data[0].zc[bit_index] = ~dut.u_mu.g_front[1].u_front.read_data[0].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.read_data[0].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      919: begin
+      931: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.read_data[1].hs;
         dut.u_mu.g_front[1].u_front.read_data[1].hs[bit_index] = ~dut.u_mu.g_front[1].u_front.read_data[1].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.read_data[1].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      920: begin
+      932: begin
         logic [12:0] held = dut.u_mu.g_front[1].u_front.read_data[1].zc;
         dut.u_mu.g_front[1].u_front.read_data[1].zc[bit_index] = ~dut.u_mu.g_front[1].u_front.read_data[1].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.read_data[1].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      921: begin
+      933: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.read_data[2].hs;
         dut.u_mu.g_front[1].u_front.read_data[2].hs[bit_index] = ~dut.u_mu.g_front[1].u_front.read_data[2].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.read_data[2].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      922: begin
+      934: begin
         logic [12:0] held = dut.u_mu.g_front[1].u_front.read_data[2].zc;
         dut.u_mu.g_front[1].u_front.read_data[2].zc[bit_index] = ~dut.u_mu.g_front[1].u_front.read_data[2].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.read_data[2].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      923: begin
+      935: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.read_data[3].hs;
         dut.u_mu.g_front[1].u_front.read_data[3].hs[bit_index] = ~dut.u_mu.g_front[1].u_front.read_data[3].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.read_data[3].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      924: begin
+      936: begin
         logic [12:0] held = dut.u_mu.g_front[1].u_front.read_data[3].zc;
         dut.u_mu.g_front[1].u_front.read_data[3].zc[bit_index] = ~dut.u_mu.g_front[1].u_front.read_data[3].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.read_data[3].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      925: begin
+      937: begin
         logic [1:0] held = dut.u_mu.g_front[1].u_front.read_ecc;
         dut.u_mu.g_front[1].u_front.read_ecc[bit_index] = ~dut.u_mu.g_front[1].u_front.read_ecc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.read_ecc === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      926: begin
+      938: begin
         logic [2:0] held = dut.u_mu.g_front[1].u_front.read_port;
         dut.u_mu.g_front[1].u_front.read_port[bit_index] = ~dut.u_mu.g_front[1].u_front.read_port[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.read_port === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      927: begin
+      939: begin
         logic held = dut.u_mu.g_front[1].u_front.read_valid;
         dut.u_mu.g_front[1].u_front.read_valid = ~dut.u_mu.g_front[1].u_front.read_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      928: begin
+      940: begin
         logic held = dut.u_mu.g_front[1].u_front.u_buffered.parity;
         dut.u_mu.g_front[1].u_front.u_buffered.parity = ~dut.u_mu.g_front[1].u_front.u_buffered.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      929: begin
+      941: begin
         logic [2:0] held = dut.u_mu.g_front[1].u_front.u_buffered.q;
         dut.u_mu.g_front[1].u_front.u_buffered.q[bit_index] = ~dut.u_mu.g_front[1].u_front.u_buffered.q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.u_buffered.q === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      930: begin
+      942: begin
         logic [136:0] held = dut.u_mu.g_front[1].u_front.u_input.store[word];
         dut.u_mu.g_front[1].u_front.u_input.store[word][bit_index] = ~dut.u_mu.g_front[1].u_front.u_input.store[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.u_input.store[word] === (held ^ (137'(1) << bit_index)) ? 1 : 0;
       end
-      931: begin
+      943: begin
         logic held = dut.u_mu.g_front[1].u_front.u_input.u_control.parity;
         dut.u_mu.g_front[1].u_front.u_input.u_control.parity = ~dut.u_mu.g_front[1].u_front.u_input.u_control.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      932: begin
+      944: begin
         logic [12:0] held = dut.u_mu.g_front[1].u_front.u_input.u_control.q;
         dut.u_mu.g_front[1].u_front.u_input.u_control.q[bit_index] = ~dut.u_mu.g_front[1].u_front.u_input.u_control.q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.u_input.u_control.q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      933: begin
+      945: begin
         logic held = dut.u_mu.g_front[1].u_front.u_read_count.parity;
         dut.u_mu.g_front[1].u_front.u_read_count.parity = ~dut.u_mu.g_front[1].u_front.u_read_count.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      934: begin
+      946: begin
         logic [2:0] held = dut.u_mu.g_front[1].u_front.u_read_count.q;
         dut.u_mu.g_front[1].u_front.u_read_count.q[bit_index] = ~dut.u_mu.g_front[1].u_front.u_read_count.q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.u_read_count.q === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      935: begin
+      947: begin
         logic [11:0] held = dut.u_mu.g_front[1].u_front.word_in.bunch;
         dut.u_mu.g_front[1].u_front.word_in.bunch[bit_index] = ~dut.u_mu.g_front[1].u_front.word_in.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.word_in.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      936: begin
+      948: begin
         logic held = dut.u_mu.g_front[1].u_front.word_in.excluded;
         dut.u_mu.g_front[1].u_front.word_in.excluded = ~dut.u_mu.g_front[1].u_front.word_in.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      937: begin
+      949: begin
         logic held = dut.u_mu.g_front[1].u_front.word_in.last;
         dut.u_mu.g_front[1].u_front.word_in.last = ~dut.u_mu.g_front[1].u_front.word_in.last;
         return $isunknown(held) ? 2 : 1;
       end
-      938: begin
+      950: begin
         logic [2:0] held = dut.u_mu.g_front[1].u_front.word_in.port;
         dut.u_mu.g_front[1].u_front.word_in.port[bit_index] = ~dut.u_mu.g_front[1].u_front.word_in.port[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.word_in.port === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      939: begin
+      951: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.word_in.word[0].hs;
         dut.u_mu.g_front[1].u_front.word_in.word[0].hs[bit_index] = ~dut.u_mu.g_front[1].u_front.word_in.word[0].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.word_in.word[0].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      940: begin
+      952: begin
         logic [12:0] held = dut.u_mu.g_front[1].u_front.word_in.word[0].zc;
         dut.u_mu.g_front[1].u_front.word_in.word[0].zc[bit_index] = ~dut.u_mu.g_front[1].u_front.word_in.word[0].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.word_in.word[0].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      941: begin
+      953: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.word_in.word[1].hs;
         dut.u_mu.g_front[1].u_front.word_in.word[1].hs[bit_index] = ~dut.u_mu.g_front[1].u_front.word_in.word[1].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.word_in.word[1].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      942: begin
+      954: begin
         logic [12:0] held = dut.u_mu.g_front[1].u_front.word_in.word[1].zc;
         dut.u_mu.g_front[1].u_front.word_in.word[1].zc[bit_index] = ~dut.u_mu.g_front[1].u_front.word_in.word[1].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.word_in.word[1].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      943: begin
+      955: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.word_in.word[2].hs;
         dut.u_mu.g_front[1].u_front.word_in.word[2].hs[bit_index] = ~dut.u_mu.g_front[1].u_front.word_in.word[2].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.word_in.word[2].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      944: begin
+      956: begin
         logic [12:0] held = dut.u_mu.g_front[1].u_front.word_in.word[2].zc;
         dut.u_mu.g_front[1].u_front.word_in.word[2].zc[bit_index] = ~dut.u_mu.g_front[1].u_front.word_in.word[2].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.word_in.word[2].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      945: begin
+      957: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.word_in.word[3].hs;
         dut.u_mu.g_front[1].u_front.word_in.word[3].hs[bit_index] = ~dut.u_mu.g_front[1].u_front.word_in.word[3].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.word_in.word[3].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      946: begin
+      958: begin
         logic [12:0] held = dut.u_mu.g_front[1].u_front.word_in.word[3].zc;
         dut.u_mu.g_front[1].u_front.word_in.word[3].zc[bit_index] = ~dut.u_mu.g_front[1].u_front.word_in.word[3].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.word_in.word[3].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      947: begin
+      959: begin
         logic held = dut.u_mu.g_front[1].u_front.word_valid;
         dut.u_mu.g_front[1].u_front.word_valid = ~dut.u_mu.g_front[1].u_front.word_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      948: begin
+      960: begin
         logic [2:0] held = dut.u_mu.u_claim.g_copy[0].u_copy.state;
         dut.u_mu.u_claim.g_copy[0].u_copy.state[bit_index] = ~dut.u_mu.u_claim.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_claim.g_copy[0].u_copy.state === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      949: begin
+      961: begin
         logic [2:0] held = dut.u_mu.u_claim.g_copy[1].u_copy.state;
         dut.u_mu.u_claim.g_copy[1].u_copy.state[bit_index] = ~dut.u_mu.u_claim.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_claim.g_copy[1].u_copy.state === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      950: begin
+      962: begin
         logic [2:0] held = dut.u_mu.u_claim.g_copy[2].u_copy.state;
         dut.u_mu.u_claim.g_copy[2].u_copy.state[bit_index] = ~dut.u_mu.u_claim.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_claim.g_copy[2].u_copy.state === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      951: begin
+      963: begin
         logic [46:0] held = dut.u_mu.u_context.g_copy[0].u_copy.state;
         dut.u_mu.u_context.g_copy[0].u_copy.state[bit_index] = ~dut.u_mu.u_context.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_context.g_copy[0].u_copy.state === (held ^ (47'(1) << bit_index)) ? 1 : 0;
       end
-      952: begin
+      964: begin
         logic [46:0] held = dut.u_mu.u_context.g_copy[1].u_copy.state;
         dut.u_mu.u_context.g_copy[1].u_copy.state[bit_index] = ~dut.u_mu.u_context.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_context.g_copy[1].u_copy.state === (held ^ (47'(1) << bit_index)) ? 1 : 0;
       end
-      953: begin
+      965: begin
         logic [46:0] held = dut.u_mu.u_context.g_copy[2].u_copy.state;
         dut.u_mu.u_context.g_copy[2].u_copy.state[bit_index] = ~dut.u_mu.u_context.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_context.g_copy[2].u_copy.state === (held ^ (47'(1) << bit_index)) ? 1 : 0;
       end
-      954: begin
+      966: begin
         logic held = dut.u_mu.u_control.parity;
         dut.u_mu.u_control.parity = ~dut.u_mu.u_control.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      955: begin
+      967: begin
         logic [8:0] held = dut.u_mu.u_control.q;
         dut.u_mu.u_control.q[bit_index] = ~dut.u_mu.u_control.q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_control.q === (held ^ (9'(1) << bit_index)) ? 1 : 0;
       end
-      956: begin
+      968: begin
         logic held = dut.u_mu.u_drain.parity;
         dut.u_mu.u_drain.parity = ~dut.u_mu.u_drain.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      957: begin
+      969: begin
         logic [4:0] held = dut.u_mu.u_drain.q;
         dut.u_mu.u_drain.q[bit_index] = ~dut.u_mu.u_drain.q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_drain.q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      958: begin
+      970: begin
         logic [70:0] held = dut.u_mu.u_events.store[word];
         dut.u_mu.u_events.store[word][bit_index] = ~dut.u_mu.u_events.store[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_events.store[word] === (held ^ (71'(1) << bit_index)) ? 1 : 0;
       end
-      959: begin
+      971: begin
         logic [15:0] held = dut.u_mu.u_events.store_parity;
         dut.u_mu.u_events.store_parity[bit_index] = ~dut.u_mu.u_events.store_parity[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_events.store_parity === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      960: begin
+      972: begin
         logic held = dut.u_mu.u_events.u_control.parity;
         dut.u_mu.u_events.u_control.parity = ~dut.u_mu.u_events.u_control.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      961: begin
+      973: begin
         logic [12:0] held = dut.u_mu.u_events.u_control.q;
         dut.u_mu.u_events.u_control.q[bit_index] = ~dut.u_mu.u_events.u_control.q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_events.u_control.q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      962: begin
+      974: begin
         logic [31:0] held = dut.u_mu.u_gains.gain_parity;
         dut.u_mu.u_gains.gain_parity[bit_index] = ~dut.u_mu.u_gains.gain_parity[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_gains.gain_parity === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      963: begin
+      975: begin
         logic [15:0] held = dut.u_mu.u_gains.gains[word];
         dut.u_mu.u_gains.gains[word][bit_index] = ~dut.u_mu.u_gains.gains[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_gains.gains[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      964: begin
+      976: begin
         logic held = dut.u_mu.u_gains.u_load_tag.parity;
         dut.u_mu.u_gains.u_load_tag.parity = ~dut.u_mu.u_gains.u_load_tag.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      965: begin
+      977: begin
         logic [1:0] held = dut.u_mu.u_gains.u_load_tag.q;
         dut.u_mu.u_gains.u_load_tag.q[bit_index] = ~dut.u_mu.u_gains.u_load_tag.q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_gains.u_load_tag.q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      966: begin
+      978: begin
         logic [6:0] held = dut.u_mu.u_gains.u_loader.g_copy[0].u_copy.state;
         dut.u_mu.u_gains.u_loader.g_copy[0].u_copy.state[bit_index] = ~dut.u_mu.u_gains.u_loader.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_gains.u_loader.g_copy[0].u_copy.state === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      967: begin
+      979: begin
         logic [6:0] held = dut.u_mu.u_gains.u_loader.g_copy[1].u_copy.state;
         dut.u_mu.u_gains.u_loader.g_copy[1].u_copy.state[bit_index] = ~dut.u_mu.u_gains.u_loader.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_gains.u_loader.g_copy[1].u_copy.state === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      968: begin
+      980: begin
         logic [6:0] held = dut.u_mu.u_gains.u_loader.g_copy[2].u_copy.state;
         dut.u_mu.u_gains.u_loader.g_copy[2].u_copy.state[bit_index] = ~dut.u_mu.u_gains.u_loader.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_gains.u_loader.g_copy[2].u_copy.state === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      969: begin
+      981: begin
         logic [4:0] held = dut.u_mu.u_gains.u_schedule.g_copy[0].u_copy.state;
         dut.u_mu.u_gains.u_schedule.g_copy[0].u_copy.state[bit_index] = ~dut.u_mu.u_gains.u_schedule.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_gains.u_schedule.g_copy[0].u_copy.state === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      970: begin
+      982: begin
         logic [4:0] held = dut.u_mu.u_gains.u_schedule.g_copy[1].u_copy.state;
         dut.u_mu.u_gains.u_schedule.g_copy[1].u_copy.state[bit_index] = ~dut.u_mu.u_gains.u_schedule.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_gains.u_schedule.g_copy[1].u_copy.state === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      971: begin
+      983: begin
         logic [4:0] held = dut.u_mu.u_gains.u_schedule.g_copy[2].u_copy.state;
         dut.u_mu.u_gains.u_schedule.g_copy[2].u_copy.state[bit_index] = ~dut.u_mu.u_gains.u_schedule.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_gains.u_schedule.g_copy[2].u_copy.state === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      972: begin
+      984: begin
         logic [13:0] held = dut.u_mu.u_guard.u_crossings.g_copy[0].u_copy.state;
         dut.u_mu.u_guard.u_crossings.g_copy[0].u_copy.state[bit_index] = ~dut.u_mu.u_guard.u_crossings.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_guard.u_crossings.g_copy[0].u_copy.state === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      973: begin
+      985: begin
         logic [13:0] held = dut.u_mu.u_guard.u_crossings.g_copy[1].u_copy.state;
         dut.u_mu.u_guard.u_crossings.g_copy[1].u_copy.state[bit_index] = ~dut.u_mu.u_guard.u_crossings.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_guard.u_crossings.g_copy[1].u_copy.state === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      974: begin
+      986: begin
         logic [13:0] held = dut.u_mu.u_guard.u_crossings.g_copy[2].u_copy.state;
         dut.u_mu.u_guard.u_crossings.g_copy[2].u_copy.state[bit_index] = ~dut.u_mu.u_guard.u_crossings.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_guard.u_crossings.g_copy[2].u_copy.state === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      975: begin
+      987: begin
         logic [1:0] held = dut.u_mu.u_guard.u_state.g_copy[0].u_copy.state;
         dut.u_mu.u_guard.u_state.g_copy[0].u_copy.state[bit_index] = ~dut.u_mu.u_guard.u_state.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_guard.u_state.g_copy[0].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      976: begin
+      988: begin
         logic [1:0] held = dut.u_mu.u_guard.u_state.g_copy[1].u_copy.state;
         dut.u_mu.u_guard.u_state.g_copy[1].u_copy.state[bit_index] = ~dut.u_mu.u_guard.u_state.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_guard.u_state.g_copy[1].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      977: begin
+      989: begin
         logic [1:0] held = dut.u_mu.u_guard.u_state.g_copy[2].u_copy.state;
         dut.u_mu.u_guard.u_state.g_copy[2].u_copy.state[bit_index] = ~dut.u_mu.u_guard.u_state.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_guard.u_state.g_copy[2].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      978: begin
+      990: begin
         logic [38:0] held = dut.u_mu.u_int_check.state;
         dut.u_mu.u_int_check.state[bit_index] = ~dut.u_mu.u_int_check.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_int_check.state === (held ^ (39'(1) << bit_index)) ? 1 : 0;
       end
-      979: begin
+      991: begin
         logic [31:0] held = dut.u_mu.u_integ.add_parity_q;
         dut.u_mu.u_integ.add_parity_q[bit_index] = ~dut.u_mu.u_integ.add_parity_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.add_parity_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      980: begin
+      992: begin
         logic [31:0] held = dut.u_mu.u_integ.add_valid;
         dut.u_mu.u_integ.add_valid[bit_index] = ~dut.u_mu.u_integ.add_valid[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.add_valid === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      981: begin
+      993: begin
         logic [11:0] held = dut.u_mu.u_integ.event_bunch;
         dut.u_mu.u_integ.event_bunch[bit_index] = ~dut.u_mu.u_integ.event_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.event_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      982: begin
+      994: begin
         logic [3:0] held = dut.u_mu.u_integ.event_field;
         dut.u_mu.u_integ.event_field[bit_index] = ~dut.u_mu.u_integ.event_field[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.event_field === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      983: begin
+      995: begin
         logic [4:0] held = dut.u_mu.u_integ.event_group;
         dut.u_mu.u_integ.event_group[bit_index] = ~dut.u_mu.u_integ.event_group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.event_group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      984: begin
+      996: begin
         logic held = dut.u_mu.u_integ.event_valid;
         dut.u_mu.u_integ.event_valid = ~dut.u_mu.u_integ.event_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      985: begin
+      997: begin
         logic [31:0] held = dut.u_mu.u_integ.gain_failed;
         dut.u_mu.u_integ.gain_failed[bit_index] = ~dut.u_mu.u_integ.gain_failed[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.gain_failed === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      986: begin
+      998: begin
         logic [31:0] held = dut.u_mu.u_integ.hit_carry;
         dut.u_mu.u_integ.hit_carry[bit_index] = ~dut.u_mu.u_integ.hit_carry[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.hit_carry === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      987: begin
+      999: begin
         logic [31:0] held = dut.u_mu.u_integ.hit_failed;
         dut.u_mu.u_integ.hit_failed[bit_index] = ~dut.u_mu.u_integ.hit_failed[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.hit_failed === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      988: begin
+      1000: begin
         logic [13:0] held = dut.u_mu.u_integ.hit_high[word];
         dut.u_mu.u_integ.hit_high[word][bit_index] = ~dut.u_mu.u_integ.hit_high[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.hit_high[word] === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      989: begin
+      1001: begin
         logic [31:0] held = dut.u_mu.u_integ.hit_high_parity;
         dut.u_mu.u_integ.hit_high_parity[bit_index] = ~dut.u_mu.u_integ.hit_high_parity[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.hit_high_parity === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      990: begin
+      1002: begin
         logic [17:0] held = dut.u_mu.u_integ.hit_low[word];
         dut.u_mu.u_integ.hit_low[word][bit_index] = ~dut.u_mu.u_integ.hit_low[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.hit_low[word] === (held ^ (18'(1) << bit_index)) ? 1 : 0;
       end
-      991: begin
+      1003: begin
         logic [31:0] held = dut.u_mu.u_integ.hit_low_parity;
         dut.u_mu.u_integ.hit_low_parity[bit_index] = ~dut.u_mu.u_integ.hit_low_parity[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.hit_low_parity === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      992: begin
+      1004: begin
         logic [16:0] held = dut.u_mu.u_integ.hs_add_q[word];
         dut.u_mu.u_integ.hs_add_q[word][bit_index] = ~dut.u_mu.u_integ.hs_add_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.hs_add_q[word] === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      993: begin
+      1005: begin
         logic [31:0] held = dut.u_mu.u_integ.lane_failed;
         dut.u_mu.u_integ.lane_failed[bit_index] = ~dut.u_mu.u_integ.lane_failed[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.lane_failed === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      994: begin
+      1006: begin
         logic [15:0] held = dut.u_mu.u_integ.mu_add_q[word];
         dut.u_mu.u_integ.mu_add_q[word][bit_index] = ~dut.u_mu.u_integ.mu_add_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.mu_add_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      995: begin
+      1007: begin
         logic [31:0] held = dut.u_mu.u_integ.mu_carry;
         dut.u_mu.u_integ.mu_carry[bit_index] = ~dut.u_mu.u_integ.mu_carry[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.mu_carry === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      996: begin
+      1008: begin
         logic [31:0] held = dut.u_mu.u_integ.mu_failed;
         dut.u_mu.u_integ.mu_failed[bit_index] = ~dut.u_mu.u_integ.mu_failed[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.mu_failed === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      997: begin
+      1009: begin
         logic [13:0] held = dut.u_mu.u_integ.mu_high[word];
         dut.u_mu.u_integ.mu_high[word][bit_index] = ~dut.u_mu.u_integ.mu_high[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.mu_high[word] === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      998: begin
+      1010: begin
         logic [31:0] held = dut.u_mu.u_integ.mu_high_parity;
         dut.u_mu.u_integ.mu_high_parity[bit_index] = ~dut.u_mu.u_integ.mu_high_parity[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.mu_high_parity === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      999: begin
+      1011: begin
         logic [17:0] held = dut.u_mu.u_integ.mu_low[word];
         dut.u_mu.u_integ.mu_low[word][bit_index] = ~dut.u_mu.u_integ.mu_low[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.mu_low[word] === (held ^ (18'(1) << bit_index)) ? 1 : 0;
       end
-      1000: begin
+      1012: begin
         logic [31:0] held = dut.u_mu.u_integ.mu_low_parity;
         dut.u_mu.u_integ.mu_low_parity[bit_index] = ~dut.u_mu.u_integ.mu_low_parity[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.mu_low_parity === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1001: begin
+      1013: begin
         logic held = dut.u_mu.u_next_bunch.parity;
         dut.u_mu.u_next_bunch.parity = ~dut.u_mu.u_next_bunch.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1002: begin
+      1014: begin
         logic [12:0] held = dut.u_mu.u_next_bunch.q;
         dut.u_mu.u_next_bunch.q[bit_index] = ~dut.u_mu.u_next_bunch.q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_next_bunch.q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1003: begin
+      1015: begin
         logic [7:0] held = dut.u_mu.u_port_excluded.g_copy[0].u_copy.state;
         dut.u_mu.u_port_excluded.g_copy[0].u_copy.state[bit_index] = ~dut.u_mu.u_port_excluded.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_port_excluded.g_copy[0].u_copy.state === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1004: begin
+      1016: begin
         logic [7:0] held = dut.u_mu.u_port_excluded.g_copy[1].u_copy.state;
         dut.u_mu.u_port_excluded.g_copy[1].u_copy.state[bit_index] = ~dut.u_mu.u_port_excluded.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_port_excluded.g_copy[1].u_copy.state === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1005: begin
+      1017: begin
         logic [7:0] held = dut.u_mu.u_port_excluded.g_copy[2].u_copy.state;
         dut.u_mu.u_port_excluded.g_copy[2].u_copy.state[bit_index] = ~dut.u_mu.u_port_excluded.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_port_excluded.g_copy[2].u_copy.state === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1006: begin
+      1018: begin
         logic [32:0] held = dut.u_mu.u_stray.band_high;
         dut.u_mu.u_stray.band_high[bit_index] = ~dut.u_mu.u_stray.band_high[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.band_high === (held ^ (33'(1) << bit_index)) ? 1 : 0;
       end
-      1007: begin
+      1019: begin
         logic [32:0] held = dut.u_mu.u_stray.band_low;
         dut.u_mu.u_stray.band_low[bit_index] = ~dut.u_mu.u_stray.band_low[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.band_low === (held ^ (33'(1) << bit_index)) ? 1 : 0;
       end
-      1008: begin
+      1020: begin
         logic [3:0] held = dut.u_mu.u_stray.below[word];
         dut.u_mu.u_stray.below[word][bit_index] = ~dut.u_mu.u_stray.below[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.below[word] === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1009: begin
+      1021: begin
         logic [5:0] held = dut.u_mu.u_stray.clean_count;
         dut.u_mu.u_stray.clean_count[bit_index] = ~dut.u_mu.u_stray.clean_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.clean_count === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      1010: begin
+      1022: begin
         logic held = dut.u_mu.u_stray.clean_parity;
         dut.u_mu.u_stray.clean_parity = ~dut.u_mu.u_stray.clean_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1011: begin
+      1023: begin
         logic [31:0] held = dut.u_mu.u_stray.clean_q;
         dut.u_mu.u_stray.clean_q[bit_index] = ~dut.u_mu.u_stray.clean_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.clean_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1012: begin
+      1024: begin
         logic held = dut.u_mu.u_stray.compare_valid;
         dut.u_mu.u_stray.compare_valid = ~dut.u_mu.u_stray.compare_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1013: begin
+      1025: begin
         logic [23:0] held = dut.u_mu.u_stray.half_product[word];
         dut.u_mu.u_stray.half_product[word][bit_index] = ~dut.u_mu.u_stray.half_product[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.half_product[word] === (held ^ (24'(1) << bit_index)) ? 1 : 0;
       end
-      1014: begin
+      1026: begin
         logic held = dut.u_mu.u_stray.high_carry;
         dut.u_mu.u_stray.high_carry = ~dut.u_mu.u_stray.high_carry;
         return $isunknown(held) ? 2 : 1;
       end
-      1015: begin
+      1027: begin
         logic [31:0] held = dut.u_mu.u_stray.in_band;
         dut.u_mu.u_stray.in_band[bit_index] = ~dut.u_mu.u_stray.in_band[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.in_band === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1016: begin
+      1028: begin
         logic held = dut.u_mu.u_stray.in_band_parity;
         dut.u_mu.u_stray.in_band_parity = ~dut.u_mu.u_stray.in_band_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1017: begin
+      1029: begin
         logic [39:0] held = dut.u_mu.u_stray.limit;
         dut.u_mu.u_stray.limit[bit_index] = ~dut.u_mu.u_stray.limit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.limit === (held ^ (40'(1) << bit_index)) ? 1 : 0;
       end
-      1018: begin
+      1030: begin
         logic held = dut.u_mu.u_stray.low_borrow;
         dut.u_mu.u_stray.low_borrow = ~dut.u_mu.u_stray.low_borrow;
         return $isunknown(held) ? 2 : 1;
       end
-      1019: begin
+      1031: begin
         logic [31:0] held = dut.u_mu.u_stray.median;
         dut.u_mu.u_stray.median[bit_index] = ~dut.u_mu.u_stray.median[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.median === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1020: begin
+      1032: begin
         logic held = dut.u_mu.u_stray.median_parity;
         dut.u_mu.u_stray.median_parity = ~dut.u_mu.u_stray.median_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1021: begin
+      1033: begin
         logic [19:0] held = dut.u_mu.u_stray.part[0][0];
         dut.u_mu.u_stray.part[0][0][bit_index] = ~dut.u_mu.u_stray.part[0][0][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.part[0][0] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      1022: begin
+      1034: begin
         logic [19:0] held = dut.u_mu.u_stray.part[0][1];
         dut.u_mu.u_stray.part[0][1][bit_index] = ~dut.u_mu.u_stray.part[0][1][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.part[0][1] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      1023: begin
+      1035: begin
         logic [19:0] held = dut.u_mu.u_stray.part[1][0];
         dut.u_mu.u_stray.part[1][0][bit_index] = ~dut.u_mu.u_stray.part[1][0][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.part[1][0] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      1024: begin
+      1036: begin
         logic [19:0] held = dut.u_mu.u_stray.part[1][1];
         dut.u_mu.u_stray.part[1][1][bit_index] = ~dut.u_mu.u_stray.part[1][1][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.part[1][1] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      1025: begin
+      1037: begin
         logic [5:0] held = dut.u_mu.u_stray.rank[word];
         dut.u_mu.u_stray.rank[word][bit_index] = ~dut.u_mu.u_stray.rank[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.rank[word] === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      1026: begin
+      1038: begin
         logic [31:0] held = dut.u_mu.u_stray.rank_parity;
         dut.u_mu.u_stray.rank_parity[bit_index] = ~dut.u_mu.u_stray.rank_parity[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.rank_parity === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1027: begin
+      1039: begin
         logic [3:0] held = dut.u_mu.u_stray.select_clean;
         dut.u_mu.u_stray.select_clean[bit_index] = ~dut.u_mu.u_stray.select_clean[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.select_clean === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1028: begin
+      1040: begin
         logic [2:0] held = dut.u_mu.u_stray.select_sweep;
         dut.u_mu.u_stray.select_sweep[bit_index] = ~dut.u_mu.u_stray.select_sweep[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.select_sweep === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1029: begin
+      1041: begin
         logic held = dut.u_mu.u_stray.select_valid;
         dut.u_mu.u_stray.select_valid = ~dut.u_mu.u_stray.select_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1030: begin
+      1042: begin
         logic [31:0] held = dut.u_mu.u_stray.selected[word];
         dut.u_mu.u_stray.selected[word][bit_index] = ~dut.u_mu.u_stray.selected[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.selected[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1031: begin
+      1043: begin
         logic held = dut.u_mu.u_stray.u_control.parity;
         dut.u_mu.u_stray.u_control.parity = ~dut.u_mu.u_stray.u_control.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1032: begin
+      1044: begin
         logic [7:0] held = dut.u_mu.u_stray.u_control.q;
         dut.u_mu.u_stray.u_control.q[bit_index] = ~dut.u_mu.u_stray.u_control.q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.u_control.q === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1033: begin
+      1045: begin
         logic [159:0] held = dut.u_mu.u_stray.u_state.g_copy[0].u_copy.state;
         dut.u_mu.u_stray.u_state.g_copy[0].u_copy.state[bit_index] = ~dut.u_mu.u_stray.u_state.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.u_state.g_copy[0].u_copy.state === (held ^ (160'(1) << bit_index)) ? 1 : 0;
       end
-      1034: begin
+      1046: begin
         logic [159:0] held = dut.u_mu.u_stray.u_state.g_copy[1].u_copy.state;
         dut.u_mu.u_stray.u_state.g_copy[1].u_copy.state[bit_index] = ~dut.u_mu.u_stray.u_state.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.u_state.g_copy[1].u_copy.state === (held ^ (160'(1) << bit_index)) ? 1 : 0;
       end
-      1035: begin
+      1047: begin
         logic [159:0] held = dut.u_mu.u_stray.u_state.g_copy[2].u_copy.state;
         dut.u_mu.u_stray.u_state.g_copy[2].u_copy.state[bit_index] = ~dut.u_mu.u_stray.u_state.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.u_state.g_copy[2].u_copy.state === (held ^ (160'(1) << bit_index)) ? 1 : 0;
       end
-      1036: begin
+      1048: begin
         logic held = dut.u_mu.u_stray.update_enable;
         dut.u_mu.u_stray.update_enable = ~dut.u_mu.u_stray.update_enable;
         return $isunknown(held) ? 2 : 1;
       end
-      1037: begin
+      1049: begin
         logic held = dut.u_mu.u_stray.working_failed;
         dut.u_mu.u_stray.working_failed = ~dut.u_mu.u_stray.working_failed;
         return $isunknown(held) ? 2 : 1;
       end
 `endif
 `ifdef ULM_UPSET_AFTERGLOW_KEPT
-      1038: begin
+      1050: begin
         logic [11:0] held = dut.u_afterglow.bunch_q;
         dut.u_afterglow.bunch_q[bit_index] = ~dut.u_afterglow.bunch_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.bunch_q === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1039: begin
+      1051: begin
         logic [4:0] held = dut.u_afterglow.cycle_q;
         dut.u_afterglow.cycle_q[bit_index] = ~dut.u_afterglow.cycle_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.cycle_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1040: begin
+      1052: begin
         logic held = dut.u_afterglow.fault_q;
         dut.u_afterglow.fault_q = ~dut.u_afterglow.fault_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1041: begin
+      1053: begin
         logic [3:0] held = dut.u_afterglow.fill_words_q;
         dut.u_afterglow.fill_words_q[bit_index] = ~dut.u_afterglow.fill_words_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.fill_words_q === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1042: begin
+      1054: begin
         logic [6:0] held = dut.u_afterglow.h_words_q;
         dut.u_afterglow.h_words_q[bit_index] = ~dut.u_afterglow.h_words_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.h_words_q === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1043: begin
+      1055: begin
         logic held = dut.u_afterglow.illegal_q;
         dut.u_afterglow.illegal_q = ~dut.u_afterglow.illegal_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1044: begin
+      1056: begin
         logic held = dut.u_afterglow.job_parity_q;
         dut.u_afterglow.job_parity_q = ~dut.u_afterglow.job_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1045: begin
+      1057: begin
         logic [7:0] held = dut.u_afterglow.k_q;
         dut.u_afterglow.k_q[bit_index] = ~dut.u_afterglow.k_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.k_q === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1046: begin
+      1058: begin
         logic held = dut.u_afterglow.last_pass_q;
         dut.u_afterglow.last_pass_q = ~dut.u_afterglow.last_pass_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1047: begin
+      1059: begin
         logic [12:0] held = dut.u_afterglow.len_q;
         dut.u_afterglow.len_q[bit_index] = ~dut.u_afterglow.len_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.len_q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1048: begin
+      1060: begin
         logic [12:0] held = dut.u_afterglow.pass_base_q;
         dut.u_afterglow.pass_base_q[bit_index] = ~dut.u_afterglow.pass_base_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.pass_base_q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1049: begin
+      1061: begin
         logic held = dut.u_afterglow.pedestal_add_q;
         dut.u_afterglow.pedestal_add_q = ~dut.u_afterglow.pedestal_add_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1050: begin
+      1062: begin
         logic [12:0] held = dut.u_afterglow.pedestal_count_q;
         dut.u_afterglow.pedestal_count_q[bit_index] = ~dut.u_afterglow.pedestal_count_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.pedestal_count_q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1051: begin
+      1063: begin
         logic held = dut.u_afterglow.pedestal_error_q;
         dut.u_afterglow.pedestal_error_q = ~dut.u_afterglow.pedestal_error_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1052: begin
-        logic held = dut.u_afterglow.pedestal_parity_q;
-        dut.u_afterglow.pedestal_parity_q = ~dut.u_afterglow.pedestal_parity_q;
-        return $isunknown(held) ? 2 : 1;
-      end
-      1053: begin
+      1064: begin
         logic [28:0] held = dut.u_afterglow.pedestal_sum_q;
         dut.u_afterglow.pedestal_sum_q[bit_index] = ~dut.u_afterglow.pedestal_sum_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.pedestal_sum_q === (held ^ (29'(1) << bit_index)) ? 1 : 0;
       end
-      1054: begin
+      1065: begin
         logic [15:0] held = dut.u_afterglow.pedestal_value_q;
         dut.u_afterglow.pedestal_value_q[bit_index] = ~dut.u_afterglow.pedestal_value_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.pedestal_value_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1055: begin
+      1066: begin
         logic [2:0] held = dut.u_afterglow.read_track_q;
         dut.u_afterglow.read_track_q[bit_index] = ~dut.u_afterglow.read_track_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.read_track_q === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1056: begin
+      1067: begin
         logic held = dut.u_afterglow.result_bad_q;
         dut.u_afterglow.result_bad_q = ~dut.u_afterglow.result_bad_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1057: begin
+      1068: begin
         logic held = dut.u_afterglow.result_bunch_parity_q;
         dut.u_afterglow.result_bunch_parity_q = ~dut.u_afterglow.result_bunch_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1058: begin
+      1069: begin
         logic [11:0] held = dut.u_afterglow.result_bunch_q;
         dut.u_afterglow.result_bunch_q[bit_index] = ~dut.u_afterglow.result_bunch_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.result_bunch_q === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1059: begin
+      1070: begin
         logic held = dut.u_afterglow.result_dbe_q;
         dut.u_afterglow.result_dbe_q = ~dut.u_afterglow.result_dbe_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1060: begin
+      1071: begin
         logic held = dut.u_afterglow.result_last_q;
         dut.u_afterglow.result_last_q = ~dut.u_afterglow.result_last_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1061: begin
+      1072: begin
         logic held = dut.u_afterglow.result_pending_q;
         dut.u_afterglow.result_pending_q = ~dut.u_afterglow.result_pending_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1062: begin
+      1073: begin
         logic held = dut.u_afterglow.result_x_parity_q;
         dut.u_afterglow.result_x_parity_q = ~dut.u_afterglow.result_x_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1063: begin
+      1074: begin
         logic [15:0] held = dut.u_afterglow.result_x_q;
         dut.u_afterglow.result_x_q[bit_index] = ~dut.u_afterglow.result_x_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.result_x_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1064: begin
+      1075: begin
         logic [4:0] held = dut.u_afterglow.ring_last_q;
         dut.u_afterglow.ring_last_q[bit_index] = ~dut.u_afterglow.ring_last_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.ring_last_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1065: begin
+      1076: begin
         logic [11:0] held = dut.u_afterglow.slot_addr_q;
         dut.u_afterglow.slot_addr_q[bit_index] = ~dut.u_afterglow.slot_addr_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.slot_addr_q === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1066: begin
+      1077: begin
         logic held = dut.u_afterglow.slot_q;
         dut.u_afterglow.slot_q = ~dut.u_afterglow.slot_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1067: begin
+      1078: begin
         logic held = dut.u_afterglow.slot_req_q;
         dut.u_afterglow.slot_req_q = ~dut.u_afterglow.slot_req_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1068: begin
+      1079: begin
         logic [31:0] held = dut.u_afterglow.slot_wdata_q;
         dut.u_afterglow.slot_wdata_q[bit_index] = ~dut.u_afterglow.slot_wdata_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.slot_wdata_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1069: begin
+      1080: begin
         logic held = dut.u_afterglow.slot_we_q;
         dut.u_afterglow.slot_we_q = ~dut.u_afterglow.slot_we_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1070: begin
+      1081: begin
         logic held = dut.u_afterglow.slot_wflag_q;
         dut.u_afterglow.slot_wflag_q = ~dut.u_afterglow.slot_wflag_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1071: begin
+      1082: begin
         logic [3:0] held = dut.u_afterglow.state_q;
         dut.u_afterglow.state_q[bit_index] = ~dut.u_afterglow.state_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.state_q === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1072: begin
+      1083: begin
         logic held = dut.u_afterglow.step_parity_q;
         dut.u_afterglow.step_parity_q = ~dut.u_afterglow.step_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1073: begin
+      1084: begin
         logic held = dut.u_afterglow.step_read_q;
         dut.u_afterglow.step_read_q = ~dut.u_afterglow.step_read_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1074: begin
+      1085: begin
         logic [1:0] held = dut.u_afterglow.tag_q;
         dut.u_afterglow.tag_q[bit_index] = ~dut.u_afterglow.tag_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.tag_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1075: begin
+      1086: begin
         logic held = dut.u_afterglow.timeout_q;
         dut.u_afterglow.timeout_q = ~dut.u_afterglow.timeout_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1076: begin
+      1087: begin
         logic held = dut.u_afterglow.u_datapath.acc_done_q;
         dut.u_afterglow.u_datapath.acc_done_q = ~dut.u_afterglow.u_datapath.acc_done_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1077: begin
+      1088: begin
         logic held = dut.u_afterglow.u_datapath.coef_error;
         dut.u_afterglow.u_datapath.coef_error = ~dut.u_afterglow.u_datapath.coef_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1078: begin
+      1089: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_en_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_en_q = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_en_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1079: begin
+      1090: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_first_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_first_q = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_first_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1080: begin
+      1091: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_high;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_high[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_high[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_high === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1081: begin
+      1092: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_low;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_low[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_low[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_low === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1082: begin
+      1093: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_residue;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_residue[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_residue[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_residue === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1083: begin
+      1094: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.carry_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.carry_q = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.carry_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1084: begin
+      1095: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_check_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_check_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_check_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_check_q === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1085: begin
+      1096: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_error;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_error = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1086: begin
+      1097: begin
         logic [15:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1087: begin
+      1098: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.high_en_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.high_en_q = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.high_en_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1088: begin
+      1099: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.high_first_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.high_first_q = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.high_first_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1089: begin
+      1100: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.part_q[word];
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.part_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.part_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.part_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1090: begin
+      1101: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.part_residue_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.part_residue_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.part_residue_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.part_residue_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1091: begin
+      1102: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_high_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_high_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_high_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_high_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1092: begin
+      1103: begin
         logic [36:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_q === (held ^ (37'(1) << bit_index)) ? 1 : 0;
       end
-      1093: begin
+      1104: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_residue_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_residue_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_residue_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_residue_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1094: begin
+      1105: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.ring_q[word];
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.ring_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.ring_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.ring_q[word] === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1095: begin
+      1106: begin
         logic [20:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.tap_check_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.tap_check_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.tap_check_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.tap_check_q === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1096: begin
+      1107: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.tap_error;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.tap_error = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.tap_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1097: begin
+      1108: begin
         logic [19:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_q === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      1098: begin
+      1109: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_en_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_en_q = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_en_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1099: begin
+      1110: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_first_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_first_q = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_first_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1100: begin
+      1111: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_high;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_high[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_high[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_high === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1101: begin
+      1112: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_low;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_low[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_low[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_low === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1102: begin
+      1113: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_residue;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_residue[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_residue[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_residue === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1103: begin
+      1114: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.carry_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.carry_q = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.carry_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1104: begin
+      1115: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_check_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_check_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_check_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_check_q === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1105: begin
+      1116: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_error;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_error = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1106: begin
+      1117: begin
         logic [15:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1107: begin
+      1118: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.high_en_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.high_en_q = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.high_en_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1108: begin
+      1119: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.high_first_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.high_first_q = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.high_first_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1109: begin
+      1120: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_q[word];
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1110: begin
+      1121: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_residue_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_residue_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_residue_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_residue_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1111: begin
+      1122: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_high_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_high_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_high_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_high_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1112: begin
+      1123: begin
         logic [36:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_q === (held ^ (37'(1) << bit_index)) ? 1 : 0;
       end
-      1113: begin
+      1124: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_residue_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_residue_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_residue_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_residue_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1114: begin
+      1125: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.ring_q[word];
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.ring_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.ring_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.ring_q[word] === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1115: begin
+      1126: begin
         logic [20:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.tap_check_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.tap_check_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.tap_check_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.tap_check_q === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1116: begin
+      1127: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.tap_error;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.tap_error = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.tap_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1117: begin
+      1128: begin
         logic [19:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_q === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      1118: begin
+      1129: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_en_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_en_q = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_en_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1119: begin
+      1130: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_first_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_first_q = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_first_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1120: begin
+      1131: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_high;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_high[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_high[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_high === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1121: begin
+      1132: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_low;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_low[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_low[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_low === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1122: begin
+      1133: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_residue;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_residue[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_residue[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_residue === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1123: begin
+      1134: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.carry_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.carry_q = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.carry_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1124: begin
+      1135: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_check_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_check_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_check_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_check_q === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1125: begin
+      1136: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_error;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_error = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1126: begin
+      1137: begin
         logic [15:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1127: begin
+      1138: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.high_en_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.high_en_q = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.high_en_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1128: begin
+      1139: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.high_first_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.high_first_q = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.high_first_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1129: begin
+      1140: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_q[word];
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1130: begin
+      1141: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_residue_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_residue_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_residue_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_residue_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1131: begin
+      1142: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_high_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_high_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_high_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_high_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1132: begin
+      1143: begin
         logic [36:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_q === (held ^ (37'(1) << bit_index)) ? 1 : 0;
       end
-      1133: begin
+      1144: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_residue_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_residue_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_residue_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_residue_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1134: begin
+      1145: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.ring_q[word];
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.ring_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.ring_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.ring_q[word] === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1135: begin
+      1146: begin
         logic [20:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.tap_check_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.tap_check_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.tap_check_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.tap_check_q === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1136: begin
+      1147: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.tap_error;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.tap_error = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.tap_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1137: begin
+      1148: begin
         logic [19:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_q === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      1138: begin
+      1149: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_en_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_en_q = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_en_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1139: begin
+      1150: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_first_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_first_q = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_first_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1140: begin
+      1151: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_high;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_high[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_high[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_high === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1141: begin
+      1152: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_low;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_low[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_low[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_low === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1142: begin
+      1153: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_residue;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_residue[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_residue[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_residue === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1143: begin
+      1154: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.carry_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.carry_q = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.carry_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1144: begin
+      1155: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_check_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_check_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_check_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_check_q === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1145: begin
+      1156: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_error;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_error = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1146: begin
+      1157: begin
         logic [15:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1147: begin
+      1158: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.high_en_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.high_en_q = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.high_en_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1148: begin
+      1159: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.high_first_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.high_first_q = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.high_first_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1149: begin
+      1160: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_q[word];
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1150: begin
+      1161: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_residue_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_residue_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_residue_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_residue_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1151: begin
+      1162: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_high_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_high_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_high_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_high_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1152: begin
+      1163: begin
         logic [36:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_q === (held ^ (37'(1) << bit_index)) ? 1 : 0;
       end
-      1153: begin
+      1164: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_residue_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_residue_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_residue_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_residue_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1154: begin
+      1165: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.ring_q[word];
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.ring_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.ring_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.ring_q[word] === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1155: begin
+      1166: begin
         logic [20:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.tap_check_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.tap_check_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.tap_check_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.tap_check_q === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1156: begin
+      1167: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.tap_error;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.tap_error = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.tap_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1157: begin
+      1168: begin
         logic [19:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_q === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      1158: begin
+      1169: begin
         logic held = dut.u_afterglow.u_datapath.hist_error;
         dut.u_afterglow.u_datapath.hist_error = ~dut.u_afterglow.u_datapath.hist_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1159: begin
+      1170: begin
         logic [127:0] held = dut.u_afterglow.u_datapath.hist_parity_q;
         dut.u_afterglow.u_datapath.hist_parity_q[bit_index] = ~dut.u_afterglow.u_datapath.hist_parity_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.hist_parity_q === (held ^ (128'(1) << bit_index)) ? 1 : 0;
       end
-      1160: begin
+      1171: begin
         logic [19:0] held = dut.u_afterglow.u_datapath.hist_q[word];
         dut.u_afterglow.u_datapath.hist_q[word][bit_index] = ~dut.u_afterglow.u_datapath.hist_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.hist_q[word] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      1161: begin
+      1172: begin
         logic held = dut.u_afterglow.u_datapath.operand_q.first;
         dut.u_afterglow.u_datapath.operand_q.first = ~dut.u_afterglow.u_datapath.operand_q.first;
         return $isunknown(held) ? 2 : 1;
       end
-      1162: begin
+      1173: begin
         logic held = dut.u_afterglow.u_datapath.operand_q.last;
         dut.u_afterglow.u_datapath.operand_q.last = ~dut.u_afterglow.u_datapath.operand_q.last;
         return $isunknown(held) ? 2 : 1;
       end
-      1163: begin
+      1174: begin
         logic held = dut.u_afterglow.u_datapath.operand_q.parity;
         dut.u_afterglow.u_datapath.operand_q.parity = ~dut.u_afterglow.u_datapath.operand_q.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1164: begin
+      1175: begin
         logic held = dut.u_afterglow.u_datapath.operand_q.valid;
         dut.u_afterglow.u_datapath.operand_q.valid = ~dut.u_afterglow.u_datapath.operand_q.valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1165: begin
+      1176: begin
         logic held = dut.u_afterglow.u_datapath.pair_carry_q[0:0];
         dut.u_afterglow.u_datapath.pair_carry_q[0:0] = ~dut.u_afterglow.u_datapath.pair_carry_q[0:0];
         return $isunknown(held) ? 2 : 1;
       end
-      1166: begin
+      1177: begin
         logic held = dut.u_afterglow.u_datapath.pair_carry_q[1:1];
         dut.u_afterglow.u_datapath.pair_carry_q[1:1] = ~dut.u_afterglow.u_datapath.pair_carry_q[1:1];
         return $isunknown(held) ? 2 : 1;
       end
-      1167: begin
+      1178: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.pair_high_q[word];
         dut.u_afterglow.u_datapath.pair_high_q[word][bit_index] = ~dut.u_afterglow.u_datapath.pair_high_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.pair_high_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1168: begin
+      1179: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.pair_low_q[word];
         dut.u_afterglow.u_datapath.pair_low_q[word][bit_index] = ~dut.u_afterglow.u_datapath.pair_low_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.pair_low_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1169: begin
+      1180: begin
         logic held = dut.u_afterglow.u_datapath.pair_low_valid_q;
         dut.u_afterglow.u_datapath.pair_low_valid_q = ~dut.u_afterglow.u_datapath.pair_low_valid_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1170: begin
+      1181: begin
         logic held = dut.u_afterglow.u_datapath.pair_valid_q;
         dut.u_afterglow.u_datapath.pair_valid_q = ~dut.u_afterglow.u_datapath.pair_valid_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1171: begin
+      1182: begin
         logic held = dut.u_afterglow.u_datapath.part_q.first;
         dut.u_afterglow.u_datapath.part_q.first = ~dut.u_afterglow.u_datapath.part_q.first;
         return $isunknown(held) ? 2 : 1;
       end
-      1172: begin
+      1183: begin
         logic held = dut.u_afterglow.u_datapath.part_q.last;
         dut.u_afterglow.u_datapath.part_q.last = ~dut.u_afterglow.u_datapath.part_q.last;
         return $isunknown(held) ? 2 : 1;
       end
-      1173: begin
+      1184: begin
         logic held = dut.u_afterglow.u_datapath.part_q.parity;
         dut.u_afterglow.u_datapath.part_q.parity = ~dut.u_afterglow.u_datapath.part_q.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1174: begin
+      1185: begin
         logic held = dut.u_afterglow.u_datapath.part_q.valid;
         dut.u_afterglow.u_datapath.part_q.valid = ~dut.u_afterglow.u_datapath.part_q.valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1175: begin
+      1186: begin
         logic held = dut.u_afterglow.u_datapath.pipe_error;
         dut.u_afterglow.u_datapath.pipe_error = ~dut.u_afterglow.u_datapath.pipe_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1176: begin
+      1187: begin
         logic held = dut.u_afterglow.u_datapath.prod_last_q;
         dut.u_afterglow.u_datapath.prod_last_q = ~dut.u_afterglow.u_datapath.prod_last_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1177: begin
+      1188: begin
         logic held = dut.u_afterglow.u_datapath.sum_carry_q;
         dut.u_afterglow.u_datapath.sum_carry_q = ~dut.u_afterglow.u_datapath.sum_carry_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1178: begin
+      1189: begin
         logic held = dut.u_afterglow.u_datapath.sum_error;
         dut.u_afterglow.u_datapath.sum_error = ~dut.u_afterglow.u_datapath.sum_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1179: begin
+      1190: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.sum_high_q;
         dut.u_afterglow.u_datapath.sum_high_q[bit_index] = ~dut.u_afterglow.u_datapath.sum_high_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.sum_high_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1180: begin
+      1191: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.sum_low_q;
         dut.u_afterglow.u_datapath.sum_low_q[bit_index] = ~dut.u_afterglow.u_datapath.sum_low_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.sum_low_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1181: begin
+      1192: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.sum_residue_q;
         dut.u_afterglow.u_datapath.sum_residue_q[bit_index] = ~dut.u_afterglow.u_datapath.sum_residue_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.sum_residue_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1182: begin
+      1193: begin
         logic held = dut.u_afterglow.u_datapath.sum_valid_q;
         dut.u_afterglow.u_datapath.sum_valid_q = ~dut.u_afterglow.u_datapath.sum_valid_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1183: begin
+      1194: begin
         logic held = dut.u_afterglow.u_datapath.y_valid;
         dut.u_afterglow.u_datapath.y_valid = ~dut.u_afterglow.u_datapath.y_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1184: begin
+      1195: begin
         logic [13:0] held = dut.u_afterglow.u_divider.den_q;
         dut.u_afterglow.u_divider.den_q[bit_index] = ~dut.u_afterglow.u_divider.den_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider.den_q === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1185: begin
+      1196: begin
         logic held = dut.u_afterglow.u_divider.done;
         dut.u_afterglow.u_divider.done = ~dut.u_afterglow.u_divider.done;
         return $isunknown(held) ? 2 : 1;
       end
-      1186: begin
+      1197: begin
         logic held = dut.u_afterglow.u_divider.illegal;
         dut.u_afterglow.u_divider.illegal = ~dut.u_afterglow.u_divider.illegal;
         return $isunknown(held) ? 2 : 1;
       end
-      1187: begin
+      1198: begin
         logic held = dut.u_afterglow.u_divider.negative_q;
         dut.u_afterglow.u_divider.negative_q = ~dut.u_afterglow.u_divider.negative_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1188: begin
+      1199: begin
         logic [29:0] held = dut.u_afterglow.u_divider.num_q;
         dut.u_afterglow.u_divider.num_q[bit_index] = ~dut.u_afterglow.u_divider.num_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider.num_q === (held ^ (30'(1) << bit_index)) ? 1 : 0;
       end
-      1189: begin
+      1200: begin
         logic [15:0] held = dut.u_afterglow.u_divider.quotient;
         dut.u_afterglow.u_divider.quotient[bit_index] = ~dut.u_afterglow.u_divider.quotient[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider.quotient === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1190: begin
+      1201: begin
         logic [13:0] held = dut.u_afterglow.u_divider.rem_q;
         dut.u_afterglow.u_divider.rem_q[bit_index] = ~dut.u_afterglow.u_divider.rem_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider.rem_q === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1191: begin
+      1202: begin
         logic [2:0] held = dut.u_afterglow.u_divider.state_q;
         dut.u_afterglow.u_divider.state_q[bit_index] = ~dut.u_afterglow.u_divider.state_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider.state_q === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1192: begin
+      1203: begin
         logic held = dut.u_afterglow.u_divider.step_parity_q;
         dut.u_afterglow.u_divider.step_parity_q = ~dut.u_afterglow.u_divider.step_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1193: begin
+      1204: begin
         logic [4:0] held = dut.u_afterglow.u_divider.step_q;
         dut.u_afterglow.u_divider.step_q[bit_index] = ~dut.u_afterglow.u_divider.step_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider.step_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1194: begin
+      1205: begin
         logic [13:0] held = dut.u_afterglow.u_divider_check.den_q;
         dut.u_afterglow.u_divider_check.den_q[bit_index] = ~dut.u_afterglow.u_divider_check.den_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider_check.den_q === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1195: begin
+      1206: begin
         logic held = dut.u_afterglow.u_divider_check.done;
         dut.u_afterglow.u_divider_check.done = ~dut.u_afterglow.u_divider_check.done;
         return $isunknown(held) ? 2 : 1;
       end
-      1196: begin
+      1207: begin
         logic held = dut.u_afterglow.u_divider_check.illegal;
         dut.u_afterglow.u_divider_check.illegal = ~dut.u_afterglow.u_divider_check.illegal;
         return $isunknown(held) ? 2 : 1;
       end
-      1197: begin
+      1208: begin
         logic held = dut.u_afterglow.u_divider_check.negative_q;
         dut.u_afterglow.u_divider_check.negative_q = ~dut.u_afterglow.u_divider_check.negative_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1198: begin
+      1209: begin
         logic [29:0] held = dut.u_afterglow.u_divider_check.num_q;
         dut.u_afterglow.u_divider_check.num_q[bit_index] = ~dut.u_afterglow.u_divider_check.num_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider_check.num_q === (held ^ (30'(1) << bit_index)) ? 1 : 0;
       end
-      1199: begin
+      1210: begin
         logic [15:0] held = dut.u_afterglow.u_divider_check.quotient;
         dut.u_afterglow.u_divider_check.quotient[bit_index] = ~dut.u_afterglow.u_divider_check.quotient[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider_check.quotient === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1200: begin
+      1211: begin
         logic [13:0] held = dut.u_afterglow.u_divider_check.rem_q;
         dut.u_afterglow.u_divider_check.rem_q[bit_index] = ~dut.u_afterglow.u_divider_check.rem_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider_check.rem_q === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1201: begin
+      1212: begin
         logic [2:0] held = dut.u_afterglow.u_divider_check.state_q;
         dut.u_afterglow.u_divider_check.state_q[bit_index] = ~dut.u_afterglow.u_divider_check.state_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider_check.state_q === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1202: begin
+      1213: begin
         logic held = dut.u_afterglow.u_divider_check.step_parity_q;
         dut.u_afterglow.u_divider_check.step_parity_q = ~dut.u_afterglow.u_divider_check.step_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1203: begin
+      1214: begin
         logic [4:0] held = dut.u_afterglow.u_divider_check.step_q;
         dut.u_afterglow.u_divider_check.step_q[bit_index] = ~dut.u_afterglow.u_divider_check.step_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider_check.step_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1204: begin
+      1215: begin
         logic [6:0] held = dut.u_afterglow.u_fetch.coef_addr_q;
         dut.u_afterglow.u_fetch.coef_addr_q[bit_index] = ~dut.u_afterglow.u_fetch.coef_addr_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_fetch.coef_addr_q === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1205: begin
+      1216: begin
         logic held = dut.u_afterglow.u_fetch.coef_fill_q;
         dut.u_afterglow.u_fetch.coef_fill_q = ~dut.u_afterglow.u_fetch.coef_fill_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1206: begin
+      1217: begin
         logic held = dut.u_afterglow.u_fetch.coef_live_q;
         dut.u_afterglow.u_fetch.coef_live_q = ~dut.u_afterglow.u_fetch.coef_live_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1207: begin
+      1218: begin
         logic held = dut.u_afterglow.u_fetch.coef_req_q;
         dut.u_afterglow.u_fetch.coef_req_q = ~dut.u_afterglow.u_fetch.coef_req_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1208: begin
+      1219: begin
         logic held = dut.u_afterglow.u_fetch.fetch_parity_q;
         dut.u_afterglow.u_fetch.fetch_parity_q = ~dut.u_afterglow.u_fetch.fetch_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1209: begin
+      1220: begin
         logic held = dut.u_afterglow.u_fetch.fill_cur_parity_q;
         dut.u_afterglow.u_fetch.fill_cur_parity_q = ~dut.u_afterglow.u_fetch.fill_cur_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1210: begin
+      1221: begin
         logic [31:0] held = dut.u_afterglow.u_fetch.fill_cur_q;
         dut.u_afterglow.u_fetch.fill_cur_q[bit_index] = ~dut.u_afterglow.u_fetch.fill_cur_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_fetch.fill_cur_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1211: begin
+      1222: begin
         logic held = dut.u_afterglow.u_fetch.fill_cur_valid_q;
         dut.u_afterglow.u_fetch.fill_cur_valid_q = ~dut.u_afterglow.u_fetch.fill_cur_valid_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1212: begin
+      1223: begin
         logic held = dut.u_afterglow.u_fetch.fill_error;
         dut.u_afterglow.u_fetch.fill_error = ~dut.u_afterglow.u_fetch.fill_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1213: begin
+      1224: begin
         logic held = dut.u_afterglow.u_fetch.fill_next_parity_q;
         dut.u_afterglow.u_fetch.fill_next_parity_q = ~dut.u_afterglow.u_fetch.fill_next_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1214: begin
+      1225: begin
         logic [31:0] held = dut.u_afterglow.u_fetch.fill_next_q;
         dut.u_afterglow.u_fetch.fill_next_q[bit_index] = ~dut.u_afterglow.u_fetch.fill_next_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_fetch.fill_next_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1215: begin
+      1226: begin
         logic held = dut.u_afterglow.u_fetch.fill_next_valid_q;
         dut.u_afterglow.u_fetch.fill_next_valid_q = ~dut.u_afterglow.u_fetch.fill_next_valid_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1216: begin
+      1227: begin
         logic [3:0] held = dut.u_afterglow.u_fetch.fill_next_word_q;
         dut.u_afterglow.u_fetch.fill_next_word_q[bit_index] = ~dut.u_afterglow.u_fetch.fill_next_word_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_fetch.fill_next_word_q === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1217: begin
+      1228: begin
         logic [6:0] held = dut.u_afterglow.u_fetch.h_next_q;
         dut.u_afterglow.u_fetch.h_next_q[bit_index] = ~dut.u_afterglow.u_fetch.h_next_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_fetch.h_next_q === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1218: begin
+      1229: begin
         logic held = dut.u_afterglow.u_fetch.load_parity_q;
         dut.u_afterglow.u_fetch.load_parity_q = ~dut.u_afterglow.u_fetch.load_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1219: begin
+      1230: begin
         logic [20:0] held = dut.u_afterglow.u_guard.bound_q;
         dut.u_afterglow.u_guard.bound_q[bit_index] = ~dut.u_afterglow.u_guard.bound_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.bound_q === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1220: begin
+      1231: begin
         logic held = dut.u_afterglow.u_guard.coef_hold;
         dut.u_afterglow.u_guard.coef_hold = ~dut.u_afterglow.u_guard.coef_hold;
         return $isunknown(held) ? 2 : 1;
       end
-      1221: begin
+      1232: begin
         logic [6:0] held = dut.u_afterglow.u_guard.coef_hold_addr_q;
         dut.u_afterglow.u_guard.coef_hold_addr_q[bit_index] = ~dut.u_afterglow.u_guard.coef_hold_addr_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.coef_hold_addr_q === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1222: begin
+      1233: begin
         logic [20:0] held = dut.u_afterglow.u_guard.elapsed_q;
         dut.u_afterglow.u_guard.elapsed_q[bit_index] = ~dut.u_afterglow.u_guard.elapsed_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.elapsed_q === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1223: begin
+      1234: begin
         logic [31:0] held = dut.u_afterglow.u_guard.err_ev.a;
         dut.u_afterglow.u_guard.err_ev.a[bit_index] = ~dut.u_afterglow.u_guard.err_ev.a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.err_ev.a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1224: begin
+      1235: begin
         logic [31:0] held = dut.u_afterglow.u_guard.err_ev.b;
         dut.u_afterglow.u_guard.err_ev.b[bit_index] = ~dut.u_afterglow.u_guard.err_ev.b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.err_ev.b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1225: begin
+      1236: begin
         logic [4:0] held = dut.u_afterglow.u_guard.err_ev.code;
         dut.u_afterglow.u_guard.err_ev.code[bit_index] = ~dut.u_afterglow.u_guard.err_ev.code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.err_ev.code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1226: begin
+      1237: begin
         logic [1:0] held = dut.u_afterglow.u_guard.err_ev.tag;
         dut.u_afterglow.u_guard.err_ev.tag[bit_index] = ~dut.u_afterglow.u_guard.err_ev.tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.err_ev.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1227: begin
+      1238: begin
         logic held = dut.u_afterglow.u_guard.err_valid;
         dut.u_afterglow.u_guard.err_valid = ~dut.u_afterglow.u_guard.err_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1228: begin
+      1239: begin
         logic [11:0] held = dut.u_afterglow.u_guard.parity_bunch_q;
         dut.u_afterglow.u_guard.parity_bunch_q[bit_index] = ~dut.u_afterglow.u_guard.parity_bunch_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.parity_bunch_q === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1229: begin
+      1240: begin
         logic [3:0] held = dut.u_afterglow.u_guard.parity_field_q;
         dut.u_afterglow.u_guard.parity_field_q[bit_index] = ~dut.u_afterglow.u_guard.parity_field_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.parity_field_q === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1230: begin
+      1241: begin
         logic held = dut.u_afterglow.u_guard.parity_pending_q;
         dut.u_afterglow.u_guard.parity_pending_q = ~dut.u_afterglow.u_guard.parity_pending_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1231: begin
+      1242: begin
         logic held = dut.u_afterglow.u_guard.parity_seen_q;
         dut.u_afterglow.u_guard.parity_seen_q = ~dut.u_afterglow.u_guard.parity_seen_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1232: begin
+      1243: begin
         logic [18:0] held = dut.u_afterglow.u_guard.pass_cycles_q;
         dut.u_afterglow.u_guard.pass_cycles_q[bit_index] = ~dut.u_afterglow.u_guard.pass_cycles_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.pass_cycles_q === (held ^ (19'(1) << bit_index)) ? 1 : 0;
       end
-      1233: begin
+      1244: begin
         logic held = dut.u_afterglow.u_guard.timeout;
         dut.u_afterglow.u_guard.timeout = ~dut.u_afterglow.u_guard.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1234: begin
+      1245: begin
+        logic [41:0] held = dut.u_afterglow.u_pedestal_copy.state;
+        dut.u_afterglow.u_pedestal_copy.state[bit_index] = ~dut.u_afterglow.u_pedestal_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_pedestal_copy.state === (held ^ (42'(1) << bit_index)) ? 1 : 0;
+      end
+      1246: begin
         logic held = dut.u_afterglow.x_dbe_q;
         dut.u_afterglow.x_dbe_q = ~dut.u_afterglow.x_dbe_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1235: begin
+      1247: begin
         logic [15:0] held = dut.u_afterglow.x_hold_q;
         dut.u_afterglow.x_hold_q[bit_index] = ~dut.u_afterglow.x_hold_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.x_hold_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1236: begin
+      1248: begin
         logic held = dut.u_afterglow.x_parity_q;
         dut.u_afterglow.x_parity_q = ~dut.u_afterglow.x_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
 `endif
 `ifdef ULM_UPSET_FORMATTER_KEPT
-      1237: begin
+      1249: begin
         logic [31:0] held = dut.err_fmt.ev.a;
         dut.err_fmt.ev.a[bit_index] = ~dut.err_fmt.ev.a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.err_fmt.ev.a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1238: begin
+      1250: begin
         logic [31:0] held = dut.err_fmt.ev.b;
         dut.err_fmt.ev.b[bit_index] = ~dut.err_fmt.ev.b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.err_fmt.ev.b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1239: begin
+      1251: begin
         logic [4:0] held = dut.err_fmt.ev.code;
         dut.err_fmt.ev.code[bit_index] = ~dut.err_fmt.ev.code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.err_fmt.ev.code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1240: begin
+      1252: begin
         logic [1:0] held = dut.err_fmt.ev.tag;
         dut.err_fmt.ev.tag[bit_index] = ~dut.err_fmt.ev.tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.err_fmt.ev.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1241: begin
+      1253: begin
         logic held = dut.err_fmt.valid;
         dut.err_fmt.valid = ~dut.err_fmt.valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1242: begin
+      1254: begin
         logic held = dut.job.slot;
         dut.job.slot = ~dut.job.slot;
         return $isunknown(held) ? 2 : 1;
       end
-      1243: begin
+      1255: begin
         logic held = dut.job.start;
         dut.job.start = ~dut.job.start;
         return $isunknown(held) ? 2 : 1;
       end
-      1244: begin
+      1256: begin
         logic [1:0] held = dut.job.tag;
         dut.job.tag[bit_index] = ~dut.job.tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.job.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1245: begin
+      1257: begin
         logic held = dut.map_bus.req;
         dut.map_bus.req = ~dut.map_bus.req;
         return $isunknown(held) ? 2 : 1;
       end
-      1246: begin
+      1258: begin
         logic [1:0] held = dut.map_bus.tag;
         dut.map_bus.tag[bit_index] = ~dut.map_bus.tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1247: begin
+      1259: begin
         logic [7:0] held = dut.u_formatter.g_slot[0].u_ram.access_addr;
         dut.u_formatter.g_slot[0].u_ram.access_addr[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.access_addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.access_addr === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1248: begin
+      1260: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.access_ce;
         dut.u_formatter.g_slot[0].u_ram.access_ce = ~dut.u_formatter.g_slot[0].u_ram.access_ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1249: begin
+      1261: begin
         logic [6:0] held = dut.u_formatter.g_slot[0].u_ram.access_check;
         dut.u_formatter.g_slot[0].u_ram.access_check[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.access_check[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.access_check === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1250: begin
+      1262: begin
         logic [31:0] held = dut.u_formatter.g_slot[0].u_ram.access_data;
         dut.u_formatter.g_slot[0].u_ram.access_data[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.access_data[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.access_data === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1251: begin
+      1263: begin
         logic [1:0] held = dut.u_formatter.g_slot[0].u_ram.access_owner;
         dut.u_formatter.g_slot[0].u_ram.access_owner[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.access_owner[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.access_owner === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1252: begin
+      1264: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.access_we;
         dut.u_formatter.g_slot[0].u_ram.access_we = ~dut.u_formatter.g_slot[0].u_ram.access_we;
         return $isunknown(held) ? 2 : 1;
       end
-      1253: begin
+      1265: begin
         logic [31:0] held = dut.u_formatter.g_slot[0].u_ram.rdata;
         dut.u_formatter.g_slot[0].u_ram.rdata[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.rdata[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.rdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1254: begin
+      1266: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.rdbe;
         dut.u_formatter.g_slot[0].u_ram.rdbe = ~dut.u_formatter.g_slot[0].u_ram.rdbe;
         return $isunknown(held) ? 2 : 1;
       end
-      1255: begin
+      1267: begin
         logic [1:0] held = dut.u_formatter.g_slot[0].u_ram.read_owner;
         dut.u_formatter.g_slot[0].u_ram.read_owner[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.read_owner[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.read_owner === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1256: begin
+      1268: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.read_pending;
         dut.u_formatter.g_slot[0].u_ram.read_pending = ~dut.u_formatter.g_slot[0].u_ram.read_pending;
         return $isunknown(held) ? 2 : 1;
       end
-      1257: begin
+      1269: begin
         logic [1:0] held = dut.u_formatter.g_slot[0].u_ram.rowner;
         dut.u_formatter.g_slot[0].u_ram.rowner[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.rowner[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.rowner === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1258: begin
+      1270: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.rsbe;
         dut.u_formatter.g_slot[0].u_ram.rsbe = ~dut.u_formatter.g_slot[0].u_ram.rsbe;
         return $isunknown(held) ? 2 : 1;
       end
-      1259: begin
+      1271: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.rvalid;
         dut.u_formatter.g_slot[0].u_ram.rvalid = ~dut.u_formatter.g_slot[0].u_ram.rvalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1260: begin
+      1272: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.u_ram.bist_fail;
         dut.u_formatter.g_slot[0].u_ram.u_ram.bist_fail = ~dut.u_formatter.g_slot[0].u_ram.u_ram.bist_fail;
         return $isunknown(held) ? 2 : 1;
       end
-      1261: begin
+      1273: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.u_ram.read_done;
         dut.u_formatter.g_slot[0].u_ram.u_ram.read_done = ~dut.u_formatter.g_slot[0].u_ram.u_ram.read_done;
         return $isunknown(held) ? 2 : 1;
       end
-      1262: begin
+      1274: begin
         logic [7:0] held = dut.u_formatter.g_slot[1].u_ram.access_addr;
         dut.u_formatter.g_slot[1].u_ram.access_addr[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.access_addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.access_addr === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1263: begin
+      1275: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.access_ce;
         dut.u_formatter.g_slot[1].u_ram.access_ce = ~dut.u_formatter.g_slot[1].u_ram.access_ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1264: begin
+      1276: begin
         logic [6:0] held = dut.u_formatter.g_slot[1].u_ram.access_check;
         dut.u_formatter.g_slot[1].u_ram.access_check[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.access_check[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.access_check === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1265: begin
+      1277: begin
         logic [31:0] held = dut.u_formatter.g_slot[1].u_ram.access_data;
         dut.u_formatter.g_slot[1].u_ram.access_data[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.access_data[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.access_data === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1266: begin
+      1278: begin
         logic [1:0] held = dut.u_formatter.g_slot[1].u_ram.access_owner;
         dut.u_formatter.g_slot[1].u_ram.access_owner[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.access_owner[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.access_owner === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1267: begin
+      1279: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.access_we;
         dut.u_formatter.g_slot[1].u_ram.access_we = ~dut.u_formatter.g_slot[1].u_ram.access_we;
         return $isunknown(held) ? 2 : 1;
       end
-      1268: begin
+      1280: begin
         logic [31:0] held = dut.u_formatter.g_slot[1].u_ram.rdata;
         dut.u_formatter.g_slot[1].u_ram.rdata[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.rdata[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.rdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1269: begin
+      1281: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.rdbe;
         dut.u_formatter.g_slot[1].u_ram.rdbe = ~dut.u_formatter.g_slot[1].u_ram.rdbe;
         return $isunknown(held) ? 2 : 1;
       end
-      1270: begin
+      1282: begin
         logic [1:0] held = dut.u_formatter.g_slot[1].u_ram.read_owner;
         dut.u_formatter.g_slot[1].u_ram.read_owner[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.read_owner[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.read_owner === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1271: begin
+      1283: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.read_pending;
         dut.u_formatter.g_slot[1].u_ram.read_pending = ~dut.u_formatter.g_slot[1].u_ram.read_pending;
         return $isunknown(held) ? 2 : 1;
       end
-      1272: begin
+      1284: begin
         logic [1:0] held = dut.u_formatter.g_slot[1].u_ram.rowner;
         dut.u_formatter.g_slot[1].u_ram.rowner[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.rowner[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.rowner === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1273: begin
+      1285: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.rsbe;
         dut.u_formatter.g_slot[1].u_ram.rsbe = ~dut.u_formatter.g_slot[1].u_ram.rsbe;
         return $isunknown(held) ? 2 : 1;
       end
-      1274: begin
+      1286: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.rvalid;
         dut.u_formatter.g_slot[1].u_ram.rvalid = ~dut.u_formatter.g_slot[1].u_ram.rvalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1275: begin
+      1287: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.u_ram.bist_fail;
         dut.u_formatter.g_slot[1].u_ram.u_ram.bist_fail = ~dut.u_formatter.g_slot[1].u_ram.u_ram.bist_fail;
         return $isunknown(held) ? 2 : 1;
       end
-      1276: begin
+      1288: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.u_ram.read_done;
         dut.u_formatter.g_slot[1].u_ram.u_ram.read_done = ~dut.u_formatter.g_slot[1].u_ram.u_ram.read_done;
         return $isunknown(held) ? 2 : 1;
       end
-      1277: begin
+      1289: begin
         logic held = dut.u_formatter.header_flag;
         dut.u_formatter.header_flag = ~dut.u_formatter.header_flag;
         return $isunknown(held) ? 2 : 1;
       end
-      1278: begin
+      1290: begin
         logic held = dut.u_formatter.header_flag_q;
         dut.u_formatter.header_flag_q = ~dut.u_formatter.header_flag_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1279: begin
+      1291: begin
         logic held = dut.u_formatter.header_pending;
         dut.u_formatter.header_pending = ~dut.u_formatter.header_pending;
         return $isunknown(held) ? 2 : 1;
       end
-      1280: begin
+      1292: begin
         logic held = dut.u_formatter.integral_event;
         dut.u_formatter.integral_event = ~dut.u_formatter.integral_event;
         return $isunknown(held) ? 2 : 1;
       end
-      1281: begin
+      1293: begin
         logic [5:0] held = dut.u_formatter.integral_event_idx;
         dut.u_formatter.integral_event_idx[bit_index] = ~dut.u_formatter.integral_event_idx[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.integral_event_idx === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      1282: begin
+      1294: begin
         logic [2:0] held = dut.u_formatter.send_state;
         dut.u_formatter.send_state[bit_index] = ~dut.u_formatter.send_state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.send_state === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1283: begin
+      1295: begin
         logic held = dut.u_formatter.sender_fault_q;
         dut.u_formatter.sender_fault_q = ~dut.u_formatter.sender_fault_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1284: begin
+      1296: begin
         logic held = dut.u_formatter.sender_pending;
         dut.u_formatter.sender_pending = ~dut.u_formatter.sender_pending;
         return $isunknown(held) ? 2 : 1;
       end
-      1285: begin
+      1297: begin
         logic held = dut.u_formatter.sender_pending_parity;
         dut.u_formatter.sender_pending_parity = ~dut.u_formatter.sender_pending_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1286: begin
+      1298: begin
         logic held = dut.u_formatter.sender_start;
         dut.u_formatter.sender_start = ~dut.u_formatter.sender_start;
         return $isunknown(held) ? 2 : 1;
       end
-      1287: begin
+      1299: begin
         logic held = dut.u_formatter.sent_whole;
         dut.u_formatter.sent_whole = ~dut.u_formatter.sent_whole;
         return $isunknown(held) ? 2 : 1;
       end
-      1288: begin
+      1300: begin
         logic [3:0] held = dut.u_formatter.slot_state[word];
         dut.u_formatter.slot_state[word][bit_index] = ~dut.u_formatter.slot_state[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.slot_state[word] === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1289: begin
+      1301: begin
         logic [10:0] held = dut.u_formatter.u_control.g_copy[0].u_copy.state;
         dut.u_formatter.u_control.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_control.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_control.g_copy[0].u_copy.state === (held ^ (11'(1) << bit_index)) ? 1 : 0;
       end
-      1290: begin
+      1302: begin
         logic [10:0] held = dut.u_formatter.u_control.g_copy[1].u_copy.state;
         dut.u_formatter.u_control.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_control.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_control.g_copy[1].u_copy.state === (held ^ (11'(1) << bit_index)) ? 1 : 0;
       end
-      1291: begin
+      1303: begin
         logic [10:0] held = dut.u_formatter.u_control.g_copy[2].u_copy.state;
         dut.u_formatter.u_control.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_control.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_control.g_copy[2].u_copy.state === (held ^ (11'(1) << bit_index)) ? 1 : 0;
       end
-      1292: begin
+      1304: begin
         logic held = dut.u_formatter.u_fields.ag_flag_q;
         dut.u_formatter.u_fields.ag_flag_q = ~dut.u_formatter.u_fields.ag_flag_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1293: begin
+      1305: begin
         logic [7:0] held = dut.u_formatter.u_fields.flag_addr_q[word];
         dut.u_formatter.u_fields.flag_addr_q[word][bit_index] = ~dut.u_formatter.u_fields.flag_addr_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.flag_addr_q[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1294: begin
+      1306: begin
         logic [1:0] held = dut.u_formatter.u_fields.flag_from_mu_q;
         dut.u_formatter.u_fields.flag_from_mu_q[bit_index] = ~dut.u_formatter.u_fields.flag_from_mu_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.flag_from_mu_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1295: begin
+      1307: begin
         logic [1:0] held = dut.u_formatter.u_fields.flag_wr_q;
         dut.u_formatter.u_fields.flag_wr_q[bit_index] = ~dut.u_formatter.u_fields.flag_wr_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.flag_wr_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1296: begin
+      1308: begin
         logic [1:0] held = dut.u_formatter.u_fields.from_mu_q;
         dut.u_formatter.u_fields.from_mu_q[bit_index] = ~dut.u_formatter.u_fields.from_mu_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.from_mu_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1297: begin
+      1309: begin
         logic [1:0] held = dut.u_formatter.u_fields.geometry_par;
         dut.u_formatter.u_fields.geometry_par[bit_index] = ~dut.u_formatter.u_fields.geometry_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.geometry_par === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1298: begin
+      1310: begin
         logic [63:0] held = dut.u_formatter.u_fields.integral_par[word];
         dut.u_formatter.u_fields.integral_par[word][bit_index] = ~dut.u_formatter.u_fields.integral_par[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.integral_par[word] === (held ^ (64'(1) << bit_index)) ? 1 : 0;
       end
-      1299: begin
+      1311: begin
         logic held = dut.u_formatter.u_fields.map_other;
         dut.u_formatter.u_fields.map_other = ~dut.u_formatter.u_fields.map_other;
         return $isunknown(held) ? 2 : 1;
       end
-      1300: begin
+      1312: begin
         logic [9:0] held = dut.u_formatter.u_fields.map_par;
         dut.u_formatter.u_fields.map_par[bit_index] = ~dut.u_formatter.u_fields.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1301: begin
+      1313: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.excl_first;
         dut.u_formatter.u_fields.map_q.excl_first[bit_index] = ~dut.u_formatter.u_fields.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1302: begin
+      1314: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.excluded;
         dut.u_formatter.u_fields.map_q.excluded[bit_index] = ~dut.u_formatter.u_fields.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1303: begin
+      1315: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.first_orbit;
         dut.u_formatter.u_fields.map_q.first_orbit[bit_index] = ~dut.u_formatter.u_fields.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1304: begin
+      1316: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.hist_dbe;
         dut.u_formatter.u_fields.map_q.hist_dbe[bit_index] = ~dut.u_formatter.u_fields.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1305: begin
+      1317: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.hist_first;
         dut.u_formatter.u_fields.map_q.hist_first[bit_index] = ~dut.u_formatter.u_fields.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1306: begin
+      1318: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.hist_sbe;
         dut.u_formatter.u_fields.map_q.hist_sbe[bit_index] = ~dut.u_formatter.u_fields.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1307: begin
+      1319: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.jump_pos;
         dut.u_formatter.u_fields.map_q.jump_pos[bit_index] = ~dut.u_formatter.u_fields.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1308: begin
+      1320: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.nibble;
         dut.u_formatter.u_fields.map_q.nibble[bit_index] = ~dut.u_formatter.u_fields.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1309: begin
+      1321: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.saturated;
         dut.u_formatter.u_fields.map_q.saturated[bit_index] = ~dut.u_formatter.u_fields.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1310: begin
+      1322: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.slot_dbe;
         dut.u_formatter.u_fields.map_q.slot_dbe[bit_index] = ~dut.u_formatter.u_fields.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1311: begin
+      1323: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.slot_sbe;
         dut.u_formatter.u_fields.map_q.slot_sbe[bit_index] = ~dut.u_formatter.u_fields.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1312: begin
+      1324: begin
         logic held = dut.u_formatter.u_fields.map_q.w14.ag_parity;
         dut.u_formatter.u_fields.map_q.w14.ag_parity = ~dut.u_formatter.u_fields.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1313: begin
+      1325: begin
         logic [7:0] held = dut.u_formatter.u_fields.map_q.w14.coef_events;
         dut.u_formatter.u_fields.map_q.w14.coef_events[bit_index] = ~dut.u_formatter.u_fields.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1314: begin
+      1326: begin
         logic [11:0] held = dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch;
         dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1315: begin
+      1327: begin
         logic held = dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_valid;
         dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_valid = ~dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1316: begin
+      1328: begin
         logic [6:0] held = dut.u_formatter.u_fields.map_q.w14.reserved;
         dut.u_formatter.u_fields.map_q.w14.reserved[bit_index] = ~dut.u_formatter.u_fields.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1317: begin
+      1329: begin
         logic [2:0] held = dut.u_formatter.u_fields.map_q.w14.spare;
         dut.u_formatter.u_fields.map_q.w14.spare[bit_index] = ~dut.u_formatter.u_fields.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1318: begin
+      1330: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.all_invalid;
         dut.u_formatter.u_fields.map_q.w7.all_invalid = ~dut.u_formatter.u_fields.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1319: begin
+      1331: begin
         logic [7:0] held = dut.u_formatter.u_fields.map_q.w7.bcr_count;
         dut.u_formatter.u_fields.map_q.w7.bcr_count[bit_index] = ~dut.u_formatter.u_fields.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1320: begin
+      1332: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.bcr_early;
         dut.u_formatter.u_fields.map_q.w7.bcr_early = ~dut.u_formatter.u_fields.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1321: begin
+      1333: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.bcr_jump;
         dut.u_formatter.u_fields.map_q.w7.bcr_jump = ~dut.u_formatter.u_fields.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1322: begin
+      1334: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.bcr_late;
         dut.u_formatter.u_fields.map_q.w7.bcr_late = ~dut.u_formatter.u_fields.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1323: begin
+      1335: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.bcr_missing;
         dut.u_formatter.u_fields.map_q.w7.bcr_missing = ~dut.u_formatter.u_fields.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1324: begin
+      1336: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.parity;
         dut.u_formatter.u_fields.map_q.w7.parity = ~dut.u_formatter.u_fields.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1325: begin
+      1337: begin
         logic [7:0] held = dut.u_formatter.u_fields.map_q.w7.port_flags;
         dut.u_formatter.u_fields.map_q.w7.port_flags[bit_index] = ~dut.u_formatter.u_fields.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1326: begin
+      1338: begin
         logic [7:0] held = dut.u_formatter.u_fields.map_q.w7.port_tag_flags;
         dut.u_formatter.u_fields.map_q.w7.port_tag_flags[bit_index] = ~dut.u_formatter.u_fields.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1327: begin
+      1339: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.strobe;
         dut.u_formatter.u_fields.map_q.w7.strobe = ~dut.u_formatter.u_fields.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1328: begin
+      1340: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.timeout;
         dut.u_formatter.u_fields.map_q.w7.timeout = ~dut.u_formatter.u_fields.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1329: begin
+      1341: begin
         logic [1:0] held = dut.u_formatter.u_fields.mask_par;
         dut.u_formatter.u_fields.mask_par[bit_index] = ~dut.u_formatter.u_fields.mask_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.mask_par === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1330: begin
+      1342: begin
         logic held = dut.u_formatter.u_fields.mu_flag_q;
         dut.u_formatter.u_fields.mu_flag_q = ~dut.u_formatter.u_fields.mu_flag_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1331: begin
+      1343: begin
         logic [1:0] held = dut.u_formatter.u_fields.new_bit_q;
         dut.u_formatter.u_fields.new_bit_q[bit_index] = ~dut.u_formatter.u_fields.new_bit_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.new_bit_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1332: begin
+      1344: begin
         logic [1:0] held = dut.u_formatter.u_fields.old_bit_q;
         dut.u_formatter.u_fields.old_bit_q[bit_index] = ~dut.u_formatter.u_fields.old_bit_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.old_bit_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1333: begin
+      1345: begin
         logic [1:0] held = dut.u_formatter.u_fields.pedestal_par;
         dut.u_formatter.u_fields.pedestal_par[bit_index] = ~dut.u_formatter.u_fields.pedestal_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.pedestal_par === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1334: begin
+      1346: begin
         logic [1:0] held = dut.u_formatter.u_fields.skip_field_par;
         dut.u_formatter.u_fields.skip_field_par[bit_index] = ~dut.u_formatter.u_fields.skip_field_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.skip_field_par === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1335: begin
+      1347: begin
         logic [31:0] held = dut.u_formatter.u_fields.slot_integral[word][bit_index / 32];
         dut.u_formatter.u_fields.slot_integral[word][bit_index / 32][bit_index % 32] = ~dut.u_formatter.u_fields.slot_integral[word][bit_index / 32][bit_index % 32];
         if ($isunknown(held[bit_index % 32])) return 2;
         return dut.u_formatter.u_fields.slot_integral[word][bit_index / 32] === (held ^ (32'(1) << (bit_index % 32))) ? 1 : 0;
       end
-      1336: begin
+      1348: begin
         logic [7:0] held = dut.u_formatter.u_fields.slot_k[word];
         dut.u_formatter.u_fields.slot_k[word][bit_index] = ~dut.u_formatter.u_fields.slot_k[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_k[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1337: begin
+      1349: begin
         logic [12:0] held = dut.u_formatter.u_fields.slot_len[word];
         dut.u_formatter.u_fields.slot_len[word][bit_index] = ~dut.u_formatter.u_fields.slot_len[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_len[word] === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1338: begin
+      1350: begin
         logic [31:0] held = dut.u_formatter.u_fields.slot_mask[word];
         dut.u_formatter.u_fields.slot_mask[word][bit_index] = ~dut.u_formatter.u_fields.slot_mask[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_mask[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1339: begin
+      1351: begin
         logic [3:0] held = dut.u_formatter.u_fields.slot_nsize[word];
         dut.u_formatter.u_fields.slot_nsize[word][bit_index] = ~dut.u_formatter.u_fields.slot_nsize[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_nsize[word] === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1340: begin
+      1352: begin
         logic [15:0] held = dut.u_formatter.u_fields.slot_pedestal[word];
         dut.u_formatter.u_fields.slot_pedestal[word][bit_index] = ~dut.u_formatter.u_fields.slot_pedestal[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_pedestal[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1341: begin
+      1353: begin
         logic [31:0] held = dut.u_formatter.u_fields.slot_skip[word];
         dut.u_formatter.u_fields.slot_skip[word][bit_index] = ~dut.u_formatter.u_fields.slot_skip[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_skip[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1342: begin
+      1354: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][0];
         dut.u_formatter.u_fields.untrusted_bits[0][0][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][0][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][0] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1343: begin
+      1355: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][1];
         dut.u_formatter.u_fields.untrusted_bits[0][1][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][1][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][1] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1344: begin
+      1356: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][2];
         dut.u_formatter.u_fields.untrusted_bits[0][2][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][2][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][2] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1345: begin
+      1357: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][3];
         dut.u_formatter.u_fields.untrusted_bits[0][3][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][3][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][3] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1346: begin
+      1358: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][4];
         dut.u_formatter.u_fields.untrusted_bits[0][4][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][4][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][4] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1347: begin
+      1359: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][5];
         dut.u_formatter.u_fields.untrusted_bits[0][5][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][5][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][5] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1348: begin
+      1360: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][6];
         dut.u_formatter.u_fields.untrusted_bits[0][6][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][6][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][6] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1349: begin
+      1361: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][7];
         dut.u_formatter.u_fields.untrusted_bits[0][7][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][7][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][7] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1350: begin
+      1362: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][0];
         dut.u_formatter.u_fields.untrusted_bits[1][0][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][0][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][0] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1351: begin
+      1363: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][1];
         dut.u_formatter.u_fields.untrusted_bits[1][1][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][1][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][1] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1352: begin
+      1364: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][2];
         dut.u_formatter.u_fields.untrusted_bits[1][2][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][2][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][2] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1353: begin
+      1365: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][3];
         dut.u_formatter.u_fields.untrusted_bits[1][3][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][3][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][3] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1354: begin
+      1366: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][4];
         dut.u_formatter.u_fields.untrusted_bits[1][4][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][4][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][4] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1355: begin
+      1367: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][5];
         dut.u_formatter.u_fields.untrusted_bits[1][5][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][5][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][5] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1356: begin
+      1368: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][6];
         dut.u_formatter.u_fields.untrusted_bits[1][6][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][6][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][6] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1357: begin
+      1369: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][7];
         dut.u_formatter.u_fields.untrusted_bits[1][7][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][7][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][7] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1358: begin
+      1370: begin
         logic [7:0] held = dut.u_formatter.u_fields.untrusted_par[word];
         dut.u_formatter.u_fields.untrusted_par[word][bit_index] = ~dut.u_formatter.u_fields.untrusted_par[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_par[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1359: begin
+      1371: begin
         logic [7:0] held = dut.u_formatter.u_fields.write_addr_q[word];
         dut.u_formatter.u_fields.write_addr_q[word][bit_index] = ~dut.u_formatter.u_fields.write_addr_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.write_addr_q[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1360: begin
+      1372: begin
         logic [1:0] held = dut.u_formatter.u_fields.write_q;
         dut.u_formatter.u_fields.write_q[bit_index] = ~dut.u_formatter.u_fields.write_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.write_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1361: begin
+      1373: begin
         logic [23:0] held = dut.u_formatter.u_guard.correct_bound;
         dut.u_formatter.u_guard.correct_bound[bit_index] = ~dut.u_formatter.u_guard.correct_bound[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_guard.correct_bound === (held ^ (24'(1) << bit_index)) ? 1 : 0;
       end
-      1362: begin
+      1374: begin
         logic held = dut.u_formatter.u_guard.fault;
         dut.u_formatter.u_guard.fault = ~dut.u_formatter.u_guard.fault;
         return $isunknown(held) ? 2 : 1;
       end
-      1363: begin
+      1375: begin
         logic [23:0] held = dut.u_formatter.u_guard.fill_bound;
         dut.u_formatter.u_guard.fill_bound[bit_index] = ~dut.u_formatter.u_guard.fill_bound[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_guard.fill_bound === (held ^ (24'(1) << bit_index)) ? 1 : 0;
       end
-      1364: begin
+      1376: begin
         logic [23:0] held = dut.u_formatter.u_guard.progress[word];
         dut.u_formatter.u_guard.progress[word][bit_index] = ~dut.u_formatter.u_guard.progress[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_guard.progress[word] === (held ^ (24'(1) << bit_index)) ? 1 : 0;
       end
-      1365: begin
+      1377: begin
         logic [1:0] held = dut.u_formatter.u_guard.tag;
         dut.u_formatter.u_guard.tag[bit_index] = ~dut.u_formatter.u_guard.tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_guard.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1366: begin
+      1378: begin
         logic held = dut.u_formatter.u_guard.timeout;
         dut.u_formatter.u_guard.timeout = ~dut.u_formatter.u_guard.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1367: begin
+      1379: begin
         logic [1:0] held = dut.u_formatter.u_guard.was_fill;
         dut.u_formatter.u_guard.was_fill[bit_index] = ~dut.u_formatter.u_guard.was_fill[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_guard.was_fill === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1368: begin
+      1380: begin
         logic [31:0] held = dut.u_formatter.u_sender.crc;
         dut.u_formatter.u_sender.crc[bit_index] = ~dut.u_formatter.u_sender.crc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.crc === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1369: begin
+      1381: begin
         logic [31:0] held = dut.u_formatter.u_sender.crc_sent;
         dut.u_formatter.u_sender.crc_sent[bit_index] = ~dut.u_formatter.u_sender.crc_sent[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.crc_sent === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1370: begin
+      1382: begin
         logic held = dut.u_formatter.u_sender.cut;
         dut.u_formatter.u_sender.cut = ~dut.u_formatter.u_sender.cut;
         return $isunknown(held) ? 2 : 1;
       end
-      1371: begin
+      1383: begin
         logic [15:0] held = dut.u_formatter.u_sender.dbe_count;
         dut.u_formatter.u_sender.dbe_count[bit_index] = ~dut.u_formatter.u_sender.dbe_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.dbe_count === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1372: begin
+      1384: begin
         logic [12:0] held = dut.u_formatter.u_sender.desc[1].idx;
         dut.u_formatter.u_sender.desc[1].idx[bit_index] = ~dut.u_formatter.u_sender.desc[1].idx[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.desc[1].idx === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1373: begin
+      1385: begin
         logic [3:0] held = dut.u_formatter.u_sender.desc[1].section;
         dut.u_formatter.u_sender.desc[1].section[bit_index] = ~dut.u_formatter.u_sender.desc[1].section[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.desc[1].section === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1374: begin
+      1386: begin
         logic held = dut.u_formatter.u_sender.desc[1].valid;
         dut.u_formatter.u_sender.desc[1].valid = ~dut.u_formatter.u_sender.desc[1].valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1375: begin
+      1387: begin
         logic [12:0] held = dut.u_formatter.u_sender.desc[2].idx;
         dut.u_formatter.u_sender.desc[2].idx[bit_index] = ~dut.u_formatter.u_sender.desc[2].idx[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.desc[2].idx === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1376: begin
+      1388: begin
         logic [3:0] held = dut.u_formatter.u_sender.desc[2].section;
         dut.u_formatter.u_sender.desc[2].section[bit_index] = ~dut.u_formatter.u_sender.desc[2].section[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.desc[2].section === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1377: begin
+      1389: begin
         logic held = dut.u_formatter.u_sender.desc[2].valid;
         dut.u_formatter.u_sender.desc[2].valid = ~dut.u_formatter.u_sender.desc[2].valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1378: begin
+      1390: begin
         logic [12:0] held = dut.u_formatter.u_sender.desc[3].idx;
         dut.u_formatter.u_sender.desc[3].idx[bit_index] = ~dut.u_formatter.u_sender.desc[3].idx[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.desc[3].idx === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1379: begin
+      1391: begin
         logic [3:0] held = dut.u_formatter.u_sender.desc[3].section;
         dut.u_formatter.u_sender.desc[3].section[bit_index] = ~dut.u_formatter.u_sender.desc[3].section[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.desc[3].section === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1380: begin
+      1392: begin
         logic held = dut.u_formatter.u_sender.desc[3].valid;
         dut.u_formatter.u_sender.desc[3].valid = ~dut.u_formatter.u_sender.desc[3].valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1381: begin
+      1393: begin
         logic held = dut.u_formatter.u_sender.fault;
         dut.u_formatter.u_sender.fault = ~dut.u_formatter.u_sender.fault;
         return $isunknown(held) ? 2 : 1;
       end
-      1382: begin
+      1394: begin
         logic held = dut.u_formatter.u_sender.fault_parity;
         dut.u_formatter.u_sender.fault_parity = ~dut.u_formatter.u_sender.fault_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1383: begin
+      1395: begin
         logic [3:0] held = dut.u_formatter.u_sender.fifo_count;
         dut.u_formatter.u_sender.fifo_count[bit_index] = ~dut.u_formatter.u_sender.fifo_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_count === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1384: begin
+      1396: begin
         logic [32:0] held = dut.u_formatter.u_sender.fifo_mem[word];
         dut.u_formatter.u_sender.fifo_mem[word][bit_index] = ~dut.u_formatter.u_sender.fifo_mem[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_mem[word] === (held ^ (33'(1) << bit_index)) ? 1 : 0;
       end
-      1385: begin
+      1397: begin
         logic held = dut.u_formatter.u_sender.fifo_par;
         dut.u_formatter.u_sender.fifo_par = ~dut.u_formatter.u_sender.fifo_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1386: begin
+      1398: begin
         logic [2:0] held = dut.u_formatter.u_sender.fifo_rd;
         dut.u_formatter.u_sender.fifo_rd[bit_index] = ~dut.u_formatter.u_sender.fifo_rd[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_rd === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1387: begin
+      1399: begin
         logic [2:0] held = dut.u_formatter.u_sender.fifo_wr;
         dut.u_formatter.u_sender.fifo_wr[bit_index] = ~dut.u_formatter.u_sender.fifo_wr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_wr === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1388: begin
+      1400: begin
         logic [11:0] held = dut.u_formatter.u_sender.first_dbe_bunch;
         dut.u_formatter.u_sender.first_dbe_bunch[bit_index] = ~dut.u_formatter.u_sender.first_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.first_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1389: begin
+      1401: begin
         logic held = dut.u_formatter.u_sender.first_dbe_valid;
         dut.u_formatter.u_sender.first_dbe_valid = ~dut.u_formatter.u_sender.first_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1390: begin
+      1402: begin
         logic held = dut.u_formatter.u_sender.geometry_par;
         dut.u_formatter.u_sender.geometry_par = ~dut.u_formatter.u_sender.geometry_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1391: begin
+      1403: begin
         logic [31:0] held = dut.u_formatter.u_sender.header_q;
         dut.u_formatter.u_sender.header_q[bit_index] = ~dut.u_formatter.u_sender.header_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.header_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1392: begin
+      1404: begin
         logic [12:0] held = dut.u_formatter.u_sender.idx;
         dut.u_formatter.u_sender.idx[bit_index] = ~dut.u_formatter.u_sender.idx[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.idx === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1393: begin
+      1405: begin
         logic held = dut.u_formatter.u_sender.idx_par;
         dut.u_formatter.u_sender.idx_par = ~dut.u_formatter.u_sender.idx_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1394: begin
+      1406: begin
         logic held = dut.u_formatter.u_sender.integral_parity;
         dut.u_formatter.u_sender.integral_parity = ~dut.u_formatter.u_sender.integral_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1395: begin
+      1407: begin
         logic [31:0] held = dut.u_formatter.u_sender.integral_q;
         dut.u_formatter.u_sender.integral_q[bit_index] = ~dut.u_formatter.u_sender.integral_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.integral_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1396: begin
+      1408: begin
         logic [12:0] held = dut.u_formatter.u_sender.length_q;
         dut.u_formatter.u_sender.length_q[bit_index] = ~dut.u_formatter.u_sender.length_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.length_q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1397: begin
+      1409: begin
         logic [31:0] held = dut.u_formatter.u_sender.m_axis_tdata;
         dut.u_formatter.u_sender.m_axis_tdata[bit_index] = ~dut.u_formatter.u_sender.m_axis_tdata[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.m_axis_tdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1398: begin
+      1410: begin
         logic held = dut.u_formatter.u_sender.m_axis_tlast;
         dut.u_formatter.u_sender.m_axis_tlast = ~dut.u_formatter.u_sender.m_axis_tlast;
         return $isunknown(held) ? 2 : 1;
       end
-      1399: begin
+      1411: begin
         logic held = dut.u_formatter.u_sender.m_axis_tvalid;
         dut.u_formatter.u_sender.m_axis_tvalid = ~dut.u_formatter.u_sender.m_axis_tvalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1400: begin
+      1412: begin
         logic held = dut.u_formatter.u_sender.record_open;
         dut.u_formatter.u_sender.record_open = ~dut.u_formatter.u_sender.record_open;
         return $isunknown(held) ? 2 : 1;
       end
-      1401: begin
+      1413: begin
         logic [3:0] held = dut.u_formatter.u_sender.reserved;
         dut.u_formatter.u_sender.reserved[bit_index] = ~dut.u_formatter.u_sender.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.reserved === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1402: begin
+      1414: begin
         logic held = dut.u_formatter.u_sender.reserved_par;
         dut.u_formatter.u_sender.reserved_par = ~dut.u_formatter.u_sender.reserved_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1403: begin
+      1415: begin
         logic [15:0] held = dut.u_formatter.u_sender.sbe_count;
         dut.u_formatter.u_sender.sbe_count[bit_index] = ~dut.u_formatter.u_sender.sbe_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.sbe_count === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1404: begin
+      1416: begin
         logic [3:0] held = dut.u_formatter.u_sender.section;
         dut.u_formatter.u_sender.section[bit_index] = ~dut.u_formatter.u_sender.section[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.section === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1405: begin
+      1417: begin
         logic held = dut.u_formatter.u_sender.trailer_par;
         dut.u_formatter.u_sender.trailer_par = ~dut.u_formatter.u_sender.trailer_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1406: begin
+      1418: begin
         logic [31:0] held = dut.u_formatter.u_sender.untrusted_q;
         dut.u_formatter.u_sender.untrusted_q[bit_index] = ~dut.u_formatter.u_sender.untrusted_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.untrusted_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1407: begin
+      1419: begin
         logic [12:0] held = dut.u_formatter.u_sender.untrusted_words;
         dut.u_formatter.u_sender.untrusted_words[bit_index] = ~dut.u_formatter.u_sender.untrusted_words[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.untrusted_words === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1408: begin
+      1420: begin
         logic held = dut.u_formatter.u_sender.word_is_crc;
         dut.u_formatter.u_sender.word_is_crc = ~dut.u_formatter.u_sender.word_is_crc;
         return $isunknown(held) ? 2 : 1;
       end
-      1409: begin
+      1421: begin
         logic [31:0] held = dut.u_formatter.u_sender.word_q;
         dut.u_formatter.u_sender.word_q[bit_index] = ~dut.u_formatter.u_sender.word_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.word_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1410: begin
+      1422: begin
         logic held = dut.u_formatter.u_sender.word_valid;
         dut.u_formatter.u_sender.word_valid = ~dut.u_formatter.u_sender.word_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1411: begin
+      1423: begin
+        logic [32:0] held = dut.u_formatter.u_skip.addend_q;
+        dut.u_formatter.u_skip.addend_q[bit_index] = ~dut.u_formatter.u_skip.addend_q[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_skip.addend_q === (held ^ (33'(1) << bit_index)) ? 1 : 0;
+      end
+      1424: begin
         logic held = dut.u_formatter.u_skip.changed_q;
         dut.u_formatter.u_skip.changed_q = ~dut.u_formatter.u_skip.changed_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1412: begin
+      1425: begin
         logic [31:0] held = dut.u_formatter.u_skip.count;
         dut.u_formatter.u_skip.count[bit_index] = ~dut.u_formatter.u_skip.count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.count === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1413: begin
+      1426: begin
         logic held = dut.u_formatter.u_skip.err_q;
         dut.u_formatter.u_skip.err_q = ~dut.u_formatter.u_skip.err_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1414: begin
+      1427: begin
         logic held = dut.u_formatter.u_skip.operand_err_q;
         dut.u_formatter.u_skip.operand_err_q = ~dut.u_formatter.u_skip.operand_err_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1415: begin
-        logic [31:0] held = dut.u_formatter.u_skip.operand_q;
-        dut.u_formatter.u_skip.operand_q[bit_index] = ~dut.u_formatter.u_skip.operand_q[bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.u_formatter.u_skip.operand_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
-      end
-      1416: begin
+      1428: begin
         logic held = dut.u_formatter.u_skip.par_q;
         dut.u_formatter.u_skip.par_q = ~dut.u_formatter.u_skip.par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1417: begin
+      1429: begin
         logic held = dut.u_formatter.u_skip.serving_q;
         dut.u_formatter.u_skip.serving_q = ~dut.u_formatter.u_skip.serving_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1418: begin
+      1430: begin
         logic [3:0] held = dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state;
         dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1419: begin
+      1431: begin
         logic [3:0] held = dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state;
         dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1420: begin
+      1432: begin
         logic [3:0] held = dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state;
         dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1421: begin
+      1433: begin
         logic [31:0] held = dut.u_formatter.u_skip.value[word];
         dut.u_formatter.u_skip.value[word][bit_index] = ~dut.u_formatter.u_skip.value[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.value[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1422: begin
+      1434: begin
         logic [3:0] held = dut.u_formatter.u_skip.value_par;
         dut.u_formatter.u_skip.value_par[bit_index] = ~dut.u_formatter.u_skip.value_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.value_par === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1423: begin
+      1435: begin
         logic held = dut.u_formatter.untrusted_event;
         dut.u_formatter.untrusted_event = ~dut.u_formatter.untrusted_event;
         return $isunknown(held) ? 2 : 1;
       end
-      1424: begin
+      1436: begin
         logic [6:0] held = dut.u_formatter.untrusted_event_idx;
         dut.u_formatter.untrusted_event_idx[bit_index] = ~dut.u_formatter.untrusted_event_idx[bit_index];
         if ($isunknown(held[bit_index])) return 2;
@@ -11853,2051 +11950,2051 @@
       end
 `endif
 `ifdef ULM_UPSET_ERR_MGR_KEPT
-      1425: begin
+      1437: begin
         logic held = dut.map_bus.ack;
         dut.map_bus.ack = ~dut.map_bus.ack;
         return $isunknown(held) ? 2 : 1;
       end
-      1426: begin
+      1438: begin
         logic [31:0] held = dut.map_bus.map.excl_first;
         dut.map_bus.map.excl_first[bit_index] = ~dut.map_bus.map.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1427: begin
+      1439: begin
         logic [15:0] held = dut.map_bus.map.excluded;
         dut.map_bus.map.excluded[bit_index] = ~dut.map_bus.map.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1428: begin
+      1440: begin
         logic [31:0] held = dut.map_bus.map.first_orbit;
         dut.map_bus.map.first_orbit[bit_index] = ~dut.map_bus.map.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1429: begin
+      1441: begin
         logic [15:0] held = dut.map_bus.map.hist_dbe;
         dut.map_bus.map.hist_dbe[bit_index] = ~dut.map_bus.map.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1430: begin
+      1442: begin
         logic [31:0] held = dut.map_bus.map.hist_first;
         dut.map_bus.map.hist_first[bit_index] = ~dut.map_bus.map.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1431: begin
+      1443: begin
         logic [15:0] held = dut.map_bus.map.hist_sbe;
         dut.map_bus.map.hist_sbe[bit_index] = ~dut.map_bus.map.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1432: begin
+      1444: begin
         logic [31:0] held = dut.map_bus.map.jump_pos;
         dut.map_bus.map.jump_pos[bit_index] = ~dut.map_bus.map.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1433: begin
+      1445: begin
         logic [31:0] held = dut.map_bus.map.nibble;
         dut.map_bus.map.nibble[bit_index] = ~dut.map_bus.map.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1434: begin
+      1446: begin
         logic [15:0] held = dut.map_bus.map.saturated;
         dut.map_bus.map.saturated[bit_index] = ~dut.map_bus.map.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1435: begin
+      1447: begin
         logic [15:0] held = dut.map_bus.map.slot_dbe;
         dut.map_bus.map.slot_dbe[bit_index] = ~dut.map_bus.map.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1436: begin
+      1448: begin
         logic [15:0] held = dut.map_bus.map.slot_sbe;
         dut.map_bus.map.slot_sbe[bit_index] = ~dut.map_bus.map.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1437: begin
+      1449: begin
         logic held = dut.map_bus.map.w14.ag_parity;
         dut.map_bus.map.w14.ag_parity = ~dut.map_bus.map.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1438: begin
+      1450: begin
         logic [7:0] held = dut.map_bus.map.w14.coef_events;
         dut.map_bus.map.w14.coef_events[bit_index] = ~dut.map_bus.map.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1439: begin
+      1451: begin
         logic [11:0] held = dut.map_bus.map.w14.first_slot_dbe_bunch;
         dut.map_bus.map.w14.first_slot_dbe_bunch[bit_index] = ~dut.map_bus.map.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1440: begin
+      1452: begin
         logic held = dut.map_bus.map.w14.first_slot_dbe_valid;
         dut.map_bus.map.w14.first_slot_dbe_valid = ~dut.map_bus.map.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1441: begin
+      1453: begin
         logic [6:0] held = dut.map_bus.map.w14.reserved;
         dut.map_bus.map.w14.reserved[bit_index] = ~dut.map_bus.map.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1442: begin
+      1454: begin
         logic [2:0] held = dut.map_bus.map.w14.spare;
         dut.map_bus.map.w14.spare[bit_index] = ~dut.map_bus.map.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1443: begin
+      1455: begin
         logic held = dut.map_bus.map.w7.all_invalid;
         dut.map_bus.map.w7.all_invalid = ~dut.map_bus.map.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1444: begin
+      1456: begin
         logic [7:0] held = dut.map_bus.map.w7.bcr_count;
         dut.map_bus.map.w7.bcr_count[bit_index] = ~dut.map_bus.map.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1445: begin
+      1457: begin
         logic held = dut.map_bus.map.w7.bcr_early;
         dut.map_bus.map.w7.bcr_early = ~dut.map_bus.map.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1446: begin
+      1458: begin
         logic held = dut.map_bus.map.w7.bcr_jump;
         dut.map_bus.map.w7.bcr_jump = ~dut.map_bus.map.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1447: begin
+      1459: begin
         logic held = dut.map_bus.map.w7.bcr_late;
         dut.map_bus.map.w7.bcr_late = ~dut.map_bus.map.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1448: begin
+      1460: begin
         logic held = dut.map_bus.map.w7.bcr_missing;
         dut.map_bus.map.w7.bcr_missing = ~dut.map_bus.map.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1449: begin
+      1461: begin
         logic held = dut.map_bus.map.w7.parity;
         dut.map_bus.map.w7.parity = ~dut.map_bus.map.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1450: begin
+      1462: begin
         logic [7:0] held = dut.map_bus.map.w7.port_flags;
         dut.map_bus.map.w7.port_flags[bit_index] = ~dut.map_bus.map.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1451: begin
+      1463: begin
         logic [7:0] held = dut.map_bus.map.w7.port_tag_flags;
         dut.map_bus.map.w7.port_tag_flags[bit_index] = ~dut.map_bus.map.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1452: begin
+      1464: begin
         logic held = dut.map_bus.map.w7.strobe;
         dut.map_bus.map.w7.strobe = ~dut.map_bus.map.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1453: begin
+      1465: begin
         logic held = dut.map_bus.map.w7.timeout;
         dut.map_bus.map.w7.timeout = ~dut.map_bus.map.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1454: begin
+      1466: begin
         logic held = dut.u_err_mgr.bist_acc_q.active;
         dut.u_err_mgr.bist_acc_q.active = ~dut.u_err_mgr.bist_acc_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1455: begin
+      1467: begin
         logic [13:0] held = dut.u_err_mgr.bist_acc_q.addr;
         dut.u_err_mgr.bist_acc_q.addr[bit_index] = ~dut.u_err_mgr.bist_acc_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_acc_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1456: begin
+      1468: begin
         logic held = dut.u_err_mgr.bist_acc_q.ce;
         dut.u_err_mgr.bist_acc_q.ce = ~dut.u_err_mgr.bist_acc_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1457: begin
+      1469: begin
         logic held = dut.u_err_mgr.bist_acc_q.check;
         dut.u_err_mgr.bist_acc_q.check = ~dut.u_err_mgr.bist_acc_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1458: begin
+      1470: begin
         logic held = dut.u_err_mgr.bist_acc_q.clear;
         dut.u_err_mgr.bist_acc_q.clear = ~dut.u_err_mgr.bist_acc_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1459: begin
+      1471: begin
         logic held = dut.u_err_mgr.bist_acc_q.data;
         dut.u_err_mgr.bist_acc_q.data = ~dut.u_err_mgr.bist_acc_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1460: begin
+      1472: begin
         logic held = dut.u_err_mgr.bist_acc_q.expect_bit;
         dut.u_err_mgr.bist_acc_q.expect_bit = ~dut.u_err_mgr.bist_acc_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1461: begin
+      1473: begin
         logic held = dut.u_err_mgr.bist_acc_q.we;
         dut.u_err_mgr.bist_acc_q.we = ~dut.u_err_mgr.bist_acc_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1462: begin
+      1474: begin
         logic held = dut.u_err_mgr.bist_fmt_q.active;
         dut.u_err_mgr.bist_fmt_q.active = ~dut.u_err_mgr.bist_fmt_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1463: begin
+      1475: begin
         logic [13:0] held = dut.u_err_mgr.bist_fmt_q.addr;
         dut.u_err_mgr.bist_fmt_q.addr[bit_index] = ~dut.u_err_mgr.bist_fmt_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_fmt_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1464: begin
+      1476: begin
         logic held = dut.u_err_mgr.bist_fmt_q.ce;
         dut.u_err_mgr.bist_fmt_q.ce = ~dut.u_err_mgr.bist_fmt_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1465: begin
+      1477: begin
         logic held = dut.u_err_mgr.bist_fmt_q.check;
         dut.u_err_mgr.bist_fmt_q.check = ~dut.u_err_mgr.bist_fmt_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1466: begin
+      1478: begin
         logic held = dut.u_err_mgr.bist_fmt_q.clear;
         dut.u_err_mgr.bist_fmt_q.clear = ~dut.u_err_mgr.bist_fmt_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1467: begin
+      1479: begin
         logic held = dut.u_err_mgr.bist_fmt_q.data;
         dut.u_err_mgr.bist_fmt_q.data = ~dut.u_err_mgr.bist_fmt_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1468: begin
+      1480: begin
         logic held = dut.u_err_mgr.bist_fmt_q.expect_bit;
         dut.u_err_mgr.bist_fmt_q.expect_bit = ~dut.u_err_mgr.bist_fmt_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1469: begin
+      1481: begin
         logic held = dut.u_err_mgr.bist_fmt_q.we;
         dut.u_err_mgr.bist_fmt_q.we = ~dut.u_err_mgr.bist_fmt_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1470: begin
+      1482: begin
         logic held = dut.u_err_mgr.bist_prx_q.active;
         dut.u_err_mgr.bist_prx_q.active = ~dut.u_err_mgr.bist_prx_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1471: begin
+      1483: begin
         logic [13:0] held = dut.u_err_mgr.bist_prx_q.addr;
         dut.u_err_mgr.bist_prx_q.addr[bit_index] = ~dut.u_err_mgr.bist_prx_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_prx_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1472: begin
+      1484: begin
         logic held = dut.u_err_mgr.bist_prx_q.ce;
         dut.u_err_mgr.bist_prx_q.ce = ~dut.u_err_mgr.bist_prx_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1473: begin
+      1485: begin
         logic held = dut.u_err_mgr.bist_prx_q.check;
         dut.u_err_mgr.bist_prx_q.check = ~dut.u_err_mgr.bist_prx_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1474: begin
+      1486: begin
         logic held = dut.u_err_mgr.bist_prx_q.clear;
         dut.u_err_mgr.bist_prx_q.clear = ~dut.u_err_mgr.bist_prx_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1475: begin
+      1487: begin
         logic held = dut.u_err_mgr.bist_prx_q.data;
         dut.u_err_mgr.bist_prx_q.data = ~dut.u_err_mgr.bist_prx_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1476: begin
+      1488: begin
         logic held = dut.u_err_mgr.bist_prx_q.expect_bit;
         dut.u_err_mgr.bist_prx_q.expect_bit = ~dut.u_err_mgr.bist_prx_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1477: begin
+      1489: begin
         logic held = dut.u_err_mgr.bist_prx_q.we;
         dut.u_err_mgr.bist_prx_q.we = ~dut.u_err_mgr.bist_prx_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1478: begin
+      1490: begin
         logic held = dut.u_err_mgr.bist_rf_q.active;
         dut.u_err_mgr.bist_rf_q.active = ~dut.u_err_mgr.bist_rf_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1479: begin
+      1491: begin
         logic [13:0] held = dut.u_err_mgr.bist_rf_q.addr;
         dut.u_err_mgr.bist_rf_q.addr[bit_index] = ~dut.u_err_mgr.bist_rf_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_rf_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1480: begin
+      1492: begin
         logic held = dut.u_err_mgr.bist_rf_q.ce;
         dut.u_err_mgr.bist_rf_q.ce = ~dut.u_err_mgr.bist_rf_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1481: begin
+      1493: begin
         logic held = dut.u_err_mgr.bist_rf_q.check;
         dut.u_err_mgr.bist_rf_q.check = ~dut.u_err_mgr.bist_rf_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1482: begin
+      1494: begin
         logic held = dut.u_err_mgr.bist_rf_q.clear;
         dut.u_err_mgr.bist_rf_q.clear = ~dut.u_err_mgr.bist_rf_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1483: begin
+      1495: begin
         logic held = dut.u_err_mgr.bist_rf_q.data;
         dut.u_err_mgr.bist_rf_q.data = ~dut.u_err_mgr.bist_rf_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1484: begin
+      1496: begin
         logic held = dut.u_err_mgr.bist_rf_q.expect_bit;
         dut.u_err_mgr.bist_rf_q.expect_bit = ~dut.u_err_mgr.bist_rf_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1485: begin
+      1497: begin
         logic held = dut.u_err_mgr.bist_rf_q.we;
         dut.u_err_mgr.bist_rf_q.we = ~dut.u_err_mgr.bist_rf_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1486: begin
+      1498: begin
         logic [31:0] held = dut.u_err_mgr.block_count[word];
         dut.u_err_mgr.block_count[word][bit_index] = ~dut.u_err_mgr.block_count[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.block_count[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1487: begin
+      1499: begin
         logic [3:0] held = dut.u_err_mgr.code_inc[word];
         dut.u_err_mgr.code_inc[word][bit_index] = ~dut.u_err_mgr.code_inc[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.code_inc[word] === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1488: begin
+      1500: begin
         logic [31:0] held = dut.u_err_mgr.ev[0].a;
         dut.u_err_mgr.ev[0].a[bit_index] = ~dut.u_err_mgr.ev[0].a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[0].a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1489: begin
+      1501: begin
         logic [31:0] held = dut.u_err_mgr.ev[0].b;
         dut.u_err_mgr.ev[0].b[bit_index] = ~dut.u_err_mgr.ev[0].b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[0].b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1490: begin
+      1502: begin
         logic [4:0] held = dut.u_err_mgr.ev[0].code;
         dut.u_err_mgr.ev[0].code[bit_index] = ~dut.u_err_mgr.ev[0].code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[0].code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1491: begin
+      1503: begin
         logic [1:0] held = dut.u_err_mgr.ev[0].tag;
         dut.u_err_mgr.ev[0].tag[bit_index] = ~dut.u_err_mgr.ev[0].tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[0].tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1492: begin
+      1504: begin
         logic [31:0] held = dut.u_err_mgr.ev[1].a;
         dut.u_err_mgr.ev[1].a[bit_index] = ~dut.u_err_mgr.ev[1].a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[1].a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1493: begin
+      1505: begin
         logic [31:0] held = dut.u_err_mgr.ev[1].b;
         dut.u_err_mgr.ev[1].b[bit_index] = ~dut.u_err_mgr.ev[1].b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[1].b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1494: begin
+      1506: begin
         logic [4:0] held = dut.u_err_mgr.ev[1].code;
         dut.u_err_mgr.ev[1].code[bit_index] = ~dut.u_err_mgr.ev[1].code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[1].code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1495: begin
+      1507: begin
         logic [1:0] held = dut.u_err_mgr.ev[1].tag;
         dut.u_err_mgr.ev[1].tag[bit_index] = ~dut.u_err_mgr.ev[1].tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[1].tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1496: begin
+      1508: begin
         logic [31:0] held = dut.u_err_mgr.ev[2].a;
         dut.u_err_mgr.ev[2].a[bit_index] = ~dut.u_err_mgr.ev[2].a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[2].a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1497: begin
+      1509: begin
         logic [31:0] held = dut.u_err_mgr.ev[2].b;
         dut.u_err_mgr.ev[2].b[bit_index] = ~dut.u_err_mgr.ev[2].b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[2].b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1498: begin
+      1510: begin
         logic [4:0] held = dut.u_err_mgr.ev[2].code;
         dut.u_err_mgr.ev[2].code[bit_index] = ~dut.u_err_mgr.ev[2].code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[2].code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1499: begin
+      1511: begin
         logic [1:0] held = dut.u_err_mgr.ev[2].tag;
         dut.u_err_mgr.ev[2].tag[bit_index] = ~dut.u_err_mgr.ev[2].tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[2].tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1500: begin
+      1512: begin
         logic [31:0] held = dut.u_err_mgr.ev[3].a;
         dut.u_err_mgr.ev[3].a[bit_index] = ~dut.u_err_mgr.ev[3].a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[3].a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1501: begin
+      1513: begin
         logic [31:0] held = dut.u_err_mgr.ev[3].b;
         dut.u_err_mgr.ev[3].b[bit_index] = ~dut.u_err_mgr.ev[3].b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[3].b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1502: begin
+      1514: begin
         logic [4:0] held = dut.u_err_mgr.ev[3].code;
         dut.u_err_mgr.ev[3].code[bit_index] = ~dut.u_err_mgr.ev[3].code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[3].code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1503: begin
+      1515: begin
         logic [1:0] held = dut.u_err_mgr.ev[3].tag;
         dut.u_err_mgr.ev[3].tag[bit_index] = ~dut.u_err_mgr.ev[3].tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[3].tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1504: begin
+      1516: begin
         logic [31:0] held = dut.u_err_mgr.ev[4].a;
         dut.u_err_mgr.ev[4].a[bit_index] = ~dut.u_err_mgr.ev[4].a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[4].a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1505: begin
+      1517: begin
         logic [31:0] held = dut.u_err_mgr.ev[4].b;
         dut.u_err_mgr.ev[4].b[bit_index] = ~dut.u_err_mgr.ev[4].b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[4].b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1506: begin
+      1518: begin
         logic [4:0] held = dut.u_err_mgr.ev[4].code;
         dut.u_err_mgr.ev[4].code[bit_index] = ~dut.u_err_mgr.ev[4].code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[4].code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1507: begin
+      1519: begin
         logic [1:0] held = dut.u_err_mgr.ev[4].tag;
         dut.u_err_mgr.ev[4].tag[bit_index] = ~dut.u_err_mgr.ev[4].tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[4].tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1508: begin
+      1520: begin
         logic [31:0] held = dut.u_err_mgr.ev[5].a;
         dut.u_err_mgr.ev[5].a[bit_index] = ~dut.u_err_mgr.ev[5].a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[5].a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1509: begin
+      1521: begin
         logic [31:0] held = dut.u_err_mgr.ev[5].b;
         dut.u_err_mgr.ev[5].b[bit_index] = ~dut.u_err_mgr.ev[5].b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[5].b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1510: begin
+      1522: begin
         logic [4:0] held = dut.u_err_mgr.ev[5].code;
         dut.u_err_mgr.ev[5].code[bit_index] = ~dut.u_err_mgr.ev[5].code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[5].code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1511: begin
+      1523: begin
         logic [1:0] held = dut.u_err_mgr.ev[5].tag;
         dut.u_err_mgr.ev[5].tag[bit_index] = ~dut.u_err_mgr.ev[5].tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[5].tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1512: begin
+      1524: begin
         logic [31:0] held = dut.u_err_mgr.ev[6].a;
         dut.u_err_mgr.ev[6].a[bit_index] = ~dut.u_err_mgr.ev[6].a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[6].a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1513: begin
+      1525: begin
         logic [31:0] held = dut.u_err_mgr.ev[6].b;
         dut.u_err_mgr.ev[6].b[bit_index] = ~dut.u_err_mgr.ev[6].b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[6].b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1514: begin
+      1526: begin
         logic [4:0] held = dut.u_err_mgr.ev[6].code;
         dut.u_err_mgr.ev[6].code[bit_index] = ~dut.u_err_mgr.ev[6].code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[6].code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1515: begin
+      1527: begin
         logic [1:0] held = dut.u_err_mgr.ev[6].tag;
         dut.u_err_mgr.ev[6].tag[bit_index] = ~dut.u_err_mgr.ev[6].tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[6].tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1516: begin
+      1528: begin
         logic [31:0] held = dut.u_err_mgr.ev[7].a;
         dut.u_err_mgr.ev[7].a[bit_index] = ~dut.u_err_mgr.ev[7].a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[7].a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1517: begin
+      1529: begin
         logic [31:0] held = dut.u_err_mgr.ev[7].b;
         dut.u_err_mgr.ev[7].b[bit_index] = ~dut.u_err_mgr.ev[7].b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[7].b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1518: begin
+      1530: begin
         logic [4:0] held = dut.u_err_mgr.ev[7].code;
         dut.u_err_mgr.ev[7].code[bit_index] = ~dut.u_err_mgr.ev[7].code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[7].code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1519: begin
+      1531: begin
         logic [1:0] held = dut.u_err_mgr.ev[7].tag;
         dut.u_err_mgr.ev[7].tag[bit_index] = ~dut.u_err_mgr.ev[7].tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[7].tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1520: begin
+      1532: begin
         logic [31:0] held = dut.u_err_mgr.ev[8].a;
         dut.u_err_mgr.ev[8].a[bit_index] = ~dut.u_err_mgr.ev[8].a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[8].a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1521: begin
+      1533: begin
         logic [31:0] held = dut.u_err_mgr.ev[8].b;
         dut.u_err_mgr.ev[8].b[bit_index] = ~dut.u_err_mgr.ev[8].b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[8].b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1522: begin
+      1534: begin
         logic [4:0] held = dut.u_err_mgr.ev[8].code;
         dut.u_err_mgr.ev[8].code[bit_index] = ~dut.u_err_mgr.ev[8].code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[8].code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1523: begin
+      1535: begin
         logic [1:0] held = dut.u_err_mgr.ev[8].tag;
         dut.u_err_mgr.ev[8].tag[bit_index] = ~dut.u_err_mgr.ev[8].tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[8].tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1524: begin
+      1536: begin
         logic [31:0] held = dut.u_err_mgr.ev[9].a;
         dut.u_err_mgr.ev[9].a[bit_index] = ~dut.u_err_mgr.ev[9].a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[9].a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1525: begin
+      1537: begin
         logic [31:0] held = dut.u_err_mgr.ev[9].b;
         dut.u_err_mgr.ev[9].b[bit_index] = ~dut.u_err_mgr.ev[9].b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[9].b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1526: begin
+      1538: begin
         logic [4:0] held = dut.u_err_mgr.ev[9].code;
         dut.u_err_mgr.ev[9].code[bit_index] = ~dut.u_err_mgr.ev[9].code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[9].code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1527: begin
+      1539: begin
         logic [1:0] held = dut.u_err_mgr.ev[9].tag;
         dut.u_err_mgr.ev[9].tag[bit_index] = ~dut.u_err_mgr.ev[9].tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[9].tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1528: begin
+      1540: begin
         logic [9:0] held = dut.u_err_mgr.ev_valid;
         dut.u_err_mgr.ev_valid[bit_index] = ~dut.u_err_mgr.ev_valid[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev_valid === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1529: begin
+      1541: begin
         logic [9:0] held = dut.u_err_mgr.g_map[0].u_map.carried_err;
         dut.u_err_mgr.g_map[0].u_map.carried_err[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.carried_err[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.carried_err === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1530: begin
+      1542: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.changed_q;
         dut.u_err_mgr.g_map[0].u_map.changed_q = ~dut.u_err_mgr.g_map[0].u_map.changed_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1531: begin
+      1543: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1532: begin
+      1544: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1533: begin
+      1545: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1534: begin
+      1546: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1535: begin
+      1547: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1536: begin
+      1548: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1537: begin
+      1549: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1538: begin
+      1550: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1539: begin
+      1551: begin
         logic [14:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1540: begin
+      1552: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1541: begin
+      1553: begin
         logic [14:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1542: begin
+      1554: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1543: begin
+      1555: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1544: begin
+      1556: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1545: begin
+      1557: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1546: begin
+      1558: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1547: begin
+      1559: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1548: begin
+      1560: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1549: begin
+      1561: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1550: begin
+      1562: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1551: begin
+      1563: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[0].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1552: begin
+      1564: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1553: begin
+      1565: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.open;
         dut.u_err_mgr.g_map[0].u_map.found_q.open = ~dut.u_err_mgr.g_map[0].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      1554: begin
+      1566: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1555: begin
+      1567: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1556: begin
+      1568: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[0].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1557: begin
+      1569: begin
         logic [11:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1558: begin
+      1570: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1559: begin
+      1571: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[0].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1560: begin
+      1572: begin
         logic [9:0] held = dut.u_err_mgr.g_map[0].u_map.map_par;
         dut.u_err_mgr.g_map[0].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1561: begin
+      1573: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[0].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1562: begin
+      1574: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[0].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1563: begin
+      1575: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1564: begin
+      1576: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1565: begin
+      1577: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[0].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1566: begin
+      1578: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1567: begin
+      1579: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1568: begin
+      1580: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[0].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1569: begin
+      1581: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[0].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1570: begin
+      1582: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1571: begin
+      1583: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1572: begin
+      1584: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1573: begin
+      1585: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1574: begin
+      1586: begin
         logic [11:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1575: begin
+      1587: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1576: begin
+      1588: begin
         logic [6:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1577: begin
+      1589: begin
         logic [2:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1578: begin
+      1590: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1579: begin
+      1591: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1580: begin
+      1592: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1581: begin
+      1593: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1582: begin
+      1594: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1583: begin
+      1595: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1584: begin
+      1596: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1585: begin
+      1597: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1586: begin
+      1598: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1587: begin
+      1599: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1588: begin
+      1600: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1589: begin
+      1601: begin
         logic [9:0] held = dut.u_err_mgr.g_map[1].u_map.carried_err;
         dut.u_err_mgr.g_map[1].u_map.carried_err[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.carried_err[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.carried_err === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1590: begin
+      1602: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.changed_q;
         dut.u_err_mgr.g_map[1].u_map.changed_q = ~dut.u_err_mgr.g_map[1].u_map.changed_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1591: begin
+      1603: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1592: begin
+      1604: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1593: begin
+      1605: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1594: begin
+      1606: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1595: begin
+      1607: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1596: begin
+      1608: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1597: begin
+      1609: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1598: begin
+      1610: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1599: begin
+      1611: begin
         logic [14:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1600: begin
+      1612: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1601: begin
+      1613: begin
         logic [14:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1602: begin
+      1614: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1603: begin
+      1615: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1604: begin
+      1616: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1605: begin
+      1617: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1606: begin
+      1618: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1607: begin
+      1619: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1608: begin
+      1620: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1609: begin
+      1621: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1610: begin
+      1622: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1611: begin
+      1623: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[1].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1612: begin
+      1624: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1613: begin
+      1625: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.open;
         dut.u_err_mgr.g_map[1].u_map.found_q.open = ~dut.u_err_mgr.g_map[1].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      1614: begin
+      1626: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1615: begin
+      1627: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1616: begin
+      1628: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[1].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1617: begin
+      1629: begin
         logic [11:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1618: begin
+      1630: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1619: begin
+      1631: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[1].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1620: begin
+      1632: begin
         logic [9:0] held = dut.u_err_mgr.g_map[1].u_map.map_par;
         dut.u_err_mgr.g_map[1].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1621: begin
+      1633: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[1].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1622: begin
+      1634: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[1].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1623: begin
+      1635: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1624: begin
+      1636: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1625: begin
+      1637: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[1].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1626: begin
+      1638: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1627: begin
+      1639: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1628: begin
+      1640: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[1].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1629: begin
+      1641: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[1].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1630: begin
+      1642: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1631: begin
+      1643: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1632: begin
+      1644: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1633: begin
+      1645: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1634: begin
+      1646: begin
         logic [11:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1635: begin
+      1647: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1636: begin
+      1648: begin
         logic [6:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1637: begin
+      1649: begin
         logic [2:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1638: begin
+      1650: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1639: begin
+      1651: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1640: begin
+      1652: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1641: begin
+      1653: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1642: begin
+      1654: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1643: begin
+      1655: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1644: begin
+      1656: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1645: begin
+      1657: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1646: begin
+      1658: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1647: begin
+      1659: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1648: begin
+      1660: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1649: begin
+      1661: begin
         logic [9:0] held = dut.u_err_mgr.g_map[2].u_map.carried_err;
         dut.u_err_mgr.g_map[2].u_map.carried_err[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.carried_err[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.carried_err === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1650: begin
+      1662: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.changed_q;
         dut.u_err_mgr.g_map[2].u_map.changed_q = ~dut.u_err_mgr.g_map[2].u_map.changed_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1651: begin
+      1663: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1652: begin
+      1664: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1653: begin
+      1665: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1654: begin
+      1666: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1655: begin
+      1667: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1656: begin
+      1668: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1657: begin
+      1669: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1658: begin
+      1670: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1659: begin
+      1671: begin
         logic [14:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1660: begin
+      1672: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1661: begin
+      1673: begin
         logic [14:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1662: begin
+      1674: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1663: begin
+      1675: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1664: begin
+      1676: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1665: begin
+      1677: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1666: begin
+      1678: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1667: begin
+      1679: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1668: begin
+      1680: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1669: begin
+      1681: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1670: begin
+      1682: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1671: begin
+      1683: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[2].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1672: begin
+      1684: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1673: begin
+      1685: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.open;
         dut.u_err_mgr.g_map[2].u_map.found_q.open = ~dut.u_err_mgr.g_map[2].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      1674: begin
+      1686: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1675: begin
+      1687: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1676: begin
+      1688: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[2].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1677: begin
+      1689: begin
         logic [11:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1678: begin
+      1690: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1679: begin
+      1691: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[2].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1680: begin
+      1692: begin
         logic [9:0] held = dut.u_err_mgr.g_map[2].u_map.map_par;
         dut.u_err_mgr.g_map[2].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1681: begin
+      1693: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[2].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1682: begin
+      1694: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[2].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1683: begin
+      1695: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1684: begin
+      1696: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1685: begin
+      1697: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[2].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1686: begin
+      1698: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1687: begin
+      1699: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1688: begin
+      1700: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[2].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1689: begin
+      1701: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[2].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1690: begin
+      1702: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1691: begin
+      1703: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1692: begin
+      1704: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1693: begin
+      1705: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1694: begin
+      1706: begin
         logic [11:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1695: begin
+      1707: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1696: begin
+      1708: begin
         logic [6:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1697: begin
+      1709: begin
         logic [2:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1698: begin
+      1710: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1699: begin
+      1711: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1700: begin
+      1712: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1701: begin
+      1713: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1702: begin
+      1714: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1703: begin
+      1715: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1704: begin
+      1716: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1705: begin
+      1717: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1706: begin
+      1718: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1707: begin
+      1719: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1708: begin
+      1720: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1709: begin
+      1721: begin
         logic [9:0] held = dut.u_err_mgr.g_map[3].u_map.carried_err;
         dut.u_err_mgr.g_map[3].u_map.carried_err[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.carried_err[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.carried_err === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1710: begin
+      1722: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.changed_q;
         dut.u_err_mgr.g_map[3].u_map.changed_q = ~dut.u_err_mgr.g_map[3].u_map.changed_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1711: begin
+      1723: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1712: begin
+      1724: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1713: begin
+      1725: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1714: begin
+      1726: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1715: begin
+      1727: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1716: begin
+      1728: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1717: begin
+      1729: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1718: begin
+      1730: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1719: begin
+      1731: begin
         logic [14:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1720: begin
+      1732: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1721: begin
+      1733: begin
         logic [14:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1722: begin
+      1734: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1723: begin
+      1735: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1724: begin
+      1736: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1725: begin
+      1737: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1726: begin
+      1738: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1727: begin
+      1739: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1728: begin
+      1740: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1729: begin
+      1741: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1730: begin
+      1742: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1731: begin
+      1743: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[3].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1732: begin
+      1744: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1733: begin
+      1745: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.open;
         dut.u_err_mgr.g_map[3].u_map.found_q.open = ~dut.u_err_mgr.g_map[3].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      1734: begin
+      1746: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1735: begin
+      1747: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1736: begin
+      1748: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[3].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1737: begin
+      1749: begin
         logic [11:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1738: begin
+      1750: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1739: begin
+      1751: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[3].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1740: begin
+      1752: begin
         logic [9:0] held = dut.u_err_mgr.g_map[3].u_map.map_par;
         dut.u_err_mgr.g_map[3].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1741: begin
+      1753: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[3].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1742: begin
+      1754: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[3].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1743: begin
+      1755: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1744: begin
+      1756: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1745: begin
+      1757: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[3].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1746: begin
+      1758: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1747: begin
+      1759: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1748: begin
+      1760: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[3].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1749: begin
+      1761: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[3].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1750: begin
+      1762: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1751: begin
+      1763: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1752: begin
+      1764: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1753: begin
+      1765: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1754: begin
+      1766: begin
         logic [11:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1755: begin
+      1767: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1756: begin
+      1768: begin
         logic [6:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1757: begin
+      1769: begin
         logic [2:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1758: begin
+      1770: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1759: begin
+      1771: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1760: begin
+      1772: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1761: begin
+      1773: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1762: begin
+      1774: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1763: begin
+      1775: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1764: begin
+      1776: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1765: begin
+      1777: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1766: begin
+      1778: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1767: begin
+      1779: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1768: begin
+      1780: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1769: begin
+      1781: begin
         logic held = dut.u_err_mgr.map_req_q;
         dut.u_err_mgr.map_req_q = ~dut.u_err_mgr.map_req_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1770: begin
+      1782: begin
         logic [1:0] held = dut.u_err_mgr.map_tag_q;
         dut.u_err_mgr.map_tag_q[bit_index] = ~dut.u_err_mgr.map_tag_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.map_tag_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1771: begin
+      1783: begin
         logic [2:0] held = dut.u_err_mgr.rcv_seen;
         dut.u_err_mgr.rcv_seen[bit_index] = ~dut.u_err_mgr.rcv_seen[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.rcv_seen === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1772: begin
+      1784: begin
         logic held = dut.u_err_mgr.reinit_hold;
         dut.u_err_mgr.reinit_hold = ~dut.u_err_mgr.reinit_hold;
         return $isunknown(held) ? 2 : 1;
       end
-      1773: begin
+      1785: begin
         logic held = dut.u_err_mgr.reinit_q;
         dut.u_err_mgr.reinit_q = ~dut.u_err_mgr.reinit_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1774: begin
+      1786: begin
         logic held = dut.u_err_mgr.restart_q;
         dut.u_err_mgr.restart_q = ~dut.u_err_mgr.restart_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1775: begin
+      1787: begin
         logic held = dut.u_err_mgr.soft_reset_q;
         dut.u_err_mgr.soft_reset_q = ~dut.u_err_mgr.soft_reset_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1776: begin
+      1788: begin
         logic held = dut.u_err_mgr.u_pending.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_pending.g_copy[0].u_copy.state = ~dut.u_err_mgr.u_pending.g_copy[0].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1777: begin
+      1789: begin
         logic held = dut.u_err_mgr.u_pending.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_pending.g_copy[1].u_copy.state = ~dut.u_err_mgr.u_pending.g_copy[1].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1778: begin
+      1790: begin
         logic held = dut.u_err_mgr.u_pending.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_pending.g_copy[2].u_copy.state = ~dut.u_err_mgr.u_pending.g_copy[2].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1779: begin
+      1791: begin
         logic [13:0] held = dut.u_err_mgr.u_selftest.addr;
         dut.u_err_mgr.u_selftest.addr[bit_index] = ~dut.u_err_mgr.u_selftest.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_selftest.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1780: begin
+      1792: begin
         logic held = dut.u_err_mgr.u_selftest.busy;
         dut.u_err_mgr.u_selftest.busy = ~dut.u_err_mgr.u_selftest.busy;
         return $isunknown(held) ? 2 : 1;
       end
-      1781: begin
+      1793: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.active;
         dut.u_err_mgr.u_selftest.cmd.active = ~dut.u_err_mgr.u_selftest.cmd.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1782: begin
+      1794: begin
         logic [13:0] held = dut.u_err_mgr.u_selftest.cmd.addr;
         dut.u_err_mgr.u_selftest.cmd.addr[bit_index] = ~dut.u_err_mgr.u_selftest.cmd.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_selftest.cmd.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1783: begin
+      1795: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.ce;
         dut.u_err_mgr.u_selftest.cmd.ce = ~dut.u_err_mgr.u_selftest.cmd.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1784: begin
+      1796: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.check;
         dut.u_err_mgr.u_selftest.cmd.check = ~dut.u_err_mgr.u_selftest.cmd.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1785: begin
+      1797: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.clear;
         dut.u_err_mgr.u_selftest.cmd.clear = ~dut.u_err_mgr.u_selftest.cmd.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1786: begin
+      1798: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.data;
         dut.u_err_mgr.u_selftest.cmd.data = ~dut.u_err_mgr.u_selftest.cmd.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1787: begin
+      1799: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.expect_bit;
         dut.u_err_mgr.u_selftest.cmd.expect_bit = ~dut.u_err_mgr.u_selftest.cmd.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1788: begin
+      1800: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.we;
         dut.u_err_mgr.u_selftest.cmd.we = ~dut.u_err_mgr.u_selftest.cmd.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1789: begin
+      1801: begin
         logic held = dut.u_err_mgr.u_selftest.done;
         dut.u_err_mgr.u_selftest.done = ~dut.u_err_mgr.u_selftest.done;
         return $isunknown(held) ? 2 : 1;
       end
-      1790: begin
+      1802: begin
         logic [3:0] held = dut.u_err_mgr.u_selftest.state;
         dut.u_err_mgr.u_selftest.state[bit_index] = ~dut.u_err_mgr.u_selftest.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_selftest.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1791: begin
+      1803: begin
         logic held = dut.u_err_mgr.u_selftest.write_step;
         dut.u_err_mgr.u_selftest.write_step = ~dut.u_err_mgr.u_selftest.write_step;
         return $isunknown(held) ? 2 : 1;
