@@ -9,6 +9,7 @@
     FLIP_MU_INTEGRAL,
     FLIP_MU_GAIN,
     FLIP_AG_HISTORY,
+    FLIP_AG_PEDESTAL,
     FLIP_SLOT_SKIP,
     FLIP_SLOT_INTEGRAL,
     FLIP_SLOT_BITMAP
@@ -47,6 +48,10 @@
       FLIP_MU_INTEGRAL: `TB_FLIP_CHECKED(`ULM_MU_INTEGRAL(index), bit_index)
       FLIP_MU_GAIN: `TB_FLIP_CHECKED(`ULM_MU_GAIN(index), bit_index)
       FLIP_AG_HISTORY: `TB_FLIP_CHECKED(`ULM_AG_HISTORY(index), bit_index)
+      FLIP_AG_PEDESTAL: begin
+        if (index == 0) `TB_FLIP_CHECKED(`ULM_AG_PEDESTAL_SUM, bit_index)
+        else `TB_FLIP_CHECKED(`ULM_AG_PEDESTAL_COPY, bit_index)
+      end
       FLIP_SLOT_SKIP: begin
         if (index == 0) `TB_FLIP_CHECKED(`ULM_SLOT_SKIP(0), bit_index)
         else `TB_FLIP_CHECKED(`ULM_SLOT_SKIP(1), bit_index)
@@ -467,6 +472,27 @@
     parity_run_end("afterglow history parity");
   endtask
 
+  // Copy 0 is the pedestal sum that the dividers read, copy 1 the sum kept for the compare
+  task automatic afterglow_pedestal_mismatch(int unsigned copy);
+    ulm_nibble struck;
+    int unsigned slot;
+    short_orbit(80);
+    cfg.afterglow_k = 16;
+    fault_run_start();
+    struck = env.last_finished;
+    wait_job_start(slot);
+    clocks(150 * 8);
+    if (`ULM_JOB.busy !== 1'b1) begin
+      test_errors++;
+      $error("the correction ended before the pedestal was struck");
+    end
+    flip_register(FLIP_AG_PEDESTAL, copy, 3);
+    struck.parity_flag = 1;
+    struck.ag_parity = 1;
+    env.repredict(struck);
+    parity_run_end($sformatf("afterglow pedestal copy %0d", copy));
+  endtask
+
   task automatic slot_header_parity();
     ulm_nibble struck;
     int unsigned slot;
@@ -533,6 +559,8 @@
       "mu_integral_parity": mu_integral_parity();
       "gain_parity": gain_parity();
       "afterglow_history_parity": afterglow_history_parity();
+      "afterglow_pedestal_sum_mismatch": afterglow_pedestal_mismatch(0);
+      "afterglow_pedestal_copy_mismatch": afterglow_pedestal_mismatch(1);
       "slot_header_parity": slot_header_parity();
       "slot_integral_parity": slot_integral_parity();
       "slot_bitmap_parity": slot_bitmap_parity();

@@ -50,6 +50,8 @@
 `define ULM_MU_INTEGRAL(group) tb_top.dut.u_mu.u_integ.mu_low[group]
 `define ULM_MU_GAIN(group) tb_top.dut.u_mu.u_gains.gains[group]
 `define ULM_AG_HISTORY(index) tb_top.dut.u_afterglow.u_datapath.hist_q[index]
+`define ULM_AG_PEDESTAL_SUM tb_top.dut.u_afterglow.pedestal_sum_q
+`define ULM_AG_PEDESTAL_COPY tb_top.dut.u_afterglow.u_pedestal_copy.sum_q
 `define ULM_SLOT_SKIP(slot) tb_top.dut.u_formatter.u_fields.slot_skip[slot]
 `define ULM_SLOT_INTEGRAL(slot, word) tb_top.dut.u_formatter.u_fields.slot_integral[slot][word]
 `define ULM_SLOT_BITMAP_BIT(slot, bunch) tb_top.dut.u_formatter.u_fields.untrusted_bits[slot][(bunch)/32][(bunch)%32]

@@ -4,4 +4,5 @@ rtl/afterglow/ulm_afterglow_datapath.sv
 rtl/afterglow/ulm_afterglow_divider.sv
 rtl/afterglow/ulm_afterglow_fetch.sv
 rtl/afterglow/ulm_afterglow_guard.sv
+rtl/afterglow/ulm_afterglow_pedestal_copy.sv
 rtl/afterglow/ulm_afterglow.sv

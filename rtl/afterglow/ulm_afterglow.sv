@@ -134,8 +134,6 @@ module ulm_afterglow
   logic [COUNT_W-1:0] pedestal_count_next;
   logic signed [SUM_W-1:0] pedestal_sum_copy;
   logic [COUNT_W-1:0] pedestal_count_copy;
-  logic signed [SUM_W-1:0] pedestal_sum_copy_next;
-  logic [COUNT_W-1:0] pedestal_count_copy_next;
   logic divider_start;
   logic divider_done;
   logic [MUC_W-1:0] divider_quotient;
@@ -482,26 +480,18 @@ module ulm_afterglow
   end
 
   // The sum and count are kept twice and compared, because a parity bit formed behind the adder
-  // did not fit in the cycle. The copy adds the same values on its own state.
-  always_comb begin
-    pedestal_sum_copy_next   = pedestal_sum_copy;
-    pedestal_count_copy_next = pedestal_count_copy;
-    if (state_q == AG_IDLE) begin
-      pedestal_sum_copy_next   = '0;
-      pedestal_count_copy_next = '0;
-    end else if (pedestal_add_q) begin
-      pedestal_sum_copy_next   = pedestal_sum_copy + SUM_W'($signed(pedestal_value_q));
-      pedestal_count_copy_next = pedestal_count_copy + 1'b1;
-    end
-  end
-
-  ulm_tmr_copy #(
-      .WIDTH(SUM_W + COUNT_W)
+  // did not fit in the cycle.
+  ulm_afterglow_pedestal_copy #(
+      .VALUE_W(MUC_W),
+      .SUM_W  (SUM_W),
+      .COUNT_W(COUNT_W)
   ) u_pedestal_copy (
       .clk  (clk),
-      .rst_n(rst_n),
-      .d    ({pedestal_sum_copy_next, pedestal_count_copy_next}),
-      .q    ({pedestal_sum_copy, pedestal_count_copy})
+      .clear(state_q == AG_IDLE),
+      .add  (pedestal_add_q),
+      .value($signed(pedestal_value_q)),
+      .sum  (pedestal_sum_copy),
+      .count(pedestal_count_copy)
   );
 
   // Two dividers work on the same sum. A quotient that differs means that one
