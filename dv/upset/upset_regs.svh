@@ -54,7 +54,7 @@
 `endif
 
   // REGISTER TABLE
-  localparam int UPSET_REGS = 1804;
+  localparam int UPSET_REGS = 1805;
   localparam int UPSET_UNITS = 10;
   localparam int UPSET_CLASSES = 3;
 
@@ -1369,47 +1369,47 @@
       1242: begin unit = 7; kind = 0; words = 0; width = 1; end
       1243: begin unit = 7; kind = 0; words = 0; width = 19; end
       1244: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1245: begin unit = 7; kind = 1; words = 0; width = 42; end
-      1246: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1247: begin unit = 7; kind = 0; words = 0; width = 16; end
-      1248: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1249: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1245: begin unit = 7; kind = 0; words = 0; width = 13; end
+      1246: begin unit = 7; kind = 0; words = 0; width = 29; end
+      1247: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1248: begin unit = 7; kind = 0; words = 0; width = 16; end
+      1249: begin unit = 7; kind = 0; words = 0; width = 1; end
       1250: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1251: begin unit = 8; kind = 0; words = 0; width = 5; end
-      1252: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1253: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1251: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1252: begin unit = 8; kind = 0; words = 0; width = 5; end
+      1253: begin unit = 8; kind = 0; words = 0; width = 2; end
       1254: begin unit = 8; kind = 0; words = 0; width = 1; end
       1255: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1256: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1257: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1258: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1259: begin unit = 8; kind = 0; words = 0; width = 8; end
-      1260: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1261: begin unit = 8; kind = 0; words = 0; width = 7; end
-      1262: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1263: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1264: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1265: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1266: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1267: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1268: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1269: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1270: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1256: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1257: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1258: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1259: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1260: begin unit = 8; kind = 0; words = 0; width = 8; end
+      1261: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1262: begin unit = 8; kind = 0; words = 0; width = 7; end
+      1263: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1264: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1265: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1266: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1267: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1268: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1269: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1270: begin unit = 8; kind = 0; words = 0; width = 2; end
       1271: begin unit = 8; kind = 0; words = 0; width = 1; end
       1272: begin unit = 8; kind = 0; words = 0; width = 1; end
       1273: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1274: begin unit = 8; kind = 0; words = 0; width = 8; end
-      1275: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1276: begin unit = 8; kind = 0; words = 0; width = 7; end
-      1277: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1278: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1279: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1280: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1281: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1282: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1283: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1284: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1285: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1274: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1275: begin unit = 8; kind = 0; words = 0; width = 8; end
+      1276: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1277: begin unit = 8; kind = 0; words = 0; width = 7; end
+      1278: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1279: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1280: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1281: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1282: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1283: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1284: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1285: begin unit = 8; kind = 0; words = 0; width = 2; end
       1286: begin unit = 8; kind = 0; words = 0; width = 1; end
       1287: begin unit = 8; kind = 0; words = 0; width = 1; end
       1288: begin unit = 8; kind = 0; words = 0; width = 1; end
@@ -1417,68 +1417,68 @@
       1290: begin unit = 8; kind = 0; words = 0; width = 1; end
       1291: begin unit = 8; kind = 0; words = 0; width = 1; end
       1292: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1293: begin unit = 8; kind = 0; words = 0; width = 6; end
-      1294: begin unit = 8; kind = 0; words = 0; width = 3; end
-      1295: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1293: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1294: begin unit = 8; kind = 0; words = 0; width = 6; end
+      1295: begin unit = 8; kind = 0; words = 0; width = 3; end
       1296: begin unit = 8; kind = 0; words = 0; width = 1; end
       1297: begin unit = 8; kind = 0; words = 0; width = 1; end
       1298: begin unit = 8; kind = 0; words = 0; width = 1; end
       1299: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1300: begin unit = 8; kind = 0; words = 2; width = 4; end
-      1301: begin unit = 8; kind = 1; words = 0; width = 11; end
+      1300: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1301: begin unit = 8; kind = 0; words = 2; width = 4; end
       1302: begin unit = 8; kind = 1; words = 0; width = 11; end
       1303: begin unit = 8; kind = 1; words = 0; width = 11; end
-      1304: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1305: begin unit = 8; kind = 0; words = 2; width = 8; end
-      1306: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1304: begin unit = 8; kind = 1; words = 0; width = 11; end
+      1305: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1306: begin unit = 8; kind = 0; words = 2; width = 8; end
       1307: begin unit = 8; kind = 0; words = 0; width = 2; end
       1308: begin unit = 8; kind = 0; words = 0; width = 2; end
       1309: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1310: begin unit = 8; kind = 0; words = 2; width = 64; end
-      1311: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1312: begin unit = 8; kind = 0; words = 0; width = 10; end
-      1313: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1314: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1315: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1316: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1317: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1318: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1319: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1310: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1311: begin unit = 8; kind = 0; words = 2; width = 64; end
+      1312: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1313: begin unit = 8; kind = 0; words = 0; width = 10; end
+      1314: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1315: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1316: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1317: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1318: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1319: begin unit = 8; kind = 0; words = 0; width = 16; end
       1320: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1321: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1321: begin unit = 8; kind = 0; words = 0; width = 32; end
       1322: begin unit = 8; kind = 0; words = 0; width = 16; end
       1323: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1324: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1325: begin unit = 8; kind = 0; words = 0; width = 8; end
-      1326: begin unit = 8; kind = 0; words = 0; width = 12; end
-      1327: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1328: begin unit = 8; kind = 0; words = 0; width = 7; end
-      1329: begin unit = 8; kind = 0; words = 0; width = 3; end
-      1330: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1331: begin unit = 8; kind = 0; words = 0; width = 8; end
-      1332: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1324: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1325: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1326: begin unit = 8; kind = 0; words = 0; width = 8; end
+      1327: begin unit = 8; kind = 0; words = 0; width = 12; end
+      1328: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1329: begin unit = 8; kind = 0; words = 0; width = 7; end
+      1330: begin unit = 8; kind = 0; words = 0; width = 3; end
+      1331: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1332: begin unit = 8; kind = 0; words = 0; width = 8; end
       1333: begin unit = 8; kind = 0; words = 0; width = 1; end
       1334: begin unit = 8; kind = 0; words = 0; width = 1; end
       1335: begin unit = 8; kind = 0; words = 0; width = 1; end
       1336: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1337: begin unit = 8; kind = 0; words = 0; width = 8; end
+      1337: begin unit = 8; kind = 0; words = 0; width = 1; end
       1338: begin unit = 8; kind = 0; words = 0; width = 8; end
-      1339: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1339: begin unit = 8; kind = 0; words = 0; width = 8; end
       1340: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1341: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1342: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1343: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1341: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1342: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1343: begin unit = 8; kind = 0; words = 0; width = 1; end
       1344: begin unit = 8; kind = 0; words = 0; width = 2; end
       1345: begin unit = 8; kind = 0; words = 0; width = 2; end
       1346: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1347: begin unit = 8; kind = 0; words = 2; width = 2048; end
-      1348: begin unit = 8; kind = 0; words = 2; width = 8; end
-      1349: begin unit = 8; kind = 0; words = 2; width = 13; end
-      1350: begin unit = 8; kind = 0; words = 2; width = 32; end
-      1351: begin unit = 8; kind = 0; words = 2; width = 4; end
-      1352: begin unit = 8; kind = 0; words = 2; width = 16; end
-      1353: begin unit = 8; kind = 0; words = 2; width = 32; end
-      1354: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1347: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1348: begin unit = 8; kind = 0; words = 2; width = 2048; end
+      1349: begin unit = 8; kind = 0; words = 2; width = 8; end
+      1350: begin unit = 8; kind = 0; words = 2; width = 13; end
+      1351: begin unit = 8; kind = 0; words = 2; width = 32; end
+      1352: begin unit = 8; kind = 0; words = 2; width = 4; end
+      1353: begin unit = 8; kind = 0; words = 2; width = 16; end
+      1354: begin unit = 8; kind = 0; words = 2; width = 32; end
       1355: begin unit = 8; kind = 0; words = 0; width = 32; end
       1356: begin unit = 8; kind = 0; words = 0; width = 32; end
       1357: begin unit = 8; kind = 0; words = 0; width = 32; end
@@ -1494,179 +1494,179 @@
       1367: begin unit = 8; kind = 0; words = 0; width = 32; end
       1368: begin unit = 8; kind = 0; words = 0; width = 32; end
       1369: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1370: begin unit = 8; kind = 0; words = 2; width = 8; end
+      1370: begin unit = 8; kind = 0; words = 0; width = 32; end
       1371: begin unit = 8; kind = 0; words = 2; width = 8; end
-      1372: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1373: begin unit = 8; kind = 0; words = 0; width = 24; end
-      1374: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1375: begin unit = 8; kind = 0; words = 0; width = 24; end
-      1376: begin unit = 8; kind = 0; words = 2; width = 24; end
-      1377: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1378: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1379: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1380: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1372: begin unit = 8; kind = 0; words = 2; width = 8; end
+      1373: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1374: begin unit = 8; kind = 0; words = 0; width = 24; end
+      1375: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1376: begin unit = 8; kind = 0; words = 0; width = 24; end
+      1377: begin unit = 8; kind = 0; words = 2; width = 24; end
+      1378: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1379: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1380: begin unit = 8; kind = 0; words = 0; width = 2; end
       1381: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1382: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1383: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1384: begin unit = 8; kind = 0; words = 0; width = 13; end
-      1385: begin unit = 8; kind = 0; words = 0; width = 4; end
-      1386: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1387: begin unit = 8; kind = 0; words = 0; width = 13; end
-      1388: begin unit = 8; kind = 0; words = 0; width = 4; end
-      1389: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1390: begin unit = 8; kind = 0; words = 0; width = 13; end
-      1391: begin unit = 8; kind = 0; words = 0; width = 4; end
-      1392: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1382: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1383: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1384: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1385: begin unit = 8; kind = 0; words = 0; width = 13; end
+      1386: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1387: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1388: begin unit = 8; kind = 0; words = 0; width = 13; end
+      1389: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1390: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1391: begin unit = 8; kind = 0; words = 0; width = 13; end
+      1392: begin unit = 8; kind = 0; words = 0; width = 4; end
       1393: begin unit = 8; kind = 0; words = 0; width = 1; end
       1394: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1395: begin unit = 8; kind = 0; words = 0; width = 4; end
-      1396: begin unit = 8; kind = 0; words = 8; width = 33; end
-      1397: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1398: begin unit = 8; kind = 0; words = 0; width = 3; end
+      1395: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1396: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1397: begin unit = 8; kind = 0; words = 8; width = 33; end
+      1398: begin unit = 8; kind = 0; words = 0; width = 1; end
       1399: begin unit = 8; kind = 0; words = 0; width = 3; end
-      1400: begin unit = 8; kind = 0; words = 0; width = 12; end
-      1401: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1400: begin unit = 8; kind = 0; words = 0; width = 3; end
+      1401: begin unit = 8; kind = 0; words = 0; width = 12; end
       1402: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1403: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1404: begin unit = 8; kind = 0; words = 0; width = 13; end
-      1405: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1403: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1404: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1405: begin unit = 8; kind = 0; words = 0; width = 13; end
       1406: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1407: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1408: begin unit = 8; kind = 0; words = 0; width = 13; end
-      1409: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1410: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1407: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1408: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1409: begin unit = 8; kind = 0; words = 0; width = 13; end
+      1410: begin unit = 8; kind = 0; words = 0; width = 32; end
       1411: begin unit = 8; kind = 0; words = 0; width = 1; end
       1412: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1413: begin unit = 8; kind = 0; words = 0; width = 4; end
-      1414: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1415: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1416: begin unit = 8; kind = 0; words = 0; width = 4; end
-      1417: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1418: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1419: begin unit = 8; kind = 0; words = 0; width = 13; end
-      1420: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1421: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1422: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1423: begin unit = 8; kind = 0; words = 0; width = 33; end
-      1424: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1425: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1426: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1413: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1414: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1415: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1416: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1417: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1418: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1419: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1420: begin unit = 8; kind = 0; words = 0; width = 13; end
+      1421: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1422: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1423: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1424: begin unit = 8; kind = 0; words = 0; width = 33; end
+      1425: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1426: begin unit = 8; kind = 0; words = 0; width = 32; end
       1427: begin unit = 8; kind = 0; words = 0; width = 1; end
       1428: begin unit = 8; kind = 0; words = 0; width = 1; end
       1429: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1430: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1430: begin unit = 8; kind = 0; words = 0; width = 1; end
       1431: begin unit = 8; kind = 1; words = 0; width = 4; end
       1432: begin unit = 8; kind = 1; words = 0; width = 4; end
-      1433: begin unit = 8; kind = 0; words = 4; width = 32; end
-      1434: begin unit = 8; kind = 0; words = 0; width = 4; end
-      1435: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1436: begin unit = 8; kind = 0; words = 0; width = 7; end
-      1437: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1438: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1439: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1440: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1441: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1442: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1443: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1444: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1433: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1434: begin unit = 8; kind = 0; words = 4; width = 32; end
+      1435: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1436: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1437: begin unit = 8; kind = 0; words = 0; width = 7; end
+      1438: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1439: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1440: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1441: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1442: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1443: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1444: begin unit = 9; kind = 0; words = 0; width = 16; end
       1445: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1446: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1446: begin unit = 9; kind = 0; words = 0; width = 32; end
       1447: begin unit = 9; kind = 0; words = 0; width = 16; end
       1448: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1449: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1450: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1451: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1452: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1453: begin unit = 9; kind = 0; words = 0; width = 7; end
-      1454: begin unit = 9; kind = 0; words = 0; width = 3; end
-      1455: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1456: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1457: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1449: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1450: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1451: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1452: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1453: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1454: begin unit = 9; kind = 0; words = 0; width = 7; end
+      1455: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1456: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1457: begin unit = 9; kind = 0; words = 0; width = 8; end
       1458: begin unit = 9; kind = 0; words = 0; width = 1; end
       1459: begin unit = 9; kind = 0; words = 0; width = 1; end
       1460: begin unit = 9; kind = 0; words = 0; width = 1; end
       1461: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1462: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1462: begin unit = 9; kind = 0; words = 0; width = 1; end
       1463: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1464: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1464: begin unit = 9; kind = 0; words = 0; width = 8; end
       1465: begin unit = 9; kind = 0; words = 0; width = 1; end
       1466: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1467: begin unit = 9; kind = 0; words = 0; width = 14; end
-      1468: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1467: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1468: begin unit = 9; kind = 0; words = 0; width = 14; end
       1469: begin unit = 9; kind = 0; words = 0; width = 1; end
       1470: begin unit = 9; kind = 0; words = 0; width = 1; end
       1471: begin unit = 9; kind = 0; words = 0; width = 1; end
       1472: begin unit = 9; kind = 0; words = 0; width = 1; end
       1473: begin unit = 9; kind = 0; words = 0; width = 1; end
       1474: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1475: begin unit = 9; kind = 0; words = 0; width = 14; end
-      1476: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1475: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1476: begin unit = 9; kind = 0; words = 0; width = 14; end
       1477: begin unit = 9; kind = 0; words = 0; width = 1; end
       1478: begin unit = 9; kind = 0; words = 0; width = 1; end
       1479: begin unit = 9; kind = 0; words = 0; width = 1; end
       1480: begin unit = 9; kind = 0; words = 0; width = 1; end
       1481: begin unit = 9; kind = 0; words = 0; width = 1; end
       1482: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1483: begin unit = 9; kind = 0; words = 0; width = 14; end
-      1484: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1483: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1484: begin unit = 9; kind = 0; words = 0; width = 14; end
       1485: begin unit = 9; kind = 0; words = 0; width = 1; end
       1486: begin unit = 9; kind = 0; words = 0; width = 1; end
       1487: begin unit = 9; kind = 0; words = 0; width = 1; end
       1488: begin unit = 9; kind = 0; words = 0; width = 1; end
       1489: begin unit = 9; kind = 0; words = 0; width = 1; end
       1490: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1491: begin unit = 9; kind = 0; words = 0; width = 14; end
-      1492: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1491: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1492: begin unit = 9; kind = 0; words = 0; width = 14; end
       1493: begin unit = 9; kind = 0; words = 0; width = 1; end
       1494: begin unit = 9; kind = 0; words = 0; width = 1; end
       1495: begin unit = 9; kind = 0; words = 0; width = 1; end
       1496: begin unit = 9; kind = 0; words = 0; width = 1; end
       1497: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1498: begin unit = 9; kind = 0; words = 21; width = 32; end
-      1499: begin unit = 9; kind = 0; words = 21; width = 4; end
-      1500: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1498: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1499: begin unit = 9; kind = 0; words = 21; width = 32; end
+      1500: begin unit = 9; kind = 0; words = 21; width = 4; end
       1501: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1502: begin unit = 9; kind = 0; words = 0; width = 5; end
-      1503: begin unit = 9; kind = 0; words = 0; width = 2; end
-      1504: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1502: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1503: begin unit = 9; kind = 0; words = 0; width = 5; end
+      1504: begin unit = 9; kind = 0; words = 0; width = 2; end
       1505: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1506: begin unit = 9; kind = 0; words = 0; width = 5; end
-      1507: begin unit = 9; kind = 0; words = 0; width = 2; end
-      1508: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1506: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1507: begin unit = 9; kind = 0; words = 0; width = 5; end
+      1508: begin unit = 9; kind = 0; words = 0; width = 2; end
       1509: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1510: begin unit = 9; kind = 0; words = 0; width = 5; end
-      1511: begin unit = 9; kind = 0; words = 0; width = 2; end
-      1512: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1510: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1511: begin unit = 9; kind = 0; words = 0; width = 5; end
+      1512: begin unit = 9; kind = 0; words = 0; width = 2; end
       1513: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1514: begin unit = 9; kind = 0; words = 0; width = 5; end
-      1515: begin unit = 9; kind = 0; words = 0; width = 2; end
-      1516: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1514: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1515: begin unit = 9; kind = 0; words = 0; width = 5; end
+      1516: begin unit = 9; kind = 0; words = 0; width = 2; end
       1517: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1518: begin unit = 9; kind = 0; words = 0; width = 5; end
-      1519: begin unit = 9; kind = 0; words = 0; width = 2; end
-      1520: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1518: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1519: begin unit = 9; kind = 0; words = 0; width = 5; end
+      1520: begin unit = 9; kind = 0; words = 0; width = 2; end
       1521: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1522: begin unit = 9; kind = 0; words = 0; width = 5; end
-      1523: begin unit = 9; kind = 0; words = 0; width = 2; end
-      1524: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1522: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1523: begin unit = 9; kind = 0; words = 0; width = 5; end
+      1524: begin unit = 9; kind = 0; words = 0; width = 2; end
       1525: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1526: begin unit = 9; kind = 0; words = 0; width = 5; end
-      1527: begin unit = 9; kind = 0; words = 0; width = 2; end
-      1528: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1526: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1527: begin unit = 9; kind = 0; words = 0; width = 5; end
+      1528: begin unit = 9; kind = 0; words = 0; width = 2; end
       1529: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1530: begin unit = 9; kind = 0; words = 0; width = 5; end
-      1531: begin unit = 9; kind = 0; words = 0; width = 2; end
-      1532: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1530: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1531: begin unit = 9; kind = 0; words = 0; width = 5; end
+      1532: begin unit = 9; kind = 0; words = 0; width = 2; end
       1533: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1534: begin unit = 9; kind = 0; words = 0; width = 5; end
-      1535: begin unit = 9; kind = 0; words = 0; width = 2; end
-      1536: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1534: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1535: begin unit = 9; kind = 0; words = 0; width = 5; end
+      1536: begin unit = 9; kind = 0; words = 0; width = 2; end
       1537: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1538: begin unit = 9; kind = 0; words = 0; width = 5; end
-      1539: begin unit = 9; kind = 0; words = 0; width = 2; end
-      1540: begin unit = 9; kind = 0; words = 0; width = 10; end
+      1538: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1539: begin unit = 9; kind = 0; words = 0; width = 5; end
+      1540: begin unit = 9; kind = 0; words = 0; width = 2; end
       1541: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1542: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1542: begin unit = 9; kind = 0; words = 0; width = 10; end
       1543: begin unit = 9; kind = 0; words = 0; width = 1; end
       1544: begin unit = 9; kind = 0; words = 0; width = 1; end
       1545: begin unit = 9; kind = 0; words = 0; width = 1; end
@@ -1675,11 +1675,11 @@
       1548: begin unit = 9; kind = 0; words = 0; width = 1; end
       1549: begin unit = 9; kind = 0; words = 0; width = 1; end
       1550: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1551: begin unit = 9; kind = 0; words = 0; width = 15; end
-      1552: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1553: begin unit = 9; kind = 0; words = 0; width = 15; end
-      1554: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1555: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1551: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1552: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1553: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1554: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1555: begin unit = 9; kind = 0; words = 0; width = 1; end
       1556: begin unit = 9; kind = 0; words = 0; width = 4; end
       1557: begin unit = 9; kind = 0; words = 0; width = 4; end
       1558: begin unit = 9; kind = 0; words = 0; width = 4; end
@@ -1687,46 +1687,46 @@
       1560: begin unit = 9; kind = 0; words = 0; width = 4; end
       1561: begin unit = 9; kind = 0; words = 0; width = 4; end
       1562: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1563: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1564: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1563: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1564: begin unit = 9; kind = 0; words = 0; width = 32; end
       1565: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1566: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1566: begin unit = 9; kind = 0; words = 0; width = 1; end
       1567: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1568: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1569: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1570: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1571: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1572: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1573: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1574: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1575: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1576: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1577: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1578: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1579: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1568: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1569: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1570: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1571: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1572: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1573: begin unit = 9; kind = 0; words = 0; width = 10; end
+      1574: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1575: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1576: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1577: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1578: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1579: begin unit = 9; kind = 0; words = 0; width = 16; end
       1580: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1581: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1581: begin unit = 9; kind = 0; words = 0; width = 32; end
       1582: begin unit = 9; kind = 0; words = 0; width = 16; end
       1583: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1584: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1585: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1586: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1587: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1588: begin unit = 9; kind = 0; words = 0; width = 7; end
-      1589: begin unit = 9; kind = 0; words = 0; width = 3; end
-      1590: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1591: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1592: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1584: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1585: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1586: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1587: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1588: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1589: begin unit = 9; kind = 0; words = 0; width = 7; end
+      1590: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1591: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1592: begin unit = 9; kind = 0; words = 0; width = 8; end
       1593: begin unit = 9; kind = 0; words = 0; width = 1; end
       1594: begin unit = 9; kind = 0; words = 0; width = 1; end
       1595: begin unit = 9; kind = 0; words = 0; width = 1; end
       1596: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1597: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1597: begin unit = 9; kind = 0; words = 0; width = 1; end
       1598: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1599: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1599: begin unit = 9; kind = 0; words = 0; width = 8; end
       1600: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1601: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1602: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1601: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1602: begin unit = 9; kind = 0; words = 0; width = 10; end
       1603: begin unit = 9; kind = 0; words = 0; width = 1; end
       1604: begin unit = 9; kind = 0; words = 0; width = 1; end
       1605: begin unit = 9; kind = 0; words = 0; width = 1; end
@@ -1735,11 +1735,11 @@
       1608: begin unit = 9; kind = 0; words = 0; width = 1; end
       1609: begin unit = 9; kind = 0; words = 0; width = 1; end
       1610: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1611: begin unit = 9; kind = 0; words = 0; width = 15; end
-      1612: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1613: begin unit = 9; kind = 0; words = 0; width = 15; end
-      1614: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1615: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1611: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1612: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1613: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1614: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1615: begin unit = 9; kind = 0; words = 0; width = 1; end
       1616: begin unit = 9; kind = 0; words = 0; width = 4; end
       1617: begin unit = 9; kind = 0; words = 0; width = 4; end
       1618: begin unit = 9; kind = 0; words = 0; width = 4; end
@@ -1747,46 +1747,46 @@
       1620: begin unit = 9; kind = 0; words = 0; width = 4; end
       1621: begin unit = 9; kind = 0; words = 0; width = 4; end
       1622: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1623: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1624: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1623: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1624: begin unit = 9; kind = 0; words = 0; width = 32; end
       1625: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1626: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1626: begin unit = 9; kind = 0; words = 0; width = 1; end
       1627: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1628: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1629: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1630: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1631: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1632: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1633: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1634: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1635: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1636: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1637: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1638: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1639: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1628: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1629: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1630: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1631: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1632: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1633: begin unit = 9; kind = 0; words = 0; width = 10; end
+      1634: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1635: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1636: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1637: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1638: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1639: begin unit = 9; kind = 0; words = 0; width = 16; end
       1640: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1641: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1641: begin unit = 9; kind = 0; words = 0; width = 32; end
       1642: begin unit = 9; kind = 0; words = 0; width = 16; end
       1643: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1644: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1645: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1646: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1647: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1648: begin unit = 9; kind = 0; words = 0; width = 7; end
-      1649: begin unit = 9; kind = 0; words = 0; width = 3; end
-      1650: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1651: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1652: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1644: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1645: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1646: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1647: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1648: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1649: begin unit = 9; kind = 0; words = 0; width = 7; end
+      1650: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1651: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1652: begin unit = 9; kind = 0; words = 0; width = 8; end
       1653: begin unit = 9; kind = 0; words = 0; width = 1; end
       1654: begin unit = 9; kind = 0; words = 0; width = 1; end
       1655: begin unit = 9; kind = 0; words = 0; width = 1; end
       1656: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1657: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1657: begin unit = 9; kind = 0; words = 0; width = 1; end
       1658: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1659: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1659: begin unit = 9; kind = 0; words = 0; width = 8; end
       1660: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1661: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1662: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1661: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1662: begin unit = 9; kind = 0; words = 0; width = 10; end
       1663: begin unit = 9; kind = 0; words = 0; width = 1; end
       1664: begin unit = 9; kind = 0; words = 0; width = 1; end
       1665: begin unit = 9; kind = 0; words = 0; width = 1; end
@@ -1795,11 +1795,11 @@
       1668: begin unit = 9; kind = 0; words = 0; width = 1; end
       1669: begin unit = 9; kind = 0; words = 0; width = 1; end
       1670: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1671: begin unit = 9; kind = 0; words = 0; width = 15; end
-      1672: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1673: begin unit = 9; kind = 0; words = 0; width = 15; end
-      1674: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1675: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1671: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1672: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1673: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1674: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1675: begin unit = 9; kind = 0; words = 0; width = 1; end
       1676: begin unit = 9; kind = 0; words = 0; width = 4; end
       1677: begin unit = 9; kind = 0; words = 0; width = 4; end
       1678: begin unit = 9; kind = 0; words = 0; width = 4; end
@@ -1807,46 +1807,46 @@
       1680: begin unit = 9; kind = 0; words = 0; width = 4; end
       1681: begin unit = 9; kind = 0; words = 0; width = 4; end
       1682: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1683: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1684: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1683: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1684: begin unit = 9; kind = 0; words = 0; width = 32; end
       1685: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1686: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1686: begin unit = 9; kind = 0; words = 0; width = 1; end
       1687: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1688: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1689: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1690: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1691: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1692: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1693: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1694: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1695: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1696: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1697: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1698: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1699: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1688: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1689: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1690: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1691: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1692: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1693: begin unit = 9; kind = 0; words = 0; width = 10; end
+      1694: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1695: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1696: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1697: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1698: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1699: begin unit = 9; kind = 0; words = 0; width = 16; end
       1700: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1701: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1701: begin unit = 9; kind = 0; words = 0; width = 32; end
       1702: begin unit = 9; kind = 0; words = 0; width = 16; end
       1703: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1704: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1705: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1706: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1707: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1708: begin unit = 9; kind = 0; words = 0; width = 7; end
-      1709: begin unit = 9; kind = 0; words = 0; width = 3; end
-      1710: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1711: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1712: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1704: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1705: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1706: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1707: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1708: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1709: begin unit = 9; kind = 0; words = 0; width = 7; end
+      1710: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1711: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1712: begin unit = 9; kind = 0; words = 0; width = 8; end
       1713: begin unit = 9; kind = 0; words = 0; width = 1; end
       1714: begin unit = 9; kind = 0; words = 0; width = 1; end
       1715: begin unit = 9; kind = 0; words = 0; width = 1; end
       1716: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1717: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1717: begin unit = 9; kind = 0; words = 0; width = 1; end
       1718: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1719: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1719: begin unit = 9; kind = 0; words = 0; width = 8; end
       1720: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1721: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1722: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1721: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1722: begin unit = 9; kind = 0; words = 0; width = 10; end
       1723: begin unit = 9; kind = 0; words = 0; width = 1; end
       1724: begin unit = 9; kind = 0; words = 0; width = 1; end
       1725: begin unit = 9; kind = 0; words = 0; width = 1; end
@@ -1855,11 +1855,11 @@
       1728: begin unit = 9; kind = 0; words = 0; width = 1; end
       1729: begin unit = 9; kind = 0; words = 0; width = 1; end
       1730: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1731: begin unit = 9; kind = 0; words = 0; width = 15; end
-      1732: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1733: begin unit = 9; kind = 0; words = 0; width = 15; end
-      1734: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1735: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1731: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1732: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1733: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1734: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1735: begin unit = 9; kind = 0; words = 0; width = 1; end
       1736: begin unit = 9; kind = 0; words = 0; width = 4; end
       1737: begin unit = 9; kind = 0; words = 0; width = 4; end
       1738: begin unit = 9; kind = 0; words = 0; width = 4; end
@@ -1867,67 +1867,68 @@
       1740: begin unit = 9; kind = 0; words = 0; width = 4; end
       1741: begin unit = 9; kind = 0; words = 0; width = 4; end
       1742: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1743: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1744: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1743: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1744: begin unit = 9; kind = 0; words = 0; width = 32; end
       1745: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1746: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1746: begin unit = 9; kind = 0; words = 0; width = 1; end
       1747: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1748: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1749: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1750: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1751: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1752: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1753: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1754: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1755: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1756: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1757: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1758: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1759: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1748: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1749: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1750: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1751: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1752: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1753: begin unit = 9; kind = 0; words = 0; width = 10; end
+      1754: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1755: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1756: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1757: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1758: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1759: begin unit = 9; kind = 0; words = 0; width = 16; end
       1760: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1761: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1761: begin unit = 9; kind = 0; words = 0; width = 32; end
       1762: begin unit = 9; kind = 0; words = 0; width = 16; end
       1763: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1764: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1765: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1766: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1767: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1768: begin unit = 9; kind = 0; words = 0; width = 7; end
-      1769: begin unit = 9; kind = 0; words = 0; width = 3; end
-      1770: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1771: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1772: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1764: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1765: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1766: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1767: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1768: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1769: begin unit = 9; kind = 0; words = 0; width = 7; end
+      1770: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1771: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1772: begin unit = 9; kind = 0; words = 0; width = 8; end
       1773: begin unit = 9; kind = 0; words = 0; width = 1; end
       1774: begin unit = 9; kind = 0; words = 0; width = 1; end
       1775: begin unit = 9; kind = 0; words = 0; width = 1; end
       1776: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1777: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1777: begin unit = 9; kind = 0; words = 0; width = 1; end
       1778: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1779: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1779: begin unit = 9; kind = 0; words = 0; width = 8; end
       1780: begin unit = 9; kind = 0; words = 0; width = 1; end
       1781: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1782: begin unit = 9; kind = 0; words = 0; width = 2; end
-      1783: begin unit = 9; kind = 0; words = 0; width = 3; end
-      1784: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1782: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1783: begin unit = 9; kind = 0; words = 0; width = 2; end
+      1784: begin unit = 9; kind = 0; words = 0; width = 3; end
       1785: begin unit = 9; kind = 0; words = 0; width = 1; end
       1786: begin unit = 9; kind = 0; words = 0; width = 1; end
       1787: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1788: begin unit = 9; kind = 1; words = 0; width = 1; end
+      1788: begin unit = 9; kind = 0; words = 0; width = 1; end
       1789: begin unit = 9; kind = 1; words = 0; width = 1; end
       1790: begin unit = 9; kind = 1; words = 0; width = 1; end
-      1791: begin unit = 9; kind = 0; words = 0; width = 14; end
-      1792: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1791: begin unit = 9; kind = 1; words = 0; width = 1; end
+      1792: begin unit = 9; kind = 0; words = 0; width = 14; end
       1793: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1794: begin unit = 9; kind = 0; words = 0; width = 14; end
-      1795: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1794: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1795: begin unit = 9; kind = 0; words = 0; width = 14; end
       1796: begin unit = 9; kind = 0; words = 0; width = 1; end
       1797: begin unit = 9; kind = 0; words = 0; width = 1; end
       1798: begin unit = 9; kind = 0; words = 0; width = 1; end
       1799: begin unit = 9; kind = 0; words = 0; width = 1; end
       1800: begin unit = 9; kind = 0; words = 0; width = 1; end
       1801: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1802: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1803: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1802: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1803: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1804: begin unit = 9; kind = 0; words = 0; width = 1; end
       default: begin unit = 0; kind = 0; words = 0; width = 0; end
     endcase
   endfunction
@@ -3179,565 +3180,566 @@
       1242: return "u_afterglow.u_guard.parity_seen_q";
       1243: return "u_afterglow.u_guard.pass_cycles_q";
       1244: return "u_afterglow.u_guard.timeout";
-      1245: return "u_afterglow.u_pedestal_copy.state";
-      1246: return "u_afterglow.x_dbe_q";
-      1247: return "u_afterglow.x_hold_q";
-      1248: return "u_afterglow.x_parity_q";
-      1249: return "err_fmt.ev.a";
-      1250: return "err_fmt.ev.b";
-      1251: return "err_fmt.ev.code";
-      1252: return "err_fmt.ev.tag";
-      1253: return "err_fmt.valid";
-      1254: return "job.slot";
-      1255: return "job.start";
-      1256: return "job.tag";
-      1257: return "map_bus.req";
-      1258: return "map_bus.tag";
-      1259: return "u_formatter.g_slot[0].u_ram.access_addr";
-      1260: return "u_formatter.g_slot[0].u_ram.access_ce";
-      1261: return "u_formatter.g_slot[0].u_ram.access_check";
-      1262: return "u_formatter.g_slot[0].u_ram.access_data";
-      1263: return "u_formatter.g_slot[0].u_ram.access_owner";
-      1264: return "u_formatter.g_slot[0].u_ram.access_we";
-      1265: return "u_formatter.g_slot[0].u_ram.rdata";
-      1266: return "u_formatter.g_slot[0].u_ram.rdbe";
-      1267: return "u_formatter.g_slot[0].u_ram.read_owner";
-      1268: return "u_formatter.g_slot[0].u_ram.read_pending";
-      1269: return "u_formatter.g_slot[0].u_ram.rowner";
-      1270: return "u_formatter.g_slot[0].u_ram.rsbe";
-      1271: return "u_formatter.g_slot[0].u_ram.rvalid";
-      1272: return "u_formatter.g_slot[0].u_ram.u_ram.bist_fail";
-      1273: return "u_formatter.g_slot[0].u_ram.u_ram.read_done";
-      1274: return "u_formatter.g_slot[1].u_ram.access_addr";
-      1275: return "u_formatter.g_slot[1].u_ram.access_ce";
-      1276: return "u_formatter.g_slot[1].u_ram.access_check";
-      1277: return "u_formatter.g_slot[1].u_ram.access_data";
-      1278: return "u_formatter.g_slot[1].u_ram.access_owner";
-      1279: return "u_formatter.g_slot[1].u_ram.access_we";
-      1280: return "u_formatter.g_slot[1].u_ram.rdata";
-      1281: return "u_formatter.g_slot[1].u_ram.rdbe";
-      1282: return "u_formatter.g_slot[1].u_ram.read_owner";
-      1283: return "u_formatter.g_slot[1].u_ram.read_pending";
-      1284: return "u_formatter.g_slot[1].u_ram.rowner";
-      1285: return "u_formatter.g_slot[1].u_ram.rsbe";
-      1286: return "u_formatter.g_slot[1].u_ram.rvalid";
-      1287: return "u_formatter.g_slot[1].u_ram.u_ram.bist_fail";
-      1288: return "u_formatter.g_slot[1].u_ram.u_ram.read_done";
-      1289: return "u_formatter.header_flag";
-      1290: return "u_formatter.header_flag_q";
-      1291: return "u_formatter.header_pending";
-      1292: return "u_formatter.integral_event";
-      1293: return "u_formatter.integral_event_idx";
-      1294: return "u_formatter.send_state";
-      1295: return "u_formatter.sender_fault_q";
-      1296: return "u_formatter.sender_pending";
-      1297: return "u_formatter.sender_pending_parity";
-      1298: return "u_formatter.sender_start";
-      1299: return "u_formatter.sent_whole";
-      1300: return "u_formatter.slot_state";
-      1301: return "u_formatter.u_control.g_copy[0].u_copy.state";
-      1302: return "u_formatter.u_control.g_copy[1].u_copy.state";
-      1303: return "u_formatter.u_control.g_copy[2].u_copy.state";
-      1304: return "u_formatter.u_fields.ag_flag_q";
-      1305: return "u_formatter.u_fields.flag_addr_q";
-      1306: return "u_formatter.u_fields.flag_from_mu_q";
-      1307: return "u_formatter.u_fields.flag_wr_q";
-      1308: return "u_formatter.u_fields.from_mu_q";
-      1309: return "u_formatter.u_fields.geometry_par";
-      1310: return "u_formatter.u_fields.integral_par";
-      1311: return "u_formatter.u_fields.map_other";
-      1312: return "u_formatter.u_fields.map_par";
-      1313: return "u_formatter.u_fields.map_q.excl_first";
-      1314: return "u_formatter.u_fields.map_q.excluded";
-      1315: return "u_formatter.u_fields.map_q.first_orbit";
-      1316: return "u_formatter.u_fields.map_q.hist_dbe";
-      1317: return "u_formatter.u_fields.map_q.hist_first";
-      1318: return "u_formatter.u_fields.map_q.hist_sbe";
-      1319: return "u_formatter.u_fields.map_q.jump_pos";
-      1320: return "u_formatter.u_fields.map_q.nibble";
-      1321: return "u_formatter.u_fields.map_q.saturated";
-      1322: return "u_formatter.u_fields.map_q.slot_dbe";
-      1323: return "u_formatter.u_fields.map_q.slot_sbe";
-      1324: return "u_formatter.u_fields.map_q.w14.ag_parity";
-      1325: return "u_formatter.u_fields.map_q.w14.coef_events";
-      1326: return "u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch";
-      1327: return "u_formatter.u_fields.map_q.w14.first_slot_dbe_valid";
-      1328: return "u_formatter.u_fields.map_q.w14.reserved";
-      1329: return "u_formatter.u_fields.map_q.w14.spare";
-      1330: return "u_formatter.u_fields.map_q.w7.all_invalid";
-      1331: return "u_formatter.u_fields.map_q.w7.bcr_count";
-      1332: return "u_formatter.u_fields.map_q.w7.bcr_early";
-      1333: return "u_formatter.u_fields.map_q.w7.bcr_jump";
-      1334: return "u_formatter.u_fields.map_q.w7.bcr_late";
-      1335: return "u_formatter.u_fields.map_q.w7.bcr_missing";
-      1336: return "u_formatter.u_fields.map_q.w7.parity";
-      1337: return "u_formatter.u_fields.map_q.w7.port_flags";
-      1338: return "u_formatter.u_fields.map_q.w7.port_tag_flags";
-      1339: return "u_formatter.u_fields.map_q.w7.strobe";
-      1340: return "u_formatter.u_fields.map_q.w7.timeout";
-      1341: return "u_formatter.u_fields.mask_par";
-      1342: return "u_formatter.u_fields.mu_flag_q";
-      1343: return "u_formatter.u_fields.new_bit_q";
-      1344: return "u_formatter.u_fields.old_bit_q";
-      1345: return "u_formatter.u_fields.pedestal_par";
-      1346: return "u_formatter.u_fields.skip_field_par";
-      1347: return "u_formatter.u_fields.slot_integral";
-      1348: return "u_formatter.u_fields.slot_k";
-      1349: return "u_formatter.u_fields.slot_len";
-      1350: return "u_formatter.u_fields.slot_mask";
-      1351: return "u_formatter.u_fields.slot_nsize";
-      1352: return "u_formatter.u_fields.slot_pedestal";
-      1353: return "u_formatter.u_fields.slot_skip";
-      1354: return "u_formatter.u_fields.untrusted_bits[0][0]";
-      1355: return "u_formatter.u_fields.untrusted_bits[0][1]";
-      1356: return "u_formatter.u_fields.untrusted_bits[0][2]";
-      1357: return "u_formatter.u_fields.untrusted_bits[0][3]";
-      1358: return "u_formatter.u_fields.untrusted_bits[0][4]";
-      1359: return "u_formatter.u_fields.untrusted_bits[0][5]";
-      1360: return "u_formatter.u_fields.untrusted_bits[0][6]";
-      1361: return "u_formatter.u_fields.untrusted_bits[0][7]";
-      1362: return "u_formatter.u_fields.untrusted_bits[1][0]";
-      1363: return "u_formatter.u_fields.untrusted_bits[1][1]";
-      1364: return "u_formatter.u_fields.untrusted_bits[1][2]";
-      1365: return "u_formatter.u_fields.untrusted_bits[1][3]";
-      1366: return "u_formatter.u_fields.untrusted_bits[1][4]";
-      1367: return "u_formatter.u_fields.untrusted_bits[1][5]";
-      1368: return "u_formatter.u_fields.untrusted_bits[1][6]";
-      1369: return "u_formatter.u_fields.untrusted_bits[1][7]";
-      1370: return "u_formatter.u_fields.untrusted_par";
-      1371: return "u_formatter.u_fields.write_addr_q";
-      1372: return "u_formatter.u_fields.write_q";
-      1373: return "u_formatter.u_guard.correct_bound";
-      1374: return "u_formatter.u_guard.fault";
-      1375: return "u_formatter.u_guard.fill_bound";
-      1376: return "u_formatter.u_guard.progress";
-      1377: return "u_formatter.u_guard.tag";
-      1378: return "u_formatter.u_guard.timeout";
-      1379: return "u_formatter.u_guard.was_fill";
-      1380: return "u_formatter.u_sender.crc";
-      1381: return "u_formatter.u_sender.crc_sent";
-      1382: return "u_formatter.u_sender.cut";
-      1383: return "u_formatter.u_sender.dbe_count";
-      1384: return "u_formatter.u_sender.desc[1].idx";
-      1385: return "u_formatter.u_sender.desc[1].section";
-      1386: return "u_formatter.u_sender.desc[1].valid";
-      1387: return "u_formatter.u_sender.desc[2].idx";
-      1388: return "u_formatter.u_sender.desc[2].section";
-      1389: return "u_formatter.u_sender.desc[2].valid";
-      1390: return "u_formatter.u_sender.desc[3].idx";
-      1391: return "u_formatter.u_sender.desc[3].section";
-      1392: return "u_formatter.u_sender.desc[3].valid";
-      1393: return "u_formatter.u_sender.fault";
-      1394: return "u_formatter.u_sender.fault_parity";
-      1395: return "u_formatter.u_sender.fifo_count";
-      1396: return "u_formatter.u_sender.fifo_mem";
-      1397: return "u_formatter.u_sender.fifo_par";
-      1398: return "u_formatter.u_sender.fifo_rd";
-      1399: return "u_formatter.u_sender.fifo_wr";
-      1400: return "u_formatter.u_sender.first_dbe_bunch";
-      1401: return "u_formatter.u_sender.first_dbe_valid";
-      1402: return "u_formatter.u_sender.geometry_par";
-      1403: return "u_formatter.u_sender.header_q";
-      1404: return "u_formatter.u_sender.idx";
-      1405: return "u_formatter.u_sender.idx_par";
-      1406: return "u_formatter.u_sender.integral_parity";
-      1407: return "u_formatter.u_sender.integral_q";
-      1408: return "u_formatter.u_sender.length_q";
-      1409: return "u_formatter.u_sender.m_axis_tdata";
-      1410: return "u_formatter.u_sender.m_axis_tlast";
-      1411: return "u_formatter.u_sender.m_axis_tvalid";
-      1412: return "u_formatter.u_sender.record_open";
-      1413: return "u_formatter.u_sender.reserved";
-      1414: return "u_formatter.u_sender.reserved_par";
-      1415: return "u_formatter.u_sender.sbe_count";
-      1416: return "u_formatter.u_sender.section";
-      1417: return "u_formatter.u_sender.trailer_par";
-      1418: return "u_formatter.u_sender.untrusted_q";
-      1419: return "u_formatter.u_sender.untrusted_words";
-      1420: return "u_formatter.u_sender.word_is_crc";
-      1421: return "u_formatter.u_sender.word_q";
-      1422: return "u_formatter.u_sender.word_valid";
-      1423: return "u_formatter.u_skip.addend_q";
-      1424: return "u_formatter.u_skip.changed_q";
-      1425: return "u_formatter.u_skip.count";
-      1426: return "u_formatter.u_skip.err_q";
-      1427: return "u_formatter.u_skip.operand_err_q";
-      1428: return "u_formatter.u_skip.par_q";
-      1429: return "u_formatter.u_skip.serving_q";
-      1430: return "u_formatter.u_skip.u_pending.g_copy[0].u_copy.state";
-      1431: return "u_formatter.u_skip.u_pending.g_copy[1].u_copy.state";
-      1432: return "u_formatter.u_skip.u_pending.g_copy[2].u_copy.state";
-      1433: return "u_formatter.u_skip.value";
-      1434: return "u_formatter.u_skip.value_par";
-      1435: return "u_formatter.untrusted_event";
-      1436: return "u_formatter.untrusted_event_idx";
-      1437: return "map_bus.ack";
-      1438: return "map_bus.map.excl_first";
-      1439: return "map_bus.map.excluded";
-      1440: return "map_bus.map.first_orbit";
-      1441: return "map_bus.map.hist_dbe";
-      1442: return "map_bus.map.hist_first";
-      1443: return "map_bus.map.hist_sbe";
-      1444: return "map_bus.map.jump_pos";
-      1445: return "map_bus.map.nibble";
-      1446: return "map_bus.map.saturated";
-      1447: return "map_bus.map.slot_dbe";
-      1448: return "map_bus.map.slot_sbe";
-      1449: return "map_bus.map.w14.ag_parity";
-      1450: return "map_bus.map.w14.coef_events";
-      1451: return "map_bus.map.w14.first_slot_dbe_bunch";
-      1452: return "map_bus.map.w14.first_slot_dbe_valid";
-      1453: return "map_bus.map.w14.reserved";
-      1454: return "map_bus.map.w14.spare";
-      1455: return "map_bus.map.w7.all_invalid";
-      1456: return "map_bus.map.w7.bcr_count";
-      1457: return "map_bus.map.w7.bcr_early";
-      1458: return "map_bus.map.w7.bcr_jump";
-      1459: return "map_bus.map.w7.bcr_late";
-      1460: return "map_bus.map.w7.bcr_missing";
-      1461: return "map_bus.map.w7.parity";
-      1462: return "map_bus.map.w7.port_flags";
-      1463: return "map_bus.map.w7.port_tag_flags";
-      1464: return "map_bus.map.w7.strobe";
-      1465: return "map_bus.map.w7.timeout";
-      1466: return "u_err_mgr.bist_acc_q.active";
-      1467: return "u_err_mgr.bist_acc_q.addr";
-      1468: return "u_err_mgr.bist_acc_q.ce";
-      1469: return "u_err_mgr.bist_acc_q.check";
-      1470: return "u_err_mgr.bist_acc_q.clear";
-      1471: return "u_err_mgr.bist_acc_q.data";
-      1472: return "u_err_mgr.bist_acc_q.expect_bit";
-      1473: return "u_err_mgr.bist_acc_q.we";
-      1474: return "u_err_mgr.bist_fmt_q.active";
-      1475: return "u_err_mgr.bist_fmt_q.addr";
-      1476: return "u_err_mgr.bist_fmt_q.ce";
-      1477: return "u_err_mgr.bist_fmt_q.check";
-      1478: return "u_err_mgr.bist_fmt_q.clear";
-      1479: return "u_err_mgr.bist_fmt_q.data";
-      1480: return "u_err_mgr.bist_fmt_q.expect_bit";
-      1481: return "u_err_mgr.bist_fmt_q.we";
-      1482: return "u_err_mgr.bist_prx_q.active";
-      1483: return "u_err_mgr.bist_prx_q.addr";
-      1484: return "u_err_mgr.bist_prx_q.ce";
-      1485: return "u_err_mgr.bist_prx_q.check";
-      1486: return "u_err_mgr.bist_prx_q.clear";
-      1487: return "u_err_mgr.bist_prx_q.data";
-      1488: return "u_err_mgr.bist_prx_q.expect_bit";
-      1489: return "u_err_mgr.bist_prx_q.we";
-      1490: return "u_err_mgr.bist_rf_q.active";
-      1491: return "u_err_mgr.bist_rf_q.addr";
-      1492: return "u_err_mgr.bist_rf_q.ce";
-      1493: return "u_err_mgr.bist_rf_q.check";
-      1494: return "u_err_mgr.bist_rf_q.clear";
-      1495: return "u_err_mgr.bist_rf_q.data";
-      1496: return "u_err_mgr.bist_rf_q.expect_bit";
-      1497: return "u_err_mgr.bist_rf_q.we";
-      1498: return "u_err_mgr.block_count";
-      1499: return "u_err_mgr.code_inc";
-      1500: return "u_err_mgr.ev[0].a";
-      1501: return "u_err_mgr.ev[0].b";
-      1502: return "u_err_mgr.ev[0].code";
-      1503: return "u_err_mgr.ev[0].tag";
-      1504: return "u_err_mgr.ev[1].a";
-      1505: return "u_err_mgr.ev[1].b";
-      1506: return "u_err_mgr.ev[1].code";
-      1507: return "u_err_mgr.ev[1].tag";
-      1508: return "u_err_mgr.ev[2].a";
-      1509: return "u_err_mgr.ev[2].b";
-      1510: return "u_err_mgr.ev[2].code";
-      1511: return "u_err_mgr.ev[2].tag";
-      1512: return "u_err_mgr.ev[3].a";
-      1513: return "u_err_mgr.ev[3].b";
-      1514: return "u_err_mgr.ev[3].code";
-      1515: return "u_err_mgr.ev[3].tag";
-      1516: return "u_err_mgr.ev[4].a";
-      1517: return "u_err_mgr.ev[4].b";
-      1518: return "u_err_mgr.ev[4].code";
-      1519: return "u_err_mgr.ev[4].tag";
-      1520: return "u_err_mgr.ev[5].a";
-      1521: return "u_err_mgr.ev[5].b";
-      1522: return "u_err_mgr.ev[5].code";
-      1523: return "u_err_mgr.ev[5].tag";
-      1524: return "u_err_mgr.ev[6].a";
-      1525: return "u_err_mgr.ev[6].b";
-      1526: return "u_err_mgr.ev[6].code";
-      1527: return "u_err_mgr.ev[6].tag";
-      1528: return "u_err_mgr.ev[7].a";
-      1529: return "u_err_mgr.ev[7].b";
-      1530: return "u_err_mgr.ev[7].code";
-      1531: return "u_err_mgr.ev[7].tag";
-      1532: return "u_err_mgr.ev[8].a";
-      1533: return "u_err_mgr.ev[8].b";
-      1534: return "u_err_mgr.ev[8].code";
-      1535: return "u_err_mgr.ev[8].tag";
-      1536: return "u_err_mgr.ev[9].a";
-      1537: return "u_err_mgr.ev[9].b";
-      1538: return "u_err_mgr.ev[9].code";
-      1539: return "u_err_mgr.ev[9].tag";
-      1540: return "u_err_mgr.ev_valid";
-      1541: return "u_err_mgr.g_map[0].u_map.carried_err";
-      1542: return "u_err_mgr.g_map[0].u_map.changed_q";
-      1543: return "u_err_mgr.g_map[0].u_map.found_q.any_ag_parity";
-      1544: return "u_err_mgr.g_map[0].u_map.found_q.any_early";
-      1545: return "u_err_mgr.g_map[0].u_map.found_q.any_jump";
-      1546: return "u_err_mgr.g_map[0].u_map.found_q.any_late";
-      1547: return "u_err_mgr.g_map[0].u_map.found_q.any_missing";
-      1548: return "u_err_mgr.g_map[0].u_map.found_q.any_parity";
-      1549: return "u_err_mgr.g_map[0].u_map.found_q.any_strobe";
-      1550: return "u_err_mgr.g_map[0].u_map.found_q.any_timeout";
-      1551: return "u_err_mgr.g_map[0].u_map.found_q.excl_a";
-      1552: return "u_err_mgr.g_map[0].u_map.found_q.excl_seen";
-      1553: return "u_err_mgr.g_map[0].u_map.found_q.hist_a";
-      1554: return "u_err_mgr.g_map[0].u_map.found_q.hist_seen";
-      1555: return "u_err_mgr.g_map[0].u_map.found_q.inc_bcr";
-      1556: return "u_err_mgr.g_map[0].u_map.found_q.inc_coef";
-      1557: return "u_err_mgr.g_map[0].u_map.found_q.inc_excluded";
-      1558: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe";
-      1559: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe";
-      1560: return "u_err_mgr.g_map[0].u_map.found_q.inc_saturated";
-      1561: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe";
-      1562: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe";
-      1563: return "u_err_mgr.g_map[0].u_map.found_q.jump_b";
-      1564: return "u_err_mgr.g_map[0].u_map.found_q.jump_seen";
-      1565: return "u_err_mgr.g_map[0].u_map.found_q.open";
-      1566: return "u_err_mgr.g_map[0].u_map.found_q.open_nibble";
-      1567: return "u_err_mgr.g_map[0].u_map.found_q.open_orbit";
-      1568: return "u_err_mgr.g_map[0].u_map.found_q.port_or";
-      1569: return "u_err_mgr.g_map[0].u_map.found_q.slot_a";
-      1570: return "u_err_mgr.g_map[0].u_map.found_q.slot_seen";
-      1571: return "u_err_mgr.g_map[0].u_map.found_q.tag_or";
-      1572: return "u_err_mgr.g_map[0].u_map.map_par";
-      1573: return "u_err_mgr.g_map[0].u_map.map_q.excl_first";
-      1574: return "u_err_mgr.g_map[0].u_map.map_q.excluded";
-      1575: return "u_err_mgr.g_map[0].u_map.map_q.first_orbit";
-      1576: return "u_err_mgr.g_map[0].u_map.map_q.hist_dbe";
-      1577: return "u_err_mgr.g_map[0].u_map.map_q.hist_first";
-      1578: return "u_err_mgr.g_map[0].u_map.map_q.hist_sbe";
-      1579: return "u_err_mgr.g_map[0].u_map.map_q.jump_pos";
-      1580: return "u_err_mgr.g_map[0].u_map.map_q.nibble";
-      1581: return "u_err_mgr.g_map[0].u_map.map_q.saturated";
-      1582: return "u_err_mgr.g_map[0].u_map.map_q.slot_dbe";
-      1583: return "u_err_mgr.g_map[0].u_map.map_q.slot_sbe";
-      1584: return "u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity";
-      1585: return "u_err_mgr.g_map[0].u_map.map_q.w14.coef_events";
-      1586: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch";
-      1587: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid";
-      1588: return "u_err_mgr.g_map[0].u_map.map_q.w14.reserved";
-      1589: return "u_err_mgr.g_map[0].u_map.map_q.w14.spare";
-      1590: return "u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid";
-      1591: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count";
-      1592: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early";
-      1593: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump";
-      1594: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late";
-      1595: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing";
-      1596: return "u_err_mgr.g_map[0].u_map.map_q.w7.parity";
-      1597: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_flags";
-      1598: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags";
-      1599: return "u_err_mgr.g_map[0].u_map.map_q.w7.strobe";
-      1600: return "u_err_mgr.g_map[0].u_map.map_q.w7.timeout";
-      1601: return "u_err_mgr.g_map[1].u_map.carried_err";
-      1602: return "u_err_mgr.g_map[1].u_map.changed_q";
-      1603: return "u_err_mgr.g_map[1].u_map.found_q.any_ag_parity";
-      1604: return "u_err_mgr.g_map[1].u_map.found_q.any_early";
-      1605: return "u_err_mgr.g_map[1].u_map.found_q.any_jump";
-      1606: return "u_err_mgr.g_map[1].u_map.found_q.any_late";
-      1607: return "u_err_mgr.g_map[1].u_map.found_q.any_missing";
-      1608: return "u_err_mgr.g_map[1].u_map.found_q.any_parity";
-      1609: return "u_err_mgr.g_map[1].u_map.found_q.any_strobe";
-      1610: return "u_err_mgr.g_map[1].u_map.found_q.any_timeout";
-      1611: return "u_err_mgr.g_map[1].u_map.found_q.excl_a";
-      1612: return "u_err_mgr.g_map[1].u_map.found_q.excl_seen";
-      1613: return "u_err_mgr.g_map[1].u_map.found_q.hist_a";
-      1614: return "u_err_mgr.g_map[1].u_map.found_q.hist_seen";
-      1615: return "u_err_mgr.g_map[1].u_map.found_q.inc_bcr";
-      1616: return "u_err_mgr.g_map[1].u_map.found_q.inc_coef";
-      1617: return "u_err_mgr.g_map[1].u_map.found_q.inc_excluded";
-      1618: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe";
-      1619: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe";
-      1620: return "u_err_mgr.g_map[1].u_map.found_q.inc_saturated";
-      1621: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe";
-      1622: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe";
-      1623: return "u_err_mgr.g_map[1].u_map.found_q.jump_b";
-      1624: return "u_err_mgr.g_map[1].u_map.found_q.jump_seen";
-      1625: return "u_err_mgr.g_map[1].u_map.found_q.open";
-      1626: return "u_err_mgr.g_map[1].u_map.found_q.open_nibble";
-      1627: return "u_err_mgr.g_map[1].u_map.found_q.open_orbit";
-      1628: return "u_err_mgr.g_map[1].u_map.found_q.port_or";
-      1629: return "u_err_mgr.g_map[1].u_map.found_q.slot_a";
-      1630: return "u_err_mgr.g_map[1].u_map.found_q.slot_seen";
-      1631: return "u_err_mgr.g_map[1].u_map.found_q.tag_or";
-      1632: return "u_err_mgr.g_map[1].u_map.map_par";
-      1633: return "u_err_mgr.g_map[1].u_map.map_q.excl_first";
-      1634: return "u_err_mgr.g_map[1].u_map.map_q.excluded";
-      1635: return "u_err_mgr.g_map[1].u_map.map_q.first_orbit";
-      1636: return "u_err_mgr.g_map[1].u_map.map_q.hist_dbe";
-      1637: return "u_err_mgr.g_map[1].u_map.map_q.hist_first";
-      1638: return "u_err_mgr.g_map[1].u_map.map_q.hist_sbe";
-      1639: return "u_err_mgr.g_map[1].u_map.map_q.jump_pos";
-      1640: return "u_err_mgr.g_map[1].u_map.map_q.nibble";
-      1641: return "u_err_mgr.g_map[1].u_map.map_q.saturated";
-      1642: return "u_err_mgr.g_map[1].u_map.map_q.slot_dbe";
-      1643: return "u_err_mgr.g_map[1].u_map.map_q.slot_sbe";
-      1644: return "u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity";
-      1645: return "u_err_mgr.g_map[1].u_map.map_q.w14.coef_events";
-      1646: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch";
-      1647: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid";
-      1648: return "u_err_mgr.g_map[1].u_map.map_q.w14.reserved";
-      1649: return "u_err_mgr.g_map[1].u_map.map_q.w14.spare";
-      1650: return "u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid";
-      1651: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count";
-      1652: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early";
-      1653: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump";
-      1654: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late";
-      1655: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing";
-      1656: return "u_err_mgr.g_map[1].u_map.map_q.w7.parity";
-      1657: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_flags";
-      1658: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags";
-      1659: return "u_err_mgr.g_map[1].u_map.map_q.w7.strobe";
-      1660: return "u_err_mgr.g_map[1].u_map.map_q.w7.timeout";
-      1661: return "u_err_mgr.g_map[2].u_map.carried_err";
-      1662: return "u_err_mgr.g_map[2].u_map.changed_q";
-      1663: return "u_err_mgr.g_map[2].u_map.found_q.any_ag_parity";
-      1664: return "u_err_mgr.g_map[2].u_map.found_q.any_early";
-      1665: return "u_err_mgr.g_map[2].u_map.found_q.any_jump";
-      1666: return "u_err_mgr.g_map[2].u_map.found_q.any_late";
-      1667: return "u_err_mgr.g_map[2].u_map.found_q.any_missing";
-      1668: return "u_err_mgr.g_map[2].u_map.found_q.any_parity";
-      1669: return "u_err_mgr.g_map[2].u_map.found_q.any_strobe";
-      1670: return "u_err_mgr.g_map[2].u_map.found_q.any_timeout";
-      1671: return "u_err_mgr.g_map[2].u_map.found_q.excl_a";
-      1672: return "u_err_mgr.g_map[2].u_map.found_q.excl_seen";
-      1673: return "u_err_mgr.g_map[2].u_map.found_q.hist_a";
-      1674: return "u_err_mgr.g_map[2].u_map.found_q.hist_seen";
-      1675: return "u_err_mgr.g_map[2].u_map.found_q.inc_bcr";
-      1676: return "u_err_mgr.g_map[2].u_map.found_q.inc_coef";
-      1677: return "u_err_mgr.g_map[2].u_map.found_q.inc_excluded";
-      1678: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe";
-      1679: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe";
-      1680: return "u_err_mgr.g_map[2].u_map.found_q.inc_saturated";
-      1681: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe";
-      1682: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe";
-      1683: return "u_err_mgr.g_map[2].u_map.found_q.jump_b";
-      1684: return "u_err_mgr.g_map[2].u_map.found_q.jump_seen";
-      1685: return "u_err_mgr.g_map[2].u_map.found_q.open";
-      1686: return "u_err_mgr.g_map[2].u_map.found_q.open_nibble";
-      1687: return "u_err_mgr.g_map[2].u_map.found_q.open_orbit";
-      1688: return "u_err_mgr.g_map[2].u_map.found_q.port_or";
-      1689: return "u_err_mgr.g_map[2].u_map.found_q.slot_a";
-      1690: return "u_err_mgr.g_map[2].u_map.found_q.slot_seen";
-      1691: return "u_err_mgr.g_map[2].u_map.found_q.tag_or";
-      1692: return "u_err_mgr.g_map[2].u_map.map_par";
-      1693: return "u_err_mgr.g_map[2].u_map.map_q.excl_first";
-      1694: return "u_err_mgr.g_map[2].u_map.map_q.excluded";
-      1695: return "u_err_mgr.g_map[2].u_map.map_q.first_orbit";
-      1696: return "u_err_mgr.g_map[2].u_map.map_q.hist_dbe";
-      1697: return "u_err_mgr.g_map[2].u_map.map_q.hist_first";
-      1698: return "u_err_mgr.g_map[2].u_map.map_q.hist_sbe";
-      1699: return "u_err_mgr.g_map[2].u_map.map_q.jump_pos";
-      1700: return "u_err_mgr.g_map[2].u_map.map_q.nibble";
-      1701: return "u_err_mgr.g_map[2].u_map.map_q.saturated";
-      1702: return "u_err_mgr.g_map[2].u_map.map_q.slot_dbe";
-      1703: return "u_err_mgr.g_map[2].u_map.map_q.slot_sbe";
-      1704: return "u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity";
-      1705: return "u_err_mgr.g_map[2].u_map.map_q.w14.coef_events";
-      1706: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch";
-      1707: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid";
-      1708: return "u_err_mgr.g_map[2].u_map.map_q.w14.reserved";
-      1709: return "u_err_mgr.g_map[2].u_map.map_q.w14.spare";
-      1710: return "u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid";
-      1711: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count";
-      1712: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early";
-      1713: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump";
-      1714: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late";
-      1715: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing";
-      1716: return "u_err_mgr.g_map[2].u_map.map_q.w7.parity";
-      1717: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_flags";
-      1718: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags";
-      1719: return "u_err_mgr.g_map[2].u_map.map_q.w7.strobe";
-      1720: return "u_err_mgr.g_map[2].u_map.map_q.w7.timeout";
-      1721: return "u_err_mgr.g_map[3].u_map.carried_err";
-      1722: return "u_err_mgr.g_map[3].u_map.changed_q";
-      1723: return "u_err_mgr.g_map[3].u_map.found_q.any_ag_parity";
-      1724: return "u_err_mgr.g_map[3].u_map.found_q.any_early";
-      1725: return "u_err_mgr.g_map[3].u_map.found_q.any_jump";
-      1726: return "u_err_mgr.g_map[3].u_map.found_q.any_late";
-      1727: return "u_err_mgr.g_map[3].u_map.found_q.any_missing";
-      1728: return "u_err_mgr.g_map[3].u_map.found_q.any_parity";
-      1729: return "u_err_mgr.g_map[3].u_map.found_q.any_strobe";
-      1730: return "u_err_mgr.g_map[3].u_map.found_q.any_timeout";
-      1731: return "u_err_mgr.g_map[3].u_map.found_q.excl_a";
-      1732: return "u_err_mgr.g_map[3].u_map.found_q.excl_seen";
-      1733: return "u_err_mgr.g_map[3].u_map.found_q.hist_a";
-      1734: return "u_err_mgr.g_map[3].u_map.found_q.hist_seen";
-      1735: return "u_err_mgr.g_map[3].u_map.found_q.inc_bcr";
-      1736: return "u_err_mgr.g_map[3].u_map.found_q.inc_coef";
-      1737: return "u_err_mgr.g_map[3].u_map.found_q.inc_excluded";
-      1738: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe";
-      1739: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe";
-      1740: return "u_err_mgr.g_map[3].u_map.found_q.inc_saturated";
-      1741: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe";
-      1742: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe";
-      1743: return "u_err_mgr.g_map[3].u_map.found_q.jump_b";
-      1744: return "u_err_mgr.g_map[3].u_map.found_q.jump_seen";
-      1745: return "u_err_mgr.g_map[3].u_map.found_q.open";
-      1746: return "u_err_mgr.g_map[3].u_map.found_q.open_nibble";
-      1747: return "u_err_mgr.g_map[3].u_map.found_q.open_orbit";
-      1748: return "u_err_mgr.g_map[3].u_map.found_q.port_or";
-      1749: return "u_err_mgr.g_map[3].u_map.found_q.slot_a";
-      1750: return "u_err_mgr.g_map[3].u_map.found_q.slot_seen";
-      1751: return "u_err_mgr.g_map[3].u_map.found_q.tag_or";
-      1752: return "u_err_mgr.g_map[3].u_map.map_par";
-      1753: return "u_err_mgr.g_map[3].u_map.map_q.excl_first";
-      1754: return "u_err_mgr.g_map[3].u_map.map_q.excluded";
-      1755: return "u_err_mgr.g_map[3].u_map.map_q.first_orbit";
-      1756: return "u_err_mgr.g_map[3].u_map.map_q.hist_dbe";
-      1757: return "u_err_mgr.g_map[3].u_map.map_q.hist_first";
-      1758: return "u_err_mgr.g_map[3].u_map.map_q.hist_sbe";
-      1759: return "u_err_mgr.g_map[3].u_map.map_q.jump_pos";
-      1760: return "u_err_mgr.g_map[3].u_map.map_q.nibble";
-      1761: return "u_err_mgr.g_map[3].u_map.map_q.saturated";
-      1762: return "u_err_mgr.g_map[3].u_map.map_q.slot_dbe";
-      1763: return "u_err_mgr.g_map[3].u_map.map_q.slot_sbe";
-      1764: return "u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity";
-      1765: return "u_err_mgr.g_map[3].u_map.map_q.w14.coef_events";
-      1766: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch";
-      1767: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid";
-      1768: return "u_err_mgr.g_map[3].u_map.map_q.w14.reserved";
-      1769: return "u_err_mgr.g_map[3].u_map.map_q.w14.spare";
-      1770: return "u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid";
-      1771: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count";
-      1772: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early";
-      1773: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump";
-      1774: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late";
-      1775: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing";
-      1776: return "u_err_mgr.g_map[3].u_map.map_q.w7.parity";
-      1777: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_flags";
-      1778: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags";
-      1779: return "u_err_mgr.g_map[3].u_map.map_q.w7.strobe";
-      1780: return "u_err_mgr.g_map[3].u_map.map_q.w7.timeout";
-      1781: return "u_err_mgr.map_req_q";
-      1782: return "u_err_mgr.map_tag_q";
-      1783: return "u_err_mgr.rcv_seen";
-      1784: return "u_err_mgr.reinit_hold";
-      1785: return "u_err_mgr.reinit_q";
-      1786: return "u_err_mgr.restart_q";
-      1787: return "u_err_mgr.soft_reset_q";
-      1788: return "u_err_mgr.u_pending.g_copy[0].u_copy.state";
-      1789: return "u_err_mgr.u_pending.g_copy[1].u_copy.state";
-      1790: return "u_err_mgr.u_pending.g_copy[2].u_copy.state";
-      1791: return "u_err_mgr.u_selftest.addr";
-      1792: return "u_err_mgr.u_selftest.busy";
-      1793: return "u_err_mgr.u_selftest.cmd.active";
-      1794: return "u_err_mgr.u_selftest.cmd.addr";
-      1795: return "u_err_mgr.u_selftest.cmd.ce";
-      1796: return "u_err_mgr.u_selftest.cmd.check";
-      1797: return "u_err_mgr.u_selftest.cmd.clear";
-      1798: return "u_err_mgr.u_selftest.cmd.data";
-      1799: return "u_err_mgr.u_selftest.cmd.expect_bit";
-      1800: return "u_err_mgr.u_selftest.cmd.we";
-      1801: return "u_err_mgr.u_selftest.done";
-      1802: return "u_err_mgr.u_selftest.state";
-      1803: return "u_err_mgr.u_selftest.write_step";
+      1245: return "u_afterglow.u_pedestal_copy.count_q";
+      1246: return "u_afterglow.u_pedestal_copy.sum_q";
+      1247: return "u_afterglow.x_dbe_q";
+      1248: return "u_afterglow.x_hold_q";
+      1249: return "u_afterglow.x_parity_q";
+      1250: return "err_fmt.ev.a";
+      1251: return "err_fmt.ev.b";
+      1252: return "err_fmt.ev.code";
+      1253: return "err_fmt.ev.tag";
+      1254: return "err_fmt.valid";
+      1255: return "job.slot";
+      1256: return "job.start";
+      1257: return "job.tag";
+      1258: return "map_bus.req";
+      1259: return "map_bus.tag";
+      1260: return "u_formatter.g_slot[0].u_ram.access_addr";
+      1261: return "u_formatter.g_slot[0].u_ram.access_ce";
+      1262: return "u_formatter.g_slot[0].u_ram.access_check";
+      1263: return "u_formatter.g_slot[0].u_ram.access_data";
+      1264: return "u_formatter.g_slot[0].u_ram.access_owner";
+      1265: return "u_formatter.g_slot[0].u_ram.access_we";
+      1266: return "u_formatter.g_slot[0].u_ram.rdata";
+      1267: return "u_formatter.g_slot[0].u_ram.rdbe";
+      1268: return "u_formatter.g_slot[0].u_ram.read_owner";
+      1269: return "u_formatter.g_slot[0].u_ram.read_pending";
+      1270: return "u_formatter.g_slot[0].u_ram.rowner";
+      1271: return "u_formatter.g_slot[0].u_ram.rsbe";
+      1272: return "u_formatter.g_slot[0].u_ram.rvalid";
+      1273: return "u_formatter.g_slot[0].u_ram.u_ram.bist_fail";
+      1274: return "u_formatter.g_slot[0].u_ram.u_ram.read_done";
+      1275: return "u_formatter.g_slot[1].u_ram.access_addr";
+      1276: return "u_formatter.g_slot[1].u_ram.access_ce";
+      1277: return "u_formatter.g_slot[1].u_ram.access_check";
+      1278: return "u_formatter.g_slot[1].u_ram.access_data";
+      1279: return "u_formatter.g_slot[1].u_ram.access_owner";
+      1280: return "u_formatter.g_slot[1].u_ram.access_we";
+      1281: return "u_formatter.g_slot[1].u_ram.rdata";
+      1282: return "u_formatter.g_slot[1].u_ram.rdbe";
+      1283: return "u_formatter.g_slot[1].u_ram.read_owner";
+      1284: return "u_formatter.g_slot[1].u_ram.read_pending";
+      1285: return "u_formatter.g_slot[1].u_ram.rowner";
+      1286: return "u_formatter.g_slot[1].u_ram.rsbe";
+      1287: return "u_formatter.g_slot[1].u_ram.rvalid";
+      1288: return "u_formatter.g_slot[1].u_ram.u_ram.bist_fail";
+      1289: return "u_formatter.g_slot[1].u_ram.u_ram.read_done";
+      1290: return "u_formatter.header_flag";
+      1291: return "u_formatter.header_flag_q";
+      1292: return "u_formatter.header_pending";
+      1293: return "u_formatter.integral_event";
+      1294: return "u_formatter.integral_event_idx";
+      1295: return "u_formatter.send_state";
+      1296: return "u_formatter.sender_fault_q";
+      1297: return "u_formatter.sender_pending";
+      1298: return "u_formatter.sender_pending_parity";
+      1299: return "u_formatter.sender_start";
+      1300: return "u_formatter.sent_whole";
+      1301: return "u_formatter.slot_state";
+      1302: return "u_formatter.u_control.g_copy[0].u_copy.state";
+      1303: return "u_formatter.u_control.g_copy[1].u_copy.state";
+      1304: return "u_formatter.u_control.g_copy[2].u_copy.state";
+      1305: return "u_formatter.u_fields.ag_flag_q";
+      1306: return "u_formatter.u_fields.flag_addr_q";
+      1307: return "u_formatter.u_fields.flag_from_mu_q";
+      1308: return "u_formatter.u_fields.flag_wr_q";
+      1309: return "u_formatter.u_fields.from_mu_q";
+      1310: return "u_formatter.u_fields.geometry_par";
+      1311: return "u_formatter.u_fields.integral_par";
+      1312: return "u_formatter.u_fields.map_other";
+      1313: return "u_formatter.u_fields.map_par";
+      1314: return "u_formatter.u_fields.map_q.excl_first";
+      1315: return "u_formatter.u_fields.map_q.excluded";
+      1316: return "u_formatter.u_fields.map_q.first_orbit";
+      1317: return "u_formatter.u_fields.map_q.hist_dbe";
+      1318: return "u_formatter.u_fields.map_q.hist_first";
+      1319: return "u_formatter.u_fields.map_q.hist_sbe";
+      1320: return "u_formatter.u_fields.map_q.jump_pos";
+      1321: return "u_formatter.u_fields.map_q.nibble";
+      1322: return "u_formatter.u_fields.map_q.saturated";
+      1323: return "u_formatter.u_fields.map_q.slot_dbe";
+      1324: return "u_formatter.u_fields.map_q.slot_sbe";
+      1325: return "u_formatter.u_fields.map_q.w14.ag_parity";
+      1326: return "u_formatter.u_fields.map_q.w14.coef_events";
+      1327: return "u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch";
+      1328: return "u_formatter.u_fields.map_q.w14.first_slot_dbe_valid";
+      1329: return "u_formatter.u_fields.map_q.w14.reserved";
+      1330: return "u_formatter.u_fields.map_q.w14.spare";
+      1331: return "u_formatter.u_fields.map_q.w7.all_invalid";
+      1332: return "u_formatter.u_fields.map_q.w7.bcr_count";
+      1333: return "u_formatter.u_fields.map_q.w7.bcr_early";
+      1334: return "u_formatter.u_fields.map_q.w7.bcr_jump";
+      1335: return "u_formatter.u_fields.map_q.w7.bcr_late";
+      1336: return "u_formatter.u_fields.map_q.w7.bcr_missing";
+      1337: return "u_formatter.u_fields.map_q.w7.parity";
+      1338: return "u_formatter.u_fields.map_q.w7.port_flags";
+      1339: return "u_formatter.u_fields.map_q.w7.port_tag_flags";
+      1340: return "u_formatter.u_fields.map_q.w7.strobe";
+      1341: return "u_formatter.u_fields.map_q.w7.timeout";
+      1342: return "u_formatter.u_fields.mask_par";
+      1343: return "u_formatter.u_fields.mu_flag_q";
+      1344: return "u_formatter.u_fields.new_bit_q";
+      1345: return "u_formatter.u_fields.old_bit_q";
+      1346: return "u_formatter.u_fields.pedestal_par";
+      1347: return "u_formatter.u_fields.skip_field_par";
+      1348: return "u_formatter.u_fields.slot_integral";
+      1349: return "u_formatter.u_fields.slot_k";
+      1350: return "u_formatter.u_fields.slot_len";
+      1351: return "u_formatter.u_fields.slot_mask";
+      1352: return "u_formatter.u_fields.slot_nsize";
+      1353: return "u_formatter.u_fields.slot_pedestal";
+      1354: return "u_formatter.u_fields.slot_skip";
+      1355: return "u_formatter.u_fields.untrusted_bits[0][0]";
+      1356: return "u_formatter.u_fields.untrusted_bits[0][1]";
+      1357: return "u_formatter.u_fields.untrusted_bits[0][2]";
+      1358: return "u_formatter.u_fields.untrusted_bits[0][3]";
+      1359: return "u_formatter.u_fields.untrusted_bits[0][4]";
+      1360: return "u_formatter.u_fields.untrusted_bits[0][5]";
+      1361: return "u_formatter.u_fields.untrusted_bits[0][6]";
+      1362: return "u_formatter.u_fields.untrusted_bits[0][7]";
+      1363: return "u_formatter.u_fields.untrusted_bits[1][0]";
+      1364: return "u_formatter.u_fields.untrusted_bits[1][1]";
+      1365: return "u_formatter.u_fields.untrusted_bits[1][2]";
+      1366: return "u_formatter.u_fields.untrusted_bits[1][3]";
+      1367: return "u_formatter.u_fields.untrusted_bits[1][4]";
+      1368: return "u_formatter.u_fields.untrusted_bits[1][5]";
+      1369: return "u_formatter.u_fields.untrusted_bits[1][6]";
+      1370: return "u_formatter.u_fields.untrusted_bits[1][7]";
+      1371: return "u_formatter.u_fields.untrusted_par";
+      1372: return "u_formatter.u_fields.write_addr_q";
+      1373: return "u_formatter.u_fields.write_q";
+      1374: return "u_formatter.u_guard.correct_bound";
+      1375: return "u_formatter.u_guard.fault";
+      1376: return "u_formatter.u_guard.fill_bound";
+      1377: return "u_formatter.u_guard.progress";
+      1378: return "u_formatter.u_guard.tag";
+      1379: return "u_formatter.u_guard.timeout";
+      1380: return "u_formatter.u_guard.was_fill";
+      1381: return "u_formatter.u_sender.crc";
+      1382: return "u_formatter.u_sender.crc_sent";
+      1383: return "u_formatter.u_sender.cut";
+      1384: return "u_formatter.u_sender.dbe_count";
+      1385: return "u_formatter.u_sender.desc[1].idx";
+      1386: return "u_formatter.u_sender.desc[1].section";
+      1387: return "u_formatter.u_sender.desc[1].valid";
+      1388: return "u_formatter.u_sender.desc[2].idx";
+      1389: return "u_formatter.u_sender.desc[2].section";
+      1390: return "u_formatter.u_sender.desc[2].valid";
+      1391: return "u_formatter.u_sender.desc[3].idx";
+      1392: return "u_formatter.u_sender.desc[3].section";
+      1393: return "u_formatter.u_sender.desc[3].valid";
+      1394: return "u_formatter.u_sender.fault";
+      1395: return "u_formatter.u_sender.fault_parity";
+      1396: return "u_formatter.u_sender.fifo_count";
+      1397: return "u_formatter.u_sender.fifo_mem";
+      1398: return "u_formatter.u_sender.fifo_par";
+      1399: return "u_formatter.u_sender.fifo_rd";
+      1400: return "u_formatter.u_sender.fifo_wr";
+      1401: return "u_formatter.u_sender.first_dbe_bunch";
+      1402: return "u_formatter.u_sender.first_dbe_valid";
+      1403: return "u_formatter.u_sender.geometry_par";
+      1404: return "u_formatter.u_sender.header_q";
+      1405: return "u_formatter.u_sender.idx";
+      1406: return "u_formatter.u_sender.idx_par";
+      1407: return "u_formatter.u_sender.integral_parity";
+      1408: return "u_formatter.u_sender.integral_q";
+      1409: return "u_formatter.u_sender.length_q";
+      1410: return "u_formatter.u_sender.m_axis_tdata";
+      1411: return "u_formatter.u_sender.m_axis_tlast";
+      1412: return "u_formatter.u_sender.m_axis_tvalid";
+      1413: return "u_formatter.u_sender.record_open";
+      1414: return "u_formatter.u_sender.reserved";
+      1415: return "u_formatter.u_sender.reserved_par";
+      1416: return "u_formatter.u_sender.sbe_count";
+      1417: return "u_formatter.u_sender.section";
+      1418: return "u_formatter.u_sender.trailer_par";
+      1419: return "u_formatter.u_sender.untrusted_q";
+      1420: return "u_formatter.u_sender.untrusted_words";
+      1421: return "u_formatter.u_sender.word_is_crc";
+      1422: return "u_formatter.u_sender.word_q";
+      1423: return "u_formatter.u_sender.word_valid";
+      1424: return "u_formatter.u_skip.addend_q";
+      1425: return "u_formatter.u_skip.changed_q";
+      1426: return "u_formatter.u_skip.count";
+      1427: return "u_formatter.u_skip.err_q";
+      1428: return "u_formatter.u_skip.operand_err_q";
+      1429: return "u_formatter.u_skip.par_q";
+      1430: return "u_formatter.u_skip.serving_q";
+      1431: return "u_formatter.u_skip.u_pending.g_copy[0].u_copy.state";
+      1432: return "u_formatter.u_skip.u_pending.g_copy[1].u_copy.state";
+      1433: return "u_formatter.u_skip.u_pending.g_copy[2].u_copy.state";
+      1434: return "u_formatter.u_skip.value";
+      1435: return "u_formatter.u_skip.value_par";
+      1436: return "u_formatter.untrusted_event";
+      1437: return "u_formatter.untrusted_event_idx";
+      1438: return "map_bus.ack";
+      1439: return "map_bus.map.excl_first";
+      1440: return "map_bus.map.excluded";
+      1441: return "map_bus.map.first_orbit";
+      1442: return "map_bus.map.hist_dbe";
+      1443: return "map_bus.map.hist_first";
+      1444: return "map_bus.map.hist_sbe";
+      1445: return "map_bus.map.jump_pos";
+      1446: return "map_bus.map.nibble";
+      1447: return "map_bus.map.saturated";
+      1448: return "map_bus.map.slot_dbe";
+      1449: return "map_bus.map.slot_sbe";
+      1450: return "map_bus.map.w14.ag_parity";
+      1451: return "map_bus.map.w14.coef_events";
+      1452: return "map_bus.map.w14.first_slot_dbe_bunch";
+      1453: return "map_bus.map.w14.first_slot_dbe_valid";
+      1454: return "map_bus.map.w14.reserved";
+      1455: return "map_bus.map.w14.spare";
+      1456: return "map_bus.map.w7.all_invalid";
+      1457: return "map_bus.map.w7.bcr_count";
+      1458: return "map_bus.map.w7.bcr_early";
+      1459: return "map_bus.map.w7.bcr_jump";
+      1460: return "map_bus.map.w7.bcr_late";
+      1461: return "map_bus.map.w7.bcr_missing";
+      1462: return "map_bus.map.w7.parity";
+      1463: return "map_bus.map.w7.port_flags";
+      1464: return "map_bus.map.w7.port_tag_flags";
+      1465: return "map_bus.map.w7.strobe";
+      1466: return "map_bus.map.w7.timeout";
+      1467: return "u_err_mgr.bist_acc_q.active";
+      1468: return "u_err_mgr.bist_acc_q.addr";
+      1469: return "u_err_mgr.bist_acc_q.ce";
+      1470: return "u_err_mgr.bist_acc_q.check";
+      1471: return "u_err_mgr.bist_acc_q.clear";
+      1472: return "u_err_mgr.bist_acc_q.data";
+      1473: return "u_err_mgr.bist_acc_q.expect_bit";
+      1474: return "u_err_mgr.bist_acc_q.we";
+      1475: return "u_err_mgr.bist_fmt_q.active";
+      1476: return "u_err_mgr.bist_fmt_q.addr";
+      1477: return "u_err_mgr.bist_fmt_q.ce";
+      1478: return "u_err_mgr.bist_fmt_q.check";
+      1479: return "u_err_mgr.bist_fmt_q.clear";
+      1480: return "u_err_mgr.bist_fmt_q.data";
+      1481: return "u_err_mgr.bist_fmt_q.expect_bit";
+      1482: return "u_err_mgr.bist_fmt_q.we";
+      1483: return "u_err_mgr.bist_prx_q.active";
+      1484: return "u_err_mgr.bist_prx_q.addr";
+      1485: return "u_err_mgr.bist_prx_q.ce";
+      1486: return "u_err_mgr.bist_prx_q.check";
+      1487: return "u_err_mgr.bist_prx_q.clear";
+      1488: return "u_err_mgr.bist_prx_q.data";
+      1489: return "u_err_mgr.bist_prx_q.expect_bit";
+      1490: return "u_err_mgr.bist_prx_q.we";
+      1491: return "u_err_mgr.bist_rf_q.active";
+      1492: return "u_err_mgr.bist_rf_q.addr";
+      1493: return "u_err_mgr.bist_rf_q.ce";
+      1494: return "u_err_mgr.bist_rf_q.check";
+      1495: return "u_err_mgr.bist_rf_q.clear";
+      1496: return "u_err_mgr.bist_rf_q.data";
+      1497: return "u_err_mgr.bist_rf_q.expect_bit";
+      1498: return "u_err_mgr.bist_rf_q.we";
+      1499: return "u_err_mgr.block_count";
+      1500: return "u_err_mgr.code_inc";
+      1501: return "u_err_mgr.ev[0].a";
+      1502: return "u_err_mgr.ev[0].b";
+      1503: return "u_err_mgr.ev[0].code";
+      1504: return "u_err_mgr.ev[0].tag";
+      1505: return "u_err_mgr.ev[1].a";
+      1506: return "u_err_mgr.ev[1].b";
+      1507: return "u_err_mgr.ev[1].code";
+      1508: return "u_err_mgr.ev[1].tag";
+      1509: return "u_err_mgr.ev[2].a";
+      1510: return "u_err_mgr.ev[2].b";
+      1511: return "u_err_mgr.ev[2].code";
+      1512: return "u_err_mgr.ev[2].tag";
+      1513: return "u_err_mgr.ev[3].a";
+      1514: return "u_err_mgr.ev[3].b";
+      1515: return "u_err_mgr.ev[3].code";
+      1516: return "u_err_mgr.ev[3].tag";
+      1517: return "u_err_mgr.ev[4].a";
+      1518: return "u_err_mgr.ev[4].b";
+      1519: return "u_err_mgr.ev[4].code";
+      1520: return "u_err_mgr.ev[4].tag";
+      1521: return "u_err_mgr.ev[5].a";
+      1522: return "u_err_mgr.ev[5].b";
+      1523: return "u_err_mgr.ev[5].code";
+      1524: return "u_err_mgr.ev[5].tag";
+      1525: return "u_err_mgr.ev[6].a";
+      1526: return "u_err_mgr.ev[6].b";
+      1527: return "u_err_mgr.ev[6].code";
+      1528: return "u_err_mgr.ev[6].tag";
+      1529: return "u_err_mgr.ev[7].a";
+      1530: return "u_err_mgr.ev[7].b";
+      1531: return "u_err_mgr.ev[7].code";
+      1532: return "u_err_mgr.ev[7].tag";
+      1533: return "u_err_mgr.ev[8].a";
+      1534: return "u_err_mgr.ev[8].b";
+      1535: return "u_err_mgr.ev[8].code";
+      1536: return "u_err_mgr.ev[8].tag";
+      1537: return "u_err_mgr.ev[9].a";
+      1538: return "u_err_mgr.ev[9].b";
+      1539: return "u_err_mgr.ev[9].code";
+      1540: return "u_err_mgr.ev[9].tag";
+      1541: return "u_err_mgr.ev_valid";
+      1542: return "u_err_mgr.g_map[0].u_map.carried_err";
+      1543: return "u_err_mgr.g_map[0].u_map.changed_q";
+      1544: return "u_err_mgr.g_map[0].u_map.found_q.any_ag_parity";
+      1545: return "u_err_mgr.g_map[0].u_map.found_q.any_early";
+      1546: return "u_err_mgr.g_map[0].u_map.found_q.any_jump";
+      1547: return "u_err_mgr.g_map[0].u_map.found_q.any_late";
+      1548: return "u_err_mgr.g_map[0].u_map.found_q.any_missing";
+      1549: return "u_err_mgr.g_map[0].u_map.found_q.any_parity";
+      1550: return "u_err_mgr.g_map[0].u_map.found_q.any_strobe";
+      1551: return "u_err_mgr.g_map[0].u_map.found_q.any_timeout";
+      1552: return "u_err_mgr.g_map[0].u_map.found_q.excl_a";
+      1553: return "u_err_mgr.g_map[0].u_map.found_q.excl_seen";
+      1554: return "u_err_mgr.g_map[0].u_map.found_q.hist_a";
+      1555: return "u_err_mgr.g_map[0].u_map.found_q.hist_seen";
+      1556: return "u_err_mgr.g_map[0].u_map.found_q.inc_bcr";
+      1557: return "u_err_mgr.g_map[0].u_map.found_q.inc_coef";
+      1558: return "u_err_mgr.g_map[0].u_map.found_q.inc_excluded";
+      1559: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe";
+      1560: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe";
+      1561: return "u_err_mgr.g_map[0].u_map.found_q.inc_saturated";
+      1562: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe";
+      1563: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe";
+      1564: return "u_err_mgr.g_map[0].u_map.found_q.jump_b";
+      1565: return "u_err_mgr.g_map[0].u_map.found_q.jump_seen";
+      1566: return "u_err_mgr.g_map[0].u_map.found_q.open";
+      1567: return "u_err_mgr.g_map[0].u_map.found_q.open_nibble";
+      1568: return "u_err_mgr.g_map[0].u_map.found_q.open_orbit";
+      1569: return "u_err_mgr.g_map[0].u_map.found_q.port_or";
+      1570: return "u_err_mgr.g_map[0].u_map.found_q.slot_a";
+      1571: return "u_err_mgr.g_map[0].u_map.found_q.slot_seen";
+      1572: return "u_err_mgr.g_map[0].u_map.found_q.tag_or";
+      1573: return "u_err_mgr.g_map[0].u_map.map_par";
+      1574: return "u_err_mgr.g_map[0].u_map.map_q.excl_first";
+      1575: return "u_err_mgr.g_map[0].u_map.map_q.excluded";
+      1576: return "u_err_mgr.g_map[0].u_map.map_q.first_orbit";
+      1577: return "u_err_mgr.g_map[0].u_map.map_q.hist_dbe";
+      1578: return "u_err_mgr.g_map[0].u_map.map_q.hist_first";
+      1579: return "u_err_mgr.g_map[0].u_map.map_q.hist_sbe";
+      1580: return "u_err_mgr.g_map[0].u_map.map_q.jump_pos";
+      1581: return "u_err_mgr.g_map[0].u_map.map_q.nibble";
+      1582: return "u_err_mgr.g_map[0].u_map.map_q.saturated";
+      1583: return "u_err_mgr.g_map[0].u_map.map_q.slot_dbe";
+      1584: return "u_err_mgr.g_map[0].u_map.map_q.slot_sbe";
+      1585: return "u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity";
+      1586: return "u_err_mgr.g_map[0].u_map.map_q.w14.coef_events";
+      1587: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch";
+      1588: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid";
+      1589: return "u_err_mgr.g_map[0].u_map.map_q.w14.reserved";
+      1590: return "u_err_mgr.g_map[0].u_map.map_q.w14.spare";
+      1591: return "u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid";
+      1592: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count";
+      1593: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early";
+      1594: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump";
+      1595: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late";
+      1596: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing";
+      1597: return "u_err_mgr.g_map[0].u_map.map_q.w7.parity";
+      1598: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_flags";
+      1599: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags";
+      1600: return "u_err_mgr.g_map[0].u_map.map_q.w7.strobe";
+      1601: return "u_err_mgr.g_map[0].u_map.map_q.w7.timeout";
+      1602: return "u_err_mgr.g_map[1].u_map.carried_err";
+      1603: return "u_err_mgr.g_map[1].u_map.changed_q";
+      1604: return "u_err_mgr.g_map[1].u_map.found_q.any_ag_parity";
+      1605: return "u_err_mgr.g_map[1].u_map.found_q.any_early";
+      1606: return "u_err_mgr.g_map[1].u_map.found_q.any_jump";
+      1607: return "u_err_mgr.g_map[1].u_map.found_q.any_late";
+      1608: return "u_err_mgr.g_map[1].u_map.found_q.any_missing";
+      1609: return "u_err_mgr.g_map[1].u_map.found_q.any_parity";
+      1610: return "u_err_mgr.g_map[1].u_map.found_q.any_strobe";
+      1611: return "u_err_mgr.g_map[1].u_map.found_q.any_timeout";
+      1612: return "u_err_mgr.g_map[1].u_map.found_q.excl_a";
+      1613: return "u_err_mgr.g_map[1].u_map.found_q.excl_seen";
+      1614: return "u_err_mgr.g_map[1].u_map.found_q.hist_a";
+      1615: return "u_err_mgr.g_map[1].u_map.found_q.hist_seen";
+      1616: return "u_err_mgr.g_map[1].u_map.found_q.inc_bcr";
+      1617: return "u_err_mgr.g_map[1].u_map.found_q.inc_coef";
+      1618: return "u_err_mgr.g_map[1].u_map.found_q.inc_excluded";
+      1619: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe";
+      1620: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe";
+      1621: return "u_err_mgr.g_map[1].u_map.found_q.inc_saturated";
+      1622: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe";
+      1623: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe";
+      1624: return "u_err_mgr.g_map[1].u_map.found_q.jump_b";
+      1625: return "u_err_mgr.g_map[1].u_map.found_q.jump_seen";
+      1626: return "u_err_mgr.g_map[1].u_map.found_q.open";
+      1627: return "u_err_mgr.g_map[1].u_map.found_q.open_nibble";
+      1628: return "u_err_mgr.g_map[1].u_map.found_q.open_orbit";
+      1629: return "u_err_mgr.g_map[1].u_map.found_q.port_or";
+      1630: return "u_err_mgr.g_map[1].u_map.found_q.slot_a";
+      1631: return "u_err_mgr.g_map[1].u_map.found_q.slot_seen";
+      1632: return "u_err_mgr.g_map[1].u_map.found_q.tag_or";
+      1633: return "u_err_mgr.g_map[1].u_map.map_par";
+      1634: return "u_err_mgr.g_map[1].u_map.map_q.excl_first";
+      1635: return "u_err_mgr.g_map[1].u_map.map_q.excluded";
+      1636: return "u_err_mgr.g_map[1].u_map.map_q.first_orbit";
+      1637: return "u_err_mgr.g_map[1].u_map.map_q.hist_dbe";
+      1638: return "u_err_mgr.g_map[1].u_map.map_q.hist_first";
+      1639: return "u_err_mgr.g_map[1].u_map.map_q.hist_sbe";
+      1640: return "u_err_mgr.g_map[1].u_map.map_q.jump_pos";
+      1641: return "u_err_mgr.g_map[1].u_map.map_q.nibble";
+      1642: return "u_err_mgr.g_map[1].u_map.map_q.saturated";
+      1643: return "u_err_mgr.g_map[1].u_map.map_q.slot_dbe";
+      1644: return "u_err_mgr.g_map[1].u_map.map_q.slot_sbe";
+      1645: return "u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity";
+      1646: return "u_err_mgr.g_map[1].u_map.map_q.w14.coef_events";
+      1647: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch";
+      1648: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid";
+      1649: return "u_err_mgr.g_map[1].u_map.map_q.w14.reserved";
+      1650: return "u_err_mgr.g_map[1].u_map.map_q.w14.spare";
+      1651: return "u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid";
+      1652: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count";
+      1653: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early";
+      1654: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump";
+      1655: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late";
+      1656: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing";
+      1657: return "u_err_mgr.g_map[1].u_map.map_q.w7.parity";
+      1658: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_flags";
+      1659: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags";
+      1660: return "u_err_mgr.g_map[1].u_map.map_q.w7.strobe";
+      1661: return "u_err_mgr.g_map[1].u_map.map_q.w7.timeout";
+      1662: return "u_err_mgr.g_map[2].u_map.carried_err";
+      1663: return "u_err_mgr.g_map[2].u_map.changed_q";
+      1664: return "u_err_mgr.g_map[2].u_map.found_q.any_ag_parity";
+      1665: return "u_err_mgr.g_map[2].u_map.found_q.any_early";
+      1666: return "u_err_mgr.g_map[2].u_map.found_q.any_jump";
+      1667: return "u_err_mgr.g_map[2].u_map.found_q.any_late";
+      1668: return "u_err_mgr.g_map[2].u_map.found_q.any_missing";
+      1669: return "u_err_mgr.g_map[2].u_map.found_q.any_parity";
+      1670: return "u_err_mgr.g_map[2].u_map.found_q.any_strobe";
+      1671: return "u_err_mgr.g_map[2].u_map.found_q.any_timeout";
+      1672: return "u_err_mgr.g_map[2].u_map.found_q.excl_a";
+      1673: return "u_err_mgr.g_map[2].u_map.found_q.excl_seen";
+      1674: return "u_err_mgr.g_map[2].u_map.found_q.hist_a";
+      1675: return "u_err_mgr.g_map[2].u_map.found_q.hist_seen";
+      1676: return "u_err_mgr.g_map[2].u_map.found_q.inc_bcr";
+      1677: return "u_err_mgr.g_map[2].u_map.found_q.inc_coef";
+      1678: return "u_err_mgr.g_map[2].u_map.found_q.inc_excluded";
+      1679: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe";
+      1680: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe";
+      1681: return "u_err_mgr.g_map[2].u_map.found_q.inc_saturated";
+      1682: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe";
+      1683: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe";
+      1684: return "u_err_mgr.g_map[2].u_map.found_q.jump_b";
+      1685: return "u_err_mgr.g_map[2].u_map.found_q.jump_seen";
+      1686: return "u_err_mgr.g_map[2].u_map.found_q.open";
+      1687: return "u_err_mgr.g_map[2].u_map.found_q.open_nibble";
+      1688: return "u_err_mgr.g_map[2].u_map.found_q.open_orbit";
+      1689: return "u_err_mgr.g_map[2].u_map.found_q.port_or";
+      1690: return "u_err_mgr.g_map[2].u_map.found_q.slot_a";
+      1691: return "u_err_mgr.g_map[2].u_map.found_q.slot_seen";
+      1692: return "u_err_mgr.g_map[2].u_map.found_q.tag_or";
+      1693: return "u_err_mgr.g_map[2].u_map.map_par";
+      1694: return "u_err_mgr.g_map[2].u_map.map_q.excl_first";
+      1695: return "u_err_mgr.g_map[2].u_map.map_q.excluded";
+      1696: return "u_err_mgr.g_map[2].u_map.map_q.first_orbit";
+      1697: return "u_err_mgr.g_map[2].u_map.map_q.hist_dbe";
+      1698: return "u_err_mgr.g_map[2].u_map.map_q.hist_first";
+      1699: return "u_err_mgr.g_map[2].u_map.map_q.hist_sbe";
+      1700: return "u_err_mgr.g_map[2].u_map.map_q.jump_pos";
+      1701: return "u_err_mgr.g_map[2].u_map.map_q.nibble";
+      1702: return "u_err_mgr.g_map[2].u_map.map_q.saturated";
+      1703: return "u_err_mgr.g_map[2].u_map.map_q.slot_dbe";
+      1704: return "u_err_mgr.g_map[2].u_map.map_q.slot_sbe";
+      1705: return "u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity";
+      1706: return "u_err_mgr.g_map[2].u_map.map_q.w14.coef_events";
+      1707: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch";
+      1708: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid";
+      1709: return "u_err_mgr.g_map[2].u_map.map_q.w14.reserved";
+      1710: return "u_err_mgr.g_map[2].u_map.map_q.w14.spare";
+      1711: return "u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid";
+      1712: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count";
+      1713: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early";
+      1714: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump";
+      1715: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late";
+      1716: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing";
+      1717: return "u_err_mgr.g_map[2].u_map.map_q.w7.parity";
+      1718: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_flags";
+      1719: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags";
+      1720: return "u_err_mgr.g_map[2].u_map.map_q.w7.strobe";
+      1721: return "u_err_mgr.g_map[2].u_map.map_q.w7.timeout";
+      1722: return "u_err_mgr.g_map[3].u_map.carried_err";
+      1723: return "u_err_mgr.g_map[3].u_map.changed_q";
+      1724: return "u_err_mgr.g_map[3].u_map.found_q.any_ag_parity";
+      1725: return "u_err_mgr.g_map[3].u_map.found_q.any_early";
+      1726: return "u_err_mgr.g_map[3].u_map.found_q.any_jump";
+      1727: return "u_err_mgr.g_map[3].u_map.found_q.any_late";
+      1728: return "u_err_mgr.g_map[3].u_map.found_q.any_missing";
+      1729: return "u_err_mgr.g_map[3].u_map.found_q.any_parity";
+      1730: return "u_err_mgr.g_map[3].u_map.found_q.any_strobe";
+      1731: return "u_err_mgr.g_map[3].u_map.found_q.any_timeout";
+      1732: return "u_err_mgr.g_map[3].u_map.found_q.excl_a";
+      1733: return "u_err_mgr.g_map[3].u_map.found_q.excl_seen";
+      1734: return "u_err_mgr.g_map[3].u_map.found_q.hist_a";
+      1735: return "u_err_mgr.g_map[3].u_map.found_q.hist_seen";
+      1736: return "u_err_mgr.g_map[3].u_map.found_q.inc_bcr";
+      1737: return "u_err_mgr.g_map[3].u_map.found_q.inc_coef";
+      1738: return "u_err_mgr.g_map[3].u_map.found_q.inc_excluded";
+      1739: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe";
+      1740: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe";
+      1741: return "u_err_mgr.g_map[3].u_map.found_q.inc_saturated";
+      1742: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe";
+      1743: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe";
+      1744: return "u_err_mgr.g_map[3].u_map.found_q.jump_b";
+      1745: return "u_err_mgr.g_map[3].u_map.found_q.jump_seen";
+      1746: return "u_err_mgr.g_map[3].u_map.found_q.open";
+      1747: return "u_err_mgr.g_map[3].u_map.found_q.open_nibble";
+      1748: return "u_err_mgr.g_map[3].u_map.found_q.open_orbit";
+      1749: return "u_err_mgr.g_map[3].u_map.found_q.port_or";
+      1750: return "u_err_mgr.g_map[3].u_map.found_q.slot_a";
+      1751: return "u_err_mgr.g_map[3].u_map.found_q.slot_seen";
+      1752: return "u_err_mgr.g_map[3].u_map.found_q.tag_or";
+      1753: return "u_err_mgr.g_map[3].u_map.map_par";
+      1754: return "u_err_mgr.g_map[3].u_map.map_q.excl_first";
+      1755: return "u_err_mgr.g_map[3].u_map.map_q.excluded";
+      1756: return "u_err_mgr.g_map[3].u_map.map_q.first_orbit";
+      1757: return "u_err_mgr.g_map[3].u_map.map_q.hist_dbe";
+      1758: return "u_err_mgr.g_map[3].u_map.map_q.hist_first";
+      1759: return "u_err_mgr.g_map[3].u_map.map_q.hist_sbe";
+      1760: return "u_err_mgr.g_map[3].u_map.map_q.jump_pos";
+      1761: return "u_err_mgr.g_map[3].u_map.map_q.nibble";
+      1762: return "u_err_mgr.g_map[3].u_map.map_q.saturated";
+      1763: return "u_err_mgr.g_map[3].u_map.map_q.slot_dbe";
+      1764: return "u_err_mgr.g_map[3].u_map.map_q.slot_sbe";
+      1765: return "u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity";
+      1766: return "u_err_mgr.g_map[3].u_map.map_q.w14.coef_events";
+      1767: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch";
+      1768: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid";
+      1769: return "u_err_mgr.g_map[3].u_map.map_q.w14.reserved";
+      1770: return "u_err_mgr.g_map[3].u_map.map_q.w14.spare";
+      1771: return "u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid";
+      1772: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count";
+      1773: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early";
+      1774: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump";
+      1775: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late";
+      1776: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing";
+      1777: return "u_err_mgr.g_map[3].u_map.map_q.w7.parity";
+      1778: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_flags";
+      1779: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags";
+      1780: return "u_err_mgr.g_map[3].u_map.map_q.w7.strobe";
+      1781: return "u_err_mgr.g_map[3].u_map.map_q.w7.timeout";
+      1782: return "u_err_mgr.map_req_q";
+      1783: return "u_err_mgr.map_tag_q";
+      1784: return "u_err_mgr.rcv_seen";
+      1785: return "u_err_mgr.reinit_hold";
+      1786: return "u_err_mgr.reinit_q";
+      1787: return "u_err_mgr.restart_q";
+      1788: return "u_err_mgr.soft_reset_q";
+      1789: return "u_err_mgr.u_pending.g_copy[0].u_copy.state";
+      1790: return "u_err_mgr.u_pending.g_copy[1].u_copy.state";
+      1791: return "u_err_mgr.u_pending.g_copy[2].u_copy.state";
+      1792: return "u_err_mgr.u_selftest.addr";
+      1793: return "u_err_mgr.u_selftest.busy";
+      1794: return "u_err_mgr.u_selftest.cmd.active";
+      1795: return "u_err_mgr.u_selftest.cmd.addr";
+      1796: return "u_err_mgr.u_selftest.cmd.ce";
+      1797: return "u_err_mgr.u_selftest.cmd.check";
+      1798: return "u_err_mgr.u_selftest.cmd.clear";
+      1799: return "u_err_mgr.u_selftest.cmd.data";
+      1800: return "u_err_mgr.u_selftest.cmd.expect_bit";
+      1801: return "u_err_mgr.u_selftest.cmd.we";
+      1802: return "u_err_mgr.u_selftest.done";
+      1803: return "u_err_mgr.u_selftest.state";
+      1804: return "u_err_mgr.u_selftest.write_step";
       default: return "?";
     endcase
   endfunction
@@ -10865,1084 +10867,1090 @@
         return $isunknown(held) ? 2 : 1;
       end
       1245: begin
-        logic [41:0] held = dut.u_afterglow.u_pedestal_copy.state;
-        dut.u_afterglow.u_pedestal_copy.state[bit_index] = ~dut.u_afterglow.u_pedestal_copy.state[bit_index];
+        logic [12:0] held = dut.u_afterglow.u_pedestal_copy.count_q;
+        dut.u_afterglow.u_pedestal_copy.count_q[bit_index] = ~dut.u_afterglow.u_pedestal_copy.count_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_afterglow.u_pedestal_copy.state === (held ^ (42'(1) << bit_index)) ? 1 : 0;
+        return dut.u_afterglow.u_pedestal_copy.count_q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
       1246: begin
+        logic [28:0] held = dut.u_afterglow.u_pedestal_copy.sum_q;
+        dut.u_afterglow.u_pedestal_copy.sum_q[bit_index] = ~dut.u_afterglow.u_pedestal_copy.sum_q[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_pedestal_copy.sum_q === (held ^ (29'(1) << bit_index)) ? 1 : 0;
+      end
+      1247: begin
         logic held = dut.u_afterglow.x_dbe_q;
         dut.u_afterglow.x_dbe_q = ~dut.u_afterglow.x_dbe_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1247: begin
+      1248: begin
         logic [15:0] held = dut.u_afterglow.x_hold_q;
         dut.u_afterglow.x_hold_q[bit_index] = ~dut.u_afterglow.x_hold_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.x_hold_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1248: begin
+      1249: begin
         logic held = dut.u_afterglow.x_parity_q;
         dut.u_afterglow.x_parity_q = ~dut.u_afterglow.x_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
 `endif
 `ifdef ULM_UPSET_FORMATTER_KEPT
-      1249: begin
+      1250: begin
         logic [31:0] held = dut.err_fmt.ev.a;
         dut.err_fmt.ev.a[bit_index] = ~dut.err_fmt.ev.a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.err_fmt.ev.a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1250: begin
+      1251: begin
         logic [31:0] held = dut.err_fmt.ev.b;
         dut.err_fmt.ev.b[bit_index] = ~dut.err_fmt.ev.b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.err_fmt.ev.b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1251: begin
+      1252: begin
         logic [4:0] held = dut.err_fmt.ev.code;
         dut.err_fmt.ev.code[bit_index] = ~dut.err_fmt.ev.code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.err_fmt.ev.code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1252: begin
+      1253: begin
         logic [1:0] held = dut.err_fmt.ev.tag;
         dut.err_fmt.ev.tag[bit_index] = ~dut.err_fmt.ev.tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.err_fmt.ev.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1253: begin
+      1254: begin
         logic held = dut.err_fmt.valid;
         dut.err_fmt.valid = ~dut.err_fmt.valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1254: begin
+      1255: begin
         logic held = dut.job.slot;
         dut.job.slot = ~dut.job.slot;
         return $isunknown(held) ? 2 : 1;
       end
-      1255: begin
+      1256: begin
         logic held = dut.job.start;
         dut.job.start = ~dut.job.start;
         return $isunknown(held) ? 2 : 1;
       end
-      1256: begin
+      1257: begin
         logic [1:0] held = dut.job.tag;
         dut.job.tag[bit_index] = ~dut.job.tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.job.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1257: begin
+      1258: begin
         logic held = dut.map_bus.req;
         dut.map_bus.req = ~dut.map_bus.req;
         return $isunknown(held) ? 2 : 1;
       end
-      1258: begin
+      1259: begin
         logic [1:0] held = dut.map_bus.tag;
         dut.map_bus.tag[bit_index] = ~dut.map_bus.tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1259: begin
+      1260: begin
         logic [7:0] held = dut.u_formatter.g_slot[0].u_ram.access_addr;
         dut.u_formatter.g_slot[0].u_ram.access_addr[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.access_addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.access_addr === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1260: begin
+      1261: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.access_ce;
         dut.u_formatter.g_slot[0].u_ram.access_ce = ~dut.u_formatter.g_slot[0].u_ram.access_ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1261: begin
+      1262: begin
         logic [6:0] held = dut.u_formatter.g_slot[0].u_ram.access_check;
         dut.u_formatter.g_slot[0].u_ram.access_check[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.access_check[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.access_check === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1262: begin
+      1263: begin
         logic [31:0] held = dut.u_formatter.g_slot[0].u_ram.access_data;
         dut.u_formatter.g_slot[0].u_ram.access_data[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.access_data[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.access_data === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1263: begin
+      1264: begin
         logic [1:0] held = dut.u_formatter.g_slot[0].u_ram.access_owner;
         dut.u_formatter.g_slot[0].u_ram.access_owner[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.access_owner[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.access_owner === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1264: begin
+      1265: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.access_we;
         dut.u_formatter.g_slot[0].u_ram.access_we = ~dut.u_formatter.g_slot[0].u_ram.access_we;
         return $isunknown(held) ? 2 : 1;
       end
-      1265: begin
+      1266: begin
         logic [31:0] held = dut.u_formatter.g_slot[0].u_ram.rdata;
         dut.u_formatter.g_slot[0].u_ram.rdata[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.rdata[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.rdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1266: begin
+      1267: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.rdbe;
         dut.u_formatter.g_slot[0].u_ram.rdbe = ~dut.u_formatter.g_slot[0].u_ram.rdbe;
         return $isunknown(held) ? 2 : 1;
       end
-      1267: begin
+      1268: begin
         logic [1:0] held = dut.u_formatter.g_slot[0].u_ram.read_owner;
         dut.u_formatter.g_slot[0].u_ram.read_owner[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.read_owner[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.read_owner === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1268: begin
+      1269: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.read_pending;
         dut.u_formatter.g_slot[0].u_ram.read_pending = ~dut.u_formatter.g_slot[0].u_ram.read_pending;
         return $isunknown(held) ? 2 : 1;
       end
-      1269: begin
+      1270: begin
         logic [1:0] held = dut.u_formatter.g_slot[0].u_ram.rowner;
         dut.u_formatter.g_slot[0].u_ram.rowner[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.rowner[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.rowner === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1270: begin
+      1271: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.rsbe;
         dut.u_formatter.g_slot[0].u_ram.rsbe = ~dut.u_formatter.g_slot[0].u_ram.rsbe;
         return $isunknown(held) ? 2 : 1;
       end
-      1271: begin
+      1272: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.rvalid;
         dut.u_formatter.g_slot[0].u_ram.rvalid = ~dut.u_formatter.g_slot[0].u_ram.rvalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1272: begin
+      1273: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.u_ram.bist_fail;
         dut.u_formatter.g_slot[0].u_ram.u_ram.bist_fail = ~dut.u_formatter.g_slot[0].u_ram.u_ram.bist_fail;
         return $isunknown(held) ? 2 : 1;
       end
-      1273: begin
+      1274: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.u_ram.read_done;
         dut.u_formatter.g_slot[0].u_ram.u_ram.read_done = ~dut.u_formatter.g_slot[0].u_ram.u_ram.read_done;
         return $isunknown(held) ? 2 : 1;
       end
-      1274: begin
+      1275: begin
         logic [7:0] held = dut.u_formatter.g_slot[1].u_ram.access_addr;
         dut.u_formatter.g_slot[1].u_ram.access_addr[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.access_addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.access_addr === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1275: begin
+      1276: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.access_ce;
         dut.u_formatter.g_slot[1].u_ram.access_ce = ~dut.u_formatter.g_slot[1].u_ram.access_ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1276: begin
+      1277: begin
         logic [6:0] held = dut.u_formatter.g_slot[1].u_ram.access_check;
         dut.u_formatter.g_slot[1].u_ram.access_check[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.access_check[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.access_check === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1277: begin
+      1278: begin
         logic [31:0] held = dut.u_formatter.g_slot[1].u_ram.access_data;
         dut.u_formatter.g_slot[1].u_ram.access_data[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.access_data[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.access_data === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1278: begin
+      1279: begin
         logic [1:0] held = dut.u_formatter.g_slot[1].u_ram.access_owner;
         dut.u_formatter.g_slot[1].u_ram.access_owner[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.access_owner[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.access_owner === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1279: begin
+      1280: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.access_we;
         dut.u_formatter.g_slot[1].u_ram.access_we = ~dut.u_formatter.g_slot[1].u_ram.access_we;
         return $isunknown(held) ? 2 : 1;
       end
-      1280: begin
+      1281: begin
         logic [31:0] held = dut.u_formatter.g_slot[1].u_ram.rdata;
         dut.u_formatter.g_slot[1].u_ram.rdata[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.rdata[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.rdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1281: begin
+      1282: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.rdbe;
         dut.u_formatter.g_slot[1].u_ram.rdbe = ~dut.u_formatter.g_slot[1].u_ram.rdbe;
         return $isunknown(held) ? 2 : 1;
       end
-      1282: begin
+      1283: begin
         logic [1:0] held = dut.u_formatter.g_slot[1].u_ram.read_owner;
         dut.u_formatter.g_slot[1].u_ram.read_owner[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.read_owner[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.read_owner === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1283: begin
+      1284: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.read_pending;
         dut.u_formatter.g_slot[1].u_ram.read_pending = ~dut.u_formatter.g_slot[1].u_ram.read_pending;
         return $isunknown(held) ? 2 : 1;
       end
-      1284: begin
+      1285: begin
         logic [1:0] held = dut.u_formatter.g_slot[1].u_ram.rowner;
         dut.u_formatter.g_slot[1].u_ram.rowner[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.rowner[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.rowner === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1285: begin
+      1286: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.rsbe;
         dut.u_formatter.g_slot[1].u_ram.rsbe = ~dut.u_formatter.g_slot[1].u_ram.rsbe;
         return $isunknown(held) ? 2 : 1;
       end
-      1286: begin
+      1287: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.rvalid;
         dut.u_formatter.g_slot[1].u_ram.rvalid = ~dut.u_formatter.g_slot[1].u_ram.rvalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1287: begin
+      1288: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.u_ram.bist_fail;
         dut.u_formatter.g_slot[1].u_ram.u_ram.bist_fail = ~dut.u_formatter.g_slot[1].u_ram.u_ram.bist_fail;
         return $isunknown(held) ? 2 : 1;
       end
-      1288: begin
+      1289: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.u_ram.read_done;
         dut.u_formatter.g_slot[1].u_ram.u_ram.read_done = ~dut.u_formatter.g_slot[1].u_ram.u_ram.read_done;
         return $isunknown(held) ? 2 : 1;
       end
-      1289: begin
+      1290: begin
         logic held = dut.u_formatter.header_flag;
         dut.u_formatter.header_flag = ~dut.u_formatter.header_flag;
         return $isunknown(held) ? 2 : 1;
       end
-      1290: begin
+      1291: begin
         logic held = dut.u_formatter.header_flag_q;
         dut.u_formatter.header_flag_q = ~dut.u_formatter.header_flag_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1291: begin
+      1292: begin
         logic held = dut.u_formatter.header_pending;
         dut.u_formatter.header_pending = ~dut.u_formatter.header_pending;
         return $isunknown(held) ? 2 : 1;
       end
-      1292: begin
+      1293: begin
         logic held = dut.u_formatter.integral_event;
         dut.u_formatter.integral_event = ~dut.u_formatter.integral_event;
         return $isunknown(held) ? 2 : 1;
       end
-      1293: begin
+      1294: begin
         logic [5:0] held = dut.u_formatter.integral_event_idx;
         dut.u_formatter.integral_event_idx[bit_index] = ~dut.u_formatter.integral_event_idx[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.integral_event_idx === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      1294: begin
+      1295: begin
         logic [2:0] held = dut.u_formatter.send_state;
         dut.u_formatter.send_state[bit_index] = ~dut.u_formatter.send_state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.send_state === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1295: begin
+      1296: begin
         logic held = dut.u_formatter.sender_fault_q;
         dut.u_formatter.sender_fault_q = ~dut.u_formatter.sender_fault_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1296: begin
+      1297: begin
         logic held = dut.u_formatter.sender_pending;
         dut.u_formatter.sender_pending = ~dut.u_formatter.sender_pending;
         return $isunknown(held) ? 2 : 1;
       end
-      1297: begin
+      1298: begin
         logic held = dut.u_formatter.sender_pending_parity;
         dut.u_formatter.sender_pending_parity = ~dut.u_formatter.sender_pending_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1298: begin
+      1299: begin
         logic held = dut.u_formatter.sender_start;
         dut.u_formatter.sender_start = ~dut.u_formatter.sender_start;
         return $isunknown(held) ? 2 : 1;
       end
-      1299: begin
+      1300: begin
         logic held = dut.u_formatter.sent_whole;
         dut.u_formatter.sent_whole = ~dut.u_formatter.sent_whole;
         return $isunknown(held) ? 2 : 1;
       end
-      1300: begin
+      1301: begin
         logic [3:0] held = dut.u_formatter.slot_state[word];
         dut.u_formatter.slot_state[word][bit_index] = ~dut.u_formatter.slot_state[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.slot_state[word] === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1301: begin
+      1302: begin
         logic [10:0] held = dut.u_formatter.u_control.g_copy[0].u_copy.state;
         dut.u_formatter.u_control.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_control.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_control.g_copy[0].u_copy.state === (held ^ (11'(1) << bit_index)) ? 1 : 0;
       end
-      1302: begin
+      1303: begin
         logic [10:0] held = dut.u_formatter.u_control.g_copy[1].u_copy.state;
         dut.u_formatter.u_control.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_control.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_control.g_copy[1].u_copy.state === (held ^ (11'(1) << bit_index)) ? 1 : 0;
       end
-      1303: begin
+      1304: begin
         logic [10:0] held = dut.u_formatter.u_control.g_copy[2].u_copy.state;
         dut.u_formatter.u_control.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_control.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_control.g_copy[2].u_copy.state === (held ^ (11'(1) << bit_index)) ? 1 : 0;
       end
-      1304: begin
+      1305: begin
         logic held = dut.u_formatter.u_fields.ag_flag_q;
         dut.u_formatter.u_fields.ag_flag_q = ~dut.u_formatter.u_fields.ag_flag_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1305: begin
+      1306: begin
         logic [7:0] held = dut.u_formatter.u_fields.flag_addr_q[word];
         dut.u_formatter.u_fields.flag_addr_q[word][bit_index] = ~dut.u_formatter.u_fields.flag_addr_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.flag_addr_q[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1306: begin
+      1307: begin
         logic [1:0] held = dut.u_formatter.u_fields.flag_from_mu_q;
         dut.u_formatter.u_fields.flag_from_mu_q[bit_index] = ~dut.u_formatter.u_fields.flag_from_mu_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.flag_from_mu_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1307: begin
+      1308: begin
         logic [1:0] held = dut.u_formatter.u_fields.flag_wr_q;
         dut.u_formatter.u_fields.flag_wr_q[bit_index] = ~dut.u_formatter.u_fields.flag_wr_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.flag_wr_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1308: begin
+      1309: begin
         logic [1:0] held = dut.u_formatter.u_fields.from_mu_q;
         dut.u_formatter.u_fields.from_mu_q[bit_index] = ~dut.u_formatter.u_fields.from_mu_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.from_mu_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1309: begin
+      1310: begin
         logic [1:0] held = dut.u_formatter.u_fields.geometry_par;
         dut.u_formatter.u_fields.geometry_par[bit_index] = ~dut.u_formatter.u_fields.geometry_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.geometry_par === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1310: begin
+      1311: begin
         logic [63:0] held = dut.u_formatter.u_fields.integral_par[word];
         dut.u_formatter.u_fields.integral_par[word][bit_index] = ~dut.u_formatter.u_fields.integral_par[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.integral_par[word] === (held ^ (64'(1) << bit_index)) ? 1 : 0;
       end
-      1311: begin
+      1312: begin
         logic held = dut.u_formatter.u_fields.map_other;
         dut.u_formatter.u_fields.map_other = ~dut.u_formatter.u_fields.map_other;
         return $isunknown(held) ? 2 : 1;
       end
-      1312: begin
+      1313: begin
         logic [9:0] held = dut.u_formatter.u_fields.map_par;
         dut.u_formatter.u_fields.map_par[bit_index] = ~dut.u_formatter.u_fields.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1313: begin
+      1314: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.excl_first;
         dut.u_formatter.u_fields.map_q.excl_first[bit_index] = ~dut.u_formatter.u_fields.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1314: begin
+      1315: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.excluded;
         dut.u_formatter.u_fields.map_q.excluded[bit_index] = ~dut.u_formatter.u_fields.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1315: begin
+      1316: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.first_orbit;
         dut.u_formatter.u_fields.map_q.first_orbit[bit_index] = ~dut.u_formatter.u_fields.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1316: begin
+      1317: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.hist_dbe;
         dut.u_formatter.u_fields.map_q.hist_dbe[bit_index] = ~dut.u_formatter.u_fields.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1317: begin
+      1318: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.hist_first;
         dut.u_formatter.u_fields.map_q.hist_first[bit_index] = ~dut.u_formatter.u_fields.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1318: begin
+      1319: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.hist_sbe;
         dut.u_formatter.u_fields.map_q.hist_sbe[bit_index] = ~dut.u_formatter.u_fields.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1319: begin
+      1320: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.jump_pos;
         dut.u_formatter.u_fields.map_q.jump_pos[bit_index] = ~dut.u_formatter.u_fields.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1320: begin
+      1321: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.nibble;
         dut.u_formatter.u_fields.map_q.nibble[bit_index] = ~dut.u_formatter.u_fields.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1321: begin
+      1322: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.saturated;
         dut.u_formatter.u_fields.map_q.saturated[bit_index] = ~dut.u_formatter.u_fields.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1322: begin
+      1323: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.slot_dbe;
         dut.u_formatter.u_fields.map_q.slot_dbe[bit_index] = ~dut.u_formatter.u_fields.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1323: begin
+      1324: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.slot_sbe;
         dut.u_formatter.u_fields.map_q.slot_sbe[bit_index] = ~dut.u_formatter.u_fields.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1324: begin
+      1325: begin
         logic held = dut.u_formatter.u_fields.map_q.w14.ag_parity;
         dut.u_formatter.u_fields.map_q.w14.ag_parity = ~dut.u_formatter.u_fields.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1325: begin
+      1326: begin
         logic [7:0] held = dut.u_formatter.u_fields.map_q.w14.coef_events;
         dut.u_formatter.u_fields.map_q.w14.coef_events[bit_index] = ~dut.u_formatter.u_fields.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1326: begin
+      1327: begin
         logic [11:0] held = dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch;
         dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1327: begin
+      1328: begin
         logic held = dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_valid;
         dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_valid = ~dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1328: begin
+      1329: begin
         logic [6:0] held = dut.u_formatter.u_fields.map_q.w14.reserved;
         dut.u_formatter.u_fields.map_q.w14.reserved[bit_index] = ~dut.u_formatter.u_fields.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1329: begin
+      1330: begin
         logic [2:0] held = dut.u_formatter.u_fields.map_q.w14.spare;
         dut.u_formatter.u_fields.map_q.w14.spare[bit_index] = ~dut.u_formatter.u_fields.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1330: begin
+      1331: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.all_invalid;
         dut.u_formatter.u_fields.map_q.w7.all_invalid = ~dut.u_formatter.u_fields.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1331: begin
+      1332: begin
         logic [7:0] held = dut.u_formatter.u_fields.map_q.w7.bcr_count;
         dut.u_formatter.u_fields.map_q.w7.bcr_count[bit_index] = ~dut.u_formatter.u_fields.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1332: begin
+      1333: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.bcr_early;
         dut.u_formatter.u_fields.map_q.w7.bcr_early = ~dut.u_formatter.u_fields.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1333: begin
+      1334: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.bcr_jump;
         dut.u_formatter.u_fields.map_q.w7.bcr_jump = ~dut.u_formatter.u_fields.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1334: begin
+      1335: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.bcr_late;
         dut.u_formatter.u_fields.map_q.w7.bcr_late = ~dut.u_formatter.u_fields.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1335: begin
+      1336: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.bcr_missing;
         dut.u_formatter.u_fields.map_q.w7.bcr_missing = ~dut.u_formatter.u_fields.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1336: begin
+      1337: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.parity;
         dut.u_formatter.u_fields.map_q.w7.parity = ~dut.u_formatter.u_fields.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1337: begin
+      1338: begin
         logic [7:0] held = dut.u_formatter.u_fields.map_q.w7.port_flags;
         dut.u_formatter.u_fields.map_q.w7.port_flags[bit_index] = ~dut.u_formatter.u_fields.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1338: begin
+      1339: begin
         logic [7:0] held = dut.u_formatter.u_fields.map_q.w7.port_tag_flags;
         dut.u_formatter.u_fields.map_q.w7.port_tag_flags[bit_index] = ~dut.u_formatter.u_fields.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1339: begin
+      1340: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.strobe;
         dut.u_formatter.u_fields.map_q.w7.strobe = ~dut.u_formatter.u_fields.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1340: begin
+      1341: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.timeout;
         dut.u_formatter.u_fields.map_q.w7.timeout = ~dut.u_formatter.u_fields.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1341: begin
+      1342: begin
         logic [1:0] held = dut.u_formatter.u_fields.mask_par;
         dut.u_formatter.u_fields.mask_par[bit_index] = ~dut.u_formatter.u_fields.mask_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.mask_par === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1342: begin
+      1343: begin
         logic held = dut.u_formatter.u_fields.mu_flag_q;
         dut.u_formatter.u_fields.mu_flag_q = ~dut.u_formatter.u_fields.mu_flag_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1343: begin
+      1344: begin
         logic [1:0] held = dut.u_formatter.u_fields.new_bit_q;
         dut.u_formatter.u_fields.new_bit_q[bit_index] = ~dut.u_formatter.u_fields.new_bit_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.new_bit_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1344: begin
+      1345: begin
         logic [1:0] held = dut.u_formatter.u_fields.old_bit_q;
         dut.u_formatter.u_fields.old_bit_q[bit_index] = ~dut.u_formatter.u_fields.old_bit_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.old_bit_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1345: begin
+      1346: begin
         logic [1:0] held = dut.u_formatter.u_fields.pedestal_par;
         dut.u_formatter.u_fields.pedestal_par[bit_index] = ~dut.u_formatter.u_fields.pedestal_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.pedestal_par === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1346: begin
+      1347: begin
         logic [1:0] held = dut.u_formatter.u_fields.skip_field_par;
         dut.u_formatter.u_fields.skip_field_par[bit_index] = ~dut.u_formatter.u_fields.skip_field_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.skip_field_par === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1347: begin
+      1348: begin
         logic [31:0] held = dut.u_formatter.u_fields.slot_integral[word][bit_index / 32];
         dut.u_formatter.u_fields.slot_integral[word][bit_index / 32][bit_index % 32] = ~dut.u_formatter.u_fields.slot_integral[word][bit_index / 32][bit_index % 32];
         if ($isunknown(held[bit_index % 32])) return 2;
         return dut.u_formatter.u_fields.slot_integral[word][bit_index / 32] === (held ^ (32'(1) << (bit_index % 32))) ? 1 : 0;
       end
-      1348: begin
+      1349: begin
         logic [7:0] held = dut.u_formatter.u_fields.slot_k[word];
         dut.u_formatter.u_fields.slot_k[word][bit_index] = ~dut.u_formatter.u_fields.slot_k[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_k[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1349: begin
+      1350: begin
         logic [12:0] held = dut.u_formatter.u_fields.slot_len[word];
         dut.u_formatter.u_fields.slot_len[word][bit_index] = ~dut.u_formatter.u_fields.slot_len[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_len[word] === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1350: begin
+      1351: begin
         logic [31:0] held = dut.u_formatter.u_fields.slot_mask[word];
         dut.u_formatter.u_fields.slot_mask[word][bit_index] = ~dut.u_formatter.u_fields.slot_mask[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_mask[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1351: begin
+      1352: begin
         logic [3:0] held = dut.u_formatter.u_fields.slot_nsize[word];
         dut.u_formatter.u_fields.slot_nsize[word][bit_index] = ~dut.u_formatter.u_fields.slot_nsize[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_nsize[word] === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1352: begin
+      1353: begin
         logic [15:0] held = dut.u_formatter.u_fields.slot_pedestal[word];
         dut.u_formatter.u_fields.slot_pedestal[word][bit_index] = ~dut.u_formatter.u_fields.slot_pedestal[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_pedestal[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1353: begin
+      1354: begin
         logic [31:0] held = dut.u_formatter.u_fields.slot_skip[word];
         dut.u_formatter.u_fields.slot_skip[word][bit_index] = ~dut.u_formatter.u_fields.slot_skip[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_skip[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1354: begin
+      1355: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][0];
         dut.u_formatter.u_fields.untrusted_bits[0][0][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][0][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][0] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1355: begin
+      1356: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][1];
         dut.u_formatter.u_fields.untrusted_bits[0][1][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][1][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][1] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1356: begin
+      1357: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][2];
         dut.u_formatter.u_fields.untrusted_bits[0][2][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][2][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][2] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1357: begin
+      1358: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][3];
         dut.u_formatter.u_fields.untrusted_bits[0][3][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][3][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][3] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1358: begin
+      1359: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][4];
         dut.u_formatter.u_fields.untrusted_bits[0][4][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][4][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][4] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1359: begin
+      1360: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][5];
         dut.u_formatter.u_fields.untrusted_bits[0][5][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][5][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][5] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1360: begin
+      1361: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][6];
         dut.u_formatter.u_fields.untrusted_bits[0][6][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][6][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][6] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1361: begin
+      1362: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][7];
         dut.u_formatter.u_fields.untrusted_bits[0][7][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][7][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][7] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1362: begin
+      1363: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][0];
         dut.u_formatter.u_fields.untrusted_bits[1][0][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][0][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][0] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1363: begin
+      1364: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][1];
         dut.u_formatter.u_fields.untrusted_bits[1][1][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][1][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][1] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1364: begin
+      1365: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][2];
         dut.u_formatter.u_fields.untrusted_bits[1][2][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][2][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][2] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1365: begin
+      1366: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][3];
         dut.u_formatter.u_fields.untrusted_bits[1][3][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][3][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][3] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1366: begin
+      1367: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][4];
         dut.u_formatter.u_fields.untrusted_bits[1][4][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][4][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][4] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1367: begin
+      1368: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][5];
         dut.u_formatter.u_fields.untrusted_bits[1][5][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][5][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][5] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1368: begin
+      1369: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][6];
         dut.u_formatter.u_fields.untrusted_bits[1][6][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][6][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][6] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1369: begin
+      1370: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][7];
         dut.u_formatter.u_fields.untrusted_bits[1][7][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][7][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][7] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1370: begin
+      1371: begin
         logic [7:0] held = dut.u_formatter.u_fields.untrusted_par[word];
         dut.u_formatter.u_fields.untrusted_par[word][bit_index] = ~dut.u_formatter.u_fields.untrusted_par[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_par[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1371: begin
+      1372: begin
         logic [7:0] held = dut.u_formatter.u_fields.write_addr_q[word];
         dut.u_formatter.u_fields.write_addr_q[word][bit_index] = ~dut.u_formatter.u_fields.write_addr_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.write_addr_q[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1372: begin
+      1373: begin
         logic [1:0] held = dut.u_formatter.u_fields.write_q;
         dut.u_formatter.u_fields.write_q[bit_index] = ~dut.u_formatter.u_fields.write_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.write_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1373: begin
+      1374: begin
         logic [23:0] held = dut.u_formatter.u_guard.correct_bound;
         dut.u_formatter.u_guard.correct_bound[bit_index] = ~dut.u_formatter.u_guard.correct_bound[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_guard.correct_bound === (held ^ (24'(1) << bit_index)) ? 1 : 0;
       end
-      1374: begin
+      1375: begin
         logic held = dut.u_formatter.u_guard.fault;
         dut.u_formatter.u_guard.fault = ~dut.u_formatter.u_guard.fault;
         return $isunknown(held) ? 2 : 1;
       end
-      1375: begin
+      1376: begin
         logic [23:0] held = dut.u_formatter.u_guard.fill_bound;
         dut.u_formatter.u_guard.fill_bound[bit_index] = ~dut.u_formatter.u_guard.fill_bound[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_guard.fill_bound === (held ^ (24'(1) << bit_index)) ? 1 : 0;
       end
-      1376: begin
+      1377: begin
         logic [23:0] held = dut.u_formatter.u_guard.progress[word];
         dut.u_formatter.u_guard.progress[word][bit_index] = ~dut.u_formatter.u_guard.progress[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_guard.progress[word] === (held ^ (24'(1) << bit_index)) ? 1 : 0;
       end
-      1377: begin
+      1378: begin
         logic [1:0] held = dut.u_formatter.u_guard.tag;
         dut.u_formatter.u_guard.tag[bit_index] = ~dut.u_formatter.u_guard.tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_guard.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1378: begin
+      1379: begin
         logic held = dut.u_formatter.u_guard.timeout;
         dut.u_formatter.u_guard.timeout = ~dut.u_formatter.u_guard.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1379: begin
+      1380: begin
         logic [1:0] held = dut.u_formatter.u_guard.was_fill;
         dut.u_formatter.u_guard.was_fill[bit_index] = ~dut.u_formatter.u_guard.was_fill[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_guard.was_fill === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1380: begin
+      1381: begin
         logic [31:0] held = dut.u_formatter.u_sender.crc;
         dut.u_formatter.u_sender.crc[bit_index] = ~dut.u_formatter.u_sender.crc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.crc === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1381: begin
+      1382: begin
         logic [31:0] held = dut.u_formatter.u_sender.crc_sent;
         dut.u_formatter.u_sender.crc_sent[bit_index] = ~dut.u_formatter.u_sender.crc_sent[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.crc_sent === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1382: begin
+      1383: begin
         logic held = dut.u_formatter.u_sender.cut;
         dut.u_formatter.u_sender.cut = ~dut.u_formatter.u_sender.cut;
         return $isunknown(held) ? 2 : 1;
       end
-      1383: begin
+      1384: begin
         logic [15:0] held = dut.u_formatter.u_sender.dbe_count;
         dut.u_formatter.u_sender.dbe_count[bit_index] = ~dut.u_formatter.u_sender.dbe_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.dbe_count === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1384: begin
+      1385: begin
         logic [12:0] held = dut.u_formatter.u_sender.desc[1].idx;
         dut.u_formatter.u_sender.desc[1].idx[bit_index] = ~dut.u_formatter.u_sender.desc[1].idx[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.desc[1].idx === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1385: begin
+      1386: begin
         logic [3:0] held = dut.u_formatter.u_sender.desc[1].section;
         dut.u_formatter.u_sender.desc[1].section[bit_index] = ~dut.u_formatter.u_sender.desc[1].section[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.desc[1].section === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1386: begin
+      1387: begin
         logic held = dut.u_formatter.u_sender.desc[1].valid;
         dut.u_formatter.u_sender.desc[1].valid = ~dut.u_formatter.u_sender.desc[1].valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1387: begin
+      1388: begin
         logic [12:0] held = dut.u_formatter.u_sender.desc[2].idx;
         dut.u_formatter.u_sender.desc[2].idx[bit_index] = ~dut.u_formatter.u_sender.desc[2].idx[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.desc[2].idx === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1388: begin
+      1389: begin
         logic [3:0] held = dut.u_formatter.u_sender.desc[2].section;
         dut.u_formatter.u_sender.desc[2].section[bit_index] = ~dut.u_formatter.u_sender.desc[2].section[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.desc[2].section === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1389: begin
+      1390: begin
         logic held = dut.u_formatter.u_sender.desc[2].valid;
         dut.u_formatter.u_sender.desc[2].valid = ~dut.u_formatter.u_sender.desc[2].valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1390: begin
+      1391: begin
         logic [12:0] held = dut.u_formatter.u_sender.desc[3].idx;
         dut.u_formatter.u_sender.desc[3].idx[bit_index] = ~dut.u_formatter.u_sender.desc[3].idx[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.desc[3].idx === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1391: begin
+      1392: begin
         logic [3:0] held = dut.u_formatter.u_sender.desc[3].section;
         dut.u_formatter.u_sender.desc[3].section[bit_index] = ~dut.u_formatter.u_sender.desc[3].section[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.desc[3].section === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1392: begin
+      1393: begin
         logic held = dut.u_formatter.u_sender.desc[3].valid;
         dut.u_formatter.u_sender.desc[3].valid = ~dut.u_formatter.u_sender.desc[3].valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1393: begin
+      1394: begin
         logic held = dut.u_formatter.u_sender.fault;
         dut.u_formatter.u_sender.fault = ~dut.u_formatter.u_sender.fault;
         return $isunknown(held) ? 2 : 1;
       end
-      1394: begin
+      1395: begin
         logic held = dut.u_formatter.u_sender.fault_parity;
         dut.u_formatter.u_sender.fault_parity = ~dut.u_formatter.u_sender.fault_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1395: begin
+      1396: begin
         logic [3:0] held = dut.u_formatter.u_sender.fifo_count;
         dut.u_formatter.u_sender.fifo_count[bit_index] = ~dut.u_formatter.u_sender.fifo_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_count === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1396: begin
+      1397: begin
         logic [32:0] held = dut.u_formatter.u_sender.fifo_mem[word];
         dut.u_formatter.u_sender.fifo_mem[word][bit_index] = ~dut.u_formatter.u_sender.fifo_mem[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_mem[word] === (held ^ (33'(1) << bit_index)) ? 1 : 0;
       end
-      1397: begin
+      1398: begin
         logic held = dut.u_formatter.u_sender.fifo_par;
         dut.u_formatter.u_sender.fifo_par = ~dut.u_formatter.u_sender.fifo_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1398: begin
+      1399: begin
         logic [2:0] held = dut.u_formatter.u_sender.fifo_rd;
         dut.u_formatter.u_sender.fifo_rd[bit_index] = ~dut.u_formatter.u_sender.fifo_rd[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_rd === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1399: begin
+      1400: begin
         logic [2:0] held = dut.u_formatter.u_sender.fifo_wr;
         dut.u_formatter.u_sender.fifo_wr[bit_index] = ~dut.u_formatter.u_sender.fifo_wr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_wr === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1400: begin
+      1401: begin
         logic [11:0] held = dut.u_formatter.u_sender.first_dbe_bunch;
         dut.u_formatter.u_sender.first_dbe_bunch[bit_index] = ~dut.u_formatter.u_sender.first_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.first_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1401: begin
+      1402: begin
         logic held = dut.u_formatter.u_sender.first_dbe_valid;
         dut.u_formatter.u_sender.first_dbe_valid = ~dut.u_formatter.u_sender.first_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1402: begin
+      1403: begin
         logic held = dut.u_formatter.u_sender.geometry_par;
         dut.u_formatter.u_sender.geometry_par = ~dut.u_formatter.u_sender.geometry_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1403: begin
+      1404: begin
         logic [31:0] held = dut.u_formatter.u_sender.header_q;
         dut.u_formatter.u_sender.header_q[bit_index] = ~dut.u_formatter.u_sender.header_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.header_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1404: begin
+      1405: begin
         logic [12:0] held = dut.u_formatter.u_sender.idx;
         dut.u_formatter.u_sender.idx[bit_index] = ~dut.u_formatter.u_sender.idx[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.idx === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1405: begin
+      1406: begin
         logic held = dut.u_formatter.u_sender.idx_par;
         dut.u_formatter.u_sender.idx_par = ~dut.u_formatter.u_sender.idx_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1406: begin
+      1407: begin
         logic held = dut.u_formatter.u_sender.integral_parity;
         dut.u_formatter.u_sender.integral_parity = ~dut.u_formatter.u_sender.integral_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1407: begin
+      1408: begin
         logic [31:0] held = dut.u_formatter.u_sender.integral_q;
         dut.u_formatter.u_sender.integral_q[bit_index] = ~dut.u_formatter.u_sender.integral_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.integral_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1408: begin
+      1409: begin
         logic [12:0] held = dut.u_formatter.u_sender.length_q;
         dut.u_formatter.u_sender.length_q[bit_index] = ~dut.u_formatter.u_sender.length_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.length_q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1409: begin
+      1410: begin
         logic [31:0] held = dut.u_formatter.u_sender.m_axis_tdata;
         dut.u_formatter.u_sender.m_axis_tdata[bit_index] = ~dut.u_formatter.u_sender.m_axis_tdata[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.m_axis_tdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1410: begin
+      1411: begin
         logic held = dut.u_formatter.u_sender.m_axis_tlast;
         dut.u_formatter.u_sender.m_axis_tlast = ~dut.u_formatter.u_sender.m_axis_tlast;
         return $isunknown(held) ? 2 : 1;
       end
-      1411: begin
+      1412: begin
         logic held = dut.u_formatter.u_sender.m_axis_tvalid;
         dut.u_formatter.u_sender.m_axis_tvalid = ~dut.u_formatter.u_sender.m_axis_tvalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1412: begin
+      1413: begin
         logic held = dut.u_formatter.u_sender.record_open;
         dut.u_formatter.u_sender.record_open = ~dut.u_formatter.u_sender.record_open;
         return $isunknown(held) ? 2 : 1;
       end
-      1413: begin
+      1414: begin
         logic [3:0] held = dut.u_formatter.u_sender.reserved;
         dut.u_formatter.u_sender.reserved[bit_index] = ~dut.u_formatter.u_sender.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.reserved === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1414: begin
+      1415: begin
         logic held = dut.u_formatter.u_sender.reserved_par;
         dut.u_formatter.u_sender.reserved_par = ~dut.u_formatter.u_sender.reserved_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1415: begin
+      1416: begin
         logic [15:0] held = dut.u_formatter.u_sender.sbe_count;
         dut.u_formatter.u_sender.sbe_count[bit_index] = ~dut.u_formatter.u_sender.sbe_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.sbe_count === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1416: begin
+      1417: begin
         logic [3:0] held = dut.u_formatter.u_sender.section;
         dut.u_formatter.u_sender.section[bit_index] = ~dut.u_formatter.u_sender.section[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.section === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1417: begin
+      1418: begin
         logic held = dut.u_formatter.u_sender.trailer_par;
         dut.u_formatter.u_sender.trailer_par = ~dut.u_formatter.u_sender.trailer_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1418: begin
+      1419: begin
         logic [31:0] held = dut.u_formatter.u_sender.untrusted_q;
         dut.u_formatter.u_sender.untrusted_q[bit_index] = ~dut.u_formatter.u_sender.untrusted_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.untrusted_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1419: begin
+      1420: begin
         logic [12:0] held = dut.u_formatter.u_sender.untrusted_words;
         dut.u_formatter.u_sender.untrusted_words[bit_index] = ~dut.u_formatter.u_sender.untrusted_words[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.untrusted_words === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1420: begin
+      1421: begin
         logic held = dut.u_formatter.u_sender.word_is_crc;
         dut.u_formatter.u_sender.word_is_crc = ~dut.u_formatter.u_sender.word_is_crc;
         return $isunknown(held) ? 2 : 1;
       end
-      1421: begin
+      1422: begin
         logic [31:0] held = dut.u_formatter.u_sender.word_q;
         dut.u_formatter.u_sender.word_q[bit_index] = ~dut.u_formatter.u_sender.word_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.word_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1422: begin
+      1423: begin
         logic held = dut.u_formatter.u_sender.word_valid;
         dut.u_formatter.u_sender.word_valid = ~dut.u_formatter.u_sender.word_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1423: begin
+      1424: begin
         logic [32:0] held = dut.u_formatter.u_skip.addend_q;
         dut.u_formatter.u_skip.addend_q[bit_index] = ~dut.u_formatter.u_skip.addend_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.addend_q === (held ^ (33'(1) << bit_index)) ? 1 : 0;
       end
-      1424: begin
+      1425: begin
         logic held = dut.u_formatter.u_skip.changed_q;
         dut.u_formatter.u_skip.changed_q = ~dut.u_formatter.u_skip.changed_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1425: begin
+      1426: begin
         logic [31:0] held = dut.u_formatter.u_skip.count;
         dut.u_formatter.u_skip.count[bit_index] = ~dut.u_formatter.u_skip.count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.count === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1426: begin
+      1427: begin
         logic held = dut.u_formatter.u_skip.err_q;
         dut.u_formatter.u_skip.err_q = ~dut.u_formatter.u_skip.err_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1427: begin
+      1428: begin
         logic held = dut.u_formatter.u_skip.operand_err_q;
         dut.u_formatter.u_skip.operand_err_q = ~dut.u_formatter.u_skip.operand_err_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1428: begin
+      1429: begin
         logic held = dut.u_formatter.u_skip.par_q;
         dut.u_formatter.u_skip.par_q = ~dut.u_formatter.u_skip.par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1429: begin
+      1430: begin
         logic held = dut.u_formatter.u_skip.serving_q;
         dut.u_formatter.u_skip.serving_q = ~dut.u_formatter.u_skip.serving_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1430: begin
+      1431: begin
         logic [3:0] held = dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state;
         dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1431: begin
+      1432: begin
         logic [3:0] held = dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state;
         dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1432: begin
+      1433: begin
         logic [3:0] held = dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state;
         dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1433: begin
+      1434: begin
         logic [31:0] held = dut.u_formatter.u_skip.value[word];
         dut.u_formatter.u_skip.value[word][bit_index] = ~dut.u_formatter.u_skip.value[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.value[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1434: begin
+      1435: begin
         logic [3:0] held = dut.u_formatter.u_skip.value_par;
         dut.u_formatter.u_skip.value_par[bit_index] = ~dut.u_formatter.u_skip.value_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.value_par === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1435: begin
+      1436: begin
         logic held = dut.u_formatter.untrusted_event;
         dut.u_formatter.untrusted_event = ~dut.u_formatter.untrusted_event;
         return $isunknown(held) ? 2 : 1;
       end
-      1436: begin
+      1437: begin
         logic [6:0] held = dut.u_formatter.untrusted_event_idx;
         dut.u_formatter.untrusted_event_idx[bit_index] = ~dut.u_formatter.untrusted_event_idx[bit_index];
         if ($isunknown(held[bit_index])) return 2;
@@ -11950,2051 +11958,2051 @@
       end
 `endif
 `ifdef ULM_UPSET_ERR_MGR_KEPT
-      1437: begin
+      1438: begin
         logic held = dut.map_bus.ack;
         dut.map_bus.ack = ~dut.map_bus.ack;
         return $isunknown(held) ? 2 : 1;
       end
-      1438: begin
+      1439: begin
         logic [31:0] held = dut.map_bus.map.excl_first;
         dut.map_bus.map.excl_first[bit_index] = ~dut.map_bus.map.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1439: begin
+      1440: begin
         logic [15:0] held = dut.map_bus.map.excluded;
         dut.map_bus.map.excluded[bit_index] = ~dut.map_bus.map.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1440: begin
+      1441: begin
         logic [31:0] held = dut.map_bus.map.first_orbit;
         dut.map_bus.map.first_orbit[bit_index] = ~dut.map_bus.map.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1441: begin
+      1442: begin
         logic [15:0] held = dut.map_bus.map.hist_dbe;
         dut.map_bus.map.hist_dbe[bit_index] = ~dut.map_bus.map.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1442: begin
+      1443: begin
         logic [31:0] held = dut.map_bus.map.hist_first;
         dut.map_bus.map.hist_first[bit_index] = ~dut.map_bus.map.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1443: begin
+      1444: begin
         logic [15:0] held = dut.map_bus.map.hist_sbe;
         dut.map_bus.map.hist_sbe[bit_index] = ~dut.map_bus.map.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1444: begin
+      1445: begin
         logic [31:0] held = dut.map_bus.map.jump_pos;
         dut.map_bus.map.jump_pos[bit_index] = ~dut.map_bus.map.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1445: begin
+      1446: begin
         logic [31:0] held = dut.map_bus.map.nibble;
         dut.map_bus.map.nibble[bit_index] = ~dut.map_bus.map.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1446: begin
+      1447: begin
         logic [15:0] held = dut.map_bus.map.saturated;
         dut.map_bus.map.saturated[bit_index] = ~dut.map_bus.map.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1447: begin
+      1448: begin
         logic [15:0] held = dut.map_bus.map.slot_dbe;
         dut.map_bus.map.slot_dbe[bit_index] = ~dut.map_bus.map.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1448: begin
+      1449: begin
         logic [15:0] held = dut.map_bus.map.slot_sbe;
         dut.map_bus.map.slot_sbe[bit_index] = ~dut.map_bus.map.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1449: begin
+      1450: begin
         logic held = dut.map_bus.map.w14.ag_parity;
         dut.map_bus.map.w14.ag_parity = ~dut.map_bus.map.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1450: begin
+      1451: begin
         logic [7:0] held = dut.map_bus.map.w14.coef_events;
         dut.map_bus.map.w14.coef_events[bit_index] = ~dut.map_bus.map.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1451: begin
+      1452: begin
         logic [11:0] held = dut.map_bus.map.w14.first_slot_dbe_bunch;
         dut.map_bus.map.w14.first_slot_dbe_bunch[bit_index] = ~dut.map_bus.map.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1452: begin
+      1453: begin
         logic held = dut.map_bus.map.w14.first_slot_dbe_valid;
         dut.map_bus.map.w14.first_slot_dbe_valid = ~dut.map_bus.map.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1453: begin
+      1454: begin
         logic [6:0] held = dut.map_bus.map.w14.reserved;
         dut.map_bus.map.w14.reserved[bit_index] = ~dut.map_bus.map.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1454: begin
+      1455: begin
         logic [2:0] held = dut.map_bus.map.w14.spare;
         dut.map_bus.map.w14.spare[bit_index] = ~dut.map_bus.map.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1455: begin
+      1456: begin
         logic held = dut.map_bus.map.w7.all_invalid;
         dut.map_bus.map.w7.all_invalid = ~dut.map_bus.map.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1456: begin
+      1457: begin
         logic [7:0] held = dut.map_bus.map.w7.bcr_count;
         dut.map_bus.map.w7.bcr_count[bit_index] = ~dut.map_bus.map.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1457: begin
+      1458: begin
         logic held = dut.map_bus.map.w7.bcr_early;
         dut.map_bus.map.w7.bcr_early = ~dut.map_bus.map.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1458: begin
+      1459: begin
         logic held = dut.map_bus.map.w7.bcr_jump;
         dut.map_bus.map.w7.bcr_jump = ~dut.map_bus.map.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1459: begin
+      1460: begin
         logic held = dut.map_bus.map.w7.bcr_late;
         dut.map_bus.map.w7.bcr_late = ~dut.map_bus.map.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1460: begin
+      1461: begin
         logic held = dut.map_bus.map.w7.bcr_missing;
         dut.map_bus.map.w7.bcr_missing = ~dut.map_bus.map.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1461: begin
+      1462: begin
         logic held = dut.map_bus.map.w7.parity;
         dut.map_bus.map.w7.parity = ~dut.map_bus.map.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1462: begin
+      1463: begin
         logic [7:0] held = dut.map_bus.map.w7.port_flags;
         dut.map_bus.map.w7.port_flags[bit_index] = ~dut.map_bus.map.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1463: begin
+      1464: begin
         logic [7:0] held = dut.map_bus.map.w7.port_tag_flags;
         dut.map_bus.map.w7.port_tag_flags[bit_index] = ~dut.map_bus.map.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.map.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1464: begin
+      1465: begin
         logic held = dut.map_bus.map.w7.strobe;
         dut.map_bus.map.w7.strobe = ~dut.map_bus.map.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1465: begin
+      1466: begin
         logic held = dut.map_bus.map.w7.timeout;
         dut.map_bus.map.w7.timeout = ~dut.map_bus.map.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1466: begin
+      1467: begin
         logic held = dut.u_err_mgr.bist_acc_q.active;
         dut.u_err_mgr.bist_acc_q.active = ~dut.u_err_mgr.bist_acc_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1467: begin
+      1468: begin
         logic [13:0] held = dut.u_err_mgr.bist_acc_q.addr;
         dut.u_err_mgr.bist_acc_q.addr[bit_index] = ~dut.u_err_mgr.bist_acc_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_acc_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1468: begin
+      1469: begin
         logic held = dut.u_err_mgr.bist_acc_q.ce;
         dut.u_err_mgr.bist_acc_q.ce = ~dut.u_err_mgr.bist_acc_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1469: begin
+      1470: begin
         logic held = dut.u_err_mgr.bist_acc_q.check;
         dut.u_err_mgr.bist_acc_q.check = ~dut.u_err_mgr.bist_acc_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1470: begin
+      1471: begin
         logic held = dut.u_err_mgr.bist_acc_q.clear;
         dut.u_err_mgr.bist_acc_q.clear = ~dut.u_err_mgr.bist_acc_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1471: begin
+      1472: begin
         logic held = dut.u_err_mgr.bist_acc_q.data;
         dut.u_err_mgr.bist_acc_q.data = ~dut.u_err_mgr.bist_acc_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1472: begin
+      1473: begin
         logic held = dut.u_err_mgr.bist_acc_q.expect_bit;
         dut.u_err_mgr.bist_acc_q.expect_bit = ~dut.u_err_mgr.bist_acc_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1473: begin
+      1474: begin
         logic held = dut.u_err_mgr.bist_acc_q.we;
         dut.u_err_mgr.bist_acc_q.we = ~dut.u_err_mgr.bist_acc_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1474: begin
+      1475: begin
         logic held = dut.u_err_mgr.bist_fmt_q.active;
         dut.u_err_mgr.bist_fmt_q.active = ~dut.u_err_mgr.bist_fmt_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1475: begin
+      1476: begin
         logic [13:0] held = dut.u_err_mgr.bist_fmt_q.addr;
         dut.u_err_mgr.bist_fmt_q.addr[bit_index] = ~dut.u_err_mgr.bist_fmt_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_fmt_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1476: begin
+      1477: begin
         logic held = dut.u_err_mgr.bist_fmt_q.ce;
         dut.u_err_mgr.bist_fmt_q.ce = ~dut.u_err_mgr.bist_fmt_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1477: begin
+      1478: begin
         logic held = dut.u_err_mgr.bist_fmt_q.check;
         dut.u_err_mgr.bist_fmt_q.check = ~dut.u_err_mgr.bist_fmt_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1478: begin
+      1479: begin
         logic held = dut.u_err_mgr.bist_fmt_q.clear;
         dut.u_err_mgr.bist_fmt_q.clear = ~dut.u_err_mgr.bist_fmt_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1479: begin
+      1480: begin
         logic held = dut.u_err_mgr.bist_fmt_q.data;
         dut.u_err_mgr.bist_fmt_q.data = ~dut.u_err_mgr.bist_fmt_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1480: begin
+      1481: begin
         logic held = dut.u_err_mgr.bist_fmt_q.expect_bit;
         dut.u_err_mgr.bist_fmt_q.expect_bit = ~dut.u_err_mgr.bist_fmt_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1481: begin
+      1482: begin
         logic held = dut.u_err_mgr.bist_fmt_q.we;
         dut.u_err_mgr.bist_fmt_q.we = ~dut.u_err_mgr.bist_fmt_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1482: begin
+      1483: begin
         logic held = dut.u_err_mgr.bist_prx_q.active;
         dut.u_err_mgr.bist_prx_q.active = ~dut.u_err_mgr.bist_prx_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1483: begin
+      1484: begin
         logic [13:0] held = dut.u_err_mgr.bist_prx_q.addr;
         dut.u_err_mgr.bist_prx_q.addr[bit_index] = ~dut.u_err_mgr.bist_prx_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_prx_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1484: begin
+      1485: begin
         logic held = dut.u_err_mgr.bist_prx_q.ce;
         dut.u_err_mgr.bist_prx_q.ce = ~dut.u_err_mgr.bist_prx_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1485: begin
+      1486: begin
         logic held = dut.u_err_mgr.bist_prx_q.check;
         dut.u_err_mgr.bist_prx_q.check = ~dut.u_err_mgr.bist_prx_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1486: begin
+      1487: begin
         logic held = dut.u_err_mgr.bist_prx_q.clear;
         dut.u_err_mgr.bist_prx_q.clear = ~dut.u_err_mgr.bist_prx_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1487: begin
+      1488: begin
         logic held = dut.u_err_mgr.bist_prx_q.data;
         dut.u_err_mgr.bist_prx_q.data = ~dut.u_err_mgr.bist_prx_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1488: begin
+      1489: begin
         logic held = dut.u_err_mgr.bist_prx_q.expect_bit;
         dut.u_err_mgr.bist_prx_q.expect_bit = ~dut.u_err_mgr.bist_prx_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1489: begin
+      1490: begin
         logic held = dut.u_err_mgr.bist_prx_q.we;
         dut.u_err_mgr.bist_prx_q.we = ~dut.u_err_mgr.bist_prx_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1490: begin
+      1491: begin
         logic held = dut.u_err_mgr.bist_rf_q.active;
         dut.u_err_mgr.bist_rf_q.active = ~dut.u_err_mgr.bist_rf_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1491: begin
+      1492: begin
         logic [13:0] held = dut.u_err_mgr.bist_rf_q.addr;
         dut.u_err_mgr.bist_rf_q.addr[bit_index] = ~dut.u_err_mgr.bist_rf_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_rf_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1492: begin
+      1493: begin
         logic held = dut.u_err_mgr.bist_rf_q.ce;
         dut.u_err_mgr.bist_rf_q.ce = ~dut.u_err_mgr.bist_rf_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1493: begin
+      1494: begin
         logic held = dut.u_err_mgr.bist_rf_q.check;
         dut.u_err_mgr.bist_rf_q.check = ~dut.u_err_mgr.bist_rf_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1494: begin
+      1495: begin
         logic held = dut.u_err_mgr.bist_rf_q.clear;
         dut.u_err_mgr.bist_rf_q.clear = ~dut.u_err_mgr.bist_rf_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1495: begin
+      1496: begin
         logic held = dut.u_err_mgr.bist_rf_q.data;
         dut.u_err_mgr.bist_rf_q.data = ~dut.u_err_mgr.bist_rf_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1496: begin
+      1497: begin
         logic held = dut.u_err_mgr.bist_rf_q.expect_bit;
         dut.u_err_mgr.bist_rf_q.expect_bit = ~dut.u_err_mgr.bist_rf_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1497: begin
+      1498: begin
         logic held = dut.u_err_mgr.bist_rf_q.we;
         dut.u_err_mgr.bist_rf_q.we = ~dut.u_err_mgr.bist_rf_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1498: begin
+      1499: begin
         logic [31:0] held = dut.u_err_mgr.block_count[word];
         dut.u_err_mgr.block_count[word][bit_index] = ~dut.u_err_mgr.block_count[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.block_count[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1499: begin
+      1500: begin
         logic [3:0] held = dut.u_err_mgr.code_inc[word];
         dut.u_err_mgr.code_inc[word][bit_index] = ~dut.u_err_mgr.code_inc[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.code_inc[word] === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1500: begin
+      1501: begin
         logic [31:0] held = dut.u_err_mgr.ev[0].a;
         dut.u_err_mgr.ev[0].a[bit_index] = ~dut.u_err_mgr.ev[0].a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[0].a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1501: begin
+      1502: begin
         logic [31:0] held = dut.u_err_mgr.ev[0].b;
         dut.u_err_mgr.ev[0].b[bit_index] = ~dut.u_err_mgr.ev[0].b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[0].b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1502: begin
+      1503: begin
         logic [4:0] held = dut.u_err_mgr.ev[0].code;
         dut.u_err_mgr.ev[0].code[bit_index] = ~dut.u_err_mgr.ev[0].code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[0].code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1503: begin
+      1504: begin
         logic [1:0] held = dut.u_err_mgr.ev[0].tag;
         dut.u_err_mgr.ev[0].tag[bit_index] = ~dut.u_err_mgr.ev[0].tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[0].tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1504: begin
+      1505: begin
         logic [31:0] held = dut.u_err_mgr.ev[1].a;
         dut.u_err_mgr.ev[1].a[bit_index] = ~dut.u_err_mgr.ev[1].a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[1].a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1505: begin
+      1506: begin
         logic [31:0] held = dut.u_err_mgr.ev[1].b;
         dut.u_err_mgr.ev[1].b[bit_index] = ~dut.u_err_mgr.ev[1].b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[1].b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1506: begin
+      1507: begin
         logic [4:0] held = dut.u_err_mgr.ev[1].code;
         dut.u_err_mgr.ev[1].code[bit_index] = ~dut.u_err_mgr.ev[1].code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[1].code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1507: begin
+      1508: begin
         logic [1:0] held = dut.u_err_mgr.ev[1].tag;
         dut.u_err_mgr.ev[1].tag[bit_index] = ~dut.u_err_mgr.ev[1].tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[1].tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1508: begin
+      1509: begin
         logic [31:0] held = dut.u_err_mgr.ev[2].a;
         dut.u_err_mgr.ev[2].a[bit_index] = ~dut.u_err_mgr.ev[2].a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[2].a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1509: begin
+      1510: begin
         logic [31:0] held = dut.u_err_mgr.ev[2].b;
         dut.u_err_mgr.ev[2].b[bit_index] = ~dut.u_err_mgr.ev[2].b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[2].b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1510: begin
+      1511: begin
         logic [4:0] held = dut.u_err_mgr.ev[2].code;
         dut.u_err_mgr.ev[2].code[bit_index] = ~dut.u_err_mgr.ev[2].code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[2].code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1511: begin
+      1512: begin
         logic [1:0] held = dut.u_err_mgr.ev[2].tag;
         dut.u_err_mgr.ev[2].tag[bit_index] = ~dut.u_err_mgr.ev[2].tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[2].tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1512: begin
+      1513: begin
         logic [31:0] held = dut.u_err_mgr.ev[3].a;
         dut.u_err_mgr.ev[3].a[bit_index] = ~dut.u_err_mgr.ev[3].a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[3].a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1513: begin
+      1514: begin
         logic [31:0] held = dut.u_err_mgr.ev[3].b;
         dut.u_err_mgr.ev[3].b[bit_index] = ~dut.u_err_mgr.ev[3].b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[3].b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1514: begin
+      1515: begin
         logic [4:0] held = dut.u_err_mgr.ev[3].code;
         dut.u_err_mgr.ev[3].code[bit_index] = ~dut.u_err_mgr.ev[3].code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[3].code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1515: begin
+      1516: begin
         logic [1:0] held = dut.u_err_mgr.ev[3].tag;
         dut.u_err_mgr.ev[3].tag[bit_index] = ~dut.u_err_mgr.ev[3].tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[3].tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1516: begin
+      1517: begin
         logic [31:0] held = dut.u_err_mgr.ev[4].a;
         dut.u_err_mgr.ev[4].a[bit_index] = ~dut.u_err_mgr.ev[4].a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[4].a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1517: begin
+      1518: begin
         logic [31:0] held = dut.u_err_mgr.ev[4].b;
         dut.u_err_mgr.ev[4].b[bit_index] = ~dut.u_err_mgr.ev[4].b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[4].b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1518: begin
+      1519: begin
         logic [4:0] held = dut.u_err_mgr.ev[4].code;
         dut.u_err_mgr.ev[4].code[bit_index] = ~dut.u_err_mgr.ev[4].code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[4].code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1519: begin
+      1520: begin
         logic [1:0] held = dut.u_err_mgr.ev[4].tag;
         dut.u_err_mgr.ev[4].tag[bit_index] = ~dut.u_err_mgr.ev[4].tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[4].tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1520: begin
+      1521: begin
         logic [31:0] held = dut.u_err_mgr.ev[5].a;
         dut.u_err_mgr.ev[5].a[bit_index] = ~dut.u_err_mgr.ev[5].a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[5].a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1521: begin
+      1522: begin
         logic [31:0] held = dut.u_err_mgr.ev[5].b;
         dut.u_err_mgr.ev[5].b[bit_index] = ~dut.u_err_mgr.ev[5].b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[5].b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1522: begin
+      1523: begin
         logic [4:0] held = dut.u_err_mgr.ev[5].code;
         dut.u_err_mgr.ev[5].code[bit_index] = ~dut.u_err_mgr.ev[5].code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[5].code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1523: begin
+      1524: begin
         logic [1:0] held = dut.u_err_mgr.ev[5].tag;
         dut.u_err_mgr.ev[5].tag[bit_index] = ~dut.u_err_mgr.ev[5].tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[5].tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1524: begin
+      1525: begin
         logic [31:0] held = dut.u_err_mgr.ev[6].a;
         dut.u_err_mgr.ev[6].a[bit_index] = ~dut.u_err_mgr.ev[6].a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[6].a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1525: begin
+      1526: begin
         logic [31:0] held = dut.u_err_mgr.ev[6].b;
         dut.u_err_mgr.ev[6].b[bit_index] = ~dut.u_err_mgr.ev[6].b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[6].b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1526: begin
+      1527: begin
         logic [4:0] held = dut.u_err_mgr.ev[6].code;
         dut.u_err_mgr.ev[6].code[bit_index] = ~dut.u_err_mgr.ev[6].code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[6].code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1527: begin
+      1528: begin
         logic [1:0] held = dut.u_err_mgr.ev[6].tag;
         dut.u_err_mgr.ev[6].tag[bit_index] = ~dut.u_err_mgr.ev[6].tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[6].tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1528: begin
+      1529: begin
         logic [31:0] held = dut.u_err_mgr.ev[7].a;
         dut.u_err_mgr.ev[7].a[bit_index] = ~dut.u_err_mgr.ev[7].a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[7].a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1529: begin
+      1530: begin
         logic [31:0] held = dut.u_err_mgr.ev[7].b;
         dut.u_err_mgr.ev[7].b[bit_index] = ~dut.u_err_mgr.ev[7].b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[7].b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1530: begin
+      1531: begin
         logic [4:0] held = dut.u_err_mgr.ev[7].code;
         dut.u_err_mgr.ev[7].code[bit_index] = ~dut.u_err_mgr.ev[7].code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[7].code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1531: begin
+      1532: begin
         logic [1:0] held = dut.u_err_mgr.ev[7].tag;
         dut.u_err_mgr.ev[7].tag[bit_index] = ~dut.u_err_mgr.ev[7].tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[7].tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1532: begin
+      1533: begin
         logic [31:0] held = dut.u_err_mgr.ev[8].a;
         dut.u_err_mgr.ev[8].a[bit_index] = ~dut.u_err_mgr.ev[8].a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[8].a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1533: begin
+      1534: begin
         logic [31:0] held = dut.u_err_mgr.ev[8].b;
         dut.u_err_mgr.ev[8].b[bit_index] = ~dut.u_err_mgr.ev[8].b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[8].b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1534: begin
+      1535: begin
         logic [4:0] held = dut.u_err_mgr.ev[8].code;
         dut.u_err_mgr.ev[8].code[bit_index] = ~dut.u_err_mgr.ev[8].code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[8].code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1535: begin
+      1536: begin
         logic [1:0] held = dut.u_err_mgr.ev[8].tag;
         dut.u_err_mgr.ev[8].tag[bit_index] = ~dut.u_err_mgr.ev[8].tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[8].tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1536: begin
+      1537: begin
         logic [31:0] held = dut.u_err_mgr.ev[9].a;
         dut.u_err_mgr.ev[9].a[bit_index] = ~dut.u_err_mgr.ev[9].a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[9].a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1537: begin
+      1538: begin
         logic [31:0] held = dut.u_err_mgr.ev[9].b;
         dut.u_err_mgr.ev[9].b[bit_index] = ~dut.u_err_mgr.ev[9].b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[9].b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1538: begin
+      1539: begin
         logic [4:0] held = dut.u_err_mgr.ev[9].code;
         dut.u_err_mgr.ev[9].code[bit_index] = ~dut.u_err_mgr.ev[9].code[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[9].code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1539: begin
+      1540: begin
         logic [1:0] held = dut.u_err_mgr.ev[9].tag;
         dut.u_err_mgr.ev[9].tag[bit_index] = ~dut.u_err_mgr.ev[9].tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev[9].tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1540: begin
+      1541: begin
         logic [9:0] held = dut.u_err_mgr.ev_valid;
         dut.u_err_mgr.ev_valid[bit_index] = ~dut.u_err_mgr.ev_valid[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.ev_valid === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1541: begin
+      1542: begin
         logic [9:0] held = dut.u_err_mgr.g_map[0].u_map.carried_err;
         dut.u_err_mgr.g_map[0].u_map.carried_err[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.carried_err[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.carried_err === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1542: begin
+      1543: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.changed_q;
         dut.u_err_mgr.g_map[0].u_map.changed_q = ~dut.u_err_mgr.g_map[0].u_map.changed_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1543: begin
+      1544: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1544: begin
+      1545: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1545: begin
+      1546: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1546: begin
+      1547: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1547: begin
+      1548: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1548: begin
+      1549: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1549: begin
+      1550: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1550: begin
+      1551: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1551: begin
+      1552: begin
         logic [14:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1552: begin
+      1553: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1553: begin
+      1554: begin
         logic [14:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1554: begin
+      1555: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1555: begin
+      1556: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1556: begin
+      1557: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1557: begin
+      1558: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1558: begin
+      1559: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1559: begin
+      1560: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1560: begin
+      1561: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1561: begin
+      1562: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1562: begin
+      1563: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1563: begin
+      1564: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[0].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1564: begin
+      1565: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1565: begin
+      1566: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.open;
         dut.u_err_mgr.g_map[0].u_map.found_q.open = ~dut.u_err_mgr.g_map[0].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      1566: begin
+      1567: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1567: begin
+      1568: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1568: begin
+      1569: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[0].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1569: begin
+      1570: begin
         logic [11:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1570: begin
+      1571: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1571: begin
+      1572: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[0].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1572: begin
+      1573: begin
         logic [9:0] held = dut.u_err_mgr.g_map[0].u_map.map_par;
         dut.u_err_mgr.g_map[0].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1573: begin
+      1574: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[0].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1574: begin
+      1575: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[0].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1575: begin
+      1576: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1576: begin
+      1577: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1577: begin
+      1578: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[0].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1578: begin
+      1579: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1579: begin
+      1580: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1580: begin
+      1581: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[0].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1581: begin
+      1582: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[0].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1582: begin
+      1583: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1583: begin
+      1584: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1584: begin
+      1585: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1585: begin
+      1586: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1586: begin
+      1587: begin
         logic [11:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1587: begin
+      1588: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1588: begin
+      1589: begin
         logic [6:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1589: begin
+      1590: begin
         logic [2:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1590: begin
+      1591: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1591: begin
+      1592: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1592: begin
+      1593: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1593: begin
+      1594: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1594: begin
+      1595: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1595: begin
+      1596: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1596: begin
+      1597: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1597: begin
+      1598: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1598: begin
+      1599: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1599: begin
+      1600: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1600: begin
+      1601: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1601: begin
+      1602: begin
         logic [9:0] held = dut.u_err_mgr.g_map[1].u_map.carried_err;
         dut.u_err_mgr.g_map[1].u_map.carried_err[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.carried_err[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.carried_err === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1602: begin
+      1603: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.changed_q;
         dut.u_err_mgr.g_map[1].u_map.changed_q = ~dut.u_err_mgr.g_map[1].u_map.changed_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1603: begin
+      1604: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1604: begin
+      1605: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1605: begin
+      1606: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1606: begin
+      1607: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1607: begin
+      1608: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1608: begin
+      1609: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1609: begin
+      1610: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1610: begin
+      1611: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1611: begin
+      1612: begin
         logic [14:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1612: begin
+      1613: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1613: begin
+      1614: begin
         logic [14:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1614: begin
+      1615: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1615: begin
+      1616: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1616: begin
+      1617: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1617: begin
+      1618: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1618: begin
+      1619: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1619: begin
+      1620: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1620: begin
+      1621: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1621: begin
+      1622: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1622: begin
+      1623: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1623: begin
+      1624: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[1].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1624: begin
+      1625: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1625: begin
+      1626: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.open;
         dut.u_err_mgr.g_map[1].u_map.found_q.open = ~dut.u_err_mgr.g_map[1].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      1626: begin
+      1627: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1627: begin
+      1628: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1628: begin
+      1629: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[1].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1629: begin
+      1630: begin
         logic [11:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1630: begin
+      1631: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1631: begin
+      1632: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[1].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1632: begin
+      1633: begin
         logic [9:0] held = dut.u_err_mgr.g_map[1].u_map.map_par;
         dut.u_err_mgr.g_map[1].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1633: begin
+      1634: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[1].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1634: begin
+      1635: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[1].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1635: begin
+      1636: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1636: begin
+      1637: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1637: begin
+      1638: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[1].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1638: begin
+      1639: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1639: begin
+      1640: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1640: begin
+      1641: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[1].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1641: begin
+      1642: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[1].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1642: begin
+      1643: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1643: begin
+      1644: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1644: begin
+      1645: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1645: begin
+      1646: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1646: begin
+      1647: begin
         logic [11:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1647: begin
+      1648: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1648: begin
+      1649: begin
         logic [6:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1649: begin
+      1650: begin
         logic [2:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1650: begin
+      1651: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1651: begin
+      1652: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1652: begin
+      1653: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1653: begin
+      1654: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1654: begin
+      1655: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1655: begin
+      1656: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1656: begin
+      1657: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1657: begin
+      1658: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1658: begin
+      1659: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1659: begin
+      1660: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1660: begin
+      1661: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1661: begin
+      1662: begin
         logic [9:0] held = dut.u_err_mgr.g_map[2].u_map.carried_err;
         dut.u_err_mgr.g_map[2].u_map.carried_err[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.carried_err[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.carried_err === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1662: begin
+      1663: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.changed_q;
         dut.u_err_mgr.g_map[2].u_map.changed_q = ~dut.u_err_mgr.g_map[2].u_map.changed_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1663: begin
+      1664: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1664: begin
+      1665: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1665: begin
+      1666: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1666: begin
+      1667: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1667: begin
+      1668: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1668: begin
+      1669: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1669: begin
+      1670: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1670: begin
+      1671: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1671: begin
+      1672: begin
         logic [14:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1672: begin
+      1673: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1673: begin
+      1674: begin
         logic [14:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1674: begin
+      1675: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1675: begin
+      1676: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1676: begin
+      1677: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1677: begin
+      1678: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1678: begin
+      1679: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1679: begin
+      1680: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1680: begin
+      1681: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1681: begin
+      1682: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1682: begin
+      1683: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1683: begin
+      1684: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[2].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1684: begin
+      1685: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1685: begin
+      1686: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.open;
         dut.u_err_mgr.g_map[2].u_map.found_q.open = ~dut.u_err_mgr.g_map[2].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      1686: begin
+      1687: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1687: begin
+      1688: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1688: begin
+      1689: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[2].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1689: begin
+      1690: begin
         logic [11:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1690: begin
+      1691: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1691: begin
+      1692: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[2].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1692: begin
+      1693: begin
         logic [9:0] held = dut.u_err_mgr.g_map[2].u_map.map_par;
         dut.u_err_mgr.g_map[2].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1693: begin
+      1694: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[2].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1694: begin
+      1695: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[2].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1695: begin
+      1696: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1696: begin
+      1697: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1697: begin
+      1698: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[2].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1698: begin
+      1699: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1699: begin
+      1700: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1700: begin
+      1701: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[2].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1701: begin
+      1702: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[2].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1702: begin
+      1703: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1703: begin
+      1704: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1704: begin
+      1705: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1705: begin
+      1706: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1706: begin
+      1707: begin
         logic [11:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1707: begin
+      1708: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1708: begin
+      1709: begin
         logic [6:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1709: begin
+      1710: begin
         logic [2:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1710: begin
+      1711: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1711: begin
+      1712: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1712: begin
+      1713: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1713: begin
+      1714: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1714: begin
+      1715: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1715: begin
+      1716: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1716: begin
+      1717: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1717: begin
+      1718: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1718: begin
+      1719: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1719: begin
+      1720: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1720: begin
+      1721: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1721: begin
+      1722: begin
         logic [9:0] held = dut.u_err_mgr.g_map[3].u_map.carried_err;
         dut.u_err_mgr.g_map[3].u_map.carried_err[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.carried_err[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.carried_err === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1722: begin
+      1723: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.changed_q;
         dut.u_err_mgr.g_map[3].u_map.changed_q = ~dut.u_err_mgr.g_map[3].u_map.changed_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1723: begin
+      1724: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1724: begin
+      1725: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1725: begin
+      1726: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1726: begin
+      1727: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1727: begin
+      1728: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1728: begin
+      1729: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1729: begin
+      1730: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1730: begin
+      1731: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1731: begin
+      1732: begin
         logic [14:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1732: begin
+      1733: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1733: begin
+      1734: begin
         logic [14:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1734: begin
+      1735: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1735: begin
+      1736: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1736: begin
+      1737: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1737: begin
+      1738: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1738: begin
+      1739: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1739: begin
+      1740: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1740: begin
+      1741: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1741: begin
+      1742: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1742: begin
+      1743: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1743: begin
+      1744: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[3].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1744: begin
+      1745: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1745: begin
+      1746: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.open;
         dut.u_err_mgr.g_map[3].u_map.found_q.open = ~dut.u_err_mgr.g_map[3].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      1746: begin
+      1747: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1747: begin
+      1748: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1748: begin
+      1749: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[3].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1749: begin
+      1750: begin
         logic [11:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1750: begin
+      1751: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1751: begin
+      1752: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[3].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1752: begin
+      1753: begin
         logic [9:0] held = dut.u_err_mgr.g_map[3].u_map.map_par;
         dut.u_err_mgr.g_map[3].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1753: begin
+      1754: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[3].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1754: begin
+      1755: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[3].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1755: begin
+      1756: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1756: begin
+      1757: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1757: begin
+      1758: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[3].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1758: begin
+      1759: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1759: begin
+      1760: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1760: begin
+      1761: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[3].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1761: begin
+      1762: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[3].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1762: begin
+      1763: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1763: begin
+      1764: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1764: begin
+      1765: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1765: begin
+      1766: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1766: begin
+      1767: begin
         logic [11:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1767: begin
+      1768: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1768: begin
+      1769: begin
         logic [6:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1769: begin
+      1770: begin
         logic [2:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1770: begin
+      1771: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1771: begin
+      1772: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1772: begin
+      1773: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1773: begin
+      1774: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1774: begin
+      1775: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1775: begin
+      1776: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1776: begin
+      1777: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1777: begin
+      1778: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1778: begin
+      1779: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1779: begin
+      1780: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1780: begin
+      1781: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1781: begin
+      1782: begin
         logic held = dut.u_err_mgr.map_req_q;
         dut.u_err_mgr.map_req_q = ~dut.u_err_mgr.map_req_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1782: begin
+      1783: begin
         logic [1:0] held = dut.u_err_mgr.map_tag_q;
         dut.u_err_mgr.map_tag_q[bit_index] = ~dut.u_err_mgr.map_tag_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.map_tag_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1783: begin
+      1784: begin
         logic [2:0] held = dut.u_err_mgr.rcv_seen;
         dut.u_err_mgr.rcv_seen[bit_index] = ~dut.u_err_mgr.rcv_seen[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.rcv_seen === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1784: begin
+      1785: begin
         logic held = dut.u_err_mgr.reinit_hold;
         dut.u_err_mgr.reinit_hold = ~dut.u_err_mgr.reinit_hold;
         return $isunknown(held) ? 2 : 1;
       end
-      1785: begin
+      1786: begin
         logic held = dut.u_err_mgr.reinit_q;
         dut.u_err_mgr.reinit_q = ~dut.u_err_mgr.reinit_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1786: begin
+      1787: begin
         logic held = dut.u_err_mgr.restart_q;
         dut.u_err_mgr.restart_q = ~dut.u_err_mgr.restart_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1787: begin
+      1788: begin
         logic held = dut.u_err_mgr.soft_reset_q;
         dut.u_err_mgr.soft_reset_q = ~dut.u_err_mgr.soft_reset_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1788: begin
+      1789: begin
         logic held = dut.u_err_mgr.u_pending.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_pending.g_copy[0].u_copy.state = ~dut.u_err_mgr.u_pending.g_copy[0].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1789: begin
+      1790: begin
         logic held = dut.u_err_mgr.u_pending.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_pending.g_copy[1].u_copy.state = ~dut.u_err_mgr.u_pending.g_copy[1].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1790: begin
+      1791: begin
         logic held = dut.u_err_mgr.u_pending.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_pending.g_copy[2].u_copy.state = ~dut.u_err_mgr.u_pending.g_copy[2].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1791: begin
+      1792: begin
         logic [13:0] held = dut.u_err_mgr.u_selftest.addr;
         dut.u_err_mgr.u_selftest.addr[bit_index] = ~dut.u_err_mgr.u_selftest.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_selftest.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1792: begin
+      1793: begin
         logic held = dut.u_err_mgr.u_selftest.busy;
         dut.u_err_mgr.u_selftest.busy = ~dut.u_err_mgr.u_selftest.busy;
         return $isunknown(held) ? 2 : 1;
       end
-      1793: begin
+      1794: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.active;
         dut.u_err_mgr.u_selftest.cmd.active = ~dut.u_err_mgr.u_selftest.cmd.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1794: begin
+      1795: begin
         logic [13:0] held = dut.u_err_mgr.u_selftest.cmd.addr;
         dut.u_err_mgr.u_selftest.cmd.addr[bit_index] = ~dut.u_err_mgr.u_selftest.cmd.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_selftest.cmd.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1795: begin
+      1796: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.ce;
         dut.u_err_mgr.u_selftest.cmd.ce = ~dut.u_err_mgr.u_selftest.cmd.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1796: begin
+      1797: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.check;
         dut.u_err_mgr.u_selftest.cmd.check = ~dut.u_err_mgr.u_selftest.cmd.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1797: begin
+      1798: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.clear;
         dut.u_err_mgr.u_selftest.cmd.clear = ~dut.u_err_mgr.u_selftest.cmd.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1798: begin
+      1799: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.data;
         dut.u_err_mgr.u_selftest.cmd.data = ~dut.u_err_mgr.u_selftest.cmd.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1799: begin
+      1800: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.expect_bit;
         dut.u_err_mgr.u_selftest.cmd.expect_bit = ~dut.u_err_mgr.u_selftest.cmd.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1800: begin
+      1801: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.we;
         dut.u_err_mgr.u_selftest.cmd.we = ~dut.u_err_mgr.u_selftest.cmd.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1801: begin
+      1802: begin
         logic held = dut.u_err_mgr.u_selftest.done;
         dut.u_err_mgr.u_selftest.done = ~dut.u_err_mgr.u_selftest.done;
         return $isunknown(held) ? 2 : 1;
       end
-      1802: begin
+      1803: begin
         logic [3:0] held = dut.u_err_mgr.u_selftest.state;
         dut.u_err_mgr.u_selftest.state[bit_index] = ~dut.u_err_mgr.u_selftest.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_selftest.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1803: begin
+      1804: begin
         logic held = dut.u_err_mgr.u_selftest.write_step;
         dut.u_err_mgr.u_selftest.write_step = ~dut.u_err_mgr.u_selftest.write_step;
         return $isunknown(held) ? 2 : 1;
