@@ -679,7 +679,8 @@
       default: begin
         bit found;
         run_fault_test(name, found);
-        if (!found) run_exposure_test(name, found);
+        if (!found) run_mu_exposure_test(name, found);
+        if (!found) run_acc_exposure_test(name, found);
         if (!found) random_test(name, found);
         if (!found) upset_or_unknown(name);
       end

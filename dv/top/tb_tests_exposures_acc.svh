@@ -276,7 +276,7 @@
     check_event(EV_PORT_PARITY, 0, "no port parity event");
   endtask
 
-  task automatic run_exposure_test(string name, output bit found);
+  task automatic run_acc_exposure_test(string name, output bit found);
     found = 1;
     case (name)
       "acc_flip_port_word": acc_flip_port_word();
