@@ -696,10 +696,16 @@ that used the word:
   words sets ``ag_parity`` (word 14 bit 12).
   As with ``slot_dbe``, a reader must then treat every corrected value of the record as untrusted. The
   raw values stay trusted.
-- The corrected value of bunch b is computed from the raw values of bunches b - K to b (modulo L) and
-  from the pedestal. A reader must therefore treat the corrected value of bunch b as untrusted when any
-  of these raw values is untrusted, and every corrected value as untrusted when a bunch marked empty in
-  the filling mask is untrusted.
+- With K = 0 the corrected value of bunch b is computed from raw[b] and the pedestal, and the pedestal
+  from the raw values of the bunches marked empty in the filling mask. A reader must then treat the
+  corrected value of an untrusted bunch as untrusted, and every corrected value and the pedestal as
+  untrusted when an empty bunch is untrusted.
+- With K >= 1 the correction feeds back its own results over Q passes around the orbit (see
+  `Afterglow and pedestal`_), so every corrected value and the pedestal depend on every raw value of the
+  orbit. The effect of one raw value falls off with distance, but it can reach well beyond K bunches
+  and it has no bound that the record lets a reader compute. A reader must therefore treat every
+  corrected value and the pedestal as untrusted when any bunch of the record is untrusted. The raw
+  values of the trusted bunches stay trusted.
 - A record slot keeps a parity bit on each header field (skip count, geometry, valid-group mask,
   pedestal), on each word of the map copy taken at the record's start (nibble, first orbit, words 7
   to 14), on each of its 64 integrals and on each 32-bit word of its untrusted bitmap. They are checked

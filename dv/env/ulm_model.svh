@@ -387,6 +387,20 @@ class ulm_model;
     foreach (stray_count[g]) stray_count[g] = nib.stray_count_before[g];
   endfunction
 
+  // Stray update of a finished nibble made again with more groups out of its clean set, or skipped.
+  // The readout runs on a copy, so the nibble itself keeps its flags.
+  function void redo_stray_update(ulm_nibble nib, bit [TB_PORTS-1:0] ports_out, bit [31:0] poisoned,
+                                  bit all_invalid, bit skip);
+    ulm_nibble copy;
+    undo_stray_update(nib);
+    if (skip) return;
+    copy = new nib;
+    copy.port_flags |= ports_out;
+    copy.mu_poison |= poisoned;
+    copy.nib_bad |= all_invalid;
+    process_readout(copy);
+  endfunction
+
   static function int unsigned record_length(int unsigned length);
     return REC_HEADER_WORDS + length + (length + 31) / 32 + 2 * TB_GROUPS + REC_TRAILER_WORDS + 1;
   endfunction

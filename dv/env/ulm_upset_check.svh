@@ -15,7 +15,9 @@ class ulm_upset_check;
   string class_names[$];
   int unsigned by_unit[][OUTCOMES];
   int unsigned by_class[][OUTCOMES];
-  int unsigned spread_only;  // silent strikes whose only unflagged values are corrected ones after a flagged raw one
+  int unsigned by_reader_rule;  // flagged strikes with corrected values covered by the reader rules only
+  int unsigned by_reader_rule_no_raw;  // the same with no raw value differing
+  string reader_rule_notes[$];
   string offenders[$];
   bit empty[];  // filling mask, set = empty bunch
 
@@ -61,22 +63,17 @@ class ulm_upset_check;
     return got.size() < rec.length() && crc_good(got);
   endfunction
 
-  // Raw values that a corrected value depends on
-  // The corrected value of bunch b uses the raw values of bunches b - K to b, modulo L, and the
-  // pedestal, which is formed from the empty bunches.
+  // READER RULES FOR CORRECTED VALUES
+  // With K >= 1 the recursion runs over the whole orbit, so one untrusted raw value makes every corrected
+  // value and the pedestal untrusted. With K = 0 only its own bunch is, and every bunch when it is empty.
   function void corrected_untrusted(word_q_t got, int unsigned length, int unsigned depth,
-                                    output bit suspect[], output bit empty_untrusted);
+                                    output bit suspect[], output bit all_suspect);
     int unsigned first = untrusted_first(length);
-    empty_untrusted = 0;
+    all_suspect = 0;
     suspect = new[length];
     for (int b = 0; b < int'(length); b++) begin
-      suspect[b] = 0;
-      if (untrusted_bit(got, first, b) && b < empty.size() && empty[b]) empty_untrusted = 1;
-    end
-    for (int b = 0; b < int'(length); b++) begin
-      for (int k = 0; k <= int'(depth); k++) begin
-        if (untrusted_bit(got, first, (b - k + int'(length) * 2) % length)) suspect[b] = 1;
-      end
+      suspect[b] = untrusted_bit(got, first, b);
+      if (suspect[b] && (depth > 0 || b < empty.size() && empty[b])) all_suspect = 1;
     end
   endfunction
 
@@ -118,24 +115,25 @@ class ulm_upset_check;
   // STRUCK RECORD
   // Returns NONE, FLAGGED or SILENT. `extra_skip` is the number of nibbles that the block dropped and the
   // model did not since the previous record. `why` names the first unflagged difference, or the flags.
+  // `rule_only` tells that some corrected value or the pedestal was covered by the reader rules alone, and
+  // `raw_moved` that some raw value differs.
   function int judge_struck(word_q_t got, ulm_expected_record rec, int unsigned extra_skip, output string why,
-                            output bit spread);
+                            output bit rule_only, output bit raw_moved);
     int unsigned length = rec.words[3][12:0];
     int unsigned first_untrusted = untrusted_first(length);
     int unsigned first_integral = integral_first(length);
     int unsigned trailer = trailer_first(length);
     bit [31:0] got_map[REC_MAP_WORDS];
     bit [31:0] want_map[REC_MAP_WORDS];
-    bit header_parity, integral_parity, slot_dbe, ag_parity, all_invalid, map_parity, empty_untrusted;
+    bit header_parity, integral_parity, slot_dbe, ag_parity, all_invalid, map_parity, all_suspect;
     bit suspect[];
     bit mask_shrunk, excluded_grew, new_untrusted, map_grew, map_lost, map_moved;
-    bit raw_flagged_at[];
     bit invalid_group, integral_poison;
     int unsigned silent_words;
-    int unsigned corrected_only;
     string flags;
 
-    spread = 0;
+    rule_only = 0;
+    raw_moved = 0;
     if (got.size() != rec.length()) begin
       if (!crc_good(got)) begin
         why = $sformatf("%0d of %0d words with a bad CRC", got.size(), rec.length());
@@ -164,7 +162,7 @@ class ulm_upset_check;
     ag_parity = got[14][12];
     all_invalid = got[7][10];
     map_parity = got[7][8] && !rec.words[7][8];
-    corrected_untrusted(got, length, rec.words[3][31:24], suspect, empty_untrusted);
+    corrected_untrusted(got, length, rec.words[3][31:24], suspect, all_suspect);
     mask_shrunk = (got[4] & ~rec.words[4]) == 0 && got[4] != rec.words[4];
     excluded_grew = got[11][15:0] > rec.words[11][15:0];
     for (int i = 0; i < REC_MAP_WORDS; i++) begin
@@ -178,24 +176,18 @@ class ulm_upset_check;
     for (int w = int'(first_untrusted); w < int'(first_integral); w++) begin
       if ((got[w] & ~rec.words[w]) != 0) new_untrusted = 1;
     end
-    raw_flagged_at = new[length];
-    foreach (raw_flagged_at[b]) raw_flagged_at[b] = 0;
-
-    // Raw values first: a flagged raw difference may carry into corrected values and the pedestal
     for (int b = 0; b < int'(length); b++) begin
       bit [31:0] diff = (got[REC_HEADER_WORDS+b] ^ rec.words[REC_HEADER_WORDS+b]) & rec.care[REC_HEADER_WORDS+b];
-      if (diff[15:0] != 0 && untrusted_bit(got, first_untrusted, b)) raw_flagged_at[b] = 1;
+      if (diff[15:0] != 0) raw_moved = 1;
     end
 
     silent_words = 0;
-    corrected_only = 0;
     invalid_group = 0;
     integral_poison = 0;
     why = "";
     for (int i = 0; i < int'(rec.length()) - 1; i++) begin
       bit [31:0] diff = (got[i] ^ rec.words[i]) & rec.care[i];
       bit covered = 1;
-      bit corrected = 0;
       if (i == 5) diff = (got[i] ^ (rec.words[i] + extra_skip)) & rec.care[i];
       if (diff == 0) continue;
       if (i == 1 || i == 2) covered = header_parity || map_parity;
@@ -203,19 +195,21 @@ class ulm_upset_check;
       else if (i == 4) covered = header_parity || mask_shrunk;
       else if (i == 5) covered = header_parity;
       else if (i == 6) begin
-        covered = header_parity || slot_dbe || ag_parity || mask_shrunk || all_invalid || empty_untrusted;
-        corrected = 1;
+        covered = header_parity || slot_dbe || ag_parity || mask_shrunk || all_invalid;
+        if (!covered && all_suspect) begin
+          covered = 1;
+          rule_only = 1;
+        end
       end else if (i < REC_HEADER_WORDS) begin
         covered = header_parity || map_parity || !map_lost && (map_grew || !map_moved);
       end else if (i < int'(first_untrusted)) begin
         int unsigned b = i - REC_HEADER_WORDS;
         bit trusted_raw = !untrusted_bit(got, first_untrusted, b) && !mask_shrunk && !all_invalid;
-        bit trusted_corrected = trusted_raw && !slot_dbe && !ag_parity && !header_parity && !suspect[b] &&
-                                !empty_untrusted;
+        bit flagged_corrected = !trusted_raw || slot_dbe || ag_parity || header_parity;
         if (diff[15:0] != 0 && trusted_raw) covered = 0;
-        if (diff[31:16] != 0 && trusted_corrected) begin
-          covered = 0;
-          if (diff[15:0] == 0) corrected = 1;
+        if (diff[31:16] != 0 && !flagged_corrected) begin
+          if (suspect[b] || all_suspect) rule_only = 1;
+          else covered = 0;
         end
       end else if (i < int'(first_integral)) begin
         // An untrusted bit may appear; one may vanish only when its groups left the mask
@@ -232,7 +226,6 @@ class ulm_upset_check;
       end
       if (!covered) begin
         silent_words++;
-        if (corrected) corrected_only++;
         if (why == "") begin
           why = $sformatf("word %0d (%s) %08h, expected %08h", i, ulm_scoreboard::word_name(i, length), got[i],
                           rec.words[i]);
@@ -240,8 +233,6 @@ class ulm_upset_check;
       end
     end
     if (silent_words != 0) begin
-      // Only corrected values, downstream of a flagged raw value: the recursion carried it
-      foreach (raw_flagged_at[b]) if (raw_flagged_at[b]) spread = corrected_only == silent_words;
       why = $sformatf("%s, %0d unflagged words", why, silent_words);
       return SILENT;
     end
@@ -255,7 +246,7 @@ class ulm_upset_check;
     if (all_invalid) flags = {flags, " all_invalid"};
     if (mask_shrunk) flags = {flags, " mask"};
     if (new_untrusted) flags = {flags, " untrusted"};
-    if (empty_untrusted) flags = {flags, " empty_untrusted"};
+    if (rule_only) flags = {flags, " reader_rule"};
     if (map_grew) flags = {flags, " map"};
     if (excluded_grew) flags = {flags, " excluded"};
     if (integral_poison) flags = {flags, " int_poison"};
@@ -276,6 +267,83 @@ class ulm_upset_check;
       if (((got[i] ^ want) & rec.care[i]) != 0) count++;
     end
     return count;
+  endfunction
+
+  // STRAY STATE CARRIED OVER
+  // The struck nibble's stray update, read back from its record's flags: ports out of the clean set,
+  // poisoned groups, all invalid or skipped. The first case is the likeliest; the others are what the
+  // same flags also allow, tried in order when a later record differs.
+  typedef struct {
+    bit [TB_PORTS-1:0] ports;
+    bit [31:0] poisoned;
+    bit all_invalid;
+    bit skip;
+  } stray_case_t;
+
+  static function void stray_cases(word_q_t got, ulm_expected_record rec, bit [31:0] enabled,
+                                   bit [31:0] mask_before, output stray_case_t cases[$]);
+    int unsigned length = rec.words[3][12:0];
+    int unsigned first_integral = integral_first(length);
+    int unsigned trailer = trailer_first(length);
+    stray_case_t found;
+    bit port_named = 0;
+    bit excluded_grew;
+    bit parity_grew;
+
+    cases.delete();
+    if (got.size() != rec.length() || !crc_good(got)) return;
+    // A slot header or map word that failed after the update tells nothing about it
+    if (got[trailer+1][30]) return;
+
+    found.ports = got[7][31:24] | got[7][23:16];
+    found.poisoned = '0;
+    found.all_invalid = got[7][10];
+    found.skip = 0;
+
+    // A flagged port leaves all its nibble-valid groups out of the valid-group mask
+    if (!found.all_invalid) begin
+      for (int p = 0; p < TB_PORTS; p++) begin
+        bit [3:0] live = enabled[4*p+:4] & ~mask_before[4*p+:4];
+        if (live != 0 && (got[4][4*p+:4] & live) == 0) found.ports[p] = 1;
+      end
+    end
+
+    // Ports of the first histogram error and of the first excluded word
+    if (got[10][31]) found.ports[got[10][15:13]] = 1;
+    if (got[12][31]) begin
+      found.ports[got[12][15:13]] = 1;
+      if (got[12] != rec.words[12]) port_named = 1;
+    end
+    if (got[10][31] && got[10] != rec.words[10]) port_named = 1;
+    excluded_grew = got[11][15:0] > rec.words[11][15:0];
+
+    // Integrals poisoned by the mu unit; with integral_parity set a slot integral failed instead
+    if (!got[trailer+1][29]) begin
+      for (int g = 0; g < TB_GROUPS; g++) begin
+        if (got[first_integral+2*g] == INT_POISON || got[first_integral+2*g+1] == INT_POISON) found.poisoned[g] = 1;
+      end
+    end
+    parity_grew = got[7][8] && !rec.words[7][8];
+
+    cases.push_back(found);
+    // An excluded word whose port the record does not name
+    if (excluded_grew && !port_named) begin
+      for (int p = 0; p < TB_PORTS; p++) begin
+        stray_case_t other = found;
+        if (found.ports[p]) continue;
+        other.ports[p] = 1;
+        cases.push_back(other);
+      end
+    end
+    // A parity failure after the clean set was fixed skips the update
+    // A failing map word is sent as stored, so its flags may be wrong and the update may be as modelled
+    if (parity_grew) begin
+      stray_case_t other = found;
+      other.skip = 1;
+      cases.push_back(other);
+      other = '{ports: '0, poisoned: '0, all_invalid: 0, skip: 0};
+      cases.push_back(other);
+    end
   endfunction
 
   // RECORD AFTER THE STRUCK ONES
@@ -306,10 +374,17 @@ class ulm_upset_check;
   endfunction
 
   // TALLIES
-  function void tally(int unsigned unit, int unsigned kind, int outcome, bit spread, string reg_name);
+  function void tally(int unsigned unit, int unsigned kind, int outcome, bit rule_only, bit raw_moved,
+                     string reg_name);
     by_unit[unit][outcome]++;
     by_class[kind][outcome]++;
-    if (outcome == SILENT && spread) spread_only++;
+    if (outcome == FLAGGED && rule_only) begin
+      by_reader_rule++;
+      if (!raw_moved) begin
+        by_reader_rule_no_raw++;
+        reader_rule_notes.push_back(reg_name);
+      end
+    end
     if (outcome >= SILENT) offenders.push_back($sformatf("%s %s", outcome_name(outcome), reg_name));
   endfunction
 
@@ -341,8 +416,9 @@ class ulm_upset_check;
       $display("UPSET_TABLE %-16s %8d %10d %8d %8d %8d %6d", {"class ", class_names[c]}, strikes, by_class[c][NONE],
                by_class[c][FLAGGED], by_class[c][SILENT], by_class[c][LATER], by_class[c][HANG]);
     end
-    $display("silent strikes whose unflagged words are all corrected values after a flagged raw value: %0d",
-             spread_only);
+    $display("flagged strikes with corrected values covered by the reader rules alone: %0d, %0d of them with no raw value differing",
+             by_reader_rule, by_reader_rule_no_raw);
+    foreach (reader_rule_notes[i]) $display("UPSET_READER_RULE_NO_RAW %s", reader_rule_notes[i]);
     foreach (offenders[i]) $display("UPSET_OFFENDER %s", offenders[i]);
   endfunction
 

@@ -139,7 +139,8 @@
     struck_last = struck_first;
     strike_outcome = upset.NONE;
     strike_why = "";
-    strike_spread = 0;
+    strike_rule_only = 0;
+    strike_raw_moved = 0;
     strike_next_seen = 0;
     strike_marked = 0;
     strike_open = 1;
@@ -188,7 +189,7 @@
     return list;
   endfunction
 
-  task automatic run_exposure_test(string name, output bit found);
+  task automatic run_mu_exposure_test(string name, output bit found);
     found = 1;
     case (name)
       "mu_upset_readout_input": mu_exposure(MU_STRIKE_READ_DATA, 0, 6, EV_PARITY, "int_poison");

@@ -23,7 +23,8 @@
   longint struck_last;
   bit strike_busy;
   int strike_outcome;
-  bit strike_spread;
+  bit strike_rule_only;  // a corrected value was covered by the reader rules alone
+  bit strike_raw_moved;  // a raw value of a struck record differs
   string strike_why;
   bit strike_next_seen;
   bit strike_marked;  // a struck record became all invalid, so its nibble may have run one orbit long
@@ -36,6 +37,45 @@
   always @(posedge clk) begin
     if (upset_active && rdbk_oe === 1'b1) upset_line_cycles <= upset_line_cycles + 1;
   end
+
+  // STRAY STATE AFTER A STRUCK RECORD
+  // Nibbles the model finished, kept so that their readouts can be predicted again
+  ulm_nibble upset_nibbles[longint];
+  ulm_upset_check::stray_case_t stray_cases[$];
+  int stray_case;
+  longint stray_nibble;
+  bit stray_open;  // the first record after the struck ones may still pick another case
+
+  always @(posedge clk) begin
+    if (upset_active && env.last_finished != null && !upset_nibbles.exists(env.last_finished.number)) begin
+      upset_nibbles[env.last_finished.number] = env.last_finished;
+      foreach (upset_nibbles[old]) if (old + 16 < env.last_finished.number) upset_nibbles.delete(old);
+    end
+  end
+
+  // Make the struck nibble's stray update again from one case, then predict the nibbles after it again.
+  // Returns the new record of `wanted`, if it is one of them.
+  function automatic ulm_expected_record upset_restray(longint number, ulm_upset_check::stray_case_t chosen,
+                                                      longint wanted);
+    ulm_expected_record found = null;
+    env.model.redo_stray_update(upset_nibbles[number], chosen.ports, chosen.poisoned, chosen.all_invalid,
+                                chosen.skip);
+    foreach (upset_nibbles[later]) begin
+      ulm_expected_record rec;
+      if (later <= number) continue;
+      rec = env.model.finish_nibble(upset_nibbles[later]);
+      if (rec == null) continue;
+      if (later == wanted) found = rec;
+      if (env.scoreboard.expected.exists(later)) env.scoreboard.expected[later] = rec;
+    end
+    return found;
+  endfunction
+
+  function automatic string stray_case_text(int index);
+    ulm_upset_check::stray_case_t chosen = stray_cases[index];
+    return $sformatf("case %0d of %0d: ports %02h, poisoned %08h, all invalid %0d, skipped %0d", index + 1,
+                     stray_cases.size(), chosen.ports, chosen.poisoned, chosen.all_invalid, chosen.skip);
+  endfunction
 
   function automatic void strike_note(int outcome, string why);
     if (outcome > strike_outcome) begin
@@ -82,8 +122,10 @@
     longint number = words.size() >= 2 ? longint'(words[1]) : -1;
     ulm_expected_record rec;
     string why;
-    bit spread;
+    bit rule_only;
+    bit raw_moved;
     int outcome;
+    bit later_good;
 
     env.scoreboard.received++;
     if (number < 0 || !env.scoreboard.expected.exists(number)) begin
@@ -125,16 +167,47 @@
     end
 
     if (strike_open && number >= struck_first && number <= struck_last) begin
-      outcome = upset.judge_struck(words, rec, skip_adjust, why, spread);
+      outcome = upset.judge_struck(words, rec, skip_adjust, why, rule_only, raw_moved);
       if (outcome != upset.NONE) why = $sformatf("record %0d: %s", number, why);
-      if (outcome == upset.SILENT && !strike_spread) strike_spread = spread;
+      strike_rule_only |= rule_only;
+      strike_raw_moved |= raw_moved;
       strike_note(outcome, why);
       if (words.size() > 7 && words[7][10] && !rec.words[7][10]) strike_marked = 1;
-    end else if (!upset.judge_later(words, rec, skip_adjust, strike_open && strike_marked, why)) begin
-      if (strike_open) strike_note(upset.LATER, $sformatf("record %0d: %s", number, why));
-      else begin
-        test_errors++;
-        $error("record %0d differs with no strike made: %s", number, why);
+
+      // The stray state that the next nibbles start from follows the flags this record shows
+      if (outcome != upset.NONE && upset_nibbles.exists(number)) begin
+        ulm_upset_check::stray_cases(words, rec, cfg.group_enable, upset_nibbles[number].stray_mask_before,
+                                     stray_cases);
+        if (stray_cases.size() != 0) begin
+          void'(upset_restray(number, stray_cases[0], -1));
+          stray_case = 0;
+          stray_nibble = number;
+          stray_open = 1;
+        end
+      end
+    end else begin
+      later_good = upset.judge_later(words, rec, skip_adjust, strike_open && strike_marked, why);
+      // Another reading of the struck record's flags may give the stray state this record shows
+      while (!later_good && strike_open && stray_open && stray_case + 1 < stray_cases.size()) begin
+        ulm_expected_record again;
+        string other_why;
+        stray_case++;
+        again = upset_restray(stray_nibble, stray_cases[stray_case], number);
+        if (again == null) continue;
+        later_good = upset.judge_later(words, again, skip_adjust, strike_marked, other_why);
+        if (later_good) rec = again;
+      end
+      if (strike_open && stray_open && stray_cases.size() > 1) begin
+        $display("UPSET_STRAY record %0d after struck record %0d: %s, %s", number, stray_nibble,
+                 later_good ? "matches" : "differs for every case, last", stray_case_text(stray_case));
+      end
+      stray_open = 0;
+      if (!later_good) begin
+        if (strike_open) strike_note(upset.LATER, $sformatf("record %0d: %s", number, why));
+        else begin
+          test_errors++;
+          $error("record %0d differs with no strike made: %s", number, why);
+        end
       end
     end
     if (strike_open && number > struck_last) strike_next_seen = 1;
@@ -223,7 +296,10 @@
     struck_first = (owed >= 0 && owed < strike_nibble) ? owed : strike_nibble;
     strike_outcome = upset.NONE;
     strike_why = "";
-    strike_spread = 0;
+    strike_rule_only = 0;
+    strike_raw_moved = 0;
+    stray_cases.delete();
+    stray_open = 0;
     strike_next_seen = 0;
     strike_marked = 0;
     strike_line_start = upset_line_cycles;
@@ -247,7 +323,7 @@
              strike_count, upset_unit_name(strike_unit), upset_class_name(strike_kind), strike_name(), strike_cycle,
              strike_nibble, struck_first, struck_last, strike_busy ? "busy" : "any",
              ulm_upset_check::outcome_name(strike_outcome), strike_why, line);
-    upset.tally(strike_unit, strike_kind, strike_outcome, strike_spread, strike_name());
+    upset.tally(strike_unit, strike_kind, strike_outcome, strike_rule_only, strike_raw_moved, strike_name());
     strike_open = 0;
     strike_count++;
   endtask
@@ -256,6 +332,7 @@
   task automatic upset_restart();
     hardware_reset();
     upset_active = 0;
+    upset_nibbles.delete();
     env.scoreboard.expected.delete();
     env.readout.expected.delete();
     skip_adjust = 0;
