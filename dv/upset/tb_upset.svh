@@ -46,8 +46,12 @@
   longint stray_nibble;
   bit stray_open;  // the first record after the struck ones may still pick another case
 
+  ulm_nibble upset_last_seen;
+
+  // A restart numbers the nibbles again, so the newest object of a number wins
   always @(posedge clk) begin
-    if (upset_active && env.last_finished != null && !upset_nibbles.exists(env.last_finished.number)) begin
+    if (upset_active && env.last_finished != null && env.last_finished != upset_last_seen) begin
+      upset_last_seen = env.last_finished;
       upset_nibbles[env.last_finished.number] = env.last_finished;
       foreach (upset_nibbles[old]) if (old + 16 < env.last_finished.number) upset_nibbles.delete(old);
     end
@@ -333,6 +337,7 @@
     hardware_reset();
     upset_active = 0;
     upset_nibbles.delete();
+    upset_last_seen = env.last_finished;
     env.scoreboard.expected.delete();
     env.readout.expected.delete();
     skip_adjust = 0;
