@@ -183,7 +183,13 @@
         ulm_upset_check::stray_cases(words, rec, cfg.group_enable, upset_nibbles[number].stray_mask_before,
                                      stray_cases);
         if (stray_cases.size() != 0) begin
+          bit [31:0] mask_was = env.model.stray_mask;
+          int unsigned count_was[TB_GROUPS] = env.model.stray_count;
           void'(upset_restray(number, stray_cases[0], -1));
+          if (env.model.stray_mask != mask_was || env.model.stray_count != count_was) begin
+            $display("UPSET_STRAY record %0d moves the stray state to mask %08h (was %08h) by %s", number,
+                     env.model.stray_mask, mask_was, stray_case_text(0));
+          end
           stray_case = 0;
           stray_nibble = number;
           stray_open = 1;
