@@ -139,7 +139,8 @@
     struck_last = struck_first;
     strike_outcome = upset.NONE;
     strike_why = "";
-    strike_spread = 0;
+    strike_rule_only = 0;
+    strike_raw_moved = 0;
     strike_next_seen = 0;
     strike_marked = 0;
     strike_open = 1;
