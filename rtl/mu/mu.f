@@ -10,6 +10,7 @@ rtl/mu/ulm_mu_log.sv
 rtl/mu/ulm_mu_lane.sv
 rtl/mu/ulm_mu_bunch.sv
 rtl/mu/ulm_mu_integ.sv
+rtl/mu/ulm_mu_check_reg.sv
 rtl/mu/ulm_mu_front.sv
 rtl/mu/ulm_mu_stray.sv
 rtl/mu/ulm_mu.sv

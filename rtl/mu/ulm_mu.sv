@@ -553,7 +553,7 @@ module ulm_mu
 
   assign int_out = '{write: int_write, index: int_index, value: int_value};
 
-  ulm_tmr_copy #(
+  ulm_mu_check_reg #(
       .WIDTH($bits(int_out_t))
   ) u_int_check (
       .clk  (clk),
