@@ -1114,7 +1114,7 @@
       987: begin unit = 6; kind = 1; words = 0; width = 2; end
       988: begin unit = 6; kind = 1; words = 0; width = 2; end
       989: begin unit = 6; kind = 1; words = 0; width = 2; end
-      990: begin unit = 6; kind = 1; words = 0; width = 39; end
+      990: begin unit = 6; kind = 0; words = 0; width = 39; end
       991: begin unit = 6; kind = 0; words = 0; width = 32; end
       992: begin unit = 6; kind = 0; words = 0; width = 32; end
       993: begin unit = 6; kind = 0; words = 0; width = 12; end
