@@ -60,6 +60,7 @@
 
   // Histogram word of a bunch and port: bank port/2, address {bunch, port[0]}
   task automatic hist_flip(int unsigned bunch, int unsigned port, int unsigned bit_index);
+    /*verilator no_inline_task*/
     if (!faults_compiled()) begin
       test_errors++;
       $error("fault injection is not compiled in this build");
@@ -76,6 +77,7 @@
   endtask
 
   task automatic coef_flip(int unsigned copy, int unsigned word, int unsigned bit_index);
+    /*verilator no_inline_task*/
     if (!faults_compiled()) begin
       test_errors++;
       $error("fault injection is not compiled in this build");
@@ -114,6 +116,7 @@
 
   // Same bit in every word of the line, at once
   task automatic line_flip_all(int unsigned port, int unsigned bit_index);
+    /*verilator no_inline_task*/
     if (!faults_compiled()) begin
       test_errors++;
       $error("fault injection is not compiled in this build");

@@ -1,16 +1,19 @@
   // COMMON STEPS
 
   task automatic clocks(int unsigned count);
+    /*verilator no_inline_task*/
     repeat (count) @(posedge clk);
   endtask
 
   task automatic crossings(int unsigned count);
+    /*verilator no_inline_task*/
     longint target = env.crossing + count;
     while (env.crossing < target) @(posedge clk);
   endtask
 
   // Hold reset, then release it in the middle of a crossing
   task automatic hardware_reset(int unsigned low_cycles = 30, ulm_frame first_frame = null);
+    /*verilator no_inline_task*/
     @(posedge clk);
     rst_n <= 1'b0;
     chip_id <= cfg.chip_id;
@@ -24,6 +27,7 @@
   endtask
 
   task automatic wait_sent(ulm_frame frame, string what, int unsigned limit = 1000);
+    /*verilator no_inline_task*/
     longint start = env.crossing;
     while (!frame.sent && env.crossing < start + longint'(limit)) @(posedge clk);
     if (!frame.sent) begin
@@ -34,6 +38,7 @@
   endtask
 
   task automatic wait_readback(ulm_frame frame, string what);
+    /*verilator no_inline_task*/
     longint start = env.crossing;
     while (!frame.readback_done && env.crossing < start + 200) @(posedge clk);
     if (!frame.readback_done) begin
@@ -44,16 +49,19 @@
   endtask
 
   task automatic wait_commands();
+    /*verilator no_inline_task*/
     while (!env.commands.idle()) @(posedge clk);
     crossings(2);
   endtask
 
   task automatic write_reg(bit [9:0] addr, bit [31:0] data);
+    /*verilator no_inline_task*/
     env.push_write(addr, data);
     wait_commands();
   endtask
 
   task automatic read_reg(bit [9:0] addr, output bit [31:0] value);
+    /*verilator no_inline_task*/
     ulm_frame frame = ulm_frame::read(cfg.chip_id, addr);
     env.commands.push(frame);
     wait_sent(frame, "read");
@@ -72,6 +80,7 @@
   endtask
 
   task automatic check_reg(bit [9:0] addr, bit [31:0] expected, string what);
+    /*verilator no_inline_task*/
     bit [31:0] value;
     read_reg(addr, value);
     if (value != expected) begin
@@ -81,11 +90,13 @@
   endtask
 
   task automatic check_counter(int index, bit [31:0] expected, string what);
+    /*verilator no_inline_task*/
     check_reg(REG_RF_COUNTER + 10'(index), expected, what);
   endtask
 
   // Configuration from reset, then BCRs every orbit and the ports refilled
   task automatic configure();
+    /*verilator no_inline_task*/
     if (env.crossing < IDLE_GUARD + 2) crossings(IDLE_GUARD + 2);
     env.push_config();
     while (!env.commands.idle()) @(posedge clk);
@@ -97,27 +108,32 @@
   endtask
 
   task automatic start_run();
+    /*verilator no_inline_task*/
     env.push_write(REG_CONTROL, 32'h1);
     while (!env.run) @(posedge clk);
   endtask
 
   task automatic stop_run();
+    /*verilator no_inline_task*/
     env.push_write(REG_CONTROL, 32'h0);
     while (env.run) @(posedge clk);
   endtask
 
   task automatic wait_nibbles(int unsigned count);
+    /*verilator no_inline_task*/
     int unsigned target = env.nibbles_finished + count;
     while (env.nibbles_finished < target) @(posedge clk);
   endtask
 
   // Wait for the crossing with this bunch in orbit index `orbit_index` of the current nibble
   task automatic wait_position(int unsigned orbit_index, int unsigned bunch);
+    /*verilator no_inline_task*/
     while (!(env.run && env.orbit_in_nibble == orbit_index && env.bunch == bunch)) @(posedge clk);
   endtask
 
   // Every record owed has arrived and the sink holds nothing
   task automatic drain(longint unsigned limit_cycles = 2_000_000);
+    /*verilator no_inline_task*/
     longint unsigned start = cycles;
     forever begin
       int unsigned owed = 0;
@@ -131,6 +147,7 @@
 
   // Standard run: configure, run `records` + 1 nibbles, stop and drain
   task automatic run_records(int unsigned records);
+    /*verilator no_inline_task*/
     configure();
     start_run();
     wait_nibbles(records);

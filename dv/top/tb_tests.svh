@@ -1,6 +1,7 @@
   // TESTS
 
   task automatic short_orbit(int unsigned length);
+    /*verilator no_inline_task*/
     if (!cfg.randomize() with {
       orbit_len == length;
       nibble_size == 8;
@@ -13,6 +14,7 @@
   endtask
 
   task automatic records_exact(int unsigned length, int unsigned records);
+    /*verilator no_inline_task*/
     short_orbit(length);
     $display("%s", cfg.describe());
     hardware_reset();
@@ -21,6 +23,7 @@
 
   // Full orbit with an abort gap and the last slot filled
   task automatic records_exact_full_orbit();
+    /*verilator no_inline_task*/
     int unsigned slots = TB_NUM_SLOTS;
     if (!cfg.randomize() with {
       orbit_len == slots;
@@ -41,6 +44,7 @@
   endtask
 
   task automatic counting_exact_full_rate();
+    /*verilator no_inline_task*/
     short_orbit(80);
     env.digitizer.rate_permille = 110;
     env.sink.stall_permille = 880;
@@ -59,6 +63,7 @@
   endtask
 
   task automatic latency_k128();
+    /*verilator no_inline_task*/
     longint unsigned latency;
     int unsigned slots = TB_NUM_SLOTS;
     if (!cfg.randomize() with {
@@ -82,6 +87,7 @@
 
   // Zero counting: var(mu_hat) = (e^mu - 1) / (N G) for G averaged groups, bias (e^mu - 1) / (2N)
   task automatic mu_statistics();
+    /*verilator no_inline_task*/
     int unsigned records = 6;
     real deviation_sum = 0.0;
     real variance_sum = 0.0;
@@ -122,6 +128,7 @@
   endtask
 
   task automatic bcr_early_in_restart_orbit();
+    /*verilator no_inline_task*/
     short_orbit(80);
     hardware_reset();
     configure();
@@ -139,6 +146,7 @@
   endtask
 
   task automatic hist_double_error_at_restart();
+    /*verilator no_inline_task*/
     int unsigned bunch = 10;
     int unsigned port = 5;
     short_orbit(80);
@@ -157,6 +165,7 @@
   endtask
 
   task automatic filled_last_slot();
+    /*verilator no_inline_task*/
     short_orbit(TB_NUM_SLOTS);
     cfg.abort_gap = 40;
     cfg.build_fill();
@@ -166,6 +175,7 @@
   endtask
 
   task automatic port_error_last_crossing();
+    /*verilator no_inline_task*/
     int unsigned port = 2;
     short_orbit(80);
     hardware_reset();
@@ -182,6 +192,7 @@
   endtask
 
   task automatic port_tag_error();
+    /*verilator no_inline_task*/
     int unsigned port = 6;
     short_orbit(80);
     hardware_reset();
@@ -197,6 +208,7 @@
   endtask
 
   task automatic backpressure_drop();
+    /*verilator no_inline_task*/
     short_orbit(80);
     hardware_reset();
     configure();
@@ -217,6 +229,7 @@
   endtask
 
   task automatic hw_reset_in_traffic();
+    /*verilator no_inline_task*/
     ulm_frame frame;
     short_orbit(80);
     frame = ulm_frame::write(cfg.chip_id, REG_GROUP_ENABLE, 32'h1234_5678);
@@ -237,6 +250,7 @@
   endtask
 
   task automatic soft_reset_in_traffic();
+    /*verilator no_inline_task*/
     ulm_frame reset_frame = ulm_frame::fast(OPC_SOFT_RESET);
     ulm_frame probe;
     short_orbit(80);
@@ -271,6 +285,7 @@
 
   // DR-1: stop during correction, then self-test and a fill write in the first crossing after it
   task automatic stop_then_selftest_refused();
+    /*verilator no_inline_task*/
     ulm_frame stop;
     ulm_frame selftest;
     ulm_frame fill_write;
@@ -307,6 +322,7 @@
 
   // DR-4: one copy of an h word and of a gain word upset in mid-run
   task automatic coefficient_copy_upset();
+    /*verilator no_inline_task*/
     bit [31:0] value;
     short_orbit(80);
     env.map_care_default[7] = 32'hFF00_FFFF;
@@ -330,6 +346,7 @@
 
   // DR-5: stray mask in its readmission streak, then a double-bit error and a port error
   task automatic stray_readmission_with_faults();
+    /*verilator no_inline_task*/
     int unsigned group = 13;
     int unsigned port = group / 4;
     int unsigned filled = 40;
@@ -374,6 +391,7 @@
 
   // DR-6
   task automatic short_orbit_run_refused();
+    /*verilator no_inline_task*/
     bit [31:0] value;
     short_orbit(80);
     hardware_reset();
@@ -400,6 +418,7 @@
 
   // DR-7
   task automatic back_to_back_reads();
+    /*verilator no_inline_task*/
     ulm_frame first;
     ulm_frame second;
     short_orbit(80);
@@ -432,6 +451,7 @@
 
   // DR-8
   task automatic strobe_shift(int unsigned cycles_late);
+    /*verilator no_inline_task*/
     short_orbit(80);
     hardware_reset();
     configure();
@@ -452,6 +472,7 @@
 
   // DR-9
   task automatic bcr_misplaced_at_boundaries();
+    /*verilator no_inline_task*/
     int unsigned last_orbit;
     short_orbit(80);
     hardware_reset();
@@ -478,6 +499,7 @@
 
   // DR-2 and DR-10: abort gap and K above L
   task automatic abort_gap_k_above_orbit();
+    /*verilator no_inline_task*/
     short_orbit(80);
     cfg.afterglow_k = 128;
     for (int k = 1; k <= 128; k++) cfg.h[k] = 16'($urandom_range(0, 1500) >> (k > 4 ? 3 : 0));
@@ -489,6 +511,7 @@
 
   // Every configuration register and a spread of coefficient words, written back to back and read back
   task automatic config_registers_read_back();
+    /*verilator no_inline_task*/
     bit [9:0] address[$];
     bit [31:0] written[$];
     bit [31:0] mask[$];
@@ -516,6 +539,7 @@
 
   // Commands right after a reset from time zero, and a write that ends on an orbit start
   task automatic command_guard_after_reset();
+    /*verilator no_inline_task*/
     ulm_frame first;
     ulm_frame aligned;
     first = ulm_frame::write(cfg.chip_id, REG_GROUP_ENABLE, 32'h1234_5678);
@@ -541,11 +565,13 @@
   endtask
 
   task automatic next_free_phase();
+    /*verilator no_inline_task*/
     do @(negedge clk); while (env.phase != TB_CYCLES_PER_XING - 1);
   endtask
 
   // Every word in flight must be found in the line as {hits, tag, parity} from bit 0
   task automatic check_line_layout(int unsigned port, longint first, longint last);
+    /*verilator no_inline_task*/
     bit [LINE_MACRO_W-1:0] stored[LINE_WORDS];
     for (int address = 0; address < LINE_WORDS; address++) stored[address] = line_peek(port, address);
     for (longint target = first; target <= last; target++) begin
@@ -570,6 +596,7 @@
 
   // Every word of one delay line struck in the free phase, with `delay` words in flight
   task automatic delay_line_bit_flip();
+    /*verilator no_inline_task*/
     int unsigned port = 3;
     int unsigned delay = 5;
     int unsigned bit_index = 1 + TB_TAG_W + 8 * 5 + 2;  // channel 5, bin 2
@@ -605,6 +632,7 @@
   endtask
 
   task automatic delay_change_refused_in_run();
+    /*verilator no_inline_task*/
     bit [31:0] delays = '0;
     bit [31:0] changed;
     short_orbit(80);
@@ -633,6 +661,7 @@
   endtask
 
   task automatic check_matched(int unsigned records);
+    /*verilator no_inline_task*/
     if (env.scoreboard.matched < records) begin
       test_errors++;
       $error("%0d records matched the model, expected at least %0d", env.scoreboard.matched, records);

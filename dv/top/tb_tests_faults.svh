@@ -83,6 +83,7 @@
   bit checkers_paused;
 
   task automatic pause_processing_checkers();
+    /*verilator no_inline_task*/
     $assertoff(0, `ULM_MU_UNIT, `ULM_AG_UNIT, `ULM_FMT_UNIT);
     checkers_paused = 1;
     $display("crossing %0d: processing checkers paused", env.crossing);
@@ -91,16 +92,19 @@
   // The checkers of the coefficient store and of the accumulator see the handshake that a stall test
   // holds low
   task automatic pause_store_checker();
+    /*verilator no_inline_task*/
     $assertoff(0, `ULM_RF_UNIT);
     checkers_paused = 1;
   endtask
 
   task automatic pause_readout_checker();
+    /*verilator no_inline_task*/
     $assertoff(0, `ULM_ACC_UNIT);
     checkers_paused = 1;
   endtask
 
   task automatic resume_processing_checkers();
+    /*verilator no_inline_task*/
     if (!checkers_paused) return;
     $asserton(0, `ULM_MU_UNIT, `ULM_AG_UNIT, `ULM_FMT_UNIT, `ULM_RF_UNIT, `ULM_ACC_UNIT);
     checkers_paused = 0;
@@ -110,6 +114,7 @@
   // COMMON STEPS
   // Two nibbles, then the readout of nibble 1 starts and its processing can be struck
   task automatic fault_run_start();
+    /*verilator no_inline_task*/
     hardware_reset();
     configure();
     start_run();
@@ -118,6 +123,7 @@
 
   // Nibble 2 claims a slot with the skip count and must be exact, then the run stops
   task automatic fault_run_end(int unsigned records);
+    /*verilator no_inline_task*/
     wait_nibbles(1);
     crossings(2);
     resume_processing_checkers();
@@ -127,16 +133,19 @@
   endtask
 
   task automatic wait_readout_bunch(int unsigned bunch);
+    /*verilator no_inline_task*/
     do @(posedge clk); while (!(`ULM_RDO.valid === 1'b1 && `ULM_RDO.bunch == bunch));
   endtask
 
   task automatic wait_job_start(output int unsigned slot);
+    /*verilator no_inline_task*/
     do @(posedge clk); while (`ULM_JOB.start !== 1'b1);
     slot = `ULM_JOB.slot;
   endtask
 
   // Wait for an orbit of the current nibble, telling whether the held correction still finished
   task automatic count_job_done(int unsigned orbit_index);
+    /*verilator no_inline_task*/
     int unsigned done = 0;
     while (!(env.run && env.orbit_in_nibble == orbit_index && env.bunch == 0)) begin
       @(posedge clk);
@@ -148,6 +157,7 @@
   // The struck unit's fault gives its code, and no fault of the other kind is raised. A unit that
   // the first one starves may fault as well, so the count of the expected code is a lower bound.
   task automatic check_unit_fault(bit timeout, string what);
+    /*verilator no_inline_task*/
     bit [31:0] value;
     read_reg(REG_EM_COUNTER + 10'(timeout ? EV_TIMEOUT : EV_ILLEGAL), value);
     $display("%s: %0d %s events", what, value, timeout ? "timeout" : "illegal-state");
@@ -160,6 +170,7 @@
 
   // An event counter found raised as expected is also sampled for coverage
   task automatic check_event(int code, int unsigned expected, string what);
+    /*verilator no_inline_task*/
     bit [31:0] value;
     read_reg(REG_EM_COUNTER + 10'(code), value);
     if (value != expected) begin
@@ -180,6 +191,7 @@
   // The BCR of orbit N-2 is missing, so the next one is adopted wherever it falls. It comes early in
   // the last orbit, so the jump cuts nibble n short and its next crossing opens nibble n + 1.
   task automatic bcr_jump_at_nibble_boundary();
+    /*verilator no_inline_task*/
     int unsigned last_orbit;
     int unsigned early = 10;
     short_orbit(80);
@@ -224,6 +236,7 @@
 
   // EVENT COUNTERS
   task automatic event_counters_unused_read_zero();
+    /*verilator no_inline_task*/
     hardware_reset();
     crossings(IDLE_GUARD + 2);
     for (int code = EV_TIMEOUT; code < 64; code++) begin
@@ -287,6 +300,7 @@
   // waits for words that never come. Holding the words alone would end the readout short, which the
   // unit reports as an illegal combination.
   task automatic mu_stall_timeout();
+    /*verilator no_inline_task*/
     ulm_nibble struck;
     short_orbit(80);
     fault_run_start();
@@ -326,6 +340,7 @@
   // nibble until late in the next one. Holding the slot read valid instead does not stall the unit,
   // because it takes slot data at a fixed latency.
   task automatic afterglow_stall_timeout();
+    /*verilator no_inline_task*/
     ulm_nibble struck;
     short_orbit(80);
     fault_run_start();
@@ -359,6 +374,7 @@
 
   // The correction never reports done, so the slot stays in CORRECT
   task automatic slot_stall_timeout();
+    /*verilator no_inline_task*/
     ulm_nibble struck;
     int unsigned slot;
     short_orbit(80);
@@ -409,6 +425,7 @@
   // WORKING-STATE PARITY
   // The struck nibble keeps its record, flagged as the spec requires, and nothing is dropped
   task automatic parity_run_end(string what);
+    /*verilator no_inline_task*/
     fault_run_end(3);
     check_event(EV_PARITY, 1, what);
     check_event(EV_TIMEOUT, 0, "no timeout");

@@ -59,6 +59,7 @@
 
   // A read that may fail without failing the test; used for coverage only
   task automatic peek_reg(bit [9:0] addr, output bit [31:0] value, output bit ok);
+    /*verilator no_inline_task*/
     ulm_frame frame = ulm_frame::read(cfg.chip_id, addr);
     longint start = env.crossing;
     ok = 0;
@@ -75,6 +76,7 @@
 
   // Every event counter read once at the end of a top-level test
   task automatic sample_event_counters();
+    /*verilator no_inline_task*/
     bit [31:0] value;
     bit ok;
     int unsigned read_ok = 0;
@@ -137,6 +139,7 @@
   endfunction
 
   task automatic random_settings(bit long_run);
+    /*verilator no_inline_task*/
     int unsigned length;
     int unsigned size;
     int unsigned depth = pick_k(long_run);
@@ -195,6 +198,7 @@
 
   // Port parity or tag error aimed at one context crossing
   task automatic random_port_fault(bit tag);
+    /*verilator no_inline_task*/
     int unsigned port = $urandom_range(0, TB_PORTS - 1);
     int unsigned length = env.current.orbit_len;
     longint first = env.current.first_crossing;
@@ -235,6 +239,7 @@
 
   // Early, late or missing BCR, charged to the nibble of its expected crossing
   task automatic random_bcr_fault();
+    /*verilator no_inline_task*/
     int unsigned length = env.dut_orbit_len;
     int kind = wanted_kind >= FK_BCR_EARLY && wanted_kind <= FK_BCR_MISSING ? wanted_kind : FK_BCR_EARLY + $urandom_range(0, 2);
     longint expected_at;
@@ -277,6 +282,7 @@
 
   // A strobe moved by 1 to 11 cycles, clear of commands and of the BCR
   task automatic random_strobe_fault();
+    /*verilator no_inline_task*/
     int unsigned late = $urandom_range(1, 11);
     int unsigned length = env.dut_orbit_len;
     int unsigned last_orbit = (1 << env.dut_nibble_size) - 1;
@@ -313,6 +319,7 @@
 
   // Histogram word struck after its update in the current crossing
   task automatic random_hist_fault(bit double);
+    /*verilator no_inline_task*/
     int unsigned length = env.current.orbit_len;
     int unsigned last_orbit = (1 << env.current.nibble_size) - 1;
     int unsigned bunch;
@@ -366,6 +373,7 @@
 
   // One coefficient copy word upset; the vote hides it, only the load count shows
   task automatic random_coef_fault();
+    /*verilator no_inline_task*/
     int unsigned words = 64 + 16 + TB_NUM_SLOTS / 32;
     int unsigned length = env.dut_orbit_len;
     int unsigned last_orbit = (1 << env.dut_nibble_size) - 1;
@@ -406,6 +414,7 @@
 
   // One flipped bit in a read frame; the frame must be flushed and cost nothing else
   task automatic random_command_fault();
+    /*verilator no_inline_task*/
     ulm_frame frame;
     int unsigned length = env.dut_orbit_len;
     int unsigned flipped = $urandom_range(1, 31);
@@ -463,6 +472,7 @@
   endfunction
 
   task automatic slot_flip(int unsigned slot, int unsigned address, int unsigned bit_index);
+    /*verilator no_inline_task*/
     slot_flip_slot = slot;
     slot_flip_address = address;
     slot_flip_bit = bit_index;
@@ -474,6 +484,7 @@
 
   // A bunch word of a record held in its slot by the sink, found by its content, struck before it is sent
   task automatic random_slot_fault(bit double);
+    /*verilator no_inline_task*/
     int unsigned last_orbit = (1 << env.dut_nibble_size) - 1;
     int unsigned target;
     longint limit;
@@ -554,6 +565,7 @@
   endtask
 
   task automatic random_fault();
+    /*verilator no_inline_task*/
     case ($urandom_range(0, 11))
       0: random_port_fault(0);
       1: random_port_fault(1);
@@ -570,6 +582,7 @@
 
   // COMMANDS
   task automatic random_read();
+    /*verilator no_inline_task*/
     bit [31:0] value;
     bit [9:0] addr;
     bit [31:0] expected;
@@ -595,6 +608,7 @@
   endtask
 
   task automatic random_back_to_back_reads();
+    /*verilator no_inline_task*/
     ulm_frame first;
     ulm_frame second;
     bit other_chip = $urandom_range(0, 1);
@@ -614,6 +628,7 @@
   endtask
 
   task automatic random_refused_write();
+    /*verilator no_inline_task*/
     bit [9:0] addr;
     case ($urandom_range(0, 5))
       0: addr = REG_GROUP_ENABLE;
@@ -628,6 +643,7 @@
   endtask
 
   task automatic random_fast(bit [7:0] code);
+    /*verilator no_inline_task*/
     ulm_frame frame = ulm_frame::fast(code);
     env.commands.push(frame);
     wait_sent(frame, "fast command");
@@ -636,6 +652,7 @@
 
   // The sink held until both slots are full and a nibble is dropped
   task automatic random_hold();
+    /*verilator no_inline_task*/
     int unsigned target = env.nibbles_dropped + 1;
     int unsigned limit = env.nibbles_finished + 4;
     env.sink.hold = 1;
@@ -646,6 +663,7 @@
   endtask
 
   task automatic random_command();
+    /*verilator no_inline_task*/
     int unsigned last_orbit = (1 << env.dut_nibble_size) - 1;
     bit quiet = env.orbit_in_nibble >= 1 && env.orbit_in_nibble + 2 < last_orbit;
     case ($urandom_range(0, 39))
@@ -667,6 +685,7 @@
 
   // TOP-LEVEL RANDOM TEST
   task automatic random_regression(bit long_run);
+    /*verilator no_inline_task*/
     int unsigned nibbles;
     longint opened;
     int unsigned abandoned = 0;
@@ -732,6 +751,7 @@
   bit slot_double;
 
   task automatic fault_of_kind(int kind);
+    /*verilator no_inline_task*/
     case (kind)
       FK_PORT_PARITY: random_port_fault(0);
       FK_PORT_TAG: random_port_fault(1);
@@ -746,6 +766,7 @@
   endtask
 
   task automatic fault_sweep(int kinds[$], int positions[$], int offset);
+    /*verilator no_inline_task*/
     int unsigned length = $urandom_range(TB_MIN_ORBIT, 100);
     if (!cfg.randomize() with {
       orbit_len == length;
@@ -821,6 +842,7 @@
 
   // Names random_short_<seed> and random_long_<anything> select the two weightings
   task automatic random_test(string name, output bit known);
+    /*verilator no_inline_task*/
     known = 1;
     if (name.len() >= 12 && name.substr(0, 11) == "random_short") random_regression(0);
     else if (name.len() >= 11 && name.substr(0, 10) == "random_long") random_regression(1);
@@ -844,6 +866,7 @@
 
   // DIRECTED RUNS AT EVERY NIBBLE SIZE
   task automatic records_at_nibble_size(int unsigned size, int unsigned records);
+    /*verilator no_inline_task*/
     if (!cfg.randomize() with {
       orbit_len == TB_MIN_ORBIT;
       nibble_size == size;
@@ -861,6 +884,7 @@
 
   // Every crossing counted once at 20 MHz per channel and a sink stalled 90% of cycles
   task automatic counting_at_nibble_size(int unsigned size);
+    /*verilator no_inline_task*/
     if (!cfg.randomize() with {
       orbit_len == TB_MIN_ORBIT;
       nibble_size == size;
@@ -895,6 +919,7 @@
 
   // Full orbit at the product size with bunch NUM_SLOTS - 1 filled, one record
   task automatic filled_last_slot_full_orbit();
+    /*verilator no_inline_task*/
     int unsigned slots = TB_NUM_SLOTS;
     if (!cfg.randomize() with {
       orbit_len == slots;

@@ -150,6 +150,7 @@ module tb_top;
   end
 
   task automatic finish_test();
+    /*verilator no_inline_task*/
     int unsigned total = errors();
     $display("records received %0d matched %0d expected %0d dropped %0d, readout words checked %0d mismatches %0d",
              env.scoreboard.received, env.scoreboard.matched, env.records_expected, env.nibbles_dropped,

@@ -241,6 +241,7 @@
   endtask
 
   task automatic strike_close();
+    /*verilator no_inline_task*/
     string line = upset_line_cycles != strike_line_start ? " (read-back line driven)" : "";
     if (strike_unknown) line = {line, " (the bit held X)"};
     $display("UPSET_STRIKE %0d unit=%s class=%s reg=%s cycle=%0d nibble=%0d struck=%0d..%0d window=%s outcome=%s why=%s%s",
@@ -254,6 +255,7 @@
 
   // Fresh start after a strike that left a trace: reset, configure and run
   task automatic upset_restart();
+    /*verilator no_inline_task*/
     hardware_reset();
     upset_active = 0;
     env.scoreboard.expected.delete();
