@@ -107,12 +107,11 @@ def verilator_build(key, test, build, jobs, coverage):
     folder = os.path.join(build, key)
     os.makedirs(folder, exist_ok=True)
     defines = " ".join(test["defines"].split())
-    options = ""
-    if coverage:
-        # Coverage counts do not depend on the C++ optimisation, and the testbench's one large generated
-        # function takes most of an hour to compile at -Os, but under two minutes at -O0.
-        options = ('--coverage-line --coverage-user '
-                   '-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" ')
+    options = "--coverage-line --coverage-user " if coverage else ""
+    # A control file named after the top, beside the file list, is read first
+    control = os.path.join(os.path.dirname(test["filelist"]), f"{test['top']}.vlt")
+    if os.path.isfile(control):
+        options += f"{control} "
     cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style {options}"
            f"-O2 -j {jobs} --top-module {test['top']} {defines} -f {test['filelist']} "
            f"--Mdir {folder} -o sim")
