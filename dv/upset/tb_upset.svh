@@ -155,6 +155,7 @@
   int unsigned draw_kind;
 
   function automatic void upset_build_draw(string only_unit);
+    /*verilator no_inline_task*/
     longint unsigned sum = 0;
     upset_bits_end = new[UPSET_REGS];
     for (int i = 0; i < UPSET_REGS; i++) begin
@@ -170,6 +171,7 @@
 
   // Uniform over bits, or over registers and then over their bits
   function automatic void upset_draw(bit per_register, string only_unit);
+    /*verilator no_inline_task*/
     int unsigned unit, kind, words, width;
     if (per_register) begin
       do begin
@@ -193,11 +195,14 @@
   endfunction
 
   function automatic string strike_name();
+    /*verilator no_inline_task*/
     int unsigned unit, kind, words, width;
+    string path;
     upset_reg_shape(strike_reg, unit, kind, words, width);
-    if (words != 0) return $sformatf("%s[%0d][%0d]", upset_reg_path(strike_reg), strike_word, strike_bit);
-    if (width == 1) return upset_reg_path(strike_reg);
-    return $sformatf("%s[%0d]", upset_reg_path(strike_reg), strike_bit);
+    path = upset_reg_path(strike_reg);
+    if (words != 0) return $sformatf("%s[%0d][%0d]", path, strike_word, strike_bit);
+    if (width == 1) return path;
+    return $sformatf("%s[%0d]", path, strike_bit);
   endfunction
 
   // Crossings left in the nibble being counted, this one included
