@@ -13,6 +13,7 @@ OUTCOMES = ["none", "flagged", "silent", "later", "hang"]
 UNITS = ["u_cmd_rx", "u_orbit_seq", "u_regfile", "u_port_rx", "u_group_reduce", "u_hist_acc", "u_mu",
          "u_afterglow", "u_formatter", "u_err_mgr"]
 FILELIST = "dv/top/tb_top.f"
+CONTROL = "dv/top/tb_top.vlt"
 DEFINES = "+define+ULM_NUM_SLOTS=256 +define+ULM_UPSET"
 STRIKE = re.compile(r"^UPSET_STRIKE (\d+) unit=(\S+) class=(\S+) reg=(\S+) cycle=(\d+) nibble=(\d+) "
                     r"struck=(\d+)\.\.(\d+) window=(\S+) outcome=(\S+) why=(.*)$")
@@ -76,10 +77,15 @@ def main():
     parser.add_argument("--timeout", type=int, default=6 * 3600)
     parser.add_argument("--per-unit", action="store_true",
                         help="one build per unit with only its flips compiled, each seed striking that unit")
+    parser.add_argument("--units", default="", help="comma-separated units of --per-unit, all when empty")
     parser.add_argument("--collect", action="store_true", help="only add up the logs already in --build")
     parser.add_argument("--keep-finished", action="store_true", help="do not rerun a run whose log is complete")
     args = parser.parse_args()
     os.makedirs(args.build, exist_ok=True)
+
+    unknown = [unit for unit in args.units.split(",") if unit and unit not in UNITS]
+    if unknown or args.units and not args.per_unit:
+        sys.exit(f"--units takes units of {', '.join(UNITS)} and needs --per-unit")
 
     # One run per seed, or per unit and seed
     runs = []
@@ -87,33 +93,50 @@ def main():
         seed = args.first_seed + number
         if args.per_unit:
             for index, unit in enumerate(UNITS):
+                if args.units and unit not in args.units.split(","):
+                    continue
                 macro = f"ULM_UPSET_{unit[2:].upper()}"
                 runs.append(dict(name=f"{unit}_{seed}", seed=seed * 100 + index,
                                  defines=f"{DEFINES} +define+ULM_UPSET_ONE_UNIT +define+{macro}",
-                                 plusargs=f"+UPSET_UNIT={unit}"))
+                                 plusargs=f"+UPSET_UNIT={unit}", binary=os.path.join(args.build, f"vl_{unit}", "sim")))
         else:
-            runs.append(dict(name=f"{seed}", seed=seed, defines=DEFINES, plusargs=""))
+            runs.append(dict(name=f"{seed}", seed=seed, defines=DEFINES, plusargs="",
+                             binary=os.path.join(args.build, "vl", "sim")))
     for item in runs:
         item["log"] = os.path.join(args.build, f"upset_{item['name']}.log")
 
     if not args.collect:
         if not args.sim and not args.verilator:
             sys.exit("give --sim or --verilator")
-        binary = os.path.join(args.build, "vl", "sim")
-        if args.verilator and args.per_unit:
-            sys.exit("--per-unit needs one build per unit; give --sim")
         if args.verilator:
-            cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -j {args.jobs} "
-                   f"--top-module tb_top {DEFINES} -f {FILELIST} --Mdir {os.path.join(args.build, 'vl')} -o sim")
-            if run(cmd, os.path.join(args.build, "build.log"), args.timeout) != 0:
-                sys.exit(f"the build failed, see {os.path.join(args.build, 'build.log')}")
+            # One build per unit, side by side with one thread each, or one build of every unit
+            builds = {item["defines"]: item["binary"] for item in runs}
+            threads = 1 if len(builds) > 1 else args.jobs
+
+            def build(defines):
+                folder = os.path.dirname(builds[defines])
+                cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style {CONTROL} "
+                       f"-O2 -j {threads} --top-module tb_top {defines} -f {FILELIST} --Mdir {folder} -o sim")
+                start = time.time()
+                code = run(cmd, os.path.join(folder + ".log"), args.timeout)
+                return defines, code, time.time() - start
+
+            with concurrent.futures.ThreadPoolExecutor(max_workers=min(args.jobs, len(builds))) as pool:
+                failed = []
+                for defines, code, seconds in pool.map(build, builds):
+                    folder = os.path.dirname(builds[defines])
+                    print(f"build {folder}: exit {code} after {seconds:.0f} s ({defines})", flush=True)
+                    if code != 0:
+                        failed.append(folder + ".log")
+            if failed:
+                sys.exit(f"a build failed, see {', '.join(failed)}")
 
         def one(item):
             seed = item["seed"]
             plusargs = (f"+TEST=upset_campaign +SEED={seed} +UPSET_STRIKES={args.strikes} "
                         f"+UPSET_FAIL_ON={args.fail_on} {item['plusargs']} {args.plusargs}")
             if args.verilator:
-                cmd = f"{binary} +verilator+seed+{seed} +verilator+rand+reset+2 {plusargs}"
+                cmd = f"{item['binary']} +verilator+seed+{seed} +verilator+rand+reset+2 {plusargs}"
             else:
                 cmd = args.sim.format(filelist=FILELIST, top="tb_top", seed=seed, defines=item["defines"],
                                       plusargs=plusargs)
