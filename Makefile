@@ -44,16 +44,15 @@ soak:
 
 # COVERAGE
 # Line and branch coverage of rtl/ over the short list on Verilator, merged per source line, and the
-# covergroup bins. Fails below 90% lines or branches, or with a bin never hit and not listed in
-# dv/coverage/gaps.tsv. Exclusions are listed with their reasons in dv/coverage/exclusions.tsv, and
-# the tests left out of this run in dv/coverage/not_run.tsv. The builds run side by side with one
-# thread each, largest first, with the C++ at -O0, so the tests run slower and get a longer wall-clock
-# limit.
+# covergroup bins. Fails when a test fails, below 90% lines or branches, or with a bin never hit and not
+# listed in dv/coverage/gaps.tsv. Exclusions are listed with their reasons in dv/coverage/exclusions.tsv,
+# and the tests left out of this run in dv/coverage/not_run.tsv. The builds run side by side with one
+# thread each, largest first.
 COV_DIR := $(BUILD)/coverage
 
 coverage:
 	rm -rf $(COV_DIR)/data $(COV_DIR)/merged.dat
-	ULM_TEST_TIMEOUT=3600 python3 dv/run_tests.py --list dv/tests.list --build $(COV_DIR) --jobs $(JOBS) \
+	python3 dv/run_tests.py --list dv/tests.list --build $(COV_DIR) --jobs $(JOBS) \
 	  --build-jobs 1 \
 	  --coverage $(COV_DIR)/data --not-run dv/coverage/not_run.tsv; tests=$$?; \
 	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat || exit 1; \
@@ -78,10 +77,12 @@ formal:
 # One flipped bit per strike in the flip-flops of the layout build, outside CI. The register table is
 # generated from the elaborated design and committed; rerun upset-regs whenever registers change.
 # Each run compiles the flips of one unit only, which keeps the simulator fast; UPSET_SEEDS runs per unit
-# of UPSET_STRIKES strikes each.
+# of UPSET_STRIKES strikes each. UPSET_RUN=--verilator runs the campaign on Verilator, with one build per
+# unit.
 UPSET_SEEDS   ?= 4
 UPSET_STRIKES ?= 50
 UPSET_JOBS    ?= 3
+UPSET_RUN     ?= --sim '$(SIM_RUN)'
 
 .PHONY: upset upset-regs
 upset-regs:
@@ -90,7 +91,7 @@ upset-regs:
 
 upset:
 	python3 dv/upset/run_upset.py --build $(BUILD)/upset --seeds $(UPSET_SEEDS) --strikes $(UPSET_STRIKES) \
-	  --jobs $(UPSET_JOBS) --per-unit --sim '$(SIM_RUN)'
+	  --jobs $(UPSET_JOBS) --per-unit $(UPSET_RUN)
 
 # MUTANTS
 mutants:
@@ -174,7 +175,5 @@ clean:
 	rm -rf $(BUILD)
 
 # CONTINUOUS INTEGRATION
-# Coverage is not part of CI yet: no full run of it has finished on this tree, because at -O0 every
-# top-level test takes minutes on Verilator, so whether it passes is not known (see the README).
 .PHONY: ci
-ci: lint test elab formal mutants
+ci: lint test elab formal mutants coverage
