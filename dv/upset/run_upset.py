@@ -15,8 +15,9 @@ UNITS = ["u_cmd_rx", "u_orbit_seq", "u_regfile", "u_port_rx", "u_group_reduce", 
 FILELIST = "dv/top/tb_top.f"
 CONTROL = "dv/top/tb_top.vlt"
 DEFINES = "+define+ULM_NUM_SLOTS=256 +define+ULM_UPSET"
+# Verilator prints a literal chosen by ?: right-aligned to the longer one, so the window may be " any"
 STRIKE = re.compile(r"^UPSET_STRIKE (\d+) unit=(\S+) class=(\S+) reg=(\S+) cycle=(\d+) nibble=(\d+) "
-                    r"struck=(\d+)\.\.(\d+) window=(\S+) outcome=(\S+) why=(.*)$")
+                    r"struck=(\d+)\.\.(\d+) window= ?(\S+) outcome=(\S+) why=(.*)$")
 
 
 def run(cmd, log, timeout):
