@@ -19,8 +19,8 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/ram/*"
 // The design is linted on its own builds; this build reports on the testbench only
 lint_off -file "*rtl/*"
 
-// Tasks marked no_inline_task read and drive the module's signals. Verilator schedules such writes from a
-// suspended process correctly, and without the marker every step task is copied into each caller, which
-// made the testbench process one C++ function of 16 MB.
+// Tasks marked no_inline_task read and drive the module's signals. Without the marker every step task is
+// copied into each caller, which made the testbench process one C++ function of 16 MB. The tests print
+// the same results either way.
 lint_off -rule IMPURE -file "*dv/top/tb_*"
 lint_off -rule IMPURE -file "*dv/upset/tb_upset.svh"
