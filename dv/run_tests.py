@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Run the test list on the simulator or on Verilator and print one summary line."""
 import argparse
-import concurrent.futures
 import hashlib
 import os
 import signal
@@ -185,40 +184,70 @@ def main():
         code, seconds = run(cmd, log)
         return test, verdict(test, code, log), seconds
 
-    # Every build and test shares one pool of --jobs workers. The largest builds start first, and the
-    # tests of a build start as soon as it is done, so the long testbench compiles are not left to the end.
-    build_slots = threading.BoundedSemaphore(max(1, args.jobs // threads))
+    # Every build and test shares --jobs workers. A free worker takes a waiting test first, then the
+    # largest waiting build while fewer than --jobs / --build-jobs builds run, so the tests of a finished
+    # build do not queue behind the builds that are still to come.
     results = []
-    pending = []
-    lock = threading.Lock()
+    waiting_tests = []
+    waiting_builds = []
+    state = dict(builds_running=0, busy=0)
+    build_limit = max(1, args.jobs // threads)
+    wake = threading.Condition()
 
-    def build_then_queue(key, first, pool):
-        with build_slots:
-            code = verilator_build(key, first, args.build, threads, bool(args.coverage))
-        with lock:
+    def report(test, ok, seconds):
+        verdict_text = "PASS" if ok else (f"KNOWN FAIL ({test['reason']})" if test["known"] else "FAIL")
+        print(f"{verdict_text:6s} {test['name']}  {seconds:7.1f} s", flush=True)
+
+    def build_job(key):
+        start = time.time()
+        code = verilator_build(key, builds[key], args.build, threads, bool(args.coverage))
+        with wake:
+            print(f"BUILD  {builds[key]['top']} {builds[key]['defines'] or '(no defines)'}: "
+                  f"{'done' if code == 0 else 'FAILED'} in {time.time() - start:.0f} s", flush=True)
             if code != 0:
                 failed_builds.add(key)
-            for test in tests:
-                if test["key"] == key:
-                    pending.append(pool.submit(one, test))
+            waiting_tests.extend(test for test in tests if test["key"] == key)
+            state["builds_running"] -= 1
 
-    build_start = time.time()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        if args.verilator:
-            rows = {key: sum(1 for test in tests if test["key"] == key) for key in builds}
-            order = sorted(builds, key=lambda key: (-source_bytes(builds[key]["filelist"]), -rows[key]))
-            build_futures = [pool.submit(build_then_queue, key, builds[key], pool) for key in order]
-            concurrent.futures.wait(build_futures)
-            for future in build_futures:
-                future.result()
-            print(f"builds done in {time.time() - build_start:.0f} s", flush=True)
-        else:
-            pending = [pool.submit(one, test) for test in tests]
-        for future in concurrent.futures.as_completed(list(pending)):
-            results.append(future.result())
-            test, ok, seconds = results[-1]
-            state = "PASS" if ok else (f"KNOWN FAIL ({test['reason']})" if test["known"] else "FAIL")
-            print(f"{state:6s} {test['name']}  {seconds:7.1f} s", flush=True)
+    def worker():
+        while True:
+            with wake:
+                while True:
+                    if waiting_tests:
+                        job = ("test", waiting_tests.pop(0))
+                        break
+                    if waiting_builds and state["builds_running"] < build_limit:
+                        job = ("build", waiting_builds.pop(0))
+                        state["builds_running"] += 1
+                        break
+                    if not waiting_builds and state["busy"] == 0:
+                        wake.notify_all()
+                        return
+                    wake.wait()
+                state["busy"] += 1
+            try:
+                if job[0] == "build":
+                    build_job(job[1])
+                else:
+                    outcome = one(job[1])
+                    with wake:
+                        results.append(outcome)
+                        report(*outcome)
+            finally:
+                with wake:
+                    state["busy"] -= 1
+                    wake.notify_all()
+
+    if args.verilator:
+        rows = {key: sum(1 for test in tests if test["key"] == key) for key in builds}
+        waiting_builds = sorted(builds, key=lambda key: (-source_bytes(builds[key]["filelist"]), -rows[key]))
+    else:
+        waiting_tests = list(tests)
+    workers = [threading.Thread(target=worker) for _ in range(max(1, args.jobs))]
+    for thread in workers:
+        thread.start()
+    for thread in workers:
+        thread.join()
 
     passed = failed = known = 0
     for test, ok, _ in results:
