@@ -898,6 +898,7 @@ module tb_ctrl;
   endfunction
 
   task automatic send_bits(bit bits[$], output int last_crossing);
+    /*verilator no_inline_task*/
     longint target;
     do @(model_stepped); while (!frame_fits(bits.size()));
     foreach (bits[i]) cmd_queue.push_back(bits[i]);
@@ -909,20 +910,24 @@ module tb_ctrl;
 
   // Push at once, for the first crossings after a reset when the model is not stepping
   task automatic send_bits_now(bit bits[$]);
+    /*verilator no_inline_task*/
     foreach (bits[i]) cmd_queue.push_back(bits[i]);
     bits_queued += bits.size();
   endtask
 
   task automatic wait_crossings(int count);
+    /*verilator no_inline_task*/
     repeat (count) @(strobe_event);
   endtask
 
   task automatic wait_model(int bunch, int index = -1);
+    /*verilator no_inline_task*/
     do @(model_stepped); while (!(cur.bunch == bunch && (index < 0 || cur.index == index)));
   endtask
 
   // REGISTER ACCESS
   task automatic reg_write(int address, int unsigned data, int chip = ChipA);
+    /*verilator no_inline_task*/
     bit bits[$];
     int last;
     frame_write(chip, address, data, bits);
@@ -975,6 +980,7 @@ module tb_ctrl;
   int last_read_crossing = -100;
 
   task automatic reg_read(int address, output int unsigned data, input int chip = ChipA);
+    /*verilator no_inline_task*/
     bit bits[$];
     int last;
     frame_read(chip, address, bits);
@@ -986,28 +992,34 @@ module tb_ctrl;
   endtask
 
   task automatic read_expect(int address, int unsigned expected, string what, int chip = ChipA);
+    /*verilator no_inline_task*/
     int unsigned data;
     reg_read(address, data, chip);
     check_value($sformatf("%s (0x%03h, chip %0d)", what, address, chip), data, expected);
   endtask
 
   task automatic read_shadow(int address);
+    /*verilator no_inline_task*/
     read_expect(address, shadow.exists(address) ? shadow[address] : 0, "register");
   endtask
 
   task automatic check_rf_counter(int index, int expected, int chip = ChipA);
+    /*verilator no_inline_task*/
     read_expect(RegRfCount0 + index, expected, $sformatf("RF counter %0d", index), chip);
   endtask
 
   task automatic check_em_counter(int code, int expected);
+    /*verilator no_inline_task*/
     read_expect(RegEmCount0 + code, expected, $sformatf("EM counter %0d", code));
   endtask
 
   task automatic read_status(output int unsigned status);
+    /*verilator no_inline_task*/
     reg_read(RegStatus, status);
   endtask
 
   task automatic wait_idle(int tries = 40);
+    /*verilator no_inline_task*/
     int unsigned status = 0;
     for (int i = 0; i < tries; i++) begin
       read_status(status);
@@ -1022,6 +1034,7 @@ module tb_ctrl;
   // BRING-UP
   // Reset is released mid-crossing, away from a strobe
   task automatic hardware_reset(int low_cycles = 4);
+    /*verilator no_inline_task*/
     @(posedge clk);
     rst_n <= 1'b0;
     repeat (low_cycles) @(posedge clk);
@@ -1030,6 +1043,7 @@ module tb_ctrl;
   endtask
 
   task automatic finish_test();
+    /*verilator no_inline_task*/
     if (context_errors > 0) $display("tb_ctrl: %0d context mismatches", context_errors);
     if (errors == 0) begin
       $display("RESULT: PASS %s", test_name);
@@ -1041,6 +1055,7 @@ module tb_ctrl;
   endtask
 
   task automatic start_up();
+    /*verilator no_inline_task*/
     model_reset();
     repeat (30) @(posedge clk);
     while (strobe_countdown != 6) @(posedge clk);
@@ -1061,12 +1076,14 @@ module tb_ctrl;
 
   // The coefficient store is not reset, so every word is written before a run
   task automatic write_coefficients();
+    /*verilator no_inline_task*/
     for (int i = 0; i < 64; i++) reg_write(RegCoefH0 + i, 0);
     for (int i = 0; i < 16; i++) reg_write(RegCoefGain0 + i, 32'h4000_4000);
     for (int i = 0; i < FillWords; i++) reg_write(RegCoefFill0 + i, 32'hFFFF_FFFF);
   endtask
 
   task automatic configure_run(int length, int size, int offset);
+    /*verilator no_inline_task*/
     write_coefficients();
     reg_write(RegOrbitLen, length);
     reg_write(RegNibbleSize, size);
@@ -1076,6 +1093,7 @@ module tb_ctrl;
   // Counters are cleared once the run is on and its first nibble is counted, so events raised
   // before it do not count here
   task automatic start_run();
+    /*verilator no_inline_task*/
     reg_write(RegControl, 1);
     do @(model_stepped); while (!cur.run);
     wait_crossings(orbit_length() + 8);
@@ -1086,6 +1104,7 @@ module tb_ctrl;
 
   // TESTS
   task automatic test_reg_map_reset_rw();
+    /*verilator no_inline_task*/
     int unsigned status;
     int unmapped[$] = '{'h006, 'h00F, 'h016, 'h017, 'h01C, 'h01F, 'h024, 'h02F, 'h0C0, 'h0FF,
                         'h150, 'h1FF, 'h200 + FillWords, 'h2FF, 'h3FF};
@@ -1160,6 +1179,7 @@ module tb_ctrl;
   endtask
 
   task automatic test_cfg_write_refused_busy();
+    /*verilator no_inline_task*/
     int unsigned status;
     int unsigned coefficient = 32'h0F0F_1234;
     bcr_source_on = 1'b1;
@@ -1203,6 +1223,7 @@ module tb_ctrl;
   endtask
 
   task automatic test_run_refused_short_orbit();
+    /*verilator no_inline_task*/
     int unsigned status;
     int lengths[2] = '{MinOrbit - 1, NumSlots + 1};
 
@@ -1239,6 +1260,7 @@ module tb_ctrl;
   endtask
 
   task automatic send_two_reads(int chip_first, int chip_second, int gap, output int first_last);
+    /*verilator no_inline_task*/
     bit bits[$];
     int last;
     frame_read(chip_first, RegId, bits);
@@ -1254,6 +1276,7 @@ module tb_ctrl;
   endtask
 
   task automatic test_read_back_to_back();
+    /*verilator no_inline_task*/
     int first;
     int unsigned data;
     int refused = 0;
@@ -1291,6 +1314,7 @@ module tb_ctrl;
   endfunction
 
   task automatic check_bcr_counters();
+    /*verilator no_inline_task*/
     check_em_counter(EvBcrEarly, exp_ev[EvBcrEarly]);
     check_em_counter(EvBcrLate, exp_ev[EvBcrLate]);
     check_em_counter(EvBcrMissing, exp_ev[EvBcrMissing]);
@@ -1299,6 +1323,7 @@ module tb_ctrl;
   endtask
 
   task automatic test_bcr_early_late_missing();
+    /*verilator no_inline_task*/
     int last_orbit = (1 << 8) - 1;
     bcr_source_on = 1'b1;
     configure_run(MinOrbit, 8, 0);
@@ -1333,6 +1358,7 @@ module tb_ctrl;
   endtask
 
   task automatic test_bcr_adoption_after_restart();
+    /*verilator no_inline_task*/
     int last_orbit = (1 << 8) - 1;
     bcr_source_on = 1'b1;
     configure_run(MinOrbit, 8, 0);
@@ -1355,6 +1381,7 @@ module tb_ctrl;
   endtask
 
   task automatic test_strobe_shift_relock();
+    /*verilator no_inline_task*/
     int unsigned status;
     longint strobe_mark;
     longint xing_mark;
@@ -1427,6 +1454,7 @@ module tb_ctrl;
   endtask
 
   task automatic test_reset_mid_traffic();
+    /*verilator no_inline_task*/
     bit bits[$];
     int last;
     int unsigned data;
@@ -1494,6 +1522,7 @@ module tb_ctrl;
   endtask
 
   task automatic send_fast(bit [7:0] opcode);
+    /*verilator no_inline_task*/
     bit bits[$];
     int last;
     frame_fast(opcode, bits);
@@ -1501,6 +1530,7 @@ module tb_ctrl;
   endtask
 
   task automatic test_orbit_start_commands();
+    /*verilator no_inline_task*/
     int last_orbit = (1 << 8) - 1;
     bcr_source_on = 1'b1;
     configure_run(100, 8, 10);
@@ -1534,6 +1564,7 @@ module tb_ctrl;
 
   // A jump in the last orbit to bunch 0 stays in its own nibble, which ends one orbit later
   task automatic test_bcr_jump_at_nibble_end();
+    /*verilator no_inline_task*/
     int last_orbit = (1 << 8) - 1;
     int jump_bunch = MinOrbit - 1 - 5;
     bcr_source_on = 1'b1;
@@ -1579,6 +1610,7 @@ module tb_ctrl;
 
   // A late strobe whose first mismatch lies in the last crossing of a nibble marks that nibble
   task automatic test_strobe_slip_at_nibble_end();
+    /*verilator no_inline_task*/
     int last_orbit = (1 << 8) - 1;
     bcr_source_on = 1'b1;
     configure_run(MinOrbit, 8, 0);
