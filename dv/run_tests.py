@@ -111,8 +111,9 @@ def verilator_build(key, test, build, jobs, coverage):
     control = os.path.join(os.path.dirname(test["filelist"]), f"{test['top']}.vlt")
     if os.path.isfile(control):
         options += f"{control} "
+    # The evaluation code at -O2 runs about twice as fast as at the default -Os, for a slightly longer build
     cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style {options}"
-           f"-O2 -j {jobs} --top-module {test['top']} {defines} -f {test['filelist']} "
+           f"-MAKEFLAGS OPT_FAST=-O2 -O2 -j {jobs} --top-module {test['top']} {defines} -f {test['filelist']} "
            f"--Mdir {folder} -o sim")
     code, _ = run(cmd, os.path.join(folder, "build.log"), limit=BUILD_TIMEOUT_S)
     return code

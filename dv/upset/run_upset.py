@@ -117,7 +117,7 @@ def main():
             def build(defines):
                 folder = os.path.dirname(builds[defines])
                 cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style {CONTROL} "
-                       f"-O2 -j {threads} --top-module tb_top {defines} -f {FILELIST} --Mdir {folder} -o sim")
+                       f"-MAKEFLAGS OPT_FAST=-O2 -O2 -j {threads} --top-module tb_top {defines} -f {FILELIST} --Mdir {folder} -o sim")
                 start = time.time()
                 code = run(cmd, os.path.join(folder + ".log"), args.timeout)
                 return defines, code, time.time() - start
