@@ -249,6 +249,35 @@
     run_records(2);
   endtask
 
+  // A nibble start in the middle of a nibble abandons it without a record at the next orbit start
+  task automatic nibble_start_in_traffic();
+    /*verilator no_inline_task*/
+    ulm_frame start_frame = ulm_frame::fast(OPC_NIBBLE_START);
+    int unsigned number;
+    longint deadline;
+    short_orbit(80);
+    env.sink.stall_permille = 200;
+    hardware_reset();
+    configure();
+    start_run();
+    wait_nibbles(1);
+    wait_position(30, 0);
+    number = env.nibble_number;
+    env.commands.push(start_frame);
+    wait_sent(start_frame, "nibble start");
+    deadline = env.crossing + 2 * cfg.orbit_len;
+    while (env.nibble_number == number && env.crossing < deadline) @(posedge clk);
+    if (env.nibble_number == number || env.orbit_in_nibble != 0) begin
+      test_errors++;
+      $error("the nibble start did not open a new nibble at the next orbit start (nibble %0d, orbit %0d)",
+             env.nibble_number, env.orbit_in_nibble);
+    end
+    wait_nibbles(2);
+    stop_run();
+    drain();
+    check_matched(2);
+  endtask
+
   task automatic soft_reset_in_traffic();
     /*verilator no_inline_task*/
     ulm_frame reset_frame = ulm_frame::fast(OPC_SOFT_RESET);
@@ -686,6 +715,7 @@
       "backpressure_two_nibbles_dropped": backpressure_drop();
       "hw_reset_in_traffic": hw_reset_in_traffic();
       "soft_reset_in_traffic": soft_reset_in_traffic();
+      "nibble_start_in_traffic": nibble_start_in_traffic();
       "stop_then_selftest_refused": stop_then_selftest_refused();
       "coefficient_copy_upset": coefficient_copy_upset();
       "stray_readmission_with_faults": stray_readmission_with_faults();
