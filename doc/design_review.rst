@@ -340,6 +340,37 @@ otherwise.
      - Upset campaign: one flipped bit of a crossing's hit count in the accumulator pipeline moves one
        hit integral by 8 with no flag.
      - minor
-     - None. The register lives under one crossing, and the specification lists it among the
-       accumulation path exposures.
-     - ``make upset``
+     - Fixed: the port word, the held bin 7, the edge terms and the group counts carry parity bits to
+       the read-modify-write, and the decoded old word one more. A failure is a port parity error of
+       the crossing or a word written to read back as a double-bit error.
+     - ``acc_flip_*``, ``make upset``
+   * - R4-1
+     - A mu unit fault in the cycle between a readout start and its slot claim blocks the claim, so
+       the nibble is neither recorded nor counted in the skip count.
+     - serious
+     - Fixed: a claim pending when the unit faults still goes out, and the reinit frees the slot and
+       counts the nibble.
+     - ``mu_fault_before_claim``
+   * - R4-2
+     - One flipped bit in the mu unit's front end, bunch path, adder inputs or integral output changes
+       a value of the struck nibble with no flag.
+     - serious
+     - Fixed: the front end and the bunch path are built twice and compared, the adder inputs carry
+       parity, and the integral output has a second register.
+     - ``mu_upset_*``
+   * - R4-3
+     - The reader rule for corrected values (distrust bunch b when a raw value of b - K to b is
+       untrusted) is wrong for K of 1 or more: the recursion carries one raw value past K bunches, up
+       to 26 bunches in a model run at L = 87 and K = 8.
+     - serious
+     - Fixed in the specification: with K of 1 or more, one untrusted bunch makes every corrected value
+       and the pedestal of the record untrusted.
+     - ``make upset`` (the judge follows the rule)
+   * - R4-4
+     - A soft reset that waited for a restart orbit acts at the next orbit start, while the last words
+       of the readout are still on their way to the mu unit, although the specification said that the
+       readout always completes.
+     - minor
+     - The specification now says that those words are discarded with the processing path and their
+       events are not counted. Nothing of that nibble reaches a record.
+     - ``soft_reset_busy_301`` to ``303``
