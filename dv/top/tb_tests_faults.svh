@@ -570,6 +570,7 @@
       "afterglow_illegal_state": afterglow_illegal_state();
       "afterglow_stall_timeout": afterglow_stall_timeout();
       "slot_illegal_state": slot_illegal_state();
+      "slot_illegal_state_counted_once": slot_illegal_state_counted_once();
       "slot_stall_timeout": slot_stall_timeout();
       "sender_illegal_state": sender_illegal_state();
       "sender_counter_parity": sender_counter_parity();

@@ -1008,7 +1008,6 @@
       random_regression(0);
     end
     else if (name.len() >= 11 && name.substr(0, 10) == "random_long") random_regression(1);
-    else if (name == "slot_illegal_state_counted_once") slot_illegal_state_counted_once();
     else if (name == "fault_sweep_ports") begin
       fault_sweep('{FK_PORT_PARITY, FK_PORT_TAG}, '{FP_FIRST_CROSSING, FP_RESTART_ORBIT, FP_MIDDLE, FP_LAST_ORBIT,
                                                    FP_LAST_CROSSING}, -1);
