@@ -7,7 +7,8 @@ EQUIV_REF = mkdir -p $(2)/in && gatesyn ref --top ulm_top --empty-blackboxes -o 
   --findings $(2)/in/ref_findings.txt -f $(1) syn/fakeram_ports.v
 
 # $(call EQUIV_JOB,folder): an x of the reference (a read past the end of a flip-flop RAM whose depth is not
-# a power of two, guarded in the RTL) may take any value.
+# a power of two, guarded in the RTL) may take any value. Both designs start from the reset, without which
+# the checker found no relation between the registers once the design held compared copies.
 EQUIV_JOB = { \
   echo "input_paths:"; \
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
@@ -19,6 +20,8 @@ EQUIV_JOB = { \
   echo "golden_x: dont_care"; \
   echo "coarse_cells: true"; \
   echo "clock: ['clk']"; \
+  echo "reset: {rst_n: 0}"; \
+  echo "reset_cycles: 2"; \
   echo "report_json: report.json"; \
   echo "log_file: equiv.log"; \
   echo "budget_wall_s: 3000"; \
