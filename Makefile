@@ -47,12 +47,13 @@ soak:
 # covergroup bins. Fails when a test fails, below 90% lines or branches, or with a bin never hit and not
 # listed in dv/coverage/gaps.tsv. Exclusions are listed with their reasons in dv/coverage/exclusions.tsv,
 # and the tests left out of this run in dv/coverage/not_run.tsv. The builds run side by side with one
-# thread each, largest first.
+# thread each, largest first. Two top-level tests took longer than the default wall-clock limit of 900 s
+# on a loaded machine, so the coverage tests get 1800 s; the cycle watchdog of each test is unchanged.
 COV_DIR := $(BUILD)/coverage
 
 coverage:
 	rm -rf $(COV_DIR)/data $(COV_DIR)/merged.dat
-	python3 dv/run_tests.py --list dv/tests.list --build $(COV_DIR) --jobs $(JOBS) \
+	ULM_TEST_TIMEOUT=1800 python3 dv/run_tests.py --list dv/tests.list --build $(COV_DIR) --jobs $(JOBS) \
 	  --build-jobs 1 \
 	  --coverage $(COV_DIR)/data --not-run dv/coverage/not_run.tsv; tests=$$?; \
 	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat || exit 1; \
@@ -159,8 +160,9 @@ netlist: pnr-netlist
 # listed from the netlist first, which fails when two copies share a flip-flop or a copy has none.
 # TMR_FLIPS_PER_REGISTER flips of each register are spread over its copies and bits. With 0 every
 # flip-flop of every copy is flipped, but the forced nets slow the simulator down: the records test
-# took 3 minutes of CPU time, this test 6 minutes with 174 flips, 23 to 24 with 660 (the default) and 26
-# with 1,239, and a run of all 4,761 was stopped after 30 minutes with its flips unfinished.
+# took 3 minutes of CPU time, this test 6 minutes with 174 flips, 23 to 24 with 660 (the default, when the
+# design had 58 triplicated registers) and 26 with 1,239, and a run of all 4,761 was stopped after 30
+# minutes with its flips unfinished.
 TMR_FLIPS_PER_REGISTER ?= 12
 
 .PHONY: netlist-flips
