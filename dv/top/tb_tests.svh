@@ -740,6 +740,9 @@
         run_fault_test(name, found);
         if (!found) run_acc_exposure_test(name, found);
         if (!found) run_mu_exposure_test(name, found);
+        if (!found) run_ag_exposure_test(name, found);
+        if (!found) run_fmt_exposure_test(name, found);
+        if (!found) run_em_exposure_test(name, found);
         if (!found) random_test(name, found);
         if (!found) upset_or_unknown(name);
       end

@@ -125,6 +125,9 @@ module tb_top;
   `include "tb_tests_exposures_mu.svh"
   `include "tb_tests_random.svh"
   `include "tb_tests_exposures_acc.svh"
+  `include "tb_tests_exposures_ag.svh"
+  `include "tb_tests_exposures_fmt.svh"
+  `include "tb_tests_exposures_em.svh"
 `endif
 
   function automatic int unsigned errors();
