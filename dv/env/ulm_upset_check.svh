@@ -346,6 +346,32 @@ class ulm_upset_check;
     end
   endfunction
 
+  // A dropped struck nibble leaves no flags to read its stray update from. The update is taken as
+  // modelled first, then as skipped, with all groups invalid, with one more port out of the clean set, or
+  // with one more group poisoned.
+  static function void dropped_stray_cases(output stray_case_t cases[$]);
+    stray_case_t none = '{ports: '0, poisoned: '0, all_invalid: 0, skip: 0};
+    stray_case_t other;
+    cases.delete();
+    cases.push_back(none);
+    other = none;
+    other.skip = 1;
+    cases.push_back(other);
+    other = none;
+    other.all_invalid = 1;
+    cases.push_back(other);
+    for (int p = 0; p < TB_PORTS; p++) begin
+      other = none;
+      other.ports[p] = 1;
+      cases.push_back(other);
+    end
+    for (int g = 0; g < TB_GROUPS; g++) begin
+      other = none;
+      other.poisoned[g] = 1;
+      cases.push_back(other);
+    end
+  endfunction
+
   // RECORD AFTER THE STRUCK ONES
   // A nibble marked by a jump or strobe mismatch may run one orbit long, which moves the first orbit
   // of every later nibble by one.

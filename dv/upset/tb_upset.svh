@@ -111,6 +111,12 @@
       skip_adjust++;
       if (strike_open && key >= struck_first && key <= struck_last) begin
         strike_note(upset.FLAGGED, $sformatf("nibble %0d dropped", key));
+        if (!stray_open && upset_nibbles.exists(key)) begin
+          ulm_upset_check::dropped_stray_cases(stray_cases);
+          stray_case = 0;
+          stray_nibble = key;
+          stray_open = 1;
+        end
       end else if (strike_open && key > struck_last) begin
         strike_note(upset.LATER, $sformatf("nibble %0d after the struck ones never came", key));
         strike_next_seen = 1;
