@@ -166,25 +166,18 @@ module ulm_mu_stray
     return (other < own) || ((other == own) && (other_index < own_index));
   endfunction
 
-  logic select_valid;
+  // The sweep in the compare stage and the count enable follow from the step, which has parity,
+  // so that no unchecked register steers the ranks.
   logic [SWEEP_W-1:0] select_sweep;
   logic [COMPARE_LANES-1:0] select_clean;
   logic [COMPARE_LANES-1:0][INT_W-1:0] selected;
   logic compare_valid;
   logic [NUM_GROUPS-1:0][COMPARE_LANES-1:0] below;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      select_valid  <= 1'b0;
-      compare_valid <= 1'b0;
-    end else begin
-      select_valid  <= (state == S_RANK) && (step < STEP_W'(SWEEPS));
-      compare_valid <= select_valid;
-    end
-  end
+  assign select_sweep  = SWEEP_W'(step - STEP_W'(1));
+  assign compare_valid = (state == S_RANK) && (step >= STEP_W'(2));
 
   always_ff @(posedge clk) begin
-    select_sweep <= SWEEP_W'(step);
     for (int c = 0; c < COMPARE_LANES; c++) begin
       select_clean[c] <= clean_q[int'(SWEEP_W'(step))*COMPARE_LANES+c];
       selected[c]     <= mu_integral[int'(SWEEP_W'(step))*COMPARE_LANES+c];
@@ -284,6 +277,95 @@ module ulm_mu_stray
     endcase
   end
 
+  // RANK CHECK
+  // The clean groups' ranks are a permutation of 0 to n - 1, so they add up to n(n - 1)/2. One
+  // flipped bit in a select or compare register moves ranks in one direction only, which changes
+  // the sum. The sum is formed over three states while the ranks hold still.
+  localparam int PARTS = NUM_GROUPS / COMPARE_LANES;
+  localparam int PART_SUM_W = RANK_W + 2;
+  localparam int RANK_SUM_W = 2 * RANK_W;
+
+  logic [PARTS-1:0][PART_SUM_W-1:0] rank_part;
+  logic [RANK_SUM_W-1:0] rank_sum;
+  logic rank_sum_error;
+
+  always_ff @(posedge clk) begin
+    case (state)
+      S_SELECT: begin
+        for (int p = 0; p < PARTS; p++) begin
+          logic [PART_SUM_W-1:0] total;
+          total = '0;
+          for (int c = 0; c < COMPARE_LANES; c++) begin
+            if (clean_q[p*COMPARE_LANES+c]) total = total + PART_SUM_W'(rank[p*COMPARE_LANES+c]);
+          end
+          rank_part[p] <= total;
+        end
+      end
+      S_PRODUCTS: begin
+        logic [RANK_SUM_W-1:0] total;
+        total = '0;
+        for (int p = 0; p < PARTS; p++) total = total + RANK_SUM_W'(rank_part[p]);
+        rank_sum <= total;
+      end
+      S_HALVES: begin
+        rank_sum_error <= {rank_sum, 1'b0}
+            != (RANK_SUM_W + 1)'(clean_count) * ((RANK_SUM_W + 1)'(clean_count) - (RANK_SUM_W + 1)'(1));
+      end
+      default: ;
+    endcase
+  end
+
+  // LIMIT AND BAND CHECK
+  // The limit is checked by its residue modulo 3 against median * fraction, in both states that
+  // read it. One flipped bit changes a value by a power of 2, which 3 never divides. The bounds
+  // must add up to twice the median.
+  // Base-4 digits are added pairwise in a tree of residue adders, since 4 leaves 1 modulo 3.
+  localparam int RESIDUE_LEVELS = $clog2(LIMIT_W / 2);
+  localparam int RESIDUE_DIGITS = 2 ** RESIDUE_LEVELS;  // LIMIT_W / 2, padded to a power of two
+
+  function automatic logic [1:0] add3(input logic [1:0] a, input logic [1:0] b);
+    logic [2:0] total;
+    total = 3'(a) + 3'(b);
+    return (total >= 3'd3) ? 2'(total - 3'd3) : total[1:0];
+  endfunction
+
+  function automatic logic [1:0] residue3(input logic [LIMIT_W-1:0] value);
+    logic [2*RESIDUE_DIGITS-1:0] padded;
+    logic [1:0] digit[RESIDUE_DIGITS];
+    padded = (2 * RESIDUE_DIGITS)'(value);
+    for (int i = 0; i < RESIDUE_DIGITS; i++) digit[i] = add3(padded[2*i+:2], 2'd0);
+    for (int level = 1; level <= RESIDUE_LEVELS; level++) begin
+      for (int i = 0; i < (RESIDUE_DIGITS >> level); i++) digit[i] = add3(digit[2*i], digit[2*i+1]);
+    end
+    return digit[0];
+  endfunction
+
+  logic [1:0] limit_residue;
+  logic [1:0] median_residue;
+  logic [1:0] fraction_residue;
+  logic [1:0] product_residue;
+  logic limit_error;
+  logic bound_error;
+
+  assign limit_residue    = residue3(limit);
+  assign median_residue   = residue3(LIMIT_W'(median));
+  assign fraction_residue = residue3(LIMIT_W'(fraction));
+
+  always_comb begin
+    logic [3:0] product;
+    product = 4'(median_residue) * 4'(fraction_residue);
+    product_residue = residue3(LIMIT_W'(product));
+  end
+
+  always_ff @(posedge clk) begin
+    case (state)
+      S_BOUNDS_LOW: limit_error <= limit_residue != product_residue;
+      S_BOUNDS_HIGH: limit_error <= limit_error || (limit_residue != product_residue);
+      S_BAND: bound_error <= (band_high + band_low) != {median, 1'b0};
+      default: ;
+    endcase
+  end
+
   // WORKING STATE CHECK
   // Each word is checked in the states that read it. A failure, or a clean group whose
   // integral fails parity during the run, skips the update of this readout.
@@ -302,6 +384,11 @@ module ulm_mu_stray
       working_error = 1'b1;
     end
     if (state == S_UPDATE && ^{in_band, in_band_parity}) working_error = 1'b1;
+    if (state inside {S_LIMIT, S_BOUNDS_LOW, S_BOUNDS_HIGH, S_BAND, S_UPDATE} && rank_sum_error) begin
+      working_error = 1'b1;
+    end
+    if (state inside {S_BOUNDS_HIGH, S_BAND, S_UPDATE} && limit_error) working_error = 1'b1;
+    if (state == S_UPDATE && bound_error) working_error = 1'b1;
   end
 
   always_ff @(posedge clk) begin
