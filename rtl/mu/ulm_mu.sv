@@ -54,6 +54,7 @@ module ulm_mu
   // RUN START AND GAIN COPY
   logic run_start;
   logic nibble_start;
+  logic start_refused;  // readout start while faulted
   logic gains_ready;
   logic loading;
   logic gains_illegal;
@@ -63,7 +64,7 @@ module ulm_mu
   ulm_event_t coef_event_data;
   // A disagreeing copy is repaired by the refresh and has no event code of its own.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [5:0] copy_mismatch;
+  logic [6:0] copy_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // NIBBLE STATE
@@ -86,6 +87,7 @@ module ulm_mu
   logic stray_start;
 
   assign nibble_start = rdo.start && (state == S_IDLE) && !fault;
+  assign start_refused = rdo.start && fault;
   assign nibble_end   = (state == S_FINISH) && stray_ready && !stopped;
 
   // A faulted unit holds its state until the reinit.
@@ -192,6 +194,8 @@ module ulm_mu
 
   always_comb begin
     nibble_next = nibble;
+    // A refused start still claims a slot, under its own tag
+    if (start_refused) nibble_next.tag = rdo.tag;
     if (nibble_start) begin
       nibble_next.tag = rdo.tag;
       nibble_next.nsize = cfg.cfg.nibble_size;
@@ -237,8 +241,8 @@ module ulm_mu
     claim_next = claim;
     if (restart) claim_next = '0;
     else begin
-      claim_next.claim_pending = nibble_start;
-      if (nibble_start) claim_next.slot_held = 1'b0;
+      claim_next.claim_pending = nibble_start || start_refused;
+      if (nibble_start || start_refused) claim_next.slot_held = 1'b0;
       else if (claim_pending) begin
         claim_next.slot_held = fill.avail && !fault;
         claim_next.slot_id   = fill.free_slot;
@@ -260,8 +264,9 @@ module ulm_mu
   assign claim_pending  = claim.claim_pending;
   assign slot_held      = claim.slot_held;
   assign slot_id        = claim.slot_id;
-  // A claim pending when the unit faults still goes out, so that the formatter counts the nibble
-  // in the skip count, either as a failed claim or when the reinit frees the slot.
+  // A claim pending when the unit faults still goes out, and so does the claim of a readout that
+  // starts while the unit is faulted. The formatter then counts the nibble in the skip count, either
+  // as a failed claim or when the reinit frees the slot.
   assign fill.claim     = claim_pending;
   assign fill.claim_tag = tag;
 
@@ -566,15 +571,32 @@ module ulm_mu
       || (int_check.write && ((fill.int_idx != int_check.index) || (fill.int_data != int_check.value)));
 
   // HAND-OVER
-  always_ff @(posedge clk) begin
-    if (!rst_n || restart) fill.done <= 1'b0;
-    else fill.done <= nibble_end && slot_held;
-  end
+  // The formatter keeps no check bit for the hand-over, so its register is triplicated.
+  typedef struct packed {
+    logic done;
+    logic [SLOT_ID_W-1:0] slot;
+    logic [NUM_GROUPS-1:0] mask;
+  } handover_t;
 
-  always_ff @(posedge clk) begin
-    fill.done_slot <= slot_id;
-    fill.done_mask <= valid_groups;
-  end
+  handover_t handover;
+  handover_t handover_next;
+
+  assign handover_next = '{done: nibble_end && slot_held && !restart, slot: slot_id, mask: valid_groups};
+
+  ulm_tmr_reg #(
+      .WIDTH($bits(handover_t))
+  ) u_handover (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (handover_next),
+      .q       (handover),
+      .mismatch(copy_mismatch[6])
+  );
+
+  assign fill.done      = handover.done;
+  assign fill.done_slot = handover.slot;
+  assign fill.done_mask = handover.mask;
 
   // STRAY MASKING
   logic [NUM_GROUPS-1:0] clean;
@@ -622,13 +644,27 @@ module ulm_mu
   logic [$clog2(EVENT_DEPTH+1)-1:0] event_level;  // for the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Only the gain loader raises events while the unit is idle. A flipped source register of an
+  // idle unit would charge its event to the last nibble, whose map may already be closed. The
+  // integral check of the last cycle before idle is still sent.
+  logic events_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) events_open <= 1'b0;
+    else events_open <= (state != S_IDLE);
+  end
+
+  logic reading;
+
+  assign reading = (state != S_IDLE) || events_open;
+
   assign event_valid[0] = coef_event;
   assign event_data[0] = coef_event_data;
-  assign event_valid[1] = excluded_valid;
+  assign event_valid[1] = excluded_valid && reading;
   assign event_data[1] = '{code: EV_EXCLUDED, tag: tag, a: 32'({excluded_port, excluded_bunch}), b: '0};
-  assign event_valid[2] = sat_valid;
+  assign event_valid[2] = sat_valid && reading;
   assign event_data[2] = '{code: EV_SATURATED, tag: tag, a: 32'({sat_group, sat_bunch}), b: '0};
-  assign event_valid[3] = integral_event;
+  assign event_valid[3] = integral_event && reading;
   assign event_data[3] = '{
           code: EV_PARITY,
           tag: tag,

@@ -86,14 +86,37 @@ module ulm_mu_events
   assign error = control_error || entry_error;
 
   // OUTPUT
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) err.valid <= 1'b0;
-    else err.valid <= pop;
+  // The error manager keeps no check bit for the event, so the output register is triplicated.
+  typedef struct packed {
+    logic valid;
+    ulm_event_t ev;
+  } output_t;
+
+  output_t out;
+  output_t out_next;
+  // An outvoted copy is rewritten in the next cycle and needs no event.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic out_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    out_next.valid = pop && !flush;
+    out_next.ev = pop ? store[read_ptr] : out.ev;
   end
 
-  always_ff @(posedge clk) begin
-    if (pop) err.ev <= store[read_ptr];
-  end
+  ulm_tmr_reg #(
+      .WIDTH($bits(output_t))
+  ) u_output (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (out_next),
+      .q       (out),
+      .mismatch(out_mismatch)
+  );
+
+  assign err.valid = out.valid;
+  assign err.ev = out.ev;
 
   // PARAMETER CHECK
   if ((DEPTH & (DEPTH - 1)) != 0) begin : g_depth_check
