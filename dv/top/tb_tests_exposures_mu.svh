@@ -10,6 +10,10 @@
 `define TB_MU_DRAIN tb_top.dut.u_mu.u_drain.q
 `define TB_MU_STATE tb_top.dut.u_mu.state
 `define TB_FILL tb_top.dut.fill
+`define TB_BOUNDARY tb_top.dut.u_err_mgr.boundary
+`define TB_MU_STRAY tb_top.dut.u_mu.u_stray
+`define TB_MU_EVENT_COPY tb_top.dut.u_mu.u_events.u_output.g_copy[1].u_copy.state
+`define TB_MU_HANDOVER_COPY tb_top.dut.u_mu.u_handover.g_copy[0].u_copy.state
 
   typedef enum int {
     MU_STRIKE_READ_DATA,
@@ -23,8 +27,24 @@
     MU_STRIKE_CLOSED_SUM,
     MU_STRIKE_LOAD_TAG,
     MU_STRIKE_INT_OUTPUT,
-    MU_STRIKE_START_FAULT
+    MU_STRIKE_START_FAULT,
+    MU_STRIKE_FAULT_BEFORE_START,
+    MU_STRIKE_STRAY_SELECT,
+    MU_STRIKE_STRAY_COMPARE,
+    MU_STRIKE_STRAY_LIMIT,
+    MU_STRIKE_STRAY_BAND,
+    MU_STRIKE_INTEGRAL_EVENT,
+    MU_STRIKE_SATURATION_EVENT,
+    MU_STRIKE_EVENT_OUTPUT,
+    MU_STRIKE_HANDOVER
   } mu_strike_e;
+
+  // Stray states and sweeps, as numbered in the unit
+  localparam int MU_STRAY_RANK = 1;
+  localparam int MU_STRAY_BOUNDS_LOW = 6;
+  localparam int MU_STRAY_BAND = 8;
+  localparam int MU_STRAY_SWEEPS = 8;
+  localparam int MU_EVENT_VALID_BIT = $bits(ulm_pkg::ulm_event_t);  // above the event in the output register
 
   localparam int MU_STRIKE_WAIT = 20_000;  // cycles to find the register holding a value
 
@@ -32,6 +52,13 @@
   begin \
     old_value = 256'(target); \
     target[bit_index] = ~target[bit_index]; \
+    new_value = 256'(target); \
+  end
+
+`define TB_MU_FLIP_SCALAR(target) \
+  begin \
+    old_value = 256'(target); \
+    target = ~target; \
     new_value = 256'(target); \
   end
 
@@ -48,6 +75,21 @@
       return;
     end
 `ifndef ULM_TB_NO_FAULTS
+    // Past the recovery boundary of the readout's crossing, so that no reinit clears the fault
+    // before the readout starts
+    if (target == MU_STRIKE_FAULT_BEFORE_START) begin
+      while (`TB_BOUNDARY !== 1'b1 && waited < MU_STRIKE_WAIT) begin
+        @(negedge clk);
+        waited++;
+      end
+      repeat (2) @(negedge clk);
+      live = tb_top.dut.rdo.start !== 1'b1 && int'(`TB_MU_STATE) == 0 && !tb_top.dut.u_mu.fault;
+      if (!live) begin
+        test_errors++;
+        $error("the readout started within two cycles of the boundary");
+        return;
+      end
+    end
     while (!live && waited < MU_STRIKE_WAIT) begin
       @(negedge clk);
       waited++;
@@ -64,6 +106,21 @@
         MU_STRIKE_CLOSED_SUM: live = `TB_MU_BUNCH(1).closed_valid === 1'b1;
         MU_STRIKE_LOAD_TAG: live = int'(`TB_MU_STATE) == 1;  // S_RUN
         MU_STRIKE_INT_OUTPUT: live = `TB_FILL.int_wr === 1'b1 && `TB_FILL.int_idx == 6'd20;
+        MU_STRIKE_STRAY_SELECT: begin
+          live = int'(`TB_MU_STRAY.state) == MU_STRAY_RANK && `TB_MU_STRAY.step >= 1
+              && `TB_MU_STRAY.step <= MU_STRAY_SWEEPS && `TB_MU_STRAY.select_clean[0] === 1'b1
+              && `TB_MU_STRAY.selected[0] != 0;
+        end
+        MU_STRIKE_STRAY_COMPARE: begin
+          live = int'(`TB_MU_STRAY.state) == MU_STRAY_RANK && `TB_MU_STRAY.step >= 2
+              && `TB_MU_STRAY.clean_q != 0;
+        end
+        MU_STRIKE_STRAY_LIMIT: live = int'(`TB_MU_STRAY.state) == MU_STRAY_BOUNDS_LOW;
+        MU_STRIKE_STRAY_BAND: live = int'(`TB_MU_STRAY.state) == MU_STRAY_BAND;
+        MU_STRIKE_INTEGRAL_EVENT: live = int'(`TB_MU_STATE) == 1 && `TB_MU_INTEG.event_valid === 1'b0;
+        MU_STRIKE_SATURATION_EVENT: live = int'(`TB_MU_STATE) == 1 && `TB_MU_BUNCH(1).sat_valid === 1'b0;
+        MU_STRIKE_EVENT_OUTPUT: live = int'(`TB_MU_STATE) == 1 && tb_top.dut.u_mu.u_events.out.valid === 1'b0;
+        MU_STRIKE_HANDOVER: live = `TB_FILL.done === 1'b1;
         default: live = tb_top.dut.rdo.start === 1'b1 && int'(`TB_MU_STATE) == 0;  // S_IDLE
       endcase
     end
@@ -95,6 +152,37 @@
       MU_STRIKE_CLOSED_SUM: `TB_MU_FLIP(`TB_MU_BUNCH(1).closed_sum, bit_index)
       MU_STRIKE_LOAD_TAG: `TB_MU_FLIP(`TB_MU_LOAD_TAG, bit_index)
       MU_STRIKE_INT_OUTPUT: `TB_MU_FLIP(`TB_FILL.int_data, bit_index)
+      // The highest set bit, so that the value falls and its own group ranks above it
+      MU_STRIKE_STRAY_SELECT: begin
+        int unsigned top = 0;
+        for (int i = 0; i < 32; i++) if (`TB_MU_STRAY.selected[0][i]) top = i;
+        `TB_MU_FLIP(`TB_MU_STRAY.selected[0], top)
+      end
+      MU_STRIKE_STRAY_COMPARE: begin
+        int unsigned group = 0;
+        while (`TB_MU_STRAY.clean_q[group] !== 1'b1) group++;
+        $display("compare result of group %0d struck", group);
+        `TB_MU_FLIP(`TB_MU_STRAY.below[group], bit_index)
+      end
+      MU_STRIKE_STRAY_LIMIT: `TB_MU_FLIP(`TB_MU_STRAY.limit, bit_index)
+      MU_STRIKE_STRAY_BAND: `TB_MU_FLIP(`TB_MU_STRAY.band_low, bit_index)
+      MU_STRIKE_INTEGRAL_EVENT: `TB_MU_FLIP_SCALAR(`TB_MU_INTEG.event_valid)
+      MU_STRIKE_SATURATION_EVENT: `TB_MU_FLIP_SCALAR(`TB_MU_BUNCH(1).sat_valid)
+      MU_STRIKE_EVENT_OUTPUT: `TB_MU_FLIP(`TB_MU_EVENT_COPY, bit_index)
+      MU_STRIKE_HANDOVER: `TB_MU_FLIP(`TB_MU_HANDOVER_COPY, bit_index)
+      MU_STRIKE_FAULT_BEFORE_START: begin
+        `TB_MU_FLIP(`TB_MU_DRAIN, bit_index)
+        // The readout must still be ahead, or the strike hit the wrong window
+        waited = 0;
+        while (tb_top.dut.rdo.start !== 1'b1 && waited < MU_STRIKE_WAIT) begin
+          @(negedge clk);
+          waited++;
+        end
+        if (tb_top.dut.u_mu.fault !== 1'b1) begin
+          test_errors++;
+          $error("the unit had not faulted when the readout started");
+        end
+      end
       default: `TB_MU_FLIP(`TB_MU_DRAIN, bit_index)
     endcase
 `endif
@@ -164,7 +252,13 @@
 
     $display("nibble %0d struck: outcome %s (%s)", struck_first, ulm_upset_check::outcome_name(strike_outcome),
              strike_why);
-    if (strike_outcome != upset.FLAGGED) begin
+    if (expected_flag == "exact") begin
+      if (strike_outcome != upset.NONE) begin
+        test_errors++;
+        $error("%s: the struck record is %s, expected exact (%s)", target.name(),
+               ulm_upset_check::outcome_name(strike_outcome), strike_why);
+      end
+    end else if (strike_outcome != upset.FLAGGED) begin
       test_errors++;
       $error("%s: the struck record is %s, expected flagged (%s)", target.name(),
              ulm_upset_check::outcome_name(strike_outcome), strike_why);
@@ -204,6 +298,15 @@
       "mu_upset_gain_load_tag": mu_exposure(MU_STRIKE_LOAD_TAG, 0, 0, EV_ILLEGAL, "");
       "mu_upset_integral_output": mu_exposure(MU_STRIKE_INT_OUTPUT, 0, 4, EV_ILLEGAL, "");
       "mu_fault_before_claim": mu_exposure(MU_STRIKE_START_FAULT, 0, 0, EV_ILLEGAL, "");
+      "mu_fault_before_start": mu_exposure(MU_STRIKE_FAULT_BEFORE_START, 0, 1, EV_ILLEGAL, "dropped");
+      "mu_upset_stray_select": mu_exposure(MU_STRIKE_STRAY_SELECT, 0, 0, EV_PARITY, "map_parity");
+      "mu_upset_stray_compare": mu_exposure(MU_STRIKE_STRAY_COMPARE, 0, 0, EV_PARITY, "map_parity");
+      "mu_upset_stray_limit": mu_exposure(MU_STRIKE_STRAY_LIMIT, 0, 21, EV_PARITY, "map_parity");
+      "mu_upset_stray_band": mu_exposure(MU_STRIKE_STRAY_BAND, 0, 3, EV_PARITY, "map_parity");
+      "mu_upset_integral_event": mu_exposure(MU_STRIKE_INTEGRAL_EVENT, 0, 0, EV_PARITY, "map_parity");
+      "mu_upset_saturation_event": mu_exposure(MU_STRIKE_SATURATION_EVENT, 0, 0, EV_SATURATED, "map");
+      "mu_upset_event_output_copy": mu_exposure(MU_STRIKE_EVENT_OUTPUT, 0, MU_EVENT_VALID_BIT, -1, "exact");
+      "mu_upset_handover_copy": mu_exposure(MU_STRIKE_HANDOVER, 0, 0, -1, "exact");
       default: found = 0;
     endcase
   endtask
