@@ -806,13 +806,20 @@ exposures below.
        flags
      - even parity per word
      - stray update skipped
+   * - Stray select and compare stages (selected integrals, their clean flags, compare results)
+     - sum of the clean groups' ranks
+     - stray update skipped
+   * - Stray products, partial sums, limit and band bounds with their carry and borrow
+     - residue of the limit modulo 3, sum of the bounds
+     - stray update skipped
    * - State machines and counters: nibble state with integral index, stray state with its step,
        word counter, unpack level, drain counter, bunch order counter, pointers and level of the
        input FIFO and of the event queue
      - even parity per register
      - unit fault (illegal state)
    * - Nibble context (tag, n, port flags, all-invalid, valid-group mask), slot claim, gain loader,
-       excluded-port flags, run and load flags, progress counter, fault state
+       excluded-port flags, run and load flags, progress counter, fault state, event output
+       register, hand-over register (fill done, its slot and valid-group mask)
      - three copies, voted and written back every cycle
      - corrected, no event
    * - Front end: readout input, checked word, input FIFO, unpack buffer, log pipelines, gain
@@ -832,6 +839,9 @@ exposures below.
    * - Event queue entries
      - even parity per entry, checked when the entry is sent
      - unit fault, the entry is sent as stored
+   * - Event sources (integral parity event, saturation event of a bunch, excluded word)
+     - taken only while a readout is in the unit
+     - at most one extra event, in the map of the nibble being read
    * - Gain load tag
      - even parity
      - unit fault
@@ -905,8 +915,17 @@ would have been sent. The update of a readout is skipped, and the mask and strik
 one of the following occurs before that cycle:
 
 - a stray working word fails parity in a cycle that reads it
+- a check of the ranks, the limit or the band bounds fails
 - an integral of a group of the clean set fails parity
 - the unit faults.
+
+The clean groups' ranks are a permutation of 0 to n - 1, so they must add up to n(n - 1)/2. One
+flipped bit in a select or compare register moves ranks in one direction only and changes the sum.
+The limit must have the residue modulo 3 of median * fraction in both cycles that read it, and the
+low and high band bounds must add up to twice the median. One flipped bit changes a product, a
+partial sum or the limit by a power of 2, which 3 never divides. Each failing check raises the
+stray ``EV_PARITY`` (field 3) once per readout, as a failing working word does. A flip in a check
+register can only skip the update.
 
 A fault found after the hand-over leaves the update in place.
 
@@ -936,9 +955,19 @@ nor hides a fault.
 While the fault is raised, the unit writes no bunch word, integral or fill done, does not apply the
 stray update, accepts no readout start and holds its state. It still loads gains and sends its queued
 events. A claim pending when the fault is raised, one cycle after a readout start, still goes out.
-The nibble then either fails its claim or takes a slot that the reinit frees, and is counted in the
-skip count either way. The fault, ``timeout`` and the tag (that of the last readout started) are held
-until the reinit. A soft reset clears the working state but not the fault.
+A readout that starts while the fault is raised is not read, but its claim goes out in the same way,
+with the tag of that readout. The nibble then either fails its claim or takes a slot that the reinit
+frees, and is counted in the skip count either way. The fault, ``timeout`` and the tag (that of the
+last readout started) are held until the reinit. A soft reset clears the working state but not the
+fault.
+
+A readout that starts while the gains load holds its words in the 16-word input FIFO, which a whole
+load outlasts, so words are lost and the bunch order check faults the unit. With a single fault at
+normal timing this cannot occur. The copy is reloaded after each restart orbit, once the unit is idle
+or faulted, and a load takes a few crossings. A faulted unit still loads, and it faults at the latest
+L + 32 crossings after its readout started. The next readout starts at the next restart orbit, at
+least 256 orbits later, and a reinit neither clears the copy nor starts a load. Only a soft reset
+clears the copy, and it comes from a command.
 
 In the cycle after the reinit pulse the unit is idle and has cleared its working state: input FIFO,
 unpack buffer, values in the lanes, bunch and integral accumulators, parity flags, counters and
@@ -949,30 +978,10 @@ caught by its parity. A readout may start in the crossing after the reinit.
 Exposures
 ^^^^^^^^^
 
-A flipped bit in these registers can change a value of the struck nibble without a flag. The window
-is the time a register holds a live value.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 44 34 22
-
-   * - Registers
-     - Effect
-     - Window (cycles)
-   * - Stray select and compare stages, products, limit, band bounds
-     - the stray update of one readout
-     - 1 to 2, once per readout
-   * - Event source registers (integral parity event, saturation event of a bunch) and the event
-       output register
-     - fields or tag of one event
-     - 1 per event
-   * - Hand-over registers (fill done, its slot and valid-group mask)
-     - the hand-over of one nibble
-     - 1 per nibble
-
-The stray stages are read once, in consecutive states, and a second copy of them would double the
-median and band logic for a window of a few cycles per readout. The event and hand-over registers
-feed another unit in the next cycle, which keeps no check bit for them.
+No register of the mu unit is left in which one flipped bit changes a value of a record without a
+flag. The fields of the integral parity and saturation events (field, group, bunch) are kept in
+single registers for one cycle per event, because no record holds them. A flipped bit there changes
+the ``a`` or ``b`` field of one event only, and its count and map flag stay as they are.
 
 Orbit sequencer faults
 ~~~~~~~~~~~~~~~~~~~~~~
