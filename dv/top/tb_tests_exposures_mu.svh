@@ -35,6 +35,7 @@
     MU_STRIKE_STRAY_BAND,
     MU_STRIKE_INTEGRAL_EVENT,
     MU_STRIKE_SATURATION_EVENT,
+    MU_STRIKE_IDLE_EVENT,
     MU_STRIKE_EVENT_OUTPUT,
     MU_STRIKE_HANDOVER
   } mu_strike_e;
@@ -68,6 +69,7 @@
     logic [255:0] new_value = '0;
     int unsigned waited = 0;
     bit live = 0;
+    bit handed = 0;
     done = 0;
     if (!faults_compiled()) begin
       test_errors++;
@@ -119,6 +121,12 @@
         MU_STRIKE_STRAY_BAND: live = int'(`TB_MU_STRAY.state) == MU_STRAY_BAND;
         MU_STRIKE_INTEGRAL_EVENT: live = int'(`TB_MU_STATE) == 1 && `TB_MU_INTEG.event_valid === 1'b0;
         MU_STRIKE_SATURATION_EVENT: live = int'(`TB_MU_STATE) == 1 && `TB_MU_BUNCH(1).sat_valid === 1'b0;
+        // Idle after the struck nibble's hand-over, while its map may still be open
+        MU_STRIKE_IDLE_EVENT: begin
+          if (`TB_FILL.done === 1'b1) handed = 1;
+          live = handed && int'(`TB_MU_STATE) == 0 && tb_top.dut.u_mu.events_open === 1'b0
+              && `TB_MU_BUNCH(1).sat_valid === 1'b0;
+        end
         MU_STRIKE_EVENT_OUTPUT: live = int'(`TB_MU_STATE) == 1 && tb_top.dut.u_mu.u_events.out.valid === 1'b0;
         MU_STRIKE_HANDOVER: live = `TB_FILL.done === 1'b1;
         default: live = tb_top.dut.rdo.start === 1'b1 && int'(`TB_MU_STATE) == 0;  // S_IDLE
@@ -167,7 +175,7 @@
       MU_STRIKE_STRAY_LIMIT: `TB_MU_FLIP(`TB_MU_STRAY.limit, bit_index)
       MU_STRIKE_STRAY_BAND: `TB_MU_FLIP(`TB_MU_STRAY.band_low, bit_index)
       MU_STRIKE_INTEGRAL_EVENT: `TB_MU_FLIP_SCALAR(`TB_MU_INTEG.event_valid)
-      MU_STRIKE_SATURATION_EVENT: `TB_MU_FLIP_SCALAR(`TB_MU_BUNCH(1).sat_valid)
+      MU_STRIKE_SATURATION_EVENT, MU_STRIKE_IDLE_EVENT: `TB_MU_FLIP_SCALAR(`TB_MU_BUNCH(1).sat_valid)
       MU_STRIKE_EVENT_OUTPUT: `TB_MU_FLIP(`TB_MU_EVENT_COPY, bit_index)
       MU_STRIKE_HANDOVER: `TB_MU_FLIP(`TB_MU_HANDOVER_COPY, bit_index)
       MU_STRIKE_FAULT_BEFORE_START: begin
@@ -305,6 +313,7 @@
       "mu_upset_stray_band": mu_exposure(MU_STRIKE_STRAY_BAND, 0, 3, EV_PARITY, "map_parity");
       "mu_upset_integral_event": mu_exposure(MU_STRIKE_INTEGRAL_EVENT, 0, 0, EV_PARITY, "map_parity");
       "mu_upset_saturation_event": mu_exposure(MU_STRIKE_SATURATION_EVENT, 0, 0, EV_SATURATED, "map");
+      "mu_upset_idle_event": mu_exposure(MU_STRIKE_IDLE_EVENT, 0, 0, -1, "exact");
       "mu_upset_event_output_copy": mu_exposure(MU_STRIKE_EVENT_OUTPUT, 0, MU_EVENT_VALID_BIT, -1, "exact");
       "mu_upset_handover_copy": mu_exposure(MU_STRIKE_HANDOVER, 0, 0, -1, "exact");
       default: found = 0;
