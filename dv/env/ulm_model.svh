@@ -342,8 +342,8 @@ class ulm_model;
     for (int g = 0; g < TB_GROUPS; g++) begin
       rec.words.push_back(nib.integral_word == 2 * g ? INT_POISON : mu_integral[g]);
       rec.words.push_back(nib.integral_word == 2 * g + 1 ? INT_POISON : hit_integral[g]);
-      rec.care.push_back(nib.counts_unknown ? '0 : '1);
-      rec.care.push_back(nib.counts_unknown ? '0 : '1);
+      rec.care.push_back(nib.counts_unknown ? 32'h0 : 32'hFFFF_FFFF);
+      rec.care.push_back(nib.counts_unknown ? 32'h0 : 32'hFFFF_FFFF);
     end
     rec.words.push_back('0);
     rec.words.push_back({1'b0, nib.header_word >= 0, nib.integral_word >= 0, 29'b0});
