@@ -36,8 +36,10 @@ module ulm_mu_stray
   localparam int HALF_W = INT_W / 2;
   localparam int HALVES = 2;
   localparam int PART_W = HALF_W + DIGIT_W;
-  localparam int HALF_PRODUCT_W = HALF_W + FRACTION_W;
-  localparam int LIMIT_W = INT_W + FRACTION_W;
+  // The sums carry one and two spare bits, so that a flipped product bit cannot wrap them and
+  // hide from the residue check.
+  localparam int HALF_PRODUCT_W = HALF_W + FRACTION_W + 1;
+  localparam int LIMIT_W = INT_W + FRACTION_W + 2;
   localparam int BOUND_W = INT_W + 1;
 
   typedef enum logic [3:0] {
@@ -321,7 +323,7 @@ module ulm_mu_stray
   // must add up to twice the median.
   // Base-4 digits are added pairwise in a tree of residue adders, since 4 leaves 1 modulo 3.
   localparam int RESIDUE_LEVELS = $clog2(LIMIT_W / 2);
-  localparam int RESIDUE_DIGITS = 2 ** RESIDUE_LEVELS;  // LIMIT_W / 2, padded to a power of two
+  localparam int RESIDUE_DIGITS = 2 ** RESIDUE_LEVELS;  // padded to a power of two
 
   function automatic logic [1:0] add3(input logic [1:0] a, input logic [1:0] b);
     logic [2:0] total;
