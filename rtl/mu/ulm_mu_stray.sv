@@ -52,6 +52,7 @@ module ulm_mu_stray
     S_BOUNDS_LOW,
     S_BOUNDS_HIGH,
     S_BAND,
+    S_CHECK,
     S_UPDATE
   } state_e;
 
@@ -104,7 +105,8 @@ module ulm_mu_stray
       S_LIMIT: control_next.state = S_BOUNDS_LOW;
       S_BOUNDS_LOW: control_next.state = S_BOUNDS_HIGH;
       S_BOUNDS_HIGH: control_next.state = S_BAND;
-      S_BAND: control_next.state = S_UPDATE;
+      S_BAND: control_next.state = S_CHECK;
+      S_CHECK: control_next.state = S_UPDATE;
       S_UPDATE: if (commit) control_next.state = S_IDLE;
       default: control_next.state = S_IDLE;
     endcase
@@ -132,7 +134,7 @@ module ulm_mu_stray
     illegal = control_error;
     case (state)
       S_IDLE, S_RANK: ;
-      S_SELECT, S_PRODUCTS, S_HALVES, S_LIMIT, S_BOUNDS_LOW, S_BOUNDS_HIGH, S_BAND, S_UPDATE:
+      S_SELECT, S_PRODUCTS, S_HALVES, S_LIMIT, S_BOUNDS_LOW, S_BOUNDS_HIGH, S_BAND, S_CHECK, S_UPDATE:
       if (step != STEP_W'(RANK_STEPS)) illegal = 1'b1;
       default: illegal = 1'b1;
     endcase
@@ -320,7 +322,7 @@ module ulm_mu_stray
   // LIMIT AND BAND CHECK
   // The limit is checked by its residue modulo 3 against median * fraction, in both states that
   // read it. One flipped bit changes a value by a power of 2, which 3 never divides. The bounds
-  // must add up to twice the median.
+  // must add up to twice the median, which is checked one half per cycle to keep the adder short.
   // Base-4 digits are added pairwise in a tree of residue adders, since 4 leaves 1 modulo 3.
   localparam int RESIDUE_LEVELS = $clog2(LIMIT_W / 2);
   localparam int RESIDUE_DIGITS = 2 ** RESIDUE_LEVELS;  // padded to a power of two
@@ -347,6 +349,7 @@ module ulm_mu_stray
   logic [1:0] fraction_residue;
   logic [1:0] product_residue;
   logic limit_error;
+  logic bound_carry;
   logic bound_error;
 
   assign limit_residue    = residue3(limit);
@@ -363,7 +366,17 @@ module ulm_mu_stray
     case (state)
       S_BOUNDS_LOW: limit_error <= limit_residue != product_residue;
       S_BOUNDS_HIGH: limit_error <= limit_error || (limit_residue != product_residue);
-      S_BAND: bound_error <= (band_high + band_low) != {median, 1'b0};
+      S_BAND: begin
+        logic [HALF_W:0] total;
+        total = (HALF_W + 1)'(band_high[HALF_W-1:0]) + (HALF_W + 1)'(band_low[HALF_W-1:0]);
+        bound_carry <= total[HALF_W];
+        bound_error <= total[HALF_W-1:0] != {median[HALF_W-2:0], 1'b0};
+      end
+      S_CHECK: begin
+        logic [HALF_W:0] total;
+        total = band_high[BOUND_W-1:HALF_W] + band_low[BOUND_W-1:HALF_W] + (HALF_W + 1)'(bound_carry);
+        bound_error <= bound_error || (total != median[INT_W-1:HALF_W-1]);
+      end
       default: ;
     endcase
   end
@@ -386,10 +399,10 @@ module ulm_mu_stray
       working_error = 1'b1;
     end
     if (state == S_UPDATE && ^{in_band, in_band_parity}) working_error = 1'b1;
-    if (state inside {S_LIMIT, S_BOUNDS_LOW, S_BOUNDS_HIGH, S_BAND, S_UPDATE} && rank_sum_error) begin
+    if (state inside {S_LIMIT, S_BOUNDS_LOW, S_BOUNDS_HIGH, S_BAND, S_CHECK, S_UPDATE} && rank_sum_error) begin
       working_error = 1'b1;
     end
-    if (state inside {S_BOUNDS_HIGH, S_BAND, S_UPDATE} && limit_error) working_error = 1'b1;
+    if (state inside {S_BOUNDS_HIGH, S_BAND, S_CHECK, S_UPDATE} && limit_error) working_error = 1'b1;
     if (state == S_UPDATE && bound_error) working_error = 1'b1;
   end
 
