@@ -46,6 +46,17 @@ module ulm_afterglow
   localparam logic [3:0] FIELD_RESULT = 4'd6;
   localparam logic [3:0] FIELD_SUM = 4'd7;
 
+  typedef struct packed {
+    logic req;
+    logic we;
+  } slot_control_t;
+
+  typedef struct packed {
+    logic [BUNCH_W-1:0] addr;
+    logic [SLOT_DATA_W-1:0] wdata;
+    logic wflag;
+  } slot_word_t;
+
   ag_state_e state_q;
   logic flush;  // soft reset or reinit
   logic active;
@@ -91,11 +102,18 @@ module ulm_afterglow
   logic [MU_W-1:0] x_hold_q;
   logic x_dbe_q;
   logic x_parity_q;
-  logic slot_req_q;
-  logic slot_we_q;
-  logic [BUNCH_W-1:0] slot_addr_q;
-  logic [SLOT_DATA_W-1:0] slot_wdata_q;
-  logic slot_wflag_q;
+  slot_control_t slot_control_q;
+  slot_control_t slot_control_next;
+  slot_word_t slot_word_q;
+  slot_word_t slot_word_next;
+  logic slot_word_load;
+
+  // Every copy that disagrees is outvoted and rewritten in the same cycle, so nothing reads these.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic slot_control_mismatch;
+  logic slot_word_mismatch;
+  logic timeout_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // result of the previous step
   logic result_pending_q;
@@ -306,13 +324,9 @@ module ulm_afterglow
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       read_track_q <= '0;
-      slot_req_q <= 1'b0;
-      slot_we_q <= 1'b0;
       step_read_q <= 1'b0;
     end else begin
-      read_track_q <= {read_track_q[SLOT_RD_LAT-2:0], slot_req_q && !slot_we_q};
-      slot_req_q <= (result_write && !result_bad_q) || (issue && issue_first);
-      slot_we_q <= result_write && !result_bad_q;
+      read_track_q <= {read_track_q[SLOT_RD_LAT-2:0], slot_control_q.req && !slot_control_q.we};
       if (step_end) begin
         step_read_q <= 1'b0;
       end else if (read_return) begin
@@ -321,20 +335,46 @@ module ulm_afterglow
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_addr_q  <= '0;
-      slot_wdata_q <= '0;
-      slot_wflag_q <= 1'b0;
-    end else if (result_write) begin
-      slot_addr_q  <= result_bunch_q;
-      slot_wdata_q <= {muc, result_x_q};
-      slot_wflag_q <= result_dbe_q;
-    end else if (issue && issue_first) begin
-      slot_addr_q  <= bunch_q;
-      slot_wflag_q <= 1'b0;
+  // The request and the word go out through voters, because a flipped address
+  // or data bit would land in the slot unchecked.
+  assign slot_control_next = flush ? '0 : '{
+      req: (result_write && !result_bad_q) || (issue && issue_first),
+      we: result_write && !result_bad_q
+  };
+
+  ulm_tmr_reg #(
+      .WIDTH($bits(slot_control_t))
+  ) u_slot_control (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (slot_control_next),
+      .q       (slot_control_q),
+      .mismatch(slot_control_mismatch)
+  );
+
+  assign slot_word_load = result_write || (issue && issue_first);
+
+  always_comb begin
+    slot_word_next = slot_word_q;
+    if (result_write) begin
+      slot_word_next = '{addr: result_bunch_q, wdata: {muc, result_x_q}, wflag: result_dbe_q};
+    end else begin
+      slot_word_next.addr  = bunch_q;
+      slot_word_next.wflag = 1'b0;
     end
   end
+
+  ulm_tmr_reg #(
+      .WIDTH($bits(slot_word_t))
+  ) u_slot_word (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (slot_word_load),
+      .wdata   (slot_word_next),
+      .q       (slot_word_q),
+      .mismatch(slot_word_mismatch)
+  );
 
   always_ff @(posedge clk) begin
     if (read_return) begin
@@ -345,12 +385,12 @@ module ulm_afterglow
   end
 
   // A faulted unit writes nothing, including a request already registered.
-  assign slot.req = slot_req_q && !faulted;
-  assign slot.we = slot_we_q;
+  assign slot.req = slot_control_q.req && !faulted;
+  assign slot.we = slot_control_q.we;
   assign slot.slot = slot_q;
-  assign slot.addr = slot_addr_q;
-  assign slot.wdata = slot_wdata_q;
-  assign slot.wflag = slot_wflag_q;
+  assign slot.addr = slot_word_q.addr;
+  assign slot.wdata = slot_word_q.wdata;
+  assign slot.wflag = slot_word_q.wflag;
 
   // RESULTS
   always_ff @(posedge clk) begin
@@ -480,18 +520,21 @@ module ulm_afterglow
   end
 
   // The sum and count are kept twice and compared, because a parity bit formed behind the adder
-  // did not fit in the cycle.
+  // did not fit in the cycle. The copy takes its own add flag and value, so that an upset in
+  // either of them shows as a difference as well.
   ulm_afterglow_pedestal_copy #(
       .VALUE_W(MUC_W),
       .SUM_W  (SUM_W),
       .COUNT_W(COUNT_W)
   ) u_pedestal_copy (
-      .clk  (clk),
-      .clear(state_q == AG_IDLE),
-      .add  (pedestal_add_q),
-      .value($signed(pedestal_value_q)),
-      .sum  (pedestal_sum_copy),
-      .count(pedestal_count_copy)
+      .clk       (clk),
+      .reset     (!rst_n || flush),
+      .clear     (state_q == AG_IDLE),
+      .load      (result_write),
+      .add_next  (result_write && result_empty),
+      .value_next($signed(muc)),
+      .sum       (pedestal_sum_copy),
+      .count     (pedestal_count_copy)
   );
 
   // Two dividers work on the same sum. A quotient that differs means that one
@@ -612,15 +655,24 @@ module ulm_afterglow
     if (!rst_n || flush) begin
       illegal_q <= 1'b0;
       fault_q   <= 1'b0;
-      timeout_q <= 1'b0;
     end else begin
       illegal_q <= !state_known || job_error || step_error || fetch_illegal || combination_error;
       fault_q   <= fault_q || illegal_q || timeout;
-      if (!faulted && timeout && !illegal_q) begin
-        timeout_q <= 1'b1;
-      end
     end
   end
+
+  // The flag is triplicated, because it stays set until the reinit and would
+  // otherwise turn a later illegal state into a timeout.
+  ulm_tmr_reg #(
+      .WIDTH(1)
+  ) u_timeout (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (flush || (!faulted && timeout && !illegal_q)),
+      .wdata   (!flush),
+      .q       (timeout_q),
+      .mismatch(timeout_mismatch)
+  );
 
   assign faulted = fault_q || state_q == AG_FAULT;
   assign rcv.fault = faulted;

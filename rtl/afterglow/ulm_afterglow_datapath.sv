@@ -154,6 +154,7 @@ module ulm_afterglow_datapath
   // CONTROL CHECKS
   logic lane_mismatch;
   logic stage_error;
+  logic newest_error;
 
   // The four lanes keep equal copies of the accumulate flags, so a copy that
   // differs from lane 0 was upset.
@@ -166,6 +167,10 @@ module ulm_afterglow_datapath
 
   assign stage_error = (^operand_q) || (^part_q);
 
+  // The newest entry is checked when its result is written as well, because
+  // after the last step of a job no tap reads it.
+  assign newest_error = y_valid && (^{hist_parity_q[0], hist_q[0]});
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       coef_error <= 1'b0;
@@ -173,7 +178,7 @@ module ulm_afterglow_datapath
       pipe_error <= 1'b0;
     end else begin
       coef_error <= |lane_coef_error;
-      hist_error <= |lane_tap_error;
+      hist_error <= (|lane_tap_error) || newest_error;
       pipe_error <= lane_mismatch || stage_error;
     end
   end

@@ -30,25 +30,54 @@ module ulm_afterglow_guard
   localparam int PASS_CYCLES_W = LEN_W + PERIOD_W;
   localparam int BOUND_W = LEN_W + PERIOD_W + 2;
   localparam int MARGIN = 2048;  // load, drain and divide
-  localparam int INDEX_W = 24;
+
+  localparam int A_HIGH_W = 8;  // unit and field of EV_PARITY
+  localparam int A_LOW_W = BUNCH_W;  // bunch or coefficient word
+
+  typedef struct packed {
+    logic seen;
+    logic pending;
+    logic [3:0] field;
+    logic [BUNCH_W-1:0] bunch;
+  } parity_state_t;
+
+  typedef struct packed {
+    logic valid;
+    ulm_ev_e code;
+    logic [NTAG_W-1:0] tag;
+    logic [A_HIGH_W-1:0] a_high;
+    logic [A_LOW_W-1:0] a_low;
+    logic coef_hold;
+    logic [COEF_ADDR_W-1:0] coef_hold_addr;
+  } event_state_t;
 
   logic [PASS_CYCLES_W-1:0] pass_cycles_q;
   logic [BOUND_W-1:0] job_cycles;
   logic [BOUND_W-1:0] bound_q;
-  logic [BOUND_W-1:0] elapsed_q;
+  logic [BOUND_W-1:0] elapsed;
+  logic [BOUND_W-1:0] elapsed_next;
+  logic over_q;
+  logic over_seen_q;
+  parity_state_t parity_q;
+  parity_state_t parity_next;
+  event_state_t event_q;
+  event_state_t event_next;
   logic coef_hold;
-  logic [COEF_ADDR_W-1:0] coef_hold_addr_q;
-  logic parity_seen_q;
-  logic parity_pending_q;
-  logic [3:0] parity_field_q;
-  logic [BUNCH_W-1:0] parity_bunch_q;
   logic parity_send;
+
+  // Every copy that disagrees is outvoted and rewritten in the same cycle, so nothing reads these.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic elapsed_mismatch;
+  logic parity_mismatch;
+  logic event_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // PROGRESS BOUND
   // The bound is Q passes of L steps of P cycles plus a margin, with
   // Q = 1 + ceil(K / L) taken as at most 3, which holds for L >= 64. It is
-  // recomputed every cycle from the job settings, so an upset in it lasts one
-  // cycle.
+  // recomputed every cycle from the job settings, so an upset in it or in the
+  // compare lasts one cycle. The timeout needs the compare to hold in two
+  // cycles in a row, so such an upset cannot raise it.
   assign job_cycles = BOUND_W'(pass_cycles_q) +
                      ((k != '0) ? BOUND_W'(pass_cycles_q) : '0) +
                      ((LEN_W'(k) > len) ? BOUND_W'(pass_cycles_q) : '0);
@@ -63,87 +92,130 @@ module ulm_afterglow_guard
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush || !active) begin
-      elapsed_q <= '0;
-      timeout   <= 1'b0;
-    end else begin
-      if (elapsed_q != '1) begin
-        elapsed_q <= elapsed_q + 1'b1;
-      end
-      timeout <= elapsed_q > bound_q;
+  // elapsed cycles, saturating
+  always_comb begin
+    elapsed_next = elapsed;
+    if (flush || !active) begin
+      elapsed_next = '0;
+    end else if (elapsed != '1) begin
+      elapsed_next = elapsed + 1'b1;
     end
   end
+
+  ulm_tmr_reg #(
+      .WIDTH(BOUND_W)
+  ) u_elapsed (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (elapsed_next),
+      .q       (elapsed),
+      .mismatch(elapsed_mismatch)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || !active) begin
+      over_q <= 1'b0;
+      over_seen_q <= 1'b0;
+    end else begin
+      over_q <= elapsed > bound_q;
+      over_seen_q <= over_q;
+    end
+  end
+
+  assign timeout = over_q && over_seen_q;
 
   // PARITY EVENT
   // One EV_PARITY per job, for the first failure. It waits for a cycle free
   // of slot and coefficient events.
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush || start) begin
-      parity_seen_q <= 1'b0;
-      parity_pending_q <= 1'b0;
-    end else begin
-      if (parity_fail && !parity_seen_q) begin
-        parity_seen_q <= 1'b1;
-        parity_pending_q <= 1'b1;
-      end else if (parity_send) begin
-        parity_pending_q <= 1'b0;
-      end
+  always_comb begin
+    parity_next = parity_q;
+    if (flush || start) begin
+      parity_next.seen = 1'b0;
+      parity_next.pending = 1'b0;
+    end else if (parity_fail && !parity_q.seen) begin
+      parity_next.seen = 1'b1;
+      parity_next.pending = 1'b1;
+      parity_next.field = parity_field;
+      parity_next.bunch = bunch;
+    end else if (parity_send) begin
+      parity_next.pending = 1'b0;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (parity_fail && !parity_seen_q) begin
-      parity_field_q <= parity_field;
-      parity_bunch_q <= bunch;
-    end
-  end
+  ulm_tmr_reg #(
+      .WIDTH($bits(parity_state_t))
+  ) u_parity (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (parity_next),
+      .q       (parity_q),
+      .mismatch(parity_mismatch)
+  );
 
   // EVENT OUTPUT
   // A slot event and a coefficient event can meet in one cycle, so the
   // coefficient event waits one cycle in a holding register.
-  assign parity_send  = parity_pending_q && !slot_event && !coef_event && !coef_hold;
-  assign events_quiet = !parity_pending_q && !err_valid;
+  assign parity_send  = parity_q.pending && !slot_event && !coef_event && !coef_hold;
+  assign events_quiet = !parity_q.pending && !event_q.valid;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      coef_hold <= 1'b0;
-      err_valid <= 1'b0;
+  always_comb begin
+    event_next = event_q;
+    event_next.valid = slot_event || coef_event || event_q.coef_hold || parity_send;
+    if (slot_event) begin
+      event_next.coef_hold = event_q.coef_hold || coef_event;
     end else begin
-      err_valid <= slot_event || coef_event || coef_hold || parity_send;
-      if (slot_event) begin
-        coef_hold <= coef_hold || coef_event;
-      end else begin
-        coef_hold <= coef_hold && coef_event;
-      end
+      event_next.coef_hold = event_q.coef_hold && coef_event;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (coef_event && !(slot_event && coef_hold)) begin
-      coef_hold_addr_q <= coef_addr;
+    if (coef_event && !(slot_event && event_q.coef_hold)) begin
+      event_next.coef_hold_addr = coef_addr;
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err_ev <= '0;
-    end else if (slot_event) begin
-      err_ev <= '0;
-      err_ev.code <= slot_rdbe ? EV_SLOT_DBE : EV_SLOT_SBE;
-      err_ev.tag <= tag;
-      err_ev.a <= 32'(bunch);
-    end else if (coef_hold || coef_event) begin
-      err_ev <= '0;
-      err_ev.code <= EV_COEF_LOAD;
-      err_ev.tag <= tag;
-      err_ev.a <= 32'(coef_hold ? coef_hold_addr_q : coef_addr);
+    if (slot_event) begin
+      event_next.code = slot_rdbe ? EV_SLOT_DBE : EV_SLOT_SBE;
+      event_next.tag = tag;
+      event_next.a_high = '0;
+      event_next.a_low = bunch;
+    end else if (event_q.coef_hold || coef_event) begin
+      event_next.code = EV_COEF_LOAD;
+      event_next.tag = tag;
+      event_next.a_high = '0;
+      event_next.a_low = A_LOW_W'(event_q.coef_hold ? event_q.coef_hold_addr : coef_addr);
     end else if (parity_send) begin
-      err_ev <= '0;
-      err_ev.code <= EV_PARITY;
-      err_ev.tag <= tag;
-      err_ev.a <= {UNIT_AG, parity_field_q, INDEX_W'(parity_bunch_q)};
+      event_next.code = EV_PARITY;
+      event_next.tag = tag;
+      event_next.a_high = {UNIT_AG, parity_q.field};
+      event_next.a_low = parity_q.bunch;
     end
+
+    if (flush) begin
+      event_next.valid = 1'b0;
+      event_next.coef_hold = 1'b0;
+    end
+  end
+
+  // The event leaves through the voter, because a flipped code or tag would be
+  // counted in the map of another nibble.
+  ulm_tmr_reg #(
+      .WIDTH($bits(event_state_t))
+  ) u_event (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (event_next),
+      .q       (event_q),
+      .mismatch(event_mismatch)
+  );
+
+  assign err_valid = event_q.valid;
+  assign coef_hold = event_q.coef_hold;
+
+  always_comb begin
+    err_ev = '0;
+    err_ev.code = event_q.code;
+    err_ev.tag = event_q.tag;
+    err_ev.a = {event_q.a_high, (32 - A_HIGH_W - A_LOW_W)'(0), event_q.a_low};
   end
 
 endmodule

@@ -106,13 +106,34 @@ module ulm_afterglow_lane
     end
   end
 
+  // The operands themselves are taken once more in the cycle of the multiply,
+  // with the parity bits that came with them, and checked one cycle later. A
+  // flop input is the least load that can be put on them, and the residue
+  // check alone misses an upset when the other operand is a multiple of 3.
+  logic coef_parity_q;
+  logic y_parity_q;
+  (* keep = "yes" *)logic [H_W:0] coef_used_q;
+  (* keep = "yes" *)logic [Y_W:0] y_used_q;
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      coef_parity_q <= ring_q[0][H_W];
+      y_parity_q <= taps_parity[group];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    coef_used_q <= {coef_parity_q, coef_q};
+    y_used_q <= {y_parity_q, y_q};
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       coef_error <= 1'b0;
       tap_error  <= 1'b0;
     end else begin
-      coef_error <= operand_valid && (^coef_check_q);
-      tap_error  <= operand_valid && (^tap_check_q);
+      coef_error <= (operand_valid && (^coef_check_q)) || (part_valid && (^coef_used_q));
+      tap_error  <= (operand_valid && (^tap_check_q)) || (part_valid && (^y_used_q));
     end
   end
 

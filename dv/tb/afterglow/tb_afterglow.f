@@ -8,6 +8,9 @@ rtl/common/ulm_slot_if.sv
 rtl/common/ulm_err_if.sv
 rtl/common/ulm_stat_if.sv
 rtl/common/ulm_rcv_if.sv
+rtl/common/ulm_vote3.sv
+rtl/common/ulm_tmr_copy.sv
+rtl/common/ulm_tmr_reg.sv
 -f rtl/afterglow/afterglow.f
 rtl/afterglow/ulm_afterglow_checker.sv
 dv/checkers/ulm_afterglow_bind.sv

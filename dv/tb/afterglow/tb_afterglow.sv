@@ -552,7 +552,9 @@ module tb_afterglow;
     if (stall && upset == UPSET_STALL_DRAIN) begin
       // a held pedestal add keeps the divider from starting
       wait_steps(FAULT_CASE_LEN / 2);
+      // both copies, so that the sums stay equal and only the bound fires
       force u_dut.pedestal_add_q = 1'b1;
+      force u_dut.u_pedestal_copy.add_q = 1'b1;
     end else if (stall) begin
       coef_latency_max = 1;
       while (!coef_bus.req) @(posedge clk);
@@ -604,7 +606,10 @@ module tb_afterglow;
       release coef_bus.ack;
       coef_latency_max = 3;
     end
-    if (stall && upset == UPSET_STALL_DRAIN) release u_dut.pedestal_add_q;
+    if (stall && upset == UPSET_STALL_DRAIN) begin
+      release u_dut.pedestal_add_q;
+      release u_dut.u_pedestal_copy.add_q;
+    end
     repeat (20) @(posedge clk);
     if (count_code(EV_PARITY) != 0) fail($sformatf("%s: parity event for a fault", name));
     $display("%s: fault held until the reinit, unit idle after it", name);
