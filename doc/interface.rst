@@ -1065,7 +1065,12 @@ bound, from the job start to ``done``, is
 
 The unit takes Q as 1 + (K > 0) + (K > L), which equals 1 + ceil(K / L) for every L of 64 and more.
 At K = 128 and L = 4096 the bound is 264,192 cycles, against about 262,500 for a job. The fault with
-``timeout`` rises at most B + 3 cycles after the start.
+``timeout`` rises at most B + 4 cycles after the start.
+
+The elapsed-cycle counter is triplicated with refresh. The bound and the cycles per pass are
+recomputed in every cycle from the checked job settings, and the timeout is taken only when the
+compare with the bound holds in two cycles in a row, so one flipped bit in the bound, in the cycles per
+pass or in the compare cannot raise it.
 
 The unit checks its control state in every cycle. Each of the following raises the fault without
 ``timeout``:
@@ -1087,7 +1092,8 @@ while no job runs is held in the same way, so the error manager must reinitializ
 well. One cycle after the ``reinit`` pulse the unit is idle, with its job settings, history window,
 coefficient rings, counters and pending results cleared. A ``reinit`` without a fault ends the job in
 the same way, without ``done``. The fault is held both in a flag and in a state of its own, so that one
-flipped bit can neither clear it nor keep it past ``reinit``.
+flipped bit can neither clear it nor keep it past ``reinit``. The ``timeout`` flag is triplicated with
+refresh.
 
 The following words carry parity. The first failure of a job raises one ``EV_PARITY`` with the job's
 tag and a = ``{UNIT_AG, field, bunch of the step in progress}``. Later failures in the same job raise
@@ -1102,17 +1108,21 @@ event is in the nibble's map before its record is sent.
      - Word
      - Checked
    * - 1
-     - Coefficient ring entry of a lane, 16 + 1 bits, and the copy of it taken for the check.
-     - At every use.
+     - Coefficient ring entry of a lane, 16 + 1 bits, the copy of it taken for the check, and the
+       coefficient operand of the multiplier with its parity bit.
+     - At every use. The operand is taken again in the cycle of the multiply and checked in the
+       next cycle.
    * - 2
-     - History window entry, 20 + 1 bits, and the copy of it taken for the check.
-     - At every tap read.
+     - History window entry, 20 + 1 bits, the copy of it taken for the check, and the history
+       operand of the multiplier with its parity bit.
+     - At every tap read, and the newest entry also when its result is written. The operand as for
+       field 1.
    * - 3
      - Filling-mask word held for the pass, 32 + 1 bits.
      - Every cycle while held.
    * - 4
-     - Pedestal sum and count, kept twice, which must agree. The quotients of the two pedestal
-       dividers, which must agree.
+     - Pedestal sum and count, kept twice, which must agree. Each copy has its own add flag and
+       value register. The quotients of the two pedestal dividers, which must agree.
      - Every cycle, and at the end of the division.
    * - 5
      - Step flags of the multiply-accumulate pipeline. The accumulate flags, of which each of the four
@@ -1124,48 +1134,19 @@ event is in the nibble's map before its record is sent.
    * - 7
      - Sum of a step. Its residue modulo 3 is formed from the operands of every product and compared
        with the residue of the sum of the four lanes, which covers the partial products, products,
-       accumulators and lane sums.
+       accumulators and lane sums. An upset in an expected residue gives a failure in the running
+       job only.
      - At the end of every step.
 
 A result word that fails its check is not written, so its bunch word keeps the raw value written by
 the fill. The corrected value of that bunch is then whatever the fill left, which ``ag_parity`` already
 marks as untrusted.
 
-The registers below are not checked. An upset in one of them can change values of the struck nibble
-without a flag. The window is the time in which a flipped bit still reaches a result.
+The slot request, address, data and flag, the event output with the coefficient event held back, and
+the state of the parity event (seen, pending, field and bunch) are triplicated with refresh. A
+flipped bit in them is outvoted and changes no record.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 40
-
-   * - Registers
-     - Window
-     - Effect
-   * - Multiplier operands of a lane
-     - 1 cycle per term
-     - y of one step, when the other operand is a multiple of 3 and the residue check cannot see the
-       error. The recursion carries it into the next K steps, weighted by h.
-   * - Newest history entry after the last step of the job
-     - 1 cycle
-     - Corrected value of the orbit's last bunch.
-   * - Slot write address, data and flag
-     - 1 cycle per step
-     - One bunch word, raw value included, is wrong or lands on another bunch.
-   * - Pedestal add flag and value
-     - 1 cycle per bunch
-     - The pedestal, and so every corrected value.
-   * - Event output and the coefficient event held back
-     - 1 to 2 cycles
-     - One event with a wrong code, tag or address.
-   * - Pending parity event and its field, expected residues of the lanes
-     - Until sent, whole step
-     - A false ``EV_PARITY``, or a wrong field or bunch.
-   * - Progress counter, bound and cycles per pass
-     - Whole job
-     - A false timeout, which drops the nibble.
-   * - Timeout flag
-     - While faulted
-     - The fault is reported as ``EV_ILLEGAL`` instead of ``EV_TIMEOUT``, or the reverse.
+No register of the unit is left that can change a value of the struck nibble without a flag.
 
 Formatter and error manager faults
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
