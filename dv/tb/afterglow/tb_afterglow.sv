@@ -412,6 +412,8 @@ module tb_afterglow;
     UPSET_BUNCH,
     UPSET_PASS,
     UPSET_DIVIDER_STEP,
+    UPSET_TAP_OPERAND,
+    UPSET_PEDESTAL_ADD,
     UPSET_NONE,
     UPSET_STALL_DRAIN
   } upset_e;
@@ -451,6 +453,9 @@ module tb_afterglow;
       UPSET_BUNCH: u_dut.bunch_q[3] = ~u_dut.bunch_q[3];
       UPSET_PASS: u_dut.last_pass_q = ~u_dut.last_pass_q;
       UPSET_DIVIDER_STEP: u_dut.u_divider.step_q[1] = ~u_dut.u_divider.step_q[1];
+      UPSET_TAP_OPERAND:
+      u_dut.u_datapath.g_lane[1].u_lane.y_q[4] = ~u_dut.u_datapath.g_lane[1].u_lane.y_q[4];
+      UPSET_PEDESTAL_ADD: u_dut.pedestal_add_q = ~u_dut.pedestal_add_q;
       default: ;
     endcase
   endtask
@@ -497,6 +502,14 @@ module tb_afterglow;
     // first cycle of a step
     if (upset == UPSET_LANE_SUM) begin
       while (!u_dut.u_datapath.pair_valid_q) @(negedge clk);
+    end
+    // an operand lives for the cycle of its multiply, and an add flag for one
+    // cycle per empty bunch
+    if (upset == UPSET_TAP_OPERAND) begin
+      while (!u_dut.u_datapath.operand_q.valid) @(negedge clk);
+    end
+    if (upset == UPSET_PEDESTAL_ADD) begin
+      while (!u_dut.pedestal_add_q) @(negedge clk);
     end
     if (upset == UPSET_ACCUMULATOR) begin
       while (!u_dut.u_datapath.g_lane[2].u_lane.acc_en_q ||
@@ -811,6 +824,8 @@ module tb_afterglow;
     run_case("after_residue_accumulator", 128, 200, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
     parity_case("residue_lane_sum", UPSET_LANE_SUM, FIELD_SUM, 11, 0);
     parity_case("lane_flag", UPSET_LANE_FLAG, FIELD_PIPE, 12, 0);
+    parity_case("parity_tap_operand", UPSET_TAP_OPERAND, FIELD_HIST, 13, 0);
+    parity_case("parity_pedestal_add", UPSET_PEDESTAL_ADD, FIELD_PEDESTAL, 14, 0);
     run_case("after_parity_quotient", 0, 200, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
 
     // illegal states, a passed bound and a bare reinit: the next job is exact
