@@ -32,7 +32,7 @@ module ulm_afterglow_guard
   localparam int MARGIN = 2048;  // load, drain and divide
 
   localparam int A_HIGH_W = 8;  // unit and field of EV_PARITY
-  localparam int A_LOW_W = BUNCH_W;  // bunch or coefficient word
+  localparam int A_LOW_W = (COEF_ADDR_W > BUNCH_W) ? COEF_ADDR_W : BUNCH_W;  // bunch or word
 
   typedef struct packed {
     logic seen;
@@ -176,7 +176,7 @@ module ulm_afterglow_guard
       event_next.code = slot_rdbe ? EV_SLOT_DBE : EV_SLOT_SBE;
       event_next.tag = tag;
       event_next.a_high = '0;
-      event_next.a_low = bunch;
+      event_next.a_low = A_LOW_W'(bunch);
     end else if (event_q.coef_hold || coef_event) begin
       event_next.code = EV_COEF_LOAD;
       event_next.tag = tag;
@@ -186,7 +186,7 @@ module ulm_afterglow_guard
       event_next.code = EV_PARITY;
       event_next.tag = tag;
       event_next.a_high = {UNIT_AG, parity_q.field};
-      event_next.a_low = parity_q.bunch;
+      event_next.a_low = A_LOW_W'(parity_q.bunch);
     end
 
     if (flush) begin
