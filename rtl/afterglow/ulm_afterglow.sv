@@ -324,7 +324,7 @@ module ulm_afterglow
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       read_track_q <= '0;
-      step_read_q <= 1'b0;
+      step_read_q  <= 1'b0;
     end else begin
       read_track_q <= {read_track_q[SLOT_RD_LAT-2:0], slot_control_q.req && !slot_control_q.we};
       if (step_end) begin
@@ -338,9 +338,9 @@ module ulm_afterglow
   // The request and the word go out through voters, because a flipped address
   // or data bit would land in the slot unchecked.
   assign slot_control_next = flush ? '0 : '{
-      req: (result_write && !result_bad_q) || (issue && issue_first),
-      we: result_write && !result_bad_q
-  };
+          req: (result_write && !result_bad_q) || (issue && issue_first),
+          we: result_write && !result_bad_q
+      };
 
   ulm_tmr_reg #(
       .WIDTH($bits(slot_control_t))
@@ -515,7 +515,7 @@ module ulm_afterglow
     if (result_write) begin
       pedestal_value_q <= muc;
     end
-    pedestal_sum_q <= pedestal_sum_next;
+    pedestal_sum_q   <= pedestal_sum_next;
     pedestal_count_q <= pedestal_count_next;
   end
 

@@ -165,7 +165,7 @@ module ulm_afterglow_datapath
     end
   end
 
-  assign stage_error = (^operand_q) || (^part_q);
+  assign stage_error  = (^operand_q) || (^part_q);
 
   // The newest entry is checked when its result is written as well, because
   // after the last step of a job no tap reads it.

@@ -112,8 +112,8 @@ module ulm_afterglow_lane
   // check alone misses an upset when the other operand is a multiple of 3.
   logic coef_parity_q;
   logic y_parity_q;
-  (* keep = "yes" *)logic [H_W:0] coef_used_q;
-  (* keep = "yes" *)logic [Y_W:0] y_used_q;
+  (* keep = "yes" *) logic [H_W:0] coef_used_q;
+  (* keep = "yes" *) logic [Y_W:0] y_used_q;
 
   always_ff @(posedge clk) begin
     if (issue) begin
