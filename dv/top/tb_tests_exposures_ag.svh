@@ -115,9 +115,15 @@
         AG_STRIKE_LANE_RESIDUE:
         live = `TB_AG.state_q == 4'b0101 && `TB_AG_LANE(AG_STRIKE_LANE).acc_en_q === 1'b1 &&
                `TB_AG_LANE(AG_STRIKE_LANE).acc_first_q === 1'b0;
-        AG_STRIKE_COEF_OPERAND, AG_STRIKE_TAP_OPERAND:
+        // The other operand is a nonzero multiple of 3, which the residue check cannot see through
+        AG_STRIKE_COEF_OPERAND:
         live = `TB_AG.state_q == 4'b0101 && `TB_AG.last_pass_q === 1'b1 &&
-               `TB_AG.u_datapath.operand_q.valid === 1'b1 && `TB_AG_LANE(AG_STRIKE_LANE).y_q != 0;
+               `TB_AG.u_datapath.operand_q.valid === 1'b1 &&
+               `TB_AG_LANE(AG_STRIKE_LANE).y_q != 0 && `TB_AG_LANE(AG_STRIKE_LANE).y_q % 3 == 0;
+        AG_STRIKE_TAP_OPERAND:
+        live = `TB_AG.state_q == 4'b0101 && `TB_AG.last_pass_q === 1'b1 &&
+               `TB_AG.u_datapath.operand_q.valid === 1'b1 &&
+               `TB_AG_LANE(AG_STRIKE_LANE).coef_q != 0 && `TB_AG_LANE(AG_STRIKE_LANE).coef_q % 3 == 0;
         AG_STRIKE_NEWEST_HISTORY:
         live = `TB_AG.result_write === 1'b1 && 32'(`TB_AG.result_bunch_q) == 32'(`TB_AG.len_q) - 1;
         default: live = `TB_AG.slot_event === 1'b0 && `TB_AG.state_q == 4'b0101;
@@ -252,8 +258,8 @@
       "ag_upset_progress_bound": ag_exposure(AG_STRIKE_BOUND, 0, 16, AG_EXPECT_EXACT);
       "ag_upset_cycles_per_pass": ag_exposure(AG_STRIKE_PASS_CYCLES, 0, 64, AG_EXPECT_EXACT);
       "ag_upset_timeout_flag": ag_exposure(AG_STRIKE_TIMEOUT_FLAG, 0, 16, AG_EXPECT_EXACT);
-      "ag_upset_coefficient_operand": ag_exposure(AG_STRIKE_COEF_OPERAND, 3, 16, AG_EXPECT_PARITY);
-      "ag_upset_tap_operand": ag_exposure(AG_STRIKE_TAP_OPERAND, 7, 16, AG_EXPECT_PARITY);
+      "ag_upset_coefficient_operand": ag_exposure(AG_STRIKE_COEF_OPERAND, 15, 16, AG_EXPECT_PARITY);
+      "ag_upset_tap_operand": ag_exposure(AG_STRIKE_TAP_OPERAND, 17, 16, AG_EXPECT_PARITY);
       "ag_upset_newest_history": ag_exposure(AG_STRIKE_NEWEST_HISTORY, 14, 16, AG_EXPECT_PARITY);
       "ag_upset_parity_pending": ag_exposure(AG_STRIKE_PARITY_PENDING, 16, 16, AG_EXPECT_EXACT);
       "ag_upset_lane_residue": ag_exposure(AG_STRIKE_LANE_RESIDUE, 0, 16, AG_EXPECT_PARITY);
