@@ -81,6 +81,13 @@
     report_flip(what, old_value, 64'(target)); \
   end
 
+`define TB_ACC_FLIP_SCALAR(target, what) \
+  begin \
+    logic [63:0] old_value = 64'(target); \
+    target = ~target; \
+    report_flip(what, old_value, 64'(target)); \
+  end
+
   task automatic wait_port_data(int unsigned bunch);
     do @(negedge clk); while (!(`ULM_ACC_PDAT.valid === 1'b1 && `ULM_ACC_PDAT.ctx.bunch == bunch));
   endtask
@@ -276,6 +283,169 @@
     check_event(EV_PORT_PARITY, 0, "no port parity event");
   endtask
 
+  // CARRIED CONTEXT AND FLAGS
+  // One copy of a triplicated register is struck where a flip of the single register used to move
+  // the crossing or its flags. The voted value must stay, and every record must be exact.
+  localparam int CTX_BUNCH_BIT = 38;  // bunch bit 0 of a context copy, above orbit, tag and flags
+  localparam int CTX_RESTART_BIT = 3;
+  localparam int REDUCE_CTX_BIT = ulm_pkg::NUM_PORTS;  // the reducer's copy puts port flags below
+  localparam int HISTORY_FLAG_BIT = 2;  // above the restart history bits
+  localparam int HEADER_TAG_BIT = 9;  // above the port flags and all-invalid bit
+
+  function automatic void check_voted(string what, logic [63:0] expected, logic [63:0] after);
+    if (expected !== after) begin
+      test_errors++;
+      $error("the voted %s is %0h after the flip, expected %0h", what, after, expected);
+    end
+  endfunction
+
+  // The port receiver's output context: the restart bit of one copy, which would have made a normal
+  // crossing a restart
+  task automatic acc_flip_port_context();
+    longint crossing;
+    int unsigned bunch;
+    ulm_nibble struck;
+    bit missing;
+    logic [63:0] voted;
+    require_faults(missing);
+    if (missing) return;
+    exposure_run_start();
+    plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
+    wait_port_data(bunch);
+`ifndef ULM_TB_NO_FAULTS
+    voted = 64'(`ULM_ACC_PDAT.ctx);
+    `TB_ACC_FLIP(tb_top.dut.u_port_rx.u_out.g_copy[1].u_copy.state, CTX_RESTART_BIT,
+                 "restart bit of one copy of the port context")
+    #0.2;
+    check_voted("port context", voted, 64'(`ULM_ACC_PDAT.ctx));
+`endif
+    exposure_run_end();
+    check_event(EV_HIST_DBE, 0, "no histogram word error");
+    check_event(EV_PORT_PARITY, 0, "no port parity event");
+  endtask
+
+  // The reducer's output context: bunch bit 3 of one copy, which would have sent the counts to
+  // another word
+  task automatic acc_flip_reducer_context();
+    longint crossing;
+    int unsigned bunch;
+    ulm_nibble struck;
+    bit missing;
+    logic [63:0] voted;
+    require_faults(missing);
+    if (missing) return;
+    exposure_run_start();
+    plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
+    do @(negedge clk); while (!(`ULM_ACC_GRP.valid === 1'b1 && `ULM_ACC_GRP.ctx.bunch == bunch));
+`ifndef ULM_TB_NO_FAULTS
+    voted = 64'(`ULM_ACC_GRP.ctx);
+    `TB_ACC_FLIP(`ULM_ACC_REDUCE.u_out.g_copy[2].u_copy.state, REDUCE_CTX_BIT + CTX_BUNCH_BIT + 3,
+                 "bunch bit 3 of one copy of the reducer context")
+    #0.2;
+    check_voted("reducer context", voted, 64'(`ULM_ACC_GRP.ctx));
+`endif
+    exposure_run_end();
+    check_event(EV_HIST_DBE, 0, "no histogram word error");
+    check_event(EV_HIST_SBE, 0, "no corrected word");
+  endtask
+
+  // The reducer's port error flags: one copy marks a healthy port in error
+  task automatic acc_flip_reducer_port_flag();
+    longint crossing;
+    int unsigned bunch;
+    ulm_nibble struck;
+    bit missing;
+    logic [63:0] voted;
+    require_faults(missing);
+    if (missing) return;
+    exposure_run_start();
+    plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
+    do @(negedge clk); while (!(`ULM_ACC_GRP.valid === 1'b1 && `ULM_ACC_GRP.ctx.bunch == bunch));
+`ifndef ULM_TB_NO_FAULTS
+    voted = 64'(`ULM_ACC_GRP.port_err);
+    `TB_ACC_FLIP(`ULM_ACC_REDUCE.u_out.g_copy[0].u_copy.state, EXPOSURE_PORT,
+                 "port error flag of one copy of the reducer output")
+    #0.2;
+    check_voted("port error flags", voted, 64'(`ULM_ACC_GRP.port_err));
+`endif
+    exposure_run_end();
+    check_event(EV_PORT_PARITY, 0, "no port parity event");
+  endtask
+
+  // The accumulator's nibble port flags, one copy struck in the middle of the nibble
+  task automatic acc_flip_nibble_flags();
+    longint crossing;
+    int unsigned bunch;
+    ulm_nibble struck;
+    bit missing;
+    logic [63:0] voted;
+    require_faults(missing);
+    if (missing) return;
+    exposure_run_start();
+    plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
+    wait_active(bunch, 0);
+`ifndef ULM_TB_NO_FAULTS
+    voted = 64'(`ULM_ACC_HIST.flag_acc);
+    `TB_ACC_FLIP(`ULM_ACC_HIST.u_history.g_copy[1].u_copy.state, HISTORY_FLAG_BIT + EXPOSURE_PORT,
+                 "nibble port flag of one copy")
+    #0.2;
+    check_voted("nibble port flags", voted, 64'(`ULM_ACC_HIST.flag_acc));
+`endif
+    exposure_run_end();
+    check_event(EV_PORT_PARITY, 0, "no port parity event");
+  endtask
+
+  // The readout header, one copy of the tag struck while the readout is open
+  task automatic acc_flip_readout_header();
+    longint crossing;
+    int unsigned bunch;
+    ulm_nibble struck;
+    bit missing;
+    logic [63:0] voted;
+    require_faults(missing);
+    if (missing) return;
+    exposure_run_start();
+    plan_strike(0, crossing, bunch, struck);
+    do @(negedge clk); while (!(`ULM_ACC_HIST.readout_open === 1'b1 && `ULM_RDO_VALID === 1'b1));
+`ifndef ULM_TB_NO_FAULTS
+    voted = 64'(`ULM_ACC_HIST.header_tag);
+    `TB_ACC_FLIP(`ULM_ACC_HIST.u_header.g_copy[0].u_copy.state, HEADER_TAG_BIT,
+                 "readout tag bit 0 of one header copy")
+    #0.2;
+    check_voted("readout tag", voted, 64'(`ULM_ACC_HIST.header_tag));
+`endif
+    exposure_run_end();
+    check_event(EV_HIST_DBE, 0, "no histogram word error");
+  endtask
+
+  // The double-bit flag of the decoded word, raised in the add cycle of a normal crossing. The word
+  // is written with spoiled check bits, so the next update poisons it with its event.
+  task automatic acc_flip_double_error_flag();
+    longint crossing;
+    int unsigned bunch;
+    ulm_nibble struck;
+    bit missing;
+    int unsigned bank = EXPOSURE_PORT / 2;
+    int add_phase = 2 * int'(bank) + 2 + EXPOSURE_PORT % 2;
+    require_faults(missing);
+    if (missing) return;
+    exposure_run_start();
+    plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
+    wait_active(bunch, add_phase);
+`ifndef ULM_TB_NO_FAULTS
+    case (bank)
+      0: `TB_ACC_FLIP_SCALAR(`ULM_ACC_BANK(0).s2_dbe, "double-bit flag of the decoded word")
+      1: `TB_ACC_FLIP_SCALAR(`ULM_ACC_BANK(1).s2_dbe, "double-bit flag of the decoded word")
+      2: `TB_ACC_FLIP_SCALAR(`ULM_ACC_BANK(2).s2_dbe, "double-bit flag of the decoded word")
+      default: `TB_ACC_FLIP_SCALAR(`ULM_ACC_BANK(3).s2_dbe, "double-bit flag of the decoded word")
+    endcase
+`endif
+    expect_word_error(struck, bunch, EXPOSURE_PORT, 0);
+    exposure_run_end();
+    check_event(EV_HIST_DBE, 1, "histogram word errors");
+    check_event(EV_HIST_POISON, 1, "poisoned by the next update");
+  endtask
+
   task automatic run_acc_exposure_test(string name, output bit found);
     found = 1;
     case (name)
@@ -287,8 +457,15 @@
       "acc_flip_count_check_bit": acc_flip_count_check_bit();
       "acc_flip_old_word": acc_flip_old_word();
       "acc_flip_active_control": acc_flip_active_control();
+      "acc_flip_port_context": acc_flip_port_context();
+      "acc_flip_reducer_context": acc_flip_reducer_context();
+      "acc_flip_reducer_port_flag": acc_flip_reducer_port_flag();
+      "acc_flip_nibble_flags": acc_flip_nibble_flags();
+      "acc_flip_readout_header": acc_flip_readout_header();
+      "acc_flip_double_error_flag": acc_flip_double_error_flag();
       default: found = 0;
     endcase
   endtask
 
 `undef TB_ACC_FLIP
+`undef TB_ACC_FLIP_SCALAR

@@ -50,31 +50,64 @@ module ulm_group_reduce (
   end
 
   // EDGE STAGE
-  logic                                        edge_valid;
-  ulm_ctx_t                                    edge_ctx;
-  logic     [NUM_PORTS-1:0]                    edge_port_err;
-  logic     [NUM_PORTS-1:0][PORT_CHANNELS-1:0] edge_hit;
-  logic     [NUM_PORTS-1:0]                    edge_parity;
-  logic     [NUM_PORTS-1:0]                    edge_fail;
-  logic     [NUM_PORTS-1:0]                    port_fail;
+  // The valid bit and the context are held in three copies through both stages, each copy
+  // taking the voted value of the stage before, so that one flipped bit is outvoted.
+  typedef struct packed {
+    logic     valid;
+    ulm_ctx_t ctx;
+  } edge_carry_t;
+
+  typedef struct packed {
+    logic                 valid;
+    ulm_ctx_t             ctx;
+    logic [NUM_PORTS-1:0] port_err;
+  } out_carry_t;
+
+  edge_carry_t                                    edge_carry;
+  edge_carry_t                                    edge_carry_next;
+  logic                                           edge_valid;
+  ulm_ctx_t                                       edge_ctx;
+  logic        [NUM_PORTS-1:0]                    edge_port_err;
+  logic        [NUM_PORTS-1:0][PORT_CHANNELS-1:0] edge_hit;
+  logic        [NUM_PORTS-1:0]                    edge_parity;
+  logic        [NUM_PORTS-1:0]                    edge_fail;
+  logic        [NUM_PORTS-1:0]                    port_fail;
+  // A disagreeing copy is outvoted and rewritten in the same cycle, so nothing reads these.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                           edge_mismatch;
+  logic                                           out_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    edge_carry_next.valid = in.valid;
+    edge_carry_next.ctx   = in.valid ? in.ctx : edge_carry.ctx;
+  end
+
+  ulm_tmr_reg #(
+      .WIDTH($bits(edge_carry_t))
+  ) u_edge (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (edge_carry_next),
+      .q       (edge_carry),
+      .mismatch(edge_mismatch)
+  );
+
+  assign edge_valid = edge_carry.valid;
+  assign edge_ctx   = edge_carry.ctx;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      edge_valid    <= 1'b0;
-      edge_ctx      <= '0;
       edge_port_err <= '0;
       edge_hit      <= '0;
       edge_parity   <= '0;
       edge_fail     <= '0;
-    end else begin
-      edge_valid <= in.valid;
-      if (in.valid) begin
-        edge_ctx      <= in.ctx;
-        edge_port_err <= in.port_err;
-        edge_hit      <= channel_hit;
-        edge_fail     <= input_fail;
-        for (int p = 0; p < NUM_PORTS; p++) edge_parity[p] <= ^{channel_hit[p], in.port_err[p]};
-      end
+    end else if (in.valid) begin
+      edge_port_err <= in.port_err;
+      edge_hit      <= channel_hit;
+      edge_fail     <= input_fail;
+      for (int p = 0; p < NUM_PORTS; p++) edge_parity[p] <= ^{channel_hit[p], in.port_err[p]};
     end
   end
 
@@ -127,23 +160,49 @@ module ulm_group_reduce (
     end
   end
 
+  // OUTPUT
+  // The port error flags go out in three copies with the context, because no check bit of the
+  // counts covers them.
+  out_carry_t out_carry;
+  out_carry_t out_carry_next;
+
+  always_comb begin
+    out_carry_next.valid = edge_valid;
+    if (edge_valid) begin
+      out_carry_next.ctx      = edge_ctx;
+      out_carry_next.port_err = edge_port_err | port_fail;
+    end else begin
+      out_carry_next.ctx      = out_carry.ctx;
+      out_carry_next.port_err = out_carry.port_err;
+    end
+  end
+
+  ulm_tmr_reg #(
+      .WIDTH($bits(out_carry_t))
+  ) u_out (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (out_carry_next),
+      .q       (out_carry),
+      .mismatch(out_mismatch)
+  );
+
+  assign out.valid    = out_carry.valid;
+  assign out.ctx      = out_carry.ctx;
+  assign out.port_err = out_carry.port_err;
+
   // The check bit is formed from the count just computed, after the edge parity check that
   // covers the count's source.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out.valid       <= 1'b0;
-      out.ctx         <= '0;
       out.hits        <= '0;
       out.zero        <= '0;
       out.check       <= '0;
-      out.port_err    <= '0;
       in.recheck_fail <= '0;
     end else begin
-      out.valid       <= edge_valid;
       in.recheck_fail <= port_fail;
       if (edge_valid) begin
-        out.ctx      <= edge_ctx;
-        out.port_err <= edge_port_err | port_fail;
         for (int g = 0; g < NUM_GROUPS; g++) begin
           out.hits[g]  <= group_hits[g];
           out.zero[g]  <= group_zero[g];

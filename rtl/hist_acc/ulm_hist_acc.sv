@@ -40,30 +40,51 @@ module ulm_hist_acc (
     port_zero_t check;  // even parity over {hits, zero, check} of each group
   } counts_t;
 
-  // NIBBLE FLAGS
-  logic  [NUM_PORTS-1:0] flag_acc;
-  logic                  last_nib_bad;
+  typedef struct packed {
+    logic                 drop_old;
+    logic [NUM_PORTS-1:0] flag_acc;
+    logic                 last_nib_bad;
+    logic                 last_restart;
+  } history_t;
+
+  typedef struct packed {
+    logic                 start;
+    logic                 done;
+    logic                 open;
+    logic [NTAG_W-1:0]    tag;
+    logic [NUM_PORTS-1:0] flags;
+    logic                 nib_bad;
+  } header_t;
+
+  // A disagreeing copy is outvoted and rewritten in the same cycle, so nothing reads these.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                     pend_mismatch;
+  logic                     act_mismatch;
+  logic                     history_mismatch;
+  logic                     header_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // NIBBLE FLAGS AND RESTART HISTORY
+  // Held in three copies with the voted value written back every cycle, as is the readout
+  // header below, because each of them lives for up to a nibble.
+  history_t                 history;
+  history_t                 history_next;
+  logic                     drop_old;
+  logic     [NUM_PORTS-1:0] flag_acc;
+  logic                     last_nib_bad;
+  logic                     last_restart;
 
   // INPUT CROSSING
-  logic                  take;
-  logic                  transfer;
-  logic                  first_of_nibble;
-  logic                  last_restart;
-  control_t              incoming;
-  counts_t               incoming_counts;
-  logic                  drop_old;
+  logic                     take;
+  logic                     transfer;
+  logic                     first_of_nibble;
+  control_t                 incoming;
+  counts_t                  incoming_counts;
 
-  // Crossings of the nibble abandoned by a soft reset are still on their way from
-  // the group reducer. Drop them until the discard restart arrives.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      drop_old <= 1'b0;
-    end else if (ctx.soft_reset) begin
-      drop_old <= 1'b1;
-    end else if (in.valid && in.ctx.discard) begin
-      drop_old <= 1'b0;
-    end
-  end
+  assign drop_old = history.drop_old;
+  assign flag_acc = history.flag_acc;
+  assign last_nib_bad = history.last_nib_bad;
+  assign last_restart = history.last_restart;
 
   assign take = in.valid && in.ctx.run && !ctx.soft_reset && (in.ctx.discard || !drop_old);
   assign transfer = (ctx.phase == PHASE_W'(XFER_PHASE));
@@ -89,21 +110,33 @@ module ulm_hist_acc (
   end
 
   // FLAG ACCUMULATION
-  always_ff @(posedge clk) begin
-    if (!rst_n || ctx.soft_reset) begin
-      flag_acc     <= '0;
-      last_nib_bad <= 1'b0;
-      last_restart <= 1'b0;
-    end else if (take) begin
-      if (first_of_nibble) begin
-        flag_acc <= in.port_err;
-      end else begin
-        flag_acc <= flag_acc | in.port_err;
+  // Crossings of the nibble abandoned by a soft reset are still on their way from
+  // the group reducer. Drop them until the discard restart arrives.
+  always_comb begin
+    history_next = history;
+    if (ctx.soft_reset) begin
+      history_next = '0;
+      history_next.drop_old = 1'b1;
+    end else begin
+      if (in.valid && in.ctx.discard) history_next.drop_old = 1'b0;
+      if (take) begin
+        history_next.flag_acc = first_of_nibble ? in.port_err : (flag_acc | in.port_err);
+        history_next.last_nib_bad = in.ctx.nib_bad;
+        history_next.last_restart = in.ctx.restart;
       end
-      last_nib_bad <= in.ctx.nib_bad;
-      last_restart <= in.ctx.restart;
     end
   end
+
+  ulm_tmr_reg #(
+      .WIDTH($bits(history_t))
+  ) u_history (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (history_next),
+      .q       (history),
+      .mismatch(history_mismatch)
+  );
 
   // PENDING AND ACTIVE CROSSING
   // The control of both stages is triplicated, because the banks take their addresses and
@@ -112,11 +145,6 @@ module ulm_hist_acc (
   control_t pend_next;
   control_t act;
   control_t act_next;
-  // A disagreeing copy is outvoted and rewritten in the same cycle, so nothing reads these.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic     pend_mismatch;
-  logic     act_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
   counts_t  pend_counts;
   counts_t  act_counts;
 
@@ -206,48 +234,56 @@ module ulm_hist_acc (
   end
 
   // READOUT
+  // The header is taken from the crossing that opens the readout and held until
+  // the next one. The next nibble's restart can arrive while the last words of
+  // this readout are still in the banks.
   logic                 open_readout;
   logic                 start_q;
   logic                 done_q;
   logic                 readout_open;
-  logic [   NTAG_W-1:0] header_tag;
-  logic [NUM_PORTS-1:0] header_flags;
-  logic                 header_nib_bad;
+  logic    [NTAG_W-1:0] header_tag;
+  header_t              header;
+  header_t              header_next;
 
   assign open_readout = act.valid && act.readout_first && (ctx.phase == PHASE_W'(START_PHASE - 1));
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || ctx.soft_reset) begin
-      start_q      <= 1'b0;
-      done_q       <= 1'b0;
-      readout_open <= 1'b0;
+  always_comb begin
+    header_next = header;
+    if (ctx.soft_reset) begin
+      header_next = '0;
     end else begin
-      start_q <= open_readout;
-      done_q  <= act.valid && act.readout_last && (ctx.phase == PHASE_W'(DONE_PHASE - 1));
-      if (start_q) readout_open <= 1'b1;
-      else if (done_q) readout_open <= 1'b0;
+      header_next.start = open_readout;
+      header_next.done  = act.valid && act.readout_last && (ctx.phase == PHASE_W'(DONE_PHASE - 1));
+      if (header.start) header_next.open = 1'b1;
+      else if (header.done) header_next.open = 1'b0;
+      if (open_readout) begin
+        header_next.tag     = prev_tag(act.tag);
+        header_next.flags   = act.readout_flags;
+        header_next.nib_bad = act.readout_nib_bad;
+      end
     end
   end
 
-  // The header is taken from the crossing that opens the readout and held until
-  // the next one. The next nibble's restart can arrive while the last words of
-  // this readout are still in the banks.
-  always_ff @(posedge clk) begin
-    if (!rst_n || ctx.soft_reset) begin
-      header_tag     <= '0;
-      header_flags   <= '0;
-      header_nib_bad <= 1'b0;
-    end else if (open_readout) begin
-      header_tag     <= prev_tag(act.tag);
-      header_flags   <= act.readout_flags;
-      header_nib_bad <= act.readout_nib_bad;
-    end
-  end
+  ulm_tmr_reg #(
+      .WIDTH($bits(header_t))
+  ) u_header (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (header_next),
+      .q       (header),
+      .mismatch(header_mismatch)
+  );
+
+  assign start_q = header.start;
+  assign done_q = header.done;
+  assign readout_open = header.open;
+  assign header_tag = header.tag;
 
   assign rdo.start = start_q;
   assign rdo.tag = header_tag;
-  assign rdo.port_flags = header_flags;
-  assign rdo.nib_bad = header_nib_bad;
+  assign rdo.port_flags = header.flags;
+  assign rdo.nib_bad = header.nib_bad;
   assign rdo.done = done_q;
 
   always_comb begin

@@ -220,8 +220,11 @@ module ulm_hist_bank
     end
   end
 
-  assign word_fail = !xing_restart && ((^word_data) != word_parity);
-  assign add_fail  = (count_fail != '0) || word_fail;
+  // The double-bit flag is checked against the stored status, which the decoder sets to
+  // ECC_UNCORR exactly when it raises the flag, so a flip in either spoils the word.
+  assign word_fail = !xing_restart &&
+      (((^word_data) != word_parity) || (s2_dbe != (word_ecc == ECC_UNCORR)));
+  assign add_fail = (count_fail != '0) || word_fail;
 
   // ENCODE
   // The check bits are registered with the sum, because the write cycle

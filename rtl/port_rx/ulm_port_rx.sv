@@ -26,23 +26,74 @@ module ulm_port_rx (
     logic                  parity;
   } line_word_t;
 
-  // CROSSING SCHEDULE
-  logic [NUM_STAGES:1] stage;  // bit k is high k cycles after xing
+  typedef struct packed {
+    logic [DELAY_W-1:0] write_ptr;
+    logic [NUM_PORTS-1:0][DELAY_W-1:0] delay;
+    logic [NUM_PORTS-1:0] delay_changed;
+    logic [NUM_PORTS-1:0][DELAY_W-1:0] fill_count;  // crossings written since reset or a delay change
+    logic [NUM_PORTS-1:0] refilled;
+    logic [NUM_PORTS-1:0] in_error;
+    logic primed;  // a crossing has been processed since reset
+    logic run_last;
+  } port_state_t;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stage <= '0;
-    end else begin
-      stage <= {stage[NUM_STAGES-1:1], ctx.xing};
-    end
-  end
+  typedef struct packed {
+    logic     valid;
+    ulm_ctx_t ctx;
+  } carry_t;
+
+  localparam port_state_t PORT_STATE_RESET = '{
+      write_ptr: '0,
+      delay: '0,
+      delay_changed: '0,
+      fill_count: '0,
+      refilled: '0,
+      in_error: '1,
+      primed: 1'b0,
+      run_last: 1'b0
+  };
+
+  // CROSSING SCHEDULE
+  // The schedule, the context and the port state with the line pointer and delays are held in
+  // three copies that take the voted value in every cycle, so that one flipped bit can move no
+  // crossing's counts.
+  logic [NUM_STAGES:1] stage;  // bit k is high k cycles after xing
+  // A disagreeing copy is outvoted and rewritten in the same cycle, so nothing reads these.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                stage_mismatch;
+  logic                ctx_mismatch;
+  logic                state_mismatch;
+  logic                out_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ulm_tmr_reg #(
+      .WIDTH(NUM_STAGES)
+  ) u_stage (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   ({stage[NUM_STAGES-1:1], ctx.xing}),
+      .q       (stage),
+      .mismatch(stage_mismatch)
+  );
 
   // INPUT CAPTURE
   line_word_t [NUM_PORTS-1:0] line_in;
   ulm_ctx_t ctx_q;
   logic [NUM_PORTS-1:0][DELAY_W-1:0] delay_q;
-  logic [NUM_PORTS-1:0] delay_changed;
-  logic [NUM_PORTS-1:0][DELAY_W-1:0] fill_count;  // crossings written since reset or a delay change
+  port_state_t state;
+  port_state_t state_next;
+
+  ulm_tmr_reg #(
+      .WIDTH($bits(ulm_ctx_t))
+  ) u_ctx (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (ctx.xing),
+      .wdata   (ctx.ctx),
+      .q       (ctx_q),
+      .mismatch(ctx_mismatch)
+  );
 
   always_ff @(posedge clk) begin
     if (ctx.xing) begin
@@ -52,42 +103,14 @@ module ulm_port_rx (
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ctx_q         <= '0;
-      delay_q       <= '0;
-      delay_changed <= '0;
-      fill_count    <= '0;
-    end else begin
-      if (ctx.xing) begin
-        ctx_q <= ctx.ctx;
-      end
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (ctx.xing) begin
-          delay_q[p]       <= cfg.cfg.port_delay[p];
-          delay_changed[p] <= cfg.cfg.port_delay[p] != delay_q[p];
-          if (cfg.cfg.port_delay[p] != delay_q[p]) begin
-            fill_count[p] <= '0;
-          end
-        end else if (stage[STAGE_STATE] && (fill_count[p] != '1)) begin
-          fill_count[p] <= fill_count[p] + 1'b1;
-        end
-      end
-    end
-  end
+  assign delay_q = state.delay;
 
   // DELAY LINES
   logic [DELAY_W-1:0] write_ptr;
   logic [NUM_PORTS-1:0][LINE_W-1:0] line_out;
   logic [NUM_PORTS-1:0] line_fail;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      write_ptr <= '0;
-    end else if (stage[STAGE_READ]) begin
-      write_ptr <= write_ptr + 1'b1;
-    end
-  end
+  assign write_ptr = state.write_ptr;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_line
     logic               ram_ce;
@@ -122,12 +145,11 @@ module ulm_port_rx (
   logic [NUM_PORTS-1:0] parity_bad_q;
   logic [NUM_PORTS-1:0] tag_bad_q;
   logic [NUM_PORTS-1:0] refilled;
-  logic [NUM_PORTS-1:0] refilled_q;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       delayed[p]  = (delay_q[p] == '0) ? line_in[p] : line_word_t'(line_out[p]);
-      refilled[p] = fill_count[p] >= delay_q[p];
+      refilled[p] = state.fill_count[p] >= delay_q[p];
     end
   end
 
@@ -136,9 +158,7 @@ module ulm_port_rx (
     if (!rst_n) begin
       parity_bad_q <= '0;
       tag_bad_q    <= '0;
-      refilled_q   <= '0;
     end else if (stage[STAGE_CHECK]) begin
-      refilled_q <= refilled;
       for (int p = 0; p < NUM_PORTS; p++) begin
         parity_bad_q[p] <= refilled[p] && (^delayed[p]);
         tag_bad_q[p]    <= refilled[p] && (delayed[p].tag != ctx_q.bunch);
@@ -167,65 +187,108 @@ module ulm_port_rx (
   end
 
   // ERROR STATE
-  logic [NUM_PORTS-1:0] in_error;
   logic [NUM_PORTS-1:0] rejoin;
   logic [NUM_PORTS-1:0] error_now;
-  logic                 primed;  // a crossing has been processed since reset
-  logic                 run_last;
   logic [NUM_PORTS-1:0] late_fail;  // the reducer's check failed for the crossing in ctx_q
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      rejoin[p] = refilled_q[p] && !parity_bad_q[p] && !tag_bad_q[p] && (ctx_q.bunch == '0);
-      error_now[p] = !refilled_q[p] || parity_bad_q[p] || tag_bad_q[p] ||
-          ((in_error[p] || delay_changed[p]) && !rejoin[p]);
+      rejoin[p] = state.refilled[p] && !parity_bad_q[p] && !tag_bad_q[p] && (ctx_q.bunch == '0);
+      error_now[p] = !state.refilled[p] || parity_bad_q[p] || tag_bad_q[p] ||
+          ((state.in_error[p] || state.delay_changed[p]) && !rejoin[p]);
     end
   end
 
-  // A port whose crossing failed in the reducer stays in error as after a parity error.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      in_error  <= '1;
-      primed    <= 1'b0;
-      run_last  <= 1'b0;
       late_fail <= '0;
     end else begin
       late_fail <= out.recheck_fail;
-      if (stage[STAGE_STATE]) begin
-        in_error <= error_now;
-        primed   <= 1'b1;
-        run_last <= ctx_q.run;
-      end else if (late_fail != '0) begin
-        in_error <= in_error | late_fail;
-      end
     end
   end
 
+  // A port whose crossing failed in the reducer stays in error as after a parity error. The
+  // crossing start, the check and the state update never fall in the same cycle.
+  always_comb begin
+    state_next = state;
+    if (ctx.xing) begin
+      state_next.delay = cfg.cfg.port_delay;
+    end
+    if (stage[STAGE_READ]) begin
+      state_next.write_ptr = state.write_ptr + 1'b1;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (ctx.xing) begin
+        state_next.delay_changed[p] = cfg.cfg.port_delay[p] != delay_q[p];
+        if (cfg.cfg.port_delay[p] != delay_q[p]) state_next.fill_count[p] = '0;
+      end else if (stage[STAGE_STATE] && (state.fill_count[p] != '1)) begin
+        state_next.fill_count[p] = state.fill_count[p] + 1'b1;
+      end
+    end
+    if (stage[STAGE_CHECK]) begin
+      state_next.refilled = refilled;
+    end
+    if (stage[STAGE_STATE]) begin
+      state_next.in_error = error_now;
+      state_next.primed   = 1'b1;
+      state_next.run_last = ctx_q.run;
+    end else begin
+      state_next.in_error = state.in_error | late_fail;
+    end
+  end
+
+  ulm_tmr_reg #(
+      .WIDTH($bits(port_state_t)),
+      .RESET(PORT_STATE_RESET)
+  ) u_state (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (state_next),
+      .q       (state),
+      .mismatch(state_mismatch)
+  );
+
   // PORT DATA OUTPUT
-  logic [NUM_PORTS-1:0] edge_clear;
-  logic [NUM_PORTS-1:0] out_parity;
+  logic   [NUM_PORTS-1:0] edge_clear;
+  logic   [NUM_PORTS-1:0] out_parity;
+  carry_t                 carry;
+  carry_t                 carry_next;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      edge_clear[p] = !primed || (ctx_q.run && !run_last) ||
-          ((in_error[p] || delay_changed[p]) && !error_now[p]);
+      edge_clear[p] = !state.primed || (ctx_q.run && !state.run_last) ||
+          ((state.in_error[p] || state.delay_changed[p]) && !error_now[p]);
       out_parity[p] = (!error_now[p] && hits_parity_q[p]) ^ error_now[p] ^ edge_clear[p];
     end
   end
 
+  always_comb begin
+    carry_next.valid = stage[STAGE_STATE];
+    carry_next.ctx   = stage[STAGE_STATE] ? ctx_q : carry.ctx;
+  end
+
+  ulm_tmr_reg #(
+      .WIDTH($bits(carry_t))
+  ) u_out (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (carry_next),
+      .q       (carry),
+      .mismatch(out_mismatch)
+  );
+
+  assign out.valid = carry.valid;
+  assign out.ctx   = carry.ctx;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out.valid      <= 1'b0;
-      out.ctx        <= '0;
       out.port_err   <= '0;
       out.edge_clear <= '0;
-    end else begin
-      out.valid <= stage[STAGE_STATE];
-      if (stage[STAGE_STATE]) begin
-        out.ctx        <= ctx_q;
-        out.port_err   <= error_now;
-        out.edge_clear <= edge_clear;
-      end
+    end else if (stage[STAGE_STATE]) begin
+      out.port_err   <= error_now;
+      out.edge_clear <= edge_clear;
     end
   end
 

@@ -5,6 +5,9 @@ rtl/common/ulm_pdat_if.sv
 rtl/common/ulm_grp_if.sv
 rtl/common/ulm_err_if.sv
 rtl/common/ulm_bist_if.sv
+rtl/common/ulm_vote3.sv
+rtl/common/ulm_tmr_copy.sv
+rtl/common/ulm_tmr_reg.sv
 rtl/common/ulm_sram_sp.sv
 -f rtl/port_rx/port_rx.f
 -f rtl/group_reduce/group_reduce.f
