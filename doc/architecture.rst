@@ -150,8 +150,17 @@ mismatch:
   add cycle, together with a parity bit over the decoded old word, and on a failure writes the sum
   with check bits 0 and 1 flipped. The word then reads as a double-bit error.
 
+The context and valid bit that travel with the data are not covered by those bits, because a wrong
+bunch or restart moves the counts rather than changing them. We keep them in ``ulm_tmr_reg`` at every
+stage instead (the port receiver's input and output, the reducer's edge and output stages), with the
+reducer's port error flags, and each stage's copies take the vote of the stage before. The port
+receiver's line pointer, delays and error state are held the same way. In the bank, the double-bit
+flag of the decoded word is compared with the stored status of the word, which the decoder sets to
+ECC_UNCORR exactly when it raises the flag.
+
 The pending and active crossing stages of the accumulator keep their control (valid, bunch, tag,
-restart, discard, readout flags) in ``ulm_tmr_reg``. The banks carry no copy of bunch, port or valid
+restart, discard, readout flags) in ``ulm_tmr_reg``, and so do the nibble port flags, the restart
+history and the readout header. The banks carry no copy of bunch, port or valid
 down their pipelines. Each stage decodes its slot from the voted phase and takes the bunch from the
 active stage, which holds still from phase 10 of one crossing to phase 10 of the next. The checks
 add no pipeline stage, so the bank still reads, reads, writes and writes in phases 2b to 2b + 4.

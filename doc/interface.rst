@@ -1229,8 +1229,14 @@ Accumulation path checks
 
 The port receiver, the group reducer and the accumulator hold a crossing's data for less than one
 crossing before it is written into a histogram word with its check bits. Their configuration is
-triplicated and their error states are rewritten in every crossing. The data carries the following
-checks from the delay line to the histogram write.
+triplicated. The data carries parity bits from the delay line to the histogram write, and the
+crossing's context and the state that outlives a crossing are held in three copies, each written with
+the voted value in every cycle.
+
+The context travels with the data instead of being taken from the sequencer at the accumulator,
+because the accumulator's input may deliver a crossing's counts as late as the next crossing. Each
+stage's copies take the vote of the previous stage's copies, so one flipped bit is outvoted in the
+next stage and gone from its own stage in the next cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1259,8 +1265,30 @@ checks from the delay line to the histogram write.
      - one even-parity bit over the 120 data bits, formed from the decoder's output and checked in the
        read-modify-write of a normal crossing
      - histogram word error
+   * - Double-bit flag of the decoded word
+     - compared with the word's stored status (ECC_UNCORR) in the read-modify-write of a normal
+       crossing
+     - histogram word error
+   * - Crossing schedule and context (valid, bunch, orbit, tag, restart, discard, run, all-invalid) in
+       the port receiver's input and output stages and in the reducer's edge and output stages
+     - three copies per stage, each taking the vote of the stage before
+     - corrected, no event
+   * - Port receiver state: line pointer, port delays, delay change, refill count and refilled flag,
+       error state, run history
+     - three copies, voted and written back every cycle
+     - corrected, no event
+   * - Port error flags of the reducer's output
+     - three copies, taken with the context
+     - corrected, no event
    * - Control of the accumulator's pending and active stages (valid, bunch, tag, restart, discard,
-       readout start and end, readout header)
+       readout start and end, port flags and all-invalid bit of the nibble to read out)
+     - three copies, voted and written back every cycle
+     - corrected, no event
+   * - Accumulator's nibble port flags, restart history and the drop flag after a soft reset
+     - three copies, voted and written back every cycle
+     - corrected, no event
+   * - Readout header and control of the accumulator (tag, port flags, all-invalid bit, start and done
+       pulses, open flag)
      - three copies, voted and written back every cycle
      - corrected, no event
    * - Sum and its check bits before the write
@@ -1288,7 +1316,9 @@ normal crossing poisoned it first. Either way it raises one ``EV_HIST_DBE``, whi
 ``hist_dbe`` and ``hist_first``, and the word is excluded. The write itself raises no event. A failure in
 a restart crossing spoils the first count of the new nibble, so the word is flagged in the nibble that
 the struck crossing belongs to. A flipped check bit gives only a flag, because every check compares a
-bit formed before the register with the data after it.
+bit formed before the register with the data after it. In a normal crossing the stored status of the
+decoded word is used only for the compare with the double-bit flag, so a flip in either of them gives
+a histogram word error.
 
 Either kind of failure leaves the port's groups out of the clean set of the struck nibble's stray
 update, as any port error or excluded word does. With stray masking on, the masks of later nibbles can
@@ -1297,7 +1327,7 @@ therefore differ from those of a run without the upset, while following `Stray m
 Accumulation path exposures
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A flipped bit in these registers can still change one crossing's contribution without a flag.
+A flipped bit in these registers can still change one event without a flag.
 
 .. list-table::
    :header-rows: 1
@@ -1306,29 +1336,14 @@ A flipped bit in these registers can still change one crossing's contribution wi
    * - Register
      - Window
      - Effect of one flip
-   * - Crossing context carried with the data through the port receiver and the reducer (bunch,
-       tag, restart, discard, run)
-     - Under one crossing
-     - One crossing's counts go to another word, or the crossing is taken as a restart. A flipped
-       bunch in the port receiver's copy also fails every port's tag check, which flags the crossing.
-   * - Port error flags of the reducer's output, and the accumulator's nibble port flags
-     - Under one crossing, or to the readout for the nibble flags
-     - One port left out of the valid-group mask, or kept in it, without an event.
-   * - Double-bit flag of the decoded word
-     - 1 cycle per word
-     - The word is poisoned without ``EV_HIST_POISON``. The readout still shows it as ECC_POISON.
-   * - Readout header and control of the accumulator (header tag, port flags and all-invalid bit, start
-       and done pulses, open flag, restart history)
-     - Up to one nibble
-     - The header of one readout is wrong, or its start or end is out of place.
    * - Event flag and event register of the banks and of the accumulator
      - 1 to 2 cycles per event
      - One event with a wrong code, tag or position, or one event more or less.
+   * - Event output register of the port receiver and its queued tag event
+     - 1 to 2 cycles per event
+     - One event with a wrong code, tag or port mask, or one event more or less.
 
-Closing the first row needs a parity bit on the context from the sequencer through both units, and a
-failure found there cannot name the word the crossing belonged to. The accumulator cannot take the
-context from the sequencer instead, because its input may deliver a crossing's counts as late as the
-next crossing.
+The event registers feed the error manager in the next cycle, which keeps no check bit for them.
 
 Registers
 ---------
