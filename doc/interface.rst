@@ -1291,6 +1291,10 @@ next stage and gone from its own stage in the next cycle.
        pulses, open flag)
      - three copies, voted and written back every cycle
      - corrected, no event
+   * - Event registers: the port receiver's event output and queued tag event, the event flag,
+       code and tag of each bank, and the accumulator's event output
+     - three copies, voted and written back every cycle
+     - corrected, no event
    * - Sum and its check bits before the write
      - the check bits are formed before the register, so the next read finds one flipped bit as a
        single-bit error
@@ -1327,23 +1331,10 @@ therefore differ from those of a run without the upset, while following `Stray m
 Accumulation path exposures
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A flipped bit in these registers can still change one event without a flag.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 40
-
-   * - Register
-     - Window
-     - Effect of one flip
-   * - Event flag and event register of the banks and of the accumulator
-     - 1 to 2 cycles per event
-     - One event with a wrong code, tag or position, or one event more or less.
-   * - Event output register of the port receiver and its queued tag event
-     - 1 to 2 cycles per event
-     - One event with a wrong code, tag or port mask, or one event more or less.
-
-The event registers feed the error manager in the next cycle, which keeps no check bit for them.
+None are left. One flipped bit in a flip-flop of the port receiver, the group reducer or the
+accumulator is either outvoted, or flagged in the struck nibble as a port parity error, a histogram
+word error or a corrected word as given above. The sampled port words and the delay lines are covered
+by the ports' own parity bit.
 
 Registers
 ---------

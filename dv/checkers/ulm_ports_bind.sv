@@ -7,7 +7,7 @@ bind ulm_port_rx ulm_port_rx_checker #(
     .rst_n            (rst_n),
     .xing             (ctx.xing),
     .stage            (stage),
-    .tag_event_pending(tag_event_pending),
+    .tag_event_pending(report.tag_pending),
     .late_fail        (late_fail),
     .out_valid        (out.valid),
     .out_port_err     (out.port_err),

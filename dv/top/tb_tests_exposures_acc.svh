@@ -446,6 +446,124 @@
     check_event(EV_HIST_POISON, 1, "poisoned by the next update");
   endtask
 
+  // EVENT REGISTERS
+  // One copy of an event register is struck in the cycle in which it holds an event. The error
+  // manager must count the event as sent.
+  localparam int REPORT_CODE_BIT = 31;  // above tag, ports, bunch and the queued tag event
+  localparam int BANK_EVENT_CODE_BIT = 2;  // above the tag
+  localparam int ACC_EVENT_CODE_BIT = 17;  // above tag, port and bunch
+  localparam int EVENT_PORT = 2;
+
+  // The port receiver's event output, with a parity error of the struck crossing on a port without
+  // a delay line
+  task automatic acc_flip_port_event();
+    longint crossing;
+    int unsigned bunch;
+    ulm_nibble struck;
+    bit missing;
+    logic [63:0] voted;
+    require_faults(missing);
+    if (missing) return;
+    exposure_run_start();
+    plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
+    env.digitizer.parity_fault_at[EVENT_PORT] = crossing;
+    env.coverage.sample_fault(0, 1);
+    do @(negedge clk); while (tb_top.dut.err_prx.valid !== 1'b1);
+`ifndef ULM_TB_NO_FAULTS
+    voted = 64'(tb_top.dut.err_prx.ev.code);
+    `TB_ACC_FLIP(tb_top.dut.u_port_rx.u_report.g_copy[2].u_copy.state, REPORT_CODE_BIT,
+                 "event code bit 0 of one copy of the port event")
+    #0.2;
+    check_voted("port event code", voted, 64'(tb_top.dut.err_prx.ev.code));
+`endif
+    exposure_run_end();
+    check_event(EV_PORT_PARITY, 1, "port parity events");
+    check_event(EV_PORT_TAG, 0, "no port tag event");
+  endtask
+
+  // Start of a single-bit error in the struck port's word of a bunch that this orbit has passed,
+  // found by the next orbit's update
+  task automatic plan_word_event(output ulm_nibble struck);
+    longint crossing;
+    int unsigned bunch;
+    plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
+    hist_flip(EXPOSURE_BUNCH - 20, EXPOSURE_PORT, 7);
+    struck.hist_sbe++;
+  endtask
+
+  // The bank's event flag, code and tag
+  task automatic acc_flip_bank_event();
+    ulm_nibble struck;
+    bit missing;
+    logic [63:0] voted;
+    int unsigned bank = EXPOSURE_PORT / 2;
+    require_faults(missing);
+    if (missing) return;
+    exposure_run_start();
+    plan_word_event(struck);
+`ifndef ULM_TB_NO_FAULTS
+    case (bank)
+      0: begin
+        do @(negedge clk); while (`ULM_ACC_BANK(0).word_event !== 1'b1);
+        voted = 64'(`ULM_ACC_BANK(0).word_event_code);
+        `TB_ACC_FLIP(`ULM_ACC_BANK(0).u_event.g_copy[0].u_copy.state, BANK_EVENT_CODE_BIT,
+                     "event code bit 0 of one copy of the bank event")
+        #0.2;
+        check_voted("bank event code", voted, 64'(`ULM_ACC_BANK(0).word_event_code));
+      end
+      1: begin
+        do @(negedge clk); while (`ULM_ACC_BANK(1).word_event !== 1'b1);
+        voted = 64'(`ULM_ACC_BANK(1).word_event_code);
+        `TB_ACC_FLIP(`ULM_ACC_BANK(1).u_event.g_copy[0].u_copy.state, BANK_EVENT_CODE_BIT,
+                     "event code bit 0 of one copy of the bank event")
+        #0.2;
+        check_voted("bank event code", voted, 64'(`ULM_ACC_BANK(1).word_event_code));
+      end
+      2: begin
+        do @(negedge clk); while (`ULM_ACC_BANK(2).word_event !== 1'b1);
+        voted = 64'(`ULM_ACC_BANK(2).word_event_code);
+        `TB_ACC_FLIP(`ULM_ACC_BANK(2).u_event.g_copy[0].u_copy.state, BANK_EVENT_CODE_BIT,
+                     "event code bit 0 of one copy of the bank event")
+        #0.2;
+        check_voted("bank event code", voted, 64'(`ULM_ACC_BANK(2).word_event_code));
+      end
+      default: begin
+        do @(negedge clk); while (`ULM_ACC_BANK(3).word_event !== 1'b1);
+        voted = 64'(`ULM_ACC_BANK(3).word_event_code);
+        `TB_ACC_FLIP(`ULM_ACC_BANK(3).u_event.g_copy[0].u_copy.state, BANK_EVENT_CODE_BIT,
+                     "event code bit 0 of one copy of the bank event")
+        #0.2;
+        check_voted("bank event code", voted, 64'(`ULM_ACC_BANK(3).word_event_code));
+      end
+    endcase
+`endif
+    exposure_run_end();
+    check_event(EV_HIST_SBE, 1, "corrected words");
+    check_event(EV_HIST_DBE, 0, "no histogram word error");
+  endtask
+
+  // The accumulator's event output register
+  task automatic acc_flip_acc_event();
+    ulm_nibble struck;
+    bit missing;
+    logic [63:0] voted;
+    require_faults(missing);
+    if (missing) return;
+    exposure_run_start();
+    plan_word_event(struck);
+    do @(negedge clk); while (tb_top.dut.err_acc.valid !== 1'b1);
+`ifndef ULM_TB_NO_FAULTS
+    voted = 64'(tb_top.dut.err_acc.ev.code);
+    `TB_ACC_FLIP(`ULM_ACC_HIST.u_event.g_copy[1].u_copy.state, ACC_EVENT_CODE_BIT,
+                 "event code bit 0 of one copy of the accumulator event")
+    #0.2;
+    check_voted("accumulator event code", voted, 64'(tb_top.dut.err_acc.ev.code));
+`endif
+    exposure_run_end();
+    check_event(EV_HIST_SBE, 1, "corrected words");
+    check_event(EV_HIST_DBE, 0, "no histogram word error");
+  endtask
+
   task automatic run_acc_exposure_test(string name, output bit found);
     found = 1;
     case (name)
@@ -463,6 +581,9 @@
       "acc_flip_nibble_flags": acc_flip_nibble_flags();
       "acc_flip_readout_header": acc_flip_readout_header();
       "acc_flip_double_error_flag": acc_flip_double_error_flag();
+      "acc_flip_port_event": acc_flip_port_event();
+      "acc_flip_bank_event": acc_flip_bank_event();
+      "acc_flip_acc_event": acc_flip_acc_event();
       default: found = 0;
     endcase
   endtask

@@ -305,31 +305,57 @@ module ulm_hist_acc (
 
   // EVENTS
   // Bank reads are staggered one word per cycle, so at most one bank raises an
-  // event in a cycle and a single output register is enough.
-  logic       event_valid;
-  ulm_event_t event_q;
+  // event in a cycle and a single output register is enough. It is kept in three copies, and
+  // every event names its port and bunch in a, so only those bits are held.
+  typedef struct packed {
+    logic               valid;
+    ulm_ev_e            code;
+    logic [NTAG_W-1:0]  tag;
+    logic [PORT_W-1:0]  port;
+    logic [BUNCH_W-1:0] bunch;
+  } event_t;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      event_valid <= 1'b0;
-    end else begin
-      event_valid <= |bank_event;
-    end
-  end
+  logic   event_valid;
+  event_t event_q;
+  event_t event_next;
+  // A disagreeing copy is outvoted and rewritten in the same cycle, so nothing reads this.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   event_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always_ff @(posedge clk) begin
+  always_comb begin
+    event_next       = event_q;
+    event_next.valid = |bank_event;
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (bank_event[b]) begin
-        event_q.code <= bank_event_code[b];
-        event_q.tag  <= bank_event_tag[b];
-        event_q.a    <= 32'({PORT_W'(PORTS_PER_BANK * b) | PORT_W'(bank_port[b]), bank_bunch[b]});
-        event_q.b    <= '0;
+        event_next.code  = bank_event_code[b];
+        event_next.tag   = bank_event_tag[b];
+        event_next.port  = PORT_W'(PORTS_PER_BANK * b) | PORT_W'(bank_port[b]);
+        event_next.bunch = bank_bunch[b];
       end
     end
   end
 
-  assign err.valid = event_valid;
-  assign err.ev = event_q;
+  ulm_tmr_reg #(
+      .WIDTH($bits(event_t))
+  ) u_event (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (event_next),
+      .q       (event_q),
+      .mismatch(event_mismatch)
+  );
+
+  assign event_valid = event_q.valid;
+
+  always_comb begin
+    err.valid   = event_q.valid;
+    err.ev      = '0;
+    err.ev.code = event_q.code;
+    err.ev.tag  = event_q.tag;
+    err.ev.a    = 32'({event_q.port, event_q.bunch});
+  end
 
   // STATUS
   assign stat.acc_idle = !pend.valid && !act.valid && !(|bank_busy) && !readout_open &&

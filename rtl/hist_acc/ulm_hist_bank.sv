@@ -147,33 +147,62 @@ module ulm_hist_bank
   logic word_parity;  // even parity of word_data, taken before the register
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      word_event <= 1'b0;
-    end else begin
-      word_event <= (decode_readout && (dec_ecc != ECC_OK)) ||
-          (decode_normal && (dec_sbe || dec_dbe));
-    end
-  end
-
-  always_ff @(posedge clk) begin
     if (decode_slot) begin
       s2_dbe      <= decode_normal && dec_dbe;
       word_data   <= dec_groups;
       word_parity <= ^dec_groups;
       word_ecc    <= dec_ecc;
+    end
+  end
+
+  // WORD EVENT
+  // The event flag, code and tag are kept in three copies, voted and written back every cycle.
+  typedef struct packed {
+    logic              raise;
+    ulm_ev_e           code;
+    logic [NTAG_W-1:0] tag;
+  } word_event_t;
+
+  word_event_t event_q;
+  word_event_t event_next;
+  // A disagreeing copy is outvoted and rewritten in the same cycle, so nothing reads this.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        event_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    event_next = event_q;
+    event_next.raise = !flush && ((decode_readout && (dec_ecc != ECC_OK)) ||
+        (decode_normal && (dec_sbe || dec_dbe)));
+    if (decode_slot) begin
       if (xing_restart) begin
-        word_event_code <= (dec_ecc == ECC_CORR) ? EV_HIST_SBE : EV_HIST_DBE;
-        word_event_tag  <= prev_tag(xing_tag);
+        event_next.code = (dec_ecc == ECC_CORR) ? EV_HIST_SBE : EV_HIST_DBE;
+        event_next.tag  = prev_tag(xing_tag);
       end else begin
-        word_event_code <= dec_dbe ? EV_HIST_POISON : EV_HIST_SBE;
-        word_event_tag  <= xing_tag;
+        event_next.code = dec_dbe ? EV_HIST_POISON : EV_HIST_SBE;
+        event_next.tag  = xing_tag;
       end
     end
   end
 
-  assign word_readout = add_slot && xing_restart && !xing_discard;
-  assign word_port    = add_port;
-  assign word_bunch   = xing_bunch;
+  ulm_tmr_reg #(
+      .WIDTH($bits(word_event_t))
+  ) u_event (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (event_next),
+      .q       (event_q),
+      .mismatch(event_mismatch)
+  );
+
+  assign word_event      = event_q.raise;
+  assign word_event_code = event_q.code;
+  assign word_event_tag  = event_q.tag;
+
+  assign word_readout    = add_slot && xing_restart && !xing_discard;
+  assign word_port       = add_port;
+  assign word_bunch      = xing_bunch;
 
   // ADD
   // A double-bit error in a normal crossing writes poison, every zero count at

@@ -302,53 +302,77 @@ module ulm_port_rx (
   end
 
   // ERROR EVENTS
-  logic       tag_event_pending;
-  ulm_event_t tag_event_q;
-  ulm_event_t parity_event;
-  ulm_event_t tag_event;
-  ulm_event_t late_event;
+  // The event output and the queued tag event are held in three copies as well. Every event of the
+  // port receiver names its ports in a and its bunch in b, so only those bits are kept.
+  typedef struct packed {
+    logic                 valid;
+    ulm_ev_e              code;
+    logic [NTAG_W-1:0]    tag;
+    logic [NUM_PORTS-1:0] ports;
+    logic [BUNCH_W-1:0]   bunch;
+    logic                 tag_pending;
+    logic [NUM_PORTS-1:0] tag_ports;
+  } report_t;
 
+  report_t report;
+  report_t report_next;
+  // A disagreeing copy is outvoted and rewritten in the same cycle, so nothing reads this.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    report_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A crossing with both kinds sends the tag event one cycle after the parity event, with the
+  // crossing's tag and bunch still in place. A failure found by the reducer comes back at least
+  // two cycles later and is sent as a parity event of its own.
   always_comb begin
-    parity_event      = '0;
-    parity_event.code = EV_PORT_PARITY;
-    parity_event.tag  = ctx_q.tag;
-    parity_event.a    = 32'(parity_bad_q);
-    parity_event.b    = 32'(ctx_q.bunch);
-    tag_event         = parity_event;
-    tag_event.code    = EV_PORT_TAG;
-    tag_event.a       = 32'(tag_bad_q);
-    late_event        = parity_event;
-    late_event.a      = 32'(late_fail);
+    report_next             = report;
+    report_next.valid       = 1'b0;
+    report_next.tag_pending = 1'b0;
+    if (stage[STAGE_STATE] && ctx_q.run && (parity_bad_q != '0)) begin
+      report_next.valid       = 1'b1;
+      report_next.code        = EV_PORT_PARITY;
+      report_next.tag         = ctx_q.tag;
+      report_next.ports       = parity_bad_q;
+      report_next.bunch       = ctx_q.bunch;
+      report_next.tag_pending = tag_bad_q != '0;
+      report_next.tag_ports   = tag_bad_q;
+    end else if (stage[STAGE_STATE] && ctx_q.run && (tag_bad_q != '0)) begin
+      report_next.valid = 1'b1;
+      report_next.code  = EV_PORT_TAG;
+      report_next.tag   = ctx_q.tag;
+      report_next.ports = tag_bad_q;
+      report_next.bunch = ctx_q.bunch;
+    end else if (report.tag_pending) begin
+      report_next.valid = 1'b1;
+      report_next.code  = EV_PORT_TAG;
+      report_next.ports = report.tag_ports;
+    end else if (ctx_q.run && (late_fail != '0)) begin
+      report_next.valid = 1'b1;
+      report_next.code  = EV_PORT_PARITY;
+      report_next.tag   = ctx_q.tag;
+      report_next.ports = late_fail;
+      report_next.bunch = ctx_q.bunch;
+    end
   end
 
-  // A crossing with both kinds sends the tag event one cycle after the parity event. A failure
-  // found by the reducer comes back at least two cycles later and is sent as a parity event of
-  // its own.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err.valid         <= 1'b0;
-      err.ev            <= '0;
-      tag_event_pending <= 1'b0;
-      tag_event_q       <= '0;
-    end else begin
-      err.valid         <= 1'b0;
-      tag_event_pending <= 1'b0;
-      if (stage[STAGE_STATE] && ctx_q.run && (parity_bad_q != '0)) begin
-        err.valid         <= 1'b1;
-        err.ev            <= parity_event;
-        tag_event_pending <= tag_bad_q != '0;
-        tag_event_q       <= tag_event;
-      end else if (stage[STAGE_STATE] && ctx_q.run && (tag_bad_q != '0)) begin
-        err.valid <= 1'b1;
-        err.ev    <= tag_event;
-      end else if (tag_event_pending) begin
-        err.valid <= 1'b1;
-        err.ev    <= tag_event_q;
-      end else if (ctx_q.run && (late_fail != '0)) begin
-        err.valid <= 1'b1;
-        err.ev    <= late_event;
-      end
-    end
+  ulm_tmr_reg #(
+      .WIDTH($bits(report_t))
+  ) u_report (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (report_next),
+      .q       (report),
+      .mismatch(report_mismatch)
+  );
+
+  always_comb begin
+    err.valid   = report.valid;
+    err.ev      = '0;
+    err.ev.code = report.code;
+    err.ev.tag  = report.tag;
+    err.ev.a    = 32'(report.ports);
+    err.ev.b    = 32'(report.bunch);
   end
 
 endmodule
