@@ -454,8 +454,8 @@
   localparam int ACC_EVENT_CODE_BIT = 17;  // above tag, port and bunch
   localparam int EVENT_PORT = 2;
 
-  // The port receiver's event output, with a parity error of the struck crossing on a port without
-  // a delay line
+  // The port receiver's event output. The parity error is planted ten crossings ahead, on a port
+  // without a delay line, because the digitizer has already sent the nearer crossings.
   task automatic acc_flip_port_event();
     longint crossing;
     int unsigned bunch;
@@ -466,7 +466,7 @@
     if (missing) return;
     exposure_run_start();
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
-    env.digitizer.parity_fault_at[EVENT_PORT] = crossing;
+    env.digitizer.parity_fault_at[EVENT_PORT] = crossing + 10;
     env.coverage.sample_fault(0, 1);
     do @(negedge clk); while (tb_top.dut.err_prx.valid !== 1'b1);
 `ifndef ULM_TB_NO_FAULTS
