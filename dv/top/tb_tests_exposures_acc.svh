@@ -564,6 +564,34 @@
     check_event(EV_HIST_DBE, 0, "no histogram word error");
   endtask
 
+  // RAM READ ROW
+  // The read row of the RAM wrapper under a bank, struck while the decoder reads the struck port's
+  // word in a normal crossing. It is not protected, so the record is expected to differ without a
+  // flag, and the test stays known until the wrapper keeps the row in three copies.
+  task automatic acc_flip_bank_read_row();
+    longint crossing;
+    int unsigned bunch;
+    ulm_nibble struck;
+    bit missing;
+    int unsigned bank = EXPOSURE_PORT / 2;
+    int decode_phase = 2 * int'(bank) + 1 + EXPOSURE_PORT % 2;
+    require_faults(missing);
+    if (missing) return;
+    exposure_run_start();
+    plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
+    wait_active(bunch, decode_phase);
+`ifndef ULM_TB_NO_FAULTS
+    case (bank)
+      0: `TB_ACC_FLIP(`ULM_ACC_BANK(0).u_ram.g_macro.g_mux.row_q, 0, "read row of the bank RAM")
+      1: `TB_ACC_FLIP(`ULM_ACC_BANK(1).u_ram.g_macro.g_mux.row_q, 0, "read row of the bank RAM")
+      2: `TB_ACC_FLIP(`ULM_ACC_BANK(2).u_ram.g_macro.g_mux.row_q, 0, "read row of the bank RAM")
+      default: `TB_ACC_FLIP(`ULM_ACC_BANK(3).u_ram.g_macro.g_mux.row_q, 0, "read row of the bank RAM")
+    endcase
+`endif
+    exposure_run_end();
+    check_event(EV_HIST_DBE, 0, "no histogram word error");
+  endtask
+
   task automatic run_acc_exposure_test(string name, output bit found);
     found = 1;
     case (name)
@@ -584,6 +612,7 @@
       "acc_flip_port_event": acc_flip_port_event();
       "acc_flip_bank_event": acc_flip_bank_event();
       "acc_flip_acc_event": acc_flip_acc_event();
+      "acc_flip_bank_read_row": acc_flip_bank_read_row();
       default: found = 0;
     endcase
   endtask
