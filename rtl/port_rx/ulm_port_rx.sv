@@ -30,7 +30,7 @@ module ulm_port_rx (
     logic [DELAY_W-1:0] write_ptr;
     logic [NUM_PORTS-1:0][DELAY_W-1:0] delay;
     logic [NUM_PORTS-1:0] delay_changed;
-    logic [NUM_PORTS-1:0][DELAY_W-1:0] fill_count;  // crossings written since reset or a delay change
+    logic [NUM_PORTS-1:0][DELAY_W-1:0] fill_count;  // crossings since reset or a delay change
     logic [NUM_PORTS-1:0] refilled;
     logic [NUM_PORTS-1:0] in_error;
     logic primed;  // a crossing has been processed since reset
