@@ -453,9 +453,10 @@
   localparam int BANK_EVENT_CODE_BIT = 2;  // above the tag
   localparam int ACC_EVENT_CODE_BIT = 17;  // above tag, port and bunch
   localparam int EVENT_PORT = 2;
+  localparam int EVENT_AHEAD = 70;  // past the longest delay line, whose data is already sent
 
-  // The port receiver's event output. The parity error is planted ten crossings ahead, on a port
-  // without a delay line, because the digitizer has already sent the nearer crossings.
+  // The port receiver's event output. The parity error is planted further ahead than the port's
+  // delay, because the digitizer sends a crossing's data that many crossings early.
   task automatic acc_flip_port_event();
     longint crossing;
     int unsigned bunch;
@@ -466,7 +467,7 @@
     if (missing) return;
     exposure_run_start();
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
-    env.digitizer.parity_fault_at[EVENT_PORT] = crossing + 10;
+    env.digitizer.parity_fault_at[EVENT_PORT] = crossing + EVENT_AHEAD;
     env.coverage.sample_fault(0, 1);
     do @(negedge clk); while (tb_top.dut.err_prx.valid !== 1'b1);
 `ifndef ULM_TB_NO_FAULTS
