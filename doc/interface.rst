@@ -1324,23 +1324,9 @@ Accumulation path exposures
 One flipped bit in a flip-flop of the port receiver, the group reducer or the accumulator is either
 outvoted, or flagged in the struck nibble as a port parity error, a histogram word error or a
 corrected word as given above. The sampled port words and the delay lines are covered by the ports'
-own parity bit. One register of the RAM wrapper under each bank is still exposed:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 40
-
-   * - Register
-     - Window
-     - Effect of one flip
-   * - Read row of a bank RAM built from more than one macro row (256 slots and more)
-     - from one read of the bank to the next, two per crossing
-     - The word read is the last output of another macro row, a valid code word of another address.
-       One crossing's counts are added to it and written to the addressed word, or in a restart
-       crossing it is read out in place of the word, without a flag.
-
-The check bits cover the data and not the address, so the wrapper must keep this register in three
-copies to close it.
+own parity bit. The RAM wrapper keeps the read row of a RAM built from more than one macro row in three
+copies, because the check bits cover the data and not the address, so a flipped row would return a
+valid code word of another address.
 
 Registers
 ---------

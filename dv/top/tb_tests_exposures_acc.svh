@@ -566,9 +566,8 @@
   endtask
 
   // RAM READ ROW
-  // The read row of the RAM wrapper under a bank, struck while the decoder reads the struck port's
-  // word in a normal crossing. It is not protected, so the record is expected to differ without a
-  // flag, and the test stays known until the wrapper keeps the row in three copies.
+  // One copy of the read row of the RAM wrapper under a bank, struck while the decoder reads the
+  // struck port's word in a normal crossing. The vote hides it, so every record stays exact.
   task automatic acc_flip_bank_read_row();
     longint crossing;
     int unsigned bunch;
@@ -583,14 +582,15 @@
     wait_active(bunch, decode_phase);
 `ifndef ULM_TB_NO_FAULTS
     case (bank)
-      0: `TB_ACC_FLIP(`ULM_ACC_BANK(0).u_ram.g_macro.g_mux.row_q, 0, "read row of the bank RAM")
-      1: `TB_ACC_FLIP(`ULM_ACC_BANK(1).u_ram.g_macro.g_mux.row_q, 0, "read row of the bank RAM")
-      2: `TB_ACC_FLIP(`ULM_ACC_BANK(2).u_ram.g_macro.g_mux.row_q, 0, "read row of the bank RAM")
-      default: `TB_ACC_FLIP(`ULM_ACC_BANK(3).u_ram.g_macro.g_mux.row_q, 0, "read row of the bank RAM")
+      0: `TB_ACC_FLIP(`ULM_ACC_BANK(0).u_ram.g_macro.g_mux.u_row.g_copy[1].u_copy.state, 0, "one copy of the read row of the bank RAM")
+      1: `TB_ACC_FLIP(`ULM_ACC_BANK(1).u_ram.g_macro.g_mux.u_row.g_copy[1].u_copy.state, 0, "one copy of the read row of the bank RAM")
+      2: `TB_ACC_FLIP(`ULM_ACC_BANK(2).u_ram.g_macro.g_mux.u_row.g_copy[1].u_copy.state, 0, "one copy of the read row of the bank RAM")
+      default: `TB_ACC_FLIP(`ULM_ACC_BANK(3).u_ram.g_macro.g_mux.u_row.g_copy[1].u_copy.state, 0, "one copy of the read row of the bank RAM")
     endcase
 `endif
     exposure_run_end();
     check_event(EV_HIST_DBE, 0, "no histogram word error");
+    check_event(EV_HIST_SBE, 0, "no corrected word");
   endtask
 
   task automatic run_acc_exposure_test(string name, output bit found);

@@ -148,12 +148,23 @@ module ulm_sram_sp #(
     end
 
     if (ROWS > 1) begin : g_mux
+      // The read row is triplicated, because a flipped row would return another macro's word with
+      // good check bits.
       logic [ROW_W-1:0] row_q;
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic row_mismatch;  // repaired by the refresh
+      /* verilator lint_on UNUSEDSIGNAL */
 
-      always_ff @(posedge clk) begin
-        if (!rst_n) row_q <= '0;
-        else if (ram_ce && !ram_we) row_q <= row_sel;
-      end
+      ulm_tmr_reg #(
+          .WIDTH(ROW_W)
+      ) u_row (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .we      (ram_ce && !ram_we),
+          .wdata   (row_sel),
+          .q       (row_q),
+          .mismatch(row_mismatch)
+      );
 
       assign rdata = row_rdata[row_q][BITS-1:0];
     end else begin : g_single
