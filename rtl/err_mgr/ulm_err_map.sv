@@ -223,10 +223,22 @@ module ulm_err_map
     found.inc_coef      = INC_W'($countones(is_coef));
   end
 
+  // The decode register carries one parity bit. A failure marks word 7 of this map, so the
+  // record that holds the decoded events shows it.
+  logic found_par_q;
+  logic decode_bad;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) found_q <= '0;
-    else found_q <= found;
+    if (!rst_n) begin
+      found_q     <= '0;
+      found_par_q <= 1'b0;
+    end else begin
+      found_q     <= found;
+      found_par_q <= ^found;
+    end
   end
+
+  assign decode_bad = found_par_q ^ (^found_q);
 
   // MAP UPDATE
   ulm_map_t base;
@@ -288,44 +300,40 @@ module ulm_err_map
   end
 
   // WORD PARITY
-  // A word can change only in a cycle with a registered event, a flush or a hand-over. The parity
-  // bit of a changed word is formed in the next cycle from the stored word, with the error it
-  // carried, so no parity tree follows the map update. An error survives every update until the
-  // map is cleared or opened.
+  // The parity bit of a word is formed from the value being written, so a word is covered from the
+  // edge that stores it. A failing word keeps failing through every update until the map is cleared
+  // or opened.
+  localparam int FLAT_W7 = MAP_WORDS - 3;  // flat index of record word 7
+
   logic [MAP_WORDS-1:0] map_par;
-  logic [MAP_WORDS-1:0] carried_err;
   logic [MAP_WORDS-1:0] word_err;
+  logic [MAP_WORDS-1:0] failing;
+  logic [MAP_WORDS-1:0] kept_err;
   logic [MAP_WORDS-1:0] word_par;
-  logic                 changed_q;
   logic                 fresh;
 
   assign fresh = flush || found_q.open;
 
   always_comb begin
     for (int w = 0; w < MAP_WORDS; w++) begin
-      word_par[w] = changed_q ? ((^map_q[32*w+:32]) ^ carried_err[w]) : map_par[w];
-      word_err[w] = changed_q ? carried_err[w] : (map_par[w] ^ (^map_q[32*w+:32]));
+      word_err[w] = map_par[w] ^ (^map_q[32*w+:32]);
+      failing[w]  = word_err[w] || ((w == FLAT_W7) && decode_bad);
+      kept_err[w] = (fresh ? 1'b0 : word_err[w]) || ((w == FLAT_W7) && decode_bad);
+      word_par[w] = (^merged[32*w+:32]) ^ kept_err[w];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || take) begin
-      map_par     <= '0;
-      carried_err <= '0;
-      changed_q   <= 1'b1;
-    end else begin
-      map_par     <= word_par;
-      carried_err <= fresh ? '0 : word_err;
-      changed_q   <= (found_q != '0) || flush;
-    end
+    if (!rst_n || take) map_par <= '0;
+    else map_par <= word_par;
   end
 
   // flat word w is record word 14 - w, except the nibble (1) and the first orbit (2) on top
   always_comb begin
-    bad      = word_err != '0;
+    bad      = failing != '0;
     bad_word = '0;
     for (int w = 0; w < MAP_WORDS; w++) begin
-      if (word_err[w]) begin
+      if (failing[w]) begin
         if (w == MAP_WORDS - 1) bad_word = 4'd1;
         else if (w == MAP_WORDS - 2) bad_word = 4'd2;
         else bad_word = 4'(14 - w);

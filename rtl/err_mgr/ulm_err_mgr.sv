@@ -49,6 +49,7 @@ module ulm_err_mgr (
   logic [ NTAG_W-1:0] map_tag_q;
   logic [NUM_RCV-1:0] rcv_seen;
   logic               restart_q;
+  logic               soft_reset_q;
   logic               boundary;
   logic               pending;
   logic               pending_next;
@@ -57,6 +58,7 @@ module ulm_err_mgr (
   // An outvoted copy is rewritten in the next cycle and needs no count.
   /* verilator lint_off UNUSEDSIGNAL */
   logic               pending_mismatch;
+  logic               control_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign rcv_fault = {rcv_fmt.fault, rcv_ag.fault, rcv_mu.fault};
@@ -78,35 +80,64 @@ module ulm_err_mgr (
       .mismatch(pending_mismatch)
   );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      restart_q   <= 1'b0;
-      reinit_q    <= 1'b0;
-      reinit_hold <= 1'b0;
-      rcv_seen    <= '0;
-    end else begin
-      if (ctx.xing) restart_q <= ctx.ctx.restart;
-      reinit_q    <= boundary && pending;
-      reinit_hold <= reinit_q;
-      rcv_seen    <= rcv_fault;
-    end
+  // CONTROL FLAGS
+  // The edge detectors, the reinit pulse, the delayed soft reset and the map request are
+  // triplicated too. A flipped soft reset would clear every map, and a flipped request tag would
+  // clear the map of a nibble still being counted.
+  typedef struct packed {
+    logic               restart;
+    logic               reinit;
+    logic               reinit_hold;
+    logic [NUM_RCV-1:0] rcv_seen;
+    logic               soft_reset;
+    logic               map_req;
+    logic [NTAG_W-1:0]  map_tag;
+  } control_t;
+
+  control_t control_d;
+  control_t control_q;
+
+  always_comb begin
+    control_d.restart     = ctx.xing ? ctx.ctx.restart : restart_q;
+    control_d.reinit      = boundary && pending;
+    control_d.reinit_hold = reinit_q;
+    control_d.rcv_seen    = rcv_fault;
+    control_d.soft_reset  = ctx.soft_reset;
+    control_d.map_req     = map.req;
+    control_d.map_tag     = map.req ? map.tag : map_tag_q;
   end
+
+  ulm_tmr_reg #(
+      .WIDTH($bits(control_t))
+  ) u_control (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (control_d),
+      .q       (control_q),
+      .mismatch(control_mismatch)
+  );
+
+  assign restart_q    = control_q.restart;
+  assign reinit_q     = control_q.reinit;
+  assign reinit_hold  = control_q.reinit_hold;
+  assign rcv_seen     = control_q.rcv_seen;
+  assign soft_reset_q = control_q.soft_reset;
+  assign map_req_q    = control_q.map_req;
+  assign map_tag_q    = control_q.map_tag;
 
   assign rcv_mu.reinit    = reinit_q;
   assign rcv_ag.reinit    = reinit_q;
   assign rcv_fmt.reinit   = reinit_q;
   assign recovery_pending = pending;
 
-  // EVENT STAGE
+  // EVENT SOURCES
   // Each fault counts once, when it rises. A fault that rises while a recovery is already pending is
   // not counted, because it is most often a unit starved by the first fault, and the reinit clears it
   // with the others.
   logic       [NUM_SOURCES-1:0] source_valid;
   ulm_event_t [NUM_SOURCES-1:0] source_ev;
-  logic       [NUM_SOURCES-1:0] ev_valid;
   logic       [NUM_SOURCES-1:0] map_valid;
-  ulm_event_t [NUM_SOURCES-1:0] ev;
-  logic                         soft_reset_q;
   ulm_event_t [    NUM_RCV-1:0] rcv_ev;
   ulm_event_t                   map_ev;
   logic                         map_bad;
@@ -156,32 +187,10 @@ module ulm_err_mgr (
   // The hand-over marks a map that failed its parity itself, so that event is only counted.
   assign map_valid = {1'b0, source_valid[NUM_SOURCES-2:0]};
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ev_valid     <= '0;
-      ev           <= '0;
-      soft_reset_q <= 1'b0;
-    end else begin
-      ev_valid     <= source_valid;
-      ev           <= source_ev;
-      soft_reset_q <= ctx.soft_reset;
-    end
-  end
-
   // MAPS
   ulm_map_t                merged         [NUM_MAPS];
   logic     [NUM_MAPS-1:0] stored_bad;
   logic     [         3:0] stored_bad_word[NUM_MAPS];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      map_req_q <= 1'b0;
-      map_tag_q <= '0;
-    end else begin
-      map_req_q <= map.req;
-      if (map.req) map_tag_q <= map.tag;
-    end
-  end
 
   for (genvar t = 0; t < NUM_MAPS; t++) begin : g_map
     ulm_err_map #(
@@ -205,53 +214,63 @@ module ulm_err_mgr (
 
   // HAND-OVER
   // A map word that fails its parity is handed over as stored, with the parity bit of word 7 set.
-  ulm_map_t handed;
+  // The output register is triplicated and holds the map until the next request.
+  typedef struct packed {
+    logic     ack;
+    ulm_map_t map;
+  } handover_t;
+
+  ulm_map_t  handed;
+  handover_t handover_d;
+  handover_t handover_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      handover_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     handed           = merged[map_tag_q];
     handed.w7.parity = merged[map_tag_q].w7.parity || map_bad;
+    handover_d.ack   = map_req_q;
+    handover_d.map   = map_req_q ? handed : handover_q.map;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      map.ack <= 1'b0;
-      map.map <= '0;
-    end else begin
-      map.ack <= map_req_q;
-      if (map_req_q) map.map <= handed;
-    end
-  end
+  ulm_tmr_reg #(
+      .WIDTH($bits(handover_t))
+  ) u_handover (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (handover_d),
+      .q       (handover_q),
+      .mismatch(handover_mismatch)
+  );
+
+  assign map.ack = handover_q.ack;
+  assign map.map = handover_q.map;
 
   // BLOCK COUNTERS
-  logic [INC_W-1:0] code_inc[NUM_CODES];
-  logic [COUNT_W-1:0] block_count[NUM_CODES];
+  // The increments are counted from the sources and registered, and both the increments and the
+  // counters are triplicated, so one upset changes no count.
+  typedef logic [NUM_CODES-1:0][INC_W-1:0] code_inc_t;
+  typedef logic [NUM_CODES-1:0][COUNT_W-1:0] block_count_t;
+
+  code_inc_t    code_inc_d;
+  code_inc_t    code_inc;
+  block_count_t block_count_d;
+  block_count_t block_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         code_inc_mismatch;
+  logic         block_count_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [INC_W-1:0] code_hits(input logic [CODE_W-1:0] code);
     logic [INC_W-1:0] hits;
     hits = '0;
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      if (ev_valid[s] && (ev[s].code == code)) hits = hits + INC_W'(1);
+      if (source_valid[s] && (source_ev[s].code == code)) hits = hits + INC_W'(1);
     end
     return hits;
   endfunction
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int k = 0; k < NUM_CODES; k++) code_inc[k] <= '0;
-    end else begin
-      for (int k = 0; k < NUM_CODES; k++) code_inc[k] <= code_hits(CODE_W'(k));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || cfg.ctrl.clear_counters) begin
-      for (int k = 0; k < NUM_CODES; k++) block_count[k] <= '0;
-    end else begin
-      for (int k = 0; k < NUM_CODES; k++) begin
-        block_count[k] <= add_sat32(block_count[k], code_inc[k]);
-      end
-    end
-  end
 
   function automatic logic [COUNT_W-1:0] add_sat32(input logic [COUNT_W-1:0] value,
                                                    input logic [INC_W-1:0] inc);
@@ -259,6 +278,35 @@ module ulm_err_mgr (
     sum = {1'b0, value} + (COUNT_W + 1)'(inc);
     return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
   endfunction
+
+  always_comb begin
+    for (int k = 0; k < NUM_CODES; k++) begin
+      code_inc_d[k]    = code_hits(CODE_W'(k));
+      block_count_d[k] = cfg.ctrl.clear_counters ? '0 : add_sat32(block_count[k], code_inc[k]);
+    end
+  end
+
+  ulm_tmr_reg #(
+      .WIDTH($bits(code_inc_t))
+  ) u_code_inc (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (code_inc_d),
+      .q       (code_inc),
+      .mismatch(code_inc_mismatch)
+  );
+
+  ulm_tmr_reg #(
+      .WIDTH($bits(block_count_t))
+  ) u_block_count (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (block_count_d),
+      .q       (block_count),
+      .mismatch(block_count_mismatch)
+  );
 
   // Unused codes read zero from a full table to keep every read inside the counter array.
   logic [COUNT_W-1:0] count_table[2**CODE_W];

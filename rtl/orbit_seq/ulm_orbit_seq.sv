@@ -600,30 +600,102 @@ module ulm_orbit_seq (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // A free slot follows its event fields in every cycle, and a valid one holds them.
+  // A free slot follows its event fields in every cycle, and a valid one holds them. The code of a
+  // slot is fixed and only the opening carries a, so the stored fields are the tag and b of every
+  // slot and a of the opening. They and the output register are triplicated, so one upset neither
+  // changes an event nor charges it to another nibble.
+  typedef struct packed {
+    logic [NTAG_W-1:0] tag;
+    logic [31:0]       b;
+  } slot_field_t;
+
+  typedef struct packed {
+    logic [31:0]                    open_a;
+    slot_field_t [NUM_EV_SLOTS-1:0] field;
+  } slot_store_t;
+
+  slot_store_t slot_store_d;
+  slot_store_t slot_store_q;
+
+  function automatic ulm_ev_e slot_code(input slot_e slot);
+    case (slot)
+      SLOT_OPEN:    return EV_NIB_OPEN;
+      SLOT_STROBE:  return EV_STROBE;
+      SLOT_JUMP:    return EV_BCR_JUMP;
+      SLOT_LATE:    return EV_BCR_LATE;
+      SLOT_MISSING: return EV_BCR_MISSING;
+      default:      return EV_BCR_EARLY;
+    endcase
+  endfunction
+
   assign slot_load = ~slot_valid | slot_pop;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int i = 0; i < NUM_EV_SLOTS; i++) slot_ev[i] <= '0;
-    end else begin
-      for (int i = 0; i < NUM_EV_SLOTS; i++) begin
-        if (slot_load[i]) slot_ev[i] <= push_ev[i];
+  always_comb begin
+    slot_store_d = slot_store_q;
+    if (slot_load[SLOT_OPEN]) slot_store_d.open_a = push_ev[SLOT_OPEN].a;
+    for (int i = 0; i < NUM_EV_SLOTS; i++) begin
+      if (slot_load[i]) begin
+        slot_store_d.field[i].tag = push_ev[i].tag;
+        slot_store_d.field[i].b   = push_ev[i].b;
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err.valid <= 1'b0;
-      err.ev    <= '0;
-    end else begin
-      err.valid <= slot_pop != '0;
-      err.ev    <= '0;
-      for (int i = 0; i < NUM_EV_SLOTS; i++) begin
-        if (slot_pop[i]) err.ev <= slot_ev[i];
-      end
+  /* verilator lint_off PINCONNECTEMPTY */
+  ulm_tmr_reg #(
+      .WIDTH($bits(slot_store_t))
+  ) u_slot_store (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (slot_store_d),
+      .q       (slot_store_q),
+      .mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_comb begin
+    for (int i = 0; i < NUM_EV_SLOTS; i++) begin
+      slot_ev[i] = '{
+          code: slot_code(slot_e'(i)),
+          tag: slot_store_q.field[i].tag,
+          a: (slot_e'(i) == SLOT_OPEN) ? slot_store_q.open_a : 32'd0,
+          b: slot_store_q.field[i].b
+      };
     end
   end
+
+  // EVENT OUTPUT
+  typedef struct packed {
+    logic       valid;
+    ulm_event_t ev;
+  } event_out_t;
+
+  event_out_t event_out_d;
+  event_out_t event_out_q;
+
+  always_comb begin
+    event_out_d.valid = slot_pop != '0;
+    event_out_d.ev    = '0;
+    for (int i = 0; i < NUM_EV_SLOTS; i++) begin
+      if (slot_pop[i]) event_out_d.ev = slot_ev[i];
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ulm_tmr_reg #(
+      .WIDTH($bits(event_out_t))
+  ) u_event_out (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (event_out_d),
+      .q       (event_out_q),
+      .mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign err.valid = event_out_q.valid;
+  assign err.ev    = event_out_q.ev;
 
 endmodule
