@@ -719,8 +719,10 @@ that used the word:
   its 32 bunches are untrusted.
 - The skip counter keeps a parity bit that travels with the count into the header, so an upset in the
   counter shows as ``header_parity`` in the record that reports it.
-- Each word of an error map in the error manager keeps a parity bit. The map is rewritten in every
-  cycle, and a word that failed its check keeps failing until the map is cleared or opened. At
+- Each word of an error map in the error manager keeps a parity bit, formed from the value written
+  into the word. The map is rewritten in every cycle, and a word that failed its check keeps failing
+  until the map is cleared or opened. The register that holds a map's decoded events for one cycle
+  keeps one parity bit too, and a failure there counts as a failure of word 7 of that map. At
   hand-over a failing word is sent as stored, the map's ``parity`` bit is set and one ``EV_PARITY`` of
   unit ``UNIT_EM`` is counted.
 
@@ -992,24 +994,13 @@ next cycle:
 - the pending ECR, soft reset and nibble start, the first-crossing flag, the BCR and strobe mismatch
   seen in the current crossing, and the soft-reset pulse of the context
 - the BCR classification (found flags, expected position with its run bit and tag, pending early BCR
-  with its position, anomaly) and the valid bits of the event slots
+  with its position, anomaly)
+- the event slots (valid bit, tag and position, and the nibble number of the opening) and the event
+  output register (valid and event), so one upset changes no event and charges none to another
+  nibble's map
 
-The run enable, orbit length, nibble size and offset come from the voted configuration. What remains
-exposed is the event path to the error manager:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 20 50
-
-   * - Register
-     - Window
-     - Effect of one flipped bit
-   * - Event slot (code, tag, position)
-     - up to 7 cycles after a crossing end
-     - One event with a wrong code, tag or position. A wrong tag charges it to another nibble's map.
-   * - Event output (valid, event)
-     - 1 cycle
-     - One event changed, or one extra ``EV_NONE`` event.
+The run enable, orbit length, nibble size and offset come from the voted configuration. The code of an
+event slot is fixed by the slot and is not stored. No register of the orbit sequencer is left exposed.
 
 Command receiver faults
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1197,8 +1188,30 @@ row. At L = 4096 and K = 128 these are 133,120 and 1,073,152 cycles.
 
 The sender has no progress bound, because the sink may stall for any time.
 
-The flip-flops below are not protected. One upset in them can change one value of the struck record or
-one count without a flag, within the window given.
+The error manager protects its state as follows. One upset in it changes no record and no count,
+or sets the ``parity`` bit of the struck nibble's map.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 22 34
+
+   * - Error manager state
+     - Protection
+     - On a failure
+   * - Map words
+     - even parity per word, formed from the value written
+     - ``parity`` bit of the map, one ``EV_PARITY``
+   * - Decoded events of each map, held for one cycle before the map update
+     - even parity
+     - as a failing word 7 of that map
+   * - Map output register with its acknowledge, block counters (EM counters 0 to 20) with their
+       registered increments, map request with its tag, recovery line edge detector, reinit pulse
+       and the soft reset that clears the maps
+     - three copies, voted and written back every cycle
+     - corrected, no event
+
+The formatter flip-flops below are not protected. One upset in them can change one value of the
+struck record or one count without a flag, within the window given.
 
 =============================================== ================================== ==================
 Register                                        Effect of one upset                Window
@@ -1208,18 +1221,11 @@ sender descriptor pipeline, valid and index     one word lost, repeated or taken
                                                 matching CRC
 sender word register and fetch registers        one record word, with a matching   2 cycles per word
 (header, bitmap, integral)                      CRC
-error manager's map output register             one map word of the record         1 cycle per record
-error manager's event stage and decode          one map field or one block count   1 cycle per event
-register of each map
-block counters (EM counters 0 to 20)            one count                          until cleared
-error map word in the cycle after an update     one map word                       1 cycle per event
 formatter progress counters                     a nibble dropped early by a        while a slot is in
                                                 false ``EV_TIMEOUT``               FILL or CORRECT
 untrusted bitmap write registers                one bunch's untrusted bit          2 cycles per write
 skip counter operand register, and the count    one skip count                     1 cycle per change
 in the cycle after it changes
-recovery line edge detector                     one fault counted twice            while a fault is
-                                                                                   held
 =============================================== ================================== ==================
 
 Upsets in the stream registers, the skid FIFO and the CRC register give a record whose CRC fails.
