@@ -328,11 +328,9 @@ module ulm_cmd_rx (
     logic [RDBK_LEFT_W-1:0] bits_left;
   } rdbk_t;
 
-  rdbk_t                rdbk_q;
-  rdbk_t                rdbk_d;
-  logic [REG_DATA_W-1:0] rdbk_hold;
-  logic [RDBK_BITS-2:0]  rdbk_shift;
-  logic                  rdbk_start;
+  rdbk_t rdbk_q;
+  rdbk_t rdbk_d;
+  logic  rdbk_start;
 
   assign rdbk_start = ctx.xing && rdbk_q.armed && rdbk_q.wait_left == 2'd1;
 
@@ -353,32 +351,40 @@ module ulm_cmd_rx (
     else if (ctx.xing && rdbk_q.bits_left != '0) rdbk_d.bits_left = rdbk_q.bits_left - 1'b1;
   end
 
-  always_ff @(posedge clk) begin
-    if (rdbk_q.data_wait && reg_bus.rvalid) rdbk_hold <= reg_bus.rdata;
-  end
+  // READ-BACK DATA
+  // The read data, the shifter and the line outputs are triplicated. The outputs change in the
+  // cycle after a crossing, and the enable is rewritten in every crossing.
+  typedef struct packed {
+    logic [REG_DATA_W-1:0] hold;
+    logic [RDBK_BITS-2:0]  shift;
+    logic                  out;
+    logic                  oe;
+  } rdbk_data_t;
 
-  // Outputs are registered on xing so that they change in the cycle after it. The enable is
-  // rewritten in every crossing, so a flip in an output flip-flop lasts one crossing at most.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rdbk_shift <= '0;
-      rdbk_out   <= 1'b0;
-      rdbk_oe    <= 1'b0;
-    end else if (ctx.xing) begin
+  rdbk_data_t rdbk_data_d;
+  rdbk_data_t rdbk_data_q;
+
+  always_comb begin
+    rdbk_data_d = rdbk_data_q;
+    if (rdbk_q.data_wait && reg_bus.rvalid) rdbk_data_d.hold = reg_bus.rdata;
+    if (ctx.xing) begin
       if (rdbk_start) begin
-        rdbk_out   <= PREAMBLE[2];
-        rdbk_oe    <= 1'b1;
-        rdbk_shift <= {PREAMBLE[1:0], rdbk_hold};
+        rdbk_data_d.out   = PREAMBLE[2];
+        rdbk_data_d.oe    = 1'b1;
+        rdbk_data_d.shift = {PREAMBLE[1:0], rdbk_data_q.hold};
       end else if (rdbk_q.bits_left != '0) begin
-        rdbk_out   <= rdbk_shift[RDBK_BITS-2];
-        rdbk_oe    <= 1'b1;
-        rdbk_shift <= {rdbk_shift[RDBK_BITS-3:0], 1'b0};
+        rdbk_data_d.out   = rdbk_data_q.shift[RDBK_BITS-2];
+        rdbk_data_d.oe    = 1'b1;
+        rdbk_data_d.shift = {rdbk_data_q.shift[RDBK_BITS-3:0], 1'b0};
       end else begin
-        rdbk_out <= 1'b0;
-        rdbk_oe  <= 1'b0;
+        rdbk_data_d.out = 1'b0;
+        rdbk_data_d.oe  = 1'b0;
       end
     end
   end
+
+  assign rdbk_out = rdbk_data_q.out;
+  assign rdbk_oe  = rdbk_data_q.oe;
 
   // TRIPLICATED LINE CONTROL
   assign bit_valid_d = ctx.xing;
@@ -436,6 +442,17 @@ module ulm_cmd_rx (
       .we      (1'b1),
       .wdata   (rdbk_d),
       .q       (rdbk_q),
+      .mismatch()
+  );
+
+  ulm_tmr_reg #(
+      .WIDTH($bits(rdbk_data_t))
+  ) u_rdbk_data (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (rdbk_data_d),
+      .q       (rdbk_data_q),
       .mismatch()
   );
   /* verilator lint_on PINCONNECTEMPTY */
