@@ -250,6 +250,86 @@
     if (silent_code >= 0) check_event(silent_code, 0, "no count from the struck copy");
   endtask
 
+  // READ-BACK DATA
+  // One copy of the read data, the shifter or the line output is flipped while a read of the
+  // identifier is on its way out. The read-back must still give the identifier.
+`define TB_CMD tb_top.dut.u_cmd_rx
+
+  typedef enum int {
+    CMD_STRIKE_HOLD,
+    CMD_STRIKE_SHIFT,
+    CMD_STRIKE_OUT
+  } cmd_strike_e;
+
+  localparam int CMD_OUT_BIT = 1;  // {hold, shift, out, oe}
+  localparam int CMD_SHIFT_LSB = 2;
+  localparam int CMD_HOLD_LSB = 36;
+  localparam int CMD_SHIFT_AHEAD = 30;  // shifter bit struck, a few crossings before it leaves
+
+  task automatic cmd_strike(cmd_strike_e target, int unsigned copy, int unsigned bit_index, output bit done);
+    logic [1023:0] old_value = '0;
+    logic [1023:0] new_value = '0;
+    longint unsigned deadline = cycles + 200 * TB_CYCLES_PER_XING;
+    bit live = 0;
+    done = 0;
+`ifndef ULM_TB_NO_FAULTS
+    while (!live && cycles < deadline) begin
+      @(negedge clk);
+      case (target)
+        CMD_STRIKE_HOLD: live = `TB_CMD.rdbk_q.armed === 1'b1 && `TB_CMD.rdbk_q.data_wait === 1'b0;
+        CMD_STRIKE_SHIFT: live = `TB_CMD.rdbk_q.bits_left == CMD_SHIFT_AHEAD;
+        default: live = `TB_CMD.rdbk_data_q.oe === 1'b1 && `TB_CMD.rdbk_q.bits_left == 20;
+      endcase
+    end
+    if (!live) begin
+      test_errors++;
+      $error("%s never held a value", target.name());
+      return;
+    end
+    case (copy)
+      0: `TB_EM_FLIP(`TB_EM_COPY(`TB_CMD.u_rdbk_data, 0), bit_index)
+      1: `TB_EM_FLIP(`TB_EM_COPY(`TB_CMD.u_rdbk_data, 1), bit_index)
+      default: `TB_EM_FLIP(`TB_EM_COPY(`TB_CMD.u_rdbk_data, 2), bit_index)
+    endcase
+`endif
+    if (old_value === new_value) begin
+      test_errors++;
+      $error("the flip left %s at %0h", target.name(), old_value);
+      return;
+    end
+    flips_done++;
+    done = 1;
+    $display("cycle %0d crossing %0d: flipped bit %0d of %s copy %0d", cycles, env.crossing, bit_index,
+             target.name(), copy);
+  endtask
+
+  task automatic cmd_readback_exposure(cmd_strike_e target, int unsigned copy, int unsigned bit_index);
+    bit [31:0] value;
+    bit done;
+    if (!faults_compiled()) begin
+      test_errors++;
+      $error("fault injection is not compiled in this build");
+      return;
+    end
+    short_orbit(80);
+    hardware_reset();
+    configure();
+    start_run();
+    wait_nibbles(1);
+    fork
+      read_reg(REG_ID, value);
+      cmd_strike(target, copy, bit_index, done);
+    join
+    if (value != ID_VALUE) begin
+      test_errors++;
+      $error("%s: identifier read back as %08h, expected %08h", target.name(), value, ID_VALUE);
+    end else $display("%s: identifier read back as %08h", target.name(), value);
+    wait_nibbles(1);
+    stop_run();
+    drain();
+    check_matched(2);
+  endtask
+
   task automatic run_em_exposure_test(string name, output bit found);
     found = 1;
     case (name)
@@ -263,6 +343,10 @@
       em_exposure(EM_STRIKE_INCREMENT, 0, EM_INC_W * EV_PORT_TAG, 0, EV_PORT_TAG);
       "seq_upset_event_slot": em_exposure(SEQ_STRIKE_SLOT, 0, SEQ_TAG_BIT, 0, -1);
       "seq_upset_event_output": em_exposure(SEQ_STRIKE_OUTPUT, 1, SEQ_OUT_TAG_BIT, 0, -1);
+      "cmd_upset_read_data": cmd_readback_exposure(CMD_STRIKE_HOLD, 0, CMD_HOLD_LSB + 4);
+      "cmd_upset_readback_shifter":
+      cmd_readback_exposure(CMD_STRIKE_SHIFT, 1, CMD_SHIFT_LSB + CMD_SHIFT_AHEAD);
+      "cmd_upset_readback_output": cmd_readback_exposure(CMD_STRIKE_OUT, 2, CMD_OUT_BIT);
       default: found = 0;
     endcase
   endtask
