@@ -1008,11 +1008,12 @@ Command receiver faults
 The command receiver triplicates its control state in the same way: the frame mode and bit count, the
 sample strobe, the surveillance counter, the line-busy flag and count, the register access (write and
 read pulses, address, write data) and the read-back control (data wait, armed flag, crossings to the
-preamble, bits left). Each fast-command decoder has its own output register and the three are voted.
+preamble, bits left), with the read data, the read-back shifter and the ``rdbk_out`` and ``rdbk_oe``
+flip-flops. Each fast-command decoder has its own output register and the three are voted.
 
-The data registers are not triplicated. A flipped bit there costs at most the frame it hits, as one
-flipped bit on the line does, because the opcodes differ in at least 3 bits and every payload bit of a
-write or read is covered by the parity bit or is a pad checked for 0.
+The other data registers are not triplicated. A flipped bit there costs at most the frame it hits, as
+one flipped bit on the line does, because the opcodes differ in at least 3 bits and every payload bit
+of a write or read is covered by the parity bit or is a pad checked for 0.
 
 .. list-table::
    :header-rows: 1
@@ -1034,13 +1035,6 @@ write or read is covered by the parity bit or is a pad checked for 0.
    * - Error pulses to the counters
      - 1 cycle
      - One count more or less in one of ``RFC_CMD_OPCODE`` to ``RFC_READ_BUSY``.
-   * - Read data and read-back shifter
-     - up to 37 crossings, to the bit's output
-     - One wrong data bit in the read-back of that read.
-   * - ``rdbk_out``, ``rdbk_oe``
-     - 1 crossing
-     - One read-back bit wrong or not driven, or the line driven for one crossing outside the window,
-       which can corrupt one bit of another chip's read-back.
 
 A flush leaves the decoder in the idle guard, so frames sent before the next 8 idle crossings are lost
 as after a flipped line bit (see `Minimum orbit length`_).
