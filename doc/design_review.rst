@@ -165,9 +165,10 @@ otherwise.
        operation loads after each restart orbit and never meets this, but a reinit right after a
        late fault did in the unit testbench.
      - moderate
-     - Open. The bunch order check turns the lost words into a unit fault, so nothing is sent wrong.
-       The reinit keeps the gain copy, and a faulted unit still loads, so the copy is ready before
-       the next nibble boundary.
+     - Not reachable with one fault at normal timing, because the unit faults at most L + 32 crossings
+       after its readout starts, still loads while faulted, and keeps the gain copy over the reinit,
+       so the copy is ready long before the next readout. If it were reached, the bunch order check
+       would turn the lost words into a unit fault, so nothing is sent wrong.
      - ``tb_mu`` waits for the load before its reinit after the stalled readout
    * - R3-mu-6
      - The log lanes and the average multiplier kept their values over a soft reset or reinit. A
@@ -242,8 +243,9 @@ otherwise.
      - An upset in the slot write address, data or flag, or in the pedestal add flag or value, still
        changes the record without a flag. Each lives one cycle per step or per bunch.
      - moderate
-     - None. The registers and their windows are listed as exposures in the specification.
-     - Not covered. The upset campaign measures them.
+     - Fixed: the slot write is triplicated, and the pedestal copy has its own add flag and value, so
+       a flip is outvoted or shows as a pedestal mismatch.
+     - ``ag_upset_slot_*``, ``ag_upset_pedestal_*``
    * - R3-ag-6
      - A reinit pulse raised by one flipped bit while the afterglow unit runs ends its job without
        ``done``, so the slot in CORRECT waits until the next reinit.
@@ -288,15 +290,16 @@ otherwise.
      - A flip of the idle send-control state drops the READY slot that the send pointer names,
        although no record had started. The nibble is counted in the skip count, not lost silently.
      - minor
-     - Not fixed. The send pointer is triplicated, so the dropped slot is the oldest READY one or none.
-     - Not covered by a test.
+     - Fixed: the send-control state and the sender start are triplicated.
+     - ``fmt_upset_*``
    * - R3-fmt-7
      - The block counters, the sender's descriptor and word registers and the map output register are
        not protected. One upset changes one count or one record word without a flag.
      - minor
-     - Not fixed. Listed with their windows in the specification's exposures table, for the upset
-       campaign to measure.
-     - Not covered by a test.
+     - Fixed: the sender checks every record word up to the stream and sends a failing record with an
+       inverted CRC word, the descriptors are triplicated, and the error manager's counters and map
+       output are triplicated.
+     - ``fmt_upset_*``, ``em_upset_*``
    * - R3-fmt-8
      - The mu unit and the afterglow do not drive their recovery lines yet, so the top level holds them
        low and no top-level test runs a recovery.

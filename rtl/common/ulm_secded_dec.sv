@@ -7,6 +7,7 @@ module ulm_secded_dec #(
     input  logic [CHECK_W-1:0] check,
     output logic [DATA_W-1:0]  data_out,
     output logic               sbe,       // one bit corrected
+    output logic               data_fix,  // one data bit corrected
     output logic               dbe        // uncorrectable
 );
 
@@ -65,6 +66,7 @@ module ulm_secded_dec #(
   assign check_bit = (syndrome & (syndrome - 1'b1)) == '0;
   assign data_out  = odd ? (data ^ hit) : data;
   assign sbe       = odd && (check_bit || (hit != '0));
+  assign data_fix  = odd && (hit != '0);
   assign dbe       = odd ? !(check_bit || (hit != '0)) : (syndrome != '0);
 
 endmodule

@@ -90,6 +90,7 @@ module ulm_fmt_slot_ram #(
       .check   (ram_rdata[SLOT_WORD_W-1:SLOT_DATA_W]),
       .data_out(decoded),
       .sbe     (decoded_sbe),
+      .data_fix(),
       .dbe     (decoded_dbe)
   );
 

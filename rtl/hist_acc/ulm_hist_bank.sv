@@ -121,6 +121,7 @@ module ulm_hist_bank
       .check   (read_word[HWORD_W-1:HDATA_W]),
       .data_out(dec_data),
       .sbe     (dec_sbe),
+      .data_fix(dec_data_fix),
       .dbe     (dec_dbe)
   );
 
@@ -150,7 +151,7 @@ module ulm_hist_bank
     if (decode_slot) begin
       s2_dbe      <= decode_normal && dec_dbe;
       word_data   <= dec_groups;
-      word_parity <= ^dec_groups;
+      word_parity <= (^read_word[HDATA_W-1:0]) ^ dec_data_fix;
       word_ecc    <= dec_ecc;
     end
   end

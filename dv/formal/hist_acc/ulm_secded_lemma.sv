@@ -26,6 +26,7 @@ module ulm_secded_lemma
       .check   (check),
       .data_out(data_out),
       .sbe     (sbe),
+      .data_fix(),
       .dbe     (dbe)
   );
 

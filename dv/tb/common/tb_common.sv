@@ -23,6 +23,7 @@ module tb_common;
   logic [6:0] flipc32;
   logic [31:0] out32;
   logic sbe32, dbe32;
+  logic fix32;
 
   ulm_secded_enc #(.DATA_W(32), .CHECK_W(7)) u_enc32 (
       .data (data32),
@@ -34,6 +35,7 @@ module tb_common;
       .check   (check32 ^ flipc32),
       .data_out(out32),
       .sbe     (sbe32),
+      .data_fix(fix32),
       .dbe     (dbe32)
   );
 
@@ -44,6 +46,7 @@ module tb_common;
   logic [7:0] flipc120;
   logic [119:0] out120;
   logic sbe120, dbe120;
+  logic fix120;
 
   ulm_secded_enc #(.DATA_W(120), .CHECK_W(8)) u_enc120 (
       .data (data120),
@@ -55,6 +58,7 @@ module tb_common;
       .check   (check120 ^ flipc120),
       .data_out(out120),
       .sbe     (sbe120),
+      .data_fix(fix120),
       .dbe     (dbe120)
   );
 
@@ -161,6 +165,7 @@ module tb_common;
       #0.1;
       check(!sbe32 && !dbe32 && out32 == data32, "32: clean word flagged");
       check(!sbe120 && !dbe120 && out120 == data120, "120: clean word flagged");
+      check(!fix32 && !fix120, "clean word with a data fix");
       for (int position = 0; position < 39; position++) begin
         flip32 = '0;
         flipc32 = '0;
@@ -168,6 +173,7 @@ module tb_common;
         else flipc32[position-32] = 1'b1;
         #0.1;
         check(sbe32 && !dbe32 && out32 == data32, $sformatf("32: single flip %0d", position));
+        check(fix32 == (position < 32), $sformatf("32: data fix flag at flip %0d", position));
       end
       for (int position = 0; position < 128; position++) begin
         flip120 = '0;
@@ -176,6 +182,7 @@ module tb_common;
         else flipc120[position-120] = 1'b1;
         #0.1;
         check(sbe120 && !dbe120 && out120 == data120, $sformatf("120: single flip %0d", position));
+        check(fix120 == (position < 120), $sformatf("120: data fix flag at flip %0d", position));
       end
       for (int pair = 0; pair < 50; pair++) begin
         int first, second;
