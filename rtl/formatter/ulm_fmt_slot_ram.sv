@@ -81,6 +81,9 @@ module ulm_fmt_slot_ram #(
   logic [SLOT_DATA_W-1:0] decoded;
   logic                   decoded_sbe;
   logic                   decoded_dbe;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                   decoded_data_fix;  // the slot words keep no parity of their own
+  /* verilator lint_on UNUSEDSIGNAL */
 
   ulm_secded_dec #(
       .DATA_W (SLOT_DATA_W),
@@ -90,7 +93,7 @@ module ulm_fmt_slot_ram #(
       .check   (ram_rdata[SLOT_WORD_W-1:SLOT_DATA_W]),
       .data_out(decoded),
       .sbe     (decoded_sbe),
-      .data_fix(),
+      .data_fix(decoded_data_fix),
       .dbe     (decoded_dbe)
   );
 

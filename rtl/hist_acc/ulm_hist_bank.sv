@@ -107,6 +107,7 @@ module ulm_hist_bank
   logic       [HDATA_W-1:0] dec_data;
   ulm_hdata_t               dec_groups;
   logic                     dec_sbe;
+  logic                     dec_data_fix;
   logic                     dec_dbe;
   logic                     dec_poison;
   ulm_ecc_e                 dec_ecc;
