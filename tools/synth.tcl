@@ -63,7 +63,8 @@ read_sdc $sdc_file
 # tens of ps short while the tool's own layout estimate met them. Synthesis aims at 95% of the period
 # to leave that margin; the check itself still uses the full period.
 set_layout_estimate -figures {aim 0.95}
-synthesize -removed $out_dir/removed.txt
+# The stages guide the equivalence check and do not change the netlist.
+synthesize -removed $out_dir/removed.txt -stages $out_dir/stages
 
 # REPORTS
 report_results > $out_dir/results.txt
