@@ -50,6 +50,12 @@ set_keep_hierarchy {*}$units
 set_design_rules -same_polarity
 set_reset_inputs rst_n
 
+# REGISTERS
+# Equal and constant registers stay. Without this the three copies of the coefficient store's flip-flop
+# array were joined into one, and error flags that compare equal registers became constants, because
+# the kept instances above do not cover copies that are written inside one module.
+set_keep_registers
+
 # DESIGN
 set read_options {}
 foreach define [dict get $sources defines] {
