@@ -50,6 +50,12 @@ set_keep_hierarchy {*}$units
 set_design_rules -same_polarity
 set_reset_inputs rst_n
 
+# REGISTERS
+# Equal and constant registers stay. Without this the three copies of the coefficient store's flip-flop
+# array were joined into one, and error flags that compare equal registers became constants, because
+# the kept instances above do not cover copies that are written inside one module.
+set_keep_registers
+
 # DESIGN
 set read_options {}
 foreach define [dict get $sources defines] {
@@ -63,7 +69,8 @@ read_sdc $sdc_file
 # tens of ps short while the tool's own layout estimate met them. Synthesis aims at 95% of the period
 # to leave that margin; the check itself still uses the full period.
 set_layout_estimate -figures {aim 0.95}
-synthesize -removed $out_dir/removed.txt
+# The stages guide the equivalence check and do not change the netlist.
+synthesize -removed $out_dir/removed.txt -stages $out_dir/stages
 
 # REPORTS
 report_results > $out_dir/results.txt
