@@ -307,6 +307,34 @@ module ulm_hist_acc_formal
     end
   end
 
+`ifndef FORMAL
+  // CONCURRENT FORM FOR THE SIMULATOR
+  a_word_read_in_own_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      watched_out |-> owed && known && !read_done && (phase == out_phase));
+
+  a_word_counts_since_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) watched_out |-> rdo.word == stored);
+
+  a_word_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      watched_out |-> rdo.ecc == (stored_poison ? ECC_POISON : ECC_OK));
+
+  a_word_read_before_restart_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      owed && (phase == out_phase) |-> watched_out ##1 read_done);
+
+  a_word_restarted_once_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      owed && (phase == write_phase) |-> read_done);
+
+  a_one_read_per_readout :
+  assert property (@(posedge clk) disable iff (!rst_n) rdo.done |-> reads == 2'd1);
+
+  a_words_inside_readout :
+  assert property (@(posedge clk) disable iff (!rst_n) rdo.valid |-> window);
+`endif
+
   // INDUCTION INVARIANTS
   // Facts of the harness and of the accumulator's pipeline that let the proof
   // close without walking a whole nibble.
@@ -372,6 +400,14 @@ module ulm_hist_acc_formal
         assert (active.valid &&
                 (dut.g_bank[b].u_bank.ram_addr == {active.bunch[SLOT_AW-1:0],
                                                    phase == PHASE_W'(2 * b + 4)}));
+      if (rst_n && dut.g_bank[b].u_bank.word_event)
+        assert ((phase == PHASE_W'(2 * b + 2)) || (phase == PHASE_W'(2 * b + 3)));
+      for (int k = 0; k < 3; k++) begin
+        if (rst_n)
+          assert (dut.g_bank[b].u_bank.u_checker.reads_ago[k] ==
+                  (active.valid && !active.discard &&
+                   ((phase == PHASE_W'(2 * b + k + 1)) || (phase == PHASE_W'(2 * b + k + 2)))));
+      end
     end
   end
 

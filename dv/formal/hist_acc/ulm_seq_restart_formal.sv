@@ -1,0 +1,176 @@
+// Proof harness for the restart sweeps that the orbit sequencer gives the accumulator.
+module ulm_seq_restart_formal
+  import ulm_pkg::*;
+#(
+    parameter int ORBIT_LEN = NUM_SLOTS,
+    parameter bit ANY_OFFSET = 1'b1  // 0: bc_offset mod L is 0
+) (
+    input logic               clk,
+    input logic               bx_strobe,
+    input logic               bcr,
+    input logic               ecr,
+    input logic               nibble_start,
+    input logic               soft_reset,
+    input logic               run_enable,
+    input logic [BUNCH_W-1:0] offset_in,     // sampled during reset
+    input logic [NSIZE_W-1:0] nibble_in      // sampled during reset
+);
+
+  // RESET
+  logic [1:0] reset_count = '0;
+  logic       rst_n;
+
+  always_ff @(posedge clk) begin
+    if (reset_count != 2'd3) reset_count <= reset_count + 2'd1;
+  end
+
+  assign rst_n = (reset_count == 2'd3);
+
+  // CONFIGURATION
+  // Held from reset on, as the register file holds it during a run.
+  logic [BUNCH_W-1:0] bc_offset;
+  logic [NSIZE_W-1:0] nibble_size;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bc_offset   <= offset_in;
+      nibble_size <= nibble_in;
+    end
+  end
+
+  ulm_fast_if fast ();
+  ulm_cfg_if cfg ();
+  ulm_ctx_if ctx ();
+  ulm_err_if err ();
+  ulm_stat_if stat ();
+
+  always_comb begin
+    fast.bcr            = bcr;
+    fast.ecr            = ecr;
+    fast.nibble_start   = nibble_start;
+    fast.soft_reset     = soft_reset;
+    cfg.cfg             = '0;
+    cfg.cfg.orbit_len   = LEN_W'(ORBIT_LEN);
+    cfg.cfg.bc_offset   = bc_offset;
+    cfg.cfg.nibble_size = nibble_size;
+    cfg.ctrl            = '0;
+    cfg.ctrl.run_enable = run_enable;
+  end
+
+  ulm_orbit_seq dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .bx_strobe(bx_strobe),
+      .fast     (fast),
+      .cfg      (cfg),
+      .ctx      (ctx),
+      .err      (err),
+      .stat     (stat)
+  );
+
+  // PREVIOUS CROSSING
+  ulm_ctx_t               prev;
+  logic                   prev_valid;
+  logic     [PHASE_W-1:0] prev_phase;
+  logic                   prev_locked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prev_valid <= 1'b0;
+    end else if (ctx.xing) begin
+      prev_valid <= 1'b1;
+      prev       <= ctx.ctx;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) prev_locked <= 1'b0;
+    else prev_locked <= stat.seq_locked;
+    prev_phase <= ctx.phase;
+  end
+
+  // PROPERTIES
+  // The accumulator reads a word once per nibble only if every restart orbit of a run
+  // is one sweep of bunches 0 to L-1 in consecutive crossings.
+  logic sweep_on;  // the last crossing was a restart crossing short of the orbit end
+  logic sweep_mid;  // this crossing is a restart crossing past bunch 0
+
+  assign sweep_on  = prev_valid && prev.run && prev.restart && (32'(prev.bunch) != ORBIT_LEN - 1);
+  assign sweep_mid = ctx.ctx.run && ctx.ctx.restart && (ctx.ctx.bunch != '0);
+
+  always_comb begin
+    if (rst_n) begin
+      assume (nibble_size >= NSIZE_W'(NSIZE_MIN) && nibble_size <= NSIZE_W'(NSIZE_MAX));
+      if (!ANY_OFFSET) assume (32'(bc_offset) % ORBIT_LEN == 0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (32'(ctx.ctx.bunch) < ORBIT_LEN);
+      if (ctx.xing && sweep_on)
+        assert (ctx.ctx.run && ctx.ctx.restart && (ctx.ctx.discard == prev.discard) &&
+                (ctx.ctx.bunch == prev.bunch + BUNCH_W'(1)));
+      if (ctx.xing && sweep_mid)
+        assert (prev_valid && prev.run && prev.restart && (prev.discard == ctx.ctx.discard) &&
+                (prev.bunch == ctx.ctx.bunch - BUNCH_W'(1)));
+      if (ctx.soft_reset) assert (ctx.xing);
+      assert (ctx.xing == (stat.seq_locked && (ctx.phase == '0)));
+      if (!stat.seq_locked) assert (ctx.phase == '0);
+    end
+    if (rst_n && prev_locked) begin
+      if (prev_phase <= PHASE_W'(FREE_PHASE - 2))
+        assert (ctx.phase == prev_phase + PHASE_W'(1));
+        else assert ((ctx.phase == '0) || (ctx.phase == PHASE_W'(FREE_PHASE)));
+    end
+  end
+
+`ifndef FORMAL
+  // CONCURRENT FORM FOR THE SIMULATOR
+  a_bunch_in_orbit :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(ctx.ctx.bunch) < ORBIT_LEN);
+
+  a_sweep_runs_to_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx.xing && sweep_on |-> ctx.ctx.run && ctx.ctx.restart &&
+      (ctx.ctx.discard == prev.discard) && (ctx.ctx.bunch == prev.bunch + BUNCH_W'(1)));
+
+  a_sweep_starts_at_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx.xing && sweep_mid |-> prev_valid && prev.run && prev.restart &&
+      (prev.discard == ctx.ctx.discard) && (prev.bunch == ctx.ctx.bunch - BUNCH_W'(1)));
+
+  a_soft_reset_with_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx.soft_reset |-> ctx.xing);
+
+  a_crossing_at_phase_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx.xing == (stat.seq_locked && (ctx.phase == '0)));
+
+  a_phase_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stat.seq_locked && (ctx.phase <= PHASE_W'(FREE_PHASE - 2)) |=>
+      ctx.phase == $past(
+      ctx.phase
+  ) + PHASE_W'(1));
+
+  a_phase_wraps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stat.seq_locked && (ctx.phase > PHASE_W'(FREE_PHASE - 2)) |=>
+      (ctx.phase == '0) || (ctx.phase == PHASE_W'(FREE_PHASE)));
+`endif
+
+  // REACHED STATES
+  logic restart_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) restart_seen <= 1'b0;
+    else if (ctx.xing && ctx.ctx.run && ctx.ctx.restart && (32'(ctx.ctx.bunch) == ORBIT_LEN - 1))
+      restart_seen <= 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) cover (ctx.xing && restart_seen && ctx.ctx.run && !ctx.ctx.restart);
+  end
+
+endmodule
