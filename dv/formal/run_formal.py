@@ -1,5 +1,8 @@
 #!/usr/bin/env python3
-"""Run SymbiYosys tasks in parallel and pass only when every task reports PASS."""
+"""Run SymbiYosys tasks in parallel and pass only when every task reports PASS.
+
+A task given with --known is expected to fail: it passes the run only on a FAIL status, so a
+counterexample is still shown, and it fails the run when it passes or ends undecided."""
 import argparse
 import concurrent.futures
 import os
@@ -48,12 +51,15 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("proofs", nargs="+",
                         help="FILE.sby, every task of the file, or FILE.sby:TASK,TASK")
+    parser.add_argument("--known", nargs="*", default=[],
+                        help="FILE.sby:TASK,TASK expected to end with a counterexample")
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", type=int, default=3)
     args = parser.parse_args()
 
     work = []
-    for proof in args.proofs:
+    known = set()
+    for proof in args.proofs + args.known:
         config, _, names = proof.partition(":")
         if not os.path.exists(config):
             sys.exit(f"{config}: no such proof file")
@@ -63,21 +69,33 @@ def main():
         if not tasks or missing:
             sys.exit(f"{config}: no task {' '.join(missing) or 'listed'}")
         work += [(config, task) for task in tasks]
+        if proof in args.known:
+            known |= {(config, task) for task in tasks}
+    if len(set(work)) != len(work):
+        sys.exit("a task is listed twice")
 
     os.makedirs(args.build, exist_ok=True)
     passed = failed = 0
     start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_task, config, task, args.build) for config, task in work]
+        futures = {pool.submit(run_task, config, task, args.build): (config, task)
+                   for config, task in work}
         for future in concurrent.futures.as_completed(futures):
             task, status, seconds, log = future.result()
-            if status == "PASS":
+            if futures[future] in known:
+                if status == "FAIL":
+                    passed += 1
+                    status = "KNOWN FAIL"
+                else:
+                    failed += 1
+                    status = f"KNOWN {status}" if status != "PASS" else "KNOWN BUT PASSES"
+            elif status == "PASS":
                 passed += 1
             else:
                 failed += 1
-            print(f"{status:9s} {task:8s} {seconds:7.1f} s  {log}", flush=True)
+            print(f"{status:16s} {task:9s} {seconds:7.1f} s  {log}", flush=True)
     print(f"wall time {time.time() - start:.0f} s")
-    print(f"formal: {passed} passed, {failed} failed")
+    print(f"formal: {passed} as expected, {failed} failed")
     return 1 if failed or passed != len(work) else 0
 
 

@@ -15,13 +15,13 @@ cover: depth 240
 multiclock off
 
 [engines]
-bmc_any: smtbmc yices
+bmc_any: abc bmc3
 bmc_zero: smtbmc yices
 pdr_zero: abc pdr
 cover: smtbmc yices
 
 [script]
-bmc_any: read_slang -DULM_NUM_SLOTS=8 -DFORMAL ulm_pkg.sv ulm_fast_if.sv ulm_cfg_if.sv ulm_ctx_if.sv ulm_err_if.sv ulm_stat_if.sv ulm_vote3.sv ulm_tmr_copy.sv ulm_tmr_reg.sv ulm_orbit_phase.sv ulm_orbit_seq.sv ulm_seq_restart_formal.sv --top ulm_seq_restart_formal
+bmc_any: read_slang -DULM_NUM_SLOTS=8 -DFORMAL -DULM_SEQ_STEADY ulm_pkg.sv ulm_fast_if.sv ulm_cfg_if.sv ulm_ctx_if.sv ulm_err_if.sv ulm_stat_if.sv ulm_vote3.sv ulm_tmr_copy.sv ulm_tmr_reg.sv ulm_orbit_phase.sv ulm_orbit_seq.sv ulm_seq_restart_formal.sv --top ulm_seq_restart_formal
 cover: read_slang -DULM_NUM_SLOTS=8 -DFORMAL ulm_pkg.sv ulm_fast_if.sv ulm_cfg_if.sv ulm_ctx_if.sv ulm_err_if.sv ulm_stat_if.sv ulm_vote3.sv ulm_tmr_copy.sv ulm_tmr_reg.sv ulm_orbit_phase.sv ulm_orbit_seq.sv ulm_seq_restart_formal.sv --top ulm_seq_restart_formal
 bmc_zero: read_slang -DULM_NUM_SLOTS=8 -DFORMAL -G ANY_OFFSET=0 ulm_pkg.sv ulm_fast_if.sv ulm_cfg_if.sv ulm_ctx_if.sv ulm_err_if.sv ulm_stat_if.sv ulm_vote3.sv ulm_tmr_copy.sv ulm_tmr_reg.sv ulm_orbit_phase.sv ulm_orbit_seq.sv ulm_seq_restart_formal.sv --top ulm_seq_restart_formal
 pdr_zero: read_slang -DULM_NUM_SLOTS=8 -DFORMAL -G ANY_OFFSET=0 ulm_pkg.sv ulm_fast_if.sv ulm_cfg_if.sv ulm_ctx_if.sv ulm_err_if.sv ulm_stat_if.sv ulm_vote3.sv ulm_tmr_copy.sv ulm_tmr_reg.sv ulm_orbit_phase.sv ulm_orbit_seq.sv ulm_seq_restart_formal.sv --top ulm_seq_restart_formal

@@ -1,4 +1,18 @@
 // Proof harness for the read-and-restart of the histogram accumulator at eight slots.
+
+// The control task proves the schedule and read-once assertions with the data ones left out,
+// and the data task proves the data ones with the control ones assumed.
+`ifdef ULM_PROOF_CONTROL
+`define ULM_CONTROL_CHECK assert
+`define ULM_DATA_CHECK if (1'b0) assert
+`elsif ULM_PROOF_DATA
+`define ULM_CONTROL_CHECK assume
+`define ULM_DATA_CHECK assert
+`else
+`define ULM_CONTROL_CHECK assert
+`define ULM_DATA_CHECK assert
+`endif
+
 module ulm_hist_acc_formal
   import ulm_pkg::*;
 #(
@@ -294,16 +308,23 @@ module ulm_hist_acc_formal
     end
   end
 
+  // The proof checks the assertions of this harness in their own cycle, so that one
+  // induction step covers them. A clocked check would look at the cycle before, which
+  // the step leaves free. The simulator checks them at the clock edge, clear of glitches.
+`ifdef FORMAL
+  always_comb begin
+`else
   always_ff @(posedge clk) begin
+`endif
     if (rst_n) begin
       // a word leaves once, in its restart crossing, with the counts since the last restart
-      if (watched_out) assert (owed && known && !read_done && (phase == out_phase));
-      if (watched_out) assert (rdo.word == stored);
-      if (watched_out) assert (rdo.ecc == (stored_poison ? ECC_POISON : ECC_OK));
-      if (owed && (phase == write_phase)) assert (read_done);
+      if (watched_out) `ULM_CONTROL_CHECK (owed && known && !read_done && (phase == out_phase));
+      if (watched_out) `ULM_DATA_CHECK (rdo.word == stored);
+      if (watched_out) `ULM_DATA_CHECK (rdo.ecc == (stored_poison ? ECC_POISON : ECC_OK));
+      if (owed && (phase == write_phase)) `ULM_CONTROL_CHECK (read_done);
       // every word of a nibble is read out once between start and done
-      if (rdo.done) assert (reads == 2'd1);
-      if (rdo.valid) assert (window);
+      if (rdo.done) `ULM_CONTROL_CHECK (reads == 2'd1);
+      if (rdo.valid) `ULM_CONTROL_CHECK (window);
     end
   end
 
@@ -389,22 +410,39 @@ module ulm_hist_acc_formal
 
   // every bank's stages carry the active crossing, and its checks pass
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_stages
+`ifdef FORMAL
+    always_comb begin
+`else
     always_ff @(posedge clk) begin
+`endif
       if (rst_n && dut.g_bank[b].u_bank.decode_slot)
-        assert (active.valid && (dut.g_bank[b].u_bank.xing_bunch == active.bunch) &&
+        `ULM_CONTROL_CHECK (active.valid && (dut.g_bank[b].u_bank.xing_bunch == active.bunch) &&
                 (dut.g_bank[b].u_bank.xing_discard == active.discard) &&
                 (dut.g_bank[b].u_bank.xing_restart == active.restart));
       if (rst_n && dut.g_bank[b].u_bank.add_slot)
-        assert (active.valid && !dut.g_bank[b].u_bank.add_fail);
+        `ULM_DATA_CHECK (active.valid && !dut.g_bank[b].u_bank.add_fail);
       if (rst_n && dut.g_bank[b].u_bank.write_slot)
-        assert (active.valid &&
+        `ULM_CONTROL_CHECK (active.valid &&
                 (dut.g_bank[b].u_bank.ram_addr == {active.bunch[SLOT_AW-1:0],
                                                    phase == PHASE_W'(2 * b + 4)}));
       if (rst_n && dut.g_bank[b].u_bank.word_event)
-        assert ((phase == PHASE_W'(2 * b + 2)) || (phase == PHASE_W'(2 * b + 3)));
+        `ULM_CONTROL_CHECK ((phase == PHASE_W'(2 * b + 2)) || (phase == PHASE_W'(2 * b + 3)));
+      if (rst_n) begin
+        `ULM_CONTROL_CHECK (dut.g_bank[b].u_bank.u_command.copy_q[0] == dut.g_bank[b].u_bank.u_command.copy_q[1]);
+        `ULM_CONTROL_CHECK (dut.g_bank[b].u_bank.u_command.copy_q[0] == dut.g_bank[b].u_bank.u_command.copy_q[2]);
+        `ULM_CONTROL_CHECK (dut.g_bank[b].u_bank.command.read == (dut.act.valid && !dut.act.discard &&
+            ((b == 0) ? (phase == PHASE_W'(1)) :
+                        ((phase == PHASE_W'(2 * b)) || (phase == PHASE_W'(2 * b + 1))))));
+        `ULM_CONTROL_CHECK (dut.g_bank[b].u_bank.command.first == ((b == 0) && dut.act.valid &&
+            !dut.act.discard && ((phase == PHASE_W'(FREE_PHASE)) || (phase == '0))));
+        `ULM_CONTROL_CHECK (dut.g_bank[b].u_bank.command.write == (dut.act.valid &&
+            ((phase == PHASE_W'(2 * b + 3)) || (phase == PHASE_W'(2 * b + 4)))));
+        `ULM_CONTROL_CHECK (dut.g_bank[b].u_bank.command.addr == {dut.act.bunch[SLOT_AW-1:0],
+            (phase == PHASE_W'(2 * b + 1)) || (phase == PHASE_W'(2 * b + 4))});
+      end
       for (int k = 0; k < 3; k++) begin
         if (rst_n)
-          assert (dut.g_bank[b].u_bank.u_checker.reads_ago[k] ==
+          `ULM_CONTROL_CHECK (dut.g_bank[b].u_bank.u_checker.reads_ago[k] ==
                   (active.valid && !active.discard &&
                    ((phase == PHASE_W'(2 * b + k + 1)) || (phase == PHASE_W'(2 * b + k + 2)))));
       end
@@ -412,15 +450,19 @@ module ulm_hist_acc_formal
   end
 
   // the counts of every port keep their parity in both crossing stages
+`ifdef FORMAL
+  always_comb begin
+`else
   always_ff @(posedge clk) begin
+`endif
     if (rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int j = 0; j < GROUPS_PER_PORT; j++) begin
           if (waiting.valid)
-            assert (!(^{dut.pend_counts.hits[p][j], dut.pend_counts.zero[p][j],
+            `ULM_DATA_CHECK (!(^{dut.pend_counts.hits[p][j], dut.pend_counts.zero[p][j],
                         dut.pend_counts.check[p][j]}));
           if (active.valid)
-            assert (!(^{dut.act_counts.hits[p][j], dut.act_counts.zero[p][j],
+            `ULM_DATA_CHECK (!(^{dut.act_counts.hits[p][j], dut.act_counts.zero[p][j],
                         dut.act_counts.check[p][j]}));
         end
       end
@@ -501,113 +543,121 @@ module ulm_hist_acc_formal
       assume ((view.dec_data == view.read_word[HDATA_W-1:0]) && !view.dec_sbe && !view.dec_dbe);
   end
 
+`ifdef FORMAL
+  always_comb begin
+`else
   always_ff @(posedge clk) begin
+`endif
     if (rst_n) begin
-      assert (phase <= PHASE_W'(FREE_PHASE));
-      if (!started) assert (orbit_in_nibble == '0);
-      if (started) assert (ctx.run && (32'(ctx.bunch) < ORBIT_LEN));
-      if (started) assert (32'(orbit_in_nibble) < NIBBLE_ORBITS);
-      if (started) assert (ctx.restart == (orbit_in_nibble == '0));
-      if (started) assert (!ctx.discard || ctx.restart);
-      if (held_valid) assert (held_ctx.run && (32'(held_ctx.bunch) < ORBIT_LEN));
-      if (held_valid) assert (!held_ctx.discard || held_ctx.restart);
-      if (held_valid) assert (started);
-      assert (!dut.drop_old);
-      assert (dut.pend.valid == waiting.valid);
-      assert (dut.act.valid == active.valid);
-      if (waiting.valid) assert (phase > PHASE_W'(IN_PHASE) && phase <= PHASE_W'(XFER_PHASE));
-      if (waiting.valid) assert (dut.pend.bunch == waiting.bunch);
-      if (waiting.valid) assert (dut.pend.restart == waiting.restart);
-      if (waiting.valid) assert (dut.pend.discard == waiting.discard);
-      if (waiting.valid) assert (dut.pend_counts.zero[watched_port] == waiting.zero);
-      if (waiting.valid) assert (dut.pend_counts.hits[watched_port] == waiting.hits);
-      if (active.valid) assert (dut.act.bunch == active.bunch);
-      if (active.valid) assert (dut.act.restart == active.restart);
-      if (active.valid) assert (dut.act.discard == active.discard);
-      if (active.valid) assert (dut.act_counts.zero[watched_port] == active.zero);
-      if (active.valid) assert (dut.act_counts.hits[watched_port] == active.hits);
-      if (active.valid) assert (32'(active.bunch) < ORBIT_LEN);
-      if (waiting.valid) assert (!waiting.discard || waiting.restart);
-      if (active.valid) assert (!active.discard || active.restart);
-      if (known) assert ((watched_word[HDATA_W-1:0] == stored) &&
+      `ULM_CONTROL_CHECK (phase <= PHASE_W'(FREE_PHASE));
+      if (!started) `ULM_CONTROL_CHECK (orbit_in_nibble == '0);
+      if (started) `ULM_CONTROL_CHECK (ctx.run && (32'(ctx.bunch) < ORBIT_LEN));
+      if (started) `ULM_CONTROL_CHECK (32'(orbit_in_nibble) < NIBBLE_ORBITS);
+      if (started) `ULM_CONTROL_CHECK (ctx.restart == (orbit_in_nibble == '0));
+      if (started) `ULM_CONTROL_CHECK (!ctx.discard || ctx.restart);
+      if (held_valid) `ULM_CONTROL_CHECK (held_ctx.run && (32'(held_ctx.bunch) < ORBIT_LEN));
+      if (held_valid) `ULM_CONTROL_CHECK (!held_ctx.discard || held_ctx.restart);
+      if (held_valid) `ULM_CONTROL_CHECK (started);
+      `ULM_CONTROL_CHECK (!dut.drop_old);
+      `ULM_CONTROL_CHECK ((dut.u_pend.copy_q[0] == dut.u_pend.copy_q[1]) &&
+              (dut.u_pend.copy_q[0] == dut.u_pend.copy_q[2]));
+      `ULM_CONTROL_CHECK ((dut.u_act.copy_q[0] == dut.u_act.copy_q[1]) &&
+              (dut.u_act.copy_q[0] == dut.u_act.copy_q[2]));
+      `ULM_CONTROL_CHECK (dut.pend.valid == waiting.valid);
+      `ULM_CONTROL_CHECK (dut.act.valid == active.valid);
+      if (waiting.valid) `ULM_CONTROL_CHECK (phase > PHASE_W'(IN_PHASE) && phase <= PHASE_W'(XFER_PHASE));
+      if (waiting.valid) `ULM_CONTROL_CHECK (dut.pend.bunch == waiting.bunch);
+      if (waiting.valid) `ULM_CONTROL_CHECK (dut.pend.restart == waiting.restart);
+      if (waiting.valid) `ULM_CONTROL_CHECK (dut.pend.discard == waiting.discard);
+      if (waiting.valid) `ULM_DATA_CHECK (dut.pend_counts.zero[watched_port] == waiting.zero);
+      if (waiting.valid) `ULM_DATA_CHECK (dut.pend_counts.hits[watched_port] == waiting.hits);
+      if (active.valid) `ULM_CONTROL_CHECK (dut.act.bunch == active.bunch);
+      if (active.valid) `ULM_CONTROL_CHECK (dut.act.restart == active.restart);
+      if (active.valid) `ULM_CONTROL_CHECK (dut.act.discard == active.discard);
+      if (active.valid) `ULM_DATA_CHECK (dut.act_counts.zero[watched_port] == active.zero);
+      if (active.valid) `ULM_DATA_CHECK (dut.act_counts.hits[watched_port] == active.hits);
+      if (active.valid) `ULM_CONTROL_CHECK (32'(active.bunch) < ORBIT_LEN);
+      if (waiting.valid) `ULM_CONTROL_CHECK (!waiting.discard || waiting.restart);
+      if (active.valid) `ULM_CONTROL_CHECK (!active.discard || active.restart);
+      if (known) `ULM_DATA_CHECK ((watched_word[HDATA_W-1:0] == stored) &&
                          (watched_word[HWORD_W-1:HDATA_W] == word_check));
-      if (view.s1_here) assert (active_watched && (phase == out_phase - PHASE_W'(1)));
-      if (view.s1_here && !active.restart) assert (known);
+      if (view.s1_here) `ULM_CONTROL_CHECK (active_watched && (phase == out_phase - PHASE_W'(1)));
+      if (view.s1_here && !active.restart) `ULM_CONTROL_CHECK (known);
       if (view.s1_here && known && !active.discard)
-        assert ((view.read_word[HDATA_W-1:0] == stored) &&
+        `ULM_DATA_CHECK ((view.read_word[HDATA_W-1:0] == stored) &&
                 (view.read_word[HWORD_W-1:HDATA_W] == read_check));
-      if (view.s2_here) assert (active_watched && (phase == out_phase));
-      if (view.s2_here) assert ((view.s2_zero == active.zero) && (view.s2_hits == active.hits));
-      if (view.s2_here) assert (view.s2_restart == active.restart);
-      if (view.s2_here && !active.restart) assert (!view.s2_dbe);
-      if (view.s2_here && known && !active.discard) assert (view.word_data == stored);
-      if (view.s3_here) assert (active_watched && (phase == write_phase));
-      if (active_watched && (phase == out_phase - PHASE_W'(1))) assert (view.s1_here);
-      if (active_watched && (phase == out_phase)) assert (view.s2_here);
-      if (active_watched && (phase == write_phase)) assert (view.s3_here);
-      if (view.s3_here) assert ((view.s3_data == updated) && (view.s3_check == write_check));
+      if (view.s2_here) `ULM_CONTROL_CHECK (active_watched && (phase == out_phase));
+      if (view.s2_here) `ULM_DATA_CHECK ((view.s2_zero == active.zero) && (view.s2_hits == active.hits));
+      if (view.s2_here) `ULM_CONTROL_CHECK (view.s2_restart == active.restart);
+      if (view.s2_here && !active.restart) `ULM_DATA_CHECK (!view.s2_dbe);
+      if (view.s2_here && known && !active.discard) `ULM_DATA_CHECK (view.word_data == stored);
+      if (view.s3_here) `ULM_CONTROL_CHECK (active_watched && (phase == write_phase));
+      if (active_watched && (phase == out_phase - PHASE_W'(1))) `ULM_CONTROL_CHECK (view.s1_here);
+      if (active_watched && (phase == out_phase)) `ULM_CONTROL_CHECK (view.s2_here);
+      if (active_watched && (phase == write_phase)) `ULM_CONTROL_CHECK (view.s3_here);
+      if (view.s3_here) `ULM_DATA_CHECK ((view.s3_data == updated) && (view.s3_check == write_check));
 
       // consecutive crossings of a restart orbit
-      if (started && ctx.restart && (ctx.bunch != '0)) assert (held_valid && successor);
+      if (started && ctx.restart && (ctx.bunch != '0)) `ULM_CONTROL_CHECK (held_valid && successor);
       if (waiting.valid && waiting.restart && (waiting.bunch != '0))
-        assert (active.valid && active.restart && (active.discard == waiting.discard) &&
+        `ULM_CONTROL_CHECK (active.valid && active.restart && (active.discard == waiting.discard) &&
                 (active.bunch == waiting.bunch - BUNCH_W'(1)));
       if (before_arrival && held_valid && held_ctx.restart && (held_ctx.bunch != '0))
-        assert (active.valid && active.restart && (active.discard == held_ctx.discard) &&
+        `ULM_CONTROL_CHECK (active.valid && active.restart && (active.discard == held_ctx.discard) &&
                 (active.bunch == held_ctx.bunch - BUNCH_W'(1)));
       if (held_valid && held_ctx.restart && !last_bunch(held_ctx.bunch))
-        assert (ctx.restart && (ctx.discard == held_ctx.discard) &&
+        `ULM_CONTROL_CHECK (ctx.restart && (ctx.discard == held_ctx.discard) &&
                 (ctx.bunch == held_ctx.bunch + BUNCH_W'(1)));
       if (waiting.valid && active.valid && active.restart && !last_bunch(active.bunch))
-        assert (waiting.restart && (waiting.discard == active.discard) &&
+        `ULM_CONTROL_CHECK (waiting.restart && (waiting.discard == active.discard) &&
                 (waiting.bunch == active.bunch + BUNCH_W'(1)));
       if (before_arrival && held_valid && active.valid && active.restart &&
           !last_bunch(active.bunch))
-        assert (held_ctx.restart && (held_ctx.discard == active.discard) &&
+        `ULM_CONTROL_CHECK (held_ctx.restart && (held_ctx.discard == active.discard) &&
                 (held_ctx.bunch == active.bunch + BUNCH_W'(1)));
-      if (held_valid && !held_ctx.discard) assert (!ctx.discard);
-      if (waiting.valid && active.valid && !active.discard) assert (!waiting.discard);
+      if (held_valid && !held_ctx.discard) `ULM_CONTROL_CHECK (!ctx.discard);
+      if (waiting.valid && active.valid && !active.discard) `ULM_CONTROL_CHECK (!waiting.discard);
       if (before_arrival && held_valid && active.valid && !active.discard)
-        assert (!held_ctx.discard);
-      if (!before_arrival && held_valid) assert (dut.last_restart == held_ctx.restart);
-      if (before_arrival && active.valid) assert (dut.last_restart == active.restart);
-      if (!active.valid && !waiting.valid) assert (!dut.last_restart);
+        `ULM_CONTROL_CHECK (!held_ctx.discard);
+      if (!before_arrival && held_valid) `ULM_CONTROL_CHECK (dut.last_restart == held_ctx.restart);
+      if (before_arrival && active.valid) `ULM_CONTROL_CHECK (dut.last_restart == active.restart);
+      if (!active.valid && !waiting.valid) `ULM_CONTROL_CHECK (!dut.last_restart);
       if (held_valid && (phase > PHASE_W'(IN_PHASE)) && (phase <= PHASE_W'(XFER_PHASE)))
-        assert (waiting.valid);
-      if (waiting.valid) assert (held_valid && same_crossing(waiting));
+        `ULM_CONTROL_CHECK (waiting.valid);
+      if (waiting.valid) `ULM_CONTROL_CHECK (held_valid && same_crossing(waiting));
       if (held_valid && ((phase == PHASE_W'(FREE_PHASE)) || (phase == '0)))
-        assert (same_crossing(active));
+        `ULM_CONTROL_CHECK (same_crossing(active));
 
       // readout control
-      if (waiting.valid) assert (dut.pend.readout_first == opens(waiting));
-      if (waiting.valid) assert (dut.pend.readout_last == closes(waiting));
-      if (active.valid) assert (dut.act.readout_first == opens(active));
-      if (active.valid) assert (dut.act.readout_last == closes(active));
-      assert (dut.readout_open == (reading && !(opens(active) && early)));
-      assert (dut.start_q == (opens(active) && (phase == PHASE_W'(1))));
-      assert (dut.done_q == (closes(active) && (phase == PHASE_W'(XFER_PHASE))));
-      assert (window == dut.readout_open);
-      assert (dut.u_checker.open == dut.readout_open);
-      if (dut.readout_open) assert (dut.u_checker.open_tag == dut.header_tag);
+      if (waiting.valid) `ULM_CONTROL_CHECK (dut.pend.readout_first == opens(waiting));
+      if (waiting.valid) `ULM_CONTROL_CHECK (dut.pend.readout_last == closes(waiting));
+      if (active.valid) `ULM_CONTROL_CHECK (dut.act.readout_first == opens(active));
+      if (active.valid) `ULM_CONTROL_CHECK (dut.act.readout_last == closes(active));
+      `ULM_CONTROL_CHECK (dut.readout_open == (reading && !(opens(active) && early)));
+      `ULM_CONTROL_CHECK (dut.start_q == (opens(active) && (phase == PHASE_W'(1))));
+      `ULM_CONTROL_CHECK (dut.done_q == (closes(active) && (phase == PHASE_W'(XFER_PHASE))));
+      `ULM_CONTROL_CHECK (window == dut.readout_open);
+      `ULM_CONTROL_CHECK (dut.u_checker.open == dut.readout_open);
+      if (dut.readout_open) `ULM_CONTROL_CHECK (dut.u_checker.open_tag == dut.header_tag);
 
       // reads of the running readout, and the word written before its first read
-      if (reading && (active.bunch < BUNCH_W'(watched_bunch))) assert (reads == 2'd0);
-      if (reading && (active.bunch == BUNCH_W'(watched_bunch))) assert (reads == 2'(read_done));
-      if (reading && (active.bunch > BUNCH_W'(watched_bunch))) assert (reads == 2'd1);
-      if (active.valid && !active.discard) assert (known);
+      if (reading && (active.bunch < BUNCH_W'(watched_bunch))) `ULM_CONTROL_CHECK (reads == 2'd0);
+      if (reading && (active.bunch == BUNCH_W'(watched_bunch))) `ULM_CONTROL_CHECK (reads == 2'(read_done));
+      if (reading && (active.bunch > BUNCH_W'(watched_bunch))) `ULM_CONTROL_CHECK (reads == 2'd1);
+      if (active.valid && !active.discard) `ULM_CONTROL_CHECK (known);
       if (active.valid && active.discard && (active.bunch > BUNCH_W'(watched_bunch)))
-        assert (known);
+        `ULM_CONTROL_CHECK (known);
       if (active_watched && (phase > write_phase) && (phase <= PHASE_W'(XFER_PHASE)))
-        assert (known);
+        `ULM_CONTROL_CHECK (known);
 
       // the first crossings after reset
-      if (!started) assert (!held_valid && !waiting.valid && !active.valid);
-      if (started && !held_valid) assert (first_context(ctx) && !waiting.valid && !active.valid);
-      if (!active.valid && held_valid) assert (first_context(held_ctx));
-      if (!active.valid && waiting.valid) assert (waiting.discard && (waiting.bunch == '0));
-      if (read_done) assert (owed && after_out);
-      if (owed && after_out) assert (read_done);
-      if (owed && (phase == out_phase)) assert (watched_out);
+      if (!started) `ULM_CONTROL_CHECK (!held_valid && !waiting.valid && !active.valid);
+      if (started && !held_valid) `ULM_CONTROL_CHECK (first_context(ctx) && !waiting.valid && !active.valid);
+      if (!active.valid && held_valid) `ULM_CONTROL_CHECK (first_context(held_ctx));
+      if (!active.valid && waiting.valid) `ULM_CONTROL_CHECK (waiting.discard && (waiting.bunch == '0));
+      if (read_done) `ULM_CONTROL_CHECK (owed && after_out);
+      if (owed && after_out) `ULM_CONTROL_CHECK (read_done);
+      if (owed && (phase == out_phase)) `ULM_CONTROL_CHECK (watched_out);
     end
   end
 
@@ -627,3 +677,6 @@ module ulm_hist_acc_formal
   end
 
 endmodule
+
+`undef ULM_CONTROL_CHECK
+`undef ULM_DATA_CHECK

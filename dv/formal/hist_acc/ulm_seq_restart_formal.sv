@@ -105,6 +105,21 @@ module ulm_seq_restart_formal
     end
   end
 
+`ifdef ULM_SEQ_STEADY
+  // Only to reach the failure sooner: a strobe every twelve cycles, the run enabled and
+  // no command but BCR.
+  logic [3:0] strobe_count = '0;
+
+  always_ff @(posedge clk) begin
+    strobe_count <= (strobe_count == 4'(NUM_PHASES - 1)) ? '0 : strobe_count + 4'd1;
+  end
+
+  always_comb begin
+    assume (bx_strobe == (strobe_count == '0));
+    assume (run_enable && !ecr && !nibble_start && !soft_reset);
+  end
+`endif
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
       assert (32'(ctx.ctx.bunch) < ORBIT_LEN);
