@@ -49,7 +49,7 @@ def run_task(config, task, build):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("proofs", nargs="+",
+    parser.add_argument("proofs", nargs="*",
                         help="FILE.sby, every task of the file, or FILE.sby:TASK,TASK")
     parser.add_argument("--known", nargs="*", default=[],
                         help="FILE.sby:TASK,TASK expected to end with a counterexample")
@@ -57,6 +57,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=3)
     args = parser.parse_args()
 
+    if not args.proofs and not args.known:
+        sys.exit("no proof given")
     work = []
     known = set()
     for proof in args.proofs + args.known:

@@ -120,7 +120,12 @@ module ulm_seq_restart_formal
   end
 `endif
 
+  // Checked in their own cycle by the proof, as in the accumulator harness
+`ifdef FORMAL
+  always_comb begin
+`else
   always_ff @(posedge clk) begin
+`endif
     if (rst_n) begin
       assert (32'(ctx.ctx.bunch) < ORBIT_LEN);
       if (ctx.xing && sweep_on)
@@ -174,6 +179,45 @@ module ulm_seq_restart_formal
       stat.seq_locked && (ctx.phase > PHASE_W'(FREE_PHASE - 2)) |=>
       (ctx.phase == '0) || (ctx.phase == PHASE_W'(FREE_PHASE)));
 `endif
+
+  // INDUCTION INVARIANTS
+  // The phase stays in range, the offset division keeps its partial remainder, the
+  // crossing plan follows the counters outside the first cycle of a crossing, and the
+  // previous context equals the counters until the crossing ends.
+  localparam int MOD_STEPS = BUNCH_W / 2;
+
+  logic settled;  // the plan register has followed the counters once since reset
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) settled <= 1'b0;
+    else settled <= 1'b1;
+  end
+
+`ifdef FORMAL
+  always_comb begin
+`else
+  always_ff @(posedge clk) begin
+`endif
+    if (rst_n) begin
+      assert (dut.u_phase.state_q.phase <= PHASE_W'(FREE_PHASE));
+      if (!dut.u_phase.state_q.locked) assert (dut.u_phase.state_q.phase == '0);
+      assert (dut.geom_q.orbit_len == LEN_W'(ORBIT_LEN));
+      assert (dut.mod_q.len == LEN_W'(ORBIT_LEN));
+      assert (32'(dut.mod_q.left) <= MOD_STEPS);
+      assert (32'(dut.mod_q.rem) == 32'(dut.mod_q.offset >> (2 * dut.mod_q.left)) % ORBIT_LEN);
+      assert (dut.mod_q.bits == (dut.mod_q.offset << (2 * (MOD_STEPS - 32'(dut.mod_q.left)))));
+      if (!ANY_OFFSET) assert (dut.mod_q.result == '0);
+      if (dut.pend_q.first_cross) assert (!dut.count_q.run);
+      if (!prev_valid) assert (!dut.count_q.run && (dut.pend_q.first_cross || ctx.xing));
+      if (settled && !ctx.xing) begin
+        assert (dut.plan_q.bunch_inc == dut.count_q.bunch + BUNCH_W'(1));
+        assert (dut.plan_q.orbit_last == (32'(dut.count_q.bunch) + 1 >= ORBIT_LEN));
+      end
+      if (prev_valid && !ctx.xing)
+        assert ((prev.bunch == dut.count_q.bunch) && (prev.restart == dut.count_q.restart) &&
+                (prev.discard == dut.count_q.discard) && (prev.run == dut.count_q.run));
+    end
+  end
 
   // REACHED STATES
   logic restart_seen;
