@@ -3,14 +3,14 @@
 // The control task proves the schedule and read-once assertions with the data ones left out,
 // and the data task proves the data ones with the control ones assumed.
 `ifdef ULM_PROOF_CONTROL
-`define ULM_CONTROL_CHECK assert
-`define ULM_DATA_CHECK if (1'b0) assert
+`define ULM_CONTROL_CHECK assert final
+`define ULM_DATA_CHECK if (1'b0) assert final
 `elsif ULM_PROOF_DATA
-`define ULM_CONTROL_CHECK assume
-`define ULM_DATA_CHECK assert
+`define ULM_CONTROL_CHECK assume final
+`define ULM_DATA_CHECK assert final
 `else
-`define ULM_CONTROL_CHECK assert
-`define ULM_DATA_CHECK assert
+`define ULM_CONTROL_CHECK assert final
+`define ULM_DATA_CHECK assert final
 `endif
 
 module ulm_hist_acc_formal
@@ -308,14 +308,10 @@ module ulm_hist_acc_formal
     end
   end
 
-  // The proof checks the assertions of this harness in their own cycle, so that one
-  // induction step covers them. A clocked check would look at the cycle before, which
-  // the step leaves free. The simulator checks them at the clock edge, clear of glitches.
-`ifdef FORMAL
+  // The checks are deferred assertions in combinational blocks. The proof takes them in
+  // their own cycle, so that one induction step covers them, where a clocked check would
+  // look at the cycle before and leave it free. The simulator checks the settled values.
   always_comb begin
-`else
-  always_ff @(posedge clk) begin
-`endif
     if (rst_n) begin
       // a word leaves once, in its restart crossing, with the counts since the last restart
       if (watched_out) `ULM_CONTROL_CHECK (owed && known && !read_done && (phase == out_phase));
@@ -410,11 +406,7 @@ module ulm_hist_acc_formal
 
   // every bank's stages carry the active crossing, and its checks pass
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_stages
-`ifdef FORMAL
     always_comb begin
-`else
-    always_ff @(posedge clk) begin
-`endif
       if (rst_n && dut.g_bank[b].u_bank.decode_slot)
         `ULM_CONTROL_CHECK (active.valid && (dut.g_bank[b].u_bank.xing_bunch == active.bunch) &&
                 (dut.g_bank[b].u_bank.xing_discard == active.discard) &&
@@ -450,11 +442,7 @@ module ulm_hist_acc_formal
   end
 
   // the counts of every port keep their parity in both crossing stages
-`ifdef FORMAL
   always_comb begin
-`else
-  always_ff @(posedge clk) begin
-`endif
     if (rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int j = 0; j < GROUPS_PER_PORT; j++) begin
@@ -543,11 +531,7 @@ module ulm_hist_acc_formal
       assume ((view.dec_data == view.read_word[HDATA_W-1:0]) && !view.dec_sbe && !view.dec_dbe);
   end
 
-`ifdef FORMAL
   always_comb begin
-`else
-  always_ff @(posedge clk) begin
-`endif
     if (rst_n) begin
       `ULM_CONTROL_CHECK (phase <= PHASE_W'(FREE_PHASE));
       if (!started) `ULM_CONTROL_CHECK (orbit_in_nibble == '0);

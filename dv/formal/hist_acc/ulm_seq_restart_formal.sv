@@ -120,28 +120,24 @@ module ulm_seq_restart_formal
   end
 `endif
 
-  // Checked in their own cycle by the proof, as in the accumulator harness
-`ifdef FORMAL
+  // Deferred checks in their own cycle, as in the accumulator harness
   always_comb begin
-`else
-  always_ff @(posedge clk) begin
-`endif
     if (rst_n) begin
-      assert (32'(ctx.ctx.bunch) < ORBIT_LEN);
+      assert final (32'(ctx.ctx.bunch) < ORBIT_LEN);
       if (ctx.xing && sweep_on)
-        assert (ctx.ctx.run && ctx.ctx.restart && (ctx.ctx.discard == prev.discard) &&
+        assert final (ctx.ctx.run && ctx.ctx.restart && (ctx.ctx.discard == prev.discard) &&
                 (ctx.ctx.bunch == prev.bunch + BUNCH_W'(1)));
       if (ctx.xing && sweep_mid)
-        assert (prev_valid && prev.run && prev.restart && (prev.discard == ctx.ctx.discard) &&
+        assert final (prev_valid && prev.run && prev.restart && (prev.discard == ctx.ctx.discard) &&
                 (prev.bunch == ctx.ctx.bunch - BUNCH_W'(1)));
-      if (ctx.soft_reset) assert (ctx.xing);
-      assert (ctx.xing == (stat.seq_locked && (ctx.phase == '0)));
-      if (!stat.seq_locked) assert (ctx.phase == '0);
+      if (ctx.soft_reset) assert final (ctx.xing);
+      assert final (ctx.xing == (stat.seq_locked && (ctx.phase == '0)));
+      if (!stat.seq_locked) assert final (ctx.phase == '0);
     end
     if (rst_n && prev_locked) begin
       if (prev_phase <= PHASE_W'(FREE_PHASE - 2))
-        assert (ctx.phase == prev_phase + PHASE_W'(1));
-        else assert ((ctx.phase == '0) || (ctx.phase == PHASE_W'(FREE_PHASE)));
+        assert final (ctx.phase == prev_phase + PHASE_W'(1));
+        else assert final ((ctx.phase == '0) || (ctx.phase == PHASE_W'(FREE_PHASE)));
     end
   end
 
@@ -193,28 +189,24 @@ module ulm_seq_restart_formal
     else settled <= 1'b1;
   end
 
-`ifdef FORMAL
   always_comb begin
-`else
-  always_ff @(posedge clk) begin
-`endif
     if (rst_n) begin
-      assert (dut.u_phase.state_q.phase <= PHASE_W'(FREE_PHASE));
-      if (!dut.u_phase.state_q.locked) assert (dut.u_phase.state_q.phase == '0);
-      assert (dut.geom_q.orbit_len == LEN_W'(ORBIT_LEN));
-      assert (dut.mod_q.len == LEN_W'(ORBIT_LEN));
-      assert (32'(dut.mod_q.left) <= MOD_STEPS);
-      assert (32'(dut.mod_q.rem) == 32'(dut.mod_q.offset >> (2 * dut.mod_q.left)) % ORBIT_LEN);
-      assert (dut.mod_q.bits == (dut.mod_q.offset << (2 * (MOD_STEPS - 32'(dut.mod_q.left)))));
-      if (!ANY_OFFSET) assert (dut.mod_q.result == '0);
-      if (dut.pend_q.first_cross) assert (!dut.count_q.run);
-      if (!prev_valid) assert (!dut.count_q.run && (dut.pend_q.first_cross || ctx.xing));
+      assert final (dut.u_phase.state_q.phase <= PHASE_W'(FREE_PHASE));
+      if (!dut.u_phase.state_q.locked) assert final (dut.u_phase.state_q.phase == '0);
+      assert final (dut.geom_q.orbit_len == LEN_W'(ORBIT_LEN));
+      assert final (dut.mod_q.len == LEN_W'(ORBIT_LEN));
+      assert final (32'(dut.mod_q.left) <= MOD_STEPS);
+      assert final (32'(dut.mod_q.rem) == 32'(dut.mod_q.offset >> (2 * dut.mod_q.left)) % ORBIT_LEN);
+      assert final (dut.mod_q.bits == (dut.mod_q.offset << (2 * (MOD_STEPS - 32'(dut.mod_q.left)))));
+      if (!ANY_OFFSET) assert final (dut.mod_q.result == '0);
+      if (dut.pend_q.first_cross) assert final (!dut.count_q.run);
+      if (!prev_valid) assert final (!dut.count_q.run && (dut.pend_q.first_cross || ctx.xing));
       if (settled && !ctx.xing) begin
-        assert (dut.plan_q.bunch_inc == dut.count_q.bunch + BUNCH_W'(1));
-        assert (dut.plan_q.orbit_last == (32'(dut.count_q.bunch) + 1 >= ORBIT_LEN));
+        assert final (dut.plan_q.bunch_inc == dut.count_q.bunch + BUNCH_W'(1));
+        assert final (dut.plan_q.orbit_last == (32'(dut.count_q.bunch) + 1 >= ORBIT_LEN));
       end
       if (prev_valid && !ctx.xing)
-        assert ((prev.bunch == dut.count_q.bunch) && (prev.restart == dut.count_q.restart) &&
+        assert final ((prev.bunch == dut.count_q.bunch) && (prev.restart == dut.count_q.restart) &&
                 (prev.discard == dut.count_q.discard) && (prev.run == dut.count_q.run));
     end
   end
