@@ -64,15 +64,20 @@ coverage:
 	test $$tests -eq 0 -a $$report -eq 0
 
 # FORMAL
-# Every task of the command decoder proof, and of the accumulator the check-bit lemma and the
-# read-and-restart properties bounded at 24 cycles. The accumulator's k-induction task (prove) does
-# not close yet and is run by hand. A task passes only on a PASS status; a failed, undecided or
-# missing result fails.
-FORMAL_JOBS ?= 3
-FORMAL_PROOFS := dv/formal/cmd_rx/cmd_rx.sby dv/formal/hist_acc/hist_acc.sby:ecc,bmc
+# Every task of the command decoder proof. For the accumulator the check-bit lemma, the unbounded
+# read-and-restart proof in its control and data tasks, and the same properties bounded at 24 cycles
+# with every assertion at once. For the sequencer the unbounded proof that every restart orbit is one
+# sweep of the bunches when bc_offset is a multiple of the orbit length, and, listed as known, the
+# bounded search that finds the sweep broken for another offset. A task passes only on a PASS status,
+# and a known one only on a FAIL status, so a failed, undecided or missing result fails.
+FORMAL_JOBS ?= 2
+FORMAL_PROOFS := dv/formal/cmd_rx/cmd_rx.sby dv/formal/hist_acc/hist_acc.sby:ecc,control,data,bmc \
+  dv/formal/hist_acc/seq_restart.sby:prove_zero
+FORMAL_KNOWN := dv/formal/hist_acc/seq_restart.sby:bmc_any
 
 formal:
-	python3 dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) $(FORMAL_PROOFS)
+	python3 dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) $(FORMAL_PROOFS) \
+	  --known $(FORMAL_KNOWN)
 
 # UPSET CAMPAIGN
 # One flipped bit per strike in the flip-flops of the layout build, outside CI. The register table is

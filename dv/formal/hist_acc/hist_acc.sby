@@ -3,7 +3,6 @@ ecc
 control
 data
 bmc
-cover
 
 [options]
 ecc: mode prove
@@ -13,8 +12,6 @@ data: mode prove
 data: depth 1
 bmc: mode bmc
 bmc: depth 24
-cover: mode cover
-cover: depth 130
 multiclock off
 
 [engines]
@@ -22,7 +19,6 @@ ecc: abc pdr
 control: smtbmc yices
 data: smtbmc yices
 bmc: smtbmc yices
-cover: smtbmc yices
 
 [script]
 ecc: read_slang -DULM_NUM_SLOTS=8 ulm_pkg.sv ulm_secded_enc.sv ulm_secded_dec.sv ulm_secded_lemma.sv --top ulm_secded_lemma
@@ -30,7 +26,6 @@ ecc: prep -top ulm_secded_lemma
 control: read_slang -DULM_NUM_SLOTS=8 -DFORMAL -DULM_PROOF_CONTROL ulm_pkg.sv ulm_ctx_if.sv ulm_cfg_if.sv ulm_grp_if.sv ulm_rdo_if.sv ulm_err_if.sv ulm_stat_if.sv ulm_bist_if.sv ulm_vote3.sv ulm_tmr_copy.sv ulm_tmr_reg.sv ulm_secded_enc.sv ulm_secded_dec.sv ulm_sram_sp.sv ulm_hist_bank.sv ulm_hist_acc.sv ulm_hist_acc_checker.sv ulm_hist_bank_checker.sv ulm_hist_acc_bind.sv ulm_hist_acc_formal.sv --top ulm_hist_acc_formal
 data: read_slang -DULM_NUM_SLOTS=8 -DFORMAL -DULM_PROOF_DATA ulm_pkg.sv ulm_ctx_if.sv ulm_cfg_if.sv ulm_grp_if.sv ulm_rdo_if.sv ulm_err_if.sv ulm_stat_if.sv ulm_bist_if.sv ulm_vote3.sv ulm_tmr_copy.sv ulm_tmr_reg.sv ulm_secded_abstract.sv ulm_sram_sp.sv ulm_hist_bank.sv ulm_hist_acc.sv ulm_hist_acc_checker.sv ulm_hist_bank_checker.sv ulm_hist_acc_bind.sv ulm_hist_acc_formal.sv --top ulm_hist_acc_formal
 bmc: read_slang -DULM_NUM_SLOTS=8 -DFORMAL ulm_pkg.sv ulm_ctx_if.sv ulm_cfg_if.sv ulm_grp_if.sv ulm_rdo_if.sv ulm_err_if.sv ulm_stat_if.sv ulm_bist_if.sv ulm_vote3.sv ulm_tmr_copy.sv ulm_tmr_reg.sv ulm_secded_enc.sv ulm_secded_dec.sv ulm_sram_sp.sv ulm_hist_bank.sv ulm_hist_acc.sv ulm_hist_acc_checker.sv ulm_hist_bank_checker.sv ulm_hist_acc_bind.sv ulm_hist_acc_formal.sv --top ulm_hist_acc_formal
-cover: read_slang -DULM_NUM_SLOTS=8 -DFORMAL ulm_pkg.sv ulm_ctx_if.sv ulm_cfg_if.sv ulm_grp_if.sv ulm_rdo_if.sv ulm_err_if.sv ulm_stat_if.sv ulm_bist_if.sv ulm_vote3.sv ulm_tmr_copy.sv ulm_tmr_reg.sv ulm_secded_enc.sv ulm_secded_dec.sv ulm_sram_sp.sv ulm_hist_bank.sv ulm_hist_acc.sv ulm_hist_acc_checker.sv ulm_hist_bank_checker.sv ulm_hist_acc_bind.sv ulm_hist_acc_formal.sv --top ulm_hist_acc_formal
 ~ecc: prep -top ulm_hist_acc_formal
 
 [files]

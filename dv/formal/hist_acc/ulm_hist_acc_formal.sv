@@ -22,6 +22,8 @@ module ulm_hist_acc_formal
 ) (
     input logic                                       clk,
     input logic                                       bcr,          // adopt a BCR at this crossing
+    input logic [          BUNCH_W-1:0]               jump_bunch,   // bunch that the BCR jumps to
+    input logic                                       extend,       // run the nibble one orbit more
     input logic                                       hold_phase,   // stretch the free phase
     input logic                                       skip_phase,   // leave out the free phase
     input logic [       NUM_GROUPS-1:0][HITCNT_W-1:0] hits,
@@ -66,16 +68,22 @@ module ulm_hist_acc_formal
   assign xing = rst_n && (phase == '0);
 
   // CROSSING CONTEXT
-  // A BCR ends the orbit early, except inside a restart orbit where it is never
-  // taken. The first crossing after reset opens a discard restart.
+  // A BCR jumps to any bunch, and a jump to bunch 0 ends the orbit. It is never
+  // taken inside a restart orbit. A nibble can run more orbits than its size, as
+  // after a marked crossing, and a nibble cut or stretched is flagged. The first
+  // crossing after reset opens a discard restart.
   ulm_ctx_t                     ctx;
   logic                         started;
   logic     [ORBIT_COUNT_W-1:0] orbit_in_nibble;
   logic                         orbit_start;
   logic                         last_of_orbit;
+  logic                         jump;
+  logic                         last_orbit;
 
-  assign last_of_orbit = (32'(ctx.bunch) == ORBIT_LEN - 1) || (bcr && !ctx.restart);
-  assign orbit_start   = last_of_orbit && (32'(orbit_in_nibble) == NIBBLE_ORBITS - 1);
+  assign jump = bcr && !ctx.restart;
+  assign last_of_orbit = jump ? (jump_bunch == '0) : (32'(ctx.bunch) == ORBIT_LEN - 1);
+  assign last_orbit = (32'(orbit_in_nibble) == NIBBLE_ORBITS - 1);
+  assign orbit_start = last_of_orbit && last_orbit && !extend;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -99,11 +107,14 @@ module ulm_hist_acc_formal
           ctx.discard     <= 1'b0;
           ctx.nib_bad     <= 1'b0;
         end else begin
-          orbit_in_nibble <= orbit_in_nibble + ORBIT_COUNT_W'(1);
-          ctx.restart     <= 1'b0;
-          ctx.discard     <= 1'b0;
-          ctx.nib_bad     <= ctx.nib_bad || (32'(ctx.bunch) != ORBIT_LEN - 1);
+          if (!last_orbit) orbit_in_nibble <= orbit_in_nibble + ORBIT_COUNT_W'(1);
+          ctx.restart <= 1'b0;
+          ctx.discard <= 1'b0;
+          ctx.nib_bad <= ctx.nib_bad || jump || last_orbit;
         end
+      end else if (jump) begin
+        ctx.bunch   <= jump_bunch;
+        ctx.nib_bad <= 1'b1;
       end else begin
         ctx.bunch <= ctx.bunch + BUNCH_W'(1);
       end
@@ -304,6 +315,7 @@ module ulm_hist_acc_formal
   always_comb begin
     if (rst_n) begin
       assume (32'(watched_bunch) < ORBIT_LEN);
+      assume (32'(jump_bunch) < ORBIT_LEN);
       for (int g = 0; g < NUM_GROUPS; g++) assume (hits[g] <= HITCNT_W'(16));
     end
   end
@@ -645,13 +657,12 @@ module ulm_hist_acc_formal
     end
   end
 
-  // reached states, for the cover run
+  // reached states, counted by the simulator
   logic short_orbit_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) short_orbit_seen <= 1'b0;
-    else if (xing && started && last_of_orbit && (32'(ctx.bunch) != ORBIT_LEN - 1))
-      short_orbit_seen <= 1'b1;
+    else if (xing && started && jump) short_orbit_seen <= 1'b1;
   end
 
   always_ff @(posedge clk) begin

@@ -6,6 +6,8 @@ module tb_hist_acc_formal;
 
   logic                                 clk;
   logic                                 bcr;
+  logic [           BUNCH_W-1:0]        jump_bunch;
+  logic                                 extend;
   logic                                 hold_phase;
   logic                                 skip_phase;
   logic [NUM_GROUPS-1:0][HITCNT_W-1:0]  hits;
@@ -16,6 +18,8 @@ module tb_hist_acc_formal;
   ulm_hist_acc_formal harness (
       .clk        (clk),
       .bcr        (bcr),
+      .jump_bunch (jump_bunch),
+      .extend     (extend),
       .hold_phase (hold_phase),
       .skip_phase (skip_phase),
       .hits       (hits),
@@ -29,11 +33,14 @@ module tb_hist_acc_formal;
   // orbits run to their end, and the free phase is held or skipped now and then.
   // No BCR is given in the last orbit of a nibble: the nibble it cuts short is not
   // flagged, as in the sequencer, and the checker's count of N crossings would fail.
+  // Many BCRs jump to a bunch other than 0, and a few nibbles run long.
   initial begin
     clk         = 1'b0;
     watch_bunch = $urandom_range(NUM_SLOTS - 1, 0);
     watch_port  = $urandom_range(NUM_PORTS - 1, 0);
     bcr         = 1'b0;
+    jump_bunch  = '0;
+    extend      = 1'b0;
     hold_phase  = 1'b0;
     skip_phase  = 1'b0;
     hits        = '0;
@@ -44,6 +51,8 @@ module tb_hist_acc_formal;
       #1 clk = 1'b0;
       bcr        = ($urandom_range(99, 0) < 2) &&
           (32'(harness.orbit_in_nibble) != harness.NIBBLE_ORBITS - 1);
+      jump_bunch = ($urandom_range(99, 0) < 50) ? '0 : BUNCH_W'($urandom_range(NUM_SLOTS - 1, 0));
+      extend     = ($urandom_range(99, 0) < 5);
       hold_phase = ($urandom_range(99, 0) < 20);
       skip_phase = ($urandom_range(99, 0) < 10);
       port_err   = ($urandom_range(99, 0) < 5) ? NUM_PORTS'($urandom) : '0;
