@@ -349,7 +349,7 @@ module ulm_hist_acc_formal
   assert property (@(posedge clk) disable iff (!rst_n)
       watched_out |-> rdo.ecc == (stored_poison ? ECC_POISON : ECC_OK));
 
-  a_word_read_before_restart_write :
+  a_word_read_when_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
       owed && (phase == out_phase) |-> watched_out ##1 read_done);
 

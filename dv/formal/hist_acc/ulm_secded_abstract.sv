@@ -3,9 +3,11 @@
 // The data proof takes these in place of the extended Hamming code. The encoder is any
 // fixed function, here the low data bits, and the decoder returns the data clean for a
 // codeword and free values otherwise. The ecc task proves that the real decoder returns
-// every real codeword clean, and the accumulator stores, moves and compares check bits
-// without looking into them, so a run of the real code maps onto a run of this one with
-// each word's check bits XORed with the difference of the two codes over its data.
+// every real codeword clean. The accumulator stores and moves check bits, and flips two
+// of them after a failed add check, without looking into them. A run with the real code
+// therefore maps onto a run with this one, each word's check bits XORed with the
+// difference of the two codes over its data, and the decoder's free values chosen as the
+// real decoder's outputs on non-codewords.
 module ulm_secded_enc #(
     parameter int DATA_W  = 32,
     parameter int CHECK_W = 7

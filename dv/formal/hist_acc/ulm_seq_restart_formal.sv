@@ -198,6 +198,7 @@ module ulm_seq_restart_formal
       assert final (32'(dut.mod_q.left) <= MOD_STEPS);
       assert final (32'(dut.mod_q.rem) == 32'(dut.mod_q.offset >> (2 * dut.mod_q.left)) % ORBIT_LEN);
       assert final (dut.mod_q.bits == (dut.mod_q.offset << (2 * (MOD_STEPS - 32'(dut.mod_q.left)))));
+      assert final (32'(dut.mod_q.result) < ORBIT_LEN);
       if (!ANY_OFFSET) assert final (dut.mod_q.result == '0);
       if (dut.pend_q.first_cross) assert final (!dut.count_q.run);
       if (!prev_valid) assert final (!dut.count_q.run && (dut.pend_q.first_cross || ctx.xing));
