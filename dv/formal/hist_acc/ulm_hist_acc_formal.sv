@@ -1,4 +1,18 @@
 // Proof harness for the read-and-restart of the histogram accumulator at eight slots.
+
+// The control task proves the schedule and read-once assertions with the data ones left out,
+// and the data task proves the data ones with the control ones assumed.
+`ifdef ULM_PROOF_CONTROL
+`define ULM_CONTROL_CHECK assert final
+`define ULM_DATA_CHECK if (1'b0) assert final
+`elsif ULM_PROOF_DATA
+`define ULM_CONTROL_CHECK assume final
+`define ULM_DATA_CHECK assert final
+`else
+`define ULM_CONTROL_CHECK assert final
+`define ULM_DATA_CHECK assert final
+`endif
+
 module ulm_hist_acc_formal
   import ulm_pkg::*;
 #(
@@ -8,6 +22,8 @@ module ulm_hist_acc_formal
 ) (
     input logic                                       clk,
     input logic                                       bcr,          // adopt a BCR at this crossing
+    input logic [          BUNCH_W-1:0]               jump_bunch,   // bunch that the BCR jumps to
+    input logic                                       extend,       // run the nibble one orbit more
     input logic                                       hold_phase,   // stretch the free phase
     input logic                                       skip_phase,   // leave out the free phase
     input logic [       NUM_GROUPS-1:0][HITCNT_W-1:0] hits,
@@ -52,16 +68,22 @@ module ulm_hist_acc_formal
   assign xing = rst_n && (phase == '0);
 
   // CROSSING CONTEXT
-  // A BCR ends the orbit early, except inside a restart orbit where it is never
-  // taken. The first crossing after reset opens a discard restart.
+  // A BCR jumps to any bunch, and a jump to bunch 0 ends the orbit. It is never
+  // taken inside a restart orbit. A nibble can run more orbits than its size, as
+  // after a marked crossing, and a nibble cut or stretched is flagged. The first
+  // crossing after reset opens a discard restart.
   ulm_ctx_t                     ctx;
   logic                         started;
   logic     [ORBIT_COUNT_W-1:0] orbit_in_nibble;
   logic                         orbit_start;
   logic                         last_of_orbit;
+  logic                         jump;
+  logic                         last_orbit;
 
-  assign last_of_orbit = (32'(ctx.bunch) == ORBIT_LEN - 1) || (bcr && !ctx.restart);
-  assign orbit_start   = last_of_orbit && (32'(orbit_in_nibble) == NIBBLE_ORBITS - 1);
+  assign jump = bcr && !ctx.restart;
+  assign last_of_orbit = jump ? (jump_bunch == '0) : (32'(ctx.bunch) == ORBIT_LEN - 1);
+  assign last_orbit = (32'(orbit_in_nibble) == NIBBLE_ORBITS - 1);
+  assign orbit_start = last_of_orbit && last_orbit && !extend;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -85,11 +107,14 @@ module ulm_hist_acc_formal
           ctx.discard     <= 1'b0;
           ctx.nib_bad     <= 1'b0;
         end else begin
-          orbit_in_nibble <= orbit_in_nibble + ORBIT_COUNT_W'(1);
-          ctx.restart     <= 1'b0;
-          ctx.discard     <= 1'b0;
-          ctx.nib_bad     <= ctx.nib_bad || (32'(ctx.bunch) != ORBIT_LEN - 1);
+          if (!last_orbit) orbit_in_nibble <= orbit_in_nibble + ORBIT_COUNT_W'(1);
+          ctx.restart <= 1'b0;
+          ctx.discard <= 1'b0;
+          ctx.nib_bad <= ctx.nib_bad || jump || last_orbit;
         end
+      end else if (jump) begin
+        ctx.bunch   <= jump_bunch;
+        ctx.nib_bad <= 1'b1;
       end else begin
         ctx.bunch <= ctx.bunch + BUNCH_W'(1);
       end
@@ -290,22 +315,54 @@ module ulm_hist_acc_formal
   always_comb begin
     if (rst_n) begin
       assume (32'(watched_bunch) < ORBIT_LEN);
+      assume (32'(jump_bunch) < ORBIT_LEN);
       for (int g = 0; g < NUM_GROUPS; g++) assume (hits[g] <= HITCNT_W'(16));
     end
   end
 
-  always_ff @(posedge clk) begin
+  // The checks are deferred assertions in combinational blocks. The proof takes them in
+  // their own cycle, so that one induction step covers them, where a clocked check would
+  // look at the cycle before and leave it free. The simulator checks the settled values.
+  always_comb begin
     if (rst_n) begin
       // a word leaves once, in its restart crossing, with the counts since the last restart
-      if (watched_out) assert (owed && known && !read_done && (phase == out_phase));
-      if (watched_out) assert (rdo.word == stored);
-      if (watched_out) assert (rdo.ecc == (stored_poison ? ECC_POISON : ECC_OK));
-      if (owed && (phase == write_phase)) assert (read_done);
+      if (watched_out) `ULM_CONTROL_CHECK (owed && known && !read_done && (phase == out_phase));
+      if (watched_out) `ULM_DATA_CHECK (rdo.word == stored);
+      if (watched_out) `ULM_DATA_CHECK (rdo.ecc == (stored_poison ? ECC_POISON : ECC_OK));
+      if (owed && (phase == write_phase)) `ULM_CONTROL_CHECK (read_done);
       // every word of a nibble is read out once between start and done
-      if (rdo.done) assert (reads == 2'd1);
-      if (rdo.valid) assert (window);
+      if (rdo.done) `ULM_CONTROL_CHECK (reads == 2'd1);
+      if (rdo.valid) `ULM_CONTROL_CHECK (window);
     end
   end
+
+`ifndef FORMAL
+  // CONCURRENT FORM FOR THE SIMULATOR
+  a_word_read_in_own_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      watched_out |-> owed && known && !read_done && (phase == out_phase));
+
+  a_word_counts_since_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) watched_out |-> rdo.word == stored);
+
+  a_word_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      watched_out |-> rdo.ecc == (stored_poison ? ECC_POISON : ECC_OK));
+
+  a_word_read_when_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      owed && (phase == out_phase) |-> watched_out ##1 read_done);
+
+  a_word_restarted_once_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      owed && (phase == write_phase) |-> read_done);
+
+  a_one_read_per_readout :
+  assert property (@(posedge clk) disable iff (!rst_n) rdo.done |-> reads == 2'd1);
+
+  a_words_inside_readout :
+  assert property (@(posedge clk) disable iff (!rst_n) rdo.valid |-> window);
+`endif
 
   // INDUCTION INVARIANTS
   // Facts of the harness and of the accumulator's pipeline that let the proof
@@ -361,30 +418,51 @@ module ulm_hist_acc_formal
 
   // every bank's stages carry the active crossing, and its checks pass
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_stages
-    always_ff @(posedge clk) begin
+    always_comb begin
       if (rst_n && dut.g_bank[b].u_bank.decode_slot)
-        assert (active.valid && (dut.g_bank[b].u_bank.xing_bunch == active.bunch) &&
+        `ULM_CONTROL_CHECK (active.valid && (dut.g_bank[b].u_bank.xing_bunch == active.bunch) &&
                 (dut.g_bank[b].u_bank.xing_discard == active.discard) &&
                 (dut.g_bank[b].u_bank.xing_restart == active.restart));
       if (rst_n && dut.g_bank[b].u_bank.add_slot)
-        assert (active.valid && !dut.g_bank[b].u_bank.add_fail);
+        `ULM_DATA_CHECK (active.valid && !dut.g_bank[b].u_bank.add_fail);
       if (rst_n && dut.g_bank[b].u_bank.write_slot)
-        assert (active.valid &&
+        `ULM_CONTROL_CHECK (active.valid &&
                 (dut.g_bank[b].u_bank.ram_addr == {active.bunch[SLOT_AW-1:0],
                                                    phase == PHASE_W'(2 * b + 4)}));
+      if (rst_n && dut.g_bank[b].u_bank.word_event)
+        `ULM_CONTROL_CHECK ((phase == PHASE_W'(2 * b + 2)) || (phase == PHASE_W'(2 * b + 3)));
+      if (rst_n) begin
+        `ULM_CONTROL_CHECK (dut.g_bank[b].u_bank.u_command.copy_q[0] == dut.g_bank[b].u_bank.u_command.copy_q[1]);
+        `ULM_CONTROL_CHECK (dut.g_bank[b].u_bank.u_command.copy_q[0] == dut.g_bank[b].u_bank.u_command.copy_q[2]);
+        `ULM_CONTROL_CHECK (dut.g_bank[b].u_bank.command.read == (dut.act.valid && !dut.act.discard &&
+            ((b == 0) ? (phase == PHASE_W'(1)) :
+                        ((phase == PHASE_W'(2 * b)) || (phase == PHASE_W'(2 * b + 1))))));
+        `ULM_CONTROL_CHECK (dut.g_bank[b].u_bank.command.first == ((b == 0) && dut.act.valid &&
+            !dut.act.discard && ((phase == PHASE_W'(FREE_PHASE)) || (phase == '0))));
+        `ULM_CONTROL_CHECK (dut.g_bank[b].u_bank.command.write == (dut.act.valid &&
+            ((phase == PHASE_W'(2 * b + 3)) || (phase == PHASE_W'(2 * b + 4)))));
+        `ULM_CONTROL_CHECK (dut.g_bank[b].u_bank.command.addr == {dut.act.bunch[SLOT_AW-1:0],
+            (phase == PHASE_W'(2 * b + 1)) || (phase == PHASE_W'(2 * b + 4))});
+      end
+      for (int k = 0; k < 3; k++) begin
+        if (rst_n)
+          `ULM_CONTROL_CHECK (dut.g_bank[b].u_bank.u_checker.reads_ago[k] ==
+                  (active.valid && !active.discard &&
+                   ((phase == PHASE_W'(2 * b + k + 1)) || (phase == PHASE_W'(2 * b + k + 2)))));
+      end
     end
   end
 
   // the counts of every port keep their parity in both crossing stages
-  always_ff @(posedge clk) begin
+  always_comb begin
     if (rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int j = 0; j < GROUPS_PER_PORT; j++) begin
           if (waiting.valid)
-            assert (!(^{dut.pend_counts.hits[p][j], dut.pend_counts.zero[p][j],
+            `ULM_DATA_CHECK (!(^{dut.pend_counts.hits[p][j], dut.pend_counts.zero[p][j],
                         dut.pend_counts.check[p][j]}));
           if (active.valid)
-            assert (!(^{dut.act_counts.hits[p][j], dut.act_counts.zero[p][j],
+            `ULM_DATA_CHECK (!(^{dut.act_counts.hits[p][j], dut.act_counts.zero[p][j],
                         dut.act_counts.check[p][j]}));
         end
       end
@@ -465,123 +543,126 @@ module ulm_hist_acc_formal
       assume ((view.dec_data == view.read_word[HDATA_W-1:0]) && !view.dec_sbe && !view.dec_dbe);
   end
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     if (rst_n) begin
-      assert (phase <= PHASE_W'(FREE_PHASE));
-      if (!started) assert (orbit_in_nibble == '0);
-      if (started) assert (ctx.run && (32'(ctx.bunch) < ORBIT_LEN));
-      if (started) assert (32'(orbit_in_nibble) < NIBBLE_ORBITS);
-      if (started) assert (ctx.restart == (orbit_in_nibble == '0));
-      if (started) assert (!ctx.discard || ctx.restart);
-      if (held_valid) assert (held_ctx.run && (32'(held_ctx.bunch) < ORBIT_LEN));
-      if (held_valid) assert (!held_ctx.discard || held_ctx.restart);
-      if (held_valid) assert (started);
-      assert (!dut.drop_old);
-      assert (dut.pend.valid == waiting.valid);
-      assert (dut.act.valid == active.valid);
-      if (waiting.valid) assert (phase > PHASE_W'(IN_PHASE) && phase <= PHASE_W'(XFER_PHASE));
-      if (waiting.valid) assert (dut.pend.bunch == waiting.bunch);
-      if (waiting.valid) assert (dut.pend.restart == waiting.restart);
-      if (waiting.valid) assert (dut.pend.discard == waiting.discard);
-      if (waiting.valid) assert (dut.pend_counts.zero[watched_port] == waiting.zero);
-      if (waiting.valid) assert (dut.pend_counts.hits[watched_port] == waiting.hits);
-      if (active.valid) assert (dut.act.bunch == active.bunch);
-      if (active.valid) assert (dut.act.restart == active.restart);
-      if (active.valid) assert (dut.act.discard == active.discard);
-      if (active.valid) assert (dut.act_counts.zero[watched_port] == active.zero);
-      if (active.valid) assert (dut.act_counts.hits[watched_port] == active.hits);
-      if (active.valid) assert (32'(active.bunch) < ORBIT_LEN);
-      if (waiting.valid) assert (!waiting.discard || waiting.restart);
-      if (active.valid) assert (!active.discard || active.restart);
-      if (known) assert ((watched_word[HDATA_W-1:0] == stored) &&
+      `ULM_CONTROL_CHECK (phase <= PHASE_W'(FREE_PHASE));
+      if (!started) `ULM_CONTROL_CHECK (orbit_in_nibble == '0);
+      if (started) `ULM_CONTROL_CHECK (ctx.run && (32'(ctx.bunch) < ORBIT_LEN));
+      if (started) `ULM_CONTROL_CHECK (32'(orbit_in_nibble) < NIBBLE_ORBITS);
+      if (started) `ULM_CONTROL_CHECK (ctx.restart == (orbit_in_nibble == '0));
+      if (started) `ULM_CONTROL_CHECK (!ctx.discard || ctx.restart);
+      if (held_valid) `ULM_CONTROL_CHECK (held_ctx.run && (32'(held_ctx.bunch) < ORBIT_LEN));
+      if (held_valid) `ULM_CONTROL_CHECK (!held_ctx.discard || held_ctx.restart);
+      if (held_valid) `ULM_CONTROL_CHECK (started);
+      `ULM_CONTROL_CHECK (!dut.drop_old);
+      `ULM_CONTROL_CHECK ((dut.u_pend.copy_q[0] == dut.u_pend.copy_q[1]) &&
+              (dut.u_pend.copy_q[0] == dut.u_pend.copy_q[2]));
+      `ULM_CONTROL_CHECK ((dut.u_act.copy_q[0] == dut.u_act.copy_q[1]) &&
+              (dut.u_act.copy_q[0] == dut.u_act.copy_q[2]));
+      `ULM_CONTROL_CHECK (dut.pend.valid == waiting.valid);
+      `ULM_CONTROL_CHECK (dut.act.valid == active.valid);
+      if (waiting.valid) `ULM_CONTROL_CHECK (phase > PHASE_W'(IN_PHASE) && phase <= PHASE_W'(XFER_PHASE));
+      if (waiting.valid) `ULM_CONTROL_CHECK (dut.pend.bunch == waiting.bunch);
+      if (waiting.valid) `ULM_CONTROL_CHECK (dut.pend.restart == waiting.restart);
+      if (waiting.valid) `ULM_CONTROL_CHECK (dut.pend.discard == waiting.discard);
+      if (waiting.valid) `ULM_DATA_CHECK (dut.pend_counts.zero[watched_port] == waiting.zero);
+      if (waiting.valid) `ULM_DATA_CHECK (dut.pend_counts.hits[watched_port] == waiting.hits);
+      if (active.valid) `ULM_CONTROL_CHECK (dut.act.bunch == active.bunch);
+      if (active.valid) `ULM_CONTROL_CHECK (dut.act.restart == active.restart);
+      if (active.valid) `ULM_CONTROL_CHECK (dut.act.discard == active.discard);
+      if (active.valid) `ULM_DATA_CHECK (dut.act_counts.zero[watched_port] == active.zero);
+      if (active.valid) `ULM_DATA_CHECK (dut.act_counts.hits[watched_port] == active.hits);
+      if (active.valid) `ULM_CONTROL_CHECK (32'(active.bunch) < ORBIT_LEN);
+      if (waiting.valid) `ULM_CONTROL_CHECK (!waiting.discard || waiting.restart);
+      if (active.valid) `ULM_CONTROL_CHECK (!active.discard || active.restart);
+      if (known) `ULM_DATA_CHECK ((watched_word[HDATA_W-1:0] == stored) &&
                          (watched_word[HWORD_W-1:HDATA_W] == word_check));
-      if (view.s1_here) assert (active_watched && (phase == out_phase - PHASE_W'(1)));
-      if (view.s1_here && !active.restart) assert (known);
+      if (view.s1_here) `ULM_CONTROL_CHECK (active_watched && (phase == out_phase - PHASE_W'(1)));
+      if (view.s1_here && !active.restart) `ULM_CONTROL_CHECK (known);
       if (view.s1_here && known && !active.discard)
-        assert ((view.read_word[HDATA_W-1:0] == stored) &&
+        `ULM_DATA_CHECK ((view.read_word[HDATA_W-1:0] == stored) &&
                 (view.read_word[HWORD_W-1:HDATA_W] == read_check));
-      if (view.s2_here) assert (active_watched && (phase == out_phase));
-      if (view.s2_here) assert ((view.s2_zero == active.zero) && (view.s2_hits == active.hits));
-      if (view.s2_here) assert (view.s2_restart == active.restart);
-      if (view.s2_here && !active.restart) assert (!view.s2_dbe);
-      if (view.s2_here && known && !active.discard) assert (view.word_data == stored);
-      if (view.s3_here) assert (active_watched && (phase == write_phase));
-      if (active_watched && (phase == out_phase - PHASE_W'(1))) assert (view.s1_here);
-      if (active_watched && (phase == out_phase)) assert (view.s2_here);
-      if (active_watched && (phase == write_phase)) assert (view.s3_here);
-      if (view.s3_here) assert ((view.s3_data == updated) && (view.s3_check == write_check));
+      if (view.s2_here) `ULM_CONTROL_CHECK (active_watched && (phase == out_phase));
+      if (view.s2_here) `ULM_DATA_CHECK ((view.s2_zero == active.zero) && (view.s2_hits == active.hits));
+      if (view.s2_here) `ULM_CONTROL_CHECK (view.s2_restart == active.restart);
+      if (view.s2_here && !active.restart) `ULM_DATA_CHECK (!view.s2_dbe);
+      if (view.s2_here && known && !active.discard) `ULM_DATA_CHECK (view.word_data == stored);
+      if (view.s3_here) `ULM_CONTROL_CHECK (active_watched && (phase == write_phase));
+      if (active_watched && (phase == out_phase - PHASE_W'(1))) `ULM_CONTROL_CHECK (view.s1_here);
+      if (active_watched && (phase == out_phase)) `ULM_CONTROL_CHECK (view.s2_here);
+      if (active_watched && (phase == write_phase)) `ULM_CONTROL_CHECK (view.s3_here);
+      if (view.s3_here) `ULM_DATA_CHECK ((view.s3_data == updated) && (view.s3_check == write_check));
 
       // consecutive crossings of a restart orbit
-      if (started && ctx.restart && (ctx.bunch != '0)) assert (held_valid && successor);
+      if (started && ctx.restart && (ctx.bunch != '0)) `ULM_CONTROL_CHECK (held_valid && successor);
       if (waiting.valid && waiting.restart && (waiting.bunch != '0))
-        assert (active.valid && active.restart && (active.discard == waiting.discard) &&
+        `ULM_CONTROL_CHECK (active.valid && active.restart && (active.discard == waiting.discard) &&
                 (active.bunch == waiting.bunch - BUNCH_W'(1)));
       if (before_arrival && held_valid && held_ctx.restart && (held_ctx.bunch != '0))
-        assert (active.valid && active.restart && (active.discard == held_ctx.discard) &&
+        `ULM_CONTROL_CHECK (active.valid && active.restart && (active.discard == held_ctx.discard) &&
                 (active.bunch == held_ctx.bunch - BUNCH_W'(1)));
       if (held_valid && held_ctx.restart && !last_bunch(held_ctx.bunch))
-        assert (ctx.restart && (ctx.discard == held_ctx.discard) &&
+        `ULM_CONTROL_CHECK (ctx.restart && (ctx.discard == held_ctx.discard) &&
                 (ctx.bunch == held_ctx.bunch + BUNCH_W'(1)));
       if (waiting.valid && active.valid && active.restart && !last_bunch(active.bunch))
-        assert (waiting.restart && (waiting.discard == active.discard) &&
+        `ULM_CONTROL_CHECK (waiting.restart && (waiting.discard == active.discard) &&
                 (waiting.bunch == active.bunch + BUNCH_W'(1)));
       if (before_arrival && held_valid && active.valid && active.restart &&
           !last_bunch(active.bunch))
-        assert (held_ctx.restart && (held_ctx.discard == active.discard) &&
+        `ULM_CONTROL_CHECK (held_ctx.restart && (held_ctx.discard == active.discard) &&
                 (held_ctx.bunch == active.bunch + BUNCH_W'(1)));
-      if (held_valid && !held_ctx.discard) assert (!ctx.discard);
-      if (waiting.valid && active.valid && !active.discard) assert (!waiting.discard);
+      if (held_valid && !held_ctx.discard) `ULM_CONTROL_CHECK (!ctx.discard);
+      if (waiting.valid && active.valid && !active.discard) `ULM_CONTROL_CHECK (!waiting.discard);
       if (before_arrival && held_valid && active.valid && !active.discard)
-        assert (!held_ctx.discard);
-      if (!before_arrival && held_valid) assert (dut.last_restart == held_ctx.restart);
-      if (before_arrival && active.valid) assert (dut.last_restart == active.restart);
-      if (!active.valid && !waiting.valid) assert (!dut.last_restart);
+        `ULM_CONTROL_CHECK (!held_ctx.discard);
+      if (!before_arrival && held_valid) `ULM_CONTROL_CHECK (dut.last_restart == held_ctx.restart);
+      if (before_arrival && active.valid) `ULM_CONTROL_CHECK (dut.last_restart == active.restart);
+      if (!active.valid && !waiting.valid) `ULM_CONTROL_CHECK (!dut.last_restart);
       if (held_valid && (phase > PHASE_W'(IN_PHASE)) && (phase <= PHASE_W'(XFER_PHASE)))
-        assert (waiting.valid);
-      if (waiting.valid) assert (held_valid && same_crossing(waiting));
+        `ULM_CONTROL_CHECK (waiting.valid);
+      if (waiting.valid) `ULM_CONTROL_CHECK (held_valid && same_crossing(waiting));
       if (held_valid && ((phase == PHASE_W'(FREE_PHASE)) || (phase == '0)))
-        assert (same_crossing(active));
+        `ULM_CONTROL_CHECK (same_crossing(active));
 
       // readout control
-      if (waiting.valid) assert (dut.pend.readout_first == opens(waiting));
-      if (waiting.valid) assert (dut.pend.readout_last == closes(waiting));
-      if (active.valid) assert (dut.act.readout_first == opens(active));
-      if (active.valid) assert (dut.act.readout_last == closes(active));
-      assert (dut.readout_open == (reading && !(opens(active) && early)));
-      assert (dut.start_q == (opens(active) && (phase == PHASE_W'(1))));
-      assert (dut.done_q == (closes(active) && (phase == PHASE_W'(XFER_PHASE))));
-      assert (window == dut.readout_open);
-      assert (dut.u_checker.open == dut.readout_open);
-      if (dut.readout_open) assert (dut.u_checker.open_tag == dut.header_tag);
+      if (waiting.valid) `ULM_CONTROL_CHECK (dut.pend.readout_first == opens(waiting));
+      if (waiting.valid) `ULM_CONTROL_CHECK (dut.pend.readout_last == closes(waiting));
+      if (active.valid) `ULM_CONTROL_CHECK (dut.act.readout_first == opens(active));
+      if (active.valid) `ULM_CONTROL_CHECK (dut.act.readout_last == closes(active));
+      `ULM_CONTROL_CHECK (dut.readout_open == (reading && !(opens(active) && early)));
+      `ULM_CONTROL_CHECK (dut.start_q == (opens(active) && (phase == PHASE_W'(1))));
+      `ULM_CONTROL_CHECK (dut.done_q == (closes(active) && (phase == PHASE_W'(XFER_PHASE))));
+      `ULM_CONTROL_CHECK (window == dut.readout_open);
+      `ULM_CONTROL_CHECK (dut.u_checker.open == dut.readout_open);
+      if (dut.readout_open) `ULM_CONTROL_CHECK (dut.u_checker.open_tag == dut.header_tag);
 
       // reads of the running readout, and the word written before its first read
-      if (reading && (active.bunch < BUNCH_W'(watched_bunch))) assert (reads == 2'd0);
-      if (reading && (active.bunch == BUNCH_W'(watched_bunch))) assert (reads == 2'(read_done));
-      if (reading && (active.bunch > BUNCH_W'(watched_bunch))) assert (reads == 2'd1);
-      if (active.valid && !active.discard) assert (known);
+      if (reading && (active.bunch < BUNCH_W'(watched_bunch))) `ULM_CONTROL_CHECK (reads == 2'd0);
+      if (reading && (active.bunch == BUNCH_W'(watched_bunch))) `ULM_CONTROL_CHECK (reads == 2'(read_done));
+      if (reading && (active.bunch > BUNCH_W'(watched_bunch))) `ULM_CONTROL_CHECK (reads == 2'd1);
+      if (active.valid && !active.discard) `ULM_CONTROL_CHECK (known);
       if (active.valid && active.discard && (active.bunch > BUNCH_W'(watched_bunch)))
-        assert (known);
+        `ULM_CONTROL_CHECK (known);
       if (active_watched && (phase > write_phase) && (phase <= PHASE_W'(XFER_PHASE)))
-        assert (known);
+        `ULM_CONTROL_CHECK (known);
 
       // the first crossings after reset
-      if (!started) assert (!held_valid && !waiting.valid && !active.valid);
-      if (started && !held_valid) assert (first_context(ctx) && !waiting.valid && !active.valid);
-      if (!active.valid && held_valid) assert (first_context(held_ctx));
-      if (!active.valid && waiting.valid) assert (waiting.discard && (waiting.bunch == '0));
-      if (read_done) assert (owed && after_out);
-      if (owed && after_out) assert (read_done);
-      if (owed && (phase == out_phase)) assert (watched_out);
+      if (!started) `ULM_CONTROL_CHECK (!held_valid && !waiting.valid && !active.valid);
+      if (started && !held_valid) `ULM_CONTROL_CHECK (first_context(ctx) && !waiting.valid && !active.valid);
+      if (!active.valid && held_valid) `ULM_CONTROL_CHECK (first_context(held_ctx));
+      if (!active.valid && waiting.valid) `ULM_CONTROL_CHECK (waiting.discard && (waiting.bunch == '0));
+      if (read_done) `ULM_CONTROL_CHECK (owed && after_out);
+      if (owed && after_out) `ULM_CONTROL_CHECK (read_done);
+      if (owed && (phase == out_phase)) `ULM_CONTROL_CHECK (watched_out);
     end
   end
 
-  // reached states, for the cover run
+  // reached states, counted by the simulator
   logic short_orbit_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) short_orbit_seen <= 1'b0;
-    else if (xing && started && last_of_orbit && (32'(ctx.bunch) != ORBIT_LEN - 1))
-      short_orbit_seen <= 1'b1;
+    else if (xing && started && jump) short_orbit_seen <= 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -591,3 +672,6 @@ module ulm_hist_acc_formal
   end
 
 endmodule
+
+`undef ULM_CONTROL_CHECK
+`undef ULM_DATA_CHECK
