@@ -67,17 +67,14 @@ coverage:
 # Every task of the command decoder proof. For the accumulator the check-bit lemma, the unbounded
 # read-and-restart proof in its control and data tasks, and the same properties bounded at 24 cycles
 # with every assertion at once. For the sequencer the unbounded proof that every restart orbit is one
-# sweep of the bunches when bc_offset is a multiple of the orbit length, and, listed as known, the
-# bounded search that finds the sweep broken for another offset. A task passes only on a PASS status,
-# and a known one only on a FAIL status, so a failed, undecided or missing result fails.
+# sweep of the bunches, once with bc_offset a multiple of the orbit length and once with any offset. A
+# task passes only on a PASS status, so a failed, undecided or missing result fails.
 FORMAL_JOBS ?= 2
 FORMAL_PROOFS := dv/formal/cmd_rx/cmd_rx.sby dv/formal/hist_acc/hist_acc.sby:ecc,control,data,bmc \
-  dv/formal/hist_acc/seq_restart.sby:prove_zero
-FORMAL_KNOWN := dv/formal/hist_acc/seq_restart.sby:bmc_any
+  dv/formal/hist_acc/seq_restart.sby:prove_zero,prove_any
 
 formal:
-	python3 dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) $(FORMAL_PROOFS) \
-	  --known $(FORMAL_KNOWN)
+	python3 dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) $(FORMAL_PROOFS)
 
 # UPSET CAMPAIGN
 # One flipped bit per strike in the flip-flops of the layout build, outside CI. The register table is

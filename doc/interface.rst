@@ -245,8 +245,8 @@ The counters flywheel through a single anomaly. After an anomaly the next BCR is
 position, and it is classified like any other BCR, so an adopted BCR off its expected position also
 raises ``EV_BCR_EARLY`` or ``EV_BCR_LATE``. An on-time BCR ends a pending adoption wherever it falls,
 because adopting it would not move the count. If the adoption moves the count it is a jump: ``EV_BCR_JUMP`` is raised and the nibble
-containing crossing C is all invalid. A jump is never taken when crossing C+1 lies inside a restart
-orbit by the count before the adoption. Such a BCR is classified but not adopted, and the first BCR after the restart orbit is adopted
+containing crossing C is all invalid. A jump is never taken when crossing C or crossing C+1 lies
+inside a restart orbit by the count before the adoption. Such a BCR is classified but not adopted, and the first BCR after the restart orbit is adopted
 instead, so every restart orbit sweeps bunches 0 to L-1 once. Outside a run the same rules apply but no
 event is raised.
 

@@ -451,7 +451,8 @@ module ulm_orbit_seq (
   // Restart orbit by the flywheel count, for the adoption deferral
   assign restart_ahead = (plan_q.nibble_end && count_q.run) || (!first_cross &&
       cfg.ctrl.run_enable && (!count_q.run || nstart_pend || sreset_pend));
-  assign defer = plan_q.orbit_last ? restart_ahead : (count_q.restart && count_q.run);
+  // The last crossing of a restart orbit defers too, or the jump would send the count back into it.
+  assign defer = (count_q.restart && count_q.run) || (plan_q.orbit_last && restart_ahead);
 
   // A jump or strobe mismatch is known only after its crossing has left with its context, so the
   // mark goes to the next crossing. An orbit start right after a marked crossing therefore neither
