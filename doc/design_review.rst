@@ -377,3 +377,38 @@ otherwise.
      - The specification now says that those words are discarded with the processing path and their
        events are not counted. Nothing of that nibble reaches a record.
      - ``soft_reset_busy_301`` to ``303``
+   * - R5-1
+     - The sequencer adopts a BCR in the last crossing of a restart orbit when bc_offset mod L is not 0
+       (found by the unbounded sweep proof at 8 slots, offset 3). The count jumps back into the orbit,
+       which keeps its restart flag, so bunches 3 to 7 are swept twice and their words read out twice.
+     - serious
+     - Fixed: an adoption is also deferred in the last crossing of a restart orbit, and the
+       specification says so.
+     - ``seq_restart.sby`` task ``prove_any``, ``tb_seq_restart_formal``
+   * - R5-2
+     - A readout start that reaches a faulted mu unit is refused, so that nibble is neither recorded
+       nor counted in the skip count.
+     - serious
+     - Fixed: a refused start still claims a slot under its own tag, and the reinit frees it and
+       counts the nibble.
+     - ``mu_fault_before_start``
+   * - R5-3
+     - The read row of a RAM built from several macro rows sits in one register. A flip returns a
+       valid code word of another address, so one crossing's counts land on the wrong word, or a
+       readout sends the wrong word, without a flag.
+     - serious
+     - Fixed: the RAM wrapper keeps the read row in three copies.
+     - ``acc_flip_bank_read_row``
+   * - R5-4
+     - Synthesis joins registers of equal function, which removed two of the three copies of the
+       coefficient store's flip-flop array and made its disagreement flag a constant.
+     - serious
+     - Fixed: synthesis keeps every register. The netlist flip test covers only copies held in the
+       triplication cell, not these arrays.
+     - ``make equiv`` (register counts), by reading the synthesis report
+   * - R5-5
+     - Under Verilator the model's integral compare mask was one bit wide, so every Verilator run,
+       coverage included, compared integral words in bit 0 only and never checked the CRC.
+     - serious
+     - Fixed in the model. The coverage run now compares every word.
+     - ``make coverage``
