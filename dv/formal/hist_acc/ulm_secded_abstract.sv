@@ -28,6 +28,7 @@ module ulm_secded_dec #(
     input  logic [CHECK_W-1:0] check,
     output logic [ DATA_W-1:0] data_out,
     output logic               sbe,
+    output logic               data_fix,
     output logic               dbe
 );
 
@@ -47,5 +48,8 @@ module ulm_secded_dec #(
       dbe      = free_dbe;
     end
   end
+
+  // The real decoder flips at most one data bit, and this flag says whether it did
+  assign data_fix = ^(data_out ^ data);
 
 endmodule
