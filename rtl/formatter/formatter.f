@@ -1,4 +1,5 @@
 rtl/formatter/ulm_fmt_slot_ram.sv
+rtl/formatter/ulm_fmt_copy_reg.sv
 rtl/formatter/ulm_fmt_sender.sv
 rtl/formatter/ulm_fmt_guard.sv
 rtl/formatter/ulm_fmt_fields.sv

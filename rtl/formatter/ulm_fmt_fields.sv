@@ -42,9 +42,11 @@ module ulm_fmt_fields #(
     output logic header_bad,
     input logic [ulm_pkg::BUNCH_W-6:0] untrusted_idx,
     output logic [31:0] untrusted_word,
+    output logic untrusted_word_par,
     output logic untrusted_bad,
     input logic [5:0] integral_idx,
     output logic [31:0] integral_word,
+    output logic integral_word_par,
     output logic integral_bad,
     output logic [ulm_pkg::NUM_REC_SLOTS-1:0][31:0] slot_skip,
     output logic [ulm_pkg::NUM_REC_SLOTS-1:0] slot_skip_par
@@ -127,35 +129,68 @@ module ulm_fmt_fields #(
   logic [NUM_REC_SLOTS-1:0]                            flag_wr_q;
   logic [NUM_REC_SLOTS-1:0]                            flag_from_mu_q;
   logic [NUM_REC_SLOTS-1:0][         ADDR_W-1:0]       flag_addr_q;
-  logic                                                mu_flag_q;
-  logic                                                ag_flag_q;
+  logic [NUM_REC_SLOTS-1:0]                            flag_bit_q;
+  logic [NUM_REC_SLOTS-1:0]                            flag_par_q;
   logic [NUM_REC_SLOTS-1:0]                            write_q;
   logic [NUM_REC_SLOTS-1:0]                            from_mu_q;
   logic [NUM_REC_SLOTS-1:0][         ADDR_W-1:0]       write_addr_q;
   logic [NUM_REC_SLOTS-1:0]                            new_bit_q;
+  logic [NUM_REC_SLOTS-1:0]                            write_par_q;
   logic [NUM_REC_SLOTS-1:0]                            old_bit_q;
   logic [NUM_REC_SLOTS-1:0]                            old_bit;
+  logic [NUM_REC_SLOTS-1:0]                            flag_bit;
+  logic [NUM_REC_SLOTS-1:0]                            request_bad;
+  logic [NUM_REC_SLOTS-1:0]                            bitmap_bad;  // slot's bitmap sent as all ones
 
+  always_comb begin
+    for (int s = 0; s < NUM_REC_SLOTS; s++) flag_bit[s] = flag_from_mu[s] ? mu_flag : ag_flag;
+  end
+
+  // Both stages carry a parity bit per slot, formed from the stage before. A write request that
+  // fails it may have gone to a wrong bit, so the whole bitmap of its slot is then sent as all ones.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      flag_wr_q <= '0;
-      write_q   <= '0;
+      flag_wr_q      <= '0;
+      flag_from_mu_q <= '0;
+      flag_addr_q    <= '0;
+      flag_bit_q     <= '0;
+      flag_par_q     <= '0;
+      write_q        <= '0;
+      from_mu_q      <= '0;
+      write_addr_q   <= '0;
+      new_bit_q      <= '0;
+      write_par_q    <= '0;
     end else begin
-      flag_wr_q <= flag_wr;
-      write_q   <= flag_wr_q;
+      flag_wr_q      <= flag_wr;
+      flag_from_mu_q <= flag_from_mu;
+      flag_addr_q    <= flag_addr;
+      flag_bit_q     <= flag_bit;
+      write_q        <= flag_wr_q;
+      from_mu_q      <= flag_from_mu_q;
+      write_addr_q   <= flag_addr_q;
+      new_bit_q      <= flag_bit_q;
+      for (int s = 0; s < NUM_REC_SLOTS; s++) begin
+        flag_par_q[s]  <= ^{flag_wr[s], flag_from_mu[s], flag_addr[s], flag_bit[s]};
+        write_par_q[s] <= ^{flag_wr_q[s], flag_from_mu_q[s], flag_addr_q[s], flag_bit_q[s]};
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    flag_from_mu_q <= flag_from_mu;
-    flag_addr_q    <= flag_addr;
-    mu_flag_q      <= mu_flag;
-    ag_flag_q      <= ag_flag;
-    from_mu_q      <= flag_from_mu_q;
-    write_addr_q   <= flag_addr_q;
+    for (int s = 0; s < NUM_REC_SLOTS; s++) old_bit_q[s] <= old_bit[s];
+  end
+
+  always_comb begin
     for (int s = 0; s < NUM_REC_SLOTS; s++) begin
-      new_bit_q[s] <= flag_from_mu_q[s] ? mu_flag_q : ag_flag_q;
-      old_bit_q[s] <= old_bit[s];
+      request_bad[s] = (^{flag_wr_q[s], flag_from_mu_q[s], flag_addr_q[s], flag_bit_q[s], flag_par_q[s]}) ||
+          (^{write_q[s], from_mu_q[s], write_addr_q[s], new_bit_q[s], write_par_q[s]});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NUM_REC_SLOTS; s++) begin
+      if (!rst_n || (claim && (claim_slot == SLOT_W'(s)))) bitmap_bad[s] <= 1'b0;
+      else if (request_bad[s]) bitmap_bad[s] <= 1'b1;
     end
   end
 
@@ -240,12 +275,18 @@ module ulm_fmt_fields #(
         untrusted_stored_par = untrusted_par[send_slot][w];
       end
     end
-    untrusted_bad  = ^{untrusted_stored, untrusted_stored_par} != 1'b0;
+    untrusted_bad = (^{untrusted_stored, untrusted_stored_par} != 1'b0) || bitmap_bad[send_slot];
     untrusted_word = untrusted_bad ? '1 : untrusted_stored;
+    untrusted_word_par = !untrusted_bad && untrusted_stored_par;
   end
 
-  assign integral_stored = slot_integral[send_slot][integral_idx];
-  assign integral_bad    = ^{integral_stored, integral_par[send_slot][integral_idx]} != 1'b0;
-  assign integral_word   = integral_bad ? INT_POISON : integral_stored;
+  // The parity of the word sent goes with it to the sender: 0 for a word of all ones.
+  logic integral_stored_par;
+
+  assign integral_stored     = slot_integral[send_slot][integral_idx];
+  assign integral_stored_par = integral_par[send_slot][integral_idx];
+  assign integral_bad        = ^{integral_stored, integral_stored_par} != 1'b0;
+  assign integral_word       = integral_bad ? INT_POISON : integral_stored;
+  assign integral_word_par   = !integral_bad && integral_stored_par;
 
 endmodule

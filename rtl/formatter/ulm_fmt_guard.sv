@@ -29,47 +29,59 @@ module ulm_fmt_guard #(
   localparam int CORRECT_SHIFT = 7;  // two jobs of up to 33 cycles per step
   localparam int BOUND_MARGIN = 64;
 
-  // PROGRESS BOUNDS
-  logic [PROGRESS_W-1:0] fill_bound;
-  logic [PROGRESS_W-1:0] correct_bound;
+  // GUARD STATE
+  // The bounds, the progress counters and the held fault are triplicated and refreshed in every
+  // cycle, because one flipped counter bit would raise a false timeout and drop the nibble.
+  typedef struct packed {
+    logic [NUM_REC_SLOTS-1:0][PROGRESS_W-1:0] progress;
+    logic [NUM_REC_SLOTS-1:0]                 was_fill;
+    logic [PROGRESS_W-1:0]                    fill_bound;
+    logic [PROGRESS_W-1:0]                    correct_bound;
+    logic                                     fault;
+    logic                                     timeout;
+    logic [NTAG_W-1:0]                        tag;
+  } guard_t;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fill_bound    <= '1;
-      correct_bound <= '1;
-    end else begin
-      fill_bound <= (PROGRESS_W'(orbit_len) + PROGRESS_W'(BOUND_MARGIN)) << FILL_SHIFT;
-      correct_bound <= ((PROGRESS_W'(orbit_len) << 1) + PROGRESS_W'(afterglow_k) +
-                        PROGRESS_W'(BOUND_MARGIN)) << CORRECT_SHIFT;
-    end
-  end
+  localparam guard_t GUARD_RESET = '{
+      progress: '0,
+      was_fill: '0,
+      fill_bound: '1,
+      correct_bound: '1,
+      fault: 1'b0,
+      timeout: 1'b0,
+      tag: '0
+  };
+
+  guard_t guard;
+  guard_t guard_next;
+  // An outvoted copy is rewritten in the next cycle and needs no count.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   guard_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ulm_tmr_reg #(
+      .WIDTH($bits(guard_t)),
+      .RESET(GUARD_RESET)
+  ) u_state (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (guard_next),
+      .q       (guard),
+      .mismatch(guard_mismatch)
+  );
+
+  assign fault   = guard.fault;
+  assign timeout = guard.timeout;
+  assign tag     = guard.tag;
 
   // PROGRESS COUNTERS
-  logic [NUM_REC_SLOTS-1:0][PROGRESS_W-1:0] progress;
-  logic [NUM_REC_SLOTS-1:0]                 was_fill;
-  logic [NUM_REC_SLOTS-1:0]                 overdue;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      progress <= '0;
-      was_fill <= '0;
-    end else begin
-      for (int s = 0; s < NUM_REC_SLOTS; s++) begin
-        was_fill[s] <= is_fill[s];
-        if (!(is_fill[s] || is_correct[s]) || (was_fill[s] != is_fill[s]) || reinit || soft_reset)
-        begin
-          progress[s] <= '0;
-        end else if (!hold && !fault && !overdue[s]) begin
-          progress[s] <= progress[s] + 1'b1;
-        end
-      end
-    end
-  end
+  logic [NUM_REC_SLOTS-1:0] overdue;
 
   always_comb begin
     for (int s = 0; s < NUM_REC_SLOTS; s++) begin
-      overdue[s] = (is_fill[s] && (progress[s] >= fill_bound)) ||
-          (is_correct[s] && (progress[s] >= correct_bound));
+      overdue[s] = (is_fill[s] && (guard.progress[s] >= guard.fill_bound)) ||
+          (is_correct[s] && (guard.progress[s] >= guard.correct_bound));
     end
   end
 
@@ -95,16 +107,30 @@ module ulm_fmt_guard #(
     end
   end
 
-  // FAULT, HELD UNTIL REINIT
-  always_ff @(posedge clk) begin
-    if (!rst_n || reinit || soft_reset) begin
-      fault   <= 1'b0;
-      timeout <= 1'b0;
-      tag     <= '0;
-    end else if (!fault && (illegal || late)) begin
-      fault   <= 1'b1;
-      timeout <= !illegal;
-      tag     <= fault_tag;
+  // NEXT STATE
+  // The fault is held until reinit.
+  always_comb begin
+    guard_next = guard;
+    guard_next.fill_bound = (PROGRESS_W'(orbit_len) + PROGRESS_W'(BOUND_MARGIN)) << FILL_SHIFT;
+    guard_next.correct_bound = ((PROGRESS_W'(orbit_len) << 1) + PROGRESS_W'(afterglow_k) +
+                                PROGRESS_W'(BOUND_MARGIN)) << CORRECT_SHIFT;
+    for (int s = 0; s < NUM_REC_SLOTS; s++) begin
+      guard_next.was_fill[s] = is_fill[s];
+      if (!(is_fill[s] || is_correct[s]) || (guard.was_fill[s] != is_fill[s]) || reinit ||
+          soft_reset) begin
+        guard_next.progress[s] = '0;
+      end else if (!hold && !guard.fault && !overdue[s]) begin
+        guard_next.progress[s] = guard.progress[s] + 1'b1;
+      end
+    end
+    if (reinit || soft_reset) begin
+      guard_next.fault   = 1'b0;
+      guard_next.timeout = 1'b0;
+      guard_next.tag     = '0;
+    end else if (!guard.fault && (illegal || late)) begin
+      guard_next.fault   = 1'b1;
+      guard_next.timeout = !illegal;
+      guard_next.tag     = fault_tag;
     end
   end
 

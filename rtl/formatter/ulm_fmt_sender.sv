@@ -10,18 +10,18 @@ module ulm_fmt_sender (
     input logic [ulm_pkg::REC_HDR_WORDS-1:0][31:0] header,
     output logic rd_req,
     output logic [$clog2(ulm_pkg::NUM_SLOTS)-1:0] rd_addr,
-    // Read only by the bound checker, which checks the slot read latency.
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic rd_valid,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic [ulm_pkg::SLOT_DATA_W-1:0] rd_data,
+    input logic [ulm_pkg::SLOT_CHECK_W-1:0] rd_check,  // stored check bits of the word
     input logic rd_sbe,
     input logic rd_dbe,
     output logic [ulm_pkg::BUNCH_W-6:0] untrusted_idx,
     input logic [31:0] untrusted_word,
+    input logic untrusted_word_par,
     output logic untrusted_fetch,
     output logic [5:0] integral_idx,
     input logic [31:0] integral_word,
+    input logic integral_word_par,
     input logic integral_bad,
     output logic integral_fetch,
     output logic slot_sbe,  // bunch word arrived corrected
@@ -32,6 +32,7 @@ module ulm_fmt_sender (
     output logic fault,  // own state failed
     output logic fault_parity,  // with fault: a counter
     output logic cut_done,  // with done: record was cut
+    output logic word_fail,  // first record word of the record that failed its check
     output logic [31:0] m_axis_tdata,
     output logic m_axis_tvalid,
     input logic m_axis_tready,
@@ -145,17 +146,33 @@ module ulm_fmt_sender (
   assign rd_addr = idx[$clog2(NUM_SLOTS)-1:0];
 
   // DESCRIPTOR PIPELINE
-  // Three stages match the slot read latency, so every word kind arrives in order.
+  // Three stages match the slot read latency, so every word kind arrives in order. The stages are
+  // triplicated, because a lost or repeated descriptor would also leave the reservation count off.
   word_desc_t [SLOT_RD_LAT:1] desc;
+  word_desc_t [SLOT_RD_LAT:1] desc_next;
+  // An outvoted copy is rewritten in the next cycle and needs no count.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                       desc_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || cut_now) begin
-      desc <= '0;
-    end else begin
-      desc[1] <= '{valid: issue, section: section, idx: idx};
-      for (int s = 2; s <= SLOT_RD_LAT; s++) desc[s] <= desc[s-1];
+  always_comb begin
+    desc_next = '0;
+    if (!cut_now) begin
+      desc_next[1] = '{valid: issue, section: section, idx: idx};
+      for (int s = 2; s <= SLOT_RD_LAT; s++) desc_next[s] = desc[s-1];
     end
   end
+
+  ulm_tmr_reg #(
+      .WIDTH($bits(desc))
+  ) u_desc (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (desc_next),
+      .q       (desc),
+      .mismatch(desc_mismatch)
+  );
 
   // WORD ASSEMBLY
   word_desc_t               arrive;
@@ -174,11 +191,15 @@ module ulm_fmt_sender (
 
   assign arrive = desc[SLOT_RD_LAT];
 
-  // Register-held words are fetched one stage early to keep the wide muxes off the word path.
+  // Register-held words are fetched one stage early to keep the wide muxes off the word path. Each
+  // fetch register keeps the parity of the word it took.
   word_desc_t        fetch;
   logic       [31:0] header_q;
   logic       [31:0] untrusted_q;
   logic       [31:0] integral_q;
+  logic              header_par_q;
+  logic              untrusted_par_q;
+  logic              integral_par_q;
 
   assign fetch           = desc[SLOT_RD_LAT-1];
   assign untrusted_idx   = fetch.idx[BUNCH_W-6:0];
@@ -194,9 +215,18 @@ module ulm_fmt_sender (
   end
 
   always_ff @(posedge clk) begin
-    if (fetch.valid && (fetch.section == SEC_HEADER)) header_q <= header_word;
-    if (untrusted_fetch) untrusted_q <= untrusted_word;
-    if (integral_fetch) integral_q <= integral_word;
+    if (fetch.valid && (fetch.section == SEC_HEADER)) begin
+      header_q     <= header_word;
+      header_par_q <= ^header_word;
+    end
+    if (untrusted_fetch) begin
+      untrusted_q     <= untrusted_word;
+      untrusted_par_q <= untrusted_word_par;
+    end
+    if (integral_fetch) begin
+      integral_q     <= integral_word;
+      integral_par_q <= integral_word_par;
+    end
   end
 
   assign tail_bits = length_q[4:0];
@@ -293,22 +323,82 @@ module ulm_fmt_sender (
   logic        word_valid;
   logic        word_is_crc;
   logic [31:0] word_q;
+  logic [31:0] word_copy;
   logic [31:0] crc;
   logic        push;
   logic [31:0] push_data;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || cut_now) begin
-      word_valid  <= 1'b0;
-      word_is_crc <= 1'b0;
-    end else begin
-      word_valid  <= arrive.valid;
-      word_is_crc <= arrive.section == SEC_CRC;
-    end
-  end
+  // The word flags are triplicated, because a lost, repeated or misplaced CRC word would end the
+  // record at a wrong place with a matching CRC.
+  logic [ 1:0] word_flags;
+  // An outvoted copy is rewritten in the next cycle and needs no count.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        word_flags_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ulm_tmr_reg #(
+      .WIDTH(2)
+  ) u_word_flags (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (cut_now ? 2'b00 : {arrive.valid, arrive.section == SEC_CRC}),
+      .q       (word_flags),
+      .mismatch(word_flags_mismatch)
+  );
+
+  assign word_valid  = word_flags[1];
+  assign word_is_crc = word_flags[0];
 
   always_ff @(posedge clk) begin
     if (arrive.valid) word_q <= word;
+  end
+
+  ulm_fmt_copy_reg #(
+      .WIDTH(32)
+  ) u_word_copy (
+      .clk (clk),
+      .load(arrive.valid),
+      .d   (word),
+      .q   (word_copy)
+  );
+
+  // WORD CHECKS
+  // A record word that fails a check is sent as it is, and the record's CRC word is sent inverted,
+  // so the sink discards the record. The fetch registers and the slot read are checked where the word
+  // is assembled, and the word register against its copy, in time for the CRC word.
+  logic [SLOT_CHECK_W-1:0] rd_check_expected;
+  logic                    fetch_bad;
+  logic                    word_differs;
+  logic                    record_bad;
+
+  ulm_secded_enc #(
+      .DATA_W (SLOT_DATA_W),
+      .CHECK_W(SLOT_CHECK_W)
+  ) u_read_check (
+      .data (rd_data),
+      .check(rd_check_expected)
+  );
+
+  always_comb begin
+    fetch_bad = 1'b0;
+    if (arrive.valid) begin
+      unique case (arrive.section)
+        SEC_HEADER:    fetch_bad = ^{header_q, header_par_q};
+        SEC_BUNCH:     fetch_bad = !rd_valid || (!rd_sbe && !rd_dbe && (rd_check != rd_check_expected));
+        SEC_UNTRUSTED: fetch_bad = ^{untrusted_q, untrusted_par_q};
+        SEC_INTEGRAL:  fetch_bad = ^{integral_q, integral_par_q};
+        default:       fetch_bad = 1'b0;
+      endcase
+    end
+  end
+
+  assign word_differs = word_valid && !word_is_crc && (word_q != word_copy);
+  assign word_fail    = (fetch_bad || word_differs) && !record_bad;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) record_bad <= 1'b0;
+    else if (fetch_bad || word_differs) record_bad <= 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -322,7 +412,7 @@ module ulm_fmt_sender (
   end
 
   assign push      = word_valid;
-  assign push_data = word_is_crc ? ~crc : word_q;
+  assign push_data = word_is_crc ? (record_bad ? crc : ~crc) : word_q;
 
   // SKID FIFO
   logic [FIFO_DEPTH-1:0][32:0] fifo_mem;

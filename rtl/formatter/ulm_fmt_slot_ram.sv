@@ -11,6 +11,7 @@ module ulm_fmt_slot_ram #(
     input logic [OWNER_W-1:0] owner,  // client that issued the request
     output logic rvalid,
     output logic [ulm_pkg::SLOT_DATA_W-1:0] rdata,
+    output logic [ulm_pkg::SLOT_CHECK_W-1:0] rcheck,  // check bits as stored
     output logic rsbe,
     output logic rdbe,
     output logic [OWNER_W-1:0] rowner,
@@ -113,6 +114,7 @@ module ulm_fmt_slot_ram #(
     end
     if (read_pending) begin
       rdata  <= decoded;
+      rcheck <= ram_rdata[SLOT_WORD_W-1:SLOT_DATA_W];
       rowner <= read_owner;
     end
   end

@@ -31,6 +31,7 @@ module ulm_formatter (
   localparam logic [3:0] FIELD_INTEGRAL = 4'd2;
   localparam logic [3:0] FIELD_UNTRUSTED = 4'd3;
   localparam logic [3:0] FIELD_SENDER = 4'd4;
+  localparam logic [3:0] FIELD_WORD = 4'd5;
 
   // Legal codes have even parity, so one flipped bit always gives an illegal code.
   typedef enum logic [3:0] {
@@ -164,6 +165,7 @@ module ulm_formatter (
   logic sender_start;
   logic sender_done;
   logic sender_cut_done;
+  logic sender_word_fail;
   logic sender_busy;
   logic sender_fault;
   logic sender_fault_parity;
@@ -190,42 +192,70 @@ module ulm_formatter (
     else if (sender_done && !sender_cut_done) sent_whole <= 1'b1;
   end
 
+  // The send-control state and the sender start are triplicated, because a flip of the idle state
+  // would cut and drop the READY slot that the send pointer names. The even-parity codes stay, so a
+  // state that is still unreachable after the vote cuts the record.
+  send_state_e send_state_next;
+  logic        sender_start_next;
+  logic        map_request;
+  logic [ 3:0] send_control;
+  // An outvoted copy is rewritten in the next cycle and needs no count.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        send_control_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign map_request = !send_fault && (send_state == SEND_IDLE) && !ctx.soft_reset &&
+      is_ready[oldest];
+
+  always_comb begin
+    send_state_next   = send_state;
+    sender_start_next = 1'b0;
+    if (send_fault) begin
+      send_state_next = SEND_CUT;
+    end else begin
+      unique case (send_state)
+        SEND_IDLE: begin
+          if (map_request) send_state_next = SEND_MAP;
+        end
+        SEND_MAP: begin
+          if (ctx.soft_reset) begin
+            send_state_next = SEND_IDLE;
+          end else if (map.ack) begin
+            send_state_next   = SEND_RUN;
+            sender_start_next = 1'b1;
+          end
+        end
+        SEND_RUN: begin
+          if (sender_done) send_state_next = SEND_IDLE;
+        end
+        default: begin
+          if (!sender_busy) send_state_next = SEND_IDLE;
+        end
+      endcase
+    end
+  end
+
+  ulm_tmr_reg #(
+      .WIDTH(4)
+  ) u_send_control (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   ({send_state_next, sender_start_next}),
+      .q       (send_control),
+      .mismatch(send_control_mismatch)
+  );
+
+  assign send_state   = send_state_e'(send_control[3:1]);
+  assign sender_start = send_control[0];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      send_state   <= SEND_IDLE;
-      sender_start <= 1'b0;
-      map.req      <= 1'b0;
-      map.tag      <= '0;
+      map.req <= 1'b0;
+      map.tag <= '0;
     end else begin
-      sender_start <= 1'b0;
-      map.req      <= 1'b0;
-      if (send_fault) begin
-        send_state <= SEND_CUT;
-      end else begin
-        unique case (send_state)
-          SEND_IDLE: begin
-            if (!ctx.soft_reset && is_ready[oldest]) begin
-              send_state <= SEND_MAP;
-              map.req    <= 1'b1;
-              map.tag    <= control.tag[oldest];
-            end
-          end
-          SEND_MAP: begin
-            if (ctx.soft_reset) begin
-              send_state <= SEND_IDLE;
-            end else if (map.ack) begin
-              send_state   <= SEND_RUN;
-              sender_start <= 1'b1;
-            end
-          end
-          SEND_RUN: begin
-            if (sender_done) send_state <= SEND_IDLE;
-          end
-          default: begin
-            if (!sender_busy) send_state <= SEND_IDLE;
-          end
-        endcase
-      end
+      map.req <= map_request;
+      if (map_request) map.tag <= control.tag[oldest];
     end
   end
 
@@ -243,9 +273,7 @@ module ulm_formatter (
     end else if (ctx.soft_reset || rcv.reinit || job.done) begin
       control_next.job_active = 1'b0;
     end
-    if ((send_state == SEND_IDLE) && !send_fault && !ctx.soft_reset && is_ready[oldest]) begin
-      control_next.send_slot = oldest;
-    end
+    if (map_request) control_next.send_slot = oldest;
     for (int s = 0; s < NUM_REC_SLOTS; s++) begin
       if (ctx.soft_reset) begin
         if (!is_send[s] || sender_done) control_next.held[s] = 1'b0;
@@ -351,6 +379,7 @@ module ulm_formatter (
   owner_e [NUM_REC_SLOTS-1:0]                  ram_owner;
   logic   [NUM_REC_SLOTS-1:0]                  ram_rvalid;
   logic   [NUM_REC_SLOTS-1:0][SLOT_DATA_W-1:0] ram_rdata;
+  logic   [NUM_REC_SLOTS-1:0][SLOT_CHECK_W-1:0] ram_rcheck;
   logic   [NUM_REC_SLOTS-1:0]                  ram_rsbe;
   logic   [NUM_REC_SLOTS-1:0]                  ram_rdbe;
   owner_e [NUM_REC_SLOTS-1:0]                  ram_rowner;
@@ -404,6 +433,7 @@ module ulm_formatter (
         .owner    (ram_owner[s]),
         .rvalid   (ram_rvalid[s]),
         .rdata    (ram_rdata[s]),
+        .rcheck   (ram_rcheck[s]),
         .rsbe     (ram_rsbe[s]),
         .rdbe     (ram_rdbe[s]),
         .rowner   (rowner),
@@ -419,6 +449,7 @@ module ulm_formatter (
   // READ RETURN
   logic                   send_rd_valid;
   logic [SLOT_DATA_W-1:0] send_rd_data;
+  logic [SLOT_CHECK_W-1:0] send_rd_check;
   logic                   send_rd_sbe;
   logic                   send_rd_dbe;
 
@@ -433,6 +464,7 @@ module ulm_formatter (
     slot_ag.rdbe   = 1'b0;
     send_rd_valid  = 1'b0;
     send_rd_data   = '0;
+    send_rd_check  = '0;
     send_rd_sbe    = 1'b0;
     send_rd_dbe    = 1'b0;
     for (int s = 0; s < NUM_REC_SLOTS; s++) begin
@@ -453,6 +485,7 @@ module ulm_formatter (
           default: begin
             send_rd_valid = 1'b1;
             send_rd_data  = ram_rdata[s];
+            send_rd_check = ram_rcheck[s];
             send_rd_sbe   = ram_rsbe[s];
             send_rd_dbe   = ram_rdbe[s];
           end
@@ -469,10 +502,12 @@ module ulm_formatter (
   logic                           header_flag;
   logic [      BUNCH_W-6:0]       untrusted_idx;
   logic [             31:0]       untrusted_word;
+  logic                           untrusted_word_par;
   logic                           untrusted_bad;
   logic                           untrusted_fetch;
   logic [              5:0]       integral_idx;
   logic [             31:0]       integral_word;
+  logic                           integral_word_par;
   logic                           integral_bad;
   logic                           integral_fetch;
   logic [NUM_REC_SLOTS-1:0]       flag_wr;
@@ -523,9 +558,11 @@ module ulm_formatter (
       .header_bad    (header_bad),
       .untrusted_idx (untrusted_idx),
       .untrusted_word(untrusted_word),
+      .untrusted_word_par(untrusted_word_par),
       .untrusted_bad (untrusted_bad),
       .integral_idx  (integral_idx),
       .integral_word (integral_word),
+      .integral_word_par(integral_word_par),
       .integral_bad  (integral_bad),
       .slot_skip     (slot_skip),
       .slot_skip_par (slot_skip_par)
@@ -555,13 +592,16 @@ module ulm_formatter (
       .rd_addr        (send_rd_addr),
       .rd_valid       (send_rd_valid),
       .rd_data        (send_rd_data),
+      .rd_check       (send_rd_check),
       .rd_sbe         (send_rd_sbe),
       .rd_dbe         (send_rd_dbe),
       .untrusted_idx  (untrusted_idx),
       .untrusted_word (untrusted_word),
+      .untrusted_word_par(untrusted_word_par),
       .untrusted_fetch(untrusted_fetch),
       .integral_idx   (integral_idx),
       .integral_word  (integral_word),
+      .integral_word_par(integral_word_par),
       .integral_bad   (integral_bad),
       .integral_fetch (integral_fetch),
       .slot_sbe       (slot_sbe),
@@ -572,6 +612,7 @@ module ulm_formatter (
       .fault          (sender_fault),
       .fault_parity   (sender_fault_parity),
       .cut_done       (sender_cut_done),
+      .word_fail      (sender_word_fail),
       .m_axis_tdata   (m_axis_tdata),
       .m_axis_tvalid  (m_axis_tvalid),
       .m_axis_tready  (m_axis_tready),
@@ -598,6 +639,7 @@ module ulm_formatter (
   // for this. The rarer header and sender events wait in pending flags. Processing faults go to the
   // error manager through rcv.
   logic               header_pending;
+  logic               word_pending;
   logic               sender_pending;
   logic               sender_pending_parity;
   logic               header_flag_q;
@@ -629,6 +671,7 @@ module ulm_formatter (
       header_flag_q         <= 1'b0;
       sender_fault_q        <= 1'b0;
       header_pending        <= 1'b0;
+      word_pending          <= 1'b0;
       sender_pending        <= 1'b0;
       sender_pending_parity <= 1'b0;
       err.valid             <= 1'b0;
@@ -637,6 +680,7 @@ module ulm_formatter (
       header_flag_q  <= header_flag;
       sender_fault_q <= send_fault || sender_fault;
       if (header_flag && !header_flag_q) header_pending <= 1'b1;
+      if (sender_word_fail) word_pending <= 1'b1;
       if ((send_fault || sender_fault) && !sender_fault_q) begin
         sender_pending <= 1'b1;
         sender_pending_parity <= sender_fault_parity && (send_state == SEND_RUN) &&
@@ -675,6 +719,15 @@ module ulm_formatter (
             code: EV_PARITY,
             tag: send_tag,
             a: {UNIT_FMT, FIELD_HEADER, 24'(send_slot)},
+            b: 32'd0
+        };
+      end else if (word_pending) begin
+        word_pending <= 1'b0;
+        err.valid    <= 1'b1;
+        err.ev <= '{
+            code: EV_PARITY,
+            tag: send_tag,
+            a: {UNIT_FMT, FIELD_WORD, 24'(send_slot)},
             b: 32'd0
         };
       end else if (sender_pending) begin

@@ -253,6 +253,7 @@ module tb_formatter;
   // RECORD MONITOR
   logic [31:0] received[$];
   logic cut_expected = 1'b0;  // the next record ends early in a CRC of the words sent
+  logic crc_fail_expected = 1'b0;  // the next record has one word wrong and its CRC word inverted
   int cut_words = 0;
   int freed_slot = -1;
   int freed_records = 0;
@@ -279,7 +280,29 @@ module tb_formatter;
           n.build(CHIP);
           mismatches = 0;
           was_cut = cut_expected;
-          if (cut_expected) begin
+          if (crc_fail_expected) begin
+            int wrong;
+            wrong = 0;
+            crc_fail_expected = 1'b0;
+            was_cut = 1'b1;
+            if (received.size() != n.words.size()) begin
+              fail($sformatf("record %0d with a failed word has %0d words, expected %0d", n.id,
+                             received.size(), n.words.size()));
+            end
+            if (received[received.size()-1] !== ~crc_words(received, received.size() - 1)) begin
+              fail($sformatf("record %0d with a failed word ends in %08h, not the inverted CRC %08h",
+                             n.id, received[received.size()-1],
+                             ~crc_words(received, received.size() - 1)));
+            end
+            for (int i = 0; i < received.size() - 1 && i < n.words.size(); i++) begin
+              if (received[i] !== n.words[i]) begin
+                wrong++;
+                $display("record %0d word %0d is %08h, expected %08h", n.id, i, received[i], n.words[i]);
+              end
+            end
+            if (wrong > 1) fail($sformatf("record %0d with a failed word has %0d wrong words", n.id, wrong));
+          end
+          if (cut_expected && !crc_fail_expected) begin
             cut_expected = 1'b0;
             cut_words = received.size();
             skip_model += n.skip + 1;
@@ -623,6 +646,7 @@ module tb_formatter;
   localparam logic [3:0] FIELD_INTEGRAL = 4'd2;
   localparam logic [3:0] FIELD_UNTRUSTED = 4'd3;
   localparam logic [3:0] FIELD_SENDER = 4'd4;
+  localparam logic [3:0] FIELD_WORD = 4'd5;
 
   ulm_event_t events[$];
 
@@ -1046,7 +1070,7 @@ module tb_formatter;
 
     // SENDER FAULTS MID-RECORD
     set_geometry(NUM_SLOTS);
-    for (int kind = 0; kind < 3; kind++) begin
+    for (int kind = 0; kind < 2; kind++) begin
       ready_percent = 60;
       run_nibble(n, taken);
       wait_state(n.slot, 2'd3);
@@ -1054,8 +1078,7 @@ module tb_formatter;
       @(negedge clk);
       cut_expected = 1'b1;
       if (kind == 0) dut.u_sender.idx[3] = ~dut.u_sender.idx[3];
-      else if (kind == 1) dut.u_sender.section[1] = ~dut.u_sender.section[1];
-      else dut.send_state[1] = ~dut.send_state[1];
+      else dut.u_sender.section[1] = ~dut.u_sender.section[1];
       expected_records++;
       wait_records(expected_records);
       if ((cut_words < 41) || (cut_words > 60)) begin
@@ -1073,6 +1096,47 @@ module tb_formatter;
     end
     if (events.size() != 0) fail($sformatf("%0d extra events after sender faults", events.size()));
     if (rcv.fault) fail("processing fault raised by a sender fault");
+
+    // SENDER UPSETS THAT ARE OUTVOTED OR FAIL THE CRC
+    // One copy of the send control, of a descriptor stage or of the word flags is outvoted and the
+    // record is exact. A record word register that takes a flip is sent with its CRC word inverted.
+    for (int kind = 0; kind < 6; kind++) begin
+      ready_percent = 60;
+      run_nibble(n, taken);
+      wait_state(n.slot, 2'd3);
+      wait (received.size() >= 40);
+      @(negedge clk);
+      case (kind)
+        0: dut.u_send_control.g_copy[1].u_copy.state[2] = ~dut.u_send_control.g_copy[1].u_copy.state[2];
+        1: dut.u_sender.u_desc.g_copy[0].u_copy.state[5] = ~dut.u_sender.u_desc.g_copy[0].u_copy.state[5];
+        2: dut.u_sender.u_word_flags.g_copy[2].u_copy.state[1] =
+              ~dut.u_sender.u_word_flags.g_copy[2].u_copy.state[1];
+        3: begin
+          while (!(dut.u_sender.word_valid === 1'b1 && dut.u_sender.word_is_crc === 1'b0)) @(negedge clk);
+          dut.u_sender.word_q[9] = ~dut.u_sender.word_q[9];
+          crc_fail_expected = 1'b1;
+        end
+        4: begin
+          while (!(dut.u_sender.word_valid === 1'b1 && dut.u_sender.word_is_crc === 1'b0)) @(negedge clk);
+          dut.u_sender.u_word_copy.state[30] = ~dut.u_sender.u_word_copy.state[30];
+          crc_fail_expected = 1'b1;
+        end
+        default: begin
+          while (dut.u_sender.integral_fetch !== 1'b1) @(negedge clk);
+          @(negedge clk);
+          dut.u_sender.integral_q[4] = ~dut.u_sender.integral_q[4];
+          crc_fail_expected = 1'b1;
+        end
+      endcase
+      $display("sender upset %0d at cycle %0d", kind, cycles);
+      expected_records++;
+      wait_records(expected_records);
+      if (kind >= 3) expect_event(EV_PARITY, n.tag, FIELD_WORD, n.slot, "record word");
+      repeat (5) @(posedge clk);
+      ready_percent = 100;
+    end
+    if (events.size() != 0) fail($sformatf("%0d extra events after sender upsets", events.size()));
+    if (rcv.fault) fail("processing fault raised by a sender upset");
 
     // HARDWARE RESET IN MID-RECORD, CLAIM IN THE FIRST CYCLE AFTER
     ready_percent = 30;
