@@ -734,6 +734,7 @@ UNIT_FMT  1     header field     slot number
 UNIT_FMT  2     integral         integral number (2g mu, 2g + 1 hit)
 UNIT_FMT  3     untrusted word   bitmap word number
 UNIT_FMT  4     sender counter   slot number
+UNIT_FMT  5     record word      slot number
 UNIT_EM   1     map word         record word number of the lowest failing word (1, 2, 7 to 14)
 ========= ===== ================ ===========================================================
 
@@ -1172,7 +1173,10 @@ Formatter and error manager faults
 
 Slot states and the send-control state use codes of even parity, so one flipped bit always gives an
 unreachable code. The sender's section code is built the same way. Slot pointers and tags, the job
-flag and the recovery-pending flag are triplicated with refresh.
+flag and the recovery-pending flag are triplicated with refresh, and so are the send-control state
+with the sender's start pulse, the sender's three descriptor stages (valid, section and word index)
+and the valid and CRC flags of its word register. One flipped bit in them is outvoted and the record
+is exact.
 
 ============ ======== ==================== ========
 Slot state   Code     Send-control state   Code
@@ -1195,34 +1199,58 @@ raises ``EV_TIMEOUT`` when a slot stays in FILL for 32 (L + 64) cycles or in COR
 128 (2L + K + 64) cycles, which covers a readout at 23 cycles per crossing and two corrections in a
 row. At L = 4096 and K = 128 these are 133,120 and 1,073,152 cycles.
 
-The sender has no progress bound, because the sink may stall for any time.
+The bounds, the progress counters and the held fault with its ``timeout`` flag and tag are
+triplicated with refresh, so one flipped bit neither raises a false ``EV_TIMEOUT`` nor clears a
+fault. The sender has no progress bound, because the sink may stall for any time.
+
+The sender checks every record word between the slot and the stream:
+
+- A bunch word read from a slot carries the check bits stored with it. The sender encodes the
+  decoded word again and compares, unless the read reported a corrected or uncorrectable error, and
+  a bunch word whose read did not return fails as well.
+- Each fetch register (header word, bitmap word, integral) keeps the parity of the word it took. A
+  bitmap word or integral sent as all ones has parity 0.
+- The word register that feeds the CRC and the skid FIFO has a second register, and the two are
+  compared before the word's CRC step is used.
+
+A word that fails is sent as it is, and the record's CRC word is sent inverted, so the record fails
+its CRC and the sink discards it. The nibble is not counted in the skip count, so the reader sees its
+number missing. The first failure of a record raises one ``EV_PARITY`` (field 5) with the record's
+tag. The map was handed over at the record's start, so the event reaches the counters only. Upsets
+in the stream registers, the skid FIFO and the CRC register, and in the second word register, also
+give a record whose CRC fails.
+
+The untrusted bitmap's write requests pass two register stages. Each stage carries one parity bit
+per slot, formed from the stage before. A request that fails may have written a wrong bit, so the
+slot's whole bitmap is then sent as all ones below L, with one ``EV_PARITY`` (field 3) per bitmap
+word. The flag is cleared when the slot is claimed.
+
+The skip counter takes each loss through an operand register that carries one parity bit over the
+operand and its serving flag, formed from the stored loss's own parity bit. The count has a second
+register, compared in the cycle after each change, when its parity bit is formed. A failure of
+either check makes the count's parity bit wrong, which the record that reports the count shows as
+``header_parity``.
 
 The flip-flops below are not protected. One upset in them can change one value of the struck record or
 one count without a flag, within the window given.
 
-=============================================== ================================== ==================
-Register                                        Effect of one upset                Window
-=============================================== ================================== ==================
-sender descriptor pipeline, valid and index     one word lost, repeated or taken   3 cycles per word
-                                                from the wrong position, with a
-                                                matching CRC
-sender word register and fetch registers        one record word, with a matching   2 cycles per word
-(header, bitmap, integral)                      CRC
-error manager's map output register             one map word of the record         1 cycle per record
-error manager's event stage and decode          one map field or one block count   1 cycle per event
+=============================================== ===================================== ==================
+Register                                        Effect of one upset                   Window
+=============================================== ===================================== ==================
+error manager's map output register             one map word of the record            1 cycle per record
+error manager's event stage and decode          one map field or one block count      1 cycle per event
 register of each map
-block counters (EM counters 0 to 20)            one count                          until cleared
-error map word in the cycle after an update     one map word                       1 cycle per event
-formatter progress counters                     a nibble dropped early by a        while a slot is in
-                                                false ``EV_TIMEOUT``               FILL or CORRECT
-untrusted bitmap write registers                one bunch's untrusted bit          2 cycles per write
-skip counter operand register, and the count    one skip count                     1 cycle per change
-in the cycle after it changes
-recovery line edge detector                     one fault counted twice            while a fault is
-                                                                                   held
-=============================================== ================================== ==================
-
-Upsets in the stream registers, the skid FIFO and the CRC register give a record whose CRC fails.
+block counters (EM counters 0 to 20)            one count                             until cleared
+error map word in the cycle after an update     one map word                          1 cycle per event
+recovery line edge detector                     one fault counted twice               while a fault is
+                                                                                      held
+formatter's event pending flags, and the edge   one formatter event counted twice, or 1 cycle per event,
+detectors of its header and sender faults       one false ``EV_PARITY`` count         or while a sender
+                                                                                      fault is held
+slot read owner registers                       one read return given to the wrong    2 cycles per read
+                                                client (a sender read that does not
+                                                return fails its word)
+=============================================== ===================================== ==================
 
 Accumulation path checks
 ~~~~~~~~~~~~~~~~~~~~~~~~

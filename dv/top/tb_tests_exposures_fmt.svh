@@ -1,7 +1,330 @@
-  // UPSETS IN THE FORMATTER REGISTERS
+  // FORMATTER UPSET TESTS
+  // One bit of a formatter register is flipped while it holds a value of the struck nibble's record.
+  // A checked register must give a record whose CRC fails or that carries a flag, an outvoted copy an
+  // exact record, and the next record must be exact.
+
+  // REGISTERS STRUCK
+`define TB_FMT tb_top.dut.u_formatter
+`define TB_FMT_SENDER tb_top.dut.u_formatter.u_sender
+`define TB_FMT_FIELDS tb_top.dut.u_formatter.u_fields
+`define TB_FMT_GUARD tb_top.dut.u_formatter.u_guard
+
+  typedef enum int {
+    FMT_STRIKE_WORD,
+    FMT_STRIKE_WORD_COPY,
+    FMT_STRIKE_INTEGRAL_FETCH,
+    FMT_STRIKE_HEADER_FETCH,
+    FMT_STRIKE_SLOT_READ,
+    FMT_STRIKE_DESCRIPTOR,
+    FMT_STRIKE_WORD_FLAGS,
+    FMT_STRIKE_BITMAP_WRITE,
+    FMT_STRIKE_PROGRESS,
+    FMT_STRIKE_SEND_IDLE
+  } fmt_strike_e;
+
+  localparam int FMT_STRIKE_WAIT = 200_000;  // cycles to find the register holding a value
+  localparam logic [3:0] FMT_SEC_HEADER = 4'b0011;
+  localparam logic [3:0] FMT_SEC_BUNCH = 4'b0101;
+  localparam int FMT_PROGRESS_W = 24;
+  // Progress counter of slot s in the guard state: above was_fill, both bounds, fault, timeout and tag
+  localparam int FMT_PROGRESS_LOW = ulm_pkg::NUM_REC_SLOTS + 2 * FMT_PROGRESS_W + 2 + ulm_pkg::NTAG_W;
+
+`define TB_FMT_FLIP(target, bit_index) \
+  begin \
+    old_value = 128'(target); \
+    target[bit_index] = ~target[bit_index]; \
+    new_value = 128'(target); \
+  end
+
+  // Wait for the register to hold a live value, then flip one bit of it between two edges
+  task automatic fmt_strike(fmt_strike_e target, int unsigned bit_index, output bit done);
+    logic [127:0] old_value = '0;
+    logic [127:0] new_value = '0;
+    int unsigned waited = 0;
+    int unsigned slot = 0;
+    bit live = 0;
+    done = 0;
+    if (!faults_compiled()) begin
+      test_errors++;
+      $error("fault injection is not compiled in this build");
+      return;
+    end
+`ifndef ULM_TB_NO_FAULTS
+    while (!live && waited < FMT_STRIKE_WAIT) begin
+      @(negedge clk);
+      waited++;
+      slot = `TB_FMT.send_slot;
+      case (target)
+        FMT_STRIKE_WORD, FMT_STRIKE_WORD_COPY:
+        live = `TB_FMT_SENDER.word_valid === 1'b1 && `TB_FMT_SENDER.word_is_crc === 1'b0;
+        FMT_STRIKE_INTEGRAL_FETCH:
+        live = `TB_FMT_SENDER.arrive.valid === 1'b1 && `TB_FMT_SENDER.arrive.section == 4'b1001;
+        FMT_STRIKE_HEADER_FETCH:
+        live = `TB_FMT_SENDER.arrive.valid === 1'b1 && `TB_FMT_SENDER.arrive.section == FMT_SEC_HEADER &&
+            `TB_FMT_SENDER.arrive.idx == 4;
+        FMT_STRIKE_SLOT_READ, FMT_STRIKE_DESCRIPTOR:
+        live = `TB_FMT_SENDER.arrive.valid === 1'b1 && `TB_FMT_SENDER.arrive.section == FMT_SEC_BUNCH &&
+            `TB_FMT_SENDER.arrive.idx == 20;
+        FMT_STRIKE_WORD_FLAGS: live = `TB_FMT_SENDER.word_valid === 1'b1 && `TB_FMT_SENDER.word_is_crc === 1'b1;
+        FMT_STRIKE_BITMAP_WRITE: begin
+          for (int s = 0; s < ulm_pkg::NUM_REC_SLOTS; s++) begin
+            if (!live && `TB_FMT_FIELDS.write_q[s] === 1'b1 && `TB_FMT_FIELDS.write_addr_q[s] == 33) begin
+              live = 1;
+              slot = s;
+            end
+          end
+        end
+        FMT_STRIKE_PROGRESS: begin
+          for (int s = 0; s < ulm_pkg::NUM_REC_SLOTS; s++) begin
+            if (!live && `TB_FMT.is_fill[s] === 1'b1 && `TB_FMT_GUARD.guard.progress[s] > 100) begin
+              live = 1;
+              slot = s;
+            end
+          end
+        end
+        default: live = `TB_FMT.is_ready != 0 && `TB_FMT.send_state == 3'b000;
+      endcase
+    end
+    if (!live) begin
+      test_errors++;
+      $error("%s never held a value within %0d cycles", target.name(), FMT_STRIKE_WAIT);
+      return;
+    end
+    case (target)
+      FMT_STRIKE_WORD: `TB_FMT_FLIP(`TB_FMT_SENDER.word_q, bit_index)
+      FMT_STRIKE_WORD_COPY: `TB_FMT_FLIP(`TB_FMT_SENDER.u_word_copy.state, bit_index)
+      FMT_STRIKE_INTEGRAL_FETCH: `TB_FMT_FLIP(`TB_FMT_SENDER.integral_q, bit_index)
+      FMT_STRIKE_HEADER_FETCH: `TB_FMT_FLIP(`TB_FMT_SENDER.header_q, bit_index)
+      FMT_STRIKE_SLOT_READ: begin
+        if (slot == 0) `TB_FMT_FLIP(`TB_FMT.g_slot[0].u_ram.rdata, bit_index)
+        else `TB_FMT_FLIP(`TB_FMT.g_slot[1].u_ram.rdata, bit_index)
+      end
+      FMT_STRIKE_DESCRIPTOR: `TB_FMT_FLIP(`TB_FMT_SENDER.u_desc.g_copy[1].u_copy.state, bit_index)
+      FMT_STRIKE_WORD_FLAGS: `TB_FMT_FLIP(`TB_FMT_SENDER.u_word_flags.g_copy[0].u_copy.state, bit_index)
+      FMT_STRIKE_BITMAP_WRITE: `TB_FMT_FLIP(`TB_FMT_FIELDS.write_addr_q[slot], bit_index)
+      FMT_STRIKE_PROGRESS: begin
+        `TB_FMT_FLIP(`TB_FMT_GUARD.u_state.g_copy[2].u_copy.state, FMT_PROGRESS_LOW + FMT_PROGRESS_W * slot + bit_index)
+      end
+      default: `TB_FMT_FLIP(`TB_FMT.u_send_control.g_copy[0].u_copy.state, bit_index)
+    endcase
+`endif
+    // A path that no longer names the register can leave it unchanged without a compile error
+    if (old_value === new_value) begin
+      test_errors++;
+      $error("the flip left %s at %0h", target.name(), old_value);
+      return;
+    end
+    flips_done++;
+    done = 1;
+    $display("cycle %0d crossing %0d: flipped bit %0d of %s (slot %0d), %0h to %0h", cycles, env.crossing, bit_index,
+             target.name(), slot, old_value, new_value);
+  endtask
+
+  // A flip in one of these registers raises no timeout or illegal state
+  int fmt_quiet_codes[$] = '{EV_TIMEOUT, EV_ILLEGAL};
+
+  // STRUCK RUN
+  // The records are judged as the upset campaign judges them, against the fault-free model. The strike
+  // waits for the record of the last nibble read out, or for its readout.
+  task automatic fmt_exposure(fmt_strike_e target, int unsigned bit_index, int expected_outcome, int expected_code,
+                              string expected_flag);
+    string units[$] = '{"u_formatter"};
+    string classes[$] = '{"ff"};
+    bit done;
+    bit [31:0] count;
+    longint deadline;
+
+    short_orbit(80);
+    hardware_reset();
+    configure();
+    start_run();
+    upset = new(units, classes);
+    upset.empty = new[cfg.fill.size()];
+    foreach (cfg.fill[b]) upset.empty[b] = !cfg.fill[b];
+    last_number = -1;
+    skip_adjust = 0;
+    strike_open = 0;
+    upset_active = 1;
+
+    // Nibble 1 is read out and sent while nibble 2 is counted
+    wait_nibbles(2);
+    struck_first = env.last_finished.number;
+    struck_last = struck_first;
+    strike_outcome = upset.NONE;
+    strike_why = "";
+    strike_rule_only = 0;
+    strike_raw_moved = 0;
+    strike_next_seen = 0;
+    strike_marked = 0;
+    strike_open = 1;
+    pause_processing_checkers();
+    fmt_strike(target, bit_index, done);
+    if (!done) begin
+      upset_active = 0;
+      return;
+    end
+
+    deadline = cycles + 4 * nibble_cycles();
+    while (!strike_next_seen && cycles < deadline) @(posedge clk);
+    if (!strike_next_seen) strike_note(upset.HANG, "no record after the struck nibble");
+    resume_processing_checkers();
+    stop_run();
+    drain();
+    upset_active = 0;
+    strike_open = 0;
+    env.readout.expected.delete();
+
+    $display("nibble %0d struck: outcome %s (%s)", struck_first, ulm_upset_check::outcome_name(strike_outcome),
+             strike_why);
+    if (strike_outcome != expected_outcome) begin
+      test_errors++;
+      $error("%s: the struck record is %s, expected %s (%s)", target.name(),
+             ulm_upset_check::outcome_name(strike_outcome), ulm_upset_check::outcome_name(expected_outcome),
+             strike_why);
+    end else if (expected_flag != "" && !has_word(words_of(strike_why), expected_flag)) begin
+      test_errors++;
+      $error("%s: the struck record shows '%s', expected %s", target.name(), strike_why, expected_flag);
+    end
+    if (expected_code >= 0) begin
+      read_reg(REG_EM_COUNTER + 10'(expected_code), count);
+      $display("%s: %0d events of code %0d", target.name(), count, expected_code);
+      if (count == 0) begin
+        test_errors++;
+        $error("%s: no event of code %0d was counted", target.name(), expected_code);
+      end
+    end
+    foreach (fmt_quiet_codes[i]) begin
+      read_reg(REG_EM_COUNTER + 10'(fmt_quiet_codes[i]), count);
+      if (count != 0) begin
+        test_errors++;
+        $error("%s: %0d events of code %0d after an outvoted or checked upset", target.name(), count,
+               fmt_quiet_codes[i]);
+      end
+    end
+  endtask
+
+  // SKIP COUNTER
+  // The sink is held, so the nibble after two held records finds no slot and its loss is added to the
+  // skip count. The strike falls on the operand while the loss is served, or on the count in the cycle
+  // after it changed. The next nibble that claims a slot must show the count with header_parity.
+  localparam int FMT_SKIP_WAIT = 4_000_000;
+
+  task automatic fmt_skip_strike(bit on_count, int unsigned bit_index, output bit done, output longint failed);
+    logic [127:0] old_value = '0;
+    logic [127:0] new_value = '0;
+    int unsigned waited = 0;
+    bit live = 0;
+    done = 0;
+    failed = -1;
+`ifndef ULM_TB_NO_FAULTS
+    while (!live && waited < FMT_SKIP_WAIT) begin
+      @(negedge clk);
+      waited++;
+      if (on_count) live = `TB_FMT.u_skip.changed_q === 1'b1 && `TB_FMT.u_skip.count != 0;
+      else live = `TB_FMT.u_skip.serving_q === 1'b1;
+    end
+    if (!live) begin
+      test_errors++;
+      $error("the skip counter never changed within %0d cycles", FMT_SKIP_WAIT);
+      return;
+    end
+    if (on_count) `TB_FMT_FLIP(`TB_FMT.u_skip.count, bit_index)
+    else `TB_FMT_FLIP(`TB_FMT.u_skip.operand_q, bit_index)
+`endif
+    if (old_value === new_value) begin
+      test_errors++;
+      $error("the flip left the skip counter at %0h", old_value);
+      return;
+    end
+    flips_done++;
+    done = 1;
+    failed = env.last_finished.number;
+    $display("cycle %0d crossing %0d: flipped bit %0d of the skip %s after nibble %0d, %0h to %0h", cycles,
+             env.crossing, bit_index, on_count ? "count" : "operand", failed, old_value, new_value);
+  endtask
+
+  task automatic fmt_skip_exposure(bit on_count, int unsigned bit_index);
+    string units[$] = '{"u_formatter"};
+    string classes[$] = '{"ff"};
+    bit done;
+    bit [31:0] count;
+    longint failed;
+    longint deadline;
+
+    short_orbit(80);
+    hardware_reset();
+    configure();
+    env.sink.hold = 1;
+    start_run();
+    upset = new(units, classes);
+    upset.empty = new[cfg.fill.size()];
+    foreach (cfg.fill[b]) upset.empty[b] = !cfg.fill[b];
+    last_number = -1;
+    skip_adjust = 0;
+    upset_active = 1;
+    strike_outcome = upset.NONE;
+    strike_why = "";
+    strike_rule_only = 0;
+    strike_raw_moved = 0;
+    strike_next_seen = 0;
+    strike_marked = 0;
+    struck_first = env.nibble_number + 1000;
+    struck_last = struck_first;
+    strike_open = 1;
+    fmt_skip_strike(on_count, bit_index, done, failed);
+    if (!done) begin
+      env.sink.hold = 0;
+      upset_active = 0;
+      return;
+    end
+    struck_first = failed + 1;
+    struck_last = struck_first;
+    env.sink.hold = 0;
+
+    deadline = cycles + 4 * nibble_cycles();
+    while (!strike_next_seen && cycles < deadline) @(posedge clk);
+    if (!strike_next_seen) strike_note(upset.HANG, "no record after the struck nibble");
+    stop_run();
+    drain();
+    upset_active = 0;
+    strike_open = 0;
+    env.readout.expected.delete();
+
+    $display("nibble %0d struck: outcome %s (%s)", struck_first, ulm_upset_check::outcome_name(strike_outcome),
+             strike_why);
+    if (strike_outcome != ulm_upset_check::FLAGGED || !has_word(words_of(strike_why), "header_parity")) begin
+      test_errors++;
+      $error("skip %s: the struck record is %s (%s), expected flagged with header_parity",
+             on_count ? "count" : "operand", ulm_upset_check::outcome_name(strike_outcome), strike_why);
+    end
+    if (env.nibbles_dropped != 1) begin
+      test_errors++;
+      $error("%0d nibbles dropped, expected exactly 1", env.nibbles_dropped);
+    end
+    read_reg(REG_EM_COUNTER + 10'(EV_PARITY), count);
+    if (count == 0) begin
+      test_errors++;
+      $error("skip %s: no EV_PARITY counted", on_count ? "count" : "operand");
+    end
+  endtask
+
   task automatic run_fmt_exposure_test(string name, output bit found);
     found = 1;
     case (name)
+      "fmt_upset_word_register": fmt_exposure(FMT_STRIKE_WORD, 9, ulm_upset_check::FLAGGED, EV_PARITY, "bad");
+      "fmt_upset_word_copy": fmt_exposure(FMT_STRIKE_WORD_COPY, 30, ulm_upset_check::FLAGGED, EV_PARITY, "bad");
+      "fmt_upset_integral_fetch": fmt_exposure(FMT_STRIKE_INTEGRAL_FETCH, 4, ulm_upset_check::FLAGGED, EV_PARITY, "bad");
+      "fmt_upset_header_fetch": fmt_exposure(FMT_STRIKE_HEADER_FETCH, 17, ulm_upset_check::FLAGGED, EV_PARITY, "bad");
+      "fmt_upset_slot_read": fmt_exposure(FMT_STRIKE_SLOT_READ, 3, ulm_upset_check::FLAGGED, EV_PARITY, "bad");
+      "fmt_upset_descriptor_copy": fmt_exposure(FMT_STRIKE_DESCRIPTOR, 2, ulm_upset_check::NONE, -1, "");
+      "fmt_upset_word_flags_copy": fmt_exposure(FMT_STRIKE_WORD_FLAGS, 0, ulm_upset_check::NONE, -1, "");
+      "fmt_upset_bitmap_write": fmt_exposure(FMT_STRIKE_BITMAP_WRITE, 2, ulm_upset_check::FLAGGED, EV_PARITY, "untrusted");
+      "fmt_upset_progress_copy": fmt_exposure(FMT_STRIKE_PROGRESS, 20, ulm_upset_check::NONE, -1, "");
+      "fmt_upset_idle_send_copy": fmt_exposure(FMT_STRIKE_SEND_IDLE, 2, ulm_upset_check::NONE, -1, "");
+      "fmt_upset_skip_operand": fmt_skip_exposure(0, 3);
+      "fmt_upset_skip_count": fmt_skip_exposure(1, 2);
       default: found = 0;
     endcase
   endtask
+
+`undef TB_FMT_FLIP
