@@ -4,6 +4,7 @@ module ulm_fmt_copy_reg #(
     parameter int WIDTH = 32
 ) (
     input  logic             clk,
+    input  logic             clear,
     input  logic             load,
     input  logic [WIDTH-1:0] d,
     output logic [WIDTH-1:0] q
@@ -12,7 +13,8 @@ module ulm_fmt_copy_reg #(
   (* keep = "yes" *) logic [WIDTH-1:0] state;
 
   always_ff @(posedge clk) begin
-    if (load) state <= d;
+    if (clear) state <= '0;
+    else if (load) state <= d;
   end
 
   assign q = state;

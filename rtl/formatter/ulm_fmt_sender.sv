@@ -357,10 +357,11 @@ module ulm_fmt_sender (
   ulm_fmt_copy_reg #(
       .WIDTH(32)
   ) u_word_copy (
-      .clk (clk),
-      .load(arrive.valid),
-      .d   (word),
-      .q   (word_copy)
+      .clk  (clk),
+      .clear(1'b0),
+      .load (arrive.valid),
+      .d    (word),
+      .q    (word_copy)
   );
 
   // WORD CHECKS

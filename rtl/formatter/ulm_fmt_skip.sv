@@ -79,16 +79,29 @@ module ulm_fmt_skip #(
     end
   end
 
-  // The chosen loss is registered with a parity bit over the serving flag and the operand, taken from
-  // the loss's own parity bit, so an upset in either register or in the stored loss fails that check.
-  // The lost nibble itself comes in as the adder's carry.
+  // The chosen loss is registered with its lost nibble already added, to keep the vote, the select and
+  // the carry-in off the adder. The addend's parity bit is predicted from the stored loss's parity bit
+  // and the run of trailing ones that the increment flips, so an upset in the addend or in the stored
+  // loss fails that check.
+  function automatic logic increment_flips_odd(input logic [SKIP_W-1:0] loss);
+    logic run;  // every bit below k is 1
+    logic odd;
+    run = 1'b1;
+    odd = 1'b0;
+    for (int k = 0; k < SKIP_W; k++) begin
+      if ((k % 2) == 0) odd = odd | (run & !loss[k]);
+      run = run & loss[k];
+    end
+    return odd | run;  // all ones flips 33 bits
+  endfunction
+
   logic              serving;
   logic [SKIP_W-1:0] operand;
   logic              operand_par;
   logic              serving_q;
-  logic [SKIP_W-1:0] operand_q;
-  logic              operand_par_q;
-  logic              operand_bad;
+  logic [ ADD_W-1:0] addend_q;
+  logic              addend_par_q;
+  logic              addend_bad;
 
   always_comb begin
     serving     = serve != '0;
@@ -97,31 +110,30 @@ module ulm_fmt_skip #(
     for (int i = 0; i < NUM_LOSSES; i++) begin
       if (serve[i]) begin
         operand     = value[i];
-        operand_par = !value_par[i];
+        operand_par = value_par[i];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      serving_q     <= 1'b0;
-      operand_q     <= '0;
-      operand_par_q <= 1'b0;
+      serving_q    <= 1'b0;
+      addend_q     <= '0;
+      addend_par_q <= 1'b0;
     end else begin
-      serving_q     <= serving;
-      operand_q     <= operand;
-      operand_par_q <= operand_par;
+      serving_q    <= serving;
+      addend_q     <= serving ? ADD_W'(operand) + ADD_W'(1) : '0;
+      addend_par_q <= serving && (operand_par ^ increment_flips_odd(operand));
     end
   end
 
-  assign operand_bad = ^{serving_q, operand_q, operand_par_q};
+  assign addend_bad = ^{addend_q, addend_par_q};
 
   // COUNT
   // The parity bit of a new count is formed in the cycle after the change, from the count itself and
-  // the error of the operand, so no parity tree follows the adder. A second count register covers that
+  // the error of the addend, so no parity tree follows the adder. A second count register covers that
   // cycle. An error survives every update.
   logic [ SUM_W-1:0] sum;
-  logic [ ADD_W-1:0] claim_sum;
   logic [SKIP_W-1:0] count_next;
   logic [SKIP_W-1:0] claim_next;
   logic [SKIP_W-1:0] count_copy;
@@ -137,9 +149,8 @@ module ulm_fmt_skip #(
 
   // A claim starts the count again from the loss alone, so it only selects between two results.
   always_comb begin
-    sum        = SUM_W'(count) + SUM_W'(operand_q) + SUM_W'(serving_q);
-    claim_sum  = ADD_W'(operand_q) + ADD_W'(serving_q);
-    claim_next = claim_sum[SKIP_W] ? '1 : claim_sum[SKIP_W-1:0];
+    sum        = SUM_W'(count) + SUM_W'(addend_q);
+    claim_next = addend_q[SKIP_W] ? '1 : addend_q[SKIP_W-1:0];
     count_next = claim ? claim_next : ((sum[SUM_W-1:SKIP_W] != '0) ? '1 : sum[SKIP_W-1:0]);
   end
 
@@ -152,18 +163,19 @@ module ulm_fmt_skip #(
     end else begin
       count     <= count_next;
       par_q     <= parity;
-      changed_q <= claim || serving_q || operand_bad;
-      err_q     <= (claim ? 1'b0 : err_now) ^ operand_bad;
+      changed_q <= claim || serving_q || addend_bad;
+      err_q     <= (claim ? 1'b0 : err_now) ^ addend_bad;
     end
   end
 
   ulm_fmt_copy_reg #(
       .WIDTH(SKIP_W)
   ) u_count_copy (
-      .clk (clk),
-      .load(1'b1),
-      .d   ((!rst_n || clear) ? '0 : count_next),
-      .q   (count_copy)
+      .clk  (clk),
+      .clear(!rst_n || clear),
+      .load (1'b1),
+      .d    (count_next),
+      .q    (count_copy)
   );
 
 endmodule
