@@ -229,7 +229,7 @@
       return;
     end
     if (on_count) `TB_FMT_FLIP(`TB_FMT.u_skip.count, bit_index)
-    else `TB_FMT_FLIP(`TB_FMT.u_skip.operand_q, bit_index)
+    else `TB_FMT_FLIP(`TB_FMT.u_skip.addend_q, bit_index)
 `endif
     if (old_value === new_value) begin
       test_errors++;
