@@ -1247,9 +1247,13 @@ recovery line edge detector                     one fault counted twice         
 formatter's event pending flags, and the edge   one formatter event counted twice, or 1 cycle per event,
 detectors of its header and sender faults       one false ``EV_PARITY`` count         or while a sender
                                                                                       fault is held
-slot read owner registers                       one read return given to the wrong    2 cycles per read
-                                                client (a sender read that does not
-                                                return fails its word)
+slot RAM request registers (enable, write       one bunch word not written, or        1 cycle per access
+enable, address)                                written to another word, with good
+                                                check bits
+slot read return to the afterglow unit (valid,  one read lost, repeated or given to   1 cycle per read
+owner and data registers)                       the wrong client, or one value of a
+                                                correction (a sender read that does
+                                                not return fails its word)
 =============================================== ===================================== ==================
 
 Accumulation path checks
