@@ -1211,7 +1211,7 @@ The sender checks every record word between the slot and the stream:
 - Each fetch register (header word, bitmap word, integral) keeps the parity of the word it took. A
   bitmap word or integral sent as all ones has parity 0.
 - The word register that feeds the CRC and the skid FIFO has a second register, and the two are
-  compared before the word's CRC step is used.
+  compared in the cycle in which the word enters the CRC.
 
 A word that fails is sent as it is, and the record's CRC word is sent inverted, so the record fails
 its CRC and the sink discards it. The nibble is not counted in the skip count, so the reader sees its
@@ -1225,11 +1225,11 @@ per slot, formed from the stage before. A request that fails may have written a 
 slot's whole bitmap is then sent as all ones below L, with one ``EV_PARITY`` (field 3) per bitmap
 word. The flag is cleared when the slot is claimed.
 
-The skip counter takes each loss through an operand register that carries one parity bit over the
-operand and its serving flag, formed from the stored loss's own parity bit. The count has a second
-register, compared in the cycle after each change, when its parity bit is formed. A failure of
-either check makes the count's parity bit wrong, which the record that reports the count shows as
-``header_parity``.
+The skip counter adds each loss, with one for the lost nibble, through an addend register. Its parity
+bit is predicted from the stored loss's own parity bit and the bits that the increment flips. The
+count has a second register, compared in the cycle after each change, when the count's parity bit is
+formed. A failure of either check makes that parity bit wrong, which the record that reports the
+count shows as ``header_parity``.
 
 The flip-flops below are not protected. One upset in them can change one value of the struck record or
 one count without a flag, within the window given.
