@@ -1244,9 +1244,9 @@ block counters (EM counters 0 to 20)            one count                       
 error map word in the cycle after an update     one map word                          1 cycle per event
 recovery line edge detector                     one fault counted twice               while a fault is
                                                                                       held
-formatter's event pending flags, and the edge   one formatter event counted twice, or 1 cycle per event,
-detectors of its header and sender faults       one false ``EV_PARITY`` count         or while a sender
-                                                                                      fault is held
+formatter's event flags and event output        one false event of the formatter,     any cycle
+register, and the edge detectors of its header  counted, or one event counted twice
+and sender faults                               after a fault
 slot RAM request registers (enable, write       one bunch word not written, or        1 cycle per access
 enable, address)                                written to another word, with good
                                                 check bits
