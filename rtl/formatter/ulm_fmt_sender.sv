@@ -32,7 +32,7 @@ module ulm_fmt_sender (
     output logic fault,  // own state failed
     output logic fault_parity,  // with fault: a counter
     output logic cut_done,  // with done: record was cut
-    output logic word_fail,  // first record word of the record that failed its check
+    output logic word_fail,  // a record word failed its check, first of the record
     output logic [31:0] m_axis_tdata,
     output logic m_axis_tvalid,
     input logic m_axis_tready,
