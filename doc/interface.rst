@@ -1174,9 +1174,9 @@ Formatter and error manager faults
 Slot states and the send-control state use codes of even parity, so one flipped bit always gives an
 unreachable code. The sender's section code is built the same way. Slot pointers and tags, the job
 flag and the recovery-pending flag are triplicated with refresh, and so are the send-control state
-with the sender's start pulse, the job request to the afterglow unit (start, slot and tag), the
-sender's three descriptor stages (valid, section and word index) and the valid and CRC flags of its
-word register. One flipped bit in them is outvoted and the record is exact.
+with the sender's start pulse, the sender's three descriptor stages (valid, section and word index)
+and the valid and CRC flags of its word register. One flipped bit in them is outvoted and the record
+is exact.
 
 ============ ======== ==================== ========
 Slot state   Code     Send-control state   Code
@@ -1247,6 +1247,10 @@ recovery line edge detector                     one fault counted twice         
 formatter's event flags and event output        one false event of the formatter,     any cycle
 register, and the edge detectors of its header  counted, or one event counted twice
 and sender faults                               after a fault
+job request to the afterglow unit (start,       a correction of the wrong slot, or a  1 cycle per job
+slot and tag)                                   job lost or started twice. With the
+                                                other slot also in CORRECT, both
+                                                nibbles can be corrected wrongly
 slot RAM request registers (enable, write       one bunch word not written, or        1 cycle per access
 enable, address)                                written to another word, with good
                                                 check bits
