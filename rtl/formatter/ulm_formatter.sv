@@ -147,19 +147,35 @@ module ulm_formatter (
   assign job_launch = !ctx.soft_reset && !rcv.reinit && !control.job_active && job_waiting &&
       !job.busy && !proc_fault;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      job.start <= 1'b0;
-      job.slot  <= '0;
-      job.tag   <= '0;
-    end else begin
-      job.start <= job_launch;
-      if (job_launch) begin
-        job.slot <= job_next;
-        job.tag  <= control.tag[job_next];
-      end
-    end
+  // The job request is triplicated, because the afterglow unit takes the slot and tag in the start
+  // cycle, and a wrong slot there could correct the other slot waiting in CORRECT.
+  logic [SLOT_W+NTAG_W:0] job_request;
+  logic [SLOT_W+NTAG_W:0] job_request_next;
+  // An outvoted copy is rewritten in the next cycle and needs no count.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                   job_request_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    job_request_next    = job_request;
+    job_request_next[0] = job_launch;
+    if (job_launch) job_request_next[SLOT_W+NTAG_W:1] = {job_next, control.tag[job_next]};
   end
+
+  ulm_tmr_reg #(
+      .WIDTH(SLOT_W + NTAG_W + 1)
+  ) u_job_request (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (job_request_next),
+      .q       (job_request),
+      .mismatch(job_request_mismatch)
+  );
+
+  assign job.start = job_request[0];
+  assign job.tag   = job_request[NTAG_W:1];
+  assign job.slot  = job_request[SLOT_W+NTAG_W:NTAG_W+1];
 
   // MAP REQUEST AND SEND CONTROL
   logic sender_start;
