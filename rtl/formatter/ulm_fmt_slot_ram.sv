@@ -39,22 +39,52 @@ module ulm_fmt_slot_ram #(
       .check(wcheck)
   );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      access_ce <= 1'b0;
-      access_we <= 1'b0;
-    end else begin
-      access_ce <= req;
-      access_we <= req && we;
+  // The request's control is triplicated, because a flipped enable or address bit would lose a write
+  // or place it in another word with good check bits.
+  typedef struct packed {
+    logic               ce;
+    logic               we;
+    logic [ADDR_W-1:0]  addr;
+    logic [OWNER_W-1:0] owner;
+  } access_t;
+
+  access_t access;
+  access_t access_next;
+  // An outvoted copy is rewritten in the next cycle and needs no count.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    access_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    access_next    = access;
+    access_next.ce = req;
+    access_next.we = req && we;
+    if (req) begin
+      access_next.addr  = addr;
+      access_next.owner = owner;
     end
   end
 
+  ulm_tmr_reg #(
+      .WIDTH($bits(access_t))
+  ) u_access (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (access_next),
+      .q       (access),
+      .mismatch(access_mismatch)
+  );
+
+  assign access_ce    = access.ce;
+  assign access_we    = access.we;
+  assign access_addr  = access.addr;
+  assign access_owner = access.owner;
+
   always_ff @(posedge clk) begin
     if (req) begin
-      access_addr  <= addr;
       access_data  <= wdata;
       access_check <= wcheck;
-      access_owner <= owner;
     end
   end
 
@@ -78,7 +108,6 @@ module ulm_fmt_slot_ram #(
 
   // READ RETURN
   logic                   read_pending;
-  logic [    OWNER_W-1:0] read_owner;
   logic [SLOT_DATA_W-1:0] decoded;
   logic                   decoded_sbe;
   logic                   decoded_dbe;
@@ -94,29 +123,77 @@ module ulm_fmt_slot_ram #(
       .dbe     (decoded_dbe)
   );
 
+  // Valid and owner of a read are triplicated, so a read is never lost, repeated or given to another
+  // client. The data has a second register, and a difference is returned as an uncorrectable read.
+  typedef struct packed {
+    logic               pending;
+    logic               valid;
+    logic [OWNER_W-1:0] pending_owner;
+    logic [OWNER_W-1:0] owner;
+  } read_t;
+
+  read_t read;
+  read_t read_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  read_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    read_next         = read;
+    read_next.pending = access_ce && !access_we;
+    read_next.valid   = read.pending;
+    if (access_ce && !access_we) read_next.pending_owner = access_owner;
+    if (read.pending) read_next.owner = read.pending_owner;
+  end
+
+  ulm_tmr_reg #(
+      .WIDTH($bits(read_t))
+  ) u_read (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (read_next),
+      .q       (read),
+      .mismatch(read_mismatch)
+  );
+
+  assign read_pending = read.pending;
+  assign rvalid       = read.valid;
+  assign rowner       = read.owner;
+
+  // READ DATA
+  logic [SLOT_DATA_W-1:0] rdata_copy;
+  logic                   rdata_differs;
+  logic                   read_dbe;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_pending <= 1'b0;
-      rvalid       <= 1'b0;
-      rsbe         <= 1'b0;
-      rdbe         <= 1'b0;
+      rsbe     <= 1'b0;
+      read_dbe <= 1'b0;
     end else begin
-      read_pending <= access_ce && !access_we;
-      rvalid       <= read_pending;
-      rsbe         <= read_pending && decoded_sbe;
-      rdbe         <= read_pending && decoded_dbe;
+      rsbe     <= read_pending && decoded_sbe;
+      read_dbe <= read_pending && decoded_dbe;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (access_ce && !access_we) begin
-      read_owner <= access_owner;
-    end
     if (read_pending) begin
       rdata  <= decoded;
       rcheck <= ram_rdata[SLOT_WORD_W-1:SLOT_DATA_W];
-      rowner <= read_owner;
     end
   end
+
+  ulm_fmt_copy_reg #(
+      .WIDTH(SLOT_DATA_W)
+  ) u_rdata_copy (
+      .clk  (clk),
+      .clear(!rst_n),
+      .load (read_pending),
+      .d    (decoded),
+      .q    (rdata_copy)
+  );
+
+  assign rdata_differs = rdata != rdata_copy;
+  assign rdbe          = read_dbe || (rvalid && rdata_differs);
 
 endmodule
