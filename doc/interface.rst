@@ -1225,6 +1225,16 @@ per slot, formed from the stage before. A request that fails may have written a 
 slot's whole bitmap is then sent as all ones below L, with one ``EV_PARITY`` (field 3) per bitmap
 word. The flag is cleared when the slot is claimed.
 
+The job request to the afterglow unit (start, slot and tag) is triplicated with refresh, so a flipped
+bit neither starts a job twice nor corrects the other slot. Each record slot keeps its RAM request
+(enable, write enable, address and client) and the valid and client of its read return in three
+copies, voted and rewritten every cycle. One flipped bit in them is outvoted and the record is exact.
+
+The returned read data has a second register, loaded with the same decoded word. When the two differ
+in the cycle of the return, the read is returned as uncorrectable. The afterglow unit then raises
+``EV_SLOT_DBE`` and writes the bunch as untrusted, and a sender read fails its word. A flip in the
+second register gives the same flag with a correct value.
+
 The skip counter adds each loss, with one for the lost nibble, through an addend register. Its parity
 bit is predicted from the stored loss's own parity bit and the bits that the increment flips. The
 count has a second register, compared in the cycle after each change, when the count's parity bit is
@@ -1247,17 +1257,6 @@ recovery line edge detector                     one fault counted twice         
 formatter's event flags and event output        one false event of the formatter,     any cycle
 register, and the edge detectors of its header  counted, or one event counted twice
 and sender faults                               after a fault
-job request to the afterglow unit (start,       a correction of the wrong slot, or a  1 cycle per job
-slot and tag)                                   job lost or started twice. With the
-                                                other slot also in CORRECT, both
-                                                nibbles can be corrected wrongly
-slot RAM request registers (enable, write       one bunch word not written, or        1 cycle per access
-enable, address)                                written to another word, with good
-                                                check bits
-slot read return to the afterglow unit (valid,  one read lost, repeated or given to   1 cycle per read
-owner and data registers)                       the wrong client, or one value of a
-                                                correction (a sender read that does
-                                                not return fails its word)
 =============================================== ===================================== ==================
 
 Accumulation path checks

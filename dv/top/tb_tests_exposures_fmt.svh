@@ -19,7 +19,11 @@
     FMT_STRIKE_WORD_FLAGS,
     FMT_STRIKE_BITMAP_WRITE,
     FMT_STRIKE_PROGRESS,
-    FMT_STRIKE_SEND_IDLE
+    FMT_STRIKE_SEND_IDLE,
+    FMT_STRIKE_JOB,
+    FMT_STRIKE_ACCESS,
+    FMT_STRIKE_READ_RETURN,
+    FMT_STRIKE_AG_READ_DATA
   } fmt_strike_e;
 
   localparam int FMT_STRIKE_WAIT = 200_000;  // cycles to find the register holding a value
@@ -27,6 +31,11 @@
   localparam logic [3:0] FMT_SEC_BUNCH = 4'b0101;
   localparam int FMT_PROGRESS_W = 24;
   // Progress counter of slot s in the guard state: above was_fill, both bounds, fault, timeout and tag
+  localparam int FMT_OWNER_AG = 1;
+  // Slot RAM request copy: owner, address, write enable, enable from bit 0 up
+  localparam int FMT_ACCESS_ADDR_LOW = 2;
+  // Slot read copy: owner, pending owner, valid, pending from bit 0 up
+  localparam int FMT_READ_VALID = 4;
   localparam int FMT_PROGRESS_LOW = ulm_pkg::NUM_REC_SLOTS + 2 * FMT_PROGRESS_W + 2 + ulm_pkg::NTAG_W;
 
 `define TB_FMT_FLIP(target, bit_index) \
@@ -35,6 +44,27 @@
     target[bit_index] = ~target[bit_index]; \
     new_value = 128'(target); \
   end
+
+  // Afterglow write in a slot's request register, or afterglow read returning from the slot
+  function automatic bit fmt_ag_write(int unsigned s);
+`ifndef ULM_TB_NO_FAULTS
+    if (s == 0) return `TB_FMT.g_slot[0].u_ram.access.ce === 1'b1 && `TB_FMT.g_slot[0].u_ram.access.we === 1'b1 &&
+        `TB_FMT.g_slot[0].u_ram.access.owner == FMT_OWNER_AG;
+    return `TB_FMT.g_slot[1].u_ram.access.ce === 1'b1 && `TB_FMT.g_slot[1].u_ram.access.we === 1'b1 &&
+        `TB_FMT.g_slot[1].u_ram.access.owner == FMT_OWNER_AG;
+`else
+    return 0;
+`endif
+  endfunction
+
+  function automatic bit fmt_ag_return(int unsigned s);
+`ifndef ULM_TB_NO_FAULTS
+    if (s == 0) return `TB_FMT.g_slot[0].u_ram.read.valid === 1'b1 && `TB_FMT.g_slot[0].u_ram.read.owner == FMT_OWNER_AG;
+    return `TB_FMT.g_slot[1].u_ram.read.valid === 1'b1 && `TB_FMT.g_slot[1].u_ram.read.owner == FMT_OWNER_AG;
+`else
+    return 0;
+`endif
+  endfunction
 
   // Wait for the register to hold a live value, then flip one bit of it between two edges
   task automatic fmt_strike(fmt_strike_e target, int unsigned bit_index, output bit done);
@@ -82,6 +112,23 @@
             end
           end
         end
+        FMT_STRIKE_JOB: live = `TB_FMT.job_request[0] === 1'b1;
+        FMT_STRIKE_ACCESS: begin
+          for (int s = 0; s < ulm_pkg::NUM_REC_SLOTS; s++) begin
+            if (!live && fmt_ag_write(s)) begin
+              live = 1;
+              slot = s;
+            end
+          end
+        end
+        FMT_STRIKE_READ_RETURN, FMT_STRIKE_AG_READ_DATA: begin
+          for (int s = 0; s < ulm_pkg::NUM_REC_SLOTS; s++) begin
+            if (!live && fmt_ag_return(s)) begin
+              live = 1;
+              slot = s;
+            end
+          end
+        end
         default: live = `TB_FMT.is_ready != 0 && `TB_FMT.send_state == 3'b000;
       endcase
     end
@@ -104,6 +151,19 @@
       FMT_STRIKE_BITMAP_WRITE: `TB_FMT_FLIP(`TB_FMT_FIELDS.write_addr_q[slot], bit_index)
       FMT_STRIKE_PROGRESS: begin
         `TB_FMT_FLIP(`TB_FMT_GUARD.u_state.g_copy[2].u_copy.state, FMT_PROGRESS_LOW + FMT_PROGRESS_W * slot + bit_index)
+      end
+      FMT_STRIKE_JOB: `TB_FMT_FLIP(`TB_FMT.u_job_request.g_copy[1].u_copy.state, bit_index)
+      FMT_STRIKE_ACCESS: begin
+        if (slot == 0) `TB_FMT_FLIP(`TB_FMT.g_slot[0].u_ram.u_access.g_copy[0].u_copy.state, bit_index)
+        else `TB_FMT_FLIP(`TB_FMT.g_slot[1].u_ram.u_access.g_copy[0].u_copy.state, bit_index)
+      end
+      FMT_STRIKE_READ_RETURN: begin
+        if (slot == 0) `TB_FMT_FLIP(`TB_FMT.g_slot[0].u_ram.u_read.g_copy[2].u_copy.state, bit_index)
+        else `TB_FMT_FLIP(`TB_FMT.g_slot[1].u_ram.u_read.g_copy[2].u_copy.state, bit_index)
+      end
+      FMT_STRIKE_AG_READ_DATA: begin
+        if (slot == 0) `TB_FMT_FLIP(`TB_FMT.g_slot[0].u_ram.rdata, bit_index)
+        else `TB_FMT_FLIP(`TB_FMT.g_slot[1].u_ram.rdata, bit_index)
       end
       default: `TB_FMT_FLIP(`TB_FMT.u_send_control.g_copy[0].u_copy.state, bit_index)
     endcase
@@ -321,6 +381,14 @@
       "fmt_upset_bitmap_write": fmt_exposure(FMT_STRIKE_BITMAP_WRITE, 2, ulm_upset_check::FLAGGED, EV_PARITY, "untrusted");
       "fmt_upset_progress_copy": fmt_exposure(FMT_STRIKE_PROGRESS, 20, ulm_upset_check::NONE, -1, "");
       "fmt_upset_idle_send_copy": fmt_exposure(FMT_STRIKE_SEND_IDLE, 2, ulm_upset_check::NONE, -1, "");
+      "fmt_upset_job_request_copy":
+      fmt_exposure(FMT_STRIKE_JOB, ulm_pkg::NTAG_W + 1, ulm_upset_check::NONE, -1, "");
+      "fmt_upset_slot_access_copy":
+      fmt_exposure(FMT_STRIKE_ACCESS, FMT_ACCESS_ADDR_LOW + 3, ulm_upset_check::NONE, -1, "");
+      "fmt_upset_read_return_copy":
+      fmt_exposure(FMT_STRIKE_READ_RETURN, FMT_READ_VALID, ulm_upset_check::NONE, -1, "");
+      "fmt_upset_ag_read_data": fmt_exposure(FMT_STRIKE_AG_READ_DATA, 3, ulm_upset_check::FLAGGED,
+                                                   int'(ulm_pkg::EV_SLOT_DBE), "slot_dbe");
       "fmt_upset_skip_operand": fmt_skip_exposure(0, 3);
       "fmt_upset_skip_count": fmt_skip_exposure(1, 2);
       default: found = 0;
