@@ -185,7 +185,6 @@ module ulm_formatter (
   logic sender_busy;
   logic sender_fault;
   logic sender_fault_parity;
-  logic sender_fault_q;
   logic send_fault;
   logic send_abort;
   logic cut_free;
@@ -654,113 +653,124 @@ module ulm_formatter (
   // so at most one of them is raised per cycle. The fetched word's check result is held one cycle
   // for this. The rarer header and sender events wait in pending flags. Processing faults go to the
   // error manager through rcv.
-  logic               header_pending;
-  logic               word_pending;
-  logic               sender_pending;
-  logic               sender_pending_parity;
-  logic               header_flag_q;
-  logic [ NTAG_W-1:0] send_tag;
-  logic               integral_event;
-  logic [        5:0] integral_event_idx;
-  logic               untrusted_event;
-  logic [BUNCH_W-6:0] untrusted_event_idx;
+  // The flags, edge detectors and the event register are triplicated, because one flipped bit would
+  // raise a false event or count a fault twice.
+  typedef struct packed {
+    logic               integral_event;
+    logic [5:0]         integral_event_idx;
+    logic               untrusted_event;
+    logic [BUNCH_W-6:0] untrusted_event_idx;
+    logic               header_flag_q;
+    logic               sender_fault_q;
+    logic               header_pending;
+    logic               word_pending;
+    logic               sender_pending;
+    logic               sender_pending_parity;
+    logic               valid;
+    ulm_event_t         ev;
+  } event_state_t;
 
-  assign send_tag = control.tag[send_slot];
+  event_state_t      event_state;
+  event_state_t      event_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              event_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NTAG_W-1:0] send_tag;
+  logic              integral_event;
+  logic              untrusted_event;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      integral_event  <= 1'b0;
-      untrusted_event <= 1'b0;
-    end else begin
-      integral_event  <= integral_fetch && integral_bad;
-      untrusted_event <= untrusted_fetch && untrusted_bad;
+  assign send_tag        = control.tag[send_slot];
+  assign integral_event  = event_state.integral_event;
+  assign untrusted_event = event_state.untrusted_event;
+
+  always_comb begin
+    event_next                     = event_state;
+    event_next.integral_event      = integral_fetch && integral_bad;
+    event_next.untrusted_event     = untrusted_fetch && untrusted_bad;
+    event_next.integral_event_idx  = integral_idx;
+    event_next.untrusted_event_idx = untrusted_idx;
+    event_next.header_flag_q       = header_flag;
+    event_next.sender_fault_q      = send_fault || sender_fault;
+    if (header_flag && !event_state.header_flag_q) event_next.header_pending = 1'b1;
+    if (sender_word_fail) event_next.word_pending = 1'b1;
+    if ((send_fault || sender_fault) && !event_state.sender_fault_q) begin
+      event_next.sender_pending = 1'b1;
+      event_next.sender_pending_parity = sender_fault_parity && (send_state == SEND_RUN) &&
+          is_send[send_slot];
     end
-  end
 
-  always_ff @(posedge clk) begin
-    integral_event_idx  <= integral_idx;
-    untrusted_event_idx <= untrusted_idx;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      header_flag_q         <= 1'b0;
-      sender_fault_q        <= 1'b0;
-      header_pending        <= 1'b0;
-      word_pending          <= 1'b0;
-      sender_pending        <= 1'b0;
-      sender_pending_parity <= 1'b0;
-      err.valid             <= 1'b0;
-      err.ev                <= '0;
-    end else begin
-      header_flag_q  <= header_flag;
-      sender_fault_q <= send_fault || sender_fault;
-      if (header_flag && !header_flag_q) header_pending <= 1'b1;
-      if (sender_word_fail) word_pending <= 1'b1;
-      if ((send_fault || sender_fault) && !sender_fault_q) begin
-        sender_pending <= 1'b1;
-        sender_pending_parity <= sender_fault_parity && (send_state == SEND_RUN) &&
-            is_send[send_slot];
-      end
-      err.valid <= 1'b0;
-      err.ev    <= '0;
-      if (slot_sbe || slot_dbe) begin
-        err.valid <= 1'b1;
-        err.ev <= '{
-            code: slot_dbe ? EV_SLOT_DBE : EV_SLOT_SBE,
-            tag: send_tag,
-            a: 32'(slot_bunch),
-            b: 32'd0
-        };
-      end else if (integral_event) begin
-        err.valid <= 1'b1;
-        err.ev <= '{
+    event_next.valid = 1'b0;
+    event_next.ev    = '0;
+    if (slot_sbe || slot_dbe) begin
+      event_next.valid = 1'b1;
+      event_next.ev = '{
+          code: slot_dbe ? EV_SLOT_DBE : EV_SLOT_SBE,
+          tag: send_tag,
+          a: 32'(slot_bunch),
+          b: 32'd0
+      };
+    end else if (integral_event) begin
+      event_next.valid = 1'b1;
+      event_next.ev = '{
+          code: EV_PARITY,
+          tag: send_tag,
+          a: {UNIT_FMT, FIELD_INTEGRAL, 24'(event_state.integral_event_idx)},
+          b: 32'd0
+      };
+    end else if (untrusted_event) begin
+      event_next.valid = 1'b1;
+      event_next.ev = '{
+          code: EV_PARITY,
+          tag: send_tag,
+          a: {UNIT_FMT, FIELD_UNTRUSTED, 24'(event_state.untrusted_event_idx)},
+          b: 32'd0
+      };
+    end else if (event_state.header_pending) begin
+      event_next.header_pending = 1'b0;
+      event_next.valid = 1'b1;
+      event_next.ev = '{
+          code: EV_PARITY,
+          tag: send_tag,
+          a: {UNIT_FMT, FIELD_HEADER, 24'(send_slot)},
+          b: 32'd0
+      };
+    end else if (event_state.word_pending) begin
+      event_next.word_pending = 1'b0;
+      event_next.valid = 1'b1;
+      event_next.ev = '{
+          code: EV_PARITY,
+          tag: send_tag,
+          a: {UNIT_FMT, FIELD_WORD, 24'(send_slot)},
+          b: 32'd0
+      };
+    end else if (event_state.sender_pending) begin
+      event_next.sender_pending = 1'b0;
+      event_next.valid = 1'b1;
+      if (event_state.sender_pending_parity) begin
+        event_next.ev = '{
             code: EV_PARITY,
             tag: send_tag,
-            a: {UNIT_FMT, FIELD_INTEGRAL, 24'(integral_event_idx)},
+            a: {UNIT_FMT, FIELD_SENDER, 24'(send_slot)},
             b: 32'd0
         };
-      end else if (untrusted_event) begin
-        err.valid <= 1'b1;
-        err.ev <= '{
-            code: EV_PARITY,
-            tag: send_tag,
-            a: {UNIT_FMT, FIELD_UNTRUSTED, 24'(untrusted_event_idx)},
-            b: 32'd0
-        };
-      end else if (header_pending) begin
-        header_pending <= 1'b0;
-        err.valid <= 1'b1;
-        err.ev <= '{
-            code: EV_PARITY,
-            tag: send_tag,
-            a: {UNIT_FMT, FIELD_HEADER, 24'(send_slot)},
-            b: 32'd0
-        };
-      end else if (word_pending) begin
-        word_pending <= 1'b0;
-        err.valid    <= 1'b1;
-        err.ev <= '{
-            code: EV_PARITY,
-            tag: send_tag,
-            a: {UNIT_FMT, FIELD_WORD, 24'(send_slot)},
-            b: 32'd0
-        };
-      end else if (sender_pending) begin
-        sender_pending <= 1'b0;
-        err.valid      <= 1'b1;
-        if (sender_pending_parity) begin
-          err.ev <= '{
-              code: EV_PARITY,
-              tag: send_tag,
-              a: {UNIT_FMT, FIELD_SENDER, 24'(send_slot)},
-              b: 32'd0
-          };
-        end else begin
-          err.ev <= '{code: EV_ILLEGAL, tag: send_tag, a: 32'(UNIT_FMT), b: 32'd0};
-        end
+      end else begin
+        event_next.ev = '{code: EV_ILLEGAL, tag: send_tag, a: 32'(UNIT_FMT), b: 32'd0};
       end
     end
   end
+
+  ulm_tmr_reg #(
+      .WIDTH($bits(event_state_t))
+  ) u_events (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (event_next),
+      .q       (event_state),
+      .mismatch(event_mismatch)
+  );
+
+  assign err.valid = event_state.valid;
+  assign err.ev    = event_state.ev;
 
 endmodule
