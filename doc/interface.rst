@@ -1228,7 +1228,9 @@ word. The flag is cleared when the slot is claimed.
 The job request to the afterglow unit (start, slot and tag) is triplicated with refresh, so a flipped
 bit neither starts a job twice nor corrects the other slot. Each record slot keeps its RAM request
 (enable, write enable, address and client) and the valid and client of its read return in three
-copies, voted and rewritten every cycle. One flipped bit in them is outvoted and the record is exact.
+copies, voted and rewritten every cycle. The formatter's event register, its pending event flags
+and the edge detectors of its header and sender faults are triplicated in the same way. One flipped
+bit in them is outvoted and the record is exact.
 
 The returned read data has a second register, loaded with the same decoded word. When the two differ
 in the cycle of the return, the read is returned as uncorrectable. The afterglow unit then raises
@@ -1254,9 +1256,6 @@ block counters (EM counters 0 to 20)            one count                       
 error map word in the cycle after an update     one map word                          1 cycle per event
 recovery line edge detector                     one fault counted twice               while a fault is
                                                                                       held
-formatter's event flags and event output        one false event of the formatter,     any cycle
-register, and the edge detectors of its header  counted, or one event counted twice
-and sender faults                               after a fault
 =============================================== ===================================== ==================
 
 Accumulation path checks

@@ -23,7 +23,8 @@
     FMT_STRIKE_JOB,
     FMT_STRIKE_ACCESS,
     FMT_STRIKE_READ_RETURN,
-    FMT_STRIKE_AG_READ_DATA
+    FMT_STRIKE_AG_READ_DATA,
+    FMT_STRIKE_EVENT
   } fmt_strike_e;
 
   localparam int FMT_STRIKE_WAIT = 200_000;  // cycles to find the register holding a value
@@ -36,6 +37,8 @@
   localparam int FMT_ACCESS_ADDR_LOW = 2;
   // Slot read copy: owner, pending owner, valid, pending from bit 0 up
   localparam int FMT_READ_VALID = 4;
+  // Event state copy: event register, valid, then the sender's pending parity and pending flags
+  localparam int FMT_EVENT_SENDER_PENDING = $bits(ulm_pkg::ulm_event_t) + 2;
   localparam int FMT_PROGRESS_LOW = ulm_pkg::NUM_REC_SLOTS + 2 * FMT_PROGRESS_W + 2 + ulm_pkg::NTAG_W;
 
 `define TB_FMT_FLIP(target, bit_index) \
@@ -113,6 +116,7 @@
           end
         end
         FMT_STRIKE_JOB: live = `TB_FMT.job_request[0] === 1'b1;
+        FMT_STRIKE_EVENT: live = `TB_FMT.send_state == 3'b101 && `TB_FMT.event_state.sender_pending === 1'b0;
         FMT_STRIKE_ACCESS: begin
           for (int s = 0; s < ulm_pkg::NUM_REC_SLOTS; s++) begin
             if (!live && fmt_ag_write(s)) begin
@@ -153,6 +157,7 @@
         `TB_FMT_FLIP(`TB_FMT_GUARD.u_state.g_copy[2].u_copy.state, FMT_PROGRESS_LOW + FMT_PROGRESS_W * slot + bit_index)
       end
       FMT_STRIKE_JOB: `TB_FMT_FLIP(`TB_FMT.u_job_request.g_copy[1].u_copy.state, bit_index)
+      FMT_STRIKE_EVENT: `TB_FMT_FLIP(`TB_FMT.u_events.g_copy[0].u_copy.state, bit_index)
       FMT_STRIKE_ACCESS: begin
         if (slot == 0) `TB_FMT_FLIP(`TB_FMT.g_slot[0].u_ram.u_access.g_copy[0].u_copy.state, bit_index)
         else `TB_FMT_FLIP(`TB_FMT.g_slot[1].u_ram.u_access.g_copy[0].u_copy.state, bit_index)
@@ -389,6 +394,10 @@
       fmt_exposure(FMT_STRIKE_READ_RETURN, FMT_READ_VALID, ulm_upset_check::NONE, -1, "");
       "fmt_upset_ag_read_data": fmt_exposure(FMT_STRIKE_AG_READ_DATA, 3, ulm_upset_check::FLAGGED,
                                                    int'(ulm_pkg::EV_SLOT_DBE), "slot_dbe");
+      "fmt_upset_event_copy": begin
+        fmt_quiet_codes.push_back(EV_PARITY);
+        fmt_exposure(FMT_STRIKE_EVENT, FMT_EVENT_SENDER_PENDING, ulm_upset_check::NONE, -1, "");
+      end
       "fmt_upset_skip_operand": fmt_skip_exposure(0, 3);
       "fmt_upset_skip_count": fmt_skip_exposure(1, 2);
       default: found = 0;
