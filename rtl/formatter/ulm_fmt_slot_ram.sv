@@ -14,6 +14,7 @@ module ulm_fmt_slot_ram #(
     output logic [ulm_pkg::SLOT_CHECK_W-1:0] rcheck,  // check bits as stored
     output logic rsbe,
     output logic rdbe,
+    output logic rdiffers,  // second data register disagrees
     output logic [OWNER_W-1:0] rowner,
     input ulm_pkg::ulm_bist_t bist,
     output logic bist_fail
@@ -124,7 +125,7 @@ module ulm_fmt_slot_ram #(
   );
 
   // Valid and owner of a read are triplicated, so a read is never lost, repeated or given to another
-  // client. The data has a second register, and a difference is returned as an uncorrectable read.
+  // client. The data has a second register, compared in the cycle of the return.
   typedef struct packed {
     logic               pending;
     logic               valid;
@@ -164,15 +165,14 @@ module ulm_fmt_slot_ram #(
   // READ DATA
   logic [SLOT_DATA_W-1:0] rdata_copy;
   logic                   rdata_differs;
-  logic                   read_dbe;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rsbe     <= 1'b0;
-      read_dbe <= 1'b0;
+      rsbe <= 1'b0;
+      rdbe <= 1'b0;
     end else begin
-      rsbe     <= read_pending && decoded_sbe;
-      read_dbe <= read_pending && decoded_dbe;
+      rsbe <= read_pending && decoded_sbe;
+      rdbe <= read_pending && decoded_dbe;
     end
   end
 
@@ -194,6 +194,6 @@ module ulm_fmt_slot_ram #(
   );
 
   assign rdata_differs = rdata != rdata_copy;
-  assign rdbe          = read_dbe || (rvalid && rdata_differs);
+  assign rdiffers      = rvalid && rdata_differs;
 
 endmodule

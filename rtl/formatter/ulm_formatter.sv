@@ -397,6 +397,7 @@ module ulm_formatter (
   logic   [NUM_REC_SLOTS-1:0][SLOT_CHECK_W-1:0] ram_rcheck;
   logic   [NUM_REC_SLOTS-1:0]                  ram_rsbe;
   logic   [NUM_REC_SLOTS-1:0]                  ram_rdbe;
+  logic   [NUM_REC_SLOTS-1:0]                  ram_rdiffers;
   owner_e [NUM_REC_SLOTS-1:0]                  ram_rowner;
   logic   [NUM_REC_SLOTS-1:0]                  ram_fail;
   logic                                        send_rd_req;
@@ -451,6 +452,7 @@ module ulm_formatter (
         .rcheck   (ram_rcheck[s]),
         .rsbe     (ram_rsbe[s]),
         .rdbe     (ram_rdbe[s]),
+        .rdiffers (ram_rdiffers[s]),
         .rowner   (rowner),
         .bist     (bist.cmd),
         .bist_fail(ram_fail[s])
@@ -489,14 +491,15 @@ module ulm_formatter (
             slot_mu.rvalid = 1'b1;
             slot_mu.rdata  = ram_rdata[s];
             slot_mu.rsbe   = ram_rsbe[s];
-            slot_mu.rdbe   = ram_rdbe[s];
+            slot_mu.rdbe   = ram_rdbe[s] || ram_rdiffers[s];
           end
           OWNER_AG: begin
             slot_ag.rvalid = 1'b1;
             slot_ag.rdata  = ram_rdata[s];
             slot_ag.rsbe   = ram_rsbe[s];
-            slot_ag.rdbe   = ram_rdbe[s];
+            slot_ag.rdbe   = ram_rdbe[s] || ram_rdiffers[s];
           end
+          // The sender checks its words against the stored check bits instead.
           default: begin
             send_rd_valid = 1'b1;
             send_rd_data  = ram_rdata[s];
