@@ -1233,9 +1233,10 @@ and the edge detectors of its header and sender faults are triplicated in the sa
 bit in them is outvoted and the record is exact.
 
 The returned read data has a second register, loaded with the same decoded word. When the two differ
-in the cycle of the return, the read is returned as uncorrectable. The afterglow unit then raises
-``EV_SLOT_DBE`` and writes the bunch as untrusted, and a sender read fails its word. A flip in the
-second register gives the same flag with a correct value.
+in the cycle of the return, a read of the afterglow unit is returned as uncorrectable. The afterglow
+unit then raises ``EV_SLOT_DBE`` and writes the bunch as untrusted. A flip in the second register
+gives the same flag with a correct value. The sender does not use the second register, because it
+checks its reads against the stored check bits.
 
 The skip counter adds each loss, with one for the lost nibble, through an addend register. Its parity
 bit is predicted from the stored loss's own parity bit and the bits that the increment flips. The
