@@ -37,8 +37,8 @@
   localparam int FMT_ACCESS_ADDR_LOW = 2;
   // Slot read copy: owner, pending owner, valid, pending from bit 0 up
   localparam int FMT_READ_VALID = 4;
-  // Event state copy: event register, valid, then the sender's pending parity and pending flags
-  localparam int FMT_EVENT_SENDER_PENDING = $bits(ulm_pkg::ulm_event_t) + 2;
+  // Event state copy: index, source, tag, code, valid, then the sender's pending parity and pending flags
+  localparam int FMT_EVENT_SENDER_PENDING = $bits(ulm_pkg::ulm_ev_e) + ulm_pkg::NTAG_W + 8 + ulm_pkg::BUNCH_W + 2;
   localparam int FMT_PROGRESS_LOW = ulm_pkg::NUM_REC_SLOTS + 2 * FMT_PROGRESS_W + 2 + ulm_pkg::NTAG_W;
 
 `define TB_FMT_FLIP(target, bit_index) \

@@ -657,7 +657,8 @@ module ulm_formatter (
   // for this. The rarer header and sender events wait in pending flags. Processing faults go to the
   // error manager through rcv.
   // The flags, edge detectors and the event register are triplicated, because one flipped bit would
-  // raise a false event or count a fault twice.
+  // raise a false event or count a fault twice. The event's zero bits are left out of the copies, so
+  // that synthesis still sees them as constants in the error manager.
   typedef struct packed {
     logic               integral_event;
     logic [5:0]         integral_event_idx;
@@ -670,7 +671,10 @@ module ulm_formatter (
     logic               sender_pending;
     logic               sender_pending_parity;
     logic               valid;
-    ulm_event_t         ev;
+    ulm_ev_e            code;
+    logic [NTAG_W-1:0]  tag;
+    logic [7:0]         source;  // unit and field
+    logic [BUNCH_W-1:0] index;
   } event_state_t;
 
   event_state_t      event_state;
@@ -702,62 +706,56 @@ module ulm_formatter (
           is_send[send_slot];
     end
 
-    event_next.valid = 1'b0;
-    event_next.ev    = '0;
+    event_next.valid  = 1'b0;
+    event_next.code   = EV_NONE;
+    event_next.tag    = '0;
+    event_next.source = '0;
+    event_next.index  = '0;
     if (slot_sbe || slot_dbe) begin
       event_next.valid = 1'b1;
-      event_next.ev = '{
-          code: slot_dbe ? EV_SLOT_DBE : EV_SLOT_SBE,
-          tag: send_tag,
-          a: 32'(slot_bunch),
-          b: 32'd0
-      };
+      event_next.code = slot_dbe ? EV_SLOT_DBE : EV_SLOT_SBE;
+      event_next.tag = send_tag;
+      event_next.source = 8'd0;
+      event_next.index = slot_bunch;
     end else if (integral_event) begin
       event_next.valid = 1'b1;
-      event_next.ev = '{
-          code: EV_PARITY,
-          tag: send_tag,
-          a: {UNIT_FMT, FIELD_INTEGRAL, 24'(event_state.integral_event_idx)},
-          b: 32'd0
-      };
+      event_next.code = EV_PARITY;
+      event_next.tag = send_tag;
+      event_next.source = {UNIT_FMT, FIELD_INTEGRAL};
+      event_next.index = BUNCH_W'(event_state.integral_event_idx);
     end else if (untrusted_event) begin
       event_next.valid = 1'b1;
-      event_next.ev = '{
-          code: EV_PARITY,
-          tag: send_tag,
-          a: {UNIT_FMT, FIELD_UNTRUSTED, 24'(event_state.untrusted_event_idx)},
-          b: 32'd0
-      };
+      event_next.code = EV_PARITY;
+      event_next.tag = send_tag;
+      event_next.source = {UNIT_FMT, FIELD_UNTRUSTED};
+      event_next.index = BUNCH_W'(event_state.untrusted_event_idx);
     end else if (event_state.header_pending) begin
       event_next.header_pending = 1'b0;
       event_next.valid = 1'b1;
-      event_next.ev = '{
-          code: EV_PARITY,
-          tag: send_tag,
-          a: {UNIT_FMT, FIELD_HEADER, 24'(send_slot)},
-          b: 32'd0
-      };
+      event_next.code = EV_PARITY;
+      event_next.tag = send_tag;
+      event_next.source = {UNIT_FMT, FIELD_HEADER};
+      event_next.index = BUNCH_W'(send_slot);
     end else if (event_state.word_pending) begin
       event_next.word_pending = 1'b0;
       event_next.valid = 1'b1;
-      event_next.ev = '{
-          code: EV_PARITY,
-          tag: send_tag,
-          a: {UNIT_FMT, FIELD_WORD, 24'(send_slot)},
-          b: 32'd0
-      };
+      event_next.code = EV_PARITY;
+      event_next.tag = send_tag;
+      event_next.source = {UNIT_FMT, FIELD_WORD};
+      event_next.index = BUNCH_W'(send_slot);
     end else if (event_state.sender_pending) begin
       event_next.sender_pending = 1'b0;
       event_next.valid = 1'b1;
       if (event_state.sender_pending_parity) begin
-        event_next.ev = '{
-            code: EV_PARITY,
-            tag: send_tag,
-            a: {UNIT_FMT, FIELD_SENDER, 24'(send_slot)},
-            b: 32'd0
-        };
+        event_next.code = EV_PARITY;
+        event_next.tag = send_tag;
+        event_next.source = {UNIT_FMT, FIELD_SENDER};
+        event_next.index = BUNCH_W'(send_slot);
       end else begin
-        event_next.ev = '{code: EV_ILLEGAL, tag: send_tag, a: 32'(UNIT_FMT), b: 32'd0};
+        event_next.code = EV_ILLEGAL;
+        event_next.tag = send_tag;
+        event_next.source = 8'd0;
+        event_next.index = BUNCH_W'(UNIT_FMT);
       end
     end
   end
@@ -774,6 +772,11 @@ module ulm_formatter (
   );
 
   assign err.valid = event_state.valid;
-  assign err.ev    = event_state.ev;
+  assign err.ev    = '{
+      code: event_state.code,
+      tag: event_state.tag,
+      a: {event_state.source, (24 - BUNCH_W)'(0), event_state.index},
+      b: 32'd0
+  };
 
 endmodule
