@@ -736,6 +736,7 @@ UNIT_FMT  1     header field     slot number
 UNIT_FMT  2     integral         integral number (2g mu, 2g + 1 hit)
 UNIT_FMT  3     untrusted word   bitmap word number
 UNIT_FMT  4     sender counter   slot number
+UNIT_FMT  5     record word      slot number
 UNIT_EM   1     map word         record word number of the lowest failing word (1, 2, 7 to 14)
 ========= ===== ================ ===========================================================
 
@@ -1147,7 +1148,10 @@ Formatter and error manager faults
 
 Slot states and the send-control state use codes of even parity, so one flipped bit always gives an
 unreachable code. The sender's section code is built the same way. Slot pointers and tags, the job
-flag and the recovery-pending flag are triplicated with refresh.
+flag and the recovery-pending flag are triplicated with refresh, and so are the send-control state
+with the sender's start pulse, the sender's three descriptor stages (valid, section and word index)
+and the valid and CRC flags of its word register. One flipped bit in them is outvoted and the record
+is exact.
 
 ============ ======== ==================== ========
 Slot state   Code     Send-control state   Code
@@ -1170,7 +1174,50 @@ raises ``EV_TIMEOUT`` when a slot stays in FILL for 32 (L + 64) cycles or in COR
 128 (2L + K + 64) cycles, which covers a readout at 23 cycles per crossing and two corrections in a
 row. At L = 4096 and K = 128 these are 133,120 and 1,073,152 cycles.
 
-The sender has no progress bound, because the sink may stall for any time.
+The bounds, the progress counters and the held fault with its ``timeout`` flag and tag are
+triplicated with refresh, so one flipped bit neither raises a false ``EV_TIMEOUT`` nor clears a
+fault. The sender has no progress bound, because the sink may stall for any time.
+
+The sender checks every record word between the slot and the stream:
+
+- A bunch word read from a slot carries the check bits stored with it. The sender encodes the
+  decoded word again and compares, unless the read reported a corrected or uncorrectable error, and
+  a bunch word whose read did not return fails as well.
+- Each fetch register (header word, bitmap word, integral) keeps the parity of the word it took. A
+  bitmap word or integral sent as all ones has parity 0.
+- The word register that feeds the CRC and the skid FIFO has a second register, and the two are
+  compared in the cycle in which the word enters the CRC.
+
+A word that fails is sent as it is, and the record's CRC word is sent inverted, so the record fails
+its CRC and the sink discards it. The nibble is not counted in the skip count, so the reader sees its
+number missing. The first failure of a record raises one ``EV_PARITY`` (field 5) with the record's
+tag. The map was handed over at the record's start, so the event reaches the counters only. Upsets
+in the stream registers, the skid FIFO and the CRC register, and in the second word register, also
+give a record whose CRC fails.
+
+The untrusted bitmap's write requests pass two register stages. Each stage carries one parity bit
+per slot, formed from the stage before. A request that fails may have written a wrong bit, so the
+slot's whole bitmap is then sent as all ones below L, with one ``EV_PARITY`` (field 3) per bitmap
+word. The flag is cleared when the slot is claimed.
+
+The job request to the afterglow unit (start, slot and tag) is triplicated with refresh, so a flipped
+bit neither starts a job twice nor corrects the other slot. Each record slot keeps its RAM request
+(enable, write enable, address and client) and the valid and client of its read return in three
+copies, voted and rewritten every cycle. The formatter's event register, its pending event flags
+and the edge detectors of its header and sender faults are triplicated in the same way. One flipped
+bit in them is outvoted and the record is exact.
+
+The returned read data has a second register, loaded with the same decoded word. When the two differ
+in the cycle of the return, a read of the afterglow unit is returned as uncorrectable. The afterglow
+unit then raises ``EV_SLOT_DBE`` and writes the bunch as untrusted. A flip in the second register
+gives the same flag with a correct value. The sender does not use the second register, because it
+checks its reads against the stored check bits.
+
+The skip counter adds each loss, with one for the lost nibble, through an addend register. Its parity
+bit is predicted from the stored loss's own parity bit and the bits that the increment flips. The
+count has a second register, compared in the cycle after each change, when the count's parity bit is
+formed. A failure of either check makes that parity bit wrong, which the record that reports the
+count shows as ``header_parity``.
 
 The error manager protects its state as follows. One upset in it changes no record and no count,
 or sets the ``parity`` bit of the struck nibble's map.
@@ -1194,25 +1241,9 @@ or sets the ``parity`` bit of the struck nibble's map.
      - three copies, voted and written back every cycle
      - corrected, no event
 
-The formatter flip-flops below are not protected. One upset in them can change one value of the
-struck record or one count without a flag, within the window given.
-
-=============================================== ================================== ==================
-Register                                        Effect of one upset                Window
-=============================================== ================================== ==================
-sender descriptor pipeline, valid and index     one word lost, repeated or taken   3 cycles per word
-                                                from the wrong position, with a
-                                                matching CRC
-sender word register and fetch registers        one record word, with a matching   2 cycles per word
-(header, bitmap, integral)                      CRC
-formatter progress counters                     a nibble dropped early by a        while a slot is in
-                                                false ``EV_TIMEOUT``               FILL or CORRECT
-untrusted bitmap write registers                one bunch's untrusted bit          2 cycles per write
-skip counter operand register, and the count    one skip count                     1 cycle per change
-in the cycle after it changes
-=============================================== ================================== ==================
-
-Upsets in the stream registers, the skid FIFO and the CRC register give a record whose CRC fails.
+Every other flip-flop of the formatter and the error manager is protected in one of the ways above,
+except the self-test sequencer and its command copies, which run only while the block is idle and no
+nibble is processed.
 
 Accumulation path checks
 ~~~~~~~~~~~~~~~~~~~~~~~~

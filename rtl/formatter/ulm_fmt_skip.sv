@@ -80,51 +80,72 @@ module ulm_fmt_skip #(
   end
 
   // The chosen loss is registered with its lost nibble already added, to keep the vote, the select and
-  // the carry-in off the adder.
+  // the carry-in off the adder. The addend's parity bit is predicted from the stored loss's parity bit
+  // and the run of trailing ones that the increment flips, so an upset in the addend or in the stored
+  // loss fails that check.
+  function automatic logic increment_flips_odd(input logic [SKIP_W-1:0] loss);
+    logic run;  // every bit below k is 1
+    logic odd;
+    run = 1'b1;
+    odd = 1'b0;
+    for (int k = 0; k < SKIP_W; k++) begin
+      if ((k % 2) == 0) odd = odd | (run & !loss[k]);
+      run = run & loss[k];
+    end
+    return odd | run;  // all ones flips 33 bits
+  endfunction
+
   logic              serving;
   logic [SKIP_W-1:0] operand;
-  logic              operand_err;
+  logic              operand_par;
   logic              serving_q;
   logic [ ADD_W-1:0] addend_q;
-  logic              operand_err_q;
+  logic              addend_par_q;
+  logic              addend_bad;
 
   always_comb begin
     serving     = serve != '0;
     operand     = '0;
-    operand_err = 1'b0;
+    operand_par = 1'b0;
     for (int i = 0; i < NUM_LOSSES; i++) begin
       if (serve[i]) begin
         operand     = value[i];
-        operand_err = ^{value[i], value_par[i]};
+        operand_par = value_par[i];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      serving_q     <= 1'b0;
-      addend_q      <= '0;
-      operand_err_q <= 1'b0;
+      serving_q    <= 1'b0;
+      addend_q     <= '0;
+      addend_par_q <= 1'b0;
     end else begin
-      serving_q     <= serving;
-      addend_q      <= serving ? ADD_W'(operand) + ADD_W'(1) : '0;
-      operand_err_q <= operand_err;
+      serving_q    <= serving;
+      addend_q     <= serving ? ADD_W'(operand) + ADD_W'(1) : '0;
+      addend_par_q <= serving && (operand_par ^ increment_flips_odd(operand));
     end
   end
 
+  assign addend_bad = ^{addend_q, addend_par_q};
+
   // COUNT
   // The parity bit of a new count is formed in the cycle after the change, from the count itself and
-  // the error of the operand, so no parity tree follows the adder. An error survives every update.
+  // the error of the addend, so no parity tree follows the adder. A second count register covers that
+  // cycle. An error survives every update.
   logic [ SUM_W-1:0] sum;
   logic [SKIP_W-1:0] count_next;
   logic [SKIP_W-1:0] claim_next;
+  logic [SKIP_W-1:0] count_copy;
+  logic              count_differs;
   logic              par_q;
   logic              changed_q;
   logic              err_q;
   logic              err_now;
 
-  assign parity  = changed_q ? ((^count) ^ err_q) : par_q;
-  assign err_now = changed_q ? err_q : (par_q ^ (^count));
+  assign count_differs = count != count_copy;
+  assign parity = changed_q ? ((^count) ^ err_q ^ count_differs) : par_q;
+  assign err_now = changed_q ? (err_q ^ count_differs) : (par_q ^ (^count));
 
   // A claim starts the count again from the loss alone, so it only selects between two results.
   always_comb begin
@@ -142,9 +163,19 @@ module ulm_fmt_skip #(
     end else begin
       count     <= count_next;
       par_q     <= parity;
-      changed_q <= claim || serving_q;
-      err_q     <= (claim ? 1'b0 : err_now) ^ (serving_q && operand_err_q);
+      changed_q <= claim || serving_q || addend_bad;
+      err_q     <= (claim ? 1'b0 : err_now) ^ addend_bad;
     end
   end
+
+  ulm_fmt_copy_reg #(
+      .WIDTH(SKIP_W)
+  ) u_count_copy (
+      .clk  (clk),
+      .clear(!rst_n || clear),
+      .load (1'b1),
+      .d    (count_next),
+      .q    (count_copy)
+  );
 
 endmodule

@@ -31,6 +31,7 @@ module ulm_formatter (
   localparam logic [3:0] FIELD_INTEGRAL = 4'd2;
   localparam logic [3:0] FIELD_UNTRUSTED = 4'd3;
   localparam logic [3:0] FIELD_SENDER = 4'd4;
+  localparam logic [3:0] FIELD_WORD = 4'd5;
 
   // Legal codes have even parity, so one flipped bit always gives an illegal code.
   typedef enum logic [3:0] {
@@ -146,28 +147,44 @@ module ulm_formatter (
   assign job_launch = !ctx.soft_reset && !rcv.reinit && !control.job_active && job_waiting &&
       !job.busy && !proc_fault;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      job.start <= 1'b0;
-      job.slot  <= '0;
-      job.tag   <= '0;
-    end else begin
-      job.start <= job_launch;
-      if (job_launch) begin
-        job.slot <= job_next;
-        job.tag  <= control.tag[job_next];
-      end
-    end
+  // The job request is triplicated, because the afterglow unit takes the slot and tag in the start
+  // cycle, and a wrong slot there could correct the other slot waiting in CORRECT.
+  logic [SLOT_W+NTAG_W:0] job_request;
+  logic [SLOT_W+NTAG_W:0] job_request_next;
+  // An outvoted copy is rewritten in the next cycle and needs no count.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                   job_request_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    job_request_next    = job_request;
+    job_request_next[0] = job_launch;
+    if (job_launch) job_request_next[SLOT_W+NTAG_W:1] = {job_next, control.tag[job_next]};
   end
+
+  ulm_tmr_reg #(
+      .WIDTH(SLOT_W + NTAG_W + 1)
+  ) u_job_request (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (job_request_next),
+      .q       (job_request),
+      .mismatch(job_request_mismatch)
+  );
+
+  assign job.start = job_request[0];
+  assign job.tag   = job_request[NTAG_W:1];
+  assign job.slot  = job_request[SLOT_W+NTAG_W:NTAG_W+1];
 
   // MAP REQUEST AND SEND CONTROL
   logic sender_start;
   logic sender_done;
   logic sender_cut_done;
+  logic sender_word_fail;
   logic sender_busy;
   logic sender_fault;
   logic sender_fault_parity;
-  logic sender_fault_q;
   logic send_fault;
   logic send_abort;
   logic cut_free;
@@ -190,42 +207,70 @@ module ulm_formatter (
     else if (sender_done && !sender_cut_done) sent_whole <= 1'b1;
   end
 
+  // The send-control state and the sender start are triplicated, because a flip of the idle state
+  // would cut and drop the READY slot that the send pointer names. The even-parity codes stay, so a
+  // state that is still unreachable after the vote cuts the record.
+  send_state_e send_state_next;
+  logic        sender_start_next;
+  logic        map_request;
+  logic [ 3:0] send_control;
+  // An outvoted copy is rewritten in the next cycle and needs no count.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        send_control_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign map_request = !send_fault && (send_state == SEND_IDLE) && !ctx.soft_reset &&
+      is_ready[oldest];
+
+  always_comb begin
+    send_state_next   = send_state;
+    sender_start_next = 1'b0;
+    if (send_fault) begin
+      send_state_next = SEND_CUT;
+    end else begin
+      unique case (send_state)
+        SEND_IDLE: begin
+          if (map_request) send_state_next = SEND_MAP;
+        end
+        SEND_MAP: begin
+          if (ctx.soft_reset) begin
+            send_state_next = SEND_IDLE;
+          end else if (map.ack) begin
+            send_state_next   = SEND_RUN;
+            sender_start_next = 1'b1;
+          end
+        end
+        SEND_RUN: begin
+          if (sender_done) send_state_next = SEND_IDLE;
+        end
+        default: begin
+          if (!sender_busy) send_state_next = SEND_IDLE;
+        end
+      endcase
+    end
+  end
+
+  ulm_tmr_reg #(
+      .WIDTH(4)
+  ) u_send_control (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   ({send_state_next, sender_start_next}),
+      .q       (send_control),
+      .mismatch(send_control_mismatch)
+  );
+
+  assign send_state   = send_state_e'(send_control[3:1]);
+  assign sender_start = send_control[0];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      send_state   <= SEND_IDLE;
-      sender_start <= 1'b0;
-      map.req      <= 1'b0;
-      map.tag      <= '0;
+      map.req <= 1'b0;
+      map.tag <= '0;
     end else begin
-      sender_start <= 1'b0;
-      map.req      <= 1'b0;
-      if (send_fault) begin
-        send_state <= SEND_CUT;
-      end else begin
-        unique case (send_state)
-          SEND_IDLE: begin
-            if (!ctx.soft_reset && is_ready[oldest]) begin
-              send_state <= SEND_MAP;
-              map.req    <= 1'b1;
-              map.tag    <= control.tag[oldest];
-            end
-          end
-          SEND_MAP: begin
-            if (ctx.soft_reset) begin
-              send_state <= SEND_IDLE;
-            end else if (map.ack) begin
-              send_state   <= SEND_RUN;
-              sender_start <= 1'b1;
-            end
-          end
-          SEND_RUN: begin
-            if (sender_done) send_state <= SEND_IDLE;
-          end
-          default: begin
-            if (!sender_busy) send_state <= SEND_IDLE;
-          end
-        endcase
-      end
+      map.req <= map_request;
+      if (map_request) map.tag <= control.tag[oldest];
     end
   end
 
@@ -243,9 +288,7 @@ module ulm_formatter (
     end else if (ctx.soft_reset || rcv.reinit || job.done) begin
       control_next.job_active = 1'b0;
     end
-    if ((send_state == SEND_IDLE) && !send_fault && !ctx.soft_reset && is_ready[oldest]) begin
-      control_next.send_slot = oldest;
-    end
+    if (map_request) control_next.send_slot = oldest;
     for (int s = 0; s < NUM_REC_SLOTS; s++) begin
       if (ctx.soft_reset) begin
         if (!is_send[s] || sender_done) control_next.held[s] = 1'b0;
@@ -351,8 +394,10 @@ module ulm_formatter (
   owner_e [NUM_REC_SLOTS-1:0]                  ram_owner;
   logic   [NUM_REC_SLOTS-1:0]                  ram_rvalid;
   logic   [NUM_REC_SLOTS-1:0][SLOT_DATA_W-1:0] ram_rdata;
+  logic   [NUM_REC_SLOTS-1:0][SLOT_CHECK_W-1:0] ram_rcheck;
   logic   [NUM_REC_SLOTS-1:0]                  ram_rsbe;
   logic   [NUM_REC_SLOTS-1:0]                  ram_rdbe;
+  logic   [NUM_REC_SLOTS-1:0]                  ram_rdiffers;
   owner_e [NUM_REC_SLOTS-1:0]                  ram_rowner;
   logic   [NUM_REC_SLOTS-1:0]                  ram_fail;
   logic                                        send_rd_req;
@@ -404,8 +449,10 @@ module ulm_formatter (
         .owner    (ram_owner[s]),
         .rvalid   (ram_rvalid[s]),
         .rdata    (ram_rdata[s]),
+        .rcheck   (ram_rcheck[s]),
         .rsbe     (ram_rsbe[s]),
         .rdbe     (ram_rdbe[s]),
+        .rdiffers (ram_rdiffers[s]),
         .rowner   (rowner),
         .bist     (bist.cmd),
         .bist_fail(ram_fail[s])
@@ -419,6 +466,7 @@ module ulm_formatter (
   // READ RETURN
   logic                   send_rd_valid;
   logic [SLOT_DATA_W-1:0] send_rd_data;
+  logic [SLOT_CHECK_W-1:0] send_rd_check;
   logic                   send_rd_sbe;
   logic                   send_rd_dbe;
 
@@ -433,6 +481,7 @@ module ulm_formatter (
     slot_ag.rdbe   = 1'b0;
     send_rd_valid  = 1'b0;
     send_rd_data   = '0;
+    send_rd_check  = '0;
     send_rd_sbe    = 1'b0;
     send_rd_dbe    = 1'b0;
     for (int s = 0; s < NUM_REC_SLOTS; s++) begin
@@ -442,17 +491,19 @@ module ulm_formatter (
             slot_mu.rvalid = 1'b1;
             slot_mu.rdata  = ram_rdata[s];
             slot_mu.rsbe   = ram_rsbe[s];
-            slot_mu.rdbe   = ram_rdbe[s];
+            slot_mu.rdbe   = ram_rdbe[s] || ram_rdiffers[s];
           end
           OWNER_AG: begin
             slot_ag.rvalid = 1'b1;
             slot_ag.rdata  = ram_rdata[s];
             slot_ag.rsbe   = ram_rsbe[s];
-            slot_ag.rdbe   = ram_rdbe[s];
+            slot_ag.rdbe   = ram_rdbe[s] || ram_rdiffers[s];
           end
+          // The sender checks its words against the stored check bits instead.
           default: begin
             send_rd_valid = 1'b1;
             send_rd_data  = ram_rdata[s];
+            send_rd_check = ram_rcheck[s];
             send_rd_sbe   = ram_rsbe[s];
             send_rd_dbe   = ram_rdbe[s];
           end
@@ -469,10 +520,12 @@ module ulm_formatter (
   logic                           header_flag;
   logic [      BUNCH_W-6:0]       untrusted_idx;
   logic [             31:0]       untrusted_word;
+  logic                           untrusted_word_par;
   logic                           untrusted_bad;
   logic                           untrusted_fetch;
   logic [              5:0]       integral_idx;
   logic [             31:0]       integral_word;
+  logic                           integral_word_par;
   logic                           integral_bad;
   logic                           integral_fetch;
   logic [NUM_REC_SLOTS-1:0]       flag_wr;
@@ -523,9 +576,11 @@ module ulm_formatter (
       .header_bad    (header_bad),
       .untrusted_idx (untrusted_idx),
       .untrusted_word(untrusted_word),
+      .untrusted_word_par(untrusted_word_par),
       .untrusted_bad (untrusted_bad),
       .integral_idx  (integral_idx),
       .integral_word (integral_word),
+      .integral_word_par(integral_word_par),
       .integral_bad  (integral_bad),
       .slot_skip     (slot_skip),
       .slot_skip_par (slot_skip_par)
@@ -555,13 +610,16 @@ module ulm_formatter (
       .rd_addr        (send_rd_addr),
       .rd_valid       (send_rd_valid),
       .rd_data        (send_rd_data),
+      .rd_check       (send_rd_check),
       .rd_sbe         (send_rd_sbe),
       .rd_dbe         (send_rd_dbe),
       .untrusted_idx  (untrusted_idx),
       .untrusted_word (untrusted_word),
+      .untrusted_word_par(untrusted_word_par),
       .untrusted_fetch(untrusted_fetch),
       .integral_idx   (integral_idx),
       .integral_word  (integral_word),
+      .integral_word_par(integral_word_par),
       .integral_bad   (integral_bad),
       .integral_fetch (integral_fetch),
       .slot_sbe       (slot_sbe),
@@ -572,6 +630,7 @@ module ulm_formatter (
       .fault          (sender_fault),
       .fault_parity   (sender_fault_parity),
       .cut_done       (sender_cut_done),
+      .word_fail      (sender_word_fail),
       .m_axis_tdata   (m_axis_tdata),
       .m_axis_tvalid  (m_axis_tvalid),
       .m_axis_tready  (m_axis_tready),
@@ -597,101 +656,127 @@ module ulm_formatter (
   // so at most one of them is raised per cycle. The fetched word's check result is held one cycle
   // for this. The rarer header and sender events wait in pending flags. Processing faults go to the
   // error manager through rcv.
-  logic               header_pending;
-  logic               sender_pending;
-  logic               sender_pending_parity;
-  logic               header_flag_q;
-  logic [ NTAG_W-1:0] send_tag;
-  logic               integral_event;
-  logic [        5:0] integral_event_idx;
-  logic               untrusted_event;
-  logic [BUNCH_W-6:0] untrusted_event_idx;
+  // The flags, edge detectors and the event register are triplicated, because one flipped bit would
+  // raise a false event or count a fault twice. The event's zero bits are left out of the copies, so
+  // that synthesis still sees them as constants in the error manager.
+  typedef struct packed {
+    logic               integral_event;
+    logic [5:0]         integral_event_idx;
+    logic               untrusted_event;
+    logic [BUNCH_W-6:0] untrusted_event_idx;
+    logic               header_flag_q;
+    logic               sender_fault_q;
+    logic               header_pending;
+    logic               word_pending;
+    logic               sender_pending;
+    logic               sender_pending_parity;
+    logic               valid;
+    ulm_ev_e            code;
+    logic [NTAG_W-1:0]  tag;
+    logic [7:0]         source;  // unit and field
+    logic [BUNCH_W-1:0] index;
+  } event_state_t;
 
-  assign send_tag = control.tag[send_slot];
+  event_state_t      event_state;
+  event_state_t      event_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              event_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NTAG_W-1:0] send_tag;
+  logic              integral_event;
+  logic              untrusted_event;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      integral_event  <= 1'b0;
-      untrusted_event <= 1'b0;
-    end else begin
-      integral_event  <= integral_fetch && integral_bad;
-      untrusted_event <= untrusted_fetch && untrusted_bad;
+  assign send_tag        = control.tag[send_slot];
+  assign integral_event  = event_state.integral_event;
+  assign untrusted_event = event_state.untrusted_event;
+
+  always_comb begin
+    event_next                     = event_state;
+    event_next.integral_event      = integral_fetch && integral_bad;
+    event_next.untrusted_event     = untrusted_fetch && untrusted_bad;
+    event_next.integral_event_idx  = integral_idx;
+    event_next.untrusted_event_idx = untrusted_idx;
+    event_next.header_flag_q       = header_flag;
+    event_next.sender_fault_q      = send_fault || sender_fault;
+    if (header_flag && !event_state.header_flag_q) event_next.header_pending = 1'b1;
+    if (sender_word_fail) event_next.word_pending = 1'b1;
+    if ((send_fault || sender_fault) && !event_state.sender_fault_q) begin
+      event_next.sender_pending = 1'b1;
+      event_next.sender_pending_parity = sender_fault_parity && (send_state == SEND_RUN) &&
+          is_send[send_slot];
+    end
+
+    event_next.valid  = 1'b0;
+    event_next.code   = EV_NONE;
+    event_next.tag    = '0;
+    event_next.source = '0;
+    event_next.index  = '0;
+    if (slot_sbe || slot_dbe) begin
+      event_next.valid = 1'b1;
+      event_next.code = slot_dbe ? EV_SLOT_DBE : EV_SLOT_SBE;
+      event_next.tag = send_tag;
+      event_next.source = 8'd0;
+      event_next.index = slot_bunch;
+    end else if (integral_event) begin
+      event_next.valid = 1'b1;
+      event_next.code = EV_PARITY;
+      event_next.tag = send_tag;
+      event_next.source = {UNIT_FMT, FIELD_INTEGRAL};
+      event_next.index = BUNCH_W'(event_state.integral_event_idx);
+    end else if (untrusted_event) begin
+      event_next.valid = 1'b1;
+      event_next.code = EV_PARITY;
+      event_next.tag = send_tag;
+      event_next.source = {UNIT_FMT, FIELD_UNTRUSTED};
+      event_next.index = BUNCH_W'(event_state.untrusted_event_idx);
+    end else if (event_state.header_pending) begin
+      event_next.header_pending = 1'b0;
+      event_next.valid = 1'b1;
+      event_next.code = EV_PARITY;
+      event_next.tag = send_tag;
+      event_next.source = {UNIT_FMT, FIELD_HEADER};
+      event_next.index = BUNCH_W'(send_slot);
+    end else if (event_state.word_pending) begin
+      event_next.word_pending = 1'b0;
+      event_next.valid = 1'b1;
+      event_next.code = EV_PARITY;
+      event_next.tag = send_tag;
+      event_next.source = {UNIT_FMT, FIELD_WORD};
+      event_next.index = BUNCH_W'(send_slot);
+    end else if (event_state.sender_pending) begin
+      event_next.sender_pending = 1'b0;
+      event_next.valid = 1'b1;
+      if (event_state.sender_pending_parity) begin
+        event_next.code = EV_PARITY;
+        event_next.tag = send_tag;
+        event_next.source = {UNIT_FMT, FIELD_SENDER};
+        event_next.index = BUNCH_W'(send_slot);
+      end else begin
+        event_next.code = EV_ILLEGAL;
+        event_next.tag = send_tag;
+        event_next.source = 8'd0;
+        event_next.index = BUNCH_W'(UNIT_FMT);
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    integral_event_idx  <= integral_idx;
-    untrusted_event_idx <= untrusted_idx;
-  end
+  ulm_tmr_reg #(
+      .WIDTH($bits(event_state_t))
+  ) u_events (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (event_next),
+      .q       (event_state),
+      .mismatch(event_mismatch)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      header_flag_q         <= 1'b0;
-      sender_fault_q        <= 1'b0;
-      header_pending        <= 1'b0;
-      sender_pending        <= 1'b0;
-      sender_pending_parity <= 1'b0;
-      err.valid             <= 1'b0;
-      err.ev                <= '0;
-    end else begin
-      header_flag_q  <= header_flag;
-      sender_fault_q <= send_fault || sender_fault;
-      if (header_flag && !header_flag_q) header_pending <= 1'b1;
-      if ((send_fault || sender_fault) && !sender_fault_q) begin
-        sender_pending <= 1'b1;
-        sender_pending_parity <= sender_fault_parity && (send_state == SEND_RUN) &&
-            is_send[send_slot];
-      end
-      err.valid <= 1'b0;
-      err.ev    <= '0;
-      if (slot_sbe || slot_dbe) begin
-        err.valid <= 1'b1;
-        err.ev <= '{
-            code: slot_dbe ? EV_SLOT_DBE : EV_SLOT_SBE,
-            tag: send_tag,
-            a: 32'(slot_bunch),
-            b: 32'd0
-        };
-      end else if (integral_event) begin
-        err.valid <= 1'b1;
-        err.ev <= '{
-            code: EV_PARITY,
-            tag: send_tag,
-            a: {UNIT_FMT, FIELD_INTEGRAL, 24'(integral_event_idx)},
-            b: 32'd0
-        };
-      end else if (untrusted_event) begin
-        err.valid <= 1'b1;
-        err.ev <= '{
-            code: EV_PARITY,
-            tag: send_tag,
-            a: {UNIT_FMT, FIELD_UNTRUSTED, 24'(untrusted_event_idx)},
-            b: 32'd0
-        };
-      end else if (header_pending) begin
-        header_pending <= 1'b0;
-        err.valid <= 1'b1;
-        err.ev <= '{
-            code: EV_PARITY,
-            tag: send_tag,
-            a: {UNIT_FMT, FIELD_HEADER, 24'(send_slot)},
-            b: 32'd0
-        };
-      end else if (sender_pending) begin
-        sender_pending <= 1'b0;
-        err.valid      <= 1'b1;
-        if (sender_pending_parity) begin
-          err.ev <= '{
-              code: EV_PARITY,
-              tag: send_tag,
-              a: {UNIT_FMT, FIELD_SENDER, 24'(send_slot)},
-              b: 32'd0
-          };
-        end else begin
-          err.ev <= '{code: EV_ILLEGAL, tag: send_tag, a: 32'(UNIT_FMT), b: 32'd0};
-        end
-      end
-    end
-  end
+  assign err.valid = event_state.valid;
+  assign err.ev    = '{
+      code: event_state.code,
+      tag: event_state.tag,
+      a: {event_state.source, (24 - BUNCH_W)'(0), event_state.index},
+      b: 32'd0
+  };
 
 endmodule
