@@ -54,7 +54,7 @@
 `endif
 
   // REGISTER TABLE
-  localparam int UPSET_REGS = 1726;
+  localparam int UPSET_REGS = 1715;
   localparam int UPSET_UNITS = 10;
   localparam int UPSET_CLASSES = 3;
 
@@ -1366,212 +1366,212 @@
       1239: begin unit = 7; kind = 0; words = 0; width = 1; end
       1240: begin unit = 7; kind = 0; words = 0; width = 16; end
       1241: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1242: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1243: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1244: begin unit = 8; kind = 0; words = 0; width = 5; end
-      1245: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1246: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1247: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1242: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1243: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1244: begin unit = 8; kind = 0; words = 0; width = 7; end
+      1245: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1246: begin unit = 8; kind = 0; words = 0; width = 7; end
+      1247: begin unit = 8; kind = 0; words = 0; width = 32; end
       1248: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1249: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1250: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1251: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1252: begin unit = 8; kind = 0; words = 0; width = 8; end
+      1249: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1250: begin unit = 8; kind = 1; words = 0; width = 12; end
+      1251: begin unit = 8; kind = 1; words = 0; width = 12; end
+      1252: begin unit = 8; kind = 1; words = 0; width = 12; end
       1253: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1254: begin unit = 8; kind = 0; words = 0; width = 7; end
+      1254: begin unit = 8; kind = 0; words = 0; width = 1; end
       1255: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1256: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1257: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1258: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1259: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1260: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1261: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1262: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1256: begin unit = 8; kind = 1; words = 0; width = 6; end
+      1257: begin unit = 8; kind = 1; words = 0; width = 6; end
+      1258: begin unit = 8; kind = 1; words = 0; width = 6; end
+      1259: begin unit = 8; kind = 0; words = 0; width = 7; end
+      1260: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1261: begin unit = 8; kind = 0; words = 0; width = 7; end
+      1262: begin unit = 8; kind = 0; words = 0; width = 32; end
       1263: begin unit = 8; kind = 0; words = 0; width = 1; end
       1264: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1265: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1266: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1267: begin unit = 8; kind = 0; words = 0; width = 8; end
+      1265: begin unit = 8; kind = 1; words = 0; width = 12; end
+      1266: begin unit = 8; kind = 1; words = 0; width = 12; end
+      1267: begin unit = 8; kind = 1; words = 0; width = 12; end
       1268: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1269: begin unit = 8; kind = 0; words = 0; width = 7; end
+      1269: begin unit = 8; kind = 0; words = 0; width = 1; end
       1270: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1271: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1272: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1273: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1271: begin unit = 8; kind = 1; words = 0; width = 6; end
+      1272: begin unit = 8; kind = 1; words = 0; width = 6; end
+      1273: begin unit = 8; kind = 1; words = 0; width = 6; end
       1274: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1275: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1276: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1277: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1278: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1279: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1280: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1281: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1282: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1283: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1284: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1285: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1286: begin unit = 8; kind = 0; words = 0; width = 6; end
-      1287: begin unit = 8; kind = 0; words = 0; width = 3; end
-      1288: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1289: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1290: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1291: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1275: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1276: begin unit = 8; kind = 0; words = 2; width = 4; end
+      1277: begin unit = 8; kind = 1; words = 0; width = 11; end
+      1278: begin unit = 8; kind = 1; words = 0; width = 11; end
+      1279: begin unit = 8; kind = 1; words = 0; width = 11; end
+      1280: begin unit = 8; kind = 1; words = 0; width = 49; end
+      1281: begin unit = 8; kind = 1; words = 0; width = 49; end
+      1282: begin unit = 8; kind = 1; words = 0; width = 49; end
+      1283: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1284: begin unit = 8; kind = 0; words = 2; width = 8; end
+      1285: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1286: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1287: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1288: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1289: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1290: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1291: begin unit = 8; kind = 0; words = 2; width = 64; end
       1292: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1293: begin unit = 8; kind = 0; words = 2; width = 4; end
-      1294: begin unit = 8; kind = 1; words = 0; width = 11; end
-      1295: begin unit = 8; kind = 1; words = 0; width = 11; end
-      1296: begin unit = 8; kind = 1; words = 0; width = 11; end
-      1297: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1298: begin unit = 8; kind = 0; words = 2; width = 8; end
-      1299: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1300: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1301: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1302: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1303: begin unit = 8; kind = 0; words = 2; width = 64; end
-      1304: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1305: begin unit = 8; kind = 0; words = 0; width = 10; end
-      1306: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1307: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1308: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1309: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1310: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1311: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1312: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1313: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1314: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1315: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1316: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1293: begin unit = 8; kind = 0; words = 0; width = 10; end
+      1294: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1295: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1296: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1297: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1298: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1299: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1300: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1301: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1302: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1303: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1304: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1305: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1306: begin unit = 8; kind = 0; words = 0; width = 8; end
+      1307: begin unit = 8; kind = 0; words = 0; width = 12; end
+      1308: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1309: begin unit = 8; kind = 0; words = 0; width = 7; end
+      1310: begin unit = 8; kind = 0; words = 0; width = 3; end
+      1311: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1312: begin unit = 8; kind = 0; words = 0; width = 8; end
+      1313: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1314: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1315: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1316: begin unit = 8; kind = 0; words = 0; width = 1; end
       1317: begin unit = 8; kind = 0; words = 0; width = 1; end
       1318: begin unit = 8; kind = 0; words = 0; width = 8; end
-      1319: begin unit = 8; kind = 0; words = 0; width = 12; end
+      1319: begin unit = 8; kind = 0; words = 0; width = 8; end
       1320: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1321: begin unit = 8; kind = 0; words = 0; width = 7; end
-      1322: begin unit = 8; kind = 0; words = 0; width = 3; end
-      1323: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1324: begin unit = 8; kind = 0; words = 0; width = 8; end
-      1325: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1326: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1327: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1328: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1329: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1330: begin unit = 8; kind = 0; words = 0; width = 8; end
-      1331: begin unit = 8; kind = 0; words = 0; width = 8; end
-      1332: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1333: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1334: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1335: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1336: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1337: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1338: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1339: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1340: begin unit = 8; kind = 0; words = 2; width = 2048; end
-      1341: begin unit = 8; kind = 0; words = 2; width = 8; end
-      1342: begin unit = 8; kind = 0; words = 2; width = 13; end
-      1343: begin unit = 8; kind = 0; words = 2; width = 32; end
-      1344: begin unit = 8; kind = 0; words = 2; width = 4; end
-      1345: begin unit = 8; kind = 0; words = 2; width = 16; end
-      1346: begin unit = 8; kind = 0; words = 2; width = 32; end
+      1321: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1322: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1323: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1324: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1325: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1326: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1327: begin unit = 8; kind = 0; words = 2; width = 2048; end
+      1328: begin unit = 8; kind = 0; words = 2; width = 8; end
+      1329: begin unit = 8; kind = 0; words = 2; width = 13; end
+      1330: begin unit = 8; kind = 0; words = 2; width = 32; end
+      1331: begin unit = 8; kind = 0; words = 2; width = 4; end
+      1332: begin unit = 8; kind = 0; words = 2; width = 16; end
+      1333: begin unit = 8; kind = 0; words = 2; width = 32; end
+      1334: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1335: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1336: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1337: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1338: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1339: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1340: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1341: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1342: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1343: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1344: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1345: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1346: begin unit = 8; kind = 0; words = 0; width = 32; end
       1347: begin unit = 8; kind = 0; words = 0; width = 32; end
       1348: begin unit = 8; kind = 0; words = 0; width = 32; end
       1349: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1350: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1351: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1352: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1353: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1354: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1355: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1356: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1357: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1358: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1359: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1360: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1361: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1362: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1363: begin unit = 8; kind = 0; words = 2; width = 8; end
-      1364: begin unit = 8; kind = 0; words = 2; width = 8; end
-      1365: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1366: begin unit = 8; kind = 0; words = 0; width = 24; end
+      1350: begin unit = 8; kind = 0; words = 2; width = 8; end
+      1351: begin unit = 8; kind = 0; words = 2; width = 8; end
+      1352: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1353: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1354: begin unit = 8; kind = 1; words = 0; width = 102; end
+      1355: begin unit = 8; kind = 1; words = 0; width = 102; end
+      1356: begin unit = 8; kind = 1; words = 0; width = 102; end
+      1357: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1358: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1359: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1360: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1361: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1362: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1363: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1364: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1365: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1366: begin unit = 8; kind = 0; words = 0; width = 16; end
       1367: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1368: begin unit = 8; kind = 0; words = 0; width = 24; end
-      1369: begin unit = 8; kind = 0; words = 2; width = 24; end
-      1370: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1368: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1369: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1370: begin unit = 8; kind = 0; words = 8; width = 33; end
       1371: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1372: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1373: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1374: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1372: begin unit = 8; kind = 0; words = 0; width = 3; end
+      1373: begin unit = 8; kind = 0; words = 0; width = 3; end
+      1374: begin unit = 8; kind = 0; words = 0; width = 12; end
       1375: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1376: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1377: begin unit = 8; kind = 0; words = 0; width = 13; end
-      1378: begin unit = 8; kind = 0; words = 0; width = 4; end
-      1379: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1380: begin unit = 8; kind = 0; words = 0; width = 13; end
-      1381: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1376: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1377: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1378: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1379: begin unit = 8; kind = 0; words = 0; width = 13; end
+      1380: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1381: begin unit = 8; kind = 0; words = 0; width = 1; end
       1382: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1383: begin unit = 8; kind = 0; words = 0; width = 13; end
-      1384: begin unit = 8; kind = 0; words = 0; width = 4; end
-      1385: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1383: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1384: begin unit = 8; kind = 0; words = 0; width = 13; end
+      1385: begin unit = 8; kind = 0; words = 0; width = 32; end
       1386: begin unit = 8; kind = 0; words = 0; width = 1; end
       1387: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1388: begin unit = 8; kind = 0; words = 0; width = 4; end
-      1389: begin unit = 8; kind = 0; words = 8; width = 33; end
-      1390: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1391: begin unit = 8; kind = 0; words = 0; width = 3; end
-      1392: begin unit = 8; kind = 0; words = 0; width = 3; end
-      1393: begin unit = 8; kind = 0; words = 0; width = 12; end
+      1388: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1389: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1390: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1391: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1392: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1393: begin unit = 8; kind = 0; words = 0; width = 4; end
       1394: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1395: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1396: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1397: begin unit = 8; kind = 0; words = 0; width = 13; end
-      1398: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1399: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1400: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1401: begin unit = 8; kind = 0; words = 0; width = 13; end
-      1402: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1403: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1404: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1405: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1406: begin unit = 8; kind = 0; words = 0; width = 4; end
-      1407: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1408: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1409: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1395: begin unit = 8; kind = 1; words = 0; width = 54; end
+      1396: begin unit = 8; kind = 1; words = 0; width = 54; end
+      1397: begin unit = 8; kind = 1; words = 0; width = 54; end
+      1398: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1399: begin unit = 8; kind = 1; words = 0; width = 2; end
+      1400: begin unit = 8; kind = 1; words = 0; width = 2; end
+      1401: begin unit = 8; kind = 1; words = 0; width = 2; end
+      1402: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1403: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1404: begin unit = 8; kind = 0; words = 0; width = 13; end
+      1405: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1406: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1407: begin unit = 8; kind = 0; words = 0; width = 33; end
+      1408: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1409: begin unit = 8; kind = 0; words = 0; width = 32; end
       1410: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1411: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1412: begin unit = 8; kind = 0; words = 0; width = 13; end
-      1413: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1414: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1415: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1416: begin unit = 8; kind = 0; words = 0; width = 33; end
-      1417: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1418: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1419: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1420: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1421: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1422: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1423: begin unit = 8; kind = 1; words = 0; width = 4; end
-      1424: begin unit = 8; kind = 1; words = 0; width = 4; end
-      1425: begin unit = 8; kind = 1; words = 0; width = 4; end
-      1426: begin unit = 8; kind = 0; words = 4; width = 32; end
-      1427: begin unit = 8; kind = 0; words = 0; width = 4; end
-      1428: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1429: begin unit = 8; kind = 0; words = 0; width = 7; end
+      1411: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1412: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1413: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1414: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1415: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1416: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1417: begin unit = 8; kind = 0; words = 4; width = 32; end
+      1418: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1419: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1420: begin unit = 9; kind = 0; words = 0; width = 14; end
+      1421: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1422: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1423: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1424: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1425: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1426: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1427: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1428: begin unit = 9; kind = 0; words = 0; width = 14; end
+      1429: begin unit = 9; kind = 0; words = 0; width = 1; end
       1430: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1431: begin unit = 9; kind = 0; words = 0; width = 14; end
+      1431: begin unit = 9; kind = 0; words = 0; width = 1; end
       1432: begin unit = 9; kind = 0; words = 0; width = 1; end
       1433: begin unit = 9; kind = 0; words = 0; width = 1; end
       1434: begin unit = 9; kind = 0; words = 0; width = 1; end
       1435: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1436: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1436: begin unit = 9; kind = 0; words = 0; width = 14; end
       1437: begin unit = 9; kind = 0; words = 0; width = 1; end
       1438: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1439: begin unit = 9; kind = 0; words = 0; width = 14; end
+      1439: begin unit = 9; kind = 0; words = 0; width = 1; end
       1440: begin unit = 9; kind = 0; words = 0; width = 1; end
       1441: begin unit = 9; kind = 0; words = 0; width = 1; end
       1442: begin unit = 9; kind = 0; words = 0; width = 1; end
       1443: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1444: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1444: begin unit = 9; kind = 0; words = 0; width = 14; end
       1445: begin unit = 9; kind = 0; words = 0; width = 1; end
       1446: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1447: begin unit = 9; kind = 0; words = 0; width = 14; end
+      1447: begin unit = 9; kind = 0; words = 0; width = 1; end
       1448: begin unit = 9; kind = 0; words = 0; width = 1; end
       1449: begin unit = 9; kind = 0; words = 0; width = 1; end
       1450: begin unit = 9; kind = 0; words = 0; width = 1; end
@@ -1579,277 +1579,266 @@
       1452: begin unit = 9; kind = 0; words = 0; width = 1; end
       1453: begin unit = 9; kind = 0; words = 0; width = 1; end
       1454: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1455: begin unit = 9; kind = 0; words = 0; width = 14; end
+      1455: begin unit = 9; kind = 0; words = 0; width = 1; end
       1456: begin unit = 9; kind = 0; words = 0; width = 1; end
       1457: begin unit = 9; kind = 0; words = 0; width = 1; end
       1458: begin unit = 9; kind = 0; words = 0; width = 1; end
       1459: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1460: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1460: begin unit = 9; kind = 0; words = 0; width = 15; end
       1461: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1462: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1462: begin unit = 9; kind = 0; words = 0; width = 15; end
       1463: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1464: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1465: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1466: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1467: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1468: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1469: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1470: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1471: begin unit = 9; kind = 0; words = 0; width = 15; end
-      1472: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1473: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1464: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1465: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1466: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1467: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1468: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1469: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1470: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1471: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1472: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1473: begin unit = 9; kind = 0; words = 0; width = 1; end
       1474: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1475: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1476: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1477: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1478: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1479: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1480: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1481: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1482: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1483: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1484: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1485: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1475: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1476: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1477: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1478: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1479: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1480: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1481: begin unit = 9; kind = 0; words = 0; width = 10; end
+      1482: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1483: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1484: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1485: begin unit = 9; kind = 0; words = 0; width = 16; end
       1486: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1487: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1488: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1489: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1490: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1491: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1492: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1493: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1494: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1495: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1496: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1497: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1498: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1499: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1500: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1501: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1502: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1503: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1487: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1488: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1489: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1490: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1491: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1492: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1493: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1494: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1495: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1496: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1497: begin unit = 9; kind = 0; words = 0; width = 7; end
+      1498: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1499: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1500: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1501: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1502: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1503: begin unit = 9; kind = 0; words = 0; width = 1; end
       1504: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1505: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1506: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1507: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1508: begin unit = 9; kind = 0; words = 0; width = 7; end
-      1509: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1505: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1506: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1507: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1508: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1509: begin unit = 9; kind = 0; words = 0; width = 1; end
       1510: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1511: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1511: begin unit = 9; kind = 0; words = 0; width = 1; end
       1512: begin unit = 9; kind = 0; words = 0; width = 1; end
       1513: begin unit = 9; kind = 0; words = 0; width = 1; end
       1514: begin unit = 9; kind = 0; words = 0; width = 1; end
       1515: begin unit = 9; kind = 0; words = 0; width = 1; end
       1516: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1517: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1518: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1519: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1517: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1518: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1519: begin unit = 9; kind = 0; words = 0; width = 15; end
       1520: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1521: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1521: begin unit = 9; kind = 0; words = 0; width = 15; end
       1522: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1523: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1524: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1525: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1526: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1527: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1528: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1529: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1530: begin unit = 9; kind = 0; words = 0; width = 15; end
-      1531: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1532: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1523: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1524: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1525: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1526: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1527: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1528: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1529: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1530: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1531: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1532: begin unit = 9; kind = 0; words = 0; width = 1; end
       1533: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1534: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1535: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1536: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1537: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1538: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1539: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1540: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1541: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1542: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1543: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1544: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1534: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1535: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1536: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1537: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1538: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1539: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1540: begin unit = 9; kind = 0; words = 0; width = 10; end
+      1541: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1542: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1543: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1544: begin unit = 9; kind = 0; words = 0; width = 16; end
       1545: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1546: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1547: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1548: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1549: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1550: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1551: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1552: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1553: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1554: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1555: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1556: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1557: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1558: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1559: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1560: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1561: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1562: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1546: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1547: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1548: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1549: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1550: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1551: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1552: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1553: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1554: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1555: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1556: begin unit = 9; kind = 0; words = 0; width = 7; end
+      1557: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1558: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1559: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1560: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1561: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1562: begin unit = 9; kind = 0; words = 0; width = 1; end
       1563: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1564: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1565: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1566: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1567: begin unit = 9; kind = 0; words = 0; width = 7; end
-      1568: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1564: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1565: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1566: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1567: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1568: begin unit = 9; kind = 0; words = 0; width = 1; end
       1569: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1570: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1570: begin unit = 9; kind = 0; words = 0; width = 1; end
       1571: begin unit = 9; kind = 0; words = 0; width = 1; end
       1572: begin unit = 9; kind = 0; words = 0; width = 1; end
       1573: begin unit = 9; kind = 0; words = 0; width = 1; end
       1574: begin unit = 9; kind = 0; words = 0; width = 1; end
       1575: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1576: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1577: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1578: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1576: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1577: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1578: begin unit = 9; kind = 0; words = 0; width = 15; end
       1579: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1580: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1580: begin unit = 9; kind = 0; words = 0; width = 15; end
       1581: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1582: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1583: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1584: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1585: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1586: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1587: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1588: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1589: begin unit = 9; kind = 0; words = 0; width = 15; end
-      1590: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1591: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1582: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1583: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1584: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1585: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1586: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1587: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1588: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1589: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1590: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1591: begin unit = 9; kind = 0; words = 0; width = 1; end
       1592: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1593: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1594: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1595: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1596: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1597: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1598: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1599: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1600: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1601: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1602: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1603: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1593: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1594: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1595: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1596: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1597: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1598: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1599: begin unit = 9; kind = 0; words = 0; width = 10; end
+      1600: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1601: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1602: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1603: begin unit = 9; kind = 0; words = 0; width = 16; end
       1604: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1605: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1606: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1607: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1608: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1609: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1610: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1611: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1612: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1613: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1614: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1615: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1616: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1617: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1618: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1619: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1620: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1621: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1605: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1606: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1607: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1608: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1609: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1610: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1611: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1612: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1613: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1614: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1615: begin unit = 9; kind = 0; words = 0; width = 7; end
+      1616: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1617: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1618: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1619: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1620: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1621: begin unit = 9; kind = 0; words = 0; width = 1; end
       1622: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1623: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1624: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1625: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1626: begin unit = 9; kind = 0; words = 0; width = 7; end
-      1627: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1623: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1624: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1625: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1626: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1627: begin unit = 9; kind = 0; words = 0; width = 1; end
       1628: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1629: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1629: begin unit = 9; kind = 0; words = 0; width = 1; end
       1630: begin unit = 9; kind = 0; words = 0; width = 1; end
       1631: begin unit = 9; kind = 0; words = 0; width = 1; end
       1632: begin unit = 9; kind = 0; words = 0; width = 1; end
       1633: begin unit = 9; kind = 0; words = 0; width = 1; end
       1634: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1635: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1636: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1637: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1635: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1636: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1637: begin unit = 9; kind = 0; words = 0; width = 15; end
       1638: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1639: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1639: begin unit = 9; kind = 0; words = 0; width = 15; end
       1640: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1641: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1642: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1643: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1644: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1645: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1646: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1647: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1648: begin unit = 9; kind = 0; words = 0; width = 15; end
-      1649: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1650: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1641: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1642: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1643: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1644: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1645: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1646: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1647: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1648: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1649: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1650: begin unit = 9; kind = 0; words = 0; width = 1; end
       1651: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1652: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1653: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1654: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1655: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1656: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1657: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1658: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1659: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1660: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1661: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1662: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1652: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1653: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1654: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1655: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1656: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1657: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1658: begin unit = 9; kind = 0; words = 0; width = 10; end
+      1659: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1660: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1661: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1662: begin unit = 9; kind = 0; words = 0; width = 16; end
       1663: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1664: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1665: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1666: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1667: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1668: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1669: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1670: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1671: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1672: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1673: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1674: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1675: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1676: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1677: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1678: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1679: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1680: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1664: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1665: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1666: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1667: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1668: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1669: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1670: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1671: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1672: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1673: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1674: begin unit = 9; kind = 0; words = 0; width = 7; end
+      1675: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1676: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1677: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1678: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1679: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1680: begin unit = 9; kind = 0; words = 0; width = 1; end
       1681: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1682: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1683: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1684: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1685: begin unit = 9; kind = 0; words = 0; width = 7; end
-      1686: begin unit = 9; kind = 0; words = 0; width = 3; end
-      1687: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1688: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1689: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1690: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1691: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1692: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1693: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1694: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1695: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1696: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1697: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1698: begin unit = 9; kind = 1; words = 0; width = 672; end
-      1699: begin unit = 9; kind = 1; words = 0; width = 672; end
-      1700: begin unit = 9; kind = 1; words = 0; width = 672; end
-      1701: begin unit = 9; kind = 1; words = 0; width = 84; end
-      1702: begin unit = 9; kind = 1; words = 0; width = 84; end
-      1703: begin unit = 9; kind = 1; words = 0; width = 84; end
-      1704: begin unit = 9; kind = 1; words = 0; width = 10; end
-      1705: begin unit = 9; kind = 1; words = 0; width = 10; end
-      1706: begin unit = 9; kind = 1; words = 0; width = 10; end
-      1707: begin unit = 9; kind = 1; words = 0; width = 321; end
-      1708: begin unit = 9; kind = 1; words = 0; width = 321; end
-      1709: begin unit = 9; kind = 1; words = 0; width = 321; end
-      1710: begin unit = 9; kind = 1; words = 0; width = 1; end
-      1711: begin unit = 9; kind = 1; words = 0; width = 1; end
-      1712: begin unit = 9; kind = 1; words = 0; width = 1; end
-      1713: begin unit = 9; kind = 0; words = 0; width = 14; end
+      1682: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1683: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1684: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1685: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1686: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1687: begin unit = 9; kind = 1; words = 0; width = 672; end
+      1688: begin unit = 9; kind = 1; words = 0; width = 672; end
+      1689: begin unit = 9; kind = 1; words = 0; width = 672; end
+      1690: begin unit = 9; kind = 1; words = 0; width = 84; end
+      1691: begin unit = 9; kind = 1; words = 0; width = 84; end
+      1692: begin unit = 9; kind = 1; words = 0; width = 84; end
+      1693: begin unit = 9; kind = 1; words = 0; width = 10; end
+      1694: begin unit = 9; kind = 1; words = 0; width = 10; end
+      1695: begin unit = 9; kind = 1; words = 0; width = 10; end
+      1696: begin unit = 9; kind = 1; words = 0; width = 321; end
+      1697: begin unit = 9; kind = 1; words = 0; width = 321; end
+      1698: begin unit = 9; kind = 1; words = 0; width = 321; end
+      1699: begin unit = 9; kind = 1; words = 0; width = 1; end
+      1700: begin unit = 9; kind = 1; words = 0; width = 1; end
+      1701: begin unit = 9; kind = 1; words = 0; width = 1; end
+      1702: begin unit = 9; kind = 0; words = 0; width = 14; end
+      1703: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1704: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1705: begin unit = 9; kind = 0; words = 0; width = 14; end
+      1706: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1707: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1708: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1709: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1710: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1711: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1712: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1713: begin unit = 9; kind = 0; words = 0; width = 4; end
       1714: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1715: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1716: begin unit = 9; kind = 0; words = 0; width = 14; end
-      1717: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1718: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1719: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1720: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1721: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1722: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1723: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1724: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1725: begin unit = 9; kind = 0; words = 0; width = 1; end
       default: begin unit = 0; kind = 0; words = 0; width = 0; end
     endcase
   endfunction
@@ -3098,490 +3087,479 @@
       1239: return "u_afterglow.x_dbe_q";
       1240: return "u_afterglow.x_hold_q";
       1241: return "u_afterglow.x_parity_q";
-      1242: return "err_fmt.ev.a";
-      1243: return "err_fmt.ev.b";
-      1244: return "err_fmt.ev.code";
-      1245: return "err_fmt.ev.tag";
-      1246: return "err_fmt.valid";
-      1247: return "job.slot";
-      1248: return "job.start";
-      1249: return "job.tag";
-      1250: return "map_bus.req";
-      1251: return "map_bus.tag";
-      1252: return "u_formatter.g_slot[0].u_ram.access_addr";
-      1253: return "u_formatter.g_slot[0].u_ram.access_ce";
-      1254: return "u_formatter.g_slot[0].u_ram.access_check";
-      1255: return "u_formatter.g_slot[0].u_ram.access_data";
-      1256: return "u_formatter.g_slot[0].u_ram.access_owner";
-      1257: return "u_formatter.g_slot[0].u_ram.access_we";
-      1258: return "u_formatter.g_slot[0].u_ram.rdata";
-      1259: return "u_formatter.g_slot[0].u_ram.rdbe";
-      1260: return "u_formatter.g_slot[0].u_ram.read_owner";
-      1261: return "u_formatter.g_slot[0].u_ram.read_pending";
-      1262: return "u_formatter.g_slot[0].u_ram.rowner";
-      1263: return "u_formatter.g_slot[0].u_ram.rsbe";
-      1264: return "u_formatter.g_slot[0].u_ram.rvalid";
-      1265: return "u_formatter.g_slot[0].u_ram.u_ram.bist_fail";
-      1266: return "u_formatter.g_slot[0].u_ram.u_ram.read_done";
-      1267: return "u_formatter.g_slot[1].u_ram.access_addr";
-      1268: return "u_formatter.g_slot[1].u_ram.access_ce";
-      1269: return "u_formatter.g_slot[1].u_ram.access_check";
-      1270: return "u_formatter.g_slot[1].u_ram.access_data";
-      1271: return "u_formatter.g_slot[1].u_ram.access_owner";
-      1272: return "u_formatter.g_slot[1].u_ram.access_we";
-      1273: return "u_formatter.g_slot[1].u_ram.rdata";
-      1274: return "u_formatter.g_slot[1].u_ram.rdbe";
-      1275: return "u_formatter.g_slot[1].u_ram.read_owner";
-      1276: return "u_formatter.g_slot[1].u_ram.read_pending";
-      1277: return "u_formatter.g_slot[1].u_ram.rowner";
-      1278: return "u_formatter.g_slot[1].u_ram.rsbe";
-      1279: return "u_formatter.g_slot[1].u_ram.rvalid";
-      1280: return "u_formatter.g_slot[1].u_ram.u_ram.bist_fail";
-      1281: return "u_formatter.g_slot[1].u_ram.u_ram.read_done";
-      1282: return "u_formatter.header_flag";
-      1283: return "u_formatter.header_flag_q";
-      1284: return "u_formatter.header_pending";
-      1285: return "u_formatter.integral_event";
-      1286: return "u_formatter.integral_event_idx";
-      1287: return "u_formatter.send_state";
-      1288: return "u_formatter.sender_fault_q";
-      1289: return "u_formatter.sender_pending";
-      1290: return "u_formatter.sender_pending_parity";
-      1291: return "u_formatter.sender_start";
-      1292: return "u_formatter.sent_whole";
-      1293: return "u_formatter.slot_state";
-      1294: return "u_formatter.u_control.g_copy[0].u_copy.state";
-      1295: return "u_formatter.u_control.g_copy[1].u_copy.state";
-      1296: return "u_formatter.u_control.g_copy[2].u_copy.state";
-      1297: return "u_formatter.u_fields.ag_flag_q";
-      1298: return "u_formatter.u_fields.flag_addr_q";
-      1299: return "u_formatter.u_fields.flag_from_mu_q";
-      1300: return "u_formatter.u_fields.flag_wr_q";
-      1301: return "u_formatter.u_fields.from_mu_q";
-      1302: return "u_formatter.u_fields.geometry_par";
-      1303: return "u_formatter.u_fields.integral_par";
-      1304: return "u_formatter.u_fields.map_other";
-      1305: return "u_formatter.u_fields.map_par";
-      1306: return "u_formatter.u_fields.map_q.excl_first";
-      1307: return "u_formatter.u_fields.map_q.excluded";
-      1308: return "u_formatter.u_fields.map_q.first_orbit";
-      1309: return "u_formatter.u_fields.map_q.hist_dbe";
-      1310: return "u_formatter.u_fields.map_q.hist_first";
-      1311: return "u_formatter.u_fields.map_q.hist_sbe";
-      1312: return "u_formatter.u_fields.map_q.jump_pos";
-      1313: return "u_formatter.u_fields.map_q.nibble";
-      1314: return "u_formatter.u_fields.map_q.saturated";
-      1315: return "u_formatter.u_fields.map_q.slot_dbe";
-      1316: return "u_formatter.u_fields.map_q.slot_sbe";
-      1317: return "u_formatter.u_fields.map_q.w14.ag_parity";
-      1318: return "u_formatter.u_fields.map_q.w14.coef_events";
-      1319: return "u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch";
-      1320: return "u_formatter.u_fields.map_q.w14.first_slot_dbe_valid";
-      1321: return "u_formatter.u_fields.map_q.w14.reserved";
-      1322: return "u_formatter.u_fields.map_q.w14.spare";
-      1323: return "u_formatter.u_fields.map_q.w7.all_invalid";
-      1324: return "u_formatter.u_fields.map_q.w7.bcr_count";
-      1325: return "u_formatter.u_fields.map_q.w7.bcr_early";
-      1326: return "u_formatter.u_fields.map_q.w7.bcr_jump";
-      1327: return "u_formatter.u_fields.map_q.w7.bcr_late";
-      1328: return "u_formatter.u_fields.map_q.w7.bcr_missing";
-      1329: return "u_formatter.u_fields.map_q.w7.parity";
-      1330: return "u_formatter.u_fields.map_q.w7.port_flags";
-      1331: return "u_formatter.u_fields.map_q.w7.port_tag_flags";
-      1332: return "u_formatter.u_fields.map_q.w7.strobe";
-      1333: return "u_formatter.u_fields.map_q.w7.timeout";
-      1334: return "u_formatter.u_fields.mask_par";
-      1335: return "u_formatter.u_fields.mu_flag_q";
-      1336: return "u_formatter.u_fields.new_bit_q";
-      1337: return "u_formatter.u_fields.old_bit_q";
-      1338: return "u_formatter.u_fields.pedestal_par";
-      1339: return "u_formatter.u_fields.skip_field_par";
-      1340: return "u_formatter.u_fields.slot_integral";
-      1341: return "u_formatter.u_fields.slot_k";
-      1342: return "u_formatter.u_fields.slot_len";
-      1343: return "u_formatter.u_fields.slot_mask";
-      1344: return "u_formatter.u_fields.slot_nsize";
-      1345: return "u_formatter.u_fields.slot_pedestal";
-      1346: return "u_formatter.u_fields.slot_skip";
-      1347: return "u_formatter.u_fields.untrusted_bits[0][0]";
-      1348: return "u_formatter.u_fields.untrusted_bits[0][1]";
-      1349: return "u_formatter.u_fields.untrusted_bits[0][2]";
-      1350: return "u_formatter.u_fields.untrusted_bits[0][3]";
-      1351: return "u_formatter.u_fields.untrusted_bits[0][4]";
-      1352: return "u_formatter.u_fields.untrusted_bits[0][5]";
-      1353: return "u_formatter.u_fields.untrusted_bits[0][6]";
-      1354: return "u_formatter.u_fields.untrusted_bits[0][7]";
-      1355: return "u_formatter.u_fields.untrusted_bits[1][0]";
-      1356: return "u_formatter.u_fields.untrusted_bits[1][1]";
-      1357: return "u_formatter.u_fields.untrusted_bits[1][2]";
-      1358: return "u_formatter.u_fields.untrusted_bits[1][3]";
-      1359: return "u_formatter.u_fields.untrusted_bits[1][4]";
-      1360: return "u_formatter.u_fields.untrusted_bits[1][5]";
-      1361: return "u_formatter.u_fields.untrusted_bits[1][6]";
-      1362: return "u_formatter.u_fields.untrusted_bits[1][7]";
-      1363: return "u_formatter.u_fields.untrusted_par";
-      1364: return "u_formatter.u_fields.write_addr_q";
-      1365: return "u_formatter.u_fields.write_q";
-      1366: return "u_formatter.u_guard.correct_bound";
-      1367: return "u_formatter.u_guard.fault";
-      1368: return "u_formatter.u_guard.fill_bound";
-      1369: return "u_formatter.u_guard.progress";
-      1370: return "u_formatter.u_guard.tag";
-      1371: return "u_formatter.u_guard.timeout";
-      1372: return "u_formatter.u_guard.was_fill";
-      1373: return "u_formatter.u_sender.crc";
-      1374: return "u_formatter.u_sender.crc_sent";
-      1375: return "u_formatter.u_sender.cut";
-      1376: return "u_formatter.u_sender.dbe_count";
-      1377: return "u_formatter.u_sender.desc[1].idx";
-      1378: return "u_formatter.u_sender.desc[1].section";
-      1379: return "u_formatter.u_sender.desc[1].valid";
-      1380: return "u_formatter.u_sender.desc[2].idx";
-      1381: return "u_formatter.u_sender.desc[2].section";
-      1382: return "u_formatter.u_sender.desc[2].valid";
-      1383: return "u_formatter.u_sender.desc[3].idx";
-      1384: return "u_formatter.u_sender.desc[3].section";
-      1385: return "u_formatter.u_sender.desc[3].valid";
-      1386: return "u_formatter.u_sender.fault";
-      1387: return "u_formatter.u_sender.fault_parity";
-      1388: return "u_formatter.u_sender.fifo_count";
-      1389: return "u_formatter.u_sender.fifo_mem";
-      1390: return "u_formatter.u_sender.fifo_par";
-      1391: return "u_formatter.u_sender.fifo_rd";
-      1392: return "u_formatter.u_sender.fifo_wr";
-      1393: return "u_formatter.u_sender.first_dbe_bunch";
-      1394: return "u_formatter.u_sender.first_dbe_valid";
-      1395: return "u_formatter.u_sender.geometry_par";
-      1396: return "u_formatter.u_sender.header_q";
-      1397: return "u_formatter.u_sender.idx";
-      1398: return "u_formatter.u_sender.idx_par";
-      1399: return "u_formatter.u_sender.integral_parity";
-      1400: return "u_formatter.u_sender.integral_q";
-      1401: return "u_formatter.u_sender.length_q";
-      1402: return "u_formatter.u_sender.m_axis_tdata";
-      1403: return "u_formatter.u_sender.m_axis_tlast";
-      1404: return "u_formatter.u_sender.m_axis_tvalid";
-      1405: return "u_formatter.u_sender.record_open";
-      1406: return "u_formatter.u_sender.reserved";
-      1407: return "u_formatter.u_sender.reserved_par";
-      1408: return "u_formatter.u_sender.sbe_count";
-      1409: return "u_formatter.u_sender.section";
-      1410: return "u_formatter.u_sender.trailer_par";
-      1411: return "u_formatter.u_sender.untrusted_q";
-      1412: return "u_formatter.u_sender.untrusted_words";
-      1413: return "u_formatter.u_sender.word_is_crc";
-      1414: return "u_formatter.u_sender.word_q";
-      1415: return "u_formatter.u_sender.word_valid";
-      1416: return "u_formatter.u_skip.addend_q";
-      1417: return "u_formatter.u_skip.changed_q";
-      1418: return "u_formatter.u_skip.count";
-      1419: return "u_formatter.u_skip.err_q";
-      1420: return "u_formatter.u_skip.operand_err_q";
-      1421: return "u_formatter.u_skip.par_q";
-      1422: return "u_formatter.u_skip.serving_q";
-      1423: return "u_formatter.u_skip.u_pending.g_copy[0].u_copy.state";
-      1424: return "u_formatter.u_skip.u_pending.g_copy[1].u_copy.state";
-      1425: return "u_formatter.u_skip.u_pending.g_copy[2].u_copy.state";
-      1426: return "u_formatter.u_skip.value";
-      1427: return "u_formatter.u_skip.value_par";
-      1428: return "u_formatter.untrusted_event";
-      1429: return "u_formatter.untrusted_event_idx";
-      1430: return "u_err_mgr.bist_acc_q.active";
-      1431: return "u_err_mgr.bist_acc_q.addr";
-      1432: return "u_err_mgr.bist_acc_q.ce";
-      1433: return "u_err_mgr.bist_acc_q.check";
-      1434: return "u_err_mgr.bist_acc_q.clear";
-      1435: return "u_err_mgr.bist_acc_q.data";
-      1436: return "u_err_mgr.bist_acc_q.expect_bit";
-      1437: return "u_err_mgr.bist_acc_q.we";
-      1438: return "u_err_mgr.bist_fmt_q.active";
-      1439: return "u_err_mgr.bist_fmt_q.addr";
-      1440: return "u_err_mgr.bist_fmt_q.ce";
-      1441: return "u_err_mgr.bist_fmt_q.check";
-      1442: return "u_err_mgr.bist_fmt_q.clear";
-      1443: return "u_err_mgr.bist_fmt_q.data";
-      1444: return "u_err_mgr.bist_fmt_q.expect_bit";
-      1445: return "u_err_mgr.bist_fmt_q.we";
-      1446: return "u_err_mgr.bist_prx_q.active";
-      1447: return "u_err_mgr.bist_prx_q.addr";
-      1448: return "u_err_mgr.bist_prx_q.ce";
-      1449: return "u_err_mgr.bist_prx_q.check";
-      1450: return "u_err_mgr.bist_prx_q.clear";
-      1451: return "u_err_mgr.bist_prx_q.data";
-      1452: return "u_err_mgr.bist_prx_q.expect_bit";
-      1453: return "u_err_mgr.bist_prx_q.we";
-      1454: return "u_err_mgr.bist_rf_q.active";
-      1455: return "u_err_mgr.bist_rf_q.addr";
-      1456: return "u_err_mgr.bist_rf_q.ce";
-      1457: return "u_err_mgr.bist_rf_q.check";
-      1458: return "u_err_mgr.bist_rf_q.clear";
-      1459: return "u_err_mgr.bist_rf_q.data";
-      1460: return "u_err_mgr.bist_rf_q.expect_bit";
-      1461: return "u_err_mgr.bist_rf_q.we";
-      1462: return "u_err_mgr.g_map[0].u_map.found_par_q";
-      1463: return "u_err_mgr.g_map[0].u_map.found_q.any_ag_parity";
-      1464: return "u_err_mgr.g_map[0].u_map.found_q.any_early";
-      1465: return "u_err_mgr.g_map[0].u_map.found_q.any_jump";
-      1466: return "u_err_mgr.g_map[0].u_map.found_q.any_late";
-      1467: return "u_err_mgr.g_map[0].u_map.found_q.any_missing";
-      1468: return "u_err_mgr.g_map[0].u_map.found_q.any_parity";
-      1469: return "u_err_mgr.g_map[0].u_map.found_q.any_strobe";
-      1470: return "u_err_mgr.g_map[0].u_map.found_q.any_timeout";
-      1471: return "u_err_mgr.g_map[0].u_map.found_q.excl_a";
-      1472: return "u_err_mgr.g_map[0].u_map.found_q.excl_seen";
-      1473: return "u_err_mgr.g_map[0].u_map.found_q.hist_a";
-      1474: return "u_err_mgr.g_map[0].u_map.found_q.hist_seen";
-      1475: return "u_err_mgr.g_map[0].u_map.found_q.inc_bcr";
-      1476: return "u_err_mgr.g_map[0].u_map.found_q.inc_coef";
-      1477: return "u_err_mgr.g_map[0].u_map.found_q.inc_excluded";
-      1478: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe";
-      1479: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe";
-      1480: return "u_err_mgr.g_map[0].u_map.found_q.inc_saturated";
-      1481: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe";
-      1482: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe";
-      1483: return "u_err_mgr.g_map[0].u_map.found_q.jump_b";
-      1484: return "u_err_mgr.g_map[0].u_map.found_q.jump_seen";
-      1485: return "u_err_mgr.g_map[0].u_map.found_q.open";
-      1486: return "u_err_mgr.g_map[0].u_map.found_q.open_nibble";
-      1487: return "u_err_mgr.g_map[0].u_map.found_q.open_orbit";
-      1488: return "u_err_mgr.g_map[0].u_map.found_q.port_or";
-      1489: return "u_err_mgr.g_map[0].u_map.found_q.slot_a";
-      1490: return "u_err_mgr.g_map[0].u_map.found_q.slot_seen";
-      1491: return "u_err_mgr.g_map[0].u_map.found_q.tag_or";
-      1492: return "u_err_mgr.g_map[0].u_map.map_par";
-      1493: return "u_err_mgr.g_map[0].u_map.map_q.excl_first";
-      1494: return "u_err_mgr.g_map[0].u_map.map_q.excluded";
-      1495: return "u_err_mgr.g_map[0].u_map.map_q.first_orbit";
-      1496: return "u_err_mgr.g_map[0].u_map.map_q.hist_dbe";
-      1497: return "u_err_mgr.g_map[0].u_map.map_q.hist_first";
-      1498: return "u_err_mgr.g_map[0].u_map.map_q.hist_sbe";
-      1499: return "u_err_mgr.g_map[0].u_map.map_q.jump_pos";
-      1500: return "u_err_mgr.g_map[0].u_map.map_q.nibble";
-      1501: return "u_err_mgr.g_map[0].u_map.map_q.saturated";
-      1502: return "u_err_mgr.g_map[0].u_map.map_q.slot_dbe";
-      1503: return "u_err_mgr.g_map[0].u_map.map_q.slot_sbe";
-      1504: return "u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity";
-      1505: return "u_err_mgr.g_map[0].u_map.map_q.w14.coef_events";
-      1506: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch";
-      1507: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid";
-      1508: return "u_err_mgr.g_map[0].u_map.map_q.w14.reserved";
-      1509: return "u_err_mgr.g_map[0].u_map.map_q.w14.spare";
-      1510: return "u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid";
-      1511: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count";
-      1512: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early";
-      1513: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump";
-      1514: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late";
-      1515: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing";
-      1516: return "u_err_mgr.g_map[0].u_map.map_q.w7.parity";
-      1517: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_flags";
-      1518: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags";
-      1519: return "u_err_mgr.g_map[0].u_map.map_q.w7.strobe";
-      1520: return "u_err_mgr.g_map[0].u_map.map_q.w7.timeout";
-      1521: return "u_err_mgr.g_map[1].u_map.found_par_q";
-      1522: return "u_err_mgr.g_map[1].u_map.found_q.any_ag_parity";
-      1523: return "u_err_mgr.g_map[1].u_map.found_q.any_early";
-      1524: return "u_err_mgr.g_map[1].u_map.found_q.any_jump";
-      1525: return "u_err_mgr.g_map[1].u_map.found_q.any_late";
-      1526: return "u_err_mgr.g_map[1].u_map.found_q.any_missing";
-      1527: return "u_err_mgr.g_map[1].u_map.found_q.any_parity";
-      1528: return "u_err_mgr.g_map[1].u_map.found_q.any_strobe";
-      1529: return "u_err_mgr.g_map[1].u_map.found_q.any_timeout";
-      1530: return "u_err_mgr.g_map[1].u_map.found_q.excl_a";
-      1531: return "u_err_mgr.g_map[1].u_map.found_q.excl_seen";
-      1532: return "u_err_mgr.g_map[1].u_map.found_q.hist_a";
-      1533: return "u_err_mgr.g_map[1].u_map.found_q.hist_seen";
-      1534: return "u_err_mgr.g_map[1].u_map.found_q.inc_bcr";
-      1535: return "u_err_mgr.g_map[1].u_map.found_q.inc_coef";
-      1536: return "u_err_mgr.g_map[1].u_map.found_q.inc_excluded";
-      1537: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe";
-      1538: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe";
-      1539: return "u_err_mgr.g_map[1].u_map.found_q.inc_saturated";
-      1540: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe";
-      1541: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe";
-      1542: return "u_err_mgr.g_map[1].u_map.found_q.jump_b";
-      1543: return "u_err_mgr.g_map[1].u_map.found_q.jump_seen";
-      1544: return "u_err_mgr.g_map[1].u_map.found_q.open";
-      1545: return "u_err_mgr.g_map[1].u_map.found_q.open_nibble";
-      1546: return "u_err_mgr.g_map[1].u_map.found_q.open_orbit";
-      1547: return "u_err_mgr.g_map[1].u_map.found_q.port_or";
-      1548: return "u_err_mgr.g_map[1].u_map.found_q.slot_a";
-      1549: return "u_err_mgr.g_map[1].u_map.found_q.slot_seen";
-      1550: return "u_err_mgr.g_map[1].u_map.found_q.tag_or";
-      1551: return "u_err_mgr.g_map[1].u_map.map_par";
-      1552: return "u_err_mgr.g_map[1].u_map.map_q.excl_first";
-      1553: return "u_err_mgr.g_map[1].u_map.map_q.excluded";
-      1554: return "u_err_mgr.g_map[1].u_map.map_q.first_orbit";
-      1555: return "u_err_mgr.g_map[1].u_map.map_q.hist_dbe";
-      1556: return "u_err_mgr.g_map[1].u_map.map_q.hist_first";
-      1557: return "u_err_mgr.g_map[1].u_map.map_q.hist_sbe";
-      1558: return "u_err_mgr.g_map[1].u_map.map_q.jump_pos";
-      1559: return "u_err_mgr.g_map[1].u_map.map_q.nibble";
-      1560: return "u_err_mgr.g_map[1].u_map.map_q.saturated";
-      1561: return "u_err_mgr.g_map[1].u_map.map_q.slot_dbe";
-      1562: return "u_err_mgr.g_map[1].u_map.map_q.slot_sbe";
-      1563: return "u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity";
-      1564: return "u_err_mgr.g_map[1].u_map.map_q.w14.coef_events";
-      1565: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch";
-      1566: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid";
-      1567: return "u_err_mgr.g_map[1].u_map.map_q.w14.reserved";
-      1568: return "u_err_mgr.g_map[1].u_map.map_q.w14.spare";
-      1569: return "u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid";
-      1570: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count";
-      1571: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early";
-      1572: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump";
-      1573: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late";
-      1574: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing";
-      1575: return "u_err_mgr.g_map[1].u_map.map_q.w7.parity";
-      1576: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_flags";
-      1577: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags";
-      1578: return "u_err_mgr.g_map[1].u_map.map_q.w7.strobe";
-      1579: return "u_err_mgr.g_map[1].u_map.map_q.w7.timeout";
-      1580: return "u_err_mgr.g_map[2].u_map.found_par_q";
-      1581: return "u_err_mgr.g_map[2].u_map.found_q.any_ag_parity";
-      1582: return "u_err_mgr.g_map[2].u_map.found_q.any_early";
-      1583: return "u_err_mgr.g_map[2].u_map.found_q.any_jump";
-      1584: return "u_err_mgr.g_map[2].u_map.found_q.any_late";
-      1585: return "u_err_mgr.g_map[2].u_map.found_q.any_missing";
-      1586: return "u_err_mgr.g_map[2].u_map.found_q.any_parity";
-      1587: return "u_err_mgr.g_map[2].u_map.found_q.any_strobe";
-      1588: return "u_err_mgr.g_map[2].u_map.found_q.any_timeout";
-      1589: return "u_err_mgr.g_map[2].u_map.found_q.excl_a";
-      1590: return "u_err_mgr.g_map[2].u_map.found_q.excl_seen";
-      1591: return "u_err_mgr.g_map[2].u_map.found_q.hist_a";
-      1592: return "u_err_mgr.g_map[2].u_map.found_q.hist_seen";
-      1593: return "u_err_mgr.g_map[2].u_map.found_q.inc_bcr";
-      1594: return "u_err_mgr.g_map[2].u_map.found_q.inc_coef";
-      1595: return "u_err_mgr.g_map[2].u_map.found_q.inc_excluded";
-      1596: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe";
-      1597: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe";
-      1598: return "u_err_mgr.g_map[2].u_map.found_q.inc_saturated";
-      1599: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe";
-      1600: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe";
-      1601: return "u_err_mgr.g_map[2].u_map.found_q.jump_b";
-      1602: return "u_err_mgr.g_map[2].u_map.found_q.jump_seen";
-      1603: return "u_err_mgr.g_map[2].u_map.found_q.open";
-      1604: return "u_err_mgr.g_map[2].u_map.found_q.open_nibble";
-      1605: return "u_err_mgr.g_map[2].u_map.found_q.open_orbit";
-      1606: return "u_err_mgr.g_map[2].u_map.found_q.port_or";
-      1607: return "u_err_mgr.g_map[2].u_map.found_q.slot_a";
-      1608: return "u_err_mgr.g_map[2].u_map.found_q.slot_seen";
-      1609: return "u_err_mgr.g_map[2].u_map.found_q.tag_or";
-      1610: return "u_err_mgr.g_map[2].u_map.map_par";
-      1611: return "u_err_mgr.g_map[2].u_map.map_q.excl_first";
-      1612: return "u_err_mgr.g_map[2].u_map.map_q.excluded";
-      1613: return "u_err_mgr.g_map[2].u_map.map_q.first_orbit";
-      1614: return "u_err_mgr.g_map[2].u_map.map_q.hist_dbe";
-      1615: return "u_err_mgr.g_map[2].u_map.map_q.hist_first";
-      1616: return "u_err_mgr.g_map[2].u_map.map_q.hist_sbe";
-      1617: return "u_err_mgr.g_map[2].u_map.map_q.jump_pos";
-      1618: return "u_err_mgr.g_map[2].u_map.map_q.nibble";
-      1619: return "u_err_mgr.g_map[2].u_map.map_q.saturated";
-      1620: return "u_err_mgr.g_map[2].u_map.map_q.slot_dbe";
-      1621: return "u_err_mgr.g_map[2].u_map.map_q.slot_sbe";
-      1622: return "u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity";
-      1623: return "u_err_mgr.g_map[2].u_map.map_q.w14.coef_events";
-      1624: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch";
-      1625: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid";
-      1626: return "u_err_mgr.g_map[2].u_map.map_q.w14.reserved";
-      1627: return "u_err_mgr.g_map[2].u_map.map_q.w14.spare";
-      1628: return "u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid";
-      1629: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count";
-      1630: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early";
-      1631: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump";
-      1632: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late";
-      1633: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing";
-      1634: return "u_err_mgr.g_map[2].u_map.map_q.w7.parity";
-      1635: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_flags";
-      1636: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags";
-      1637: return "u_err_mgr.g_map[2].u_map.map_q.w7.strobe";
-      1638: return "u_err_mgr.g_map[2].u_map.map_q.w7.timeout";
-      1639: return "u_err_mgr.g_map[3].u_map.found_par_q";
-      1640: return "u_err_mgr.g_map[3].u_map.found_q.any_ag_parity";
-      1641: return "u_err_mgr.g_map[3].u_map.found_q.any_early";
-      1642: return "u_err_mgr.g_map[3].u_map.found_q.any_jump";
-      1643: return "u_err_mgr.g_map[3].u_map.found_q.any_late";
-      1644: return "u_err_mgr.g_map[3].u_map.found_q.any_missing";
-      1645: return "u_err_mgr.g_map[3].u_map.found_q.any_parity";
-      1646: return "u_err_mgr.g_map[3].u_map.found_q.any_strobe";
-      1647: return "u_err_mgr.g_map[3].u_map.found_q.any_timeout";
-      1648: return "u_err_mgr.g_map[3].u_map.found_q.excl_a";
-      1649: return "u_err_mgr.g_map[3].u_map.found_q.excl_seen";
-      1650: return "u_err_mgr.g_map[3].u_map.found_q.hist_a";
-      1651: return "u_err_mgr.g_map[3].u_map.found_q.hist_seen";
-      1652: return "u_err_mgr.g_map[3].u_map.found_q.inc_bcr";
-      1653: return "u_err_mgr.g_map[3].u_map.found_q.inc_coef";
-      1654: return "u_err_mgr.g_map[3].u_map.found_q.inc_excluded";
-      1655: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe";
-      1656: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe";
-      1657: return "u_err_mgr.g_map[3].u_map.found_q.inc_saturated";
-      1658: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe";
-      1659: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe";
-      1660: return "u_err_mgr.g_map[3].u_map.found_q.jump_b";
-      1661: return "u_err_mgr.g_map[3].u_map.found_q.jump_seen";
-      1662: return "u_err_mgr.g_map[3].u_map.found_q.open";
-      1663: return "u_err_mgr.g_map[3].u_map.found_q.open_nibble";
-      1664: return "u_err_mgr.g_map[3].u_map.found_q.open_orbit";
-      1665: return "u_err_mgr.g_map[3].u_map.found_q.port_or";
-      1666: return "u_err_mgr.g_map[3].u_map.found_q.slot_a";
-      1667: return "u_err_mgr.g_map[3].u_map.found_q.slot_seen";
-      1668: return "u_err_mgr.g_map[3].u_map.found_q.tag_or";
-      1669: return "u_err_mgr.g_map[3].u_map.map_par";
-      1670: return "u_err_mgr.g_map[3].u_map.map_q.excl_first";
-      1671: return "u_err_mgr.g_map[3].u_map.map_q.excluded";
-      1672: return "u_err_mgr.g_map[3].u_map.map_q.first_orbit";
-      1673: return "u_err_mgr.g_map[3].u_map.map_q.hist_dbe";
-      1674: return "u_err_mgr.g_map[3].u_map.map_q.hist_first";
-      1675: return "u_err_mgr.g_map[3].u_map.map_q.hist_sbe";
-      1676: return "u_err_mgr.g_map[3].u_map.map_q.jump_pos";
-      1677: return "u_err_mgr.g_map[3].u_map.map_q.nibble";
-      1678: return "u_err_mgr.g_map[3].u_map.map_q.saturated";
-      1679: return "u_err_mgr.g_map[3].u_map.map_q.slot_dbe";
-      1680: return "u_err_mgr.g_map[3].u_map.map_q.slot_sbe";
-      1681: return "u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity";
-      1682: return "u_err_mgr.g_map[3].u_map.map_q.w14.coef_events";
-      1683: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch";
-      1684: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid";
-      1685: return "u_err_mgr.g_map[3].u_map.map_q.w14.reserved";
-      1686: return "u_err_mgr.g_map[3].u_map.map_q.w14.spare";
-      1687: return "u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid";
-      1688: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count";
-      1689: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early";
-      1690: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump";
-      1691: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late";
-      1692: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing";
-      1693: return "u_err_mgr.g_map[3].u_map.map_q.w7.parity";
-      1694: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_flags";
-      1695: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags";
-      1696: return "u_err_mgr.g_map[3].u_map.map_q.w7.strobe";
-      1697: return "u_err_mgr.g_map[3].u_map.map_q.w7.timeout";
-      1698: return "u_err_mgr.u_block_count.g_copy[0].u_copy.state";
-      1699: return "u_err_mgr.u_block_count.g_copy[1].u_copy.state";
-      1700: return "u_err_mgr.u_block_count.g_copy[2].u_copy.state";
-      1701: return "u_err_mgr.u_code_inc.g_copy[0].u_copy.state";
-      1702: return "u_err_mgr.u_code_inc.g_copy[1].u_copy.state";
-      1703: return "u_err_mgr.u_code_inc.g_copy[2].u_copy.state";
-      1704: return "u_err_mgr.u_control.g_copy[0].u_copy.state";
-      1705: return "u_err_mgr.u_control.g_copy[1].u_copy.state";
-      1706: return "u_err_mgr.u_control.g_copy[2].u_copy.state";
-      1707: return "u_err_mgr.u_handover.g_copy[0].u_copy.state";
-      1708: return "u_err_mgr.u_handover.g_copy[1].u_copy.state";
-      1709: return "u_err_mgr.u_handover.g_copy[2].u_copy.state";
-      1710: return "u_err_mgr.u_pending.g_copy[0].u_copy.state";
-      1711: return "u_err_mgr.u_pending.g_copy[1].u_copy.state";
-      1712: return "u_err_mgr.u_pending.g_copy[2].u_copy.state";
-      1713: return "u_err_mgr.u_selftest.addr";
-      1714: return "u_err_mgr.u_selftest.busy";
-      1715: return "u_err_mgr.u_selftest.cmd.active";
-      1716: return "u_err_mgr.u_selftest.cmd.addr";
-      1717: return "u_err_mgr.u_selftest.cmd.ce";
-      1718: return "u_err_mgr.u_selftest.cmd.check";
-      1719: return "u_err_mgr.u_selftest.cmd.clear";
-      1720: return "u_err_mgr.u_selftest.cmd.data";
-      1721: return "u_err_mgr.u_selftest.cmd.expect_bit";
-      1722: return "u_err_mgr.u_selftest.cmd.we";
-      1723: return "u_err_mgr.u_selftest.done";
-      1724: return "u_err_mgr.u_selftest.state";
-      1725: return "u_err_mgr.u_selftest.write_step";
+      1242: return "map_bus.req";
+      1243: return "map_bus.tag";
+      1244: return "u_formatter.g_slot[0].u_ram.access_check";
+      1245: return "u_formatter.g_slot[0].u_ram.access_data";
+      1246: return "u_formatter.g_slot[0].u_ram.rcheck";
+      1247: return "u_formatter.g_slot[0].u_ram.rdata";
+      1248: return "u_formatter.g_slot[0].u_ram.rdbe";
+      1249: return "u_formatter.g_slot[0].u_ram.rsbe";
+      1250: return "u_formatter.g_slot[0].u_ram.u_access.g_copy[0].u_copy.state";
+      1251: return "u_formatter.g_slot[0].u_ram.u_access.g_copy[1].u_copy.state";
+      1252: return "u_formatter.g_slot[0].u_ram.u_access.g_copy[2].u_copy.state";
+      1253: return "u_formatter.g_slot[0].u_ram.u_ram.bist_fail";
+      1254: return "u_formatter.g_slot[0].u_ram.u_ram.read_done";
+      1255: return "u_formatter.g_slot[0].u_ram.u_rdata_copy.state";
+      1256: return "u_formatter.g_slot[0].u_ram.u_read.g_copy[0].u_copy.state";
+      1257: return "u_formatter.g_slot[0].u_ram.u_read.g_copy[1].u_copy.state";
+      1258: return "u_formatter.g_slot[0].u_ram.u_read.g_copy[2].u_copy.state";
+      1259: return "u_formatter.g_slot[1].u_ram.access_check";
+      1260: return "u_formatter.g_slot[1].u_ram.access_data";
+      1261: return "u_formatter.g_slot[1].u_ram.rcheck";
+      1262: return "u_formatter.g_slot[1].u_ram.rdata";
+      1263: return "u_formatter.g_slot[1].u_ram.rdbe";
+      1264: return "u_formatter.g_slot[1].u_ram.rsbe";
+      1265: return "u_formatter.g_slot[1].u_ram.u_access.g_copy[0].u_copy.state";
+      1266: return "u_formatter.g_slot[1].u_ram.u_access.g_copy[1].u_copy.state";
+      1267: return "u_formatter.g_slot[1].u_ram.u_access.g_copy[2].u_copy.state";
+      1268: return "u_formatter.g_slot[1].u_ram.u_ram.bist_fail";
+      1269: return "u_formatter.g_slot[1].u_ram.u_ram.read_done";
+      1270: return "u_formatter.g_slot[1].u_ram.u_rdata_copy.state";
+      1271: return "u_formatter.g_slot[1].u_ram.u_read.g_copy[0].u_copy.state";
+      1272: return "u_formatter.g_slot[1].u_ram.u_read.g_copy[1].u_copy.state";
+      1273: return "u_formatter.g_slot[1].u_ram.u_read.g_copy[2].u_copy.state";
+      1274: return "u_formatter.header_flag";
+      1275: return "u_formatter.sent_whole";
+      1276: return "u_formatter.slot_state";
+      1277: return "u_formatter.u_control.g_copy[0].u_copy.state";
+      1278: return "u_formatter.u_control.g_copy[1].u_copy.state";
+      1279: return "u_formatter.u_control.g_copy[2].u_copy.state";
+      1280: return "u_formatter.u_events.g_copy[0].u_copy.state";
+      1281: return "u_formatter.u_events.g_copy[1].u_copy.state";
+      1282: return "u_formatter.u_events.g_copy[2].u_copy.state";
+      1283: return "u_formatter.u_fields.bitmap_bad";
+      1284: return "u_formatter.u_fields.flag_addr_q";
+      1285: return "u_formatter.u_fields.flag_bit_q";
+      1286: return "u_formatter.u_fields.flag_from_mu_q";
+      1287: return "u_formatter.u_fields.flag_par_q";
+      1288: return "u_formatter.u_fields.flag_wr_q";
+      1289: return "u_formatter.u_fields.from_mu_q";
+      1290: return "u_formatter.u_fields.geometry_par";
+      1291: return "u_formatter.u_fields.integral_par";
+      1292: return "u_formatter.u_fields.map_other";
+      1293: return "u_formatter.u_fields.map_par";
+      1294: return "u_formatter.u_fields.map_q.excl_first";
+      1295: return "u_formatter.u_fields.map_q.excluded";
+      1296: return "u_formatter.u_fields.map_q.first_orbit";
+      1297: return "u_formatter.u_fields.map_q.hist_dbe";
+      1298: return "u_formatter.u_fields.map_q.hist_first";
+      1299: return "u_formatter.u_fields.map_q.hist_sbe";
+      1300: return "u_formatter.u_fields.map_q.jump_pos";
+      1301: return "u_formatter.u_fields.map_q.nibble";
+      1302: return "u_formatter.u_fields.map_q.saturated";
+      1303: return "u_formatter.u_fields.map_q.slot_dbe";
+      1304: return "u_formatter.u_fields.map_q.slot_sbe";
+      1305: return "u_formatter.u_fields.map_q.w14.ag_parity";
+      1306: return "u_formatter.u_fields.map_q.w14.coef_events";
+      1307: return "u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch";
+      1308: return "u_formatter.u_fields.map_q.w14.first_slot_dbe_valid";
+      1309: return "u_formatter.u_fields.map_q.w14.reserved";
+      1310: return "u_formatter.u_fields.map_q.w14.spare";
+      1311: return "u_formatter.u_fields.map_q.w7.all_invalid";
+      1312: return "u_formatter.u_fields.map_q.w7.bcr_count";
+      1313: return "u_formatter.u_fields.map_q.w7.bcr_early";
+      1314: return "u_formatter.u_fields.map_q.w7.bcr_jump";
+      1315: return "u_formatter.u_fields.map_q.w7.bcr_late";
+      1316: return "u_formatter.u_fields.map_q.w7.bcr_missing";
+      1317: return "u_formatter.u_fields.map_q.w7.parity";
+      1318: return "u_formatter.u_fields.map_q.w7.port_flags";
+      1319: return "u_formatter.u_fields.map_q.w7.port_tag_flags";
+      1320: return "u_formatter.u_fields.map_q.w7.strobe";
+      1321: return "u_formatter.u_fields.map_q.w7.timeout";
+      1322: return "u_formatter.u_fields.mask_par";
+      1323: return "u_formatter.u_fields.new_bit_q";
+      1324: return "u_formatter.u_fields.old_bit_q";
+      1325: return "u_formatter.u_fields.pedestal_par";
+      1326: return "u_formatter.u_fields.skip_field_par";
+      1327: return "u_formatter.u_fields.slot_integral";
+      1328: return "u_formatter.u_fields.slot_k";
+      1329: return "u_formatter.u_fields.slot_len";
+      1330: return "u_formatter.u_fields.slot_mask";
+      1331: return "u_formatter.u_fields.slot_nsize";
+      1332: return "u_formatter.u_fields.slot_pedestal";
+      1333: return "u_formatter.u_fields.slot_skip";
+      1334: return "u_formatter.u_fields.untrusted_bits[0][0]";
+      1335: return "u_formatter.u_fields.untrusted_bits[0][1]";
+      1336: return "u_formatter.u_fields.untrusted_bits[0][2]";
+      1337: return "u_formatter.u_fields.untrusted_bits[0][3]";
+      1338: return "u_formatter.u_fields.untrusted_bits[0][4]";
+      1339: return "u_formatter.u_fields.untrusted_bits[0][5]";
+      1340: return "u_formatter.u_fields.untrusted_bits[0][6]";
+      1341: return "u_formatter.u_fields.untrusted_bits[0][7]";
+      1342: return "u_formatter.u_fields.untrusted_bits[1][0]";
+      1343: return "u_formatter.u_fields.untrusted_bits[1][1]";
+      1344: return "u_formatter.u_fields.untrusted_bits[1][2]";
+      1345: return "u_formatter.u_fields.untrusted_bits[1][3]";
+      1346: return "u_formatter.u_fields.untrusted_bits[1][4]";
+      1347: return "u_formatter.u_fields.untrusted_bits[1][5]";
+      1348: return "u_formatter.u_fields.untrusted_bits[1][6]";
+      1349: return "u_formatter.u_fields.untrusted_bits[1][7]";
+      1350: return "u_formatter.u_fields.untrusted_par";
+      1351: return "u_formatter.u_fields.write_addr_q";
+      1352: return "u_formatter.u_fields.write_par_q";
+      1353: return "u_formatter.u_fields.write_q";
+      1354: return "u_formatter.u_guard.u_state.g_copy[0].u_copy.state";
+      1355: return "u_formatter.u_guard.u_state.g_copy[1].u_copy.state";
+      1356: return "u_formatter.u_guard.u_state.g_copy[2].u_copy.state";
+      1357: return "u_formatter.u_job_request.g_copy[0].u_copy.state";
+      1358: return "u_formatter.u_job_request.g_copy[1].u_copy.state";
+      1359: return "u_formatter.u_job_request.g_copy[2].u_copy.state";
+      1360: return "u_formatter.u_send_control.g_copy[0].u_copy.state";
+      1361: return "u_formatter.u_send_control.g_copy[1].u_copy.state";
+      1362: return "u_formatter.u_send_control.g_copy[2].u_copy.state";
+      1363: return "u_formatter.u_sender.crc";
+      1364: return "u_formatter.u_sender.crc_sent";
+      1365: return "u_formatter.u_sender.cut";
+      1366: return "u_formatter.u_sender.dbe_count";
+      1367: return "u_formatter.u_sender.fault";
+      1368: return "u_formatter.u_sender.fault_parity";
+      1369: return "u_formatter.u_sender.fifo_count";
+      1370: return "u_formatter.u_sender.fifo_mem";
+      1371: return "u_formatter.u_sender.fifo_par";
+      1372: return "u_formatter.u_sender.fifo_rd";
+      1373: return "u_formatter.u_sender.fifo_wr";
+      1374: return "u_formatter.u_sender.first_dbe_bunch";
+      1375: return "u_formatter.u_sender.first_dbe_valid";
+      1376: return "u_formatter.u_sender.geometry_par";
+      1377: return "u_formatter.u_sender.header_par_q";
+      1378: return "u_formatter.u_sender.header_q";
+      1379: return "u_formatter.u_sender.idx";
+      1380: return "u_formatter.u_sender.idx_par";
+      1381: return "u_formatter.u_sender.integral_par_q";
+      1382: return "u_formatter.u_sender.integral_parity";
+      1383: return "u_formatter.u_sender.integral_q";
+      1384: return "u_formatter.u_sender.length_q";
+      1385: return "u_formatter.u_sender.m_axis_tdata";
+      1386: return "u_formatter.u_sender.m_axis_tlast";
+      1387: return "u_formatter.u_sender.m_axis_tvalid";
+      1388: return "u_formatter.u_sender.record_bad";
+      1389: return "u_formatter.u_sender.record_open";
+      1390: return "u_formatter.u_sender.reserved";
+      1391: return "u_formatter.u_sender.reserved_par";
+      1392: return "u_formatter.u_sender.sbe_count";
+      1393: return "u_formatter.u_sender.section";
+      1394: return "u_formatter.u_sender.trailer_par";
+      1395: return "u_formatter.u_sender.u_desc.g_copy[0].u_copy.state";
+      1396: return "u_formatter.u_sender.u_desc.g_copy[1].u_copy.state";
+      1397: return "u_formatter.u_sender.u_desc.g_copy[2].u_copy.state";
+      1398: return "u_formatter.u_sender.u_word_copy.state";
+      1399: return "u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state";
+      1400: return "u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state";
+      1401: return "u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state";
+      1402: return "u_formatter.u_sender.untrusted_par_q";
+      1403: return "u_formatter.u_sender.untrusted_q";
+      1404: return "u_formatter.u_sender.untrusted_words";
+      1405: return "u_formatter.u_sender.word_q";
+      1406: return "u_formatter.u_skip.addend_par_q";
+      1407: return "u_formatter.u_skip.addend_q";
+      1408: return "u_formatter.u_skip.changed_q";
+      1409: return "u_formatter.u_skip.count";
+      1410: return "u_formatter.u_skip.err_q";
+      1411: return "u_formatter.u_skip.par_q";
+      1412: return "u_formatter.u_skip.serving_q";
+      1413: return "u_formatter.u_skip.u_count_copy.state";
+      1414: return "u_formatter.u_skip.u_pending.g_copy[0].u_copy.state";
+      1415: return "u_formatter.u_skip.u_pending.g_copy[1].u_copy.state";
+      1416: return "u_formatter.u_skip.u_pending.g_copy[2].u_copy.state";
+      1417: return "u_formatter.u_skip.value";
+      1418: return "u_formatter.u_skip.value_par";
+      1419: return "u_err_mgr.bist_acc_q.active";
+      1420: return "u_err_mgr.bist_acc_q.addr";
+      1421: return "u_err_mgr.bist_acc_q.ce";
+      1422: return "u_err_mgr.bist_acc_q.check";
+      1423: return "u_err_mgr.bist_acc_q.clear";
+      1424: return "u_err_mgr.bist_acc_q.data";
+      1425: return "u_err_mgr.bist_acc_q.expect_bit";
+      1426: return "u_err_mgr.bist_acc_q.we";
+      1427: return "u_err_mgr.bist_fmt_q.active";
+      1428: return "u_err_mgr.bist_fmt_q.addr";
+      1429: return "u_err_mgr.bist_fmt_q.ce";
+      1430: return "u_err_mgr.bist_fmt_q.check";
+      1431: return "u_err_mgr.bist_fmt_q.clear";
+      1432: return "u_err_mgr.bist_fmt_q.data";
+      1433: return "u_err_mgr.bist_fmt_q.expect_bit";
+      1434: return "u_err_mgr.bist_fmt_q.we";
+      1435: return "u_err_mgr.bist_prx_q.active";
+      1436: return "u_err_mgr.bist_prx_q.addr";
+      1437: return "u_err_mgr.bist_prx_q.ce";
+      1438: return "u_err_mgr.bist_prx_q.check";
+      1439: return "u_err_mgr.bist_prx_q.clear";
+      1440: return "u_err_mgr.bist_prx_q.data";
+      1441: return "u_err_mgr.bist_prx_q.expect_bit";
+      1442: return "u_err_mgr.bist_prx_q.we";
+      1443: return "u_err_mgr.bist_rf_q.active";
+      1444: return "u_err_mgr.bist_rf_q.addr";
+      1445: return "u_err_mgr.bist_rf_q.ce";
+      1446: return "u_err_mgr.bist_rf_q.check";
+      1447: return "u_err_mgr.bist_rf_q.clear";
+      1448: return "u_err_mgr.bist_rf_q.data";
+      1449: return "u_err_mgr.bist_rf_q.expect_bit";
+      1450: return "u_err_mgr.bist_rf_q.we";
+      1451: return "u_err_mgr.g_map[0].u_map.found_par_q";
+      1452: return "u_err_mgr.g_map[0].u_map.found_q.any_ag_parity";
+      1453: return "u_err_mgr.g_map[0].u_map.found_q.any_early";
+      1454: return "u_err_mgr.g_map[0].u_map.found_q.any_jump";
+      1455: return "u_err_mgr.g_map[0].u_map.found_q.any_late";
+      1456: return "u_err_mgr.g_map[0].u_map.found_q.any_missing";
+      1457: return "u_err_mgr.g_map[0].u_map.found_q.any_parity";
+      1458: return "u_err_mgr.g_map[0].u_map.found_q.any_strobe";
+      1459: return "u_err_mgr.g_map[0].u_map.found_q.any_timeout";
+      1460: return "u_err_mgr.g_map[0].u_map.found_q.excl_a";
+      1461: return "u_err_mgr.g_map[0].u_map.found_q.excl_seen";
+      1462: return "u_err_mgr.g_map[0].u_map.found_q.hist_a";
+      1463: return "u_err_mgr.g_map[0].u_map.found_q.hist_seen";
+      1464: return "u_err_mgr.g_map[0].u_map.found_q.inc_bcr";
+      1465: return "u_err_mgr.g_map[0].u_map.found_q.inc_coef";
+      1466: return "u_err_mgr.g_map[0].u_map.found_q.inc_excluded";
+      1467: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe";
+      1468: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe";
+      1469: return "u_err_mgr.g_map[0].u_map.found_q.inc_saturated";
+      1470: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe";
+      1471: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe";
+      1472: return "u_err_mgr.g_map[0].u_map.found_q.jump_b";
+      1473: return "u_err_mgr.g_map[0].u_map.found_q.jump_seen";
+      1474: return "u_err_mgr.g_map[0].u_map.found_q.open";
+      1475: return "u_err_mgr.g_map[0].u_map.found_q.open_nibble";
+      1476: return "u_err_mgr.g_map[0].u_map.found_q.open_orbit";
+      1477: return "u_err_mgr.g_map[0].u_map.found_q.port_or";
+      1478: return "u_err_mgr.g_map[0].u_map.found_q.slot_a";
+      1479: return "u_err_mgr.g_map[0].u_map.found_q.slot_seen";
+      1480: return "u_err_mgr.g_map[0].u_map.found_q.tag_or";
+      1481: return "u_err_mgr.g_map[0].u_map.map_par";
+      1482: return "u_err_mgr.g_map[0].u_map.map_q.excl_first";
+      1483: return "u_err_mgr.g_map[0].u_map.map_q.excluded";
+      1484: return "u_err_mgr.g_map[0].u_map.map_q.first_orbit";
+      1485: return "u_err_mgr.g_map[0].u_map.map_q.hist_dbe";
+      1486: return "u_err_mgr.g_map[0].u_map.map_q.hist_first";
+      1487: return "u_err_mgr.g_map[0].u_map.map_q.hist_sbe";
+      1488: return "u_err_mgr.g_map[0].u_map.map_q.jump_pos";
+      1489: return "u_err_mgr.g_map[0].u_map.map_q.nibble";
+      1490: return "u_err_mgr.g_map[0].u_map.map_q.saturated";
+      1491: return "u_err_mgr.g_map[0].u_map.map_q.slot_dbe";
+      1492: return "u_err_mgr.g_map[0].u_map.map_q.slot_sbe";
+      1493: return "u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity";
+      1494: return "u_err_mgr.g_map[0].u_map.map_q.w14.coef_events";
+      1495: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch";
+      1496: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid";
+      1497: return "u_err_mgr.g_map[0].u_map.map_q.w14.reserved";
+      1498: return "u_err_mgr.g_map[0].u_map.map_q.w14.spare";
+      1499: return "u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid";
+      1500: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count";
+      1501: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early";
+      1502: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump";
+      1503: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late";
+      1504: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing";
+      1505: return "u_err_mgr.g_map[0].u_map.map_q.w7.parity";
+      1506: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_flags";
+      1507: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags";
+      1508: return "u_err_mgr.g_map[0].u_map.map_q.w7.strobe";
+      1509: return "u_err_mgr.g_map[0].u_map.map_q.w7.timeout";
+      1510: return "u_err_mgr.g_map[1].u_map.found_par_q";
+      1511: return "u_err_mgr.g_map[1].u_map.found_q.any_ag_parity";
+      1512: return "u_err_mgr.g_map[1].u_map.found_q.any_early";
+      1513: return "u_err_mgr.g_map[1].u_map.found_q.any_jump";
+      1514: return "u_err_mgr.g_map[1].u_map.found_q.any_late";
+      1515: return "u_err_mgr.g_map[1].u_map.found_q.any_missing";
+      1516: return "u_err_mgr.g_map[1].u_map.found_q.any_parity";
+      1517: return "u_err_mgr.g_map[1].u_map.found_q.any_strobe";
+      1518: return "u_err_mgr.g_map[1].u_map.found_q.any_timeout";
+      1519: return "u_err_mgr.g_map[1].u_map.found_q.excl_a";
+      1520: return "u_err_mgr.g_map[1].u_map.found_q.excl_seen";
+      1521: return "u_err_mgr.g_map[1].u_map.found_q.hist_a";
+      1522: return "u_err_mgr.g_map[1].u_map.found_q.hist_seen";
+      1523: return "u_err_mgr.g_map[1].u_map.found_q.inc_bcr";
+      1524: return "u_err_mgr.g_map[1].u_map.found_q.inc_coef";
+      1525: return "u_err_mgr.g_map[1].u_map.found_q.inc_excluded";
+      1526: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe";
+      1527: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe";
+      1528: return "u_err_mgr.g_map[1].u_map.found_q.inc_saturated";
+      1529: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe";
+      1530: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe";
+      1531: return "u_err_mgr.g_map[1].u_map.found_q.jump_b";
+      1532: return "u_err_mgr.g_map[1].u_map.found_q.jump_seen";
+      1533: return "u_err_mgr.g_map[1].u_map.found_q.open";
+      1534: return "u_err_mgr.g_map[1].u_map.found_q.open_nibble";
+      1535: return "u_err_mgr.g_map[1].u_map.found_q.open_orbit";
+      1536: return "u_err_mgr.g_map[1].u_map.found_q.port_or";
+      1537: return "u_err_mgr.g_map[1].u_map.found_q.slot_a";
+      1538: return "u_err_mgr.g_map[1].u_map.found_q.slot_seen";
+      1539: return "u_err_mgr.g_map[1].u_map.found_q.tag_or";
+      1540: return "u_err_mgr.g_map[1].u_map.map_par";
+      1541: return "u_err_mgr.g_map[1].u_map.map_q.excl_first";
+      1542: return "u_err_mgr.g_map[1].u_map.map_q.excluded";
+      1543: return "u_err_mgr.g_map[1].u_map.map_q.first_orbit";
+      1544: return "u_err_mgr.g_map[1].u_map.map_q.hist_dbe";
+      1545: return "u_err_mgr.g_map[1].u_map.map_q.hist_first";
+      1546: return "u_err_mgr.g_map[1].u_map.map_q.hist_sbe";
+      1547: return "u_err_mgr.g_map[1].u_map.map_q.jump_pos";
+      1548: return "u_err_mgr.g_map[1].u_map.map_q.nibble";
+      1549: return "u_err_mgr.g_map[1].u_map.map_q.saturated";
+      1550: return "u_err_mgr.g_map[1].u_map.map_q.slot_dbe";
+      1551: return "u_err_mgr.g_map[1].u_map.map_q.slot_sbe";
+      1552: return "u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity";
+      1553: return "u_err_mgr.g_map[1].u_map.map_q.w14.coef_events";
+      1554: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch";
+      1555: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid";
+      1556: return "u_err_mgr.g_map[1].u_map.map_q.w14.reserved";
+      1557: return "u_err_mgr.g_map[1].u_map.map_q.w14.spare";
+      1558: return "u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid";
+      1559: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count";
+      1560: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early";
+      1561: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump";
+      1562: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late";
+      1563: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing";
+      1564: return "u_err_mgr.g_map[1].u_map.map_q.w7.parity";
+      1565: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_flags";
+      1566: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags";
+      1567: return "u_err_mgr.g_map[1].u_map.map_q.w7.strobe";
+      1568: return "u_err_mgr.g_map[1].u_map.map_q.w7.timeout";
+      1569: return "u_err_mgr.g_map[2].u_map.found_par_q";
+      1570: return "u_err_mgr.g_map[2].u_map.found_q.any_ag_parity";
+      1571: return "u_err_mgr.g_map[2].u_map.found_q.any_early";
+      1572: return "u_err_mgr.g_map[2].u_map.found_q.any_jump";
+      1573: return "u_err_mgr.g_map[2].u_map.found_q.any_late";
+      1574: return "u_err_mgr.g_map[2].u_map.found_q.any_missing";
+      1575: return "u_err_mgr.g_map[2].u_map.found_q.any_parity";
+      1576: return "u_err_mgr.g_map[2].u_map.found_q.any_strobe";
+      1577: return "u_err_mgr.g_map[2].u_map.found_q.any_timeout";
+      1578: return "u_err_mgr.g_map[2].u_map.found_q.excl_a";
+      1579: return "u_err_mgr.g_map[2].u_map.found_q.excl_seen";
+      1580: return "u_err_mgr.g_map[2].u_map.found_q.hist_a";
+      1581: return "u_err_mgr.g_map[2].u_map.found_q.hist_seen";
+      1582: return "u_err_mgr.g_map[2].u_map.found_q.inc_bcr";
+      1583: return "u_err_mgr.g_map[2].u_map.found_q.inc_coef";
+      1584: return "u_err_mgr.g_map[2].u_map.found_q.inc_excluded";
+      1585: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe";
+      1586: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe";
+      1587: return "u_err_mgr.g_map[2].u_map.found_q.inc_saturated";
+      1588: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe";
+      1589: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe";
+      1590: return "u_err_mgr.g_map[2].u_map.found_q.jump_b";
+      1591: return "u_err_mgr.g_map[2].u_map.found_q.jump_seen";
+      1592: return "u_err_mgr.g_map[2].u_map.found_q.open";
+      1593: return "u_err_mgr.g_map[2].u_map.found_q.open_nibble";
+      1594: return "u_err_mgr.g_map[2].u_map.found_q.open_orbit";
+      1595: return "u_err_mgr.g_map[2].u_map.found_q.port_or";
+      1596: return "u_err_mgr.g_map[2].u_map.found_q.slot_a";
+      1597: return "u_err_mgr.g_map[2].u_map.found_q.slot_seen";
+      1598: return "u_err_mgr.g_map[2].u_map.found_q.tag_or";
+      1599: return "u_err_mgr.g_map[2].u_map.map_par";
+      1600: return "u_err_mgr.g_map[2].u_map.map_q.excl_first";
+      1601: return "u_err_mgr.g_map[2].u_map.map_q.excluded";
+      1602: return "u_err_mgr.g_map[2].u_map.map_q.first_orbit";
+      1603: return "u_err_mgr.g_map[2].u_map.map_q.hist_dbe";
+      1604: return "u_err_mgr.g_map[2].u_map.map_q.hist_first";
+      1605: return "u_err_mgr.g_map[2].u_map.map_q.hist_sbe";
+      1606: return "u_err_mgr.g_map[2].u_map.map_q.jump_pos";
+      1607: return "u_err_mgr.g_map[2].u_map.map_q.nibble";
+      1608: return "u_err_mgr.g_map[2].u_map.map_q.saturated";
+      1609: return "u_err_mgr.g_map[2].u_map.map_q.slot_dbe";
+      1610: return "u_err_mgr.g_map[2].u_map.map_q.slot_sbe";
+      1611: return "u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity";
+      1612: return "u_err_mgr.g_map[2].u_map.map_q.w14.coef_events";
+      1613: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch";
+      1614: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid";
+      1615: return "u_err_mgr.g_map[2].u_map.map_q.w14.reserved";
+      1616: return "u_err_mgr.g_map[2].u_map.map_q.w14.spare";
+      1617: return "u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid";
+      1618: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count";
+      1619: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early";
+      1620: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump";
+      1621: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late";
+      1622: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing";
+      1623: return "u_err_mgr.g_map[2].u_map.map_q.w7.parity";
+      1624: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_flags";
+      1625: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags";
+      1626: return "u_err_mgr.g_map[2].u_map.map_q.w7.strobe";
+      1627: return "u_err_mgr.g_map[2].u_map.map_q.w7.timeout";
+      1628: return "u_err_mgr.g_map[3].u_map.found_par_q";
+      1629: return "u_err_mgr.g_map[3].u_map.found_q.any_ag_parity";
+      1630: return "u_err_mgr.g_map[3].u_map.found_q.any_early";
+      1631: return "u_err_mgr.g_map[3].u_map.found_q.any_jump";
+      1632: return "u_err_mgr.g_map[3].u_map.found_q.any_late";
+      1633: return "u_err_mgr.g_map[3].u_map.found_q.any_missing";
+      1634: return "u_err_mgr.g_map[3].u_map.found_q.any_parity";
+      1635: return "u_err_mgr.g_map[3].u_map.found_q.any_strobe";
+      1636: return "u_err_mgr.g_map[3].u_map.found_q.any_timeout";
+      1637: return "u_err_mgr.g_map[3].u_map.found_q.excl_a";
+      1638: return "u_err_mgr.g_map[3].u_map.found_q.excl_seen";
+      1639: return "u_err_mgr.g_map[3].u_map.found_q.hist_a";
+      1640: return "u_err_mgr.g_map[3].u_map.found_q.hist_seen";
+      1641: return "u_err_mgr.g_map[3].u_map.found_q.inc_bcr";
+      1642: return "u_err_mgr.g_map[3].u_map.found_q.inc_coef";
+      1643: return "u_err_mgr.g_map[3].u_map.found_q.inc_excluded";
+      1644: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe";
+      1645: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe";
+      1646: return "u_err_mgr.g_map[3].u_map.found_q.inc_saturated";
+      1647: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe";
+      1648: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe";
+      1649: return "u_err_mgr.g_map[3].u_map.found_q.jump_b";
+      1650: return "u_err_mgr.g_map[3].u_map.found_q.jump_seen";
+      1651: return "u_err_mgr.g_map[3].u_map.found_q.open";
+      1652: return "u_err_mgr.g_map[3].u_map.found_q.open_nibble";
+      1653: return "u_err_mgr.g_map[3].u_map.found_q.open_orbit";
+      1654: return "u_err_mgr.g_map[3].u_map.found_q.port_or";
+      1655: return "u_err_mgr.g_map[3].u_map.found_q.slot_a";
+      1656: return "u_err_mgr.g_map[3].u_map.found_q.slot_seen";
+      1657: return "u_err_mgr.g_map[3].u_map.found_q.tag_or";
+      1658: return "u_err_mgr.g_map[3].u_map.map_par";
+      1659: return "u_err_mgr.g_map[3].u_map.map_q.excl_first";
+      1660: return "u_err_mgr.g_map[3].u_map.map_q.excluded";
+      1661: return "u_err_mgr.g_map[3].u_map.map_q.first_orbit";
+      1662: return "u_err_mgr.g_map[3].u_map.map_q.hist_dbe";
+      1663: return "u_err_mgr.g_map[3].u_map.map_q.hist_first";
+      1664: return "u_err_mgr.g_map[3].u_map.map_q.hist_sbe";
+      1665: return "u_err_mgr.g_map[3].u_map.map_q.jump_pos";
+      1666: return "u_err_mgr.g_map[3].u_map.map_q.nibble";
+      1667: return "u_err_mgr.g_map[3].u_map.map_q.saturated";
+      1668: return "u_err_mgr.g_map[3].u_map.map_q.slot_dbe";
+      1669: return "u_err_mgr.g_map[3].u_map.map_q.slot_sbe";
+      1670: return "u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity";
+      1671: return "u_err_mgr.g_map[3].u_map.map_q.w14.coef_events";
+      1672: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch";
+      1673: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid";
+      1674: return "u_err_mgr.g_map[3].u_map.map_q.w14.reserved";
+      1675: return "u_err_mgr.g_map[3].u_map.map_q.w14.spare";
+      1676: return "u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid";
+      1677: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count";
+      1678: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early";
+      1679: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump";
+      1680: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late";
+      1681: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing";
+      1682: return "u_err_mgr.g_map[3].u_map.map_q.w7.parity";
+      1683: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_flags";
+      1684: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags";
+      1685: return "u_err_mgr.g_map[3].u_map.map_q.w7.strobe";
+      1686: return "u_err_mgr.g_map[3].u_map.map_q.w7.timeout";
+      1687: return "u_err_mgr.u_block_count.g_copy[0].u_copy.state";
+      1688: return "u_err_mgr.u_block_count.g_copy[1].u_copy.state";
+      1689: return "u_err_mgr.u_block_count.g_copy[2].u_copy.state";
+      1690: return "u_err_mgr.u_code_inc.g_copy[0].u_copy.state";
+      1691: return "u_err_mgr.u_code_inc.g_copy[1].u_copy.state";
+      1692: return "u_err_mgr.u_code_inc.g_copy[2].u_copy.state";
+      1693: return "u_err_mgr.u_control.g_copy[0].u_copy.state";
+      1694: return "u_err_mgr.u_control.g_copy[1].u_copy.state";
+      1695: return "u_err_mgr.u_control.g_copy[2].u_copy.state";
+      1696: return "u_err_mgr.u_handover.g_copy[0].u_copy.state";
+      1697: return "u_err_mgr.u_handover.g_copy[1].u_copy.state";
+      1698: return "u_err_mgr.u_handover.g_copy[2].u_copy.state";
+      1699: return "u_err_mgr.u_pending.g_copy[0].u_copy.state";
+      1700: return "u_err_mgr.u_pending.g_copy[1].u_copy.state";
+      1701: return "u_err_mgr.u_pending.g_copy[2].u_copy.state";
+      1702: return "u_err_mgr.u_selftest.addr";
+      1703: return "u_err_mgr.u_selftest.busy";
+      1704: return "u_err_mgr.u_selftest.cmd.active";
+      1705: return "u_err_mgr.u_selftest.cmd.addr";
+      1706: return "u_err_mgr.u_selftest.cmd.ce";
+      1707: return "u_err_mgr.u_selftest.cmd.check";
+      1708: return "u_err_mgr.u_selftest.cmd.clear";
+      1709: return "u_err_mgr.u_selftest.cmd.data";
+      1710: return "u_err_mgr.u_selftest.cmd.expect_bit";
+      1711: return "u_err_mgr.u_selftest.cmd.we";
+      1712: return "u_err_mgr.u_selftest.done";
+      1713: return "u_err_mgr.u_selftest.state";
+      1714: return "u_err_mgr.u_selftest.write_step";
       default: return "?";
     endcase
   endfunction
@@ -10716,2702 +10694,2660 @@
 `endif
 `ifdef ULM_UPSET_FORMATTER_KEPT
       1242: begin
-        logic [31:0] held = dut.err_fmt.ev.a;
-        dut.err_fmt.ev.a[bit_index] = ~dut.err_fmt.ev.a[bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.err_fmt.ev.a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
-      end
-      1243: begin
-        logic [31:0] held = dut.err_fmt.ev.b;
-        dut.err_fmt.ev.b[bit_index] = ~dut.err_fmt.ev.b[bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.err_fmt.ev.b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
-      end
-      1244: begin
-        logic [4:0] held = dut.err_fmt.ev.code;
-        dut.err_fmt.ev.code[bit_index] = ~dut.err_fmt.ev.code[bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.err_fmt.ev.code === (held ^ (5'(1) << bit_index)) ? 1 : 0;
-      end
-      1245: begin
-        logic [1:0] held = dut.err_fmt.ev.tag;
-        dut.err_fmt.ev.tag[bit_index] = ~dut.err_fmt.ev.tag[bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.err_fmt.ev.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
-      end
-      1246: begin
-        logic held = dut.err_fmt.valid;
-        dut.err_fmt.valid = ~dut.err_fmt.valid;
-        return $isunknown(held) ? 2 : 1;
-      end
-      1247: begin
-        logic held = dut.job.slot;
-        dut.job.slot = ~dut.job.slot;
-        return $isunknown(held) ? 2 : 1;
-      end
-      1248: begin
-        logic held = dut.job.start;
-        dut.job.start = ~dut.job.start;
-        return $isunknown(held) ? 2 : 1;
-      end
-      1249: begin
-        logic [1:0] held = dut.job.tag;
-        dut.job.tag[bit_index] = ~dut.job.tag[bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.job.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
-      end
-      1250: begin
         logic held = dut.map_bus.req;
         dut.map_bus.req = ~dut.map_bus.req;
         return $isunknown(held) ? 2 : 1;
       end
-      1251: begin
+      1243: begin
         logic [1:0] held = dut.map_bus.tag;
         dut.map_bus.tag[bit_index] = ~dut.map_bus.tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1252: begin
-        logic [7:0] held = dut.u_formatter.g_slot[0].u_ram.access_addr;
-        dut.u_formatter.g_slot[0].u_ram.access_addr[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.access_addr[bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.u_formatter.g_slot[0].u_ram.access_addr === (held ^ (8'(1) << bit_index)) ? 1 : 0;
-      end
-      1253: begin
-        logic held = dut.u_formatter.g_slot[0].u_ram.access_ce;
-        dut.u_formatter.g_slot[0].u_ram.access_ce = ~dut.u_formatter.g_slot[0].u_ram.access_ce;
-        return $isunknown(held) ? 2 : 1;
-      end
-      1254: begin
+      1244: begin
         logic [6:0] held = dut.u_formatter.g_slot[0].u_ram.access_check;
         dut.u_formatter.g_slot[0].u_ram.access_check[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.access_check[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.access_check === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1255: begin
+      1245: begin
         logic [31:0] held = dut.u_formatter.g_slot[0].u_ram.access_data;
         dut.u_formatter.g_slot[0].u_ram.access_data[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.access_data[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.access_data === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1256: begin
-        logic [1:0] held = dut.u_formatter.g_slot[0].u_ram.access_owner;
-        dut.u_formatter.g_slot[0].u_ram.access_owner[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.access_owner[bit_index];
+      1246: begin
+        logic [6:0] held = dut.u_formatter.g_slot[0].u_ram.rcheck;
+        dut.u_formatter.g_slot[0].u_ram.rcheck[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.rcheck[bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_formatter.g_slot[0].u_ram.access_owner === (held ^ (2'(1) << bit_index)) ? 1 : 0;
+        return dut.u_formatter.g_slot[0].u_ram.rcheck === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1257: begin
-        logic held = dut.u_formatter.g_slot[0].u_ram.access_we;
-        dut.u_formatter.g_slot[0].u_ram.access_we = ~dut.u_formatter.g_slot[0].u_ram.access_we;
-        return $isunknown(held) ? 2 : 1;
-      end
-      1258: begin
+      1247: begin
         logic [31:0] held = dut.u_formatter.g_slot[0].u_ram.rdata;
         dut.u_formatter.g_slot[0].u_ram.rdata[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.rdata[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.rdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1259: begin
+      1248: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.rdbe;
         dut.u_formatter.g_slot[0].u_ram.rdbe = ~dut.u_formatter.g_slot[0].u_ram.rdbe;
         return $isunknown(held) ? 2 : 1;
       end
-      1260: begin
-        logic [1:0] held = dut.u_formatter.g_slot[0].u_ram.read_owner;
-        dut.u_formatter.g_slot[0].u_ram.read_owner[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.read_owner[bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.u_formatter.g_slot[0].u_ram.read_owner === (held ^ (2'(1) << bit_index)) ? 1 : 0;
-      end
-      1261: begin
-        logic held = dut.u_formatter.g_slot[0].u_ram.read_pending;
-        dut.u_formatter.g_slot[0].u_ram.read_pending = ~dut.u_formatter.g_slot[0].u_ram.read_pending;
-        return $isunknown(held) ? 2 : 1;
-      end
-      1262: begin
-        logic [1:0] held = dut.u_formatter.g_slot[0].u_ram.rowner;
-        dut.u_formatter.g_slot[0].u_ram.rowner[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.rowner[bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.u_formatter.g_slot[0].u_ram.rowner === (held ^ (2'(1) << bit_index)) ? 1 : 0;
-      end
-      1263: begin
+      1249: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.rsbe;
         dut.u_formatter.g_slot[0].u_ram.rsbe = ~dut.u_formatter.g_slot[0].u_ram.rsbe;
         return $isunknown(held) ? 2 : 1;
       end
-      1264: begin
-        logic held = dut.u_formatter.g_slot[0].u_ram.rvalid;
-        dut.u_formatter.g_slot[0].u_ram.rvalid = ~dut.u_formatter.g_slot[0].u_ram.rvalid;
-        return $isunknown(held) ? 2 : 1;
+      1250: begin
+        logic [11:0] held = dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[0].u_copy.state;
+        dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[0].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[0].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1265: begin
+      1251: begin
+        logic [11:0] held = dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[1].u_copy.state;
+        dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[1].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[1].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
+      end
+      1252: begin
+        logic [11:0] held = dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[2].u_copy.state;
+        dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[2].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[2].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
+      end
+      1253: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.u_ram.bist_fail;
         dut.u_formatter.g_slot[0].u_ram.u_ram.bist_fail = ~dut.u_formatter.g_slot[0].u_ram.u_ram.bist_fail;
         return $isunknown(held) ? 2 : 1;
       end
-      1266: begin
+      1254: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.u_ram.read_done;
         dut.u_formatter.g_slot[0].u_ram.u_ram.read_done = ~dut.u_formatter.g_slot[0].u_ram.u_ram.read_done;
         return $isunknown(held) ? 2 : 1;
       end
-      1267: begin
-        logic [7:0] held = dut.u_formatter.g_slot[1].u_ram.access_addr;
-        dut.u_formatter.g_slot[1].u_ram.access_addr[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.access_addr[bit_index];
+      1255: begin
+        logic [31:0] held = dut.u_formatter.g_slot[0].u_ram.u_rdata_copy.state;
+        dut.u_formatter.g_slot[0].u_ram.u_rdata_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_rdata_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_formatter.g_slot[1].u_ram.access_addr === (held ^ (8'(1) << bit_index)) ? 1 : 0;
+        return dut.u_formatter.g_slot[0].u_ram.u_rdata_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1268: begin
-        logic held = dut.u_formatter.g_slot[1].u_ram.access_ce;
-        dut.u_formatter.g_slot[1].u_ram.access_ce = ~dut.u_formatter.g_slot[1].u_ram.access_ce;
-        return $isunknown(held) ? 2 : 1;
+      1256: begin
+        logic [5:0] held = dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[0].u_copy.state;
+        dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[0].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[0].u_copy.state === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      1269: begin
+      1257: begin
+        logic [5:0] held = dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[1].u_copy.state;
+        dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[1].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[1].u_copy.state === (held ^ (6'(1) << bit_index)) ? 1 : 0;
+      end
+      1258: begin
+        logic [5:0] held = dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[2].u_copy.state;
+        dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[2].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[2].u_copy.state === (held ^ (6'(1) << bit_index)) ? 1 : 0;
+      end
+      1259: begin
         logic [6:0] held = dut.u_formatter.g_slot[1].u_ram.access_check;
         dut.u_formatter.g_slot[1].u_ram.access_check[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.access_check[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.access_check === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1270: begin
+      1260: begin
         logic [31:0] held = dut.u_formatter.g_slot[1].u_ram.access_data;
         dut.u_formatter.g_slot[1].u_ram.access_data[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.access_data[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.access_data === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1271: begin
-        logic [1:0] held = dut.u_formatter.g_slot[1].u_ram.access_owner;
-        dut.u_formatter.g_slot[1].u_ram.access_owner[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.access_owner[bit_index];
+      1261: begin
+        logic [6:0] held = dut.u_formatter.g_slot[1].u_ram.rcheck;
+        dut.u_formatter.g_slot[1].u_ram.rcheck[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.rcheck[bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_formatter.g_slot[1].u_ram.access_owner === (held ^ (2'(1) << bit_index)) ? 1 : 0;
+        return dut.u_formatter.g_slot[1].u_ram.rcheck === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1272: begin
-        logic held = dut.u_formatter.g_slot[1].u_ram.access_we;
-        dut.u_formatter.g_slot[1].u_ram.access_we = ~dut.u_formatter.g_slot[1].u_ram.access_we;
-        return $isunknown(held) ? 2 : 1;
-      end
-      1273: begin
+      1262: begin
         logic [31:0] held = dut.u_formatter.g_slot[1].u_ram.rdata;
         dut.u_formatter.g_slot[1].u_ram.rdata[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.rdata[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.rdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1274: begin
+      1263: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.rdbe;
         dut.u_formatter.g_slot[1].u_ram.rdbe = ~dut.u_formatter.g_slot[1].u_ram.rdbe;
         return $isunknown(held) ? 2 : 1;
       end
-      1275: begin
-        logic [1:0] held = dut.u_formatter.g_slot[1].u_ram.read_owner;
-        dut.u_formatter.g_slot[1].u_ram.read_owner[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.read_owner[bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.u_formatter.g_slot[1].u_ram.read_owner === (held ^ (2'(1) << bit_index)) ? 1 : 0;
-      end
-      1276: begin
-        logic held = dut.u_formatter.g_slot[1].u_ram.read_pending;
-        dut.u_formatter.g_slot[1].u_ram.read_pending = ~dut.u_formatter.g_slot[1].u_ram.read_pending;
-        return $isunknown(held) ? 2 : 1;
-      end
-      1277: begin
-        logic [1:0] held = dut.u_formatter.g_slot[1].u_ram.rowner;
-        dut.u_formatter.g_slot[1].u_ram.rowner[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.rowner[bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.u_formatter.g_slot[1].u_ram.rowner === (held ^ (2'(1) << bit_index)) ? 1 : 0;
-      end
-      1278: begin
+      1264: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.rsbe;
         dut.u_formatter.g_slot[1].u_ram.rsbe = ~dut.u_formatter.g_slot[1].u_ram.rsbe;
         return $isunknown(held) ? 2 : 1;
       end
-      1279: begin
-        logic held = dut.u_formatter.g_slot[1].u_ram.rvalid;
-        dut.u_formatter.g_slot[1].u_ram.rvalid = ~dut.u_formatter.g_slot[1].u_ram.rvalid;
-        return $isunknown(held) ? 2 : 1;
+      1265: begin
+        logic [11:0] held = dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[0].u_copy.state;
+        dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[0].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[0].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1280: begin
+      1266: begin
+        logic [11:0] held = dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[1].u_copy.state;
+        dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[1].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[1].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
+      end
+      1267: begin
+        logic [11:0] held = dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[2].u_copy.state;
+        dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[2].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[2].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
+      end
+      1268: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.u_ram.bist_fail;
         dut.u_formatter.g_slot[1].u_ram.u_ram.bist_fail = ~dut.u_formatter.g_slot[1].u_ram.u_ram.bist_fail;
         return $isunknown(held) ? 2 : 1;
       end
-      1281: begin
+      1269: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.u_ram.read_done;
         dut.u_formatter.g_slot[1].u_ram.u_ram.read_done = ~dut.u_formatter.g_slot[1].u_ram.u_ram.read_done;
         return $isunknown(held) ? 2 : 1;
       end
-      1282: begin
+      1270: begin
+        logic [31:0] held = dut.u_formatter.g_slot[1].u_ram.u_rdata_copy.state;
+        dut.u_formatter.g_slot[1].u_ram.u_rdata_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_rdata_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.g_slot[1].u_ram.u_rdata_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
+      end
+      1271: begin
+        logic [5:0] held = dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[0].u_copy.state;
+        dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[0].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[0].u_copy.state === (held ^ (6'(1) << bit_index)) ? 1 : 0;
+      end
+      1272: begin
+        logic [5:0] held = dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[1].u_copy.state;
+        dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[1].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[1].u_copy.state === (held ^ (6'(1) << bit_index)) ? 1 : 0;
+      end
+      1273: begin
+        logic [5:0] held = dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[2].u_copy.state;
+        dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[2].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[2].u_copy.state === (held ^ (6'(1) << bit_index)) ? 1 : 0;
+      end
+      1274: begin
         logic held = dut.u_formatter.header_flag;
         dut.u_formatter.header_flag = ~dut.u_formatter.header_flag;
         return $isunknown(held) ? 2 : 1;
       end
-      1283: begin
-        logic held = dut.u_formatter.header_flag_q;
-        dut.u_formatter.header_flag_q = ~dut.u_formatter.header_flag_q;
-        return $isunknown(held) ? 2 : 1;
-      end
-      1284: begin
-        logic held = dut.u_formatter.header_pending;
-        dut.u_formatter.header_pending = ~dut.u_formatter.header_pending;
-        return $isunknown(held) ? 2 : 1;
-      end
-      1285: begin
-        logic held = dut.u_formatter.integral_event;
-        dut.u_formatter.integral_event = ~dut.u_formatter.integral_event;
-        return $isunknown(held) ? 2 : 1;
-      end
-      1286: begin
-        logic [5:0] held = dut.u_formatter.integral_event_idx;
-        dut.u_formatter.integral_event_idx[bit_index] = ~dut.u_formatter.integral_event_idx[bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.u_formatter.integral_event_idx === (held ^ (6'(1) << bit_index)) ? 1 : 0;
-      end
-      1287: begin
-        logic [2:0] held = dut.u_formatter.send_state;
-        dut.u_formatter.send_state[bit_index] = ~dut.u_formatter.send_state[bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.u_formatter.send_state === (held ^ (3'(1) << bit_index)) ? 1 : 0;
-      end
-      1288: begin
-        logic held = dut.u_formatter.sender_fault_q;
-        dut.u_formatter.sender_fault_q = ~dut.u_formatter.sender_fault_q;
-        return $isunknown(held) ? 2 : 1;
-      end
-      1289: begin
-        logic held = dut.u_formatter.sender_pending;
-        dut.u_formatter.sender_pending = ~dut.u_formatter.sender_pending;
-        return $isunknown(held) ? 2 : 1;
-      end
-      1290: begin
-        logic held = dut.u_formatter.sender_pending_parity;
-        dut.u_formatter.sender_pending_parity = ~dut.u_formatter.sender_pending_parity;
-        return $isunknown(held) ? 2 : 1;
-      end
-      1291: begin
-        logic held = dut.u_formatter.sender_start;
-        dut.u_formatter.sender_start = ~dut.u_formatter.sender_start;
-        return $isunknown(held) ? 2 : 1;
-      end
-      1292: begin
+      1275: begin
         logic held = dut.u_formatter.sent_whole;
         dut.u_formatter.sent_whole = ~dut.u_formatter.sent_whole;
         return $isunknown(held) ? 2 : 1;
       end
-      1293: begin
+      1276: begin
         logic [3:0] held = dut.u_formatter.slot_state[word];
         dut.u_formatter.slot_state[word][bit_index] = ~dut.u_formatter.slot_state[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.slot_state[word] === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1294: begin
+      1277: begin
         logic [10:0] held = dut.u_formatter.u_control.g_copy[0].u_copy.state;
         dut.u_formatter.u_control.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_control.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_control.g_copy[0].u_copy.state === (held ^ (11'(1) << bit_index)) ? 1 : 0;
       end
-      1295: begin
+      1278: begin
         logic [10:0] held = dut.u_formatter.u_control.g_copy[1].u_copy.state;
         dut.u_formatter.u_control.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_control.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_control.g_copy[1].u_copy.state === (held ^ (11'(1) << bit_index)) ? 1 : 0;
       end
-      1296: begin
+      1279: begin
         logic [10:0] held = dut.u_formatter.u_control.g_copy[2].u_copy.state;
         dut.u_formatter.u_control.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_control.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_control.g_copy[2].u_copy.state === (held ^ (11'(1) << bit_index)) ? 1 : 0;
       end
-      1297: begin
-        logic held = dut.u_formatter.u_fields.ag_flag_q;
-        dut.u_formatter.u_fields.ag_flag_q = ~dut.u_formatter.u_fields.ag_flag_q;
-        return $isunknown(held) ? 2 : 1;
+      1280: begin
+        logic [48:0] held = dut.u_formatter.u_events.g_copy[0].u_copy.state;
+        dut.u_formatter.u_events.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_events.g_copy[0].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_events.g_copy[0].u_copy.state === (held ^ (49'(1) << bit_index)) ? 1 : 0;
       end
-      1298: begin
+      1281: begin
+        logic [48:0] held = dut.u_formatter.u_events.g_copy[1].u_copy.state;
+        dut.u_formatter.u_events.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_events.g_copy[1].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_events.g_copy[1].u_copy.state === (held ^ (49'(1) << bit_index)) ? 1 : 0;
+      end
+      1282: begin
+        logic [48:0] held = dut.u_formatter.u_events.g_copy[2].u_copy.state;
+        dut.u_formatter.u_events.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_events.g_copy[2].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_events.g_copy[2].u_copy.state === (held ^ (49'(1) << bit_index)) ? 1 : 0;
+      end
+      1283: begin
+        logic [1:0] held = dut.u_formatter.u_fields.bitmap_bad;
+        dut.u_formatter.u_fields.bitmap_bad[bit_index] = ~dut.u_formatter.u_fields.bitmap_bad[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_fields.bitmap_bad === (held ^ (2'(1) << bit_index)) ? 1 : 0;
+      end
+      1284: begin
         logic [7:0] held = dut.u_formatter.u_fields.flag_addr_q[word];
         dut.u_formatter.u_fields.flag_addr_q[word][bit_index] = ~dut.u_formatter.u_fields.flag_addr_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.flag_addr_q[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1299: begin
+      1285: begin
+        logic [1:0] held = dut.u_formatter.u_fields.flag_bit_q;
+        dut.u_formatter.u_fields.flag_bit_q[bit_index] = ~dut.u_formatter.u_fields.flag_bit_q[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_fields.flag_bit_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
+      end
+      1286: begin
         logic [1:0] held = dut.u_formatter.u_fields.flag_from_mu_q;
         dut.u_formatter.u_fields.flag_from_mu_q[bit_index] = ~dut.u_formatter.u_fields.flag_from_mu_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.flag_from_mu_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1300: begin
+      1287: begin
+        logic [1:0] held = dut.u_formatter.u_fields.flag_par_q;
+        dut.u_formatter.u_fields.flag_par_q[bit_index] = ~dut.u_formatter.u_fields.flag_par_q[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_fields.flag_par_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
+      end
+      1288: begin
         logic [1:0] held = dut.u_formatter.u_fields.flag_wr_q;
         dut.u_formatter.u_fields.flag_wr_q[bit_index] = ~dut.u_formatter.u_fields.flag_wr_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.flag_wr_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1301: begin
+      1289: begin
         logic [1:0] held = dut.u_formatter.u_fields.from_mu_q;
         dut.u_formatter.u_fields.from_mu_q[bit_index] = ~dut.u_formatter.u_fields.from_mu_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.from_mu_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1302: begin
+      1290: begin
         logic [1:0] held = dut.u_formatter.u_fields.geometry_par;
         dut.u_formatter.u_fields.geometry_par[bit_index] = ~dut.u_formatter.u_fields.geometry_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.geometry_par === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1303: begin
+      1291: begin
         logic [63:0] held = dut.u_formatter.u_fields.integral_par[word];
         dut.u_formatter.u_fields.integral_par[word][bit_index] = ~dut.u_formatter.u_fields.integral_par[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.integral_par[word] === (held ^ (64'(1) << bit_index)) ? 1 : 0;
       end
-      1304: begin
+      1292: begin
         logic held = dut.u_formatter.u_fields.map_other;
         dut.u_formatter.u_fields.map_other = ~dut.u_formatter.u_fields.map_other;
         return $isunknown(held) ? 2 : 1;
       end
-      1305: begin
+      1293: begin
         logic [9:0] held = dut.u_formatter.u_fields.map_par;
         dut.u_formatter.u_fields.map_par[bit_index] = ~dut.u_formatter.u_fields.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1306: begin
+      1294: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.excl_first;
         dut.u_formatter.u_fields.map_q.excl_first[bit_index] = ~dut.u_formatter.u_fields.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1307: begin
+      1295: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.excluded;
         dut.u_formatter.u_fields.map_q.excluded[bit_index] = ~dut.u_formatter.u_fields.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1308: begin
+      1296: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.first_orbit;
         dut.u_formatter.u_fields.map_q.first_orbit[bit_index] = ~dut.u_formatter.u_fields.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1309: begin
+      1297: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.hist_dbe;
         dut.u_formatter.u_fields.map_q.hist_dbe[bit_index] = ~dut.u_formatter.u_fields.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1310: begin
+      1298: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.hist_first;
         dut.u_formatter.u_fields.map_q.hist_first[bit_index] = ~dut.u_formatter.u_fields.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1311: begin
+      1299: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.hist_sbe;
         dut.u_formatter.u_fields.map_q.hist_sbe[bit_index] = ~dut.u_formatter.u_fields.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1312: begin
+      1300: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.jump_pos;
         dut.u_formatter.u_fields.map_q.jump_pos[bit_index] = ~dut.u_formatter.u_fields.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1313: begin
+      1301: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.nibble;
         dut.u_formatter.u_fields.map_q.nibble[bit_index] = ~dut.u_formatter.u_fields.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1314: begin
+      1302: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.saturated;
         dut.u_formatter.u_fields.map_q.saturated[bit_index] = ~dut.u_formatter.u_fields.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1315: begin
+      1303: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.slot_dbe;
         dut.u_formatter.u_fields.map_q.slot_dbe[bit_index] = ~dut.u_formatter.u_fields.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1316: begin
+      1304: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.slot_sbe;
         dut.u_formatter.u_fields.map_q.slot_sbe[bit_index] = ~dut.u_formatter.u_fields.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1317: begin
+      1305: begin
         logic held = dut.u_formatter.u_fields.map_q.w14.ag_parity;
         dut.u_formatter.u_fields.map_q.w14.ag_parity = ~dut.u_formatter.u_fields.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1318: begin
+      1306: begin
         logic [7:0] held = dut.u_formatter.u_fields.map_q.w14.coef_events;
         dut.u_formatter.u_fields.map_q.w14.coef_events[bit_index] = ~dut.u_formatter.u_fields.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1319: begin
+      1307: begin
         logic [11:0] held = dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch;
         dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1320: begin
+      1308: begin
         logic held = dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_valid;
         dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_valid = ~dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1321: begin
+      1309: begin
         logic [6:0] held = dut.u_formatter.u_fields.map_q.w14.reserved;
         dut.u_formatter.u_fields.map_q.w14.reserved[bit_index] = ~dut.u_formatter.u_fields.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1322: begin
+      1310: begin
         logic [2:0] held = dut.u_formatter.u_fields.map_q.w14.spare;
         dut.u_formatter.u_fields.map_q.w14.spare[bit_index] = ~dut.u_formatter.u_fields.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1323: begin
+      1311: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.all_invalid;
         dut.u_formatter.u_fields.map_q.w7.all_invalid = ~dut.u_formatter.u_fields.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1324: begin
+      1312: begin
         logic [7:0] held = dut.u_formatter.u_fields.map_q.w7.bcr_count;
         dut.u_formatter.u_fields.map_q.w7.bcr_count[bit_index] = ~dut.u_formatter.u_fields.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1325: begin
+      1313: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.bcr_early;
         dut.u_formatter.u_fields.map_q.w7.bcr_early = ~dut.u_formatter.u_fields.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1326: begin
+      1314: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.bcr_jump;
         dut.u_formatter.u_fields.map_q.w7.bcr_jump = ~dut.u_formatter.u_fields.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1327: begin
+      1315: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.bcr_late;
         dut.u_formatter.u_fields.map_q.w7.bcr_late = ~dut.u_formatter.u_fields.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1328: begin
+      1316: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.bcr_missing;
         dut.u_formatter.u_fields.map_q.w7.bcr_missing = ~dut.u_formatter.u_fields.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1329: begin
+      1317: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.parity;
         dut.u_formatter.u_fields.map_q.w7.parity = ~dut.u_formatter.u_fields.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1330: begin
+      1318: begin
         logic [7:0] held = dut.u_formatter.u_fields.map_q.w7.port_flags;
         dut.u_formatter.u_fields.map_q.w7.port_flags[bit_index] = ~dut.u_formatter.u_fields.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1331: begin
+      1319: begin
         logic [7:0] held = dut.u_formatter.u_fields.map_q.w7.port_tag_flags;
         dut.u_formatter.u_fields.map_q.w7.port_tag_flags[bit_index] = ~dut.u_formatter.u_fields.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1332: begin
+      1320: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.strobe;
         dut.u_formatter.u_fields.map_q.w7.strobe = ~dut.u_formatter.u_fields.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1333: begin
+      1321: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.timeout;
         dut.u_formatter.u_fields.map_q.w7.timeout = ~dut.u_formatter.u_fields.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1334: begin
+      1322: begin
         logic [1:0] held = dut.u_formatter.u_fields.mask_par;
         dut.u_formatter.u_fields.mask_par[bit_index] = ~dut.u_formatter.u_fields.mask_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.mask_par === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1335: begin
-        logic held = dut.u_formatter.u_fields.mu_flag_q;
-        dut.u_formatter.u_fields.mu_flag_q = ~dut.u_formatter.u_fields.mu_flag_q;
-        return $isunknown(held) ? 2 : 1;
-      end
-      1336: begin
+      1323: begin
         logic [1:0] held = dut.u_formatter.u_fields.new_bit_q;
         dut.u_formatter.u_fields.new_bit_q[bit_index] = ~dut.u_formatter.u_fields.new_bit_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.new_bit_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1337: begin
+      1324: begin
         logic [1:0] held = dut.u_formatter.u_fields.old_bit_q;
         dut.u_formatter.u_fields.old_bit_q[bit_index] = ~dut.u_formatter.u_fields.old_bit_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.old_bit_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1338: begin
+      1325: begin
         logic [1:0] held = dut.u_formatter.u_fields.pedestal_par;
         dut.u_formatter.u_fields.pedestal_par[bit_index] = ~dut.u_formatter.u_fields.pedestal_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.pedestal_par === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1339: begin
+      1326: begin
         logic [1:0] held = dut.u_formatter.u_fields.skip_field_par;
         dut.u_formatter.u_fields.skip_field_par[bit_index] = ~dut.u_formatter.u_fields.skip_field_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.skip_field_par === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1340: begin
+      1327: begin
         logic [31:0] held = dut.u_formatter.u_fields.slot_integral[word][bit_index / 32];
         dut.u_formatter.u_fields.slot_integral[word][bit_index / 32][bit_index % 32] = ~dut.u_formatter.u_fields.slot_integral[word][bit_index / 32][bit_index % 32];
         if ($isunknown(held[bit_index % 32])) return 2;
         return dut.u_formatter.u_fields.slot_integral[word][bit_index / 32] === (held ^ (32'(1) << (bit_index % 32))) ? 1 : 0;
       end
-      1341: begin
+      1328: begin
         logic [7:0] held = dut.u_formatter.u_fields.slot_k[word];
         dut.u_formatter.u_fields.slot_k[word][bit_index] = ~dut.u_formatter.u_fields.slot_k[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_k[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1342: begin
+      1329: begin
         logic [12:0] held = dut.u_formatter.u_fields.slot_len[word];
         dut.u_formatter.u_fields.slot_len[word][bit_index] = ~dut.u_formatter.u_fields.slot_len[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_len[word] === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1343: begin
+      1330: begin
         logic [31:0] held = dut.u_formatter.u_fields.slot_mask[word];
         dut.u_formatter.u_fields.slot_mask[word][bit_index] = ~dut.u_formatter.u_fields.slot_mask[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_mask[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1344: begin
+      1331: begin
         logic [3:0] held = dut.u_formatter.u_fields.slot_nsize[word];
         dut.u_formatter.u_fields.slot_nsize[word][bit_index] = ~dut.u_formatter.u_fields.slot_nsize[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_nsize[word] === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1345: begin
+      1332: begin
         logic [15:0] held = dut.u_formatter.u_fields.slot_pedestal[word];
         dut.u_formatter.u_fields.slot_pedestal[word][bit_index] = ~dut.u_formatter.u_fields.slot_pedestal[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_pedestal[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1346: begin
+      1333: begin
         logic [31:0] held = dut.u_formatter.u_fields.slot_skip[word];
         dut.u_formatter.u_fields.slot_skip[word][bit_index] = ~dut.u_formatter.u_fields.slot_skip[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_skip[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1347: begin
+      1334: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][0];
         dut.u_formatter.u_fields.untrusted_bits[0][0][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][0][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][0] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1348: begin
+      1335: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][1];
         dut.u_formatter.u_fields.untrusted_bits[0][1][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][1][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][1] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1349: begin
+      1336: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][2];
         dut.u_formatter.u_fields.untrusted_bits[0][2][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][2][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][2] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1350: begin
+      1337: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][3];
         dut.u_formatter.u_fields.untrusted_bits[0][3][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][3][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][3] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1351: begin
+      1338: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][4];
         dut.u_formatter.u_fields.untrusted_bits[0][4][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][4][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][4] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1352: begin
+      1339: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][5];
         dut.u_formatter.u_fields.untrusted_bits[0][5][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][5][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][5] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1353: begin
+      1340: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][6];
         dut.u_formatter.u_fields.untrusted_bits[0][6][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][6][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][6] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1354: begin
+      1341: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][7];
         dut.u_formatter.u_fields.untrusted_bits[0][7][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][7][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][7] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1355: begin
+      1342: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][0];
         dut.u_formatter.u_fields.untrusted_bits[1][0][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][0][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][0] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1356: begin
+      1343: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][1];
         dut.u_formatter.u_fields.untrusted_bits[1][1][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][1][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][1] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1357: begin
+      1344: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][2];
         dut.u_formatter.u_fields.untrusted_bits[1][2][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][2][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][2] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1358: begin
+      1345: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][3];
         dut.u_formatter.u_fields.untrusted_bits[1][3][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][3][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][3] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1359: begin
+      1346: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][4];
         dut.u_formatter.u_fields.untrusted_bits[1][4][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][4][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][4] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1360: begin
+      1347: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][5];
         dut.u_formatter.u_fields.untrusted_bits[1][5][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][5][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][5] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1361: begin
+      1348: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][6];
         dut.u_formatter.u_fields.untrusted_bits[1][6][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][6][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][6] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1362: begin
+      1349: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][7];
         dut.u_formatter.u_fields.untrusted_bits[1][7][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][7][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][7] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1363: begin
+      1350: begin
         logic [7:0] held = dut.u_formatter.u_fields.untrusted_par[word];
         dut.u_formatter.u_fields.untrusted_par[word][bit_index] = ~dut.u_formatter.u_fields.untrusted_par[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_par[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1364: begin
+      1351: begin
         logic [7:0] held = dut.u_formatter.u_fields.write_addr_q[word];
         dut.u_formatter.u_fields.write_addr_q[word][bit_index] = ~dut.u_formatter.u_fields.write_addr_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.write_addr_q[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1365: begin
+      1352: begin
+        logic [1:0] held = dut.u_formatter.u_fields.write_par_q;
+        dut.u_formatter.u_fields.write_par_q[bit_index] = ~dut.u_formatter.u_fields.write_par_q[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_fields.write_par_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
+      end
+      1353: begin
         logic [1:0] held = dut.u_formatter.u_fields.write_q;
         dut.u_formatter.u_fields.write_q[bit_index] = ~dut.u_formatter.u_fields.write_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.write_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1366: begin
-        logic [23:0] held = dut.u_formatter.u_guard.correct_bound;
-        dut.u_formatter.u_guard.correct_bound[bit_index] = ~dut.u_formatter.u_guard.correct_bound[bit_index];
+      1354: begin
+        logic [101:0] held = dut.u_formatter.u_guard.u_state.g_copy[0].u_copy.state;
+        dut.u_formatter.u_guard.u_state.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_guard.u_state.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_formatter.u_guard.correct_bound === (held ^ (24'(1) << bit_index)) ? 1 : 0;
+        return dut.u_formatter.u_guard.u_state.g_copy[0].u_copy.state === (held ^ (102'(1) << bit_index)) ? 1 : 0;
       end
-      1367: begin
-        logic held = dut.u_formatter.u_guard.fault;
-        dut.u_formatter.u_guard.fault = ~dut.u_formatter.u_guard.fault;
-        return $isunknown(held) ? 2 : 1;
-      end
-      1368: begin
-        logic [23:0] held = dut.u_formatter.u_guard.fill_bound;
-        dut.u_formatter.u_guard.fill_bound[bit_index] = ~dut.u_formatter.u_guard.fill_bound[bit_index];
+      1355: begin
+        logic [101:0] held = dut.u_formatter.u_guard.u_state.g_copy[1].u_copy.state;
+        dut.u_formatter.u_guard.u_state.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_guard.u_state.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_formatter.u_guard.fill_bound === (held ^ (24'(1) << bit_index)) ? 1 : 0;
+        return dut.u_formatter.u_guard.u_state.g_copy[1].u_copy.state === (held ^ (102'(1) << bit_index)) ? 1 : 0;
       end
-      1369: begin
-        logic [23:0] held = dut.u_formatter.u_guard.progress[word];
-        dut.u_formatter.u_guard.progress[word][bit_index] = ~dut.u_formatter.u_guard.progress[word][bit_index];
+      1356: begin
+        logic [101:0] held = dut.u_formatter.u_guard.u_state.g_copy[2].u_copy.state;
+        dut.u_formatter.u_guard.u_state.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_guard.u_state.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_formatter.u_guard.progress[word] === (held ^ (24'(1) << bit_index)) ? 1 : 0;
+        return dut.u_formatter.u_guard.u_state.g_copy[2].u_copy.state === (held ^ (102'(1) << bit_index)) ? 1 : 0;
       end
-      1370: begin
-        logic [1:0] held = dut.u_formatter.u_guard.tag;
-        dut.u_formatter.u_guard.tag[bit_index] = ~dut.u_formatter.u_guard.tag[bit_index];
+      1357: begin
+        logic [3:0] held = dut.u_formatter.u_job_request.g_copy[0].u_copy.state;
+        dut.u_formatter.u_job_request.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_job_request.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_formatter.u_guard.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
+        return dut.u_formatter.u_job_request.g_copy[0].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1371: begin
-        logic held = dut.u_formatter.u_guard.timeout;
-        dut.u_formatter.u_guard.timeout = ~dut.u_formatter.u_guard.timeout;
-        return $isunknown(held) ? 2 : 1;
-      end
-      1372: begin
-        logic [1:0] held = dut.u_formatter.u_guard.was_fill;
-        dut.u_formatter.u_guard.was_fill[bit_index] = ~dut.u_formatter.u_guard.was_fill[bit_index];
+      1358: begin
+        logic [3:0] held = dut.u_formatter.u_job_request.g_copy[1].u_copy.state;
+        dut.u_formatter.u_job_request.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_job_request.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_formatter.u_guard.was_fill === (held ^ (2'(1) << bit_index)) ? 1 : 0;
+        return dut.u_formatter.u_job_request.g_copy[1].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1373: begin
+      1359: begin
+        logic [3:0] held = dut.u_formatter.u_job_request.g_copy[2].u_copy.state;
+        dut.u_formatter.u_job_request.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_job_request.g_copy[2].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_job_request.g_copy[2].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
+      end
+      1360: begin
+        logic [3:0] held = dut.u_formatter.u_send_control.g_copy[0].u_copy.state;
+        dut.u_formatter.u_send_control.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_send_control.g_copy[0].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_send_control.g_copy[0].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
+      end
+      1361: begin
+        logic [3:0] held = dut.u_formatter.u_send_control.g_copy[1].u_copy.state;
+        dut.u_formatter.u_send_control.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_send_control.g_copy[1].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_send_control.g_copy[1].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
+      end
+      1362: begin
+        logic [3:0] held = dut.u_formatter.u_send_control.g_copy[2].u_copy.state;
+        dut.u_formatter.u_send_control.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_send_control.g_copy[2].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_send_control.g_copy[2].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
+      end
+      1363: begin
         logic [31:0] held = dut.u_formatter.u_sender.crc;
         dut.u_formatter.u_sender.crc[bit_index] = ~dut.u_formatter.u_sender.crc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.crc === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1374: begin
+      1364: begin
         logic [31:0] held = dut.u_formatter.u_sender.crc_sent;
         dut.u_formatter.u_sender.crc_sent[bit_index] = ~dut.u_formatter.u_sender.crc_sent[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.crc_sent === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1375: begin
+      1365: begin
         logic held = dut.u_formatter.u_sender.cut;
         dut.u_formatter.u_sender.cut = ~dut.u_formatter.u_sender.cut;
         return $isunknown(held) ? 2 : 1;
       end
-      1376: begin
+      1366: begin
         logic [15:0] held = dut.u_formatter.u_sender.dbe_count;
         dut.u_formatter.u_sender.dbe_count[bit_index] = ~dut.u_formatter.u_sender.dbe_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.dbe_count === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1377: begin
-        logic [12:0] held = dut.u_formatter.u_sender.desc[1].idx;
-        dut.u_formatter.u_sender.desc[1].idx[bit_index] = ~dut.u_formatter.u_sender.desc[1].idx[bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.u_formatter.u_sender.desc[1].idx === (held ^ (13'(1) << bit_index)) ? 1 : 0;
-      end
-      1378: begin
-        logic [3:0] held = dut.u_formatter.u_sender.desc[1].section;
-        dut.u_formatter.u_sender.desc[1].section[bit_index] = ~dut.u_formatter.u_sender.desc[1].section[bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.u_formatter.u_sender.desc[1].section === (held ^ (4'(1) << bit_index)) ? 1 : 0;
-      end
-      1379: begin
-        logic held = dut.u_formatter.u_sender.desc[1].valid;
-        dut.u_formatter.u_sender.desc[1].valid = ~dut.u_formatter.u_sender.desc[1].valid;
-        return $isunknown(held) ? 2 : 1;
-      end
-      1380: begin
-        logic [12:0] held = dut.u_formatter.u_sender.desc[2].idx;
-        dut.u_formatter.u_sender.desc[2].idx[bit_index] = ~dut.u_formatter.u_sender.desc[2].idx[bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.u_formatter.u_sender.desc[2].idx === (held ^ (13'(1) << bit_index)) ? 1 : 0;
-      end
-      1381: begin
-        logic [3:0] held = dut.u_formatter.u_sender.desc[2].section;
-        dut.u_formatter.u_sender.desc[2].section[bit_index] = ~dut.u_formatter.u_sender.desc[2].section[bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.u_formatter.u_sender.desc[2].section === (held ^ (4'(1) << bit_index)) ? 1 : 0;
-      end
-      1382: begin
-        logic held = dut.u_formatter.u_sender.desc[2].valid;
-        dut.u_formatter.u_sender.desc[2].valid = ~dut.u_formatter.u_sender.desc[2].valid;
-        return $isunknown(held) ? 2 : 1;
-      end
-      1383: begin
-        logic [12:0] held = dut.u_formatter.u_sender.desc[3].idx;
-        dut.u_formatter.u_sender.desc[3].idx[bit_index] = ~dut.u_formatter.u_sender.desc[3].idx[bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.u_formatter.u_sender.desc[3].idx === (held ^ (13'(1) << bit_index)) ? 1 : 0;
-      end
-      1384: begin
-        logic [3:0] held = dut.u_formatter.u_sender.desc[3].section;
-        dut.u_formatter.u_sender.desc[3].section[bit_index] = ~dut.u_formatter.u_sender.desc[3].section[bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.u_formatter.u_sender.desc[3].section === (held ^ (4'(1) << bit_index)) ? 1 : 0;
-      end
-      1385: begin
-        logic held = dut.u_formatter.u_sender.desc[3].valid;
-        dut.u_formatter.u_sender.desc[3].valid = ~dut.u_formatter.u_sender.desc[3].valid;
-        return $isunknown(held) ? 2 : 1;
-      end
-      1386: begin
+      1367: begin
         logic held = dut.u_formatter.u_sender.fault;
         dut.u_formatter.u_sender.fault = ~dut.u_formatter.u_sender.fault;
         return $isunknown(held) ? 2 : 1;
       end
-      1387: begin
+      1368: begin
         logic held = dut.u_formatter.u_sender.fault_parity;
         dut.u_formatter.u_sender.fault_parity = ~dut.u_formatter.u_sender.fault_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1388: begin
+      1369: begin
         logic [3:0] held = dut.u_formatter.u_sender.fifo_count;
         dut.u_formatter.u_sender.fifo_count[bit_index] = ~dut.u_formatter.u_sender.fifo_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_count === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1389: begin
+      1370: begin
         logic [32:0] held = dut.u_formatter.u_sender.fifo_mem[word];
         dut.u_formatter.u_sender.fifo_mem[word][bit_index] = ~dut.u_formatter.u_sender.fifo_mem[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_mem[word] === (held ^ (33'(1) << bit_index)) ? 1 : 0;
       end
-      1390: begin
+      1371: begin
         logic held = dut.u_formatter.u_sender.fifo_par;
         dut.u_formatter.u_sender.fifo_par = ~dut.u_formatter.u_sender.fifo_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1391: begin
+      1372: begin
         logic [2:0] held = dut.u_formatter.u_sender.fifo_rd;
         dut.u_formatter.u_sender.fifo_rd[bit_index] = ~dut.u_formatter.u_sender.fifo_rd[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_rd === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1392: begin
+      1373: begin
         logic [2:0] held = dut.u_formatter.u_sender.fifo_wr;
         dut.u_formatter.u_sender.fifo_wr[bit_index] = ~dut.u_formatter.u_sender.fifo_wr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_wr === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1393: begin
+      1374: begin
         logic [11:0] held = dut.u_formatter.u_sender.first_dbe_bunch;
         dut.u_formatter.u_sender.first_dbe_bunch[bit_index] = ~dut.u_formatter.u_sender.first_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.first_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1394: begin
+      1375: begin
         logic held = dut.u_formatter.u_sender.first_dbe_valid;
         dut.u_formatter.u_sender.first_dbe_valid = ~dut.u_formatter.u_sender.first_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1395: begin
+      1376: begin
         logic held = dut.u_formatter.u_sender.geometry_par;
         dut.u_formatter.u_sender.geometry_par = ~dut.u_formatter.u_sender.geometry_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1396: begin
+      1377: begin
+        logic held = dut.u_formatter.u_sender.header_par_q;
+        dut.u_formatter.u_sender.header_par_q = ~dut.u_formatter.u_sender.header_par_q;
+        return $isunknown(held) ? 2 : 1;
+      end
+      1378: begin
         logic [31:0] held = dut.u_formatter.u_sender.header_q;
         dut.u_formatter.u_sender.header_q[bit_index] = ~dut.u_formatter.u_sender.header_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.header_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1397: begin
+      1379: begin
         logic [12:0] held = dut.u_formatter.u_sender.idx;
         dut.u_formatter.u_sender.idx[bit_index] = ~dut.u_formatter.u_sender.idx[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.idx === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1398: begin
+      1380: begin
         logic held = dut.u_formatter.u_sender.idx_par;
         dut.u_formatter.u_sender.idx_par = ~dut.u_formatter.u_sender.idx_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1399: begin
+      1381: begin
+        logic held = dut.u_formatter.u_sender.integral_par_q;
+        dut.u_formatter.u_sender.integral_par_q = ~dut.u_formatter.u_sender.integral_par_q;
+        return $isunknown(held) ? 2 : 1;
+      end
+      1382: begin
         logic held = dut.u_formatter.u_sender.integral_parity;
         dut.u_formatter.u_sender.integral_parity = ~dut.u_formatter.u_sender.integral_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1400: begin
+      1383: begin
         logic [31:0] held = dut.u_formatter.u_sender.integral_q;
         dut.u_formatter.u_sender.integral_q[bit_index] = ~dut.u_formatter.u_sender.integral_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.integral_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1401: begin
+      1384: begin
         logic [12:0] held = dut.u_formatter.u_sender.length_q;
         dut.u_formatter.u_sender.length_q[bit_index] = ~dut.u_formatter.u_sender.length_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.length_q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1402: begin
+      1385: begin
         logic [31:0] held = dut.u_formatter.u_sender.m_axis_tdata;
         dut.u_formatter.u_sender.m_axis_tdata[bit_index] = ~dut.u_formatter.u_sender.m_axis_tdata[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.m_axis_tdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1403: begin
+      1386: begin
         logic held = dut.u_formatter.u_sender.m_axis_tlast;
         dut.u_formatter.u_sender.m_axis_tlast = ~dut.u_formatter.u_sender.m_axis_tlast;
         return $isunknown(held) ? 2 : 1;
       end
-      1404: begin
+      1387: begin
         logic held = dut.u_formatter.u_sender.m_axis_tvalid;
         dut.u_formatter.u_sender.m_axis_tvalid = ~dut.u_formatter.u_sender.m_axis_tvalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1405: begin
+      1388: begin
+        logic held = dut.u_formatter.u_sender.record_bad;
+        dut.u_formatter.u_sender.record_bad = ~dut.u_formatter.u_sender.record_bad;
+        return $isunknown(held) ? 2 : 1;
+      end
+      1389: begin
         logic held = dut.u_formatter.u_sender.record_open;
         dut.u_formatter.u_sender.record_open = ~dut.u_formatter.u_sender.record_open;
         return $isunknown(held) ? 2 : 1;
       end
-      1406: begin
+      1390: begin
         logic [3:0] held = dut.u_formatter.u_sender.reserved;
         dut.u_formatter.u_sender.reserved[bit_index] = ~dut.u_formatter.u_sender.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.reserved === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1407: begin
+      1391: begin
         logic held = dut.u_formatter.u_sender.reserved_par;
         dut.u_formatter.u_sender.reserved_par = ~dut.u_formatter.u_sender.reserved_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1408: begin
+      1392: begin
         logic [15:0] held = dut.u_formatter.u_sender.sbe_count;
         dut.u_formatter.u_sender.sbe_count[bit_index] = ~dut.u_formatter.u_sender.sbe_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.sbe_count === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1409: begin
+      1393: begin
         logic [3:0] held = dut.u_formatter.u_sender.section;
         dut.u_formatter.u_sender.section[bit_index] = ~dut.u_formatter.u_sender.section[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.section === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1410: begin
+      1394: begin
         logic held = dut.u_formatter.u_sender.trailer_par;
         dut.u_formatter.u_sender.trailer_par = ~dut.u_formatter.u_sender.trailer_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1411: begin
+      1395: begin
+        logic [53:0] held = dut.u_formatter.u_sender.u_desc.g_copy[0].u_copy.state;
+        dut.u_formatter.u_sender.u_desc.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_desc.g_copy[0].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.u_desc.g_copy[0].u_copy.state === (held ^ (54'(1) << bit_index)) ? 1 : 0;
+      end
+      1396: begin
+        logic [53:0] held = dut.u_formatter.u_sender.u_desc.g_copy[1].u_copy.state;
+        dut.u_formatter.u_sender.u_desc.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_desc.g_copy[1].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.u_desc.g_copy[1].u_copy.state === (held ^ (54'(1) << bit_index)) ? 1 : 0;
+      end
+      1397: begin
+        logic [53:0] held = dut.u_formatter.u_sender.u_desc.g_copy[2].u_copy.state;
+        dut.u_formatter.u_sender.u_desc.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_desc.g_copy[2].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.u_desc.g_copy[2].u_copy.state === (held ^ (54'(1) << bit_index)) ? 1 : 0;
+      end
+      1398: begin
+        logic [31:0] held = dut.u_formatter.u_sender.u_word_copy.state;
+        dut.u_formatter.u_sender.u_word_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_word_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.u_word_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
+      end
+      1399: begin
+        logic [1:0] held = dut.u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state;
+        dut.u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
+      end
+      1400: begin
+        logic [1:0] held = dut.u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state;
+        dut.u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
+      end
+      1401: begin
+        logic [1:0] held = dut.u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state;
+        dut.u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
+      end
+      1402: begin
+        logic held = dut.u_formatter.u_sender.untrusted_par_q;
+        dut.u_formatter.u_sender.untrusted_par_q = ~dut.u_formatter.u_sender.untrusted_par_q;
+        return $isunknown(held) ? 2 : 1;
+      end
+      1403: begin
         logic [31:0] held = dut.u_formatter.u_sender.untrusted_q;
         dut.u_formatter.u_sender.untrusted_q[bit_index] = ~dut.u_formatter.u_sender.untrusted_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.untrusted_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1412: begin
+      1404: begin
         logic [12:0] held = dut.u_formatter.u_sender.untrusted_words;
         dut.u_formatter.u_sender.untrusted_words[bit_index] = ~dut.u_formatter.u_sender.untrusted_words[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.untrusted_words === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1413: begin
-        logic held = dut.u_formatter.u_sender.word_is_crc;
-        dut.u_formatter.u_sender.word_is_crc = ~dut.u_formatter.u_sender.word_is_crc;
-        return $isunknown(held) ? 2 : 1;
-      end
-      1414: begin
+      1405: begin
         logic [31:0] held = dut.u_formatter.u_sender.word_q;
         dut.u_formatter.u_sender.word_q[bit_index] = ~dut.u_formatter.u_sender.word_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.word_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1415: begin
-        logic held = dut.u_formatter.u_sender.word_valid;
-        dut.u_formatter.u_sender.word_valid = ~dut.u_formatter.u_sender.word_valid;
+      1406: begin
+        logic held = dut.u_formatter.u_skip.addend_par_q;
+        dut.u_formatter.u_skip.addend_par_q = ~dut.u_formatter.u_skip.addend_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1416: begin
+      1407: begin
         logic [32:0] held = dut.u_formatter.u_skip.addend_q;
         dut.u_formatter.u_skip.addend_q[bit_index] = ~dut.u_formatter.u_skip.addend_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.addend_q === (held ^ (33'(1) << bit_index)) ? 1 : 0;
       end
-      1417: begin
+      1408: begin
         logic held = dut.u_formatter.u_skip.changed_q;
         dut.u_formatter.u_skip.changed_q = ~dut.u_formatter.u_skip.changed_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1418: begin
+      1409: begin
         logic [31:0] held = dut.u_formatter.u_skip.count;
         dut.u_formatter.u_skip.count[bit_index] = ~dut.u_formatter.u_skip.count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.count === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1419: begin
+      1410: begin
         logic held = dut.u_formatter.u_skip.err_q;
         dut.u_formatter.u_skip.err_q = ~dut.u_formatter.u_skip.err_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1420: begin
-        logic held = dut.u_formatter.u_skip.operand_err_q;
-        dut.u_formatter.u_skip.operand_err_q = ~dut.u_formatter.u_skip.operand_err_q;
-        return $isunknown(held) ? 2 : 1;
-      end
-      1421: begin
+      1411: begin
         logic held = dut.u_formatter.u_skip.par_q;
         dut.u_formatter.u_skip.par_q = ~dut.u_formatter.u_skip.par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1422: begin
+      1412: begin
         logic held = dut.u_formatter.u_skip.serving_q;
         dut.u_formatter.u_skip.serving_q = ~dut.u_formatter.u_skip.serving_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1423: begin
+      1413: begin
+        logic [31:0] held = dut.u_formatter.u_skip.u_count_copy.state;
+        dut.u_formatter.u_skip.u_count_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_count_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_skip.u_count_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
+      end
+      1414: begin
         logic [3:0] held = dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state;
         dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1424: begin
+      1415: begin
         logic [3:0] held = dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state;
         dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1425: begin
+      1416: begin
         logic [3:0] held = dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state;
         dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1426: begin
+      1417: begin
         logic [31:0] held = dut.u_formatter.u_skip.value[word];
         dut.u_formatter.u_skip.value[word][bit_index] = ~dut.u_formatter.u_skip.value[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.value[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1427: begin
+      1418: begin
         logic [3:0] held = dut.u_formatter.u_skip.value_par;
         dut.u_formatter.u_skip.value_par[bit_index] = ~dut.u_formatter.u_skip.value_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.value_par === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1428: begin
-        logic held = dut.u_formatter.untrusted_event;
-        dut.u_formatter.untrusted_event = ~dut.u_formatter.untrusted_event;
-        return $isunknown(held) ? 2 : 1;
-      end
-      1429: begin
-        logic [6:0] held = dut.u_formatter.untrusted_event_idx;
-        dut.u_formatter.untrusted_event_idx[bit_index] = ~dut.u_formatter.untrusted_event_idx[bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.u_formatter.untrusted_event_idx === (held ^ (7'(1) << bit_index)) ? 1 : 0;
-      end
 `endif
 `ifdef ULM_UPSET_ERR_MGR_KEPT
-      1430: begin
+      1419: begin
         logic held = dut.u_err_mgr.bist_acc_q.active;
         dut.u_err_mgr.bist_acc_q.active = ~dut.u_err_mgr.bist_acc_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1431: begin
+      1420: begin
         logic [13:0] held = dut.u_err_mgr.bist_acc_q.addr;
         dut.u_err_mgr.bist_acc_q.addr[bit_index] = ~dut.u_err_mgr.bist_acc_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_acc_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1432: begin
+      1421: begin
         logic held = dut.u_err_mgr.bist_acc_q.ce;
         dut.u_err_mgr.bist_acc_q.ce = ~dut.u_err_mgr.bist_acc_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1433: begin
+      1422: begin
         logic held = dut.u_err_mgr.bist_acc_q.check;
         dut.u_err_mgr.bist_acc_q.check = ~dut.u_err_mgr.bist_acc_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1434: begin
+      1423: begin
         logic held = dut.u_err_mgr.bist_acc_q.clear;
         dut.u_err_mgr.bist_acc_q.clear = ~dut.u_err_mgr.bist_acc_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1435: begin
+      1424: begin
         logic held = dut.u_err_mgr.bist_acc_q.data;
         dut.u_err_mgr.bist_acc_q.data = ~dut.u_err_mgr.bist_acc_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1436: begin
+      1425: begin
         logic held = dut.u_err_mgr.bist_acc_q.expect_bit;
         dut.u_err_mgr.bist_acc_q.expect_bit = ~dut.u_err_mgr.bist_acc_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1437: begin
+      1426: begin
         logic held = dut.u_err_mgr.bist_acc_q.we;
         dut.u_err_mgr.bist_acc_q.we = ~dut.u_err_mgr.bist_acc_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1438: begin
+      1427: begin
         logic held = dut.u_err_mgr.bist_fmt_q.active;
         dut.u_err_mgr.bist_fmt_q.active = ~dut.u_err_mgr.bist_fmt_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1439: begin
+      1428: begin
         logic [13:0] held = dut.u_err_mgr.bist_fmt_q.addr;
         dut.u_err_mgr.bist_fmt_q.addr[bit_index] = ~dut.u_err_mgr.bist_fmt_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_fmt_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1440: begin
+      1429: begin
         logic held = dut.u_err_mgr.bist_fmt_q.ce;
         dut.u_err_mgr.bist_fmt_q.ce = ~dut.u_err_mgr.bist_fmt_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1441: begin
+      1430: begin
         logic held = dut.u_err_mgr.bist_fmt_q.check;
         dut.u_err_mgr.bist_fmt_q.check = ~dut.u_err_mgr.bist_fmt_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1442: begin
+      1431: begin
         logic held = dut.u_err_mgr.bist_fmt_q.clear;
         dut.u_err_mgr.bist_fmt_q.clear = ~dut.u_err_mgr.bist_fmt_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1443: begin
+      1432: begin
         logic held = dut.u_err_mgr.bist_fmt_q.data;
         dut.u_err_mgr.bist_fmt_q.data = ~dut.u_err_mgr.bist_fmt_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1444: begin
+      1433: begin
         logic held = dut.u_err_mgr.bist_fmt_q.expect_bit;
         dut.u_err_mgr.bist_fmt_q.expect_bit = ~dut.u_err_mgr.bist_fmt_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1445: begin
+      1434: begin
         logic held = dut.u_err_mgr.bist_fmt_q.we;
         dut.u_err_mgr.bist_fmt_q.we = ~dut.u_err_mgr.bist_fmt_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1446: begin
+      1435: begin
         logic held = dut.u_err_mgr.bist_prx_q.active;
         dut.u_err_mgr.bist_prx_q.active = ~dut.u_err_mgr.bist_prx_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1447: begin
+      1436: begin
         logic [13:0] held = dut.u_err_mgr.bist_prx_q.addr;
         dut.u_err_mgr.bist_prx_q.addr[bit_index] = ~dut.u_err_mgr.bist_prx_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_prx_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1448: begin
+      1437: begin
         logic held = dut.u_err_mgr.bist_prx_q.ce;
         dut.u_err_mgr.bist_prx_q.ce = ~dut.u_err_mgr.bist_prx_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1449: begin
+      1438: begin
         logic held = dut.u_err_mgr.bist_prx_q.check;
         dut.u_err_mgr.bist_prx_q.check = ~dut.u_err_mgr.bist_prx_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1450: begin
+      1439: begin
         logic held = dut.u_err_mgr.bist_prx_q.clear;
         dut.u_err_mgr.bist_prx_q.clear = ~dut.u_err_mgr.bist_prx_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1451: begin
+      1440: begin
         logic held = dut.u_err_mgr.bist_prx_q.data;
         dut.u_err_mgr.bist_prx_q.data = ~dut.u_err_mgr.bist_prx_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1452: begin
+      1441: begin
         logic held = dut.u_err_mgr.bist_prx_q.expect_bit;
         dut.u_err_mgr.bist_prx_q.expect_bit = ~dut.u_err_mgr.bist_prx_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1453: begin
+      1442: begin
         logic held = dut.u_err_mgr.bist_prx_q.we;
         dut.u_err_mgr.bist_prx_q.we = ~dut.u_err_mgr.bist_prx_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1454: begin
+      1443: begin
         logic held = dut.u_err_mgr.bist_rf_q.active;
         dut.u_err_mgr.bist_rf_q.active = ~dut.u_err_mgr.bist_rf_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1455: begin
+      1444: begin
         logic [13:0] held = dut.u_err_mgr.bist_rf_q.addr;
         dut.u_err_mgr.bist_rf_q.addr[bit_index] = ~dut.u_err_mgr.bist_rf_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_rf_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1456: begin
+      1445: begin
         logic held = dut.u_err_mgr.bist_rf_q.ce;
         dut.u_err_mgr.bist_rf_q.ce = ~dut.u_err_mgr.bist_rf_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1457: begin
+      1446: begin
         logic held = dut.u_err_mgr.bist_rf_q.check;
         dut.u_err_mgr.bist_rf_q.check = ~dut.u_err_mgr.bist_rf_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1458: begin
+      1447: begin
         logic held = dut.u_err_mgr.bist_rf_q.clear;
         dut.u_err_mgr.bist_rf_q.clear = ~dut.u_err_mgr.bist_rf_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1459: begin
+      1448: begin
         logic held = dut.u_err_mgr.bist_rf_q.data;
         dut.u_err_mgr.bist_rf_q.data = ~dut.u_err_mgr.bist_rf_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1460: begin
+      1449: begin
         logic held = dut.u_err_mgr.bist_rf_q.expect_bit;
         dut.u_err_mgr.bist_rf_q.expect_bit = ~dut.u_err_mgr.bist_rf_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1461: begin
+      1450: begin
         logic held = dut.u_err_mgr.bist_rf_q.we;
         dut.u_err_mgr.bist_rf_q.we = ~dut.u_err_mgr.bist_rf_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1462: begin
+      1451: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_par_q;
         dut.u_err_mgr.g_map[0].u_map.found_par_q = ~dut.u_err_mgr.g_map[0].u_map.found_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1463: begin
+      1452: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1464: begin
+      1453: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1465: begin
+      1454: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1466: begin
+      1455: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1467: begin
+      1456: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1468: begin
+      1457: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1469: begin
+      1458: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1470: begin
+      1459: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1471: begin
+      1460: begin
         logic [14:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1472: begin
+      1461: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1473: begin
+      1462: begin
         logic [14:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1474: begin
+      1463: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1475: begin
+      1464: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1476: begin
+      1465: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1477: begin
+      1466: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1478: begin
+      1467: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1479: begin
+      1468: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1480: begin
+      1469: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1481: begin
+      1470: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1482: begin
+      1471: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1483: begin
+      1472: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[0].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1484: begin
+      1473: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1485: begin
+      1474: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.open;
         dut.u_err_mgr.g_map[0].u_map.found_q.open = ~dut.u_err_mgr.g_map[0].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      1486: begin
+      1475: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1487: begin
+      1476: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1488: begin
+      1477: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[0].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1489: begin
+      1478: begin
         logic [11:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1490: begin
+      1479: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1491: begin
+      1480: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[0].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1492: begin
+      1481: begin
         logic [9:0] held = dut.u_err_mgr.g_map[0].u_map.map_par;
         dut.u_err_mgr.g_map[0].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1493: begin
+      1482: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[0].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1494: begin
+      1483: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[0].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1495: begin
+      1484: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1496: begin
+      1485: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1497: begin
+      1486: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[0].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1498: begin
+      1487: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1499: begin
+      1488: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1500: begin
+      1489: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[0].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1501: begin
+      1490: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[0].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1502: begin
+      1491: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1503: begin
+      1492: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1504: begin
+      1493: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1505: begin
+      1494: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1506: begin
+      1495: begin
         logic [11:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1507: begin
+      1496: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1508: begin
+      1497: begin
         logic [6:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1509: begin
+      1498: begin
         logic [2:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1510: begin
+      1499: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1511: begin
+      1500: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1512: begin
+      1501: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1513: begin
+      1502: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1514: begin
+      1503: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1515: begin
+      1504: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1516: begin
+      1505: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1517: begin
+      1506: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1518: begin
+      1507: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1519: begin
+      1508: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1520: begin
+      1509: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1521: begin
+      1510: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_par_q;
         dut.u_err_mgr.g_map[1].u_map.found_par_q = ~dut.u_err_mgr.g_map[1].u_map.found_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1522: begin
+      1511: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1523: begin
+      1512: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1524: begin
+      1513: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1525: begin
+      1514: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1526: begin
+      1515: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1527: begin
+      1516: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1528: begin
+      1517: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1529: begin
+      1518: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1530: begin
+      1519: begin
         logic [14:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1531: begin
+      1520: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1532: begin
+      1521: begin
         logic [14:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1533: begin
+      1522: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1534: begin
+      1523: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1535: begin
+      1524: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1536: begin
+      1525: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1537: begin
+      1526: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1538: begin
+      1527: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1539: begin
+      1528: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1540: begin
+      1529: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1541: begin
+      1530: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1542: begin
+      1531: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[1].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1543: begin
+      1532: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1544: begin
+      1533: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.open;
         dut.u_err_mgr.g_map[1].u_map.found_q.open = ~dut.u_err_mgr.g_map[1].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      1545: begin
+      1534: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1546: begin
+      1535: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1547: begin
+      1536: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[1].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1548: begin
+      1537: begin
         logic [11:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1549: begin
+      1538: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1550: begin
+      1539: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[1].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1551: begin
+      1540: begin
         logic [9:0] held = dut.u_err_mgr.g_map[1].u_map.map_par;
         dut.u_err_mgr.g_map[1].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1552: begin
+      1541: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[1].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1553: begin
+      1542: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[1].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1554: begin
+      1543: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1555: begin
+      1544: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1556: begin
+      1545: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[1].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1557: begin
+      1546: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1558: begin
+      1547: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1559: begin
+      1548: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[1].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1560: begin
+      1549: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[1].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1561: begin
+      1550: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1562: begin
+      1551: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1563: begin
+      1552: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1564: begin
+      1553: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1565: begin
+      1554: begin
         logic [11:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1566: begin
+      1555: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1567: begin
+      1556: begin
         logic [6:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1568: begin
+      1557: begin
         logic [2:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1569: begin
+      1558: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1570: begin
+      1559: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1571: begin
+      1560: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1572: begin
+      1561: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1573: begin
+      1562: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1574: begin
+      1563: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1575: begin
+      1564: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1576: begin
+      1565: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1577: begin
+      1566: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1578: begin
+      1567: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1579: begin
+      1568: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1580: begin
+      1569: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_par_q;
         dut.u_err_mgr.g_map[2].u_map.found_par_q = ~dut.u_err_mgr.g_map[2].u_map.found_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1581: begin
+      1570: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1582: begin
+      1571: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1583: begin
+      1572: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1584: begin
+      1573: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1585: begin
+      1574: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1586: begin
+      1575: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1587: begin
+      1576: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1588: begin
+      1577: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1589: begin
+      1578: begin
         logic [14:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1590: begin
+      1579: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1591: begin
+      1580: begin
         logic [14:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1592: begin
+      1581: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1593: begin
+      1582: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1594: begin
+      1583: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1595: begin
+      1584: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1596: begin
+      1585: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1597: begin
+      1586: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1598: begin
+      1587: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1599: begin
+      1588: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1600: begin
+      1589: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1601: begin
+      1590: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[2].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1602: begin
+      1591: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1603: begin
+      1592: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.open;
         dut.u_err_mgr.g_map[2].u_map.found_q.open = ~dut.u_err_mgr.g_map[2].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      1604: begin
+      1593: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1605: begin
+      1594: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1606: begin
+      1595: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[2].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1607: begin
+      1596: begin
         logic [11:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1608: begin
+      1597: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1609: begin
+      1598: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[2].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1610: begin
+      1599: begin
         logic [9:0] held = dut.u_err_mgr.g_map[2].u_map.map_par;
         dut.u_err_mgr.g_map[2].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1611: begin
+      1600: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[2].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1612: begin
+      1601: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[2].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1613: begin
+      1602: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1614: begin
+      1603: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1615: begin
+      1604: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[2].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1616: begin
+      1605: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1617: begin
+      1606: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1618: begin
+      1607: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[2].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1619: begin
+      1608: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[2].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1620: begin
+      1609: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1621: begin
+      1610: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1622: begin
+      1611: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1623: begin
+      1612: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1624: begin
+      1613: begin
         logic [11:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1625: begin
+      1614: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1626: begin
+      1615: begin
         logic [6:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1627: begin
+      1616: begin
         logic [2:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1628: begin
+      1617: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1629: begin
+      1618: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1630: begin
+      1619: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1631: begin
+      1620: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1632: begin
+      1621: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1633: begin
+      1622: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1634: begin
+      1623: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1635: begin
+      1624: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1636: begin
+      1625: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1637: begin
+      1626: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1638: begin
+      1627: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1639: begin
+      1628: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_par_q;
         dut.u_err_mgr.g_map[3].u_map.found_par_q = ~dut.u_err_mgr.g_map[3].u_map.found_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1640: begin
+      1629: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1641: begin
+      1630: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1642: begin
+      1631: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1643: begin
+      1632: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1644: begin
+      1633: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1645: begin
+      1634: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1646: begin
+      1635: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1647: begin
+      1636: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1648: begin
+      1637: begin
         logic [14:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1649: begin
+      1638: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1650: begin
+      1639: begin
         logic [14:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1651: begin
+      1640: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1652: begin
+      1641: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1653: begin
+      1642: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1654: begin
+      1643: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1655: begin
+      1644: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1656: begin
+      1645: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1657: begin
+      1646: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1658: begin
+      1647: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1659: begin
+      1648: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1660: begin
+      1649: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[3].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1661: begin
+      1650: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1662: begin
+      1651: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.open;
         dut.u_err_mgr.g_map[3].u_map.found_q.open = ~dut.u_err_mgr.g_map[3].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      1663: begin
+      1652: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1664: begin
+      1653: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1665: begin
+      1654: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[3].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1666: begin
+      1655: begin
         logic [11:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1667: begin
+      1656: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1668: begin
+      1657: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[3].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1669: begin
+      1658: begin
         logic [9:0] held = dut.u_err_mgr.g_map[3].u_map.map_par;
         dut.u_err_mgr.g_map[3].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1670: begin
+      1659: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[3].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1671: begin
+      1660: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[3].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1672: begin
+      1661: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1673: begin
+      1662: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1674: begin
+      1663: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[3].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1675: begin
+      1664: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1676: begin
+      1665: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1677: begin
+      1666: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[3].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1678: begin
+      1667: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[3].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1679: begin
+      1668: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1680: begin
+      1669: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1681: begin
+      1670: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1682: begin
+      1671: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1683: begin
+      1672: begin
         logic [11:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1684: begin
+      1673: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1685: begin
+      1674: begin
         logic [6:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1686: begin
+      1675: begin
         logic [2:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1687: begin
+      1676: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1688: begin
+      1677: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1689: begin
+      1678: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1690: begin
+      1679: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1691: begin
+      1680: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1692: begin
+      1681: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1693: begin
+      1682: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1694: begin
+      1683: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1695: begin
+      1684: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1696: begin
+      1685: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1697: begin
+      1686: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1698: begin
+      1687: begin
         logic [671:0] held = dut.u_err_mgr.u_block_count.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_block_count.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_block_count.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_block_count.g_copy[0].u_copy.state === (held ^ (672'(1) << bit_index)) ? 1 : 0;
       end
-      1699: begin
+      1688: begin
         logic [671:0] held = dut.u_err_mgr.u_block_count.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_block_count.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_block_count.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_block_count.g_copy[1].u_copy.state === (held ^ (672'(1) << bit_index)) ? 1 : 0;
       end
-      1700: begin
+      1689: begin
         logic [671:0] held = dut.u_err_mgr.u_block_count.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_block_count.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_block_count.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_block_count.g_copy[2].u_copy.state === (held ^ (672'(1) << bit_index)) ? 1 : 0;
       end
-      1701: begin
+      1690: begin
         logic [83:0] held = dut.u_err_mgr.u_code_inc.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_code_inc.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_code_inc.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_code_inc.g_copy[0].u_copy.state === (held ^ (84'(1) << bit_index)) ? 1 : 0;
       end
-      1702: begin
+      1691: begin
         logic [83:0] held = dut.u_err_mgr.u_code_inc.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_code_inc.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_code_inc.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_code_inc.g_copy[1].u_copy.state === (held ^ (84'(1) << bit_index)) ? 1 : 0;
       end
-      1703: begin
+      1692: begin
         logic [83:0] held = dut.u_err_mgr.u_code_inc.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_code_inc.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_code_inc.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_code_inc.g_copy[2].u_copy.state === (held ^ (84'(1) << bit_index)) ? 1 : 0;
       end
-      1704: begin
+      1693: begin
         logic [9:0] held = dut.u_err_mgr.u_control.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_control.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_control.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_control.g_copy[0].u_copy.state === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1705: begin
+      1694: begin
         logic [9:0] held = dut.u_err_mgr.u_control.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_control.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_control.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_control.g_copy[1].u_copy.state === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1706: begin
+      1695: begin
         logic [9:0] held = dut.u_err_mgr.u_control.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_control.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_control.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_control.g_copy[2].u_copy.state === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1707: begin
+      1696: begin
         logic [320:0] held = dut.u_err_mgr.u_handover.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_handover.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_handover.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_handover.g_copy[0].u_copy.state === (held ^ (321'(1) << bit_index)) ? 1 : 0;
       end
-      1708: begin
+      1697: begin
         logic [320:0] held = dut.u_err_mgr.u_handover.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_handover.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_handover.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_handover.g_copy[1].u_copy.state === (held ^ (321'(1) << bit_index)) ? 1 : 0;
       end
-      1709: begin
+      1698: begin
         logic [320:0] held = dut.u_err_mgr.u_handover.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_handover.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_handover.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_handover.g_copy[2].u_copy.state === (held ^ (321'(1) << bit_index)) ? 1 : 0;
       end
-      1710: begin
+      1699: begin
         logic held = dut.u_err_mgr.u_pending.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_pending.g_copy[0].u_copy.state = ~dut.u_err_mgr.u_pending.g_copy[0].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1711: begin
+      1700: begin
         logic held = dut.u_err_mgr.u_pending.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_pending.g_copy[1].u_copy.state = ~dut.u_err_mgr.u_pending.g_copy[1].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1712: begin
+      1701: begin
         logic held = dut.u_err_mgr.u_pending.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_pending.g_copy[2].u_copy.state = ~dut.u_err_mgr.u_pending.g_copy[2].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1713: begin
+      1702: begin
         logic [13:0] held = dut.u_err_mgr.u_selftest.addr;
         dut.u_err_mgr.u_selftest.addr[bit_index] = ~dut.u_err_mgr.u_selftest.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_selftest.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1714: begin
+      1703: begin
         logic held = dut.u_err_mgr.u_selftest.busy;
         dut.u_err_mgr.u_selftest.busy = ~dut.u_err_mgr.u_selftest.busy;
         return $isunknown(held) ? 2 : 1;
       end
-      1715: begin
+      1704: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.active;
         dut.u_err_mgr.u_selftest.cmd.active = ~dut.u_err_mgr.u_selftest.cmd.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1716: begin
+      1705: begin
         logic [13:0] held = dut.u_err_mgr.u_selftest.cmd.addr;
         dut.u_err_mgr.u_selftest.cmd.addr[bit_index] = ~dut.u_err_mgr.u_selftest.cmd.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_selftest.cmd.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1717: begin
+      1706: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.ce;
         dut.u_err_mgr.u_selftest.cmd.ce = ~dut.u_err_mgr.u_selftest.cmd.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1718: begin
+      1707: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.check;
         dut.u_err_mgr.u_selftest.cmd.check = ~dut.u_err_mgr.u_selftest.cmd.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1719: begin
+      1708: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.clear;
         dut.u_err_mgr.u_selftest.cmd.clear = ~dut.u_err_mgr.u_selftest.cmd.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1720: begin
+      1709: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.data;
         dut.u_err_mgr.u_selftest.cmd.data = ~dut.u_err_mgr.u_selftest.cmd.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1721: begin
+      1710: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.expect_bit;
         dut.u_err_mgr.u_selftest.cmd.expect_bit = ~dut.u_err_mgr.u_selftest.cmd.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1722: begin
+      1711: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.we;
         dut.u_err_mgr.u_selftest.cmd.we = ~dut.u_err_mgr.u_selftest.cmd.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1723: begin
+      1712: begin
         logic held = dut.u_err_mgr.u_selftest.done;
         dut.u_err_mgr.u_selftest.done = ~dut.u_err_mgr.u_selftest.done;
         return $isunknown(held) ? 2 : 1;
       end
-      1724: begin
+      1713: begin
         logic [3:0] held = dut.u_err_mgr.u_selftest.state;
         dut.u_err_mgr.u_selftest.state[bit_index] = ~dut.u_err_mgr.u_selftest.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_selftest.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1725: begin
+      1714: begin
         logic held = dut.u_err_mgr.u_selftest.write_step;
         dut.u_err_mgr.u_selftest.write_step = ~dut.u_err_mgr.u_selftest.write_step;
         return $isunknown(held) ? 2 : 1;
