@@ -54,7 +54,7 @@
 `endif
 
   // REGISTER TABLE
-  localparam int UPSET_REGS = 1715;
+  localparam int UPSET_REGS = 1741;
   localparam int UPSET_UNITS = 10;
   localparam int UPSET_CLASSES = 3;
 
@@ -650,111 +650,111 @@
       523: begin unit = 6; kind = 0; words = 0; width = 1; end
       524: begin unit = 6; kind = 0; words = 6; width = 22; end
       525: begin unit = 6; kind = 0; words = 6; width = 20; end
-      526: begin unit = 6; kind = 0; words = 6; width = 26; end
-      527: begin unit = 6; kind = 0; words = 6; width = 39; end
-      528: begin unit = 6; kind = 0; words = 6; width = 13; end
-      529: begin unit = 6; kind = 0; words = 0; width = 6; end
-      530: begin unit = 6; kind = 0; words = 0; width = 6; end
-      531: begin unit = 6; kind = 0; words = 0; width = 5; end
-      532: begin unit = 6; kind = 0; words = 0; width = 1; end
-      533: begin unit = 6; kind = 0; words = 0; width = 22; end
-      534: begin unit = 6; kind = 0; words = 0; width = 1; end
-      535: begin unit = 6; kind = 0; words = 0; width = 12; end
+      526: begin unit = 6; kind = 0; words = 0; width = 26; end
+      527: begin unit = 6; kind = 0; words = 0; width = 30; end
+      528: begin unit = 6; kind = 0; words = 0; width = 34; end
+      529: begin unit = 6; kind = 0; words = 0; width = 38; end
+      530: begin unit = 6; kind = 0; words = 0; width = 39; end
+      531: begin unit = 6; kind = 0; words = 6; width = 26; end
+      532: begin unit = 6; kind = 0; words = 6; width = 13; end
+      533: begin unit = 6; kind = 0; words = 0; width = 6; end
+      534: begin unit = 6; kind = 0; words = 0; width = 6; end
+      535: begin unit = 6; kind = 0; words = 0; width = 5; end
       536: begin unit = 6; kind = 0; words = 0; width = 1; end
-      537: begin unit = 6; kind = 0; words = 0; width = 6; end
-      538: begin unit = 6; kind = 0; words = 0; width = 22; end
-      539: begin unit = 6; kind = 0; words = 0; width = 1; end
-      540: begin unit = 6; kind = 0; words = 0; width = 12; end
-      541: begin unit = 6; kind = 0; words = 0; width = 16; end
-      542: begin unit = 6; kind = 0; words = 0; width = 1; end
+      537: begin unit = 6; kind = 0; words = 0; width = 22; end
+      538: begin unit = 6; kind = 0; words = 0; width = 1; end
+      539: begin unit = 6; kind = 0; words = 0; width = 12; end
+      540: begin unit = 6; kind = 0; words = 0; width = 1; end
+      541: begin unit = 6; kind = 0; words = 0; width = 6; end
+      542: begin unit = 6; kind = 0; words = 0; width = 22; end
       543: begin unit = 6; kind = 0; words = 0; width = 1; end
-      544: begin unit = 6; kind = 0; words = 0; width = 17; end
-      545: begin unit = 6; kind = 0; words = 0; width = 12; end
+      544: begin unit = 6; kind = 0; words = 0; width = 12; end
+      545: begin unit = 6; kind = 0; words = 0; width = 16; end
       546: begin unit = 6; kind = 0; words = 0; width = 1; end
-      547: begin unit = 6; kind = 0; words = 0; width = 22; end
-      548: begin unit = 6; kind = 0; words = 0; width = 1; end
+      547: begin unit = 6; kind = 0; words = 0; width = 1; end
+      548: begin unit = 6; kind = 0; words = 0; width = 17; end
       549: begin unit = 6; kind = 0; words = 0; width = 12; end
-      550: begin unit = 6; kind = 0; words = 0; width = 5; end
-      551: begin unit = 6; kind = 0; words = 0; width = 1; end
+      550: begin unit = 6; kind = 0; words = 0; width = 1; end
+      551: begin unit = 6; kind = 0; words = 0; width = 22; end
       552: begin unit = 6; kind = 0; words = 0; width = 1; end
       553: begin unit = 6; kind = 0; words = 0; width = 12; end
-      554: begin unit = 6; kind = 0; words = 0; width = 6; end
-      555: begin unit = 6; kind = 0; words = 0; width = 5; end
+      554: begin unit = 6; kind = 0; words = 0; width = 5; end
+      555: begin unit = 6; kind = 0; words = 0; width = 1; end
       556: begin unit = 6; kind = 0; words = 0; width = 1; end
-      557: begin unit = 6; kind = 0; words = 0; width = 22; end
-      558: begin unit = 6; kind = 0; words = 0; width = 1; end
-      559: begin unit = 6; kind = 0; words = 0; width = 6; end
-      560: begin unit = 6; kind = 0; words = 0; width = 5; end
-      561: begin unit = 6; kind = 0; words = 0; width = 1; end
-      562: begin unit = 6; kind = 0; words = 0; width = 22; end
-      563: begin unit = 6; kind = 0; words = 0; width = 1; end
-      564: begin unit = 6; kind = 0; words = 6; width = 22; end
-      565: begin unit = 6; kind = 0; words = 6; width = 20; end
-      566: begin unit = 6; kind = 0; words = 6; width = 26; end
-      567: begin unit = 6; kind = 0; words = 6; width = 39; end
-      568: begin unit = 6; kind = 0; words = 6; width = 13; end
-      569: begin unit = 6; kind = 0; words = 0; width = 6; end
-      570: begin unit = 6; kind = 0; words = 6; width = 49; end
-      571: begin unit = 6; kind = 0; words = 0; width = 16; end
-      572: begin unit = 6; kind = 0; words = 0; width = 12; end
-      573: begin unit = 6; kind = 0; words = 0; width = 1; end
-      574: begin unit = 6; kind = 0; words = 0; width = 1; end
-      575: begin unit = 6; kind = 0; words = 0; width = 5; end
-      576: begin unit = 6; kind = 0; words = 0; width = 17; end
-      577: begin unit = 6; kind = 0; words = 0; width = 1; end
-      578: begin unit = 6; kind = 0; words = 0; width = 1; end
-      579: begin unit = 6; kind = 0; words = 0; width = 1; end
-      580: begin unit = 6; kind = 0; words = 0; width = 16; end
-      581: begin unit = 6; kind = 0; words = 0; width = 16; end
+      557: begin unit = 6; kind = 0; words = 0; width = 12; end
+      558: begin unit = 6; kind = 0; words = 0; width = 6; end
+      559: begin unit = 6; kind = 0; words = 0; width = 5; end
+      560: begin unit = 6; kind = 0; words = 0; width = 1; end
+      561: begin unit = 6; kind = 0; words = 0; width = 22; end
+      562: begin unit = 6; kind = 0; words = 0; width = 1; end
+      563: begin unit = 6; kind = 0; words = 0; width = 6; end
+      564: begin unit = 6; kind = 0; words = 0; width = 5; end
+      565: begin unit = 6; kind = 0; words = 0; width = 1; end
+      566: begin unit = 6; kind = 0; words = 0; width = 22; end
+      567: begin unit = 6; kind = 0; words = 0; width = 1; end
+      568: begin unit = 6; kind = 0; words = 6; width = 22; end
+      569: begin unit = 6; kind = 0; words = 6; width = 20; end
+      570: begin unit = 6; kind = 0; words = 0; width = 26; end
+      571: begin unit = 6; kind = 0; words = 0; width = 30; end
+      572: begin unit = 6; kind = 0; words = 0; width = 34; end
+      573: begin unit = 6; kind = 0; words = 0; width = 38; end
+      574: begin unit = 6; kind = 0; words = 0; width = 39; end
+      575: begin unit = 6; kind = 0; words = 6; width = 26; end
+      576: begin unit = 6; kind = 0; words = 6; width = 13; end
+      577: begin unit = 6; kind = 0; words = 0; width = 6; end
+      578: begin unit = 6; kind = 0; words = 6; width = 49; end
+      579: begin unit = 6; kind = 0; words = 0; width = 16; end
+      580: begin unit = 6; kind = 0; words = 0; width = 12; end
+      581: begin unit = 6; kind = 0; words = 0; width = 1; end
       582: begin unit = 6; kind = 0; words = 0; width = 1; end
-      583: begin unit = 6; kind = 0; words = 0; width = 12; end
-      584: begin unit = 6; kind = 0; words = 0; width = 1; end
+      583: begin unit = 6; kind = 0; words = 0; width = 5; end
+      584: begin unit = 6; kind = 0; words = 0; width = 17; end
       585: begin unit = 6; kind = 0; words = 0; width = 1; end
-      586: begin unit = 6; kind = 0; words = 0; width = 5; end
-      587: begin unit = 6; kind = 0; words = 0; width = 17; end
-      588: begin unit = 6; kind = 0; words = 0; width = 1; end
-      589: begin unit = 6; kind = 0; words = 0; width = 1; end
+      586: begin unit = 6; kind = 0; words = 0; width = 1; end
+      587: begin unit = 6; kind = 0; words = 0; width = 1; end
+      588: begin unit = 6; kind = 0; words = 0; width = 16; end
+      589: begin unit = 6; kind = 0; words = 0; width = 16; end
       590: begin unit = 6; kind = 0; words = 0; width = 1; end
-      591: begin unit = 6; kind = 0; words = 5; width = 16; end
-      592: begin unit = 6; kind = 0; words = 5; width = 16; end
-      593: begin unit = 6; kind = 0; words = 5; width = 20; end
-      594: begin unit = 6; kind = 0; words = 5; width = 32; end
-      595: begin unit = 6; kind = 0; words = 5; width = 38; end
-      596: begin unit = 6; kind = 0; words = 0; width = 5; end
-      597: begin unit = 6; kind = 0; words = 0; width = 16; end
-      598: begin unit = 6; kind = 0; words = 0; width = 4; end
-      599: begin unit = 6; kind = 0; words = 0; width = 13; end
-      600: begin unit = 6; kind = 0; words = 0; width = 4; end
-      601: begin unit = 6; kind = 0; words = 0; width = 1; end
-      602: begin unit = 6; kind = 0; words = 0; width = 21; end
-      603: begin unit = 6; kind = 0; words = 0; width = 4; end
-      604: begin unit = 6; kind = 0; words = 0; width = 8; end
-      605: begin unit = 6; kind = 0; words = 0; width = 21; end
-      606: begin unit = 6; kind = 0; words = 0; width = 1; end
-      607: begin unit = 6; kind = 0; words = 0; width = 21; end
-      608: begin unit = 6; kind = 0; words = 0; width = 4; end
-      609: begin unit = 6; kind = 0; words = 0; width = 16; end
-      610: begin unit = 6; kind = 0; words = 0; width = 16; end
-      611: begin unit = 6; kind = 0; words = 0; width = 1; end
-      612: begin unit = 6; kind = 0; words = 0; width = 21; end
-      613: begin unit = 6; kind = 0; words = 0; width = 9; end
-      614: begin unit = 6; kind = 0; words = 0; width = 1; end
-      615: begin unit = 6; kind = 0; words = 0; width = 20; end
-      616: begin unit = 6; kind = 0; words = 0; width = 1; end
-      617: begin unit = 6; kind = 0; words = 6; width = 38; end
-      618: begin unit = 6; kind = 0; words = 0; width = 6; end
-      619: begin unit = 6; kind = 0; words = 0; width = 16; end
-      620: begin unit = 6; kind = 0; words = 0; width = 12; end
-      621: begin unit = 6; kind = 0; words = 0; width = 1; end
+      591: begin unit = 6; kind = 0; words = 0; width = 12; end
+      592: begin unit = 6; kind = 0; words = 0; width = 1; end
+      593: begin unit = 6; kind = 0; words = 0; width = 1; end
+      594: begin unit = 6; kind = 0; words = 0; width = 5; end
+      595: begin unit = 6; kind = 0; words = 0; width = 17; end
+      596: begin unit = 6; kind = 0; words = 0; width = 1; end
+      597: begin unit = 6; kind = 0; words = 0; width = 1; end
+      598: begin unit = 6; kind = 0; words = 0; width = 1; end
+      599: begin unit = 6; kind = 0; words = 5; width = 16; end
+      600: begin unit = 6; kind = 0; words = 5; width = 16; end
+      601: begin unit = 6; kind = 0; words = 0; width = 20; end
+      602: begin unit = 6; kind = 0; words = 0; width = 24; end
+      603: begin unit = 6; kind = 0; words = 0; width = 28; end
+      604: begin unit = 6; kind = 0; words = 0; width = 32; end
+      605: begin unit = 6; kind = 0; words = 5; width = 20; end
+      606: begin unit = 6; kind = 0; words = 5; width = 38; end
+      607: begin unit = 6; kind = 0; words = 0; width = 5; end
+      608: begin unit = 6; kind = 0; words = 0; width = 16; end
+      609: begin unit = 6; kind = 0; words = 0; width = 4; end
+      610: begin unit = 6; kind = 0; words = 0; width = 13; end
+      611: begin unit = 6; kind = 0; words = 0; width = 4; end
+      612: begin unit = 6; kind = 0; words = 0; width = 1; end
+      613: begin unit = 6; kind = 0; words = 0; width = 21; end
+      614: begin unit = 6; kind = 0; words = 0; width = 4; end
+      615: begin unit = 6; kind = 0; words = 0; width = 8; end
+      616: begin unit = 6; kind = 0; words = 0; width = 21; end
+      617: begin unit = 6; kind = 0; words = 0; width = 1; end
+      618: begin unit = 6; kind = 0; words = 0; width = 21; end
+      619: begin unit = 6; kind = 0; words = 0; width = 4; end
+      620: begin unit = 6; kind = 0; words = 0; width = 16; end
+      621: begin unit = 6; kind = 0; words = 0; width = 16; end
       622: begin unit = 6; kind = 0; words = 0; width = 1; end
-      623: begin unit = 6; kind = 0; words = 0; width = 5; end
-      624: begin unit = 6; kind = 0; words = 0; width = 17; end
+      623: begin unit = 6; kind = 0; words = 0; width = 21; end
+      624: begin unit = 6; kind = 0; words = 0; width = 9; end
       625: begin unit = 6; kind = 0; words = 0; width = 1; end
-      626: begin unit = 6; kind = 0; words = 0; width = 1; end
+      626: begin unit = 6; kind = 0; words = 0; width = 20; end
       627: begin unit = 6; kind = 0; words = 0; width = 1; end
-      628: begin unit = 6; kind = 0; words = 0; width = 16; end
-      629: begin unit = 6; kind = 0; words = 0; width = 16; end
-      630: begin unit = 6; kind = 0; words = 0; width = 1; end
+      628: begin unit = 6; kind = 0; words = 6; width = 38; end
+      629: begin unit = 6; kind = 0; words = 0; width = 6; end
+      630: begin unit = 6; kind = 0; words = 0; width = 16; end
       631: begin unit = 6; kind = 0; words = 0; width = 12; end
       632: begin unit = 6; kind = 0; words = 0; width = 1; end
       633: begin unit = 6; kind = 0; words = 0; width = 1; end
@@ -763,814 +763,814 @@
       636: begin unit = 6; kind = 0; words = 0; width = 1; end
       637: begin unit = 6; kind = 0; words = 0; width = 1; end
       638: begin unit = 6; kind = 0; words = 0; width = 1; end
-      639: begin unit = 6; kind = 0; words = 5; width = 16; end
-      640: begin unit = 6; kind = 0; words = 5; width = 16; end
-      641: begin unit = 6; kind = 0; words = 5; width = 20; end
-      642: begin unit = 6; kind = 0; words = 5; width = 32; end
-      643: begin unit = 6; kind = 0; words = 5; width = 38; end
-      644: begin unit = 6; kind = 0; words = 0; width = 5; end
-      645: begin unit = 6; kind = 0; words = 0; width = 16; end
-      646: begin unit = 6; kind = 0; words = 0; width = 4; end
-      647: begin unit = 6; kind = 0; words = 0; width = 13; end
-      648: begin unit = 6; kind = 0; words = 0; width = 4; end
+      639: begin unit = 6; kind = 0; words = 0; width = 16; end
+      640: begin unit = 6; kind = 0; words = 0; width = 16; end
+      641: begin unit = 6; kind = 0; words = 0; width = 1; end
+      642: begin unit = 6; kind = 0; words = 0; width = 12; end
+      643: begin unit = 6; kind = 0; words = 0; width = 1; end
+      644: begin unit = 6; kind = 0; words = 0; width = 1; end
+      645: begin unit = 6; kind = 0; words = 0; width = 5; end
+      646: begin unit = 6; kind = 0; words = 0; width = 17; end
+      647: begin unit = 6; kind = 0; words = 0; width = 1; end
+      648: begin unit = 6; kind = 0; words = 0; width = 1; end
       649: begin unit = 6; kind = 0; words = 0; width = 1; end
-      650: begin unit = 6; kind = 0; words = 0; width = 21; end
-      651: begin unit = 6; kind = 0; words = 0; width = 4; end
-      652: begin unit = 6; kind = 0; words = 0; width = 8; end
-      653: begin unit = 6; kind = 0; words = 0; width = 21; end
-      654: begin unit = 6; kind = 0; words = 0; width = 1; end
-      655: begin unit = 6; kind = 0; words = 0; width = 21; end
-      656: begin unit = 6; kind = 0; words = 0; width = 4; end
-      657: begin unit = 6; kind = 0; words = 0; width = 16; end
-      658: begin unit = 6; kind = 0; words = 0; width = 16; end
-      659: begin unit = 6; kind = 0; words = 0; width = 1; end
-      660: begin unit = 6; kind = 0; words = 0; width = 21; end
-      661: begin unit = 6; kind = 0; words = 0; width = 9; end
-      662: begin unit = 6; kind = 0; words = 0; width = 1; end
-      663: begin unit = 6; kind = 0; words = 0; width = 20; end
-      664: begin unit = 6; kind = 0; words = 0; width = 1; end
-      665: begin unit = 6; kind = 0; words = 6; width = 38; end
-      666: begin unit = 6; kind = 0; words = 0; width = 6; end
-      667: begin unit = 6; kind = 0; words = 0; width = 16; end
-      668: begin unit = 6; kind = 0; words = 0; width = 12; end
-      669: begin unit = 6; kind = 0; words = 0; width = 1; end
-      670: begin unit = 6; kind = 0; words = 0; width = 1; end
-      671: begin unit = 6; kind = 0; words = 0; width = 5; end
-      672: begin unit = 6; kind = 0; words = 0; width = 17; end
+      650: begin unit = 6; kind = 0; words = 5; width = 16; end
+      651: begin unit = 6; kind = 0; words = 5; width = 16; end
+      652: begin unit = 6; kind = 0; words = 0; width = 20; end
+      653: begin unit = 6; kind = 0; words = 0; width = 24; end
+      654: begin unit = 6; kind = 0; words = 0; width = 28; end
+      655: begin unit = 6; kind = 0; words = 0; width = 32; end
+      656: begin unit = 6; kind = 0; words = 5; width = 20; end
+      657: begin unit = 6; kind = 0; words = 5; width = 38; end
+      658: begin unit = 6; kind = 0; words = 0; width = 5; end
+      659: begin unit = 6; kind = 0; words = 0; width = 16; end
+      660: begin unit = 6; kind = 0; words = 0; width = 4; end
+      661: begin unit = 6; kind = 0; words = 0; width = 13; end
+      662: begin unit = 6; kind = 0; words = 0; width = 4; end
+      663: begin unit = 6; kind = 0; words = 0; width = 1; end
+      664: begin unit = 6; kind = 0; words = 0; width = 21; end
+      665: begin unit = 6; kind = 0; words = 0; width = 4; end
+      666: begin unit = 6; kind = 0; words = 0; width = 8; end
+      667: begin unit = 6; kind = 0; words = 0; width = 21; end
+      668: begin unit = 6; kind = 0; words = 0; width = 1; end
+      669: begin unit = 6; kind = 0; words = 0; width = 21; end
+      670: begin unit = 6; kind = 0; words = 0; width = 4; end
+      671: begin unit = 6; kind = 0; words = 0; width = 16; end
+      672: begin unit = 6; kind = 0; words = 0; width = 16; end
       673: begin unit = 6; kind = 0; words = 0; width = 1; end
-      674: begin unit = 6; kind = 0; words = 0; width = 1; end
-      675: begin unit = 6; kind = 0; words = 0; width = 1; end
-      676: begin unit = 6; kind = 0; words = 0; width = 16; end
-      677: begin unit = 6; kind = 0; words = 0; width = 16; end
+      674: begin unit = 6; kind = 0; words = 0; width = 21; end
+      675: begin unit = 6; kind = 0; words = 0; width = 9; end
+      676: begin unit = 6; kind = 0; words = 0; width = 1; end
+      677: begin unit = 6; kind = 0; words = 0; width = 20; end
       678: begin unit = 6; kind = 0; words = 0; width = 1; end
-      679: begin unit = 6; kind = 0; words = 0; width = 12; end
-      680: begin unit = 6; kind = 0; words = 0; width = 1; end
-      681: begin unit = 6; kind = 0; words = 0; width = 1; end
-      682: begin unit = 6; kind = 0; words = 0; width = 5; end
-      683: begin unit = 6; kind = 0; words = 0; width = 17; end
+      679: begin unit = 6; kind = 0; words = 6; width = 38; end
+      680: begin unit = 6; kind = 0; words = 0; width = 6; end
+      681: begin unit = 6; kind = 0; words = 0; width = 16; end
+      682: begin unit = 6; kind = 0; words = 0; width = 12; end
+      683: begin unit = 6; kind = 0; words = 0; width = 1; end
       684: begin unit = 6; kind = 0; words = 0; width = 1; end
-      685: begin unit = 6; kind = 0; words = 0; width = 1; end
-      686: begin unit = 6; kind = 0; words = 0; width = 1; end
-      687: begin unit = 6; kind = 0; words = 5; width = 16; end
-      688: begin unit = 6; kind = 0; words = 5; width = 16; end
-      689: begin unit = 6; kind = 0; words = 5; width = 20; end
-      690: begin unit = 6; kind = 0; words = 5; width = 32; end
-      691: begin unit = 6; kind = 0; words = 5; width = 38; end
-      692: begin unit = 6; kind = 0; words = 0; width = 5; end
-      693: begin unit = 6; kind = 0; words = 0; width = 16; end
-      694: begin unit = 6; kind = 0; words = 0; width = 4; end
-      695: begin unit = 6; kind = 0; words = 0; width = 13; end
-      696: begin unit = 6; kind = 0; words = 0; width = 4; end
-      697: begin unit = 6; kind = 0; words = 0; width = 1; end
-      698: begin unit = 6; kind = 0; words = 0; width = 21; end
-      699: begin unit = 6; kind = 0; words = 0; width = 4; end
-      700: begin unit = 6; kind = 0; words = 0; width = 8; end
-      701: begin unit = 6; kind = 0; words = 0; width = 21; end
-      702: begin unit = 6; kind = 0; words = 0; width = 1; end
-      703: begin unit = 6; kind = 0; words = 0; width = 21; end
-      704: begin unit = 6; kind = 0; words = 0; width = 4; end
-      705: begin unit = 6; kind = 0; words = 0; width = 16; end
-      706: begin unit = 6; kind = 0; words = 0; width = 16; end
-      707: begin unit = 6; kind = 0; words = 0; width = 1; end
-      708: begin unit = 6; kind = 0; words = 0; width = 21; end
-      709: begin unit = 6; kind = 0; words = 0; width = 9; end
-      710: begin unit = 6; kind = 0; words = 0; width = 1; end
-      711: begin unit = 6; kind = 0; words = 0; width = 20; end
-      712: begin unit = 6; kind = 0; words = 0; width = 1; end
-      713: begin unit = 6; kind = 0; words = 6; width = 38; end
-      714: begin unit = 6; kind = 0; words = 0; width = 6; end
-      715: begin unit = 6; kind = 0; words = 0; width = 12; end
-      716: begin unit = 6; kind = 0; words = 0; width = 17; end
-      717: begin unit = 6; kind = 0; words = 0; width = 13; end
-      718: begin unit = 6; kind = 0; words = 0; width = 17; end
-      719: begin unit = 6; kind = 0; words = 0; width = 13; end
-      720: begin unit = 6; kind = 0; words = 0; width = 17; end
-      721: begin unit = 6; kind = 0; words = 0; width = 13; end
-      722: begin unit = 6; kind = 0; words = 0; width = 17; end
-      723: begin unit = 6; kind = 0; words = 0; width = 13; end
-      724: begin unit = 6; kind = 0; words = 0; width = 2; end
-      725: begin unit = 6; kind = 0; words = 0; width = 3; end
-      726: begin unit = 6; kind = 0; words = 0; width = 1; end
+      685: begin unit = 6; kind = 0; words = 0; width = 5; end
+      686: begin unit = 6; kind = 0; words = 0; width = 17; end
+      687: begin unit = 6; kind = 0; words = 0; width = 1; end
+      688: begin unit = 6; kind = 0; words = 0; width = 1; end
+      689: begin unit = 6; kind = 0; words = 0; width = 1; end
+      690: begin unit = 6; kind = 0; words = 0; width = 16; end
+      691: begin unit = 6; kind = 0; words = 0; width = 16; end
+      692: begin unit = 6; kind = 0; words = 0; width = 1; end
+      693: begin unit = 6; kind = 0; words = 0; width = 12; end
+      694: begin unit = 6; kind = 0; words = 0; width = 1; end
+      695: begin unit = 6; kind = 0; words = 0; width = 1; end
+      696: begin unit = 6; kind = 0; words = 0; width = 5; end
+      697: begin unit = 6; kind = 0; words = 0; width = 17; end
+      698: begin unit = 6; kind = 0; words = 0; width = 1; end
+      699: begin unit = 6; kind = 0; words = 0; width = 1; end
+      700: begin unit = 6; kind = 0; words = 0; width = 1; end
+      701: begin unit = 6; kind = 0; words = 5; width = 16; end
+      702: begin unit = 6; kind = 0; words = 5; width = 16; end
+      703: begin unit = 6; kind = 0; words = 0; width = 20; end
+      704: begin unit = 6; kind = 0; words = 0; width = 24; end
+      705: begin unit = 6; kind = 0; words = 0; width = 28; end
+      706: begin unit = 6; kind = 0; words = 0; width = 32; end
+      707: begin unit = 6; kind = 0; words = 5; width = 20; end
+      708: begin unit = 6; kind = 0; words = 5; width = 38; end
+      709: begin unit = 6; kind = 0; words = 0; width = 5; end
+      710: begin unit = 6; kind = 0; words = 0; width = 16; end
+      711: begin unit = 6; kind = 0; words = 0; width = 4; end
+      712: begin unit = 6; kind = 0; words = 0; width = 13; end
+      713: begin unit = 6; kind = 0; words = 0; width = 4; end
+      714: begin unit = 6; kind = 0; words = 0; width = 1; end
+      715: begin unit = 6; kind = 0; words = 0; width = 21; end
+      716: begin unit = 6; kind = 0; words = 0; width = 4; end
+      717: begin unit = 6; kind = 0; words = 0; width = 8; end
+      718: begin unit = 6; kind = 0; words = 0; width = 21; end
+      719: begin unit = 6; kind = 0; words = 0; width = 1; end
+      720: begin unit = 6; kind = 0; words = 0; width = 21; end
+      721: begin unit = 6; kind = 0; words = 0; width = 4; end
+      722: begin unit = 6; kind = 0; words = 0; width = 16; end
+      723: begin unit = 6; kind = 0; words = 0; width = 16; end
+      724: begin unit = 6; kind = 0; words = 0; width = 1; end
+      725: begin unit = 6; kind = 0; words = 0; width = 21; end
+      726: begin unit = 6; kind = 0; words = 0; width = 9; end
       727: begin unit = 6; kind = 0; words = 0; width = 1; end
-      728: begin unit = 6; kind = 0; words = 0; width = 3; end
-      729: begin unit = 6; kind = 0; words = 16; width = 137; end
-      730: begin unit = 6; kind = 0; words = 0; width = 1; end
-      731: begin unit = 6; kind = 0; words = 0; width = 13; end
-      732: begin unit = 6; kind = 0; words = 0; width = 1; end
-      733: begin unit = 6; kind = 0; words = 0; width = 3; end
-      734: begin unit = 6; kind = 0; words = 0; width = 12; end
-      735: begin unit = 6; kind = 0; words = 0; width = 1; end
-      736: begin unit = 6; kind = 0; words = 0; width = 1; end
-      737: begin unit = 6; kind = 0; words = 0; width = 3; end
-      738: begin unit = 6; kind = 0; words = 0; width = 17; end
-      739: begin unit = 6; kind = 0; words = 0; width = 13; end
-      740: begin unit = 6; kind = 0; words = 0; width = 17; end
-      741: begin unit = 6; kind = 0; words = 0; width = 13; end
-      742: begin unit = 6; kind = 0; words = 0; width = 17; end
-      743: begin unit = 6; kind = 0; words = 0; width = 13; end
-      744: begin unit = 6; kind = 0; words = 0; width = 17; end
-      745: begin unit = 6; kind = 0; words = 0; width = 13; end
-      746: begin unit = 6; kind = 0; words = 0; width = 1; end
-      747: begin unit = 6; kind = 0; words = 6; width = 49; end
-      748: begin unit = 6; kind = 0; words = 0; width = 16; end
-      749: begin unit = 6; kind = 0; words = 0; width = 12; end
-      750: begin unit = 6; kind = 0; words = 0; width = 1; end
-      751: begin unit = 6; kind = 0; words = 0; width = 1; end
-      752: begin unit = 6; kind = 0; words = 0; width = 5; end
-      753: begin unit = 6; kind = 0; words = 0; width = 17; end
-      754: begin unit = 6; kind = 0; words = 0; width = 1; end
-      755: begin unit = 6; kind = 0; words = 0; width = 1; end
-      756: begin unit = 6; kind = 0; words = 0; width = 1; end
-      757: begin unit = 6; kind = 0; words = 0; width = 16; end
-      758: begin unit = 6; kind = 0; words = 0; width = 16; end
-      759: begin unit = 6; kind = 0; words = 0; width = 1; end
-      760: begin unit = 6; kind = 0; words = 0; width = 12; end
-      761: begin unit = 6; kind = 0; words = 0; width = 1; end
-      762: begin unit = 6; kind = 0; words = 0; width = 1; end
-      763: begin unit = 6; kind = 0; words = 0; width = 5; end
-      764: begin unit = 6; kind = 0; words = 0; width = 17; end
-      765: begin unit = 6; kind = 0; words = 0; width = 1; end
-      766: begin unit = 6; kind = 0; words = 0; width = 1; end
+      728: begin unit = 6; kind = 0; words = 0; width = 20; end
+      729: begin unit = 6; kind = 0; words = 0; width = 1; end
+      730: begin unit = 6; kind = 0; words = 6; width = 38; end
+      731: begin unit = 6; kind = 0; words = 0; width = 6; end
+      732: begin unit = 6; kind = 0; words = 0; width = 12; end
+      733: begin unit = 6; kind = 0; words = 0; width = 17; end
+      734: begin unit = 6; kind = 0; words = 0; width = 13; end
+      735: begin unit = 6; kind = 0; words = 0; width = 17; end
+      736: begin unit = 6; kind = 0; words = 0; width = 13; end
+      737: begin unit = 6; kind = 0; words = 0; width = 17; end
+      738: begin unit = 6; kind = 0; words = 0; width = 13; end
+      739: begin unit = 6; kind = 0; words = 0; width = 17; end
+      740: begin unit = 6; kind = 0; words = 0; width = 13; end
+      741: begin unit = 6; kind = 0; words = 0; width = 2; end
+      742: begin unit = 6; kind = 0; words = 0; width = 3; end
+      743: begin unit = 6; kind = 0; words = 0; width = 1; end
+      744: begin unit = 6; kind = 0; words = 0; width = 1; end
+      745: begin unit = 6; kind = 0; words = 0; width = 3; end
+      746: begin unit = 6; kind = 0; words = 16; width = 137; end
+      747: begin unit = 6; kind = 0; words = 0; width = 1; end
+      748: begin unit = 6; kind = 0; words = 0; width = 13; end
+      749: begin unit = 6; kind = 0; words = 0; width = 1; end
+      750: begin unit = 6; kind = 0; words = 0; width = 3; end
+      751: begin unit = 6; kind = 0; words = 0; width = 12; end
+      752: begin unit = 6; kind = 0; words = 0; width = 1; end
+      753: begin unit = 6; kind = 0; words = 0; width = 1; end
+      754: begin unit = 6; kind = 0; words = 0; width = 3; end
+      755: begin unit = 6; kind = 0; words = 0; width = 17; end
+      756: begin unit = 6; kind = 0; words = 0; width = 13; end
+      757: begin unit = 6; kind = 0; words = 0; width = 17; end
+      758: begin unit = 6; kind = 0; words = 0; width = 13; end
+      759: begin unit = 6; kind = 0; words = 0; width = 17; end
+      760: begin unit = 6; kind = 0; words = 0; width = 13; end
+      761: begin unit = 6; kind = 0; words = 0; width = 17; end
+      762: begin unit = 6; kind = 0; words = 0; width = 13; end
+      763: begin unit = 6; kind = 0; words = 0; width = 1; end
+      764: begin unit = 6; kind = 0; words = 6; width = 49; end
+      765: begin unit = 6; kind = 0; words = 0; width = 16; end
+      766: begin unit = 6; kind = 0; words = 0; width = 12; end
       767: begin unit = 6; kind = 0; words = 0; width = 1; end
-      768: begin unit = 6; kind = 0; words = 5; width = 16; end
-      769: begin unit = 6; kind = 0; words = 5; width = 16; end
-      770: begin unit = 6; kind = 0; words = 5; width = 20; end
-      771: begin unit = 6; kind = 0; words = 5; width = 32; end
-      772: begin unit = 6; kind = 0; words = 5; width = 38; end
-      773: begin unit = 6; kind = 0; words = 0; width = 5; end
+      768: begin unit = 6; kind = 0; words = 0; width = 1; end
+      769: begin unit = 6; kind = 0; words = 0; width = 5; end
+      770: begin unit = 6; kind = 0; words = 0; width = 17; end
+      771: begin unit = 6; kind = 0; words = 0; width = 1; end
+      772: begin unit = 6; kind = 0; words = 0; width = 1; end
+      773: begin unit = 6; kind = 0; words = 0; width = 1; end
       774: begin unit = 6; kind = 0; words = 0; width = 16; end
-      775: begin unit = 6; kind = 0; words = 0; width = 4; end
-      776: begin unit = 6; kind = 0; words = 0; width = 13; end
-      777: begin unit = 6; kind = 0; words = 0; width = 4; end
+      775: begin unit = 6; kind = 0; words = 0; width = 16; end
+      776: begin unit = 6; kind = 0; words = 0; width = 1; end
+      777: begin unit = 6; kind = 0; words = 0; width = 12; end
       778: begin unit = 6; kind = 0; words = 0; width = 1; end
-      779: begin unit = 6; kind = 0; words = 0; width = 21; end
-      780: begin unit = 6; kind = 0; words = 0; width = 4; end
-      781: begin unit = 6; kind = 0; words = 0; width = 8; end
-      782: begin unit = 6; kind = 0; words = 0; width = 21; end
+      779: begin unit = 6; kind = 0; words = 0; width = 1; end
+      780: begin unit = 6; kind = 0; words = 0; width = 5; end
+      781: begin unit = 6; kind = 0; words = 0; width = 17; end
+      782: begin unit = 6; kind = 0; words = 0; width = 1; end
       783: begin unit = 6; kind = 0; words = 0; width = 1; end
-      784: begin unit = 6; kind = 0; words = 0; width = 21; end
-      785: begin unit = 6; kind = 0; words = 0; width = 4; end
-      786: begin unit = 6; kind = 0; words = 0; width = 16; end
-      787: begin unit = 6; kind = 0; words = 0; width = 16; end
-      788: begin unit = 6; kind = 0; words = 0; width = 1; end
-      789: begin unit = 6; kind = 0; words = 0; width = 21; end
-      790: begin unit = 6; kind = 0; words = 0; width = 9; end
-      791: begin unit = 6; kind = 0; words = 0; width = 1; end
-      792: begin unit = 6; kind = 0; words = 0; width = 20; end
-      793: begin unit = 6; kind = 0; words = 0; width = 1; end
-      794: begin unit = 6; kind = 0; words = 6; width = 38; end
-      795: begin unit = 6; kind = 0; words = 0; width = 6; end
-      796: begin unit = 6; kind = 0; words = 0; width = 16; end
-      797: begin unit = 6; kind = 0; words = 0; width = 12; end
+      784: begin unit = 6; kind = 0; words = 0; width = 1; end
+      785: begin unit = 6; kind = 0; words = 5; width = 16; end
+      786: begin unit = 6; kind = 0; words = 5; width = 16; end
+      787: begin unit = 6; kind = 0; words = 0; width = 20; end
+      788: begin unit = 6; kind = 0; words = 0; width = 24; end
+      789: begin unit = 6; kind = 0; words = 0; width = 28; end
+      790: begin unit = 6; kind = 0; words = 0; width = 32; end
+      791: begin unit = 6; kind = 0; words = 5; width = 20; end
+      792: begin unit = 6; kind = 0; words = 5; width = 38; end
+      793: begin unit = 6; kind = 0; words = 0; width = 5; end
+      794: begin unit = 6; kind = 0; words = 0; width = 16; end
+      795: begin unit = 6; kind = 0; words = 0; width = 4; end
+      796: begin unit = 6; kind = 0; words = 0; width = 13; end
+      797: begin unit = 6; kind = 0; words = 0; width = 4; end
       798: begin unit = 6; kind = 0; words = 0; width = 1; end
-      799: begin unit = 6; kind = 0; words = 0; width = 1; end
-      800: begin unit = 6; kind = 0; words = 0; width = 5; end
-      801: begin unit = 6; kind = 0; words = 0; width = 17; end
-      802: begin unit = 6; kind = 0; words = 0; width = 1; end
+      799: begin unit = 6; kind = 0; words = 0; width = 21; end
+      800: begin unit = 6; kind = 0; words = 0; width = 4; end
+      801: begin unit = 6; kind = 0; words = 0; width = 8; end
+      802: begin unit = 6; kind = 0; words = 0; width = 21; end
       803: begin unit = 6; kind = 0; words = 0; width = 1; end
-      804: begin unit = 6; kind = 0; words = 0; width = 1; end
-      805: begin unit = 6; kind = 0; words = 0; width = 16; end
+      804: begin unit = 6; kind = 0; words = 0; width = 21; end
+      805: begin unit = 6; kind = 0; words = 0; width = 4; end
       806: begin unit = 6; kind = 0; words = 0; width = 16; end
-      807: begin unit = 6; kind = 0; words = 0; width = 1; end
-      808: begin unit = 6; kind = 0; words = 0; width = 12; end
-      809: begin unit = 6; kind = 0; words = 0; width = 1; end
-      810: begin unit = 6; kind = 0; words = 0; width = 1; end
-      811: begin unit = 6; kind = 0; words = 0; width = 5; end
-      812: begin unit = 6; kind = 0; words = 0; width = 17; end
+      807: begin unit = 6; kind = 0; words = 0; width = 16; end
+      808: begin unit = 6; kind = 0; words = 0; width = 1; end
+      809: begin unit = 6; kind = 0; words = 0; width = 21; end
+      810: begin unit = 6; kind = 0; words = 0; width = 9; end
+      811: begin unit = 6; kind = 0; words = 0; width = 1; end
+      812: begin unit = 6; kind = 0; words = 0; width = 20; end
       813: begin unit = 6; kind = 0; words = 0; width = 1; end
-      814: begin unit = 6; kind = 0; words = 0; width = 1; end
-      815: begin unit = 6; kind = 0; words = 0; width = 1; end
-      816: begin unit = 6; kind = 0; words = 5; width = 16; end
-      817: begin unit = 6; kind = 0; words = 5; width = 16; end
-      818: begin unit = 6; kind = 0; words = 5; width = 20; end
-      819: begin unit = 6; kind = 0; words = 5; width = 32; end
-      820: begin unit = 6; kind = 0; words = 5; width = 38; end
-      821: begin unit = 6; kind = 0; words = 0; width = 5; end
-      822: begin unit = 6; kind = 0; words = 0; width = 16; end
-      823: begin unit = 6; kind = 0; words = 0; width = 4; end
-      824: begin unit = 6; kind = 0; words = 0; width = 13; end
-      825: begin unit = 6; kind = 0; words = 0; width = 4; end
-      826: begin unit = 6; kind = 0; words = 0; width = 1; end
-      827: begin unit = 6; kind = 0; words = 0; width = 21; end
-      828: begin unit = 6; kind = 0; words = 0; width = 4; end
-      829: begin unit = 6; kind = 0; words = 0; width = 8; end
-      830: begin unit = 6; kind = 0; words = 0; width = 21; end
-      831: begin unit = 6; kind = 0; words = 0; width = 1; end
-      832: begin unit = 6; kind = 0; words = 0; width = 21; end
-      833: begin unit = 6; kind = 0; words = 0; width = 4; end
-      834: begin unit = 6; kind = 0; words = 0; width = 16; end
-      835: begin unit = 6; kind = 0; words = 0; width = 16; end
-      836: begin unit = 6; kind = 0; words = 0; width = 1; end
-      837: begin unit = 6; kind = 0; words = 0; width = 21; end
-      838: begin unit = 6; kind = 0; words = 0; width = 9; end
-      839: begin unit = 6; kind = 0; words = 0; width = 1; end
-      840: begin unit = 6; kind = 0; words = 0; width = 20; end
-      841: begin unit = 6; kind = 0; words = 0; width = 1; end
-      842: begin unit = 6; kind = 0; words = 6; width = 38; end
-      843: begin unit = 6; kind = 0; words = 0; width = 6; end
-      844: begin unit = 6; kind = 0; words = 0; width = 16; end
-      845: begin unit = 6; kind = 0; words = 0; width = 12; end
-      846: begin unit = 6; kind = 0; words = 0; width = 1; end
-      847: begin unit = 6; kind = 0; words = 0; width = 1; end
-      848: begin unit = 6; kind = 0; words = 0; width = 5; end
-      849: begin unit = 6; kind = 0; words = 0; width = 17; end
-      850: begin unit = 6; kind = 0; words = 0; width = 1; end
-      851: begin unit = 6; kind = 0; words = 0; width = 1; end
-      852: begin unit = 6; kind = 0; words = 0; width = 1; end
-      853: begin unit = 6; kind = 0; words = 0; width = 16; end
-      854: begin unit = 6; kind = 0; words = 0; width = 16; end
-      855: begin unit = 6; kind = 0; words = 0; width = 1; end
-      856: begin unit = 6; kind = 0; words = 0; width = 12; end
-      857: begin unit = 6; kind = 0; words = 0; width = 1; end
-      858: begin unit = 6; kind = 0; words = 0; width = 1; end
-      859: begin unit = 6; kind = 0; words = 0; width = 5; end
-      860: begin unit = 6; kind = 0; words = 0; width = 17; end
-      861: begin unit = 6; kind = 0; words = 0; width = 1; end
+      814: begin unit = 6; kind = 0; words = 6; width = 38; end
+      815: begin unit = 6; kind = 0; words = 0; width = 6; end
+      816: begin unit = 6; kind = 0; words = 0; width = 16; end
+      817: begin unit = 6; kind = 0; words = 0; width = 12; end
+      818: begin unit = 6; kind = 0; words = 0; width = 1; end
+      819: begin unit = 6; kind = 0; words = 0; width = 1; end
+      820: begin unit = 6; kind = 0; words = 0; width = 5; end
+      821: begin unit = 6; kind = 0; words = 0; width = 17; end
+      822: begin unit = 6; kind = 0; words = 0; width = 1; end
+      823: begin unit = 6; kind = 0; words = 0; width = 1; end
+      824: begin unit = 6; kind = 0; words = 0; width = 1; end
+      825: begin unit = 6; kind = 0; words = 0; width = 16; end
+      826: begin unit = 6; kind = 0; words = 0; width = 16; end
+      827: begin unit = 6; kind = 0; words = 0; width = 1; end
+      828: begin unit = 6; kind = 0; words = 0; width = 12; end
+      829: begin unit = 6; kind = 0; words = 0; width = 1; end
+      830: begin unit = 6; kind = 0; words = 0; width = 1; end
+      831: begin unit = 6; kind = 0; words = 0; width = 5; end
+      832: begin unit = 6; kind = 0; words = 0; width = 17; end
+      833: begin unit = 6; kind = 0; words = 0; width = 1; end
+      834: begin unit = 6; kind = 0; words = 0; width = 1; end
+      835: begin unit = 6; kind = 0; words = 0; width = 1; end
+      836: begin unit = 6; kind = 0; words = 5; width = 16; end
+      837: begin unit = 6; kind = 0; words = 5; width = 16; end
+      838: begin unit = 6; kind = 0; words = 0; width = 20; end
+      839: begin unit = 6; kind = 0; words = 0; width = 24; end
+      840: begin unit = 6; kind = 0; words = 0; width = 28; end
+      841: begin unit = 6; kind = 0; words = 0; width = 32; end
+      842: begin unit = 6; kind = 0; words = 5; width = 20; end
+      843: begin unit = 6; kind = 0; words = 5; width = 38; end
+      844: begin unit = 6; kind = 0; words = 0; width = 5; end
+      845: begin unit = 6; kind = 0; words = 0; width = 16; end
+      846: begin unit = 6; kind = 0; words = 0; width = 4; end
+      847: begin unit = 6; kind = 0; words = 0; width = 13; end
+      848: begin unit = 6; kind = 0; words = 0; width = 4; end
+      849: begin unit = 6; kind = 0; words = 0; width = 1; end
+      850: begin unit = 6; kind = 0; words = 0; width = 21; end
+      851: begin unit = 6; kind = 0; words = 0; width = 4; end
+      852: begin unit = 6; kind = 0; words = 0; width = 8; end
+      853: begin unit = 6; kind = 0; words = 0; width = 21; end
+      854: begin unit = 6; kind = 0; words = 0; width = 1; end
+      855: begin unit = 6; kind = 0; words = 0; width = 21; end
+      856: begin unit = 6; kind = 0; words = 0; width = 4; end
+      857: begin unit = 6; kind = 0; words = 0; width = 16; end
+      858: begin unit = 6; kind = 0; words = 0; width = 16; end
+      859: begin unit = 6; kind = 0; words = 0; width = 1; end
+      860: begin unit = 6; kind = 0; words = 0; width = 21; end
+      861: begin unit = 6; kind = 0; words = 0; width = 9; end
       862: begin unit = 6; kind = 0; words = 0; width = 1; end
-      863: begin unit = 6; kind = 0; words = 0; width = 1; end
-      864: begin unit = 6; kind = 0; words = 5; width = 16; end
-      865: begin unit = 6; kind = 0; words = 5; width = 16; end
-      866: begin unit = 6; kind = 0; words = 5; width = 20; end
-      867: begin unit = 6; kind = 0; words = 5; width = 32; end
-      868: begin unit = 6; kind = 0; words = 5; width = 38; end
-      869: begin unit = 6; kind = 0; words = 0; width = 5; end
-      870: begin unit = 6; kind = 0; words = 0; width = 16; end
-      871: begin unit = 6; kind = 0; words = 0; width = 4; end
-      872: begin unit = 6; kind = 0; words = 0; width = 13; end
-      873: begin unit = 6; kind = 0; words = 0; width = 4; end
+      863: begin unit = 6; kind = 0; words = 0; width = 20; end
+      864: begin unit = 6; kind = 0; words = 0; width = 1; end
+      865: begin unit = 6; kind = 0; words = 6; width = 38; end
+      866: begin unit = 6; kind = 0; words = 0; width = 6; end
+      867: begin unit = 6; kind = 0; words = 0; width = 16; end
+      868: begin unit = 6; kind = 0; words = 0; width = 12; end
+      869: begin unit = 6; kind = 0; words = 0; width = 1; end
+      870: begin unit = 6; kind = 0; words = 0; width = 1; end
+      871: begin unit = 6; kind = 0; words = 0; width = 5; end
+      872: begin unit = 6; kind = 0; words = 0; width = 17; end
+      873: begin unit = 6; kind = 0; words = 0; width = 1; end
       874: begin unit = 6; kind = 0; words = 0; width = 1; end
-      875: begin unit = 6; kind = 0; words = 0; width = 21; end
-      876: begin unit = 6; kind = 0; words = 0; width = 4; end
-      877: begin unit = 6; kind = 0; words = 0; width = 8; end
-      878: begin unit = 6; kind = 0; words = 0; width = 21; end
-      879: begin unit = 6; kind = 0; words = 0; width = 1; end
-      880: begin unit = 6; kind = 0; words = 0; width = 21; end
-      881: begin unit = 6; kind = 0; words = 0; width = 4; end
-      882: begin unit = 6; kind = 0; words = 0; width = 16; end
-      883: begin unit = 6; kind = 0; words = 0; width = 16; end
+      875: begin unit = 6; kind = 0; words = 0; width = 1; end
+      876: begin unit = 6; kind = 0; words = 0; width = 16; end
+      877: begin unit = 6; kind = 0; words = 0; width = 16; end
+      878: begin unit = 6; kind = 0; words = 0; width = 1; end
+      879: begin unit = 6; kind = 0; words = 0; width = 12; end
+      880: begin unit = 6; kind = 0; words = 0; width = 1; end
+      881: begin unit = 6; kind = 0; words = 0; width = 1; end
+      882: begin unit = 6; kind = 0; words = 0; width = 5; end
+      883: begin unit = 6; kind = 0; words = 0; width = 17; end
       884: begin unit = 6; kind = 0; words = 0; width = 1; end
-      885: begin unit = 6; kind = 0; words = 0; width = 21; end
-      886: begin unit = 6; kind = 0; words = 0; width = 9; end
-      887: begin unit = 6; kind = 0; words = 0; width = 1; end
-      888: begin unit = 6; kind = 0; words = 0; width = 20; end
-      889: begin unit = 6; kind = 0; words = 0; width = 1; end
-      890: begin unit = 6; kind = 0; words = 6; width = 38; end
-      891: begin unit = 6; kind = 0; words = 0; width = 6; end
-      892: begin unit = 6; kind = 0; words = 0; width = 12; end
-      893: begin unit = 6; kind = 0; words = 0; width = 17; end
-      894: begin unit = 6; kind = 0; words = 0; width = 13; end
-      895: begin unit = 6; kind = 0; words = 0; width = 17; end
-      896: begin unit = 6; kind = 0; words = 0; width = 13; end
-      897: begin unit = 6; kind = 0; words = 0; width = 17; end
+      885: begin unit = 6; kind = 0; words = 0; width = 1; end
+      886: begin unit = 6; kind = 0; words = 0; width = 1; end
+      887: begin unit = 6; kind = 0; words = 5; width = 16; end
+      888: begin unit = 6; kind = 0; words = 5; width = 16; end
+      889: begin unit = 6; kind = 0; words = 0; width = 20; end
+      890: begin unit = 6; kind = 0; words = 0; width = 24; end
+      891: begin unit = 6; kind = 0; words = 0; width = 28; end
+      892: begin unit = 6; kind = 0; words = 0; width = 32; end
+      893: begin unit = 6; kind = 0; words = 5; width = 20; end
+      894: begin unit = 6; kind = 0; words = 5; width = 38; end
+      895: begin unit = 6; kind = 0; words = 0; width = 5; end
+      896: begin unit = 6; kind = 0; words = 0; width = 16; end
+      897: begin unit = 6; kind = 0; words = 0; width = 4; end
       898: begin unit = 6; kind = 0; words = 0; width = 13; end
-      899: begin unit = 6; kind = 0; words = 0; width = 17; end
-      900: begin unit = 6; kind = 0; words = 0; width = 13; end
-      901: begin unit = 6; kind = 0; words = 0; width = 2; end
-      902: begin unit = 6; kind = 0; words = 0; width = 3; end
-      903: begin unit = 6; kind = 0; words = 0; width = 1; end
-      904: begin unit = 6; kind = 0; words = 0; width = 1; end
-      905: begin unit = 6; kind = 0; words = 0; width = 3; end
-      906: begin unit = 6; kind = 0; words = 16; width = 137; end
-      907: begin unit = 6; kind = 0; words = 0; width = 1; end
-      908: begin unit = 6; kind = 0; words = 0; width = 13; end
-      909: begin unit = 6; kind = 0; words = 0; width = 1; end
-      910: begin unit = 6; kind = 0; words = 0; width = 3; end
-      911: begin unit = 6; kind = 0; words = 0; width = 12; end
-      912: begin unit = 6; kind = 0; words = 0; width = 1; end
+      899: begin unit = 6; kind = 0; words = 0; width = 4; end
+      900: begin unit = 6; kind = 0; words = 0; width = 1; end
+      901: begin unit = 6; kind = 0; words = 0; width = 21; end
+      902: begin unit = 6; kind = 0; words = 0; width = 4; end
+      903: begin unit = 6; kind = 0; words = 0; width = 8; end
+      904: begin unit = 6; kind = 0; words = 0; width = 21; end
+      905: begin unit = 6; kind = 0; words = 0; width = 1; end
+      906: begin unit = 6; kind = 0; words = 0; width = 21; end
+      907: begin unit = 6; kind = 0; words = 0; width = 4; end
+      908: begin unit = 6; kind = 0; words = 0; width = 16; end
+      909: begin unit = 6; kind = 0; words = 0; width = 16; end
+      910: begin unit = 6; kind = 0; words = 0; width = 1; end
+      911: begin unit = 6; kind = 0; words = 0; width = 21; end
+      912: begin unit = 6; kind = 0; words = 0; width = 9; end
       913: begin unit = 6; kind = 0; words = 0; width = 1; end
-      914: begin unit = 6; kind = 0; words = 0; width = 3; end
-      915: begin unit = 6; kind = 0; words = 0; width = 17; end
-      916: begin unit = 6; kind = 0; words = 0; width = 13; end
-      917: begin unit = 6; kind = 0; words = 0; width = 17; end
-      918: begin unit = 6; kind = 0; words = 0; width = 13; end
+      914: begin unit = 6; kind = 0; words = 0; width = 20; end
+      915: begin unit = 6; kind = 0; words = 0; width = 1; end
+      916: begin unit = 6; kind = 0; words = 6; width = 38; end
+      917: begin unit = 6; kind = 0; words = 0; width = 6; end
+      918: begin unit = 6; kind = 0; words = 0; width = 12; end
       919: begin unit = 6; kind = 0; words = 0; width = 17; end
       920: begin unit = 6; kind = 0; words = 0; width = 13; end
       921: begin unit = 6; kind = 0; words = 0; width = 17; end
       922: begin unit = 6; kind = 0; words = 0; width = 13; end
-      923: begin unit = 6; kind = 0; words = 0; width = 1; end
-      924: begin unit = 6; kind = 1; words = 0; width = 3; end
-      925: begin unit = 6; kind = 1; words = 0; width = 3; end
-      926: begin unit = 6; kind = 1; words = 0; width = 3; end
-      927: begin unit = 6; kind = 1; words = 0; width = 47; end
-      928: begin unit = 6; kind = 1; words = 0; width = 47; end
-      929: begin unit = 6; kind = 1; words = 0; width = 47; end
+      923: begin unit = 6; kind = 0; words = 0; width = 17; end
+      924: begin unit = 6; kind = 0; words = 0; width = 13; end
+      925: begin unit = 6; kind = 0; words = 0; width = 17; end
+      926: begin unit = 6; kind = 0; words = 0; width = 13; end
+      927: begin unit = 6; kind = 0; words = 0; width = 2; end
+      928: begin unit = 6; kind = 0; words = 0; width = 3; end
+      929: begin unit = 6; kind = 0; words = 0; width = 1; end
       930: begin unit = 6; kind = 0; words = 0; width = 1; end
-      931: begin unit = 6; kind = 0; words = 0; width = 9; end
-      932: begin unit = 6; kind = 0; words = 0; width = 1; end
-      933: begin unit = 6; kind = 0; words = 0; width = 5; end
-      934: begin unit = 6; kind = 0; words = 16; width = 71; end
-      935: begin unit = 6; kind = 0; words = 0; width = 16; end
-      936: begin unit = 6; kind = 0; words = 0; width = 1; end
-      937: begin unit = 6; kind = 0; words = 0; width = 13; end
-      938: begin unit = 6; kind = 1; words = 0; width = 72; end
-      939: begin unit = 6; kind = 1; words = 0; width = 72; end
-      940: begin unit = 6; kind = 1; words = 0; width = 72; end
-      941: begin unit = 6; kind = 0; words = 0; width = 32; end
-      942: begin unit = 6; kind = 0; words = 32; width = 16; end
-      943: begin unit = 6; kind = 0; words = 0; width = 1; end
-      944: begin unit = 6; kind = 0; words = 0; width = 2; end
-      945: begin unit = 6; kind = 1; words = 0; width = 7; end
-      946: begin unit = 6; kind = 1; words = 0; width = 7; end
-      947: begin unit = 6; kind = 1; words = 0; width = 7; end
-      948: begin unit = 6; kind = 1; words = 0; width = 5; end
-      949: begin unit = 6; kind = 1; words = 0; width = 5; end
-      950: begin unit = 6; kind = 1; words = 0; width = 5; end
-      951: begin unit = 6; kind = 1; words = 0; width = 14; end
-      952: begin unit = 6; kind = 1; words = 0; width = 14; end
-      953: begin unit = 6; kind = 1; words = 0; width = 14; end
-      954: begin unit = 6; kind = 1; words = 0; width = 2; end
-      955: begin unit = 6; kind = 1; words = 0; width = 2; end
-      956: begin unit = 6; kind = 1; words = 0; width = 2; end
-      957: begin unit = 6; kind = 1; words = 0; width = 34; end
-      958: begin unit = 6; kind = 1; words = 0; width = 34; end
-      959: begin unit = 6; kind = 1; words = 0; width = 34; end
-      960: begin unit = 6; kind = 0; words = 0; width = 39; end
-      961: begin unit = 6; kind = 0; words = 0; width = 32; end
-      962: begin unit = 6; kind = 0; words = 0; width = 32; end
-      963: begin unit = 6; kind = 0; words = 0; width = 12; end
-      964: begin unit = 6; kind = 0; words = 0; width = 4; end
-      965: begin unit = 6; kind = 0; words = 0; width = 5; end
-      966: begin unit = 6; kind = 0; words = 0; width = 1; end
+      931: begin unit = 6; kind = 0; words = 0; width = 3; end
+      932: begin unit = 6; kind = 0; words = 16; width = 137; end
+      933: begin unit = 6; kind = 0; words = 0; width = 1; end
+      934: begin unit = 6; kind = 0; words = 0; width = 13; end
+      935: begin unit = 6; kind = 0; words = 0; width = 1; end
+      936: begin unit = 6; kind = 0; words = 0; width = 3; end
+      937: begin unit = 6; kind = 0; words = 0; width = 12; end
+      938: begin unit = 6; kind = 0; words = 0; width = 1; end
+      939: begin unit = 6; kind = 0; words = 0; width = 1; end
+      940: begin unit = 6; kind = 0; words = 0; width = 3; end
+      941: begin unit = 6; kind = 0; words = 0; width = 17; end
+      942: begin unit = 6; kind = 0; words = 0; width = 13; end
+      943: begin unit = 6; kind = 0; words = 0; width = 17; end
+      944: begin unit = 6; kind = 0; words = 0; width = 13; end
+      945: begin unit = 6; kind = 0; words = 0; width = 17; end
+      946: begin unit = 6; kind = 0; words = 0; width = 13; end
+      947: begin unit = 6; kind = 0; words = 0; width = 17; end
+      948: begin unit = 6; kind = 0; words = 0; width = 13; end
+      949: begin unit = 6; kind = 0; words = 0; width = 1; end
+      950: begin unit = 6; kind = 1; words = 0; width = 3; end
+      951: begin unit = 6; kind = 1; words = 0; width = 3; end
+      952: begin unit = 6; kind = 1; words = 0; width = 3; end
+      953: begin unit = 6; kind = 1; words = 0; width = 47; end
+      954: begin unit = 6; kind = 1; words = 0; width = 47; end
+      955: begin unit = 6; kind = 1; words = 0; width = 47; end
+      956: begin unit = 6; kind = 0; words = 0; width = 1; end
+      957: begin unit = 6; kind = 0; words = 0; width = 9; end
+      958: begin unit = 6; kind = 0; words = 0; width = 1; end
+      959: begin unit = 6; kind = 0; words = 0; width = 5; end
+      960: begin unit = 6; kind = 0; words = 16; width = 71; end
+      961: begin unit = 6; kind = 0; words = 0; width = 16; end
+      962: begin unit = 6; kind = 0; words = 0; width = 1; end
+      963: begin unit = 6; kind = 0; words = 0; width = 13; end
+      964: begin unit = 6; kind = 1; words = 0; width = 72; end
+      965: begin unit = 6; kind = 1; words = 0; width = 72; end
+      966: begin unit = 6; kind = 1; words = 0; width = 72; end
       967: begin unit = 6; kind = 0; words = 0; width = 32; end
-      968: begin unit = 6; kind = 0; words = 0; width = 32; end
-      969: begin unit = 6; kind = 0; words = 0; width = 32; end
-      970: begin unit = 6; kind = 0; words = 32; width = 14; end
-      971: begin unit = 6; kind = 0; words = 0; width = 32; end
-      972: begin unit = 6; kind = 0; words = 32; width = 18; end
-      973: begin unit = 6; kind = 0; words = 0; width = 32; end
-      974: begin unit = 6; kind = 0; words = 32; width = 17; end
-      975: begin unit = 6; kind = 0; words = 0; width = 32; end
-      976: begin unit = 6; kind = 0; words = 32; width = 16; end
-      977: begin unit = 6; kind = 0; words = 0; width = 32; end
-      978: begin unit = 6; kind = 0; words = 0; width = 32; end
-      979: begin unit = 6; kind = 0; words = 32; width = 14; end
-      980: begin unit = 6; kind = 0; words = 0; width = 32; end
-      981: begin unit = 6; kind = 0; words = 32; width = 18; end
-      982: begin unit = 6; kind = 0; words = 0; width = 32; end
-      983: begin unit = 6; kind = 0; words = 0; width = 1; end
-      984: begin unit = 6; kind = 0; words = 0; width = 13; end
-      985: begin unit = 6; kind = 1; words = 0; width = 8; end
-      986: begin unit = 6; kind = 1; words = 0; width = 8; end
-      987: begin unit = 6; kind = 1; words = 0; width = 8; end
-      988: begin unit = 6; kind = 0; words = 0; width = 33; end
-      989: begin unit = 6; kind = 0; words = 0; width = 33; end
-      990: begin unit = 6; kind = 0; words = 32; width = 4; end
-      991: begin unit = 6; kind = 0; words = 0; width = 1; end
+      968: begin unit = 6; kind = 0; words = 32; width = 16; end
+      969: begin unit = 6; kind = 0; words = 0; width = 1; end
+      970: begin unit = 6; kind = 0; words = 0; width = 2; end
+      971: begin unit = 6; kind = 1; words = 0; width = 7; end
+      972: begin unit = 6; kind = 1; words = 0; width = 7; end
+      973: begin unit = 6; kind = 1; words = 0; width = 7; end
+      974: begin unit = 6; kind = 1; words = 0; width = 5; end
+      975: begin unit = 6; kind = 1; words = 0; width = 5; end
+      976: begin unit = 6; kind = 1; words = 0; width = 5; end
+      977: begin unit = 6; kind = 1; words = 0; width = 14; end
+      978: begin unit = 6; kind = 1; words = 0; width = 14; end
+      979: begin unit = 6; kind = 1; words = 0; width = 14; end
+      980: begin unit = 6; kind = 1; words = 0; width = 2; end
+      981: begin unit = 6; kind = 1; words = 0; width = 2; end
+      982: begin unit = 6; kind = 1; words = 0; width = 2; end
+      983: begin unit = 6; kind = 1; words = 0; width = 34; end
+      984: begin unit = 6; kind = 1; words = 0; width = 34; end
+      985: begin unit = 6; kind = 1; words = 0; width = 34; end
+      986: begin unit = 6; kind = 0; words = 0; width = 39; end
+      987: begin unit = 6; kind = 0; words = 0; width = 32; end
+      988: begin unit = 6; kind = 0; words = 0; width = 32; end
+      989: begin unit = 6; kind = 0; words = 0; width = 12; end
+      990: begin unit = 6; kind = 0; words = 0; width = 4; end
+      991: begin unit = 6; kind = 0; words = 0; width = 5; end
       992: begin unit = 6; kind = 0; words = 0; width = 1; end
-      993: begin unit = 6; kind = 0; words = 0; width = 6; end
-      994: begin unit = 6; kind = 0; words = 0; width = 1; end
+      993: begin unit = 6; kind = 0; words = 0; width = 32; end
+      994: begin unit = 6; kind = 0; words = 0; width = 32; end
       995: begin unit = 6; kind = 0; words = 0; width = 32; end
-      996: begin unit = 6; kind = 0; words = 2; width = 25; end
-      997: begin unit = 6; kind = 0; words = 0; width = 1; end
-      998: begin unit = 6; kind = 0; words = 0; width = 32; end
-      999: begin unit = 6; kind = 0; words = 0; width = 1; end
-      1000: begin unit = 6; kind = 0; words = 0; width = 42; end
-      1001: begin unit = 6; kind = 0; words = 0; width = 1; end
-      1002: begin unit = 6; kind = 0; words = 0; width = 1; end
+      996: begin unit = 6; kind = 0; words = 32; width = 14; end
+      997: begin unit = 6; kind = 0; words = 0; width = 32; end
+      998: begin unit = 6; kind = 0; words = 32; width = 18; end
+      999: begin unit = 6; kind = 0; words = 0; width = 32; end
+      1000: begin unit = 6; kind = 0; words = 32; width = 17; end
+      1001: begin unit = 6; kind = 0; words = 0; width = 32; end
+      1002: begin unit = 6; kind = 0; words = 32; width = 16; end
       1003: begin unit = 6; kind = 0; words = 0; width = 32; end
-      1004: begin unit = 6; kind = 0; words = 0; width = 1; end
-      1005: begin unit = 6; kind = 0; words = 0; width = 20; end
-      1006: begin unit = 6; kind = 0; words = 0; width = 20; end
-      1007: begin unit = 6; kind = 0; words = 0; width = 20; end
-      1008: begin unit = 6; kind = 0; words = 0; width = 20; end
-      1009: begin unit = 6; kind = 0; words = 32; width = 6; end
-      1010: begin unit = 6; kind = 0; words = 0; width = 32; end
-      1011: begin unit = 6; kind = 0; words = 8; width = 8; end
-      1012: begin unit = 6; kind = 0; words = 0; width = 12; end
-      1013: begin unit = 6; kind = 0; words = 0; width = 1; end
-      1014: begin unit = 6; kind = 0; words = 0; width = 4; end
-      1015: begin unit = 6; kind = 0; words = 4; width = 32; end
-      1016: begin unit = 6; kind = 0; words = 0; width = 1; end
-      1017: begin unit = 6; kind = 0; words = 0; width = 8; end
-      1018: begin unit = 6; kind = 1; words = 0; width = 160; end
-      1019: begin unit = 6; kind = 1; words = 0; width = 160; end
-      1020: begin unit = 6; kind = 1; words = 0; width = 160; end
-      1021: begin unit = 6; kind = 0; words = 0; width = 1; end
-      1022: begin unit = 6; kind = 0; words = 0; width = 1; end
-      1023: begin unit = 7; kind = 0; words = 0; width = 12; end
-      1024: begin unit = 7; kind = 0; words = 0; width = 5; end
-      1025: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1026: begin unit = 7; kind = 0; words = 0; width = 4; end
-      1027: begin unit = 7; kind = 0; words = 0; width = 7; end
-      1028: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1029: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1030: begin unit = 7; kind = 0; words = 0; width = 8; end
-      1031: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1032: begin unit = 7; kind = 0; words = 0; width = 13; end
-      1033: begin unit = 7; kind = 0; words = 0; width = 13; end
-      1034: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1035: begin unit = 7; kind = 0; words = 0; width = 13; end
-      1036: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1037: begin unit = 7; kind = 0; words = 0; width = 29; end
-      1038: begin unit = 7; kind = 0; words = 0; width = 16; end
-      1039: begin unit = 7; kind = 0; words = 0; width = 3; end
-      1040: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1041: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1042: begin unit = 7; kind = 0; words = 0; width = 12; end
-      1043: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1044: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1045: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1046: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1047: begin unit = 7; kind = 0; words = 0; width = 16; end
-      1048: begin unit = 7; kind = 0; words = 0; width = 5; end
-      1049: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1050: begin unit = 7; kind = 0; words = 0; width = 4; end
+      1004: begin unit = 6; kind = 0; words = 0; width = 32; end
+      1005: begin unit = 6; kind = 0; words = 32; width = 14; end
+      1006: begin unit = 6; kind = 0; words = 0; width = 32; end
+      1007: begin unit = 6; kind = 0; words = 32; width = 18; end
+      1008: begin unit = 6; kind = 0; words = 0; width = 32; end
+      1009: begin unit = 6; kind = 0; words = 0; width = 1; end
+      1010: begin unit = 6; kind = 0; words = 0; width = 13; end
+      1011: begin unit = 6; kind = 1; words = 0; width = 8; end
+      1012: begin unit = 6; kind = 1; words = 0; width = 8; end
+      1013: begin unit = 6; kind = 1; words = 0; width = 8; end
+      1014: begin unit = 6; kind = 0; words = 0; width = 33; end
+      1015: begin unit = 6; kind = 0; words = 0; width = 33; end
+      1016: begin unit = 6; kind = 0; words = 32; width = 4; end
+      1017: begin unit = 6; kind = 0; words = 0; width = 1; end
+      1018: begin unit = 6; kind = 0; words = 0; width = 1; end
+      1019: begin unit = 6; kind = 0; words = 0; width = 6; end
+      1020: begin unit = 6; kind = 0; words = 0; width = 1; end
+      1021: begin unit = 6; kind = 0; words = 0; width = 32; end
+      1022: begin unit = 6; kind = 0; words = 2; width = 25; end
+      1023: begin unit = 6; kind = 0; words = 0; width = 1; end
+      1024: begin unit = 6; kind = 0; words = 0; width = 32; end
+      1025: begin unit = 6; kind = 0; words = 0; width = 1; end
+      1026: begin unit = 6; kind = 0; words = 0; width = 42; end
+      1027: begin unit = 6; kind = 0; words = 0; width = 1; end
+      1028: begin unit = 6; kind = 0; words = 0; width = 1; end
+      1029: begin unit = 6; kind = 0; words = 0; width = 32; end
+      1030: begin unit = 6; kind = 0; words = 0; width = 1; end
+      1031: begin unit = 6; kind = 0; words = 0; width = 20; end
+      1032: begin unit = 6; kind = 0; words = 0; width = 20; end
+      1033: begin unit = 6; kind = 0; words = 0; width = 20; end
+      1034: begin unit = 6; kind = 0; words = 0; width = 20; end
+      1035: begin unit = 6; kind = 0; words = 32; width = 6; end
+      1036: begin unit = 6; kind = 0; words = 0; width = 32; end
+      1037: begin unit = 6; kind = 0; words = 8; width = 8; end
+      1038: begin unit = 6; kind = 0; words = 0; width = 12; end
+      1039: begin unit = 6; kind = 0; words = 0; width = 1; end
+      1040: begin unit = 6; kind = 0; words = 0; width = 4; end
+      1041: begin unit = 6; kind = 0; words = 4; width = 32; end
+      1042: begin unit = 6; kind = 0; words = 0; width = 1; end
+      1043: begin unit = 6; kind = 0; words = 0; width = 8; end
+      1044: begin unit = 6; kind = 1; words = 0; width = 160; end
+      1045: begin unit = 6; kind = 1; words = 0; width = 160; end
+      1046: begin unit = 6; kind = 1; words = 0; width = 160; end
+      1047: begin unit = 6; kind = 0; words = 0; width = 1; end
+      1048: begin unit = 6; kind = 0; words = 0; width = 1; end
+      1049: begin unit = 7; kind = 0; words = 0; width = 12; end
+      1050: begin unit = 7; kind = 0; words = 0; width = 5; end
       1051: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1052: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1053: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1052: begin unit = 7; kind = 0; words = 0; width = 4; end
+      1053: begin unit = 7; kind = 0; words = 0; width = 7; end
       1054: begin unit = 7; kind = 0; words = 0; width = 1; end
       1055: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1056: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1056: begin unit = 7; kind = 0; words = 0; width = 8; end
       1057: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1058: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1059: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1060: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1061: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1062: begin unit = 7; kind = 0; words = 0; width = 17; end
-      1063: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1064: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1065: begin unit = 7; kind = 0; words = 0; width = 16; end
-      1066: begin unit = 7; kind = 0; words = 0; width = 17; end
+      1058: begin unit = 7; kind = 0; words = 0; width = 13; end
+      1059: begin unit = 7; kind = 0; words = 0; width = 13; end
+      1060: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1061: begin unit = 7; kind = 0; words = 0; width = 13; end
+      1062: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1063: begin unit = 7; kind = 0; words = 0; width = 29; end
+      1064: begin unit = 7; kind = 0; words = 0; width = 16; end
+      1065: begin unit = 7; kind = 0; words = 0; width = 3; end
+      1066: begin unit = 7; kind = 0; words = 0; width = 1; end
       1067: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1068: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1069: begin unit = 7; kind = 0; words = 4; width = 22; end
-      1070: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1071: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1072: begin unit = 7; kind = 0; words = 0; width = 37; end
-      1073: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1074: begin unit = 7; kind = 0; words = 32; width = 17; end
-      1075: begin unit = 7; kind = 0; words = 0; width = 21; end
-      1076: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1068: begin unit = 7; kind = 0; words = 0; width = 12; end
+      1069: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1070: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1071: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1072: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1073: begin unit = 7; kind = 0; words = 0; width = 16; end
+      1074: begin unit = 7; kind = 0; words = 0; width = 5; end
+      1075: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1076: begin unit = 7; kind = 0; words = 0; width = 4; end
       1077: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1078: begin unit = 7; kind = 0; words = 0; width = 20; end
-      1079: begin unit = 7; kind = 0; words = 0; width = 21; end
+      1078: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1079: begin unit = 7; kind = 0; words = 0; width = 2; end
       1080: begin unit = 7; kind = 0; words = 0; width = 1; end
       1081: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1082: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1083: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1084: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1085: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1086: begin unit = 7; kind = 0; words = 0; width = 17; end
+      1082: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1083: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1084: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1085: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1086: begin unit = 7; kind = 0; words = 0; width = 2; end
       1087: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1088: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1089: begin unit = 7; kind = 0; words = 0; width = 16; end
-      1090: begin unit = 7; kind = 0; words = 0; width = 17; end
-      1091: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1092: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1093: begin unit = 7; kind = 0; words = 4; width = 22; end
-      1094: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1095: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1096: begin unit = 7; kind = 0; words = 0; width = 37; end
-      1097: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1098: begin unit = 7; kind = 0; words = 32; width = 17; end
-      1099: begin unit = 7; kind = 0; words = 0; width = 21; end
-      1100: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1101: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1102: begin unit = 7; kind = 0; words = 0; width = 20; end
-      1103: begin unit = 7; kind = 0; words = 0; width = 21; end
-      1104: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1105: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1106: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1107: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1108: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1109: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1110: begin unit = 7; kind = 0; words = 0; width = 17; end
+      1088: begin unit = 7; kind = 0; words = 0; width = 17; end
+      1089: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1090: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1091: begin unit = 7; kind = 0; words = 0; width = 16; end
+      1092: begin unit = 7; kind = 0; words = 0; width = 17; end
+      1093: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1094: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1095: begin unit = 7; kind = 0; words = 4; width = 22; end
+      1096: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1097: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1098: begin unit = 7; kind = 0; words = 0; width = 37; end
+      1099: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1100: begin unit = 7; kind = 0; words = 32; width = 17; end
+      1101: begin unit = 7; kind = 0; words = 0; width = 21; end
+      1102: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1103: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1104: begin unit = 7; kind = 0; words = 0; width = 20; end
+      1105: begin unit = 7; kind = 0; words = 0; width = 21; end
+      1106: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1107: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1108: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1109: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1110: begin unit = 7; kind = 0; words = 0; width = 2; end
       1111: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1112: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1113: begin unit = 7; kind = 0; words = 0; width = 16; end
-      1114: begin unit = 7; kind = 0; words = 0; width = 17; end
-      1115: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1116: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1117: begin unit = 7; kind = 0; words = 4; width = 22; end
-      1118: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1119: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1120: begin unit = 7; kind = 0; words = 0; width = 37; end
-      1121: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1122: begin unit = 7; kind = 0; words = 32; width = 17; end
-      1123: begin unit = 7; kind = 0; words = 0; width = 21; end
-      1124: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1125: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1126: begin unit = 7; kind = 0; words = 0; width = 20; end
-      1127: begin unit = 7; kind = 0; words = 0; width = 21; end
-      1128: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1129: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1130: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1131: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1132: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1133: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1134: begin unit = 7; kind = 0; words = 0; width = 17; end
+      1112: begin unit = 7; kind = 0; words = 0; width = 17; end
+      1113: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1114: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1115: begin unit = 7; kind = 0; words = 0; width = 16; end
+      1116: begin unit = 7; kind = 0; words = 0; width = 17; end
+      1117: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1118: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1119: begin unit = 7; kind = 0; words = 4; width = 22; end
+      1120: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1121: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1122: begin unit = 7; kind = 0; words = 0; width = 37; end
+      1123: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1124: begin unit = 7; kind = 0; words = 32; width = 17; end
+      1125: begin unit = 7; kind = 0; words = 0; width = 21; end
+      1126: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1127: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1128: begin unit = 7; kind = 0; words = 0; width = 20; end
+      1129: begin unit = 7; kind = 0; words = 0; width = 21; end
+      1130: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1131: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1132: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1133: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1134: begin unit = 7; kind = 0; words = 0; width = 2; end
       1135: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1136: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1137: begin unit = 7; kind = 0; words = 0; width = 16; end
-      1138: begin unit = 7; kind = 0; words = 0; width = 17; end
-      1139: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1140: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1141: begin unit = 7; kind = 0; words = 4; width = 22; end
-      1142: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1143: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1144: begin unit = 7; kind = 0; words = 0; width = 37; end
-      1145: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1146: begin unit = 7; kind = 0; words = 32; width = 17; end
-      1147: begin unit = 7; kind = 0; words = 0; width = 21; end
-      1148: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1149: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1150: begin unit = 7; kind = 0; words = 0; width = 20; end
-      1151: begin unit = 7; kind = 0; words = 0; width = 21; end
-      1152: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1153: begin unit = 7; kind = 0; words = 0; width = 128; end
-      1154: begin unit = 7; kind = 0; words = 128; width = 20; end
+      1136: begin unit = 7; kind = 0; words = 0; width = 17; end
+      1137: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1138: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1139: begin unit = 7; kind = 0; words = 0; width = 16; end
+      1140: begin unit = 7; kind = 0; words = 0; width = 17; end
+      1141: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1142: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1143: begin unit = 7; kind = 0; words = 4; width = 22; end
+      1144: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1145: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1146: begin unit = 7; kind = 0; words = 0; width = 37; end
+      1147: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1148: begin unit = 7; kind = 0; words = 32; width = 17; end
+      1149: begin unit = 7; kind = 0; words = 0; width = 21; end
+      1150: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1151: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1152: begin unit = 7; kind = 0; words = 0; width = 20; end
+      1153: begin unit = 7; kind = 0; words = 0; width = 21; end
+      1154: begin unit = 7; kind = 0; words = 0; width = 1; end
       1155: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1156: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1157: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1158: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1156: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1157: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1158: begin unit = 7; kind = 0; words = 0; width = 2; end
       1159: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1160: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1161: begin unit = 7; kind = 0; words = 2; width = 22; end
-      1162: begin unit = 7; kind = 0; words = 2; width = 22; end
-      1163: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1164: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1160: begin unit = 7; kind = 0; words = 0; width = 17; end
+      1161: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1162: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1163: begin unit = 7; kind = 0; words = 0; width = 16; end
+      1164: begin unit = 7; kind = 0; words = 0; width = 17; end
       1165: begin unit = 7; kind = 0; words = 0; width = 1; end
       1166: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1167: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1168: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1169: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1170: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1171: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1172: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1173: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1174: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1175: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1176: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1177: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1178: begin unit = 7; kind = 0; words = 0; width = 14; end
-      1179: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1180: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1167: begin unit = 7; kind = 0; words = 4; width = 22; end
+      1168: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1169: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1170: begin unit = 7; kind = 0; words = 0; width = 37; end
+      1171: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1172: begin unit = 7; kind = 0; words = 32; width = 17; end
+      1173: begin unit = 7; kind = 0; words = 0; width = 21; end
+      1174: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1175: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1176: begin unit = 7; kind = 0; words = 0; width = 20; end
+      1177: begin unit = 7; kind = 0; words = 0; width = 21; end
+      1178: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1179: begin unit = 7; kind = 0; words = 0; width = 128; end
+      1180: begin unit = 7; kind = 0; words = 128; width = 20; end
       1181: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1182: begin unit = 7; kind = 0; words = 0; width = 30; end
-      1183: begin unit = 7; kind = 0; words = 0; width = 16; end
-      1184: begin unit = 7; kind = 0; words = 0; width = 14; end
-      1185: begin unit = 7; kind = 0; words = 0; width = 3; end
+      1182: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1183: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1184: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1185: begin unit = 7; kind = 0; words = 0; width = 1; end
       1186: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1187: begin unit = 7; kind = 0; words = 0; width = 5; end
-      1188: begin unit = 7; kind = 0; words = 0; width = 14; end
+      1187: begin unit = 7; kind = 0; words = 2; width = 22; end
+      1188: begin unit = 7; kind = 0; words = 2; width = 22; end
       1189: begin unit = 7; kind = 0; words = 0; width = 1; end
       1190: begin unit = 7; kind = 0; words = 0; width = 1; end
       1191: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1192: begin unit = 7; kind = 0; words = 0; width = 30; end
-      1193: begin unit = 7; kind = 0; words = 0; width = 16; end
-      1194: begin unit = 7; kind = 0; words = 0; width = 14; end
-      1195: begin unit = 7; kind = 0; words = 0; width = 3; end
+      1192: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1193: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1194: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1195: begin unit = 7; kind = 0; words = 0; width = 1; end
       1196: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1197: begin unit = 7; kind = 0; words = 0; width = 5; end
-      1198: begin unit = 7; kind = 0; words = 0; width = 7; end
-      1199: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1200: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1201: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1197: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1198: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1199: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1200: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1201: begin unit = 7; kind = 0; words = 0; width = 2; end
       1202: begin unit = 7; kind = 0; words = 0; width = 1; end
       1203: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1204: begin unit = 7; kind = 0; words = 0; width = 32; end
+      1204: begin unit = 7; kind = 0; words = 0; width = 14; end
       1205: begin unit = 7; kind = 0; words = 0; width = 1; end
       1206: begin unit = 7; kind = 0; words = 0; width = 1; end
       1207: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1208: begin unit = 7; kind = 0; words = 0; width = 32; end
-      1209: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1210: begin unit = 7; kind = 0; words = 0; width = 4; end
-      1211: begin unit = 7; kind = 0; words = 0; width = 7; end
+      1208: begin unit = 7; kind = 0; words = 0; width = 30; end
+      1209: begin unit = 7; kind = 0; words = 0; width = 16; end
+      1210: begin unit = 7; kind = 0; words = 0; width = 14; end
+      1211: begin unit = 7; kind = 0; words = 0; width = 3; end
       1212: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1213: begin unit = 7; kind = 0; words = 0; width = 21; end
-      1214: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1213: begin unit = 7; kind = 0; words = 0; width = 5; end
+      1214: begin unit = 7; kind = 0; words = 0; width = 14; end
       1215: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1216: begin unit = 7; kind = 0; words = 0; width = 19; end
-      1217: begin unit = 7; kind = 1; words = 0; width = 21; end
-      1218: begin unit = 7; kind = 1; words = 0; width = 21; end
-      1219: begin unit = 7; kind = 1; words = 0; width = 21; end
-      1220: begin unit = 7; kind = 1; words = 0; width = 36; end
-      1221: begin unit = 7; kind = 1; words = 0; width = 36; end
-      1222: begin unit = 7; kind = 1; words = 0; width = 36; end
-      1223: begin unit = 7; kind = 1; words = 0; width = 18; end
-      1224: begin unit = 7; kind = 1; words = 0; width = 18; end
-      1225: begin unit = 7; kind = 1; words = 0; width = 18; end
+      1216: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1217: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1218: begin unit = 7; kind = 0; words = 0; width = 30; end
+      1219: begin unit = 7; kind = 0; words = 0; width = 16; end
+      1220: begin unit = 7; kind = 0; words = 0; width = 14; end
+      1221: begin unit = 7; kind = 0; words = 0; width = 3; end
+      1222: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1223: begin unit = 7; kind = 0; words = 0; width = 5; end
+      1224: begin unit = 7; kind = 0; words = 0; width = 7; end
+      1225: begin unit = 7; kind = 0; words = 0; width = 1; end
       1226: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1227: begin unit = 7; kind = 0; words = 0; width = 13; end
-      1228: begin unit = 7; kind = 0; words = 0; width = 29; end
-      1229: begin unit = 7; kind = 0; words = 0; width = 16; end
-      1230: begin unit = 7; kind = 1; words = 0; width = 2; end
-      1231: begin unit = 7; kind = 1; words = 0; width = 2; end
-      1232: begin unit = 7; kind = 1; words = 0; width = 2; end
-      1233: begin unit = 7; kind = 1; words = 0; width = 45; end
-      1234: begin unit = 7; kind = 1; words = 0; width = 45; end
-      1235: begin unit = 7; kind = 1; words = 0; width = 45; end
-      1236: begin unit = 7; kind = 1; words = 0; width = 1; end
-      1237: begin unit = 7; kind = 1; words = 0; width = 1; end
-      1238: begin unit = 7; kind = 1; words = 0; width = 1; end
-      1239: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1240: begin unit = 7; kind = 0; words = 0; width = 16; end
+      1227: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1228: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1229: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1230: begin unit = 7; kind = 0; words = 0; width = 32; end
+      1231: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1232: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1233: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1234: begin unit = 7; kind = 0; words = 0; width = 32; end
+      1235: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1236: begin unit = 7; kind = 0; words = 0; width = 4; end
+      1237: begin unit = 7; kind = 0; words = 0; width = 7; end
+      1238: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1239: begin unit = 7; kind = 0; words = 0; width = 21; end
+      1240: begin unit = 7; kind = 0; words = 0; width = 1; end
       1241: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1242: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1243: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1244: begin unit = 8; kind = 0; words = 0; width = 7; end
-      1245: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1246: begin unit = 8; kind = 0; words = 0; width = 7; end
-      1247: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1248: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1249: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1250: begin unit = 8; kind = 1; words = 0; width = 12; end
-      1251: begin unit = 8; kind = 1; words = 0; width = 12; end
-      1252: begin unit = 8; kind = 1; words = 0; width = 12; end
-      1253: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1254: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1255: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1256: begin unit = 8; kind = 1; words = 0; width = 6; end
-      1257: begin unit = 8; kind = 1; words = 0; width = 6; end
-      1258: begin unit = 8; kind = 1; words = 0; width = 6; end
-      1259: begin unit = 8; kind = 0; words = 0; width = 7; end
-      1260: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1261: begin unit = 8; kind = 0; words = 0; width = 7; end
-      1262: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1263: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1264: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1265: begin unit = 8; kind = 1; words = 0; width = 12; end
-      1266: begin unit = 8; kind = 1; words = 0; width = 12; end
-      1267: begin unit = 8; kind = 1; words = 0; width = 12; end
+      1242: begin unit = 7; kind = 0; words = 0; width = 19; end
+      1243: begin unit = 7; kind = 1; words = 0; width = 21; end
+      1244: begin unit = 7; kind = 1; words = 0; width = 21; end
+      1245: begin unit = 7; kind = 1; words = 0; width = 21; end
+      1246: begin unit = 7; kind = 1; words = 0; width = 36; end
+      1247: begin unit = 7; kind = 1; words = 0; width = 36; end
+      1248: begin unit = 7; kind = 1; words = 0; width = 36; end
+      1249: begin unit = 7; kind = 1; words = 0; width = 18; end
+      1250: begin unit = 7; kind = 1; words = 0; width = 18; end
+      1251: begin unit = 7; kind = 1; words = 0; width = 18; end
+      1252: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1253: begin unit = 7; kind = 0; words = 0; width = 13; end
+      1254: begin unit = 7; kind = 0; words = 0; width = 29; end
+      1255: begin unit = 7; kind = 0; words = 0; width = 16; end
+      1256: begin unit = 7; kind = 1; words = 0; width = 2; end
+      1257: begin unit = 7; kind = 1; words = 0; width = 2; end
+      1258: begin unit = 7; kind = 1; words = 0; width = 2; end
+      1259: begin unit = 7; kind = 1; words = 0; width = 45; end
+      1260: begin unit = 7; kind = 1; words = 0; width = 45; end
+      1261: begin unit = 7; kind = 1; words = 0; width = 45; end
+      1262: begin unit = 7; kind = 1; words = 0; width = 1; end
+      1263: begin unit = 7; kind = 1; words = 0; width = 1; end
+      1264: begin unit = 7; kind = 1; words = 0; width = 1; end
+      1265: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1266: begin unit = 7; kind = 0; words = 0; width = 16; end
+      1267: begin unit = 7; kind = 0; words = 0; width = 1; end
       1268: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1269: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1270: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1271: begin unit = 8; kind = 1; words = 0; width = 6; end
-      1272: begin unit = 8; kind = 1; words = 0; width = 6; end
-      1273: begin unit = 8; kind = 1; words = 0; width = 6; end
+      1269: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1270: begin unit = 8; kind = 0; words = 0; width = 7; end
+      1271: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1272: begin unit = 8; kind = 0; words = 0; width = 7; end
+      1273: begin unit = 8; kind = 0; words = 0; width = 32; end
       1274: begin unit = 8; kind = 0; words = 0; width = 1; end
       1275: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1276: begin unit = 8; kind = 0; words = 2; width = 4; end
-      1277: begin unit = 8; kind = 1; words = 0; width = 11; end
-      1278: begin unit = 8; kind = 1; words = 0; width = 11; end
-      1279: begin unit = 8; kind = 1; words = 0; width = 11; end
-      1280: begin unit = 8; kind = 1; words = 0; width = 49; end
-      1281: begin unit = 8; kind = 1; words = 0; width = 49; end
-      1282: begin unit = 8; kind = 1; words = 0; width = 49; end
-      1283: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1284: begin unit = 8; kind = 0; words = 2; width = 8; end
-      1285: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1286: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1287: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1288: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1289: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1290: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1291: begin unit = 8; kind = 0; words = 2; width = 64; end
-      1292: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1293: begin unit = 8; kind = 0; words = 0; width = 10; end
-      1294: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1295: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1276: begin unit = 8; kind = 1; words = 0; width = 12; end
+      1277: begin unit = 8; kind = 1; words = 0; width = 12; end
+      1278: begin unit = 8; kind = 1; words = 0; width = 12; end
+      1279: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1280: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1281: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1282: begin unit = 8; kind = 1; words = 0; width = 6; end
+      1283: begin unit = 8; kind = 1; words = 0; width = 6; end
+      1284: begin unit = 8; kind = 1; words = 0; width = 6; end
+      1285: begin unit = 8; kind = 0; words = 0; width = 7; end
+      1286: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1287: begin unit = 8; kind = 0; words = 0; width = 7; end
+      1288: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1289: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1290: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1291: begin unit = 8; kind = 1; words = 0; width = 12; end
+      1292: begin unit = 8; kind = 1; words = 0; width = 12; end
+      1293: begin unit = 8; kind = 1; words = 0; width = 12; end
+      1294: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1295: begin unit = 8; kind = 0; words = 0; width = 1; end
       1296: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1297: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1298: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1299: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1300: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1301: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1302: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1303: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1304: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1305: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1306: begin unit = 8; kind = 0; words = 0; width = 8; end
-      1307: begin unit = 8; kind = 0; words = 0; width = 12; end
-      1308: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1309: begin unit = 8; kind = 0; words = 0; width = 7; end
-      1310: begin unit = 8; kind = 0; words = 0; width = 3; end
-      1311: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1312: begin unit = 8; kind = 0; words = 0; width = 8; end
-      1313: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1314: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1315: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1316: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1317: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1318: begin unit = 8; kind = 0; words = 0; width = 8; end
-      1319: begin unit = 8; kind = 0; words = 0; width = 8; end
-      1320: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1321: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1322: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1323: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1324: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1325: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1326: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1327: begin unit = 8; kind = 0; words = 2; width = 2048; end
-      1328: begin unit = 8; kind = 0; words = 2; width = 8; end
-      1329: begin unit = 8; kind = 0; words = 2; width = 13; end
-      1330: begin unit = 8; kind = 0; words = 2; width = 32; end
-      1331: begin unit = 8; kind = 0; words = 2; width = 4; end
-      1332: begin unit = 8; kind = 0; words = 2; width = 16; end
-      1333: begin unit = 8; kind = 0; words = 2; width = 32; end
-      1334: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1335: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1336: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1337: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1338: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1339: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1340: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1341: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1342: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1343: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1344: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1345: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1346: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1347: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1348: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1349: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1350: begin unit = 8; kind = 0; words = 2; width = 8; end
-      1351: begin unit = 8; kind = 0; words = 2; width = 8; end
+      1297: begin unit = 8; kind = 1; words = 0; width = 6; end
+      1298: begin unit = 8; kind = 1; words = 0; width = 6; end
+      1299: begin unit = 8; kind = 1; words = 0; width = 6; end
+      1300: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1301: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1302: begin unit = 8; kind = 0; words = 2; width = 4; end
+      1303: begin unit = 8; kind = 1; words = 0; width = 11; end
+      1304: begin unit = 8; kind = 1; words = 0; width = 11; end
+      1305: begin unit = 8; kind = 1; words = 0; width = 11; end
+      1306: begin unit = 8; kind = 1; words = 0; width = 49; end
+      1307: begin unit = 8; kind = 1; words = 0; width = 49; end
+      1308: begin unit = 8; kind = 1; words = 0; width = 49; end
+      1309: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1310: begin unit = 8; kind = 0; words = 2; width = 8; end
+      1311: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1312: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1313: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1314: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1315: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1316: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1317: begin unit = 8; kind = 0; words = 2; width = 64; end
+      1318: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1319: begin unit = 8; kind = 0; words = 0; width = 10; end
+      1320: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1321: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1322: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1323: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1324: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1325: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1326: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1327: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1328: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1329: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1330: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1331: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1332: begin unit = 8; kind = 0; words = 0; width = 8; end
+      1333: begin unit = 8; kind = 0; words = 0; width = 12; end
+      1334: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1335: begin unit = 8; kind = 0; words = 0; width = 7; end
+      1336: begin unit = 8; kind = 0; words = 0; width = 3; end
+      1337: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1338: begin unit = 8; kind = 0; words = 0; width = 8; end
+      1339: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1340: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1341: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1342: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1343: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1344: begin unit = 8; kind = 0; words = 0; width = 8; end
+      1345: begin unit = 8; kind = 0; words = 0; width = 8; end
+      1346: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1347: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1348: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1349: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1350: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1351: begin unit = 8; kind = 0; words = 0; width = 2; end
       1352: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1353: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1354: begin unit = 8; kind = 1; words = 0; width = 102; end
-      1355: begin unit = 8; kind = 1; words = 0; width = 102; end
-      1356: begin unit = 8; kind = 1; words = 0; width = 102; end
-      1357: begin unit = 8; kind = 1; words = 0; width = 4; end
-      1358: begin unit = 8; kind = 1; words = 0; width = 4; end
-      1359: begin unit = 8; kind = 1; words = 0; width = 4; end
-      1360: begin unit = 8; kind = 1; words = 0; width = 4; end
-      1361: begin unit = 8; kind = 1; words = 0; width = 4; end
-      1362: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1353: begin unit = 8; kind = 0; words = 2; width = 2048; end
+      1354: begin unit = 8; kind = 0; words = 2; width = 8; end
+      1355: begin unit = 8; kind = 0; words = 2; width = 13; end
+      1356: begin unit = 8; kind = 0; words = 2; width = 32; end
+      1357: begin unit = 8; kind = 0; words = 2; width = 4; end
+      1358: begin unit = 8; kind = 0; words = 2; width = 16; end
+      1359: begin unit = 8; kind = 0; words = 2; width = 32; end
+      1360: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1361: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1362: begin unit = 8; kind = 0; words = 0; width = 32; end
       1363: begin unit = 8; kind = 0; words = 0; width = 32; end
       1364: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1365: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1366: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1367: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1368: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1369: begin unit = 8; kind = 0; words = 0; width = 4; end
-      1370: begin unit = 8; kind = 0; words = 8; width = 33; end
-      1371: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1372: begin unit = 8; kind = 0; words = 0; width = 3; end
-      1373: begin unit = 8; kind = 0; words = 0; width = 3; end
-      1374: begin unit = 8; kind = 0; words = 0; width = 12; end
-      1375: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1376: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1377: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1378: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1379: begin unit = 8; kind = 0; words = 0; width = 13; end
-      1380: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1381: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1382: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1383: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1384: begin unit = 8; kind = 0; words = 0; width = 13; end
-      1385: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1386: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1387: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1388: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1389: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1390: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1365: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1366: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1367: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1368: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1369: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1370: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1371: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1372: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1373: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1374: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1375: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1376: begin unit = 8; kind = 0; words = 2; width = 8; end
+      1377: begin unit = 8; kind = 0; words = 2; width = 8; end
+      1378: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1379: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1380: begin unit = 8; kind = 1; words = 0; width = 102; end
+      1381: begin unit = 8; kind = 1; words = 0; width = 102; end
+      1382: begin unit = 8; kind = 1; words = 0; width = 102; end
+      1383: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1384: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1385: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1386: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1387: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1388: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1389: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1390: begin unit = 8; kind = 0; words = 0; width = 32; end
       1391: begin unit = 8; kind = 0; words = 0; width = 1; end
       1392: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1393: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1393: begin unit = 8; kind = 0; words = 0; width = 1; end
       1394: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1395: begin unit = 8; kind = 1; words = 0; width = 54; end
-      1396: begin unit = 8; kind = 1; words = 0; width = 54; end
-      1397: begin unit = 8; kind = 1; words = 0; width = 54; end
-      1398: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1399: begin unit = 8; kind = 1; words = 0; width = 2; end
-      1400: begin unit = 8; kind = 1; words = 0; width = 2; end
-      1401: begin unit = 8; kind = 1; words = 0; width = 2; end
+      1395: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1396: begin unit = 8; kind = 0; words = 8; width = 33; end
+      1397: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1398: begin unit = 8; kind = 0; words = 0; width = 3; end
+      1399: begin unit = 8; kind = 0; words = 0; width = 3; end
+      1400: begin unit = 8; kind = 0; words = 0; width = 12; end
+      1401: begin unit = 8; kind = 0; words = 0; width = 1; end
       1402: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1403: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1404: begin unit = 8; kind = 0; words = 0; width = 13; end
-      1405: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1403: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1404: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1405: begin unit = 8; kind = 0; words = 0; width = 13; end
       1406: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1407: begin unit = 8; kind = 0; words = 0; width = 33; end
+      1407: begin unit = 8; kind = 0; words = 0; width = 1; end
       1408: begin unit = 8; kind = 0; words = 0; width = 1; end
       1409: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1410: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1411: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1410: begin unit = 8; kind = 0; words = 0; width = 13; end
+      1411: begin unit = 8; kind = 0; words = 0; width = 32; end
       1412: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1413: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1414: begin unit = 8; kind = 1; words = 0; width = 4; end
-      1415: begin unit = 8; kind = 1; words = 0; width = 4; end
-      1416: begin unit = 8; kind = 1; words = 0; width = 4; end
-      1417: begin unit = 8; kind = 0; words = 4; width = 32; end
-      1418: begin unit = 8; kind = 0; words = 0; width = 4; end
-      1419: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1420: begin unit = 9; kind = 0; words = 0; width = 14; end
-      1421: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1422: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1423: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1424: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1425: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1426: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1427: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1428: begin unit = 9; kind = 0; words = 0; width = 14; end
-      1429: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1430: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1431: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1432: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1433: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1434: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1435: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1436: begin unit = 9; kind = 0; words = 0; width = 14; end
-      1437: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1438: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1439: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1440: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1441: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1442: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1443: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1444: begin unit = 9; kind = 0; words = 0; width = 14; end
+      1413: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1414: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1415: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1416: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1417: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1418: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1419: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1420: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1421: begin unit = 8; kind = 1; words = 0; width = 54; end
+      1422: begin unit = 8; kind = 1; words = 0; width = 54; end
+      1423: begin unit = 8; kind = 1; words = 0; width = 54; end
+      1424: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1425: begin unit = 8; kind = 1; words = 0; width = 2; end
+      1426: begin unit = 8; kind = 1; words = 0; width = 2; end
+      1427: begin unit = 8; kind = 1; words = 0; width = 2; end
+      1428: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1429: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1430: begin unit = 8; kind = 0; words = 0; width = 13; end
+      1431: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1432: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1433: begin unit = 8; kind = 0; words = 0; width = 33; end
+      1434: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1435: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1436: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1437: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1438: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1439: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1440: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1441: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1442: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1443: begin unit = 8; kind = 0; words = 4; width = 32; end
+      1444: begin unit = 8; kind = 0; words = 0; width = 4; end
       1445: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1446: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1446: begin unit = 9; kind = 0; words = 0; width = 14; end
       1447: begin unit = 9; kind = 0; words = 0; width = 1; end
       1448: begin unit = 9; kind = 0; words = 0; width = 1; end
       1449: begin unit = 9; kind = 0; words = 0; width = 1; end
@@ -1578,267 +1578,293 @@
       1451: begin unit = 9; kind = 0; words = 0; width = 1; end
       1452: begin unit = 9; kind = 0; words = 0; width = 1; end
       1453: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1454: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1454: begin unit = 9; kind = 0; words = 0; width = 14; end
       1455: begin unit = 9; kind = 0; words = 0; width = 1; end
       1456: begin unit = 9; kind = 0; words = 0; width = 1; end
       1457: begin unit = 9; kind = 0; words = 0; width = 1; end
       1458: begin unit = 9; kind = 0; words = 0; width = 1; end
       1459: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1460: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1460: begin unit = 9; kind = 0; words = 0; width = 1; end
       1461: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1462: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1462: begin unit = 9; kind = 0; words = 0; width = 14; end
       1463: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1464: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1465: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1466: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1467: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1468: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1469: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1470: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1471: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1472: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1464: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1465: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1466: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1467: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1468: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1469: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1470: begin unit = 9; kind = 0; words = 0; width = 14; end
+      1471: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1472: begin unit = 9; kind = 0; words = 0; width = 1; end
       1473: begin unit = 9; kind = 0; words = 0; width = 1; end
       1474: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1475: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1476: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1477: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1478: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1475: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1476: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1477: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1478: begin unit = 9; kind = 0; words = 0; width = 1; end
       1479: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1480: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1481: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1482: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1483: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1484: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1485: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1486: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1487: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1488: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1489: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1490: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1491: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1492: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1493: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1494: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1495: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1496: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1497: begin unit = 9; kind = 0; words = 0; width = 7; end
-      1498: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1480: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1481: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1482: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1483: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1484: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1485: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1486: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1487: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1488: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1489: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1490: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1491: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1492: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1493: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1494: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1495: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1496: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1497: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1498: begin unit = 9; kind = 0; words = 0; width = 32; end
       1499: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1500: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1501: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1502: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1503: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1504: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1500: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1501: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1502: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1503: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1504: begin unit = 9; kind = 0; words = 0; width = 12; end
       1505: begin unit = 9; kind = 0; words = 0; width = 1; end
       1506: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1507: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1508: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1509: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1510: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1511: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1512: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1513: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1514: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1515: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1516: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1517: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1518: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1519: begin unit = 9; kind = 0; words = 0; width = 15; end
-      1520: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1521: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1507: begin unit = 9; kind = 0; words = 0; width = 10; end
+      1508: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1509: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1510: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1511: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1512: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1513: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1514: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1515: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1516: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1517: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1518: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1519: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1520: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1521: begin unit = 9; kind = 0; words = 0; width = 12; end
       1522: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1523: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1524: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1525: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1526: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1527: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1528: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1529: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1530: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1531: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1532: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1533: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1534: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1535: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1536: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1537: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1523: begin unit = 9; kind = 0; words = 0; width = 7; end
+      1524: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1525: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1526: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1527: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1528: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1529: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1530: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1531: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1532: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1533: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1534: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1535: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1536: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1537: begin unit = 9; kind = 0; words = 0; width = 1; end
       1538: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1539: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1540: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1541: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1542: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1543: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1544: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1545: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1546: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1547: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1548: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1549: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1550: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1551: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1552: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1553: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1554: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1555: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1556: begin unit = 9; kind = 0; words = 0; width = 7; end
-      1557: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1539: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1540: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1541: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1542: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1543: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1544: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1545: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1546: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1547: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1548: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1549: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1550: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1551: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1552: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1553: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1554: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1555: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1556: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1557: begin unit = 9; kind = 0; words = 0; width = 32; end
       1558: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1559: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1560: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1561: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1562: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1563: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1559: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1560: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1561: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1562: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1563: begin unit = 9; kind = 0; words = 0; width = 12; end
       1564: begin unit = 9; kind = 0; words = 0; width = 1; end
       1565: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1566: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1567: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1568: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1569: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1570: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1571: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1572: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1573: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1574: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1575: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1576: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1577: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1578: begin unit = 9; kind = 0; words = 0; width = 15; end
-      1579: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1580: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1566: begin unit = 9; kind = 0; words = 0; width = 10; end
+      1567: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1568: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1569: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1570: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1571: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1572: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1573: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1574: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1575: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1576: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1577: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1578: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1579: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1580: begin unit = 9; kind = 0; words = 0; width = 12; end
       1581: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1582: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1583: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1584: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1585: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1586: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1587: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1588: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1589: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1590: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1591: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1592: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1593: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1594: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1595: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1596: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1582: begin unit = 9; kind = 0; words = 0; width = 7; end
+      1583: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1584: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1585: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1586: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1587: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1588: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1589: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1590: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1591: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1592: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1593: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1594: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1595: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1596: begin unit = 9; kind = 0; words = 0; width = 1; end
       1597: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1598: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1599: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1600: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1601: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1602: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1603: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1604: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1605: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1606: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1607: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1608: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1609: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1610: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1611: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1612: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1613: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1614: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1615: begin unit = 9; kind = 0; words = 0; width = 7; end
-      1616: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1598: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1599: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1600: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1601: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1602: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1603: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1604: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1605: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1606: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1607: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1608: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1609: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1610: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1611: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1612: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1613: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1614: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1615: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1616: begin unit = 9; kind = 0; words = 0; width = 32; end
       1617: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1618: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1619: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1620: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1621: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1622: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1618: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1619: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1620: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1621: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1622: begin unit = 9; kind = 0; words = 0; width = 12; end
       1623: begin unit = 9; kind = 0; words = 0; width = 1; end
       1624: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1625: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1626: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1627: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1628: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1629: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1630: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1631: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1632: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1633: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1634: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1635: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1636: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1637: begin unit = 9; kind = 0; words = 0; width = 15; end
-      1638: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1639: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1625: begin unit = 9; kind = 0; words = 0; width = 10; end
+      1626: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1627: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1628: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1629: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1630: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1631: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1632: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1633: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1634: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1635: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1636: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1637: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1638: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1639: begin unit = 9; kind = 0; words = 0; width = 12; end
       1640: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1641: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1642: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1643: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1644: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1645: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1646: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1647: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1648: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1649: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1650: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1651: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1652: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1653: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1654: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1655: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1641: begin unit = 9; kind = 0; words = 0; width = 7; end
+      1642: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1643: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1644: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1645: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1646: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1647: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1648: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1649: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1650: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1651: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1652: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1653: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1654: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1655: begin unit = 9; kind = 0; words = 0; width = 1; end
       1656: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1657: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1658: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1659: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1660: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1661: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1662: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1663: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1664: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1665: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1666: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1667: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1668: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1669: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1670: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1671: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1672: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1673: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1674: begin unit = 9; kind = 0; words = 0; width = 7; end
-      1675: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1657: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1658: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1659: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1660: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1661: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1662: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1663: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1664: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1665: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1666: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1667: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1668: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1669: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1670: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1671: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1672: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1673: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1674: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1675: begin unit = 9; kind = 0; words = 0; width = 32; end
       1676: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1677: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1678: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1679: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1680: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1681: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1677: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1678: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1679: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1680: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1681: begin unit = 9; kind = 0; words = 0; width = 12; end
       1682: begin unit = 9; kind = 0; words = 0; width = 1; end
       1683: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1684: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1685: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1686: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1687: begin unit = 9; kind = 1; words = 0; width = 672; end
-      1688: begin unit = 9; kind = 1; words = 0; width = 672; end
-      1689: begin unit = 9; kind = 1; words = 0; width = 672; end
-      1690: begin unit = 9; kind = 1; words = 0; width = 84; end
-      1691: begin unit = 9; kind = 1; words = 0; width = 84; end
-      1692: begin unit = 9; kind = 1; words = 0; width = 84; end
-      1693: begin unit = 9; kind = 1; words = 0; width = 10; end
-      1694: begin unit = 9; kind = 1; words = 0; width = 10; end
-      1695: begin unit = 9; kind = 1; words = 0; width = 10; end
-      1696: begin unit = 9; kind = 1; words = 0; width = 321; end
-      1697: begin unit = 9; kind = 1; words = 0; width = 321; end
-      1698: begin unit = 9; kind = 1; words = 0; width = 321; end
-      1699: begin unit = 9; kind = 1; words = 0; width = 1; end
-      1700: begin unit = 9; kind = 1; words = 0; width = 1; end
-      1701: begin unit = 9; kind = 1; words = 0; width = 1; end
-      1702: begin unit = 9; kind = 0; words = 0; width = 14; end
-      1703: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1684: begin unit = 9; kind = 0; words = 0; width = 10; end
+      1685: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1686: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1687: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1688: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1689: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1690: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1691: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1692: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1693: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1694: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1695: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1696: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1697: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1698: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1699: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1700: begin unit = 9; kind = 0; words = 0; width = 7; end
+      1701: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1702: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1703: begin unit = 9; kind = 0; words = 0; width = 8; end
       1704: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1705: begin unit = 9; kind = 0; words = 0; width = 14; end
+      1705: begin unit = 9; kind = 0; words = 0; width = 1; end
       1706: begin unit = 9; kind = 0; words = 0; width = 1; end
       1707: begin unit = 9; kind = 0; words = 0; width = 1; end
       1708: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1709: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1710: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1709: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1710: begin unit = 9; kind = 0; words = 0; width = 8; end
       1711: begin unit = 9; kind = 0; words = 0; width = 1; end
       1712: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1713: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1714: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1713: begin unit = 9; kind = 1; words = 0; width = 672; end
+      1714: begin unit = 9; kind = 1; words = 0; width = 672; end
+      1715: begin unit = 9; kind = 1; words = 0; width = 672; end
+      1716: begin unit = 9; kind = 1; words = 0; width = 84; end
+      1717: begin unit = 9; kind = 1; words = 0; width = 84; end
+      1718: begin unit = 9; kind = 1; words = 0; width = 84; end
+      1719: begin unit = 9; kind = 1; words = 0; width = 10; end
+      1720: begin unit = 9; kind = 1; words = 0; width = 10; end
+      1721: begin unit = 9; kind = 1; words = 0; width = 10; end
+      1722: begin unit = 9; kind = 1; words = 0; width = 321; end
+      1723: begin unit = 9; kind = 1; words = 0; width = 321; end
+      1724: begin unit = 9; kind = 1; words = 0; width = 321; end
+      1725: begin unit = 9; kind = 1; words = 0; width = 1; end
+      1726: begin unit = 9; kind = 1; words = 0; width = 1; end
+      1727: begin unit = 9; kind = 1; words = 0; width = 1; end
+      1728: begin unit = 9; kind = 0; words = 0; width = 14; end
+      1729: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1730: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1731: begin unit = 9; kind = 0; words = 0; width = 14; end
+      1732: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1733: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1734: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1735: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1736: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1737: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1738: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1739: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1740: begin unit = 9; kind = 0; words = 0; width = 1; end
       default: begin unit = 0; kind = 0; words = 0; width = 0; end
     endcase
   endfunction
@@ -2371,1195 +2397,1221 @@
       523: return "u_mu.g_bunch[0].u_bunch.step_tail_untrusted";
       524: return "u_mu.g_bunch[0].u_bunch.u_average.a_q";
       525: return "u_mu.g_bunch[0].u_bunch.u_average.b_q";
-      526: return "u_mu.g_bunch[0].u_bunch.u_average.partial_q";
-      527: return "u_mu.g_bunch[0].u_bunch.u_average.sum_q";
-      528: return "u_mu.g_bunch[0].u_bunch.u_average.tag_q";
-      529: return "u_mu.g_bunch[0].u_bunch.u_average.valid_q";
-      530: return "u_mu.g_bunch[1].u_bunch.acc_count";
-      531: return "u_mu.g_bunch[1].u_bunch.acc_sat_group";
-      532: return "u_mu.g_bunch[1].u_bunch.acc_saturated";
-      533: return "u_mu.g_bunch[1].u_bunch.acc_sum";
-      534: return "u_mu.g_bunch[1].u_bunch.acc_untrusted";
-      535: return "u_mu.g_bunch[1].u_bunch.closed.bunch";
-      536: return "u_mu.g_bunch[1].u_bunch.closed.untrusted";
-      537: return "u_mu.g_bunch[1].u_bunch.closed_count";
-      538: return "u_mu.g_bunch[1].u_bunch.closed_sum";
-      539: return "u_mu.g_bunch[1].u_bunch.closed_valid";
-      540: return "u_mu.g_bunch[1].u_bunch.out_bunch";
-      541: return "u_mu.g_bunch[1].u_bunch.out_raw";
-      542: return "u_mu.g_bunch[1].u_bunch.out_untrusted";
-      543: return "u_mu.g_bunch[1].u_bunch.out_valid";
-      544: return "u_mu.g_bunch[1].u_bunch.recip";
-      545: return "u_mu.g_bunch[1].u_bunch.recip_bunch.bunch";
-      546: return "u_mu.g_bunch[1].u_bunch.recip_bunch.untrusted";
-      547: return "u_mu.g_bunch[1].u_bunch.recip_sum";
-      548: return "u_mu.g_bunch[1].u_bunch.recip_valid";
-      549: return "u_mu.g_bunch[1].u_bunch.sat_bunch";
-      550: return "u_mu.g_bunch[1].u_bunch.sat_group";
-      551: return "u_mu.g_bunch[1].u_bunch.sat_valid";
-      552: return "u_mu.g_bunch[1].u_bunch.step_close";
-      553: return "u_mu.g_bunch[1].u_bunch.step_head_bunch";
-      554: return "u_mu.g_bunch[1].u_bunch.step_head_count";
-      555: return "u_mu.g_bunch[1].u_bunch.step_head_sat_group";
-      556: return "u_mu.g_bunch[1].u_bunch.step_head_saturated";
-      557: return "u_mu.g_bunch[1].u_bunch.step_head_sum";
-      558: return "u_mu.g_bunch[1].u_bunch.step_head_untrusted";
-      559: return "u_mu.g_bunch[1].u_bunch.step_tail_count";
-      560: return "u_mu.g_bunch[1].u_bunch.step_tail_sat_group";
-      561: return "u_mu.g_bunch[1].u_bunch.step_tail_saturated";
-      562: return "u_mu.g_bunch[1].u_bunch.step_tail_sum";
-      563: return "u_mu.g_bunch[1].u_bunch.step_tail_untrusted";
-      564: return "u_mu.g_bunch[1].u_bunch.u_average.a_q";
-      565: return "u_mu.g_bunch[1].u_bunch.u_average.b_q";
-      566: return "u_mu.g_bunch[1].u_bunch.u_average.partial_q";
-      567: return "u_mu.g_bunch[1].u_bunch.u_average.sum_q";
-      568: return "u_mu.g_bunch[1].u_bunch.u_average.tag_q";
-      569: return "u_mu.g_bunch[1].u_bunch.u_average.valid_q";
-      570: return "u_mu.g_front[0].u_front.buffer";
-      571: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.mu";
-      572: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.bunch";
-      573: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.excluded";
-      574: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.gain_bad";
-      575: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.group";
-      576: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.hs";
-      577: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.last";
-      578: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.zero";
-      579: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.valid";
-      580: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_gain";
-      581: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_mu";
-      582: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_parity";
-      583: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.bunch";
-      584: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.excluded";
-      585: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.gain_bad";
-      586: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.group";
-      587: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.hs";
-      588: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.last";
-      589: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.zero";
-      590: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_valid";
-      591: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.a_q";
-      592: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.b_q";
-      593: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.partial_q";
-      594: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.sum_q";
-      595: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.tag_q";
-      596: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.valid_q";
-      597: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.out_mu";
-      598: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_exp";
-      599: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_n0";
-      600: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_nsize";
-      601: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_zero";
-      602: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_elog";
-      603: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_frac";
-      604: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_index";
-      605: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_nlog";
-      606: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_zero";
-      607: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_base";
-      608: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_frac";
-      609: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_high";
-      610: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_low";
-      611: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_zero";
-      612: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_base";
-      613: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_interp";
-      614: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_zero";
-      615: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s5_distance";
-      616: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s5_zero";
-      617: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.tag_q";
-      618: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.valid_q";
-      619: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.mu";
-      620: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.bunch";
-      621: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.excluded";
-      622: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.gain_bad";
-      623: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.group";
-      624: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.hs";
-      625: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.last";
-      626: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.zero";
-      627: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.valid";
-      628: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_gain";
-      629: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_mu";
-      630: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_parity";
-      631: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.bunch";
-      632: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.excluded";
-      633: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.gain_bad";
-      634: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.group";
-      635: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.hs";
-      636: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.last";
-      637: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.zero";
-      638: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_valid";
-      639: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.a_q";
-      640: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.b_q";
-      641: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.partial_q";
-      642: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.sum_q";
-      643: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.tag_q";
-      644: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.valid_q";
-      645: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.out_mu";
-      646: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_exp";
-      647: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_n0";
-      648: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_nsize";
-      649: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_zero";
-      650: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_elog";
-      651: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_frac";
-      652: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_index";
-      653: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_nlog";
-      654: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_zero";
-      655: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_base";
-      656: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_frac";
-      657: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_high";
-      658: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_low";
-      659: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_zero";
-      660: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_base";
-      661: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_interp";
-      662: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_zero";
-      663: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s5_distance";
-      664: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s5_zero";
-      665: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.tag_q";
-      666: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.valid_q";
-      667: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.mu";
-      668: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.bunch";
-      669: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.excluded";
-      670: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.gain_bad";
-      671: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.group";
-      672: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.hs";
-      673: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.last";
-      674: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.zero";
-      675: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.valid";
-      676: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_gain";
-      677: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_mu";
-      678: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_parity";
-      679: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.bunch";
-      680: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.excluded";
-      681: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.gain_bad";
-      682: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.group";
-      683: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.hs";
-      684: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.last";
-      685: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.zero";
-      686: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_valid";
-      687: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.a_q";
-      688: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.b_q";
-      689: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.partial_q";
-      690: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.sum_q";
-      691: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.tag_q";
-      692: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.valid_q";
-      693: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.out_mu";
-      694: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_exp";
-      695: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_n0";
-      696: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_nsize";
-      697: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_zero";
-      698: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_elog";
-      699: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_frac";
-      700: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_index";
-      701: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_nlog";
-      702: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_zero";
-      703: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_base";
-      704: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_frac";
-      705: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_high";
-      706: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_low";
-      707: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_zero";
-      708: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_base";
-      709: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_interp";
-      710: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_zero";
-      711: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s5_distance";
-      712: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s5_zero";
-      713: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.tag_q";
-      714: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.valid_q";
-      715: return "u_mu.g_front[0].u_front.read_bunch";
-      716: return "u_mu.g_front[0].u_front.read_data[0].hs";
-      717: return "u_mu.g_front[0].u_front.read_data[0].zc";
-      718: return "u_mu.g_front[0].u_front.read_data[1].hs";
-      719: return "u_mu.g_front[0].u_front.read_data[1].zc";
-      720: return "u_mu.g_front[0].u_front.read_data[2].hs";
-      721: return "u_mu.g_front[0].u_front.read_data[2].zc";
-      722: return "u_mu.g_front[0].u_front.read_data[3].hs";
-      723: return "u_mu.g_front[0].u_front.read_data[3].zc";
-      724: return "u_mu.g_front[0].u_front.read_ecc";
-      725: return "u_mu.g_front[0].u_front.read_port";
-      726: return "u_mu.g_front[0].u_front.read_valid";
-      727: return "u_mu.g_front[0].u_front.u_buffered.parity";
-      728: return "u_mu.g_front[0].u_front.u_buffered.q";
-      729: return "u_mu.g_front[0].u_front.u_input.store";
-      730: return "u_mu.g_front[0].u_front.u_input.u_control.parity";
-      731: return "u_mu.g_front[0].u_front.u_input.u_control.q";
-      732: return "u_mu.g_front[0].u_front.u_read_count.parity";
-      733: return "u_mu.g_front[0].u_front.u_read_count.q";
-      734: return "u_mu.g_front[0].u_front.word_in.bunch";
-      735: return "u_mu.g_front[0].u_front.word_in.excluded";
-      736: return "u_mu.g_front[0].u_front.word_in.last";
-      737: return "u_mu.g_front[0].u_front.word_in.port";
-      738: return "u_mu.g_front[0].u_front.word_in.word[0].hs";
-      739: return "u_mu.g_front[0].u_front.word_in.word[0].zc";
-      740: return "u_mu.g_front[0].u_front.word_in.word[1].hs";
-      741: return "u_mu.g_front[0].u_front.word_in.word[1].zc";
-      742: return "u_mu.g_front[0].u_front.word_in.word[2].hs";
-      743: return "u_mu.g_front[0].u_front.word_in.word[2].zc";
-      744: return "u_mu.g_front[0].u_front.word_in.word[3].hs";
-      745: return "u_mu.g_front[0].u_front.word_in.word[3].zc";
-      746: return "u_mu.g_front[0].u_front.word_valid";
-      747: return "u_mu.g_front[1].u_front.buffer";
-      748: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.mu";
-      749: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.bunch";
-      750: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.excluded";
-      751: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.gain_bad";
-      752: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.group";
-      753: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.hs";
-      754: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.last";
-      755: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.zero";
-      756: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.valid";
-      757: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_gain";
-      758: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_mu";
-      759: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_parity";
-      760: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.bunch";
-      761: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.excluded";
-      762: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.gain_bad";
-      763: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.group";
-      764: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.hs";
-      765: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.last";
-      766: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.zero";
-      767: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_valid";
-      768: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.a_q";
-      769: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.b_q";
-      770: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.partial_q";
-      771: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.sum_q";
-      772: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.tag_q";
-      773: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.valid_q";
-      774: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.out_mu";
-      775: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_exp";
-      776: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_n0";
-      777: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_nsize";
-      778: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_zero";
-      779: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_elog";
-      780: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_frac";
-      781: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_index";
-      782: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_nlog";
-      783: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_zero";
-      784: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_base";
-      785: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_frac";
-      786: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_high";
-      787: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_low";
-      788: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_zero";
-      789: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_base";
-      790: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_interp";
-      791: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_zero";
-      792: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s5_distance";
-      793: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s5_zero";
-      794: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.tag_q";
-      795: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.valid_q";
-      796: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.mu";
-      797: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.bunch";
-      798: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.excluded";
-      799: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.gain_bad";
-      800: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.group";
-      801: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.hs";
-      802: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.last";
-      803: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.zero";
-      804: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.valid";
-      805: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_gain";
-      806: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_mu";
-      807: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_parity";
-      808: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.bunch";
-      809: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.excluded";
-      810: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.gain_bad";
-      811: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.group";
-      812: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.hs";
-      813: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.last";
-      814: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.zero";
-      815: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_valid";
-      816: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.a_q";
-      817: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.b_q";
-      818: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.partial_q";
-      819: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.sum_q";
-      820: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.tag_q";
-      821: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.valid_q";
-      822: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.out_mu";
-      823: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_exp";
-      824: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_n0";
-      825: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_nsize";
-      826: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_zero";
-      827: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_elog";
-      828: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_frac";
-      829: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_index";
-      830: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_nlog";
-      831: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_zero";
-      832: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_base";
-      833: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_frac";
-      834: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_high";
-      835: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_low";
-      836: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_zero";
-      837: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_base";
-      838: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_interp";
-      839: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_zero";
-      840: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s5_distance";
-      841: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s5_zero";
-      842: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.tag_q";
-      843: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.valid_q";
-      844: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.mu";
-      845: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.bunch";
-      846: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.excluded";
-      847: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.gain_bad";
-      848: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.group";
-      849: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.hs";
-      850: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.last";
-      851: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.zero";
-      852: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.valid";
-      853: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_gain";
-      854: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_mu";
-      855: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_parity";
-      856: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.bunch";
-      857: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.excluded";
-      858: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.gain_bad";
-      859: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.group";
-      860: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.hs";
-      861: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.last";
-      862: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.zero";
-      863: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_valid";
-      864: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.a_q";
-      865: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.b_q";
-      866: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.partial_q";
-      867: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.sum_q";
-      868: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.tag_q";
-      869: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.valid_q";
-      870: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.out_mu";
-      871: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_exp";
-      872: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_n0";
-      873: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_nsize";
-      874: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_zero";
-      875: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_elog";
-      876: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_frac";
-      877: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_index";
-      878: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_nlog";
-      879: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_zero";
-      880: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_base";
-      881: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_frac";
-      882: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_high";
-      883: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_low";
-      884: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_zero";
-      885: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_base";
-      886: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_interp";
-      887: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_zero";
-      888: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s5_distance";
-      889: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s5_zero";
-      890: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.tag_q";
-      891: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.valid_q";
-      892: return "u_mu.g_front[1].u_front.read_bunch";
-      893: return "u_mu.g_front[1].u_front.read_data[0].hs";
-      894: return "u_mu.g_front[1].u_front.read_data[0].zc";
-      895: return "u_mu.g_front[1].u_front.read_data[1].hs";
-      896: return "u_mu.g_front[1].u_front.read_data[1].zc";
-      897: return "u_mu.g_front[1].u_front.read_data[2].hs";
-      898: return "u_mu.g_front[1].u_front.read_data[2].zc";
-      899: return "u_mu.g_front[1].u_front.read_data[3].hs";
-      900: return "u_mu.g_front[1].u_front.read_data[3].zc";
-      901: return "u_mu.g_front[1].u_front.read_ecc";
-      902: return "u_mu.g_front[1].u_front.read_port";
-      903: return "u_mu.g_front[1].u_front.read_valid";
-      904: return "u_mu.g_front[1].u_front.u_buffered.parity";
-      905: return "u_mu.g_front[1].u_front.u_buffered.q";
-      906: return "u_mu.g_front[1].u_front.u_input.store";
-      907: return "u_mu.g_front[1].u_front.u_input.u_control.parity";
-      908: return "u_mu.g_front[1].u_front.u_input.u_control.q";
-      909: return "u_mu.g_front[1].u_front.u_read_count.parity";
-      910: return "u_mu.g_front[1].u_front.u_read_count.q";
-      911: return "u_mu.g_front[1].u_front.word_in.bunch";
-      912: return "u_mu.g_front[1].u_front.word_in.excluded";
-      913: return "u_mu.g_front[1].u_front.word_in.last";
-      914: return "u_mu.g_front[1].u_front.word_in.port";
-      915: return "u_mu.g_front[1].u_front.word_in.word[0].hs";
-      916: return "u_mu.g_front[1].u_front.word_in.word[0].zc";
-      917: return "u_mu.g_front[1].u_front.word_in.word[1].hs";
-      918: return "u_mu.g_front[1].u_front.word_in.word[1].zc";
-      919: return "u_mu.g_front[1].u_front.word_in.word[2].hs";
-      920: return "u_mu.g_front[1].u_front.word_in.word[2].zc";
-      921: return "u_mu.g_front[1].u_front.word_in.word[3].hs";
-      922: return "u_mu.g_front[1].u_front.word_in.word[3].zc";
-      923: return "u_mu.g_front[1].u_front.word_valid";
-      924: return "u_mu.u_claim.g_copy[0].u_copy.state";
-      925: return "u_mu.u_claim.g_copy[1].u_copy.state";
-      926: return "u_mu.u_claim.g_copy[2].u_copy.state";
-      927: return "u_mu.u_context.g_copy[0].u_copy.state";
-      928: return "u_mu.u_context.g_copy[1].u_copy.state";
-      929: return "u_mu.u_context.g_copy[2].u_copy.state";
-      930: return "u_mu.u_control.parity";
-      931: return "u_mu.u_control.q";
-      932: return "u_mu.u_drain.parity";
-      933: return "u_mu.u_drain.q";
-      934: return "u_mu.u_events.store";
-      935: return "u_mu.u_events.store_parity";
-      936: return "u_mu.u_events.u_control.parity";
-      937: return "u_mu.u_events.u_control.q";
-      938: return "u_mu.u_events.u_output.g_copy[0].u_copy.state";
-      939: return "u_mu.u_events.u_output.g_copy[1].u_copy.state";
-      940: return "u_mu.u_events.u_output.g_copy[2].u_copy.state";
-      941: return "u_mu.u_gains.gain_parity";
-      942: return "u_mu.u_gains.gains";
-      943: return "u_mu.u_gains.u_load_tag.parity";
-      944: return "u_mu.u_gains.u_load_tag.q";
-      945: return "u_mu.u_gains.u_loader.g_copy[0].u_copy.state";
-      946: return "u_mu.u_gains.u_loader.g_copy[1].u_copy.state";
-      947: return "u_mu.u_gains.u_loader.g_copy[2].u_copy.state";
-      948: return "u_mu.u_gains.u_schedule.g_copy[0].u_copy.state";
-      949: return "u_mu.u_gains.u_schedule.g_copy[1].u_copy.state";
-      950: return "u_mu.u_gains.u_schedule.g_copy[2].u_copy.state";
-      951: return "u_mu.u_guard.u_crossings.g_copy[0].u_copy.state";
-      952: return "u_mu.u_guard.u_crossings.g_copy[1].u_copy.state";
-      953: return "u_mu.u_guard.u_crossings.g_copy[2].u_copy.state";
-      954: return "u_mu.u_guard.u_state.g_copy[0].u_copy.state";
-      955: return "u_mu.u_guard.u_state.g_copy[1].u_copy.state";
-      956: return "u_mu.u_guard.u_state.g_copy[2].u_copy.state";
-      957: return "u_mu.u_handover.g_copy[0].u_copy.state";
-      958: return "u_mu.u_handover.g_copy[1].u_copy.state";
-      959: return "u_mu.u_handover.g_copy[2].u_copy.state";
-      960: return "u_mu.u_int_check.state";
-      961: return "u_mu.u_integ.add_parity_q";
-      962: return "u_mu.u_integ.add_valid";
-      963: return "u_mu.u_integ.event_bunch";
-      964: return "u_mu.u_integ.event_field";
-      965: return "u_mu.u_integ.event_group";
-      966: return "u_mu.u_integ.event_valid";
-      967: return "u_mu.u_integ.gain_failed";
-      968: return "u_mu.u_integ.hit_carry";
-      969: return "u_mu.u_integ.hit_failed";
-      970: return "u_mu.u_integ.hit_high";
-      971: return "u_mu.u_integ.hit_high_parity";
-      972: return "u_mu.u_integ.hit_low";
-      973: return "u_mu.u_integ.hit_low_parity";
-      974: return "u_mu.u_integ.hs_add_q";
-      975: return "u_mu.u_integ.lane_failed";
-      976: return "u_mu.u_integ.mu_add_q";
-      977: return "u_mu.u_integ.mu_carry";
-      978: return "u_mu.u_integ.mu_failed";
-      979: return "u_mu.u_integ.mu_high";
-      980: return "u_mu.u_integ.mu_high_parity";
-      981: return "u_mu.u_integ.mu_low";
-      982: return "u_mu.u_integ.mu_low_parity";
-      983: return "u_mu.u_next_bunch.parity";
-      984: return "u_mu.u_next_bunch.q";
-      985: return "u_mu.u_port_excluded.g_copy[0].u_copy.state";
-      986: return "u_mu.u_port_excluded.g_copy[1].u_copy.state";
-      987: return "u_mu.u_port_excluded.g_copy[2].u_copy.state";
-      988: return "u_mu.u_stray.band_high";
-      989: return "u_mu.u_stray.band_low";
-      990: return "u_mu.u_stray.below";
-      991: return "u_mu.u_stray.bound_carry";
-      992: return "u_mu.u_stray.bound_error";
-      993: return "u_mu.u_stray.clean_count";
-      994: return "u_mu.u_stray.clean_parity";
-      995: return "u_mu.u_stray.clean_q";
-      996: return "u_mu.u_stray.half_product";
-      997: return "u_mu.u_stray.high_carry";
-      998: return "u_mu.u_stray.in_band";
-      999: return "u_mu.u_stray.in_band_parity";
-      1000: return "u_mu.u_stray.limit";
-      1001: return "u_mu.u_stray.limit_error";
-      1002: return "u_mu.u_stray.low_borrow";
-      1003: return "u_mu.u_stray.median";
-      1004: return "u_mu.u_stray.median_parity";
-      1005: return "u_mu.u_stray.part[0][0]";
-      1006: return "u_mu.u_stray.part[0][1]";
-      1007: return "u_mu.u_stray.part[1][0]";
-      1008: return "u_mu.u_stray.part[1][1]";
-      1009: return "u_mu.u_stray.rank";
-      1010: return "u_mu.u_stray.rank_parity";
-      1011: return "u_mu.u_stray.rank_part";
-      1012: return "u_mu.u_stray.rank_sum";
-      1013: return "u_mu.u_stray.rank_sum_error";
-      1014: return "u_mu.u_stray.select_clean";
-      1015: return "u_mu.u_stray.selected";
-      1016: return "u_mu.u_stray.u_control.parity";
-      1017: return "u_mu.u_stray.u_control.q";
-      1018: return "u_mu.u_stray.u_state.g_copy[0].u_copy.state";
-      1019: return "u_mu.u_stray.u_state.g_copy[1].u_copy.state";
-      1020: return "u_mu.u_stray.u_state.g_copy[2].u_copy.state";
-      1021: return "u_mu.u_stray.update_enable";
-      1022: return "u_mu.u_stray.working_failed";
-      1023: return "u_afterglow.bunch_q";
-      1024: return "u_afterglow.cycle_q";
-      1025: return "u_afterglow.fault_q";
-      1026: return "u_afterglow.fill_words_q";
-      1027: return "u_afterglow.h_words_q";
-      1028: return "u_afterglow.illegal_q";
-      1029: return "u_afterglow.job_parity_q";
-      1030: return "u_afterglow.k_q";
-      1031: return "u_afterglow.last_pass_q";
-      1032: return "u_afterglow.len_q";
-      1033: return "u_afterglow.pass_base_q";
-      1034: return "u_afterglow.pedestal_add_q";
-      1035: return "u_afterglow.pedestal_count_q";
-      1036: return "u_afterglow.pedestal_error_q";
-      1037: return "u_afterglow.pedestal_sum_q";
-      1038: return "u_afterglow.pedestal_value_q";
-      1039: return "u_afterglow.read_track_q";
-      1040: return "u_afterglow.result_bad_q";
-      1041: return "u_afterglow.result_bunch_parity_q";
-      1042: return "u_afterglow.result_bunch_q";
-      1043: return "u_afterglow.result_dbe_q";
-      1044: return "u_afterglow.result_last_q";
-      1045: return "u_afterglow.result_pending_q";
-      1046: return "u_afterglow.result_x_parity_q";
-      1047: return "u_afterglow.result_x_q";
-      1048: return "u_afterglow.ring_last_q";
-      1049: return "u_afterglow.slot_q";
-      1050: return "u_afterglow.state_q";
-      1051: return "u_afterglow.step_parity_q";
-      1052: return "u_afterglow.step_read_q";
-      1053: return "u_afterglow.tag_q";
-      1054: return "u_afterglow.u_datapath.acc_done_q";
-      1055: return "u_afterglow.u_datapath.coef_error";
-      1056: return "u_afterglow.u_datapath.g_lane[0].u_lane.acc_en_q";
-      1057: return "u_afterglow.u_datapath.g_lane[0].u_lane.acc_first_q";
-      1058: return "u_afterglow.u_datapath.g_lane[0].u_lane.acc_high";
-      1059: return "u_afterglow.u_datapath.g_lane[0].u_lane.acc_low";
-      1060: return "u_afterglow.u_datapath.g_lane[0].u_lane.acc_residue";
-      1061: return "u_afterglow.u_datapath.g_lane[0].u_lane.carry_q";
-      1062: return "u_afterglow.u_datapath.g_lane[0].u_lane.coef_check_q";
-      1063: return "u_afterglow.u_datapath.g_lane[0].u_lane.coef_error";
-      1064: return "u_afterglow.u_datapath.g_lane[0].u_lane.coef_parity_q";
-      1065: return "u_afterglow.u_datapath.g_lane[0].u_lane.coef_q";
-      1066: return "u_afterglow.u_datapath.g_lane[0].u_lane.coef_used_q";
-      1067: return "u_afterglow.u_datapath.g_lane[0].u_lane.high_en_q";
-      1068: return "u_afterglow.u_datapath.g_lane[0].u_lane.high_first_q";
-      1069: return "u_afterglow.u_datapath.g_lane[0].u_lane.part_q";
-      1070: return "u_afterglow.u_datapath.g_lane[0].u_lane.part_residue_q";
-      1071: return "u_afterglow.u_datapath.g_lane[0].u_lane.prod_high_q";
-      1072: return "u_afterglow.u_datapath.g_lane[0].u_lane.prod_q";
-      1073: return "u_afterglow.u_datapath.g_lane[0].u_lane.prod_residue_q";
-      1074: return "u_afterglow.u_datapath.g_lane[0].u_lane.ring_q";
-      1075: return "u_afterglow.u_datapath.g_lane[0].u_lane.tap_check_q";
-      1076: return "u_afterglow.u_datapath.g_lane[0].u_lane.tap_error";
-      1077: return "u_afterglow.u_datapath.g_lane[0].u_lane.y_parity_q";
-      1078: return "u_afterglow.u_datapath.g_lane[0].u_lane.y_q";
-      1079: return "u_afterglow.u_datapath.g_lane[0].u_lane.y_used_q";
-      1080: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_en_q";
-      1081: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_first_q";
-      1082: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_high";
-      1083: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_low";
-      1084: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_residue";
-      1085: return "u_afterglow.u_datapath.g_lane[1].u_lane.carry_q";
-      1086: return "u_afterglow.u_datapath.g_lane[1].u_lane.coef_check_q";
-      1087: return "u_afterglow.u_datapath.g_lane[1].u_lane.coef_error";
-      1088: return "u_afterglow.u_datapath.g_lane[1].u_lane.coef_parity_q";
-      1089: return "u_afterglow.u_datapath.g_lane[1].u_lane.coef_q";
-      1090: return "u_afterglow.u_datapath.g_lane[1].u_lane.coef_used_q";
-      1091: return "u_afterglow.u_datapath.g_lane[1].u_lane.high_en_q";
-      1092: return "u_afterglow.u_datapath.g_lane[1].u_lane.high_first_q";
-      1093: return "u_afterglow.u_datapath.g_lane[1].u_lane.part_q";
-      1094: return "u_afterglow.u_datapath.g_lane[1].u_lane.part_residue_q";
-      1095: return "u_afterglow.u_datapath.g_lane[1].u_lane.prod_high_q";
-      1096: return "u_afterglow.u_datapath.g_lane[1].u_lane.prod_q";
-      1097: return "u_afterglow.u_datapath.g_lane[1].u_lane.prod_residue_q";
-      1098: return "u_afterglow.u_datapath.g_lane[1].u_lane.ring_q";
-      1099: return "u_afterglow.u_datapath.g_lane[1].u_lane.tap_check_q";
-      1100: return "u_afterglow.u_datapath.g_lane[1].u_lane.tap_error";
-      1101: return "u_afterglow.u_datapath.g_lane[1].u_lane.y_parity_q";
-      1102: return "u_afterglow.u_datapath.g_lane[1].u_lane.y_q";
-      1103: return "u_afterglow.u_datapath.g_lane[1].u_lane.y_used_q";
-      1104: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_en_q";
-      1105: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_first_q";
-      1106: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_high";
-      1107: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_low";
-      1108: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_residue";
-      1109: return "u_afterglow.u_datapath.g_lane[2].u_lane.carry_q";
-      1110: return "u_afterglow.u_datapath.g_lane[2].u_lane.coef_check_q";
-      1111: return "u_afterglow.u_datapath.g_lane[2].u_lane.coef_error";
-      1112: return "u_afterglow.u_datapath.g_lane[2].u_lane.coef_parity_q";
-      1113: return "u_afterglow.u_datapath.g_lane[2].u_lane.coef_q";
-      1114: return "u_afterglow.u_datapath.g_lane[2].u_lane.coef_used_q";
-      1115: return "u_afterglow.u_datapath.g_lane[2].u_lane.high_en_q";
-      1116: return "u_afterglow.u_datapath.g_lane[2].u_lane.high_first_q";
-      1117: return "u_afterglow.u_datapath.g_lane[2].u_lane.part_q";
-      1118: return "u_afterglow.u_datapath.g_lane[2].u_lane.part_residue_q";
-      1119: return "u_afterglow.u_datapath.g_lane[2].u_lane.prod_high_q";
-      1120: return "u_afterglow.u_datapath.g_lane[2].u_lane.prod_q";
-      1121: return "u_afterglow.u_datapath.g_lane[2].u_lane.prod_residue_q";
-      1122: return "u_afterglow.u_datapath.g_lane[2].u_lane.ring_q";
-      1123: return "u_afterglow.u_datapath.g_lane[2].u_lane.tap_check_q";
-      1124: return "u_afterglow.u_datapath.g_lane[2].u_lane.tap_error";
-      1125: return "u_afterglow.u_datapath.g_lane[2].u_lane.y_parity_q";
-      1126: return "u_afterglow.u_datapath.g_lane[2].u_lane.y_q";
-      1127: return "u_afterglow.u_datapath.g_lane[2].u_lane.y_used_q";
-      1128: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_en_q";
-      1129: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_first_q";
-      1130: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_high";
-      1131: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_low";
-      1132: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_residue";
-      1133: return "u_afterglow.u_datapath.g_lane[3].u_lane.carry_q";
-      1134: return "u_afterglow.u_datapath.g_lane[3].u_lane.coef_check_q";
-      1135: return "u_afterglow.u_datapath.g_lane[3].u_lane.coef_error";
-      1136: return "u_afterglow.u_datapath.g_lane[3].u_lane.coef_parity_q";
-      1137: return "u_afterglow.u_datapath.g_lane[3].u_lane.coef_q";
-      1138: return "u_afterglow.u_datapath.g_lane[3].u_lane.coef_used_q";
-      1139: return "u_afterglow.u_datapath.g_lane[3].u_lane.high_en_q";
-      1140: return "u_afterglow.u_datapath.g_lane[3].u_lane.high_first_q";
-      1141: return "u_afterglow.u_datapath.g_lane[3].u_lane.part_q";
-      1142: return "u_afterglow.u_datapath.g_lane[3].u_lane.part_residue_q";
-      1143: return "u_afterglow.u_datapath.g_lane[3].u_lane.prod_high_q";
-      1144: return "u_afterglow.u_datapath.g_lane[3].u_lane.prod_q";
-      1145: return "u_afterglow.u_datapath.g_lane[3].u_lane.prod_residue_q";
-      1146: return "u_afterglow.u_datapath.g_lane[3].u_lane.ring_q";
-      1147: return "u_afterglow.u_datapath.g_lane[3].u_lane.tap_check_q";
-      1148: return "u_afterglow.u_datapath.g_lane[3].u_lane.tap_error";
-      1149: return "u_afterglow.u_datapath.g_lane[3].u_lane.y_parity_q";
-      1150: return "u_afterglow.u_datapath.g_lane[3].u_lane.y_q";
-      1151: return "u_afterglow.u_datapath.g_lane[3].u_lane.y_used_q";
-      1152: return "u_afterglow.u_datapath.hist_error";
-      1153: return "u_afterglow.u_datapath.hist_parity_q";
-      1154: return "u_afterglow.u_datapath.hist_q";
-      1155: return "u_afterglow.u_datapath.operand_q.first";
-      1156: return "u_afterglow.u_datapath.operand_q.last";
-      1157: return "u_afterglow.u_datapath.operand_q.parity";
-      1158: return "u_afterglow.u_datapath.operand_q.valid";
-      1159: return "u_afterglow.u_datapath.pair_carry_q[0:0]";
-      1160: return "u_afterglow.u_datapath.pair_carry_q[1:1]";
-      1161: return "u_afterglow.u_datapath.pair_high_q";
-      1162: return "u_afterglow.u_datapath.pair_low_q";
-      1163: return "u_afterglow.u_datapath.pair_low_valid_q";
-      1164: return "u_afterglow.u_datapath.pair_valid_q";
-      1165: return "u_afterglow.u_datapath.part_q.first";
-      1166: return "u_afterglow.u_datapath.part_q.last";
-      1167: return "u_afterglow.u_datapath.part_q.parity";
-      1168: return "u_afterglow.u_datapath.part_q.valid";
-      1169: return "u_afterglow.u_datapath.pipe_error";
-      1170: return "u_afterglow.u_datapath.prod_last_q";
-      1171: return "u_afterglow.u_datapath.sum_carry_q";
-      1172: return "u_afterglow.u_datapath.sum_error";
-      1173: return "u_afterglow.u_datapath.sum_high_q";
-      1174: return "u_afterglow.u_datapath.sum_low_q";
-      1175: return "u_afterglow.u_datapath.sum_residue_q";
-      1176: return "u_afterglow.u_datapath.sum_valid_q";
-      1177: return "u_afterglow.u_datapath.y_valid";
-      1178: return "u_afterglow.u_divider.den_q";
-      1179: return "u_afterglow.u_divider.done";
-      1180: return "u_afterglow.u_divider.illegal";
-      1181: return "u_afterglow.u_divider.negative_q";
-      1182: return "u_afterglow.u_divider.num_q";
-      1183: return "u_afterglow.u_divider.quotient";
-      1184: return "u_afterglow.u_divider.rem_q";
-      1185: return "u_afterglow.u_divider.state_q";
-      1186: return "u_afterglow.u_divider.step_parity_q";
-      1187: return "u_afterglow.u_divider.step_q";
-      1188: return "u_afterglow.u_divider_check.den_q";
-      1189: return "u_afterglow.u_divider_check.done";
-      1190: return "u_afterglow.u_divider_check.illegal";
-      1191: return "u_afterglow.u_divider_check.negative_q";
-      1192: return "u_afterglow.u_divider_check.num_q";
-      1193: return "u_afterglow.u_divider_check.quotient";
-      1194: return "u_afterglow.u_divider_check.rem_q";
-      1195: return "u_afterglow.u_divider_check.state_q";
-      1196: return "u_afterglow.u_divider_check.step_parity_q";
-      1197: return "u_afterglow.u_divider_check.step_q";
-      1198: return "u_afterglow.u_fetch.coef_addr_q";
-      1199: return "u_afterglow.u_fetch.coef_fill_q";
-      1200: return "u_afterglow.u_fetch.coef_live_q";
-      1201: return "u_afterglow.u_fetch.coef_req_q";
-      1202: return "u_afterglow.u_fetch.fetch_parity_q";
-      1203: return "u_afterglow.u_fetch.fill_cur_parity_q";
-      1204: return "u_afterglow.u_fetch.fill_cur_q";
-      1205: return "u_afterglow.u_fetch.fill_cur_valid_q";
-      1206: return "u_afterglow.u_fetch.fill_error";
-      1207: return "u_afterglow.u_fetch.fill_next_parity_q";
-      1208: return "u_afterglow.u_fetch.fill_next_q";
-      1209: return "u_afterglow.u_fetch.fill_next_valid_q";
-      1210: return "u_afterglow.u_fetch.fill_next_word_q";
-      1211: return "u_afterglow.u_fetch.h_next_q";
-      1212: return "u_afterglow.u_fetch.load_parity_q";
-      1213: return "u_afterglow.u_guard.bound_q";
-      1214: return "u_afterglow.u_guard.over_q";
-      1215: return "u_afterglow.u_guard.over_seen_q";
-      1216: return "u_afterglow.u_guard.pass_cycles_q";
-      1217: return "u_afterglow.u_guard.u_elapsed.g_copy[0].u_copy.state";
-      1218: return "u_afterglow.u_guard.u_elapsed.g_copy[1].u_copy.state";
-      1219: return "u_afterglow.u_guard.u_elapsed.g_copy[2].u_copy.state";
-      1220: return "u_afterglow.u_guard.u_event.g_copy[0].u_copy.state";
-      1221: return "u_afterglow.u_guard.u_event.g_copy[1].u_copy.state";
-      1222: return "u_afterglow.u_guard.u_event.g_copy[2].u_copy.state";
-      1223: return "u_afterglow.u_guard.u_parity.g_copy[0].u_copy.state";
-      1224: return "u_afterglow.u_guard.u_parity.g_copy[1].u_copy.state";
-      1225: return "u_afterglow.u_guard.u_parity.g_copy[2].u_copy.state";
-      1226: return "u_afterglow.u_pedestal_copy.add_q";
-      1227: return "u_afterglow.u_pedestal_copy.count_q";
-      1228: return "u_afterglow.u_pedestal_copy.sum_q";
-      1229: return "u_afterglow.u_pedestal_copy.value_q";
-      1230: return "u_afterglow.u_slot_control.g_copy[0].u_copy.state";
-      1231: return "u_afterglow.u_slot_control.g_copy[1].u_copy.state";
-      1232: return "u_afterglow.u_slot_control.g_copy[2].u_copy.state";
-      1233: return "u_afterglow.u_slot_word.g_copy[0].u_copy.state";
-      1234: return "u_afterglow.u_slot_word.g_copy[1].u_copy.state";
-      1235: return "u_afterglow.u_slot_word.g_copy[2].u_copy.state";
-      1236: return "u_afterglow.u_timeout.g_copy[0].u_copy.state";
-      1237: return "u_afterglow.u_timeout.g_copy[1].u_copy.state";
-      1238: return "u_afterglow.u_timeout.g_copy[2].u_copy.state";
-      1239: return "u_afterglow.x_dbe_q";
-      1240: return "u_afterglow.x_hold_q";
-      1241: return "u_afterglow.x_parity_q";
-      1242: return "map_bus.req";
-      1243: return "map_bus.tag";
-      1244: return "u_formatter.g_slot[0].u_ram.access_check";
-      1245: return "u_formatter.g_slot[0].u_ram.access_data";
-      1246: return "u_formatter.g_slot[0].u_ram.rcheck";
-      1247: return "u_formatter.g_slot[0].u_ram.rdata";
-      1248: return "u_formatter.g_slot[0].u_ram.rdbe";
-      1249: return "u_formatter.g_slot[0].u_ram.rsbe";
-      1250: return "u_formatter.g_slot[0].u_ram.u_access.g_copy[0].u_copy.state";
-      1251: return "u_formatter.g_slot[0].u_ram.u_access.g_copy[1].u_copy.state";
-      1252: return "u_formatter.g_slot[0].u_ram.u_access.g_copy[2].u_copy.state";
-      1253: return "u_formatter.g_slot[0].u_ram.u_ram.bist_fail";
-      1254: return "u_formatter.g_slot[0].u_ram.u_ram.read_done";
-      1255: return "u_formatter.g_slot[0].u_ram.u_rdata_copy.state";
-      1256: return "u_formatter.g_slot[0].u_ram.u_read.g_copy[0].u_copy.state";
-      1257: return "u_formatter.g_slot[0].u_ram.u_read.g_copy[1].u_copy.state";
-      1258: return "u_formatter.g_slot[0].u_ram.u_read.g_copy[2].u_copy.state";
-      1259: return "u_formatter.g_slot[1].u_ram.access_check";
-      1260: return "u_formatter.g_slot[1].u_ram.access_data";
-      1261: return "u_formatter.g_slot[1].u_ram.rcheck";
-      1262: return "u_formatter.g_slot[1].u_ram.rdata";
-      1263: return "u_formatter.g_slot[1].u_ram.rdbe";
-      1264: return "u_formatter.g_slot[1].u_ram.rsbe";
-      1265: return "u_formatter.g_slot[1].u_ram.u_access.g_copy[0].u_copy.state";
-      1266: return "u_formatter.g_slot[1].u_ram.u_access.g_copy[1].u_copy.state";
-      1267: return "u_formatter.g_slot[1].u_ram.u_access.g_copy[2].u_copy.state";
-      1268: return "u_formatter.g_slot[1].u_ram.u_ram.bist_fail";
-      1269: return "u_formatter.g_slot[1].u_ram.u_ram.read_done";
-      1270: return "u_formatter.g_slot[1].u_ram.u_rdata_copy.state";
-      1271: return "u_formatter.g_slot[1].u_ram.u_read.g_copy[0].u_copy.state";
-      1272: return "u_formatter.g_slot[1].u_ram.u_read.g_copy[1].u_copy.state";
-      1273: return "u_formatter.g_slot[1].u_ram.u_read.g_copy[2].u_copy.state";
-      1274: return "u_formatter.header_flag";
-      1275: return "u_formatter.sent_whole";
-      1276: return "u_formatter.slot_state";
-      1277: return "u_formatter.u_control.g_copy[0].u_copy.state";
-      1278: return "u_formatter.u_control.g_copy[1].u_copy.state";
-      1279: return "u_formatter.u_control.g_copy[2].u_copy.state";
-      1280: return "u_formatter.u_events.g_copy[0].u_copy.state";
-      1281: return "u_formatter.u_events.g_copy[1].u_copy.state";
-      1282: return "u_formatter.u_events.g_copy[2].u_copy.state";
-      1283: return "u_formatter.u_fields.bitmap_bad";
-      1284: return "u_formatter.u_fields.flag_addr_q";
-      1285: return "u_formatter.u_fields.flag_bit_q";
-      1286: return "u_formatter.u_fields.flag_from_mu_q";
-      1287: return "u_formatter.u_fields.flag_par_q";
-      1288: return "u_formatter.u_fields.flag_wr_q";
-      1289: return "u_formatter.u_fields.from_mu_q";
-      1290: return "u_formatter.u_fields.geometry_par";
-      1291: return "u_formatter.u_fields.integral_par";
-      1292: return "u_formatter.u_fields.map_other";
-      1293: return "u_formatter.u_fields.map_par";
-      1294: return "u_formatter.u_fields.map_q.excl_first";
-      1295: return "u_formatter.u_fields.map_q.excluded";
-      1296: return "u_formatter.u_fields.map_q.first_orbit";
-      1297: return "u_formatter.u_fields.map_q.hist_dbe";
-      1298: return "u_formatter.u_fields.map_q.hist_first";
-      1299: return "u_formatter.u_fields.map_q.hist_sbe";
-      1300: return "u_formatter.u_fields.map_q.jump_pos";
-      1301: return "u_formatter.u_fields.map_q.nibble";
-      1302: return "u_formatter.u_fields.map_q.saturated";
-      1303: return "u_formatter.u_fields.map_q.slot_dbe";
-      1304: return "u_formatter.u_fields.map_q.slot_sbe";
-      1305: return "u_formatter.u_fields.map_q.w14.ag_parity";
-      1306: return "u_formatter.u_fields.map_q.w14.coef_events";
-      1307: return "u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch";
-      1308: return "u_formatter.u_fields.map_q.w14.first_slot_dbe_valid";
-      1309: return "u_formatter.u_fields.map_q.w14.reserved";
-      1310: return "u_formatter.u_fields.map_q.w14.spare";
-      1311: return "u_formatter.u_fields.map_q.w7.all_invalid";
-      1312: return "u_formatter.u_fields.map_q.w7.bcr_count";
-      1313: return "u_formatter.u_fields.map_q.w7.bcr_early";
-      1314: return "u_formatter.u_fields.map_q.w7.bcr_jump";
-      1315: return "u_formatter.u_fields.map_q.w7.bcr_late";
-      1316: return "u_formatter.u_fields.map_q.w7.bcr_missing";
-      1317: return "u_formatter.u_fields.map_q.w7.parity";
-      1318: return "u_formatter.u_fields.map_q.w7.port_flags";
-      1319: return "u_formatter.u_fields.map_q.w7.port_tag_flags";
-      1320: return "u_formatter.u_fields.map_q.w7.strobe";
-      1321: return "u_formatter.u_fields.map_q.w7.timeout";
-      1322: return "u_formatter.u_fields.mask_par";
-      1323: return "u_formatter.u_fields.new_bit_q";
-      1324: return "u_formatter.u_fields.old_bit_q";
-      1325: return "u_formatter.u_fields.pedestal_par";
-      1326: return "u_formatter.u_fields.skip_field_par";
-      1327: return "u_formatter.u_fields.slot_integral";
-      1328: return "u_formatter.u_fields.slot_k";
-      1329: return "u_formatter.u_fields.slot_len";
-      1330: return "u_formatter.u_fields.slot_mask";
-      1331: return "u_formatter.u_fields.slot_nsize";
-      1332: return "u_formatter.u_fields.slot_pedestal";
-      1333: return "u_formatter.u_fields.slot_skip";
-      1334: return "u_formatter.u_fields.untrusted_bits[0][0]";
-      1335: return "u_formatter.u_fields.untrusted_bits[0][1]";
-      1336: return "u_formatter.u_fields.untrusted_bits[0][2]";
-      1337: return "u_formatter.u_fields.untrusted_bits[0][3]";
-      1338: return "u_formatter.u_fields.untrusted_bits[0][4]";
-      1339: return "u_formatter.u_fields.untrusted_bits[0][5]";
-      1340: return "u_formatter.u_fields.untrusted_bits[0][6]";
-      1341: return "u_formatter.u_fields.untrusted_bits[0][7]";
-      1342: return "u_formatter.u_fields.untrusted_bits[1][0]";
-      1343: return "u_formatter.u_fields.untrusted_bits[1][1]";
-      1344: return "u_formatter.u_fields.untrusted_bits[1][2]";
-      1345: return "u_formatter.u_fields.untrusted_bits[1][3]";
-      1346: return "u_formatter.u_fields.untrusted_bits[1][4]";
-      1347: return "u_formatter.u_fields.untrusted_bits[1][5]";
-      1348: return "u_formatter.u_fields.untrusted_bits[1][6]";
-      1349: return "u_formatter.u_fields.untrusted_bits[1][7]";
-      1350: return "u_formatter.u_fields.untrusted_par";
-      1351: return "u_formatter.u_fields.write_addr_q";
-      1352: return "u_formatter.u_fields.write_par_q";
-      1353: return "u_formatter.u_fields.write_q";
-      1354: return "u_formatter.u_guard.u_state.g_copy[0].u_copy.state";
-      1355: return "u_formatter.u_guard.u_state.g_copy[1].u_copy.state";
-      1356: return "u_formatter.u_guard.u_state.g_copy[2].u_copy.state";
-      1357: return "u_formatter.u_job_request.g_copy[0].u_copy.state";
-      1358: return "u_formatter.u_job_request.g_copy[1].u_copy.state";
-      1359: return "u_formatter.u_job_request.g_copy[2].u_copy.state";
-      1360: return "u_formatter.u_send_control.g_copy[0].u_copy.state";
-      1361: return "u_formatter.u_send_control.g_copy[1].u_copy.state";
-      1362: return "u_formatter.u_send_control.g_copy[2].u_copy.state";
-      1363: return "u_formatter.u_sender.crc";
-      1364: return "u_formatter.u_sender.crc_sent";
-      1365: return "u_formatter.u_sender.cut";
-      1366: return "u_formatter.u_sender.dbe_count";
-      1367: return "u_formatter.u_sender.fault";
-      1368: return "u_formatter.u_sender.fault_parity";
-      1369: return "u_formatter.u_sender.fifo_count";
-      1370: return "u_formatter.u_sender.fifo_mem";
-      1371: return "u_formatter.u_sender.fifo_par";
-      1372: return "u_formatter.u_sender.fifo_rd";
-      1373: return "u_formatter.u_sender.fifo_wr";
-      1374: return "u_formatter.u_sender.first_dbe_bunch";
-      1375: return "u_formatter.u_sender.first_dbe_valid";
-      1376: return "u_formatter.u_sender.geometry_par";
-      1377: return "u_formatter.u_sender.header_par_q";
-      1378: return "u_formatter.u_sender.header_q";
-      1379: return "u_formatter.u_sender.idx";
-      1380: return "u_formatter.u_sender.idx_par";
-      1381: return "u_formatter.u_sender.integral_par_q";
-      1382: return "u_formatter.u_sender.integral_parity";
-      1383: return "u_formatter.u_sender.integral_q";
-      1384: return "u_formatter.u_sender.length_q";
-      1385: return "u_formatter.u_sender.m_axis_tdata";
-      1386: return "u_formatter.u_sender.m_axis_tlast";
-      1387: return "u_formatter.u_sender.m_axis_tvalid";
-      1388: return "u_formatter.u_sender.record_bad";
-      1389: return "u_formatter.u_sender.record_open";
-      1390: return "u_formatter.u_sender.reserved";
-      1391: return "u_formatter.u_sender.reserved_par";
-      1392: return "u_formatter.u_sender.sbe_count";
-      1393: return "u_formatter.u_sender.section";
-      1394: return "u_formatter.u_sender.trailer_par";
-      1395: return "u_formatter.u_sender.u_desc.g_copy[0].u_copy.state";
-      1396: return "u_formatter.u_sender.u_desc.g_copy[1].u_copy.state";
-      1397: return "u_formatter.u_sender.u_desc.g_copy[2].u_copy.state";
-      1398: return "u_formatter.u_sender.u_word_copy.state";
-      1399: return "u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state";
-      1400: return "u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state";
-      1401: return "u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state";
-      1402: return "u_formatter.u_sender.untrusted_par_q";
-      1403: return "u_formatter.u_sender.untrusted_q";
-      1404: return "u_formatter.u_sender.untrusted_words";
-      1405: return "u_formatter.u_sender.word_q";
-      1406: return "u_formatter.u_skip.addend_par_q";
-      1407: return "u_formatter.u_skip.addend_q";
-      1408: return "u_formatter.u_skip.changed_q";
-      1409: return "u_formatter.u_skip.count";
-      1410: return "u_formatter.u_skip.err_q";
-      1411: return "u_formatter.u_skip.par_q";
-      1412: return "u_formatter.u_skip.serving_q";
-      1413: return "u_formatter.u_skip.u_count_copy.state";
-      1414: return "u_formatter.u_skip.u_pending.g_copy[0].u_copy.state";
-      1415: return "u_formatter.u_skip.u_pending.g_copy[1].u_copy.state";
-      1416: return "u_formatter.u_skip.u_pending.g_copy[2].u_copy.state";
-      1417: return "u_formatter.u_skip.value";
-      1418: return "u_formatter.u_skip.value_par";
-      1419: return "u_err_mgr.bist_acc_q.active";
-      1420: return "u_err_mgr.bist_acc_q.addr";
-      1421: return "u_err_mgr.bist_acc_q.ce";
-      1422: return "u_err_mgr.bist_acc_q.check";
-      1423: return "u_err_mgr.bist_acc_q.clear";
-      1424: return "u_err_mgr.bist_acc_q.data";
-      1425: return "u_err_mgr.bist_acc_q.expect_bit";
-      1426: return "u_err_mgr.bist_acc_q.we";
-      1427: return "u_err_mgr.bist_fmt_q.active";
-      1428: return "u_err_mgr.bist_fmt_q.addr";
-      1429: return "u_err_mgr.bist_fmt_q.ce";
-      1430: return "u_err_mgr.bist_fmt_q.check";
-      1431: return "u_err_mgr.bist_fmt_q.clear";
-      1432: return "u_err_mgr.bist_fmt_q.data";
-      1433: return "u_err_mgr.bist_fmt_q.expect_bit";
-      1434: return "u_err_mgr.bist_fmt_q.we";
-      1435: return "u_err_mgr.bist_prx_q.active";
-      1436: return "u_err_mgr.bist_prx_q.addr";
-      1437: return "u_err_mgr.bist_prx_q.ce";
-      1438: return "u_err_mgr.bist_prx_q.check";
-      1439: return "u_err_mgr.bist_prx_q.clear";
-      1440: return "u_err_mgr.bist_prx_q.data";
-      1441: return "u_err_mgr.bist_prx_q.expect_bit";
-      1442: return "u_err_mgr.bist_prx_q.we";
-      1443: return "u_err_mgr.bist_rf_q.active";
-      1444: return "u_err_mgr.bist_rf_q.addr";
-      1445: return "u_err_mgr.bist_rf_q.ce";
-      1446: return "u_err_mgr.bist_rf_q.check";
-      1447: return "u_err_mgr.bist_rf_q.clear";
-      1448: return "u_err_mgr.bist_rf_q.data";
-      1449: return "u_err_mgr.bist_rf_q.expect_bit";
-      1450: return "u_err_mgr.bist_rf_q.we";
-      1451: return "u_err_mgr.g_map[0].u_map.found_par_q";
-      1452: return "u_err_mgr.g_map[0].u_map.found_q.any_ag_parity";
-      1453: return "u_err_mgr.g_map[0].u_map.found_q.any_early";
-      1454: return "u_err_mgr.g_map[0].u_map.found_q.any_jump";
-      1455: return "u_err_mgr.g_map[0].u_map.found_q.any_late";
-      1456: return "u_err_mgr.g_map[0].u_map.found_q.any_missing";
-      1457: return "u_err_mgr.g_map[0].u_map.found_q.any_parity";
-      1458: return "u_err_mgr.g_map[0].u_map.found_q.any_strobe";
-      1459: return "u_err_mgr.g_map[0].u_map.found_q.any_timeout";
-      1460: return "u_err_mgr.g_map[0].u_map.found_q.excl_a";
-      1461: return "u_err_mgr.g_map[0].u_map.found_q.excl_seen";
-      1462: return "u_err_mgr.g_map[0].u_map.found_q.hist_a";
-      1463: return "u_err_mgr.g_map[0].u_map.found_q.hist_seen";
-      1464: return "u_err_mgr.g_map[0].u_map.found_q.inc_bcr";
-      1465: return "u_err_mgr.g_map[0].u_map.found_q.inc_coef";
-      1466: return "u_err_mgr.g_map[0].u_map.found_q.inc_excluded";
-      1467: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe";
-      1468: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe";
-      1469: return "u_err_mgr.g_map[0].u_map.found_q.inc_saturated";
-      1470: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe";
-      1471: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe";
-      1472: return "u_err_mgr.g_map[0].u_map.found_q.jump_b";
-      1473: return "u_err_mgr.g_map[0].u_map.found_q.jump_seen";
-      1474: return "u_err_mgr.g_map[0].u_map.found_q.open";
-      1475: return "u_err_mgr.g_map[0].u_map.found_q.open_nibble";
-      1476: return "u_err_mgr.g_map[0].u_map.found_q.open_orbit";
-      1477: return "u_err_mgr.g_map[0].u_map.found_q.port_or";
-      1478: return "u_err_mgr.g_map[0].u_map.found_q.slot_a";
-      1479: return "u_err_mgr.g_map[0].u_map.found_q.slot_seen";
-      1480: return "u_err_mgr.g_map[0].u_map.found_q.tag_or";
-      1481: return "u_err_mgr.g_map[0].u_map.map_par";
-      1482: return "u_err_mgr.g_map[0].u_map.map_q.excl_first";
-      1483: return "u_err_mgr.g_map[0].u_map.map_q.excluded";
-      1484: return "u_err_mgr.g_map[0].u_map.map_q.first_orbit";
-      1485: return "u_err_mgr.g_map[0].u_map.map_q.hist_dbe";
-      1486: return "u_err_mgr.g_map[0].u_map.map_q.hist_first";
-      1487: return "u_err_mgr.g_map[0].u_map.map_q.hist_sbe";
-      1488: return "u_err_mgr.g_map[0].u_map.map_q.jump_pos";
-      1489: return "u_err_mgr.g_map[0].u_map.map_q.nibble";
-      1490: return "u_err_mgr.g_map[0].u_map.map_q.saturated";
-      1491: return "u_err_mgr.g_map[0].u_map.map_q.slot_dbe";
-      1492: return "u_err_mgr.g_map[0].u_map.map_q.slot_sbe";
-      1493: return "u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity";
-      1494: return "u_err_mgr.g_map[0].u_map.map_q.w14.coef_events";
-      1495: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch";
-      1496: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid";
-      1497: return "u_err_mgr.g_map[0].u_map.map_q.w14.reserved";
-      1498: return "u_err_mgr.g_map[0].u_map.map_q.w14.spare";
-      1499: return "u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid";
-      1500: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count";
-      1501: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early";
-      1502: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump";
-      1503: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late";
-      1504: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing";
-      1505: return "u_err_mgr.g_map[0].u_map.map_q.w7.parity";
-      1506: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_flags";
-      1507: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags";
-      1508: return "u_err_mgr.g_map[0].u_map.map_q.w7.strobe";
-      1509: return "u_err_mgr.g_map[0].u_map.map_q.w7.timeout";
-      1510: return "u_err_mgr.g_map[1].u_map.found_par_q";
-      1511: return "u_err_mgr.g_map[1].u_map.found_q.any_ag_parity";
-      1512: return "u_err_mgr.g_map[1].u_map.found_q.any_early";
-      1513: return "u_err_mgr.g_map[1].u_map.found_q.any_jump";
-      1514: return "u_err_mgr.g_map[1].u_map.found_q.any_late";
-      1515: return "u_err_mgr.g_map[1].u_map.found_q.any_missing";
-      1516: return "u_err_mgr.g_map[1].u_map.found_q.any_parity";
-      1517: return "u_err_mgr.g_map[1].u_map.found_q.any_strobe";
-      1518: return "u_err_mgr.g_map[1].u_map.found_q.any_timeout";
-      1519: return "u_err_mgr.g_map[1].u_map.found_q.excl_a";
-      1520: return "u_err_mgr.g_map[1].u_map.found_q.excl_seen";
-      1521: return "u_err_mgr.g_map[1].u_map.found_q.hist_a";
-      1522: return "u_err_mgr.g_map[1].u_map.found_q.hist_seen";
-      1523: return "u_err_mgr.g_map[1].u_map.found_q.inc_bcr";
-      1524: return "u_err_mgr.g_map[1].u_map.found_q.inc_coef";
-      1525: return "u_err_mgr.g_map[1].u_map.found_q.inc_excluded";
-      1526: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe";
-      1527: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe";
-      1528: return "u_err_mgr.g_map[1].u_map.found_q.inc_saturated";
-      1529: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe";
-      1530: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe";
-      1531: return "u_err_mgr.g_map[1].u_map.found_q.jump_b";
-      1532: return "u_err_mgr.g_map[1].u_map.found_q.jump_seen";
-      1533: return "u_err_mgr.g_map[1].u_map.found_q.open";
-      1534: return "u_err_mgr.g_map[1].u_map.found_q.open_nibble";
-      1535: return "u_err_mgr.g_map[1].u_map.found_q.open_orbit";
-      1536: return "u_err_mgr.g_map[1].u_map.found_q.port_or";
-      1537: return "u_err_mgr.g_map[1].u_map.found_q.slot_a";
-      1538: return "u_err_mgr.g_map[1].u_map.found_q.slot_seen";
-      1539: return "u_err_mgr.g_map[1].u_map.found_q.tag_or";
-      1540: return "u_err_mgr.g_map[1].u_map.map_par";
-      1541: return "u_err_mgr.g_map[1].u_map.map_q.excl_first";
-      1542: return "u_err_mgr.g_map[1].u_map.map_q.excluded";
-      1543: return "u_err_mgr.g_map[1].u_map.map_q.first_orbit";
-      1544: return "u_err_mgr.g_map[1].u_map.map_q.hist_dbe";
-      1545: return "u_err_mgr.g_map[1].u_map.map_q.hist_first";
-      1546: return "u_err_mgr.g_map[1].u_map.map_q.hist_sbe";
-      1547: return "u_err_mgr.g_map[1].u_map.map_q.jump_pos";
-      1548: return "u_err_mgr.g_map[1].u_map.map_q.nibble";
-      1549: return "u_err_mgr.g_map[1].u_map.map_q.saturated";
-      1550: return "u_err_mgr.g_map[1].u_map.map_q.slot_dbe";
-      1551: return "u_err_mgr.g_map[1].u_map.map_q.slot_sbe";
-      1552: return "u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity";
-      1553: return "u_err_mgr.g_map[1].u_map.map_q.w14.coef_events";
-      1554: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch";
-      1555: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid";
-      1556: return "u_err_mgr.g_map[1].u_map.map_q.w14.reserved";
-      1557: return "u_err_mgr.g_map[1].u_map.map_q.w14.spare";
-      1558: return "u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid";
-      1559: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count";
-      1560: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early";
-      1561: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump";
-      1562: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late";
-      1563: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing";
-      1564: return "u_err_mgr.g_map[1].u_map.map_q.w7.parity";
-      1565: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_flags";
-      1566: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags";
-      1567: return "u_err_mgr.g_map[1].u_map.map_q.w7.strobe";
-      1568: return "u_err_mgr.g_map[1].u_map.map_q.w7.timeout";
-      1569: return "u_err_mgr.g_map[2].u_map.found_par_q";
-      1570: return "u_err_mgr.g_map[2].u_map.found_q.any_ag_parity";
-      1571: return "u_err_mgr.g_map[2].u_map.found_q.any_early";
-      1572: return "u_err_mgr.g_map[2].u_map.found_q.any_jump";
-      1573: return "u_err_mgr.g_map[2].u_map.found_q.any_late";
-      1574: return "u_err_mgr.g_map[2].u_map.found_q.any_missing";
-      1575: return "u_err_mgr.g_map[2].u_map.found_q.any_parity";
-      1576: return "u_err_mgr.g_map[2].u_map.found_q.any_strobe";
-      1577: return "u_err_mgr.g_map[2].u_map.found_q.any_timeout";
-      1578: return "u_err_mgr.g_map[2].u_map.found_q.excl_a";
-      1579: return "u_err_mgr.g_map[2].u_map.found_q.excl_seen";
-      1580: return "u_err_mgr.g_map[2].u_map.found_q.hist_a";
-      1581: return "u_err_mgr.g_map[2].u_map.found_q.hist_seen";
-      1582: return "u_err_mgr.g_map[2].u_map.found_q.inc_bcr";
-      1583: return "u_err_mgr.g_map[2].u_map.found_q.inc_coef";
-      1584: return "u_err_mgr.g_map[2].u_map.found_q.inc_excluded";
-      1585: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe";
-      1586: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe";
-      1587: return "u_err_mgr.g_map[2].u_map.found_q.inc_saturated";
-      1588: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe";
-      1589: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe";
-      1590: return "u_err_mgr.g_map[2].u_map.found_q.jump_b";
-      1591: return "u_err_mgr.g_map[2].u_map.found_q.jump_seen";
-      1592: return "u_err_mgr.g_map[2].u_map.found_q.open";
-      1593: return "u_err_mgr.g_map[2].u_map.found_q.open_nibble";
-      1594: return "u_err_mgr.g_map[2].u_map.found_q.open_orbit";
-      1595: return "u_err_mgr.g_map[2].u_map.found_q.port_or";
-      1596: return "u_err_mgr.g_map[2].u_map.found_q.slot_a";
-      1597: return "u_err_mgr.g_map[2].u_map.found_q.slot_seen";
-      1598: return "u_err_mgr.g_map[2].u_map.found_q.tag_or";
-      1599: return "u_err_mgr.g_map[2].u_map.map_par";
-      1600: return "u_err_mgr.g_map[2].u_map.map_q.excl_first";
-      1601: return "u_err_mgr.g_map[2].u_map.map_q.excluded";
-      1602: return "u_err_mgr.g_map[2].u_map.map_q.first_orbit";
-      1603: return "u_err_mgr.g_map[2].u_map.map_q.hist_dbe";
-      1604: return "u_err_mgr.g_map[2].u_map.map_q.hist_first";
-      1605: return "u_err_mgr.g_map[2].u_map.map_q.hist_sbe";
-      1606: return "u_err_mgr.g_map[2].u_map.map_q.jump_pos";
-      1607: return "u_err_mgr.g_map[2].u_map.map_q.nibble";
-      1608: return "u_err_mgr.g_map[2].u_map.map_q.saturated";
-      1609: return "u_err_mgr.g_map[2].u_map.map_q.slot_dbe";
-      1610: return "u_err_mgr.g_map[2].u_map.map_q.slot_sbe";
-      1611: return "u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity";
-      1612: return "u_err_mgr.g_map[2].u_map.map_q.w14.coef_events";
-      1613: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch";
-      1614: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid";
-      1615: return "u_err_mgr.g_map[2].u_map.map_q.w14.reserved";
-      1616: return "u_err_mgr.g_map[2].u_map.map_q.w14.spare";
-      1617: return "u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid";
-      1618: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count";
-      1619: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early";
-      1620: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump";
-      1621: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late";
-      1622: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing";
-      1623: return "u_err_mgr.g_map[2].u_map.map_q.w7.parity";
-      1624: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_flags";
-      1625: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags";
-      1626: return "u_err_mgr.g_map[2].u_map.map_q.w7.strobe";
-      1627: return "u_err_mgr.g_map[2].u_map.map_q.w7.timeout";
-      1628: return "u_err_mgr.g_map[3].u_map.found_par_q";
-      1629: return "u_err_mgr.g_map[3].u_map.found_q.any_ag_parity";
-      1630: return "u_err_mgr.g_map[3].u_map.found_q.any_early";
-      1631: return "u_err_mgr.g_map[3].u_map.found_q.any_jump";
-      1632: return "u_err_mgr.g_map[3].u_map.found_q.any_late";
-      1633: return "u_err_mgr.g_map[3].u_map.found_q.any_missing";
-      1634: return "u_err_mgr.g_map[3].u_map.found_q.any_parity";
-      1635: return "u_err_mgr.g_map[3].u_map.found_q.any_strobe";
-      1636: return "u_err_mgr.g_map[3].u_map.found_q.any_timeout";
-      1637: return "u_err_mgr.g_map[3].u_map.found_q.excl_a";
-      1638: return "u_err_mgr.g_map[3].u_map.found_q.excl_seen";
-      1639: return "u_err_mgr.g_map[3].u_map.found_q.hist_a";
-      1640: return "u_err_mgr.g_map[3].u_map.found_q.hist_seen";
-      1641: return "u_err_mgr.g_map[3].u_map.found_q.inc_bcr";
-      1642: return "u_err_mgr.g_map[3].u_map.found_q.inc_coef";
-      1643: return "u_err_mgr.g_map[3].u_map.found_q.inc_excluded";
-      1644: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe";
-      1645: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe";
-      1646: return "u_err_mgr.g_map[3].u_map.found_q.inc_saturated";
-      1647: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe";
-      1648: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe";
-      1649: return "u_err_mgr.g_map[3].u_map.found_q.jump_b";
-      1650: return "u_err_mgr.g_map[3].u_map.found_q.jump_seen";
-      1651: return "u_err_mgr.g_map[3].u_map.found_q.open";
-      1652: return "u_err_mgr.g_map[3].u_map.found_q.open_nibble";
-      1653: return "u_err_mgr.g_map[3].u_map.found_q.open_orbit";
-      1654: return "u_err_mgr.g_map[3].u_map.found_q.port_or";
-      1655: return "u_err_mgr.g_map[3].u_map.found_q.slot_a";
-      1656: return "u_err_mgr.g_map[3].u_map.found_q.slot_seen";
-      1657: return "u_err_mgr.g_map[3].u_map.found_q.tag_or";
-      1658: return "u_err_mgr.g_map[3].u_map.map_par";
-      1659: return "u_err_mgr.g_map[3].u_map.map_q.excl_first";
-      1660: return "u_err_mgr.g_map[3].u_map.map_q.excluded";
-      1661: return "u_err_mgr.g_map[3].u_map.map_q.first_orbit";
-      1662: return "u_err_mgr.g_map[3].u_map.map_q.hist_dbe";
-      1663: return "u_err_mgr.g_map[3].u_map.map_q.hist_first";
-      1664: return "u_err_mgr.g_map[3].u_map.map_q.hist_sbe";
-      1665: return "u_err_mgr.g_map[3].u_map.map_q.jump_pos";
-      1666: return "u_err_mgr.g_map[3].u_map.map_q.nibble";
-      1667: return "u_err_mgr.g_map[3].u_map.map_q.saturated";
-      1668: return "u_err_mgr.g_map[3].u_map.map_q.slot_dbe";
-      1669: return "u_err_mgr.g_map[3].u_map.map_q.slot_sbe";
-      1670: return "u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity";
-      1671: return "u_err_mgr.g_map[3].u_map.map_q.w14.coef_events";
-      1672: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch";
-      1673: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid";
-      1674: return "u_err_mgr.g_map[3].u_map.map_q.w14.reserved";
-      1675: return "u_err_mgr.g_map[3].u_map.map_q.w14.spare";
-      1676: return "u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid";
-      1677: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count";
-      1678: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early";
-      1679: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump";
-      1680: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late";
-      1681: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing";
-      1682: return "u_err_mgr.g_map[3].u_map.map_q.w7.parity";
-      1683: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_flags";
-      1684: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags";
-      1685: return "u_err_mgr.g_map[3].u_map.map_q.w7.strobe";
-      1686: return "u_err_mgr.g_map[3].u_map.map_q.w7.timeout";
-      1687: return "u_err_mgr.u_block_count.g_copy[0].u_copy.state";
-      1688: return "u_err_mgr.u_block_count.g_copy[1].u_copy.state";
-      1689: return "u_err_mgr.u_block_count.g_copy[2].u_copy.state";
-      1690: return "u_err_mgr.u_code_inc.g_copy[0].u_copy.state";
-      1691: return "u_err_mgr.u_code_inc.g_copy[1].u_copy.state";
-      1692: return "u_err_mgr.u_code_inc.g_copy[2].u_copy.state";
-      1693: return "u_err_mgr.u_control.g_copy[0].u_copy.state";
-      1694: return "u_err_mgr.u_control.g_copy[1].u_copy.state";
-      1695: return "u_err_mgr.u_control.g_copy[2].u_copy.state";
-      1696: return "u_err_mgr.u_handover.g_copy[0].u_copy.state";
-      1697: return "u_err_mgr.u_handover.g_copy[1].u_copy.state";
-      1698: return "u_err_mgr.u_handover.g_copy[2].u_copy.state";
-      1699: return "u_err_mgr.u_pending.g_copy[0].u_copy.state";
-      1700: return "u_err_mgr.u_pending.g_copy[1].u_copy.state";
-      1701: return "u_err_mgr.u_pending.g_copy[2].u_copy.state";
-      1702: return "u_err_mgr.u_selftest.addr";
-      1703: return "u_err_mgr.u_selftest.busy";
-      1704: return "u_err_mgr.u_selftest.cmd.active";
-      1705: return "u_err_mgr.u_selftest.cmd.addr";
-      1706: return "u_err_mgr.u_selftest.cmd.ce";
-      1707: return "u_err_mgr.u_selftest.cmd.check";
-      1708: return "u_err_mgr.u_selftest.cmd.clear";
-      1709: return "u_err_mgr.u_selftest.cmd.data";
-      1710: return "u_err_mgr.u_selftest.cmd.expect_bit";
-      1711: return "u_err_mgr.u_selftest.cmd.we";
-      1712: return "u_err_mgr.u_selftest.done";
-      1713: return "u_err_mgr.u_selftest.state";
-      1714: return "u_err_mgr.u_selftest.write_step";
+      526: return "u_mu.g_bunch[0].u_bunch.u_average.g_stage[1].g_next.sum_r";
+      527: return "u_mu.g_bunch[0].u_bunch.u_average.g_stage[2].g_next.sum_r";
+      528: return "u_mu.g_bunch[0].u_bunch.u_average.g_stage[3].g_next.sum_r";
+      529: return "u_mu.g_bunch[0].u_bunch.u_average.g_stage[4].g_next.sum_r";
+      530: return "u_mu.g_bunch[0].u_bunch.u_average.g_stage[5].g_next.sum_r";
+      531: return "u_mu.g_bunch[0].u_bunch.u_average.partial_q";
+      532: return "u_mu.g_bunch[0].u_bunch.u_average.tag_q";
+      533: return "u_mu.g_bunch[0].u_bunch.u_average.valid_q";
+      534: return "u_mu.g_bunch[1].u_bunch.acc_count";
+      535: return "u_mu.g_bunch[1].u_bunch.acc_sat_group";
+      536: return "u_mu.g_bunch[1].u_bunch.acc_saturated";
+      537: return "u_mu.g_bunch[1].u_bunch.acc_sum";
+      538: return "u_mu.g_bunch[1].u_bunch.acc_untrusted";
+      539: return "u_mu.g_bunch[1].u_bunch.closed.bunch";
+      540: return "u_mu.g_bunch[1].u_bunch.closed.untrusted";
+      541: return "u_mu.g_bunch[1].u_bunch.closed_count";
+      542: return "u_mu.g_bunch[1].u_bunch.closed_sum";
+      543: return "u_mu.g_bunch[1].u_bunch.closed_valid";
+      544: return "u_mu.g_bunch[1].u_bunch.out_bunch";
+      545: return "u_mu.g_bunch[1].u_bunch.out_raw";
+      546: return "u_mu.g_bunch[1].u_bunch.out_untrusted";
+      547: return "u_mu.g_bunch[1].u_bunch.out_valid";
+      548: return "u_mu.g_bunch[1].u_bunch.recip";
+      549: return "u_mu.g_bunch[1].u_bunch.recip_bunch.bunch";
+      550: return "u_mu.g_bunch[1].u_bunch.recip_bunch.untrusted";
+      551: return "u_mu.g_bunch[1].u_bunch.recip_sum";
+      552: return "u_mu.g_bunch[1].u_bunch.recip_valid";
+      553: return "u_mu.g_bunch[1].u_bunch.sat_bunch";
+      554: return "u_mu.g_bunch[1].u_bunch.sat_group";
+      555: return "u_mu.g_bunch[1].u_bunch.sat_valid";
+      556: return "u_mu.g_bunch[1].u_bunch.step_close";
+      557: return "u_mu.g_bunch[1].u_bunch.step_head_bunch";
+      558: return "u_mu.g_bunch[1].u_bunch.step_head_count";
+      559: return "u_mu.g_bunch[1].u_bunch.step_head_sat_group";
+      560: return "u_mu.g_bunch[1].u_bunch.step_head_saturated";
+      561: return "u_mu.g_bunch[1].u_bunch.step_head_sum";
+      562: return "u_mu.g_bunch[1].u_bunch.step_head_untrusted";
+      563: return "u_mu.g_bunch[1].u_bunch.step_tail_count";
+      564: return "u_mu.g_bunch[1].u_bunch.step_tail_sat_group";
+      565: return "u_mu.g_bunch[1].u_bunch.step_tail_saturated";
+      566: return "u_mu.g_bunch[1].u_bunch.step_tail_sum";
+      567: return "u_mu.g_bunch[1].u_bunch.step_tail_untrusted";
+      568: return "u_mu.g_bunch[1].u_bunch.u_average.a_q";
+      569: return "u_mu.g_bunch[1].u_bunch.u_average.b_q";
+      570: return "u_mu.g_bunch[1].u_bunch.u_average.g_stage[1].g_next.sum_r";
+      571: return "u_mu.g_bunch[1].u_bunch.u_average.g_stage[2].g_next.sum_r";
+      572: return "u_mu.g_bunch[1].u_bunch.u_average.g_stage[3].g_next.sum_r";
+      573: return "u_mu.g_bunch[1].u_bunch.u_average.g_stage[4].g_next.sum_r";
+      574: return "u_mu.g_bunch[1].u_bunch.u_average.g_stage[5].g_next.sum_r";
+      575: return "u_mu.g_bunch[1].u_bunch.u_average.partial_q";
+      576: return "u_mu.g_bunch[1].u_bunch.u_average.tag_q";
+      577: return "u_mu.g_bunch[1].u_bunch.u_average.valid_q";
+      578: return "u_mu.g_front[0].u_front.buffer";
+      579: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.mu";
+      580: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.bunch";
+      581: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.excluded";
+      582: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.gain_bad";
+      583: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.group";
+      584: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.hs";
+      585: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.last";
+      586: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.zero";
+      587: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.valid";
+      588: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_gain";
+      589: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_mu";
+      590: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_parity";
+      591: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.bunch";
+      592: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.excluded";
+      593: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.gain_bad";
+      594: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.group";
+      595: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.hs";
+      596: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.last";
+      597: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.zero";
+      598: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.select_valid";
+      599: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.a_q";
+      600: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.b_q";
+      601: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.g_stage[1].g_next.sum_r";
+      602: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.g_stage[2].g_next.sum_r";
+      603: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.g_stage[3].g_next.sum_r";
+      604: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.g_stage[4].g_next.sum_r";
+      605: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.partial_q";
+      606: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.tag_q";
+      607: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.valid_q";
+      608: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.out_mu";
+      609: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_exp";
+      610: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_n0";
+      611: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_nsize";
+      612: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_zero";
+      613: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_elog";
+      614: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_frac";
+      615: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_index";
+      616: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_nlog";
+      617: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_zero";
+      618: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_base";
+      619: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_frac";
+      620: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_high";
+      621: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_low";
+      622: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_zero";
+      623: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_base";
+      624: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_interp";
+      625: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_zero";
+      626: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s5_distance";
+      627: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s5_zero";
+      628: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.tag_q";
+      629: return "u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.valid_q";
+      630: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.mu";
+      631: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.bunch";
+      632: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.excluded";
+      633: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.gain_bad";
+      634: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.group";
+      635: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.hs";
+      636: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.last";
+      637: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.zero";
+      638: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.valid";
+      639: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_gain";
+      640: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_mu";
+      641: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_parity";
+      642: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.bunch";
+      643: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.excluded";
+      644: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.gain_bad";
+      645: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.group";
+      646: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.hs";
+      647: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.last";
+      648: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.zero";
+      649: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.select_valid";
+      650: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.a_q";
+      651: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.b_q";
+      652: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.g_stage[1].g_next.sum_r";
+      653: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.g_stage[2].g_next.sum_r";
+      654: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.g_stage[3].g_next.sum_r";
+      655: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.g_stage[4].g_next.sum_r";
+      656: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.partial_q";
+      657: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.tag_q";
+      658: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.valid_q";
+      659: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.out_mu";
+      660: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_exp";
+      661: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_n0";
+      662: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_nsize";
+      663: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_zero";
+      664: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_elog";
+      665: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_frac";
+      666: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_index";
+      667: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_nlog";
+      668: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_zero";
+      669: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_base";
+      670: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_frac";
+      671: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_high";
+      672: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_low";
+      673: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_zero";
+      674: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_base";
+      675: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_interp";
+      676: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_zero";
+      677: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s5_distance";
+      678: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s5_zero";
+      679: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.tag_q";
+      680: return "u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.valid_q";
+      681: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.mu";
+      682: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.bunch";
+      683: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.excluded";
+      684: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.gain_bad";
+      685: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.group";
+      686: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.hs";
+      687: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.last";
+      688: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.zero";
+      689: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.valid";
+      690: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_gain";
+      691: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_mu";
+      692: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_parity";
+      693: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.bunch";
+      694: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.excluded";
+      695: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.gain_bad";
+      696: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.group";
+      697: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.hs";
+      698: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.last";
+      699: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.zero";
+      700: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.select_valid";
+      701: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.a_q";
+      702: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.b_q";
+      703: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.g_stage[1].g_next.sum_r";
+      704: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.g_stage[2].g_next.sum_r";
+      705: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.g_stage[3].g_next.sum_r";
+      706: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.g_stage[4].g_next.sum_r";
+      707: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.partial_q";
+      708: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.tag_q";
+      709: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.valid_q";
+      710: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.out_mu";
+      711: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_exp";
+      712: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_n0";
+      713: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_nsize";
+      714: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_zero";
+      715: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_elog";
+      716: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_frac";
+      717: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_index";
+      718: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_nlog";
+      719: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_zero";
+      720: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_base";
+      721: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_frac";
+      722: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_high";
+      723: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_low";
+      724: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_zero";
+      725: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_base";
+      726: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_interp";
+      727: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_zero";
+      728: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s5_distance";
+      729: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s5_zero";
+      730: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.tag_q";
+      731: return "u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.valid_q";
+      732: return "u_mu.g_front[0].u_front.read_bunch";
+      733: return "u_mu.g_front[0].u_front.read_data[0].hs";
+      734: return "u_mu.g_front[0].u_front.read_data[0].zc";
+      735: return "u_mu.g_front[0].u_front.read_data[1].hs";
+      736: return "u_mu.g_front[0].u_front.read_data[1].zc";
+      737: return "u_mu.g_front[0].u_front.read_data[2].hs";
+      738: return "u_mu.g_front[0].u_front.read_data[2].zc";
+      739: return "u_mu.g_front[0].u_front.read_data[3].hs";
+      740: return "u_mu.g_front[0].u_front.read_data[3].zc";
+      741: return "u_mu.g_front[0].u_front.read_ecc";
+      742: return "u_mu.g_front[0].u_front.read_port";
+      743: return "u_mu.g_front[0].u_front.read_valid";
+      744: return "u_mu.g_front[0].u_front.u_buffered.parity";
+      745: return "u_mu.g_front[0].u_front.u_buffered.q";
+      746: return "u_mu.g_front[0].u_front.u_input.store";
+      747: return "u_mu.g_front[0].u_front.u_input.u_control.parity";
+      748: return "u_mu.g_front[0].u_front.u_input.u_control.q";
+      749: return "u_mu.g_front[0].u_front.u_read_count.parity";
+      750: return "u_mu.g_front[0].u_front.u_read_count.q";
+      751: return "u_mu.g_front[0].u_front.word_in.bunch";
+      752: return "u_mu.g_front[0].u_front.word_in.excluded";
+      753: return "u_mu.g_front[0].u_front.word_in.last";
+      754: return "u_mu.g_front[0].u_front.word_in.port";
+      755: return "u_mu.g_front[0].u_front.word_in.word[0].hs";
+      756: return "u_mu.g_front[0].u_front.word_in.word[0].zc";
+      757: return "u_mu.g_front[0].u_front.word_in.word[1].hs";
+      758: return "u_mu.g_front[0].u_front.word_in.word[1].zc";
+      759: return "u_mu.g_front[0].u_front.word_in.word[2].hs";
+      760: return "u_mu.g_front[0].u_front.word_in.word[2].zc";
+      761: return "u_mu.g_front[0].u_front.word_in.word[3].hs";
+      762: return "u_mu.g_front[0].u_front.word_in.word[3].zc";
+      763: return "u_mu.g_front[0].u_front.word_valid";
+      764: return "u_mu.g_front[1].u_front.buffer";
+      765: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.mu";
+      766: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.bunch";
+      767: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.excluded";
+      768: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.gain_bad";
+      769: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.group";
+      770: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.hs";
+      771: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.last";
+      772: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.zero";
+      773: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.valid";
+      774: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_gain";
+      775: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_mu";
+      776: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_parity";
+      777: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.bunch";
+      778: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.excluded";
+      779: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.gain_bad";
+      780: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.group";
+      781: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.hs";
+      782: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.last";
+      783: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.zero";
+      784: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.select_valid";
+      785: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.a_q";
+      786: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.b_q";
+      787: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.g_stage[1].g_next.sum_r";
+      788: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.g_stage[2].g_next.sum_r";
+      789: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.g_stage[3].g_next.sum_r";
+      790: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.g_stage[4].g_next.sum_r";
+      791: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.partial_q";
+      792: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.tag_q";
+      793: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.valid_q";
+      794: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.out_mu";
+      795: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_exp";
+      796: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_n0";
+      797: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_nsize";
+      798: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_zero";
+      799: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_elog";
+      800: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_frac";
+      801: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_index";
+      802: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_nlog";
+      803: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_zero";
+      804: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_base";
+      805: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_frac";
+      806: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_high";
+      807: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_low";
+      808: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_zero";
+      809: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_base";
+      810: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_interp";
+      811: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_zero";
+      812: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s5_distance";
+      813: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s5_zero";
+      814: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.tag_q";
+      815: return "u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.valid_q";
+      816: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.mu";
+      817: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.bunch";
+      818: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.excluded";
+      819: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.gain_bad";
+      820: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.group";
+      821: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.hs";
+      822: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.last";
+      823: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.zero";
+      824: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.valid";
+      825: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_gain";
+      826: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_mu";
+      827: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_parity";
+      828: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.bunch";
+      829: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.excluded";
+      830: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.gain_bad";
+      831: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.group";
+      832: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.hs";
+      833: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.last";
+      834: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.zero";
+      835: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.select_valid";
+      836: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.a_q";
+      837: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.b_q";
+      838: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.g_stage[1].g_next.sum_r";
+      839: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.g_stage[2].g_next.sum_r";
+      840: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.g_stage[3].g_next.sum_r";
+      841: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.g_stage[4].g_next.sum_r";
+      842: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.partial_q";
+      843: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.tag_q";
+      844: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.valid_q";
+      845: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.out_mu";
+      846: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_exp";
+      847: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_n0";
+      848: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_nsize";
+      849: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_zero";
+      850: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_elog";
+      851: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_frac";
+      852: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_index";
+      853: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_nlog";
+      854: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_zero";
+      855: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_base";
+      856: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_frac";
+      857: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_high";
+      858: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_low";
+      859: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_zero";
+      860: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_base";
+      861: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_interp";
+      862: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_zero";
+      863: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s5_distance";
+      864: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s5_zero";
+      865: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.tag_q";
+      866: return "u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.valid_q";
+      867: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.mu";
+      868: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.bunch";
+      869: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.excluded";
+      870: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.gain_bad";
+      871: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.group";
+      872: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.hs";
+      873: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.last";
+      874: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.zero";
+      875: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.valid";
+      876: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_gain";
+      877: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_mu";
+      878: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_parity";
+      879: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.bunch";
+      880: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.excluded";
+      881: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.gain_bad";
+      882: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.group";
+      883: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.hs";
+      884: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.last";
+      885: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.zero";
+      886: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.select_valid";
+      887: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.a_q";
+      888: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.b_q";
+      889: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.g_stage[1].g_next.sum_r";
+      890: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.g_stage[2].g_next.sum_r";
+      891: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.g_stage[3].g_next.sum_r";
+      892: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.g_stage[4].g_next.sum_r";
+      893: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.partial_q";
+      894: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.tag_q";
+      895: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.valid_q";
+      896: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.out_mu";
+      897: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_exp";
+      898: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_n0";
+      899: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_nsize";
+      900: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_zero";
+      901: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_elog";
+      902: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_frac";
+      903: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_index";
+      904: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_nlog";
+      905: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_zero";
+      906: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_base";
+      907: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_frac";
+      908: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_high";
+      909: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_low";
+      910: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_zero";
+      911: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_base";
+      912: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_interp";
+      913: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_zero";
+      914: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s5_distance";
+      915: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s5_zero";
+      916: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.tag_q";
+      917: return "u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.valid_q";
+      918: return "u_mu.g_front[1].u_front.read_bunch";
+      919: return "u_mu.g_front[1].u_front.read_data[0].hs";
+      920: return "u_mu.g_front[1].u_front.read_data[0].zc";
+      921: return "u_mu.g_front[1].u_front.read_data[1].hs";
+      922: return "u_mu.g_front[1].u_front.read_data[1].zc";
+      923: return "u_mu.g_front[1].u_front.read_data[2].hs";
+      924: return "u_mu.g_front[1].u_front.read_data[2].zc";
+      925: return "u_mu.g_front[1].u_front.read_data[3].hs";
+      926: return "u_mu.g_front[1].u_front.read_data[3].zc";
+      927: return "u_mu.g_front[1].u_front.read_ecc";
+      928: return "u_mu.g_front[1].u_front.read_port";
+      929: return "u_mu.g_front[1].u_front.read_valid";
+      930: return "u_mu.g_front[1].u_front.u_buffered.parity";
+      931: return "u_mu.g_front[1].u_front.u_buffered.q";
+      932: return "u_mu.g_front[1].u_front.u_input.store";
+      933: return "u_mu.g_front[1].u_front.u_input.u_control.parity";
+      934: return "u_mu.g_front[1].u_front.u_input.u_control.q";
+      935: return "u_mu.g_front[1].u_front.u_read_count.parity";
+      936: return "u_mu.g_front[1].u_front.u_read_count.q";
+      937: return "u_mu.g_front[1].u_front.word_in.bunch";
+      938: return "u_mu.g_front[1].u_front.word_in.excluded";
+      939: return "u_mu.g_front[1].u_front.word_in.last";
+      940: return "u_mu.g_front[1].u_front.word_in.port";
+      941: return "u_mu.g_front[1].u_front.word_in.word[0].hs";
+      942: return "u_mu.g_front[1].u_front.word_in.word[0].zc";
+      943: return "u_mu.g_front[1].u_front.word_in.word[1].hs";
+      944: return "u_mu.g_front[1].u_front.word_in.word[1].zc";
+      945: return "u_mu.g_front[1].u_front.word_in.word[2].hs";
+      946: return "u_mu.g_front[1].u_front.word_in.word[2].zc";
+      947: return "u_mu.g_front[1].u_front.word_in.word[3].hs";
+      948: return "u_mu.g_front[1].u_front.word_in.word[3].zc";
+      949: return "u_mu.g_front[1].u_front.word_valid";
+      950: return "u_mu.u_claim.g_copy[0].u_copy.state";
+      951: return "u_mu.u_claim.g_copy[1].u_copy.state";
+      952: return "u_mu.u_claim.g_copy[2].u_copy.state";
+      953: return "u_mu.u_context.g_copy[0].u_copy.state";
+      954: return "u_mu.u_context.g_copy[1].u_copy.state";
+      955: return "u_mu.u_context.g_copy[2].u_copy.state";
+      956: return "u_mu.u_control.parity";
+      957: return "u_mu.u_control.q";
+      958: return "u_mu.u_drain.parity";
+      959: return "u_mu.u_drain.q";
+      960: return "u_mu.u_events.store";
+      961: return "u_mu.u_events.store_parity";
+      962: return "u_mu.u_events.u_control.parity";
+      963: return "u_mu.u_events.u_control.q";
+      964: return "u_mu.u_events.u_output.g_copy[0].u_copy.state";
+      965: return "u_mu.u_events.u_output.g_copy[1].u_copy.state";
+      966: return "u_mu.u_events.u_output.g_copy[2].u_copy.state";
+      967: return "u_mu.u_gains.gain_parity";
+      968: return "u_mu.u_gains.gains";
+      969: return "u_mu.u_gains.u_load_tag.parity";
+      970: return "u_mu.u_gains.u_load_tag.q";
+      971: return "u_mu.u_gains.u_loader.g_copy[0].u_copy.state";
+      972: return "u_mu.u_gains.u_loader.g_copy[1].u_copy.state";
+      973: return "u_mu.u_gains.u_loader.g_copy[2].u_copy.state";
+      974: return "u_mu.u_gains.u_schedule.g_copy[0].u_copy.state";
+      975: return "u_mu.u_gains.u_schedule.g_copy[1].u_copy.state";
+      976: return "u_mu.u_gains.u_schedule.g_copy[2].u_copy.state";
+      977: return "u_mu.u_guard.u_crossings.g_copy[0].u_copy.state";
+      978: return "u_mu.u_guard.u_crossings.g_copy[1].u_copy.state";
+      979: return "u_mu.u_guard.u_crossings.g_copy[2].u_copy.state";
+      980: return "u_mu.u_guard.u_state.g_copy[0].u_copy.state";
+      981: return "u_mu.u_guard.u_state.g_copy[1].u_copy.state";
+      982: return "u_mu.u_guard.u_state.g_copy[2].u_copy.state";
+      983: return "u_mu.u_handover.g_copy[0].u_copy.state";
+      984: return "u_mu.u_handover.g_copy[1].u_copy.state";
+      985: return "u_mu.u_handover.g_copy[2].u_copy.state";
+      986: return "u_mu.u_int_check.state";
+      987: return "u_mu.u_integ.add_parity_q";
+      988: return "u_mu.u_integ.add_valid";
+      989: return "u_mu.u_integ.event_bunch";
+      990: return "u_mu.u_integ.event_field";
+      991: return "u_mu.u_integ.event_group";
+      992: return "u_mu.u_integ.event_valid";
+      993: return "u_mu.u_integ.gain_failed";
+      994: return "u_mu.u_integ.hit_carry";
+      995: return "u_mu.u_integ.hit_failed";
+      996: return "u_mu.u_integ.hit_high";
+      997: return "u_mu.u_integ.hit_high_parity";
+      998: return "u_mu.u_integ.hit_low";
+      999: return "u_mu.u_integ.hit_low_parity";
+      1000: return "u_mu.u_integ.hs_add_q";
+      1001: return "u_mu.u_integ.lane_failed";
+      1002: return "u_mu.u_integ.mu_add_q";
+      1003: return "u_mu.u_integ.mu_carry";
+      1004: return "u_mu.u_integ.mu_failed";
+      1005: return "u_mu.u_integ.mu_high";
+      1006: return "u_mu.u_integ.mu_high_parity";
+      1007: return "u_mu.u_integ.mu_low";
+      1008: return "u_mu.u_integ.mu_low_parity";
+      1009: return "u_mu.u_next_bunch.parity";
+      1010: return "u_mu.u_next_bunch.q";
+      1011: return "u_mu.u_port_excluded.g_copy[0].u_copy.state";
+      1012: return "u_mu.u_port_excluded.g_copy[1].u_copy.state";
+      1013: return "u_mu.u_port_excluded.g_copy[2].u_copy.state";
+      1014: return "u_mu.u_stray.band_high";
+      1015: return "u_mu.u_stray.band_low";
+      1016: return "u_mu.u_stray.below";
+      1017: return "u_mu.u_stray.bound_carry";
+      1018: return "u_mu.u_stray.bound_error";
+      1019: return "u_mu.u_stray.clean_count";
+      1020: return "u_mu.u_stray.clean_parity";
+      1021: return "u_mu.u_stray.clean_q";
+      1022: return "u_mu.u_stray.half_product";
+      1023: return "u_mu.u_stray.high_carry";
+      1024: return "u_mu.u_stray.in_band";
+      1025: return "u_mu.u_stray.in_band_parity";
+      1026: return "u_mu.u_stray.limit";
+      1027: return "u_mu.u_stray.limit_error";
+      1028: return "u_mu.u_stray.low_borrow";
+      1029: return "u_mu.u_stray.median";
+      1030: return "u_mu.u_stray.median_parity";
+      1031: return "u_mu.u_stray.part[0][0]";
+      1032: return "u_mu.u_stray.part[0][1]";
+      1033: return "u_mu.u_stray.part[1][0]";
+      1034: return "u_mu.u_stray.part[1][1]";
+      1035: return "u_mu.u_stray.rank";
+      1036: return "u_mu.u_stray.rank_parity";
+      1037: return "u_mu.u_stray.rank_part";
+      1038: return "u_mu.u_stray.rank_sum";
+      1039: return "u_mu.u_stray.rank_sum_error";
+      1040: return "u_mu.u_stray.select_clean";
+      1041: return "u_mu.u_stray.selected";
+      1042: return "u_mu.u_stray.u_control.parity";
+      1043: return "u_mu.u_stray.u_control.q";
+      1044: return "u_mu.u_stray.u_state.g_copy[0].u_copy.state";
+      1045: return "u_mu.u_stray.u_state.g_copy[1].u_copy.state";
+      1046: return "u_mu.u_stray.u_state.g_copy[2].u_copy.state";
+      1047: return "u_mu.u_stray.update_enable";
+      1048: return "u_mu.u_stray.working_failed";
+      1049: return "u_afterglow.bunch_q";
+      1050: return "u_afterglow.cycle_q";
+      1051: return "u_afterglow.fault_q";
+      1052: return "u_afterglow.fill_words_q";
+      1053: return "u_afterglow.h_words_q";
+      1054: return "u_afterglow.illegal_q";
+      1055: return "u_afterglow.job_parity_q";
+      1056: return "u_afterglow.k_q";
+      1057: return "u_afterglow.last_pass_q";
+      1058: return "u_afterglow.len_q";
+      1059: return "u_afterglow.pass_base_q";
+      1060: return "u_afterglow.pedestal_add_q";
+      1061: return "u_afterglow.pedestal_count_q";
+      1062: return "u_afterglow.pedestal_error_q";
+      1063: return "u_afterglow.pedestal_sum_q";
+      1064: return "u_afterglow.pedestal_value_q";
+      1065: return "u_afterglow.read_track_q";
+      1066: return "u_afterglow.result_bad_q";
+      1067: return "u_afterglow.result_bunch_parity_q";
+      1068: return "u_afterglow.result_bunch_q";
+      1069: return "u_afterglow.result_dbe_q";
+      1070: return "u_afterglow.result_last_q";
+      1071: return "u_afterglow.result_pending_q";
+      1072: return "u_afterglow.result_x_parity_q";
+      1073: return "u_afterglow.result_x_q";
+      1074: return "u_afterglow.ring_last_q";
+      1075: return "u_afterglow.slot_q";
+      1076: return "u_afterglow.state_q";
+      1077: return "u_afterglow.step_parity_q";
+      1078: return "u_afterglow.step_read_q";
+      1079: return "u_afterglow.tag_q";
+      1080: return "u_afterglow.u_datapath.acc_done_q";
+      1081: return "u_afterglow.u_datapath.coef_error";
+      1082: return "u_afterglow.u_datapath.g_lane[0].u_lane.acc_en_q";
+      1083: return "u_afterglow.u_datapath.g_lane[0].u_lane.acc_first_q";
+      1084: return "u_afterglow.u_datapath.g_lane[0].u_lane.acc_high";
+      1085: return "u_afterglow.u_datapath.g_lane[0].u_lane.acc_low";
+      1086: return "u_afterglow.u_datapath.g_lane[0].u_lane.acc_residue";
+      1087: return "u_afterglow.u_datapath.g_lane[0].u_lane.carry_q";
+      1088: return "u_afterglow.u_datapath.g_lane[0].u_lane.coef_check_q";
+      1089: return "u_afterglow.u_datapath.g_lane[0].u_lane.coef_error";
+      1090: return "u_afterglow.u_datapath.g_lane[0].u_lane.coef_parity_q";
+      1091: return "u_afterglow.u_datapath.g_lane[0].u_lane.coef_q";
+      1092: return "u_afterglow.u_datapath.g_lane[0].u_lane.coef_used_q";
+      1093: return "u_afterglow.u_datapath.g_lane[0].u_lane.high_en_q";
+      1094: return "u_afterglow.u_datapath.g_lane[0].u_lane.high_first_q";
+      1095: return "u_afterglow.u_datapath.g_lane[0].u_lane.part_q";
+      1096: return "u_afterglow.u_datapath.g_lane[0].u_lane.part_residue_q";
+      1097: return "u_afterglow.u_datapath.g_lane[0].u_lane.prod_high_q";
+      1098: return "u_afterglow.u_datapath.g_lane[0].u_lane.prod_q";
+      1099: return "u_afterglow.u_datapath.g_lane[0].u_lane.prod_residue_q";
+      1100: return "u_afterglow.u_datapath.g_lane[0].u_lane.ring_q";
+      1101: return "u_afterglow.u_datapath.g_lane[0].u_lane.tap_check_q";
+      1102: return "u_afterglow.u_datapath.g_lane[0].u_lane.tap_error";
+      1103: return "u_afterglow.u_datapath.g_lane[0].u_lane.y_parity_q";
+      1104: return "u_afterglow.u_datapath.g_lane[0].u_lane.y_q";
+      1105: return "u_afterglow.u_datapath.g_lane[0].u_lane.y_used_q";
+      1106: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_en_q";
+      1107: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_first_q";
+      1108: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_high";
+      1109: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_low";
+      1110: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_residue";
+      1111: return "u_afterglow.u_datapath.g_lane[1].u_lane.carry_q";
+      1112: return "u_afterglow.u_datapath.g_lane[1].u_lane.coef_check_q";
+      1113: return "u_afterglow.u_datapath.g_lane[1].u_lane.coef_error";
+      1114: return "u_afterglow.u_datapath.g_lane[1].u_lane.coef_parity_q";
+      1115: return "u_afterglow.u_datapath.g_lane[1].u_lane.coef_q";
+      1116: return "u_afterglow.u_datapath.g_lane[1].u_lane.coef_used_q";
+      1117: return "u_afterglow.u_datapath.g_lane[1].u_lane.high_en_q";
+      1118: return "u_afterglow.u_datapath.g_lane[1].u_lane.high_first_q";
+      1119: return "u_afterglow.u_datapath.g_lane[1].u_lane.part_q";
+      1120: return "u_afterglow.u_datapath.g_lane[1].u_lane.part_residue_q";
+      1121: return "u_afterglow.u_datapath.g_lane[1].u_lane.prod_high_q";
+      1122: return "u_afterglow.u_datapath.g_lane[1].u_lane.prod_q";
+      1123: return "u_afterglow.u_datapath.g_lane[1].u_lane.prod_residue_q";
+      1124: return "u_afterglow.u_datapath.g_lane[1].u_lane.ring_q";
+      1125: return "u_afterglow.u_datapath.g_lane[1].u_lane.tap_check_q";
+      1126: return "u_afterglow.u_datapath.g_lane[1].u_lane.tap_error";
+      1127: return "u_afterglow.u_datapath.g_lane[1].u_lane.y_parity_q";
+      1128: return "u_afterglow.u_datapath.g_lane[1].u_lane.y_q";
+      1129: return "u_afterglow.u_datapath.g_lane[1].u_lane.y_used_q";
+      1130: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_en_q";
+      1131: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_first_q";
+      1132: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_high";
+      1133: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_low";
+      1134: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_residue";
+      1135: return "u_afterglow.u_datapath.g_lane[2].u_lane.carry_q";
+      1136: return "u_afterglow.u_datapath.g_lane[2].u_lane.coef_check_q";
+      1137: return "u_afterglow.u_datapath.g_lane[2].u_lane.coef_error";
+      1138: return "u_afterglow.u_datapath.g_lane[2].u_lane.coef_parity_q";
+      1139: return "u_afterglow.u_datapath.g_lane[2].u_lane.coef_q";
+      1140: return "u_afterglow.u_datapath.g_lane[2].u_lane.coef_used_q";
+      1141: return "u_afterglow.u_datapath.g_lane[2].u_lane.high_en_q";
+      1142: return "u_afterglow.u_datapath.g_lane[2].u_lane.high_first_q";
+      1143: return "u_afterglow.u_datapath.g_lane[2].u_lane.part_q";
+      1144: return "u_afterglow.u_datapath.g_lane[2].u_lane.part_residue_q";
+      1145: return "u_afterglow.u_datapath.g_lane[2].u_lane.prod_high_q";
+      1146: return "u_afterglow.u_datapath.g_lane[2].u_lane.prod_q";
+      1147: return "u_afterglow.u_datapath.g_lane[2].u_lane.prod_residue_q";
+      1148: return "u_afterglow.u_datapath.g_lane[2].u_lane.ring_q";
+      1149: return "u_afterglow.u_datapath.g_lane[2].u_lane.tap_check_q";
+      1150: return "u_afterglow.u_datapath.g_lane[2].u_lane.tap_error";
+      1151: return "u_afterglow.u_datapath.g_lane[2].u_lane.y_parity_q";
+      1152: return "u_afterglow.u_datapath.g_lane[2].u_lane.y_q";
+      1153: return "u_afterglow.u_datapath.g_lane[2].u_lane.y_used_q";
+      1154: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_en_q";
+      1155: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_first_q";
+      1156: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_high";
+      1157: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_low";
+      1158: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_residue";
+      1159: return "u_afterglow.u_datapath.g_lane[3].u_lane.carry_q";
+      1160: return "u_afterglow.u_datapath.g_lane[3].u_lane.coef_check_q";
+      1161: return "u_afterglow.u_datapath.g_lane[3].u_lane.coef_error";
+      1162: return "u_afterglow.u_datapath.g_lane[3].u_lane.coef_parity_q";
+      1163: return "u_afterglow.u_datapath.g_lane[3].u_lane.coef_q";
+      1164: return "u_afterglow.u_datapath.g_lane[3].u_lane.coef_used_q";
+      1165: return "u_afterglow.u_datapath.g_lane[3].u_lane.high_en_q";
+      1166: return "u_afterglow.u_datapath.g_lane[3].u_lane.high_first_q";
+      1167: return "u_afterglow.u_datapath.g_lane[3].u_lane.part_q";
+      1168: return "u_afterglow.u_datapath.g_lane[3].u_lane.part_residue_q";
+      1169: return "u_afterglow.u_datapath.g_lane[3].u_lane.prod_high_q";
+      1170: return "u_afterglow.u_datapath.g_lane[3].u_lane.prod_q";
+      1171: return "u_afterglow.u_datapath.g_lane[3].u_lane.prod_residue_q";
+      1172: return "u_afterglow.u_datapath.g_lane[3].u_lane.ring_q";
+      1173: return "u_afterglow.u_datapath.g_lane[3].u_lane.tap_check_q";
+      1174: return "u_afterglow.u_datapath.g_lane[3].u_lane.tap_error";
+      1175: return "u_afterglow.u_datapath.g_lane[3].u_lane.y_parity_q";
+      1176: return "u_afterglow.u_datapath.g_lane[3].u_lane.y_q";
+      1177: return "u_afterglow.u_datapath.g_lane[3].u_lane.y_used_q";
+      1178: return "u_afterglow.u_datapath.hist_error";
+      1179: return "u_afterglow.u_datapath.hist_parity_q";
+      1180: return "u_afterglow.u_datapath.hist_q";
+      1181: return "u_afterglow.u_datapath.operand_q.first";
+      1182: return "u_afterglow.u_datapath.operand_q.last";
+      1183: return "u_afterglow.u_datapath.operand_q.parity";
+      1184: return "u_afterglow.u_datapath.operand_q.valid";
+      1185: return "u_afterglow.u_datapath.pair_carry_q[0:0]";
+      1186: return "u_afterglow.u_datapath.pair_carry_q[1:1]";
+      1187: return "u_afterglow.u_datapath.pair_high_q";
+      1188: return "u_afterglow.u_datapath.pair_low_q";
+      1189: return "u_afterglow.u_datapath.pair_low_valid_q";
+      1190: return "u_afterglow.u_datapath.pair_valid_q";
+      1191: return "u_afterglow.u_datapath.part_q.first";
+      1192: return "u_afterglow.u_datapath.part_q.last";
+      1193: return "u_afterglow.u_datapath.part_q.parity";
+      1194: return "u_afterglow.u_datapath.part_q.valid";
+      1195: return "u_afterglow.u_datapath.pipe_error";
+      1196: return "u_afterglow.u_datapath.prod_last_q";
+      1197: return "u_afterglow.u_datapath.sum_carry_q";
+      1198: return "u_afterglow.u_datapath.sum_error";
+      1199: return "u_afterglow.u_datapath.sum_high_q";
+      1200: return "u_afterglow.u_datapath.sum_low_q";
+      1201: return "u_afterglow.u_datapath.sum_residue_q";
+      1202: return "u_afterglow.u_datapath.sum_valid_q";
+      1203: return "u_afterglow.u_datapath.y_valid";
+      1204: return "u_afterglow.u_divider.den_q";
+      1205: return "u_afterglow.u_divider.done";
+      1206: return "u_afterglow.u_divider.illegal";
+      1207: return "u_afterglow.u_divider.negative_q";
+      1208: return "u_afterglow.u_divider.num_q";
+      1209: return "u_afterglow.u_divider.quotient";
+      1210: return "u_afterglow.u_divider.rem_q";
+      1211: return "u_afterglow.u_divider.state_q";
+      1212: return "u_afterglow.u_divider.step_parity_q";
+      1213: return "u_afterglow.u_divider.step_q";
+      1214: return "u_afterglow.u_divider_check.den_q";
+      1215: return "u_afterglow.u_divider_check.done";
+      1216: return "u_afterglow.u_divider_check.illegal";
+      1217: return "u_afterglow.u_divider_check.negative_q";
+      1218: return "u_afterglow.u_divider_check.num_q";
+      1219: return "u_afterglow.u_divider_check.quotient";
+      1220: return "u_afterglow.u_divider_check.rem_q";
+      1221: return "u_afterglow.u_divider_check.state_q";
+      1222: return "u_afterglow.u_divider_check.step_parity_q";
+      1223: return "u_afterglow.u_divider_check.step_q";
+      1224: return "u_afterglow.u_fetch.coef_addr_q";
+      1225: return "u_afterglow.u_fetch.coef_fill_q";
+      1226: return "u_afterglow.u_fetch.coef_live_q";
+      1227: return "u_afterglow.u_fetch.coef_req_q";
+      1228: return "u_afterglow.u_fetch.fetch_parity_q";
+      1229: return "u_afterglow.u_fetch.fill_cur_parity_q";
+      1230: return "u_afterglow.u_fetch.fill_cur_q";
+      1231: return "u_afterglow.u_fetch.fill_cur_valid_q";
+      1232: return "u_afterglow.u_fetch.fill_error";
+      1233: return "u_afterglow.u_fetch.fill_next_parity_q";
+      1234: return "u_afterglow.u_fetch.fill_next_q";
+      1235: return "u_afterglow.u_fetch.fill_next_valid_q";
+      1236: return "u_afterglow.u_fetch.fill_next_word_q";
+      1237: return "u_afterglow.u_fetch.h_next_q";
+      1238: return "u_afterglow.u_fetch.load_parity_q";
+      1239: return "u_afterglow.u_guard.bound_q";
+      1240: return "u_afterglow.u_guard.over_q";
+      1241: return "u_afterglow.u_guard.over_seen_q";
+      1242: return "u_afterglow.u_guard.pass_cycles_q";
+      1243: return "u_afterglow.u_guard.u_elapsed.g_copy[0].u_copy.state";
+      1244: return "u_afterglow.u_guard.u_elapsed.g_copy[1].u_copy.state";
+      1245: return "u_afterglow.u_guard.u_elapsed.g_copy[2].u_copy.state";
+      1246: return "u_afterglow.u_guard.u_event.g_copy[0].u_copy.state";
+      1247: return "u_afterglow.u_guard.u_event.g_copy[1].u_copy.state";
+      1248: return "u_afterglow.u_guard.u_event.g_copy[2].u_copy.state";
+      1249: return "u_afterglow.u_guard.u_parity.g_copy[0].u_copy.state";
+      1250: return "u_afterglow.u_guard.u_parity.g_copy[1].u_copy.state";
+      1251: return "u_afterglow.u_guard.u_parity.g_copy[2].u_copy.state";
+      1252: return "u_afterglow.u_pedestal_copy.add_q";
+      1253: return "u_afterglow.u_pedestal_copy.count_q";
+      1254: return "u_afterglow.u_pedestal_copy.sum_q";
+      1255: return "u_afterglow.u_pedestal_copy.value_q";
+      1256: return "u_afterglow.u_slot_control.g_copy[0].u_copy.state";
+      1257: return "u_afterglow.u_slot_control.g_copy[1].u_copy.state";
+      1258: return "u_afterglow.u_slot_control.g_copy[2].u_copy.state";
+      1259: return "u_afterglow.u_slot_word.g_copy[0].u_copy.state";
+      1260: return "u_afterglow.u_slot_word.g_copy[1].u_copy.state";
+      1261: return "u_afterglow.u_slot_word.g_copy[2].u_copy.state";
+      1262: return "u_afterglow.u_timeout.g_copy[0].u_copy.state";
+      1263: return "u_afterglow.u_timeout.g_copy[1].u_copy.state";
+      1264: return "u_afterglow.u_timeout.g_copy[2].u_copy.state";
+      1265: return "u_afterglow.x_dbe_q";
+      1266: return "u_afterglow.x_hold_q";
+      1267: return "u_afterglow.x_parity_q";
+      1268: return "map_bus.req";
+      1269: return "map_bus.tag";
+      1270: return "u_formatter.g_slot[0].u_ram.access_check";
+      1271: return "u_formatter.g_slot[0].u_ram.access_data";
+      1272: return "u_formatter.g_slot[0].u_ram.rcheck";
+      1273: return "u_formatter.g_slot[0].u_ram.rdata";
+      1274: return "u_formatter.g_slot[0].u_ram.rdbe";
+      1275: return "u_formatter.g_slot[0].u_ram.rsbe";
+      1276: return "u_formatter.g_slot[0].u_ram.u_access.g_copy[0].u_copy.state";
+      1277: return "u_formatter.g_slot[0].u_ram.u_access.g_copy[1].u_copy.state";
+      1278: return "u_formatter.g_slot[0].u_ram.u_access.g_copy[2].u_copy.state";
+      1279: return "u_formatter.g_slot[0].u_ram.u_ram.bist_fail";
+      1280: return "u_formatter.g_slot[0].u_ram.u_ram.read_done";
+      1281: return "u_formatter.g_slot[0].u_ram.u_rdata_copy.state";
+      1282: return "u_formatter.g_slot[0].u_ram.u_read.g_copy[0].u_copy.state";
+      1283: return "u_formatter.g_slot[0].u_ram.u_read.g_copy[1].u_copy.state";
+      1284: return "u_formatter.g_slot[0].u_ram.u_read.g_copy[2].u_copy.state";
+      1285: return "u_formatter.g_slot[1].u_ram.access_check";
+      1286: return "u_formatter.g_slot[1].u_ram.access_data";
+      1287: return "u_formatter.g_slot[1].u_ram.rcheck";
+      1288: return "u_formatter.g_slot[1].u_ram.rdata";
+      1289: return "u_formatter.g_slot[1].u_ram.rdbe";
+      1290: return "u_formatter.g_slot[1].u_ram.rsbe";
+      1291: return "u_formatter.g_slot[1].u_ram.u_access.g_copy[0].u_copy.state";
+      1292: return "u_formatter.g_slot[1].u_ram.u_access.g_copy[1].u_copy.state";
+      1293: return "u_formatter.g_slot[1].u_ram.u_access.g_copy[2].u_copy.state";
+      1294: return "u_formatter.g_slot[1].u_ram.u_ram.bist_fail";
+      1295: return "u_formatter.g_slot[1].u_ram.u_ram.read_done";
+      1296: return "u_formatter.g_slot[1].u_ram.u_rdata_copy.state";
+      1297: return "u_formatter.g_slot[1].u_ram.u_read.g_copy[0].u_copy.state";
+      1298: return "u_formatter.g_slot[1].u_ram.u_read.g_copy[1].u_copy.state";
+      1299: return "u_formatter.g_slot[1].u_ram.u_read.g_copy[2].u_copy.state";
+      1300: return "u_formatter.header_flag";
+      1301: return "u_formatter.sent_whole";
+      1302: return "u_formatter.slot_state";
+      1303: return "u_formatter.u_control.g_copy[0].u_copy.state";
+      1304: return "u_formatter.u_control.g_copy[1].u_copy.state";
+      1305: return "u_formatter.u_control.g_copy[2].u_copy.state";
+      1306: return "u_formatter.u_events.g_copy[0].u_copy.state";
+      1307: return "u_formatter.u_events.g_copy[1].u_copy.state";
+      1308: return "u_formatter.u_events.g_copy[2].u_copy.state";
+      1309: return "u_formatter.u_fields.bitmap_bad";
+      1310: return "u_formatter.u_fields.flag_addr_q";
+      1311: return "u_formatter.u_fields.flag_bit_q";
+      1312: return "u_formatter.u_fields.flag_from_mu_q";
+      1313: return "u_formatter.u_fields.flag_par_q";
+      1314: return "u_formatter.u_fields.flag_wr_q";
+      1315: return "u_formatter.u_fields.from_mu_q";
+      1316: return "u_formatter.u_fields.geometry_par";
+      1317: return "u_formatter.u_fields.integral_par";
+      1318: return "u_formatter.u_fields.map_other";
+      1319: return "u_formatter.u_fields.map_par";
+      1320: return "u_formatter.u_fields.map_q.excl_first";
+      1321: return "u_formatter.u_fields.map_q.excluded";
+      1322: return "u_formatter.u_fields.map_q.first_orbit";
+      1323: return "u_formatter.u_fields.map_q.hist_dbe";
+      1324: return "u_formatter.u_fields.map_q.hist_first";
+      1325: return "u_formatter.u_fields.map_q.hist_sbe";
+      1326: return "u_formatter.u_fields.map_q.jump_pos";
+      1327: return "u_formatter.u_fields.map_q.nibble";
+      1328: return "u_formatter.u_fields.map_q.saturated";
+      1329: return "u_formatter.u_fields.map_q.slot_dbe";
+      1330: return "u_formatter.u_fields.map_q.slot_sbe";
+      1331: return "u_formatter.u_fields.map_q.w14.ag_parity";
+      1332: return "u_formatter.u_fields.map_q.w14.coef_events";
+      1333: return "u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch";
+      1334: return "u_formatter.u_fields.map_q.w14.first_slot_dbe_valid";
+      1335: return "u_formatter.u_fields.map_q.w14.reserved";
+      1336: return "u_formatter.u_fields.map_q.w14.spare";
+      1337: return "u_formatter.u_fields.map_q.w7.all_invalid";
+      1338: return "u_formatter.u_fields.map_q.w7.bcr_count";
+      1339: return "u_formatter.u_fields.map_q.w7.bcr_early";
+      1340: return "u_formatter.u_fields.map_q.w7.bcr_jump";
+      1341: return "u_formatter.u_fields.map_q.w7.bcr_late";
+      1342: return "u_formatter.u_fields.map_q.w7.bcr_missing";
+      1343: return "u_formatter.u_fields.map_q.w7.parity";
+      1344: return "u_formatter.u_fields.map_q.w7.port_flags";
+      1345: return "u_formatter.u_fields.map_q.w7.port_tag_flags";
+      1346: return "u_formatter.u_fields.map_q.w7.strobe";
+      1347: return "u_formatter.u_fields.map_q.w7.timeout";
+      1348: return "u_formatter.u_fields.mask_par";
+      1349: return "u_formatter.u_fields.new_bit_q";
+      1350: return "u_formatter.u_fields.old_bit_q";
+      1351: return "u_formatter.u_fields.pedestal_par";
+      1352: return "u_formatter.u_fields.skip_field_par";
+      1353: return "u_formatter.u_fields.slot_integral";
+      1354: return "u_formatter.u_fields.slot_k";
+      1355: return "u_formatter.u_fields.slot_len";
+      1356: return "u_formatter.u_fields.slot_mask";
+      1357: return "u_formatter.u_fields.slot_nsize";
+      1358: return "u_formatter.u_fields.slot_pedestal";
+      1359: return "u_formatter.u_fields.slot_skip";
+      1360: return "u_formatter.u_fields.untrusted_bits[0][0]";
+      1361: return "u_formatter.u_fields.untrusted_bits[0][1]";
+      1362: return "u_formatter.u_fields.untrusted_bits[0][2]";
+      1363: return "u_formatter.u_fields.untrusted_bits[0][3]";
+      1364: return "u_formatter.u_fields.untrusted_bits[0][4]";
+      1365: return "u_formatter.u_fields.untrusted_bits[0][5]";
+      1366: return "u_formatter.u_fields.untrusted_bits[0][6]";
+      1367: return "u_formatter.u_fields.untrusted_bits[0][7]";
+      1368: return "u_formatter.u_fields.untrusted_bits[1][0]";
+      1369: return "u_formatter.u_fields.untrusted_bits[1][1]";
+      1370: return "u_formatter.u_fields.untrusted_bits[1][2]";
+      1371: return "u_formatter.u_fields.untrusted_bits[1][3]";
+      1372: return "u_formatter.u_fields.untrusted_bits[1][4]";
+      1373: return "u_formatter.u_fields.untrusted_bits[1][5]";
+      1374: return "u_formatter.u_fields.untrusted_bits[1][6]";
+      1375: return "u_formatter.u_fields.untrusted_bits[1][7]";
+      1376: return "u_formatter.u_fields.untrusted_par";
+      1377: return "u_formatter.u_fields.write_addr_q";
+      1378: return "u_formatter.u_fields.write_par_q";
+      1379: return "u_formatter.u_fields.write_q";
+      1380: return "u_formatter.u_guard.u_state.g_copy[0].u_copy.state";
+      1381: return "u_formatter.u_guard.u_state.g_copy[1].u_copy.state";
+      1382: return "u_formatter.u_guard.u_state.g_copy[2].u_copy.state";
+      1383: return "u_formatter.u_job_request.g_copy[0].u_copy.state";
+      1384: return "u_formatter.u_job_request.g_copy[1].u_copy.state";
+      1385: return "u_formatter.u_job_request.g_copy[2].u_copy.state";
+      1386: return "u_formatter.u_send_control.g_copy[0].u_copy.state";
+      1387: return "u_formatter.u_send_control.g_copy[1].u_copy.state";
+      1388: return "u_formatter.u_send_control.g_copy[2].u_copy.state";
+      1389: return "u_formatter.u_sender.crc";
+      1390: return "u_formatter.u_sender.crc_sent";
+      1391: return "u_formatter.u_sender.cut";
+      1392: return "u_formatter.u_sender.dbe_count";
+      1393: return "u_formatter.u_sender.fault";
+      1394: return "u_formatter.u_sender.fault_parity";
+      1395: return "u_formatter.u_sender.fifo_count";
+      1396: return "u_formatter.u_sender.fifo_mem";
+      1397: return "u_formatter.u_sender.fifo_par";
+      1398: return "u_formatter.u_sender.fifo_rd";
+      1399: return "u_formatter.u_sender.fifo_wr";
+      1400: return "u_formatter.u_sender.first_dbe_bunch";
+      1401: return "u_formatter.u_sender.first_dbe_valid";
+      1402: return "u_formatter.u_sender.geometry_par";
+      1403: return "u_formatter.u_sender.header_par_q";
+      1404: return "u_formatter.u_sender.header_q";
+      1405: return "u_formatter.u_sender.idx";
+      1406: return "u_formatter.u_sender.idx_par";
+      1407: return "u_formatter.u_sender.integral_par_q";
+      1408: return "u_formatter.u_sender.integral_parity";
+      1409: return "u_formatter.u_sender.integral_q";
+      1410: return "u_formatter.u_sender.length_q";
+      1411: return "u_formatter.u_sender.m_axis_tdata";
+      1412: return "u_formatter.u_sender.m_axis_tlast";
+      1413: return "u_formatter.u_sender.m_axis_tvalid";
+      1414: return "u_formatter.u_sender.record_bad";
+      1415: return "u_formatter.u_sender.record_open";
+      1416: return "u_formatter.u_sender.reserved";
+      1417: return "u_formatter.u_sender.reserved_par";
+      1418: return "u_formatter.u_sender.sbe_count";
+      1419: return "u_formatter.u_sender.section";
+      1420: return "u_formatter.u_sender.trailer_par";
+      1421: return "u_formatter.u_sender.u_desc.g_copy[0].u_copy.state";
+      1422: return "u_formatter.u_sender.u_desc.g_copy[1].u_copy.state";
+      1423: return "u_formatter.u_sender.u_desc.g_copy[2].u_copy.state";
+      1424: return "u_formatter.u_sender.u_word_copy.state";
+      1425: return "u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state";
+      1426: return "u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state";
+      1427: return "u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state";
+      1428: return "u_formatter.u_sender.untrusted_par_q";
+      1429: return "u_formatter.u_sender.untrusted_q";
+      1430: return "u_formatter.u_sender.untrusted_words";
+      1431: return "u_formatter.u_sender.word_q";
+      1432: return "u_formatter.u_skip.addend_par_q";
+      1433: return "u_formatter.u_skip.addend_q";
+      1434: return "u_formatter.u_skip.changed_q";
+      1435: return "u_formatter.u_skip.count";
+      1436: return "u_formatter.u_skip.err_q";
+      1437: return "u_formatter.u_skip.par_q";
+      1438: return "u_formatter.u_skip.serving_q";
+      1439: return "u_formatter.u_skip.u_count_copy.state";
+      1440: return "u_formatter.u_skip.u_pending.g_copy[0].u_copy.state";
+      1441: return "u_formatter.u_skip.u_pending.g_copy[1].u_copy.state";
+      1442: return "u_formatter.u_skip.u_pending.g_copy[2].u_copy.state";
+      1443: return "u_formatter.u_skip.value";
+      1444: return "u_formatter.u_skip.value_par";
+      1445: return "u_err_mgr.bist_acc_q.active";
+      1446: return "u_err_mgr.bist_acc_q.addr";
+      1447: return "u_err_mgr.bist_acc_q.ce";
+      1448: return "u_err_mgr.bist_acc_q.check";
+      1449: return "u_err_mgr.bist_acc_q.clear";
+      1450: return "u_err_mgr.bist_acc_q.data";
+      1451: return "u_err_mgr.bist_acc_q.expect_bit";
+      1452: return "u_err_mgr.bist_acc_q.we";
+      1453: return "u_err_mgr.bist_fmt_q.active";
+      1454: return "u_err_mgr.bist_fmt_q.addr";
+      1455: return "u_err_mgr.bist_fmt_q.ce";
+      1456: return "u_err_mgr.bist_fmt_q.check";
+      1457: return "u_err_mgr.bist_fmt_q.clear";
+      1458: return "u_err_mgr.bist_fmt_q.data";
+      1459: return "u_err_mgr.bist_fmt_q.expect_bit";
+      1460: return "u_err_mgr.bist_fmt_q.we";
+      1461: return "u_err_mgr.bist_prx_q.active";
+      1462: return "u_err_mgr.bist_prx_q.addr";
+      1463: return "u_err_mgr.bist_prx_q.ce";
+      1464: return "u_err_mgr.bist_prx_q.check";
+      1465: return "u_err_mgr.bist_prx_q.clear";
+      1466: return "u_err_mgr.bist_prx_q.data";
+      1467: return "u_err_mgr.bist_prx_q.expect_bit";
+      1468: return "u_err_mgr.bist_prx_q.we";
+      1469: return "u_err_mgr.bist_rf_q.active";
+      1470: return "u_err_mgr.bist_rf_q.addr";
+      1471: return "u_err_mgr.bist_rf_q.ce";
+      1472: return "u_err_mgr.bist_rf_q.check";
+      1473: return "u_err_mgr.bist_rf_q.clear";
+      1474: return "u_err_mgr.bist_rf_q.data";
+      1475: return "u_err_mgr.bist_rf_q.expect_bit";
+      1476: return "u_err_mgr.bist_rf_q.we";
+      1477: return "u_err_mgr.g_map[0].u_map.found_par_q";
+      1478: return "u_err_mgr.g_map[0].u_map.found_q.any_ag_parity";
+      1479: return "u_err_mgr.g_map[0].u_map.found_q.any_early";
+      1480: return "u_err_mgr.g_map[0].u_map.found_q.any_jump";
+      1481: return "u_err_mgr.g_map[0].u_map.found_q.any_late";
+      1482: return "u_err_mgr.g_map[0].u_map.found_q.any_missing";
+      1483: return "u_err_mgr.g_map[0].u_map.found_q.any_parity";
+      1484: return "u_err_mgr.g_map[0].u_map.found_q.any_strobe";
+      1485: return "u_err_mgr.g_map[0].u_map.found_q.any_timeout";
+      1486: return "u_err_mgr.g_map[0].u_map.found_q.excl_a";
+      1487: return "u_err_mgr.g_map[0].u_map.found_q.excl_seen";
+      1488: return "u_err_mgr.g_map[0].u_map.found_q.hist_a";
+      1489: return "u_err_mgr.g_map[0].u_map.found_q.hist_seen";
+      1490: return "u_err_mgr.g_map[0].u_map.found_q.inc_bcr";
+      1491: return "u_err_mgr.g_map[0].u_map.found_q.inc_coef";
+      1492: return "u_err_mgr.g_map[0].u_map.found_q.inc_excluded";
+      1493: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe";
+      1494: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe";
+      1495: return "u_err_mgr.g_map[0].u_map.found_q.inc_saturated";
+      1496: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe";
+      1497: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe";
+      1498: return "u_err_mgr.g_map[0].u_map.found_q.jump_b";
+      1499: return "u_err_mgr.g_map[0].u_map.found_q.jump_seen";
+      1500: return "u_err_mgr.g_map[0].u_map.found_q.open";
+      1501: return "u_err_mgr.g_map[0].u_map.found_q.open_nibble";
+      1502: return "u_err_mgr.g_map[0].u_map.found_q.open_orbit";
+      1503: return "u_err_mgr.g_map[0].u_map.found_q.port_or";
+      1504: return "u_err_mgr.g_map[0].u_map.found_q.slot_a";
+      1505: return "u_err_mgr.g_map[0].u_map.found_q.slot_seen";
+      1506: return "u_err_mgr.g_map[0].u_map.found_q.tag_or";
+      1507: return "u_err_mgr.g_map[0].u_map.map_par";
+      1508: return "u_err_mgr.g_map[0].u_map.map_q.excl_first";
+      1509: return "u_err_mgr.g_map[0].u_map.map_q.excluded";
+      1510: return "u_err_mgr.g_map[0].u_map.map_q.first_orbit";
+      1511: return "u_err_mgr.g_map[0].u_map.map_q.hist_dbe";
+      1512: return "u_err_mgr.g_map[0].u_map.map_q.hist_first";
+      1513: return "u_err_mgr.g_map[0].u_map.map_q.hist_sbe";
+      1514: return "u_err_mgr.g_map[0].u_map.map_q.jump_pos";
+      1515: return "u_err_mgr.g_map[0].u_map.map_q.nibble";
+      1516: return "u_err_mgr.g_map[0].u_map.map_q.saturated";
+      1517: return "u_err_mgr.g_map[0].u_map.map_q.slot_dbe";
+      1518: return "u_err_mgr.g_map[0].u_map.map_q.slot_sbe";
+      1519: return "u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity";
+      1520: return "u_err_mgr.g_map[0].u_map.map_q.w14.coef_events";
+      1521: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch";
+      1522: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid";
+      1523: return "u_err_mgr.g_map[0].u_map.map_q.w14.reserved";
+      1524: return "u_err_mgr.g_map[0].u_map.map_q.w14.spare";
+      1525: return "u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid";
+      1526: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count";
+      1527: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early";
+      1528: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump";
+      1529: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late";
+      1530: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing";
+      1531: return "u_err_mgr.g_map[0].u_map.map_q.w7.parity";
+      1532: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_flags";
+      1533: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags";
+      1534: return "u_err_mgr.g_map[0].u_map.map_q.w7.strobe";
+      1535: return "u_err_mgr.g_map[0].u_map.map_q.w7.timeout";
+      1536: return "u_err_mgr.g_map[1].u_map.found_par_q";
+      1537: return "u_err_mgr.g_map[1].u_map.found_q.any_ag_parity";
+      1538: return "u_err_mgr.g_map[1].u_map.found_q.any_early";
+      1539: return "u_err_mgr.g_map[1].u_map.found_q.any_jump";
+      1540: return "u_err_mgr.g_map[1].u_map.found_q.any_late";
+      1541: return "u_err_mgr.g_map[1].u_map.found_q.any_missing";
+      1542: return "u_err_mgr.g_map[1].u_map.found_q.any_parity";
+      1543: return "u_err_mgr.g_map[1].u_map.found_q.any_strobe";
+      1544: return "u_err_mgr.g_map[1].u_map.found_q.any_timeout";
+      1545: return "u_err_mgr.g_map[1].u_map.found_q.excl_a";
+      1546: return "u_err_mgr.g_map[1].u_map.found_q.excl_seen";
+      1547: return "u_err_mgr.g_map[1].u_map.found_q.hist_a";
+      1548: return "u_err_mgr.g_map[1].u_map.found_q.hist_seen";
+      1549: return "u_err_mgr.g_map[1].u_map.found_q.inc_bcr";
+      1550: return "u_err_mgr.g_map[1].u_map.found_q.inc_coef";
+      1551: return "u_err_mgr.g_map[1].u_map.found_q.inc_excluded";
+      1552: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe";
+      1553: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe";
+      1554: return "u_err_mgr.g_map[1].u_map.found_q.inc_saturated";
+      1555: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe";
+      1556: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe";
+      1557: return "u_err_mgr.g_map[1].u_map.found_q.jump_b";
+      1558: return "u_err_mgr.g_map[1].u_map.found_q.jump_seen";
+      1559: return "u_err_mgr.g_map[1].u_map.found_q.open";
+      1560: return "u_err_mgr.g_map[1].u_map.found_q.open_nibble";
+      1561: return "u_err_mgr.g_map[1].u_map.found_q.open_orbit";
+      1562: return "u_err_mgr.g_map[1].u_map.found_q.port_or";
+      1563: return "u_err_mgr.g_map[1].u_map.found_q.slot_a";
+      1564: return "u_err_mgr.g_map[1].u_map.found_q.slot_seen";
+      1565: return "u_err_mgr.g_map[1].u_map.found_q.tag_or";
+      1566: return "u_err_mgr.g_map[1].u_map.map_par";
+      1567: return "u_err_mgr.g_map[1].u_map.map_q.excl_first";
+      1568: return "u_err_mgr.g_map[1].u_map.map_q.excluded";
+      1569: return "u_err_mgr.g_map[1].u_map.map_q.first_orbit";
+      1570: return "u_err_mgr.g_map[1].u_map.map_q.hist_dbe";
+      1571: return "u_err_mgr.g_map[1].u_map.map_q.hist_first";
+      1572: return "u_err_mgr.g_map[1].u_map.map_q.hist_sbe";
+      1573: return "u_err_mgr.g_map[1].u_map.map_q.jump_pos";
+      1574: return "u_err_mgr.g_map[1].u_map.map_q.nibble";
+      1575: return "u_err_mgr.g_map[1].u_map.map_q.saturated";
+      1576: return "u_err_mgr.g_map[1].u_map.map_q.slot_dbe";
+      1577: return "u_err_mgr.g_map[1].u_map.map_q.slot_sbe";
+      1578: return "u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity";
+      1579: return "u_err_mgr.g_map[1].u_map.map_q.w14.coef_events";
+      1580: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch";
+      1581: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid";
+      1582: return "u_err_mgr.g_map[1].u_map.map_q.w14.reserved";
+      1583: return "u_err_mgr.g_map[1].u_map.map_q.w14.spare";
+      1584: return "u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid";
+      1585: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count";
+      1586: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early";
+      1587: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump";
+      1588: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late";
+      1589: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing";
+      1590: return "u_err_mgr.g_map[1].u_map.map_q.w7.parity";
+      1591: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_flags";
+      1592: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags";
+      1593: return "u_err_mgr.g_map[1].u_map.map_q.w7.strobe";
+      1594: return "u_err_mgr.g_map[1].u_map.map_q.w7.timeout";
+      1595: return "u_err_mgr.g_map[2].u_map.found_par_q";
+      1596: return "u_err_mgr.g_map[2].u_map.found_q.any_ag_parity";
+      1597: return "u_err_mgr.g_map[2].u_map.found_q.any_early";
+      1598: return "u_err_mgr.g_map[2].u_map.found_q.any_jump";
+      1599: return "u_err_mgr.g_map[2].u_map.found_q.any_late";
+      1600: return "u_err_mgr.g_map[2].u_map.found_q.any_missing";
+      1601: return "u_err_mgr.g_map[2].u_map.found_q.any_parity";
+      1602: return "u_err_mgr.g_map[2].u_map.found_q.any_strobe";
+      1603: return "u_err_mgr.g_map[2].u_map.found_q.any_timeout";
+      1604: return "u_err_mgr.g_map[2].u_map.found_q.excl_a";
+      1605: return "u_err_mgr.g_map[2].u_map.found_q.excl_seen";
+      1606: return "u_err_mgr.g_map[2].u_map.found_q.hist_a";
+      1607: return "u_err_mgr.g_map[2].u_map.found_q.hist_seen";
+      1608: return "u_err_mgr.g_map[2].u_map.found_q.inc_bcr";
+      1609: return "u_err_mgr.g_map[2].u_map.found_q.inc_coef";
+      1610: return "u_err_mgr.g_map[2].u_map.found_q.inc_excluded";
+      1611: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe";
+      1612: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe";
+      1613: return "u_err_mgr.g_map[2].u_map.found_q.inc_saturated";
+      1614: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe";
+      1615: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe";
+      1616: return "u_err_mgr.g_map[2].u_map.found_q.jump_b";
+      1617: return "u_err_mgr.g_map[2].u_map.found_q.jump_seen";
+      1618: return "u_err_mgr.g_map[2].u_map.found_q.open";
+      1619: return "u_err_mgr.g_map[2].u_map.found_q.open_nibble";
+      1620: return "u_err_mgr.g_map[2].u_map.found_q.open_orbit";
+      1621: return "u_err_mgr.g_map[2].u_map.found_q.port_or";
+      1622: return "u_err_mgr.g_map[2].u_map.found_q.slot_a";
+      1623: return "u_err_mgr.g_map[2].u_map.found_q.slot_seen";
+      1624: return "u_err_mgr.g_map[2].u_map.found_q.tag_or";
+      1625: return "u_err_mgr.g_map[2].u_map.map_par";
+      1626: return "u_err_mgr.g_map[2].u_map.map_q.excl_first";
+      1627: return "u_err_mgr.g_map[2].u_map.map_q.excluded";
+      1628: return "u_err_mgr.g_map[2].u_map.map_q.first_orbit";
+      1629: return "u_err_mgr.g_map[2].u_map.map_q.hist_dbe";
+      1630: return "u_err_mgr.g_map[2].u_map.map_q.hist_first";
+      1631: return "u_err_mgr.g_map[2].u_map.map_q.hist_sbe";
+      1632: return "u_err_mgr.g_map[2].u_map.map_q.jump_pos";
+      1633: return "u_err_mgr.g_map[2].u_map.map_q.nibble";
+      1634: return "u_err_mgr.g_map[2].u_map.map_q.saturated";
+      1635: return "u_err_mgr.g_map[2].u_map.map_q.slot_dbe";
+      1636: return "u_err_mgr.g_map[2].u_map.map_q.slot_sbe";
+      1637: return "u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity";
+      1638: return "u_err_mgr.g_map[2].u_map.map_q.w14.coef_events";
+      1639: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch";
+      1640: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid";
+      1641: return "u_err_mgr.g_map[2].u_map.map_q.w14.reserved";
+      1642: return "u_err_mgr.g_map[2].u_map.map_q.w14.spare";
+      1643: return "u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid";
+      1644: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count";
+      1645: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early";
+      1646: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump";
+      1647: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late";
+      1648: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing";
+      1649: return "u_err_mgr.g_map[2].u_map.map_q.w7.parity";
+      1650: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_flags";
+      1651: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags";
+      1652: return "u_err_mgr.g_map[2].u_map.map_q.w7.strobe";
+      1653: return "u_err_mgr.g_map[2].u_map.map_q.w7.timeout";
+      1654: return "u_err_mgr.g_map[3].u_map.found_par_q";
+      1655: return "u_err_mgr.g_map[3].u_map.found_q.any_ag_parity";
+      1656: return "u_err_mgr.g_map[3].u_map.found_q.any_early";
+      1657: return "u_err_mgr.g_map[3].u_map.found_q.any_jump";
+      1658: return "u_err_mgr.g_map[3].u_map.found_q.any_late";
+      1659: return "u_err_mgr.g_map[3].u_map.found_q.any_missing";
+      1660: return "u_err_mgr.g_map[3].u_map.found_q.any_parity";
+      1661: return "u_err_mgr.g_map[3].u_map.found_q.any_strobe";
+      1662: return "u_err_mgr.g_map[3].u_map.found_q.any_timeout";
+      1663: return "u_err_mgr.g_map[3].u_map.found_q.excl_a";
+      1664: return "u_err_mgr.g_map[3].u_map.found_q.excl_seen";
+      1665: return "u_err_mgr.g_map[3].u_map.found_q.hist_a";
+      1666: return "u_err_mgr.g_map[3].u_map.found_q.hist_seen";
+      1667: return "u_err_mgr.g_map[3].u_map.found_q.inc_bcr";
+      1668: return "u_err_mgr.g_map[3].u_map.found_q.inc_coef";
+      1669: return "u_err_mgr.g_map[3].u_map.found_q.inc_excluded";
+      1670: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe";
+      1671: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe";
+      1672: return "u_err_mgr.g_map[3].u_map.found_q.inc_saturated";
+      1673: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe";
+      1674: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe";
+      1675: return "u_err_mgr.g_map[3].u_map.found_q.jump_b";
+      1676: return "u_err_mgr.g_map[3].u_map.found_q.jump_seen";
+      1677: return "u_err_mgr.g_map[3].u_map.found_q.open";
+      1678: return "u_err_mgr.g_map[3].u_map.found_q.open_nibble";
+      1679: return "u_err_mgr.g_map[3].u_map.found_q.open_orbit";
+      1680: return "u_err_mgr.g_map[3].u_map.found_q.port_or";
+      1681: return "u_err_mgr.g_map[3].u_map.found_q.slot_a";
+      1682: return "u_err_mgr.g_map[3].u_map.found_q.slot_seen";
+      1683: return "u_err_mgr.g_map[3].u_map.found_q.tag_or";
+      1684: return "u_err_mgr.g_map[3].u_map.map_par";
+      1685: return "u_err_mgr.g_map[3].u_map.map_q.excl_first";
+      1686: return "u_err_mgr.g_map[3].u_map.map_q.excluded";
+      1687: return "u_err_mgr.g_map[3].u_map.map_q.first_orbit";
+      1688: return "u_err_mgr.g_map[3].u_map.map_q.hist_dbe";
+      1689: return "u_err_mgr.g_map[3].u_map.map_q.hist_first";
+      1690: return "u_err_mgr.g_map[3].u_map.map_q.hist_sbe";
+      1691: return "u_err_mgr.g_map[3].u_map.map_q.jump_pos";
+      1692: return "u_err_mgr.g_map[3].u_map.map_q.nibble";
+      1693: return "u_err_mgr.g_map[3].u_map.map_q.saturated";
+      1694: return "u_err_mgr.g_map[3].u_map.map_q.slot_dbe";
+      1695: return "u_err_mgr.g_map[3].u_map.map_q.slot_sbe";
+      1696: return "u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity";
+      1697: return "u_err_mgr.g_map[3].u_map.map_q.w14.coef_events";
+      1698: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch";
+      1699: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid";
+      1700: return "u_err_mgr.g_map[3].u_map.map_q.w14.reserved";
+      1701: return "u_err_mgr.g_map[3].u_map.map_q.w14.spare";
+      1702: return "u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid";
+      1703: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count";
+      1704: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early";
+      1705: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump";
+      1706: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late";
+      1707: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing";
+      1708: return "u_err_mgr.g_map[3].u_map.map_q.w7.parity";
+      1709: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_flags";
+      1710: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags";
+      1711: return "u_err_mgr.g_map[3].u_map.map_q.w7.strobe";
+      1712: return "u_err_mgr.g_map[3].u_map.map_q.w7.timeout";
+      1713: return "u_err_mgr.u_block_count.g_copy[0].u_copy.state";
+      1714: return "u_err_mgr.u_block_count.g_copy[1].u_copy.state";
+      1715: return "u_err_mgr.u_block_count.g_copy[2].u_copy.state";
+      1716: return "u_err_mgr.u_code_inc.g_copy[0].u_copy.state";
+      1717: return "u_err_mgr.u_code_inc.g_copy[1].u_copy.state";
+      1718: return "u_err_mgr.u_code_inc.g_copy[2].u_copy.state";
+      1719: return "u_err_mgr.u_control.g_copy[0].u_copy.state";
+      1720: return "u_err_mgr.u_control.g_copy[1].u_copy.state";
+      1721: return "u_err_mgr.u_control.g_copy[2].u_copy.state";
+      1722: return "u_err_mgr.u_handover.g_copy[0].u_copy.state";
+      1723: return "u_err_mgr.u_handover.g_copy[1].u_copy.state";
+      1724: return "u_err_mgr.u_handover.g_copy[2].u_copy.state";
+      1725: return "u_err_mgr.u_pending.g_copy[0].u_copy.state";
+      1726: return "u_err_mgr.u_pending.g_copy[1].u_copy.state";
+      1727: return "u_err_mgr.u_pending.g_copy[2].u_copy.state";
+      1728: return "u_err_mgr.u_selftest.addr";
+      1729: return "u_err_mgr.u_selftest.busy";
+      1730: return "u_err_mgr.u_selftest.cmd.active";
+      1731: return "u_err_mgr.u_selftest.cmd.addr";
+      1732: return "u_err_mgr.u_selftest.cmd.ce";
+      1733: return "u_err_mgr.u_selftest.cmd.check";
+      1734: return "u_err_mgr.u_selftest.cmd.clear";
+      1735: return "u_err_mgr.u_selftest.cmd.data";
+      1736: return "u_err_mgr.u_selftest.cmd.expect_bit";
+      1737: return "u_err_mgr.u_selftest.cmd.we";
+      1738: return "u_err_mgr.u_selftest.done";
+      1739: return "u_err_mgr.u_selftest.state";
+      1740: return "u_err_mgr.u_selftest.write_step";
       default: return "?";
     endcase
   endfunction
@@ -6634,5078 +6686,5234 @@
         return dut.u_mu.g_bunch[0].u_bunch.u_average.b_q[word] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
       526: begin
+        logic [25:0] held = dut.u_mu.g_bunch[0].u_bunch.u_average.g_stage[1].g_next.sum_r;
+        dut.u_mu.g_bunch[0].u_bunch.u_average.g_stage[1].g_next.sum_r[bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.u_average.g_stage[1].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_bunch[0].u_bunch.u_average.g_stage[1].g_next.sum_r === (held ^ (26'(1) << bit_index)) ? 1 : 0;
+      end
+      527: begin
+        logic [29:0] held = dut.u_mu.g_bunch[0].u_bunch.u_average.g_stage[2].g_next.sum_r;
+        dut.u_mu.g_bunch[0].u_bunch.u_average.g_stage[2].g_next.sum_r[bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.u_average.g_stage[2].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_bunch[0].u_bunch.u_average.g_stage[2].g_next.sum_r === (held ^ (30'(1) << bit_index)) ? 1 : 0;
+      end
+      528: begin
+        logic [33:0] held = dut.u_mu.g_bunch[0].u_bunch.u_average.g_stage[3].g_next.sum_r;
+        dut.u_mu.g_bunch[0].u_bunch.u_average.g_stage[3].g_next.sum_r[bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.u_average.g_stage[3].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_bunch[0].u_bunch.u_average.g_stage[3].g_next.sum_r === (held ^ (34'(1) << bit_index)) ? 1 : 0;
+      end
+      529: begin
+        logic [37:0] held = dut.u_mu.g_bunch[0].u_bunch.u_average.g_stage[4].g_next.sum_r;
+        dut.u_mu.g_bunch[0].u_bunch.u_average.g_stage[4].g_next.sum_r[bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.u_average.g_stage[4].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_bunch[0].u_bunch.u_average.g_stage[4].g_next.sum_r === (held ^ (38'(1) << bit_index)) ? 1 : 0;
+      end
+      530: begin
+        logic [38:0] held = dut.u_mu.g_bunch[0].u_bunch.u_average.g_stage[5].g_next.sum_r;
+        dut.u_mu.g_bunch[0].u_bunch.u_average.g_stage[5].g_next.sum_r[bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.u_average.g_stage[5].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_bunch[0].u_bunch.u_average.g_stage[5].g_next.sum_r === (held ^ (39'(1) << bit_index)) ? 1 : 0;
+      end
+      531: begin
         logic [25:0] held = dut.u_mu.g_bunch[0].u_bunch.u_average.partial_q[word];
         dut.u_mu.g_bunch[0].u_bunch.u_average.partial_q[word][bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.u_average.partial_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.u_average.partial_q[word] === (held ^ (26'(1) << bit_index)) ? 1 : 0;
       end
-      527: begin
-        logic [38:0] held = dut.u_mu.g_bunch[0].u_bunch.u_average.sum_q[word];
-        dut.u_mu.g_bunch[0].u_bunch.u_average.sum_q[word][bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.u_average.sum_q[word][bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.u_mu.g_bunch[0].u_bunch.u_average.sum_q[word] === (held ^ (39'(1) << bit_index)) ? 1 : 0;
-      end
-      528: begin
+      532: begin
         logic [12:0] held = dut.u_mu.g_bunch[0].u_bunch.u_average.tag_q[word];
         dut.u_mu.g_bunch[0].u_bunch.u_average.tag_q[word][bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.u_average.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.u_average.tag_q[word] === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      529: begin
+      533: begin
         logic [5:0] held = dut.u_mu.g_bunch[0].u_bunch.u_average.valid_q;
         dut.u_mu.g_bunch[0].u_bunch.u_average.valid_q[bit_index] = ~dut.u_mu.g_bunch[0].u_bunch.u_average.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[0].u_bunch.u_average.valid_q === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      530: begin
+      534: begin
         logic [5:0] held = dut.u_mu.g_bunch[1].u_bunch.acc_count;
         dut.u_mu.g_bunch[1].u_bunch.acc_count[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.acc_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.acc_count === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      531: begin
+      535: begin
         logic [4:0] held = dut.u_mu.g_bunch[1].u_bunch.acc_sat_group;
         dut.u_mu.g_bunch[1].u_bunch.acc_sat_group[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.acc_sat_group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.acc_sat_group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      532: begin
+      536: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.acc_saturated;
         dut.u_mu.g_bunch[1].u_bunch.acc_saturated = ~dut.u_mu.g_bunch[1].u_bunch.acc_saturated;
         return $isunknown(held) ? 2 : 1;
       end
-      533: begin
+      537: begin
         logic [21:0] held = dut.u_mu.g_bunch[1].u_bunch.acc_sum;
         dut.u_mu.g_bunch[1].u_bunch.acc_sum[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.acc_sum[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.acc_sum === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      534: begin
+      538: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.acc_untrusted;
         dut.u_mu.g_bunch[1].u_bunch.acc_untrusted = ~dut.u_mu.g_bunch[1].u_bunch.acc_untrusted;
         return $isunknown(held) ? 2 : 1;
       end
-      535: begin
+      539: begin
         logic [11:0] held = dut.u_mu.g_bunch[1].u_bunch.closed.bunch;
         dut.u_mu.g_bunch[1].u_bunch.closed.bunch[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.closed.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.closed.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      536: begin
+      540: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.closed.untrusted;
         dut.u_mu.g_bunch[1].u_bunch.closed.untrusted = ~dut.u_mu.g_bunch[1].u_bunch.closed.untrusted;
         return $isunknown(held) ? 2 : 1;
       end
-      537: begin
+      541: begin
         logic [5:0] held = dut.u_mu.g_bunch[1].u_bunch.closed_count;
         dut.u_mu.g_bunch[1].u_bunch.closed_count[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.closed_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.closed_count === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      538: begin
+      542: begin
         logic [21:0] held = dut.u_mu.g_bunch[1].u_bunch.closed_sum;
         dut.u_mu.g_bunch[1].u_bunch.closed_sum[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.closed_sum[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.closed_sum === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      539: begin
+      543: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.closed_valid;
         dut.u_mu.g_bunch[1].u_bunch.closed_valid = ~dut.u_mu.g_bunch[1].u_bunch.closed_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      540: begin
+      544: begin
         logic [11:0] held = dut.u_mu.g_bunch[1].u_bunch.out_bunch;
         dut.u_mu.g_bunch[1].u_bunch.out_bunch[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.out_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.out_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      541: begin
+      545: begin
         logic [15:0] held = dut.u_mu.g_bunch[1].u_bunch.out_raw;
         dut.u_mu.g_bunch[1].u_bunch.out_raw[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.out_raw[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.out_raw === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      542: begin
+      546: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.out_untrusted;
         dut.u_mu.g_bunch[1].u_bunch.out_untrusted = ~dut.u_mu.g_bunch[1].u_bunch.out_untrusted;
         return $isunknown(held) ? 2 : 1;
       end
-      543: begin
+      547: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.out_valid;
         dut.u_mu.g_bunch[1].u_bunch.out_valid = ~dut.u_mu.g_bunch[1].u_bunch.out_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      544: begin
+      548: begin
         logic [16:0] held = dut.u_mu.g_bunch[1].u_bunch.recip;
         dut.u_mu.g_bunch[1].u_bunch.recip[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.recip[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.recip === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      545: begin
+      549: begin
         logic [11:0] held = dut.u_mu.g_bunch[1].u_bunch.recip_bunch.bunch;
         dut.u_mu.g_bunch[1].u_bunch.recip_bunch.bunch[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.recip_bunch.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.recip_bunch.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      546: begin
+      550: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.recip_bunch.untrusted;
         dut.u_mu.g_bunch[1].u_bunch.recip_bunch.untrusted = ~dut.u_mu.g_bunch[1].u_bunch.recip_bunch.untrusted;
         return $isunknown(held) ? 2 : 1;
       end
-      547: begin
+      551: begin
         logic [21:0] held = dut.u_mu.g_bunch[1].u_bunch.recip_sum;
         dut.u_mu.g_bunch[1].u_bunch.recip_sum[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.recip_sum[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.recip_sum === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      548: begin
+      552: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.recip_valid;
         dut.u_mu.g_bunch[1].u_bunch.recip_valid = ~dut.u_mu.g_bunch[1].u_bunch.recip_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      549: begin
+      553: begin
         logic [11:0] held = dut.u_mu.g_bunch[1].u_bunch.sat_bunch;
         dut.u_mu.g_bunch[1].u_bunch.sat_bunch[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.sat_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.sat_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      550: begin
+      554: begin
         logic [4:0] held = dut.u_mu.g_bunch[1].u_bunch.sat_group;
         dut.u_mu.g_bunch[1].u_bunch.sat_group[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.sat_group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.sat_group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      551: begin
+      555: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.sat_valid;
         dut.u_mu.g_bunch[1].u_bunch.sat_valid = ~dut.u_mu.g_bunch[1].u_bunch.sat_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      552: begin
+      556: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.step_close;
         dut.u_mu.g_bunch[1].u_bunch.step_close = ~dut.u_mu.g_bunch[1].u_bunch.step_close;
         return $isunknown(held) ? 2 : 1;
       end
-      553: begin
+      557: begin
         logic [11:0] held = dut.u_mu.g_bunch[1].u_bunch.step_head_bunch;
         dut.u_mu.g_bunch[1].u_bunch.step_head_bunch[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.step_head_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.step_head_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      554: begin
+      558: begin
         logic [5:0] held = dut.u_mu.g_bunch[1].u_bunch.step_head_count;
         dut.u_mu.g_bunch[1].u_bunch.step_head_count[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.step_head_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.step_head_count === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      555: begin
+      559: begin
         logic [4:0] held = dut.u_mu.g_bunch[1].u_bunch.step_head_sat_group;
         dut.u_mu.g_bunch[1].u_bunch.step_head_sat_group[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.step_head_sat_group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.step_head_sat_group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      556: begin
+      560: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.step_head_saturated;
         dut.u_mu.g_bunch[1].u_bunch.step_head_saturated = ~dut.u_mu.g_bunch[1].u_bunch.step_head_saturated;
         return $isunknown(held) ? 2 : 1;
       end
-      557: begin
+      561: begin
         logic [21:0] held = dut.u_mu.g_bunch[1].u_bunch.step_head_sum;
         dut.u_mu.g_bunch[1].u_bunch.step_head_sum[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.step_head_sum[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.step_head_sum === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      558: begin
+      562: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.step_head_untrusted;
         dut.u_mu.g_bunch[1].u_bunch.step_head_untrusted = ~dut.u_mu.g_bunch[1].u_bunch.step_head_untrusted;
         return $isunknown(held) ? 2 : 1;
       end
-      559: begin
+      563: begin
         logic [5:0] held = dut.u_mu.g_bunch[1].u_bunch.step_tail_count;
         dut.u_mu.g_bunch[1].u_bunch.step_tail_count[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.step_tail_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.step_tail_count === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      560: begin
+      564: begin
         logic [4:0] held = dut.u_mu.g_bunch[1].u_bunch.step_tail_sat_group;
         dut.u_mu.g_bunch[1].u_bunch.step_tail_sat_group[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.step_tail_sat_group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.step_tail_sat_group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      561: begin
+      565: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.step_tail_saturated;
         dut.u_mu.g_bunch[1].u_bunch.step_tail_saturated = ~dut.u_mu.g_bunch[1].u_bunch.step_tail_saturated;
         return $isunknown(held) ? 2 : 1;
       end
-      562: begin
+      566: begin
         logic [21:0] held = dut.u_mu.g_bunch[1].u_bunch.step_tail_sum;
         dut.u_mu.g_bunch[1].u_bunch.step_tail_sum[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.step_tail_sum[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.step_tail_sum === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      563: begin
+      567: begin
         logic held = dut.u_mu.g_bunch[1].u_bunch.step_tail_untrusted;
         dut.u_mu.g_bunch[1].u_bunch.step_tail_untrusted = ~dut.u_mu.g_bunch[1].u_bunch.step_tail_untrusted;
         return $isunknown(held) ? 2 : 1;
       end
-      564: begin
+      568: begin
         logic [21:0] held = dut.u_mu.g_bunch[1].u_bunch.u_average.a_q[word];
         dut.u_mu.g_bunch[1].u_bunch.u_average.a_q[word][bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.u_average.a_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.u_average.a_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      565: begin
+      569: begin
         logic [19:0] held = dut.u_mu.g_bunch[1].u_bunch.u_average.b_q[word];
         dut.u_mu.g_bunch[1].u_bunch.u_average.b_q[word][bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.u_average.b_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.u_average.b_q[word] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      566: begin
+      570: begin
+        logic [25:0] held = dut.u_mu.g_bunch[1].u_bunch.u_average.g_stage[1].g_next.sum_r;
+        dut.u_mu.g_bunch[1].u_bunch.u_average.g_stage[1].g_next.sum_r[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.u_average.g_stage[1].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_bunch[1].u_bunch.u_average.g_stage[1].g_next.sum_r === (held ^ (26'(1) << bit_index)) ? 1 : 0;
+      end
+      571: begin
+        logic [29:0] held = dut.u_mu.g_bunch[1].u_bunch.u_average.g_stage[2].g_next.sum_r;
+        dut.u_mu.g_bunch[1].u_bunch.u_average.g_stage[2].g_next.sum_r[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.u_average.g_stage[2].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_bunch[1].u_bunch.u_average.g_stage[2].g_next.sum_r === (held ^ (30'(1) << bit_index)) ? 1 : 0;
+      end
+      572: begin
+        logic [33:0] held = dut.u_mu.g_bunch[1].u_bunch.u_average.g_stage[3].g_next.sum_r;
+        dut.u_mu.g_bunch[1].u_bunch.u_average.g_stage[3].g_next.sum_r[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.u_average.g_stage[3].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_bunch[1].u_bunch.u_average.g_stage[3].g_next.sum_r === (held ^ (34'(1) << bit_index)) ? 1 : 0;
+      end
+      573: begin
+        logic [37:0] held = dut.u_mu.g_bunch[1].u_bunch.u_average.g_stage[4].g_next.sum_r;
+        dut.u_mu.g_bunch[1].u_bunch.u_average.g_stage[4].g_next.sum_r[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.u_average.g_stage[4].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_bunch[1].u_bunch.u_average.g_stage[4].g_next.sum_r === (held ^ (38'(1) << bit_index)) ? 1 : 0;
+      end
+      574: begin
+        logic [38:0] held = dut.u_mu.g_bunch[1].u_bunch.u_average.g_stage[5].g_next.sum_r;
+        dut.u_mu.g_bunch[1].u_bunch.u_average.g_stage[5].g_next.sum_r[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.u_average.g_stage[5].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_bunch[1].u_bunch.u_average.g_stage[5].g_next.sum_r === (held ^ (39'(1) << bit_index)) ? 1 : 0;
+      end
+      575: begin
         logic [25:0] held = dut.u_mu.g_bunch[1].u_bunch.u_average.partial_q[word];
         dut.u_mu.g_bunch[1].u_bunch.u_average.partial_q[word][bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.u_average.partial_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.u_average.partial_q[word] === (held ^ (26'(1) << bit_index)) ? 1 : 0;
       end
-      567: begin
-        logic [38:0] held = dut.u_mu.g_bunch[1].u_bunch.u_average.sum_q[word];
-        dut.u_mu.g_bunch[1].u_bunch.u_average.sum_q[word][bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.u_average.sum_q[word][bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.u_mu.g_bunch[1].u_bunch.u_average.sum_q[word] === (held ^ (39'(1) << bit_index)) ? 1 : 0;
-      end
-      568: begin
+      576: begin
         logic [12:0] held = dut.u_mu.g_bunch[1].u_bunch.u_average.tag_q[word];
         dut.u_mu.g_bunch[1].u_bunch.u_average.tag_q[word][bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.u_average.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.u_average.tag_q[word] === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      569: begin
+      577: begin
         logic [5:0] held = dut.u_mu.g_bunch[1].u_bunch.u_average.valid_q;
         dut.u_mu.g_bunch[1].u_bunch.u_average.valid_q[bit_index] = ~dut.u_mu.g_bunch[1].u_bunch.u_average.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_bunch[1].u_bunch.u_average.valid_q === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      570: begin
+      578: begin
         logic [48:0] held = dut.u_mu.g_front[0].u_front.buffer[word];
         dut.u_mu.g_front[0].u_front.buffer[word][bit_index] = ~dut.u_mu.g_front[0].u_front.buffer[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.buffer[word] === (held ^ (49'(1) << bit_index)) ? 1 : 0;
       end
-      571: begin
+      579: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.mu;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.mu[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      572: begin
+      580: begin
         logic [11:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.bunch;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.bunch[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      573: begin
+      581: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.excluded;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.excluded = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      574: begin
+      582: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.gain_bad;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.gain_bad = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.gain_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      575: begin
+      583: begin
         logic [4:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.group;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.group[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      576: begin
+      584: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.hs;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.hs[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      577: begin
+      585: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.last;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.last = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.last;
         return $isunknown(held) ? 2 : 1;
       end
-      578: begin
+      586: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.zero;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.zero = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.side.zero;
         return $isunknown(held) ? 2 : 1;
       end
-      579: begin
+      587: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.valid;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.valid = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.out_result.valid;
         return $isunknown(held) ? 2 : 1;
       end
-      580: begin
+      588: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_gain;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_gain[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_gain[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_gain === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      581: begin
+      589: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_mu;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_mu[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      582: begin
+      590: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_parity;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_parity = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      583: begin
+      591: begin
         logic [11:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.bunch;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.bunch[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      584: begin
+      592: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.excluded;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.excluded = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      585: begin
+      593: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.gain_bad;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.gain_bad = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.gain_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      586: begin
+      594: begin
         logic [4:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.group;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.group[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      587: begin
+      595: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.hs;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.hs[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      588: begin
+      596: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.last;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.last = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.last;
         return $isunknown(held) ? 2 : 1;
       end
-      589: begin
+      597: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.zero;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.zero = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_side.zero;
         return $isunknown(held) ? 2 : 1;
       end
-      590: begin
+      598: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_valid;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_valid = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.select_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      591: begin
+      599: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.a_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.a_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.a_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.a_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      592: begin
+      600: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.b_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.b_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.b_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.b_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      593: begin
+      601: begin
+        logic [19:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.g_stage[1].g_next.sum_r;
+        dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.g_stage[1].g_next.sum_r[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.g_stage[1].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.g_stage[1].g_next.sum_r === (held ^ (20'(1) << bit_index)) ? 1 : 0;
+      end
+      602: begin
+        logic [23:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.g_stage[2].g_next.sum_r;
+        dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.g_stage[2].g_next.sum_r[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.g_stage[2].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.g_stage[2].g_next.sum_r === (held ^ (24'(1) << bit_index)) ? 1 : 0;
+      end
+      603: begin
+        logic [27:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.g_stage[3].g_next.sum_r;
+        dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.g_stage[3].g_next.sum_r[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.g_stage[3].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.g_stage[3].g_next.sum_r === (held ^ (28'(1) << bit_index)) ? 1 : 0;
+      end
+      604: begin
+        logic [31:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.g_stage[4].g_next.sum_r;
+        dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.g_stage[4].g_next.sum_r[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.g_stage[4].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.g_stage[4].g_next.sum_r === (held ^ (32'(1) << bit_index)) ? 1 : 0;
+      end
+      605: begin
         logic [19:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.partial_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.partial_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.partial_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.partial_q[word] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      594: begin
-        logic [31:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.sum_q[word];
-        dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.sum_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.sum_q[word][bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.sum_q[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
-      end
-      595: begin
+      606: begin
         logic [37:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.tag_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.tag_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.tag_q[word] === (held ^ (38'(1) << bit_index)) ? 1 : 0;
       end
-      596: begin
+      607: begin
         logic [4:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.valid_q;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.valid_q[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_gain.valid_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      597: begin
+      608: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.out_mu;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.out_mu[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.out_mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.out_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      598: begin
+      609: begin
         logic [3:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_exp;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_exp[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_exp[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_exp === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      599: begin
+      610: begin
         logic [12:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_n0;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_n0[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_n0[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_n0 === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      600: begin
+      611: begin
         logic [3:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_nsize;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_nsize[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_nsize[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_nsize === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      601: begin
+      612: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_zero;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_zero = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s1_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      602: begin
+      613: begin
         logic [20:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_elog;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_elog[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_elog[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_elog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      603: begin
+      614: begin
         logic [3:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_frac;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_frac[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_frac[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      604: begin
+      615: begin
         logic [7:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_index;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_index[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_index[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_index === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      605: begin
+      616: begin
         logic [20:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_nlog;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_nlog[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_nlog[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_nlog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      606: begin
+      617: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_zero;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_zero = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s2_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      607: begin
+      618: begin
         logic [20:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_base;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_base[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_base[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      608: begin
+      619: begin
         logic [3:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_frac;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_frac[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_frac[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      609: begin
+      620: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_high;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_high[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_high[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_high === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      610: begin
+      621: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_low;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_low[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_low[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_low === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      611: begin
+      622: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_zero;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_zero = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s3_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      612: begin
+      623: begin
         logic [20:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_base;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_base[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_base[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      613: begin
+      624: begin
         logic [8:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_interp;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_interp[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_interp[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_interp === (held ^ (9'(1) << bit_index)) ? 1 : 0;
       end
-      614: begin
+      625: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_zero;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_zero = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s4_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      615: begin
+      626: begin
         logic [19:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s5_distance;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s5_distance[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s5_distance[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s5_distance === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      616: begin
+      627: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s5_zero;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s5_zero = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.s5_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      617: begin
+      628: begin
         logic [37:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.tag_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.tag_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.tag_q[word] === (held ^ (38'(1) << bit_index)) ? 1 : 0;
       end
-      618: begin
+      629: begin
         logic [5:0] held = dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.valid_q;
         dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.valid_q[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[0].u_lane.u_log.valid_q === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      619: begin
+      630: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.mu;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.mu[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      620: begin
+      631: begin
         logic [11:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.bunch;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.bunch[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      621: begin
+      632: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.excluded;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.excluded = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      622: begin
+      633: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.gain_bad;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.gain_bad = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.gain_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      623: begin
+      634: begin
         logic [4:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.group;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.group[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      624: begin
+      635: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.hs;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.hs[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      625: begin
+      636: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.last;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.last = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.last;
         return $isunknown(held) ? 2 : 1;
       end
-      626: begin
+      637: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.zero;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.zero = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.side.zero;
         return $isunknown(held) ? 2 : 1;
       end
-      627: begin
+      638: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.valid;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.valid = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.out_result.valid;
         return $isunknown(held) ? 2 : 1;
       end
-      628: begin
+      639: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_gain;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_gain[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_gain[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_gain === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      629: begin
+      640: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_mu;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_mu[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      630: begin
+      641: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_parity;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_parity = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      631: begin
+      642: begin
         logic [11:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.bunch;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.bunch[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      632: begin
+      643: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.excluded;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.excluded = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      633: begin
+      644: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.gain_bad;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.gain_bad = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.gain_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      634: begin
+      645: begin
         logic [4:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.group;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.group[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      635: begin
+      646: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.hs;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.hs[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      636: begin
+      647: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.last;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.last = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.last;
         return $isunknown(held) ? 2 : 1;
       end
-      637: begin
+      648: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.zero;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.zero = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_side.zero;
         return $isunknown(held) ? 2 : 1;
       end
-      638: begin
+      649: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_valid;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_valid = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.select_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      639: begin
+      650: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.a_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.a_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.a_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.a_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      640: begin
+      651: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.b_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.b_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.b_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.b_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      641: begin
+      652: begin
+        logic [19:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.g_stage[1].g_next.sum_r;
+        dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.g_stage[1].g_next.sum_r[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.g_stage[1].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.g_stage[1].g_next.sum_r === (held ^ (20'(1) << bit_index)) ? 1 : 0;
+      end
+      653: begin
+        logic [23:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.g_stage[2].g_next.sum_r;
+        dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.g_stage[2].g_next.sum_r[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.g_stage[2].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.g_stage[2].g_next.sum_r === (held ^ (24'(1) << bit_index)) ? 1 : 0;
+      end
+      654: begin
+        logic [27:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.g_stage[3].g_next.sum_r;
+        dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.g_stage[3].g_next.sum_r[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.g_stage[3].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.g_stage[3].g_next.sum_r === (held ^ (28'(1) << bit_index)) ? 1 : 0;
+      end
+      655: begin
+        logic [31:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.g_stage[4].g_next.sum_r;
+        dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.g_stage[4].g_next.sum_r[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.g_stage[4].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.g_stage[4].g_next.sum_r === (held ^ (32'(1) << bit_index)) ? 1 : 0;
+      end
+      656: begin
         logic [19:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.partial_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.partial_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.partial_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.partial_q[word] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      642: begin
-        logic [31:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.sum_q[word];
-        dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.sum_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.sum_q[word][bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.sum_q[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
-      end
-      643: begin
+      657: begin
         logic [37:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.tag_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.tag_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.tag_q[word] === (held ^ (38'(1) << bit_index)) ? 1 : 0;
       end
-      644: begin
+      658: begin
         logic [4:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.valid_q;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.valid_q[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_gain.valid_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      645: begin
+      659: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.out_mu;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.out_mu[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.out_mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.out_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      646: begin
+      660: begin
         logic [3:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_exp;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_exp[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_exp[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_exp === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      647: begin
+      661: begin
         logic [12:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_n0;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_n0[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_n0[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_n0 === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      648: begin
+      662: begin
         logic [3:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_nsize;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_nsize[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_nsize[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_nsize === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      649: begin
+      663: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_zero;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_zero = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s1_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      650: begin
+      664: begin
         logic [20:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_elog;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_elog[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_elog[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_elog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      651: begin
+      665: begin
         logic [3:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_frac;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_frac[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_frac[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      652: begin
+      666: begin
         logic [7:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_index;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_index[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_index[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_index === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      653: begin
+      667: begin
         logic [20:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_nlog;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_nlog[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_nlog[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_nlog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      654: begin
+      668: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_zero;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_zero = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s2_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      655: begin
+      669: begin
         logic [20:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_base;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_base[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_base[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      656: begin
+      670: begin
         logic [3:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_frac;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_frac[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_frac[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      657: begin
+      671: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_high;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_high[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_high[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_high === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      658: begin
+      672: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_low;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_low[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_low[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_low === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      659: begin
+      673: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_zero;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_zero = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s3_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      660: begin
+      674: begin
         logic [20:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_base;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_base[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_base[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      661: begin
+      675: begin
         logic [8:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_interp;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_interp[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_interp[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_interp === (held ^ (9'(1) << bit_index)) ? 1 : 0;
       end
-      662: begin
+      676: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_zero;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_zero = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s4_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      663: begin
+      677: begin
         logic [19:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s5_distance;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s5_distance[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s5_distance[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s5_distance === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      664: begin
+      678: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s5_zero;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s5_zero = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.s5_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      665: begin
+      679: begin
         logic [37:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.tag_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.tag_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.tag_q[word] === (held ^ (38'(1) << bit_index)) ? 1 : 0;
       end
-      666: begin
+      680: begin
         logic [5:0] held = dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.valid_q;
         dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.valid_q[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[1].u_lane.u_log.valid_q === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      667: begin
+      681: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.mu;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.mu[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      668: begin
+      682: begin
         logic [11:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.bunch;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.bunch[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      669: begin
+      683: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.excluded;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.excluded = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      670: begin
+      684: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.gain_bad;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.gain_bad = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.gain_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      671: begin
+      685: begin
         logic [4:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.group;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.group[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      672: begin
+      686: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.hs;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.hs[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      673: begin
+      687: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.last;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.last = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.last;
         return $isunknown(held) ? 2 : 1;
       end
-      674: begin
+      688: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.zero;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.zero = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.side.zero;
         return $isunknown(held) ? 2 : 1;
       end
-      675: begin
+      689: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.valid;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.valid = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.out_result.valid;
         return $isunknown(held) ? 2 : 1;
       end
-      676: begin
+      690: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_gain;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_gain[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_gain[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_gain === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      677: begin
+      691: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_mu;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_mu[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      678: begin
+      692: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_parity;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_parity = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      679: begin
+      693: begin
         logic [11:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.bunch;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.bunch[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      680: begin
+      694: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.excluded;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.excluded = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      681: begin
+      695: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.gain_bad;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.gain_bad = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.gain_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      682: begin
+      696: begin
         logic [4:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.group;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.group[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      683: begin
+      697: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.hs;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.hs[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      684: begin
+      698: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.last;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.last = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.last;
         return $isunknown(held) ? 2 : 1;
       end
-      685: begin
+      699: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.zero;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.zero = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_side.zero;
         return $isunknown(held) ? 2 : 1;
       end
-      686: begin
+      700: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_valid;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_valid = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.select_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      687: begin
+      701: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.a_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.a_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.a_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.a_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      688: begin
+      702: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.b_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.b_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.b_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.b_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      689: begin
+      703: begin
+        logic [19:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.g_stage[1].g_next.sum_r;
+        dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.g_stage[1].g_next.sum_r[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.g_stage[1].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.g_stage[1].g_next.sum_r === (held ^ (20'(1) << bit_index)) ? 1 : 0;
+      end
+      704: begin
+        logic [23:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.g_stage[2].g_next.sum_r;
+        dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.g_stage[2].g_next.sum_r[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.g_stage[2].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.g_stage[2].g_next.sum_r === (held ^ (24'(1) << bit_index)) ? 1 : 0;
+      end
+      705: begin
+        logic [27:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.g_stage[3].g_next.sum_r;
+        dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.g_stage[3].g_next.sum_r[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.g_stage[3].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.g_stage[3].g_next.sum_r === (held ^ (28'(1) << bit_index)) ? 1 : 0;
+      end
+      706: begin
+        logic [31:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.g_stage[4].g_next.sum_r;
+        dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.g_stage[4].g_next.sum_r[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.g_stage[4].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.g_stage[4].g_next.sum_r === (held ^ (32'(1) << bit_index)) ? 1 : 0;
+      end
+      707: begin
         logic [19:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.partial_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.partial_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.partial_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.partial_q[word] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      690: begin
-        logic [31:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.sum_q[word];
-        dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.sum_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.sum_q[word][bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.sum_q[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
-      end
-      691: begin
+      708: begin
         logic [37:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.tag_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.tag_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.tag_q[word] === (held ^ (38'(1) << bit_index)) ? 1 : 0;
       end
-      692: begin
+      709: begin
         logic [4:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.valid_q;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.valid_q[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_gain.valid_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      693: begin
+      710: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.out_mu;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.out_mu[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.out_mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.out_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      694: begin
+      711: begin
         logic [3:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_exp;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_exp[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_exp[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_exp === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      695: begin
+      712: begin
         logic [12:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_n0;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_n0[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_n0[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_n0 === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      696: begin
+      713: begin
         logic [3:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_nsize;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_nsize[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_nsize[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_nsize === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      697: begin
+      714: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_zero;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_zero = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s1_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      698: begin
+      715: begin
         logic [20:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_elog;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_elog[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_elog[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_elog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      699: begin
+      716: begin
         logic [3:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_frac;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_frac[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_frac[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      700: begin
+      717: begin
         logic [7:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_index;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_index[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_index[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_index === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      701: begin
+      718: begin
         logic [20:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_nlog;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_nlog[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_nlog[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_nlog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      702: begin
+      719: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_zero;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_zero = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s2_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      703: begin
+      720: begin
         logic [20:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_base;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_base[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_base[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      704: begin
+      721: begin
         logic [3:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_frac;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_frac[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_frac[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      705: begin
+      722: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_high;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_high[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_high[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_high === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      706: begin
+      723: begin
         logic [15:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_low;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_low[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_low[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_low === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      707: begin
+      724: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_zero;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_zero = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s3_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      708: begin
+      725: begin
         logic [20:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_base;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_base[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_base[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      709: begin
+      726: begin
         logic [8:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_interp;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_interp[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_interp[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_interp === (held ^ (9'(1) << bit_index)) ? 1 : 0;
       end
-      710: begin
+      727: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_zero;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_zero = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s4_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      711: begin
+      728: begin
         logic [19:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s5_distance;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s5_distance[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s5_distance[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s5_distance === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      712: begin
+      729: begin
         logic held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s5_zero;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s5_zero = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.s5_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      713: begin
+      730: begin
         logic [37:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.tag_q[word];
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.tag_q[word][bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.tag_q[word] === (held ^ (38'(1) << bit_index)) ? 1 : 0;
       end
-      714: begin
+      731: begin
         logic [5:0] held = dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.valid_q;
         dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.valid_q[bit_index] = ~dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.g_lane[2].u_lane.u_log.valid_q === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      715: begin
+      732: begin
         logic [11:0] held = dut.u_mu.g_front[0].u_front.read_bunch;
         dut.u_mu.g_front[0].u_front.read_bunch[bit_index] = ~dut.u_mu.g_front[0].u_front.read_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.read_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      716: begin
+      733: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.read_data[0].hs;
         dut.u_mu.g_front[0].u_front.read_data[0].hs[bit_index] = ~dut.u_mu.g_front[0].u_front.read_data[0].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.read_data[0].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      717: begin
+      734: begin
         logic [12:0] held = dut.u_mu.g_front[0].u_front.read_data[0].zc;
         dut.u_mu.g_front[0].u_front.read_data[0].zc[bit_index] = ~dut.u_mu.g_front[0].u_front.read_data[0].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.read_data[0].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      718: begin
+      735: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.read_data[1].hs;
         dut.u_mu.g_front[0].u_front.read_data[1].hs[bit_index] = ~dut.u_mu.g_front[0].u_front.read_data[1].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.read_data[1].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      719: begin
+      736: begin
         logic [12:0] held = dut.u_mu.g_front[0].u_front.read_data[1].zc;
         dut.u_mu.g_front[0].u_front.read_data[1].zc[bit_index] = ~dut.u_mu.g_front[0].u_front.read_data[1].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.read_data[1].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      720: begin
+      737: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.read_data[2].hs;
         dut.u_mu.g_front[0].u_front.read_data[2].hs[bit_index] = ~dut.u_mu.g_front[0].u_front.read_data[2].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.read_data[2].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      721: begin
+      738: begin
         logic [12:0] held = dut.u_mu.g_front[0].u_front.read_data[2].zc;
         dut.u_mu.g_front[0].u_front.read_data[2].zc[bit_index] = ~dut.u_mu.g_front[0].u_front.read_data[2].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.read_data[2].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      722: begin
+      739: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.read_data[3].hs;
         dut.u_mu.g_front[0].u_front.read_data[3].hs[bit_index] = ~dut.u_mu.g_front[0].u_front.read_data[3].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.read_data[3].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      723: begin
+      740: begin
         logic [12:0] held = dut.u_mu.g_front[0].u_front.read_data[3].zc;
         dut.u_mu.g_front[0].u_front.read_data[3].zc[bit_index] = ~dut.u_mu.g_front[0].u_front.read_data[3].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.read_data[3].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      724: begin
+      741: begin
         logic [1:0] held = dut.u_mu.g_front[0].u_front.read_ecc;
         dut.u_mu.g_front[0].u_front.read_ecc[bit_index] = ~dut.u_mu.g_front[0].u_front.read_ecc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.read_ecc === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      725: begin
+      742: begin
         logic [2:0] held = dut.u_mu.g_front[0].u_front.read_port;
         dut.u_mu.g_front[0].u_front.read_port[bit_index] = ~dut.u_mu.g_front[0].u_front.read_port[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.read_port === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      726: begin
+      743: begin
         logic held = dut.u_mu.g_front[0].u_front.read_valid;
         dut.u_mu.g_front[0].u_front.read_valid = ~dut.u_mu.g_front[0].u_front.read_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      727: begin
+      744: begin
         logic held = dut.u_mu.g_front[0].u_front.u_buffered.parity;
         dut.u_mu.g_front[0].u_front.u_buffered.parity = ~dut.u_mu.g_front[0].u_front.u_buffered.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      728: begin
+      745: begin
         logic [2:0] held = dut.u_mu.g_front[0].u_front.u_buffered.q;
         dut.u_mu.g_front[0].u_front.u_buffered.q[bit_index] = ~dut.u_mu.g_front[0].u_front.u_buffered.q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.u_buffered.q === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      729: begin
+      746: begin
         logic [136:0] held = dut.u_mu.g_front[0].u_front.u_input.store[word];
         dut.u_mu.g_front[0].u_front.u_input.store[word][bit_index] = ~dut.u_mu.g_front[0].u_front.u_input.store[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.u_input.store[word] === (held ^ (137'(1) << bit_index)) ? 1 : 0;
       end
-      730: begin
+      747: begin
         logic held = dut.u_mu.g_front[0].u_front.u_input.u_control.parity;
         dut.u_mu.g_front[0].u_front.u_input.u_control.parity = ~dut.u_mu.g_front[0].u_front.u_input.u_control.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      731: begin
+      748: begin
         logic [12:0] held = dut.u_mu.g_front[0].u_front.u_input.u_control.q;
         dut.u_mu.g_front[0].u_front.u_input.u_control.q[bit_index] = ~dut.u_mu.g_front[0].u_front.u_input.u_control.q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.u_input.u_control.q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      732: begin
+      749: begin
         logic held = dut.u_mu.g_front[0].u_front.u_read_count.parity;
         dut.u_mu.g_front[0].u_front.u_read_count.parity = ~dut.u_mu.g_front[0].u_front.u_read_count.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      733: begin
+      750: begin
         logic [2:0] held = dut.u_mu.g_front[0].u_front.u_read_count.q;
         dut.u_mu.g_front[0].u_front.u_read_count.q[bit_index] = ~dut.u_mu.g_front[0].u_front.u_read_count.q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.u_read_count.q === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      734: begin
+      751: begin
         logic [11:0] held = dut.u_mu.g_front[0].u_front.word_in.bunch;
         dut.u_mu.g_front[0].u_front.word_in.bunch[bit_index] = ~dut.u_mu.g_front[0].u_front.word_in.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.word_in.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      735: begin
+      752: begin
         logic held = dut.u_mu.g_front[0].u_front.word_in.excluded;
         dut.u_mu.g_front[0].u_front.word_in.excluded = ~dut.u_mu.g_front[0].u_front.word_in.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      736: begin
+      753: begin
         logic held = dut.u_mu.g_front[0].u_front.word_in.last;
         dut.u_mu.g_front[0].u_front.word_in.last = ~dut.u_mu.g_front[0].u_front.word_in.last;
         return $isunknown(held) ? 2 : 1;
       end
-      737: begin
+      754: begin
         logic [2:0] held = dut.u_mu.g_front[0].u_front.word_in.port;
         dut.u_mu.g_front[0].u_front.word_in.port[bit_index] = ~dut.u_mu.g_front[0].u_front.word_in.port[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.word_in.port === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      738: begin
+      755: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.word_in.word[0].hs;
         dut.u_mu.g_front[0].u_front.word_in.word[0].hs[bit_index] = ~dut.u_mu.g_front[0].u_front.word_in.word[0].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.word_in.word[0].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      739: begin
+      756: begin
         logic [12:0] held = dut.u_mu.g_front[0].u_front.word_in.word[0].zc;
         dut.u_mu.g_front[0].u_front.word_in.word[0].zc[bit_index] = ~dut.u_mu.g_front[0].u_front.word_in.word[0].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.word_in.word[0].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      740: begin
+      757: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.word_in.word[1].hs;
         dut.u_mu.g_front[0].u_front.word_in.word[1].hs[bit_index] = ~dut.u_mu.g_front[0].u_front.word_in.word[1].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.word_in.word[1].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      741: begin
+      758: begin
         logic [12:0] held = dut.u_mu.g_front[0].u_front.word_in.word[1].zc;
         dut.u_mu.g_front[0].u_front.word_in.word[1].zc[bit_index] = ~dut.u_mu.g_front[0].u_front.word_in.word[1].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.word_in.word[1].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      742: begin
+      759: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.word_in.word[2].hs;
         dut.u_mu.g_front[0].u_front.word_in.word[2].hs[bit_index] = ~dut.u_mu.g_front[0].u_front.word_in.word[2].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.word_in.word[2].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      743: begin
+      760: begin
         logic [12:0] held = dut.u_mu.g_front[0].u_front.word_in.word[2].zc;
         dut.u_mu.g_front[0].u_front.word_in.word[2].zc[bit_index] = ~dut.u_mu.g_front[0].u_front.word_in.word[2].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.word_in.word[2].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      744: begin
+      761: begin
         logic [16:0] held = dut.u_mu.g_front[0].u_front.word_in.word[3].hs;
         dut.u_mu.g_front[0].u_front.word_in.word[3].hs[bit_index] = ~dut.u_mu.g_front[0].u_front.word_in.word[3].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.word_in.word[3].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      745: begin
+      762: begin
         logic [12:0] held = dut.u_mu.g_front[0].u_front.word_in.word[3].zc;
         dut.u_mu.g_front[0].u_front.word_in.word[3].zc[bit_index] = ~dut.u_mu.g_front[0].u_front.word_in.word[3].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[0].u_front.word_in.word[3].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      746: begin
+      763: begin
         logic held = dut.u_mu.g_front[0].u_front.word_valid;
         dut.u_mu.g_front[0].u_front.word_valid = ~dut.u_mu.g_front[0].u_front.word_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      747: begin
+      764: begin
         logic [48:0] held = dut.u_mu.g_front[1].u_front.buffer[word];
         dut.u_mu.g_front[1].u_front.buffer[word][bit_index] = ~dut.u_mu.g_front[1].u_front.buffer[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.buffer[word] === (held ^ (49'(1) << bit_index)) ? 1 : 0;
       end
-      748: begin
+      765: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.mu;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.mu[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      749: begin
+      766: begin
         logic [11:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.bunch;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.bunch[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      750: begin
+      767: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.excluded;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.excluded = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      751: begin
+      768: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.gain_bad;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.gain_bad = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.gain_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      752: begin
+      769: begin
         logic [4:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.group;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.group[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      753: begin
+      770: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.hs;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.hs[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      754: begin
+      771: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.last;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.last = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.last;
         return $isunknown(held) ? 2 : 1;
       end
-      755: begin
+      772: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.zero;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.zero = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.side.zero;
         return $isunknown(held) ? 2 : 1;
       end
-      756: begin
+      773: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.valid;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.valid = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.out_result.valid;
         return $isunknown(held) ? 2 : 1;
       end
-      757: begin
+      774: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_gain;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_gain[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_gain[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_gain === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      758: begin
+      775: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_mu;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_mu[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      759: begin
+      776: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_parity;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_parity = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      760: begin
+      777: begin
         logic [11:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.bunch;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.bunch[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      761: begin
+      778: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.excluded;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.excluded = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      762: begin
+      779: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.gain_bad;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.gain_bad = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.gain_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      763: begin
+      780: begin
         logic [4:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.group;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.group[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      764: begin
+      781: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.hs;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.hs[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      765: begin
+      782: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.last;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.last = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.last;
         return $isunknown(held) ? 2 : 1;
       end
-      766: begin
+      783: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.zero;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.zero = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_side.zero;
         return $isunknown(held) ? 2 : 1;
       end
-      767: begin
+      784: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_valid;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_valid = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.select_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      768: begin
+      785: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.a_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.a_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.a_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.a_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      769: begin
+      786: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.b_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.b_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.b_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.b_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      770: begin
+      787: begin
+        logic [19:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.g_stage[1].g_next.sum_r;
+        dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.g_stage[1].g_next.sum_r[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.g_stage[1].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.g_stage[1].g_next.sum_r === (held ^ (20'(1) << bit_index)) ? 1 : 0;
+      end
+      788: begin
+        logic [23:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.g_stage[2].g_next.sum_r;
+        dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.g_stage[2].g_next.sum_r[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.g_stage[2].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.g_stage[2].g_next.sum_r === (held ^ (24'(1) << bit_index)) ? 1 : 0;
+      end
+      789: begin
+        logic [27:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.g_stage[3].g_next.sum_r;
+        dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.g_stage[3].g_next.sum_r[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.g_stage[3].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.g_stage[3].g_next.sum_r === (held ^ (28'(1) << bit_index)) ? 1 : 0;
+      end
+      790: begin
+        logic [31:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.g_stage[4].g_next.sum_r;
+        dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.g_stage[4].g_next.sum_r[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.g_stage[4].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.g_stage[4].g_next.sum_r === (held ^ (32'(1) << bit_index)) ? 1 : 0;
+      end
+      791: begin
         logic [19:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.partial_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.partial_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.partial_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.partial_q[word] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      771: begin
-        logic [31:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.sum_q[word];
-        dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.sum_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.sum_q[word][bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.sum_q[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
-      end
-      772: begin
+      792: begin
         logic [37:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.tag_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.tag_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.tag_q[word] === (held ^ (38'(1) << bit_index)) ? 1 : 0;
       end
-      773: begin
+      793: begin
         logic [4:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.valid_q;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.valid_q[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_gain.valid_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      774: begin
+      794: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.out_mu;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.out_mu[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.out_mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.out_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      775: begin
+      795: begin
         logic [3:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_exp;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_exp[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_exp[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_exp === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      776: begin
+      796: begin
         logic [12:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_n0;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_n0[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_n0[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_n0 === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      777: begin
+      797: begin
         logic [3:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_nsize;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_nsize[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_nsize[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_nsize === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      778: begin
+      798: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_zero;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_zero = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s1_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      779: begin
+      799: begin
         logic [20:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_elog;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_elog[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_elog[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_elog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      780: begin
+      800: begin
         logic [3:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_frac;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_frac[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_frac[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      781: begin
+      801: begin
         logic [7:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_index;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_index[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_index[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_index === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      782: begin
+      802: begin
         logic [20:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_nlog;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_nlog[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_nlog[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_nlog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      783: begin
+      803: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_zero;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_zero = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s2_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      784: begin
+      804: begin
         logic [20:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_base;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_base[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_base[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      785: begin
+      805: begin
         logic [3:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_frac;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_frac[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_frac[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      786: begin
+      806: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_high;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_high[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_high[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_high === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      787: begin
+      807: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_low;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_low[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_low[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_low === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      788: begin
+      808: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_zero;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_zero = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s3_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      789: begin
+      809: begin
         logic [20:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_base;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_base[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_base[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      790: begin
+      810: begin
         logic [8:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_interp;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_interp[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_interp[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_interp === (held ^ (9'(1) << bit_index)) ? 1 : 0;
       end
-      791: begin
+      811: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_zero;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_zero = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s4_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      792: begin
+      812: begin
         logic [19:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s5_distance;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s5_distance[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s5_distance[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s5_distance === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      793: begin
+      813: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s5_zero;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s5_zero = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.s5_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      794: begin
+      814: begin
         logic [37:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.tag_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.tag_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.tag_q[word] === (held ^ (38'(1) << bit_index)) ? 1 : 0;
       end
-      795: begin
+      815: begin
         logic [5:0] held = dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.valid_q;
         dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.valid_q[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[0].u_lane.u_log.valid_q === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      796: begin
+      816: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.mu;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.mu[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      797: begin
+      817: begin
         logic [11:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.bunch;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.bunch[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      798: begin
+      818: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.excluded;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.excluded = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      799: begin
+      819: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.gain_bad;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.gain_bad = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.gain_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      800: begin
+      820: begin
         logic [4:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.group;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.group[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      801: begin
+      821: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.hs;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.hs[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      802: begin
+      822: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.last;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.last = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.last;
         return $isunknown(held) ? 2 : 1;
       end
-      803: begin
+      823: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.zero;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.zero = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.side.zero;
         return $isunknown(held) ? 2 : 1;
       end
-      804: begin
+      824: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.valid;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.valid = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.out_result.valid;
         return $isunknown(held) ? 2 : 1;
       end
-      805: begin
+      825: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_gain;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_gain[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_gain[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_gain === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      806: begin
+      826: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_mu;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_mu[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      807: begin
+      827: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_parity;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_parity = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      808: begin
+      828: begin
         logic [11:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.bunch;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.bunch[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      809: begin
+      829: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.excluded;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.excluded = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      810: begin
+      830: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.gain_bad;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.gain_bad = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.gain_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      811: begin
+      831: begin
         logic [4:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.group;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.group[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      812: begin
+      832: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.hs;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.hs[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      813: begin
+      833: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.last;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.last = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.last;
         return $isunknown(held) ? 2 : 1;
       end
-      814: begin
+      834: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.zero;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.zero = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_side.zero;
         return $isunknown(held) ? 2 : 1;
       end
-      815: begin
+      835: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_valid;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_valid = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.select_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      816: begin
+      836: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.a_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.a_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.a_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.a_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      817: begin
+      837: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.b_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.b_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.b_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.b_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      818: begin
+      838: begin
+        logic [19:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.g_stage[1].g_next.sum_r;
+        dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.g_stage[1].g_next.sum_r[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.g_stage[1].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.g_stage[1].g_next.sum_r === (held ^ (20'(1) << bit_index)) ? 1 : 0;
+      end
+      839: begin
+        logic [23:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.g_stage[2].g_next.sum_r;
+        dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.g_stage[2].g_next.sum_r[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.g_stage[2].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.g_stage[2].g_next.sum_r === (held ^ (24'(1) << bit_index)) ? 1 : 0;
+      end
+      840: begin
+        logic [27:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.g_stage[3].g_next.sum_r;
+        dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.g_stage[3].g_next.sum_r[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.g_stage[3].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.g_stage[3].g_next.sum_r === (held ^ (28'(1) << bit_index)) ? 1 : 0;
+      end
+      841: begin
+        logic [31:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.g_stage[4].g_next.sum_r;
+        dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.g_stage[4].g_next.sum_r[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.g_stage[4].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.g_stage[4].g_next.sum_r === (held ^ (32'(1) << bit_index)) ? 1 : 0;
+      end
+      842: begin
         logic [19:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.partial_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.partial_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.partial_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.partial_q[word] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      819: begin
-        logic [31:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.sum_q[word];
-        dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.sum_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.sum_q[word][bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.sum_q[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
-      end
-      820: begin
+      843: begin
         logic [37:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.tag_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.tag_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.tag_q[word] === (held ^ (38'(1) << bit_index)) ? 1 : 0;
       end
-      821: begin
+      844: begin
         logic [4:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.valid_q;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.valid_q[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_gain.valid_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      822: begin
+      845: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.out_mu;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.out_mu[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.out_mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.out_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      823: begin
+      846: begin
         logic [3:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_exp;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_exp[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_exp[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_exp === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      824: begin
+      847: begin
         logic [12:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_n0;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_n0[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_n0[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_n0 === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      825: begin
+      848: begin
         logic [3:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_nsize;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_nsize[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_nsize[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_nsize === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      826: begin
+      849: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_zero;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_zero = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s1_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      827: begin
+      850: begin
         logic [20:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_elog;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_elog[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_elog[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_elog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      828: begin
+      851: begin
         logic [3:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_frac;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_frac[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_frac[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      829: begin
+      852: begin
         logic [7:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_index;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_index[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_index[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_index === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      830: begin
+      853: begin
         logic [20:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_nlog;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_nlog[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_nlog[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_nlog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      831: begin
+      854: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_zero;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_zero = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s2_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      832: begin
+      855: begin
         logic [20:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_base;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_base[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_base[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      833: begin
+      856: begin
         logic [3:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_frac;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_frac[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_frac[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      834: begin
+      857: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_high;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_high[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_high[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_high === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      835: begin
+      858: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_low;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_low[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_low[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_low === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      836: begin
+      859: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_zero;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_zero = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s3_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      837: begin
+      860: begin
         logic [20:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_base;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_base[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_base[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      838: begin
+      861: begin
         logic [8:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_interp;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_interp[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_interp[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_interp === (held ^ (9'(1) << bit_index)) ? 1 : 0;
       end
-      839: begin
+      862: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_zero;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_zero = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s4_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      840: begin
+      863: begin
         logic [19:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s5_distance;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s5_distance[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s5_distance[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s5_distance === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      841: begin
+      864: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s5_zero;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s5_zero = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.s5_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      842: begin
+      865: begin
         logic [37:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.tag_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.tag_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.tag_q[word] === (held ^ (38'(1) << bit_index)) ? 1 : 0;
       end
-      843: begin
+      866: begin
         logic [5:0] held = dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.valid_q;
         dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.valid_q[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[1].u_lane.u_log.valid_q === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      844: begin
+      867: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.mu;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.mu[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      845: begin
+      868: begin
         logic [11:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.bunch;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.bunch[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      846: begin
+      869: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.excluded;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.excluded = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      847: begin
+      870: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.gain_bad;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.gain_bad = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.gain_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      848: begin
+      871: begin
         logic [4:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.group;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.group[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      849: begin
+      872: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.hs;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.hs[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      850: begin
+      873: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.last;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.last = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.last;
         return $isunknown(held) ? 2 : 1;
       end
-      851: begin
+      874: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.zero;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.zero = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.side.zero;
         return $isunknown(held) ? 2 : 1;
       end
-      852: begin
+      875: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.valid;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.valid = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.out_result.valid;
         return $isunknown(held) ? 2 : 1;
       end
-      853: begin
+      876: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_gain;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_gain[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_gain[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_gain === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      854: begin
+      877: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_mu;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_mu[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      855: begin
+      878: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_parity;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_parity = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      856: begin
+      879: begin
         logic [11:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.bunch;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.bunch[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      857: begin
+      880: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.excluded;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.excluded = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      858: begin
+      881: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.gain_bad;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.gain_bad = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.gain_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      859: begin
+      882: begin
         logic [4:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.group;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.group[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      860: begin
+      883: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.hs;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.hs[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      861: begin
+      884: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.last;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.last = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.last;
         return $isunknown(held) ? 2 : 1;
       end
-      862: begin
+      885: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.zero;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.zero = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_side.zero;
         return $isunknown(held) ? 2 : 1;
       end
-      863: begin
+      886: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_valid;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_valid = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.select_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      864: begin
+      887: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.a_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.a_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.a_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.a_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      865: begin
+      888: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.b_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.b_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.b_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.b_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      866: begin
+      889: begin
+        logic [19:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.g_stage[1].g_next.sum_r;
+        dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.g_stage[1].g_next.sum_r[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.g_stage[1].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.g_stage[1].g_next.sum_r === (held ^ (20'(1) << bit_index)) ? 1 : 0;
+      end
+      890: begin
+        logic [23:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.g_stage[2].g_next.sum_r;
+        dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.g_stage[2].g_next.sum_r[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.g_stage[2].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.g_stage[2].g_next.sum_r === (held ^ (24'(1) << bit_index)) ? 1 : 0;
+      end
+      891: begin
+        logic [27:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.g_stage[3].g_next.sum_r;
+        dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.g_stage[3].g_next.sum_r[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.g_stage[3].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.g_stage[3].g_next.sum_r === (held ^ (28'(1) << bit_index)) ? 1 : 0;
+      end
+      892: begin
+        logic [31:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.g_stage[4].g_next.sum_r;
+        dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.g_stage[4].g_next.sum_r[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.g_stage[4].g_next.sum_r[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.g_stage[4].g_next.sum_r === (held ^ (32'(1) << bit_index)) ? 1 : 0;
+      end
+      893: begin
         logic [19:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.partial_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.partial_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.partial_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.partial_q[word] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      867: begin
-        logic [31:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.sum_q[word];
-        dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.sum_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.sum_q[word][bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.sum_q[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
-      end
-      868: begin
+      894: begin
         logic [37:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.tag_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.tag_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.tag_q[word] === (held ^ (38'(1) << bit_index)) ? 1 : 0;
       end
-      869: begin
+      895: begin
         logic [4:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.valid_q;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.valid_q[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_gain.valid_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      870: begin
+      896: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.out_mu;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.out_mu[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.out_mu[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.out_mu === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      871: begin
+      897: begin
         logic [3:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_exp;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_exp[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_exp[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_exp === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      872: begin
+      898: begin
         logic [12:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_n0;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_n0[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_n0[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_n0 === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      873: begin
+      899: begin
         logic [3:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_nsize;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_nsize[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_nsize[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_nsize === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      874: begin
+      900: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_zero;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_zero = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s1_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      875: begin
+      901: begin
         logic [20:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_elog;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_elog[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_elog[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_elog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      876: begin
+      902: begin
         logic [3:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_frac;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_frac[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_frac[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      877: begin
+      903: begin
         logic [7:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_index;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_index[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_index[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_index === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      878: begin
+      904: begin
         logic [20:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_nlog;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_nlog[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_nlog[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_nlog === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      879: begin
+      905: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_zero;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_zero = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s2_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      880: begin
+      906: begin
         logic [20:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_base;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_base[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_base[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      881: begin
+      907: begin
         logic [3:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_frac;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_frac[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_frac[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_frac === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      882: begin
+      908: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_high;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_high[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_high[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_high === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      883: begin
+      909: begin
         logic [15:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_low;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_low[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_low[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_low === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      884: begin
+      910: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_zero;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_zero = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s3_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      885: begin
+      911: begin
         logic [20:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_base;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_base[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_base[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_base === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      886: begin
+      912: begin
         logic [8:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_interp;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_interp[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_interp[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_interp === (held ^ (9'(1) << bit_index)) ? 1 : 0;
       end
-      887: begin
+      913: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_zero;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_zero = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s4_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      888: begin
+      914: begin
         logic [19:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s5_distance;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s5_distance[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s5_distance[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s5_distance === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      889: begin
+      915: begin
         logic held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s5_zero;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s5_zero = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.s5_zero;
         return $isunknown(held) ? 2 : 1;
       end
-      890: begin
+      916: begin
         logic [37:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.tag_q[word];
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.tag_q[word][bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.tag_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.tag_q[word] === (held ^ (38'(1) << bit_index)) ? 1 : 0;
       end
-      891: begin
+      917: begin
         logic [5:0] held = dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.valid_q;
         dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.valid_q[bit_index] = ~dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.g_lane[2].u_lane.u_log.valid_q === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      892: begin
+      918: begin
         logic [11:0] held = dut.u_mu.g_front[1].u_front.read_bunch;
         dut.u_mu.g_front[1].u_front.read_bunch[bit_index] = ~dut.u_mu.g_front[1].u_front.read_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.read_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      893: begin
+      919: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.read_data[0].hs;
         dut.u_mu.g_front[1].u_front.read_data[0].hs[bit_index] = ~dut.u_mu.g_front[1].u_front.read_data[0].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.read_data[0].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      894: begin
+      920: begin
         logic [12:0] held = dut.u_mu.g_front[1].u_front.read_data[0].zc;
         dut.u_mu.g_front[1].u_front.read_data[0].zc[bit_index] = ~dut.u_mu.g_front[1].u_front.read_data[0].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.read_data[0].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      895: begin
+      921: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.read_data[1].hs;
         dut.u_mu.g_front[1].u_front.read_data[1].hs[bit_index] = ~dut.u_mu.g_front[1].u_front.read_data[1].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.read_data[1].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      896: begin
+      922: begin
         logic [12:0] held = dut.u_mu.g_front[1].u_front.read_data[1].zc;
         dut.u_mu.g_front[1].u_front.read_data[1].zc[bit_index] = ~dut.u_mu.g_front[1].u_front.read_data[1].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.read_data[1].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      897: begin
+      923: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.read_data[2].hs;
         dut.u_mu.g_front[1].u_front.read_data[2].hs[bit_index] = ~dut.u_mu.g_front[1].u_front.read_data[2].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.read_data[2].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      898: begin
+      924: begin
         logic [12:0] held = dut.u_mu.g_front[1].u_front.read_data[2].zc;
         dut.u_mu.g_front[1].u_front.read_data[2].zc[bit_index] = ~dut.u_mu.g_front[1].u_front.read_data[2].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.read_data[2].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      899: begin
+      925: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.read_data[3].hs;
         dut.u_mu.g_front[1].u_front.read_data[3].hs[bit_index] = ~dut.u_mu.g_front[1].u_front.read_data[3].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.read_data[3].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      900: begin
+      926: begin
         logic [12:0] held = dut.u_mu.g_front[1].u_front.read_data[3].zc;
         dut.u_mu.g_front[1].u_front.read_data[3].zc[bit_index] = ~dut.u_mu.g_front[1].u_front.read_data[3].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.read_data[3].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      901: begin
+      927: begin
         logic [1:0] held = dut.u_mu.g_front[1].u_front.read_ecc;
         dut.u_mu.g_front[1].u_front.read_ecc[bit_index] = ~dut.u_mu.g_front[1].u_front.read_ecc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.read_ecc === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      902: begin
+      928: begin
         logic [2:0] held = dut.u_mu.g_front[1].u_front.read_port;
         dut.u_mu.g_front[1].u_front.read_port[bit_index] = ~dut.u_mu.g_front[1].u_front.read_port[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.read_port === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      903: begin
+      929: begin
         logic held = dut.u_mu.g_front[1].u_front.read_valid;
         dut.u_mu.g_front[1].u_front.read_valid = ~dut.u_mu.g_front[1].u_front.read_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      904: begin
+      930: begin
         logic held = dut.u_mu.g_front[1].u_front.u_buffered.parity;
         dut.u_mu.g_front[1].u_front.u_buffered.parity = ~dut.u_mu.g_front[1].u_front.u_buffered.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      905: begin
+      931: begin
         logic [2:0] held = dut.u_mu.g_front[1].u_front.u_buffered.q;
         dut.u_mu.g_front[1].u_front.u_buffered.q[bit_index] = ~dut.u_mu.g_front[1].u_front.u_buffered.q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.u_buffered.q === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      906: begin
+      932: begin
         logic [136:0] held = dut.u_mu.g_front[1].u_front.u_input.store[word];
         dut.u_mu.g_front[1].u_front.u_input.store[word][bit_index] = ~dut.u_mu.g_front[1].u_front.u_input.store[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.u_input.store[word] === (held ^ (137'(1) << bit_index)) ? 1 : 0;
       end
-      907: begin
+      933: begin
         logic held = dut.u_mu.g_front[1].u_front.u_input.u_control.parity;
         dut.u_mu.g_front[1].u_front.u_input.u_control.parity = ~dut.u_mu.g_front[1].u_front.u_input.u_control.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      908: begin
+      934: begin
         logic [12:0] held = dut.u_mu.g_front[1].u_front.u_input.u_control.q;
         dut.u_mu.g_front[1].u_front.u_input.u_control.q[bit_index] = ~dut.u_mu.g_front[1].u_front.u_input.u_control.q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.u_input.u_control.q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      909: begin
+      935: begin
         logic held = dut.u_mu.g_front[1].u_front.u_read_count.parity;
         dut.u_mu.g_front[1].u_front.u_read_count.parity = ~dut.u_mu.g_front[1].u_front.u_read_count.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      910: begin
+      936: begin
         logic [2:0] held = dut.u_mu.g_front[1].u_front.u_read_count.q;
         dut.u_mu.g_front[1].u_front.u_read_count.q[bit_index] = ~dut.u_mu.g_front[1].u_front.u_read_count.q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.u_read_count.q === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      911: begin
+      937: begin
         logic [11:0] held = dut.u_mu.g_front[1].u_front.word_in.bunch;
         dut.u_mu.g_front[1].u_front.word_in.bunch[bit_index] = ~dut.u_mu.g_front[1].u_front.word_in.bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.word_in.bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      912: begin
+      938: begin
         logic held = dut.u_mu.g_front[1].u_front.word_in.excluded;
         dut.u_mu.g_front[1].u_front.word_in.excluded = ~dut.u_mu.g_front[1].u_front.word_in.excluded;
         return $isunknown(held) ? 2 : 1;
       end
-      913: begin
+      939: begin
         logic held = dut.u_mu.g_front[1].u_front.word_in.last;
         dut.u_mu.g_front[1].u_front.word_in.last = ~dut.u_mu.g_front[1].u_front.word_in.last;
         return $isunknown(held) ? 2 : 1;
       end
-      914: begin
+      940: begin
         logic [2:0] held = dut.u_mu.g_front[1].u_front.word_in.port;
         dut.u_mu.g_front[1].u_front.word_in.port[bit_index] = ~dut.u_mu.g_front[1].u_front.word_in.port[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.word_in.port === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      915: begin
+      941: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.word_in.word[0].hs;
         dut.u_mu.g_front[1].u_front.word_in.word[0].hs[bit_index] = ~dut.u_mu.g_front[1].u_front.word_in.word[0].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.word_in.word[0].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      916: begin
+      942: begin
         logic [12:0] held = dut.u_mu.g_front[1].u_front.word_in.word[0].zc;
         dut.u_mu.g_front[1].u_front.word_in.word[0].zc[bit_index] = ~dut.u_mu.g_front[1].u_front.word_in.word[0].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.word_in.word[0].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      917: begin
+      943: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.word_in.word[1].hs;
         dut.u_mu.g_front[1].u_front.word_in.word[1].hs[bit_index] = ~dut.u_mu.g_front[1].u_front.word_in.word[1].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.word_in.word[1].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      918: begin
+      944: begin
         logic [12:0] held = dut.u_mu.g_front[1].u_front.word_in.word[1].zc;
         dut.u_mu.g_front[1].u_front.word_in.word[1].zc[bit_index] = ~dut.u_mu.g_front[1].u_front.word_in.word[1].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.word_in.word[1].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      919: begin
+      945: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.word_in.word[2].hs;
         dut.u_mu.g_front[1].u_front.word_in.word[2].hs[bit_index] = ~dut.u_mu.g_front[1].u_front.word_in.word[2].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.word_in.word[2].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      920: begin
+      946: begin
         logic [12:0] held = dut.u_mu.g_front[1].u_front.word_in.word[2].zc;
         dut.u_mu.g_front[1].u_front.word_in.word[2].zc[bit_index] = ~dut.u_mu.g_front[1].u_front.word_in.word[2].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.word_in.word[2].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      921: begin
+      947: begin
         logic [16:0] held = dut.u_mu.g_front[1].u_front.word_in.word[3].hs;
         dut.u_mu.g_front[1].u_front.word_in.word[3].hs[bit_index] = ~dut.u_mu.g_front[1].u_front.word_in.word[3].hs[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.word_in.word[3].hs === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      922: begin
+      948: begin
         logic [12:0] held = dut.u_mu.g_front[1].u_front.word_in.word[3].zc;
         dut.u_mu.g_front[1].u_front.word_in.word[3].zc[bit_index] = ~dut.u_mu.g_front[1].u_front.word_in.word[3].zc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.g_front[1].u_front.word_in.word[3].zc === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      923: begin
+      949: begin
         logic held = dut.u_mu.g_front[1].u_front.word_valid;
         dut.u_mu.g_front[1].u_front.word_valid = ~dut.u_mu.g_front[1].u_front.word_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      924: begin
+      950: begin
         logic [2:0] held = dut.u_mu.u_claim.g_copy[0].u_copy.state;
         dut.u_mu.u_claim.g_copy[0].u_copy.state[bit_index] = ~dut.u_mu.u_claim.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_claim.g_copy[0].u_copy.state === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      925: begin
+      951: begin
         logic [2:0] held = dut.u_mu.u_claim.g_copy[1].u_copy.state;
         dut.u_mu.u_claim.g_copy[1].u_copy.state[bit_index] = ~dut.u_mu.u_claim.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_claim.g_copy[1].u_copy.state === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      926: begin
+      952: begin
         logic [2:0] held = dut.u_mu.u_claim.g_copy[2].u_copy.state;
         dut.u_mu.u_claim.g_copy[2].u_copy.state[bit_index] = ~dut.u_mu.u_claim.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_claim.g_copy[2].u_copy.state === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      927: begin
+      953: begin
         logic [46:0] held = dut.u_mu.u_context.g_copy[0].u_copy.state;
         dut.u_mu.u_context.g_copy[0].u_copy.state[bit_index] = ~dut.u_mu.u_context.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_context.g_copy[0].u_copy.state === (held ^ (47'(1) << bit_index)) ? 1 : 0;
       end
-      928: begin
+      954: begin
         logic [46:0] held = dut.u_mu.u_context.g_copy[1].u_copy.state;
         dut.u_mu.u_context.g_copy[1].u_copy.state[bit_index] = ~dut.u_mu.u_context.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_context.g_copy[1].u_copy.state === (held ^ (47'(1) << bit_index)) ? 1 : 0;
       end
-      929: begin
+      955: begin
         logic [46:0] held = dut.u_mu.u_context.g_copy[2].u_copy.state;
         dut.u_mu.u_context.g_copy[2].u_copy.state[bit_index] = ~dut.u_mu.u_context.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_context.g_copy[2].u_copy.state === (held ^ (47'(1) << bit_index)) ? 1 : 0;
       end
-      930: begin
+      956: begin
         logic held = dut.u_mu.u_control.parity;
         dut.u_mu.u_control.parity = ~dut.u_mu.u_control.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      931: begin
+      957: begin
         logic [8:0] held = dut.u_mu.u_control.q;
         dut.u_mu.u_control.q[bit_index] = ~dut.u_mu.u_control.q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_control.q === (held ^ (9'(1) << bit_index)) ? 1 : 0;
       end
-      932: begin
+      958: begin
         logic held = dut.u_mu.u_drain.parity;
         dut.u_mu.u_drain.parity = ~dut.u_mu.u_drain.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      933: begin
+      959: begin
         logic [4:0] held = dut.u_mu.u_drain.q;
         dut.u_mu.u_drain.q[bit_index] = ~dut.u_mu.u_drain.q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_drain.q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      934: begin
+      960: begin
         logic [70:0] held = dut.u_mu.u_events.store[word];
         dut.u_mu.u_events.store[word][bit_index] = ~dut.u_mu.u_events.store[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_events.store[word] === (held ^ (71'(1) << bit_index)) ? 1 : 0;
       end
-      935: begin
+      961: begin
         logic [15:0] held = dut.u_mu.u_events.store_parity;
         dut.u_mu.u_events.store_parity[bit_index] = ~dut.u_mu.u_events.store_parity[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_events.store_parity === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      936: begin
+      962: begin
         logic held = dut.u_mu.u_events.u_control.parity;
         dut.u_mu.u_events.u_control.parity = ~dut.u_mu.u_events.u_control.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      937: begin
+      963: begin
         logic [12:0] held = dut.u_mu.u_events.u_control.q;
         dut.u_mu.u_events.u_control.q[bit_index] = ~dut.u_mu.u_events.u_control.q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_events.u_control.q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      938: begin
+      964: begin
         logic [71:0] held = dut.u_mu.u_events.u_output.g_copy[0].u_copy.state;
         dut.u_mu.u_events.u_output.g_copy[0].u_copy.state[bit_index] = ~dut.u_mu.u_events.u_output.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_events.u_output.g_copy[0].u_copy.state === (held ^ (72'(1) << bit_index)) ? 1 : 0;
       end
-      939: begin
+      965: begin
         logic [71:0] held = dut.u_mu.u_events.u_output.g_copy[1].u_copy.state;
         dut.u_mu.u_events.u_output.g_copy[1].u_copy.state[bit_index] = ~dut.u_mu.u_events.u_output.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_events.u_output.g_copy[1].u_copy.state === (held ^ (72'(1) << bit_index)) ? 1 : 0;
       end
-      940: begin
+      966: begin
         logic [71:0] held = dut.u_mu.u_events.u_output.g_copy[2].u_copy.state;
         dut.u_mu.u_events.u_output.g_copy[2].u_copy.state[bit_index] = ~dut.u_mu.u_events.u_output.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_events.u_output.g_copy[2].u_copy.state === (held ^ (72'(1) << bit_index)) ? 1 : 0;
       end
-      941: begin
+      967: begin
         logic [31:0] held = dut.u_mu.u_gains.gain_parity;
         dut.u_mu.u_gains.gain_parity[bit_index] = ~dut.u_mu.u_gains.gain_parity[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_gains.gain_parity === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      942: begin
+      968: begin
         logic [15:0] held = dut.u_mu.u_gains.gains[word];
         dut.u_mu.u_gains.gains[word][bit_index] = ~dut.u_mu.u_gains.gains[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_gains.gains[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      943: begin
+      969: begin
         logic held = dut.u_mu.u_gains.u_load_tag.parity;
         dut.u_mu.u_gains.u_load_tag.parity = ~dut.u_mu.u_gains.u_load_tag.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      944: begin
+      970: begin
         logic [1:0] held = dut.u_mu.u_gains.u_load_tag.q;
         dut.u_mu.u_gains.u_load_tag.q[bit_index] = ~dut.u_mu.u_gains.u_load_tag.q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_gains.u_load_tag.q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      945: begin
+      971: begin
         logic [6:0] held = dut.u_mu.u_gains.u_loader.g_copy[0].u_copy.state;
         dut.u_mu.u_gains.u_loader.g_copy[0].u_copy.state[bit_index] = ~dut.u_mu.u_gains.u_loader.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_gains.u_loader.g_copy[0].u_copy.state === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      946: begin
+      972: begin
         logic [6:0] held = dut.u_mu.u_gains.u_loader.g_copy[1].u_copy.state;
         dut.u_mu.u_gains.u_loader.g_copy[1].u_copy.state[bit_index] = ~dut.u_mu.u_gains.u_loader.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_gains.u_loader.g_copy[1].u_copy.state === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      947: begin
+      973: begin
         logic [6:0] held = dut.u_mu.u_gains.u_loader.g_copy[2].u_copy.state;
         dut.u_mu.u_gains.u_loader.g_copy[2].u_copy.state[bit_index] = ~dut.u_mu.u_gains.u_loader.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_gains.u_loader.g_copy[2].u_copy.state === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      948: begin
+      974: begin
         logic [4:0] held = dut.u_mu.u_gains.u_schedule.g_copy[0].u_copy.state;
         dut.u_mu.u_gains.u_schedule.g_copy[0].u_copy.state[bit_index] = ~dut.u_mu.u_gains.u_schedule.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_gains.u_schedule.g_copy[0].u_copy.state === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      949: begin
+      975: begin
         logic [4:0] held = dut.u_mu.u_gains.u_schedule.g_copy[1].u_copy.state;
         dut.u_mu.u_gains.u_schedule.g_copy[1].u_copy.state[bit_index] = ~dut.u_mu.u_gains.u_schedule.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_gains.u_schedule.g_copy[1].u_copy.state === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      950: begin
+      976: begin
         logic [4:0] held = dut.u_mu.u_gains.u_schedule.g_copy[2].u_copy.state;
         dut.u_mu.u_gains.u_schedule.g_copy[2].u_copy.state[bit_index] = ~dut.u_mu.u_gains.u_schedule.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_gains.u_schedule.g_copy[2].u_copy.state === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      951: begin
+      977: begin
         logic [13:0] held = dut.u_mu.u_guard.u_crossings.g_copy[0].u_copy.state;
         dut.u_mu.u_guard.u_crossings.g_copy[0].u_copy.state[bit_index] = ~dut.u_mu.u_guard.u_crossings.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_guard.u_crossings.g_copy[0].u_copy.state === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      952: begin
+      978: begin
         logic [13:0] held = dut.u_mu.u_guard.u_crossings.g_copy[1].u_copy.state;
         dut.u_mu.u_guard.u_crossings.g_copy[1].u_copy.state[bit_index] = ~dut.u_mu.u_guard.u_crossings.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_guard.u_crossings.g_copy[1].u_copy.state === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      953: begin
+      979: begin
         logic [13:0] held = dut.u_mu.u_guard.u_crossings.g_copy[2].u_copy.state;
         dut.u_mu.u_guard.u_crossings.g_copy[2].u_copy.state[bit_index] = ~dut.u_mu.u_guard.u_crossings.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_guard.u_crossings.g_copy[2].u_copy.state === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      954: begin
+      980: begin
         logic [1:0] held = dut.u_mu.u_guard.u_state.g_copy[0].u_copy.state;
         dut.u_mu.u_guard.u_state.g_copy[0].u_copy.state[bit_index] = ~dut.u_mu.u_guard.u_state.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_guard.u_state.g_copy[0].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      955: begin
+      981: begin
         logic [1:0] held = dut.u_mu.u_guard.u_state.g_copy[1].u_copy.state;
         dut.u_mu.u_guard.u_state.g_copy[1].u_copy.state[bit_index] = ~dut.u_mu.u_guard.u_state.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_guard.u_state.g_copy[1].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      956: begin
+      982: begin
         logic [1:0] held = dut.u_mu.u_guard.u_state.g_copy[2].u_copy.state;
         dut.u_mu.u_guard.u_state.g_copy[2].u_copy.state[bit_index] = ~dut.u_mu.u_guard.u_state.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_guard.u_state.g_copy[2].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      957: begin
+      983: begin
         logic [33:0] held = dut.u_mu.u_handover.g_copy[0].u_copy.state;
         dut.u_mu.u_handover.g_copy[0].u_copy.state[bit_index] = ~dut.u_mu.u_handover.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_handover.g_copy[0].u_copy.state === (held ^ (34'(1) << bit_index)) ? 1 : 0;
       end
-      958: begin
+      984: begin
         logic [33:0] held = dut.u_mu.u_handover.g_copy[1].u_copy.state;
         dut.u_mu.u_handover.g_copy[1].u_copy.state[bit_index] = ~dut.u_mu.u_handover.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_handover.g_copy[1].u_copy.state === (held ^ (34'(1) << bit_index)) ? 1 : 0;
       end
-      959: begin
+      985: begin
         logic [33:0] held = dut.u_mu.u_handover.g_copy[2].u_copy.state;
         dut.u_mu.u_handover.g_copy[2].u_copy.state[bit_index] = ~dut.u_mu.u_handover.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_handover.g_copy[2].u_copy.state === (held ^ (34'(1) << bit_index)) ? 1 : 0;
       end
-      960: begin
+      986: begin
         logic [38:0] held = dut.u_mu.u_int_check.state;
         dut.u_mu.u_int_check.state[bit_index] = ~dut.u_mu.u_int_check.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_int_check.state === (held ^ (39'(1) << bit_index)) ? 1 : 0;
       end
-      961: begin
+      987: begin
         logic [31:0] held = dut.u_mu.u_integ.add_parity_q;
         dut.u_mu.u_integ.add_parity_q[bit_index] = ~dut.u_mu.u_integ.add_parity_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.add_parity_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      962: begin
+      988: begin
         logic [31:0] held = dut.u_mu.u_integ.add_valid;
         dut.u_mu.u_integ.add_valid[bit_index] = ~dut.u_mu.u_integ.add_valid[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.add_valid === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      963: begin
+      989: begin
         logic [11:0] held = dut.u_mu.u_integ.event_bunch;
         dut.u_mu.u_integ.event_bunch[bit_index] = ~dut.u_mu.u_integ.event_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.event_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      964: begin
+      990: begin
         logic [3:0] held = dut.u_mu.u_integ.event_field;
         dut.u_mu.u_integ.event_field[bit_index] = ~dut.u_mu.u_integ.event_field[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.event_field === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      965: begin
+      991: begin
         logic [4:0] held = dut.u_mu.u_integ.event_group;
         dut.u_mu.u_integ.event_group[bit_index] = ~dut.u_mu.u_integ.event_group[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.event_group === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      966: begin
+      992: begin
         logic held = dut.u_mu.u_integ.event_valid;
         dut.u_mu.u_integ.event_valid = ~dut.u_mu.u_integ.event_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      967: begin
+      993: begin
         logic [31:0] held = dut.u_mu.u_integ.gain_failed;
         dut.u_mu.u_integ.gain_failed[bit_index] = ~dut.u_mu.u_integ.gain_failed[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.gain_failed === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      968: begin
+      994: begin
         logic [31:0] held = dut.u_mu.u_integ.hit_carry;
         dut.u_mu.u_integ.hit_carry[bit_index] = ~dut.u_mu.u_integ.hit_carry[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.hit_carry === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      969: begin
+      995: begin
         logic [31:0] held = dut.u_mu.u_integ.hit_failed;
         dut.u_mu.u_integ.hit_failed[bit_index] = ~dut.u_mu.u_integ.hit_failed[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.hit_failed === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      970: begin
+      996: begin
         logic [13:0] held = dut.u_mu.u_integ.hit_high[word];
         dut.u_mu.u_integ.hit_high[word][bit_index] = ~dut.u_mu.u_integ.hit_high[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.hit_high[word] === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      971: begin
+      997: begin
         logic [31:0] held = dut.u_mu.u_integ.hit_high_parity;
         dut.u_mu.u_integ.hit_high_parity[bit_index] = ~dut.u_mu.u_integ.hit_high_parity[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.hit_high_parity === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      972: begin
+      998: begin
         logic [17:0] held = dut.u_mu.u_integ.hit_low[word];
         dut.u_mu.u_integ.hit_low[word][bit_index] = ~dut.u_mu.u_integ.hit_low[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.hit_low[word] === (held ^ (18'(1) << bit_index)) ? 1 : 0;
       end
-      973: begin
+      999: begin
         logic [31:0] held = dut.u_mu.u_integ.hit_low_parity;
         dut.u_mu.u_integ.hit_low_parity[bit_index] = ~dut.u_mu.u_integ.hit_low_parity[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.hit_low_parity === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      974: begin
+      1000: begin
         logic [16:0] held = dut.u_mu.u_integ.hs_add_q[word];
         dut.u_mu.u_integ.hs_add_q[word][bit_index] = ~dut.u_mu.u_integ.hs_add_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.hs_add_q[word] === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      975: begin
+      1001: begin
         logic [31:0] held = dut.u_mu.u_integ.lane_failed;
         dut.u_mu.u_integ.lane_failed[bit_index] = ~dut.u_mu.u_integ.lane_failed[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.lane_failed === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      976: begin
+      1002: begin
         logic [15:0] held = dut.u_mu.u_integ.mu_add_q[word];
         dut.u_mu.u_integ.mu_add_q[word][bit_index] = ~dut.u_mu.u_integ.mu_add_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.mu_add_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      977: begin
+      1003: begin
         logic [31:0] held = dut.u_mu.u_integ.mu_carry;
         dut.u_mu.u_integ.mu_carry[bit_index] = ~dut.u_mu.u_integ.mu_carry[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.mu_carry === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      978: begin
+      1004: begin
         logic [31:0] held = dut.u_mu.u_integ.mu_failed;
         dut.u_mu.u_integ.mu_failed[bit_index] = ~dut.u_mu.u_integ.mu_failed[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.mu_failed === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      979: begin
+      1005: begin
         logic [13:0] held = dut.u_mu.u_integ.mu_high[word];
         dut.u_mu.u_integ.mu_high[word][bit_index] = ~dut.u_mu.u_integ.mu_high[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.mu_high[word] === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      980: begin
+      1006: begin
         logic [31:0] held = dut.u_mu.u_integ.mu_high_parity;
         dut.u_mu.u_integ.mu_high_parity[bit_index] = ~dut.u_mu.u_integ.mu_high_parity[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.mu_high_parity === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      981: begin
+      1007: begin
         logic [17:0] held = dut.u_mu.u_integ.mu_low[word];
         dut.u_mu.u_integ.mu_low[word][bit_index] = ~dut.u_mu.u_integ.mu_low[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.mu_low[word] === (held ^ (18'(1) << bit_index)) ? 1 : 0;
       end
-      982: begin
+      1008: begin
         logic [31:0] held = dut.u_mu.u_integ.mu_low_parity;
         dut.u_mu.u_integ.mu_low_parity[bit_index] = ~dut.u_mu.u_integ.mu_low_parity[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_integ.mu_low_parity === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      983: begin
+      1009: begin
         logic held = dut.u_mu.u_next_bunch.parity;
         dut.u_mu.u_next_bunch.parity = ~dut.u_mu.u_next_bunch.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      984: begin
+      1010: begin
         logic [12:0] held = dut.u_mu.u_next_bunch.q;
         dut.u_mu.u_next_bunch.q[bit_index] = ~dut.u_mu.u_next_bunch.q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_next_bunch.q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      985: begin
+      1011: begin
         logic [7:0] held = dut.u_mu.u_port_excluded.g_copy[0].u_copy.state;
         dut.u_mu.u_port_excluded.g_copy[0].u_copy.state[bit_index] = ~dut.u_mu.u_port_excluded.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_port_excluded.g_copy[0].u_copy.state === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      986: begin
+      1012: begin
         logic [7:0] held = dut.u_mu.u_port_excluded.g_copy[1].u_copy.state;
         dut.u_mu.u_port_excluded.g_copy[1].u_copy.state[bit_index] = ~dut.u_mu.u_port_excluded.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_port_excluded.g_copy[1].u_copy.state === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      987: begin
+      1013: begin
         logic [7:0] held = dut.u_mu.u_port_excluded.g_copy[2].u_copy.state;
         dut.u_mu.u_port_excluded.g_copy[2].u_copy.state[bit_index] = ~dut.u_mu.u_port_excluded.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_port_excluded.g_copy[2].u_copy.state === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      988: begin
+      1014: begin
         logic [32:0] held = dut.u_mu.u_stray.band_high;
         dut.u_mu.u_stray.band_high[bit_index] = ~dut.u_mu.u_stray.band_high[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.band_high === (held ^ (33'(1) << bit_index)) ? 1 : 0;
       end
-      989: begin
+      1015: begin
         logic [32:0] held = dut.u_mu.u_stray.band_low;
         dut.u_mu.u_stray.band_low[bit_index] = ~dut.u_mu.u_stray.band_low[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.band_low === (held ^ (33'(1) << bit_index)) ? 1 : 0;
       end
-      990: begin
+      1016: begin
         logic [3:0] held = dut.u_mu.u_stray.below[word];
         dut.u_mu.u_stray.below[word][bit_index] = ~dut.u_mu.u_stray.below[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.below[word] === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      991: begin
+      1017: begin
         logic held = dut.u_mu.u_stray.bound_carry;
         dut.u_mu.u_stray.bound_carry = ~dut.u_mu.u_stray.bound_carry;
         return $isunknown(held) ? 2 : 1;
       end
-      992: begin
+      1018: begin
         logic held = dut.u_mu.u_stray.bound_error;
         dut.u_mu.u_stray.bound_error = ~dut.u_mu.u_stray.bound_error;
         return $isunknown(held) ? 2 : 1;
       end
-      993: begin
+      1019: begin
         logic [5:0] held = dut.u_mu.u_stray.clean_count;
         dut.u_mu.u_stray.clean_count[bit_index] = ~dut.u_mu.u_stray.clean_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.clean_count === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      994: begin
+      1020: begin
         logic held = dut.u_mu.u_stray.clean_parity;
         dut.u_mu.u_stray.clean_parity = ~dut.u_mu.u_stray.clean_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      995: begin
+      1021: begin
         logic [31:0] held = dut.u_mu.u_stray.clean_q;
         dut.u_mu.u_stray.clean_q[bit_index] = ~dut.u_mu.u_stray.clean_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.clean_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      996: begin
+      1022: begin
         logic [24:0] held = dut.u_mu.u_stray.half_product[word];
         dut.u_mu.u_stray.half_product[word][bit_index] = ~dut.u_mu.u_stray.half_product[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.half_product[word] === (held ^ (25'(1) << bit_index)) ? 1 : 0;
       end
-      997: begin
+      1023: begin
         logic held = dut.u_mu.u_stray.high_carry;
         dut.u_mu.u_stray.high_carry = ~dut.u_mu.u_stray.high_carry;
         return $isunknown(held) ? 2 : 1;
       end
-      998: begin
+      1024: begin
         logic [31:0] held = dut.u_mu.u_stray.in_band;
         dut.u_mu.u_stray.in_band[bit_index] = ~dut.u_mu.u_stray.in_band[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.in_band === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      999: begin
+      1025: begin
         logic held = dut.u_mu.u_stray.in_band_parity;
         dut.u_mu.u_stray.in_band_parity = ~dut.u_mu.u_stray.in_band_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1000: begin
+      1026: begin
         logic [41:0] held = dut.u_mu.u_stray.limit;
         dut.u_mu.u_stray.limit[bit_index] = ~dut.u_mu.u_stray.limit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.limit === (held ^ (42'(1) << bit_index)) ? 1 : 0;
       end
-      1001: begin
+      1027: begin
         logic held = dut.u_mu.u_stray.limit_error;
         dut.u_mu.u_stray.limit_error = ~dut.u_mu.u_stray.limit_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1002: begin
+      1028: begin
         logic held = dut.u_mu.u_stray.low_borrow;
         dut.u_mu.u_stray.low_borrow = ~dut.u_mu.u_stray.low_borrow;
         return $isunknown(held) ? 2 : 1;
       end
-      1003: begin
+      1029: begin
         logic [31:0] held = dut.u_mu.u_stray.median;
         dut.u_mu.u_stray.median[bit_index] = ~dut.u_mu.u_stray.median[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.median === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1004: begin
+      1030: begin
         logic held = dut.u_mu.u_stray.median_parity;
         dut.u_mu.u_stray.median_parity = ~dut.u_mu.u_stray.median_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1005: begin
+      1031: begin
         logic [19:0] held = dut.u_mu.u_stray.part[0][0];
         dut.u_mu.u_stray.part[0][0][bit_index] = ~dut.u_mu.u_stray.part[0][0][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.part[0][0] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      1006: begin
+      1032: begin
         logic [19:0] held = dut.u_mu.u_stray.part[0][1];
         dut.u_mu.u_stray.part[0][1][bit_index] = ~dut.u_mu.u_stray.part[0][1][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.part[0][1] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      1007: begin
+      1033: begin
         logic [19:0] held = dut.u_mu.u_stray.part[1][0];
         dut.u_mu.u_stray.part[1][0][bit_index] = ~dut.u_mu.u_stray.part[1][0][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.part[1][0] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      1008: begin
+      1034: begin
         logic [19:0] held = dut.u_mu.u_stray.part[1][1];
         dut.u_mu.u_stray.part[1][1][bit_index] = ~dut.u_mu.u_stray.part[1][1][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.part[1][1] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      1009: begin
+      1035: begin
         logic [5:0] held = dut.u_mu.u_stray.rank[word];
         dut.u_mu.u_stray.rank[word][bit_index] = ~dut.u_mu.u_stray.rank[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.rank[word] === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      1010: begin
+      1036: begin
         logic [31:0] held = dut.u_mu.u_stray.rank_parity;
         dut.u_mu.u_stray.rank_parity[bit_index] = ~dut.u_mu.u_stray.rank_parity[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.rank_parity === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1011: begin
+      1037: begin
         logic [7:0] held = dut.u_mu.u_stray.rank_part[word];
         dut.u_mu.u_stray.rank_part[word][bit_index] = ~dut.u_mu.u_stray.rank_part[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.rank_part[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1012: begin
+      1038: begin
         logic [11:0] held = dut.u_mu.u_stray.rank_sum;
         dut.u_mu.u_stray.rank_sum[bit_index] = ~dut.u_mu.u_stray.rank_sum[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.rank_sum === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1013: begin
+      1039: begin
         logic held = dut.u_mu.u_stray.rank_sum_error;
         dut.u_mu.u_stray.rank_sum_error = ~dut.u_mu.u_stray.rank_sum_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1014: begin
+      1040: begin
         logic [3:0] held = dut.u_mu.u_stray.select_clean;
         dut.u_mu.u_stray.select_clean[bit_index] = ~dut.u_mu.u_stray.select_clean[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.select_clean === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1015: begin
+      1041: begin
         logic [31:0] held = dut.u_mu.u_stray.selected[word];
         dut.u_mu.u_stray.selected[word][bit_index] = ~dut.u_mu.u_stray.selected[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.selected[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1016: begin
+      1042: begin
         logic held = dut.u_mu.u_stray.u_control.parity;
         dut.u_mu.u_stray.u_control.parity = ~dut.u_mu.u_stray.u_control.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1017: begin
+      1043: begin
         logic [7:0] held = dut.u_mu.u_stray.u_control.q;
         dut.u_mu.u_stray.u_control.q[bit_index] = ~dut.u_mu.u_stray.u_control.q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.u_control.q === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1018: begin
+      1044: begin
         logic [159:0] held = dut.u_mu.u_stray.u_state.g_copy[0].u_copy.state;
         dut.u_mu.u_stray.u_state.g_copy[0].u_copy.state[bit_index] = ~dut.u_mu.u_stray.u_state.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.u_state.g_copy[0].u_copy.state === (held ^ (160'(1) << bit_index)) ? 1 : 0;
       end
-      1019: begin
+      1045: begin
         logic [159:0] held = dut.u_mu.u_stray.u_state.g_copy[1].u_copy.state;
         dut.u_mu.u_stray.u_state.g_copy[1].u_copy.state[bit_index] = ~dut.u_mu.u_stray.u_state.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.u_state.g_copy[1].u_copy.state === (held ^ (160'(1) << bit_index)) ? 1 : 0;
       end
-      1020: begin
+      1046: begin
         logic [159:0] held = dut.u_mu.u_stray.u_state.g_copy[2].u_copy.state;
         dut.u_mu.u_stray.u_state.g_copy[2].u_copy.state[bit_index] = ~dut.u_mu.u_stray.u_state.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_mu.u_stray.u_state.g_copy[2].u_copy.state === (held ^ (160'(1) << bit_index)) ? 1 : 0;
       end
-      1021: begin
+      1047: begin
         logic held = dut.u_mu.u_stray.update_enable;
         dut.u_mu.u_stray.update_enable = ~dut.u_mu.u_stray.update_enable;
         return $isunknown(held) ? 2 : 1;
       end
-      1022: begin
+      1048: begin
         logic held = dut.u_mu.u_stray.working_failed;
         dut.u_mu.u_stray.working_failed = ~dut.u_mu.u_stray.working_failed;
         return $isunknown(held) ? 2 : 1;
       end
 `endif
 `ifdef ULM_UPSET_AFTERGLOW_KEPT
-      1023: begin
+      1049: begin
         logic [11:0] held = dut.u_afterglow.bunch_q;
         dut.u_afterglow.bunch_q[bit_index] = ~dut.u_afterglow.bunch_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.bunch_q === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1024: begin
+      1050: begin
         logic [4:0] held = dut.u_afterglow.cycle_q;
         dut.u_afterglow.cycle_q[bit_index] = ~dut.u_afterglow.cycle_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.cycle_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1025: begin
+      1051: begin
         logic held = dut.u_afterglow.fault_q;
         dut.u_afterglow.fault_q = ~dut.u_afterglow.fault_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1026: begin
+      1052: begin
         logic [3:0] held = dut.u_afterglow.fill_words_q;
         dut.u_afterglow.fill_words_q[bit_index] = ~dut.u_afterglow.fill_words_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.fill_words_q === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1027: begin
+      1053: begin
         logic [6:0] held = dut.u_afterglow.h_words_q;
         dut.u_afterglow.h_words_q[bit_index] = ~dut.u_afterglow.h_words_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.h_words_q === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1028: begin
+      1054: begin
         logic held = dut.u_afterglow.illegal_q;
         dut.u_afterglow.illegal_q = ~dut.u_afterglow.illegal_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1029: begin
+      1055: begin
         logic held = dut.u_afterglow.job_parity_q;
         dut.u_afterglow.job_parity_q = ~dut.u_afterglow.job_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1030: begin
+      1056: begin
         logic [7:0] held = dut.u_afterglow.k_q;
         dut.u_afterglow.k_q[bit_index] = ~dut.u_afterglow.k_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.k_q === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1031: begin
+      1057: begin
         logic held = dut.u_afterglow.last_pass_q;
         dut.u_afterglow.last_pass_q = ~dut.u_afterglow.last_pass_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1032: begin
+      1058: begin
         logic [12:0] held = dut.u_afterglow.len_q;
         dut.u_afterglow.len_q[bit_index] = ~dut.u_afterglow.len_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.len_q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1033: begin
+      1059: begin
         logic [12:0] held = dut.u_afterglow.pass_base_q;
         dut.u_afterglow.pass_base_q[bit_index] = ~dut.u_afterglow.pass_base_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.pass_base_q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1034: begin
+      1060: begin
         logic held = dut.u_afterglow.pedestal_add_q;
         dut.u_afterglow.pedestal_add_q = ~dut.u_afterglow.pedestal_add_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1035: begin
+      1061: begin
         logic [12:0] held = dut.u_afterglow.pedestal_count_q;
         dut.u_afterglow.pedestal_count_q[bit_index] = ~dut.u_afterglow.pedestal_count_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.pedestal_count_q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1036: begin
+      1062: begin
         logic held = dut.u_afterglow.pedestal_error_q;
         dut.u_afterglow.pedestal_error_q = ~dut.u_afterglow.pedestal_error_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1037: begin
+      1063: begin
         logic [28:0] held = dut.u_afterglow.pedestal_sum_q;
         dut.u_afterglow.pedestal_sum_q[bit_index] = ~dut.u_afterglow.pedestal_sum_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.pedestal_sum_q === (held ^ (29'(1) << bit_index)) ? 1 : 0;
       end
-      1038: begin
+      1064: begin
         logic [15:0] held = dut.u_afterglow.pedestal_value_q;
         dut.u_afterglow.pedestal_value_q[bit_index] = ~dut.u_afterglow.pedestal_value_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.pedestal_value_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1039: begin
+      1065: begin
         logic [2:0] held = dut.u_afterglow.read_track_q;
         dut.u_afterglow.read_track_q[bit_index] = ~dut.u_afterglow.read_track_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.read_track_q === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1040: begin
+      1066: begin
         logic held = dut.u_afterglow.result_bad_q;
         dut.u_afterglow.result_bad_q = ~dut.u_afterglow.result_bad_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1041: begin
+      1067: begin
         logic held = dut.u_afterglow.result_bunch_parity_q;
         dut.u_afterglow.result_bunch_parity_q = ~dut.u_afterglow.result_bunch_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1042: begin
+      1068: begin
         logic [11:0] held = dut.u_afterglow.result_bunch_q;
         dut.u_afterglow.result_bunch_q[bit_index] = ~dut.u_afterglow.result_bunch_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.result_bunch_q === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1043: begin
+      1069: begin
         logic held = dut.u_afterglow.result_dbe_q;
         dut.u_afterglow.result_dbe_q = ~dut.u_afterglow.result_dbe_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1044: begin
+      1070: begin
         logic held = dut.u_afterglow.result_last_q;
         dut.u_afterglow.result_last_q = ~dut.u_afterglow.result_last_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1045: begin
+      1071: begin
         logic held = dut.u_afterglow.result_pending_q;
         dut.u_afterglow.result_pending_q = ~dut.u_afterglow.result_pending_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1046: begin
+      1072: begin
         logic held = dut.u_afterglow.result_x_parity_q;
         dut.u_afterglow.result_x_parity_q = ~dut.u_afterglow.result_x_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1047: begin
+      1073: begin
         logic [15:0] held = dut.u_afterglow.result_x_q;
         dut.u_afterglow.result_x_q[bit_index] = ~dut.u_afterglow.result_x_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.result_x_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1048: begin
+      1074: begin
         logic [4:0] held = dut.u_afterglow.ring_last_q;
         dut.u_afterglow.ring_last_q[bit_index] = ~dut.u_afterglow.ring_last_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.ring_last_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1049: begin
+      1075: begin
         logic held = dut.u_afterglow.slot_q;
         dut.u_afterglow.slot_q = ~dut.u_afterglow.slot_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1050: begin
+      1076: begin
         logic [3:0] held = dut.u_afterglow.state_q;
         dut.u_afterglow.state_q[bit_index] = ~dut.u_afterglow.state_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.state_q === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1051: begin
+      1077: begin
         logic held = dut.u_afterglow.step_parity_q;
         dut.u_afterglow.step_parity_q = ~dut.u_afterglow.step_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1052: begin
+      1078: begin
         logic held = dut.u_afterglow.step_read_q;
         dut.u_afterglow.step_read_q = ~dut.u_afterglow.step_read_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1053: begin
+      1079: begin
         logic [1:0] held = dut.u_afterglow.tag_q;
         dut.u_afterglow.tag_q[bit_index] = ~dut.u_afterglow.tag_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.tag_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1054: begin
+      1080: begin
         logic held = dut.u_afterglow.u_datapath.acc_done_q;
         dut.u_afterglow.u_datapath.acc_done_q = ~dut.u_afterglow.u_datapath.acc_done_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1055: begin
+      1081: begin
         logic held = dut.u_afterglow.u_datapath.coef_error;
         dut.u_afterglow.u_datapath.coef_error = ~dut.u_afterglow.u_datapath.coef_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1056: begin
+      1082: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_en_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_en_q = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_en_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1057: begin
+      1083: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_first_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_first_q = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_first_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1058: begin
+      1084: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_high;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_high[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_high[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_high === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1059: begin
+      1085: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_low;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_low[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_low[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_low === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1060: begin
+      1086: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_residue;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_residue[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_residue[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.acc_residue === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1061: begin
+      1087: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.carry_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.carry_q = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.carry_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1062: begin
+      1088: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_check_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_check_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_check_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_check_q === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1063: begin
+      1089: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_error;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_error = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1064: begin
+      1090: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_parity_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_parity_q = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1065: begin
+      1091: begin
         logic [15:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1066: begin
+      1092: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_used_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_used_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_used_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.coef_used_q === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1067: begin
+      1093: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.high_en_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.high_en_q = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.high_en_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1068: begin
+      1094: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.high_first_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.high_first_q = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.high_first_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1069: begin
+      1095: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.part_q[word];
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.part_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.part_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.part_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1070: begin
+      1096: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.part_residue_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.part_residue_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.part_residue_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.part_residue_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1071: begin
+      1097: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_high_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_high_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_high_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_high_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1072: begin
+      1098: begin
         logic [36:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_q === (held ^ (37'(1) << bit_index)) ? 1 : 0;
       end
-      1073: begin
+      1099: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_residue_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_residue_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_residue_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.prod_residue_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1074: begin
+      1100: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.ring_q[word];
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.ring_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.ring_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.ring_q[word] === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1075: begin
+      1101: begin
         logic [20:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.tap_check_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.tap_check_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.tap_check_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.tap_check_q === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1076: begin
+      1102: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.tap_error;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.tap_error = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.tap_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1077: begin
+      1103: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_parity_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_parity_q = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1078: begin
+      1104: begin
         logic [19:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_q === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      1079: begin
+      1105: begin
         logic [20:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_used_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_used_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_used_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_used_q === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1080: begin
+      1106: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_en_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_en_q = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_en_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1081: begin
+      1107: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_first_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_first_q = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_first_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1082: begin
+      1108: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_high;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_high[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_high[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_high === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1083: begin
+      1109: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_low;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_low[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_low[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_low === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1084: begin
+      1110: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_residue;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_residue[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_residue[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_residue === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1085: begin
+      1111: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.carry_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.carry_q = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.carry_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1086: begin
+      1112: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_check_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_check_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_check_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_check_q === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1087: begin
+      1113: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_error;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_error = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1088: begin
+      1114: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_parity_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_parity_q = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1089: begin
+      1115: begin
         logic [15:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1090: begin
+      1116: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_used_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_used_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_used_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_used_q === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1091: begin
+      1117: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.high_en_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.high_en_q = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.high_en_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1092: begin
+      1118: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.high_first_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.high_first_q = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.high_first_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1093: begin
+      1119: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_q[word];
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1094: begin
+      1120: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_residue_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_residue_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_residue_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_residue_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1095: begin
+      1121: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_high_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_high_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_high_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_high_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1096: begin
+      1122: begin
         logic [36:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_q === (held ^ (37'(1) << bit_index)) ? 1 : 0;
       end
-      1097: begin
+      1123: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_residue_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_residue_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_residue_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_residue_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1098: begin
+      1124: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.ring_q[word];
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.ring_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.ring_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.ring_q[word] === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1099: begin
+      1125: begin
         logic [20:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.tap_check_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.tap_check_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.tap_check_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.tap_check_q === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1100: begin
+      1126: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.tap_error;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.tap_error = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.tap_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1101: begin
+      1127: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_parity_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_parity_q = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1102: begin
+      1128: begin
         logic [19:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_q === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      1103: begin
+      1129: begin
         logic [20:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_used_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_used_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_used_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_used_q === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1104: begin
+      1130: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_en_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_en_q = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_en_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1105: begin
+      1131: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_first_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_first_q = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_first_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1106: begin
+      1132: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_high;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_high[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_high[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_high === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1107: begin
+      1133: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_low;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_low[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_low[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_low === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1108: begin
+      1134: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_residue;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_residue[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_residue[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_residue === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1109: begin
+      1135: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.carry_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.carry_q = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.carry_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1110: begin
+      1136: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_check_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_check_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_check_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_check_q === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1111: begin
+      1137: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_error;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_error = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1112: begin
+      1138: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_parity_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_parity_q = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1113: begin
+      1139: begin
         logic [15:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1114: begin
+      1140: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_used_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_used_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_used_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_used_q === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1115: begin
+      1141: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.high_en_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.high_en_q = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.high_en_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1116: begin
+      1142: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.high_first_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.high_first_q = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.high_first_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1117: begin
+      1143: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_q[word];
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1118: begin
+      1144: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_residue_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_residue_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_residue_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_residue_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1119: begin
+      1145: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_high_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_high_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_high_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_high_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1120: begin
+      1146: begin
         logic [36:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_q === (held ^ (37'(1) << bit_index)) ? 1 : 0;
       end
-      1121: begin
+      1147: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_residue_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_residue_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_residue_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_residue_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1122: begin
+      1148: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.ring_q[word];
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.ring_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.ring_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.ring_q[word] === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1123: begin
+      1149: begin
         logic [20:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.tap_check_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.tap_check_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.tap_check_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.tap_check_q === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1124: begin
+      1150: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.tap_error;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.tap_error = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.tap_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1125: begin
+      1151: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_parity_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_parity_q = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1126: begin
+      1152: begin
         logic [19:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_q === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      1127: begin
+      1153: begin
         logic [20:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_used_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_used_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_used_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_used_q === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1128: begin
+      1154: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_en_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_en_q = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_en_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1129: begin
+      1155: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_first_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_first_q = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_first_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1130: begin
+      1156: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_high;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_high[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_high[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_high === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1131: begin
+      1157: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_low;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_low[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_low[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_low === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1132: begin
+      1158: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_residue;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_residue[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_residue[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_residue === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1133: begin
+      1159: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.carry_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.carry_q = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.carry_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1134: begin
+      1160: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_check_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_check_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_check_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_check_q === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1135: begin
+      1161: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_error;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_error = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1136: begin
+      1162: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_parity_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_parity_q = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1137: begin
+      1163: begin
         logic [15:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1138: begin
+      1164: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_used_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_used_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_used_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_used_q === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1139: begin
+      1165: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.high_en_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.high_en_q = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.high_en_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1140: begin
+      1166: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.high_first_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.high_first_q = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.high_first_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1141: begin
+      1167: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_q[word];
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1142: begin
+      1168: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_residue_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_residue_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_residue_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_residue_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1143: begin
+      1169: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_high_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_high_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_high_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_high_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1144: begin
+      1170: begin
         logic [36:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_q === (held ^ (37'(1) << bit_index)) ? 1 : 0;
       end
-      1145: begin
+      1171: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_residue_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_residue_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_residue_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_residue_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1146: begin
+      1172: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.ring_q[word];
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.ring_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.ring_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.ring_q[word] === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1147: begin
+      1173: begin
         logic [20:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.tap_check_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.tap_check_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.tap_check_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.tap_check_q === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1148: begin
+      1174: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.tap_error;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.tap_error = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.tap_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1149: begin
+      1175: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_parity_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_parity_q = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1150: begin
+      1176: begin
         logic [19:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_q === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      1151: begin
+      1177: begin
         logic [20:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_used_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_used_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_used_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_used_q === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1152: begin
+      1178: begin
         logic held = dut.u_afterglow.u_datapath.hist_error;
         dut.u_afterglow.u_datapath.hist_error = ~dut.u_afterglow.u_datapath.hist_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1153: begin
+      1179: begin
         logic [127:0] held = dut.u_afterglow.u_datapath.hist_parity_q;
         dut.u_afterglow.u_datapath.hist_parity_q[bit_index] = ~dut.u_afterglow.u_datapath.hist_parity_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.hist_parity_q === (held ^ (128'(1) << bit_index)) ? 1 : 0;
       end
-      1154: begin
+      1180: begin
         logic [19:0] held = dut.u_afterglow.u_datapath.hist_q[word];
         dut.u_afterglow.u_datapath.hist_q[word][bit_index] = ~dut.u_afterglow.u_datapath.hist_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.hist_q[word] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      1155: begin
+      1181: begin
         logic held = dut.u_afterglow.u_datapath.operand_q.first;
         dut.u_afterglow.u_datapath.operand_q.first = ~dut.u_afterglow.u_datapath.operand_q.first;
         return $isunknown(held) ? 2 : 1;
       end
-      1156: begin
+      1182: begin
         logic held = dut.u_afterglow.u_datapath.operand_q.last;
         dut.u_afterglow.u_datapath.operand_q.last = ~dut.u_afterglow.u_datapath.operand_q.last;
         return $isunknown(held) ? 2 : 1;
       end
-      1157: begin
+      1183: begin
         logic held = dut.u_afterglow.u_datapath.operand_q.parity;
         dut.u_afterglow.u_datapath.operand_q.parity = ~dut.u_afterglow.u_datapath.operand_q.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1158: begin
+      1184: begin
         logic held = dut.u_afterglow.u_datapath.operand_q.valid;
         dut.u_afterglow.u_datapath.operand_q.valid = ~dut.u_afterglow.u_datapath.operand_q.valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1159: begin
+      1185: begin
         logic held = dut.u_afterglow.u_datapath.pair_carry_q[0:0];
         dut.u_afterglow.u_datapath.pair_carry_q[0:0] = ~dut.u_afterglow.u_datapath.pair_carry_q[0:0];
         return $isunknown(held) ? 2 : 1;
       end
-      1160: begin
+      1186: begin
         logic held = dut.u_afterglow.u_datapath.pair_carry_q[1:1];
         dut.u_afterglow.u_datapath.pair_carry_q[1:1] = ~dut.u_afterglow.u_datapath.pair_carry_q[1:1];
         return $isunknown(held) ? 2 : 1;
       end
-      1161: begin
+      1187: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.pair_high_q[word];
         dut.u_afterglow.u_datapath.pair_high_q[word][bit_index] = ~dut.u_afterglow.u_datapath.pair_high_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.pair_high_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1162: begin
+      1188: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.pair_low_q[word];
         dut.u_afterglow.u_datapath.pair_low_q[word][bit_index] = ~dut.u_afterglow.u_datapath.pair_low_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.pair_low_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1163: begin
+      1189: begin
         logic held = dut.u_afterglow.u_datapath.pair_low_valid_q;
         dut.u_afterglow.u_datapath.pair_low_valid_q = ~dut.u_afterglow.u_datapath.pair_low_valid_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1164: begin
+      1190: begin
         logic held = dut.u_afterglow.u_datapath.pair_valid_q;
         dut.u_afterglow.u_datapath.pair_valid_q = ~dut.u_afterglow.u_datapath.pair_valid_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1165: begin
+      1191: begin
         logic held = dut.u_afterglow.u_datapath.part_q.first;
         dut.u_afterglow.u_datapath.part_q.first = ~dut.u_afterglow.u_datapath.part_q.first;
         return $isunknown(held) ? 2 : 1;
       end
-      1166: begin
+      1192: begin
         logic held = dut.u_afterglow.u_datapath.part_q.last;
         dut.u_afterglow.u_datapath.part_q.last = ~dut.u_afterglow.u_datapath.part_q.last;
         return $isunknown(held) ? 2 : 1;
       end
-      1167: begin
+      1193: begin
         logic held = dut.u_afterglow.u_datapath.part_q.parity;
         dut.u_afterglow.u_datapath.part_q.parity = ~dut.u_afterglow.u_datapath.part_q.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1168: begin
+      1194: begin
         logic held = dut.u_afterglow.u_datapath.part_q.valid;
         dut.u_afterglow.u_datapath.part_q.valid = ~dut.u_afterglow.u_datapath.part_q.valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1169: begin
+      1195: begin
         logic held = dut.u_afterglow.u_datapath.pipe_error;
         dut.u_afterglow.u_datapath.pipe_error = ~dut.u_afterglow.u_datapath.pipe_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1170: begin
+      1196: begin
         logic held = dut.u_afterglow.u_datapath.prod_last_q;
         dut.u_afterglow.u_datapath.prod_last_q = ~dut.u_afterglow.u_datapath.prod_last_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1171: begin
+      1197: begin
         logic held = dut.u_afterglow.u_datapath.sum_carry_q;
         dut.u_afterglow.u_datapath.sum_carry_q = ~dut.u_afterglow.u_datapath.sum_carry_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1172: begin
+      1198: begin
         logic held = dut.u_afterglow.u_datapath.sum_error;
         dut.u_afterglow.u_datapath.sum_error = ~dut.u_afterglow.u_datapath.sum_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1173: begin
+      1199: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.sum_high_q;
         dut.u_afterglow.u_datapath.sum_high_q[bit_index] = ~dut.u_afterglow.u_datapath.sum_high_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.sum_high_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1174: begin
+      1200: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.sum_low_q;
         dut.u_afterglow.u_datapath.sum_low_q[bit_index] = ~dut.u_afterglow.u_datapath.sum_low_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.sum_low_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1175: begin
+      1201: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.sum_residue_q;
         dut.u_afterglow.u_datapath.sum_residue_q[bit_index] = ~dut.u_afterglow.u_datapath.sum_residue_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.sum_residue_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1176: begin
+      1202: begin
         logic held = dut.u_afterglow.u_datapath.sum_valid_q;
         dut.u_afterglow.u_datapath.sum_valid_q = ~dut.u_afterglow.u_datapath.sum_valid_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1177: begin
+      1203: begin
         logic held = dut.u_afterglow.u_datapath.y_valid;
         dut.u_afterglow.u_datapath.y_valid = ~dut.u_afterglow.u_datapath.y_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1178: begin
+      1204: begin
         logic [13:0] held = dut.u_afterglow.u_divider.den_q;
         dut.u_afterglow.u_divider.den_q[bit_index] = ~dut.u_afterglow.u_divider.den_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider.den_q === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1179: begin
+      1205: begin
         logic held = dut.u_afterglow.u_divider.done;
         dut.u_afterglow.u_divider.done = ~dut.u_afterglow.u_divider.done;
         return $isunknown(held) ? 2 : 1;
       end
-      1180: begin
+      1206: begin
         logic held = dut.u_afterglow.u_divider.illegal;
         dut.u_afterglow.u_divider.illegal = ~dut.u_afterglow.u_divider.illegal;
         return $isunknown(held) ? 2 : 1;
       end
-      1181: begin
+      1207: begin
         logic held = dut.u_afterglow.u_divider.negative_q;
         dut.u_afterglow.u_divider.negative_q = ~dut.u_afterglow.u_divider.negative_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1182: begin
+      1208: begin
         logic [29:0] held = dut.u_afterglow.u_divider.num_q;
         dut.u_afterglow.u_divider.num_q[bit_index] = ~dut.u_afterglow.u_divider.num_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider.num_q === (held ^ (30'(1) << bit_index)) ? 1 : 0;
       end
-      1183: begin
+      1209: begin
         logic [15:0] held = dut.u_afterglow.u_divider.quotient;
         dut.u_afterglow.u_divider.quotient[bit_index] = ~dut.u_afterglow.u_divider.quotient[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider.quotient === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1184: begin
+      1210: begin
         logic [13:0] held = dut.u_afterglow.u_divider.rem_q;
         dut.u_afterglow.u_divider.rem_q[bit_index] = ~dut.u_afterglow.u_divider.rem_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider.rem_q === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1185: begin
+      1211: begin
         logic [2:0] held = dut.u_afterglow.u_divider.state_q;
         dut.u_afterglow.u_divider.state_q[bit_index] = ~dut.u_afterglow.u_divider.state_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider.state_q === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1186: begin
+      1212: begin
         logic held = dut.u_afterglow.u_divider.step_parity_q;
         dut.u_afterglow.u_divider.step_parity_q = ~dut.u_afterglow.u_divider.step_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1187: begin
+      1213: begin
         logic [4:0] held = dut.u_afterglow.u_divider.step_q;
         dut.u_afterglow.u_divider.step_q[bit_index] = ~dut.u_afterglow.u_divider.step_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider.step_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1188: begin
+      1214: begin
         logic [13:0] held = dut.u_afterglow.u_divider_check.den_q;
         dut.u_afterglow.u_divider_check.den_q[bit_index] = ~dut.u_afterglow.u_divider_check.den_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider_check.den_q === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1189: begin
+      1215: begin
         logic held = dut.u_afterglow.u_divider_check.done;
         dut.u_afterglow.u_divider_check.done = ~dut.u_afterglow.u_divider_check.done;
         return $isunknown(held) ? 2 : 1;
       end
-      1190: begin
+      1216: begin
         logic held = dut.u_afterglow.u_divider_check.illegal;
         dut.u_afterglow.u_divider_check.illegal = ~dut.u_afterglow.u_divider_check.illegal;
         return $isunknown(held) ? 2 : 1;
       end
-      1191: begin
+      1217: begin
         logic held = dut.u_afterglow.u_divider_check.negative_q;
         dut.u_afterglow.u_divider_check.negative_q = ~dut.u_afterglow.u_divider_check.negative_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1192: begin
+      1218: begin
         logic [29:0] held = dut.u_afterglow.u_divider_check.num_q;
         dut.u_afterglow.u_divider_check.num_q[bit_index] = ~dut.u_afterglow.u_divider_check.num_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider_check.num_q === (held ^ (30'(1) << bit_index)) ? 1 : 0;
       end
-      1193: begin
+      1219: begin
         logic [15:0] held = dut.u_afterglow.u_divider_check.quotient;
         dut.u_afterglow.u_divider_check.quotient[bit_index] = ~dut.u_afterglow.u_divider_check.quotient[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider_check.quotient === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1194: begin
+      1220: begin
         logic [13:0] held = dut.u_afterglow.u_divider_check.rem_q;
         dut.u_afterglow.u_divider_check.rem_q[bit_index] = ~dut.u_afterglow.u_divider_check.rem_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider_check.rem_q === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1195: begin
+      1221: begin
         logic [2:0] held = dut.u_afterglow.u_divider_check.state_q;
         dut.u_afterglow.u_divider_check.state_q[bit_index] = ~dut.u_afterglow.u_divider_check.state_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider_check.state_q === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1196: begin
+      1222: begin
         logic held = dut.u_afterglow.u_divider_check.step_parity_q;
         dut.u_afterglow.u_divider_check.step_parity_q = ~dut.u_afterglow.u_divider_check.step_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1197: begin
+      1223: begin
         logic [4:0] held = dut.u_afterglow.u_divider_check.step_q;
         dut.u_afterglow.u_divider_check.step_q[bit_index] = ~dut.u_afterglow.u_divider_check.step_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider_check.step_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1198: begin
+      1224: begin
         logic [6:0] held = dut.u_afterglow.u_fetch.coef_addr_q;
         dut.u_afterglow.u_fetch.coef_addr_q[bit_index] = ~dut.u_afterglow.u_fetch.coef_addr_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_fetch.coef_addr_q === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1199: begin
+      1225: begin
         logic held = dut.u_afterglow.u_fetch.coef_fill_q;
         dut.u_afterglow.u_fetch.coef_fill_q = ~dut.u_afterglow.u_fetch.coef_fill_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1200: begin
+      1226: begin
         logic held = dut.u_afterglow.u_fetch.coef_live_q;
         dut.u_afterglow.u_fetch.coef_live_q = ~dut.u_afterglow.u_fetch.coef_live_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1201: begin
+      1227: begin
         logic held = dut.u_afterglow.u_fetch.coef_req_q;
         dut.u_afterglow.u_fetch.coef_req_q = ~dut.u_afterglow.u_fetch.coef_req_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1202: begin
+      1228: begin
         logic held = dut.u_afterglow.u_fetch.fetch_parity_q;
         dut.u_afterglow.u_fetch.fetch_parity_q = ~dut.u_afterglow.u_fetch.fetch_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1203: begin
+      1229: begin
         logic held = dut.u_afterglow.u_fetch.fill_cur_parity_q;
         dut.u_afterglow.u_fetch.fill_cur_parity_q = ~dut.u_afterglow.u_fetch.fill_cur_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1204: begin
+      1230: begin
         logic [31:0] held = dut.u_afterglow.u_fetch.fill_cur_q;
         dut.u_afterglow.u_fetch.fill_cur_q[bit_index] = ~dut.u_afterglow.u_fetch.fill_cur_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_fetch.fill_cur_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1205: begin
+      1231: begin
         logic held = dut.u_afterglow.u_fetch.fill_cur_valid_q;
         dut.u_afterglow.u_fetch.fill_cur_valid_q = ~dut.u_afterglow.u_fetch.fill_cur_valid_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1206: begin
+      1232: begin
         logic held = dut.u_afterglow.u_fetch.fill_error;
         dut.u_afterglow.u_fetch.fill_error = ~dut.u_afterglow.u_fetch.fill_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1207: begin
+      1233: begin
         logic held = dut.u_afterglow.u_fetch.fill_next_parity_q;
         dut.u_afterglow.u_fetch.fill_next_parity_q = ~dut.u_afterglow.u_fetch.fill_next_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1208: begin
+      1234: begin
         logic [31:0] held = dut.u_afterglow.u_fetch.fill_next_q;
         dut.u_afterglow.u_fetch.fill_next_q[bit_index] = ~dut.u_afterglow.u_fetch.fill_next_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_fetch.fill_next_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1209: begin
+      1235: begin
         logic held = dut.u_afterglow.u_fetch.fill_next_valid_q;
         dut.u_afterglow.u_fetch.fill_next_valid_q = ~dut.u_afterglow.u_fetch.fill_next_valid_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1210: begin
+      1236: begin
         logic [3:0] held = dut.u_afterglow.u_fetch.fill_next_word_q;
         dut.u_afterglow.u_fetch.fill_next_word_q[bit_index] = ~dut.u_afterglow.u_fetch.fill_next_word_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_fetch.fill_next_word_q === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1211: begin
+      1237: begin
         logic [6:0] held = dut.u_afterglow.u_fetch.h_next_q;
         dut.u_afterglow.u_fetch.h_next_q[bit_index] = ~dut.u_afterglow.u_fetch.h_next_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_fetch.h_next_q === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1212: begin
+      1238: begin
         logic held = dut.u_afterglow.u_fetch.load_parity_q;
         dut.u_afterglow.u_fetch.load_parity_q = ~dut.u_afterglow.u_fetch.load_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1213: begin
+      1239: begin
         logic [20:0] held = dut.u_afterglow.u_guard.bound_q;
         dut.u_afterglow.u_guard.bound_q[bit_index] = ~dut.u_afterglow.u_guard.bound_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.bound_q === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1214: begin
+      1240: begin
         logic held = dut.u_afterglow.u_guard.over_q;
         dut.u_afterglow.u_guard.over_q = ~dut.u_afterglow.u_guard.over_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1215: begin
+      1241: begin
         logic held = dut.u_afterglow.u_guard.over_seen_q;
         dut.u_afterglow.u_guard.over_seen_q = ~dut.u_afterglow.u_guard.over_seen_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1216: begin
+      1242: begin
         logic [18:0] held = dut.u_afterglow.u_guard.pass_cycles_q;
         dut.u_afterglow.u_guard.pass_cycles_q[bit_index] = ~dut.u_afterglow.u_guard.pass_cycles_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.pass_cycles_q === (held ^ (19'(1) << bit_index)) ? 1 : 0;
       end
-      1217: begin
+      1243: begin
         logic [20:0] held = dut.u_afterglow.u_guard.u_elapsed.g_copy[0].u_copy.state;
         dut.u_afterglow.u_guard.u_elapsed.g_copy[0].u_copy.state[bit_index] = ~dut.u_afterglow.u_guard.u_elapsed.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.u_elapsed.g_copy[0].u_copy.state === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1218: begin
+      1244: begin
         logic [20:0] held = dut.u_afterglow.u_guard.u_elapsed.g_copy[1].u_copy.state;
         dut.u_afterglow.u_guard.u_elapsed.g_copy[1].u_copy.state[bit_index] = ~dut.u_afterglow.u_guard.u_elapsed.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.u_elapsed.g_copy[1].u_copy.state === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1219: begin
+      1245: begin
         logic [20:0] held = dut.u_afterglow.u_guard.u_elapsed.g_copy[2].u_copy.state;
         dut.u_afterglow.u_guard.u_elapsed.g_copy[2].u_copy.state[bit_index] = ~dut.u_afterglow.u_guard.u_elapsed.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.u_elapsed.g_copy[2].u_copy.state === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1220: begin
+      1246: begin
         logic [35:0] held = dut.u_afterglow.u_guard.u_event.g_copy[0].u_copy.state;
         dut.u_afterglow.u_guard.u_event.g_copy[0].u_copy.state[bit_index] = ~dut.u_afterglow.u_guard.u_event.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.u_event.g_copy[0].u_copy.state === (held ^ (36'(1) << bit_index)) ? 1 : 0;
       end
-      1221: begin
+      1247: begin
         logic [35:0] held = dut.u_afterglow.u_guard.u_event.g_copy[1].u_copy.state;
         dut.u_afterglow.u_guard.u_event.g_copy[1].u_copy.state[bit_index] = ~dut.u_afterglow.u_guard.u_event.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.u_event.g_copy[1].u_copy.state === (held ^ (36'(1) << bit_index)) ? 1 : 0;
       end
-      1222: begin
+      1248: begin
         logic [35:0] held = dut.u_afterglow.u_guard.u_event.g_copy[2].u_copy.state;
         dut.u_afterglow.u_guard.u_event.g_copy[2].u_copy.state[bit_index] = ~dut.u_afterglow.u_guard.u_event.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.u_event.g_copy[2].u_copy.state === (held ^ (36'(1) << bit_index)) ? 1 : 0;
       end
-      1223: begin
+      1249: begin
         logic [17:0] held = dut.u_afterglow.u_guard.u_parity.g_copy[0].u_copy.state;
         dut.u_afterglow.u_guard.u_parity.g_copy[0].u_copy.state[bit_index] = ~dut.u_afterglow.u_guard.u_parity.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.u_parity.g_copy[0].u_copy.state === (held ^ (18'(1) << bit_index)) ? 1 : 0;
       end
-      1224: begin
+      1250: begin
         logic [17:0] held = dut.u_afterglow.u_guard.u_parity.g_copy[1].u_copy.state;
         dut.u_afterglow.u_guard.u_parity.g_copy[1].u_copy.state[bit_index] = ~dut.u_afterglow.u_guard.u_parity.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.u_parity.g_copy[1].u_copy.state === (held ^ (18'(1) << bit_index)) ? 1 : 0;
       end
-      1225: begin
+      1251: begin
         logic [17:0] held = dut.u_afterglow.u_guard.u_parity.g_copy[2].u_copy.state;
         dut.u_afterglow.u_guard.u_parity.g_copy[2].u_copy.state[bit_index] = ~dut.u_afterglow.u_guard.u_parity.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.u_parity.g_copy[2].u_copy.state === (held ^ (18'(1) << bit_index)) ? 1 : 0;
       end
-      1226: begin
+      1252: begin
         logic held = dut.u_afterglow.u_pedestal_copy.add_q;
         dut.u_afterglow.u_pedestal_copy.add_q = ~dut.u_afterglow.u_pedestal_copy.add_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1227: begin
+      1253: begin
         logic [12:0] held = dut.u_afterglow.u_pedestal_copy.count_q;
         dut.u_afterglow.u_pedestal_copy.count_q[bit_index] = ~dut.u_afterglow.u_pedestal_copy.count_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_pedestal_copy.count_q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1228: begin
+      1254: begin
         logic [28:0] held = dut.u_afterglow.u_pedestal_copy.sum_q;
         dut.u_afterglow.u_pedestal_copy.sum_q[bit_index] = ~dut.u_afterglow.u_pedestal_copy.sum_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_pedestal_copy.sum_q === (held ^ (29'(1) << bit_index)) ? 1 : 0;
       end
-      1229: begin
+      1255: begin
         logic [15:0] held = dut.u_afterglow.u_pedestal_copy.value_q;
         dut.u_afterglow.u_pedestal_copy.value_q[bit_index] = ~dut.u_afterglow.u_pedestal_copy.value_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_pedestal_copy.value_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1230: begin
+      1256: begin
         logic [1:0] held = dut.u_afterglow.u_slot_control.g_copy[0].u_copy.state;
         dut.u_afterglow.u_slot_control.g_copy[0].u_copy.state[bit_index] = ~dut.u_afterglow.u_slot_control.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_slot_control.g_copy[0].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1231: begin
+      1257: begin
         logic [1:0] held = dut.u_afterglow.u_slot_control.g_copy[1].u_copy.state;
         dut.u_afterglow.u_slot_control.g_copy[1].u_copy.state[bit_index] = ~dut.u_afterglow.u_slot_control.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_slot_control.g_copy[1].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1232: begin
+      1258: begin
         logic [1:0] held = dut.u_afterglow.u_slot_control.g_copy[2].u_copy.state;
         dut.u_afterglow.u_slot_control.g_copy[2].u_copy.state[bit_index] = ~dut.u_afterglow.u_slot_control.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_slot_control.g_copy[2].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1233: begin
+      1259: begin
         logic [44:0] held = dut.u_afterglow.u_slot_word.g_copy[0].u_copy.state;
         dut.u_afterglow.u_slot_word.g_copy[0].u_copy.state[bit_index] = ~dut.u_afterglow.u_slot_word.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_slot_word.g_copy[0].u_copy.state === (held ^ (45'(1) << bit_index)) ? 1 : 0;
       end
-      1234: begin
+      1260: begin
         logic [44:0] held = dut.u_afterglow.u_slot_word.g_copy[1].u_copy.state;
         dut.u_afterglow.u_slot_word.g_copy[1].u_copy.state[bit_index] = ~dut.u_afterglow.u_slot_word.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_slot_word.g_copy[1].u_copy.state === (held ^ (45'(1) << bit_index)) ? 1 : 0;
       end
-      1235: begin
+      1261: begin
         logic [44:0] held = dut.u_afterglow.u_slot_word.g_copy[2].u_copy.state;
         dut.u_afterglow.u_slot_word.g_copy[2].u_copy.state[bit_index] = ~dut.u_afterglow.u_slot_word.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_slot_word.g_copy[2].u_copy.state === (held ^ (45'(1) << bit_index)) ? 1 : 0;
       end
-      1236: begin
+      1262: begin
         logic held = dut.u_afterglow.u_timeout.g_copy[0].u_copy.state;
         dut.u_afterglow.u_timeout.g_copy[0].u_copy.state = ~dut.u_afterglow.u_timeout.g_copy[0].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1237: begin
+      1263: begin
         logic held = dut.u_afterglow.u_timeout.g_copy[1].u_copy.state;
         dut.u_afterglow.u_timeout.g_copy[1].u_copy.state = ~dut.u_afterglow.u_timeout.g_copy[1].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1238: begin
+      1264: begin
         logic held = dut.u_afterglow.u_timeout.g_copy[2].u_copy.state;
         dut.u_afterglow.u_timeout.g_copy[2].u_copy.state = ~dut.u_afterglow.u_timeout.g_copy[2].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1239: begin
+      1265: begin
         logic held = dut.u_afterglow.x_dbe_q;
         dut.u_afterglow.x_dbe_q = ~dut.u_afterglow.x_dbe_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1240: begin
+      1266: begin
         logic [15:0] held = dut.u_afterglow.x_hold_q;
         dut.u_afterglow.x_hold_q[bit_index] = ~dut.u_afterglow.x_hold_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.x_hold_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1241: begin
+      1267: begin
         logic held = dut.u_afterglow.x_parity_q;
         dut.u_afterglow.x_parity_q = ~dut.u_afterglow.x_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
 `endif
 `ifdef ULM_UPSET_FORMATTER_KEPT
-      1242: begin
+      1268: begin
         logic held = dut.map_bus.req;
         dut.map_bus.req = ~dut.map_bus.req;
         return $isunknown(held) ? 2 : 1;
       end
-      1243: begin
+      1269: begin
         logic [1:0] held = dut.map_bus.tag;
         dut.map_bus.tag[bit_index] = ~dut.map_bus.tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1244: begin
+      1270: begin
         logic [6:0] held = dut.u_formatter.g_slot[0].u_ram.access_check;
         dut.u_formatter.g_slot[0].u_ram.access_check[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.access_check[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.access_check === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1245: begin
+      1271: begin
         logic [31:0] held = dut.u_formatter.g_slot[0].u_ram.access_data;
         dut.u_formatter.g_slot[0].u_ram.access_data[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.access_data[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.access_data === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1246: begin
+      1272: begin
         logic [6:0] held = dut.u_formatter.g_slot[0].u_ram.rcheck;
         dut.u_formatter.g_slot[0].u_ram.rcheck[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.rcheck[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.rcheck === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1247: begin
+      1273: begin
         logic [31:0] held = dut.u_formatter.g_slot[0].u_ram.rdata;
         dut.u_formatter.g_slot[0].u_ram.rdata[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.rdata[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.rdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1248: begin
+      1274: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.rdbe;
         dut.u_formatter.g_slot[0].u_ram.rdbe = ~dut.u_formatter.g_slot[0].u_ram.rdbe;
         return $isunknown(held) ? 2 : 1;
       end
-      1249: begin
+      1275: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.rsbe;
         dut.u_formatter.g_slot[0].u_ram.rsbe = ~dut.u_formatter.g_slot[0].u_ram.rsbe;
         return $isunknown(held) ? 2 : 1;
       end
-      1250: begin
+      1276: begin
         logic [11:0] held = dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[0].u_copy.state;
         dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[0].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1251: begin
+      1277: begin
         logic [11:0] held = dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[1].u_copy.state;
         dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[1].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1252: begin
+      1278: begin
         logic [11:0] held = dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[2].u_copy.state;
         dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[2].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1253: begin
+      1279: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.u_ram.bist_fail;
         dut.u_formatter.g_slot[0].u_ram.u_ram.bist_fail = ~dut.u_formatter.g_slot[0].u_ram.u_ram.bist_fail;
         return $isunknown(held) ? 2 : 1;
       end
-      1254: begin
+      1280: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.u_ram.read_done;
         dut.u_formatter.g_slot[0].u_ram.u_ram.read_done = ~dut.u_formatter.g_slot[0].u_ram.u_ram.read_done;
         return $isunknown(held) ? 2 : 1;
       end
-      1255: begin
+      1281: begin
         logic [31:0] held = dut.u_formatter.g_slot[0].u_ram.u_rdata_copy.state;
         dut.u_formatter.g_slot[0].u_ram.u_rdata_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_rdata_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.u_rdata_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1256: begin
+      1282: begin
         logic [5:0] held = dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[0].u_copy.state;
         dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[0].u_copy.state === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      1257: begin
+      1283: begin
         logic [5:0] held = dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[1].u_copy.state;
         dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[1].u_copy.state === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      1258: begin
+      1284: begin
         logic [5:0] held = dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[2].u_copy.state;
         dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[2].u_copy.state === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      1259: begin
+      1285: begin
         logic [6:0] held = dut.u_formatter.g_slot[1].u_ram.access_check;
         dut.u_formatter.g_slot[1].u_ram.access_check[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.access_check[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.access_check === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1260: begin
+      1286: begin
         logic [31:0] held = dut.u_formatter.g_slot[1].u_ram.access_data;
         dut.u_formatter.g_slot[1].u_ram.access_data[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.access_data[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.access_data === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1261: begin
+      1287: begin
         logic [6:0] held = dut.u_formatter.g_slot[1].u_ram.rcheck;
         dut.u_formatter.g_slot[1].u_ram.rcheck[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.rcheck[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.rcheck === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1262: begin
+      1288: begin
         logic [31:0] held = dut.u_formatter.g_slot[1].u_ram.rdata;
         dut.u_formatter.g_slot[1].u_ram.rdata[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.rdata[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.rdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1263: begin
+      1289: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.rdbe;
         dut.u_formatter.g_slot[1].u_ram.rdbe = ~dut.u_formatter.g_slot[1].u_ram.rdbe;
         return $isunknown(held) ? 2 : 1;
       end
-      1264: begin
+      1290: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.rsbe;
         dut.u_formatter.g_slot[1].u_ram.rsbe = ~dut.u_formatter.g_slot[1].u_ram.rsbe;
         return $isunknown(held) ? 2 : 1;
       end
-      1265: begin
+      1291: begin
         logic [11:0] held = dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[0].u_copy.state;
         dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[0].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1266: begin
+      1292: begin
         logic [11:0] held = dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[1].u_copy.state;
         dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[1].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1267: begin
+      1293: begin
         logic [11:0] held = dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[2].u_copy.state;
         dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[2].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1268: begin
+      1294: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.u_ram.bist_fail;
         dut.u_formatter.g_slot[1].u_ram.u_ram.bist_fail = ~dut.u_formatter.g_slot[1].u_ram.u_ram.bist_fail;
         return $isunknown(held) ? 2 : 1;
       end
-      1269: begin
+      1295: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.u_ram.read_done;
         dut.u_formatter.g_slot[1].u_ram.u_ram.read_done = ~dut.u_formatter.g_slot[1].u_ram.u_ram.read_done;
         return $isunknown(held) ? 2 : 1;
       end
-      1270: begin
+      1296: begin
         logic [31:0] held = dut.u_formatter.g_slot[1].u_ram.u_rdata_copy.state;
         dut.u_formatter.g_slot[1].u_ram.u_rdata_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_rdata_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.u_rdata_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1271: begin
+      1297: begin
         logic [5:0] held = dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[0].u_copy.state;
         dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[0].u_copy.state === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      1272: begin
+      1298: begin
         logic [5:0] held = dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[1].u_copy.state;
         dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[1].u_copy.state === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      1273: begin
+      1299: begin
         logic [5:0] held = dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[2].u_copy.state;
         dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[2].u_copy.state === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      1274: begin
+      1300: begin
         logic held = dut.u_formatter.header_flag;
         dut.u_formatter.header_flag = ~dut.u_formatter.header_flag;
         return $isunknown(held) ? 2 : 1;
       end
-      1275: begin
+      1301: begin
         logic held = dut.u_formatter.sent_whole;
         dut.u_formatter.sent_whole = ~dut.u_formatter.sent_whole;
         return $isunknown(held) ? 2 : 1;
       end
-      1276: begin
+      1302: begin
         logic [3:0] held = dut.u_formatter.slot_state[word];
         dut.u_formatter.slot_state[word][bit_index] = ~dut.u_formatter.slot_state[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.slot_state[word] === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1277: begin
+      1303: begin
         logic [10:0] held = dut.u_formatter.u_control.g_copy[0].u_copy.state;
         dut.u_formatter.u_control.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_control.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_control.g_copy[0].u_copy.state === (held ^ (11'(1) << bit_index)) ? 1 : 0;
       end
-      1278: begin
+      1304: begin
         logic [10:0] held = dut.u_formatter.u_control.g_copy[1].u_copy.state;
         dut.u_formatter.u_control.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_control.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_control.g_copy[1].u_copy.state === (held ^ (11'(1) << bit_index)) ? 1 : 0;
       end
-      1279: begin
+      1305: begin
         logic [10:0] held = dut.u_formatter.u_control.g_copy[2].u_copy.state;
         dut.u_formatter.u_control.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_control.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_control.g_copy[2].u_copy.state === (held ^ (11'(1) << bit_index)) ? 1 : 0;
       end
-      1280: begin
+      1306: begin
         logic [48:0] held = dut.u_formatter.u_events.g_copy[0].u_copy.state;
         dut.u_formatter.u_events.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_events.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_events.g_copy[0].u_copy.state === (held ^ (49'(1) << bit_index)) ? 1 : 0;
       end
-      1281: begin
+      1307: begin
         logic [48:0] held = dut.u_formatter.u_events.g_copy[1].u_copy.state;
         dut.u_formatter.u_events.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_events.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_events.g_copy[1].u_copy.state === (held ^ (49'(1) << bit_index)) ? 1 : 0;
       end
-      1282: begin
+      1308: begin
         logic [48:0] held = dut.u_formatter.u_events.g_copy[2].u_copy.state;
         dut.u_formatter.u_events.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_events.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_events.g_copy[2].u_copy.state === (held ^ (49'(1) << bit_index)) ? 1 : 0;
       end
-      1283: begin
+      1309: begin
         logic [1:0] held = dut.u_formatter.u_fields.bitmap_bad;
         dut.u_formatter.u_fields.bitmap_bad[bit_index] = ~dut.u_formatter.u_fields.bitmap_bad[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.bitmap_bad === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1284: begin
+      1310: begin
         logic [7:0] held = dut.u_formatter.u_fields.flag_addr_q[word];
         dut.u_formatter.u_fields.flag_addr_q[word][bit_index] = ~dut.u_formatter.u_fields.flag_addr_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.flag_addr_q[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1285: begin
+      1311: begin
         logic [1:0] held = dut.u_formatter.u_fields.flag_bit_q;
         dut.u_formatter.u_fields.flag_bit_q[bit_index] = ~dut.u_formatter.u_fields.flag_bit_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.flag_bit_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1286: begin
+      1312: begin
         logic [1:0] held = dut.u_formatter.u_fields.flag_from_mu_q;
         dut.u_formatter.u_fields.flag_from_mu_q[bit_index] = ~dut.u_formatter.u_fields.flag_from_mu_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.flag_from_mu_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1287: begin
+      1313: begin
         logic [1:0] held = dut.u_formatter.u_fields.flag_par_q;
         dut.u_formatter.u_fields.flag_par_q[bit_index] = ~dut.u_formatter.u_fields.flag_par_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.flag_par_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1288: begin
+      1314: begin
         logic [1:0] held = dut.u_formatter.u_fields.flag_wr_q;
         dut.u_formatter.u_fields.flag_wr_q[bit_index] = ~dut.u_formatter.u_fields.flag_wr_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.flag_wr_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1289: begin
+      1315: begin
         logic [1:0] held = dut.u_formatter.u_fields.from_mu_q;
         dut.u_formatter.u_fields.from_mu_q[bit_index] = ~dut.u_formatter.u_fields.from_mu_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.from_mu_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1290: begin
+      1316: begin
         logic [1:0] held = dut.u_formatter.u_fields.geometry_par;
         dut.u_formatter.u_fields.geometry_par[bit_index] = ~dut.u_formatter.u_fields.geometry_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.geometry_par === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1291: begin
+      1317: begin
         logic [63:0] held = dut.u_formatter.u_fields.integral_par[word];
         dut.u_formatter.u_fields.integral_par[word][bit_index] = ~dut.u_formatter.u_fields.integral_par[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.integral_par[word] === (held ^ (64'(1) << bit_index)) ? 1 : 0;
       end
-      1292: begin
+      1318: begin
         logic held = dut.u_formatter.u_fields.map_other;
         dut.u_formatter.u_fields.map_other = ~dut.u_formatter.u_fields.map_other;
         return $isunknown(held) ? 2 : 1;
       end
-      1293: begin
+      1319: begin
         logic [9:0] held = dut.u_formatter.u_fields.map_par;
         dut.u_formatter.u_fields.map_par[bit_index] = ~dut.u_formatter.u_fields.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1294: begin
+      1320: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.excl_first;
         dut.u_formatter.u_fields.map_q.excl_first[bit_index] = ~dut.u_formatter.u_fields.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1295: begin
+      1321: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.excluded;
         dut.u_formatter.u_fields.map_q.excluded[bit_index] = ~dut.u_formatter.u_fields.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1296: begin
+      1322: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.first_orbit;
         dut.u_formatter.u_fields.map_q.first_orbit[bit_index] = ~dut.u_formatter.u_fields.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1297: begin
+      1323: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.hist_dbe;
         dut.u_formatter.u_fields.map_q.hist_dbe[bit_index] = ~dut.u_formatter.u_fields.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1298: begin
+      1324: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.hist_first;
         dut.u_formatter.u_fields.map_q.hist_first[bit_index] = ~dut.u_formatter.u_fields.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1299: begin
+      1325: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.hist_sbe;
         dut.u_formatter.u_fields.map_q.hist_sbe[bit_index] = ~dut.u_formatter.u_fields.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1300: begin
+      1326: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.jump_pos;
         dut.u_formatter.u_fields.map_q.jump_pos[bit_index] = ~dut.u_formatter.u_fields.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1301: begin
+      1327: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.nibble;
         dut.u_formatter.u_fields.map_q.nibble[bit_index] = ~dut.u_formatter.u_fields.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1302: begin
+      1328: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.saturated;
         dut.u_formatter.u_fields.map_q.saturated[bit_index] = ~dut.u_formatter.u_fields.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1303: begin
+      1329: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.slot_dbe;
         dut.u_formatter.u_fields.map_q.slot_dbe[bit_index] = ~dut.u_formatter.u_fields.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1304: begin
+      1330: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.slot_sbe;
         dut.u_formatter.u_fields.map_q.slot_sbe[bit_index] = ~dut.u_formatter.u_fields.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1305: begin
+      1331: begin
         logic held = dut.u_formatter.u_fields.map_q.w14.ag_parity;
         dut.u_formatter.u_fields.map_q.w14.ag_parity = ~dut.u_formatter.u_fields.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1306: begin
+      1332: begin
         logic [7:0] held = dut.u_formatter.u_fields.map_q.w14.coef_events;
         dut.u_formatter.u_fields.map_q.w14.coef_events[bit_index] = ~dut.u_formatter.u_fields.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1307: begin
+      1333: begin
         logic [11:0] held = dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch;
         dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1308: begin
+      1334: begin
         logic held = dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_valid;
         dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_valid = ~dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1309: begin
+      1335: begin
         logic [6:0] held = dut.u_formatter.u_fields.map_q.w14.reserved;
         dut.u_formatter.u_fields.map_q.w14.reserved[bit_index] = ~dut.u_formatter.u_fields.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1310: begin
+      1336: begin
         logic [2:0] held = dut.u_formatter.u_fields.map_q.w14.spare;
         dut.u_formatter.u_fields.map_q.w14.spare[bit_index] = ~dut.u_formatter.u_fields.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1311: begin
+      1337: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.all_invalid;
         dut.u_formatter.u_fields.map_q.w7.all_invalid = ~dut.u_formatter.u_fields.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1312: begin
+      1338: begin
         logic [7:0] held = dut.u_formatter.u_fields.map_q.w7.bcr_count;
         dut.u_formatter.u_fields.map_q.w7.bcr_count[bit_index] = ~dut.u_formatter.u_fields.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1313: begin
+      1339: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.bcr_early;
         dut.u_formatter.u_fields.map_q.w7.bcr_early = ~dut.u_formatter.u_fields.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1314: begin
+      1340: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.bcr_jump;
         dut.u_formatter.u_fields.map_q.w7.bcr_jump = ~dut.u_formatter.u_fields.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1315: begin
+      1341: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.bcr_late;
         dut.u_formatter.u_fields.map_q.w7.bcr_late = ~dut.u_formatter.u_fields.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1316: begin
+      1342: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.bcr_missing;
         dut.u_formatter.u_fields.map_q.w7.bcr_missing = ~dut.u_formatter.u_fields.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1317: begin
+      1343: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.parity;
         dut.u_formatter.u_fields.map_q.w7.parity = ~dut.u_formatter.u_fields.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1318: begin
+      1344: begin
         logic [7:0] held = dut.u_formatter.u_fields.map_q.w7.port_flags;
         dut.u_formatter.u_fields.map_q.w7.port_flags[bit_index] = ~dut.u_formatter.u_fields.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1319: begin
+      1345: begin
         logic [7:0] held = dut.u_formatter.u_fields.map_q.w7.port_tag_flags;
         dut.u_formatter.u_fields.map_q.w7.port_tag_flags[bit_index] = ~dut.u_formatter.u_fields.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1320: begin
+      1346: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.strobe;
         dut.u_formatter.u_fields.map_q.w7.strobe = ~dut.u_formatter.u_fields.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1321: begin
+      1347: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.timeout;
         dut.u_formatter.u_fields.map_q.w7.timeout = ~dut.u_formatter.u_fields.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1322: begin
+      1348: begin
         logic [1:0] held = dut.u_formatter.u_fields.mask_par;
         dut.u_formatter.u_fields.mask_par[bit_index] = ~dut.u_formatter.u_fields.mask_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.mask_par === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1323: begin
+      1349: begin
         logic [1:0] held = dut.u_formatter.u_fields.new_bit_q;
         dut.u_formatter.u_fields.new_bit_q[bit_index] = ~dut.u_formatter.u_fields.new_bit_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.new_bit_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1324: begin
+      1350: begin
         logic [1:0] held = dut.u_formatter.u_fields.old_bit_q;
         dut.u_formatter.u_fields.old_bit_q[bit_index] = ~dut.u_formatter.u_fields.old_bit_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.old_bit_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1325: begin
+      1351: begin
         logic [1:0] held = dut.u_formatter.u_fields.pedestal_par;
         dut.u_formatter.u_fields.pedestal_par[bit_index] = ~dut.u_formatter.u_fields.pedestal_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.pedestal_par === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1326: begin
+      1352: begin
         logic [1:0] held = dut.u_formatter.u_fields.skip_field_par;
         dut.u_formatter.u_fields.skip_field_par[bit_index] = ~dut.u_formatter.u_fields.skip_field_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.skip_field_par === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1327: begin
+      1353: begin
         logic [31:0] held = dut.u_formatter.u_fields.slot_integral[word][bit_index / 32];
         dut.u_formatter.u_fields.slot_integral[word][bit_index / 32][bit_index % 32] = ~dut.u_formatter.u_fields.slot_integral[word][bit_index / 32][bit_index % 32];
         if ($isunknown(held[bit_index % 32])) return 2;
         return dut.u_formatter.u_fields.slot_integral[word][bit_index / 32] === (held ^ (32'(1) << (bit_index % 32))) ? 1 : 0;
       end
-      1328: begin
+      1354: begin
         logic [7:0] held = dut.u_formatter.u_fields.slot_k[word];
         dut.u_formatter.u_fields.slot_k[word][bit_index] = ~dut.u_formatter.u_fields.slot_k[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_k[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1329: begin
+      1355: begin
         logic [12:0] held = dut.u_formatter.u_fields.slot_len[word];
         dut.u_formatter.u_fields.slot_len[word][bit_index] = ~dut.u_formatter.u_fields.slot_len[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_len[word] === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1330: begin
+      1356: begin
         logic [31:0] held = dut.u_formatter.u_fields.slot_mask[word];
         dut.u_formatter.u_fields.slot_mask[word][bit_index] = ~dut.u_formatter.u_fields.slot_mask[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_mask[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1331: begin
+      1357: begin
         logic [3:0] held = dut.u_formatter.u_fields.slot_nsize[word];
         dut.u_formatter.u_fields.slot_nsize[word][bit_index] = ~dut.u_formatter.u_fields.slot_nsize[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_nsize[word] === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1332: begin
+      1358: begin
         logic [15:0] held = dut.u_formatter.u_fields.slot_pedestal[word];
         dut.u_formatter.u_fields.slot_pedestal[word][bit_index] = ~dut.u_formatter.u_fields.slot_pedestal[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_pedestal[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1333: begin
+      1359: begin
         logic [31:0] held = dut.u_formatter.u_fields.slot_skip[word];
         dut.u_formatter.u_fields.slot_skip[word][bit_index] = ~dut.u_formatter.u_fields.slot_skip[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_skip[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1334: begin
+      1360: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][0];
         dut.u_formatter.u_fields.untrusted_bits[0][0][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][0][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][0] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1335: begin
+      1361: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][1];
         dut.u_formatter.u_fields.untrusted_bits[0][1][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][1][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][1] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1336: begin
+      1362: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][2];
         dut.u_formatter.u_fields.untrusted_bits[0][2][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][2][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][2] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1337: begin
+      1363: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][3];
         dut.u_formatter.u_fields.untrusted_bits[0][3][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][3][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][3] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1338: begin
+      1364: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][4];
         dut.u_formatter.u_fields.untrusted_bits[0][4][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][4][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][4] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1339: begin
+      1365: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][5];
         dut.u_formatter.u_fields.untrusted_bits[0][5][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][5][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][5] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1340: begin
+      1366: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][6];
         dut.u_formatter.u_fields.untrusted_bits[0][6][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][6][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][6] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1341: begin
+      1367: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][7];
         dut.u_formatter.u_fields.untrusted_bits[0][7][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][7][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][7] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1342: begin
+      1368: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][0];
         dut.u_formatter.u_fields.untrusted_bits[1][0][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][0][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][0] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1343: begin
+      1369: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][1];
         dut.u_formatter.u_fields.untrusted_bits[1][1][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][1][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][1] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1344: begin
+      1370: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][2];
         dut.u_formatter.u_fields.untrusted_bits[1][2][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][2][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][2] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1345: begin
+      1371: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][3];
         dut.u_formatter.u_fields.untrusted_bits[1][3][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][3][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][3] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1346: begin
+      1372: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][4];
         dut.u_formatter.u_fields.untrusted_bits[1][4][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][4][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][4] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1347: begin
+      1373: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][5];
         dut.u_formatter.u_fields.untrusted_bits[1][5][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][5][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][5] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1348: begin
+      1374: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][6];
         dut.u_formatter.u_fields.untrusted_bits[1][6][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][6][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][6] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1349: begin
+      1375: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][7];
         dut.u_formatter.u_fields.untrusted_bits[1][7][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][7][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][7] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1350: begin
+      1376: begin
         logic [7:0] held = dut.u_formatter.u_fields.untrusted_par[word];
         dut.u_formatter.u_fields.untrusted_par[word][bit_index] = ~dut.u_formatter.u_fields.untrusted_par[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_par[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1351: begin
+      1377: begin
         logic [7:0] held = dut.u_formatter.u_fields.write_addr_q[word];
         dut.u_formatter.u_fields.write_addr_q[word][bit_index] = ~dut.u_formatter.u_fields.write_addr_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.write_addr_q[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1352: begin
+      1378: begin
         logic [1:0] held = dut.u_formatter.u_fields.write_par_q;
         dut.u_formatter.u_fields.write_par_q[bit_index] = ~dut.u_formatter.u_fields.write_par_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.write_par_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1353: begin
+      1379: begin
         logic [1:0] held = dut.u_formatter.u_fields.write_q;
         dut.u_formatter.u_fields.write_q[bit_index] = ~dut.u_formatter.u_fields.write_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.write_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1354: begin
+      1380: begin
         logic [101:0] held = dut.u_formatter.u_guard.u_state.g_copy[0].u_copy.state;
         dut.u_formatter.u_guard.u_state.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_guard.u_state.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_guard.u_state.g_copy[0].u_copy.state === (held ^ (102'(1) << bit_index)) ? 1 : 0;
       end
-      1355: begin
+      1381: begin
         logic [101:0] held = dut.u_formatter.u_guard.u_state.g_copy[1].u_copy.state;
         dut.u_formatter.u_guard.u_state.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_guard.u_state.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_guard.u_state.g_copy[1].u_copy.state === (held ^ (102'(1) << bit_index)) ? 1 : 0;
       end
-      1356: begin
+      1382: begin
         logic [101:0] held = dut.u_formatter.u_guard.u_state.g_copy[2].u_copy.state;
         dut.u_formatter.u_guard.u_state.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_guard.u_state.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_guard.u_state.g_copy[2].u_copy.state === (held ^ (102'(1) << bit_index)) ? 1 : 0;
       end
-      1357: begin
+      1383: begin
         logic [3:0] held = dut.u_formatter.u_job_request.g_copy[0].u_copy.state;
         dut.u_formatter.u_job_request.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_job_request.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_job_request.g_copy[0].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1358: begin
+      1384: begin
         logic [3:0] held = dut.u_formatter.u_job_request.g_copy[1].u_copy.state;
         dut.u_formatter.u_job_request.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_job_request.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_job_request.g_copy[1].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1359: begin
+      1385: begin
         logic [3:0] held = dut.u_formatter.u_job_request.g_copy[2].u_copy.state;
         dut.u_formatter.u_job_request.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_job_request.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_job_request.g_copy[2].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1360: begin
+      1386: begin
         logic [3:0] held = dut.u_formatter.u_send_control.g_copy[0].u_copy.state;
         dut.u_formatter.u_send_control.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_send_control.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_send_control.g_copy[0].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1361: begin
+      1387: begin
         logic [3:0] held = dut.u_formatter.u_send_control.g_copy[1].u_copy.state;
         dut.u_formatter.u_send_control.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_send_control.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_send_control.g_copy[1].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1362: begin
+      1388: begin
         logic [3:0] held = dut.u_formatter.u_send_control.g_copy[2].u_copy.state;
         dut.u_formatter.u_send_control.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_send_control.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_send_control.g_copy[2].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1363: begin
+      1389: begin
         logic [31:0] held = dut.u_formatter.u_sender.crc;
         dut.u_formatter.u_sender.crc[bit_index] = ~dut.u_formatter.u_sender.crc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.crc === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1364: begin
+      1390: begin
         logic [31:0] held = dut.u_formatter.u_sender.crc_sent;
         dut.u_formatter.u_sender.crc_sent[bit_index] = ~dut.u_formatter.u_sender.crc_sent[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.crc_sent === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1365: begin
+      1391: begin
         logic held = dut.u_formatter.u_sender.cut;
         dut.u_formatter.u_sender.cut = ~dut.u_formatter.u_sender.cut;
         return $isunknown(held) ? 2 : 1;
       end
-      1366: begin
+      1392: begin
         logic [15:0] held = dut.u_formatter.u_sender.dbe_count;
         dut.u_formatter.u_sender.dbe_count[bit_index] = ~dut.u_formatter.u_sender.dbe_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.dbe_count === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1367: begin
+      1393: begin
         logic held = dut.u_formatter.u_sender.fault;
         dut.u_formatter.u_sender.fault = ~dut.u_formatter.u_sender.fault;
         return $isunknown(held) ? 2 : 1;
       end
-      1368: begin
+      1394: begin
         logic held = dut.u_formatter.u_sender.fault_parity;
         dut.u_formatter.u_sender.fault_parity = ~dut.u_formatter.u_sender.fault_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1369: begin
+      1395: begin
         logic [3:0] held = dut.u_formatter.u_sender.fifo_count;
         dut.u_formatter.u_sender.fifo_count[bit_index] = ~dut.u_formatter.u_sender.fifo_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_count === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1370: begin
+      1396: begin
         logic [32:0] held = dut.u_formatter.u_sender.fifo_mem[word];
         dut.u_formatter.u_sender.fifo_mem[word][bit_index] = ~dut.u_formatter.u_sender.fifo_mem[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_mem[word] === (held ^ (33'(1) << bit_index)) ? 1 : 0;
       end
-      1371: begin
+      1397: begin
         logic held = dut.u_formatter.u_sender.fifo_par;
         dut.u_formatter.u_sender.fifo_par = ~dut.u_formatter.u_sender.fifo_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1372: begin
+      1398: begin
         logic [2:0] held = dut.u_formatter.u_sender.fifo_rd;
         dut.u_formatter.u_sender.fifo_rd[bit_index] = ~dut.u_formatter.u_sender.fifo_rd[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_rd === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1373: begin
+      1399: begin
         logic [2:0] held = dut.u_formatter.u_sender.fifo_wr;
         dut.u_formatter.u_sender.fifo_wr[bit_index] = ~dut.u_formatter.u_sender.fifo_wr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_wr === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1374: begin
+      1400: begin
         logic [11:0] held = dut.u_formatter.u_sender.first_dbe_bunch;
         dut.u_formatter.u_sender.first_dbe_bunch[bit_index] = ~dut.u_formatter.u_sender.first_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.first_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1375: begin
+      1401: begin
         logic held = dut.u_formatter.u_sender.first_dbe_valid;
         dut.u_formatter.u_sender.first_dbe_valid = ~dut.u_formatter.u_sender.first_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1376: begin
+      1402: begin
         logic held = dut.u_formatter.u_sender.geometry_par;
         dut.u_formatter.u_sender.geometry_par = ~dut.u_formatter.u_sender.geometry_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1377: begin
+      1403: begin
         logic held = dut.u_formatter.u_sender.header_par_q;
         dut.u_formatter.u_sender.header_par_q = ~dut.u_formatter.u_sender.header_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1378: begin
+      1404: begin
         logic [31:0] held = dut.u_formatter.u_sender.header_q;
         dut.u_formatter.u_sender.header_q[bit_index] = ~dut.u_formatter.u_sender.header_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.header_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1379: begin
+      1405: begin
         logic [12:0] held = dut.u_formatter.u_sender.idx;
         dut.u_formatter.u_sender.idx[bit_index] = ~dut.u_formatter.u_sender.idx[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.idx === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1380: begin
+      1406: begin
         logic held = dut.u_formatter.u_sender.idx_par;
         dut.u_formatter.u_sender.idx_par = ~dut.u_formatter.u_sender.idx_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1381: begin
+      1407: begin
         logic held = dut.u_formatter.u_sender.integral_par_q;
         dut.u_formatter.u_sender.integral_par_q = ~dut.u_formatter.u_sender.integral_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1382: begin
+      1408: begin
         logic held = dut.u_formatter.u_sender.integral_parity;
         dut.u_formatter.u_sender.integral_parity = ~dut.u_formatter.u_sender.integral_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1383: begin
+      1409: begin
         logic [31:0] held = dut.u_formatter.u_sender.integral_q;
         dut.u_formatter.u_sender.integral_q[bit_index] = ~dut.u_formatter.u_sender.integral_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.integral_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1384: begin
+      1410: begin
         logic [12:0] held = dut.u_formatter.u_sender.length_q;
         dut.u_formatter.u_sender.length_q[bit_index] = ~dut.u_formatter.u_sender.length_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.length_q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1385: begin
+      1411: begin
         logic [31:0] held = dut.u_formatter.u_sender.m_axis_tdata;
         dut.u_formatter.u_sender.m_axis_tdata[bit_index] = ~dut.u_formatter.u_sender.m_axis_tdata[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.m_axis_tdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1386: begin
+      1412: begin
         logic held = dut.u_formatter.u_sender.m_axis_tlast;
         dut.u_formatter.u_sender.m_axis_tlast = ~dut.u_formatter.u_sender.m_axis_tlast;
         return $isunknown(held) ? 2 : 1;
       end
-      1387: begin
+      1413: begin
         logic held = dut.u_formatter.u_sender.m_axis_tvalid;
         dut.u_formatter.u_sender.m_axis_tvalid = ~dut.u_formatter.u_sender.m_axis_tvalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1388: begin
+      1414: begin
         logic held = dut.u_formatter.u_sender.record_bad;
         dut.u_formatter.u_sender.record_bad = ~dut.u_formatter.u_sender.record_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      1389: begin
+      1415: begin
         logic held = dut.u_formatter.u_sender.record_open;
         dut.u_formatter.u_sender.record_open = ~dut.u_formatter.u_sender.record_open;
         return $isunknown(held) ? 2 : 1;
       end
-      1390: begin
+      1416: begin
         logic [3:0] held = dut.u_formatter.u_sender.reserved;
         dut.u_formatter.u_sender.reserved[bit_index] = ~dut.u_formatter.u_sender.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.reserved === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1391: begin
+      1417: begin
         logic held = dut.u_formatter.u_sender.reserved_par;
         dut.u_formatter.u_sender.reserved_par = ~dut.u_formatter.u_sender.reserved_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1392: begin
+      1418: begin
         logic [15:0] held = dut.u_formatter.u_sender.sbe_count;
         dut.u_formatter.u_sender.sbe_count[bit_index] = ~dut.u_formatter.u_sender.sbe_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.sbe_count === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1393: begin
+      1419: begin
         logic [3:0] held = dut.u_formatter.u_sender.section;
         dut.u_formatter.u_sender.section[bit_index] = ~dut.u_formatter.u_sender.section[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.section === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1394: begin
+      1420: begin
         logic held = dut.u_formatter.u_sender.trailer_par;
         dut.u_formatter.u_sender.trailer_par = ~dut.u_formatter.u_sender.trailer_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1395: begin
+      1421: begin
         logic [53:0] held = dut.u_formatter.u_sender.u_desc.g_copy[0].u_copy.state;
         dut.u_formatter.u_sender.u_desc.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_desc.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_desc.g_copy[0].u_copy.state === (held ^ (54'(1) << bit_index)) ? 1 : 0;
       end
-      1396: begin
+      1422: begin
         logic [53:0] held = dut.u_formatter.u_sender.u_desc.g_copy[1].u_copy.state;
         dut.u_formatter.u_sender.u_desc.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_desc.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_desc.g_copy[1].u_copy.state === (held ^ (54'(1) << bit_index)) ? 1 : 0;
       end
-      1397: begin
+      1423: begin
         logic [53:0] held = dut.u_formatter.u_sender.u_desc.g_copy[2].u_copy.state;
         dut.u_formatter.u_sender.u_desc.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_desc.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_desc.g_copy[2].u_copy.state === (held ^ (54'(1) << bit_index)) ? 1 : 0;
       end
-      1398: begin
+      1424: begin
         logic [31:0] held = dut.u_formatter.u_sender.u_word_copy.state;
         dut.u_formatter.u_sender.u_word_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_word_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_word_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1399: begin
+      1425: begin
         logic [1:0] held = dut.u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state;
         dut.u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1400: begin
+      1426: begin
         logic [1:0] held = dut.u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state;
         dut.u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1401: begin
+      1427: begin
         logic [1:0] held = dut.u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state;
         dut.u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1402: begin
+      1428: begin
         logic held = dut.u_formatter.u_sender.untrusted_par_q;
         dut.u_formatter.u_sender.untrusted_par_q = ~dut.u_formatter.u_sender.untrusted_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1403: begin
+      1429: begin
         logic [31:0] held = dut.u_formatter.u_sender.untrusted_q;
         dut.u_formatter.u_sender.untrusted_q[bit_index] = ~dut.u_formatter.u_sender.untrusted_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.untrusted_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1404: begin
+      1430: begin
         logic [12:0] held = dut.u_formatter.u_sender.untrusted_words;
         dut.u_formatter.u_sender.untrusted_words[bit_index] = ~dut.u_formatter.u_sender.untrusted_words[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.untrusted_words === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1405: begin
+      1431: begin
         logic [31:0] held = dut.u_formatter.u_sender.word_q;
         dut.u_formatter.u_sender.word_q[bit_index] = ~dut.u_formatter.u_sender.word_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.word_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1406: begin
+      1432: begin
         logic held = dut.u_formatter.u_skip.addend_par_q;
         dut.u_formatter.u_skip.addend_par_q = ~dut.u_formatter.u_skip.addend_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1407: begin
+      1433: begin
         logic [32:0] held = dut.u_formatter.u_skip.addend_q;
         dut.u_formatter.u_skip.addend_q[bit_index] = ~dut.u_formatter.u_skip.addend_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.addend_q === (held ^ (33'(1) << bit_index)) ? 1 : 0;
       end
-      1408: begin
+      1434: begin
         logic held = dut.u_formatter.u_skip.changed_q;
         dut.u_formatter.u_skip.changed_q = ~dut.u_formatter.u_skip.changed_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1409: begin
+      1435: begin
         logic [31:0] held = dut.u_formatter.u_skip.count;
         dut.u_formatter.u_skip.count[bit_index] = ~dut.u_formatter.u_skip.count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.count === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1410: begin
+      1436: begin
         logic held = dut.u_formatter.u_skip.err_q;
         dut.u_formatter.u_skip.err_q = ~dut.u_formatter.u_skip.err_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1411: begin
+      1437: begin
         logic held = dut.u_formatter.u_skip.par_q;
         dut.u_formatter.u_skip.par_q = ~dut.u_formatter.u_skip.par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1412: begin
+      1438: begin
         logic held = dut.u_formatter.u_skip.serving_q;
         dut.u_formatter.u_skip.serving_q = ~dut.u_formatter.u_skip.serving_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1413: begin
+      1439: begin
         logic [31:0] held = dut.u_formatter.u_skip.u_count_copy.state;
         dut.u_formatter.u_skip.u_count_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_count_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_count_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1414: begin
+      1440: begin
         logic [3:0] held = dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state;
         dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1415: begin
+      1441: begin
         logic [3:0] held = dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state;
         dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1416: begin
+      1442: begin
         logic [3:0] held = dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state;
         dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1417: begin
+      1443: begin
         logic [31:0] held = dut.u_formatter.u_skip.value[word];
         dut.u_formatter.u_skip.value[word][bit_index] = ~dut.u_formatter.u_skip.value[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.value[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1418: begin
+      1444: begin
         logic [3:0] held = dut.u_formatter.u_skip.value_par;
         dut.u_formatter.u_skip.value_par[bit_index] = ~dut.u_formatter.u_skip.value_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
@@ -11713,1641 +11921,1641 @@
       end
 `endif
 `ifdef ULM_UPSET_ERR_MGR_KEPT
-      1419: begin
+      1445: begin
         logic held = dut.u_err_mgr.bist_acc_q.active;
         dut.u_err_mgr.bist_acc_q.active = ~dut.u_err_mgr.bist_acc_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1420: begin
+      1446: begin
         logic [13:0] held = dut.u_err_mgr.bist_acc_q.addr;
         dut.u_err_mgr.bist_acc_q.addr[bit_index] = ~dut.u_err_mgr.bist_acc_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_acc_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1421: begin
+      1447: begin
         logic held = dut.u_err_mgr.bist_acc_q.ce;
         dut.u_err_mgr.bist_acc_q.ce = ~dut.u_err_mgr.bist_acc_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1422: begin
+      1448: begin
         logic held = dut.u_err_mgr.bist_acc_q.check;
         dut.u_err_mgr.bist_acc_q.check = ~dut.u_err_mgr.bist_acc_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1423: begin
+      1449: begin
         logic held = dut.u_err_mgr.bist_acc_q.clear;
         dut.u_err_mgr.bist_acc_q.clear = ~dut.u_err_mgr.bist_acc_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1424: begin
+      1450: begin
         logic held = dut.u_err_mgr.bist_acc_q.data;
         dut.u_err_mgr.bist_acc_q.data = ~dut.u_err_mgr.bist_acc_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1425: begin
+      1451: begin
         logic held = dut.u_err_mgr.bist_acc_q.expect_bit;
         dut.u_err_mgr.bist_acc_q.expect_bit = ~dut.u_err_mgr.bist_acc_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1426: begin
+      1452: begin
         logic held = dut.u_err_mgr.bist_acc_q.we;
         dut.u_err_mgr.bist_acc_q.we = ~dut.u_err_mgr.bist_acc_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1427: begin
+      1453: begin
         logic held = dut.u_err_mgr.bist_fmt_q.active;
         dut.u_err_mgr.bist_fmt_q.active = ~dut.u_err_mgr.bist_fmt_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1428: begin
+      1454: begin
         logic [13:0] held = dut.u_err_mgr.bist_fmt_q.addr;
         dut.u_err_mgr.bist_fmt_q.addr[bit_index] = ~dut.u_err_mgr.bist_fmt_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_fmt_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1429: begin
+      1455: begin
         logic held = dut.u_err_mgr.bist_fmt_q.ce;
         dut.u_err_mgr.bist_fmt_q.ce = ~dut.u_err_mgr.bist_fmt_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1430: begin
+      1456: begin
         logic held = dut.u_err_mgr.bist_fmt_q.check;
         dut.u_err_mgr.bist_fmt_q.check = ~dut.u_err_mgr.bist_fmt_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1431: begin
+      1457: begin
         logic held = dut.u_err_mgr.bist_fmt_q.clear;
         dut.u_err_mgr.bist_fmt_q.clear = ~dut.u_err_mgr.bist_fmt_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1432: begin
+      1458: begin
         logic held = dut.u_err_mgr.bist_fmt_q.data;
         dut.u_err_mgr.bist_fmt_q.data = ~dut.u_err_mgr.bist_fmt_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1433: begin
+      1459: begin
         logic held = dut.u_err_mgr.bist_fmt_q.expect_bit;
         dut.u_err_mgr.bist_fmt_q.expect_bit = ~dut.u_err_mgr.bist_fmt_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1434: begin
+      1460: begin
         logic held = dut.u_err_mgr.bist_fmt_q.we;
         dut.u_err_mgr.bist_fmt_q.we = ~dut.u_err_mgr.bist_fmt_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1435: begin
+      1461: begin
         logic held = dut.u_err_mgr.bist_prx_q.active;
         dut.u_err_mgr.bist_prx_q.active = ~dut.u_err_mgr.bist_prx_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1436: begin
+      1462: begin
         logic [13:0] held = dut.u_err_mgr.bist_prx_q.addr;
         dut.u_err_mgr.bist_prx_q.addr[bit_index] = ~dut.u_err_mgr.bist_prx_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_prx_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1437: begin
+      1463: begin
         logic held = dut.u_err_mgr.bist_prx_q.ce;
         dut.u_err_mgr.bist_prx_q.ce = ~dut.u_err_mgr.bist_prx_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1438: begin
+      1464: begin
         logic held = dut.u_err_mgr.bist_prx_q.check;
         dut.u_err_mgr.bist_prx_q.check = ~dut.u_err_mgr.bist_prx_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1439: begin
+      1465: begin
         logic held = dut.u_err_mgr.bist_prx_q.clear;
         dut.u_err_mgr.bist_prx_q.clear = ~dut.u_err_mgr.bist_prx_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1440: begin
+      1466: begin
         logic held = dut.u_err_mgr.bist_prx_q.data;
         dut.u_err_mgr.bist_prx_q.data = ~dut.u_err_mgr.bist_prx_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1441: begin
+      1467: begin
         logic held = dut.u_err_mgr.bist_prx_q.expect_bit;
         dut.u_err_mgr.bist_prx_q.expect_bit = ~dut.u_err_mgr.bist_prx_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1442: begin
+      1468: begin
         logic held = dut.u_err_mgr.bist_prx_q.we;
         dut.u_err_mgr.bist_prx_q.we = ~dut.u_err_mgr.bist_prx_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1443: begin
+      1469: begin
         logic held = dut.u_err_mgr.bist_rf_q.active;
         dut.u_err_mgr.bist_rf_q.active = ~dut.u_err_mgr.bist_rf_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1444: begin
+      1470: begin
         logic [13:0] held = dut.u_err_mgr.bist_rf_q.addr;
         dut.u_err_mgr.bist_rf_q.addr[bit_index] = ~dut.u_err_mgr.bist_rf_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_rf_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1445: begin
+      1471: begin
         logic held = dut.u_err_mgr.bist_rf_q.ce;
         dut.u_err_mgr.bist_rf_q.ce = ~dut.u_err_mgr.bist_rf_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1446: begin
+      1472: begin
         logic held = dut.u_err_mgr.bist_rf_q.check;
         dut.u_err_mgr.bist_rf_q.check = ~dut.u_err_mgr.bist_rf_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1447: begin
+      1473: begin
         logic held = dut.u_err_mgr.bist_rf_q.clear;
         dut.u_err_mgr.bist_rf_q.clear = ~dut.u_err_mgr.bist_rf_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1448: begin
+      1474: begin
         logic held = dut.u_err_mgr.bist_rf_q.data;
         dut.u_err_mgr.bist_rf_q.data = ~dut.u_err_mgr.bist_rf_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1449: begin
+      1475: begin
         logic held = dut.u_err_mgr.bist_rf_q.expect_bit;
         dut.u_err_mgr.bist_rf_q.expect_bit = ~dut.u_err_mgr.bist_rf_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1450: begin
+      1476: begin
         logic held = dut.u_err_mgr.bist_rf_q.we;
         dut.u_err_mgr.bist_rf_q.we = ~dut.u_err_mgr.bist_rf_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1451: begin
+      1477: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_par_q;
         dut.u_err_mgr.g_map[0].u_map.found_par_q = ~dut.u_err_mgr.g_map[0].u_map.found_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1452: begin
+      1478: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1453: begin
+      1479: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1454: begin
+      1480: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1455: begin
+      1481: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1456: begin
+      1482: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1457: begin
+      1483: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1458: begin
+      1484: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1459: begin
+      1485: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1460: begin
+      1486: begin
         logic [14:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1461: begin
+      1487: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1462: begin
+      1488: begin
         logic [14:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1463: begin
+      1489: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1464: begin
+      1490: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1465: begin
+      1491: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1466: begin
+      1492: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1467: begin
+      1493: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1468: begin
+      1494: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1469: begin
+      1495: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1470: begin
+      1496: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1471: begin
+      1497: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1472: begin
+      1498: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[0].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1473: begin
+      1499: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1474: begin
+      1500: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.open;
         dut.u_err_mgr.g_map[0].u_map.found_q.open = ~dut.u_err_mgr.g_map[0].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      1475: begin
+      1501: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1476: begin
+      1502: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1477: begin
+      1503: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[0].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1478: begin
+      1504: begin
         logic [11:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1479: begin
+      1505: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1480: begin
+      1506: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[0].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1481: begin
+      1507: begin
         logic [9:0] held = dut.u_err_mgr.g_map[0].u_map.map_par;
         dut.u_err_mgr.g_map[0].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1482: begin
+      1508: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[0].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1483: begin
+      1509: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[0].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1484: begin
+      1510: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1485: begin
+      1511: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1486: begin
+      1512: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[0].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1487: begin
+      1513: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1488: begin
+      1514: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1489: begin
+      1515: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[0].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1490: begin
+      1516: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[0].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1491: begin
+      1517: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1492: begin
+      1518: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1493: begin
+      1519: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1494: begin
+      1520: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1495: begin
+      1521: begin
         logic [11:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1496: begin
+      1522: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1497: begin
+      1523: begin
         logic [6:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1498: begin
+      1524: begin
         logic [2:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1499: begin
+      1525: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1500: begin
+      1526: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1501: begin
+      1527: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1502: begin
+      1528: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1503: begin
+      1529: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1504: begin
+      1530: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1505: begin
+      1531: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1506: begin
+      1532: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1507: begin
+      1533: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1508: begin
+      1534: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1509: begin
+      1535: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1510: begin
+      1536: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_par_q;
         dut.u_err_mgr.g_map[1].u_map.found_par_q = ~dut.u_err_mgr.g_map[1].u_map.found_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1511: begin
+      1537: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1512: begin
+      1538: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1513: begin
+      1539: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1514: begin
+      1540: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1515: begin
+      1541: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1516: begin
+      1542: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1517: begin
+      1543: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1518: begin
+      1544: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1519: begin
+      1545: begin
         logic [14:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1520: begin
+      1546: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1521: begin
+      1547: begin
         logic [14:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1522: begin
+      1548: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1523: begin
+      1549: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1524: begin
+      1550: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1525: begin
+      1551: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1526: begin
+      1552: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1527: begin
+      1553: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1528: begin
+      1554: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1529: begin
+      1555: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1530: begin
+      1556: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1531: begin
+      1557: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[1].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1532: begin
+      1558: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1533: begin
+      1559: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.open;
         dut.u_err_mgr.g_map[1].u_map.found_q.open = ~dut.u_err_mgr.g_map[1].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      1534: begin
+      1560: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1535: begin
+      1561: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1536: begin
+      1562: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[1].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1537: begin
+      1563: begin
         logic [11:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1538: begin
+      1564: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1539: begin
+      1565: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[1].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1540: begin
+      1566: begin
         logic [9:0] held = dut.u_err_mgr.g_map[1].u_map.map_par;
         dut.u_err_mgr.g_map[1].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1541: begin
+      1567: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[1].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1542: begin
+      1568: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[1].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1543: begin
+      1569: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1544: begin
+      1570: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1545: begin
+      1571: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[1].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1546: begin
+      1572: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1547: begin
+      1573: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1548: begin
+      1574: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[1].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1549: begin
+      1575: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[1].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1550: begin
+      1576: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1551: begin
+      1577: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1552: begin
+      1578: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1553: begin
+      1579: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1554: begin
+      1580: begin
         logic [11:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1555: begin
+      1581: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1556: begin
+      1582: begin
         logic [6:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1557: begin
+      1583: begin
         logic [2:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1558: begin
+      1584: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1559: begin
+      1585: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1560: begin
+      1586: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1561: begin
+      1587: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1562: begin
+      1588: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1563: begin
+      1589: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1564: begin
+      1590: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1565: begin
+      1591: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1566: begin
+      1592: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1567: begin
+      1593: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1568: begin
+      1594: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1569: begin
+      1595: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_par_q;
         dut.u_err_mgr.g_map[2].u_map.found_par_q = ~dut.u_err_mgr.g_map[2].u_map.found_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1570: begin
+      1596: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1571: begin
+      1597: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1572: begin
+      1598: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1573: begin
+      1599: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1574: begin
+      1600: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1575: begin
+      1601: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1576: begin
+      1602: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1577: begin
+      1603: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1578: begin
+      1604: begin
         logic [14:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1579: begin
+      1605: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1580: begin
+      1606: begin
         logic [14:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1581: begin
+      1607: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1582: begin
+      1608: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1583: begin
+      1609: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1584: begin
+      1610: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1585: begin
+      1611: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1586: begin
+      1612: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1587: begin
+      1613: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1588: begin
+      1614: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1589: begin
+      1615: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1590: begin
+      1616: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[2].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1591: begin
+      1617: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1592: begin
+      1618: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.open;
         dut.u_err_mgr.g_map[2].u_map.found_q.open = ~dut.u_err_mgr.g_map[2].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      1593: begin
+      1619: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1594: begin
+      1620: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1595: begin
+      1621: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[2].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1596: begin
+      1622: begin
         logic [11:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1597: begin
+      1623: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1598: begin
+      1624: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[2].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1599: begin
+      1625: begin
         logic [9:0] held = dut.u_err_mgr.g_map[2].u_map.map_par;
         dut.u_err_mgr.g_map[2].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1600: begin
+      1626: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[2].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1601: begin
+      1627: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[2].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1602: begin
+      1628: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1603: begin
+      1629: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1604: begin
+      1630: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[2].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1605: begin
+      1631: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1606: begin
+      1632: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1607: begin
+      1633: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[2].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1608: begin
+      1634: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[2].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1609: begin
+      1635: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1610: begin
+      1636: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1611: begin
+      1637: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1612: begin
+      1638: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1613: begin
+      1639: begin
         logic [11:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1614: begin
+      1640: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1615: begin
+      1641: begin
         logic [6:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1616: begin
+      1642: begin
         logic [2:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1617: begin
+      1643: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1618: begin
+      1644: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1619: begin
+      1645: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1620: begin
+      1646: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1621: begin
+      1647: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1622: begin
+      1648: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1623: begin
+      1649: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1624: begin
+      1650: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1625: begin
+      1651: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1626: begin
+      1652: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1627: begin
+      1653: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1628: begin
+      1654: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_par_q;
         dut.u_err_mgr.g_map[3].u_map.found_par_q = ~dut.u_err_mgr.g_map[3].u_map.found_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1629: begin
+      1655: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1630: begin
+      1656: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1631: begin
+      1657: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1632: begin
+      1658: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1633: begin
+      1659: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1634: begin
+      1660: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1635: begin
+      1661: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1636: begin
+      1662: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1637: begin
+      1663: begin
         logic [14:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1638: begin
+      1664: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1639: begin
+      1665: begin
         logic [14:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1640: begin
+      1666: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1641: begin
+      1667: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1642: begin
+      1668: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1643: begin
+      1669: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1644: begin
+      1670: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1645: begin
+      1671: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1646: begin
+      1672: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1647: begin
+      1673: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1648: begin
+      1674: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1649: begin
+      1675: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[3].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1650: begin
+      1676: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1651: begin
+      1677: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.open;
         dut.u_err_mgr.g_map[3].u_map.found_q.open = ~dut.u_err_mgr.g_map[3].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      1652: begin
+      1678: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1653: begin
+      1679: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1654: begin
+      1680: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[3].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1655: begin
+      1681: begin
         logic [11:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1656: begin
+      1682: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1657: begin
+      1683: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[3].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1658: begin
+      1684: begin
         logic [9:0] held = dut.u_err_mgr.g_map[3].u_map.map_par;
         dut.u_err_mgr.g_map[3].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1659: begin
+      1685: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[3].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1660: begin
+      1686: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[3].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1661: begin
+      1687: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1662: begin
+      1688: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1663: begin
+      1689: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[3].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1664: begin
+      1690: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1665: begin
+      1691: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1666: begin
+      1692: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[3].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1667: begin
+      1693: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[3].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1668: begin
+      1694: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1669: begin
+      1695: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1670: begin
+      1696: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1671: begin
+      1697: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1672: begin
+      1698: begin
         logic [11:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1673: begin
+      1699: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1674: begin
+      1700: begin
         logic [6:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1675: begin
+      1701: begin
         logic [2:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1676: begin
+      1702: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1677: begin
+      1703: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1678: begin
+      1704: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1679: begin
+      1705: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1680: begin
+      1706: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1681: begin
+      1707: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1682: begin
+      1708: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1683: begin
+      1709: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1684: begin
+      1710: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1685: begin
+      1711: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1686: begin
+      1712: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1687: begin
+      1713: begin
         logic [671:0] held = dut.u_err_mgr.u_block_count.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_block_count.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_block_count.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_block_count.g_copy[0].u_copy.state === (held ^ (672'(1) << bit_index)) ? 1 : 0;
       end
-      1688: begin
+      1714: begin
         logic [671:0] held = dut.u_err_mgr.u_block_count.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_block_count.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_block_count.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_block_count.g_copy[1].u_copy.state === (held ^ (672'(1) << bit_index)) ? 1 : 0;
       end
-      1689: begin
+      1715: begin
         logic [671:0] held = dut.u_err_mgr.u_block_count.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_block_count.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_block_count.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_block_count.g_copy[2].u_copy.state === (held ^ (672'(1) << bit_index)) ? 1 : 0;
       end
-      1690: begin
+      1716: begin
         logic [83:0] held = dut.u_err_mgr.u_code_inc.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_code_inc.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_code_inc.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_code_inc.g_copy[0].u_copy.state === (held ^ (84'(1) << bit_index)) ? 1 : 0;
       end
-      1691: begin
+      1717: begin
         logic [83:0] held = dut.u_err_mgr.u_code_inc.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_code_inc.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_code_inc.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_code_inc.g_copy[1].u_copy.state === (held ^ (84'(1) << bit_index)) ? 1 : 0;
       end
-      1692: begin
+      1718: begin
         logic [83:0] held = dut.u_err_mgr.u_code_inc.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_code_inc.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_code_inc.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_code_inc.g_copy[2].u_copy.state === (held ^ (84'(1) << bit_index)) ? 1 : 0;
       end
-      1693: begin
+      1719: begin
         logic [9:0] held = dut.u_err_mgr.u_control.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_control.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_control.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_control.g_copy[0].u_copy.state === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1694: begin
+      1720: begin
         logic [9:0] held = dut.u_err_mgr.u_control.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_control.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_control.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_control.g_copy[1].u_copy.state === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1695: begin
+      1721: begin
         logic [9:0] held = dut.u_err_mgr.u_control.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_control.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_control.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_control.g_copy[2].u_copy.state === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1696: begin
+      1722: begin
         logic [320:0] held = dut.u_err_mgr.u_handover.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_handover.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_handover.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_handover.g_copy[0].u_copy.state === (held ^ (321'(1) << bit_index)) ? 1 : 0;
       end
-      1697: begin
+      1723: begin
         logic [320:0] held = dut.u_err_mgr.u_handover.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_handover.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_handover.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_handover.g_copy[1].u_copy.state === (held ^ (321'(1) << bit_index)) ? 1 : 0;
       end
-      1698: begin
+      1724: begin
         logic [320:0] held = dut.u_err_mgr.u_handover.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_handover.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_handover.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_handover.g_copy[2].u_copy.state === (held ^ (321'(1) << bit_index)) ? 1 : 0;
       end
-      1699: begin
+      1725: begin
         logic held = dut.u_err_mgr.u_pending.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_pending.g_copy[0].u_copy.state = ~dut.u_err_mgr.u_pending.g_copy[0].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1700: begin
+      1726: begin
         logic held = dut.u_err_mgr.u_pending.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_pending.g_copy[1].u_copy.state = ~dut.u_err_mgr.u_pending.g_copy[1].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1701: begin
+      1727: begin
         logic held = dut.u_err_mgr.u_pending.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_pending.g_copy[2].u_copy.state = ~dut.u_err_mgr.u_pending.g_copy[2].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1702: begin
+      1728: begin
         logic [13:0] held = dut.u_err_mgr.u_selftest.addr;
         dut.u_err_mgr.u_selftest.addr[bit_index] = ~dut.u_err_mgr.u_selftest.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_selftest.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1703: begin
+      1729: begin
         logic held = dut.u_err_mgr.u_selftest.busy;
         dut.u_err_mgr.u_selftest.busy = ~dut.u_err_mgr.u_selftest.busy;
         return $isunknown(held) ? 2 : 1;
       end
-      1704: begin
+      1730: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.active;
         dut.u_err_mgr.u_selftest.cmd.active = ~dut.u_err_mgr.u_selftest.cmd.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1705: begin
+      1731: begin
         logic [13:0] held = dut.u_err_mgr.u_selftest.cmd.addr;
         dut.u_err_mgr.u_selftest.cmd.addr[bit_index] = ~dut.u_err_mgr.u_selftest.cmd.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_selftest.cmd.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1706: begin
+      1732: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.ce;
         dut.u_err_mgr.u_selftest.cmd.ce = ~dut.u_err_mgr.u_selftest.cmd.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1707: begin
+      1733: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.check;
         dut.u_err_mgr.u_selftest.cmd.check = ~dut.u_err_mgr.u_selftest.cmd.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1708: begin
+      1734: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.clear;
         dut.u_err_mgr.u_selftest.cmd.clear = ~dut.u_err_mgr.u_selftest.cmd.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1709: begin
+      1735: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.data;
         dut.u_err_mgr.u_selftest.cmd.data = ~dut.u_err_mgr.u_selftest.cmd.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1710: begin
+      1736: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.expect_bit;
         dut.u_err_mgr.u_selftest.cmd.expect_bit = ~dut.u_err_mgr.u_selftest.cmd.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1711: begin
+      1737: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.we;
         dut.u_err_mgr.u_selftest.cmd.we = ~dut.u_err_mgr.u_selftest.cmd.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1712: begin
+      1738: begin
         logic held = dut.u_err_mgr.u_selftest.done;
         dut.u_err_mgr.u_selftest.done = ~dut.u_err_mgr.u_selftest.done;
         return $isunknown(held) ? 2 : 1;
       end
-      1713: begin
+      1739: begin
         logic [3:0] held = dut.u_err_mgr.u_selftest.state;
         dut.u_err_mgr.u_selftest.state[bit_index] = ~dut.u_err_mgr.u_selftest.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_selftest.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1714: begin
+      1740: begin
         logic held = dut.u_err_mgr.u_selftest.write_step;
         dut.u_err_mgr.u_selftest.write_step = ~dut.u_err_mgr.u_selftest.write_step;
         return $isunknown(held) ? 2 : 1;

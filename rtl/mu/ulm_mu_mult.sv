@@ -47,7 +47,12 @@ module ulm_mu_mult #(
       assign b_in   = PAD_W'(in_b);
       assign tag_in = in_tag;
     end else begin : g_next
-      logic [P_W-1:0] sum_in;
+      // The sum of s partial products is below 2^(A_W + s * CHUNK_W), so its register stops there.
+      // Full-width registers would hold constant upper bits that synthesis keeps, and the adder
+      // would carry through them.
+      localparam int SUM_W = (A_W + s * CHUNK_W < P_W) ? A_W + s * CHUNK_W : P_W;
+      logic [  P_W-1:0] sum_in;
+      logic [SUM_W-1:0] sum_r;
 
       assign a_in   = a_q[s-1];
       assign b_in   = b_q[s-1];
@@ -55,8 +60,10 @@ module ulm_mu_mult #(
       assign sum_in = (s == 1) ? '0 : sum_q[s-1];
 
       always_ff @(posedge clk) begin
-        sum_q[s] <= sum_in + (P_W'(partial_q[s-1]) << ((s - 1) * CHUNK_W));
+        sum_r <= SUM_W'(sum_in + (P_W'(partial_q[s-1]) << ((s - 1) * CHUNK_W)));
       end
+
+      assign sum_q[s] = P_W'(sum_r);
     end
 
     if (s < CHUNKS) begin : g_partial
