@@ -54,7 +54,7 @@
 `endif
 
   // REGISTER TABLE
-  localparam int UPSET_REGS = 1741;
+  localparam int UPSET_REGS = 1745;
   localparam int UPSET_UNITS = 10;
   localparam int UPSET_CLASSES = 3;
 
@@ -1219,7 +1219,7 @@
       1092: begin unit = 7; kind = 0; words = 0; width = 17; end
       1093: begin unit = 7; kind = 0; words = 0; width = 1; end
       1094: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1095: begin unit = 7; kind = 0; words = 4; width = 22; end
+      1095: begin unit = 7; kind = 0; words = 3; width = 21; end
       1096: begin unit = 7; kind = 0; words = 0; width = 2; end
       1097: begin unit = 7; kind = 0; words = 0; width = 22; end
       1098: begin unit = 7; kind = 0; words = 0; width = 37; end
@@ -1227,267 +1227,267 @@
       1100: begin unit = 7; kind = 0; words = 32; width = 17; end
       1101: begin unit = 7; kind = 0; words = 0; width = 21; end
       1102: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1103: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1104: begin unit = 7; kind = 0; words = 0; width = 20; end
-      1105: begin unit = 7; kind = 0; words = 0; width = 21; end
-      1106: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1103: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1104: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1105: begin unit = 7; kind = 0; words = 0; width = 20; end
+      1106: begin unit = 7; kind = 0; words = 0; width = 21; end
       1107: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1108: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1108: begin unit = 7; kind = 0; words = 0; width = 1; end
       1109: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1110: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1111: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1112: begin unit = 7; kind = 0; words = 0; width = 17; end
-      1113: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1110: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1111: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1112: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1113: begin unit = 7; kind = 0; words = 0; width = 17; end
       1114: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1115: begin unit = 7; kind = 0; words = 0; width = 16; end
-      1116: begin unit = 7; kind = 0; words = 0; width = 17; end
-      1117: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1115: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1116: begin unit = 7; kind = 0; words = 0; width = 16; end
+      1117: begin unit = 7; kind = 0; words = 0; width = 17; end
       1118: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1119: begin unit = 7; kind = 0; words = 4; width = 22; end
-      1120: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1121: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1122: begin unit = 7; kind = 0; words = 0; width = 37; end
-      1123: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1124: begin unit = 7; kind = 0; words = 32; width = 17; end
-      1125: begin unit = 7; kind = 0; words = 0; width = 21; end
-      1126: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1119: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1120: begin unit = 7; kind = 0; words = 3; width = 21; end
+      1121: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1122: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1123: begin unit = 7; kind = 0; words = 0; width = 37; end
+      1124: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1125: begin unit = 7; kind = 0; words = 32; width = 17; end
+      1126: begin unit = 7; kind = 0; words = 0; width = 21; end
       1127: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1128: begin unit = 7; kind = 0; words = 0; width = 20; end
-      1129: begin unit = 7; kind = 0; words = 0; width = 21; end
-      1130: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1131: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1132: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1133: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1134: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1135: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1136: begin unit = 7; kind = 0; words = 0; width = 17; end
+      1128: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1129: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1130: begin unit = 7; kind = 0; words = 0; width = 20; end
+      1131: begin unit = 7; kind = 0; words = 0; width = 21; end
+      1132: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1133: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1134: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1135: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1136: begin unit = 7; kind = 0; words = 0; width = 2; end
       1137: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1138: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1139: begin unit = 7; kind = 0; words = 0; width = 16; end
-      1140: begin unit = 7; kind = 0; words = 0; width = 17; end
-      1141: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1142: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1143: begin unit = 7; kind = 0; words = 4; width = 22; end
-      1144: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1145: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1146: begin unit = 7; kind = 0; words = 0; width = 37; end
-      1147: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1148: begin unit = 7; kind = 0; words = 32; width = 17; end
-      1149: begin unit = 7; kind = 0; words = 0; width = 21; end
-      1150: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1151: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1152: begin unit = 7; kind = 0; words = 0; width = 20; end
-      1153: begin unit = 7; kind = 0; words = 0; width = 21; end
+      1138: begin unit = 7; kind = 0; words = 0; width = 17; end
+      1139: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1140: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1141: begin unit = 7; kind = 0; words = 0; width = 16; end
+      1142: begin unit = 7; kind = 0; words = 0; width = 17; end
+      1143: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1144: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1145: begin unit = 7; kind = 0; words = 3; width = 21; end
+      1146: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1147: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1148: begin unit = 7; kind = 0; words = 0; width = 37; end
+      1149: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1150: begin unit = 7; kind = 0; words = 32; width = 17; end
+      1151: begin unit = 7; kind = 0; words = 0; width = 21; end
+      1152: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1153: begin unit = 7; kind = 0; words = 0; width = 22; end
       1154: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1155: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1156: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1157: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1158: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1159: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1160: begin unit = 7; kind = 0; words = 0; width = 17; end
-      1161: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1155: begin unit = 7; kind = 0; words = 0; width = 20; end
+      1156: begin unit = 7; kind = 0; words = 0; width = 21; end
+      1157: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1158: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1159: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1160: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1161: begin unit = 7; kind = 0; words = 0; width = 2; end
       1162: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1163: begin unit = 7; kind = 0; words = 0; width = 16; end
-      1164: begin unit = 7; kind = 0; words = 0; width = 17; end
+      1163: begin unit = 7; kind = 0; words = 0; width = 17; end
+      1164: begin unit = 7; kind = 0; words = 0; width = 1; end
       1165: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1166: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1167: begin unit = 7; kind = 0; words = 4; width = 22; end
-      1168: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1169: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1170: begin unit = 7; kind = 0; words = 0; width = 37; end
+      1166: begin unit = 7; kind = 0; words = 0; width = 16; end
+      1167: begin unit = 7; kind = 0; words = 0; width = 17; end
+      1168: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1169: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1170: begin unit = 7; kind = 0; words = 3; width = 21; end
       1171: begin unit = 7; kind = 0; words = 0; width = 2; end
-      1172: begin unit = 7; kind = 0; words = 32; width = 17; end
-      1173: begin unit = 7; kind = 0; words = 0; width = 21; end
-      1174: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1175: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1176: begin unit = 7; kind = 0; words = 0; width = 20; end
-      1177: begin unit = 7; kind = 0; words = 0; width = 21; end
-      1178: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1179: begin unit = 7; kind = 0; words = 0; width = 128; end
-      1180: begin unit = 7; kind = 0; words = 128; width = 20; end
-      1181: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1172: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1173: begin unit = 7; kind = 0; words = 0; width = 37; end
+      1174: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1175: begin unit = 7; kind = 0; words = 32; width = 17; end
+      1176: begin unit = 7; kind = 0; words = 0; width = 21; end
+      1177: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1178: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1179: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1180: begin unit = 7; kind = 0; words = 0; width = 20; end
+      1181: begin unit = 7; kind = 0; words = 0; width = 21; end
       1182: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1183: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1184: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1183: begin unit = 7; kind = 0; words = 0; width = 128; end
+      1184: begin unit = 7; kind = 0; words = 128; width = 20; end
       1185: begin unit = 7; kind = 0; words = 0; width = 1; end
       1186: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1187: begin unit = 7; kind = 0; words = 2; width = 22; end
-      1188: begin unit = 7; kind = 0; words = 2; width = 22; end
+      1187: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1188: begin unit = 7; kind = 0; words = 0; width = 1; end
       1189: begin unit = 7; kind = 0; words = 0; width = 1; end
       1190: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1191: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1192: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1191: begin unit = 7; kind = 0; words = 2; width = 22; end
+      1192: begin unit = 7; kind = 0; words = 2; width = 22; end
       1193: begin unit = 7; kind = 0; words = 0; width = 1; end
       1194: begin unit = 7; kind = 0; words = 0; width = 1; end
       1195: begin unit = 7; kind = 0; words = 0; width = 1; end
       1196: begin unit = 7; kind = 0; words = 0; width = 1; end
       1197: begin unit = 7; kind = 0; words = 0; width = 1; end
       1198: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1199: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1200: begin unit = 7; kind = 0; words = 0; width = 22; end
-      1201: begin unit = 7; kind = 0; words = 0; width = 2; end
+      1199: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1200: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1201: begin unit = 7; kind = 0; words = 0; width = 1; end
       1202: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1203: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1204: begin unit = 7; kind = 0; words = 0; width = 14; end
-      1205: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1203: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1204: begin unit = 7; kind = 0; words = 0; width = 22; end
+      1205: begin unit = 7; kind = 0; words = 0; width = 2; end
       1206: begin unit = 7; kind = 0; words = 0; width = 1; end
       1207: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1208: begin unit = 7; kind = 0; words = 0; width = 30; end
-      1209: begin unit = 7; kind = 0; words = 0; width = 16; end
-      1210: begin unit = 7; kind = 0; words = 0; width = 14; end
-      1211: begin unit = 7; kind = 0; words = 0; width = 3; end
-      1212: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1213: begin unit = 7; kind = 0; words = 0; width = 5; end
+      1208: begin unit = 7; kind = 0; words = 0; width = 14; end
+      1209: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1210: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1211: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1212: begin unit = 7; kind = 0; words = 0; width = 30; end
+      1213: begin unit = 7; kind = 0; words = 0; width = 16; end
       1214: begin unit = 7; kind = 0; words = 0; width = 14; end
-      1215: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1215: begin unit = 7; kind = 0; words = 0; width = 3; end
       1216: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1217: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1218: begin unit = 7; kind = 0; words = 0; width = 30; end
-      1219: begin unit = 7; kind = 0; words = 0; width = 16; end
-      1220: begin unit = 7; kind = 0; words = 0; width = 14; end
-      1221: begin unit = 7; kind = 0; words = 0; width = 3; end
-      1222: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1223: begin unit = 7; kind = 0; words = 0; width = 5; end
-      1224: begin unit = 7; kind = 0; words = 0; width = 7; end
-      1225: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1217: begin unit = 7; kind = 0; words = 0; width = 5; end
+      1218: begin unit = 7; kind = 0; words = 0; width = 14; end
+      1219: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1220: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1221: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1222: begin unit = 7; kind = 0; words = 0; width = 30; end
+      1223: begin unit = 7; kind = 0; words = 0; width = 16; end
+      1224: begin unit = 7; kind = 0; words = 0; width = 14; end
+      1225: begin unit = 7; kind = 0; words = 0; width = 3; end
       1226: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1227: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1228: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1227: begin unit = 7; kind = 0; words = 0; width = 5; end
+      1228: begin unit = 7; kind = 0; words = 0; width = 7; end
       1229: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1230: begin unit = 7; kind = 0; words = 0; width = 32; end
+      1230: begin unit = 7; kind = 0; words = 0; width = 1; end
       1231: begin unit = 7; kind = 0; words = 0; width = 1; end
       1232: begin unit = 7; kind = 0; words = 0; width = 1; end
       1233: begin unit = 7; kind = 0; words = 0; width = 1; end
       1234: begin unit = 7; kind = 0; words = 0; width = 32; end
       1235: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1236: begin unit = 7; kind = 0; words = 0; width = 4; end
-      1237: begin unit = 7; kind = 0; words = 0; width = 7; end
-      1238: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1239: begin unit = 7; kind = 0; words = 0; width = 21; end
-      1240: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1241: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1242: begin unit = 7; kind = 0; words = 0; width = 19; end
-      1243: begin unit = 7; kind = 1; words = 0; width = 21; end
-      1244: begin unit = 7; kind = 1; words = 0; width = 21; end
-      1245: begin unit = 7; kind = 1; words = 0; width = 21; end
-      1246: begin unit = 7; kind = 1; words = 0; width = 36; end
-      1247: begin unit = 7; kind = 1; words = 0; width = 36; end
-      1248: begin unit = 7; kind = 1; words = 0; width = 36; end
-      1249: begin unit = 7; kind = 1; words = 0; width = 18; end
-      1250: begin unit = 7; kind = 1; words = 0; width = 18; end
-      1251: begin unit = 7; kind = 1; words = 0; width = 18; end
-      1252: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1253: begin unit = 7; kind = 0; words = 0; width = 13; end
-      1254: begin unit = 7; kind = 0; words = 0; width = 29; end
-      1255: begin unit = 7; kind = 0; words = 0; width = 16; end
-      1256: begin unit = 7; kind = 1; words = 0; width = 2; end
-      1257: begin unit = 7; kind = 1; words = 0; width = 2; end
-      1258: begin unit = 7; kind = 1; words = 0; width = 2; end
-      1259: begin unit = 7; kind = 1; words = 0; width = 45; end
-      1260: begin unit = 7; kind = 1; words = 0; width = 45; end
-      1261: begin unit = 7; kind = 1; words = 0; width = 45; end
-      1262: begin unit = 7; kind = 1; words = 0; width = 1; end
-      1263: begin unit = 7; kind = 1; words = 0; width = 1; end
-      1264: begin unit = 7; kind = 1; words = 0; width = 1; end
-      1265: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1266: begin unit = 7; kind = 0; words = 0; width = 16; end
-      1267: begin unit = 7; kind = 0; words = 0; width = 1; end
-      1268: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1269: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1270: begin unit = 8; kind = 0; words = 0; width = 7; end
-      1271: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1272: begin unit = 8; kind = 0; words = 0; width = 7; end
-      1273: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1274: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1275: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1276: begin unit = 8; kind = 1; words = 0; width = 12; end
-      1277: begin unit = 8; kind = 1; words = 0; width = 12; end
-      1278: begin unit = 8; kind = 1; words = 0; width = 12; end
+      1236: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1237: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1238: begin unit = 7; kind = 0; words = 0; width = 32; end
+      1239: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1240: begin unit = 7; kind = 0; words = 0; width = 4; end
+      1241: begin unit = 7; kind = 0; words = 0; width = 7; end
+      1242: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1243: begin unit = 7; kind = 0; words = 0; width = 21; end
+      1244: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1245: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1246: begin unit = 7; kind = 0; words = 0; width = 19; end
+      1247: begin unit = 7; kind = 1; words = 0; width = 21; end
+      1248: begin unit = 7; kind = 1; words = 0; width = 21; end
+      1249: begin unit = 7; kind = 1; words = 0; width = 21; end
+      1250: begin unit = 7; kind = 1; words = 0; width = 36; end
+      1251: begin unit = 7; kind = 1; words = 0; width = 36; end
+      1252: begin unit = 7; kind = 1; words = 0; width = 36; end
+      1253: begin unit = 7; kind = 1; words = 0; width = 18; end
+      1254: begin unit = 7; kind = 1; words = 0; width = 18; end
+      1255: begin unit = 7; kind = 1; words = 0; width = 18; end
+      1256: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1257: begin unit = 7; kind = 0; words = 0; width = 13; end
+      1258: begin unit = 7; kind = 0; words = 0; width = 29; end
+      1259: begin unit = 7; kind = 0; words = 0; width = 16; end
+      1260: begin unit = 7; kind = 1; words = 0; width = 2; end
+      1261: begin unit = 7; kind = 1; words = 0; width = 2; end
+      1262: begin unit = 7; kind = 1; words = 0; width = 2; end
+      1263: begin unit = 7; kind = 1; words = 0; width = 45; end
+      1264: begin unit = 7; kind = 1; words = 0; width = 45; end
+      1265: begin unit = 7; kind = 1; words = 0; width = 45; end
+      1266: begin unit = 7; kind = 1; words = 0; width = 1; end
+      1267: begin unit = 7; kind = 1; words = 0; width = 1; end
+      1268: begin unit = 7; kind = 1; words = 0; width = 1; end
+      1269: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1270: begin unit = 7; kind = 0; words = 0; width = 16; end
+      1271: begin unit = 7; kind = 0; words = 0; width = 1; end
+      1272: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1273: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1274: begin unit = 8; kind = 0; words = 0; width = 7; end
+      1275: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1276: begin unit = 8; kind = 0; words = 0; width = 7; end
+      1277: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1278: begin unit = 8; kind = 0; words = 0; width = 1; end
       1279: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1280: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1281: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1282: begin unit = 8; kind = 1; words = 0; width = 6; end
-      1283: begin unit = 8; kind = 1; words = 0; width = 6; end
-      1284: begin unit = 8; kind = 1; words = 0; width = 6; end
-      1285: begin unit = 8; kind = 0; words = 0; width = 7; end
-      1286: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1287: begin unit = 8; kind = 0; words = 0; width = 7; end
-      1288: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1289: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1290: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1291: begin unit = 8; kind = 1; words = 0; width = 12; end
-      1292: begin unit = 8; kind = 1; words = 0; width = 12; end
-      1293: begin unit = 8; kind = 1; words = 0; width = 12; end
+      1280: begin unit = 8; kind = 1; words = 0; width = 12; end
+      1281: begin unit = 8; kind = 1; words = 0; width = 12; end
+      1282: begin unit = 8; kind = 1; words = 0; width = 12; end
+      1283: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1284: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1285: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1286: begin unit = 8; kind = 1; words = 0; width = 6; end
+      1287: begin unit = 8; kind = 1; words = 0; width = 6; end
+      1288: begin unit = 8; kind = 1; words = 0; width = 6; end
+      1289: begin unit = 8; kind = 0; words = 0; width = 7; end
+      1290: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1291: begin unit = 8; kind = 0; words = 0; width = 7; end
+      1292: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1293: begin unit = 8; kind = 0; words = 0; width = 1; end
       1294: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1295: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1296: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1297: begin unit = 8; kind = 1; words = 0; width = 6; end
-      1298: begin unit = 8; kind = 1; words = 0; width = 6; end
-      1299: begin unit = 8; kind = 1; words = 0; width = 6; end
-      1300: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1301: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1302: begin unit = 8; kind = 0; words = 2; width = 4; end
-      1303: begin unit = 8; kind = 1; words = 0; width = 11; end
-      1304: begin unit = 8; kind = 1; words = 0; width = 11; end
-      1305: begin unit = 8; kind = 1; words = 0; width = 11; end
-      1306: begin unit = 8; kind = 1; words = 0; width = 49; end
-      1307: begin unit = 8; kind = 1; words = 0; width = 49; end
-      1308: begin unit = 8; kind = 1; words = 0; width = 49; end
-      1309: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1310: begin unit = 8; kind = 0; words = 2; width = 8; end
-      1311: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1312: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1295: begin unit = 8; kind = 1; words = 0; width = 12; end
+      1296: begin unit = 8; kind = 1; words = 0; width = 12; end
+      1297: begin unit = 8; kind = 1; words = 0; width = 12; end
+      1298: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1299: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1300: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1301: begin unit = 8; kind = 1; words = 0; width = 6; end
+      1302: begin unit = 8; kind = 1; words = 0; width = 6; end
+      1303: begin unit = 8; kind = 1; words = 0; width = 6; end
+      1304: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1305: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1306: begin unit = 8; kind = 0; words = 2; width = 4; end
+      1307: begin unit = 8; kind = 1; words = 0; width = 11; end
+      1308: begin unit = 8; kind = 1; words = 0; width = 11; end
+      1309: begin unit = 8; kind = 1; words = 0; width = 11; end
+      1310: begin unit = 8; kind = 1; words = 0; width = 49; end
+      1311: begin unit = 8; kind = 1; words = 0; width = 49; end
+      1312: begin unit = 8; kind = 1; words = 0; width = 49; end
       1313: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1314: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1314: begin unit = 8; kind = 0; words = 2; width = 8; end
       1315: begin unit = 8; kind = 0; words = 0; width = 2; end
       1316: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1317: begin unit = 8; kind = 0; words = 2; width = 64; end
-      1318: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1319: begin unit = 8; kind = 0; words = 0; width = 10; end
-      1320: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1321: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1322: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1323: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1317: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1318: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1319: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1320: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1321: begin unit = 8; kind = 0; words = 2; width = 64; end
+      1322: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1323: begin unit = 8; kind = 0; words = 0; width = 10; end
       1324: begin unit = 8; kind = 0; words = 0; width = 32; end
       1325: begin unit = 8; kind = 0; words = 0; width = 16; end
       1326: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1327: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1328: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1327: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1328: begin unit = 8; kind = 0; words = 0; width = 32; end
       1329: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1330: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1331: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1332: begin unit = 8; kind = 0; words = 0; width = 8; end
-      1333: begin unit = 8; kind = 0; words = 0; width = 12; end
-      1334: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1335: begin unit = 8; kind = 0; words = 0; width = 7; end
-      1336: begin unit = 8; kind = 0; words = 0; width = 3; end
-      1337: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1338: begin unit = 8; kind = 0; words = 0; width = 8; end
-      1339: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1340: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1330: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1331: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1332: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1333: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1334: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1335: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1336: begin unit = 8; kind = 0; words = 0; width = 8; end
+      1337: begin unit = 8; kind = 0; words = 0; width = 12; end
+      1338: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1339: begin unit = 8; kind = 0; words = 0; width = 7; end
+      1340: begin unit = 8; kind = 0; words = 0; width = 3; end
       1341: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1342: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1342: begin unit = 8; kind = 0; words = 0; width = 8; end
       1343: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1344: begin unit = 8; kind = 0; words = 0; width = 8; end
-      1345: begin unit = 8; kind = 0; words = 0; width = 8; end
+      1344: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1345: begin unit = 8; kind = 0; words = 0; width = 1; end
       1346: begin unit = 8; kind = 0; words = 0; width = 1; end
       1347: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1348: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1349: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1350: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1351: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1348: begin unit = 8; kind = 0; words = 0; width = 8; end
+      1349: begin unit = 8; kind = 0; words = 0; width = 8; end
+      1350: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1351: begin unit = 8; kind = 0; words = 0; width = 1; end
       1352: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1353: begin unit = 8; kind = 0; words = 2; width = 2048; end
-      1354: begin unit = 8; kind = 0; words = 2; width = 8; end
-      1355: begin unit = 8; kind = 0; words = 2; width = 13; end
-      1356: begin unit = 8; kind = 0; words = 2; width = 32; end
-      1357: begin unit = 8; kind = 0; words = 2; width = 4; end
-      1358: begin unit = 8; kind = 0; words = 2; width = 16; end
-      1359: begin unit = 8; kind = 0; words = 2; width = 32; end
-      1360: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1361: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1362: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1363: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1353: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1354: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1355: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1356: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1357: begin unit = 8; kind = 0; words = 2; width = 2048; end
+      1358: begin unit = 8; kind = 0; words = 2; width = 8; end
+      1359: begin unit = 8; kind = 0; words = 2; width = 13; end
+      1360: begin unit = 8; kind = 0; words = 2; width = 32; end
+      1361: begin unit = 8; kind = 0; words = 2; width = 4; end
+      1362: begin unit = 8; kind = 0; words = 2; width = 16; end
+      1363: begin unit = 8; kind = 0; words = 2; width = 32; end
       1364: begin unit = 8; kind = 0; words = 0; width = 32; end
       1365: begin unit = 8; kind = 0; words = 0; width = 32; end
       1366: begin unit = 8; kind = 0; words = 0; width = 32; end
@@ -1500,105 +1500,105 @@
       1373: begin unit = 8; kind = 0; words = 0; width = 32; end
       1374: begin unit = 8; kind = 0; words = 0; width = 32; end
       1375: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1376: begin unit = 8; kind = 0; words = 2; width = 8; end
-      1377: begin unit = 8; kind = 0; words = 2; width = 8; end
-      1378: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1379: begin unit = 8; kind = 0; words = 0; width = 2; end
-      1380: begin unit = 8; kind = 1; words = 0; width = 102; end
-      1381: begin unit = 8; kind = 1; words = 0; width = 102; end
-      1382: begin unit = 8; kind = 1; words = 0; width = 102; end
-      1383: begin unit = 8; kind = 1; words = 0; width = 4; end
-      1384: begin unit = 8; kind = 1; words = 0; width = 4; end
-      1385: begin unit = 8; kind = 1; words = 0; width = 4; end
-      1386: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1376: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1377: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1378: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1379: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1380: begin unit = 8; kind = 0; words = 2; width = 8; end
+      1381: begin unit = 8; kind = 0; words = 2; width = 8; end
+      1382: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1383: begin unit = 8; kind = 0; words = 0; width = 2; end
+      1384: begin unit = 8; kind = 1; words = 0; width = 102; end
+      1385: begin unit = 8; kind = 1; words = 0; width = 102; end
+      1386: begin unit = 8; kind = 1; words = 0; width = 102; end
       1387: begin unit = 8; kind = 1; words = 0; width = 4; end
       1388: begin unit = 8; kind = 1; words = 0; width = 4; end
-      1389: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1390: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1391: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1392: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1393: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1394: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1395: begin unit = 8; kind = 0; words = 0; width = 4; end
-      1396: begin unit = 8; kind = 0; words = 8; width = 33; end
+      1389: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1390: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1391: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1392: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1393: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1394: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1395: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1396: begin unit = 8; kind = 0; words = 0; width = 16; end
       1397: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1398: begin unit = 8; kind = 0; words = 0; width = 3; end
-      1399: begin unit = 8; kind = 0; words = 0; width = 3; end
-      1400: begin unit = 8; kind = 0; words = 0; width = 12; end
+      1398: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1399: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1400: begin unit = 8; kind = 0; words = 8; width = 33; end
       1401: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1402: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1403: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1404: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1405: begin unit = 8; kind = 0; words = 0; width = 13; end
+      1402: begin unit = 8; kind = 0; words = 0; width = 3; end
+      1403: begin unit = 8; kind = 0; words = 0; width = 3; end
+      1404: begin unit = 8; kind = 0; words = 0; width = 12; end
+      1405: begin unit = 8; kind = 0; words = 0; width = 1; end
       1406: begin unit = 8; kind = 0; words = 0; width = 1; end
       1407: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1408: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1409: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1410: begin unit = 8; kind = 0; words = 0; width = 13; end
-      1411: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1408: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1409: begin unit = 8; kind = 0; words = 0; width = 13; end
+      1410: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1411: begin unit = 8; kind = 0; words = 0; width = 1; end
       1412: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1413: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1414: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1415: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1416: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1413: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1414: begin unit = 8; kind = 0; words = 0; width = 13; end
+      1415: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1416: begin unit = 8; kind = 0; words = 0; width = 1; end
       1417: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1418: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1419: begin unit = 8; kind = 0; words = 0; width = 4; end
-      1420: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1421: begin unit = 8; kind = 1; words = 0; width = 54; end
-      1422: begin unit = 8; kind = 1; words = 0; width = 54; end
-      1423: begin unit = 8; kind = 1; words = 0; width = 54; end
-      1424: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1425: begin unit = 8; kind = 1; words = 0; width = 2; end
-      1426: begin unit = 8; kind = 1; words = 0; width = 2; end
-      1427: begin unit = 8; kind = 1; words = 0; width = 2; end
-      1428: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1429: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1430: begin unit = 8; kind = 0; words = 0; width = 13; end
-      1431: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1418: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1419: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1420: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1421: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1422: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1423: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1424: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1425: begin unit = 8; kind = 1; words = 0; width = 54; end
+      1426: begin unit = 8; kind = 1; words = 0; width = 54; end
+      1427: begin unit = 8; kind = 1; words = 0; width = 54; end
+      1428: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1429: begin unit = 8; kind = 1; words = 0; width = 2; end
+      1430: begin unit = 8; kind = 1; words = 0; width = 2; end
+      1431: begin unit = 8; kind = 1; words = 0; width = 2; end
       1432: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1433: begin unit = 8; kind = 0; words = 0; width = 33; end
-      1434: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1433: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1434: begin unit = 8; kind = 0; words = 0; width = 13; end
       1435: begin unit = 8; kind = 0; words = 0; width = 32; end
       1436: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1437: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1437: begin unit = 8; kind = 0; words = 0; width = 33; end
       1438: begin unit = 8; kind = 0; words = 0; width = 1; end
       1439: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1440: begin unit = 8; kind = 1; words = 0; width = 4; end
-      1441: begin unit = 8; kind = 1; words = 0; width = 4; end
-      1442: begin unit = 8; kind = 1; words = 0; width = 4; end
-      1443: begin unit = 8; kind = 0; words = 4; width = 32; end
-      1444: begin unit = 8; kind = 0; words = 0; width = 4; end
-      1445: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1446: begin unit = 9; kind = 0; words = 0; width = 14; end
-      1447: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1448: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1440: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1441: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1442: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1443: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1444: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1445: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1446: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1447: begin unit = 8; kind = 0; words = 4; width = 32; end
+      1448: begin unit = 8; kind = 0; words = 0; width = 4; end
       1449: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1450: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1450: begin unit = 9; kind = 0; words = 0; width = 14; end
       1451: begin unit = 9; kind = 0; words = 0; width = 1; end
       1452: begin unit = 9; kind = 0; words = 0; width = 1; end
       1453: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1454: begin unit = 9; kind = 0; words = 0; width = 14; end
+      1454: begin unit = 9; kind = 0; words = 0; width = 1; end
       1455: begin unit = 9; kind = 0; words = 0; width = 1; end
       1456: begin unit = 9; kind = 0; words = 0; width = 1; end
       1457: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1458: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1458: begin unit = 9; kind = 0; words = 0; width = 14; end
       1459: begin unit = 9; kind = 0; words = 0; width = 1; end
       1460: begin unit = 9; kind = 0; words = 0; width = 1; end
       1461: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1462: begin unit = 9; kind = 0; words = 0; width = 14; end
+      1462: begin unit = 9; kind = 0; words = 0; width = 1; end
       1463: begin unit = 9; kind = 0; words = 0; width = 1; end
       1464: begin unit = 9; kind = 0; words = 0; width = 1; end
       1465: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1466: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1466: begin unit = 9; kind = 0; words = 0; width = 14; end
       1467: begin unit = 9; kind = 0; words = 0; width = 1; end
       1468: begin unit = 9; kind = 0; words = 0; width = 1; end
       1469: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1470: begin unit = 9; kind = 0; words = 0; width = 14; end
+      1470: begin unit = 9; kind = 0; words = 0; width = 1; end
       1471: begin unit = 9; kind = 0; words = 0; width = 1; end
       1472: begin unit = 9; kind = 0; words = 0; width = 1; end
       1473: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1474: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1474: begin unit = 9; kind = 0; words = 0; width = 14; end
       1475: begin unit = 9; kind = 0; words = 0; width = 1; end
       1476: begin unit = 9; kind = 0; words = 0; width = 1; end
       1477: begin unit = 9; kind = 0; words = 0; width = 1; end
@@ -1610,58 +1610,58 @@
       1483: begin unit = 9; kind = 0; words = 0; width = 1; end
       1484: begin unit = 9; kind = 0; words = 0; width = 1; end
       1485: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1486: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1486: begin unit = 9; kind = 0; words = 0; width = 1; end
       1487: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1488: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1488: begin unit = 9; kind = 0; words = 0; width = 1; end
       1489: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1490: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1491: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1492: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1493: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1490: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1491: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1492: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1493: begin unit = 9; kind = 0; words = 0; width = 1; end
       1494: begin unit = 9; kind = 0; words = 0; width = 4; end
       1495: begin unit = 9; kind = 0; words = 0; width = 4; end
       1496: begin unit = 9; kind = 0; words = 0; width = 4; end
       1497: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1498: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1499: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1500: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1501: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1498: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1499: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1500: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1501: begin unit = 9; kind = 0; words = 0; width = 4; end
       1502: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1503: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1504: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1505: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1506: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1507: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1508: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1509: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1510: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1511: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1503: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1504: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1505: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1506: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1507: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1508: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1509: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1510: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1511: begin unit = 9; kind = 0; words = 0; width = 10; end
       1512: begin unit = 9; kind = 0; words = 0; width = 32; end
       1513: begin unit = 9; kind = 0; words = 0; width = 16; end
       1514: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1515: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1516: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1515: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1516: begin unit = 9; kind = 0; words = 0; width = 32; end
       1517: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1518: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1519: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1520: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1521: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1522: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1523: begin unit = 9; kind = 0; words = 0; width = 7; end
-      1524: begin unit = 9; kind = 0; words = 0; width = 3; end
-      1525: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1526: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1527: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1528: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1518: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1519: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1520: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1521: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1522: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1523: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1524: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1525: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1526: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1527: begin unit = 9; kind = 0; words = 0; width = 7; end
+      1528: begin unit = 9; kind = 0; words = 0; width = 3; end
       1529: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1530: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1530: begin unit = 9; kind = 0; words = 0; width = 8; end
       1531: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1532: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1533: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1532: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1533: begin unit = 9; kind = 0; words = 0; width = 1; end
       1534: begin unit = 9; kind = 0; words = 0; width = 1; end
       1535: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1536: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1537: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1536: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1537: begin unit = 9; kind = 0; words = 0; width = 8; end
       1538: begin unit = 9; kind = 0; words = 0; width = 1; end
       1539: begin unit = 9; kind = 0; words = 0; width = 1; end
       1540: begin unit = 9; kind = 0; words = 0; width = 1; end
@@ -1669,58 +1669,58 @@
       1542: begin unit = 9; kind = 0; words = 0; width = 1; end
       1543: begin unit = 9; kind = 0; words = 0; width = 1; end
       1544: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1545: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1545: begin unit = 9; kind = 0; words = 0; width = 1; end
       1546: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1547: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1547: begin unit = 9; kind = 0; words = 0; width = 1; end
       1548: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1549: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1550: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1551: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1552: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1549: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1550: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1551: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1552: begin unit = 9; kind = 0; words = 0; width = 1; end
       1553: begin unit = 9; kind = 0; words = 0; width = 4; end
       1554: begin unit = 9; kind = 0; words = 0; width = 4; end
       1555: begin unit = 9; kind = 0; words = 0; width = 4; end
       1556: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1557: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1558: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1559: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1560: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1557: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1558: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1559: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1560: begin unit = 9; kind = 0; words = 0; width = 4; end
       1561: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1562: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1563: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1564: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1565: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1566: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1567: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1568: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1569: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1570: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1562: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1563: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1564: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1565: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1566: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1567: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1568: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1569: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1570: begin unit = 9; kind = 0; words = 0; width = 10; end
       1571: begin unit = 9; kind = 0; words = 0; width = 32; end
       1572: begin unit = 9; kind = 0; words = 0; width = 16; end
       1573: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1574: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1575: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1574: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1575: begin unit = 9; kind = 0; words = 0; width = 32; end
       1576: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1577: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1578: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1579: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1580: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1581: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1582: begin unit = 9; kind = 0; words = 0; width = 7; end
-      1583: begin unit = 9; kind = 0; words = 0; width = 3; end
-      1584: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1585: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1586: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1587: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1577: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1578: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1579: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1580: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1581: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1582: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1583: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1584: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1585: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1586: begin unit = 9; kind = 0; words = 0; width = 7; end
+      1587: begin unit = 9; kind = 0; words = 0; width = 3; end
       1588: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1589: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1589: begin unit = 9; kind = 0; words = 0; width = 8; end
       1590: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1591: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1592: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1591: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1592: begin unit = 9; kind = 0; words = 0; width = 1; end
       1593: begin unit = 9; kind = 0; words = 0; width = 1; end
       1594: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1595: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1596: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1595: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1596: begin unit = 9; kind = 0; words = 0; width = 8; end
       1597: begin unit = 9; kind = 0; words = 0; width = 1; end
       1598: begin unit = 9; kind = 0; words = 0; width = 1; end
       1599: begin unit = 9; kind = 0; words = 0; width = 1; end
@@ -1728,58 +1728,58 @@
       1601: begin unit = 9; kind = 0; words = 0; width = 1; end
       1602: begin unit = 9; kind = 0; words = 0; width = 1; end
       1603: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1604: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1604: begin unit = 9; kind = 0; words = 0; width = 1; end
       1605: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1606: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1606: begin unit = 9; kind = 0; words = 0; width = 1; end
       1607: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1608: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1609: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1610: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1611: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1608: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1609: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1610: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1611: begin unit = 9; kind = 0; words = 0; width = 1; end
       1612: begin unit = 9; kind = 0; words = 0; width = 4; end
       1613: begin unit = 9; kind = 0; words = 0; width = 4; end
       1614: begin unit = 9; kind = 0; words = 0; width = 4; end
       1615: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1616: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1617: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1618: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1619: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1616: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1617: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1618: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1619: begin unit = 9; kind = 0; words = 0; width = 4; end
       1620: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1621: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1622: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1623: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1624: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1625: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1626: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1627: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1628: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1629: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1621: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1622: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1623: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1624: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1625: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1626: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1627: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1628: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1629: begin unit = 9; kind = 0; words = 0; width = 10; end
       1630: begin unit = 9; kind = 0; words = 0; width = 32; end
       1631: begin unit = 9; kind = 0; words = 0; width = 16; end
       1632: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1633: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1634: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1633: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1634: begin unit = 9; kind = 0; words = 0; width = 32; end
       1635: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1636: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1637: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1638: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1639: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1640: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1641: begin unit = 9; kind = 0; words = 0; width = 7; end
-      1642: begin unit = 9; kind = 0; words = 0; width = 3; end
-      1643: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1644: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1645: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1646: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1636: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1637: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1638: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1639: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1640: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1641: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1642: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1643: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1644: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1645: begin unit = 9; kind = 0; words = 0; width = 7; end
+      1646: begin unit = 9; kind = 0; words = 0; width = 3; end
       1647: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1648: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1648: begin unit = 9; kind = 0; words = 0; width = 8; end
       1649: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1650: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1651: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1650: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1651: begin unit = 9; kind = 0; words = 0; width = 1; end
       1652: begin unit = 9; kind = 0; words = 0; width = 1; end
       1653: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1654: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1655: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1654: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1655: begin unit = 9; kind = 0; words = 0; width = 8; end
       1656: begin unit = 9; kind = 0; words = 0; width = 1; end
       1657: begin unit = 9; kind = 0; words = 0; width = 1; end
       1658: begin unit = 9; kind = 0; words = 0; width = 1; end
@@ -1787,84 +1787,88 @@
       1660: begin unit = 9; kind = 0; words = 0; width = 1; end
       1661: begin unit = 9; kind = 0; words = 0; width = 1; end
       1662: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1663: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1663: begin unit = 9; kind = 0; words = 0; width = 1; end
       1664: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1665: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1665: begin unit = 9; kind = 0; words = 0; width = 1; end
       1666: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1667: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1668: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1669: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1670: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1667: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1668: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1669: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1670: begin unit = 9; kind = 0; words = 0; width = 1; end
       1671: begin unit = 9; kind = 0; words = 0; width = 4; end
       1672: begin unit = 9; kind = 0; words = 0; width = 4; end
       1673: begin unit = 9; kind = 0; words = 0; width = 4; end
       1674: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1675: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1676: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1677: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1678: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1675: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1676: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1677: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1678: begin unit = 9; kind = 0; words = 0; width = 4; end
       1679: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1680: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1681: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1682: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1683: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1684: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1685: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1686: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1687: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1688: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1680: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1681: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1682: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1683: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1684: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1685: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1686: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1687: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1688: begin unit = 9; kind = 0; words = 0; width = 10; end
       1689: begin unit = 9; kind = 0; words = 0; width = 32; end
       1690: begin unit = 9; kind = 0; words = 0; width = 16; end
       1691: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1692: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1693: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1692: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1693: begin unit = 9; kind = 0; words = 0; width = 32; end
       1694: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1695: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1696: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1697: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1698: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1699: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1700: begin unit = 9; kind = 0; words = 0; width = 7; end
-      1701: begin unit = 9; kind = 0; words = 0; width = 3; end
-      1702: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1703: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1704: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1705: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1695: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1696: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1697: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1698: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1699: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1700: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1701: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1702: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1703: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1704: begin unit = 9; kind = 0; words = 0; width = 7; end
+      1705: begin unit = 9; kind = 0; words = 0; width = 3; end
       1706: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1707: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1707: begin unit = 9; kind = 0; words = 0; width = 8; end
       1708: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1709: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1710: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1709: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1710: begin unit = 9; kind = 0; words = 0; width = 1; end
       1711: begin unit = 9; kind = 0; words = 0; width = 1; end
       1712: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1713: begin unit = 9; kind = 1; words = 0; width = 672; end
-      1714: begin unit = 9; kind = 1; words = 0; width = 672; end
-      1715: begin unit = 9; kind = 1; words = 0; width = 672; end
-      1716: begin unit = 9; kind = 1; words = 0; width = 84; end
-      1717: begin unit = 9; kind = 1; words = 0; width = 84; end
-      1718: begin unit = 9; kind = 1; words = 0; width = 84; end
-      1719: begin unit = 9; kind = 1; words = 0; width = 10; end
-      1720: begin unit = 9; kind = 1; words = 0; width = 10; end
-      1721: begin unit = 9; kind = 1; words = 0; width = 10; end
-      1722: begin unit = 9; kind = 1; words = 0; width = 321; end
-      1723: begin unit = 9; kind = 1; words = 0; width = 321; end
-      1724: begin unit = 9; kind = 1; words = 0; width = 321; end
-      1725: begin unit = 9; kind = 1; words = 0; width = 1; end
-      1726: begin unit = 9; kind = 1; words = 0; width = 1; end
-      1727: begin unit = 9; kind = 1; words = 0; width = 1; end
-      1728: begin unit = 9; kind = 0; words = 0; width = 14; end
-      1729: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1730: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1731: begin unit = 9; kind = 0; words = 0; width = 14; end
-      1732: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1713: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1714: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1715: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1716: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1717: begin unit = 9; kind = 1; words = 0; width = 672; end
+      1718: begin unit = 9; kind = 1; words = 0; width = 672; end
+      1719: begin unit = 9; kind = 1; words = 0; width = 672; end
+      1720: begin unit = 9; kind = 1; words = 0; width = 84; end
+      1721: begin unit = 9; kind = 1; words = 0; width = 84; end
+      1722: begin unit = 9; kind = 1; words = 0; width = 84; end
+      1723: begin unit = 9; kind = 1; words = 0; width = 10; end
+      1724: begin unit = 9; kind = 1; words = 0; width = 10; end
+      1725: begin unit = 9; kind = 1; words = 0; width = 10; end
+      1726: begin unit = 9; kind = 1; words = 0; width = 321; end
+      1727: begin unit = 9; kind = 1; words = 0; width = 321; end
+      1728: begin unit = 9; kind = 1; words = 0; width = 321; end
+      1729: begin unit = 9; kind = 1; words = 0; width = 1; end
+      1730: begin unit = 9; kind = 1; words = 0; width = 1; end
+      1731: begin unit = 9; kind = 1; words = 0; width = 1; end
+      1732: begin unit = 9; kind = 0; words = 0; width = 14; end
       1733: begin unit = 9; kind = 0; words = 0; width = 1; end
       1734: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1735: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1735: begin unit = 9; kind = 0; words = 0; width = 14; end
       1736: begin unit = 9; kind = 0; words = 0; width = 1; end
       1737: begin unit = 9; kind = 0; words = 0; width = 1; end
       1738: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1739: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1739: begin unit = 9; kind = 0; words = 0; width = 1; end
       1740: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1741: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1742: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1743: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1744: begin unit = 9; kind = 0; words = 0; width = 1; end
       default: begin unit = 0; kind = 0; words = 0; width = 0; end
     endcase
   endfunction
@@ -2966,7 +2970,7 @@
       1092: return "u_afterglow.u_datapath.g_lane[0].u_lane.coef_used_q";
       1093: return "u_afterglow.u_datapath.g_lane[0].u_lane.high_en_q";
       1094: return "u_afterglow.u_datapath.g_lane[0].u_lane.high_first_q";
-      1095: return "u_afterglow.u_datapath.g_lane[0].u_lane.part_q";
+      1095: return "u_afterglow.u_datapath.g_lane[0].u_lane.low_part_q";
       1096: return "u_afterglow.u_datapath.g_lane[0].u_lane.part_residue_q";
       1097: return "u_afterglow.u_datapath.g_lane[0].u_lane.prod_high_q";
       1098: return "u_afterglow.u_datapath.g_lane[0].u_lane.prod_q";
@@ -2974,644 +2978,648 @@
       1100: return "u_afterglow.u_datapath.g_lane[0].u_lane.ring_q";
       1101: return "u_afterglow.u_datapath.g_lane[0].u_lane.tap_check_q";
       1102: return "u_afterglow.u_datapath.g_lane[0].u_lane.tap_error";
-      1103: return "u_afterglow.u_datapath.g_lane[0].u_lane.y_parity_q";
-      1104: return "u_afterglow.u_datapath.g_lane[0].u_lane.y_q";
-      1105: return "u_afterglow.u_datapath.g_lane[0].u_lane.y_used_q";
-      1106: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_en_q";
-      1107: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_first_q";
-      1108: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_high";
-      1109: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_low";
-      1110: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_residue";
-      1111: return "u_afterglow.u_datapath.g_lane[1].u_lane.carry_q";
-      1112: return "u_afterglow.u_datapath.g_lane[1].u_lane.coef_check_q";
-      1113: return "u_afterglow.u_datapath.g_lane[1].u_lane.coef_error";
-      1114: return "u_afterglow.u_datapath.g_lane[1].u_lane.coef_parity_q";
-      1115: return "u_afterglow.u_datapath.g_lane[1].u_lane.coef_q";
-      1116: return "u_afterglow.u_datapath.g_lane[1].u_lane.coef_used_q";
-      1117: return "u_afterglow.u_datapath.g_lane[1].u_lane.high_en_q";
-      1118: return "u_afterglow.u_datapath.g_lane[1].u_lane.high_first_q";
-      1119: return "u_afterglow.u_datapath.g_lane[1].u_lane.part_q";
-      1120: return "u_afterglow.u_datapath.g_lane[1].u_lane.part_residue_q";
-      1121: return "u_afterglow.u_datapath.g_lane[1].u_lane.prod_high_q";
-      1122: return "u_afterglow.u_datapath.g_lane[1].u_lane.prod_q";
-      1123: return "u_afterglow.u_datapath.g_lane[1].u_lane.prod_residue_q";
-      1124: return "u_afterglow.u_datapath.g_lane[1].u_lane.ring_q";
-      1125: return "u_afterglow.u_datapath.g_lane[1].u_lane.tap_check_q";
-      1126: return "u_afterglow.u_datapath.g_lane[1].u_lane.tap_error";
-      1127: return "u_afterglow.u_datapath.g_lane[1].u_lane.y_parity_q";
-      1128: return "u_afterglow.u_datapath.g_lane[1].u_lane.y_q";
-      1129: return "u_afterglow.u_datapath.g_lane[1].u_lane.y_used_q";
-      1130: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_en_q";
-      1131: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_first_q";
-      1132: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_high";
-      1133: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_low";
-      1134: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_residue";
-      1135: return "u_afterglow.u_datapath.g_lane[2].u_lane.carry_q";
-      1136: return "u_afterglow.u_datapath.g_lane[2].u_lane.coef_check_q";
-      1137: return "u_afterglow.u_datapath.g_lane[2].u_lane.coef_error";
-      1138: return "u_afterglow.u_datapath.g_lane[2].u_lane.coef_parity_q";
-      1139: return "u_afterglow.u_datapath.g_lane[2].u_lane.coef_q";
-      1140: return "u_afterglow.u_datapath.g_lane[2].u_lane.coef_used_q";
-      1141: return "u_afterglow.u_datapath.g_lane[2].u_lane.high_en_q";
-      1142: return "u_afterglow.u_datapath.g_lane[2].u_lane.high_first_q";
-      1143: return "u_afterglow.u_datapath.g_lane[2].u_lane.part_q";
-      1144: return "u_afterglow.u_datapath.g_lane[2].u_lane.part_residue_q";
-      1145: return "u_afterglow.u_datapath.g_lane[2].u_lane.prod_high_q";
-      1146: return "u_afterglow.u_datapath.g_lane[2].u_lane.prod_q";
-      1147: return "u_afterglow.u_datapath.g_lane[2].u_lane.prod_residue_q";
-      1148: return "u_afterglow.u_datapath.g_lane[2].u_lane.ring_q";
-      1149: return "u_afterglow.u_datapath.g_lane[2].u_lane.tap_check_q";
-      1150: return "u_afterglow.u_datapath.g_lane[2].u_lane.tap_error";
-      1151: return "u_afterglow.u_datapath.g_lane[2].u_lane.y_parity_q";
-      1152: return "u_afterglow.u_datapath.g_lane[2].u_lane.y_q";
-      1153: return "u_afterglow.u_datapath.g_lane[2].u_lane.y_used_q";
-      1154: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_en_q";
-      1155: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_first_q";
-      1156: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_high";
-      1157: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_low";
-      1158: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_residue";
-      1159: return "u_afterglow.u_datapath.g_lane[3].u_lane.carry_q";
-      1160: return "u_afterglow.u_datapath.g_lane[3].u_lane.coef_check_q";
-      1161: return "u_afterglow.u_datapath.g_lane[3].u_lane.coef_error";
-      1162: return "u_afterglow.u_datapath.g_lane[3].u_lane.coef_parity_q";
-      1163: return "u_afterglow.u_datapath.g_lane[3].u_lane.coef_q";
-      1164: return "u_afterglow.u_datapath.g_lane[3].u_lane.coef_used_q";
-      1165: return "u_afterglow.u_datapath.g_lane[3].u_lane.high_en_q";
-      1166: return "u_afterglow.u_datapath.g_lane[3].u_lane.high_first_q";
-      1167: return "u_afterglow.u_datapath.g_lane[3].u_lane.part_q";
-      1168: return "u_afterglow.u_datapath.g_lane[3].u_lane.part_residue_q";
-      1169: return "u_afterglow.u_datapath.g_lane[3].u_lane.prod_high_q";
-      1170: return "u_afterglow.u_datapath.g_lane[3].u_lane.prod_q";
-      1171: return "u_afterglow.u_datapath.g_lane[3].u_lane.prod_residue_q";
-      1172: return "u_afterglow.u_datapath.g_lane[3].u_lane.ring_q";
-      1173: return "u_afterglow.u_datapath.g_lane[3].u_lane.tap_check_q";
-      1174: return "u_afterglow.u_datapath.g_lane[3].u_lane.tap_error";
-      1175: return "u_afterglow.u_datapath.g_lane[3].u_lane.y_parity_q";
-      1176: return "u_afterglow.u_datapath.g_lane[3].u_lane.y_q";
-      1177: return "u_afterglow.u_datapath.g_lane[3].u_lane.y_used_q";
-      1178: return "u_afterglow.u_datapath.hist_error";
-      1179: return "u_afterglow.u_datapath.hist_parity_q";
-      1180: return "u_afterglow.u_datapath.hist_q";
-      1181: return "u_afterglow.u_datapath.operand_q.first";
-      1182: return "u_afterglow.u_datapath.operand_q.last";
-      1183: return "u_afterglow.u_datapath.operand_q.parity";
-      1184: return "u_afterglow.u_datapath.operand_q.valid";
-      1185: return "u_afterglow.u_datapath.pair_carry_q[0:0]";
-      1186: return "u_afterglow.u_datapath.pair_carry_q[1:1]";
-      1187: return "u_afterglow.u_datapath.pair_high_q";
-      1188: return "u_afterglow.u_datapath.pair_low_q";
-      1189: return "u_afterglow.u_datapath.pair_low_valid_q";
-      1190: return "u_afterglow.u_datapath.pair_valid_q";
-      1191: return "u_afterglow.u_datapath.part_q.first";
-      1192: return "u_afterglow.u_datapath.part_q.last";
-      1193: return "u_afterglow.u_datapath.part_q.parity";
-      1194: return "u_afterglow.u_datapath.part_q.valid";
-      1195: return "u_afterglow.u_datapath.pipe_error";
-      1196: return "u_afterglow.u_datapath.prod_last_q";
-      1197: return "u_afterglow.u_datapath.sum_carry_q";
-      1198: return "u_afterglow.u_datapath.sum_error";
-      1199: return "u_afterglow.u_datapath.sum_high_q";
-      1200: return "u_afterglow.u_datapath.sum_low_q";
-      1201: return "u_afterglow.u_datapath.sum_residue_q";
-      1202: return "u_afterglow.u_datapath.sum_valid_q";
-      1203: return "u_afterglow.u_datapath.y_valid";
-      1204: return "u_afterglow.u_divider.den_q";
-      1205: return "u_afterglow.u_divider.done";
-      1206: return "u_afterglow.u_divider.illegal";
-      1207: return "u_afterglow.u_divider.negative_q";
-      1208: return "u_afterglow.u_divider.num_q";
-      1209: return "u_afterglow.u_divider.quotient";
-      1210: return "u_afterglow.u_divider.rem_q";
-      1211: return "u_afterglow.u_divider.state_q";
-      1212: return "u_afterglow.u_divider.step_parity_q";
-      1213: return "u_afterglow.u_divider.step_q";
-      1214: return "u_afterglow.u_divider_check.den_q";
-      1215: return "u_afterglow.u_divider_check.done";
-      1216: return "u_afterglow.u_divider_check.illegal";
-      1217: return "u_afterglow.u_divider_check.negative_q";
-      1218: return "u_afterglow.u_divider_check.num_q";
-      1219: return "u_afterglow.u_divider_check.quotient";
-      1220: return "u_afterglow.u_divider_check.rem_q";
-      1221: return "u_afterglow.u_divider_check.state_q";
-      1222: return "u_afterglow.u_divider_check.step_parity_q";
-      1223: return "u_afterglow.u_divider_check.step_q";
-      1224: return "u_afterglow.u_fetch.coef_addr_q";
-      1225: return "u_afterglow.u_fetch.coef_fill_q";
-      1226: return "u_afterglow.u_fetch.coef_live_q";
-      1227: return "u_afterglow.u_fetch.coef_req_q";
-      1228: return "u_afterglow.u_fetch.fetch_parity_q";
-      1229: return "u_afterglow.u_fetch.fill_cur_parity_q";
-      1230: return "u_afterglow.u_fetch.fill_cur_q";
-      1231: return "u_afterglow.u_fetch.fill_cur_valid_q";
-      1232: return "u_afterglow.u_fetch.fill_error";
-      1233: return "u_afterglow.u_fetch.fill_next_parity_q";
-      1234: return "u_afterglow.u_fetch.fill_next_q";
-      1235: return "u_afterglow.u_fetch.fill_next_valid_q";
-      1236: return "u_afterglow.u_fetch.fill_next_word_q";
-      1237: return "u_afterglow.u_fetch.h_next_q";
-      1238: return "u_afterglow.u_fetch.load_parity_q";
-      1239: return "u_afterglow.u_guard.bound_q";
-      1240: return "u_afterglow.u_guard.over_q";
-      1241: return "u_afterglow.u_guard.over_seen_q";
-      1242: return "u_afterglow.u_guard.pass_cycles_q";
-      1243: return "u_afterglow.u_guard.u_elapsed.g_copy[0].u_copy.state";
-      1244: return "u_afterglow.u_guard.u_elapsed.g_copy[1].u_copy.state";
-      1245: return "u_afterglow.u_guard.u_elapsed.g_copy[2].u_copy.state";
-      1246: return "u_afterglow.u_guard.u_event.g_copy[0].u_copy.state";
-      1247: return "u_afterglow.u_guard.u_event.g_copy[1].u_copy.state";
-      1248: return "u_afterglow.u_guard.u_event.g_copy[2].u_copy.state";
-      1249: return "u_afterglow.u_guard.u_parity.g_copy[0].u_copy.state";
-      1250: return "u_afterglow.u_guard.u_parity.g_copy[1].u_copy.state";
-      1251: return "u_afterglow.u_guard.u_parity.g_copy[2].u_copy.state";
-      1252: return "u_afterglow.u_pedestal_copy.add_q";
-      1253: return "u_afterglow.u_pedestal_copy.count_q";
-      1254: return "u_afterglow.u_pedestal_copy.sum_q";
-      1255: return "u_afterglow.u_pedestal_copy.value_q";
-      1256: return "u_afterglow.u_slot_control.g_copy[0].u_copy.state";
-      1257: return "u_afterglow.u_slot_control.g_copy[1].u_copy.state";
-      1258: return "u_afterglow.u_slot_control.g_copy[2].u_copy.state";
-      1259: return "u_afterglow.u_slot_word.g_copy[0].u_copy.state";
-      1260: return "u_afterglow.u_slot_word.g_copy[1].u_copy.state";
-      1261: return "u_afterglow.u_slot_word.g_copy[2].u_copy.state";
-      1262: return "u_afterglow.u_timeout.g_copy[0].u_copy.state";
-      1263: return "u_afterglow.u_timeout.g_copy[1].u_copy.state";
-      1264: return "u_afterglow.u_timeout.g_copy[2].u_copy.state";
-      1265: return "u_afterglow.x_dbe_q";
-      1266: return "u_afterglow.x_hold_q";
-      1267: return "u_afterglow.x_parity_q";
-      1268: return "map_bus.req";
-      1269: return "map_bus.tag";
-      1270: return "u_formatter.g_slot[0].u_ram.access_check";
-      1271: return "u_formatter.g_slot[0].u_ram.access_data";
-      1272: return "u_formatter.g_slot[0].u_ram.rcheck";
-      1273: return "u_formatter.g_slot[0].u_ram.rdata";
-      1274: return "u_formatter.g_slot[0].u_ram.rdbe";
-      1275: return "u_formatter.g_slot[0].u_ram.rsbe";
-      1276: return "u_formatter.g_slot[0].u_ram.u_access.g_copy[0].u_copy.state";
-      1277: return "u_formatter.g_slot[0].u_ram.u_access.g_copy[1].u_copy.state";
-      1278: return "u_formatter.g_slot[0].u_ram.u_access.g_copy[2].u_copy.state";
-      1279: return "u_formatter.g_slot[0].u_ram.u_ram.bist_fail";
-      1280: return "u_formatter.g_slot[0].u_ram.u_ram.read_done";
-      1281: return "u_formatter.g_slot[0].u_ram.u_rdata_copy.state";
-      1282: return "u_formatter.g_slot[0].u_ram.u_read.g_copy[0].u_copy.state";
-      1283: return "u_formatter.g_slot[0].u_ram.u_read.g_copy[1].u_copy.state";
-      1284: return "u_formatter.g_slot[0].u_ram.u_read.g_copy[2].u_copy.state";
-      1285: return "u_formatter.g_slot[1].u_ram.access_check";
-      1286: return "u_formatter.g_slot[1].u_ram.access_data";
-      1287: return "u_formatter.g_slot[1].u_ram.rcheck";
-      1288: return "u_formatter.g_slot[1].u_ram.rdata";
-      1289: return "u_formatter.g_slot[1].u_ram.rdbe";
-      1290: return "u_formatter.g_slot[1].u_ram.rsbe";
-      1291: return "u_formatter.g_slot[1].u_ram.u_access.g_copy[0].u_copy.state";
-      1292: return "u_formatter.g_slot[1].u_ram.u_access.g_copy[1].u_copy.state";
-      1293: return "u_formatter.g_slot[1].u_ram.u_access.g_copy[2].u_copy.state";
-      1294: return "u_formatter.g_slot[1].u_ram.u_ram.bist_fail";
-      1295: return "u_formatter.g_slot[1].u_ram.u_ram.read_done";
-      1296: return "u_formatter.g_slot[1].u_ram.u_rdata_copy.state";
-      1297: return "u_formatter.g_slot[1].u_ram.u_read.g_copy[0].u_copy.state";
-      1298: return "u_formatter.g_slot[1].u_ram.u_read.g_copy[1].u_copy.state";
-      1299: return "u_formatter.g_slot[1].u_ram.u_read.g_copy[2].u_copy.state";
-      1300: return "u_formatter.header_flag";
-      1301: return "u_formatter.sent_whole";
-      1302: return "u_formatter.slot_state";
-      1303: return "u_formatter.u_control.g_copy[0].u_copy.state";
-      1304: return "u_formatter.u_control.g_copy[1].u_copy.state";
-      1305: return "u_formatter.u_control.g_copy[2].u_copy.state";
-      1306: return "u_formatter.u_events.g_copy[0].u_copy.state";
-      1307: return "u_formatter.u_events.g_copy[1].u_copy.state";
-      1308: return "u_formatter.u_events.g_copy[2].u_copy.state";
-      1309: return "u_formatter.u_fields.bitmap_bad";
-      1310: return "u_formatter.u_fields.flag_addr_q";
-      1311: return "u_formatter.u_fields.flag_bit_q";
-      1312: return "u_formatter.u_fields.flag_from_mu_q";
-      1313: return "u_formatter.u_fields.flag_par_q";
-      1314: return "u_formatter.u_fields.flag_wr_q";
-      1315: return "u_formatter.u_fields.from_mu_q";
-      1316: return "u_formatter.u_fields.geometry_par";
-      1317: return "u_formatter.u_fields.integral_par";
-      1318: return "u_formatter.u_fields.map_other";
-      1319: return "u_formatter.u_fields.map_par";
-      1320: return "u_formatter.u_fields.map_q.excl_first";
-      1321: return "u_formatter.u_fields.map_q.excluded";
-      1322: return "u_formatter.u_fields.map_q.first_orbit";
-      1323: return "u_formatter.u_fields.map_q.hist_dbe";
-      1324: return "u_formatter.u_fields.map_q.hist_first";
-      1325: return "u_formatter.u_fields.map_q.hist_sbe";
-      1326: return "u_formatter.u_fields.map_q.jump_pos";
-      1327: return "u_formatter.u_fields.map_q.nibble";
-      1328: return "u_formatter.u_fields.map_q.saturated";
-      1329: return "u_formatter.u_fields.map_q.slot_dbe";
-      1330: return "u_formatter.u_fields.map_q.slot_sbe";
-      1331: return "u_formatter.u_fields.map_q.w14.ag_parity";
-      1332: return "u_formatter.u_fields.map_q.w14.coef_events";
-      1333: return "u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch";
-      1334: return "u_formatter.u_fields.map_q.w14.first_slot_dbe_valid";
-      1335: return "u_formatter.u_fields.map_q.w14.reserved";
-      1336: return "u_formatter.u_fields.map_q.w14.spare";
-      1337: return "u_formatter.u_fields.map_q.w7.all_invalid";
-      1338: return "u_formatter.u_fields.map_q.w7.bcr_count";
-      1339: return "u_formatter.u_fields.map_q.w7.bcr_early";
-      1340: return "u_formatter.u_fields.map_q.w7.bcr_jump";
-      1341: return "u_formatter.u_fields.map_q.w7.bcr_late";
-      1342: return "u_formatter.u_fields.map_q.w7.bcr_missing";
-      1343: return "u_formatter.u_fields.map_q.w7.parity";
-      1344: return "u_formatter.u_fields.map_q.w7.port_flags";
-      1345: return "u_formatter.u_fields.map_q.w7.port_tag_flags";
-      1346: return "u_formatter.u_fields.map_q.w7.strobe";
-      1347: return "u_formatter.u_fields.map_q.w7.timeout";
-      1348: return "u_formatter.u_fields.mask_par";
-      1349: return "u_formatter.u_fields.new_bit_q";
-      1350: return "u_formatter.u_fields.old_bit_q";
-      1351: return "u_formatter.u_fields.pedestal_par";
-      1352: return "u_formatter.u_fields.skip_field_par";
-      1353: return "u_formatter.u_fields.slot_integral";
-      1354: return "u_formatter.u_fields.slot_k";
-      1355: return "u_formatter.u_fields.slot_len";
-      1356: return "u_formatter.u_fields.slot_mask";
-      1357: return "u_formatter.u_fields.slot_nsize";
-      1358: return "u_formatter.u_fields.slot_pedestal";
-      1359: return "u_formatter.u_fields.slot_skip";
-      1360: return "u_formatter.u_fields.untrusted_bits[0][0]";
-      1361: return "u_formatter.u_fields.untrusted_bits[0][1]";
-      1362: return "u_formatter.u_fields.untrusted_bits[0][2]";
-      1363: return "u_formatter.u_fields.untrusted_bits[0][3]";
-      1364: return "u_formatter.u_fields.untrusted_bits[0][4]";
-      1365: return "u_formatter.u_fields.untrusted_bits[0][5]";
-      1366: return "u_formatter.u_fields.untrusted_bits[0][6]";
-      1367: return "u_formatter.u_fields.untrusted_bits[0][7]";
-      1368: return "u_formatter.u_fields.untrusted_bits[1][0]";
-      1369: return "u_formatter.u_fields.untrusted_bits[1][1]";
-      1370: return "u_formatter.u_fields.untrusted_bits[1][2]";
-      1371: return "u_formatter.u_fields.untrusted_bits[1][3]";
-      1372: return "u_formatter.u_fields.untrusted_bits[1][4]";
-      1373: return "u_formatter.u_fields.untrusted_bits[1][5]";
-      1374: return "u_formatter.u_fields.untrusted_bits[1][6]";
-      1375: return "u_formatter.u_fields.untrusted_bits[1][7]";
-      1376: return "u_formatter.u_fields.untrusted_par";
-      1377: return "u_formatter.u_fields.write_addr_q";
-      1378: return "u_formatter.u_fields.write_par_q";
-      1379: return "u_formatter.u_fields.write_q";
-      1380: return "u_formatter.u_guard.u_state.g_copy[0].u_copy.state";
-      1381: return "u_formatter.u_guard.u_state.g_copy[1].u_copy.state";
-      1382: return "u_formatter.u_guard.u_state.g_copy[2].u_copy.state";
-      1383: return "u_formatter.u_job_request.g_copy[0].u_copy.state";
-      1384: return "u_formatter.u_job_request.g_copy[1].u_copy.state";
-      1385: return "u_formatter.u_job_request.g_copy[2].u_copy.state";
-      1386: return "u_formatter.u_send_control.g_copy[0].u_copy.state";
-      1387: return "u_formatter.u_send_control.g_copy[1].u_copy.state";
-      1388: return "u_formatter.u_send_control.g_copy[2].u_copy.state";
-      1389: return "u_formatter.u_sender.crc";
-      1390: return "u_formatter.u_sender.crc_sent";
-      1391: return "u_formatter.u_sender.cut";
-      1392: return "u_formatter.u_sender.dbe_count";
-      1393: return "u_formatter.u_sender.fault";
-      1394: return "u_formatter.u_sender.fault_parity";
-      1395: return "u_formatter.u_sender.fifo_count";
-      1396: return "u_formatter.u_sender.fifo_mem";
-      1397: return "u_formatter.u_sender.fifo_par";
-      1398: return "u_formatter.u_sender.fifo_rd";
-      1399: return "u_formatter.u_sender.fifo_wr";
-      1400: return "u_formatter.u_sender.first_dbe_bunch";
-      1401: return "u_formatter.u_sender.first_dbe_valid";
-      1402: return "u_formatter.u_sender.geometry_par";
-      1403: return "u_formatter.u_sender.header_par_q";
-      1404: return "u_formatter.u_sender.header_q";
-      1405: return "u_formatter.u_sender.idx";
-      1406: return "u_formatter.u_sender.idx_par";
-      1407: return "u_formatter.u_sender.integral_par_q";
-      1408: return "u_formatter.u_sender.integral_parity";
-      1409: return "u_formatter.u_sender.integral_q";
-      1410: return "u_formatter.u_sender.length_q";
-      1411: return "u_formatter.u_sender.m_axis_tdata";
-      1412: return "u_formatter.u_sender.m_axis_tlast";
-      1413: return "u_formatter.u_sender.m_axis_tvalid";
-      1414: return "u_formatter.u_sender.record_bad";
-      1415: return "u_formatter.u_sender.record_open";
-      1416: return "u_formatter.u_sender.reserved";
-      1417: return "u_formatter.u_sender.reserved_par";
-      1418: return "u_formatter.u_sender.sbe_count";
-      1419: return "u_formatter.u_sender.section";
-      1420: return "u_formatter.u_sender.trailer_par";
-      1421: return "u_formatter.u_sender.u_desc.g_copy[0].u_copy.state";
-      1422: return "u_formatter.u_sender.u_desc.g_copy[1].u_copy.state";
-      1423: return "u_formatter.u_sender.u_desc.g_copy[2].u_copy.state";
-      1424: return "u_formatter.u_sender.u_word_copy.state";
-      1425: return "u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state";
-      1426: return "u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state";
-      1427: return "u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state";
-      1428: return "u_formatter.u_sender.untrusted_par_q";
-      1429: return "u_formatter.u_sender.untrusted_q";
-      1430: return "u_formatter.u_sender.untrusted_words";
-      1431: return "u_formatter.u_sender.word_q";
-      1432: return "u_formatter.u_skip.addend_par_q";
-      1433: return "u_formatter.u_skip.addend_q";
-      1434: return "u_formatter.u_skip.changed_q";
-      1435: return "u_formatter.u_skip.count";
-      1436: return "u_formatter.u_skip.err_q";
-      1437: return "u_formatter.u_skip.par_q";
-      1438: return "u_formatter.u_skip.serving_q";
-      1439: return "u_formatter.u_skip.u_count_copy.state";
-      1440: return "u_formatter.u_skip.u_pending.g_copy[0].u_copy.state";
-      1441: return "u_formatter.u_skip.u_pending.g_copy[1].u_copy.state";
-      1442: return "u_formatter.u_skip.u_pending.g_copy[2].u_copy.state";
-      1443: return "u_formatter.u_skip.value";
-      1444: return "u_formatter.u_skip.value_par";
-      1445: return "u_err_mgr.bist_acc_q.active";
-      1446: return "u_err_mgr.bist_acc_q.addr";
-      1447: return "u_err_mgr.bist_acc_q.ce";
-      1448: return "u_err_mgr.bist_acc_q.check";
-      1449: return "u_err_mgr.bist_acc_q.clear";
-      1450: return "u_err_mgr.bist_acc_q.data";
-      1451: return "u_err_mgr.bist_acc_q.expect_bit";
-      1452: return "u_err_mgr.bist_acc_q.we";
-      1453: return "u_err_mgr.bist_fmt_q.active";
-      1454: return "u_err_mgr.bist_fmt_q.addr";
-      1455: return "u_err_mgr.bist_fmt_q.ce";
-      1456: return "u_err_mgr.bist_fmt_q.check";
-      1457: return "u_err_mgr.bist_fmt_q.clear";
-      1458: return "u_err_mgr.bist_fmt_q.data";
-      1459: return "u_err_mgr.bist_fmt_q.expect_bit";
-      1460: return "u_err_mgr.bist_fmt_q.we";
-      1461: return "u_err_mgr.bist_prx_q.active";
-      1462: return "u_err_mgr.bist_prx_q.addr";
-      1463: return "u_err_mgr.bist_prx_q.ce";
-      1464: return "u_err_mgr.bist_prx_q.check";
-      1465: return "u_err_mgr.bist_prx_q.clear";
-      1466: return "u_err_mgr.bist_prx_q.data";
-      1467: return "u_err_mgr.bist_prx_q.expect_bit";
-      1468: return "u_err_mgr.bist_prx_q.we";
-      1469: return "u_err_mgr.bist_rf_q.active";
-      1470: return "u_err_mgr.bist_rf_q.addr";
-      1471: return "u_err_mgr.bist_rf_q.ce";
-      1472: return "u_err_mgr.bist_rf_q.check";
-      1473: return "u_err_mgr.bist_rf_q.clear";
-      1474: return "u_err_mgr.bist_rf_q.data";
-      1475: return "u_err_mgr.bist_rf_q.expect_bit";
-      1476: return "u_err_mgr.bist_rf_q.we";
-      1477: return "u_err_mgr.g_map[0].u_map.found_par_q";
-      1478: return "u_err_mgr.g_map[0].u_map.found_q.any_ag_parity";
-      1479: return "u_err_mgr.g_map[0].u_map.found_q.any_early";
-      1480: return "u_err_mgr.g_map[0].u_map.found_q.any_jump";
-      1481: return "u_err_mgr.g_map[0].u_map.found_q.any_late";
-      1482: return "u_err_mgr.g_map[0].u_map.found_q.any_missing";
-      1483: return "u_err_mgr.g_map[0].u_map.found_q.any_parity";
-      1484: return "u_err_mgr.g_map[0].u_map.found_q.any_strobe";
-      1485: return "u_err_mgr.g_map[0].u_map.found_q.any_timeout";
-      1486: return "u_err_mgr.g_map[0].u_map.found_q.excl_a";
-      1487: return "u_err_mgr.g_map[0].u_map.found_q.excl_seen";
-      1488: return "u_err_mgr.g_map[0].u_map.found_q.hist_a";
-      1489: return "u_err_mgr.g_map[0].u_map.found_q.hist_seen";
-      1490: return "u_err_mgr.g_map[0].u_map.found_q.inc_bcr";
-      1491: return "u_err_mgr.g_map[0].u_map.found_q.inc_coef";
-      1492: return "u_err_mgr.g_map[0].u_map.found_q.inc_excluded";
-      1493: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe";
-      1494: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe";
-      1495: return "u_err_mgr.g_map[0].u_map.found_q.inc_saturated";
-      1496: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe";
-      1497: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe";
-      1498: return "u_err_mgr.g_map[0].u_map.found_q.jump_b";
-      1499: return "u_err_mgr.g_map[0].u_map.found_q.jump_seen";
-      1500: return "u_err_mgr.g_map[0].u_map.found_q.open";
-      1501: return "u_err_mgr.g_map[0].u_map.found_q.open_nibble";
-      1502: return "u_err_mgr.g_map[0].u_map.found_q.open_orbit";
-      1503: return "u_err_mgr.g_map[0].u_map.found_q.port_or";
-      1504: return "u_err_mgr.g_map[0].u_map.found_q.slot_a";
-      1505: return "u_err_mgr.g_map[0].u_map.found_q.slot_seen";
-      1506: return "u_err_mgr.g_map[0].u_map.found_q.tag_or";
-      1507: return "u_err_mgr.g_map[0].u_map.map_par";
-      1508: return "u_err_mgr.g_map[0].u_map.map_q.excl_first";
-      1509: return "u_err_mgr.g_map[0].u_map.map_q.excluded";
-      1510: return "u_err_mgr.g_map[0].u_map.map_q.first_orbit";
-      1511: return "u_err_mgr.g_map[0].u_map.map_q.hist_dbe";
-      1512: return "u_err_mgr.g_map[0].u_map.map_q.hist_first";
-      1513: return "u_err_mgr.g_map[0].u_map.map_q.hist_sbe";
-      1514: return "u_err_mgr.g_map[0].u_map.map_q.jump_pos";
-      1515: return "u_err_mgr.g_map[0].u_map.map_q.nibble";
-      1516: return "u_err_mgr.g_map[0].u_map.map_q.saturated";
-      1517: return "u_err_mgr.g_map[0].u_map.map_q.slot_dbe";
-      1518: return "u_err_mgr.g_map[0].u_map.map_q.slot_sbe";
-      1519: return "u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity";
-      1520: return "u_err_mgr.g_map[0].u_map.map_q.w14.coef_events";
-      1521: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch";
-      1522: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid";
-      1523: return "u_err_mgr.g_map[0].u_map.map_q.w14.reserved";
-      1524: return "u_err_mgr.g_map[0].u_map.map_q.w14.spare";
-      1525: return "u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid";
-      1526: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count";
-      1527: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early";
-      1528: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump";
-      1529: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late";
-      1530: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing";
-      1531: return "u_err_mgr.g_map[0].u_map.map_q.w7.parity";
-      1532: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_flags";
-      1533: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags";
-      1534: return "u_err_mgr.g_map[0].u_map.map_q.w7.strobe";
-      1535: return "u_err_mgr.g_map[0].u_map.map_q.w7.timeout";
-      1536: return "u_err_mgr.g_map[1].u_map.found_par_q";
-      1537: return "u_err_mgr.g_map[1].u_map.found_q.any_ag_parity";
-      1538: return "u_err_mgr.g_map[1].u_map.found_q.any_early";
-      1539: return "u_err_mgr.g_map[1].u_map.found_q.any_jump";
-      1540: return "u_err_mgr.g_map[1].u_map.found_q.any_late";
-      1541: return "u_err_mgr.g_map[1].u_map.found_q.any_missing";
-      1542: return "u_err_mgr.g_map[1].u_map.found_q.any_parity";
-      1543: return "u_err_mgr.g_map[1].u_map.found_q.any_strobe";
-      1544: return "u_err_mgr.g_map[1].u_map.found_q.any_timeout";
-      1545: return "u_err_mgr.g_map[1].u_map.found_q.excl_a";
-      1546: return "u_err_mgr.g_map[1].u_map.found_q.excl_seen";
-      1547: return "u_err_mgr.g_map[1].u_map.found_q.hist_a";
-      1548: return "u_err_mgr.g_map[1].u_map.found_q.hist_seen";
-      1549: return "u_err_mgr.g_map[1].u_map.found_q.inc_bcr";
-      1550: return "u_err_mgr.g_map[1].u_map.found_q.inc_coef";
-      1551: return "u_err_mgr.g_map[1].u_map.found_q.inc_excluded";
-      1552: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe";
-      1553: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe";
-      1554: return "u_err_mgr.g_map[1].u_map.found_q.inc_saturated";
-      1555: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe";
-      1556: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe";
-      1557: return "u_err_mgr.g_map[1].u_map.found_q.jump_b";
-      1558: return "u_err_mgr.g_map[1].u_map.found_q.jump_seen";
-      1559: return "u_err_mgr.g_map[1].u_map.found_q.open";
-      1560: return "u_err_mgr.g_map[1].u_map.found_q.open_nibble";
-      1561: return "u_err_mgr.g_map[1].u_map.found_q.open_orbit";
-      1562: return "u_err_mgr.g_map[1].u_map.found_q.port_or";
-      1563: return "u_err_mgr.g_map[1].u_map.found_q.slot_a";
-      1564: return "u_err_mgr.g_map[1].u_map.found_q.slot_seen";
-      1565: return "u_err_mgr.g_map[1].u_map.found_q.tag_or";
-      1566: return "u_err_mgr.g_map[1].u_map.map_par";
-      1567: return "u_err_mgr.g_map[1].u_map.map_q.excl_first";
-      1568: return "u_err_mgr.g_map[1].u_map.map_q.excluded";
-      1569: return "u_err_mgr.g_map[1].u_map.map_q.first_orbit";
-      1570: return "u_err_mgr.g_map[1].u_map.map_q.hist_dbe";
-      1571: return "u_err_mgr.g_map[1].u_map.map_q.hist_first";
-      1572: return "u_err_mgr.g_map[1].u_map.map_q.hist_sbe";
-      1573: return "u_err_mgr.g_map[1].u_map.map_q.jump_pos";
-      1574: return "u_err_mgr.g_map[1].u_map.map_q.nibble";
-      1575: return "u_err_mgr.g_map[1].u_map.map_q.saturated";
-      1576: return "u_err_mgr.g_map[1].u_map.map_q.slot_dbe";
-      1577: return "u_err_mgr.g_map[1].u_map.map_q.slot_sbe";
-      1578: return "u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity";
-      1579: return "u_err_mgr.g_map[1].u_map.map_q.w14.coef_events";
-      1580: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch";
-      1581: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid";
-      1582: return "u_err_mgr.g_map[1].u_map.map_q.w14.reserved";
-      1583: return "u_err_mgr.g_map[1].u_map.map_q.w14.spare";
-      1584: return "u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid";
-      1585: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count";
-      1586: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early";
-      1587: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump";
-      1588: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late";
-      1589: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing";
-      1590: return "u_err_mgr.g_map[1].u_map.map_q.w7.parity";
-      1591: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_flags";
-      1592: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags";
-      1593: return "u_err_mgr.g_map[1].u_map.map_q.w7.strobe";
-      1594: return "u_err_mgr.g_map[1].u_map.map_q.w7.timeout";
-      1595: return "u_err_mgr.g_map[2].u_map.found_par_q";
-      1596: return "u_err_mgr.g_map[2].u_map.found_q.any_ag_parity";
-      1597: return "u_err_mgr.g_map[2].u_map.found_q.any_early";
-      1598: return "u_err_mgr.g_map[2].u_map.found_q.any_jump";
-      1599: return "u_err_mgr.g_map[2].u_map.found_q.any_late";
-      1600: return "u_err_mgr.g_map[2].u_map.found_q.any_missing";
-      1601: return "u_err_mgr.g_map[2].u_map.found_q.any_parity";
-      1602: return "u_err_mgr.g_map[2].u_map.found_q.any_strobe";
-      1603: return "u_err_mgr.g_map[2].u_map.found_q.any_timeout";
-      1604: return "u_err_mgr.g_map[2].u_map.found_q.excl_a";
-      1605: return "u_err_mgr.g_map[2].u_map.found_q.excl_seen";
-      1606: return "u_err_mgr.g_map[2].u_map.found_q.hist_a";
-      1607: return "u_err_mgr.g_map[2].u_map.found_q.hist_seen";
-      1608: return "u_err_mgr.g_map[2].u_map.found_q.inc_bcr";
-      1609: return "u_err_mgr.g_map[2].u_map.found_q.inc_coef";
-      1610: return "u_err_mgr.g_map[2].u_map.found_q.inc_excluded";
-      1611: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe";
-      1612: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe";
-      1613: return "u_err_mgr.g_map[2].u_map.found_q.inc_saturated";
-      1614: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe";
-      1615: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe";
-      1616: return "u_err_mgr.g_map[2].u_map.found_q.jump_b";
-      1617: return "u_err_mgr.g_map[2].u_map.found_q.jump_seen";
-      1618: return "u_err_mgr.g_map[2].u_map.found_q.open";
-      1619: return "u_err_mgr.g_map[2].u_map.found_q.open_nibble";
-      1620: return "u_err_mgr.g_map[2].u_map.found_q.open_orbit";
-      1621: return "u_err_mgr.g_map[2].u_map.found_q.port_or";
-      1622: return "u_err_mgr.g_map[2].u_map.found_q.slot_a";
-      1623: return "u_err_mgr.g_map[2].u_map.found_q.slot_seen";
-      1624: return "u_err_mgr.g_map[2].u_map.found_q.tag_or";
-      1625: return "u_err_mgr.g_map[2].u_map.map_par";
-      1626: return "u_err_mgr.g_map[2].u_map.map_q.excl_first";
-      1627: return "u_err_mgr.g_map[2].u_map.map_q.excluded";
-      1628: return "u_err_mgr.g_map[2].u_map.map_q.first_orbit";
-      1629: return "u_err_mgr.g_map[2].u_map.map_q.hist_dbe";
-      1630: return "u_err_mgr.g_map[2].u_map.map_q.hist_first";
-      1631: return "u_err_mgr.g_map[2].u_map.map_q.hist_sbe";
-      1632: return "u_err_mgr.g_map[2].u_map.map_q.jump_pos";
-      1633: return "u_err_mgr.g_map[2].u_map.map_q.nibble";
-      1634: return "u_err_mgr.g_map[2].u_map.map_q.saturated";
-      1635: return "u_err_mgr.g_map[2].u_map.map_q.slot_dbe";
-      1636: return "u_err_mgr.g_map[2].u_map.map_q.slot_sbe";
-      1637: return "u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity";
-      1638: return "u_err_mgr.g_map[2].u_map.map_q.w14.coef_events";
-      1639: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch";
-      1640: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid";
-      1641: return "u_err_mgr.g_map[2].u_map.map_q.w14.reserved";
-      1642: return "u_err_mgr.g_map[2].u_map.map_q.w14.spare";
-      1643: return "u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid";
-      1644: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count";
-      1645: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early";
-      1646: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump";
-      1647: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late";
-      1648: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing";
-      1649: return "u_err_mgr.g_map[2].u_map.map_q.w7.parity";
-      1650: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_flags";
-      1651: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags";
-      1652: return "u_err_mgr.g_map[2].u_map.map_q.w7.strobe";
-      1653: return "u_err_mgr.g_map[2].u_map.map_q.w7.timeout";
-      1654: return "u_err_mgr.g_map[3].u_map.found_par_q";
-      1655: return "u_err_mgr.g_map[3].u_map.found_q.any_ag_parity";
-      1656: return "u_err_mgr.g_map[3].u_map.found_q.any_early";
-      1657: return "u_err_mgr.g_map[3].u_map.found_q.any_jump";
-      1658: return "u_err_mgr.g_map[3].u_map.found_q.any_late";
-      1659: return "u_err_mgr.g_map[3].u_map.found_q.any_missing";
-      1660: return "u_err_mgr.g_map[3].u_map.found_q.any_parity";
-      1661: return "u_err_mgr.g_map[3].u_map.found_q.any_strobe";
-      1662: return "u_err_mgr.g_map[3].u_map.found_q.any_timeout";
-      1663: return "u_err_mgr.g_map[3].u_map.found_q.excl_a";
-      1664: return "u_err_mgr.g_map[3].u_map.found_q.excl_seen";
-      1665: return "u_err_mgr.g_map[3].u_map.found_q.hist_a";
-      1666: return "u_err_mgr.g_map[3].u_map.found_q.hist_seen";
-      1667: return "u_err_mgr.g_map[3].u_map.found_q.inc_bcr";
-      1668: return "u_err_mgr.g_map[3].u_map.found_q.inc_coef";
-      1669: return "u_err_mgr.g_map[3].u_map.found_q.inc_excluded";
-      1670: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe";
-      1671: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe";
-      1672: return "u_err_mgr.g_map[3].u_map.found_q.inc_saturated";
-      1673: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe";
-      1674: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe";
-      1675: return "u_err_mgr.g_map[3].u_map.found_q.jump_b";
-      1676: return "u_err_mgr.g_map[3].u_map.found_q.jump_seen";
-      1677: return "u_err_mgr.g_map[3].u_map.found_q.open";
-      1678: return "u_err_mgr.g_map[3].u_map.found_q.open_nibble";
-      1679: return "u_err_mgr.g_map[3].u_map.found_q.open_orbit";
-      1680: return "u_err_mgr.g_map[3].u_map.found_q.port_or";
-      1681: return "u_err_mgr.g_map[3].u_map.found_q.slot_a";
-      1682: return "u_err_mgr.g_map[3].u_map.found_q.slot_seen";
-      1683: return "u_err_mgr.g_map[3].u_map.found_q.tag_or";
-      1684: return "u_err_mgr.g_map[3].u_map.map_par";
-      1685: return "u_err_mgr.g_map[3].u_map.map_q.excl_first";
-      1686: return "u_err_mgr.g_map[3].u_map.map_q.excluded";
-      1687: return "u_err_mgr.g_map[3].u_map.map_q.first_orbit";
-      1688: return "u_err_mgr.g_map[3].u_map.map_q.hist_dbe";
-      1689: return "u_err_mgr.g_map[3].u_map.map_q.hist_first";
-      1690: return "u_err_mgr.g_map[3].u_map.map_q.hist_sbe";
-      1691: return "u_err_mgr.g_map[3].u_map.map_q.jump_pos";
-      1692: return "u_err_mgr.g_map[3].u_map.map_q.nibble";
-      1693: return "u_err_mgr.g_map[3].u_map.map_q.saturated";
-      1694: return "u_err_mgr.g_map[3].u_map.map_q.slot_dbe";
-      1695: return "u_err_mgr.g_map[3].u_map.map_q.slot_sbe";
-      1696: return "u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity";
-      1697: return "u_err_mgr.g_map[3].u_map.map_q.w14.coef_events";
-      1698: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch";
-      1699: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid";
-      1700: return "u_err_mgr.g_map[3].u_map.map_q.w14.reserved";
-      1701: return "u_err_mgr.g_map[3].u_map.map_q.w14.spare";
-      1702: return "u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid";
-      1703: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count";
-      1704: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early";
-      1705: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump";
-      1706: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late";
-      1707: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing";
-      1708: return "u_err_mgr.g_map[3].u_map.map_q.w7.parity";
-      1709: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_flags";
-      1710: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags";
-      1711: return "u_err_mgr.g_map[3].u_map.map_q.w7.strobe";
-      1712: return "u_err_mgr.g_map[3].u_map.map_q.w7.timeout";
-      1713: return "u_err_mgr.u_block_count.g_copy[0].u_copy.state";
-      1714: return "u_err_mgr.u_block_count.g_copy[1].u_copy.state";
-      1715: return "u_err_mgr.u_block_count.g_copy[2].u_copy.state";
-      1716: return "u_err_mgr.u_code_inc.g_copy[0].u_copy.state";
-      1717: return "u_err_mgr.u_code_inc.g_copy[1].u_copy.state";
-      1718: return "u_err_mgr.u_code_inc.g_copy[2].u_copy.state";
-      1719: return "u_err_mgr.u_control.g_copy[0].u_copy.state";
-      1720: return "u_err_mgr.u_control.g_copy[1].u_copy.state";
-      1721: return "u_err_mgr.u_control.g_copy[2].u_copy.state";
-      1722: return "u_err_mgr.u_handover.g_copy[0].u_copy.state";
-      1723: return "u_err_mgr.u_handover.g_copy[1].u_copy.state";
-      1724: return "u_err_mgr.u_handover.g_copy[2].u_copy.state";
-      1725: return "u_err_mgr.u_pending.g_copy[0].u_copy.state";
-      1726: return "u_err_mgr.u_pending.g_copy[1].u_copy.state";
-      1727: return "u_err_mgr.u_pending.g_copy[2].u_copy.state";
-      1728: return "u_err_mgr.u_selftest.addr";
-      1729: return "u_err_mgr.u_selftest.busy";
-      1730: return "u_err_mgr.u_selftest.cmd.active";
-      1731: return "u_err_mgr.u_selftest.cmd.addr";
-      1732: return "u_err_mgr.u_selftest.cmd.ce";
-      1733: return "u_err_mgr.u_selftest.cmd.check";
-      1734: return "u_err_mgr.u_selftest.cmd.clear";
-      1735: return "u_err_mgr.u_selftest.cmd.data";
-      1736: return "u_err_mgr.u_selftest.cmd.expect_bit";
-      1737: return "u_err_mgr.u_selftest.cmd.we";
-      1738: return "u_err_mgr.u_selftest.done";
-      1739: return "u_err_mgr.u_selftest.state";
-      1740: return "u_err_mgr.u_selftest.write_step";
+      1103: return "u_afterglow.u_datapath.g_lane[0].u_lane.top_part_q";
+      1104: return "u_afterglow.u_datapath.g_lane[0].u_lane.y_parity_q";
+      1105: return "u_afterglow.u_datapath.g_lane[0].u_lane.y_q";
+      1106: return "u_afterglow.u_datapath.g_lane[0].u_lane.y_used_q";
+      1107: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_en_q";
+      1108: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_first_q";
+      1109: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_high";
+      1110: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_low";
+      1111: return "u_afterglow.u_datapath.g_lane[1].u_lane.acc_residue";
+      1112: return "u_afterglow.u_datapath.g_lane[1].u_lane.carry_q";
+      1113: return "u_afterglow.u_datapath.g_lane[1].u_lane.coef_check_q";
+      1114: return "u_afterglow.u_datapath.g_lane[1].u_lane.coef_error";
+      1115: return "u_afterglow.u_datapath.g_lane[1].u_lane.coef_parity_q";
+      1116: return "u_afterglow.u_datapath.g_lane[1].u_lane.coef_q";
+      1117: return "u_afterglow.u_datapath.g_lane[1].u_lane.coef_used_q";
+      1118: return "u_afterglow.u_datapath.g_lane[1].u_lane.high_en_q";
+      1119: return "u_afterglow.u_datapath.g_lane[1].u_lane.high_first_q";
+      1120: return "u_afterglow.u_datapath.g_lane[1].u_lane.low_part_q";
+      1121: return "u_afterglow.u_datapath.g_lane[1].u_lane.part_residue_q";
+      1122: return "u_afterglow.u_datapath.g_lane[1].u_lane.prod_high_q";
+      1123: return "u_afterglow.u_datapath.g_lane[1].u_lane.prod_q";
+      1124: return "u_afterglow.u_datapath.g_lane[1].u_lane.prod_residue_q";
+      1125: return "u_afterglow.u_datapath.g_lane[1].u_lane.ring_q";
+      1126: return "u_afterglow.u_datapath.g_lane[1].u_lane.tap_check_q";
+      1127: return "u_afterglow.u_datapath.g_lane[1].u_lane.tap_error";
+      1128: return "u_afterglow.u_datapath.g_lane[1].u_lane.top_part_q";
+      1129: return "u_afterglow.u_datapath.g_lane[1].u_lane.y_parity_q";
+      1130: return "u_afterglow.u_datapath.g_lane[1].u_lane.y_q";
+      1131: return "u_afterglow.u_datapath.g_lane[1].u_lane.y_used_q";
+      1132: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_en_q";
+      1133: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_first_q";
+      1134: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_high";
+      1135: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_low";
+      1136: return "u_afterglow.u_datapath.g_lane[2].u_lane.acc_residue";
+      1137: return "u_afterglow.u_datapath.g_lane[2].u_lane.carry_q";
+      1138: return "u_afterglow.u_datapath.g_lane[2].u_lane.coef_check_q";
+      1139: return "u_afterglow.u_datapath.g_lane[2].u_lane.coef_error";
+      1140: return "u_afterglow.u_datapath.g_lane[2].u_lane.coef_parity_q";
+      1141: return "u_afterglow.u_datapath.g_lane[2].u_lane.coef_q";
+      1142: return "u_afterglow.u_datapath.g_lane[2].u_lane.coef_used_q";
+      1143: return "u_afterglow.u_datapath.g_lane[2].u_lane.high_en_q";
+      1144: return "u_afterglow.u_datapath.g_lane[2].u_lane.high_first_q";
+      1145: return "u_afterglow.u_datapath.g_lane[2].u_lane.low_part_q";
+      1146: return "u_afterglow.u_datapath.g_lane[2].u_lane.part_residue_q";
+      1147: return "u_afterglow.u_datapath.g_lane[2].u_lane.prod_high_q";
+      1148: return "u_afterglow.u_datapath.g_lane[2].u_lane.prod_q";
+      1149: return "u_afterglow.u_datapath.g_lane[2].u_lane.prod_residue_q";
+      1150: return "u_afterglow.u_datapath.g_lane[2].u_lane.ring_q";
+      1151: return "u_afterglow.u_datapath.g_lane[2].u_lane.tap_check_q";
+      1152: return "u_afterglow.u_datapath.g_lane[2].u_lane.tap_error";
+      1153: return "u_afterglow.u_datapath.g_lane[2].u_lane.top_part_q";
+      1154: return "u_afterglow.u_datapath.g_lane[2].u_lane.y_parity_q";
+      1155: return "u_afterglow.u_datapath.g_lane[2].u_lane.y_q";
+      1156: return "u_afterglow.u_datapath.g_lane[2].u_lane.y_used_q";
+      1157: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_en_q";
+      1158: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_first_q";
+      1159: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_high";
+      1160: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_low";
+      1161: return "u_afterglow.u_datapath.g_lane[3].u_lane.acc_residue";
+      1162: return "u_afterglow.u_datapath.g_lane[3].u_lane.carry_q";
+      1163: return "u_afterglow.u_datapath.g_lane[3].u_lane.coef_check_q";
+      1164: return "u_afterglow.u_datapath.g_lane[3].u_lane.coef_error";
+      1165: return "u_afterglow.u_datapath.g_lane[3].u_lane.coef_parity_q";
+      1166: return "u_afterglow.u_datapath.g_lane[3].u_lane.coef_q";
+      1167: return "u_afterglow.u_datapath.g_lane[3].u_lane.coef_used_q";
+      1168: return "u_afterglow.u_datapath.g_lane[3].u_lane.high_en_q";
+      1169: return "u_afterglow.u_datapath.g_lane[3].u_lane.high_first_q";
+      1170: return "u_afterglow.u_datapath.g_lane[3].u_lane.low_part_q";
+      1171: return "u_afterglow.u_datapath.g_lane[3].u_lane.part_residue_q";
+      1172: return "u_afterglow.u_datapath.g_lane[3].u_lane.prod_high_q";
+      1173: return "u_afterglow.u_datapath.g_lane[3].u_lane.prod_q";
+      1174: return "u_afterglow.u_datapath.g_lane[3].u_lane.prod_residue_q";
+      1175: return "u_afterglow.u_datapath.g_lane[3].u_lane.ring_q";
+      1176: return "u_afterglow.u_datapath.g_lane[3].u_lane.tap_check_q";
+      1177: return "u_afterglow.u_datapath.g_lane[3].u_lane.tap_error";
+      1178: return "u_afterglow.u_datapath.g_lane[3].u_lane.top_part_q";
+      1179: return "u_afterglow.u_datapath.g_lane[3].u_lane.y_parity_q";
+      1180: return "u_afterglow.u_datapath.g_lane[3].u_lane.y_q";
+      1181: return "u_afterglow.u_datapath.g_lane[3].u_lane.y_used_q";
+      1182: return "u_afterglow.u_datapath.hist_error";
+      1183: return "u_afterglow.u_datapath.hist_parity_q";
+      1184: return "u_afterglow.u_datapath.hist_q";
+      1185: return "u_afterglow.u_datapath.operand_q.first";
+      1186: return "u_afterglow.u_datapath.operand_q.last";
+      1187: return "u_afterglow.u_datapath.operand_q.parity";
+      1188: return "u_afterglow.u_datapath.operand_q.valid";
+      1189: return "u_afterglow.u_datapath.pair_carry_q[0:0]";
+      1190: return "u_afterglow.u_datapath.pair_carry_q[1:1]";
+      1191: return "u_afterglow.u_datapath.pair_high_q";
+      1192: return "u_afterglow.u_datapath.pair_low_q";
+      1193: return "u_afterglow.u_datapath.pair_low_valid_q";
+      1194: return "u_afterglow.u_datapath.pair_valid_q";
+      1195: return "u_afterglow.u_datapath.part_q.first";
+      1196: return "u_afterglow.u_datapath.part_q.last";
+      1197: return "u_afterglow.u_datapath.part_q.parity";
+      1198: return "u_afterglow.u_datapath.part_q.valid";
+      1199: return "u_afterglow.u_datapath.pipe_error";
+      1200: return "u_afterglow.u_datapath.prod_last_q";
+      1201: return "u_afterglow.u_datapath.sum_carry_q";
+      1202: return "u_afterglow.u_datapath.sum_error";
+      1203: return "u_afterglow.u_datapath.sum_high_q";
+      1204: return "u_afterglow.u_datapath.sum_low_q";
+      1205: return "u_afterglow.u_datapath.sum_residue_q";
+      1206: return "u_afterglow.u_datapath.sum_valid_q";
+      1207: return "u_afterglow.u_datapath.y_valid";
+      1208: return "u_afterglow.u_divider.den_q";
+      1209: return "u_afterglow.u_divider.done";
+      1210: return "u_afterglow.u_divider.illegal";
+      1211: return "u_afterglow.u_divider.negative_q";
+      1212: return "u_afterglow.u_divider.num_q";
+      1213: return "u_afterglow.u_divider.quotient";
+      1214: return "u_afterglow.u_divider.rem_q";
+      1215: return "u_afterglow.u_divider.state_q";
+      1216: return "u_afterglow.u_divider.step_parity_q";
+      1217: return "u_afterglow.u_divider.step_q";
+      1218: return "u_afterglow.u_divider_check.den_q";
+      1219: return "u_afterglow.u_divider_check.done";
+      1220: return "u_afterglow.u_divider_check.illegal";
+      1221: return "u_afterglow.u_divider_check.negative_q";
+      1222: return "u_afterglow.u_divider_check.num_q";
+      1223: return "u_afterglow.u_divider_check.quotient";
+      1224: return "u_afterglow.u_divider_check.rem_q";
+      1225: return "u_afterglow.u_divider_check.state_q";
+      1226: return "u_afterglow.u_divider_check.step_parity_q";
+      1227: return "u_afterglow.u_divider_check.step_q";
+      1228: return "u_afterglow.u_fetch.coef_addr_q";
+      1229: return "u_afterglow.u_fetch.coef_fill_q";
+      1230: return "u_afterglow.u_fetch.coef_live_q";
+      1231: return "u_afterglow.u_fetch.coef_req_q";
+      1232: return "u_afterglow.u_fetch.fetch_parity_q";
+      1233: return "u_afterglow.u_fetch.fill_cur_parity_q";
+      1234: return "u_afterglow.u_fetch.fill_cur_q";
+      1235: return "u_afterglow.u_fetch.fill_cur_valid_q";
+      1236: return "u_afterglow.u_fetch.fill_error";
+      1237: return "u_afterglow.u_fetch.fill_next_parity_q";
+      1238: return "u_afterglow.u_fetch.fill_next_q";
+      1239: return "u_afterglow.u_fetch.fill_next_valid_q";
+      1240: return "u_afterglow.u_fetch.fill_next_word_q";
+      1241: return "u_afterglow.u_fetch.h_next_q";
+      1242: return "u_afterglow.u_fetch.load_parity_q";
+      1243: return "u_afterglow.u_guard.bound_q";
+      1244: return "u_afterglow.u_guard.over_q";
+      1245: return "u_afterglow.u_guard.over_seen_q";
+      1246: return "u_afterglow.u_guard.pass_cycles_q";
+      1247: return "u_afterglow.u_guard.u_elapsed.g_copy[0].u_copy.state";
+      1248: return "u_afterglow.u_guard.u_elapsed.g_copy[1].u_copy.state";
+      1249: return "u_afterglow.u_guard.u_elapsed.g_copy[2].u_copy.state";
+      1250: return "u_afterglow.u_guard.u_event.g_copy[0].u_copy.state";
+      1251: return "u_afterglow.u_guard.u_event.g_copy[1].u_copy.state";
+      1252: return "u_afterglow.u_guard.u_event.g_copy[2].u_copy.state";
+      1253: return "u_afterglow.u_guard.u_parity.g_copy[0].u_copy.state";
+      1254: return "u_afterglow.u_guard.u_parity.g_copy[1].u_copy.state";
+      1255: return "u_afterglow.u_guard.u_parity.g_copy[2].u_copy.state";
+      1256: return "u_afterglow.u_pedestal_copy.add_q";
+      1257: return "u_afterglow.u_pedestal_copy.count_q";
+      1258: return "u_afterglow.u_pedestal_copy.sum_q";
+      1259: return "u_afterglow.u_pedestal_copy.value_q";
+      1260: return "u_afterglow.u_slot_control.g_copy[0].u_copy.state";
+      1261: return "u_afterglow.u_slot_control.g_copy[1].u_copy.state";
+      1262: return "u_afterglow.u_slot_control.g_copy[2].u_copy.state";
+      1263: return "u_afterglow.u_slot_word.g_copy[0].u_copy.state";
+      1264: return "u_afterglow.u_slot_word.g_copy[1].u_copy.state";
+      1265: return "u_afterglow.u_slot_word.g_copy[2].u_copy.state";
+      1266: return "u_afterglow.u_timeout.g_copy[0].u_copy.state";
+      1267: return "u_afterglow.u_timeout.g_copy[1].u_copy.state";
+      1268: return "u_afterglow.u_timeout.g_copy[2].u_copy.state";
+      1269: return "u_afterglow.x_dbe_q";
+      1270: return "u_afterglow.x_hold_q";
+      1271: return "u_afterglow.x_parity_q";
+      1272: return "map_bus.req";
+      1273: return "map_bus.tag";
+      1274: return "u_formatter.g_slot[0].u_ram.access_check";
+      1275: return "u_formatter.g_slot[0].u_ram.access_data";
+      1276: return "u_formatter.g_slot[0].u_ram.rcheck";
+      1277: return "u_formatter.g_slot[0].u_ram.rdata";
+      1278: return "u_formatter.g_slot[0].u_ram.rdbe";
+      1279: return "u_formatter.g_slot[0].u_ram.rsbe";
+      1280: return "u_formatter.g_slot[0].u_ram.u_access.g_copy[0].u_copy.state";
+      1281: return "u_formatter.g_slot[0].u_ram.u_access.g_copy[1].u_copy.state";
+      1282: return "u_formatter.g_slot[0].u_ram.u_access.g_copy[2].u_copy.state";
+      1283: return "u_formatter.g_slot[0].u_ram.u_ram.bist_fail";
+      1284: return "u_formatter.g_slot[0].u_ram.u_ram.read_done";
+      1285: return "u_formatter.g_slot[0].u_ram.u_rdata_copy.state";
+      1286: return "u_formatter.g_slot[0].u_ram.u_read.g_copy[0].u_copy.state";
+      1287: return "u_formatter.g_slot[0].u_ram.u_read.g_copy[1].u_copy.state";
+      1288: return "u_formatter.g_slot[0].u_ram.u_read.g_copy[2].u_copy.state";
+      1289: return "u_formatter.g_slot[1].u_ram.access_check";
+      1290: return "u_formatter.g_slot[1].u_ram.access_data";
+      1291: return "u_formatter.g_slot[1].u_ram.rcheck";
+      1292: return "u_formatter.g_slot[1].u_ram.rdata";
+      1293: return "u_formatter.g_slot[1].u_ram.rdbe";
+      1294: return "u_formatter.g_slot[1].u_ram.rsbe";
+      1295: return "u_formatter.g_slot[1].u_ram.u_access.g_copy[0].u_copy.state";
+      1296: return "u_formatter.g_slot[1].u_ram.u_access.g_copy[1].u_copy.state";
+      1297: return "u_formatter.g_slot[1].u_ram.u_access.g_copy[2].u_copy.state";
+      1298: return "u_formatter.g_slot[1].u_ram.u_ram.bist_fail";
+      1299: return "u_formatter.g_slot[1].u_ram.u_ram.read_done";
+      1300: return "u_formatter.g_slot[1].u_ram.u_rdata_copy.state";
+      1301: return "u_formatter.g_slot[1].u_ram.u_read.g_copy[0].u_copy.state";
+      1302: return "u_formatter.g_slot[1].u_ram.u_read.g_copy[1].u_copy.state";
+      1303: return "u_formatter.g_slot[1].u_ram.u_read.g_copy[2].u_copy.state";
+      1304: return "u_formatter.header_flag";
+      1305: return "u_formatter.sent_whole";
+      1306: return "u_formatter.slot_state";
+      1307: return "u_formatter.u_control.g_copy[0].u_copy.state";
+      1308: return "u_formatter.u_control.g_copy[1].u_copy.state";
+      1309: return "u_formatter.u_control.g_copy[2].u_copy.state";
+      1310: return "u_formatter.u_events.g_copy[0].u_copy.state";
+      1311: return "u_formatter.u_events.g_copy[1].u_copy.state";
+      1312: return "u_formatter.u_events.g_copy[2].u_copy.state";
+      1313: return "u_formatter.u_fields.bitmap_bad";
+      1314: return "u_formatter.u_fields.flag_addr_q";
+      1315: return "u_formatter.u_fields.flag_bit_q";
+      1316: return "u_formatter.u_fields.flag_from_mu_q";
+      1317: return "u_formatter.u_fields.flag_par_q";
+      1318: return "u_formatter.u_fields.flag_wr_q";
+      1319: return "u_formatter.u_fields.from_mu_q";
+      1320: return "u_formatter.u_fields.geometry_par";
+      1321: return "u_formatter.u_fields.integral_par";
+      1322: return "u_formatter.u_fields.map_other";
+      1323: return "u_formatter.u_fields.map_par";
+      1324: return "u_formatter.u_fields.map_q.excl_first";
+      1325: return "u_formatter.u_fields.map_q.excluded";
+      1326: return "u_formatter.u_fields.map_q.first_orbit";
+      1327: return "u_formatter.u_fields.map_q.hist_dbe";
+      1328: return "u_formatter.u_fields.map_q.hist_first";
+      1329: return "u_formatter.u_fields.map_q.hist_sbe";
+      1330: return "u_formatter.u_fields.map_q.jump_pos";
+      1331: return "u_formatter.u_fields.map_q.nibble";
+      1332: return "u_formatter.u_fields.map_q.saturated";
+      1333: return "u_formatter.u_fields.map_q.slot_dbe";
+      1334: return "u_formatter.u_fields.map_q.slot_sbe";
+      1335: return "u_formatter.u_fields.map_q.w14.ag_parity";
+      1336: return "u_formatter.u_fields.map_q.w14.coef_events";
+      1337: return "u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch";
+      1338: return "u_formatter.u_fields.map_q.w14.first_slot_dbe_valid";
+      1339: return "u_formatter.u_fields.map_q.w14.reserved";
+      1340: return "u_formatter.u_fields.map_q.w14.spare";
+      1341: return "u_formatter.u_fields.map_q.w7.all_invalid";
+      1342: return "u_formatter.u_fields.map_q.w7.bcr_count";
+      1343: return "u_formatter.u_fields.map_q.w7.bcr_early";
+      1344: return "u_formatter.u_fields.map_q.w7.bcr_jump";
+      1345: return "u_formatter.u_fields.map_q.w7.bcr_late";
+      1346: return "u_formatter.u_fields.map_q.w7.bcr_missing";
+      1347: return "u_formatter.u_fields.map_q.w7.parity";
+      1348: return "u_formatter.u_fields.map_q.w7.port_flags";
+      1349: return "u_formatter.u_fields.map_q.w7.port_tag_flags";
+      1350: return "u_formatter.u_fields.map_q.w7.strobe";
+      1351: return "u_formatter.u_fields.map_q.w7.timeout";
+      1352: return "u_formatter.u_fields.mask_par";
+      1353: return "u_formatter.u_fields.new_bit_q";
+      1354: return "u_formatter.u_fields.old_bit_q";
+      1355: return "u_formatter.u_fields.pedestal_par";
+      1356: return "u_formatter.u_fields.skip_field_par";
+      1357: return "u_formatter.u_fields.slot_integral";
+      1358: return "u_formatter.u_fields.slot_k";
+      1359: return "u_formatter.u_fields.slot_len";
+      1360: return "u_formatter.u_fields.slot_mask";
+      1361: return "u_formatter.u_fields.slot_nsize";
+      1362: return "u_formatter.u_fields.slot_pedestal";
+      1363: return "u_formatter.u_fields.slot_skip";
+      1364: return "u_formatter.u_fields.untrusted_bits[0][0]";
+      1365: return "u_formatter.u_fields.untrusted_bits[0][1]";
+      1366: return "u_formatter.u_fields.untrusted_bits[0][2]";
+      1367: return "u_formatter.u_fields.untrusted_bits[0][3]";
+      1368: return "u_formatter.u_fields.untrusted_bits[0][4]";
+      1369: return "u_formatter.u_fields.untrusted_bits[0][5]";
+      1370: return "u_formatter.u_fields.untrusted_bits[0][6]";
+      1371: return "u_formatter.u_fields.untrusted_bits[0][7]";
+      1372: return "u_formatter.u_fields.untrusted_bits[1][0]";
+      1373: return "u_formatter.u_fields.untrusted_bits[1][1]";
+      1374: return "u_formatter.u_fields.untrusted_bits[1][2]";
+      1375: return "u_formatter.u_fields.untrusted_bits[1][3]";
+      1376: return "u_formatter.u_fields.untrusted_bits[1][4]";
+      1377: return "u_formatter.u_fields.untrusted_bits[1][5]";
+      1378: return "u_formatter.u_fields.untrusted_bits[1][6]";
+      1379: return "u_formatter.u_fields.untrusted_bits[1][7]";
+      1380: return "u_formatter.u_fields.untrusted_par";
+      1381: return "u_formatter.u_fields.write_addr_q";
+      1382: return "u_formatter.u_fields.write_par_q";
+      1383: return "u_formatter.u_fields.write_q";
+      1384: return "u_formatter.u_guard.u_state.g_copy[0].u_copy.state";
+      1385: return "u_formatter.u_guard.u_state.g_copy[1].u_copy.state";
+      1386: return "u_formatter.u_guard.u_state.g_copy[2].u_copy.state";
+      1387: return "u_formatter.u_job_request.g_copy[0].u_copy.state";
+      1388: return "u_formatter.u_job_request.g_copy[1].u_copy.state";
+      1389: return "u_formatter.u_job_request.g_copy[2].u_copy.state";
+      1390: return "u_formatter.u_send_control.g_copy[0].u_copy.state";
+      1391: return "u_formatter.u_send_control.g_copy[1].u_copy.state";
+      1392: return "u_formatter.u_send_control.g_copy[2].u_copy.state";
+      1393: return "u_formatter.u_sender.crc";
+      1394: return "u_formatter.u_sender.crc_sent";
+      1395: return "u_formatter.u_sender.cut";
+      1396: return "u_formatter.u_sender.dbe_count";
+      1397: return "u_formatter.u_sender.fault";
+      1398: return "u_formatter.u_sender.fault_parity";
+      1399: return "u_formatter.u_sender.fifo_count";
+      1400: return "u_formatter.u_sender.fifo_mem";
+      1401: return "u_formatter.u_sender.fifo_par";
+      1402: return "u_formatter.u_sender.fifo_rd";
+      1403: return "u_formatter.u_sender.fifo_wr";
+      1404: return "u_formatter.u_sender.first_dbe_bunch";
+      1405: return "u_formatter.u_sender.first_dbe_valid";
+      1406: return "u_formatter.u_sender.geometry_par";
+      1407: return "u_formatter.u_sender.header_par_q";
+      1408: return "u_formatter.u_sender.header_q";
+      1409: return "u_formatter.u_sender.idx";
+      1410: return "u_formatter.u_sender.idx_par";
+      1411: return "u_formatter.u_sender.integral_par_q";
+      1412: return "u_formatter.u_sender.integral_parity";
+      1413: return "u_formatter.u_sender.integral_q";
+      1414: return "u_formatter.u_sender.length_q";
+      1415: return "u_formatter.u_sender.m_axis_tdata";
+      1416: return "u_formatter.u_sender.m_axis_tlast";
+      1417: return "u_formatter.u_sender.m_axis_tvalid";
+      1418: return "u_formatter.u_sender.record_bad";
+      1419: return "u_formatter.u_sender.record_open";
+      1420: return "u_formatter.u_sender.reserved";
+      1421: return "u_formatter.u_sender.reserved_par";
+      1422: return "u_formatter.u_sender.sbe_count";
+      1423: return "u_formatter.u_sender.section";
+      1424: return "u_formatter.u_sender.trailer_par";
+      1425: return "u_formatter.u_sender.u_desc.g_copy[0].u_copy.state";
+      1426: return "u_formatter.u_sender.u_desc.g_copy[1].u_copy.state";
+      1427: return "u_formatter.u_sender.u_desc.g_copy[2].u_copy.state";
+      1428: return "u_formatter.u_sender.u_word_copy.state";
+      1429: return "u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state";
+      1430: return "u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state";
+      1431: return "u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state";
+      1432: return "u_formatter.u_sender.untrusted_par_q";
+      1433: return "u_formatter.u_sender.untrusted_q";
+      1434: return "u_formatter.u_sender.untrusted_words";
+      1435: return "u_formatter.u_sender.word_q";
+      1436: return "u_formatter.u_skip.addend_par_q";
+      1437: return "u_formatter.u_skip.addend_q";
+      1438: return "u_formatter.u_skip.changed_q";
+      1439: return "u_formatter.u_skip.count";
+      1440: return "u_formatter.u_skip.err_q";
+      1441: return "u_formatter.u_skip.par_q";
+      1442: return "u_formatter.u_skip.serving_q";
+      1443: return "u_formatter.u_skip.u_count_copy.state";
+      1444: return "u_formatter.u_skip.u_pending.g_copy[0].u_copy.state";
+      1445: return "u_formatter.u_skip.u_pending.g_copy[1].u_copy.state";
+      1446: return "u_formatter.u_skip.u_pending.g_copy[2].u_copy.state";
+      1447: return "u_formatter.u_skip.value";
+      1448: return "u_formatter.u_skip.value_par";
+      1449: return "u_err_mgr.bist_acc_q.active";
+      1450: return "u_err_mgr.bist_acc_q.addr";
+      1451: return "u_err_mgr.bist_acc_q.ce";
+      1452: return "u_err_mgr.bist_acc_q.check";
+      1453: return "u_err_mgr.bist_acc_q.clear";
+      1454: return "u_err_mgr.bist_acc_q.data";
+      1455: return "u_err_mgr.bist_acc_q.expect_bit";
+      1456: return "u_err_mgr.bist_acc_q.we";
+      1457: return "u_err_mgr.bist_fmt_q.active";
+      1458: return "u_err_mgr.bist_fmt_q.addr";
+      1459: return "u_err_mgr.bist_fmt_q.ce";
+      1460: return "u_err_mgr.bist_fmt_q.check";
+      1461: return "u_err_mgr.bist_fmt_q.clear";
+      1462: return "u_err_mgr.bist_fmt_q.data";
+      1463: return "u_err_mgr.bist_fmt_q.expect_bit";
+      1464: return "u_err_mgr.bist_fmt_q.we";
+      1465: return "u_err_mgr.bist_prx_q.active";
+      1466: return "u_err_mgr.bist_prx_q.addr";
+      1467: return "u_err_mgr.bist_prx_q.ce";
+      1468: return "u_err_mgr.bist_prx_q.check";
+      1469: return "u_err_mgr.bist_prx_q.clear";
+      1470: return "u_err_mgr.bist_prx_q.data";
+      1471: return "u_err_mgr.bist_prx_q.expect_bit";
+      1472: return "u_err_mgr.bist_prx_q.we";
+      1473: return "u_err_mgr.bist_rf_q.active";
+      1474: return "u_err_mgr.bist_rf_q.addr";
+      1475: return "u_err_mgr.bist_rf_q.ce";
+      1476: return "u_err_mgr.bist_rf_q.check";
+      1477: return "u_err_mgr.bist_rf_q.clear";
+      1478: return "u_err_mgr.bist_rf_q.data";
+      1479: return "u_err_mgr.bist_rf_q.expect_bit";
+      1480: return "u_err_mgr.bist_rf_q.we";
+      1481: return "u_err_mgr.g_map[0].u_map.found_par_q";
+      1482: return "u_err_mgr.g_map[0].u_map.found_q.any_ag_parity";
+      1483: return "u_err_mgr.g_map[0].u_map.found_q.any_early";
+      1484: return "u_err_mgr.g_map[0].u_map.found_q.any_jump";
+      1485: return "u_err_mgr.g_map[0].u_map.found_q.any_late";
+      1486: return "u_err_mgr.g_map[0].u_map.found_q.any_missing";
+      1487: return "u_err_mgr.g_map[0].u_map.found_q.any_parity";
+      1488: return "u_err_mgr.g_map[0].u_map.found_q.any_strobe";
+      1489: return "u_err_mgr.g_map[0].u_map.found_q.any_timeout";
+      1490: return "u_err_mgr.g_map[0].u_map.found_q.excl_a";
+      1491: return "u_err_mgr.g_map[0].u_map.found_q.excl_seen";
+      1492: return "u_err_mgr.g_map[0].u_map.found_q.hist_a";
+      1493: return "u_err_mgr.g_map[0].u_map.found_q.hist_seen";
+      1494: return "u_err_mgr.g_map[0].u_map.found_q.inc_bcr";
+      1495: return "u_err_mgr.g_map[0].u_map.found_q.inc_coef";
+      1496: return "u_err_mgr.g_map[0].u_map.found_q.inc_excluded";
+      1497: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe";
+      1498: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe";
+      1499: return "u_err_mgr.g_map[0].u_map.found_q.inc_saturated";
+      1500: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe";
+      1501: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe";
+      1502: return "u_err_mgr.g_map[0].u_map.found_q.jump_b";
+      1503: return "u_err_mgr.g_map[0].u_map.found_q.jump_seen";
+      1504: return "u_err_mgr.g_map[0].u_map.found_q.open";
+      1505: return "u_err_mgr.g_map[0].u_map.found_q.open_nibble";
+      1506: return "u_err_mgr.g_map[0].u_map.found_q.open_orbit";
+      1507: return "u_err_mgr.g_map[0].u_map.found_q.port_or";
+      1508: return "u_err_mgr.g_map[0].u_map.found_q.slot_a";
+      1509: return "u_err_mgr.g_map[0].u_map.found_q.slot_seen";
+      1510: return "u_err_mgr.g_map[0].u_map.found_q.tag_or";
+      1511: return "u_err_mgr.g_map[0].u_map.map_par";
+      1512: return "u_err_mgr.g_map[0].u_map.map_q.excl_first";
+      1513: return "u_err_mgr.g_map[0].u_map.map_q.excluded";
+      1514: return "u_err_mgr.g_map[0].u_map.map_q.first_orbit";
+      1515: return "u_err_mgr.g_map[0].u_map.map_q.hist_dbe";
+      1516: return "u_err_mgr.g_map[0].u_map.map_q.hist_first";
+      1517: return "u_err_mgr.g_map[0].u_map.map_q.hist_sbe";
+      1518: return "u_err_mgr.g_map[0].u_map.map_q.jump_pos";
+      1519: return "u_err_mgr.g_map[0].u_map.map_q.nibble";
+      1520: return "u_err_mgr.g_map[0].u_map.map_q.saturated";
+      1521: return "u_err_mgr.g_map[0].u_map.map_q.slot_dbe";
+      1522: return "u_err_mgr.g_map[0].u_map.map_q.slot_sbe";
+      1523: return "u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity";
+      1524: return "u_err_mgr.g_map[0].u_map.map_q.w14.coef_events";
+      1525: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch";
+      1526: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid";
+      1527: return "u_err_mgr.g_map[0].u_map.map_q.w14.reserved";
+      1528: return "u_err_mgr.g_map[0].u_map.map_q.w14.spare";
+      1529: return "u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid";
+      1530: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count";
+      1531: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early";
+      1532: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump";
+      1533: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late";
+      1534: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing";
+      1535: return "u_err_mgr.g_map[0].u_map.map_q.w7.parity";
+      1536: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_flags";
+      1537: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags";
+      1538: return "u_err_mgr.g_map[0].u_map.map_q.w7.strobe";
+      1539: return "u_err_mgr.g_map[0].u_map.map_q.w7.timeout";
+      1540: return "u_err_mgr.g_map[1].u_map.found_par_q";
+      1541: return "u_err_mgr.g_map[1].u_map.found_q.any_ag_parity";
+      1542: return "u_err_mgr.g_map[1].u_map.found_q.any_early";
+      1543: return "u_err_mgr.g_map[1].u_map.found_q.any_jump";
+      1544: return "u_err_mgr.g_map[1].u_map.found_q.any_late";
+      1545: return "u_err_mgr.g_map[1].u_map.found_q.any_missing";
+      1546: return "u_err_mgr.g_map[1].u_map.found_q.any_parity";
+      1547: return "u_err_mgr.g_map[1].u_map.found_q.any_strobe";
+      1548: return "u_err_mgr.g_map[1].u_map.found_q.any_timeout";
+      1549: return "u_err_mgr.g_map[1].u_map.found_q.excl_a";
+      1550: return "u_err_mgr.g_map[1].u_map.found_q.excl_seen";
+      1551: return "u_err_mgr.g_map[1].u_map.found_q.hist_a";
+      1552: return "u_err_mgr.g_map[1].u_map.found_q.hist_seen";
+      1553: return "u_err_mgr.g_map[1].u_map.found_q.inc_bcr";
+      1554: return "u_err_mgr.g_map[1].u_map.found_q.inc_coef";
+      1555: return "u_err_mgr.g_map[1].u_map.found_q.inc_excluded";
+      1556: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe";
+      1557: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe";
+      1558: return "u_err_mgr.g_map[1].u_map.found_q.inc_saturated";
+      1559: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe";
+      1560: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe";
+      1561: return "u_err_mgr.g_map[1].u_map.found_q.jump_b";
+      1562: return "u_err_mgr.g_map[1].u_map.found_q.jump_seen";
+      1563: return "u_err_mgr.g_map[1].u_map.found_q.open";
+      1564: return "u_err_mgr.g_map[1].u_map.found_q.open_nibble";
+      1565: return "u_err_mgr.g_map[1].u_map.found_q.open_orbit";
+      1566: return "u_err_mgr.g_map[1].u_map.found_q.port_or";
+      1567: return "u_err_mgr.g_map[1].u_map.found_q.slot_a";
+      1568: return "u_err_mgr.g_map[1].u_map.found_q.slot_seen";
+      1569: return "u_err_mgr.g_map[1].u_map.found_q.tag_or";
+      1570: return "u_err_mgr.g_map[1].u_map.map_par";
+      1571: return "u_err_mgr.g_map[1].u_map.map_q.excl_first";
+      1572: return "u_err_mgr.g_map[1].u_map.map_q.excluded";
+      1573: return "u_err_mgr.g_map[1].u_map.map_q.first_orbit";
+      1574: return "u_err_mgr.g_map[1].u_map.map_q.hist_dbe";
+      1575: return "u_err_mgr.g_map[1].u_map.map_q.hist_first";
+      1576: return "u_err_mgr.g_map[1].u_map.map_q.hist_sbe";
+      1577: return "u_err_mgr.g_map[1].u_map.map_q.jump_pos";
+      1578: return "u_err_mgr.g_map[1].u_map.map_q.nibble";
+      1579: return "u_err_mgr.g_map[1].u_map.map_q.saturated";
+      1580: return "u_err_mgr.g_map[1].u_map.map_q.slot_dbe";
+      1581: return "u_err_mgr.g_map[1].u_map.map_q.slot_sbe";
+      1582: return "u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity";
+      1583: return "u_err_mgr.g_map[1].u_map.map_q.w14.coef_events";
+      1584: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch";
+      1585: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid";
+      1586: return "u_err_mgr.g_map[1].u_map.map_q.w14.reserved";
+      1587: return "u_err_mgr.g_map[1].u_map.map_q.w14.spare";
+      1588: return "u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid";
+      1589: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count";
+      1590: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early";
+      1591: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump";
+      1592: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late";
+      1593: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing";
+      1594: return "u_err_mgr.g_map[1].u_map.map_q.w7.parity";
+      1595: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_flags";
+      1596: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags";
+      1597: return "u_err_mgr.g_map[1].u_map.map_q.w7.strobe";
+      1598: return "u_err_mgr.g_map[1].u_map.map_q.w7.timeout";
+      1599: return "u_err_mgr.g_map[2].u_map.found_par_q";
+      1600: return "u_err_mgr.g_map[2].u_map.found_q.any_ag_parity";
+      1601: return "u_err_mgr.g_map[2].u_map.found_q.any_early";
+      1602: return "u_err_mgr.g_map[2].u_map.found_q.any_jump";
+      1603: return "u_err_mgr.g_map[2].u_map.found_q.any_late";
+      1604: return "u_err_mgr.g_map[2].u_map.found_q.any_missing";
+      1605: return "u_err_mgr.g_map[2].u_map.found_q.any_parity";
+      1606: return "u_err_mgr.g_map[2].u_map.found_q.any_strobe";
+      1607: return "u_err_mgr.g_map[2].u_map.found_q.any_timeout";
+      1608: return "u_err_mgr.g_map[2].u_map.found_q.excl_a";
+      1609: return "u_err_mgr.g_map[2].u_map.found_q.excl_seen";
+      1610: return "u_err_mgr.g_map[2].u_map.found_q.hist_a";
+      1611: return "u_err_mgr.g_map[2].u_map.found_q.hist_seen";
+      1612: return "u_err_mgr.g_map[2].u_map.found_q.inc_bcr";
+      1613: return "u_err_mgr.g_map[2].u_map.found_q.inc_coef";
+      1614: return "u_err_mgr.g_map[2].u_map.found_q.inc_excluded";
+      1615: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe";
+      1616: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe";
+      1617: return "u_err_mgr.g_map[2].u_map.found_q.inc_saturated";
+      1618: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe";
+      1619: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe";
+      1620: return "u_err_mgr.g_map[2].u_map.found_q.jump_b";
+      1621: return "u_err_mgr.g_map[2].u_map.found_q.jump_seen";
+      1622: return "u_err_mgr.g_map[2].u_map.found_q.open";
+      1623: return "u_err_mgr.g_map[2].u_map.found_q.open_nibble";
+      1624: return "u_err_mgr.g_map[2].u_map.found_q.open_orbit";
+      1625: return "u_err_mgr.g_map[2].u_map.found_q.port_or";
+      1626: return "u_err_mgr.g_map[2].u_map.found_q.slot_a";
+      1627: return "u_err_mgr.g_map[2].u_map.found_q.slot_seen";
+      1628: return "u_err_mgr.g_map[2].u_map.found_q.tag_or";
+      1629: return "u_err_mgr.g_map[2].u_map.map_par";
+      1630: return "u_err_mgr.g_map[2].u_map.map_q.excl_first";
+      1631: return "u_err_mgr.g_map[2].u_map.map_q.excluded";
+      1632: return "u_err_mgr.g_map[2].u_map.map_q.first_orbit";
+      1633: return "u_err_mgr.g_map[2].u_map.map_q.hist_dbe";
+      1634: return "u_err_mgr.g_map[2].u_map.map_q.hist_first";
+      1635: return "u_err_mgr.g_map[2].u_map.map_q.hist_sbe";
+      1636: return "u_err_mgr.g_map[2].u_map.map_q.jump_pos";
+      1637: return "u_err_mgr.g_map[2].u_map.map_q.nibble";
+      1638: return "u_err_mgr.g_map[2].u_map.map_q.saturated";
+      1639: return "u_err_mgr.g_map[2].u_map.map_q.slot_dbe";
+      1640: return "u_err_mgr.g_map[2].u_map.map_q.slot_sbe";
+      1641: return "u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity";
+      1642: return "u_err_mgr.g_map[2].u_map.map_q.w14.coef_events";
+      1643: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch";
+      1644: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid";
+      1645: return "u_err_mgr.g_map[2].u_map.map_q.w14.reserved";
+      1646: return "u_err_mgr.g_map[2].u_map.map_q.w14.spare";
+      1647: return "u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid";
+      1648: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count";
+      1649: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early";
+      1650: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump";
+      1651: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late";
+      1652: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing";
+      1653: return "u_err_mgr.g_map[2].u_map.map_q.w7.parity";
+      1654: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_flags";
+      1655: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags";
+      1656: return "u_err_mgr.g_map[2].u_map.map_q.w7.strobe";
+      1657: return "u_err_mgr.g_map[2].u_map.map_q.w7.timeout";
+      1658: return "u_err_mgr.g_map[3].u_map.found_par_q";
+      1659: return "u_err_mgr.g_map[3].u_map.found_q.any_ag_parity";
+      1660: return "u_err_mgr.g_map[3].u_map.found_q.any_early";
+      1661: return "u_err_mgr.g_map[3].u_map.found_q.any_jump";
+      1662: return "u_err_mgr.g_map[3].u_map.found_q.any_late";
+      1663: return "u_err_mgr.g_map[3].u_map.found_q.any_missing";
+      1664: return "u_err_mgr.g_map[3].u_map.found_q.any_parity";
+      1665: return "u_err_mgr.g_map[3].u_map.found_q.any_strobe";
+      1666: return "u_err_mgr.g_map[3].u_map.found_q.any_timeout";
+      1667: return "u_err_mgr.g_map[3].u_map.found_q.excl_a";
+      1668: return "u_err_mgr.g_map[3].u_map.found_q.excl_seen";
+      1669: return "u_err_mgr.g_map[3].u_map.found_q.hist_a";
+      1670: return "u_err_mgr.g_map[3].u_map.found_q.hist_seen";
+      1671: return "u_err_mgr.g_map[3].u_map.found_q.inc_bcr";
+      1672: return "u_err_mgr.g_map[3].u_map.found_q.inc_coef";
+      1673: return "u_err_mgr.g_map[3].u_map.found_q.inc_excluded";
+      1674: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe";
+      1675: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe";
+      1676: return "u_err_mgr.g_map[3].u_map.found_q.inc_saturated";
+      1677: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe";
+      1678: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe";
+      1679: return "u_err_mgr.g_map[3].u_map.found_q.jump_b";
+      1680: return "u_err_mgr.g_map[3].u_map.found_q.jump_seen";
+      1681: return "u_err_mgr.g_map[3].u_map.found_q.open";
+      1682: return "u_err_mgr.g_map[3].u_map.found_q.open_nibble";
+      1683: return "u_err_mgr.g_map[3].u_map.found_q.open_orbit";
+      1684: return "u_err_mgr.g_map[3].u_map.found_q.port_or";
+      1685: return "u_err_mgr.g_map[3].u_map.found_q.slot_a";
+      1686: return "u_err_mgr.g_map[3].u_map.found_q.slot_seen";
+      1687: return "u_err_mgr.g_map[3].u_map.found_q.tag_or";
+      1688: return "u_err_mgr.g_map[3].u_map.map_par";
+      1689: return "u_err_mgr.g_map[3].u_map.map_q.excl_first";
+      1690: return "u_err_mgr.g_map[3].u_map.map_q.excluded";
+      1691: return "u_err_mgr.g_map[3].u_map.map_q.first_orbit";
+      1692: return "u_err_mgr.g_map[3].u_map.map_q.hist_dbe";
+      1693: return "u_err_mgr.g_map[3].u_map.map_q.hist_first";
+      1694: return "u_err_mgr.g_map[3].u_map.map_q.hist_sbe";
+      1695: return "u_err_mgr.g_map[3].u_map.map_q.jump_pos";
+      1696: return "u_err_mgr.g_map[3].u_map.map_q.nibble";
+      1697: return "u_err_mgr.g_map[3].u_map.map_q.saturated";
+      1698: return "u_err_mgr.g_map[3].u_map.map_q.slot_dbe";
+      1699: return "u_err_mgr.g_map[3].u_map.map_q.slot_sbe";
+      1700: return "u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity";
+      1701: return "u_err_mgr.g_map[3].u_map.map_q.w14.coef_events";
+      1702: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch";
+      1703: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid";
+      1704: return "u_err_mgr.g_map[3].u_map.map_q.w14.reserved";
+      1705: return "u_err_mgr.g_map[3].u_map.map_q.w14.spare";
+      1706: return "u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid";
+      1707: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count";
+      1708: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early";
+      1709: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump";
+      1710: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late";
+      1711: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing";
+      1712: return "u_err_mgr.g_map[3].u_map.map_q.w7.parity";
+      1713: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_flags";
+      1714: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags";
+      1715: return "u_err_mgr.g_map[3].u_map.map_q.w7.strobe";
+      1716: return "u_err_mgr.g_map[3].u_map.map_q.w7.timeout";
+      1717: return "u_err_mgr.u_block_count.g_copy[0].u_copy.state";
+      1718: return "u_err_mgr.u_block_count.g_copy[1].u_copy.state";
+      1719: return "u_err_mgr.u_block_count.g_copy[2].u_copy.state";
+      1720: return "u_err_mgr.u_code_inc.g_copy[0].u_copy.state";
+      1721: return "u_err_mgr.u_code_inc.g_copy[1].u_copy.state";
+      1722: return "u_err_mgr.u_code_inc.g_copy[2].u_copy.state";
+      1723: return "u_err_mgr.u_control.g_copy[0].u_copy.state";
+      1724: return "u_err_mgr.u_control.g_copy[1].u_copy.state";
+      1725: return "u_err_mgr.u_control.g_copy[2].u_copy.state";
+      1726: return "u_err_mgr.u_handover.g_copy[0].u_copy.state";
+      1727: return "u_err_mgr.u_handover.g_copy[1].u_copy.state";
+      1728: return "u_err_mgr.u_handover.g_copy[2].u_copy.state";
+      1729: return "u_err_mgr.u_pending.g_copy[0].u_copy.state";
+      1730: return "u_err_mgr.u_pending.g_copy[1].u_copy.state";
+      1731: return "u_err_mgr.u_pending.g_copy[2].u_copy.state";
+      1732: return "u_err_mgr.u_selftest.addr";
+      1733: return "u_err_mgr.u_selftest.busy";
+      1734: return "u_err_mgr.u_selftest.cmd.active";
+      1735: return "u_err_mgr.u_selftest.cmd.addr";
+      1736: return "u_err_mgr.u_selftest.cmd.ce";
+      1737: return "u_err_mgr.u_selftest.cmd.check";
+      1738: return "u_err_mgr.u_selftest.cmd.clear";
+      1739: return "u_err_mgr.u_selftest.cmd.data";
+      1740: return "u_err_mgr.u_selftest.cmd.expect_bit";
+      1741: return "u_err_mgr.u_selftest.cmd.we";
+      1742: return "u_err_mgr.u_selftest.done";
+      1743: return "u_err_mgr.u_selftest.state";
+      1744: return "u_err_mgr.u_selftest.write_step";
       default: return "?";
     endcase
   endfunction
@@ -9936,10 +9944,10 @@
         return $isunknown(held) ? 2 : 1;
       end
       1095: begin
-        logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.part_q[word];
-        dut.u_afterglow.u_datapath.g_lane[0].u_lane.part_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.part_q[word][bit_index];
+        logic [20:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.low_part_q[word];
+        dut.u_afterglow.u_datapath.g_lane[0].u_lane.low_part_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.low_part_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_afterglow.u_datapath.g_lane[0].u_lane.part_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
+        return dut.u_afterglow.u_datapath.g_lane[0].u_lane.low_part_q[word] === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
       1096: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.part_residue_q;
@@ -9983,1937 +9991,1961 @@
         return $isunknown(held) ? 2 : 1;
       end
       1103: begin
+        logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.top_part_q;
+        dut.u_afterglow.u_datapath.g_lane[0].u_lane.top_part_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.top_part_q[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[0].u_lane.top_part_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
+      end
+      1104: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_parity_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_parity_q = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1104: begin
+      1105: begin
         logic [19:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_q === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      1105: begin
+      1106: begin
         logic [20:0] held = dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_used_q;
         dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_used_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_used_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[0].u_lane.y_used_q === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1106: begin
+      1107: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_en_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_en_q = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_en_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1107: begin
+      1108: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_first_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_first_q = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_first_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1108: begin
+      1109: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_high;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_high[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_high[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_high === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1109: begin
+      1110: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_low;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_low[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_low[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_low === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1110: begin
+      1111: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_residue;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_residue[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_residue[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.acc_residue === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1111: begin
+      1112: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.carry_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.carry_q = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.carry_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1112: begin
+      1113: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_check_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_check_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_check_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_check_q === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1113: begin
+      1114: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_error;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_error = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1114: begin
+      1115: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_parity_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_parity_q = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1115: begin
+      1116: begin
         logic [15:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1116: begin
+      1117: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_used_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_used_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_used_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.coef_used_q === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1117: begin
+      1118: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.high_en_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.high_en_q = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.high_en_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1118: begin
+      1119: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.high_first_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.high_first_q = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.high_first_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1119: begin
-        logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_q[word];
-        dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_q[word][bit_index];
-        if ($isunknown(held[bit_index])) return 2;
-        return dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
-      end
       1120: begin
+        logic [20:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.low_part_q[word];
+        dut.u_afterglow.u_datapath.g_lane[1].u_lane.low_part_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.low_part_q[word][bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[1].u_lane.low_part_q[word] === (held ^ (21'(1) << bit_index)) ? 1 : 0;
+      end
+      1121: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_residue_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_residue_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_residue_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.part_residue_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1121: begin
+      1122: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_high_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_high_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_high_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_high_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1122: begin
+      1123: begin
         logic [36:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_q === (held ^ (37'(1) << bit_index)) ? 1 : 0;
       end
-      1123: begin
+      1124: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_residue_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_residue_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_residue_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.prod_residue_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1124: begin
+      1125: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.ring_q[word];
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.ring_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.ring_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.ring_q[word] === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1125: begin
+      1126: begin
         logic [20:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.tap_check_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.tap_check_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.tap_check_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.tap_check_q === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1126: begin
+      1127: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.tap_error;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.tap_error = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.tap_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1127: begin
+      1128: begin
+        logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.top_part_q;
+        dut.u_afterglow.u_datapath.g_lane[1].u_lane.top_part_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.top_part_q[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[1].u_lane.top_part_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
+      end
+      1129: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_parity_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_parity_q = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1128: begin
+      1130: begin
         logic [19:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_q === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      1129: begin
+      1131: begin
         logic [20:0] held = dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_used_q;
         dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_used_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_used_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[1].u_lane.y_used_q === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1130: begin
+      1132: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_en_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_en_q = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_en_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1131: begin
+      1133: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_first_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_first_q = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_first_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1132: begin
+      1134: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_high;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_high[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_high[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_high === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1133: begin
+      1135: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_low;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_low[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_low[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_low === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1134: begin
+      1136: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_residue;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_residue[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_residue[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.acc_residue === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1135: begin
+      1137: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.carry_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.carry_q = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.carry_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1136: begin
+      1138: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_check_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_check_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_check_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_check_q === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1137: begin
+      1139: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_error;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_error = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1138: begin
+      1140: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_parity_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_parity_q = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1139: begin
+      1141: begin
         logic [15:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1140: begin
+      1142: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_used_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_used_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_used_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.coef_used_q === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1141: begin
+      1143: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.high_en_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.high_en_q = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.high_en_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1142: begin
+      1144: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.high_first_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.high_first_q = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.high_first_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1143: begin
-        logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_q[word];
-        dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_q[word][bit_index];
+      1145: begin
+        logic [20:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.low_part_q[word];
+        dut.u_afterglow.u_datapath.g_lane[2].u_lane.low_part_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.low_part_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
+        return dut.u_afterglow.u_datapath.g_lane[2].u_lane.low_part_q[word] === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1144: begin
+      1146: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_residue_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_residue_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_residue_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.part_residue_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1145: begin
+      1147: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_high_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_high_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_high_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_high_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1146: begin
+      1148: begin
         logic [36:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_q === (held ^ (37'(1) << bit_index)) ? 1 : 0;
       end
-      1147: begin
+      1149: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_residue_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_residue_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_residue_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.prod_residue_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1148: begin
+      1150: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.ring_q[word];
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.ring_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.ring_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.ring_q[word] === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1149: begin
+      1151: begin
         logic [20:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.tap_check_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.tap_check_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.tap_check_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.tap_check_q === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1150: begin
+      1152: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.tap_error;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.tap_error = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.tap_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1151: begin
+      1153: begin
+        logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.top_part_q;
+        dut.u_afterglow.u_datapath.g_lane[2].u_lane.top_part_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.top_part_q[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[2].u_lane.top_part_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
+      end
+      1154: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_parity_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_parity_q = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1152: begin
+      1155: begin
         logic [19:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_q === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      1153: begin
+      1156: begin
         logic [20:0] held = dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_used_q;
         dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_used_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_used_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[2].u_lane.y_used_q === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1154: begin
+      1157: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_en_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_en_q = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_en_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1155: begin
+      1158: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_first_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_first_q = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_first_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1156: begin
+      1159: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_high;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_high[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_high[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_high === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1157: begin
+      1160: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_low;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_low[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_low[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_low === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1158: begin
+      1161: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_residue;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_residue[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_residue[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.acc_residue === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1159: begin
+      1162: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.carry_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.carry_q = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.carry_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1160: begin
+      1163: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_check_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_check_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_check_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_check_q === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1161: begin
+      1164: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_error;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_error = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1162: begin
+      1165: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_parity_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_parity_q = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1163: begin
+      1166: begin
         logic [15:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1164: begin
+      1167: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_used_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_used_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_used_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.coef_used_q === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1165: begin
+      1168: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.high_en_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.high_en_q = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.high_en_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1166: begin
+      1169: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.high_first_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.high_first_q = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.high_first_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1167: begin
-        logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_q[word];
-        dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_q[word][bit_index];
+      1170: begin
+        logic [20:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.low_part_q[word];
+        dut.u_afterglow.u_datapath.g_lane[3].u_lane.low_part_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.low_part_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
+        return dut.u_afterglow.u_datapath.g_lane[3].u_lane.low_part_q[word] === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1168: begin
+      1171: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_residue_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_residue_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_residue_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.part_residue_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1169: begin
+      1172: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_high_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_high_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_high_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_high_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1170: begin
+      1173: begin
         logic [36:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_q === (held ^ (37'(1) << bit_index)) ? 1 : 0;
       end
-      1171: begin
+      1174: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_residue_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_residue_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_residue_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.prod_residue_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1172: begin
+      1175: begin
         logic [16:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.ring_q[word];
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.ring_q[word][bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.ring_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.ring_q[word] === (held ^ (17'(1) << bit_index)) ? 1 : 0;
       end
-      1173: begin
+      1176: begin
         logic [20:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.tap_check_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.tap_check_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.tap_check_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.tap_check_q === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1174: begin
+      1177: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.tap_error;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.tap_error = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.tap_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1175: begin
+      1178: begin
+        logic [21:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.top_part_q;
+        dut.u_afterglow.u_datapath.g_lane[3].u_lane.top_part_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.top_part_q[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_datapath.g_lane[3].u_lane.top_part_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
+      end
+      1179: begin
         logic held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_parity_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_parity_q = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1176: begin
+      1180: begin
         logic [19:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_q === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      1177: begin
+      1181: begin
         logic [20:0] held = dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_used_q;
         dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_used_q[bit_index] = ~dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_used_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.g_lane[3].u_lane.y_used_q === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1178: begin
+      1182: begin
         logic held = dut.u_afterglow.u_datapath.hist_error;
         dut.u_afterglow.u_datapath.hist_error = ~dut.u_afterglow.u_datapath.hist_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1179: begin
+      1183: begin
         logic [127:0] held = dut.u_afterglow.u_datapath.hist_parity_q;
         dut.u_afterglow.u_datapath.hist_parity_q[bit_index] = ~dut.u_afterglow.u_datapath.hist_parity_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.hist_parity_q === (held ^ (128'(1) << bit_index)) ? 1 : 0;
       end
-      1180: begin
+      1184: begin
         logic [19:0] held = dut.u_afterglow.u_datapath.hist_q[word];
         dut.u_afterglow.u_datapath.hist_q[word][bit_index] = ~dut.u_afterglow.u_datapath.hist_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.hist_q[word] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      1181: begin
+      1185: begin
         logic held = dut.u_afterglow.u_datapath.operand_q.first;
         dut.u_afterglow.u_datapath.operand_q.first = ~dut.u_afterglow.u_datapath.operand_q.first;
         return $isunknown(held) ? 2 : 1;
       end
-      1182: begin
+      1186: begin
         logic held = dut.u_afterglow.u_datapath.operand_q.last;
         dut.u_afterglow.u_datapath.operand_q.last = ~dut.u_afterglow.u_datapath.operand_q.last;
         return $isunknown(held) ? 2 : 1;
       end
-      1183: begin
+      1187: begin
         logic held = dut.u_afterglow.u_datapath.operand_q.parity;
         dut.u_afterglow.u_datapath.operand_q.parity = ~dut.u_afterglow.u_datapath.operand_q.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1184: begin
+      1188: begin
         logic held = dut.u_afterglow.u_datapath.operand_q.valid;
         dut.u_afterglow.u_datapath.operand_q.valid = ~dut.u_afterglow.u_datapath.operand_q.valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1185: begin
+      1189: begin
         logic held = dut.u_afterglow.u_datapath.pair_carry_q[0:0];
         dut.u_afterglow.u_datapath.pair_carry_q[0:0] = ~dut.u_afterglow.u_datapath.pair_carry_q[0:0];
         return $isunknown(held) ? 2 : 1;
       end
-      1186: begin
+      1190: begin
         logic held = dut.u_afterglow.u_datapath.pair_carry_q[1:1];
         dut.u_afterglow.u_datapath.pair_carry_q[1:1] = ~dut.u_afterglow.u_datapath.pair_carry_q[1:1];
         return $isunknown(held) ? 2 : 1;
       end
-      1187: begin
+      1191: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.pair_high_q[word];
         dut.u_afterglow.u_datapath.pair_high_q[word][bit_index] = ~dut.u_afterglow.u_datapath.pair_high_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.pair_high_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1188: begin
+      1192: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.pair_low_q[word];
         dut.u_afterglow.u_datapath.pair_low_q[word][bit_index] = ~dut.u_afterglow.u_datapath.pair_low_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.pair_low_q[word] === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1189: begin
+      1193: begin
         logic held = dut.u_afterglow.u_datapath.pair_low_valid_q;
         dut.u_afterglow.u_datapath.pair_low_valid_q = ~dut.u_afterglow.u_datapath.pair_low_valid_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1190: begin
+      1194: begin
         logic held = dut.u_afterglow.u_datapath.pair_valid_q;
         dut.u_afterglow.u_datapath.pair_valid_q = ~dut.u_afterglow.u_datapath.pair_valid_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1191: begin
+      1195: begin
         logic held = dut.u_afterglow.u_datapath.part_q.first;
         dut.u_afterglow.u_datapath.part_q.first = ~dut.u_afterglow.u_datapath.part_q.first;
         return $isunknown(held) ? 2 : 1;
       end
-      1192: begin
+      1196: begin
         logic held = dut.u_afterglow.u_datapath.part_q.last;
         dut.u_afterglow.u_datapath.part_q.last = ~dut.u_afterglow.u_datapath.part_q.last;
         return $isunknown(held) ? 2 : 1;
       end
-      1193: begin
+      1197: begin
         logic held = dut.u_afterglow.u_datapath.part_q.parity;
         dut.u_afterglow.u_datapath.part_q.parity = ~dut.u_afterglow.u_datapath.part_q.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1194: begin
+      1198: begin
         logic held = dut.u_afterglow.u_datapath.part_q.valid;
         dut.u_afterglow.u_datapath.part_q.valid = ~dut.u_afterglow.u_datapath.part_q.valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1195: begin
+      1199: begin
         logic held = dut.u_afterglow.u_datapath.pipe_error;
         dut.u_afterglow.u_datapath.pipe_error = ~dut.u_afterglow.u_datapath.pipe_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1196: begin
+      1200: begin
         logic held = dut.u_afterglow.u_datapath.prod_last_q;
         dut.u_afterglow.u_datapath.prod_last_q = ~dut.u_afterglow.u_datapath.prod_last_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1197: begin
+      1201: begin
         logic held = dut.u_afterglow.u_datapath.sum_carry_q;
         dut.u_afterglow.u_datapath.sum_carry_q = ~dut.u_afterglow.u_datapath.sum_carry_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1198: begin
+      1202: begin
         logic held = dut.u_afterglow.u_datapath.sum_error;
         dut.u_afterglow.u_datapath.sum_error = ~dut.u_afterglow.u_datapath.sum_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1199: begin
+      1203: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.sum_high_q;
         dut.u_afterglow.u_datapath.sum_high_q[bit_index] = ~dut.u_afterglow.u_datapath.sum_high_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.sum_high_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1200: begin
+      1204: begin
         logic [21:0] held = dut.u_afterglow.u_datapath.sum_low_q;
         dut.u_afterglow.u_datapath.sum_low_q[bit_index] = ~dut.u_afterglow.u_datapath.sum_low_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.sum_low_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      1201: begin
+      1205: begin
         logic [1:0] held = dut.u_afterglow.u_datapath.sum_residue_q;
         dut.u_afterglow.u_datapath.sum_residue_q[bit_index] = ~dut.u_afterglow.u_datapath.sum_residue_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_datapath.sum_residue_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1202: begin
+      1206: begin
         logic held = dut.u_afterglow.u_datapath.sum_valid_q;
         dut.u_afterglow.u_datapath.sum_valid_q = ~dut.u_afterglow.u_datapath.sum_valid_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1203: begin
+      1207: begin
         logic held = dut.u_afterglow.u_datapath.y_valid;
         dut.u_afterglow.u_datapath.y_valid = ~dut.u_afterglow.u_datapath.y_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1204: begin
+      1208: begin
         logic [13:0] held = dut.u_afterglow.u_divider.den_q;
         dut.u_afterglow.u_divider.den_q[bit_index] = ~dut.u_afterglow.u_divider.den_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider.den_q === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1205: begin
+      1209: begin
         logic held = dut.u_afterglow.u_divider.done;
         dut.u_afterglow.u_divider.done = ~dut.u_afterglow.u_divider.done;
         return $isunknown(held) ? 2 : 1;
       end
-      1206: begin
+      1210: begin
         logic held = dut.u_afterglow.u_divider.illegal;
         dut.u_afterglow.u_divider.illegal = ~dut.u_afterglow.u_divider.illegal;
         return $isunknown(held) ? 2 : 1;
       end
-      1207: begin
+      1211: begin
         logic held = dut.u_afterglow.u_divider.negative_q;
         dut.u_afterglow.u_divider.negative_q = ~dut.u_afterglow.u_divider.negative_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1208: begin
+      1212: begin
         logic [29:0] held = dut.u_afterglow.u_divider.num_q;
         dut.u_afterglow.u_divider.num_q[bit_index] = ~dut.u_afterglow.u_divider.num_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider.num_q === (held ^ (30'(1) << bit_index)) ? 1 : 0;
       end
-      1209: begin
+      1213: begin
         logic [15:0] held = dut.u_afterglow.u_divider.quotient;
         dut.u_afterglow.u_divider.quotient[bit_index] = ~dut.u_afterglow.u_divider.quotient[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider.quotient === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1210: begin
+      1214: begin
         logic [13:0] held = dut.u_afterglow.u_divider.rem_q;
         dut.u_afterglow.u_divider.rem_q[bit_index] = ~dut.u_afterglow.u_divider.rem_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider.rem_q === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1211: begin
+      1215: begin
         logic [2:0] held = dut.u_afterglow.u_divider.state_q;
         dut.u_afterglow.u_divider.state_q[bit_index] = ~dut.u_afterglow.u_divider.state_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider.state_q === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1212: begin
+      1216: begin
         logic held = dut.u_afterglow.u_divider.step_parity_q;
         dut.u_afterglow.u_divider.step_parity_q = ~dut.u_afterglow.u_divider.step_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1213: begin
+      1217: begin
         logic [4:0] held = dut.u_afterglow.u_divider.step_q;
         dut.u_afterglow.u_divider.step_q[bit_index] = ~dut.u_afterglow.u_divider.step_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider.step_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1214: begin
+      1218: begin
         logic [13:0] held = dut.u_afterglow.u_divider_check.den_q;
         dut.u_afterglow.u_divider_check.den_q[bit_index] = ~dut.u_afterglow.u_divider_check.den_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider_check.den_q === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1215: begin
+      1219: begin
         logic held = dut.u_afterglow.u_divider_check.done;
         dut.u_afterglow.u_divider_check.done = ~dut.u_afterglow.u_divider_check.done;
         return $isunknown(held) ? 2 : 1;
       end
-      1216: begin
+      1220: begin
         logic held = dut.u_afterglow.u_divider_check.illegal;
         dut.u_afterglow.u_divider_check.illegal = ~dut.u_afterglow.u_divider_check.illegal;
         return $isunknown(held) ? 2 : 1;
       end
-      1217: begin
+      1221: begin
         logic held = dut.u_afterglow.u_divider_check.negative_q;
         dut.u_afterglow.u_divider_check.negative_q = ~dut.u_afterglow.u_divider_check.negative_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1218: begin
+      1222: begin
         logic [29:0] held = dut.u_afterglow.u_divider_check.num_q;
         dut.u_afterglow.u_divider_check.num_q[bit_index] = ~dut.u_afterglow.u_divider_check.num_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider_check.num_q === (held ^ (30'(1) << bit_index)) ? 1 : 0;
       end
-      1219: begin
+      1223: begin
         logic [15:0] held = dut.u_afterglow.u_divider_check.quotient;
         dut.u_afterglow.u_divider_check.quotient[bit_index] = ~dut.u_afterglow.u_divider_check.quotient[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider_check.quotient === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1220: begin
+      1224: begin
         logic [13:0] held = dut.u_afterglow.u_divider_check.rem_q;
         dut.u_afterglow.u_divider_check.rem_q[bit_index] = ~dut.u_afterglow.u_divider_check.rem_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider_check.rem_q === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1221: begin
+      1225: begin
         logic [2:0] held = dut.u_afterglow.u_divider_check.state_q;
         dut.u_afterglow.u_divider_check.state_q[bit_index] = ~dut.u_afterglow.u_divider_check.state_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider_check.state_q === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1222: begin
+      1226: begin
         logic held = dut.u_afterglow.u_divider_check.step_parity_q;
         dut.u_afterglow.u_divider_check.step_parity_q = ~dut.u_afterglow.u_divider_check.step_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1223: begin
+      1227: begin
         logic [4:0] held = dut.u_afterglow.u_divider_check.step_q;
         dut.u_afterglow.u_divider_check.step_q[bit_index] = ~dut.u_afterglow.u_divider_check.step_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider_check.step_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      1224: begin
+      1228: begin
         logic [6:0] held = dut.u_afterglow.u_fetch.coef_addr_q;
         dut.u_afterglow.u_fetch.coef_addr_q[bit_index] = ~dut.u_afterglow.u_fetch.coef_addr_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_fetch.coef_addr_q === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1225: begin
+      1229: begin
         logic held = dut.u_afterglow.u_fetch.coef_fill_q;
         dut.u_afterglow.u_fetch.coef_fill_q = ~dut.u_afterglow.u_fetch.coef_fill_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1226: begin
+      1230: begin
         logic held = dut.u_afterglow.u_fetch.coef_live_q;
         dut.u_afterglow.u_fetch.coef_live_q = ~dut.u_afterglow.u_fetch.coef_live_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1227: begin
+      1231: begin
         logic held = dut.u_afterglow.u_fetch.coef_req_q;
         dut.u_afterglow.u_fetch.coef_req_q = ~dut.u_afterglow.u_fetch.coef_req_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1228: begin
+      1232: begin
         logic held = dut.u_afterglow.u_fetch.fetch_parity_q;
         dut.u_afterglow.u_fetch.fetch_parity_q = ~dut.u_afterglow.u_fetch.fetch_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1229: begin
+      1233: begin
         logic held = dut.u_afterglow.u_fetch.fill_cur_parity_q;
         dut.u_afterglow.u_fetch.fill_cur_parity_q = ~dut.u_afterglow.u_fetch.fill_cur_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1230: begin
+      1234: begin
         logic [31:0] held = dut.u_afterglow.u_fetch.fill_cur_q;
         dut.u_afterglow.u_fetch.fill_cur_q[bit_index] = ~dut.u_afterglow.u_fetch.fill_cur_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_fetch.fill_cur_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1231: begin
+      1235: begin
         logic held = dut.u_afterglow.u_fetch.fill_cur_valid_q;
         dut.u_afterglow.u_fetch.fill_cur_valid_q = ~dut.u_afterglow.u_fetch.fill_cur_valid_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1232: begin
+      1236: begin
         logic held = dut.u_afterglow.u_fetch.fill_error;
         dut.u_afterglow.u_fetch.fill_error = ~dut.u_afterglow.u_fetch.fill_error;
         return $isunknown(held) ? 2 : 1;
       end
-      1233: begin
+      1237: begin
         logic held = dut.u_afterglow.u_fetch.fill_next_parity_q;
         dut.u_afterglow.u_fetch.fill_next_parity_q = ~dut.u_afterglow.u_fetch.fill_next_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1234: begin
+      1238: begin
         logic [31:0] held = dut.u_afterglow.u_fetch.fill_next_q;
         dut.u_afterglow.u_fetch.fill_next_q[bit_index] = ~dut.u_afterglow.u_fetch.fill_next_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_fetch.fill_next_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1235: begin
+      1239: begin
         logic held = dut.u_afterglow.u_fetch.fill_next_valid_q;
         dut.u_afterglow.u_fetch.fill_next_valid_q = ~dut.u_afterglow.u_fetch.fill_next_valid_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1236: begin
+      1240: begin
         logic [3:0] held = dut.u_afterglow.u_fetch.fill_next_word_q;
         dut.u_afterglow.u_fetch.fill_next_word_q[bit_index] = ~dut.u_afterglow.u_fetch.fill_next_word_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_fetch.fill_next_word_q === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1237: begin
+      1241: begin
         logic [6:0] held = dut.u_afterglow.u_fetch.h_next_q;
         dut.u_afterglow.u_fetch.h_next_q[bit_index] = ~dut.u_afterglow.u_fetch.h_next_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_fetch.h_next_q === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1238: begin
+      1242: begin
         logic held = dut.u_afterglow.u_fetch.load_parity_q;
         dut.u_afterglow.u_fetch.load_parity_q = ~dut.u_afterglow.u_fetch.load_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1239: begin
+      1243: begin
         logic [20:0] held = dut.u_afterglow.u_guard.bound_q;
         dut.u_afterglow.u_guard.bound_q[bit_index] = ~dut.u_afterglow.u_guard.bound_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.bound_q === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1240: begin
+      1244: begin
         logic held = dut.u_afterglow.u_guard.over_q;
         dut.u_afterglow.u_guard.over_q = ~dut.u_afterglow.u_guard.over_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1241: begin
+      1245: begin
         logic held = dut.u_afterglow.u_guard.over_seen_q;
         dut.u_afterglow.u_guard.over_seen_q = ~dut.u_afterglow.u_guard.over_seen_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1242: begin
+      1246: begin
         logic [18:0] held = dut.u_afterglow.u_guard.pass_cycles_q;
         dut.u_afterglow.u_guard.pass_cycles_q[bit_index] = ~dut.u_afterglow.u_guard.pass_cycles_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.pass_cycles_q === (held ^ (19'(1) << bit_index)) ? 1 : 0;
       end
-      1243: begin
+      1247: begin
         logic [20:0] held = dut.u_afterglow.u_guard.u_elapsed.g_copy[0].u_copy.state;
         dut.u_afterglow.u_guard.u_elapsed.g_copy[0].u_copy.state[bit_index] = ~dut.u_afterglow.u_guard.u_elapsed.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.u_elapsed.g_copy[0].u_copy.state === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1244: begin
+      1248: begin
         logic [20:0] held = dut.u_afterglow.u_guard.u_elapsed.g_copy[1].u_copy.state;
         dut.u_afterglow.u_guard.u_elapsed.g_copy[1].u_copy.state[bit_index] = ~dut.u_afterglow.u_guard.u_elapsed.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.u_elapsed.g_copy[1].u_copy.state === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1245: begin
+      1249: begin
         logic [20:0] held = dut.u_afterglow.u_guard.u_elapsed.g_copy[2].u_copy.state;
         dut.u_afterglow.u_guard.u_elapsed.g_copy[2].u_copy.state[bit_index] = ~dut.u_afterglow.u_guard.u_elapsed.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.u_elapsed.g_copy[2].u_copy.state === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      1246: begin
+      1250: begin
         logic [35:0] held = dut.u_afterglow.u_guard.u_event.g_copy[0].u_copy.state;
         dut.u_afterglow.u_guard.u_event.g_copy[0].u_copy.state[bit_index] = ~dut.u_afterglow.u_guard.u_event.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.u_event.g_copy[0].u_copy.state === (held ^ (36'(1) << bit_index)) ? 1 : 0;
       end
-      1247: begin
+      1251: begin
         logic [35:0] held = dut.u_afterglow.u_guard.u_event.g_copy[1].u_copy.state;
         dut.u_afterglow.u_guard.u_event.g_copy[1].u_copy.state[bit_index] = ~dut.u_afterglow.u_guard.u_event.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.u_event.g_copy[1].u_copy.state === (held ^ (36'(1) << bit_index)) ? 1 : 0;
       end
-      1248: begin
+      1252: begin
         logic [35:0] held = dut.u_afterglow.u_guard.u_event.g_copy[2].u_copy.state;
         dut.u_afterglow.u_guard.u_event.g_copy[2].u_copy.state[bit_index] = ~dut.u_afterglow.u_guard.u_event.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.u_event.g_copy[2].u_copy.state === (held ^ (36'(1) << bit_index)) ? 1 : 0;
       end
-      1249: begin
+      1253: begin
         logic [17:0] held = dut.u_afterglow.u_guard.u_parity.g_copy[0].u_copy.state;
         dut.u_afterglow.u_guard.u_parity.g_copy[0].u_copy.state[bit_index] = ~dut.u_afterglow.u_guard.u_parity.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.u_parity.g_copy[0].u_copy.state === (held ^ (18'(1) << bit_index)) ? 1 : 0;
       end
-      1250: begin
+      1254: begin
         logic [17:0] held = dut.u_afterglow.u_guard.u_parity.g_copy[1].u_copy.state;
         dut.u_afterglow.u_guard.u_parity.g_copy[1].u_copy.state[bit_index] = ~dut.u_afterglow.u_guard.u_parity.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.u_parity.g_copy[1].u_copy.state === (held ^ (18'(1) << bit_index)) ? 1 : 0;
       end
-      1251: begin
+      1255: begin
         logic [17:0] held = dut.u_afterglow.u_guard.u_parity.g_copy[2].u_copy.state;
         dut.u_afterglow.u_guard.u_parity.g_copy[2].u_copy.state[bit_index] = ~dut.u_afterglow.u_guard.u_parity.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.u_parity.g_copy[2].u_copy.state === (held ^ (18'(1) << bit_index)) ? 1 : 0;
       end
-      1252: begin
+      1256: begin
         logic held = dut.u_afterglow.u_pedestal_copy.add_q;
         dut.u_afterglow.u_pedestal_copy.add_q = ~dut.u_afterglow.u_pedestal_copy.add_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1253: begin
+      1257: begin
         logic [12:0] held = dut.u_afterglow.u_pedestal_copy.count_q;
         dut.u_afterglow.u_pedestal_copy.count_q[bit_index] = ~dut.u_afterglow.u_pedestal_copy.count_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_pedestal_copy.count_q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1254: begin
+      1258: begin
         logic [28:0] held = dut.u_afterglow.u_pedestal_copy.sum_q;
         dut.u_afterglow.u_pedestal_copy.sum_q[bit_index] = ~dut.u_afterglow.u_pedestal_copy.sum_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_pedestal_copy.sum_q === (held ^ (29'(1) << bit_index)) ? 1 : 0;
       end
-      1255: begin
+      1259: begin
         logic [15:0] held = dut.u_afterglow.u_pedestal_copy.value_q;
         dut.u_afterglow.u_pedestal_copy.value_q[bit_index] = ~dut.u_afterglow.u_pedestal_copy.value_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_pedestal_copy.value_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1256: begin
+      1260: begin
         logic [1:0] held = dut.u_afterglow.u_slot_control.g_copy[0].u_copy.state;
         dut.u_afterglow.u_slot_control.g_copy[0].u_copy.state[bit_index] = ~dut.u_afterglow.u_slot_control.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_slot_control.g_copy[0].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1257: begin
+      1261: begin
         logic [1:0] held = dut.u_afterglow.u_slot_control.g_copy[1].u_copy.state;
         dut.u_afterglow.u_slot_control.g_copy[1].u_copy.state[bit_index] = ~dut.u_afterglow.u_slot_control.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_slot_control.g_copy[1].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1258: begin
+      1262: begin
         logic [1:0] held = dut.u_afterglow.u_slot_control.g_copy[2].u_copy.state;
         dut.u_afterglow.u_slot_control.g_copy[2].u_copy.state[bit_index] = ~dut.u_afterglow.u_slot_control.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_slot_control.g_copy[2].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1259: begin
+      1263: begin
         logic [44:0] held = dut.u_afterglow.u_slot_word.g_copy[0].u_copy.state;
         dut.u_afterglow.u_slot_word.g_copy[0].u_copy.state[bit_index] = ~dut.u_afterglow.u_slot_word.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_slot_word.g_copy[0].u_copy.state === (held ^ (45'(1) << bit_index)) ? 1 : 0;
       end
-      1260: begin
+      1264: begin
         logic [44:0] held = dut.u_afterglow.u_slot_word.g_copy[1].u_copy.state;
         dut.u_afterglow.u_slot_word.g_copy[1].u_copy.state[bit_index] = ~dut.u_afterglow.u_slot_word.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_slot_word.g_copy[1].u_copy.state === (held ^ (45'(1) << bit_index)) ? 1 : 0;
       end
-      1261: begin
+      1265: begin
         logic [44:0] held = dut.u_afterglow.u_slot_word.g_copy[2].u_copy.state;
         dut.u_afterglow.u_slot_word.g_copy[2].u_copy.state[bit_index] = ~dut.u_afterglow.u_slot_word.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_slot_word.g_copy[2].u_copy.state === (held ^ (45'(1) << bit_index)) ? 1 : 0;
       end
-      1262: begin
+      1266: begin
         logic held = dut.u_afterglow.u_timeout.g_copy[0].u_copy.state;
         dut.u_afterglow.u_timeout.g_copy[0].u_copy.state = ~dut.u_afterglow.u_timeout.g_copy[0].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1263: begin
+      1267: begin
         logic held = dut.u_afterglow.u_timeout.g_copy[1].u_copy.state;
         dut.u_afterglow.u_timeout.g_copy[1].u_copy.state = ~dut.u_afterglow.u_timeout.g_copy[1].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1264: begin
+      1268: begin
         logic held = dut.u_afterglow.u_timeout.g_copy[2].u_copy.state;
         dut.u_afterglow.u_timeout.g_copy[2].u_copy.state = ~dut.u_afterglow.u_timeout.g_copy[2].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1265: begin
+      1269: begin
         logic held = dut.u_afterglow.x_dbe_q;
         dut.u_afterglow.x_dbe_q = ~dut.u_afterglow.x_dbe_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1266: begin
+      1270: begin
         logic [15:0] held = dut.u_afterglow.x_hold_q;
         dut.u_afterglow.x_hold_q[bit_index] = ~dut.u_afterglow.x_hold_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.x_hold_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1267: begin
+      1271: begin
         logic held = dut.u_afterglow.x_parity_q;
         dut.u_afterglow.x_parity_q = ~dut.u_afterglow.x_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
 `endif
 `ifdef ULM_UPSET_FORMATTER_KEPT
-      1268: begin
+      1272: begin
         logic held = dut.map_bus.req;
         dut.map_bus.req = ~dut.map_bus.req;
         return $isunknown(held) ? 2 : 1;
       end
-      1269: begin
+      1273: begin
         logic [1:0] held = dut.map_bus.tag;
         dut.map_bus.tag[bit_index] = ~dut.map_bus.tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1270: begin
+      1274: begin
         logic [6:0] held = dut.u_formatter.g_slot[0].u_ram.access_check;
         dut.u_formatter.g_slot[0].u_ram.access_check[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.access_check[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.access_check === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1271: begin
+      1275: begin
         logic [31:0] held = dut.u_formatter.g_slot[0].u_ram.access_data;
         dut.u_formatter.g_slot[0].u_ram.access_data[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.access_data[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.access_data === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1272: begin
+      1276: begin
         logic [6:0] held = dut.u_formatter.g_slot[0].u_ram.rcheck;
         dut.u_formatter.g_slot[0].u_ram.rcheck[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.rcheck[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.rcheck === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1273: begin
+      1277: begin
         logic [31:0] held = dut.u_formatter.g_slot[0].u_ram.rdata;
         dut.u_formatter.g_slot[0].u_ram.rdata[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.rdata[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.rdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1274: begin
+      1278: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.rdbe;
         dut.u_formatter.g_slot[0].u_ram.rdbe = ~dut.u_formatter.g_slot[0].u_ram.rdbe;
         return $isunknown(held) ? 2 : 1;
       end
-      1275: begin
+      1279: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.rsbe;
         dut.u_formatter.g_slot[0].u_ram.rsbe = ~dut.u_formatter.g_slot[0].u_ram.rsbe;
         return $isunknown(held) ? 2 : 1;
       end
-      1276: begin
+      1280: begin
         logic [11:0] held = dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[0].u_copy.state;
         dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[0].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1277: begin
+      1281: begin
         logic [11:0] held = dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[1].u_copy.state;
         dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[1].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1278: begin
+      1282: begin
         logic [11:0] held = dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[2].u_copy.state;
         dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[2].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1279: begin
+      1283: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.u_ram.bist_fail;
         dut.u_formatter.g_slot[0].u_ram.u_ram.bist_fail = ~dut.u_formatter.g_slot[0].u_ram.u_ram.bist_fail;
         return $isunknown(held) ? 2 : 1;
       end
-      1280: begin
+      1284: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.u_ram.read_done;
         dut.u_formatter.g_slot[0].u_ram.u_ram.read_done = ~dut.u_formatter.g_slot[0].u_ram.u_ram.read_done;
         return $isunknown(held) ? 2 : 1;
       end
-      1281: begin
+      1285: begin
         logic [31:0] held = dut.u_formatter.g_slot[0].u_ram.u_rdata_copy.state;
         dut.u_formatter.g_slot[0].u_ram.u_rdata_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_rdata_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.u_rdata_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1282: begin
+      1286: begin
         logic [5:0] held = dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[0].u_copy.state;
         dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[0].u_copy.state === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      1283: begin
+      1287: begin
         logic [5:0] held = dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[1].u_copy.state;
         dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[1].u_copy.state === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      1284: begin
+      1288: begin
         logic [5:0] held = dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[2].u_copy.state;
         dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[2].u_copy.state === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      1285: begin
+      1289: begin
         logic [6:0] held = dut.u_formatter.g_slot[1].u_ram.access_check;
         dut.u_formatter.g_slot[1].u_ram.access_check[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.access_check[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.access_check === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1286: begin
+      1290: begin
         logic [31:0] held = dut.u_formatter.g_slot[1].u_ram.access_data;
         dut.u_formatter.g_slot[1].u_ram.access_data[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.access_data[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.access_data === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1287: begin
+      1291: begin
         logic [6:0] held = dut.u_formatter.g_slot[1].u_ram.rcheck;
         dut.u_formatter.g_slot[1].u_ram.rcheck[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.rcheck[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.rcheck === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1288: begin
+      1292: begin
         logic [31:0] held = dut.u_formatter.g_slot[1].u_ram.rdata;
         dut.u_formatter.g_slot[1].u_ram.rdata[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.rdata[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.rdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1289: begin
+      1293: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.rdbe;
         dut.u_formatter.g_slot[1].u_ram.rdbe = ~dut.u_formatter.g_slot[1].u_ram.rdbe;
         return $isunknown(held) ? 2 : 1;
       end
-      1290: begin
+      1294: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.rsbe;
         dut.u_formatter.g_slot[1].u_ram.rsbe = ~dut.u_formatter.g_slot[1].u_ram.rsbe;
         return $isunknown(held) ? 2 : 1;
       end
-      1291: begin
+      1295: begin
         logic [11:0] held = dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[0].u_copy.state;
         dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[0].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1292: begin
+      1296: begin
         logic [11:0] held = dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[1].u_copy.state;
         dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[1].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1293: begin
+      1297: begin
         logic [11:0] held = dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[2].u_copy.state;
         dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[2].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1294: begin
+      1298: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.u_ram.bist_fail;
         dut.u_formatter.g_slot[1].u_ram.u_ram.bist_fail = ~dut.u_formatter.g_slot[1].u_ram.u_ram.bist_fail;
         return $isunknown(held) ? 2 : 1;
       end
-      1295: begin
+      1299: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.u_ram.read_done;
         dut.u_formatter.g_slot[1].u_ram.u_ram.read_done = ~dut.u_formatter.g_slot[1].u_ram.u_ram.read_done;
         return $isunknown(held) ? 2 : 1;
       end
-      1296: begin
+      1300: begin
         logic [31:0] held = dut.u_formatter.g_slot[1].u_ram.u_rdata_copy.state;
         dut.u_formatter.g_slot[1].u_ram.u_rdata_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_rdata_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.u_rdata_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1297: begin
+      1301: begin
         logic [5:0] held = dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[0].u_copy.state;
         dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[0].u_copy.state === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      1298: begin
+      1302: begin
         logic [5:0] held = dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[1].u_copy.state;
         dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[1].u_copy.state === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      1299: begin
+      1303: begin
         logic [5:0] held = dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[2].u_copy.state;
         dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[2].u_copy.state === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      1300: begin
+      1304: begin
         logic held = dut.u_formatter.header_flag;
         dut.u_formatter.header_flag = ~dut.u_formatter.header_flag;
         return $isunknown(held) ? 2 : 1;
       end
-      1301: begin
+      1305: begin
         logic held = dut.u_formatter.sent_whole;
         dut.u_formatter.sent_whole = ~dut.u_formatter.sent_whole;
         return $isunknown(held) ? 2 : 1;
       end
-      1302: begin
+      1306: begin
         logic [3:0] held = dut.u_formatter.slot_state[word];
         dut.u_formatter.slot_state[word][bit_index] = ~dut.u_formatter.slot_state[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.slot_state[word] === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1303: begin
+      1307: begin
         logic [10:0] held = dut.u_formatter.u_control.g_copy[0].u_copy.state;
         dut.u_formatter.u_control.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_control.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_control.g_copy[0].u_copy.state === (held ^ (11'(1) << bit_index)) ? 1 : 0;
       end
-      1304: begin
+      1308: begin
         logic [10:0] held = dut.u_formatter.u_control.g_copy[1].u_copy.state;
         dut.u_formatter.u_control.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_control.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_control.g_copy[1].u_copy.state === (held ^ (11'(1) << bit_index)) ? 1 : 0;
       end
-      1305: begin
+      1309: begin
         logic [10:0] held = dut.u_formatter.u_control.g_copy[2].u_copy.state;
         dut.u_formatter.u_control.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_control.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_control.g_copy[2].u_copy.state === (held ^ (11'(1) << bit_index)) ? 1 : 0;
       end
-      1306: begin
+      1310: begin
         logic [48:0] held = dut.u_formatter.u_events.g_copy[0].u_copy.state;
         dut.u_formatter.u_events.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_events.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_events.g_copy[0].u_copy.state === (held ^ (49'(1) << bit_index)) ? 1 : 0;
       end
-      1307: begin
+      1311: begin
         logic [48:0] held = dut.u_formatter.u_events.g_copy[1].u_copy.state;
         dut.u_formatter.u_events.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_events.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_events.g_copy[1].u_copy.state === (held ^ (49'(1) << bit_index)) ? 1 : 0;
       end
-      1308: begin
+      1312: begin
         logic [48:0] held = dut.u_formatter.u_events.g_copy[2].u_copy.state;
         dut.u_formatter.u_events.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_events.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_events.g_copy[2].u_copy.state === (held ^ (49'(1) << bit_index)) ? 1 : 0;
       end
-      1309: begin
+      1313: begin
         logic [1:0] held = dut.u_formatter.u_fields.bitmap_bad;
         dut.u_formatter.u_fields.bitmap_bad[bit_index] = ~dut.u_formatter.u_fields.bitmap_bad[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.bitmap_bad === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1310: begin
+      1314: begin
         logic [7:0] held = dut.u_formatter.u_fields.flag_addr_q[word];
         dut.u_formatter.u_fields.flag_addr_q[word][bit_index] = ~dut.u_formatter.u_fields.flag_addr_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.flag_addr_q[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1311: begin
+      1315: begin
         logic [1:0] held = dut.u_formatter.u_fields.flag_bit_q;
         dut.u_formatter.u_fields.flag_bit_q[bit_index] = ~dut.u_formatter.u_fields.flag_bit_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.flag_bit_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1312: begin
+      1316: begin
         logic [1:0] held = dut.u_formatter.u_fields.flag_from_mu_q;
         dut.u_formatter.u_fields.flag_from_mu_q[bit_index] = ~dut.u_formatter.u_fields.flag_from_mu_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.flag_from_mu_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1313: begin
+      1317: begin
         logic [1:0] held = dut.u_formatter.u_fields.flag_par_q;
         dut.u_formatter.u_fields.flag_par_q[bit_index] = ~dut.u_formatter.u_fields.flag_par_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.flag_par_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1314: begin
+      1318: begin
         logic [1:0] held = dut.u_formatter.u_fields.flag_wr_q;
         dut.u_formatter.u_fields.flag_wr_q[bit_index] = ~dut.u_formatter.u_fields.flag_wr_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.flag_wr_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1315: begin
+      1319: begin
         logic [1:0] held = dut.u_formatter.u_fields.from_mu_q;
         dut.u_formatter.u_fields.from_mu_q[bit_index] = ~dut.u_formatter.u_fields.from_mu_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.from_mu_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1316: begin
+      1320: begin
         logic [1:0] held = dut.u_formatter.u_fields.geometry_par;
         dut.u_formatter.u_fields.geometry_par[bit_index] = ~dut.u_formatter.u_fields.geometry_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.geometry_par === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1317: begin
+      1321: begin
         logic [63:0] held = dut.u_formatter.u_fields.integral_par[word];
         dut.u_formatter.u_fields.integral_par[word][bit_index] = ~dut.u_formatter.u_fields.integral_par[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.integral_par[word] === (held ^ (64'(1) << bit_index)) ? 1 : 0;
       end
-      1318: begin
+      1322: begin
         logic held = dut.u_formatter.u_fields.map_other;
         dut.u_formatter.u_fields.map_other = ~dut.u_formatter.u_fields.map_other;
         return $isunknown(held) ? 2 : 1;
       end
-      1319: begin
+      1323: begin
         logic [9:0] held = dut.u_formatter.u_fields.map_par;
         dut.u_formatter.u_fields.map_par[bit_index] = ~dut.u_formatter.u_fields.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1320: begin
+      1324: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.excl_first;
         dut.u_formatter.u_fields.map_q.excl_first[bit_index] = ~dut.u_formatter.u_fields.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1321: begin
+      1325: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.excluded;
         dut.u_formatter.u_fields.map_q.excluded[bit_index] = ~dut.u_formatter.u_fields.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1322: begin
+      1326: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.first_orbit;
         dut.u_formatter.u_fields.map_q.first_orbit[bit_index] = ~dut.u_formatter.u_fields.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1323: begin
+      1327: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.hist_dbe;
         dut.u_formatter.u_fields.map_q.hist_dbe[bit_index] = ~dut.u_formatter.u_fields.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1324: begin
+      1328: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.hist_first;
         dut.u_formatter.u_fields.map_q.hist_first[bit_index] = ~dut.u_formatter.u_fields.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1325: begin
+      1329: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.hist_sbe;
         dut.u_formatter.u_fields.map_q.hist_sbe[bit_index] = ~dut.u_formatter.u_fields.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1326: begin
+      1330: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.jump_pos;
         dut.u_formatter.u_fields.map_q.jump_pos[bit_index] = ~dut.u_formatter.u_fields.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1327: begin
+      1331: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.nibble;
         dut.u_formatter.u_fields.map_q.nibble[bit_index] = ~dut.u_formatter.u_fields.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1328: begin
+      1332: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.saturated;
         dut.u_formatter.u_fields.map_q.saturated[bit_index] = ~dut.u_formatter.u_fields.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1329: begin
+      1333: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.slot_dbe;
         dut.u_formatter.u_fields.map_q.slot_dbe[bit_index] = ~dut.u_formatter.u_fields.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1330: begin
+      1334: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.slot_sbe;
         dut.u_formatter.u_fields.map_q.slot_sbe[bit_index] = ~dut.u_formatter.u_fields.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1331: begin
+      1335: begin
         logic held = dut.u_formatter.u_fields.map_q.w14.ag_parity;
         dut.u_formatter.u_fields.map_q.w14.ag_parity = ~dut.u_formatter.u_fields.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1332: begin
+      1336: begin
         logic [7:0] held = dut.u_formatter.u_fields.map_q.w14.coef_events;
         dut.u_formatter.u_fields.map_q.w14.coef_events[bit_index] = ~dut.u_formatter.u_fields.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1333: begin
+      1337: begin
         logic [11:0] held = dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch;
         dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1334: begin
+      1338: begin
         logic held = dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_valid;
         dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_valid = ~dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1335: begin
+      1339: begin
         logic [6:0] held = dut.u_formatter.u_fields.map_q.w14.reserved;
         dut.u_formatter.u_fields.map_q.w14.reserved[bit_index] = ~dut.u_formatter.u_fields.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1336: begin
+      1340: begin
         logic [2:0] held = dut.u_formatter.u_fields.map_q.w14.spare;
         dut.u_formatter.u_fields.map_q.w14.spare[bit_index] = ~dut.u_formatter.u_fields.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1337: begin
+      1341: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.all_invalid;
         dut.u_formatter.u_fields.map_q.w7.all_invalid = ~dut.u_formatter.u_fields.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1338: begin
+      1342: begin
         logic [7:0] held = dut.u_formatter.u_fields.map_q.w7.bcr_count;
         dut.u_formatter.u_fields.map_q.w7.bcr_count[bit_index] = ~dut.u_formatter.u_fields.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1339: begin
+      1343: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.bcr_early;
         dut.u_formatter.u_fields.map_q.w7.bcr_early = ~dut.u_formatter.u_fields.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1340: begin
+      1344: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.bcr_jump;
         dut.u_formatter.u_fields.map_q.w7.bcr_jump = ~dut.u_formatter.u_fields.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1341: begin
+      1345: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.bcr_late;
         dut.u_formatter.u_fields.map_q.w7.bcr_late = ~dut.u_formatter.u_fields.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1342: begin
+      1346: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.bcr_missing;
         dut.u_formatter.u_fields.map_q.w7.bcr_missing = ~dut.u_formatter.u_fields.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1343: begin
+      1347: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.parity;
         dut.u_formatter.u_fields.map_q.w7.parity = ~dut.u_formatter.u_fields.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1344: begin
+      1348: begin
         logic [7:0] held = dut.u_formatter.u_fields.map_q.w7.port_flags;
         dut.u_formatter.u_fields.map_q.w7.port_flags[bit_index] = ~dut.u_formatter.u_fields.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1345: begin
+      1349: begin
         logic [7:0] held = dut.u_formatter.u_fields.map_q.w7.port_tag_flags;
         dut.u_formatter.u_fields.map_q.w7.port_tag_flags[bit_index] = ~dut.u_formatter.u_fields.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1346: begin
+      1350: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.strobe;
         dut.u_formatter.u_fields.map_q.w7.strobe = ~dut.u_formatter.u_fields.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1347: begin
+      1351: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.timeout;
         dut.u_formatter.u_fields.map_q.w7.timeout = ~dut.u_formatter.u_fields.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1348: begin
+      1352: begin
         logic [1:0] held = dut.u_formatter.u_fields.mask_par;
         dut.u_formatter.u_fields.mask_par[bit_index] = ~dut.u_formatter.u_fields.mask_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.mask_par === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1349: begin
+      1353: begin
         logic [1:0] held = dut.u_formatter.u_fields.new_bit_q;
         dut.u_formatter.u_fields.new_bit_q[bit_index] = ~dut.u_formatter.u_fields.new_bit_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.new_bit_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1350: begin
+      1354: begin
         logic [1:0] held = dut.u_formatter.u_fields.old_bit_q;
         dut.u_formatter.u_fields.old_bit_q[bit_index] = ~dut.u_formatter.u_fields.old_bit_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.old_bit_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1351: begin
+      1355: begin
         logic [1:0] held = dut.u_formatter.u_fields.pedestal_par;
         dut.u_formatter.u_fields.pedestal_par[bit_index] = ~dut.u_formatter.u_fields.pedestal_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.pedestal_par === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1352: begin
+      1356: begin
         logic [1:0] held = dut.u_formatter.u_fields.skip_field_par;
         dut.u_formatter.u_fields.skip_field_par[bit_index] = ~dut.u_formatter.u_fields.skip_field_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.skip_field_par === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1353: begin
+      1357: begin
         logic [31:0] held = dut.u_formatter.u_fields.slot_integral[word][bit_index / 32];
         dut.u_formatter.u_fields.slot_integral[word][bit_index / 32][bit_index % 32] = ~dut.u_formatter.u_fields.slot_integral[word][bit_index / 32][bit_index % 32];
         if ($isunknown(held[bit_index % 32])) return 2;
         return dut.u_formatter.u_fields.slot_integral[word][bit_index / 32] === (held ^ (32'(1) << (bit_index % 32))) ? 1 : 0;
       end
-      1354: begin
+      1358: begin
         logic [7:0] held = dut.u_formatter.u_fields.slot_k[word];
         dut.u_formatter.u_fields.slot_k[word][bit_index] = ~dut.u_formatter.u_fields.slot_k[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_k[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1355: begin
+      1359: begin
         logic [12:0] held = dut.u_formatter.u_fields.slot_len[word];
         dut.u_formatter.u_fields.slot_len[word][bit_index] = ~dut.u_formatter.u_fields.slot_len[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_len[word] === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1356: begin
+      1360: begin
         logic [31:0] held = dut.u_formatter.u_fields.slot_mask[word];
         dut.u_formatter.u_fields.slot_mask[word][bit_index] = ~dut.u_formatter.u_fields.slot_mask[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_mask[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1357: begin
+      1361: begin
         logic [3:0] held = dut.u_formatter.u_fields.slot_nsize[word];
         dut.u_formatter.u_fields.slot_nsize[word][bit_index] = ~dut.u_formatter.u_fields.slot_nsize[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_nsize[word] === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1358: begin
+      1362: begin
         logic [15:0] held = dut.u_formatter.u_fields.slot_pedestal[word];
         dut.u_formatter.u_fields.slot_pedestal[word][bit_index] = ~dut.u_formatter.u_fields.slot_pedestal[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_pedestal[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1359: begin
+      1363: begin
         logic [31:0] held = dut.u_formatter.u_fields.slot_skip[word];
         dut.u_formatter.u_fields.slot_skip[word][bit_index] = ~dut.u_formatter.u_fields.slot_skip[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_skip[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1360: begin
+      1364: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][0];
         dut.u_formatter.u_fields.untrusted_bits[0][0][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][0][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][0] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1361: begin
+      1365: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][1];
         dut.u_formatter.u_fields.untrusted_bits[0][1][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][1][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][1] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1362: begin
+      1366: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][2];
         dut.u_formatter.u_fields.untrusted_bits[0][2][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][2][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][2] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1363: begin
+      1367: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][3];
         dut.u_formatter.u_fields.untrusted_bits[0][3][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][3][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][3] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1364: begin
+      1368: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][4];
         dut.u_formatter.u_fields.untrusted_bits[0][4][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][4][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][4] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1365: begin
+      1369: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][5];
         dut.u_formatter.u_fields.untrusted_bits[0][5][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][5][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][5] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1366: begin
+      1370: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][6];
         dut.u_formatter.u_fields.untrusted_bits[0][6][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][6][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][6] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1367: begin
+      1371: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][7];
         dut.u_formatter.u_fields.untrusted_bits[0][7][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][7][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][7] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1368: begin
+      1372: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][0];
         dut.u_formatter.u_fields.untrusted_bits[1][0][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][0][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][0] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1369: begin
+      1373: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][1];
         dut.u_formatter.u_fields.untrusted_bits[1][1][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][1][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][1] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1370: begin
+      1374: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][2];
         dut.u_formatter.u_fields.untrusted_bits[1][2][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][2][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][2] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1371: begin
+      1375: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][3];
         dut.u_formatter.u_fields.untrusted_bits[1][3][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][3][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][3] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1372: begin
+      1376: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][4];
         dut.u_formatter.u_fields.untrusted_bits[1][4][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][4][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][4] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1373: begin
+      1377: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][5];
         dut.u_formatter.u_fields.untrusted_bits[1][5][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][5][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][5] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1374: begin
+      1378: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][6];
         dut.u_formatter.u_fields.untrusted_bits[1][6][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][6][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][6] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1375: begin
+      1379: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][7];
         dut.u_formatter.u_fields.untrusted_bits[1][7][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][7][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][7] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1376: begin
+      1380: begin
         logic [7:0] held = dut.u_formatter.u_fields.untrusted_par[word];
         dut.u_formatter.u_fields.untrusted_par[word][bit_index] = ~dut.u_formatter.u_fields.untrusted_par[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_par[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1377: begin
+      1381: begin
         logic [7:0] held = dut.u_formatter.u_fields.write_addr_q[word];
         dut.u_formatter.u_fields.write_addr_q[word][bit_index] = ~dut.u_formatter.u_fields.write_addr_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.write_addr_q[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1378: begin
+      1382: begin
         logic [1:0] held = dut.u_formatter.u_fields.write_par_q;
         dut.u_formatter.u_fields.write_par_q[bit_index] = ~dut.u_formatter.u_fields.write_par_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.write_par_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1379: begin
+      1383: begin
         logic [1:0] held = dut.u_formatter.u_fields.write_q;
         dut.u_formatter.u_fields.write_q[bit_index] = ~dut.u_formatter.u_fields.write_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.write_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1380: begin
+      1384: begin
         logic [101:0] held = dut.u_formatter.u_guard.u_state.g_copy[0].u_copy.state;
         dut.u_formatter.u_guard.u_state.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_guard.u_state.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_guard.u_state.g_copy[0].u_copy.state === (held ^ (102'(1) << bit_index)) ? 1 : 0;
       end
-      1381: begin
+      1385: begin
         logic [101:0] held = dut.u_formatter.u_guard.u_state.g_copy[1].u_copy.state;
         dut.u_formatter.u_guard.u_state.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_guard.u_state.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_guard.u_state.g_copy[1].u_copy.state === (held ^ (102'(1) << bit_index)) ? 1 : 0;
       end
-      1382: begin
+      1386: begin
         logic [101:0] held = dut.u_formatter.u_guard.u_state.g_copy[2].u_copy.state;
         dut.u_formatter.u_guard.u_state.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_guard.u_state.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_guard.u_state.g_copy[2].u_copy.state === (held ^ (102'(1) << bit_index)) ? 1 : 0;
       end
-      1383: begin
+      1387: begin
         logic [3:0] held = dut.u_formatter.u_job_request.g_copy[0].u_copy.state;
         dut.u_formatter.u_job_request.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_job_request.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_job_request.g_copy[0].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1384: begin
+      1388: begin
         logic [3:0] held = dut.u_formatter.u_job_request.g_copy[1].u_copy.state;
         dut.u_formatter.u_job_request.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_job_request.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_job_request.g_copy[1].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1385: begin
+      1389: begin
         logic [3:0] held = dut.u_formatter.u_job_request.g_copy[2].u_copy.state;
         dut.u_formatter.u_job_request.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_job_request.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_job_request.g_copy[2].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1386: begin
+      1390: begin
         logic [3:0] held = dut.u_formatter.u_send_control.g_copy[0].u_copy.state;
         dut.u_formatter.u_send_control.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_send_control.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_send_control.g_copy[0].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1387: begin
+      1391: begin
         logic [3:0] held = dut.u_formatter.u_send_control.g_copy[1].u_copy.state;
         dut.u_formatter.u_send_control.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_send_control.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_send_control.g_copy[1].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1388: begin
+      1392: begin
         logic [3:0] held = dut.u_formatter.u_send_control.g_copy[2].u_copy.state;
         dut.u_formatter.u_send_control.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_send_control.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_send_control.g_copy[2].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1389: begin
+      1393: begin
         logic [31:0] held = dut.u_formatter.u_sender.crc;
         dut.u_formatter.u_sender.crc[bit_index] = ~dut.u_formatter.u_sender.crc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.crc === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1390: begin
+      1394: begin
         logic [31:0] held = dut.u_formatter.u_sender.crc_sent;
         dut.u_formatter.u_sender.crc_sent[bit_index] = ~dut.u_formatter.u_sender.crc_sent[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.crc_sent === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1391: begin
+      1395: begin
         logic held = dut.u_formatter.u_sender.cut;
         dut.u_formatter.u_sender.cut = ~dut.u_formatter.u_sender.cut;
         return $isunknown(held) ? 2 : 1;
       end
-      1392: begin
+      1396: begin
         logic [15:0] held = dut.u_formatter.u_sender.dbe_count;
         dut.u_formatter.u_sender.dbe_count[bit_index] = ~dut.u_formatter.u_sender.dbe_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.dbe_count === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1393: begin
+      1397: begin
         logic held = dut.u_formatter.u_sender.fault;
         dut.u_formatter.u_sender.fault = ~dut.u_formatter.u_sender.fault;
         return $isunknown(held) ? 2 : 1;
       end
-      1394: begin
+      1398: begin
         logic held = dut.u_formatter.u_sender.fault_parity;
         dut.u_formatter.u_sender.fault_parity = ~dut.u_formatter.u_sender.fault_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1395: begin
+      1399: begin
         logic [3:0] held = dut.u_formatter.u_sender.fifo_count;
         dut.u_formatter.u_sender.fifo_count[bit_index] = ~dut.u_formatter.u_sender.fifo_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_count === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1396: begin
+      1400: begin
         logic [32:0] held = dut.u_formatter.u_sender.fifo_mem[word];
         dut.u_formatter.u_sender.fifo_mem[word][bit_index] = ~dut.u_formatter.u_sender.fifo_mem[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_mem[word] === (held ^ (33'(1) << bit_index)) ? 1 : 0;
       end
-      1397: begin
+      1401: begin
         logic held = dut.u_formatter.u_sender.fifo_par;
         dut.u_formatter.u_sender.fifo_par = ~dut.u_formatter.u_sender.fifo_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1398: begin
+      1402: begin
         logic [2:0] held = dut.u_formatter.u_sender.fifo_rd;
         dut.u_formatter.u_sender.fifo_rd[bit_index] = ~dut.u_formatter.u_sender.fifo_rd[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_rd === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1399: begin
+      1403: begin
         logic [2:0] held = dut.u_formatter.u_sender.fifo_wr;
         dut.u_formatter.u_sender.fifo_wr[bit_index] = ~dut.u_formatter.u_sender.fifo_wr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_wr === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1400: begin
+      1404: begin
         logic [11:0] held = dut.u_formatter.u_sender.first_dbe_bunch;
         dut.u_formatter.u_sender.first_dbe_bunch[bit_index] = ~dut.u_formatter.u_sender.first_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.first_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1401: begin
+      1405: begin
         logic held = dut.u_formatter.u_sender.first_dbe_valid;
         dut.u_formatter.u_sender.first_dbe_valid = ~dut.u_formatter.u_sender.first_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1402: begin
+      1406: begin
         logic held = dut.u_formatter.u_sender.geometry_par;
         dut.u_formatter.u_sender.geometry_par = ~dut.u_formatter.u_sender.geometry_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1403: begin
+      1407: begin
         logic held = dut.u_formatter.u_sender.header_par_q;
         dut.u_formatter.u_sender.header_par_q = ~dut.u_formatter.u_sender.header_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1404: begin
+      1408: begin
         logic [31:0] held = dut.u_formatter.u_sender.header_q;
         dut.u_formatter.u_sender.header_q[bit_index] = ~dut.u_formatter.u_sender.header_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.header_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1405: begin
+      1409: begin
         logic [12:0] held = dut.u_formatter.u_sender.idx;
         dut.u_formatter.u_sender.idx[bit_index] = ~dut.u_formatter.u_sender.idx[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.idx === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1406: begin
+      1410: begin
         logic held = dut.u_formatter.u_sender.idx_par;
         dut.u_formatter.u_sender.idx_par = ~dut.u_formatter.u_sender.idx_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1407: begin
+      1411: begin
         logic held = dut.u_formatter.u_sender.integral_par_q;
         dut.u_formatter.u_sender.integral_par_q = ~dut.u_formatter.u_sender.integral_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1408: begin
+      1412: begin
         logic held = dut.u_formatter.u_sender.integral_parity;
         dut.u_formatter.u_sender.integral_parity = ~dut.u_formatter.u_sender.integral_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1409: begin
+      1413: begin
         logic [31:0] held = dut.u_formatter.u_sender.integral_q;
         dut.u_formatter.u_sender.integral_q[bit_index] = ~dut.u_formatter.u_sender.integral_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.integral_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1410: begin
+      1414: begin
         logic [12:0] held = dut.u_formatter.u_sender.length_q;
         dut.u_formatter.u_sender.length_q[bit_index] = ~dut.u_formatter.u_sender.length_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.length_q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1411: begin
+      1415: begin
         logic [31:0] held = dut.u_formatter.u_sender.m_axis_tdata;
         dut.u_formatter.u_sender.m_axis_tdata[bit_index] = ~dut.u_formatter.u_sender.m_axis_tdata[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.m_axis_tdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1412: begin
+      1416: begin
         logic held = dut.u_formatter.u_sender.m_axis_tlast;
         dut.u_formatter.u_sender.m_axis_tlast = ~dut.u_formatter.u_sender.m_axis_tlast;
         return $isunknown(held) ? 2 : 1;
       end
-      1413: begin
+      1417: begin
         logic held = dut.u_formatter.u_sender.m_axis_tvalid;
         dut.u_formatter.u_sender.m_axis_tvalid = ~dut.u_formatter.u_sender.m_axis_tvalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1414: begin
+      1418: begin
         logic held = dut.u_formatter.u_sender.record_bad;
         dut.u_formatter.u_sender.record_bad = ~dut.u_formatter.u_sender.record_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      1415: begin
+      1419: begin
         logic held = dut.u_formatter.u_sender.record_open;
         dut.u_formatter.u_sender.record_open = ~dut.u_formatter.u_sender.record_open;
         return $isunknown(held) ? 2 : 1;
       end
-      1416: begin
+      1420: begin
         logic [3:0] held = dut.u_formatter.u_sender.reserved;
         dut.u_formatter.u_sender.reserved[bit_index] = ~dut.u_formatter.u_sender.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.reserved === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1417: begin
+      1421: begin
         logic held = dut.u_formatter.u_sender.reserved_par;
         dut.u_formatter.u_sender.reserved_par = ~dut.u_formatter.u_sender.reserved_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1418: begin
+      1422: begin
         logic [15:0] held = dut.u_formatter.u_sender.sbe_count;
         dut.u_formatter.u_sender.sbe_count[bit_index] = ~dut.u_formatter.u_sender.sbe_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.sbe_count === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1419: begin
+      1423: begin
         logic [3:0] held = dut.u_formatter.u_sender.section;
         dut.u_formatter.u_sender.section[bit_index] = ~dut.u_formatter.u_sender.section[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.section === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1420: begin
+      1424: begin
         logic held = dut.u_formatter.u_sender.trailer_par;
         dut.u_formatter.u_sender.trailer_par = ~dut.u_formatter.u_sender.trailer_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1421: begin
+      1425: begin
         logic [53:0] held = dut.u_formatter.u_sender.u_desc.g_copy[0].u_copy.state;
         dut.u_formatter.u_sender.u_desc.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_desc.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_desc.g_copy[0].u_copy.state === (held ^ (54'(1) << bit_index)) ? 1 : 0;
       end
-      1422: begin
+      1426: begin
         logic [53:0] held = dut.u_formatter.u_sender.u_desc.g_copy[1].u_copy.state;
         dut.u_formatter.u_sender.u_desc.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_desc.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_desc.g_copy[1].u_copy.state === (held ^ (54'(1) << bit_index)) ? 1 : 0;
       end
-      1423: begin
+      1427: begin
         logic [53:0] held = dut.u_formatter.u_sender.u_desc.g_copy[2].u_copy.state;
         dut.u_formatter.u_sender.u_desc.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_desc.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_desc.g_copy[2].u_copy.state === (held ^ (54'(1) << bit_index)) ? 1 : 0;
       end
-      1424: begin
+      1428: begin
         logic [31:0] held = dut.u_formatter.u_sender.u_word_copy.state;
         dut.u_formatter.u_sender.u_word_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_word_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_word_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1425: begin
+      1429: begin
         logic [1:0] held = dut.u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state;
         dut.u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1426: begin
+      1430: begin
         logic [1:0] held = dut.u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state;
         dut.u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1427: begin
+      1431: begin
         logic [1:0] held = dut.u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state;
         dut.u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1428: begin
+      1432: begin
         logic held = dut.u_formatter.u_sender.untrusted_par_q;
         dut.u_formatter.u_sender.untrusted_par_q = ~dut.u_formatter.u_sender.untrusted_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1429: begin
+      1433: begin
         logic [31:0] held = dut.u_formatter.u_sender.untrusted_q;
         dut.u_formatter.u_sender.untrusted_q[bit_index] = ~dut.u_formatter.u_sender.untrusted_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.untrusted_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1430: begin
+      1434: begin
         logic [12:0] held = dut.u_formatter.u_sender.untrusted_words;
         dut.u_formatter.u_sender.untrusted_words[bit_index] = ~dut.u_formatter.u_sender.untrusted_words[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.untrusted_words === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1431: begin
+      1435: begin
         logic [31:0] held = dut.u_formatter.u_sender.word_q;
         dut.u_formatter.u_sender.word_q[bit_index] = ~dut.u_formatter.u_sender.word_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.word_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1432: begin
+      1436: begin
         logic held = dut.u_formatter.u_skip.addend_par_q;
         dut.u_formatter.u_skip.addend_par_q = ~dut.u_formatter.u_skip.addend_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1433: begin
+      1437: begin
         logic [32:0] held = dut.u_formatter.u_skip.addend_q;
         dut.u_formatter.u_skip.addend_q[bit_index] = ~dut.u_formatter.u_skip.addend_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.addend_q === (held ^ (33'(1) << bit_index)) ? 1 : 0;
       end
-      1434: begin
+      1438: begin
         logic held = dut.u_formatter.u_skip.changed_q;
         dut.u_formatter.u_skip.changed_q = ~dut.u_formatter.u_skip.changed_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1435: begin
+      1439: begin
         logic [31:0] held = dut.u_formatter.u_skip.count;
         dut.u_formatter.u_skip.count[bit_index] = ~dut.u_formatter.u_skip.count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.count === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1436: begin
+      1440: begin
         logic held = dut.u_formatter.u_skip.err_q;
         dut.u_formatter.u_skip.err_q = ~dut.u_formatter.u_skip.err_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1437: begin
+      1441: begin
         logic held = dut.u_formatter.u_skip.par_q;
         dut.u_formatter.u_skip.par_q = ~dut.u_formatter.u_skip.par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1438: begin
+      1442: begin
         logic held = dut.u_formatter.u_skip.serving_q;
         dut.u_formatter.u_skip.serving_q = ~dut.u_formatter.u_skip.serving_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1439: begin
+      1443: begin
         logic [31:0] held = dut.u_formatter.u_skip.u_count_copy.state;
         dut.u_formatter.u_skip.u_count_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_count_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_count_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1440: begin
+      1444: begin
         logic [3:0] held = dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state;
         dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1441: begin
+      1445: begin
         logic [3:0] held = dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state;
         dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1442: begin
+      1446: begin
         logic [3:0] held = dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state;
         dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1443: begin
+      1447: begin
         logic [31:0] held = dut.u_formatter.u_skip.value[word];
         dut.u_formatter.u_skip.value[word][bit_index] = ~dut.u_formatter.u_skip.value[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.value[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1444: begin
+      1448: begin
         logic [3:0] held = dut.u_formatter.u_skip.value_par;
         dut.u_formatter.u_skip.value_par[bit_index] = ~dut.u_formatter.u_skip.value_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
@@ -11921,1641 +11953,1641 @@
       end
 `endif
 `ifdef ULM_UPSET_ERR_MGR_KEPT
-      1445: begin
+      1449: begin
         logic held = dut.u_err_mgr.bist_acc_q.active;
         dut.u_err_mgr.bist_acc_q.active = ~dut.u_err_mgr.bist_acc_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1446: begin
+      1450: begin
         logic [13:0] held = dut.u_err_mgr.bist_acc_q.addr;
         dut.u_err_mgr.bist_acc_q.addr[bit_index] = ~dut.u_err_mgr.bist_acc_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_acc_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1447: begin
+      1451: begin
         logic held = dut.u_err_mgr.bist_acc_q.ce;
         dut.u_err_mgr.bist_acc_q.ce = ~dut.u_err_mgr.bist_acc_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1448: begin
+      1452: begin
         logic held = dut.u_err_mgr.bist_acc_q.check;
         dut.u_err_mgr.bist_acc_q.check = ~dut.u_err_mgr.bist_acc_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1449: begin
+      1453: begin
         logic held = dut.u_err_mgr.bist_acc_q.clear;
         dut.u_err_mgr.bist_acc_q.clear = ~dut.u_err_mgr.bist_acc_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1450: begin
+      1454: begin
         logic held = dut.u_err_mgr.bist_acc_q.data;
         dut.u_err_mgr.bist_acc_q.data = ~dut.u_err_mgr.bist_acc_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1451: begin
+      1455: begin
         logic held = dut.u_err_mgr.bist_acc_q.expect_bit;
         dut.u_err_mgr.bist_acc_q.expect_bit = ~dut.u_err_mgr.bist_acc_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1452: begin
+      1456: begin
         logic held = dut.u_err_mgr.bist_acc_q.we;
         dut.u_err_mgr.bist_acc_q.we = ~dut.u_err_mgr.bist_acc_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1453: begin
+      1457: begin
         logic held = dut.u_err_mgr.bist_fmt_q.active;
         dut.u_err_mgr.bist_fmt_q.active = ~dut.u_err_mgr.bist_fmt_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1454: begin
+      1458: begin
         logic [13:0] held = dut.u_err_mgr.bist_fmt_q.addr;
         dut.u_err_mgr.bist_fmt_q.addr[bit_index] = ~dut.u_err_mgr.bist_fmt_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_fmt_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1455: begin
+      1459: begin
         logic held = dut.u_err_mgr.bist_fmt_q.ce;
         dut.u_err_mgr.bist_fmt_q.ce = ~dut.u_err_mgr.bist_fmt_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1456: begin
+      1460: begin
         logic held = dut.u_err_mgr.bist_fmt_q.check;
         dut.u_err_mgr.bist_fmt_q.check = ~dut.u_err_mgr.bist_fmt_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1457: begin
+      1461: begin
         logic held = dut.u_err_mgr.bist_fmt_q.clear;
         dut.u_err_mgr.bist_fmt_q.clear = ~dut.u_err_mgr.bist_fmt_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1458: begin
+      1462: begin
         logic held = dut.u_err_mgr.bist_fmt_q.data;
         dut.u_err_mgr.bist_fmt_q.data = ~dut.u_err_mgr.bist_fmt_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1459: begin
+      1463: begin
         logic held = dut.u_err_mgr.bist_fmt_q.expect_bit;
         dut.u_err_mgr.bist_fmt_q.expect_bit = ~dut.u_err_mgr.bist_fmt_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1460: begin
+      1464: begin
         logic held = dut.u_err_mgr.bist_fmt_q.we;
         dut.u_err_mgr.bist_fmt_q.we = ~dut.u_err_mgr.bist_fmt_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1461: begin
+      1465: begin
         logic held = dut.u_err_mgr.bist_prx_q.active;
         dut.u_err_mgr.bist_prx_q.active = ~dut.u_err_mgr.bist_prx_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1462: begin
+      1466: begin
         logic [13:0] held = dut.u_err_mgr.bist_prx_q.addr;
         dut.u_err_mgr.bist_prx_q.addr[bit_index] = ~dut.u_err_mgr.bist_prx_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_prx_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1463: begin
+      1467: begin
         logic held = dut.u_err_mgr.bist_prx_q.ce;
         dut.u_err_mgr.bist_prx_q.ce = ~dut.u_err_mgr.bist_prx_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1464: begin
+      1468: begin
         logic held = dut.u_err_mgr.bist_prx_q.check;
         dut.u_err_mgr.bist_prx_q.check = ~dut.u_err_mgr.bist_prx_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1465: begin
+      1469: begin
         logic held = dut.u_err_mgr.bist_prx_q.clear;
         dut.u_err_mgr.bist_prx_q.clear = ~dut.u_err_mgr.bist_prx_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1466: begin
+      1470: begin
         logic held = dut.u_err_mgr.bist_prx_q.data;
         dut.u_err_mgr.bist_prx_q.data = ~dut.u_err_mgr.bist_prx_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1467: begin
+      1471: begin
         logic held = dut.u_err_mgr.bist_prx_q.expect_bit;
         dut.u_err_mgr.bist_prx_q.expect_bit = ~dut.u_err_mgr.bist_prx_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1468: begin
+      1472: begin
         logic held = dut.u_err_mgr.bist_prx_q.we;
         dut.u_err_mgr.bist_prx_q.we = ~dut.u_err_mgr.bist_prx_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1469: begin
+      1473: begin
         logic held = dut.u_err_mgr.bist_rf_q.active;
         dut.u_err_mgr.bist_rf_q.active = ~dut.u_err_mgr.bist_rf_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1470: begin
+      1474: begin
         logic [13:0] held = dut.u_err_mgr.bist_rf_q.addr;
         dut.u_err_mgr.bist_rf_q.addr[bit_index] = ~dut.u_err_mgr.bist_rf_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_rf_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1471: begin
+      1475: begin
         logic held = dut.u_err_mgr.bist_rf_q.ce;
         dut.u_err_mgr.bist_rf_q.ce = ~dut.u_err_mgr.bist_rf_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1472: begin
+      1476: begin
         logic held = dut.u_err_mgr.bist_rf_q.check;
         dut.u_err_mgr.bist_rf_q.check = ~dut.u_err_mgr.bist_rf_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1473: begin
+      1477: begin
         logic held = dut.u_err_mgr.bist_rf_q.clear;
         dut.u_err_mgr.bist_rf_q.clear = ~dut.u_err_mgr.bist_rf_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1474: begin
+      1478: begin
         logic held = dut.u_err_mgr.bist_rf_q.data;
         dut.u_err_mgr.bist_rf_q.data = ~dut.u_err_mgr.bist_rf_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1475: begin
+      1479: begin
         logic held = dut.u_err_mgr.bist_rf_q.expect_bit;
         dut.u_err_mgr.bist_rf_q.expect_bit = ~dut.u_err_mgr.bist_rf_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1476: begin
+      1480: begin
         logic held = dut.u_err_mgr.bist_rf_q.we;
         dut.u_err_mgr.bist_rf_q.we = ~dut.u_err_mgr.bist_rf_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1477: begin
+      1481: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_par_q;
         dut.u_err_mgr.g_map[0].u_map.found_par_q = ~dut.u_err_mgr.g_map[0].u_map.found_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1478: begin
+      1482: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1479: begin
+      1483: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1480: begin
+      1484: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1481: begin
+      1485: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1482: begin
+      1486: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1483: begin
+      1487: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1484: begin
+      1488: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1485: begin
+      1489: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1486: begin
+      1490: begin
         logic [14:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1487: begin
+      1491: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1488: begin
+      1492: begin
         logic [14:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1489: begin
+      1493: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1490: begin
+      1494: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1491: begin
+      1495: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1492: begin
+      1496: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1493: begin
+      1497: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1494: begin
+      1498: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1495: begin
+      1499: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1496: begin
+      1500: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1497: begin
+      1501: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1498: begin
+      1502: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[0].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1499: begin
+      1503: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1500: begin
+      1504: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.open;
         dut.u_err_mgr.g_map[0].u_map.found_q.open = ~dut.u_err_mgr.g_map[0].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      1501: begin
+      1505: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1502: begin
+      1506: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1503: begin
+      1507: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[0].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1504: begin
+      1508: begin
         logic [11:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1505: begin
+      1509: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1506: begin
+      1510: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[0].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1507: begin
+      1511: begin
         logic [9:0] held = dut.u_err_mgr.g_map[0].u_map.map_par;
         dut.u_err_mgr.g_map[0].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1508: begin
+      1512: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[0].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1509: begin
+      1513: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[0].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1510: begin
+      1514: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1511: begin
+      1515: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1512: begin
+      1516: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[0].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1513: begin
+      1517: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1514: begin
+      1518: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1515: begin
+      1519: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[0].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1516: begin
+      1520: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[0].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1517: begin
+      1521: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1518: begin
+      1522: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1519: begin
+      1523: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1520: begin
+      1524: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1521: begin
+      1525: begin
         logic [11:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1522: begin
+      1526: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1523: begin
+      1527: begin
         logic [6:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1524: begin
+      1528: begin
         logic [2:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1525: begin
+      1529: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1526: begin
+      1530: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1527: begin
+      1531: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1528: begin
+      1532: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1529: begin
+      1533: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1530: begin
+      1534: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1531: begin
+      1535: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1532: begin
+      1536: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1533: begin
+      1537: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1534: begin
+      1538: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1535: begin
+      1539: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1536: begin
+      1540: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_par_q;
         dut.u_err_mgr.g_map[1].u_map.found_par_q = ~dut.u_err_mgr.g_map[1].u_map.found_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1537: begin
+      1541: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1538: begin
+      1542: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1539: begin
+      1543: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1540: begin
+      1544: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1541: begin
+      1545: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1542: begin
+      1546: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1543: begin
+      1547: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1544: begin
+      1548: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1545: begin
+      1549: begin
         logic [14:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1546: begin
+      1550: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1547: begin
+      1551: begin
         logic [14:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1548: begin
+      1552: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1549: begin
+      1553: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1550: begin
+      1554: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1551: begin
+      1555: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1552: begin
+      1556: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1553: begin
+      1557: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1554: begin
+      1558: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1555: begin
+      1559: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1556: begin
+      1560: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1557: begin
+      1561: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[1].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1558: begin
+      1562: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1559: begin
+      1563: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.open;
         dut.u_err_mgr.g_map[1].u_map.found_q.open = ~dut.u_err_mgr.g_map[1].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      1560: begin
+      1564: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1561: begin
+      1565: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1562: begin
+      1566: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[1].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1563: begin
+      1567: begin
         logic [11:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1564: begin
+      1568: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1565: begin
+      1569: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[1].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1566: begin
+      1570: begin
         logic [9:0] held = dut.u_err_mgr.g_map[1].u_map.map_par;
         dut.u_err_mgr.g_map[1].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1567: begin
+      1571: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[1].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1568: begin
+      1572: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[1].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1569: begin
+      1573: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1570: begin
+      1574: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1571: begin
+      1575: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[1].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1572: begin
+      1576: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1573: begin
+      1577: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1574: begin
+      1578: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[1].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1575: begin
+      1579: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[1].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1576: begin
+      1580: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1577: begin
+      1581: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1578: begin
+      1582: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1579: begin
+      1583: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1580: begin
+      1584: begin
         logic [11:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1581: begin
+      1585: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1582: begin
+      1586: begin
         logic [6:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1583: begin
+      1587: begin
         logic [2:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1584: begin
+      1588: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1585: begin
+      1589: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1586: begin
+      1590: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1587: begin
+      1591: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1588: begin
+      1592: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1589: begin
+      1593: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1590: begin
+      1594: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1591: begin
+      1595: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1592: begin
+      1596: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1593: begin
+      1597: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1594: begin
+      1598: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1595: begin
+      1599: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_par_q;
         dut.u_err_mgr.g_map[2].u_map.found_par_q = ~dut.u_err_mgr.g_map[2].u_map.found_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1596: begin
+      1600: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1597: begin
+      1601: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1598: begin
+      1602: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1599: begin
+      1603: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1600: begin
+      1604: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1601: begin
+      1605: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1602: begin
+      1606: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1603: begin
+      1607: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1604: begin
+      1608: begin
         logic [14:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1605: begin
+      1609: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1606: begin
+      1610: begin
         logic [14:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1607: begin
+      1611: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1608: begin
+      1612: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1609: begin
+      1613: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1610: begin
+      1614: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1611: begin
+      1615: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1612: begin
+      1616: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1613: begin
+      1617: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1614: begin
+      1618: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1615: begin
+      1619: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1616: begin
+      1620: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[2].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1617: begin
+      1621: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1618: begin
+      1622: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.open;
         dut.u_err_mgr.g_map[2].u_map.found_q.open = ~dut.u_err_mgr.g_map[2].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      1619: begin
+      1623: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1620: begin
+      1624: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1621: begin
+      1625: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[2].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1622: begin
+      1626: begin
         logic [11:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1623: begin
+      1627: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1624: begin
+      1628: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[2].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1625: begin
+      1629: begin
         logic [9:0] held = dut.u_err_mgr.g_map[2].u_map.map_par;
         dut.u_err_mgr.g_map[2].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1626: begin
+      1630: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[2].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1627: begin
+      1631: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[2].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1628: begin
+      1632: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1629: begin
+      1633: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1630: begin
+      1634: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[2].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1631: begin
+      1635: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1632: begin
+      1636: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1633: begin
+      1637: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[2].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1634: begin
+      1638: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[2].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1635: begin
+      1639: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1636: begin
+      1640: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1637: begin
+      1641: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1638: begin
+      1642: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1639: begin
+      1643: begin
         logic [11:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1640: begin
+      1644: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1641: begin
+      1645: begin
         logic [6:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1642: begin
+      1646: begin
         logic [2:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1643: begin
+      1647: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1644: begin
+      1648: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1645: begin
+      1649: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1646: begin
+      1650: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1647: begin
+      1651: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1648: begin
+      1652: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1649: begin
+      1653: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1650: begin
+      1654: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1651: begin
+      1655: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1652: begin
+      1656: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1653: begin
+      1657: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1654: begin
+      1658: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_par_q;
         dut.u_err_mgr.g_map[3].u_map.found_par_q = ~dut.u_err_mgr.g_map[3].u_map.found_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1655: begin
+      1659: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1656: begin
+      1660: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1657: begin
+      1661: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1658: begin
+      1662: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1659: begin
+      1663: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1660: begin
+      1664: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1661: begin
+      1665: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1662: begin
+      1666: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1663: begin
+      1667: begin
         logic [14:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1664: begin
+      1668: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1665: begin
+      1669: begin
         logic [14:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1666: begin
+      1670: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1667: begin
+      1671: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1668: begin
+      1672: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1669: begin
+      1673: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1670: begin
+      1674: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1671: begin
+      1675: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1672: begin
+      1676: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1673: begin
+      1677: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1674: begin
+      1678: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1675: begin
+      1679: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[3].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1676: begin
+      1680: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1677: begin
+      1681: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.open;
         dut.u_err_mgr.g_map[3].u_map.found_q.open = ~dut.u_err_mgr.g_map[3].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      1678: begin
+      1682: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1679: begin
+      1683: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1680: begin
+      1684: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[3].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1681: begin
+      1685: begin
         logic [11:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1682: begin
+      1686: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1683: begin
+      1687: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[3].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1684: begin
+      1688: begin
         logic [9:0] held = dut.u_err_mgr.g_map[3].u_map.map_par;
         dut.u_err_mgr.g_map[3].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1685: begin
+      1689: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[3].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1686: begin
+      1690: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[3].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1687: begin
+      1691: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1688: begin
+      1692: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1689: begin
+      1693: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[3].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1690: begin
+      1694: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1691: begin
+      1695: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1692: begin
+      1696: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[3].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1693: begin
+      1697: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[3].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1694: begin
+      1698: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1695: begin
+      1699: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1696: begin
+      1700: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1697: begin
+      1701: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1698: begin
+      1702: begin
         logic [11:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1699: begin
+      1703: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1700: begin
+      1704: begin
         logic [6:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1701: begin
+      1705: begin
         logic [2:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1702: begin
+      1706: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1703: begin
+      1707: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1704: begin
+      1708: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1705: begin
+      1709: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1706: begin
+      1710: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1707: begin
+      1711: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1708: begin
+      1712: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1709: begin
+      1713: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1710: begin
+      1714: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1711: begin
+      1715: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1712: begin
+      1716: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1713: begin
+      1717: begin
         logic [671:0] held = dut.u_err_mgr.u_block_count.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_block_count.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_block_count.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_block_count.g_copy[0].u_copy.state === (held ^ (672'(1) << bit_index)) ? 1 : 0;
       end
-      1714: begin
+      1718: begin
         logic [671:0] held = dut.u_err_mgr.u_block_count.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_block_count.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_block_count.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_block_count.g_copy[1].u_copy.state === (held ^ (672'(1) << bit_index)) ? 1 : 0;
       end
-      1715: begin
+      1719: begin
         logic [671:0] held = dut.u_err_mgr.u_block_count.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_block_count.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_block_count.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_block_count.g_copy[2].u_copy.state === (held ^ (672'(1) << bit_index)) ? 1 : 0;
       end
-      1716: begin
+      1720: begin
         logic [83:0] held = dut.u_err_mgr.u_code_inc.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_code_inc.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_code_inc.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_code_inc.g_copy[0].u_copy.state === (held ^ (84'(1) << bit_index)) ? 1 : 0;
       end
-      1717: begin
+      1721: begin
         logic [83:0] held = dut.u_err_mgr.u_code_inc.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_code_inc.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_code_inc.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_code_inc.g_copy[1].u_copy.state === (held ^ (84'(1) << bit_index)) ? 1 : 0;
       end
-      1718: begin
+      1722: begin
         logic [83:0] held = dut.u_err_mgr.u_code_inc.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_code_inc.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_code_inc.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_code_inc.g_copy[2].u_copy.state === (held ^ (84'(1) << bit_index)) ? 1 : 0;
       end
-      1719: begin
+      1723: begin
         logic [9:0] held = dut.u_err_mgr.u_control.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_control.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_control.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_control.g_copy[0].u_copy.state === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1720: begin
+      1724: begin
         logic [9:0] held = dut.u_err_mgr.u_control.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_control.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_control.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_control.g_copy[1].u_copy.state === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1721: begin
+      1725: begin
         logic [9:0] held = dut.u_err_mgr.u_control.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_control.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_control.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_control.g_copy[2].u_copy.state === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1722: begin
+      1726: begin
         logic [320:0] held = dut.u_err_mgr.u_handover.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_handover.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_handover.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_handover.g_copy[0].u_copy.state === (held ^ (321'(1) << bit_index)) ? 1 : 0;
       end
-      1723: begin
+      1727: begin
         logic [320:0] held = dut.u_err_mgr.u_handover.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_handover.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_handover.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_handover.g_copy[1].u_copy.state === (held ^ (321'(1) << bit_index)) ? 1 : 0;
       end
-      1724: begin
+      1728: begin
         logic [320:0] held = dut.u_err_mgr.u_handover.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_handover.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_handover.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_handover.g_copy[2].u_copy.state === (held ^ (321'(1) << bit_index)) ? 1 : 0;
       end
-      1725: begin
+      1729: begin
         logic held = dut.u_err_mgr.u_pending.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_pending.g_copy[0].u_copy.state = ~dut.u_err_mgr.u_pending.g_copy[0].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1726: begin
+      1730: begin
         logic held = dut.u_err_mgr.u_pending.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_pending.g_copy[1].u_copy.state = ~dut.u_err_mgr.u_pending.g_copy[1].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1727: begin
+      1731: begin
         logic held = dut.u_err_mgr.u_pending.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_pending.g_copy[2].u_copy.state = ~dut.u_err_mgr.u_pending.g_copy[2].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1728: begin
+      1732: begin
         logic [13:0] held = dut.u_err_mgr.u_selftest.addr;
         dut.u_err_mgr.u_selftest.addr[bit_index] = ~dut.u_err_mgr.u_selftest.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_selftest.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1729: begin
+      1733: begin
         logic held = dut.u_err_mgr.u_selftest.busy;
         dut.u_err_mgr.u_selftest.busy = ~dut.u_err_mgr.u_selftest.busy;
         return $isunknown(held) ? 2 : 1;
       end
-      1730: begin
+      1734: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.active;
         dut.u_err_mgr.u_selftest.cmd.active = ~dut.u_err_mgr.u_selftest.cmd.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1731: begin
+      1735: begin
         logic [13:0] held = dut.u_err_mgr.u_selftest.cmd.addr;
         dut.u_err_mgr.u_selftest.cmd.addr[bit_index] = ~dut.u_err_mgr.u_selftest.cmd.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_selftest.cmd.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1732: begin
+      1736: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.ce;
         dut.u_err_mgr.u_selftest.cmd.ce = ~dut.u_err_mgr.u_selftest.cmd.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1733: begin
+      1737: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.check;
         dut.u_err_mgr.u_selftest.cmd.check = ~dut.u_err_mgr.u_selftest.cmd.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1734: begin
+      1738: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.clear;
         dut.u_err_mgr.u_selftest.cmd.clear = ~dut.u_err_mgr.u_selftest.cmd.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1735: begin
+      1739: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.data;
         dut.u_err_mgr.u_selftest.cmd.data = ~dut.u_err_mgr.u_selftest.cmd.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1736: begin
+      1740: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.expect_bit;
         dut.u_err_mgr.u_selftest.cmd.expect_bit = ~dut.u_err_mgr.u_selftest.cmd.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1737: begin
+      1741: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.we;
         dut.u_err_mgr.u_selftest.cmd.we = ~dut.u_err_mgr.u_selftest.cmd.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1738: begin
+      1742: begin
         logic held = dut.u_err_mgr.u_selftest.done;
         dut.u_err_mgr.u_selftest.done = ~dut.u_err_mgr.u_selftest.done;
         return $isunknown(held) ? 2 : 1;
       end
-      1739: begin
+      1743: begin
         logic [3:0] held = dut.u_err_mgr.u_selftest.state;
         dut.u_err_mgr.u_selftest.state[bit_index] = ~dut.u_err_mgr.u_selftest.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_selftest.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1740: begin
+      1744: begin
         logic held = dut.u_err_mgr.u_selftest.write_step;
         dut.u_err_mgr.u_selftest.write_step = ~dut.u_err_mgr.u_selftest.write_step;
         return $isunknown(held) ? 2 : 1;

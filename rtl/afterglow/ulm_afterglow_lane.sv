@@ -48,7 +48,8 @@ module ulm_afterglow_lane
   logic signed [Y_W-1:0] y_q;
   residue_t coef_residue;
   residue_t y_residue;
-  logic signed [PART_W-1:0] part_q[NUM_PARTS];
+  logic signed [PART_W-1:0] top_part_q;  // signed top slice of y
+  logic [PART_W-2:0] low_part_q[NUM_PARTS-1];  // unsigned slices, kept without a constant sign bit
   logic signed [PROD_W-1:0] prod_q;
   logic [LOW_W:0] low_sum;
   logic carry_q;
@@ -140,22 +141,20 @@ module ulm_afterglow_lane
   // PARTIAL PRODUCTS
   // The 16 x 20 product is split into four 16 x 5 slices of y, because even a
   // 16 x 10 multiply misses the clock at the slow corner.
-  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_part
-    if (p == NUM_PARTS - 1) begin : g_signed
-      always_ff @(posedge clk) begin
-        part_q[p] <= PART_W'($signed({1'b0, coef_q}) * $signed(y_q[Y_W-1:p*Y_PART_W]));
-      end
-    end else begin : g_unsigned
-      always_ff @(posedge clk) begin
-        part_q[p] <=
-            $signed({1'b0, (PART_W - 1)'(coef_q) * (PART_W - 1)'(y_q[p*Y_PART_W+:Y_PART_W])});
-      end
+  always_ff @(posedge clk) begin
+    top_part_q <= PART_W'($signed({1'b0, coef_q}) * $signed(y_q[Y_W-1:(NUM_PARTS-1)*Y_PART_W]));
+  end
+
+  for (genvar p = 0; p < NUM_PARTS - 1; p++) begin : g_part
+    always_ff @(posedge clk) begin
+      low_part_q[p] <= (PART_W - 1)'(coef_q) * (PART_W - 1)'(y_q[p*Y_PART_W+:Y_PART_W]);
     end
   end
 
+  // The unsigned slices are zero-extended, so the sum keeps the signed value of the product
   always_ff @(posedge clk) begin
-    prod_q <= (PROD_W'(part_q[3]) <<< (3 * Y_PART_W)) + (PROD_W'(part_q[2]) <<< (2 * Y_PART_W)) +
-        (PROD_W'(part_q[1]) <<< Y_PART_W) + PROD_W'(part_q[0]);
+    prod_q <= (PROD_W'(top_part_q) <<< (3 * Y_PART_W)) + (PROD_W'(low_part_q[2]) << (2 * Y_PART_W)) +
+        (PROD_W'(low_part_q[1]) << Y_PART_W) + PROD_W'(low_part_q[0]);
   end
 
   // ACCUMULATE FLAGS
