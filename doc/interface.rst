@@ -1330,8 +1330,8 @@ next stage and gone from its own stage in the next cycle.
 
 A port parity error found in the reducer follows the rules of `Port receiver`_. The reducer also
 clears the port's held bin 7, as a zero word would. In a restart crossing the decoded word goes to the
-mu unit instead of the adder, and its register is listed with the mu unit's readout input under
-`Exposures`_.
+mu unit instead of the adder, and its register is the mu unit's readout input, which the two copies of
+the mu unit's front end check (see `Lane compare`_).
 
 A histogram word error is written as follows. The read-modify-write computes the sum as usual and
 flips check bits 0 and 1 of its check word before the write. The next read of the word finds a
