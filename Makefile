@@ -69,7 +69,7 @@ coverage:
 # with every assertion at once. For the sequencer the unbounded proof that every restart orbit is one
 # sweep of the bunches, once with bc_offset a multiple of the orbit length and once with any offset. A
 # task passes only on a PASS status, so a failed, undecided or missing result fails.
-FORMAL_JOBS ?= 2
+FORMAL_JOBS ?= 4
 FORMAL_PROOFS := dv/formal/cmd_rx/cmd_rx.sby dv/formal/hist_acc/hist_acc.sby:ecc,control,data,bmc \
   dv/formal/hist_acc/seq_restart.sby:prove_zero,prove_any
 
