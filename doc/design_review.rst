@@ -2,9 +2,14 @@ Design review
 =============
 
 The plan was reviewed against the requirements before design work started, by working concrete cases
-through it and recomputing its budgets. A second review of the resulting design found five more cases
-(R2-1 to R2-5). Every finding below was fixed in the plan or the RTL unless the fix column says
-otherwise.
+through it and recomputing its budgets (DR-1 to DR-11). A second review of the resulting design found
+five more cases (R2-1 to R2-5). The rows from R3 on were added while the fault protection was extended.
+R3-mu, R3-seq, R3-ag and R3-fmt come from the reviews of each unit's protection, R3-ver from a failing
+test, R3-ups from the upset campaign, and R4 and R5 from later reviews, tests, proofs and synthesis.
+
+Every finding below was fixed in the plan, the specification, the RTL or the testbench unless the fix
+column says otherwise. Every test named in the last column is in ``dv/tests.list``, and a row that no
+test or run covers says so.
 
 .. list-table::
    :header-rows: 1
@@ -92,14 +97,16 @@ otherwise.
        pipelines need a large skid buffer.
      - minor
      - Stagger the bank phases so readout words arrive evenly.
-     - input-buffer assertion of the mu checker in ``counting_exact_full_rate_stalled`` and ``tb_mu``
+     - ``a_input_no_overflow`` of the mu checker in ``counting_exact_full_rate_stalled`` and ``tb_mu``
    * - R2-1
      - Synthesis merges the three copies of a triplicated register (same clock, reset and next value)
        and removes the voter, so an upset is no longer outvoted.
      - serious
      - Each copy is its own ``ulm_tmr_copy`` module, kept through synthesis and layout. Single-copy
        flips are repeated on the synthesized netlist.
-     - ``make synth`` keeps every ``ulm_tmr_copy`` instance and its registers (counted). The flips on the synthesized netlist are not run yet.
+     - ``make synth`` keeps every ``ulm_tmr_copy`` instance. ``make netlist-flips`` lists the
+       flip-flops of each copy from the netlist and flips 12 of each triplicated register (run on the
+       previous release, not on this one).
    * - R2-2
      - Relocking to an early strobe by stretching phase 11 skips one strobe period, so a crossing is
        lost and the counts of its nibble are short.
@@ -206,9 +213,10 @@ otherwise.
        read-back window.
      - serious
      - Sample strobe, surveillance counter, line-busy count, register access and read-back control are
-       triplicated with refresh, and the read-back outputs are rewritten in every crossing. The data
-       registers are left single, because the code table and parity bound a flip there to its frame.
-     - ``tb_cmd_rx`` (control upsets), ``make formal``
+       triplicated with refresh, and the read-back outputs are rewritten in every crossing. The read
+       data and the read-back shifter are triplicated as well. The frame's data registers are left
+       single, because the code table and parity bound a flip there to its frame.
+     - ``tb_cmd_rx`` (control upsets), ``cmd_upset_*``, ``make formal``
    * - R3-ag-1
      - An upset in the afterglow unit's state, step, bunch or pass counter or coefficient fetch makes
        the job run a wrong schedule or never end, without a flag.
@@ -217,8 +225,7 @@ otherwise.
        impossible combinations and a progress bound. A fault stops every slot write and is held on the
        recovery port until reinit.
      - ``tb_afterglow`` (state, bunch, pass and divider-step upsets, a stalled coefficient load, a
-       bare reinit). The error manager's side of the recovery is tied off in the top, so no top-level
-       test covers it yet.
+       bare reinit), ``afterglow_illegal_state``, ``afterglow_stall_timeout``
    * - R3-ag-2
      - An upset in a working coefficient, history entry, filling-mask word, pedestal sum, pedestal
        divider or multiply-accumulate stage changes corrected values without a flag.
@@ -243,16 +250,17 @@ otherwise.
      - An upset in the slot write address, data or flag, or in the pedestal add flag or value, still
        changes the record without a flag. Each lives one cycle per step or per bunch.
      - moderate
-     - Fixed: the slot write is triplicated, and the pedestal copy has its own add flag and value, so
+     - The slot write is triplicated, and the pedestal copy has its own add flag and value, so
        a flip is outvoted or shows as a pedestal mismatch.
      - ``ag_upset_slot_*``, ``ag_upset_pedestal_*``
    * - R3-ag-6
      - A reinit pulse raised by one flipped bit while the afterglow unit runs ends its job without
        ``done``, so the slot in CORRECT waits until the next reinit.
      - moderate
-     - None in the afterglow unit. The error manager must raise reinit only at a nibble boundary after
-       a held fault.
-     - ``tb_afterglow`` covers the unit's response to a bare reinit only.
+     - None in the afterglow unit. The error manager raises reinit only at a restart orbit after a held
+       fault, and keeps the pending flag and the reinit pulse in three copies.
+     - ``tb_regs`` (reinit timing, one flipped copy of the pending flag), ``tb_afterglow`` (the unit's
+       response to a bare reinit). No directed test flips a copy of the reinit pulse.
    * - R3-fmt-1
      - A nibble dropped at a recovery, or whose record is cut, takes the skip count of its own header
        with it, so the next record under-reports the nibbles lost since the last whole record.
@@ -290,13 +298,13 @@ otherwise.
      - A flip of the idle send-control state drops the READY slot that the send pointer names,
        although no record had started. The nibble is counted in the skip count, not lost silently.
      - minor
-     - Fixed: the send-control state and the sender start are triplicated.
+     - The send-control state and the sender start are triplicated.
      - ``fmt_upset_*``
    * - R3-fmt-7
      - The block counters, the sender's descriptor and word registers and the map output register are
        not protected. One upset changes one count or one record word without a flag.
      - minor
-     - Fixed: the sender checks every record word up to the stream and sends a failing record with an
+     - The sender checks every record word up to the stream and sends a failing record with an
        inverted CRC word, the descriptors are triplicated, and the error manager's counters and map
        output are triplicated.
      - ``fmt_upset_*``, ``em_upset_*``
@@ -304,9 +312,9 @@ otherwise.
      - The mu unit and the afterglow do not drive their recovery lines yet, so the top level holds them
        low and no top-level test runs a recovery.
      - moderate
-     - Open until those units report faults. The error manager side is tested in ``tb_regs`` and the
-       formatter side in ``tb_formatter``.
-     - Not covered at the top level.
+     - Both units now drive their recovery lines, and the top level connects them to the error manager.
+     - ``mu_illegal_state``, ``mu_stall_timeout``, ``afterglow_illegal_state``,
+       ``afterglow_stall_timeout``, ``slot_illegal_state``, ``tb_regs``, ``tb_formatter``
    * - R3-ver-1
      - A BCR is missing at the end of orbit N-2 of nibble 1, and the next one comes 10 crossings early
        in the last orbit (bunch 69 at L = 80), so its adoption jumps to bunch 0. Nibble 1 should be all
@@ -324,7 +332,7 @@ otherwise.
        faults because its slot reads no longer return. The records are right, so only the count is
        off.
      - minor
-     - Fixed: a fault that rises while a recovery is pending is neither counted nor mapped.
+     - A fault that rises while a recovery is pending is neither counted nor mapped.
      - ``slot_illegal_state_counted_once``
    * - R3-ups-1
      - Upset campaign before the hardening: one flipped bit of the sender's FIFO count stops the record
@@ -332,33 +340,33 @@ otherwise.
      - serious
      - The sender's pointers and count carry parity. A failure is a sender fault, which cuts the record
        with a CRC word over what was accepted and counts the nibble in the skip count.
-     - ``sender_counter_parity``, ``make upset``
+     - ``sender_counter_parity``, ``make upset`` (previous release, not run on this one)
    * - R3-ups-2
      - Upset campaign before the hardening: one flipped bit of the sequencer's offset remainder makes
        every later nibble all invalid.
      - serious
      - The remainder is recomputed from voted state into triplicated registers (R3-seq-1).
-     - ``seq_upset_outvoted``, ``make upset``
+     - ``seq_upset_outvoted``, ``make upset`` (previous release, not run on this one)
    * - R3-ups-3
      - Upset campaign: one flipped bit of a crossing's hit count in the accumulator pipeline moves one
        hit integral by 8 with no flag.
      - minor
-     - Fixed: the port word, the held bin 7, the edge terms and the group counts carry parity bits to
+     - The port word, the held bin 7, the edge terms and the group counts carry parity bits to
        the read-modify-write, and the decoded old word one more. A failure is a port parity error of
        the crossing or a word written to read back as a double-bit error.
-     - ``acc_flip_*``, ``make upset``
+     - ``acc_flip_*``, ``make upset`` (previous release, not run on this one)
    * - R4-1
      - A mu unit fault in the cycle between a readout start and its slot claim blocks the claim, so
        the nibble is neither recorded nor counted in the skip count.
      - serious
-     - Fixed: a claim pending when the unit faults still goes out, and the reinit frees the slot and
+     - A claim pending when the unit faults still goes out, and the reinit frees the slot and
        counts the nibble.
      - ``mu_fault_before_claim``
    * - R4-2
      - One flipped bit in the mu unit's front end, bunch path, adder inputs or integral output changes
        a value of the struck nibble with no flag.
      - serious
-     - Fixed: the front end and the bunch path are built twice and compared, the adder inputs carry
+     - The front end and the bunch path are built twice and compared, the adder inputs carry
        parity, and the integral output has a second register.
      - ``mu_upset_*``
    * - R4-3
@@ -366,9 +374,10 @@ otherwise.
        untrusted) is wrong for K of 1 or more: the recursion carries one raw value past K bunches, up
        to 26 bunches in a model run at L = 87 and K = 8.
      - serious
-     - Fixed in the specification: with K of 1 or more, one untrusted bunch makes every corrected value
-       and the pedestal of the record untrusted.
-     - ``make upset`` (the judge follows the rule)
+     - The specification now says that with K of 1 or more, one untrusted bunch makes every corrected
+       value and the pedestal of the record untrusted.
+     - The judge of ``make upset`` and ``upset_campaign_31`` to ``33`` follows the rule. The full
+       campaign was not run on this release.
    * - R4-4
      - A soft reset that waited for a restart orbit acts at the next orbit start, while the last words
        of the readout are still on their way to the mu unit, although the specification said that the
@@ -382,14 +391,14 @@ otherwise.
        (found by the unbounded sweep proof at 8 slots, offset 3). The count jumps back into the orbit,
        which keeps its restart flag, so bunches 3 to 7 are swept twice and their words read out twice.
      - serious
-     - Fixed: an adoption is also deferred in the last crossing of a restart orbit, and the
+     - An adoption is also deferred in the last crossing of a restart orbit, and the
        specification says so.
      - ``seq_restart.sby`` task ``prove_any``, ``tb_seq_restart_formal``
    * - R5-2
      - A readout start that reaches a faulted mu unit is refused, so that nibble is neither recorded
        nor counted in the skip count.
      - serious
-     - Fixed: a refused start still claims a slot under its own tag, and the reinit frees it and
+     - A refused start still claims a slot under its own tag, and the reinit frees it and
        counts the nibble.
      - ``mu_fault_before_start``
    * - R5-3
@@ -397,15 +406,16 @@ otherwise.
        valid code word of another address, so one crossing's counts land on the wrong word, or a
        readout sends the wrong word, without a flag.
      - serious
-     - Fixed: the RAM wrapper keeps the read row in three copies.
+     - The RAM wrapper keeps the read row in three copies.
      - ``acc_flip_bank_read_row``
    * - R5-4
      - Synthesis joins registers of equal function, which removed two of the three copies of the
        coefficient store's flip-flop array and made its disagreement flag a constant.
      - serious
-     - Fixed: synthesis keeps every register. The netlist flip test covers only copies held in the
+     - Synthesis keeps every register. The netlist flip test covers only copies held in the
        triplication cell, not these arrays.
-     - ``make equiv`` (register counts), by reading the synthesis report
+     - No check fails on it. ``make synth`` writes the register record (``registers.txt``), and
+       ``make equiv`` proves the netlist equal to the RTL without counting registers.
    * - R5-5
      - Under Verilator the model's integral compare mask was one bit wide, so every Verilator run,
        coverage included, compared integral words in bit 0 only and never checked the CRC.
