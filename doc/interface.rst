@@ -7,8 +7,8 @@ record per nibble on a 32-bit AXI4-Stream. It runs on one clock of 480 MHz, twel
 crossing. A serial command line carries the fast commands and register access.
 
 The constants named here (``NUM_SLOTS``, ``MIN_ORBIT``, ``OPC_*``, ``REG_*``, ``RFC_*``, ``EV_*``) are
-those of the package ``ulm_pkg`` and of the software header ``sw/ulm_regs.h``. ``NUM_SLOTS`` is 4096 in the
-product and 256 in the layout build. L is the orbit length, n the nibble size exponent, N = 2^n the
+those of the package ``ulm_pkg`` and of the software header ``sw/ulm_regs.h``. ``NUM_SLOTS`` is 4096 in
+the product and 256 in the layout build. L is the orbit length, n the nibble size exponent, N = 2^n the
 number of orbits in a nibble and K the afterglow depth.
 
 Ports
@@ -201,11 +201,11 @@ Marked crossings
 
 A crossing C of a run is marked when a BCR adopted in it makes a jump (see `Bunch-counter reset`_) or
 when it holds the first strobe mismatch since the strobe was last aligned (see `Strobe check and
-relock`_). Its nibble is then all invalid. When C+1 is an orbit start, that orbit start never ends the nibble and no command
-acts there. The nibble containing C goes on to the next orbit start, so it can last one orbit more
-than N, and the next nibble opens clean there. The orbit counter advances as at any other orbit start.
-A nibble that ran one orbit long can show excluded words, because a zero count of N + 1 fails the
-plausibility check.
+relock`_). Its nibble is then all invalid. When C+1 is an orbit start, that orbit start never ends the
+nibble and no command acts there. The nibble containing C goes on to the next orbit start, so it can
+last one orbit more than N, and the next nibble opens clean there. The orbit counter advances as at any
+other orbit start. A nibble that ran one orbit long can show excluded words, because a zero count of
+N + 1 fails the plausibility check.
 
 Commands acting at an orbit start
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -244,10 +244,11 @@ the expected position (``EV_BCR_EARLY``, ``EV_BCR_LATE``, ``EV_BCR_MISSING``).
 The counters flywheel through a single anomaly. After an anomaly the next BCR is adopted whatever its
 position, and it is classified like any other BCR, so an adopted BCR off its expected position also
 raises ``EV_BCR_EARLY`` or ``EV_BCR_LATE``. An on-time BCR ends a pending adoption wherever it falls,
-because adopting it would not move the count. If the adoption moves the count it is a jump: ``EV_BCR_JUMP`` is raised and the nibble
-containing crossing C is all invalid. A jump is never taken when crossing C or crossing C+1 lies
-inside a restart orbit by the count before the adoption. Such a BCR is classified but not adopted, and the first BCR after the restart orbit is adopted
-instead, so every restart orbit sweeps bunches 0 to L-1 once. Outside a run the same rules apply but no
+because adopting it would not move the count. An adoption that moves the count is a jump, which raises
+``EV_BCR_JUMP`` and makes the nibble containing crossing C all invalid. A jump is never taken when
+crossing C or crossing C+1 lies inside a restart orbit by the count before the adoption. Such a BCR is
+classified but not adopted, and the first BCR after the restart orbit is adopted instead, so every
+restart orbit sweeps bunches 0 to L-1 once. Outside a run the same rules apply but no
 event is raised.
 
 When ``bc_offset`` mod L is 0, the jump makes crossing C+1 an orbit start, which follows a marked
@@ -914,8 +915,8 @@ Stray update
 The clean set of the stray update is fixed when the readout has drained after its last bunch word,
 taking poisoned groups as not clean. The new mask and strike counts are applied in the cycle in which
 the unit hands the nibble over, which for a nibble without a slot is the cycle in which its fill done
-would have been sent. The update of a readout is skipped, and the mask and strike counts keep their values, when
-one of the following occurs before that cycle:
+would have been sent. The update of a readout is skipped, and the mask and strike counts keep their
+values, when one of the following occurs before that cycle:
 
 - a stray working word fails parity in a cycle that reads it
 - a check of the ranks, the limit or the band bounds fails
@@ -1141,7 +1142,8 @@ The slot request, address, data and flag, the event output with the coefficient 
 the state of the parity event (seen, pending, field and bunch) are triplicated with refresh. A
 flipped bit in them is outvoted and changes no record.
 
-No register of the unit is left that can change a value of the struck nibble without a flag.
+No register of the unit is left that can change a value of the struck nibble without a flag. A flip
+that the checks find still costs the whole nibble (see `Remaining exposures`_).
 
 Formatter and error manager faults
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1358,6 +1360,33 @@ corrected word as given above. The sampled port words and the delay lines are co
 own parity bit. The RAM wrapper keeps the read row of a RAM built from more than one macro row in three
 copies, because the check bits cover the data and not the address, so a flipped row would return a
 valid code word of another address.
+
+Remaining exposures
+~~~~~~~~~~~~~~~~~~~
+
+One flipped bit in the registers below is not outvoted, and the struck nibble's record does not show
+it as a flag on the words it affects. None of them holds a value that a record sends, so no record
+carries a wrong value without a flag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Registers
+     - Effect of one flipped bit
+   * - Self-test sequencer and its command copies
+     - None on a record, because the self-test runs only while the block is idle and no nibble is
+       processed.
+   * - Command receiver: sampled line bit, opcode history, payload shift register and error pulses to
+       the counters
+     - As one flipped bit on the line, or one count more or less in ``RFC_CMD_OPCODE`` to
+       ``RFC_READ_BUSY`` (see `Command receiver faults`_).
+   * - Mu unit: field, group and bunch of the integral parity and saturation events
+     - The ``a`` or ``b`` field of one event changes. Its count and map flag stay (see `Exposures`_).
+   * - Afterglow unit: state and fault registers
+     - A flip that the unit's checks find raises its fault, so the nibble in correction is dropped and
+       counted in the skip count (see `Processing faults and recovery`_). Nothing wrong is sent, but
+       the whole nibble is lost.
 
 Registers
 ---------
