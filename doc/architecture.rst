@@ -205,9 +205,9 @@ the group, as a gain parity failure does, and a disagreement on a bunch close fa
 adder inputs of the integrals carry a parity bit from the lane value, and the integral output
 register is compared with a second register, whose mismatch faults the unit. This costs a second
 input FIFO of 16 words and three more lanes, but no pipeline stage, so the drain time is unchanged.
-In synthesis of the 256-slot build the cell area grew from 58,136 to 62,051 um2 (6.7%) and the
-registers from 42,161 to 48,845. The worst path ending in the mu unit had 95 ps of slack with ideal
-clocks.
+When the copies were added, the 256-slot build of ``make synth`` grew from 58,136 to 62,051 um2 of
+cell area (6.7%) and from 42,161 to 48,845 registers, and the worst path ending in the mu unit had
+95 ps of slack with ideal clocks. These figures were not measured again on this release.
 
 Each processing unit reports a fault on its own ``ulm_rcv_if`` line and waits. The error manager
 counts it, marks the map of its tag and, at the first crossing of the next restart orbit, sends one
@@ -246,7 +246,7 @@ Budgets
      - 32 cycles
      - recursion latency 8
    * - Nibble end to last word, L = 4096, K = 128
-     - 316,030 cycles (``make soak``)
+     - 316,031 cycles (``latency_k128_full_orbit``)
      - 400,000
    * - Record at 90% sink stall
      - about 43,000 cycles
