@@ -843,7 +843,8 @@ exposures below.
    * - Event queue entries
      - even parity per entry, checked when the entry is sent
      - unit fault, the entry is sent as stored
-   * - Event sources (integral parity event, saturation event of a bunch, excluded word)
+   * - Valid bits of the event sources (integral parity event, saturation event of a bunch,
+       excluded word)
      - taken only while a readout is in the unit
      - at most one extra event, in the map of the nibble being read
    * - Gain load tag
