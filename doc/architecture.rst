@@ -242,18 +242,19 @@ Budgets
    * - Log values per crossing
      - 32
      - 36
-   * - Afterglow step, K = 128
-     - 32 cycles
-     - recursion latency 8
+   * - Afterglow recursion latency, K = 128
+     - 8 cycles
+     - step of 32 cycles
    * - Nibble end to last word, L = 4096, K = 128
      - 316,031 cycles (``latency_k128_full_orbit``)
      - 400,000
    * - Record at 90% sink stall
-     - about 43,000 cycles
+     - about 43,000 cycles (4306 words)
      - 256 x L x 12 cycles per nibble
    * - Command line per orbit
      - 8 + 64 + 8 crossings
      - L >= 80
 
-The latency splits into readout (49,152 cycles), correction (2 x 4096 x 32 = 262,144), port delay up to
+Every use in the table is computed from the schedule, except the latency to the last word, which
+``latency_k128_full_orbit`` measured on the simulator. The latency splits into readout (49,152 cycles), correction (2 x 4096 x 32 = 262,144), port delay up to
 756, reloads and pedestal divide about 200, and a record of 4306 words.
