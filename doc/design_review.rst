@@ -309,8 +309,8 @@ test or run covers says so.
        output are triplicated.
      - ``fmt_upset_*``, ``em_upset_*``
    * - R3-fmt-8
-     - The mu unit and the afterglow do not drive their recovery lines yet, so the top level holds them
-       low and no top-level test runs a recovery.
+     - The mu unit and the afterglow did not drive their recovery lines, so the top level held them low
+       and no top-level test ran a recovery.
      - moderate
      - Both units now drive their recovery lines, and the top level connects them to the error manager.
      - ``mu_illegal_state``, ``mu_stall_timeout``, ``afterglow_illegal_state``,
