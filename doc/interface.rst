@@ -682,7 +682,7 @@ Fault handling
 The block is built to survive one flipped bit in any flip-flop or RAM word, one flipped bit on the
 command line, one port crossing with bad data, tag or parity, one misplaced or missing BCR and one
 strobe slip. The target is that only the struck nibble's affected groups or words are flagged and the
-next nibble is exact.
+next nibble is exact. The few registers that fall short of it are listed in `Remaining exposures`_.
 
 Working-state parity
 ~~~~~~~~~~~~~~~~~~~~
