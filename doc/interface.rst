@@ -1384,10 +1384,12 @@ carries a wrong value without a flag.
        ``RFC_READ_BUSY`` (see `Command receiver faults`_).
    * - Mu unit: field, group and bunch of the integral parity and saturation events
      - The ``a`` or ``b`` field of one event changes. Its count and map flag stay (see `Exposures`_).
-   * - Afterglow unit: state and fault registers
-     - A flip that the unit's checks find raises its fault, so the nibble in correction is dropped and
-       counted in the skip count (see `Processing faults and recovery`_). Nothing wrong is sent, but
-       the whole nibble is lost.
+   * - Control state of the processing units that is checked instead of triplicated: the afterglow
+       unit's state and fault registers, the mu unit's state machines and counters, the slot states
+       and the sender's state and counters
+     - The check faults the unit. The nibble in processing is dropped and counted in the skip count,
+       or the record being sent is cut (see `Processing faults and recovery`_). No record carries a
+       wrong value, but the whole nibble is lost.
 
 Registers
 ---------
