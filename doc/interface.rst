@@ -1384,12 +1384,13 @@ carries a wrong value without a flag.
        ``RFC_READ_BUSY`` (see `Command receiver faults`_).
    * - Mu unit: field, group and bunch of the integral parity and saturation events
      - The ``a`` or ``b`` field of one event changes. Its count and map flag stay (see `Exposures`_).
-   * - Control state of the processing units that is checked instead of triplicated: the afterglow
-       unit's state and fault registers, the mu unit's state machines and counters, the slot states
-       and the sender's state and counters
-     - The check faults the unit. The nibble in processing is dropped and counted in the skip count,
-       or the record being sent is cut (see `Processing faults and recovery`_). No record carries a
-       wrong value, but the whole nibble is lost.
+
+The control state of the processing units that is checked instead of triplicated is protected, but
+one flipped bit there costs more than the struck words. This covers the afterglow unit's state and
+fault registers, the mu unit's state machines and counters, the slot states and the sender's state
+and counters. The check faults the unit, and the nibble in processing is dropped and counted in the
+skip count, or the record being sent is cut (see `Processing faults and recovery`_). No record carries
+a wrong value, but the whole nibble is lost.
 
 Registers
 ---------
