@@ -100,10 +100,10 @@
   endtask
 
   task automatic require_faults(output bit missing);
-    missing = !faults_compiled();
+    missing = !direct_flips_compiled();
     if (missing) begin
       test_errors++;
-      $error("fault injection is not compiled in this build");
+      $error("direct flips are not compiled in this build");
     end
   endtask
 
@@ -119,7 +119,7 @@
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
     expect_port_error(EXPOSURE_PORT, crossing);
     wait_port_data(bunch);
-`ifndef ULM_TB_NO_FAULTS
+`ifndef ULM_TB_NO_DIRECT_FLIPS
     `TB_ACC_FLIP(`ULM_ACC_PDAT.hits[EXPOSURE_PORT], 8 * 6 + 2, "port word, channel 6 bin 2")
 `endif
     exposure_run_end();
@@ -139,7 +139,7 @@
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
     expect_port_error(EXPOSURE_PORT, crossing);
     wait_port_data(bunch);
-`ifndef ULM_TB_NO_FAULTS
+`ifndef ULM_TB_NO_DIRECT_FLIPS
     `TB_ACC_FLIP(`ULM_ACC_PDAT.parity, EXPOSURE_PORT, "port word parity bit")
 `endif
     exposure_run_end();
@@ -159,7 +159,7 @@
     expect_port_error(EXPOSURE_PORT, crossing);
     do @(negedge clk);
     while (!(`ULM_ACC_REDUCE.edge_valid === 1'b1 && `ULM_ACC_REDUCE.edge_ctx.bunch == bunch));
-`ifndef ULM_TB_NO_FAULTS
+`ifndef ULM_TB_NO_DIRECT_FLIPS
     `TB_ACC_FLIP(`ULM_ACC_REDUCE.edge_hit[EXPOSURE_PORT], 9, "edge term of channel 9")
 `endif
     exposure_run_end();
@@ -179,7 +179,7 @@
     expect_port_error(EXPOSURE_PORT, crossing);
     wait_port_data(bunch - 1);
     @(negedge clk);
-`ifndef ULM_TB_NO_FAULTS
+`ifndef ULM_TB_NO_DIRECT_FLIPS
     `TB_ACC_FLIP(`ULM_ACC_REDUCE.last_bin[EXPOSURE_PORT], 4, "held bin 7 of channel 4")
 `endif
     exposure_run_end();
@@ -198,7 +198,7 @@
     exposure_run_start();
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
     wait_active(bunch, 0);
-`ifndef ULM_TB_NO_FAULTS
+`ifndef ULM_TB_NO_DIRECT_FLIPS
     `TB_ACC_FLIP(`ULM_ACC_HIST.act_counts.hits[EXPOSURE_PORT][1], 3, "active count of group 1")
 `endif
     expect_word_error(struck, bunch, EXPOSURE_PORT, 0);
@@ -219,7 +219,7 @@
     exposure_run_start();
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
     do @(negedge clk); while (!(`ULM_ACC_GRP.valid === 1'b1 && `ULM_ACC_GRP.ctx.bunch == bunch));
-`ifndef ULM_TB_NO_FAULTS
+`ifndef ULM_TB_NO_DIRECT_FLIPS
     `TB_ACC_FLIP(`ULM_ACC_GRP.check, 4 * EXPOSURE_PORT + 2, "count parity bit of group 2")
 `endif
     expect_word_error(struck, bunch, EXPOSURE_PORT, 0);
@@ -242,7 +242,7 @@
     exposure_run_start();
     plan_strike((1 << cfg.nibble_size) - 1, crossing, bunch, struck);
     wait_active(bunch, add_phase);
-`ifndef ULM_TB_NO_FAULTS
+`ifndef ULM_TB_NO_DIRECT_FLIPS
     case (bank)
       0: `TB_ACC_FLIP(`ULM_ACC_BANK(0).word_data[2].hs, 3, "old word, hit sum of group 2")
       1: `TB_ACC_FLIP(`ULM_ACC_BANK(1).word_data[2].hs, 3, "old word, hit sum of group 2")
@@ -269,7 +269,7 @@
     exposure_run_start();
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
     wait_active(bunch, 0);
-`ifndef ULM_TB_NO_FAULTS
+`ifndef ULM_TB_NO_DIRECT_FLIPS
     `TB_ACC_FLIP(`ULM_ACC_HIST.u_act.g_copy[0].u_copy.state, ACT_BUNCH_BIT, "bunch bit 3 of one control copy")
     voted = `ULM_ACC_HIST.act.bunch;
     if (voted != bunch) begin
@@ -312,7 +312,7 @@
     exposure_run_start();
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
     wait_port_data(bunch);
-`ifndef ULM_TB_NO_FAULTS
+`ifndef ULM_TB_NO_DIRECT_FLIPS
     voted = 64'(`ULM_ACC_PDAT.ctx);
     `TB_ACC_FLIP(tb_top.dut.u_port_rx.u_out.g_copy[1].u_copy.state, CTX_RESTART_BIT,
                  "restart bit of one copy of the port context")
@@ -337,7 +337,7 @@
     exposure_run_start();
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
     do @(negedge clk); while (!(`ULM_ACC_GRP.valid === 1'b1 && `ULM_ACC_GRP.ctx.bunch == bunch));
-`ifndef ULM_TB_NO_FAULTS
+`ifndef ULM_TB_NO_DIRECT_FLIPS
     voted = 64'(`ULM_ACC_GRP.ctx);
     `TB_ACC_FLIP(`ULM_ACC_REDUCE.u_out.g_copy[2].u_copy.state, REDUCE_CTX_BIT + CTX_BUNCH_BIT + 3,
                  "bunch bit 3 of one copy of the reducer context")
@@ -361,7 +361,7 @@
     exposure_run_start();
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
     do @(negedge clk); while (!(`ULM_ACC_GRP.valid === 1'b1 && `ULM_ACC_GRP.ctx.bunch == bunch));
-`ifndef ULM_TB_NO_FAULTS
+`ifndef ULM_TB_NO_DIRECT_FLIPS
     voted = 64'(`ULM_ACC_GRP.port_err);
     `TB_ACC_FLIP(`ULM_ACC_REDUCE.u_out.g_copy[0].u_copy.state, EXPOSURE_PORT,
                  "port error flag of one copy of the reducer output")
@@ -384,7 +384,7 @@
     exposure_run_start();
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
     wait_active(bunch, 0);
-`ifndef ULM_TB_NO_FAULTS
+`ifndef ULM_TB_NO_DIRECT_FLIPS
     voted = 64'(`ULM_ACC_HIST.flag_acc);
     `TB_ACC_FLIP(`ULM_ACC_HIST.u_history.g_copy[1].u_copy.state, HISTORY_FLAG_BIT + EXPOSURE_PORT,
                  "nibble port flag of one copy")
@@ -407,7 +407,7 @@
     exposure_run_start();
     plan_strike(0, crossing, bunch, struck);
     do @(negedge clk); while (!(`ULM_ACC_HIST.readout_open === 1'b1 && `ULM_RDO_VALID === 1'b1));
-`ifndef ULM_TB_NO_FAULTS
+`ifndef ULM_TB_NO_DIRECT_FLIPS
     voted = 64'(`ULM_ACC_HIST.header_tag);
     `TB_ACC_FLIP(`ULM_ACC_HIST.u_header.g_copy[0].u_copy.state, HEADER_TAG_BIT,
                  "readout tag bit 0 of one header copy")
@@ -432,7 +432,7 @@
     exposure_run_start();
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
     wait_active(bunch, add_phase);
-`ifndef ULM_TB_NO_FAULTS
+`ifndef ULM_TB_NO_DIRECT_FLIPS
     case (bank)
       0: `TB_ACC_FLIP_SCALAR(`ULM_ACC_BANK(0).s2_dbe, "double-bit flag of the decoded word")
       1: `TB_ACC_FLIP_SCALAR(`ULM_ACC_BANK(1).s2_dbe, "double-bit flag of the decoded word")
@@ -470,7 +470,7 @@
     env.digitizer.parity_fault_at[EVENT_PORT] = crossing + EVENT_AHEAD;
     env.coverage.sample_fault(0, 1);
     do @(negedge clk); while (tb_top.dut.err_prx.valid !== 1'b1);
-`ifndef ULM_TB_NO_FAULTS
+`ifndef ULM_TB_NO_DIRECT_FLIPS
     voted = 64'(tb_top.dut.err_prx.ev.code);
     `TB_ACC_FLIP(tb_top.dut.u_port_rx.u_report.g_copy[2].u_copy.state, REPORT_CODE_BIT,
                  "event code bit 0 of one copy of the port event")
@@ -502,7 +502,7 @@
     if (missing) return;
     exposure_run_start();
     plan_word_event(struck);
-`ifndef ULM_TB_NO_FAULTS
+`ifndef ULM_TB_NO_DIRECT_FLIPS
     case (bank)
       0: begin
         do @(negedge clk); while (`ULM_ACC_BANK(0).word_event !== 1'b1);
@@ -553,7 +553,7 @@
     exposure_run_start();
     plan_word_event(struck);
     do @(negedge clk); while (tb_top.dut.err_acc.valid !== 1'b1);
-`ifndef ULM_TB_NO_FAULTS
+`ifndef ULM_TB_NO_DIRECT_FLIPS
     voted = 64'(tb_top.dut.err_acc.ev.code);
     `TB_ACC_FLIP(`ULM_ACC_HIST.u_event.g_copy[1].u_copy.state, ACC_EVENT_CODE_BIT,
                  "event code bit 0 of one copy of the accumulator event")
@@ -580,7 +580,7 @@
     exposure_run_start();
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
     wait_active(bunch, decode_phase);
-`ifndef ULM_TB_NO_FAULTS
+`ifndef ULM_TB_NO_DIRECT_FLIPS
     case (bank)
       0: `TB_ACC_FLIP(`ULM_ACC_BANK(0).u_ram.g_macro.g_mux.u_row.g_copy[1].u_copy.state, 0, "one copy of the read row of the bank RAM")
       1: `TB_ACC_FLIP(`ULM_ACC_BANK(1).u_ram.g_macro.g_mux.u_row.g_copy[1].u_copy.state, 0, "one copy of the read row of the bank RAM")

@@ -53,7 +53,7 @@
 
   // Set bit of the pass length whose loss gives a bound below the elapsed count, or -1
   function automatic int ag_pass_bit();
-`ifndef ULM_TB_NO_FAULTS
+`ifndef ULM_TB_NO_DIRECT_FLIPS
     longint pass_cycles = longint'(`TB_AG_GUARD.pass_cycles_q);
     longint bound = longint'(`TB_AG_GUARD.bound_q);
     longint elapsed = longint'(`TB_AG_GUARD.elapsed);
@@ -69,7 +69,7 @@
 
   // Highest set bit of the bound whose loss gives a bound below the elapsed count, or -1
   function automatic int ag_bound_bit();
-`ifndef ULM_TB_NO_FAULTS
+`ifndef ULM_TB_NO_DIRECT_FLIPS
     longint bound = longint'(`TB_AG_GUARD.bound_q);
     longint elapsed = longint'(`TB_AG_GUARD.elapsed);
     for (int i = 20; i >= 0; i--) begin
@@ -87,12 +87,12 @@
     int chosen = -1;
     bit live = 0;
     done = 0;
-    if (!faults_compiled()) begin
+    if (!direct_flips_compiled()) begin
       test_errors++;
-      $error("fault injection is not compiled in this build");
+      $error("direct flips are not compiled in this build");
       return;
     end
-`ifndef ULM_TB_NO_FAULTS
+`ifndef ULM_TB_NO_DIRECT_FLIPS
     while (!live && waited < AG_STRIKE_WAIT) begin
       @(negedge clk);
       waited++;

@@ -29,7 +29,7 @@
   // The map whose decode register opens a nibble in this cycle, or -1
   function automatic int em_opening_map();
     int found = -1;
-`ifndef ULM_TB_NO_FAULTS
+`ifndef ULM_TB_NO_DIRECT_FLIPS
     if (`TB_EM_MAP(0).found_q.open === 1'b1) found = 0;
     if (`TB_EM_MAP(1).found_q.open === 1'b1) found = 1;
     if (`TB_EM_MAP(2).found_q.open === 1'b1) found = 2;
@@ -56,12 +56,12 @@
     int map = -1;
     done = 0;
     struck = env.nibble_number;
-    if (!faults_compiled()) begin
+    if (!direct_flips_compiled()) begin
       test_errors++;
-      $error("fault injection is not compiled in this build");
+      $error("direct flips are not compiled in this build");
       return;
     end
-`ifndef ULM_TB_NO_FAULTS
+`ifndef ULM_TB_NO_DIRECT_FLIPS
     while (!live && cycles < deadline) begin
       @(negedge clk);
       case (target)
@@ -272,7 +272,7 @@
     longint unsigned deadline = cycles + 200 * TB_CYCLES_PER_XING;
     bit live = 0;
     done = 0;
-`ifndef ULM_TB_NO_FAULTS
+`ifndef ULM_TB_NO_DIRECT_FLIPS
     while (!live && cycles < deadline) begin
       @(negedge clk);
       case (target)
@@ -306,9 +306,9 @@
   task automatic cmd_readback_exposure(cmd_strike_e target, int unsigned copy, int unsigned bit_index);
     bit [31:0] value;
     bit done;
-    if (!faults_compiled()) begin
+    if (!direct_flips_compiled()) begin
       test_errors++;
-      $error("fault injection is not compiled in this build");
+      $error("direct flips are not compiled in this build");
       return;
     end
     short_orbit(80);

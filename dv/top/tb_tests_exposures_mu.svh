@@ -71,12 +71,12 @@
     bit live = 0;
     bit handed = 0;
     done = 0;
-    if (!faults_compiled()) begin
+    if (!direct_flips_compiled()) begin
       test_errors++;
-      $error("fault injection is not compiled in this build");
+      $error("direct flips are not compiled in this build");
       return;
     end
-`ifndef ULM_TB_NO_FAULTS
+`ifndef ULM_TB_NO_DIRECT_FLIPS
     // Past the recovery boundary of the readout's crossing, so that no reinit clears the fault
     // before the readout starts
     if (target == MU_STRIKE_FAULT_BEFORE_START) begin

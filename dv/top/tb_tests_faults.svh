@@ -29,13 +29,13 @@
   task automatic flip_register(flip_target_e target, int unsigned index, int unsigned bit_index);
     logic [63:0] old_value = '0;
     logic [63:0] new_value = '0;
-    if (!faults_compiled()) begin
+    if (!direct_flips_compiled()) begin
       test_errors++;
-      $error("fault injection is not compiled in this build");
+      $error("direct flips are not compiled in this build");
       return;
     end
     @(negedge clk);
-`ifndef ULM_TB_NO_FAULTS
+`ifndef ULM_TB_NO_DIRECT_FLIPS
     case (target)
       FLIP_MU_STATE: `TB_FLIP_CHECKED(`ULM_MU_STATE, bit_index)
       FLIP_AG_STATE: `TB_FLIP_CHECKED(`ULM_AG_STATE, bit_index)

@@ -811,6 +811,12 @@
     int unsigned finished = 0;
     int unsigned lost = 0;
     bit [31:0] value;
+    // The faults that are drawn need the fault hooks, which a build can leave out
+    if (!faults_compiled()) begin
+      test_errors++;
+      $error("fault injection is not compiled in this build");
+      return;
+    end
     if (!$value$plusargs("NIBBLES=%d", nibbles)) nibbles = long_run ? 4 : 6;
     foreach (port_fault_crossing[p]) port_fault_crossing[p] = -1;
     random_settings(long_run);
