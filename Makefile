@@ -46,15 +46,16 @@ soak:
 # Line and branch coverage of rtl/ over the short list on Verilator, merged per source line, and the
 # covergroup bins. Fails when a test fails, below 90% lines or branches, or with a bin never hit and not
 # listed in dv/coverage/gaps.tsv. Exclusions are listed with their reasons in dv/coverage/exclusions.tsv,
-# and the tests left out of this run in dv/coverage/not_run.tsv. The builds run side by side with one
-# thread each, largest first. Two top-level tests took longer than the default wall-clock limit of 900 s
-# on a loaded machine, so the coverage tests get 1800 s; the cycle watchdog of each test is unchanged.
+# and the tests left out of this run in dv/coverage/not_run.tsv. The builds run four at a time with two
+# threads each, largest first, so the four top-level builds finish early. Two top-level tests took longer
+# than the default wall-clock limit of 900 s on a loaded machine, so the coverage tests get 1800 s; the
+# cycle watchdog of each test is unchanged.
 COV_DIR := $(BUILD)/coverage
 
 coverage:
 	rm -rf $(COV_DIR)/data $(COV_DIR)/merged.dat
 	ULM_TEST_TIMEOUT=1800 python3 dv/run_tests.py --list dv/tests.list --build $(COV_DIR) --jobs $(JOBS) \
-	  --build-jobs 1 \
+	  --build-jobs 2 \
 	  --coverage $(COV_DIR)/data --not-run dv/coverage/not_run.tsv; tests=$$?; \
 	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat || exit 1; \
 	python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --exclusions dv/coverage/exclusions.tsv \
