@@ -17,3 +17,6 @@ PNR_SIGNOFF = cd $(2) && $(PNR_FLOW) ULM_NETLIST=$(1) run RUN_SCRIPT=$(CURDIR)/p
 # $(call NETLIST_SIM,file list,top,log,plusargs,test name): the cell models without their timing, from an
 # unknown state
 NETLIST_SIM = poppy sim -f $(1) --top $(2) $(4) -nospecify > $(3) 2>&1 && grep -q "RESULT: PASS $(5)" $(3)
+
+# Every flip-flop of the cell models at a random value instead of x, as silicon powers up
+NETLIST_RANDOM_START = -initreg random:1
