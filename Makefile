@@ -142,7 +142,10 @@ pnr: pnr-netlist
 	python3 pnr/check_layout.py $(PNR_DIR)/signoff.log $(PNR_LOGS)/5_2_route.json "WC BC"
 
 # NETLIST SIMULATION
-# The synthesized netlist of the layout build, with the kit's cell models and the macro models.
+# The synthesized netlist of the layout build, with the kit's cell models and the macro models. The reset
+# test starts from x. The records and flip tests start every flip-flop at a random value, as silicon
+# does: from x, the coefficient store's scrubber compares copies that were never written, its state
+# depends on them, and the simulator's x never clears, so no record ever left.
 NETLIST_DIR := $(BUILD)/netlist
 CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
 
@@ -156,7 +159,7 @@ netlist: pnr-netlist
 	  echo +define+ULM_NETLIST; echo $(PNR_NETLIST); cat $(RAM_F); echo rtl/common/ulm_pkg.sv; \
 	  echo +incdir+dv/env; echo +incdir+dv/top; echo +incdir+dv/upset; echo +incdir+dv/netlist; \
 	  echo dv/env/ulm_env_pkg.sv; echo dv/top/tb_top.sv; } > $(NETLIST_DIR)/records.f
-	$(call NETLIST_SIM,$(NETLIST_DIR)/records.f,tb_top,$(NETLIST_DIR)/records.log,+TEST=netlist_records +SEED=1,netlist_records)
+	$(call NETLIST_SIM,$(NETLIST_DIR)/records.f,tb_top,$(NETLIST_DIR)/records.log,+TEST=netlist_records +SEED=1 $(NETLIST_RANDOM_START),netlist_records)
 	$(MAKE) --no-print-directory netlist-flips
 
 # Single-copy flips of every triplicated register on the same netlist. The flip-flops of each copy are
@@ -182,7 +185,7 @@ netlist-flips:
 	  echo rtl/common/ulm_pkg.sv; echo +incdir+dv/env; echo +incdir+dv/top; echo +incdir+dv/upset; \
 	  echo +incdir+dv/netlist; echo +incdir+$(NETLIST_DIR); echo dv/env/ulm_env_pkg.sv; \
 	  echo dv/top/tb_top.sv; } > $(NETLIST_DIR)/flips.f
-	$(call NETLIST_SIM,$(NETLIST_DIR)/flips.f,tb_top,$(NETLIST_DIR)/flips.log,+TEST=netlist_tmr_flips +SEED=1,netlist_tmr_flips)
+	$(call NETLIST_SIM,$(NETLIST_DIR)/flips.f,tb_top,$(NETLIST_DIR)/flips.log,+TEST=netlist_tmr_flips +SEED=1 $(NETLIST_RANDOM_START),netlist_tmr_flips)
 
 # EQUIVALENCE
 # The routed netlist of the layout build against its RTL.
