@@ -18,70 +18,65 @@
   localparam int STRUCK_READOUT_BUNCH = 40;
   localparam int CORRECTION_DELAY = 500;  // cycles after the job start, with the slot in CORRECT
 
-`define TB_FLIP_CHECKED(target, bit_index) \
-  begin \
-    old_value = 64'(target); \
-    `ULM_FLIP(target, bit_index); \
-    new_value = 64'(target); \
-  end
-
   // One bit of a processing register, flipped between two clock edges
   task automatic flip_register(flip_target_e target, int unsigned index, int unsigned bit_index);
-    logic [63:0] old_value = '0;
-    logic [63:0] new_value = '0;
+    /*verilator no_inline_task*/
+    logic [1023:0] old_value;
+    logic [1023:0] new_value;
     if (!direct_flips_compiled()) begin
       test_errors++;
       $error("direct flips are not compiled in this build");
       return;
     end
     @(negedge clk);
-`ifndef ULM_TB_NO_DIRECT_FLIPS
-    case (target)
-      FLIP_MU_STATE: `TB_FLIP_CHECKED(`ULM_MU_STATE, bit_index)
-      FLIP_AG_STATE: `TB_FLIP_CHECKED(`ULM_AG_STATE, bit_index)
-      FLIP_SLOT_STATE: begin
-        if (index == 0) `TB_FLIP_CHECKED(`ULM_SLOT_STATE(0), bit_index)
-        else `TB_FLIP_CHECKED(`ULM_SLOT_STATE(1), bit_index)
-      end
-      FLIP_SENDER_STATE: `TB_FLIP_CHECKED(`ULM_SENDER_STATE, bit_index)
-      FLIP_SENDER_COUNTER: `TB_FLIP_CHECKED(`ULM_SENDER_COUNTER, bit_index)
-      FLIP_MU_INTEGRAL: `TB_FLIP_CHECKED(`ULM_MU_INTEGRAL(index), bit_index)
-      FLIP_MU_GAIN: `TB_FLIP_CHECKED(`ULM_MU_GAIN(index), bit_index)
-      FLIP_AG_HISTORY: `TB_FLIP_CHECKED(`ULM_AG_HISTORY(index), bit_index)
-      FLIP_AG_PEDESTAL: begin
-        if (index == 0) `TB_FLIP_CHECKED(`ULM_AG_PEDESTAL_SUM, bit_index)
-        else `TB_FLIP_CHECKED(`ULM_AG_PEDESTAL_COPY, bit_index)
-      end
-      FLIP_SLOT_SKIP: begin
-        if (index == 0) `TB_FLIP_CHECKED(`ULM_SLOT_SKIP(0), bit_index)
-        else `TB_FLIP_CHECKED(`ULM_SLOT_SKIP(1), bit_index)
-      end
-      FLIP_SLOT_INTEGRAL: begin
-        if (index / 64 == 0) `TB_FLIP_CHECKED(`ULM_SLOT_INTEGRAL(0, index % 64), bit_index)
-        else `TB_FLIP_CHECKED(`ULM_SLOT_INTEGRAL(1, index % 64), bit_index)
-      end
-      default: begin
-        if (index == 0) begin
-          old_value = 64'(`ULM_SLOT_BITMAP_BIT(0, bit_index));
-          `ULM_SLOT_BITMAP_BIT(0, bit_index) = ~`ULM_SLOT_BITMAP_BIT(0, bit_index);
-          new_value = 64'(`ULM_SLOT_BITMAP_BIT(0, bit_index));
-        end else begin
-          old_value = 64'(`ULM_SLOT_BITMAP_BIT(1, bit_index));
-          `ULM_SLOT_BITMAP_BIT(1, bit_index) = ~`ULM_SLOT_BITMAP_BIT(1, bit_index);
-          new_value = 64'(`ULM_SLOT_BITMAP_BIT(1, bit_index));
-        end
-      end
-    endcase
-`endif
+    request_flip(FLIP_UNIT_FAULTS, target, index, bit_index, old_value, new_value);
     // A path that no longer names the register can leave it unchanged without a compile error
-    if (old_value === new_value) begin
+    if (64'(old_value) === 64'(new_value)) begin
       test_errors++;
-      $error("the flip left %s[%0d] at %0h: check its path in ulm_fault_paths.svh", target.name(), index, old_value);
+      $error("the flip left %s[%0d] at %0h: check its path in ulm_fault_paths.svh", target.name(), index,
+             64'(old_value));
     end
     flips_done++;
     $display("cycle %0d crossing %0d: flipped bit %0d of %s[%0d]", cycles, env.crossing, bit_index, target.name(),
              index);
   endtask
+
+`ifndef ULM_TB_NO_DIRECT_FLIPS
+  always @(flip_strobe) begin
+    if (flip_unit == FLIP_UNIT_FAULTS) begin
+      case (flip_target_e'(flip_site))
+        FLIP_MU_STATE: `TB_SITE_FLIP(`ULM_MU_STATE)
+        FLIP_AG_STATE: `TB_SITE_FLIP(`ULM_AG_STATE)
+        FLIP_SLOT_STATE: begin
+          if (flip_site_index == 0) `TB_SITE_FLIP(`ULM_SLOT_STATE(0))
+          else `TB_SITE_FLIP(`ULM_SLOT_STATE(1))
+        end
+        FLIP_SENDER_STATE: `TB_SITE_FLIP(`ULM_SENDER_STATE)
+        FLIP_SENDER_COUNTER: `TB_SITE_FLIP(`ULM_SENDER_COUNTER)
+        FLIP_MU_INTEGRAL: `TB_SITE_FLIP(`ULM_MU_INTEGRAL(flip_site_index))
+        FLIP_MU_GAIN: `TB_SITE_FLIP(`ULM_MU_GAIN(flip_site_index))
+        FLIP_AG_HISTORY: `TB_SITE_FLIP(`ULM_AG_HISTORY(flip_site_index))
+        FLIP_AG_PEDESTAL: begin
+          if (flip_site_index == 0) `TB_SITE_FLIP(`ULM_AG_PEDESTAL_SUM)
+          else `TB_SITE_FLIP(`ULM_AG_PEDESTAL_COPY)
+        end
+        FLIP_SLOT_SKIP: begin
+          if (flip_site_index == 0) `TB_SITE_FLIP(`ULM_SLOT_SKIP(0))
+          else `TB_SITE_FLIP(`ULM_SLOT_SKIP(1))
+        end
+        FLIP_SLOT_INTEGRAL: begin
+          if (flip_site_index / 64 == 0) `TB_SITE_FLIP(`ULM_SLOT_INTEGRAL(0, flip_site_index % 64))
+          else `TB_SITE_FLIP(`ULM_SLOT_INTEGRAL(1, flip_site_index % 64))
+        end
+        FLIP_SLOT_BITMAP: begin
+          if (flip_site_index == 0) `TB_SITE_FLIP_SCALAR(`ULM_SLOT_BITMAP_BIT(0, flip_site_bit))
+          else `TB_SITE_FLIP_SCALAR(`ULM_SLOT_BITMAP_BIT(1, flip_site_bit))
+        end
+        default: ;
+      endcase
+    end
+  end
+`endif
 
   // The bound checkers of the processing path assert progress that a struck unit cannot make, so
   // they pause from the strike until the units are reinitialized at the next nibble boundary.
@@ -251,6 +246,7 @@
 
   // PROCESSING FAULTS
   task automatic mu_illegal_state();
+    /*verilator no_inline_task*/
     ulm_nibble struck;
     short_orbit(80);
     fault_run_start();
@@ -266,6 +262,7 @@
   // Nibble 0's record is held in SEND by the sink while nibble 1 is struck and through the reinit at
   // the next boundary, and must still go out whole
   task automatic mu_illegal_state_while_sending();
+    /*verilator no_inline_task*/
     ulm_nibble struck;
     short_orbit(80);
     env.sink.hold = 1;
@@ -292,6 +289,7 @@
 
   // Struck between readouts: nothing is dropped and the event is only counted
   task automatic mu_illegal_state_idle();
+    /*verilator no_inline_task*/
     short_orbit(80);
     fault_run_start();
     wait_position(100, 0);
@@ -312,21 +310,20 @@
     struck = env.last_finished;
     wait_readout_bunch(STRUCK_READOUT_BUNCH);
     @(negedge clk);
-    force `ULM_RDO_VALID = 1'b0;
-    force `ULM_RDO_DONE = 1'b0;
+    hold_low(HOLD_READOUT);
     struck.readout_cut = 1;
     pause_processing_checkers();
     pause_readout_checker();
     report_drop(struck, 1);
     while (env.orbit_in_nibble < 2) @(posedge clk);
     @(negedge clk);
-    release `ULM_RDO_VALID;
-    release `ULM_RDO_DONE;
+    release_hold(HOLD_READOUT);
     fault_run_end(2);
     check_unit_fault(1, "mu unit stalled");
   endtask
 
   task automatic afterglow_illegal_state();
+    /*verilator no_inline_task*/
     ulm_nibble struck;
     int unsigned slot;
     short_orbit(80);
@@ -351,18 +348,19 @@
     fault_run_start();
     struck = env.last_finished;
     @(negedge clk);
-    force `ULM_COEF_AG_ACK = 1'b0;
+    hold_low(HOLD_COEF_AG_ACK);
     pause_processing_checkers();
     pause_store_checker();
     report_drop(struck, 0);
     count_job_done((1 << cfg.nibble_size) - 4);
     @(negedge clk);
-    release `ULM_COEF_AG_ACK;
+    release_hold(HOLD_COEF_AG_ACK);
     fault_run_end(2);
     check_unit_fault(1, "afterglow unit stalled");
   endtask
 
   task automatic slot_illegal_state();
+    /*verilator no_inline_task*/
     ulm_nibble struck;
     int unsigned slot;
     short_orbit(80);
@@ -387,18 +385,19 @@
     struck = env.last_finished;
     wait_job_start(slot);
     @(negedge clk);
-    force `ULM_JOB_DONE = 1'b0;
+    hold_low(HOLD_JOB_DONE);
     pause_processing_checkers();
     report_drop(struck, 0);
     wait_position((1 << cfg.nibble_size) - 4, 0);
     @(negedge clk);
-    release `ULM_JOB_DONE;
+    release_hold(HOLD_JOB_DONE);
     fault_run_end(2);
     check_unit_fault(1, "slot stalled in correction");
   endtask
 
   // The record of nibble 1 is struck after this many words have left
   task automatic sender_fault(flip_target_e target, int unsigned bit_index);
+    /*verilator no_inline_task*/
     ulm_nibble struck;
     int unsigned sent = 30;
     short_orbit(80);
@@ -417,11 +416,13 @@
   endtask
 
   task automatic sender_illegal_state();
+    /*verilator no_inline_task*/
     sender_fault(FLIP_SENDER_STATE, 0);
     check_unit_fault(0, "illegal state of the sender");
   endtask
 
   task automatic sender_counter_parity();
+    /*verilator no_inline_task*/
     sender_fault(FLIP_SENDER_COUNTER, 2);
     check_event(EV_PARITY, 1, "sender counter parity");
     check_event(EV_ILLEGAL, 0, "sender counter parity, illegal states");
@@ -438,6 +439,7 @@
   endtask
 
   task automatic mu_integral_parity();
+    /*verilator no_inline_task*/
     ulm_nibble struck;
     int unsigned group = 16;
     short_orbit(80);
@@ -452,6 +454,7 @@
   endtask
 
   task automatic gain_parity();
+    /*verilator no_inline_task*/
     ulm_nibble struck;
     int unsigned group = 8;
     short_orbit(80);
@@ -469,6 +472,7 @@
 
   // With K = 128 every history word is read in each step of the last pass
   task automatic afterglow_history_parity();
+    /*verilator no_inline_task*/
     ulm_nibble struck;
     int unsigned slot;
     short_orbit(80);
@@ -491,6 +495,7 @@
 
   // Copy 0 is the pedestal sum that the dividers read, copy 1 the sum kept for the compare
   task automatic afterglow_pedestal_mismatch(int unsigned copy);
+    /*verilator no_inline_task*/
     ulm_nibble struck;
     int unsigned slot;
     short_orbit(80);
@@ -511,6 +516,7 @@
   endtask
 
   task automatic slot_header_parity();
+    /*verilator no_inline_task*/
     ulm_nibble struck;
     int unsigned slot;
     short_orbit(80);
@@ -525,6 +531,7 @@
   endtask
 
   task automatic slot_integral_parity();
+    /*verilator no_inline_task*/
     ulm_nibble struck;
     int unsigned slot;
     int unsigned word = 2 * 24;
@@ -544,6 +551,7 @@
   // A bitmap word that fails is sent as all ones below L. The correction rewrites the bitmap, so the
   // word is struck after the job ends.
   task automatic slot_bitmap_parity();
+    /*verilator no_inline_task*/
     ulm_nibble struck;
     int unsigned slot;
     int unsigned word = 1;
@@ -559,6 +567,7 @@
   endtask
 
   task automatic run_fault_test(string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1;
     case (name)
       "bcr_jump_at_nibble_boundary": bcr_jump_at_nibble_boundary();

@@ -120,6 +120,7 @@ module tb_top;
   `include "tb_tests_netlist.svh"
 `else
   `include "tb_faults.svh"
+  `include "tb_flips.svh"
   `include "tb_tests.svh"
   `include "tb_tests_faults.svh"
   `include "tb_tests_exposures_mu.svh"
