@@ -21,6 +21,7 @@
   // The struck port has a delay line, so that its data for the struck crossing is already in the
   // model's ring when the strike is planned.
   task automatic exposure_run_start();
+    /*verilator no_inline_task*/
     short_orbit(80);
     cfg.port_delay[EXPOSURE_PORT] = 6'(EXPOSURE_DELAY);
     $display("%s", cfg.describe());
@@ -31,6 +32,7 @@
   endtask
 
   task automatic exposure_run_end();
+    /*verilator no_inline_task*/
     wait_nibbles(2);
     stop_run();
     drain();
@@ -40,6 +42,7 @@
   // The crossing EXPOSURE_AHEAD crossings on, of the current nibble, and its bunch
   task automatic plan_strike(int unsigned orbit_index, output longint crossing, output int unsigned bunch,
                              output ulm_nibble struck);
+    /*verilator no_inline_task*/
     wait_position(orbit_index, EXPOSURE_BUNCH);
     crossing = env.crossing + EXPOSURE_AHEAD;
     bunch = EXPOSURE_BUNCH + EXPOSURE_AHEAD;
@@ -74,32 +77,51 @@
              new_value);
   endfunction
 
-`define TB_ACC_FLIP(target, bit_index, what) \
-  begin \
-    logic [63:0] old_value = 64'(target); \
-    `ULM_FLIP(target, bit_index); \
-    report_flip(what, old_value, 64'(target)); \
-  end
+  typedef enum int {
+    ACC_SITE_PORT_WORD,
+    ACC_SITE_PORT_PARITY,
+    ACC_SITE_EDGE_TERM,
+    ACC_SITE_HELD_BIN,
+    ACC_SITE_ACTIVE_COUNT,
+    ACC_SITE_COUNT_CHECK,
+    ACC_SITE_OLD_WORD,
+    ACC_SITE_ACTIVE_CONTROL,
+    ACC_SITE_PORT_CONTEXT,
+    ACC_SITE_REDUCER_CONTEXT,
+    ACC_SITE_REDUCER_PORT_FLAG,
+    ACC_SITE_NIBBLE_FLAGS,
+    ACC_SITE_READOUT_HEADER,
+    ACC_SITE_DOUBLE_ERROR,
+    ACC_SITE_PORT_EVENT,
+    ACC_SITE_BANK_EVENT,
+    ACC_SITE_ACC_EVENT,
+    ACC_SITE_BANK_READ_ROW
+  } acc_site_e;
 
-`define TB_ACC_FLIP_SCALAR(target, what) \
-  begin \
-    logic [63:0] old_value = 64'(target); \
-    target = ~target; \
-    report_flip(what, old_value, 64'(target)); \
-  end
+  // The index is the bank where the site has one copy a bank
+  task automatic acc_flip(acc_site_e site, int unsigned index, int unsigned bit_index, string what);
+    /*verilator no_inline_task*/
+    logic [1023:0] old_value;
+    logic [1023:0] new_value;
+    request_flip(FLIP_UNIT_ACC, site, index, bit_index, old_value, new_value);
+    report_flip(what, 64'(old_value), 64'(new_value));
+  endtask
 
   task automatic wait_port_data(int unsigned bunch);
+    /*verilator no_inline_task*/
     do @(negedge clk); while (!(`ULM_ACC_PDAT.valid === 1'b1 && `ULM_ACC_PDAT.ctx.bunch == bunch));
   endtask
 
   // Negedge of a cycle in which the active stage holds the crossing of the bunch
   task automatic wait_active(int unsigned bunch, int phase);
+    /*verilator no_inline_task*/
     do @(negedge clk);
     while (!(`ULM_ACC_HIST.act.valid === 1'b1 && `ULM_ACC_HIST.act.bunch == bunch &&
              (phase < 0 || `ULM_ACC_PHASE == phase)));
   endtask
 
   task automatic require_faults(output bit missing);
+    /*verilator no_inline_task*/
     missing = !direct_flips_compiled();
     if (missing) begin
       test_errors++;
@@ -109,6 +131,7 @@
 
   // PORT WORD AT THE REDUCER INPUT
   task automatic acc_flip_port_word();
+    /*verilator no_inline_task*/
     longint crossing;
     int unsigned bunch;
     ulm_nibble struck;
@@ -120,7 +143,7 @@
     expect_port_error(EXPOSURE_PORT, crossing);
     wait_port_data(bunch);
 `ifndef ULM_TB_NO_DIRECT_FLIPS
-    `TB_ACC_FLIP(`ULM_ACC_PDAT.hits[EXPOSURE_PORT], 8 * 6 + 2, "port word, channel 6 bin 2")
+    acc_flip(ACC_SITE_PORT_WORD, 0, 8 * 6 + 2, "port word, channel 6 bin 2");
 `endif
     exposure_run_end();
     check_event(EV_PORT_PARITY, 1, "port parity events");
@@ -129,6 +152,7 @@
 
   // The parity bit itself
   task automatic acc_flip_port_parity_bit();
+    /*verilator no_inline_task*/
     longint crossing;
     int unsigned bunch;
     ulm_nibble struck;
@@ -140,7 +164,7 @@
     expect_port_error(EXPOSURE_PORT, crossing);
     wait_port_data(bunch);
 `ifndef ULM_TB_NO_DIRECT_FLIPS
-    `TB_ACC_FLIP(`ULM_ACC_PDAT.parity, EXPOSURE_PORT, "port word parity bit")
+    acc_flip(ACC_SITE_PORT_PARITY, 0, EXPOSURE_PORT, "port word parity bit");
 `endif
     exposure_run_end();
     check_event(EV_PORT_PARITY, 1, "port parity events");
@@ -148,6 +172,7 @@
 
   // LEADING-EDGE TERMS
   task automatic acc_flip_edge_term();
+    /*verilator no_inline_task*/
     longint crossing;
     int unsigned bunch;
     ulm_nibble struck;
@@ -160,7 +185,7 @@
     do @(negedge clk);
     while (!(`ULM_ACC_REDUCE.edge_valid === 1'b1 && `ULM_ACC_REDUCE.edge_ctx.bunch == bunch));
 `ifndef ULM_TB_NO_DIRECT_FLIPS
-    `TB_ACC_FLIP(`ULM_ACC_REDUCE.edge_hit[EXPOSURE_PORT], 9, "edge term of channel 9")
+    acc_flip(ACC_SITE_EDGE_TERM, 0, 9, "edge term of channel 9");
 `endif
     exposure_run_end();
     check_event(EV_PORT_PARITY, 1, "port parity events");
@@ -168,6 +193,7 @@
 
   // Bin 7 held from the crossing before the struck one
   task automatic acc_flip_held_bin();
+    /*verilator no_inline_task*/
     longint crossing;
     int unsigned bunch;
     ulm_nibble struck;
@@ -180,7 +206,7 @@
     wait_port_data(bunch - 1);
     @(negedge clk);
 `ifndef ULM_TB_NO_DIRECT_FLIPS
-    `TB_ACC_FLIP(`ULM_ACC_REDUCE.last_bin[EXPOSURE_PORT], 4, "held bin 7 of channel 4")
+    acc_flip(ACC_SITE_HELD_BIN, 0, 4, "held bin 7 of channel 4");
 `endif
     exposure_run_end();
     check_event(EV_PORT_PARITY, 1, "port parity events");
@@ -189,6 +215,7 @@
   // GROUP COUNTS
   // Bit 3 of a count moves the hit sum by 8, the case the upset campaign found.
   task automatic acc_flip_active_count();
+    /*verilator no_inline_task*/
     longint crossing;
     int unsigned bunch;
     ulm_nibble struck;
@@ -199,7 +226,7 @@
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
     wait_active(bunch, 0);
 `ifndef ULM_TB_NO_DIRECT_FLIPS
-    `TB_ACC_FLIP(`ULM_ACC_HIST.act_counts.hits[EXPOSURE_PORT][1], 3, "active count of group 1")
+    acc_flip(ACC_SITE_ACTIVE_COUNT, 0, 3, "active count of group 1");
 `endif
     expect_word_error(struck, bunch, EXPOSURE_PORT, 0);
     exposure_run_end();
@@ -210,6 +237,7 @@
 
   // The count's parity bit at the reducer output
   task automatic acc_flip_count_check_bit();
+    /*verilator no_inline_task*/
     longint crossing;
     int unsigned bunch;
     ulm_nibble struck;
@@ -220,7 +248,7 @@
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
     do @(negedge clk); while (!(`ULM_ACC_GRP.valid === 1'b1 && `ULM_ACC_GRP.ctx.bunch == bunch));
 `ifndef ULM_TB_NO_DIRECT_FLIPS
-    `TB_ACC_FLIP(`ULM_ACC_GRP.check, 4 * EXPOSURE_PORT + 2, "count parity bit of group 2")
+    acc_flip(ACC_SITE_COUNT_CHECK, 0, 4 * EXPOSURE_PORT + 2, "count parity bit of group 2");
 `endif
     expect_word_error(struck, bunch, EXPOSURE_PORT, 0);
     exposure_run_end();
@@ -231,6 +259,7 @@
   // DECODED OLD WORD
   // Struck in the add cycle of the last orbit, so the readout finds the word uncorrectable.
   task automatic acc_flip_old_word();
+    /*verilator no_inline_task*/
     longint crossing;
     int unsigned bunch;
     ulm_nibble struck;
@@ -243,12 +272,7 @@
     plan_strike((1 << cfg.nibble_size) - 1, crossing, bunch, struck);
     wait_active(bunch, add_phase);
 `ifndef ULM_TB_NO_DIRECT_FLIPS
-    case (bank)
-      0: `TB_ACC_FLIP(`ULM_ACC_BANK(0).word_data[2].hs, 3, "old word, hit sum of group 2")
-      1: `TB_ACC_FLIP(`ULM_ACC_BANK(1).word_data[2].hs, 3, "old word, hit sum of group 2")
-      2: `TB_ACC_FLIP(`ULM_ACC_BANK(2).word_data[2].hs, 3, "old word, hit sum of group 2")
-      default: `TB_ACC_FLIP(`ULM_ACC_BANK(3).word_data[2].hs, 3, "old word, hit sum of group 2")
-    endcase
+    acc_flip(ACC_SITE_OLD_WORD, bank, 3, "old word, hit sum of group 2");
 `endif
     expect_word_error(struck, bunch, EXPOSURE_PORT, 1);
     exposure_run_end();
@@ -259,6 +283,7 @@
   // ACTIVE STAGE CONTROL
   // One copy of the triplicated control is outvoted, and the record is exact.
   task automatic acc_flip_active_control();
+    /*verilator no_inline_task*/
     longint crossing;
     int unsigned bunch;
     ulm_nibble struck;
@@ -270,7 +295,7 @@
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
     wait_active(bunch, 0);
 `ifndef ULM_TB_NO_DIRECT_FLIPS
-    `TB_ACC_FLIP(`ULM_ACC_HIST.u_act.g_copy[0].u_copy.state, ACT_BUNCH_BIT, "bunch bit 3 of one control copy")
+    acc_flip(ACC_SITE_ACTIVE_CONTROL, 0, ACT_BUNCH_BIT, "bunch bit 3 of one control copy");
     voted = `ULM_ACC_HIST.act.bunch;
     if (voted != bunch) begin
       test_errors++;
@@ -302,6 +327,7 @@
   // The port receiver's output context: the restart bit of one copy, which would have made a normal
   // crossing a restart
   task automatic acc_flip_port_context();
+    /*verilator no_inline_task*/
     longint crossing;
     int unsigned bunch;
     ulm_nibble struck;
@@ -314,8 +340,7 @@
     wait_port_data(bunch);
 `ifndef ULM_TB_NO_DIRECT_FLIPS
     voted = 64'(`ULM_ACC_PDAT.ctx);
-    `TB_ACC_FLIP(tb_top.dut.u_port_rx.u_out.g_copy[1].u_copy.state, CTX_RESTART_BIT,
-                 "restart bit of one copy of the port context")
+    acc_flip(ACC_SITE_PORT_CONTEXT, 0, CTX_RESTART_BIT, "restart bit of one copy of the port context");
     #0.2;
     check_voted("port context", voted, 64'(`ULM_ACC_PDAT.ctx));
 `endif
@@ -327,6 +352,7 @@
   // The reducer's output context: bunch bit 3 of one copy, which would have sent the counts to
   // another word
   task automatic acc_flip_reducer_context();
+    /*verilator no_inline_task*/
     longint crossing;
     int unsigned bunch;
     ulm_nibble struck;
@@ -339,8 +365,8 @@
     do @(negedge clk); while (!(`ULM_ACC_GRP.valid === 1'b1 && `ULM_ACC_GRP.ctx.bunch == bunch));
 `ifndef ULM_TB_NO_DIRECT_FLIPS
     voted = 64'(`ULM_ACC_GRP.ctx);
-    `TB_ACC_FLIP(`ULM_ACC_REDUCE.u_out.g_copy[2].u_copy.state, REDUCE_CTX_BIT + CTX_BUNCH_BIT + 3,
-                 "bunch bit 3 of one copy of the reducer context")
+    acc_flip(ACC_SITE_REDUCER_CONTEXT, 0, REDUCE_CTX_BIT + CTX_BUNCH_BIT + 3,
+             "bunch bit 3 of one copy of the reducer context");
     #0.2;
     check_voted("reducer context", voted, 64'(`ULM_ACC_GRP.ctx));
 `endif
@@ -351,6 +377,7 @@
 
   // The reducer's port error flags: one copy marks a healthy port in error
   task automatic acc_flip_reducer_port_flag();
+    /*verilator no_inline_task*/
     longint crossing;
     int unsigned bunch;
     ulm_nibble struck;
@@ -363,8 +390,7 @@
     do @(negedge clk); while (!(`ULM_ACC_GRP.valid === 1'b1 && `ULM_ACC_GRP.ctx.bunch == bunch));
 `ifndef ULM_TB_NO_DIRECT_FLIPS
     voted = 64'(`ULM_ACC_GRP.port_err);
-    `TB_ACC_FLIP(`ULM_ACC_REDUCE.u_out.g_copy[0].u_copy.state, EXPOSURE_PORT,
-                 "port error flag of one copy of the reducer output")
+    acc_flip(ACC_SITE_REDUCER_PORT_FLAG, 0, EXPOSURE_PORT, "port error flag of one copy of the reducer output");
     #0.2;
     check_voted("port error flags", voted, 64'(`ULM_ACC_GRP.port_err));
 `endif
@@ -374,6 +400,7 @@
 
   // The accumulator's nibble port flags, one copy struck in the middle of the nibble
   task automatic acc_flip_nibble_flags();
+    /*verilator no_inline_task*/
     longint crossing;
     int unsigned bunch;
     ulm_nibble struck;
@@ -386,8 +413,7 @@
     wait_active(bunch, 0);
 `ifndef ULM_TB_NO_DIRECT_FLIPS
     voted = 64'(`ULM_ACC_HIST.flag_acc);
-    `TB_ACC_FLIP(`ULM_ACC_HIST.u_history.g_copy[1].u_copy.state, HISTORY_FLAG_BIT + EXPOSURE_PORT,
-                 "nibble port flag of one copy")
+    acc_flip(ACC_SITE_NIBBLE_FLAGS, 0, HISTORY_FLAG_BIT + EXPOSURE_PORT, "nibble port flag of one copy");
     #0.2;
     check_voted("nibble port flags", voted, 64'(`ULM_ACC_HIST.flag_acc));
 `endif
@@ -397,6 +423,7 @@
 
   // The readout header, one copy of the tag struck while the readout is open
   task automatic acc_flip_readout_header();
+    /*verilator no_inline_task*/
     longint crossing;
     int unsigned bunch;
     ulm_nibble struck;
@@ -409,8 +436,7 @@
     do @(negedge clk); while (!(`ULM_ACC_HIST.readout_open === 1'b1 && `ULM_RDO_VALID === 1'b1));
 `ifndef ULM_TB_NO_DIRECT_FLIPS
     voted = 64'(`ULM_ACC_HIST.header_tag);
-    `TB_ACC_FLIP(`ULM_ACC_HIST.u_header.g_copy[0].u_copy.state, HEADER_TAG_BIT,
-                 "readout tag bit 0 of one header copy")
+    acc_flip(ACC_SITE_READOUT_HEADER, 0, HEADER_TAG_BIT, "readout tag bit 0 of one header copy");
     #0.2;
     check_voted("readout tag", voted, 64'(`ULM_ACC_HIST.header_tag));
 `endif
@@ -421,6 +447,7 @@
   // The double-bit flag of the decoded word, raised in the add cycle of a normal crossing. The word
   // is written with spoiled check bits, so the next update poisons it with its event.
   task automatic acc_flip_double_error_flag();
+    /*verilator no_inline_task*/
     longint crossing;
     int unsigned bunch;
     ulm_nibble struck;
@@ -433,12 +460,7 @@
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
     wait_active(bunch, add_phase);
 `ifndef ULM_TB_NO_DIRECT_FLIPS
-    case (bank)
-      0: `TB_ACC_FLIP_SCALAR(`ULM_ACC_BANK(0).s2_dbe, "double-bit flag of the decoded word")
-      1: `TB_ACC_FLIP_SCALAR(`ULM_ACC_BANK(1).s2_dbe, "double-bit flag of the decoded word")
-      2: `TB_ACC_FLIP_SCALAR(`ULM_ACC_BANK(2).s2_dbe, "double-bit flag of the decoded word")
-      default: `TB_ACC_FLIP_SCALAR(`ULM_ACC_BANK(3).s2_dbe, "double-bit flag of the decoded word")
-    endcase
+    acc_flip(ACC_SITE_DOUBLE_ERROR, bank, 0, "double-bit flag of the decoded word");
 `endif
     expect_word_error(struck, bunch, EXPOSURE_PORT, 0);
     exposure_run_end();
@@ -458,6 +480,7 @@
   // The port receiver's event output. The parity error is planted further ahead than the port's
   // delay, because the digitizer sends a crossing's data that many crossings early.
   task automatic acc_flip_port_event();
+    /*verilator no_inline_task*/
     longint crossing;
     int unsigned bunch;
     ulm_nibble struck;
@@ -472,8 +495,7 @@
     do @(negedge clk); while (tb_top.dut.err_prx.valid !== 1'b1);
 `ifndef ULM_TB_NO_DIRECT_FLIPS
     voted = 64'(tb_top.dut.err_prx.ev.code);
-    `TB_ACC_FLIP(tb_top.dut.u_port_rx.u_report.g_copy[2].u_copy.state, REPORT_CODE_BIT,
-                 "event code bit 0 of one copy of the port event")
+    acc_flip(ACC_SITE_PORT_EVENT, 0, REPORT_CODE_BIT, "event code bit 0 of one copy of the port event");
     #0.2;
     check_voted("port event code", voted, 64'(tb_top.dut.err_prx.ev.code));
 `endif
@@ -485,6 +507,7 @@
   // Start of a single-bit error in the struck port's word of a bunch that this orbit has passed,
   // found by the next orbit's update
   task automatic plan_word_event(output ulm_nibble struck);
+    /*verilator no_inline_task*/
     longint crossing;
     int unsigned bunch;
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
@@ -494,6 +517,7 @@
 
   // The bank's event flag, code and tag
   task automatic acc_flip_bank_event();
+    /*verilator no_inline_task*/
     ulm_nibble struck;
     bit missing;
     logic [63:0] voted;
@@ -507,32 +531,28 @@
       0: begin
         do @(negedge clk); while (`ULM_ACC_BANK(0).word_event !== 1'b1);
         voted = 64'(`ULM_ACC_BANK(0).word_event_code);
-        `TB_ACC_FLIP(`ULM_ACC_BANK(0).u_event.g_copy[0].u_copy.state, BANK_EVENT_CODE_BIT,
-                     "event code bit 0 of one copy of the bank event")
+        acc_flip(ACC_SITE_BANK_EVENT, 0, BANK_EVENT_CODE_BIT, "event code bit 0 of one copy of the bank event");
         #0.2;
         check_voted("bank event code", voted, 64'(`ULM_ACC_BANK(0).word_event_code));
       end
       1: begin
         do @(negedge clk); while (`ULM_ACC_BANK(1).word_event !== 1'b1);
         voted = 64'(`ULM_ACC_BANK(1).word_event_code);
-        `TB_ACC_FLIP(`ULM_ACC_BANK(1).u_event.g_copy[0].u_copy.state, BANK_EVENT_CODE_BIT,
-                     "event code bit 0 of one copy of the bank event")
+        acc_flip(ACC_SITE_BANK_EVENT, 1, BANK_EVENT_CODE_BIT, "event code bit 0 of one copy of the bank event");
         #0.2;
         check_voted("bank event code", voted, 64'(`ULM_ACC_BANK(1).word_event_code));
       end
       2: begin
         do @(negedge clk); while (`ULM_ACC_BANK(2).word_event !== 1'b1);
         voted = 64'(`ULM_ACC_BANK(2).word_event_code);
-        `TB_ACC_FLIP(`ULM_ACC_BANK(2).u_event.g_copy[0].u_copy.state, BANK_EVENT_CODE_BIT,
-                     "event code bit 0 of one copy of the bank event")
+        acc_flip(ACC_SITE_BANK_EVENT, 2, BANK_EVENT_CODE_BIT, "event code bit 0 of one copy of the bank event");
         #0.2;
         check_voted("bank event code", voted, 64'(`ULM_ACC_BANK(2).word_event_code));
       end
       default: begin
         do @(negedge clk); while (`ULM_ACC_BANK(3).word_event !== 1'b1);
         voted = 64'(`ULM_ACC_BANK(3).word_event_code);
-        `TB_ACC_FLIP(`ULM_ACC_BANK(3).u_event.g_copy[0].u_copy.state, BANK_EVENT_CODE_BIT,
-                     "event code bit 0 of one copy of the bank event")
+        acc_flip(ACC_SITE_BANK_EVENT, 3, BANK_EVENT_CODE_BIT, "event code bit 0 of one copy of the bank event");
         #0.2;
         check_voted("bank event code", voted, 64'(`ULM_ACC_BANK(3).word_event_code));
       end
@@ -545,6 +565,7 @@
 
   // The accumulator's event output register
   task automatic acc_flip_acc_event();
+    /*verilator no_inline_task*/
     ulm_nibble struck;
     bit missing;
     logic [63:0] voted;
@@ -555,8 +576,7 @@
     do @(negedge clk); while (tb_top.dut.err_acc.valid !== 1'b1);
 `ifndef ULM_TB_NO_DIRECT_FLIPS
     voted = 64'(tb_top.dut.err_acc.ev.code);
-    `TB_ACC_FLIP(`ULM_ACC_HIST.u_event.g_copy[1].u_copy.state, ACC_EVENT_CODE_BIT,
-                 "event code bit 0 of one copy of the accumulator event")
+    acc_flip(ACC_SITE_ACC_EVENT, 0, ACC_EVENT_CODE_BIT, "event code bit 0 of one copy of the accumulator event");
     #0.2;
     check_voted("accumulator event code", voted, 64'(tb_top.dut.err_acc.ev.code));
 `endif
@@ -569,6 +589,7 @@
   // One copy of the read row of the RAM wrapper under a bank, struck while the decoder reads the
   // struck port's word in a normal crossing. The vote hides it, so every record stays exact.
   task automatic acc_flip_bank_read_row();
+    /*verilator no_inline_task*/
     longint crossing;
     int unsigned bunch;
     ulm_nibble struck;
@@ -581,12 +602,7 @@
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
     wait_active(bunch, decode_phase);
 `ifndef ULM_TB_NO_DIRECT_FLIPS
-    case (bank)
-      0: `TB_ACC_FLIP(`ULM_ACC_BANK(0).u_ram.g_macro.g_mux.u_row.g_copy[1].u_copy.state, 0, "one copy of the read row of the bank RAM")
-      1: `TB_ACC_FLIP(`ULM_ACC_BANK(1).u_ram.g_macro.g_mux.u_row.g_copy[1].u_copy.state, 0, "one copy of the read row of the bank RAM")
-      2: `TB_ACC_FLIP(`ULM_ACC_BANK(2).u_ram.g_macro.g_mux.u_row.g_copy[1].u_copy.state, 0, "one copy of the read row of the bank RAM")
-      default: `TB_ACC_FLIP(`ULM_ACC_BANK(3).u_ram.g_macro.g_mux.u_row.g_copy[1].u_copy.state, 0, "one copy of the read row of the bank RAM")
-    endcase
+    acc_flip(ACC_SITE_BANK_READ_ROW, bank, 0, "one copy of the read row of the bank RAM");
 `endif
     exposure_run_end();
     check_event(EV_HIST_DBE, 0, "no histogram word error");
@@ -594,6 +610,7 @@
   endtask
 
   task automatic run_acc_exposure_test(string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1;
     case (name)
       "acc_flip_port_word": acc_flip_port_word();
@@ -618,5 +635,58 @@
     endcase
   endtask
 
-`undef TB_ACC_FLIP
-`undef TB_ACC_FLIP_SCALAR
+`ifndef ULM_TB_NO_DIRECT_FLIPS
+  always @(flip_strobe) begin
+    if (flip_unit == FLIP_UNIT_ACC) begin
+      case (acc_site_e'(flip_site))
+        ACC_SITE_PORT_WORD: `TB_SITE_FLIP(`ULM_ACC_PDAT.hits[EXPOSURE_PORT])
+        ACC_SITE_PORT_PARITY: `TB_SITE_FLIP(`ULM_ACC_PDAT.parity)
+        ACC_SITE_EDGE_TERM: `TB_SITE_FLIP(`ULM_ACC_REDUCE.edge_hit[EXPOSURE_PORT])
+        ACC_SITE_HELD_BIN: `TB_SITE_FLIP(`ULM_ACC_REDUCE.last_bin[EXPOSURE_PORT])
+        ACC_SITE_ACTIVE_COUNT: `TB_SITE_FLIP(`ULM_ACC_HIST.act_counts.hits[EXPOSURE_PORT][1])
+        ACC_SITE_COUNT_CHECK: `TB_SITE_FLIP(`ULM_ACC_GRP.check)
+        ACC_SITE_OLD_WORD: begin
+          case (flip_site_index)
+            0: `TB_SITE_FLIP(`ULM_ACC_BANK(0).word_data[2].hs)
+            1: `TB_SITE_FLIP(`ULM_ACC_BANK(1).word_data[2].hs)
+            2: `TB_SITE_FLIP(`ULM_ACC_BANK(2).word_data[2].hs)
+            default: `TB_SITE_FLIP(`ULM_ACC_BANK(3).word_data[2].hs)
+          endcase
+        end
+        ACC_SITE_ACTIVE_CONTROL: `TB_SITE_FLIP(`ULM_ACC_HIST.u_act.g_copy[0].u_copy.state)
+        ACC_SITE_PORT_CONTEXT: `TB_SITE_FLIP(tb_top.dut.u_port_rx.u_out.g_copy[1].u_copy.state)
+        ACC_SITE_REDUCER_CONTEXT: `TB_SITE_FLIP(`ULM_ACC_REDUCE.u_out.g_copy[2].u_copy.state)
+        ACC_SITE_REDUCER_PORT_FLAG: `TB_SITE_FLIP(`ULM_ACC_REDUCE.u_out.g_copy[0].u_copy.state)
+        ACC_SITE_NIBBLE_FLAGS: `TB_SITE_FLIP(`ULM_ACC_HIST.u_history.g_copy[1].u_copy.state)
+        ACC_SITE_READOUT_HEADER: `TB_SITE_FLIP(`ULM_ACC_HIST.u_header.g_copy[0].u_copy.state)
+        ACC_SITE_DOUBLE_ERROR: begin
+          case (flip_site_index)
+            0: `TB_SITE_FLIP_SCALAR(`ULM_ACC_BANK(0).s2_dbe)
+            1: `TB_SITE_FLIP_SCALAR(`ULM_ACC_BANK(1).s2_dbe)
+            2: `TB_SITE_FLIP_SCALAR(`ULM_ACC_BANK(2).s2_dbe)
+            default: `TB_SITE_FLIP_SCALAR(`ULM_ACC_BANK(3).s2_dbe)
+          endcase
+        end
+        ACC_SITE_PORT_EVENT: `TB_SITE_FLIP(tb_top.dut.u_port_rx.u_report.g_copy[2].u_copy.state)
+        ACC_SITE_BANK_EVENT: begin
+          case (flip_site_index)
+            0: `TB_SITE_FLIP(`ULM_ACC_BANK(0).u_event.g_copy[0].u_copy.state)
+            1: `TB_SITE_FLIP(`ULM_ACC_BANK(1).u_event.g_copy[0].u_copy.state)
+            2: `TB_SITE_FLIP(`ULM_ACC_BANK(2).u_event.g_copy[0].u_copy.state)
+            default: `TB_SITE_FLIP(`ULM_ACC_BANK(3).u_event.g_copy[0].u_copy.state)
+          endcase
+        end
+        ACC_SITE_ACC_EVENT: `TB_SITE_FLIP(`ULM_ACC_HIST.u_event.g_copy[1].u_copy.state)
+        ACC_SITE_BANK_READ_ROW: begin
+          case (flip_site_index)
+            0: `TB_SITE_FLIP(`ULM_ACC_BANK(0).u_ram.g_macro.g_mux.u_row.g_copy[1].u_copy.state)
+            1: `TB_SITE_FLIP(`ULM_ACC_BANK(1).u_ram.g_macro.g_mux.u_row.g_copy[1].u_copy.state)
+            2: `TB_SITE_FLIP(`ULM_ACC_BANK(2).u_ram.g_macro.g_mux.u_row.g_copy[1].u_copy.state)
+            default: `TB_SITE_FLIP(`ULM_ACC_BANK(3).u_ram.g_macro.g_mux.u_row.g_copy[1].u_copy.state)
+          endcase
+        end
+        default: ;
+      endcase
+    end
+  end
+`endif
