@@ -49,24 +49,13 @@
 
   localparam int MU_STRIKE_WAIT = 20_000;  // cycles to find the register holding a value
 
-`define TB_MU_FLIP(target, bit_index) \
-  begin \
-    old_value = 256'(target); \
-    target[bit_index] = ~target[bit_index]; \
-    new_value = 256'(target); \
-  end
-
-`define TB_MU_FLIP_SCALAR(target) \
-  begin \
-    old_value = 256'(target); \
-    target = ~target; \
-    new_value = 256'(target); \
-  end
-
   // Wait for the register to hold a live value, then flip one bit of it between two edges
   task automatic mu_strike(mu_strike_e target, int unsigned copy, int unsigned bit_index, output bit done);
-    logic [255:0] old_value = '0;
-    logic [255:0] new_value = '0;
+    /*verilator no_inline_task*/
+    logic [1023:0] old_value = '0;
+    logic [1023:0] new_value = '0;
+    int unsigned index = copy;
+    int unsigned chosen = bit_index;
     int unsigned waited = 0;
     bit live = 0;
     bit handed = 0;
@@ -137,80 +126,94 @@
       $error("%s never held a value within %0d cycles", target.name(), MU_STRIKE_WAIT);
       return;
     end
+    // Registers found at the strike: the FIFO head, the group that adds, the top bit of a selection
     case (target)
-      MU_STRIKE_READ_DATA: `TB_MU_FLIP(`TB_MU_FRONT(0).read_data[1].hs, bit_index)
-      MU_STRIKE_CHECKED_WORD: begin
-        if (copy == 0) `TB_MU_FLIP(`TB_MU_FRONT(0).word_in, bit_index)
-        else `TB_MU_FLIP(`TB_MU_FRONT(1).word_in, bit_index)
-      end
-      MU_STRIKE_FIFO_HEAD: begin
-        int unsigned head = `TB_MU_FRONT(0).u_input.read_ptr;
-        `TB_MU_FLIP(`TB_MU_FRONT(0).u_input.store[head], bit_index)
-      end
-      MU_STRIKE_BUFFER: `TB_MU_FLIP(`TB_MU_FRONT(0).buffer[0], bit_index)
-      MU_STRIKE_SELECT_MU: `TB_MU_FLIP(`TB_MU_FRONT(0).g_lane[1].u_lane.select_mu, bit_index)
-      MU_STRIKE_LANE_OUTPUT: `TB_MU_FLIP(`TB_MU_FRONT(1).g_lane[2].u_lane.out_result, bit_index)
+      MU_STRIKE_FIFO_HEAD: index = `TB_MU_FRONT(0).u_input.read_ptr;
       MU_STRIKE_ADD_VALID: begin
         int unsigned group = 0;
         while (`TB_MU_INTEG.add_valid[group] !== 1'b1) group++;
         $display("adder input of group %0d struck", group);
-        `TB_MU_FLIP(`TB_MU_INTEG.add_valid, group)
+        chosen = group;
       end
-      MU_STRIKE_BUNCH_SUM: `TB_MU_FLIP(`TB_MU_BUNCH(0).acc_sum, bit_index)
-      MU_STRIKE_CLOSED_SUM: `TB_MU_FLIP(`TB_MU_BUNCH(1).closed_sum, bit_index)
-      MU_STRIKE_LOAD_TAG: `TB_MU_FLIP(`TB_MU_LOAD_TAG, bit_index)
-      MU_STRIKE_INT_OUTPUT: `TB_MU_FLIP(`TB_FILL.int_data, bit_index)
       // The highest set bit, so that the value falls and its own group ranks above it
       MU_STRIKE_STRAY_SELECT: begin
         int unsigned top = 0;
         for (int i = 0; i < 32; i++) if (`TB_MU_STRAY.selected[0][i]) top = i;
-        `TB_MU_FLIP(`TB_MU_STRAY.selected[0], top)
+        chosen = top;
       end
       MU_STRIKE_STRAY_COMPARE: begin
         int unsigned group = 0;
         while (`TB_MU_STRAY.clean_q[group] !== 1'b1) group++;
         $display("compare result of group %0d struck", group);
-        `TB_MU_FLIP(`TB_MU_STRAY.below[group], bit_index)
+        index = group;
       end
-      MU_STRIKE_STRAY_LIMIT: `TB_MU_FLIP(`TB_MU_STRAY.limit, bit_index)
-      MU_STRIKE_STRAY_BAND: `TB_MU_FLIP(`TB_MU_STRAY.band_low, bit_index)
-      MU_STRIKE_INTEGRAL_EVENT: `TB_MU_FLIP_SCALAR(`TB_MU_INTEG.event_valid)
-      MU_STRIKE_SATURATION_EVENT, MU_STRIKE_IDLE_EVENT: `TB_MU_FLIP_SCALAR(`TB_MU_BUNCH(1).sat_valid)
-      MU_STRIKE_EVENT_OUTPUT: `TB_MU_FLIP(`TB_MU_EVENT_COPY, bit_index)
-      MU_STRIKE_HANDOVER: `TB_MU_FLIP(`TB_MU_HANDOVER_COPY, bit_index)
-      MU_STRIKE_FAULT_BEFORE_START: begin
-        `TB_MU_FLIP(`TB_MU_DRAIN, bit_index)
-        // The readout must still be ahead, or the strike hit the wrong window
-        waited = 0;
-        while (tb_top.dut.rdo.start !== 1'b1 && waited < MU_STRIKE_WAIT) begin
-          @(negedge clk);
-          waited++;
-        end
-        if (tb_top.dut.u_mu.fault !== 1'b1) begin
-          test_errors++;
-          $error("the unit had not faulted when the readout started");
-        end
-      end
-      default: `TB_MU_FLIP(`TB_MU_DRAIN, bit_index)
+      default: ;
     endcase
+    request_flip(FLIP_UNIT_MU, target, index, chosen, old_value, new_value);
+
+    // The readout must still be ahead, or the strike hit the wrong window
+    if (target == MU_STRIKE_FAULT_BEFORE_START) begin
+      waited = 0;
+      while (tb_top.dut.rdo.start !== 1'b1 && waited < MU_STRIKE_WAIT) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (tb_top.dut.u_mu.fault !== 1'b1) begin
+        test_errors++;
+        $error("the unit had not faulted when the readout started");
+      end
+    end
 `endif
     // A path that no longer names the register can leave it unchanged without a compile error
-    if (old_value === new_value) begin
+    if (256'(old_value) === 256'(new_value)) begin
       test_errors++;
-      $error("the flip left %s at %0h", target.name(), old_value);
+      $error("the flip left %s at %0h", target.name(), 256'(old_value));
       return;
     end
     flips_done++;
     done = 1;
     $display("cycle %0d crossing %0d: flipped bit %0d of %s copy %0d, %0h to %0h", cycles, env.crossing, bit_index,
-             target.name(), copy, old_value, new_value);
+             target.name(), copy, 256'(old_value), 256'(new_value));
   endtask
+
+`ifndef ULM_TB_NO_DIRECT_FLIPS
+  always @(flip_strobe) begin
+    if (flip_unit == FLIP_UNIT_MU) begin
+      case (mu_strike_e'(flip_site))
+        MU_STRIKE_READ_DATA: `TB_SITE_FLIP(`TB_MU_FRONT(0).read_data[1].hs)
+        MU_STRIKE_CHECKED_WORD: begin
+          if (flip_site_index == 0) `TB_SITE_FLIP(`TB_MU_FRONT(0).word_in)
+          else `TB_SITE_FLIP(`TB_MU_FRONT(1).word_in)
+        end
+        MU_STRIKE_FIFO_HEAD: `TB_SITE_FLIP(`TB_MU_FRONT(0).u_input.store[flip_site_index])
+        MU_STRIKE_BUFFER: `TB_SITE_FLIP(`TB_MU_FRONT(0).buffer[0])
+        MU_STRIKE_SELECT_MU: `TB_SITE_FLIP(`TB_MU_FRONT(0).g_lane[1].u_lane.select_mu)
+        MU_STRIKE_LANE_OUTPUT: `TB_SITE_FLIP(`TB_MU_FRONT(1).g_lane[2].u_lane.out_result)
+        MU_STRIKE_ADD_VALID: `TB_SITE_FLIP(`TB_MU_INTEG.add_valid)
+        MU_STRIKE_BUNCH_SUM: `TB_SITE_FLIP(`TB_MU_BUNCH(0).acc_sum)
+        MU_STRIKE_CLOSED_SUM: `TB_SITE_FLIP(`TB_MU_BUNCH(1).closed_sum)
+        MU_STRIKE_LOAD_TAG: `TB_SITE_FLIP(`TB_MU_LOAD_TAG)
+        MU_STRIKE_INT_OUTPUT: `TB_SITE_FLIP(`TB_FILL.int_data)
+        MU_STRIKE_STRAY_SELECT: `TB_SITE_FLIP(`TB_MU_STRAY.selected[0])
+        MU_STRIKE_STRAY_COMPARE: `TB_SITE_FLIP(`TB_MU_STRAY.below[flip_site_index])
+        MU_STRIKE_STRAY_LIMIT: `TB_SITE_FLIP(`TB_MU_STRAY.limit)
+        MU_STRIKE_STRAY_BAND: `TB_SITE_FLIP(`TB_MU_STRAY.band_low)
+        MU_STRIKE_INTEGRAL_EVENT: `TB_SITE_FLIP_SCALAR(`TB_MU_INTEG.event_valid)
+        MU_STRIKE_SATURATION_EVENT, MU_STRIKE_IDLE_EVENT: `TB_SITE_FLIP_SCALAR(`TB_MU_BUNCH(1).sat_valid)
+        MU_STRIKE_EVENT_OUTPUT: `TB_SITE_FLIP(`TB_MU_EVENT_COPY)
+        MU_STRIKE_HANDOVER: `TB_SITE_FLIP(`TB_MU_HANDOVER_COPY)
+        default: `TB_SITE_FLIP(`TB_MU_DRAIN)
+      endcase
+    end
+  end
+`endif
 
   // STRUCK RUN
   // The records are judged as the upset campaign judges them, against the fault-free model. The
   // stray update is off, so a skipped update cannot change a later record.
   task automatic mu_exposure(mu_strike_e target, int unsigned copy, int unsigned bit_index, int expected_code,
                              string expected_flag);
+    /*verilator no_inline_task*/
     string units[$] = '{"u_mu"};
     string classes[$] = '{"ff"};
     bit done;
@@ -292,6 +295,7 @@
   endfunction
 
   task automatic run_mu_exposure_test(string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1;
     case (name)
       "mu_upset_readout_input": mu_exposure(MU_STRIKE_READ_DATA, 0, 6, EV_PARITY, "int_poison");
