@@ -37,20 +37,6 @@
   localparam int AG_SLOT_WORD_WFLAG = 0;  // bit of the flag in a copy of the slot word
   localparam int AG_SLOT_WORD_ADDR = 1 + 32;  // lowest address bit in a copy of the slot word
 
-`define TB_AG_FLIP(target, bit_index) \
-  begin \
-    old_value = 64'(target); \
-    target[bit_index] = ~target[bit_index]; \
-    new_value = 64'(target); \
-  end
-
-`define TB_AG_FLIP_BIT(target) \
-  begin \
-    old_value = 64'(target); \
-    target = ~target; \
-    new_value = 64'(target); \
-  end
-
   // Set bit of the pass length whose loss gives a bound below the elapsed count, or -1
   function automatic int ag_pass_bit();
 `ifndef ULM_TB_NO_DIRECT_FLIPS
@@ -81,8 +67,9 @@
 
   // Wait for the register to hold a live value of the job, then flip one bit of it between two edges
   task automatic ag_strike(ag_strike_e target, int unsigned bit_index, output bit done);
-    logic [63:0] old_value = '0;
-    logic [63:0] new_value = '0;
+    /*verilator no_inline_task*/
+    logic [1023:0] old_value = '0;
+    logic [1023:0] new_value = '0;
     int unsigned waited = 0;
     int chosen = -1;
     bit live = 0;
@@ -134,42 +121,55 @@
       $error("%s never held a value within %0d cycles", target.name(), AG_STRIKE_WAIT);
       return;
     end
-    case (target)
-      AG_STRIKE_PEDESTAL_ADD: `TB_AG_FLIP_BIT(`TB_AG.pedestal_add_q)
-      AG_STRIKE_PEDESTAL_VALUE: `TB_AG_FLIP(`TB_AG.pedestal_value_q, bit_index)
-      AG_STRIKE_PEDESTAL_COPY_VALUE: `TB_AG_FLIP(`TB_AG.u_pedestal_copy.value_q, bit_index)
-      AG_STRIKE_SLOT_DATA: `TB_AG_FLIP(`TB_AG_COPY(`TB_AG.u_slot_word, 0), 1 + bit_index)
-      AG_STRIKE_SLOT_ADDRESS: `TB_AG_FLIP(`TB_AG_COPY(`TB_AG.u_slot_word, 1), AG_SLOT_WORD_ADDR + bit_index)
-      AG_STRIKE_SLOT_CONTROL: `TB_AG_FLIP(`TB_AG_COPY(`TB_AG.u_slot_control, 2), bit_index)
-      AG_STRIKE_ELAPSED: `TB_AG_FLIP(`TB_AG_COPY(`TB_AG_GUARD.u_elapsed, 1), bit_index)
-      AG_STRIKE_BOUND: `TB_AG_FLIP(`TB_AG_GUARD.bound_q, chosen)
-      AG_STRIKE_PASS_CYCLES: `TB_AG_FLIP(`TB_AG_GUARD.pass_cycles_q, chosen)
-      AG_STRIKE_TIMEOUT_FLAG: `TB_AG_FLIP(`TB_AG_COPY(`TB_AG.u_timeout, 0), 0)
-      AG_STRIKE_COEF_OPERAND: `TB_AG_FLIP(`TB_AG_LANE(AG_STRIKE_LANE).coef_q, bit_index)
-      AG_STRIKE_TAP_OPERAND: `TB_AG_FLIP(`TB_AG_LANE(AG_STRIKE_LANE).y_q, bit_index)
-      AG_STRIKE_NEWEST_HISTORY: `TB_AG_FLIP(`TB_AG.u_datapath.hist_q[0], bit_index)
-      AG_STRIKE_PARITY_PENDING: `TB_AG_FLIP(`TB_AG_COPY(`TB_AG_GUARD.u_parity, 1), bit_index)
-      AG_STRIKE_LANE_RESIDUE: `TB_AG_FLIP(`TB_AG_LANE(AG_STRIKE_LANE).acc_residue, bit_index)
-      default: `TB_AG_FLIP(`TB_AG_COPY(`TB_AG_GUARD.u_event, 2), $bits(`TB_AG_GUARD.event_q) - 1 - bit_index)
-    endcase
+    request_flip(FLIP_UNIT_AG, target, 0, chosen >= 0 ? chosen : int'(bit_index), old_value, new_value);
 `endif
     // A path that no longer names the register can leave it unchanged without a compile error
-    if (old_value === new_value) begin
+    if (64'(old_value) === 64'(new_value)) begin
       test_errors++;
-      $error("the flip left %s at %0h", target.name(), old_value);
+      $error("the flip left %s at %0h", target.name(), 64'(old_value));
       return;
     end
     flips_done++;
     done = 1;
     $display("cycle %0d crossing %0d: flipped bit %0d of %s, %0h to %0h", cycles, env.crossing,
-             chosen >= 0 ? chosen : int'(bit_index), target.name(), old_value, new_value);
+             chosen >= 0 ? chosen : int'(bit_index), target.name(), 64'(old_value), 64'(new_value));
   endtask
+
+`ifndef ULM_TB_NO_DIRECT_FLIPS
+  always @(flip_strobe) begin
+    if (flip_unit == FLIP_UNIT_AG) begin
+      case (ag_strike_e'(flip_site))
+        AG_STRIKE_PEDESTAL_ADD: `TB_SITE_FLIP_SCALAR(`TB_AG.pedestal_add_q)
+        AG_STRIKE_PEDESTAL_VALUE: `TB_SITE_FLIP(`TB_AG.pedestal_value_q)
+        AG_STRIKE_PEDESTAL_COPY_VALUE: `TB_SITE_FLIP(`TB_AG.u_pedestal_copy.value_q)
+        AG_STRIKE_SLOT_DATA: `TB_SITE_FLIP_BIT(`TB_AG_COPY(`TB_AG.u_slot_word, 0), 1 + flip_site_bit)
+        AG_STRIKE_SLOT_ADDRESS: begin
+          `TB_SITE_FLIP_BIT(`TB_AG_COPY(`TB_AG.u_slot_word, 1), AG_SLOT_WORD_ADDR + flip_site_bit)
+        end
+        AG_STRIKE_SLOT_CONTROL: `TB_SITE_FLIP(`TB_AG_COPY(`TB_AG.u_slot_control, 2))
+        AG_STRIKE_ELAPSED: `TB_SITE_FLIP(`TB_AG_COPY(`TB_AG_GUARD.u_elapsed, 1))
+        AG_STRIKE_BOUND: `TB_SITE_FLIP(`TB_AG_GUARD.bound_q)
+        AG_STRIKE_PASS_CYCLES: `TB_SITE_FLIP(`TB_AG_GUARD.pass_cycles_q)
+        AG_STRIKE_TIMEOUT_FLAG: `TB_SITE_FLIP_BIT(`TB_AG_COPY(`TB_AG.u_timeout, 0), 0)
+        AG_STRIKE_COEF_OPERAND: `TB_SITE_FLIP(`TB_AG_LANE(AG_STRIKE_LANE).coef_q)
+        AG_STRIKE_TAP_OPERAND: `TB_SITE_FLIP(`TB_AG_LANE(AG_STRIKE_LANE).y_q)
+        AG_STRIKE_NEWEST_HISTORY: `TB_SITE_FLIP(`TB_AG.u_datapath.hist_q[0])
+        AG_STRIKE_PARITY_PENDING: `TB_SITE_FLIP(`TB_AG_COPY(`TB_AG_GUARD.u_parity, 1))
+        AG_STRIKE_LANE_RESIDUE: `TB_SITE_FLIP(`TB_AG_LANE(AG_STRIKE_LANE).acc_residue)
+        default: begin
+          `TB_SITE_FLIP_BIT(`TB_AG_COPY(`TB_AG_GUARD.u_event, 2), $bits(`TB_AG_GUARD.event_q) - 1 - flip_site_bit)
+        end
+      endcase
+    end
+  end
+`endif
 
   // STRUCK RUN
   // The records are judged against the fault-free model, as in the upset campaign. The struck nibble
   // is the one whose correction runs at the strike.
   task automatic ag_exposure(ag_strike_e target, int unsigned bit_index, int unsigned afterglow_k,
                              ag_expect_e expected);
+    /*verilator no_inline_task*/
     string units[$] = '{"u_afterglow"};
     string classes[$] = '{"ff"};
     bit done;
@@ -246,6 +246,7 @@
   endtask
 
   task automatic run_ag_exposure_test(string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1;
     case (name)
       "ag_upset_pedestal_add": ag_exposure(AG_STRIKE_PEDESTAL_ADD, 0, 16, AG_EXPECT_PARITY);
