@@ -24,7 +24,9 @@
     FMT_STRIKE_ACCESS,
     FMT_STRIKE_READ_RETURN,
     FMT_STRIKE_AG_READ_DATA,
-    FMT_STRIKE_EVENT
+    FMT_STRIKE_EVENT,
+    FMT_STRIKE_SKIP_COUNT,
+    FMT_STRIKE_SKIP_OPERAND
   } fmt_strike_e;
 
   localparam int FMT_STRIKE_WAIT = 200_000;  // cycles to find the register holding a value
@@ -40,13 +42,6 @@
   // Event state copy: index, source, tag, code, valid, then the sender's pending parity and pending flags
   localparam int FMT_EVENT_SENDER_PENDING = $bits(ulm_pkg::ulm_ev_e) + ulm_pkg::NTAG_W + 8 + ulm_pkg::BUNCH_W + 2;
   localparam int FMT_PROGRESS_LOW = ulm_pkg::NUM_REC_SLOTS + 2 * FMT_PROGRESS_W + 2 + ulm_pkg::NTAG_W;
-
-`define TB_FMT_FLIP(target, bit_index) \
-  begin \
-    old_value = 128'(target); \
-    target[bit_index] = ~target[bit_index]; \
-    new_value = 128'(target); \
-  end
 
   // Afterglow write in a slot's request register, or afterglow read returning from the slot
   function automatic bit fmt_ag_write(int unsigned s);
@@ -71,8 +66,9 @@
 
   // Wait for the register to hold a live value, then flip one bit of it between two edges
   task automatic fmt_strike(fmt_strike_e target, int unsigned bit_index, output bit done);
-    logic [127:0] old_value = '0;
-    logic [127:0] new_value = '0;
+    /*verilator no_inline_task*/
+    logic [1023:0] old_value = '0;
+    logic [1023:0] new_value = '0;
     int unsigned waited = 0;
     int unsigned slot = 0;
     bit live = 0;
@@ -141,49 +137,56 @@
       $error("%s never held a value within %0d cycles", target.name(), FMT_STRIKE_WAIT);
       return;
     end
-    case (target)
-      FMT_STRIKE_WORD: `TB_FMT_FLIP(`TB_FMT_SENDER.word_q, bit_index)
-      FMT_STRIKE_WORD_COPY: `TB_FMT_FLIP(`TB_FMT_SENDER.u_word_copy.state, bit_index)
-      FMT_STRIKE_INTEGRAL_FETCH: `TB_FMT_FLIP(`TB_FMT_SENDER.integral_q, bit_index)
-      FMT_STRIKE_HEADER_FETCH: `TB_FMT_FLIP(`TB_FMT_SENDER.header_q, bit_index)
-      FMT_STRIKE_SLOT_READ: begin
-        if (slot == 0) `TB_FMT_FLIP(`TB_FMT.g_slot[0].u_ram.rdata, bit_index)
-        else `TB_FMT_FLIP(`TB_FMT.g_slot[1].u_ram.rdata, bit_index)
-      end
-      FMT_STRIKE_DESCRIPTOR: `TB_FMT_FLIP(`TB_FMT_SENDER.u_desc.g_copy[1].u_copy.state, bit_index)
-      FMT_STRIKE_WORD_FLAGS: `TB_FMT_FLIP(`TB_FMT_SENDER.u_word_flags.g_copy[0].u_copy.state, bit_index)
-      FMT_STRIKE_BITMAP_WRITE: `TB_FMT_FLIP(`TB_FMT_FIELDS.write_addr_q[slot], bit_index)
-      FMT_STRIKE_PROGRESS: begin
-        `TB_FMT_FLIP(`TB_FMT_GUARD.u_state.g_copy[2].u_copy.state, FMT_PROGRESS_LOW + FMT_PROGRESS_W * slot + bit_index)
-      end
-      FMT_STRIKE_JOB: `TB_FMT_FLIP(`TB_FMT.u_job_request.g_copy[1].u_copy.state, bit_index)
-      FMT_STRIKE_EVENT: `TB_FMT_FLIP(`TB_FMT.u_events.g_copy[0].u_copy.state, bit_index)
-      FMT_STRIKE_ACCESS: begin
-        if (slot == 0) `TB_FMT_FLIP(`TB_FMT.g_slot[0].u_ram.u_access.g_copy[0].u_copy.state, bit_index)
-        else `TB_FMT_FLIP(`TB_FMT.g_slot[1].u_ram.u_access.g_copy[0].u_copy.state, bit_index)
-      end
-      FMT_STRIKE_READ_RETURN: begin
-        if (slot == 0) `TB_FMT_FLIP(`TB_FMT.g_slot[0].u_ram.u_read.g_copy[2].u_copy.state, bit_index)
-        else `TB_FMT_FLIP(`TB_FMT.g_slot[1].u_ram.u_read.g_copy[2].u_copy.state, bit_index)
-      end
-      FMT_STRIKE_AG_READ_DATA: begin
-        if (slot == 0) `TB_FMT_FLIP(`TB_FMT.g_slot[0].u_ram.rdata, bit_index)
-        else `TB_FMT_FLIP(`TB_FMT.g_slot[1].u_ram.rdata, bit_index)
-      end
-      default: `TB_FMT_FLIP(`TB_FMT.u_send_control.g_copy[0].u_copy.state, bit_index)
-    endcase
+    request_flip(FLIP_UNIT_FMT, target, slot, bit_index, old_value, new_value);
 `endif
     // A path that no longer names the register can leave it unchanged without a compile error
-    if (old_value === new_value) begin
+    if (128'(old_value) === 128'(new_value)) begin
       test_errors++;
-      $error("the flip left %s at %0h", target.name(), old_value);
+      $error("the flip left %s at %0h", target.name(), 128'(old_value));
       return;
     end
     flips_done++;
     done = 1;
     $display("cycle %0d crossing %0d: flipped bit %0d of %s (slot %0d), %0h to %0h", cycles, env.crossing, bit_index,
-             target.name(), slot, old_value, new_value);
+             target.name(), slot, 128'(old_value), 128'(new_value));
   endtask
+
+`ifndef ULM_TB_NO_DIRECT_FLIPS
+  always @(flip_strobe) begin
+    if (flip_unit == FLIP_UNIT_FMT) begin
+      case (fmt_strike_e'(flip_site))
+        FMT_STRIKE_WORD: `TB_SITE_FLIP(`TB_FMT_SENDER.word_q)
+        FMT_STRIKE_WORD_COPY: `TB_SITE_FLIP(`TB_FMT_SENDER.u_word_copy.state)
+        FMT_STRIKE_INTEGRAL_FETCH: `TB_SITE_FLIP(`TB_FMT_SENDER.integral_q)
+        FMT_STRIKE_HEADER_FETCH: `TB_SITE_FLIP(`TB_FMT_SENDER.header_q)
+        FMT_STRIKE_SLOT_READ, FMT_STRIKE_AG_READ_DATA: begin
+          if (flip_site_index == 0) `TB_SITE_FLIP(`TB_FMT.g_slot[0].u_ram.rdata)
+          else `TB_SITE_FLIP(`TB_FMT.g_slot[1].u_ram.rdata)
+        end
+        FMT_STRIKE_DESCRIPTOR: `TB_SITE_FLIP(`TB_FMT_SENDER.u_desc.g_copy[1].u_copy.state)
+        FMT_STRIKE_WORD_FLAGS: `TB_SITE_FLIP(`TB_FMT_SENDER.u_word_flags.g_copy[0].u_copy.state)
+        FMT_STRIKE_BITMAP_WRITE: `TB_SITE_FLIP(`TB_FMT_FIELDS.write_addr_q[flip_site_index])
+        FMT_STRIKE_PROGRESS: begin
+          `TB_SITE_FLIP_BIT(`TB_FMT_GUARD.u_state.g_copy[2].u_copy.state,
+                            FMT_PROGRESS_LOW + FMT_PROGRESS_W * flip_site_index + flip_site_bit)
+        end
+        FMT_STRIKE_JOB: `TB_SITE_FLIP(`TB_FMT.u_job_request.g_copy[1].u_copy.state)
+        FMT_STRIKE_EVENT: `TB_SITE_FLIP(`TB_FMT.u_events.g_copy[0].u_copy.state)
+        FMT_STRIKE_ACCESS: begin
+          if (flip_site_index == 0) `TB_SITE_FLIP(`TB_FMT.g_slot[0].u_ram.u_access.g_copy[0].u_copy.state)
+          else `TB_SITE_FLIP(`TB_FMT.g_slot[1].u_ram.u_access.g_copy[0].u_copy.state)
+        end
+        FMT_STRIKE_READ_RETURN: begin
+          if (flip_site_index == 0) `TB_SITE_FLIP(`TB_FMT.g_slot[0].u_ram.u_read.g_copy[2].u_copy.state)
+          else `TB_SITE_FLIP(`TB_FMT.g_slot[1].u_ram.u_read.g_copy[2].u_copy.state)
+        end
+        FMT_STRIKE_SKIP_COUNT: `TB_SITE_FLIP(`TB_FMT.u_skip.count)
+        FMT_STRIKE_SKIP_OPERAND: `TB_SITE_FLIP(`TB_FMT.u_skip.addend_q)
+        default: `TB_SITE_FLIP(`TB_FMT.u_send_control.g_copy[0].u_copy.state)
+      endcase
+    end
+  end
+`endif
 
   // A flip in one of these registers raises no timeout or illegal state
   int fmt_quiet_codes[$] = '{EV_TIMEOUT, EV_ILLEGAL};
@@ -193,6 +196,7 @@
   // waits for the record of the last nibble read out, or for its readout.
   task automatic fmt_exposure(fmt_strike_e target, int unsigned bit_index, int expected_outcome, int expected_code,
                               string expected_flag);
+    /*verilator no_inline_task*/
     string units[$] = '{"u_formatter"};
     string classes[$] = '{"ff"};
     bit done;
@@ -275,8 +279,9 @@
   localparam int FMT_SKIP_WAIT = 4_000_000;
 
   task automatic fmt_skip_strike(bit on_count, int unsigned bit_index, output bit done, output longint failed);
-    logic [127:0] old_value = '0;
-    logic [127:0] new_value = '0;
+    /*verilator no_inline_task*/
+    logic [1023:0] old_value = '0;
+    logic [1023:0] new_value = '0;
     int unsigned waited = 0;
     bit live = 0;
     done = 0;
@@ -293,22 +298,23 @@
       $error("the skip counter never changed within %0d cycles", FMT_SKIP_WAIT);
       return;
     end
-    if (on_count) `TB_FMT_FLIP(`TB_FMT.u_skip.count, bit_index)
-    else `TB_FMT_FLIP(`TB_FMT.u_skip.addend_q, bit_index)
+    request_flip(FLIP_UNIT_FMT, on_count ? FMT_STRIKE_SKIP_COUNT : FMT_STRIKE_SKIP_OPERAND, 0, bit_index, old_value,
+                 new_value);
 `endif
-    if (old_value === new_value) begin
+    if (128'(old_value) === 128'(new_value)) begin
       test_errors++;
-      $error("the flip left the skip counter at %0h", old_value);
+      $error("the flip left the skip counter at %0h", 128'(old_value));
       return;
     end
     flips_done++;
     done = 1;
     failed = env.last_finished.number;
     $display("cycle %0d crossing %0d: flipped bit %0d of the skip %s after nibble %0d, %0h to %0h", cycles,
-             env.crossing, bit_index, on_count ? "count" : "operand", failed, old_value, new_value);
+             env.crossing, bit_index, on_count ? "count" : "operand", failed, 128'(old_value), 128'(new_value));
   endtask
 
   task automatic fmt_skip_exposure(bit on_count, int unsigned bit_index);
+    /*verilator no_inline_task*/
     string units[$] = '{"u_formatter"};
     string classes[$] = '{"ff"};
     bit done;
@@ -374,6 +380,7 @@
   endtask
 
   task automatic run_fmt_exposure_test(string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1;
     case (name)
       "fmt_upset_word_register": fmt_exposure(FMT_STRIKE_WORD, 9, ulm_upset_check::FLAGGED, EV_PARITY, "bad");
@@ -404,4 +411,3 @@
     endcase
   endtask
 
-`undef TB_FMT_FLIP
