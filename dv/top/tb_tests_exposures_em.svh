@@ -38,17 +38,11 @@
     return found;
   endfunction
 
-`define TB_EM_FLIP(target, bit_index) \
-  begin \
-    old_value = 1024'(target); \
-    target[bit_index] = ~target[bit_index]; \
-    new_value = 1024'(target); \
-  end
-
   // Wait for the register to hold a live value, then flip one bit of it between two edges. The
   // nibble whose record the flip may reach is returned.
   task automatic em_strike(em_strike_e target, int unsigned copy, int unsigned bit_index,
                            output longint struck, output bit done);
+    /*verilator no_inline_task*/
     logic [1023:0] old_value = '0;
     logic [1023:0] new_value = '0;
     longint unsigned deadline = cycles + 4 * nibble_cycles();
@@ -85,94 +79,32 @@
     // The map word is struck in the cycle after the opening wrote it
     if (target == EM_STRIKE_MAP_WORD) @(negedge clk);
 
+    // The nibble whose record the flip may reach, read before the flip
     case (target)
       EM_STRIKE_DECODE: begin
         case (map)
-          0: begin
-            struck = `TB_EM_MAP(0).found_q.open_nibble;
-            `TB_EM_FLIP(`TB_EM_MAP(0).found_q.open_orbit, bit_index)
-          end
-          1: begin
-            struck = `TB_EM_MAP(1).found_q.open_nibble;
-            `TB_EM_FLIP(`TB_EM_MAP(1).found_q.open_orbit, bit_index)
-          end
-          2: begin
-            struck = `TB_EM_MAP(2).found_q.open_nibble;
-            `TB_EM_FLIP(`TB_EM_MAP(2).found_q.open_orbit, bit_index)
-          end
-          default: begin
-            struck = `TB_EM_MAP(3).found_q.open_nibble;
-            `TB_EM_FLIP(`TB_EM_MAP(3).found_q.open_orbit, bit_index)
-          end
+          0: struck = `TB_EM_MAP(0).found_q.open_nibble;
+          1: struck = `TB_EM_MAP(1).found_q.open_nibble;
+          2: struck = `TB_EM_MAP(2).found_q.open_nibble;
+          default: struck = `TB_EM_MAP(3).found_q.open_nibble;
         endcase
       end
       EM_STRIKE_MAP_WORD: begin
         case (map)
-          0: begin
-            struck = `TB_EM_MAP(0).map_q.nibble;
-            `TB_EM_FLIP(`TB_EM_MAP(0).map_q.first_orbit, bit_index)
-          end
-          1: begin
-            struck = `TB_EM_MAP(1).map_q.nibble;
-            `TB_EM_FLIP(`TB_EM_MAP(1).map_q.first_orbit, bit_index)
-          end
-          2: begin
-            struck = `TB_EM_MAP(2).map_q.nibble;
-            `TB_EM_FLIP(`TB_EM_MAP(2).map_q.first_orbit, bit_index)
-          end
-          default: begin
-            struck = `TB_EM_MAP(3).map_q.nibble;
-            `TB_EM_FLIP(`TB_EM_MAP(3).map_q.first_orbit, bit_index)
-          end
+          0: struck = `TB_EM_MAP(0).map_q.nibble;
+          1: struck = `TB_EM_MAP(1).map_q.nibble;
+          2: struck = `TB_EM_MAP(2).map_q.nibble;
+          default: struck = `TB_EM_MAP(3).map_q.nibble;
         endcase
       end
-      EM_STRIKE_HANDOVER: begin
-        struck = `TB_EM.handover_q.map.nibble;
-        case (copy)
-          0: `TB_EM_FLIP(`TB_EM_COPY(`TB_EM.u_handover, 0), bit_index)
-          1: `TB_EM_FLIP(`TB_EM_COPY(`TB_EM.u_handover, 1), bit_index)
-          default: `TB_EM_FLIP(`TB_EM_COPY(`TB_EM.u_handover, 2), bit_index)
-        endcase
-      end
-      EM_STRIKE_CONTROL: begin
-        struck = `TB_EM.handed.nibble;
-        case (copy)
-          0: `TB_EM_FLIP(`TB_EM_COPY(`TB_EM.u_control, 0), bit_index)
-          1: `TB_EM_FLIP(`TB_EM_COPY(`TB_EM.u_control, 1), bit_index)
-          default: `TB_EM_FLIP(`TB_EM_COPY(`TB_EM.u_control, 2), bit_index)
-        endcase
-      end
-      EM_STRIKE_COUNTER: begin
-        case (copy)
-          0: `TB_EM_FLIP(`TB_EM_COPY(`TB_EM.u_block_count, 0), bit_index)
-          1: `TB_EM_FLIP(`TB_EM_COPY(`TB_EM.u_block_count, 1), bit_index)
-          default: `TB_EM_FLIP(`TB_EM_COPY(`TB_EM.u_block_count, 2), bit_index)
-        endcase
-      end
-      EM_STRIKE_INCREMENT: begin
-        case (copy)
-          0: `TB_EM_FLIP(`TB_EM_COPY(`TB_EM.u_code_inc, 0), bit_index)
-          1: `TB_EM_FLIP(`TB_EM_COPY(`TB_EM.u_code_inc, 1), bit_index)
-          default: `TB_EM_FLIP(`TB_EM_COPY(`TB_EM.u_code_inc, 2), bit_index)
-        endcase
-      end
-      SEQ_STRIKE_SLOT: begin
-        struck = `TB_SEQ.slot_store_q.open_a;
-        case (copy)
-          0: `TB_EM_FLIP(`TB_EM_COPY(`TB_SEQ.u_slot_store, 0), bit_index)
-          1: `TB_EM_FLIP(`TB_EM_COPY(`TB_SEQ.u_slot_store, 1), bit_index)
-          default: `TB_EM_FLIP(`TB_EM_COPY(`TB_SEQ.u_slot_store, 2), bit_index)
-        endcase
-      end
-      default: begin
-        struck = `TB_SEQ.event_out_q.ev.a;
-        case (copy)
-          0: `TB_EM_FLIP(`TB_EM_COPY(`TB_SEQ.u_event_out, 0), bit_index)
-          1: `TB_EM_FLIP(`TB_EM_COPY(`TB_SEQ.u_event_out, 1), bit_index)
-          default: `TB_EM_FLIP(`TB_EM_COPY(`TB_SEQ.u_event_out, 2), bit_index)
-        endcase
-      end
+      EM_STRIKE_HANDOVER: struck = `TB_EM.handover_q.map.nibble;
+      EM_STRIKE_CONTROL: struck = `TB_EM.handed.nibble;
+      EM_STRIKE_COUNTER, EM_STRIKE_INCREMENT: ;
+      SEQ_STRIKE_SLOT: struck = `TB_SEQ.slot_store_q.open_a;
+      default: struck = `TB_SEQ.event_out_q.ev.a;
     endcase
+    request_flip(FLIP_UNIT_EM, target, target inside {EM_STRIKE_DECODE, EM_STRIKE_MAP_WORD} ? map : copy, bit_index,
+                 old_value, new_value);
 `endif
     // A path that no longer names the register can leave it unchanged without a compile error
     if (old_value === new_value) begin
@@ -186,11 +118,79 @@
              env.crossing, bit_index, target.name(), copy, struck, old_value, new_value);
   endtask
 
+`ifndef ULM_TB_NO_DIRECT_FLIPS
+  always @(flip_strobe) begin
+    if (flip_unit == FLIP_UNIT_EM) begin
+      case (em_strike_e'(flip_site))
+        EM_STRIKE_DECODE: begin
+          case (flip_site_index)
+            0: `TB_SITE_FLIP(`TB_EM_MAP(0).found_q.open_orbit)
+            1: `TB_SITE_FLIP(`TB_EM_MAP(1).found_q.open_orbit)
+            2: `TB_SITE_FLIP(`TB_EM_MAP(2).found_q.open_orbit)
+            default: `TB_SITE_FLIP(`TB_EM_MAP(3).found_q.open_orbit)
+          endcase
+        end
+        EM_STRIKE_MAP_WORD: begin
+          case (flip_site_index)
+            0: `TB_SITE_FLIP(`TB_EM_MAP(0).map_q.first_orbit)
+            1: `TB_SITE_FLIP(`TB_EM_MAP(1).map_q.first_orbit)
+            2: `TB_SITE_FLIP(`TB_EM_MAP(2).map_q.first_orbit)
+            default: `TB_SITE_FLIP(`TB_EM_MAP(3).map_q.first_orbit)
+          endcase
+        end
+        EM_STRIKE_HANDOVER: begin
+          case (flip_site_index)
+            0: `TB_SITE_FLIP(`TB_EM_COPY(`TB_EM.u_handover, 0))
+            1: `TB_SITE_FLIP(`TB_EM_COPY(`TB_EM.u_handover, 1))
+            default: `TB_SITE_FLIP(`TB_EM_COPY(`TB_EM.u_handover, 2))
+          endcase
+        end
+        EM_STRIKE_CONTROL: begin
+          case (flip_site_index)
+            0: `TB_SITE_FLIP(`TB_EM_COPY(`TB_EM.u_control, 0))
+            1: `TB_SITE_FLIP(`TB_EM_COPY(`TB_EM.u_control, 1))
+            default: `TB_SITE_FLIP(`TB_EM_COPY(`TB_EM.u_control, 2))
+          endcase
+        end
+        EM_STRIKE_COUNTER: begin
+          case (flip_site_index)
+            0: `TB_SITE_FLIP(`TB_EM_COPY(`TB_EM.u_block_count, 0))
+            1: `TB_SITE_FLIP(`TB_EM_COPY(`TB_EM.u_block_count, 1))
+            default: `TB_SITE_FLIP(`TB_EM_COPY(`TB_EM.u_block_count, 2))
+          endcase
+        end
+        EM_STRIKE_INCREMENT: begin
+          case (flip_site_index)
+            0: `TB_SITE_FLIP(`TB_EM_COPY(`TB_EM.u_code_inc, 0))
+            1: `TB_SITE_FLIP(`TB_EM_COPY(`TB_EM.u_code_inc, 1))
+            default: `TB_SITE_FLIP(`TB_EM_COPY(`TB_EM.u_code_inc, 2))
+          endcase
+        end
+        SEQ_STRIKE_SLOT: begin
+          case (flip_site_index)
+            0: `TB_SITE_FLIP(`TB_EM_COPY(`TB_SEQ.u_slot_store, 0))
+            1: `TB_SITE_FLIP(`TB_EM_COPY(`TB_SEQ.u_slot_store, 1))
+            default: `TB_SITE_FLIP(`TB_EM_COPY(`TB_SEQ.u_slot_store, 2))
+          endcase
+        end
+        default: begin
+          case (flip_site_index)
+            0: `TB_SITE_FLIP(`TB_EM_COPY(`TB_SEQ.u_event_out, 0))
+            1: `TB_SITE_FLIP(`TB_EM_COPY(`TB_SEQ.u_event_out, 1))
+            default: `TB_SITE_FLIP(`TB_EM_COPY(`TB_SEQ.u_event_out, 2))
+          endcase
+        end
+      endcase
+    end
+  end
+`endif
+
   // STRUCK RUN
   // The records are judged as the upset campaign judges them, against the fault-free model. With
   // `flagged` clear every record must be exact.
   task automatic em_exposure(em_strike_e target, int unsigned copy, int unsigned bit_index, bit flagged,
                              int silent_code);
+    /*verilator no_inline_task*/
     string units[$] = '{"u_err_mgr", "u_orbit_seq"};
     string classes[$] = '{"ff", "tmr"};
     int expected = flagged ? ulm_upset_check::FLAGGED : ulm_upset_check::NONE;
@@ -267,6 +267,7 @@
   localparam int CMD_SHIFT_AHEAD = 30;  // shifter bit struck, a few crossings before it leaves
 
   task automatic cmd_strike(cmd_strike_e target, int unsigned copy, int unsigned bit_index, output bit done);
+    /*verilator no_inline_task*/
     logic [1023:0] old_value = '0;
     logic [1023:0] new_value = '0;
     longint unsigned deadline = cycles + 200 * TB_CYCLES_PER_XING;
@@ -286,11 +287,7 @@
       $error("%s never held a value", target.name());
       return;
     end
-    case (copy)
-      0: `TB_EM_FLIP(`TB_EM_COPY(`TB_CMD.u_rdbk_data, 0), bit_index)
-      1: `TB_EM_FLIP(`TB_EM_COPY(`TB_CMD.u_rdbk_data, 1), bit_index)
-      default: `TB_EM_FLIP(`TB_EM_COPY(`TB_CMD.u_rdbk_data, 2), bit_index)
-    endcase
+    request_flip(FLIP_UNIT_CMD, target, copy, bit_index, old_value, new_value);
 `endif
     if (old_value === new_value) begin
       test_errors++;
@@ -303,7 +300,20 @@
              target.name(), copy);
   endtask
 
+`ifndef ULM_TB_NO_DIRECT_FLIPS
+  always @(flip_strobe) begin
+    if (flip_unit == FLIP_UNIT_CMD) begin
+      case (flip_site_index)
+        0: `TB_SITE_FLIP(`TB_EM_COPY(`TB_CMD.u_rdbk_data, 0))
+        1: `TB_SITE_FLIP(`TB_EM_COPY(`TB_CMD.u_rdbk_data, 1))
+        default: `TB_SITE_FLIP(`TB_EM_COPY(`TB_CMD.u_rdbk_data, 2))
+      endcase
+    end
+  end
+`endif
+
   task automatic cmd_readback_exposure(cmd_strike_e target, int unsigned copy, int unsigned bit_index);
+    /*verilator no_inline_task*/
     bit [31:0] value;
     bit done;
     if (!direct_flips_compiled()) begin
@@ -331,6 +341,7 @@
   endtask
 
   task automatic run_em_exposure_test(string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1;
     case (name)
       "em_upset_decode_register": em_exposure(EM_STRIKE_DECODE, 0, 3, 1, -1);
