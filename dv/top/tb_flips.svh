@@ -19,21 +19,22 @@
     HOLD_JOB_DONE
   } hold_site_e;
 
-  // The request toggles a strobe, so that two requests in one time step still wake the process twice.
-  // The test reads the result back this long after the request, well inside half a clock period.
+  // The requests are named events rather than strobe bits, because a bit given a random start value
+  // wakes its process once at time zero. The test reads the result back this long after the request,
+  // well inside half a clock period.
   localparam realtime FLIP_SETTLE = 0.1;
 
   flip_unit_e flip_unit;
   int flip_site;  // target enum of the unit's tests
   int unsigned flip_site_index;
   int unsigned flip_site_bit;
-  bit flip_strobe;
+  event flip_request;
   logic [1023:0] flip_old;
   logic [1023:0] flip_new;
 
   hold_site_e hold_site;
-  bit hold_strobe;
-  bit release_strobe;
+  event hold_request;
+  event release_request;
 
   // One bit of a site flipped in place, with the value before and after
 `define TB_SITE_FLIP_BIT(target, bit_index) \
@@ -62,7 +63,7 @@
     flip_site_bit = bit_index;
     flip_old = '0;
     flip_new = '0;
-    flip_strobe = !flip_strobe;
+    ->flip_request;
     #(FLIP_SETTLE);
     old_value = flip_old;
     new_value = flip_new;
@@ -71,18 +72,18 @@
   task automatic hold_low(hold_site_e site);
     /*verilator no_inline_task*/
     hold_site = site;
-    hold_strobe = !hold_strobe;
+    ->hold_request;
     #(FLIP_SETTLE);
   endtask
 
   task automatic release_hold(hold_site_e site);
     /*verilator no_inline_task*/
     hold_site = site;
-    release_strobe = !release_strobe;
+    ->release_request;
     #(FLIP_SETTLE);
   endtask
 
-  always @(hold_strobe) begin
+  always @(hold_request) begin
     case (hold_site)
       HOLD_READOUT: begin
         force `ULM_RDO_VALID = 1'b0;
@@ -93,7 +94,7 @@
     endcase
   end
 
-  always @(release_strobe) begin
+  always @(release_request) begin
     case (hold_site)
       HOLD_READOUT: begin
         release `ULM_RDO_VALID;

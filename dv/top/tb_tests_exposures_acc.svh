@@ -636,7 +636,7 @@
   endtask
 
 `ifndef ULM_TB_NO_DIRECT_FLIPS
-  always @(flip_strobe) begin
+  always @(flip_request) begin
     if (flip_unit == FLIP_UNIT_ACC) begin
       case (acc_site_e'(flip_site))
         ACC_SITE_PORT_WORD: `TB_SITE_FLIP(`ULM_ACC_PDAT.hits[EXPOSURE_PORT])

@@ -136,7 +136,7 @@
   endtask
 
 `ifndef ULM_TB_NO_DIRECT_FLIPS
-  always @(flip_strobe) begin
+  always @(flip_request) begin
     if (flip_unit == FLIP_UNIT_AG) begin
       case (ag_strike_e'(flip_site))
         AG_STRIKE_PEDESTAL_ADD: `TB_SITE_FLIP_SCALAR(`TB_AG.pedestal_add_q)

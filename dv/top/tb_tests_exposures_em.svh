@@ -119,7 +119,7 @@
   endtask
 
 `ifndef ULM_TB_NO_DIRECT_FLIPS
-  always @(flip_strobe) begin
+  always @(flip_request) begin
     if (flip_unit == FLIP_UNIT_EM) begin
       case (em_strike_e'(flip_site))
         EM_STRIKE_DECODE: begin
@@ -301,7 +301,7 @@
   endtask
 
 `ifndef ULM_TB_NO_DIRECT_FLIPS
-  always @(flip_strobe) begin
+  always @(flip_request) begin
     if (flip_unit == FLIP_UNIT_CMD) begin
       case (flip_site_index)
         0: `TB_SITE_FLIP(`TB_EM_COPY(`TB_CMD.u_rdbk_data, 0))

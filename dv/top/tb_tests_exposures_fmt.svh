@@ -152,7 +152,7 @@
   endtask
 
 `ifndef ULM_TB_NO_DIRECT_FLIPS
-  always @(flip_strobe) begin
+  always @(flip_request) begin
     if (flip_unit == FLIP_UNIT_FMT) begin
       case (fmt_strike_e'(flip_site))
         FMT_STRIKE_WORD: `TB_SITE_FLIP(`TB_FMT_SENDER.word_q)

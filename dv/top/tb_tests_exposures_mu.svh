@@ -177,7 +177,7 @@
   endtask
 
 `ifndef ULM_TB_NO_DIRECT_FLIPS
-  always @(flip_strobe) begin
+  always @(flip_request) begin
     if (flip_unit == FLIP_UNIT_MU) begin
       case (mu_strike_e'(flip_site))
         MU_STRIKE_READ_DATA: `TB_SITE_FLIP(`TB_MU_FRONT(0).read_data[1].hs)

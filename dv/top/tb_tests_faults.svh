@@ -42,7 +42,7 @@
   endtask
 
 `ifndef ULM_TB_NO_DIRECT_FLIPS
-  always @(flip_strobe) begin
+  always @(flip_request) begin
     if (flip_unit == FLIP_UNIT_FAULTS) begin
       case (flip_target_e'(flip_site))
         FLIP_MU_STATE: `TB_SITE_FLIP(`ULM_MU_STATE)
