@@ -47,7 +47,7 @@ soak:
 # covergroup bins. Fails when a test fails, below 90% lines or branches, or with a bin never hit and not
 # listed in dv/coverage/gaps.tsv. Exclusions are listed with their reasons in dv/coverage/exclusions.tsv,
 # and the tests left out of this run in dv/coverage/not_run.tsv. The builds run four at a time with two
-# threads each, largest first, so the four top-level builds finish early. Two top-level tests took longer
+# threads each, largest first, so the top-level builds finish early. Two top-level tests took longer
 # than the default wall-clock limit of 900 s on a loaded machine, so the coverage tests get 1800 s; the
 # cycle watchdog of each test is unchanged.
 COV_DIR := $(BUILD)/coverage

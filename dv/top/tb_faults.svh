@@ -58,21 +58,6 @@
 `endif
   endfunction
 
-  // Direct flips are design registers written from the test process. Verilator then evaluates the logic
-  // behind them at every clock edge as well, which halves its speed for every test of the build, so the
-  // tests that need none run in builds without them (ULM_TB_NO_DIRECT_FLIPS, implied by ULM_TB_NO_FAULTS).
-`ifdef ULM_TB_NO_FAULTS
-`define ULM_TB_NO_DIRECT_FLIPS
-`endif
-
-  function automatic bit direct_flips_compiled();
-`ifdef ULM_TB_NO_DIRECT_FLIPS
-    return 0;
-`else
-    return 1;
-`endif
-  endfunction
-
   // Histogram word of a bunch and port: bank port/2, address {bunch, port[0]}
   task automatic hist_flip(int unsigned bunch, int unsigned port, int unsigned bit_index);
     /*verilator no_inline_task*/

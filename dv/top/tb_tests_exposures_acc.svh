@@ -122,10 +122,10 @@
 
   task automatic require_faults(output bit missing);
     /*verilator no_inline_task*/
-    missing = !direct_flips_compiled();
+    missing = !faults_compiled();
     if (missing) begin
       test_errors++;
-      $error("direct flips are not compiled in this build");
+      $error("fault injection is not compiled in this build");
     end
   endtask
 
@@ -142,7 +142,7 @@
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
     expect_port_error(EXPOSURE_PORT, crossing);
     wait_port_data(bunch);
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     acc_flip(ACC_SITE_PORT_WORD, 0, 8 * 6 + 2, "port word, channel 6 bin 2");
 `endif
     exposure_run_end();
@@ -163,7 +163,7 @@
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
     expect_port_error(EXPOSURE_PORT, crossing);
     wait_port_data(bunch);
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     acc_flip(ACC_SITE_PORT_PARITY, 0, EXPOSURE_PORT, "port word parity bit");
 `endif
     exposure_run_end();
@@ -184,7 +184,7 @@
     expect_port_error(EXPOSURE_PORT, crossing);
     do @(negedge clk);
     while (!(`ULM_ACC_REDUCE.edge_valid === 1'b1 && `ULM_ACC_REDUCE.edge_ctx.bunch == bunch));
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     acc_flip(ACC_SITE_EDGE_TERM, 0, 9, "edge term of channel 9");
 `endif
     exposure_run_end();
@@ -205,7 +205,7 @@
     expect_port_error(EXPOSURE_PORT, crossing);
     wait_port_data(bunch - 1);
     @(negedge clk);
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     acc_flip(ACC_SITE_HELD_BIN, 0, 4, "held bin 7 of channel 4");
 `endif
     exposure_run_end();
@@ -225,7 +225,7 @@
     exposure_run_start();
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
     wait_active(bunch, 0);
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     acc_flip(ACC_SITE_ACTIVE_COUNT, 0, 3, "active count of group 1");
 `endif
     expect_word_error(struck, bunch, EXPOSURE_PORT, 0);
@@ -247,7 +247,7 @@
     exposure_run_start();
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
     do @(negedge clk); while (!(`ULM_ACC_GRP.valid === 1'b1 && `ULM_ACC_GRP.ctx.bunch == bunch));
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     acc_flip(ACC_SITE_COUNT_CHECK, 0, 4 * EXPOSURE_PORT + 2, "count parity bit of group 2");
 `endif
     expect_word_error(struck, bunch, EXPOSURE_PORT, 0);
@@ -271,7 +271,7 @@
     exposure_run_start();
     plan_strike((1 << cfg.nibble_size) - 1, crossing, bunch, struck);
     wait_active(bunch, add_phase);
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     acc_flip(ACC_SITE_OLD_WORD, bank, 3, "old word, hit sum of group 2");
 `endif
     expect_word_error(struck, bunch, EXPOSURE_PORT, 1);
@@ -294,7 +294,7 @@
     exposure_run_start();
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
     wait_active(bunch, 0);
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     acc_flip(ACC_SITE_ACTIVE_CONTROL, 0, ACT_BUNCH_BIT, "bunch bit 3 of one control copy");
     voted = `ULM_ACC_HIST.act.bunch;
     if (voted != bunch) begin
@@ -338,7 +338,7 @@
     exposure_run_start();
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
     wait_port_data(bunch);
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     voted = 64'(`ULM_ACC_PDAT.ctx);
     acc_flip(ACC_SITE_PORT_CONTEXT, 0, CTX_RESTART_BIT, "restart bit of one copy of the port context");
     #0.2;
@@ -363,7 +363,7 @@
     exposure_run_start();
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
     do @(negedge clk); while (!(`ULM_ACC_GRP.valid === 1'b1 && `ULM_ACC_GRP.ctx.bunch == bunch));
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     voted = 64'(`ULM_ACC_GRP.ctx);
     acc_flip(ACC_SITE_REDUCER_CONTEXT, 0, REDUCE_CTX_BIT + CTX_BUNCH_BIT + 3,
              "bunch bit 3 of one copy of the reducer context");
@@ -388,7 +388,7 @@
     exposure_run_start();
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
     do @(negedge clk); while (!(`ULM_ACC_GRP.valid === 1'b1 && `ULM_ACC_GRP.ctx.bunch == bunch));
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     voted = 64'(`ULM_ACC_GRP.port_err);
     acc_flip(ACC_SITE_REDUCER_PORT_FLAG, 0, EXPOSURE_PORT, "port error flag of one copy of the reducer output");
     #0.2;
@@ -411,7 +411,7 @@
     exposure_run_start();
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
     wait_active(bunch, 0);
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     voted = 64'(`ULM_ACC_HIST.flag_acc);
     acc_flip(ACC_SITE_NIBBLE_FLAGS, 0, HISTORY_FLAG_BIT + EXPOSURE_PORT, "nibble port flag of one copy");
     #0.2;
@@ -434,7 +434,7 @@
     exposure_run_start();
     plan_strike(0, crossing, bunch, struck);
     do @(negedge clk); while (!(`ULM_ACC_HIST.readout_open === 1'b1 && `ULM_RDO_VALID === 1'b1));
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     voted = 64'(`ULM_ACC_HIST.header_tag);
     acc_flip(ACC_SITE_READOUT_HEADER, 0, HEADER_TAG_BIT, "readout tag bit 0 of one header copy");
     #0.2;
@@ -459,7 +459,7 @@
     exposure_run_start();
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
     wait_active(bunch, add_phase);
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     acc_flip(ACC_SITE_DOUBLE_ERROR, bank, 0, "double-bit flag of the decoded word");
 `endif
     expect_word_error(struck, bunch, EXPOSURE_PORT, 0);
@@ -493,7 +493,7 @@
     env.digitizer.parity_fault_at[EVENT_PORT] = crossing + EVENT_AHEAD;
     env.coverage.sample_fault(0, 1);
     do @(negedge clk); while (tb_top.dut.err_prx.valid !== 1'b1);
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     voted = 64'(tb_top.dut.err_prx.ev.code);
     acc_flip(ACC_SITE_PORT_EVENT, 0, REPORT_CODE_BIT, "event code bit 0 of one copy of the port event");
     #0.2;
@@ -526,7 +526,7 @@
     if (missing) return;
     exposure_run_start();
     plan_word_event(struck);
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     case (bank)
       0: begin
         do @(negedge clk); while (`ULM_ACC_BANK(0).word_event !== 1'b1);
@@ -574,7 +574,7 @@
     exposure_run_start();
     plan_word_event(struck);
     do @(negedge clk); while (tb_top.dut.err_acc.valid !== 1'b1);
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     voted = 64'(tb_top.dut.err_acc.ev.code);
     acc_flip(ACC_SITE_ACC_EVENT, 0, ACC_EVENT_CODE_BIT, "event code bit 0 of one copy of the accumulator event");
     #0.2;
@@ -601,7 +601,7 @@
     exposure_run_start();
     plan_strike(EXPOSURE_ORBIT, crossing, bunch, struck);
     wait_active(bunch, decode_phase);
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     acc_flip(ACC_SITE_BANK_READ_ROW, bank, 0, "one copy of the read row of the bank RAM");
 `endif
     exposure_run_end();
@@ -635,7 +635,7 @@
     endcase
   endtask
 
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
   always @(flip_request) begin
     if (flip_unit == FLIP_UNIT_ACC) begin
       case (acc_site_e'(flip_site))

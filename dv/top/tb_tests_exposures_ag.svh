@@ -39,7 +39,7 @@
 
   // Set bit of the pass length whose loss gives a bound below the elapsed count, or -1
   function automatic int ag_pass_bit();
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     longint pass_cycles = longint'(`TB_AG_GUARD.pass_cycles_q);
     longint bound = longint'(`TB_AG_GUARD.bound_q);
     longint elapsed = longint'(`TB_AG_GUARD.elapsed);
@@ -55,7 +55,7 @@
 
   // Highest set bit of the bound whose loss gives a bound below the elapsed count, or -1
   function automatic int ag_bound_bit();
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     longint bound = longint'(`TB_AG_GUARD.bound_q);
     longint elapsed = longint'(`TB_AG_GUARD.elapsed);
     for (int i = 20; i >= 0; i--) begin
@@ -74,12 +74,12 @@
     int chosen = -1;
     bit live = 0;
     done = 0;
-    if (!direct_flips_compiled()) begin
+    if (!faults_compiled()) begin
       test_errors++;
-      $error("direct flips are not compiled in this build");
+      $error("fault injection is not compiled in this build");
       return;
     end
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     while (!live && waited < AG_STRIKE_WAIT) begin
       @(negedge clk);
       waited++;
@@ -135,7 +135,7 @@
              chosen >= 0 ? chosen : int'(bit_index), target.name(), 64'(old_value), 64'(new_value));
   endtask
 
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
   always @(flip_request) begin
     if (flip_unit == FLIP_UNIT_AG) begin
       case (ag_strike_e'(flip_site))

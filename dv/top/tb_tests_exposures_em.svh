@@ -29,7 +29,7 @@
   // The map whose decode register opens a nibble in this cycle, or -1
   function automatic int em_opening_map();
     int found = -1;
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     if (`TB_EM_MAP(0).found_q.open === 1'b1) found = 0;
     if (`TB_EM_MAP(1).found_q.open === 1'b1) found = 1;
     if (`TB_EM_MAP(2).found_q.open === 1'b1) found = 2;
@@ -50,12 +50,12 @@
     int map = -1;
     done = 0;
     struck = env.nibble_number;
-    if (!direct_flips_compiled()) begin
+    if (!faults_compiled()) begin
       test_errors++;
-      $error("direct flips are not compiled in this build");
+      $error("fault injection is not compiled in this build");
       return;
     end
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     while (!live && cycles < deadline) begin
       @(negedge clk);
       case (target)
@@ -118,7 +118,7 @@
              env.crossing, bit_index, target.name(), copy, struck, old_value, new_value);
   endtask
 
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
   always @(flip_request) begin
     if (flip_unit == FLIP_UNIT_EM) begin
       case (em_strike_e'(flip_site))
@@ -273,7 +273,7 @@
     longint unsigned deadline = cycles + 200 * TB_CYCLES_PER_XING;
     bit live = 0;
     done = 0;
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     while (!live && cycles < deadline) begin
       @(negedge clk);
       case (target)
@@ -300,7 +300,7 @@
              target.name(), copy);
   endtask
 
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
   always @(flip_request) begin
     if (flip_unit == FLIP_UNIT_CMD) begin
       case (flip_site_index)
@@ -316,9 +316,9 @@
     /*verilator no_inline_task*/
     bit [31:0] value;
     bit done;
-    if (!direct_flips_compiled()) begin
+    if (!faults_compiled()) begin
       test_errors++;
-      $error("direct flips are not compiled in this build");
+      $error("fault injection is not compiled in this build");
       return;
     end
     short_orbit(80);

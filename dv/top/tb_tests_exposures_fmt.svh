@@ -45,7 +45,7 @@
 
   // Afterglow write in a slot's request register, or afterglow read returning from the slot
   function automatic bit fmt_ag_write(int unsigned s);
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     if (s == 0) return `TB_FMT.g_slot[0].u_ram.access.ce === 1'b1 && `TB_FMT.g_slot[0].u_ram.access.we === 1'b1 &&
         `TB_FMT.g_slot[0].u_ram.access.owner == FMT_OWNER_AG;
     return `TB_FMT.g_slot[1].u_ram.access.ce === 1'b1 && `TB_FMT.g_slot[1].u_ram.access.we === 1'b1 &&
@@ -56,7 +56,7 @@
   endfunction
 
   function automatic bit fmt_ag_return(int unsigned s);
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     if (s == 0) return `TB_FMT.g_slot[0].u_ram.read.valid === 1'b1 && `TB_FMT.g_slot[0].u_ram.read.owner == FMT_OWNER_AG;
     return `TB_FMT.g_slot[1].u_ram.read.valid === 1'b1 && `TB_FMT.g_slot[1].u_ram.read.owner == FMT_OWNER_AG;
 `else
@@ -73,12 +73,12 @@
     int unsigned slot = 0;
     bit live = 0;
     done = 0;
-    if (!direct_flips_compiled()) begin
+    if (!faults_compiled()) begin
       test_errors++;
-      $error("direct flips are not compiled in this build");
+      $error("fault injection is not compiled in this build");
       return;
     end
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     while (!live && waited < FMT_STRIKE_WAIT) begin
       @(negedge clk);
       waited++;
@@ -151,7 +151,7 @@
              target.name(), slot, 128'(old_value), 128'(new_value));
   endtask
 
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
   always @(flip_request) begin
     if (flip_unit == FLIP_UNIT_FMT) begin
       case (fmt_strike_e'(flip_site))
@@ -286,7 +286,7 @@
     bit live = 0;
     done = 0;
     failed = -1;
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     while (!live && waited < FMT_SKIP_WAIT) begin
       @(negedge clk);
       waited++;

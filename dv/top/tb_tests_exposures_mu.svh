@@ -60,12 +60,12 @@
     bit live = 0;
     bit handed = 0;
     done = 0;
-    if (!direct_flips_compiled()) begin
+    if (!faults_compiled()) begin
       test_errors++;
-      $error("direct flips are not compiled in this build");
+      $error("fault injection is not compiled in this build");
       return;
     end
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
     // Past the recovery boundary of the readout's crossing, so that no reinit clears the fault
     // before the readout starts
     if (target == MU_STRIKE_FAULT_BEFORE_START) begin
@@ -176,7 +176,7 @@
              target.name(), copy, 256'(old_value), 256'(new_value));
   endtask
 
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
   always @(flip_request) begin
     if (flip_unit == FLIP_UNIT_MU) begin
       case (mu_strike_e'(flip_site))

@@ -23,9 +23,9 @@
     /*verilator no_inline_task*/
     logic [1023:0] old_value;
     logic [1023:0] new_value;
-    if (!direct_flips_compiled()) begin
+    if (!faults_compiled()) begin
       test_errors++;
-      $error("direct flips are not compiled in this build");
+      $error("fault injection is not compiled in this build");
       return;
     end
     @(negedge clk);
@@ -41,7 +41,7 @@
              index);
   endtask
 
-`ifndef ULM_TB_NO_DIRECT_FLIPS
+`ifndef ULM_TB_NO_FAULTS
   always @(flip_request) begin
     if (flip_unit == FLIP_UNIT_FAULTS) begin
       case (flip_target_e'(flip_site))
