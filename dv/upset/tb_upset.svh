@@ -303,9 +303,28 @@
   // A delay line holds up to 63 crossings ahead, so a strike this close to the end may reach the next nibble
   localparam int LINE_REACH = 64 + 4;
 
+  // STRIKE WRITE
+  // The flip is made by a clocked process and not by the test process. On Verilator a design register
+  // written from a process that waits on timing makes the logic behind it evaluate twice on every edge,
+  // which halved the speed of the whole campaign.
+  bit strike_request;
+  longint strike_owed;
+
+  always @(negedge clk) begin
+    if (strike_request) begin
+      strike_land();
+      strike_request = 0;
+    end
+  end
+
   task automatic strike_now();
-    longint owed = oldest_owed();
-    @(negedge clk);
+    /*verilator no_inline_task*/
+    strike_owed = oldest_owed();
+    strike_request = 1;
+    wait (!strike_request);
+  endtask
+
+  function automatic void strike_land();
     strike_reg = draw_reg;
     strike_word = draw_word;
     strike_bit = draw_bit;
@@ -314,7 +333,7 @@
     strike_cycle = cycles;
     strike_nibble = env.nibble_number;
     struck_last = crossings_left() <= LINE_REACH ? strike_nibble + 1 : strike_nibble;
-    struck_first = (owed >= 0 && owed < strike_nibble) ? owed : strike_nibble;
+    struck_first = (strike_owed >= 0 && strike_owed < strike_nibble) ? strike_owed : strike_nibble;
     strike_outcome = upset.NONE;
     strike_why = "";
     strike_rule_only = 0;
@@ -335,7 +354,7 @@
         $error("the flip of %s changed more or less than one bit", strike_name());
       end
     endcase
-  endtask
+  endfunction
 
   task automatic strike_close();
     /*verilator no_inline_task*/
@@ -368,6 +387,7 @@
 
   // CAMPAIGN
   task automatic upset_campaign();
+    /*verilator no_inline_task*/
     int unsigned strikes;
     int unsigned busy_permille;
     string draw;
