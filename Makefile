@@ -79,22 +79,30 @@ formal:
 # UPSET CAMPAIGN
 # One flipped bit per strike in the flip-flops of the layout build, outside CI. The register table is
 # generated from the elaborated design and committed; rerun upset-regs whenever registers change.
-# Each run compiles the flips of one unit only, which keeps the simulator fast; UPSET_SEEDS runs per unit
-# of UPSET_STRIKES strikes each. UPSET_RUN=--verilator runs the campaign on Verilator, with one build per
-# unit.
+# UPSET_SEEDS runs of UPSET_STRIKES strikes each. By default each run compiles the flips of one unit only
+# and strikes that unit, so there are UPSET_SEEDS runs per unit. With UPSET_SPLIT empty one build holds
+# the flips of every unit and each run strikes any of them. UPSET_RUN=--verilator runs the campaign on
+# Verilator. UPSET_OPTIONS passes more options to the runner, for example --until 10:35 to start no run
+# that would end after that UTC time.
 UPSET_SEEDS   ?= 4
 UPSET_STRIKES ?= 50
 UPSET_JOBS    ?= 3
 UPSET_RUN     ?= --sim '$(SIM_RUN)'
+UPSET_SPLIT   ?= --per-unit
+UPSET_OPTIONS ?=
 
-.PHONY: upset upset-regs
+.PHONY: upset upset-collect upset-regs
 upset-regs:
 	python3 dv/upset/gen_upset_regs.py -f $(PNR_F) -f $(RAM_F) --build $(BUILD)/upset-regs \
 	  --include dv/upset/upset_regs.svh --table dv/upset/upset_regs.tsv
 
 upset:
 	python3 dv/upset/run_upset.py --build $(BUILD)/upset --seeds $(UPSET_SEEDS) --strikes $(UPSET_STRIKES) \
-	  --jobs $(UPSET_JOBS) --per-unit $(UPSET_RUN)
+	  --jobs $(UPSET_JOBS) $(UPSET_SPLIT) $(UPSET_OPTIONS) $(UPSET_RUN)
+
+upset-collect:
+	python3 dv/upset/run_upset.py --build $(BUILD)/upset --seeds $(UPSET_SEEDS) --strikes $(UPSET_STRIKES) \
+	  $(UPSET_SPLIT) --collect
 
 # MUTANTS
 mutants:

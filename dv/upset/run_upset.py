@@ -3,10 +3,12 @@
 import argparse
 import collections
 import concurrent.futures
+import datetime
 import os
 import re
 import subprocess
 import sys
+import threading
 import time
 
 OUTCOMES = ["none", "flagged", "silent", "later", "hang"]
@@ -14,7 +16,9 @@ UNITS = ["u_cmd_rx", "u_orbit_seq", "u_regfile", "u_port_rx", "u_group_reduce", 
          "u_afterglow", "u_formatter", "u_err_mgr"]
 FILELIST = "dv/top/tb_top.f"
 CONTROL = "dv/top/tb_top.vlt"
-DEFINES = "+define+ULM_NUM_SLOTS=256 +define+ULM_UPSET"
+# The campaign uses no other fault hook, and without them the simulator runs about twice as fast
+DEFINES = "+define+ULM_NUM_SLOTS=256 +define+ULM_UPSET +define+ULM_TB_NO_FAULTS"
+NOT_STARTED = "RUNNER: not started, it would end after"
 # Verilator prints a literal chosen by ?: right-aligned to the longer one, so the window may be " any"
 STRIKE = re.compile(r"^UPSET_STRIKE (\d+) unit=(\S+) class=(\S+) reg=(\S+) cycle=(\d+) nibble=(\d+) "
                     r"struck=(\d+)\.\.(\d+) window= ?(\S+) outcome=(\S+) why=(.*)$")
@@ -27,6 +31,13 @@ def run(cmd, log, timeout):
         except subprocess.TimeoutExpired:
             out.write(f"\nRUNNER: wall-clock limit of {timeout} s reached\n")
             return -1
+
+
+def clock_time(text):
+    """Today's UTC time of an HH:MM argument."""
+    hours, minutes = (int(part) for part in text.split(":"))
+    now = datetime.datetime.now(datetime.timezone.utc)
+    return now.replace(hour=hours, minute=minutes, second=0, microsecond=0).timestamp()
 
 
 def parse(log):
@@ -81,6 +92,11 @@ def main():
     parser.add_argument("--units", default="", help="comma-separated units of --per-unit, all when empty")
     parser.add_argument("--collect", action="store_true", help="only add up the logs already in --build")
     parser.add_argument("--keep-finished", action="store_true", help="do not rerun a run whose log is complete")
+    parser.add_argument("--reuse-build", action="store_true", help="run the binaries already in --build")
+    parser.add_argument("--until", help="UTC time HH:MM by which every run must end; a run that would end "
+                        "later, judged by the longest run so far, is not started")
+    parser.add_argument("--jobs-from", default="",
+                        help="HH:MM=N: from that UTC time on, up to N runs side by side instead of --jobs")
     args = parser.parse_args()
     os.makedirs(args.build, exist_ok=True)
 
@@ -109,7 +125,11 @@ def main():
     if not args.collect:
         if not args.sim and not args.verilator:
             sys.exit("give --sim or --verilator")
-        if args.verilator:
+        if args.verilator and args.reuse_build:
+            missing = sorted({item["binary"] for item in runs if not os.path.exists(item["binary"])})
+            if missing:
+                sys.exit(f"no binary to reuse: {', '.join(missing)}")
+        elif args.verilator:
             # One build per unit, side by side with one thread each, or one build of every unit
             builds = {item["defines"]: item["binary"] for item in runs}
             threads = 1 if len(builds) > 1 else args.jobs
@@ -147,16 +167,53 @@ def main():
 
         todo = [item for item in runs
                 if not (args.keep_finished and os.path.exists(item["log"]) and parse(item["log"])[1])]
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            for item, code, seconds in pool.map(one, todo):
-                print(f"run {item['name']}: exit {code} after {seconds:.0f} s", flush=True)
+        until = clock_time(args.until) if args.until else None
+        more_from, more_jobs = None, args.jobs
+        if args.jobs_from:
+            when, count = args.jobs_from.split("=")
+            more_from, more_jobs = clock_time(when), int(count)
+        # Before any run has ended, a run is assumed to take 30 minutes
+        longest = [1800.0]
+        finished_any = [False]
+        lock = threading.Lock()
+
+        def timed(item):
+            item, code, seconds = one(item)
+            with lock:
+                longest[0] = seconds if not finished_any[0] else max(longest[0], seconds)
+                finished_any[0] = True
+            print(f"run {item['name']}: exit {code} after {seconds:.0f} s", flush=True)
+            return item
+
+        # Runs start in seed order while a job is free and the run can end in time
+        running = set()
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(args.jobs, more_jobs)) as pool:
+            while todo:
+                now = time.time()
+                limit = more_jobs if more_from is not None and now >= more_from else args.jobs
+                running = {future for future in running if not future.done()}
+                if until is not None and now + longest[0] > until:
+                    break
+                if len(running) < limit:
+                    running.add(pool.submit(timed, todo.pop(0)))
+                    continue
+                concurrent.futures.wait(running, timeout=10, return_when=concurrent.futures.FIRST_COMPLETED)
+        for item in todo:
+            with open(item["log"], "w") as out:
+                out.write(f"{NOT_STARTED} {args.until}\n")
+            print(f"run {item['name']}: not started, it would end after {args.until}", flush=True)
 
     strikes = []
     problems = []
+    not_started = 0
     for item in runs:
         if not os.path.exists(item["log"]):
             problems.append(f"run {item['name']}: no log")
             continue
+        with open(item["log"], errors="replace") as handle:
+            if handle.readline().startswith(NOT_STARTED):
+                not_started += 1
+                continue
         found, finished, unparsed = parse(item["log"])
         strikes += found
         if not finished:
@@ -164,7 +221,8 @@ def main():
         for line in unparsed:
             problems.append(f"run {item['name']}: line not understood: {line}")
 
-    print(f"{len(strikes)} strikes from {len(runs)} runs of {args.strikes} strikes")
+    print(f"{len(strikes)} strikes from {len(runs) - not_started} runs of {args.strikes} strikes"
+          f"{f', {not_started} runs not started for lack of time' if not_started else ''}")
     print("\n".join(table(strikes, "unit", UNITS)))
     print()
     print("\n".join(table(strikes, "kind", ["ff", "tmr", "ffram"])))
