@@ -95,8 +95,10 @@ def main():
     parser.add_argument("--reuse-build", action="store_true", help="run the binaries already in --build")
     parser.add_argument("--until", help="UTC time HH:MM by which every run must end; a run that would end "
                         "later, judged by the longest run so far, is not started")
+    parser.add_argument("--expect", type=int, default=1800, help="seconds a run is taken to need for --until "
+                        "before the first run has ended")
     parser.add_argument("--jobs-from", default="",
-                        help="HH:MM=N: from that UTC time on, up to N runs side by side instead of --jobs")
+                        help="HH:MM=N[,HH:MM=N...]: from each UTC time on, up to N runs side by side")
     args = parser.parse_args()
     os.makedirs(args.build, exist_ok=True)
 
@@ -168,12 +170,10 @@ def main():
         todo = [item for item in runs
                 if not (args.keep_finished and os.path.exists(item["log"]) and parse(item["log"])[1])]
         until = clock_time(args.until) if args.until else None
-        more_from, more_jobs = None, args.jobs
-        if args.jobs_from:
-            when, count = args.jobs_from.split("=")
-            more_from, more_jobs = clock_time(when), int(count)
-        # Before any run has ended, a run is assumed to take 30 minutes
-        longest = [1800.0]
+        steps = sorted((clock_time(when), int(count))
+                       for when, count in (step.split("=") for step in args.jobs_from.split(",") if step))
+        most = max([args.jobs] + [count for _, count in steps])
+        longest = [float(args.expect)]
         finished_any = [False]
         lock = threading.Lock()
 
@@ -182,15 +182,18 @@ def main():
             with lock:
                 longest[0] = seconds if not finished_any[0] else max(longest[0], seconds)
                 finished_any[0] = True
-            print(f"run {item['name']}: exit {code} after {seconds:.0f} s", flush=True)
+                print(f"run {item['name']}: exit {code} after {seconds:.0f} s", flush=True)
             return item
 
         # Runs start in seed order while a job is free and the run can end in time
         running = set()
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(args.jobs, more_jobs)) as pool:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=most) as pool:
             while todo:
                 now = time.time()
-                limit = more_jobs if more_from is not None and now >= more_from else args.jobs
+                limit = args.jobs
+                for when, count in steps:
+                    if now >= when:
+                        limit = count
                 running = {future for future in running if not future.done()}
                 if until is not None and now + longest[0] > until:
                     break
