@@ -83,13 +83,15 @@ formal:
 # and strikes that unit, so there are UPSET_SEEDS runs per unit. With UPSET_SPLIT empty one build holds
 # the flips of every unit and each run strikes any of them. UPSET_RUN=--verilator runs the campaign on
 # Verilator. UPSET_OPTIONS passes more options to the runner, for example --until 10:35 to start no run
-# that would end after that UTC time.
+# that would end after that UTC time. upset-collect adds up the logs again, and UPSET_COLLECT=--every-log
+# takes every log in the build folder, for example after a second call that ran further seeds.
 UPSET_SEEDS   ?= 4
 UPSET_STRIKES ?= 50
 UPSET_JOBS    ?= 3
 UPSET_RUN     ?= --sim '$(SIM_RUN)'
 UPSET_SPLIT   ?= --per-unit
 UPSET_OPTIONS ?=
+UPSET_COLLECT ?=
 
 .PHONY: upset upset-collect upset-regs
 upset-regs:
@@ -102,7 +104,7 @@ upset:
 
 upset-collect:
 	python3 dv/upset/run_upset.py --build $(BUILD)/upset --seeds $(UPSET_SEEDS) --strikes $(UPSET_STRIKES) \
-	  $(UPSET_SPLIT) --collect
+	  $(UPSET_SPLIT) --collect $(UPSET_COLLECT)
 
 # MUTANTS
 mutants:

@@ -40,6 +40,12 @@ def clock_time(text):
     return now.replace(hour=hours, minute=minutes, second=0, microsecond=0).timestamp()
 
 
+def others_running(binary):
+    """Processes that run `binary`, from this invocation or any other."""
+    found = subprocess.run(["pgrep", "-f", f"^{re.escape(binary)} "], capture_output=True, text=True)
+    return len(found.stdout.split())
+
+
 def parse(log):
     """Strikes of one log, and whether the run reached its summary."""
     strikes = []
@@ -95,6 +101,10 @@ def main():
     parser.add_argument("--reuse-build", action="store_true", help="run the binaries already in --build")
     parser.add_argument("--until", help="UTC time HH:MM by which every run must end; a run that would end "
                         "later, judged by the longest run so far, is not started")
+    parser.add_argument("--share", action="store_true",
+                        help="count the runs of other invocations on the same binaries against the job limit")
+    parser.add_argument("--every-log", action="store_true",
+                        help="with --collect, add up every run log in --build instead of the given seeds")
     parser.add_argument("--expect", type=int, default=1800, help="seconds a run is taken to need for --until "
                         "before the first run has ended")
     parser.add_argument("--jobs-from", default="",
@@ -123,6 +133,10 @@ def main():
                              binary=os.path.join(args.build, "vl", "sim")))
     for item in runs:
         item["log"] = os.path.join(args.build, f"upset_{item['name']}.log")
+    if args.collect and args.every_log:
+        names = sorted(name[len("upset_"):-len(".log")] for name in os.listdir(args.build)
+                       if name.startswith("upset_") and name.endswith(".log"))
+        runs = [dict(name=name, log=os.path.join(args.build, f"upset_{name}.log")) for name in names]
 
     if not args.collect:
         if not args.sim and not args.verilator:
@@ -197,8 +211,15 @@ def main():
                 running = {future for future in running if not future.done()}
                 if until is not None and now + longest[0] > until:
                     break
-                if len(running) < limit:
+                busy = len(running)
+                if args.share and args.verilator:
+                    binaries = {item["binary"] for item in runs}
+                    busy = max(busy, sum(others_running(binary) for binary in binaries))
+                if busy < limit:
                     running.add(pool.submit(timed, todo.pop(0)))
+                    # Give the new run time to show up before counting again
+                    if args.share:
+                        time.sleep(3)
                     continue
                 concurrent.futures.wait(running, timeout=10, return_when=concurrent.futures.FIRST_COMPLETED)
         for item in todo:
@@ -224,7 +245,8 @@ def main():
         for line in unparsed:
             problems.append(f"run {item['name']}: line not understood: {line}")
 
-    print(f"{len(strikes)} strikes from {len(runs) - not_started} runs of {args.strikes} strikes"
+    print(f"{len(strikes)} strikes from {len(runs) - not_started} runs"
+          f"{'' if args.every_log else f' of {args.strikes} strikes'}"
           f"{f', {not_started} runs not started for lack of time' if not_started else ''}")
     print("\n".join(table(strikes, "unit", UNITS)))
     print()
