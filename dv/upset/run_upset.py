@@ -222,10 +222,12 @@ def main():
                         time.sleep(3)
                     continue
                 concurrent.futures.wait(running, timeout=10, return_when=concurrent.futures.FIRST_COMPLETED)
-        for item in todo:
-            with open(item["log"], "w") as out:
-                out.write(f"{NOT_STARTED} {args.until}\n")
-            print(f"run {item['name']}: not started, it would end after {args.until}", flush=True)
+            # Said before the runs still going have ended
+            for item in todo:
+                with open(item["log"], "w") as out:
+                    out.write(f"{NOT_STARTED} {args.until}\n")
+                with lock:
+                    print(f"run {item['name']}: not started, it would end after {args.until}", flush=True)
 
     strikes = []
     problems = []
