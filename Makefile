@@ -175,10 +175,10 @@ netlist: pnr-netlist
 # Single-copy flips of every triplicated register on the same netlist. The flip-flops of each copy are
 # listed from the netlist first, which fails when two copies share a flip-flop or a copy has none.
 # TMR_FLIPS_PER_REGISTER flips of each register are spread over its copies and bits. With 0 every
-# flip-flop of every copy is flipped, but the forced nets slow the simulator down: the records test
-# took 3 minutes of CPU time, this test 6 minutes with 174 flips, 23 to 24 with 660 (the default, when the
-# design had 58 triplicated registers) and 26 with 1,239, and a run of all 4,761 was stopped after 30
-# minutes with its flips unfinished.
+# flip-flop of every copy is flipped, but the forced nets slow the simulator down: on a loaded machine the
+# records test took about 7 minutes and this test about 30 with the default of 1,191 flips (107
+# triplicated registers). An earlier run of every copy flip-flop was stopped after 30 minutes with its
+# flips unfinished.
 TMR_FLIPS_PER_REGISTER ?= 12
 
 .PHONY: netlist-flips
