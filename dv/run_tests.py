@@ -3,6 +3,7 @@
 import argparse
 import hashlib
 import os
+import re
 import signal
 import subprocess
 import sys
@@ -185,6 +186,11 @@ def main():
         code, seconds = run(cmd, log)
         return test, verdict(test, code, log), seconds
 
+    # Tests with the largest cycle watchdog start first, so the longest runs do not end the list alone
+    def weight(test):
+        found = re.search(r"\+WATCHDOG=(\d+)", test["plusargs"])
+        return -int(found.group(1)) if found else 0
+
     # Every build and test shares --jobs workers. A free worker takes a waiting test first, then the
     # largest waiting build while fewer than --jobs / --build-jobs builds run, so the tests of a finished
     # build do not queue behind the builds that are still to come.
@@ -208,6 +214,7 @@ def main():
             if code != 0:
                 failed_builds.add(key)
             waiting_tests.extend(test for test in tests if test["key"] == key)
+            waiting_tests.sort(key=weight)
             state["builds_running"] -= 1
 
     def worker():
@@ -243,7 +250,7 @@ def main():
         rows = {key: sum(1 for test in tests if test["key"] == key) for key in builds}
         waiting_builds = sorted(builds, key=lambda key: (-source_bytes(builds[key]["filelist"]), -rows[key]))
     else:
-        waiting_tests = list(tests)
+        waiting_tests = sorted(tests, key=weight)
     workers = [threading.Thread(target=worker) for _ in range(max(1, args.jobs))]
     for thread in workers:
         thread.start()
