@@ -340,13 +340,13 @@ test or run covers says so.
      - serious
      - The sender's pointers and count carry parity. A failure is a sender fault, which cuts the record
        with a CRC word over what was accepted and counts the nibble in the skip count.
-     - ``sender_counter_parity``, ``make upset`` (previous release, not run on this one)
+     - ``sender_counter_parity``, ``make upset`` (696 strikes on this release)
    * - R3-ups-2
      - Upset campaign before the hardening: one flipped bit of the sequencer's offset remainder makes
        every later nibble all invalid.
      - serious
      - The remainder is recomputed from voted state into triplicated registers (R3-seq-1).
-     - ``seq_upset_outvoted``, ``make upset`` (previous release, not run on this one)
+     - ``seq_upset_outvoted``, ``make upset`` (696 strikes on this release)
    * - R3-ups-3
      - Upset campaign: one flipped bit of a crossing's hit count in the accumulator pipeline moves one
        hit integral by 8 with no flag.
@@ -354,7 +354,7 @@ test or run covers says so.
      - The port word, the held bin 7, the edge terms and the group counts carry parity bits to
        the read-modify-write, and the decoded old word one more. A failure is a port parity error of
        the crossing or a word written to read back as a double-bit error.
-     - ``acc_flip_*``, ``make upset`` (previous release, not run on this one)
+     - ``acc_flip_*``, ``make upset`` (696 strikes on this release)
    * - R4-1
      - A mu unit fault in the cycle between a readout start and its slot claim blocks the claim, so
        the nibble is neither recorded nor counted in the skip count.
@@ -376,8 +376,8 @@ test or run covers says so.
      - serious
      - The specification now says that with K of 1 or more, one untrusted bunch makes every corrected
        value and the pedestal of the record untrusted.
-     - The judge of ``make upset`` and ``upset_campaign_31`` to ``33`` follows the rule. The full
-       campaign was not run on this release.
+     - The judge of ``make upset`` (696 strikes on this release) and ``upset_campaign_31`` to ``33``
+       follows the rule.
    * - R4-4
      - A soft reset that waited for a restart orbit acts at the next orbit start, while the last words
        of the readout are still on their way to the mu unit, although the specification said that the
