@@ -127,9 +127,17 @@ Hardware reset
 every output is low and no input is sampled. The reset clears the registers to the values of the
 register tables, every counter, the phase, bunch, orbit and nibble counters, the error maps, the stray
 mask and both record slots. It cuts a record being sent: ``m_axis_tvalid`` falls in the cycle after the
-first low ``rst_n`` and the sink must discard the words it holds of that record. The RAM contents,
-including the coefficient store, are not cleared, so software must write every coefficient word (or run
-the self-test and then write them) before the first run.
+first low ``rst_n`` and the sink must discard the words it holds of that record.
+
+The coefficient store is cleared in hardware once the reset ends. From the cycle after ``rst_n`` rises
+it writes 0 to one word of all three copies per cycle, in address order, and it ends within
+``NUM_SLOTS``/32 + 96 cycles (224 at 4096 slots). While it runs, STATUS bit 5 (``coef_init``) is high,
+the block is not idle, a coefficient read returns 0, and CFG writes, a run enable and a self-test start
+are refused and counted as outside idle (see `Access rules`_). In normal operation no register access
+can meet the clear, because the decoder first needs 8 idle crossings and the shortest frame lasts 32
+crossings. The other RAMs are not cleared. Their contents never reach control or a record before they
+are written: the histogram words are overwritten by the discard restart of the first nibble, the delay
+lines are refilled before a port rejoins, and a record slot is written before it is read.
 
 After ``rst_n`` rises the first strobe locks the phase counter. That strobe's crossing is not sampled.
 The crossing of the next strobe is the first crossing after reset, with bunch 0 and orbit 0, and the run
@@ -148,6 +156,11 @@ on, the nibble in progress is abandoned without a record and a new nibble starts
 at that orbit start. A soft reset that waited for a restart orbit acts at the orbit start right after
 it, while the last words of that readout can still be on their way to the mu unit. They are discarded
 with the rest of the processing path, and their events are not counted.
+
+A record counts as being sent when its first word is presented on ``m_axis_tvalid`` no later than the
+eighth cycle (phase 7) of the orbit-start crossing where the soft reset acts. It goes out whole. Every
+other record held in a slot is freed then and never sent, and no record of a slot freed this way
+starts later.
 
 First crossing after each reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -227,6 +240,17 @@ always completes.
 When several commands are pending at the same orbit start they act together. The nibble number
 advances at most once, a run disable wins over a nibble start or soft reset (no nibble starts), and an
 ECR applies in every case.
+
+A nibble start never reopens a tag whose error map is still held. The map of a nibble is held from the
+end of the nibble until its record starts, until the nibble is dropped (no free slot, or a processing
+fault), or until a soft reset clears it. A nibble-start command or a run enable that would open a
+nibble whose tag is held does not act at that orbit start. Every command pending there waits, and they
+act together at the first later orbit start that meets the rules above with the tag released. The
+nibble in progress goes on meanwhile, so it lasts longer than N orbits. A soft reset frees the maps of
+every nibble whose record has not started, so a soft reset during a run never waits for a tag. A
+nibble boundary never waits: a map is released within four nibbles unless the sink holds one record
+for longer than that, and then (see `Error map`_) the waiting record's map holds the events of both
+nibbles.
 
 Bunch-counter reset
 ~~~~~~~~~~~~~~~~~~~
@@ -1501,17 +1525,17 @@ any time and write only when idle.
    * - 0x100 + i
      - COEF_H, i = 0 to 63
      - CFG
-     - not reset
+     - 0
      - h[2i+1] in bits 15:0, h[2i+2] in bits 31:16.
    * - 0x140 + i
      - COEF_GAIN, i = 0 to 15
      - CFG
-     - not reset
+     - 0
      - gain of group 2i in bits 15:0, group 2i+1 in bits 31:16.
    * - 0x200 + i
      - COEF_FILL, i < ``NUM_SLOTS``/32
      - CFG
-     - not reset
+     - 0
      - Bunch 32i + j is bit j. Set = filled, clear = empty.
 
 At reset group g = 4p + j of every port covers channels 4j to 4j+3, so GROUP_MASK words with even i
@@ -1523,7 +1547,8 @@ Access rules
 ~~~~~~~~~~~~
 
 The block is idle (STATUS bit 0) when the accepted run enable is 0, the run has stopped, no readout is
-pending, the mu and afterglow units are idle, both slots are FREE and no self-test is running.
+pending, the mu and afterglow units are idle, both slots are FREE, no self-test is running and the
+coefficient store is not being cleared after a hardware reset.
 
 - A write to a CFG address when the block is not idle is ignored and counted in
   ``RFC_WRITE_REFUSED``.
@@ -1531,12 +1556,12 @@ pending, the mu and afterglow units are idle, both slots are FREE and no self-te
 - A write of NIBBLE_SIZE outside 8 to 12 or of AFTERGLOW_K above 128 is ignored and counted in
   ``RFC_WRITE_REFUSED``, so these registers always hold legal values. ORBIT_LEN stores any 13-bit value.
 - A run enable is refused, leaves CONTROL bit 0 at 0 and is counted in ``RFC_RUN_REFUSED`` when L is
-  below 80 or above ``NUM_SLOTS``, or a self-test is running.
+  below 80 or above ``NUM_SLOTS``, a self-test is running, or the coefficient store is being cleared.
 - A read of an unmapped address returns 0, and a write to an unmapped or read-only address is ignored.
   Both count in ``RFC_BAD_ADDR``. RF counter indices 11 to 15 and EM counter indices 21 to 63 are
   mapped and read 0.
 - CONTROL and CLEAR are writable at any time. A write of CONTROL bit 0 = 0 is never refused.
-- A coefficient read during a self-test returns 0.
+- A coefficient read during a self-test or the clear after a hardware reset returns 0.
 
 Counters
 ~~~~~~~~
@@ -1561,9 +1586,7 @@ Index    Name                      Counts
 ======== ========================= ===================================================================
 
 The error manager counter at 0x080 + code counts every event of that code raised anywhere in the block.
-An upset in one coefficient copy is counted at least once in ``RFC_COEF_VOTE``. The coefficient copies
-are not cleared by reset, so this counter is meaningful only after every coefficient word has been
-written (software clears the counters then).
+An upset in one coefficient copy is counted at least once in ``RFC_COEF_VOTE``.
 
 ==== ================== ======================================================================
 Code Event              Raised
@@ -1601,7 +1624,7 @@ Bits    Field          Meaning
 2       locked         the phase counter is locked to the strobe
 3       st_busy        self-test running
 4       st_done        self-test finished, cleared when the next one starts
-5       reserved       0
+5       coef_init      the coefficient store is being cleared after a hardware reset
 7:6     slot0          state of slot 0
 9:8     slot1          state of slot 1
 ======= ============== ===================================================================
@@ -1665,5 +1688,8 @@ Concurrent requests
      - See `Commands acting at an orbit start`_.
    * - Two reads less than 36 crossings apart
      - The second is refused by every chip and counted.
-   * - Run enable while a self-test runs
+   * - Run enable while a self-test runs, or while the coefficient store is cleared after a hardware reset
      - Refused and counted.
+   * - Nibble-start command or run enable that would reopen a held tag
+     - It waits with every other pending command for a later orbit start, see `Commands acting at an
+       orbit start`_.
