@@ -243,14 +243,21 @@ ECR applies in every case.
 
 A nibble start never reopens a tag whose error map is still held. The map of a nibble is held from the
 end of the nibble until its record starts, until the nibble is dropped (no free slot, or a processing
-fault), or until a soft reset clears it. A nibble-start command or a run enable that would open a
-nibble whose tag is held does not act at that orbit start. Every command pending there waits, and they
-act together at the first later orbit start that meets the rules above with the tag released. The
-nibble in progress goes on meanwhile, so it lasts longer than N orbits. A soft reset frees the maps of
-every nibble whose record has not started, so a soft reset during a run never waits for a tag. A
-nibble boundary never waits: a map is released within four nibbles unless the sink holds one record
-for longer than that, and then (see `Error map`_) the waiting record's map holds the events of both
-nibbles.
+fault), or until a soft reset clears it. The pending commands are decided in the last cycle of the
+crossing before the orbit start. When together they would open a nibble (nibble start or run enable)
+whose tag is held, none of them acts at that orbit start, ECR and run disable included. They stay
+pending and act together at the first later orbit start that meets the rules above with the tag
+released. A run disable pending with a nibble start opens no nibble and does not wait. The nibble in
+progress goes on meanwhile, so it lasts longer than N orbits, and it still ends at its boundary. A soft
+reset frees the maps of every nibble whose record has not started, so pending commands that include a
+soft reset never wait for a tag.
+
+A held tag counts as released at an orbit start when the first word of its nibble's record is presented
+on ``m_axis_tvalid`` no later than the ninth cycle (phase 8) of the orbit-start crossing. A nibble
+dropped for lack of a slot loses its claim inside its restart orbit, so its map is never held where a
+command can act. A nibble boundary never waits. A map is released within three nibbles unless the sink
+holds one record for longer than that, and a boundary that opens a held tag then merges the two maps
+(see `Error map`_).
 
 Bunch-counter reset
 ~~~~~~~~~~~~~~~~~~~
@@ -664,6 +671,16 @@ Words 7 to 14 carry the error map of the nibble (``ulm_map_t`` in the package). 
 
 The map is handed over when the nibble's record starts, so events that the formatter raises while
 sending reach the counters only. The record's trailer shows them.
+
+A nibble boundary that opens a tag whose map is still held (see `Commands acting at an orbit start`_)
+does not clear the map. The map keeps the held nibble's number and first orbit and adds the events of
+the new nibble. When the held map is released, by its record's start or by a drop, it goes on as the map
+of the new nibble, with that nibble's number and first orbit and every event gathered so far. The held
+nibble's record therefore carries the events of the new nibble up to the record's start, and the new
+nibble's record carries every event of both. The opening counts as a reopening when the held record's
+first word is presented on ``m_axis_tvalid`` after the eleventh cycle (phase 10) of the orbit-start
+crossing where the boundary falls. When a tag is reopened more than once while held, the last opening
+gives the number and first orbit.
 
 A port still waiting to rejoin after an earlier error raises no new event, so it shows only in the
 valid-group mask. A slot double-bit error read during correction also sets the untrusted bit of that
