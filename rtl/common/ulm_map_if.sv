@@ -6,7 +6,8 @@ interface ulm_map_if;
   logic [NTAG_W-1:0] tag;
   logic ack;                 // pulse, map valid; the error manager's copy is freed
   ulm_map_t map;
+  logic [NUM_MAPS-1:0] held; // a slot holds a nibble of the tag whose map is not yet requested
 
-  modport fmt(output req, output tag, input ack, input map);
-  modport em(input req, input tag, output ack, output map);
+  modport fmt(output req, output tag, input ack, input map, output held);
+  modport em(input req, input tag, output ack, output map, input held);
 endinterface

@@ -264,6 +264,17 @@ module ulm_formatter (
   assign send_state   = send_state_e'(send_control[3:1]);
   assign sender_start = send_control[0];
 
+  // HELD MAPS
+  // A tag is held while a slot holds its nibble and the sender has not yet asked for the map. Both
+  // come from triplicated state, because a lost flag would let a nibble start reopen a tag whose
+  // map a record still needs.
+  always_comb begin
+    map.held = '0;
+    for (int s = 0; s < NUM_REC_SLOTS; s++) begin
+      if (control.held[s] && !send_owned[s]) map.held[control.tag[s]] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       map.req <= 1'b0;
