@@ -9,6 +9,7 @@ module ulm_err_map
     input  logic                         rst_n,
     input  logic                         flush,     // clear before the registered events
     input  logic                         take,      // hand over, clear after the registered events
+    input  logic                         held,      // nibble ended, map not yet requested
     input  logic       [NUM_SOURCES-1:0] ev_valid,  // folded in one cycle later
     input  ulm_event_t [NUM_SOURCES-1:0] ev,
     output ulm_map_t                     merged,    // map including the registered events
@@ -240,12 +241,64 @@ module ulm_err_map
 
   assign decode_bad = found_par_q ^ (^found_q);
 
+  // REOPENING
+  // An opening of a held tag keeps the map and stores the new nibble's number and first orbit, which
+  // the map takes when it is released. The flag is triplicated, because a false one would renumber
+  // the map of the nibble in progress. The stored words carry one parity bit each.
+  typedef struct packed {
+    logic [NIBBLE_W-1:0] nibble;
+    logic [ORBIT_W-1:0]  orbit;
+    logic                nibble_par;
+    logic                orbit_par;
+  } reopen_t;
+
+  reopen_t reopen_store;
+  logic    reopen_q;
+  logic    reopen_d;
+  logic    keep;
+  logic    reopen_now;
+  logic    release_now;
+  logic    use_store;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    reopen_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The hand-over of the held map can meet the opening, so a map being taken counts as held.
+  assign keep        = !flush && (held || take);
+  assign reopen_now  = found_q.open && keep;
+  assign use_store   = reopen_q && !reopen_now;
+  assign release_now = !flush && (reopen_q || reopen_now) && (take || !held);
+  assign reopen_d    = !flush && !release_now && (reopen_q || reopen_now);
+
+  ulm_tmr_reg #(
+      .WIDTH(1)
+  ) u_reopen (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (reopen_d),
+      .q       (reopen_q),
+      .mismatch(reopen_mismatch)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reopen_store <= '0;
+    end else if (reopen_now) begin
+      reopen_store.nibble     <= found_q.open_nibble;
+      reopen_store.orbit      <= found_q.open_orbit;
+      reopen_store.nibble_par <= ^found_q.open_nibble;
+      reopen_store.orbit_par  <= ^found_q.open_orbit;
+    end
+  end
+
   // MAP UPDATE
   ulm_map_t base;
+  ulm_map_t next_map;
 
   always_comb begin
     base = flush ? '0 : map_q;
-    if (found_q.open) begin
+    if (found_q.open && !keep) begin
       base             = '0;
       base.nibble      = found_q.open_nibble;
       base.first_orbit = found_q.open_orbit;
@@ -294,9 +347,20 @@ module ulm_err_map
     end
   end
 
+  // A released map goes on as the map of the last nibble that reopened its tag, events kept.
+  always_comb begin
+    next_map = merged;
+    if (release_now) begin
+      next_map.nibble      = use_store ? reopen_store.nibble : found_q.open_nibble;
+      next_map.first_orbit = use_store ? reopen_store.orbit : found_q.open_orbit;
+    end else if (take) begin
+      next_map = '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (!rst_n || take) map_q <= '0;
-    else map_q <= merged;
+    if (!rst_n) map_q <= '0;
+    else map_q <= next_map;
   end
 
   // WORD PARITY
@@ -304,27 +368,44 @@ module ulm_err_map
   // edge that stores it. A failing word keeps failing through every update until the map is cleared
   // or opened.
   localparam int FLAT_W7 = MAP_WORDS - 3;  // flat index of record word 7
+  localparam int FLAT_ORBIT = MAP_WORDS - 2;  // first orbit
+  localparam int FLAT_NIBBLE = MAP_WORDS - 1;  // nibble number
 
   logic [MAP_WORDS-1:0] map_par;
   logic [MAP_WORDS-1:0] word_err;
   logic [MAP_WORDS-1:0] failing;
   logic [MAP_WORDS-1:0] kept_err;
+  logic [MAP_WORDS-1:0] next_err;
   logic [MAP_WORDS-1:0] word_par;
   logic                 fresh;
+  logic                 store_nibble_err;
+  logic                 store_orbit_err;
 
-  assign fresh = flush || found_q.open;
+  assign fresh = flush || (found_q.open && !keep);
+  assign store_nibble_err = reopen_store.nibble_par ^ (^reopen_store.nibble);
+  assign store_orbit_err = reopen_store.orbit_par ^ (^reopen_store.orbit);
 
+  // A stored word that fails its parity is carried into the released map as a failing word.
   always_comb begin
     for (int w = 0; w < MAP_WORDS; w++) begin
       word_err[w] = map_par[w] ^ (^map_q[32*w+:32]);
       failing[w]  = word_err[w] || ((w == FLAT_W7) && decode_bad);
       kept_err[w] = (fresh ? 1'b0 : word_err[w]) || ((w == FLAT_W7) && decode_bad);
-      word_par[w] = (^merged[32*w+:32]) ^ kept_err[w];
     end
+
+    next_err = kept_err;
+    if (release_now) begin
+      next_err[FLAT_NIBBLE] = use_store && store_nibble_err;
+      next_err[FLAT_ORBIT]  = use_store && store_orbit_err;
+    end else if (take) begin
+      next_err = '0;
+    end
+
+    for (int w = 0; w < MAP_WORDS; w++) word_par[w] = (^next_map[32*w+:32]) ^ next_err[w];
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || take) map_par <= '0;
+    if (!rst_n) map_par <= '0;
     else map_par <= word_par;
   end
 

@@ -14,6 +14,7 @@ module ulm_err_mgr (
     ulm_rcv_if.em rcv_ag,
     ulm_rcv_if.em rcv_fmt,
     output logic recovery_pending,
+    output logic [ulm_pkg::NUM_MAPS-1:0] tag_held,  // to the sequencer, voted
     ulm_map_if.em map,
     ulm_stat_if.em stat,
     ulm_bist_if.ctl bist_prx,
@@ -187,6 +188,26 @@ module ulm_err_mgr (
   // The hand-over marks a map that failed its parity itself, so that event is only counted.
   assign map_valid = {1'b0, source_valid[NUM_SOURCES-2:0]};
 
+  // HELD TAGS
+  // The formatter's held flags are voted here once more, so the sequencer and the maps see one value.
+  logic [NUM_MAPS-1:0] held_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                held_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ulm_tmr_reg #(
+      .WIDTH(NUM_MAPS)
+  ) u_held (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (map.held),
+      .q       (held_q),
+      .mismatch(held_mismatch)
+  );
+
+  assign tag_held = held_q;
+
   // MAPS
   ulm_map_t                merged         [NUM_MAPS];
   logic     [NUM_MAPS-1:0] stored_bad;
@@ -201,6 +222,7 @@ module ulm_err_mgr (
         .rst_n   (rst_n),
         .flush   (soft_reset_q),
         .take    (map_req_q && (map_tag_q == NTAG_W'(t))),
+        .held    (held_q[t]),
         .ev_valid(map_valid),
         .ev      (source_ev),
         .merged  (merged[t]),

@@ -635,6 +635,7 @@ module tb_regs;
     rcv_fmt.tag         = '0;
     map_bus.req         = 1'b0;
     map_bus.tag         = '0;
+    map_bus.held        = '0;
     coef_mu.req         = 1'b0;
     coef_mu.addr        = '0;
     coef_ag.req         = 1'b0;
