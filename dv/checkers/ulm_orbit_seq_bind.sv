@@ -26,5 +26,13 @@ bind ulm_orbit_seq ulm_orbit_seq_checker #(
     .slot_push      (slot_push),
     .slot_pop       (slot_pop),
     .slot_valid     (slot_valid),
-    .err_valid      (err.valid)
+    .err_valid      (err.valid),
+    .cross_end      (cross_end),
+    .new_nibble     (new_nibble),
+    .boundary       (boundary),
+    .sreset_act     (soft_reset_next),
+    .held_open      (held_open),
+    .tag_wait       (tag_wait),
+    .nstart_pend    (nstart_pend),
+    .sreset_pend    (sreset_pend)
 );

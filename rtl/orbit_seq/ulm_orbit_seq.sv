@@ -3,6 +3,7 @@ module ulm_orbit_seq (
     input logic clk,
     input logic rst_n,
     input logic bx_strobe,
+    input logic [ulm_pkg::NUM_MAPS-1:0] tag_held,  // map of the tag not yet released
     ulm_fast_if.seq fast,
     ulm_cfg_if.unit cfg,
     ulm_ctx_if.seq ctx,
@@ -447,10 +448,18 @@ module ulm_orbit_seq (
   logic [BUNCH_W-1:0] bunch_next;
   logic               restart_ahead;
   logic               mark_now;
+  logic               held_open;
+  logic               tag_wait;
+
+  // A nibble start or run start that would reopen a held tag waits with every pending command. A
+  // soft reset frees every held map, so it never waits.
+  assign held_open = tag_held[plan_q.nibble_inc[NTAG_W-1:0]];
+  assign tag_wait = held_open && cfg.ctrl.run_enable && !sreset_pend &&
+      (!count_q.run || nstart_pend);
 
   // Restart orbit by the flywheel count, for the adoption deferral
   assign restart_ahead = (plan_q.nibble_end && count_q.run) || (!first_cross &&
-      cfg.ctrl.run_enable && (!count_q.run || nstart_pend || sreset_pend));
+      cfg.ctrl.run_enable && !tag_wait && (!count_q.run || nstart_pend || sreset_pend));
   // The last crossing of a restart orbit defers too, or the jump would send the count back into it.
   assign defer = (count_q.restart && count_q.run) || (plan_q.orbit_last && restart_ahead);
 
@@ -462,7 +471,7 @@ module ulm_orbit_seq (
   assign orbit_start = (bunch_next == '0);
   assign boundary = orbit_start && plan_q.nibble_end && count_q.run && !mark_now;
   assign run_change = (cfg.ctrl.run_enable != count_q.run);
-  assign act_now = orbit_start && !mark_now && !boundary && !first_cross &&
+  assign act_now = orbit_start && !mark_now && !boundary && !first_cross && !tag_wait &&
       (ecr_pend || nstart_pend || sreset_pend || run_change);
   assign run_start = act_now && run_change && cfg.ctrl.run_enable;
   // Outside a run there are no nibbles, and a run stop wins over a nibble start or soft reset.

@@ -28,7 +28,15 @@ module ulm_orbit_seq_checker
     input logic       [NUM_EV_SLOTS-1:0] slot_push,
     input logic       [NUM_EV_SLOTS-1:0] slot_pop,
     input logic       [NUM_EV_SLOTS-1:0] slot_valid,
-    input logic                          err_valid
+    input logic                          err_valid,
+    input logic                          cross_end,
+    input logic                          new_nibble,
+    input logic                          boundary,
+    input logic                          sreset_act,
+    input logic                          held_open,
+    input logic                          tag_wait,
+    input logic                          nstart_pend,
+    input logic                          sreset_pend
 );
 
   localparam int GAP_W = 5;
@@ -109,5 +117,18 @@ module ulm_orbit_seq_checker
   a_jump_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
       jump_push |=> jump_ev.tag == nibble[NTAG_W-1:0]);
+
+  // HELD TAGS
+  // Only a boundary or a soft reset opens a tag whose map is held.
+  a_no_held_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cross_end && new_nibble && !boundary && !sreset_act |-> !held_open);
+
+  a_wait_keeps_nstart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cross_end && tag_wait && nstart_pend |=> nstart_pend);
+
+  a_wait_not_sreset :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_wait |-> !sreset_pend);
 
 endmodule

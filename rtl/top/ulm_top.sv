@@ -44,6 +44,7 @@ module ulm_top
   ulm_rcv_if rcv_ag ();
   ulm_rcv_if rcv_fmt ();
   logic recovery_pending;
+  logic [NUM_MAPS-1:0] tag_held;
   ulm_bist_if #(.NUM_RAMS(NUM_PORTS)) bist_prx ();
   ulm_bist_if #(.NUM_RAMS(NUM_BANKS)) bist_acc ();
   ulm_bist_if #(.NUM_RAMS(NUM_REC_SLOTS)) bist_fmt ();
@@ -77,6 +78,7 @@ module ulm_top
       .clk      (clk),
       .rst_n    (rst_n),
       .bx_strobe(bx_strobe),
+      .tag_held (tag_held),
       .fast     (fast),
       .cfg      (cfg_bus),
       .ctx      (ctx_bus),
@@ -183,6 +185,7 @@ module ulm_top
       .rcv_ag          (rcv_ag),
       .rcv_fmt         (rcv_fmt),
       .recovery_pending(recovery_pending),
+      .tag_held        (tag_held),
       .map             (map_bus),
       .stat            (stat),
       .bist_prx        (bist_prx),
