@@ -14,6 +14,7 @@ module tb_seq_restart_formal;
   logic               nibble_start;
   logic               soft_reset;
   logic               run_enable;
+  logic [NUM_MAPS-1:0] tag_held;
   logic [BUNCH_W-1:0] offset_in;
   logic [NSIZE_W-1:0] nibble_in;
 
@@ -25,6 +26,7 @@ module tb_seq_restart_formal;
       .nibble_start(nibble_start),
       .soft_reset  (soft_reset),
       .run_enable  (run_enable),
+      .tag_held    (tag_held),
       .offset_in   (offset_in),
       .nibble_in   (nibble_in)
   );
@@ -48,6 +50,7 @@ module tb_seq_restart_formal;
     nibble_start = 1'b0;
     soft_reset   = 1'b0;
     run_enable   = 1'b1;
+    tag_held     = '0;
     offset_in    = BUNCH_W'($urandom_range(ORBIT_LEN - 1, 1));
     nibble_in    = NSIZE_W'(NSIZE_MIN);
     directed     = 1'b0;
@@ -69,6 +72,7 @@ module tb_seq_restart_formal;
     bx_strobe = ((cycle % PERIOD) == 0);
     bcr       = 1'b0;
     ecr       = ($urandom_range(9999, 0) == 0);
+    if ($urandom_range(999, 0) == 0) tag_held = NUM_MAPS'($urandom());
     if (harness.ctx.phase == PHASE_W'(5) && !harness.ctx.xing) begin
       if (!directed) begin
         if (int'(harness.ctx.ctx.bunch) == expect_bunch) bcr = ($urandom_range(99, 0) < 95);

@@ -12,6 +12,7 @@ module ulm_seq_restart_formal
     input logic               nibble_start,
     input logic               soft_reset,
     input logic               run_enable,
+    input logic [NUM_MAPS-1:0] tag_held,     // free, any mix of held tags in any cycle
     input logic [BUNCH_W-1:0] offset_in,     // sampled during reset
     input logic [NSIZE_W-1:0] nibble_in      // sampled during reset
 );
@@ -61,6 +62,7 @@ module ulm_seq_restart_formal
       .clk      (clk),
       .rst_n    (rst_n),
       .bx_strobe(bx_strobe),
+      .tag_held (tag_held),
       .fast     (fast),
       .cfg      (cfg),
       .ctx      (ctx),
