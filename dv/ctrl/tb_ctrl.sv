@@ -263,6 +263,22 @@ module tb_ctrl;
   assert property (@(posedge clk) disable iff (cycle < 4) !(rdbk_oe_a && rdbk_oe_b))
   else $error("read-back drivers overlap");
 
+  // HELD TAGS
+  // A tag is held from its nibble's boundary until the first word of its record. Whether that word
+  // came early enough for an orbit start (phase 8 of its crossing) is known only after the
+  // crossing's context is out, so the model keeps both outcomes and checks the one taken later.
+  bit model_held[4];
+  longint record_first[4];        // cycle of the first word of the tag's latest record, -1 none
+  longint first_word_cycle = -1;
+  bit alt_valid = 1'b0;
+  int alt_tag = 0;
+  longint verify_cycle = -1;
+  longint verify_xing = 0;
+  bit verify_acted = 1'b0;
+  int verify_tag = 0;
+  int held_waits = 0;
+  int held_acts = 0;
+
   // RECORD HEADERS
   localparam int WordNibble = 1;
   localparam int WordValidGroups = 4;
@@ -280,6 +296,11 @@ module tb_ctrl;
     if (!rst_n) begin
       rec_word = 0;
     end else if (tvalid_a) begin
+      if (rec_word == 0) first_word_cycle = cycle;
+      if (rec_word == 1) begin
+        record_first[tdata_a[1:0]] = first_word_cycle;
+        model_held[tdata_a[1:0]] = 1'b0;
+      end
       if (rec_word < 16) rec_head[rec_word] = tdata_a;
       if (tlast_a) begin
         rec_valid_groups[rec_head[WordNibble]] = rec_head[WordValidGroups];
@@ -320,6 +341,7 @@ module tb_ctrl;
   } expectation_t;
 
   seq_state_t cur;
+  seq_state_t alt_state;
   int model_crossing = 0;
   bit model_started = 1'b0;
   bit expect_soft_pulse = 1'b0;
@@ -445,13 +467,18 @@ module tb_ctrl;
     anomaly_pending = 1'b0;
     expect_soft_pulse = 1'b0;
     model_started = 1'b0;
+    foreach (model_held[i]) model_held[i] = 1'b0;
+    foreach (record_first[i]) record_first[i] = -1;
+    alt_valid = 1'b0;
+    verify_cycle = -1;
     foreach (exp_rfc[i]) exp_rfc[i] = 0;
     foreach (exp_ev[i]) exp_ev[i] = 0;
   endfunction
 
   // Orbit start bookkeeping for a crossing whose bunch becomes next_bunch. An orbit start made by
   // a jump in a run neither ends the nibble nor lets a command act.
-  function automatic advance_t advance(seq_state_t s, int next_bunch, bit jumped = 1'b0);
+  function automatic advance_t advance(seq_state_t s, int next_bunch, bit jumped = 1'b0,
+                                       bit held = 1'b0);
     advance_t a;
     a.s = s;
     a.acted = 1'b0;
@@ -473,6 +500,7 @@ module tb_ctrl;
       a.nib_open = 1'b1;
       return a;
     end
+    if (held && run_enable && !pend_sreset && (!s.run || pend_nstart)) return a;
 
     a.acted = 1'b1;
     if (pend_ecr) a.s.orbit = 0;
@@ -631,6 +659,9 @@ module tb_ctrl;
     int next_bunch;
     advance_t flywheel;
     advance_t next;
+    seq_state_t step_base;
+    int step_bunch;
+    bit step_jumped;
 
     jump_here = 1'b0;
     opcode = decode_bit(sample, chip, address, data);
@@ -704,6 +735,9 @@ module tb_ctrl;
     next_bunch = (cur.bunch >= length - 1) ? 0 : cur.bunch + 1;
     flywheel = advance(cur, next_bunch);
     next = flywheel;
+    step_base = cur;
+    step_bunch = next_bunch;
+    step_jumped = 1'b0;
     if (adopt) begin
       if (flywheel.s.restart && flywheel.s.run) begin
         $display("%0t model: adoption deferred, crossing %0d in a restart orbit", $time,
@@ -717,18 +751,35 @@ module tb_ctrl;
         end
         jump_here = 1'b1;
         next = advance(marked, (shadow[RegBcOffset] & 32'hFFF) % length, 1'b1);
+        step_base = marked;
+        step_bunch = (shadow[RegBcOffset] & 32'hFFF) % length;
+        step_jumped = 1'b1;
         expectations.delete();
         $display("%0t model: jump at crossing %0d, bunch %0d -> %0d", $time, model_crossing,
                  cur.bunch, next.s.bunch);
       end
     end
 
-    if (next.acted) begin
+    // A command opening of a held tag is decided by the design in phase 8 of the next crossing.
+    if (next.acted && next.nib_open && !pend_sreset && model_held[next.s.nibble & 3]) begin
+      alt_state = advance(step_base, step_bunch, step_jumped, 1'b1).s;
+      alt_tag = next.s.nibble & 3;
+      alt_valid = 1'b1;
+    end
+    if (next.nib_open && !next.s.discard) begin
+      model_held[cur.nibble & 3] = 1'b1;
+      record_first[cur.nibble & 3] = -1;
+    end
+    if (next.soft_pulse) begin
+      foreach (model_held[i]) model_held[i] = 1'b0;
+    end
+
+    if (next.acted && !alt_valid) begin
       pend_ecr = 1'b0;
       pend_nstart = 1'b0;
       pend_sreset = 1'b0;
     end
-    if (next.nib_open) begin
+    if (next.nib_open && !alt_valid) begin
       exp_ev[EvNibOpen]++;
       $display("%0t model: nibble %0d opens at crossing %0d (orbit %0d, discard %0d)", $time,
                next.s.nibble, model_crossing + 1, next.s.orbit, next.s.discard);
@@ -759,6 +810,45 @@ module tb_ctrl;
     bits_queued += 8;
   endfunction
 
+  // The design's choice at a held tag is taken from the context, and its timing is checked against
+  // the record's first word once phase 8 has passed.
+  function automatic void resolve_held_wait();
+    bit acted;
+    if (!alt_valid) return;
+    alt_valid = 1'b0;
+    acted = dut.ctx_bus.ctx.restart && dut.ctx_bus.ctx.discard;
+    if (acted) begin
+      held_acts++;
+      pend_ecr = 1'b0;
+      pend_nstart = 1'b0;
+      pend_sreset = 1'b0;
+      exp_ev[EvNibOpen]++;
+      $display("%0t model: nibble %0d opens at crossing %0d after its tag %0d was released", $time,
+               cur.nibble, model_crossing, alt_tag);
+    end else begin
+      held_waits++;
+      cur = alt_state;
+      $display("%0t model: orbit-start commands wait at crossing %0d, tag %0d held", $time,
+               model_crossing, alt_tag);
+    end
+    verify_cycle = cycle + 10;
+    verify_xing = cycle;
+    verify_acted = acted;
+    verify_tag = alt_tag;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && cycle == verify_cycle) begin
+      bit released;
+      released = (record_first[verify_tag] >= 0) && (record_first[verify_tag] <= verify_xing + 8);
+      if (released != verify_acted) begin
+        fail($sformatf("tag %0d: commands %s at the crossing of cycle %0d, record's first word at %0d",
+                       verify_tag, verify_acted ? "acted" : "waited", verify_xing,
+                       record_first[verify_tag]));
+      end
+    end
+  end
+
   // CONTEXT CHECK AT EVERY CROSSING
   bit checking = 1'b1;
 
@@ -782,6 +872,7 @@ module tb_ctrl;
                            strobes_since_reset));
           end
         end
+        resolve_held_wait();
         expected = model_step(cmd_in, jump_here);
         if (checking) compare_context(expected, jump_here);
         bcr_source(jump_here);
@@ -1641,6 +1732,74 @@ module tb_ctrl;
     end
   endtask
 
+  // Nibble starts, then run stop and start pairs, at consecutive orbit starts after a boundary. The
+  // opening that would reuse the tag of the nibble still being corrected (K = 128) must wait for
+  // its record, with the ECR sent beside it.
+  task automatic wait_orbit_start_after(int nibble, int index);
+    /*verilator no_inline_task*/
+    do @(model_stepped); while (!(cur.nibble == nibble && cur.index == index && cur.bunch == 4));
+  endtask
+
+  task automatic wait_nibble(int nibble, int orbits, string what);
+    /*verilator no_inline_task*/
+    for (int i = 0; i < orbits * MinOrbit && (cur.nibble != nibble || alt_valid); i++) begin
+      @(model_stepped);
+    end
+    if (cur.nibble != nibble) fail($sformatf("%s: nibble %0d not opened", what, nibble));
+  endtask
+
+  task automatic check_record(int nibble, bit expected);
+    /*verilator no_inline_task*/
+    if (rec_map7.exists(nibble) != expected) begin
+      fail($sformatf("record of nibble %0d %s", nibble, expected ? "missing" : "sent"));
+    end else if (expected && rec_map7[nibble][MapAllInvalid]) begin
+      fail($sformatf("record of nibble %0d marked all invalid", nibble));
+    end
+  endtask
+
+  task automatic test_nibble_start_held_tag();
+    /*verilator no_inline_task*/
+    int last_orbit = (1 << 8) - 1;
+    int waits;
+    configure_run(MinOrbit, 8, 0);
+    reg_write(RegAfterglowK, 128);
+    start_run();
+
+    // nibble 0 ends and nibble 1 opens; starts act at the next two orbit starts (nibbles 2, 3)
+    wait_orbit_start_after(0, last_orbit);
+    send_fast(OpcNstart);
+    wait_orbit_start_after(2, 0);
+    send_fast(OpcNstart);
+    wait_orbit_start_after(3, 0);
+    send_fast(OpcNstart);
+    send_fast(OpcEcr);
+    wait_nibble(4, 16, "nibble start on a held tag");
+    waits = held_waits;
+    $display("tb_ctrl: nibble 4 opens at orbit %0d after %0d waits", cur.orbit, waits);
+    if (waits == 0) fail("no orbit start waited for the tag of nibble 0");
+    wait_crossings(40);
+    check_record(0, 1'b1);
+    for (int nibble = 1; nibble <= 3; nibble++) check_record(nibble, 1'b0);
+
+    // nibble 4 ends; the run stops and starts in turn, and the third start would open tag 0
+    wait_orbit_start_after(4, last_orbit);
+    for (int pair = 0; pair < 3; pair++) begin
+      wait_model(4);
+      reg_write(RegControl, 0);
+      wait_model(4);
+      reg_write(RegControl, 1);
+    end
+    wait_nibble(8, 16, "run start on a held tag");
+    $display("tb_ctrl: nibble 8 opens at orbit %0d after %0d waits", cur.orbit, held_waits - waits);
+    if (held_waits == waits) fail("no orbit start waited for the tag of nibble 4");
+    wait_crossings(40);
+    check_record(4, 1'b1);
+    for (int nibble = 5; nibble <= 7; nibble++) check_record(nibble, 1'b0);
+    do @(model_stepped); while (!(cur.index == 2));
+    check_em_counter(EvNibOpen, exp_ev[EvNibOpen]);
+    check_value("model nibble openings since the clear", exp_ev[EvNibOpen], 8);
+  endtask
+
   // SEQUENCER UPSETS
   localparam int SeqRegisters = 9;
   logic [127:0] flip_value;
@@ -1713,6 +1872,7 @@ module tb_ctrl;
       "bcr_jump_at_nibble_end": test_bcr_jump_at_nibble_end();
       "seq_upset_outvoted": test_seq_upset_outvoted();
       "strobe_slip_at_nibble_end": test_strobe_slip_at_nibble_end();
+      "nibble_start_held_tag_ctrl": test_nibble_start_held_tag();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
