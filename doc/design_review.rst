@@ -5,7 +5,7 @@ The plan was reviewed against the requirements before design work started, by wo
 through it and recomputing its budgets (DR-1 to DR-11). A second review of the resulting design found
 five more cases (R2-1 to R2-5). The rows from R3 on were added while the fault protection was extended.
 R3-mu, R3-seq, R3-ag and R3-fmt come from the reviews of each unit's protection, R3-ver from a failing
-test, R3-ups from the upset campaign, and R4 and R5 from later reviews, tests, proofs and synthesis.
+test, R3-ups from the upset campaign, and R4, R5 and LR from later reviews, tests, proofs and synthesis.
 
 Every finding below was fixed in the plan, the specification, the RTL or the testbench unless the fix
 column says otherwise. Every test named in the last column is in ``dv/tests.list``, and a row that no
@@ -422,3 +422,20 @@ test or run covers says so.
      - serious
      - Fixed in the model. The coverage run now compares every word.
      - ``make coverage``
+   * - LR-4
+     - Nibble X ends at orbit R, and its error map is held until its record starts, about 6.3 orbits
+       later at L = 4096 and K = 128 (about 8 at L = 80). Nibble starts acting at R+1 to R+3, or run
+       stop and start pairs at consecutive orbit starts, open the tag of X again. The opening cleared
+       the held map, so the record of X went out with the number, first orbit and events of X+4 and
+       no flag, and the map of X+4 lost those events at that hand-over.
+     - serious
+     - The formatter gives the tags whose nibble holds a slot and whose map the sender has not yet
+       requested, derived from its triplicated slot control. The error manager votes them again and
+       passes them to the sequencer, which holds back every pending orbit-start command when they
+       would open a held tag, unless a soft reset is among them. A boundary that opens a held tag
+       keeps the map, and the map takes the new nibble's number and first orbit when it is released.
+       The specification gives the decision cycle, the release (first word by phase 8 of the
+       orbit-start crossing) and the merge.
+     - ``nibble_start_held_tag``, ``run_restart_held_tag``, ``soft_reset_held_tag``,
+       ``nibble_start_held_tag_ctrl``, and the sequencer checker (``a_no_held_open``). No test stalls
+       the sink long enough for a boundary to reopen a held tag, so the merge is not covered.

@@ -1279,9 +1279,12 @@ or sets the ``parity`` bit of the struck nibble's map.
    * - Decoded events of each map, held for one cycle before the map update
      - even parity
      - as a failing word 7 of that map
+   * - Number and first orbit of the nibble that reopened a held tag
+     - even parity per word
+     - as a failing word 1 or 2 of that map, once the map takes them
    * - Map output register with its acknowledge, block counters (EM counters 0 to 20) with their
-       registered increments, map request with its tag, recovery line edge detector, reinit pulse
-       and the soft reset that clears the maps
+       registered increments, map request with its tag, recovery line edge detector, reinit pulse,
+       the soft reset that clears the maps, the held tags and the reopening flag of each map
      - three copies, voted and written back every cycle
      - corrected, no event
 
