@@ -101,6 +101,7 @@ module tb_ctrl;
   logic rdbk_oe_a;
   logic [31:0] tdata_a;
   logic tvalid_a;
+  logic tready_a = 1'b1;
   logic tlast_a;
   logic rdbk_out_b;
   logic rdbk_oe_b;
@@ -124,7 +125,7 @@ module tb_ctrl;
       .port_parity  (port_parity),
       .m_axis_tdata (tdata_a),
       .m_axis_tvalid(tvalid_a),
-      .m_axis_tready(1'b1),
+      .m_axis_tready(tready_a),
       .m_axis_tlast (tlast_a)
   );
 
@@ -287,16 +288,26 @@ module tb_ctrl;
   localparam int MapStrobe = 11;
   localparam int MapBcrJump = 12;
 
+  localparam int WordFirstOrbit = 2;
+  localparam int WordSkip = 5;
+
   int rec_word = 0;
+  bit rec_started = 1'b0;
   int unsigned rec_head[16];
   int unsigned rec_valid_groups[int];  // by nibble number
   int unsigned rec_map7[int];
+  int unsigned rec_first_orbit[int];
+  int unsigned rec_skip[int];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rec_word = 0;
-    end else if (tvalid_a) begin
-      if (rec_word == 0) first_word_cycle = cycle;
+      rec_started = 1'b0;
+    end else begin
+      if (tvalid_a && !rec_started) first_word_cycle = cycle;
+      if (tvalid_a) rec_started = 1'b1;
+    end
+    if (rst_n && tvalid_a && tready_a) begin
       if (rec_word == 1) begin
         record_first[tdata_a[1:0]] = first_word_cycle;
         model_held[tdata_a[1:0]] = 1'b0;
@@ -305,6 +316,9 @@ module tb_ctrl;
       if (tlast_a) begin
         rec_valid_groups[rec_head[WordNibble]] = rec_head[WordValidGroups];
         rec_map7[rec_head[WordNibble]] = rec_head[WordMap7];
+        rec_first_orbit[rec_head[WordNibble]] = rec_head[WordFirstOrbit];
+        rec_skip[rec_head[WordNibble]] = rec_head[WordSkip];
+        rec_started = 1'b0;
         if (trace) $display("%0t trace: record of nibble %0d, valid groups 0x%0h, map word 7 0x%0h",
                             $time, rec_head[WordNibble], rec_head[WordValidGroups], rec_head[WordMap7]);
         rec_word = 0;
@@ -342,6 +356,7 @@ module tb_ctrl;
 
   seq_state_t cur;
   seq_state_t alt_state;
+  longint open_orbit[int];        // first orbit of each nibble opened, by nibble number
   int model_crossing = 0;
   bit model_started = 1'b0;
   bit expect_soft_pulse = 1'b0;
@@ -779,6 +794,7 @@ module tb_ctrl;
       pend_nstart = 1'b0;
       pend_sreset = 1'b0;
     end
+    if (next.nib_open) open_orbit[next.s.nibble] = next.s.orbit;
     if (next.nib_open && !alt_valid) begin
       exp_ev[EvNibOpen]++;
       $display("%0t model: nibble %0d opens at crossing %0d (orbit %0d, discard %0d)", $time,
@@ -817,6 +833,7 @@ module tb_ctrl;
     if (!alt_valid) return;
     alt_valid = 1'b0;
     acted = dut.ctx_bus.ctx.restart && dut.ctx_bus.ctx.discard;
+    if (!acted) open_orbit.delete(cur.nibble);
     if (acted) begin
       held_acts++;
       pend_ecr = 1'b0;
@@ -1800,6 +1817,43 @@ module tb_ctrl;
     check_value("model nibble openings since the clear", exp_ev[EvNibOpen], 8);
   endtask
 
+  // The sink stalls on the record of nibble 0 for four nibbles, so nibble 1 waits in its slot while
+  // nibbles 2 to 4 are dropped, and the boundary that opens nibble 5 reopens the held tag 1.
+  task automatic check_header(int nibble, longint first_orbit, int skip);
+    /*verilator no_inline_task*/
+    if (!rec_first_orbit.exists(nibble)) begin
+      fail($sformatf("no record of nibble %0d", nibble));
+    end else begin
+      check_value($sformatf("nibble %0d first orbit", nibble), rec_first_orbit[nibble],
+                  first_orbit & 32'hFFFF_FFFF);
+      check_value($sformatf("nibble %0d skip count", nibble), rec_skip[nibble], skip);
+    end
+  endtask
+
+  task automatic test_held_tag_reopened_by_boundary();
+    /*verilator no_inline_task*/
+    int last_orbit = (1 << 8) - 1;
+    configure_run(MinOrbit, 8, 0);
+    start_run();
+
+    wait_orbit_start_after(0, last_orbit);
+    tready_a = 1'b0;
+    wait_orbit_start_after(5, 2);
+    if (rec_first_orbit.size() != 0) fail("a record ended while the sink stalled");
+    tready_a = 1'b1;
+    wait_orbit_start_after(6, 8);
+
+    foreach (rec_first_orbit[nibble]) begin
+      $display("tb_ctrl: record of nibble %0d, first orbit %0d, skip %0d, map word 7 0x%08h", nibble,
+               rec_first_orbit[nibble], rec_skip[nibble], rec_map7[nibble]);
+    end
+    check_header(0, open_orbit[0], 0);
+    check_header(1, open_orbit[1], 0);
+    check_header(5, open_orbit[5], 3);
+    for (int nibble = 2; nibble <= 4; nibble++) check_record(nibble, 1'b0);
+    check_value("records sent", rec_first_orbit.size(), 3);
+  endtask
+
   // SEQUENCER UPSETS
   localparam int SeqRegisters = 9;
   logic [127:0] flip_value;
@@ -1873,6 +1927,7 @@ module tb_ctrl;
       "seq_upset_outvoted": test_seq_upset_outvoted();
       "strobe_slip_at_nibble_end": test_strobe_slip_at_nibble_end();
       "nibble_start_held_tag_ctrl": test_nibble_start_held_tag();
+      "held_tag_reopened_ctrl": test_held_tag_reopened_by_boundary();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
