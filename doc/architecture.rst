@@ -182,6 +182,12 @@ the nibble whose data it concerns. Histogram readout events carry the previous t
 tag of the expected position. The error manager keeps one map per tag and hands it to the formatter
 for the record, which keeps a fault inside the nibble it struck.
 
+A map is held from the end of its nibble until the sender asks for it. The formatter derives the held
+tags from its slot control, and the error manager passes them, voted, to the sequencer, which holds
+back orbit-start commands that would reopen a held tag. A boundary never waits, so when the sink
+stalls one record for three nibbles the boundary's opening keeps the held map, and the map takes the
+new nibble's number and first orbit once it is released.
+
 Fault detection and recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -427,7 +427,8 @@ test or run covers says so.
        later at L = 4096 and K = 128 (about 8 at L = 80). Nibble starts acting at R+1 to R+3, or run
        stop and start pairs at consecutive orbit starts, open the tag of X again. The opening cleared
        the held map, so the record of X went out with the number, first orbit and events of X+4 and
-       no flag, and the map of X+4 lost those events at that hand-over.
+       no flag. The hand-over then cleared the map, and the record of X+4 went out numbered 0 with
+       first orbit 0, flagged only when its tag is not 0.
      - serious
      - The formatter gives the tags whose nibble holds a slot and whose map the sender has not yet
        requested, derived from its triplicated slot control. The error manager votes them again and
@@ -437,5 +438,5 @@ test or run covers says so.
        The specification gives the decision cycle, the release (first word by phase 8 of the
        orbit-start crossing) and the merge.
      - ``nibble_start_held_tag``, ``run_restart_held_tag``, ``soft_reset_held_tag``,
-       ``nibble_start_held_tag_ctrl``, and the sequencer checker (``a_no_held_open``). No test stalls
-       the sink long enough for a boundary to reopen a held tag, so the merge is not covered.
+       ``nibble_start_held_tag_ctrl``, ``held_tag_reopened_ctrl`` (sink stalled for four nibbles),
+       and the sequencer checker (``a_no_held_open``).
