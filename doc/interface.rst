@@ -241,16 +241,16 @@ When several commands are pending at the same orbit start they act together. The
 advances at most once, a run disable wins over a nibble start or soft reset (no nibble starts), and an
 ECR applies in every case.
 
-A nibble start never reopens a tag whose error map is still held. The map of a nibble is held from the
-end of the nibble until its record starts, until the nibble is dropped (no free slot, or a processing
-fault), or until a soft reset clears it. The pending commands are decided in the last cycle of the
-crossing before the orbit start. When together they would open a nibble (nibble start or run enable)
-whose tag is held, none of them acts at that orbit start, ECR and run disable included. They stay
-pending and act together at the first later orbit start that meets the rules above with the tag
-released. A run disable pending with a nibble start opens no nibble and does not wait. The nibble in
-progress goes on meanwhile, so it lasts longer than N orbits, and it still ends at its boundary. A soft
-reset frees the maps of every nibble whose record has not started, so pending commands that include a
-soft reset never wait for a tag.
+A nibble-start command or a run start never reopens a tag whose error map is still held. The map of a
+nibble is held from the end of the nibble until its record starts, until the nibble is dropped (no free
+slot, or a processing fault), or until a soft reset clears it. The pending commands are decided in the
+last cycle of the crossing before the orbit start. When together they would open a nibble (nibble-start
+command or run enable) whose tag is held, none of them acts at that orbit start, ECR and run disable
+included. They stay pending and act together at the first later orbit start that meets the rules above
+with the tag released. A run disable pending with a nibble start opens no nibble and does not wait. The
+nibble in progress goes on meanwhile, so it lasts longer than N orbits, and it still ends at its
+boundary. A soft reset frees the maps of every nibble whose record has not started, so pending commands
+that include a soft reset never wait for a tag.
 
 A held tag counts as released at an orbit start when the first word of its nibble's record is presented
 on ``m_axis_tvalid`` no later than the ninth cycle (phase 8) of the orbit-start crossing. A nibble
