@@ -64,7 +64,7 @@ module ulm_mu
   ulm_event_t coef_event_data;
   // A disagreeing copy is repaired by the refresh and has no event code of its own.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [6:0] copy_mismatch;
+  logic [5:0] copy_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // NIBBLE STATE
@@ -591,7 +591,7 @@ module ulm_mu
       .we      (1'b1),
       .wdata   (handover_next),
       .q       (handover),
-      .mismatch(copy_mismatch[6])
+      .mismatch(copy_mismatch[5])
   );
 
   assign fill.done      = handover.done;
@@ -724,8 +724,7 @@ module ulm_mu
       .reinit   (reinit),
       .overdue  (overdue),
       .fault    (fault),
-      .timeout  (timeout),
-      .mismatch (copy_mismatch[5])
+      .timeout  (timeout)
   );
 
   assign rcv.fault = fault;

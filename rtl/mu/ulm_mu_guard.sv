@@ -13,8 +13,7 @@ module ulm_mu_guard
     input  logic             reinit,
     output logic             overdue,    // bound passed in this cycle
     output logic             fault,
-    output logic             timeout,
-    output logic             mismatch
+    output logic             timeout
 );
 
   localparam int COUNT_W = LEN_W + 1;
@@ -24,7 +23,6 @@ module ulm_mu_guard
   logic [COUNT_W-1:0] crossings;
   logic [COUNT_W-1:0] crossings_next;
   logic [COUNT_W-1:0] bound;
-  logic count_mismatch;
 
   always_comb begin
     crossings_next = crossings;
@@ -32,6 +30,8 @@ module ulm_mu_guard
     else if (xing && crossings != '1) crossings_next = crossings + COUNT_W'(1);
   end
 
+  // A disagreeing copy is repaired by the refresh and raises nothing.
+  /* verilator lint_off PINCONNECTEMPTY */
   ulm_tmr_reg #(
       .WIDTH(COUNT_W)
   ) u_crossings (
@@ -40,8 +40,9 @@ module ulm_mu_guard
       .we      (1'b1),
       .wdata   (crossings_next),
       .q       (crossings),
-      .mismatch(count_mismatch)
+      .mismatch()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign bound   = COUNT_W'(orbit_len) + COUNT_W'(MARGIN);
   assign overdue = busy && (crossings > bound);
@@ -55,7 +56,6 @@ module ulm_mu_guard
 
   fault_t state;
   fault_t state_next;
-  logic   state_mismatch;
 
   always_comb begin
     state_next = state;
@@ -63,6 +63,7 @@ module ulm_mu_guard
     else if (!state.fault && (illegal || overdue)) state_next = '{fault: 1'b1, timeout: !illegal};
   end
 
+  /* verilator lint_off PINCONNECTEMPTY */
   ulm_tmr_reg #(
       .WIDTH($bits(fault_t))
   ) u_state (
@@ -71,11 +72,11 @@ module ulm_mu_guard
       .we      (1'b1),
       .wdata   (state_next),
       .q       (state),
-      .mismatch(state_mismatch)
+      .mismatch()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  assign fault    = state.fault;
-  assign timeout  = state.timeout;
-  assign mismatch = count_mismatch || state_mismatch;
+  assign fault   = state.fault;
+  assign timeout = state.timeout;
 
 endmodule
