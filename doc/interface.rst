@@ -1134,8 +1134,8 @@ event is in the nibble's map before its record is sent.
      - At every use. The operand is taken again in the cycle of the multiply and checked in the
        next cycle.
    * - 2
-     - History window entry, 20 + 1 bits, the copy of it taken for the check, and the history
-       operand of the multiplier with its parity bit.
+     - History window entry, 20 + 1 bits, the copy of it taken for the check, and the two copies
+       of the history operand of the multiplier, each with its parity bit.
      - At every tap read, and the newest entry also when its result is written. The operand as for
        field 1.
    * - 3

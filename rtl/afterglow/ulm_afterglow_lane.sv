@@ -34,7 +34,9 @@ module ulm_afterglow_lane
 
   localparam int NUM_PARTS = 4;
   localparam int Y_PART_W = Y_W / NUM_PARTS;  // slice of y, the top one signed
-  localparam int PART_W = H_W + Y_PART_W + 1;
+  localparam int NUM_BYTES = 2;
+  localparam int BYTE_W = H_W / NUM_BYTES;  // slice of the coefficient
+  localparam int PART_W = BYTE_W + Y_PART_W + 1;
   localparam int PROD_W = H_W + Y_W + 1;
   localparam int HIGH_W = ACC_W - LOW_W;
   localparam logic [LOW_W-1:0] INIT_LOW = ACC_INIT[LOW_W-1:0];
@@ -45,11 +47,13 @@ module ulm_afterglow_lane
 
   logic [H_W:0] ring_q[RING_DEPTH];  // parity on top
   logic [H_W-1:0] coef_q;
-  logic signed [Y_W-1:0] y_q;
+  logic signed [Y_W-1:0] y_q;  // operand of the low coefficient byte
+  logic signed [Y_W-1:0] y_upper_q;  // operand of the high coefficient byte
   residue_t coef_residue;
   residue_t y_residue;
-  logic signed [PART_W-1:0] top_part_q;  // signed top slice of y
-  logic [PART_W-2:0] low_part_q[NUM_PARTS-1];  // unsigned slices, kept without a constant sign bit
+  logic signed [PART_W-1:0] top_part_q[NUM_BYTES];  // signed top slice of y
+  logic [PART_W-2:0] low_part_q[NUM_BYTES][NUM_PARTS-1];  // unsigned slices, kept without a constant sign bit
+  logic signed [PROD_W-1:0] prod_sum;
   logic signed [PROD_W-1:0] prod_q;
   logic [LOW_W:0] low_sum;
   logic carry_q;
@@ -90,6 +94,7 @@ module ulm_afterglow_lane
     if (issue) begin
       coef_q <= ring_q[0][H_W-1:0];
       y_q <= taps[group];
+      y_upper_q <= taps[group];
     end
   end
 
@@ -111,10 +116,12 @@ module ulm_afterglow_lane
   // with the parity bits that came with them, and checked one cycle later. A
   // flop input is the least load that can be put on them, and the residue
   // check alone misses an upset when the other operand is a multiple of 3.
+  // Both copies of y are checked against the one parity bit.
   logic coef_parity_q;
   logic y_parity_q;
   (* keep = "yes" *) logic [H_W:0] coef_used_q;
   (* keep = "yes" *) logic [Y_W:0] y_used_q;
+  (* keep = "yes" *) logic [Y_W:0] y_upper_used_q;
 
   always_ff @(posedge clk) begin
     if (issue) begin
@@ -126,6 +133,7 @@ module ulm_afterglow_lane
   always_ff @(posedge clk) begin
     coef_used_q <= {coef_parity_q, coef_q};
     y_used_q <= {y_parity_q, y_q};
+    y_upper_used_q <= {y_parity_q, y_upper_q};
   end
 
   always_ff @(posedge clk) begin
@@ -134,27 +142,51 @@ module ulm_afterglow_lane
       tap_error  <= 1'b0;
     end else begin
       coef_error <= (operand_valid && (^coef_check_q)) || (part_valid && (^coef_used_q));
-      tap_error  <= (operand_valid && (^tap_check_q)) || (part_valid && (^y_used_q));
+      tap_error  <= (operand_valid && (^tap_check_q)) ||
+          (part_valid && ((^y_used_q) || (^y_upper_used_q)));
     end
   end
 
   // PARTIAL PRODUCTS
-  // The 16 x 20 product is split into four 16 x 5 slices of y, because even a
-  // 16 x 10 multiply misses the clock at the slow corner.
-  always_ff @(posedge clk) begin
-    top_part_q <= PART_W'($signed({1'b0, coef_q}) * $signed(y_q[Y_W-1:(NUM_PARTS-1)*Y_PART_W]));
-  end
+  // The 16 x 20 product is split into eight 8 x 5 parts, by byte of the
+  // coefficient and by 5-bit slice of y, because a 16 x 5 part missed the
+  // clock on the fan-out of the y bits. Each coefficient byte has its own
+  // copy of y for the same reason.
+  logic signed [Y_W-1:0] y_byte[NUM_BYTES];
 
-  for (genvar p = 0; p < NUM_PARTS - 1; p++) begin : g_part
+  assign y_byte[0] = y_q;
+  assign y_byte[1] = y_upper_q;
+
+  for (genvar c = 0; c < NUM_BYTES; c++) begin : g_byte
+    logic [BYTE_W-1:0] coef_byte;
+
+    assign coef_byte = coef_q[c*BYTE_W+:BYTE_W];
+
     always_ff @(posedge clk) begin
-      low_part_q[p] <= (PART_W - 1)'(coef_q) * (PART_W - 1)'(y_q[p*Y_PART_W+:Y_PART_W]);
+      top_part_q[c] <=
+          PART_W'($signed({1'b0, coef_byte}) * $signed(y_byte[c][Y_W-1:(NUM_PARTS-1)*Y_PART_W]));
+    end
+
+    for (genvar p = 0; p < NUM_PARTS - 1; p++) begin : g_part
+      always_ff @(posedge clk) begin
+        low_part_q[c][p] <= (PART_W - 1)'(coef_byte) * (PART_W - 1)'(y_byte[c][p*Y_PART_W+:Y_PART_W]);
+      end
     end
   end
 
-  // The unsigned slices are zero-extended, so the sum keeps the signed value of the product
+  // The unsigned parts are zero-extended, so the sum keeps the signed value of the product
+  always_comb begin
+    prod_sum = '0;
+    for (int c = 0; c < NUM_BYTES; c++) begin
+      prod_sum = prod_sum + (PROD_W'(top_part_q[c]) <<< ((NUM_PARTS - 1) * Y_PART_W + c * BYTE_W));
+      for (int p = 0; p < NUM_PARTS - 1; p++) begin
+        prod_sum = prod_sum + (PROD_W'(low_part_q[c][p]) << (p * Y_PART_W + c * BYTE_W));
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    prod_q <= (PROD_W'(top_part_q) <<< (3 * Y_PART_W)) + (PROD_W'(low_part_q[2]) << (2 * Y_PART_W)) +
-        (PROD_W'(low_part_q[1]) << Y_PART_W) + PROD_W'(low_part_q[0]);
+    prod_q <= prod_sum;
   end
 
   // ACCUMULATE FLAGS
