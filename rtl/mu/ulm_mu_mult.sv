@@ -20,12 +20,16 @@ module ulm_mu_mult #(
   localparam int STAGES = CHUNKS + 1;
   localparam int PAD_W = CHUNKS * CHUNK_W;
   localparam int P_W = A_W + B_W;
-  localparam int PARTIAL_W = A_W + CHUNK_W;
+  localparam int A_LOW_W = A_W / 2;
+  localparam int A_HIGH_W = A_W - A_LOW_W;
+  localparam int LOW_PARTIAL_W = A_LOW_W + CHUNK_W;
+  localparam int HIGH_PARTIAL_W = A_HIGH_W + CHUNK_W;
 
   logic [STAGES-1:0] valid_q;
   logic [A_W-1:0] a_q[STAGES];
   logic [PAD_W-1:0] b_q[STAGES];
-  logic [PARTIAL_W-1:0] partial_q[STAGES];
+  logic [LOW_PARTIAL_W-1:0] low_partial_q[STAGES];  // low half of the first operand
+  logic [HIGH_PARTIAL_W-1:0] high_partial_q[STAGES];
   logic [P_W-1:0] sum_q[STAGES];
   logic [TAG_W-1:0] tag_q[STAGES];
 
@@ -36,7 +40,9 @@ module ulm_mu_mult #(
 
   // PARTIAL PRODUCTS AND ACCUMULATE
   // Stage s forms partial product s while it adds partial product s - 1. The multiply and the
-  // add of a chunk sit in different cycles to keep each stage short.
+  // add of a chunk sit in different cycles to keep each stage short. Each partial product is
+  // formed in two halves of the first operand, because the whole one missed the clock on the
+  // fan-out of the chunk bits and its long carry chain.
   for (genvar s = 0; s < STAGES; s++) begin : g_stage
     logic [  A_W-1:0] a_in;
     logic [PAD_W-1:0] b_in;
@@ -60,14 +66,18 @@ module ulm_mu_mult #(
       assign sum_in = (s == 1) ? '0 : sum_q[s-1];
 
       always_ff @(posedge clk) begin
-        sum_r <= SUM_W'(sum_in + (P_W'(partial_q[s-1]) << ((s - 1) * CHUNK_W)));
+        sum_r <= SUM_W'(sum_in + (P_W'(low_partial_q[s-1]) << ((s - 1) * CHUNK_W)) +
+                        (P_W'(high_partial_q[s-1]) << ((s - 1) * CHUNK_W + A_LOW_W)));
       end
 
       assign sum_q[s] = P_W'(sum_r);
     end
 
     if (s < CHUNKS) begin : g_partial
-      always_ff @(posedge clk) partial_q[s] <= a_in * b_in[s*CHUNK_W+:CHUNK_W];
+      always_ff @(posedge clk) begin
+        low_partial_q[s]  <= a_in[A_LOW_W-1:0] * b_in[s*CHUNK_W+:CHUNK_W];
+        high_partial_q[s] <= a_in[A_W-1:A_LOW_W] * b_in[s*CHUNK_W+:CHUNK_W];
+      end
     end
 
     always_ff @(posedge clk) begin
