@@ -413,6 +413,7 @@ module tb_afterglow;
     UPSET_PASS,
     UPSET_DIVIDER_STEP,
     UPSET_TAP_OPERAND,
+    UPSET_TAP_COPY,
     UPSET_PEDESTAL_ADD,
     UPSET_NONE,
     UPSET_STALL_DRAIN
@@ -455,6 +456,10 @@ module tb_afterglow;
       UPSET_DIVIDER_STEP: u_dut.u_divider.step_q[1] = ~u_dut.u_divider.step_q[1];
       UPSET_TAP_OPERAND:
       u_dut.u_datapath.g_lane[1].u_lane.y_q[4] = ~u_dut.u_datapath.g_lane[1].u_lane.y_q[4];
+      UPSET_TAP_COPY: begin
+        u_dut.u_datapath.g_lane[1].u_lane.y_upper_q[14] =
+            ~u_dut.u_datapath.g_lane[1].u_lane.y_upper_q[14];
+      end
       UPSET_PEDESTAL_ADD: u_dut.pedestal_add_q = ~u_dut.pedestal_add_q;
       default: ;
     endcase
@@ -505,7 +510,7 @@ module tb_afterglow;
     end
     // an operand lives for the cycle of its multiply, and an add flag for one
     // cycle per empty bunch
-    if (upset == UPSET_TAP_OPERAND) begin
+    if (upset == UPSET_TAP_OPERAND || upset == UPSET_TAP_COPY) begin
       while (!u_dut.u_datapath.operand_q.valid) @(negedge clk);
     end
     if (upset == UPSET_PEDESTAL_ADD) begin
@@ -825,6 +830,7 @@ module tb_afterglow;
     parity_case("residue_lane_sum", UPSET_LANE_SUM, FIELD_SUM, 11, 0);
     parity_case("lane_flag", UPSET_LANE_FLAG, FIELD_PIPE, 12, 0);
     parity_case("parity_tap_operand", UPSET_TAP_OPERAND, FIELD_HIST, 13, 0);
+    parity_case("parity_tap_copy", UPSET_TAP_COPY, FIELD_HIST, 15, 0);
     parity_case("parity_pedestal_add", UPSET_PEDESTAL_ADD, FIELD_PEDESTAL, 14, 0);
     run_case("after_parity_quotient", 0, 200, H_RANDOM, X_RANDOM, FILL_RANDOM, took);
 
