@@ -830,8 +830,8 @@ exposures below.
        high part
      - even parity per part
      - integral poisoned
-   * - Stray update working words: clean set with its count, rank of each group, median, in-band
-       flags
+   * - Stray update working words: clean set with its count, rank of each group, median, the
+       fraction copy of each median half, in-band flags
      - even parity per word
      - stray update skipped
    * - Stray select and compare stages (selected integrals, their clean flags, compare results)

@@ -67,6 +67,7 @@ module ulm_mu_stray
   logic [COUNT_W-1:0] clean_count;
   logic [RANK_W-1:0] rank[NUM_GROUPS];
   logic [INT_W-1:0] median;
+  logic [HALVES-1:0][FRACTION_W:0] fraction_q;  // parity on top
   logic [HALVES-1:0][DIGITS-1:0][PART_W-1:0] part;
   logic [HALVES-1:0][HALF_PRODUCT_W-1:0] half_product;
   logic [LIMIT_W-1:0] limit;
@@ -240,13 +241,27 @@ module ulm_mu_stray
     if (state == S_SELECT) median_parity <= ^median_now;
   end
 
+  // Each half of the median is multiplied by its own registered copy of the fraction, because the
+  // voted setting drove every partial product and missed the clock. The copies carry the setting's
+  // parity and are checked as working words.
+  logic fraction_error;
+
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < HALVES; h++) fraction_q[h] <= {^fraction, fraction};
+  end
+
+  always_comb begin
+    fraction_error = 1'b0;
+    for (int h = 0; h < HALVES; h++) fraction_error = fraction_error || (^fraction_q[h]);
+  end
+
   always_ff @(posedge clk) begin
     case (state)
       S_SELECT: median <= median_now;
       S_PRODUCTS: begin
         for (int h = 0; h < HALVES; h++) begin
           for (int d = 0; d < DIGITS; d++) begin
-            part[h][d] <= median[h*HALF_W+:HALF_W] * fraction[d*DIGIT_W+:DIGIT_W];
+            part[h][d] <= median[h*HALF_W+:HALF_W] * fraction_q[h][d*DIGIT_W+:DIGIT_W];
           end
         end
       end
@@ -398,6 +413,7 @@ module ulm_mu_stray
         && ^{median, median_parity}) begin
       working_error = 1'b1;
     end
+    if (state == S_PRODUCTS && fraction_error) working_error = 1'b1;
     if (state == S_UPDATE && ^{in_band, in_band_parity}) working_error = 1'b1;
     if (state inside {S_LIMIT, S_BOUNDS_LOW, S_BOUNDS_HIGH, S_BAND, S_CHECK, S_UPDATE} && rank_sum_error) begin
       working_error = 1'b1;
