@@ -479,11 +479,20 @@ module ulm_mu
   logic [GROUP_W-1:0] integral_group;
   logic [BUNCH_W-1:0] integral_bunch;
 
+  // The check enable is registered from the next state, once for every group, because the decoded
+  // state drove every integral check and missed the clock. It equals state != S_IDLE in every cycle.
+  logic [NUM_GROUPS-1:0] integral_check_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) integral_check_q <= '0;
+    else integral_check_q <= {NUM_GROUPS{control_next.state != S_IDLE}};
+  end
+
   ulm_mu_integ u_integ (
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (nibble_clear),
-      .check       (state != S_IDLE),
+      .check       (integral_check_q),
       .in_result   (result),
       .lane_bad    (lane_groups_bad),
       .mu_integral (mu_integral),

@@ -6,7 +6,7 @@ module ulm_mu_integ
     input logic clk,
     input logic rst_n,
     input logic clear,
-    input logic check,  // integrals in use
+    input logic [NUM_GROUPS-1:0] check,  // integrals in use, one copy per group
     input ulm_mu_result_t in_result[LANES],
     input logic [NUM_GROUPS-1:0] lane_bad,  // lane copies disagree on a value of the group
     output logic [NUM_GROUPS-1:0][INT_W-1:0] mu_integral,
@@ -90,7 +90,7 @@ module ulm_mu_integ
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      add_error[g] = check && ^{add_valid[g], mu_add_q[g], hs_add_q[g], add_parity_q[g]};
+      add_error[g] = check[g] && ^{add_valid[g], mu_add_q[g], hs_add_q[g], add_parity_q[g]};
     end
   end
 
@@ -188,9 +188,9 @@ module ulm_mu_integ
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      mu_error[g] = check && ((^{mu_carry[g], mu_low[g], mu_low_parity[g]})
+      mu_error[g] = check[g] && ((^{mu_carry[g], mu_low[g], mu_low_parity[g]})
           || (^{mu_high[g], mu_high_parity[g]}));
-      hit_error[g] = check && ((^{hit_carry[g], hit_low[g], hit_low_parity[g]})
+      hit_error[g] = check[g] && ((^{hit_carry[g], hit_low[g], hit_low_parity[g]})
           || (^{hit_high[g], hit_high_parity[g]}));
     end
   end
