@@ -73,6 +73,8 @@ module ulm_mu_stray
   logic [LIMIT_W-1:0] limit;
   logic [BOUND_W-1:0] band_low;
   logic [BOUND_W-1:0] band_high;
+  logic [BOUND_W-1:0] band_low_check;  // copies read by the sum check
+  logic [BOUND_W-1:0] band_high_check;
   logic high_carry;
   logic low_borrow;
   logic [NUM_GROUPS-1:0] in_band;
@@ -377,19 +379,30 @@ module ulm_mu_stray
     product_residue = residue3(LIMIT_W'(product));
   end
 
+  // The sum check reads copies of the bounds taken one cycle after them, because the bounds drive
+  // every band compare and their fan-out made the check miss the clock. The band test reads the
+  // low halves after their copies were taken, so it also compares them with the copies.
+  always_ff @(posedge clk) begin
+    band_low_check  <= band_low;
+    band_high_check <= band_high;
+  end
+
   always_ff @(posedge clk) begin
     case (state)
       S_BOUNDS_LOW: limit_error <= limit_residue != product_residue;
       S_BOUNDS_HIGH: limit_error <= limit_error || (limit_residue != product_residue);
       S_BAND: begin
         logic [HALF_W:0] total;
-        total = (HALF_W + 1)'(band_high[HALF_W-1:0]) + (HALF_W + 1)'(band_low[HALF_W-1:0]);
+        total = (HALF_W + 1)'(band_high_check[HALF_W-1:0]) + (HALF_W + 1)'(band_low_check[HALF_W-1:0]);
         bound_carry <= total[HALF_W];
-        bound_error <= total[HALF_W-1:0] != {median[HALF_W-2:0], 1'b0};
+        bound_error <= (total[HALF_W-1:0] != {median[HALF_W-2:0], 1'b0})
+            || (band_high_check[HALF_W-1:0] != band_high[HALF_W-1:0])
+            || (band_low_check[HALF_W-1:0] != band_low[HALF_W-1:0]);
       end
       S_CHECK: begin
         logic [HALF_W:0] total;
-        total = band_high[BOUND_W-1:HALF_W] + band_low[BOUND_W-1:HALF_W] + (HALF_W + 1)'(bound_carry);
+        total = band_high_check[BOUND_W-1:HALF_W] + band_low_check[BOUND_W-1:HALF_W]
+            + (HALF_W + 1)'(bound_carry);
         bound_error <= bound_error || (total != median[INT_W-1:HALF_W-1]);
       end
       default: ;
