@@ -103,6 +103,7 @@ module tb_mu;
   logic [NUM_GROUPS-1:0][17:0] upset_low;
   logic [NUM_GROUPS-1:0][13:0] upset_high;
   logic [8:0] upset_control;
+  logic [1:0][8:0] upset_fraction;
   logic [2:0] upset_count;
   int got_parity;
   logic [31:0] got_parity_a[$];
@@ -616,6 +617,22 @@ module tb_mu;
     join
     poison_mu_group  = -1;
     poison_hit_group = -1;
+    healthy_nibble(nibble++);
+
+    // upset fraction copy of the stray limit: the update of that readout is skipped
+    stray_frozen = 1'b1;
+    expect_parity_a.push_back(parity_address(PARITY_STRAY, 0));
+    fork
+      healthy_nibble(nibble++);
+      begin
+        @(negedge clk iff dut.u_stray.state == dut.u_stray.S_PRODUCTS);
+        upset_fraction = dut.u_stray.fraction_q;
+        upset_fraction[1][2] = !upset_fraction[1][2];
+        force dut.u_stray.fraction_q = upset_fraction;
+        release dut.u_stray.fraction_q;
+      end
+    join
+    stray_frozen = 1'b0;
     healthy_nibble(nibble++);
 
     // S_RUN flipped to S_FINISH in the middle of the readout
