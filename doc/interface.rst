@@ -837,8 +837,10 @@ exposures below.
    * - Stray select and compare stages (selected integrals, their clean flags, compare results)
      - sum of the clean groups' ranks
      - stray update skipped
-   * - Stray products, partial sums, limit and band bounds with their carry and borrow
-     - residue of the limit modulo 3, sum of the bounds
+   * - Stray products, partial sums, limit and band bounds with their carry and borrow, and the
+       copies of the bounds read by their check
+     - residue of the limit modulo 3, sum of the bound copies, low halves compared with their
+       copies
      - stray update skipped
    * - State machines and counters: nibble state with integral index, stray state with its step,
        word counter, unpack level, drain counter, bunch order counter, pointers and level of the
@@ -951,8 +953,10 @@ values, when one of the following occurs before that cycle:
 The clean groups' ranks are a permutation of 0 to n - 1, so they must add up to n(n - 1)/2. One
 flipped bit in a select or compare register moves ranks in one direction only and changes the sum.
 The limit must have the residue modulo 3 of median * fraction in both cycles that read it, and the
-low and high band bounds must add up to twice the median. One flipped bit changes a product, a
-partial sum or the limit by a power of 2, which 3 never divides. Each failing check raises the
+low and high band bounds must add up to twice the median. The sum is formed from copies of the
+bounds taken one cycle after them, and the band test, which reads the bounds after the copies of
+their low halves were taken, also requires those halves to equal their copies. One flipped bit
+changes a product, a partial sum or the limit by a power of 2, which 3 never divides. Each failing check raises the
 stray ``EV_PARITY`` (field 3) once per readout, as a failing working word does. A flip in a check
 register can only skip the update.
 
