@@ -23,15 +23,15 @@ module ulm_fmt_skip #(
   localparam int NUM_LOSSES = NUM_REC_SLOTS + 2;  // failed claim, drops, cut
 
   // LOST NIBBLES
-  // Each loss is held with the header count it gives back, copied with its parity bit when the loss
-  // happens, before a new claim can overwrite the freed slot's header. The losses are added one per
-  // cycle, so one adder serves them all. A claim before a loss is added leaves it to the following
-  // record.
-  logic [NUM_LOSSES-1:0]             pending;
-  logic [NUM_LOSSES-1:0][SKIP_W-1:0] value;
-  logic [NUM_LOSSES-1:0]             value_par;
-  logic [NUM_LOSSES-1:0]             event_now;
-  logic [NUM_LOSSES-1:0]             serve;
+  // Each loss is held with the header count it gives back and its own lost nibble already added,
+  // copied when the loss happens, before a new claim can overwrite the freed slot's header. The
+  // losses are added one per cycle, so one adder serves them all. A claim before a loss is added
+  // leaves it to the following record.
+  logic [NUM_LOSSES-1:0]            pending;
+  logic [NUM_LOSSES-1:0][ADD_W-1:0] value;
+  logic [NUM_LOSSES-1:0]            value_par;
+  logic [NUM_LOSSES-1:0]            event_now;
+  logic [NUM_LOSSES-1:0]            serve;
 
   assign event_now = {cut, drop, claim_fail};
 
@@ -62,27 +62,10 @@ module ulm_fmt_skip #(
       .mismatch(pending_mismatch)
   );
 
-  always_ff @(posedge clk) begin
-    if (claim_fail) begin
-      value[0]     <= '0;
-      value_par[0] <= 1'b0;
-    end
-    for (int s = 0; s < NUM_REC_SLOTS; s++) begin
-      if (drop[s]) begin
-        value[1+s]     <= slot_skip[s];
-        value_par[1+s] <= slot_skip_par[s];
-      end
-    end
-    if (cut) begin
-      value[NUM_LOSSES-1]     <= slot_skip[cut_slot];
-      value_par[NUM_LOSSES-1] <= slot_skip_par[cut_slot];
-    end
-  end
-
-  // The chosen loss is registered with its lost nibble already added, to keep the vote, the select and
-  // the carry-in off the adder. The addend's parity bit is predicted from the stored loss's parity bit
-  // and the run of trailing ones that the increment flips, so an upset in the addend or in the stored
-  // loss fails that check.
+  // The increment and its parity bit are formed when a loss is stored, so the vote and the select of
+  // the chosen loss drive no carry chain. The parity bit is predicted from the header's parity bit and
+  // the run of trailing ones that the increment flips, so an upset in a stored loss or in the addend
+  // fails the addend check.
   function automatic logic increment_flips_odd(input logic [SKIP_W-1:0] loss);
     logic run;  // every bit below k is 1
     logic odd;
@@ -95,13 +78,30 @@ module ulm_fmt_skip #(
     return odd | run;  // all ones flips 33 bits
   endfunction
 
-  logic              serving;
-  logic [SKIP_W-1:0] operand;
-  logic              operand_par;
-  logic              serving_q;
-  logic [ ADD_W-1:0] addend_q;
-  logic              addend_par_q;
-  logic              addend_bad;
+  always_ff @(posedge clk) begin
+    if (claim_fail) begin
+      value[0]     <= ADD_W'(1);
+      value_par[0] <= 1'b1;
+    end
+    for (int s = 0; s < NUM_REC_SLOTS; s++) begin
+      if (drop[s]) begin
+        value[1+s]     <= ADD_W'(slot_skip[s]) + ADD_W'(1);
+        value_par[1+s] <= slot_skip_par[s] ^ increment_flips_odd(slot_skip[s]);
+      end
+    end
+    if (cut) begin
+      value[NUM_LOSSES-1] <= ADD_W'(slot_skip[cut_slot]) + ADD_W'(1);
+      value_par[NUM_LOSSES-1] <= slot_skip_par[cut_slot] ^ increment_flips_odd(slot_skip[cut_slot]);
+    end
+  end
+
+  logic             serving;
+  logic [ADD_W-1:0] operand;
+  logic             operand_par;
+  logic             serving_q;
+  logic [ADD_W-1:0] addend_q;
+  logic             addend_par_q;
+  logic             addend_bad;
 
   always_comb begin
     serving     = serve != '0;
@@ -122,8 +122,8 @@ module ulm_fmt_skip #(
       addend_par_q <= 1'b0;
     end else begin
       serving_q    <= serving;
-      addend_q     <= serving ? ADD_W'(operand) + ADD_W'(1) : '0;
-      addend_par_q <= serving && (operand_par ^ increment_flips_odd(operand));
+      addend_q     <= serving ? operand : '0;
+      addend_par_q <= serving && operand_par;
     end
   end
 
