@@ -64,7 +64,7 @@ module ulm_mu
   ulm_event_t coef_event_data;
   // A disagreeing copy is repaired by the refresh and has no event code of its own.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [6:0] copy_mismatch;
+  logic [5:0] copy_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // NIBBLE STATE
@@ -479,11 +479,20 @@ module ulm_mu
   logic [GROUP_W-1:0] integral_group;
   logic [BUNCH_W-1:0] integral_bunch;
 
+  // The check enable is registered from the next state, once for every group, because the decoded
+  // state drove every integral check and missed the clock. It equals state != S_IDLE in every cycle.
+  logic [NUM_GROUPS-1:0] integral_check_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) integral_check_q <= '0;
+    else integral_check_q <= {NUM_GROUPS{control_next.state != S_IDLE}};
+  end
+
   ulm_mu_integ u_integ (
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (nibble_clear),
-      .check       (state != S_IDLE),
+      .check       (integral_check_q),
       .in_result   (result),
       .lane_bad    (lane_groups_bad),
       .mu_integral (mu_integral),
@@ -591,7 +600,7 @@ module ulm_mu
       .we      (1'b1),
       .wdata   (handover_next),
       .q       (handover),
-      .mismatch(copy_mismatch[6])
+      .mismatch(copy_mismatch[5])
   );
 
   assign fill.done      = handover.done;
@@ -724,8 +733,7 @@ module ulm_mu
       .reinit   (reinit),
       .overdue  (overdue),
       .fault    (fault),
-      .timeout  (timeout),
-      .mismatch (copy_mismatch[5])
+      .timeout  (timeout)
   );
 
   assign rcv.fault = fault;

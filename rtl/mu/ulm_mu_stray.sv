@@ -67,11 +67,14 @@ module ulm_mu_stray
   logic [COUNT_W-1:0] clean_count;
   logic [RANK_W-1:0] rank[NUM_GROUPS];
   logic [INT_W-1:0] median;
+  logic [HALVES-1:0][FRACTION_W:0] fraction_q;  // parity on top
   logic [HALVES-1:0][DIGITS-1:0][PART_W-1:0] part;
   logic [HALVES-1:0][HALF_PRODUCT_W-1:0] half_product;
   logic [LIMIT_W-1:0] limit;
   logic [BOUND_W-1:0] band_low;
   logic [BOUND_W-1:0] band_high;
+  logic [BOUND_W-1:0] band_low_check;  // copies read by the sum check
+  logic [BOUND_W-1:0] band_high_check;
   logic high_carry;
   logic low_borrow;
   logic [NUM_GROUPS-1:0] in_band;
@@ -240,13 +243,27 @@ module ulm_mu_stray
     if (state == S_SELECT) median_parity <= ^median_now;
   end
 
+  // Each half of the median is multiplied by its own registered copy of the fraction, because the
+  // voted setting drove every partial product and missed the clock. The copies carry the setting's
+  // parity and are checked as working words.
+  logic fraction_error;
+
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < HALVES; h++) fraction_q[h] <= {^fraction, fraction};
+  end
+
+  always_comb begin
+    fraction_error = 1'b0;
+    for (int h = 0; h < HALVES; h++) fraction_error = fraction_error || (^fraction_q[h]);
+  end
+
   always_ff @(posedge clk) begin
     case (state)
       S_SELECT: median <= median_now;
       S_PRODUCTS: begin
         for (int h = 0; h < HALVES; h++) begin
           for (int d = 0; d < DIGITS; d++) begin
-            part[h][d] <= median[h*HALF_W+:HALF_W] * fraction[d*DIGIT_W+:DIGIT_W];
+            part[h][d] <= median[h*HALF_W+:HALF_W] * fraction_q[h][d*DIGIT_W+:DIGIT_W];
           end
         end
       end
@@ -362,19 +379,30 @@ module ulm_mu_stray
     product_residue = residue3(LIMIT_W'(product));
   end
 
+  // The sum check reads copies of the bounds taken one cycle after them, because the bounds drive
+  // every band compare and their fan-out made the check miss the clock. The band test reads the
+  // low halves after their copies were taken, so it also compares them with the copies.
+  always_ff @(posedge clk) begin
+    band_low_check  <= band_low;
+    band_high_check <= band_high;
+  end
+
   always_ff @(posedge clk) begin
     case (state)
       S_BOUNDS_LOW: limit_error <= limit_residue != product_residue;
       S_BOUNDS_HIGH: limit_error <= limit_error || (limit_residue != product_residue);
       S_BAND: begin
         logic [HALF_W:0] total;
-        total = (HALF_W + 1)'(band_high[HALF_W-1:0]) + (HALF_W + 1)'(band_low[HALF_W-1:0]);
+        total = (HALF_W + 1)'(band_high_check[HALF_W-1:0]) + (HALF_W + 1)'(band_low_check[HALF_W-1:0]);
         bound_carry <= total[HALF_W];
-        bound_error <= total[HALF_W-1:0] != {median[HALF_W-2:0], 1'b0};
+        bound_error <= (total[HALF_W-1:0] != {median[HALF_W-2:0], 1'b0})
+            || (band_high_check[HALF_W-1:0] != band_high[HALF_W-1:0])
+            || (band_low_check[HALF_W-1:0] != band_low[HALF_W-1:0]);
       end
       S_CHECK: begin
         logic [HALF_W:0] total;
-        total = band_high[BOUND_W-1:HALF_W] + band_low[BOUND_W-1:HALF_W] + (HALF_W + 1)'(bound_carry);
+        total = band_high_check[BOUND_W-1:HALF_W] + band_low_check[BOUND_W-1:HALF_W]
+            + (HALF_W + 1)'(bound_carry);
         bound_error <= bound_error || (total != median[INT_W-1:HALF_W-1]);
       end
       default: ;
@@ -398,6 +426,7 @@ module ulm_mu_stray
         && ^{median, median_parity}) begin
       working_error = 1'b1;
     end
+    if (state == S_PRODUCTS && fraction_error) working_error = 1'b1;
     if (state == S_UPDATE && ^{in_band, in_band_parity}) working_error = 1'b1;
     if (state inside {S_LIMIT, S_BOUNDS_LOW, S_BOUNDS_HIGH, S_BAND, S_CHECK, S_UPDATE} && rank_sum_error) begin
       working_error = 1'b1;
