@@ -5,6 +5,7 @@ dv/checkers/ulm_cmd_rx_bind.sv
 rtl/orbit_seq/ulm_orbit_seq_checker.sv
 dv/checkers/ulm_orbit_seq_bind.sv
 rtl/regfile/ulm_regfile_checker.sv
+rtl/regfile/ulm_coef_store_checker.sv
 rtl/err_mgr/ulm_err_mgr_checker.sv
 rtl/err_mgr/ulm_err_map_checker.sv
 dv/checkers/ulm_regs_bind.sv

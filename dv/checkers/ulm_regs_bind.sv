@@ -6,6 +6,7 @@ bind ulm_regfile ulm_regfile_checker u_checker (
     .rvalid        (reg_bus.rvalid),
     .write_idle    (write_idle),
     .test_active   (bist.cmd.active),
+    .coef_init     (coef_init),
     .mu_req        (coef_mu.req),
     .mu_addr       (coef_mu.addr),
     .mu_ack        (coef_mu.ack),
@@ -16,6 +17,24 @@ bind ulm_regfile ulm_regfile_checker u_checker (
     .run_enable    (cfg.ctrl.run_enable),
     .selftest_start(cfg.ctrl.selftest_start),
     .selftest_busy (stat.em_selftest_busy)
+);
+
+bind ulm_coef_store ulm_coef_store_checker u_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .clearing       (clearing),
+    .clear_addr     (clear_q.addr),
+    .ram_ce         (ram_ce),
+    .ram_we         (ram_we),
+    .ram_addr       (ram_addr),
+    .ram_wdata      (ram_wdata),
+    .client_grant   (grant_mu || grant_ag),
+    .scrub_grant    (grant_scrub_read || grant_scrub_write),
+    .read_valid     (read_valid),
+    .read_void      (read_void),
+    .result_valid   (result_valid),
+    .result_data    (result_data),
+    .result_disagree(result_disagree)
 );
 
 bind ulm_err_mgr ulm_err_mgr_checker #(

@@ -1,4 +1,4 @@
-// Coefficient store in three voted copies with fair client reads and a background scrubber.
+// Coefficient store in three voted copies, cleared after reset, with fair client reads and a scrubber.
 module ulm_coef_store
   import ulm_pkg::*;
 (
@@ -10,6 +10,7 @@ module ulm_coef_store
     input  logic             [ REG_DATA_W-1:0] reg_wdata,
     output logic             [ REG_DATA_W-1:0] reg_rdata,  // voted word two cycles after reg_re
     output logic                               repair,     // pulse, scrubber rewrote a word
+    output logic                               clearing,   // clear after reset running
            ulm_coef_if.store                   coef_mu,
            ulm_coef_if.store                   coef_ag,
            ulm_bist_if.ram                     bist
@@ -30,7 +31,46 @@ module ulm_coef_store
     SCRUB_WRITE = 2'd2
   } scrub_e;
 
-  logic                     test_active;
+  logic test_active;
+
+  // CLEAR AFTER RESET
+  // The copies power up with any contents, so every word is written with 0 before the scrubber or a
+  // client reads one. The sweep state is triplicated with refresh, because a flip that ended the sweep
+  // early would leave a word that outvotes a later write.
+  typedef struct packed {
+    logic                   active;
+    logic [COEF_ADDR_W-1:0] addr;
+  } clear_t;
+
+  localparam logic [COEF_ADDR_W-1:0] LAST_WORD = COEF_ADDR_W'(COEF_WORDS - 1);
+  localparam clear_t CLEAR_START = '{active: 1'b1, addr: '0};
+
+  clear_t clear_q;
+  clear_t clear_next;
+
+  always_comb begin
+    clear_next = clear_q;
+    if (clear_q.active) begin
+      if (clear_q.addr >= LAST_WORD) clear_next = '{active: 1'b0, addr: '0};
+      else clear_next.addr = clear_q.addr + COEF_ADDR_W'(1);
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ulm_tmr_reg #(
+      .WIDTH($bits(clear_t)),
+      .RESET(CLEAR_START)
+  ) u_clear (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (clear_next),
+      .q       (clear_q),
+      .mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign clearing = clear_q.active;
 
   // PORT SCHEDULE
   logic                     ram_ce;
@@ -71,7 +111,13 @@ module ulm_coef_store
     grant_scrub_read  = 1'b0;
     grant_scrub_write = 1'b0;
 
-    if (reg_we || reg_re) begin
+    if (clearing) begin
+      ram_ce     = 1'b1;
+      ram_we     = 1'b1;
+      ram_addr   = clear_q.addr;
+      ram_wdata  = '0;
+      issue_read = reg_re;
+    end else if (reg_we || reg_re) begin
       ram_ce     = !test_active;
       ram_we     = reg_we;
       issue_read = reg_re;
@@ -122,7 +168,7 @@ module ulm_coef_store
   // READ PIPELINE
   logic                    read_valid;
   owner_e                  read_owner;
-  logic                    read_void;  // issued while the self-test owned the RAMs
+  logic                    read_void;  // issued while the self-test or the clear owned the RAMs
   logic   [REG_DATA_W-1:0] voted;
   logic                    voted_mismatch;
   logic                    result_valid;
@@ -152,7 +198,7 @@ module ulm_coef_store
     end else begin
       read_valid      <= issue_read;
       read_owner      <= issue_owner;
-      read_void       <= test_active;
+      read_void       <= test_active || clearing;
       result_valid    <= read_valid;
       result_owner    <= read_owner;
       result_data     <= read_void ? '0 : voted;
@@ -203,7 +249,7 @@ module ulm_coef_store
       scrub_addr  <= '0;
       scrub_data  <= '0;
       scrub_kill  <= 1'b0;
-    end else if (test_active) begin
+    end else if (test_active || clearing) begin
       scrub_state <= SCRUB_READ;
       scrub_kill  <= 1'b0;
     end else begin

@@ -81,6 +81,7 @@ module ulm_regfile (
   logic                   selftest_start;
   logic                   clear_em;
   logic                   selftest_active;
+  logic                   coef_init;
   logic                   idle;
   logic                   write_idle;
   logic                   value_legal;
@@ -90,7 +91,7 @@ module ulm_regfile (
 
   assign selftest_active = stat.em_selftest_busy || selftest_start;
   assign idle = stat.seq_idle && stat.acc_idle && stat.mu_idle && stat.ag_idle && stat.fmt_idle &&
-      !selftest_active;
+      !selftest_active && !coef_init;
 
   // Writes also wait for run enable low, because the sequencer starts a run at the next orbit start.
   assign write_idle = idle && !run_enable;
@@ -118,15 +119,16 @@ module ulm_regfile (
   logic clear_rf;
   logic bad_address;
 
-  assign config_write     = wr_q && is_config && write_idle && value_legal;
-  assign coef_write       = wr_q && is_coef && write_idle;
-  assign write_refused    = wr_q && (is_config || is_coef) && !(write_idle && value_legal);
-  assign run_refused      = wr_q && is_control && wdata_q[0] && (!orbit_legal || selftest_active);
-  assign run_write        = wr_q && is_control && !run_refused;
+  assign config_write = wr_q && is_config && write_idle && value_legal;
+  assign coef_write = wr_q && is_coef && write_idle;
+  assign write_refused = wr_q && (is_config || is_coef) && !(write_idle && value_legal);
+  assign run_refused      = wr_q && is_control && wdata_q[0] &&
+      (!orbit_legal || selftest_active || coef_init);
+  assign run_write = wr_q && is_control && !run_refused;
   assign selftest_request = wr_q && is_selftest && wdata_q[0];
   assign selftest_refused = selftest_request && !write_idle;
-  assign clear_rf         = wr_q && is_clear && wdata_q[0];
-  assign bad_address      = (rd_q && !is_mapped) || (wr_q && (!is_mapped || is_read_only));
+  assign clear_rf = wr_q && is_clear && wdata_q[0];
+  assign bad_address = (rd_q && !is_mapped) || (wr_q && (!is_mapped || is_read_only));
 
   // CONTROL PULSES
   always_ff @(posedge clk) begin
@@ -175,6 +177,7 @@ module ulm_regfile (
       .reg_wdata(wdata_q),
       .reg_rdata(coef_rdata),
       .repair   (coef_repair),
+      .clearing (coef_init),
       .coef_mu  (coef_mu),
       .coef_ag  (coef_ag),
       .bist     (bist)
@@ -228,6 +231,7 @@ module ulm_regfile (
     status_word[2]   = stat.seq_locked;
     status_word[3]   = stat.em_selftest_busy;
     status_word[4]   = stat.em_selftest_done;
+    status_word[5]   = coef_init;
     status_word[9:6] = stat.fmt_slot_state;
   end
 

@@ -8,6 +8,7 @@ module ulm_regfile_checker
     input logic                       rvalid,
     input logic                       write_idle,
     input logic                       test_active,
+    input logic                       coef_init,
     input logic                       mu_req,
     input logic     [COEF_ADDR_W-1:0] mu_addr,
     input logic                       mu_ack,
@@ -50,10 +51,10 @@ module ulm_regfile_checker
   assert property (ag_req && !ag_ack |=> ag_req && $stable(ag_addr));
 
   a_mu_served :
-  assert property (disable iff (!rst_n || test_active) mu_req |-> ##[0:MAX_COEF_WAIT] mu_ack);
+  assert property (disable iff (!rst_n || test_active || coef_init) mu_req |-> ##[0:MAX_COEF_WAIT] mu_ack);
 
   a_ag_served :
-  assert property (disable iff (!rst_n || test_active) ag_req |-> ##[0:MAX_COEF_WAIT] ag_ack);
+  assert property (disable iff (!rst_n || test_active || coef_init) ag_req |-> ##[0:MAX_COEF_WAIT] ag_ack);
 
   // CONFIGURATION RANGES
   a_nibble_size_range :
@@ -75,5 +76,15 @@ module ulm_regfile_checker
 
   a_no_run_during_selftest :
   assert property (selftest_busy |-> !run_enable);
+
+  // CLEAR AFTER RESET
+  a_not_write_idle_while_clearing :
+  assert property (coef_init |-> !write_idle);
+
+  a_no_run_while_clearing :
+  assert property (coef_init |-> !run_enable);
+
+  a_no_selftest_while_clearing :
+  assert property (coef_init |-> !selftest_start && !selftest_busy);
 
 endmodule

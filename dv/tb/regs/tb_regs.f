@@ -16,6 +16,7 @@ rtl/common/ulm_sram_sp.sv
 -f rtl/regfile/regfile.f
 -f rtl/err_mgr/err_mgr.f
 rtl/regfile/ulm_regfile_checker.sv
+rtl/regfile/ulm_coef_store_checker.sv
 rtl/err_mgr/ulm_err_mgr_checker.sv
 rtl/err_mgr/ulm_err_map_checker.sv
 -f dv/ram/ram_models.f

@@ -251,11 +251,9 @@ module tb_regs;
 
   // REGISTER FILE COUNTERS
   int rf_expect[NUM_RF_COUNT];
-  bit coef_vote_known = 1'b0;  // power-up RAM contents disagree until the store is loaded
 
   task automatic check_rf_counts(input string when);
     for (int i = 0; i < NUM_RF_COUNT; i++) begin
-      if (i == RFC_COEF_VOTE && !coef_vote_known) continue;
       expect_read(REG_RF_COUNT + REG_ADDR_W'(i), rf_expect[i], $sformatf(
                   "rf counter %0d %s", i, when));
     end
@@ -594,6 +592,34 @@ module tb_regs;
     check(bad == 0, $sformatf("%0d RAM words not zero %s", bad, when));
   endtask
 
+  // CLEAR AFTER RESET
+  localparam int CLEAR_BOUND = NUM_SLOTS / 32 + 96;
+
+  int reset_cycle;
+
+  always @(posedge clk) if (!rst_n) reset_cycle <= cycles;
+
+  task automatic wait_clear_done(input string when);
+    int took;
+    while (u_regfile.u_coef.clearing === 1'b1 && cycles - reset_cycle <= CLEAR_BOUND + 2) begin
+      @(negedge clk);
+    end
+    took = cycles - reset_cycle - 1;
+    check(u_regfile.u_coef.clearing === 1'b0, $sformatf("coefficient clear not ended %s", when));
+    check(took <= CLEAR_BOUND, $sformatf("coefficient clear %s took %0d cycles", when, took));
+  endtask
+
+  task automatic check_coef_cleared(input string when);
+    int bad;
+    bad = 0;
+    for (int a = 0; a < COEF_WORDS; a++) begin
+      if (u_regfile.u_coef.g_copy[0].u_ram.g_ff.mem[a] !== '0) bad++;
+      if (u_regfile.u_coef.g_copy[1].u_ram.g_ff.mem[a] !== '0) bad++;
+      if (u_regfile.u_coef.g_copy[2].u_ram.g_ff.mem[a] !== '0) bad++;
+    end
+    check(bad == 0, $sformatf("%0d coefficient copy words not cleared %s", bad, when));
+  endtask
+
   // STIMULUS
   initial begin
     logic [31:0] data;
@@ -650,12 +676,46 @@ module tb_regs;
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
 
+    // ACCESS DURING THE CLEAR
+    check(u_regfile.u_coef.clearing === 1'b1, "coefficient clear not running after reset");
+    expect_read(REG_STATUS, 32'h0000_0024, "status during the coefficient clear");
+    expect_read(REG_COEF_H + 10'd2, 32'h0, "coefficient read during the clear");
+    bus_write(REG_NIBBLE_SIZE, 32'd9);
+    bus_write(REG_COEF_GAIN + 10'd1, 32'h1234_5678);
+    bus_write(REG_SELFTEST, 32'h1);
+    bus_write(REG_CONTROL, 32'h1);
+    rf_expect[RFC_WRITE_REFUSED] += 2;
+    rf_expect[RFC_SELFTEST_REFUSED] += 1;
+    rf_expect[RFC_RUN_REFUSED] += 1;
+    check(!stat.em_selftest_busy, "self-test started during the coefficient clear");
+    @(negedge clk);
+    coef_mu.req  = 1'b1;
+    coef_mu.addr = COEF_ADDR_W'(COEF_GAIN_BASE + 1);
+    while (!coef_mu.ack && u_regfile.u_coef.clearing === 1'b1) begin
+      @(negedge clk);
+    end
+    check(!coef_mu.ack, "client read acknowledged during the coefficient clear");
+    wait_clear_done("after power-up");
+    coef_client_read(1'b0, COEF_GAIN_BASE + 1, data, disagree);
+    check_eq(data, 32'h0, "client read held over the coefficient clear");
+    check(!disagree, "disagreement after the coefficient clear");
+    check_coef_cleared("after power-up");
+    foreach (coef_shadow[w]) coef_shadow[w] = '0;
+    expect_read(REG_CONTROL, 32'h0, "run refused during the coefficient clear");
+    check_rf_counts("after the coefficient clear");
+    foreach (rf_expect[i]) rf_expect[i] = 0;
+    bus_write(REG_CLEAR, 32'h1);
+
     // RESET VALUES
     expect_read(REG_ID, ID_VALUE, "identifier");
     expect_read(REG_CONTROL, 32'h0, "control after reset");
     expect_read(REG_STATUS, 32'h0000_0005, "status after reset");
     check_config("after reset");
     check_rf_counts("after reset");
+    for (int w = 0; w < COEF_WORDS; w += 3) begin
+      expect_read(coef_reg_addr(w), 32'h0, "coefficient word after reset");
+    end
+    coef_client_burst(1'b1, 20);
 
     // CONFIGURATION WRITE AND READ
     for (int round = 0; round < 3; round++) begin
@@ -784,7 +844,6 @@ module tb_regs;
     bus_write(REG_CLEAR, 32'h1);
     foreach (rf_expect[i]) rf_expect[i] = 0;
     foreach (model_count[i]) model_count[i] = 0;
-    coef_vote_known = 1'b1;
     check_rf_counts("after the coefficient load");
     fork
       coef_client_burst(1'b0, 150);
@@ -1035,6 +1094,31 @@ module tb_regs;
       check_eq(data, coef_shadow[w], $sformatf("client read of word %0d after scrubbing", w));
       check(disagree === 1'b0, $sformatf("disagreement left on word %0d", w));
     end
+
+    // CLEAR AFTER A SECOND RESET, with one copy of its flag and one of its address flipped
+    for (int w = 0; w < COEF_WORDS; w++) begin
+      coef_shadow[w] = $urandom | 32'h1;
+      bus_write(coef_reg_addr(w), coef_shadow[w]);
+    end
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (6) @(negedge clk);
+    u_regfile.u_coef.u_clear.g_copy[0].u_copy.state[COEF_ADDR_W] = 1'b0;
+    repeat (5) @(negedge clk);
+    u_regfile.u_coef.u_clear.g_copy[2].u_copy.state[COEF_ADDR_W-1] =
+        ~u_regfile.u_coef.u_clear.g_copy[2].u_copy.state[COEF_ADDR_W-1];
+    wait_clear_done("with flipped copies");
+    check_coef_cleared("with flipped copies");
+    check(
+        u_regfile.u_coef.u_clear.g_copy[0].u_copy.state === u_regfile.u_coef.u_clear.g_copy[2].u_copy.state,
+        "clear copies differ after the clear");
+    foreach (coef_shadow[w]) coef_shadow[w] = '0;
+    foreach (rf_expect[i]) rf_expect[i] = 0;
+    coef_client_burst(1'b0, 20);
+    repeat (4 * COEF_WORDS + 20) @(negedge clk);
+    check_rf_counts("after the clear with flipped copies");
 
     if (errors == 0) $display("RESULT: PASS tb_regs");
     else $display("RESULT: FAIL tb_regs (%0d errors)", errors);
