@@ -69,6 +69,7 @@ module tb_ctrl;
   localparam int RfcRunRefused = 6;
   localparam int RfcSelftestRefused = 7;
   localparam int RfcCfgVote = 8;
+  localparam int RfcCoefVote = 9;
   localparam int RfcBadAddr = 10;
 
   localparam int EvNibOpen = 1;
@@ -82,11 +83,14 @@ module tb_ctrl;
   localparam int StatusRun = 1;
   localparam int StatusLocked = 2;
   localparam int StatusStBusy = 3;
+  localparam int StatusCoefInit = 5;
 
   localparam int MinOrbit = 80;
   localparam int NumPhases = 12;
   localparam int IdleGuard = 8;
   localparam int BcrMissingPlan = 1000;
+  localparam int CoefWords = 64 + 16 + FillWords;
+  localparam int ClearBound = NumSlots / 32 + 96;
 
   // CLOCK, RESET AND PINS
   logic clk = 1'b0;
@@ -1074,7 +1078,7 @@ module tb_ctrl;
     end
   endtask
 
-  // The coefficient store is not reset, so every word is written before a run
+  // Unit gains and every bunch filled
   task automatic write_coefficients();
     /*verilator no_inline_task*/
     for (int i = 0; i < 64; i++) reg_write(RegCoefH0 + i, 0);
@@ -1122,8 +1126,10 @@ module tb_ctrl;
     for (int a = RegPortDelay0; a <= RegLeWindow0 + 1; a++) read_shadow(a);
     for (int a = RegChanMask0; a < RegChanMask0 + 4; a++) read_shadow(a);
     for (int a = RegGroupMask0; a < RegGroupMask0 + 16; a++) read_shadow(a);
-    // the coefficient copies are not reset, so RFC_COEF_VOTE may count from the start
-    for (int i = 0; i < 16; i++) if (i != 9) check_rf_counter(i, 0);
+    for (int i = 0; i < 64; i++) read_shadow(RegCoefH0 + i);
+    for (int i = 0; i < 16; i++) read_shadow(RegCoefGain0 + i);
+    for (int i = 0; i < FillWords; i++) read_shadow(RegCoefFill0 + i);
+    for (int i = 0; i < 16; i++) check_rf_counter(i, 0);
     for (int i = 0; i < 64; i++) check_em_counter(i, 0);
 
     // configuration registers while idle
@@ -1521,6 +1527,60 @@ module tb_ctrl;
     check_rf_counter(RfcBadAddr, 0);
   endtask
 
+  // Words written before a hardware reset in a run read 0 after it, and the clear holds off the block
+  task automatic test_coef_clear_after_reset();
+    /*verilator no_inline_task*/
+    int unsigned status;
+    int clear_cycles;
+    bcr_source_on = 1'b1;
+    for (int i = 0; i < 64; i++) reg_write(RegCoefH0 + i, 32'h0800_0400 + i);
+    for (int i = 0; i < 16; i++) reg_write(RegCoefGain0 + i, 32'h4000_4000 + i);
+    for (int i = 0; i < FillWords; i++) reg_write(RegCoefFill0 + i, 32'h5555_AAAA ^ i);
+    reg_write(RegOrbitLen, 120);
+    start_run();
+    wait_crossings(300);
+    read_expect(RegCoefGain0 + 3, 32'h4000_4003, "COEF_GAIN3 before the hardware reset");
+
+    // hardware reset in the run
+    cmd_queue.delete();
+    bits_queued = bits_sent;
+    checking = 1'b0;
+    hardware_reset(3);
+    checking = 1'b1;
+    #0.1;
+    if (dut.u_regfile.coef_init !== 1'b1) fail("coefficient clear not running after reset");
+    if (dut.u_regfile.idle !== 1'b0) fail("block idle during the coefficient clear");
+    clear_cycles = 1;
+    while (dut.u_regfile.coef_init === 1'b1 && clear_cycles <= ClearBound) begin
+      @(posedge clk);
+      #0.1;
+      if (dut.u_regfile.coef_init === 1'b1) clear_cycles++;
+    end
+    if (dut.u_regfile.coef_init !== 1'b0) fail("coefficient clear not ended within its bound");
+    check_value("cycles of the coefficient clear", clear_cycles, CoefWords);
+
+    // every word reads 0 and the copies agree
+    wait_crossings(IdleGuard + 2);
+    read_status(status);
+    check_value("STATUS after the coefficient clear", status, 32'h5);
+    for (int i = 0; i < 64; i++) read_expect(RegCoefH0 + i, 0, "COEF_H after hardware reset");
+    for (int i = 0; i < 16; i++) read_expect(RegCoefGain0 + i, 0, "COEF_GAIN after hardware reset");
+    for (int i = 0; i < FillWords; i++) read_expect(RegCoefFill0 + i, 0, "COEF_FILL after hardware reset");
+    check_rf_counter(RfcCoefVote, 0);
+    check_rf_counter(RfcRunRefused, 0);
+    check_rf_counter(RfcWriteRefused, 0);
+
+    // a run starts again
+    configure_run(MinOrbit, 8, 0);
+    reg_write(RegControl, 1);
+    read_expect(RegControl, 1, "CONTROL after enable following the clear");
+    do @(model_stepped); while (!cur.run);
+    wait_crossings(100);
+    read_status(status);
+    check_value("STATUS run after the clear", status[StatusRun], 1);
+    check_value("STATUS coef_init after the clear", status[StatusCoefInit], 0);
+  endtask
+
   task automatic send_fast(bit [7:0] opcode);
     /*verilator no_inline_task*/
     bit bits[$];
@@ -1709,6 +1769,7 @@ module tb_ctrl;
       "strobe_shift_relock": test_strobe_shift_relock();
       "cfg_upset_outvoted": test_cfg_upset_outvoted();
       "reset_mid_traffic": test_reset_mid_traffic();
+      "coef_clear_after_reset": test_coef_clear_after_reset();
       "orbit_start_commands": test_orbit_start_commands();
       "bcr_jump_at_nibble_end": test_bcr_jump_at_nibble_end();
       "seq_upset_outvoted": test_seq_upset_outvoted();
