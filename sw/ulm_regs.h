@@ -70,6 +70,9 @@
 #define ULM_RST_CHAN_MASK       0xFFFFFFFFu
 #define ULM_RST_GROUP_MASK_EVEN 0x00F0000Fu
 #define ULM_RST_GROUP_MASK_ODD  0xF0000F00u
+#define ULM_RST_COEF            0u           /* COEF_H, COEF_GAIN, COEF_FILL */
+#define ULM_RST_STATUS          ULM_STATUS_IDLE
+#define ULM_COEF_CLEAR_CYCLES   (ULM_NUM_SLOTS / 32u + 96u)  /* bound of the clear after reset */
 
 /* CONTROL, CLEAR, SELFTEST */
 #define ULM_CONTROL_RUN_ENABLE  (1u << 0)
@@ -82,6 +85,7 @@
 #define ULM_STATUS_LOCKED       (1u << 2)
 #define ULM_STATUS_ST_BUSY      (1u << 3)
 #define ULM_STATUS_ST_DONE      (1u << 4)
+#define ULM_STATUS_COEF_INIT    (1u << 5)
 #define ULM_STATUS_SLOT_SHIFT(s) (6u + 2u * (s))
 #define ULM_STATUS_SLOT_MASK    0x3u
 #define ULM_SLOT_FREE           0u
