@@ -135,9 +135,23 @@ it writes 0 to one word of all three copies per cycle, in address order, and it 
 the block is not idle, a coefficient read returns 0, and CFG writes, a run enable and a self-test start
 are refused and counted as outside idle (see `Access rules`_). In normal operation no register access
 can meet the clear, because the decoder first needs 8 idle crossings and the shortest frame lasts 32
-crossings. The other RAMs are not cleared. Their contents never reach control or a record before they
-are written: the histogram words are overwritten by the discard restart of the first nibble, the delay
-lines are refilled before a port rejoins, and a record slot is written before it is read.
+crossings.
+
+The other RAMs and register arrays are not cleared. Their contents never reach control, a status bit, a
+counter or a record before they are written after reset, because:
+
+- The histogram words of a run are first written by its discard restart, which reads none of them.
+- A port stays in error until its delay line is refilled, and no parity or tag check is made during the
+  refill.
+- A record slot's words, header fields, integrals and map copy are written for its nibble before the
+  afterglow unit or the sender reads them.
+- The mu unit's input FIFO and event queue and the sender's FIFO are read only at entries written since
+  reset, because their pointers are reset.
+- The afterglow unit clears its history window, coefficient rings and pedestal sums at every job
+  start, and the mu unit loads its working copy of the gains from the cleared store before a readout
+  uses it.
+- The remaining registers without reset are pipeline and working registers that are read only with a
+  valid flag or state that the reset clears.
 
 After ``rst_n`` rises the first strobe locks the phase counter. That strobe's crossing is not sampled.
 The crossing of the next strobe is the first crossing after reset, with bunch 0 and orbit 0, and the run
