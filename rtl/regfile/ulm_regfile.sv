@@ -118,17 +118,18 @@ module ulm_regfile (
   logic selftest_refused;
   logic clear_rf;
   logic bad_address;
+  logic run_blocked;
 
-  assign config_write = wr_q && is_config && write_idle && value_legal;
-  assign coef_write = wr_q && is_coef && write_idle;
-  assign write_refused = wr_q && (is_config || is_coef) && !(write_idle && value_legal);
-  assign run_refused      = wr_q && is_control && wdata_q[0] &&
-      (!orbit_legal || selftest_active || coef_init);
-  assign run_write = wr_q && is_control && !run_refused;
+  assign run_blocked      = !orbit_legal || selftest_active || coef_init;
+  assign config_write     = wr_q && is_config && write_idle && value_legal;
+  assign coef_write       = wr_q && is_coef && write_idle;
+  assign write_refused    = wr_q && (is_config || is_coef) && !(write_idle && value_legal);
+  assign run_refused      = wr_q && is_control && wdata_q[0] && run_blocked;
+  assign run_write        = wr_q && is_control && !run_refused;
   assign selftest_request = wr_q && is_selftest && wdata_q[0];
   assign selftest_refused = selftest_request && !write_idle;
-  assign clear_rf = wr_q && is_clear && wdata_q[0];
-  assign bad_address = (rd_q && !is_mapped) || (wr_q && (!is_mapped || is_read_only));
+  assign clear_rf         = wr_q && is_clear && wdata_q[0];
+  assign bad_address      = (rd_q && !is_mapped) || (wr_q && (!is_mapped || is_read_only));
 
   // CONTROL PULSES
   always_ff @(posedge clk) begin
