@@ -152,25 +152,34 @@ pnr: pnr-netlist
 	python3 pnr/check_layout.py $(PNR_DIR)/signoff.log $(PNR_LOGS)/5_2_route.json "WC BC"
 
 # NETLIST SIMULATION
-# The synthesized netlist of the layout build, with the kit's cell models and the macro models. The reset
-# test starts from x. The records and flip tests start every flip-flop at a random value, as silicon
-# does: from x, the coefficient store's scrubber compares copies that were never written, its state
-# depends on them, and the simulator's x never clears, so no record ever left.
+# The synthesized netlist of the layout build, with the kit's cell models and the macro models. The reset,
+# records and flip tests start from x. The records test runs a second time with every flip-flop at a random
+# power-up value, as silicon starts. A start from x relies on the coefficient store's clear after reset,
+# because a scrubber that compares copies never written takes the simulator's x into its state and keeps
+# it there, and then no record is sent.
 NETLIST_DIR := $(BUILD)/netlist
 CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
 
-.PHONY: netlist
+.PHONY: netlist netlist-reset netlist-records
 netlist: pnr-netlist
+	$(MAKE) --no-print-directory netlist-reset netlist-records netlist-flips
+
+netlist-reset:
 	mkdir -p $(NETLIST_DIR)
+	test -f $(PNR_NETLIST) || { echo "no synthesized netlist: run make pnr-netlist first"; exit 1; }
 	{ for model in $(CELL_MODELS); do echo "-v $$model"; done; echo $(PNR_NETLIST); cat $(RAM_F); \
 	  echo dv/netlist/tb_reset_from_x.sv; } > $(NETLIST_DIR)/reset.f
 	$(call NETLIST_SIM,$(NETLIST_DIR)/reset.f,tb_reset_from_x,$(NETLIST_DIR)/reset.log,,tb_reset_from_x)
+
+netlist-records:
+	mkdir -p $(NETLIST_DIR)
+	test -f $(PNR_NETLIST) || { echo "no synthesized netlist: run make pnr-netlist first"; exit 1; }
 	{ for model in $(CELL_MODELS); do echo "-v $$model"; done; echo +define+ULM_NUM_SLOTS=256; \
 	  echo +define+ULM_NETLIST; echo $(PNR_NETLIST); cat $(RAM_F); echo rtl/common/ulm_pkg.sv; \
 	  echo +incdir+dv/env; echo +incdir+dv/top; echo +incdir+dv/upset; echo +incdir+dv/netlist; \
 	  echo dv/env/ulm_env_pkg.sv; echo dv/top/tb_top.sv; } > $(NETLIST_DIR)/records.f
-	$(call NETLIST_SIM,$(NETLIST_DIR)/records.f,tb_top,$(NETLIST_DIR)/records.log,+TEST=netlist_records +SEED=1 $(NETLIST_RANDOM_START),netlist_records)
-	$(MAKE) --no-print-directory netlist-flips
+	$(call NETLIST_SIM,$(NETLIST_DIR)/records.f,tb_top,$(NETLIST_DIR)/records.log,+TEST=netlist_records +SEED=1,netlist_records)
+	$(call NETLIST_SIM,$(NETLIST_DIR)/records.f,tb_top,$(NETLIST_DIR)/records_random.log,+TEST=netlist_records +SEED=1 $(NETLIST_RANDOM_START),netlist_records)
 
 # Single-copy flips of every triplicated register on the same netlist. The flip-flops of each copy are
 # listed from the netlist first, which fails when two copies share a flip-flop or a copy has none.
@@ -179,13 +188,16 @@ netlist: pnr-netlist
 # records test took about 7 minutes and this test about 30 with the default of 1,191 flips (107
 # triplicated registers). An earlier run of every copy flip-flop was stopped after 30 minutes with its
 # flips unfinished.
+# The copies are checked against TMR_TABLE, so a triplicated register added since make upset-regs last
+# ran fails the listing. A table regenerated into the build folder can be named instead.
 TMR_FLIPS_PER_REGISTER ?= 12
+TMR_TABLE ?= dv/upset/upset_regs.tsv
 
 .PHONY: netlist-flips
 netlist-flips:
 	mkdir -p $(NETLIST_DIR)
 	test -f $(PNR_NETLIST) || { echo "no synthesized netlist: run make pnr-netlist first"; exit 1; }
-	python3 dv/netlist/tmr_flops.py --table dv/upset/upset_regs.tsv --netlist $(PNR_NETLIST) \
+	python3 dv/netlist/tmr_flops.py --table $(TMR_TABLE) --netlist $(PNR_NETLIST) \
 	  --cell-models $(CELL_MODELS) --out-table $(NETLIST_DIR)/tmr_flops.tsv \
 	  --out-include $(NETLIST_DIR)/tmr_flips.svh --flips-per-register $(TMR_FLIPS_PER_REGISTER) \
 	  > $(NETLIST_DIR)/tmr_flops.log; status=$$?; \
@@ -195,7 +207,7 @@ netlist-flips:
 	  echo rtl/common/ulm_pkg.sv; echo +incdir+dv/env; echo +incdir+dv/top; echo +incdir+dv/upset; \
 	  echo +incdir+dv/netlist; echo +incdir+$(NETLIST_DIR); echo dv/env/ulm_env_pkg.sv; \
 	  echo dv/top/tb_top.sv; } > $(NETLIST_DIR)/flips.f
-	$(call NETLIST_SIM,$(NETLIST_DIR)/flips.f,tb_top,$(NETLIST_DIR)/flips.log,+TEST=netlist_tmr_flips +SEED=1 $(NETLIST_RANDOM_START),netlist_tmr_flips)
+	$(call NETLIST_SIM,$(NETLIST_DIR)/flips.f,tb_top,$(NETLIST_DIR)/flips.log,+TEST=netlist_tmr_flips +SEED=1,netlist_tmr_flips)
 
 # EQUIVALENCE
 # The routed netlist of the layout build against its RTL.
