@@ -131,7 +131,7 @@ first low ``rst_n`` and the sink must discard the words it holds of that record.
 
 The coefficient store is cleared in hardware once the reset ends. From the cycle after ``rst_n`` rises
 it writes 0 to one word of all three copies per cycle, in address order, and it ends within
-``NUM_SLOTS``/32 + 96 cycles (224 at 4096 slots). While it runs, STATUS bit 5 (``coef_init``) is high,
+``NUM_SLOTS``/32 + 96 cycles (224 at 4096 slots). While ``rst_n`` is low the store writes 0 to word 0. While it runs, STATUS bit 5 (``coef_init``) is high,
 the block is not idle, a coefficient read returns 0, and CFG writes, a run enable and a self-test start
 are refused and counted as outside idle (see `Access rules`_). In normal operation no register access
 can meet the clear, because the decoder first needs 8 idle crossings and the shortest frame lasts 32
