@@ -6,6 +6,7 @@ import concurrent.futures
 import datetime
 import os
 import re
+import signal
 import subprocess
 import sys
 import threading
@@ -19,18 +20,43 @@ CONTROL = "dv/top/tb_top.vlt"
 # The campaign uses no other fault hook, and without them the simulator runs about twice as fast
 DEFINES = "+define+ULM_NUM_SLOTS=256 +define+ULM_UPSET +define+ULM_TB_NO_FAULTS"
 NOT_STARTED = "RUNNER: not started, it would end after"
+TIMING = "RUNNER: ended after"
+COMMAND = "RUNNER: command"
+TIMED = re.compile(r"^RUNNER: ended after ([0-9.]+) s wall, ([0-9.]+) s processor$")
 # Verilator prints a literal chosen by ?: right-aligned to the longer one, so the window may be " any"
 STRIKE = re.compile(r"^UPSET_STRIKE (\d+) unit=(\S+) class=(\S+) reg=(\S+) cycle=(\d+) nibble=(\d+) "
                     r"struck=(\d+)\.\.(\d+) window= ?(\S+) outcome=(\S+) why=(.*)$")
 
 
-def run(cmd, log, timeout):
+def run(cmd, log, timeout, header=""):
+    """Exit code, wall-clock seconds and processor seconds of one command."""
+    start = time.time()
     with open(log, "w") as out:
-        try:
-            return subprocess.run(cmd, shell=True, stdout=out, stderr=subprocess.STDOUT, timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
+        out.write(header)
+        out.flush()
+        # Waited for by wait4 and not by Popen, so the processor time of this run alone is known
+        child = subprocess.Popen(cmd, shell=True, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
+        expired = threading.Event()
+
+        def kill():
+            expired.set()
+            try:
+                os.killpg(child.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+        timer = threading.Timer(timeout, kill)
+        timer.start()
+        _, status, usage = os.wait4(child.pid, 0)
+        timer.cancel()
+        child.returncode = os.waitstatus_to_exitcode(status)
+        seconds = time.time() - start
+        processor = usage.ru_utime + usage.ru_stime
+        if expired.is_set():
             out.write(f"\nRUNNER: wall-clock limit of {timeout} s reached\n")
-            return -1
+            return -1, seconds, processor
+        out.write(f"{TIMING} {seconds:.1f} s wall, {processor:.1f} s processor\n")
+        return child.returncode, seconds, processor
 
 
 def clock_time(text):
@@ -47,23 +73,28 @@ def others_running(binary):
 
 
 def parse(log):
-    """Strikes of one log, and whether the run reached its summary."""
+    """Strikes of one log, whether the run reached its summary, and its wall and processor seconds."""
     strikes = []
     finished = False
     unparsed = []
+    timing = None
     with open(log, errors="replace") as handle:
         for line in handle:
             line = line.rstrip("\n")
-            if line.startswith("UPSET_STRIKE"):
+            if TIMED.match(line):
+                timing = tuple(float(value) for value in TIMED.match(line).groups())
+            elif line.startswith("UPSET_STRIKE"):
                 match = STRIKE.match(line)
                 if not match or match.group(10) not in OUTCOMES:
                     unparsed.append(line)
                     continue
                 strikes.append(dict(unit=match.group(2), kind=match.group(3), reg=match.group(4),
-                                    window=match.group(9), outcome=match.group(10), why=match.group(11)))
+                                    window=match.group(9), outcome=match.group(10), why=match.group(11),
+                                    number=int(match.group(1)), cycle=int(match.group(5)),
+                                    nibble=int(match.group(6)), log=log))
             elif line.startswith("upset campaign:") and " records, " in line:
                 finished = True
-    return strikes, finished, unparsed
+    return strikes, finished, unparsed, timing
 
 
 def table(strikes, key, names):
@@ -91,7 +122,7 @@ def main():
     parser.add_argument("--sim", help="command template of the simulator")
     parser.add_argument("--verilator", action="store_true")
     parser.add_argument("--plusargs", default="")
-    parser.add_argument("--fail-on", default="later,hang")
+    parser.add_argument("--fail-on", default="silent,later,hang")
     parser.add_argument("--timeout", type=int, default=6 * 3600)
     parser.add_argument("--per-unit", action="store_true",
                         help="one build per unit with only its flips compiled, each seed striking that unit")
@@ -154,9 +185,8 @@ def main():
                 folder = os.path.dirname(builds[defines])
                 cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style {CONTROL} "
                        f"-MAKEFLAGS OPT_FAST=-O2 -O2 -j {threads} --top-module tb_top {defines} -f {FILELIST} --Mdir {folder} -o sim")
-                start = time.time()
-                code = run(cmd, os.path.join(folder + ".log"), args.timeout)
-                return defines, code, time.time() - start
+                code, seconds, _ = run(cmd, os.path.join(folder + ".log"), args.timeout)
+                return defines, code, seconds
 
             with concurrent.futures.ThreadPoolExecutor(max_workers=min(args.jobs, len(builds))) as pool:
                 failed = []
@@ -177,9 +207,8 @@ def main():
             else:
                 cmd = args.sim.format(filelist=FILELIST, top="tb_top", seed=seed, defines=item["defines"],
                                       plusargs=plusargs)
-            start = time.time()
-            code = run(cmd, item["log"], args.timeout)
-            return item, code, time.time() - start
+            code, seconds, processor = run(cmd, item["log"], args.timeout, f"{COMMAND} {cmd}\n")
+            return item, code, seconds, processor
 
         todo = [item for item in runs
                 if not (args.keep_finished and os.path.exists(item["log"]) and parse(item["log"])[1])]
@@ -192,11 +221,12 @@ def main():
         lock = threading.Lock()
 
         def timed(item):
-            item, code, seconds = one(item)
+            item, code, seconds, processor = one(item)
             with lock:
                 longest[0] = seconds if not finished_any[0] else max(longest[0], seconds)
                 finished_any[0] = True
-                print(f"run {item['name']}: exit {code} after {seconds:.0f} s", flush=True)
+                print(f"run {item['name']}: exit {code} after {seconds:.0f} s, {processor:.0f} s processor",
+                      flush=True)
             return item
 
         # Runs start in seed order while a job is free and the run can end in time
@@ -232,6 +262,7 @@ def main():
     strikes = []
     problems = []
     not_started = 0
+    costs = {}
     for item in runs:
         if not os.path.exists(item["log"]):
             problems.append(f"run {item['name']}: no log")
@@ -240,8 +271,14 @@ def main():
             if handle.readline().startswith(NOT_STARTED):
                 not_started += 1
                 continue
-        found, finished, unparsed = parse(item["log"])
+        found, finished, unparsed, timing = parse(item["log"])
         strikes += found
+        if timing and found:
+            units = {strike["unit"] for strike in found}
+            cost = costs.setdefault(units.pop() if len(units) == 1 else "mixed", [0, 0.0, 0.0])
+            cost[0] += len(found)
+            cost[1] += timing[0]
+            cost[2] += timing[1]
         if not finished:
             problems.append(f"run {item['name']}: the run ended before its summary ({len(found)} strikes logged)")
         for line in unparsed:
@@ -266,6 +303,23 @@ def main():
             example = next(strike["why"] for strike in strikes
                            if strike["outcome"] == outcome and re.sub(r"\[\d+\]$", "", strike["reg"]) == reg)
             print(f"{count:4d} {outcome:7s} {unit:15s} {reg}  ({example})")
+
+    # Every strike with a bad outcome, with what reruns it
+    cases = [strike for strike in strikes if strike["outcome"] in ("silent", "later", "hang")]
+    for strike in cases:
+        with open(strike["log"], errors="replace") as handle:
+            first = handle.readline().rstrip("\n")
+        print(f"\ncase: {strike['outcome']} {strike['reg']} strike {strike['number']} at cycle {strike['cycle']} "
+              f"in nibble {strike['nibble']} ({strike['window']}), {strike['why']}\n  log {strike['log']}")
+        if first.startswith(COMMAND):
+            print(f"  rerun {first[len(COMMAND) + 1:]}")
+
+    if costs:
+        print("\nseconds per strike by unit, from the runs that logged their time (strikes, wall, processor):")
+        for unit in UNITS + ["mixed"]:
+            if unit in costs:
+                count, wall, processor = costs[unit]
+                print(f"{unit:16s} {count:8d} {wall / count:8.1f} {processor / count:8.1f}")
 
     failing = [strike for strike in strikes if strike["outcome"] in args.fail_on.split(",")]
     for problem in problems:

@@ -405,7 +405,7 @@
     if (!$value$plusargs("UPSET_BUSY_PERMILLE=%d", busy_permille)) busy_permille = 300;
     if (!$value$plusargs("UPSET_DRAW=%s", draw)) draw = "bit";
     if (!$value$plusargs("UPSET_UNIT=%s", only_unit)) only_unit = "";
-    if (!$value$plusargs("UPSET_FAIL_ON=%s", fail_on)) fail_on = "later,hang";
+    if (!$value$plusargs("UPSET_FAIL_ON=%s", fail_on)) fail_on = "silent,later,hang";
     if (!$value$plusargs("UPSET_RESET=%s", reset_after)) reset_after = "effect";
     for (int u = 0; u < UPSET_UNITS; u++) units.push_back(upset_unit_name(u));
     for (int c = 0; c < UPSET_CLASSES; c++) classes.push_back(upset_class_name(c));
@@ -417,9 +417,10 @@
       return;
     end
 
-    // Full traffic on a short orbit, the sink stalling up to 90% with long stalls
+    // Full traffic on the shortest orbit, the sink stalling up to 90% with long stalls. A strike costs two
+    // or three nibbles, so the orbit is kept at its minimum to fit the campaign into its time.
     if (!cfg.randomize() with {
-      orbit_len inside {[TB_MIN_ORBIT : TB_MIN_ORBIT + 24]};
+      orbit_len == TB_MIN_ORBIT;
       nibble_size == 8;
       afterglow_k dist {[0 : 16] :/ 1, [17 : 127] :/ 1, 128 :/ 2};
       stray_strikes inside {[0 : 3]};
