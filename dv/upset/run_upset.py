@@ -22,7 +22,7 @@ DEFINES = "+define+ULM_NUM_SLOTS=256 +define+ULM_UPSET +define+ULM_TB_NO_FAULTS"
 NOT_STARTED = "RUNNER: not started, it would end after"
 TIMING = "RUNNER: ended after"
 COMMAND = "RUNNER: command"
-TIMED = re.compile(r"^RUNNER: ended after ([0-9.]+) s wall, ([0-9.]+) s processor$")
+TIMED = re.compile(r"^RUNNER: ended after ([0-9.]+) s wall, ([0-9.]+) s processor(?:, exit (-?\d+))?$")
 # Verilator prints a literal chosen by ?: right-aligned to the longer one, so the window may be " any"
 STRIKE = re.compile(r"^UPSET_STRIKE (\d+) unit=(\S+) class=(\S+) reg=(\S+) cycle=(\d+) nibble=(\d+) "
                     r"struck=(\d+)\.\.(\d+) window= ?(\S+) outcome=(\S+) why=(.*)$")
@@ -55,7 +55,7 @@ def run(cmd, log, timeout, header=""):
         if expired.is_set():
             out.write(f"\nRUNNER: wall-clock limit of {timeout} s reached\n")
             return -1, seconds, processor
-        out.write(f"{TIMING} {seconds:.1f} s wall, {processor:.1f} s processor\n")
+        out.write(f"{TIMING} {seconds:.1f} s wall, {processor:.1f} s processor, exit {child.returncode}\n")
         return child.returncode, seconds, processor
 
 
@@ -82,7 +82,7 @@ def parse(log):
         for line in handle:
             line = line.rstrip("\n")
             if TIMED.match(line):
-                timing = tuple(float(value) for value in TIMED.match(line).groups())
+                timing = tuple(None if value is None else float(value) for value in TIMED.match(line).groups())
             elif line.startswith("UPSET_STRIKE"):
                 match = STRIKE.match(line)
                 if not match or match.group(10) not in OUTCOMES:
@@ -281,6 +281,9 @@ def main():
             cost[2] += timing[1]
         if not finished:
             problems.append(f"run {item['name']}: the run ended before its summary ({len(found)} strikes logged)")
+        # A test error outside the strikes' outcomes fails only the exit code
+        elif timing and timing[2] not in (None, 0) and not any(strike["outcome"] in args.fail_on.split(",") for strike in found):
+            problems.append(f"run {item['name']}: exit {timing[2]:.0f} with no failing strike, see {item['log']}")
         for line in unparsed:
             problems.append(f"run {item['name']}: line not understood: {line}")
 
