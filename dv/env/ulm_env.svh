@@ -43,17 +43,26 @@ class ulm_env;
   bit selftest_running;
 
   // SOFT RESET
-  // The model acts on the orbit start a few cycles before the block does. A record that entered SEND
-  // in those cycles is kept by the block, so the oldest record not yet on the stream is kept only when
-  // its first word comes within SEND_WINDOW cycles of the soft reset, or of the end of the record that
-  // was on the stream then.
-  localparam int SEND_WINDOW = 96;
-  longint soft_reset_cycle = -1;
-  longint kept_record = -1;  // on the stream when the soft reset acted
-  longint kept_done_cycle = -1;
-  longint maybe_record = -1;  // kept only if it shows on the stream in time
+  // A record whose first word is on the stream by phase 7 of the orbit-start crossing where the soft
+  // reset acts goes out whole. The slots of the other records held then are freed at the end of that
+  // cycle, once the sink has seen it.
+  localparam int SEND_LAST_PHASE = 7;
+  bit soft_reset_open;  // the last soft reset still has to settle its records
+  int unsigned reset_slots[$];  // records held in a slot when it acted, oldest first
+  longint reset_nibble;  // first nibble opened after it
+  longint reset_cycle;  // its phase-0 cycle
+  bit reset_on_stream;
+  longint maybe_record = -1;  // oldest record whose slot it may still free
   int unsigned soft_resets_acted;
   int unsigned records_freed;
+  int unsigned records_kept;  // waiting when it acted, started by the cut-off
+  int unsigned close_races;  // freed, with the stream busy until four cycles before it acted or later
+
+  // STREAM
+  bit stream_active;
+  longint stream_start_cycle = -1;  // first word of the latest record presented
+  longint stream_end_cycle = -1;  // CRC word of the latest record accepted
+  int start_gap = -1;  // cycles from a CRC word to the first word of a record that waited for it
 
   // Cycle at which each nibble ended
   longint nibble_end_cycle[int unsigned];
@@ -111,9 +120,9 @@ class ulm_env;
     current = null;
     skip_count = 0;
     selftest_running = 0;
-    kept_record = -1;
-    kept_done_cycle = -1;
+    soft_reset_open = 0;
     maybe_record = -1;
+    stream_active = 0;
     commands.pending.delete();
     commands.current = null;
     commands.bcr_enable = 0;
@@ -140,8 +149,8 @@ class ulm_env;
   // ONE CLOCK EDGE
   // Called at every rising edge with the outputs seen in the cycle that ends there.
   function void tick(bit rdbk_oe, bit rdbk_out);
+    watch_stream();
     cycle++;
-    settle_soft_reset();
     if (phase + 1 >= crossing_cycles) begin
       if (crossing >= 0) rdbk.sample(crossing, rdbk_oe, rdbk_out);
       phase = 0;
@@ -160,6 +169,21 @@ class ulm_env;
       phase++;
       strobe = 0;
     end
+  endfunction
+
+  // Called first at every edge, while `cycle` and `phase` still name the cycle that ends there
+  function void watch_stream();
+    bit now = sink.on_stream();
+    if (now && !stream_active) begin
+      if (stream_end_cycle >= 0 && cycle - stream_end_cycle <= 64) begin
+        start_gap = int'(cycle - stream_end_cycle);
+        $display("model: a record started %0d cycles after the CRC word of the one before", start_gap);
+      end
+      stream_start_cycle = cycle;
+    end
+    if (sink.took_last) stream_end_cycle = cycle;
+    stream_active = now;
+    if (soft_reset_open && phase == SEND_LAST_PHASE) settle_soft_reset();
   endfunction
 
   // ONE CROSSING
@@ -255,9 +279,9 @@ class ulm_env;
     nibble_end_cycle[int'(nibble_number)] = -1;
   endfunction
 
-  // The record on the stream goes out whole, every other slot is freed and the skip count is cleared
+  // The processing path returns to idle and the skip count is cleared. The records held in a slot are
+  // settled at the cut-off cycle.
   function void soft_reset();
-    int unsigned numbers[$];
     coverage.sample_soft_reset(scoreboard.busy_slots(), sink.on_stream(), skip_count != 0, run);
     model.reset_state();
     skip_count = 0;
@@ -266,51 +290,51 @@ class ulm_env;
     // The words of the restart orbit's last crossing are still in the histogram pipeline, which returns
     // to idle with the rest of the processing path. The nibble read out loses its slot at the same time.
     if (readout.active != null) readout.active.readout_cut = 1;
-    soft_reset_cycle = cycle;
-    kept_record = -1;
-    kept_done_cycle = -1;
+    scoreboard.slot_records(reset_slots);
+    reset_cycle = cycle;
+    reset_on_stream = sink.on_stream();
+    reset_nibble = longint'(nibble_number) + 1;
+    maybe_record = reset_slots.size() != 0 ? longint'(reset_slots[0]) : -1;
+    soft_reset_open = 1;
+    $display("model: soft reset in crossing %0d, %0d slots busy, %0s record on the stream", crossing,
+             scoreboard.busy_slots(), reset_on_stream ? "a" : "no");
+  endfunction
+
+  // End of the cut-off cycle: a record that went out or is on the stream now is kept
+  function void settle_soft_reset();
+    longint youngest = -1;
+    soft_reset_open = 0;
     maybe_record = -1;
-    scoreboard.slot_records(numbers);
-    if (numbers.size() != 0 && sink.on_stream()) kept_record = numbers.pop_front();
-    if (numbers.size() != 0) begin
-      maybe_record = numbers.pop_front();
-      scoreboard.expected[maybe_record].optional = 1;
+    foreach (reset_slots[i]) begin
+      int unsigned number = reset_slots[i];
+      bit sent = !scoreboard.expected.exists(number) || (sink.on_stream() && oldest_owed(number));
+      if (sent) begin
+        youngest = number;
+        if (i != 0 || !reset_on_stream) begin
+          records_kept++;
+          $display("model: record %0d started in phase %0d of the soft reset crossing and is kept", number,
+                   stream_start_cycle - reset_cycle);
+        end
+      end else free_record(number);
     end
-    foreach (numbers[i]) free_record(numbers[i]);
 
     // Drops after the youngest record kept were in the skip counter or in a freed header
-    scoreboard.clear_drops(maybe_record >= 0 ? maybe_record : kept_record, longint'(nibble_number) + 1);
-    $display("model: soft reset in crossing %0d, %0d slots busy, record %0d on the stream, record %0d kept if sent in time",
-             crossing, scoreboard.busy_slots(), kept_record, maybe_record);
+    scoreboard.clear_drops(youngest, reset_nibble);
+  endfunction
+
+  function bit oldest_owed(int unsigned number);
+    foreach (scoreboard.expected[key]) begin
+      if (key < number && !scoreboard.expected[key].optional) return 0;
+    end
+    return 1;
   endfunction
 
   function void free_record(int unsigned number);
     scoreboard.free_slot(number);
     records_freed++;
-    $display("model: the soft reset frees the slot of nibble %0d", number);
-  endfunction
-
-  // Once per cycle: decide whether the record that may have been in SEND was kept
-  function void settle_soft_reset();
-    longint since = soft_reset_cycle;
-    if (maybe_record < 0) return;
-    if (kept_record >= 0) begin
-      if (kept_done_cycle < 0 && !scoreboard.expected.exists(int'(kept_record))) kept_done_cycle = cycle;
-      if (kept_done_cycle < 0 && cycle <= soft_reset_cycle + SEND_WINDOW) return;
-      if (kept_done_cycle < 0) since = -1;
-      else if (kept_done_cycle > soft_reset_cycle + SEND_WINDOW) since = -1;
-      else since = kept_done_cycle;
-    end
-    if (since >= 0 && sink.on_stream()) begin
-      if (scoreboard.expected.exists(int'(maybe_record))) scoreboard.expected[int'(maybe_record)].optional = 0;
-      $display("model: record %0d was in SEND when the soft reset acted", maybe_record);
-      maybe_record = -1;
-      return;
-    end
-    if (since >= 0 && cycle <= since + SEND_WINDOW) return;
-    if (scoreboard.expected.exists(int'(maybe_record))) free_record(int'(maybe_record));
-    scoreboard.clear_drops(kept_record, maybe_record);
-    maybe_record = -1;
+    if (stream_end_cycle >= reset_cycle - 4) close_races++;
+    $display("model: the soft reset frees the slot of nibble %0d (stream idle since phase %0d)", number,
+             stream_end_cycle - reset_cycle);
   endfunction
 
   // The nibble is complete: its readout starts now

@@ -647,10 +647,11 @@
   // The sink holds a record on the stream until `slots` slots are busy, and for `until_drop` until a
   // nibble is dropped as well. A soft reset then frees the waiting slot while the held record goes out
   // whole. With `race` the soft reset waits until the waiting record is READY (a correction takes at
-  // most eight orbits), and the sink is released at full rate so that the held record ends within a few
-  // crossings of the orbit start where the soft reset acts. The waiting record may or may not have
-  // entered SEND by then.
+  // most eight orbits), and the sink is released at full rate so that the held record's CRC word is
+  // taken within a few cycles of the cut-off in the orbit-start crossing where the soft reset acts.
+  // The waiting record then starts just before or just after the cut-off.
   task automatic random_held_soft_reset(int unsigned slots, bit until_drop, bit race = 0);
+    /*verilator no_inline_task*/
     int unsigned limit = env.nibbles_finished + 4;
     int unsigned drops = env.nibbles_dropped;
     int unsigned acted = env.soft_resets_acted;
@@ -667,16 +668,7 @@
                env.crossing, env.scoreboard.busy_slots(), env.nibbles_dropped - drops);
       if (race) wait_position(10, 0);
       random_fast(OPC_SOFT_RESET);
-      if (race && env.run && env.orbit_in_nibble != 0) begin
-        int remaining = ulm_model::record_length(env.dut_orbit_len) - env.sink.words.size();
-        int release_bunch = int'(env.dut_orbit_len) - 1 - remaining / TB_CYCLES_PER_XING + $urandom_range(0, 6) - 4;
-        if (release_bunch > int'(env.bunch)) wait_position(env.orbit_in_nibble, release_bunch);
-        $display("crossing %0d: sink released with %0d words of the held record left", env.crossing, remaining);
-        env.sink.stall_permille = 0;
-        env.sink.long_stall_permille = 0;
-        env.sink.stall_left = 0;
-        env.sink.hold = 0;
-      end
+      if (race && env.run && env.orbit_in_nibble != 0) release_at_cut_off();
       deadline = env.crossing + 4 * env.dut_orbit_len;
       while (env.soft_resets_acted == acted && env.crossing < deadline) @(posedge clk);
       crossings($urandom_range(0, 2 * env.dut_orbit_len));
@@ -685,6 +677,31 @@
     env.sink.hold = 0;
     env.sink.stall_permille = stall;
     env.sink.long_stall_permille = long_stall;
+  endtask
+
+  // The soft reset was just sent and acts at the next orbit start. The held record's words are then
+  // taken one per cycle, so the release cycle sets the cycle of its CRC word. Once the gap between a
+  // CRC word and the next record has been seen, the waiting record's start is aimed at the cut-off.
+  task automatic release_at_cut_off();
+    /*verilator no_inline_task*/
+    longint orbit_start_cycle;
+    longint crc_cycle;
+    longint release_cycle;
+    int remaining;
+    int offset = $urandom_range(0, 28) - 27;
+    if (env.start_gap > 0) offset = $urandom_range(0, 6) - 3 - env.start_gap;
+    @(negedge clk);
+    remaining = ulm_model::record_length(env.dut_orbit_len) - env.sink.words.size();
+    orbit_start_cycle = env.cycle - env.phase + longint'(TB_CYCLES_PER_XING) * (env.dut_orbit_len - env.bunch);
+    crc_cycle = orbit_start_cycle + ulm_env::SEND_LAST_PHASE + offset;
+    release_cycle = crc_cycle - remaining;
+    while (env.cycle < release_cycle) @(negedge clk);
+    env.sink.stall_permille = 0;
+    env.sink.long_stall_permille = 0;
+    env.sink.stall_left = 0;
+    env.sink.hold = 0;
+    $display("crossing %0d: sink released with %0d words of the held record left, CRC word aimed at phase %0d of the orbit start",
+             env.crossing, remaining, crc_cycle - orbit_start_cycle);
   endtask
 
   // The sink held until both slots are full and a nibble is dropped
@@ -761,7 +778,7 @@
     int unsigned scenario = $urandom_range(0, 6);
     if (soft_reset_focus && $urandom_range(0, 1) == 0) begin
       pick = 19;
-      scenario = soft_reset_case % 7;
+      scenario = soft_reset_case % 8;
       soft_reset_case++;
     end
     case (pick)
@@ -775,7 +792,7 @@
           0: random_held_soft_reset(2, 0);
           1: random_held_soft_reset(2, 1);
           4: random_held_soft_reset(1, 0);
-          5: random_held_soft_reset(2, 0, 1);
+          5, 7: random_held_soft_reset(2, 0, 1);
           2: begin
             // It waits for the restart orbit to end, with the slot of the nibble read out in FILL
             wait_commands();
@@ -853,6 +870,8 @@
              env.records_freed, lost);
     $display("soft resets sent %0d, acted %0d, with both slots busy and a record held on the stream %0d",
              soft_resets_sent, env.soft_resets_acted, held_soft_resets);
+    $display("records that started after a soft reset acted and were kept %0d, freed just after the stream went idle %0d",
+             env.records_kept, env.close_races);
     if (finished != env.records_expected + env.nibbles_dropped ||
         env.scoreboard.matched + env.records_freed != env.records_expected ||
         env.scoreboard.received != env.scoreboard.matched || lost != 0) begin
