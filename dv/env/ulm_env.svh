@@ -91,6 +91,7 @@ class ulm_env;
   function new(ulm_cfg settings);
     cfg = settings;
     model = new(cfg);
+    model.store_used = 1;
     digitizer = new(cfg);
     commands = new(cfg);
     rdbk = new();
@@ -142,6 +143,7 @@ class ulm_env;
     cmd_bit = 0;
     model.reset_state();
     model.reset_front_end();
+    model.clear_coefficients();
     for (int p = 0; p < TB_PORTS; p++) refill_done[p] = 0;
     cfg.port_delay_live_reset();
   endfunction
@@ -526,7 +528,7 @@ class ulm_env;
           end
         end
       end
-      default: ;
+      default: if (addr >= REG_COEF_H) model.write_coefficient(addr, data);
     endcase
   endfunction
 
@@ -540,6 +542,7 @@ class ulm_env;
   // change
   function void selftest_finished();
     selftest_running = 0;
+    model.clear_coefficients();
     for (int p = 0; p < TB_PORTS; p++) begin
       model.port_error[p] = 1;
       refill_done[p] = crossing + 1 + cfg.port_delay_live[p];
@@ -551,7 +554,7 @@ class ulm_env;
     commands.push(ulm_frame::write(cfg.chip_id, addr, data));
   endfunction
 
-  function void push_config();
+  function void push_config(bit coefficients = 1);
     bit [31:0] word;
     push_write(REG_ORBIT_LEN, cfg.orbit_len);
     push_write(REG_BC_OFFSET, cfg.bc_offset);
@@ -567,7 +570,7 @@ class ulm_env;
     end
     for (int i = 0; i < 4; i++) push_write(REG_CHAN_MASK + i, {cfg.chan_mask[2*i+1], cfg.chan_mask[2*i]});
     for (int i = 0; i < 16; i++) push_write(REG_GROUP_MASK + i, {cfg.group_mask[2*i+1], cfg.group_mask[2*i]});
-    push_coefficients();
+    if (coefficients) push_coefficients();
   endfunction
 
   function void push_coefficients();

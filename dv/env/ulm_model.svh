@@ -10,6 +10,14 @@ class ulm_model;
   bit [31:0] stray_mask;
   int unsigned stray_count[TB_GROUPS];
 
+  // COEFFICIENT STORE
+  // The words the block holds, written through the command line since the last hardware reset or
+  // self-test. A model built without an environment takes them from the settings instead.
+  bit store_used;
+  bit [15:0] store_h[TB_MAX_K + 1];
+  bit [15:0] store_gain[TB_GROUPS];
+  bit store_fill[TB_NUM_SLOTS];
+
   // FRONT-END STATE
   bit port_error[TB_PORTS];
   bit port_eligible[TB_PORTS];
@@ -32,6 +40,7 @@ class ulm_model;
     cfg = settings;
     build_tables();
     reset_state();
+    clear_coefficients();
   endfunction
 
   function void build_tables();
@@ -44,6 +53,38 @@ class ulm_model;
   function void reset_state();
     stray_mask = '0;
     foreach (stray_count[g]) stray_count[g] = 0;
+  endfunction
+
+  // Hardware reset and self-test
+  function void clear_coefficients();
+    foreach (store_h[k]) store_h[k] = '0;
+    foreach (store_gain[g]) store_gain[g] = '0;
+    foreach (store_fill[b]) store_fill[b] = 0;
+  endfunction
+
+  function void write_coefficient(bit [9:0] addr, bit [31:0] data);
+    if (addr >= REG_COEF_H && addr < REG_COEF_H + 64) begin
+      store_h[2*(addr-REG_COEF_H)+1] = data[15:0];
+      store_h[2*(addr-REG_COEF_H)+2] = data[31:16];
+    end else if (addr >= REG_COEF_GAIN && addr < REG_COEF_GAIN + 16) begin
+      store_gain[2*(addr-REG_COEF_GAIN)] = data[15:0];
+      store_gain[2*(addr-REG_COEF_GAIN)+1] = data[31:16];
+    end else if (addr >= REG_COEF_FILL && addr < REG_COEF_FILL + TB_NUM_SLOTS / 32) begin
+      for (int j = 0; j < 32; j++) store_fill[32*(addr-REG_COEF_FILL)+j] = data[j];
+    end
+  endfunction
+
+  function bit [15:0] h(int unsigned k);
+    return store_used ? store_h[k] : cfg.h[k];
+  endfunction
+
+  function bit [15:0] gain(int unsigned group);
+    return store_used ? store_gain[group] : cfg.gain[group];
+  endfunction
+
+  function bit filled(int unsigned bunch);
+    if (store_used) return store_fill[bunch];
+    return bunch < cfg.fill.size() && cfg.fill[bunch];
   endfunction
 
   function void reset_front_end();
@@ -192,7 +233,7 @@ class ulm_model;
       for (int g = 0; g < TB_GROUPS; g++) begin
         int unsigned index = b * TB_GROUPS + g;
         int unsigned n0 = nib.zc[index];
-        int unsigned mu_g = gain_mu(log_mu(n0, nib.nibble_size), n0, cfg.gain[g]);
+        int unsigned mu_g = gain_mu(log_mu(n0, nib.nibble_size), n0, gain(g));
         if (!excluded[g/4]) begin
           mu_sum[g] += mu_g;
           hit_sum[g] += nib.hs[index];
@@ -275,7 +316,7 @@ class ulm_model;
     for (int t = 0; t < int'(passes * length); t++) begin
       longint acc = 0;
       int last_k = (int'(k_terms) < t) ? int'(k_terms) : t;
-      for (int k = 1; k <= last_k; k++) acc += longint'(cfg.h[k]) * y[t-k];
+      for (int k = 1; k <= last_k; k++) acc += longint'(h(k)) * y[t-k];
       y[t] = sat20(longint'(raw[t%length]) - ((acc + 32768) >>> 16));
     end
     mu_c_prime = new[length];
@@ -284,7 +325,7 @@ class ulm_model;
     end
 
     for (int b = 0; b < int'(length); b++) begin
-      if (!cfg.fill[b]) begin
+      if (!filled(b)) begin
         sum += mu_c_prime[b];
         count++;
       end
