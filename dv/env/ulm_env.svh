@@ -64,6 +64,16 @@ class ulm_env;
   longint stream_end_cycle = -1;  // CRC word of the latest record accepted
   int start_gap = -1;  // cycles from a CRC word to the first word of a record that waited for it
 
+  // HELD ERROR MAPS
+  // The map of a nibble is held from its end until its record starts, the nibble is dropped or a soft
+  // reset frees it.
+  localparam int RELEASE_LAST_PHASE = 8;
+  localparam int REOPEN_LAST_PHASE = 10;
+  longint held_map[4];  // nibble whose map holds the tag, or -1
+  int unsigned tag_waits;  // orbit starts at which the pending commands waited for a tag
+  bit orbit_start_deferred;  // decided at the end of phase 8
+  longint reopen_nibble = -1;  // held map whose tag the last boundary opened
+
   // Cycle at which each nibble ended
   longint nibble_end_cycle[int unsigned];
   int unsigned nibbles_finished;
@@ -124,6 +134,9 @@ class ulm_env;
     soft_reset_open = 0;
     maybe_record = -1;
     stream_active = 0;
+    release_maps();
+    orbit_start_deferred = 0;
+    reopen_nibble = -1;
     commands.pending.delete();
     commands.current = null;
     commands.bcr_enable = 0;
@@ -177,19 +190,43 @@ class ulm_env;
   function void watch_stream();
     bit now = sink.on_stream();
     if (now && !stream_active) begin
+      int unsigned numbers[$];
       if (stream_end_cycle >= 0 && cycle - stream_end_cycle <= 64) begin
         start_gap = int'(cycle - stream_end_cycle);
         $display("model: a record started %0d cycles after the CRC word of the one before", start_gap);
       end
       stream_start_cycle = cycle;
+      scoreboard.slot_records(numbers);
+      if (numbers.size() != 0) release_map(numbers[0], "record start");
     end
     if (sink.took_last) stream_end_cycle = cycle;
     stream_active = now;
     if (soft_reset_open && phase == SEND_LAST_PHASE) settle_soft_reset();
+    if (orbit_start_deferred && phase == RELEASE_LAST_PHASE) begin
+      orbit_start_deferred = 0;
+      crossing_rest();
+    end
+    if (reopen_nibble >= 0 && phase == REOPEN_LAST_PHASE) check_reopening();
   endfunction
 
   // ONE CROSSING
+  // The port words and the command bit are driven at the strobe whatever the orbit start decides
   function void crossing_step();
+    crossing++;
+    bunch = next_bunch;
+    cmd_bit = commands.next_bit(crossing, bunch, dut_orbit_len);
+    digitizer.generate_crossing(crossing, bunch, dut_orbit_len);
+
+    // A held tag released by phase 8 of the orbit-start crossing lets the pending commands act there
+    if (bunch == 0 && crossing != 0 && orbit_start_waits_for_release()) begin
+      orbit_start_deferred = 1;
+      return;
+    end
+    crossing_rest();
+  endfunction
+
+  // Orbit start, frames ended in this crossing, and the context crossing out of the delay lines
+  function void crossing_rest();
     bit [TB_HIT_W-1:0] hits[TB_PORTS];
     bit [TB_TAG_W-1:0] tag[TB_PORTS];
     bit parity[TB_PORTS];
@@ -199,17 +236,10 @@ class ulm_env;
     bit [TB_PORTS-1:0] tag_fail;
     bit first_of_nibble;
 
-    crossing++;
-    bunch = next_bunch;
     if (bunch == 0 && crossing != 0) orbit_start();
     first_of_nibble = run && bunch == 0 && orbit_in_nibble == 0;
-
-    // Command line
-    cmd_bit = commands.next_bit(crossing, bunch, dut_orbit_len);
     foreach (commands.finished[i]) frame_done(commands.finished[i]);
 
-    // Port data in, then the context crossing out of the delay lines
-    digitizer.generate_crossing(crossing, bunch, dut_orbit_len);
     for (int p = 0; p < TB_PORTS; p++) begin
       if (crossing < refill_done[p]) begin
         model.port_error[p] = 1;
@@ -248,9 +278,18 @@ class ulm_env;
         boundary = 1;
         finish_nibble();
         open_nibble();
+        if (held_map[tag_of(nibble_number)] >= 0) reopen_nibble = held_map[tag_of(nibble_number)];
       end
     end
     if (boundary) return;
+
+    // A nibble start or run enable that would reopen a held tag waits with every pending command
+    if (reopens_held_tag()) begin
+      tag_waits++;
+      $display("model: orbit start in crossing %0d, the map of nibble %0d holds tag %0d, pending commands wait",
+               crossing, held_map[tag_of(nibble_number + 1)], tag_of(nibble_number + 1));
+      return;
+    end
 
     // Commands waiting for an orbit start outside a restart orbit
     if (pending_ecr) orbit = 0;
@@ -271,6 +310,42 @@ class ulm_env;
     pending_soft_reset = 0;
   endfunction
 
+  // HELD ERROR MAPS
+  function bit orbit_start_waits_for_release();
+    if (marked_orbit_start || run && orbit_in_nibble + 1 == (1 << dut_nibble_size)) return 0;
+    return reopens_held_tag();
+  endfunction
+
+  function bit reopens_held_tag();
+    bit opens = run_enable && !pending_soft_reset && (!run || pending_nibble_start);
+    return opens && held_map[tag_of(nibble_number + 1)] >= 0;
+  endfunction
+
+  static function int tag_of(longint number);
+    return int'(number & 3);
+  endfunction
+
+  function void release_map(int unsigned number, string why);
+    if (held_map[tag_of(number)] != longint'(number)) return;
+    held_map[tag_of(number)] = -1;
+    $display("model: the map of nibble %0d is released in cycle %0d (%s)", number, cycle, why);
+  endfunction
+
+  function void release_maps();
+    foreach (held_map[tag]) held_map[tag] = -1;
+  endfunction
+
+  // A boundary that opens a held tag merges the two maps unless the held record starts by phase 10.
+  // The merged maps are not predicted, so the test fails.
+  function void check_reopening();
+    if (held_map[tag_of(reopen_nibble)] == reopen_nibble) begin
+      errors++;
+      $error("model: the boundary in crossing %0d reopens the held map of nibble %0d, whose merge is not predicted",
+             crossing, reopen_nibble);
+    end
+    reopen_nibble = -1;
+  endfunction
+
   function void open_nibble();
     if (current != null) scoreboard.note_fate(current.number, FATE_ABANDON);
     nibble_number++;
@@ -288,6 +363,7 @@ class ulm_env;
     model.reset_state();
     skip_count = 0;
     soft_resets_acted++;
+    release_maps();
 
     // The words of the restart orbit's last crossing are still in the histogram pipeline, which returns
     // to idle with the rest of the processing path. The nibble read out loses its slot at the same time.
@@ -357,6 +433,7 @@ class ulm_env;
       coverage.sample_record(3, sink.stall_permille, dut_nibble_size, cfg.afterglow_k);
     end else begin
       coverage.sample_record(scoreboard.busy_slots(), sink.stall_permille, dut_nibble_size, cfg.afterglow_k);
+      held_map[tag_of(current.number)] = current.number;
       scoreboard.claims++;
       scoreboard.note_fate(current.number, FATE_RECORD);
       current.skip_count = skip_count;
@@ -383,6 +460,7 @@ class ulm_env;
     scoreboard.expected.delete(nib.number);
     scoreboard.released++;
     scoreboard.note_fate(nib.number, FATE_DROP);
+    release_map(nib.number, "processing fault");
     nib.dropped = 1;
     records_expected--;
     nibbles_dropped++;
