@@ -129,6 +129,7 @@ module tb_top;
   `include "tb_tests_exposures_ag.svh"
   `include "tb_tests_exposures_fmt.svh"
   `include "tb_tests_exposures_em.svh"
+  `include "tb_tests_tags.svh"
 `endif
 
   function automatic int unsigned errors();

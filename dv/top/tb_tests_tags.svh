@@ -1,0 +1,223 @@
+  // HELD TAGS
+
+  localparam int ST_COEF_INIT = 5;
+
+  // Every nibble gets a parity error on its own port, so each record must carry its own map
+  bit port_per_nibble;
+  longint port_error_nibble = -1;
+
+  always @(posedge clk) begin
+    if (port_per_nibble && env_ready && env.current != null && longint'(env.current.number) != port_error_nibble) begin
+      port_error_nibble = env.current.number;
+      env.digitizer.parity_fault_at[env.current.number % TB_PORTS] = env.current.first_crossing + 70;
+    end
+  end
+
+  // With K = 128 a correction takes eight orbits of 80, so a record starts well after its nibble's end
+  task automatic tag_settings();
+    /*verilator no_inline_task*/
+    if (!cfg.randomize() with {
+      orbit_len == 80;
+      nibble_size == 8;
+      afterglow_k == 128;
+      stray_strikes == 0;
+    }) begin
+      test_errors++;
+      $error("test settings could not be randomized");
+    end
+    cfg.bc_offset = 0;
+    env.sink.stall_permille = 0;
+    $display("%s", cfg.describe());
+  endtask
+
+  task automatic send_fast(bit [7:0] code, string what);
+    /*verilator no_inline_task*/
+    ulm_frame frame = ulm_frame::fast(code);
+    env.commands.push(frame);
+    wait_sent(frame, what);
+  endtask
+
+  task automatic send_control(bit enable);
+    /*verilator no_inline_task*/
+    ulm_frame frame = ulm_frame::write(cfg.chip_id, REG_CONTROL, {31'b0, enable});
+    env.commands.push(frame);
+    wait_sent(frame, enable ? "run enable" : "run disable");
+  endtask
+
+  // The command just sent acts at the next orbit start
+  task automatic expect_next_orbit_start(longint start, string what);
+    /*verilator no_inline_task*/
+    longint target = start + env.dut_orbit_len;
+    if (env.current == null || env.current.first_crossing != target) begin
+      test_errors++;
+      $error("%s: nibble opened in crossing %0d, expected the orbit start in crossing %0d", what,
+             env.current == null ? -1 : env.current.first_crossing, target);
+    end
+  endtask
+
+  task automatic wait_opened(longint number, string what);
+    /*verilator no_inline_task*/
+    longint limit = env.crossing + 20 * env.dut_orbit_len;
+    while (env.nibble_number <= number && env.crossing < limit) @(posedge clk);
+    if (env.nibble_number <= number || !env.run) begin
+      test_errors++;
+      $error("%s: no nibble opened within 20 orbits", what);
+    end
+  endtask
+
+  task automatic check_waited(int unsigned waits, string what);
+    /*verilator no_inline_task*/
+    if (env.tag_waits == waits) begin
+      test_errors++;
+      $error("%s never met a held tag", what);
+    end else $display("%s waited %0d orbit starts for the tag", what, env.tag_waits - waits);
+  endtask
+
+  task automatic tag_run_end(int unsigned records);
+    /*verilator no_inline_task*/
+    wait_nibbles(1);
+    port_per_nibble = 0;
+    stop_run();
+    drain();
+    check_matched(records);
+  endtask
+
+  // Three nibble starts at the orbit starts after a nibble end. The third would reopen the tag of the
+  // nibble whose record is still in correction.
+  task automatic nibble_start_held_tag();
+    /*verilator no_inline_task*/
+    longint start;
+    int unsigned waits;
+    tag_settings();
+    hardware_reset();
+    configure();
+    port_per_nibble = 1;
+    start_run();
+    wait_nibbles(1);
+
+    for (int i = 0; i < 2; i++) begin
+      start = env.current.first_crossing;
+      send_fast(OPC_NIBBLE_START, "nibble start");
+      wait_opened(env.nibble_number, "nibble start");
+      expect_next_orbit_start(start, "nibble start");
+    end
+    waits = env.tag_waits;
+    send_fast(OPC_NIBBLE_START, "nibble start on a held tag");
+    wait_opened(env.nibble_number, "nibble start on a held tag");
+    check_waited(waits, "nibble start");
+    tag_run_end(2);
+  endtask
+
+  // Run stop and start at six orbit starts in a row after a nibble end
+  task automatic run_restart_held_tag();
+    /*verilator no_inline_task*/
+    longint start;
+    int unsigned waits;
+    tag_settings();
+    hardware_reset();
+    configure();
+    port_per_nibble = 1;
+    start_run();
+    wait_nibbles(1);
+
+    for (int i = 0; i < 2; i++) begin
+      start = env.crossing - env.bunch;
+      send_control(0);
+      while (env.run) @(posedge clk);
+      if (env.crossing != start + env.dut_orbit_len) begin
+        test_errors++;
+        $error("run disable acted in crossing %0d, expected %0d", env.crossing, start + env.dut_orbit_len);
+      end
+      start = env.crossing;
+      send_control(1);
+      wait_opened(env.nibble_number, "run enable");
+      expect_next_orbit_start(start, "run enable");
+    end
+    start = env.crossing - env.bunch;
+    send_control(0);
+    while (env.run) @(posedge clk);
+    waits = env.tag_waits;
+    send_control(1);
+    wait_opened(env.nibble_number, "run enable on a held tag");
+    check_waited(waits, "run enable");
+    tag_run_end(2);
+  endtask
+
+  // A record held on the stream and one in correction, then soft resets at three orbit starts in a
+  // row. The first frees the slot and the map of the nibble in correction, so the third reopens its
+  // tag at once.
+  task automatic soft_reset_held_tag();
+    /*verilator no_inline_task*/
+    longint start;
+    int unsigned acted;
+    tag_settings();
+    hardware_reset();
+    configure();
+    port_per_nibble = 1;
+    env.sink.hold = 1;
+    start_run();
+    wait_nibbles(2);
+    if (m_axis_tvalid !== 1'b1 || env.scoreboard.busy_slots() != 2) begin
+      test_errors++;
+      $error("expected a record held on the stream and both slots busy, valid %b, %0d slots busy", m_axis_tvalid,
+             env.scoreboard.busy_slots());
+    end
+
+    for (int i = 0; i < 3; i++) begin
+      start = env.crossing - env.bunch;
+      acted = env.soft_resets_acted;
+      send_fast(OPC_SOFT_RESET, "soft reset");
+      while (env.soft_resets_acted == acted && env.crossing < start + 2 * env.dut_orbit_len) @(posedge clk);
+      if (env.soft_resets_acted == acted || env.crossing != start + env.dut_orbit_len) begin
+        test_errors++;
+        $error("soft reset %0d acted in crossing %0d, expected %0d", i, env.crossing, start + env.dut_orbit_len);
+      end
+    end
+    if (env.tag_waits != 0 || env.records_freed != 1) begin
+      test_errors++;
+      $error("model: %0d waits for a tag, %0d slots freed, expected none and one", env.tag_waits,
+             env.records_freed);
+    end
+    env.sink.hold = 0;
+    tag_run_end(2);
+  endtask
+
+  // COEFFICIENT CLEAR
+  // Every coefficient word reads 0 after a hardware reset, and a record made with them matches
+  task automatic coef_clear_after_reset();
+    /*verilator no_inline_task*/
+    bit [31:0] value;
+    tag_settings();
+    hardware_reset();
+    crossings(IDLE_GUARD + 2);
+    read_reg(REG_STATUS, value);
+    if (value[ST_COEF_INIT]) begin
+      test_errors++;
+      $error("STATUS %08h: coefficient clear still running", value);
+    end
+    for (int i = 0; i < 64; i++) check_reg(REG_COEF_H + 10'(i), 0, "h after reset");
+    for (int i = 0; i < 16; i++) check_reg(REG_COEF_GAIN + 10'(i), 0, "gain after reset");
+    for (int i = 0; i < TB_NUM_SLOTS / 32; i++) check_reg(REG_COEF_FILL + 10'(i), 0, "filling mask after reset");
+
+    env.push_config(0);
+    while (!env.commands.idle()) @(posedge clk);
+    env.commands.bcr_enable = 1;
+    crossings(3 * cfg.orbit_len + 70);
+    start_run();
+    wait_nibbles(1);
+    stop_run();
+    drain();
+    check_matched(1);
+  endtask
+
+  task automatic run_tag_test(string name, output bit found);
+    /*verilator no_inline_task*/
+    found = 1;
+    case (name)
+      "nibble_start_held_tag": nibble_start_held_tag();
+      "run_restart_held_tag": run_restart_held_tag();
+      "soft_reset_held_tag": soft_reset_held_tag();
+      "coef_clear_after_reset": coef_clear_after_reset();
+      default: found = 0;
+    endcase
+  endtask
