@@ -217,7 +217,7 @@
       "nibble_start_held_tag": nibble_start_held_tag();
       "run_restart_held_tag": run_restart_held_tag();
       "soft_reset_held_tag": soft_reset_held_tag();
-      "coef_clear_after_reset": coef_clear_after_reset();
+      "coef_clear_after_reset_top": coef_clear_after_reset();
       default: found = 0;
     endcase
   endtask
