@@ -182,6 +182,67 @@
     tag_run_end(2);
   endtask
 
+  // The record of the held map starts in phase 8 or 9 of an orbit-start crossing, the last phase at
+  // which its release lets the waiting nibble start act there and the first at which it does not. The
+  // record is held behind another one on the stream, whose CRC word sets its start.
+  task automatic nibble_start_release_cut_off(int unsigned start_phase);
+    /*verilator no_inline_task*/
+    longint limit;
+    longint orbit_start;
+    longint orbit_start_cycle;
+    longint release_cycle;
+    int remaining;
+    int unsigned waits;
+    tag_settings();
+    hardware_reset();
+    configure();
+    port_per_nibble = 1;
+    env.sink.hold = 1;
+    start_run();
+
+    // Records 0 and 1 back to back give the gap from a CRC word to the next record
+    wait_nibbles(2);
+    wait_position(10, 0);
+    env.sink.hold = 0;
+    limit = env.crossing + 4 * env.dut_orbit_len;
+    while ((env.start_gap <= 0 || env.scoreboard.matched < 2) && env.crossing < limit) @(posedge clk);
+    if (env.start_gap <= 0) begin
+      test_errors++;
+      $error("record 1 did not follow record 0 on the stream");
+      return;
+    end
+    env.sink.hold = 1;
+
+    // Record 2 held on the stream, record 3 waits with its map held
+    wait_nibbles(2);
+    for (int i = 0; i < 2; i++) begin
+      longint start = env.current.first_crossing;
+      send_fast(OPC_NIBBLE_START, "nibble start");
+      wait_opened(env.nibble_number, "nibble start");
+      expect_next_orbit_start(start, "nibble start");
+    end
+    waits = env.tag_waits;
+    send_fast(OPC_NIBBLE_START, "nibble start on a held tag");
+    wait_position(10, 0);
+    @(negedge clk);
+    remaining = ulm_model::record_length(env.dut_orbit_len) - env.sink.words.size();
+    orbit_start = env.crossing + 2 * env.dut_orbit_len;
+    orbit_start_cycle = env.cycle - env.phase + longint'(TB_CYCLES_PER_XING) * 2 * env.dut_orbit_len;
+    release_cycle = orbit_start_cycle + start_phase - env.start_gap - remaining;
+    while (env.cycle < release_cycle) @(negedge clk);
+    env.sink.hold = 0;
+    wait_opened(env.nibble_number, "nibble start on a held tag");
+    check_waited(waits, "nibble start");
+    $display("record 3 started in phase %0d of crossing %0d, the nibble start acted in crossing %0d",
+             env.stream_start_cycle - orbit_start_cycle, orbit_start, env.current.first_crossing);
+    if (env.current.first_crossing != orbit_start + (start_phase > ulm_env::RELEASE_LAST_PHASE ? env.dut_orbit_len : 0)) begin
+      test_errors++;
+      $error("model: the nibble start acted in crossing %0d after a record start in phase %0d of crossing %0d",
+             env.current.first_crossing, start_phase, orbit_start);
+    end
+    tag_run_end(5);
+  endtask
+
   // COEFFICIENT CLEAR
   // Every coefficient word reads 0 after a hardware reset, and a record made with them matches
   task automatic coef_clear_after_reset();
@@ -217,6 +278,8 @@
       "nibble_start_held_tag": nibble_start_held_tag();
       "run_restart_held_tag": run_restart_held_tag();
       "soft_reset_held_tag": soft_reset_held_tag();
+      "nibble_start_release_cut_off_8": nibble_start_release_cut_off(8);
+      "nibble_start_release_cut_off_9": nibble_start_release_cut_off(9);
       "coef_clear_after_reset_top": coef_clear_after_reset();
       default: found = 0;
     endcase
