@@ -1,7 +1,5 @@
   // HELD TAGS
 
-  localparam int ST_COEF_INIT = 5;
-
   // Every nibble gets a parity error on its own port, so each record must carry its own map
   bit port_per_nibble;
   longint port_error_nibble = -1;
@@ -182,25 +180,13 @@
     tag_run_end(2);
   endtask
 
-  // The record of the held map starts in phase 8 or 9 of an orbit-start crossing, the last phase at
-  // which its release lets the waiting nibble start act there and the first at which it does not. The
-  // record is held behind another one on the stream, whose CRC word sets its start.
-  task automatic nibble_start_release_cut_off(int unsigned start_phase);
+  // Records 0 and 1 go out back to back, which gives the gap from a CRC word to the next record. The
+  // sink holds the next record on the stream again.
+  task automatic measure_start_gap();
     /*verilator no_inline_task*/
     longint limit;
-    longint orbit_start;
-    longint orbit_start_cycle;
-    longint release_cycle;
-    int remaining;
-    int unsigned waits;
-    tag_settings();
-    hardware_reset();
-    configure();
-    port_per_nibble = 1;
     env.sink.hold = 1;
     start_run();
-
-    // Records 0 and 1 back to back give the gap from a CRC word to the next record
     wait_nibbles(2);
     wait_position(10, 0);
     env.sink.hold = 0;
@@ -209,9 +195,69 @@
     if (env.start_gap <= 0) begin
       test_errors++;
       $error("record 1 did not follow record 0 on the stream");
-      return;
     end
     env.sink.hold = 1;
+  endtask
+
+  // Release the record held on the stream so that the waiting record starts in `start_phase` of the
+  // crossing that begins in `orbit_start_cycle`
+  task automatic release_for_start(longint orbit_start_cycle, int unsigned start_phase);
+    /*verilator no_inline_task*/
+    int remaining = ulm_model::record_length(env.dut_orbit_len) - env.sink.words.size();
+    longint release_cycle = orbit_start_cycle + start_phase - env.start_gap - remaining;
+    while (env.cycle < release_cycle) @(negedge clk);
+    env.sink.hold = 0;
+  endtask
+
+  // A record that waits behind the one on the stream starts in phase 7 or 8 of the crossing where a
+  // soft reset acts, the last phase at which it is kept and the first at which its slot is freed
+  task automatic soft_reset_cut_off(int unsigned start_phase);
+    /*verilator no_inline_task*/
+    longint orbit_start_cycle;
+    longint limit;
+    int unsigned acted;
+    tag_settings();
+    hardware_reset();
+    configure();
+    port_per_nibble = 1;
+    measure_start_gap();
+    if (env.start_gap <= 0) return;
+
+    // Record 2 held on the stream, record 3 READY
+    wait_nibbles(2);
+    wait_position(10, 0);
+    acted = env.soft_resets_acted;
+    send_fast(OPC_SOFT_RESET, "soft reset");
+    @(negedge clk);
+    orbit_start_cycle = env.cycle - env.phase + longint'(TB_CYCLES_PER_XING) * (env.dut_orbit_len - env.bunch);
+    release_for_start(orbit_start_cycle, start_phase);
+    limit = env.crossing + 2 * env.dut_orbit_len;
+    while ((env.soft_resets_acted == acted || env.soft_reset_open) && env.crossing < limit) @(posedge clk);
+    $display("record 3 aimed at phase %0d of the soft reset crossing: kept %0d, freed %0d", start_phase,
+             env.records_kept, env.records_freed);
+    if (env.reset_cycle != orbit_start_cycle || env.records_kept + env.records_freed != 1 ||
+        (start_phase <= ulm_env::SEND_LAST_PHASE) != (env.records_kept == 1)) begin
+      test_errors++;
+      $error("model: soft reset in cycle %0d, expected %0d, records kept %0d and freed %0d", env.reset_cycle,
+             orbit_start_cycle, env.records_kept, env.records_freed);
+    end
+    tag_run_end(start_phase <= ulm_env::SEND_LAST_PHASE ? 5 : 4);
+  endtask
+
+  // The record of the held map starts in phase 8 or 9 of an orbit-start crossing, the last phase at
+  // which its release lets the waiting nibble start act there and the first at which it does not. The
+  // record is held behind another one on the stream, whose CRC word sets its start.
+  task automatic nibble_start_release_cut_off(int unsigned start_phase);
+    /*verilator no_inline_task*/
+    longint orbit_start;
+    longint orbit_start_cycle;
+    int unsigned waits;
+    tag_settings();
+    hardware_reset();
+    configure();
+    port_per_nibble = 1;
+    measure_start_gap();
+    if (env.start_gap <= 0) return;
 
     // Record 2 held on the stream, record 3 waits with its map held
     wait_nibbles(2);
@@ -225,12 +271,9 @@
     send_fast(OPC_NIBBLE_START, "nibble start on a held tag");
     wait_position(10, 0);
     @(negedge clk);
-    remaining = ulm_model::record_length(env.dut_orbit_len) - env.sink.words.size();
     orbit_start = env.crossing + 2 * env.dut_orbit_len;
     orbit_start_cycle = env.cycle - env.phase + longint'(TB_CYCLES_PER_XING) * 2 * env.dut_orbit_len;
-    release_cycle = orbit_start_cycle + start_phase - env.start_gap - remaining;
-    while (env.cycle < release_cycle) @(negedge clk);
-    env.sink.hold = 0;
+    release_for_start(orbit_start_cycle, start_phase);
     wait_opened(env.nibble_number, "nibble start on a held tag");
     check_waited(waits, "nibble start");
     $display("record 3 started in phase %0d of crossing %0d, the nibble start acted in crossing %0d",
@@ -244,6 +287,8 @@
   endtask
 
   // COEFFICIENT CLEAR
+  localparam int ST_COEF_INIT = 5;
+
   // Every coefficient word reads 0 after a hardware reset, and a record made with them matches
   task automatic coef_clear_after_reset();
     /*verilator no_inline_task*/
@@ -280,6 +325,8 @@
       "soft_reset_held_tag": soft_reset_held_tag();
       "nibble_start_release_cut_off_8": nibble_start_release_cut_off(8);
       "nibble_start_release_cut_off_9": nibble_start_release_cut_off(9);
+      "soft_reset_cut_off_7": soft_reset_cut_off(7);
+      "soft_reset_cut_off_8": soft_reset_cut_off(8);
       "coef_clear_after_reset_top": coef_clear_after_reset();
       default: found = 0;
     endcase
