@@ -43,17 +43,36 @@ class ulm_env;
   bit selftest_running;
 
   // SOFT RESET
-  // The model acts on the orbit start a few cycles before the block does. A record that entered SEND
-  // in those cycles is kept by the block, so the oldest record not yet on the stream is kept only when
-  // its first word comes within SEND_WINDOW cycles of the soft reset, or of the end of the record that
-  // was on the stream then.
-  localparam int SEND_WINDOW = 96;
-  longint soft_reset_cycle = -1;
-  longint kept_record = -1;  // on the stream when the soft reset acted
-  longint kept_done_cycle = -1;
-  longint maybe_record = -1;  // kept only if it shows on the stream in time
+  // A record whose first word is on the stream by phase 7 of the orbit-start crossing where the soft
+  // reset acts goes out whole. The slots of the other records held then are freed at the end of that
+  // cycle, once the sink has seen it.
+  localparam int SEND_LAST_PHASE = 7;
+  bit soft_reset_open;  // the last soft reset still has to settle its records
+  int unsigned reset_slots[$];  // records held in a slot when it acted, oldest first
+  longint reset_nibble;  // first nibble opened after it
+  longint reset_cycle;  // its phase-0 cycle
+  bit reset_on_stream;
+  longint maybe_record = -1;  // oldest record whose slot it may still free
   int unsigned soft_resets_acted;
   int unsigned records_freed;
+  int unsigned records_kept;  // waiting when it acted, started by the cut-off
+  int unsigned close_races;  // freed, with the stream busy until four cycles before it acted or later
+
+  // STREAM
+  bit stream_active;
+  longint stream_start_cycle = -1;  // first word of the latest record presented
+  longint stream_end_cycle = -1;  // CRC word of the latest record accepted
+  int start_gap = -1;  // cycles from a CRC word to the first word of a record that waited for it
+
+  // HELD ERROR MAPS
+  // The map of a nibble is held from its end until its record starts, the nibble is dropped or a soft
+  // reset frees it.
+  localparam int RELEASE_LAST_PHASE = 8;
+  localparam int REOPEN_LAST_PHASE = 10;
+  longint held_map[4];  // nibble whose map holds the tag, or -1
+  int unsigned tag_waits;  // orbit starts at which the pending commands waited for a tag
+  bit orbit_start_deferred;  // decided at the end of phase 8
+  longint reopen_nibble = -1;  // held map whose tag the last boundary opened
 
   // Cycle at which each nibble ended
   longint nibble_end_cycle[int unsigned];
@@ -82,6 +101,7 @@ class ulm_env;
   function new(ulm_cfg settings);
     cfg = settings;
     model = new(cfg);
+    model.store_used = 1;
     digitizer = new(cfg);
     commands = new(cfg);
     rdbk = new();
@@ -111,9 +131,12 @@ class ulm_env;
     current = null;
     skip_count = 0;
     selftest_running = 0;
-    kept_record = -1;
-    kept_done_cycle = -1;
+    soft_reset_open = 0;
     maybe_record = -1;
+    stream_active = 0;
+    release_maps();
+    orbit_start_deferred = 0;
+    reopen_nibble = -1;
     commands.pending.delete();
     commands.current = null;
     commands.bcr_enable = 0;
@@ -133,6 +156,7 @@ class ulm_env;
     cmd_bit = 0;
     model.reset_state();
     model.reset_front_end();
+    model.clear_coefficients();
     for (int p = 0; p < TB_PORTS; p++) refill_done[p] = 0;
     cfg.port_delay_live_reset();
   endfunction
@@ -140,8 +164,8 @@ class ulm_env;
   // ONE CLOCK EDGE
   // Called at every rising edge with the outputs seen in the cycle that ends there.
   function void tick(bit rdbk_oe, bit rdbk_out);
+    watch_stream();
     cycle++;
-    settle_soft_reset();
     if (phase + 1 >= crossing_cycles) begin
       if (crossing >= 0) rdbk.sample(crossing, rdbk_oe, rdbk_out);
       phase = 0;
@@ -162,8 +186,47 @@ class ulm_env;
     end
   endfunction
 
+  // Called first at every edge, while `cycle` and `phase` still name the cycle that ends there
+  function void watch_stream();
+    bit now = sink.on_stream();
+    if (now && !stream_active) begin
+      int unsigned numbers[$];
+      if (stream_end_cycle >= 0 && cycle - stream_end_cycle <= 64) begin
+        start_gap = int'(cycle - stream_end_cycle);
+        $display("model: a record started %0d cycles after the CRC word of the one before", start_gap);
+      end
+      stream_start_cycle = cycle;
+      scoreboard.slot_records(numbers);
+      if (numbers.size() != 0) release_map(numbers[0], "record start");
+    end
+    if (sink.took_last) stream_end_cycle = cycle;
+    stream_active = now;
+    if (soft_reset_open && phase == SEND_LAST_PHASE) settle_soft_reset();
+    if (orbit_start_deferred && phase == RELEASE_LAST_PHASE) begin
+      orbit_start_deferred = 0;
+      crossing_rest();
+    end
+    if (reopen_nibble >= 0 && phase == REOPEN_LAST_PHASE) check_reopening();
+  endfunction
+
   // ONE CROSSING
+  // The port words and the command bit are driven at the strobe whatever the orbit start decides
   function void crossing_step();
+    crossing++;
+    bunch = next_bunch;
+    cmd_bit = commands.next_bit(crossing, bunch, dut_orbit_len);
+    digitizer.generate_crossing(crossing, bunch, dut_orbit_len);
+
+    // A held tag released by phase 8 of the orbit-start crossing lets the pending commands act there
+    if (bunch == 0 && crossing != 0 && orbit_start_waits_for_release()) begin
+      orbit_start_deferred = 1;
+      return;
+    end
+    crossing_rest();
+  endfunction
+
+  // Orbit start, frames ended in this crossing, and the context crossing out of the delay lines
+  function void crossing_rest();
     bit [TB_HIT_W-1:0] hits[TB_PORTS];
     bit [TB_TAG_W-1:0] tag[TB_PORTS];
     bit parity[TB_PORTS];
@@ -173,17 +236,10 @@ class ulm_env;
     bit [TB_PORTS-1:0] tag_fail;
     bit first_of_nibble;
 
-    crossing++;
-    bunch = next_bunch;
     if (bunch == 0 && crossing != 0) orbit_start();
     first_of_nibble = run && bunch == 0 && orbit_in_nibble == 0;
-
-    // Command line
-    cmd_bit = commands.next_bit(crossing, bunch, dut_orbit_len);
     foreach (commands.finished[i]) frame_done(commands.finished[i]);
 
-    // Port data in, then the context crossing out of the delay lines
-    digitizer.generate_crossing(crossing, bunch, dut_orbit_len);
     for (int p = 0; p < TB_PORTS; p++) begin
       if (crossing < refill_done[p]) begin
         model.port_error[p] = 1;
@@ -222,9 +278,18 @@ class ulm_env;
         boundary = 1;
         finish_nibble();
         open_nibble();
+        if (held_map[tag_of(nibble_number)] >= 0) reopen_nibble = held_map[tag_of(nibble_number)];
       end
     end
     if (boundary) return;
+
+    // A nibble start or run enable that would reopen a held tag waits with every pending command
+    if (reopens_held_tag()) begin
+      tag_waits++;
+      $display("model: orbit start in crossing %0d, the map of nibble %0d holds tag %0d, pending commands wait",
+               crossing, held_map[tag_of(nibble_number + 1)], tag_of(nibble_number + 1));
+      return;
+    end
 
     // Commands waiting for an orbit start outside a restart orbit
     if (pending_ecr) orbit = 0;
@@ -245,6 +310,42 @@ class ulm_env;
     pending_soft_reset = 0;
   endfunction
 
+  // HELD ERROR MAPS
+  function bit orbit_start_waits_for_release();
+    if (marked_orbit_start || run && orbit_in_nibble + 1 == (1 << dut_nibble_size)) return 0;
+    return reopens_held_tag();
+  endfunction
+
+  function bit reopens_held_tag();
+    bit opens = run_enable && !pending_soft_reset && (!run || pending_nibble_start);
+    return opens && held_map[tag_of(nibble_number + 1)] >= 0;
+  endfunction
+
+  static function int tag_of(longint number);
+    return int'(number & 3);
+  endfunction
+
+  function void release_map(int unsigned number, string why);
+    if (held_map[tag_of(number)] != longint'(number)) return;
+    held_map[tag_of(number)] = -1;
+    $display("model: the map of nibble %0d is released in cycle %0d (%s)", number, cycle, why);
+  endfunction
+
+  function void release_maps();
+    foreach (held_map[tag]) held_map[tag] = -1;
+  endfunction
+
+  // A boundary that opens a held tag merges the two maps unless the held record starts by phase 10.
+  // The merged maps are not predicted, so the test fails.
+  function void check_reopening();
+    if (held_map[tag_of(reopen_nibble)] == reopen_nibble) begin
+      errors++;
+      $error("model: the boundary in crossing %0d reopens the held map of nibble %0d, whose merge is not predicted",
+             crossing, reopen_nibble);
+    end
+    reopen_nibble = -1;
+  endfunction
+
   function void open_nibble();
     if (current != null) scoreboard.note_fate(current.number, FATE_ABANDON);
     nibble_number++;
@@ -255,62 +356,63 @@ class ulm_env;
     nibble_end_cycle[int'(nibble_number)] = -1;
   endfunction
 
-  // The record on the stream goes out whole, every other slot is freed and the skip count is cleared
+  // The processing path returns to idle and the skip count is cleared. The records held in a slot are
+  // settled at the cut-off cycle.
   function void soft_reset();
-    int unsigned numbers[$];
     coverage.sample_soft_reset(scoreboard.busy_slots(), sink.on_stream(), skip_count != 0, run);
     model.reset_state();
     skip_count = 0;
     soft_resets_acted++;
+    release_maps();
 
     // The words of the restart orbit's last crossing are still in the histogram pipeline, which returns
     // to idle with the rest of the processing path. The nibble read out loses its slot at the same time.
     if (readout.active != null) readout.active.readout_cut = 1;
-    soft_reset_cycle = cycle;
-    kept_record = -1;
-    kept_done_cycle = -1;
+    scoreboard.slot_records(reset_slots);
+    reset_cycle = cycle;
+    reset_on_stream = sink.on_stream();
+    reset_nibble = longint'(nibble_number) + 1;
+    maybe_record = reset_slots.size() != 0 ? longint'(reset_slots[0]) : -1;
+    soft_reset_open = 1;
+    $display("model: soft reset in crossing %0d, %0d slots busy, %0s record on the stream", crossing,
+             scoreboard.busy_slots(), reset_on_stream ? "a" : "no");
+  endfunction
+
+  // End of the cut-off cycle: a record that went out or is on the stream now is kept
+  function void settle_soft_reset();
+    longint youngest = -1;
+    soft_reset_open = 0;
     maybe_record = -1;
-    scoreboard.slot_records(numbers);
-    if (numbers.size() != 0 && sink.on_stream()) kept_record = numbers.pop_front();
-    if (numbers.size() != 0) begin
-      maybe_record = numbers.pop_front();
-      scoreboard.expected[maybe_record].optional = 1;
+    foreach (reset_slots[i]) begin
+      int unsigned number = reset_slots[i];
+      bit sent = !scoreboard.expected.exists(number) || (sink.on_stream() && oldest_owed(number));
+      if (sent) begin
+        youngest = number;
+        if (i != 0 || !reset_on_stream) begin
+          records_kept++;
+          $display("model: record %0d started in phase %0d of the soft reset crossing and is kept", number,
+                   stream_start_cycle - reset_cycle);
+        end
+      end else free_record(number);
     end
-    foreach (numbers[i]) free_record(numbers[i]);
 
     // Drops after the youngest record kept were in the skip counter or in a freed header
-    scoreboard.clear_drops(maybe_record >= 0 ? maybe_record : kept_record, longint'(nibble_number) + 1);
-    $display("model: soft reset in crossing %0d, %0d slots busy, record %0d on the stream, record %0d kept if sent in time",
-             crossing, scoreboard.busy_slots(), kept_record, maybe_record);
+    scoreboard.clear_drops(youngest, reset_nibble);
+  endfunction
+
+  function bit oldest_owed(int unsigned number);
+    foreach (scoreboard.expected[key]) begin
+      if (key < number && !scoreboard.expected[key].optional) return 0;
+    end
+    return 1;
   endfunction
 
   function void free_record(int unsigned number);
     scoreboard.free_slot(number);
     records_freed++;
-    $display("model: the soft reset frees the slot of nibble %0d", number);
-  endfunction
-
-  // Once per cycle: decide whether the record that may have been in SEND was kept
-  function void settle_soft_reset();
-    longint since = soft_reset_cycle;
-    if (maybe_record < 0) return;
-    if (kept_record >= 0) begin
-      if (kept_done_cycle < 0 && !scoreboard.expected.exists(int'(kept_record))) kept_done_cycle = cycle;
-      if (kept_done_cycle < 0 && cycle <= soft_reset_cycle + SEND_WINDOW) return;
-      if (kept_done_cycle < 0) since = -1;
-      else if (kept_done_cycle > soft_reset_cycle + SEND_WINDOW) since = -1;
-      else since = kept_done_cycle;
-    end
-    if (since >= 0 && sink.on_stream()) begin
-      if (scoreboard.expected.exists(int'(maybe_record))) scoreboard.expected[int'(maybe_record)].optional = 0;
-      $display("model: record %0d was in SEND when the soft reset acted", maybe_record);
-      maybe_record = -1;
-      return;
-    end
-    if (since >= 0 && cycle <= since + SEND_WINDOW) return;
-    if (scoreboard.expected.exists(int'(maybe_record))) free_record(int'(maybe_record));
-    scoreboard.clear_drops(kept_record, maybe_record);
-    maybe_record = -1;
+    if (stream_end_cycle >= reset_cycle - 4) close_races++;
+    $display("model: the soft reset frees the slot of nibble %0d (stream idle since phase %0d)", number,
+             stream_end_cycle - reset_cycle);
   endfunction
 
   // The nibble is complete: its readout starts now
@@ -331,6 +433,7 @@ class ulm_env;
       coverage.sample_record(3, sink.stall_permille, dut_nibble_size, cfg.afterglow_k);
     end else begin
       coverage.sample_record(scoreboard.busy_slots(), sink.stall_permille, dut_nibble_size, cfg.afterglow_k);
+      held_map[tag_of(current.number)] = current.number;
       scoreboard.claims++;
       scoreboard.note_fate(current.number, FATE_RECORD);
       current.skip_count = skip_count;
@@ -357,6 +460,7 @@ class ulm_env;
     scoreboard.expected.delete(nib.number);
     scoreboard.released++;
     scoreboard.note_fate(nib.number, FATE_DROP);
+    release_map(nib.number, "processing fault");
     nib.dropped = 1;
     records_expected--;
     nibbles_dropped++;
@@ -502,7 +606,7 @@ class ulm_env;
           end
         end
       end
-      default: ;
+      default: if (addr >= REG_COEF_H) model.write_coefficient(addr, data);
     endcase
   endfunction
 
@@ -516,6 +620,7 @@ class ulm_env;
   // change
   function void selftest_finished();
     selftest_running = 0;
+    model.clear_coefficients();
     for (int p = 0; p < TB_PORTS; p++) begin
       model.port_error[p] = 1;
       refill_done[p] = crossing + 1 + cfg.port_delay_live[p];
@@ -527,7 +632,7 @@ class ulm_env;
     commands.push(ulm_frame::write(cfg.chip_id, addr, data));
   endfunction
 
-  function void push_config();
+  function void push_config(bit coefficients = 1);
     bit [31:0] word;
     push_write(REG_ORBIT_LEN, cfg.orbit_len);
     push_write(REG_BC_OFFSET, cfg.bc_offset);
@@ -543,7 +648,7 @@ class ulm_env;
     end
     for (int i = 0; i < 4; i++) push_write(REG_CHAN_MASK + i, {cfg.chan_mask[2*i+1], cfg.chan_mask[2*i]});
     for (int i = 0; i < 16; i++) push_write(REG_GROUP_MASK + i, {cfg.group_mask[2*i+1], cfg.group_mask[2*i]});
-    push_coefficients();
+    if (coefficients) push_coefficients();
   endfunction
 
   function void push_coefficients();
