@@ -1212,8 +1212,10 @@ Slot states and the send-control state use codes of even parity, so one flipped 
 unreachable code. The sender's section code is built the same way. Slot pointers and tags, the job
 flag and the recovery-pending flag are triplicated with refresh, and so are the send-control state
 with the sender's start pulse, the sender's three descriptor stages (valid, section and word index)
-and the valid and CRC flags of its word register. One flipped bit in them is outvoted and the record
-is exact.
+and the valid and CRC flags of its word register, and the sender's record-open and cut flags. One
+flipped bit in them is outvoted and the record is exact. Between records the sender holds its FIFO
+pointers and counters at zero and its section code idle, and no word leaves while no record is open,
+so a flip there is cleared in the next cycle and never sends a word.
 
 ============ ======== ==================== ========
 Slot state   Code     Send-control state   Code

@@ -96,7 +96,7 @@ module ulm_fmt_sender (
   logic                 cut_now;
   logic                 record_open;
 
-  assign issue = (section != SEC_IDLE) && section_legal(
+  assign issue = record_open && (section != SEC_IDLE) && section_legal(
       section
   ) && !cut && (reserved < (FIFO_AW + 1)'(FIFO_DEPTH));
 
@@ -120,7 +120,7 @@ module ulm_fmt_sender (
       section <= SEC_HEADER;
       idx     <= '0;
       idx_par <= 1'b0;
-    end else if (cut_now || !section_legal(section)) begin
+    end else if (cut_now || !section_legal(section) || !record_open) begin
       section <= SEC_IDLE;
       idx     <= '0;
       idx_par <= 1'b0;
@@ -426,7 +426,7 @@ module ulm_fmt_sender (
   logic [     FIFO_AW:0]       reserved_next;
   logic                        fifo_par;
 
-  assign load = !cut && (fifo_count != '0) && (!m_axis_tvalid || m_axis_tready);
+  assign load = record_open && !cut && (fifo_count != '0) && (!m_axis_tvalid || m_axis_tready);
 
   always_ff @(posedge clk) begin
     if (push) fifo_mem[fifo_wr] <= {word_is_crc, push_data};
@@ -439,8 +439,10 @@ module ulm_fmt_sender (
     reserved_next   = reserved + (FIFO_AW + 1)'(issue) - (FIFO_AW + 1)'(load);
   end
 
+  // Between records the counters and pointers are held at zero, so a flip there is gone a cycle
+  // later and never sends a word outside a record.
   always_ff @(posedge clk) begin
-    if (!rst_n || cut_now) begin
+    if (!rst_n || cut_now || !record_open) begin
       fifo_wr      <= '0;
       fifo_rd      <= '0;
       fifo_count   <= '0;
@@ -501,24 +503,45 @@ module ulm_fmt_sender (
     else if (accept) crc_sent <= crc32_word(crc_sent, m_axis_tdata);
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      record_open <= 1'b0;
-      cut         <= 1'b0;
-    end else begin
-      if (start) record_open <= 1'b1;
-      else if (done) record_open <= 1'b0;
-      if (cut_now) cut <= 1'b1;
-      else if (done) cut <= 1'b0;
-    end
+  // RECORD STATE
+  // Both bits gate every word that leaves, so they are triplicated: a flip of either would send
+  // a word outside a record or stop one in the middle.
+  logic       record_open_next;
+  logic       cut_next;
+  logic [1:0] record_state;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       record_state_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    record_open_next = record_open;
+    cut_next         = cut;
+    if (start) record_open_next = 1'b1;
+    else if (done) record_open_next = 1'b0;
+    if (cut_now) cut_next = 1'b1;
+    else if (done) cut_next = 1'b0;
   end
+
+  ulm_tmr_reg #(
+      .WIDTH(2)
+  ) u_record_state (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   ({record_open_next, cut_next}),
+      .q       (record_state),
+      .mismatch(record_state_mismatch)
+  );
+
+  assign record_open = record_state[1];
+  assign cut         = record_state[0];
 
   // AXI4-STREAM OUTPUT
   // The CRC word of a cut record waits for an empty output register, to keep TREADY off the CRC
   // logic.
   logic cut_load;
 
-  assign cut_load = cut && !m_axis_tvalid;
+  assign cut_load = record_open && cut && !m_axis_tvalid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
