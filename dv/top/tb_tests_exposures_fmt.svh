@@ -26,7 +26,9 @@
     FMT_STRIKE_AG_READ_DATA,
     FMT_STRIKE_EVENT,
     FMT_STRIKE_SKIP_COUNT,
-    FMT_STRIKE_SKIP_OPERAND
+    FMT_STRIKE_SKIP_OPERAND,
+    FMT_STRIKE_IDLE_FIFO,
+    FMT_STRIKE_RECORD_STATE
   } fmt_strike_e;
 
   localparam int FMT_STRIKE_WAIT = 200_000;  // cycles to find the register holding a value
@@ -112,6 +114,9 @@
           end
         end
         FMT_STRIKE_JOB: live = `TB_FMT.job_request[0] === 1'b1;
+        FMT_STRIKE_IDLE_FIFO: live = `TB_FMT_SENDER.record_open === 1'b0 && `TB_FMT.send_state == 3'b000;
+        FMT_STRIKE_RECORD_STATE:
+        live = `TB_FMT_SENDER.record_open === 1'b1 && `TB_FMT_SENDER.section == FMT_SEC_BUNCH;
         FMT_STRIKE_EVENT: live = `TB_FMT.send_state == 3'b101 && `TB_FMT.event_state.sender_pending === 1'b0;
         FMT_STRIKE_ACCESS: begin
           for (int s = 0; s < ulm_pkg::NUM_REC_SLOTS; s++) begin
@@ -182,6 +187,8 @@
         end
         FMT_STRIKE_SKIP_COUNT: `TB_SITE_FLIP(`TB_FMT.u_skip.count)
         FMT_STRIKE_SKIP_OPERAND: `TB_SITE_FLIP(`TB_FMT.u_skip.addend_q)
+        FMT_STRIKE_IDLE_FIFO: `TB_SITE_FLIP(`TB_FMT_SENDER.fifo_count)
+        FMT_STRIKE_RECORD_STATE: `TB_SITE_FLIP(`TB_FMT_SENDER.u_record_state.g_copy[1].u_copy.state)
         default: `TB_SITE_FLIP(`TB_FMT.u_send_control.g_copy[0].u_copy.state)
       endcase
     end
@@ -407,6 +414,8 @@
       end
       "fmt_upset_skip_operand": fmt_skip_exposure(0, 3);
       "fmt_upset_skip_count": fmt_skip_exposure(1, 2);
+      "fmt_upset_idle_fifo_count": fmt_exposure(FMT_STRIKE_IDLE_FIFO, 3, ulm_upset_check::NONE, -1, "");
+      "fmt_upset_record_state_copy": fmt_exposure(FMT_STRIKE_RECORD_STATE, 1, ulm_upset_check::NONE, -1, "");
       default: found = 0;
     endcase
   endtask
