@@ -54,7 +54,7 @@
 `endif
 
   // REGISTER TABLE
-  localparam int UPSET_REGS = 1799;
+  localparam int UPSET_REGS = 1800;
   localparam int UPSET_UNITS = 10;
   localparam int UPSET_CLASSES = 3;
 
@@ -1542,87 +1542,87 @@
       1415: begin unit = 8; kind = 1; words = 0; width = 4; end
       1416: begin unit = 8; kind = 0; words = 0; width = 32; end
       1417: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1418: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1419: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1418: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1419: begin unit = 8; kind = 0; words = 0; width = 1; end
       1420: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1421: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1422: begin unit = 8; kind = 0; words = 0; width = 4; end
-      1423: begin unit = 8; kind = 0; words = 8; width = 33; end
-      1424: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1421: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1422: begin unit = 8; kind = 0; words = 8; width = 33; end
+      1423: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1424: begin unit = 8; kind = 0; words = 0; width = 3; end
       1425: begin unit = 8; kind = 0; words = 0; width = 3; end
-      1426: begin unit = 8; kind = 0; words = 0; width = 3; end
-      1427: begin unit = 8; kind = 0; words = 0; width = 12; end
+      1426: begin unit = 8; kind = 0; words = 0; width = 12; end
+      1427: begin unit = 8; kind = 0; words = 0; width = 1; end
       1428: begin unit = 8; kind = 0; words = 0; width = 1; end
       1429: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1430: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1431: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1432: begin unit = 8; kind = 0; words = 0; width = 13; end
+      1430: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1431: begin unit = 8; kind = 0; words = 0; width = 13; end
+      1432: begin unit = 8; kind = 0; words = 0; width = 1; end
       1433: begin unit = 8; kind = 0; words = 0; width = 1; end
       1434: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1435: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1436: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1437: begin unit = 8; kind = 0; words = 0; width = 13; end
-      1438: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1435: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1436: begin unit = 8; kind = 0; words = 0; width = 13; end
+      1437: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1438: begin unit = 8; kind = 0; words = 0; width = 1; end
       1439: begin unit = 8; kind = 0; words = 0; width = 1; end
       1440: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1441: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1441: begin unit = 8; kind = 0; words = 0; width = 4; end
       1442: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1443: begin unit = 8; kind = 0; words = 0; width = 4; end
-      1444: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1445: begin unit = 8; kind = 0; words = 0; width = 16; end
-      1446: begin unit = 8; kind = 0; words = 0; width = 4; end
-      1447: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1443: begin unit = 8; kind = 0; words = 0; width = 16; end
+      1444: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1445: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1446: begin unit = 8; kind = 1; words = 0; width = 54; end
+      1447: begin unit = 8; kind = 1; words = 0; width = 54; end
       1448: begin unit = 8; kind = 1; words = 0; width = 54; end
-      1449: begin unit = 8; kind = 1; words = 0; width = 54; end
-      1450: begin unit = 8; kind = 1; words = 0; width = 54; end
-      1451: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1452: begin unit = 8; kind = 1; words = 0; width = 2; end
+      1449: begin unit = 8; kind = 1; words = 0; width = 2; end
+      1450: begin unit = 8; kind = 1; words = 0; width = 2; end
+      1451: begin unit = 8; kind = 1; words = 0; width = 2; end
+      1452: begin unit = 8; kind = 0; words = 0; width = 32; end
       1453: begin unit = 8; kind = 1; words = 0; width = 2; end
       1454: begin unit = 8; kind = 1; words = 0; width = 2; end
-      1455: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1456: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1457: begin unit = 8; kind = 0; words = 0; width = 13; end
-      1458: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1459: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1460: begin unit = 8; kind = 0; words = 0; width = 33; end
-      1461: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1462: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1463: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1455: begin unit = 8; kind = 1; words = 0; width = 2; end
+      1456: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1457: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1458: begin unit = 8; kind = 0; words = 0; width = 13; end
+      1459: begin unit = 8; kind = 0; words = 0; width = 32; end
+      1460: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1461: begin unit = 8; kind = 0; words = 0; width = 33; end
+      1462: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1463: begin unit = 8; kind = 0; words = 0; width = 32; end
       1464: begin unit = 8; kind = 0; words = 0; width = 1; end
       1465: begin unit = 8; kind = 0; words = 0; width = 1; end
-      1466: begin unit = 8; kind = 0; words = 0; width = 32; end
-      1467: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1466: begin unit = 8; kind = 0; words = 0; width = 1; end
+      1467: begin unit = 8; kind = 0; words = 0; width = 32; end
       1468: begin unit = 8; kind = 1; words = 0; width = 4; end
       1469: begin unit = 8; kind = 1; words = 0; width = 4; end
-      1470: begin unit = 8; kind = 0; words = 4; width = 33; end
-      1471: begin unit = 8; kind = 0; words = 0; width = 4; end
-      1472: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1473: begin unit = 9; kind = 0; words = 0; width = 14; end
-      1474: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1470: begin unit = 8; kind = 1; words = 0; width = 4; end
+      1471: begin unit = 8; kind = 0; words = 4; width = 33; end
+      1472: begin unit = 8; kind = 0; words = 0; width = 4; end
+      1473: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1474: begin unit = 9; kind = 0; words = 0; width = 14; end
       1475: begin unit = 9; kind = 0; words = 0; width = 1; end
       1476: begin unit = 9; kind = 0; words = 0; width = 1; end
       1477: begin unit = 9; kind = 0; words = 0; width = 1; end
       1478: begin unit = 9; kind = 0; words = 0; width = 1; end
       1479: begin unit = 9; kind = 0; words = 0; width = 1; end
       1480: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1481: begin unit = 9; kind = 0; words = 0; width = 14; end
-      1482: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1481: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1482: begin unit = 9; kind = 0; words = 0; width = 14; end
       1483: begin unit = 9; kind = 0; words = 0; width = 1; end
       1484: begin unit = 9; kind = 0; words = 0; width = 1; end
       1485: begin unit = 9; kind = 0; words = 0; width = 1; end
       1486: begin unit = 9; kind = 0; words = 0; width = 1; end
       1487: begin unit = 9; kind = 0; words = 0; width = 1; end
       1488: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1489: begin unit = 9; kind = 0; words = 0; width = 14; end
-      1490: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1489: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1490: begin unit = 9; kind = 0; words = 0; width = 14; end
       1491: begin unit = 9; kind = 0; words = 0; width = 1; end
       1492: begin unit = 9; kind = 0; words = 0; width = 1; end
       1493: begin unit = 9; kind = 0; words = 0; width = 1; end
       1494: begin unit = 9; kind = 0; words = 0; width = 1; end
       1495: begin unit = 9; kind = 0; words = 0; width = 1; end
       1496: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1497: begin unit = 9; kind = 0; words = 0; width = 14; end
-      1498: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1497: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1498: begin unit = 9; kind = 0; words = 0; width = 14; end
       1499: begin unit = 9; kind = 0; words = 0; width = 1; end
       1500: begin unit = 9; kind = 0; words = 0; width = 1; end
       1501: begin unit = 9; kind = 0; words = 0; width = 1; end
@@ -1637,11 +1637,11 @@
       1510: begin unit = 9; kind = 0; words = 0; width = 1; end
       1511: begin unit = 9; kind = 0; words = 0; width = 1; end
       1512: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1513: begin unit = 9; kind = 0; words = 0; width = 15; end
-      1514: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1515: begin unit = 9; kind = 0; words = 0; width = 15; end
-      1516: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1517: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1513: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1514: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1515: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1516: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1517: begin unit = 9; kind = 0; words = 0; width = 1; end
       1518: begin unit = 9; kind = 0; words = 0; width = 4; end
       1519: begin unit = 9; kind = 0; words = 0; width = 4; end
       1520: begin unit = 9; kind = 0; words = 0; width = 4; end
@@ -1649,52 +1649,52 @@
       1522: begin unit = 9; kind = 0; words = 0; width = 4; end
       1523: begin unit = 9; kind = 0; words = 0; width = 4; end
       1524: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1525: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1526: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1525: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1526: begin unit = 9; kind = 0; words = 0; width = 32; end
       1527: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1528: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1528: begin unit = 9; kind = 0; words = 0; width = 1; end
       1529: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1530: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1531: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1532: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1533: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1534: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1535: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1536: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1537: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1538: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1539: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1540: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1541: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1530: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1531: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1532: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1533: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1534: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1535: begin unit = 9; kind = 0; words = 0; width = 10; end
+      1536: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1537: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1538: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1539: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1540: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1541: begin unit = 9; kind = 0; words = 0; width = 16; end
       1542: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1543: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1543: begin unit = 9; kind = 0; words = 0; width = 32; end
       1544: begin unit = 9; kind = 0; words = 0; width = 16; end
       1545: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1546: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1547: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1548: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1549: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1550: begin unit = 9; kind = 0; words = 0; width = 7; end
-      1551: begin unit = 9; kind = 0; words = 0; width = 3; end
-      1552: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1553: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1554: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1546: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1547: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1548: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1549: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1550: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1551: begin unit = 9; kind = 0; words = 0; width = 7; end
+      1552: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1553: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1554: begin unit = 9; kind = 0; words = 0; width = 8; end
       1555: begin unit = 9; kind = 0; words = 0; width = 1; end
       1556: begin unit = 9; kind = 0; words = 0; width = 1; end
       1557: begin unit = 9; kind = 0; words = 0; width = 1; end
       1558: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1559: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1559: begin unit = 9; kind = 0; words = 0; width = 1; end
       1560: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1561: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1561: begin unit = 9; kind = 0; words = 0; width = 8; end
       1562: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1563: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1564: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1565: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1566: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1567: begin unit = 9; kind = 1; words = 0; width = 1; end
+      1563: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1564: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1565: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1566: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1567: begin unit = 9; kind = 0; words = 0; width = 1; end
       1568: begin unit = 9; kind = 1; words = 0; width = 1; end
       1569: begin unit = 9; kind = 1; words = 0; width = 1; end
-      1570: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1570: begin unit = 9; kind = 1; words = 0; width = 1; end
       1571: begin unit = 9; kind = 0; words = 0; width = 1; end
       1572: begin unit = 9; kind = 0; words = 0; width = 1; end
       1573: begin unit = 9; kind = 0; words = 0; width = 1; end
@@ -1703,11 +1703,11 @@
       1576: begin unit = 9; kind = 0; words = 0; width = 1; end
       1577: begin unit = 9; kind = 0; words = 0; width = 1; end
       1578: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1579: begin unit = 9; kind = 0; words = 0; width = 15; end
-      1580: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1581: begin unit = 9; kind = 0; words = 0; width = 15; end
-      1582: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1583: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1579: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1580: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1581: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1582: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1583: begin unit = 9; kind = 0; words = 0; width = 1; end
       1584: begin unit = 9; kind = 0; words = 0; width = 4; end
       1585: begin unit = 9; kind = 0; words = 0; width = 4; end
       1586: begin unit = 9; kind = 0; words = 0; width = 4; end
@@ -1715,52 +1715,52 @@
       1588: begin unit = 9; kind = 0; words = 0; width = 4; end
       1589: begin unit = 9; kind = 0; words = 0; width = 4; end
       1590: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1591: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1592: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1591: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1592: begin unit = 9; kind = 0; words = 0; width = 32; end
       1593: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1594: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1594: begin unit = 9; kind = 0; words = 0; width = 1; end
       1595: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1596: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1597: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1598: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1599: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1600: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1601: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1602: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1603: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1604: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1605: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1606: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1607: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1596: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1597: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1598: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1599: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1600: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1601: begin unit = 9; kind = 0; words = 0; width = 10; end
+      1602: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1603: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1604: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1605: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1606: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1607: begin unit = 9; kind = 0; words = 0; width = 16; end
       1608: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1609: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1609: begin unit = 9; kind = 0; words = 0; width = 32; end
       1610: begin unit = 9; kind = 0; words = 0; width = 16; end
       1611: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1612: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1613: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1614: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1615: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1616: begin unit = 9; kind = 0; words = 0; width = 7; end
-      1617: begin unit = 9; kind = 0; words = 0; width = 3; end
-      1618: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1619: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1620: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1612: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1613: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1614: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1615: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1616: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1617: begin unit = 9; kind = 0; words = 0; width = 7; end
+      1618: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1619: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1620: begin unit = 9; kind = 0; words = 0; width = 8; end
       1621: begin unit = 9; kind = 0; words = 0; width = 1; end
       1622: begin unit = 9; kind = 0; words = 0; width = 1; end
       1623: begin unit = 9; kind = 0; words = 0; width = 1; end
       1624: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1625: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1625: begin unit = 9; kind = 0; words = 0; width = 1; end
       1626: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1627: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1627: begin unit = 9; kind = 0; words = 0; width = 8; end
       1628: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1629: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1630: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1631: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1632: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1633: begin unit = 9; kind = 1; words = 0; width = 1; end
+      1629: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1630: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1631: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1632: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1633: begin unit = 9; kind = 0; words = 0; width = 1; end
       1634: begin unit = 9; kind = 1; words = 0; width = 1; end
       1635: begin unit = 9; kind = 1; words = 0; width = 1; end
-      1636: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1636: begin unit = 9; kind = 1; words = 0; width = 1; end
       1637: begin unit = 9; kind = 0; words = 0; width = 1; end
       1638: begin unit = 9; kind = 0; words = 0; width = 1; end
       1639: begin unit = 9; kind = 0; words = 0; width = 1; end
@@ -1769,11 +1769,11 @@
       1642: begin unit = 9; kind = 0; words = 0; width = 1; end
       1643: begin unit = 9; kind = 0; words = 0; width = 1; end
       1644: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1645: begin unit = 9; kind = 0; words = 0; width = 15; end
-      1646: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1647: begin unit = 9; kind = 0; words = 0; width = 15; end
-      1648: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1649: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1645: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1646: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1647: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1648: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1649: begin unit = 9; kind = 0; words = 0; width = 1; end
       1650: begin unit = 9; kind = 0; words = 0; width = 4; end
       1651: begin unit = 9; kind = 0; words = 0; width = 4; end
       1652: begin unit = 9; kind = 0; words = 0; width = 4; end
@@ -1781,52 +1781,52 @@
       1654: begin unit = 9; kind = 0; words = 0; width = 4; end
       1655: begin unit = 9; kind = 0; words = 0; width = 4; end
       1656: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1657: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1658: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1657: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1658: begin unit = 9; kind = 0; words = 0; width = 32; end
       1659: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1660: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1660: begin unit = 9; kind = 0; words = 0; width = 1; end
       1661: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1662: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1663: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1664: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1665: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1666: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1667: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1668: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1669: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1670: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1671: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1672: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1673: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1662: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1663: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1664: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1665: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1666: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1667: begin unit = 9; kind = 0; words = 0; width = 10; end
+      1668: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1669: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1670: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1671: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1672: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1673: begin unit = 9; kind = 0; words = 0; width = 16; end
       1674: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1675: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1675: begin unit = 9; kind = 0; words = 0; width = 32; end
       1676: begin unit = 9; kind = 0; words = 0; width = 16; end
       1677: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1678: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1679: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1680: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1681: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1682: begin unit = 9; kind = 0; words = 0; width = 7; end
-      1683: begin unit = 9; kind = 0; words = 0; width = 3; end
-      1684: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1685: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1686: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1678: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1679: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1680: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1681: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1682: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1683: begin unit = 9; kind = 0; words = 0; width = 7; end
+      1684: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1685: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1686: begin unit = 9; kind = 0; words = 0; width = 8; end
       1687: begin unit = 9; kind = 0; words = 0; width = 1; end
       1688: begin unit = 9; kind = 0; words = 0; width = 1; end
       1689: begin unit = 9; kind = 0; words = 0; width = 1; end
       1690: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1691: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1691: begin unit = 9; kind = 0; words = 0; width = 1; end
       1692: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1693: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1693: begin unit = 9; kind = 0; words = 0; width = 8; end
       1694: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1695: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1696: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1697: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1698: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1699: begin unit = 9; kind = 1; words = 0; width = 1; end
+      1695: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1696: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1697: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1698: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1699: begin unit = 9; kind = 0; words = 0; width = 1; end
       1700: begin unit = 9; kind = 1; words = 0; width = 1; end
       1701: begin unit = 9; kind = 1; words = 0; width = 1; end
-      1702: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1702: begin unit = 9; kind = 1; words = 0; width = 1; end
       1703: begin unit = 9; kind = 0; words = 0; width = 1; end
       1704: begin unit = 9; kind = 0; words = 0; width = 1; end
       1705: begin unit = 9; kind = 0; words = 0; width = 1; end
@@ -1835,11 +1835,11 @@
       1708: begin unit = 9; kind = 0; words = 0; width = 1; end
       1709: begin unit = 9; kind = 0; words = 0; width = 1; end
       1710: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1711: begin unit = 9; kind = 0; words = 0; width = 15; end
-      1712: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1713: begin unit = 9; kind = 0; words = 0; width = 15; end
-      1714: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1715: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1711: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1712: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1713: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1714: begin unit = 9; kind = 0; words = 0; width = 15; end
+      1715: begin unit = 9; kind = 0; words = 0; width = 1; end
       1716: begin unit = 9; kind = 0; words = 0; width = 4; end
       1717: begin unit = 9; kind = 0; words = 0; width = 4; end
       1718: begin unit = 9; kind = 0; words = 0; width = 4; end
@@ -1847,82 +1847,83 @@
       1720: begin unit = 9; kind = 0; words = 0; width = 4; end
       1721: begin unit = 9; kind = 0; words = 0; width = 4; end
       1722: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1723: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1724: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1723: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1724: begin unit = 9; kind = 0; words = 0; width = 32; end
       1725: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1726: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1726: begin unit = 9; kind = 0; words = 0; width = 1; end
       1727: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1728: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1729: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1730: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1731: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1732: begin unit = 9; kind = 0; words = 0; width = 10; end
-      1733: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1734: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1735: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1736: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1737: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1738: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1739: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1728: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1729: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1730: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1731: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1732: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1733: begin unit = 9; kind = 0; words = 0; width = 10; end
+      1734: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1735: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1736: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1737: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1738: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1739: begin unit = 9; kind = 0; words = 0; width = 16; end
       1740: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1741: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1741: begin unit = 9; kind = 0; words = 0; width = 32; end
       1742: begin unit = 9; kind = 0; words = 0; width = 16; end
       1743: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1744: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1745: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1746: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1747: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1748: begin unit = 9; kind = 0; words = 0; width = 7; end
-      1749: begin unit = 9; kind = 0; words = 0; width = 3; end
-      1750: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1751: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1752: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1744: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1745: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1746: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1747: begin unit = 9; kind = 0; words = 0; width = 12; end
+      1748: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1749: begin unit = 9; kind = 0; words = 0; width = 7; end
+      1750: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1751: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1752: begin unit = 9; kind = 0; words = 0; width = 8; end
       1753: begin unit = 9; kind = 0; words = 0; width = 1; end
       1754: begin unit = 9; kind = 0; words = 0; width = 1; end
       1755: begin unit = 9; kind = 0; words = 0; width = 1; end
       1756: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1757: begin unit = 9; kind = 0; words = 0; width = 8; end
+      1757: begin unit = 9; kind = 0; words = 0; width = 1; end
       1758: begin unit = 9; kind = 0; words = 0; width = 8; end
-      1759: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1759: begin unit = 9; kind = 0; words = 0; width = 8; end
       1760: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1761: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1762: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1763: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1764: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1765: begin unit = 9; kind = 1; words = 0; width = 1; end
+      1761: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1762: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1763: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1764: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1765: begin unit = 9; kind = 0; words = 0; width = 1; end
       1766: begin unit = 9; kind = 1; words = 0; width = 1; end
       1767: begin unit = 9; kind = 1; words = 0; width = 1; end
-      1768: begin unit = 9; kind = 1; words = 0; width = 672; end
+      1768: begin unit = 9; kind = 1; words = 0; width = 1; end
       1769: begin unit = 9; kind = 1; words = 0; width = 672; end
       1770: begin unit = 9; kind = 1; words = 0; width = 672; end
-      1771: begin unit = 9; kind = 1; words = 0; width = 84; end
+      1771: begin unit = 9; kind = 1; words = 0; width = 672; end
       1772: begin unit = 9; kind = 1; words = 0; width = 84; end
       1773: begin unit = 9; kind = 1; words = 0; width = 84; end
-      1774: begin unit = 9; kind = 1; words = 0; width = 10; end
+      1774: begin unit = 9; kind = 1; words = 0; width = 84; end
       1775: begin unit = 9; kind = 1; words = 0; width = 10; end
       1776: begin unit = 9; kind = 1; words = 0; width = 10; end
-      1777: begin unit = 9; kind = 1; words = 0; width = 321; end
+      1777: begin unit = 9; kind = 1; words = 0; width = 10; end
       1778: begin unit = 9; kind = 1; words = 0; width = 321; end
       1779: begin unit = 9; kind = 1; words = 0; width = 321; end
-      1780: begin unit = 9; kind = 1; words = 0; width = 4; end
+      1780: begin unit = 9; kind = 1; words = 0; width = 321; end
       1781: begin unit = 9; kind = 1; words = 0; width = 4; end
       1782: begin unit = 9; kind = 1; words = 0; width = 4; end
-      1783: begin unit = 9; kind = 1; words = 0; width = 1; end
+      1783: begin unit = 9; kind = 1; words = 0; width = 4; end
       1784: begin unit = 9; kind = 1; words = 0; width = 1; end
       1785: begin unit = 9; kind = 1; words = 0; width = 1; end
-      1786: begin unit = 9; kind = 0; words = 0; width = 14; end
-      1787: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1786: begin unit = 9; kind = 1; words = 0; width = 1; end
+      1787: begin unit = 9; kind = 0; words = 0; width = 14; end
       1788: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1789: begin unit = 9; kind = 0; words = 0; width = 14; end
-      1790: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1789: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1790: begin unit = 9; kind = 0; words = 0; width = 14; end
       1791: begin unit = 9; kind = 0; words = 0; width = 1; end
       1792: begin unit = 9; kind = 0; words = 0; width = 1; end
       1793: begin unit = 9; kind = 0; words = 0; width = 1; end
       1794: begin unit = 9; kind = 0; words = 0; width = 1; end
       1795: begin unit = 9; kind = 0; words = 0; width = 1; end
       1796: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1797: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1798: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1797: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1798: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1799: begin unit = 9; kind = 0; words = 0; width = 1; end
       default: begin unit = 0; kind = 0; words = 0; width = 0; end
     endcase
   endfunction
@@ -3347,387 +3348,388 @@
       1415: return "u_formatter.u_send_control.g_copy[2].u_copy.state";
       1416: return "u_formatter.u_sender.crc";
       1417: return "u_formatter.u_sender.crc_sent";
-      1418: return "u_formatter.u_sender.cut";
-      1419: return "u_formatter.u_sender.dbe_count";
-      1420: return "u_formatter.u_sender.fault";
-      1421: return "u_formatter.u_sender.fault_parity";
-      1422: return "u_formatter.u_sender.fifo_count";
-      1423: return "u_formatter.u_sender.fifo_mem";
-      1424: return "u_formatter.u_sender.fifo_par";
-      1425: return "u_formatter.u_sender.fifo_rd";
-      1426: return "u_formatter.u_sender.fifo_wr";
-      1427: return "u_formatter.u_sender.first_dbe_bunch";
-      1428: return "u_formatter.u_sender.first_dbe_valid";
-      1429: return "u_formatter.u_sender.geometry_par";
-      1430: return "u_formatter.u_sender.header_par_q";
-      1431: return "u_formatter.u_sender.header_q";
-      1432: return "u_formatter.u_sender.idx";
-      1433: return "u_formatter.u_sender.idx_par";
-      1434: return "u_formatter.u_sender.integral_par_q";
-      1435: return "u_formatter.u_sender.integral_parity";
-      1436: return "u_formatter.u_sender.integral_q";
-      1437: return "u_formatter.u_sender.length_q";
-      1438: return "u_formatter.u_sender.m_axis_tdata";
-      1439: return "u_formatter.u_sender.m_axis_tlast";
-      1440: return "u_formatter.u_sender.m_axis_tvalid";
-      1441: return "u_formatter.u_sender.record_bad";
-      1442: return "u_formatter.u_sender.record_open";
-      1443: return "u_formatter.u_sender.reserved";
-      1444: return "u_formatter.u_sender.reserved_par";
-      1445: return "u_formatter.u_sender.sbe_count";
-      1446: return "u_formatter.u_sender.section";
-      1447: return "u_formatter.u_sender.trailer_par";
-      1448: return "u_formatter.u_sender.u_desc.g_copy[0].u_copy.state";
-      1449: return "u_formatter.u_sender.u_desc.g_copy[1].u_copy.state";
-      1450: return "u_formatter.u_sender.u_desc.g_copy[2].u_copy.state";
-      1451: return "u_formatter.u_sender.u_word_copy.state";
-      1452: return "u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state";
-      1453: return "u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state";
-      1454: return "u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state";
-      1455: return "u_formatter.u_sender.untrusted_par_q";
-      1456: return "u_formatter.u_sender.untrusted_q";
-      1457: return "u_formatter.u_sender.untrusted_words";
-      1458: return "u_formatter.u_sender.word_q";
-      1459: return "u_formatter.u_skip.addend_par_q";
-      1460: return "u_formatter.u_skip.addend_q";
-      1461: return "u_formatter.u_skip.changed_q";
-      1462: return "u_formatter.u_skip.count";
-      1463: return "u_formatter.u_skip.err_q";
-      1464: return "u_formatter.u_skip.par_q";
-      1465: return "u_formatter.u_skip.serving_q";
-      1466: return "u_formatter.u_skip.u_count_copy.state";
-      1467: return "u_formatter.u_skip.u_pending.g_copy[0].u_copy.state";
-      1468: return "u_formatter.u_skip.u_pending.g_copy[1].u_copy.state";
-      1469: return "u_formatter.u_skip.u_pending.g_copy[2].u_copy.state";
-      1470: return "u_formatter.u_skip.value";
-      1471: return "u_formatter.u_skip.value_par";
-      1472: return "u_err_mgr.bist_acc_q.active";
-      1473: return "u_err_mgr.bist_acc_q.addr";
-      1474: return "u_err_mgr.bist_acc_q.ce";
-      1475: return "u_err_mgr.bist_acc_q.check";
-      1476: return "u_err_mgr.bist_acc_q.clear";
-      1477: return "u_err_mgr.bist_acc_q.data";
-      1478: return "u_err_mgr.bist_acc_q.expect_bit";
-      1479: return "u_err_mgr.bist_acc_q.we";
-      1480: return "u_err_mgr.bist_fmt_q.active";
-      1481: return "u_err_mgr.bist_fmt_q.addr";
-      1482: return "u_err_mgr.bist_fmt_q.ce";
-      1483: return "u_err_mgr.bist_fmt_q.check";
-      1484: return "u_err_mgr.bist_fmt_q.clear";
-      1485: return "u_err_mgr.bist_fmt_q.data";
-      1486: return "u_err_mgr.bist_fmt_q.expect_bit";
-      1487: return "u_err_mgr.bist_fmt_q.we";
-      1488: return "u_err_mgr.bist_prx_q.active";
-      1489: return "u_err_mgr.bist_prx_q.addr";
-      1490: return "u_err_mgr.bist_prx_q.ce";
-      1491: return "u_err_mgr.bist_prx_q.check";
-      1492: return "u_err_mgr.bist_prx_q.clear";
-      1493: return "u_err_mgr.bist_prx_q.data";
-      1494: return "u_err_mgr.bist_prx_q.expect_bit";
-      1495: return "u_err_mgr.bist_prx_q.we";
-      1496: return "u_err_mgr.bist_rf_q.active";
-      1497: return "u_err_mgr.bist_rf_q.addr";
-      1498: return "u_err_mgr.bist_rf_q.ce";
-      1499: return "u_err_mgr.bist_rf_q.check";
-      1500: return "u_err_mgr.bist_rf_q.clear";
-      1501: return "u_err_mgr.bist_rf_q.data";
-      1502: return "u_err_mgr.bist_rf_q.expect_bit";
-      1503: return "u_err_mgr.bist_rf_q.we";
-      1504: return "u_err_mgr.g_map[0].u_map.found_par_q";
-      1505: return "u_err_mgr.g_map[0].u_map.found_q.any_ag_parity";
-      1506: return "u_err_mgr.g_map[0].u_map.found_q.any_early";
-      1507: return "u_err_mgr.g_map[0].u_map.found_q.any_jump";
-      1508: return "u_err_mgr.g_map[0].u_map.found_q.any_late";
-      1509: return "u_err_mgr.g_map[0].u_map.found_q.any_missing";
-      1510: return "u_err_mgr.g_map[0].u_map.found_q.any_parity";
-      1511: return "u_err_mgr.g_map[0].u_map.found_q.any_strobe";
-      1512: return "u_err_mgr.g_map[0].u_map.found_q.any_timeout";
-      1513: return "u_err_mgr.g_map[0].u_map.found_q.excl_a";
-      1514: return "u_err_mgr.g_map[0].u_map.found_q.excl_seen";
-      1515: return "u_err_mgr.g_map[0].u_map.found_q.hist_a";
-      1516: return "u_err_mgr.g_map[0].u_map.found_q.hist_seen";
-      1517: return "u_err_mgr.g_map[0].u_map.found_q.inc_bcr";
-      1518: return "u_err_mgr.g_map[0].u_map.found_q.inc_coef";
-      1519: return "u_err_mgr.g_map[0].u_map.found_q.inc_excluded";
-      1520: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe";
-      1521: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe";
-      1522: return "u_err_mgr.g_map[0].u_map.found_q.inc_saturated";
-      1523: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe";
-      1524: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe";
-      1525: return "u_err_mgr.g_map[0].u_map.found_q.jump_b";
-      1526: return "u_err_mgr.g_map[0].u_map.found_q.jump_seen";
-      1527: return "u_err_mgr.g_map[0].u_map.found_q.open";
-      1528: return "u_err_mgr.g_map[0].u_map.found_q.open_nibble";
-      1529: return "u_err_mgr.g_map[0].u_map.found_q.open_orbit";
-      1530: return "u_err_mgr.g_map[0].u_map.found_q.port_or";
-      1531: return "u_err_mgr.g_map[0].u_map.found_q.slot_a";
-      1532: return "u_err_mgr.g_map[0].u_map.found_q.slot_seen";
-      1533: return "u_err_mgr.g_map[0].u_map.found_q.tag_or";
-      1534: return "u_err_mgr.g_map[0].u_map.map_par";
-      1535: return "u_err_mgr.g_map[0].u_map.map_q.excl_first";
-      1536: return "u_err_mgr.g_map[0].u_map.map_q.excluded";
-      1537: return "u_err_mgr.g_map[0].u_map.map_q.first_orbit";
-      1538: return "u_err_mgr.g_map[0].u_map.map_q.hist_dbe";
-      1539: return "u_err_mgr.g_map[0].u_map.map_q.hist_first";
-      1540: return "u_err_mgr.g_map[0].u_map.map_q.hist_sbe";
-      1541: return "u_err_mgr.g_map[0].u_map.map_q.jump_pos";
-      1542: return "u_err_mgr.g_map[0].u_map.map_q.nibble";
-      1543: return "u_err_mgr.g_map[0].u_map.map_q.saturated";
-      1544: return "u_err_mgr.g_map[0].u_map.map_q.slot_dbe";
-      1545: return "u_err_mgr.g_map[0].u_map.map_q.slot_sbe";
-      1546: return "u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity";
-      1547: return "u_err_mgr.g_map[0].u_map.map_q.w14.coef_events";
-      1548: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch";
-      1549: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid";
-      1550: return "u_err_mgr.g_map[0].u_map.map_q.w14.reserved";
-      1551: return "u_err_mgr.g_map[0].u_map.map_q.w14.spare";
-      1552: return "u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid";
-      1553: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count";
-      1554: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early";
-      1555: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump";
-      1556: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late";
-      1557: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing";
-      1558: return "u_err_mgr.g_map[0].u_map.map_q.w7.parity";
-      1559: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_flags";
-      1560: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags";
-      1561: return "u_err_mgr.g_map[0].u_map.map_q.w7.strobe";
-      1562: return "u_err_mgr.g_map[0].u_map.map_q.w7.timeout";
-      1563: return "u_err_mgr.g_map[0].u_map.reopen_store.nibble";
-      1564: return "u_err_mgr.g_map[0].u_map.reopen_store.nibble_par";
-      1565: return "u_err_mgr.g_map[0].u_map.reopen_store.orbit";
-      1566: return "u_err_mgr.g_map[0].u_map.reopen_store.orbit_par";
-      1567: return "u_err_mgr.g_map[0].u_map.u_reopen.g_copy[0].u_copy.state";
-      1568: return "u_err_mgr.g_map[0].u_map.u_reopen.g_copy[1].u_copy.state";
-      1569: return "u_err_mgr.g_map[0].u_map.u_reopen.g_copy[2].u_copy.state";
-      1570: return "u_err_mgr.g_map[1].u_map.found_par_q";
-      1571: return "u_err_mgr.g_map[1].u_map.found_q.any_ag_parity";
-      1572: return "u_err_mgr.g_map[1].u_map.found_q.any_early";
-      1573: return "u_err_mgr.g_map[1].u_map.found_q.any_jump";
-      1574: return "u_err_mgr.g_map[1].u_map.found_q.any_late";
-      1575: return "u_err_mgr.g_map[1].u_map.found_q.any_missing";
-      1576: return "u_err_mgr.g_map[1].u_map.found_q.any_parity";
-      1577: return "u_err_mgr.g_map[1].u_map.found_q.any_strobe";
-      1578: return "u_err_mgr.g_map[1].u_map.found_q.any_timeout";
-      1579: return "u_err_mgr.g_map[1].u_map.found_q.excl_a";
-      1580: return "u_err_mgr.g_map[1].u_map.found_q.excl_seen";
-      1581: return "u_err_mgr.g_map[1].u_map.found_q.hist_a";
-      1582: return "u_err_mgr.g_map[1].u_map.found_q.hist_seen";
-      1583: return "u_err_mgr.g_map[1].u_map.found_q.inc_bcr";
-      1584: return "u_err_mgr.g_map[1].u_map.found_q.inc_coef";
-      1585: return "u_err_mgr.g_map[1].u_map.found_q.inc_excluded";
-      1586: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe";
-      1587: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe";
-      1588: return "u_err_mgr.g_map[1].u_map.found_q.inc_saturated";
-      1589: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe";
-      1590: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe";
-      1591: return "u_err_mgr.g_map[1].u_map.found_q.jump_b";
-      1592: return "u_err_mgr.g_map[1].u_map.found_q.jump_seen";
-      1593: return "u_err_mgr.g_map[1].u_map.found_q.open";
-      1594: return "u_err_mgr.g_map[1].u_map.found_q.open_nibble";
-      1595: return "u_err_mgr.g_map[1].u_map.found_q.open_orbit";
-      1596: return "u_err_mgr.g_map[1].u_map.found_q.port_or";
-      1597: return "u_err_mgr.g_map[1].u_map.found_q.slot_a";
-      1598: return "u_err_mgr.g_map[1].u_map.found_q.slot_seen";
-      1599: return "u_err_mgr.g_map[1].u_map.found_q.tag_or";
-      1600: return "u_err_mgr.g_map[1].u_map.map_par";
-      1601: return "u_err_mgr.g_map[1].u_map.map_q.excl_first";
-      1602: return "u_err_mgr.g_map[1].u_map.map_q.excluded";
-      1603: return "u_err_mgr.g_map[1].u_map.map_q.first_orbit";
-      1604: return "u_err_mgr.g_map[1].u_map.map_q.hist_dbe";
-      1605: return "u_err_mgr.g_map[1].u_map.map_q.hist_first";
-      1606: return "u_err_mgr.g_map[1].u_map.map_q.hist_sbe";
-      1607: return "u_err_mgr.g_map[1].u_map.map_q.jump_pos";
-      1608: return "u_err_mgr.g_map[1].u_map.map_q.nibble";
-      1609: return "u_err_mgr.g_map[1].u_map.map_q.saturated";
-      1610: return "u_err_mgr.g_map[1].u_map.map_q.slot_dbe";
-      1611: return "u_err_mgr.g_map[1].u_map.map_q.slot_sbe";
-      1612: return "u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity";
-      1613: return "u_err_mgr.g_map[1].u_map.map_q.w14.coef_events";
-      1614: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch";
-      1615: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid";
-      1616: return "u_err_mgr.g_map[1].u_map.map_q.w14.reserved";
-      1617: return "u_err_mgr.g_map[1].u_map.map_q.w14.spare";
-      1618: return "u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid";
-      1619: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count";
-      1620: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early";
-      1621: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump";
-      1622: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late";
-      1623: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing";
-      1624: return "u_err_mgr.g_map[1].u_map.map_q.w7.parity";
-      1625: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_flags";
-      1626: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags";
-      1627: return "u_err_mgr.g_map[1].u_map.map_q.w7.strobe";
-      1628: return "u_err_mgr.g_map[1].u_map.map_q.w7.timeout";
-      1629: return "u_err_mgr.g_map[1].u_map.reopen_store.nibble";
-      1630: return "u_err_mgr.g_map[1].u_map.reopen_store.nibble_par";
-      1631: return "u_err_mgr.g_map[1].u_map.reopen_store.orbit";
-      1632: return "u_err_mgr.g_map[1].u_map.reopen_store.orbit_par";
-      1633: return "u_err_mgr.g_map[1].u_map.u_reopen.g_copy[0].u_copy.state";
-      1634: return "u_err_mgr.g_map[1].u_map.u_reopen.g_copy[1].u_copy.state";
-      1635: return "u_err_mgr.g_map[1].u_map.u_reopen.g_copy[2].u_copy.state";
-      1636: return "u_err_mgr.g_map[2].u_map.found_par_q";
-      1637: return "u_err_mgr.g_map[2].u_map.found_q.any_ag_parity";
-      1638: return "u_err_mgr.g_map[2].u_map.found_q.any_early";
-      1639: return "u_err_mgr.g_map[2].u_map.found_q.any_jump";
-      1640: return "u_err_mgr.g_map[2].u_map.found_q.any_late";
-      1641: return "u_err_mgr.g_map[2].u_map.found_q.any_missing";
-      1642: return "u_err_mgr.g_map[2].u_map.found_q.any_parity";
-      1643: return "u_err_mgr.g_map[2].u_map.found_q.any_strobe";
-      1644: return "u_err_mgr.g_map[2].u_map.found_q.any_timeout";
-      1645: return "u_err_mgr.g_map[2].u_map.found_q.excl_a";
-      1646: return "u_err_mgr.g_map[2].u_map.found_q.excl_seen";
-      1647: return "u_err_mgr.g_map[2].u_map.found_q.hist_a";
-      1648: return "u_err_mgr.g_map[2].u_map.found_q.hist_seen";
-      1649: return "u_err_mgr.g_map[2].u_map.found_q.inc_bcr";
-      1650: return "u_err_mgr.g_map[2].u_map.found_q.inc_coef";
-      1651: return "u_err_mgr.g_map[2].u_map.found_q.inc_excluded";
-      1652: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe";
-      1653: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe";
-      1654: return "u_err_mgr.g_map[2].u_map.found_q.inc_saturated";
-      1655: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe";
-      1656: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe";
-      1657: return "u_err_mgr.g_map[2].u_map.found_q.jump_b";
-      1658: return "u_err_mgr.g_map[2].u_map.found_q.jump_seen";
-      1659: return "u_err_mgr.g_map[2].u_map.found_q.open";
-      1660: return "u_err_mgr.g_map[2].u_map.found_q.open_nibble";
-      1661: return "u_err_mgr.g_map[2].u_map.found_q.open_orbit";
-      1662: return "u_err_mgr.g_map[2].u_map.found_q.port_or";
-      1663: return "u_err_mgr.g_map[2].u_map.found_q.slot_a";
-      1664: return "u_err_mgr.g_map[2].u_map.found_q.slot_seen";
-      1665: return "u_err_mgr.g_map[2].u_map.found_q.tag_or";
-      1666: return "u_err_mgr.g_map[2].u_map.map_par";
-      1667: return "u_err_mgr.g_map[2].u_map.map_q.excl_first";
-      1668: return "u_err_mgr.g_map[2].u_map.map_q.excluded";
-      1669: return "u_err_mgr.g_map[2].u_map.map_q.first_orbit";
-      1670: return "u_err_mgr.g_map[2].u_map.map_q.hist_dbe";
-      1671: return "u_err_mgr.g_map[2].u_map.map_q.hist_first";
-      1672: return "u_err_mgr.g_map[2].u_map.map_q.hist_sbe";
-      1673: return "u_err_mgr.g_map[2].u_map.map_q.jump_pos";
-      1674: return "u_err_mgr.g_map[2].u_map.map_q.nibble";
-      1675: return "u_err_mgr.g_map[2].u_map.map_q.saturated";
-      1676: return "u_err_mgr.g_map[2].u_map.map_q.slot_dbe";
-      1677: return "u_err_mgr.g_map[2].u_map.map_q.slot_sbe";
-      1678: return "u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity";
-      1679: return "u_err_mgr.g_map[2].u_map.map_q.w14.coef_events";
-      1680: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch";
-      1681: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid";
-      1682: return "u_err_mgr.g_map[2].u_map.map_q.w14.reserved";
-      1683: return "u_err_mgr.g_map[2].u_map.map_q.w14.spare";
-      1684: return "u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid";
-      1685: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count";
-      1686: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early";
-      1687: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump";
-      1688: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late";
-      1689: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing";
-      1690: return "u_err_mgr.g_map[2].u_map.map_q.w7.parity";
-      1691: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_flags";
-      1692: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags";
-      1693: return "u_err_mgr.g_map[2].u_map.map_q.w7.strobe";
-      1694: return "u_err_mgr.g_map[2].u_map.map_q.w7.timeout";
-      1695: return "u_err_mgr.g_map[2].u_map.reopen_store.nibble";
-      1696: return "u_err_mgr.g_map[2].u_map.reopen_store.nibble_par";
-      1697: return "u_err_mgr.g_map[2].u_map.reopen_store.orbit";
-      1698: return "u_err_mgr.g_map[2].u_map.reopen_store.orbit_par";
-      1699: return "u_err_mgr.g_map[2].u_map.u_reopen.g_copy[0].u_copy.state";
-      1700: return "u_err_mgr.g_map[2].u_map.u_reopen.g_copy[1].u_copy.state";
-      1701: return "u_err_mgr.g_map[2].u_map.u_reopen.g_copy[2].u_copy.state";
-      1702: return "u_err_mgr.g_map[3].u_map.found_par_q";
-      1703: return "u_err_mgr.g_map[3].u_map.found_q.any_ag_parity";
-      1704: return "u_err_mgr.g_map[3].u_map.found_q.any_early";
-      1705: return "u_err_mgr.g_map[3].u_map.found_q.any_jump";
-      1706: return "u_err_mgr.g_map[3].u_map.found_q.any_late";
-      1707: return "u_err_mgr.g_map[3].u_map.found_q.any_missing";
-      1708: return "u_err_mgr.g_map[3].u_map.found_q.any_parity";
-      1709: return "u_err_mgr.g_map[3].u_map.found_q.any_strobe";
-      1710: return "u_err_mgr.g_map[3].u_map.found_q.any_timeout";
-      1711: return "u_err_mgr.g_map[3].u_map.found_q.excl_a";
-      1712: return "u_err_mgr.g_map[3].u_map.found_q.excl_seen";
-      1713: return "u_err_mgr.g_map[3].u_map.found_q.hist_a";
-      1714: return "u_err_mgr.g_map[3].u_map.found_q.hist_seen";
-      1715: return "u_err_mgr.g_map[3].u_map.found_q.inc_bcr";
-      1716: return "u_err_mgr.g_map[3].u_map.found_q.inc_coef";
-      1717: return "u_err_mgr.g_map[3].u_map.found_q.inc_excluded";
-      1718: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe";
-      1719: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe";
-      1720: return "u_err_mgr.g_map[3].u_map.found_q.inc_saturated";
-      1721: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe";
-      1722: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe";
-      1723: return "u_err_mgr.g_map[3].u_map.found_q.jump_b";
-      1724: return "u_err_mgr.g_map[3].u_map.found_q.jump_seen";
-      1725: return "u_err_mgr.g_map[3].u_map.found_q.open";
-      1726: return "u_err_mgr.g_map[3].u_map.found_q.open_nibble";
-      1727: return "u_err_mgr.g_map[3].u_map.found_q.open_orbit";
-      1728: return "u_err_mgr.g_map[3].u_map.found_q.port_or";
-      1729: return "u_err_mgr.g_map[3].u_map.found_q.slot_a";
-      1730: return "u_err_mgr.g_map[3].u_map.found_q.slot_seen";
-      1731: return "u_err_mgr.g_map[3].u_map.found_q.tag_or";
-      1732: return "u_err_mgr.g_map[3].u_map.map_par";
-      1733: return "u_err_mgr.g_map[3].u_map.map_q.excl_first";
-      1734: return "u_err_mgr.g_map[3].u_map.map_q.excluded";
-      1735: return "u_err_mgr.g_map[3].u_map.map_q.first_orbit";
-      1736: return "u_err_mgr.g_map[3].u_map.map_q.hist_dbe";
-      1737: return "u_err_mgr.g_map[3].u_map.map_q.hist_first";
-      1738: return "u_err_mgr.g_map[3].u_map.map_q.hist_sbe";
-      1739: return "u_err_mgr.g_map[3].u_map.map_q.jump_pos";
-      1740: return "u_err_mgr.g_map[3].u_map.map_q.nibble";
-      1741: return "u_err_mgr.g_map[3].u_map.map_q.saturated";
-      1742: return "u_err_mgr.g_map[3].u_map.map_q.slot_dbe";
-      1743: return "u_err_mgr.g_map[3].u_map.map_q.slot_sbe";
-      1744: return "u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity";
-      1745: return "u_err_mgr.g_map[3].u_map.map_q.w14.coef_events";
-      1746: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch";
-      1747: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid";
-      1748: return "u_err_mgr.g_map[3].u_map.map_q.w14.reserved";
-      1749: return "u_err_mgr.g_map[3].u_map.map_q.w14.spare";
-      1750: return "u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid";
-      1751: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count";
-      1752: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early";
-      1753: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump";
-      1754: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late";
-      1755: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing";
-      1756: return "u_err_mgr.g_map[3].u_map.map_q.w7.parity";
-      1757: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_flags";
-      1758: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags";
-      1759: return "u_err_mgr.g_map[3].u_map.map_q.w7.strobe";
-      1760: return "u_err_mgr.g_map[3].u_map.map_q.w7.timeout";
-      1761: return "u_err_mgr.g_map[3].u_map.reopen_store.nibble";
-      1762: return "u_err_mgr.g_map[3].u_map.reopen_store.nibble_par";
-      1763: return "u_err_mgr.g_map[3].u_map.reopen_store.orbit";
-      1764: return "u_err_mgr.g_map[3].u_map.reopen_store.orbit_par";
-      1765: return "u_err_mgr.g_map[3].u_map.u_reopen.g_copy[0].u_copy.state";
-      1766: return "u_err_mgr.g_map[3].u_map.u_reopen.g_copy[1].u_copy.state";
-      1767: return "u_err_mgr.g_map[3].u_map.u_reopen.g_copy[2].u_copy.state";
-      1768: return "u_err_mgr.u_block_count.g_copy[0].u_copy.state";
-      1769: return "u_err_mgr.u_block_count.g_copy[1].u_copy.state";
-      1770: return "u_err_mgr.u_block_count.g_copy[2].u_copy.state";
-      1771: return "u_err_mgr.u_code_inc.g_copy[0].u_copy.state";
-      1772: return "u_err_mgr.u_code_inc.g_copy[1].u_copy.state";
-      1773: return "u_err_mgr.u_code_inc.g_copy[2].u_copy.state";
-      1774: return "u_err_mgr.u_control.g_copy[0].u_copy.state";
-      1775: return "u_err_mgr.u_control.g_copy[1].u_copy.state";
-      1776: return "u_err_mgr.u_control.g_copy[2].u_copy.state";
-      1777: return "u_err_mgr.u_handover.g_copy[0].u_copy.state";
-      1778: return "u_err_mgr.u_handover.g_copy[1].u_copy.state";
-      1779: return "u_err_mgr.u_handover.g_copy[2].u_copy.state";
-      1780: return "u_err_mgr.u_held.g_copy[0].u_copy.state";
-      1781: return "u_err_mgr.u_held.g_copy[1].u_copy.state";
-      1782: return "u_err_mgr.u_held.g_copy[2].u_copy.state";
-      1783: return "u_err_mgr.u_pending.g_copy[0].u_copy.state";
-      1784: return "u_err_mgr.u_pending.g_copy[1].u_copy.state";
-      1785: return "u_err_mgr.u_pending.g_copy[2].u_copy.state";
-      1786: return "u_err_mgr.u_selftest.addr";
-      1787: return "u_err_mgr.u_selftest.busy";
-      1788: return "u_err_mgr.u_selftest.cmd.active";
-      1789: return "u_err_mgr.u_selftest.cmd.addr";
-      1790: return "u_err_mgr.u_selftest.cmd.ce";
-      1791: return "u_err_mgr.u_selftest.cmd.check";
-      1792: return "u_err_mgr.u_selftest.cmd.clear";
-      1793: return "u_err_mgr.u_selftest.cmd.data";
-      1794: return "u_err_mgr.u_selftest.cmd.expect_bit";
-      1795: return "u_err_mgr.u_selftest.cmd.we";
-      1796: return "u_err_mgr.u_selftest.done";
-      1797: return "u_err_mgr.u_selftest.state";
-      1798: return "u_err_mgr.u_selftest.write_step";
+      1418: return "u_formatter.u_sender.dbe_count";
+      1419: return "u_formatter.u_sender.fault";
+      1420: return "u_formatter.u_sender.fault_parity";
+      1421: return "u_formatter.u_sender.fifo_count";
+      1422: return "u_formatter.u_sender.fifo_mem";
+      1423: return "u_formatter.u_sender.fifo_par";
+      1424: return "u_formatter.u_sender.fifo_rd";
+      1425: return "u_formatter.u_sender.fifo_wr";
+      1426: return "u_formatter.u_sender.first_dbe_bunch";
+      1427: return "u_formatter.u_sender.first_dbe_valid";
+      1428: return "u_formatter.u_sender.geometry_par";
+      1429: return "u_formatter.u_sender.header_par_q";
+      1430: return "u_formatter.u_sender.header_q";
+      1431: return "u_formatter.u_sender.idx";
+      1432: return "u_formatter.u_sender.idx_par";
+      1433: return "u_formatter.u_sender.integral_par_q";
+      1434: return "u_formatter.u_sender.integral_parity";
+      1435: return "u_formatter.u_sender.integral_q";
+      1436: return "u_formatter.u_sender.length_q";
+      1437: return "u_formatter.u_sender.m_axis_tdata";
+      1438: return "u_formatter.u_sender.m_axis_tlast";
+      1439: return "u_formatter.u_sender.m_axis_tvalid";
+      1440: return "u_formatter.u_sender.record_bad";
+      1441: return "u_formatter.u_sender.reserved";
+      1442: return "u_formatter.u_sender.reserved_par";
+      1443: return "u_formatter.u_sender.sbe_count";
+      1444: return "u_formatter.u_sender.section";
+      1445: return "u_formatter.u_sender.trailer_par";
+      1446: return "u_formatter.u_sender.u_desc.g_copy[0].u_copy.state";
+      1447: return "u_formatter.u_sender.u_desc.g_copy[1].u_copy.state";
+      1448: return "u_formatter.u_sender.u_desc.g_copy[2].u_copy.state";
+      1449: return "u_formatter.u_sender.u_record_state.g_copy[0].u_copy.state";
+      1450: return "u_formatter.u_sender.u_record_state.g_copy[1].u_copy.state";
+      1451: return "u_formatter.u_sender.u_record_state.g_copy[2].u_copy.state";
+      1452: return "u_formatter.u_sender.u_word_copy.state";
+      1453: return "u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state";
+      1454: return "u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state";
+      1455: return "u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state";
+      1456: return "u_formatter.u_sender.untrusted_par_q";
+      1457: return "u_formatter.u_sender.untrusted_q";
+      1458: return "u_formatter.u_sender.untrusted_words";
+      1459: return "u_formatter.u_sender.word_q";
+      1460: return "u_formatter.u_skip.addend_par_q";
+      1461: return "u_formatter.u_skip.addend_q";
+      1462: return "u_formatter.u_skip.changed_q";
+      1463: return "u_formatter.u_skip.count";
+      1464: return "u_formatter.u_skip.err_q";
+      1465: return "u_formatter.u_skip.par_q";
+      1466: return "u_formatter.u_skip.serving_q";
+      1467: return "u_formatter.u_skip.u_count_copy.state";
+      1468: return "u_formatter.u_skip.u_pending.g_copy[0].u_copy.state";
+      1469: return "u_formatter.u_skip.u_pending.g_copy[1].u_copy.state";
+      1470: return "u_formatter.u_skip.u_pending.g_copy[2].u_copy.state";
+      1471: return "u_formatter.u_skip.value";
+      1472: return "u_formatter.u_skip.value_par";
+      1473: return "u_err_mgr.bist_acc_q.active";
+      1474: return "u_err_mgr.bist_acc_q.addr";
+      1475: return "u_err_mgr.bist_acc_q.ce";
+      1476: return "u_err_mgr.bist_acc_q.check";
+      1477: return "u_err_mgr.bist_acc_q.clear";
+      1478: return "u_err_mgr.bist_acc_q.data";
+      1479: return "u_err_mgr.bist_acc_q.expect_bit";
+      1480: return "u_err_mgr.bist_acc_q.we";
+      1481: return "u_err_mgr.bist_fmt_q.active";
+      1482: return "u_err_mgr.bist_fmt_q.addr";
+      1483: return "u_err_mgr.bist_fmt_q.ce";
+      1484: return "u_err_mgr.bist_fmt_q.check";
+      1485: return "u_err_mgr.bist_fmt_q.clear";
+      1486: return "u_err_mgr.bist_fmt_q.data";
+      1487: return "u_err_mgr.bist_fmt_q.expect_bit";
+      1488: return "u_err_mgr.bist_fmt_q.we";
+      1489: return "u_err_mgr.bist_prx_q.active";
+      1490: return "u_err_mgr.bist_prx_q.addr";
+      1491: return "u_err_mgr.bist_prx_q.ce";
+      1492: return "u_err_mgr.bist_prx_q.check";
+      1493: return "u_err_mgr.bist_prx_q.clear";
+      1494: return "u_err_mgr.bist_prx_q.data";
+      1495: return "u_err_mgr.bist_prx_q.expect_bit";
+      1496: return "u_err_mgr.bist_prx_q.we";
+      1497: return "u_err_mgr.bist_rf_q.active";
+      1498: return "u_err_mgr.bist_rf_q.addr";
+      1499: return "u_err_mgr.bist_rf_q.ce";
+      1500: return "u_err_mgr.bist_rf_q.check";
+      1501: return "u_err_mgr.bist_rf_q.clear";
+      1502: return "u_err_mgr.bist_rf_q.data";
+      1503: return "u_err_mgr.bist_rf_q.expect_bit";
+      1504: return "u_err_mgr.bist_rf_q.we";
+      1505: return "u_err_mgr.g_map[0].u_map.found_par_q";
+      1506: return "u_err_mgr.g_map[0].u_map.found_q.any_ag_parity";
+      1507: return "u_err_mgr.g_map[0].u_map.found_q.any_early";
+      1508: return "u_err_mgr.g_map[0].u_map.found_q.any_jump";
+      1509: return "u_err_mgr.g_map[0].u_map.found_q.any_late";
+      1510: return "u_err_mgr.g_map[0].u_map.found_q.any_missing";
+      1511: return "u_err_mgr.g_map[0].u_map.found_q.any_parity";
+      1512: return "u_err_mgr.g_map[0].u_map.found_q.any_strobe";
+      1513: return "u_err_mgr.g_map[0].u_map.found_q.any_timeout";
+      1514: return "u_err_mgr.g_map[0].u_map.found_q.excl_a";
+      1515: return "u_err_mgr.g_map[0].u_map.found_q.excl_seen";
+      1516: return "u_err_mgr.g_map[0].u_map.found_q.hist_a";
+      1517: return "u_err_mgr.g_map[0].u_map.found_q.hist_seen";
+      1518: return "u_err_mgr.g_map[0].u_map.found_q.inc_bcr";
+      1519: return "u_err_mgr.g_map[0].u_map.found_q.inc_coef";
+      1520: return "u_err_mgr.g_map[0].u_map.found_q.inc_excluded";
+      1521: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe";
+      1522: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe";
+      1523: return "u_err_mgr.g_map[0].u_map.found_q.inc_saturated";
+      1524: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe";
+      1525: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe";
+      1526: return "u_err_mgr.g_map[0].u_map.found_q.jump_b";
+      1527: return "u_err_mgr.g_map[0].u_map.found_q.jump_seen";
+      1528: return "u_err_mgr.g_map[0].u_map.found_q.open";
+      1529: return "u_err_mgr.g_map[0].u_map.found_q.open_nibble";
+      1530: return "u_err_mgr.g_map[0].u_map.found_q.open_orbit";
+      1531: return "u_err_mgr.g_map[0].u_map.found_q.port_or";
+      1532: return "u_err_mgr.g_map[0].u_map.found_q.slot_a";
+      1533: return "u_err_mgr.g_map[0].u_map.found_q.slot_seen";
+      1534: return "u_err_mgr.g_map[0].u_map.found_q.tag_or";
+      1535: return "u_err_mgr.g_map[0].u_map.map_par";
+      1536: return "u_err_mgr.g_map[0].u_map.map_q.excl_first";
+      1537: return "u_err_mgr.g_map[0].u_map.map_q.excluded";
+      1538: return "u_err_mgr.g_map[0].u_map.map_q.first_orbit";
+      1539: return "u_err_mgr.g_map[0].u_map.map_q.hist_dbe";
+      1540: return "u_err_mgr.g_map[0].u_map.map_q.hist_first";
+      1541: return "u_err_mgr.g_map[0].u_map.map_q.hist_sbe";
+      1542: return "u_err_mgr.g_map[0].u_map.map_q.jump_pos";
+      1543: return "u_err_mgr.g_map[0].u_map.map_q.nibble";
+      1544: return "u_err_mgr.g_map[0].u_map.map_q.saturated";
+      1545: return "u_err_mgr.g_map[0].u_map.map_q.slot_dbe";
+      1546: return "u_err_mgr.g_map[0].u_map.map_q.slot_sbe";
+      1547: return "u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity";
+      1548: return "u_err_mgr.g_map[0].u_map.map_q.w14.coef_events";
+      1549: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch";
+      1550: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid";
+      1551: return "u_err_mgr.g_map[0].u_map.map_q.w14.reserved";
+      1552: return "u_err_mgr.g_map[0].u_map.map_q.w14.spare";
+      1553: return "u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid";
+      1554: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count";
+      1555: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early";
+      1556: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump";
+      1557: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late";
+      1558: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing";
+      1559: return "u_err_mgr.g_map[0].u_map.map_q.w7.parity";
+      1560: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_flags";
+      1561: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags";
+      1562: return "u_err_mgr.g_map[0].u_map.map_q.w7.strobe";
+      1563: return "u_err_mgr.g_map[0].u_map.map_q.w7.timeout";
+      1564: return "u_err_mgr.g_map[0].u_map.reopen_store.nibble";
+      1565: return "u_err_mgr.g_map[0].u_map.reopen_store.nibble_par";
+      1566: return "u_err_mgr.g_map[0].u_map.reopen_store.orbit";
+      1567: return "u_err_mgr.g_map[0].u_map.reopen_store.orbit_par";
+      1568: return "u_err_mgr.g_map[0].u_map.u_reopen.g_copy[0].u_copy.state";
+      1569: return "u_err_mgr.g_map[0].u_map.u_reopen.g_copy[1].u_copy.state";
+      1570: return "u_err_mgr.g_map[0].u_map.u_reopen.g_copy[2].u_copy.state";
+      1571: return "u_err_mgr.g_map[1].u_map.found_par_q";
+      1572: return "u_err_mgr.g_map[1].u_map.found_q.any_ag_parity";
+      1573: return "u_err_mgr.g_map[1].u_map.found_q.any_early";
+      1574: return "u_err_mgr.g_map[1].u_map.found_q.any_jump";
+      1575: return "u_err_mgr.g_map[1].u_map.found_q.any_late";
+      1576: return "u_err_mgr.g_map[1].u_map.found_q.any_missing";
+      1577: return "u_err_mgr.g_map[1].u_map.found_q.any_parity";
+      1578: return "u_err_mgr.g_map[1].u_map.found_q.any_strobe";
+      1579: return "u_err_mgr.g_map[1].u_map.found_q.any_timeout";
+      1580: return "u_err_mgr.g_map[1].u_map.found_q.excl_a";
+      1581: return "u_err_mgr.g_map[1].u_map.found_q.excl_seen";
+      1582: return "u_err_mgr.g_map[1].u_map.found_q.hist_a";
+      1583: return "u_err_mgr.g_map[1].u_map.found_q.hist_seen";
+      1584: return "u_err_mgr.g_map[1].u_map.found_q.inc_bcr";
+      1585: return "u_err_mgr.g_map[1].u_map.found_q.inc_coef";
+      1586: return "u_err_mgr.g_map[1].u_map.found_q.inc_excluded";
+      1587: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe";
+      1588: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe";
+      1589: return "u_err_mgr.g_map[1].u_map.found_q.inc_saturated";
+      1590: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe";
+      1591: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe";
+      1592: return "u_err_mgr.g_map[1].u_map.found_q.jump_b";
+      1593: return "u_err_mgr.g_map[1].u_map.found_q.jump_seen";
+      1594: return "u_err_mgr.g_map[1].u_map.found_q.open";
+      1595: return "u_err_mgr.g_map[1].u_map.found_q.open_nibble";
+      1596: return "u_err_mgr.g_map[1].u_map.found_q.open_orbit";
+      1597: return "u_err_mgr.g_map[1].u_map.found_q.port_or";
+      1598: return "u_err_mgr.g_map[1].u_map.found_q.slot_a";
+      1599: return "u_err_mgr.g_map[1].u_map.found_q.slot_seen";
+      1600: return "u_err_mgr.g_map[1].u_map.found_q.tag_or";
+      1601: return "u_err_mgr.g_map[1].u_map.map_par";
+      1602: return "u_err_mgr.g_map[1].u_map.map_q.excl_first";
+      1603: return "u_err_mgr.g_map[1].u_map.map_q.excluded";
+      1604: return "u_err_mgr.g_map[1].u_map.map_q.first_orbit";
+      1605: return "u_err_mgr.g_map[1].u_map.map_q.hist_dbe";
+      1606: return "u_err_mgr.g_map[1].u_map.map_q.hist_first";
+      1607: return "u_err_mgr.g_map[1].u_map.map_q.hist_sbe";
+      1608: return "u_err_mgr.g_map[1].u_map.map_q.jump_pos";
+      1609: return "u_err_mgr.g_map[1].u_map.map_q.nibble";
+      1610: return "u_err_mgr.g_map[1].u_map.map_q.saturated";
+      1611: return "u_err_mgr.g_map[1].u_map.map_q.slot_dbe";
+      1612: return "u_err_mgr.g_map[1].u_map.map_q.slot_sbe";
+      1613: return "u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity";
+      1614: return "u_err_mgr.g_map[1].u_map.map_q.w14.coef_events";
+      1615: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch";
+      1616: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid";
+      1617: return "u_err_mgr.g_map[1].u_map.map_q.w14.reserved";
+      1618: return "u_err_mgr.g_map[1].u_map.map_q.w14.spare";
+      1619: return "u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid";
+      1620: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count";
+      1621: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early";
+      1622: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump";
+      1623: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late";
+      1624: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing";
+      1625: return "u_err_mgr.g_map[1].u_map.map_q.w7.parity";
+      1626: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_flags";
+      1627: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags";
+      1628: return "u_err_mgr.g_map[1].u_map.map_q.w7.strobe";
+      1629: return "u_err_mgr.g_map[1].u_map.map_q.w7.timeout";
+      1630: return "u_err_mgr.g_map[1].u_map.reopen_store.nibble";
+      1631: return "u_err_mgr.g_map[1].u_map.reopen_store.nibble_par";
+      1632: return "u_err_mgr.g_map[1].u_map.reopen_store.orbit";
+      1633: return "u_err_mgr.g_map[1].u_map.reopen_store.orbit_par";
+      1634: return "u_err_mgr.g_map[1].u_map.u_reopen.g_copy[0].u_copy.state";
+      1635: return "u_err_mgr.g_map[1].u_map.u_reopen.g_copy[1].u_copy.state";
+      1636: return "u_err_mgr.g_map[1].u_map.u_reopen.g_copy[2].u_copy.state";
+      1637: return "u_err_mgr.g_map[2].u_map.found_par_q";
+      1638: return "u_err_mgr.g_map[2].u_map.found_q.any_ag_parity";
+      1639: return "u_err_mgr.g_map[2].u_map.found_q.any_early";
+      1640: return "u_err_mgr.g_map[2].u_map.found_q.any_jump";
+      1641: return "u_err_mgr.g_map[2].u_map.found_q.any_late";
+      1642: return "u_err_mgr.g_map[2].u_map.found_q.any_missing";
+      1643: return "u_err_mgr.g_map[2].u_map.found_q.any_parity";
+      1644: return "u_err_mgr.g_map[2].u_map.found_q.any_strobe";
+      1645: return "u_err_mgr.g_map[2].u_map.found_q.any_timeout";
+      1646: return "u_err_mgr.g_map[2].u_map.found_q.excl_a";
+      1647: return "u_err_mgr.g_map[2].u_map.found_q.excl_seen";
+      1648: return "u_err_mgr.g_map[2].u_map.found_q.hist_a";
+      1649: return "u_err_mgr.g_map[2].u_map.found_q.hist_seen";
+      1650: return "u_err_mgr.g_map[2].u_map.found_q.inc_bcr";
+      1651: return "u_err_mgr.g_map[2].u_map.found_q.inc_coef";
+      1652: return "u_err_mgr.g_map[2].u_map.found_q.inc_excluded";
+      1653: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe";
+      1654: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe";
+      1655: return "u_err_mgr.g_map[2].u_map.found_q.inc_saturated";
+      1656: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe";
+      1657: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe";
+      1658: return "u_err_mgr.g_map[2].u_map.found_q.jump_b";
+      1659: return "u_err_mgr.g_map[2].u_map.found_q.jump_seen";
+      1660: return "u_err_mgr.g_map[2].u_map.found_q.open";
+      1661: return "u_err_mgr.g_map[2].u_map.found_q.open_nibble";
+      1662: return "u_err_mgr.g_map[2].u_map.found_q.open_orbit";
+      1663: return "u_err_mgr.g_map[2].u_map.found_q.port_or";
+      1664: return "u_err_mgr.g_map[2].u_map.found_q.slot_a";
+      1665: return "u_err_mgr.g_map[2].u_map.found_q.slot_seen";
+      1666: return "u_err_mgr.g_map[2].u_map.found_q.tag_or";
+      1667: return "u_err_mgr.g_map[2].u_map.map_par";
+      1668: return "u_err_mgr.g_map[2].u_map.map_q.excl_first";
+      1669: return "u_err_mgr.g_map[2].u_map.map_q.excluded";
+      1670: return "u_err_mgr.g_map[2].u_map.map_q.first_orbit";
+      1671: return "u_err_mgr.g_map[2].u_map.map_q.hist_dbe";
+      1672: return "u_err_mgr.g_map[2].u_map.map_q.hist_first";
+      1673: return "u_err_mgr.g_map[2].u_map.map_q.hist_sbe";
+      1674: return "u_err_mgr.g_map[2].u_map.map_q.jump_pos";
+      1675: return "u_err_mgr.g_map[2].u_map.map_q.nibble";
+      1676: return "u_err_mgr.g_map[2].u_map.map_q.saturated";
+      1677: return "u_err_mgr.g_map[2].u_map.map_q.slot_dbe";
+      1678: return "u_err_mgr.g_map[2].u_map.map_q.slot_sbe";
+      1679: return "u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity";
+      1680: return "u_err_mgr.g_map[2].u_map.map_q.w14.coef_events";
+      1681: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch";
+      1682: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid";
+      1683: return "u_err_mgr.g_map[2].u_map.map_q.w14.reserved";
+      1684: return "u_err_mgr.g_map[2].u_map.map_q.w14.spare";
+      1685: return "u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid";
+      1686: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count";
+      1687: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early";
+      1688: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump";
+      1689: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late";
+      1690: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing";
+      1691: return "u_err_mgr.g_map[2].u_map.map_q.w7.parity";
+      1692: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_flags";
+      1693: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags";
+      1694: return "u_err_mgr.g_map[2].u_map.map_q.w7.strobe";
+      1695: return "u_err_mgr.g_map[2].u_map.map_q.w7.timeout";
+      1696: return "u_err_mgr.g_map[2].u_map.reopen_store.nibble";
+      1697: return "u_err_mgr.g_map[2].u_map.reopen_store.nibble_par";
+      1698: return "u_err_mgr.g_map[2].u_map.reopen_store.orbit";
+      1699: return "u_err_mgr.g_map[2].u_map.reopen_store.orbit_par";
+      1700: return "u_err_mgr.g_map[2].u_map.u_reopen.g_copy[0].u_copy.state";
+      1701: return "u_err_mgr.g_map[2].u_map.u_reopen.g_copy[1].u_copy.state";
+      1702: return "u_err_mgr.g_map[2].u_map.u_reopen.g_copy[2].u_copy.state";
+      1703: return "u_err_mgr.g_map[3].u_map.found_par_q";
+      1704: return "u_err_mgr.g_map[3].u_map.found_q.any_ag_parity";
+      1705: return "u_err_mgr.g_map[3].u_map.found_q.any_early";
+      1706: return "u_err_mgr.g_map[3].u_map.found_q.any_jump";
+      1707: return "u_err_mgr.g_map[3].u_map.found_q.any_late";
+      1708: return "u_err_mgr.g_map[3].u_map.found_q.any_missing";
+      1709: return "u_err_mgr.g_map[3].u_map.found_q.any_parity";
+      1710: return "u_err_mgr.g_map[3].u_map.found_q.any_strobe";
+      1711: return "u_err_mgr.g_map[3].u_map.found_q.any_timeout";
+      1712: return "u_err_mgr.g_map[3].u_map.found_q.excl_a";
+      1713: return "u_err_mgr.g_map[3].u_map.found_q.excl_seen";
+      1714: return "u_err_mgr.g_map[3].u_map.found_q.hist_a";
+      1715: return "u_err_mgr.g_map[3].u_map.found_q.hist_seen";
+      1716: return "u_err_mgr.g_map[3].u_map.found_q.inc_bcr";
+      1717: return "u_err_mgr.g_map[3].u_map.found_q.inc_coef";
+      1718: return "u_err_mgr.g_map[3].u_map.found_q.inc_excluded";
+      1719: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe";
+      1720: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe";
+      1721: return "u_err_mgr.g_map[3].u_map.found_q.inc_saturated";
+      1722: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe";
+      1723: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe";
+      1724: return "u_err_mgr.g_map[3].u_map.found_q.jump_b";
+      1725: return "u_err_mgr.g_map[3].u_map.found_q.jump_seen";
+      1726: return "u_err_mgr.g_map[3].u_map.found_q.open";
+      1727: return "u_err_mgr.g_map[3].u_map.found_q.open_nibble";
+      1728: return "u_err_mgr.g_map[3].u_map.found_q.open_orbit";
+      1729: return "u_err_mgr.g_map[3].u_map.found_q.port_or";
+      1730: return "u_err_mgr.g_map[3].u_map.found_q.slot_a";
+      1731: return "u_err_mgr.g_map[3].u_map.found_q.slot_seen";
+      1732: return "u_err_mgr.g_map[3].u_map.found_q.tag_or";
+      1733: return "u_err_mgr.g_map[3].u_map.map_par";
+      1734: return "u_err_mgr.g_map[3].u_map.map_q.excl_first";
+      1735: return "u_err_mgr.g_map[3].u_map.map_q.excluded";
+      1736: return "u_err_mgr.g_map[3].u_map.map_q.first_orbit";
+      1737: return "u_err_mgr.g_map[3].u_map.map_q.hist_dbe";
+      1738: return "u_err_mgr.g_map[3].u_map.map_q.hist_first";
+      1739: return "u_err_mgr.g_map[3].u_map.map_q.hist_sbe";
+      1740: return "u_err_mgr.g_map[3].u_map.map_q.jump_pos";
+      1741: return "u_err_mgr.g_map[3].u_map.map_q.nibble";
+      1742: return "u_err_mgr.g_map[3].u_map.map_q.saturated";
+      1743: return "u_err_mgr.g_map[3].u_map.map_q.slot_dbe";
+      1744: return "u_err_mgr.g_map[3].u_map.map_q.slot_sbe";
+      1745: return "u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity";
+      1746: return "u_err_mgr.g_map[3].u_map.map_q.w14.coef_events";
+      1747: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch";
+      1748: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid";
+      1749: return "u_err_mgr.g_map[3].u_map.map_q.w14.reserved";
+      1750: return "u_err_mgr.g_map[3].u_map.map_q.w14.spare";
+      1751: return "u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid";
+      1752: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count";
+      1753: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early";
+      1754: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump";
+      1755: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late";
+      1756: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing";
+      1757: return "u_err_mgr.g_map[3].u_map.map_q.w7.parity";
+      1758: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_flags";
+      1759: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags";
+      1760: return "u_err_mgr.g_map[3].u_map.map_q.w7.strobe";
+      1761: return "u_err_mgr.g_map[3].u_map.map_q.w7.timeout";
+      1762: return "u_err_mgr.g_map[3].u_map.reopen_store.nibble";
+      1763: return "u_err_mgr.g_map[3].u_map.reopen_store.nibble_par";
+      1764: return "u_err_mgr.g_map[3].u_map.reopen_store.orbit";
+      1765: return "u_err_mgr.g_map[3].u_map.reopen_store.orbit_par";
+      1766: return "u_err_mgr.g_map[3].u_map.u_reopen.g_copy[0].u_copy.state";
+      1767: return "u_err_mgr.g_map[3].u_map.u_reopen.g_copy[1].u_copy.state";
+      1768: return "u_err_mgr.g_map[3].u_map.u_reopen.g_copy[2].u_copy.state";
+      1769: return "u_err_mgr.u_block_count.g_copy[0].u_copy.state";
+      1770: return "u_err_mgr.u_block_count.g_copy[1].u_copy.state";
+      1771: return "u_err_mgr.u_block_count.g_copy[2].u_copy.state";
+      1772: return "u_err_mgr.u_code_inc.g_copy[0].u_copy.state";
+      1773: return "u_err_mgr.u_code_inc.g_copy[1].u_copy.state";
+      1774: return "u_err_mgr.u_code_inc.g_copy[2].u_copy.state";
+      1775: return "u_err_mgr.u_control.g_copy[0].u_copy.state";
+      1776: return "u_err_mgr.u_control.g_copy[1].u_copy.state";
+      1777: return "u_err_mgr.u_control.g_copy[2].u_copy.state";
+      1778: return "u_err_mgr.u_handover.g_copy[0].u_copy.state";
+      1779: return "u_err_mgr.u_handover.g_copy[1].u_copy.state";
+      1780: return "u_err_mgr.u_handover.g_copy[2].u_copy.state";
+      1781: return "u_err_mgr.u_held.g_copy[0].u_copy.state";
+      1782: return "u_err_mgr.u_held.g_copy[1].u_copy.state";
+      1783: return "u_err_mgr.u_held.g_copy[2].u_copy.state";
+      1784: return "u_err_mgr.u_pending.g_copy[0].u_copy.state";
+      1785: return "u_err_mgr.u_pending.g_copy[1].u_copy.state";
+      1786: return "u_err_mgr.u_pending.g_copy[2].u_copy.state";
+      1787: return "u_err_mgr.u_selftest.addr";
+      1788: return "u_err_mgr.u_selftest.busy";
+      1789: return "u_err_mgr.u_selftest.cmd.active";
+      1790: return "u_err_mgr.u_selftest.cmd.addr";
+      1791: return "u_err_mgr.u_selftest.cmd.ce";
+      1792: return "u_err_mgr.u_selftest.cmd.check";
+      1793: return "u_err_mgr.u_selftest.cmd.clear";
+      1794: return "u_err_mgr.u_selftest.cmd.data";
+      1795: return "u_err_mgr.u_selftest.cmd.expect_bit";
+      1796: return "u_err_mgr.u_selftest.cmd.we";
+      1797: return "u_err_mgr.u_selftest.done";
+      1798: return "u_err_mgr.u_selftest.state";
+      1799: return "u_err_mgr.u_selftest.write_step";
       default: return "?";
     endcase
   endfunction
@@ -11896,302 +11898,310 @@
         return dut.u_formatter.u_sender.crc_sent === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
       1418: begin
-        logic held = dut.u_formatter.u_sender.cut;
-        dut.u_formatter.u_sender.cut = ~dut.u_formatter.u_sender.cut;
-        return $isunknown(held) ? 2 : 1;
-      end
-      1419: begin
         logic [15:0] held = dut.u_formatter.u_sender.dbe_count;
         dut.u_formatter.u_sender.dbe_count[bit_index] = ~dut.u_formatter.u_sender.dbe_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.dbe_count === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1420: begin
+      1419: begin
         logic held = dut.u_formatter.u_sender.fault;
         dut.u_formatter.u_sender.fault = ~dut.u_formatter.u_sender.fault;
         return $isunknown(held) ? 2 : 1;
       end
-      1421: begin
+      1420: begin
         logic held = dut.u_formatter.u_sender.fault_parity;
         dut.u_formatter.u_sender.fault_parity = ~dut.u_formatter.u_sender.fault_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1422: begin
+      1421: begin
         logic [3:0] held = dut.u_formatter.u_sender.fifo_count;
         dut.u_formatter.u_sender.fifo_count[bit_index] = ~dut.u_formatter.u_sender.fifo_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_count === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1423: begin
+      1422: begin
         logic [32:0] held = dut.u_formatter.u_sender.fifo_mem[word];
         dut.u_formatter.u_sender.fifo_mem[word][bit_index] = ~dut.u_formatter.u_sender.fifo_mem[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_mem[word] === (held ^ (33'(1) << bit_index)) ? 1 : 0;
       end
-      1424: begin
+      1423: begin
         logic held = dut.u_formatter.u_sender.fifo_par;
         dut.u_formatter.u_sender.fifo_par = ~dut.u_formatter.u_sender.fifo_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1425: begin
+      1424: begin
         logic [2:0] held = dut.u_formatter.u_sender.fifo_rd;
         dut.u_formatter.u_sender.fifo_rd[bit_index] = ~dut.u_formatter.u_sender.fifo_rd[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_rd === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1426: begin
+      1425: begin
         logic [2:0] held = dut.u_formatter.u_sender.fifo_wr;
         dut.u_formatter.u_sender.fifo_wr[bit_index] = ~dut.u_formatter.u_sender.fifo_wr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_wr === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1427: begin
+      1426: begin
         logic [11:0] held = dut.u_formatter.u_sender.first_dbe_bunch;
         dut.u_formatter.u_sender.first_dbe_bunch[bit_index] = ~dut.u_formatter.u_sender.first_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.first_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1428: begin
+      1427: begin
         logic held = dut.u_formatter.u_sender.first_dbe_valid;
         dut.u_formatter.u_sender.first_dbe_valid = ~dut.u_formatter.u_sender.first_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1429: begin
+      1428: begin
         logic held = dut.u_formatter.u_sender.geometry_par;
         dut.u_formatter.u_sender.geometry_par = ~dut.u_formatter.u_sender.geometry_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1430: begin
+      1429: begin
         logic held = dut.u_formatter.u_sender.header_par_q;
         dut.u_formatter.u_sender.header_par_q = ~dut.u_formatter.u_sender.header_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1431: begin
+      1430: begin
         logic [31:0] held = dut.u_formatter.u_sender.header_q;
         dut.u_formatter.u_sender.header_q[bit_index] = ~dut.u_formatter.u_sender.header_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.header_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1432: begin
+      1431: begin
         logic [12:0] held = dut.u_formatter.u_sender.idx;
         dut.u_formatter.u_sender.idx[bit_index] = ~dut.u_formatter.u_sender.idx[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.idx === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1433: begin
+      1432: begin
         logic held = dut.u_formatter.u_sender.idx_par;
         dut.u_formatter.u_sender.idx_par = ~dut.u_formatter.u_sender.idx_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1434: begin
+      1433: begin
         logic held = dut.u_formatter.u_sender.integral_par_q;
         dut.u_formatter.u_sender.integral_par_q = ~dut.u_formatter.u_sender.integral_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1435: begin
+      1434: begin
         logic held = dut.u_formatter.u_sender.integral_parity;
         dut.u_formatter.u_sender.integral_parity = ~dut.u_formatter.u_sender.integral_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1436: begin
+      1435: begin
         logic [31:0] held = dut.u_formatter.u_sender.integral_q;
         dut.u_formatter.u_sender.integral_q[bit_index] = ~dut.u_formatter.u_sender.integral_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.integral_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1437: begin
+      1436: begin
         logic [12:0] held = dut.u_formatter.u_sender.length_q;
         dut.u_formatter.u_sender.length_q[bit_index] = ~dut.u_formatter.u_sender.length_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.length_q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1438: begin
+      1437: begin
         logic [31:0] held = dut.u_formatter.u_sender.m_axis_tdata;
         dut.u_formatter.u_sender.m_axis_tdata[bit_index] = ~dut.u_formatter.u_sender.m_axis_tdata[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.m_axis_tdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1439: begin
+      1438: begin
         logic held = dut.u_formatter.u_sender.m_axis_tlast;
         dut.u_formatter.u_sender.m_axis_tlast = ~dut.u_formatter.u_sender.m_axis_tlast;
         return $isunknown(held) ? 2 : 1;
       end
-      1440: begin
+      1439: begin
         logic held = dut.u_formatter.u_sender.m_axis_tvalid;
         dut.u_formatter.u_sender.m_axis_tvalid = ~dut.u_formatter.u_sender.m_axis_tvalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1441: begin
+      1440: begin
         logic held = dut.u_formatter.u_sender.record_bad;
         dut.u_formatter.u_sender.record_bad = ~dut.u_formatter.u_sender.record_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      1442: begin
-        logic held = dut.u_formatter.u_sender.record_open;
-        dut.u_formatter.u_sender.record_open = ~dut.u_formatter.u_sender.record_open;
-        return $isunknown(held) ? 2 : 1;
-      end
-      1443: begin
+      1441: begin
         logic [3:0] held = dut.u_formatter.u_sender.reserved;
         dut.u_formatter.u_sender.reserved[bit_index] = ~dut.u_formatter.u_sender.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.reserved === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1444: begin
+      1442: begin
         logic held = dut.u_formatter.u_sender.reserved_par;
         dut.u_formatter.u_sender.reserved_par = ~dut.u_formatter.u_sender.reserved_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1445: begin
+      1443: begin
         logic [15:0] held = dut.u_formatter.u_sender.sbe_count;
         dut.u_formatter.u_sender.sbe_count[bit_index] = ~dut.u_formatter.u_sender.sbe_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.sbe_count === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1446: begin
+      1444: begin
         logic [3:0] held = dut.u_formatter.u_sender.section;
         dut.u_formatter.u_sender.section[bit_index] = ~dut.u_formatter.u_sender.section[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.section === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1447: begin
+      1445: begin
         logic held = dut.u_formatter.u_sender.trailer_par;
         dut.u_formatter.u_sender.trailer_par = ~dut.u_formatter.u_sender.trailer_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1448: begin
+      1446: begin
         logic [53:0] held = dut.u_formatter.u_sender.u_desc.g_copy[0].u_copy.state;
         dut.u_formatter.u_sender.u_desc.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_desc.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_desc.g_copy[0].u_copy.state === (held ^ (54'(1) << bit_index)) ? 1 : 0;
       end
-      1449: begin
+      1447: begin
         logic [53:0] held = dut.u_formatter.u_sender.u_desc.g_copy[1].u_copy.state;
         dut.u_formatter.u_sender.u_desc.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_desc.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_desc.g_copy[1].u_copy.state === (held ^ (54'(1) << bit_index)) ? 1 : 0;
       end
-      1450: begin
+      1448: begin
         logic [53:0] held = dut.u_formatter.u_sender.u_desc.g_copy[2].u_copy.state;
         dut.u_formatter.u_sender.u_desc.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_desc.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_desc.g_copy[2].u_copy.state === (held ^ (54'(1) << bit_index)) ? 1 : 0;
       end
+      1449: begin
+        logic [1:0] held = dut.u_formatter.u_sender.u_record_state.g_copy[0].u_copy.state;
+        dut.u_formatter.u_sender.u_record_state.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_record_state.g_copy[0].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.u_record_state.g_copy[0].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
+      end
+      1450: begin
+        logic [1:0] held = dut.u_formatter.u_sender.u_record_state.g_copy[1].u_copy.state;
+        dut.u_formatter.u_sender.u_record_state.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_record_state.g_copy[1].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.u_record_state.g_copy[1].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
+      end
       1451: begin
+        logic [1:0] held = dut.u_formatter.u_sender.u_record_state.g_copy[2].u_copy.state;
+        dut.u_formatter.u_sender.u_record_state.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_record_state.g_copy[2].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.u_record_state.g_copy[2].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
+      end
+      1452: begin
         logic [31:0] held = dut.u_formatter.u_sender.u_word_copy.state;
         dut.u_formatter.u_sender.u_word_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_word_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_word_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1452: begin
+      1453: begin
         logic [1:0] held = dut.u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state;
         dut.u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1453: begin
+      1454: begin
         logic [1:0] held = dut.u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state;
         dut.u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1454: begin
+      1455: begin
         logic [1:0] held = dut.u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state;
         dut.u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1455: begin
+      1456: begin
         logic held = dut.u_formatter.u_sender.untrusted_par_q;
         dut.u_formatter.u_sender.untrusted_par_q = ~dut.u_formatter.u_sender.untrusted_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1456: begin
+      1457: begin
         logic [31:0] held = dut.u_formatter.u_sender.untrusted_q;
         dut.u_formatter.u_sender.untrusted_q[bit_index] = ~dut.u_formatter.u_sender.untrusted_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.untrusted_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1457: begin
+      1458: begin
         logic [12:0] held = dut.u_formatter.u_sender.untrusted_words;
         dut.u_formatter.u_sender.untrusted_words[bit_index] = ~dut.u_formatter.u_sender.untrusted_words[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.untrusted_words === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1458: begin
+      1459: begin
         logic [31:0] held = dut.u_formatter.u_sender.word_q;
         dut.u_formatter.u_sender.word_q[bit_index] = ~dut.u_formatter.u_sender.word_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.word_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1459: begin
+      1460: begin
         logic held = dut.u_formatter.u_skip.addend_par_q;
         dut.u_formatter.u_skip.addend_par_q = ~dut.u_formatter.u_skip.addend_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1460: begin
+      1461: begin
         logic [32:0] held = dut.u_formatter.u_skip.addend_q;
         dut.u_formatter.u_skip.addend_q[bit_index] = ~dut.u_formatter.u_skip.addend_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.addend_q === (held ^ (33'(1) << bit_index)) ? 1 : 0;
       end
-      1461: begin
+      1462: begin
         logic held = dut.u_formatter.u_skip.changed_q;
         dut.u_formatter.u_skip.changed_q = ~dut.u_formatter.u_skip.changed_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1462: begin
+      1463: begin
         logic [31:0] held = dut.u_formatter.u_skip.count;
         dut.u_formatter.u_skip.count[bit_index] = ~dut.u_formatter.u_skip.count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.count === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1463: begin
+      1464: begin
         logic held = dut.u_formatter.u_skip.err_q;
         dut.u_formatter.u_skip.err_q = ~dut.u_formatter.u_skip.err_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1464: begin
+      1465: begin
         logic held = dut.u_formatter.u_skip.par_q;
         dut.u_formatter.u_skip.par_q = ~dut.u_formatter.u_skip.par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1465: begin
+      1466: begin
         logic held = dut.u_formatter.u_skip.serving_q;
         dut.u_formatter.u_skip.serving_q = ~dut.u_formatter.u_skip.serving_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1466: begin
+      1467: begin
         logic [31:0] held = dut.u_formatter.u_skip.u_count_copy.state;
         dut.u_formatter.u_skip.u_count_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_count_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_count_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1467: begin
+      1468: begin
         logic [3:0] held = dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state;
         dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1468: begin
+      1469: begin
         logic [3:0] held = dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state;
         dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1469: begin
+      1470: begin
         logic [3:0] held = dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state;
         dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1470: begin
+      1471: begin
         logic [32:0] held = dut.u_formatter.u_skip.value[word];
         dut.u_formatter.u_skip.value[word][bit_index] = ~dut.u_formatter.u_skip.value[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.value[word] === (held ^ (33'(1) << bit_index)) ? 1 : 0;
       end
-      1471: begin
+      1472: begin
         logic [3:0] held = dut.u_formatter.u_skip.value_par;
         dut.u_formatter.u_skip.value_par[bit_index] = ~dut.u_formatter.u_skip.value_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
@@ -12199,1807 +12209,1807 @@
       end
 `endif
 `ifdef ULM_UPSET_ERR_MGR_KEPT
-      1472: begin
+      1473: begin
         logic held = dut.u_err_mgr.bist_acc_q.active;
         dut.u_err_mgr.bist_acc_q.active = ~dut.u_err_mgr.bist_acc_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1473: begin
+      1474: begin
         logic [13:0] held = dut.u_err_mgr.bist_acc_q.addr;
         dut.u_err_mgr.bist_acc_q.addr[bit_index] = ~dut.u_err_mgr.bist_acc_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_acc_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1474: begin
+      1475: begin
         logic held = dut.u_err_mgr.bist_acc_q.ce;
         dut.u_err_mgr.bist_acc_q.ce = ~dut.u_err_mgr.bist_acc_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1475: begin
+      1476: begin
         logic held = dut.u_err_mgr.bist_acc_q.check;
         dut.u_err_mgr.bist_acc_q.check = ~dut.u_err_mgr.bist_acc_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1476: begin
+      1477: begin
         logic held = dut.u_err_mgr.bist_acc_q.clear;
         dut.u_err_mgr.bist_acc_q.clear = ~dut.u_err_mgr.bist_acc_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1477: begin
+      1478: begin
         logic held = dut.u_err_mgr.bist_acc_q.data;
         dut.u_err_mgr.bist_acc_q.data = ~dut.u_err_mgr.bist_acc_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1478: begin
+      1479: begin
         logic held = dut.u_err_mgr.bist_acc_q.expect_bit;
         dut.u_err_mgr.bist_acc_q.expect_bit = ~dut.u_err_mgr.bist_acc_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1479: begin
+      1480: begin
         logic held = dut.u_err_mgr.bist_acc_q.we;
         dut.u_err_mgr.bist_acc_q.we = ~dut.u_err_mgr.bist_acc_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1480: begin
+      1481: begin
         logic held = dut.u_err_mgr.bist_fmt_q.active;
         dut.u_err_mgr.bist_fmt_q.active = ~dut.u_err_mgr.bist_fmt_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1481: begin
+      1482: begin
         logic [13:0] held = dut.u_err_mgr.bist_fmt_q.addr;
         dut.u_err_mgr.bist_fmt_q.addr[bit_index] = ~dut.u_err_mgr.bist_fmt_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_fmt_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1482: begin
+      1483: begin
         logic held = dut.u_err_mgr.bist_fmt_q.ce;
         dut.u_err_mgr.bist_fmt_q.ce = ~dut.u_err_mgr.bist_fmt_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1483: begin
+      1484: begin
         logic held = dut.u_err_mgr.bist_fmt_q.check;
         dut.u_err_mgr.bist_fmt_q.check = ~dut.u_err_mgr.bist_fmt_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1484: begin
+      1485: begin
         logic held = dut.u_err_mgr.bist_fmt_q.clear;
         dut.u_err_mgr.bist_fmt_q.clear = ~dut.u_err_mgr.bist_fmt_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1485: begin
+      1486: begin
         logic held = dut.u_err_mgr.bist_fmt_q.data;
         dut.u_err_mgr.bist_fmt_q.data = ~dut.u_err_mgr.bist_fmt_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1486: begin
+      1487: begin
         logic held = dut.u_err_mgr.bist_fmt_q.expect_bit;
         dut.u_err_mgr.bist_fmt_q.expect_bit = ~dut.u_err_mgr.bist_fmt_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1487: begin
+      1488: begin
         logic held = dut.u_err_mgr.bist_fmt_q.we;
         dut.u_err_mgr.bist_fmt_q.we = ~dut.u_err_mgr.bist_fmt_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1488: begin
+      1489: begin
         logic held = dut.u_err_mgr.bist_prx_q.active;
         dut.u_err_mgr.bist_prx_q.active = ~dut.u_err_mgr.bist_prx_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1489: begin
+      1490: begin
         logic [13:0] held = dut.u_err_mgr.bist_prx_q.addr;
         dut.u_err_mgr.bist_prx_q.addr[bit_index] = ~dut.u_err_mgr.bist_prx_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_prx_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1490: begin
+      1491: begin
         logic held = dut.u_err_mgr.bist_prx_q.ce;
         dut.u_err_mgr.bist_prx_q.ce = ~dut.u_err_mgr.bist_prx_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1491: begin
+      1492: begin
         logic held = dut.u_err_mgr.bist_prx_q.check;
         dut.u_err_mgr.bist_prx_q.check = ~dut.u_err_mgr.bist_prx_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1492: begin
+      1493: begin
         logic held = dut.u_err_mgr.bist_prx_q.clear;
         dut.u_err_mgr.bist_prx_q.clear = ~dut.u_err_mgr.bist_prx_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1493: begin
+      1494: begin
         logic held = dut.u_err_mgr.bist_prx_q.data;
         dut.u_err_mgr.bist_prx_q.data = ~dut.u_err_mgr.bist_prx_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1494: begin
+      1495: begin
         logic held = dut.u_err_mgr.bist_prx_q.expect_bit;
         dut.u_err_mgr.bist_prx_q.expect_bit = ~dut.u_err_mgr.bist_prx_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1495: begin
+      1496: begin
         logic held = dut.u_err_mgr.bist_prx_q.we;
         dut.u_err_mgr.bist_prx_q.we = ~dut.u_err_mgr.bist_prx_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1496: begin
+      1497: begin
         logic held = dut.u_err_mgr.bist_rf_q.active;
         dut.u_err_mgr.bist_rf_q.active = ~dut.u_err_mgr.bist_rf_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1497: begin
+      1498: begin
         logic [13:0] held = dut.u_err_mgr.bist_rf_q.addr;
         dut.u_err_mgr.bist_rf_q.addr[bit_index] = ~dut.u_err_mgr.bist_rf_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_rf_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1498: begin
+      1499: begin
         logic held = dut.u_err_mgr.bist_rf_q.ce;
         dut.u_err_mgr.bist_rf_q.ce = ~dut.u_err_mgr.bist_rf_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1499: begin
+      1500: begin
         logic held = dut.u_err_mgr.bist_rf_q.check;
         dut.u_err_mgr.bist_rf_q.check = ~dut.u_err_mgr.bist_rf_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1500: begin
+      1501: begin
         logic held = dut.u_err_mgr.bist_rf_q.clear;
         dut.u_err_mgr.bist_rf_q.clear = ~dut.u_err_mgr.bist_rf_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1501: begin
+      1502: begin
         logic held = dut.u_err_mgr.bist_rf_q.data;
         dut.u_err_mgr.bist_rf_q.data = ~dut.u_err_mgr.bist_rf_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1502: begin
+      1503: begin
         logic held = dut.u_err_mgr.bist_rf_q.expect_bit;
         dut.u_err_mgr.bist_rf_q.expect_bit = ~dut.u_err_mgr.bist_rf_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1503: begin
+      1504: begin
         logic held = dut.u_err_mgr.bist_rf_q.we;
         dut.u_err_mgr.bist_rf_q.we = ~dut.u_err_mgr.bist_rf_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1504: begin
+      1505: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_par_q;
         dut.u_err_mgr.g_map[0].u_map.found_par_q = ~dut.u_err_mgr.g_map[0].u_map.found_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1505: begin
+      1506: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1506: begin
+      1507: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1507: begin
+      1508: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1508: begin
+      1509: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1509: begin
+      1510: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1510: begin
+      1511: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1511: begin
+      1512: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1512: begin
+      1513: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1513: begin
+      1514: begin
         logic [14:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1514: begin
+      1515: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1515: begin
+      1516: begin
         logic [14:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1516: begin
+      1517: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1517: begin
+      1518: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1518: begin
+      1519: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1519: begin
+      1520: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1520: begin
+      1521: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1521: begin
+      1522: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1522: begin
+      1523: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1523: begin
+      1524: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1524: begin
+      1525: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1525: begin
+      1526: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[0].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1526: begin
+      1527: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1527: begin
+      1528: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.open;
         dut.u_err_mgr.g_map[0].u_map.found_q.open = ~dut.u_err_mgr.g_map[0].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      1528: begin
+      1529: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1529: begin
+      1530: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1530: begin
+      1531: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[0].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1531: begin
+      1532: begin
         logic [11:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1532: begin
+      1533: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1533: begin
+      1534: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[0].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1534: begin
+      1535: begin
         logic [9:0] held = dut.u_err_mgr.g_map[0].u_map.map_par;
         dut.u_err_mgr.g_map[0].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1535: begin
+      1536: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[0].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1536: begin
+      1537: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[0].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1537: begin
+      1538: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1538: begin
+      1539: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1539: begin
+      1540: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[0].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1540: begin
+      1541: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1541: begin
+      1542: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1542: begin
+      1543: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[0].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1543: begin
+      1544: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[0].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1544: begin
+      1545: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1545: begin
+      1546: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1546: begin
+      1547: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1547: begin
+      1548: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1548: begin
+      1549: begin
         logic [11:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1549: begin
+      1550: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1550: begin
+      1551: begin
         logic [6:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1551: begin
+      1552: begin
         logic [2:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1552: begin
+      1553: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1553: begin
+      1554: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1554: begin
+      1555: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1555: begin
+      1556: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1556: begin
+      1557: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1557: begin
+      1558: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1558: begin
+      1559: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1559: begin
+      1560: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1560: begin
+      1561: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1561: begin
+      1562: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1562: begin
+      1563: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1563: begin
+      1564: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.reopen_store.nibble;
         dut.u_err_mgr.g_map[0].u_map.reopen_store.nibble[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.reopen_store.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.reopen_store.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1564: begin
+      1565: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.reopen_store.nibble_par;
         dut.u_err_mgr.g_map[0].u_map.reopen_store.nibble_par = ~dut.u_err_mgr.g_map[0].u_map.reopen_store.nibble_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1565: begin
+      1566: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.reopen_store.orbit;
         dut.u_err_mgr.g_map[0].u_map.reopen_store.orbit[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.reopen_store.orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.reopen_store.orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1566: begin
+      1567: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.reopen_store.orbit_par;
         dut.u_err_mgr.g_map[0].u_map.reopen_store.orbit_par = ~dut.u_err_mgr.g_map[0].u_map.reopen_store.orbit_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1567: begin
+      1568: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.u_reopen.g_copy[0].u_copy.state;
         dut.u_err_mgr.g_map[0].u_map.u_reopen.g_copy[0].u_copy.state = ~dut.u_err_mgr.g_map[0].u_map.u_reopen.g_copy[0].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1568: begin
+      1569: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.u_reopen.g_copy[1].u_copy.state;
         dut.u_err_mgr.g_map[0].u_map.u_reopen.g_copy[1].u_copy.state = ~dut.u_err_mgr.g_map[0].u_map.u_reopen.g_copy[1].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1569: begin
+      1570: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.u_reopen.g_copy[2].u_copy.state;
         dut.u_err_mgr.g_map[0].u_map.u_reopen.g_copy[2].u_copy.state = ~dut.u_err_mgr.g_map[0].u_map.u_reopen.g_copy[2].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1570: begin
+      1571: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_par_q;
         dut.u_err_mgr.g_map[1].u_map.found_par_q = ~dut.u_err_mgr.g_map[1].u_map.found_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1571: begin
+      1572: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1572: begin
+      1573: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1573: begin
+      1574: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1574: begin
+      1575: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1575: begin
+      1576: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1576: begin
+      1577: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1577: begin
+      1578: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1578: begin
+      1579: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1579: begin
+      1580: begin
         logic [14:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1580: begin
+      1581: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1581: begin
+      1582: begin
         logic [14:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1582: begin
+      1583: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1583: begin
+      1584: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1584: begin
+      1585: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1585: begin
+      1586: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1586: begin
+      1587: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1587: begin
+      1588: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1588: begin
+      1589: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1589: begin
+      1590: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1590: begin
+      1591: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1591: begin
+      1592: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[1].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1592: begin
+      1593: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1593: begin
+      1594: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.open;
         dut.u_err_mgr.g_map[1].u_map.found_q.open = ~dut.u_err_mgr.g_map[1].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      1594: begin
+      1595: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1595: begin
+      1596: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1596: begin
+      1597: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[1].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1597: begin
+      1598: begin
         logic [11:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1598: begin
+      1599: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1599: begin
+      1600: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[1].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1600: begin
+      1601: begin
         logic [9:0] held = dut.u_err_mgr.g_map[1].u_map.map_par;
         dut.u_err_mgr.g_map[1].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1601: begin
+      1602: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[1].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1602: begin
+      1603: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[1].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1603: begin
+      1604: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1604: begin
+      1605: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1605: begin
+      1606: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[1].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1606: begin
+      1607: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1607: begin
+      1608: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1608: begin
+      1609: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[1].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1609: begin
+      1610: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[1].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1610: begin
+      1611: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1611: begin
+      1612: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1612: begin
+      1613: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1613: begin
+      1614: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1614: begin
+      1615: begin
         logic [11:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1615: begin
+      1616: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1616: begin
+      1617: begin
         logic [6:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1617: begin
+      1618: begin
         logic [2:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1618: begin
+      1619: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1619: begin
+      1620: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1620: begin
+      1621: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1621: begin
+      1622: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1622: begin
+      1623: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1623: begin
+      1624: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1624: begin
+      1625: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1625: begin
+      1626: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1626: begin
+      1627: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1627: begin
+      1628: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1628: begin
+      1629: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1629: begin
+      1630: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.reopen_store.nibble;
         dut.u_err_mgr.g_map[1].u_map.reopen_store.nibble[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.reopen_store.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.reopen_store.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1630: begin
+      1631: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.reopen_store.nibble_par;
         dut.u_err_mgr.g_map[1].u_map.reopen_store.nibble_par = ~dut.u_err_mgr.g_map[1].u_map.reopen_store.nibble_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1631: begin
+      1632: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.reopen_store.orbit;
         dut.u_err_mgr.g_map[1].u_map.reopen_store.orbit[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.reopen_store.orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.reopen_store.orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1632: begin
+      1633: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.reopen_store.orbit_par;
         dut.u_err_mgr.g_map[1].u_map.reopen_store.orbit_par = ~dut.u_err_mgr.g_map[1].u_map.reopen_store.orbit_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1633: begin
+      1634: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.u_reopen.g_copy[0].u_copy.state;
         dut.u_err_mgr.g_map[1].u_map.u_reopen.g_copy[0].u_copy.state = ~dut.u_err_mgr.g_map[1].u_map.u_reopen.g_copy[0].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1634: begin
+      1635: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.u_reopen.g_copy[1].u_copy.state;
         dut.u_err_mgr.g_map[1].u_map.u_reopen.g_copy[1].u_copy.state = ~dut.u_err_mgr.g_map[1].u_map.u_reopen.g_copy[1].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1635: begin
+      1636: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.u_reopen.g_copy[2].u_copy.state;
         dut.u_err_mgr.g_map[1].u_map.u_reopen.g_copy[2].u_copy.state = ~dut.u_err_mgr.g_map[1].u_map.u_reopen.g_copy[2].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1636: begin
+      1637: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_par_q;
         dut.u_err_mgr.g_map[2].u_map.found_par_q = ~dut.u_err_mgr.g_map[2].u_map.found_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1637: begin
+      1638: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1638: begin
+      1639: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1639: begin
+      1640: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1640: begin
+      1641: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1641: begin
+      1642: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1642: begin
+      1643: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1643: begin
+      1644: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1644: begin
+      1645: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1645: begin
+      1646: begin
         logic [14:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1646: begin
+      1647: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1647: begin
+      1648: begin
         logic [14:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1648: begin
+      1649: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1649: begin
+      1650: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1650: begin
+      1651: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1651: begin
+      1652: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1652: begin
+      1653: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1653: begin
+      1654: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1654: begin
+      1655: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1655: begin
+      1656: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1656: begin
+      1657: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1657: begin
+      1658: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[2].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1658: begin
+      1659: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1659: begin
+      1660: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.open;
         dut.u_err_mgr.g_map[2].u_map.found_q.open = ~dut.u_err_mgr.g_map[2].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      1660: begin
+      1661: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1661: begin
+      1662: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1662: begin
+      1663: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[2].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1663: begin
+      1664: begin
         logic [11:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1664: begin
+      1665: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1665: begin
+      1666: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[2].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1666: begin
+      1667: begin
         logic [9:0] held = dut.u_err_mgr.g_map[2].u_map.map_par;
         dut.u_err_mgr.g_map[2].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1667: begin
+      1668: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[2].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1668: begin
+      1669: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[2].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1669: begin
+      1670: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1670: begin
+      1671: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1671: begin
+      1672: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[2].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1672: begin
+      1673: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1673: begin
+      1674: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1674: begin
+      1675: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[2].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1675: begin
+      1676: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[2].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1676: begin
+      1677: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1677: begin
+      1678: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1678: begin
+      1679: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1679: begin
+      1680: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1680: begin
+      1681: begin
         logic [11:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1681: begin
+      1682: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1682: begin
+      1683: begin
         logic [6:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1683: begin
+      1684: begin
         logic [2:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1684: begin
+      1685: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1685: begin
+      1686: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1686: begin
+      1687: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1687: begin
+      1688: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1688: begin
+      1689: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1689: begin
+      1690: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1690: begin
+      1691: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1691: begin
+      1692: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1692: begin
+      1693: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1693: begin
+      1694: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1694: begin
+      1695: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1695: begin
+      1696: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.reopen_store.nibble;
         dut.u_err_mgr.g_map[2].u_map.reopen_store.nibble[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.reopen_store.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.reopen_store.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1696: begin
+      1697: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.reopen_store.nibble_par;
         dut.u_err_mgr.g_map[2].u_map.reopen_store.nibble_par = ~dut.u_err_mgr.g_map[2].u_map.reopen_store.nibble_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1697: begin
+      1698: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.reopen_store.orbit;
         dut.u_err_mgr.g_map[2].u_map.reopen_store.orbit[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.reopen_store.orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.reopen_store.orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1698: begin
+      1699: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.reopen_store.orbit_par;
         dut.u_err_mgr.g_map[2].u_map.reopen_store.orbit_par = ~dut.u_err_mgr.g_map[2].u_map.reopen_store.orbit_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1699: begin
+      1700: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.u_reopen.g_copy[0].u_copy.state;
         dut.u_err_mgr.g_map[2].u_map.u_reopen.g_copy[0].u_copy.state = ~dut.u_err_mgr.g_map[2].u_map.u_reopen.g_copy[0].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1700: begin
+      1701: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.u_reopen.g_copy[1].u_copy.state;
         dut.u_err_mgr.g_map[2].u_map.u_reopen.g_copy[1].u_copy.state = ~dut.u_err_mgr.g_map[2].u_map.u_reopen.g_copy[1].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1701: begin
+      1702: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.u_reopen.g_copy[2].u_copy.state;
         dut.u_err_mgr.g_map[2].u_map.u_reopen.g_copy[2].u_copy.state = ~dut.u_err_mgr.g_map[2].u_map.u_reopen.g_copy[2].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1702: begin
+      1703: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_par_q;
         dut.u_err_mgr.g_map[3].u_map.found_par_q = ~dut.u_err_mgr.g_map[3].u_map.found_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1703: begin
+      1704: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1704: begin
+      1705: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1705: begin
+      1706: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1706: begin
+      1707: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1707: begin
+      1708: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1708: begin
+      1709: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1709: begin
+      1710: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1710: begin
+      1711: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1711: begin
+      1712: begin
         logic [14:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1712: begin
+      1713: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1713: begin
+      1714: begin
         logic [14:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1714: begin
+      1715: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1715: begin
+      1716: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1716: begin
+      1717: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1717: begin
+      1718: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1718: begin
+      1719: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1719: begin
+      1720: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1720: begin
+      1721: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1721: begin
+      1722: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1722: begin
+      1723: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1723: begin
+      1724: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[3].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1724: begin
+      1725: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1725: begin
+      1726: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.open;
         dut.u_err_mgr.g_map[3].u_map.found_q.open = ~dut.u_err_mgr.g_map[3].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      1726: begin
+      1727: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1727: begin
+      1728: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1728: begin
+      1729: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[3].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1729: begin
+      1730: begin
         logic [11:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1730: begin
+      1731: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1731: begin
+      1732: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[3].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1732: begin
+      1733: begin
         logic [9:0] held = dut.u_err_mgr.g_map[3].u_map.map_par;
         dut.u_err_mgr.g_map[3].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_par === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1733: begin
+      1734: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[3].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1734: begin
+      1735: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[3].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1735: begin
+      1736: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1736: begin
+      1737: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1737: begin
+      1738: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[3].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1738: begin
+      1739: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1739: begin
+      1740: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1740: begin
+      1741: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[3].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1741: begin
+      1742: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[3].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1742: begin
+      1743: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1743: begin
+      1744: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1744: begin
+      1745: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1745: begin
+      1746: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1746: begin
+      1747: begin
         logic [11:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1747: begin
+      1748: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1748: begin
+      1749: begin
         logic [6:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1749: begin
+      1750: begin
         logic [2:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1750: begin
+      1751: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1751: begin
+      1752: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1752: begin
+      1753: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1753: begin
+      1754: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1754: begin
+      1755: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1755: begin
+      1756: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1756: begin
+      1757: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1757: begin
+      1758: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1758: begin
+      1759: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1759: begin
+      1760: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1760: begin
+      1761: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1761: begin
+      1762: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.reopen_store.nibble;
         dut.u_err_mgr.g_map[3].u_map.reopen_store.nibble[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.reopen_store.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.reopen_store.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1762: begin
+      1763: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.reopen_store.nibble_par;
         dut.u_err_mgr.g_map[3].u_map.reopen_store.nibble_par = ~dut.u_err_mgr.g_map[3].u_map.reopen_store.nibble_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1763: begin
+      1764: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.reopen_store.orbit;
         dut.u_err_mgr.g_map[3].u_map.reopen_store.orbit[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.reopen_store.orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.reopen_store.orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1764: begin
+      1765: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.reopen_store.orbit_par;
         dut.u_err_mgr.g_map[3].u_map.reopen_store.orbit_par = ~dut.u_err_mgr.g_map[3].u_map.reopen_store.orbit_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1765: begin
+      1766: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.u_reopen.g_copy[0].u_copy.state;
         dut.u_err_mgr.g_map[3].u_map.u_reopen.g_copy[0].u_copy.state = ~dut.u_err_mgr.g_map[3].u_map.u_reopen.g_copy[0].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1766: begin
+      1767: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.u_reopen.g_copy[1].u_copy.state;
         dut.u_err_mgr.g_map[3].u_map.u_reopen.g_copy[1].u_copy.state = ~dut.u_err_mgr.g_map[3].u_map.u_reopen.g_copy[1].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1767: begin
+      1768: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.u_reopen.g_copy[2].u_copy.state;
         dut.u_err_mgr.g_map[3].u_map.u_reopen.g_copy[2].u_copy.state = ~dut.u_err_mgr.g_map[3].u_map.u_reopen.g_copy[2].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1768: begin
+      1769: begin
         logic [671:0] held = dut.u_err_mgr.u_block_count.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_block_count.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_block_count.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_block_count.g_copy[0].u_copy.state === (held ^ (672'(1) << bit_index)) ? 1 : 0;
       end
-      1769: begin
+      1770: begin
         logic [671:0] held = dut.u_err_mgr.u_block_count.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_block_count.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_block_count.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_block_count.g_copy[1].u_copy.state === (held ^ (672'(1) << bit_index)) ? 1 : 0;
       end
-      1770: begin
+      1771: begin
         logic [671:0] held = dut.u_err_mgr.u_block_count.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_block_count.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_block_count.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_block_count.g_copy[2].u_copy.state === (held ^ (672'(1) << bit_index)) ? 1 : 0;
       end
-      1771: begin
+      1772: begin
         logic [83:0] held = dut.u_err_mgr.u_code_inc.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_code_inc.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_code_inc.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_code_inc.g_copy[0].u_copy.state === (held ^ (84'(1) << bit_index)) ? 1 : 0;
       end
-      1772: begin
+      1773: begin
         logic [83:0] held = dut.u_err_mgr.u_code_inc.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_code_inc.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_code_inc.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_code_inc.g_copy[1].u_copy.state === (held ^ (84'(1) << bit_index)) ? 1 : 0;
       end
-      1773: begin
+      1774: begin
         logic [83:0] held = dut.u_err_mgr.u_code_inc.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_code_inc.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_code_inc.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_code_inc.g_copy[2].u_copy.state === (held ^ (84'(1) << bit_index)) ? 1 : 0;
       end
-      1774: begin
+      1775: begin
         logic [9:0] held = dut.u_err_mgr.u_control.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_control.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_control.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_control.g_copy[0].u_copy.state === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1775: begin
+      1776: begin
         logic [9:0] held = dut.u_err_mgr.u_control.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_control.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_control.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_control.g_copy[1].u_copy.state === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1776: begin
+      1777: begin
         logic [9:0] held = dut.u_err_mgr.u_control.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_control.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_control.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_control.g_copy[2].u_copy.state === (held ^ (10'(1) << bit_index)) ? 1 : 0;
       end
-      1777: begin
+      1778: begin
         logic [320:0] held = dut.u_err_mgr.u_handover.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_handover.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_handover.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_handover.g_copy[0].u_copy.state === (held ^ (321'(1) << bit_index)) ? 1 : 0;
       end
-      1778: begin
+      1779: begin
         logic [320:0] held = dut.u_err_mgr.u_handover.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_handover.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_handover.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_handover.g_copy[1].u_copy.state === (held ^ (321'(1) << bit_index)) ? 1 : 0;
       end
-      1779: begin
+      1780: begin
         logic [320:0] held = dut.u_err_mgr.u_handover.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_handover.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_handover.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_handover.g_copy[2].u_copy.state === (held ^ (321'(1) << bit_index)) ? 1 : 0;
       end
-      1780: begin
+      1781: begin
         logic [3:0] held = dut.u_err_mgr.u_held.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_held.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_held.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_held.g_copy[0].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1781: begin
+      1782: begin
         logic [3:0] held = dut.u_err_mgr.u_held.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_held.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_held.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_held.g_copy[1].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1782: begin
+      1783: begin
         logic [3:0] held = dut.u_err_mgr.u_held.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_held.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_held.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_held.g_copy[2].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1783: begin
+      1784: begin
         logic held = dut.u_err_mgr.u_pending.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_pending.g_copy[0].u_copy.state = ~dut.u_err_mgr.u_pending.g_copy[0].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1784: begin
+      1785: begin
         logic held = dut.u_err_mgr.u_pending.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_pending.g_copy[1].u_copy.state = ~dut.u_err_mgr.u_pending.g_copy[1].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1785: begin
+      1786: begin
         logic held = dut.u_err_mgr.u_pending.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_pending.g_copy[2].u_copy.state = ~dut.u_err_mgr.u_pending.g_copy[2].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1786: begin
+      1787: begin
         logic [13:0] held = dut.u_err_mgr.u_selftest.addr;
         dut.u_err_mgr.u_selftest.addr[bit_index] = ~dut.u_err_mgr.u_selftest.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_selftest.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1787: begin
+      1788: begin
         logic held = dut.u_err_mgr.u_selftest.busy;
         dut.u_err_mgr.u_selftest.busy = ~dut.u_err_mgr.u_selftest.busy;
         return $isunknown(held) ? 2 : 1;
       end
-      1788: begin
+      1789: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.active;
         dut.u_err_mgr.u_selftest.cmd.active = ~dut.u_err_mgr.u_selftest.cmd.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1789: begin
+      1790: begin
         logic [13:0] held = dut.u_err_mgr.u_selftest.cmd.addr;
         dut.u_err_mgr.u_selftest.cmd.addr[bit_index] = ~dut.u_err_mgr.u_selftest.cmd.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_selftest.cmd.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1790: begin
+      1791: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.ce;
         dut.u_err_mgr.u_selftest.cmd.ce = ~dut.u_err_mgr.u_selftest.cmd.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1791: begin
+      1792: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.check;
         dut.u_err_mgr.u_selftest.cmd.check = ~dut.u_err_mgr.u_selftest.cmd.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1792: begin
+      1793: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.clear;
         dut.u_err_mgr.u_selftest.cmd.clear = ~dut.u_err_mgr.u_selftest.cmd.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1793: begin
+      1794: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.data;
         dut.u_err_mgr.u_selftest.cmd.data = ~dut.u_err_mgr.u_selftest.cmd.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1794: begin
+      1795: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.expect_bit;
         dut.u_err_mgr.u_selftest.cmd.expect_bit = ~dut.u_err_mgr.u_selftest.cmd.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1795: begin
+      1796: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.we;
         dut.u_err_mgr.u_selftest.cmd.we = ~dut.u_err_mgr.u_selftest.cmd.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1796: begin
+      1797: begin
         logic held = dut.u_err_mgr.u_selftest.done;
         dut.u_err_mgr.u_selftest.done = ~dut.u_err_mgr.u_selftest.done;
         return $isunknown(held) ? 2 : 1;
       end
-      1797: begin
+      1798: begin
         logic [3:0] held = dut.u_err_mgr.u_selftest.state;
         dut.u_err_mgr.u_selftest.state[bit_index] = ~dut.u_err_mgr.u_selftest.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_selftest.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1798: begin
+      1799: begin
         logic held = dut.u_err_mgr.u_selftest.write_step;
         dut.u_err_mgr.u_selftest.write_step = ~dut.u_err_mgr.u_selftest.write_step;
         return $isunknown(held) ? 2 : 1;
