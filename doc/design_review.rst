@@ -440,3 +440,21 @@ test or run covers says so.
      - ``nibble_start_held_tag``, ``run_restart_held_tag``, ``soft_reset_held_tag``,
        ``nibble_start_held_tag_ctrl``, ``held_tag_reopened_ctrl`` (sink stalled for four nibbles),
        and the sequencer checker (``a_no_held_open``).
+   * - R6-1
+     - The upset campaign flipped bit 3 of the sender's FIFO count between two records. The FIFO
+       then loaded a stale word outside any record, its reservation count ran below zero and the
+       sender stayed busy, so no record left again. The parity check of the counters ran only while a
+       record was open.
+     - serious
+     - Between records the sender holds its FIFO pointers and counters at zero and its section code
+       idle, and no word leaves while no record is open. The record-open and cut flags, which gate
+       every word, are triplicated.
+     - ``fmt_upset_idle_fifo_count``, ``fmt_upset_record_state_copy`` and ``make upset``
+   * - R6-2
+     - From an unknown power-up state the coefficient store's scrubber compared three copies that were
+       never written, so the synthesized netlist from x never sent a record.
+     - serious
+     - The store clears all three copies in hardware after a hardware reset, and the specification
+       gives its length and what register accesses do during it.
+     - ``coef_clear_after_reset``, ``coef_clear_after_reset_top``, ``tb_regs`` and
+       ``make netlist`` (``netlist_records`` from x)
