@@ -9,7 +9,8 @@ RAM_F    := dv/ram/ram_models.f
 WAIVERS  := lint/waivers.vlt
 VERILATOR_LINT = verilator --lint-only -Wall $(WAIVERS) --top-module ulm_top
 
-.PHONY: all lint lint-verilator lint-slang elab test test-verilator soak coverage mutants formal clean
+.PHONY: all lint lint-verilator lint-slang elab test test-sim test-verilator formal-sim soak coverage mutants \
+  formal clean
 
 all: lint elab test
 
@@ -30,12 +31,39 @@ elab:
 	$(ELAB_RUN) -f $(PNR_F)
 
 # TESTS
+# make test runs the short list once on Verilator, from a random start state, with line and branch
+# coverage, and checks every test. The data stays in COV_DIR for make coverage. The builds run two
+# threads each, as many side by side as JOBS allows, and the tests of a build start as soon as it is
+# done. The longest tests and builds start first, by the times of dv/test_seconds.tsv. A build whose
+# tests take under 30 s in all is compiled at -O1 and -O0, which took a third of the compile time of
+# tb_mu. Two top-level tests took longer than the default wall-clock limit of 900 s on a loaded machine,
+# so these tests get 1800 s; the cycle watchdog of each test is unchanged.
+COV_DIR   := $(BUILD)/coverage
+COV_STAMP := $(COV_DIR)/tests.passed
+DV_SOURCES := $(shell find rtl dv -type f -not -path '*/__pycache__/*')
+
 test:
+	rm -rf $(COV_DIR)/data $(COV_DIR)/no_coverage $(COV_DIR)/merged.dat $(COV_STAMP)
+	ULM_TEST_TIMEOUT=1800 python3 dv/run_tests.py --list dv/tests.list --build $(COV_DIR) --jobs $(JOBS) \
+	  --build-jobs 2 --coverage $(COV_DIR)/data --no-coverage dv/coverage/not_run.tsv \
+	  --seconds dv/test_seconds.tsv --quick-below 30
+	touch $(COV_STAMP)
+
+# The same list on the simulator, from its unknown start state, outside CI.
+test-sim:
 	python3 dv/run_tests.py --list dv/tests.list --build $(BUILD)/sim --jobs $(JOBS) \
-	  --sim '$(SIM_RUN)'
+	  --sim '$(SIM_RUN)' --seconds dv/test_seconds.tsv
+
+# The testbenches that hold the concurrent assertions of the formal properties, on the simulator.
+SVA_TESTS := tb_hist_acc_formal,tb_seq_restart_formal,tb_cmd_rx_flip
+
+formal-sim:
+	python3 dv/run_tests.py --list dv/tests.list --build $(BUILD)/formal-sim --jobs $(JOBS) \
+	  --sim '$(SIM_RUN)' --only $(SVA_TESTS)
 
 test-verilator:
-	python3 dv/run_tests.py --list dv/tests.list --build $(BUILD)/vl --jobs $(JOBS) --verilator
+	python3 dv/run_tests.py --list dv/tests.list --build $(BUILD)/vl --jobs $(JOBS) --verilator \
+	  --seconds dv/test_seconds.tsv
 
 # Long tests at 4096 slots, outside CI.
 soak:
@@ -43,26 +71,22 @@ soak:
 	  --jobs $(JOBS) --verilator --classes long
 
 # COVERAGE
-# Line and branch coverage of rtl/ over the short list on Verilator, merged per source line, and the
-# covergroup bins. Fails when a test fails, below 90% lines or branches, or with a bin never hit and not
-# listed in dv/coverage/gaps.tsv. Exclusions are listed with their reasons in dv/coverage/exclusions.tsv,
-# and the tests left out of this run in dv/coverage/not_run.tsv. The builds run four at a time with two
-# threads each, largest first, so the top-level builds finish early. Two top-level tests took longer
-# than the default wall-clock limit of 900 s on a loaded machine, so the coverage tests get 1800 s; the
-# cycle watchdog of each test is unchanged.
-COV_DIR := $(BUILD)/coverage
+# Line and branch coverage of rtl/ from the data of make test, merged per source line, and the
+# covergroup bins. The tests run first when they have not passed since the last change under rtl/ or dv/.
+# Fails below 90% lines or branches, or with a bin never hit and not listed in dv/coverage/gaps.tsv.
+# Exclusions are listed with their reasons in dv/coverage/exclusions.tsv, and the tests whose data is
+# kept out in dv/coverage/not_run.tsv.
+$(COV_STAMP): $(DV_SOURCES)
+	$(MAKE) --no-print-directory test
 
-coverage:
-	rm -rf $(COV_DIR)/data $(COV_DIR)/merged.dat
-	ULM_TEST_TIMEOUT=1800 python3 dv/run_tests.py --list dv/tests.list --build $(COV_DIR) --jobs $(JOBS) \
-	  --build-jobs 2 \
-	  --coverage $(COV_DIR)/data --not-run dv/coverage/not_run.tsv; tests=$$?; \
-	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat || exit 1; \
+coverage: $(COV_STAMP)
+	rm -f $(COV_DIR)/merged.dat
+	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat
 	python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --exclusions dv/coverage/exclusions.tsv \
 	  --gaps dv/coverage/gaps.tsv --threshold 90 > $(COV_DIR)/report.txt; report=$$?; \
 	sed -n '/^LINE AND BRANCH/,/^excluded/p;/^bins hit/p;/^RESULT/p' $(COV_DIR)/report.txt; \
 	echo "full report in $(COV_DIR)/report.txt"; \
-	test $$tests -eq 0 -a $$report -eq 0
+	test $$report -eq 0
 
 # FORMAL
 # Every task of the command decoder proof. For the accumulator the check-bit lemma, the unbounded
@@ -70,7 +94,7 @@ coverage:
 # with every assertion at once. For the sequencer the unbounded proof that every restart orbit is one
 # sweep of the bunches, once with bc_offset a multiple of the orbit length and once with any offset. A
 # task passes only on a PASS status, so a failed, undecided or missing result fails.
-FORMAL_JOBS ?= 4
+FORMAL_JOBS ?= $(JOBS)
 FORMAL_PROOFS := dv/formal/cmd_rx/cmd_rx.sby dv/formal/hist_acc/hist_acc.sby:ecc,control,data,bmc \
   dv/formal/hist_acc/seq_restart.sby:prove_zero,prove_any
 
@@ -219,4 +243,4 @@ clean:
 
 # CONTINUOUS INTEGRATION
 .PHONY: ci
-ci: lint test elab formal mutants coverage
+ci: lint test elab formal formal-sim mutants coverage

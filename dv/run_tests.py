@@ -52,6 +52,30 @@ def read_not_run(path):
     return rows
 
 
+def read_seconds(path):
+    """Expected seconds of each test and build, from an earlier run."""
+    seconds = {}
+    if not path:
+        return seconds
+    if not os.path.isfile(path):
+        sys.exit(f"{path}: no such file of test times")
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.split("\t")
+            try:
+                seconds[fields[0]] = float(fields[1])
+            except (IndexError, ValueError):
+                sys.exit(f"{path}:{number}: expected a name and its seconds, tab-separated")
+    return seconds
+
+
+def build_name(test):
+    return f"build {test['top']} {test['defines'] or '(no defines)'}"
+
+
 def run(cmd, log, cwd=None, limit=None):
     limit = limit or TIMEOUT_S
     start = time.time()
@@ -103,7 +127,7 @@ def source_bytes(filelist, seen=None):
     return total
 
 
-def verilator_build(key, test, build, jobs, coverage):
+def verilator_build(key, test, build, jobs, coverage, quick=False):
     folder = os.path.join(build, key)
     os.makedirs(folder, exist_ok=True)
     defines = " ".join(test["defines"].split())
@@ -112,9 +136,11 @@ def verilator_build(key, test, build, jobs, coverage):
     control = os.path.join(os.path.dirname(test["filelist"]), f"{test['top']}.vlt")
     if os.path.isfile(control):
         options += f"{control} "
-    # The evaluation code at -O2 runs about twice as fast as at the default -Os, for a slightly longer build
+    # The evaluation code at -O2 runs about twice as fast as at the default -Os, for a slightly longer build.
+    # A quick build compiles in about a third of the time and runs about 10% slower.
+    flags = "'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'" if quick else "OPT_FAST=-O2"
     cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style {options}"
-           f"-MAKEFLAGS OPT_FAST=-O2 -O2 -j {jobs} --top-module {test['top']} {defines} -f {test['filelist']} "
+           f"-MAKEFLAGS {flags} -O2 -j {jobs} --top-module {test['top']} {defines} -f {test['filelist']} "
            f"--Mdir {folder} -o sim")
     code, _ = run(cmd, os.path.join(folder, "build.log"), limit=BUILD_TIMEOUT_S)
     return code
@@ -134,6 +160,14 @@ def main():
     parser.add_argument("--build-jobs", type=int, default=4, help="threads of one Verilator build")
     parser.add_argument("--not-run", default="",
                         help="tab-separated list of test names left out of this run, each with its reason")
+    parser.add_argument("--no-coverage", default="",
+                        help="tab-separated list of tests that run and are checked but whose coverage data "
+                             "is written apart from --coverage, each with its reason")
+    parser.add_argument("--quick-below", type=float, default=0.0,
+                        help="compile a build quickly when its tests are expected to take fewer seconds in all")
+    parser.add_argument("--seconds", default="",
+                        help="tab-separated seconds of each test and build from an earlier run, to start "
+                             "the longest first")
     args = parser.parse_args()
     if args.coverage:
         args.verilator = True
@@ -156,7 +190,16 @@ def main():
     tests = [test for test in tests if test["name"] not in not_run]
     if not tests:
         sys.exit("no test selected")
+    apart = read_not_run(args.no_coverage) if args.no_coverage else {}
+    for name in apart:
+        if name not in names:
+            sys.exit(f"{args.no_coverage}: {name} is not a selected test of {args.list}")
+    for test in tests:
+        if test["name"] in apart:
+            print(f"NO COVERAGE {test['name']}  ({apart[test['name']]})", flush=True)
     os.makedirs(args.build, exist_ok=True)
+    expected = read_seconds(args.seconds)
+    measured = {}
 
     builds = {}
     if args.verilator:
@@ -178,7 +221,11 @@ def main():
             cmd = (f"{binary} +verilator+seed+{test['seed']} +verilator+rand+reset+2 +verilator+error+limit+100000 "
                    f"{test['plusargs']}")
             if args.coverage:
-                data = os.path.abspath(os.path.join(args.coverage, f"{test['name']}.dat"))
+                folder = args.coverage
+                if test["name"] in apart:
+                    folder = os.path.join(args.build, "no_coverage")
+                    os.makedirs(folder, exist_ok=True)
+                data = os.path.abspath(os.path.join(folder, f"{test['name']}.dat"))
                 cmd += f" +verilator+coverage+file+{data}"
         else:
             cmd = args.sim.format(filelist=test["filelist"], top=test["top"], seed=test["seed"],
@@ -186,14 +233,26 @@ def main():
         code, seconds = run(cmd, log)
         return test, verdict(test, code, log), seconds
 
-    # Tests with the largest cycle watchdog start first, so the longest runs do not end the list alone
+    # The longest tests start first, so that they do not end the list alone. A test without a time
+    # from an earlier run counts as the median of those with one, or by its cycle watchdog when none has.
+    known_times = sorted(expected[test["name"]] for test in tests if test["name"] in expected)
+    median = known_times[len(known_times) // 2] if known_times else 0.0
+
     def weight(test):
         found = re.search(r"\+WATCHDOG=(\d+)", test["plusargs"])
-        return -int(found.group(1)) if found else 0
+        return (-expected.get(test["name"], median), -int(found.group(1)) if found else 0)
 
-    # Every build and test shares --jobs workers. A free worker takes a waiting test first, then the
-    # largest waiting build while fewer than --jobs / --build-jobs builds run, so the tests of a finished
-    # build do not queue behind the builds that are still to come.
+    # A build counts with its own time and that of its longest test
+    def build_path(key):
+        longest = max(expected.get(test["name"], median) for test in tests if test["key"] == key)
+        return expected.get(build_name(builds[key]), 0.0) + longest
+
+    def build_weight(key):
+        return (-build_path(key), -source_bytes(builds[key]["filelist"]), -rows[key])
+
+    # Every build and test shares --jobs workers. A free worker takes the waiting test or build with the
+    # longest time ahead of it, a build only while fewer than --jobs / --build-jobs builds run, so that a
+    # long test of a late build does not start after the short tests of the others.
     results = []
     waiting_tests = []
     waiting_builds = []
@@ -207,10 +266,13 @@ def main():
 
     def build_job(key):
         start = time.time()
-        code = verilator_build(key, builds[key], args.build, threads, bool(args.coverage))
+        quick = sum(expected.get(test["name"], median) for test in tests if test["key"] == key) < args.quick_below
+        code = verilator_build(key, builds[key], args.build, threads, bool(args.coverage), quick)
         with wake:
+            measured[build_name(builds[key])] = time.time() - start
             print(f"BUILD  {builds[key]['top']} {builds[key]['defines'] or '(no defines)'}: "
-                  f"{'done' if code == 0 else 'FAILED'} in {time.time() - start:.0f} s", flush=True)
+                  f"{'done' if code == 0 else 'FAILED'} in {time.time() - start:.0f} s{' (quick)' if quick else ''}",
+                  flush=True)
             if code != 0:
                 failed_builds.add(key)
             waiting_tests.extend(test for test in tests if test["key"] == key)
@@ -221,10 +283,12 @@ def main():
         while True:
             with wake:
                 while True:
-                    if waiting_tests:
+                    can_build = waiting_builds and state["builds_running"] < build_limit
+                    if waiting_tests and not (can_build and build_path(waiting_builds[0]) >
+                                              expected.get(waiting_tests[0]["name"], median)):
                         job = ("test", waiting_tests.pop(0))
                         break
-                    if waiting_builds and state["builds_running"] < build_limit:
+                    if can_build:
                         job = ("build", waiting_builds.pop(0))
                         state["builds_running"] += 1
                         break
@@ -240,6 +304,7 @@ def main():
                     outcome = one(job[1])
                     with wake:
                         results.append(outcome)
+                        measured[outcome[0]["name"]] = outcome[2]
                         report(*outcome)
             finally:
                 with wake:
@@ -248,7 +313,7 @@ def main():
 
     if args.verilator:
         rows = {key: sum(1 for test in tests if test["key"] == key) for key in builds}
-        waiting_builds = sorted(builds, key=lambda key: (-source_bytes(builds[key]["filelist"]), -rows[key]))
+        waiting_builds = sorted(builds, key=build_weight)
     else:
         waiting_tests = sorted(tests, key=weight)
     workers = [threading.Thread(target=worker) for _ in range(max(1, args.jobs))]
@@ -256,6 +321,11 @@ def main():
         thread.start()
     for thread in workers:
         thread.join()
+
+    # Seconds of this run, which a later run can take as its --seconds
+    with open(os.path.join(args.build, "seconds.tsv"), "w") as out:
+        for name in sorted(measured):
+            out.write(f"{name}\t{measured[name]:.1f}\n")
 
     passed = failed = known = 0
     for test, ok, _ in results:
