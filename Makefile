@@ -34,10 +34,11 @@ elab:
 # make test runs the short list once on Verilator, from a random start state, with line and branch
 # coverage, and checks every test. The data stays in COV_DIR for make coverage. The builds run two
 # threads each, as many side by side as JOBS allows, and the tests of a build start as soon as it is
-# done. The longest tests and builds start first, by the times of dv/test_seconds.tsv. A build whose
-# tests take under 30 s in all is compiled at -O1 and -O0, which took a third of the compile time of
-# tb_mu. Two top-level tests took longer than the default wall-clock limit of 900 s on a loaded machine,
-# so these tests get 1800 s; the cycle watchdog of each test is unchanged.
+# done. The longest tests and builds start first, by the times of dv/test_seconds.tsv, which each run
+# writes again to COV_DIR/seconds.tsv. A build whose tests take under 30 s in all is compiled at -O1
+# with its initial code at -O0, which took a third of the compile time of tb_mu. Two top-level tests
+# took longer than the default wall-clock limit of 900 s on a loaded machine, so these tests get 1800 s;
+# the cycle watchdog of each test is unchanged.
 COV_DIR   := $(BUILD)/coverage
 COV_STAMP := $(COV_DIR)/tests.passed
 DV_SOURCES := $(shell find rtl dv -type f -not -path '*/__pycache__/*')

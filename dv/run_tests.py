@@ -198,6 +198,7 @@ def main():
         if test["name"] in apart:
             print(f"NO COVERAGE {test['name']}  ({apart[test['name']]})", flush=True)
     os.makedirs(args.build, exist_ok=True)
+    started = time.time()
     expected = read_seconds(args.seconds)
     measured = {}
 
@@ -340,6 +341,7 @@ def main():
         print(f"{len(tests) - len(results)} tests did not run")
     if known:
         print(f"{known} known failures, listed in the known issues")
+    print(f"wall time {time.time() - started:.0f} s with {args.jobs} jobs")
     print(f"{passed} passed, {failed} failed" + (f", {len(left_out)} not run as listed in {args.not_run}"
                                                   if left_out else ""))
     return 1 if failed else 0
