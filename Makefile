@@ -9,7 +9,7 @@ RAM_F    := dv/ram/ram_models.f
 WAIVERS  := lint/waivers.vlt
 VERILATOR_LINT = verilator --lint-only -Wall $(WAIVERS) --top-module ulm_top
 
-.PHONY: all lint lint-verilator lint-slang elab test test-sim test-verilator formal-sim soak coverage mutants \
+.PHONY: all lint lint-verilator lint-slang elab test test-sim test-verilator formal-sim soak coverage coverage-full mutants \
   formal clean
 
 all: lint elab test
@@ -31,8 +31,10 @@ elab:
 	$(ELAB_RUN) -f $(PNR_F)
 
 # TESTS
-# make test runs the short list once on Verilator, from a random start state, with line and branch
-# coverage, and checks every test. The data stays in COV_DIR for make coverage. The builds run two
+# make test runs the short list once, from a random start state, and checks every test. The rows of
+# dv/coverage/sim_rows.tsv run on the simulator, which takes about half the time, because every line,
+# branch and bin that they hit in a full coverage run is hit by the rows left on Verilator. The others
+# run on Verilator with line and branch coverage. The data stays in COV_DIR for make coverage. The builds run two
 # threads each, as many side by side as JOBS allows, and the tests of a build start as soon as it is
 # done. The longest tests and builds start first, by the times of dv/test_seconds.tsv, which each run
 # writes again to COV_DIR/seconds.tsv. A build whose tests take under 30 s in all is compiled at -O1
@@ -47,8 +49,19 @@ test:
 	rm -rf $(COV_DIR)/data $(COV_DIR)/no_coverage $(COV_DIR)/merged.dat $(COV_STAMP)
 	ULM_TEST_TIMEOUT=1800 python3 dv/run_tests.py --list dv/tests.list --build $(COV_DIR) --jobs $(JOBS) \
 	  --build-jobs 2 --coverage $(COV_DIR)/data --no-coverage dv/coverage/not_run.tsv \
-	  --seconds dv/test_seconds.tsv --quick-below 30
+	  --sim '$(SIM_RUN)' --sim-rows dv/coverage/sim_rows.tsv --seconds dv/test_seconds.tsv --quick-below 30
 	touch $(COV_STAMP)
+
+# Every short row on Verilator with coverage, outside CI, then the rows whose points the others hold are
+# picked again into dv/coverage/sim_rows.tsv.
+COV_FULL_DIR := $(BUILD)/coverage-full
+
+coverage-full:
+	rm -rf $(COV_FULL_DIR)/data
+	ULM_TEST_TIMEOUT=1800 python3 dv/run_tests.py --list dv/tests.list --build $(COV_FULL_DIR) --jobs $(JOBS) \
+	  --build-jobs 2 --coverage $(COV_FULL_DIR)/data --seconds dv/test_seconds.tsv --quick-below 30
+	python3 dv/coverage/pick_sim_rows.py --list dv/tests.list --data $(COV_FULL_DIR)/data \
+	  --seconds $(COV_FULL_DIR)/seconds.tsv --out dv/coverage/sim_rows.tsv
 
 # The same list on the simulator, from its unknown start state, outside CI.
 test-sim:

@@ -163,6 +163,9 @@ def main():
     parser.add_argument("--no-coverage", default="",
                         help="tab-separated list of tests that run and are checked but whose coverage data "
                              "is written apart from --coverage, each with its reason")
+    parser.add_argument("--sim-rows", default="",
+                        help="tab-separated list of tests that run on the simulator given by --sim while the "
+                             "others run on Verilator, each with its reason")
     parser.add_argument("--quick-below", type=float, default=0.0,
                         help="compile a build quickly when its tests are expected to take fewer seconds in all")
     parser.add_argument("--seconds", default="",
@@ -197,6 +200,14 @@ def main():
     for test in tests:
         if test["name"] in apart:
             print(f"NO COVERAGE {test['name']}  ({apart[test['name']]})", flush=True)
+    on_sim = read_not_run(args.sim_rows) if args.sim_rows else {}
+    for name in on_sim:
+        if name not in names:
+            sys.exit(f"{args.sim_rows}: {name} is not a selected test of {args.list}")
+    if on_sim and not (args.sim and args.verilator):
+        sys.exit("--sim-rows needs both --sim and Verilator")
+    for test in tests:
+        test["sim"] = (not args.verilator) or test["name"] in on_sim
     os.makedirs(args.build, exist_ok=True)
     started = time.time()
     expected = read_seconds(args.seconds)
@@ -205,6 +216,8 @@ def main():
     builds = {}
     if args.verilator:
         for test in tests:
+            if test["sim"]:
+                continue
             text = f"{test['filelist']}|{test['top']}|{test['defines']}"
             test["key"] = hashlib.sha1(text.encode()).hexdigest()[:10]
             builds.setdefault(test["key"], test)
@@ -213,7 +226,7 @@ def main():
 
     def one(test):
         log = os.path.join(args.build, f"{test['name']}.log")
-        if args.verilator:
+        if not test["sim"]:
             if test["key"] in failed_builds:
                 with open(log, "w") as out:
                     out.write("RUNNER: build failed, see build.log\n")
@@ -245,7 +258,7 @@ def main():
 
     # A build counts with its own time and that of its longest test
     def build_path(key):
-        longest = max(expected.get(test["name"], median) for test in tests if test["key"] == key)
+        longest = max(expected.get(test["name"], median) for test in tests if test.get("key") == key)
         return expected.get(build_name(builds[key]), 0.0) + longest
 
     def build_weight(key):
@@ -267,7 +280,8 @@ def main():
 
     def build_job(key):
         start = time.time()
-        quick = sum(expected.get(test["name"], median) for test in tests if test["key"] == key) < args.quick_below
+        quick = sum(expected.get(test["name"], median) for test in tests
+                    if test.get("key") == key) < args.quick_below
         code = verilator_build(key, builds[key], args.build, threads, bool(args.coverage), quick)
         with wake:
             measured[build_name(builds[key])] = time.time() - start
@@ -276,7 +290,7 @@ def main():
                   flush=True)
             if code != 0:
                 failed_builds.add(key)
-            waiting_tests.extend(test for test in tests if test["key"] == key)
+            waiting_tests.extend(test for test in tests if test.get("key") == key)
             waiting_tests.sort(key=weight)
             state["builds_running"] -= 1
 
@@ -313,10 +327,9 @@ def main():
                     wake.notify_all()
 
     if args.verilator:
-        rows = {key: sum(1 for test in tests if test["key"] == key) for key in builds}
+        rows = {key: sum(1 for test in tests if test.get("key") == key) for key in builds}
         waiting_builds = sorted(builds, key=build_weight)
-    else:
-        waiting_tests = sorted(tests, key=weight)
+    waiting_tests = sorted((test for test in tests if test["sim"]), key=weight)
     workers = [threading.Thread(target=worker) for _ in range(max(1, args.jobs))]
     for thread in workers:
         thread.start()
