@@ -86,6 +86,7 @@ module ulm_err_mgr (
   // triplicated too. A flipped soft reset would clear every map, and a flipped request tag would
   // clear the map of a nibble still being counted.
   typedef struct packed {
+    logic [NUM_MAPS-1:0] take;  // map_req decoded by tag, registered to keep the decode off the map update
     logic               restart;
     logic               reinit;
     logic               reinit_hold;
@@ -106,6 +107,7 @@ module ulm_err_mgr (
     control_d.soft_reset  = ctx.soft_reset;
     control_d.map_req     = map.req;
     control_d.map_tag     = map.req ? map.tag : map_tag_q;
+    for (int t = 0; t < NUM_MAPS; t++) control_d.take[t] = map.req && (map.tag == NTAG_W'(t));
   end
 
   ulm_tmr_reg #(
@@ -221,7 +223,7 @@ module ulm_err_mgr (
         .clk     (clk),
         .rst_n   (rst_n),
         .flush   (soft_reset_q),
-        .take    (map_req_q && (map_tag_q == NTAG_W'(t))),
+        .take    (control_q.take[t]),
         .held    (held_q[t]),
         .ev_valid(map_valid),
         .ev      (source_ev),
