@@ -1899,9 +1899,9 @@
       1772: begin unit = 9; kind = 1; words = 0; width = 84; end
       1773: begin unit = 9; kind = 1; words = 0; width = 84; end
       1774: begin unit = 9; kind = 1; words = 0; width = 84; end
-      1775: begin unit = 9; kind = 1; words = 0; width = 10; end
-      1776: begin unit = 9; kind = 1; words = 0; width = 10; end
-      1777: begin unit = 9; kind = 1; words = 0; width = 10; end
+      1775: begin unit = 9; kind = 1; words = 0; width = 14; end
+      1776: begin unit = 9; kind = 1; words = 0; width = 14; end
+      1777: begin unit = 9; kind = 1; words = 0; width = 14; end
       1778: begin unit = 9; kind = 1; words = 0; width = 321; end
       1779: begin unit = 9; kind = 1; words = 0; width = 321; end
       1780: begin unit = 9; kind = 1; words = 0; width = 321; end
@@ -13878,22 +13878,22 @@
         return dut.u_err_mgr.u_code_inc.g_copy[2].u_copy.state === (held ^ (84'(1) << bit_index)) ? 1 : 0;
       end
       1775: begin
-        logic [9:0] held = dut.u_err_mgr.u_control.g_copy[0].u_copy.state;
+        logic [13:0] held = dut.u_err_mgr.u_control.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_control.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_control.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_err_mgr.u_control.g_copy[0].u_copy.state === (held ^ (10'(1) << bit_index)) ? 1 : 0;
+        return dut.u_err_mgr.u_control.g_copy[0].u_copy.state === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
       1776: begin
-        logic [9:0] held = dut.u_err_mgr.u_control.g_copy[1].u_copy.state;
+        logic [13:0] held = dut.u_err_mgr.u_control.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_control.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_control.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_err_mgr.u_control.g_copy[1].u_copy.state === (held ^ (10'(1) << bit_index)) ? 1 : 0;
+        return dut.u_err_mgr.u_control.g_copy[1].u_copy.state === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
       1777: begin
-        logic [9:0] held = dut.u_err_mgr.u_control.g_copy[2].u_copy.state;
+        logic [13:0] held = dut.u_err_mgr.u_control.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_control.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_control.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_err_mgr.u_control.g_copy[2].u_copy.state === (held ^ (10'(1) << bit_index)) ? 1 : 0;
+        return dut.u_err_mgr.u_control.g_copy[2].u_copy.state === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
       1778: begin
         logic [320:0] held = dut.u_err_mgr.u_handover.g_copy[0].u_copy.state;
