@@ -172,9 +172,9 @@ it, while the last words of that readout can still be on their way to the mu uni
 with the rest of the processing path, and their events are not counted.
 
 A record counts as being sent when its first word is presented on ``m_axis_tvalid`` no later than the
-eighth cycle (phase 7) of the orbit-start crossing where the soft reset acts. It goes out whole. Every
-other record held in a slot is freed then and never sent, and no record of a slot freed this way
-starts later.
+eighth cycle (phase 7) of the orbit-start crossing where the soft reset acts. It goes out whole, with
+the map handed over at its start, which the soft reset does not clear. Every other record held in a
+slot is freed then and never sent, and no record of a slot freed this way starts later.
 
 First crossing after each reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -267,7 +267,9 @@ boundary. A soft reset frees the maps of every nibble whose record has not start
 that include a soft reset never wait for a tag.
 
 A held tag counts as released at an orbit start when the first word of its nibble's record is presented
-on ``m_axis_tvalid`` no later than the ninth cycle (phase 8) of the orbit-start crossing. A nibble
+on ``m_axis_tvalid`` no later than the ninth cycle (phase 8) of the orbit-start crossing. The map is
+handed over ten cycles before that first word, so a record presented by phase 8 had its map handed over
+by the last cycle of the crossing before, where the decision falls. A nibble
 dropped for lack of a slot loses its claim inside its restart orbit, so its map is never held where a
 command can act. A nibble boundary never waits. A map is released within three nibbles unless the sink
 holds one record for longer than that, and a boundary that opens a held tag then merges the two maps

@@ -1,0 +1,266 @@
+Verification
+============
+
+We check the block with one reference model at record level, directed, fault and random top-level
+tests, unit testbenches for the hardest units, bound checkers with concurrent assertions, formal
+proofs, mutants, an upset campaign and simulations of the synthesized netlist. This note gives the
+method of each. The results are in the README.
+
+Test flow
+---------
+
+The test command is ``make ci``. It runs:
+
+- ``make lint``: Verilator ``-Wall`` and slang on the product and the layout build. Every waiver is in
+  ``lint/waivers.vlt`` with its reason.
+- ``make test``: every short row of ``dv/tests.list`` once, checked, with every bound checker on. The
+  rows listed in ``dv/coverage/sim_rows.tsv`` run on the simulator from its unknown start state. The
+  others run on Verilator from a random start state (``+verilator+rand+reset+2``) with line, branch and
+  covergroup coverage compiled in, and write their coverage data to ``build/coverage/data``. The target
+  fails when a test fails, times out or does not run.
+- ``make elab``: synthesis reads the whole design and refuses latches, combinational loops, undriven
+  and multiply driven nets.
+- ``make formal``: the bounded proofs of the command decoder (``dv/formal/cmd_rx``), and in
+  ``dv/formal/hist_acc`` the read-and-restart proofs at eight slots (see `Read-and-restart proof`_).
+  A task passes only on a PASS status, so a failed, undecided or missing result fails.
+- ``make formal-sim``: the testbenches that hold the concurrent-assertion twins of the proofs
+  (``tb_hist_acc_formal``, ``tb_seq_restart_formal``, ``tb_cmd_rx_flip``) on the simulator. They also
+  run on Verilator in ``make test``.
+- ``make mutants``: the mutants of ``dv/mutants/table.tsv`` on the simulator. A mutant listed in
+  ``dv/mutants/proofs.tsv`` is proved equivalent to the original unit instead of being run. A row is
+  followed from the commit that added it to today's file by a line diff, and a row whose line was
+  changed or removed fails. A line that the diff shows as moved past its neighbours is still followed
+  when its text is unique in both files and it sits in the same blocks.
+- ``make coverage``: merges the data of ``make test`` and reports it for the files under ``rtl/``
+  together with the covergroup bins (see `Coverage`_). It runs ``make test`` first only when that has
+  not passed since the last change under ``rtl/`` or ``dv/``.
+
+The top-level list holds directed tests, fault tests, random tests (``random_short_<seed>``), fault
+sweeps and three short seeds of the upset campaign. A random test draws every setting from its seed:
+orbit length, nibble size, K and h, gains, masks, windows, port delays, stray settings, the filling
+scheme, hit rates, sink stalls, a command mix, soft resets at any cycle and at most one listed fault
+per nibble. The sweeps place every fault kind at every position in the nibble it can take. In CI the
+random tests are weighted to short orbits and nibble sizes 8 and 9, and they run four nibbles. The same
+seeds run six nibbles in ``make soak`` (``random_short_<seed>_full``), and ``soft_reset_busy_301`` and
+``302`` run six nibbles in CI and ten in soak.
+
+A row goes to the simulator when every line, branch and bin that it hit in a full coverage run is hit
+by the rows left on Verilator. ``make coverage-full`` runs every short row on Verilator with coverage
+and picks the simulator rows again with ``dv/coverage/pick_sim_rows.py``, which keeps every row of
+another testbench and every row without data on Verilator and then adds top-level rows, most new points
+per second first, until they hold every point of the run. The committed list was picked from a full
+run of the release candidate before the last changes of this release, so the rows added since then
+run on Verilator. On the simulator a top-level row takes about half the time it takes on Verilator
+with coverage, and the 4096-slot row ``filled_bunch_last_slot_full_orbit`` about a tenth.
+
+The runner starts the longest builds and tests first, by the times of ``dv/test_seconds.tsv``, and
+writes the times of each run to ``seconds.tsv`` in its build folder. Verilator builds run two threads
+each, with as many side by side as half the job count allows. A build whose tests take under 30 s in
+all compiles at ``-O1`` with its initial code at ``-O0``. The others compile at ``-O2``, which runs
+about twice as fast as Verilator's default of ``-Os``.
+
+Outside CI:
+
+- ``make test-sim`` runs every short row on the simulator, ``make test-verilator`` every short row on
+  Verilator without coverage, and ``make soak`` the long rows on Verilator (the 4096-slot runs, nibble
+  sizes 11 and 12, and random seeds up to L = 4096 and n = 12).
+- ``make upset`` runs the upset campaign (see `Upset campaign`_). ``make upset-regs`` regenerates its
+  register table (``dv/upset/upset_regs.*``) from the elaborated design after a register change.
+- ``make synth`` synthesizes both builds at the slow corner.
+- ``make pnr`` takes the layout build through the stock OpenROAD flow scripts (settings in
+  ``pnr/config.mk``, constraints in ``syn/ulm.sdc`` as for synthesis) and checks the result with
+  ``pnr/check_layout.py``: every net routed, no router DRC violation, and no negative setup or hold
+  slack at the WC and BC corners. The reset is left untimed in the floorplan only, because its tree is
+  built after global placement.
+- ``make equiv`` proves the routed netlist of ``make pnr`` equal to its RTL in two steps that chain:
+  the RTL against the synthesized netlist, guided by the inner stages that synthesis writes, and the
+  synthesized netlist against the routed one, register by register. The macros are compared at their
+  pins.
+- ``make netlist`` simulates the synthesized netlist of the layout build with the kit's cell models.
+  The reset test and the record test (``netlist_records``, two records checked at the ports) start
+  every flip-flop at x, and the record test runs once more from a random power-up state. Then come the
+  single-copy flips (``make netlist-flips``). For these, ``dv/netlist/tmr_flops.py`` lists the
+  flip-flops of each copy of every triplicated register from the netlist and fails when two copies
+  share a flip-flop or a net, or a copy has none. The test then flips 12 flip-flops of each triplicated
+  register, one at a time for one cycle during record traffic, and checks both records, every counter,
+  and that the three copies agree a cycle later.
+
+Coverage
+--------
+
+``make coverage`` merges the coverage data of the Verilator rows of ``make test`` with
+``verilator_coverage`` and writes ``build/coverage/report.txt`` with ``dv/coverage/report.py``. Only
+files under ``rtl/`` count. A line is covered when a block that holds it ran in any instance of any
+testbench, and a branch is every ``if``, ``else``, ``case`` item and ``?:`` arm that Verilator counts.
+The report lists every uncovered line and branch by file, and every covergroup bin of
+``dv/env/ulm_coverage.svh`` with its count, read from the coverage data because ``get_coverage()``
+returns 0 under Verilator.
+
+The target fails when lines or branches are below 90%, when an entry of ``dv/coverage/exclusions.tsv``
+matches nothing, when a bin is never hit and has no reason in ``dv/coverage/gaps.tsv``, or when a bin
+listed there is hit. ``dv/coverage/not_run.tsv`` lists a row whose data is kept out of the report, with
+its reason. It is empty.
+
+Verilator copies a module's task into every caller unless the task is marked, and the tests call the
+step tasks thousands of times. Unmarked, the top-level testbench process became one generated C++
+function of 16 MB (53 MB with the upset table, 10 MB in ``tb_ctrl``), whose compile ran past 45
+minutes. The tasks of ``dv/top/tb_*.svh``, ``dv/upset/tb_upset.svh`` and ``dv/ctrl/tb_ctrl.sv``
+therefore carry ``/*verilator no_inline_task*/`` on the line after their header, so each is compiled as
+a function of its own. The runner passes a control file named after the top and placed beside its file
+list (``dv/top/tb_top.vlt``, ``dv/ctrl/tb_ctrl.vlt``) to every Verilator build of that top, and these
+hold the waiver of the resulting IMPURE warning. A task that writes a design register with a blocking
+assignment or a force from the test process (``flip_seq_copy`` of ``tb_ctrl``) must stay unmarked, and
+so must every task that calls it, because Verilator refuses that write outside the initial process
+(BLKANDNBLK). A wrong marker therefore fails the build, and a missing one only makes the build larger.
+A new test task follows the same rule.
+
+In the top-level testbench no process that waits on timing writes a design register. Verilator
+evaluates the logic behind a register written by such a process at every clock edge as well as after
+the clocked updates, and one such write anywhere in a build slowed every test of that build to less
+than half speed (``records_exact_orbit80`` took 46.8 s with one such write and 19.8 s without). The flips,
+forces and releases of the fault tests are therefore made by processes woken by a named event
+(``dv/top/tb_flips.svh`` and a site process in each test file): the test sets a request at the negedge
+where it strikes, fires the event, and reads the old and new values back 0.1 ns later, before the next
+rising edge. The RAM flips and the upset campaign's strike are made by ``always @(negedge clk)``
+processes.
+
+Read-and-restart proof
+----------------------
+
+The proofs in ``dv/formal/hist_acc`` run at eight slots. The accumulator's harness
+(``ulm_hist_acc_formal.sv``) watches one word, picked by the solver during reset, and keeps a reference
+of its counts since the last restart. Its properties are that the word leaves only in its own restart
+crossing and only once, that it carries those counts and the right status, that the restart write
+never comes before the read, that every readout reads it exactly once between start and done, and
+that no word leaves outside a readout. The same properties run in the simulator as concurrent
+assertions (``tb_hist_acc_formal``, about a thousand readouts).
+
+The unbounded proof is split so that the solver finishes. The invariants of the harness are written
+as assertions, each checked in its own cycle, and every one is proved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Task
+     - Proves
+     - Method
+   * - ``hist_acc.sby ecc``
+     - a word written with its own check bits decodes clean
+     - abc pdr, unbounded
+   * - ``hist_acc.sby control``
+     - schedule, pipeline, readout control and read-once properties, data assertions left out
+     - induction, depth 1, real code
+   * - ``hist_acc.sby data``
+     - counts and status of the word read, with the control assertions assumed
+     - induction, depth 1, stand-in code
+   * - ``hist_acc.sby bmc``
+     - every assertion at once, from reset
+     - bounded, 24 cycles
+   * - ``seq_restart.sby prove_zero``
+     - restart orbits of a run are one sweep of bunches 0 to L-1, bunches stay below L, phases step
+       as the accumulator's harness assumes. Every command, the strobe, the run enable and the held
+       tags free, bc_offset mod L = 0
+     - induction, depth 2
+   * - ``seq_restart.sby prove_any``
+     - the same for any bc_offset
+     - induction, depth 2
+
+The sequencer proof found that a BCR adopted in the last crossing of a restart orbit, with bc_offset
+mod L not 0, sent the count back into the orbit with its restart flag, so part of the orbit was swept
+twice and those words were read out twice. The adoption is now deferred there too (design review
+R5-1). ``seq_restart.sby bmc_any``, the bounded search that found the counterexample at 144 cycles,
+stays in the file and is not run in CI, because ``prove_any`` covers it.
+
+Planted faults were tried on copies of the RTL, with the harness before jumps and longer nibbles
+were added to its stream: a restart write that keeps the old counts fails the data task and the
+simulation, and a readout that ends one crossing early fails the control task.
+
+Upset campaign
+--------------
+
+``make upset`` flips one bit of one flip-flop per strike in the 256-slot build with full traffic on the
+shortest orbit (L = 80) and nibbles of 2^8 orbits, K up to 128 and a sink stalling up to 90%, and judges
+every record against the model. The struck nibble must be exact or differ only in values that its
+record flags, where the reader rules of the specification (section "Fault handling") decide which
+corrected values a flag covers. The later records must match the model after it has redone the struck
+nibble's stray update from the flags that its record shows, as the specification derives the stray
+state from them.
+
+A strike falls anywhere in the nibble being counted, or in 30% of strikes in the processing window of
+the nibble before it. The next strike waits for the record of the nibble after the struck ones, so a
+strike costs two nibbles, or three in the processing window. A strike whose record differs is followed
+by a reset. A run that ends without its summary, exits with an error or is stopped by the wall-clock
+limit fails the target, and so does any silent corruption, later-nibble error or hang.
+
+Release campaign
+~~~~~~~~~~~~~~~~
+
+The release campaign is the default of ``make upset``. It runs on the simulator with one build per
+unit, 11 runs of 20 strikes in each of the 10 units, which gives 220 strikes per unit and 2,200 in all.
+The runs start seed by seed over all units, so a stop time cuts every unit alike. After an RTL change it
+is run as follows, here with 6 jobs and a stop time (17:45 UTC as an example):
+
+.. code-block:: text
+
+   make upset-regs
+   rm -rf build/upset
+   make upset UPSET_JOBS=6 UPSET_OPTIONS='--until 17:45 --timeout 1800'
+   make upset-collect
+
+``upset-regs`` must run first, because the flips are hierarchical writes to the registers of the
+elaborated design. Its diff shows which registers moved. The runner starts no run that would end after
+the stop time, judged by its longest run so far, and counts and prints every run it left out. The
+collect step prints the tally by unit and by class, every silent corruption, later-nibble error or
+hang with the command that reruns it from the repository root, and the wall-clock and processor
+seconds per strike of each unit.
+
+The simulator compiles a run in about a second (its command of a per-unit run, given an unknown test
+name, ended after 1.2 s), so the runs need no build of their own. On Verilator a build of one unit
+took 128 s to 230 s on one thread, depending on the load, and a strike of the command receiver cost
+10.6 s of processor time against 3.7 s on the simulator for the same seed number
+(``make upset UPSET_RUN=--verilator UPSET_SEEDS=1 UPSET_STRIKES=20
+UPSET_OPTIONS='--units u_cmd_rx --first-seed 102'``), so the release campaign uses the simulator.
+
+The cost of a strike was measured per unit with ``make upset UPSET_SEEDS=2 UPSET_STRIKES=20
+UPSET_JOBS=2 UPSET_OPTIONS='--first-seed 102'`` on the simulator at L = 80, 40 strikes per unit,
+while the machine ran at a load of 10 to 22 on 8 cores. The mean is 5.1 s of processor time per
+strike, so the 2,200 strikes of the release campaign need about 11,300 s of processor time, or about
+32 minutes on 6 free cores. The longest run (mu, 20 strikes) took about 3 minutes, which adds to the
+tail. Under the load of the measurement wall time was 5% to 20% above processor time. On a quieter
+machine a run took up to 1.2 s of processor time per second of wall time, so 6 jobs can take about 7
+cores.
+
+============== ====================== =====================
+Unit           Processor s per strike Wall s per strike
+============== ====================== =====================
+cmd_rx         3.8                    4.0
+orbit_seq      4.5                    4.8
+regfile        5.0                    5.5
+port_rx        4.1                    4.5
+group_reduce   5.1                    5.7
+hist_acc       6.3                    7.4
+mu             7.3                    8.9
+afterglow      5.1                    6.2
+formatter      5.4                    5.7
+err_mgr        4.8                    5.1
+============== ====================== =====================
+
+The other steps took the times below on the same machine.
+
+=============================================== ===================================== ==================
+Step                                            Make target                           Measured
+=============================================== ===================================== ==================
+Register table from the elaborated design       ``upset-regs``                        22 s
+Build of one unit on Verilator, one thread      ``upset UPSET_RUN=--verilator``       128 s to 230 s
+Tally of the logs                               ``upset-collect``                     under 1 s
+=============================================== ===================================== ==================
+
+Results
+~~~~~~~
+
+@CAMPAIGN_TABLE@
+
+The previous release ran the campaign on Verilator with one build of every unit (696 strikes) and, before
+that, unit by unit on the simulator (451 strikes), with no silent corruption, later-nibble error or
+hang. Before the hardening, 2,000 strikes gave 57 silent corruptions, 2 later-nibble errors and 1 hang.
