@@ -259,7 +259,35 @@ Tally of the logs                               ``upset-collect``               
 Results
 ~~~~~~~
 
-@CAMPAIGN_TABLE@
+The release campaign ran on the final RTL of this release as ``make upset-regs``, then
+``make upset UPSET_JOBS=5 UPSET_OPTIONS='--until 18:02 --timeout 1800'`` on six cores, which started every
+one of its 110 runs and took 49 minutes, and ``make upset-collect``. Every run ended with its summary and
+exit 0.
+
+============== ======= ========= ======= ====== ================== ====
+Unit           Strikes No effect Flagged Silent Later nibble wrong Hang
+============== ======= ========= ======= ====== ================== ====
+cmd_rx         220     220       0       0      0                  0
+orbit_seq      220     220       0       0      0                  0
+regfile        220     220       0       0      0                  0
+port_rx        220     212       8       0      0                  0
+group_reduce   220     171       49      0      0                  0
+hist_acc       220     176       44      0      0                  0
+mu             220     213       7       0      0                  0
+afterglow      220     210       10      0      0                  0
+formatter      220     211       9       0      0                  0
+err_mgr        220     199       21      0      0                  0
+All            2200    2052      148     0      0                  0
+============== ======= ========= ======= ====== ================== ====
+
+By kind, 1,234 strikes hit plain flip-flops (all 148 flagged ones among them), 807 a copy of a
+triplicated register and 159 a flip-flop RAM. 682 strikes fell in the processing window of the
+previous nibble. The processor time per strike ranged from 5.3 s (command receiver) to 9.7 s (mu unit).
+
+An earlier run of the same campaign on this release found one hang: bit 3 of the sender's FIFO count
+flipped between two records, the FIFO loaded a stale word outside a record and the sender never became
+idle again. The fix is design review row R6-1, with the directed tests ``fmt_upset_idle_fifo_count``
+and ``fmt_upset_record_state_copy``, and the campaign above ran after it.
 
 The previous release ran the campaign on Verilator with one build of every unit (696 strikes) and, before
 that, unit by unit on the simulator (451 strikes), with no silent corruption, later-nibble error or
