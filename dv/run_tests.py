@@ -38,17 +38,21 @@ def parse_list(path, classes):
     return tests
 
 
-def read_not_run(path):
-    rows = {}
+def table_rows(path):
+    """Line number and tab-separated fields of every line of a table that is not blank or a comment."""
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             line = line.rstrip("\n")
-            if not line.strip() or line.startswith("#"):
-                continue
-            fields = line.split("\t")
-            if len(fields) != 2 or not fields[1].strip():
-                sys.exit(f"{path}:{number}: expected a test name and a reason, tab-separated")
-            rows[fields[0].strip()] = fields[1].strip()
+            if line.strip() and not line.startswith("#"):
+                yield number, line.split("\t")
+
+
+def read_not_run(path):
+    rows = {}
+    for number, fields in table_rows(path):
+        if len(fields) != 2 or not fields[1].strip():
+            sys.exit(f"{path}:{number}: expected a test name and a reason, tab-separated")
+        rows[fields[0].strip()] = fields[1].strip()
     return rows
 
 
@@ -59,16 +63,11 @@ def read_seconds(path):
         return seconds
     if not os.path.isfile(path):
         sys.exit(f"{path}: no such file of test times")
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            line = line.rstrip("\n")
-            if not line.strip() or line.startswith("#"):
-                continue
-            fields = line.split("\t")
-            try:
-                seconds[fields[0]] = float(fields[1])
-            except (IndexError, ValueError):
-                sys.exit(f"{path}:{number}: expected a name and its seconds, tab-separated")
+    for number, fields in table_rows(path):
+        try:
+            seconds[fields[0]] = float(fields[1])
+        except (IndexError, ValueError):
+            sys.exit(f"{path}:{number}: expected a name and its seconds, tab-separated")
     return seconds
 
 
