@@ -140,11 +140,12 @@ crossings.
 The other RAMs and register arrays are not cleared. Their contents never reach control, a status bit, a
 counter or a record before they are written after reset, because:
 
-- The histogram words of a run are first written by its discard restart, which reads none of them.
+- The histogram and auxiliary words of a run are first written by its discard restart, which reads
+  none of them.
 - A port stays in error until its delay line is refilled, and no parity or tag check is made during the
   refill.
-- A record slot's words, header fields, integrals and map copy are written for its nibble before the
-  afterglow unit or the sender reads them.
+- A record slot's words, auxiliary words, header fields, integrals and map copy are written for its
+  nibble before the afterglow unit or the sender reads them.
 - The mu unit's input FIFO and event queue and the sender's FIFO are read only at entries written since
   reset, because their pointers are reset.
 - The afterglow unit clears its history window, coefficient rings and pedestal sums at every job
@@ -434,6 +435,22 @@ Each port has four groups. Group g = 4p + j of port p counts the channels of p s
 - The group's hit count is the number of counting channels in the group (0 to 16). The crossing is
   empty for the group when the count is 0.
 
+For the auxiliary histogram the reducer forms three more values per crossing from the same masked hits
+and the same held bin 7. A port in error, or one that fails its check in the reducer, gives zero hits
+and adds nothing to them.
+
+- The first leading edge of a channel in a crossing is its lowest bin k with a leading edge at k.
+  ``le_count[k]`` (k = 0 to 7, each 0 to 128) is the number of channels whose first leading edge lies at
+  bin k, over the used channels of the ports selected by ``LE_SCAN_PORTS`` (bit p for port p). A channel
+  without a leading edge adds nothing, so the eight counts add up to at most 128. The in-time window
+  does not apply.
+- ``coinc[j]`` (j = 0 to 3) is set when both groups of pair j (``COINC_PAIR0``, ``COINC_PAIR1``) have a
+  hit count above 0 in the crossing, under their in-time windows. A pair that names one group twice
+  gives that group's non-empty flag. ``GROUP_ENABLE`` does not apply.
+- ``oot_count`` (0 to 128) is the number of channels, over all ports, with any leading edge in their
+  port's out-of-time window [``oot_first``, ``oot_last``] (``OOT_WINDOW0``, ``OOT_WINDOW1``), both
+  inclusive. The window is empty when ``oot_first`` > ``oot_last``, as after reset.
+
 Histogram
 ---------
 
@@ -455,6 +472,48 @@ Each word read out has one of four statuses. An uncorrectable word read in a res
 status ECC_UNCORR, a word with any zero count equal to 8191 has ECC_POISON, a corrected word
 ECC_CORR and any other ECC_OK. Each ECC_UNCORR or ECC_POISON word raises one ``EV_HIST_DBE``. The data of
 an uncorrectable word is used as stored. Events of a readout carry the tag of the nibble being read.
+
+Auxiliary histogram
+-------------------
+
+The auxiliary histogram runs while bit 0 (``aux``) of ``RECORD_SECTIONS`` is set. It keeps one word per
+bunch with three fields, summed over the run crossings of the nibble:
+
+- ``bin[k]``, k = 0 to 7, 20 bits: the sum of ``le_count[k]``;
+- ``coinc[j]``, j = 0 to 3, 13 bits: the number of crossings with ``coinc[j]`` set;
+- ``oot``, 20 bits: the sum of ``oot_count``.
+
+A bin or out-of-time sum is at most 128 x 4097 < 2^20 and a coincidence count at most 4097 < 2^13, so
+no field reaches its maximum in normal running. The word is 256 bits wide and holds three SECDED
+codewords of the histogram's code (``ulm_aux_word_t`` in the package): bins 0 to 3 (80 data bits),
+bins 4 to 7 (80) and the four coincidence counts with the out-of-time sum (72), each with 8 check
+bits.
+
+The word follows the rules of the histogram:
+
+- In a normal crossing the word is read, a codeword with one error is corrected (``EV_AUX_SBE``, one per
+  word), the crossing's values are added and the word is written back. Every addition saturates at the
+  field's maximum.
+- In a crossing of a restart orbit the word goes to the formatter as read, and the crossing's values
+  alone are written.
+- In a discard restart the values alone are written and nothing is sent.
+- A codeword that is uncorrectable in a normal crossing poisons the word: every field is set to its
+  maximum and written with valid check bits. This raises no event in that crossing.
+- A word whose crossing values or old value fail their check in the read-modify-write is written with
+  check bits 0 and 1 of each of its three codewords flipped, so that its next read finds them
+  uncorrectable (see `Accumulation path checks`_).
+
+The status of a word read out is ECC_UNCORR when a codeword is uncorrectable, else ECC_POISON when any
+field, after correction, is at its maximum, else ECC_CORR when a codeword was corrected, else ECC_OK. A
+word with status ECC_UNCORR or ECC_POISON raises one ``EV_AUX_DBE``, a word with ECC_CORR one
+``EV_AUX_SBE``. The error map counts them in ``aux_dbe`` and ``aux_sbe`` and keeps the bunch of the
+first ``EV_AUX_DBE`` in ``aux_first``. Events of a readout carry the tag of the nibble being read, and
+``EV_AUX_SBE`` of a normal crossing the tag of that crossing, so every event concerns the nibble whose
+counts the word holds.
+
+While the section is off the unit makes no RAM access, raises no event and sends no word. The word of a
+bunch is first written in the discard restart of a run, so the section can be switched on between
+runs.
 
 Mu unit
 -------
@@ -556,8 +615,9 @@ corrected[b] = sat16(mu_c'[b] - pedestal), signed Q4.11.
 Record
 ------
 
-One record is sent per read-out nibble that found a free slot. It has L + ceil(L/32) + 82 words
-(4306 at L = 4096), sent in this order.
+One record is sent per read-out nibble that found a free slot. Records are of version 2. A record has
+L + ceil(L/32) + 85 words (4309 at L = 4096) and 8L more with the auxiliary section (37,077 at
+L = 4096), sent in this order.
 
 .. list-table::
    :header-rows: 1
@@ -566,7 +626,9 @@ One record is sent per read-out nibble that found a free slot. It has L + ceil(L
    * - Word
      - Content
    * - 0
-     - Format: ``{0xA7[31:24], version 1 [23:20], 0[19:17], chip_id[16:12], 0[11:0]}``.
+     - Format: ``{0xA7[31:24], version 2 [23:20], 0[19:17], chip_id[16:12], 0[11:1], aux[0]}``. The
+       ``aux`` bit announces the auxiliary section. It is bit 0 of ``RECORD_SECTIONS`` when the
+       nibble's readout started.
    * - 1
      - Nibble number.
    * - 2
@@ -579,14 +641,20 @@ One record is sent per read-out nibble that found a free slot. It has L + ceil(L
      - Skip count.
    * - 6
      - Pedestal, signed Q4.11 sign-extended to 32 bits.
-   * - 7 to 14
+   * - 7 to 16
      - Error map, see below.
-   * - 15 to 14 + L
+   * - 17
+     - Scan word: ``{scan[31], step_uncertain[30], 0[29:16], step[15:0]}``. It is 0 in this release,
+       which has no scan mode.
+   * - 18 to 17 + L
      - Bunch word b: ``{corrected[31:16], raw[15:0]}``.
    * - next ceil(L/32)
      - Untrusted bitmap: bunch b is bit b mod 32 of word b/32. Bits at L and above are 0.
    * - next 64
      - Integrals: mu integral of group g, then hit integral of group g, for g = 0 to 31.
+   * - next 8L
+     - Auxiliary section, only when ``aux`` is set: eight words per bunch b = 0 to L-1, see
+       `Auxiliary section`_.
    * - next
      - Trailer 0: ``{slot DBE count[31:16], slot SBE count[15:0]}`` of the bunch words read while
        sending, saturating.
@@ -608,10 +676,38 @@ nibble lost less than eight cycles before a claim can be counted in the followin
 Nibbles abandoned by run disable, nibble start or soft reset are not counted. Their numbers are simply
 missing.
 
+Auxiliary section
+~~~~~~~~~~~~~~~~~
+
+The eight words of bunch b give its auxiliary word as read in the bunch's restart crossing:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Word
+     - Content
+   * - 0 to 4
+     - The eight bins as one 160-bit value, bin k in bits 20k + 19 to 20k. Word i holds bits 32i + 31 to
+       32i.
+   * - 5
+     - ``{0[31:29], coinc[1][28:16], 0[15:13], coinc[0][12:0]}``.
+   * - 6
+     - ``{0[31:29], coinc[3][28:16], 0[15:13], coinc[2][12:0]}``.
+   * - 7
+     - ``{status[31:30], 0[29:20], oot[19:0]}``, status coded as ``ulm_ecc_e`` (0 OK, 1 CORR, 2 UNCORR,
+       3 POISON).
+
+Each record slot keeps the three codewords of every bunch as the auxiliary histogram read them, check
+bits included, in an auxiliary RAM of its own. The sender decodes them again when it sends the section:
+it corrects a codeword with one error, sends an uncorrectable one as stored, and gives the status by
+the rules of `Auxiliary histogram`_ from what it decoded. A slot RAM error while the record waits
+therefore shows in the status as well, and it raises no event and is not counted in trailer 0.
+
 Error map
 ~~~~~~~~~
 
-Words 7 to 14 carry the error map of the nibble (``ulm_map_t`` in the package). Counts saturate.
+Words 7 to 16 carry the error map of the nibble (``ulm_map_t`` in the package). Counts saturate.
 "First" means lowest bunch, then lowest port.
 
 .. list-table::
@@ -684,6 +780,12 @@ Words 7 to 14 carry the error map of the nibble (``ulm_map_t`` in the package). 
    * - 14
      - 11:0
      - ``first_slot_dbe_bunch``.
+   * - 15
+     - 31:16, 15:0
+     - ``aux_dbe`` (``EV_AUX_DBE``), ``aux_sbe`` (``EV_AUX_SBE``).
+   * - 16
+     - 31:0
+     - ``aux_first``: ``{valid[31], 0[30:12], bunch[11:0]}`` of the first ``EV_AUX_DBE``.
 
 The map is handed over when the nibble's record starts, so events that the formatter raises while
 sending reach the counters only. The record's trailer shows them.
@@ -719,17 +821,24 @@ AXI4-Stream output
 - ``m_axis_tlast`` is high with the CRC word only. Records leave in increasing nibble order.
 - Only the hardware reset cuts a record. A soft reset, run disable or nibble start never does.
 
-The sink may stall up to 90% of cycles without a nibble being dropped. With K = 128, L = 4096 and a sink
-that is always ready, the CRC word of a nibble's record leaves within 400,000 cycles of the end of the
-nibble's last crossing.
+The sink may stall up to 90% of cycles without a nibble being dropped. With K = 128, L = 4096, every
+section on and a sink that is always ready, the CRC word of a nibble's record leaves within 400,000
+cycles of the end of the nibble's last crossing.
 
 Record slots
 ~~~~~~~~~~~~
 
 There are two record slots. A nibble claims the lowest-numbered free slot when its readout starts. With
 no free slot the nibble is dropped whole (the derandomizer rule of The ATLAS TRT Electronics, section
-2.4.2): its words are still read out and restarted and the stray mask is still updated, but nothing is
-sent and the skip count grows by one. A slot becomes free for a claim in the cycle after its CRC word is
+2.4.2): its words, auxiliary words included, are still read out and restarted and the stray mask is
+still updated, but nothing is sent and the skip count grows by one.
+
+The claim falls in the first crossing of the readout, after the ``reinit`` pulse of a pending recovery
+(one cycle after the first crossing of the restart orbit, see `Processing faults and recovery`_), which
+frees every slot in FILL or CORRECT, and before the first readout word of either path is written into a
+slot. The auxiliary words of the nibble are written into the slot it claimed, one per restart
+crossing, while the slot is in FILL or CORRECT. The slot's sections are those of ``RECORD_SECTIONS`` at
+the claim. A slot becomes free for a claim in the cycle after its CRC word is
 accepted, or two cycles after it when a sender fault was raised during the record (see
 `Processing faults and recovery`_).
 
@@ -768,7 +877,7 @@ that used the word:
   values of the trusted bunches stay trusted.
 - A record slot keeps a parity bit on each header field (skip count, geometry, valid-group mask,
   pedestal), on each word of the map copy taken at the record's start (nibble, first orbit, words 7
-  to 14), on each of its 64 integrals and on each 32-bit word of its untrusted bitmap. They are checked
+  to 16), on each of its 64 integrals and on each 32-bit word of its untrusted bitmap. They are checked
   while the record is sent. A header field or map word that fails is sent as stored and sets
   ``header_parity`` in trailer 1, so the reader must then treat the header and every corrected value as
   untrusted. A map copy whose nibble number modulo 4 differs from the slot's tag counts as a failing
@@ -795,7 +904,7 @@ UNIT_FMT  2     integral         integral number (2g mu, 2g + 1 hit)
 UNIT_FMT  3     untrusted word   bitmap word number
 UNIT_FMT  4     sender counter   slot number
 UNIT_FMT  5     record word      slot number
-UNIT_EM   1     map word         record word number of the lowest failing word (1, 2, 7 to 14)
+UNIT_EM   1     map word         record word number of the lowest failing word (1, 2, 7 to 16)
 ========= ===== ================ ===========================================================
 
 A header failure raises one event per record, however many fields fail. ``EV_TIMEOUT`` and
@@ -837,7 +946,7 @@ until the error manager's ``reinit`` pulse and drops ``fault`` in the cycle afte
   once. The words still inside the formatter are dropped, and after the word on the stream is accepted
   the sender adds one word with ``m_axis_tlast`` high that holds the CRC-32 over the words of the record
   that the sink has accepted. It then frees the slot and counts the nibble in the skip count. The sink
-  sees a record shorter than L + ceil(L/32) + 82 words that ends in a correct CRC, and must discard it
+  sees a record shorter than its length that ends in a correct CRC, and must discard it
   by its length. A fault raised while the record's own CRC word waits on the stream lets the record end
   whole and counts nothing. The formatter raises ``EV_ILLEGAL`` (unreachable state) or ``EV_PARITY``
   (field 4) with the record's tag. The sender needs no reinit.
@@ -1414,6 +1523,16 @@ bit formed before the register with the data after it. In a normal crossing the 
 decoded word is used only for the compare with the double-bit flag, so a flip in either of them gives
 a histogram word error.
 
+The auxiliary path is protected in the same way. Each of ``le_count[0..7]``, ``coinc`` and
+``oot_count`` carries one even-parity bit, formed in the reducer where the value is made and checked in
+the read-modify-write. The crossing's schedule and context travel in three copies per stage, the
+auxiliary histogram's pending and active control, restart history, drop flag, RAM command and event
+register are held in three copies with the voted value written back every cycle, the decoded old word
+carries one parity bit per codeword from the decoder to the adder, and the double-bit flags are compared
+with the stored status. A failure of any of these checks is an auxiliary word error: the word is written
+with its check bits spoiled as given in `Auxiliary histogram`_, and the next read flags it. The
+auxiliary values play no part in the stray update.
+
 Either kind of failure leaves the port's groups out of the clean set of the struck nibble's stray
 update, as any port error or excluded word does. With stray masking on, the masks of later nibbles can
 therefore differ from those of a run without the upset, while following `Stray masking`_ exactly.
@@ -1421,9 +1540,10 @@ therefore differ from those of a run without the upset, while following `Stray m
 Accumulation path exposures
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-One flipped bit in a flip-flop of the port receiver, the group reducer or the accumulator is either
-outvoted, or flagged in the struck nibble as a port parity error, a histogram word error or a
-corrected word as given above. The sampled port words and the delay lines are covered by the ports'
+One flipped bit in a flip-flop of the port receiver, the group reducer, the accumulator or the
+auxiliary histogram is either outvoted, or flagged in the struck nibble as a port parity error, a
+histogram or auxiliary word error or a corrected word as given above. A record slot's auxiliary RAM is
+covered by the codewords it keeps. The sampled port words and the delay lines are covered by the ports'
 own parity bit. The RAM wrapper keeps the read row of a RAM built from more than one macro row in three
 copies, because the check bits cover the data and not the address, so a flipped row would return a
 valid code word of another address.
@@ -1534,6 +1654,16 @@ any time and write only when idle.
      - CFG
      - 0xFFFFFFFF
      - Bit g enables group g.
+   * - 0x016
+     - RECORD_SECTIONS
+     - CFG
+     - 0
+     - Bit 0 ``aux``: the auxiliary histogram runs and records carry its section.
+   * - 0x017
+     - LE_SCAN_PORTS
+     - CFG
+     - 0x000000FF
+     - Bit p selects port p for the leading-edge bins.
    * - 0x018, 0x019
      - PORT_DELAY0, 1
      - CFG
@@ -1544,6 +1674,17 @@ any time and write only when idle.
      - CFG
      - 0x38383838
      - Byte k of port k or 4 + k: ``{le_last[5:3], le_first[2:0]}``.
+   * - 0x01C, 0x01D
+     - COINC_PAIR0, 1
+     - CFG
+     - 0
+     - Pair 2i + j of word i in bits 16j + 12 to 16j: ``{b[12:8], 0[7:5], a[4:0]}``, the two groups of
+       the pair.
+   * - 0x01E, 0x01F
+     - OOT_WINDOW0, 1
+     - CFG
+     - 0x07070707
+     - Byte k of port k or 4 + k: ``{oot_last[5:3], oot_first[2:0]}``. Empty at reset.
    * - 0x020 + i
      - CHAN_MASK, i = 0 to 3
      - CFG
@@ -1589,7 +1730,7 @@ Access rules
 ~~~~~~~~~~~~
 
 The block is idle (STATUS bit 0) when the accepted run enable is 0, the run has stopped, no readout is
-pending, the mu and afterglow units are idle, both slots are FREE, no self-test is running and the
+pending, the mu and afterglow units and the auxiliary histogram are idle, both slots are FREE, no self-test is running and the
 coefficient store is not being cleared after a hardware reset.
 
 - A write to a CFG address when the block is not idle is ignored and counted in
@@ -1600,7 +1741,7 @@ coefficient store is not being cleared after a hardware reset.
 - A run enable is refused, leaves CONTROL bit 0 at 0 and is counted in ``RFC_RUN_REFUSED`` when L is
   below 80 or above ``NUM_SLOTS``, a self-test is running, or the coefficient store is being cleared.
 - A read of an unmapped address returns 0, and a write to an unmapped or read-only address is ignored.
-  Both count in ``RFC_BAD_ADDR``. RF counter indices 11 to 15 and EM counter indices 21 to 63 are
+  Both count in ``RFC_BAD_ADDR``. RF counter indices 11 to 15 and EM counter indices 23 to 63 are
   mapped and read 0.
 - CONTROL and CLEAR are writable at any time. A write of CONTROL bit 0 = 0 is never refused.
 - A coefficient read during a self-test or the clear after a hardware reset returns 0.
@@ -1653,6 +1794,8 @@ Code Event              Raised
 18   EV_TIMEOUT         per fault of a processing unit that passed its progress bound
 19   EV_ILLEGAL         per fault of a processing unit or of the sender in an unreachable state
 20   EV_PARITY          per working-state word read with a parity failure
+21   EV_AUX_SBE         per auxiliary word corrected in a normal crossing or read out with ECC_CORR
+22   EV_AUX_DBE         per auxiliary word read out with status ECC_UNCORR or ECC_POISON
 ==== ================== ======================================================================
 
 STATUS
@@ -1677,8 +1820,8 @@ Self-test
 ~~~~~~~~~
 
 Writing 1 to SELFTEST bit 0 while idle clears SELFTEST_RESULT and ``st_done`` and runs March C- over
-every RAM in parallel: the eight delay lines, the four histogram banks, the two record slots and the
-three coefficient copies. While it runs, STATUS bit 3 is high, the block is not idle and the crossing
+every RAM in parallel: the eight delay lines, the four histogram banks, the auxiliary histogram, the
+two record slots with their two auxiliary RAMs and the three coefficient copies. While it runs, STATUS bit 3 is high, the block is not idle and the crossing
 path writes no RAM. It ends within 2^18 cycles at ``NUM_SLOTS`` = 4096 with every word of every RAM zero,
 so the coefficient store reads 0 and software must reload it before the next run. Every port is then in
 error as after a delay change.
@@ -1690,6 +1833,8 @@ Bits   RAM whose test failed
 11:8   histogram bank 0 to 3
 13:12  record slot 0 and 1
 16:14  coefficient copy 0 to 2
+17     auxiliary histogram
+19:18  auxiliary RAM of record slot 0 and 1
 ====== ============================================
 
 Concurrent requests
@@ -1732,6 +1877,11 @@ Concurrent requests
      - The second is refused by every chip and counted.
    * - Run enable while a self-test runs, or while the coefficient store is cleared after a hardware reset
      - Refused and counted.
+   * - A readout start while a recovery is pending
+     - The ``reinit`` pulse frees the slots of the faulted nibble first. The new nibble then claims a
+       free slot, its words of both paths are written into it, and its record is sent.
+   * - ``RECORD_SECTIONS`` (or any CFG register) written while not idle
+     - Refused and counted in ``RFC_WRITE_REFUSED``. The sections of a record are those at its claim.
    * - Nibble-start command or run enable that would reopen a held tag
      - It waits with every other pending command for a later orbit start, see `Commands acting at an
        orbit start`_.
