@@ -7,7 +7,7 @@ SYNTH_CELL_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
-SYNTH_MACRO_LIBS = $(foreach macro,fakeram7_256x32 fakeram7_2048x39 fakeram_256x128 fakeram7_64x256,\
+SYNTH_MACRO_LIBS = $(foreach macro,fakeram7_256x32 fakeram7_2048x39 fakeram_256x128 fakeram7_64x256 fakeram7_256x256,\
   $(ASAP7_LIB_DIR)/$(macro).lib)
 SYNTH_THREADS ?= $(JOBS)
 
