@@ -38,3 +38,13 @@ module fakeram7_64x256 (
     output [255:0] rd_out
 );
 endmodule
+
+module fakeram7_256x256 (
+    input clk,
+    input ce_in,
+    input we_in,
+    input [7:0] addr_in,
+    input [255:0] wd_in,
+    output [255:0] rd_out
+);
+endmodule

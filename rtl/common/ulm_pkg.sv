@@ -44,6 +44,18 @@ package ulm_pkg;
   localparam int HCHECK_W          = 8;
   localparam int HWORD_W           = HDATA_W + HCHECK_W;  // 128
 
+  // AUXILIARY HISTOGRAM
+  localparam int NUM_COINC         = 4;   // group pairs
+  localparam int LECNT_W           = 8;   // 0..128 channels per crossing
+  localparam int AUX_BIN_W         = 20;  // leading-edge bin and out-of-time sums
+  localparam int AUX_COINC_W       = 13;  // coincidence counts
+  localparam int AUX_CHECK_W       = 8;   // check bits of each codeword
+  localparam int AUX_CW01_DATA_W   = 4 * AUX_BIN_W;  // 80, bins 0..3 and bins 4..7
+  localparam int AUX_CW2_DATA_W    = NUM_COINC * AUX_COINC_W + AUX_BIN_W;  // 72
+  localparam int AUX_WORD_W        = 256;
+  localparam int AUX_CHECK_NUM     = NUM_BINS + 2;  // parity bits: one per le_count, coinc, oot_count
+  localparam int REC_AUX_WORDS     = 8;   // record words per bunch in the auxiliary section
+
   // NUMERICS
   localparam int MU_W              = 16;  // raw mu, unsigned Q4.12
   localparam int MU_FRAC           = 12;
@@ -98,10 +110,16 @@ package ulm_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_AFTERGLOW_K = 10'h013;
   localparam logic [REG_ADDR_W-1:0] REG_STRAY       = 10'h014;
   localparam logic [REG_ADDR_W-1:0] REG_GROUP_ENABLE = 10'h015;
+  localparam logic [REG_ADDR_W-1:0] REG_RECORD_SECTIONS = 10'h016;  // bit 0: auxiliary section
+  localparam logic [REG_ADDR_W-1:0] REG_LE_SCAN_PORTS = 10'h017;    // bit p: port p in the bins
   localparam logic [REG_ADDR_W-1:0] REG_PORT_DELAY0 = 10'h018;  // ports 0..3, 8 bits each
   localparam logic [REG_ADDR_W-1:0] REG_PORT_DELAY1 = 10'h019;  // ports 4..7
   localparam logic [REG_ADDR_W-1:0] REG_LE_WINDOW0  = 10'h01A;  // ports 0..3, 8 bits each
   localparam logic [REG_ADDR_W-1:0] REG_LE_WINDOW1  = 10'h01B;  // ports 4..7
+  localparam logic [REG_ADDR_W-1:0] REG_COINC_PAIR0 = 10'h01C;  // pairs 0, 1: {b[12:8], a[4:0]} per half
+  localparam logic [REG_ADDR_W-1:0] REG_COINC_PAIR1 = 10'h01D;  // pairs 2, 3
+  localparam logic [REG_ADDR_W-1:0] REG_OOT_WINDOW0 = 10'h01E;  // ports 0..3, as LE_WINDOW
+  localparam logic [REG_ADDR_W-1:0] REG_OOT_WINDOW1 = 10'h01F;  // ports 4..7
   localparam logic [REG_ADDR_W-1:0] REG_CHAN_MASK   = 10'h020;  // 4 words, 2 ports each
   localparam logic [REG_ADDR_W-1:0] REG_GROUP_MASK  = 10'h030;  // 16 words, 2 groups each
   localparam logic [REG_ADDR_W-1:0] REG_RF_COUNT    = 10'h040;  // 16 regfile counters, RO
@@ -139,6 +157,12 @@ package ulm_pkg;
     logic [NUM_PORTS-1:0][DELAY_W-1:0] port_delay;
     logic [NUM_PORTS-1:0][2:0] le_first;                  // first bin of the window
     logic [NUM_PORTS-1:0][2:0] le_last;                   // last bin of the window
+    logic [NUM_PORTS-1:0][2:0] oot_first;                 // first bin of the out-of-time window
+    logic [NUM_PORTS-1:0][2:0] oot_last;                  // last bin of the out-of-time window
+    logic [NUM_PORTS-1:0] le_scan_ports;                  // ports of the leading-edge bins
+    logic [NUM_COINC-1:0][4:0] coinc_a;                   // first group of each pair
+    logic [NUM_COINC-1:0][4:0] coinc_b;                   // second group of each pair
+    logic sec_aux;                                        // RECORD_SECTIONS bit 0
     logic [NUM_GROUPS-1:0] group_enable;
     logic [LEN_W-1:0] orbit_len;
     logic [BUNCH_W-1:0] bc_offset;
@@ -204,10 +228,12 @@ package ulm_pkg;
     EV_DELAY_SBE    = 5'd17,  // reserved
     EV_TIMEOUT      = 5'd18,  // a: unit, progress bound passed
     EV_ILLEGAL      = 5'd19,  // a: unit, unreachable state or impossible combination
-    EV_PARITY       = 5'd20   // a: {unit[31:28], field[27:24], index[23:0]}, working-state parity
+    EV_PARITY       = 5'd20,  // a: {unit[31:28], field[27:24], index[23:0]}, working-state parity
+    EV_AUX_SBE      = 5'd21,  // a: bunch, corrected auxiliary word
+    EV_AUX_DBE      = 5'd22   // a: bunch, auxiliary word read out uncorrectable or poisoned
   } ulm_ev_e;
 
-  localparam int NUM_EV_CODES = int'(EV_PARITY) + 1;
+  localparam int NUM_EV_CODES = int'(EV_AUX_DBE) + 1;
 
   // processing units, in EV_TIMEOUT, EV_ILLEGAL and EV_PARITY events
   typedef enum logic [3:0] {
@@ -217,7 +243,8 @@ package ulm_pkg;
     UNIT_FMT = 4'd3,
     UNIT_SEQ = 4'd4,
     UNIT_CMD = 4'd5,
-    UNIT_EM  = 4'd6
+    UNIT_EM  = 4'd6,
+    UNIT_AUX = 4'd7
   } ulm_unit_e;
 
   // an integral whose working copy failed parity is sent as this value, which no sum can reach
@@ -230,7 +257,7 @@ package ulm_pkg;
     logic [31:0] b;
   } ulm_event_t;
 
-  // ERROR MAP, record header words 7 to 13
+  // ERROR MAP, record header words 7 to 16
   typedef struct packed {
     logic first_slot_dbe_valid;
     logic [6:0] reserved;
@@ -268,23 +295,44 @@ package ulm_pkg;
     logic [15:0] slot_dbe;       // w13 high
     logic [15:0] slot_sbe;       // w13 low
     ulm_map_w14_t w14;
+    logic [15:0] aux_dbe;        // w15 high, saturating
+    logic [15:0] aux_sbe;        // w15 low, saturating
+    logic [31:0] aux_first;      // w16: {valid, 0[18:0], bunch[11:0]} first EV_AUX_DBE
   } ulm_map_t;
 
   // RECORD LAYOUT (word index)
   localparam logic [7:0] REC_MAGIC   = 8'hA7;
-  localparam logic [3:0] REC_VERSION = 4'h1;
-  localparam int REC_FORMAT     = 0;   // {magic, version, 0[2:0], chip_id[4:0], 0[11:0]}
+  localparam logic [3:0] REC_VERSION = 4'h2;
+  localparam int REC_FORMAT     = 0;   // {magic, version, 0[2:0], chip_id[4:0], 0[11:1], aux}
   localparam int REC_NIBBLE     = 1;
   localparam int REC_FIRST_ORB  = 2;
   localparam int REC_GEOMETRY   = 3;   // {K[7:0], 0[3:0], nibble size[3:0], 0[2:0], orbit length[12:0]}
   localparam int REC_VALID_MASK = 4;
   localparam int REC_SKIP       = 5;
   localparam int REC_PEDESTAL   = 6;   // signed Q4.11, sign extended
-  localparam int REC_MAP        = 7;   // words 7..14, ulm_map_t without nibble and first orbit
-  localparam int REC_MAP_WORDS  = 8;
-  localparam int REC_HDR_WORDS  = 15;
+  localparam int REC_MAP        = 7;   // words 7..16, ulm_map_t without nibble and first orbit
+  localparam int REC_MAP_WORDS  = 10;
+  localparam int REC_SCAN       = 17;  // {scan, step_uncertain, 0[13:0], step[15:0]}, 0 without scan mode
+  localparam int REC_HDR_WORDS  = 18;
   // then L bunch words {corrected, raw}, ceil(L/32) untrusted words,
-  // 32 pairs {mu integral, hit integral}, 2 trailer words, the CRC-32
+  // 32 pairs {mu integral, hit integral}, with the auxiliary section 8 words per bunch,
+  // 2 trailer words, the CRC-32
+
+  // AUXILIARY WORD
+  // Three SECDED codewords, each {check, data}, the coincidence codeword in the top bits.
+  typedef struct packed {
+    logic [AUX_BIN_W-1:0] oot;
+    logic [NUM_COINC-1:0][AUX_COINC_W-1:0] coinc;
+  } ulm_aux_cw2_t;
+
+  typedef struct packed {
+    logic [AUX_CHECK_W-1:0] check2;
+    ulm_aux_cw2_t data2;                                   // bits 247:176
+    logic [AUX_CHECK_W-1:0] check1;
+    logic [3:0][AUX_BIN_W-1:0] data1;                      // bins 4..7, bits 167:88
+    logic [AUX_CHECK_W-1:0] check0;
+    logic [3:0][AUX_BIN_W-1:0] data0;                      // bins 0..3, bits 79:0
+  } ulm_aux_word_t;
 
   // SELF-TEST BROADCAST
   localparam int BIST_ADDR_W = 14;

@@ -19,8 +19,10 @@ module ulm_sram_sp #(
 
   // MACRO CHOICE
   localparam bit USE_FF = (WORDS * BITS) <= 4096;
-  localparam int KIND = (BITS <= 32) ? 0 : (BITS <= 39) ? 1 : (BITS <= 128) ? 2 : 3;
-  localparam int MACRO_DEPTH = (KIND == 0) ? 256 : (KIND == 1) ? 2048 : (KIND == 2) ? 256 : 64;
+  // Words wider than 128 bits take the 64-word macro when the RAM is that shallow, else the 256-word one.
+  localparam int KIND = (BITS <= 32) ? 0 : (BITS <= 39) ? 1 : (BITS <= 128) ? 2 : (WORDS <= 64) ? 3 : 4;
+  localparam int MACRO_DEPTH = (KIND == 0) ? 256 : (KIND == 1) ? 2048 : (KIND == 2) ? 256 :
+      (KIND == 3) ? 64 : 256;
   localparam int MACRO_WIDTH = (KIND == 0) ? 32 : (KIND == 1) ? 39 : (KIND == 2) ? 128 : 256;
   localparam int MACRO_AW = $clog2(MACRO_DEPTH);
   localparam int ROWS = (WORDS + MACRO_DEPTH - 1) / MACRO_DEPTH;
@@ -134,8 +136,17 @@ module ulm_sram_sp #(
               .wd_in  (wide_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
-        end else begin : g_k3
+        end else if (KIND == 3) begin : g_k3
           fakeram7_64x256 u_macro (
+              .clk    (clk),
+              .ce_in  (row_ce),
+              .we_in  (row_we),
+              .addr_in(macro_addr),
+              .wd_in  (wide_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_k4
+          fakeram7_256x256 u_macro (
               .clk    (clk),
               .ce_in  (row_ce),
               .we_in  (row_we),

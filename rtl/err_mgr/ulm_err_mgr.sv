@@ -7,6 +7,7 @@ module ulm_err_mgr (
     ulm_err_if.dst err_seq,
     ulm_err_if.dst err_prx,
     ulm_err_if.dst err_acc,
+    ulm_err_if.dst err_aux,
     ulm_err_if.dst err_mu,
     ulm_err_if.dst err_ag,
     ulm_err_if.dst err_fmt,
@@ -19,12 +20,13 @@ module ulm_err_mgr (
     ulm_stat_if.em stat,
     ulm_bist_if.ctl bist_prx,
     ulm_bist_if.ctl bist_acc,
+    ulm_bist_if.ctl bist_aux,
     ulm_bist_if.ctl bist_fmt,
     ulm_bist_if.ctl bist_rf
 );
   import ulm_pkg::*;
 
-  localparam int NUM_UNITS = 6;  // event interfaces of the units
+  localparam int NUM_UNITS = 7;  // event interfaces of the units
   localparam int NUM_RCV = 3;  // mu, afterglow, formatter
   localparam int NUM_SOURCES = NUM_UNITS + NUM_RCV + 1;  // and the map parity check
   localparam int NUM_CODES = NUM_EV_CODES;
@@ -179,12 +181,13 @@ module ulm_err_mgr (
     err_fmt.valid,
     err_ag.valid,
     err_mu.valid,
+    err_aux.valid,
     err_acc.valid,
     err_prx.valid,
     err_seq.valid
   };
   assign source_ev = {
-    map_ev, rcv_ev, err_fmt.ev, err_ag.ev, err_mu.ev, err_acc.ev, err_prx.ev, err_seq.ev
+    map_ev, rcv_ev, err_fmt.ev, err_ag.ev, err_mu.ev, err_aux.ev, err_acc.ev, err_prx.ev, err_seq.ev
   };
 
   // The hand-over marks a map that failed its parity itself, so that event is only counted.
@@ -366,6 +369,7 @@ module ulm_err_mgr (
   // synthesis, so no single net drives the address mux of every wrapper.
   (* keep = "yes" *)ulm_bist_t bist_prx_q;
   (* keep = "yes" *)ulm_bist_t bist_acc_q;
+  (* keep = "yes" *)ulm_bist_t bist_aux_q;
   (* keep = "yes" *)ulm_bist_t bist_fmt_q;
   (* keep = "yes" *)ulm_bist_t bist_rf_q;
 
@@ -373,11 +377,13 @@ module ulm_err_mgr (
     if (!rst_n) begin
       bist_prx_q <= '0;
       bist_acc_q <= '0;
+      bist_aux_q <= '0;
       bist_fmt_q <= '0;
       bist_rf_q  <= '0;
     end else begin
       bist_prx_q <= march_cmd;
       bist_acc_q <= march_cmd;
+      bist_aux_q <= march_cmd;
       bist_fmt_q <= march_cmd;
       bist_rf_q  <= march_cmd;
     end
@@ -385,13 +391,15 @@ module ulm_err_mgr (
 
   assign bist_prx.cmd = bist_prx_q;
   assign bist_acc.cmd = bist_acc_q;
+  assign bist_aux.cmd = bist_aux_q;
   assign bist_fmt.cmd = bist_fmt_q;
   assign bist_rf.cmd = bist_rf_q;
 
   assign stat.em_selftest_busy = march_busy;
   assign stat.em_selftest_done = march_done;
   assign stat.em_selftest_fail = 32'({
-    bist_rf.fail[2:0], bist_fmt.fail[1:0], bist_acc.fail[3:0], bist_prx.fail[7:0]
+    bist_fmt.fail[3:2], bist_aux.fail[0], bist_rf.fail[2:0], bist_fmt.fail[1:0], bist_acc.fail[3:0],
+    bist_prx.fail[7:0]
   });
 
 endmodule

@@ -8,6 +8,7 @@ module ulm_formatter (
     ulm_fill_if.fmt fill,
     ulm_slot_if.server slot_mu,
     ulm_slot_if.server slot_ag,
+    ulm_ardo_if.dst ardo,
     ulm_job_if.fmt job,
     ulm_map_if.fmt map,
     ulm_err_if.src err,
@@ -472,7 +473,7 @@ module ulm_formatter (
     assign ram_rowner[s] = owner_e'(rowner);
   end
 
-  assign bist.fail = ram_fail;
+  assign bist.fail = {2'b00, ram_fail};
 
   // READ RETURN
   logic                   send_rd_valid;

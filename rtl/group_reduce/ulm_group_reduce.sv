@@ -4,7 +4,8 @@ module ulm_group_reduce (
     input logic rst_n,
     ulm_cfg_if.unit cfg,
     ulm_pdat_if.dst in,
-    ulm_grp_if.src out
+    ulm_grp_if.src out,
+    ulm_aux_if.src aux
 );
   import ulm_pkg::*;
 
@@ -191,6 +192,14 @@ module ulm_group_reduce (
   assign out.valid    = out_carry.valid;
   assign out.ctx      = out_carry.ctx;
   assign out.port_err = out_carry.port_err;
+
+  // AUXILIARY VALUES (placeholder until the auxiliary values are built)
+  assign aux.valid     = out_carry.valid;
+  assign aux.ctx       = out_carry.ctx;
+  assign aux.le_count  = '0;
+  assign aux.coinc     = '0;
+  assign aux.oot_count = '0;
+  assign aux.check     = '0;
 
   // The check bit is formed from the count just computed, after the edge parity check that
   // covers the count's source.

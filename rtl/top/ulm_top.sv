@@ -25,7 +25,9 @@ module ulm_top
   ulm_ctx_if ctx_bus ();
   ulm_pdat_if pdat ();
   ulm_grp_if grp ();
+  ulm_aux_if aux ();
   ulm_rdo_if rdo ();
+  ulm_ardo_if ardo ();
   ulm_coef_if coef_mu ();
   ulm_coef_if coef_ag ();
   ulm_fill_if fill ();
@@ -37,6 +39,7 @@ module ulm_top
   ulm_err_if err_seq ();
   ulm_err_if err_prx ();
   ulm_err_if err_acc ();
+  ulm_err_if err_aux ();
   ulm_err_if err_mu ();
   ulm_err_if err_ag ();
   ulm_err_if err_fmt ();
@@ -47,7 +50,8 @@ module ulm_top
   logic [NUM_MAPS-1:0] tag_held;
   ulm_bist_if #(.NUM_RAMS(NUM_PORTS)) bist_prx ();
   ulm_bist_if #(.NUM_RAMS(NUM_BANKS)) bist_acc ();
-  ulm_bist_if #(.NUM_RAMS(NUM_REC_SLOTS)) bist_fmt ();
+  ulm_bist_if #(.NUM_RAMS(1)) bist_aux ();
+  ulm_bist_if #(.NUM_RAMS(2 * NUM_REC_SLOTS)) bist_fmt ();  // slot RAMs, then their auxiliary RAMs
   ulm_bist_if #(.NUM_RAMS(3)) bist_rf ();
 
   // CONTROL PATH
@@ -105,7 +109,8 @@ module ulm_top
       .rst_n(rst_n),
       .cfg  (cfg_bus),
       .in   (pdat),
-      .out  (grp)
+      .out  (grp),
+      .aux  (aux)
   );
 
   ulm_hist_acc u_hist_acc (
@@ -118,6 +123,18 @@ module ulm_top
       .err  (err_acc),
       .stat (stat),
       .bist (bist_acc)
+  );
+
+  ulm_aux_hist u_aux_hist (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ctx  (ctx_bus),
+      .cfg  (cfg_bus),
+      .in   (aux),
+      .rdo  (ardo),
+      .err  (err_aux),
+      .stat (stat),
+      .bist (bist_aux)
   );
 
   // PROCESSING PATH
@@ -157,6 +174,7 @@ module ulm_top
       .fill         (fill),
       .slot_mu      (slot_mu),
       .slot_ag      (slot_ag),
+      .ardo         (ardo),
       .job          (job),
       .map          (map_bus),
       .err          (err_fmt),
@@ -178,6 +196,7 @@ module ulm_top
       .err_seq         (err_seq),
       .err_prx         (err_prx),
       .err_acc         (err_acc),
+      .err_aux         (err_aux),
       .err_mu          (err_mu),
       .err_ag          (err_ag),
       .err_fmt         (err_fmt),
@@ -190,6 +209,7 @@ module ulm_top
       .stat            (stat),
       .bist_prx        (bist_prx),
       .bist_acc        (bist_acc),
+      .bist_aux        (bist_aux),
       .bist_fmt        (bist_fmt),
       .bist_rf         (bist_rf)
   );

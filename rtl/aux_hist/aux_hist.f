@@ -1,0 +1,1 @@
+rtl/aux_hist/ulm_aux_hist.sv
