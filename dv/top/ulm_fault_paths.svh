@@ -11,6 +11,9 @@
 `define ULM_COEF_COPY2 tb_top.dut.u_regfile.u_coef.g_copy[2].u_ram
 `define ULM_SLOT0 tb_top.dut.u_formatter.g_slot[0].u_ram.u_ram
 `define ULM_SLOT1 tb_top.dut.u_formatter.g_slot[1].u_ram.u_ram
+`define ULM_AUX_RAM tb_top.dut.u_aux_hist.u_ram
+`define ULM_SLOT_AUX0 tb_top.dut.u_formatter.g_slot[0].u_aux_ram
+`define ULM_SLOT_AUX1 tb_top.dut.u_formatter.g_slot[1].u_aux_ram
 `define ULM_PORT_LINE(port) tb_top.dut.u_port_rx.g_line[port].u_line
 
 // MACRO CORES INSIDE THE WRAPPER
@@ -20,6 +23,9 @@
 `define ULM_COEF_CORE(copy) copy.g_macro.g_row[0].g_col[0].g_k0.u_macro.u_core
 `define ULM_COEF_FF(copy) copy.g_ff.mem
 // A delay line is one fakeram7_64x256 in every build.
+// The auxiliary histogram and the slot auxiliary RAMs are fakeram7_256x256 in rows of 256 words,
+// each word an ulm_aux_word_t.
+`define ULM_AUX_CORE(ram, row) ram.g_macro.g_row[row].g_col[0].g_k4.u_macro.u_core
 `define ULM_LINE_CORE(line) line.g_macro.g_row[0].g_col[0].g_k3.u_macro.u_core
 
 // PROCESSING UNITS, whose bound checkers are paused while a struck nibble is dropped
@@ -28,6 +34,7 @@
 `define ULM_FMT_UNIT tb_top.dut.u_formatter
 `define ULM_RF_UNIT tb_top.dut.u_regfile
 `define ULM_ACC_UNIT tb_top.dut.u_hist_acc
+`define ULM_AUX_UNIT tb_top.dut.u_aux_hist
 
 // UNIT BOUNDARIES WATCHED OR HELD BY THE FAULT TESTS
 `define ULM_RDO tb_top.dut.rdo
