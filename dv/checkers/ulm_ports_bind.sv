@@ -15,10 +15,15 @@ bind ulm_port_rx ulm_port_rx_checker #(
 );
 
 bind ulm_group_reduce ulm_group_reduce_checker u_checker (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (in.valid),
-    .out_valid(out.valid),
-    .out_hits (out.hits),
-    .out_zero (out.zero)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .in_valid     (in.valid),
+    .out_valid    (out.valid),
+    .out_hits     (out.hits),
+    .out_zero     (out.zero),
+    .aux_valid    (aux.valid),
+    .aux_le_count (aux.le_count),
+    .aux_coinc    (aux.coinc),
+    .aux_oot_count(aux.oot_count),
+    .aux_check    (aux.check)
 );

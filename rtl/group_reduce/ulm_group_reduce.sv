@@ -1,4 +1,4 @@
-// Leading-edge detection, bin windows and group hit counts.
+// Leading-edge detection, bin windows, group hit counts and the auxiliary values.
 module ulm_group_reduce (
     input logic clk,
     input logic rst_n,
@@ -29,24 +29,42 @@ module ulm_group_reduce (
     end
   end
 
-  // LEADING EDGES IN THE WINDOW
-  logic [NUM_PORTS-1:0][PORT_CHANNELS-1:0] channel_hit;
-  logic [NUM_PORTS-1:0][PORT_CHANNELS-1:0] newest_bin;
+  // LEADING EDGES IN THE WINDOWS
+  localparam int BIN_W = $clog2(NUM_BINS);
+
+  logic [NUM_PORTS-1:0][PORT_CHANNELS-1:0]            channel_hit;
+  logic [NUM_PORTS-1:0][PORT_CHANNELS-1:0]            newest_bin;
+  logic [NUM_PORTS-1:0][PORT_CHANNELS-1:0]            channel_edge;  // any leading edge
+  logic [NUM_PORTS-1:0][PORT_CHANNELS-1:0][BIN_W-1:0] first_edge;  // bin of the lowest one
+  logic [NUM_PORTS-1:0][PORT_CHANNELS-1:0]            channel_oot;
+  logic [NUM_PORTS-1:0]                               term_parity;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       logic [NUM_BINS-1:0] window;
+      logic [NUM_BINS-1:0] oot_window;
       for (int k = 0; k < NUM_BINS; k++) begin
         window[k] = (3'(k) >= cfg.cfg.le_first[p]) && (3'(k) <= cfg.cfg.le_last[p]);
+        oot_window[k] = (3'(k) >= cfg.cfg.oot_first[p]) && (3'(k) <= cfg.cfg.oot_last[p]);
       end
       for (int ch = 0; ch < PORT_CHANNELS; ch++) begin
         logic [NUM_BINS-1:0] channel_bins;
         logic                earlier_bin;
+        logic [NUM_BINS-1:0] edges;
         channel_bins = in.hits[p][ch*NUM_BINS+:NUM_BINS];
         earlier_bin = last_bin[p][ch] && last_bin_used[p];
-        channel_hit[p][ch] = |(channel_bins & ~{channel_bins[NUM_BINS-2:0], earlier_bin} & window);
+        edges = channel_bins & ~{channel_bins[NUM_BINS-2:0], earlier_bin};
+        channel_hit[p][ch] = |(edges & window);
+        channel_oot[p][ch] = |(edges & oot_window);
+        channel_edge[p][ch] = |edges;
+        first_edge[p][ch] = '0;
+        for (int k = NUM_BINS - 1; k >= 0; k--) begin
+          if (edges[k]) first_edge[p][ch] = BIN_W'(k);
+        end
         newest_bin[p][ch] = channel_bins[NUM_BINS-1];
       end
+      term_parity[p] = ^{channel_hit[p], in.port_err[p], channel_edge[p], first_edge[p],
+                          channel_oot[p]};
     end
   end
 
@@ -64,20 +82,25 @@ module ulm_group_reduce (
     logic [NUM_PORTS-1:0] port_err;
   } out_carry_t;
 
-  edge_carry_t                                    edge_carry;
-  edge_carry_t                                    edge_carry_next;
-  logic                                           edge_valid;
-  ulm_ctx_t                                       edge_ctx;
-  logic        [NUM_PORTS-1:0]                    edge_port_err;
-  logic        [NUM_PORTS-1:0][PORT_CHANNELS-1:0] edge_hit;
-  logic        [NUM_PORTS-1:0]                    edge_parity;
-  logic        [NUM_PORTS-1:0]                    edge_fail;
-  logic        [NUM_PORTS-1:0]                    port_fail;
+  edge_carry_t                                               edge_carry;
+  edge_carry_t                                               edge_carry_next;
+  logic                                                      edge_valid;
+  ulm_ctx_t                                                  edge_ctx;
+  logic        [NUM_PORTS-1:0]                               edge_port_err;
+  logic        [NUM_PORTS-1:0][PORT_CHANNELS-1:0]            edge_hit;
+  logic        [NUM_PORTS-1:0]                               edge_parity;
+  logic        [NUM_PORTS-1:0]                               edge_fail;
+  logic        [NUM_PORTS-1:0]                               port_fail;
   // A disagreeing copy is outvoted and rewritten in the same cycle, so nothing reads these.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                           edge_mismatch;
-  logic                                           out_mismatch;
+  logic                                                      edge_mismatch;
+  logic                                                      out_mismatch;
+  logic                                                      aux_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  logic        [NUM_PORTS-1:0][PORT_CHANNELS-1:0]            edge_channel_edge;
+  logic        [NUM_PORTS-1:0][PORT_CHANNELS-1:0][BIN_W-1:0] edge_first_edge;
+  logic        [NUM_PORTS-1:0][PORT_CHANNELS-1:0]            edge_oot;
 
   always_comb begin
     edge_carry_next.valid = in.valid;
@@ -100,22 +123,29 @@ module ulm_group_reduce (
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      edge_port_err <= '0;
-      edge_hit      <= '0;
-      edge_parity   <= '0;
-      edge_fail     <= '0;
+      edge_port_err     <= '0;
+      edge_hit          <= '0;
+      edge_parity       <= '0;
+      edge_fail         <= '0;
+      edge_channel_edge <= '0;
+      edge_first_edge   <= '0;
+      edge_oot          <= '0;
     end else if (in.valid) begin
-      edge_port_err <= in.port_err;
-      edge_hit      <= channel_hit;
-      edge_fail     <= input_fail;
-      for (int p = 0; p < NUM_PORTS; p++) edge_parity[p] <= ^{channel_hit[p], in.port_err[p]};
+      edge_port_err     <= in.port_err;
+      edge_hit          <= channel_hit;
+      edge_fail         <= input_fail;
+      edge_channel_edge <= channel_edge;
+      edge_first_edge   <= first_edge;
+      edge_oot          <= channel_oot;
+      edge_parity       <= term_parity;
     end
   end
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_fail[p] = edge_valid && (edge_fail[p] ||
-          ((^{edge_hit[p], edge_port_err[p]}) != edge_parity[p]));
+          ((^{edge_hit[p], edge_port_err[p], edge_channel_edge[p], edge_first_edge[p], edge_oot[p]})
+           != edge_parity[p]));
     end
   end
 
@@ -193,14 +223,6 @@ module ulm_group_reduce (
   assign out.ctx      = out_carry.ctx;
   assign out.port_err = out_carry.port_err;
 
-  // AUXILIARY VALUES (placeholder until the auxiliary values are built)
-  assign aux.valid     = out_carry.valid;
-  assign aux.ctx       = out_carry.ctx;
-  assign aux.le_count  = '0;
-  assign aux.coinc     = '0;
-  assign aux.oot_count = '0;
-  assign aux.check     = '0;
-
   // The check bit is formed from the count just computed, after the edge parity check that
   // covers the count's source.
   always_ff @(posedge clk) begin
@@ -218,6 +240,125 @@ module ulm_group_reduce (
           out.check[g] <= ^{group_hits[g], group_zero[g]};
         end
       end
+    end
+  end
+
+  // AUXILIARY PORT COUNTS
+  // The 128-channel counts take two stages: per-port counts next to the group counts, and their
+  // sums one cycle later. Each stage holds one parity bit per value.
+  logic [ NUM_BINS-1:0][NUM_PORTS-1:0][HITCNT_W-1:0] bin_port_count;
+  logic [NUM_PORTS-1:0][ HITCNT_W-1:0]               oot_port_count;
+  logic [NUM_COINC-1:0]                              coinc;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic                     scanned;
+      logic [PORT_CHANNELS-1:0] oot_counted;
+      scanned = cfg.cfg.le_scan_ports[p] && !port_fail[p];
+      for (int k = 0; k < NUM_BINS; k++) begin
+        logic [PORT_CHANNELS-1:0] at_bin;
+        for (int ch = 0; ch < PORT_CHANNELS; ch++) begin
+          at_bin[ch] = scanned && edge_channel_edge[p][ch] && (edge_first_edge[p][ch] == BIN_W'(k));
+        end
+        bin_port_count[k][p] = count_ones(at_bin);
+      end
+      oot_counted = port_fail[p] ? '0 : edge_oot[p];
+      oot_port_count[p] = count_ones(oot_counted);
+    end
+    for (int j = 0; j < NUM_COINC; j++) begin
+      coinc[j] = !group_zero[cfg.cfg.coinc_a[j]] && !group_zero[cfg.cfg.coinc_b[j]];
+    end
+  end
+
+  logic [ NUM_BINS-1:0][NUM_PORTS-1:0][HITCNT_W-1:0] partial_bin;
+  logic [ NUM_BINS-1:0]                              partial_bin_parity;
+  logic [NUM_PORTS-1:0][ HITCNT_W-1:0]               partial_oot;
+  logic                                              partial_oot_parity;
+  logic [NUM_COINC-1:0]                              partial_coinc;
+  logic                                              partial_coinc_parity;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      partial_bin          <= '0;
+      partial_bin_parity   <= '0;
+      partial_oot          <= '0;
+      partial_oot_parity   <= 1'b0;
+      partial_coinc        <= '0;
+      partial_coinc_parity <= 1'b0;
+    end else if (edge_valid) begin
+      partial_bin          <= bin_port_count;
+      partial_oot          <= oot_port_count;
+      partial_oot_parity   <= ^oot_port_count;
+      partial_coinc        <= coinc;
+      partial_coinc_parity <= ^coinc;
+      for (int k = 0; k < NUM_BINS; k++) partial_bin_parity[k] <= ^bin_port_count[k];
+    end
+  end
+
+  // AUXILIARY SUMS
+  function automatic logic [LECNT_W-1:0] add_ports(
+      input logic [NUM_PORTS-1:0][HITCNT_W-1:0] counts);
+    logic [3:0][  HITCNT_W:0] level1;
+    logic [1:0][HITCNT_W+1:0] level2;
+    for (int i = 0; i < 4; i++) level1[i] = {1'b0, counts[2*i]} + {1'b0, counts[2*i+1]};
+    for (int i = 0; i < 2; i++) level2[i] = {1'b0, level1[2*i]} + {1'b0, level1[2*i+1]};
+    return {1'b0, level2[0]} + {1'b0, level2[1]};
+  endfunction
+
+  logic [NUM_BINS-1:0][LECNT_W-1:0] bin_sum;
+  logic [NUM_BINS-1:0]              bin_fail;
+  logic [ LECNT_W-1:0]              oot_sum;
+  logic                             oot_fail;
+
+  always_comb begin
+    for (int k = 0; k < NUM_BINS; k++) begin
+      bin_sum[k]  = add_ports(partial_bin[k]);
+      bin_fail[k] = (^partial_bin[k]) != partial_bin_parity[k];
+    end
+    oot_sum  = add_ports(partial_oot);
+    oot_fail = (^partial_oot) != partial_oot_parity;
+  end
+
+  // AUXILIARY OUTPUT
+  // aux.valid follows out.valid of the same crossing by exactly one cycle.
+  edge_carry_t aux_carry;
+  edge_carry_t aux_carry_next;
+
+  always_comb begin
+    aux_carry_next.valid = out_carry.valid;
+    aux_carry_next.ctx   = out_carry.valid ? out_carry.ctx : aux_carry.ctx;
+  end
+
+  ulm_tmr_reg #(
+      .WIDTH($bits(edge_carry_t))
+  ) u_aux (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (aux_carry_next),
+      .q       (aux_carry),
+      .mismatch(aux_mismatch)
+  );
+
+  assign aux.valid = aux_carry.valid;
+  assign aux.ctx   = aux_carry.ctx;
+
+  // A partial count that fails its parity is passed on with its sum's check bit inverted, so the
+  // auxiliary histogram handles it as an auxiliary word error. The coincidence flags keep the
+  // parity bit formed where they were made.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aux.le_count  <= '0;
+      aux.coinc     <= '0;
+      aux.oot_count <= '0;
+      aux.check     <= '0;
+    end else if (out_carry.valid) begin
+      aux.le_count  <= bin_sum;
+      aux.coinc     <= partial_coinc;
+      aux.oot_count <= oot_sum;
+      for (int k = 0; k < NUM_BINS; k++) aux.check[k] <= (^bin_sum[k]) ^ bin_fail[k];
+      aux.check[NUM_BINS]   <= partial_coinc_parity;
+      aux.check[NUM_BINS+1] <= (^oot_sum) ^ oot_fail;
     end
   end
 

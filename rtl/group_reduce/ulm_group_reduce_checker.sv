@@ -1,13 +1,18 @@
-// Bound assertions on the group reducer's input rate and group counts.
+// Bound assertions on the group reducer's input rate, group counts and auxiliary values.
 module ulm_group_reduce_checker
   import ulm_pkg::*;
 (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                in_valid,
-    input logic                                out_valid,
-    input logic [NUM_GROUPS-1:0][HITCNT_W-1:0] out_hits,
-    input logic [NUM_GROUPS-1:0]               out_zero
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   in_valid,
+    input logic                                   out_valid,
+    input logic [   NUM_GROUPS-1:0][HITCNT_W-1:0] out_hits,
+    input logic [   NUM_GROUPS-1:0]               out_zero,
+    input logic                                   aux_valid,
+    input logic [     NUM_BINS-1:0][ LECNT_W-1:0] aux_le_count,
+    input logic [    NUM_COINC-1:0]               aux_coinc,
+    input logic [      LECNT_W-1:0]               aux_oot_count,
+    input logic [AUX_CHECK_NUM-1:0]               aux_check
 );
 
   // INPUT RATE
@@ -22,5 +27,48 @@ module ulm_group_reduce_checker
         ((out_hits[g] <= HITCNT_W'(PORT_CHANNELS)) && (out_zero[g] == (out_hits[g] == '0))))
     else $error("group %0d count out of range", g);
   end
+
+  // AUXILIARY VALUES
+  localparam int ALL_CHANNELS = NUM_PORTS * PORT_CHANNELS;
+  localparam int TOTAL_W = LECNT_W + $clog2(NUM_BINS);
+
+  logic [AUX_CHECK_NUM-1:0] aux_parity;
+  logic [TOTAL_W-1:0] le_total;
+
+  always_comb begin
+    le_total = '0;
+    for (int k = 0; k < NUM_BINS; k++) begin
+      aux_parity[k] = ^aux_le_count[k];
+      le_total += TOTAL_W'(aux_le_count[k]);
+    end
+    aux_parity[NUM_BINS]   = ^aux_coinc;
+    aux_parity[NUM_BINS+1] = ^aux_oot_count;
+  end
+
+  a_aux_follows_out :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |=> aux_valid)
+  else $error("no auxiliary values one cycle after the group counts");
+
+  a_aux_after_out :
+  assert property (@(posedge clk) disable iff (!rst_n) aux_valid |-> $past(out_valid))
+  else $error("auxiliary values without group counts one cycle before");
+
+  a_aux_one_per_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n) aux_valid |=> !aux_valid)
+  else $error("auxiliary values valid on consecutive cycles");
+
+  a_aux_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) aux_valid |-> (aux_check == aux_parity))
+  else $error("auxiliary check bits %b, values give %b", aux_check, aux_parity);
+
+  a_aux_range :
+  assert property (@(posedge clk) disable iff (!rst_n) aux_valid |->
+      ((le_total <= TOTAL_W'(ALL_CHANNELS)) && (aux_oot_count <= LECNT_W'(ALL_CHANNELS))))
+  else
+    $error(
+        "auxiliary counts out of range: bins add up to %0d, out of time %0d",
+        le_total,
+        aux_oot_count
+    );
 
 endmodule
