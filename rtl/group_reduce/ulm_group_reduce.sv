@@ -245,25 +245,22 @@ module ulm_group_reduce (
 
   // AUXILIARY PORT COUNTS
   // The 128-channel counts take two stages: per-port counts next to the group counts, and their
-  // sums one cycle later. Each stage holds one parity bit per value.
+  // sums one cycle later. The per-port counts are made before the edge check, to keep the check
+  // off their path, and the sums leave out the ports flagged in the voted port error flags.
   logic [ NUM_BINS-1:0][NUM_PORTS-1:0][HITCNT_W-1:0] bin_port_count;
   logic [NUM_PORTS-1:0][ HITCNT_W-1:0]               oot_port_count;
   logic [NUM_COINC-1:0]                              coinc;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      logic                     scanned;
-      logic [PORT_CHANNELS-1:0] oot_counted;
-      scanned = cfg.cfg.le_scan_ports[p] && !port_fail[p];
       for (int k = 0; k < NUM_BINS; k++) begin
         logic [PORT_CHANNELS-1:0] at_bin;
         for (int ch = 0; ch < PORT_CHANNELS; ch++) begin
-          at_bin[ch] = scanned && edge_channel_edge[p][ch] && (edge_first_edge[p][ch] == BIN_W'(k));
+          at_bin[ch] = edge_channel_edge[p][ch] && (edge_first_edge[p][ch] == BIN_W'(k));
         end
         bin_port_count[k][p] = count_ones(at_bin);
       end
-      oot_counted = port_fail[p] ? '0 : edge_oot[p];
-      oot_port_count[p] = count_ones(oot_counted);
+      oot_port_count[p] = count_ones(edge_oot[p]);
     end
     for (int j = 0; j < NUM_COINC; j++) begin
       coinc[j] = !group_zero[cfg.cfg.coinc_a[j]] && !group_zero[cfg.cfg.coinc_b[j]];
@@ -305,17 +302,26 @@ module ulm_group_reduce (
     return {1'b0, level2[0]} + {1'b0, level2[1]};
   endfunction
 
-  logic [NUM_BINS-1:0][LECNT_W-1:0] bin_sum;
-  logic [NUM_BINS-1:0]              bin_fail;
-  logic [ LECNT_W-1:0]              oot_sum;
-  logic                             oot_fail;
+  logic [ NUM_BINS-1:0][NUM_PORTS-1:0][HITCNT_W-1:0] scanned_bin;
+  logic [NUM_PORTS-1:0][ HITCNT_W-1:0]               counted_oot;
+  logic [ NUM_BINS-1:0][  LECNT_W-1:0]               bin_sum;
+  logic [ NUM_BINS-1:0]                              bin_fail;
+  logic [  LECNT_W-1:0]                              oot_sum;
+  logic                                              oot_fail;
 
   always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int k = 0; k < NUM_BINS; k++) begin
+        scanned_bin[k][p] = (cfg.cfg.le_scan_ports[p] && !out_carry.port_err[p]) ?
+            partial_bin[k][p] : '0;
+      end
+      counted_oot[p] = out_carry.port_err[p] ? '0 : partial_oot[p];
+    end
     for (int k = 0; k < NUM_BINS; k++) begin
-      bin_sum[k]  = add_ports(partial_bin[k]);
+      bin_sum[k]  = add_ports(scanned_bin[k]);
       bin_fail[k] = (^partial_bin[k]) != partial_bin_parity[k];
     end
-    oot_sum  = add_ports(partial_oot);
+    oot_sum  = add_ports(counted_oot);
     oot_fail = (^partial_oot) != partial_oot_parity;
   end
 
