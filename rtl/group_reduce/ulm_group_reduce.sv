@@ -37,7 +37,7 @@ module ulm_group_reduce (
   logic [NUM_PORTS-1:0][PORT_CHANNELS-1:0]            channel_edge;  // any leading edge
   logic [NUM_PORTS-1:0][PORT_CHANNELS-1:0][BIN_W-1:0] first_edge;  // bin of the lowest one
   logic [NUM_PORTS-1:0][PORT_CHANNELS-1:0]            channel_oot;
-  logic [NUM_PORTS-1:0]                               term_parity;
+  logic [NUM_PORTS-1:0]                               term_parity;  // over every edge term
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -246,7 +246,7 @@ module ulm_group_reduce (
   // AUXILIARY PORT COUNTS
   // The 128-channel counts take two stages: per-port counts next to the group counts, and their
   // sums one cycle later. The per-port counts are made before the edge check, to keep the check
-  // off their path, and the sums leave out the ports flagged in the voted port error flags.
+  // off their path, and the sums leave out the ports set in the voted port_err of the output stage.
   logic [ NUM_BINS-1:0][NUM_PORTS-1:0][HITCNT_W-1:0] bin_port_count;
   logic [NUM_PORTS-1:0][ HITCNT_W-1:0]               oot_port_count;
   logic [NUM_COINC-1:0]                              coinc;
