@@ -1525,7 +1525,9 @@ a histogram word error.
 
 The auxiliary path is protected in the same way. Each of ``le_count[0..7]``, ``coinc`` and
 ``oot_count`` carries one even-parity bit, formed in the reducer where the value is made and checked in
-the read-modify-write. The crossing's schedule and context travel in three copies per stage, the
+the read-modify-write. The reducer's new per-channel edge terms (first-edge bin, out-of-time edge) share
+the port's edge parity bit, so a failure there is a port parity error. Its per-port counts carry parity
+into the stage that sums them, and a failure there inverts the check bit of the sum. The crossing's schedule and context travel in three copies per stage, the
 auxiliary histogram's pending and active control, restart history, drop flag, RAM command and event
 register are held in three copies with the voted value written back every cycle, the decoded old word
 carries one parity bit per codeword from the decoder to the adder, and the double-bit flags are compared

@@ -9,13 +9,15 @@ module ulm_group_reduce_equiv
   ulm_cfg_if cfg ();
   ulm_pdat_if in ();
   ulm_grp_if out ();
+  ulm_aux_if aux ();
 
   ulm_group_reduce dut (
       .clk  (clk),
       .rst_n(rst_n),
       .cfg  (cfg),
       .in   (in),
-      .out  (out)
+      .out  (out),
+      .aux  (aux)
   );
 
 endmodule
