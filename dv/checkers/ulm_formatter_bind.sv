@@ -1,7 +1,8 @@
 // Checker bindings of the formatter.
 bind ulm_formatter ulm_formatter_checker #(
     .NUM_SLOTS(ulm_pkg::NUM_REC_SLOTS),
-    .SLOT_W   ($clog2(ulm_pkg::NUM_REC_SLOTS))
+    .SLOT_W   ($clog2(ulm_pkg::NUM_REC_SLOTS)),
+    .NTAG_W   (ulm_pkg::NTAG_W)
 ) u_checker (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -20,7 +21,14 @@ bind ulm_formatter ulm_formatter_checker #(
     .word_events  ({slot_sbe || slot_dbe, integral_event, untrusted_event}),
     .fault        (rcv.fault),
     .reinit       (rcv.reinit),
-    .soft_reset   (ctx.soft_reset)
+    .soft_reset   (ctx.soft_reset),
+    .xing         (ctx.xing),
+    .xing_restart (ctx.ctx.restart),
+    .xing_discard (ctx.ctx.discard),
+    .xing_tag     (ctx.ctx.tag),
+    .claim        (fill.claim),
+    .ardo_valid   (ardo.valid),
+    .ardo_tag     (ardo.tag)
 );
 
 bind ulm_fmt_sender ulm_fmt_sender_checker #(

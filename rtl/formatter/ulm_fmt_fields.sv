@@ -5,6 +5,7 @@ module ulm_fmt_fields #(
     input logic clk,
     input logic rst_n,
     input logic [ulm_pkg::CHIP_ID_W-1:0] chip_id,
+    input logic sec_aux,  // auxiliary section of the record being sent
     // claim
     input logic claim,
     input logic [SLOT_W-1:0] claim_slot,
@@ -236,7 +237,7 @@ module ulm_fmt_fields #(
   assign send_pedestal = slot_pedestal[send_slot];
 
   always_comb begin
-    header[REC_FORMAT] = {REC_MAGIC, REC_VERSION, 3'b0, chip_id, 12'b0};
+    header[REC_FORMAT] = {REC_MAGIC, REC_VERSION, 3'b0, chip_id, 11'b0, sec_aux};
     header[REC_NIBBLE] = map_q.nibble;
     header[REC_FIRST_ORB] = map_q.first_orbit;
     header[REC_GEOMETRY] = {
@@ -248,6 +249,7 @@ module ulm_fmt_fields #(
     for (int w = 0; w < REC_MAP_WORDS; w++) begin
       header[REC_MAP+w] = map_flat[(REC_MAP_WORDS-w)*32-1-:32];
     end
+    header[REC_SCAN] = '0;
   end
 
   // PARITY CHECKS

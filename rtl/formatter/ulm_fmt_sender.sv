@@ -8,6 +8,7 @@ module ulm_fmt_sender (
     input logic [ulm_pkg::LEN_W-1:0] orbit_len,
     input logic [ulm_pkg::MUC_W-1:0] pedestal,
     input logic [ulm_pkg::REC_HDR_WORDS-1:0][31:0] header,
+    input logic aux_on,  // record carries the auxiliary section
     output logic rd_req,
     output logic [$clog2(ulm_pkg::NUM_SLOTS)-1:0] rd_addr,
     input logic rd_valid,
@@ -15,6 +16,10 @@ module ulm_fmt_sender (
     input logic [ulm_pkg::SLOT_CHECK_W-1:0] rd_check,  // stored check bits of the word
     input logic rd_sbe,
     input logic rd_dbe,
+    output logic aux_rd_req,
+    output logic [$clog2(ulm_pkg::NUM_SLOTS)-1:0] aux_rd_addr,
+    input logic aux_rd_valid,
+    input ulm_pkg::ulm_aux_word_t aux_rd_word,  // codewords as stored, one cycle after the RAM read
     output logic [ulm_pkg::BUNCH_W-6:0] untrusted_idx,
     input logic [31:0] untrusted_word,
     input logic untrusted_word_par,
@@ -40,7 +45,8 @@ module ulm_fmt_sender (
 );
   import ulm_pkg::*;
 
-  localparam int IDX_W = LEN_W;
+  localparam int IDX_W = LEN_W + 3;  // eight words per bunch in the auxiliary section
+  localparam int ADDR_W = $clog2(NUM_SLOTS);
   localparam int FIFO_DEPTH = 8;
   localparam int FIFO_AW = $clog2(FIFO_DEPTH);
   localparam int NUM_INTEGRALS = 2 * NUM_GROUPS;
@@ -55,13 +61,14 @@ module ulm_fmt_sender (
     SEC_UNTRUSTED = 4'b0110,
     SEC_INTEGRAL  = 4'b1001,
     SEC_TRAILER   = 4'b1010,
-    SEC_CRC       = 4'b1100
+    SEC_CRC       = 4'b1100,
+    SEC_AUX       = 4'b1111
   } section_e;
 
   function automatic logic section_legal(input section_e code);
     return (code == SEC_IDLE) || (code == SEC_HEADER) || (code == SEC_BUNCH) ||
-        (code == SEC_UNTRUSTED) || (code == SEC_INTEGRAL) || (code == SEC_TRAILER) ||
-        (code == SEC_CRC);
+        (code == SEC_UNTRUSTED) || (code == SEC_INTEGRAL) || (code == SEC_AUX) ||
+        (code == SEC_TRAILER) || (code == SEC_CRC);
   endfunction
 
   typedef struct packed {
@@ -71,17 +78,26 @@ module ulm_fmt_sender (
   } word_desc_t;
 
   // RECORD GEOMETRY
+  // The section flag is taken with the geometry and shares its parity bit.
   logic [LEN_W-1:0] length_q;
   logic [IDX_W-1:0] untrusted_words;
+  logic             aux_q;
   logic             geometry_par;
+  logic             aux_follows;
+  logic [LEN_W-1:0] untrusted_count;
+
+  assign untrusted_count = (orbit_len + LEN_W'(31)) >> 5;
 
   always_ff @(posedge clk) begin
     if (start) begin
       length_q        <= orbit_len;
-      untrusted_words <= IDX_W'((orbit_len + LEN_W'(31)) >> 5);
-      geometry_par    <= ^{orbit_len, IDX_W'((orbit_len + LEN_W'(31)) >> 5)};
+      untrusted_words <= IDX_W'(untrusted_count);
+      aux_q           <= aux_on;
+      geometry_par    <= ^{orbit_len, untrusted_count, aux_on};
     end
   end
+
+  assign aux_follows = aux_q && (length_q != '0);
 
   // ISSUE
   section_e             section;
@@ -106,6 +122,7 @@ module ulm_fmt_sender (
       SEC_BUNCH:     section_end = idx == IDX_W'(length_q - 1'b1);
       SEC_UNTRUSTED: section_end = idx == untrusted_words - 1'b1;
       SEC_INTEGRAL:  section_end = idx == IDX_W'(NUM_INTEGRALS - 1);
+      SEC_AUX:       section_end = idx == IDX_W'({length_q - LEN_W'(1), 3'b111});
       SEC_TRAILER:   section_end = idx == IDX_W'(TRAILER_WORDS - 1);
       default:       section_end = 1'b1;
     endcase
@@ -134,7 +151,8 @@ module ulm_fmt_sender (
           SEC_HEADER:    section <= (length_q == '0) ? SEC_INTEGRAL : SEC_BUNCH;
           SEC_BUNCH:     section <= SEC_UNTRUSTED;
           SEC_UNTRUSTED: section <= SEC_INTEGRAL;
-          SEC_INTEGRAL:  section <= SEC_TRAILER;
+          SEC_INTEGRAL:  section <= aux_follows ? SEC_AUX : SEC_TRAILER;
+          SEC_AUX:       section <= SEC_TRAILER;
           SEC_TRAILER:   section <= SEC_CRC;
           default:       section <= SEC_IDLE;
         endcase
@@ -142,8 +160,10 @@ module ulm_fmt_sender (
     end
   end
 
-  assign rd_req  = issue && (section == SEC_BUNCH);
-  assign rd_addr = idx[$clog2(NUM_SLOTS)-1:0];
+  assign rd_req      = issue && (section == SEC_BUNCH);
+  assign rd_addr     = idx[ADDR_W-1:0];
+  assign aux_rd_req  = issue && (section == SEC_AUX) && (idx[2:0] == 3'd0);
+  assign aux_rd_addr = idx[ADDR_W+2:3];
 
   // DESCRIPTOR PIPELINE
   // Three stages match the slot read latency, so every word kind arrives in order. The stages are
@@ -188,6 +208,7 @@ module ulm_fmt_sender (
   logic       [  MUC_W-1:0] corrected;
   logic       [       31:0] untrusted_mask;
   logic       [        4:0] tail_bits;
+  logic       [       31:0] aux_word;
 
   assign arrive = desc[SLOT_RD_LAT];
 
@@ -229,6 +250,102 @@ module ulm_fmt_sender (
     end
   end
 
+  // AUXILIARY WORDS
+  // The codewords are held with their check bits and decoded again for every word of the bunch, so
+  // an upset in the hold register is corrected or shows in the status, and nothing unchecked lies
+  // between the slot RAM and the word register. The next bunch's word is taken one cycle after its
+  // read, when the last word of the previous bunch has already arrived.
+  ulm_aux_word_t                         aux_hold;
+  logic                                  aux_hold_ok;  // the read returned
+  logic          [  AUX_CW01_DATA_W-1:0] aux_bins_low;
+  logic          [  AUX_CW01_DATA_W-1:0] aux_bins_high;
+  ulm_aux_cw2_t                          aux_counts;
+  logic          [                  2:0] aux_sbe;
+  logic          [                  2:0] aux_dbe;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [                  2:0] aux_data_fix;  // status counts check-bit fixes as well
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                  aux_saturated;
+  ulm_ecc_e                              aux_status;
+  logic          [2*AUX_CW01_DATA_W-1:0] aux_bins;
+
+  always_ff @(posedge clk) begin
+    if (fetch.valid && (fetch.section == SEC_AUX) && (fetch.idx[2:0] == 3'd0)) begin
+      aux_hold <= aux_rd_word;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) aux_hold_ok <= 1'b0;
+    else if (fetch.valid && (fetch.section == SEC_AUX) && (fetch.idx[2:0] == 3'd0))
+      aux_hold_ok <= aux_rd_valid;
+  end
+
+  ulm_secded_dec #(
+      .DATA_W (AUX_CW01_DATA_W),
+      .CHECK_W(AUX_CHECK_W)
+  ) u_aux_dec0 (
+      .data    (aux_hold.data0),
+      .check   (aux_hold.check0),
+      .data_out(aux_bins_low),
+      .sbe     (aux_sbe[0]),
+      .data_fix(aux_data_fix[0]),
+      .dbe     (aux_dbe[0])
+  );
+
+  ulm_secded_dec #(
+      .DATA_W (AUX_CW01_DATA_W),
+      .CHECK_W(AUX_CHECK_W)
+  ) u_aux_dec1 (
+      .data    (aux_hold.data1),
+      .check   (aux_hold.check1),
+      .data_out(aux_bins_high),
+      .sbe     (aux_sbe[1]),
+      .data_fix(aux_data_fix[1]),
+      .dbe     (aux_dbe[1])
+  );
+
+  ulm_secded_dec #(
+      .DATA_W (AUX_CW2_DATA_W),
+      .CHECK_W(AUX_CHECK_W)
+  ) u_aux_dec2 (
+      .data    (aux_hold.data2),
+      .check   (aux_hold.check2),
+      .data_out(aux_counts),
+      .sbe     (aux_sbe[2]),
+      .data_fix(aux_data_fix[2]),
+      .dbe     (aux_dbe[2])
+  );
+
+  assign aux_bins = {aux_bins_high, aux_bins_low};
+
+  always_comb begin
+    aux_saturated = aux_counts.oot == '1;
+    for (int k = 0; k < NUM_BINS; k++) begin
+      if (aux_bins[AUX_BIN_W*k+:AUX_BIN_W] == '1) aux_saturated = 1'b1;
+    end
+    for (int j = 0; j < NUM_COINC; j++) begin
+      if (aux_counts.coinc[j] == '1) aux_saturated = 1'b1;
+    end
+    if (aux_dbe != '0) aux_status = ECC_UNCORR;
+    else if (aux_saturated) aux_status = ECC_POISON;
+    else if (aux_sbe != '0) aux_status = ECC_CORR;
+    else aux_status = ECC_OK;
+  end
+
+  always_comb begin
+    unique case (arrive.idx[2:0])
+      3'd0: aux_word = aux_bins[31:0];
+      3'd1: aux_word = aux_bins[63:32];
+      3'd2: aux_word = aux_bins[95:64];
+      3'd3: aux_word = aux_bins[127:96];
+      3'd4: aux_word = aux_bins[159:128];
+      3'd5: aux_word = {3'b0, aux_counts.coinc[1], 3'b0, aux_counts.coinc[0]};
+      3'd6: aux_word = {3'b0, aux_counts.coinc[3], 3'b0, aux_counts.coinc[2]};
+      default: aux_word = {aux_status, 10'b0, aux_counts.oot};
+    endcase
+  end
+
   assign tail_bits = length_q[4:0];
 
   always_comb begin
@@ -253,6 +370,7 @@ module ulm_fmt_sender (
       SEC_BUNCH:     word = {corrected, rd_data[15:0]};
       SEC_UNTRUSTED: word = untrusted_q & untrusted_mask;
       SEC_INTEGRAL:  word = integral_q;
+      SEC_AUX:       word = aux_word;
       SEC_TRAILER: begin
         if (arrive.idx[0]) begin
           word = {first_dbe_valid, header_parity, integral_parity, 17'b0, first_dbe_bunch};
@@ -389,6 +507,7 @@ module ulm_fmt_sender (
         SEC_BUNCH:     fetch_bad = !rd_valid || (!rd_sbe && !rd_dbe && (rd_check != rd_check_expected));
         SEC_UNTRUSTED: fetch_bad = ^{untrusted_q, untrusted_par_q};
         SEC_INTEGRAL:  fetch_bad = ^{integral_q, integral_par_q};
+        SEC_AUX:       fetch_bad = !aux_hold_ok;
         default:       fetch_bad = 1'b0;
       endcase
     end
@@ -468,7 +587,7 @@ module ulm_fmt_sender (
   assign parity_bad = record_open && ((^{idx, idx_par} != 1'b0) ||
       (^{reserved, reserved_par} != 1'b0) || (^{fifo_wr, fifo_rd, fifo_count, fifo_par} != 1'b0) ||
       (^{sbe_count, dbe_count, first_dbe_valid, first_dbe_bunch, trailer_par} != 1'b0) ||
-      (^{length_q, untrusted_words, geometry_par} != 1'b0));
+      (^{length_q, untrusted_words, aux_q, geometry_par} != 1'b0));
 
   always_comb begin
     state_bad = !section_legal(section);

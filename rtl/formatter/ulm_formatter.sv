@@ -414,6 +414,8 @@ module ulm_formatter (
   logic   [NUM_REC_SLOTS-1:0]                  ram_fail;
   logic                                        send_rd_req;
   logic   [       ADDR_W-1:0]                  send_rd_addr;
+  logic                                        send_aux_rd_req;
+  logic   [       ADDR_W-1:0]                  send_aux_rd_addr;
 
   always_comb begin
     for (int s = 0; s < NUM_REC_SLOTS; s++) begin
@@ -446,6 +448,41 @@ module ulm_formatter (
     end
   end
 
+  // AUXILIARY WORD TARGET
+  // The slot is chosen from the triplicated tags, held flags and claim pointer, so one flipped bit
+  // drops the word at worst and never places it in the other slot. Two matching slots cannot occur
+  // within the progress bounds, and the last claim wins if they did.
+  // The section flag is read from the configuration directly. CFG writes are refused unless both
+  // slots are FREE, so the value at the claim is the value while the words arrive and are sent.
+  typedef struct packed {
+    logic              ce;
+    logic              we;
+    logic [ADDR_W-1:0] addr;
+    logic              pending;  // read data on the RAM output
+  } aux_access_t;
+
+  logic          [NUM_REC_SLOTS-1:0] aux_match;
+  logic          [NUM_REC_SLOTS-1:0] aux_write;
+  logic          [NUM_REC_SLOTS-1:0] aux_rvalid;
+  ulm_aux_word_t [NUM_REC_SLOTS-1:0] aux_rdata;
+  logic          [NUM_REC_SLOTS-1:0] aux_fail;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [      BUNCH_W-1:0] aux_bunch;  // the 256-slot build uses the low bits only
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign aux_bunch = ardo.bunch;
+
+  always_comb begin
+    for (int s = 0; s < NUM_REC_SLOTS; s++) begin
+      aux_match[s] = ardo.valid && cfg.cfg.sec_aux && control.held[s] &&
+          (control.tag[s] == ardo.tag) && (is_fill[s] || is_correct[s]);
+    end
+    for (int s = 0; s < NUM_REC_SLOTS; s++) begin
+      aux_write[s] = aux_match[s] &&
+          ((control.fill_slot == SLOT_W'(s)) || !aux_match[control.fill_slot]);
+    end
+  end
+
   for (genvar s = 0; s < NUM_REC_SLOTS; s++) begin : g_slot
     logic [1:0] rowner;
 
@@ -471,9 +508,79 @@ module ulm_formatter (
     );
 
     assign ram_rowner[s] = owner_e'(rowner);
+
+    // AUXILIARY RAM
+    // Writes come only in FILL or CORRECT and reads only in SEND, so they never meet. The request
+    // is triplicated like the slot RAM's, and the word keeps its check bits.
+    aux_access_t                  aux_access;
+    aux_access_t                  aux_access_next;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic                         aux_access_mismatch;  // repaired by the refresh
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic                         aux_read;
+    logic        [AUX_WORD_W-1:0] aux_wdata;
+    logic        [AUX_WORD_W-1:0] aux_ram_rdata;
+
+    assign aux_read = send_aux_rd_req && is_send[s] && (send_slot == SLOT_W'(s));
+
+    always_comb begin
+      aux_access_next         = aux_access;
+      aux_access_next.ce      = aux_write[s] || aux_read;
+      aux_access_next.we      = aux_write[s];
+      aux_access_next.pending = aux_access.ce && !aux_access.we;
+      if (aux_write[s]) aux_access_next.addr = aux_bunch[ADDR_W-1:0];
+      else if (aux_read) aux_access_next.addr = send_aux_rd_addr;
+    end
+
+    ulm_tmr_reg #(
+        .WIDTH($bits(aux_access_t))
+    ) u_aux_access (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .we      (1'b1),
+        .wdata   (aux_access_next),
+        .q       (aux_access),
+        .mismatch(aux_access_mismatch)
+    );
+
+    always_ff @(posedge clk) begin
+      if (aux_write[s]) aux_wdata <= ardo.word;
+    end
+
+    ulm_sram_sp #(
+        .WORDS(NUM_SLOTS),
+        .BITS (AUX_WORD_W)
+    ) u_aux_ram (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .ce       (aux_access.ce),
+        .we       (aux_access.we),
+        .addr     (aux_access.addr),
+        .wdata    (aux_wdata),
+        .rdata    (aux_ram_rdata),
+        .bist     (bist.cmd),
+        .bist_fail(aux_fail[s])
+    );
+
+    assign aux_rvalid[s] = aux_access.pending;
+    assign aux_rdata[s]  = ulm_aux_word_t'(aux_ram_rdata);
   end
 
-  assign bist.fail = {2'b00, ram_fail};
+  assign bist.fail = {aux_fail, ram_fail};
+
+  logic          send_aux_valid;
+  ulm_aux_word_t send_aux_word;
+
+  always_comb begin
+    send_aux_valid = 1'b0;
+    send_aux_word  = '0;
+    for (int s = 0; s < NUM_REC_SLOTS; s++) begin
+      if (aux_rvalid[s]) begin
+        send_aux_valid = 1'b1;
+        send_aux_word  = aux_rdata[s];
+      end
+    end
+  end
 
   // READ RETURN
   logic                   send_rd_valid;
@@ -556,6 +663,7 @@ module ulm_formatter (
       .clk           (clk),
       .rst_n         (rst_n),
       .chip_id       (chip_id),
+      .sec_aux       (cfg.cfg.sec_aux),
       .claim         (claim_ok),
       .claim_slot    (fill.free_slot),
       .skip_count    (skip_count),
@@ -618,6 +726,7 @@ module ulm_formatter (
       .orbit_len      (send_len),
       .pedestal       (send_pedestal),
       .header         (header),
+      .aux_on         (cfg.cfg.sec_aux),
       .rd_req         (send_rd_req),
       .rd_addr        (send_rd_addr),
       .rd_valid       (send_rd_valid),
@@ -625,6 +734,10 @@ module ulm_formatter (
       .rd_check       (send_rd_check),
       .rd_sbe         (send_rd_sbe),
       .rd_dbe         (send_rd_dbe),
+      .aux_rd_req     (send_aux_rd_req),
+      .aux_rd_addr    (send_aux_rd_addr),
+      .aux_rd_valid   (send_aux_valid),
+      .aux_rd_word    (send_aux_word),
       .untrusted_idx  (untrusted_idx),
       .untrusted_word (untrusted_word),
       .untrusted_word_par(untrusted_word_par),

@@ -1,7 +1,8 @@
-// Bound checks of the formatter's stream stability, slot ownership and job start.
+// Bound checks of the formatter's stream stability, slot ownership, job start and claim order.
 module ulm_formatter_checker #(
     parameter int NUM_SLOTS = 2,
-    parameter int SLOT_W = 1
+    parameter int SLOT_W = 1,
+    parameter int NTAG_W = 2
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -20,7 +21,14 @@ module ulm_formatter_checker #(
     input logic [          2:0]      word_events,    // slot error, integral and bitmap parity
     input logic                      fault,
     input logic                      reinit,
-    input logic                      soft_reset
+    input logic                      soft_reset,
+    input logic                      xing,
+    input logic                      xing_restart,
+    input logic                      xing_discard,
+    input logic [   NTAG_W-1:0]      xing_tag,
+    input logic                      claim,
+    input logic                      ardo_valid,
+    input logic [   NTAG_W-1:0]      ardo_tag
 );
 
   // slot state encoding of the design
@@ -118,6 +126,36 @@ module ulm_formatter_checker #(
   a_one_word_event :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(word_events))
   else $error("two word events of the record in one cycle");
+
+  // CLAIM BEFORE AUXILIARY WORDS
+  // The first crossing of a restart orbit opens the readout of the nibble before it, whose claim
+  // follows within the crossing. The claim cycle itself still counts as pending.
+  logic              restart_q;
+  logic              claim_pending;
+  logic [NTAG_W-1:0] pending_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      restart_q     <= 1'b0;
+      claim_pending <= 1'b0;
+      pending_tag   <= '0;
+    end else begin
+      if (xing) restart_q <= xing_restart;
+      if (claim) begin
+        claim_pending <= 1'b0;
+      end else if (xing && xing_restart && !xing_discard && !restart_q) begin
+        claim_pending <= 1'b1;
+        pending_tag   <= xing_tag - 1'b1;
+      end else if (xing && !xing_restart) begin
+        claim_pending <= 1'b0;
+      end
+    end
+  end
+
+  a_claim_before_aux :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ardo_valid && claim_pending && (ardo_tag == pending_tag)))
+  else $error("auxiliary word of tag %0d before the claim of its nibble", ardo_tag);
 
   // AFTERGLOW JOB
   a_job_pulse :
