@@ -34,7 +34,8 @@ module tb_formatter;
   ulm_map_if map_bus ();
   ulm_err_if err_fmt ();
   ulm_stat_if stat ();
-  ulm_bist_if #(.NUM_RAMS(NUM_REC_SLOTS)) bist ();
+  ulm_ardo_if ardo ();
+  ulm_bist_if #(.NUM_RAMS(2 * NUM_REC_SLOTS)) bist ();
   ulm_rcv_if rcv ();
   logic        rcv_hold = 1'b0;
 
@@ -52,6 +53,7 @@ module tb_formatter;
       .fill         (fill),
       .slot_mu      (slot_mu),
       .slot_ag      (slot_ag),
+      .ardo         (ardo),
       .job          (job),
       .map          (map_bus),
       .err          (err_fmt),
@@ -95,6 +97,93 @@ module tb_formatter;
     return value[15:0];
   endfunction
 
+  // SECDED MODEL
+  // Data bit j sits at the j-th code position that is not a power of two. The top check bit is
+  // the parity of the whole codeword.
+  function automatic logic [6:0] code_position(input int bit_idx);
+    int pos;
+    pos = 0;
+    for (int j = 0; j <= bit_idx; j++) begin
+      pos++;
+      while ((pos & (pos - 1)) == 0) pos++;
+    end
+    return 7'(pos);
+  endfunction
+
+  function automatic logic [7:0] secded_check(input logic [79:0] data, input int width);
+    logic [6:0] ham;
+    ham = '0;
+    for (int j = 0; j < width; j++) if (data[j]) ham ^= code_position(j);
+    return {^{data, ham}, ham};
+  endfunction
+
+  function automatic void secded_decode(input logic [79:0] data, input logic [7:0] check,
+                                        input int width, output logic [79:0] fixed,
+                                        output logic sbe, output logic dbe);
+    logic [6:0] syndrome;
+    logic odd;
+    syndrome = check[6:0] ^ secded_check(data, width)[6:0];
+    odd = ^{data, check};
+    fixed = data;
+    sbe = 1'b0;
+    dbe = 1'b0;
+    if (!odd) begin
+      dbe = syndrome != '0;
+    end else if ((syndrome & (syndrome - 1'b1)) == '0) begin
+      sbe = 1'b1;
+    end else begin
+      dbe = 1'b1;
+      for (int j = 0; j < width; j++) begin
+        if (code_position(j) == syndrome) begin
+          fixed[j] = ~fixed[j];
+          sbe = 1'b1;
+          dbe = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  // Builds the auxiliary word of the histogram from its fields.
+  function automatic ulm_aux_word_t aux_encode(input logic [159:0] bin_values, input logic [51:0] coinc,
+                                               input logic [19:0] oot);
+    ulm_aux_word_t word;
+    word.data0 = bin_values[79:0];
+    word.data1 = bin_values[159:80];
+    word.data2.coinc = coinc;
+    word.data2.oot = oot;
+    word.check0 = secded_check(80'(word.data0), AUX_CW01_DATA_W);
+    word.check1 = secded_check(80'(word.data1), AUX_CW01_DATA_W);
+    word.check2 = secded_check(80'(word.data2), AUX_CW2_DATA_W);
+    return word;
+  endfunction
+
+  // The eight record words of one auxiliary word, decoded again with their status.
+  function automatic void aux_record_words(input ulm_aux_word_t word, output logic [31:0] out[8]);
+    logic [79:0] fixed[3];
+    logic sbe[3];
+    logic dbe[3];
+    logic [159:0] bin_values;
+    ulm_aux_cw2_t counts;
+    logic saturated;
+    logic [1:0] status;
+    secded_decode(80'(word.data0), word.check0, AUX_CW01_DATA_W, fixed[0], sbe[0], dbe[0]);
+    secded_decode(80'(word.data1), word.check1, AUX_CW01_DATA_W, fixed[1], sbe[1], dbe[1]);
+    secded_decode(80'(word.data2), word.check2, AUX_CW2_DATA_W, fixed[2], sbe[2], dbe[2]);
+    bin_values = {fixed[1], fixed[0]};
+    counts = fixed[2][AUX_CW2_DATA_W-1:0];
+    saturated = counts.oot == '1;
+    for (int k = 0; k < 8; k++) if (bin_values[20*k+:20] == '1) saturated = 1'b1;
+    for (int j = 0; j < 4; j++) if (counts.coinc[j] == '1) saturated = 1'b1;
+    if (dbe[0] || dbe[1] || dbe[2]) status = 2'(ECC_UNCORR);
+    else if (saturated) status = 2'(ECC_POISON);
+    else if (sbe[0] || sbe[1] || sbe[2]) status = 2'(ECC_CORR);
+    else status = 2'(ECC_OK);
+    for (int i = 0; i < 5; i++) out[i] = bin_values[32*i+:32];
+    out[5] = {3'b0, counts.coinc[1], 3'b0, counts.coinc[0]};
+    out[6] = {3'b0, counts.coinc[3], 3'b0, counts.coinc[2]};
+    out[7] = {status, 10'b0, counts.oot};
+  endfunction
+
   // NIBBLE AND RECORD MODEL
   class nibble_c;
     int id;
@@ -111,7 +200,10 @@ module tb_formatter;
     logic ag_flag[];
     logic [31:0] integral[64];
     logic [15:0] pedestal;
-    logic [31:0] map_words[10];
+    logic [31:0] map_words[12];
+    logic aux_on;  // record carries the auxiliary section
+    ulm_aux_word_t aux_word[];  // as driven on the readout, flips included
+    logic [1:0] aux_status[];  // status expected for each bunch
     logic header_parity;  // trailer bits expected after an upset
     logic integral_parity;
     int ones_words[$];  // untrusted words sent as all ones
@@ -141,6 +233,16 @@ module tb_formatter;
         ag_flag[b] = $urandom_range(0, 19) == 0;
       end
       for (int i = 0; i < 64; i++) integral[i] = $urandom();
+      aux_on = 1'b0;
+      aux_word = new[len];
+      aux_status = new[len];
+      for (int b = 0; b < len; b++) begin
+        logic [159:0] bin_values;
+        logic [51:0] coinc;
+        for (int k = 0; k < 8; k++) bin_values[20*k+:20] = 20'($urandom_range(0, 128 * 4097));
+        for (int j = 0; j < 4; j++) coinc[13*j+:13] = 13'($urandom_range(0, 4097));
+        aux_word[b] = aux_encode(bin_values, coinc, AUX_BIN_W'($urandom_range(0, 128 * 4097)));
+      end
       pedestal = ($urandom_range(0, 3) == 0) ? 16'h8000 + 16'($urandom_range(0, 3)) :
           16'($urandom());
       header_parity = 1'b0;
@@ -155,14 +257,15 @@ module tb_formatter;
       int first_dbe;
       int untrusted_words;
       words.delete();
-      words.push_back({8'hA7, 4'h1, 3'b0, chip, 12'b0});
+      words.push_back({8'hA7, 4'h2, 3'b0, chip, 11'b0, aux_on});
       words.push_back(map_words[0]);
       words.push_back(map_words[1]);
       words.push_back({k, 4'b0, nsize, 3'b0, 13'(len)});
       words.push_back(mask);
       words.push_back(skip);
       words.push_back({{16{pedestal[15]}}, pedestal});
-      for (int w = 0; w < 8; w++) words.push_back(map_words[2+w]);
+      for (int w = 0; w < 10; w++) words.push_back(map_words[2+w]);
+      words.push_back(32'h0);
       sbe_count = 0;
       dbe_count = 0;
       first_dbe = -1;
@@ -191,6 +294,12 @@ module tb_formatter;
         words.push_back(data);
       end
       for (int i = 0; i < 64; i++) words.push_back(integral[i]);
+      for (int b = 0; aux_on && b < len; b++) begin
+        logic [31:0] aux_out[8];
+        aux_record_words(aux_word[b], aux_out);
+        aux_status[b] = aux_out[7][31:30];
+        for (int i = 0; i < 8; i++) words.push_back(aux_out[i]);
+      end
       words.push_back({16'(dbe_count), 16'(sbe_count)});
       words.push_back({
                       first_dbe >= 0,
@@ -398,7 +507,7 @@ module tb_formatter;
         while (map_hold) @(posedge clk);
         // a request abandoned by a soft reset gets no answer
         if ((send_order.size() != 0) && (send_order[0] == n)) begin
-          for (int w = 0; w < 10; w++) n.map_words[w] = $urandom();
+          for (int w = 0; w < 12; w++) n.map_words[w] = $urandom();
           n.map_words[0][NTAG_W-1:0] = n.tag;
           if (map_wrong_tag) begin
             n.map_words[0][NTAG_W-1:0] = n.tag + 1'b1;
@@ -416,7 +525,9 @@ module tb_formatter;
             n.map_words[6],
             n.map_words[7],
             n.map_words[8],
-            n.map_words[9]
+            n.map_words[9],
+            n.map_words[10],
+            n.map_words[11]
           };
           sending = n;
           @(posedge clk);
@@ -563,6 +674,7 @@ module tb_formatter;
       n.len = int'(cfg_bus.cfg.orbit_len);
       n.nsize = cfg_bus.cfg.nibble_size;
       n.k = cfg_bus.cfg.afterglow_k;
+      n.aux_on = cfg_bus.cfg.sec_aux;
       skip_model = 0;
       slot_nibble[n.slot] = n;
       send_order.push_back(n);
@@ -608,14 +720,55 @@ module tb_formatter;
     fill.done <= 1'b0;
   endtask
 
-  // Claims a slot for a new nibble and fills it; a dropped nibble writes nothing.
+  // AUXILIARY READOUT DRIVER
+  // Words of another tag are mixed in at random and must be dropped.
+  int aux_stray_percent = 0;
+  int aux_late = 0;  // last words of a nibble sent after its fill, in CORRECT
+
+  task automatic drive_aux(input nibble_c n, input int first, input int last);
+    for (int b = first; b <= last; b++) begin
+      if ($urandom_range(0, 99) < aux_stray_percent) begin
+        ardo.valid <= 1'b1;
+        ardo.tag   <= n.tag + 2'd2;
+        ardo.bunch <= BUNCH_W'(b);
+        ardo.word  <= ~n.aux_word[b];
+        @(posedge clk);
+      end
+      ardo.valid <= 1'b1;
+      ardo.tag   <= n.tag;
+      ardo.bunch <= BUNCH_W'(b);
+      ardo.word  <= n.aux_word[b];
+      @(posedge clk);
+      ardo.valid <= 1'b0;
+      repeat ($urandom_range(0, 2)) @(posedge clk);
+    end
+    ardo.valid <= 1'b0;
+  endtask
+
+  task automatic flip_aux(input int slot, input int addr, input int bit_idx);
+    if (slot == 0)
+      dut.g_slot[0].u_aux_ram.g_macro.g_row[0].g_col[0].g_k4.u_macro.u_core.flip(addr, bit_idx);
+    else
+      dut.g_slot[1].u_aux_ram.g_macro.g_row[0].g_col[0].g_k4.u_macro.u_core.flip(addr, bit_idx);
+  endtask
+
+  // Claims a slot for a new nibble and fills it; a dropped nibble writes nothing. The auxiliary
+  // words are sent whatever the section, because the formatter must drop them while it is off.
   task automatic run_nibble(output nibble_c n, output logic taken);
+    int late;
     n = new(nibble_id, int'(cfg_bus.cfg.orbit_len));
     nibble_id++;
+    late = aux_late;
     claim(n, taken);
     if (taken) begin
-      write_bunches(n, 0, n.len - 1);
+      fork
+        write_bunches(n, 0, n.len - 1);
+        drive_aux(n, 0, n.len - 1 - late);
+      join
       finish_fill(n);
+      if (late > 0) drive_aux(n, n.len - late, n.len - 1);
+    end else begin
+      drive_aux(n, 0, n.len - 1);
     end
   endtask
 
@@ -725,9 +878,28 @@ module tb_formatter;
            ));
   endtask
 
+  // Sets one field of a bunch's auxiliary word to its maximum: a bin, a coincidence count or the
+  // out-of-time sum.
+  task automatic aux_poison(input nibble_c n, input int bunch, input int index, input logic [1:0] kind);
+    logic [159:0] bin_values;
+    logic [51:0] coinc;
+    logic [19:0] oot;
+    bin_values  = {n.aux_word[bunch].data1, n.aux_word[bunch].data0};
+    coinc = n.aux_word[bunch].data2.coinc;
+    oot   = n.aux_word[bunch].data2.oot;
+    case (kind)
+      2'd0: bin_values[20*index+:20] = '1;
+      2'd1: coinc[13*index+:13] = '1;
+      default: oot = '1;
+    endcase
+    n.aux_word[bunch] = aux_encode(bin_values, coinc, oot);
+  endtask
+
   // TEST SEQUENCE
   int ready_percent_list[4] = '{100, 60, 10, 35};
   int lengths[4] = '{100, MIN_ORBIT, 129, NUM_SLOTS};
+  int aux_ready_list[3] = '{100, 60, 10};
+  int aux_lengths[3] = '{NUM_SLOTS, MIN_ORBIT, 129};
 
   initial begin
     nibble_c n;
@@ -766,6 +938,10 @@ module tb_formatter;
     map_bus.map = '0;
     ctx_bus.ctx = '0;
     rcv.reinit = 1'b0;
+    ardo.valid = 1'b0;
+    ardo.tag = '0;
+    ardo.bunch = '0;
+    ardo.word = '0;
 
     if (crc_string("123456789") != 32'hCBF4_3926) fail("CRC model fails its check value");
 
@@ -791,7 +967,94 @@ module tb_formatter;
       wait_records(expected_records);
     end
 
+    // AUXILIARY SECTION UNDER BACKPRESSURE
+    // Words of another tag come between the nibble's own, and the last ones arrive in CORRECT.
+    cfg_bus.cfg.sec_aux <= 1'b1;
+    aux_stray_percent = 20;
+    foreach (aux_ready_list[i]) begin
+      ready_percent = aux_ready_list[i];
+      aux_late = (i == 1) ? 5 : 0;
+      set_geometry(aux_lengths[i]);
+      if (i == 0) begin
+        // a restart orbit opens the readout, so the claim order checker is armed
+        ctx_bus.ctx.restart <= 1'b1;
+        ctx_bus.ctx.tag <= NTAG_W'(nibble_id + 1);
+        @(posedge ctx_bus.xing);
+        @(posedge clk);
+      end
+      run_nibble(n, taken);
+      if (!taken) fail("claim refused with free slots");
+      ctx_bus.ctx.restart <= 1'b0;
+      expected_records++;
+      if (i == 2) begin
+        repeat (60) @(posedge clk);
+        stall = 1'b1;
+        repeat (3000) @(posedge clk);
+        stall = 1'b0;
+      end
+      wait_records(expected_records);
+    end
+    aux_late = 0;
+    aux_stray_percent = 0;
+    if (events.size() != 0) fail($sformatf("%0d events after clean auxiliary words", events.size()));
+
+    // FLIPPED AND POISONED AUXILIARY CODEWORDS
+    // Bits are flipped in the readout words and, while the record waits, in the slot RAM.
+    set_geometry(NUM_SLOTS);
+    ready_percent = 70;
+    map_hold = 1'b1;
+    n = new(nibble_id, NUM_SLOTS);
+    nibble_id++;
+    n.aux_word[0][3] = ~n.aux_word[0][3];
+    n.aux_word[1][170] = ~n.aux_word[1][170];
+    n.aux_word[2][180] = ~n.aux_word[2][180];
+    n.aux_word[2][230] = ~n.aux_word[2][230];
+    aux_poison(n, 3, 5, 2'd0);
+    aux_poison(n, 4, 2, 2'd1);
+    aux_poison(n, 5, 0, 2'd2);
+    n.aux_word[5][200] = ~n.aux_word[5][200];
+    n.aux_word[6][10] = ~n.aux_word[6][10];
+    n.aux_word[6][100] = ~n.aux_word[6][100];
+    n.aux_word[6][101] = ~n.aux_word[6][101];
+    n.aux_word[7][252] = ~n.aux_word[7][252];
+    n.aux_word[7][253] = ~n.aux_word[7][253];
+    aux_poison(n, NUM_SLOTS - 1, 0, 2'd1);
+    n.aux_word[NUM_SLOTS-1][0] = ~n.aux_word[NUM_SLOTS-1][0];
+    n.aux_word[NUM_SLOTS-1][79] = ~n.aux_word[NUM_SLOTS-1][79];
+    claim(n, taken);
+    fork
+      write_bunches(n, 0, n.len - 1);
+      drive_aux(n, 0, n.len - 1);
+    join
+    finish_fill(n);
+    wait_state(n.slot, 2'd2);
+    @(negedge clk);
+    flip_aux(n.slot, 8, 60);
+    n.aux_word[8][60] = ~n.aux_word[8][60];
+    flip_aux(n.slot, 9, 90);
+    flip_aux(n.slot, 9, 150);
+    n.aux_word[9][90] = ~n.aux_word[9][90];
+    n.aux_word[9][150] = ~n.aux_word[9][150];
+    flip_aux(n.slot, 10, 255);
+    n.aux_word[10][255] = ~n.aux_word[10][255];
+    map_hold = 1'b0;
+    expected_records++;
+    wait_records(expected_records);
+    begin
+      logic [1:0] expected_status[11];
+      expected_status = '{2'd1, 2'd1, 2'd2, 2'd3, 2'd3, 2'd3, 2'd2, 2'd2, 2'd1, 2'd2, 2'd1};
+      foreach (expected_status[b]) begin
+        if (n.aux_status[b] != expected_status[b])
+          fail($sformatf("model gives bunch %0d status %0d, test meant %0d", b, n.aux_status[b],
+                         expected_status[b]));
+      end
+      if (n.aux_status[NUM_SLOTS-1] != 2'd2) fail("model misses the poisoned uncorrectable word");
+      if (n.aux_status[11] != 2'd0) fail("model flags a clean auxiliary word");
+    end
+    if (events.size() != 0) fail($sformatf("%0d events after auxiliary codeword errors", events.size()));
+
     // BOTH SLOTS FULL, THIRD AND FOURTH CLAIMS DROPPED
+    // The dropped nibbles' auxiliary words, and words with the tag of a waiting slot, go nowhere.
     set_geometry(100);
     stall = 1'b1;
     run_nibble(n, taken);
@@ -802,6 +1065,11 @@ module tb_formatter;
     if (taken) fail("third claim taken with both slots full");
     run_nibble(n, taken);
     if (taken) fail("fourth claim taken with both slots full");
+    for (int s = 0; s < NUM_REC_SLOTS; s++) begin
+      nibble_c waiting;
+      waiting = new(slot_nibble[s].id, slot_nibble[s].len);
+      drive_aux(waiting, 0, waiting.len - 1);
+    end
     ready_percent = 10;
     stall = 1'b0;
     expected_records += 2;
@@ -811,6 +1079,16 @@ module tb_formatter;
     if (n.skip != 2) fail($sformatf("skip field %0d after two dropped nibbles", n.skip));
     expected_records++;
     wait_records(expected_records);
+
+    // SECTION OFF AGAIN
+    // The slots last held records with the section, and the words sent now are dropped.
+    cfg_bus.cfg.sec_aux <= 1'b0;
+    for (int i = 0; i < 2; i++) begin
+      run_nibble(n, taken);
+      if (n.aux_on) fail("section still on after RECORD_SECTIONS cleared");
+      expected_records++;
+      wait_records(expected_records);
+    end
 
     // SLOT RAM SINGLE AND DOUBLE BIT ERRORS
     set_geometry(NUM_SLOTS);
