@@ -12,6 +12,8 @@ module ulm_fmt_sender_checker #(
     input logic [$clog2(FIFO_DEPTH):0] reserved,
     input logic bunch_arrives,  // descriptor of a bunch word leaves the read pipeline
     input logic rd_valid,
+    input logic aux_returns,  // descriptor of a bunch's first auxiliary word takes the read data
+    input logic aux_rd_valid,
     input logic [31:0] m_axis_tdata,
     input logic m_axis_tvalid,
     input logic m_axis_tready,
@@ -38,6 +40,10 @@ module ulm_fmt_sender_checker #(
   a_read_returns :
   assert property (@(posedge clk) disable iff (!rst_n) bunch_arrives |-> rd_valid)
   else $error("slot read did not return after %0d cycles", ulm_pkg::SLOT_RD_LAT);
+
+  a_aux_read_returns :
+  assert property (@(posedge clk) disable iff (!rst_n) aux_returns |-> aux_rd_valid)
+  else $error("auxiliary read did not return with its first word");
 
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy)

@@ -16,6 +16,8 @@ module ulm_formatter_checker #(
     input logic                      ag_req,
     input logic [   SLOT_W-1:0]      ag_slot,
     input logic                      send_req,
+    input logic                      aux_read,
+    input logic [NUM_SLOTS-1:0]      aux_write,
     input logic [   SLOT_W-1:0]      send_slot,
     input logic                      job_start,
     input logic [          2:0]      word_events,    // slot error, integral and bitmap parity
@@ -75,11 +77,24 @@ module ulm_formatter_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) send_req |-> (slot_state[send_slot] == SEND))
   else $error("sender read slot %0d in state %0d", send_slot, slot_state[send_slot]);
 
+  a_aux_read_owns :
+  assert property (@(posedge clk) disable iff (!rst_n) aux_read |-> (slot_state[send_slot] == SEND))
+  else $error("sender read auxiliary RAM %0d in state %0d", send_slot, slot_state[send_slot]);
+
+  a_aux_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(aux_write))
+  else $error("auxiliary word written into both slots");
+
   a_no_shared_slot :
   assert property (@(posedge clk) disable iff (!rst_n) !(mu_req && ag_req && (mu_slot == ag_slot)))
   else $error("two clients on slot %0d", mu_slot);
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
+    a_aux_write_owns :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        aux_write[s] |-> ((slot_state[s] == FILL) || (slot_state[s] == CORRECT)))
+    else $error("auxiliary word written into slot %0d in state %0d", s, slot_state[s]);
+
     // An illegal code is the design's own detection, checked by the fault tests.
     a_legal_step :
     assert property (@(posedge clk) disable iff (!rst_n) ((slot_state[s] != $past(
