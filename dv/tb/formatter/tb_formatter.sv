@@ -907,6 +907,8 @@ module tb_formatter;
     logic taken;
     int expected_records;
     logic [31:0] skip_before;
+    int aux_bunch;
+    int aux_start;
 
     cfg_bus.cfg = '0;
     cfg_bus.ctrl = '0;
@@ -1415,6 +1417,48 @@ module tb_formatter;
     end
     if (events.size() != 0) fail($sformatf("%0d extra events after sender upsets", events.size()));
     if (rcv.fault) fail("processing fault raised by a sender upset");
+
+    // UPSETS IN THE AUXILIARY SECTION
+    // A flip in the sender's codeword register is corrected by the decode and shows as ECC_CORR in
+    // that bunch's status word, as the same flip in the stored word would.
+    cfg_bus.cfg.sec_aux <= 1'b1;
+    set_geometry(NUM_SLOTS);
+    ready_percent = 60;
+    run_nibble(n, taken);
+    wait_state(n.slot, 2'd3);
+    @(negedge clk);
+    while (!((dut.u_sender.arrive.valid === 1'b1) && (dut.u_sender.arrive.section === 4'b1111) &&
+             (dut.u_sender.arrive.idx[2:0] === 3'd2) && (dut.u_sender.arrive.idx[15:3] >= 20)))
+      @(negedge clk);
+    aux_bunch = int'(dut.u_sender.arrive.idx[15:3]);
+    dut.u_sender.aux_hold[92] = ~dut.u_sender.aux_hold[92];
+    n.aux_word[aux_bunch][92] = ~n.aux_word[aux_bunch][92];
+    expected_records++;
+    wait_records(expected_records);
+    if (n.aux_status[aux_bunch] != 2'd1) fail("model misses the corrected hold register");
+    if (events.size() != 0) fail($sformatf("%0d events after a hold register upset", events.size()));
+
+    // a sender counter that fails parity cuts the record inside the section
+    aux_start = REC_HDR_WORDS + NUM_SLOTS + (NUM_SLOTS + 31) / 32 + 64;
+    run_nibble(n, taken);
+    wait_state(n.slot, 2'd3);
+    wait (received.size() >= aux_start + 100);
+    @(negedge clk);
+    cut_expected = 1'b1;
+    dut.u_sender.idx[4] = ~dut.u_sender.idx[4];
+    expected_records++;
+    wait_records(expected_records);
+    if ((cut_words < aux_start + 101) || (cut_words > aux_start + 120))
+      fail($sformatf("sender fault in the auxiliary section: record cut after %0d words", cut_words));
+    expect_event(EV_PARITY, n.tag, FIELD_SENDER, -1, "sender counter in the auxiliary section");
+    repeat (5) @(posedge clk);
+    if (!stat.fmt_idle) fail("sender fault in the auxiliary section: slot not freed");
+    run_nibble(n, taken);
+    if (n.skip != 1) fail($sformatf("sender fault in the auxiliary section: skip field %0d", n.skip));
+    expected_records++;
+    wait_records(expected_records);
+    if (events.size() != 0) fail($sformatf("%0d extra events after auxiliary upsets", events.size()));
+    cfg_bus.cfg.sec_aux <= 1'b0;
 
     // HARDWARE RESET IN MID-RECORD, CLAIM IN THE FIRST CYCLE AFTER
     ready_percent = 30;
