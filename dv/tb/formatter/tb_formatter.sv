@@ -725,8 +725,11 @@ module tb_formatter;
   int aux_stray_percent = 0;
   int aux_late = 0;  // last words of a nibble sent after its fill, in CORRECT
 
+  // Valid is cleared only before a gap, because Verilator lost a set that followed a clear in the
+  // same time step.
   task automatic drive_aux(input nibble_c n, input int first, input int last);
     for (int b = first; b <= last; b++) begin
+      int gap;
       if ($urandom_range(0, 99) < aux_stray_percent) begin
         ardo.valid <= 1'b1;
         ardo.tag   <= n.tag + 2'd2;
@@ -739,8 +742,11 @@ module tb_formatter;
       ardo.bunch <= BUNCH_W'(b);
       ardo.word  <= n.aux_word[b];
       @(posedge clk);
-      ardo.valid <= 1'b0;
-      repeat ($urandom_range(0, 2)) @(posedge clk);
+      gap = $urandom_range(0, 2);
+      if (gap > 0) begin
+        ardo.valid <= 1'b0;
+        repeat (gap) @(posedge clk);
+      end
     end
     ardo.valid <= 1'b0;
   endtask
