@@ -1464,6 +1464,34 @@ module tb_formatter;
     expected_records++;
     wait_records(expected_records);
     if (events.size() != 0) fail($sformatf("%0d extra events after auxiliary upsets", events.size()));
+
+    // SOFT RESET INSIDE THE AUXILIARY SECTION
+    // The record being sent goes out whole and the nibble filling the other slot is dropped.
+    set_geometry(120);
+    ready_percent = 30;
+    run_nibble(held, taken);
+    wait_state(held.slot, 2'd3);
+    wait (received.size() >= REC_HDR_WORDS + 120 + 4 + 64 + 20);
+    n = new(nibble_id, 120);
+    nibble_id++;
+    claim(n, taken);
+    if (!taken) fail("claim refused with one slot free");
+    fork
+      write_bunches(n, 0, 59);
+      drive_aux(n, 0, 59);
+    join
+    // set between edges, so the crossing process cannot clear it in the same time step
+    @(negedge clk);
+    soft_request = 1'b1;
+    repeat (2 * NUM_PHASES) @(posedge clk);
+    if (!fill.avail) fail("no slot free after a soft reset in the auxiliary section");
+    expected_records++;
+    wait_records(expected_records);
+    ready_percent = 100;
+    run_nibble(n, taken);
+    if (n.skip != 0) fail($sformatf("skip field %0d after soft reset", n.skip));
+    expected_records++;
+    wait_records(expected_records);
     cfg_bus.cfg.sec_aux <= 1'b0;
 
     // HARDWARE RESET IN MID-RECORD, CLAIM IN THE FIRST CYCLE AFTER
