@@ -253,8 +253,8 @@ module ulm_fmt_sender (
   // AUXILIARY WORDS
   // The codewords are held with their check bits and decoded again for every word of the bunch, so
   // an upset in the hold register is corrected or shows in the status, and nothing unchecked lies
-  // between the slot RAM and the word register. The next bunch's word is taken one cycle after its
-  // read, when the last word of the previous bunch has already arrived.
+  // between the slot RAM and the word register. The next bunch's codewords are loaded in the cycle
+  // in which the last word of the previous bunch arrives at the latest.
   ulm_aux_word_t                         aux_hold;
   logic                                  aux_hold_ok;  // the read returned
   logic          [  AUX_CW01_DATA_W-1:0] aux_bins_low;
