@@ -24,3 +24,7 @@ dv/checkers/ulm_afterglow_bind.sv
 dv/checkers/ulm_ports_bind.sv
 dv/checkers/ulm_formatter_bind.sv
 dv/checkers/ulm_hist_acc_bind.sv
+rtl/aux_hist/ulm_aux_hist_checker.sv
+dv/checkers/ulm_aux_hist_bind.sv
+rtl/aux_hist/ulm_aux_claim_checker.sv
+dv/checkers/ulm_aux_claim_bind.sv
