@@ -31,6 +31,14 @@ module ulm_aux_hist_checker
   assign ram_write = ram_ce && ram_we;
   assign owed = act_valid && act_restart && !act_discard && sec_aux;
 
+  logic rdo_valid_q;
+  logic sec_aux_q;
+
+  always_ff @(posedge clk) begin
+    rdo_valid_q <= rdo_valid;
+    sec_aux_q   <= sec_aux;
+  end
+
   // PER-CROSSING TALLY
   // Each flag covers the cycles from the crossing strobe up to the cycle before.
   logic read_seen;
@@ -59,54 +67,54 @@ module ulm_aux_hist_checker
 
   // ONE ACCESS PER CROSSING
   a_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_read && !xing |-> !read_seen);
+  assert property (@(posedge clk) disable iff (!rst_n) !(ram_read && !xing && read_seen));
 
   a_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_write && !xing |-> !write_seen);
+  assert property (@(posedge clk) disable iff (!rst_n) !(ram_write && !xing && write_seen));
 
   a_one_event :
-  assert property (@(posedge clk) disable iff (!rst_n) err_valid && !xing |-> !event_seen);
+  assert property (@(posedge clk) disable iff (!rst_n) !(err_valid && !xing && event_seen));
 
   a_one_word :
-  assert property (@(posedge clk) disable iff (!rst_n) rdo_valid && !xing |-> !rdo_seen);
+  assert property (@(posedge clk) disable iff (!rst_n) !(rdo_valid && !xing && rdo_seen));
 
   a_read_before_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ram_read |-> (phase == PHASE_W'(READ_PHASE)));
+      !ram_read || (phase == PHASE_W'(READ_PHASE)));
 
   a_write_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ram_write |-> (phase == PHASE_W'(READ_PHASE + 4)));
+      !ram_write || (phase == PHASE_W'(READ_PHASE + 4)));
 
   // READOUT
   a_word_in_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rdo_valid |-> act_valid && act_restart && !act_discard);
+      !rdo_valid || (act_valid && act_restart && !act_discard));
 
   a_word_after_claim :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rdo_valid |-> (phase >= PHASE_W'(CLAIM_PHASE)) && (phase < PHASE_W'(XFER_PHASE)));
+      !rdo_valid || ((phase >= PHASE_W'(CLAIM_PHASE)) && (phase < PHASE_W'(XFER_PHASE))));
 
   a_word_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) rdo_valid |=> !rdo_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !(rdo_valid && rdo_valid_q));
 
   a_word_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      owed && (phase == PHASE_W'(XFER_PHASE)) |-> rdo_seen);
+      !(owed && (phase == PHASE_W'(XFER_PHASE))) || rdo_seen);
 
   a_word_at_readout_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
-      owed && (phase == PHASE_W'(READOUT_PHASE)) |-> rdo_valid);
+      !(owed && (phase == PHASE_W'(READOUT_PHASE))) || rdo_valid);
 
   // SECTION OFF
   a_no_ram_while_off :
-  assert property (@(posedge clk) disable iff (!rst_n) !sec_aux |-> !ram_ce);
+  assert property (@(posedge clk) disable iff (!rst_n) sec_aux || !ram_ce);
 
   a_no_word_while_off :
-  assert property (@(posedge clk) disable iff (!rst_n) !sec_aux |-> !rdo_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) sec_aux || !rdo_valid);
 
   a_no_event_while_off :
-  assert property (@(posedge clk) disable iff (!rst_n) !sec_aux && !$past(sec_aux) |-> !err_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) sec_aux || sec_aux_q || !err_valid);
 
   // Two crossings after the section is switched off nothing is left in flight.
   localparam int DRAIN_CYCLES = 2 * NUM_PHASES;
@@ -121,6 +129,6 @@ module ulm_aux_hist_checker
 
   a_idle_while_off :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (off_cycles == DRAIN_W'(DRAIN_CYCLES)) |-> aux_idle);
+      (off_cycles != DRAIN_W'(DRAIN_CYCLES)) || aux_idle);
 
 endmodule
