@@ -69,7 +69,7 @@ test-sim:
 	  --sim '$(SIM_RUN)' --seconds dv/test_seconds.tsv
 
 # The testbenches that hold the concurrent assertions of the formal properties, on the simulator.
-SVA_TESTS := tb_hist_acc_formal,tb_seq_restart_formal,tb_cmd_rx_flip
+SVA_TESTS := tb_hist_acc_formal,tb_seq_restart_formal,tb_cmd_rx_flip,tb_aux_hist_formal
 
 formal-sim:
 	python3 dv/run_tests.py --list dv/tests.list --build $(BUILD)/formal-sim --jobs $(JOBS) \
