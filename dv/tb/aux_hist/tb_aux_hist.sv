@@ -384,6 +384,7 @@ module tb_aux_hist #(
 
   task automatic random_values(inout xing_t x);
     int left;
+    int bad_bit;
     left = (($urandom_range(9, 0) == 0) ? 128 : $urandom_range(128, 0));
     for (int k = 0; k < NUM_BINS; k++) begin
       int n;
@@ -396,8 +397,10 @@ module tb_aux_hist #(
     x.oot_count = LECNT_W'($urandom_range(128, 0));
     x.check = value_check(x);
     x.bad = 1'b0;
+    // The bit is drawn first, because Verilator evaluates the index of a compound assignment twice.
+    bad_bit = $urandom_range(AUX_CHECK_NUM - 1, 0);
     if (sec_aux && run && ($urandom_range(1999, 0) == 0)) begin
-      x.check[$urandom_range(AUX_CHECK_NUM-1, 0)] ^= 1'b1;
+      x.check[bad_bit] = !x.check[bad_bit];
       x.bad = 1'b1;
       n_bad_inputs++;
     end

@@ -1,0 +1,40 @@
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+prove: depth 2
+bmc: mode bmc
+bmc: depth 40
+multiclock off
+
+[engines]
+prove: smtbmc yices
+bmc: abc bmc3
+
+[script]
+bmc: read_slang -DULM_NUM_SLOTS=8 -DFORMAL ulm_pkg.sv ulm_ctx_if.sv ulm_cfg_if.sv ulm_aux_if.sv ulm_ardo_if.sv ulm_err_if.sv ulm_stat_if.sv ulm_bist_if.sv ulm_vote3.sv ulm_tmr_copy.sv ulm_tmr_reg.sv ulm_secded_enc.sv ulm_secded_dec.sv ulm_sram_sp.sv ulm_aux_hist.sv ulm_aux_hist_checker.sv ulm_aux_hist_bind.sv ulm_aux_hist_formal.sv --top ulm_aux_hist_formal
+prove: read_slang -DULM_NUM_SLOTS=8 -DFORMAL ulm_pkg.sv ulm_ctx_if.sv ulm_cfg_if.sv ulm_aux_if.sv ulm_ardo_if.sv ulm_err_if.sv ulm_stat_if.sv ulm_bist_if.sv ulm_vote3.sv ulm_tmr_copy.sv ulm_tmr_reg.sv ulm_secded_abstract.sv ulm_sram_sp.sv ulm_aux_hist.sv ulm_aux_hist_formal.sv --top ulm_aux_hist_formal
+prep -top ulm_aux_hist_formal
+
+[files]
+../../../rtl/common/ulm_pkg.sv
+../../../rtl/common/ulm_ctx_if.sv
+../../../rtl/common/ulm_cfg_if.sv
+../../../rtl/common/ulm_aux_if.sv
+../../../rtl/common/ulm_ardo_if.sv
+../../../rtl/common/ulm_err_if.sv
+../../../rtl/common/ulm_stat_if.sv
+../../../rtl/common/ulm_bist_if.sv
+../../../rtl/common/ulm_vote3.sv
+../../../rtl/common/ulm_tmr_copy.sv
+../../../rtl/common/ulm_tmr_reg.sv
+../../../rtl/common/ulm_secded_enc.sv
+../../../rtl/common/ulm_secded_dec.sv
+../../../rtl/common/ulm_sram_sp.sv
+../../../rtl/aux_hist/ulm_aux_hist.sv
+../../../rtl/aux_hist/ulm_aux_hist_checker.sv
+../../../dv/checkers/ulm_aux_hist_bind.sv
+ulm_aux_hist_formal.sv
+../hist_acc/ulm_secded_abstract.sv
