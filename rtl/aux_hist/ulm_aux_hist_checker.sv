@@ -35,8 +35,13 @@ module ulm_aux_hist_checker
   logic sec_aux_q;
 
   always_ff @(posedge clk) begin
-    rdo_valid_q <= rdo_valid;
-    sec_aux_q   <= sec_aux;
+    if (!rst_n) begin
+      rdo_valid_q <= 1'b0;
+      sec_aux_q   <= 1'b0;
+    end else begin
+      rdo_valid_q <= rdo_valid;
+      sec_aux_q   <= sec_aux;
+    end
   end
 
   // PER-CROSSING TALLY
