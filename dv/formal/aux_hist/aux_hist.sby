@@ -1,22 +1,22 @@
 [tasks]
+ecc
 prove
-bmc
 
 [options]
+ecc: mode prove
 prove: mode prove
 prove: depth 2
-bmc: mode bmc
-bmc: depth 40
 multiclock off
 
 [engines]
+ecc: abc pdr
 prove: smtbmc yices
-bmc: abc bmc3
 
 [script]
-bmc: read_slang -DULM_NUM_SLOTS=8 -DFORMAL ulm_pkg.sv ulm_ctx_if.sv ulm_cfg_if.sv ulm_aux_if.sv ulm_ardo_if.sv ulm_err_if.sv ulm_stat_if.sv ulm_bist_if.sv ulm_vote3.sv ulm_tmr_copy.sv ulm_tmr_reg.sv ulm_secded_enc.sv ulm_secded_dec.sv ulm_sram_sp.sv ulm_aux_hist.sv ulm_aux_hist_checker.sv ulm_aux_hist_bind.sv ulm_aux_hist_formal.sv --top ulm_aux_hist_formal
-prove: read_slang -DULM_NUM_SLOTS=8 -DFORMAL ulm_pkg.sv ulm_ctx_if.sv ulm_cfg_if.sv ulm_aux_if.sv ulm_ardo_if.sv ulm_err_if.sv ulm_stat_if.sv ulm_bist_if.sv ulm_vote3.sv ulm_tmr_copy.sv ulm_tmr_reg.sv ulm_secded_abstract.sv ulm_sram_sp.sv ulm_aux_hist.sv ulm_aux_hist_formal.sv --top ulm_aux_hist_formal
-prep -top ulm_aux_hist_formal
+ecc: read_slang -DULM_NUM_SLOTS=8 ulm_pkg.sv ulm_secded_enc.sv ulm_secded_dec.sv ulm_aux_secded_lemma.sv --top ulm_aux_secded_lemma
+ecc: prep -top ulm_aux_secded_lemma
+prove: read_slang -DULM_NUM_SLOTS=8 -DFORMAL ulm_pkg.sv ulm_ctx_if.sv ulm_cfg_if.sv ulm_aux_if.sv ulm_ardo_if.sv ulm_err_if.sv ulm_stat_if.sv ulm_bist_if.sv ulm_vote3.sv ulm_tmr_copy.sv ulm_tmr_reg.sv ulm_secded_abstract.sv ulm_sram_sp.sv ulm_aux_hist.sv ulm_aux_hist_checker.sv ulm_aux_hist_bind.sv ulm_aux_hist_formal.sv --top ulm_aux_hist_formal
+~ecc: prep -top ulm_aux_hist_formal
 
 [files]
 ../../../rtl/common/ulm_pkg.sv
@@ -38,3 +38,4 @@ prep -top ulm_aux_hist_formal
 ../../../dv/checkers/ulm_aux_hist_bind.sv
 ulm_aux_hist_formal.sv
 ../hist_acc/ulm_secded_abstract.sv
+ulm_aux_secded_lemma.sv

@@ -1,8 +1,8 @@
 // Proof harness for the read-and-restart of the auxiliary histogram at eight slots.
 
 // The prove task takes the stand-in code of the accumulator's proof in place of the extended
-// Hamming code and closes by induction on the invariants at the end. The bmc task keeps the real
-// code and the bound checker to a fixed depth.
+// Hamming code, with the bound checker, and closes by induction on the invariants at the end. The
+// ecc task proves that the real code decodes its own codewords clean at both widths.
 module ulm_aux_hist_formal
   import ulm_pkg::*;
 #(
@@ -410,9 +410,12 @@ module ulm_aux_hist_formal
       .check(sum_checked.check2)
   );
 
-  // A word that carries its own check bits decodes clean. The accumulator's ecc task proves
-  // this of the real code, and the stand-in code has it by construction.
+  // The RAM holds a codeword of the code in use when the reference takes it at reset.
 `ifdef FORMAL
+  logic rdo_q_owed;
+
+  assign rdo_q_owed = active.valid && active.restart && !active.discard;
+
   always_comb begin
     if (!rst_n && (reset_count != '0)) assume (watch_bunch == watched_bunch);
     if (!rst_n) assume (ram_word == ram_checked);
@@ -480,6 +483,20 @@ module ulm_aux_hist_formal
                 !dut.new_fail);
       if (active_watched && (phase == PHASE_W'(WRITE_PHASE)))
         assert (dut.write_word == sum_checked);
+      // event register and the bound checker's tallies
+      assert ((dut.u_event.copy_q[0] == dut.u_event.copy_q[1]) &&
+              (dut.u_event.copy_q[0] == dut.u_event.copy_q[2]));
+      if (dut.event_q.raise) assert (phase == PHASE_W'(OUT_PHASE));
+      if ((phase >= PHASE_W'(1)) && (phase <= PHASE_W'(READ_PHASE)))
+        assert (!dut.u_checker.read_seen);
+      if ((phase >= PHASE_W'(1)) && (phase <= PHASE_W'(WRITE_PHASE)))
+        assert (!dut.u_checker.write_seen);
+      if ((phase >= PHASE_W'(1)) && (phase <= PHASE_W'(OUT_PHASE)))
+        assert (!dut.u_checker.rdo_seen && !dut.u_checker.event_seen);
+      if ((phase > PHASE_W'(OUT_PHASE)) && (phase <= PHASE_W'(XFER_PHASE)))
+        assert (dut.u_checker.rdo_seen == (active.valid && active.restart && !active.discard));
+      assert (dut.u_checker.rdo_valid_q == (rdo_q_owed && (phase == PHASE_W'(OUT_PHASE + 1))));
+      assert (dut.u_checker.off_cycles == '0);
       assert (read_done == (owed && (phase > PHASE_W'(OUT_PHASE)) &&
                             (phase <= PHASE_W'(XFER_PHASE))));
     end
