@@ -110,7 +110,7 @@ coverage: $(COV_STAMP)
 # task passes only on a PASS status, so a failed, undecided or missing result fails.
 FORMAL_JOBS ?= $(JOBS)
 FORMAL_PROOFS := dv/formal/cmd_rx/cmd_rx.sby dv/formal/hist_acc/hist_acc.sby:ecc,control,data,bmc \
-  dv/formal/hist_acc/seq_restart.sby:prove_zero,prove_any
+  dv/formal/hist_acc/seq_restart.sby:prove_zero,prove_any dv/formal/aux_hist/aux_hist.sby:ecc,prove
 
 formal:
 	python3 dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) $(FORMAL_PROOFS)
