@@ -6,7 +6,7 @@
 module ulm_aux_hist_formal
   import ulm_pkg::*;
 #(
-    parameter int ORBIT_LEN = 2,
+    parameter int ORBIT_LEN = NUM_SLOTS,
     parameter int NIBBLE_ORBITS = 2,
     parameter int IN_PHASE = 4
 ) (
