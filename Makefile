@@ -69,7 +69,7 @@ test-sim:
 	  --sim '$(SIM_RUN)' --seconds dv/test_seconds.tsv
 
 # The testbenches that hold the concurrent assertions of the formal properties, on the simulator.
-SVA_TESTS := tb_hist_acc_formal,tb_seq_restart_formal,tb_cmd_rx_flip
+SVA_TESTS := tb_hist_acc_formal,tb_seq_restart_formal,tb_cmd_rx_flip,tb_aux_hist_formal
 
 formal-sim:
 	python3 dv/run_tests.py --list dv/tests.list --build $(BUILD)/formal-sim --jobs $(JOBS) \
@@ -110,7 +110,7 @@ coverage: $(COV_STAMP)
 # task passes only on a PASS status, so a failed, undecided or missing result fails.
 FORMAL_JOBS ?= $(JOBS)
 FORMAL_PROOFS := dv/formal/cmd_rx/cmd_rx.sby dv/formal/hist_acc/hist_acc.sby:ecc,control,data,bmc \
-  dv/formal/hist_acc/seq_restart.sby:prove_zero,prove_any
+  dv/formal/hist_acc/seq_restart.sby:prove_zero,prove_any dv/formal/aux_hist/aux_hist.sby:ecc,prove
 
 formal:
 	python3 dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) $(FORMAL_PROOFS)
