@@ -59,8 +59,7 @@ module ulm_regfile (
   assign is_selftest = addr_q == REG_SELFTEST;
   assign is_status = addr_q == REG_STATUS;
   assign is_result = addr_q == REG_SELFTEST_RESULT;
-  assign is_config   = ((addr_q >= REG_ORBIT_LEN) && (addr_q <= REG_GROUP_ENABLE)) ||
-      ((addr_q >= REG_PORT_DELAY0) && (addr_q <= REG_LE_WINDOW1)) ||
+  assign is_config   = ((addr_q >= REG_ORBIT_LEN) && (addr_q <= REG_OOT_WINDOW1)) ||
       (addr_q[REG_ADDR_W-1:2] == REG_CHAN_MASK[REG_ADDR_W-1:2]) ||
       (addr_q[REG_ADDR_W-1:4] == REG_GROUP_MASK[REG_ADDR_W-1:4]);
   assign is_rf_count = addr_q[REG_ADDR_W-1:4] == REG_RF_COUNT[REG_ADDR_W-1:4];
@@ -90,8 +89,8 @@ module ulm_regfile (
   logic     [    K_W-1:0] k_wdata;
 
   assign selftest_active = stat.em_selftest_busy || selftest_start;
-  assign idle = stat.seq_idle && stat.acc_idle && stat.mu_idle && stat.ag_idle && stat.fmt_idle &&
-      !selftest_active && !coef_init;
+  assign idle = stat.seq_idle && stat.acc_idle && stat.aux_idle && stat.mu_idle && stat.ag_idle &&
+      stat.fmt_idle && !selftest_active && !coef_init;
 
   // Writes also wait for run enable low, because the sequencer starts a run at the next orbit start.
   assign write_idle = idle && !run_enable;

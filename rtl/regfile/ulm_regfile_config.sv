@@ -19,6 +19,9 @@ module ulm_regfile_config
   localparam int STRAY_W = 18;
   localparam int PORTS_PER_WORD = 4;
   localparam int BYTE_FIELDS_W = PORTS_PER_WORD * 6;  // four 6-bit port fields
+  localparam int PAIRS_PER_WORD = 2;
+  localparam int PAIR_W = 10;  // {b, a}
+  localparam int PAIR_FIELDS_W = PAIRS_PER_WORD * PAIR_W;
   localparam int CHAN_WORDS = NUM_PORTS / 2;
   localparam int GMASK_WORDS = NUM_GROUPS / 2;
   localparam int HALF_W = REG_DATA_W / 2;
@@ -27,6 +30,7 @@ module ulm_regfile_config
   localparam logic [LEN_W-1:0] ORBIT_LEN_RESET = LEN_W'(NUM_SLOTS);
   localparam logic [NSIZE_W-1:0] NIBBLE_SIZE_RESET = NSIZE_W'(NSIZE_MIN);
   localparam logic [5:0] LE_WINDOW_RESET = {3'd7, 3'd0};
+  localparam logic [5:0] OOT_WINDOW_RESET = {3'd0, 3'd7};  // empty, first bin above the last
   localparam logic [15:0] GROUP_MASK_RESET_LOW = 16'h000F;
 
   function automatic logic [REG_DATA_W-1:0] group_mask_reset(input int word);
@@ -44,14 +48,20 @@ module ulm_regfile_config
   logic [          K_W-1:0] afterglow_k;
   logic [      STRAY_W-1:0] stray;
   logic [   NUM_GROUPS-1:0] group_enable;
+  logic                     sec_aux;
+  logic [    NUM_PORTS-1:0] le_scan_ports;
   logic [BYTE_FIELDS_W-1:0] port_delay      [          2];
   logic [BYTE_FIELDS_W-1:0] le_window       [          2];
+  logic [PAIR_FIELDS_W-1:0] coinc_pair      [          2];
+  logic [BYTE_FIELDS_W-1:0] oot_window      [          2];
   logic [   REG_DATA_W-1:0] chan_mask       [ CHAN_WORDS];
   logic [   REG_DATA_W-1:0] group_mask      [GMASK_WORDS];
 
-  logic [              5:0] copy_mismatch;
+  logic [              7:0] copy_mismatch;
   logic [              1:0] delay_mismatch;
   logic [              1:0] window_mismatch;
+  logic [              1:0] pair_mismatch;
+  logic [              1:0] oot_mismatch;
   logic [   CHAN_WORDS-1:0] chan_mismatch;
   logic [  GMASK_WORDS-1:0] gmask_mismatch;
   logic                     run_mismatch;
@@ -59,12 +69,16 @@ module ulm_regfile_config
   // WRITE DATA IN FIELD LAYOUT
   logic [      STRAY_W-1:0] stray_wdata;
   logic [BYTE_FIELDS_W-1:0] byte_wdata;
+  logic [PAIR_FIELDS_W-1:0] pair_wdata;
 
   assign stray_wdata = {wdata[21:16], wdata[11:8], wdata[7:0]};
 
   always_comb begin
     for (int p = 0; p < PORTS_PER_WORD; p++) begin
       byte_wdata[6*p+:6] = wdata[8*p+:6];
+    end
+    for (int j = 0; j < PAIRS_PER_WORD; j++) begin
+      pair_wdata[PAIR_W*j+:PAIR_W] = {wdata[16*j+8+:5], wdata[16*j+:5]};
     end
   end
 
@@ -144,6 +158,30 @@ module ulm_regfile_config
   ulm_tmr_reg #(
       .WIDTH(1),
       .RESET(1'b0)
+  ) u_record_sections (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (we && (addr == REG_RECORD_SECTIONS)),
+      .wdata   (wdata[0]),
+      .q       (sec_aux),
+      .mismatch(copy_mismatch[6])
+  );
+
+  ulm_tmr_reg #(
+      .WIDTH(NUM_PORTS),
+      .RESET('1)
+  ) u_le_scan_ports (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (we && (addr == REG_LE_SCAN_PORTS)),
+      .wdata   (wdata[NUM_PORTS-1:0]),
+      .q       (le_scan_ports),
+      .mismatch(copy_mismatch[7])
+  );
+
+  ulm_tmr_reg #(
+      .WIDTH(1),
+      .RESET(1'b0)
   ) u_run_enable (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -178,6 +216,30 @@ module ulm_regfile_config
         .q       (le_window[w]),
         .mismatch(window_mismatch[w])
     );
+
+    ulm_tmr_reg #(
+        .WIDTH(PAIR_FIELDS_W),
+        .RESET('0)
+    ) u_coinc_pair (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .we      (we && (addr == REG_COINC_PAIR0 + REG_ADDR_W'(w))),
+        .wdata   (pair_wdata),
+        .q       (coinc_pair[w]),
+        .mismatch(pair_mismatch[w])
+    );
+
+    ulm_tmr_reg #(
+        .WIDTH(BYTE_FIELDS_W),
+        .RESET({PORTS_PER_WORD{OOT_WINDOW_RESET}})
+    ) u_oot_window (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .we      (we && (addr == REG_OOT_WINDOW0 + REG_ADDR_W'(w))),
+        .wdata   (byte_wdata),
+        .q       (oot_window[w]),
+        .mismatch(oot_mismatch[w])
+    );
   end
 
   // CHANNEL MASKS
@@ -211,7 +273,7 @@ module ulm_regfile_config
   end
 
   assign mismatch = (|copy_mismatch) || (|delay_mismatch) || (|window_mismatch) ||
-      (|chan_mismatch) || (|gmask_mismatch) || run_mismatch;
+      (|pair_mismatch) || (|oot_mismatch) || (|chan_mismatch) || (|gmask_mismatch) || run_mismatch;
 
   // CONFIGURATION RECORD
   always_comb begin
@@ -224,11 +286,19 @@ module ulm_regfile_config
     cfg.stray_strikes   = stray[11:8];
     cfg.stray_frac      = stray[7:0];
     cfg.group_enable    = group_enable;
+    cfg.sec_aux         = sec_aux;
+    cfg.le_scan_ports   = le_scan_ports;
     for (int p = 0; p < NUM_PORTS; p++) begin
       cfg.port_delay[p] = port_delay[p/PORTS_PER_WORD][6*(p%PORTS_PER_WORD)+:DELAY_W];
       cfg.le_first[p]   = le_window[p/PORTS_PER_WORD][6*(p%PORTS_PER_WORD)+:3];
       cfg.le_last[p]    = le_window[p/PORTS_PER_WORD][6*(p%PORTS_PER_WORD)+3+:3];
+      cfg.oot_first[p]  = oot_window[p/PORTS_PER_WORD][6*(p%PORTS_PER_WORD)+:3];
+      cfg.oot_last[p]   = oot_window[p/PORTS_PER_WORD][6*(p%PORTS_PER_WORD)+3+:3];
       cfg.chan_mask[p]  = chan_mask[p/2][HALF_W*(p%2)+:HALF_W];
+    end
+    for (int j = 0; j < NUM_COINC; j++) begin
+      cfg.coinc_a[j] = coinc_pair[j/PAIRS_PER_WORD][PAIR_W*(j%PAIRS_PER_WORD)+:5];
+      cfg.coinc_b[j] = coinc_pair[j/PAIRS_PER_WORD][PAIR_W*(j%PAIRS_PER_WORD)+5+:5];
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       cfg.group_mask[g] = group_mask[g/2][HALF_W*(g%2)+:HALF_W];
@@ -245,19 +315,35 @@ module ulm_regfile_config
     return word;
   endfunction
 
+  function automatic logic [REG_DATA_W-1:0] spread_pairs(input logic [PAIR_FIELDS_W-1:0] fields);
+    logic [REG_DATA_W-1:0] word;
+    word = '0;
+    for (int j = 0; j < PAIRS_PER_WORD; j++) begin
+      word[16*j+:5]   = fields[PAIR_W*j+:5];
+      word[16*j+8+:5] = fields[PAIR_W*j+5+:5];
+    end
+    return word;
+  endfunction
+
   always_comb begin
     rdata = '0;
     unique case (addr)
-      REG_ORBIT_LEN:    rdata = REG_DATA_W'(orbit_len);
-      REG_BC_OFFSET:    rdata = REG_DATA_W'(bc_offset);
-      REG_NIBBLE_SIZE:  rdata = REG_DATA_W'(nibble_size);
-      REG_AFTERGLOW_K:  rdata = REG_DATA_W'(afterglow_k);
-      REG_STRAY:        rdata = {10'd0, stray[17:12], 4'd0, stray[11:8], stray[7:0]};
-      REG_GROUP_ENABLE: rdata = group_enable;
-      REG_PORT_DELAY0:  rdata = spread_bytes(port_delay[0]);
-      REG_PORT_DELAY1:  rdata = spread_bytes(port_delay[1]);
-      REG_LE_WINDOW0:   rdata = spread_bytes(le_window[0]);
-      REG_LE_WINDOW1:   rdata = spread_bytes(le_window[1]);
+      REG_ORBIT_LEN:       rdata = REG_DATA_W'(orbit_len);
+      REG_BC_OFFSET:       rdata = REG_DATA_W'(bc_offset);
+      REG_NIBBLE_SIZE:     rdata = REG_DATA_W'(nibble_size);
+      REG_AFTERGLOW_K:     rdata = REG_DATA_W'(afterglow_k);
+      REG_STRAY:           rdata = {10'd0, stray[17:12], 4'd0, stray[11:8], stray[7:0]};
+      REG_GROUP_ENABLE:    rdata = group_enable;
+      REG_RECORD_SECTIONS: rdata = REG_DATA_W'(sec_aux);
+      REG_LE_SCAN_PORTS:   rdata = REG_DATA_W'(le_scan_ports);
+      REG_PORT_DELAY0:     rdata = spread_bytes(port_delay[0]);
+      REG_PORT_DELAY1:     rdata = spread_bytes(port_delay[1]);
+      REG_LE_WINDOW0:      rdata = spread_bytes(le_window[0]);
+      REG_LE_WINDOW1:      rdata = spread_bytes(le_window[1]);
+      REG_COINC_PAIR0:     rdata = spread_pairs(coinc_pair[0]);
+      REG_COINC_PAIR1:     rdata = spread_pairs(coinc_pair[1]);
+      REG_OOT_WINDOW0:     rdata = spread_bytes(oot_window[0]);
+      REG_OOT_WINDOW1:     rdata = spread_bytes(oot_window[1]);
       default: begin
         if (addr[REG_ADDR_W-1:2] == REG_CHAN_MASK[REG_ADDR_W-1:2]) rdata = chan_mask[addr[1:0]];
         else if (addr[REG_ADDR_W-1:4] == REG_GROUP_MASK[REG_ADDR_W-1:4])
