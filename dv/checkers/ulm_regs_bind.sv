@@ -72,5 +72,7 @@ bind ulm_err_map ulm_err_map_checker #(
     .excl_candidate(is_excluded),
     .excl_pick     (excl_pick),
     .slot_candidate(is_slot_dbe),
-    .slot_pick     (slot_pick)
+    .slot_pick     (slot_pick),
+    .aux_candidate (is_aux_dbe),
+    .aux_pick      (aux_pick)
 );

@@ -14,12 +14,13 @@ module ulm_err_map
     input  ulm_event_t [NUM_SOURCES-1:0] ev,
     output ulm_map_t                     merged,    // map including the registered events
     output logic                         bad,       // a stored word fails its parity
-    output logic       [            3:0] bad_word   // record word of the lowest failing one
+    output logic       [            4:0] bad_word   // record word of the lowest failing one
 );
 
   localparam int INC_W = $clog2(NUM_SOURCES + 1);
   localparam int POS_W = 15;  // {port, bunch} of an event
   localparam int MAP_WORDS = $bits(ulm_map_t) / 32;
+  localparam int LAST_MAP_WORD = REC_MAP + REC_MAP_WORDS - 1;  // record word of flat word 0
 
   ulm_map_t map_q;
 
@@ -97,6 +98,8 @@ module ulm_err_map
     logic [INC_W-1:0]    inc_slot_sbe;
     logic [INC_W-1:0]    inc_slot_dbe;
     logic [INC_W-1:0]    inc_coef;
+    logic [INC_W-1:0]    inc_aux_sbe;
+    logic [INC_W-1:0]    inc_aux_dbe;
     logic                jump_seen;
     logic [31:0]         jump_b;
     logic                hist_seen;
@@ -105,6 +108,8 @@ module ulm_err_map
     logic [POS_W-1:0]    excl_a;
     logic                slot_seen;
     logic [BUNCH_W-1:0]  slot_a;
+    logic                aux_seen;
+    logic [BUNCH_W-1:0]  aux_a;
   } decode_t;
 
   logic    [NUM_SOURCES-1:0]                  hit;
@@ -126,6 +131,8 @@ module ulm_err_map
   logic    [NUM_SOURCES-1:0]                  is_timeout;
   logic    [NUM_SOURCES-1:0]                  is_parity;
   logic    [NUM_SOURCES-1:0]                  is_ag_parity;
+  logic    [NUM_SOURCES-1:0]                  is_aux_sbe;
+  logic    [NUM_SOURCES-1:0]                  is_aux_dbe;
   logic    [NUM_SOURCES-1:0][NUM_SOURCES-1:0] event_before;  // [s][t]: s comes before t
   logic    [NUM_SOURCES-1:0][NUM_SOURCES-1:0] bunch_before;
   logic    [NUM_SOURCES-1:0]                  open_pick;
@@ -133,6 +140,7 @@ module ulm_err_map
   logic    [NUM_SOURCES-1:0]                  hist_pick;
   logic    [NUM_SOURCES-1:0]                  excl_pick;
   logic    [NUM_SOURCES-1:0]                  slot_pick;
+  logic    [NUM_SOURCES-1:0]                  aux_pick;
   decode_t                                    found;
   decode_t                                    found_q;
 
@@ -159,6 +167,8 @@ module ulm_err_map
       is_timeout[s]     = hit[s] && ((ev[s].code == EV_TIMEOUT) || (ev[s].code == EV_ILLEGAL));
       is_parity[s]      = hit[s] && (ev[s].code == EV_PARITY);
       is_ag_parity[s]   = is_parity[s] && (ev[s].a[31:28] == UNIT_AG);
+      is_aux_sbe[s]     = hit[s] && (ev[s].code == EV_AUX_SBE);
+      is_aux_dbe[s]     = hit[s] && (ev[s].code == EV_AUX_DBE);
     end
   end
 
@@ -185,6 +195,7 @@ module ulm_err_map
     hist_pick = first_source(is_hist_dbe, event_before);
     excl_pick = first_source(is_excluded, event_before);
     slot_pick = first_source(is_slot_dbe, bunch_before);
+    aux_pick = first_source(is_aux_dbe, bunch_before);
 
     found = '0;
     for (int s = 0; s < NUM_SOURCES; s++) begin
@@ -198,6 +209,7 @@ module ulm_err_map
       if (hist_pick[s]) found.hist_a = found.hist_a | ev[s].a[POS_W-1:0];
       if (excl_pick[s]) found.excl_a = found.excl_a | ev[s].a[POS_W-1:0];
       if (slot_pick[s]) found.slot_a = found.slot_a | ev[s].a[BUNCH_W-1:0];
+      if (aux_pick[s]) found.aux_a = found.aux_a | ev[s].a[BUNCH_W-1:0];
     end
 
     found.open          = is_open != '0;
@@ -213,6 +225,7 @@ module ulm_err_map
     found.hist_seen     = is_hist_dbe != '0;
     found.excl_seen     = is_excluded != '0;
     found.slot_seen     = is_slot_dbe != '0;
+    found.aux_seen      = is_aux_dbe != '0;
 
     found.inc_bcr       = INC_W'($countones(is_early | is_late | is_missing));
     found.inc_hist_sbe  = INC_W'($countones(is_hist_sbe));
@@ -222,6 +235,8 @@ module ulm_err_map
     found.inc_slot_sbe  = INC_W'($countones(is_slot_sbe));
     found.inc_slot_dbe  = INC_W'($countones(is_slot_dbe));
     found.inc_coef      = INC_W'($countones(is_coef));
+    found.inc_aux_sbe   = INC_W'($countones(is_aux_sbe));
+    found.inc_aux_dbe   = INC_W'($countones(is_aux_dbe));
   end
 
   // The decode register carries one parity bit. A failure marks word 7 of this map, so the
@@ -324,6 +339,8 @@ module ulm_err_map
     merged.slot_sbe          = add_sat16(base.slot_sbe, found_q.inc_slot_sbe);
     merged.slot_dbe          = add_sat16(base.slot_dbe, found_q.inc_slot_dbe);
     merged.w14.coef_events   = add_sat8(base.w14.coef_events, found_q.inc_coef);
+    merged.aux_sbe           = add_sat16(base.aux_sbe, found_q.inc_aux_sbe);
+    merged.aux_dbe           = add_sat16(base.aux_dbe, found_q.inc_aux_dbe);
 
     // first positions
     if (found_q.jump_seen && !(base.w7.bcr_jump || base.w7.strobe))
@@ -345,6 +362,8 @@ module ulm_err_map
       merged.w14.first_slot_dbe_valid = 1'b1;
       merged.w14.first_slot_dbe_bunch = found_q.slot_a;
     end
+    if (found_q.aux_seen && (!base.aux_first[31] || found_q.aux_a < base.aux_first[BUNCH_W-1:0]))
+      merged.aux_first = {1'b1, 19'd0, found_q.aux_a};
   end
 
   // A released map goes on as the map of the last nibble that reopened its tag, events kept.
@@ -409,15 +428,15 @@ module ulm_err_map
     else map_par <= word_par;
   end
 
-  // flat word w is record word 14 - w, except the nibble (1) and the first orbit (2) on top
+  // flat word w is record word 16 - w, except the nibble (1) and the first orbit (2) on top
   always_comb begin
     bad      = failing != '0;
     bad_word = '0;
     for (int w = 0; w < MAP_WORDS; w++) begin
       if (failing[w]) begin
-        if (w == MAP_WORDS - 1) bad_word = 4'd1;
-        else if (w == MAP_WORDS - 2) bad_word = 4'd2;
-        else bad_word = 4'(14 - w);
+        if (w == MAP_WORDS - 1) bad_word = 5'd1;
+        else if (w == MAP_WORDS - 2) bad_word = 5'd2;
+        else bad_word = 5'(LAST_MAP_WORD - w);
       end
     end
   end

@@ -16,7 +16,9 @@ module ulm_err_map_checker
     input logic       [NUM_SOURCES-1:0] excl_candidate,
     input logic       [NUM_SOURCES-1:0] excl_pick,
     input logic       [NUM_SOURCES-1:0] slot_candidate,
-    input logic       [NUM_SOURCES-1:0] slot_pick
+    input logic       [NUM_SOURCES-1:0] slot_pick,
+    input logic       [NUM_SOURCES-1:0] aux_candidate,
+    input logic       [NUM_SOURCES-1:0] aux_pick
 );
 
   default clocking cb @(posedge clk);
@@ -66,6 +68,9 @@ module ulm_err_map_checker
   a_slot_pick :
   assert property (picked_one(slot_candidate, slot_pick));
 
+  a_aux_pick :
+  assert property (picked_one(aux_candidate, aux_pick));
+
   // ORDER
   a_open_last :
   assert property ((open_candidate & ~((open_pick << 1) - 1'b1)) == '0);
@@ -81,5 +86,8 @@ module ulm_err_map_checker
 
   a_slot_first :
   assert property (none_before(ev, slot_candidate, slot_pick, 1'b1));
+
+  a_aux_first :
+  assert property (none_before(ev, aux_candidate, aux_pick, 1'b1));
 
 endmodule

@@ -89,13 +89,13 @@ module ulm_err_mgr (
   // clear the map of a nibble still being counted.
   typedef struct packed {
     logic [NUM_MAPS-1:0] take;  // map_req decoded by tag, registered to keep the decode off the map update
-    logic               restart;
-    logic               reinit;
-    logic               reinit_hold;
+    logic restart;
+    logic reinit;
+    logic reinit_hold;
     logic [NUM_RCV-1:0] rcv_seen;
-    logic               soft_reset;
-    logic               map_req;
-    logic [NTAG_W-1:0]  map_tag;
+    logic soft_reset;
+    logic map_req;
+    logic [NTAG_W-1:0] map_tag;
   } control_t;
 
   control_t control_d;
@@ -123,13 +123,13 @@ module ulm_err_mgr (
       .mismatch(control_mismatch)
   );
 
-  assign restart_q    = control_q.restart;
-  assign reinit_q     = control_q.reinit;
-  assign reinit_hold  = control_q.reinit_hold;
-  assign rcv_seen     = control_q.rcv_seen;
-  assign soft_reset_q = control_q.soft_reset;
-  assign map_req_q    = control_q.map_req;
-  assign map_tag_q    = control_q.map_tag;
+  assign restart_q        = control_q.restart;
+  assign reinit_q         = control_q.reinit;
+  assign reinit_hold      = control_q.reinit_hold;
+  assign rcv_seen         = control_q.rcv_seen;
+  assign soft_reset_q     = control_q.soft_reset;
+  assign map_req_q        = control_q.map_req;
+  assign map_tag_q        = control_q.map_tag;
 
   assign rcv_mu.reinit    = reinit_q;
   assign rcv_ag.reinit    = reinit_q;
@@ -146,7 +146,7 @@ module ulm_err_mgr (
   ulm_event_t [    NUM_RCV-1:0] rcv_ev;
   ulm_event_t                   map_ev;
   logic                         map_bad;
-  logic       [            3:0] map_bad_word;
+  logic       [            4:0] map_bad_word;
 
   always_comb begin
     rcv_ev[0] = '{
@@ -170,7 +170,7 @@ module ulm_err_mgr (
     map_ev = '{
         code: EV_PARITY,
         tag: map_tag_q,
-        a: {UNIT_EM, MAP_FIELD, 20'd0, map_bad_word},
+        a: {UNIT_EM, MAP_FIELD, 19'd0, map_bad_word},
         b: 32'd0
     };
   end
@@ -216,7 +216,7 @@ module ulm_err_mgr (
   // MAPS
   ulm_map_t                merged         [NUM_MAPS];
   logic     [NUM_MAPS-1:0] stored_bad;
-  logic     [         3:0] stored_bad_word[NUM_MAPS];
+  logic     [         4:0] stored_bad_word[NUM_MAPS];
 
   for (genvar t = 0; t < NUM_MAPS; t++) begin : g_map
     ulm_err_map #(
@@ -398,7 +398,11 @@ module ulm_err_mgr (
   assign stat.em_selftest_busy = march_busy;
   assign stat.em_selftest_done = march_done;
   assign stat.em_selftest_fail = 32'({
-    bist_fmt.fail[3:2], bist_aux.fail[0], bist_rf.fail[2:0], bist_fmt.fail[1:0], bist_acc.fail[3:0],
+    bist_fmt.fail[3:2],
+    bist_aux.fail[0],
+    bist_rf.fail[2:0],
+    bist_fmt.fail[1:0],
+    bist_acc.fail[3:0],
     bist_prx.fail[7:0]
   });
 
