@@ -43,10 +43,16 @@
 #define ULM_REG_AFTERGLOW_K     0x013u
 #define ULM_REG_STRAY           0x014u
 #define ULM_REG_GROUP_ENABLE    0x015u
+#define ULM_REG_RECORD_SECTIONS 0x016u
+#define ULM_REG_LE_SCAN_PORTS   0x017u
 #define ULM_REG_PORT_DELAY0     0x018u
 #define ULM_REG_PORT_DELAY1     0x019u
 #define ULM_REG_LE_WINDOW0      0x01Au
 #define ULM_REG_LE_WINDOW1      0x01Bu
+#define ULM_REG_COINC_PAIR0     0x01Cu   /* pairs 0, 1 */
+#define ULM_REG_COINC_PAIR1     0x01Du   /* pairs 2, 3 */
+#define ULM_REG_OOT_WINDOW0     0x01Eu
+#define ULM_REG_OOT_WINDOW1     0x01Fu
 #define ULM_REG_CHAN_MASK(i)    (0x020u + (i))   /* i = 0..3 */
 #define ULM_REG_GROUP_MASK(i)   (0x030u + (i))   /* i = 0..15 */
 #define ULM_REG_RF_COUNT(i)     (0x040u + (i))   /* i = 0..15 */
@@ -67,6 +73,10 @@
 #define ULM_RST_NIBBLE_SIZE     8u
 #define ULM_RST_GROUP_ENABLE    0xFFFFFFFFu
 #define ULM_RST_LE_WINDOW       0x38383838u
+#define ULM_RST_RECORD_SECTIONS 0u
+#define ULM_RST_LE_SCAN_PORTS   0x000000FFu
+#define ULM_RST_COINC_PAIR      0u
+#define ULM_RST_OOT_WINDOW      0x07070707u   /* empty window */
 #define ULM_RST_CHAN_MASK       0xFFFFFFFFu
 #define ULM_RST_GROUP_MASK_EVEN 0x00F0000Fu
 #define ULM_RST_GROUP_MASK_ODD  0xF0000F00u
@@ -98,6 +108,8 @@
 #define ULM_ST_FAIL_BANK(b)     (1u << (8u + (b)))
 #define ULM_ST_FAIL_SLOT(s)     (1u << (12u + (s)))
 #define ULM_ST_FAIL_COEF(c)     (1u << (14u + (c)))
+#define ULM_ST_FAIL_AUX         (1u << 17)
+#define ULM_ST_FAIL_SLOT_AUX(s) (1u << (18u + (s)))
 
 /* CONFIGURATION FIELDS */
 #define ULM_ORBIT_LEN_MASK      0x1FFFu
@@ -115,6 +127,15 @@
 #define ULM_LE_FIRST_SHIFT      0u
 #define ULM_LE_LAST_SHIFT       3u
 #define ULM_LE_BIN_MASK         0x7u
+#define ULM_OOT_FIRST_SHIFT     0u        /* OOT_WINDOW bytes, laid out as LE_WINDOW */
+#define ULM_OOT_LAST_SHIFT      3u
+#define ULM_SECTIONS_AUX        (1u << 0)
+#define ULM_LE_SCAN_PORTS_MASK  0xFFu
+#define ULM_NUM_COINC           4u
+#define ULM_COINC_PAIR_SHIFT(j) (16u * ((j) & 1u))  /* word 0 for pairs 0, 1, word 1 for 2, 3 */
+#define ULM_COINC_A_SHIFT       0u
+#define ULM_COINC_B_SHIFT       8u
+#define ULM_COINC_GROUP_MASK    0x1Fu
 #define ULM_HALF_SHIFT(i)       (16u * ((i) & 1u))  /* CHAN_MASK, GROUP_MASK, COEF_H, COEF_GAIN */
 
 /* REGISTER FILE COUNTERS */
@@ -152,10 +173,12 @@
 #define ULM_EV_TIMEOUT       18u
 #define ULM_EV_ILLEGAL       19u
 #define ULM_EV_PARITY        20u
+#define ULM_EV_AUX_SBE       21u
+#define ULM_EV_AUX_DBE       22u
 
 /* RECORD LAYOUT */
 #define ULM_REC_MAGIC        0xA7u
-#define ULM_REC_VERSION      0x1u
+#define ULM_REC_VERSION      0x2u
 #define ULM_REC_FORMAT       0u
 #define ULM_REC_NIBBLE       1u
 #define ULM_REC_FIRST_ORB    2u
@@ -164,25 +187,36 @@
 #define ULM_REC_SKIP         5u
 #define ULM_REC_PEDESTAL     6u
 #define ULM_REC_MAP          7u
-#define ULM_REC_MAP_WORDS    8u
-#define ULM_REC_HDR_WORDS    15u
+#define ULM_REC_MAP_WORDS    10u
+#define ULM_REC_SCAN         17u
+#define ULM_REC_HDR_WORDS    18u
+#define ULM_REC_AUX_WORDS    8u    /* per bunch, with the auxiliary section */
 #define ULM_REC_BUNCH(b)          (ULM_REC_HDR_WORDS + (b))
 #define ULM_REC_UNTRUSTED(len)    (ULM_REC_HDR_WORDS + (len))
 #define ULM_REC_INTEGRAL(len, g)  (ULM_REC_UNTRUSTED(len) + ((len) + 31u) / 32u + 2u * (g))
 #define ULM_REC_HIT_INTEGRAL(len, g) (ULM_REC_INTEGRAL(len, g) + 1u)
-#define ULM_REC_TRAILER(len)      (ULM_REC_INTEGRAL(len, 0u) + 2u * ULM_NUM_GROUPS)
-#define ULM_REC_CRC(len)          (ULM_REC_TRAILER(len) + 2u)
-#define ULM_REC_WORDS(len)        (ULM_REC_CRC(len) + 1u)
+#define ULM_REC_AUX(len, b)       (ULM_REC_INTEGRAL(len, 0u) + 2u * ULM_NUM_GROUPS + \
+                                   ULM_REC_AUX_WORDS * (b))
+/* aux is 1 when format word bit 0 is set, else 0 */
+#define ULM_REC_TRAILER(len, aux) (ULM_REC_AUX(len, 0u) + (aux) * ULM_REC_AUX_WORDS * (len))
+#define ULM_REC_CRC(len, aux)     (ULM_REC_TRAILER(len, aux) + 2u)
+#define ULM_REC_WORDS(len, aux)   (ULM_REC_CRC(len, aux) + 1u)
 
 /* format and geometry words */
 #define ULM_FMT_MAGIC_SHIFT    24u
 #define ULM_FMT_VERSION_SHIFT  20u
 #define ULM_FMT_CHIP_ID_SHIFT  12u
 #define ULM_FMT_CHIP_ID_MASK   0x1Fu
+#define ULM_FMT_AUX            (1u << 0)
 #define ULM_GEO_K_SHIFT        24u
 #define ULM_GEO_NSIZE_SHIFT    16u
 #define ULM_GEO_NSIZE_MASK     0xFu
 #define ULM_GEO_LEN_MASK       0x1FFFu
+
+/* scan word, 0 in this release */
+#define ULM_SCAN_ENABLE        (1u << 31)
+#define ULM_SCAN_STEP_UNCERTAIN (1u << 30)
+#define ULM_SCAN_STEP_MASK     0xFFFFu
 
 /* bunch words */
 #define ULM_BUNCH_CORR_SHIFT   16u
@@ -201,7 +235,7 @@
 #define ULM_MAP7_PARITY           (1u << 8)
 #define ULM_MAP7_BCR_COUNT_MASK   0xFFu
 
-/* error map, words 8 to 14 */
+/* error map, words 8 to 16 */
 #define ULM_MAP_JUMP_POS     8u    /* {orbit index[31:12], bunch[11:0]} */
 #define ULM_MAP_HIST_COUNT   9u    /* {dbe[31:16], sbe[15:0]} */
 #define ULM_MAP_HIST_FIRST   10u
@@ -209,6 +243,8 @@
 #define ULM_MAP_EXCL_FIRST   12u
 #define ULM_MAP_SLOT_COUNT   13u   /* {dbe[31:16], sbe[15:0]} */
 #define ULM_MAP_SLOT_FIRST   14u
+#define ULM_MAP_AUX_COUNT    15u   /* {dbe[31:16], sbe[15:0]} */
+#define ULM_MAP_AUX_FIRST    16u   /* {valid[31], bunch[11:0]} */
 #define ULM_MAP_POS_ORBIT_SHIFT  12u
 #define ULM_MAP_FIRST_VALID      (1u << 31)
 #define ULM_MAP_FIRST_PORT_SHIFT 13u
@@ -219,6 +255,22 @@
 #define ULM_MAP14_AG_PARITY      (1u << 12)
 #define ULM_COUNT_HIGH_SHIFT     16u
 #define ULM_COUNT_LOW_MASK       0xFFFFu
+
+/* auxiliary section, words of one bunch */
+#define ULM_AUX_BIN_BITS         20u   /* bin k in bits 20k + 19 to 20k of words 0 to 4 */
+#define ULM_AUX_BIN_WORDS        5u
+#define ULM_AUX_COINC01          5u    /* {coinc[1][28:16], coinc[0][12:0]} */
+#define ULM_AUX_COINC23          6u    /* {coinc[3][28:16], coinc[2][12:0]} */
+#define ULM_AUX_COINC_SHIFT(j)   (16u * ((j) & 1u))
+#define ULM_AUX_COINC_MASK       0x1FFFu
+#define ULM_AUX_OOT_STATUS       7u    /* {status[31:30], oot[19:0]} */
+#define ULM_AUX_OOT_MASK         0xFFFFFu
+#define ULM_AUX_STATUS_SHIFT     30u
+#define ULM_AUX_STATUS_MASK      0x3u
+#define ULM_ECC_OK               0u
+#define ULM_ECC_CORR             1u
+#define ULM_ECC_UNCORR           2u
+#define ULM_ECC_POISON           3u
 
 /* trailer */
 #define ULM_TRL_FIRST_VALID      (1u << 31)
@@ -234,6 +286,7 @@
 #define ULM_UNIT_SEQ  4u
 #define ULM_UNIT_CMD  5u
 #define ULM_UNIT_EM   6u
+#define ULM_UNIT_AUX  7u
 #define ULM_FMT_FIELD_HEADER     1u
 #define ULM_FMT_FIELD_INTEGRAL   2u
 #define ULM_FMT_FIELD_UNTRUSTED  3u
