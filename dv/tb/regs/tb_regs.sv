@@ -4,7 +4,9 @@ module tb_regs;
   import ulm_pkg::*;
 
   localparam int HIST_WORDS = 2 * NUM_SLOTS;
-  localparam int NUM_SOURCES = 6;
+  localparam int NUM_SOURCES = 7;
+  localparam int AUX_SRC = 6;  // testbench source of the auxiliary histogram
+  localparam int MAP_PARITY_SRC = NUM_SOURCES + 3;  // error manager source of the map parity event
   localparam int NUM_CODES = NUM_EV_CODES;
   localparam int WATCHDOG = 400000;
 
@@ -36,7 +38,8 @@ module tb_regs;
   logic recovery_pending;
   ulm_bist_if #(.NUM_RAMS(NUM_PORTS)) bist_prx ();
   ulm_bist_if #(.NUM_RAMS(NUM_BANKS)) bist_acc ();
-  ulm_bist_if #(.NUM_RAMS(NUM_REC_SLOTS)) bist_fmt ();
+  ulm_bist_if #(.NUM_RAMS(1)) bist_aux ();
+  ulm_bist_if #(.NUM_RAMS(2 * NUM_REC_SLOTS)) bist_fmt ();
   ulm_bist_if #(.NUM_RAMS(3)) bist_rf ();
 
   // DESIGN
@@ -59,6 +62,7 @@ module tb_regs;
       .err_seq         (err_src[0]),
       .err_prx         (err_src[1]),
       .err_acc         (err_src[2]),
+      .err_aux         (err_src[AUX_SRC]),
       .err_mu          (err_src[3]),
       .err_ag          (err_src[4]),
       .err_fmt         (err_src[5]),
@@ -70,6 +74,7 @@ module tb_regs;
       .stat            (stat),
       .bist_prx        (bist_prx),
       .bist_acc        (bist_acc),
+      .bist_aux        (bist_aux),
       .bist_fmt        (bist_fmt),
       .bist_rf         (bist_rf)
   );
@@ -78,6 +83,8 @@ module tb_regs;
   logic [PORT_HIT_W+PORT_TAG_W:0] prx_rdata[NUM_PORTS];
   logic [127:0] acc_rdata[NUM_BANKS];
   logic [SLOT_WORD_W-1:0] fmt_rdata[NUM_REC_SLOTS];
+  logic [AUX_WORD_W-1:0] aux_rdata;
+  logic [AUX_WORD_W-1:0] slot_aux_rdata[NUM_REC_SLOTS];
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_prx
     ulm_sram_sp #(
@@ -128,9 +135,42 @@ module tb_regs;
         .bist     (bist_fmt.cmd),
         .bist_fail(bist_fmt.fail[i])
     );
+
+    ulm_sram_sp #(
+        .WORDS(NUM_SLOTS),
+        .BITS (AUX_WORD_W)
+    ) u_aux_ram (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .ce       (1'b0),
+        .we       (1'b0),
+        .addr     ('0),
+        .wdata    ('0),
+        .rdata    (slot_aux_rdata[i]),
+        .bist     (bist_fmt.cmd),
+        .bist_fail(bist_fmt.fail[NUM_REC_SLOTS+i])
+    );
   end
 
+  ulm_sram_sp #(
+      .WORDS(NUM_SLOTS),
+      .BITS (AUX_WORD_W)
+  ) u_aux_ram (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ce       (1'b0),
+      .we       (1'b0),
+      .addr     ('0),
+      .wdata    ('0),
+      .rdata    (aux_rdata),
+      .bist     (bist_aux.cmd),
+      .bist_fail(bist_aux.fail[0])
+  );
+
   // EVENT DRIVERS
+  // The error manager takes the auxiliary histogram between the accumulator and the mu unit.
+  localparam int SOURCE_ORDER[NUM_SOURCES] = '{0, 1, 2, AUX_SRC, 3, 4, 5};
+
   logic       [NUM_SOURCES-1:0] drv_valid;
   ulm_event_t [NUM_SOURCES-1:0] drv_ev;
 
@@ -284,10 +324,16 @@ module tb_regs;
     config_regs.push_back('{REG_AFTERGLOW_K, 32'h0000_00FF, 32'h0});
     config_regs.push_back('{REG_STRAY, 32'h003F_0FFF, 32'h0});
     config_regs.push_back('{REG_GROUP_ENABLE, 32'hFFFF_FFFF, 32'hFFFF_FFFF});
+    config_regs.push_back('{REG_RECORD_SECTIONS, 32'h0000_0001, 32'h0});
+    config_regs.push_back('{REG_LE_SCAN_PORTS, 32'h0000_00FF, 32'h0000_00FF});
     config_regs.push_back('{REG_PORT_DELAY0, 32'h3F3F_3F3F, 32'h0});
     config_regs.push_back('{REG_PORT_DELAY1, 32'h3F3F_3F3F, 32'h0});
     config_regs.push_back('{REG_LE_WINDOW0, 32'h3F3F_3F3F, 32'h3838_3838});
     config_regs.push_back('{REG_LE_WINDOW1, 32'h3F3F_3F3F, 32'h3838_3838});
+    config_regs.push_back('{REG_COINC_PAIR0, 32'h1F1F_1F1F, 32'h0});
+    config_regs.push_back('{REG_COINC_PAIR1, 32'h1F1F_1F1F, 32'h0});
+    config_regs.push_back('{REG_OOT_WINDOW0, 32'h3F3F_3F3F, 32'h0707_0707});
+    config_regs.push_back('{REG_OOT_WINDOW1, 32'h3F3F_3F3F, 32'h0707_0707});
     for (int i = 0; i < 4; i++) begin
       config_regs.push_back('{REG_CHAN_MASK + REG_ADDR_W'(i), 32'hFFFF_FFFF, 32'hFFFF_FFFF});
     end
@@ -310,18 +356,28 @@ module tb_regs;
     c.stray_strikes   = shadow[REG_STRAY][11:8];
     c.stray_frac      = shadow[REG_STRAY][7:0];
     c.group_enable    = shadow[REG_GROUP_ENABLE];
+    c.sec_aux         = shadow[REG_RECORD_SECTIONS][0];
+    c.le_scan_ports   = shadow[REG_LE_SCAN_PORTS][7:0];
     for (int p = 0; p < NUM_PORTS; p++) begin
       word            = shadow[REG_PORT_DELAY0+REG_ADDR_W'(p/4)];
       c.port_delay[p] = word[8*(p%4)+:6];
       word            = shadow[REG_LE_WINDOW0+REG_ADDR_W'(p/4)];
       c.le_first[p]   = word[8*(p%4)+:3];
       c.le_last[p]    = word[8*(p%4)+3+:3];
+      word            = shadow[REG_OOT_WINDOW0+REG_ADDR_W'(p/4)];
+      c.oot_first[p]  = word[8*(p%4)+:3];
+      c.oot_last[p]   = word[8*(p%4)+3+:3];
       word            = shadow[REG_CHAN_MASK+REG_ADDR_W'(p/2)];
       c.chan_mask[p]  = word[16*(p%2)+:16];
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       word            = shadow[REG_GROUP_MASK+REG_ADDR_W'(g/2)];
       c.group_mask[g] = word[16*(g%2)+:16];
+    end
+    for (int j = 0; j < NUM_COINC; j++) begin
+      word         = shadow[REG_COINC_PAIR0+REG_ADDR_W'(j/2)];
+      c.coinc_a[j] = word[16*(j%2)+:5];
+      c.coinc_b[j] = word[16*(j%2)+8+:5];
     end
     return c;
   endfunction
@@ -448,6 +504,12 @@ module tb_regs;
         end
       end
       EV_COEF_LOAD: m.w14.coef_events = sat8(m.w14.coef_events);
+      EV_AUX_SBE: m.aux_sbe = sat16(m.aux_sbe);
+      EV_AUX_DBE: begin
+        m.aux_dbe = sat16(m.aux_dbe);
+        if (!m.aux_first[31] || e.a[11:0] < m.aux_first[11:0])
+          m.aux_first = {1'b1, 19'd0, e.a[11:0]};
+      end
       EV_TIMEOUT, EV_ILLEGAL: m.w7.timeout = 1'b1;
       EV_PARITY: begin
         m.w7.parity = 1'b1;
@@ -461,13 +523,15 @@ module tb_regs;
   // set one cycle of events and apply them to the model: openings first, then source order
   task automatic apply_events(input logic [NUM_SOURCES-1:0] valid,
                               input ulm_event_t evs[NUM_SOURCES], input bit soft_reset);
+    int s;
     drv_valid = valid;
-    for (int s = 0; s < NUM_SOURCES; s++) drv_ev[s] = evs[s];
+    for (int i = 0; i < NUM_SOURCES; i++) drv_ev[i] = evs[i];
     ctx_bus.soft_reset = soft_reset;
     if (soft_reset) begin
       for (int t = 0; t < NUM_MAPS; t++) model_map[t] = '0;
     end
-    for (int s = 0; s < NUM_SOURCES; s++) begin
+    for (int i = 0; i < NUM_SOURCES; i++) begin
+      s = SOURCE_ORDER[i];
       if (valid[s]) begin
         model_count[evs[s].code]++;
         if (evs[s].code == EV_NIB_OPEN) begin
@@ -477,7 +541,8 @@ module tb_regs;
         end
       end
     end
-    for (int s = 0; s < NUM_SOURCES; s++) begin
+    for (int i = 0; i < NUM_SOURCES; i++) begin
+      s = SOURCE_ORDER[i];
       if (valid[s] && evs[s].code != EV_NIB_OPEN) model_apply(evs[s]);
     end
   endtask
@@ -516,12 +581,13 @@ module tb_regs;
 
     // crowd half of the events onto the position codes and a few positions, so that sources tie
     // and cross in one cycle
-    pick = $urandom_range(0, 3);
+    pick = $urandom_range(0, 4);
     if ($urandom_range(0, 1) == 0) begin
       case (pick)
         0: e.code = EV_HIST_DBE;
         1: e.code = EV_EXCLUDED;
         2: e.code = EV_SLOT_DBE;
+        3: e.code = EV_AUX_DBE;
         default: e.code = $urandom_range(0, 1) ? EV_BCR_JUMP : EV_STROBE;
       endcase
       e.a[14:0] = {3'($urandom_range(0, 2)), 12'($urandom_range(0, 3))};
@@ -583,6 +649,9 @@ module tb_regs;
       if (g_acc[2].u_ram.g_macro.g_row[1].g_col[0].g_k2.u_macro.u_core.peek(a) !== '0) bad++;
       if (g_acc[2].u_ram.g_macro.g_row[0].g_col[0].g_k2.u_macro.u_core.peek(a) !== '0) bad++;
       if (g_fmt[1].u_ram.g_macro.g_row[0].g_col[0].g_k1.u_macro.u_core.peek(a) !== '0) bad++;
+      if (u_aux_ram.g_macro.g_row[0].g_col[0].g_k4.u_macro.u_core.peek(a) !== '0) bad++;
+      if (g_fmt[0].u_aux_ram.g_macro.g_row[0].g_col[0].g_k4.u_macro.u_core.peek(a) !== '0) bad++;
+      if (g_fmt[1].u_aux_ram.g_macro.g_row[0].g_col[0].g_k4.u_macro.u_core.peek(a) !== '0) bad++;
     end
     for (int a = 0; a < COEF_WORDS; a++) begin
       if (u_regfile.u_coef.g_copy[0].u_ram.g_ff.mem[a] !== '0) bad++;
@@ -628,6 +697,7 @@ module tb_regs;
     logic [12:0] len_before;
     ulm_event_t evs[NUM_SOURCES];
     logic [NUM_SOURCES-1:0] valid;
+    ulm_map_t held_map;
 
     reg_bus.wr          = 1'b0;
     reg_bus.rd          = 1'b0;
@@ -642,6 +712,7 @@ module tb_regs;
     stat.seq_locked     = 1'b1;
     stat.seq_run        = 1'b0;
     stat.acc_idle       = 1'b1;
+    stat.aux_idle       = 1'b1;
     stat.mu_idle        = 1'b1;
     stat.ag_idle        = 1'b1;
     stat.fmt_idle       = 1'b1;
@@ -754,6 +825,37 @@ module tb_regs;
     check_config("after refused writes");
     check_rf_counts("after refused writes");
 
+    // REFUSAL WHILE THE AUXILIARY HISTOGRAM IS BUSY
+    stat.aux_idle = 1'b0;
+    expect_read(REG_STATUS, 32'h0000_0004, "status while the auxiliary histogram is busy");
+    bus_write(REG_RECORD_SECTIONS, 32'h1 ^ shadow[REG_RECORD_SECTIONS]);
+    bus_write(REG_LE_SCAN_PORTS, ~shadow[REG_LE_SCAN_PORTS]);
+    bus_write(REG_COINC_PAIR1, ~shadow[REG_COINC_PAIR1]);
+    bus_write(REG_OOT_WINDOW0, ~shadow[REG_OOT_WINDOW0]);
+    bus_write(REG_SELFTEST, 32'h1);
+    rf_expect[RFC_WRITE_REFUSED] += 4;
+    rf_expect[RFC_SELFTEST_REFUSED] += 1;
+    check(!stat.em_selftest_busy, "self-test started while the auxiliary histogram was busy");
+    stat.aux_idle = 1'b1;
+    check_config("after writes refused by the auxiliary histogram");
+    check_rf_counts("after writes refused by the auxiliary histogram");
+
+    // FIELD LAYOUT OF THE AUXILIARY REGISTERS
+    bus_write(REG_RECORD_SECTIONS, 32'hFFFF_FFFF);
+    shadow[REG_RECORD_SECTIONS] = 32'h1;
+    bus_write(REG_COINC_PAIR0, 32'hFFFF_FFFF);
+    shadow[REG_COINC_PAIR0] = 32'h1F1F_1F1F;
+    bus_write(REG_COINC_PAIR1, 32'h0A05_1F00);
+    shadow[REG_COINC_PAIR1] = 32'h0A05_1F00;
+    bus_write(REG_OOT_WINDOW1, 32'hC1C2_C3C4);
+    shadow[REG_OOT_WINDOW1] = 32'h0102_0304;
+    check_config("after the auxiliary field writes");
+    check(cfg_bus.cfg.sec_aux === 1'b1, "sections bit not in the configuration");
+    check(cfg_bus.cfg.coinc_a[2] === 5'd0 && cfg_bus.cfg.coinc_b[2] === 5'd31, "pair 2 fields");
+    check(cfg_bus.cfg.coinc_a[3] === 5'd5 && cfg_bus.cfg.coinc_b[3] === 5'd10, "pair 3 fields");
+    check(cfg_bus.cfg.oot_first[7] === 3'd1 && cfg_bus.cfg.oot_last[7] === 3'd0, "port 7 window");
+    check(cfg_bus.cfg.oot_first[4] === 3'd4 && cfg_bus.cfg.oot_last[4] === 3'd0, "port 4 window");
+
     // RUN ENABLE
     bus_write(REG_ORBIT_LEN, 32'd79);
     shadow[REG_ORBIT_LEN] = 32'd79;
@@ -828,7 +930,28 @@ module tb_regs;
         u_regfile.u_config.g_gmask_word[6].u_group_mask.g_copy[2].u_copy.state ===
           shadow[REG_GROUP_MASK + 10'd6],
         "flipped group mask copy not repaired");
-    rf_expect[RFC_CFG_VOTE] += 2;
+    u_regfile.u_config.g_port_word[1].u_coinc_pair.g_copy[0].u_copy.state =
+        u_regfile.u_config.g_port_word[1].u_coinc_pair.g_copy[0].u_copy.state ^ 20'h0_0201;
+    #0.1;
+    check(cfg_bus.cfg === expected_cfg(), "flipped pair copy not outvoted");
+    @(negedge clk);
+    u_regfile.u_config.u_record_sections.g_copy[2].u_copy.state =
+        ~u_regfile.u_config.u_record_sections.g_copy[2].u_copy.state;
+    u_regfile.u_config.g_port_word[0].u_oot_window.g_copy[1].u_copy.state =
+        u_regfile.u_config.g_port_word[0].u_oot_window.g_copy[1].u_copy.state ^ 24'h80_0001;
+    #0.1;
+    check(cfg_bus.cfg === expected_cfg(), "flipped sections or window copy not outvoted");
+    @(negedge clk);
+    check(
+        u_regfile.u_config.u_record_sections.g_copy[2].u_copy.state === shadow[REG_RECORD_SECTIONS][0],
+        "flipped sections copy not repaired");
+    u_regfile.u_config.u_le_scan_ports.g_copy[0].u_copy.state =
+        u_regfile.u_config.u_le_scan_ports.g_copy[0].u_copy.state ^ 8'h10;
+    @(negedge clk);
+    check(
+        u_regfile.u_config.u_le_scan_ports.g_copy[0].u_copy.state === shadow[REG_LE_SCAN_PORTS][7:0],
+        "flipped scan port copy not repaired");
+    rf_expect[RFC_CFG_VOTE] += 5;
     check_config("after configuration upsets");
     check_rf_counts("after configuration upsets");
 
@@ -938,6 +1061,74 @@ module tb_regs;
           "saturation model sanity");
     take_map(2'd2, "saturated map");
 
+    // AUXILIARY EVENTS: counts, lowest bunch first whatever the order, bunch from a[11:0] alone
+    foreach (evs[s]) evs[s] = '0;
+    evs[0] = '{code: EV_NIB_OPEN, tag: 2'd2, a: 32'd55, b: 32'd66};
+    drive_events(7'b0000001, evs, 1'b0);
+    evs[0] = '{code: EV_AUX_SBE, tag: 2'd2, a: 32'd7, b: 32'd0};
+    evs[2] = '{code: EV_AUX_DBE, tag: 2'd2, a: 32'hFFFF_F100, b: 32'd0};
+    evs[3] = '{code: EV_AUX_DBE, tag: 2'd2, a: 32'h0000_70FF, b: 32'd0};
+    evs[5] = '{code: EV_AUX_SBE, tag: 2'd1, a: 32'd8, b: 32'd0};
+    evs[AUX_SRC] = '{code: EV_AUX_DBE, tag: 2'd2, a: 32'h0000_0101, b: 32'd0};
+    drive_events(7'b1101101, evs, 1'b0);
+    evs[AUX_SRC] = '{code: EV_AUX_DBE, tag: 2'd2, a: 32'h0000_0050, b: 32'd0};
+    evs[1] = '{code: EV_AUX_SBE, tag: 2'd2, a: 32'h0000_0050, b: 32'd0};
+    drive_events(7'b1000010, evs, 1'b0);
+    evs[AUX_SRC] = '{code: EV_AUX_DBE, tag: 2'd2, a: 32'h0000_0200, b: 32'd0};
+    drive_events(7'b1000000, evs, 1'b0);
+    idle_events();
+    check(
+        model_map[2].aux_dbe == 16'd5 && model_map[2].aux_sbe == 16'd2 &&
+          model_map[2].aux_first == 32'h8000_0050 && model_map[1].aux_sbe == 16'd1,
+        "auxiliary model sanity");
+    take_map(2'd2, "auxiliary events");
+    take_map(2'd1, "auxiliary event of another tag");
+
+    // The auxiliary histogram raises one event per crossing at most, so saturation needs every source.
+    for (int c = 0; c < 65536 / NUM_SOURCES + 10; c++) begin
+      foreach (evs[s]) evs[s] = '{code: EV_AUX_SBE, tag: 2'd0, a: 32'(c % 4096), b: 32'd0};
+      drive_events('1, evs, 1'b0);
+    end
+    for (int c = 0; c < 65536 / NUM_SOURCES + 10; c++) begin
+      foreach (evs[s])
+      evs[s] = '{code: EV_AUX_DBE, tag: 2'd0, a: 32'(4095 - c % 4096), b: 32'd0};
+      drive_events('1, evs, 1'b0);
+    end
+    idle_events();
+    check(
+        model_map[0].aux_sbe == 16'hFFFF && model_map[0].aux_dbe == 16'hFFFF &&
+          model_map[0].aux_first == 32'h8000_0000,
+        "auxiliary saturation model sanity");
+    take_map(2'd0, "saturated auxiliary counts");
+
+    // HELD TAG REOPENED: the auxiliary fields go on into the map of the new nibble
+    foreach (evs[s]) evs[s] = '0;
+    evs[0] = '{code: EV_NIB_OPEN, tag: 2'd1, a: 32'd100, b: 32'd200};
+    drive_events(7'b0000001, evs, 1'b0);
+    evs[0] = '0;
+    evs[2] = '{code: EV_AUX_SBE, tag: 2'd1, a: 32'd9, b: 32'd0};
+    evs[AUX_SRC] = '{code: EV_AUX_DBE, tag: 2'd1, a: 32'd9, b: 32'd0};
+    drive_events(7'b1000100, evs, 1'b0);
+    idle_events();
+    map_bus.held[1] = 1'b1;
+    repeat (3) @(negedge clk);
+    held_map = model_map[1];
+    evs[0] = '{code: EV_NIB_OPEN, tag: 2'd1, a: 32'd104, b: 32'd300};
+    evs[AUX_SRC] = '{code: EV_AUX_DBE, tag: 2'd1, a: 32'd3, b: 32'd0};
+    drive_events(7'b1000001, evs, 1'b0);
+    idle_events();
+    held_map.aux_dbe = 16'd2;
+    held_map.aux_first = 32'h8000_0003;
+    model_map[1] = held_map;
+    repeat (3) @(negedge clk);
+    take_map(2'd1, "held map with a reopening");
+    map_bus.held[1] = 1'b0;
+    held_map.nibble = 104;
+    held_map.first_orbit = 300;
+    model_map[1] = held_map;
+    repeat (3) @(negedge clk);
+    take_map(2'd1, "released map of the reopening nibble");
+
     // random traffic with hand-over and soft reset
     for (int c = 0; c < 600; c++) begin
       @(negedge clk);
@@ -1039,6 +1230,30 @@ module tb_regs;
     model_count[EV_PARITY]++;
     take_map(2'd1, "map with a flipped bit");
     take_map(2'd1, "map after a parity failure");
+
+    // the index of EV_PARITY names the lowest failing record word, here 16 and then 15
+    evs[0] = '{code: EV_NIB_OPEN, tag: 2'd2, a: 32'd4322, b: 32'd8766};
+    drive_events(7'b0000001, evs, 1'b0);
+    idle_events();
+    repeat (3) @(negedge clk);
+    u_err_mgr.g_map[2].u_map.map_q.aux_first[3] = ~u_err_mgr.g_map[2].u_map.map_q.aux_first[3];
+    model_map[2].aux_first[3] = ~model_map[2].aux_first[3];
+    repeat (3) @(negedge clk);
+    check(u_err_mgr.g_map[2].u_map.bad_word === 5'd16, "failing word 16 not named");
+    u_err_mgr.g_map[2].u_map.map_q.aux_dbe[0] = ~u_err_mgr.g_map[2].u_map.map_q.aux_dbe[0];
+    model_map[2].aux_dbe[0] = ~model_map[2].aux_dbe[0];
+    repeat (3) @(negedge clk);
+    check(u_err_mgr.g_map[2].u_map.bad_word === 5'd15, "failing word 15 not named");
+    model_map[2].w7.parity = 1'b1;
+    model_count[EV_PARITY]++;
+    fork
+      take_map(2'd2, "map with flipped auxiliary words");
+      begin
+        wait (u_err_mgr.source_valid[MAP_PARITY_SRC] === 1'b1);
+        check_eq(u_err_mgr.source_ev[MAP_PARITY_SRC].a, {UNIT_EM, 4'd1, 24'd15},
+                 "map parity event");
+      end
+    join
     repeat (4) @(negedge clk);
     check_em_counts("after recovery and parity events");
 
@@ -1066,10 +1281,13 @@ module tb_regs;
     wait (u_err_mgr.u_selftest.state == 4'd5 && u_err_mgr.u_selftest.addr < 14'd300);
     @(negedge clk);
     g_acc[2].u_ram.g_macro.g_row[0].g_col[0].g_k2.u_macro.u_core.flip(100, 7);
+    u_aux_ram.g_macro.g_row[0].g_col[0].g_k4.u_macro.u_core.flip(100, 200);
+    g_fmt[1].u_aux_ram.g_macro.g_row[0].g_col[0].g_k4.u_macro.u_core.flip(50, 3);
     u_regfile.u_coef.g_copy[2].u_ram.g_ff.mem[3][0] = ~u_regfile.u_coef.g_copy[2].u_ram.g_ff.mem[3][0];
     wait_selftest_done();
-    expect_read(REG_SELFTEST_RESULT, (32'h1 << (8 + 2)) | (32'h1 << (14 + 2)),
-                "self-test result with two upsets");
+    expect_read(REG_SELFTEST_RESULT,
+                (32'h1 << (8 + 2)) | (32'h1 << (14 + 2)) | (32'h1 << 17) | (32'h1 << (18 + 1)),
+                "self-test result with four upsets");
     check_rams_zero("after a failing self-test");
     check_rf_counts("at the end");
 
