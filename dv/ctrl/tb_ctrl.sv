@@ -50,8 +50,13 @@ module tb_ctrl;
   localparam int RegAfterglowK = 'h013;
   localparam int RegStray = 'h014;
   localparam int RegGroupEnable = 'h015;
+  localparam int RegRecordSections = 'h016;
+  localparam int RegLeScanPorts = 'h017;
   localparam int RegPortDelay0 = 'h018;
   localparam int RegLeWindow0 = 'h01A;
+  localparam int RegCoincPair0 = 'h01C;
+  localparam int RegOotWindow0 = 'h01E;
+  localparam int RegConfigLast = 'h01F;
   localparam int RegChanMask0 = 'h020;
   localparam int RegGroupMask0 = 'h030;
   localparam int RegRfCount0 = 'h040;
@@ -78,6 +83,9 @@ module tb_ctrl;
   localparam int EvBcrMissing = 6;
   localparam int EvBcrJump = 7;
   localparam int EvStrobe = 8;
+  localparam int EvAuxSbe = 21;
+  localparam int EvAuxDbe = 22;
+  localparam int NumEvCodes = 23;
 
   localparam int StatusIdle = 0;
   localparam int StatusRun = 1;
@@ -291,17 +299,22 @@ module tb_ctrl;
   localparam int MapAllInvalid = 10;
   localparam int MapStrobe = 11;
   localparam int MapBcrJump = 12;
+  localparam int WordAuxCount = 15;
+  localparam int WordAuxFirst = 16;
+  localparam int HeaderWords = 18;
 
   localparam int WordFirstOrbit = 2;
   localparam int WordSkip = 5;
 
   int rec_word = 0;
   bit rec_started = 1'b0;
-  int unsigned rec_head[16];
+  int unsigned rec_head[HeaderWords];
   int unsigned rec_valid_groups[int];  // by nibble number
   int unsigned rec_map7[int];
   int unsigned rec_first_orbit[int];
   int unsigned rec_skip[int];
+  int unsigned rec_aux_count[int];
+  int unsigned rec_aux_first[int];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -316,12 +329,14 @@ module tb_ctrl;
         record_first[tdata_a[1:0]] = first_word_cycle;
         model_held[tdata_a[1:0]] = 1'b0;
       end
-      if (rec_word < 16) rec_head[rec_word] = tdata_a;
+      if (rec_word < HeaderWords) rec_head[rec_word] = tdata_a;
       if (tlast_a) begin
         rec_valid_groups[rec_head[WordNibble]] = rec_head[WordValidGroups];
         rec_map7[rec_head[WordNibble]] = rec_head[WordMap7];
         rec_first_orbit[rec_head[WordNibble]] = rec_head[WordFirstOrbit];
         rec_skip[rec_head[WordNibble]] = rec_head[WordSkip];
+        rec_aux_count[rec_head[WordNibble]] = rec_head[WordAuxCount];
+        rec_aux_first[rec_head[WordNibble]] = rec_head[WordAuxFirst];
         rec_started = 1'b0;
         if (trace) $display("%0t trace: record of nibble %0d, valid groups 0x%0h, map word 7 0x%0h",
                             $time, rec_head[WordNibble], rec_head[WordValidGroups], rec_head[WordMap7]);
@@ -429,6 +444,12 @@ module tb_ctrl;
     shadow[RegPortDelay0+1] = 0;
     shadow[RegLeWindow0] = 32'h38383838;
     shadow[RegLeWindow0+1] = 32'h38383838;
+    shadow[RegRecordSections] = 0;
+    shadow[RegLeScanPorts] = 32'hFF;
+    shadow[RegCoincPair0] = 0;
+    shadow[RegCoincPair0+1] = 0;
+    shadow[RegOotWindow0] = 32'h07070707;
+    shadow[RegOotWindow0+1] = 32'h07070707;
     for (int i = 0; i < 4; i++) shadow[RegChanMask0+i] = 32'hFFFFFFFF;
     for (int i = 0; i < 16; i++) shadow[RegGroupMask0+i] = (i % 2 == 0) ? 32'h00F0000F : 32'hF0000F00;
   endfunction
@@ -442,13 +463,16 @@ module tb_ctrl;
       RegStray: return 32'h003F0FFF;
       RegPortDelay0, RegPortDelay0 + 1: return 32'h3F3F3F3F;
       RegLeWindow0, RegLeWindow0 + 1: return 32'h3F3F3F3F;
+      RegRecordSections: return 32'h1;
+      RegLeScanPorts: return 32'hFF;
+      RegCoincPair0, RegCoincPair0 + 1: return 32'h1F1F1F1F;
+      RegOotWindow0, RegOotWindow0 + 1: return 32'h3F3F3F3F;
       default: return 32'hFFFFFFFF;
     endcase
   endfunction
 
   function automatic bit is_cfg(int address);
-    if (address >= RegOrbitLen && address <= RegGroupEnable) return 1'b1;
-    if (address >= RegPortDelay0 && address <= RegLeWindow0 + 1) return 1'b1;
+    if (address >= RegOrbitLen && address <= RegConfigLast) return 1'b1;
     if (address >= RegChanMask0 && address < RegChanMask0 + 4) return 1'b1;
     if (address >= RegGroupMask0 && address < RegGroupMask0 + 16) return 1'b1;
     if (address >= RegCoefH0 && address < RegCoefH0 + 64) return 1'b1;
@@ -466,8 +490,10 @@ module tb_ctrl;
 
   // Processing units are not modelled, so tests write configuration only while running or once
   // STATUS shows idle
+  bit aux_busy = 1'b0;  // the auxiliary histogram's idle flag is forced low
+
   function automatic bit model_idle();
-    return !run_enable && !cur.run;
+    return !run_enable && !cur.run && !aux_busy;
   endfunction
 
   function automatic void model_reset();
@@ -1218,7 +1244,7 @@ module tb_ctrl;
   task automatic test_reg_map_reset_rw();
     /*verilator no_inline_task*/
     int unsigned status;
-    int unmapped[$] = '{'h006, 'h00F, 'h016, 'h017, 'h01C, 'h01F, 'h024, 'h02F, 'h0C0, 'h0FF,
+    int unmapped[$] = '{'h006, 'h00A, 'h00F, 'h024, 'h028, 'h02F, 'h050, 'h07F, 'h0C0, 'h0FF,
                         'h150, 'h1FF, 'h200 + FillWords, 'h2FF, 'h3FF};
     int readonly[$] = '{RegId, RegStatus, RegSelftestResult, RegRfCount0, RegEmCount0, 'h3FE};
 
@@ -1230,8 +1256,7 @@ module tb_ctrl;
     read_status(status);
     check_value("STATUS after reset", status, 32'h5);
     read_expect(RegSelftestResult, 0, "SELFTEST_RESULT");
-    for (int a = RegOrbitLen; a <= RegGroupEnable; a++) read_shadow(a);
-    for (int a = RegPortDelay0; a <= RegLeWindow0 + 1; a++) read_shadow(a);
+    for (int a = RegOrbitLen; a <= RegConfigLast; a++) read_shadow(a);
     for (int a = RegChanMask0; a < RegChanMask0 + 4; a++) read_shadow(a);
     for (int a = RegGroupMask0; a < RegGroupMask0 + 16; a++) read_shadow(a);
     for (int i = 0; i < 64; i++) read_shadow(RegCoefH0 + i);
@@ -1241,9 +1266,8 @@ module tb_ctrl;
     for (int i = 0; i < 64; i++) check_em_counter(i, 0);
 
     // configuration registers while idle
-    for (int a = RegOrbitLen; a <= RegLeWindow0 + 1; a++) begin
+    for (int a = RegOrbitLen; a <= RegConfigLast; a++) begin
       int unsigned reset_value;
-      if (a == 'h016 || a == 'h017) continue;
       reset_value = shadow[a];
       reg_write(a, 32'hFFFFFFFF);
       read_shadow(a);
@@ -1914,6 +1938,111 @@ module tb_ctrl;
     check_value("records sent", rec_first_orbit.size(), 3);
   endtask
 
+  // AUXILIARY EVENTS
+  // The events are forced onto the auxiliary histogram's event port, one per cycle, which is more
+  // than the unit raises (one per crossing), so the map counts saturate within one nibble.
+  localparam int SaturatingEvents = 65540;
+
+  logic aux_drive_valid = 1'b0;
+  ulm_pkg::ulm_event_t aux_drive_ev = '0;
+
+  task automatic drive_aux_event(ulm_pkg::ulm_ev_e code, int tag, int unsigned a);
+    /*verilator no_inline_task*/
+    @(negedge clk);
+    aux_drive_valid = 1'b1;
+    aux_drive_ev = '{code: code, tag: 2'(tag), a: a, b: 32'd0};
+    force dut.err_aux.valid = aux_drive_valid;
+    force dut.err_aux.ev = aux_drive_ev;
+  endtask
+
+  task automatic stop_aux_events();
+    /*verilator no_inline_task*/
+    @(negedge clk);
+    aux_drive_valid = 1'b0;
+    force dut.err_aux.valid = aux_drive_valid;
+    @(negedge clk);
+    release dut.err_aux.valid;
+    release dut.err_aux.ev;
+  endtask
+
+  task automatic check_aux_words(int nibble, int unsigned count, int unsigned first);
+    /*verilator no_inline_task*/
+    if (!rec_aux_count.exists(nibble)) begin
+      fail($sformatf("no record of nibble %0d", nibble));
+    end else begin
+      check_value($sformatf("nibble %0d map word 15", nibble), rec_aux_count[nibble], count);
+      check_value($sformatf("nibble %0d map word 16", nibble), rec_aux_first[nibble], first);
+    end
+  endtask
+
+  // Nibble 1 gets a few events with the lowest bunch arriving second, nibble 2 enough of both codes
+  // to saturate, with the lowest bunch last. Events of tag 3 sent during nibble 1 are cleared when
+  // nibble 3 opens.
+  task automatic test_aux_events_map();
+    /*verilator no_inline_task*/
+    int unsigned status;
+    int sbe = 0;
+    int dbe = 0;
+
+    // refused while the auxiliary histogram is busy
+    force dut.stat.aux_idle = 1'b0;
+    aux_busy = 1'b1;
+    read_status(status);
+    check_value("STATUS idle bit with the auxiliary histogram busy", status[StatusIdle], 0);
+    reg_write(RegRecordSections, 1);
+    reg_write(RegOotWindow0 + 1, 32'h0000_2801);
+    reg_write(RegSelftest, 1);
+    read_shadow(RegRecordSections);
+    read_shadow(RegOotWindow0 + 1);
+    check_rf_counter(RfcWriteRefused, 2);
+    check_rf_counter(RfcSelftestRefused, 1);
+    release dut.stat.aux_idle;
+    aux_busy = 1'b0;
+    reg_write(RegCoincPair0, 32'h1F03_0201);
+    read_shadow(RegCoincPair0);
+    check_rf_counter(RfcWriteRefused, 2);
+
+    bcr_source_on = 1'b1;
+    configure_run(MinOrbit, 8, 0);
+    start_run();
+
+    wait_orbit_start_after(1, 2);
+    drive_aux_event(ulm_pkg::EV_AUX_SBE, 1, 33);
+    drive_aux_event(ulm_pkg::EV_AUX_DBE, 1, 40);
+    drive_aux_event(ulm_pkg::EV_AUX_DBE, 1, 32'hFFFF_F00C);
+    drive_aux_event(ulm_pkg::EV_AUX_SBE, 1, 12);
+    drive_aux_event(ulm_pkg::EV_AUX_DBE, 3, 2);
+    drive_aux_event(ulm_pkg::EV_AUX_SBE, 3, 2);
+    drive_aux_event(ulm_pkg::EV_AUX_DBE, 1, 70);
+    drive_aux_event(ulm_pkg::EV_AUX_SBE, 1, 70);
+    stop_aux_events();
+    sbe += 4;
+    dbe += 4;
+
+    wait_orbit_start_after(2, 2);
+    for (int i = 0; i < SaturatingEvents; i++) drive_aux_event(ulm_pkg::EV_AUX_SBE, 2, i % MinOrbit);
+    for (int i = 0; i < SaturatingEvents; i++) begin
+      int unsigned bunch = (i == SaturatingEvents - 1) ? 32'h8000_0005 : 20 + i % 60;
+      drive_aux_event(ulm_pkg::EV_AUX_DBE, 2, bunch);
+    end
+    stop_aux_events();
+    if (cur.nibble != 2) fail($sformatf("saturating events ran into nibble %0d", cur.nibble));
+    sbe += SaturatingEvents;
+    dbe += SaturatingEvents;
+
+    check_em_counter(EvAuxSbe, sbe);
+    check_em_counter(EvAuxDbe, dbe);
+    for (int i = NumEvCodes; i < 64; i++) check_em_counter(i, 0);
+
+    wait_orbit_start_after(4, 8);
+    check_aux_words(0, 0, 0);
+    check_aux_words(1, 32'h0003_0003, 32'h8000_000C);
+    check_aux_words(2, 32'hFFFF_FFFF, 32'h8000_0005);
+    check_aux_words(3, 0, 0);
+    check_em_counter(EvAuxSbe, sbe);
+    check_em_counter(EvAuxDbe, dbe);
+  endtask
+
   // SEQUENCER UPSETS
   localparam int SeqRegisters = 9;
   logic [127:0] flip_value;
@@ -1989,6 +2118,7 @@ module tb_ctrl;
       "strobe_slip_at_nibble_end": test_strobe_slip_at_nibble_end();
       "nibble_start_held_tag_ctrl": test_nibble_start_held_tag();
       "held_tag_reopened_ctrl": test_held_tag_reopened_by_boundary();
+      "aux_events_map_ctrl": test_aux_events_map();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
