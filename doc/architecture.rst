@@ -28,18 +28,23 @@ Units
        parity of the masked word.
    * - ``ulm_group_reduce``
      - Leading-edge detection, bin windows, 32 group masks, hit counts and zero flags, checks of the
-       port word, held bin 7 and edge terms.
+       port word, held bin 7 and edge terms. First-edge bin counts, pair coincidences and out-of-time
+       counts for the auxiliary histogram.
    * - ``ulm_hist_acc``
      - Four histogram banks with SECDED, read-modify-write pipelines with count and word checks,
        triplicated crossing control, read-and-restart, poison.
+   * - ``ulm_aux_hist``
+     - One 256-bit word per bunch in three SECDED codewords (leading-edge bins, coincidence and
+       out-of-time counts), read-modify-write with the histogram's restart, poison and check rules.
    * - ``ulm_mu``
      - Three log pipelines, gains, plausibility, reciprocal averaging, integrals, median and stray mask.
        The front end and the bunch path are built twice and compared.
    * - ``ulm_afterglow``
      - Four MAC lanes, 128-entry history window, per-lane coefficient rotators, pedestal divider.
    * - ``ulm_formatter``
-     - Two record slots with their header fields, integrals and untrusted bitmaps, slot guard and
-       progress bound, header and trailer, CRC-32, AXI4-Stream master.
+     - Two record slots with their header fields, integrals, untrusted bitmaps and auxiliary RAMs, slot
+       guard and progress bound, header and trailer, auxiliary section decode, CRC-32, AXI4-Stream
+       master.
    * - ``ulm_regfile``
      - Triplicated configuration with refresh, coefficient store in three copies with scrubber,
        status and counters.
@@ -65,6 +70,9 @@ pulses.
 - The log pipelines take one value per cycle each, 36 per crossing for 32 zero counts.
 - A histogram word is touched once per orbit, at least 80 crossings apart, and its read-modify-write
   ends inside its crossing, so there is no read-after-write hazard.
+- The auxiliary histogram takes the same active crossing as the accumulator. It reads in phase 3,
+  decodes in 4, adds in 5 and writes in 7. A restart word leaves in phase 5, three cycles after the
+  mu unit's slot claim of the same crossing (phase 2), so the formatter always knows the slot first.
 
 Memories
 --------
@@ -104,6 +112,20 @@ and the SECDED check bits above them.
      - ``fakeram7_256x32``
      - 1 per copy
      - flip-flops
+   * - Auxiliary histogram
+     - ``NUM_SLOTS`` x 256
+     - ``fakeram7_256x256``
+     - 16
+     - 1
+   * - Slot auxiliary RAM (2)
+     - ``NUM_SLOTS`` x 256
+     - ``fakeram7_256x256``
+     - 16 per slot
+     - 1 per slot
+
+The three codewords of an auxiliary word fill the 256 bits exactly (88 + 88 + 80). Each slot keeps
+them as read, check bits included, and the sender decodes them again when it sends the section, so
+an upset while a record waits shows in the word's status.
 
 The delay line wastes 115 bits of each macro word. We accept this because the macro set has no
 narrower 64-word macro.
@@ -152,6 +174,10 @@ mismatch:
 - The reducer forms one parity bit per group over the count and zero flag. The bank checks it in the
   add cycle, together with a parity bit over the decoded old word, and on a failure writes the sum
   with check bits 0 and 1 flipped. The word then reads as a double-bit error.
+- The auxiliary values follow the same scheme. The first-edge and out-of-time terms of each channel
+  share the port's edge parity bit, the per-port counts carry parity into the stage that sums them,
+  and each summed value leaves with a parity bit that the auxiliary histogram checks in its add
+  cycle. A failure spoils check bits 0 and 1 of all three codewords.
 
 The context and valid bit that travel with the data are not covered by those bits, because a wrong
 bunch or restart moves the counts rather than changing them. We keep them in ``ulm_tmr_reg`` at every
