@@ -22,17 +22,10 @@ module ulm_formatter (
     output logic m_axis_tlast
 );
   import ulm_pkg::*;
+  import ulm_fmt_pkg::*;
 
-  localparam int SLOT_W = $clog2(NUM_REC_SLOTS);
   localparam int ADDR_W = $clog2(NUM_SLOTS);
   localparam int SKIP_W = 32;
-
-  // EV_PARITY fields of this unit
-  localparam logic [3:0] FIELD_HEADER = 4'd1;
-  localparam logic [3:0] FIELD_INTEGRAL = 4'd2;
-  localparam logic [3:0] FIELD_UNTRUSTED = 4'd3;
-  localparam logic [3:0] FIELD_SENDER = 4'd4;
-  localparam logic [3:0] FIELD_WORD = 4'd5;
 
   // Legal codes have even parity, so one flipped bit always gives an illegal code.
   typedef enum logic [3:0] {
@@ -43,31 +36,7 @@ module ulm_formatter (
     SLOT_SEND    = 4'b1001
   } slot_state_e;
 
-  typedef enum logic [1:0] {
-    OWNER_MU,
-    OWNER_AG,
-    OWNER_SEND
-  } owner_e;
-
-  typedef enum logic [2:0] {
-    SEND_IDLE = 3'b000,
-    SEND_MAP  = 3'b011,
-    SEND_RUN  = 3'b101,
-    SEND_CUT  = 3'b110
-  } send_state_e;
-
   // CONTROL REGISTERS
-  // Slot pointers and tags are triplicated, so one upset can neither swap records nor mix slots.
-  typedef struct packed {
-    logic [NUM_REC_SLOTS-1:0][NTAG_W-1:0] tag;
-    logic [NUM_REC_SLOTS-1:0]             held;        // slot holds a nibble, whatever its code
-    logic [SLOT_W-1:0]                    first_slot;  // claimed earlier while both are in use
-    logic [SLOT_W-1:0]                    fill_slot;   // slot of the last successful claim
-    logic                                 job_active;
-    logic [SLOT_W-1:0]                    job_slot;
-    logic [SLOT_W-1:0]                    send_slot;
-  } control_t;
-
   control_t control;
   control_t control_next;
   // An outvoted copy is rewritten in the next cycle and needs no count.
@@ -123,45 +92,70 @@ module ulm_formatter (
   assign oldest         = slot_free[control.first_slot] ? ~control.first_slot : control.first_slot;
   assign claim_ok       = fill.claim && fill.avail && !ctx.soft_reset;
 
-  // JOB HAND-OFF
-  logic              job_waiting;
-  logic [SLOT_W-1:0] job_next;
-  logic              job_launch;
-  logic              proc_fault;
-  logic              proc_timeout;
-  logic [NTAG_W-1:0] proc_tag;
+  // SCHEDULING
+  logic                          proc_fault;
+  logic                          proc_timeout;
+  logic        [     NTAG_W-1:0] proc_tag;
+  logic        [SLOT_W+NTAG_W:0] job_request;
+  logic        [SLOT_W+NTAG_W:0] job_request_next;
+  logic                          sender_start;
+  logic                          sender_done;
+  logic                          sender_cut_done;
+  logic                          sender_word_fail;
+  logic                          sender_busy;
+  logic                          sender_fault;
+  logic                          sender_fault_parity;
+  logic                          send_fault;
+  logic                          send_abort;
+  logic                          cut_skip;
+  logic                          sent_whole;
+  send_state_e                   send_state_next;
+  logic                          sender_start_next;
+  logic                          map_request;
 
-  always_comb begin
-    job_waiting = 1'b0;
-    job_next    = oldest;
-    if (is_correct[oldest]) begin
-      job_waiting = 1'b1;
-    end else if (is_correct[~oldest]) begin
-      job_waiting = 1'b1;
-      job_next    = ~oldest;
-    end
-  end
+  ulm_fmt_schedule u_schedule (
+      .control          (control),
+      .job_request      (job_request),
+      .slot_free        (slot_free),
+      .is_fill          (is_fill),
+      .is_correct       (is_correct),
+      .is_ready         (is_ready),
+      .is_send          (is_send),
+      .send_owned       (send_owned),
+      .drop             (drop),
+      .oldest           (oldest),
+      .send_state       (send_state),
+      .soft_reset       (ctx.soft_reset),
+      .reinit           (rcv.reinit),
+      .claim_ok         (claim_ok),
+      .free_slot        (fill.free_slot),
+      .claim_tag        (fill.claim_tag),
+      .job_busy         (job.busy),
+      .job_done         (job.done),
+      .proc_fault       (proc_fault),
+      .map_ack          (map.ack),
+      .sender_fault     (sender_fault),
+      .sender_busy      (sender_busy),
+      .sender_done      (sender_done),
+      .sent_whole       (sent_whole),
+      .control_next     (control_next),
+      .job_request_next (job_request_next),
+      .send_state_next  (send_state_next),
+      .sender_start_next(sender_start_next),
+      .map_request      (map_request),
+      .map_held         (map.held),
+      .send_fault       (send_fault),
+      .send_abort       (send_abort),
+      .cut_skip         (cut_skip)
+  );
 
-  // A job still starts while another unit's recovery is pending, because a correction ends long
-  // before the next nibble boundary and its nibble is then saved. A held fault of the formatter
-  // itself stops it.
-  assign job_launch = !ctx.soft_reset && !rcv.reinit && !control.job_active && job_waiting &&
-      !job.busy && !proc_fault;
-
+  // JOB REQUEST
   // The job request is triplicated, because the afterglow unit takes the slot and tag in the start
   // cycle, and a wrong slot there could correct the other slot waiting in CORRECT.
-  logic [SLOT_W+NTAG_W:0] job_request;
-  logic [SLOT_W+NTAG_W:0] job_request_next;
   // An outvoted copy is rewritten in the next cycle and needs no count.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                   job_request_mismatch;
+  logic job_request_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    job_request_next    = job_request;
-    job_request_next[0] = job_launch;
-    if (job_launch) job_request_next[SLOT_W+NTAG_W:1] = {job_next, control.tag[job_next]};
-  end
 
   ulm_tmr_reg #(
       .WIDTH(SLOT_W + NTAG_W + 1)
@@ -178,30 +172,7 @@ module ulm_formatter (
   assign job.tag   = job_request[NTAG_W:1];
   assign job.slot  = job_request[SLOT_W+NTAG_W:NTAG_W+1];
 
-  // MAP REQUEST AND SEND CONTROL
-  logic sender_start;
-  logic sender_done;
-  logic sender_cut_done;
-  logic sender_word_fail;
-  logic sender_busy;
-  logic sender_fault;
-  logic sender_fault_parity;
-  logic send_fault;
-  logic send_abort;
-  logic cut_free;
-  logic cut_skip;
-  logic sent_whole;
-
-  // A sender fault, an illegal send state or a send slot in the wrong state cut the record.
-  assign send_fault = ((send_state != SEND_IDLE) && (send_state != SEND_MAP) &&
-                       (send_state != SEND_RUN) && (send_state != SEND_CUT)) ||
-      ((send_state == SEND_MAP) && !is_ready[send_slot]) ||
-      ((send_state == SEND_RUN) && (!is_send[send_slot] || sender_fault));
-  assign send_abort = send_fault || (send_state == SEND_CUT);
-  assign cut_free = (send_state == SEND_CUT) && !sender_busy;
-  assign cut_skip = cut_free && !sent_whole && !(is_fill[send_slot] || is_correct[send_slot] ||
-                                                 slot_free[send_slot]);
-
+  // SEND CONTROL
   // A fault raised while the CRC word waits on the stream lets the record finish whole.
   always_ff @(posedge clk) begin
     if (!rst_n || (send_state != SEND_CUT)) sent_whole <= 1'b0;
@@ -211,45 +182,11 @@ module ulm_formatter (
   // The send-control state and the sender start are triplicated, because a flip of the idle state
   // would cut and drop the READY slot that the send pointer names. The even-parity codes stay, so a
   // state that is still unreachable after the vote cuts the record.
-  send_state_e send_state_next;
-  logic        sender_start_next;
-  logic        map_request;
-  logic [ 3:0] send_control;
+  logic [3:0] send_control;
   // An outvoted copy is rewritten in the next cycle and needs no count.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        send_control_mismatch;
+  logic       send_control_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  assign map_request = !send_fault && (send_state == SEND_IDLE) && !ctx.soft_reset &&
-      is_ready[oldest];
-
-  always_comb begin
-    send_state_next   = send_state;
-    sender_start_next = 1'b0;
-    if (send_fault) begin
-      send_state_next = SEND_CUT;
-    end else begin
-      unique case (send_state)
-        SEND_IDLE: begin
-          if (map_request) send_state_next = SEND_MAP;
-        end
-        SEND_MAP: begin
-          if (ctx.soft_reset) begin
-            send_state_next = SEND_IDLE;
-          end else if (map.ack) begin
-            send_state_next   = SEND_RUN;
-            sender_start_next = 1'b1;
-          end
-        end
-        SEND_RUN: begin
-          if (sender_done) send_state_next = SEND_IDLE;
-        end
-        default: begin
-          if (!sender_busy) send_state_next = SEND_IDLE;
-        end
-      endcase
-    end
-  end
 
   ulm_tmr_reg #(
       .WIDTH(4)
@@ -265,17 +202,7 @@ module ulm_formatter (
   assign send_state   = send_state_e'(send_control[3:1]);
   assign sender_start = send_control[0];
 
-  // HELD MAPS
-  // A tag is held while a slot holds its nibble and the sender has not yet asked for the map. Both
-  // come from triplicated state, because a lost flag would let a nibble start reopen a tag whose
-  // map a record still needs.
-  always_comb begin
-    map.held = '0;
-    for (int s = 0; s < NUM_REC_SLOTS; s++) begin
-      if (control.held[s] && !send_owned[s]) map.held[control.tag[s]] = 1'b1;
-    end
-  end
-
+  // MAP REQUEST
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       map.req <= 1'b0;
@@ -283,33 +210,6 @@ module ulm_formatter (
     end else begin
       map.req <= map_request;
       if (map_request) map.tag <= control.tag[oldest];
-    end
-  end
-
-  // CONTROL UPDATE
-  always_comb begin
-    control_next = control;
-    if (claim_ok) begin
-      control_next.tag[fill.free_slot] = fill.claim_tag;
-      control_next.fill_slot = fill.free_slot;
-      control_next.first_slot = slot_free[~fill.free_slot] ? fill.free_slot : ~fill.free_slot;
-    end
-    if (job_launch) begin
-      control_next.job_active = 1'b1;
-      control_next.job_slot   = job_next;
-    end else if (ctx.soft_reset || rcv.reinit || job.done) begin
-      control_next.job_active = 1'b0;
-    end
-    if (map_request) control_next.send_slot = oldest;
-    for (int s = 0; s < NUM_REC_SLOTS; s++) begin
-      if (ctx.soft_reset) begin
-        if (!is_send[s] || sender_done) control_next.held[s] = 1'b0;
-      end else if (claim_ok && (fill.free_slot == SLOT_W'(s))) begin
-        control_next.held[s] = 1'b1;
-      end else if ((rcv.reinit && drop[s]) || ((send_slot == SLOT_W'(s)) && (cut_free ||
-                   ((send_state == SEND_RUN) && sender_done && !send_fault)))) begin
-        control_next.held[s] = 1'b0;
-      end
     end
   end
 
@@ -398,62 +298,91 @@ module ulm_formatter (
   assign rcv.tag     = proc_tag;
 
   // SLOT RAM ACCESS
-  // Each slot has one owner by state, so the three clients never meet on one RAM.
-  logic   [NUM_REC_SLOTS-1:0]                  ram_req;
-  logic   [NUM_REC_SLOTS-1:0]                  ram_we;
-  logic   [NUM_REC_SLOTS-1:0][     ADDR_W-1:0] ram_addr;
-  logic   [NUM_REC_SLOTS-1:0][SLOT_DATA_W-1:0] ram_wdata;
-  owner_e [NUM_REC_SLOTS-1:0]                  ram_owner;
-  logic   [NUM_REC_SLOTS-1:0]                  ram_rvalid;
-  logic   [NUM_REC_SLOTS-1:0][SLOT_DATA_W-1:0] ram_rdata;
-  logic   [NUM_REC_SLOTS-1:0][SLOT_CHECK_W-1:0] ram_rcheck;
-  logic   [NUM_REC_SLOTS-1:0]                  ram_rsbe;
-  logic   [NUM_REC_SLOTS-1:0]                  ram_rdbe;
-  logic   [NUM_REC_SLOTS-1:0]                  ram_rdiffers;
-  owner_e [NUM_REC_SLOTS-1:0]                  ram_rowner;
-  logic   [NUM_REC_SLOTS-1:0]                  ram_fail;
-  logic                                        send_rd_req;
-  logic   [       ADDR_W-1:0]                  send_rd_addr;
-  logic                                        send_aux_rd_req;
-  logic   [       ADDR_W-1:0]                  send_aux_rd_addr;
+  localparam int OWNER_W = 2;
 
-  always_comb begin
-    for (int s = 0; s < NUM_REC_SLOTS; s++) begin
-      ram_req[s]   = 1'b0;
-      ram_we[s]    = 1'b0;
-      ram_addr[s]  = '0;
-      ram_wdata[s] = '0;
-      ram_owner[s] = OWNER_MU;
-      unique case (slot_state[s])
-        SLOT_FILL: begin
-          ram_req[s]   = slot_mu.req && (slot_mu.slot == SLOT_W'(s));
-          ram_we[s]    = slot_mu.we;
-          ram_addr[s]  = slot_mu.addr[ADDR_W-1:0];
-          ram_wdata[s] = slot_mu.wdata;
-        end
-        SLOT_CORRECT: begin
-          ram_req[s]   = slot_ag.req && (slot_ag.slot == SLOT_W'(s));
-          ram_we[s]    = slot_ag.we;
-          ram_addr[s]  = slot_ag.addr[ADDR_W-1:0];
-          ram_wdata[s] = slot_ag.wdata;
-          ram_owner[s] = OWNER_AG;
-        end
-        SLOT_SEND: begin
-          ram_req[s]   = send_rd_req && (send_slot == SLOT_W'(s));
-          ram_addr[s]  = send_rd_addr;
-          ram_owner[s] = OWNER_SEND;
-        end
-        default: ;
-      endcase
-    end
-  end
+  logic          [NUM_REC_SLOTS-1:0]                   ram_req;
+  logic          [NUM_REC_SLOTS-1:0]                   ram_we;
+  logic          [NUM_REC_SLOTS-1:0][      ADDR_W-1:0] ram_addr;
+  logic          [NUM_REC_SLOTS-1:0][ SLOT_DATA_W-1:0] ram_wdata;
+  logic          [NUM_REC_SLOTS-1:0][     OWNER_W-1:0] ram_owner;
+  logic          [NUM_REC_SLOTS-1:0]                   ram_rvalid;
+  logic          [NUM_REC_SLOTS-1:0][ SLOT_DATA_W-1:0] ram_rdata;
+  logic          [NUM_REC_SLOTS-1:0][SLOT_CHECK_W-1:0] ram_rcheck;
+  logic          [NUM_REC_SLOTS-1:0]                   ram_rsbe;
+  logic          [NUM_REC_SLOTS-1:0]                   ram_rdbe;
+  logic          [NUM_REC_SLOTS-1:0]                   ram_rdiffers;
+  logic          [NUM_REC_SLOTS-1:0][     OWNER_W-1:0] ram_rowner;
+  logic          [NUM_REC_SLOTS-1:0]                   ram_fail;
+  logic          [NUM_REC_SLOTS-1:0]                   flag_wr;
+  logic          [NUM_REC_SLOTS-1:0]                   flag_from_mu;
+  logic                                                send_rd_req;
+  logic          [       ADDR_W-1:0]                   send_rd_addr;
+  logic                                                send_rd_valid;
+  logic          [  SLOT_DATA_W-1:0]                   send_rd_data;
+  logic          [ SLOT_CHECK_W-1:0]                   send_rd_check;
+  logic                                                send_rd_sbe;
+  logic                                                send_rd_dbe;
+  logic                                                send_aux_rd_req;
+  logic          [       ADDR_W-1:0]                   send_aux_rd_addr;
+  logic                                                send_aux_valid;
+  ulm_aux_word_t                                       send_aux_word;
+  logic          [NUM_REC_SLOTS-1:0]                   aux_write;
+  logic          [NUM_REC_SLOTS-1:0]                   aux_rvalid;
+  ulm_aux_word_t [NUM_REC_SLOTS-1:0]                   aux_rdata;
+  logic          [NUM_REC_SLOTS-1:0]                   aux_fail;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [      BUNCH_W-1:0]                   aux_bunch;  // low bits only at 256 slots
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // AUXILIARY WORD TARGET
-  // The slot is chosen from the triplicated tags, held flags and claim pointer, so one flipped bit
-  // drops the word at worst and never places it in the other slot. Two matching slots cannot occur
-  // within the progress bounds, and the last claim wins if they did.
+  assign aux_bunch = ardo.bunch;
+
   // The section flag is read from the configuration directly. CFG writes are refused unless both
   // slots are FREE, so the value at the claim is the value while the words arrive and are sent.
+  ulm_fmt_slot_access #(
+      .SLOT_W (SLOT_W),
+      .OWNER_W(OWNER_W)
+  ) u_slot_access (
+      .is_fill       (is_fill),
+      .is_correct    (is_correct),
+      .is_send       (is_send),
+      .slot_mu       (slot_mu),
+      .slot_ag       (slot_ag),
+      .send_rd_req   (send_rd_req),
+      .send_rd_addr  (send_rd_addr),
+      .send_slot     (send_slot),
+      .ram_req       (ram_req),
+      .ram_we        (ram_we),
+      .ram_addr      (ram_addr),
+      .ram_wdata     (ram_wdata),
+      .ram_owner     (ram_owner),
+      .flag_wr       (flag_wr),
+      .flag_from_mu  (flag_from_mu),
+      .ram_rvalid    (ram_rvalid),
+      .ram_rdata     (ram_rdata),
+      .ram_rcheck    (ram_rcheck),
+      .ram_rsbe      (ram_rsbe),
+      .ram_rdbe      (ram_rdbe),
+      .ram_rdiffers  (ram_rdiffers),
+      .ram_rowner    (ram_rowner),
+      .send_rd_valid (send_rd_valid),
+      .send_rd_data  (send_rd_data),
+      .send_rd_check (send_rd_check),
+      .send_rd_sbe   (send_rd_sbe),
+      .send_rd_dbe   (send_rd_dbe),
+      .ardo_valid    (ardo.valid),
+      .ardo_tag      (ardo.tag),
+      .sec_aux       (cfg.cfg.sec_aux),
+      .held          (control.held),
+      .slot_tag      (control.tag),
+      .fill_slot     (control.fill_slot),
+      .aux_write     (aux_write),
+      .aux_rvalid    (aux_rvalid),
+      .aux_rdata     (aux_rdata),
+      .send_aux_valid(send_aux_valid),
+      .send_aux_word (send_aux_word)
+  );
+
+  // AUXILIARY RAM REQUEST
   typedef struct packed {
     logic              ce;
     logic              we;
@@ -461,33 +390,9 @@ module ulm_formatter (
     logic              pending;  // read data on the RAM output
   } aux_access_t;
 
-  logic          [NUM_REC_SLOTS-1:0] aux_match;
-  logic          [NUM_REC_SLOTS-1:0] aux_write;
-  logic          [NUM_REC_SLOTS-1:0] aux_rvalid;
-  ulm_aux_word_t [NUM_REC_SLOTS-1:0] aux_rdata;
-  logic          [NUM_REC_SLOTS-1:0] aux_fail;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic          [      BUNCH_W-1:0] aux_bunch;  // the 256-slot build uses the low bits only
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign aux_bunch = ardo.bunch;
-
-  always_comb begin
-    for (int s = 0; s < NUM_REC_SLOTS; s++) begin
-      aux_match[s] = ardo.valid && cfg.cfg.sec_aux && control.held[s] &&
-          (control.tag[s] == ardo.tag) && (is_fill[s] || is_correct[s]);
-    end
-    for (int s = 0; s < NUM_REC_SLOTS; s++) begin
-      aux_write[s] = aux_match[s] &&
-          ((control.fill_slot == SLOT_W'(s)) || !aux_match[control.fill_slot]);
-    end
-  end
-
   for (genvar s = 0; s < NUM_REC_SLOTS; s++) begin : g_slot
-    logic [1:0] rowner;
-
     ulm_fmt_slot_ram #(
-        .OWNER_W(2)
+        .OWNER_W(OWNER_W)
     ) u_ram (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -502,12 +407,10 @@ module ulm_formatter (
         .rsbe     (ram_rsbe[s]),
         .rdbe     (ram_rdbe[s]),
         .rdiffers (ram_rdiffers[s]),
-        .rowner   (rowner),
+        .rowner   (ram_rowner[s]),
         .bist     (bist.cmd),
         .bist_fail(ram_fail[s])
     );
-
-    assign ram_rowner[s] = owner_e'(rowner);
 
     // AUXILIARY RAM
     // Writes come only in FILL or CORRECT and reads only in SEND, so they never meet. The request
@@ -568,69 +471,6 @@ module ulm_formatter (
 
   assign bist.fail = {aux_fail, ram_fail};
 
-  logic          send_aux_valid;
-  ulm_aux_word_t send_aux_word;
-
-  always_comb begin
-    send_aux_valid = 1'b0;
-    send_aux_word  = '0;
-    for (int s = 0; s < NUM_REC_SLOTS; s++) begin
-      if (aux_rvalid[s]) begin
-        send_aux_valid = 1'b1;
-        send_aux_word  = aux_rdata[s];
-      end
-    end
-  end
-
-  // READ RETURN
-  logic                   send_rd_valid;
-  logic [SLOT_DATA_W-1:0] send_rd_data;
-  logic [SLOT_CHECK_W-1:0] send_rd_check;
-  logic                   send_rd_sbe;
-  logic                   send_rd_dbe;
-
-  always_comb begin
-    slot_mu.rvalid = 1'b0;
-    slot_mu.rdata  = '0;
-    slot_mu.rsbe   = 1'b0;
-    slot_mu.rdbe   = 1'b0;
-    slot_ag.rvalid = 1'b0;
-    slot_ag.rdata  = '0;
-    slot_ag.rsbe   = 1'b0;
-    slot_ag.rdbe   = 1'b0;
-    send_rd_valid  = 1'b0;
-    send_rd_data   = '0;
-    send_rd_check  = '0;
-    send_rd_sbe    = 1'b0;
-    send_rd_dbe    = 1'b0;
-    for (int s = 0; s < NUM_REC_SLOTS; s++) begin
-      if (ram_rvalid[s]) begin
-        unique case (ram_rowner[s])
-          OWNER_MU: begin
-            slot_mu.rvalid = 1'b1;
-            slot_mu.rdata  = ram_rdata[s];
-            slot_mu.rsbe   = ram_rsbe[s];
-            slot_mu.rdbe   = ram_rdbe[s] || ram_rdiffers[s];
-          end
-          OWNER_AG: begin
-            slot_ag.rvalid = 1'b1;
-            slot_ag.rdata  = ram_rdata[s];
-            slot_ag.rsbe   = ram_rsbe[s];
-            slot_ag.rdbe   = ram_rdbe[s] || ram_rdiffers[s];
-          end
-          // The sender checks its words against the stored check bits instead.
-          default: begin
-            send_rd_valid = 1'b1;
-            send_rd_data  = ram_rdata[s];
-            send_rd_check = ram_rcheck[s];
-            send_rd_sbe   = ram_rsbe[s];
-            send_rd_dbe   = ram_rdbe[s];
-          end
-        endcase
-      end
-    end
-  end
-
   // SLOT FIELDS
   logic [REC_HDR_WORDS-1:0][31:0] header;
   logic [        LEN_W-1:0]       send_len;
@@ -647,15 +487,6 @@ module ulm_formatter (
   logic                           integral_word_par;
   logic                           integral_bad;
   logic                           integral_fetch;
-  logic [NUM_REC_SLOTS-1:0]       flag_wr;
-  logic [NUM_REC_SLOTS-1:0]       flag_from_mu;
-
-  always_comb begin
-    for (int s = 0; s < NUM_REC_SLOTS; s++) begin
-      flag_wr[s]      = ram_req[s] && ram_we[s];
-      flag_from_mu[s] = ram_owner[s] == OWNER_MU;
-    end
-  end
 
   ulm_fmt_fields #(
       .SLOT_W(SLOT_W)
@@ -777,31 +608,6 @@ module ulm_formatter (
   assign stat.fmt_idle = (slot_free == '1) && (send_state == SEND_IDLE) && !sender_busy;
 
   // EVENTS
-  // Slot word errors and parity failures of fetched words leave at the arrive stage of their word,
-  // so at most one of them is raised per cycle. The fetched word's check result is held one cycle
-  // for this. The rarer header and sender events wait in pending flags. Processing faults go to the
-  // error manager through rcv.
-  // The flags, edge detectors and the event register are triplicated, because one flipped bit would
-  // raise a false event or count a fault twice. The event's zero bits are left out of the copies, so
-  // that synthesis still sees them as constants in the error manager.
-  typedef struct packed {
-    logic               integral_event;
-    logic [5:0]         integral_event_idx;
-    logic               untrusted_event;
-    logic [BUNCH_W-6:0] untrusted_event_idx;
-    logic               header_flag_q;
-    logic               sender_fault_q;
-    logic               header_pending;
-    logic               word_pending;
-    logic               sender_pending;
-    logic               sender_pending_parity;
-    logic               valid;
-    ulm_ev_e            code;
-    logic [NTAG_W-1:0]  tag;
-    logic [7:0]         source;  // unit and field
-    logic [BUNCH_W-1:0] index;
-  } event_state_t;
-
   event_state_t      event_state;
   event_state_t      event_next;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -815,75 +621,31 @@ module ulm_formatter (
   assign integral_event  = event_state.integral_event;
   assign untrusted_event = event_state.untrusted_event;
 
-  always_comb begin
-    event_next                     = event_state;
-    event_next.integral_event      = integral_fetch && integral_bad;
-    event_next.untrusted_event     = untrusted_fetch && untrusted_bad;
-    event_next.integral_event_idx  = integral_idx;
-    event_next.untrusted_event_idx = untrusted_idx;
-    event_next.header_flag_q       = header_flag;
-    event_next.sender_fault_q      = send_fault || sender_fault;
-    if (header_flag && !event_state.header_flag_q) event_next.header_pending = 1'b1;
-    if (sender_word_fail) event_next.word_pending = 1'b1;
-    if ((send_fault || sender_fault) && !event_state.sender_fault_q) begin
-      event_next.sender_pending = 1'b1;
-      event_next.sender_pending_parity = sender_fault_parity && (send_state == SEND_RUN) &&
-          is_send[send_slot];
-    end
-
-    event_next.valid  = 1'b0;
-    event_next.code   = EV_NONE;
-    event_next.tag    = '0;
-    event_next.source = '0;
-    event_next.index  = '0;
-    if (slot_sbe || slot_dbe) begin
-      event_next.valid = 1'b1;
-      event_next.code = slot_dbe ? EV_SLOT_DBE : EV_SLOT_SBE;
-      event_next.tag = send_tag;
-      event_next.source = 8'd0;
-      event_next.index = slot_bunch;
-    end else if (integral_event) begin
-      event_next.valid = 1'b1;
-      event_next.code = EV_PARITY;
-      event_next.tag = send_tag;
-      event_next.source = {UNIT_FMT, FIELD_INTEGRAL};
-      event_next.index = BUNCH_W'(event_state.integral_event_idx);
-    end else if (untrusted_event) begin
-      event_next.valid = 1'b1;
-      event_next.code = EV_PARITY;
-      event_next.tag = send_tag;
-      event_next.source = {UNIT_FMT, FIELD_UNTRUSTED};
-      event_next.index = BUNCH_W'(event_state.untrusted_event_idx);
-    end else if (event_state.header_pending) begin
-      event_next.header_pending = 1'b0;
-      event_next.valid = 1'b1;
-      event_next.code = EV_PARITY;
-      event_next.tag = send_tag;
-      event_next.source = {UNIT_FMT, FIELD_HEADER};
-      event_next.index = BUNCH_W'(send_slot);
-    end else if (event_state.word_pending) begin
-      event_next.word_pending = 1'b0;
-      event_next.valid = 1'b1;
-      event_next.code = EV_PARITY;
-      event_next.tag = send_tag;
-      event_next.source = {UNIT_FMT, FIELD_WORD};
-      event_next.index = BUNCH_W'(send_slot);
-    end else if (event_state.sender_pending) begin
-      event_next.sender_pending = 1'b0;
-      event_next.valid = 1'b1;
-      if (event_state.sender_pending_parity) begin
-        event_next.code = EV_PARITY;
-        event_next.tag = send_tag;
-        event_next.source = {UNIT_FMT, FIELD_SENDER};
-        event_next.index = BUNCH_W'(send_slot);
-      end else begin
-        event_next.code = EV_ILLEGAL;
-        event_next.tag = send_tag;
-        event_next.source = 8'd0;
-        event_next.index = BUNCH_W'(UNIT_FMT);
-      end
-    end
-  end
+  ulm_fmt_events #(
+      .SLOT_W(SLOT_W)
+  ) u_next_event (
+      .slot_sbe           (slot_sbe),
+      .slot_dbe           (slot_dbe),
+      .slot_bunch         (slot_bunch),
+      .integral_fetch     (integral_fetch),
+      .integral_bad       (integral_bad),
+      .integral_event     (integral_event),
+      .integral_idx       (integral_idx),
+      .untrusted_fetch    (untrusted_fetch),
+      .untrusted_bad      (untrusted_bad),
+      .untrusted_event    (untrusted_event),
+      .untrusted_idx      (untrusted_idx),
+      .header_flag        (header_flag),
+      .word_fail          (sender_word_fail),
+      .send_fault         (send_fault),
+      .sender_fault       (sender_fault),
+      .sender_fault_parity(sender_fault_parity),
+      .send_running       ((send_state == SEND_RUN) && is_send[send_slot]),
+      .send_tag           (send_tag),
+      .send_slot          (send_slot),
+      .event_state        (event_state),
+      .event_next         (event_next)
+  );
 
   ulm_tmr_reg #(
       .WIDTH($bits(event_state_t))
