@@ -255,19 +255,8 @@ module ulm_fmt_sender (
   // an upset in the hold register is corrected or shows in the status, and nothing unchecked lies
   // between the slot RAM and the word register. The next bunch's codewords are loaded in the cycle
   // in which the last word of the previous bunch arrives at the latest.
-  ulm_aux_word_t                         aux_hold;
-  logic                                  aux_hold_ok;  // the read returned
-  logic          [  AUX_CW01_DATA_W-1:0] aux_bins_low;
-  logic          [  AUX_CW01_DATA_W-1:0] aux_bins_high;
-  ulm_aux_cw2_t                          aux_counts;
-  logic          [                  2:0] aux_sbe;
-  logic          [                  2:0] aux_dbe;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic          [                  2:0] aux_data_fix;  // status counts check-bit fixes as well
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                  aux_saturated;
-  ulm_ecc_e                              aux_status;
-  logic          [2*AUX_CW01_DATA_W-1:0] aux_bins;
+  ulm_aux_word_t aux_hold;
+  logic          aux_hold_ok;  // the read returned
 
   always_ff @(posedge clk) begin
     if (fetch.valid && (fetch.section == SEC_AUX) && (fetch.idx[2:0] == 3'd0)) begin
@@ -281,70 +270,11 @@ module ulm_fmt_sender (
       aux_hold_ok <= aux_rd_valid;
   end
 
-  ulm_secded_dec #(
-      .DATA_W (AUX_CW01_DATA_W),
-      .CHECK_W(AUX_CHECK_W)
-  ) u_aux_dec0 (
-      .data    (aux_hold.data0),
-      .check   (aux_hold.check0),
-      .data_out(aux_bins_low),
-      .sbe     (aux_sbe[0]),
-      .data_fix(aux_data_fix[0]),
-      .dbe     (aux_dbe[0])
+  ulm_fmt_aux_decode u_aux_decode (
+      .hold    (aux_hold),
+      .word_idx(arrive.idx[2:0]),
+      .word    (aux_word)
   );
-
-  ulm_secded_dec #(
-      .DATA_W (AUX_CW01_DATA_W),
-      .CHECK_W(AUX_CHECK_W)
-  ) u_aux_dec1 (
-      .data    (aux_hold.data1),
-      .check   (aux_hold.check1),
-      .data_out(aux_bins_high),
-      .sbe     (aux_sbe[1]),
-      .data_fix(aux_data_fix[1]),
-      .dbe     (aux_dbe[1])
-  );
-
-  ulm_secded_dec #(
-      .DATA_W (AUX_CW2_DATA_W),
-      .CHECK_W(AUX_CHECK_W)
-  ) u_aux_dec2 (
-      .data    (aux_hold.data2),
-      .check   (aux_hold.check2),
-      .data_out(aux_counts),
-      .sbe     (aux_sbe[2]),
-      .data_fix(aux_data_fix[2]),
-      .dbe     (aux_dbe[2])
-  );
-
-  assign aux_bins = {aux_bins_high, aux_bins_low};
-
-  always_comb begin
-    aux_saturated = aux_counts.oot == '1;
-    for (int k = 0; k < NUM_BINS; k++) begin
-      if (aux_bins[AUX_BIN_W*k+:AUX_BIN_W] == '1) aux_saturated = 1'b1;
-    end
-    for (int j = 0; j < NUM_COINC; j++) begin
-      if (aux_counts.coinc[j] == '1) aux_saturated = 1'b1;
-    end
-    if (aux_dbe != '0) aux_status = ECC_UNCORR;
-    else if (aux_saturated) aux_status = ECC_POISON;
-    else if (aux_sbe != '0) aux_status = ECC_CORR;
-    else aux_status = ECC_OK;
-  end
-
-  always_comb begin
-    unique case (arrive.idx[2:0])
-      3'd0: aux_word = aux_bins[31:0];
-      3'd1: aux_word = aux_bins[63:32];
-      3'd2: aux_word = aux_bins[95:64];
-      3'd3: aux_word = aux_bins[127:96];
-      3'd4: aux_word = aux_bins[159:128];
-      3'd5: aux_word = {3'b0, aux_counts.coinc[1], 3'b0, aux_counts.coinc[0]};
-      3'd6: aux_word = {3'b0, aux_counts.coinc[3], 3'b0, aux_counts.coinc[2]};
-      default: aux_word = {aux_status, 10'b0, aux_counts.oot};
-    endcase
-  end
 
   assign tail_bits = length_q[4:0];
 
