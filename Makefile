@@ -124,7 +124,7 @@ formal:
 # Verilator. UPSET_OPTIONS passes more options to the runner, for example --until 10:35 to start no run
 # that would end after that UTC time. upset-collect adds up the logs again, and UPSET_COLLECT=--every-log
 # takes every log in the build folder, for example after a second call that ran further seeds.
-# The defaults are the release campaign: 11 runs of 20 strikes in each of the 10 units, 2,200 strikes.
+# The defaults are the release campaign: 11 runs of 20 strikes in each of the 11 units, 2,420 strikes.
 # The runs start seed by seed over all units, so a stop time cuts every unit alike.
 UPSET_SEEDS   ?= 11
 UPSET_STRIKES ?= 20

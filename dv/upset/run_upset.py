@@ -13,7 +13,7 @@ import threading
 import time
 
 OUTCOMES = ["none", "flagged", "silent", "later", "hang"]
-UNITS = ["u_cmd_rx", "u_orbit_seq", "u_regfile", "u_port_rx", "u_group_reduce", "u_hist_acc", "u_mu",
+UNITS = ["u_cmd_rx", "u_orbit_seq", "u_regfile", "u_port_rx", "u_group_reduce", "u_hist_acc", "u_aux_hist", "u_mu",
          "u_afterglow", "u_formatter", "u_err_mgr"]
 FILELIST = "dv/top/tb_top.f"
 CONTROL = "dv/top/tb_top.vlt"
