@@ -44,7 +44,7 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 # same holds for the two compared copies of the mu unit's front end and bunch path, its integral
 # output check register, the afterglow unit's second pedestal sum and the formatter's second
 # registers.
-set units {ulm_cmd_rx ulm_regfile ulm_orbit_seq ulm_port_rx ulm_group_reduce ulm_hist_acc ulm_mu
+set units {ulm_cmd_rx ulm_regfile ulm_orbit_seq ulm_port_rx ulm_group_reduce ulm_hist_acc ulm_aux_hist ulm_mu
            ulm_afterglow ulm_formatter ulm_err_mgr}
 set_keep_hierarchy ulm_tmr_copy ulm_mu_front ulm_mu_bunch ulm_mu_check_reg ulm_afterglow_pedestal_copy \
     ulm_fmt_copy_reg
@@ -68,9 +68,10 @@ read_sdc $sdc_file
 
 # SYNTHESIS
 # The build times the netlist with ideal clocks and no buffering, where a few long carry chains came out
-# tens of ps short while the tool's own layout estimate met them. Synthesis aims at 95% of the period
-# to leave that margin; the check itself still uses the full period.
-set_layout_estimate -figures {aim 0.95}
+# tens of ps short while the tool's own layout estimate met them. Synthesis aims at 92% of the period
+# to leave that margin; the check itself still uses the full period. At 95% the same hist bank path
+# came out between +24 and -27 ps from one build to the next as other units changed.
+set_layout_estimate -figures {aim 0.92}
 # The stages guide the equivalence check and do not change the netlist.
 synthesize -removed $out_dir/removed.txt -stages $out_dir/stages
 
