@@ -20,6 +20,14 @@ class ulm_cfg;
   bit fill[];  // set = filled bunch
   bit [5:0] port_delay_live[TB_PORTS];  // delays the block holds now
 
+  // AUXILIARY HISTOGRAM SETTINGS
+  bit sec_aux;  // RECORD_SECTIONS bit 0
+  bit [7:0] le_scan_ports;
+  bit [4:0] coinc_a[TB_COINC];
+  bit [4:0] coinc_b[TB_COINC];
+  bit [2:0] oot_first[TB_PORTS];
+  bit [2:0] oot_last[TB_PORTS];
+
   // STIMULUS SETTINGS
   rand int unsigned mu_milli;  // mean pile-up of a filled bunch, in 1/1000
   int unsigned abort_gap = 8;
@@ -31,6 +39,8 @@ class ulm_cfg;
   bit full_rate = 0;  // every channel near 20 MHz
   bit randomize_delays = 1;
   bit randomize_masks = 1;
+  bit drift_edges = 0;  // leading edges from the drift-time distribution instead of the window
+  int unsigned phase_offset[TB_PORTS];  // clock phase of each port, in bins
 
   constraint c_geometry {
     orbit_len inside {[TB_MIN_ORBIT : TB_NUM_SLOTS]};
@@ -69,7 +79,40 @@ class ulm_cfg;
     end
     for (int k = 0; k <= TB_MAX_K; k++) h[k] = 0;
     for (int k = 1; k <= 4; k++) h[k] = 16'(3000 >> (k - 1));
+    aux_defaults();
     build_fill();
+  endfunction
+
+  // Reset values of the auxiliary registers, section off
+  function void aux_defaults();
+    sec_aux = 0;
+    le_scan_ports = 8'hFF;
+    for (int j = 0; j < TB_COINC; j++) begin
+      coinc_a[j] = '0;
+      coinc_b[j] = '0;
+    end
+    for (int p = 0; p < TB_PORTS; p++) begin
+      oot_first[p] = 3'd7;
+      oot_last[p] = 3'd0;
+      phase_offset[p] = 0;
+    end
+  endfunction
+
+  // Drawn only where a test asks, so the directed tests keep their stimulus
+  function void randomize_aux();
+    sec_aux = $urandom_range(0, 3) != 0;
+    le_scan_ports = 8'($urandom);
+    if ($urandom_range(0, 3) == 0) le_scan_ports = 8'hFF;
+    for (int j = 0; j < TB_COINC; j++) begin
+      coinc_a[j] = 5'($urandom);
+      coinc_b[j] = $urandom_range(0, 3) == 0 ? coinc_a[j] : 5'($urandom);
+    end
+    for (int p = 0; p < TB_PORTS; p++) begin
+      oot_first[p] = 3'($urandom);
+      oot_last[p] = 3'($urandom);
+      phase_offset[p] = $urandom_range(0, 5);
+    end
+    drift_edges = $urandom_range(0, 1);
   endfunction
 
   // Bunch trains of filled slots with an abort gap of empty ones at the orbit's end
@@ -124,9 +167,9 @@ class ulm_cfg;
   endfunction
 
   function string describe();
-    return $sformatf("L=%0d n=%0d K=%0d bc_offset=%0d chip_id=%0d mu=%0.3f enable=%08h strikes=%0d",
+    return $sformatf("L=%0d n=%0d K=%0d bc_offset=%0d chip_id=%0d mu=%0.3f enable=%08h strikes=%0d aux=%b scan=%02h drift=%b",
                      orbit_len, nibble_size, afterglow_k, bc_offset, chip_id,
-                     real'(mu_milli) / 1000.0, group_enable, stray_strikes);
+                     real'(mu_milli) / 1000.0, group_enable, stray_strikes, sec_aux, le_scan_ports, drift_edges);
   endfunction
 
 endclass

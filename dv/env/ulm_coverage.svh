@@ -18,6 +18,10 @@ class ulm_coverage;
   int reset_slots;
   int reset_skips;
   int reset_run;
+  int aux_bin;
+  int aux_coinc;
+  int aux_oot;
+  int aux_status;
 
   covergroup cg_command;
     cp_kind: coverpoint frame_kind {bins fast = {0}; bins write = {1}; bins read = {2}; bins raw = {3};}
@@ -92,8 +96,19 @@ class ulm_coverage;
       bins bcr_missing = {6}; bins bcr_jump = {7}; bins strobe = {8}; bins hist_sbe = {9}; bins hist_dbe = {10};
       bins hist_poison = {11}; bins excluded = {12}; bins saturated = {13}; bins slot_sbe = {14};
       bins slot_dbe = {15}; bins coef_load = {16}; bins delay_sbe = {17}; bins timeout = {18};
-      bins illegal = {19}; bins parity = {20};
+      bins illegal = {19}; bins parity = {20}; bins aux_sbe = {21}; bins aux_dbe = {22};
     }
+  endgroup
+
+  // Busiest first-edge bin, pair flags and out-of-time count of a run crossing
+  covergroup cg_aux;
+    cp_bin: coverpoint aux_bin {bins none = {-1}; bins bin[] = {[0 : 7]};}
+    cp_coinc: coverpoint aux_coinc {bins pairs[] = {[0 : 15]};}
+    cp_oot: coverpoint aux_oot {bins zero = {0}; bins few = {[1 : 7]}; bins many = {[8 : 128]};}
+  endgroup
+
+  covergroup cg_aux_readout;
+    cp_status: coverpoint aux_status {bins ok = {0}; bins corrected = {1}; bins uncorrectable = {2}; bins poison = {3};}
   endgroup
 
   function new();
@@ -106,6 +121,27 @@ class ulm_coverage;
     cg_backpressure = new();
     cg_event = new();
     cg_soft_reset = new();
+    cg_aux = new();
+    cg_aux_readout = new();
+  endfunction
+
+  function void sample_aux(int unsigned le_count[TB_BINS], bit [TB_COINC-1:0] coinc, int unsigned oot_count);
+    int unsigned most = 0;
+    aux_bin = -1;
+    foreach (le_count[k]) begin
+      if (le_count[k] > most) begin
+        most = le_count[k];
+        aux_bin = k;
+      end
+    end
+    aux_coinc = int'(coinc);
+    aux_oot = int'(oot_count);
+    cg_aux.sample();
+  endfunction
+
+  function void sample_aux_status(int status);
+    aux_status = status;
+    cg_aux_readout.sample();
   endfunction
 
   function void sample_frame(ulm_frame frame);

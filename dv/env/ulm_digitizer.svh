@@ -4,6 +4,15 @@ class ulm_digitizer;
   int unsigned rate_permille = 0;  // random hits per channel and crossing, in 1/1000, any bin
   real group_scale[TB_GROUPS];
 
+  // Particles crossing two groups at once, in their in-time windows
+  int pair_a = -1;
+  int pair_b = -1;
+  int unsigned pair_permille = 0;
+  bit particle_at[longint];
+
+  // Edges past bin 7 land in the port's next crossing
+  bit [TB_HIT_W-1:0] spill[TB_PORTS];
+
   // Data each port delivers, held until its context crossing
   bit [TB_HIT_W-1:0] ring_hits[TB_PORTS][64];
   bit [TB_TAG_W-1:0] ring_tag[TB_PORTS][64];
@@ -30,6 +39,7 @@ class ulm_digitizer;
       drive_hits[p] = '0;
       drive_tag[p] = '0;
       drive_parity[p] = 0;
+      spill[p] = '0;
     end
   endfunction
 
@@ -57,11 +67,50 @@ class ulm_digitizer;
     return shape;
   endfunction
 
-  function bit [TB_HIT_W-1:0] physics(int unsigned port, int unsigned bunch);
-    bit [TB_HIT_W-1:0] word = '0;
+  // Drift time in bins after the port's clock phase: most edges in the first bin, a tail of three
+  static function int unsigned drift();
+    int unsigned draw = $urandom_range(0, 99);
+    if (draw < 55) return 0;
+    if (draw < 85) return 1;
+    if (draw < 95) return 2;
+    return 3;
+  endfunction
+
+  // Pulse of a drifted edge; the bins past 7 go to the next crossing of the port
+  function void drifted_pulse(int unsigned port, int unsigned channel, inout bit [TB_HIT_W-1:0] word);
+    int unsigned start = cfg.phase_offset[port] + drift();
+    int unsigned width = $urandom_range(1, 2);
+    for (int b = int'(start); b < int'(start + width); b++) begin
+      if (b < TB_BINS) word[8*channel+b] = 1;
+      else if (b < 2 * TB_BINS) spill[port][8*channel+b-TB_BINS] = 1;
+    end
+  endfunction
+
+  // Channel of the group, among those the port uses when it has one
+  function int unsigned group_channel(int unsigned group);
+    int unsigned port = group / TB_GROUPS_PER_PORT;
+    int unsigned choices[$];
+    for (int ch = 0; ch < TB_CHANNELS; ch++) begin
+      if (cfg.group_mask[group][ch] && cfg.chan_mask[port][ch]) choices.push_back(ch);
+    end
+    if (choices.size() == 0) return 4 * (group % 4);
+    return choices[$urandom_range(0, choices.size() - 1)];
+  endfunction
+
+  function bit particle(longint target);
+    if (!particle_at.exists(target)) begin
+      particle_at[target] = $urandom_range(0, 999) < pair_permille;
+      if (particle_at.exists(target - 128)) particle_at.delete(target - 128);
+    end
+    return particle_at[target];
+  endfunction
+
+  function bit [TB_HIT_W-1:0] physics(int unsigned port, int unsigned bunch, longint target = 0);
+    bit [TB_HIT_W-1:0] word = spill[port];
     real mean = cfg.true_mu(bunch);
     int unsigned first = cfg.le_first[port];
     int unsigned last = cfg.le_last[port];
+    spill[port] = '0;
 
     // Interactions seen by each group
     for (int j = 0; j < TB_GROUPS_PER_PORT; j++) begin
@@ -69,7 +118,19 @@ class ulm_digitizer;
       for (int i = 0; i < int'(interactions); i++) begin
         int unsigned channel = 4 * j + $urandom_range(0, 3);
         int unsigned start = (last >= first) ? $urandom_range(first, last) : first;
-        word[8*channel+:8] = word[8*channel+:8] | pulse(start, $urandom_range(1, 2));
+        if (cfg.drift_edges) drifted_pulse(port, channel, word);
+        else word[8*channel+:8] = word[8*channel+:8] | pulse(start, $urandom_range(1, 2));
+      end
+    end
+
+    // One particle through both groups of the pair, in their windows
+    if (pair_permille != 0 && pair_a >= 0 && particle(target)) begin
+      for (int side = 0; side < 2; side++) begin
+        int unsigned group = side == 0 ? pair_a : pair_b;
+        if (group / TB_GROUPS_PER_PORT == port) begin
+          int unsigned channel = group_channel(group);
+          word[8*channel+:8] = word[8*channel+:8] | pulse(first, 1);
+        end
       end
     end
 
@@ -97,7 +158,7 @@ class ulm_digitizer;
       longint target = crossing + cfg.port_delay[p];
       int unsigned target_bunch = (bunch + cfg.port_delay[p]) % orbit_len;
       int unsigned slot = int'(target % 64);
-      bit [TB_HIT_W-1:0] hits = physics(p, target_bunch);
+      bit [TB_HIT_W-1:0] hits = physics(p, target_bunch, target);
       bit [TB_TAG_W-1:0] tag = TB_TAG_W'(target_bunch);
       bit parity;
       if (tag_fault_at[p] == target) begin

@@ -26,6 +26,7 @@ class ulm_env;
   int unsigned orbit;
   int unsigned dut_orbit_len;
   int unsigned dut_nibble_size;
+  bit dut_sec_aux;  // RECORD_SECTIONS bit 0 as the block holds it
   bit run;
   bit run_enable;  // accepted CONTROL bit 0
   bit pending_ecr;
@@ -122,6 +123,7 @@ class ulm_env;
     orbit = 0;
     dut_orbit_len = TB_NUM_SLOTS;
     dut_nibble_size = 8;
+    dut_sec_aux = 0;
     run = 0;
     run_enable = 0;
     pending_ecr = 0;
@@ -234,6 +236,9 @@ class ulm_env;
     bit [TB_PORTS-1:0] error_now;
     bit [TB_PORTS-1:0] parity_fail;
     bit [TB_PORTS-1:0] tag_fail;
+    int unsigned le_count[TB_BINS];
+    bit [TB_COINC-1:0] coinc;
+    int unsigned oot_count;
     bit first_of_nibble;
 
     if (bunch == 0 && crossing != 0) orbit_start();
@@ -247,13 +252,16 @@ class ulm_env;
       end else model.port_eligible[p] = 1;
     end
     digitizer.context_data(crossing, hits, tag, parity);
-    model.front_end(bunch, first_of_nibble, hits, tag, parity, counts, error_now, parity_fail, tag_fail);
+    model.front_end(bunch, first_of_nibble, hits, tag, parity, counts, error_now, parity_fail, tag_fail,
+                    le_count, coinc, oot_count);
     if (run && current != null) begin
       current.crossings++;
       current.port_flags |= error_now;
       current.port_errors |= parity_fail | tag_fail;
       current.port_tag_errors |= tag_fail;
       for (int g = 0; g < TB_GROUPS; g++) current.add(bunch, g, counts[g]);
+      current.add_aux(bunch, le_count, coinc, oot_count);
+      coverage.sample_aux(le_count, coinc, oot_count);
     end
 
     next_bunch = (bunch + 1 >= ((dut_orbit_len < TB_NUM_SLOTS) ? dut_orbit_len : TB_NUM_SLOTS)) ? 0 : bunch + 1;
@@ -423,6 +431,7 @@ class ulm_env;
       $error("model: nibble %0d counted %0d crossings", current.number, current.crossings);
     end
     nibble_end_cycle[current.number] = cycle;
+    current.sec_aux = dut_sec_aux;
     readout.expected.push_back(current);
     nibbles_finished++;
     if (scoreboard.busy_slots() >= 2) begin
@@ -550,8 +559,7 @@ class ulm_env;
   // ADDRESS MAP
   static function bit mapped(bit [9:0] addr);
     if (addr <= REG_SELFTEST_RESULT) return 1;
-    if (addr >= REG_ORBIT_LEN && addr <= REG_GROUP_ENABLE) return 1;
-    if (addr >= REG_PORT_DELAY && addr < REG_PORT_DELAY + 4) return 1;
+    if (addr >= REG_ORBIT_LEN && addr <= REG_OOT_WINDOW + 1) return 1;
     if (addr >= REG_CHAN_MASK && addr < REG_CHAN_MASK + 4) return 1;
     if (addr >= REG_GROUP_MASK && addr < REG_GROUP_MASK + 16) return 1;
     if (addr >= REG_RF_COUNTER && addr < REG_RF_COUNTER + 16) return 1;
@@ -592,6 +600,7 @@ class ulm_env;
         end else if (data[0]) selftest_running = 1;
       end
       REG_ORBIT_LEN: dut_orbit_len = data[12:0];
+      REG_RECORD_SECTIONS: dut_sec_aux = data[0];
       REG_NIBBLE_SIZE: begin
         if (data[3:0] < 8 || data[3:0] > 12) value_refused();
         else dut_nibble_size = data[3:0];
@@ -645,7 +654,13 @@ class ulm_env;
       push_write(REG_PORT_DELAY + i, word);
       for (int k = 0; k < 4; k++) word[8*k+:8] = {2'b0, cfg.le_last[4*i+k], cfg.le_first[4*i+k]};
       push_write(REG_LE_WINDOW + i, word);
+      for (int k = 0; k < 4; k++) word[8*k+:8] = {2'b0, cfg.oot_last[4*i+k], cfg.oot_first[4*i+k]};
+      push_write(REG_OOT_WINDOW + i, word);
+      push_write(REG_COINC_PAIR + i, {3'b0, cfg.coinc_b[2*i+1], 3'b0, cfg.coinc_a[2*i+1],
+                                      3'b0, cfg.coinc_b[2*i], 3'b0, cfg.coinc_a[2*i]});
     end
+    push_write(REG_LE_SCAN_PORTS, {24'b0, cfg.le_scan_ports});
+    push_write(REG_RECORD_SECTIONS, {31'b0, cfg.sec_aux});
     for (int i = 0; i < 4; i++) push_write(REG_CHAN_MASK + i, {cfg.chan_mask[2*i+1], cfg.chan_mask[2*i]});
     for (int i = 0; i < 16; i++) push_write(REG_GROUP_MASK + i, {cfg.group_mask[2*i+1], cfg.group_mask[2*i]});
     if (coefficients) push_coefficients();
@@ -668,6 +683,13 @@ class ulm_env;
     if (collect_raw && words.size() > REC_HEADER_WORDS) begin
       int unsigned length = words[3][12:0];
       for (int b = 0; b < int'(length); b++) stat_raw.push_back(words[REC_HEADER_WORDS+b][15:0]);
+    end
+    if (words.size() > REC_HEADER_WORDS && words[0][0]) begin
+      int unsigned length = words[3][12:0];
+      int unsigned first = REC_HEADER_WORDS + length + (length + 31) / 32 + 2 * TB_GROUPS;
+      if (words.size() == ulm_model::record_length(length, 1)) begin
+        for (int b = 0; b < int'(length); b++) coverage.sample_aux_status(int'(words[first+8*b+7][31:30]));
+      end
     end
   endfunction
 

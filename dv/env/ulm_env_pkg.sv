@@ -28,11 +28,18 @@ package ulm_env_pkg;
 
   // RECORD LAYOUT
   localparam int REC_FORMAT_TAG = 8'hA7;
-  localparam int REC_VERSION = 1;
-  localparam int REC_HEADER_WORDS = 15;
+  localparam int REC_VERSION = 2;
+  localparam int REC_HEADER_WORDS = 18;
   localparam int REC_MAP_FIRST = 7;
-  localparam int REC_MAP_WORDS = 8;
+  localparam int REC_MAP_WORDS = 10;
+  localparam int REC_SCAN_WORD = 17;
+  localparam int REC_AUX_WORDS = 8;
   localparam int REC_TRAILER_WORDS = 2;
+
+  // AUXILIARY HISTOGRAM
+  localparam int TB_COINC = 4;
+  localparam int AUX_BIN_MAX = (1 << 20) - 1;
+  localparam int AUX_COINC_MAX = (1 << 13) - 1;
 
   // COMMAND CODES
   localparam bit [7:0] OPC_BCR = 8'hC7;

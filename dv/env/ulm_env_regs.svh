@@ -11,8 +11,12 @@
   localparam bit [9:0] REG_AFTERGLOW_K = 10'h013;
   localparam bit [9:0] REG_STRAY = 10'h014;
   localparam bit [9:0] REG_GROUP_ENABLE = 10'h015;
+  localparam bit [9:0] REG_RECORD_SECTIONS = 10'h016;
+  localparam bit [9:0] REG_LE_SCAN_PORTS = 10'h017;
   localparam bit [9:0] REG_PORT_DELAY = 10'h018;
   localparam bit [9:0] REG_LE_WINDOW = 10'h01A;
+  localparam bit [9:0] REG_COINC_PAIR = 10'h01C;
+  localparam bit [9:0] REG_OOT_WINDOW = 10'h01E;
   localparam bit [9:0] REG_CHAN_MASK = 10'h020;
   localparam bit [9:0] REG_GROUP_MASK = 10'h030;
   localparam bit [9:0] REG_RF_COUNTER = 10'h040;
@@ -53,7 +57,9 @@
   localparam int EV_TIMEOUT = 18;
   localparam int EV_ILLEGAL = 19;
   localparam int EV_PARITY = 20;
-  localparam int EM_CODES_USED = 21;  // EM counter indices from here to 63 read 0
+  localparam int EV_AUX_SBE = 21;
+  localparam int EV_AUX_DBE = 22;
+  localparam int EM_CODES_USED = 23;  // EM counter indices from here to 63 read 0
 
   // STATUS BITS
   localparam int ST_IDLE = 0;
@@ -61,3 +67,7 @@
   localparam int ST_LOCKED = 2;
   localparam int ST_SELFTEST_BUSY = 3;
   localparam int ST_SELFTEST_DONE = 4;
+
+  // SELFTEST_RESULT BITS
+  localparam int STR_AUX_HIST = 17;
+  localparam int STR_SLOT_AUX = 18;  // slot 0, then slot 1 in bit 19

@@ -140,7 +140,10 @@ class ulm_model;
                           input bit [TB_HIT_W-1:0] hits[TB_PORTS], input bit [TB_TAG_W-1:0] tag[TB_PORTS],
                           input bit parity[TB_PORTS], output int unsigned counts[TB_GROUPS],
                           output bit [TB_PORTS-1:0] error_now, output bit [TB_PORTS-1:0] parity_fail,
-                          output bit [TB_PORTS-1:0] tag_fail);
+                          output bit [TB_PORTS-1:0] tag_fail, output int unsigned le_count[TB_BINS],
+                          output bit [TB_COINC-1:0] coinc, output int unsigned oot_count);
+    foreach (le_count[k]) le_count[k] = 0;
+    oot_count = 0;
     for (int p = 0; p < TB_PORTS; p++) begin
       bit parity_good = ((^hits[p]) ^ (^tag[p]) ^ parity[p]) == 1'b0;
       bit tag_good = tag[p] == TB_TAG_W'(bunch);
@@ -164,17 +167,26 @@ class ulm_model;
       end
       for (int ch = 0; ch < TB_CHANNELS; ch++) begin
         bit previous = clear_edge ? 1'b0 : prev_bin7[p][ch];
+        int first_edge = -1;
+        bit out_of_time = 0;
         for (int bin = 0; bin < TB_BINS; bin++) begin
           bit cur = data[8*ch+bin];
-          if (cur && !previous && bin >= cfg.le_first[p] && bin <= cfg.le_last[p]) edge_hit[ch] = 1;
+          if (cur && !previous) begin
+            if (bin >= cfg.le_first[p] && bin <= cfg.le_last[p]) edge_hit[ch] = 1;
+            if (bin >= cfg.oot_first[p] && bin <= cfg.oot_last[p]) out_of_time = 1;
+            if (first_edge < 0) first_edge = bin;
+          end
           previous = cur;
         end
         prev_bin7[p][ch] = data[8*ch+7];
+        if (first_edge >= 0 && cfg.le_scan_ports[p]) le_count[first_edge]++;
+        if (out_of_time) oot_count++;
       end
       for (int j = 0; j < TB_GROUPS_PER_PORT; j++) begin
         counts[4*p+j] = $countones(edge_hit & cfg.group_mask[4*p+j]);
       end
     end
+    for (int j = 0; j < TB_COINC; j++) coinc[j] = counts[cfg.coinc_a[j]] != 0 && counts[cfg.coinc_b[j]] != 0;
   endfunction
 
   // NIBBLE PROCESSING
@@ -348,7 +360,7 @@ class ulm_model;
 
     rec.number = nib.number;
     rec.optional = nib.optional;
-    rec.words.push_back({8'(REC_FORMAT_TAG), 4'(REC_VERSION), 3'b0, cfg.chip_id, 12'b0});
+    rec.words.push_back({8'(REC_FORMAT_TAG), 4'(REC_VERSION), 3'b0, cfg.chip_id, 11'b0, nib.sec_aux});
     rec.words.push_back(nib.number);
     rec.words.push_back(nib.first_orbit);
     rec.words.push_back({8'(cfg.afterglow_k), 4'b0, 4'(nib.nibble_size), 3'b0, 13'(length)});
@@ -358,6 +370,7 @@ class ulm_model;
     for (int i = 0; i < REC_HEADER_WORDS; i++) rec.care.push_back('1);
     if (nib.ag_parity || nib.gain_group >= 0) rec.care[6] = '0;
     predict_map(nib, rec);
+    rec.words.push_back('0);
     if (nib.header_word >= 0) rec.care[nib.header_word] = '0;
 
     for (int b = 0; b < int'(length); b++) begin
@@ -386,6 +399,7 @@ class ulm_model;
       rec.care.push_back(nib.counts_unknown ? 32'h0 : 32'hFFFF_FFFF);
       rec.care.push_back(nib.counts_unknown ? 32'h0 : 32'hFFFF_FFFF);
     end
+    if (nib.sec_aux) aux_section(nib, rec);
     rec.words.push_back('0);
     rec.words.push_back({1'b0, nib.header_word >= 0, nib.integral_word >= 0, 29'b0});
     rec.care.push_back('1);
@@ -409,9 +423,33 @@ class ulm_model;
               16'(excluded_count > 16'hFFFF ? 16'hFFFF : excluded_count)};
     map[5] = excluded_first;
     map[7] = {19'b0, nib.ag_parity, 12'b0};
+    begin
+      int unsigned aux_dbe;
+      int unsigned aux_sbe;
+      bit [31:0] aux_first;
+      nib.aux_map(aux_dbe, aux_sbe, aux_first);
+      map[8] = {16'(aux_dbe), 16'(aux_sbe)};
+      map[9] = aux_first;
+    end
     for (int i = 0; i < REC_MAP_WORDS; i++) begin
       rec.words.push_back(map[i]);
       rec.care[REC_MAP_FIRST+i] = nib.map_care[i];
+    end
+  endfunction
+
+  // Eight words per bunch: the bins as one 160-bit value, the pair counts, then status and oot
+  function void aux_section(ulm_nibble nib, ulm_expected_record rec);
+    for (int b = 0; b < int'(nib.orbit_len); b++) begin
+      bit [159:0] bin_bits = '0;
+      bit [1:0] state = nib.aux_readout_status(b);
+      bit [31:0] care = (nib.aux_care[b] && !nib.counts_unknown) ? '1 : '0;
+      for (int k = 0; k < TB_BINS; k++) bin_bits[20*k+:20] = 20'(nib.aux_bin[b*TB_BINS+k]);
+      for (int i = 0; i < 5; i++) rec.words.push_back(bin_bits[32*i+:32]);
+      rec.words.push_back({3'b0, 13'(nib.aux_coinc[b*TB_COINC+1]), 3'b0, 13'(nib.aux_coinc[b*TB_COINC])});
+      rec.words.push_back({3'b0, 13'(nib.aux_coinc[b*TB_COINC+3]), 3'b0, 13'(nib.aux_coinc[b*TB_COINC+2])});
+      rec.words.push_back({state, 10'b0, 20'(nib.aux_oot[b])});
+      for (int i = 0; i < REC_AUX_WORDS - 1; i++) rec.care.push_back(care);
+      rec.care.push_back(nib.counts_unknown ? 32'h0 : 32'hFFFF_FFFF);
     end
   endfunction
 
@@ -442,8 +480,9 @@ class ulm_model;
     process_readout(copy);
   endfunction
 
-  static function int unsigned record_length(int unsigned length);
-    return REC_HEADER_WORDS + length + (length + 31) / 32 + 2 * TB_GROUPS + REC_TRAILER_WORDS + 1;
+  static function int unsigned record_length(int unsigned length, bit sec_aux = 0);
+    return REC_HEADER_WORDS + length + (length + 31) / 32 + 2 * TB_GROUPS + (sec_aux ? REC_AUX_WORDS * length : 0) +
+           REC_TRAILER_WORDS + 1;
   endfunction
 
 endclass

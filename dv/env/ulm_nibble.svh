@@ -45,6 +45,17 @@ class ulm_nibble;
   int unsigned hs[];
   bit [1:0] status[];  // index bunch * TB_PORTS + port
 
+  // AUXILIARY HISTOGRAM
+  bit sec_aux;  // RECORD_SECTIONS bit 0 at the claim
+  int unsigned aux_bin[];  // index bunch * TB_BINS + bin
+  int unsigned aux_coinc[];  // index bunch * TB_COINC + pair
+  int unsigned aux_oot[];
+  bit [1:0] aux_status[];
+  bit aux_care[];  // clear where the section words of a bunch are not predicted
+  int unsigned aux_dbe;
+  int unsigned aux_sbe;
+  bit [31:0] aux_first;
+
   function new(int unsigned nibble, int unsigned orbit, int unsigned length, int unsigned size);
     number = nibble;
     first_orbit = orbit;
@@ -58,6 +69,18 @@ class ulm_nibble;
       hs[i] = 0;
     end
     foreach (status[i]) status[i] = ECC_OK;
+    aux_bin = new[orbit_len * TB_BINS];
+    aux_coinc = new[orbit_len * TB_COINC];
+    aux_oot = new[orbit_len];
+    aux_status = new[orbit_len];
+    aux_care = new[orbit_len];
+    foreach (aux_bin[i]) aux_bin[i] = 0;
+    foreach (aux_coinc[i]) aux_coinc[i] = 0;
+    foreach (aux_oot[i]) begin
+      aux_oot[i] = 0;
+      aux_status[i] = ECC_OK;
+      aux_care[i] = 1;
+    end
     foreach (map_care[i]) map_care[i] = '1;
   endfunction
 
@@ -75,6 +98,56 @@ class ulm_nibble;
     int unsigned index = bunch * TB_GROUPS + group;
     if (count == 0) zc[index]++;
     hs[index] += count;
+  endfunction
+
+  static function int unsigned saturate(longint value, int unsigned maximum);
+    return value > maximum ? maximum : int'(value);
+  endfunction
+
+  // Auxiliary values of one run crossing added to the bunch's word
+  function void add_aux(int unsigned bunch, int unsigned le_count[TB_BINS], bit [TB_COINC-1:0] coinc,
+                        int unsigned oot_count);
+    for (int k = 0; k < TB_BINS; k++) begin
+      aux_bin[bunch*TB_BINS+k] = saturate(longint'(aux_bin[bunch*TB_BINS+k]) + le_count[k], AUX_BIN_MAX);
+    end
+    for (int j = 0; j < TB_COINC; j++) begin
+      aux_coinc[bunch*TB_COINC+j] = saturate(longint'(aux_coinc[bunch*TB_COINC+j]) + coinc[j], AUX_COINC_MAX);
+    end
+    aux_oot[bunch] = saturate(longint'(aux_oot[bunch]) + oot_count, AUX_BIN_MAX);
+  endfunction
+
+  // An uncorrectable codeword in a normal crossing sets every field of the word to its maximum
+  function void aux_poison(int unsigned bunch);
+    for (int k = 0; k < TB_BINS; k++) aux_bin[bunch*TB_BINS+k] = AUX_BIN_MAX;
+    for (int j = 0; j < TB_COINC; j++) aux_coinc[bunch*TB_COINC+j] = AUX_COINC_MAX;
+    aux_oot[bunch] = AUX_BIN_MAX;
+  endfunction
+
+  // Status of a word read out, from its fields once corrected
+  function bit [1:0] aux_readout_status(int unsigned bunch);
+    bit at_maximum = aux_oot[bunch] == AUX_BIN_MAX;
+    if (aux_status[bunch] == ECC_UNCORR) return ECC_UNCORR;
+    for (int k = 0; k < TB_BINS; k++) if (aux_bin[bunch*TB_BINS+k] == AUX_BIN_MAX) at_maximum = 1;
+    for (int j = 0; j < TB_COINC; j++) if (aux_coinc[bunch*TB_COINC+j] == AUX_COINC_MAX) at_maximum = 1;
+    if (at_maximum) return ECC_POISON;
+    return aux_status[bunch];
+  endfunction
+
+  // Map fields: the events of the normal crossings and those of the readout, in bunch order
+  function void aux_map(output int unsigned dbe, output int unsigned sbe, output bit [31:0] first);
+    dbe = aux_dbe;
+    sbe = aux_sbe;
+    first = aux_first;
+    if (!sec_aux) return;
+    for (int b = 0; b < int'(orbit_len); b++) begin
+      bit [1:0] state = aux_readout_status(b);
+      if (state inside {ECC_UNCORR, ECC_POISON}) begin
+        if (dbe == 0) first = {1'b1, 19'b0, 12'(b)};
+        dbe++;
+      end else if (state == ECC_CORR) sbe++;
+    end
+    if (dbe > 16'hFFFF) dbe = 16'hFFFF;
+    if (sbe > 16'hFFFF) sbe = 16'hFFFF;
   endfunction
 
   // Four groups packed as the readout word, group 3 in the top bits

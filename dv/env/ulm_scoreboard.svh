@@ -107,7 +107,7 @@ class ulm_scoreboard;
         bad++;
         if (bad <= 8) begin
           $error("record %0d, ended early, word %0d (%s): %08h, expected %08h", rec.number, i,
-                 word_name(i, rec.words[3][12:0]), words[i], rec.words[i]);
+                 word_name(i, rec.words[3][12:0], rec.words[0][0]), words[i], rec.words[i]);
         end
       end
     end
@@ -178,7 +178,8 @@ class ulm_scoreboard;
         if (((words[i] ^ rec.words[i]) & rec.care[i]) != 0) begin
           bad++;
           if (bad <= 8) begin
-            $error("record %0d word %0d (%s): %08h, expected %08h", number, i, word_name(i, words[3][12:0]),
+            $error("record %0d word %0d (%s): %08h, expected %08h", number, i,
+                   word_name(i, words[3][12:0], rec.words[0][0]),
                    words[i], rec.words[i]);
           end
         end
@@ -193,16 +194,21 @@ class ulm_scoreboard;
     return 1;
   endfunction
 
-  static function string word_name(int index, int unsigned length);
+  static function string word_name(int index, int unsigned length, bit sec_aux = 0);
     int unsigned untrusted = (length + 31) / 32;
     if (index < REC_MAP_FIRST) return $sformatf("header %0d", index);
-    if (index < REC_HEADER_WORDS) return $sformatf("map %0d", index);
+    if (index < REC_SCAN_WORD) return $sformatf("map %0d", index);
+    if (index < REC_HEADER_WORDS) return "scan";
     if (index < int'(REC_HEADER_WORDS + length)) return $sformatf("bunch %0d", index - REC_HEADER_WORDS);
     index -= REC_HEADER_WORDS + length;
     if (index < int'(untrusted)) return $sformatf("untrusted %0d", index);
     index -= untrusted;
     if (index < 64) return $sformatf("%s integral %0d", index % 2 ? "hit" : "mu", index / 2);
     index -= 64;
+    if (sec_aux && index < int'(REC_AUX_WORDS * length)) begin
+      return $sformatf("aux bunch %0d word %0d", index / REC_AUX_WORDS, index % REC_AUX_WORDS);
+    end
+    if (sec_aux) index -= REC_AUX_WORDS * length;
     if (index < REC_TRAILER_WORDS) return $sformatf("trailer %0d", index);
     return "CRC";
   endfunction

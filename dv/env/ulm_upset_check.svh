@@ -49,8 +49,17 @@ class ulm_upset_check;
     return REC_HEADER_WORDS + length + (length + 31) / 32;
   endfunction
 
-  static function int unsigned trailer_first(int unsigned length);
+  static function int unsigned aux_first(int unsigned length);
     return integral_first(length) + 2 * TB_GROUPS;
+  endfunction
+
+  static function int unsigned trailer_first(int unsigned length, bit sec_aux);
+    return aux_first(length) + (sec_aux ? REC_AUX_WORDS * length : 0);
+  endfunction
+
+  // Status of a bunch's auxiliary word in the record
+  static function bit [1:0] aux_status(word_q_t words, int unsigned length, int unsigned bunch);
+    return words[aux_first(length)+REC_AUX_WORDS*bunch+REC_AUX_WORDS-1][31:30];
   endfunction
 
   static function bit crc_good(word_q_t words);
@@ -103,8 +112,15 @@ class ulm_upset_check;
     if (got[7][30:24] != want[7][30:24] || got[7][15:13] != want[7][15:13]) lost = 1;
     count_field(got[7][23:16], want[7][23:16], grew, lost);
 
-    // positions: words 8, 10, 12 and word 14 bits 11:0
-    if (got[1] != want[1] || got[3] != want[3] || got[5] != want[5] || got[7][11:0] != want[7][11:0]) moved = 1;
+    // word 15
+    count_field(got[8][31:16], want[8][31:16], grew, lost);
+    count_field(got[8][15:0], want[8][15:0], grew, lost);
+
+    // positions: words 8, 10, 12, 16 and word 14 bits 11:0
+    if (got[1] != want[1] || got[3] != want[3] || got[5] != want[5] || got[7][11:0] != want[7][11:0] ||
+        got[9] != want[9]) begin
+      moved = 1;
+    end
   endfunction
 
   static function void count_field(int unsigned got, int unsigned want, inout bit grew, inout bit lost);
@@ -122,7 +138,9 @@ class ulm_upset_check;
     int unsigned length = rec.words[3][12:0];
     int unsigned first_untrusted = untrusted_first(length);
     int unsigned first_integral = integral_first(length);
-    int unsigned trailer = trailer_first(length);
+    int unsigned first_aux = aux_first(length);
+    int unsigned trailer = trailer_first(length, rec.words[0][0]);
+    bit aux_flagged = 0;
     bit [31:0] got_map[REC_MAP_WORDS];
     bit [31:0] want_map[REC_MAP_WORDS];
     bit header_parity, integral_parity, slot_dbe, ag_parity, all_invalid, map_parity, all_suspect;
@@ -200,8 +218,10 @@ class ulm_upset_check;
           covered = 1;
           rule_only = 1;
         end
-      end else if (i < REC_HEADER_WORDS) begin
+      end else if (i < REC_SCAN_WORD) begin
         covered = header_parity || map_parity || !map_lost && (map_grew || !map_moved);
+      end else if (i < REC_HEADER_WORDS) begin
+        covered = header_parity;
       end else if (i < int'(first_untrusted)) begin
         int unsigned b = i - REC_HEADER_WORDS;
         bit trusted_raw = !untrusted_bit(got, first_untrusted, b) && !mask_shrunk && !all_invalid;
@@ -219,6 +239,10 @@ class ulm_upset_check;
         covered = got[i] == INT_POISON || integral_parity || !got[4][group] || excluded_grew || all_invalid;
         if (got[i] == INT_POISON) integral_poison = 1;
         else if (!got[4][group]) invalid_group = 1;
+      end else if (i < int'(first_aux + REC_AUX_WORDS * length) && rec.words[0][0]) begin
+        // A status other than ECC_OK flags every word of that bunch's section
+        covered = aux_status(got, length, (i - first_aux) / REC_AUX_WORDS) != ECC_OK;
+        if (covered) aux_flagged = 1;
       end else if (i == int'(trailer)) begin
         covered = got[i][31:16] >= rec.words[i][31:16] && got[i][15:0] >= rec.words[i][15:0];
       end else begin
@@ -227,7 +251,7 @@ class ulm_upset_check;
       if (!covered) begin
         silent_words++;
         if (why == "") begin
-          why = $sformatf("word %0d (%s) %08h, expected %08h", i, ulm_scoreboard::word_name(i, length), got[i],
+          why = $sformatf("word %0d (%s) %08h, expected %08h", i, ulm_scoreboard::word_name(i, length, rec.words[0][0]), got[i],
                           rec.words[i]);
         end
       end
@@ -251,6 +275,7 @@ class ulm_upset_check;
     if (excluded_grew) flags = {flags, " excluded"};
     if (integral_poison) flags = {flags, " int_poison"};
     if (invalid_group) flags = {flags, " integral_of_invalid_group"};
+    if (aux_flagged) flags = {flags, " aux_status"};
     why = flags.len() > 0 ? flags.substr(1, flags.len() - 1) : "flags";
     return FLAGGED;
   endfunction
@@ -284,7 +309,7 @@ class ulm_upset_check;
                                    bit [31:0] mask_before, output stray_case_t cases[$]);
     int unsigned length = rec.words[3][12:0];
     int unsigned first_integral = integral_first(length);
-    int unsigned trailer = trailer_first(length);
+    int unsigned trailer = trailer_first(length, rec.words[0][0]);
     stray_case_t found;
     bit port_named = 0;
     bit excluded_grew;
@@ -391,7 +416,8 @@ class ulm_upset_check;
       if (i == 2 && orbit_shift && got[i] == want + 1) continue;
       if (((got[i] ^ want) & rec.care[i]) != 0) begin
         why = $sformatf("word %0d (%s) %08h, expected %08h, %0d words differ", i,
-                        ulm_scoreboard::word_name(i, length), got[i], want, differences(got, rec, extra_skip));
+                        ulm_scoreboard::word_name(i, length, rec.words[0][0]), got[i], want,
+                        differences(got, rec, extra_skip));
         return 0;
       end
     end
