@@ -94,6 +94,8 @@ class ulm_env;
   // Raw mu of every bunch word received, for the statistics test
   bit collect_raw;
   int unsigned stat_raw[$];
+  bit keep_records;
+  word_q_t kept[$];
 
   // Drive values
   bit cmd_bit;
@@ -680,6 +682,7 @@ class ulm_env;
   function void record_taken();
     word_q_t words = sink.records.pop_front();
     scoreboard.check(words);
+    if (keep_records) kept.push_back(words);
     if (collect_raw && words.size() > REC_HEADER_WORDS) begin
       int unsigned length = words[3][12:0];
       for (int b = 0; b < int'(length); b++) stat_raw.push_back(words[REC_HEADER_WORDS+b][15:0]);

@@ -745,6 +745,7 @@
         if (!found) run_em_exposure_test(name, found);
         if (!found) run_gap_test(name, found);
         if (!found) run_tag_test(name, found);
+        if (!found) run_aux_test(name, found);
         if (!found) random_test(name, found);
         if (!found) upset_or_unknown(name);
       end

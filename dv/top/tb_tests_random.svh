@@ -170,6 +170,7 @@
     cfg.glow_decay = real'($urandom_range(200, 700)) / 1000.0;
     cfg.glow_length = $urandom_range(1, 8);
     cfg.noise_rate = real'($urandom_range(0, 50)) / 1000.0;
+    cfg.randomize_aux();
     cfg.build_fill();
     if ($urandom_range(0, 3) == 0) cfg.fill[cfg.orbit_len-1] = 1;
     env.digitizer.rate_permille = $urandom_range(0, 3) == 0 ? 110 : $urandom_range(0, 110);
@@ -181,9 +182,11 @@
              cfg.abort_gap, cfg.train_gap, env.digitizer.rate_permille, env.sink.stall_permille,
              env.sink.long_stall_permille, env.sink.long_stall_cycles);
     for (int p = 0; p < TB_PORTS; p++) begin
-      $display("port %0d: delay %0d, window %0d to %0d, channels %04h", p, cfg.port_delay[p], cfg.le_first[p],
-               cfg.le_last[p], cfg.chan_mask[p]);
+      $display("port %0d: delay %0d, window %0d to %0d, out of time %0d to %0d, phase %0d, channels %04h", p,
+               cfg.port_delay[p], cfg.le_first[p], cfg.le_last[p], cfg.oot_first[p], cfg.oot_last[p],
+               cfg.phase_offset[p], cfg.chan_mask[p]);
     end
+    for (int j = 0; j < TB_COINC; j++) $display("pair %0d: groups %0d and %0d", j, cfg.coinc_a[j], cfg.coinc_b[j]);
   endtask
 
   // FAULTS
@@ -691,7 +694,7 @@
     int offset = $urandom_range(0, 28) - 27;
     if (env.start_gap > 0) offset = $urandom_range(0, 6) - 3 - env.start_gap;
     @(negedge clk);
-    remaining = ulm_model::record_length(env.dut_orbit_len) - env.sink.words.size();
+    remaining = ulm_model::record_length(env.dut_orbit_len, env.dut_sec_aux) - env.sink.words.size();
     orbit_start_cycle = env.cycle - env.phase + longint'(TB_CYCLES_PER_XING) * (env.dut_orbit_len - env.bunch);
     crc_cycle = orbit_start_cycle + ulm_env::SEND_LAST_PHASE + offset;
     release_cycle = crc_cycle - remaining;

@@ -131,6 +131,7 @@ module tb_top;
   `include "tb_tests_exposures_em.svh"
   `include "tb_tests_gaps.svh"
   `include "tb_tests_tags.svh"
+  `include "tb_tests_aux.svh"
 `endif
 
   function automatic int unsigned errors();
