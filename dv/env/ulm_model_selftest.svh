@@ -62,6 +62,97 @@ class ulm_model_selftest;
     end
 
     errors += scoreboard_checks();
+    errors += aux_checks();
+    return errors;
+  endfunction
+
+  // Two crossings of hand-made port words through the auxiliary values, then one record section
+  static function int unsigned aux_checks();
+    int unsigned errors = 0;
+    ulm_cfg cfg = new();
+    ulm_model model = new(cfg);
+    ulm_nibble nib = new(0, 0, 80, 8);
+    ulm_expected_record rec;
+    bit [TB_HIT_W-1:0] hits[TB_PORTS];
+    bit [TB_TAG_W-1:0] tag[TB_PORTS];
+    bit parity[TB_PORTS];
+    int unsigned counts[TB_GROUPS];
+    bit [TB_PORTS-1:0] error_now, parity_fail, tag_fail;
+    int unsigned le_count[TB_BINS];
+    bit [TB_COINC-1:0] coinc;
+    int unsigned oot_count;
+    int unsigned first;
+
+    // Ports 0 and 1 live, port 1 left out of the bins, in-time window 1 to 4, out of time 6 to 7.
+    // Pairs 2 and 3 keep their reset value, group 0 twice.
+    cfg.le_scan_ports = 8'h01;
+    for (int p = 0; p < TB_PORTS; p++) begin
+      cfg.le_first[p] = 3'd1;
+      cfg.le_last[p] = 3'd4;
+      cfg.oot_first[p] = 3'd6;
+      cfg.oot_last[p] = 3'd7;
+      hits[p] = '0;
+      tag[p] = '0;
+    end
+    cfg.coinc_a[0] = 0;
+    cfg.coinc_b[0] = 4;
+    cfg.coinc_a[1] = 1;
+    cfg.coinc_b[1] = 1;
+    model.reset_front_end();
+    model.port_eligible[0] = 1;
+    model.port_eligible[1] = 1;
+
+    // Channel 0: edges at bins 2 and 6. Channel 5: bin 7 held over. Port 1 channel 0: edge at bin 3.
+    hits[0][8*0+:8] = 8'b0100_0100;
+    hits[0][8*5+:8] = 8'b1000_0000;
+    hits[1][8*0+:8] = 8'b0000_1000;
+    for (int p = 0; p < TB_PORTS; p++) parity[p] = (^hits[p]) ^ (^tag[p]);
+    model.front_end(0, 1, hits, tag, parity, counts, error_now, parity_fail, tag_fail, le_count, coinc,
+                    oot_count);
+    if (le_count[2] != 1 || le_count[7] != 1 || le_count[3] != 0 || oot_count != 2 || coinc != 4'b1101) begin
+      errors++;
+      $error("selftest: first crossing gave bins 2:%0d 3:%0d 7:%0d, oot %0d, pairs %b", le_count[2], le_count[3],
+             le_count[7], oot_count, coinc);
+    end
+    nib.add_aux(0, le_count, coinc, oot_count);
+
+    // Channel 5 continues into bin 0 and has no edge; channel 1 has its first edge at bin 0
+    foreach (hits[p]) hits[p] = '0;
+    hits[0][8*5+:8] = 8'b0000_0001;
+    hits[0][8*1+:8] = 8'b0011_0001;
+    for (int p = 0; p < TB_PORTS; p++) begin
+      tag[p] = 1;
+      parity[p] = (^hits[p]) ^ (^tag[p]);
+    end
+    model.front_end(1, 0, hits, tag, parity, counts, error_now, parity_fail, tag_fail, le_count, coinc,
+                    oot_count);
+    if (le_count[0] != 1 || le_count[4] != 0 || oot_count != 0 || coinc != 4'b1100) begin
+      errors++;
+      $error("selftest: second crossing gave bins 0:%0d 4:%0d, oot %0d, pairs %b", le_count[0], le_count[4],
+             oot_count, coinc);
+    end
+    nib.add_aux(1, le_count, coinc, oot_count);
+
+    // Section words of bunch 0, and the length with the section
+    nib.sec_aux = 1;
+    model.raw = new[80];
+    model.corrected = new[80];
+    model.untrusted = new[80];
+    rec = model.build_record(nib);
+    first = REC_HEADER_WORDS + 80 + 3 + 2 * TB_GROUPS;
+    if (rec.length() != 80 + 3 + 85 + 8 * 80 || rec.words[0][0] != 1 || rec.words[0][23:20] != 2 ||
+        rec.words[first] != (32'd1 << 20 * 2) || rec.words[first+4] != (32'd1 << (20 * 7 - 128)) ||
+        rec.words[first+5] != 32'd1 || rec.words[first+7] != 32'd2 || rec.words[first+8] != 32'd1) begin
+      errors++;
+      $error("selftest: record of %0d words, format %08h, bunch 0 section %08h %08h %08h %08h, bunch 1 %08h",
+             rec.length(), rec.words[0], rec.words[first], rec.words[first+4], rec.words[first+5], rec.words[first+7],
+             rec.words[first+8]);
+    end
+    if (ulm_model::record_length(4096, 0) != 4309 || ulm_model::record_length(4096, 1) != 37077) begin
+      errors++;
+      $error("selftest: record lengths %0d and %0d at L = 4096", ulm_model::record_length(4096, 0),
+             ulm_model::record_length(4096, 1));
+    end
     return errors;
   endfunction
 
