@@ -351,6 +351,8 @@
     end
   endtask
 
+  // A word spoiled while the section is off is never read: the discard restart of the next run
+  // with the section on writes it first
   task automatic aux_section_on_off();
     /*verilator no_inline_task*/
     aux_settings();
@@ -359,10 +361,54 @@
     hardware_reset();
     configure();
     aux_run_once(0, 1);
+    aux_flip(0, 20, 3);
+    aux_flip(0, 20, 90);
     aux_run_once(1, 2);
     aux_run_once(0, 1);
     aux_run_once(1, 1);
+    check_event(EV_AUX_DBE, 0, "no auxiliary word read while the section was off");
+    check_event(EV_AUX_SBE, 0, "no corrected auxiliary word");
   endtask
+
+  // SLOT AUXILIARY RAM
+  // Nibble 0 waits in slot 0 while one bit of bunch 12 and two check bits of bunch 13 flip there. The
+  // sender corrects the first and sends the second as stored, with no event and no trailer count.
+  task automatic aux_slot_ram_errors();
+    /*verilator no_inline_task*/
+    ulm_expected_record rec;
+    aux_settings();
+    env.sink.hold = 1;
+    hardware_reset();
+    configure();
+    start_run();
+    wait_nibbles(1);
+    wait_position(2, 0);
+    if (!env.scoreboard.expected.exists(0)) begin
+      test_errors++;
+      $error("no record of nibble 0 is waiting");
+      return;
+    end
+    aux_flip(1, 12, 30);
+    aux_flip(1, 13, AUX_CHECK2_FIRST);
+    aux_flip(1, 13, AUX_CHECK2_FIRST + 5);
+    rec = env.scoreboard.expected[0];
+    rec.words[aux_record_index(rec.words, 12, 7)][31:30] = ECC_CORR;
+    rec.words[aux_record_index(rec.words, 13, 7)][31:30] = ECC_UNCORR;
+    rec.words[rec.words.size()-1] = ulm_crc32::of_words(rec.words, rec.words.size() - 1);
+    env.sink.hold = 0;
+    wait_nibbles(1);
+    stop_run();
+    drain();
+    check_matched(2);
+    check_event(EV_AUX_SBE, 0, "slot RAM errors raise no EV_AUX_SBE");
+    check_event(EV_AUX_DBE, 0, "slot RAM errors raise no EV_AUX_DBE");
+    check_event(int'(ulm_pkg::EV_SLOT_SBE), 0, "slot RAM errors of the section are not slot word errors");
+  endtask
+
+  function automatic int unsigned aux_record_index(bit [31:0] words[$], int unsigned bunch, int unsigned word);
+    int unsigned length = words[3][12:0];
+    return REC_HEADER_WORDS + length + (length + 31) / 32 + 2 * TB_GROUPS + REC_AUX_WORDS * bunch + word;
+  endfunction
 
   // A write while the run is on is refused and counted, and the records keep the section of the claim
   task automatic aux_sections_refused();
@@ -485,10 +531,13 @@
     end
     cfg.sec_aux = 1;
     cfg.drift_edges = 1;
+    env.digitizer.rate_permille = 500;
     env.sink.stall_permille = 900;
+    env.sink.long_stall_permille = 1;
+    env.sink.long_stall_cycles = 4000;
     $display("%s", cfg.describe());
     hardware_reset();
-    run_records(3);
+    run_records(2);
     if (env.nibbles_dropped != 0) begin
       test_errors++;
       $error("%0d nibbles dropped with the sink stalled 90%% of cycles", env.nibbles_dropped);
@@ -512,6 +561,7 @@
       "aux_section_on_off": aux_section_on_off();
       "aux_sections_refused": aux_sections_refused();
       "aux_registers": aux_registers();
+      "aux_slot_ram_errors": aux_slot_ram_errors();
       "aux_latency_k128_full_orbit": aux_latency_k128_full_orbit();
       "aux_stall_90_full_orbit": aux_stall_90_full_orbit();
       default: known = 0;
