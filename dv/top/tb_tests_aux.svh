@@ -10,34 +10,43 @@
   int unsigned aux_flip_bit;
 
   // The placeholder units hold none of the auxiliary RAMs yet, so their flips are left out for now.
-`define ULM_TB_NO_AUX_RAMS
+`define ULM_TB_NO_AUX_HIST_RAM
+`define ULM_TB_NO_SLOT_AUX_RAMS
 `ifndef ULM_TB_NO_FAULTS
-`ifndef ULM_TB_NO_AUX_RAMS
+`ifndef ULM_TB_NO_AUX_HIST_RAM
   for (genvar row = 0; row < AUX_ROWS; row++) begin : g_aux_flip
     always @(negedge clk) begin
-      if (aux_flip_pending && aux_flip_address / AUX_ROW_WORDS == row) begin
-        case (aux_flip_ram)
-          0: `ULM_AUX_CORE(`ULM_AUX_RAM, row).flip(aux_flip_address % AUX_ROW_WORDS, aux_flip_bit);
-          1: `ULM_AUX_CORE(`ULM_SLOT_AUX0, row).flip(aux_flip_address % AUX_ROW_WORDS, aux_flip_bit);
-          default: `ULM_AUX_CORE(`ULM_SLOT_AUX1, row).flip(aux_flip_address % AUX_ROW_WORDS, aux_flip_bit);
-        endcase
+      if (aux_flip_pending && aux_flip_ram == 0 && aux_flip_address / AUX_ROW_WORDS == row) begin
+        `ULM_AUX_CORE(`ULM_AUX_RAM, row).flip(aux_flip_address % AUX_ROW_WORDS, aux_flip_bit);
+      end
+    end
+  end
+`endif
+`ifndef ULM_TB_NO_SLOT_AUX_RAMS
+  for (genvar row = 0; row < AUX_ROWS; row++) begin : g_slot_aux_flip
+    always @(negedge clk) begin
+      if (aux_flip_pending && aux_flip_ram != 0 && aux_flip_address / AUX_ROW_WORDS == row) begin
+        if (aux_flip_ram == 1) `ULM_AUX_CORE(`ULM_SLOT_AUX0, row).flip(aux_flip_address % AUX_ROW_WORDS, aux_flip_bit);
+        else `ULM_AUX_CORE(`ULM_SLOT_AUX1, row).flip(aux_flip_address % AUX_ROW_WORDS, aux_flip_bit);
       end
     end
   end
 `endif
 `endif
 
-  function automatic bit aux_faults_compiled();
-`ifdef ULM_TB_NO_AUX_RAMS
-    return 0;
-`else
-    return faults_compiled();
+  function automatic bit aux_faults_compiled(int unsigned ram);
+`ifdef ULM_TB_NO_AUX_HIST_RAM
+    if (ram == 0) return 0;
 `endif
+`ifdef ULM_TB_NO_SLOT_AUX_RAMS
+    if (ram != 0) return 0;
+`endif
+    return faults_compiled();
   endfunction
 
   task automatic aux_flip(int unsigned ram, int unsigned bunch, int unsigned bit_index);
     /*verilator no_inline_task*/
-    if (!aux_faults_compiled()) begin
+    if (!aux_faults_compiled(ram)) begin
       test_errors++;
       $error("fault injection is not compiled in this build");
       return;
