@@ -98,6 +98,13 @@ class ulm_cfg;
     end
   endfunction
 
+  function bit aux_at_reset();
+    if (sec_aux || le_scan_ports != 8'hFF) return 0;
+    for (int j = 0; j < TB_COINC; j++) if (coinc_a[j] != 0 || coinc_b[j] != 0) return 0;
+    for (int p = 0; p < TB_PORTS; p++) if (oot_first[p] != 3'd7 || oot_last[p] != 3'd0) return 0;
+    return 1;
+  endfunction
+
   // Drawn only where a test asks, so the directed tests keep their stimulus
   function void randomize_aux();
     sec_aux = $urandom_range(0, 3) != 0;

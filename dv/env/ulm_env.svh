@@ -656,6 +656,17 @@ class ulm_env;
       push_write(REG_PORT_DELAY + i, word);
       for (int k = 0; k < 4; k++) word[8*k+:8] = {2'b0, cfg.le_last[4*i+k], cfg.le_first[4*i+k]};
       push_write(REG_LE_WINDOW + i, word);
+    end
+    if (!cfg.aux_at_reset() || dut_sec_aux) push_aux_config();
+    for (int i = 0; i < 4; i++) push_write(REG_CHAN_MASK + i, {cfg.chan_mask[2*i+1], cfg.chan_mask[2*i]});
+    for (int i = 0; i < 16; i++) push_write(REG_GROUP_MASK + i, {cfg.group_mask[2*i+1], cfg.group_mask[2*i]});
+    if (coefficients) push_coefficients();
+  endfunction
+
+  // Written only when a setting differs from reset, so that the tests without the section keep their stimulus
+  function void push_aux_config();
+    bit [31:0] word;
+    for (int i = 0; i < 2; i++) begin
       for (int k = 0; k < 4; k++) word[8*k+:8] = {2'b0, cfg.oot_last[4*i+k], cfg.oot_first[4*i+k]};
       push_write(REG_OOT_WINDOW + i, word);
       push_write(REG_COINC_PAIR + i, {3'b0, cfg.coinc_b[2*i+1], 3'b0, cfg.coinc_a[2*i+1],
@@ -663,9 +674,6 @@ class ulm_env;
     end
     push_write(REG_LE_SCAN_PORTS, {24'b0, cfg.le_scan_ports});
     push_write(REG_RECORD_SECTIONS, {31'b0, cfg.sec_aux});
-    for (int i = 0; i < 4; i++) push_write(REG_CHAN_MASK + i, {cfg.chan_mask[2*i+1], cfg.chan_mask[2*i]});
-    for (int i = 0; i < 16; i++) push_write(REG_GROUP_MASK + i, {cfg.group_mask[2*i+1], cfg.group_mask[2*i]});
-    if (coefficients) push_coefficients();
   endfunction
 
   function void push_coefficients();
