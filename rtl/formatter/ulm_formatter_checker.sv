@@ -1,7 +1,8 @@
-// Bound checks of the formatter's stream stability, slot ownership and job start.
+// Bound checks of the formatter's stream stability, slot ownership, job start and claim order.
 module ulm_formatter_checker #(
     parameter int NUM_SLOTS = 2,
-    parameter int SLOT_W = 1
+    parameter int SLOT_W = 1,
+    parameter int NTAG_W = 2
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -15,12 +16,21 @@ module ulm_formatter_checker #(
     input logic                      ag_req,
     input logic [   SLOT_W-1:0]      ag_slot,
     input logic                      send_req,
+    input logic                      aux_read,
+    input logic [NUM_SLOTS-1:0]      aux_write,
     input logic [   SLOT_W-1:0]      send_slot,
     input logic                      job_start,
     input logic [          2:0]      word_events,    // slot error, integral and bitmap parity
     input logic                      fault,
     input logic                      reinit,
-    input logic                      soft_reset
+    input logic                      soft_reset,
+    input logic                      xing,
+    input logic                      xing_restart,
+    input logic                      xing_discard,
+    input logic [   NTAG_W-1:0]      xing_tag,
+    input logic                      claim,
+    input logic                      ardo_valid,
+    input logic [   NTAG_W-1:0]      ardo_tag
 );
 
   // slot state encoding of the design
@@ -67,11 +77,24 @@ module ulm_formatter_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) send_req |-> (slot_state[send_slot] == SEND))
   else $error("sender read slot %0d in state %0d", send_slot, slot_state[send_slot]);
 
+  a_aux_read_owns :
+  assert property (@(posedge clk) disable iff (!rst_n) aux_read |-> (slot_state[send_slot] == SEND))
+  else $error("sender read auxiliary RAM %0d in state %0d", send_slot, slot_state[send_slot]);
+
+  a_aux_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(aux_write))
+  else $error("auxiliary word written into both slots");
+
   a_no_shared_slot :
   assert property (@(posedge clk) disable iff (!rst_n) !(mu_req && ag_req && (mu_slot == ag_slot)))
   else $error("two clients on slot %0d", mu_slot);
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
+    a_aux_write_owns :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        aux_write[s] |-> ((slot_state[s] == FILL) || (slot_state[s] == CORRECT)))
+    else $error("auxiliary word written into slot %0d in state %0d", s, slot_state[s]);
+
     // An illegal code is the design's own detection, checked by the fault tests.
     a_legal_step :
     assert property (@(posedge clk) disable iff (!rst_n) ((slot_state[s] != $past(
@@ -118,6 +141,36 @@ module ulm_formatter_checker #(
   a_one_word_event :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(word_events))
   else $error("two word events of the record in one cycle");
+
+  // CLAIM BEFORE AUXILIARY WORDS
+  // The first crossing of a restart orbit opens the readout of the nibble before it, whose claim
+  // follows within the crossing. The claim cycle itself still counts as pending.
+  logic              restart_q;
+  logic              claim_pending;
+  logic [NTAG_W-1:0] pending_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      restart_q     <= 1'b0;
+      claim_pending <= 1'b0;
+      pending_tag   <= '0;
+    end else begin
+      if (xing) restart_q <= xing_restart;
+      if (claim) begin
+        claim_pending <= 1'b0;
+      end else if (xing && xing_restart && !xing_discard && !restart_q) begin
+        claim_pending <= 1'b1;
+        pending_tag   <= xing_tag - 1'b1;
+      end else if (xing && !xing_restart) begin
+        claim_pending <= 1'b0;
+      end
+    end
+  end
+
+  a_claim_before_aux :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ardo_valid && claim_pending && (ardo_tag == pending_tag)))
+  else $error("auxiliary word of tag %0d before the claim of its nibble", ardo_tag);
 
   // AFTERGLOW JOB
   a_job_pulse :
