@@ -9,9 +9,8 @@
   int unsigned aux_flip_address;
   int unsigned aux_flip_bit;
 
-  // The placeholder units hold none of the auxiliary RAMs yet, so their flips are left out for now.
+  // The placeholder auxiliary histogram holds no RAM yet, so its flips are left out for now.
 `define ULM_TB_NO_AUX_HIST_RAM
-`define ULM_TB_NO_SLOT_AUX_RAMS
 `ifndef ULM_TB_NO_FAULTS
 `ifndef ULM_TB_NO_AUX_HIST_RAM
   for (genvar row = 0; row < AUX_ROWS; row++) begin : g_aux_flip
