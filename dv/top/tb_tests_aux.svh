@@ -8,6 +8,7 @@
   int unsigned aux_flip_ram;  // 0 the histogram, 1 and 2 the auxiliary RAM of slot 0 and 1
   int unsigned aux_flip_address;
   int unsigned aux_flip_bit;
+  bit [2:0] aux_stuck;  // bit 7 of word 5 held at 1 in the RAMs set here, numbered as aux_flip_ram
 
   // The placeholder auxiliary histogram holds no RAM yet, so its flips are left out for now.
 `define ULM_TB_NO_AUX_HIST_RAM
@@ -18,6 +19,7 @@
       if (aux_flip_pending && aux_flip_ram == 0 && aux_flip_address / AUX_ROW_WORDS == row) begin
         `ULM_AUX_CORE(`ULM_AUX_RAM, row).flip(aux_flip_address % AUX_ROW_WORDS, aux_flip_bit);
       end
+      if (aux_stuck[0] && row == 0) `ULM_AUX_CORE(`ULM_AUX_RAM, 0).mem[5][7] = 1'b1;
     end
   end
 `endif
@@ -28,6 +30,8 @@
         if (aux_flip_ram == 1) `ULM_AUX_CORE(`ULM_SLOT_AUX0, row).flip(aux_flip_address % AUX_ROW_WORDS, aux_flip_bit);
         else `ULM_AUX_CORE(`ULM_SLOT_AUX1, row).flip(aux_flip_address % AUX_ROW_WORDS, aux_flip_bit);
       end
+      if (aux_stuck[1] && row == 0) `ULM_AUX_CORE(`ULM_SLOT_AUX0, 0).mem[5][7] = 1'b1;
+      if (aux_stuck[2] && row == 0) `ULM_AUX_CORE(`ULM_SLOT_AUX1, 0).mem[5][7] = 1'b1;
     end
   end
 `endif
@@ -490,6 +494,33 @@
     end
   endtask
 
+  // A bit stuck at 1 in the auxiliary histogram and in the auxiliary RAM of slot 1 fails their
+  // self-test and no other
+  task automatic aux_selftest_stuck_bit();
+    /*verilator no_inline_task*/
+    bit [31:0] value;
+    short_orbit(80);
+    hardware_reset();
+    crossings(IDLE_GUARD + 2);
+    if (!aux_faults_compiled(0) || !aux_faults_compiled(2)) begin
+      test_errors++;
+      $error("the auxiliary RAMs cannot be reached in this build");
+      return;
+    end
+    do read_reg(REG_STATUS, value); while (value[5] && env.crossing < 100000);
+    aux_stuck = 3'b101;
+    write_reg(REG_SELFTEST, 32'h1);
+    do read_reg(REG_STATUS, value); while (value[ST_SELFTEST_BUSY] && env.crossing < 300000);
+    aux_stuck = '0;
+    env.selftest_finished();
+    if (!value[ST_SELFTEST_DONE]) begin
+      test_errors++;
+      $error("self-test did not finish, STATUS %08h", value);
+    end
+    check_reg(REG_SELFTEST_RESULT, (32'h1 << STR_AUX_HIST) | (32'h1 << (STR_SLOT_AUX + 1)),
+              "self-test result with stuck bits in the auxiliary histogram and slot 1");
+  endtask
+
   // SOAK
   // K = 128 at the product size with the section on: the CRC word within 400,000 cycles of the nibble's end
   task automatic aux_latency_k128_full_orbit();
@@ -570,6 +601,7 @@
       "aux_sections_refused": aux_sections_refused();
       "aux_registers": aux_registers();
       "aux_slot_ram_errors": aux_slot_ram_errors();
+      "aux_selftest_stuck_bit": aux_selftest_stuck_bit();
       "aux_latency_k128_full_orbit": aux_latency_k128_full_orbit();
       "aux_stall_90_full_orbit": aux_stall_90_full_orbit();
       default: known = 0;
