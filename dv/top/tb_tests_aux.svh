@@ -10,8 +10,6 @@
   int unsigned aux_flip_bit;
   bit [2:0] aux_stuck;  // bit 7 of word 5 held at 1 in the RAMs set here, numbered as aux_flip_ram
 
-  // The placeholder auxiliary histogram holds no RAM yet, so its flips are left out for now.
-`define ULM_TB_NO_AUX_HIST_RAM
 `ifndef ULM_TB_NO_FAULTS
 `ifndef ULM_TB_NO_AUX_HIST_RAM
   for (genvar row = 0; row < AUX_ROWS; row++) begin : g_aux_flip
