@@ -11,7 +11,6 @@
   bit [2:0] aux_stuck;  // bit 7 of word 5 held at 1 in the RAMs set here, numbered as aux_flip_ram
 
 `ifndef ULM_TB_NO_FAULTS
-`ifndef ULM_TB_NO_AUX_HIST_RAM
   for (genvar row = 0; row < AUX_ROWS; row++) begin : g_aux_flip
     always @(negedge clk) begin
       if (aux_flip_pending && aux_flip_ram == 0 && aux_flip_address / AUX_ROW_WORDS == row) begin
@@ -20,8 +19,6 @@
       if (aux_stuck[0] && row == 0) `ULM_AUX_CORE(`ULM_AUX_RAM, 0).mem[5][7] = 1'b1;
     end
   end
-`endif
-`ifndef ULM_TB_NO_SLOT_AUX_RAMS
   for (genvar row = 0; row < AUX_ROWS; row++) begin : g_slot_aux_flip
     always @(negedge clk) begin
       if (aux_flip_pending && aux_flip_ram != 0 && aux_flip_address / AUX_ROW_WORDS == row) begin
@@ -33,21 +30,10 @@
     end
   end
 `endif
-`endif
-
-  function automatic bit aux_faults_compiled(int unsigned ram);
-`ifdef ULM_TB_NO_AUX_HIST_RAM
-    if (ram == 0) return 0;
-`endif
-`ifdef ULM_TB_NO_SLOT_AUX_RAMS
-    if (ram != 0) return 0;
-`endif
-    return faults_compiled();
-  endfunction
 
   task automatic aux_flip(int unsigned ram, int unsigned bunch, int unsigned bit_index);
     /*verilator no_inline_task*/
-    if (!aux_faults_compiled(ram)) begin
+    if (!faults_compiled()) begin
       test_errors++;
       $error("fault injection is not compiled in this build");
       return;
@@ -500,9 +486,9 @@
     short_orbit(80);
     hardware_reset();
     crossings(IDLE_GUARD + 2);
-    if (!aux_faults_compiled(0) || !aux_faults_compiled(2)) begin
+    if (!faults_compiled()) begin
       test_errors++;
-      $error("the auxiliary RAMs cannot be reached in this build");
+      $error("fault injection is not compiled in this build");
       return;
     end
     do read_reg(REG_STATUS, value); while (value[5] && env.crossing < 100000);
