@@ -440,6 +440,36 @@ test or run covers says so.
      - ``nibble_start_held_tag``, ``run_restart_held_tag``, ``soft_reset_held_tag``,
        ``nibble_start_held_tag_ctrl``, ``held_tag_reopened_ctrl`` (sink stalled for four nibbles),
        and the sequencer checker (``a_no_held_open``).
+   * - LR-1
+     - With the auxiliary histogram, a recovery is pending when nibble B ends. If B claimed its slot in
+       its first restart crossing before the reinit pulse, the pulse would free every FILL slot, B's
+       words would find no slot, and B, the nibble after the struck one, would be lost.
+     - serious
+     - The claim falls in the first crossing of the readout (phase 2), after the reinit pulse of the
+       restart orbit's first crossing and before the first word of either path is written. The
+       auxiliary histogram presents its restart word in phase 5 of that crossing, and the formatter
+       writes it into the slot that holds its tag. The specification gives the order in its section
+       on record slots.
+     - ``aux_lr1_processing_fault``, the formatter checker (``a_claim_before_aux``) and the claim
+       checker bound to the top
+   * - LR-5
+     - A double-bit error in a normal crossing poisons an auxiliary word with valid check bits, so at
+       readout its three codewords decode clean and the word would be reported as OK with bins of
+       1,048,575.
+     - moderate
+     - A word with any field at its maximum reads out as ECC_POISON and raises ``EV_AUX_DBE``. Normal
+       running never reaches the maximum. The sender decodes the slot's codewords again and gives the
+       same status.
+     - ``aux_double_error_restart_and_normal``, ``tb_aux_hist``, ``tb_formatter``
+   * - LR-7
+     - The error map had 10 spare bits, too few for the auxiliary counts and first position. COINC_PAIR
+       needs 40 bits, and the slot auxiliary RAM at 256 slots is one macro, not two.
+     - minor
+     - Record version 2 adds map words 15 (``aux_dbe``, ``aux_sbe``) and 16 (``aux_first``) and the
+       scan word 17. Two COINC_PAIR registers hold the four pairs. The architecture's memory table gives
+       one ``fakeram7_256x256`` per slot at 256 slots.
+     - Specification review of the record and register tables, ``aux_registers``,
+       ``aux_events_map_ctrl``, ``tb_regs``
    * - R6-1
      - The upset campaign flipped bit 3 of the sender's FIFO count between two records. The FIFO
        then loaded a stale word outside any record, its reservation count ran below zero and the
