@@ -451,7 +451,7 @@ test or run covers says so.
        writes it into the slot that holds its tag. The specification gives the order in its section
        on record slots.
      - ``aux_lr1_processing_fault``, the formatter checker (``a_claim_before_aux``) and the claim
-       checker bound to the top
+       checker bound to the top (``a_claim_before_words``)
    * - LR-5
      - A double-bit error in a normal crossing poisons an auxiliary word with valid check bits, so at
        readout its three codewords decode clean and the word would be reported as OK with bins of
