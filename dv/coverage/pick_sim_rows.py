@@ -1,11 +1,14 @@
 #!/usr/bin/env python3
-"""Pick the top-level rows whose coverage the other Verilator rows already hold, to run on the simulator."""
+"""Pick the rows whose coverage the rows left on Verilator already hold, to run on the simulator."""
 import argparse
 import glob
 import os
 import sys
 
 from report import expand_lines, read_points
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+import run_tests  # noqa: E402
 
 REASON = "every line, branch and bin it hit in the full coverage run is hit by the rows left on Verilator"
 
@@ -34,26 +37,13 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", required=True)
     parser.add_argument("--data", required=True, help="folder of one coverage file per test of a full run")
-    parser.add_argument("--seconds", required=True, help="seconds of each test in that run")
-    parser.add_argument("--top", default="tb_top", help="only rows of this testbench may move")
+    parser.add_argument("--seconds", required=True, help="seconds of each test and build in that run")
     parser.add_argument("--prefix", default="rtl/")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
-    rows = {}
-    with open(args.list) as handle:
-        for line in handle:
-            line = line.split("#", 1)[0].strip()
-            if line:
-                fields = [field.strip() for field in line.split("|")]
-                if fields[6] == "short":
-                    rows[fields[0]] = fields
-    seconds = {}
-    with open(args.seconds) as handle:
-        for line in handle:
-            fields = line.rstrip("\n").split("\t")
-            if len(fields) == 2:
-                seconds[fields[0]] = float(fields[1])
+    rows = {test["name"]: test for test in run_tests.parse_list(args.list, ("short",))}
+    seconds = run_tests.read_seconds(args.seconds)
 
     data = {}
     for path in glob.glob(os.path.join(args.data, "*.dat")):
@@ -63,19 +53,27 @@ def main():
     if not data:
         sys.exit(f"no coverage file of a listed row in {args.data}")
 
-    # A row of another testbench, or one without data from the full run, stays on Verilator
-    movable = [name for name in data if rows[name][2] == args.top]
-    kept = [name for name in rows if name not in movable]
+    # A row without data from the full run stays on Verilator, and so does its build
+    movable = [name for name in rows if name in data]
+    kept = [name for name in rows if name not in data]
+    built = {run_tests.build_name(rows[name]) for name in kept}
     held = set().union(*(data[name] for name in kept if name in data))
     wanted = set().union(*data.values())
 
-    # Greedy cover: the row with the most new points per second first
+    # Greedy cover: the row with the most new points per second first, where a row whose build is not
+    # yet needed also pays for the build
+    def cost(name):
+        build = run_tests.build_name(rows[name])
+        extra = 0.0 if build in built else seconds.get(build, 300.0)
+        return max(seconds.get(name, 60.0) + extra, 1.0)
+
     while not wanted <= held:
-        best = max(movable, key=lambda name: len(data[name] - held) / max(seconds.get(name, 60.0), 1.0))
+        best = max(movable, key=lambda name: len(data[name] - held) / cost(name))
         if not data[best] - held:
             sys.exit("the rows cannot cover the points of the full run")
         kept.append(best)
         movable.remove(best)
+        built.add(run_tests.build_name(rows[best]))
         held |= data[best]
 
     with open(args.out, "w") as out:
