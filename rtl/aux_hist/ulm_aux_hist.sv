@@ -16,7 +16,7 @@ module ulm_aux_hist (
   localparam int READ_PHASE = 3;
   localparam int DECODE_PHASE = READ_PHASE + 1;
   localparam int ADD_PHASE = READ_PHASE + 2;  // also the readout phase
-  localparam int ENCODE_PHASE = READ_PHASE + 3;
+  localparam int WDATA_PHASE = READ_PHASE + 3;
   localparam int WRITE_PHASE = READ_PHASE + 4;
   localparam int SLOT_AW = $clog2(NUM_SLOTS);
   localparam int NUM_CW = 3;
@@ -159,12 +159,12 @@ module ulm_aux_hist (
   // this one, so every stage takes its bunch and flags from it.
   logic decode_slot;
   logic add_slot;
-  logic encode_slot;
+  logic wdata_slot;
   logic readout;
 
   assign decode_slot = act.valid && (ctx.phase == PHASE_W'(DECODE_PHASE));
   assign add_slot = act.valid && (ctx.phase == PHASE_W'(ADD_PHASE));
-  assign encode_slot = act.valid && (ctx.phase == PHASE_W'(ENCODE_PHASE));
+  assign wdata_slot = act.valid && (ctx.phase == PHASE_W'(WDATA_PHASE));
   assign readout = add_slot && act.restart && !act.discard;
 
   // RAM COMMAND
@@ -396,53 +396,58 @@ module ulm_aux_hist (
   assign word_fail = !act.restart && ((|parity_fail) || (poison != (old_ecc == ECC_UNCORR)));
   assign add_fail = (|value_fail) || word_fail;
 
-  fields_t new_fields;
-  logic    new_fail;
-
-  always_ff @(posedge clk) begin
-    if (add_slot) begin
-      new_fields <= sum_fields;
-      new_fail   <= add_fail;
-    end
-  end
-
   // ENCODE
-  logic          [NUM_CW-1:0][AUX_CHECK_W-1:0] new_check;
-  ulm_aux_word_t                               write_word;
+  // The check bits are formed from the sum before its register, as in the histogram banks, so a flip
+  // in the registered sum reads back as a single-bit error instead of a valid codeword.
+  logic [NUM_CW-1:0][AUX_CHECK_W-1:0] sum_check;
 
   ulm_secded_enc #(
       .DATA_W (AUX_CW01_DATA_W),
       .CHECK_W(AUX_CHECK_W)
   ) u_enc0 (
-      .data (new_fields.le_bin[3:0]),
-      .check(new_check[0])
+      .data (sum_fields.le_bin[3:0]),
+      .check(sum_check[0])
   );
 
   ulm_secded_enc #(
       .DATA_W (AUX_CW01_DATA_W),
       .CHECK_W(AUX_CHECK_W)
   ) u_enc1 (
-      .data (new_fields.le_bin[7:4]),
-      .check(new_check[1])
+      .data (sum_fields.le_bin[7:4]),
+      .check(sum_check[1])
   );
 
   ulm_secded_enc #(
       .DATA_W (AUX_CW2_DATA_W),
       .CHECK_W(AUX_CHECK_W)
   ) u_enc2 (
-      .data (new_fields.rest),
-      .check(new_check[2])
+      .data (sum_fields.rest),
+      .check(sum_check[2])
   );
 
-  // WRITE-BACK
+  fields_t                            new_fields;
+  logic    [NUM_CW-1:0][AUX_CHECK_W-1:0] new_check;
+
   always_ff @(posedge clk) begin
-    if (encode_slot) begin
+    if (add_slot) begin
+      new_fields <= sum_fields;
+      for (int c = 0; c < NUM_CW; c++) begin
+        new_check[c] <= add_fail ? (sum_check[c] ^ CHECK_SPOIL) : sum_check[c];
+      end
+    end
+  end
+
+  // WRITE-BACK
+  ulm_aux_word_t write_word;
+
+  always_ff @(posedge clk) begin
+    if (wdata_slot) begin
       write_word.data0  <= new_fields.le_bin[3:0];
       write_word.data1  <= new_fields.le_bin[7:4];
       write_word.data2  <= new_fields.rest;
-      write_word.check0 <= new_fail ? (new_check[0] ^ CHECK_SPOIL) : new_check[0];
-      write_word.check1 <= new_fail ? (new_check[1] ^ CHECK_SPOIL) : new_check[1];
-      write_word.check2 <= new_fail ? (new_check[2] ^ CHECK_SPOIL) : new_check[2];
+      write_word.check0 <= new_check[0];
+      write_word.check1 <= new_check[1];
+      write_word.check2 <= new_check[2];
     end
   end
 

@@ -332,7 +332,7 @@ module ulm_aux_hist_formal
   // whole nibble.
   localparam int READ_PHASE = 3;
   localparam int DECODE_PHASE = 4;
-  localparam int ENCODE_PHASE = 6;
+  localparam int WDATA_PHASE = 6;
 
   function automatic logic [AUX_CHECK_NUM-1:0] value_check(input stage_t stage);
     logic [AUX_CHECK_NUM-1:0] check;
@@ -478,9 +478,10 @@ module ulm_aux_hist_formal
         assert (dut.old_ecc != ECC_UNCORR);
         assert (dut.old_parity == {^stored.rest, ^stored.bin[7:4], ^stored.bin[3:0]});
       end
-      if (active_watched && (phase >= PHASE_W'(ENCODE_PHASE)) && (phase <= PHASE_W'(WRITE_PHASE)))
+      if (active_watched && (phase >= PHASE_W'(WDATA_PHASE)) && (phase <= PHASE_W'(WRITE_PHASE)))
         assert ((dut.new_fields.le_bin == updated.bin) && (dut.new_fields.rest == updated.rest) &&
-                !dut.new_fail);
+                (dut.new_check[0] == sum_checked.check0) && (dut.new_check[1] == sum_checked.check1) &&
+                (dut.new_check[2] == sum_checked.check2));
       if (active_watched && (phase == PHASE_W'(WRITE_PHASE)))
         assert (dut.write_word == sum_checked);
       // event register and the bound checker's tallies
