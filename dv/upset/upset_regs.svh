@@ -850,7 +850,7 @@
       714: begin unit = 6; kind = 0; words = 0; width = 4; end
       715: begin unit = 6; kind = 0; words = 8; width = 8; end
       716: begin unit = 6; kind = 0; words = 0; width = 8; end
-      717: begin unit = 6; kind = 0; words = 0; width = 1; end
+      717: begin unit = 6; kind = 0; words = 3; width = 8; end
       718: begin unit = 6; kind = 0; words = 8; width = 20; end
       719: begin unit = 6; kind = 0; words = 4; width = 13; end
       720: begin unit = 6; kind = 0; words = 0; width = 20; end
@@ -2989,7 +2989,7 @@
       714: return "u_aux_hist.act_values.coinc";
       715: return "u_aux_hist.act_values.le_count";
       716: return "u_aux_hist.act_values.oot_count";
-      717: return "u_aux_hist.new_fail";
+      717: return "u_aux_hist.new_check";
       718: return "u_aux_hist.new_fields.le_bin";
       719: return "u_aux_hist.new_fields.rest.coinc";
       720: return "u_aux_hist.new_fields.rest.oot";
@@ -8636,9 +8636,10 @@
         return dut.u_aux_hist.act_values.oot_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       717: begin
-        logic held = dut.u_aux_hist.new_fail;
-        dut.u_aux_hist.new_fail = ~dut.u_aux_hist.new_fail;
-        return $isunknown(held) ? 2 : 1;
+        logic [7:0] held = dut.u_aux_hist.new_check[word];
+        dut.u_aux_hist.new_check[word][bit_index] = ~dut.u_aux_hist.new_check[word][bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_aux_hist.new_check[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       718: begin
         logic [19:0] held = dut.u_aux_hist.new_fields.le_bin[word];
