@@ -21,10 +21,12 @@ The test command is ``make ci``. It runs:
 - ``make elab``: synthesis reads the whole design and refuses latches, combinational loops, undriven
   and multiply driven nets.
 - ``make formal``: the bounded proofs of the command decoder (``dv/formal/cmd_rx``), and in
-  ``dv/formal/hist_acc`` the read-and-restart proofs at eight slots (see `Read-and-restart proof`_).
+  ``dv/formal/hist_acc`` and ``dv/formal/aux_hist`` the read-and-restart proofs at eight slots (see
+  `Read-and-restart proof`_).
   A task passes only on a PASS status, so a failed, undecided or missing result fails.
 - ``make formal-sim``: the testbenches that hold the concurrent-assertion twins of the proofs
-  (``tb_hist_acc_formal``, ``tb_seq_restart_formal``, ``tb_cmd_rx_flip``) on the simulator. They also
+  (``tb_hist_acc_formal``, ``tb_seq_restart_formal``, ``tb_cmd_rx_flip``, ``tb_aux_hist_formal``) on
+  the simulator. They also
   run on Verilator in ``make test``.
 - ``make mutants``: the mutants of ``dv/mutants/table.tsv`` on the simulator. A mutant listed in
   ``dv/mutants/proofs.tsv`` is proved equivalent to the original unit instead of being run. A row is
@@ -38,7 +40,8 @@ The test command is ``make ci``. It runs:
 The top-level list holds directed tests, fault tests, random tests (``random_short_<seed>``), fault
 sweeps and three short seeds of the upset campaign. A random test draws every setting from its seed:
 orbit length, nibble size, K and h, gains, masks, windows, port delays, stray settings, the filling
-scheme, hit rates, sink stalls, a command mix, soft resets at any cycle and at most one listed fault
+scheme, hit rates, sink stalls, the auxiliary section with its scan ports, pairs, out-of-time windows
+and the digitizer's clock phase per port, a command mix, soft resets at any cycle and at most one listed fault
 per nibble. The sweeps place every fault kind at every position in the nibble it can take. In CI the
 random tests are weighted to short orbits and nibble sizes 8 and 9, and they run four nibbles. The same
 seeds run six nibbles in ``make soak`` (``random_short_<seed>_full``), and ``soft_reset_busy_301`` and
@@ -46,11 +49,10 @@ seeds run six nibbles in ``make soak`` (``random_short_<seed>_full``), and ``sof
 
 A row goes to the simulator when every line, branch and bin that it hit in a full coverage run is hit
 by the rows left on Verilator. ``make coverage-full`` runs every short row on Verilator with coverage
-and picks the simulator rows again with ``dv/coverage/pick_sim_rows.py``, which keeps every row of
-another testbench and every row without data on Verilator and then adds top-level rows, most new points
-per second first, until they hold every point of the run. The committed list was picked from a full
-run of the release candidate before the last changes of this release, so the rows added since then
-run on Verilator. On the simulator a top-level row takes about half the time it takes on Verilator
+and picks the simulator rows again with ``dv/coverage/pick_sim_rows.py``. It keeps every row without
+data on Verilator and then adds rows of any testbench, most new points per second first, until they
+hold every point of the run. A row whose Verilator build is not yet needed is charged that build's time
+as well, so a testbench whose rows all move to the simulator is not built at all. On the simulator a top-level row takes about half the time it takes on Verilator
 with coverage, and the 4096-slot row ``filled_bunch_last_slot_full_orbit`` about a tenth.
 
 The runner starts the longest builds and tests first, by the times of ``dv/test_seconds.tsv``, and
@@ -172,6 +174,14 @@ twice and those words were read out twice. The adoption is now deferred there to
 R5-1). ``seq_restart.sby bmc_any``, the bounded search that found the counterexample at 144 cycles,
 stays in the file and is not run in CI, because ``prove_any`` covers it.
 
+The auxiliary histogram has its own harness in ``dv/formal/aux_hist`` with the same properties for
+one watched word of three codewords: the word leaves once, in its restart crossing, with the sums of
+the values of its run crossings since its last restart, and the restart writes the crossing's values
+alone. ``aux_hist.sby ecc`` proves that a word written with its own check bits decodes clean (abc pdr,
+unbounded), and ``aux_hist.sby prove`` proves the harness by induction at depth 2 with the stand-in
+code. Its simulator twin is ``tb_aux_hist_formal``. Like the accumulator's, the harness drives no
+injected bit error, which ``tb_aux_hist`` and the top-level tests cover.
+
 Planted faults were tried on copies of the RTL, with the harness before jumps and longer nibbles
 were added to its stream: a restart write that keeps the old counts fails the data task and the
 simulation, and a readout that ends one crossing early fails the control task.
@@ -180,8 +190,9 @@ Upset campaign
 --------------
 
 ``make upset`` flips one bit of one flip-flop per strike in the 256-slot build with full traffic on the
-shortest orbit (L = 80) and nibbles of 2^8 orbits, K up to 128 and a sink stalling up to 90%, and judges
-every record against the model. The struck nibble must be exact or differ only in values that its
+shortest orbit (L = 80) and nibbles of 2^8 orbits, K up to 128, the auxiliary section on and a sink
+stalling up to 90%, and judges every record against the model. An auxiliary word whose status is not
+ECC_OK flags its eight section words. The struck nibble must be exact or differ only in values that its
 record flags, where the reader rules of the specification (section "Fault handling") decide which
 corrected values a flag covers. The later records must match the model after it has redone the struck
 nibble's stray update from the flags that its record shows, as the specification derives the stray
