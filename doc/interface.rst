@@ -1525,15 +1525,16 @@ a histogram word error.
 
 The auxiliary path is protected in the same way. Each of ``le_count[0..7]``, ``coinc`` and
 ``oot_count`` carries one even-parity bit, formed in the reducer where the value is made and checked in
-the read-modify-write. The reducer's new per-channel edge terms (first-edge bin, out-of-time edge) share
+the read-modify-write. The reducer's per-channel edge terms (first-edge bin, out-of-time edge) share
 the port's edge parity bit, so a failure there is a port parity error. Its per-port counts carry parity
-into the stage that sums them, and a failure there inverts the check bit of the sum. The crossing's schedule and context travel in three copies per stage, the
-auxiliary histogram's pending and active control, restart history, drop flag, RAM command and event
-register are held in three copies with the voted value written back every cycle, the decoded old word
-carries one parity bit per codeword from the decoder to the adder, and the double-bit flags are compared
-with the stored status. A failure of any of these checks is an auxiliary word error: the word is written
-with its check bits spoiled as given in `Auxiliary histogram`_, and the next read flags it. The
-auxiliary values play no part in the stray update.
+into the stage that sums them, and a failure there inverts the check bit of the sum. The crossing's
+schedule and context travel in three copies per stage. The auxiliary histogram's pending and active
+control, drop flag, RAM command and event register are held in three copies with the voted value
+written back every cycle. The decoded old word carries one parity bit per codeword from the decoder to
+the adder, the double-bit flags are compared with the stored status, and the check bits of the new word
+are formed before the sum's register. A failure of any of these checks is an auxiliary word error: the
+word is written with its check bits spoiled as given in `Auxiliary histogram`_, and the next read flags
+it. The auxiliary values play no part in the stray update.
 
 Either kind of failure leaves the port's groups out of the clean set of the struck nibble's stray
 update, as any port error or excluded word does. With stray masking on, the masks of later nibbles can
