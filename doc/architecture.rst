@@ -271,6 +271,9 @@ Budgets
    * - Histogram bank slots per crossing
      - 4
      - 11
+   * - Auxiliary RAM slots per crossing
+     - 2
+     - 11
    * - Delay line slots per crossing
      - 2
      - 11
@@ -280,17 +283,17 @@ Budgets
    * - Afterglow recursion latency, K = 128
      - 8 cycles
      - step of 32 cycles
-   * - Nibble end to last word, L = 4096, K = 128
-     - 316,031 cycles (``latency_k128_full_orbit``)
+   * - Nibble end to last word, L = 4096, K = 128, every section on
+     - 348,802 cycles (``aux_latency_k128_full_orbit``)
      - 400,000
-   * - Record at 90% sink stall
-     - about 43,000 cycles (4306 words)
+   * - Record at 90% sink stall, every section on
+     - about 371,000 cycles (37,077 words)
      - 256 x L x 12 cycles per nibble
    * - Command line per orbit
      - 8 + 64 + 8 crossings
      - L >= 80
 
 Every use in the table is computed from the schedule, except the latency to the last word, which
-``latency_k128_full_orbit`` measured on the simulator. The latency splits into readout (49,152
+``aux_latency_k128_full_orbit`` measured on Verilator. The latency splits into readout (49,152
 cycles), correction (2 x 4096 x 32 = 262,144), port delay up to 756, reloads and pedestal divide about
-200, and a record of 4306 words.
+200, and a record of 37,077 words with the auxiliary section (4309 without it).
