@@ -294,6 +294,6 @@ Budgets
      - L >= 80
 
 Every use in the table is computed from the schedule, except the latency to the last word, which
-``aux_latency_k128_full_orbit`` measured on Verilator. The latency splits into readout (49,152
+``aux_latency_k128_full_orbit`` measured on the simulator. The latency splits into readout (49,152
 cycles), correction (2 x 4096 x 32 = 262,144), port delay up to 756, reloads and pedestal divide about
 200, and a record of 37,077 words with the auxiliary section (4309 without it).
