@@ -1984,6 +1984,10 @@ module tb_ctrl;
     int sbe = 0;
     int dbe = 0;
 
+    // The events and the busy flag are forced at the unit's outputs while its section is off, which
+    // its own checker would flag.
+    $assertoff(0, dut.u_aux_hist);
+
     // refused while the auxiliary histogram is busy
     force dut.stat.aux_idle = 1'b0;
     aux_busy = 1'b1;
@@ -2041,6 +2045,7 @@ module tb_ctrl;
     check_aux_words(3, 0, 0);
     check_em_counter(EvAuxSbe, sbe);
     check_em_counter(EvAuxDbe, dbe);
+    $asserton(0, dut.u_aux_hist);
   endtask
 
   // SEQUENCER UPSETS

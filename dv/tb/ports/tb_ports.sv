@@ -344,10 +344,10 @@ module tb_ports;
   task automatic strike(input strike_t hit);
     string port_state;
     if (hit.site inside {SITE_EDGE, SITE_FIRST_EDGE, SITE_OOT}) begin
-      @(negedge clk iff ((u_group_reduce.edge_valid === 1'b1) && is_crossing(
-          u_group_reduce.edge_ctx,
-          hit.crossing
-      )));
+      // A function call in the event control is refused once coverage makes it impure.
+      do @(negedge clk);
+      while (!((u_group_reduce.edge_valid === 1'b1) &&
+               is_crossing(u_group_reduce.edge_ctx, hit.crossing)));
       if (!expected_entry_is(hit.crossing)) fail("strike planned on a crossing not modelled");
       port_state = grp_expect[$].port_err[hit.port] ? "in error" : "counted";
       if (!cfg_bus.cfg.le_scan_ports[hit.port]) port_state = {port_state, ", not scanned"};
@@ -364,7 +364,7 @@ module tb_ports;
       endcase
       model_reducer_fail(hit.crossing, hit.port);
     end else begin
-      @(negedge clk iff ((grp.valid === 1'b1) && is_crossing(grp.ctx, hit.crossing)));
+      do @(negedge clk); while (!((grp.valid === 1'b1) && is_crossing(grp.ctx, hit.crossing)));
       if (!expected_entry_is(hit.crossing)) fail("strike planned on a crossing not modelled");
       port_state = grp_expect[$].port_err[hit.port] ? "in error" : "counted";
       if (!cfg_bus.cfg.le_scan_ports[hit.port]) port_state = {port_state, ", not scanned"};
