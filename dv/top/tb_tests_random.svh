@@ -415,16 +415,23 @@
     int unsigned flipped = $urandom_range(1, 31);
     int unsigned last_orbit = (1 << env.dut_nibble_size) - 1;
     int unsigned orbit_index;
+    int unsigned bunch = cfg.bc_offset % length;
     case (wanted_position >= 0 ? orbit_case[wanted_position] : $urandom_range(0, 2))
       0: orbit_index = 0;
       1: orbit_index = last_orbit;
       default: orbit_index = $urandom_range(1, last_orbit - 1);
     endcase
-    if (wanted_position == FP_FIRST_CROSSING || wanted_position == FP_LAST_CROSSING) return;
+    if (wanted_position == FP_LAST_CROSSING) return;
+
+    // A frame queued in the last crossing of a nibble starts in the first crossing of the next one
+    if (wanted_position == FP_FIRST_CROSSING) begin
+      orbit_index = last_orbit;
+      bunch = length - 1;
+    end
     if (orbit_index < env.orbit_in_nibble || !fault_allowed(env.nibble_number)) return;
     fault_nibble = env.nibble_number;
     wait_commands();
-    wait_position(orbit_index, cfg.bc_offset % length);
+    wait_position(orbit_index, bunch);
     if (env.nibble_number != fault_nibble) return;
     frame = ulm_frame::read(cfg.chip_id, REG_ID);
     frame.kind = FRAME_RAW;
@@ -1048,6 +1055,8 @@
     end else if (name == "fault_sweep_state") begin
       fault_sweep('{FK_STROBE_EARLY, FK_STROBE_LATE, FK_HIST_SBE, FK_HIST_DBE, FK_COMMAND},
                   '{FP_RESTART_ORBIT, FP_MIDDLE, FP_LAST_ORBIT}, -1);
+    end else if (name == "fault_sweep_command_edges") begin
+      fault_sweep('{FK_COMMAND}, '{FP_FIRST_CROSSING, FP_FIRST_CROSSING}, -1);
     end else if (name == "fault_sweep_stores") begin
       fault_sweep('{FK_SLOT, FK_COEF}, '{FP_FIRST_CROSSING, FP_RESTART_ORBIT, FP_MIDDLE, FP_LAST_ORBIT,
                                          FP_LAST_CROSSING}, -1);
