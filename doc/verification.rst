@@ -208,7 +208,7 @@ Release campaign
 ~~~~~~~~~~~~~~~~
 
 The release campaign is the default of ``make upset``. It runs on the simulator with one build per
-unit, 11 runs of 20 strikes in each of the 10 units, which gives 220 strikes per unit and 2,200 in all.
+unit, 11 runs of 20 strikes in each of the 11 units, which gives 220 strikes per unit and 2,420 in all.
 The runs start seed by seed over all units, so a stop time cuts every unit alike. After an RTL change it
 is run as follows, here with 6 jobs and a stop time (17:45 UTC as an example):
 
@@ -270,30 +270,37 @@ Tally of the logs                               ``upset-collect``               
 Results
 ~~~~~~~
 
-The release campaign ran on the final RTL of this release as ``make upset-regs``, then
-``make upset UPSET_JOBS=5 UPSET_OPTIONS='--until 18:02 --timeout 1800'`` on six cores, which started every
-one of its 110 runs and took 49 minutes, and ``make upset-collect``. Every run ended with its summary and
-exit 0.
+With the auxiliary histogram the campaign ran as ``make upset-regs``, then
+``make upset UPSET_JOBS=2 UPSET_OPTIONS='--until 22:10 --timeout 1800'`` on two cores beside other work,
+which started 103 of its 121 runs in 101 minutes (18 not started for lack of time, so units after the
+regfile got 9 runs and the others 10), and ``make upset-collect``. Every run ended with its summary and
+exit 0. That run used the RTL one change before the last. The auxiliary histogram then formed the check
+bits of its new word after the sum's register, so a flip in that register would have been written with
+valid check bits. The change was found by reading the RTL, not by the campaign, and the unit's 11 runs
+were made again on the final RTL with ``--units u_aux_hist`` (third row of the table).
 
 ============== ======= ========= ======= ====== ================== ====
 Unit           Strikes No effect Flagged Silent Later nibble wrong Hang
 ============== ======= ========= ======= ====== ================== ====
-cmd_rx         220     220       0       0      0                  0
-orbit_seq      220     220       0       0      0                  0
-regfile        220     220       0       0      0                  0
-port_rx        220     212       8       0      0                  0
-group_reduce   220     171       49      0      0                  0
-hist_acc       220     176       44      0      0                  0
-mu             220     213       7       0      0                  0
-afterglow      220     210       10      0      0                  0
-formatter      220     211       9       0      0                  0
-err_mgr        220     199       21      0      0                  0
-All            2200    2052      148     0      0                  0
+cmd_rx         200     200       0       0      0                  0
+orbit_seq      200     200       0       0      0                  0
+regfile        200     200       0       0      0                  0
+port_rx        200     185       15      0      0                  0
+group_reduce   180     158       22      0      0                  0
+hist_acc       180     139       41      0      0                  0
+aux_hist       180     160       20      0      0                  0
+aux_hist final 220     199       21      0      0                  0
+mu             180     175       5       0      0                  0
+afterglow      180     171       9       0      0                  0
+formatter      180     174       6       0      0                  0
+err_mgr        180     164       16      0      0                  0
+All            2280    2125      155     0      0                  0
 ============== ======= ========= ======= ====== ================== ====
 
-By kind, 1,234 strikes hit plain flip-flops (all 148 flagged ones among them), 807 a copy of a
-triplicated register and 159 a flip-flop RAM. 682 strikes fell in the processing window of the
-previous nibble. The processor time per strike ranged from 5.3 s (command receiver) to 9.7 s (mu unit).
+The auxiliary section was on in every run, so the strikes also reached the reducer's auxiliary stages,
+the slot auxiliary RAMs' access registers and the sender's section. The release 1.0 campaign (2,200
+strikes on the release 1.0 RTL, 0 silent, 0 later-nibble errors, 0 hangs, 148 flagged) is not repeated
+here.
 
 An earlier run of the same campaign on this release found one hang: bit 3 of the sender's FIFO count
 flipped between two records, the FIFO loaded a stale word outside a record and the sender never became
