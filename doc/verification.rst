@@ -272,12 +272,13 @@ Results
 
 With the auxiliary histogram the campaign ran as ``make upset-regs``, then
 ``make upset UPSET_JOBS=2 UPSET_OPTIONS='--until 22:10 --timeout 1800'`` on two cores beside other work,
-which started 103 of its 121 runs in 101 minutes (18 not started for lack of time, so units after the
-regfile got 9 runs and the others 10), and ``make upset-collect``. Every run ended with its summary and
+which started 103 of its 121 runs in 101 minutes (18 not started for lack of time, so the first four units
+got 10 runs and the others 9), and ``make upset-collect``. Every run ended with its summary and
 exit 0. That run used the RTL one change before the last. The auxiliary histogram then formed the check
 bits of its new word after the sum's register, so a flip in that register would have been written with
 valid check bits. The change was found by reading the RTL, not by the campaign, and the unit's 11 runs
-were made again on the final RTL with ``--units u_aux_hist`` (third row of the table).
+were made again on the final RTL with ``--units u_aux_hist`` (row ``aux_hist final``). The last row adds
+up every row.
 
 ============== ======= ========= ======= ====== ================== ====
 Unit           Strikes No effect Flagged Silent Later nibble wrong Hang
