@@ -215,12 +215,13 @@ whose bunch is at least min(L, ``NUM_SLOTS``) - 1. An ECR sets the orbit number 
 where it acts to 0.
 
 A nibble is N orbits, starting at an orbit start. The nibble number advances by one at every nibble
-start: a nibble boundary, a nibble-start command, a run start and a soft reset during a run. Outside a
+start: a nibble boundary, a nibble-start command, a scan step during a run (see `Scan mode`_), a run
+start and a soft reset during a run. Outside a
 run there are no nibbles and the nibble number stays. The nibble tag is the nibble number modulo 4.
 
 The first orbit of every nibble is its restart orbit. In its crossings the histogram words of the
 previous nibble are read out and restarted with the current crossing. After a run start, a
-nibble-start command or a soft reset the restart orbit is a discard restart, in which the old words
+nibble-start command, a scan step or a soft reset the restart orbit is a discard restart, in which the old words
 are overwritten and not read out. A nibble counts every crossing of its N orbits, restart orbit
 included, so each group sees exactly N crossings per bunch.
 
@@ -256,11 +257,12 @@ When several commands are pending at the same orbit start they act together. The
 advances at most once, a run disable wins over a nibble start or soft reset (no nibble starts), and an
 ECR applies in every case.
 
-A nibble-start command or a run start never reopens a tag whose error map is still held. The map of a
+A nibble-start command, a scan step at an orbit start that is not a boundary, or a run start never
+reopens a tag whose error map is still held. The map of a
 nibble is held from the end of the nibble until its record starts, until the nibble is dropped (no free
 slot, or a processing fault), or until a soft reset clears it. The pending commands are decided in the
 last cycle of the crossing before the orbit start. When together they would open a nibble (nibble-start
-command or run enable) whose tag is held, none of them acts at that orbit start, ECR and run disable
+command, scan step or run enable) whose tag is held, none of them acts at that orbit start, ECR and run disable
 included. They stay pending and act together at the first later orbit start that meets the rules above
 with the tag released. A run disable pending with a nibble start opens no nibble and does not wait. The
 nibble in progress goes on meanwhile, so it lasts longer than N orbits, and it still ends at its
@@ -275,6 +277,46 @@ dropped for lack of a slot loses its claim inside its restart orbit, so its map 
 command can act. A nibble boundary never waits. A map is released within three nibbles unless the sink
 holds one record for longer than that, and a boundary that opens a held tag then merges the two maps
 (see `Error map`_).
+
+Scan mode
+~~~~~~~~~
+
+Bit 0 of ``SCAN_CONTROL`` selects the beam-separation scan mode. A scan moves the beams through a
+series of separations, and the command source marks each move with a ``SCAN_STEP`` frame that carries
+the absolute step number (see `Scan step`_). In scan mode ``NIBBLE_SIZE`` accepts n from 4 to 12, so a
+step can be as short as 16 orbits, and every record carries the scan flag, the step number and the
+step-uncertain bit of its nibble in header word 17.
+
+An accepted ``SCAN_STEP`` is pending until it acts, and a later one replaces the step number of an
+earlier one still pending. It acts at the first orbit start after its last bit that does not follow a
+marked crossing, as a nibble start does, with these differences:
+
+- At an orbit start that ends a nibble (a boundary) the step acts as well. The ended nibble is
+  abandoned: it is not read out and gets no record, and its restart orbit becomes a discard restart
+  that opens the new step's first nibble. Every other pending command acts together with the step at
+  this orbit start. This orbit start never waits for a held tag, as no boundary does.
+- A step that arrives inside a restart orbit finds no orbit start before that orbit ends, so the
+  readout of the previous nibble completes. The step then abandons the running nibble at the next
+  orbit start and opens a new one with a discard restart.
+- At any other orbit start the step abandons the running nibble and opens a new one with a discard
+  restart. It waits for a held tag as a nibble start does.
+- Outside a run a step opens no nibble. It only sets the step number.
+
+The step number is 0 after hardware reset and is cleared when a run start or a soft reset acts. A step
+acting at the same orbit start sets its own number instead. The nibble opened when a step acts takes
+the frame's step number, and every later nibble takes the same number until the next step acts. So a
+recorded nibble never holds crossings from both sides of a step's orbit start.
+
+A frame flushed while scan mode is on (``RFC_CMD_OPCODE``, ``RFC_CMD_PARITY`` or ``RFC_CMD_RELEASE``)
+may have been a lost step. The sequencer then sets a sticky step-uncertain flag, and during a run it
+raises ``EV_STEP_UNCERTAIN`` with the tag of the crossing in which the flushing bit was sampled. Every
+nibble opened while the flag is set starts with its step-uncertain bit set. The flag is cleared by the
+last bit of an accepted ``SCAN_STEP`` and while scan mode is off. A frame lost in the idle guard after a
+flush was already covered by that flush.
+
+With scan mode off a well-formed ``SCAN_STEP`` does nothing and is counted in ``RFC_STEP_IGNORED``. The
+scan word of every record is then 0. ``SCAN_STATUS`` gives the scan word of the running nibble, or
+outside a run the step number and flag that the next nibble would take.
 
 Bunch-counter reset
 ~~~~~~~~~~~~~~~~~~~
@@ -325,17 +367,21 @@ SRESET   0xF8    8             Soft reset
 NSTART   0xEE    8             Nibble start
 WRITE    0xDB    64            Register write, 7 groups
 READ     0x94    32            Register read, 3 groups
+STEP     0xB3    32            Scan step, 3 groups
 ======== ======= ============= =========================================
 
-Any two opcodes differ in at least 3 bits. After the opcode, a write or read carries groups of 8 bits,
+Any two opcodes differ in at least 3 bits, and no opcode is seen by a ready decoder in a window that
+one flipped bit shifts against a valid frame with idle around it. After the opcode, a write, read or
+step carries groups of 8 bits,
 each a 1 marker followed by 7 payload bits, so no frame holds more than 7 zeros in a row. The payload
 bits, in order, are:
 
 - write (49 bits): ``chip_id[4:0]``, ``addr[9:0]``, ``data[31:0]``, parity, one 0 pad
 - read (21 bits): ``chip_id[4:0]``, ``addr[9:0]``, parity, five 0 pads
+- step (21 bits): ``step[15:0]``, parity, four 0 pads
 
-Parity is even: the parity bit equals the XOR of ``chip_id``, ``addr`` and, for a write, ``data``.
-Fast commands need no chip id and act in every chip. A write or read acts only in the chip whose
+Parity is even: the parity bit equals the XOR of ``chip_id``, ``addr`` and, for a write, ``data``, or
+for a step the XOR of ``step``. Fast commands and steps need no chip id and act in every chip. A write or read acts only in the chip whose
 ``chip_id`` pin equals the frame's field. There is no broadcast id.
 
 Errors, flush and idle guard
@@ -361,6 +407,12 @@ Fast commands
 
 A fast command acts when its eighth bit is sampled in crossing C. A BCR follows `Bunch-counter reset`_.
 ECR, soft reset and nibble start act at an orbit start as given in `Commands acting at an orbit start`_.
+
+Scan step
+~~~~~~~~~
+
+A step whose last bit is sampled in crossing S is accepted at that bit and acts as given in
+`Scan mode`_. A step on the last crossing before an orbit start acts at that orbit start.
 
 Register write
 ~~~~~~~~~~~~~~
@@ -533,7 +585,7 @@ For N0 >= 1:
 - mu = (d + 8) >> 4, unsigned Q4.12.
 
 For N0 = 0, mu = 0xFFFF. N0 > N only occurs in implausible words. The log is within 2 LSB of
-ln N - ln N0 for every N0 from 1 to N and every n from 8 to 12, and mu never rises as N0 grows.
+ln N - ln N0 for every N0 from 1 to N and every n from 4 to 12, and mu never rises as N0 grows.
 
 Gain
 ~~~~
@@ -644,8 +696,8 @@ L = 4096), sent in this order.
    * - 7 to 16
      - Error map, see below.
    * - 17
-     - Scan word: ``{scan[31], step_uncertain[30], 0[29:16], step[15:0]}``. It is 0 in this release,
-       which has no scan mode.
+     - Scan word: ``{scan[31], step_uncertain[30], 0[29:16], step[15:0]}`` of the nibble, 0 when the
+       nibble opened with scan mode off. See `Scan mode`_ and `Error map`_.
    * - 18 to 17 + L
      - Bunch word b: ``{corrected[31:16], raw[15:0]}``.
    * - next ceil(L/32)
@@ -799,6 +851,11 @@ nibble's record carries every event of both. The opening counts as a reopening w
 first word is presented on ``m_axis_tvalid`` after the eleventh cycle (phase 10) of the orbit-start
 crossing where the boundary falls. When a tag is reopened more than once while held, the last opening
 gives the number and first orbit.
+
+The scan word travels in the map as word 17. ``EV_SCAN_OPEN`` at the opening of a nibble in scan mode
+sets it, and ``EV_STEP_UNCERTAIN`` sets its bit 30. At a reopening the scan word of the new nibble is
+stored with its number and first orbit and taken at the release, with bit 30 set when the map's bit 30
+was set by then.
 
 A port still waiting to rejoin after an earlier error raises no new event, so it shows only in the
 valid-group mask. A slot double-bit error read during correction also sets the untrusted bit of that
@@ -1627,6 +1684,11 @@ any time and write only when idle.
      - RO
      - 0
      - Fail bit per RAM, see `Self-test`_.
+   * - 0x006
+     - SCAN_STATUS
+     - RO
+     - 0
+     - ``{scan[31], step_uncertain[30], 0[29:16], step[15:0]}``, see `Scan mode`_.
    * - 0x010
      - ORBIT_LEN
      - CFG
@@ -1641,7 +1703,7 @@ any time and write only when idle.
      - NIBBLE_SIZE
      - CFG
      - 8
-     - Bits 3:0, n (N = 2^n orbits), 8 to 12.
+     - Bits 3:0, n (N = 2^n orbits), 8 to 12, or 4 to 12 in scan mode.
    * - 0x013
      - AFTERGLOW_K
      - CFG
@@ -1693,6 +1755,11 @@ any time and write only when idle.
      - CFG
      - 0xFFFFFFFF
      - Port 2i in bits 15:0, port 2i+1 in bits 31:16. Bit set = channel used.
+   * - 0x024
+     - SCAN_CONTROL
+     - CFG
+     - 0
+     - Bit 0 ``scan``: scan mode, see `Scan mode`_.
    * - 0x030 + i
      - GROUP_MASK, i = 0 to 15
      - CFG
@@ -1739,12 +1806,15 @@ coefficient store is not being cleared after a hardware reset.
 - A write to a CFG address when the block is not idle is ignored and counted in
   ``RFC_WRITE_REFUSED``.
 - A SELFTEST start when the block is not idle is ignored and counted in ``RFC_SELFTEST_REFUSED``.
-- A write of NIBBLE_SIZE outside 8 to 12 or of AFTERGLOW_K above 128 is ignored and counted in
-  ``RFC_WRITE_REFUSED``, so these registers always hold legal values. ORBIT_LEN stores any 13-bit value.
+- A write of NIBBLE_SIZE outside 4 to 12 or of AFTERGLOW_K above 128 is ignored and counted in
+  ``RFC_WRITE_REFUSED``, so these registers always hold legal values. A write that would leave
+  NIBBLE_SIZE below 8 with SCAN_CONTROL bit 0 clear is refused the same way, whichever of the two
+  registers it writes. So scan mode must be set before n is lowered below 8, and n must be raised to 8
+  or more before scan mode is cleared. ORBIT_LEN stores any 13-bit value.
 - A run enable is refused, leaves CONTROL bit 0 at 0 and is counted in ``RFC_RUN_REFUSED`` when L is
   below 80 or above ``NUM_SLOTS``, a self-test is running, or the coefficient store is being cleared.
 - A read of an unmapped address returns 0, and a write to an unmapped or read-only address is ignored.
-  Both count in ``RFC_BAD_ADDR``. RF counter indices 11 to 15 and EM counter indices 23 to 63 are
+  Both count in ``RFC_BAD_ADDR``. RF counter indices 12 to 15 and EM counter indices 25 to 63 are
   mapped and read 0.
 - CONTROL and CLEAR are writable at any time. A write of CONTROL bit 0 = 0 is never refused.
 - A coefficient read during a self-test or the clear after a hardware reset returns 0.
@@ -1769,6 +1839,7 @@ Index    Name                      Counts
 8        RFC_CFG_VOTE              cycles in which a configuration copy was outvoted
 9        RFC_COEF_VOTE             coefficient reads (loads or scrubs) with a disagreeing copy
 10       RFC_BAD_ADDR              accesses to unmapped or read-only addresses
+11       RFC_STEP_IGNORED          well-formed SCAN_STEP frames with scan mode off
 ======== ========================= ===================================================================
 
 The error manager counter at 0x080 + code counts every event of that code raised anywhere in the block.
@@ -1799,6 +1870,8 @@ Code Event              Raised
 20   EV_PARITY          per working-state word read with a parity failure
 21   EV_AUX_SBE         per auxiliary word corrected in a normal crossing or read out with ECC_CORR
 22   EV_AUX_DBE         per auxiliary word read out with status ECC_UNCORR or ECC_POISON
+23   EV_SCAN_OPEN       per nibble opened in scan mode, a: the nibble's scan word
+24   EV_STEP_UNCERTAIN  per frame flushed in scan mode during a run
 ==== ================== ======================================================================
 
 STATUS

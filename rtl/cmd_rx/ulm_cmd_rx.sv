@@ -243,6 +243,10 @@ module ulm_cmd_rx (
   assign fast.ecr          = fast_voted[FAST_ECR];
   assign fast.soft_reset   = fast_voted[FAST_SRESET];
   assign fast.nibble_start = fast_voted[FAST_NSTART];
+  assign fast.scan_step    = 1'b0;
+  assign fast.step         = '0;
+  assign fast.flush        = 1'b0;
+  assign reg_bus.step_seen = 1'b0;
 
   // REGISTER ACCESS
   logic [CHIP_ID_W-1:0] write_chip;

@@ -27,9 +27,11 @@ package ulm_pkg;
   localparam int NIBBLE_W          = 32;
   localparam int NTAG_W            = 2;   // nibble tag
   localparam int NUM_MAPS          = 1 << NTAG_W;
-  localparam int NSIZE_W           = 4;   // nibble size exponent 8..12
+  localparam int NSIZE_W           = 4;   // nibble size exponent 8..12, 4..12 in scan mode
   localparam int NSIZE_MIN         = 8;
+  localparam int NSIZE_SCAN_MIN    = 4;
   localparam int NSIZE_MAX         = 12;
+  localparam int STEP_W            = 16;  // scan step number
   localparam int MIN_ORBIT         = 80;  // shortest orbit accepted at run enable
   localparam int DELAY_W           = 6;   // port alignment delay 0..63
   localparam int DELAY_DEPTH       = 64;
@@ -96,6 +98,7 @@ package ulm_pkg;
   localparam logic [OPCODE_W-1:0] OPC_NSTART  = 8'hEE;
   localparam logic [OPCODE_W-1:0] OPC_WRITE   = 8'hDB;
   localparam logic [OPCODE_W-1:0] OPC_READ    = 8'h94;
+  localparam logic [OPCODE_W-1:0] OPC_STEP    = 8'hB3;
 
   // REGISTER MAP
   localparam logic [REG_ADDR_W-1:0] REG_ID          = 10'h000;  // RO
@@ -104,6 +107,7 @@ package ulm_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_SELFTEST    = 10'h003;  // W idle only: start
   localparam logic [REG_ADDR_W-1:0] REG_STATUS      = 10'h004;  // RO
   localparam logic [REG_ADDR_W-1:0] REG_SELFTEST_RESULT = 10'h005;  // RO, fail bit per RAM
+  localparam logic [REG_ADDR_W-1:0] REG_SCAN_STATUS = 10'h006;  // RO, scan word of the running nibble
   localparam logic [REG_ADDR_W-1:0] REG_ORBIT_LEN   = 10'h010;  // config, idle only
   localparam logic [REG_ADDR_W-1:0] REG_BC_OFFSET   = 10'h011;
   localparam logic [REG_ADDR_W-1:0] REG_NIBBLE_SIZE = 10'h012;
@@ -121,6 +125,7 @@ package ulm_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_OOT_WINDOW0 = 10'h01E;  // ports 0..3, as LE_WINDOW
   localparam logic [REG_ADDR_W-1:0] REG_OOT_WINDOW1 = 10'h01F;  // ports 4..7
   localparam logic [REG_ADDR_W-1:0] REG_CHAN_MASK   = 10'h020;  // 4 words, 2 ports each
+  localparam logic [REG_ADDR_W-1:0] REG_SCAN_CONTROL = 10'h024;  // bit 0: scan mode
   localparam logic [REG_ADDR_W-1:0] REG_GROUP_MASK  = 10'h030;  // 16 words, 2 groups each
   localparam logic [REG_ADDR_W-1:0] REG_RF_COUNT    = 10'h040;  // 16 regfile counters, RO
   localparam logic [REG_ADDR_W-1:0] REG_EM_COUNT    = 10'h080;  // 64 error manager counters, RO
@@ -148,6 +153,7 @@ package ulm_pkg;
   localparam int RFC_CFG_VOTE      = 8;   // configuration copy outvoted
   localparam int RFC_COEF_VOTE     = 9;   // coefficient copy outvoted
   localparam int RFC_BAD_ADDR      = 10;  // write or read to an unmapped address
+  localparam int RFC_STEP_IGNORED  = 11;  // SCAN_STEP with scan mode off
   localparam int NUM_RF_COUNT      = 16;
 
   // CONFIGURATION (voted, from the register file)
@@ -163,6 +169,7 @@ package ulm_pkg;
     logic [NUM_COINC-1:0][4:0] coinc_a;                   // first group of each pair
     logic [NUM_COINC-1:0][4:0] coinc_b;                   // second group of each pair
     logic sec_aux;                                        // RECORD_SECTIONS bit 0
+    logic scan_mode;                                      // SCAN_CONTROL bit 0
     logic [NUM_GROUPS-1:0] group_enable;
     logic [LEN_W-1:0] orbit_len;
     logic [BUNCH_W-1:0] bc_offset;
@@ -230,10 +237,12 @@ package ulm_pkg;
     EV_ILLEGAL      = 5'd19,  // a: unit, unreachable state or impossible combination
     EV_PARITY       = 5'd20,  // a: {unit[31:28], field[27:24], index[23:0]}, working-state parity
     EV_AUX_SBE      = 5'd21,  // a: bunch, corrected auxiliary word
-    EV_AUX_DBE      = 5'd22   // a: bunch, auxiliary word read out uncorrectable or poisoned
+    EV_AUX_DBE      = 5'd22,  // a: bunch, auxiliary word read out uncorrectable or poisoned
+    EV_SCAN_OPEN    = 5'd23,  // a: scan word of the nibble opened in scan mode
+    EV_STEP_UNCERTAIN = 5'd24 // frame flushed in scan mode during the nibble
   } ulm_ev_e;
 
-  localparam int NUM_EV_CODES = int'(EV_AUX_DBE) + 1;
+  localparam int NUM_EV_CODES = int'(EV_STEP_UNCERTAIN) + 1;
 
   // processing units, in EV_TIMEOUT, EV_ILLEGAL and EV_PARITY events
   typedef enum logic [3:0] {
@@ -257,7 +266,15 @@ package ulm_pkg;
     logic [31:0] b;
   } ulm_event_t;
 
-  // ERROR MAP, record header words 7 to 16
+  // SCAN WORD, record header word 17
+  typedef struct packed {
+    logic scan;
+    logic uncertain;
+    logic [13:0] zero;
+    logic [STEP_W-1:0] step;
+  } ulm_scan_word_t;
+
+  // ERROR MAP, record header words 7 to 17
   typedef struct packed {
     logic first_slot_dbe_valid;
     logic [6:0] reserved;
@@ -298,6 +315,7 @@ package ulm_pkg;
     logic [15:0] aux_dbe;        // w15 high, saturating
     logic [15:0] aux_sbe;        // w15 low, saturating
     logic [31:0] aux_first;      // w16: {valid, 0[18:0], bunch[11:0]} first EV_AUX_DBE
+    ulm_scan_word_t scan;        // w17
   } ulm_map_t;
 
   // RECORD LAYOUT (word index)
@@ -312,7 +330,7 @@ package ulm_pkg;
   localparam int REC_PEDESTAL   = 6;   // signed Q4.11, sign extended
   localparam int REC_MAP        = 7;   // words 7..16, ulm_map_t without nibble and first orbit
   localparam int REC_MAP_WORDS  = 10;
-  localparam int REC_SCAN       = 17;  // {scan, step_uncertain, 0[13:0], step[15:0]}, 0 without scan mode
+  localparam int REC_SCAN       = 17;  // ulm_scan_word_t of the map, 0 without scan mode
   localparam int REC_HDR_WORDS  = 18;
   // then L bunch words {corrected, raw}, ceil(L/32) untrusted words,
   // 32 pairs {mu integral, hit integral}, with the auxiliary section 8 words per bunch,

@@ -13,11 +13,12 @@ interface ulm_reg_if;
   logic err_release;
   logic err_guard;
   logic err_busy;
+  logic step_seen;                 // pulse, well-formed SCAN_STEP, counted with scan mode off
 
   modport master(output wr, output rd, output addr, output wdata, input rvalid, input rdata,
                  output err_opcode, output err_parity, output err_release, output err_guard,
-                 output err_busy);
+                 output err_busy, output step_seen);
   modport slave(input wr, input rd, input addr, input wdata, output rvalid, output rdata,
                 input err_opcode, input err_parity, input err_release, input err_guard,
-                input err_busy);
+                input err_busy, input step_seen);
 endinterface

@@ -518,6 +518,7 @@ module ulm_orbit_seq (
   assign stat.seq_idle   = !count_q.run;
   assign stat.seq_locked = locked;
   assign stat.seq_run    = count_q.run;
+  assign stat.seq_scan   = '0;
 
   // EVENT SLOTS
   typedef enum logic [2:0] {
