@@ -23,6 +23,7 @@ module tb_mu_log;
   real worst = 0.0;
   int worst_n0 = 0;
   int worst_nsize = 0;
+  real worst_at[NSIZE_MAX+1];  // per nibble size
   int previous_mu = 0;
 
   always #1 clk = ~clk;
@@ -64,10 +65,16 @@ module tb_mu_log;
           errors++;
           $error("n %0d N0 0: mu %h, expected saturation", nsize, out_mu);
         end
+      end else if (n0 > (1 << nsize)) begin
+        if (out_mu != '0) begin
+          errors++;
+          $error("n %0d N0 %0d: mu %0d, expected 0 above N", nsize, n0, out_mu);
+        end
       end else begin
         exact = (real'(nsize) * $ln(2.0) - $ln(real'(n0))) * 4096.0;
         error = real'(out_mu) - exact;
         if (error < 0.0) error = -error;
+        if (error > worst_at[nsize]) worst_at[nsize] = error;
         if (error > worst) begin
           worst = error;
           worst_n0 = n0;
@@ -77,10 +84,10 @@ module tb_mu_log;
           errors++;
           $error("n %0d N0 %0d: mu %0d is %f LSB from %f", nsize, n0, out_mu, error, exact);
         end
-        if (n0 > 1 && int'(out_mu) > previous_mu) begin
-          errors++;
-          $error("n %0d N0 %0d: mu %0d rose above %0d", nsize, n0, out_mu, previous_mu);
-        end
+      end
+      if (n0 > 1 && int'(out_mu) > previous_mu) begin
+        errors++;
+        $error("n %0d N0 %0d: mu %0d rose above %0d", nsize, n0, out_mu, previous_mu);
       end
       previous_mu = int'(out_mu);
     end
@@ -95,6 +102,7 @@ module tb_mu_log;
   // STIMULUS
   initial begin
     build_reference();
+    for (int n = 0; n <= NSIZE_MAX; n++) worst_at[n] = 0.0;
     if (reference[LOG_TABLE_SIZE] != LN2_Q16) begin
       errors++;
       $error("reference table ends at %0d, not %0d", reference[LOG_TABLE_SIZE], LN2_Q16);
@@ -106,8 +114,9 @@ module tb_mu_log;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
-    for (int nsize = NSIZE_MIN; nsize <= NSIZE_MAX; nsize++) begin
-      for (int n0 = 0; n0 <= (1 << nsize); n0++) begin
+    // Scan mode reaches n = 4, and N0 = N + 1 is the first implausible count.
+    for (int nsize = NSIZE_SCAN_MIN; nsize <= NSIZE_MAX; nsize++) begin
+      for (int n0 = 0; n0 <= (1 << nsize) + 1; n0++) begin
         in_valid <= 1'b1;
         in_nsize <= NSIZE_W'(nsize);
         in_n0 <= ZC_W'(n0);
@@ -121,6 +130,9 @@ module tb_mu_log;
     if (checked != expected_count) begin
       errors++;
       $error("%0d results for %0d inputs", checked, expected_count);
+    end
+    for (int n = NSIZE_SCAN_MIN; n <= NSIZE_MAX; n++) begin
+      $display("n %2d: worst log error %f LSB over N0 1 to %0d", n, worst_at[n], 1 << n);
     end
     $display("worst log error %f LSB at N0 %0d, n %0d (%0d values)", worst, worst_n0, worst_nsize,
              checked);
