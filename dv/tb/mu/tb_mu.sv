@@ -5,7 +5,8 @@ module tb_mu;
 
   localparam int ORBIT = 80;
   localparam int NSIZE = 8;
-  localparam int ORBITS = 1 << NSIZE;
+  localparam int SMALL_NSIZE = NSIZE_SCAN_MIN;  // 16 orbits, scan mode only
+  localparam int SMALL_NIBBLES = 4;
   localparam int GAP_CROSSINGS = 24;
   localparam int NIBBLES = 7;
   localparam int WATCHDOG = 400_000;
@@ -90,6 +91,8 @@ module tb_mu;
   int disagree_addr = -1;
   logic [5*NUM_GROUPS-1:0] upset;  // stray mask and strike counters
   int crossing_cycles = NUM_PHASES;  // 11 while the sequencer skips the free phase
+  int nsize = NSIZE;
+  int orbits = 1 << NSIZE;
 
   // INJECTED FAULTS
   int bad_gain_group = -1;  // gain copy failing parity for the whole readout
@@ -115,7 +118,7 @@ module tb_mu;
   function automatic int model_gained(input int n0, input int group_gain);
     longint scaled;
     if (n0 == 0) return int'(MU_SAT);
-    scaled = (longint'(model_mu(NSIZE, n0)) * group_gain + 8192) >>> 14;
+    scaled = (longint'(model_mu(nsize, n0)) * group_gain + 8192) >>> 14;
     return (scaled > 65535) ? 65535 : int'(scaled);
   endfunction
 
@@ -145,8 +148,8 @@ module tb_mu;
         for (int j = 0; j < GROUPS_PER_PORT; j++) begin
           int g;
           g = GROUPS_PER_PORT * p + j;
-          if (zc[b][g] > ORBITS || hs[b][g] < ORBITS - zc[b][g]
-              || hs[b][g] > 16 * (ORBITS - zc[b][g])) begin
+          if (zc[b][g] > orbits || hs[b][g] < orbits - zc[b][g]
+              || hs[b][g] > 16 * (orbits - zc[b][g])) begin
             excluded[b][p] = 1'b1;
           end
         end
@@ -372,14 +375,18 @@ module tb_mu;
   endtask
 
   // DATA
+  task automatic make_ecc(input int bunch);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int draw;
+      draw = $urandom_range(0, 199);
+      ecc[bunch][p] = (draw < 20) ? ECC_CORR : ECC_OK;
+      if (p == BAD_PORT && draw >= 190) ecc[bunch][p] = (draw >= 195) ? ECC_UNCORR : ECC_POISON;
+    end
+  endtask
+
   task automatic make_data(input int nibble);
     for (int b = 0; b < ORBIT; b++) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        int draw;
-        draw = $urandom_range(0, 199);
-        ecc[b][p] = (draw < 20) ? ECC_CORR : ECC_OK;
-        if (p == BAD_PORT && draw >= 190) ecc[b][p] = (draw >= 195) ? ECC_UNCORR : ECC_POISON;
-      end
+      make_ecc(b);
       for (int g = 0; g < NUM_GROUPS; g++) begin
         int hit_crossings;
         if (g == STRAY_GROUP && (nibble == 0 || nibble == 1 || nibble == 6)) begin
@@ -393,7 +400,7 @@ module tb_mu;
         if (nibble == SWEEP_NIBBLE && b % 2 == 1) zc[b][g] = $urandom_range(1, 2);
         if (nibble == SWEEP_NIBBLE && g < b % (NUM_GROUPS + 1)) zc[b][g] = 0;
         if (ecc[b][g/GROUPS_PER_PORT] == ECC_POISON) zc[b][g] = int'(ZC_POISON);
-        hit_crossings = (zc[b][g] > ORBITS) ? 0 : ORBITS - zc[b][g];
+        hit_crossings = (zc[b][g] > orbits) ? 0 : orbits - zc[b][g];
         hs[b][g] = $urandom_range(hit_crossings, 4 * hit_crossings);
         if (g / GROUPS_PER_PORT == IMPLAUSIBLE_PORT)
           case ($urandom_range(
@@ -401,9 +408,42 @@ module tb_mu;
           ))
             0: hs[b][g] = 16 * hit_crossings + 1;
             1: hs[b][g] = hit_crossings - 1;
-            2: zc[b][g] = ORBITS + 1;
+            2: zc[b][g] = orbits + 1;
             default: ;
           endcase
+      end
+    end
+  endtask
+
+  // Zero counts from 0 to N + 1 with hit sums on the plausibility limits and one past them. The
+  // sweep gives every group of bunch b the count b mod (N + 2), so each count is seen by itself.
+  task automatic make_small_data(input bit sweep);
+    for (int b = 0; b < ORBIT; b++) begin
+      make_ecc(b);
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        int hit_crossings;
+        int draw;
+        if (sweep) begin
+          zc[b][g] = b % (orbits + 2);
+        end else begin
+          draw = $urandom_range(0, 199);
+          if (draw < 10) zc[b][g] = 0;
+          else if (draw < 20) zc[b][g] = orbits;
+          else if (draw < 22) zc[b][g] = orbits + 1;
+          else zc[b][g] = $urandom_range(1, orbits - 1);
+        end
+        if (ecc[b][g/GROUPS_PER_PORT] == ECC_POISON) zc[b][g] = int'(ZC_POISON);
+        hit_crossings = (zc[b][g] > orbits) ? 0 : orbits - zc[b][g];
+        if (sweep) begin
+          hs[b][g] = ((b / (orbits + 2)) % 2 == 0) ? hit_crossings : 16 * hit_crossings;
+        end else begin
+          draw = $urandom_range(0, 199);
+          if (draw == 0) hs[b][g] = 16 * hit_crossings + 1;
+          else if (draw == 1) hs[b][g] = (hit_crossings == 0) ? 1 : hit_crossings - 1;
+          else if (draw < 30) hs[b][g] = hit_crossings;
+          else if (draw < 60) hs[b][g] = 16 * hit_crossings;
+          else hs[b][g] = $urandom_range(hit_crossings, 16 * hit_crossings);
+        end
       end
     end
   endtask
@@ -503,9 +543,13 @@ module tb_mu;
   endtask
 
   task automatic healthy_nibble(input int nibble);
+    make_data(nibble);
+    run_nibble(nibble);
+  endtask
+
+  task automatic run_nibble(input int nibble);
     int slot_index;
     slot_index = offered_slot;
-    make_data(nibble);
     model_nibble('0, 1'b0);
     clear_observed();
     readout(nibble);
@@ -742,6 +786,40 @@ module tb_mu;
     healthy_nibble(nibble++);
   endtask
 
+  // SMALL NIBBLES
+  // A new run at n = 4 after a soft reset, which also clears the stray state.
+  task automatic small_nibbles();
+    int saturated;
+    int excluded;
+    cfg_bus.cfg.scan_mode = 1'b1;
+    cfg_bus.cfg.nibble_size = NSIZE_W'(SMALL_NSIZE);
+    nsize = SMALL_NSIZE;
+    orbits = 1 << SMALL_NSIZE;
+    crossing(0, 1'b0, 1'b0, 0, 1'b1, 0, 1'b0, '0, 1'b0);
+    for (int b = 0; b < ORBIT; b++) crossing(b, 1'b1, 1'b1, 0, 1'b0, 0, 1'b0, '0, 1'b0);
+    idle_crossings(GAP_CROSSINGS, 0);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      stray_mask[g] = 1'b0;
+      strike[g] = 0;
+    end
+
+    saturated = 0;
+    excluded  = 0;
+    for (int nibble = 0; nibble < SMALL_NIBBLES; nibble++) begin
+      make_small_data(nibble == 0);
+      run_nibble(nibble);
+      saturated += expect_saturated;
+      excluded += expect_excluded;
+    end
+
+    // saturation and exclusion both reached
+    if (saturated == 0 || excluded == 0) begin
+      errors++;
+      $error("n %0d: %0d saturated bunches and %0d excluded words over %0d nibbles", nsize,
+             saturated, excluded, SMALL_NIBBLES);
+    end
+  endtask
+
   // STIMULUS
   initial begin
     build_reference();
@@ -857,6 +935,7 @@ module tb_mu;
     end
 
     fault_scenarios();
+    small_nibbles();
 
     $display("latency from readout done to fill done %0d cycles, worst input buffer level %0d",
              worst_latency, dut.u_checker.worst_level);
