@@ -1198,7 +1198,7 @@ load outlasts, so words are lost and the bunch order check faults the unit. With
 normal timing this cannot occur. The copy is reloaded after each restart orbit, once the unit is idle
 or faulted, and a load takes a few crossings. A faulted unit still loads, and it faults at the latest
 L + 32 crossings after its readout started. The next readout starts at the next restart orbit, at
-least 256 orbits later, and a reinit neither clears the copy nor starts a load. Only a soft reset
+least 16 orbits later, and a reinit neither clears the copy nor starts a load. Only a soft reset
 clears the copy, and it comes from a command.
 
 In the cycle after the reinit pulse the unit is idle and has cleared its working state: input FIFO,
