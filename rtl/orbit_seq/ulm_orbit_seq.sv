@@ -1,4 +1,4 @@
-// Phase, bunch, orbit and nibble counters with BCR checking and the crossing context.
+// Phase, bunch, orbit and nibble counters with BCR checking, scan steps and the crossing context.
 module ulm_orbit_seq (
     input logic clk,
     input logic rst_n,
@@ -289,6 +289,12 @@ module ulm_orbit_seq (
   logic  act_now;
   logic  soft_reset_next;
 
+  logic           step_pend;
+  logic           flush_event;
+  logic           open_clear;
+  ulm_scan_word_t open_scan;
+  ulm_scan_word_t scan_status;
+
   // A BCR pulse in the last cycle of a crossing still belongs to that crossing, and a command
   // that arrives in the cycle where pending commands act is kept for the next orbit.
   always_comb begin
@@ -451,15 +457,16 @@ module ulm_orbit_seq (
   logic               held_open;
   logic               tag_wait;
 
-  // A nibble start or run start that would reopen a held tag waits with every pending command. A
-  // soft reset frees every held map, so it never waits.
+  // A nibble start, step or run start that would reopen a held tag waits with every pending
+  // command. A soft reset frees every held map, so it never waits. A boundary ignores the wait.
   assign held_open = tag_held[plan_q.nibble_inc[NTAG_W-1:0]];
   assign tag_wait = held_open && cfg.ctrl.run_enable && !sreset_pend &&
-      (!count_q.run || nstart_pend);
+      (!count_q.run || nstart_pend || step_pend);
 
   // Restart orbit by the flywheel count, for the adoption deferral
   assign restart_ahead = (plan_q.nibble_end && count_q.run) || (!first_cross &&
-      cfg.ctrl.run_enable && !tag_wait && (!count_q.run || nstart_pend || sreset_pend));
+      cfg.ctrl.run_enable && !tag_wait &&
+      (!count_q.run || nstart_pend || sreset_pend || step_pend));
   // The last crossing of a restart orbit defers too, or the jump would send the count back into it.
   assign defer = (count_q.restart && count_q.run) || (plan_q.orbit_last && restart_ahead);
 
@@ -471,12 +478,17 @@ module ulm_orbit_seq (
   assign orbit_start = (bunch_next == '0);
   assign boundary = orbit_start && plan_q.nibble_end && count_q.run && !mark_now;
   assign run_change = (cfg.ctrl.run_enable != count_q.run);
-  assign act_now = orbit_start && !mark_now && !boundary && !first_cross && !tag_wait &&
-      (ecr_pend || nstart_pend || sreset_pend || run_change);
+  // A pending step turns a boundary into a command orbit start, where the ended nibble is
+  // abandoned and every pending command acts with the step.
+  assign act_now = orbit_start && !mark_now && !first_cross &&
+      (boundary ? step_pend : !tag_wait &&
+      (ecr_pend || nstart_pend || sreset_pend || run_change || step_pend));
   assign run_start = act_now && run_change && cfg.ctrl.run_enable;
-  // Outside a run there are no nibbles, and a run stop wins over a nibble start or soft reset.
-  assign new_nibble = boundary || (act_now && (run_start ||
-      (count_q.run && cfg.ctrl.run_enable && (nstart_pend || sreset_pend))));
+  // Outside a run there are no nibbles, and a run stop wins over a nibble start, step or soft
+  // reset, also at a boundary where a step acts.
+  assign new_nibble = (boundary && !(act_now && !cfg.ctrl.run_enable)) ||
+      (act_now && !boundary && (run_start || (count_q.run && cfg.ctrl.run_enable &&
+      (nstart_pend || sreset_pend || step_pend))));
   assign soft_reset_next = act_now && sreset_pend;
 
   always_comb begin
@@ -489,7 +501,7 @@ module ulm_orbit_seq (
         count_d.nibble          = plan_q.nibble_inc;
         count_d.orbit_in_nibble = '0;
         count_d.restart         = 1'b1;
-        count_d.discard         = !boundary;
+        count_d.discard         = !boundary || step_pend;
         count_d.nib_bad         = 1'b0;
       end else if (orbit_start) begin
         count_d.orbit_in_nibble = count_q.orbit_in_nibble + 1'b1;
@@ -502,6 +514,26 @@ module ulm_orbit_seq (
       count_d.discard = 1'b1;
     end
   end
+
+  // SCAN STEP
+  ulm_orbit_scan u_scan (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .scan_mode  (cfg.cfg.scan_mode),
+      .scan_step  (fast.scan_step),
+      .step_in    (fast.step),
+      .flush      (fast.flush),
+      .run        (count_q.run),
+      .cross_end  (cross_end),
+      .act_now    (act_now),
+      .step_clear (run_start || soft_reset_next),
+      .nibble_open(!first_cross && new_nibble),
+      .open_clear (open_clear),
+      .step_pend  (step_pend),
+      .flush_event(flush_event),
+      .open_word  (open_scan),
+      .status     (scan_status)
+  );
 
   // CONTEXT
   assign ctx.soft_reset  = pend_q.soft_reset;
@@ -518,39 +550,46 @@ module ulm_orbit_seq (
   assign stat.seq_idle   = !count_q.run;
   assign stat.seq_locked = locked;
   assign stat.seq_run    = count_q.run;
-  assign stat.seq_scan   = '0;
+  assign stat.seq_scan   = scan_status;
 
   // EVENT SLOTS
-  typedef enum logic [2:0] {
-    SLOT_OPEN    = 3'd0,
-    SLOT_STROBE  = 3'd1,
-    SLOT_JUMP    = 3'd2,
-    SLOT_EARLY   = 3'd3,
-    SLOT_LATE    = 3'd4,
-    SLOT_MISSING = 3'd5,
-    SLOT_EARLY_ADOPT = 3'd6
+  // The scan opening has a higher slot than the nibble opening, so it leaves after it.
+  typedef enum logic [3:0] {
+    SLOT_OPEN        = 4'd0,
+    SLOT_STROBE      = 4'd1,
+    SLOT_JUMP        = 4'd2,
+    SLOT_EARLY       = 4'd3,
+    SLOT_LATE        = 4'd4,
+    SLOT_MISSING     = 4'd5,
+    SLOT_EARLY_ADOPT = 4'd6,
+    SLOT_SCAN_OPEN   = 4'd7,
+    SLOT_UNCERTAIN   = 4'd8
   } slot_e;
 
-  localparam int NUM_EV_SLOTS = 7;
+  localparam int NUM_EV_SLOTS = 9;
 
-  logic       [NUM_EV_SLOTS-1:0] slot_valid;
-  ulm_event_t                    slot_ev     [NUM_EV_SLOTS];
-  logic       [NUM_EV_SLOTS-1:0] slot_push;
-  ulm_event_t                    push_ev     [NUM_EV_SLOTS];
-  logic       [NUM_EV_SLOTS-1:0] slot_pop;
-  logic       [NUM_EV_SLOTS-1:0] slot_load;
-  logic       [      NTAG_W-1:0] count_tag;
-  logic       [      NTAG_W-1:0] open_tag;
-  logic       [    NIBBLE_W-1:0] open_nibble;
-  logic       [     ORBIT_W-1:0] open_orbit;
+  logic           [NUM_EV_SLOTS-1:0] slot_valid;
+  ulm_event_t                        slot_ev          [NUM_EV_SLOTS];
+  logic           [NUM_EV_SLOTS-1:0] slot_push;
+  ulm_event_t                        push_ev          [NUM_EV_SLOTS];
+  logic           [NUM_EV_SLOTS-1:0] slot_pop;
+  logic           [NUM_EV_SLOTS-1:0] slot_load;
+  logic           [      NTAG_W-1:0] count_tag;
+  logic           [      NTAG_W-1:0] open_tag;
+  logic           [    NIBBLE_W-1:0] open_nibble;
+  logic           [     ORBIT_W-1:0] open_orbit;
+  logic                              open_at_boundary;
 
   // The event fields are taken from registers alone, so the strobe reaches only the valid bits. A
-  // nibble opens only at an orbit start that carries no mark, where an ECR acts unless the nibble
-  // ends there. A marked crossing never opens a nibble, so the next crossing keeps its tag.
-  assign count_tag   = count_q.nibble[NTAG_W-1:0];
-  assign open_nibble = plan_q.nibble_inc;
-  assign open_tag    = plan_q.nibble_inc[NTAG_W-1:0];
-  assign open_orbit  = (ecr_pend && !(plan_q.nibble_end && count_q.run)) ? '0 : plan_q.orbit_inc;
+  // nibble opens only at an orbit start that carries no mark, where the pending commands act
+  // unless the nibble ends there without a step. A marked crossing never opens a nibble, so the
+  // next crossing keeps its tag.
+  assign count_tag        = count_q.nibble[NTAG_W-1:0];
+  assign open_nibble      = plan_q.nibble_inc;
+  assign open_tag         = plan_q.nibble_inc[NTAG_W-1:0];
+  assign open_at_boundary = plan_q.nibble_end && count_q.run && !step_pend;
+  assign open_orbit       = (ecr_pend && !open_at_boundary) ? '0 : plan_q.orbit_inc;
+  assign open_clear       = !count_q.run || (sreset_pend && !open_at_boundary);
 
   always_comb begin
     slot_push = '0;
@@ -578,6 +617,12 @@ module ulm_orbit_seq (
 
     slot_push[SLOT_EARLY_ADOPT] = cross_end && !first_cross && flag_early_adopt;
     push_ev[SLOT_EARLY_ADOPT] = '{EV_BCR_EARLY, count_tag, '0, here_pos};
+
+    slot_push[SLOT_SCAN_OPEN] = cross_end && !first_cross && new_nibble && cfg.cfg.scan_mode;
+    push_ev[SLOT_SCAN_OPEN] = '{EV_SCAN_OPEN, open_tag, open_scan, '0};
+
+    slot_push[SLOT_UNCERTAIN] = cross_end && !first_cross && flush_event;
+    push_ev[SLOT_UNCERTAIN] = '{EV_STEP_UNCERTAIN, count_tag, '0, '0};
   end
 
   always_comb begin
@@ -587,7 +632,7 @@ module ulm_orbit_seq (
     end
   end
 
-  // Only the valid bits are triplicated. An event waits here for at most seven cycles.
+  // Only the valid bits are triplicated. An event waits here for at most nine cycles.
   logic [NUM_EV_SLOTS-1:0] slot_valid_d;
 
   always_comb begin
@@ -612,9 +657,9 @@ module ulm_orbit_seq (
   /* verilator lint_on PINCONNECTEMPTY */
 
   // A free slot follows its event fields in every cycle, and a valid one holds them. The code of a
-  // slot is fixed and only the opening carries a, so the stored fields are the tag and b of every
-  // slot and a of the opening. They and the output register are triplicated, so one upset neither
-  // changes an event nor charges it to another nibble.
+  // slot is fixed and only the two openings carry a, so the stored fields are the tag and b of
+  // every slot and a of the openings. They and the output register are triplicated, so one upset
+  // neither changes an event nor charges it to another nibble.
   typedef struct packed {
     logic [NTAG_W-1:0] tag;
     logic [31:0]       b;
@@ -622,6 +667,7 @@ module ulm_orbit_seq (
 
   typedef struct packed {
     logic [31:0]                    open_a;
+    logic [31:0]                    scan_a;
     slot_field_t [NUM_EV_SLOTS-1:0] field;
   } slot_store_t;
 
@@ -630,12 +676,14 @@ module ulm_orbit_seq (
 
   function automatic ulm_ev_e slot_code(input slot_e slot);
     case (slot)
-      SLOT_OPEN:    return EV_NIB_OPEN;
-      SLOT_STROBE:  return EV_STROBE;
-      SLOT_JUMP:    return EV_BCR_JUMP;
-      SLOT_LATE:    return EV_BCR_LATE;
-      SLOT_MISSING: return EV_BCR_MISSING;
-      default:      return EV_BCR_EARLY;
+      SLOT_OPEN:      return EV_NIB_OPEN;
+      SLOT_STROBE:    return EV_STROBE;
+      SLOT_JUMP:      return EV_BCR_JUMP;
+      SLOT_LATE:      return EV_BCR_LATE;
+      SLOT_MISSING:   return EV_BCR_MISSING;
+      SLOT_SCAN_OPEN: return EV_SCAN_OPEN;
+      SLOT_UNCERTAIN: return EV_STEP_UNCERTAIN;
+      default:        return EV_BCR_EARLY;
     endcase
   endfunction
 
@@ -644,6 +692,7 @@ module ulm_orbit_seq (
   always_comb begin
     slot_store_d = slot_store_q;
     if (slot_load[SLOT_OPEN]) slot_store_d.open_a = push_ev[SLOT_OPEN].a;
+    if (slot_load[SLOT_SCAN_OPEN]) slot_store_d.scan_a = push_ev[SLOT_SCAN_OPEN].a;
     for (int i = 0; i < NUM_EV_SLOTS; i++) begin
       if (slot_load[i]) begin
         slot_store_d.field[i].tag = push_ev[i].tag;
@@ -670,9 +719,11 @@ module ulm_orbit_seq (
       slot_ev[i] = '{
           code: slot_code(slot_e'(i)),
           tag: slot_store_q.field[i].tag,
-          a: (slot_e'(i) == SLOT_OPEN) ? slot_store_q.open_a : 32'd0,
+          a: 32'd0,
           b: slot_store_q.field[i].b
       };
+      if (slot_e'(i) == SLOT_OPEN) slot_ev[i].a = slot_store_q.open_a;
+      if (slot_e'(i) == SLOT_SCAN_OPEN) slot_ev[i].a = slot_store_q.scan_a;
     end
   end
 
