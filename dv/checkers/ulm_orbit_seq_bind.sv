@@ -34,5 +34,13 @@ bind ulm_orbit_seq ulm_orbit_seq_checker #(
     .held_open      (held_open),
     .tag_wait       (tag_wait),
     .nstart_pend    (nstart_pend),
-    .sreset_pend    (sreset_pend)
+    .sreset_pend    (sreset_pend),
+    .step_pend      (step_pend),
+    .act_now        (act_now),
+    .orbit_start    (orbit_start),
+    .mark_now       (mark_now),
+    .scan_mode      (cfg.cfg.scan_mode),
+    .scan_status    (scan_status),
+    .scan_open_push (slot_push[SLOT_SCAN_OPEN]),
+    .scan_open_ev   (slot_ev[SLOT_SCAN_OPEN])
 );

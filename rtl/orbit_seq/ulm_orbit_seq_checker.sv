@@ -36,7 +36,15 @@ module ulm_orbit_seq_checker
     input logic                          held_open,
     input logic                          tag_wait,
     input logic                          nstart_pend,
-    input logic                          sreset_pend
+    input logic                          sreset_pend,
+    input logic                          step_pend,
+    input logic                          act_now,
+    input logic                          orbit_start,
+    input logic                          mark_now,
+    input logic                          scan_mode,
+    input ulm_scan_word_t                scan_status,
+    input logic                          scan_open_push,
+    input ulm_event_t                    scan_open_ev
 );
 
   localparam int GAP_W = 5;
@@ -124,11 +132,47 @@ module ulm_orbit_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       cross_end && new_nibble && !boundary && !sreset_act |-> !held_open);
 
+  // A boundary never waits, so a step pending there acts with every other command.
   a_wait_keeps_nstart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cross_end && tag_wait && nstart_pend |=> nstart_pend);
+      cross_end && tag_wait && nstart_pend && !boundary |=> nstart_pend);
+
+  a_wait_keeps_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cross_end && tag_wait && step_pend && !boundary && scan_mode |=> step_pend);
 
   a_wait_not_sreset :
   assert property (@(posedge clk) disable iff (!rst_n) tag_wait |-> !sreset_pend);
+
+  // SCAN STEPS
+  a_step_at_orbit_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cross_end && act_now && step_pend |-> orbit_start && !mark_now);
+
+  a_step_boundary_discard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cross_end && boundary && step_pend |->
+      act_now ##1 (!run || (restart && discard && bunch == '0)));
+
+  a_step_number_at_orbit_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_status.step != $past(scan_status.step) |-> $past(cross_end && orbit_start && act_now));
+
+  a_scan_zero_bits :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_status.zero == '0);
+
+  a_uncertain_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$past(scan_mode) && !run |-> !scan_status.uncertain);
+
+  // The error manager sets the scan word only after the opening has cleared the map.
+  a_scan_open_with_open :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_open_push |-> open_push && scan_mode);
+
+  a_scan_open_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_open_push |=> scan_open_ev.tag == nibble[NTAG_W-1:0] &&
+          scan_open_ev.a == 32'({1'b1, scan_status.uncertain, 14'd0, scan_status.step}) &&
+          scan_open_ev.b == '0);
 
 endmodule
