@@ -18,9 +18,9 @@ prove_zero: smtbmc yices
 prove_any: smtbmc yices
 
 [script]
-bmc_any: read_slang -DULM_NUM_SLOTS=8 -DFORMAL -DULM_SEQ_STEADY ulm_pkg.sv ulm_fast_if.sv ulm_cfg_if.sv ulm_ctx_if.sv ulm_err_if.sv ulm_stat_if.sv ulm_vote3.sv ulm_tmr_copy.sv ulm_tmr_reg.sv ulm_orbit_phase.sv ulm_orbit_seq.sv ulm_seq_restart_formal.sv --top ulm_seq_restart_formal
-prove_zero: read_slang -DULM_NUM_SLOTS=8 -DFORMAL -G ANY_OFFSET=0 ulm_pkg.sv ulm_fast_if.sv ulm_cfg_if.sv ulm_ctx_if.sv ulm_err_if.sv ulm_stat_if.sv ulm_vote3.sv ulm_tmr_copy.sv ulm_tmr_reg.sv ulm_orbit_phase.sv ulm_orbit_seq.sv ulm_seq_restart_formal.sv --top ulm_seq_restart_formal
-prove_any: read_slang -DULM_NUM_SLOTS=8 -DFORMAL ulm_pkg.sv ulm_fast_if.sv ulm_cfg_if.sv ulm_ctx_if.sv ulm_err_if.sv ulm_stat_if.sv ulm_vote3.sv ulm_tmr_copy.sv ulm_tmr_reg.sv ulm_orbit_phase.sv ulm_orbit_seq.sv ulm_seq_restart_formal.sv --top ulm_seq_restart_formal
+bmc_any: read_slang -DULM_NUM_SLOTS=8 -DFORMAL -DULM_SEQ_STEADY ulm_pkg.sv ulm_fast_if.sv ulm_cfg_if.sv ulm_ctx_if.sv ulm_err_if.sv ulm_stat_if.sv ulm_vote3.sv ulm_tmr_copy.sv ulm_tmr_reg.sv ulm_orbit_phase.sv ulm_orbit_scan.sv ulm_orbit_seq.sv ulm_seq_restart_formal.sv --top ulm_seq_restart_formal
+prove_zero: read_slang -DULM_NUM_SLOTS=8 -DFORMAL -G ANY_OFFSET=0 ulm_pkg.sv ulm_fast_if.sv ulm_cfg_if.sv ulm_ctx_if.sv ulm_err_if.sv ulm_stat_if.sv ulm_vote3.sv ulm_tmr_copy.sv ulm_tmr_reg.sv ulm_orbit_phase.sv ulm_orbit_scan.sv ulm_orbit_seq.sv ulm_seq_restart_formal.sv --top ulm_seq_restart_formal
+prove_any: read_slang -DULM_NUM_SLOTS=8 -DFORMAL ulm_pkg.sv ulm_fast_if.sv ulm_cfg_if.sv ulm_ctx_if.sv ulm_err_if.sv ulm_stat_if.sv ulm_vote3.sv ulm_tmr_copy.sv ulm_tmr_reg.sv ulm_orbit_phase.sv ulm_orbit_scan.sv ulm_orbit_seq.sv ulm_seq_restart_formal.sv --top ulm_seq_restart_formal
 prep -top ulm_seq_restart_formal
 
 [files]
@@ -34,5 +34,6 @@ prep -top ulm_seq_restart_formal
 ../../../rtl/common/ulm_tmr_copy.sv
 ../../../rtl/common/ulm_tmr_reg.sv
 ../../../rtl/orbit_seq/ulm_orbit_phase.sv
+../../../rtl/orbit_seq/ulm_orbit_scan.sv
 ../../../rtl/orbit_seq/ulm_orbit_seq.sv
 ulm_seq_restart_formal.sv

@@ -14,6 +14,10 @@ module tb_seq_restart_formal;
   logic               nibble_start;
   logic               soft_reset;
   logic               run_enable;
+  logic               scan_step;
+  logic [STEP_W-1:0]  step_in;
+  logic               flush;
+  logic               scan_in;
   logic [NUM_MAPS-1:0] tag_held;
   logic [BUNCH_W-1:0] offset_in;
   logic [NSIZE_W-1:0] nibble_in;
@@ -26,6 +30,10 @@ module tb_seq_restart_formal;
       .nibble_start(nibble_start),
       .soft_reset  (soft_reset),
       .run_enable  (run_enable),
+      .scan_step   (scan_step),
+      .step_in     (step_in),
+      .flush       (flush),
+      .scan_in     (scan_in),
       .tag_held    (tag_held),
       .offset_in   (offset_in),
       .nibble_in   (nibble_in)
@@ -33,9 +41,10 @@ module tb_seq_restart_formal;
 
   // STIMULUS
   // The strobe comes every twelve cycles. Most BCRs come on time, some are missing or
-  // misplaced. After the random nibbles the BCRs stop, so the flywheel raises an
-  // anomaly, and one BCR is sent in the last crossing of the next restart orbit. With bc_offset mod L not 0 its adoption jumps back into
-  // the orbit.
+  // misplaced. Scan mode is on, and steps and flushes come at random until the directed part.
+  // After the random nibbles the BCRs stop, so the flywheel raises an anomaly, and one BCR is
+  // sent in the last crossing of the next restart orbit. With bc_offset mod L not 0 its adoption
+  // jumps back into the orbit.
   longint cycle;
   int     expect_bunch;
   bit     directed;
@@ -50,6 +59,10 @@ module tb_seq_restart_formal;
     nibble_start = 1'b0;
     soft_reset   = 1'b0;
     run_enable   = 1'b1;
+    scan_step    = 1'b0;
+    step_in      = '0;
+    flush        = 1'b0;
+    scan_in      = 1'b1;
     tag_held     = '0;
     offset_in    = BUNCH_W'($urandom_range(ORBIT_LEN - 1, 1));
     nibble_in    = NSIZE_W'(NSIZE_MIN);
@@ -71,7 +84,13 @@ module tb_seq_restart_formal;
   always @(negedge clk) begin
     bx_strobe = ((cycle % PERIOD) == 0);
     bcr       = 1'b0;
+    scan_step = 1'b0;
     ecr       = ($urandom_range(9999, 0) == 0);
+    flush     = ($urandom_range(9999, 0) == 0);
+    if (!directed && $urandom_range(19999, 0) == 0) begin
+      scan_step = 1'b1;
+      step_in   = STEP_W'($urandom());
+    end
     if ($urandom_range(999, 0) == 0) tag_held = NUM_MAPS'($urandom());
     if (harness.ctx.phase == PHASE_W'(5) && !harness.ctx.xing) begin
       if (!directed) begin

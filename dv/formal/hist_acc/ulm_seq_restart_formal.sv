@@ -12,6 +12,10 @@ module ulm_seq_restart_formal
     input logic               nibble_start,
     input logic               soft_reset,
     input logic               run_enable,
+    input logic               scan_step,
+    input logic [STEP_W-1:0]  step_in,
+    input logic               flush,
+    input logic               scan_in,       // sampled during reset
     input logic [NUM_MAPS-1:0] tag_held,     // free, any mix of held tags in any cycle
     input logic [BUNCH_W-1:0] offset_in,     // sampled during reset
     input logic [NSIZE_W-1:0] nibble_in      // sampled during reset
@@ -31,11 +35,13 @@ module ulm_seq_restart_formal
   // Held from reset on, as the register file holds it during a run.
   logic [BUNCH_W-1:0] bc_offset;
   logic [NSIZE_W-1:0] nibble_size;
+  logic               scan_mode;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bc_offset   <= offset_in;
       nibble_size <= nibble_in;
+      scan_mode   <= scan_in;
     end
   end
 
@@ -50,10 +56,14 @@ module ulm_seq_restart_formal
     fast.ecr            = ecr;
     fast.nibble_start   = nibble_start;
     fast.soft_reset     = soft_reset;
+    fast.scan_step      = scan_step;
+    fast.step           = step_in;
+    fast.flush          = flush;
     cfg.cfg             = '0;
     cfg.cfg.orbit_len   = LEN_W'(ORBIT_LEN);
     cfg.cfg.bc_offset   = bc_offset;
     cfg.cfg.nibble_size = nibble_size;
+    cfg.cfg.scan_mode   = scan_mode;
     cfg.ctrl            = '0;
     cfg.ctrl.run_enable = run_enable;
   end
@@ -102,7 +112,8 @@ module ulm_seq_restart_formal
 
   always_comb begin
     if (rst_n) begin
-      assume (nibble_size >= NSIZE_W'(NSIZE_MIN) && nibble_size <= NSIZE_W'(NSIZE_MAX));
+      assume (nibble_size >= NSIZE_W'(scan_mode ? NSIZE_SCAN_MIN : NSIZE_MIN) &&
+              nibble_size <= NSIZE_W'(NSIZE_MAX));
       if (!ANY_OFFSET) assume (32'(bc_offset) % ORBIT_LEN == 0);
     end
   end
@@ -118,7 +129,7 @@ module ulm_seq_restart_formal
 
   always_comb begin
     assume (bx_strobe == (strobe_count == '0));
-    assume (run_enable && !ecr && !nibble_start && !soft_reset);
+    assume (run_enable && !ecr && !nibble_start && !soft_reset && !scan_step);
   end
 `endif
 
