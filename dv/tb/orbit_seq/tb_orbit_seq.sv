@@ -1,0 +1,620 @@
+// Directed testbench of the orbit sequencer's scan steps against a crossing-level model.
+module tb_orbit_seq;
+  import ulm_pkg::*;
+
+  localparam int ORBIT_LEN = 16;
+  localparam int LAST_BUNCH = ORBIT_LEN - 1;
+  localparam int PULSE_PHASE = 3;
+  localparam int BCR_PHASE = 5;
+  localparam longint WATCHDOG = 4_000_000;
+
+  // DUT
+  logic                clk;
+  logic                rst_n;
+  logic                bx_strobe;
+  logic [NUM_MAPS-1:0] tag_held;
+  logic                run_enable;
+  logic                scan_mode;
+  logic [ NSIZE_W-1:0] nibble_size;
+
+  ulm_fast_if fast ();
+  ulm_cfg_if cfg ();
+  ulm_ctx_if ctx ();
+  ulm_err_if err ();
+  ulm_stat_if stat ();
+
+  ulm_orbit_seq dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .bx_strobe(bx_strobe),
+      .tag_held (tag_held),
+      .fast     (fast),
+      .cfg      (cfg),
+      .ctx      (ctx),
+      .err      (err),
+      .stat     (stat)
+  );
+
+  always_comb begin
+    cfg.cfg             = '0;
+    cfg.cfg.orbit_len   = LEN_W'(ORBIT_LEN);
+    cfg.cfg.bc_offset   = '0;
+    cfg.cfg.nibble_size = nibble_size;
+    cfg.cfg.scan_mode   = scan_mode;
+    cfg.ctrl            = '0;
+    cfg.ctrl.run_enable = run_enable;
+  end
+
+  // CLOCK AND STROBE
+  longint cycle;
+
+  initial begin
+    clk   = 1'b0;
+    cycle = 0;
+  end
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog expired");
+  end
+
+  always @(negedge clk) bx_strobe <= (cycle % NUM_PHASES) == 0;
+
+  // On-time BCRs keep the flywheel quiet, so every event the sequencer raises here is a scan or
+  // opening event.
+  always @(negedge clk) begin
+    fast.bcr <= rst_n && ctx.phase == PHASE_W'(BCR_PHASE) && int'(ctx.ctx.bunch) == LAST_BUNCH;
+  end
+
+  // MODEL
+  int                        errors;
+  bit                        synced;
+  int                        model_bunch;
+  logic       [ ORBIT_W-1:0] model_orbit;
+  logic       [NIBBLE_W-1:0] model_nibble;
+  int                        model_orbit_in_nibble;
+  bit                        model_restart;
+  bit                        model_discard;
+  bit                        model_run;
+  bit                        model_soft_reset;
+  bit                        model_scan;
+  bit                        model_uncertain;
+  bit                        model_nib_uncertain;
+  logic       [  STEP_W-1:0] model_step;
+  bit                        model_flush_event;
+  bit                        pend_ecr;
+  bit                        pend_nstart;
+  bit                        pend_sreset;
+  bit                        pend_step;
+  logic       [  STEP_W-1:0] pend_step_number;
+
+  ulm_event_t                expect_events          [$];
+  ulm_event_t                seen_events            [$];
+
+  // Coverage of the cases the directed part is meant to reach
+  int                        cov_step_act;
+  int                        cov_step_boundary;
+  int                        cov_step_held_boundary;
+  int                        cov_step_wait;
+  int                        cov_step_sreset;
+  int                        cov_step_stop;
+  int                        cov_step_idle;
+  int                        cov_step_run_start;
+  int                        cov_flush_event;
+  int                        cov_open_uncertain;
+
+  function automatic void fail(string message);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic ulm_scan_word_t model_status();
+    ulm_scan_word_t word;
+    word           = '0;
+    word.scan      = model_scan;
+    word.uncertain = model_run ? model_nib_uncertain : model_uncertain;
+    word.step      = model_step;
+    return word;
+  endfunction
+
+  function automatic void model_cross_end();
+    int bunch_next;
+    bit orbit_start;
+    bit boundary;
+    bit held;
+    bit tag_wait;
+    bit commands;
+    bit act;
+    bit run_start;
+    bit opens;
+    ulm_scan_word_t word;
+
+    bunch_next = (model_bunch + 1 >= ORBIT_LEN) ? 0 : model_bunch + 1;
+    orbit_start = (bunch_next == 0);
+    boundary = orbit_start && model_run && (model_orbit_in_nibble >= (1 << nibble_size) - 1);
+    held = tag_held[NTAG_W'(model_nibble+1)];
+    tag_wait = held && run_enable && !pend_sreset && (!model_run || pend_nstart || pend_step);
+    commands = pend_ecr || pend_nstart || pend_sreset || pend_step || (run_enable != model_run);
+    if (!orbit_start) act = 1'b0;
+    else if (boundary) act = pend_step;
+    else act = !tag_wait && commands;
+    run_start = act && run_enable && !model_run;
+    opens = (boundary && !(act && !run_enable)) || (act && !boundary && (run_start ||
+        (model_run && run_enable && (pend_nstart || pend_sreset || pend_step))));
+
+    if (model_flush_event) begin
+      expect_events.push_back('{EV_STEP_UNCERTAIN, NTAG_W'(model_nibble), '0, '0});
+      cov_flush_event++;
+    end
+    model_flush_event = 1'b0;
+
+    if (orbit_start && tag_wait && !boundary && pend_step) cov_step_wait++;
+    if (act && pend_step) begin
+      cov_step_act++;
+      if (boundary) cov_step_boundary++;
+      if (boundary && held) cov_step_held_boundary++;
+      if (pend_sreset) cov_step_sreset++;
+      if (model_run && !run_enable) cov_step_stop++;
+      if (!model_run && !run_enable) cov_step_idle++;
+      if (run_start) cov_step_run_start++;
+    end
+
+    model_soft_reset = act && pend_sreset;
+    model_bunch = bunch_next;
+    if (orbit_start) model_orbit = (act && pend_ecr) ? '0 : model_orbit + 1'b1;
+    if (act) begin
+      if (pend_step) model_step = pend_step_number;
+      else if (run_start || pend_sreset) model_step = '0;
+      model_run    = run_enable;
+      pend_ecr    = 1'b0;
+      pend_nstart = 1'b0;
+      pend_sreset = 1'b0;
+      pend_step   = 1'b0;
+    end
+
+    if (opens) begin
+      model_nibble          = model_nibble + 1'b1;
+      model_orbit_in_nibble = 0;
+      model_restart         = 1'b1;
+      model_discard         = act;
+      model_nib_uncertain   = model_uncertain;
+      if (model_uncertain) cov_open_uncertain++;
+      expect_events.push_back('{EV_NIB_OPEN, NTAG_W'(model_nibble), 32'(model_nibble),
+                              32'(model_orbit)});
+      if (model_scan) begin
+        word           = '0;
+        word.scan      = 1'b1;
+        word.uncertain = model_uncertain;
+        word.step      = model_step;
+        expect_events.push_back('{EV_SCAN_OPEN, NTAG_W'(model_nibble), 32'(word), '0});
+      end
+    end else if (orbit_start) begin
+      model_orbit_in_nibble++;
+      model_restart = 1'b0;
+      model_discard = 1'b0;
+    end
+  endfunction
+
+  // Events of one crossing end may come in any order, except that the scan opening follows the
+  // nibble opening.
+  function automatic void compare_events();
+    int open_at;
+    int scan_at;
+    bit found;
+    open_at = -1;
+    scan_at = -1;
+    foreach (seen_events[i]) begin
+      if (seen_events[i].code == EV_NIB_OPEN) open_at = i;
+      if (seen_events[i].code == EV_SCAN_OPEN) scan_at = i;
+    end
+    if (scan_at >= 0 && scan_at < open_at) fail("EV_SCAN_OPEN before EV_NIB_OPEN");
+    foreach (seen_events[i]) begin
+      found = 1'b0;
+      for (int j = 0; j < expect_events.size(); j++) begin
+        if (expect_events[j] === seen_events[i]) begin
+          expect_events.delete(j);
+          found = 1'b1;
+          break;
+        end
+      end
+      if (!found)
+        fail($sformatf(
+             "unexpected event %s tag %0d a %h b %h",
+             seen_events[i].code.name(),
+             seen_events[i].tag,
+             seen_events[i].a,
+             seen_events[i].b
+             ));
+    end
+    foreach (expect_events[j])
+    fail($sformatf(
+         "missing event %s tag %0d a %h b %h",
+         expect_events[j].code.name(),
+         expect_events[j].tag,
+         expect_events[j].a,
+         expect_events[j].b
+         ));
+    expect_events.delete();
+    seen_events.delete();
+  endfunction
+
+  function automatic void compare_crossing();
+    if (int'(ctx.ctx.bunch) != model_bunch)
+      fail($sformatf("bunch %0d, expected %0d", ctx.ctx.bunch, model_bunch));
+    if (ctx.ctx.orbit != model_orbit)
+      fail($sformatf("orbit %0d, expected %0d", ctx.ctx.orbit, model_orbit));
+    if (ctx.ctx.run != model_run) fail($sformatf("run %0b, expected %0b", ctx.ctx.run, model_run));
+    if (ctx.soft_reset != model_soft_reset)
+      fail($sformatf("soft reset %0b, expected %0b", ctx.soft_reset, model_soft_reset));
+    if (stat.seq_scan != model_status())
+      fail($sformatf("scan status %h, expected %h", stat.seq_scan, model_status()));
+    if (model_run) begin
+      if (ctx.ctx.tag != NTAG_W'(model_nibble))
+        fail($sformatf("tag %0d, expected %0d", ctx.ctx.tag, NTAG_W'(model_nibble)));
+      if (ctx.ctx.restart != model_restart)
+        fail($sformatf("restart %0b, expected %0b", ctx.ctx.restart, model_restart));
+      if (ctx.ctx.discard != model_discard)
+        fail($sformatf("discard %0b, expected %0b", ctx.ctx.discard, model_discard));
+    end
+  endfunction
+
+  // The event of a crossing end appears from the second cycle of the next crossing, so the events
+  // seen up to and including a crossing's first cycle belong to the crossing end before the last.
+  always @(negedge clk) begin
+    if (rst_n && synced) begin
+      if (err.valid) seen_events.push_back(err.ev);
+      if (ctx.xing) begin
+        compare_events();
+        model_cross_end();
+        compare_crossing();
+      end
+    end
+  end
+
+  // STIMULUS
+  task automatic wait_xing();
+    do @(negedge clk); while (!ctx.xing);
+  endtask
+
+  // Waits for a run crossing of the model and returns at its pulse phase.
+  task automatic go_to(input int orbit_in_nibble, input int bunch);
+    do begin
+      wait_xing();
+      @(negedge clk);
+    end while (!(model_run && model_orbit_in_nibble == orbit_in_nibble && model_bunch == bunch));
+    repeat (PULSE_PHASE - 1) @(negedge clk);
+  endtask
+
+  task automatic go_to_bunch(input int bunch);
+    do begin
+      wait_xing();
+      @(negedge clk);
+    end while (model_bunch != bunch);
+    repeat (PULSE_PHASE - 1) @(negedge clk);
+  endtask
+
+  task automatic pulse_step(input logic [STEP_W-1:0] number);
+    fast.scan_step <= 1'b1;
+    fast.step      <= number;
+    if (model_scan) begin
+      pend_step        = 1'b1;
+      pend_step_number = number;
+      model_uncertain  = 1'b0;
+    end
+    @(negedge clk);
+    fast.scan_step <= 1'b0;
+    fast.step      <= '0;
+  endtask
+
+  task automatic pulse_flush();
+    fast.flush <= 1'b1;
+    if (model_scan) begin
+      model_uncertain = 1'b1;
+      if (model_run) begin
+        model_nib_uncertain = 1'b1;
+        model_flush_event   = 1'b1;
+      end
+    end
+    @(negedge clk);
+    fast.flush <= 1'b0;
+  endtask
+
+  task automatic pulse_ecr();
+    fast.ecr <= 1'b1;
+    pend_ecr = 1'b1;
+    @(negedge clk);
+    fast.ecr <= 1'b0;
+  endtask
+
+  task automatic pulse_soft_reset();
+    fast.soft_reset <= 1'b1;
+    pend_sreset = 1'b1;
+    @(negedge clk);
+    fast.soft_reset <= 1'b0;
+  endtask
+
+  task automatic pulse_nibble_start();
+    fast.nibble_start <= 1'b1;
+    pend_nstart = 1'b1;
+    @(negedge clk);
+    fast.nibble_start <= 1'b0;
+  endtask
+
+  task automatic set_scan_mode(input bit on);
+    scan_mode  = on;
+    model_scan = on;
+    if (!on) begin
+      model_uncertain = 1'b0;
+      pend_step       = 1'b0;
+    end
+  endtask
+
+  task automatic wait_orbits(input int count);
+    repeat (count * ORBIT_LEN) wait_xing();
+  endtask
+
+  task automatic expect_dut(input bit condition, input string message);
+    if (!condition) fail(message);
+  endtask
+
+  // SCENARIOS
+  task automatic step_outside_run();
+    go_to_bunch(4);
+    pulse_step(16'h0101);
+    go_to_bunch(2);
+    expect_dut(stat.seq_scan.step == 16'h0101 && !ctx.ctx.run,
+               "a step outside a run sets only the number");
+    pulse_flush();
+    go_to_bunch(2);
+    expect_dut(stat.seq_scan.uncertain, "a flush outside a run sets the sticky flag");
+  endtask
+
+  // A run start clears the number and the step accepted last clears the flag.
+  task automatic run_start_with_and_without_step();
+    go_to_bunch(6);
+    run_enable = 1'b1;
+    go_to(0, 2);
+    expect_dut(ctx.ctx.run && stat.seq_scan.step == '0 && stat.seq_scan.uncertain,
+               "a run start without a step clears the number and keeps the flag");
+    go_to(3, 5);
+    run_enable = 1'b0;
+    wait_orbits(1);
+    go_to_bunch(8);
+    expect_dut(!ctx.ctx.run, "a run stop acts at the next orbit start");
+    pulse_step(16'h0202);
+    run_enable = 1'b1;
+    go_to(0, 1);
+    expect_dut(ctx.ctx.run && stat.seq_scan.step == 16'h0202 && !stat.seq_scan.uncertain,
+               "a step acting with a run start gives its number");
+  endtask
+
+  task automatic step_in_ordinary_orbit();
+    go_to(5, 7);
+    pulse_step(16'h0303);
+    go_to(0, 0);
+    expect_dut(ctx.ctx.restart && ctx.ctx.discard && stat.seq_scan.step == 16'h0303,
+               "a step in an ordinary orbit opens a discard restart at the next orbit start");
+  endtask
+
+  task automatic step_in_restart_orbit();
+    int nibble_before;
+    go_to(0, 9);
+    nibble_before = int'(model_nibble);
+    pulse_step(16'h0404);
+    wait_orbits(1);
+    expect_dut(int'(model_nibble) == nibble_before + 1 && stat.seq_scan.step == 16'h0404,
+               "a step in a restart orbit acts when that orbit ends");
+  endtask
+
+  // An ECR sent with the step acts at the boundary as well.
+  task automatic step_in_last_orbit(input logic [STEP_W-1:0] number, input int bunch,
+                                    input bit with_ecr);
+    go_to((1 << nibble_size) - 1, bunch);
+    if (with_ecr) pulse_ecr();
+    pulse_step(number);
+    go_to(0, 2);
+    expect_dut(ctx.ctx.restart && ctx.ctx.discard && stat.seq_scan.step == number,
+               "a step at a boundary abandons the ended nibble");
+    if (with_ecr) expect_dut(ctx.ctx.orbit == '0, "an ECR acts with a step at a boundary");
+  endtask
+
+  task automatic step_at_held_boundary();
+    go_to((1 << nibble_size) - 1, 3);
+    tag_held[NTAG_W'(model_nibble+1)] = 1'b1;
+    pulse_step(16'h0606);
+    go_to(0, 2);
+    tag_held = '0;
+    expect_dut(ctx.ctx.discard && stat.seq_scan.step == 16'h0606,
+               "a boundary never waits for a held tag");
+  endtask
+
+  // The second step arrives in the restart orbit of the first and acts at the next orbit start.
+  // The third finds its tag held and waits until it is released.
+  task automatic back_to_back_steps();
+    int nibble_before;
+    go_to(4, 12);
+    pulse_step(16'h0707);
+    go_to(0, 4);
+    pulse_step(16'h0708);
+    go_to(0, 4);
+    expect_dut(ctx.ctx.discard && stat.seq_scan.step == 16'h0708,
+               "steps act at consecutive orbit starts");
+    tag_held[NTAG_W'(model_nibble+1)] = 1'b1;
+    nibble_before = int'(model_nibble);
+    pulse_step(16'h0709);
+    wait_orbits(3);
+    expect_dut(int'(model_nibble) == nibble_before && stat.seq_scan.step == 16'h0708,
+               "a step waits while its tag is held");
+    go_to_bunch(9);
+    tag_held = '0;
+    go_to(0, 1);
+    expect_dut(ctx.ctx.discard && stat.seq_scan.step == 16'h0709, "a waiting step acts at release");
+  endtask
+
+  task automatic replaced_step();
+    go_to(2, 3);
+    pulse_step(16'h0801);
+    go_to(2, 9);
+    pulse_step(16'h0802);
+    pulse_nibble_start();
+    go_to(0, 1);
+    expect_dut(stat.seq_scan.step == 16'h0802, "a later step replaces the number");
+  endtask
+
+  task automatic step_with_soft_reset();
+    go_to(3, 5);
+    pulse_soft_reset();
+    go_to(3, 8);
+    pulse_step(16'h0909);
+    go_to(0, 1);
+    expect_dut(stat.seq_scan.step == 16'h0909, "a step acting with a soft reset gives its number");
+    go_to(2, 5);
+    pulse_soft_reset();
+    go_to(0, 1);
+    expect_dut(stat.seq_scan.step == '0, "a soft reset alone clears the number");
+  endtask
+
+  task automatic flushes_around_step();
+    go_to(1, 6);
+    pulse_flush();
+    go_to(1, 8);
+    expect_dut(stat.seq_scan.uncertain, "a flush marks the running nibble");
+    go_to((1 << nibble_size) - 1, LAST_BUNCH);
+    pulse_flush();
+    go_to(0, 1);
+    expect_dut(stat.seq_scan.uncertain, "a nibble opened after a flush is uncertain");
+    go_to(2, 4);
+    pulse_step(16'h0A0A);
+    go_to(0, 1);
+    expect_dut(!stat.seq_scan.uncertain, "an accepted step clears the flag");
+    go_to(3, 4);
+    pulse_step(16'h0A0B);
+    go_to(3, 10);
+    pulse_flush();
+    go_to(0, 1);
+    expect_dut(stat.seq_scan.uncertain && stat.seq_scan.step == 16'h0A0B,
+               "a flush after an accepted step marks the step's nibble");
+  endtask
+
+  task automatic step_with_run_stop();
+    go_to(2, 6);
+    run_enable = 1'b0;
+    pulse_step(16'h0B0B);
+    go_to_bunch(2);
+    expect_dut(!ctx.ctx.run && stat.seq_scan.step == 16'h0B0B,
+               "a run stop with a step opens no nibble");
+  endtask
+
+  task automatic scan_mode_off();
+    logic [STEP_W-1:0] step_before;
+    set_scan_mode(1'b0);
+    go_to_bunch(3);
+    expect_dut(stat.seq_scan == ulm_scan_word_t'({16'd0, stat.seq_scan.step}),
+               "scan mode off clears the flag");
+    run_enable = 1'b1;
+    go_to(1, 5);
+    step_before = stat.seq_scan.step;
+    pulse_step(16'h0C0C);
+    pulse_flush();
+    wait_orbits(2);
+    expect_dut(stat.seq_scan.step == step_before && model_orbit_in_nibble == 3,
+               "a step is ignored with scan mode off");
+    go_to(4, 2);
+    run_enable = 1'b0;
+    wait_orbits(1);
+    go_to_bunch(4);
+    expect_dut(!ctx.ctx.run, "the run is stopped before the nibble size changes");
+  endtask
+
+  task automatic long_nibble();
+    nibble_size = NSIZE_W'(NSIZE_MAX);
+    set_scan_mode(1'b1);
+    go_to_bunch(5);
+    run_enable = 1'b1;
+    go_to(1000, 3);
+    pulse_flush();
+    go_to((1 << NSIZE_MAX) - 1, LAST_BUNCH);
+    pulse_step(16'hFFFF);
+    go_to(0, 2);
+    expect_dut(ctx.ctx.discard && stat.seq_scan.step == 16'hFFFF && !stat.seq_scan.uncertain,
+               "a step on the last crossing of a 4096-orbit nibble acts at its boundary");
+  endtask
+
+  // MAIN
+  initial begin
+    rst_n             = 1'b0;
+    tag_held          = '0;
+    run_enable        = 1'b0;
+    scan_mode         = 1'b1;
+    nibble_size       = NSIZE_W'(NSIZE_SCAN_MIN);
+    fast.bcr          = 1'b0;
+    fast.ecr          = 1'b0;
+    fast.soft_reset   = 1'b0;
+    fast.nibble_start = 1'b0;
+    fast.scan_step    = 1'b0;
+    fast.step         = '0;
+    fast.flush        = 1'b0;
+    errors            = 0;
+    synced            = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Take the counters over once the first crossing has passed.
+    repeat (3) wait_xing();
+    model_bunch                                     = int'(ctx.ctx.bunch);
+    model_orbit                                     = ctx.ctx.orbit;
+    model_nibble                                    = '1;
+    model_orbit_in_nibble                           = 0;
+    model_restart                                   = 1'b0;
+    model_discard                                   = 1'b0;
+    model_run                                       = 1'b0;
+    model_soft_reset                                = 1'b0;
+    model_scan                                      = 1'b1;
+    model_uncertain                                 = 1'b0;
+    model_nib_uncertain                             = 1'b0;
+    model_step                                      = '0;
+    model_flush_event                               = 1'b0;
+    {pend_ecr, pend_nstart, pend_sreset, pend_step} = '0;
+    pend_step_number                                = '0;
+    @(posedge clk);
+    synced = 1'b1;
+
+    $display("n = %0d", nibble_size);
+    step_outside_run();
+    run_start_with_and_without_step();
+    step_in_ordinary_orbit();
+    step_in_restart_orbit();
+    step_in_last_orbit(16'h0501, 7, 1'b0);
+    step_in_last_orbit(16'h0502, LAST_BUNCH, 1'b0);
+    step_in_last_orbit(16'h0503, 9, 1'b1);
+    step_at_held_boundary();
+    back_to_back_steps();
+    replaced_step();
+    step_with_soft_reset();
+    flushes_around_step();
+    step_with_run_stop();
+    scan_mode_off();
+    $display("n = %0d", NSIZE_MAX);
+    long_nibble();
+    wait_orbits(2);
+
+    if (cov_step_act == 0) fail("no step acted");
+    if (cov_step_boundary < 3) fail("fewer than three steps acted at a boundary");
+    if (cov_step_held_boundary == 0) fail("no step acted at a boundary with a held tag");
+    if (cov_step_wait == 0) fail("no step waited for a held tag");
+    if (cov_step_sreset == 0) fail("no step acted with a soft reset");
+    if (cov_step_stop == 0) fail("no step acted with a run stop");
+    if (cov_step_idle == 0) fail("no step acted outside a run");
+    if (cov_step_run_start == 0) fail("no step acted with a run start");
+    if (cov_open_uncertain == 0) fail("no nibble opened uncertain");
+    if (cov_flush_event < 3) fail("fewer than three flushes raised an event");
+    $display("steps acted %0d, at a boundary %0d, waited %0d crossings", cov_step_act,
+             cov_step_boundary, cov_step_wait);
+    if (errors == 0) $display("RESULT: PASS tb_orbit_seq");
+    else $display("RESULT: FAIL tb_orbit_seq with %0d errors", errors);
+    $finish;
+  end
+
+endmodule
