@@ -724,6 +724,8 @@ module ulm_orbit_seq (
       };
       if (slot_e'(i) == SLOT_OPEN) slot_ev[i].a = slot_store_q.open_a;
       if (slot_e'(i) == SLOT_SCAN_OPEN) slot_ev[i].a = slot_store_q.scan_a;
+      // The scan events carry no b, so the stored b of their slots is never read.
+      if (slot_e'(i) == SLOT_SCAN_OPEN || slot_e'(i) == SLOT_UNCERTAIN) slot_ev[i].b = 32'd0;
     end
   end
 
