@@ -60,7 +60,9 @@ module tb_orbit_seq;
     if (cycle > WATCHDOG) $fatal(1, "watchdog expired");
   end
 
-  always @(negedge clk) bx_strobe <= (cycle % NUM_PHASES) == 0;
+  bit stray_strobe;
+
+  always @(negedge clk) bx_strobe <= ((cycle % NUM_PHASES) == 0) || stray_strobe;
 
   // On-time BCRs keep the flywheel quiet, so every event the sequencer raises here is a scan or
   // opening event.
@@ -84,6 +86,7 @@ module tb_orbit_seq;
   bit                        model_nib_uncertain;
   logic       [  STEP_W-1:0] model_step;
   bit                        model_flush_event;
+  bit                        model_mark;
   bit                        pend_ecr;
   bit                        pend_nstart;
   bit                        pend_sreset;
@@ -104,6 +107,7 @@ module tb_orbit_seq;
   int                        cov_step_run_start;
   int                        cov_flush_event;
   int                        cov_open_uncertain;
+  int                        cov_step_after_mark;
 
   function automatic void fail(string message);
     errors++;
@@ -133,11 +137,12 @@ module tb_orbit_seq;
 
     bunch_next = (model_bunch + 1 >= ORBIT_LEN) ? 0 : model_bunch + 1;
     orbit_start = (bunch_next == 0);
-    boundary = orbit_start && model_run && (model_orbit_in_nibble >= (1 << nibble_size) - 1);
+    boundary = orbit_start && model_run && !model_mark &&
+        (model_orbit_in_nibble >= (1 << nibble_size) - 1);
     held = tag_held[NTAG_W'(model_nibble+1)];
     tag_wait = held && run_enable && !pend_sreset && (!model_run || pend_nstart || pend_step);
     commands = pend_ecr || pend_nstart || pend_sreset || pend_step || (run_enable != model_run);
-    if (!orbit_start) act = 1'b0;
+    if (!orbit_start || model_mark) act = 1'b0;
     else if (boundary) act = pend_step;
     else act = !tag_wait && commands;
     run_start = act && run_enable && !model_run;
@@ -149,6 +154,12 @@ module tb_orbit_seq;
       cov_flush_event++;
     end
     model_flush_event = 1'b0;
+    if (model_mark) begin
+      expect_events.push_back('{EV_STROBE, NTAG_W'(model_nibble), '0,
+                              {20'(model_orbit_in_nibble), 12'(model_bunch)}});
+      if (orbit_start && pend_step) cov_step_after_mark++;
+    end
+    model_mark = 1'b0;
 
     if (orbit_start && tag_wait && !boundary && pend_step) cov_step_wait++;
     if (act && pend_step) begin
@@ -507,6 +518,40 @@ module tb_orbit_seq;
                "a run stop with a step opens no nibble");
   endtask
 
+  // A stray strobe in the last crossing of an orbit marks it, so a step pending there waits one
+  // more orbit. At a boundary the marked nibble runs one orbit long and then ends with the step.
+  task automatic strobe_mark();
+    stray_strobe = 1'b1;
+    model_mark   = model_run;
+    @(negedge clk);
+    stray_strobe = 1'b0;
+  endtask
+
+  task automatic step_after_marked_crossing();
+    int nibble_before;
+    go_to(5, 10);
+    nibble_before = int'(model_nibble);
+    pulse_step(16'h0D01);
+    go_to(5, LAST_BUNCH);
+    strobe_mark();
+    go_to(6, 2);
+    expect_dut(int'(model_nibble) == nibble_before && ctx.ctx.nib_bad,
+               "no step acts after a marked crossing");
+    wait_orbits(1);
+    expect_dut(int'(model_nibble) == nibble_before + 1 && stat.seq_scan.step == 16'h0D01,
+               "the step acts at the next orbit start");
+    nibble_before = int'(model_nibble);
+    go_to((1 << nibble_size) - 1, 6);
+    pulse_step(16'h0D02);
+    go_to((1 << nibble_size) - 1, LAST_BUNCH);
+    strobe_mark();
+    go_to(1 << nibble_size, 2);
+    expect_dut(int'(model_nibble) == nibble_before, "a marked nibble runs one orbit long");
+    wait_orbits(1);
+    expect_dut(ctx.ctx.discard && stat.seq_scan.step == 16'h0D02,
+               "the step acts where the marked nibble ends");
+  endtask
+
   task automatic scan_mode_off();
     logic [STEP_W-1:0] step_before;
     set_scan_mode(1'b0);
@@ -556,6 +601,7 @@ module tb_orbit_seq;
     fast.scan_step    = 1'b0;
     fast.step         = '0;
     fast.flush        = 1'b0;
+    stray_strobe      = 1'b0;
     errors            = 0;
     synced            = 1'b0;
     repeat (5) @(negedge clk);
@@ -563,21 +609,25 @@ module tb_orbit_seq;
 
     // Take the counters over once the first crossing has passed.
     repeat (3) wait_xing();
-    model_bunch                                     = int'(ctx.ctx.bunch);
-    model_orbit                                     = ctx.ctx.orbit;
-    model_nibble                                    = '1;
-    model_orbit_in_nibble                           = 0;
-    model_restart                                   = 1'b0;
-    model_discard                                   = 1'b0;
-    model_run                                       = 1'b0;
-    model_soft_reset                                = 1'b0;
-    model_scan                                      = 1'b1;
-    model_uncertain                                 = 1'b0;
-    model_nib_uncertain                             = 1'b0;
-    model_step                                      = '0;
-    model_flush_event                               = 1'b0;
-    {pend_ecr, pend_nstart, pend_sreset, pend_step} = '0;
-    pend_step_number                                = '0;
+    model_bunch = int'(ctx.ctx.bunch);
+    model_orbit = ctx.ctx.orbit;
+    model_nibble = '1;
+    model_orbit_in_nibble = 0;
+    model_restart = 1'b0;
+    model_discard = 1'b0;
+    model_run = 1'b0;
+    model_soft_reset = 1'b0;
+    model_scan = 1'b1;
+    model_uncertain = 1'b0;
+    model_nib_uncertain = 1'b0;
+    model_step = '0;
+    model_flush_event = 1'b0;
+    model_mark = 1'b0;
+    pend_ecr = 1'b0;
+    pend_nstart = 1'b0;
+    pend_sreset = 1'b0;
+    pend_step = 1'b0;
+    pend_step_number = '0;
     @(posedge clk);
     synced = 1'b1;
 
@@ -594,6 +644,7 @@ module tb_orbit_seq;
     replaced_step();
     step_with_soft_reset();
     flushes_around_step();
+    step_after_marked_crossing();
     step_with_run_stop();
     scan_mode_off();
     $display("n = %0d", NSIZE_MAX);
@@ -610,6 +661,7 @@ module tb_orbit_seq;
     if (cov_step_run_start == 0) fail("no step acted with a run start");
     if (cov_open_uncertain == 0) fail("no nibble opened uncertain");
     if (cov_flush_event < 3) fail("fewer than three flushes raised an event");
+    if (cov_step_after_mark < 2) fail("fewer than two steps met a marked crossing");
     $display("steps acted %0d, at a boundary %0d, waited %0d crossings", cov_step_act,
              cov_step_boundary, cov_step_wait);
     if (errors == 0) $display("RESULT: PASS tb_orbit_seq");
