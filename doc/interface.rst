@@ -315,8 +315,10 @@ last bit of an accepted ``SCAN_STEP`` and while scan mode is off. A frame lost i
 flush was already covered by that flush.
 
 With scan mode off a well-formed ``SCAN_STEP`` does nothing and is counted in ``RFC_STEP_IGNORED``. The
-scan word of every record is then 0. ``SCAN_STATUS`` gives the scan word of the running nibble, or
-outside a run the step number and flag that the next nibble would take.
+scan word of every record is then 0, and a step still pending when scan mode is switched off is
+dropped. ``SCAN_STATUS`` gives the scan mode, the step number and, during a run, the running nibble's
+step-uncertain bit, or outside a run the sticky flag. Note that a step acting outside a run only sets
+the number that ``SCAN_STATUS`` shows, because the run start clears it unless a step acts with it.
 
 Bunch-counter reset
 ~~~~~~~~~~~~~~~~~~~
