@@ -45,6 +45,7 @@ module ulm_regfile (
   logic is_selftest;
   logic is_status;
   logic is_result;
+  logic is_scan_status;
   logic is_config;
   logic is_rf_count;
   logic is_em_count;
@@ -59,14 +60,16 @@ module ulm_regfile (
   assign is_selftest = addr_q == REG_SELFTEST;
   assign is_status = addr_q == REG_STATUS;
   assign is_result = addr_q == REG_SELFTEST_RESULT;
+  assign is_scan_status = addr_q == REG_SCAN_STATUS;
   assign is_config   = ((addr_q >= REG_ORBIT_LEN) && (addr_q <= REG_OOT_WINDOW1)) ||
-      (addr_q[REG_ADDR_W-1:2] == REG_CHAN_MASK[REG_ADDR_W-1:2]) ||
+      (addr_q[REG_ADDR_W-1:2] == REG_CHAN_MASK[REG_ADDR_W-1:2]) || (addr_q == REG_SCAN_CONTROL) ||
       (addr_q[REG_ADDR_W-1:4] == REG_GROUP_MASK[REG_ADDR_W-1:4]);
   assign is_rf_count = addr_q[REG_ADDR_W-1:4] == REG_RF_COUNT[REG_ADDR_W-1:4];
   assign is_em_count = addr_q[REG_ADDR_W-1:6] == REG_EM_COUNT[REG_ADDR_W-1:6];
   assign is_coef     = ((addr_q >= REG_COEF_H) && (addr_q <= COEF_GAIN_LAST)) ||
       ((addr_q >= REG_COEF_FILL) && (addr_q <= COEF_FILL_LAST));
-  assign is_read_only = is_id || is_status || is_result || is_rf_count || is_em_count;
+  assign is_read_only = is_id || is_status || is_result || is_scan_status || is_rf_count ||
+      is_em_count;
   assign is_mapped = is_read_only || is_control || is_clear || is_selftest || is_config || is_coef;
 
   // H and gain words sit below the fill words in the store, in register order.
@@ -87,6 +90,7 @@ module ulm_regfile (
   logic                   orbit_legal;
   logic     [NSIZE_W-1:0] nsize_wdata;
   logic     [    K_W-1:0] k_wdata;
+  logic                   nsize_short;
 
   assign selftest_active = stat.em_selftest_busy || selftest_start;
   assign idle = stat.seq_idle && stat.acc_idle && stat.aux_idle && stat.mu_idle && stat.ag_idle &&
@@ -97,11 +101,18 @@ module ulm_regfile (
 
   assign nsize_wdata = wdata_q[NSIZE_W-1:0];
   assign k_wdata = wdata_q[K_W-1:0];
+  assign nsize_short = cfg_voted.nibble_size < NSIZE_W'(NSIZE_MIN);
+
+  // A nibble size below 8 needs scan mode, so either register refuses a write that would leave
+  // the pair in that state. The check uses the voted value of the other register.
   always_comb begin
     value_legal = 1'b1;
     if (addr_q == REG_NIBBLE_SIZE)
-      value_legal = (nsize_wdata >= NSIZE_W'(NSIZE_MIN)) && (nsize_wdata <= NSIZE_W'(NSIZE_MAX));
+      value_legal = (nsize_wdata >= NSIZE_W'(NSIZE_SCAN_MIN)) &&
+          (nsize_wdata <= NSIZE_W'(NSIZE_MAX)) &&
+          ((nsize_wdata >= NSIZE_W'(NSIZE_MIN)) || cfg_voted.scan_mode);
     else if (addr_q == REG_AFTERGLOW_K) value_legal = k_wdata <= K_W'(K_MAX);
+    else if (addr_q == REG_SCAN_CONTROL) value_legal = wdata_q[0] || !nsize_short;
   end
 
   assign orbit_legal = (cfg_voted.orbit_len >= LEN_W'(MIN_ORBIT)) &&
@@ -200,6 +211,7 @@ module ulm_regfile (
     count_event[RFC_CFG_VOTE]         = config_mismatch;
     count_event[RFC_COEF_VOTE]        = coef_repair;
     count_event[RFC_BAD_ADDR]         = bad_address;
+    count_event[RFC_STEP_IGNORED]     = reg_bus.step_seen && !cfg_voted.scan_mode;
   end
 
   always_ff @(posedge clk) begin
@@ -241,6 +253,7 @@ module ulm_regfile (
     else if (is_control) local_rdata = REG_DATA_W'(run_enable);
     else if (is_status) local_rdata = status_word;
     else if (is_result) local_rdata = stat.em_selftest_fail;
+    else if (is_scan_status) local_rdata = stat.seq_scan;
     else if (is_config) local_rdata = config_rdata;
     else if (is_rf_count) local_rdata = rf_count[addr_q[COUNT_IDX_W-1:0]];
     else if (is_em_count) local_rdata = stat.cnt_data;

@@ -58,7 +58,11 @@ module ulm_regfile_checker
 
   // CONFIGURATION RANGES
   a_nibble_size_range :
-  assert property (cfg.nibble_size >= NSIZE_W'(NSIZE_MIN) && cfg.nibble_size <= NSIZE_W'(NSIZE_MAX));
+  assert property (cfg.nibble_size >= NSIZE_W'(NSIZE_SCAN_MIN) &&
+      cfg.nibble_size <= NSIZE_W'(NSIZE_MAX));
+
+  a_short_nibble_in_scan :
+  assert property (cfg.nibble_size < NSIZE_W'(NSIZE_MIN) |-> cfg.scan_mode);
 
   a_afterglow_k_range :
   assert property (cfg.afterglow_k <= K_W'(K_MAX));

@@ -49,6 +49,7 @@ module ulm_regfile_config
   logic [      STRAY_W-1:0] stray;
   logic [   NUM_GROUPS-1:0] group_enable;
   logic                     sec_aux;
+  logic                     scan_mode;
   logic [    NUM_PORTS-1:0] le_scan_ports;
   logic [BYTE_FIELDS_W-1:0] port_delay      [          2];
   logic [BYTE_FIELDS_W-1:0] le_window       [          2];
@@ -57,7 +58,7 @@ module ulm_regfile_config
   logic [   REG_DATA_W-1:0] chan_mask       [ CHAN_WORDS];
   logic [   REG_DATA_W-1:0] group_mask      [GMASK_WORDS];
 
-  logic [              7:0] copy_mismatch;
+  logic [              8:0] copy_mismatch;
   logic [              1:0] delay_mismatch;
   logic [              1:0] window_mismatch;
   logic [              1:0] pair_mismatch;
@@ -182,6 +183,18 @@ module ulm_regfile_config
   ulm_tmr_reg #(
       .WIDTH(1),
       .RESET(1'b0)
+  ) u_scan_control (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (we && (addr == REG_SCAN_CONTROL)),
+      .wdata   (wdata[0]),
+      .q       (scan_mode),
+      .mismatch(copy_mismatch[8])
+  );
+
+  ulm_tmr_reg #(
+      .WIDTH(1),
+      .RESET(1'b0)
   ) u_run_enable (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -287,6 +300,7 @@ module ulm_regfile_config
     cfg.stray_frac      = stray[7:0];
     cfg.group_enable    = group_enable;
     cfg.sec_aux         = sec_aux;
+    cfg.scan_mode       = scan_mode;
     cfg.le_scan_ports   = le_scan_ports;
     for (int p = 0; p < NUM_PORTS; p++) begin
       cfg.port_delay[p] = port_delay[p/PORTS_PER_WORD][6*(p%PORTS_PER_WORD)+:DELAY_W];
@@ -344,6 +358,7 @@ module ulm_regfile_config
       REG_COINC_PAIR1:     rdata = spread_pairs(coinc_pair[1]);
       REG_OOT_WINDOW0:     rdata = spread_bytes(oot_window[0]);
       REG_OOT_WINDOW1:     rdata = spread_bytes(oot_window[1]);
+      REG_SCAN_CONTROL:    rdata = REG_DATA_W'(scan_mode);
       default: begin
         if (addr[REG_ADDR_W-1:2] == REG_CHAN_MASK[REG_ADDR_W-1:2]) rdata = chan_mask[addr[1:0]];
         else if (addr[REG_ADDR_W-1:4] == REG_GROUP_MASK[REG_ADDR_W-1:4])
