@@ -57,7 +57,7 @@ module ulm_fmt_fields #(
   localparam int ADDR_W = $clog2(NUM_SLOTS);
   localparam int UNTRUSTED_WORDS = (NUM_SLOTS + 31) / 32;
   localparam int NUM_INTEGRALS = 2 * NUM_GROUPS;
-  localparam int MAP_WORDS = REC_MAP_WORDS + 2;  // with nibble and first orbit
+  localparam int MAP_WORDS = $bits(ulm_map_t) / 32;  // words 7 to 17, nibble and first orbit
 
   // HEADER FIELDS
   logic [NUM_REC_SLOTS-1:0][     LEN_W-1:0] slot_len;
@@ -246,10 +246,9 @@ module ulm_fmt_fields #(
     header[REC_VALID_MASK] = slot_mask[send_slot];
     header[REC_SKIP] = slot_skip[send_slot];
     header[REC_PEDESTAL] = 32'(signed'(slot_pedestal[send_slot]));
-    for (int w = 0; w < REC_MAP_WORDS; w++) begin
-      header[REC_MAP+w] = map_flat[(REC_MAP_WORDS-w)*32-1-:32];
+    for (int w = REC_MAP; w <= REC_SCAN; w++) begin
+      header[w] = map_flat[32*(REC_SCAN-w)+:32];
     end
-    header[REC_SCAN] = '0;
   end
 
   // PARITY CHECKS

@@ -200,7 +200,7 @@ module tb_formatter;
     logic ag_flag[];
     logic [31:0] integral[64];
     logic [15:0] pedestal;
-    logic [31:0] map_words[12];
+    logic [31:0] map_words[13];  // nibble, first orbit, record words 7 to 17
     logic aux_on;  // record carries the auxiliary section
     ulm_aux_word_t aux_word[];  // as driven on the readout, flips included
     logic [1:0] aux_status[];  // status expected for each bunch
@@ -264,8 +264,7 @@ module tb_formatter;
       words.push_back(mask);
       words.push_back(skip);
       words.push_back({{16{pedestal[15]}}, pedestal});
-      for (int w = 0; w < 10; w++) words.push_back(map_words[2+w]);
-      words.push_back(32'h0);
+      for (int w = 0; w < 11; w++) words.push_back(map_words[2+w]);
       sbe_count = 0;
       dbe_count = 0;
       first_dbe = -1;
@@ -507,8 +506,9 @@ module tb_formatter;
         while (map_hold) @(posedge clk);
         // a request abandoned by a soft reset gets no answer
         if ((send_order.size() != 0) && (send_order[0] == n)) begin
-          for (int w = 0; w < 12; w++) n.map_words[w] = $urandom();
+          for (int w = 0; w < 13; w++) n.map_words[w] = $urandom();
           n.map_words[0][NTAG_W-1:0] = n.tag;
+          if ($urandom_range(0, 3) == 0) n.map_words[12] = '0;
           if (map_wrong_tag) begin
             n.map_words[0][NTAG_W-1:0] = n.tag + 1'b1;
             n.header_parity = 1'b1;
@@ -527,7 +527,8 @@ module tb_formatter;
             n.map_words[8],
             n.map_words[9],
             n.map_words[10],
-            n.map_words[11]
+            n.map_words[11],
+            n.map_words[12]
           };
           sending = n;
           @(posedge clk);
@@ -1345,6 +1346,27 @@ module tb_formatter;
     expected_records++;
     wait_records(expected_records);
     expect_event(EV_PARITY, n.tag, FIELD_HEADER, -1, "map copy while sending");
+
+    // the scan word is covered by the same check
+    run_nibble(n, taken);
+    wait (received.size() >= 40);
+    @(negedge clk);
+    dut.u_fields.map_q.scan.step[7] = ~dut.u_fields.map_q.scan.step[7];
+    n.header_parity = 1'b1;
+    expected_records++;
+    wait_records(expected_records);
+    expect_event(EV_PARITY, n.tag, FIELD_HEADER, -1, "scan word of the map copy while sending");
+
+    // a scan word flipped before it leaves goes out as stored, with the trailer bit set
+    run_nibble(n, taken);
+    wait (received.size() >= 8);
+    @(negedge clk);
+    dut.u_fields.map_q.scan.step[3] = ~dut.u_fields.map_q.scan.step[3];
+    n.map_words[12][3] = ~n.map_words[12][3];
+    n.header_parity = 1'b1;
+    expected_records++;
+    wait_records(expected_records);
+    expect_event(EV_PARITY, n.tag, FIELD_HEADER, -1, "scan word before it is sent");
 
     // the map of another nibble, as after an upset in the request tag
     map_wrong_tag = 1'b1;
