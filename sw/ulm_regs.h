@@ -10,7 +10,9 @@
 #define ULM_NUM_GROUPS      32u
 #define ULM_MIN_ORBIT       80u
 #define ULM_NSIZE_MIN       8u
+#define ULM_NSIZE_SCAN_MIN  4u    /* with SCAN_CONTROL bit 0 set */
 #define ULM_NSIZE_MAX       12u
+#define ULM_STEP_BITS       16u
 #define ULM_K_MAX           128u
 #define ULM_IDLE_GUARD      8u
 #define ULM_SURVEILLANCE    171u
@@ -26,8 +28,10 @@
 #define ULM_OPC_NSTART      0xEEu
 #define ULM_OPC_WRITE       0xDBu
 #define ULM_OPC_READ        0x94u
+#define ULM_OPC_STEP        0xB3u
 #define ULM_FRAME_FAST_BITS  8u
 #define ULM_FRAME_READ_BITS  32u
+#define ULM_FRAME_STEP_BITS  32u
 #define ULM_FRAME_WRITE_BITS 64u
 
 /* REGISTER MAP */
@@ -37,6 +41,7 @@
 #define ULM_REG_SELFTEST        0x003u
 #define ULM_REG_STATUS          0x004u
 #define ULM_REG_SELFTEST_RESULT 0x005u
+#define ULM_REG_SCAN_STATUS     0x006u
 #define ULM_REG_ORBIT_LEN       0x010u
 #define ULM_REG_BC_OFFSET       0x011u
 #define ULM_REG_NIBBLE_SIZE     0x012u
@@ -54,6 +59,7 @@
 #define ULM_REG_OOT_WINDOW0     0x01Eu
 #define ULM_REG_OOT_WINDOW1     0x01Fu
 #define ULM_REG_CHAN_MASK(i)    (0x020u + (i))   /* i = 0..3 */
+#define ULM_REG_SCAN_CONTROL    0x024u
 #define ULM_REG_GROUP_MASK(i)   (0x030u + (i))   /* i = 0..15 */
 #define ULM_REG_RF_COUNT(i)     (0x040u + (i))   /* i = 0..15 */
 #define ULM_REG_EM_COUNT(code)  (0x080u + (code)) /* code = 0..63 */
@@ -74,6 +80,8 @@
 #define ULM_RST_GROUP_ENABLE    0xFFFFFFFFu
 #define ULM_RST_LE_WINDOW       0x38383838u
 #define ULM_RST_RECORD_SECTIONS 0u
+#define ULM_RST_SCAN_CONTROL    0u
+#define ULM_RST_SCAN_STATUS     0u
 #define ULM_RST_LE_SCAN_PORTS   0x000000FFu
 #define ULM_RST_COINC_PAIR      0u
 #define ULM_RST_OOT_WINDOW      0x07070707u   /* empty window */
@@ -130,6 +138,7 @@
 #define ULM_OOT_FIRST_SHIFT     0u        /* OOT_WINDOW bytes, laid out as LE_WINDOW */
 #define ULM_OOT_LAST_SHIFT      3u
 #define ULM_SECTIONS_AUX        (1u << 0)
+#define ULM_SCAN_CONTROL_SCAN   (1u << 0)
 #define ULM_LE_SCAN_PORTS_MASK  0xFFu
 #define ULM_NUM_COINC           4u
 #define ULM_COINC_PAIR_SHIFT(j) (16u * ((j) & 1u))  /* word 0 for pairs 0, 1, word 1 for 2, 3 */
@@ -150,6 +159,7 @@
 #define ULM_RFC_CFG_VOTE         8u
 #define ULM_RFC_COEF_VOTE        9u
 #define ULM_RFC_BAD_ADDR         10u
+#define ULM_RFC_STEP_IGNORED     11u
 
 /* EVENT CODES */
 #define ULM_EV_NONE          0u
@@ -175,6 +185,9 @@
 #define ULM_EV_PARITY        20u
 #define ULM_EV_AUX_SBE       21u
 #define ULM_EV_AUX_DBE       22u
+#define ULM_EV_SCAN_OPEN     23u
+#define ULM_EV_STEP_UNCERTAIN 24u
+#define ULM_NUM_EV_CODES     25u
 
 /* RECORD LAYOUT */
 #define ULM_REC_MAGIC        0xA7u
@@ -213,9 +226,10 @@
 #define ULM_GEO_NSIZE_MASK     0xFu
 #define ULM_GEO_LEN_MASK       0x1FFFu
 
-/* scan word, 0 in this release */
+/* scan word: record word 17, SCAN_STATUS and the a field of EV_SCAN_OPEN */
 #define ULM_SCAN_ENABLE        (1u << 31)
 #define ULM_SCAN_STEP_UNCERTAIN (1u << 30)
+#define ULM_SCAN_STEP_SHIFT    0u
 #define ULM_SCAN_STEP_MASK     0xFFFFu
 
 /* bunch words */
