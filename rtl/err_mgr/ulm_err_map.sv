@@ -20,7 +20,8 @@ module ulm_err_map
   localparam int INC_W = $clog2(NUM_SOURCES + 1);
   localparam int POS_W = 15;  // {port, bunch} of an event
   localparam int MAP_WORDS = $bits(ulm_map_t) / 32;
-  localparam int LAST_MAP_WORD = REC_MAP + REC_MAP_WORDS - 1;  // record word of flat word 0
+  localparam int FLAT0_WORD = REC_SCAN;  // record word of flat word 0
+  localparam int UNCERTAIN_BIT = 30;  // step_uncertain in the scan word
 
   ulm_map_t map_q;
 
@@ -110,6 +111,9 @@ module ulm_err_map
     logic [BUNCH_W-1:0]  slot_a;
     logic                aux_seen;
     logic [BUNCH_W-1:0]  aux_a;
+    logic                scan_seen;
+    logic [31:0]         scan_a;
+    logic                any_uncertain;
   } decode_t;
 
   logic    [NUM_SOURCES-1:0]                  hit;
@@ -133,6 +137,8 @@ module ulm_err_map
   logic    [NUM_SOURCES-1:0]                  is_ag_parity;
   logic    [NUM_SOURCES-1:0]                  is_aux_sbe;
   logic    [NUM_SOURCES-1:0]                  is_aux_dbe;
+  logic    [NUM_SOURCES-1:0]                  is_scan_open;
+  logic    [NUM_SOURCES-1:0]                  is_uncertain;
   logic    [NUM_SOURCES-1:0][NUM_SOURCES-1:0] event_before;  // [s][t]: s comes before t
   logic    [NUM_SOURCES-1:0][NUM_SOURCES-1:0] bunch_before;
   logic    [NUM_SOURCES-1:0]                  open_pick;
@@ -141,6 +147,7 @@ module ulm_err_map
   logic    [NUM_SOURCES-1:0]                  excl_pick;
   logic    [NUM_SOURCES-1:0]                  slot_pick;
   logic    [NUM_SOURCES-1:0]                  aux_pick;
+  logic    [NUM_SOURCES-1:0]                  scan_pick;
   decode_t                                    found;
   decode_t                                    found_q;
 
@@ -169,6 +176,8 @@ module ulm_err_map
       is_ag_parity[s]   = is_parity[s] && (ev[s].a[31:28] == UNIT_AG);
       is_aux_sbe[s]     = hit[s] && (ev[s].code == EV_AUX_SBE);
       is_aux_dbe[s]     = hit[s] && (ev[s].code == EV_AUX_DBE);
+      is_scan_open[s]   = hit[s] && (ev[s].code == EV_SCAN_OPEN);
+      is_uncertain[s]   = hit[s] && (ev[s].code == EV_STEP_UNCERTAIN);
     end
   end
 
@@ -188,9 +197,11 @@ module ulm_err_map
   end
 
   // SEARCH
-  // The last opening wins and the first jump or strobe mismatch gives the position.
+  // The last opening and the last scan word win, and the first jump or strobe mismatch gives the
+  // position.
   always_comb begin
     open_pick = highest_one(is_open);
+    scan_pick = highest_one(is_scan_open);
     jump_pick = lowest_one(is_jump | is_strobe);
     hist_pick = first_source(is_hist_dbe, event_before);
     excl_pick = first_source(is_excluded, event_before);
@@ -210,6 +221,7 @@ module ulm_err_map
       if (excl_pick[s]) found.excl_a = found.excl_a | ev[s].a[POS_W-1:0];
       if (slot_pick[s]) found.slot_a = found.slot_a | ev[s].a[BUNCH_W-1:0];
       if (aux_pick[s]) found.aux_a = found.aux_a | ev[s].a[BUNCH_W-1:0];
+      if (scan_pick[s]) found.scan_a = found.scan_a | ev[s].a;
     end
 
     found.open          = is_open != '0;
@@ -226,6 +238,8 @@ module ulm_err_map
     found.excl_seen     = is_excluded != '0;
     found.slot_seen     = is_slot_dbe != '0;
     found.aux_seen      = is_aux_dbe != '0;
+    found.scan_seen     = is_scan_open != '0;
+    found.any_uncertain = is_uncertain != '0;
 
     found.inc_bcr       = INC_W'($countones(is_early | is_late | is_missing));
     found.inc_hist_sbe  = INC_W'($countones(is_hist_sbe));
@@ -257,14 +271,18 @@ module ulm_err_map
   assign decode_bad = found_par_q ^ (^found_q);
 
   // REOPENING
-  // An opening of a held tag keeps the map and stores the new nibble's number and first orbit, which
-  // the map takes when it is released. The flag is triplicated, because a false one would renumber
-  // the map of the nibble in progress. The stored words carry one parity bit each.
+  // An opening of a held tag keeps the map and stores the new nibble's number, first orbit and scan
+  // word, which the map takes when it is released. The scan word follows its opening by at least one
+  // cycle, so it goes to the store while a reopening waits and to the map once it is released. The
+  // flag is triplicated, because a false one would renumber the map of the nibble in progress. The
+  // stored words carry one parity bit each.
   typedef struct packed {
     logic [NIBBLE_W-1:0] nibble;
     logic [ORBIT_W-1:0]  orbit;
+    ulm_scan_word_t      scan;
     logic                nibble_par;
     logic                orbit_par;
+    logic                scan_par;
   } reopen_t;
 
   reopen_t reopen_store;
@@ -274,6 +292,8 @@ module ulm_err_map
   logic    reopen_now;
   logic    release_now;
   logic    use_store;
+  logic    reopen_wait;
+  logic    scan_to_store;
   /* verilator lint_off UNUSEDSIGNAL */
   logic    reopen_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -284,6 +304,8 @@ module ulm_err_map
   assign use_store   = reopen_q && !reopen_now;
   assign release_now = !flush && (reopen_q || reopen_now) && (take || !held);
   assign reopen_d    = !flush && !release_now && (reopen_q || reopen_now);
+  assign reopen_wait = !flush && (reopen_q || reopen_now);
+  assign scan_to_store = reopen_wait && found_q.scan_seen;
 
   ulm_tmr_reg #(
       .WIDTH(1)
@@ -299,11 +321,20 @@ module ulm_err_map
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reopen_store <= '0;
-    end else if (reopen_now) begin
-      reopen_store.nibble     <= found_q.open_nibble;
-      reopen_store.orbit      <= found_q.open_orbit;
-      reopen_store.nibble_par <= ^found_q.open_nibble;
-      reopen_store.orbit_par  <= ^found_q.open_orbit;
+    end else begin
+      if (reopen_now) begin
+        reopen_store.nibble     <= found_q.open_nibble;
+        reopen_store.orbit      <= found_q.open_orbit;
+        reopen_store.nibble_par <= ^found_q.open_nibble;
+        reopen_store.orbit_par  <= ^found_q.open_orbit;
+      end
+      if (scan_to_store) begin
+        reopen_store.scan     <= found_q.scan_a;
+        reopen_store.scan_par <= ^found_q.scan_a;
+      end else if (reopen_now) begin
+        reopen_store.scan     <= '0;
+        reopen_store.scan_par <= 1'b0;
+      end
     end
   end
 
@@ -364,14 +395,27 @@ module ulm_err_map
     end
     if (found_q.aux_seen && (!base.aux_first[31] || found_q.aux_a < base.aux_first[BUNCH_W-1:0]))
       merged.aux_first = {1'b1, 19'd0, found_q.aux_a};
+
+    // scan word
+    if (found_q.scan_seen && !reopen_wait) merged.scan = found_q.scan_a;
+    merged.scan.uncertain = merged.scan.uncertain || base.scan.uncertain || found_q.any_uncertain;
   end
 
-  // A released map goes on as the map of the last nibble that reopened its tag, events kept.
+  // A released map goes on as the map of the last nibble that reopened its tag, events kept. Its
+  // step_uncertain bit stays set when the held map had it.
+  logic store_scan_used;
+
+  assign store_scan_used = use_store && !found_q.scan_seen;
+
   always_comb begin
     next_map = merged;
     if (release_now) begin
       next_map.nibble      = use_store ? reopen_store.nibble : found_q.open_nibble;
       next_map.first_orbit = use_store ? reopen_store.orbit : found_q.open_orbit;
+      if (found_q.scan_seen) next_map.scan = found_q.scan_a;
+      else if (use_store) next_map.scan = reopen_store.scan;
+      else next_map.scan = '0;
+      next_map.scan.uncertain = next_map.scan.uncertain || merged.scan.uncertain;
     end else if (take) begin
       next_map = '0;
     end
@@ -386,6 +430,7 @@ module ulm_err_map
   // The parity bit of a word is formed from the value being written, so a word is covered from the
   // edge that stores it. A failing word keeps failing through every update until the map is cleared
   // or opened.
+  localparam int FLAT_SCAN = 0;  // flat index of record word 17
   localparam int FLAT_W7 = MAP_WORDS - 3;  // flat index of record word 7
   localparam int FLAT_ORBIT = MAP_WORDS - 2;  // first orbit
   localparam int FLAT_NIBBLE = MAP_WORDS - 1;  // nibble number
@@ -399,10 +444,12 @@ module ulm_err_map
   logic                 fresh;
   logic                 store_nibble_err;
   logic                 store_orbit_err;
+  logic                 store_scan_err;
 
   assign fresh = flush || (found_q.open && !keep);
   assign store_nibble_err = reopen_store.nibble_par ^ (^reopen_store.nibble);
   assign store_orbit_err = reopen_store.orbit_par ^ (^reopen_store.orbit);
+  assign store_scan_err = reopen_store.scan_par ^ (^reopen_store.scan);
 
   // A stored word that fails its parity is carried into the released map as a failing word.
   always_comb begin
@@ -416,6 +463,7 @@ module ulm_err_map
     if (release_now) begin
       next_err[FLAT_NIBBLE] = use_store && store_nibble_err;
       next_err[FLAT_ORBIT]  = use_store && store_orbit_err;
+      next_err[FLAT_SCAN]   = kept_err[FLAT_SCAN] || (store_scan_used && store_scan_err);
     end else if (take) begin
       next_err = '0;
     end
@@ -428,7 +476,7 @@ module ulm_err_map
     else map_par <= word_par;
   end
 
-  // flat word w is record word 16 - w, except the nibble (1) and the first orbit (2) on top
+  // flat word w is record word 17 - w, except the nibble (1) and the first orbit (2) on top
   always_comb begin
     bad      = failing != '0;
     bad_word = '0;
@@ -436,7 +484,7 @@ module ulm_err_map
       if (failing[w]) begin
         if (w == MAP_WORDS - 1) bad_word = 5'd1;
         else if (w == MAP_WORDS - 2) bad_word = 5'd2;
-        else bad_word = 5'(LAST_MAP_WORD - w);
+        else bad_word = 5'(FLAT0_WORD - w);
       end
     end
   end
