@@ -334,6 +334,7 @@ module tb_regs;
     config_regs.push_back('{REG_COINC_PAIR1, 32'h1F1F_1F1F, 32'h0});
     config_regs.push_back('{REG_OOT_WINDOW0, 32'h3F3F_3F3F, 32'h0707_0707});
     config_regs.push_back('{REG_OOT_WINDOW1, 32'h3F3F_3F3F, 32'h0707_0707});
+    config_regs.push_back('{REG_SCAN_CONTROL, 32'h0000_0001, 32'h0});
     for (int i = 0; i < 4; i++) begin
       config_regs.push_back('{REG_CHAN_MASK + REG_ADDR_W'(i), 32'hFFFF_FFFF, 32'hFFFF_FFFF});
     end
@@ -358,6 +359,7 @@ module tb_regs;
     c.group_enable    = shadow[REG_GROUP_ENABLE];
     c.sec_aux         = shadow[REG_RECORD_SECTIONS][0];
     c.le_scan_ports   = shadow[REG_LE_SCAN_PORTS][7:0];
+    c.scan_mode       = shadow[REG_SCAN_CONTROL][0];
     for (int p = 0; p < NUM_PORTS; p++) begin
       word            = shadow[REG_PORT_DELAY0+REG_ADDR_W'(p/4)];
       c.port_delay[p] = word[8*(p%4)+:6];
@@ -511,6 +513,8 @@ module tb_regs;
           m.aux_first = {1'b1, 19'd0, e.a[11:0]};
       end
       EV_TIMEOUT, EV_ILLEGAL: m.w7.timeout = 1'b1;
+      EV_SCAN_OPEN: m.scan = {e.a[31], e.a[30] || m.scan.uncertain, e.a[29:0]};
+      EV_STEP_UNCERTAIN: m.scan.uncertain = 1'b1;
       EV_PARITY: begin
         m.w7.parity = 1'b1;
         if (e.a[31:28] == UNIT_AG) m.w14.ag_parity = 1'b1;
@@ -574,6 +578,8 @@ module tb_regs;
     int code;
     int pick;
     code = allow_open ? $urandom_range(1, NUM_CODES - 1) : $urandom_range(2, NUM_CODES - 1);
+    // only the sequencer raises the scan word
+    if (!allow_open && (code == int'(EV_SCAN_OPEN))) code = int'(EV_STEP_UNCERTAIN);
     e.code = ulm_ev_e'(code);
     e.tag  = NTAG_W'($urandom);
     e.a    = $urandom;
@@ -708,6 +714,8 @@ module tb_regs;
     reg_bus.err_release = 1'b0;
     reg_bus.err_guard   = 1'b0;
     reg_bus.err_busy    = 1'b0;
+    reg_bus.step_seen   = 1'b0;
+    stat.seq_scan       = '0;
     stat.seq_idle       = 1'b1;
     stat.seq_locked     = 1'b1;
     stat.seq_run        = 1'b0;
@@ -811,6 +819,102 @@ module tb_regs;
     check_config("after out-of-range writes");
     check_rf_counts("after out-of-range writes");
 
+    // SCAN MODE AND SHORT NIBBLES
+    bus_write(REG_SCAN_CONTROL, 32'h0);
+    shadow[REG_SCAN_CONTROL] = 32'h0;
+    bus_write(REG_NIBBLE_SIZE, 32'd4);
+    bus_write(REG_NIBBLE_SIZE, 32'd7);
+    bus_write(REG_NIBBLE_SIZE, 32'd3);
+    rf_expect[RFC_WRITE_REFUSED] += 3;
+    check_config("after short nibble sizes without scan mode");
+    bus_write(REG_SCAN_CONTROL, 32'hFFFF_FFFF);
+    shadow[REG_SCAN_CONTROL] = 32'h1;
+    check(cfg_bus.cfg.scan_mode === 1'b1, "scan mode not in the configuration");
+    bus_write(REG_NIBBLE_SIZE, 32'd4);
+    shadow[REG_NIBBLE_SIZE] = 32'd4;
+    check_config("after n = 4 in scan mode");
+    bus_write(REG_NIBBLE_SIZE, 32'd3);
+    bus_write(REG_NIBBLE_SIZE, 32'd0);
+    bus_write(REG_NIBBLE_SIZE, 32'd13);
+    rf_expect[RFC_WRITE_REFUSED] += 3;
+    bus_write(REG_NIBBLE_SIZE, 32'd7);
+    shadow[REG_NIBBLE_SIZE] = 32'd7;
+    // bit 0 clear refused while n is below 8, whatever the other bits
+    bus_write(REG_SCAN_CONTROL, 32'h0);
+    bus_write(REG_SCAN_CONTROL, 32'hFFFF_FFFE);
+    rf_expect[RFC_WRITE_REFUSED] += 2;
+    check_config("after clearing scan mode with n = 7");
+    check_rf_counts("after clearing scan mode with n = 7");
+    bus_write(REG_SCAN_CONTROL, 32'h3);
+    check_config("after setting scan mode again");
+    bus_write(REG_NIBBLE_SIZE, 32'd8);
+    shadow[REG_NIBBLE_SIZE] = 32'd8;
+    bus_write(REG_SCAN_CONTROL, 32'h0);
+    shadow[REG_SCAN_CONTROL] = 32'h0;
+    bus_write(REG_NIBBLE_SIZE, 32'd7);
+    rf_expect[RFC_WRITE_REFUSED] += 1;
+    check_config("after leaving scan mode with n = 8");
+    bus_write(REG_SCAN_CONTROL, 32'h1);
+    shadow[REG_SCAN_CONTROL] = 32'h1;
+    bus_write(REG_NIBBLE_SIZE, 32'd5);
+    shadow[REG_NIBBLE_SIZE] = 32'd5;
+    stat.mu_idle = 1'b0;
+    bus_write(REG_SCAN_CONTROL, 32'h0);
+    bus_write(REG_NIBBLE_SIZE, 32'd12);
+    rf_expect[RFC_WRITE_REFUSED] += 2;
+    stat.mu_idle = 1'b1;
+    check_config("after scan writes outside idle");
+    check_rf_counts("after scan writes outside idle");
+
+    // one outvoted copy of the scan flag changes no refusal
+    @(negedge clk);
+    u_regfile.u_config.u_scan_control.g_copy[0].u_copy.state = 1'b0;
+    #0.1;
+    check(cfg_bus.cfg.scan_mode === 1'b1, "flipped scan flag copy not outvoted");
+    @(negedge clk);
+    check(u_regfile.u_config.u_scan_control.g_copy[0].u_copy.state === 1'b1,
+          "flipped scan flag copy not repaired");
+    rf_expect[RFC_CFG_VOTE] += 1;
+    bus_write(REG_NIBBLE_SIZE, 32'd4);
+    shadow[REG_NIBBLE_SIZE] = 32'd4;
+    check_config("after a scan flag upset");
+    check_rf_counts("after a scan flag upset");
+
+    // SCAN STATUS
+    stat.seq_scan = '{scan: 1'b1, uncertain: 1'b1, zero: '0, step: 16'hBEEF};
+    expect_read(REG_SCAN_STATUS, 32'hC000_BEEF, "scan status");
+    stat.seq_scan = '{scan: 1'b1, uncertain: 1'b0, zero: '0, step: 16'h0001};
+    expect_read(REG_SCAN_STATUS, 32'h8000_0001, "scan status after a step");
+    bus_write(REG_SCAN_STATUS, 32'hFFFF_FFFF);
+    rf_expect[RFC_BAD_ADDR] += 1;
+    expect_read(REG_SCAN_STATUS, 32'h8000_0001, "scan status after a write");
+    stat.seq_scan = '0;
+    expect_read(REG_SCAN_STATUS, 32'h0, "scan status cleared");
+
+    // IGNORED STEPS: counted only with scan mode off
+    for (int i = 0; i < 3; i++) begin
+      @(negedge clk);
+      reg_bus.step_seen = 1'b1;
+      @(negedge clk);
+      reg_bus.step_seen = 1'b0;
+    end
+    check_rf_counts("after steps in scan mode");
+    bus_write(REG_NIBBLE_SIZE, 32'd8);
+    shadow[REG_NIBBLE_SIZE] = 32'd8;
+    bus_write(REG_SCAN_CONTROL, 32'h0);
+    shadow[REG_SCAN_CONTROL] = 32'h0;
+    @(negedge clk);
+    reg_bus.step_seen = 1'b1;
+    repeat (2) @(negedge clk);
+    reg_bus.step_seen = 1'b0;
+    @(negedge clk);
+    reg_bus.step_seen = 1'b1;
+    @(negedge clk);
+    reg_bus.step_seen = 1'b0;
+    rf_expect[RFC_STEP_IGNORED] += 3;
+    check_config("after scan mode tests");
+    check_rf_counts("after steps with scan mode off");
+
     // REFUSAL OUTSIDE IDLE
     stat.mu_idle = 1'b0;
     expect_read(REG_STATUS, 32'h0000_0004, "status while busy");
@@ -883,7 +987,7 @@ module tb_regs;
 
     // UNMAPPED ADDRESSES AND COMMAND ERRORS
     expect_read(10'h3FF, 32'h0, "unmapped read");
-    expect_read(10'h006, 32'h0, "unmapped read");
+    expect_read(10'h007, 32'h0, "unmapped read");
     expect_read(REG_COEF_FILL + 10'(FILL_WORDS), 32'h0, "read past the fill words");
     bus_write(10'h3F0, 32'h1);
     bus_write(REG_ID, 32'h1);
@@ -1129,6 +1233,109 @@ module tb_regs;
     repeat (3) @(negedge clk);
     take_map(2'd1, "released map of the reopening nibble");
 
+    // SCAN WORD: set after the opening, bit 30 from EV_STEP_UNCERTAIN
+    foreach (evs[s]) evs[s] = '0;
+    evs[0] = '{code: EV_NIB_OPEN, tag: 2'd2, a: 32'd300, b: 32'd400};
+    drive_events(7'b0000001, evs, 1'b0);
+    evs[0] = '{code: EV_SCAN_OPEN, tag: 2'd2, a: 32'h8000_0011, b: 32'd0};
+    drive_events(7'b0000001, evs, 1'b0);
+    evs[0] = '{code: EV_STEP_UNCERTAIN, tag: 2'd3, a: 32'd0, b: 32'd0};
+    drive_events(7'b0000001, evs, 1'b0);
+    idle_events();
+    check(model_map[2].scan == 32'h8000_0011 && model_map[3].scan == 32'h4000_0000,
+          "scan word model sanity");
+    take_map(2'd2, "scan word after an opening");
+    take_map(2'd3, "step-uncertain bit of another tag");
+    evs[0] = '{code: EV_NIB_OPEN, tag: 2'd3, a: 32'd301, b: 32'd401};
+    drive_events(7'b0000001, evs, 1'b0);
+    evs[0] = '{code: EV_SCAN_OPEN, tag: 2'd3, a: 32'hC000_0012, b: 32'd0};
+    drive_events(7'b0000001, evs, 1'b0);
+    evs[0] = '{code: EV_STEP_UNCERTAIN, tag: 2'd3, a: 32'd0, b: 32'd0};
+    drive_events(7'b0000001, evs, 1'b0);
+    idle_events();
+    take_map(2'd3, "scan word opened uncertain");
+    evs[0] = '{code: EV_NIB_OPEN, tag: 2'd3, a: 32'd302, b: 32'd402};
+    drive_events(7'b0000001, evs, 1'b0);
+    idle_events();
+    check(model_map[3].scan == 32'h0, "scan word model cleared by an opening");
+    take_map(2'd3, "scan word cleared by an opening");
+
+    // HELD TAG REOPENED IN SCAN MODE: the new scan word waits with the nibble number, and bit 30
+    // of the held map goes on into the released one
+    evs[0] = '{code: EV_NIB_OPEN, tag: 2'd1, a: 32'd500, b: 32'd600};
+    drive_events(7'b0000001, evs, 1'b0);
+    evs[0] = '{code: EV_SCAN_OPEN, tag: 2'd1, a: 32'h8000_0005, b: 32'd0};
+    drive_events(7'b0000001, evs, 1'b0);
+    idle_events();
+    map_bus.held[1] = 1'b1;
+    repeat (3) @(negedge clk);
+    held_map = model_map[1];
+    evs[0] = '{code: EV_NIB_OPEN, tag: 2'd1, a: 32'd504, b: 32'd700};
+    drive_events(7'b0000001, evs, 1'b0);
+    evs[0] = '{code: EV_SCAN_OPEN, tag: 2'd1, a: 32'h8000_0006, b: 32'd0};
+    drive_events(7'b0000001, evs, 1'b0);
+    idle_events();
+    repeat (2) @(negedge clk);
+    check(u_err_mgr.g_map[1].u_map.map_q.scan === 32'h8000_0005, "held scan word overwritten");
+    evs[0] = '{code: EV_STEP_UNCERTAIN, tag: 2'd1, a: 32'd0, b: 32'd0};
+    drive_events(7'b0000001, evs, 1'b0);
+    idle_events();
+    held_map.scan = 32'hC000_0005;
+    model_map[1] = held_map;
+    take_map(2'd1, "held map reopened in scan mode");
+    map_bus.held[1] = 1'b0;
+    held_map.nibble = 504;
+    held_map.first_orbit = 700;
+    held_map.scan = 32'hC000_0006;
+    model_map[1] = held_map;
+    repeat (3) @(negedge clk);
+    take_map(2'd1, "released map of the nibble reopened in scan mode");
+
+    // the release comes before the scan word, which then goes to the map itself
+    evs[0] = '{code: EV_NIB_OPEN, tag: 2'd1, a: 32'd508, b: 32'd800};
+    drive_events(7'b0000001, evs, 1'b0);
+    evs[0] = '{code: EV_STEP_UNCERTAIN, tag: 2'd1, a: 32'd0, b: 32'd0};
+    drive_events(7'b0000001, evs, 1'b0);
+    idle_events();
+    map_bus.held[1] = 1'b1;
+    repeat (3) @(negedge clk);
+    held_map = model_map[1];
+    evs[0] = '{code: EV_NIB_OPEN, tag: 2'd1, a: 32'd512, b: 32'd900};
+    drive_events(7'b0000001, evs, 1'b0);
+    idle_events();
+    model_map[1] = held_map;
+    take_map(2'd1, "held map before its reopening's scan word");
+    map_bus.held[1] = 1'b0;
+    held_map.nibble = 512;
+    held_map.first_orbit = 900;
+    held_map.scan = 32'h4000_0000;
+    model_map[1] = held_map;
+    evs[0] = '{code: EV_SCAN_OPEN, tag: 2'd1, a: 32'h8000_0007, b: 32'd0};
+    drive_events(7'b0000001, evs, 1'b0);
+    idle_events();
+    check(model_map[1].scan == 32'hC000_0007, "late scan word model sanity");
+    take_map(2'd1, "released map with a late scan word");
+
+    // a reopening without scan mode releases a zero scan word, with bit 30 of the held map
+    evs[0] = '{code: EV_NIB_OPEN, tag: 2'd0, a: 32'd516, b: 32'd1000};
+    drive_events(7'b0000001, evs, 1'b0);
+    evs[0] = '{code: EV_SCAN_OPEN, tag: 2'd0, a: 32'h8000_0009, b: 32'd0};
+    drive_events(7'b0000001, evs, 1'b0);
+    idle_events();
+    map_bus.held[0] = 1'b1;
+    repeat (3) @(negedge clk);
+    held_map = model_map[0];
+    evs[0] = '{code: EV_NIB_OPEN, tag: 2'd0, a: 32'd520, b: 32'd1100};
+    drive_events(7'b0000001, evs, 1'b0);
+    idle_events();
+    map_bus.held[0] = 1'b0;
+    repeat (3) @(negedge clk);
+    held_map.nibble = 520;
+    held_map.first_orbit = 1100;
+    held_map.scan = '0;
+    model_map[0] = held_map;
+    take_map(2'd0, "map reopened with scan mode off");
+
     // random traffic with hand-over and soft reset
     for (int c = 0; c < 600; c++) begin
       @(negedge clk);
@@ -1254,6 +1461,49 @@ module tb_regs;
                  "map parity event");
       end
     join
+    // a failing scan word is named as record word 17
+    evs[0] = '{code: EV_NIB_OPEN, tag: 2'd3, a: 32'd4323, b: 32'd8767};
+    drive_events(7'b0000001, evs, 1'b0);
+    evs[0] = '{code: EV_SCAN_OPEN, tag: 2'd3, a: 32'h8000_0100, b: 32'd0};
+    drive_events(7'b0000001, evs, 1'b0);
+    idle_events();
+    repeat (3) @(negedge clk);
+    u_err_mgr.g_map[3].u_map.map_q.scan.step[9] = ~u_err_mgr.g_map[3].u_map.map_q.scan.step[9];
+    model_map[3].scan.step[9] = ~model_map[3].scan.step[9];
+    repeat (3) @(negedge clk);
+    check(u_err_mgr.g_map[3].u_map.bad_word === 5'd17, "failing word 17 not named");
+    model_map[3].w7.parity = 1'b1;
+    model_count[EV_PARITY]++;
+    take_map(2'd3, "map with a flipped scan word");
+
+    // a flip in the stored scan word of a reopening fails the released word
+    evs[0] = '{code: EV_NIB_OPEN, tag: 2'd3, a: 32'd4324, b: 32'd8768};
+    drive_events(7'b0000001, evs, 1'b0);
+    idle_events();
+    map_bus.held[3] = 1'b1;
+    repeat (3) @(negedge clk);
+    held_map = model_map[3];
+    evs[0] = '{code: EV_NIB_OPEN, tag: 2'd3, a: 32'd4328, b: 32'd8769};
+    drive_events(7'b0000001, evs, 1'b0);
+    evs[0] = '{code: EV_SCAN_OPEN, tag: 2'd3, a: 32'h8000_0200, b: 32'd0};
+    drive_events(7'b0000001, evs, 1'b0);
+    idle_events();
+    repeat (2) @(negedge clk);
+    u_err_mgr.g_map[3].u_map.reopen_store.scan.step[0] =
+        ~u_err_mgr.g_map[3].u_map.reopen_store.scan.step[0];
+    model_map[3] = held_map;
+    take_map(2'd3, "held map with a flipped stored scan word");
+    map_bus.held[3] = 1'b0;
+    held_map.nibble = 4328;
+    held_map.first_orbit = 8769;
+    held_map.scan = 32'h8000_0201;
+    held_map.w7.parity = 1'b1;
+    model_map[3] = held_map;
+    model_count[EV_PARITY]++;
+    repeat (3) @(negedge clk);
+    check(u_err_mgr.g_map[3].u_map.bad_word === 5'd17, "failing stored scan word not named");
+    take_map(2'd3, "released map with a flipped stored scan word");
+
     repeat (4) @(negedge clk);
     check_em_counts("after recovery and parity events");
 
