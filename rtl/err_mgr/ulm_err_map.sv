@@ -21,7 +21,6 @@ module ulm_err_map
   localparam int POS_W = 15;  // {port, bunch} of an event
   localparam int MAP_WORDS = $bits(ulm_map_t) / 32;
   localparam int FLAT0_WORD = REC_SCAN;  // record word of flat word 0
-  localparam int UNCERTAIN_BIT = 30;  // step_uncertain in the scan word
 
   ulm_map_t map_q;
 
@@ -299,12 +298,12 @@ module ulm_err_map
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The hand-over of the held map can meet the opening, so a map being taken counts as held.
-  assign keep        = !flush && (held || take);
-  assign reopen_now  = found_q.open && keep;
-  assign use_store   = reopen_q && !reopen_now;
-  assign release_now = !flush && (reopen_q || reopen_now) && (take || !held);
-  assign reopen_d    = !flush && !release_now && (reopen_q || reopen_now);
-  assign reopen_wait = !flush && (reopen_q || reopen_now);
+  assign keep          = !flush && (held || take);
+  assign reopen_now    = found_q.open && keep;
+  assign use_store     = reopen_q && !reopen_now;
+  assign release_now   = !flush && (reopen_q || reopen_now) && (take || !held);
+  assign reopen_d      = !flush && !release_now && (reopen_q || reopen_now);
+  assign reopen_wait   = !flush && (reopen_q || reopen_now);
   assign scan_to_store = reopen_wait && found_q.scan_seen;
 
   ulm_tmr_reg #(
