@@ -74,5 +74,7 @@ bind ulm_err_map ulm_err_map_checker #(
     .slot_candidate(is_slot_dbe),
     .slot_pick     (slot_pick),
     .aux_candidate (is_aux_dbe),
-    .aux_pick      (aux_pick)
+    .aux_pick      (aux_pick),
+    .scan_candidate(is_scan_open),
+    .scan_pick     (scan_pick)
 );

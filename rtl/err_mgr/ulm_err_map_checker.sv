@@ -18,7 +18,9 @@ module ulm_err_map_checker
     input logic       [NUM_SOURCES-1:0] slot_candidate,
     input logic       [NUM_SOURCES-1:0] slot_pick,
     input logic       [NUM_SOURCES-1:0] aux_candidate,
-    input logic       [NUM_SOURCES-1:0] aux_pick
+    input logic       [NUM_SOURCES-1:0] aux_pick,
+    input logic       [NUM_SOURCES-1:0] scan_candidate,
+    input logic       [NUM_SOURCES-1:0] scan_pick
 );
 
   default clocking cb @(posedge clk);
@@ -71,9 +73,15 @@ module ulm_err_map_checker
   a_aux_pick :
   assert property (picked_one(aux_candidate, aux_pick));
 
+  a_scan_pick :
+  assert property (picked_one(scan_candidate, scan_pick));
+
   // ORDER
   a_open_last :
   assert property ((open_candidate & ~((open_pick << 1) - 1'b1)) == '0);
+
+  a_scan_last :
+  assert property ((scan_candidate & ~((scan_pick << 1) - 1'b1)) == '0);
 
   a_jump_first :
   assert property ((jump_candidate & (jump_pick - 1'b1)) == '0);
