@@ -1244,7 +1244,7 @@ module tb_ctrl;
   task automatic test_reg_map_reset_rw();
     /*verilator no_inline_task*/
     int unsigned status;
-    int unmapped[$] = '{'h006, 'h00A, 'h00F, 'h024, 'h028, 'h02F, 'h050, 'h07F, 'h0C0, 'h0FF,
+    int unmapped[$] = '{'h007, 'h00A, 'h00F, 'h025, 'h028, 'h02F, 'h050, 'h07F, 'h0C0, 'h0FF,
                         'h150, 'h1FF, 'h200 + FillWords, 'h2FF, 'h3FF};
     int readonly[$] = '{RegId, RegStatus, RegSelftestResult, RegRfCount0, RegEmCount0, 'h3FE};
 
