@@ -76,5 +76,9 @@ bind ulm_err_map ulm_err_map_checker #(
     .aux_candidate (is_aux_dbe),
     .aux_pick      (aux_pick),
     .scan_candidate(is_scan_open),
-    .scan_pick     (scan_pick)
+    .scan_pick     (scan_pick),
+    .reopen_waiting(reopen_q),
+    .release_now   (release_now),
+    .flush         (flush),
+    .map_scan      (map_q.scan)
 );

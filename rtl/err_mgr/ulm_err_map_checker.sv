@@ -4,23 +4,27 @@ module ulm_err_map_checker
 #(
     parameter int NUM_SOURCES = 6
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input ulm_event_t [NUM_SOURCES-1:0] ev,
-    input logic       [NUM_SOURCES-1:0] open_candidate,
-    input logic       [NUM_SOURCES-1:0] open_pick,
-    input logic       [NUM_SOURCES-1:0] jump_candidate,
-    input logic       [NUM_SOURCES-1:0] jump_pick,
-    input logic       [NUM_SOURCES-1:0] hist_candidate,
-    input logic       [NUM_SOURCES-1:0] hist_pick,
-    input logic       [NUM_SOURCES-1:0] excl_candidate,
-    input logic       [NUM_SOURCES-1:0] excl_pick,
-    input logic       [NUM_SOURCES-1:0] slot_candidate,
-    input logic       [NUM_SOURCES-1:0] slot_pick,
-    input logic       [NUM_SOURCES-1:0] aux_candidate,
-    input logic       [NUM_SOURCES-1:0] aux_pick,
-    input logic       [NUM_SOURCES-1:0] scan_candidate,
-    input logic       [NUM_SOURCES-1:0] scan_pick
+    input logic                             clk,
+    input logic                             rst_n,
+    input ulm_event_t     [NUM_SOURCES-1:0] ev,
+    input logic           [NUM_SOURCES-1:0] open_candidate,
+    input logic           [NUM_SOURCES-1:0] open_pick,
+    input logic           [NUM_SOURCES-1:0] jump_candidate,
+    input logic           [NUM_SOURCES-1:0] jump_pick,
+    input logic           [NUM_SOURCES-1:0] hist_candidate,
+    input logic           [NUM_SOURCES-1:0] hist_pick,
+    input logic           [NUM_SOURCES-1:0] excl_candidate,
+    input logic           [NUM_SOURCES-1:0] excl_pick,
+    input logic           [NUM_SOURCES-1:0] slot_candidate,
+    input logic           [NUM_SOURCES-1:0] slot_pick,
+    input logic           [NUM_SOURCES-1:0] aux_candidate,
+    input logic           [NUM_SOURCES-1:0] aux_pick,
+    input logic           [NUM_SOURCES-1:0] scan_candidate,
+    input logic           [NUM_SOURCES-1:0] scan_pick,
+    input logic                             reopen_waiting,
+    input logic                             release_now,
+    input logic                             flush,
+    input ulm_scan_word_t                   map_scan
 );
 
   default clocking cb @(posedge clk);
@@ -97,5 +101,21 @@ module ulm_err_map_checker
 
   a_aux_first :
   assert property (none_before(ev, aux_candidate, aux_pick, 1'b1));
+
+  // HELD SCAN WORD
+  // While a reopening waits, only bit 30 of the held map's scan word may change, and only to 1.
+  localparam logic [31:0] UNCERTAIN_MASK = 32'h4000_0000;
+
+  logic        holding;
+  logic [31:0] held_fields;
+
+  assign holding = reopen_waiting && !release_now && !flush;
+  assign held_fields = map_scan & ~UNCERTAIN_MASK;
+
+  a_held_scan_word :
+  assert property (holding |=> $stable(held_fields));
+
+  a_held_uncertain_kept :
+  assert property (holding && map_scan.uncertain |=> map_scan.uncertain);
 
 endmodule
