@@ -7,7 +7,7 @@ interface ulm_fast_if;
   logic soft_reset;
   logic nibble_start;
   logic scan_step;             // well-formed SCAN_STEP frame, whatever the scan mode
-  logic [STEP_W-1:0] step;     // with scan_step
+  logic [SCAN_STEP_W-1:0] step;     // with scan_step
   logic flush;                 // frame flushed or released
 
   modport rx(output bcr, output ecr, output soft_reset, output nibble_start, output scan_step,

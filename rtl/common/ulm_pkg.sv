@@ -31,7 +31,7 @@ package ulm_pkg;
   localparam int NSIZE_MIN         = 8;
   localparam int NSIZE_SCAN_MIN    = 4;
   localparam int NSIZE_MAX         = 12;
-  localparam int STEP_W            = 16;  // scan step number
+  localparam int SCAN_STEP_W            = 16;  // scan step number
   localparam int MIN_ORBIT         = 80;  // shortest orbit accepted at run enable
   localparam int DELAY_W           = 6;   // port alignment delay 0..63
   localparam int DELAY_DEPTH       = 64;
@@ -271,7 +271,7 @@ package ulm_pkg;
     logic scan;
     logic uncertain;
     logic [13:0] zero;
-    logic [STEP_W-1:0] step;
+    logic [SCAN_STEP_W-1:0] step;
   } ulm_scan_word_t;
 
   // ERROR MAP, record header words 7 to 17

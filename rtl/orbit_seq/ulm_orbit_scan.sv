@@ -6,7 +6,7 @@ module ulm_orbit_scan
     input logic rst_n,
     input logic scan_mode,
     input logic scan_step,
-    input logic [STEP_W-1:0] step_in,
+    input logic [SCAN_STEP_W-1:0] step_in,
     input logic flush,
     input logic run,
     input logic cross_end,
@@ -22,8 +22,8 @@ module ulm_orbit_scan
 
   typedef struct packed {
     logic              pend;
-    logic [STEP_W-1:0] pend_step;
-    logic [STEP_W-1:0] step;
+    logic [SCAN_STEP_W-1:0] pend_step;
+    logic [SCAN_STEP_W-1:0] step;
     logic              uncertain;      // sticky, a frame was flushed since the last accepted step
     logic              nib_uncertain;  // step-uncertain bit of the running nibble
     logic              flush_seen;

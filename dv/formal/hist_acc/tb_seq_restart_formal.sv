@@ -15,7 +15,7 @@ module tb_seq_restart_formal;
   logic               soft_reset;
   logic               run_enable;
   logic               scan_step;
-  logic [STEP_W-1:0]  step_in;
+  logic [SCAN_STEP_W-1:0]  step_in;
   logic               flush;
   logic               scan_in;
   logic [NUM_MAPS-1:0] tag_held;
@@ -89,7 +89,7 @@ module tb_seq_restart_formal;
     flush     = ($urandom_range(9999, 0) == 0);
     if (!directed && $urandom_range(19999, 0) == 0) begin
       scan_step = 1'b1;
-      step_in   = STEP_W'($urandom());
+      step_in   = SCAN_STEP_W'($urandom());
     end
     if ($urandom_range(999, 0) == 0) tag_held = NUM_MAPS'($urandom());
     if (harness.ctx.phase == PHASE_W'(5) && !harness.ctx.xing) begin

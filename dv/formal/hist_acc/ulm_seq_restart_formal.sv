@@ -13,7 +13,7 @@ module ulm_seq_restart_formal
     input logic               soft_reset,
     input logic               run_enable,
     input logic               scan_step,
-    input logic [STEP_W-1:0]  step_in,
+    input logic [SCAN_STEP_W-1:0]  step_in,
     input logic               flush,
     input logic               scan_in,       // sampled during reset
     input logic [NUM_MAPS-1:0] tag_held,     // free, any mix of held tags in any cycle

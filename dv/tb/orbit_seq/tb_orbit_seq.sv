@@ -84,14 +84,14 @@ module tb_orbit_seq;
   bit                        model_scan;
   bit                        model_uncertain;
   bit                        model_nib_uncertain;
-  logic       [  STEP_W-1:0] model_step;
+  logic       [  SCAN_STEP_W-1:0] model_step;
   bit                        model_flush_event;
   bit                        model_mark;
   bit                        pend_ecr;
   bit                        pend_nstart;
   bit                        pend_sreset;
   bit                        pend_step;
-  logic       [  STEP_W-1:0] pend_step_number;
+  logic       [  SCAN_STEP_W-1:0] pend_step_number;
 
   ulm_event_t                expect_events          [$];
   ulm_event_t                seen_events            [$];
@@ -306,7 +306,7 @@ module tb_orbit_seq;
     repeat (PULSE_PHASE - 1) @(negedge clk);
   endtask
 
-  task automatic pulse_step(input logic [STEP_W-1:0] number);
+  task automatic pulse_step(input logic [SCAN_STEP_W-1:0] number);
     fast.scan_step <= 1'b1;
     fast.step      <= number;
     if (model_scan) begin
@@ -420,7 +420,7 @@ module tb_orbit_seq;
   endtask
 
   // An ECR sent with the step acts at the boundary as well.
-  task automatic step_in_last_orbit(input logic [STEP_W-1:0] number, input int bunch,
+  task automatic step_in_last_orbit(input logic [SCAN_STEP_W-1:0] number, input int bunch,
                                     input bit with_ecr);
     go_to((1 << nibble_size) - 1, bunch);
     if (with_ecr) pulse_ecr();
@@ -553,7 +553,7 @@ module tb_orbit_seq;
   endtask
 
   task automatic scan_mode_off();
-    logic [STEP_W-1:0] step_before;
+    logic [SCAN_STEP_W-1:0] step_before;
     set_scan_mode(1'b0);
     go_to_bunch(3);
     expect_dut(stat.seq_scan == ulm_scan_word_t'({16'd0, stat.seq_scan.step}),
