@@ -31,7 +31,7 @@ package ulm_pkg;
   localparam int NSIZE_MIN         = 8;
   localparam int NSIZE_SCAN_MIN    = 4;
   localparam int NSIZE_MAX         = 12;
-  localparam int SCAN_STEP_W            = 16;  // scan step number
+  localparam int SCAN_STEP_W       = 16;  // scan step number
   localparam int MIN_ORBIT         = 80;  // shortest orbit accepted at run enable
   localparam int DELAY_W           = 6;   // port alignment delay 0..63
   localparam int DELAY_DEPTH       = 64;
