@@ -20,6 +20,7 @@ module ulm_cmd_rx (
   localparam int PAYLOAD_W = WRITE_GROUPS * GROUP_PAYLOAD_W;  // 49
   localparam int READ_PAYLOAD_W = READ_GROUPS * GROUP_PAYLOAD_W;  // 21
   localparam int READ_PADS = 5;
+  localparam int STEP_PADS = 4;
   localparam int WRITE_PADS = 1;
   localparam int READ_TOP = READ_PAYLOAD_W - 1;
   localparam int GROUP_POS_W = $clog2(GROUP_PAYLOAD_W + 1);
@@ -39,7 +40,8 @@ module ulm_cmd_rx (
     MODE_OPCODE = 3'd1,
     MODE_WRITE  = 3'd2,
     MODE_READ   = 3'd3,
-    MODE_GUARD  = 3'd4
+    MODE_GUARD  = 3'd4,
+    MODE_STEP   = 3'd5
   } mode_e;
 
   typedef struct packed {
@@ -112,10 +114,13 @@ module ulm_cmd_rx (
   logic              frame_last;
   logic              write_good;
   logic              read_good;
+  logic              step_good;
+  logic              step_last;
   logic              flush_opcode;
   logic              flush_format;
   logic              write_done;
   logic              read_done;
+  logic              step_done;
   logic              guard_hit;
   logic              release_due;
   logic              release_now;
@@ -124,12 +129,15 @@ module ulm_cmd_rx (
 
   assign opcode_end = bit_valid && (frame_q.mode == MODE_OPCODE) && (frame_q.count == COUNT_W'(OPCODE_W - 1));
   assign known_opcode = (window == OPC_BCR) || (window == OPC_ECR) || (window == OPC_SRESET) ||
-      (window == OPC_NSTART) || (window == OPC_WRITE) || (window == OPC_READ);
+      (window == OPC_NSTART) || (window == OPC_WRITE) || (window == OPC_READ) ||
+      (window == OPC_STEP);
   assign marker_slot = (frame_q.count[GROUP_POS_W-1:0] == '0);
   assign frame_last = (frame_q.mode == MODE_WRITE) ? (frame_q.count == COUNT_W'(WRITE_BITS - 1)) :
       (frame_q.count == COUNT_W'(READ_BITS - 1));
   assign write_good = (payload_now[WRITE_PADS-1:0] == '0) && !(^payload_now[PAYLOAD_W-1:WRITE_PADS]);
   assign read_good = (payload_now[READ_PADS-1:0] == '0) && !(^payload_now[READ_TOP:READ_PADS]);
+  assign step_good = (payload_now[STEP_PADS-1:0] == '0) && !(^payload_now[READ_TOP:STEP_PADS]);
+  assign step_last = bit_valid && (frame_q.mode == MODE_STEP) && frame_last;
 
   always_comb begin
     frame_d      = frame_q;
@@ -137,6 +145,7 @@ module ulm_cmd_rx (
     flush_format = 1'b0;
     write_done   = 1'b0;
     read_done    = 1'b0;
+    step_done    = 1'b0;
     guard_hit    = 1'b0;
     release_now  = 1'b0;
 
@@ -151,12 +160,13 @@ module ulm_cmd_rx (
           if (opcode_end) begin
             if (window == OPC_WRITE) frame_d.mode = MODE_WRITE;
             else if (window == OPC_READ) frame_d.mode = MODE_READ;
+            else if (window == OPC_STEP) frame_d.mode = MODE_STEP;
             else if (known_opcode) frame_d = '{MODE_IDLE, COUNT_W'(0)};
             else flush_opcode = 1'b1;
           end
         end
 
-        MODE_WRITE, MODE_READ: begin
+        MODE_WRITE, MODE_READ, MODE_STEP: begin
           frame_d.count = frame_q.count + 1'b1;
           if (marker_slot && !cmd_bit) begin
             flush_format = 1'b1;
@@ -165,9 +175,12 @@ module ulm_cmd_rx (
             if (frame_q.mode == MODE_WRITE) begin
               write_done   = write_good;
               flush_format = !write_good;
-            end else begin
+            end else if (frame_q.mode == MODE_READ) begin
               read_done    = read_good;
               flush_format = !read_good;
+            end else begin
+              step_done    = step_good;
+              flush_format = !step_good;
             end
           end
         end
@@ -206,7 +219,7 @@ module ulm_cmd_rx (
   end
 
   always_ff @(posedge clk) begin
-    if (bit_valid && (frame_q.mode == MODE_WRITE || frame_q.mode == MODE_READ) && !marker_slot) begin
+    if (bit_valid && (frame_q.mode inside {MODE_WRITE, MODE_READ, MODE_STEP}) && !marker_slot) begin
       payload <= payload_now[PAYLOAD_W-2:0];
     end
   end
@@ -243,10 +256,34 @@ module ulm_cmd_rx (
   assign fast.ecr          = fast_voted[FAST_ECR];
   assign fast.soft_reset   = fast_voted[FAST_SRESET];
   assign fast.nibble_start = fast_voted[FAST_NSTART];
-  assign fast.scan_step    = 1'b0;
-  assign fast.step         = '0;
-  assign fast.flush        = 1'b0;
-  assign reg_bus.step_seen = 1'b0;
+
+  // SCAN STEP
+  // The step number is held in the triplicated register from the parity check on. A flip in the
+  // payload shift register before that is caught by the parity.
+  typedef struct packed {
+    logic              pulse;
+    logic [STEP_W-1:0] number;
+  } step_t;
+
+  step_t step_q;
+  step_t step_d;
+
+  always_comb begin
+    step_d       = step_q;
+    step_d.pulse = step_done;
+    if (step_done) step_d.number = payload_now[READ_TOP-:STEP_W];
+  end
+
+  assign fast.scan_step    = step_q.pulse;
+  assign fast.step         = step_q.number;
+  assign reg_bus.step_seen = step_q.pulse;
+
+  // FLUSH PULSE
+  // A single flop is enough here because a spurious pulse only marks the scan step uncertain.
+  always_ff @(posedge clk) begin
+    if (!rst_n) fast.flush <= 1'b0;
+    else fast.flush <= flush_opcode || flush_format || release_now;
+  end
 
   // REGISTER ACCESS
   logic [CHIP_ID_W-1:0] write_chip;
@@ -435,6 +472,17 @@ module ulm_cmd_rx (
       .we      (1'b1),
       .wdata   (access_d),
       .q       (access_q),
+      .mismatch()
+  );
+
+  ulm_tmr_reg #(
+      .WIDTH($bits(step_t))
+  ) u_step (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (step_d),
+      .q       (step_q),
       .mismatch()
   );
 

@@ -2,18 +2,23 @@
 module ulm_cmd_rx_checker
   import ulm_pkg::*;
 (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       xing,
-    input logic [3:0] fast,
-    input logic       wr,
-    input logic       rd,
-    input logic       rvalid,
-    input logic [4:0] errors,
-    input logic       rdbk_out,
-    input logic       rdbk_oe,
-    input logic       line_busy,
-    input logic [7:0] surv
+    input logic              clk,
+    input logic              rst_n,
+    input logic              xing,
+    input logic [       3:0] fast,
+    input logic              step_last,  // last bit of a step frame sampled
+    input logic              scan_step,
+    input logic              step_seen,
+    input logic [STEP_W-1:0] step,
+    input logic              flush,
+    input logic              wr,
+    input logic              rd,
+    input logic              rvalid,
+    input logic [       4:0] errors,
+    input logic              rdbk_out,
+    input logic              rdbk_oe,
+    input logic              line_busy,
+    input logic [       7:0] surv
 );
 
   localparam int GAP_W = 6;
@@ -45,6 +50,29 @@ module ulm_cmd_rx_checker
   a_fast_per_crossing :
   assert property (@(posedge clk) disable iff (!rst_n)
       any_fast |-> since_fast >= GAP_W'(MIN_CROSSING - 1));
+
+  // SCAN STEP
+  a_step_at_last_bit :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_step |-> $past(step_last));
+
+  a_step_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_step |=> !scan_step);
+
+  a_step_seen_with_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) step_seen == scan_step);
+
+  a_step_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !scan_step |-> $stable(step));
+
+  a_step_not_with_fast :
+  assert property (@(posedge clk) disable iff (!rst_n) !(scan_step && any_fast));
+
+  // FLUSH
+  a_flush_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> $past(xing, 2));
+
+  a_flush_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> !flush);
 
   // REGISTER BUS
   a_wr_rd_apart :
