@@ -35,6 +35,9 @@ module tb_cmd_rx;
     logic rd;
     logic [REG_ADDR_W-1:0] rd_addr;
     logic [4:0] errors;  // {opcode, parity, release, guard, busy}
+    logic step;
+    logic [STEP_W-1:0] step_number;
+    logic flush;
   } outcome_t;
 
   // BIT-LEVEL MODEL OF ONE CHIP
@@ -47,6 +50,7 @@ module tb_cmd_rx;
     int mode;
     bit frame[$];
     int frame_len;
+    bit is_step;
     int guard_count;
     bit [7:0] history;
     longint surv_start;
@@ -74,7 +78,7 @@ module tb_cmd_rx;
     endfunction
 
     static function bit valid_opcode(bit [7:0] op);
-      return op inside {OPC_BCR, OPC_ECR, OPC_SRESET, OPC_NSTART, OPC_WRITE, OPC_READ};
+      return op inside {OPC_BCR, OPC_ECR, OPC_SRESET, OPC_NSTART, OPC_WRITE, OPC_READ, OPC_STEP};
     endfunction
 
     function void enter_guard();
@@ -91,6 +95,7 @@ module tb_cmd_rx;
           if (b) begin
             mode       = FRAME;
             frame      = {b};
+            is_step    = 0;
             surv_start = c;
           end
         end
@@ -116,6 +121,10 @@ module tb_cmd_rx;
               end
               OPC_WRITE: frame_len = 64;
               OPC_READ:  frame_len = 32;
+              OPC_STEP: begin
+                frame_len = 32;
+                is_step   = 1;
+              end
               default: begin
                 out.errors[4] = 1;
                 enter_guard();
@@ -142,6 +151,7 @@ module tb_cmd_rx;
         enter_guard();
         surv_start = c + 1;
       end
+      out.flush = out.errors[4] || out.errors[3] || out.errors[2];
       return out;
     endfunction
 
@@ -168,6 +178,17 @@ module tb_cmd_rx;
           out.wr_addr  = addr;
           out.wr_data  = data;
           mirror[addr] = data;
+        end
+      end else if (is_step) begin
+        parity = 0;
+        for (int i = 0; i <= STEP_W; i++) parity ^= payload[i];
+        for (int i = STEP_W + 1; i < 21; i++) parity |= payload[i];
+        if (parity) begin
+          out.errors[3] = 1;
+          enter_guard();
+        end else begin
+          out.step = 1;
+          for (int i = 0; i < STEP_W; i++) out.step_number[STEP_W-1-i] = payload[i];
         end
       end else begin
         parity = 0;
@@ -237,6 +258,10 @@ module tb_cmd_rx;
   logic [REG_ADDR_W-1:0] obs_addr[NUM_DUT];
   logic [REG_DATA_W-1:0] obs_wdata[NUM_DUT];
   logic [4:0] obs_err[NUM_DUT];
+  logic obs_step[NUM_DUT];
+  logic obs_step_seen[NUM_DUT];
+  logic [STEP_W-1:0] obs_step_number[NUM_DUT];
+  logic obs_flush[NUM_DUT];
 
   for (genvar d = 0; d < NUM_DUT; d++) begin : g_obs
     assign obs_fast[d] = {fast[d].nibble_start, fast[d].soft_reset, fast[d].ecr, fast[d].bcr};
@@ -251,6 +276,10 @@ module tb_cmd_rx;
       reg_bus[d].err_guard,
       reg_bus[d].err_busy
     };
+    assign obs_step[d] = fast[d].scan_step;
+    assign obs_step_seen[d] = reg_bus[d].step_seen;
+    assign obs_step_number[d] = fast[d].step;
+    assign obs_flush[d] = fast[d].flush;
   end
 
   assign ctx_bus.ctx        = '0;
@@ -274,6 +303,8 @@ module tb_cmd_rx;
   int count_rd[NUM_DUT];
   int count_err[NUM_DUT][5];
   int count_rdbk_bits[NUM_DUT];
+  int count_step[NUM_DUT];
+  int count_flush[NUM_DUT];
 
   function automatic void fail(string msg);
     errors++;
@@ -299,7 +330,10 @@ module tb_cmd_rx;
            ));
     end
     if (rdbk_oe[d]) count_rdbk_bits[d]++;
-    if (obs_fast[d] != '0 || obs_wr[d] || obs_rd[d] || obs_err[d] != '0) begin
+    if (obs_step_seen[d] !== obs_step[d])
+      fail($sformatf("chip %0d step_seen apart from scan_step", d));
+    if (obs_fast[d] != '0 || obs_wr[d] || obs_rd[d] || obs_err[d] != '0 || obs_step[d] ||
+        obs_flush[d]) begin
       if (offset != longint'(FAST_LATENCY)) begin
         fail($sformatf("chip %0d output pulse %0d cycles after xing", d, offset));
       end else begin
@@ -323,6 +357,15 @@ module tb_cmd_rx;
         end
         if (obs_rd[d] && expected[d].rd && obs_addr[d] != expected[d].rd_addr)
           fail($sformatf("chip %0d read %h, expected %h", d, obs_addr[d], expected[d].rd_addr));
+        if (obs_step[d] != expected[d].step) fail($sformatf("chip %0d step %b", d, obs_step[d]));
+        if (obs_step[d] && expected[d].step && obs_step_number[d] != expected[d].step_number) begin
+          fail($sformatf(
+               "chip %0d step %h, expected %h", d, obs_step_number[d], expected[d].step_number));
+        end
+        if (obs_flush[d] != expected[d].flush)
+          fail($sformatf("chip %0d flush %b", d, obs_flush[d]));
+        count_step[d] += int'(obs_step[d]);
+        count_flush[d] += int'(obs_flush[d]);
         for (int k = 0; k < 4; k++) count_fast[d][k] += int'(obs_fast[d][k]);
         for (int k = 0; k < 5; k++) count_err[d][k] += int'(obs_err[d][k]);
         count_wr[d] += int'(obs_wr[d]);
@@ -333,15 +376,18 @@ module tb_cmd_rx;
 
   function automatic void close_crossing(int d);
     bit any;
-    any = expected[d].fast != '0 || expected[d].wr || expected[d].rd || expected[d].errors != '0;
+    any = expected[d].fast != '0 || expected[d].wr || expected[d].rd || expected[d].errors != '0 ||
+        expected[d].step || expected[d].flush;
     if (any && !seen_any[d]) begin
       fail($sformatf(
-           "chip %0d missed fast %b wr %b rd %b errors %b",
+           "chip %0d missed fast %b wr %b rd %b errors %b step %b flush %b",
            d,
            expected[d].fast,
            expected[d].wr,
            expected[d].rd,
-           expected[d].errors
+           expected[d].errors,
+           expected[d].step,
+           expected[d].flush
            ));
     end
   endfunction
@@ -359,7 +405,8 @@ module tb_cmd_rx;
     if (!rst_n) begin
       for (int d = 0; d < NUM_DUT; d++) begin
         if (rdbk_oe[d] !== 1'b0 || rdbk_out[d] !== 1'b0 || obs_fast[d] !== '0 ||
-            obs_wr[d] !== 1'b0 || obs_rd[d] !== 1'b0 || obs_err[d] !== '0) begin
+            obs_wr[d] !== 1'b0 || obs_rd[d] !== 1'b0 || obs_err[d] !== '0 ||
+            obs_step[d] !== 1'b0 || obs_step_seen[d] !== 1'b0 || obs_flush[d] !== 1'b0) begin
           if (cycle > 2) fail($sformatf("chip %0d outputs not low in reset", d));
         end
       end
@@ -427,6 +474,16 @@ module tb_cmd_rx;
     push_groups(payload, bad_marker);
   endfunction
 
+  function automatic void push_step(logic [STEP_W-1:0] number, bit bad_parity = 0,
+                                    logic [3:0] pads = '0, int bad_marker = -1);
+    bit payload[$];
+    logic [20:0] fields;
+    fields = {number, (^number) ^ bad_parity, pads};
+    for (int i = 20; i >= 0; i--) payload.push_back(fields[i]);
+    push_bits(64'(OPC_STEP), OPCODE_W);
+    push_groups(payload, bad_marker);
+  endfunction
+
   function automatic void push_fast(logic [OPCODE_W-1:0] op);
     push_bits(64'(op), OPCODE_W);
   endfunction
@@ -460,6 +517,20 @@ module tb_cmd_rx;
     if (got != want) fail($sformatf("%s chip %0d counts %p, expected %p", what, d, got, want));
   endtask
 
+  task automatic expect_steps(string what, int d, int step_n, int flush_n);
+    if (count_step[d] != step_n || count_flush[d] != flush_n) begin
+      fail($sformatf(
+           "%s chip %0d steps %0d flushes %0d, expected %0d %0d",
+           what,
+           d,
+           count_step[d],
+           count_flush[d],
+           step_n,
+           flush_n
+           ));
+    end
+  endtask
+
   task automatic clear_counts();
     for (int d = 0; d < NUM_DUT; d++) begin
       count_fast[d] = '{default: 0};
@@ -467,6 +538,8 @@ module tb_cmd_rx;
       count_wr[d] = 0;
       count_rd[d] = 0;
       count_rdbk_bits[d] = 0;
+      count_step[d] = 0;
+      count_flush[d] = 0;
     end
   endtask
 
@@ -537,6 +610,45 @@ module tb_cmd_rx;
     end
     drain();
     expect_counts("flush", 0, 0, 0, 0, 1, 18, 0, -1, 0);
+  endtask
+
+  // Steps act in every chip and are checked like a read, with a four-bit pad.
+  task automatic test_step();
+    clear_counts();
+    push_step(16'h0000);
+    push_idle(2);
+    push_step(16'hFFFF);
+    push_step(16'h8001);  // back to back
+    push_fast(OPC_BCR);
+    push_step(16'h7E5A);
+    push_idle(3);
+    push_read(CHIP_A, 10'h011);
+    push_step(16'h1234);  // during the read-back
+    push_idle(40);
+    drain(45);
+    for (int d = 0; d < NUM_DUT; d++) begin
+      expect_counts("step", d, 1, 0, d == 0 ? 1 : 0, 0, 0, 0, 0, 0);
+      expect_steps("step", d, 5, 0);
+    end
+
+    clear_counts();
+    push_step(16'h0F0F, 1);
+    push_idle(IDLE_GUARD);
+    for (int p = 0; p < 4; p++) begin
+      push_step(16'h00F1, 0, 4'(1 << p));
+      push_idle(IDLE_GUARD);
+    end
+    for (int g = 0; g < 3; g++) begin
+      push_step(16'hA5A5, 0, '0, g);
+      push_idle(IDLE_GUARD + 8);
+    end
+    push_step(16'h0042);
+    push_idle(2);
+    drain();
+    for (int d = 0; d < NUM_DUT; d++) begin
+      expect_counts("step flush", d, 0, 0, 0, 0, 8, 0, -1, 0);
+      expect_steps("step flush", d, 1, 8);
+    end
   endtask
 
   task automatic test_guard();
@@ -624,6 +736,37 @@ module tb_cmd_rx;
       accepted = count_fast[0][1] + count_fast[0][2] + count_fast[0][3] + count_wr[0];
       if (accepted != 0 || count_fast[0][0] > 1 || count_rd[0] > 1)
         fail($sformatf("flip at %0d accepted another command", pos));
+    end
+  endtask
+
+  // Every bit of a step frame followed by a BCR, and the idle bits around them. A flip inside the
+  // step loses it with a flush, and no flip gives any other command.
+  task automatic test_single_flip_step();
+    bit frame[$];
+    localparam int MARGIN = 10;
+    localparam int STEP_BITS = 32;
+    line_q = {};
+    push_idle(MARGIN);
+    push_step(16'hB3C7);
+    push_fast(OPC_BCR);
+    push_idle(MARGIN);
+    frame  = line_q;
+    line_q = {};
+    for (int pos = 0; pos < frame.size(); pos++) begin
+      bit flipped[$];
+      flipped = frame;
+      flipped[pos] = !flipped[pos];
+      clear_counts();
+      line_q = flipped;
+      push_idle(2 * IDLE_GUARD);
+      drain(2);
+      if (count_fast[0][1] + count_fast[0][2] + count_fast[0][3] + count_wr[0] + count_rd[0] != 0 ||
+          count_fast[0][0] > 1 || count_step[0] > 1) begin
+        fail($sformatf("step flip at %0d accepted another command", pos));
+      end
+      if (pos >= MARGIN && pos < MARGIN + STEP_BITS && (count_step[0] != 0 || count_flush[0] == 0))
+        fail($sformatf(
+             "step flip at %0d: %0d steps, %0d flushes", pos, count_step[0], count_flush[0]));
     end
   endtask
 
@@ -726,6 +869,7 @@ module tb_cmd_rx;
         3, 4: push_write(($urandom_range(0, 1) != 0) ? CHIP_A : CHIP_B, 10'($urandom), $urandom);
         5: push_read($urandom_range(0, 2) == 0 ? CHIP_OTHER : CHIP_A, 10'($urandom));
         6: push_read(CHIP_B, 10'($urandom));
+        7: push_step(16'($urandom));
         default: push_idle($urandom_range(0, 12));
       endcase
       // occasional single flip in the new bits
@@ -742,7 +886,7 @@ module tb_cmd_rx;
 
   // Every copy of every triplicated control register is inverted for one cycle at every offset
   // from the crossing strobe while frames, read-backs and a flush go by, with no effect.
-  localparam int RX_REGISTERS = 6;
+  localparam int RX_REGISTERS = 7;
   logic [127:0] flip_value;
 
   task automatic flip_rx_copy(int register, int copy);
@@ -752,6 +896,7 @@ module tb_cmd_rx;
       2: `TB_RX_FLIP_COPY(g_dut[0].u_dut.u_line, g_copy, copy)
       3: `TB_RX_FLIP_COPY(g_dut[0].u_dut.u_access, g_copy, copy)
       4: `TB_RX_FLIP_COPY(g_dut[0].u_dut.u_rdbk, g_copy, copy)
+      5: `TB_RX_FLIP_COPY(g_dut[0].u_dut.u_step, g_copy, copy)
       default: `TB_RX_FLIP_COPY(g_dut[0].u_dut, g_frame, copy)
     endcase
   endtask
@@ -770,6 +915,7 @@ module tb_cmd_rx;
           push_read(CHIP_A, 10'h021 + 10'(r));
           push_idle(2);
           push_fast(OPC_ECR);
+          push_step(16'hC0DE + 16'(r));
           push_fast(8'h81);
           push_idle(IDLE_GUARD);
           push_read(CHIP_B, 10'h030);
@@ -796,6 +942,7 @@ module tb_cmd_rx;
     if (flips < 3 * RX_REGISTERS * NUM_PHASES) fail($sformatf("only %0d flips", flips));
     expect_counts("control upset", 0, 6, 3, 3, 3, 0, 0, -1, 0);
     expect_counts("control upset", 1, 6, 0, 3, 3, 0, 0, -1, 0);
+    for (int d = 0; d < NUM_DUT; d++) expect_steps("control upset", d, 3, 3);
     if (count_rdbk_bits[0] != 3 * RDBK_BITS * NUM_PHASES)
       fail($sformatf("chip 0 drove %0d cycles under upsets", count_rdbk_bits[0]));
   endtask
@@ -822,6 +969,8 @@ module tb_cmd_rx;
     test_surveillance();
     test_single_flip();
     test_single_flip_read();
+    test_step();
+    test_single_flip_step();
     test_read_spacing();
     test_upset();
     test_control_upset();
