@@ -138,6 +138,7 @@ module ulm_cmd_rx (
   assign read_good = (payload_now[READ_PADS-1:0] == '0) && !(^payload_now[READ_TOP:READ_PADS]);
   assign step_good = (payload_now[STEP_PADS-1:0] == '0) && !(^payload_now[READ_TOP:STEP_PADS]);
   assign step_last = bit_valid && (frame_q.mode == MODE_STEP) && frame_last;
+  assign step_done = step_last && step_good;
 
   always_comb begin
     frame_d      = frame_q;
@@ -145,7 +146,6 @@ module ulm_cmd_rx (
     flush_format = 1'b0;
     write_done   = 1'b0;
     read_done    = 1'b0;
-    step_done    = 1'b0;
     guard_hit    = 1'b0;
     release_now  = 1'b0;
 
@@ -179,7 +179,6 @@ module ulm_cmd_rx (
               read_done    = read_good;
               flush_format = !read_good;
             end else begin
-              step_done    = step_good;
               flush_format = !step_good;
             end
           end
