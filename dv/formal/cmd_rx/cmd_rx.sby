@@ -1,5 +1,5 @@
-# One task per pair of frame classes (fast 15, write 16, read 32), so every stream of a task has
-# the same length bound. Depth reaches 9 crossings past the last frame bit at two cycles per
+# One task per pair of frame classes (fast 15, write 16, read and step 96), so every stream of a
+# task has the same length bound. Depth reaches 9 crossings past the last frame bit at two cycles per
 # crossing, and a command is never accepted more than 7 crossings after the last 1 on the line.
 # Pairs with a write are split on the crossing of the flipped bit.
 [tasks]
@@ -50,16 +50,16 @@ abc bmc3
 [script]
 ff: read_slang -F cmd_rx_formal.f -G KINDS_FIRST=15 -G KINDS_SECOND=15
 fw: read_slang -F cmd_rx_formal.f -G KINDS_FIRST=15 -G KINDS_SECOND=16
-fr: read_slang -F cmd_rx_formal.f -G KINDS_FIRST=15 -G KINDS_SECOND=32
+fr: read_slang -F cmd_rx_formal.f -G KINDS_FIRST=15 -G KINDS_SECOND=96
 wf: read_slang -F cmd_rx_formal.f -G KINDS_FIRST=16 -G KINDS_SECOND=15
-rf: read_slang -F cmd_rx_formal.f -G KINDS_FIRST=32 -G KINDS_SECOND=15
-rr: read_slang -F cmd_rx_formal.f -G KINDS_FIRST=32 -G KINDS_SECOND=32
-wr_1: read_slang -F cmd_rx_formal.f -G KINDS_FIRST=16 -G KINDS_SECOND=32 -G FLIP_MAX=40
-wr_2: read_slang -F cmd_rx_formal.f -G KINDS_FIRST=16 -G KINDS_SECOND=32 -G FLIP_MIN=41 -G FLIP_MAX=79
-wr_3: read_slang -F cmd_rx_formal.f -G KINDS_FIRST=16 -G KINDS_SECOND=32 -G FLIP_MIN=80
-rw_1: read_slang -F cmd_rx_formal.f -G KINDS_FIRST=32 -G KINDS_SECOND=16 -G FLIP_MAX=45
-rw_2: read_slang -F cmd_rx_formal.f -G KINDS_FIRST=32 -G KINDS_SECOND=16 -G FLIP_MIN=46 -G FLIP_MAX=80
-rw_3: read_slang -F cmd_rx_formal.f -G KINDS_FIRST=32 -G KINDS_SECOND=16 -G FLIP_MIN=81
+rf: read_slang -F cmd_rx_formal.f -G KINDS_FIRST=96 -G KINDS_SECOND=15
+rr: read_slang -F cmd_rx_formal.f -G KINDS_FIRST=96 -G KINDS_SECOND=96
+wr_1: read_slang -F cmd_rx_formal.f -G KINDS_FIRST=16 -G KINDS_SECOND=96 -G FLIP_MAX=40
+wr_2: read_slang -F cmd_rx_formal.f -G KINDS_FIRST=16 -G KINDS_SECOND=96 -G FLIP_MIN=41 -G FLIP_MAX=79
+wr_3: read_slang -F cmd_rx_formal.f -G KINDS_FIRST=16 -G KINDS_SECOND=96 -G FLIP_MIN=80
+rw_1: read_slang -F cmd_rx_formal.f -G KINDS_FIRST=96 -G KINDS_SECOND=16 -G FLIP_MAX=45
+rw_2: read_slang -F cmd_rx_formal.f -G KINDS_FIRST=96 -G KINDS_SECOND=16 -G FLIP_MIN=46 -G FLIP_MAX=80
+rw_3: read_slang -F cmd_rx_formal.f -G KINDS_FIRST=96 -G KINDS_SECOND=16 -G FLIP_MIN=81
 ww_1: read_slang -F cmd_rx_formal.f -G KINDS_FIRST=16 -G KINDS_SECOND=16 -G FLIP_MAX=35
 ww_2: read_slang -F cmd_rx_formal.f -G KINDS_FIRST=16 -G KINDS_SECOND=16 -G FLIP_MIN=36 -G FLIP_MAX=72
 ww_3: read_slang -F cmd_rx_formal.f -G KINDS_FIRST=16 -G KINDS_SECOND=16 -G FLIP_MIN=73 -G FLIP_MAX=105

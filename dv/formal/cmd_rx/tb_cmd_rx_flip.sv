@@ -10,6 +10,9 @@ module tb_cmd_rx_flip;
   localparam longint WATCHDOG = 20_000_000;
   localparam logic [REG_DATA_W-1:0] RDATA = 32'h3C5A_96E1;
   localparam logic [OPCODE_W-1:0] FAST_CODES[4] = '{OPC_BCR, OPC_ECR, OPC_SRESET, OPC_NSTART};
+  localparam int KIND_LAST = 6;
+  localparam logic [2:0] KIND_STEP = 3'd6;
+  localparam int STEP_BITS = 32;
 
   // CLOCK, RESET AND CROSSINGS
   logic   clk;
@@ -68,12 +71,16 @@ module tb_cmd_rx_flip;
   logic                                 cmd_in;
   logic [    POS_W-1:0]                 position;
   logic [          1:0]                 frame_end;
+  logic                                 tail_end;
   logic                                 flip;
+  logic [    POS_W-1:0]                 flip_pos;
   logic [          1:0][           3:0] exp_fast;
   logic [          1:0]                 exp_wr;
   logic [          1:0]                 exp_rd;
   logic [          1:0][REG_ADDR_W-1:0] exp_addr;
   logic [          1:0][REG_DATA_W-1:0] exp_data;
+  logic [          1:0]                 exp_scan;
+  logic [          1:0][    STEP_W-1:0] exp_step;
   logic [          1:0]                 exp_taken;
   logic                                 rdbk_out;
   logic                                 rdbk_oe;
@@ -97,12 +104,15 @@ module tb_cmd_rx_flip;
       .cmd_in     (cmd_in),
       .position   (position),
       .frame_end  (frame_end),
+      .tail_end   (tail_end),
       .flip       (flip),
       .exp_fast   (exp_fast),
       .exp_wr     (exp_wr),
       .exp_rd     (exp_rd),
       .exp_addr   (exp_addr),
       .exp_data   (exp_data),
+      .exp_scan   (exp_scan),
+      .exp_step   (exp_step),
       .exp_taken  (exp_taken)
   );
 
@@ -123,33 +133,51 @@ module tb_cmd_rx_flip;
       .rst_n    (rst_n),
       .xing     (xing),
       .frame_end(frame_end),
+      .tail_end (tail_end),
       .flip     (flip),
+      .flip_pos (flip_pos),
+      .position (position),
       .exp_fast (exp_fast),
       .exp_wr   (exp_wr),
       .exp_rd   (exp_rd),
       .exp_addr (exp_addr),
       .exp_data (exp_data),
+      .exp_scan (exp_scan),
+      .exp_step (exp_step),
       .exp_taken(exp_taken),
       .fast     ({fast.nibble_start, fast.soft_reset, fast.ecr, fast.bcr}),
       .wr       (reg_bus.wr),
       .rd       (reg_bus.rd),
       .addr     (reg_bus.addr),
       .wdata    (reg_bus.wdata),
+      .scan_step(fast.scan_step),
+      .step_seen(reg_bus.step_seen),
+      .step     (fast.step),
+      .flush    (fast.flush),
       .failures (failures)
   );
 
   // COMMAND COUNT
   int commands;
   int stream_commands;
+  int stream_steps;
+  int stream_flushes;
 
   initial commands = 0;
 
   always @(posedge clk) begin
-    if (reg_bus.wr || reg_bus.rd || fast.bcr || fast.ecr || fast.soft_reset || fast.nibble_start) begin
+    if (reg_bus.wr || reg_bus.rd || fast.bcr || fast.ecr || fast.soft_reset || fast.nibble_start ||
+        fast.scan_step) begin
       commands        <= commands + 1;
       stream_commands <= stream_commands + 1;
     end
-    if (!rst_n) stream_commands <= 0;
+    if (fast.scan_step) stream_steps <= stream_steps + 1;
+    if (fast.flush) stream_flushes <= stream_flushes + 1;
+    if (!rst_n) begin
+      stream_commands <= 0;
+      stream_steps    <= 0;
+      stream_flushes  <= 0;
+    end
   end
 
   // STREAM CHOICE
@@ -157,7 +185,7 @@ module tb_cmd_rx_flip;
 
   function automatic int frame_bits(logic [2:0] kind);
     if (kind == 3'd4) return 64;
-    if (kind == 3'd5) return 32;
+    if (kind == 3'd5 || kind == KIND_STEP) return 32;
     return 8;
   endfunction
 
@@ -181,7 +209,7 @@ module tb_cmd_rx_flip;
 
     chip_id = 5'($urandom);
     for (int k = 0; k < 2; k++) begin
-      kind_in[k] = 3'($urandom_range(5));
+      kind_in[k] = 3'($urandom_range(KIND_LAST));
       chip_in[k] = $urandom_range(1) == 1 ? chip_id : 5'($urandom);
       addr_in[k] = 10'($urandom);
       data_in[k] = write_data();
@@ -193,16 +221,25 @@ module tb_cmd_rx_flip;
     stream_end  = IDLE_GUARD + pre + frame_bits(kind_in[0]) + gap + frame_bits(kind_in[1]) - 1;
     flip_in     = $urandom_range(3) != 0;
     flip_pos_in = POS_W'($urandom_range(stream_end + TAIL_CROSSINGS / 2));
+    flip_pos    = flip_pos_in;
     speed       = $urandom_range(3);
     if (speed == 0) period = 2;
     else if (speed == 1) period = 3;
     else period = NUM_PHASES;
   endtask
 
+  task automatic run_stream();
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+    while (int'(position) < stream_end + TAIL_CROSSINGS) @(negedge clk);
+    repeat (period + 3) @(negedge clk);
+  endtask
+
   // STREAMS
   int streams;
   int flipped;
   int flipped_all_taken;
+  int sweep_errors;
 
   initial begin
     rst_n   = 1'b0;
@@ -211,16 +248,13 @@ module tb_cmd_rx_flip;
     void'($value$plusargs("streams=%d", streams));
     flipped           = 0;
     flipped_all_taken = 0;
+    sweep_errors      = 0;
 
     for (int s = 0; s < streams; s++) begin
       @(negedge clk);
       rst_n = 1'b0;
       choose_stream();
-      repeat (RESET_CYCLES) @(negedge clk);
-      rst_n = 1'b1;
-
-      while (int'(position) < stream_end + TAIL_CROSSINGS) @(negedge clk);
-      repeat (period + 3) @(negedge clk);
+      run_stream();
 
       if (flip) begin
         flipped++;
@@ -228,10 +262,34 @@ module tb_cmd_rx_flip;
       end
     end
 
+    // STEP FRAME SWEEP
+    // Every bit of a step frame in turn, followed by a frame of another kind, at every speed.
+    for (int round = 0; round < 4; round++) begin
+      for (int bit_index = 0; bit_index < STEP_BITS; bit_index++) begin
+        @(negedge clk);
+        rst_n = 1'b0;
+        choose_stream();
+        kind_in[0] = KIND_STEP;
+        kind_in[1] = 3'($urandom_range(KIND_LAST - 1));
+        stream_end = IDLE_GUARD + int'(pre_in) + STEP_BITS + int'(gap_in) + frame_bits(kind_in[1]);
+        stream_end--;
+        flip_in = 1'b1;
+        flip_pos_in = POS_W'(IDLE_GUARD + int'(pre_in) + bit_index);
+        flip_pos = flip_pos_in;
+        run_stream();
+
+        if (stream_steps != 0 || stream_flushes == 0) begin
+          sweep_errors++;
+          $error("step frame with bit %0d flipped: %0d steps, %0d flushes", bit_index,
+                 stream_steps, stream_flushes);
+        end
+      end
+    end
+
     $display("streams %0d, flipped %0d (all frames kept in %0d), commands %0d", streams, flipped,
              flipped_all_taken, commands);
-    if (failures == 0) $display("RESULT: PASS tb_cmd_rx_flip");
-    else $display("RESULT: FAIL tb_cmd_rx_flip (%0d errors)", failures);
+    if (failures == 0 && sweep_errors == 0) $display("RESULT: PASS tb_cmd_rx_flip");
+    else $display("RESULT: FAIL tb_cmd_rx_flip (%0d errors)", failures + sweep_errors);
     $finish;
   end
 

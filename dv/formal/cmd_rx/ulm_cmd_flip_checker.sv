@@ -6,18 +6,27 @@ module ulm_cmd_flip_checker
     input logic rst_n,
     input logic xing,
     input logic [1:0] frame_end,
+    input logic tail_end,
     input logic flip,
+    input logic [7:0] flip_pos,
+    input logic [7:0] position,
     input logic [1:0][3:0] exp_fast,
     input logic [1:0] exp_wr,
     input logic [1:0] exp_rd,
     input logic [1:0][REG_ADDR_W-1:0] exp_addr,
     input logic [1:0][REG_DATA_W-1:0] exp_data,
+    input logic [1:0] exp_scan,
+    input logic [1:0][STEP_W-1:0] exp_step,
     input logic [1:0] exp_taken,
     input logic [3:0] fast,  // {nibble_start, soft_reset, ecr, bcr}
     input logic wr,
     input logic rd,
     input logic [REG_ADDR_W-1:0] addr,
     input logic [REG_DATA_W-1:0] wdata,
+    input logic scan_step,
+    input logic step_seen,
+    input logic [STEP_W-1:0] step,
+    input logic flush,
     output int failures
 );
 
@@ -28,17 +37,38 @@ module ulm_cmd_flip_checker
   logic [1:0] agrees;
   logic [1:0] used;
 
-  assign seen = fast != '0 || wr || rd;
+  assign seen = fast != '0 || wr || rd || scan_step || step_seen;
 
   for (genvar k = 0; k < 2; k++) begin : g_agree
     assign agrees[k] = seen && fast == exp_fast[k] && wr == exp_wr[k] && rd == exp_rd[k] &&
-        (!wr || wdata == exp_data[k]) && (!(wr || rd) || addr == exp_addr[k]);
+        (!wr || wdata == exp_data[k]) && (!(wr || rd) || addr == exp_addr[k]) &&
+        scan_step == exp_scan[k] && step_seen == exp_scan[k] && (!scan_step || step == exp_step[k]);
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) used <= '0;
     else if (!used[0] && agrees[0]) used[0] <= 1'b1;
     else if (!used[1] && agrees[1]) used[1] <= 1'b1;
+  end
+
+  // FRAMES TAKEN AT THEIR END, FLUSH AFTER THE FLIP
+  logic [1:0] end_delay;
+  logic [1:0] end_due;
+  logic [1:0] taken;
+  logic       flushed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_delay <= '0;
+      end_due   <= '0;
+      taken     <= '0;
+      flushed   <= 1'b0;
+    end else begin
+      end_delay <= xing ? frame_end : '0;
+      end_due   <= end_delay;
+      taken     <= taken | (end_due & agrees);
+      if (flush && position > flip_pos) flushed <= 1'b1;
+    end
   end
 
   initial failures = 0;
@@ -78,6 +108,17 @@ module ulm_cmd_flip_checker
   else begin
     failures++;
     $error("command that no sent frame holds, or one frame taken twice");
+  end
+
+  // A flip in the guard that follows reset can hide the first frame with no flush.
+  for (genvar k = 0; k < 2; k++) begin : g_flushed
+    a_lost_frame_flushed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (tail_end && flip && flip_pos >= 8'(IDLE_GUARD) && exp_taken[k] && !taken[k]) |-> flushed)
+    else begin
+      failures++;
+      $error("frame %0d lost with no flush after the flip", k);
+    end
   end
 
 endmodule

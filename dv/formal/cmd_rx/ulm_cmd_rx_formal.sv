@@ -5,8 +5,8 @@ module ulm_cmd_rx_formal
     parameter int POS_W = 8,
     parameter int PRE_MAX = 2,
     parameter int GAP_MAX = 9,
-    parameter logic [5:0] KINDS_FIRST = '1,  // frame kinds allowed, bit per kind
-    parameter logic [5:0] KINDS_SECOND = '1,
+    parameter logic [6:0] KINDS_FIRST = '1,  // frame kinds allowed, bit per kind
+    parameter logic [6:0] KINDS_SECOND = '1,
     parameter int FLIP_MIN = 0,  // crossings where the flipped bit may lie
     parameter int FLIP_MAX = 255
 ) (
@@ -23,7 +23,7 @@ module ulm_cmd_rx_formal
     input logic [    POS_W-1:0]                 flip_pos_in
 );
 
-  localparam int KINDS = 6;
+  localparam int KINDS = 7;
   localparam logic [REG_DATA_W-1:0] RDATA = 32'hA5C3_0F96;
 
   // RESET
@@ -83,12 +83,15 @@ module ulm_cmd_rx_formal
   logic                             cmd_in;
   logic [POS_W-1:0]                 position;
   logic [      1:0]                 frame_end;
+  logic                             tail_end;
   logic                             flip;
   logic [      1:0][           3:0] exp_fast;
   logic [      1:0]                 exp_wr;
   logic [      1:0]                 exp_rd;
   logic [      1:0][REG_ADDR_W-1:0] exp_addr;
   logic [      1:0][REG_DATA_W-1:0] exp_data;
+  logic [      1:0]                 exp_scan;
+  logic [      1:0][    STEP_W-1:0] exp_step;
   logic [      1:0]                 exp_taken;
   logic                             rdbk_out;
   logic                             rdbk_oe;
@@ -111,12 +114,15 @@ module ulm_cmd_rx_formal
       .cmd_in     (cmd_in),
       .position   (position),
       .frame_end  (frame_end),
+      .tail_end   (tail_end),
       .flip       (flip),
       .exp_fast   (exp_fast),
       .exp_wr     (exp_wr),
       .exp_rd     (exp_rd),
       .exp_addr   (exp_addr),
       .exp_data   (exp_data),
+      .exp_scan   (exp_scan),
+      .exp_step   (exp_step),
       .exp_taken  (exp_taken)
   );
 
@@ -138,12 +144,14 @@ module ulm_cmd_rx_formal
   logic [1:0] agrees;
 
   assign seen_fast = {fast.nibble_start, fast.soft_reset, fast.ecr, fast.bcr};
-  assign seen      = seen_fast != '0 || reg_bus.wr || reg_bus.rd;
+  assign seen = seen_fast != '0 || reg_bus.wr || reg_bus.rd || fast.scan_step || reg_bus.step_seen;
 
   for (genvar k = 0; k < 2; k++) begin : g_match
     assign agrees[k] = seen && seen_fast == exp_fast[k] && reg_bus.wr == exp_wr[k] &&
         reg_bus.rd == exp_rd[k] && (!reg_bus.wr || reg_bus.wdata == exp_data[k]) &&
-        (!(reg_bus.wr || reg_bus.rd) || reg_bus.addr == exp_addr[k]);
+        (!(reg_bus.wr || reg_bus.rd) || reg_bus.addr == exp_addr[k]) &&
+        fast.scan_step == exp_scan[k] && reg_bus.step_seen == exp_scan[k] &&
+        (!fast.scan_step || fast.step == exp_step[k]);
   end
 
   // FRAME ENDS, TWO CYCLES ON
@@ -169,6 +177,27 @@ module ulm_cmd_rx_formal
     else if (!used[1] && agrees[1]) used[1] <= 1'b1;
   end
 
+  // FRAMES TAKEN AT THEIR END, FLUSH AFTER THE FLIP
+  // A flip in the guard that follows reset can hide the first frame with no flush, because nothing
+  // before it was flushed. Such flips are left out of the flush property.
+  logic [POS_W-1:0] flip_pos;
+  logic [      1:0] taken;
+  logic             flushed;
+  logic             flip_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flip_pos <= flip_pos_in;
+      taken    <= '0;
+      flushed  <= 1'b0;
+    end else begin
+      taken <= taken | (end_due & agrees);
+      if (fast.flush && position > flip_pos) flushed <= 1'b1;
+    end
+  end
+
+  assign flip_ready = flip && flip_pos >= POS_W'(IDLE_GUARD);
+
   // PROPERTIES
   always_comb begin
     if (rst_n) begin
@@ -183,6 +212,12 @@ module ulm_cmd_rx_formal
       end
 
       if (seen) assert ((!used[0] && agrees[0]) || (!used[1] && agrees[1]));
+
+      if (tail_end && flip_ready) begin
+        for (int k = 0; k < 2; k++) begin
+          if (exp_taken[k] && !taken[k]) assert (flushed);
+        end
+      end
     end
   end
 

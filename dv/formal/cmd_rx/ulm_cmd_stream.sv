@@ -2,7 +2,8 @@
 module ulm_cmd_stream
   import ulm_pkg::*;
 #(
-    parameter int POS_W = 8
+    parameter int POS_W = 8,
+    parameter int TAIL_CROSSINGS = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,7 +13,7 @@ module ulm_cmd_stream
     input logic [1:0][2:0] kind_in,
     input logic [1:0][CHIP_ID_W-1:0] chip_in,
     input logic [1:0][REG_ADDR_W-1:0] addr_in,
-    input logic [1:0][REG_DATA_W-1:0] data_in,
+    input logic [1:0][REG_DATA_W-1:0] data_in,  // low bits are the number of a step
     input logic [POS_W-1:0] pre_in,  // idle crossings before frame 0, past the guard
     input logic [POS_W-1:0] gap_in,  // idle crossings between frames
     input logic flip_in,
@@ -21,6 +22,7 @@ module ulm_cmd_stream
     output logic cmd_in,
     output logic [POS_W-1:0] position,  // crossing number from 0
     output logic [1:0] frame_end,  // last bit of frame k on the line
+    output logic tail_end,  // TAIL_CROSSINGS after the last bit of frame 1
     output logic flip,
     // command that each frame gives this chip, empty for another chip's register access
     output logic [1:0][3:0] exp_fast,  // {nibble_start, soft_reset, ecr, bcr}
@@ -28,6 +30,8 @@ module ulm_cmd_stream
     output logic [1:0] exp_rd,
     output logic [1:0][REG_ADDR_W-1:0] exp_addr,
     output logic [1:0][REG_DATA_W-1:0] exp_data,
+    output logic [1:0] exp_scan,
+    output logic [1:0][STEP_W-1:0] exp_step,
     output logic [1:0] exp_taken  // acted on when no bit is flipped
 );
 
@@ -39,6 +43,7 @@ module ulm_cmd_stream
   localparam int GROUP_BITS = 8;
   localparam int WRITE_PAYLOAD = 49;
   localparam int READ_PAYLOAD = 21;
+  localparam int STEP_PADS = 4;
   localparam int READ_GAP_MIN = 36;  // between the last bits of two accepted reads
 
   localparam logic [2:0] KIND_BCR = 3'd0;
@@ -47,6 +52,7 @@ module ulm_cmd_stream
   localparam logic [2:0] KIND_NSTART = 3'd3;
   localparam logic [2:0] KIND_WRITE = 3'd4;
   localparam logic [2:0] KIND_READ = 3'd5;
+  localparam logic [2:0] KIND_STEP = 3'd6;
 
   // FRAME IMAGES
   function automatic logic [FRAME_MAX-1:0] frame_image(
@@ -54,10 +60,12 @@ module ulm_cmd_stream
       input logic [REG_DATA_W-1:0] data);
     logic [WRITE_PAYLOAD-1:0] write_payload;
     logic [ READ_PAYLOAD-1:0] read_payload;
+    logic [ READ_PAYLOAD-1:0] step_payload;
     logic [    FRAME_MAX-1:0] image;
 
     write_payload = {chip, addr, data, ^{chip, addr, data}, 1'b0};
     read_payload  = {chip, addr, ^{chip, addr}, 5'b0};
+    step_payload  = {data[STEP_W-1:0], ^data[STEP_W-1:0], STEP_PADS'(0)};
     image         = '0;
     unique case (kind)
       KIND_BCR:    image[FRAME_MAX-1-:OPCODE_W] = OPC_BCR;
@@ -80,6 +88,14 @@ module ulm_cmd_stream
           };
         end
       end
+      KIND_STEP: begin
+        image[FRAME_MAX-1-:OPCODE_W] = OPC_STEP;
+        for (int g = 0; g < READ_PAYLOAD / GROUP_PAYLOAD_W; g++) begin
+          image[FRAME_MAX-1-OPCODE_W-GROUP_BITS*g-:GROUP_BITS] = {
+            1'b1, step_payload[READ_PAYLOAD-1-GROUP_PAYLOAD_W*g-:GROUP_PAYLOAD_W]
+          };
+        end
+      end
       default: image = '0;
     endcase
     return image;
@@ -87,7 +103,7 @@ module ulm_cmd_stream
 
   function automatic logic [POS_W-1:0] frame_length(input logic [2:0] kind);
     if (kind == KIND_WRITE) return POS_W'(WRITE_BITS);
-    if (kind == KIND_READ) return POS_W'(READ_BITS);
+    if (kind == KIND_READ || kind == KIND_STEP) return POS_W'(READ_BITS);
     return POS_W'(FAST_BITS);
   endfunction
 
@@ -148,6 +164,7 @@ module ulm_cmd_stream
   assign cmd_in       = line[LINE_BITS-1];
   assign frame_end[0] = position == last[0];
   assign frame_end[1] = position == last[1];
+  assign tail_end     = position == last[1] + POS_W'(TAIL_CROSSINGS);
 
   // INTENDED COMMANDS
   for (genvar k = 0; k < 2; k++) begin : g_expect
@@ -158,11 +175,13 @@ module ulm_cmd_stream
     assign exp_rd[k] = (kind[k] == KIND_READ) && (chip[k] == chip_id);
     assign exp_addr[k] = addr[k];
     assign exp_data[k] = data[k];
+    assign exp_scan[k] = kind[k] == KIND_STEP;
+    assign exp_step[k] = data[k][STEP_W-1:0];
   end
 
   // A read of any chip makes the line busy, so a second read too close behind it is refused.
-  assign exp_taken[0] = exp_fast[0] != '0 || exp_wr[0] || exp_rd[0];
-  assign exp_taken[1] = exp_fast[1] != '0 || exp_wr[1] ||
+  assign exp_taken[0] = exp_fast[0] != '0 || exp_wr[0] || exp_rd[0] || exp_scan[0];
+  assign exp_taken[1] = exp_fast[1] != '0 || exp_wr[1] || exp_scan[1] ||
       (exp_rd[1] && !(kind[0] == KIND_READ && gap + POS_W'(READ_BITS) < POS_W'(READ_GAP_MIN)));
 
 endmodule
