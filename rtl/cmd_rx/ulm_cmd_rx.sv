@@ -261,7 +261,7 @@ module ulm_cmd_rx (
   // payload shift register before that is caught by the parity.
   typedef struct packed {
     logic              pulse;
-    logic [STEP_W-1:0] number;
+    logic [SCAN_STEP_W-1:0] number;
   } step_t;
 
   step_t step_q;
@@ -270,7 +270,7 @@ module ulm_cmd_rx (
   always_comb begin
     step_d       = step_q;
     step_d.pulse = step_done;
-    if (step_done) step_d.number = payload_now[READ_TOP-:STEP_W];
+    if (step_done) step_d.number = payload_now[READ_TOP-:SCAN_STEP_W];
   end
 
   assign fast.scan_step    = step_q.pulse;

@@ -9,7 +9,7 @@ module ulm_cmd_rx_checker
     input logic              step_last,  // last bit of a step frame sampled
     input logic              scan_step,
     input logic              step_seen,
-    input logic [STEP_W-1:0] step,
+    input logic [SCAN_STEP_W-1:0] step,
     input logic              flush,
     input logic              wr,
     input logic              rd,

@@ -16,7 +16,7 @@ module ulm_cmd_flip_checker
     input logic [1:0][REG_ADDR_W-1:0] exp_addr,
     input logic [1:0][REG_DATA_W-1:0] exp_data,
     input logic [1:0] exp_scan,
-    input logic [1:0][STEP_W-1:0] exp_step,
+    input logic [1:0][SCAN_STEP_W-1:0] exp_step,
     input logic [1:0] exp_taken,
     input logic [3:0] fast,  // {nibble_start, soft_reset, ecr, bcr}
     input logic wr,
@@ -25,7 +25,7 @@ module ulm_cmd_flip_checker
     input logic [REG_DATA_W-1:0] wdata,
     input logic scan_step,
     input logic step_seen,
-    input logic [STEP_W-1:0] step,
+    input logic [SCAN_STEP_W-1:0] step,
     input logic flush,
     output int failures
 );

@@ -91,7 +91,7 @@ module ulm_cmd_rx_formal
   logic [      1:0][REG_ADDR_W-1:0] exp_addr;
   logic [      1:0][REG_DATA_W-1:0] exp_data;
   logic [      1:0]                 exp_scan;
-  logic [      1:0][    STEP_W-1:0] exp_step;
+  logic [      1:0][    SCAN_STEP_W-1:0] exp_step;
   logic [      1:0]                 exp_taken;
   logic                             rdbk_out;
   logic                             rdbk_oe;

@@ -31,7 +31,7 @@ module ulm_cmd_stream
     output logic [1:0][REG_ADDR_W-1:0] exp_addr,
     output logic [1:0][REG_DATA_W-1:0] exp_data,
     output logic [1:0] exp_scan,
-    output logic [1:0][STEP_W-1:0] exp_step,
+    output logic [1:0][SCAN_STEP_W-1:0] exp_step,
     output logic [1:0] exp_taken  // acted on when no bit is flipped
 );
 
@@ -65,7 +65,7 @@ module ulm_cmd_stream
 
     write_payload = {chip, addr, data, ^{chip, addr, data}, 1'b0};
     read_payload  = {chip, addr, ^{chip, addr}, 5'b0};
-    step_payload  = {data[STEP_W-1:0], ^data[STEP_W-1:0], STEP_PADS'(0)};
+    step_payload  = {data[SCAN_STEP_W-1:0], ^data[SCAN_STEP_W-1:0], STEP_PADS'(0)};
     image         = '0;
     unique case (kind)
       KIND_BCR:    image[FRAME_MAX-1-:OPCODE_W] = OPC_BCR;
@@ -176,7 +176,7 @@ module ulm_cmd_stream
     assign exp_addr[k] = addr[k];
     assign exp_data[k] = data[k];
     assign exp_scan[k] = kind[k] == KIND_STEP;
-    assign exp_step[k] = data[k][STEP_W-1:0];
+    assign exp_step[k] = data[k][SCAN_STEP_W-1:0];
   end
 
   // A read of any chip makes the line busy, so a second read too close behind it is refused.

@@ -36,7 +36,7 @@ module tb_cmd_rx;
     logic [REG_ADDR_W-1:0] rd_addr;
     logic [4:0] errors;  // {opcode, parity, release, guard, busy}
     logic step;
-    logic [STEP_W-1:0] step_number;
+    logic [SCAN_STEP_W-1:0] step_number;
     logic flush;
   } outcome_t;
 
@@ -181,14 +181,14 @@ module tb_cmd_rx;
         end
       end else if (is_step) begin
         parity = 0;
-        for (int i = 0; i <= STEP_W; i++) parity ^= payload[i];
-        for (int i = STEP_W + 1; i < 21; i++) parity |= payload[i];
+        for (int i = 0; i <= SCAN_STEP_W; i++) parity ^= payload[i];
+        for (int i = SCAN_STEP_W + 1; i < 21; i++) parity |= payload[i];
         if (parity) begin
           out.errors[3] = 1;
           enter_guard();
         end else begin
           out.step = 1;
-          for (int i = 0; i < STEP_W; i++) out.step_number[STEP_W-1-i] = payload[i];
+          for (int i = 0; i < SCAN_STEP_W; i++) out.step_number[SCAN_STEP_W-1-i] = payload[i];
         end
       end else begin
         parity = 0;
@@ -260,7 +260,7 @@ module tb_cmd_rx;
   logic [4:0] obs_err[NUM_DUT];
   logic obs_step[NUM_DUT];
   logic obs_step_seen[NUM_DUT];
-  logic [STEP_W-1:0] obs_step_number[NUM_DUT];
+  logic [SCAN_STEP_W-1:0] obs_step_number[NUM_DUT];
   logic obs_flush[NUM_DUT];
 
   for (genvar d = 0; d < NUM_DUT; d++) begin : g_obs
@@ -474,7 +474,7 @@ module tb_cmd_rx;
     push_groups(payload, bad_marker);
   endfunction
 
-  function automatic void push_step(logic [STEP_W-1:0] number, bit bad_parity = 0,
+  function automatic void push_step(logic [SCAN_STEP_W-1:0] number, bit bad_parity = 0,
                                     logic [3:0] pads = '0, int bad_marker = -1);
     bit payload[$];
     logic [20:0] fields;
