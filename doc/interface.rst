@@ -392,8 +392,8 @@ Errors, flush and idle guard
 The decoder checks a frame bit by bit. The frame is flushed at the first bit that breaks the format:
 
 - an opcode that is not in the table, at its eighth bit (``RFC_CMD_OPCODE``)
-- a marker that is 0, or a pad that is 1, at that bit (``RFC_CMD_PARITY``)
-- a wrong parity, at the frame's last bit (``RFC_CMD_PARITY``)
+- a marker that is 0, at that bit (``RFC_CMD_PARITY``)
+- a pad that is 1 or a wrong parity, at the frame's last bit (``RFC_CMD_PARITY``)
 - a frame still open 171 crossings after its first bit, which only an upset can cause
   (``RFC_CMD_RELEASE``, after the release of The ATLAS TRT Electronics, section 2.4.4)
 
