@@ -389,7 +389,7 @@ for a step the XOR of ``step``. Fast commands and steps need no chip id and act 
 Errors, flush and idle guard
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The decoder checks a frame bit by bit. The frame is flushed at the first bit that breaks the format:
+The decoder checks a frame bit by bit and flushes it at the first of these checks that fails:
 
 - an opcode that is not in the table, at its eighth bit (``RFC_CMD_OPCODE``)
 - a marker that is 0, at that bit (``RFC_CMD_PARITY``)
