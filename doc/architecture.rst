@@ -19,10 +19,12 @@ Units
      - Contents
    * - ``ulm_cmd_rx``
      - Serial decoder with the code table, triplicated fast-command decoders and length counter,
-       surveillance counter, idle guard, read-back shifter and line-busy count.
+       surveillance counter, idle guard, read-back shifter and line-busy count, triplicated scan-step
+       register and the flush pulse.
    * - ``ulm_orbit_seq``
      - Triplicated phase, bunch, orbit and nibble counters, BCR classification and adoption, strobe
-       check and relock, crossing context.
+       check and relock, crossing context. The pending scan step, step number and step-uncertain
+       flags sit in ``ulm_orbit_scan``.
    * - ``ulm_port_rx``
      - Eight delay lines of 64 x 141 bits, parity and tag checks, channel masks, per-port error state,
        parity of the masked word.
@@ -216,6 +218,28 @@ tags from its slot control, and the error manager passes them, voted, to the seq
 back orbit-start commands that would reopen a held tag. A boundary never waits, so when the sink
 stalls one record for three nibbles the boundary's opening keeps the held map, and the map takes the
 new nibble's number and first orbit once it is released.
+
+Scan steps
+~~~~~~~~~~
+
+A ``SCAN_STEP`` frame has the read frame's length and checks, so the decoder needed only a third
+payload kind. The command receiver passes every well-formed step and every flushed frame to the
+sequencer, which decides what the scan mode makes of them. The step number, the pending step and both
+step-uncertain flags are one triplicated register in ``ulm_orbit_scan``, beside the sequencer's
+counters.
+
+A step is one more orbit-start command, with one difference: a pending step also acts at a boundary,
+where it turns the boundary's restart orbit into a discard restart. The restart orbit still sweeps
+every word once, so the histogram, auxiliary histogram and read-and-restart proof see nothing new. A
+step that arrives inside a restart orbit reaches no orbit start before that orbit ends, so the
+readout is never cut.
+
+The step number reaches the record through the error map rather than through the crossing context.
+The sequencer raises ``EV_SCAN_OPEN`` with the new nibble's scan word right after ``EV_NIB_OPEN``, and
+``EV_STEP_UNCERTAIN`` for a frame flushed during a run. The map keeps the word as record word 17 with
+its own parity bit, and a reopening of a held tag stores it beside the nibble number and first orbit.
+This keeps the step with the nibble's tag through a held map, a drop or a soft reset, as every other
+per-nibble fact already is.
 
 Fault detection and recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

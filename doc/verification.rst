@@ -161,8 +161,8 @@ as assertions, each checked in its own cycle, and every one is proved.
      - bounded, 24 cycles
    * - ``seq_restart.sby prove_zero``
      - restart orbits of a run are one sweep of bunches 0 to L-1, bunches stay below L, phases step
-       as the accumulator's harness assumes. Every command, the strobe, the run enable and the held
-       tags free, bc_offset mod L = 0
+       as the accumulator's harness assumes. Every command, scan steps and flushes, the strobe, the
+       run enable and the held tags free, n from 4 with scan mode on, bc_offset mod L = 0
      - induction, depth 2
    * - ``seq_restart.sby prove_any``
      - the same for any bc_offset
@@ -185,6 +185,26 @@ injected bit error, which ``tb_aux_hist`` and the top-level tests cover.
 Planted faults were tried on copies of the RTL, with the harness before jumps and longer nibbles
 were added to its stream: a restart write that keeps the old counts fails the data task and the
 simulation, and a readout that ends one crossing early fails the control task.
+
+Command decoder proof
+---------------------
+
+``cmd_rx.sby`` feeds the decoder a line of two frames of any kinds, with idle around them, random
+fields, a gap of up to 9 idle crossings and at most one flipped bit anywhere on the line, at two
+cycles per crossing. Its properties are that a clean line gives exactly its own commands (fast
+commands, register accesses of this chip and scan steps with their numbers), that a line with one
+flip gives no command that no sent frame holds and none twice, and that a frame lost to the flip is
+always followed by a flush pulse, which is what sets the step-uncertain flag in scan mode. The last
+property leaves out a flip inside the idle guard that follows a hardware reset, where a frame can be
+lost without a flush. Scan mode is off after a reset, so this does not weaken the step-uncertain
+rule.
+
+The proof is bounded and runs as 18 tasks, one per pair of frame classes (fast, write, read or
+step), with the write pairs split by the crossing of the flip, so that every task reaches 9
+crossings past the last frame bit. With two jobs it took 303 s on this release, against 219 s before
+the step frame was added. Its simulator twin ``tb_cmd_rx_flip`` runs 2,000 random streams and flips
+each of the 32 bits of a step frame in turn. Planted faults on copies of the RTL (a flush left out for
+format errors, and a step number read one bit off) fail the proof and both testbenches.
 
 Upset campaign
 --------------
