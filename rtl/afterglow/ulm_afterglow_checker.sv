@@ -123,13 +123,16 @@ module ulm_afterglow_checker
   assert property (@(posedge clk) disable iff (!rst_n) job_start |-> !job_busy)
   else report("a_start_idle");
 
+  // A soft reset or reinit empties the unit in the next cycle. The simulator does not take a
+  // disable that is high only in the first cycle of an attempt, so the antecedents exclude it too.
   a_busy_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || fault) accept |=> job_busy)
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || fault)
+    accept && !soft_reset |=> job_busy)
   else report("a_busy_after_start");
 
   a_busy_until_done :
   assert property (@(posedge clk) disable iff (!rst_n || soft_reset || fault)
-    job_busy && !job_done |=> job_busy)
+    job_busy && !job_done && !soft_reset |=> job_busy)
   else report("a_busy_until_done");
 
   a_done_while_busy :
