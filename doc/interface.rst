@@ -1963,3 +1963,13 @@ Concurrent requests
    * - Nibble-start command or run enable that would reopen a held tag
      - It waits with every other pending command for a later orbit start, see `Commands acting at an
        orbit start`_.
+   * - Scan step pending at a nibble boundary together with other commands
+     - The ended nibble is abandoned and every pending command acts with the step there, see `Scan
+       mode`_. A run disable among them opens no nibble.
+   * - Two scan steps before the orbit start where the first would act
+     - One nibble opens, with the number of the later step.
+   * - Scan step during a restart orbit
+     - It waits until the restart orbit ends, so the readout completes, then abandons the running
+       nibble.
+   * - SCAN_CONTROL or NIBBLE_SIZE written so that n would be below 8 with scan mode off
+     - Refused and counted in ``RFC_WRITE_REFUSED``, in either order of the two writes.
