@@ -6,6 +6,7 @@ class ulm_cfg;
   rand int unsigned afterglow_k;
   rand int unsigned bc_offset;
   rand bit [4:0] chip_id;
+  bit scan_mode;  // SCAN_CONTROL bit 0
   rand bit [7:0] stray_frac;
   rand int unsigned stray_strikes;
   rand int unsigned stray_min_clean;
@@ -44,7 +45,8 @@ class ulm_cfg;
 
   constraint c_geometry {
     orbit_len inside {[TB_MIN_ORBIT : TB_NUM_SLOTS]};
-    nibble_size inside {[8 : 12]};
+    nibble_size inside {[NSIZE_SCAN_MIN : NSIZE_MAX]};
+    !scan_mode -> nibble_size >= NSIZE_MIN;
     afterglow_k inside {[0 : TB_MAX_K]};
     bc_offset < orbit_len;
     stray_strikes inside {[0 : 7]};
@@ -174,9 +176,10 @@ class ulm_cfg;
   endfunction
 
   function string describe();
-    return $sformatf("L=%0d n=%0d K=%0d bc_offset=%0d chip_id=%0d mu=%0.3f enable=%08h strikes=%0d aux=%b scan=%02h drift=%b",
+    return $sformatf("L=%0d n=%0d K=%0d bc_offset=%0d chip_id=%0d mu=%0.3f enable=%08h strikes=%0d aux=%b scan=%02h drift=%b scan_mode=%b",
                      orbit_len, nibble_size, afterglow_k, bc_offset, chip_id,
-                     real'(mu_milli) / 1000.0, group_enable, stray_strikes, sec_aux, le_scan_ports, drift_edges);
+                     real'(mu_milli) / 1000.0, group_enable, stray_strikes, sec_aux, le_scan_ports, drift_edges,
+                     scan_mode);
   endfunction
 
 endclass

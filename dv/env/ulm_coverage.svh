@@ -22,9 +22,15 @@ class ulm_coverage;
   int aux_coinc;
   int aux_oot;
   int aux_status;
+  int step_position;
+  int step_boundary;
+  int step_others;
+  int scan_refusal;
+  int scan_refused_size;
+  int scan_word_kind;
 
   covergroup cg_command;
-    cp_kind: coverpoint frame_kind {bins fast = {0}; bins write = {1}; bins read = {2}; bins raw = {3};}
+    cp_kind: coverpoint frame_kind {bins fast = {0}; bins write = {1}; bins read = {2}; bins raw = {3}; bins step = {4};}
     cp_fast: coverpoint fast_code {
       bins bcr = {8'hC7}; bins ecr = {8'hAD}; bins soft_reset = {8'hF8}; bins nibble_start = {8'hEE};
     }
@@ -69,7 +75,10 @@ class ulm_coverage;
   covergroup cg_record;
     cp_slots: coverpoint slots_busy {bins both_free = {0}; bins both_busy = {1}; bins dropped = {3};}
     cp_stall: coverpoint stall_level {bins ready = {0}; bins light = {[1 : 300]}; bins heavy = {[301 : 899]}; bins max = {[900 : 1000]};}
-    cp_size: coverpoint nibble_size {bins n8 = {8}; bins n9 = {9}; bins n10 = {10}; bins n11 = {11}; bins n12 = {12};}
+    cp_size: coverpoint nibble_size {
+      bins n4 = {4}; bins n5 = {5}; bins n6 = {6}; bins n7 = {7}; bins n8 = {8}; bins n9 = {9}; bins n10 = {10};
+      bins n11 = {11}; bins n12 = {12};
+    }
     cp_k: coverpoint k_terms {
       bins zero = {0}; bins one = {1}; bins four = {4}; bins k127 = {127}; bins full = {128};
       bins other = {[2 : 3], [5 : 126]};
@@ -96,8 +105,39 @@ class ulm_coverage;
       bins bcr_missing = {6}; bins bcr_jump = {7}; bins strobe = {8}; bins hist_sbe = {9}; bins hist_dbe = {10};
       bins hist_poison = {11}; bins excluded = {12}; bins saturated = {13}; bins slot_sbe = {14};
       bins slot_dbe = {15}; bins coef_load = {16}; bins delay_sbe = {17}; bins timeout = {18};
-      bins illegal = {19}; bins parity = {20}; bins aux_sbe = {21}; bins aux_dbe = {22};
+      bins illegal = {19}; bins parity = {20}; bins aux_sbe = {21}; bins aux_dbe = {22}; bins scan_open = {23};
+      bins step_uncertain = {24};
     }
+  endgroup
+
+  // Where a step's last bit fell: outside a run, restart orbit, ordinary orbit, last orbit, last
+  // crossing before a boundary, or with scan mode off
+  covergroup cg_step_position;
+    cp_position: coverpoint step_position {
+      bins outside_run = {0}; bins restart_orbit = {1}; bins ordinary = {2}; bins last_orbit = {3};
+      bins last_crossing = {4}; bins scan_off = {5};
+    }
+  endgroup
+
+  // Other commands acting at the same orbit start, as bits: ECR, soft reset, nibble start, run start,
+  // run stop
+  covergroup cg_step_acts;
+    cp_boundary: coverpoint step_boundary {bins before_boundary = {0}; bins boundary = {1};}
+    cp_others: coverpoint step_others {
+      bins alone = {0}; bins ecr = {1}; bins soft_reset = {2}; bins nibble_start = {4}; bins run_start = {8};
+      bins run_stop = {16}; bins several = default;
+    }
+  endgroup
+
+  // NIBBLE_SIZE refused below 8 without scan mode, SCAN_CONTROL cleared below 8
+  covergroup cg_scan_refusal;
+    cp_register: coverpoint scan_refusal {bins nibble_size = {0}; bins scan_control = {1};}
+    cp_size: coverpoint scan_refused_size {bins scan_range = {[4 : 7]}; bins out_of_range = {[0 : 3], [13 : 15]};}
+  endgroup
+
+  // Scan word of each record: scan off, scan on, scan on with the uncertain bit
+  covergroup cg_scan_word;
+    cp_word: coverpoint scan_word_kind {bins off = {0}; bins scan = {1}; bins uncertain = {2};}
   endgroup
 
   // Busiest first-edge bin, pair flags and out-of-time count of a run crossing
@@ -123,6 +163,32 @@ class ulm_coverage;
     cg_soft_reset = new();
     cg_aux = new();
     cg_aux_readout = new();
+    cg_step_position = new();
+    cg_step_acts = new();
+    cg_scan_refusal = new();
+    cg_scan_word = new();
+  endfunction
+
+  function void sample_step_position(int position);
+    step_position = position;
+    cg_step_position.sample();
+  endfunction
+
+  function void sample_step_acts(bit boundary, int others);
+    step_boundary = int'(boundary);
+    step_others = others;
+    cg_step_acts.sample();
+  endfunction
+
+  function void sample_scan_refusal(int register, int size);
+    scan_refusal = register;
+    scan_refused_size = size;
+    cg_scan_refusal.sample();
+  endfunction
+
+  function void sample_scan_word(bit [31:0] word);
+    scan_word_kind = !word[SCAN_FLAG_BIT] ? 0 : word[SCAN_UNCERTAIN_BIT] ? 2 : 1;
+    cg_scan_word.sample();
   endfunction
 
   function void sample_aux(int unsigned le_count[TB_BINS], bit [TB_COINC-1:0] coinc, int unsigned oot_count);

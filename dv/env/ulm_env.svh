@@ -4,6 +4,7 @@ class ulm_env;
   ulm_model model;
   ulm_digitizer digitizer;
   ulm_cmd_source commands;
+  ulm_cmd_decoder decoder;
   ulm_rdbk_monitor rdbk;
   ulm_axi_sink sink;
   ulm_rdo_monitor readout;
@@ -42,6 +43,21 @@ class ulm_env;
   int jump_to = -1;  // bunch of the next crossing after an adopted BCR
   bit marked_orbit_start;  // the next orbit start follows a marked crossing: no boundary, no command
   bit selftest_running;
+
+  // SCAN MODE
+  bit dut_scan_mode;  // SCAN_CONTROL bit 0 as the block holds it
+  bit [STEP_W-1:0] step_number;
+  bit step_uncertain;
+  bit pending_step;
+  bit [STEP_W-1:0] pending_step_number;
+  int pending_step_position;  // coverage code of the crossing where the pending step ended
+  bit cmd_sample;  // command bit sampled in this crossing
+  int unsigned steps_ignored;
+  int unsigned steps_acted;
+  int unsigned step_boundaries;  // steps that abandoned a nibble at its boundary
+  int unsigned scan_opens;
+  int unsigned uncertain_events;
+  int unsigned scan_flushes;  // flushes in scan mode, in or outside a run
 
   // SOFT RESET
   // A record whose first word is on the stream by phase 7 of the orbit-start crossing where the soft
@@ -107,6 +123,7 @@ class ulm_env;
     model.store_used = 1;
     digitizer = new(cfg);
     commands = new(cfg);
+    decoder = new();
     rdbk = new();
     sink = new();
     readout = new();
@@ -126,6 +143,12 @@ class ulm_env;
     dut_orbit_len = TB_NUM_SLOTS;
     dut_nibble_size = 8;
     dut_sec_aux = 0;
+    dut_scan_mode = 0;
+    step_number = '0;
+    step_uncertain = 0;
+    pending_step = 0;
+    clear_scan_counts();
+    decoder.reset();
     run = 0;
     run_enable = 0;
     pending_ecr = 0;
@@ -219,6 +242,7 @@ class ulm_env;
     crossing++;
     bunch = next_bunch;
     cmd_bit = commands.next_bit(crossing, bunch, dut_orbit_len);
+    cmd_sample = cmd_bit;
     digitizer.generate_crossing(crossing, bunch, dut_orbit_len);
 
     // A held tag released by phase 8 of the orbit-start crossing lets the pending commands act there
@@ -245,6 +269,7 @@ class ulm_env;
 
     if (bunch == 0 && crossing != 0) orbit_start();
     first_of_nibble = run && bunch == 0 && orbit_in_nibble == 0;
+    decode_sample();
     foreach (commands.finished[i]) frame_done(commands.finished[i]);
 
     for (int p = 0; p < TB_PORTS; p++) begin
@@ -284,17 +309,18 @@ class ulm_env;
     end
     if (run) begin
       orbit_in_nibble++;
-      if (orbit_in_nibble == (1 << dut_nibble_size)) begin
-        boundary = 1;
+      boundary = orbit_in_nibble == (1 << dut_nibble_size);
+      if (boundary && !pending_step) begin
         finish_nibble();
         open_nibble();
         if (held_map[tag_of(nibble_number)] >= 0) reopen_nibble = held_map[tag_of(nibble_number)];
+        return;
       end
     end
-    if (boundary) return;
 
-    // A nibble start or run enable that would reopen a held tag waits with every pending command
-    if (reopens_held_tag()) begin
+    // A step at a boundary abandons the ended nibble and never waits. Elsewhere a nibble start, step or
+    // run enable that would reopen a held tag waits with every pending command.
+    if (!boundary && reopens_held_tag()) begin
       tag_waits++;
       $display("model: orbit start in crossing %0d, the map of nibble %0d holds tag %0d, pending commands wait",
                crossing, held_map[tag_of(nibble_number + 1)], tag_of(nibble_number + 1));
@@ -302,9 +328,12 @@ class ulm_env;
     end
 
     // Commands waiting for an orbit start outside a restart orbit
+    if (pending_step) step_acts(boundary);
     if (pending_ecr) orbit = 0;
     pending_ecr = 0;
     if (pending_soft_reset) soft_reset();
+    if (!run && run_enable || pending_soft_reset) step_number = '0;
+    if (pending_step) step_number = pending_step_number;
     if (run && !run_enable) begin
       run = 0;
       if (current != null) scoreboard.note_fate(current.number, FATE_ABANDON);
@@ -313,11 +342,92 @@ class ulm_env;
       run = 1;
       model.reset_state();
       open_nibble();
-    end else if (run && (pending_nibble_start || pending_soft_reset)) begin
+    end else if (run && (pending_nibble_start || pending_soft_reset || pending_step)) begin
       open_nibble();
+    end
+    if (boundary && current != null && held_map[tag_of(nibble_number)] >= 0) begin
+      reopen_nibble = held_map[tag_of(nibble_number)];
     end
     pending_nibble_start = 0;
     pending_soft_reset = 0;
+    pending_step = 0;
+  endfunction
+
+  // SCAN STEPS
+  // Coverage codes of the other commands acting with a step: ECR, soft reset, nibble start, run start
+  // and run stop in bits 0 to 4
+  function void step_acts(bit boundary);
+    int unsigned others = 0;
+    if (pending_ecr) others |= 1;
+    if (pending_soft_reset) others |= 2;
+    if (pending_nibble_start) others |= 4;
+    if (!run && run_enable) others |= 8;
+    if (run && !run_enable) others |= 16;
+    steps_acted++;
+    if (boundary) step_boundaries++;
+    coverage.sample_step_acts(boundary, others);
+    $display("model: step %0d acts at the orbit start in crossing %0d%s, nibble %0d %s", pending_step_number,
+             crossing, boundary ? " (boundary)" : "", nibble_number, run ? "abandoned" : "outside a run");
+  endfunction
+
+  // Coverage code of the crossing where a step's last bit falls
+  function int step_position();
+    int unsigned last_orbit = (1 << dut_nibble_size) - 1;
+    int unsigned length = (dut_orbit_len < TB_NUM_SLOTS) ? dut_orbit_len : TB_NUM_SLOTS;
+    if (!run) return 0;
+    if (orbit_in_nibble == 0) return 1;
+    if (orbit_in_nibble == last_orbit && bunch == length - 1) return 4;
+    if (orbit_in_nibble == last_orbit) return 3;
+    return 2;
+  endfunction
+
+  function void decode_sample();
+    case (decoder.sample(cmd_sample))
+      DECODE_FRAME: if (decoder.done_opcode == OPC_STEP) step_received(decoder.done_step);
+      DECODE_FLUSH: begin
+        if (dut_scan_mode) begin
+          step_uncertain = 1;
+          scan_flushes++;
+          if (run && current != null) begin
+            uncertain_events++;
+            current.scan_word[SCAN_UNCERTAIN_BIT] = 1;
+          end
+          $display("model: frame flushed in crossing %0d (RF counter %0d) in scan mode, step uncertain%s",
+                   crossing, decoder.flush_counter, run ? $sformatf(", nibble %0d", nibble_number) : "");
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void step_received(bit [STEP_W-1:0] number);
+    if (!dut_scan_mode) begin
+      steps_ignored++;
+      coverage.sample_step_position(5);
+      return;
+    end
+    step_uncertain = 0;
+    pending_step = 1;
+    pending_step_number = number;
+    pending_step_position = step_position();
+    coverage.sample_step_position(pending_step_position);
+  endfunction
+
+  function bit [31:0] scan_word_now();
+    if (!dut_scan_mode) return '0;
+    return {1'b1, step_uncertain, 14'b0, step_number};
+  endfunction
+
+  // SCAN_STATUS: the running nibble's word, or outside a run the word the next nibble would take
+  function bit [31:0] scan_status();
+    if (run && current != null) return current.scan_word;
+    return scan_word_now();
+  endfunction
+
+  function void clear_scan_counts();
+    steps_ignored = 0;
+    scan_opens = 0;
+    uncertain_events = 0;
   endfunction
 
   // HELD ERROR MAPS
@@ -327,7 +437,7 @@ class ulm_env;
   endfunction
 
   function bit reopens_held_tag();
-    bit opens = run_enable && !pending_soft_reset && (!run || pending_nibble_start);
+    bit opens = run_enable && !pending_soft_reset && (!run || pending_nibble_start || pending_step);
     return opens && held_map[tag_of(nibble_number + 1)] >= 0;
   endfunction
 
@@ -363,6 +473,8 @@ class ulm_env;
     current = new(int'(nibble_number), orbit, dut_orbit_len, dut_nibble_size);
     foreach (map_care_default[i]) current.map_care[i] = map_care_default[i];
     current.first_crossing = crossing;
+    current.scan_word = scan_word_now();
+    if (dut_scan_mode) scan_opens++;
     nibble_end_cycle[int'(nibble_number)] = -1;
   endfunction
 
@@ -374,6 +486,7 @@ class ulm_env;
     skip_count = 0;
     soft_resets_acted++;
     release_maps();
+    step_number = '0;
 
     // The words of the restart orbit's last crossing are still in the histogram pipeline, which returns
     // to idle with the rest of the processing path. The nibble read out loses its slot at the same time.
@@ -444,6 +557,7 @@ class ulm_env;
       coverage.sample_record(3, sink.stall_permille, dut_nibble_size, cfg.afterglow_k);
     end else begin
       coverage.sample_record(scoreboard.busy_slots(), sink.stall_permille, dut_nibble_size, cfg.afterglow_k);
+      coverage.sample_scan_word(current.scan_word);
       held_map[tag_of(current.number)] = current.number;
       scoreboard.claims++;
       scoreboard.note_fate(current.number, FATE_RECORD);
@@ -560,7 +674,8 @@ class ulm_env;
 
   // ADDRESS MAP
   static function bit mapped(bit [9:0] addr);
-    if (addr <= REG_SELFTEST_RESULT) return 1;
+    if (addr <= REG_SCAN_STATUS) return 1;
+    if (addr == REG_SCAN_CONTROL) return 1;
     if (addr >= REG_ORBIT_LEN && addr <= REG_OOT_WINDOW + 1) return 1;
     if (addr >= REG_CHAN_MASK && addr < REG_CHAN_MASK + 4) return 1;
     if (addr >= REG_GROUP_MASK && addr < REG_GROUP_MASK + 16) return 1;
@@ -571,7 +686,7 @@ class ulm_env;
   endfunction
 
   static function bit writable(bit [9:0] addr);
-    if (addr == REG_ID || addr == REG_STATUS || addr == REG_SELFTEST_RESULT) return 0;
+    if (addr == REG_ID || addr == REG_STATUS || addr == REG_SELFTEST_RESULT || addr == REG_SCAN_STATUS) return 0;
     if (addr >= REG_RF_COUNTER && addr < REG_EM_COUNTER + 64) return 0;
     return mapped(addr);
   endfunction
@@ -604,8 +719,25 @@ class ulm_env;
       REG_ORBIT_LEN: dut_orbit_len = data[12:0];
       REG_RECORD_SECTIONS: dut_sec_aux = data[0];
       REG_NIBBLE_SIZE: begin
-        if (data[3:0] < 8 || data[3:0] > 12) value_refused();
-        else dut_nibble_size = data[3:0];
+        if (data[3:0] < NSIZE_SCAN_MIN || data[3:0] > NSIZE_MAX || data[3:0] < NSIZE_MIN && !dut_scan_mode) begin
+          value_refused();
+          coverage.sample_scan_refusal(0, int'(data[3:0]));
+        end else dut_nibble_size = data[3:0];
+      end
+      REG_SCAN_CONTROL: begin
+        if (!data[0] && dut_nibble_size < NSIZE_MIN) begin
+          value_refused();
+          coverage.sample_scan_refusal(1, int'(dut_nibble_size));
+        end else begin
+          dut_scan_mode = data[0];
+          if (!data[0]) step_uncertain = 0;
+        end
+      end
+      REG_CLEAR: begin
+        if (data[0]) begin
+          clear_scan_counts();
+          decoder.clear_counts();
+        end
       end
       REG_AFTERGLOW_K: if (data[7:0] > TB_MAX_K) value_refused();
       REG_PORT_DELAY, REG_PORT_DELAY + 1: begin
@@ -647,7 +779,7 @@ class ulm_env;
     bit [31:0] word;
     push_write(REG_ORBIT_LEN, cfg.orbit_len);
     push_write(REG_BC_OFFSET, cfg.bc_offset);
-    push_write(REG_NIBBLE_SIZE, cfg.nibble_size);
+    push_nibble_size(cfg.nibble_size, cfg.scan_mode);
     push_write(REG_AFTERGLOW_K, cfg.afterglow_k);
     push_write(REG_STRAY, {10'b0, 6'(cfg.stray_min_clean), 4'b0, 4'(cfg.stray_strikes), cfg.stray_frac});
     push_write(REG_GROUP_ENABLE, cfg.group_enable);
@@ -661,6 +793,14 @@ class ulm_env;
     for (int i = 0; i < 4; i++) push_write(REG_CHAN_MASK + i, {cfg.chan_mask[2*i+1], cfg.chan_mask[2*i]});
     for (int i = 0; i < 16; i++) push_write(REG_GROUP_MASK + i, {cfg.group_mask[2*i+1], cfg.group_mask[2*i]});
     if (coefficients) push_coefficients();
+  endfunction
+
+  // Scan mode is set before n goes below 8 and cleared after n is back at 8 or more, so neither write
+  // is refused. SCAN_CONTROL is left alone while scan mode stays off.
+  function void push_nibble_size(int unsigned size, bit scan);
+    if (scan && !dut_scan_mode) push_write(REG_SCAN_CONTROL, 32'h1);
+    push_write(REG_NIBBLE_SIZE, size);
+    if (!scan && dut_scan_mode) push_write(REG_SCAN_CONTROL, 32'h0);
   endfunction
 
   // Written only when a setting differs from reset, so that the tests without the section keep their stimulus

@@ -48,6 +48,11 @@ package ulm_env_pkg;
   localparam bit [7:0] OPC_NIBBLE_START = 8'hEE;
   localparam bit [7:0] OPC_WRITE = 8'hDB;
   localparam bit [7:0] OPC_READ = 8'h94;
+  localparam bit [7:0] OPC_STEP = 8'hB3;
+  localparam int STEP_W = 16;
+  localparam int NSIZE_MIN = 8;
+  localparam int NSIZE_SCAN_MIN = 4;
+  localparam int NSIZE_MAX = 12;
   localparam int IDLE_GUARD = 8;
   localparam int RDBK_DELAY = 3;
   localparam int RDBK_BITS = 35;
@@ -78,6 +83,7 @@ package ulm_env_pkg;
   `include "ulm_model.svh"
   `include "ulm_digitizer.svh"
   `include "ulm_frame.svh"
+  `include "ulm_cmd_decoder.svh"
   `include "ulm_cmd_source.svh"
   `include "ulm_rdbk_monitor.svh"
   `include "ulm_axi_sink.svh"

@@ -5,6 +5,7 @@
   localparam bit [9:0] REG_SELFTEST = 10'h003;
   localparam bit [9:0] REG_STATUS = 10'h004;
   localparam bit [9:0] REG_SELFTEST_RESULT = 10'h005;
+  localparam bit [9:0] REG_SCAN_STATUS = 10'h006;
   localparam bit [9:0] REG_ORBIT_LEN = 10'h010;
   localparam bit [9:0] REG_BC_OFFSET = 10'h011;
   localparam bit [9:0] REG_NIBBLE_SIZE = 10'h012;
@@ -18,6 +19,7 @@
   localparam bit [9:0] REG_COINC_PAIR = 10'h01C;
   localparam bit [9:0] REG_OOT_WINDOW = 10'h01E;
   localparam bit [9:0] REG_CHAN_MASK = 10'h020;
+  localparam bit [9:0] REG_SCAN_CONTROL = 10'h024;
   localparam bit [9:0] REG_GROUP_MASK = 10'h030;
   localparam bit [9:0] REG_RF_COUNTER = 10'h040;
   localparam bit [9:0] REG_EM_COUNTER = 10'h080;
@@ -38,6 +40,7 @@
   localparam int RFC_CFG_VOTE = 8;
   localparam int RFC_COEF_VOTE = 9;
   localparam int RFC_BAD_ADDR = 10;
+  localparam int RFC_STEP_IGNORED = 11;
 
   // EVENT CODES
   localparam int EV_NIB_OPEN = 1;
@@ -59,7 +62,13 @@
   localparam int EV_PARITY = 20;
   localparam int EV_AUX_SBE = 21;
   localparam int EV_AUX_DBE = 22;
-  localparam int EM_CODES_USED = 23;  // EM counter indices from here to 63 read 0
+  localparam int EV_SCAN_OPEN = 23;
+  localparam int EV_STEP_UNCERTAIN = 24;
+  localparam int EM_CODES_USED = 25;  // EM counter indices from here to 63 read 0
+
+  // SCAN WORD
+  localparam int SCAN_FLAG_BIT = 31;
+  localparam int SCAN_UNCERTAIN_BIT = 30;
 
   // STATUS BITS
   localparam int ST_IDLE = 0;

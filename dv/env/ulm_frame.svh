@@ -2,7 +2,8 @@ typedef enum int {
   FRAME_FAST,
   FRAME_WRITE,
   FRAME_READ,
-  FRAME_RAW
+  FRAME_RAW,
+  FRAME_STEP
 } frame_kind_e;
 
 class ulm_frame;
@@ -12,6 +13,8 @@ class ulm_frame;
   bit [4:0] chip_id;
   bit [9:0] addr;
   bit [31:0] data;
+  bit [STEP_W-1:0] step;
+  int flipped = -1;  // bit sent inverted, or -1
   bit bits[$];
   bit free_position;  // may end anywhere in the orbit
   longint not_before = -1;  // earliest crossing of its first bit
@@ -76,6 +79,24 @@ class ulm_frame;
     payload.push_back(parity);
     repeat (5) payload.push_back(1'b0);
     frame.pack(payload);
+    return frame;
+  endfunction
+
+  // A step frame, with one bit sent inverted when `flip` is 0 to 31
+  static function ulm_frame scan_step(bit [STEP_W-1:0] number, int flip = -1);
+    ulm_frame frame = new();
+    bit payload[$];
+    frame.kind = FRAME_STEP;
+    frame.opcode = OPC_STEP;
+    frame.step = number;
+    for (int i = STEP_W - 1; i >= 0; i--) payload.push_back(number[i]);
+    payload.push_back(^number);
+    repeat (4) payload.push_back(1'b0);
+    frame.pack(payload);
+    if (flip >= 0) begin
+      frame.flipped = flip;
+      frame.bits[flip] = !frame.bits[flip];
+    end
     return frame;
   endfunction
 

@@ -370,7 +370,7 @@ class ulm_model;
     for (int i = 0; i < REC_HEADER_WORDS; i++) rec.care.push_back('1);
     if (nib.ag_parity || nib.gain_group >= 0) rec.care[6] = '0;
     predict_map(nib, rec);
-    rec.words.push_back('0);
+    rec.words.push_back(nib.scan_word);
     if (nib.header_word >= 0) rec.care[nib.header_word] = '0;
 
     for (int b = 0; b < int'(length); b++) begin

@@ -14,6 +14,7 @@ class ulm_nibble;
   bit [3:0] bcr_flags;  // early, late, missing, jump
   int unsigned bcr_count;
   bit strobe_flag;
+  bit [31:0] scan_word;  // record word 17
   int unsigned hist_dbe;
   int unsigned hist_sbe;
   bit [31:0] hist_first;
