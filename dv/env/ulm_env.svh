@@ -55,6 +55,7 @@ class ulm_env;
   int unsigned steps_ignored;
   int unsigned steps_acted;
   int unsigned step_boundaries;  // steps that abandoned a nibble at its boundary
+  longint step_act_crossing = -1;  // orbit start where the last step acted
   int unsigned scan_opens;
   int unsigned uncertain_events;
   int unsigned scan_flushes;  // flushes in scan mode, in or outside a run
@@ -364,6 +365,7 @@ class ulm_env;
     if (!run && run_enable) others |= 8;
     if (run && !run_enable) others |= 16;
     steps_acted++;
+    step_act_crossing = crossing;
     if (boundary) step_boundaries++;
     coverage.sample_step_acts(boundary, others);
     $display("model: step %0d acts at the orbit start in crossing %0d%s, nibble %0d %s", pending_step_number,

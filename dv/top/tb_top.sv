@@ -132,6 +132,7 @@ module tb_top;
   `include "tb_tests_gaps.svh"
   `include "tb_tests_tags.svh"
   `include "tb_tests_aux.svh"
+  `include "tb_tests_scan.svh"
 `endif
 
   function automatic int unsigned errors();
@@ -154,7 +155,14 @@ module tb_top;
     cfg = new();
     env = new(cfg);
     $display("test %s seed %0d slots %0d", test_name, seed, TB_NUM_SLOTS);
-    run_test(test_name);
+    begin
+      bit found = 0;
+`ifndef ULM_NETLIST
+      env_ready = 1;
+      run_scan_test(test_name, found);
+`endif
+      if (!found) run_test(test_name);
+    end
     finish_test();
   end
 
