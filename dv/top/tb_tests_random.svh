@@ -73,7 +73,7 @@
     bit ok;
     int unsigned read_ok = 0;
     if (env.crossing < 0 || !rst_n || !env.commands.idle() || errors() != 0) return;
-    for (int code = 1; code <= 20; code++) begin
+    for (int code = 1; code < EM_CODES_USED; code++) begin
       peek_reg(REG_EM_COUNTER + 10'(code), value, ok);
       if (!ok) continue;
       read_ok++;
@@ -82,7 +82,7 @@
         $display("event counter %0d: %0d", code, value);
       end
     end
-    $display("event counters read for coverage: %0d of 20", read_ok);
+    $display("event counters read for coverage: %0d of %0d", read_ok, EM_CODES_USED - 1);
   endtask
 
   // POSITION OF A CROSSING IN ITS NIBBLE
@@ -177,6 +177,12 @@
     env.sink.stall_permille = $urandom_range(0, 3) == 0 ? 900 : $urandom_range(0, 900);
     env.sink.long_stall_permille = $urandom_range(0, 2);
     env.sink.long_stall_cycles = $urandom_range(500, 20000);
+
+    // Scan mode is drawn last, so the draws above stay those of a run without it
+    if ($urandom_range(0, 3) == 0) begin
+      cfg.scan_mode = 1;
+      if (!long_run || $urandom_range(0, 1) == 0) cfg.nibble_size = $urandom_range(NSIZE_SCAN_MIN, NSIZE_MIN - 1);
+    end
     $display("%s", cfg.describe());
     $display("abort gap %0d, train gap %0d, rate %0d permille, stall %0d permille, long stalls %0d per 10000 cycles up to %0d",
              cfg.abort_gap, cfg.train_gap, env.digitizer.rate_permille, env.sink.stall_permille,
@@ -566,13 +572,15 @@
     env.sink.hold = 0;
   endtask
 
+  // A strobe slip can sample a command bit twice or lose one, which the decoder model does not follow,
+  // so there is none in scan mode.
   task automatic random_fault();
     /*verilator no_inline_task*/
     case ($urandom_range(0, 11))
       0: random_port_fault(0);
       1: random_port_fault(1);
       2, 3: random_bcr_fault();
-      4: random_strobe_fault();
+      4: if (!env.dut_scan_mode) random_strobe_fault();
       5: random_hist_fault(0);
       6: random_hist_fault(1);
       7: random_coef_fault();
@@ -580,6 +588,30 @@
       9: random_slot_fault(1);
       default: random_command_fault();
     endcase
+  endtask
+
+  // SCAN STEPS
+  // A step anywhere that clears the BCR, or one with a flipped bit placed right after the BCR like the
+  // read of random_command_fault, so that its guard ends before the next BCR
+  task automatic random_step();
+    /*verilator no_inline_task*/
+    ulm_frame frame;
+    bit flip = $urandom_range(0, 3) == 0;
+    frame = ulm_frame::scan_step(16'($urandom), flip ? $urandom_range(0, 31) : -1);
+    frame.free_position = 1;
+    wait_commands();
+    if (flip) begin
+      if (!fault_allowed(env.nibble_number)) return;
+      fault_nibble = env.nibble_number;
+      while (env.bunch != cfg.bc_offset % env.dut_orbit_len) @(posedge clk);
+      command_flips++;
+    end else frame.not_before = env.crossing + $urandom_range(0, env.dut_orbit_len << env.dut_nibble_size);
+    env.commands.push(frame);
+    wait_sent(frame, "step frame", (env.dut_orbit_len << env.dut_nibble_size) + 2 * env.dut_orbit_len);
+    $display("crossing %0d: step %04h%s ended in bunch %0d of orbit %0d of nibble %0d", env.crossing, frame.step,
+             flip ? $sformatf(" with bit %0d flipped", frame.flipped) : "", env.bunch, env.orbit_in_nibble,
+             env.nibble_number);
+    if (flip) crossings(IDLE_GUARD + 2);
   endtask
 
   // COMMANDS
@@ -744,10 +776,15 @@
       $error("the block did not become idle for the refusal checks");
       return;
     end
-    write_reg(REG_NIBBLE_SIZE, $urandom_range(0, 1) ? $urandom_range(0, 7) : $urandom_range(13, 15));
+    write_reg(REG_NIBBLE_SIZE, $urandom_range(0, 1) ? $urandom_range(0, env.dut_scan_mode ? NSIZE_SCAN_MIN - 1 : NSIZE_MIN - 1) :
+                                                      $urandom_range(13, 15));
     write_reg(REG_AFTERGLOW_K, $urandom_range(TB_MAX_K + 1, 255));
     check_reg(REG_NIBBLE_SIZE, cfg.nibble_size, "nibble size after an out-of-range write");
     check_reg(REG_AFTERGLOW_K, cfg.afterglow_k, "afterglow depth after an out-of-range write");
+    if (env.dut_scan_mode && env.dut_nibble_size < NSIZE_MIN) begin
+      write_reg(REG_SCAN_CONTROL, 32'h0);
+      check_reg(REG_SCAN_CONTROL, 32'h1, "scan mode cleared with a nibble size below 8");
+    end
     write_reg(unmapped[$urandom_range(0, 3)], $urandom);
     write_reg(REG_ID, $urandom);
     peek_reg(unmapped[$urandom_range(0, 3)], value, ok);
@@ -825,6 +862,7 @@
         start_run();
       end
       21: if ($urandom_range(0, 1) == 0) random_hold();
+      34, 35, 36, 37, 38, 39: if (env.dut_scan_mode) random_step(); else random_fault();
       default: random_fault();
     endcase
   endtask
@@ -916,6 +954,11 @@
                value + parity, value, parity, command_flips);
       end
     end
+    check_counter(RFC_STEP_IGNORED, env.steps_ignored, "steps ignored with scan mode off");
+    check_reg(REG_EM_COUNTER + EV_SCAN_OPEN, env.scan_opens, "nibbles opened in scan mode");
+    check_reg(REG_EM_COUNTER + EV_STEP_UNCERTAIN, env.uncertain_events, "frames flushed in scan mode during a run");
+    $display("scan mode %b: steps acted %0d (%0d at a boundary), flushes in scan mode %0d", env.dut_scan_mode,
+             env.steps_acted, env.step_boundaries, env.scan_flushes);
     sample_event_counters();
   endtask
 
