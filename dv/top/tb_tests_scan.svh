@@ -124,16 +124,29 @@
   endtask
 
   // STEP POSITIONS
-  // A step alone in orbit 5, one with an ECR and one with a nibble start
+  // A step alone in orbit 5, two in one orbit of which the second replaces the first, one with an ECR
+  // and one with a nibble start
   task automatic scan_step_ordinary_orbit();
     /*verilator no_inline_task*/
     ulm_frame frame;
+    int unsigned acted;
     scan_begin(80, 4, $urandom_range(0, 16));
     wait_nibbles(1);
     step_in_orbit(5, 39, 16'h0101, frame);
     check_step_acted(next_orbit_start(frame.last_crossing), "step in orbit 5");
     wait_position(3, 50);
     check_scan_status("after the first step");
+
+    acted = env.steps_acted;
+    step_in_orbit(6, 39, 16'h0111, frame);
+    step_in_orbit(6, 71, 16'h0112, frame);
+    check_step_acted(next_orbit_start(frame.last_crossing), "second step of one orbit");
+    if (env.steps_acted != acted + 1 || env.step_number != 16'h0112) begin
+      test_errors++;
+      $error("two steps in one orbit: %0d acted, step number %04h", env.steps_acted - acted, env.step_number);
+    end
+    wait_position(2, 50);
+    check_scan_status("after two steps in one orbit");
 
     step_in_orbit(6, 39, 16'h0202, frame);
     env.commands.push(ulm_frame::fast(OPC_ECR));
@@ -380,6 +393,42 @@
     end
   endtask
 
+  // A flush outside a run sets the flag without an event, so the first nibbles of the run carry the
+  // uncertain bit. Clearing scan mode clears the flag.
+  task automatic scan_flip_outside_run();
+    /*verilator no_inline_task*/
+    ulm_frame frame;
+    scan_settings(80, 4, $urandom_range(0, 16));
+    $display("%s", cfg.describe());
+    hardware_reset();
+    configure();
+    check_scan_status("after the configuration");
+    step_at(bunch_of_next_orbit(39), 16'h3001, frame, 9);
+    crossings(IDLE_GUARD + 4);
+    check_scan_status("after a flush outside a run");
+    start_run();
+    wait_nibbles(2);
+    step_in_orbit(2, 39, 16'h3002, frame);
+    wait_nibbles(1);
+    stop_run();
+    drain();
+
+    step_at(bunch_of_next_orbit(39), 16'h3003, frame, 20);
+    crossings(IDLE_GUARD + 4);
+    env.push_nibble_size(8, 0);
+    wait_commands();
+    env.push_nibble_size(4, 1);
+    wait_commands();
+    check_scan_status("after scan mode was cleared and set again");
+    start_run();
+    wait_nibbles(1);
+    if (env.uncertain_events != 0) begin
+      test_errors++;
+      $error("the model raised %0d step-uncertain events outside a run", env.uncertain_events);
+    end
+    scan_end(4);
+  endtask
+
   // SHORT NIBBLES WITH EVERY SECTION
   task automatic scan_steps_at_random(int unsigned steps);
     /*verilator no_inline_task*/
@@ -517,6 +566,7 @@
       "scan_mode_nibble_size_order": scan_mode_nibble_size_order();
       "scan_step_scan_off": scan_step_scan_off();
       "scan_step_bit_sweep": scan_step_bit_sweep();
+      "scan_flip_outside_run": scan_flip_outside_run();
       "scan_n4_orbit80_all_sections": scan_n4_orbit80_all_sections();
       "scan_n4_stall_90_full_orbit": scan_n4_stall_90_full_orbit();
       "scan_mu_statistics_n4": scan_mu_statistics_n4();
