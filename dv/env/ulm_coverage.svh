@@ -125,7 +125,7 @@ class ulm_coverage;
     cp_boundary: coverpoint step_boundary {bins before_boundary = {0}; bins boundary = {1};}
     cp_others: coverpoint step_others {
       bins alone = {0}; bins ecr = {1}; bins soft_reset = {2}; bins nibble_start = {4}; bins run_start = {8};
-      bins run_stop = {16}; bins several = default;
+      bins run_stop = {16};
     }
   endgroup
 

@@ -111,6 +111,8 @@
     check_counter(RFC_CMD_PARITY, env.decoder.parity_errors, "frames flushed at a marker, pad or parity");
     check_counter(RFC_WRITE_REFUSED, env.writes_refused, "refused writes");
     check_scan_status("scan word at the end");
+    if (env.scan_opens != 0) env.coverage.sample_event(EV_SCAN_OPEN);
+    if (env.uncertain_events != 0) env.coverage.sample_event(EV_STEP_UNCERTAIN);
   endtask
 
   task automatic scan_end(int unsigned records);
@@ -163,7 +165,7 @@
     /*verilator no_inline_task*/
     ulm_frame frame;
     int unsigned boundaries;
-    scan_begin(80, 4, $urandom_range(0, 16));
+    scan_begin(80, 5, $urandom_range(0, 16));
     wait_nibbles(1);
     boundaries = env.step_boundaries;
     step_in_orbit(orbits_per_nibble() - 1, 39, 16'h8001, frame);
@@ -180,7 +182,7 @@
     /*verilator no_inline_task*/
     ulm_frame frame;
     int unsigned boundaries;
-    scan_begin(80, 4, $urandom_range(0, 16));
+    scan_begin(80, 7, $urandom_range(0, 16));
     wait_nibbles(1);
     boundaries = env.step_boundaries;
     step_in_orbit(orbits_per_nibble() - 1, env.dut_orbit_len - 1, 16'hFFFE, frame);
@@ -197,7 +199,7 @@
   task automatic scan_step_restart_orbit();
     /*verilator no_inline_task*/
     ulm_frame frame;
-    scan_begin(80, 4, $urandom_range(0, 16));
+    scan_begin(80, 6, $urandom_range(0, 16));
     wait_nibbles(1);
     step_in_orbit(0, 39, 16'h1234, frame);
     check_step_acted(next_orbit_start(frame.last_crossing), "step in the restart orbit");
@@ -489,15 +491,18 @@
   // of -ln(N0 / N) are summed over the binomial distribution of N0, with N0 = 0 left out as the block
   // leaves a saturated group out.
   function automatic void zero_count_moments(real truth, int unsigned orbits, output real mean, output real variance);
-    real p = $exp(-truth);
+    real p;
+    real weight;
+    real value;
     real weight_sum = 0.0;
     real first = 0.0;
     real second = 0.0;
     real choose = 1.0;
+    p = $exp(-truth);
     for (int k = 0; k <= int'(orbits); k++) begin
-      real weight = choose * (p ** k) * ((1.0 - p) ** (int'(orbits) - k));
+      weight = choose * $pow(p, real'(k)) * $pow(1.0 - p, real'(int'(orbits) - k));
       if (k != 0) begin
-        real value = $ln(real'(orbits)) - $ln(real'(k));
+        value = $ln(real'(orbits)) - $ln(real'(k));
         weight_sum += weight;
         first += weight * value;
         second += weight * value * value;
