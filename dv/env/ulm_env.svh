@@ -50,7 +50,6 @@ class ulm_env;
   bit step_uncertain;
   bit pending_step;
   bit [STEP_W-1:0] pending_step_number;
-  int pending_step_position;  // coverage code of the crossing where the pending step ended
   bit cmd_sample;  // command bit sampled in this crossing
   int unsigned steps_ignored;
   int unsigned steps_acted;
@@ -411,8 +410,7 @@ class ulm_env;
     step_uncertain = 0;
     pending_step = 1;
     pending_step_number = number;
-    pending_step_position = step_position();
-    coverage.sample_step_position(pending_step_position);
+    coverage.sample_step_position(step_position());
   endfunction
 
   function bit [31:0] scan_word_now();
@@ -488,7 +486,6 @@ class ulm_env;
     skip_count = 0;
     soft_resets_acted++;
     release_maps();
-    step_number = '0;
 
     // The words of the restart orbit's last crossing are still in the histogram pipeline, which returns
     // to idle with the rest of the processing path. The nibble read out loses its slot at the same time.
