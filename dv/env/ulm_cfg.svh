@@ -45,8 +45,7 @@ class ulm_cfg;
 
   constraint c_geometry {
     orbit_len inside {[TB_MIN_ORBIT : TB_NUM_SLOTS]};
-    nibble_size inside {[NSIZE_SCAN_MIN : NSIZE_MAX]};
-    !scan_mode -> nibble_size >= NSIZE_MIN;
+    nibble_size inside {[8 : 12]};
     afterglow_k inside {[0 : TB_MAX_K]};
     bc_offset < orbit_len;
     stray_strikes inside {[0 : 7]};

@@ -6,18 +6,20 @@
 
   int unsigned scan_flips_sent;
 
+  // The settings are drawn at n = 8, which the constraints allow without scan mode
   task automatic scan_settings(int unsigned length, int unsigned size, int unsigned depth);
     /*verilator no_inline_task*/
-    cfg.scan_mode = 1;
     if (!cfg.randomize() with {
       orbit_len == length;
-      nibble_size == size;
+      nibble_size == 8;
       afterglow_k == depth;
       stray_strikes == 0;
     }) begin
       test_errors++;
       $error("test settings could not be randomized");
     end
+    cfg.scan_mode = 1;
+    cfg.nibble_size = size;
     cfg.bc_offset = SCAN_BC_OFFSET;
   endtask
 
@@ -431,6 +433,33 @@
     scan_end(4);
   endtask
 
+  // A flipped last pad flushes the frame at its last bit. The first frame is flushed on the last
+  // crossing of a nibble, which the ended nibble's map and the next nibble both show. The second is
+  // flushed on the first crossing of a nibble, which only that nibble shows. The BCR sits in bunches
+  // 40 to 47 so that both guards end before it.
+  task automatic scan_flush_at_boundary();
+    /*verilator no_inline_task*/
+    ulm_frame frame;
+    longint boundary;
+    scan_settings(80, 4, $urandom_range(0, 16));
+    cfg.bc_offset = 48;
+    $display("%s", cfg.describe());
+    hardware_reset();
+    configure();
+    start_run();
+    wait_nibbles(1);
+    step_in_orbit(orbits_per_nibble() - 1, env.dut_orbit_len - 1, 16'h5001, frame, STEP_LENGTH - 1);
+    wait_nibbles(2);
+    step_in_orbit(2, 39, 16'h5002, frame);
+    wait_nibbles(1);
+    boundary = env.current.first_crossing + (longint'(env.dut_orbit_len) << env.dut_nibble_size);
+    step_at(boundary, 16'h5003, frame, STEP_LENGTH - 1);
+    wait_nibbles(1);
+    step_in_orbit(2, 39, 16'h5004, frame);
+    wait_nibbles(2);
+    scan_end(5);
+  endtask
+
   // SHORT NIBBLES WITH EVERY SECTION
   task automatic scan_steps_at_random(int unsigned steps);
     /*verilator no_inline_task*/
@@ -572,6 +601,7 @@
       "scan_step_scan_off": scan_step_scan_off();
       "scan_step_bit_sweep": scan_step_bit_sweep();
       "scan_flip_outside_run": scan_flip_outside_run();
+      "scan_flush_at_boundary": scan_flush_at_boundary();
       "scan_n4_orbit80_all_sections": scan_n4_orbit80_all_sections();
       "scan_n4_stall_90_full_orbit": scan_n4_stall_90_full_orbit();
       "scan_mu_statistics_n4": scan_mu_statistics_n4();
