@@ -142,6 +142,9 @@
       else if (size >= 10) length = $urandom_range(TB_MIN_ORBIT, 160);
       else if (size == 9) length = $urandom_range(TB_MIN_ORBIT, 600);
       else length = $urandom_range(TB_MIN_ORBIT, TB_NUM_SLOTS);
+
+      // A draw above the slots of a 256-slot build is drawn again, so the other seeds keep their orbit
+      if (length > TB_NUM_SLOTS) length = $urandom_range(TB_MIN_ORBIT, TB_NUM_SLOTS);
     end else begin
       size = $urandom_range(0, 4) == 0 ? 9 : 8;
       length = $urandom_range(0, 9) < 7 ? $urandom_range(TB_MIN_ORBIT, 160) : $urandom_range(TB_MIN_ORBIT, TB_NUM_SLOTS);
