@@ -460,6 +460,18 @@
     scan_end(5);
   endtask
 
+  // At n = 4 a soft reset often acts while the afterglow unit still corrects the nibble before. Here it
+  // acts at the start of orbit 2, while the correction of the nibble read out in orbit 0 runs.
+  task automatic scan_soft_reset_during_correction();
+    /*verilator no_inline_task*/
+    scan_begin(TB_NUM_SLOTS, 4, TB_MAX_K);
+    wait_nibbles(2);
+    wait_position(1, 20);
+    random_fast(OPC_SOFT_RESET);
+    wait_nibbles(2);
+    scan_end(3);
+  endtask
+
   // SHORT NIBBLES WITH EVERY SECTION
   task automatic scan_steps_at_random(int unsigned steps);
     /*verilator no_inline_task*/
@@ -602,6 +614,7 @@
       "scan_step_bit_sweep": scan_step_bit_sweep();
       "scan_flip_outside_run": scan_flip_outside_run();
       "scan_flush_at_boundary": scan_flush_at_boundary();
+      "scan_soft_reset_during_correction": scan_soft_reset_during_correction();
       "scan_n4_orbit80_all_sections": scan_n4_orbit80_all_sections();
       "scan_n4_stall_90_full_orbit": scan_n4_stall_90_full_orbit();
       "scan_mu_statistics_n4": scan_mu_statistics_n4();
