@@ -257,8 +257,8 @@
     scan_end(2);
   endtask
 
-  // A step with the run stop sets the number only, a later run start clears it, and a step with a run
-  // start gives the first nibble its number
+  // A step with the run stop sets the number only, a soft reset outside the run and a run start clear
+  // it, and a step with a run start gives the first nibble its number
   task automatic scan_step_with_run_stop();
     /*verilator no_inline_task*/
     ulm_frame frame;
@@ -280,6 +280,11 @@
     check_step_acted(next_orbit_start(frame.last_crossing), "step outside a run");
     crossings(env.dut_orbit_len / 2);
     check_scan_status("after a step outside a run");
+    random_fast(OPC_SOFT_RESET);
+    crossings(env.dut_orbit_len);
+    check_scan_status("after a soft reset outside a run");
+    step_at(bunch_of_next_orbit(39), 16'h0C04, frame);
+    crossings(env.dut_orbit_len);
     start_run();
     wait_position(1, 10);
     check_scan_status("after a run start alone");
