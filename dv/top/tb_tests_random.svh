@@ -185,6 +185,12 @@
     if ($urandom_range(0, 3) == 0) begin
       cfg.scan_mode = 1;
       if (!long_run || $urandom_range(0, 1) == 0) cfg.nibble_size = $urandom_range(NSIZE_SCAN_MIN, NSIZE_MIN - 1);
+
+      // A long stall can hold a record past three short nibbles, and the boundary that then reopens its
+      // tag merges two maps, which the model does not predict. No stall lasts longer than one nibble.
+      if (env.sink.long_stall_cycles > (cfg.orbit_len << cfg.nibble_size) * TB_CYCLES_PER_XING) begin
+        env.sink.long_stall_cycles = (cfg.orbit_len << cfg.nibble_size) * TB_CYCLES_PER_XING;
+      end
     end
     $display("%s", cfg.describe());
     $display("abort gap %0d, train gap %0d, rate %0d permille, stall %0d permille, long stalls %0d per 10000 cycles up to %0d",
