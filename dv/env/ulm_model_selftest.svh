@@ -19,7 +19,7 @@ class ulm_model_selftest;
       errors++;
       $error("log table ends %0d %0d %0d", model.log_table[0], model.log_table[128], model.log_table[256]);
     end
-    for (int n = 8; n <= 12; n++) begin
+    for (int n = NSIZE_SCAN_MIN; n <= NSIZE_MAX; n++) begin
       int unsigned previous = MU_SAT;
       for (int n0 = 1; n0 <= (1 << n); n0++) begin
         int unsigned mu = model.log_mu(n0, n);
@@ -63,6 +63,7 @@ class ulm_model_selftest;
 
     errors += scoreboard_checks();
     errors += aux_checks();
+    errors += decoder_checks();
     return errors;
   endfunction
 
@@ -157,6 +158,41 @@ class ulm_model_selftest;
   endfunction
 
   // A record cut short by a sender fault, and the skip-count accounting between records
+  // Every frame kind is accepted whole, and one flipped bit anywhere in it is flushed without
+  // accepting a frame, with the guard ending in the idle after it
+  static function int unsigned decoder_checks();
+    int unsigned errors = 0;
+    ulm_frame frames[$];
+    frames.push_back(ulm_frame::fast(OPC_BCR));
+    frames.push_back(ulm_frame::fast(OPC_NIBBLE_START));
+    frames.push_back(ulm_frame::write(5'd3, 10'h012, 32'h0000_0004));
+    frames.push_back(ulm_frame::read(5'd3, 10'h006));
+    frames.push_back(ulm_frame::scan_step(16'hA5C3));
+    foreach (frames[f]) begin
+      for (int flip = -1; flip < int'(frames[f].length()); flip++) begin
+        ulm_cmd_decoder decoder = new();
+        int unsigned accepted = 0;
+        int unsigned flushed = 0;
+        repeat (IDLE_GUARD) void'(decoder.sample(1'b0));
+        for (int i = 0; i < int'(frames[f].length()) + 2 * IDLE_GUARD; i++) begin
+          bit value = i < int'(frames[f].length()) ? frames[f].bits[i] ^ (i == flip) : 1'b0;
+          case (decoder.sample(value))
+            DECODE_FRAME: accepted++;
+            DECODE_FLUSH: flushed++;
+            default: ;
+          endcase
+        end
+        if (flip < 0 && (accepted != 1 || flushed != 0 || frames[f].opcode == OPC_STEP && decoder.done_step != 16'hA5C3) ||
+            flip >= 0 && (accepted != 0 || flushed != 1) || decoder.state != ulm_cmd_decoder::DEC_READY) begin
+          errors++;
+          $error("selftest: frame %02h with bit %0d flipped: %0d accepted, %0d flushed", frames[f].opcode, flip,
+                 accepted, flushed);
+        end
+      end
+    end
+    return errors;
+  endfunction
+
   static function int unsigned scoreboard_checks();
     int unsigned errors = 0;
     ulm_scoreboard board = new();
