@@ -439,7 +439,35 @@ test or run covers says so.
        orbit-start crossing) and the merge.
      - ``nibble_start_held_tag``, ``run_restart_held_tag``, ``soft_reset_held_tag``,
        ``nibble_start_held_tag_ctrl``, ``held_tag_reopened_ctrl`` (sink stalled for four nibbles),
-       and the sequencer checker (``a_no_held_open``).
+       and the sequencer checker (``a_no_held_open``). With scan steps at consecutive orbit starts:
+       ``scan_steps_back_to_back_k128``, ``scan_steps_back_to_back_ctrl`` and ``tb_orbit_seq``.
+   * - LR-2
+     - At n = 4 a SCAN_STEP arrives at bunch 1,000 of the last orbit of nibble X. Orbit-start commands
+       wait out a restart orbit, so X would be recorded under one step number although 3,095 of its
+       bunches in that orbit were crossed after the step, and X+1 would be abandoned instead.
+     - serious
+     - In scan mode a step pending at an orbit start that ends a nibble abandons the ended nibble and
+       makes its restart orbit a discard restart for the new step, and every pending command acts with
+       it. A step inside a restart orbit meets no orbit start before that orbit ends, so the readout
+       completes, and then abandons the running nibble. The specification gives the rules in its
+       section on scan mode.
+     - ``scan_step_ordinary_orbit``, ``scan_step_last_orbit``, ``scan_step_last_crossing``,
+       ``scan_step_restart_orbit``, ``scan_step_positions_ctrl``, ``tb_orbit_seq``, and the sequencer
+       checker (``a_step_at_orbit_start``, ``a_step_boundary_discard``)
+   * - LR-3
+     - One flipped bit in a SCAN_STEP frame, or in a frame before it whose idle guard then swallows it,
+       loses the step. The running nibble then mixes two separations and every later record's step
+       number is one low with no flag. A one-byte opcode such as 0xB1 would also appear in a misaligned
+       window two crossings before a BCR.
+     - serious
+     - SCAN_STEP is a framed command (opcode 0xB3, three marker groups with the absolute step number
+       and parity). A frame flushed in scan mode raises ``EV_STEP_UNCERTAIN`` for the running nibble
+       and sets a sticky flag that marks every later nibble until the next accepted step. 0xB3 differs
+       from every opcode in at least 3 bits, and no single flip of an idle bit before a frame or of a
+       frame's first bit shows it to a ready decoder. The single-flip proof covers the new frame and
+       proves that a frame lost to a flip is always followed by a flush.
+     - ``make formal`` (``cmd_rx.sby``), ``tb_cmd_rx_flip``, ``tb_cmd_rx``, ``scan_step_bit_sweep``,
+       ``scan_flush_at_boundary``, ``scan_flip_outside_run``, ``scan_step_uncertain_ctrl``
    * - LR-1
      - With the auxiliary histogram, a recovery is pending when nibble B ends. If B claimed its slot in
        its first restart crossing before the reinit pulse, the pulse would free every FILL slot, B's
