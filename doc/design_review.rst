@@ -498,6 +498,24 @@ test or run covers says so.
        one ``fakeram7_256x256`` per slot at 256 slots.
      - Specification review of the record and register tables, ``aux_registers``,
        ``aux_events_map_ctrl``, ``tb_regs``
+   * - LR-8
+     - A soft reset acting while the afterglow unit corrected a nibble fired the afterglow checker's
+       ``a_busy_until_done``, because the simulator did not disable an attempt that started in the
+       soft-reset cycle. No release 1.0 test put a soft reset inside a correction, and the random
+       regression at n = 4 did.
+     - minor
+     - The checker's two busy properties leave the reset cycle out of their antecedents. The RTL
+       clears the unit in the cycle after the reset, as before, and was not changed.
+     - ``scan_soft_reset_during_correction``, ``random_short_519``,
+       ``scan_step_soft_reset_held_tag_ctrl``
+   * - LR-9
+     - The specification said that a pad bit of 1 flushes its frame at that bit. The decoder checks the
+       pads with the parity at the frame's last bit, so the flush, the idle guard and now the
+       step-uncertain event come up to four crossings later than written.
+     - minor
+     - The specification now gives the pad check at the last bit. A step would have been accepted at
+       that bit too, so the event still goes to the nibble the step would have ended.
+     - ``tb_cmd_rx`` (each pad of a step frame), ``scan_registers_ctrl`` (a bad pad)
    * - R6-1
      - The upset campaign flipped bit 3 of the sender's FIFO count between two records. The FIFO
        then loaded a stale word outside any record, its reservation count ran below zero and the
