@@ -41,8 +41,11 @@ The top-level list holds directed tests, fault tests, random tests (``random_sho
 sweeps and three short seeds of the upset campaign. A random test draws every setting from its seed:
 orbit length, nibble size, K and h, gains, masks, windows, port delays, stray settings, the filling
 scheme, hit rates, sink stalls, the auxiliary section with its scan ports, pairs, out-of-time windows
-and the digitizer's clock phase per port, a command mix, soft resets at any cycle and at most one listed fault
-per nibble. The sweeps place every fault kind at every position in the nibble it can take. In CI the
+and the digitizer's clock phase per port, scan mode with nibble sizes 4 to 7 and steps at random
+positions (a quarter of them with a flipped bit), a command mix, soft resets at any cycle and at most
+one listed fault per nibble. Scan runs draw no strobe slip, because the model's command decoder
+cannot follow a repeated or lost sample, and no sink stall longer than one short nibble, because the
+model does not predict merged maps. The sweeps place every fault kind at every position in the nibble it can take. In CI the
 random tests are weighted to short orbits and nibble sizes 8 and 9, and they run four nibbles. The same
 seeds run six nibbles in ``make soak`` (``random_short_<seed>_full``), and ``soft_reset_busy_301`` and
 ``302`` run six nibbles in CI and ten in soak.
