@@ -37,6 +37,7 @@ module tb_ctrl;
   localparam bit [7:0] OpcNstart = 8'hEE;
   localparam bit [7:0] OpcWrite = 8'hDB;
   localparam bit [7:0] OpcRead = 8'h94;
+  localparam bit [7:0] OpcStep = 8'hB3;
 
   localparam int RegId = 'h000;
   localparam int RegControl = 'h001;
@@ -44,6 +45,7 @@ module tb_ctrl;
   localparam int RegSelftest = 'h003;
   localparam int RegStatus = 'h004;
   localparam int RegSelftestResult = 'h005;
+  localparam int RegScanStatus = 'h006;
   localparam int RegOrbitLen = 'h010;
   localparam int RegBcOffset = 'h011;
   localparam int RegNibbleSize = 'h012;
@@ -58,6 +60,7 @@ module tb_ctrl;
   localparam int RegOotWindow0 = 'h01E;
   localparam int RegConfigLast = 'h01F;
   localparam int RegChanMask0 = 'h020;
+  localparam int RegScanControl = 'h024;
   localparam int RegGroupMask0 = 'h030;
   localparam int RegRfCount0 = 'h040;
   localparam int RegEmCount0 = 'h080;
@@ -76,6 +79,7 @@ module tb_ctrl;
   localparam int RfcCfgVote = 8;
   localparam int RfcCoefVote = 9;
   localparam int RfcBadAddr = 10;
+  localparam int RfcStepIgnored = 11;
 
   localparam int EvNibOpen = 1;
   localparam int EvBcrEarly = 4;
@@ -85,7 +89,9 @@ module tb_ctrl;
   localparam int EvStrobe = 8;
   localparam int EvAuxSbe = 21;
   localparam int EvAuxDbe = 22;
-  localparam int NumEvCodes = 23;
+  localparam int EvScanOpen = 23;
+  localparam int EvStepUncertain = 24;
+  localparam int NumEvCodes = 25;
 
   localparam int StatusIdle = 0;
   localparam int StatusRun = 1;
@@ -95,6 +101,10 @@ module tb_ctrl;
 
   localparam int MinOrbit = 80;
   localparam int NumPhases = 12;
+  localparam int NibbleSizeMin = 8;
+  localparam int NibbleSizeScanMin = 4;
+  localparam int NibbleSizeMax = 12;
+  localparam int StepFrameBits = 32;
   localparam int IdleGuard = 8;
   localparam int BcrMissingPlan = 1000;
   localparam int CoefWords = 64 + 16 + FillWords;
@@ -304,7 +314,10 @@ module tb_ctrl;
   localparam int HeaderWords = 18;
 
   localparam int WordFirstOrbit = 2;
+  localparam int WordGeometry = 3;
   localparam int WordSkip = 5;
+  localparam int WordScan = 17;
+  localparam int MapWords = 10;
 
   int rec_word = 0;
   bit rec_started = 1'b0;
@@ -315,6 +328,10 @@ module tb_ctrl;
   int unsigned rec_skip[int];
   int unsigned rec_aux_count[int];
   int unsigned rec_aux_first[int];
+  int unsigned rec_geometry[int];
+  int unsigned rec_scan[int];
+  logic [MapWords-1:0][31:0] rec_map[int];
+  int rec_order[$];               // nibble numbers in the order their records ended
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -337,6 +354,10 @@ module tb_ctrl;
         rec_skip[rec_head[WordNibble]] = rec_head[WordSkip];
         rec_aux_count[rec_head[WordNibble]] = rec_head[WordAuxCount];
         rec_aux_first[rec_head[WordNibble]] = rec_head[WordAuxFirst];
+        rec_geometry[rec_head[WordNibble]] = rec_head[WordGeometry];
+        rec_scan[rec_head[WordNibble]] = rec_head[WordScan];
+        for (int i = 0; i < MapWords; i++) rec_map[rec_head[WordNibble]][i] = rec_head[WordMap7+i];
+        rec_order.push_back(int'(rec_head[WordNibble]));
         rec_started = 1'b0;
         if (trace) $display("%0t trace: record of nibble %0d, valid groups 0x%0h, map word 7 0x%0h",
                             $time, rec_head[WordNibble], rec_head[WordValidGroups], rec_head[WordMap7]);
@@ -357,6 +378,7 @@ module tb_ctrl;
     bit discard;
     int index;
     bit nib_bad;
+    int step;                     // scan step number in force
   } seq_state_t;
 
   typedef struct {
@@ -364,6 +386,7 @@ module tb_ctrl;
     bit acted;
     bit nib_open;
     bit soft_pulse;
+    bit boundary;                 // a scan step acts at a nibble boundary
   } advance_t;
 
   typedef struct {
@@ -388,11 +411,21 @@ module tb_ctrl;
   bit pend_nstart = 1'b0;
   bit pend_sreset = 1'b0;
 
+  // Scan steps
+  bit pend_step = 1'b0;
+  int pend_step_number = 0;
+  bit step_uncertain = 1'b0;
+  bit nibble_uncertain[int];      // nibbles given EV_STEP_UNCERTAIN
+  int unsigned open_scan[int];    // scan word of each nibble opened, by nibble number
+  longint step_orbits[$];         // orbit starts where a step acted in a run
+  seq_state_t step_accepted_at;   // crossing of the last step accepted
+
   // Decoder model
   int guard_left = IdleGuard;
   bit previous_sample = 1'b0;
   bit frame_bits[$];
   int frame_length = 0;
+  bit [7:0] frame_opcode = 8'h00;
   longint read_busy_until = -1;
 
   // BCR classification
@@ -450,6 +483,7 @@ module tb_ctrl;
     shadow[RegCoincPair0+1] = 0;
     shadow[RegOotWindow0] = 32'h07070707;
     shadow[RegOotWindow0+1] = 32'h07070707;
+    shadow[RegScanControl] = 0;
     for (int i = 0; i < 4; i++) shadow[RegChanMask0+i] = 32'hFFFFFFFF;
     for (int i = 0; i < 16; i++) shadow[RegGroupMask0+i] = (i % 2 == 0) ? 32'h00F0000F : 32'hF0000F00;
   endfunction
@@ -467,6 +501,7 @@ module tb_ctrl;
       RegLeScanPorts: return 32'hFF;
       RegCoincPair0, RegCoincPair0 + 1: return 32'h1F1F1F1F;
       RegOotWindow0, RegOotWindow0 + 1: return 32'h3F3F3F3F;
+      RegScanControl: return 32'h1;
       default: return 32'hFFFFFFFF;
     endcase
   endfunction
@@ -474,6 +509,7 @@ module tb_ctrl;
   function automatic bit is_cfg(int address);
     if (address >= RegOrbitLen && address <= RegConfigLast) return 1'b1;
     if (address >= RegChanMask0 && address < RegChanMask0 + 4) return 1'b1;
+    if (address == RegScanControl) return 1'b1;
     if (address >= RegGroupMask0 && address < RegGroupMask0 + 16) return 1'b1;
     if (address >= RegCoefH0 && address < RegCoefH0 + 64) return 1'b1;
     if (address >= RegCoefGain0 && address < RegCoefGain0 + 16) return 1'b1;
@@ -482,7 +518,7 @@ module tb_ctrl;
   endfunction
 
   function automatic bit is_mapped(int address);
-    if (address >= RegId && address <= RegSelftestResult) return 1'b1;
+    if (address >= RegId && address <= RegScanStatus) return 1'b1;
     if (address >= RegRfCount0 && address < RegRfCount0 + 16) return 1'b1;
     if (address >= RegEmCount0 && address < RegEmCount0 + 64) return 1'b1;
     return is_cfg(address);
@@ -497,12 +533,19 @@ module tb_ctrl;
   endfunction
 
   function automatic void model_reset();
-    cur = '{bunch: 0, orbit: 0, nibble: -1, run: 0, restart: 0, discard: 0, index: 0, nib_bad: 0};
+    cur = '{bunch: 0, orbit: 0, nibble: -1, run: 0, restart: 0, discard: 0, index: 0, nib_bad: 0,
+           step: 0};
     shadow_reset();
     run_enable = 1'b0;
     pend_ecr = 1'b0;
     pend_nstart = 1'b0;
     pend_sreset = 1'b0;
+    pend_step = 1'b0;
+    pend_step_number = 0;
+    step_uncertain = 1'b0;
+    nibble_uncertain.delete();
+    open_scan.delete();
+    step_orbits.delete();
     guard_left = IdleGuard;
     previous_sample = 1'b0;
     frame_bits.delete();
@@ -529,6 +572,7 @@ module tb_ctrl;
     a.acted = 1'b0;
     a.nib_open = 1'b0;
     a.soft_pulse = 1'b0;
+    a.boundary = 1'b0;
     a.s.bunch = next_bunch;
     if (next_bunch != 0) return a;
 
@@ -537,22 +581,31 @@ module tb_ctrl;
     a.s.restart = 1'b0;
     a.s.discard = 1'b0;
     if (jumped && s.run) return a;
+
+    // A pending step takes the boundary with every other pending command
     if (s.run && a.s.index >= nibble_orbits()) begin
-      a.s.nibble = s.nibble + 1;
-      a.s.index = 0;
-      a.s.restart = 1'b1;
-      a.s.nib_bad = 1'b0;
-      a.nib_open = 1'b1;
+      if (!pend_step) begin
+        a.s.nibble = s.nibble + 1;
+        a.s.index = 0;
+        a.s.restart = 1'b1;
+        a.s.nib_bad = 1'b0;
+        a.nib_open = 1'b1;
+        return a;
+      end
+      a.boundary = 1'b1;
+    end
+    if (held && !a.boundary && run_enable && !pend_sreset && (!s.run || pend_nstart || pend_step)) begin
       return a;
     end
-    if (held && run_enable && !pend_sreset && (!s.run || pend_nstart)) return a;
 
     a.acted = 1'b1;
     if (pend_ecr) a.s.orbit = 0;
     if (pend_sreset) a.soft_pulse = 1'b1;
+    if (pend_step) a.s.step = pend_step_number;
+    else if (pend_sreset || (!s.run && run_enable)) a.s.step = 0;
     if (s.run && !run_enable) begin
       a.s.run = 1'b0;
-    end else if ((!s.run && run_enable) || (s.run && (pend_nstart || pend_sreset))) begin
+    end else if ((!s.run && run_enable) || (s.run && (pend_nstart || pend_sreset || pend_step))) begin
       a.s.run = 1'b1;
       a.s.nibble = s.nibble + 1;
       a.s.index = 0;
@@ -567,7 +620,7 @@ module tb_ctrl;
   function automatic void model_write(int chip, int address, int unsigned data);
     if (chip != ChipA) return;
     if (!is_mapped(address) || address == RegId || address == RegStatus ||
-        address == RegSelftestResult || (address >= RegRfCount0 && address < RegEmCount0 + 64)) begin
+        address == RegSelftestResult || address == RegScanStatus || (address >= RegRfCount0 && address < RegEmCount0 + 64)) begin
       exp_rfc[RfcBadAddr]++;
       return;
     end
@@ -599,10 +652,31 @@ module tb_ctrl;
     end
     if (is_cfg(address)) begin
       bit legal = 1'b1;
-      if (address == RegNibbleSize) legal = (data[3:0] >= 8 && data[3:0] <= 12);
+      if (address == RegNibbleSize) begin
+        legal = data[3:0] >= NibbleSizeScanMin && data[3:0] <= NibbleSizeMax &&
+                (data[3:0] >= NibbleSizeMin || scan_on());
+      end
+      if (address == RegScanControl) legal = data[0] || shadow[RegNibbleSize] >= NibbleSizeMin;
       if (address == RegAfterglowK) legal = (data[7:0] <= 128);
       if (model_idle() && legal) shadow[address] = data & field_mask(address);
       else exp_rfc[RfcWriteRefused]++;
+      if (!scan_on()) step_uncertain = 1'b0;
+    end
+  endfunction
+
+  function automatic bit scan_on();
+    return shadow[RegScanControl][0];
+  endfunction
+
+  // Any flushed frame may have been a step
+  function automatic void note_flush();
+    if (!scan_on()) return;
+    step_uncertain = 1'b1;
+    if (cur.run) begin
+      exp_ev[EvStepUncertain]++;
+      nibble_uncertain[cur.nibble] = 1'b1;
+      $display("%0t model: frame flushed at crossing %0d in nibble %0d", $time, model_crossing,
+               cur.nibble);
     end
   endfunction
 
@@ -632,6 +706,7 @@ module tb_ctrl;
     if (frame_bits.size() == 8) begin
       bit [7:0] opcode;
       for (int i = 0; i < 8; i++) opcode[7-i] = frame_bits[i];
+      frame_opcode = opcode;
       case (opcode)
         OpcBcr, OpcEcr, OpcSreset, OpcNstart: begin
           frame_bits.delete();
@@ -639,10 +714,12 @@ module tb_ctrl;
         end
         OpcWrite: frame_length = 64;
         OpcRead: frame_length = 32;
+        OpcStep: frame_length = StepFrameBits;
         default: begin
           exp_rfc[RfcCmdOpcode]++;
           frame_bits.delete();
           guard_left = IdleGuard;
+          note_flush();
           return -1;
         end
       endcase
@@ -654,11 +731,13 @@ module tb_ctrl;
       bit bad = 1'b0;
       if ((position - 8) % 8 == 0 && !sample) bad = 1'b1;
       if (frame_length == 64 && position == 63 && sample) bad = 1'b1;
-      if (frame_length == 32 && position >= 27 && sample) bad = 1'b1;
+      if (frame_opcode == OpcRead && position >= 27 && sample) bad = 1'b1;
+      if (frame_opcode == OpcStep && position >= 28 && sample) bad = 1'b1;
       if (bad) begin
         exp_rfc[RfcCmdParity]++;
         frame_bits.delete();
         guard_left = IdleGuard;
+        note_flush();
         return -1;
       end
       if (frame_bits.size() == frame_length) begin
@@ -669,19 +748,25 @@ module tb_ctrl;
         for (int i = 8; i < frame_length; i++) if ((i - 8) % 8 != 0) payload.push_back(frame_bits[i]);
         chip = 0;
         address = 0;
-        for (int i = 0; i < 5; i++) chip = (chip << 1) | payload[i];
-        for (int i = 5; i < 15; i++) address = (address << 1) | payload[i];
-        for (int i = 0; i < 15; i++) parity ^= payload[i];
+        if (opcode == OpcStep) begin
+          for (int i = 0; i < 16; i++) data = (data << 1) | payload[i];
+          for (int i = 0; i < 17; i++) parity ^= payload[i];
+        end else begin
+          for (int i = 0; i < 5; i++) chip = (chip << 1) | payload[i];
+          for (int i = 5; i < 15; i++) address = (address << 1) | payload[i];
+          for (int i = 0; i < 15; i++) parity ^= payload[i];
+        end
         if (opcode == OpcWrite) begin
           for (int i = 15; i < 47; i++) data = (data << 1) | payload[i];
           for (int i = 15; i < 48; i++) parity ^= payload[i];
-        end else begin
+        end else if (opcode == OpcRead) begin
           parity ^= payload[15];
         end
         frame_bits.delete();
         if (parity) begin
           exp_rfc[RfcCmdParity]++;
           guard_left = IdleGuard;
+          note_flush();
           return -1;
         end
         result = int'(opcode);
@@ -716,6 +801,18 @@ module tb_ctrl;
       OpcSreset: pend_sreset = 1'b1;
       OpcNstart: pend_nstart = 1'b1;
       OpcWrite: model_write(chip, address, data);
+      OpcStep: begin
+        if (scan_on()) begin
+          pend_step = 1'b1;
+          pend_step_number = int'(data);
+          step_uncertain = 1'b0;
+          step_accepted_at = cur;
+          $display("%0t model: step %0d accepted at crossing %0d (nibble %0d orbit index %0d bunch %0d)",
+                   $time, data, model_crossing, cur.nibble, cur.index, cur.bunch);
+        end else begin
+          exp_rfc[RfcStepIgnored]++;
+        end
+      end
       OpcRead: begin
         if (model_crossing + 3 <= read_busy_until) exp_rfc[RfcReadBusy]++;
         else read_busy_until = model_crossing + 38;
@@ -806,7 +903,7 @@ module tb_ctrl;
     end
 
     // A command opening of a held tag is decided by the design in phase 8 of the next crossing.
-    if (next.acted && next.nib_open && !pend_sreset && model_held[next.s.nibble & 3]) begin
+    if (next.acted && next.nib_open && !next.boundary && !pend_sreset && model_held[next.s.nibble & 3]) begin
       alt_state = advance(step_base, step_bunch, step_jumped, 1'b1).s;
       alt_tag = next.s.nibble & 3;
       alt_valid = 1'b1;
@@ -820,15 +917,22 @@ module tb_ctrl;
     end
 
     if (next.acted && !alt_valid) begin
+      if (pend_step && cur.run) step_orbits.push_back(next.s.orbit);
       pend_ecr = 1'b0;
       pend_nstart = 1'b0;
       pend_sreset = 1'b0;
+      pend_step = 1'b0;
     end
-    if (next.nib_open) open_orbit[next.s.nibble] = next.s.orbit;
+    if (next.nib_open) begin
+      open_orbit[next.s.nibble] = next.s.orbit;
+      open_scan[next.s.nibble] = scan_on() ? {1'b1, step_uncertain, 14'd0, 16'(next.s.step)} : 0;
+    end
     if (next.nib_open && !alt_valid) begin
       exp_ev[EvNibOpen]++;
-      $display("%0t model: nibble %0d opens at crossing %0d (orbit %0d, discard %0d)", $time,
-               next.s.nibble, model_crossing + 1, next.s.orbit, next.s.discard);
+      if (scan_on()) exp_ev[EvScanOpen]++;
+      $display("%0t model: nibble %0d opens at crossing %0d (orbit %0d, discard %0d, scan word 0x%08h)",
+               $time, next.s.nibble, model_crossing + 1, next.s.orbit, next.s.discard,
+               open_scan[next.s.nibble]);
     end
     expect_soft_pulse = next.soft_pulse;
     cur = next.s;
@@ -863,13 +967,19 @@ module tb_ctrl;
     if (!alt_valid) return;
     alt_valid = 1'b0;
     acted = dut.ctx_bus.ctx.restart && dut.ctx_bus.ctx.discard;
-    if (!acted) open_orbit.delete(cur.nibble);
+    if (!acted) begin
+      open_orbit.delete(cur.nibble);
+      open_scan.delete(cur.nibble);
+    end
     if (acted) begin
       held_acts++;
+      if (pend_step) step_orbits.push_back(cur.orbit);
       pend_ecr = 1'b0;
       pend_nstart = 1'b0;
       pend_sreset = 1'b0;
+      pend_step = 1'b0;
       exp_ev[EvNibOpen]++;
+      if (scan_on()) exp_ev[EvScanOpen]++;
       $display("%0t model: nibble %0d opens at crossing %0d after its tag %0d was released", $time,
                cur.nibble, model_crossing, alt_tag);
     end else begin
@@ -1244,9 +1354,10 @@ module tb_ctrl;
   task automatic test_reg_map_reset_rw();
     /*verilator no_inline_task*/
     int unsigned status;
-    int unmapped[$] = '{'h006, 'h00A, 'h00F, 'h024, 'h028, 'h02F, 'h050, 'h07F, 'h0C0, 'h0FF,
+    int unmapped[$] = '{'h007, 'h00A, 'h00F, 'h025, 'h028, 'h02F, 'h050, 'h07F, 'h0C0, 'h0FF,
                         'h150, 'h1FF, 'h200 + FillWords, 'h2FF, 'h3FF};
-    int readonly[$] = '{RegId, RegStatus, RegSelftestResult, RegRfCount0, RegEmCount0, 'h3FE};
+    int readonly[$] = '{RegId, RegStatus, RegSelftestResult, RegScanStatus, RegRfCount0, RegEmCount0,
+                        'h3FE};
 
     // reset values
     read_expect(RegId, IdValue, "ID");
@@ -2048,6 +2159,427 @@ module tb_ctrl;
     $asserton(0, dut.u_aux_hist);
   endtask
 
+  // SCAN MODE
+  localparam int StepGood = 0;
+  localparam int StepBadParity = 1;
+  localparam int StepBadMarker = 2;
+  localparam int ScanFlag = 32'h8000_0000;
+  localparam int ScanUncertain = 32'h4000_0000;
+  localparam int ScanLength = 200;
+  localparam int ScanOffset = 100;          // BCR frames sit in bunches 92 to 99
+  localparam int ScanSize = 4;
+
+  function automatic void frame_step(int number, int kind, ref bit bits[$]);
+    bit payload[$];
+    bit parity = 1'b0;
+    for (int i = 15; i >= 0; i--) payload.push_back(number[i]);
+    foreach (payload[i]) parity ^= payload[i];
+    payload.push_back(parity ^ (kind == StepBadParity));
+    for (int i = 0; i < 4; i++) payload.push_back(1'b0);
+    frame_fast(OpcStep, bits);
+    frame_groups(payload, bits);
+    if (kind == StepBadMarker) bits[16] = 1'b0;
+  endfunction
+
+  // The last bit lands in the given crossing of the model, index -1 meaning any orbit
+  task automatic send_step_at(int number, int nibble, int index, int last_bunch, int kind = StepGood);
+    /*verilator no_inline_task*/
+    bit bits[$];
+    longint target;
+    int first_bunch = last_bunch - (StepFrameBits - 1);
+    frame_step(number, kind, bits);
+    do @(model_stepped);
+    while (!((index < 0 || (cur.nibble == nibble && cur.index == index)) && cur.bunch == first_bunch));
+    if (cmd_queue.size() != 0) fail("testbench: command line busy at a timed step");
+    foreach (bits[i]) cmd_queue.push_back(bits[i]);
+    bits_queued += bits.size();
+    target = bits_queued;
+    wait (bits_sent >= target);
+    @(model_stepped);
+    if (kind == StepGood && scan_on()) begin
+      if (step_accepted_at.bunch != last_bunch || (index >= 0 && (step_accepted_at.nibble != nibble ||
+          step_accepted_at.index != index))) begin
+        fail($sformatf("testbench: step %0d accepted at nibble %0d orbit index %0d bunch %0d", number,
+                       step_accepted_at.nibble, step_accepted_at.index, step_accepted_at.bunch));
+      end
+    end
+  endtask
+
+  task automatic send_step(int number, int kind = StepGood);
+    /*verilator no_inline_task*/
+    bit bits[$];
+    int last;
+    frame_step(number, kind, bits);
+    send_bits(bits, last);
+    wait_crossings(IdleGuard + 2);
+  endtask
+
+  task automatic configure_scan(int depth = 0, int length = ScanLength, int offset = ScanOffset);
+    /*verilator no_inline_task*/
+    write_coefficients();
+    reg_write(RegOrbitLen, length);
+    reg_write(RegBcOffset, offset);
+    reg_write(RegAfterglowK, depth);
+    reg_write(RegScanControl, 1);
+    reg_write(RegNibbleSize, ScanSize);
+  endtask
+
+  task automatic wait_orbit(int nibble, int index, int bunch = 4);
+    /*verilator no_inline_task*/
+    do @(model_stepped); while (!(cur.nibble == nibble && cur.index == index && cur.bunch == bunch));
+  endtask
+
+  // Header of a nibble's record: number, first orbit, geometry, a clean map and the scan word. No
+  // step may act inside the nibble's orbits.
+  task automatic check_scan_record(int nibble, int unsigned scan_word);
+    /*verilator no_inline_task*/
+    longint first;
+    int unsigned geometry;
+    if (!rec_scan.exists(nibble)) begin
+      fail($sformatf("no record of nibble %0d", nibble));
+      return;
+    end
+    first = open_orbit[nibble];
+    geometry = {8'(shadow[RegAfterglowK]), 4'd0, 4'(shadow[RegNibbleSize]), 3'd0,
+                13'(shadow[RegOrbitLen])};
+    check_value($sformatf("nibble %0d first orbit", nibble), rec_first_orbit[nibble], first & 32'hFFFF_FFFF);
+    check_value($sformatf("nibble %0d geometry", nibble), rec_geometry[nibble], geometry);
+    check_value($sformatf("nibble %0d scan word", nibble), rec_scan[nibble], scan_word);
+    check_value($sformatf("nibble %0d skip count", nibble), rec_skip[nibble], 0);
+    for (int i = 0; i < MapWords; i++) begin
+      check_value($sformatf("nibble %0d map word %0d", nibble, WordMap7 + i), rec_map[nibble][i], 0);
+    end
+    foreach (step_orbits[i]) begin
+      if (step_orbits[i] > first && step_orbits[i] < first + nibble_orbits()) begin
+        fail($sformatf("record of nibble %0d holds orbits %0d to %0d, a step acted at orbit %0d", nibble,
+                       first, first + nibble_orbits() - 1, step_orbits[i]));
+      end
+    end
+  endtask
+
+  task automatic check_no_record(int nibble);
+    /*verilator no_inline_task*/
+    if (rec_order.size() == 0) fail("no record at all");
+    foreach (rec_order[i]) begin
+      if (rec_order[i] == nibble) fail($sformatf("record of abandoned nibble %0d sent", nibble));
+    end
+  endtask
+
+  task automatic check_record_order(int expected[$]);
+    /*verilator no_inline_task*/
+    string seen = "";
+    string wanted = "";
+    foreach (rec_order[i]) seen = {seen, $sformatf(" %0d", rec_order[i])};
+    foreach (expected[i]) wanted = {wanted, $sformatf(" %0d", expected[i])};
+    $display("tb_ctrl: records of nibbles%s", seen);
+    if (seen != wanted) fail($sformatf("records of nibbles%s, expected%s", seen, wanted));
+  endtask
+
+  task automatic check_scan_counters();
+    /*verilator no_inline_task*/
+    check_em_counter(EvNibOpen, exp_ev[EvNibOpen]);
+    check_em_counter(EvScanOpen, exp_ev[EvScanOpen]);
+    check_em_counter(EvStepUncertain, exp_ev[EvStepUncertain]);
+    check_rf_counter(RfcStepIgnored, exp_rfc[RfcStepIgnored]);
+    check_rf_counter(RfcCmdParity, exp_rfc[RfcCmdParity]);
+    check_rf_counter(RfcCmdOpcode, exp_rfc[RfcCmdOpcode]);
+  endtask
+
+  function automatic void check_first_orbit(int nibble, int after, int orbits);
+    check_value($sformatf("model first orbit of nibble %0d against nibble %0d", nibble, after),
+                open_orbit[nibble], open_orbit[after] + orbits);
+  endfunction
+
+  task automatic test_scan_step_positions();
+    /*verilator no_inline_task*/
+    int last_orbit = (1 << ScanSize) - 1;
+    bcr_source_on = 1'b1;
+    configure_scan();
+    start_run();
+
+    // ordinary orbit
+    send_step_at(16'h0011, 0, 5, 40);
+
+    // last orbit of a nibble, and its last crossing
+    wait_orbit(2, 0);
+    send_step_at(16'h0022, 2, last_orbit, 40);
+    wait_orbit(4, 0);
+    send_step_at(16'h0033, 4, last_orbit, ScanLength - 1);
+
+    // restart orbit after a readout
+    wait_orbit(6, 0, 0);
+    send_step_at(16'h0044, 6, 0, 40);
+
+    // the later of two pending steps wins
+    send_step_at(16'h0055, 7, 3, 31);
+    send_step_at(16'h0066, 7, 3, ScanLength - 1);
+    wait_orbit(10, 4);
+
+    check_first_orbit(1, 0, 6);
+    check_first_orbit(3, 2, 1 << ScanSize);
+    check_first_orbit(5, 4, 1 << ScanSize);
+    check_first_orbit(7, 6, 1);
+    check_first_orbit(8, 7, 4);
+    check_record_order('{1, 3, 5, 8, 9});
+    check_scan_record(1, ScanFlag | 16'h0011);
+    check_scan_record(3, ScanFlag | 16'h0022);
+    check_scan_record(5, ScanFlag | 16'h0033);
+    check_scan_record(8, ScanFlag | 16'h0066);
+    check_scan_record(9, ScanFlag | 16'h0066);
+    read_expect(RegScanStatus, ScanFlag | 16'h0066, "SCAN_STATUS");
+    check_value("model nibble openings since the clear", exp_ev[EvNibOpen], 10);
+    check_scan_counters();
+  endtask
+
+  // Steps act at the three orbit starts after a boundary, so the third would open the tag of the
+  // nibble still being corrected (K = 128) and waits for its record. Then the sink stalls inside a
+  // record, the next nibble's map stays held, and steps at three boundaries in a row reopen its tag
+  // without waiting. Every record keeps its own header.
+  task automatic test_scan_steps_back_to_back();
+    /*verilator no_inline_task*/
+    int last_orbit = (1 << ScanSize) - 1;
+    int length = NumSlots;
+    bcr_source_on = 1'b1;
+    configure_scan(128, length, length - 56);
+    start_run();
+
+    // opening of a held tag waits
+    send_step_at(16'h0101, 1, 0, 40);
+    send_step_at(16'h0202, 2, 0, 40);
+    send_step_at(16'h0303, 3, 0, 40);
+    wait_nibble(4, 16, "scan step on a held tag");
+    $display("tb_ctrl: nibble 4 opens at orbit %0d after %0d waits", cur.orbit, held_waits);
+    if (held_waits == 0) fail("no orbit start waited for the tag of nibble 0");
+
+    // boundaries reopen a held tag
+    wait_orbit(5, 0);
+    wait (tvalid_a);
+    @(negedge clk);
+    tready_a = 1'b0;
+    for (int nibble = 6; nibble <= 8; nibble++) begin
+      wait_orbit(nibble, 0);
+      send_step_at(nibble * 16'h0101, nibble, last_orbit, 40);
+    end
+    wait_orbit(9, 3);
+    if (rec_order.size() != 1) fail("a record ended while the sink stalled");
+    tready_a = 1'b1;
+    wait_orbit(10, 12);
+
+    check_first_orbit(2, 1, 1);
+    check_first_orbit(3, 2, 1);
+    check_first_orbit(7, 6, 1 << ScanSize);
+    check_first_orbit(9, 8, 1 << ScanSize);
+    check_record_order('{0, 4, 5, 9});
+    check_scan_record(0, ScanFlag);
+    check_scan_record(4, ScanFlag | 16'h0303);
+    check_scan_record(5, ScanFlag | 16'h0303);
+    check_scan_record(9, ScanFlag | 16'h0808);
+    check_scan_counters();
+  endtask
+
+  task automatic test_scan_step_soft_reset();
+    /*verilator no_inline_task*/
+    int last_orbit = (1 << ScanSize) - 1;
+    bcr_source_on = 1'b1;
+    configure_scan();
+    start_run();
+
+    // step, then soft reset in the same orbit
+    send_step_at(16'h0A0A, 0, 3, 40);
+    send_fast(OpcSreset);
+
+    // soft reset, then step on the last crossing before the orbit start
+    wait_orbit(2, 8);
+    send_fast(OpcSreset);
+    send_step_at(16'h0B0B, 2, 8, ScanLength - 1);
+
+    // soft reset alone
+    wait_orbit(4, 8);
+    send_fast(OpcSreset);
+
+    // both pending at a boundary
+    wait_orbit(6, 0);
+    send_step_at(16'h0C0C, 6, last_orbit, 40);
+    send_fast(OpcSreset);
+    wait_orbit(7, 2);
+    read_expect(RegScanStatus, ScanFlag | 16'h0C0C, "SCAN_STATUS after a soft reset with a step");
+    wait_orbit(8, 4);
+
+    check_first_orbit(1, 0, 4);
+    check_first_orbit(3, 2, 9);
+    check_first_orbit(5, 4, 9);
+    check_first_orbit(7, 6, 1 << ScanSize);
+    check_record_order('{1, 3, 5, 7});
+    check_scan_record(1, ScanFlag | 16'h0A0A);
+    check_scan_record(3, ScanFlag | 16'h0B0B);
+    check_scan_record(5, ScanFlag);
+    check_scan_record(7, ScanFlag | 16'h0C0C);
+    check_scan_counters();
+  endtask
+
+  task automatic test_scan_step_run_stop();
+    /*verilator no_inline_task*/
+    int last_orbit = (1 << ScanSize) - 1;
+    int openings;
+    bcr_source_on = 1'b1;
+    configure_scan();
+    start_run();
+
+    // step and run disable in an ordinary orbit
+    wait_orbit(1, 0);
+    send_step_at(16'h0D0D, 1, 5, 31);
+    reg_write(RegControl, 0);
+    openings = exp_ev[EvNibOpen];
+    do @(model_stepped); while (cur.run);
+    check_value("model orbit index where the run stopped", cur.index, 6);
+    read_expect(RegScanStatus, ScanFlag | 16'h0D0D, "SCAN_STATUS after a stop with a step");
+
+    // a run start clears the step number
+    reg_write(RegControl, 1);
+    do @(model_stepped); while (!cur.run);
+
+    // step and run disable pending at a boundary
+    wait_orbit(3, 0);
+    send_step_at(16'h0E0E, 3, last_orbit, 31);
+    reg_write(RegControl, 0);
+    do @(model_stepped); while (cur.run);
+    check_value("model orbit index where the run stopped", cur.index, 1 << ScanSize);
+    wait_crossings(2 * ScanLength);
+    read_expect(RegScanStatus, ScanFlag | 16'h0E0E, "SCAN_STATUS after a stop at a boundary");
+
+    // step and run start at one orbit start
+    send_step_at(16'h0F0F, 0, -1, 31);
+    reg_write(RegControl, 1);
+    do @(model_stepped); while (!cur.run);
+    wait_orbit(5, 4);
+
+    check_value("model nibble openings since the clear", exp_ev[EvNibOpen], openings + 3);
+    check_record_order('{0, 2, 4});
+    check_no_record(1);
+    check_no_record(3);
+    check_scan_record(0, ScanFlag);
+    check_scan_record(2, ScanFlag);
+    check_scan_record(4, ScanFlag | 16'h0F0F);
+    check_scan_counters();
+  endtask
+
+  task automatic test_scan_registers();
+    /*verilator no_inline_task*/
+    read_expect(RegScanControl, 0, "SCAN_CONTROL after reset");
+    read_expect(RegScanStatus, 0, "SCAN_STATUS after reset");
+
+    // n below 8 only in scan mode, refused in either order
+    reg_write(RegNibbleSize, NibbleSizeScanMin);
+    read_expect(RegNibbleSize, NibbleSizeMin, "NIBBLE_SIZE after a write of 4 with scan mode off");
+    reg_write(RegScanControl, 32'hFFFF_FFFF);
+    read_expect(RegScanControl, 1, "SCAN_CONTROL");
+    read_expect(RegScanStatus, ScanFlag, "SCAN_STATUS in scan mode");
+    reg_write(RegNibbleSize, NibbleSizeScanMin);
+    read_expect(RegNibbleSize, NibbleSizeScanMin, "NIBBLE_SIZE in scan mode");
+    reg_write(RegNibbleSize, NibbleSizeScanMin - 1);
+    reg_write(RegNibbleSize, NibbleSizeMax + 1);
+    read_expect(RegNibbleSize, NibbleSizeScanMin, "NIBBLE_SIZE after writes of 3 and 13");
+    reg_write(RegScanControl, 0);
+    read_expect(RegScanControl, 1, "SCAN_CONTROL cleared with n = 4");
+    reg_write(RegNibbleSize, NibbleSizeMin - 1);
+    reg_write(RegScanControl, 32'hFFFF_FFFE);
+    read_expect(RegScanControl, 1, "SCAN_CONTROL cleared with n = 7");
+    reg_write(RegNibbleSize, NibbleSizeMin);
+    reg_write(RegScanControl, 0);
+    read_expect(RegScanControl, 0, "SCAN_CONTROL cleared with n = 8");
+    reg_write(RegNibbleSize, NibbleSizeMin - 1);
+    read_expect(RegNibbleSize, NibbleSizeMin, "NIBBLE_SIZE after a write of 7 with scan mode off");
+    check_value("model refused writes", exp_rfc[RfcWriteRefused], 6);
+    check_rf_counter(RfcWriteRefused, exp_rfc[RfcWriteRefused]);
+    read_expect(RegScanStatus, 0, "SCAN_STATUS with scan mode off");
+
+    // read-only status, unused counters
+    reg_write(RegScanStatus, 32'hFFFF_FFFF);
+    check_rf_counter(RfcBadAddr, 1);
+    for (int i = RfcStepIgnored + 1; i < 16; i++) check_rf_counter(i, 0);
+    for (int i = NumEvCodes; i < 64; i++) check_em_counter(i, 0);
+
+    // steps with scan mode off are counted and do nothing
+    send_step(16'h1234);
+    send_step(16'hFFFF);
+    check_value("model ignored steps", exp_rfc[RfcStepIgnored], 2);
+    check_rf_counter(RfcStepIgnored, 2);
+    read_expect(RegScanStatus, 0, "SCAN_STATUS after steps with scan mode off");
+
+    // outside a run a step sets the number, a flush sets the flag, the next step clears it
+    reg_write(RegScanControl, 1);
+    send_step(16'h2345);
+    wait_crossings(NumSlots);
+    read_expect(RegScanStatus, ScanFlag | 16'h2345, "SCAN_STATUS after a step outside a run");
+    send_step(16'h4444, StepBadParity);
+    wait_crossings(NumSlots);
+    read_expect(RegScanStatus, ScanFlag | ScanUncertain | 16'h2345, "SCAN_STATUS after a flush outside a run");
+    send_step(16'h3456);
+    wait_crossings(NumSlots);
+    read_expect(RegScanStatus, ScanFlag | 16'h3456, "SCAN_STATUS after a good step");
+    check_rf_counter(RfcStepIgnored, 2);
+    check_rf_counter(RfcCmdParity, 1);
+    check_em_counter(EvStepUncertain, 0);
+
+    // in a run, where the run start clears the number
+    bcr_source_on = 1'b1;
+    configure_scan();
+    start_run();
+    read_expect(RegScanStatus, ScanFlag, "SCAN_STATUS in the first nibble");
+    reg_write(RegScanControl, 0);
+    read_expect(RegScanControl, 1, "SCAN_CONTROL after a write in a run");
+    check_rf_counter(RfcWriteRefused, exp_rfc[RfcWriteRefused]);
+    send_step_at(16'h5555, 0, 5, 40, StepBadMarker);
+    send_step_at(16'h6666, 0, 5, 150, StepGood);
+    wait_orbit(1, 2);
+    read_expect(RegScanStatus, ScanFlag | 16'h6666, "SCAN_STATUS after a good step");
+    wait_orbit(1, 5, 10);
+    frame_unknown_opcode();
+    wait_orbit(2, 2);
+    read_expect(RegScanStatus, ScanFlag | ScanUncertain | 16'h6666, "SCAN_STATUS after a flush in a run");
+    check_value("model step-uncertain events", exp_ev[EvStepUncertain], 2);
+    check_value("model scan openings since the clear", exp_ev[EvScanOpen], 2);
+    check_scan_counters();
+  endtask
+
+  task automatic frame_unknown_opcode();
+    /*verilator no_inline_task*/
+    bit bits[$];
+    int last;
+    frame_fast(8'h81, bits);
+    send_bits(bits, last);
+    wait_crossings(IdleGuard + 2);
+  endtask
+
+  task automatic test_scan_step_uncertain();
+    /*verilator no_inline_task*/
+    bcr_source_on = 1'b1;
+    configure_scan();
+    start_run();
+    send_step_at(16'h0100, 0, 3, 40);
+
+    // bad parity, cleared by a step two nibbles later
+    send_step_at(16'h0200, 1, 5, 40, StepBadParity);
+    wait_orbit(2, 3);
+    read_expect(RegScanStatus, ScanFlag | ScanUncertain | 16'h0100, "SCAN_STATUS after a bad parity");
+    send_step_at(16'h0300, 3, 5, 40);
+
+    // bad marker
+    send_step_at(16'h0400, 5, 5, 40, StepBadMarker);
+    send_step_at(16'h0500, 6, 5, 40);
+    wait_orbit(8, 4);
+
+    check_record_order('{1, 2, 4, 5, 7});
+    check_scan_record(1, ScanFlag | ScanUncertain | 16'h0100);
+    check_scan_record(2, ScanFlag | ScanUncertain | 16'h0100);
+    check_scan_record(4, ScanFlag | 16'h0300);
+    check_scan_record(5, ScanFlag | ScanUncertain | 16'h0300);
+    check_scan_record(7, ScanFlag | 16'h0500);
+    check_value("model step-uncertain events", exp_ev[EvStepUncertain], 2);
+    check_scan_counters();
+    check_rf_counter(RfcCmdGuard, exp_rfc[RfcCmdGuard]);
+  endtask
+
   // SEQUENCER UPSETS
   localparam int SeqRegisters = 9;
   logic [127:0] flip_value;
@@ -2124,6 +2656,12 @@ module tb_ctrl;
       "nibble_start_held_tag_ctrl": test_nibble_start_held_tag();
       "held_tag_reopened_ctrl": test_held_tag_reopened_by_boundary();
       "aux_events_map_ctrl": test_aux_events_map();
+      "scan_step_positions_ctrl": test_scan_step_positions();
+      "scan_steps_back_to_back_ctrl": test_scan_steps_back_to_back();
+      "scan_step_soft_reset_ctrl": test_scan_step_soft_reset();
+      "scan_step_run_stop_ctrl": test_scan_step_run_stop();
+      "scan_registers_ctrl": test_scan_registers();
+      "scan_step_uncertain_ctrl": test_scan_step_uncertain();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
