@@ -2188,6 +2188,11 @@ module tb_ctrl;
     longint target;
     int first_bunch = last_bunch - (StepFrameBits - 1);
     frame_step(number, kind, bits);
+    if (index >= 0 && (cur.nibble > nibble || (cur.nibble == nibble && cur.index > index))) begin
+      fail($sformatf("testbench: step %0d planned for nibble %0d orbit index %0d, model already at %0d, %0d",
+                     number, nibble, index, cur.nibble, cur.index));
+      return;
+    end
     do @(model_stepped);
     while (!((index < 0 || (cur.nibble == nibble && cur.index == index)) && cur.bunch == first_bunch));
     if (cmd_queue.size() != 0) fail("testbench: command line busy at a timed step");
@@ -2465,6 +2470,7 @@ module tb_ctrl;
 
   task automatic test_scan_registers();
     /*verilator no_inline_task*/
+    int base;
     read_expect(RegScanControl, 0, "SCAN_CONTROL after reset");
     read_expect(RegScanStatus, 0, "SCAN_STATUS after reset");
 
@@ -2506,6 +2512,21 @@ module tb_ctrl;
     check_rf_counter(RfcStepIgnored, 2);
     read_expect(RegScanStatus, 0, "SCAN_STATUS after steps with scan mode off");
 
+    // a run with scan mode off ignores steps and flushes, and its records carry a zero scan word
+    bcr_source_on = 1'b1;
+    configure_run(MinOrbit, NibbleSizeMin, 60);
+    start_run();
+    send_step_at(16'h1111, 0, 8, 31);
+    send_step_at(16'h2222, 0, 9, 31, StepBadParity);
+    wait_orbit(1, 4);
+    reg_write(RegControl, 0);
+    wait_idle();
+    check_record_order('{0});
+    check_scan_record(0, 0);
+    check_value("model ignored steps in the run", exp_rfc[RfcStepIgnored], 1);
+    check_value("model scan openings with scan mode off", exp_ev[EvScanOpen], 0);
+    check_scan_counters();
+
     // outside a run a step sets the number, a flush sets the flag, the next step clears it
     reg_write(RegScanControl, 1);
     send_step(16'h2345);
@@ -2517,25 +2538,24 @@ module tb_ctrl;
     send_step(16'h3456);
     wait_crossings(NumSlots);
     read_expect(RegScanStatus, ScanFlag | 16'h3456, "SCAN_STATUS after a good step");
-    check_rf_counter(RfcStepIgnored, 2);
-    check_rf_counter(RfcCmdParity, 1);
-    check_em_counter(EvStepUncertain, 0);
+    check_value("model flushed frames", exp_rfc[RfcCmdParity], 2);
+    check_scan_counters();
 
     // in a run, where the run start clears the number
-    bcr_source_on = 1'b1;
     configure_scan();
     start_run();
     read_expect(RegScanStatus, ScanFlag, "SCAN_STATUS in the first nibble");
     reg_write(RegScanControl, 0);
     read_expect(RegScanControl, 1, "SCAN_CONTROL after a write in a run");
     check_rf_counter(RfcWriteRefused, exp_rfc[RfcWriteRefused]);
-    send_step_at(16'h5555, 0, 5, 40, StepBadMarker);
-    send_step_at(16'h6666, 0, 5, 150, StepGood);
-    wait_orbit(1, 2);
+    base = cur.nibble;
+    send_step_at(16'h5555, base, 7, 40, StepBadMarker);
+    send_step_at(16'h6666, base, 7, 150, StepGood);
+    wait_orbit(base + 1, 2);
     read_expect(RegScanStatus, ScanFlag | 16'h6666, "SCAN_STATUS after a good step");
-    wait_orbit(1, 5, 10);
+    wait_orbit(base + 1, 5, 10);
     frame_unknown_opcode();
-    wait_orbit(2, 2);
+    wait_orbit(base + 2, 2);
     read_expect(RegScanStatus, ScanFlag | ScanUncertain | 16'h6666, "SCAN_STATUS after a flush in a run");
     check_value("model step-uncertain events", exp_ev[EvStepUncertain], 2);
     check_value("model scan openings since the clear", exp_ev[EvScanOpen], 2);
@@ -2556,7 +2576,7 @@ module tb_ctrl;
     bcr_source_on = 1'b1;
     configure_scan();
     start_run();
-    send_step_at(16'h0100, 0, 3, 40);
+    send_step_at(16'h0100, 0, 4, 40);
 
     // bad parity, cleared by a step two nibbles later
     send_step_at(16'h0200, 1, 5, 40, StepBadParity);
