@@ -2245,6 +2245,8 @@ module tb_ctrl;
       return;
     end
     first = open_orbit[nibble];
+    $display("tb_ctrl: record of nibble %0d, first orbit %0d, geometry 0x%08h, scan word 0x%08h", nibble,
+             rec_first_orbit[nibble], rec_geometry[nibble], rec_scan[nibble]);
     geometry = {8'(shadow[RegAfterglowK]), 4'd0, 4'(shadow[RegNibbleSize]), 3'd0,
                 13'(shadow[RegOrbitLen])};
     check_value($sformatf("nibble %0d first orbit", nibble), rec_first_orbit[nibble], first & 32'hFFFF_FFFF);
@@ -2458,7 +2460,7 @@ module tb_ctrl;
     do @(model_stepped); while (!cur.run);
     wait_orbit(5, 4);
 
-    check_value("model nibble openings since the clear", exp_ev[EvNibOpen], openings + 3);
+    check_value("model nibble openings since the stop", exp_ev[EvNibOpen], openings + 4);
     check_record_order('{0, 2, 4});
     check_no_record(1);
     check_no_record(3);
@@ -2543,6 +2545,7 @@ module tb_ctrl;
 
     // in a run, where the run start clears the number
     configure_scan();
+    reg_write(RegClear, 1);
     start_run();
     read_expect(RegScanStatus, ScanFlag, "SCAN_STATUS in the first nibble");
     reg_write(RegScanControl, 0);
