@@ -2210,6 +2210,28 @@ module tb_ctrl;
     end
   endtask
 
+  // The last bit lands in the first crossing of a nibble opened by a boundary
+  task automatic send_step_into(int number, int nibble, int kind = StepGood);
+    /*verilator no_inline_task*/
+    bit bits[$];
+    longint target;
+    frame_step(number, kind, bits);
+    do @(model_stepped);
+    while (!(cur.nibble == nibble - 1 && cur.index == nibble_orbits() - 1 &&
+             cur.bunch == orbit_length() - (StepFrameBits - 1)));
+    if (cmd_queue.size() != 0) fail("testbench: command line busy at a timed step");
+    foreach (bits[i]) cmd_queue.push_back(bits[i]);
+    bits_queued += bits.size();
+    target = bits_queued;
+    wait (bits_sent >= target);
+    @(model_stepped);
+    if (kind == StepGood && (step_accepted_at.nibble != nibble || step_accepted_at.index != 0 ||
+                             step_accepted_at.bunch != 0)) begin
+      fail($sformatf("testbench: step %0d accepted at nibble %0d orbit index %0d bunch %0d", number,
+                     step_accepted_at.nibble, step_accepted_at.index, step_accepted_at.bunch));
+    end
+  endtask
+
   task automatic send_step(int number, int kind = StepGood);
     /*verilator no_inline_task*/
     bit bits[$];
@@ -2320,21 +2342,36 @@ module tb_ctrl;
     // the later of two pending steps wins
     send_step_at(16'h0055, 7, 3, 31);
     send_step_at(16'h0066, 7, 3, ScanLength - 1);
-    wait_orbit(10, 4);
+    wait_orbit(9, 3);
+    read_expect(RegScanStatus, ScanFlag | 16'h0066, "SCAN_STATUS");
+
+    // first crossing of a restart orbit, then the last crossing before an ordinary orbit start
+    send_step_into(16'h0077, 10);
+    send_step_at(16'h0088, 11, 5, ScanLength - 1);
+
+    // ECR and nibble start pending with a step at a boundary act there, and the number advances once
+    wait_orbit(12, 0);
+    send_step_at(16'h0099, 12, last_orbit, 31);
+    send_fast(OpcEcr);
+    send_fast(OpcNstart);
+    wait_orbit(14, 4);
 
     check_first_orbit(1, 0, 6);
     check_first_orbit(3, 2, 1 << ScanSize);
     check_first_orbit(5, 4, 1 << ScanSize);
     check_first_orbit(7, 6, 1);
     check_first_orbit(8, 7, 4);
-    check_record_order('{1, 3, 5, 8, 9});
+    check_first_orbit(11, 10, 1);
+    check_first_orbit(12, 11, 6);
+    check_value("model first orbit after the ECR", open_orbit[13], 0);
+    check_record_order('{1, 3, 5, 8, 9, 13});
     check_scan_record(1, ScanFlag | 16'h0011);
     check_scan_record(3, ScanFlag | 16'h0022);
     check_scan_record(5, ScanFlag | 16'h0033);
     check_scan_record(8, ScanFlag | 16'h0066);
     check_scan_record(9, ScanFlag | 16'h0066);
-    read_expect(RegScanStatus, ScanFlag | 16'h0066, "SCAN_STATUS");
-    check_value("model nibble openings since the clear", exp_ev[EvNibOpen], 10);
+    check_scan_record(13, ScanFlag | 16'h0099);
+    check_value("model nibble openings since the clear", exp_ev[EvNibOpen], 14);
     check_scan_counters();
   endtask
 
@@ -2354,6 +2391,7 @@ module tb_ctrl;
     send_step_at(16'h0101, 1, 0, 40);
     send_step_at(16'h0202, 2, 0, 40);
     send_step_at(16'h0303, 3, 0, 40);
+    send_fast(OpcEcr);
     wait_nibble(4, 16, "scan step on a held tag");
     $display("tb_ctrl: nibble 4 opens at orbit %0d after %0d waits", cur.orbit, held_waits);
     if (held_waits == 0) fail("no orbit start waited for the tag of nibble 0");
@@ -2374,6 +2412,7 @@ module tb_ctrl;
 
     check_first_orbit(2, 1, 1);
     check_first_orbit(3, 2, 1);
+    check_value("model first orbit of nibble 4, opened with an ECR", open_orbit[4], 0);
     check_first_orbit(7, 6, 1 << ScanSize);
     check_first_orbit(9, 8, 1 << ScanSize);
     check_record_order('{0, 4, 5, 9});
@@ -2576,6 +2615,7 @@ module tb_ctrl;
 
   task automatic test_scan_step_uncertain();
     /*verilator no_inline_task*/
+    int last_orbit = (1 << ScanSize) - 1;
     bcr_source_on = 1'b1;
     configure_scan();
     start_run();
@@ -2590,15 +2630,25 @@ module tb_ctrl;
     // bad marker
     send_step_at(16'h0400, 5, 5, 40, StepBadMarker);
     send_step_at(16'h0500, 6, 5, 40);
-    wait_orbit(8, 4);
 
-    check_record_order('{1, 2, 4, 5, 7});
+    // flushes on the last crossing of a nibble and on the first of the next, and a step on the last
+    // crossing before a boundary
+    send_step_at(16'h0501, 8, last_orbit, ScanLength - 1, StepBadParity);
+    send_step_at(16'h0600, 10, last_orbit, ScanLength - 1);
+    send_step_into(16'h0601, 12, StepBadParity);
+    wait_orbit(13, 4);
+
+    check_record_order('{1, 2, 4, 5, 7, 8, 9, 11, 12});
     check_scan_record(1, ScanFlag | ScanUncertain | 16'h0100);
     check_scan_record(2, ScanFlag | ScanUncertain | 16'h0100);
     check_scan_record(4, ScanFlag | 16'h0300);
     check_scan_record(5, ScanFlag | ScanUncertain | 16'h0300);
     check_scan_record(7, ScanFlag | 16'h0500);
-    check_value("model step-uncertain events", exp_ev[EvStepUncertain], 2);
+    check_scan_record(8, ScanFlag | ScanUncertain | 16'h0500);
+    check_scan_record(9, ScanFlag | ScanUncertain | 16'h0500);
+    check_scan_record(11, ScanFlag | 16'h0600);
+    check_scan_record(12, ScanFlag | ScanUncertain | 16'h0600);
+    check_value("model step-uncertain events", exp_ev[EvStepUncertain], 4);
     check_scan_counters();
     check_rf_counter(RfcCmdGuard, exp_rfc[RfcCmdGuard]);
   endtask
