@@ -2392,9 +2392,15 @@ module tb_ctrl;
     send_step_at(16'h0202, 2, 0, 40);
     send_step_at(16'h0303, 3, 0, 40);
     send_fast(OpcEcr);
+
+    // a step arriving during the wait replaces the number
+    do @(model_stepped); while (alt_valid || (held_waits == 0 && cur.nibble == 3));
+    if (held_waits == 0) fail("no orbit start waited for the tag of nibble 0");
+    wait_crossings(8);
+    send_step(16'h0404);
     wait_nibble(4, 16, "scan step on a held tag");
     $display("tb_ctrl: nibble 4 opens at orbit %0d after %0d waits", cur.orbit, held_waits);
-    if (held_waits == 0) fail("no orbit start waited for the tag of nibble 0");
+    if (held_waits < 2) fail("the tag of nibble 0 was released before the replacing step could wait");
 
     // boundaries reopen a held tag
     wait_orbit(5, 0);
@@ -2417,8 +2423,8 @@ module tb_ctrl;
     check_first_orbit(9, 8, 1 << ScanSize);
     check_record_order('{0, 4, 5, 9});
     check_scan_record(0, ScanFlag);
-    check_scan_record(4, ScanFlag | 16'h0303);
-    check_scan_record(5, ScanFlag | 16'h0303);
+    check_scan_record(4, ScanFlag | 16'h0404);
+    check_scan_record(5, ScanFlag | 16'h0404);
     check_scan_record(9, ScanFlag | 16'h0808);
     check_scan_counters();
   endtask
@@ -2602,6 +2608,18 @@ module tb_ctrl;
     check_value("model step-uncertain events", exp_ev[EvStepUncertain], 2);
     check_value("model scan openings since the clear", exp_ev[EvScanOpen], 2);
     check_scan_counters();
+
+    // hardware reset clears scan mode and the step number
+    cmd_queue.delete();
+    bits_queued = bits_sent;
+    bcr_source_on = 1'b0;
+    checking = 1'b0;
+    hardware_reset(3);
+    checking = 1'b1;
+    wait_crossings(IdleGuard + 2);
+    read_expect(RegScanControl, 0, "SCAN_CONTROL after hardware reset");
+    read_expect(RegScanStatus, 0, "SCAN_STATUS after hardware reset");
+    check_rf_counter(RfcStepIgnored, 0);
   endtask
 
   task automatic frame_unknown_opcode();
