@@ -620,7 +620,8 @@ module tb_ctrl;
   function automatic void model_write(int chip, int address, int unsigned data);
     if (chip != ChipA) return;
     if (!is_mapped(address) || address == RegId || address == RegStatus ||
-        address == RegSelftestResult || address == RegScanStatus || (address >= RegRfCount0 && address < RegEmCount0 + 64)) begin
+        address == RegSelftestResult || address == RegScanStatus ||
+        (address >= RegRfCount0 && address < RegEmCount0 + 64)) begin
       exp_rfc[RfcBadAddr]++;
       return;
     end
@@ -903,7 +904,8 @@ module tb_ctrl;
     end
 
     // A command opening of a held tag is decided by the design in phase 8 of the next crossing.
-    if (next.acted && next.nib_open && !next.boundary && !pend_sreset && model_held[next.s.nibble & 3]) begin
+    if (next.acted && next.nib_open && !next.boundary && !pend_sreset &&
+        model_held[next.s.nibble & 3]) begin
       alt_state = advance(step_base, step_bunch, step_jumped, 1'b1).s;
       alt_tag = next.s.nibble & 3;
       alt_valid = 1'b1;
@@ -2274,6 +2276,8 @@ module tb_ctrl;
     check_value($sformatf("nibble %0d first orbit", nibble), rec_first_orbit[nibble], first & 32'hFFFF_FFFF);
     check_value($sformatf("nibble %0d geometry", nibble), rec_geometry[nibble], geometry);
     check_value($sformatf("nibble %0d scan word", nibble), rec_scan[nibble], scan_word);
+    check_value($sformatf("model scan word of nibble %0d", nibble),
+                open_scan[nibble] | (nibble_uncertain.exists(nibble) ? ScanUncertain : 0), scan_word);
     check_value($sformatf("nibble %0d skip count", nibble), rec_skip[nibble], 0);
     for (int i = 0; i < MapWords; i++) begin
       check_value($sformatf("nibble %0d map word %0d", nibble, WordMap7 + i), rec_map[nibble][i], 0);
