@@ -2433,6 +2433,34 @@ module tb_ctrl;
     check_scan_counters();
   endtask
 
+  // A jump to bunch 0 in the last orbit of a nibble makes the next orbit start follow a marked
+  // crossing, so the pending step waits for the boundary one orbit later and abandons the nibble.
+  task automatic test_scan_step_after_jump();
+    /*verilator no_inline_task*/
+    int last_orbit = (1 << ScanSize) - 1;
+    bcr_source_on = 1'b1;
+    configure_scan(0, ScanLength, 0);
+    start_run();
+
+    wait_orbit(1, last_orbit - 1, 2);
+    bcr_perm_delta = -5;
+    send_step_at(16'h0A1A, 1, last_orbit, 40);
+    do @(model_stepped); while (!(cur.nibble == 1 && cur.index == last_orbit + 1));
+    @(model_stepped);
+    check_value("bunch after the jump", dut.ctx_bus.ctx.bunch, 0);
+    if (!dut.ctx_bus.ctx.nib_bad) fail("orbit after the jump not marked");
+    check_value("model jumps", exp_ev[EvBcrJump], 1);
+    wait_orbit(3, 4);
+
+    check_first_orbit(1, 0, 1 << ScanSize);
+    check_first_orbit(2, 1, (1 << ScanSize) + 1);
+    check_record_order('{0, 2});
+    check_scan_record(0, ScanFlag);
+    check_scan_record(2, ScanFlag | 16'h0A1A);
+    check_scan_counters();
+    check_bcr_counters();
+  endtask
+
   task automatic test_scan_step_soft_reset();
     /*verilator no_inline_task*/
     int last_orbit = (1 << ScanSize) - 1;
@@ -2757,6 +2785,7 @@ module tb_ctrl;
       "scan_step_run_stop_ctrl": test_scan_step_run_stop();
       "scan_registers_ctrl": test_scan_registers();
       "scan_step_uncertain_ctrl": test_scan_step_uncertain();
+      "scan_step_after_jump_ctrl": test_scan_step_after_jump();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
