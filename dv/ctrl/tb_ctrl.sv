@@ -2433,6 +2433,30 @@ module tb_ctrl;
     check_scan_counters();
   endtask
 
+  // As in the back-to-back test, but a soft reset goes with the third step, so it opens the tag of
+  // the nibble in correction at once and frees that nibble's record.
+  task automatic test_scan_step_soft_reset_held_tag();
+    /*verilator no_inline_task*/
+    int length = NumSlots;
+    bcr_source_on = 1'b1;
+    configure_scan(128, length, length - 56);
+    start_run();
+
+    send_step_at(16'h0101, 1, 0, 40);
+    send_step_at(16'h0202, 2, 0, 40);
+    send_step_at(16'h0303, 3, 0, 40);
+    send_fast(OpcSreset);
+    wait_orbit(5, 12);
+    if (held_waits != 0) fail("an orbit start with a soft reset waited for a held tag");
+
+    check_first_orbit(2, 1, 1);
+    check_first_orbit(3, 2, 1);
+    check_first_orbit(4, 3, 1);
+    check_record_order('{4});
+    check_scan_record(4, ScanFlag | 16'h0303);
+    check_scan_counters();
+  endtask
+
   // A jump to bunch 0 in the last orbit of a nibble makes the next orbit start follow a marked
   // crossing, so the pending step waits for the boundary one orbit later and abandons the nibble.
   task automatic test_scan_step_after_jump();
@@ -2786,6 +2810,7 @@ module tb_ctrl;
       "scan_registers_ctrl": test_scan_registers();
       "scan_step_uncertain_ctrl": test_scan_step_uncertain();
       "scan_step_after_jump_ctrl": test_scan_step_after_jump();
+      "scan_step_soft_reset_held_tag_ctrl": test_scan_step_soft_reset_held_tag();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
