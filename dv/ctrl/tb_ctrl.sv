@@ -2165,6 +2165,7 @@ module tb_ctrl;
   localparam int StepGood = 0;
   localparam int StepBadParity = 1;
   localparam int StepBadMarker = 2;
+  localparam int StepBadPad = 3;
   localparam int ScanFlag = 32'h8000_0000;
   localparam int ScanUncertain = 32'h4000_0000;
   localparam int ScanLength = 200;
@@ -2181,6 +2182,7 @@ module tb_ctrl;
     frame_fast(OpcStep, bits);
     frame_groups(payload, bits);
     if (kind == StepBadMarker) bits[16] = 1'b0;
+    if (kind == StepBadPad) bits[28] = 1'b1;
   endfunction
 
   // The last bit lands in the given crossing of the model, index -1 meaning any orbit
@@ -2641,7 +2643,15 @@ module tb_ctrl;
     send_step(16'h3456);
     wait_crossings(NumSlots);
     read_expect(RegScanStatus, ScanFlag | 16'h3456, "SCAN_STATUS after a good step");
-    check_value("model flushed frames", exp_rfc[RfcCmdParity], 2);
+
+    // the flag is cleared while scan mode is off
+    send_step(16'h5678, StepBadPad);
+    wait_crossings(NumSlots);
+    read_expect(RegScanStatus, ScanFlag | ScanUncertain | 16'h3456, "SCAN_STATUS after a bad pad");
+    reg_write(RegScanControl, 0);
+    reg_write(RegScanControl, 1);
+    read_expect(RegScanStatus, ScanFlag | 16'h3456, "SCAN_STATUS after scan mode off and on");
+    check_value("model flushed frames", exp_rfc[RfcCmdParity], 3);
     check_scan_counters();
 
     // in a run, where the run start clears the number
