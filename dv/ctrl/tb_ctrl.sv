@@ -2337,9 +2337,9 @@ module tb_ctrl;
 
     // last orbit of a nibble, and its last crossing
     wait_orbit(2, 0);
-    send_step_at(16'h0022, 2, last_orbit, 40);
+    send_step_at(16'h0023, 2, last_orbit, 40);
     wait_orbit(4, 0);
-    send_step_at(16'h0033, 4, last_orbit, ScanLength - 1);
+    send_step_at(16'hFFFE, 4, last_orbit, ScanLength - 1);
 
     // restart orbit after a readout
     wait_orbit(6, 0, 0);
@@ -2347,9 +2347,9 @@ module tb_ctrl;
 
     // the later of two pending steps wins
     send_step_at(16'h0055, 7, 3, 31);
-    send_step_at(16'h0066, 7, 3, ScanLength - 1);
+    send_step_at(16'h0067, 7, 3, ScanLength - 1);
     wait_orbit(9, 3);
-    read_expect(RegScanStatus, ScanFlag | 16'h0066, "SCAN_STATUS");
+    read_expect(RegScanStatus, ScanFlag | 16'h0067, "SCAN_STATUS");
 
     // first crossing of a restart orbit, then the last crossing before an ordinary orbit start
     send_step_into(16'h0077, 10);
@@ -2357,7 +2357,7 @@ module tb_ctrl;
 
     // ECR and nibble start pending with a step at a boundary act there, and the number advances once
     wait_orbit(12, 0);
-    send_step_at(16'h0099, 12, last_orbit, 31);
+    send_step_at(16'h8000, 12, last_orbit, 31);
     send_fast(OpcEcr);
     send_fast(OpcNstart);
     wait_orbit(14, 4);
@@ -2372,11 +2372,11 @@ module tb_ctrl;
     check_value("model first orbit after the ECR", open_orbit[13], 0);
     check_record_order('{1, 3, 5, 8, 9, 13});
     check_scan_record(1, ScanFlag | 16'h0011);
-    check_scan_record(3, ScanFlag | 16'h0022);
-    check_scan_record(5, ScanFlag | 16'h0033);
-    check_scan_record(8, ScanFlag | 16'h0066);
-    check_scan_record(9, ScanFlag | 16'h0066);
-    check_scan_record(13, ScanFlag | 16'h0099);
+    check_scan_record(3, ScanFlag | 16'h0023);
+    check_scan_record(5, ScanFlag | 16'hFFFE);
+    check_scan_record(8, ScanFlag | 16'h0067);
+    check_scan_record(9, ScanFlag | 16'h0067);
+    check_scan_record(13, ScanFlag | 16'h8000);
     check_value("model nibble openings since the clear", exp_ev[EvNibOpen], 14);
     check_scan_counters();
   endtask
@@ -2403,7 +2403,7 @@ module tb_ctrl;
     do @(model_stepped); while (alt_valid || (held_waits == 0 && cur.nibble == 3));
     if (held_waits == 0) fail("no orbit start waited for the tag of nibble 0");
     wait_crossings(8);
-    send_step(16'h0404);
+    send_step(16'h0406);
     wait_nibble(4, 16, "scan step on a held tag");
     $display("tb_ctrl: nibble 4 opens at orbit %0d after %0d waits", cur.orbit, held_waits);
     if (held_waits < 2) fail("the tag of nibble 0 was released before the replacing step could wait");
@@ -2429,8 +2429,8 @@ module tb_ctrl;
     check_first_orbit(9, 8, 1 << ScanSize);
     check_record_order('{0, 4, 5, 9});
     check_scan_record(0, ScanFlag);
-    check_scan_record(4, ScanFlag | 16'h0404);
-    check_scan_record(5, ScanFlag | 16'h0404);
+    check_scan_record(4, ScanFlag | 16'h0406);
+    check_scan_record(5, ScanFlag | 16'h0406);
     check_scan_record(9, ScanFlag | 16'h0808);
     check_scan_counters();
   endtask
@@ -2709,7 +2709,7 @@ module tb_ctrl;
     send_step_at(16'h0200, 1, 5, 40, StepBadParity);
     wait_orbit(2, 3);
     read_expect(RegScanStatus, ScanFlag | ScanUncertain | 16'h0100, "SCAN_STATUS after a bad parity");
-    send_step_at(16'h0300, 3, 5, 40);
+    send_step_at(16'h0301, 3, 5, 40);
 
     // bad marker
     send_step_at(16'h0400, 5, 5, 40, StepBadMarker);
@@ -2725,8 +2725,8 @@ module tb_ctrl;
     check_record_order('{1, 2, 4, 5, 7, 8, 9, 11, 12});
     check_scan_record(1, ScanFlag | ScanUncertain | 16'h0100);
     check_scan_record(2, ScanFlag | ScanUncertain | 16'h0100);
-    check_scan_record(4, ScanFlag | 16'h0300);
-    check_scan_record(5, ScanFlag | ScanUncertain | 16'h0300);
+    check_scan_record(4, ScanFlag | 16'h0301);
+    check_scan_record(5, ScanFlag | ScanUncertain | 16'h0301);
     check_scan_record(7, ScanFlag | 16'h0500);
     check_scan_record(8, ScanFlag | ScanUncertain | 16'h0500);
     check_scan_record(9, ScanFlag | ScanUncertain | 16'h0500);
