@@ -2459,6 +2459,36 @@ module tb_ctrl;
     check_scan_counters();
   endtask
 
+  // Steps open nibbles 2 and 3 at the two orbit starts after a boundary, the run stops at the third,
+  // and a run start with a step at the fourth would open the tag of nibble 0, still in correction.
+  // Both wait, and the first nibble of the new run takes the step's number.
+  task automatic test_scan_step_run_start_held_tag();
+    /*verilator no_inline_task*/
+    int length = NumSlots;
+    bcr_source_on = 1'b1;
+    configure_scan(128, length, length - 56);
+    start_run();
+
+    send_step_at(16'h0111, 1, 0, 40);
+    send_step_at(16'h0222, 2, 0, 40);
+    wait_orbit(3, 0);
+    reg_write(RegControl, 0);
+    do @(model_stepped); while (cur.run);
+    send_step_at(16'h0333, 0, -1, 40);
+    reg_write(RegControl, 1);
+    wait_nibble(4, 16, "run start with a step on a held tag");
+    $display("tb_ctrl: nibble 4 opens at orbit %0d after %0d waits", cur.orbit, held_waits);
+    if (held_waits == 0) fail("no orbit start waited for the tag of nibble 0");
+    wait_orbit(5, 12);
+
+    check_first_orbit(2, 1, 1);
+    check_first_orbit(3, 2, 1);
+    check_record_order('{0, 4});
+    check_scan_record(0, ScanFlag);
+    check_scan_record(4, ScanFlag | 16'h0333);
+    check_scan_counters();
+  endtask
+
   // A jump to bunch 0 in the last orbit of a nibble makes the next orbit start follow a marked
   // crossing, so the pending step waits for the boundary one orbit later and abandons the nibble.
   task automatic test_scan_step_after_jump();
@@ -2820,6 +2850,7 @@ module tb_ctrl;
       "scan_registers_ctrl": test_scan_registers();
       "scan_step_uncertain_ctrl": test_scan_step_uncertain();
       "scan_step_after_jump_ctrl": test_scan_step_after_jump();
+      "scan_step_run_start_held_tag_ctrl": test_scan_step_run_start_held_tag();
       "scan_step_soft_reset_held_tag_ctrl": test_scan_step_soft_reset_held_tag();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
