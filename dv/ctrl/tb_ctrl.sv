@@ -910,6 +910,11 @@ module tb_ctrl;
       alt_tag = next.s.nibble & 3;
       alt_valid = 1'b1;
     end
+    // A boundary that reopens a held tag carries the held map's step-uncertain bit into the new nibble
+    if (next.nib_open && (next.boundary || !next.acted) && !next.soft_pulse &&
+        model_held[next.s.nibble & 3] && nibble_uncertain.exists(next.s.nibble - 4)) begin
+      nibble_uncertain[next.s.nibble] = 1'b1;
+    end
     if (next.nib_open && !next.s.discard) begin
       model_held[cur.nibble & 3] = 1'b1;
       record_first[cur.nibble & 3] = -1;
@@ -2384,7 +2389,8 @@ module tb_ctrl;
   // Steps act at the three orbit starts after a boundary, so the third would open the tag of the
   // nibble still being corrected (K = 128) and waits for its record. Then the sink stalls inside a
   // record, the next nibble's map stays held, and steps at three boundaries in a row reopen its tag
-  // without waiting. Every record keeps its own header.
+  // without waiting. Every record keeps its own header, and the reopening nibble takes the
+  // step-uncertain bit of the held map.
   task automatic test_scan_steps_back_to_back();
     /*verilator no_inline_task*/
     int last_orbit = (1 << ScanSize) - 1;
@@ -2413,6 +2419,7 @@ module tb_ctrl;
     wait (tvalid_a);
     @(negedge clk);
     tready_a = 1'b0;
+    send_step_at(16'h0505, 5, 10, 40, StepBadParity);
     for (int nibble = 6; nibble <= 8; nibble++) begin
       wait_orbit(nibble, 0);
       send_step_at(nibble * 16'h0101, nibble, last_orbit, 40);
@@ -2430,8 +2437,8 @@ module tb_ctrl;
     check_record_order('{0, 4, 5, 9});
     check_scan_record(0, ScanFlag);
     check_scan_record(4, ScanFlag | 16'h0406);
-    check_scan_record(5, ScanFlag | 16'h0406);
-    check_scan_record(9, ScanFlag | 16'h0808);
+    check_scan_record(5, ScanFlag | ScanUncertain | 16'h0406);
+    check_scan_record(9, ScanFlag | ScanUncertain | 16'h0808);
     check_scan_counters();
   endtask
 
