@@ -243,7 +243,9 @@ ECR, soft reset, nibble start, run enable and run disable act at the first orbit
 command that does not begin a restart orbit or lie inside one, and that does not follow a marked
 crossing (see `Marked crossings`_). A command that arrives during the last orbit of a nibble or during a
 restart orbit therefore waits until the restart orbit has ended, and the readout of the previous nibble
-always completes.
+always completes. A scan step pending at the end of a nibble is the one exception: it abandons
+the ended nibble, so there is no readout to protect, and every pending command acts with it there (see
+`Scan mode`_).
 
 - Run enable starts a run and a new nibble with a discard restart. It also clears the stray mask and
   strike counters.
@@ -727,7 +729,7 @@ claims a slot and then cleared, saturates at 2^32 - 1, and is cleared by hardwar
 a nibble that holds a slot is dropped or its record is cut, the skip count of its header comes back
 into the counter with one more for the nibble itself, because the sink never sees that header. A
 nibble lost less than eight cycles before a claim can be counted in the following record.
-Nibbles abandoned by run disable, nibble start or soft reset are not counted. Their numbers are simply
+Nibbles abandoned by run disable, nibble start, scan step or soft reset are not counted. Their numbers are simply
 missing.
 
 Auxiliary section
