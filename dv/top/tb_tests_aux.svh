@@ -166,6 +166,9 @@
       env.digitizer.pair_a = 5;
       env.digitizer.pair_b = 18;
       env.digitizer.pair_permille = 300;
+      // The random channel mask can leave a pair group without a used channel, so no particle counts.
+      cfg.chan_mask[1] = cfg.chan_mask[1] | cfg.group_mask[5];
+      cfg.chan_mask[4] = cfg.chan_mask[4] | cfg.group_mask[18];
     end
     env.keep_records = 1;
     hardware_reset();
