@@ -313,11 +313,15 @@ Budgets
    * - Record at 90% sink stall, every section on
      - about 371,000 cycles (37,077 words)
      - 256 x L x 12 cycles per nibble
+   * - Slot held at n = 4, L = 4096, K = 128, 90% sink stall, every section on
+     - about 683,000 cycles (readout, correction, about 371,500 of sending)
+     - 16 x L x 12 = 786,432 cycles per nibble
    * - Command line per orbit
      - 8 + 64 + 8 crossings
      - L >= 80
 
 Every use in the table is computed from the schedule, except the latency to the last word, which
-``aux_latency_k128_full_orbit`` measured on the simulator. The latency splits into readout (49,152
+``aux_latency_k128_full_orbit`` measured on the simulator. ``scan_n4_stall_90_full_orbit`` runs the
+n = 4 case and drops no nibble, but it does not measure how long a slot is held. The latency splits into readout (49,152
 cycles), correction (2 x 4096 x 32 = 262,144), port delay up to 756, reloads and pedestal divide about
 200, and a record of 37,077 words with the auxiliary section (4309 without it).

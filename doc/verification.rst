@@ -331,6 +331,10 @@ flipped between two records, the FIFO loaded a stale word outside a record and t
 idle again. The fix is design review row R6-1, with the directed tests ``fmt_upset_idle_fifo_count``
 and ``fmt_upset_record_state_copy``, and the campaign above ran after it.
 
+The campaign was not run again for the scan mode. Its register table was regenerated for the step
+register, the scan flags and the sequencer's two new event slots, and the three CI seeds
+(``upset_campaign_31`` to ``33``) pass with it, but the campaign testbench keeps scan mode off.
+
 The previous release ran the campaign on Verilator with one build of every unit (696 strikes) and, before
 that, unit by unit on the simulator (451 strikes), with no silent corruption, later-nibble error or
 hang. Before the hardening, 2,000 strikes gave 57 silent corruptions, 2 later-nibble errors and 1 hang.
