@@ -91,7 +91,6 @@ module ulm_coef_store
   scrub_e                   scrub_state;
   logic   [COEF_ADDR_W-1:0] scrub_addr;
   logic   [ REG_DATA_W-1:0] scrub_data;
-  logic                     scrub_kill;
   logic                     grant_scrub_read;
   logic                     grant_scrub_write;
 
@@ -243,46 +242,74 @@ module ulm_coef_store
   assign scrub_next_addr = (scrub_addr == COEF_ADDR_W'(COEF_WORDS - 1)) ? '0 :
       scrub_addr + COEF_ADDR_W'(1);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      scrub_state <= SCRUB_READ;
-      scrub_addr  <= '0;
-      scrub_data  <= '0;
-      scrub_kill  <= 1'b0;
-    end else if (test_active || clearing) begin
-      scrub_state <= SCRUB_READ;
-      scrub_kill  <= 1'b0;
+  // The scrubber writes all three copies at once, so a flipped state, address or data bit would put
+  // a wrong word into every copy. Its state is triplicated with refresh for that reason.
+  typedef struct packed {
+    scrub_e                 state;
+    logic [COEF_ADDR_W-1:0] addr;
+    logic [REG_DATA_W-1:0]  data;
+    logic                   kill;
+  } scrub_t;
+
+  localparam scrub_t SCRUB_RESET = '{state: SCRUB_READ, default: '0};
+
+  scrub_t scrub_q;
+  scrub_t scrub_d;
+
+  always_comb begin
+    scrub_d = scrub_q;
+    if (test_active || clearing) begin
+      scrub_d.state = SCRUB_READ;
+      scrub_d.kill  = 1'b0;
     end else begin
       // A register write to the word in flight cancels the write-back of the old voted value.
-      if (reg_we && (reg_addr == scrub_addr) && (scrub_state != SCRUB_READ)) scrub_kill <= 1'b1;
+      if (reg_we && (reg_addr == scrub_q.addr) && (scrub_q.state != SCRUB_READ)) scrub_d.kill = 1'b1;
 
-      unique case (scrub_state)
+      unique case (scrub_q.state)
         SCRUB_READ: begin
-          if (grant_scrub_read) scrub_state <= SCRUB_WAIT;
+          if (grant_scrub_read) scrub_d.state = SCRUB_WAIT;
         end
         SCRUB_WAIT: begin
           if (scrub_result) begin
-            if (result_disagree && !scrub_kill && !(reg_we && (reg_addr == scrub_addr))) begin
-              scrub_state <= SCRUB_WRITE;
-              scrub_data  <= result_data;
+            if (result_disagree && !scrub_q.kill && !(reg_we && (reg_addr == scrub_q.addr))) begin
+              scrub_d.state = SCRUB_WRITE;
+              scrub_d.data  = result_data;
             end else begin
-              scrub_state <= SCRUB_READ;
-              scrub_addr  <= scrub_next_addr;
-              scrub_kill  <= 1'b0;
+              scrub_d.state = SCRUB_READ;
+              scrub_d.addr  = scrub_next_addr;
+              scrub_d.kill  = 1'b0;
             end
           end
         end
         SCRUB_WRITE: begin
-          if (grant_scrub_write || scrub_kill || (reg_we && (reg_addr == scrub_addr))) begin
-            scrub_state <= SCRUB_READ;
-            scrub_addr  <= scrub_next_addr;
-            scrub_kill  <= 1'b0;
+          if (grant_scrub_write || scrub_q.kill || (reg_we && (reg_addr == scrub_q.addr))) begin
+            scrub_d.state = SCRUB_READ;
+            scrub_d.addr  = scrub_next_addr;
+            scrub_d.kill  = 1'b0;
           end
         end
-        default: scrub_state <= SCRUB_READ;
+        default: scrub_d.state = SCRUB_READ;
       endcase
     end
   end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ulm_tmr_reg #(
+      .WIDTH($bits(scrub_t)),
+      .RESET(SCRUB_RESET)
+  ) u_scrub (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (scrub_d),
+      .q       (scrub_q),
+      .mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign scrub_state = scrub_q.state;
+  assign scrub_addr  = scrub_q.addr;
+  assign scrub_data  = scrub_q.data;
 
   assign repair = grant_scrub_write;
 
