@@ -516,6 +516,14 @@ test or run covers says so.
      - The specification now gives the pad check at the last bit. A step would have been accepted at
        that bit too, so the event still goes to the nibble the step would have ended.
      - ``tb_cmd_rx`` (each pad of a step frame), ``scan_registers_ctrl`` (a bad pad)
+   * - LR-10
+     - The upset campaign flipped bit 1 of the coefficient scrubber's state while it waited to read,
+       which turned it into a write. The scrubber then wrote its stale data word into all three
+       copies, and the next nibble loaded the wrong coefficient, so a later record went out with a
+       wrong pedestal and 23 wrong words. Release 1.0 had the same exposure.
+     - serious
+     - The scrubber's state, address, data and cancel flag are one triplicated register with refresh.
+     - ``make upset`` (``--units u_regfile``), ``tb_regs``, ``coefficient_copy_upset``
    * - R6-1
      - The upset campaign flipped bit 3 of the sender's FIFO count between two records. The FIFO
        then loaded a stale word outside any record, its reservation count ran below zero and the
