@@ -145,7 +145,8 @@ would otherwise merge three flip-flops with the same clock, reset and next value
 The stray mask and strike counters are triplicated in the same way.
 
 The coefficient store (h, gains, filling mask) is held in three copies. Reads are voted word by word,
-and a background scrubber writes the voted word back to all three. The mu unit and the afterglow load
+and a background scrubber writes the voted word back to all three. The scrubber's state, address and
+data are triplicated too, because its write reaches every copy at once. The mu unit and the afterglow load
 working copies once per nibble, so an upset in a working copy lasts at most one nibble. After a
 hardware reset the store writes 0 to every word of the three copies, one word per cycle, before any
 client or the scrubber may read it. Without that the scrubber compared copies that had never been
