@@ -331,9 +331,23 @@ flipped between two records, the FIFO loaded a stale word outside a record and t
 idle again. The fix is design review row R6-1, with the directed tests ``fmt_upset_idle_fifo_count``
 and ``fmt_upset_record_state_copy``, and the campaign above ran after it.
 
-The campaign was not run again for the scan mode. Its register table was regenerated for the step
-register, the scan flags and the sequencer's two new event slots, and the three CI seeds
-(``upset_campaign_31`` to ``33``) pass with it, but the campaign testbench keeps scan mode off.
+With the scan mode the register table was regenerated for the step register, the scan flags and the
+sequencer's two new event slots, and the campaign ran on the four control units that changed, as
+``make upset UPSET_SEEDS=5 UPSET_JOBS=5 UPSET_OPTIONS='--units u_cmd_rx,u_orbit_seq,u_regfile,u_err_mgr'``.
+The campaign testbench keeps scan mode off. One strike of the register file flipped bit 1 of the
+coefficient scrubber's state, which wrote a stale word into all three copies and corrupted the next
+nibble (design review LR-10). The scrubber's state is now triplicated, and the register file's five
+runs were made again on the final RTL (row ``regfile final``). The other units were not struck again.
+
+============== ======= ========= ======= ====== ================== ====
+Unit           Strikes No effect Flagged Silent Later nibble wrong Hang
+============== ======= ========= ======= ====== ================== ====
+cmd_rx         100     100       0       0      0                  0
+orbit_seq      100     100       0       0      0                  0
+regfile        100     99        0       0      1                  0
+regfile final  100     100       0       0      0                  0
+err_mgr        100     85        15      0      0                  0
+============== ======= ========= ======= ====== ================== ====
 
 The previous release ran the campaign on Verilator with one build of every unit (696 strikes) and, before
 that, unit by unit on the simulator (451 strikes), with no silent corruption, later-nibble error or
