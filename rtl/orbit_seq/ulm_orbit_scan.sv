@@ -13,7 +13,6 @@ module ulm_orbit_scan
     input logic act_now,  // pending commands act at this crossing end
     input logic step_clear,  // run start or soft reset acts
     input logic nibble_open,  // a nibble opens at this crossing end
-    input logic open_clear,  // a nibble opening here clears the step number
     output logic step_pend,
     output logic flush_event,  // flush in scan mode during this run crossing
     output ulm_scan_word_t open_word,
@@ -83,7 +82,7 @@ module ulm_orbit_scan
     open_word.scan      = 1'b1;
     open_word.uncertain = uncertain_next;
     if (scan_q.pend) open_word.step = scan_q.pend_step;
-    else if (!open_clear) open_word.step = scan_q.step;
+    else if (!step_clear) open_word.step = scan_q.step;
   end
 
   assign status = '{

@@ -291,7 +291,6 @@ module ulm_orbit_seq (
 
   logic           step_pend;
   logic           flush_event;
-  logic           open_clear;
   ulm_scan_word_t open_scan;
   ulm_scan_word_t scan_status;
 
@@ -528,7 +527,6 @@ module ulm_orbit_seq (
       .act_now    (act_now),
       .step_clear (run_start || soft_reset_next),
       .nibble_open(!first_cross && new_nibble),
-      .open_clear (open_clear),
       .step_pend  (step_pend),
       .flush_event(flush_event),
       .open_word  (open_scan),
@@ -589,7 +587,6 @@ module ulm_orbit_seq (
   assign open_tag         = plan_q.nibble_inc[NTAG_W-1:0];
   assign open_at_boundary = plan_q.nibble_end && count_q.run && !step_pend;
   assign open_orbit       = (ecr_pend && !open_at_boundary) ? '0 : plan_q.orbit_inc;
-  assign open_clear       = !count_q.run || (sreset_pend && !open_at_boundary);
 
   always_comb begin
     slot_push = '0;
