@@ -75,21 +75,36 @@ def build_name(test):
     return f"build {test['top']} {test['defines'] or '(no defines)'}"
 
 
-def run(cmd, log, cwd=None, limit=None):
+def run(cmd, log, cwd=None, limit=None, header=""):
+    """Exit code, wall-clock seconds and processor seconds of a command and every process it waited for."""
     limit = limit or TIMEOUT_S
     start = time.time()
     with open(log, "w") as out:
-        # Its own process group, so that a time-out ends the compiler and simulator under the shell too
+        out.write(header)
+        out.flush()
+        # Its own process group, so that a time-out ends the compiler and simulator under the shell too.
+        # Waited for by wait4 and not by Popen, so the processor time of this command alone is known.
         proc = subprocess.Popen(cmd, shell=True, stdout=out, stderr=subprocess.STDOUT, cwd=cwd,
                                 start_new_session=True)
-        try:
-            code = proc.wait(timeout=limit)
-        except subprocess.TimeoutExpired:
-            os.killpg(proc.pid, signal.SIGKILL)
-            proc.wait()
+        expired = threading.Event()
+
+        def kill():
+            expired.set()
+            try:
+                os.killpg(proc.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+        timer = threading.Timer(limit, kill)
+        timer.start()
+        _, status, usage = os.wait4(proc.pid, 0)
+        timer.cancel()
+        proc.returncode = os.waitstatus_to_exitcode(status)
+        code = proc.returncode
+        if expired.is_set():
             out.write(f"\nRUNNER: wall-clock limit of {limit} s reached\n")
             code = -1
-    return code, time.time() - start
+    return code, time.time() - start, usage.ru_utime + usage.ru_stime
 
 
 def verdict(test, code, log):
@@ -141,8 +156,8 @@ def verilator_build(key, test, build, jobs, coverage, quick=False):
     cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style {options}"
            f"-MAKEFLAGS {flags} -O2 -j {jobs} --top-module {test['top']} {defines} -f {test['filelist']} "
            f"--Mdir {folder} -o sim")
-    code, _ = run(cmd, os.path.join(folder, "build.log"), limit=BUILD_TIMEOUT_S)
-    return code
+    code, _, processor = run(cmd, os.path.join(folder, "build.log"), limit=BUILD_TIMEOUT_S)
+    return code, processor
 
 
 def main():
@@ -229,7 +244,7 @@ def main():
             if test["key"] in failed_builds:
                 with open(log, "w") as out:
                     out.write("RUNNER: build failed, see build.log\n")
-                return test, False, 0.0
+                return test, False, 0.0, 0.0
             binary = os.path.join(args.build, test["key"], "sim")
             cmd = (f"{binary} +verilator+seed+{test['seed']} +verilator+rand+reset+2 +verilator+error+limit+100000 "
                    f"{test['plusargs']}")
@@ -243,8 +258,8 @@ def main():
         else:
             cmd = args.sim.format(filelist=test["filelist"], top=test["top"], seed=test["seed"],
                                   defines=test["defines"], plusargs=test["plusargs"])
-        code, seconds = run(cmd, log)
-        return test, verdict(test, code, log), seconds
+        code, seconds, processor = run(cmd, log)
+        return test, verdict(test, code, log), seconds, processor
 
     # The longest tests start first, so that they do not end the list alone. A test without a time
     # from an earlier run counts as the median of those with one, or by its cycle watchdog when none has.
@@ -273,19 +288,20 @@ def main():
     build_limit = max(1, args.jobs // threads)
     wake = threading.Condition()
 
-    def report(test, ok, seconds):
+    def report(test, ok, seconds, processor):
         verdict_text = "PASS" if ok else (f"KNOWN FAIL ({test['reason']})" if test["known"] else "FAIL")
-        print(f"{verdict_text:6s} {test['name']}  {seconds:7.1f} s", flush=True)
+        print(f"{verdict_text:6s} {test['name']}  {seconds:7.1f} s  {processor:7.1f} s processor", flush=True)
 
     def build_job(key):
         start = time.time()
         quick = sum(expected.get(test["name"], median) for test in tests
                     if test.get("key") == key) < args.quick_below
-        code = verilator_build(key, builds[key], args.build, threads, bool(args.coverage), quick)
+        code, processor = verilator_build(key, builds[key], args.build, threads, bool(args.coverage), quick)
         with wake:
-            measured[build_name(builds[key])] = time.time() - start
+            measured[build_name(builds[key])] = (time.time() - start, processor)
             print(f"BUILD  {builds[key]['top']} {builds[key]['defines'] or '(no defines)'}: "
-                  f"{'done' if code == 0 else 'FAILED'} in {time.time() - start:.0f} s{' (quick)' if quick else ''}",
+                  f"{'done' if code == 0 else 'FAILED'} in {time.time() - start:.0f} s, {processor:.0f} s processor"
+                  f"{' (quick)' if quick else ''}",
                   flush=True)
             if code != 0:
                 failed_builds.add(key)
@@ -318,7 +334,7 @@ def main():
                     outcome = one(job[1])
                     with wake:
                         results.append(outcome)
-                        measured[outcome[0]["name"]] = outcome[2]
+                        measured[outcome[0]["name"]] = outcome[2:]
                         report(*outcome)
             finally:
                 with wake:
@@ -335,13 +351,13 @@ def main():
     for thread in workers:
         thread.join()
 
-    # Seconds of this run, which a later run can take as its --seconds
+    # Wall-clock and processor seconds of this run, which a later run can take as its --seconds
     with open(os.path.join(args.build, "seconds.tsv"), "w") as out:
         for name in sorted(measured):
-            out.write(f"{name}\t{measured[name]:.1f}\n")
+            out.write(f"{name}\t{measured[name][0]:.1f}\t{measured[name][1]:.1f}\n")
 
     passed = failed = known = 0
-    for test, ok, _ in results:
+    for test, ok, _, _ in results:
         if ok:
             passed += 1
         elif test["known"]:
@@ -353,7 +369,9 @@ def main():
         print(f"{len(tests) - len(results)} tests did not run")
     if known:
         print(f"{known} known failures, listed in the known issues")
-    print(f"wall time {time.time() - started:.0f} s with {args.jobs} jobs")
+    processor = sum(value[1] for value in measured.values())
+    print(f"wall time {time.time() - started:.0f} s with {args.jobs} jobs, processor time of the builds and "
+          f"tests {processor / 60:.1f} min")
     print(f"{passed} passed, {failed} failed" + (f", {len(left_out)} not run as listed in {args.not_run}"
                                                   if left_out else ""))
     return 1 if failed else 0

@@ -285,7 +285,7 @@ def main():
         cmd = args.sim.format(filelist=test["filelist"], top=test["top"], seed=test["seed"],
                               defines=test["defines"], plusargs=test["plusargs"])
         log = os.path.join(folder, "run.log")
-        code, _ = run_tests.run(cmd, log, cwd=folder)
+        code, _, _ = run_tests.run(cmd, log, cwd=folder)
         if run_tests.verdict(test, code, log):
             return row, "SURVIVED"
         with open(log, errors="replace") as handle:
