@@ -2,7 +2,7 @@
 
 # SIMULATOR
 # A test run: the runner fills {filelist}, {top}, {seed}, {defines} and {plusargs}.
-SIM_RUN = poppy sim -f {filelist} --top {top} --seed {seed} {defines} {plusargs}
+SIM_RUN = poppy sim --threads 1 --build-threads 1 -f {filelist} --top {top} --seed {seed} {defines} {plusargs}
 
 # ELABORATION CHECK
 # Refuses latches, combinational loops, undriven and multiply driven nets.
