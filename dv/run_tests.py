@@ -56,18 +56,20 @@ def read_not_run(path):
     return rows
 
 
-def read_seconds(path):
-    """Expected seconds of each test and build, from an earlier run."""
+def read_seconds(path, processor=False):
+    """Expected wall-clock seconds, or processor seconds, of each test and build from an earlier run."""
     seconds = {}
     if not path:
         return seconds
     if not os.path.isfile(path):
         sys.exit(f"{path}: no such file of test times")
+    column = 2 if processor else 1
     for number, fields in table_rows(path):
         try:
-            seconds[fields[0]] = float(fields[1])
+            seconds[fields[0]] = float(fields[column])
         except (IndexError, ValueError):
-            sys.exit(f"{path}:{number}: expected a name and its seconds, tab-separated")
+            sys.exit(f"{path}:{number}: expected a name and its seconds{' and processor seconds' if processor else ''}, "
+                     "tab-separated")
     return seconds
 
 

@@ -37,13 +37,14 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", required=True)
     parser.add_argument("--data", required=True, help="folder of one coverage file per test of a full run")
-    parser.add_argument("--seconds", required=True, help="seconds of each test and build in that run")
+    parser.add_argument("--seconds", required=True,
+                        help="wall-clock and processor seconds of each test and build in that run")
     parser.add_argument("--prefix", default="rtl/")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
     rows = {test["name"]: test for test in run_tests.parse_list(args.list, ("short",))}
-    seconds = run_tests.read_seconds(args.seconds)
+    seconds = run_tests.read_seconds(args.seconds, processor=True)
 
     data = {}
     for path in glob.glob(os.path.join(args.data, "*.dat")):
@@ -60,7 +61,7 @@ def main():
     held = set().union(*(data[name] for name in kept if name in data))
     wanted = set().union(*data.values())
 
-    # Greedy cover: the row with the most new points per second first, where a row whose build is not
+    # Greedy cover: the row with the most new points per processor second first, where a row whose build is not
     # yet needed also pays for the build
     def cost(name):
         build = run_tests.build_name(rows[name])

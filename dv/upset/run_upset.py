@@ -6,11 +6,13 @@ import concurrent.futures
 import datetime
 import os
 import re
-import signal
 import subprocess
 import sys
 import threading
 import time
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), ".."))
+import run_tests  # noqa: E402
 
 OUTCOMES = ["none", "flagged", "silent", "later", "hang"]
 UNITS = ["u_cmd_rx", "u_orbit_seq", "u_regfile", "u_port_rx", "u_group_reduce", "u_hist_acc", "u_aux_hist", "u_mu",
@@ -30,33 +32,11 @@ STRIKE = re.compile(r"^UPSET_STRIKE (\d+) unit=(\S+) class=(\S+) reg=(\S+) cycle
 
 def run(cmd, log, timeout, header=""):
     """Exit code, wall-clock seconds and processor seconds of one command."""
-    start = time.time()
-    with open(log, "w") as out:
-        out.write(header)
-        out.flush()
-        # Waited for by wait4 and not by Popen, so the processor time of this run alone is known
-        child = subprocess.Popen(cmd, shell=True, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
-        expired = threading.Event()
-
-        def kill():
-            expired.set()
-            try:
-                os.killpg(child.pid, signal.SIGKILL)
-            except ProcessLookupError:
-                pass
-
-        timer = threading.Timer(timeout, kill)
-        timer.start()
-        _, status, usage = os.wait4(child.pid, 0)
-        timer.cancel()
-        child.returncode = os.waitstatus_to_exitcode(status)
-        seconds = time.time() - start
-        processor = usage.ru_utime + usage.ru_stime
-        if expired.is_set():
-            out.write(f"\nRUNNER: wall-clock limit of {timeout} s reached\n")
-            return -1, seconds, processor
-        out.write(f"{TIMING} {seconds:.1f} s wall, {processor:.1f} s processor, exit {child.returncode}\n")
-        return child.returncode, seconds, processor
+    code, seconds, processor = run_tests.run(cmd, log, limit=timeout, header=header)
+    if code != -1:
+        with open(log, "a") as out:
+            out.write(f"{TIMING} {seconds:.1f} s wall, {processor:.1f} s processor, exit {code}\n")
+    return code, seconds, processor
 
 
 def clock_time(text):
