@@ -86,7 +86,7 @@ class ulm_coverage;
   endgroup
 
   covergroup cg_backpressure;
-    cp_held: coverpoint held_nibbles {bins two_nibbles = {2};}
+    cp_held: coverpoint held_nibbles {bins two_nibbles = {2}; bins reopened = {3};}
   endgroup
 
   // Slots as a soft reset acts: slots busy times two, plus one when a record is on the stream

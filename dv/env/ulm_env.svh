@@ -90,9 +90,35 @@ class ulm_env;
   int unsigned tag_waits;  // orbit starts at which the pending commands waited for a tag
   bit orbit_start_deferred;  // decided at the end of phase 8
   longint reopen_nibble = -1;  // held map whose tag the last boundary opened
+  ulm_nibble reopen_by;  // the nibble that boundary opened
+
+  // MERGED MAPS
+  // The events of the nibbles that reopened a held map reach the held record up to its hand-over, ten
+  // cycles before its first word. The model follows an event to within a few crossings, so a word that
+  // changed within MERGE_WINDOW cycles of the hand-over, or that holds readout events still on their way,
+  // is not compared.
+  localparam int HANDOVER_CYCLES = 10;
+  localparam int MERGE_WINDOW = 48;
+  localparam int READOUT_TAIL = 1000;  // cycles from the last readout crossing to its last event
+  ulm_map_merge merges[4];  // held maps that a boundary reopened
+  ulm_map_merge settling[$];  // released on their record's start, waiting for the window to pass
+  int unsigned reopenings;
+  int unsigned merged_records;
+  int unsigned merge_words_open;  // map words left out of a compare by the window
+
+  // STRUCK HISTOGRAM WORDS
+  // A word struck by a test raises its event when it is next read, in a normal crossing or at the
+  // readout. A discard restart overwrites it unread.
+  int unsigned struck_bunch[$];
+  bit struck_double[$];
+  bit struck_poisoned[$];
+  int unsigned hist_sbe_events;
+  int unsigned hist_dbe_events;
+  int unsigned hist_poison_events;
 
   // Cycle at which each nibble ended
   longint nibble_end_cycle[int unsigned];
+  ulm_nibble finished_nibbles[$];  // the latest, for the maps they hold
   int unsigned nibbles_finished;
   int unsigned nibbles_dropped;
   int unsigned records_expected;
@@ -162,8 +188,13 @@ class ulm_env;
     maybe_record = -1;
     stream_active = 0;
     release_maps();
+    settling.delete();
     orbit_start_deferred = 0;
     reopen_nibble = -1;
+    struck_bunch.delete();
+    struck_double.delete();
+    struck_poisoned.delete();
+    clear_hist_events();
     commands.pending.delete();
     commands.current = null;
     commands.bcr_enable = 0;
@@ -224,7 +255,7 @@ class ulm_env;
       end
       stream_start_cycle = cycle;
       scoreboard.slot_records(numbers);
-      if (numbers.size() != 0) release_map(numbers[0], "record start");
+      if (numbers.size() != 0) release_map(numbers[0], "record start", 1);
     end
     if (sink.took_last) stream_end_cycle = cycle;
     stream_active = now;
@@ -234,6 +265,7 @@ class ulm_env;
       crossing_rest();
     end
     if (reopen_nibble >= 0 && phase == REOPEN_LAST_PHASE) check_reopening();
+    if (settling.size() != 0) settle_merges();
   endfunction
 
   // ONE CROSSING
@@ -244,6 +276,7 @@ class ulm_env;
     cmd_bit = commands.next_bit(crossing, bunch, dut_orbit_len);
     cmd_sample = cmd_bit;
     digitizer.generate_crossing(crossing, bunch, dut_orbit_len);
+    note_merges();
 
     // A held tag released by phase 8 of the orbit-start crossing lets the pending commands act there
     if (bunch == 0 && crossing != 0 && orbit_start_waits_for_release()) begin
@@ -269,6 +302,7 @@ class ulm_env;
 
     if (bunch == 0 && crossing != 0) orbit_start();
     first_of_nibble = run && bunch == 0 && orbit_in_nibble == 0;
+    if (struck_bunch.size() != 0) read_struck_words();
     decode_sample();
     foreach (commands.finished[i]) frame_done(commands.finished[i]);
 
@@ -312,8 +346,11 @@ class ulm_env;
       boundary = orbit_in_nibble == (1 << dut_nibble_size);
       if (boundary && !pending_step) begin
         finish_nibble();
-        open_nibble();
-        if (held_map[tag_of(nibble_number)] >= 0) reopen_nibble = held_map[tag_of(nibble_number)];
+        open_nibble(0);
+        if (held_map[tag_of(nibble_number)] >= 0) begin
+          reopen_nibble = held_map[tag_of(nibble_number)];
+          reopen_by = current;
+        end
         return;
       end
     end
@@ -341,12 +378,13 @@ class ulm_env;
     end else if (!run && run_enable) begin
       run = 1;
       model.reset_state();
-      open_nibble();
+      open_nibble(1);
     end else if (run && (pending_nibble_start || pending_soft_reset || pending_step)) begin
-      open_nibble();
+      open_nibble(1);
     end
     if (boundary && current != null && held_map[tag_of(nibble_number)] >= 0) begin
       reopen_nibble = held_map[tag_of(nibble_number)];
+      reopen_by = current;
     end
     pending_nibble_start = 0;
     pending_soft_reset = 0;
@@ -392,6 +430,7 @@ class ulm_env;
           if (run && current != null) begin
             uncertain_events++;
             current.scan_word[SCAN_UNCERTAIN_BIT] = 1;
+            current.uncertain_event = 1;
           end
           $display("model: frame flushed in crossing %0d (RF counter %0d) in scan mode, step uncertain%s",
                    crossing, decoder.flush_counter, run ? $sformatf(", nibble %0d", nibble_number) : "");
@@ -445,34 +484,156 @@ class ulm_env;
     return int'(number & 3);
   endfunction
 
-  function void release_map(int unsigned number, string why);
-    if (held_map[tag_of(number)] != longint'(number)) return;
-    held_map[tag_of(number)] = -1;
+  function void release_map(int unsigned number, string why, bit record_start = 0);
+    int tag = tag_of(number);
+    if (held_map[tag] != longint'(number)) return;
+    held_map[tag] = -1;
     $display("model: the map of nibble %0d is released in cycle %0d (%s)", number, cycle, why);
+    if (merges[tag] != null && merges[tag].held.number == number) release_merge(merges[tag], record_start);
+    merges[tag] = null;
   endfunction
 
+  // A soft reset frees the held maps, and the nibbles that reopened them are abandoned
   function void release_maps();
-    foreach (held_map[tag]) held_map[tag] = -1;
+    foreach (held_map[tag]) begin
+      held_map[tag] = -1;
+      merges[tag] = null;
+    end
   endfunction
 
-  // A boundary that opens a held tag merges the two maps unless the held record starts by phase 10.
-  // The merged maps are not predicted, so the test fails.
+  // MERGED MAPS
+  // A boundary that opens a held tag keeps the map unless the held record starts by phase 10
   function void check_reopening();
-    if (held_map[tag_of(reopen_nibble)] == reopen_nibble) begin
-      errors++;
-      $error("model: the boundary in crossing %0d reopens the held map of nibble %0d, whose merge is not predicted",
-             crossing, reopen_nibble);
+    int tag = tag_of(reopen_nibble);
+    if (held_map[tag] == reopen_nibble && reopen_by != null && reopen_by == current) begin
+      if (merges[tag] == null) begin
+        merges[tag] = new();
+        merges[tag].held = held_nibble(reopen_nibble);
+      end
+      if (merges[tag].held == null) begin
+        errors++;
+        $error("model: nibble %0d holds tag %0d but is not known", reopen_nibble, tag);
+        merges[tag] = null;
+      end else begin
+        merges[tag].reopeners.push_back(reopen_by);
+        merges[tag].note(cycle, merge_sum(merges[tag]));
+        reopenings++;
+        coverage.sample_backpressure(3);
+        $display("model: nibble %0d reopens the held map of nibble %0d in crossing %0d", reopen_by.number,
+                 reopen_nibble, crossing);
+      end
     end
     reopen_nibble = -1;
+    reopen_by = null;
   endfunction
 
-  function void open_nibble();
+  function ulm_nibble held_nibble(longint number);
+    if (last_finished != null && longint'(last_finished.number) == number) return last_finished;
+    foreach (finished_nibbles[i]) if (longint'(finished_nibbles[i].number) == number) return finished_nibbles[i];
+    return null;
+  endfunction
+
+  // Events of the nibbles that reopened the map, as far as they have reached it by now
+  function ulm_error_map merge_sum(ulm_map_merge merge);
+    ulm_error_map sum = new();
+    foreach (merge.reopeners[i]) begin
+      ulm_nibble nib = merge.reopeners[i];
+      ulm_error_map part;
+      if (nib.finish_cycle >= 0 && cycle >= nib.finish_cycle + readout_cycles(nib)) part = nib.own.copy();
+      else begin
+        part = model.own_map(nib, 0);
+        if (nib.finish_cycle >= 0) begin
+          foreach (part.in_flight[w]) part.in_flight[w] = w != 0 && w != 1 && w != 6;
+        end
+      end
+      foreach (part.in_flight[w]) if (cycle < nib.pending_until[w]) part.in_flight[w] = 1;
+      sum.add(part);
+    end
+    return sum;
+  endfunction
+
+  static function longint readout_cycles(ulm_nibble nib);
+    return longint'(nib.orbit_len) * TB_CYCLES_PER_XING + READOUT_TAIL;
+  endfunction
+
+  function void note_merges();
+    foreach (merges[tag]) if (merges[tag] != null) merges[tag].note(cycle, merge_sum(merges[tag]));
+    foreach (settling[i]) settling[i].note(cycle, merge_sum(settling[i]));
+  endfunction
+
+  // The map goes on as that of the last nibble that reopened it, with every event gathered so far
+  function void release_merge(ulm_map_merge merge, bit record_start);
+    ulm_nibble last = merge.reopeners[$];
+    ulm_error_map held_map_now = model.record_map(merge.held);
+    last.inherited = held_map_now.copy();
+    for (int i = 0; i + 1 < merge.reopeners.size(); i++) begin
+      ulm_nibble earlier = merge.reopeners[i];
+      last.inherited.add(earlier.own != null ? earlier.own : model.own_map(earlier, 0));
+    end
+    if (last.finish_cycle >= 0 && scoreboard.expected.exists(last.number)) begin
+      ulm_error_map map = model.record_map(last);
+      model.apply_map(scoreboard.expected[last.number], map, model.record_scan(last, map));
+    end
+    $display("model: nibble %0d takes over the map of nibble %0d, reopened by %0d nibbles", last.number,
+             merge.held.number, merge.reopeners.size());
+    if (!record_start) return;
+    merge.handover = cycle - HANDOVER_CYCLES;
+    merge.note(cycle, merge_sum(merge));
+    settling.push_back(merge);
+  endfunction
+
+  // The held record carries the events gathered by its hand-over. A word that changed inside the
+  // window around it, or whose readout events were on their way, is left out of the compare.
+  function void settle_merges();
+    for (int i = 0; i < settling.size(); i++) begin
+      ulm_map_merge merge = settling[i];
+      ulm_error_map reached;
+      ulm_error_map map;
+      int unsigned number = merge.held.number;
+      int unsigned open = 0;
+      string words_open = "";
+      if (cycle < merge.handover + MERGE_WINDOW) continue;
+      reached = merge.sum_at(merge.handover - MERGE_WINDOW).copy();
+      foreach (merge.cycles[k]) begin
+        if (merge.cycles[k] <= merge.handover - MERGE_WINDOW) continue;
+        foreach (reached.words[w]) begin
+          if (merge.sums[k].words[w] != reached.words[w] || merge.sums[k].care[w] != reached.care[w] ||
+              merge.sums[k].in_flight[w]) reached.care[w] = '0;
+        end
+        if (merge.sums[k].uncertain != reached.uncertain) reached.uncertain_care = 0;
+      end
+      foreach (reached.words[w]) begin
+        if (reached.in_flight[w]) reached.care[w] = '0;
+        if (reached.care[w] != '1) begin
+          open++;
+          words_open = $sformatf("%s %0d", words_open, REC_MAP_FIRST + w);
+        end
+      end
+      merge_words_open += open;
+      map = model.record_map(merge.held);
+      map.add(reached);
+      if (scoreboard.expected.exists(number)) begin
+        model.apply_map(scoreboard.expected[number], map, model.record_scan(merge.held, map));
+        merged_records++;
+        $display("model: record %0d carries the events of %0d reopening nibbles up to cycle %0d, map words not compared:%s",
+                 number, merge.reopeners.size(), merge.handover, open == 0 ? " none" : words_open);
+      end else if (scoreboard.fate.exists(number) && scoreboard.fate[number] == FATE_RECORD) begin
+        errors++;
+        $error("model: record %0d ended ahead of the settling of its merged map", number);
+      end
+      settling.delete(i);
+      i--;
+    end
+  endfunction
+
+  function void open_nibble(bit discard);
     if (current != null) scoreboard.note_fate(current.number, FATE_ABANDON);
     nibble_number++;
     orbit_in_nibble = 0;
     current = new(int'(nibble_number), orbit, dut_orbit_len, dut_nibble_size);
     foreach (map_care_default[i]) current.map_care[i] = map_care_default[i];
     current.first_crossing = crossing;
+    current.discard_restart = discard;
     current.scan_word = scan_word_now();
     if (dut_scan_mode) scan_opens++;
     nibble_end_cycle[int'(nibble_number)] = -1;
@@ -537,6 +698,46 @@ class ulm_env;
              stream_end_cycle - reset_cycle);
   endfunction
 
+  // STRUCK HISTOGRAM WORDS
+  function void strike_hist_word(int unsigned word_bunch, bit double);
+    struck_bunch.push_back(word_bunch);
+    struck_double.push_back(double);
+    struck_poisoned.push_back(0);
+  endfunction
+
+  function void clear_hist_events();
+    hist_sbe_events = 0;
+    hist_dbe_events = 0;
+    hist_poison_events = 0;
+  endfunction
+
+  // Called in every run crossing. A corrected word of a normal crossing is charged to the running
+  // nibble; the errors that a readout finds were charged when the word was struck.
+  function void read_struck_words();
+    bit restart;
+    if (!run || current == null) return;
+    restart = orbit_in_nibble == 0;
+    for (int i = 0; i < struck_bunch.size(); i++) begin
+      if (struck_bunch[i] != bunch) continue;
+
+      // a poisoned word is written back valid and waits for the readout
+      if (!restart && struck_double[i]) begin
+        if (!struck_poisoned[i]) hist_poison_events++;
+        struck_poisoned[i] = 1;
+        continue;
+      end
+      if (!restart) begin
+        hist_sbe_events++;
+        current.hist_sbe++;
+      end else if (!current.discard_restart && struck_double[i]) hist_dbe_events++;
+      else if (!current.discard_restart) hist_sbe_events++;
+      struck_bunch.delete(i);
+      struck_double.delete(i);
+      struck_poisoned.delete(i);
+      i--;
+    end
+  endfunction
+
   // The nibble is complete: its readout starts now
   function void finish_nibble();
     ulm_expected_record rec;
@@ -545,6 +746,9 @@ class ulm_env;
       $error("model: nibble %0d counted %0d crossings", current.number, current.crossings);
     end
     nibble_end_cycle[current.number] = cycle;
+    current.finish_cycle = cycle;
+    finished_nibbles.push_back(current);
+    if (finished_nibbles.size() > 16) void'(finished_nibbles.pop_front());
     current.sec_aux = dut_sec_aux;
     readout.expected.push_back(current);
     nibbles_finished++;
@@ -735,6 +939,7 @@ class ulm_env;
       REG_CLEAR: begin
         if (data[0]) begin
           clear_scan_counts();
+          clear_hist_events();
           decoder.clear_counts();
         end
       end

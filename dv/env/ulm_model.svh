@@ -356,6 +356,7 @@ class ulm_model;
   function ulm_expected_record build_record(ulm_nibble nib);
     ulm_expected_record rec = new();
     int unsigned length = nib.orbit_len;
+    ulm_error_map map;
     bit [31:0] crc;
 
     rec.number = nib.number;
@@ -369,8 +370,13 @@ class ulm_model;
     rec.words.push_back(32'(pedestal));
     for (int i = 0; i < REC_HEADER_WORDS; i++) rec.care.push_back('1);
     if (nib.ag_parity || nib.gain_group >= 0) rec.care[6] = '0;
-    predict_map(nib, rec);
-    rec.words.push_back(nib.scan_word);
+    map = record_map(nib);
+    for (int i = 0; i < REC_MAP_WORDS; i++) begin
+      rec.words.push_back(map.words[i]);
+      rec.care[REC_MAP_FIRST+i] = map.care[i];
+    end
+    rec.words.push_back(record_scan(nib, map));
+    rec.care[REC_SCAN_WORD][SCAN_UNCERTAIN_BIT] = map.uncertain_care;
     if (nib.header_word >= 0) rec.care[nib.header_word] = '0;
 
     for (int b = 0; b < int'(length); b++) begin
@@ -411,30 +417,72 @@ class ulm_model;
     return rec;
   endfunction
 
-  function void predict_map(ulm_nibble nib, ulm_expected_record rec);
-    bit [31:0] map[REC_MAP_WORDS];
-    foreach (map[i]) map[i] = '0;
-    map[0] = {nib.port_errors, nib.port_tag_errors, nib.bcr_flags, nib.strobe_flag, nib.nib_bad,
-              nib.timeout_flag, nib.parity_flag, 8'(nib.bcr_count)};
-    map[1] = nib.jump_pos;
-    map[2] = {16'(nib.hist_dbe), 16'(nib.hist_sbe)};
-    map[3] = nib.hist_first;
-    map[4] = {16'(saturated_count > 16'hFFFF ? 16'hFFFF : saturated_count),
-              16'(excluded_count > 16'hFFFF ? 16'hFFFF : excluded_count)};
-    map[5] = excluded_first;
-    map[7] = {19'b0, nib.ag_parity, 12'b0};
-    begin
+  // MAPS
+  static function int unsigned saturate(int unsigned value, int unsigned maximum);
+    return value > maximum ? maximum : value;
+  endfunction
+
+  // The map of the nibble's own events. Without `readout` it holds the events of its crossings alone,
+  // as they stand while the nibble runs; with it the events of its readout as well, from the results
+  // of the last process_readout.
+  function ulm_error_map own_map(ulm_nibble nib, bit readout);
+    ulm_error_map map = new();
+    int unsigned sbe = nib.hist_sbe + (readout ? nib.readout_sbe : 0);
+    map.words[0] = {nib.port_errors, nib.port_tag_errors, nib.bcr_flags, nib.strobe_flag, nib.nib_bad,
+                    nib.timeout_flag, nib.parity_flag, 8'(saturate(nib.bcr_count, 255))};
+    map.words[1] = nib.jump_pos;
+    map.words[2] = {16'(readout ? saturate(nib.hist_dbe, 16'hFFFF) : 0), 16'(saturate(sbe, 16'hFFFF))};
+    map.words[8] = {16'(saturate(nib.aux_dbe, 16'hFFFF)), 16'(saturate(nib.aux_sbe, 16'hFFFF))};
+    map.words[9] = nib.aux_first;
+    if (readout) begin
       int unsigned aux_dbe;
       int unsigned aux_sbe;
       bit [31:0] aux_first;
+      map.words[3] = nib.hist_first;
+      map.words[4] = {16'(saturate(saturated_count, 16'hFFFF)), 16'(saturate(excluded_count, 16'hFFFF))};
+      map.words[5] = excluded_first;
+      map.words[7] = {19'b0, nib.ag_parity, 12'b0};
       nib.aux_map(aux_dbe, aux_sbe, aux_first);
-      map[8] = {16'(aux_dbe), 16'(aux_sbe)};
-      map[9] = aux_first;
+      map.words[8] = {16'(aux_dbe), 16'(aux_sbe)};
+      map.words[9] = aux_first;
     end
+    foreach (map.care[i]) map.care[i] = nib.map_care[i];
+    map.uncertain = nib.uncertain_event;
+    return map;
+  endfunction
+
+  // The map that the nibble's record carries: the held map it took over, if any, and its own events
+  function ulm_error_map record_map(ulm_nibble nib);
+    ulm_error_map map;
+    if (nib.inherited != null) map = nib.inherited.copy();
+    else map = new();
+    if (nib.own == null) nib.own = own_map(nib, 1);
+    map.add(nib.own);
+    map.uncertain = nib.scan_word[SCAN_UNCERTAIN_BIT] || map.uncertain;
+    map.uncertain_care = nib.inherited == null || nib.inherited.uncertain_care || nib.scan_word[SCAN_UNCERTAIN_BIT];
+    return map;
+  endfunction
+
+  function bit [31:0] record_scan(ulm_nibble nib, ulm_error_map map);
+    bit [31:0] word = nib.scan_word;
+    if (map.uncertain && word[SCAN_FLAG_BIT]) word[SCAN_UNCERTAIN_BIT] = 1;
+    return word;
+  endfunction
+
+  // Map and scan word of an expected record replaced, and its CRC formed again
+  function void apply_map(ulm_expected_record rec, ulm_error_map map, bit [31:0] scan);
+    int unsigned last = rec.words.size() - 1;
+    bit crc_care = rec.care[last] != '0;
     for (int i = 0; i < REC_MAP_WORDS; i++) begin
-      rec.words.push_back(map[i]);
-      rec.care[REC_MAP_FIRST+i] = nib.map_care[i];
+      rec.words[REC_MAP_FIRST+i] = map.words[i];
+      rec.care[REC_MAP_FIRST+i] = map.care[i];
     end
+    rec.words[REC_SCAN_WORD] = scan;
+    rec.care[REC_SCAN_WORD][SCAN_UNCERTAIN_BIT] = map.uncertain_care;
+    rec.words[last] = ulm_crc32::of_words(rec.words, last);
+    rec.care[last] = '0;
+    crc_care = crc_care && rec.all_cared();
+    rec.care[last] = crc_care ? '1 : '0;
   endfunction
 
   // Eight words per bunch: the bins as one 160-bit value, the pair counts, then status and oot
@@ -455,6 +503,7 @@ class ulm_model;
 
   function ulm_expected_record finish_nibble(ulm_nibble nib);
     process_readout(nib);
+    nib.own = own_map(nib, 1);
     if (nib.dropped) return null;
     correct(nib.orbit_len, cfg.afterglow_k);
     return build_record(nib);

@@ -64,6 +64,7 @@ class ulm_model_selftest;
     errors += scoreboard_checks();
     errors += aux_checks();
     errors += decoder_checks();
+    errors += merge_checks();
     return errors;
   endfunction
 
@@ -189,6 +190,57 @@ class ulm_model_selftest;
                  accepted, flushed);
         end
       end
+    end
+    return errors;
+  endfunction
+
+  // Two maps merged by the rules of a reopened tag, with hand-worked words
+  static function int unsigned merge_checks();
+    int unsigned errors = 0;
+    ulm_error_map held = new();
+    ulm_error_map other = new();
+    bit [31:0] expected[REC_MAP_WORDS] = '{32'h2301_C0FE, 32'h0000_0000, 32'hFFFF_0007, 32'h8000_4005,
+                                           32'h0003_FFFF, 32'h8000_0010, 32'h0000_0000, 32'h80FF_1003,
+                                           32'h0002_0001, 32'h8000_0009};
+    held.words[0] = 32'h2100_8080;  // ports 0 and 5, early BCR, 128 BCR events
+    held.words[2] = 32'hFFF0_0003;
+    held.words[3] = 32'h8000_4005;  // port 2, bunch 5
+    held.words[4] = 32'h0001_FFF0;
+    held.words[5] = 32'h8000_0010;
+    held.words[7] = 32'h80F0_1003;
+    held.words[9] = 32'h8000_0009;
+    other.words[0] = 32'h0201_407E;  // port 1, tag error on port 0, late BCR, 126 BCR events
+    other.words[2] = 32'h0020_0004;
+    other.words[3] = 32'h8000_6005;  // port 3, bunch 5
+    other.words[4] = 32'h0002_0020;
+    other.words[5] = 32'h8000_0011;
+    other.words[7] = 32'h8020_0004;
+    other.words[8] = 32'h0002_0001;
+    other.words[9] = 32'h8000_000A;
+    other.uncertain = 1;
+    held.add(other);
+    foreach (expected[i]) begin
+      if (held.words[i] != expected[i] || held.care[i] != '1) begin
+        errors++;
+        $error("merged map word %0d: %08h care %08h, expected %08h", REC_MAP_FIRST + i, held.words[i], held.care[i],
+               expected[i]);
+      end
+    end
+    if (!held.uncertain) begin
+      errors++;
+      $error("merged map lost the step-uncertain bit");
+    end
+
+    // two jump positions are not ordered by the specification, and an unknown count stays unknown
+    held = new();
+    other = new();
+    held.words[1] = 32'h0000_3004;
+    other.words[1] = 32'h0000_1020;
+    other.care[2][15:0] = '0;
+    held.add(other);
+    if (held.care[1] != '0 || held.care[2] != 32'hFFFF_0000) begin
+      errors++;
+      $error("merged map care of words 8 and 9: %08h %08h", held.care[1], held.care[2]);
     end
     return errors;
   endfunction

@@ -1,3 +1,105 @@
+// Error map words 7 to 16 of a record with their compare masks, and the map's step-uncertain bit
+class ulm_error_map;
+
+  bit [31:0] words[REC_MAP_WORDS];
+  bit [31:0] care[REC_MAP_WORDS];
+  bit uncertain;
+  bit uncertain_care = 1;
+  bit in_flight[REC_MAP_WORDS];  // events of a readout may still be on their way to the map
+
+  function new();
+    foreach (words[i]) begin
+      words[i] = '0;
+      care[i] = '1;
+      in_flight[i] = 0;
+    end
+  endfunction
+
+  function ulm_error_map copy();
+    ulm_error_map other = new();
+    other.words = words;
+    other.care = care;
+    other.uncertain = uncertain;
+    other.uncertain_care = uncertain_care;
+    other.in_flight = in_flight;
+    return other;
+  endfunction
+
+  static function bit [31:0] add_field(bit [31:0] a, bit [31:0] b, int low, int width);
+    longint sum = longint'((a >> low) & ((64'd1 << width) - 1)) + ((b >> low) & ((64'd1 << width) - 1));
+    longint maximum = (longint'(1) << width) - 1;
+    bit [31:0] mask = 32'(((64'd1 << width) - 1) << low);
+    if (sum > maximum) sum = maximum;
+    return (a & ~mask) | (32'(sum << low) & mask);
+  endfunction
+
+  // Compare mask of a count field: known only when both parts are known
+  static function bit [31:0] care_field(bit [31:0] a, bit [31:0] b, int low, int width);
+    bit [31:0] mask = 32'(((64'd1 << width) - 1) << low);
+    bit known = (a & mask) == mask && (b & mask) == mask;
+    return known ? mask : '0;
+  endfunction
+
+  // The first of two first fields, lowest bunch and then lowest port; a field without its valid bit loses
+  static function bit [31:0] first_of(bit [31:0] a, bit [31:0] b);
+    if (!a[31]) return b;
+    if (!b[31]) return a;
+    return {a[11:0], a[15:13]} <= {b[11:0], b[15:13]} ? a : b;
+  endfunction
+
+  // Events of another map gathered into this one: flags are ORed, counts added with saturation and
+  // first fields keep the lowest bunch, then the lowest port
+  function void add(ulm_error_map other);
+    bit [31:0] a[REC_MAP_WORDS] = words;
+    bit [31:0] ca[REC_MAP_WORDS] = care;
+    bit [31:0] b[REC_MAP_WORDS] = other.words;
+    bit [31:0] cb[REC_MAP_WORDS] = other.care;
+
+    // word 7
+    words[0] = ((a[0] | b[0]) & 32'hFFFF_FF00) | (add_field(a[0], b[0], 0, 8) & 32'h0000_00FF);
+    care[0] = (ca[0] & cb[0] & 32'hFFFF_FF00) | care_field(ca[0], cb[0], 0, 8);
+
+    // jump position: the specification orders two first jumps of merged nibbles nowhere
+    if (a[1] == 0) words[1] = b[1];
+    care[1] = ca[1] & cb[1];
+    if (a[1] != 0 && b[1] != 0) care[1] = '0;
+
+    // counts
+    foreach (words[i]) begin
+      if (i == 2 || i == 4 || i == 6 || i == 8) begin
+        words[i] = add_field(add_field(a[i], b[i], 0, 16), b[i], 16, 16);
+        care[i] = care_field(ca[i], cb[i], 0, 16) | care_field(ca[i], cb[i], 16, 16);
+      end
+    end
+
+    // first fields
+    words[3] = first_of(a[3], b[3]);
+    words[5] = first_of(a[5], b[5]);
+    words[9] = first_of(a[9], b[9]);
+    foreach (words[i]) if (i == 3 || i == 5 || i == 9) care[i] = (ca[i] == '1 && cb[i] == '1) ? '1 : '0;
+
+    // word 14: first slot error, coefficient events and the afterglow parity flag
+    words[7] = first_of({a[7][31], 19'b0, a[7][11:0]}, {b[7][31], 19'b0, b[7][11:0]});
+    words[7][23:16] = 8'(add_field(a[7], b[7], 16, 8) >> 16);
+    words[7][12] = a[7][12] | b[7][12];
+    words[7][30:24] = a[7][30:24] | b[7][30:24];
+    words[7][15:13] = a[7][15:13] | b[7][15:13];
+    care[7] = ca[7] & cb[7];
+    if (!(ca[7][31] && cb[7][31] && ca[7][11:0] == '1 && cb[7][11:0] == '1)) begin
+      care[7][31] = 0;
+      care[7][11:0] = '0;
+    end
+    care[7][23:16] = care_field(ca[7], cb[7], 16, 8) >> 16;
+
+    // scan word bit 30
+    uncertain_care = uncertain_care && other.uncertain_care || uncertain && uncertain_care ||
+                     other.uncertain && other.uncertain_care;
+    uncertain = uncertain | other.uncertain;
+    foreach (in_flight[i]) in_flight[i] = in_flight[i] | other.in_flight[i];
+  endfunction
+
+endclass
+
 class ulm_nibble;
 
   int unsigned number;
@@ -15,14 +117,25 @@ class ulm_nibble;
   int unsigned bcr_count;
   bit strobe_flag;
   bit [31:0] scan_word;  // record word 17
+  bit uncertain_event;  // EV_STEP_UNCERTAIN raised with this nibble's tag
   int unsigned hist_dbe;
-  int unsigned hist_sbe;
+  int unsigned hist_sbe;  // corrected in a normal crossing
+  int unsigned readout_sbe;  // corrected at the readout
   bit [31:0] hist_first;
   bit counts_unknown;  // a strobe slip makes the counts of this nibble unpredictable
   bit [31:0] map_care[REC_MAP_WORDS];
   bit optional;  // its record may be lost to a reset
   bit dropped;
   int unsigned skip_count;
+
+  // MERGED MAPS
+  // A nibble that reopened a held tag takes over the held map at its release, with every event
+  // gathered there. `own` is the map of this nibble's events alone, formed when its readout starts.
+  ulm_error_map inherited;
+  ulm_error_map own;
+  longint finish_cycle = -1;
+  longint pending_until[REC_MAP_WORDS];  // a map word may still change in the block until this cycle
+  bit discard_restart;  // opened by a discard restart, not by a readout
 
   // FAULTS A DIRECTED TEST REPORTS
   bit timeout_flag;  // map word 7 bit 9, seen only where the nibble still has a record
@@ -82,7 +195,10 @@ class ulm_nibble;
       aux_status[i] = ECC_OK;
       aux_care[i] = 1;
     end
-    foreach (map_care[i]) map_care[i] = '1;
+    foreach (map_care[i]) begin
+      map_care[i] = '1;
+      pending_until[i] = -1;
+    end
   endfunction
 
   // The first bunch that reads a struck gain is known only within a window
@@ -161,11 +277,49 @@ class ulm_nibble;
     return word;
   endfunction
 
+  // Single-bit error corrected by the readout of this word
+  function void corrected_at_readout(int unsigned bunch, int unsigned port);
+    status[bunch*TB_PORTS+port] = ECC_CORR;
+    readout_sbe++;
+  endfunction
+
   // Double-bit error found by the readout of this word
   function void uncorrectable(int unsigned bunch, int unsigned port);
     status[bunch*TB_PORTS+port] = ECC_UNCORR;
     if (hist_dbe == 0) hist_first = {1'b1, 15'b0, 3'(port), 1'b0, 12'(bunch)};
     hist_dbe++;
+  endfunction
+
+endclass
+
+// A held map reopened by a boundary: the held nibble, the nibbles that reopened it, and the sum of
+// their events taken at every crossing in which it changed
+class ulm_map_merge;
+
+  ulm_nibble held;
+  ulm_nibble reopeners[$];
+  longint cycles[$];
+  ulm_error_map sums[$];
+  longint handover = -1;  // cycle of the hand-over, once the held record started
+
+  // The sum as it stood at the end of `cycle`, or an empty map before the first one
+  function ulm_error_map sum_at(longint cycle);
+    ulm_error_map found = new();
+    foreach (cycles[i]) if (cycles[i] <= cycle) found = sums[i];
+    return found;
+  endfunction
+
+  function bit same(ulm_error_map a, ulm_error_map b);
+    foreach (a.words[i]) begin
+      if (a.words[i] != b.words[i] || a.care[i] != b.care[i] || a.in_flight[i] != b.in_flight[i]) return 0;
+    end
+    return a.uncertain == b.uncertain && a.uncertain_care == b.uncertain_care;
+  endfunction
+
+  function void note(longint cycle, ulm_error_map sum);
+    if (sums.size() != 0 && same(sums[$], sum)) return;
+    cycles.push_back(cycle);
+    sums.push_back(sum);
   endfunction
 
 endclass
