@@ -2020,7 +2020,8 @@ module tb_ctrl;
   endtask
 
   // The sink stalls on the record of nibble 0 for four nibbles, so nibble 1 waits in its slot while
-  // nibbles 2 to 4 are dropped, and the boundary that opens nibble 5 reopens the held tag 1.
+  // nibbles 2 to 4 are dropped, and the boundary that opens nibble 5 reopens the held tag 1. Scan mode
+  // at n = 4 keeps the nibbles short.
   task automatic check_header(int nibble, longint first_orbit, int skip);
     /*verilator no_inline_task*/
     if (!rec_first_orbit.exists(nibble)) begin
@@ -2032,15 +2033,36 @@ module tb_ctrl;
     end
   endtask
 
+  // Word 7 holds the BCR flags and count; every other map word is 0 without hits
+  task automatic check_map(int nibble, int unsigned word7, int unsigned scan);
+    /*verilator no_inline_task*/
+    if (!rec_map.exists(nibble)) return;
+    for (int i = 0; i < MapWords; i++) begin
+      check_value($sformatf("nibble %0d map word %0d", nibble, WordMap7 + i), rec_map[nibble][i],
+                  i == 0 ? word7 : 0);
+    end
+    check_value($sformatf("nibble %0d scan word", nibble), rec_scan[nibble], scan);
+  endtask
+
+  // Missing BCRs in nibble 1 and in nibble 5 before the sink lets go go into both records, an early
+  // and a missing BCR of nibble 5 after it into the record of nibble 5 alone
   task automatic test_held_tag_reopened_by_boundary();
     /*verilator no_inline_task*/
-    int last_orbit = (1 << 8) - 1;
-    configure_run(MinOrbit, 8, 0);
+    int size = 4;
+    int last_orbit = (1 << size) - 1;
+    int unsigned scan_word = 32'h8000_0000;
+    bcr_source_on = 1'b1;
+    reg_write(RegScanControl, 1);
+    configure_run(MinOrbit, size, 0);
+    plan_bcr(1, 5, BcrMissingPlan);
+    plan_bcr(5, 1, BcrMissingPlan);
+    plan_bcr(5, 9, -1);
+    plan_bcr(5, 12, BcrMissingPlan);
     start_run();
 
     wait_orbit_start_after(0, last_orbit);
     tready_a = 1'b0;
-    wait_orbit_start_after(5, 2);
+    wait_orbit_start_after(5, 3);
     if (rec_first_orbit.size() != 0) fail("a record ended while the sink stalled");
     tready_a = 1'b1;
     wait_orbit_start_after(6, 8);
@@ -2054,6 +2076,13 @@ module tb_ctrl;
     check_header(5, open_orbit[5], 3);
     for (int nibble = 2; nibble <= 4; nibble++) check_record(nibble, 1'b0);
     check_value("records sent", rec_first_orbit.size(), 3);
+    check_map(0, 0, scan_word);
+    check_map(1, 32'h0000_2002, scan_word);
+    check_map(5, 32'h0000_A004, scan_word);
+    check_value("model early", exp_ev[EvBcrEarly], 1);
+    check_value("model late", exp_ev[EvBcrLate], 0);
+    check_value("model missing", exp_ev[EvBcrMissing], 3);
+    check_bcr_counters();
   endtask
 
   // AUXILIARY EVENTS

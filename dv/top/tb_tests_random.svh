@@ -1,5 +1,7 @@
   // RANDOM REGRESSION
 
+  localparam longint LONGEST_STALL = 400_000;  // cycles, to keep the drain short
+
   // Fault kinds and positions, as the coverage report names them
   localparam int FK_PORT_PARITY = 0;
   localparam int FK_PORT_TAG = 1;
@@ -34,10 +36,9 @@
   bit soft_reset_focus;  // the command mix of the soft_reset_busy tests
   longint fault_nibble = -1;  // last nibble charged with a fault
   longint port_fault_crossing[TB_PORTS];
-  longint hist_sbe_nibble = -1;
   longint bcr_quiet_until = -1;  // first crossing at which a BCR fault may be planned
   int unsigned slot_sbe_done;
-  int unsigned slot_dbe_done;  // nibble whose readout SBE count is not predicted
+  int unsigned slot_dbe_done;
 
   // BACKPRESSURE COVERAGE
   int unsigned seen_drops;
@@ -185,12 +186,15 @@
     if ($urandom_range(0, 3) == 0) begin
       cfg.scan_mode = 1;
       if (!long_run || $urandom_range(0, 1) == 0) cfg.nibble_size = $urandom_range(NSIZE_SCAN_MIN, NSIZE_MIN - 1);
+    end
 
-      // A long stall can hold a record past three short nibbles, and the boundary that then reopens its
-      // tag merges two maps, which the model does not predict. No stall lasts longer than one nibble.
-      if (env.sink.long_stall_cycles > (cfg.orbit_len << cfg.nibble_size) * TB_CYCLES_PER_XING) begin
-        env.sink.long_stall_cycles = (cfg.orbit_len << cfg.nibble_size) * TB_CYCLES_PER_XING;
-      end
+    // One run in three takes long stalls of up to two to five nibbles, cut short to keep the drain cheap
+    if ($urandom_range(0, 2) == 0) begin
+      longint nibble_cycles = longint'(cfg.orbit_len << cfg.nibble_size) * TB_CYCLES_PER_XING;
+      longint longest = nibble_cycles * $urandom_range(2, 5);
+      if (longest > LONGEST_STALL) longest = LONGEST_STALL;
+      env.sink.long_stall_cycles = int'(longest);
+      if (env.sink.long_stall_permille == 0) env.sink.long_stall_permille = 1;
     end
     $display("%s", cfg.describe());
     $display("abort gap %0d, train gap %0d, rate %0d permille, stall %0d permille, long stalls %0d per 10000 cycles up to %0d",
@@ -280,12 +284,14 @@
       return;
     end
     position = position_of(expected_at, env.current.first_crossing, env.current.orbit_len, env.current.nibble_size);
+    // A missing BCR reaches the map when its window closes, half an orbit after the expected crossing
     case (kind)
       FK_BCR_EARLY: env.current.bcr_flags[3] = 1;
       FK_BCR_LATE: env.current.bcr_flags[2] = 1;
       default: env.current.bcr_flags[1] = 1;
     endcase
     env.current.bcr_count++;
+    env.current.pending_until[0] = env.cycle + TB_CYCLES_PER_XING * (kind == FK_BCR_MISSING ? length / 2 + 3 : 3);
     count_fault(kind, position);
     env.coverage.sample_fault(kind == FK_BCR_EARLY ? 1 : kind == FK_BCR_LATE ? 2 : 3, 0);
   endtask
@@ -354,32 +360,21 @@
     if (struck == null || struck.number != fault_nibble) return;
     hist_flip(bunch, port, first_bit);
     if (double) hist_flip(bunch, port, second_bit);
+    env.strike_hist_word(bunch, double);
     position = orbit_index == 0 ? FP_RESTART_ORBIT : orbit_index == last_orbit ? FP_LAST_ORBIT : FP_MIDDLE;
+
+    // Found at the readout in the last orbit, read by the next update otherwise. The environment
+    // charges a corrected word of a normal crossing when that update reads it.
     if (double) begin
-      // Found at the readout in the last orbit, poisoned by the next update otherwise
       if (orbit_index == last_orbit) struck.uncorrectable(bunch, port);
       else begin
         struck.status[bunch*TB_PORTS+port] = ECC_POISON;
         if (struck.hist_dbe == 0) struck.hist_first = {1'b1, 15'b0, 3'(port), 1'b0, 12'(bunch)};
         struck.hist_dbe++;
       end
-    end else begin
-      if (orbit_index == last_orbit) begin
-        struck.status[bunch*TB_PORTS+port] = ECC_CORR;
-        struck.map_care[2][15:0] = '0;
-        hist_sbe_nibble = struck.number;
-      end else struck.hist_sbe++;
-    end
+    end else if (orbit_index == last_orbit) struck.corrected_at_readout(bunch, port);
     count_fault(double ? FK_HIST_DBE : FK_HIST_SBE, position);
   endtask
-
-  // The corrected count of a readout SBE may be charged to the nibble that holds the readout
-  always @(posedge clk) begin
-    if (hist_sbe_nibble >= 0 && env.current != null && longint'(env.current.number) == hist_sbe_nibble + 1) begin
-      env.current.map_care[2][15:0] = '0;
-      hist_sbe_nibble = -1;
-    end
-  end
 
   // One coefficient copy word upset; the vote hides it, only the load count shows
   task automatic random_coef_fault();
@@ -767,6 +762,45 @@
     holds_done++;
   endtask
 
+  // LONG HOLD
+  // The sink holds the record on the stream until a boundary reopens the tag of the record waiting
+  // behind it, and lets go at a random crossing of the next nibble and a half, while faults and
+  // commands go on. Only short nibbles are held this long, to keep the run cheap.
+  localparam int LONG_HOLD_CROSSINGS = 16384;  // longest nibble held, in crossings
+  localparam int LONG_HOLD_NIBBLES = 7;
+
+  bit long_hold;
+  int unsigned long_hold_reopened;
+  int unsigned long_hold_limit;
+  longint long_hold_release = -1;
+  int unsigned long_holds_done;
+
+  always @(posedge clk) begin
+    if (long_hold && env_ready && env != null) begin
+      if (long_hold_release < 0 && env.reopenings != long_hold_reopened) begin
+        long_hold_release = env.crossing + $urandom_range(0, (env.dut_orbit_len << env.dut_nibble_size) * 3 / 2);
+      end
+      if (!env.run || env.nibbles_finished >= long_hold_limit ||
+          long_hold_release >= 0 && env.crossing >= long_hold_release) begin
+        env.sink.hold = 0;
+        long_hold = 0;
+        long_hold_release = -1;
+      end
+    end
+  end
+
+  task automatic random_long_hold();
+    /*verilator no_inline_task*/
+    if (long_hold || (env.dut_orbit_len << env.dut_nibble_size) > LONG_HOLD_CROSSINGS) return;
+    long_hold_reopened = env.reopenings;
+    long_hold_limit = env.nibbles_finished + LONG_HOLD_NIBBLES;
+    long_hold_release = -1;
+    long_hold = 1;
+    long_holds_done++;
+    env.sink.hold = 1;
+    $display("crossing %0d: the sink holds its record until a held tag is reopened", env.crossing);
+  endtask
+
   // IDLE REFUSALS
   // Made once the block is idle, so that only the reason under test refuses them: out-of-range values,
   // accesses to unmapped or read-only addresses, a run enable with an orbit longer than the slots and
@@ -837,6 +871,9 @@
       scenario = soft_reset_case % 8;
       soft_reset_case++;
     end
+
+    // The other holds of the sink would end a long hold
+    if (long_hold && pick inside {19, 21}) pick = 24;
     case (pick)
       0, 1, 2, 3, 4, 5, 6, 7: random_read();
       8, 9, 10: random_back_to_back_reads();
@@ -870,10 +907,21 @@
         if ($urandom_range(0, 2) == 0) random_fast(OPC_SOFT_RESET);
         start_run();
       end
-      21: if ($urandom_range(0, 1) == 0) random_hold();
+      21: if (env.dut_scan_mode) random_long_hold(); else if ($urandom_range(0, 1) == 0) random_hold();
+      22, 23: if (env.dut_scan_mode) random_long_hold(); else random_fault();
       34, 35, 36, 37, 38, 39: if (env.dut_scan_mode) random_step(); else random_fault();
       default: random_fault();
     endcase
+  endtask
+
+  // Struck histogram words by the reads that found them, struck slot words by the sender's reads
+  task automatic check_word_error_counters();
+    /*verilator no_inline_task*/
+    check_reg(REG_EM_COUNTER + 10'(EV_HIST_SBE), env.hist_sbe_events, "EV_HIST_SBE, struck histogram words corrected");
+    check_reg(REG_EM_COUNTER + 10'(EV_HIST_DBE), env.hist_dbe_events, "EV_HIST_DBE, uncorrectable words read out");
+    check_reg(REG_EM_COUNTER + 10'(EV_HIST_POISON), env.hist_poison_events, "EV_HIST_POISON, struck words poisoned");
+    check_reg(REG_EM_COUNTER + EVENT_SLOT_SBE, slot_sbe_done, "EV_SLOT_SBE, slot words with one flipped bit");
+    check_reg(REG_EM_COUNTER + EVENT_SLOT_DBE, slot_dbe_done, "EV_SLOT_DBE, slot words with two flipped bits");
   endtask
 
   // TOP-LEVEL RANDOM TEST
@@ -898,7 +946,7 @@
     configure();
     start_run();
 
-    while (env.nibbles_finished < nibbles) begin
+    while (env.nibbles_finished < nibbles || long_hold) begin
       crossings($urandom_range((env.dut_orbit_len << env.dut_nibble_size) / 8,
                                (env.dut_orbit_len << env.dut_nibble_size) / 3));
       if (env.run) random_command();
@@ -944,6 +992,9 @@
       $error("%0d holds of the sink across two nibble ends dropped only %0d nibbles", holds_done, env.nibbles_dropped);
     end
     foreach (random_faults[k]) if (random_faults[k] != 0) $display("fault kind %0d injected %0d times", k, random_faults[k]);
+    $display("long holds %0d, held maps reopened %0d, merged records %0d, map words left out near a hand-over %0d",
+             long_holds_done, env.reopenings, env.merged_records, env.merge_words_open);
+    check_word_error_counters();
 
     idle_refusals();
 
@@ -1011,7 +1062,6 @@
     hardware_reset();
     fault_nibble = -1;
     bcr_quiet_until = -1;
-    hist_sbe_nibble = -1;
     configure();
 
     // Counters from zero once every coefficient word is written
@@ -1044,19 +1094,10 @@
     drain();
     check_matched(4);
 
-    // Every struck slot word and coefficient copy is counted
-    if (slot_sbe_done + slot_dbe_done + random_faults[FK_COEF] != 0) begin
+    // Every struck word is counted once. A coefficient copy upset is counted at least once.
+    check_word_error_counters();
+    if (random_faults[FK_COEF] != 0) begin
       bit [31:0] value;
-      read_reg(REG_EM_COUNTER + EVENT_SLOT_SBE, value);
-      if (value < slot_sbe_done) begin
-        test_errors++;
-        $error("EV_SLOT_SBE counter %0d after %0d slot words with one flipped bit", value, slot_sbe_done);
-      end
-      read_reg(REG_EM_COUNTER + EVENT_SLOT_DBE, value);
-      if (value < slot_dbe_done) begin
-        test_errors++;
-        $error("EV_SLOT_DBE counter %0d after %0d slot words with two flipped bits", value, slot_dbe_done);
-      end
       read_reg(REG_RF_COUNTER + RFC_COEF_VOTE, value);
       if (value < random_faults[FK_COEF]) begin
         test_errors++;

@@ -316,6 +316,84 @@
     check_matched(1);
   endtask
 
+  // MERGED MAPS
+  // The sink holds the record of nibble 0 on the stream at n = 4, so nibble 1 waits in its slot, nibbles
+  // 2 to 4 are dropped and the boundary that opens nibble 5 reopens tag 1. Nibble 5 gets a port error
+  // and a flushed frame before the sink lets go and a second port error after it, so the record of
+  // nibble 1 carries part of its events and the record of nibble 5 all of both nibbles.
+  task automatic held_tag_reopened_merged_map();
+    /*verilator no_inline_task*/
+    ulm_frame frame;
+    int unsigned flushes;
+    scan_settings(80, 4, 0);
+    env.sink.stall_permille = 0;
+    $display("%s", cfg.describe());
+    hardware_reset();
+    configure();
+    port_per_nibble = 1;
+    env.keep_records = 1;
+    env.sink.hold = 1;
+    start_run();
+
+    while (env.nibble_number < 5 && env.run) @(posedge clk);
+    wait_position(1, cfg.bc_offset % cfg.orbit_len);
+    if (env.nibble_number != 5 || env.reopenings != 1) begin
+      test_errors++;
+      $error("nibble %0d running with %0d reopenings, expected nibble 5 to reopen tag 1", env.nibble_number,
+             env.reopenings);
+    end
+
+    // one flipped bit in a read frame: EV_STEP_UNCERTAIN with tag 1
+    flushes = env.scan_flushes;
+    frame = ulm_frame::read(cfg.chip_id, REG_ID);
+    frame.kind = FRAME_RAW;
+    frame.free_position = 1;
+    frame.bits[9] = !frame.bits[9];
+    env.commands.push(frame);
+    wait_sent(frame, "read frame with a flipped bit");
+    crossings(IDLE_GUARD + 2);
+    if (env.scan_flushes != flushes + 1) begin
+      test_errors++;
+      $error("the flipped read frame was not flushed in scan mode");
+    end
+
+    wait_position(4, 0);
+    env.sink.hold = 0;
+    wait_position(8, 0);
+    if (env.merged_records != 1) begin
+      test_errors++;
+      $error("record of nibble 1 not settled with the events of nibble 5 (%0d merged records)", env.merged_records);
+    end
+    env.digitizer.parity_fault_at[2] = env.crossing + 100;
+
+    wait_nibbles(2);
+    port_per_nibble = 0;
+    stop_run();
+    drain();
+    check_matched(4);
+    if (env.merge_words_open != 0) begin
+      test_errors++;
+      $error("%0d map words of the merged record were left out of the compare", env.merge_words_open);
+    end
+    check_event(EV_STEP_UNCERTAIN, env.uncertain_events, "frames flushed in scan mode during the run");
+
+    // Beside the model's compare: port flags and the step-uncertain bit of both nibbles where they belong
+    foreach (env.kept[i]) begin
+      word_q_t words = env.kept[i];
+      bit [7:0] ports = words[REC_MAP_FIRST][31:24];
+      if (words[1] == 1 && (ports != 8'h22 || !words[REC_SCAN_WORD][SCAN_UNCERTAIN_BIT])) begin
+        test_errors++;
+        $error("record 1: port flags %02h and scan word %08h, expected ports 1 and 5 and the step-uncertain bit",
+               ports, words[REC_SCAN_WORD]);
+      end
+      if (words[1] == 5 && (ports != 8'h26 || !words[REC_SCAN_WORD][SCAN_UNCERTAIN_BIT])) begin
+        test_errors++;
+        $error("record 5: port flags %02h and scan word %08h, expected ports 1, 2 and 5 and the step-uncertain bit",
+               ports, words[REC_SCAN_WORD]);
+      end
+    end
+  endtask
+
   task automatic run_tag_test(string name, output bit found);
     /*verilator no_inline_task*/
     found = 1;
@@ -328,6 +406,7 @@
       "soft_reset_cut_off_7": soft_reset_cut_off(7);
       "soft_reset_cut_off_8": soft_reset_cut_off(8);
       "coef_clear_after_reset_top": coef_clear_after_reset();
+      "held_tag_reopened_merged_map": held_tag_reopened_merged_map();
       default: found = 0;
     endcase
   endtask
