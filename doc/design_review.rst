@@ -438,8 +438,9 @@ test or run covers says so.
        The specification gives the decision cycle, the release (first word by phase 8 of the
        orbit-start crossing) and the merge.
      - ``nibble_start_held_tag``, ``run_restart_held_tag``, ``soft_reset_held_tag``,
-       ``nibble_start_held_tag_ctrl``, ``held_tag_reopened_ctrl`` (sink stalled for four nibbles),
-       and the sequencer checker (``a_no_held_open``). With scan steps at consecutive orbit starts:
+       ``nibble_start_held_tag_ctrl``, ``held_tag_reopened_ctrl`` (sink stalled for four nibbles,
+       both merged maps compared word by word), ``held_tag_reopened_merged_map`` (merged maps against
+       the model) and the sequencer checker (``a_no_held_open``). With scan steps at consecutive orbit starts:
        ``scan_steps_back_to_back_k128``, ``scan_steps_back_to_back_ctrl`` and ``tb_orbit_seq``.
    * - LR-2
      - At n = 4 a SCAN_STEP arrives at bunch 1,000 of the last orbit of nibble X. Orbit-start commands

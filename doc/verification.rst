@@ -44,11 +44,27 @@ scheme, hit rates, sink stalls, the auxiliary section with its scan ports, pairs
 and the digitizer's clock phase per port, scan mode with nibble sizes 4 to 7 and steps at random
 positions (a quarter of them with a flipped bit), a command mix, soft resets at any cycle and at most
 one listed fault per nibble. Scan runs draw no strobe slip, because the model's command decoder
-cannot follow a repeated or lost sample, and no sink stall longer than one short nibble, because the
-model does not predict merged maps. The sweeps place every fault kind at every position in the nibble it can take. In CI the
-random tests are weighted to short orbits and nibble sizes 8 and 9, and they run four nibbles. The same
-seeds run six nibbles in ``make soak`` (``random_short_<seed>_full``), and ``soft_reset_busy_301`` and
-``302`` run six nibbles in CI and ten in soak.
+cannot follow a repeated or lost sample. The sweeps place every fault kind at every position in the
+nibble it can take. In CI the random tests are weighted to short orbits and nibble sizes 8 and 9, and
+they run four nibbles. The same seeds run six nibbles in ``make soak`` (``random_short_<seed>_full``),
+and ``soft_reset_busy_301`` and ``302`` run six nibbles in CI and ten in soak.
+
+The sink stalls a random share of cycles and takes long stalls at random. In one run in three a long
+stall lasts up to two to five nibbles, but never more than 400,000 cycles, so that the drain stays
+short. At n = 8 and above that is under two nibbles, and a run of four nibbles could not reach a held
+tag reopened by a boundary anyway. Scan runs reach one through a long hold: the sink holds the record
+on the stream until a boundary reopens the tag of the record behind it, for at most seven nibbles, and
+lets go at a random crossing of the next one and a half nibbles while faults and commands go on. The
+run goes on until the hold has ended. Only nibbles of at most 16,384 crossings are held this long.
+
+Each random run and sweep also reads the event counters of the struck words and compares them for
+equality. The environment follows every histogram word that a test strikes to its next read: a
+normal crossing corrects it (``EV_HIST_SBE``) or poisons it (``EV_HIST_POISON``), a readout corrects it
+or reads it out as uncorrectable (``EV_HIST_DBE``), and a discard restart or a crossing outside a run
+overwrites or leaves it without an event. A word corrected in a normal crossing is charged to the map
+of the running nibble when it is read, one corrected at the readout to the nibble read out. Each
+struck slot word gives one ``EV_SLOT_SBE`` or ``EV_SLOT_DBE``, because the sender reads it once.
+``RFC_COEF_VOTE`` stays a lower bound, as the specification gives it.
 
 A row goes to the simulator when every line, branch and bin that it hit in a full coverage run is hit
 by the rows left on Verilator. ``make coverage-full`` runs every short row on Verilator with coverage
@@ -89,6 +105,23 @@ Outside CI:
   share a flip-flop or a net, or a copy has none. The test then flips 12 flip-flops of each triplicated
   register, one at a time for one cycle during record traffic, and checks both records, every counter,
   and that the three copies agree a cycle later.
+
+Merged error maps
+-----------------
+
+When a boundary reopens a held tag, the model keeps the held nibble and the nibbles that reopened it,
+and in every crossing it notes the sum of their events as far as they have reached the map. Crossing
+events count from the crossing the model charges them to, readout events from the end of their
+readout orbit plus 1,000 cycles, and a missing BCR from the end of its window. At the held record's
+start the map goes on as that of the last nibble that reopened it, with the held map and every
+event of the earlier ones, and its record carries them all. The held record itself gets its own map
+and the sum as it stood 48 cycles before the hand-over, ten cycles before its first word. A map word
+that changed within 48 cycles of the hand-over either way, or held readout events still on their way,
+is left out of the compare and counted, because the specification gives no event latency. Counts are
+added with saturation, flags ORed, and first fields keep the lowest bunch and then port. Two jump
+positions in one merged map are not compared, because the specification does not say which one
+stays. ``held_tag_reopened_merged_map`` and ``held_tag_reopened_ctrl`` check a merge with events on
+both sides of the release, with no word left out.
 
 Coverage
 --------
