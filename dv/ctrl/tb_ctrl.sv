@@ -2044,8 +2044,8 @@ module tb_ctrl;
     check_value($sformatf("nibble %0d scan word", nibble), rec_scan[nibble], scan);
   endtask
 
-  // Missing BCRs in nibble 1 and in nibble 5 before the sink lets go go into both records, an early
-  // and a missing BCR of nibble 5 after it into the record of nibble 5 alone
+  // The missing BCRs of nibble 1, and of nibble 5 before the sink lets go, belong in both records. An
+  // early and a missing BCR of nibble 5 after that belong in the record of nibble 5 alone.
   task automatic test_held_tag_reopened_by_boundary();
     /*verilator no_inline_task*/
     int size = 4;

@@ -325,6 +325,7 @@
     /*verilator no_inline_task*/
     ulm_frame frame;
     int unsigned flushes;
+    int unsigned merged_seen = 0;
     scan_settings(80, 4, 0);
     env.sink.stall_permille = 0;
     $display("%s", cfg.describe());
@@ -381,6 +382,7 @@
     foreach (env.kept[i]) begin
       word_q_t words = env.kept[i];
       bit [7:0] ports = words[REC_MAP_FIRST][31:24];
+      if (words[1] == 1 || words[1] == 5) merged_seen++;
       if (words[1] == 1 && (ports != 8'h22 || !words[REC_SCAN_WORD][SCAN_UNCERTAIN_BIT])) begin
         test_errors++;
         $error("record 1: port flags %02h and scan word %08h, expected ports 1 and 5 and the step-uncertain bit",
@@ -391,6 +393,10 @@
         $error("record 5: port flags %02h and scan word %08h, expected ports 1, 2 and 5 and the step-uncertain bit",
                ports, words[REC_SCAN_WORD]);
       end
+    end
+    if (merged_seen != 2) begin
+      test_errors++;
+      $error("%0d of the records of nibbles 1 and 5 were received", merged_seen);
     end
   endtask
 
