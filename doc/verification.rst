@@ -120,8 +120,9 @@ that changed within 48 cycles of the hand-over either way, or held readout event
 is left out of the compare and counted, because the specification gives no event latency. Counts are
 added with saturation, flags ORed, and first fields keep the lowest bunch and then port. Two jump
 positions in one merged map are not compared, because the specification does not say which one
-stays. ``held_tag_reopened_merged_map`` and ``held_tag_reopened_ctrl`` check a merge with events on
-both sides of the release, with no word left out.
+stays. ``held_tag_reopened_merged_map`` has events on both sides of the release and fails when a
+word is left out. ``held_tag_reopened_ctrl`` checks both merged maps word by word against values worked
+out by hand from its BCR plan.
 
 Coverage
 --------
