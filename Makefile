@@ -10,6 +10,7 @@ WAIVERS  := lint/waivers.vlt
 VERILATOR_LINT = verilator --lint-only -Wall $(WAIVERS) --top-module ulm_top
 
 .PHONY: all lint lint-verilator lint-slang elab test test-sim test-verilator formal-sim soak coverage coverage-full mutants \
+  pick-sim-rows \
   formal clean
 
 all: lint elab test
@@ -62,6 +63,12 @@ coverage-full:
 	  --build-jobs 2 --coverage $(COV_FULL_DIR)/data --seconds dv/test_seconds.tsv --quick-below 30
 	python3 dv/coverage/pick_sim_rows.py --list dv/tests.list --data $(COV_FULL_DIR)/data \
 	  --seconds $(COV_FULL_DIR)/seconds.tsv --out dv/coverage/sim_rows.tsv
+
+# The simulator rows picked again from the Verilator rows of the last make test, outside CI. The rows that
+# ran on the simulator there have no data and keep their place.
+pick-sim-rows:
+	python3 dv/coverage/pick_sim_rows.py --list dv/tests.list --data $(COV_DIR)/data \
+	  --seconds $(COV_DIR)/seconds.tsv --previous dv/coverage/sim_rows.tsv --out dv/coverage/sim_rows.tsv
 
 # The same list on the simulator, from its unknown start state, outside CI.
 test-sim:
