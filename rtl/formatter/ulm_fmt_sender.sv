@@ -256,19 +256,31 @@ module ulm_fmt_sender (
   // between the slot RAM and the word register. The next bunch's codewords are loaded in the cycle
   // in which the last word of the previous bunch arrives at the latest.
   ulm_aux_word_t aux_hold;
+  logic          aux_hold_load;
   logic          aux_hold_ok;  // the read returned
+  // The flag that the read returned is triplicated, because a flip from 1 to 0 fails every later word
+  // of the bunch and so sends a good record with its CRC word inverted. An outvoted copy is rewritten
+  // in the next cycle and needs no count.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          aux_hold_ok_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign aux_hold_load = fetch.valid && (fetch.section == SEC_AUX) && (fetch.idx[2:0] == 3'd0);
 
   always_ff @(posedge clk) begin
-    if (fetch.valid && (fetch.section == SEC_AUX) && (fetch.idx[2:0] == 3'd0)) begin
-      aux_hold <= aux_rd_word;
-    end
+    if (aux_hold_load) aux_hold <= aux_rd_word;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) aux_hold_ok <= 1'b0;
-    else if (fetch.valid && (fetch.section == SEC_AUX) && (fetch.idx[2:0] == 3'd0))
-      aux_hold_ok <= aux_rd_valid;
-  end
+  ulm_tmr_reg #(
+      .WIDTH(1)
+  ) u_aux_hold_ok (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (aux_hold_load),
+      .wdata   (aux_rd_valid),
+      .q       (aux_hold_ok),
+      .mismatch(aux_hold_ok_mismatch)
+  );
 
   ulm_fmt_aux_decode u_aux_decode (
       .hold    (aux_hold),
