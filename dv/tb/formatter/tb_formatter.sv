@@ -902,6 +902,109 @@ module tb_formatter;
     n.aux_word[bunch] = aux_encode(bin_values, coinc, oot);
   endtask
 
+  // FLAG THAT THE AUXILIARY READ RETURNED
+  // The sender's states in the order a record passes them: idle, the sections before the auxiliary
+  // one, three points where the words of a bunch arrive, the trailer while auxiliary words are still
+  // in the read pipeline, and the end of the record after the last of them.
+  localparam int AUX_FLAG_POINTS = 10;
+  localparam int AUX_FLAG_VOTED = 3;  // strike number of the voted value, after the three copies
+  localparam logic [3:0] SENDER_IDLE = 4'b0000;
+  localparam logic [3:0] SENDER_HEADER = 4'b0011;
+  localparam logic [3:0] SENDER_BUNCH = 4'b0101;
+  localparam logic [3:0] SENDER_UNTRUSTED = 4'b0110;
+  localparam logic [3:0] SENDER_INTEGRAL = 4'b1001;
+  localparam logic [3:0] SENDER_TRAILER = 4'b1010;
+  localparam logic [3:0] SENDER_CRC = 4'b1100;
+  localparam logic [3:0] SENDER_AUX = 4'b1111;
+
+  function automatic string aux_flag_point_name(input int point);
+    case (point)
+      0: return "idle";
+      1: return "header";
+      2: return "bunch words";
+      3: return "untrusted bitmap";
+      4: return "integrals";
+      5: return "first auxiliary word";
+      6: return "middle of a bunch";
+      7: return "next bunch loaded";
+      8: return "trailer with auxiliary words in flight";
+      default: return "after the last auxiliary word";
+    endcase
+  endfunction
+
+  // The voted value is in use from the first codeword load to the arrival of the last auxiliary word.
+  function automatic logic aux_flag_in_use(input int point);
+    return (point >= 5) && (point <= 8);
+  endfunction
+
+  function automatic logic aux_in_flight();
+    for (int s = 1; s <= SLOT_RD_LAT; s++) begin
+      if ((dut.u_sender.desc[s].valid === 1'b1) && (dut.u_sender.desc[s].section === SENDER_AUX)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic aux_flag_point_reached(input int point);
+    logic [3:0] section;
+    logic arrives;
+    section = dut.u_sender.section;
+    arrives = (dut.u_sender.arrive.valid === 1'b1) && (dut.u_sender.arrive.section === SENDER_AUX);
+    case (point)
+      0: return (dut.u_sender.record_open === 1'b0) && (section === SENDER_IDLE);
+      1: return (dut.u_sender.record_open === 1'b1) && (section === SENDER_HEADER);
+      2: return section === SENDER_BUNCH;
+      3: return section === SENDER_UNTRUSTED;
+      4: return section === SENDER_INTEGRAL;
+      5: return arrives && (dut.u_sender.arrive.idx === '0);
+      6: return arrives && (dut.u_sender.arrive.idx[2:0] === 3'd4) && ((dut.u_sender.arrive.idx >> 3) >= 1);
+      7: return arrives && (dut.u_sender.arrive.idx[2:0] === 3'd7) && (dut.u_sender.aux_hold_load === 1'b1) &&
+             ((dut.u_sender.fetch.idx >> 3) >= 2);
+      8: return ((section === SENDER_TRAILER) || (section === SENDER_CRC)) && aux_in_flight();
+      default:
+      return (dut.u_sender.record_open === 1'b1) && !aux_in_flight() &&
+          ((section === SENDER_TRAILER) || (section === SENDER_CRC) || (section === SENDER_IDLE));
+    endcase
+  endfunction
+
+  task automatic aux_flag_wait(input int point);
+    int limit;
+    limit = cycles + 20_000;
+    do @(negedge clk); while (!aux_flag_point_reached(point) && (cycles < limit));
+    if (!aux_flag_point_reached(point)) fail($sformatf("sender never reached: %s", aux_flag_point_name(point)));
+  endtask
+
+  // Flips copy 0, 1 or 2 between two edges, or the voted value for one edge, as if all three copies
+  // flipped together.
+  logic aux_flag_forced;
+
+  task automatic aux_flag_strike(input int copy, input int point);
+    logic voted;
+    logic [2:0] copies;
+    voted = dut.u_sender.aux_hold_ok;
+    aux_flag_forced = ~voted;
+    case (copy)
+      0: dut.u_sender.u_aux_hold_ok.g_copy[0].u_copy.state = ~dut.u_sender.u_aux_hold_ok.g_copy[0].u_copy.state;
+      1: dut.u_sender.u_aux_hold_ok.g_copy[1].u_copy.state = ~dut.u_sender.u_aux_hold_ok.g_copy[1].u_copy.state;
+      2: dut.u_sender.u_aux_hold_ok.g_copy[2].u_copy.state = ~dut.u_sender.u_aux_hold_ok.g_copy[2].u_copy.state;
+      default: force dut.u_sender.u_aux_hold_ok.q = aux_flag_forced;
+    endcase
+    #0;
+    if ((copy < AUX_FLAG_VOTED) && (dut.u_sender.aux_hold_ok !== voted))
+      fail($sformatf("%s: one flipped copy changed the voted flag to %b", aux_flag_point_name(point),
+                     dut.u_sender.aux_hold_ok));
+    if ((copy == AUX_FLAG_VOTED) && (dut.u_sender.aux_hold_ok !== ~voted))
+      fail($sformatf("%s: the voted flag was not flipped", aux_flag_point_name(point)));
+    @(negedge clk);
+    if (copy == AUX_FLAG_VOTED) release dut.u_sender.u_aux_hold_ok.q;
+    copies = {dut.u_sender.u_aux_hold_ok.g_copy[2].u_copy.state, dut.u_sender.u_aux_hold_ok.g_copy[1].u_copy.state,
+              dut.u_sender.u_aux_hold_ok.g_copy[0].u_copy.state};
+    if ((copy < AUX_FLAG_VOTED) && (copies !== {3{dut.u_sender.aux_hold_ok}}))
+      fail($sformatf("%s: flipped copy not rewritten, copies %b", aux_flag_point_name(point), copies));
+    $display("auxiliary read flag: %s flipped from %b at cycle %0d, %s, copies then %b",
+             (copy < AUX_FLAG_VOTED) ? $sformatf("copy %0d", copy) : "voted value", voted, cycles,
+             aux_flag_point_name(point), copies);
+  endtask
+
   // TEST SEQUENCE
   int ready_percent_list[4] = '{100, 60, 10, 35};
   int lengths[4] = '{100, MIN_ORBIT, 129, NUM_SLOTS};
@@ -1486,6 +1589,49 @@ module tb_formatter;
     expected_records++;
     wait_records(expected_records);
     if (events.size() != 0) fail($sformatf("%0d extra events after auxiliary upsets", events.size()));
+
+    // FLAG THAT THE AUXILIARY READ RETURNED
+    // The flag is held in three copies with refresh. Each copy in turn is flipped in every state of
+    // the sender, idle included, in one record per copy: it is outvoted and rewritten at the next
+    // edge, and the record is exact. Then the voted value is flipped for one edge, one record per
+    // state, which writes it into all three copies as if they had all flipped. Outside the bunch words
+    // of the auxiliary section the next codeword load rewrites it before any word uses it, or no word
+    // uses it any more, and the record is exact. While the words of a bunch arrive, a voted 0 fails
+    // them as a read that did not return, and the record goes out with its CRC word inverted. A
+    // flipped voted value stands for all three copies flipped at once, which one upset cannot do: it
+    // is the single flip-flop's exposure that the copies removed.
+    set_geometry(MIN_ORBIT);
+    ready_percent = 100;
+    for (int strike = 0; strike < AUX_FLAG_VOTED + AUX_FLAG_POINTS; strike++) begin
+      int copy;
+      int only;
+      logic crc_fail;
+      copy = (strike < AUX_FLAG_VOTED) ? strike : AUX_FLAG_VOTED;
+      only = (strike < AUX_FLAG_VOTED) ? -1 : strike - AUX_FLAG_VOTED;
+      crc_fail = (copy == AUX_FLAG_VOTED) && aux_flag_in_use(only);
+      if (only <= 0) begin
+        aux_flag_wait(0);
+        aux_flag_strike(copy, 0);
+      end
+      run_nibble(n, taken);
+      if (!taken) fail("claim refused with free slots");
+      for (int point = 1; point < AUX_FLAG_POINTS; point++) begin
+        if ((only >= 0) && (point != only)) continue;
+        aux_flag_wait(point);
+        if (crc_fail) crc_fail_expected = 1'b1;
+        aux_flag_strike(copy, point);
+      end
+      expected_records++;
+      wait_records(expected_records);
+      if (crc_fail) expect_event(EV_PARITY, n.tag, FIELD_WORD, n.slot, "voted auxiliary read flag");
+      if (events.size() != 0) begin
+        fail($sformatf("%0d events after the auxiliary read flag's %s %s", events.size(),
+                       (copy < AUX_FLAG_VOTED) ? $sformatf("copy %0d", copy) : "voted value",
+                       (only < 0) ? "in every state" : aux_flag_point_name(only)));
+        events.delete();
+      end
+    end
+    if (rcv.fault) fail("processing fault raised by an auxiliary read flag upset");
 
     // SOFT RESET INSIDE THE AUXILIARY SECTION
     // The record being sent goes out whole and the nibble filling the other slot is dropped.
