@@ -28,12 +28,18 @@
     FMT_STRIKE_SKIP_COUNT,
     FMT_STRIKE_SKIP_OPERAND,
     FMT_STRIKE_IDLE_FIFO,
-    FMT_STRIKE_RECORD_STATE
+    FMT_STRIKE_RECORD_STATE,
+    FMT_STRIKE_AUX_HOLD_COPY,
+    FMT_STRIKE_AUX_HOLD_VOTED
   } fmt_strike_e;
 
   localparam int FMT_STRIKE_WAIT = 200_000;  // cycles to find the register holding a value
   localparam logic [3:0] FMT_SEC_HEADER = 4'b0011;
   localparam logic [3:0] FMT_SEC_BUNCH = 4'b0101;
+  localparam logic [3:0] FMT_SEC_AUX = 4'b1111;
+  // The auxiliary read flag is struck while word 3 of this bunch arrives, so words 4 to 7 still use it
+  localparam int FMT_AUX_STRIKE_BUNCH = 5;
+  localparam int FMT_AUX_STRIKE_WORD = 3;
   localparam int FMT_PROGRESS_W = 24;
   // Progress counter of slot s in the guard state: above was_fill, both bounds, fault, timeout and tag
   localparam int FMT_OWNER_AG = 1;
@@ -65,6 +71,10 @@
     return 0;
 `endif
   endfunction
+
+  event fmt_voted_force;
+  event fmt_voted_release;
+  logic fmt_voted_value;
 
   // Wait for the register to hold a live value, then flip one bit of it between two edges
   task automatic fmt_strike(fmt_strike_e target, int unsigned bit_index, output bit done);
@@ -117,6 +127,9 @@
         FMT_STRIKE_IDLE_FIFO: live = `TB_FMT_SENDER.record_open === 1'b0 && `TB_FMT.send_state == 3'b000;
         FMT_STRIKE_RECORD_STATE:
         live = `TB_FMT_SENDER.record_open === 1'b1 && `TB_FMT_SENDER.section == FMT_SEC_BUNCH;
+        FMT_STRIKE_AUX_HOLD_COPY, FMT_STRIKE_AUX_HOLD_VOTED:
+        live = `TB_FMT_SENDER.arrive.valid === 1'b1 && `TB_FMT_SENDER.arrive.section == FMT_SEC_AUX &&
+            `TB_FMT_SENDER.arrive.idx == ulm_pkg::REC_AUX_WORDS * FMT_AUX_STRIKE_BUNCH + FMT_AUX_STRIKE_WORD;
         FMT_STRIKE_EVENT: live = `TB_FMT.send_state == 3'b101 && `TB_FMT.event_state.sender_pending === 1'b0;
         FMT_STRIKE_ACCESS: begin
           for (int s = 0; s < ulm_pkg::NUM_REC_SLOTS; s++) begin
@@ -142,7 +155,19 @@
       $error("%s never held a value within %0d cycles", target.name(), FMT_STRIKE_WAIT);
       return;
     end
-    request_flip(FLIP_UNIT_FMT, target, slot, bit_index, old_value, new_value);
+    if (target == FMT_STRIKE_AUX_HOLD_VOTED) begin
+      // Forced for one edge, at which the refresh writes it into all three copies
+      old_value = 1024'(`TB_FMT_SENDER.aux_hold_ok);
+      fmt_voted_value = ~`TB_FMT_SENDER.aux_hold_ok;
+      ->fmt_voted_force;
+      #(FLIP_SETTLE);
+      new_value = 1024'(`TB_FMT_SENDER.aux_hold_ok);
+      @(negedge clk);
+      ->fmt_voted_release;
+      #(FLIP_SETTLE);
+    end else begin
+      request_flip(FLIP_UNIT_FMT, target, slot, bit_index, old_value, new_value);
+    end
 `endif
     // A path that no longer names the register can leave it unchanged without a compile error
     if (128'(old_value) === 128'(new_value)) begin
@@ -189,10 +214,16 @@
         FMT_STRIKE_SKIP_OPERAND: `TB_SITE_FLIP(`TB_FMT.u_skip.addend_q)
         FMT_STRIKE_IDLE_FIFO: `TB_SITE_FLIP(`TB_FMT_SENDER.fifo_count)
         FMT_STRIKE_RECORD_STATE: `TB_SITE_FLIP(`TB_FMT_SENDER.u_record_state.g_copy[1].u_copy.state)
+        FMT_STRIKE_AUX_HOLD_COPY: `TB_SITE_FLIP(`TB_FMT_SENDER.u_aux_hold_ok.g_copy[2].u_copy.state)
         default: `TB_SITE_FLIP(`TB_FMT.u_send_control.g_copy[0].u_copy.state)
       endcase
     end
   end
+
+  // The voted value of the sender's auxiliary read flag, held by a force across one edge
+  always @(fmt_voted_force) force `TB_FMT_SENDER.u_aux_hold_ok.q = fmt_voted_value;
+
+  always @(fmt_voted_release) release `TB_FMT_SENDER.u_aux_hold_ok.q;
 `endif
 
   // A flip in one of these registers raises no timeout or illegal state
@@ -386,6 +417,122 @@
     end
   endtask
 
+  // AUXILIARY READ FLAG
+  // The sender's flag that the auxiliary read returned is struck twice in one scan run of 16-orbit
+  // nibbles at L = 80 with the auxiliary section on, each time while a bunch's words arrive. One
+  // flipped copy is outvoted and rewritten at the next edge, and its record is exact. The voted value
+  // forced to 0 for one edge is written into all three copies, as if they had all flipped, which one
+  // upset cannot do: the rest of the bunch's words fail as after a read that did not return, and the
+  // record goes out with its CRC word inverted and one EV_PARITY (field 5). Every later record is exact.
+  task automatic fmt_aux_hold_phase(fmt_strike_e target, int expected_outcome, string expected_flag,
+                                    output bit done);
+    /*verilator no_inline_task*/
+    longint deadline;
+    struck_first = env.last_finished.number;
+    struck_last = struck_first;
+    strike_outcome = upset.NONE;
+    strike_why = "";
+    strike_rule_only = 0;
+    strike_raw_moved = 0;
+    strike_next_seen = 0;
+    strike_marked = 0;
+    strike_open = 1;
+    pause_processing_checkers();
+    fmt_strike(target, 0, done);
+    if (!done) return;
+`ifndef ULM_TB_NO_FAULTS
+    if (target == FMT_STRIKE_AUX_HOLD_COPY) begin
+      logic [2:0] copies;
+      if (`TB_FMT_SENDER.aux_hold_ok !== 1'b1) begin
+        test_errors++;
+        $error("the voted auxiliary read flag is %b with one copy flipped", `TB_FMT_SENDER.aux_hold_ok);
+      end
+      @(negedge clk);
+      copies = {`TB_FMT_SENDER.u_aux_hold_ok.g_copy[2].u_copy.state, `TB_FMT_SENDER.u_aux_hold_ok.g_copy[1].u_copy.state,
+                `TB_FMT_SENDER.u_aux_hold_ok.g_copy[0].u_copy.state};
+      if (copies !== 3'b111) begin
+        test_errors++;
+        $error("the flipped copy of the auxiliary read flag was not rewritten, copies %b", copies);
+      end
+    end
+`endif
+    deadline = cycles + 4 * nibble_cycles();
+    while (!strike_next_seen && cycles < deadline) @(posedge clk);
+    if (!strike_next_seen) strike_note(upset.HANG, "no record after the struck nibble");
+    resume_processing_checkers();
+    $display("nibble %0d struck: outcome %s (%s)", struck_first, ulm_upset_check::outcome_name(strike_outcome),
+             strike_why);
+    if (strike_outcome != expected_outcome) begin
+      test_errors++;
+      $error("%s: the struck record is %s, expected %s (%s)", target.name(),
+             ulm_upset_check::outcome_name(strike_outcome), ulm_upset_check::outcome_name(expected_outcome),
+             strike_why);
+    end else if (expected_flag != "" && !has_word(words_of(strike_why), expected_flag)) begin
+      test_errors++;
+      $error("%s: the struck record shows '%s', expected %s", target.name(), strike_why, expected_flag);
+    end
+  endtask
+
+  task automatic fmt_aux_hold_exposure();
+    /*verilator no_inline_task*/
+    string units[$] = '{"u_formatter"};
+    string classes[$] = '{"ff"};
+    bit done;
+    bit [31:0] count;
+
+    scan_settings(80, 4, $urandom_range(0, 16));
+    cfg.randomize_aux();
+    cfg.sec_aux = 1;
+    $display("%s", cfg.describe());
+    hardware_reset();
+    configure();
+    start_run();
+    upset = new(units, classes);
+    upset.empty = new[cfg.fill.size()];
+    foreach (cfg.fill[b]) upset.empty[b] = !cfg.fill[b];
+    last_number = -1;
+    skip_adjust = 0;
+    strike_open = 0;
+    upset_active = 1;
+
+    // A copy, on the record of the nibble just ended; a later record that differs is an error
+    wait_nibbles(2);
+    fmt_aux_hold_phase(FMT_STRIKE_AUX_HOLD_COPY, ulm_upset_check::NONE, "", done);
+    strike_open = 0;
+    // The voted value, on the record of the next nibble to end
+    if (done) begin
+      wait_nibbles(1);
+      fmt_aux_hold_phase(FMT_STRIKE_AUX_HOLD_VOTED, ulm_upset_check::FLAGGED, "bad", done);
+    end
+    if (!done) begin
+      upset_active = 0;
+      return;
+    end
+    stop_run();
+    drain();
+    upset_active = 0;
+    if (strike_outcome > ulm_upset_check::FLAGGED) begin
+      test_errors++;
+      $error("a record after the struck ones: %s (%s)", ulm_upset_check::outcome_name(strike_outcome), strike_why);
+    end
+    strike_open = 0;
+    env.readout.expected.delete();
+
+    read_reg(REG_EM_COUNTER + 10'(EV_PARITY), count);
+    $display("%0d events of code %0d", count, EV_PARITY);
+    if (count != 1) begin
+      test_errors++;
+      $error("%0d events of code %0d, expected one for the record with the voted flag flipped", count, EV_PARITY);
+    end
+    foreach (fmt_quiet_codes[i]) begin
+      read_reg(REG_EM_COUNTER + 10'(fmt_quiet_codes[i]), count);
+      if (count != 0) begin
+        test_errors++;
+        $error("%0d events of code %0d after the auxiliary read flag upsets", count, fmt_quiet_codes[i]);
+      end
+    end
+  endtask
+
   task automatic run_fmt_exposure_test(string name, output bit found);
     /*verilator no_inline_task*/
     found = 1;
@@ -416,6 +563,7 @@
       "fmt_upset_skip_count": fmt_skip_exposure(1, 2);
       "fmt_upset_idle_fifo_count": fmt_exposure(FMT_STRIKE_IDLE_FIFO, 3, ulm_upset_check::NONE, -1, "");
       "fmt_upset_record_state_copy": fmt_exposure(FMT_STRIKE_RECORD_STATE, 1, ulm_upset_check::NONE, -1, "");
+      "fmt_upset_aux_hold_copy": fmt_aux_hold_exposure();
       default: found = 0;
     endcase
   endtask
