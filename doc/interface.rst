@@ -1384,10 +1384,11 @@ Slot states and the send-control state use codes of even parity, so one flipped 
 unreachable code. The sender's section code is built the same way. Slot pointers and tags, the job
 flag and the recovery-pending flag are triplicated with refresh, and so are the send-control state
 with the sender's start pulse, the sender's three descriptor stages (valid, section and word index)
-and the valid and CRC flags of its word register, and the sender's record-open and cut flags. One
-flipped bit in them is outvoted and the record is exact. Between records the sender holds its FIFO
-pointers and counters at zero and its section code idle, and no word leaves while no record is open,
-so a flip there is cleared in the next cycle and never sends a word.
+and the valid and CRC flags of its word register, the sender's record-open and cut flags, and its
+flag that the read of the held auxiliary codewords returned. One flipped bit in them is outvoted and
+the record is exact. Between records the sender holds its FIFO pointers and counters at zero and its
+section code idle, and no word leaves while no record is open, so a flip there is cleared in the next
+cycle and never sends a word.
 
 ============ ======== ==================== ========
 Slot state   Code     Send-control state   Code
@@ -1421,6 +1422,9 @@ The sender checks every record word between the slot and the stream:
   a bunch word whose read did not return fails as well.
 - Each fetch register (header word, bitmap word, integral) keeps the parity of the word it took. A
   bitmap word or integral sent as all ones has parity 0.
+- The codewords of a bunch's auxiliary word are held with a flag that their read returned, and every
+  word of the bunch fails when it did not. The flag is triplicated with refresh, so one flipped bit in
+  it cannot fail the words of a read that returned.
 - The word register that feeds the CRC and the skid FIFO has a second register, and the two are
   compared in the cycle in which the word enters the CRC.
 
