@@ -524,6 +524,18 @@ test or run covers says so.
      - serious
      - The scrubber's state, address, data and cancel flag are one triplicated register with refresh.
      - ``make upset`` (``--units u_regfile``), ``tb_regs``, ``coefficient_copy_upset``
+   * - LR-11
+     - The sender held the flag that the read of a bunch's auxiliary codewords returned in one
+       flip-flop. One flip of it from 1 to 0 while the bunch's words arrived failed the rest of them as
+       after a read that did not return, and the record went out with its CRC word inverted, so the sink
+       dropped a record whose words were all correct.
+     - moderate
+     - The flag is held in three copies, voted and written back every cycle, so one flipped copy is
+       outvoted and the record is exact. The vote feeds only the word check, not the word path. A
+       flipped voted value, which stands for all three copies at once and which one upset cannot make,
+       still fails the rest of the bunch and inverts the record's CRC word.
+     - ``tb_formatter`` (each copy, then the voted value, in every state of the sender and idle),
+       ``fmt_upset_aux_hold_copy``. The upset campaign was not run again.
    * - R6-1
      - The upset campaign flipped bit 3 of the sender's FIFO count between two records. The FIFO
        then loaded a stale word outside any record, its reservation count ran below zero and the
