@@ -2,6 +2,7 @@
 module ulm_fmt_aux_decode (
     input ulm_pkg::ulm_aux_word_t hold,  // codewords with their check bits
     input logic [2:0] word_idx,
+    input logic read_ok,  // the codewords' read returned
     output logic [31:0] word
 );
   import ulm_pkg::*;
@@ -66,7 +67,7 @@ module ulm_fmt_aux_decode (
     for (int j = 0; j < NUM_COINC; j++) begin
       if (counts.coinc[j] == '1) saturated = 1'b1;
     end
-    if (dbe != '0) status = ECC_UNCORR;
+    if (!read_ok || (dbe != '0)) status = ECC_UNCORR;
     else if (saturated) status = ECC_POISON;
     else if (sbe != '0) status = ECC_CORR;
     else status = ECC_OK;

@@ -258,9 +258,9 @@ module ulm_fmt_sender (
   ulm_aux_word_t aux_hold;
   logic          aux_hold_load;
   logic          aux_hold_ok;  // the read returned
-  // The flag that the read returned is triplicated, because a flip from 1 to 0 fails every later word
-  // of the bunch and so sends a good record with its CRC word inverted. An outvoted copy is rewritten
-  // in the next cycle and needs no count.
+  // A bunch whose read did not return is sent as held with status ECC_UNCORR and a good CRC word. The
+  // flag is triplicated, because a flip from 1 to 0 would mark a good bunch uncorrectable. An outvoted
+  // copy is rewritten in the next cycle and needs no count.
   /* verilator lint_off UNUSEDSIGNAL */
   logic          aux_hold_ok_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -285,6 +285,7 @@ module ulm_fmt_sender (
   ulm_fmt_aux_decode u_aux_decode (
       .hold    (aux_hold),
       .word_idx(arrive.idx[2:0]),
+      .read_ok (aux_hold_ok),
       .word    (aux_word)
   );
 
@@ -427,11 +428,14 @@ module ulm_fmt_sender (
   // WORD CHECKS
   // A record word that fails a check is sent as it is, and the record's CRC word is sent inverted,
   // so the sink discards the record. The fetch registers and the slot read are checked where the word
-  // is assembled, and the word register against its copy, in time for the CRC word.
+  // is assembled, and the word register against its copy, in time for the CRC word. An auxiliary
+  // read that did not return already shows in the bunch's status, so it raises the event only.
   logic [SLOT_CHECK_W-1:0] rd_check_expected;
   logic                    fetch_bad;
+  logic                    aux_lost;
   logic                    word_differs;
   logic                    record_bad;
+  logic                    fail_raised;  // the record's event is out
 
   ulm_secded_enc #(
       .DATA_W (SLOT_DATA_W),
@@ -449,18 +453,23 @@ module ulm_fmt_sender (
         SEC_BUNCH:     fetch_bad = !rd_valid || (!rd_sbe && !rd_dbe && (rd_check != rd_check_expected));
         SEC_UNTRUSTED: fetch_bad = ^{untrusted_q, untrusted_par_q};
         SEC_INTEGRAL:  fetch_bad = ^{integral_q, integral_par_q};
-        SEC_AUX:       fetch_bad = !aux_hold_ok;
         default:       fetch_bad = 1'b0;
       endcase
     end
   end
 
+  assign aux_lost     = arrive.valid && (arrive.section == SEC_AUX) && !aux_hold_ok;
   assign word_differs = word_valid && !word_is_crc && (word_q != word_copy);
-  assign word_fail    = (fetch_bad || word_differs) && !record_bad;
+  assign word_fail    = (fetch_bad || word_differs || aux_lost) && !fail_raised;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || start) record_bad <= 1'b0;
-    else if (fetch_bad || word_differs) record_bad <= 1'b1;
+    if (!rst_n || start) begin
+      record_bad  <= 1'b0;
+      fail_raised <= 1'b0;
+    end else begin
+      if (fetch_bad || word_differs) record_bad <= 1'b1;
+      if (word_fail) fail_raised <= 1'b1;
+    end
   end
 
   always_ff @(posedge clk) begin
