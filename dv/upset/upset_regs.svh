@@ -59,7 +59,7 @@
 `endif
 
   // REGISTER TABLE
-  localparam int UPSET_REGS = 2196;
+  localparam int UPSET_REGS = 2197;
   localparam int UPSET_UNITS = 11;
   localparam int UPSET_CLASSES = 3;
 
@@ -1863,96 +1863,96 @@
       1727: begin unit = 9; kind = 0; words = 0; width = 16; end
       1728: begin unit = 9; kind = 0; words = 0; width = 1; end
       1729: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1730: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1731: begin unit = 9; kind = 0; words = 8; width = 33; end
-      1732: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1733: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1730: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1731: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1732: begin unit = 9; kind = 0; words = 8; width = 33; end
+      1733: begin unit = 9; kind = 0; words = 0; width = 1; end
       1734: begin unit = 9; kind = 0; words = 0; width = 3; end
-      1735: begin unit = 9; kind = 0; words = 0; width = 12; end
-      1736: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1735: begin unit = 9; kind = 0; words = 0; width = 3; end
+      1736: begin unit = 9; kind = 0; words = 0; width = 12; end
       1737: begin unit = 9; kind = 0; words = 0; width = 1; end
       1738: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1739: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1740: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1741: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1739: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1740: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1741: begin unit = 9; kind = 0; words = 0; width = 16; end
       1742: begin unit = 9; kind = 0; words = 0; width = 1; end
       1743: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1744: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1745: begin unit = 9; kind = 0; words = 0; width = 13; end
-      1746: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1747: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1744: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1745: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1746: begin unit = 9; kind = 0; words = 0; width = 13; end
+      1747: begin unit = 9; kind = 0; words = 0; width = 32; end
       1748: begin unit = 9; kind = 0; words = 0; width = 1; end
       1749: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1750: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1751: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1752: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1753: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1754: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1755: begin unit = 9; kind = 1; words = 0; width = 1; end
+      1750: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1751: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1752: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1753: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1754: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1755: begin unit = 9; kind = 0; words = 0; width = 1; end
       1756: begin unit = 9; kind = 1; words = 0; width = 1; end
       1757: begin unit = 9; kind = 1; words = 0; width = 1; end
-      1758: begin unit = 9; kind = 1; words = 0; width = 63; end
+      1758: begin unit = 9; kind = 1; words = 0; width = 1; end
       1759: begin unit = 9; kind = 1; words = 0; width = 63; end
       1760: begin unit = 9; kind = 1; words = 0; width = 63; end
-      1761: begin unit = 9; kind = 1; words = 0; width = 2; end
+      1761: begin unit = 9; kind = 1; words = 0; width = 63; end
       1762: begin unit = 9; kind = 1; words = 0; width = 2; end
       1763: begin unit = 9; kind = 1; words = 0; width = 2; end
-      1764: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1765: begin unit = 9; kind = 1; words = 0; width = 2; end
+      1764: begin unit = 9; kind = 1; words = 0; width = 2; end
+      1765: begin unit = 9; kind = 0; words = 0; width = 32; end
       1766: begin unit = 9; kind = 1; words = 0; width = 2; end
       1767: begin unit = 9; kind = 1; words = 0; width = 2; end
-      1768: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1769: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1770: begin unit = 9; kind = 0; words = 0; width = 16; end
-      1771: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1772: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1773: begin unit = 9; kind = 0; words = 0; width = 33; end
-      1774: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1775: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1776: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1768: begin unit = 9; kind = 1; words = 0; width = 2; end
+      1769: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1770: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1771: begin unit = 9; kind = 0; words = 0; width = 16; end
+      1772: begin unit = 9; kind = 0; words = 0; width = 32; end
+      1773: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1774: begin unit = 9; kind = 0; words = 0; width = 33; end
+      1775: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1776: begin unit = 9; kind = 0; words = 0; width = 32; end
       1777: begin unit = 9; kind = 0; words = 0; width = 1; end
       1778: begin unit = 9; kind = 0; words = 0; width = 1; end
-      1779: begin unit = 9; kind = 0; words = 0; width = 32; end
-      1780: begin unit = 9; kind = 1; words = 0; width = 4; end
+      1779: begin unit = 9; kind = 0; words = 0; width = 1; end
+      1780: begin unit = 9; kind = 0; words = 0; width = 32; end
       1781: begin unit = 9; kind = 1; words = 0; width = 4; end
       1782: begin unit = 9; kind = 1; words = 0; width = 4; end
-      1783: begin unit = 9; kind = 0; words = 4; width = 33; end
-      1784: begin unit = 9; kind = 0; words = 0; width = 4; end
-      1785: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1786: begin unit = 10; kind = 0; words = 0; width = 14; end
-      1787: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1783: begin unit = 9; kind = 1; words = 0; width = 4; end
+      1784: begin unit = 9; kind = 0; words = 4; width = 33; end
+      1785: begin unit = 9; kind = 0; words = 0; width = 4; end
+      1786: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1787: begin unit = 10; kind = 0; words = 0; width = 14; end
       1788: begin unit = 10; kind = 0; words = 0; width = 1; end
       1789: begin unit = 10; kind = 0; words = 0; width = 1; end
       1790: begin unit = 10; kind = 0; words = 0; width = 1; end
       1791: begin unit = 10; kind = 0; words = 0; width = 1; end
       1792: begin unit = 10; kind = 0; words = 0; width = 1; end
       1793: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1794: begin unit = 10; kind = 0; words = 0; width = 14; end
-      1795: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1794: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1795: begin unit = 10; kind = 0; words = 0; width = 14; end
       1796: begin unit = 10; kind = 0; words = 0; width = 1; end
       1797: begin unit = 10; kind = 0; words = 0; width = 1; end
       1798: begin unit = 10; kind = 0; words = 0; width = 1; end
       1799: begin unit = 10; kind = 0; words = 0; width = 1; end
       1800: begin unit = 10; kind = 0; words = 0; width = 1; end
       1801: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1802: begin unit = 10; kind = 0; words = 0; width = 14; end
-      1803: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1802: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1803: begin unit = 10; kind = 0; words = 0; width = 14; end
       1804: begin unit = 10; kind = 0; words = 0; width = 1; end
       1805: begin unit = 10; kind = 0; words = 0; width = 1; end
       1806: begin unit = 10; kind = 0; words = 0; width = 1; end
       1807: begin unit = 10; kind = 0; words = 0; width = 1; end
       1808: begin unit = 10; kind = 0; words = 0; width = 1; end
       1809: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1810: begin unit = 10; kind = 0; words = 0; width = 14; end
-      1811: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1810: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1811: begin unit = 10; kind = 0; words = 0; width = 14; end
       1812: begin unit = 10; kind = 0; words = 0; width = 1; end
       1813: begin unit = 10; kind = 0; words = 0; width = 1; end
       1814: begin unit = 10; kind = 0; words = 0; width = 1; end
       1815: begin unit = 10; kind = 0; words = 0; width = 1; end
       1816: begin unit = 10; kind = 0; words = 0; width = 1; end
       1817: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1818: begin unit = 10; kind = 0; words = 0; width = 14; end
-      1819: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1818: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1819: begin unit = 10; kind = 0; words = 0; width = 14; end
       1820: begin unit = 10; kind = 0; words = 0; width = 1; end
       1821: begin unit = 10; kind = 0; words = 0; width = 1; end
       1822: begin unit = 10; kind = 0; words = 0; width = 1; end
@@ -1968,13 +1968,13 @@
       1832: begin unit = 10; kind = 0; words = 0; width = 1; end
       1833: begin unit = 10; kind = 0; words = 0; width = 1; end
       1834: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1835: begin unit = 10; kind = 0; words = 0; width = 12; end
-      1836: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1837: begin unit = 10; kind = 0; words = 0; width = 15; end
-      1838: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1839: begin unit = 10; kind = 0; words = 0; width = 15; end
-      1840: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1841: begin unit = 10; kind = 0; words = 0; width = 4; end
+      1835: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1836: begin unit = 10; kind = 0; words = 0; width = 12; end
+      1837: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1838: begin unit = 10; kind = 0; words = 0; width = 15; end
+      1839: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1840: begin unit = 10; kind = 0; words = 0; width = 15; end
+      1841: begin unit = 10; kind = 0; words = 0; width = 1; end
       1842: begin unit = 10; kind = 0; words = 0; width = 4; end
       1843: begin unit = 10; kind = 0; words = 0; width = 4; end
       1844: begin unit = 10; kind = 0; words = 0; width = 4; end
@@ -1984,66 +1984,66 @@
       1848: begin unit = 10; kind = 0; words = 0; width = 4; end
       1849: begin unit = 10; kind = 0; words = 0; width = 4; end
       1850: begin unit = 10; kind = 0; words = 0; width = 4; end
-      1851: begin unit = 10; kind = 0; words = 0; width = 32; end
-      1852: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1851: begin unit = 10; kind = 0; words = 0; width = 4; end
+      1852: begin unit = 10; kind = 0; words = 0; width = 32; end
       1853: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1854: begin unit = 10; kind = 0; words = 0; width = 32; end
+      1854: begin unit = 10; kind = 0; words = 0; width = 1; end
       1855: begin unit = 10; kind = 0; words = 0; width = 32; end
-      1856: begin unit = 10; kind = 0; words = 0; width = 8; end
-      1857: begin unit = 10; kind = 0; words = 0; width = 32; end
-      1858: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1859: begin unit = 10; kind = 0; words = 0; width = 12; end
-      1860: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1861: begin unit = 10; kind = 0; words = 0; width = 8; end
-      1862: begin unit = 10; kind = 0; words = 0; width = 13; end
-      1863: begin unit = 10; kind = 0; words = 0; width = 16; end
-      1864: begin unit = 10; kind = 0; words = 0; width = 32; end
-      1865: begin unit = 10; kind = 0; words = 0; width = 16; end
-      1866: begin unit = 10; kind = 0; words = 0; width = 32; end
-      1867: begin unit = 10; kind = 0; words = 0; width = 16; end
-      1868: begin unit = 10; kind = 0; words = 0; width = 32; end
-      1869: begin unit = 10; kind = 0; words = 0; width = 16; end
-      1870: begin unit = 10; kind = 0; words = 0; width = 32; end
-      1871: begin unit = 10; kind = 0; words = 0; width = 16; end
-      1872: begin unit = 10; kind = 0; words = 0; width = 32; end
+      1856: begin unit = 10; kind = 0; words = 0; width = 32; end
+      1857: begin unit = 10; kind = 0; words = 0; width = 8; end
+      1858: begin unit = 10; kind = 0; words = 0; width = 32; end
+      1859: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1860: begin unit = 10; kind = 0; words = 0; width = 12; end
+      1861: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1862: begin unit = 10; kind = 0; words = 0; width = 8; end
+      1863: begin unit = 10; kind = 0; words = 0; width = 13; end
+      1864: begin unit = 10; kind = 0; words = 0; width = 16; end
+      1865: begin unit = 10; kind = 0; words = 0; width = 32; end
+      1866: begin unit = 10; kind = 0; words = 0; width = 16; end
+      1867: begin unit = 10; kind = 0; words = 0; width = 32; end
+      1868: begin unit = 10; kind = 0; words = 0; width = 16; end
+      1869: begin unit = 10; kind = 0; words = 0; width = 32; end
+      1870: begin unit = 10; kind = 0; words = 0; width = 16; end
+      1871: begin unit = 10; kind = 0; words = 0; width = 32; end
+      1872: begin unit = 10; kind = 0; words = 0; width = 16; end
       1873: begin unit = 10; kind = 0; words = 0; width = 32; end
-      1874: begin unit = 10; kind = 0; words = 0; width = 16; end
-      1875: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1876: begin unit = 10; kind = 0; words = 0; width = 16; end
-      1877: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1878: begin unit = 10; kind = 0; words = 0; width = 14; end
-      1879: begin unit = 10; kind = 0; words = 0; width = 16; end
+      1874: begin unit = 10; kind = 0; words = 0; width = 32; end
+      1875: begin unit = 10; kind = 0; words = 0; width = 16; end
+      1876: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1877: begin unit = 10; kind = 0; words = 0; width = 16; end
+      1878: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1879: begin unit = 10; kind = 0; words = 0; width = 14; end
       1880: begin unit = 10; kind = 0; words = 0; width = 16; end
-      1881: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1882: begin unit = 10; kind = 0; words = 0; width = 8; end
-      1883: begin unit = 10; kind = 0; words = 0; width = 12; end
-      1884: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1885: begin unit = 10; kind = 0; words = 0; width = 7; end
-      1886: begin unit = 10; kind = 0; words = 0; width = 3; end
-      1887: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1888: begin unit = 10; kind = 0; words = 0; width = 8; end
-      1889: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1881: begin unit = 10; kind = 0; words = 0; width = 16; end
+      1882: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1883: begin unit = 10; kind = 0; words = 0; width = 8; end
+      1884: begin unit = 10; kind = 0; words = 0; width = 12; end
+      1885: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1886: begin unit = 10; kind = 0; words = 0; width = 7; end
+      1887: begin unit = 10; kind = 0; words = 0; width = 3; end
+      1888: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1889: begin unit = 10; kind = 0; words = 0; width = 8; end
       1890: begin unit = 10; kind = 0; words = 0; width = 1; end
       1891: begin unit = 10; kind = 0; words = 0; width = 1; end
       1892: begin unit = 10; kind = 0; words = 0; width = 1; end
       1893: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1894: begin unit = 10; kind = 0; words = 0; width = 8; end
+      1894: begin unit = 10; kind = 0; words = 0; width = 1; end
       1895: begin unit = 10; kind = 0; words = 0; width = 8; end
-      1896: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1896: begin unit = 10; kind = 0; words = 0; width = 8; end
       1897: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1898: begin unit = 10; kind = 0; words = 0; width = 32; end
-      1899: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1900: begin unit = 10; kind = 0; words = 0; width = 32; end
-      1901: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1898: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1899: begin unit = 10; kind = 0; words = 0; width = 32; end
+      1900: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1901: begin unit = 10; kind = 0; words = 0; width = 32; end
       1902: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1903: begin unit = 10; kind = 0; words = 0; width = 16; end
-      1904: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1905: begin unit = 10; kind = 0; words = 0; width = 14; end
-      1906: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1907: begin unit = 10; kind = 1; words = 0; width = 1; end
+      1903: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1904: begin unit = 10; kind = 0; words = 0; width = 16; end
+      1905: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1906: begin unit = 10; kind = 0; words = 0; width = 14; end
+      1907: begin unit = 10; kind = 0; words = 0; width = 1; end
       1908: begin unit = 10; kind = 1; words = 0; width = 1; end
       1909: begin unit = 10; kind = 1; words = 0; width = 1; end
-      1910: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1910: begin unit = 10; kind = 1; words = 0; width = 1; end
       1911: begin unit = 10; kind = 0; words = 0; width = 1; end
       1912: begin unit = 10; kind = 0; words = 0; width = 1; end
       1913: begin unit = 10; kind = 0; words = 0; width = 1; end
@@ -2053,13 +2053,13 @@
       1917: begin unit = 10; kind = 0; words = 0; width = 1; end
       1918: begin unit = 10; kind = 0; words = 0; width = 1; end
       1919: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1920: begin unit = 10; kind = 0; words = 0; width = 12; end
-      1921: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1922: begin unit = 10; kind = 0; words = 0; width = 15; end
-      1923: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1924: begin unit = 10; kind = 0; words = 0; width = 15; end
-      1925: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1926: begin unit = 10; kind = 0; words = 0; width = 4; end
+      1920: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1921: begin unit = 10; kind = 0; words = 0; width = 12; end
+      1922: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1923: begin unit = 10; kind = 0; words = 0; width = 15; end
+      1924: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1925: begin unit = 10; kind = 0; words = 0; width = 15; end
+      1926: begin unit = 10; kind = 0; words = 0; width = 1; end
       1927: begin unit = 10; kind = 0; words = 0; width = 4; end
       1928: begin unit = 10; kind = 0; words = 0; width = 4; end
       1929: begin unit = 10; kind = 0; words = 0; width = 4; end
@@ -2069,66 +2069,66 @@
       1933: begin unit = 10; kind = 0; words = 0; width = 4; end
       1934: begin unit = 10; kind = 0; words = 0; width = 4; end
       1935: begin unit = 10; kind = 0; words = 0; width = 4; end
-      1936: begin unit = 10; kind = 0; words = 0; width = 32; end
-      1937: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1936: begin unit = 10; kind = 0; words = 0; width = 4; end
+      1937: begin unit = 10; kind = 0; words = 0; width = 32; end
       1938: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1939: begin unit = 10; kind = 0; words = 0; width = 32; end
+      1939: begin unit = 10; kind = 0; words = 0; width = 1; end
       1940: begin unit = 10; kind = 0; words = 0; width = 32; end
-      1941: begin unit = 10; kind = 0; words = 0; width = 8; end
-      1942: begin unit = 10; kind = 0; words = 0; width = 32; end
-      1943: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1944: begin unit = 10; kind = 0; words = 0; width = 12; end
-      1945: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1946: begin unit = 10; kind = 0; words = 0; width = 8; end
-      1947: begin unit = 10; kind = 0; words = 0; width = 13; end
-      1948: begin unit = 10; kind = 0; words = 0; width = 16; end
-      1949: begin unit = 10; kind = 0; words = 0; width = 32; end
-      1950: begin unit = 10; kind = 0; words = 0; width = 16; end
-      1951: begin unit = 10; kind = 0; words = 0; width = 32; end
-      1952: begin unit = 10; kind = 0; words = 0; width = 16; end
-      1953: begin unit = 10; kind = 0; words = 0; width = 32; end
-      1954: begin unit = 10; kind = 0; words = 0; width = 16; end
-      1955: begin unit = 10; kind = 0; words = 0; width = 32; end
-      1956: begin unit = 10; kind = 0; words = 0; width = 16; end
-      1957: begin unit = 10; kind = 0; words = 0; width = 32; end
+      1941: begin unit = 10; kind = 0; words = 0; width = 32; end
+      1942: begin unit = 10; kind = 0; words = 0; width = 8; end
+      1943: begin unit = 10; kind = 0; words = 0; width = 32; end
+      1944: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1945: begin unit = 10; kind = 0; words = 0; width = 12; end
+      1946: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1947: begin unit = 10; kind = 0; words = 0; width = 8; end
+      1948: begin unit = 10; kind = 0; words = 0; width = 13; end
+      1949: begin unit = 10; kind = 0; words = 0; width = 16; end
+      1950: begin unit = 10; kind = 0; words = 0; width = 32; end
+      1951: begin unit = 10; kind = 0; words = 0; width = 16; end
+      1952: begin unit = 10; kind = 0; words = 0; width = 32; end
+      1953: begin unit = 10; kind = 0; words = 0; width = 16; end
+      1954: begin unit = 10; kind = 0; words = 0; width = 32; end
+      1955: begin unit = 10; kind = 0; words = 0; width = 16; end
+      1956: begin unit = 10; kind = 0; words = 0; width = 32; end
+      1957: begin unit = 10; kind = 0; words = 0; width = 16; end
       1958: begin unit = 10; kind = 0; words = 0; width = 32; end
-      1959: begin unit = 10; kind = 0; words = 0; width = 16; end
-      1960: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1961: begin unit = 10; kind = 0; words = 0; width = 16; end
-      1962: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1963: begin unit = 10; kind = 0; words = 0; width = 14; end
-      1964: begin unit = 10; kind = 0; words = 0; width = 16; end
+      1959: begin unit = 10; kind = 0; words = 0; width = 32; end
+      1960: begin unit = 10; kind = 0; words = 0; width = 16; end
+      1961: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1962: begin unit = 10; kind = 0; words = 0; width = 16; end
+      1963: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1964: begin unit = 10; kind = 0; words = 0; width = 14; end
       1965: begin unit = 10; kind = 0; words = 0; width = 16; end
-      1966: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1967: begin unit = 10; kind = 0; words = 0; width = 8; end
-      1968: begin unit = 10; kind = 0; words = 0; width = 12; end
-      1969: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1970: begin unit = 10; kind = 0; words = 0; width = 7; end
-      1971: begin unit = 10; kind = 0; words = 0; width = 3; end
-      1972: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1973: begin unit = 10; kind = 0; words = 0; width = 8; end
-      1974: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1966: begin unit = 10; kind = 0; words = 0; width = 16; end
+      1967: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1968: begin unit = 10; kind = 0; words = 0; width = 8; end
+      1969: begin unit = 10; kind = 0; words = 0; width = 12; end
+      1970: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1971: begin unit = 10; kind = 0; words = 0; width = 7; end
+      1972: begin unit = 10; kind = 0; words = 0; width = 3; end
+      1973: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1974: begin unit = 10; kind = 0; words = 0; width = 8; end
       1975: begin unit = 10; kind = 0; words = 0; width = 1; end
       1976: begin unit = 10; kind = 0; words = 0; width = 1; end
       1977: begin unit = 10; kind = 0; words = 0; width = 1; end
       1978: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1979: begin unit = 10; kind = 0; words = 0; width = 8; end
+      1979: begin unit = 10; kind = 0; words = 0; width = 1; end
       1980: begin unit = 10; kind = 0; words = 0; width = 8; end
-      1981: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1981: begin unit = 10; kind = 0; words = 0; width = 8; end
       1982: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1983: begin unit = 10; kind = 0; words = 0; width = 32; end
-      1984: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1985: begin unit = 10; kind = 0; words = 0; width = 32; end
-      1986: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1983: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1984: begin unit = 10; kind = 0; words = 0; width = 32; end
+      1985: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1986: begin unit = 10; kind = 0; words = 0; width = 32; end
       1987: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1988: begin unit = 10; kind = 0; words = 0; width = 16; end
-      1989: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1990: begin unit = 10; kind = 0; words = 0; width = 14; end
-      1991: begin unit = 10; kind = 0; words = 0; width = 1; end
-      1992: begin unit = 10; kind = 1; words = 0; width = 1; end
+      1988: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1989: begin unit = 10; kind = 0; words = 0; width = 16; end
+      1990: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1991: begin unit = 10; kind = 0; words = 0; width = 14; end
+      1992: begin unit = 10; kind = 0; words = 0; width = 1; end
       1993: begin unit = 10; kind = 1; words = 0; width = 1; end
       1994: begin unit = 10; kind = 1; words = 0; width = 1; end
-      1995: begin unit = 10; kind = 0; words = 0; width = 1; end
+      1995: begin unit = 10; kind = 1; words = 0; width = 1; end
       1996: begin unit = 10; kind = 0; words = 0; width = 1; end
       1997: begin unit = 10; kind = 0; words = 0; width = 1; end
       1998: begin unit = 10; kind = 0; words = 0; width = 1; end
@@ -2138,13 +2138,13 @@
       2002: begin unit = 10; kind = 0; words = 0; width = 1; end
       2003: begin unit = 10; kind = 0; words = 0; width = 1; end
       2004: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2005: begin unit = 10; kind = 0; words = 0; width = 12; end
-      2006: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2007: begin unit = 10; kind = 0; words = 0; width = 15; end
-      2008: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2009: begin unit = 10; kind = 0; words = 0; width = 15; end
-      2010: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2011: begin unit = 10; kind = 0; words = 0; width = 4; end
+      2005: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2006: begin unit = 10; kind = 0; words = 0; width = 12; end
+      2007: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2008: begin unit = 10; kind = 0; words = 0; width = 15; end
+      2009: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2010: begin unit = 10; kind = 0; words = 0; width = 15; end
+      2011: begin unit = 10; kind = 0; words = 0; width = 1; end
       2012: begin unit = 10; kind = 0; words = 0; width = 4; end
       2013: begin unit = 10; kind = 0; words = 0; width = 4; end
       2014: begin unit = 10; kind = 0; words = 0; width = 4; end
@@ -2154,66 +2154,66 @@
       2018: begin unit = 10; kind = 0; words = 0; width = 4; end
       2019: begin unit = 10; kind = 0; words = 0; width = 4; end
       2020: begin unit = 10; kind = 0; words = 0; width = 4; end
-      2021: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2022: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2021: begin unit = 10; kind = 0; words = 0; width = 4; end
+      2022: begin unit = 10; kind = 0; words = 0; width = 32; end
       2023: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2024: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2024: begin unit = 10; kind = 0; words = 0; width = 1; end
       2025: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2026: begin unit = 10; kind = 0; words = 0; width = 8; end
-      2027: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2028: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2029: begin unit = 10; kind = 0; words = 0; width = 12; end
-      2030: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2031: begin unit = 10; kind = 0; words = 0; width = 8; end
-      2032: begin unit = 10; kind = 0; words = 0; width = 13; end
-      2033: begin unit = 10; kind = 0; words = 0; width = 16; end
-      2034: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2035: begin unit = 10; kind = 0; words = 0; width = 16; end
-      2036: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2037: begin unit = 10; kind = 0; words = 0; width = 16; end
-      2038: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2039: begin unit = 10; kind = 0; words = 0; width = 16; end
-      2040: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2041: begin unit = 10; kind = 0; words = 0; width = 16; end
-      2042: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2026: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2027: begin unit = 10; kind = 0; words = 0; width = 8; end
+      2028: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2029: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2030: begin unit = 10; kind = 0; words = 0; width = 12; end
+      2031: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2032: begin unit = 10; kind = 0; words = 0; width = 8; end
+      2033: begin unit = 10; kind = 0; words = 0; width = 13; end
+      2034: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2035: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2036: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2037: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2038: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2039: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2040: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2041: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2042: begin unit = 10; kind = 0; words = 0; width = 16; end
       2043: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2044: begin unit = 10; kind = 0; words = 0; width = 16; end
-      2045: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2046: begin unit = 10; kind = 0; words = 0; width = 16; end
-      2047: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2048: begin unit = 10; kind = 0; words = 0; width = 14; end
-      2049: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2044: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2045: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2046: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2047: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2048: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2049: begin unit = 10; kind = 0; words = 0; width = 14; end
       2050: begin unit = 10; kind = 0; words = 0; width = 16; end
-      2051: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2052: begin unit = 10; kind = 0; words = 0; width = 8; end
-      2053: begin unit = 10; kind = 0; words = 0; width = 12; end
-      2054: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2055: begin unit = 10; kind = 0; words = 0; width = 7; end
-      2056: begin unit = 10; kind = 0; words = 0; width = 3; end
-      2057: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2058: begin unit = 10; kind = 0; words = 0; width = 8; end
-      2059: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2051: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2052: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2053: begin unit = 10; kind = 0; words = 0; width = 8; end
+      2054: begin unit = 10; kind = 0; words = 0; width = 12; end
+      2055: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2056: begin unit = 10; kind = 0; words = 0; width = 7; end
+      2057: begin unit = 10; kind = 0; words = 0; width = 3; end
+      2058: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2059: begin unit = 10; kind = 0; words = 0; width = 8; end
       2060: begin unit = 10; kind = 0; words = 0; width = 1; end
       2061: begin unit = 10; kind = 0; words = 0; width = 1; end
       2062: begin unit = 10; kind = 0; words = 0; width = 1; end
       2063: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2064: begin unit = 10; kind = 0; words = 0; width = 8; end
+      2064: begin unit = 10; kind = 0; words = 0; width = 1; end
       2065: begin unit = 10; kind = 0; words = 0; width = 8; end
-      2066: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2066: begin unit = 10; kind = 0; words = 0; width = 8; end
       2067: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2068: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2069: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2070: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2071: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2068: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2069: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2070: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2071: begin unit = 10; kind = 0; words = 0; width = 32; end
       2072: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2073: begin unit = 10; kind = 0; words = 0; width = 16; end
-      2074: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2075: begin unit = 10; kind = 0; words = 0; width = 14; end
-      2076: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2077: begin unit = 10; kind = 1; words = 0; width = 1; end
+      2073: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2074: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2075: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2076: begin unit = 10; kind = 0; words = 0; width = 14; end
+      2077: begin unit = 10; kind = 0; words = 0; width = 1; end
       2078: begin unit = 10; kind = 1; words = 0; width = 1; end
       2079: begin unit = 10; kind = 1; words = 0; width = 1; end
-      2080: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2080: begin unit = 10; kind = 1; words = 0; width = 1; end
       2081: begin unit = 10; kind = 0; words = 0; width = 1; end
       2082: begin unit = 10; kind = 0; words = 0; width = 1; end
       2083: begin unit = 10; kind = 0; words = 0; width = 1; end
@@ -2223,13 +2223,13 @@
       2087: begin unit = 10; kind = 0; words = 0; width = 1; end
       2088: begin unit = 10; kind = 0; words = 0; width = 1; end
       2089: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2090: begin unit = 10; kind = 0; words = 0; width = 12; end
-      2091: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2092: begin unit = 10; kind = 0; words = 0; width = 15; end
-      2093: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2094: begin unit = 10; kind = 0; words = 0; width = 15; end
-      2095: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2096: begin unit = 10; kind = 0; words = 0; width = 4; end
+      2090: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2091: begin unit = 10; kind = 0; words = 0; width = 12; end
+      2092: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2093: begin unit = 10; kind = 0; words = 0; width = 15; end
+      2094: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2095: begin unit = 10; kind = 0; words = 0; width = 15; end
+      2096: begin unit = 10; kind = 0; words = 0; width = 1; end
       2097: begin unit = 10; kind = 0; words = 0; width = 4; end
       2098: begin unit = 10; kind = 0; words = 0; width = 4; end
       2099: begin unit = 10; kind = 0; words = 0; width = 4; end
@@ -2239,96 +2239,97 @@
       2103: begin unit = 10; kind = 0; words = 0; width = 4; end
       2104: begin unit = 10; kind = 0; words = 0; width = 4; end
       2105: begin unit = 10; kind = 0; words = 0; width = 4; end
-      2106: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2107: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2106: begin unit = 10; kind = 0; words = 0; width = 4; end
+      2107: begin unit = 10; kind = 0; words = 0; width = 32; end
       2108: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2109: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2109: begin unit = 10; kind = 0; words = 0; width = 1; end
       2110: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2111: begin unit = 10; kind = 0; words = 0; width = 8; end
-      2112: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2113: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2114: begin unit = 10; kind = 0; words = 0; width = 12; end
-      2115: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2116: begin unit = 10; kind = 0; words = 0; width = 8; end
-      2117: begin unit = 10; kind = 0; words = 0; width = 13; end
-      2118: begin unit = 10; kind = 0; words = 0; width = 16; end
-      2119: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2120: begin unit = 10; kind = 0; words = 0; width = 16; end
-      2121: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2122: begin unit = 10; kind = 0; words = 0; width = 16; end
-      2123: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2124: begin unit = 10; kind = 0; words = 0; width = 16; end
-      2125: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2126: begin unit = 10; kind = 0; words = 0; width = 16; end
-      2127: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2111: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2112: begin unit = 10; kind = 0; words = 0; width = 8; end
+      2113: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2114: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2115: begin unit = 10; kind = 0; words = 0; width = 12; end
+      2116: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2117: begin unit = 10; kind = 0; words = 0; width = 8; end
+      2118: begin unit = 10; kind = 0; words = 0; width = 13; end
+      2119: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2120: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2121: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2122: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2123: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2124: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2125: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2126: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2127: begin unit = 10; kind = 0; words = 0; width = 16; end
       2128: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2129: begin unit = 10; kind = 0; words = 0; width = 16; end
-      2130: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2131: begin unit = 10; kind = 0; words = 0; width = 16; end
-      2132: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2133: begin unit = 10; kind = 0; words = 0; width = 14; end
-      2134: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2129: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2130: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2131: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2132: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2133: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2134: begin unit = 10; kind = 0; words = 0; width = 14; end
       2135: begin unit = 10; kind = 0; words = 0; width = 16; end
-      2136: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2137: begin unit = 10; kind = 0; words = 0; width = 8; end
-      2138: begin unit = 10; kind = 0; words = 0; width = 12; end
-      2139: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2140: begin unit = 10; kind = 0; words = 0; width = 7; end
-      2141: begin unit = 10; kind = 0; words = 0; width = 3; end
-      2142: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2143: begin unit = 10; kind = 0; words = 0; width = 8; end
-      2144: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2136: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2137: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2138: begin unit = 10; kind = 0; words = 0; width = 8; end
+      2139: begin unit = 10; kind = 0; words = 0; width = 12; end
+      2140: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2141: begin unit = 10; kind = 0; words = 0; width = 7; end
+      2142: begin unit = 10; kind = 0; words = 0; width = 3; end
+      2143: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2144: begin unit = 10; kind = 0; words = 0; width = 8; end
       2145: begin unit = 10; kind = 0; words = 0; width = 1; end
       2146: begin unit = 10; kind = 0; words = 0; width = 1; end
       2147: begin unit = 10; kind = 0; words = 0; width = 1; end
       2148: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2149: begin unit = 10; kind = 0; words = 0; width = 8; end
+      2149: begin unit = 10; kind = 0; words = 0; width = 1; end
       2150: begin unit = 10; kind = 0; words = 0; width = 8; end
-      2151: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2151: begin unit = 10; kind = 0; words = 0; width = 8; end
       2152: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2153: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2154: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2155: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2156: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2153: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2154: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2155: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2156: begin unit = 10; kind = 0; words = 0; width = 32; end
       2157: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2158: begin unit = 10; kind = 0; words = 0; width = 16; end
-      2159: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2160: begin unit = 10; kind = 0; words = 0; width = 14; end
-      2161: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2162: begin unit = 10; kind = 1; words = 0; width = 1; end
+      2158: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2159: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2160: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2161: begin unit = 10; kind = 0; words = 0; width = 14; end
+      2162: begin unit = 10; kind = 0; words = 0; width = 1; end
       2163: begin unit = 10; kind = 1; words = 0; width = 1; end
       2164: begin unit = 10; kind = 1; words = 0; width = 1; end
-      2165: begin unit = 10; kind = 1; words = 0; width = 800; end
+      2165: begin unit = 10; kind = 1; words = 0; width = 1; end
       2166: begin unit = 10; kind = 1; words = 0; width = 800; end
       2167: begin unit = 10; kind = 1; words = 0; width = 800; end
-      2168: begin unit = 10; kind = 1; words = 0; width = 100; end
+      2168: begin unit = 10; kind = 1; words = 0; width = 800; end
       2169: begin unit = 10; kind = 1; words = 0; width = 100; end
       2170: begin unit = 10; kind = 1; words = 0; width = 100; end
-      2171: begin unit = 10; kind = 1; words = 0; width = 14; end
+      2171: begin unit = 10; kind = 1; words = 0; width = 100; end
       2172: begin unit = 10; kind = 1; words = 0; width = 14; end
       2173: begin unit = 10; kind = 1; words = 0; width = 14; end
-      2174: begin unit = 10; kind = 1; words = 0; width = 417; end
+      2174: begin unit = 10; kind = 1; words = 0; width = 14; end
       2175: begin unit = 10; kind = 1; words = 0; width = 417; end
       2176: begin unit = 10; kind = 1; words = 0; width = 417; end
-      2177: begin unit = 10; kind = 1; words = 0; width = 4; end
+      2177: begin unit = 10; kind = 1; words = 0; width = 417; end
       2178: begin unit = 10; kind = 1; words = 0; width = 4; end
       2179: begin unit = 10; kind = 1; words = 0; width = 4; end
-      2180: begin unit = 10; kind = 1; words = 0; width = 1; end
+      2180: begin unit = 10; kind = 1; words = 0; width = 4; end
       2181: begin unit = 10; kind = 1; words = 0; width = 1; end
       2182: begin unit = 10; kind = 1; words = 0; width = 1; end
-      2183: begin unit = 10; kind = 0; words = 0; width = 14; end
-      2184: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2183: begin unit = 10; kind = 1; words = 0; width = 1; end
+      2184: begin unit = 10; kind = 0; words = 0; width = 14; end
       2185: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2186: begin unit = 10; kind = 0; words = 0; width = 14; end
-      2187: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2186: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2187: begin unit = 10; kind = 0; words = 0; width = 14; end
       2188: begin unit = 10; kind = 0; words = 0; width = 1; end
       2189: begin unit = 10; kind = 0; words = 0; width = 1; end
       2190: begin unit = 10; kind = 0; words = 0; width = 1; end
       2191: begin unit = 10; kind = 0; words = 0; width = 1; end
       2192: begin unit = 10; kind = 0; words = 0; width = 1; end
       2193: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2194: begin unit = 10; kind = 0; words = 0; width = 4; end
-      2195: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2194: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2195: begin unit = 10; kind = 0; words = 0; width = 4; end
+      2196: begin unit = 10; kind = 0; words = 0; width = 1; end
       default: begin unit = 0; kind = 0; words = 0; width = 0; end
     endcase
   endfunction
@@ -4063,474 +4064,475 @@
       1725: return "u_formatter.u_sender.crc";
       1726: return "u_formatter.u_sender.crc_sent";
       1727: return "u_formatter.u_sender.dbe_count";
-      1728: return "u_formatter.u_sender.fault";
-      1729: return "u_formatter.u_sender.fault_parity";
-      1730: return "u_formatter.u_sender.fifo_count";
-      1731: return "u_formatter.u_sender.fifo_mem";
-      1732: return "u_formatter.u_sender.fifo_par";
-      1733: return "u_formatter.u_sender.fifo_rd";
-      1734: return "u_formatter.u_sender.fifo_wr";
-      1735: return "u_formatter.u_sender.first_dbe_bunch";
-      1736: return "u_formatter.u_sender.first_dbe_valid";
-      1737: return "u_formatter.u_sender.geometry_par";
-      1738: return "u_formatter.u_sender.header_par_q";
-      1739: return "u_formatter.u_sender.header_q";
-      1740: return "u_formatter.u_sender.idx";
-      1741: return "u_formatter.u_sender.idx_par";
-      1742: return "u_formatter.u_sender.integral_par_q";
-      1743: return "u_formatter.u_sender.integral_parity";
-      1744: return "u_formatter.u_sender.integral_q";
-      1745: return "u_formatter.u_sender.length_q";
-      1746: return "u_formatter.u_sender.m_axis_tdata";
-      1747: return "u_formatter.u_sender.m_axis_tlast";
-      1748: return "u_formatter.u_sender.m_axis_tvalid";
-      1749: return "u_formatter.u_sender.record_bad";
-      1750: return "u_formatter.u_sender.reserved";
-      1751: return "u_formatter.u_sender.reserved_par";
-      1752: return "u_formatter.u_sender.sbe_count";
-      1753: return "u_formatter.u_sender.section";
-      1754: return "u_formatter.u_sender.trailer_par";
-      1755: return "u_formatter.u_sender.u_aux_hold_ok.g_copy[0].u_copy.state";
-      1756: return "u_formatter.u_sender.u_aux_hold_ok.g_copy[1].u_copy.state";
-      1757: return "u_formatter.u_sender.u_aux_hold_ok.g_copy[2].u_copy.state";
-      1758: return "u_formatter.u_sender.u_desc.g_copy[0].u_copy.state";
-      1759: return "u_formatter.u_sender.u_desc.g_copy[1].u_copy.state";
-      1760: return "u_formatter.u_sender.u_desc.g_copy[2].u_copy.state";
-      1761: return "u_formatter.u_sender.u_record_state.g_copy[0].u_copy.state";
-      1762: return "u_formatter.u_sender.u_record_state.g_copy[1].u_copy.state";
-      1763: return "u_formatter.u_sender.u_record_state.g_copy[2].u_copy.state";
-      1764: return "u_formatter.u_sender.u_word_copy.state";
-      1765: return "u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state";
-      1766: return "u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state";
-      1767: return "u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state";
-      1768: return "u_formatter.u_sender.untrusted_par_q";
-      1769: return "u_formatter.u_sender.untrusted_q";
-      1770: return "u_formatter.u_sender.untrusted_words";
-      1771: return "u_formatter.u_sender.word_q";
-      1772: return "u_formatter.u_skip.addend_par_q";
-      1773: return "u_formatter.u_skip.addend_q";
-      1774: return "u_formatter.u_skip.changed_q";
-      1775: return "u_formatter.u_skip.count";
-      1776: return "u_formatter.u_skip.err_q";
-      1777: return "u_formatter.u_skip.par_q";
-      1778: return "u_formatter.u_skip.serving_q";
-      1779: return "u_formatter.u_skip.u_count_copy.state";
-      1780: return "u_formatter.u_skip.u_pending.g_copy[0].u_copy.state";
-      1781: return "u_formatter.u_skip.u_pending.g_copy[1].u_copy.state";
-      1782: return "u_formatter.u_skip.u_pending.g_copy[2].u_copy.state";
-      1783: return "u_formatter.u_skip.value";
-      1784: return "u_formatter.u_skip.value_par";
-      1785: return "u_err_mgr.bist_acc_q.active";
-      1786: return "u_err_mgr.bist_acc_q.addr";
-      1787: return "u_err_mgr.bist_acc_q.ce";
-      1788: return "u_err_mgr.bist_acc_q.check";
-      1789: return "u_err_mgr.bist_acc_q.clear";
-      1790: return "u_err_mgr.bist_acc_q.data";
-      1791: return "u_err_mgr.bist_acc_q.expect_bit";
-      1792: return "u_err_mgr.bist_acc_q.we";
-      1793: return "u_err_mgr.bist_aux_q.active";
-      1794: return "u_err_mgr.bist_aux_q.addr";
-      1795: return "u_err_mgr.bist_aux_q.ce";
-      1796: return "u_err_mgr.bist_aux_q.check";
-      1797: return "u_err_mgr.bist_aux_q.clear";
-      1798: return "u_err_mgr.bist_aux_q.data";
-      1799: return "u_err_mgr.bist_aux_q.expect_bit";
-      1800: return "u_err_mgr.bist_aux_q.we";
-      1801: return "u_err_mgr.bist_fmt_q.active";
-      1802: return "u_err_mgr.bist_fmt_q.addr";
-      1803: return "u_err_mgr.bist_fmt_q.ce";
-      1804: return "u_err_mgr.bist_fmt_q.check";
-      1805: return "u_err_mgr.bist_fmt_q.clear";
-      1806: return "u_err_mgr.bist_fmt_q.data";
-      1807: return "u_err_mgr.bist_fmt_q.expect_bit";
-      1808: return "u_err_mgr.bist_fmt_q.we";
-      1809: return "u_err_mgr.bist_prx_q.active";
-      1810: return "u_err_mgr.bist_prx_q.addr";
-      1811: return "u_err_mgr.bist_prx_q.ce";
-      1812: return "u_err_mgr.bist_prx_q.check";
-      1813: return "u_err_mgr.bist_prx_q.clear";
-      1814: return "u_err_mgr.bist_prx_q.data";
-      1815: return "u_err_mgr.bist_prx_q.expect_bit";
-      1816: return "u_err_mgr.bist_prx_q.we";
-      1817: return "u_err_mgr.bist_rf_q.active";
-      1818: return "u_err_mgr.bist_rf_q.addr";
-      1819: return "u_err_mgr.bist_rf_q.ce";
-      1820: return "u_err_mgr.bist_rf_q.check";
-      1821: return "u_err_mgr.bist_rf_q.clear";
-      1822: return "u_err_mgr.bist_rf_q.data";
-      1823: return "u_err_mgr.bist_rf_q.expect_bit";
-      1824: return "u_err_mgr.bist_rf_q.we";
-      1825: return "u_err_mgr.g_map[0].u_map.found_par_q";
-      1826: return "u_err_mgr.g_map[0].u_map.found_q.any_ag_parity";
-      1827: return "u_err_mgr.g_map[0].u_map.found_q.any_early";
-      1828: return "u_err_mgr.g_map[0].u_map.found_q.any_jump";
-      1829: return "u_err_mgr.g_map[0].u_map.found_q.any_late";
-      1830: return "u_err_mgr.g_map[0].u_map.found_q.any_missing";
-      1831: return "u_err_mgr.g_map[0].u_map.found_q.any_parity";
-      1832: return "u_err_mgr.g_map[0].u_map.found_q.any_strobe";
-      1833: return "u_err_mgr.g_map[0].u_map.found_q.any_timeout";
-      1834: return "u_err_mgr.g_map[0].u_map.found_q.any_uncertain";
-      1835: return "u_err_mgr.g_map[0].u_map.found_q.aux_a";
-      1836: return "u_err_mgr.g_map[0].u_map.found_q.aux_seen";
-      1837: return "u_err_mgr.g_map[0].u_map.found_q.excl_a";
-      1838: return "u_err_mgr.g_map[0].u_map.found_q.excl_seen";
-      1839: return "u_err_mgr.g_map[0].u_map.found_q.hist_a";
-      1840: return "u_err_mgr.g_map[0].u_map.found_q.hist_seen";
-      1841: return "u_err_mgr.g_map[0].u_map.found_q.inc_aux_dbe";
-      1842: return "u_err_mgr.g_map[0].u_map.found_q.inc_aux_sbe";
-      1843: return "u_err_mgr.g_map[0].u_map.found_q.inc_bcr";
-      1844: return "u_err_mgr.g_map[0].u_map.found_q.inc_coef";
-      1845: return "u_err_mgr.g_map[0].u_map.found_q.inc_excluded";
-      1846: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe";
-      1847: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe";
-      1848: return "u_err_mgr.g_map[0].u_map.found_q.inc_saturated";
-      1849: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe";
-      1850: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe";
-      1851: return "u_err_mgr.g_map[0].u_map.found_q.jump_b";
-      1852: return "u_err_mgr.g_map[0].u_map.found_q.jump_seen";
-      1853: return "u_err_mgr.g_map[0].u_map.found_q.open";
-      1854: return "u_err_mgr.g_map[0].u_map.found_q.open_nibble";
-      1855: return "u_err_mgr.g_map[0].u_map.found_q.open_orbit";
-      1856: return "u_err_mgr.g_map[0].u_map.found_q.port_or";
-      1857: return "u_err_mgr.g_map[0].u_map.found_q.scan_a";
-      1858: return "u_err_mgr.g_map[0].u_map.found_q.scan_seen";
-      1859: return "u_err_mgr.g_map[0].u_map.found_q.slot_a";
-      1860: return "u_err_mgr.g_map[0].u_map.found_q.slot_seen";
-      1861: return "u_err_mgr.g_map[0].u_map.found_q.tag_or";
-      1862: return "u_err_mgr.g_map[0].u_map.map_par";
-      1863: return "u_err_mgr.g_map[0].u_map.map_q.aux_dbe";
-      1864: return "u_err_mgr.g_map[0].u_map.map_q.aux_first";
-      1865: return "u_err_mgr.g_map[0].u_map.map_q.aux_sbe";
-      1866: return "u_err_mgr.g_map[0].u_map.map_q.excl_first";
-      1867: return "u_err_mgr.g_map[0].u_map.map_q.excluded";
-      1868: return "u_err_mgr.g_map[0].u_map.map_q.first_orbit";
-      1869: return "u_err_mgr.g_map[0].u_map.map_q.hist_dbe";
-      1870: return "u_err_mgr.g_map[0].u_map.map_q.hist_first";
-      1871: return "u_err_mgr.g_map[0].u_map.map_q.hist_sbe";
-      1872: return "u_err_mgr.g_map[0].u_map.map_q.jump_pos";
-      1873: return "u_err_mgr.g_map[0].u_map.map_q.nibble";
-      1874: return "u_err_mgr.g_map[0].u_map.map_q.saturated";
-      1875: return "u_err_mgr.g_map[0].u_map.map_q.scan.scan";
-      1876: return "u_err_mgr.g_map[0].u_map.map_q.scan.step";
-      1877: return "u_err_mgr.g_map[0].u_map.map_q.scan.uncertain";
-      1878: return "u_err_mgr.g_map[0].u_map.map_q.scan.zero";
-      1879: return "u_err_mgr.g_map[0].u_map.map_q.slot_dbe";
-      1880: return "u_err_mgr.g_map[0].u_map.map_q.slot_sbe";
-      1881: return "u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity";
-      1882: return "u_err_mgr.g_map[0].u_map.map_q.w14.coef_events";
-      1883: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch";
-      1884: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid";
-      1885: return "u_err_mgr.g_map[0].u_map.map_q.w14.reserved";
-      1886: return "u_err_mgr.g_map[0].u_map.map_q.w14.spare";
-      1887: return "u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid";
-      1888: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count";
-      1889: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early";
-      1890: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump";
-      1891: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late";
-      1892: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing";
-      1893: return "u_err_mgr.g_map[0].u_map.map_q.w7.parity";
-      1894: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_flags";
-      1895: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags";
-      1896: return "u_err_mgr.g_map[0].u_map.map_q.w7.strobe";
-      1897: return "u_err_mgr.g_map[0].u_map.map_q.w7.timeout";
-      1898: return "u_err_mgr.g_map[0].u_map.reopen_store.nibble";
-      1899: return "u_err_mgr.g_map[0].u_map.reopen_store.nibble_par";
-      1900: return "u_err_mgr.g_map[0].u_map.reopen_store.orbit";
-      1901: return "u_err_mgr.g_map[0].u_map.reopen_store.orbit_par";
-      1902: return "u_err_mgr.g_map[0].u_map.reopen_store.scan.scan";
-      1903: return "u_err_mgr.g_map[0].u_map.reopen_store.scan.step";
-      1904: return "u_err_mgr.g_map[0].u_map.reopen_store.scan.uncertain";
-      1905: return "u_err_mgr.g_map[0].u_map.reopen_store.scan.zero";
-      1906: return "u_err_mgr.g_map[0].u_map.reopen_store.scan_par";
-      1907: return "u_err_mgr.g_map[0].u_map.u_reopen.g_copy[0].u_copy.state";
-      1908: return "u_err_mgr.g_map[0].u_map.u_reopen.g_copy[1].u_copy.state";
-      1909: return "u_err_mgr.g_map[0].u_map.u_reopen.g_copy[2].u_copy.state";
-      1910: return "u_err_mgr.g_map[1].u_map.found_par_q";
-      1911: return "u_err_mgr.g_map[1].u_map.found_q.any_ag_parity";
-      1912: return "u_err_mgr.g_map[1].u_map.found_q.any_early";
-      1913: return "u_err_mgr.g_map[1].u_map.found_q.any_jump";
-      1914: return "u_err_mgr.g_map[1].u_map.found_q.any_late";
-      1915: return "u_err_mgr.g_map[1].u_map.found_q.any_missing";
-      1916: return "u_err_mgr.g_map[1].u_map.found_q.any_parity";
-      1917: return "u_err_mgr.g_map[1].u_map.found_q.any_strobe";
-      1918: return "u_err_mgr.g_map[1].u_map.found_q.any_timeout";
-      1919: return "u_err_mgr.g_map[1].u_map.found_q.any_uncertain";
-      1920: return "u_err_mgr.g_map[1].u_map.found_q.aux_a";
-      1921: return "u_err_mgr.g_map[1].u_map.found_q.aux_seen";
-      1922: return "u_err_mgr.g_map[1].u_map.found_q.excl_a";
-      1923: return "u_err_mgr.g_map[1].u_map.found_q.excl_seen";
-      1924: return "u_err_mgr.g_map[1].u_map.found_q.hist_a";
-      1925: return "u_err_mgr.g_map[1].u_map.found_q.hist_seen";
-      1926: return "u_err_mgr.g_map[1].u_map.found_q.inc_aux_dbe";
-      1927: return "u_err_mgr.g_map[1].u_map.found_q.inc_aux_sbe";
-      1928: return "u_err_mgr.g_map[1].u_map.found_q.inc_bcr";
-      1929: return "u_err_mgr.g_map[1].u_map.found_q.inc_coef";
-      1930: return "u_err_mgr.g_map[1].u_map.found_q.inc_excluded";
-      1931: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe";
-      1932: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe";
-      1933: return "u_err_mgr.g_map[1].u_map.found_q.inc_saturated";
-      1934: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe";
-      1935: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe";
-      1936: return "u_err_mgr.g_map[1].u_map.found_q.jump_b";
-      1937: return "u_err_mgr.g_map[1].u_map.found_q.jump_seen";
-      1938: return "u_err_mgr.g_map[1].u_map.found_q.open";
-      1939: return "u_err_mgr.g_map[1].u_map.found_q.open_nibble";
-      1940: return "u_err_mgr.g_map[1].u_map.found_q.open_orbit";
-      1941: return "u_err_mgr.g_map[1].u_map.found_q.port_or";
-      1942: return "u_err_mgr.g_map[1].u_map.found_q.scan_a";
-      1943: return "u_err_mgr.g_map[1].u_map.found_q.scan_seen";
-      1944: return "u_err_mgr.g_map[1].u_map.found_q.slot_a";
-      1945: return "u_err_mgr.g_map[1].u_map.found_q.slot_seen";
-      1946: return "u_err_mgr.g_map[1].u_map.found_q.tag_or";
-      1947: return "u_err_mgr.g_map[1].u_map.map_par";
-      1948: return "u_err_mgr.g_map[1].u_map.map_q.aux_dbe";
-      1949: return "u_err_mgr.g_map[1].u_map.map_q.aux_first";
-      1950: return "u_err_mgr.g_map[1].u_map.map_q.aux_sbe";
-      1951: return "u_err_mgr.g_map[1].u_map.map_q.excl_first";
-      1952: return "u_err_mgr.g_map[1].u_map.map_q.excluded";
-      1953: return "u_err_mgr.g_map[1].u_map.map_q.first_orbit";
-      1954: return "u_err_mgr.g_map[1].u_map.map_q.hist_dbe";
-      1955: return "u_err_mgr.g_map[1].u_map.map_q.hist_first";
-      1956: return "u_err_mgr.g_map[1].u_map.map_q.hist_sbe";
-      1957: return "u_err_mgr.g_map[1].u_map.map_q.jump_pos";
-      1958: return "u_err_mgr.g_map[1].u_map.map_q.nibble";
-      1959: return "u_err_mgr.g_map[1].u_map.map_q.saturated";
-      1960: return "u_err_mgr.g_map[1].u_map.map_q.scan.scan";
-      1961: return "u_err_mgr.g_map[1].u_map.map_q.scan.step";
-      1962: return "u_err_mgr.g_map[1].u_map.map_q.scan.uncertain";
-      1963: return "u_err_mgr.g_map[1].u_map.map_q.scan.zero";
-      1964: return "u_err_mgr.g_map[1].u_map.map_q.slot_dbe";
-      1965: return "u_err_mgr.g_map[1].u_map.map_q.slot_sbe";
-      1966: return "u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity";
-      1967: return "u_err_mgr.g_map[1].u_map.map_q.w14.coef_events";
-      1968: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch";
-      1969: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid";
-      1970: return "u_err_mgr.g_map[1].u_map.map_q.w14.reserved";
-      1971: return "u_err_mgr.g_map[1].u_map.map_q.w14.spare";
-      1972: return "u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid";
-      1973: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count";
-      1974: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early";
-      1975: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump";
-      1976: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late";
-      1977: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing";
-      1978: return "u_err_mgr.g_map[1].u_map.map_q.w7.parity";
-      1979: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_flags";
-      1980: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags";
-      1981: return "u_err_mgr.g_map[1].u_map.map_q.w7.strobe";
-      1982: return "u_err_mgr.g_map[1].u_map.map_q.w7.timeout";
-      1983: return "u_err_mgr.g_map[1].u_map.reopen_store.nibble";
-      1984: return "u_err_mgr.g_map[1].u_map.reopen_store.nibble_par";
-      1985: return "u_err_mgr.g_map[1].u_map.reopen_store.orbit";
-      1986: return "u_err_mgr.g_map[1].u_map.reopen_store.orbit_par";
-      1987: return "u_err_mgr.g_map[1].u_map.reopen_store.scan.scan";
-      1988: return "u_err_mgr.g_map[1].u_map.reopen_store.scan.step";
-      1989: return "u_err_mgr.g_map[1].u_map.reopen_store.scan.uncertain";
-      1990: return "u_err_mgr.g_map[1].u_map.reopen_store.scan.zero";
-      1991: return "u_err_mgr.g_map[1].u_map.reopen_store.scan_par";
-      1992: return "u_err_mgr.g_map[1].u_map.u_reopen.g_copy[0].u_copy.state";
-      1993: return "u_err_mgr.g_map[1].u_map.u_reopen.g_copy[1].u_copy.state";
-      1994: return "u_err_mgr.g_map[1].u_map.u_reopen.g_copy[2].u_copy.state";
-      1995: return "u_err_mgr.g_map[2].u_map.found_par_q";
-      1996: return "u_err_mgr.g_map[2].u_map.found_q.any_ag_parity";
-      1997: return "u_err_mgr.g_map[2].u_map.found_q.any_early";
-      1998: return "u_err_mgr.g_map[2].u_map.found_q.any_jump";
-      1999: return "u_err_mgr.g_map[2].u_map.found_q.any_late";
-      2000: return "u_err_mgr.g_map[2].u_map.found_q.any_missing";
-      2001: return "u_err_mgr.g_map[2].u_map.found_q.any_parity";
-      2002: return "u_err_mgr.g_map[2].u_map.found_q.any_strobe";
-      2003: return "u_err_mgr.g_map[2].u_map.found_q.any_timeout";
-      2004: return "u_err_mgr.g_map[2].u_map.found_q.any_uncertain";
-      2005: return "u_err_mgr.g_map[2].u_map.found_q.aux_a";
-      2006: return "u_err_mgr.g_map[2].u_map.found_q.aux_seen";
-      2007: return "u_err_mgr.g_map[2].u_map.found_q.excl_a";
-      2008: return "u_err_mgr.g_map[2].u_map.found_q.excl_seen";
-      2009: return "u_err_mgr.g_map[2].u_map.found_q.hist_a";
-      2010: return "u_err_mgr.g_map[2].u_map.found_q.hist_seen";
-      2011: return "u_err_mgr.g_map[2].u_map.found_q.inc_aux_dbe";
-      2012: return "u_err_mgr.g_map[2].u_map.found_q.inc_aux_sbe";
-      2013: return "u_err_mgr.g_map[2].u_map.found_q.inc_bcr";
-      2014: return "u_err_mgr.g_map[2].u_map.found_q.inc_coef";
-      2015: return "u_err_mgr.g_map[2].u_map.found_q.inc_excluded";
-      2016: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe";
-      2017: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe";
-      2018: return "u_err_mgr.g_map[2].u_map.found_q.inc_saturated";
-      2019: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe";
-      2020: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe";
-      2021: return "u_err_mgr.g_map[2].u_map.found_q.jump_b";
-      2022: return "u_err_mgr.g_map[2].u_map.found_q.jump_seen";
-      2023: return "u_err_mgr.g_map[2].u_map.found_q.open";
-      2024: return "u_err_mgr.g_map[2].u_map.found_q.open_nibble";
-      2025: return "u_err_mgr.g_map[2].u_map.found_q.open_orbit";
-      2026: return "u_err_mgr.g_map[2].u_map.found_q.port_or";
-      2027: return "u_err_mgr.g_map[2].u_map.found_q.scan_a";
-      2028: return "u_err_mgr.g_map[2].u_map.found_q.scan_seen";
-      2029: return "u_err_mgr.g_map[2].u_map.found_q.slot_a";
-      2030: return "u_err_mgr.g_map[2].u_map.found_q.slot_seen";
-      2031: return "u_err_mgr.g_map[2].u_map.found_q.tag_or";
-      2032: return "u_err_mgr.g_map[2].u_map.map_par";
-      2033: return "u_err_mgr.g_map[2].u_map.map_q.aux_dbe";
-      2034: return "u_err_mgr.g_map[2].u_map.map_q.aux_first";
-      2035: return "u_err_mgr.g_map[2].u_map.map_q.aux_sbe";
-      2036: return "u_err_mgr.g_map[2].u_map.map_q.excl_first";
-      2037: return "u_err_mgr.g_map[2].u_map.map_q.excluded";
-      2038: return "u_err_mgr.g_map[2].u_map.map_q.first_orbit";
-      2039: return "u_err_mgr.g_map[2].u_map.map_q.hist_dbe";
-      2040: return "u_err_mgr.g_map[2].u_map.map_q.hist_first";
-      2041: return "u_err_mgr.g_map[2].u_map.map_q.hist_sbe";
-      2042: return "u_err_mgr.g_map[2].u_map.map_q.jump_pos";
-      2043: return "u_err_mgr.g_map[2].u_map.map_q.nibble";
-      2044: return "u_err_mgr.g_map[2].u_map.map_q.saturated";
-      2045: return "u_err_mgr.g_map[2].u_map.map_q.scan.scan";
-      2046: return "u_err_mgr.g_map[2].u_map.map_q.scan.step";
-      2047: return "u_err_mgr.g_map[2].u_map.map_q.scan.uncertain";
-      2048: return "u_err_mgr.g_map[2].u_map.map_q.scan.zero";
-      2049: return "u_err_mgr.g_map[2].u_map.map_q.slot_dbe";
-      2050: return "u_err_mgr.g_map[2].u_map.map_q.slot_sbe";
-      2051: return "u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity";
-      2052: return "u_err_mgr.g_map[2].u_map.map_q.w14.coef_events";
-      2053: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch";
-      2054: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid";
-      2055: return "u_err_mgr.g_map[2].u_map.map_q.w14.reserved";
-      2056: return "u_err_mgr.g_map[2].u_map.map_q.w14.spare";
-      2057: return "u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid";
-      2058: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count";
-      2059: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early";
-      2060: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump";
-      2061: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late";
-      2062: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing";
-      2063: return "u_err_mgr.g_map[2].u_map.map_q.w7.parity";
-      2064: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_flags";
-      2065: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags";
-      2066: return "u_err_mgr.g_map[2].u_map.map_q.w7.strobe";
-      2067: return "u_err_mgr.g_map[2].u_map.map_q.w7.timeout";
-      2068: return "u_err_mgr.g_map[2].u_map.reopen_store.nibble";
-      2069: return "u_err_mgr.g_map[2].u_map.reopen_store.nibble_par";
-      2070: return "u_err_mgr.g_map[2].u_map.reopen_store.orbit";
-      2071: return "u_err_mgr.g_map[2].u_map.reopen_store.orbit_par";
-      2072: return "u_err_mgr.g_map[2].u_map.reopen_store.scan.scan";
-      2073: return "u_err_mgr.g_map[2].u_map.reopen_store.scan.step";
-      2074: return "u_err_mgr.g_map[2].u_map.reopen_store.scan.uncertain";
-      2075: return "u_err_mgr.g_map[2].u_map.reopen_store.scan.zero";
-      2076: return "u_err_mgr.g_map[2].u_map.reopen_store.scan_par";
-      2077: return "u_err_mgr.g_map[2].u_map.u_reopen.g_copy[0].u_copy.state";
-      2078: return "u_err_mgr.g_map[2].u_map.u_reopen.g_copy[1].u_copy.state";
-      2079: return "u_err_mgr.g_map[2].u_map.u_reopen.g_copy[2].u_copy.state";
-      2080: return "u_err_mgr.g_map[3].u_map.found_par_q";
-      2081: return "u_err_mgr.g_map[3].u_map.found_q.any_ag_parity";
-      2082: return "u_err_mgr.g_map[3].u_map.found_q.any_early";
-      2083: return "u_err_mgr.g_map[3].u_map.found_q.any_jump";
-      2084: return "u_err_mgr.g_map[3].u_map.found_q.any_late";
-      2085: return "u_err_mgr.g_map[3].u_map.found_q.any_missing";
-      2086: return "u_err_mgr.g_map[3].u_map.found_q.any_parity";
-      2087: return "u_err_mgr.g_map[3].u_map.found_q.any_strobe";
-      2088: return "u_err_mgr.g_map[3].u_map.found_q.any_timeout";
-      2089: return "u_err_mgr.g_map[3].u_map.found_q.any_uncertain";
-      2090: return "u_err_mgr.g_map[3].u_map.found_q.aux_a";
-      2091: return "u_err_mgr.g_map[3].u_map.found_q.aux_seen";
-      2092: return "u_err_mgr.g_map[3].u_map.found_q.excl_a";
-      2093: return "u_err_mgr.g_map[3].u_map.found_q.excl_seen";
-      2094: return "u_err_mgr.g_map[3].u_map.found_q.hist_a";
-      2095: return "u_err_mgr.g_map[3].u_map.found_q.hist_seen";
-      2096: return "u_err_mgr.g_map[3].u_map.found_q.inc_aux_dbe";
-      2097: return "u_err_mgr.g_map[3].u_map.found_q.inc_aux_sbe";
-      2098: return "u_err_mgr.g_map[3].u_map.found_q.inc_bcr";
-      2099: return "u_err_mgr.g_map[3].u_map.found_q.inc_coef";
-      2100: return "u_err_mgr.g_map[3].u_map.found_q.inc_excluded";
-      2101: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe";
-      2102: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe";
-      2103: return "u_err_mgr.g_map[3].u_map.found_q.inc_saturated";
-      2104: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe";
-      2105: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe";
-      2106: return "u_err_mgr.g_map[3].u_map.found_q.jump_b";
-      2107: return "u_err_mgr.g_map[3].u_map.found_q.jump_seen";
-      2108: return "u_err_mgr.g_map[3].u_map.found_q.open";
-      2109: return "u_err_mgr.g_map[3].u_map.found_q.open_nibble";
-      2110: return "u_err_mgr.g_map[3].u_map.found_q.open_orbit";
-      2111: return "u_err_mgr.g_map[3].u_map.found_q.port_or";
-      2112: return "u_err_mgr.g_map[3].u_map.found_q.scan_a";
-      2113: return "u_err_mgr.g_map[3].u_map.found_q.scan_seen";
-      2114: return "u_err_mgr.g_map[3].u_map.found_q.slot_a";
-      2115: return "u_err_mgr.g_map[3].u_map.found_q.slot_seen";
-      2116: return "u_err_mgr.g_map[3].u_map.found_q.tag_or";
-      2117: return "u_err_mgr.g_map[3].u_map.map_par";
-      2118: return "u_err_mgr.g_map[3].u_map.map_q.aux_dbe";
-      2119: return "u_err_mgr.g_map[3].u_map.map_q.aux_first";
-      2120: return "u_err_mgr.g_map[3].u_map.map_q.aux_sbe";
-      2121: return "u_err_mgr.g_map[3].u_map.map_q.excl_first";
-      2122: return "u_err_mgr.g_map[3].u_map.map_q.excluded";
-      2123: return "u_err_mgr.g_map[3].u_map.map_q.first_orbit";
-      2124: return "u_err_mgr.g_map[3].u_map.map_q.hist_dbe";
-      2125: return "u_err_mgr.g_map[3].u_map.map_q.hist_first";
-      2126: return "u_err_mgr.g_map[3].u_map.map_q.hist_sbe";
-      2127: return "u_err_mgr.g_map[3].u_map.map_q.jump_pos";
-      2128: return "u_err_mgr.g_map[3].u_map.map_q.nibble";
-      2129: return "u_err_mgr.g_map[3].u_map.map_q.saturated";
-      2130: return "u_err_mgr.g_map[3].u_map.map_q.scan.scan";
-      2131: return "u_err_mgr.g_map[3].u_map.map_q.scan.step";
-      2132: return "u_err_mgr.g_map[3].u_map.map_q.scan.uncertain";
-      2133: return "u_err_mgr.g_map[3].u_map.map_q.scan.zero";
-      2134: return "u_err_mgr.g_map[3].u_map.map_q.slot_dbe";
-      2135: return "u_err_mgr.g_map[3].u_map.map_q.slot_sbe";
-      2136: return "u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity";
-      2137: return "u_err_mgr.g_map[3].u_map.map_q.w14.coef_events";
-      2138: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch";
-      2139: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid";
-      2140: return "u_err_mgr.g_map[3].u_map.map_q.w14.reserved";
-      2141: return "u_err_mgr.g_map[3].u_map.map_q.w14.spare";
-      2142: return "u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid";
-      2143: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count";
-      2144: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early";
-      2145: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump";
-      2146: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late";
-      2147: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing";
-      2148: return "u_err_mgr.g_map[3].u_map.map_q.w7.parity";
-      2149: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_flags";
-      2150: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags";
-      2151: return "u_err_mgr.g_map[3].u_map.map_q.w7.strobe";
-      2152: return "u_err_mgr.g_map[3].u_map.map_q.w7.timeout";
-      2153: return "u_err_mgr.g_map[3].u_map.reopen_store.nibble";
-      2154: return "u_err_mgr.g_map[3].u_map.reopen_store.nibble_par";
-      2155: return "u_err_mgr.g_map[3].u_map.reopen_store.orbit";
-      2156: return "u_err_mgr.g_map[3].u_map.reopen_store.orbit_par";
-      2157: return "u_err_mgr.g_map[3].u_map.reopen_store.scan.scan";
-      2158: return "u_err_mgr.g_map[3].u_map.reopen_store.scan.step";
-      2159: return "u_err_mgr.g_map[3].u_map.reopen_store.scan.uncertain";
-      2160: return "u_err_mgr.g_map[3].u_map.reopen_store.scan.zero";
-      2161: return "u_err_mgr.g_map[3].u_map.reopen_store.scan_par";
-      2162: return "u_err_mgr.g_map[3].u_map.u_reopen.g_copy[0].u_copy.state";
-      2163: return "u_err_mgr.g_map[3].u_map.u_reopen.g_copy[1].u_copy.state";
-      2164: return "u_err_mgr.g_map[3].u_map.u_reopen.g_copy[2].u_copy.state";
-      2165: return "u_err_mgr.u_block_count.g_copy[0].u_copy.state";
-      2166: return "u_err_mgr.u_block_count.g_copy[1].u_copy.state";
-      2167: return "u_err_mgr.u_block_count.g_copy[2].u_copy.state";
-      2168: return "u_err_mgr.u_code_inc.g_copy[0].u_copy.state";
-      2169: return "u_err_mgr.u_code_inc.g_copy[1].u_copy.state";
-      2170: return "u_err_mgr.u_code_inc.g_copy[2].u_copy.state";
-      2171: return "u_err_mgr.u_control.g_copy[0].u_copy.state";
-      2172: return "u_err_mgr.u_control.g_copy[1].u_copy.state";
-      2173: return "u_err_mgr.u_control.g_copy[2].u_copy.state";
-      2174: return "u_err_mgr.u_handover.g_copy[0].u_copy.state";
-      2175: return "u_err_mgr.u_handover.g_copy[1].u_copy.state";
-      2176: return "u_err_mgr.u_handover.g_copy[2].u_copy.state";
-      2177: return "u_err_mgr.u_held.g_copy[0].u_copy.state";
-      2178: return "u_err_mgr.u_held.g_copy[1].u_copy.state";
-      2179: return "u_err_mgr.u_held.g_copy[2].u_copy.state";
-      2180: return "u_err_mgr.u_pending.g_copy[0].u_copy.state";
-      2181: return "u_err_mgr.u_pending.g_copy[1].u_copy.state";
-      2182: return "u_err_mgr.u_pending.g_copy[2].u_copy.state";
-      2183: return "u_err_mgr.u_selftest.addr";
-      2184: return "u_err_mgr.u_selftest.busy";
-      2185: return "u_err_mgr.u_selftest.cmd.active";
-      2186: return "u_err_mgr.u_selftest.cmd.addr";
-      2187: return "u_err_mgr.u_selftest.cmd.ce";
-      2188: return "u_err_mgr.u_selftest.cmd.check";
-      2189: return "u_err_mgr.u_selftest.cmd.clear";
-      2190: return "u_err_mgr.u_selftest.cmd.data";
-      2191: return "u_err_mgr.u_selftest.cmd.expect_bit";
-      2192: return "u_err_mgr.u_selftest.cmd.we";
-      2193: return "u_err_mgr.u_selftest.done";
-      2194: return "u_err_mgr.u_selftest.state";
-      2195: return "u_err_mgr.u_selftest.write_step";
+      1728: return "u_formatter.u_sender.fail_raised";
+      1729: return "u_formatter.u_sender.fault";
+      1730: return "u_formatter.u_sender.fault_parity";
+      1731: return "u_formatter.u_sender.fifo_count";
+      1732: return "u_formatter.u_sender.fifo_mem";
+      1733: return "u_formatter.u_sender.fifo_par";
+      1734: return "u_formatter.u_sender.fifo_rd";
+      1735: return "u_formatter.u_sender.fifo_wr";
+      1736: return "u_formatter.u_sender.first_dbe_bunch";
+      1737: return "u_formatter.u_sender.first_dbe_valid";
+      1738: return "u_formatter.u_sender.geometry_par";
+      1739: return "u_formatter.u_sender.header_par_q";
+      1740: return "u_formatter.u_sender.header_q";
+      1741: return "u_formatter.u_sender.idx";
+      1742: return "u_formatter.u_sender.idx_par";
+      1743: return "u_formatter.u_sender.integral_par_q";
+      1744: return "u_formatter.u_sender.integral_parity";
+      1745: return "u_formatter.u_sender.integral_q";
+      1746: return "u_formatter.u_sender.length_q";
+      1747: return "u_formatter.u_sender.m_axis_tdata";
+      1748: return "u_formatter.u_sender.m_axis_tlast";
+      1749: return "u_formatter.u_sender.m_axis_tvalid";
+      1750: return "u_formatter.u_sender.record_bad";
+      1751: return "u_formatter.u_sender.reserved";
+      1752: return "u_formatter.u_sender.reserved_par";
+      1753: return "u_formatter.u_sender.sbe_count";
+      1754: return "u_formatter.u_sender.section";
+      1755: return "u_formatter.u_sender.trailer_par";
+      1756: return "u_formatter.u_sender.u_aux_hold_ok.g_copy[0].u_copy.state";
+      1757: return "u_formatter.u_sender.u_aux_hold_ok.g_copy[1].u_copy.state";
+      1758: return "u_formatter.u_sender.u_aux_hold_ok.g_copy[2].u_copy.state";
+      1759: return "u_formatter.u_sender.u_desc.g_copy[0].u_copy.state";
+      1760: return "u_formatter.u_sender.u_desc.g_copy[1].u_copy.state";
+      1761: return "u_formatter.u_sender.u_desc.g_copy[2].u_copy.state";
+      1762: return "u_formatter.u_sender.u_record_state.g_copy[0].u_copy.state";
+      1763: return "u_formatter.u_sender.u_record_state.g_copy[1].u_copy.state";
+      1764: return "u_formatter.u_sender.u_record_state.g_copy[2].u_copy.state";
+      1765: return "u_formatter.u_sender.u_word_copy.state";
+      1766: return "u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state";
+      1767: return "u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state";
+      1768: return "u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state";
+      1769: return "u_formatter.u_sender.untrusted_par_q";
+      1770: return "u_formatter.u_sender.untrusted_q";
+      1771: return "u_formatter.u_sender.untrusted_words";
+      1772: return "u_formatter.u_sender.word_q";
+      1773: return "u_formatter.u_skip.addend_par_q";
+      1774: return "u_formatter.u_skip.addend_q";
+      1775: return "u_formatter.u_skip.changed_q";
+      1776: return "u_formatter.u_skip.count";
+      1777: return "u_formatter.u_skip.err_q";
+      1778: return "u_formatter.u_skip.par_q";
+      1779: return "u_formatter.u_skip.serving_q";
+      1780: return "u_formatter.u_skip.u_count_copy.state";
+      1781: return "u_formatter.u_skip.u_pending.g_copy[0].u_copy.state";
+      1782: return "u_formatter.u_skip.u_pending.g_copy[1].u_copy.state";
+      1783: return "u_formatter.u_skip.u_pending.g_copy[2].u_copy.state";
+      1784: return "u_formatter.u_skip.value";
+      1785: return "u_formatter.u_skip.value_par";
+      1786: return "u_err_mgr.bist_acc_q.active";
+      1787: return "u_err_mgr.bist_acc_q.addr";
+      1788: return "u_err_mgr.bist_acc_q.ce";
+      1789: return "u_err_mgr.bist_acc_q.check";
+      1790: return "u_err_mgr.bist_acc_q.clear";
+      1791: return "u_err_mgr.bist_acc_q.data";
+      1792: return "u_err_mgr.bist_acc_q.expect_bit";
+      1793: return "u_err_mgr.bist_acc_q.we";
+      1794: return "u_err_mgr.bist_aux_q.active";
+      1795: return "u_err_mgr.bist_aux_q.addr";
+      1796: return "u_err_mgr.bist_aux_q.ce";
+      1797: return "u_err_mgr.bist_aux_q.check";
+      1798: return "u_err_mgr.bist_aux_q.clear";
+      1799: return "u_err_mgr.bist_aux_q.data";
+      1800: return "u_err_mgr.bist_aux_q.expect_bit";
+      1801: return "u_err_mgr.bist_aux_q.we";
+      1802: return "u_err_mgr.bist_fmt_q.active";
+      1803: return "u_err_mgr.bist_fmt_q.addr";
+      1804: return "u_err_mgr.bist_fmt_q.ce";
+      1805: return "u_err_mgr.bist_fmt_q.check";
+      1806: return "u_err_mgr.bist_fmt_q.clear";
+      1807: return "u_err_mgr.bist_fmt_q.data";
+      1808: return "u_err_mgr.bist_fmt_q.expect_bit";
+      1809: return "u_err_mgr.bist_fmt_q.we";
+      1810: return "u_err_mgr.bist_prx_q.active";
+      1811: return "u_err_mgr.bist_prx_q.addr";
+      1812: return "u_err_mgr.bist_prx_q.ce";
+      1813: return "u_err_mgr.bist_prx_q.check";
+      1814: return "u_err_mgr.bist_prx_q.clear";
+      1815: return "u_err_mgr.bist_prx_q.data";
+      1816: return "u_err_mgr.bist_prx_q.expect_bit";
+      1817: return "u_err_mgr.bist_prx_q.we";
+      1818: return "u_err_mgr.bist_rf_q.active";
+      1819: return "u_err_mgr.bist_rf_q.addr";
+      1820: return "u_err_mgr.bist_rf_q.ce";
+      1821: return "u_err_mgr.bist_rf_q.check";
+      1822: return "u_err_mgr.bist_rf_q.clear";
+      1823: return "u_err_mgr.bist_rf_q.data";
+      1824: return "u_err_mgr.bist_rf_q.expect_bit";
+      1825: return "u_err_mgr.bist_rf_q.we";
+      1826: return "u_err_mgr.g_map[0].u_map.found_par_q";
+      1827: return "u_err_mgr.g_map[0].u_map.found_q.any_ag_parity";
+      1828: return "u_err_mgr.g_map[0].u_map.found_q.any_early";
+      1829: return "u_err_mgr.g_map[0].u_map.found_q.any_jump";
+      1830: return "u_err_mgr.g_map[0].u_map.found_q.any_late";
+      1831: return "u_err_mgr.g_map[0].u_map.found_q.any_missing";
+      1832: return "u_err_mgr.g_map[0].u_map.found_q.any_parity";
+      1833: return "u_err_mgr.g_map[0].u_map.found_q.any_strobe";
+      1834: return "u_err_mgr.g_map[0].u_map.found_q.any_timeout";
+      1835: return "u_err_mgr.g_map[0].u_map.found_q.any_uncertain";
+      1836: return "u_err_mgr.g_map[0].u_map.found_q.aux_a";
+      1837: return "u_err_mgr.g_map[0].u_map.found_q.aux_seen";
+      1838: return "u_err_mgr.g_map[0].u_map.found_q.excl_a";
+      1839: return "u_err_mgr.g_map[0].u_map.found_q.excl_seen";
+      1840: return "u_err_mgr.g_map[0].u_map.found_q.hist_a";
+      1841: return "u_err_mgr.g_map[0].u_map.found_q.hist_seen";
+      1842: return "u_err_mgr.g_map[0].u_map.found_q.inc_aux_dbe";
+      1843: return "u_err_mgr.g_map[0].u_map.found_q.inc_aux_sbe";
+      1844: return "u_err_mgr.g_map[0].u_map.found_q.inc_bcr";
+      1845: return "u_err_mgr.g_map[0].u_map.found_q.inc_coef";
+      1846: return "u_err_mgr.g_map[0].u_map.found_q.inc_excluded";
+      1847: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe";
+      1848: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe";
+      1849: return "u_err_mgr.g_map[0].u_map.found_q.inc_saturated";
+      1850: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe";
+      1851: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe";
+      1852: return "u_err_mgr.g_map[0].u_map.found_q.jump_b";
+      1853: return "u_err_mgr.g_map[0].u_map.found_q.jump_seen";
+      1854: return "u_err_mgr.g_map[0].u_map.found_q.open";
+      1855: return "u_err_mgr.g_map[0].u_map.found_q.open_nibble";
+      1856: return "u_err_mgr.g_map[0].u_map.found_q.open_orbit";
+      1857: return "u_err_mgr.g_map[0].u_map.found_q.port_or";
+      1858: return "u_err_mgr.g_map[0].u_map.found_q.scan_a";
+      1859: return "u_err_mgr.g_map[0].u_map.found_q.scan_seen";
+      1860: return "u_err_mgr.g_map[0].u_map.found_q.slot_a";
+      1861: return "u_err_mgr.g_map[0].u_map.found_q.slot_seen";
+      1862: return "u_err_mgr.g_map[0].u_map.found_q.tag_or";
+      1863: return "u_err_mgr.g_map[0].u_map.map_par";
+      1864: return "u_err_mgr.g_map[0].u_map.map_q.aux_dbe";
+      1865: return "u_err_mgr.g_map[0].u_map.map_q.aux_first";
+      1866: return "u_err_mgr.g_map[0].u_map.map_q.aux_sbe";
+      1867: return "u_err_mgr.g_map[0].u_map.map_q.excl_first";
+      1868: return "u_err_mgr.g_map[0].u_map.map_q.excluded";
+      1869: return "u_err_mgr.g_map[0].u_map.map_q.first_orbit";
+      1870: return "u_err_mgr.g_map[0].u_map.map_q.hist_dbe";
+      1871: return "u_err_mgr.g_map[0].u_map.map_q.hist_first";
+      1872: return "u_err_mgr.g_map[0].u_map.map_q.hist_sbe";
+      1873: return "u_err_mgr.g_map[0].u_map.map_q.jump_pos";
+      1874: return "u_err_mgr.g_map[0].u_map.map_q.nibble";
+      1875: return "u_err_mgr.g_map[0].u_map.map_q.saturated";
+      1876: return "u_err_mgr.g_map[0].u_map.map_q.scan.scan";
+      1877: return "u_err_mgr.g_map[0].u_map.map_q.scan.step";
+      1878: return "u_err_mgr.g_map[0].u_map.map_q.scan.uncertain";
+      1879: return "u_err_mgr.g_map[0].u_map.map_q.scan.zero";
+      1880: return "u_err_mgr.g_map[0].u_map.map_q.slot_dbe";
+      1881: return "u_err_mgr.g_map[0].u_map.map_q.slot_sbe";
+      1882: return "u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity";
+      1883: return "u_err_mgr.g_map[0].u_map.map_q.w14.coef_events";
+      1884: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch";
+      1885: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid";
+      1886: return "u_err_mgr.g_map[0].u_map.map_q.w14.reserved";
+      1887: return "u_err_mgr.g_map[0].u_map.map_q.w14.spare";
+      1888: return "u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid";
+      1889: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count";
+      1890: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early";
+      1891: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump";
+      1892: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late";
+      1893: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing";
+      1894: return "u_err_mgr.g_map[0].u_map.map_q.w7.parity";
+      1895: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_flags";
+      1896: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags";
+      1897: return "u_err_mgr.g_map[0].u_map.map_q.w7.strobe";
+      1898: return "u_err_mgr.g_map[0].u_map.map_q.w7.timeout";
+      1899: return "u_err_mgr.g_map[0].u_map.reopen_store.nibble";
+      1900: return "u_err_mgr.g_map[0].u_map.reopen_store.nibble_par";
+      1901: return "u_err_mgr.g_map[0].u_map.reopen_store.orbit";
+      1902: return "u_err_mgr.g_map[0].u_map.reopen_store.orbit_par";
+      1903: return "u_err_mgr.g_map[0].u_map.reopen_store.scan.scan";
+      1904: return "u_err_mgr.g_map[0].u_map.reopen_store.scan.step";
+      1905: return "u_err_mgr.g_map[0].u_map.reopen_store.scan.uncertain";
+      1906: return "u_err_mgr.g_map[0].u_map.reopen_store.scan.zero";
+      1907: return "u_err_mgr.g_map[0].u_map.reopen_store.scan_par";
+      1908: return "u_err_mgr.g_map[0].u_map.u_reopen.g_copy[0].u_copy.state";
+      1909: return "u_err_mgr.g_map[0].u_map.u_reopen.g_copy[1].u_copy.state";
+      1910: return "u_err_mgr.g_map[0].u_map.u_reopen.g_copy[2].u_copy.state";
+      1911: return "u_err_mgr.g_map[1].u_map.found_par_q";
+      1912: return "u_err_mgr.g_map[1].u_map.found_q.any_ag_parity";
+      1913: return "u_err_mgr.g_map[1].u_map.found_q.any_early";
+      1914: return "u_err_mgr.g_map[1].u_map.found_q.any_jump";
+      1915: return "u_err_mgr.g_map[1].u_map.found_q.any_late";
+      1916: return "u_err_mgr.g_map[1].u_map.found_q.any_missing";
+      1917: return "u_err_mgr.g_map[1].u_map.found_q.any_parity";
+      1918: return "u_err_mgr.g_map[1].u_map.found_q.any_strobe";
+      1919: return "u_err_mgr.g_map[1].u_map.found_q.any_timeout";
+      1920: return "u_err_mgr.g_map[1].u_map.found_q.any_uncertain";
+      1921: return "u_err_mgr.g_map[1].u_map.found_q.aux_a";
+      1922: return "u_err_mgr.g_map[1].u_map.found_q.aux_seen";
+      1923: return "u_err_mgr.g_map[1].u_map.found_q.excl_a";
+      1924: return "u_err_mgr.g_map[1].u_map.found_q.excl_seen";
+      1925: return "u_err_mgr.g_map[1].u_map.found_q.hist_a";
+      1926: return "u_err_mgr.g_map[1].u_map.found_q.hist_seen";
+      1927: return "u_err_mgr.g_map[1].u_map.found_q.inc_aux_dbe";
+      1928: return "u_err_mgr.g_map[1].u_map.found_q.inc_aux_sbe";
+      1929: return "u_err_mgr.g_map[1].u_map.found_q.inc_bcr";
+      1930: return "u_err_mgr.g_map[1].u_map.found_q.inc_coef";
+      1931: return "u_err_mgr.g_map[1].u_map.found_q.inc_excluded";
+      1932: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe";
+      1933: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe";
+      1934: return "u_err_mgr.g_map[1].u_map.found_q.inc_saturated";
+      1935: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe";
+      1936: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe";
+      1937: return "u_err_mgr.g_map[1].u_map.found_q.jump_b";
+      1938: return "u_err_mgr.g_map[1].u_map.found_q.jump_seen";
+      1939: return "u_err_mgr.g_map[1].u_map.found_q.open";
+      1940: return "u_err_mgr.g_map[1].u_map.found_q.open_nibble";
+      1941: return "u_err_mgr.g_map[1].u_map.found_q.open_orbit";
+      1942: return "u_err_mgr.g_map[1].u_map.found_q.port_or";
+      1943: return "u_err_mgr.g_map[1].u_map.found_q.scan_a";
+      1944: return "u_err_mgr.g_map[1].u_map.found_q.scan_seen";
+      1945: return "u_err_mgr.g_map[1].u_map.found_q.slot_a";
+      1946: return "u_err_mgr.g_map[1].u_map.found_q.slot_seen";
+      1947: return "u_err_mgr.g_map[1].u_map.found_q.tag_or";
+      1948: return "u_err_mgr.g_map[1].u_map.map_par";
+      1949: return "u_err_mgr.g_map[1].u_map.map_q.aux_dbe";
+      1950: return "u_err_mgr.g_map[1].u_map.map_q.aux_first";
+      1951: return "u_err_mgr.g_map[1].u_map.map_q.aux_sbe";
+      1952: return "u_err_mgr.g_map[1].u_map.map_q.excl_first";
+      1953: return "u_err_mgr.g_map[1].u_map.map_q.excluded";
+      1954: return "u_err_mgr.g_map[1].u_map.map_q.first_orbit";
+      1955: return "u_err_mgr.g_map[1].u_map.map_q.hist_dbe";
+      1956: return "u_err_mgr.g_map[1].u_map.map_q.hist_first";
+      1957: return "u_err_mgr.g_map[1].u_map.map_q.hist_sbe";
+      1958: return "u_err_mgr.g_map[1].u_map.map_q.jump_pos";
+      1959: return "u_err_mgr.g_map[1].u_map.map_q.nibble";
+      1960: return "u_err_mgr.g_map[1].u_map.map_q.saturated";
+      1961: return "u_err_mgr.g_map[1].u_map.map_q.scan.scan";
+      1962: return "u_err_mgr.g_map[1].u_map.map_q.scan.step";
+      1963: return "u_err_mgr.g_map[1].u_map.map_q.scan.uncertain";
+      1964: return "u_err_mgr.g_map[1].u_map.map_q.scan.zero";
+      1965: return "u_err_mgr.g_map[1].u_map.map_q.slot_dbe";
+      1966: return "u_err_mgr.g_map[1].u_map.map_q.slot_sbe";
+      1967: return "u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity";
+      1968: return "u_err_mgr.g_map[1].u_map.map_q.w14.coef_events";
+      1969: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch";
+      1970: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid";
+      1971: return "u_err_mgr.g_map[1].u_map.map_q.w14.reserved";
+      1972: return "u_err_mgr.g_map[1].u_map.map_q.w14.spare";
+      1973: return "u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid";
+      1974: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count";
+      1975: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early";
+      1976: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump";
+      1977: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late";
+      1978: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing";
+      1979: return "u_err_mgr.g_map[1].u_map.map_q.w7.parity";
+      1980: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_flags";
+      1981: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags";
+      1982: return "u_err_mgr.g_map[1].u_map.map_q.w7.strobe";
+      1983: return "u_err_mgr.g_map[1].u_map.map_q.w7.timeout";
+      1984: return "u_err_mgr.g_map[1].u_map.reopen_store.nibble";
+      1985: return "u_err_mgr.g_map[1].u_map.reopen_store.nibble_par";
+      1986: return "u_err_mgr.g_map[1].u_map.reopen_store.orbit";
+      1987: return "u_err_mgr.g_map[1].u_map.reopen_store.orbit_par";
+      1988: return "u_err_mgr.g_map[1].u_map.reopen_store.scan.scan";
+      1989: return "u_err_mgr.g_map[1].u_map.reopen_store.scan.step";
+      1990: return "u_err_mgr.g_map[1].u_map.reopen_store.scan.uncertain";
+      1991: return "u_err_mgr.g_map[1].u_map.reopen_store.scan.zero";
+      1992: return "u_err_mgr.g_map[1].u_map.reopen_store.scan_par";
+      1993: return "u_err_mgr.g_map[1].u_map.u_reopen.g_copy[0].u_copy.state";
+      1994: return "u_err_mgr.g_map[1].u_map.u_reopen.g_copy[1].u_copy.state";
+      1995: return "u_err_mgr.g_map[1].u_map.u_reopen.g_copy[2].u_copy.state";
+      1996: return "u_err_mgr.g_map[2].u_map.found_par_q";
+      1997: return "u_err_mgr.g_map[2].u_map.found_q.any_ag_parity";
+      1998: return "u_err_mgr.g_map[2].u_map.found_q.any_early";
+      1999: return "u_err_mgr.g_map[2].u_map.found_q.any_jump";
+      2000: return "u_err_mgr.g_map[2].u_map.found_q.any_late";
+      2001: return "u_err_mgr.g_map[2].u_map.found_q.any_missing";
+      2002: return "u_err_mgr.g_map[2].u_map.found_q.any_parity";
+      2003: return "u_err_mgr.g_map[2].u_map.found_q.any_strobe";
+      2004: return "u_err_mgr.g_map[2].u_map.found_q.any_timeout";
+      2005: return "u_err_mgr.g_map[2].u_map.found_q.any_uncertain";
+      2006: return "u_err_mgr.g_map[2].u_map.found_q.aux_a";
+      2007: return "u_err_mgr.g_map[2].u_map.found_q.aux_seen";
+      2008: return "u_err_mgr.g_map[2].u_map.found_q.excl_a";
+      2009: return "u_err_mgr.g_map[2].u_map.found_q.excl_seen";
+      2010: return "u_err_mgr.g_map[2].u_map.found_q.hist_a";
+      2011: return "u_err_mgr.g_map[2].u_map.found_q.hist_seen";
+      2012: return "u_err_mgr.g_map[2].u_map.found_q.inc_aux_dbe";
+      2013: return "u_err_mgr.g_map[2].u_map.found_q.inc_aux_sbe";
+      2014: return "u_err_mgr.g_map[2].u_map.found_q.inc_bcr";
+      2015: return "u_err_mgr.g_map[2].u_map.found_q.inc_coef";
+      2016: return "u_err_mgr.g_map[2].u_map.found_q.inc_excluded";
+      2017: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe";
+      2018: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe";
+      2019: return "u_err_mgr.g_map[2].u_map.found_q.inc_saturated";
+      2020: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe";
+      2021: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe";
+      2022: return "u_err_mgr.g_map[2].u_map.found_q.jump_b";
+      2023: return "u_err_mgr.g_map[2].u_map.found_q.jump_seen";
+      2024: return "u_err_mgr.g_map[2].u_map.found_q.open";
+      2025: return "u_err_mgr.g_map[2].u_map.found_q.open_nibble";
+      2026: return "u_err_mgr.g_map[2].u_map.found_q.open_orbit";
+      2027: return "u_err_mgr.g_map[2].u_map.found_q.port_or";
+      2028: return "u_err_mgr.g_map[2].u_map.found_q.scan_a";
+      2029: return "u_err_mgr.g_map[2].u_map.found_q.scan_seen";
+      2030: return "u_err_mgr.g_map[2].u_map.found_q.slot_a";
+      2031: return "u_err_mgr.g_map[2].u_map.found_q.slot_seen";
+      2032: return "u_err_mgr.g_map[2].u_map.found_q.tag_or";
+      2033: return "u_err_mgr.g_map[2].u_map.map_par";
+      2034: return "u_err_mgr.g_map[2].u_map.map_q.aux_dbe";
+      2035: return "u_err_mgr.g_map[2].u_map.map_q.aux_first";
+      2036: return "u_err_mgr.g_map[2].u_map.map_q.aux_sbe";
+      2037: return "u_err_mgr.g_map[2].u_map.map_q.excl_first";
+      2038: return "u_err_mgr.g_map[2].u_map.map_q.excluded";
+      2039: return "u_err_mgr.g_map[2].u_map.map_q.first_orbit";
+      2040: return "u_err_mgr.g_map[2].u_map.map_q.hist_dbe";
+      2041: return "u_err_mgr.g_map[2].u_map.map_q.hist_first";
+      2042: return "u_err_mgr.g_map[2].u_map.map_q.hist_sbe";
+      2043: return "u_err_mgr.g_map[2].u_map.map_q.jump_pos";
+      2044: return "u_err_mgr.g_map[2].u_map.map_q.nibble";
+      2045: return "u_err_mgr.g_map[2].u_map.map_q.saturated";
+      2046: return "u_err_mgr.g_map[2].u_map.map_q.scan.scan";
+      2047: return "u_err_mgr.g_map[2].u_map.map_q.scan.step";
+      2048: return "u_err_mgr.g_map[2].u_map.map_q.scan.uncertain";
+      2049: return "u_err_mgr.g_map[2].u_map.map_q.scan.zero";
+      2050: return "u_err_mgr.g_map[2].u_map.map_q.slot_dbe";
+      2051: return "u_err_mgr.g_map[2].u_map.map_q.slot_sbe";
+      2052: return "u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity";
+      2053: return "u_err_mgr.g_map[2].u_map.map_q.w14.coef_events";
+      2054: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch";
+      2055: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid";
+      2056: return "u_err_mgr.g_map[2].u_map.map_q.w14.reserved";
+      2057: return "u_err_mgr.g_map[2].u_map.map_q.w14.spare";
+      2058: return "u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid";
+      2059: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count";
+      2060: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early";
+      2061: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump";
+      2062: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late";
+      2063: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing";
+      2064: return "u_err_mgr.g_map[2].u_map.map_q.w7.parity";
+      2065: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_flags";
+      2066: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags";
+      2067: return "u_err_mgr.g_map[2].u_map.map_q.w7.strobe";
+      2068: return "u_err_mgr.g_map[2].u_map.map_q.w7.timeout";
+      2069: return "u_err_mgr.g_map[2].u_map.reopen_store.nibble";
+      2070: return "u_err_mgr.g_map[2].u_map.reopen_store.nibble_par";
+      2071: return "u_err_mgr.g_map[2].u_map.reopen_store.orbit";
+      2072: return "u_err_mgr.g_map[2].u_map.reopen_store.orbit_par";
+      2073: return "u_err_mgr.g_map[2].u_map.reopen_store.scan.scan";
+      2074: return "u_err_mgr.g_map[2].u_map.reopen_store.scan.step";
+      2075: return "u_err_mgr.g_map[2].u_map.reopen_store.scan.uncertain";
+      2076: return "u_err_mgr.g_map[2].u_map.reopen_store.scan.zero";
+      2077: return "u_err_mgr.g_map[2].u_map.reopen_store.scan_par";
+      2078: return "u_err_mgr.g_map[2].u_map.u_reopen.g_copy[0].u_copy.state";
+      2079: return "u_err_mgr.g_map[2].u_map.u_reopen.g_copy[1].u_copy.state";
+      2080: return "u_err_mgr.g_map[2].u_map.u_reopen.g_copy[2].u_copy.state";
+      2081: return "u_err_mgr.g_map[3].u_map.found_par_q";
+      2082: return "u_err_mgr.g_map[3].u_map.found_q.any_ag_parity";
+      2083: return "u_err_mgr.g_map[3].u_map.found_q.any_early";
+      2084: return "u_err_mgr.g_map[3].u_map.found_q.any_jump";
+      2085: return "u_err_mgr.g_map[3].u_map.found_q.any_late";
+      2086: return "u_err_mgr.g_map[3].u_map.found_q.any_missing";
+      2087: return "u_err_mgr.g_map[3].u_map.found_q.any_parity";
+      2088: return "u_err_mgr.g_map[3].u_map.found_q.any_strobe";
+      2089: return "u_err_mgr.g_map[3].u_map.found_q.any_timeout";
+      2090: return "u_err_mgr.g_map[3].u_map.found_q.any_uncertain";
+      2091: return "u_err_mgr.g_map[3].u_map.found_q.aux_a";
+      2092: return "u_err_mgr.g_map[3].u_map.found_q.aux_seen";
+      2093: return "u_err_mgr.g_map[3].u_map.found_q.excl_a";
+      2094: return "u_err_mgr.g_map[3].u_map.found_q.excl_seen";
+      2095: return "u_err_mgr.g_map[3].u_map.found_q.hist_a";
+      2096: return "u_err_mgr.g_map[3].u_map.found_q.hist_seen";
+      2097: return "u_err_mgr.g_map[3].u_map.found_q.inc_aux_dbe";
+      2098: return "u_err_mgr.g_map[3].u_map.found_q.inc_aux_sbe";
+      2099: return "u_err_mgr.g_map[3].u_map.found_q.inc_bcr";
+      2100: return "u_err_mgr.g_map[3].u_map.found_q.inc_coef";
+      2101: return "u_err_mgr.g_map[3].u_map.found_q.inc_excluded";
+      2102: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe";
+      2103: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe";
+      2104: return "u_err_mgr.g_map[3].u_map.found_q.inc_saturated";
+      2105: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe";
+      2106: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe";
+      2107: return "u_err_mgr.g_map[3].u_map.found_q.jump_b";
+      2108: return "u_err_mgr.g_map[3].u_map.found_q.jump_seen";
+      2109: return "u_err_mgr.g_map[3].u_map.found_q.open";
+      2110: return "u_err_mgr.g_map[3].u_map.found_q.open_nibble";
+      2111: return "u_err_mgr.g_map[3].u_map.found_q.open_orbit";
+      2112: return "u_err_mgr.g_map[3].u_map.found_q.port_or";
+      2113: return "u_err_mgr.g_map[3].u_map.found_q.scan_a";
+      2114: return "u_err_mgr.g_map[3].u_map.found_q.scan_seen";
+      2115: return "u_err_mgr.g_map[3].u_map.found_q.slot_a";
+      2116: return "u_err_mgr.g_map[3].u_map.found_q.slot_seen";
+      2117: return "u_err_mgr.g_map[3].u_map.found_q.tag_or";
+      2118: return "u_err_mgr.g_map[3].u_map.map_par";
+      2119: return "u_err_mgr.g_map[3].u_map.map_q.aux_dbe";
+      2120: return "u_err_mgr.g_map[3].u_map.map_q.aux_first";
+      2121: return "u_err_mgr.g_map[3].u_map.map_q.aux_sbe";
+      2122: return "u_err_mgr.g_map[3].u_map.map_q.excl_first";
+      2123: return "u_err_mgr.g_map[3].u_map.map_q.excluded";
+      2124: return "u_err_mgr.g_map[3].u_map.map_q.first_orbit";
+      2125: return "u_err_mgr.g_map[3].u_map.map_q.hist_dbe";
+      2126: return "u_err_mgr.g_map[3].u_map.map_q.hist_first";
+      2127: return "u_err_mgr.g_map[3].u_map.map_q.hist_sbe";
+      2128: return "u_err_mgr.g_map[3].u_map.map_q.jump_pos";
+      2129: return "u_err_mgr.g_map[3].u_map.map_q.nibble";
+      2130: return "u_err_mgr.g_map[3].u_map.map_q.saturated";
+      2131: return "u_err_mgr.g_map[3].u_map.map_q.scan.scan";
+      2132: return "u_err_mgr.g_map[3].u_map.map_q.scan.step";
+      2133: return "u_err_mgr.g_map[3].u_map.map_q.scan.uncertain";
+      2134: return "u_err_mgr.g_map[3].u_map.map_q.scan.zero";
+      2135: return "u_err_mgr.g_map[3].u_map.map_q.slot_dbe";
+      2136: return "u_err_mgr.g_map[3].u_map.map_q.slot_sbe";
+      2137: return "u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity";
+      2138: return "u_err_mgr.g_map[3].u_map.map_q.w14.coef_events";
+      2139: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch";
+      2140: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid";
+      2141: return "u_err_mgr.g_map[3].u_map.map_q.w14.reserved";
+      2142: return "u_err_mgr.g_map[3].u_map.map_q.w14.spare";
+      2143: return "u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid";
+      2144: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count";
+      2145: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early";
+      2146: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump";
+      2147: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late";
+      2148: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing";
+      2149: return "u_err_mgr.g_map[3].u_map.map_q.w7.parity";
+      2150: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_flags";
+      2151: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags";
+      2152: return "u_err_mgr.g_map[3].u_map.map_q.w7.strobe";
+      2153: return "u_err_mgr.g_map[3].u_map.map_q.w7.timeout";
+      2154: return "u_err_mgr.g_map[3].u_map.reopen_store.nibble";
+      2155: return "u_err_mgr.g_map[3].u_map.reopen_store.nibble_par";
+      2156: return "u_err_mgr.g_map[3].u_map.reopen_store.orbit";
+      2157: return "u_err_mgr.g_map[3].u_map.reopen_store.orbit_par";
+      2158: return "u_err_mgr.g_map[3].u_map.reopen_store.scan.scan";
+      2159: return "u_err_mgr.g_map[3].u_map.reopen_store.scan.step";
+      2160: return "u_err_mgr.g_map[3].u_map.reopen_store.scan.uncertain";
+      2161: return "u_err_mgr.g_map[3].u_map.reopen_store.scan.zero";
+      2162: return "u_err_mgr.g_map[3].u_map.reopen_store.scan_par";
+      2163: return "u_err_mgr.g_map[3].u_map.u_reopen.g_copy[0].u_copy.state";
+      2164: return "u_err_mgr.g_map[3].u_map.u_reopen.g_copy[1].u_copy.state";
+      2165: return "u_err_mgr.g_map[3].u_map.u_reopen.g_copy[2].u_copy.state";
+      2166: return "u_err_mgr.u_block_count.g_copy[0].u_copy.state";
+      2167: return "u_err_mgr.u_block_count.g_copy[1].u_copy.state";
+      2168: return "u_err_mgr.u_block_count.g_copy[2].u_copy.state";
+      2169: return "u_err_mgr.u_code_inc.g_copy[0].u_copy.state";
+      2170: return "u_err_mgr.u_code_inc.g_copy[1].u_copy.state";
+      2171: return "u_err_mgr.u_code_inc.g_copy[2].u_copy.state";
+      2172: return "u_err_mgr.u_control.g_copy[0].u_copy.state";
+      2173: return "u_err_mgr.u_control.g_copy[1].u_copy.state";
+      2174: return "u_err_mgr.u_control.g_copy[2].u_copy.state";
+      2175: return "u_err_mgr.u_handover.g_copy[0].u_copy.state";
+      2176: return "u_err_mgr.u_handover.g_copy[1].u_copy.state";
+      2177: return "u_err_mgr.u_handover.g_copy[2].u_copy.state";
+      2178: return "u_err_mgr.u_held.g_copy[0].u_copy.state";
+      2179: return "u_err_mgr.u_held.g_copy[1].u_copy.state";
+      2180: return "u_err_mgr.u_held.g_copy[2].u_copy.state";
+      2181: return "u_err_mgr.u_pending.g_copy[0].u_copy.state";
+      2182: return "u_err_mgr.u_pending.g_copy[1].u_copy.state";
+      2183: return "u_err_mgr.u_pending.g_copy[2].u_copy.state";
+      2184: return "u_err_mgr.u_selftest.addr";
+      2185: return "u_err_mgr.u_selftest.busy";
+      2186: return "u_err_mgr.u_selftest.cmd.active";
+      2187: return "u_err_mgr.u_selftest.cmd.addr";
+      2188: return "u_err_mgr.u_selftest.cmd.ce";
+      2189: return "u_err_mgr.u_selftest.cmd.check";
+      2190: return "u_err_mgr.u_selftest.cmd.clear";
+      2191: return "u_err_mgr.u_selftest.cmd.data";
+      2192: return "u_err_mgr.u_selftest.cmd.expect_bit";
+      2193: return "u_err_mgr.u_selftest.cmd.we";
+      2194: return "u_err_mgr.u_selftest.done";
+      2195: return "u_err_mgr.u_selftest.state";
+      2196: return "u_err_mgr.u_selftest.write_step";
       default: return "?";
     endcase
   endfunction
@@ -14541,319 +14543,324 @@
         return dut.u_formatter.u_sender.dbe_count === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       1728: begin
+        logic held = dut.u_formatter.u_sender.fail_raised;
+        dut.u_formatter.u_sender.fail_raised = ~dut.u_formatter.u_sender.fail_raised;
+        return $isunknown(held) ? 2 : 1;
+      end
+      1729: begin
         logic held = dut.u_formatter.u_sender.fault;
         dut.u_formatter.u_sender.fault = ~dut.u_formatter.u_sender.fault;
         return $isunknown(held) ? 2 : 1;
       end
-      1729: begin
+      1730: begin
         logic held = dut.u_formatter.u_sender.fault_parity;
         dut.u_formatter.u_sender.fault_parity = ~dut.u_formatter.u_sender.fault_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1730: begin
+      1731: begin
         logic [3:0] held = dut.u_formatter.u_sender.fifo_count;
         dut.u_formatter.u_sender.fifo_count[bit_index] = ~dut.u_formatter.u_sender.fifo_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_count === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1731: begin
+      1732: begin
         logic [32:0] held = dut.u_formatter.u_sender.fifo_mem[word];
         dut.u_formatter.u_sender.fifo_mem[word][bit_index] = ~dut.u_formatter.u_sender.fifo_mem[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_mem[word] === (held ^ (33'(1) << bit_index)) ? 1 : 0;
       end
-      1732: begin
+      1733: begin
         logic held = dut.u_formatter.u_sender.fifo_par;
         dut.u_formatter.u_sender.fifo_par = ~dut.u_formatter.u_sender.fifo_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1733: begin
+      1734: begin
         logic [2:0] held = dut.u_formatter.u_sender.fifo_rd;
         dut.u_formatter.u_sender.fifo_rd[bit_index] = ~dut.u_formatter.u_sender.fifo_rd[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_rd === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1734: begin
+      1735: begin
         logic [2:0] held = dut.u_formatter.u_sender.fifo_wr;
         dut.u_formatter.u_sender.fifo_wr[bit_index] = ~dut.u_formatter.u_sender.fifo_wr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_wr === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1735: begin
+      1736: begin
         logic [11:0] held = dut.u_formatter.u_sender.first_dbe_bunch;
         dut.u_formatter.u_sender.first_dbe_bunch[bit_index] = ~dut.u_formatter.u_sender.first_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.first_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1736: begin
+      1737: begin
         logic held = dut.u_formatter.u_sender.first_dbe_valid;
         dut.u_formatter.u_sender.first_dbe_valid = ~dut.u_formatter.u_sender.first_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1737: begin
+      1738: begin
         logic held = dut.u_formatter.u_sender.geometry_par;
         dut.u_formatter.u_sender.geometry_par = ~dut.u_formatter.u_sender.geometry_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1738: begin
+      1739: begin
         logic held = dut.u_formatter.u_sender.header_par_q;
         dut.u_formatter.u_sender.header_par_q = ~dut.u_formatter.u_sender.header_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1739: begin
+      1740: begin
         logic [31:0] held = dut.u_formatter.u_sender.header_q;
         dut.u_formatter.u_sender.header_q[bit_index] = ~dut.u_formatter.u_sender.header_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.header_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1740: begin
+      1741: begin
         logic [15:0] held = dut.u_formatter.u_sender.idx;
         dut.u_formatter.u_sender.idx[bit_index] = ~dut.u_formatter.u_sender.idx[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.idx === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1741: begin
+      1742: begin
         logic held = dut.u_formatter.u_sender.idx_par;
         dut.u_formatter.u_sender.idx_par = ~dut.u_formatter.u_sender.idx_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1742: begin
+      1743: begin
         logic held = dut.u_formatter.u_sender.integral_par_q;
         dut.u_formatter.u_sender.integral_par_q = ~dut.u_formatter.u_sender.integral_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1743: begin
+      1744: begin
         logic held = dut.u_formatter.u_sender.integral_parity;
         dut.u_formatter.u_sender.integral_parity = ~dut.u_formatter.u_sender.integral_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1744: begin
+      1745: begin
         logic [31:0] held = dut.u_formatter.u_sender.integral_q;
         dut.u_formatter.u_sender.integral_q[bit_index] = ~dut.u_formatter.u_sender.integral_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.integral_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1745: begin
+      1746: begin
         logic [12:0] held = dut.u_formatter.u_sender.length_q;
         dut.u_formatter.u_sender.length_q[bit_index] = ~dut.u_formatter.u_sender.length_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.length_q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1746: begin
+      1747: begin
         logic [31:0] held = dut.u_formatter.u_sender.m_axis_tdata;
         dut.u_formatter.u_sender.m_axis_tdata[bit_index] = ~dut.u_formatter.u_sender.m_axis_tdata[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.m_axis_tdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1747: begin
+      1748: begin
         logic held = dut.u_formatter.u_sender.m_axis_tlast;
         dut.u_formatter.u_sender.m_axis_tlast = ~dut.u_formatter.u_sender.m_axis_tlast;
         return $isunknown(held) ? 2 : 1;
       end
-      1748: begin
+      1749: begin
         logic held = dut.u_formatter.u_sender.m_axis_tvalid;
         dut.u_formatter.u_sender.m_axis_tvalid = ~dut.u_formatter.u_sender.m_axis_tvalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1749: begin
+      1750: begin
         logic held = dut.u_formatter.u_sender.record_bad;
         dut.u_formatter.u_sender.record_bad = ~dut.u_formatter.u_sender.record_bad;
         return $isunknown(held) ? 2 : 1;
       end
-      1750: begin
+      1751: begin
         logic [3:0] held = dut.u_formatter.u_sender.reserved;
         dut.u_formatter.u_sender.reserved[bit_index] = ~dut.u_formatter.u_sender.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.reserved === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1751: begin
+      1752: begin
         logic held = dut.u_formatter.u_sender.reserved_par;
         dut.u_formatter.u_sender.reserved_par = ~dut.u_formatter.u_sender.reserved_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1752: begin
+      1753: begin
         logic [15:0] held = dut.u_formatter.u_sender.sbe_count;
         dut.u_formatter.u_sender.sbe_count[bit_index] = ~dut.u_formatter.u_sender.sbe_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.sbe_count === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1753: begin
+      1754: begin
         logic [3:0] held = dut.u_formatter.u_sender.section;
         dut.u_formatter.u_sender.section[bit_index] = ~dut.u_formatter.u_sender.section[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.section === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1754: begin
+      1755: begin
         logic held = dut.u_formatter.u_sender.trailer_par;
         dut.u_formatter.u_sender.trailer_par = ~dut.u_formatter.u_sender.trailer_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1755: begin
+      1756: begin
         logic held = dut.u_formatter.u_sender.u_aux_hold_ok.g_copy[0].u_copy.state;
         dut.u_formatter.u_sender.u_aux_hold_ok.g_copy[0].u_copy.state = ~dut.u_formatter.u_sender.u_aux_hold_ok.g_copy[0].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1756: begin
+      1757: begin
         logic held = dut.u_formatter.u_sender.u_aux_hold_ok.g_copy[1].u_copy.state;
         dut.u_formatter.u_sender.u_aux_hold_ok.g_copy[1].u_copy.state = ~dut.u_formatter.u_sender.u_aux_hold_ok.g_copy[1].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1757: begin
+      1758: begin
         logic held = dut.u_formatter.u_sender.u_aux_hold_ok.g_copy[2].u_copy.state;
         dut.u_formatter.u_sender.u_aux_hold_ok.g_copy[2].u_copy.state = ~dut.u_formatter.u_sender.u_aux_hold_ok.g_copy[2].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1758: begin
+      1759: begin
         logic [62:0] held = dut.u_formatter.u_sender.u_desc.g_copy[0].u_copy.state;
         dut.u_formatter.u_sender.u_desc.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_desc.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_desc.g_copy[0].u_copy.state === (held ^ (63'(1) << bit_index)) ? 1 : 0;
       end
-      1759: begin
+      1760: begin
         logic [62:0] held = dut.u_formatter.u_sender.u_desc.g_copy[1].u_copy.state;
         dut.u_formatter.u_sender.u_desc.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_desc.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_desc.g_copy[1].u_copy.state === (held ^ (63'(1) << bit_index)) ? 1 : 0;
       end
-      1760: begin
+      1761: begin
         logic [62:0] held = dut.u_formatter.u_sender.u_desc.g_copy[2].u_copy.state;
         dut.u_formatter.u_sender.u_desc.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_desc.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_desc.g_copy[2].u_copy.state === (held ^ (63'(1) << bit_index)) ? 1 : 0;
       end
-      1761: begin
+      1762: begin
         logic [1:0] held = dut.u_formatter.u_sender.u_record_state.g_copy[0].u_copy.state;
         dut.u_formatter.u_sender.u_record_state.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_record_state.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_record_state.g_copy[0].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1762: begin
+      1763: begin
         logic [1:0] held = dut.u_formatter.u_sender.u_record_state.g_copy[1].u_copy.state;
         dut.u_formatter.u_sender.u_record_state.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_record_state.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_record_state.g_copy[1].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1763: begin
+      1764: begin
         logic [1:0] held = dut.u_formatter.u_sender.u_record_state.g_copy[2].u_copy.state;
         dut.u_formatter.u_sender.u_record_state.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_record_state.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_record_state.g_copy[2].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1764: begin
+      1765: begin
         logic [31:0] held = dut.u_formatter.u_sender.u_word_copy.state;
         dut.u_formatter.u_sender.u_word_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_word_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_word_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1765: begin
+      1766: begin
         logic [1:0] held = dut.u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state;
         dut.u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1766: begin
+      1767: begin
         logic [1:0] held = dut.u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state;
         dut.u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1767: begin
+      1768: begin
         logic [1:0] held = dut.u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state;
         dut.u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      1768: begin
+      1769: begin
         logic held = dut.u_formatter.u_sender.untrusted_par_q;
         dut.u_formatter.u_sender.untrusted_par_q = ~dut.u_formatter.u_sender.untrusted_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1769: begin
+      1770: begin
         logic [31:0] held = dut.u_formatter.u_sender.untrusted_q;
         dut.u_formatter.u_sender.untrusted_q[bit_index] = ~dut.u_formatter.u_sender.untrusted_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.untrusted_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1770: begin
+      1771: begin
         logic [15:0] held = dut.u_formatter.u_sender.untrusted_words;
         dut.u_formatter.u_sender.untrusted_words[bit_index] = ~dut.u_formatter.u_sender.untrusted_words[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.untrusted_words === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1771: begin
+      1772: begin
         logic [31:0] held = dut.u_formatter.u_sender.word_q;
         dut.u_formatter.u_sender.word_q[bit_index] = ~dut.u_formatter.u_sender.word_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.word_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1772: begin
+      1773: begin
         logic held = dut.u_formatter.u_skip.addend_par_q;
         dut.u_formatter.u_skip.addend_par_q = ~dut.u_formatter.u_skip.addend_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1773: begin
+      1774: begin
         logic [32:0] held = dut.u_formatter.u_skip.addend_q;
         dut.u_formatter.u_skip.addend_q[bit_index] = ~dut.u_formatter.u_skip.addend_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.addend_q === (held ^ (33'(1) << bit_index)) ? 1 : 0;
       end
-      1774: begin
+      1775: begin
         logic held = dut.u_formatter.u_skip.changed_q;
         dut.u_formatter.u_skip.changed_q = ~dut.u_formatter.u_skip.changed_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1775: begin
+      1776: begin
         logic [31:0] held = dut.u_formatter.u_skip.count;
         dut.u_formatter.u_skip.count[bit_index] = ~dut.u_formatter.u_skip.count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.count === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1776: begin
+      1777: begin
         logic held = dut.u_formatter.u_skip.err_q;
         dut.u_formatter.u_skip.err_q = ~dut.u_formatter.u_skip.err_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1777: begin
+      1778: begin
         logic held = dut.u_formatter.u_skip.par_q;
         dut.u_formatter.u_skip.par_q = ~dut.u_formatter.u_skip.par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1778: begin
+      1779: begin
         logic held = dut.u_formatter.u_skip.serving_q;
         dut.u_formatter.u_skip.serving_q = ~dut.u_formatter.u_skip.serving_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1779: begin
+      1780: begin
         logic [31:0] held = dut.u_formatter.u_skip.u_count_copy.state;
         dut.u_formatter.u_skip.u_count_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_count_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_count_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1780: begin
+      1781: begin
         logic [3:0] held = dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state;
         dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1781: begin
+      1782: begin
         logic [3:0] held = dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state;
         dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1782: begin
+      1783: begin
         logic [3:0] held = dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state;
         dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1783: begin
+      1784: begin
         logic [32:0] held = dut.u_formatter.u_skip.value[word];
         dut.u_formatter.u_skip.value[word][bit_index] = ~dut.u_formatter.u_skip.value[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.value[word] === (held ^ (33'(1) << bit_index)) ? 1 : 0;
       end
-      1784: begin
+      1785: begin
         logic [3:0] held = dut.u_formatter.u_skip.value_par;
         dut.u_formatter.u_skip.value_par[bit_index] = ~dut.u_formatter.u_skip.value_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
@@ -14861,2272 +14868,2272 @@
       end
 `endif
 `ifdef ULM_UPSET_ERR_MGR_KEPT
-      1785: begin
+      1786: begin
         logic held = dut.u_err_mgr.bist_acc_q.active;
         dut.u_err_mgr.bist_acc_q.active = ~dut.u_err_mgr.bist_acc_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1786: begin
+      1787: begin
         logic [13:0] held = dut.u_err_mgr.bist_acc_q.addr;
         dut.u_err_mgr.bist_acc_q.addr[bit_index] = ~dut.u_err_mgr.bist_acc_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_acc_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1787: begin
+      1788: begin
         logic held = dut.u_err_mgr.bist_acc_q.ce;
         dut.u_err_mgr.bist_acc_q.ce = ~dut.u_err_mgr.bist_acc_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1788: begin
+      1789: begin
         logic held = dut.u_err_mgr.bist_acc_q.check;
         dut.u_err_mgr.bist_acc_q.check = ~dut.u_err_mgr.bist_acc_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1789: begin
+      1790: begin
         logic held = dut.u_err_mgr.bist_acc_q.clear;
         dut.u_err_mgr.bist_acc_q.clear = ~dut.u_err_mgr.bist_acc_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1790: begin
+      1791: begin
         logic held = dut.u_err_mgr.bist_acc_q.data;
         dut.u_err_mgr.bist_acc_q.data = ~dut.u_err_mgr.bist_acc_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1791: begin
+      1792: begin
         logic held = dut.u_err_mgr.bist_acc_q.expect_bit;
         dut.u_err_mgr.bist_acc_q.expect_bit = ~dut.u_err_mgr.bist_acc_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1792: begin
+      1793: begin
         logic held = dut.u_err_mgr.bist_acc_q.we;
         dut.u_err_mgr.bist_acc_q.we = ~dut.u_err_mgr.bist_acc_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1793: begin
+      1794: begin
         logic held = dut.u_err_mgr.bist_aux_q.active;
         dut.u_err_mgr.bist_aux_q.active = ~dut.u_err_mgr.bist_aux_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1794: begin
+      1795: begin
         logic [13:0] held = dut.u_err_mgr.bist_aux_q.addr;
         dut.u_err_mgr.bist_aux_q.addr[bit_index] = ~dut.u_err_mgr.bist_aux_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_aux_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1795: begin
+      1796: begin
         logic held = dut.u_err_mgr.bist_aux_q.ce;
         dut.u_err_mgr.bist_aux_q.ce = ~dut.u_err_mgr.bist_aux_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1796: begin
+      1797: begin
         logic held = dut.u_err_mgr.bist_aux_q.check;
         dut.u_err_mgr.bist_aux_q.check = ~dut.u_err_mgr.bist_aux_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1797: begin
+      1798: begin
         logic held = dut.u_err_mgr.bist_aux_q.clear;
         dut.u_err_mgr.bist_aux_q.clear = ~dut.u_err_mgr.bist_aux_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1798: begin
+      1799: begin
         logic held = dut.u_err_mgr.bist_aux_q.data;
         dut.u_err_mgr.bist_aux_q.data = ~dut.u_err_mgr.bist_aux_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1799: begin
+      1800: begin
         logic held = dut.u_err_mgr.bist_aux_q.expect_bit;
         dut.u_err_mgr.bist_aux_q.expect_bit = ~dut.u_err_mgr.bist_aux_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1800: begin
+      1801: begin
         logic held = dut.u_err_mgr.bist_aux_q.we;
         dut.u_err_mgr.bist_aux_q.we = ~dut.u_err_mgr.bist_aux_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1801: begin
+      1802: begin
         logic held = dut.u_err_mgr.bist_fmt_q.active;
         dut.u_err_mgr.bist_fmt_q.active = ~dut.u_err_mgr.bist_fmt_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1802: begin
+      1803: begin
         logic [13:0] held = dut.u_err_mgr.bist_fmt_q.addr;
         dut.u_err_mgr.bist_fmt_q.addr[bit_index] = ~dut.u_err_mgr.bist_fmt_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_fmt_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1803: begin
+      1804: begin
         logic held = dut.u_err_mgr.bist_fmt_q.ce;
         dut.u_err_mgr.bist_fmt_q.ce = ~dut.u_err_mgr.bist_fmt_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1804: begin
+      1805: begin
         logic held = dut.u_err_mgr.bist_fmt_q.check;
         dut.u_err_mgr.bist_fmt_q.check = ~dut.u_err_mgr.bist_fmt_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1805: begin
+      1806: begin
         logic held = dut.u_err_mgr.bist_fmt_q.clear;
         dut.u_err_mgr.bist_fmt_q.clear = ~dut.u_err_mgr.bist_fmt_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1806: begin
+      1807: begin
         logic held = dut.u_err_mgr.bist_fmt_q.data;
         dut.u_err_mgr.bist_fmt_q.data = ~dut.u_err_mgr.bist_fmt_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1807: begin
+      1808: begin
         logic held = dut.u_err_mgr.bist_fmt_q.expect_bit;
         dut.u_err_mgr.bist_fmt_q.expect_bit = ~dut.u_err_mgr.bist_fmt_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1808: begin
+      1809: begin
         logic held = dut.u_err_mgr.bist_fmt_q.we;
         dut.u_err_mgr.bist_fmt_q.we = ~dut.u_err_mgr.bist_fmt_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1809: begin
+      1810: begin
         logic held = dut.u_err_mgr.bist_prx_q.active;
         dut.u_err_mgr.bist_prx_q.active = ~dut.u_err_mgr.bist_prx_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1810: begin
+      1811: begin
         logic [13:0] held = dut.u_err_mgr.bist_prx_q.addr;
         dut.u_err_mgr.bist_prx_q.addr[bit_index] = ~dut.u_err_mgr.bist_prx_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_prx_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1811: begin
+      1812: begin
         logic held = dut.u_err_mgr.bist_prx_q.ce;
         dut.u_err_mgr.bist_prx_q.ce = ~dut.u_err_mgr.bist_prx_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1812: begin
+      1813: begin
         logic held = dut.u_err_mgr.bist_prx_q.check;
         dut.u_err_mgr.bist_prx_q.check = ~dut.u_err_mgr.bist_prx_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1813: begin
+      1814: begin
         logic held = dut.u_err_mgr.bist_prx_q.clear;
         dut.u_err_mgr.bist_prx_q.clear = ~dut.u_err_mgr.bist_prx_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1814: begin
+      1815: begin
         logic held = dut.u_err_mgr.bist_prx_q.data;
         dut.u_err_mgr.bist_prx_q.data = ~dut.u_err_mgr.bist_prx_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1815: begin
+      1816: begin
         logic held = dut.u_err_mgr.bist_prx_q.expect_bit;
         dut.u_err_mgr.bist_prx_q.expect_bit = ~dut.u_err_mgr.bist_prx_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1816: begin
+      1817: begin
         logic held = dut.u_err_mgr.bist_prx_q.we;
         dut.u_err_mgr.bist_prx_q.we = ~dut.u_err_mgr.bist_prx_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1817: begin
+      1818: begin
         logic held = dut.u_err_mgr.bist_rf_q.active;
         dut.u_err_mgr.bist_rf_q.active = ~dut.u_err_mgr.bist_rf_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      1818: begin
+      1819: begin
         logic [13:0] held = dut.u_err_mgr.bist_rf_q.addr;
         dut.u_err_mgr.bist_rf_q.addr[bit_index] = ~dut.u_err_mgr.bist_rf_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_rf_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1819: begin
+      1820: begin
         logic held = dut.u_err_mgr.bist_rf_q.ce;
         dut.u_err_mgr.bist_rf_q.ce = ~dut.u_err_mgr.bist_rf_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      1820: begin
+      1821: begin
         logic held = dut.u_err_mgr.bist_rf_q.check;
         dut.u_err_mgr.bist_rf_q.check = ~dut.u_err_mgr.bist_rf_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      1821: begin
+      1822: begin
         logic held = dut.u_err_mgr.bist_rf_q.clear;
         dut.u_err_mgr.bist_rf_q.clear = ~dut.u_err_mgr.bist_rf_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      1822: begin
+      1823: begin
         logic held = dut.u_err_mgr.bist_rf_q.data;
         dut.u_err_mgr.bist_rf_q.data = ~dut.u_err_mgr.bist_rf_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      1823: begin
+      1824: begin
         logic held = dut.u_err_mgr.bist_rf_q.expect_bit;
         dut.u_err_mgr.bist_rf_q.expect_bit = ~dut.u_err_mgr.bist_rf_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      1824: begin
+      1825: begin
         logic held = dut.u_err_mgr.bist_rf_q.we;
         dut.u_err_mgr.bist_rf_q.we = ~dut.u_err_mgr.bist_rf_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      1825: begin
+      1826: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_par_q;
         dut.u_err_mgr.g_map[0].u_map.found_par_q = ~dut.u_err_mgr.g_map[0].u_map.found_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1826: begin
+      1827: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1827: begin
+      1828: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1828: begin
+      1829: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1829: begin
+      1830: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1830: begin
+      1831: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1831: begin
+      1832: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1832: begin
+      1833: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1833: begin
+      1834: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1834: begin
+      1835: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_uncertain;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_uncertain = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_uncertain;
         return $isunknown(held) ? 2 : 1;
       end
-      1835: begin
+      1836: begin
         logic [11:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.aux_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.aux_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.aux_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.aux_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1836: begin
+      1837: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.aux_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.aux_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.aux_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1837: begin
+      1838: begin
         logic [14:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1838: begin
+      1839: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1839: begin
+      1840: begin
         logic [14:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1840: begin
+      1841: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1841: begin
+      1842: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_aux_dbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_aux_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_aux_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_aux_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1842: begin
+      1843: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_aux_sbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_aux_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_aux_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_aux_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1843: begin
+      1844: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1844: begin
+      1845: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1845: begin
+      1846: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1846: begin
+      1847: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1847: begin
+      1848: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1848: begin
+      1849: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1849: begin
+      1850: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1850: begin
+      1851: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1851: begin
+      1852: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[0].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1852: begin
+      1853: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1853: begin
+      1854: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.open;
         dut.u_err_mgr.g_map[0].u_map.found_q.open = ~dut.u_err_mgr.g_map[0].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      1854: begin
+      1855: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1855: begin
+      1856: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1856: begin
+      1857: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[0].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1857: begin
+      1858: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.scan_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.scan_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.scan_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.scan_a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1858: begin
+      1859: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.scan_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.scan_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.scan_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1859: begin
+      1860: begin
         logic [11:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1860: begin
+      1861: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1861: begin
+      1862: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[0].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1862: begin
+      1863: begin
         logic [12:0] held = dut.u_err_mgr.g_map[0].u_map.map_par;
         dut.u_err_mgr.g_map[0].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_par === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1863: begin
+      1864: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.aux_dbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.aux_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.aux_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.aux_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1864: begin
+      1865: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.aux_first;
         dut.u_err_mgr.g_map[0].u_map.map_q.aux_first[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.aux_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.aux_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1865: begin
+      1866: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.aux_sbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.aux_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.aux_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.aux_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1866: begin
+      1867: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[0].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1867: begin
+      1868: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[0].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1868: begin
+      1869: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1869: begin
+      1870: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1870: begin
+      1871: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[0].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1871: begin
+      1872: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1872: begin
+      1873: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1873: begin
+      1874: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[0].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1874: begin
+      1875: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[0].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1875: begin
+      1876: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.scan.scan;
         dut.u_err_mgr.g_map[0].u_map.map_q.scan.scan = ~dut.u_err_mgr.g_map[0].u_map.map_q.scan.scan;
         return $isunknown(held) ? 2 : 1;
       end
-      1876: begin
+      1877: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.scan.step;
         dut.u_err_mgr.g_map[0].u_map.map_q.scan.step[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.scan.step[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.scan.step === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1877: begin
+      1878: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.scan.uncertain;
         dut.u_err_mgr.g_map[0].u_map.map_q.scan.uncertain = ~dut.u_err_mgr.g_map[0].u_map.map_q.scan.uncertain;
         return $isunknown(held) ? 2 : 1;
       end
-      1878: begin
+      1879: begin
         logic [13:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.scan.zero;
         dut.u_err_mgr.g_map[0].u_map.map_q.scan.zero[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.scan.zero[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.scan.zero === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1879: begin
+      1880: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1880: begin
+      1881: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1881: begin
+      1882: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1882: begin
+      1883: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1883: begin
+      1884: begin
         logic [11:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1884: begin
+      1885: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1885: begin
+      1886: begin
         logic [6:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1886: begin
+      1887: begin
         logic [2:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1887: begin
+      1888: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1888: begin
+      1889: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1889: begin
+      1890: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1890: begin
+      1891: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1891: begin
+      1892: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1892: begin
+      1893: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1893: begin
+      1894: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1894: begin
+      1895: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1895: begin
+      1896: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1896: begin
+      1897: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1897: begin
+      1898: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1898: begin
+      1899: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.reopen_store.nibble;
         dut.u_err_mgr.g_map[0].u_map.reopen_store.nibble[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.reopen_store.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.reopen_store.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1899: begin
+      1900: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.reopen_store.nibble_par;
         dut.u_err_mgr.g_map[0].u_map.reopen_store.nibble_par = ~dut.u_err_mgr.g_map[0].u_map.reopen_store.nibble_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1900: begin
+      1901: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.reopen_store.orbit;
         dut.u_err_mgr.g_map[0].u_map.reopen_store.orbit[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.reopen_store.orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.reopen_store.orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1901: begin
+      1902: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.reopen_store.orbit_par;
         dut.u_err_mgr.g_map[0].u_map.reopen_store.orbit_par = ~dut.u_err_mgr.g_map[0].u_map.reopen_store.orbit_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1902: begin
+      1903: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.scan;
         dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.scan = ~dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.scan;
         return $isunknown(held) ? 2 : 1;
       end
-      1903: begin
+      1904: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.step;
         dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.step[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.step[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.step === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1904: begin
+      1905: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.uncertain;
         dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.uncertain = ~dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.uncertain;
         return $isunknown(held) ? 2 : 1;
       end
-      1905: begin
+      1906: begin
         logic [13:0] held = dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.zero;
         dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.zero[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.zero[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.zero === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1906: begin
+      1907: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.reopen_store.scan_par;
         dut.u_err_mgr.g_map[0].u_map.reopen_store.scan_par = ~dut.u_err_mgr.g_map[0].u_map.reopen_store.scan_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1907: begin
+      1908: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.u_reopen.g_copy[0].u_copy.state;
         dut.u_err_mgr.g_map[0].u_map.u_reopen.g_copy[0].u_copy.state = ~dut.u_err_mgr.g_map[0].u_map.u_reopen.g_copy[0].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1908: begin
+      1909: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.u_reopen.g_copy[1].u_copy.state;
         dut.u_err_mgr.g_map[0].u_map.u_reopen.g_copy[1].u_copy.state = ~dut.u_err_mgr.g_map[0].u_map.u_reopen.g_copy[1].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1909: begin
+      1910: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.u_reopen.g_copy[2].u_copy.state;
         dut.u_err_mgr.g_map[0].u_map.u_reopen.g_copy[2].u_copy.state = ~dut.u_err_mgr.g_map[0].u_map.u_reopen.g_copy[2].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1910: begin
+      1911: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_par_q;
         dut.u_err_mgr.g_map[1].u_map.found_par_q = ~dut.u_err_mgr.g_map[1].u_map.found_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1911: begin
+      1912: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1912: begin
+      1913: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1913: begin
+      1914: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1914: begin
+      1915: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1915: begin
+      1916: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1916: begin
+      1917: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1917: begin
+      1918: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1918: begin
+      1919: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1919: begin
+      1920: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_uncertain;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_uncertain = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_uncertain;
         return $isunknown(held) ? 2 : 1;
       end
-      1920: begin
+      1921: begin
         logic [11:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.aux_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.aux_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.aux_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.aux_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1921: begin
+      1922: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.aux_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.aux_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.aux_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1922: begin
+      1923: begin
         logic [14:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1923: begin
+      1924: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1924: begin
+      1925: begin
         logic [14:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      1925: begin
+      1926: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1926: begin
+      1927: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_aux_dbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_aux_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_aux_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_aux_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1927: begin
+      1928: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_aux_sbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_aux_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_aux_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_aux_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1928: begin
+      1929: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1929: begin
+      1930: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1930: begin
+      1931: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1931: begin
+      1932: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1932: begin
+      1933: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1933: begin
+      1934: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1934: begin
+      1935: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1935: begin
+      1936: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      1936: begin
+      1937: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[1].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1937: begin
+      1938: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1938: begin
+      1939: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.open;
         dut.u_err_mgr.g_map[1].u_map.found_q.open = ~dut.u_err_mgr.g_map[1].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      1939: begin
+      1940: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1940: begin
+      1941: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1941: begin
+      1942: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[1].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1942: begin
+      1943: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.scan_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.scan_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.scan_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.scan_a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1943: begin
+      1944: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.scan_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.scan_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.scan_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1944: begin
+      1945: begin
         logic [11:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1945: begin
+      1946: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      1946: begin
+      1947: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[1].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1947: begin
+      1948: begin
         logic [12:0] held = dut.u_err_mgr.g_map[1].u_map.map_par;
         dut.u_err_mgr.g_map[1].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_par === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      1948: begin
+      1949: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.aux_dbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.aux_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.aux_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.aux_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1949: begin
+      1950: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.aux_first;
         dut.u_err_mgr.g_map[1].u_map.map_q.aux_first[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.aux_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.aux_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1950: begin
+      1951: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.aux_sbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.aux_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.aux_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.aux_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1951: begin
+      1952: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[1].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1952: begin
+      1953: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[1].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1953: begin
+      1954: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1954: begin
+      1955: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1955: begin
+      1956: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[1].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1956: begin
+      1957: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1957: begin
+      1958: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1958: begin
+      1959: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[1].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1959: begin
+      1960: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[1].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1960: begin
+      1961: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.scan.scan;
         dut.u_err_mgr.g_map[1].u_map.map_q.scan.scan = ~dut.u_err_mgr.g_map[1].u_map.map_q.scan.scan;
         return $isunknown(held) ? 2 : 1;
       end
-      1961: begin
+      1962: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.scan.step;
         dut.u_err_mgr.g_map[1].u_map.map_q.scan.step[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.scan.step[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.scan.step === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1962: begin
+      1963: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.scan.uncertain;
         dut.u_err_mgr.g_map[1].u_map.map_q.scan.uncertain = ~dut.u_err_mgr.g_map[1].u_map.map_q.scan.uncertain;
         return $isunknown(held) ? 2 : 1;
       end
-      1963: begin
+      1964: begin
         logic [13:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.scan.zero;
         dut.u_err_mgr.g_map[1].u_map.map_q.scan.zero[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.scan.zero[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.scan.zero === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1964: begin
+      1965: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1965: begin
+      1966: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1966: begin
+      1967: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1967: begin
+      1968: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1968: begin
+      1969: begin
         logic [11:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      1969: begin
+      1970: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      1970: begin
+      1971: begin
         logic [6:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      1971: begin
+      1972: begin
         logic [2:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      1972: begin
+      1973: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      1973: begin
+      1974: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1974: begin
+      1975: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1975: begin
+      1976: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1976: begin
+      1977: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      1977: begin
+      1978: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      1978: begin
+      1979: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1979: begin
+      1980: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1980: begin
+      1981: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      1981: begin
+      1982: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      1982: begin
+      1983: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      1983: begin
+      1984: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.reopen_store.nibble;
         dut.u_err_mgr.g_map[1].u_map.reopen_store.nibble[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.reopen_store.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.reopen_store.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1984: begin
+      1985: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.reopen_store.nibble_par;
         dut.u_err_mgr.g_map[1].u_map.reopen_store.nibble_par = ~dut.u_err_mgr.g_map[1].u_map.reopen_store.nibble_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1985: begin
+      1986: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.reopen_store.orbit;
         dut.u_err_mgr.g_map[1].u_map.reopen_store.orbit[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.reopen_store.orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.reopen_store.orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      1986: begin
+      1987: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.reopen_store.orbit_par;
         dut.u_err_mgr.g_map[1].u_map.reopen_store.orbit_par = ~dut.u_err_mgr.g_map[1].u_map.reopen_store.orbit_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1987: begin
+      1988: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.scan;
         dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.scan = ~dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.scan;
         return $isunknown(held) ? 2 : 1;
       end
-      1988: begin
+      1989: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.step;
         dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.step[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.step[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.step === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      1989: begin
+      1990: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.uncertain;
         dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.uncertain = ~dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.uncertain;
         return $isunknown(held) ? 2 : 1;
       end
-      1990: begin
+      1991: begin
         logic [13:0] held = dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.zero;
         dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.zero[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.zero[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.zero === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      1991: begin
+      1992: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.reopen_store.scan_par;
         dut.u_err_mgr.g_map[1].u_map.reopen_store.scan_par = ~dut.u_err_mgr.g_map[1].u_map.reopen_store.scan_par;
         return $isunknown(held) ? 2 : 1;
       end
-      1992: begin
+      1993: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.u_reopen.g_copy[0].u_copy.state;
         dut.u_err_mgr.g_map[1].u_map.u_reopen.g_copy[0].u_copy.state = ~dut.u_err_mgr.g_map[1].u_map.u_reopen.g_copy[0].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1993: begin
+      1994: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.u_reopen.g_copy[1].u_copy.state;
         dut.u_err_mgr.g_map[1].u_map.u_reopen.g_copy[1].u_copy.state = ~dut.u_err_mgr.g_map[1].u_map.u_reopen.g_copy[1].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1994: begin
+      1995: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.u_reopen.g_copy[2].u_copy.state;
         dut.u_err_mgr.g_map[1].u_map.u_reopen.g_copy[2].u_copy.state = ~dut.u_err_mgr.g_map[1].u_map.u_reopen.g_copy[2].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      1995: begin
+      1996: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_par_q;
         dut.u_err_mgr.g_map[2].u_map.found_par_q = ~dut.u_err_mgr.g_map[2].u_map.found_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      1996: begin
+      1997: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      1997: begin
+      1998: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      1998: begin
+      1999: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      1999: begin
+      2000: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      2000: begin
+      2001: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      2001: begin
+      2002: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2002: begin
+      2003: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      2003: begin
+      2004: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      2004: begin
+      2005: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_uncertain;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_uncertain = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_uncertain;
         return $isunknown(held) ? 2 : 1;
       end
-      2005: begin
+      2006: begin
         logic [11:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.aux_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.aux_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.aux_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.aux_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      2006: begin
+      2007: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.aux_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.aux_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.aux_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2007: begin
+      2008: begin
         logic [14:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      2008: begin
+      2009: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2009: begin
+      2010: begin
         logic [14:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      2010: begin
+      2011: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2011: begin
+      2012: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_aux_dbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_aux_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_aux_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_aux_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2012: begin
+      2013: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_aux_sbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_aux_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_aux_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_aux_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2013: begin
+      2014: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2014: begin
+      2015: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2015: begin
+      2016: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2016: begin
+      2017: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2017: begin
+      2018: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2018: begin
+      2019: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2019: begin
+      2020: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2020: begin
+      2021: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2021: begin
+      2022: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[2].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2022: begin
+      2023: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2023: begin
+      2024: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.open;
         dut.u_err_mgr.g_map[2].u_map.found_q.open = ~dut.u_err_mgr.g_map[2].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      2024: begin
+      2025: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2025: begin
+      2026: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2026: begin
+      2027: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[2].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2027: begin
+      2028: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.scan_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.scan_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.scan_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.scan_a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2028: begin
+      2029: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.scan_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.scan_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.scan_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2029: begin
+      2030: begin
         logic [11:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      2030: begin
+      2031: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2031: begin
+      2032: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[2].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2032: begin
+      2033: begin
         logic [12:0] held = dut.u_err_mgr.g_map[2].u_map.map_par;
         dut.u_err_mgr.g_map[2].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_par === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      2033: begin
+      2034: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.aux_dbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.aux_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.aux_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.aux_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2034: begin
+      2035: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.aux_first;
         dut.u_err_mgr.g_map[2].u_map.map_q.aux_first[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.aux_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.aux_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2035: begin
+      2036: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.aux_sbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.aux_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.aux_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.aux_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2036: begin
+      2037: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[2].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2037: begin
+      2038: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[2].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2038: begin
+      2039: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2039: begin
+      2040: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2040: begin
+      2041: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[2].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2041: begin
+      2042: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2042: begin
+      2043: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2043: begin
+      2044: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[2].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2044: begin
+      2045: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[2].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2045: begin
+      2046: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.scan.scan;
         dut.u_err_mgr.g_map[2].u_map.map_q.scan.scan = ~dut.u_err_mgr.g_map[2].u_map.map_q.scan.scan;
         return $isunknown(held) ? 2 : 1;
       end
-      2046: begin
+      2047: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.scan.step;
         dut.u_err_mgr.g_map[2].u_map.map_q.scan.step[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.scan.step[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.scan.step === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2047: begin
+      2048: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.scan.uncertain;
         dut.u_err_mgr.g_map[2].u_map.map_q.scan.uncertain = ~dut.u_err_mgr.g_map[2].u_map.map_q.scan.uncertain;
         return $isunknown(held) ? 2 : 1;
       end
-      2048: begin
+      2049: begin
         logic [13:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.scan.zero;
         dut.u_err_mgr.g_map[2].u_map.map_q.scan.zero[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.scan.zero[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.scan.zero === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2049: begin
+      2050: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2050: begin
+      2051: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2051: begin
+      2052: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2052: begin
+      2053: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2053: begin
+      2054: begin
         logic [11:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      2054: begin
+      2055: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      2055: begin
+      2056: begin
         logic [6:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      2056: begin
+      2057: begin
         logic [2:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      2057: begin
+      2058: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      2058: begin
+      2059: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2059: begin
+      2060: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      2060: begin
+      2061: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      2061: begin
+      2062: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      2062: begin
+      2063: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      2063: begin
+      2064: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2064: begin
+      2065: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2065: begin
+      2066: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2066: begin
+      2067: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      2067: begin
+      2068: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      2068: begin
+      2069: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.reopen_store.nibble;
         dut.u_err_mgr.g_map[2].u_map.reopen_store.nibble[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.reopen_store.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.reopen_store.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2069: begin
+      2070: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.reopen_store.nibble_par;
         dut.u_err_mgr.g_map[2].u_map.reopen_store.nibble_par = ~dut.u_err_mgr.g_map[2].u_map.reopen_store.nibble_par;
         return $isunknown(held) ? 2 : 1;
       end
-      2070: begin
+      2071: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.reopen_store.orbit;
         dut.u_err_mgr.g_map[2].u_map.reopen_store.orbit[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.reopen_store.orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.reopen_store.orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2071: begin
+      2072: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.reopen_store.orbit_par;
         dut.u_err_mgr.g_map[2].u_map.reopen_store.orbit_par = ~dut.u_err_mgr.g_map[2].u_map.reopen_store.orbit_par;
         return $isunknown(held) ? 2 : 1;
       end
-      2072: begin
+      2073: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.scan;
         dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.scan = ~dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.scan;
         return $isunknown(held) ? 2 : 1;
       end
-      2073: begin
+      2074: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.step;
         dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.step[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.step[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.step === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2074: begin
+      2075: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.uncertain;
         dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.uncertain = ~dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.uncertain;
         return $isunknown(held) ? 2 : 1;
       end
-      2075: begin
+      2076: begin
         logic [13:0] held = dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.zero;
         dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.zero[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.zero[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.zero === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2076: begin
+      2077: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.reopen_store.scan_par;
         dut.u_err_mgr.g_map[2].u_map.reopen_store.scan_par = ~dut.u_err_mgr.g_map[2].u_map.reopen_store.scan_par;
         return $isunknown(held) ? 2 : 1;
       end
-      2077: begin
+      2078: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.u_reopen.g_copy[0].u_copy.state;
         dut.u_err_mgr.g_map[2].u_map.u_reopen.g_copy[0].u_copy.state = ~dut.u_err_mgr.g_map[2].u_map.u_reopen.g_copy[0].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2078: begin
+      2079: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.u_reopen.g_copy[1].u_copy.state;
         dut.u_err_mgr.g_map[2].u_map.u_reopen.g_copy[1].u_copy.state = ~dut.u_err_mgr.g_map[2].u_map.u_reopen.g_copy[1].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2079: begin
+      2080: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.u_reopen.g_copy[2].u_copy.state;
         dut.u_err_mgr.g_map[2].u_map.u_reopen.g_copy[2].u_copy.state = ~dut.u_err_mgr.g_map[2].u_map.u_reopen.g_copy[2].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2080: begin
+      2081: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_par_q;
         dut.u_err_mgr.g_map[3].u_map.found_par_q = ~dut.u_err_mgr.g_map[3].u_map.found_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2081: begin
+      2082: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2082: begin
+      2083: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      2083: begin
+      2084: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      2084: begin
+      2085: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      2085: begin
+      2086: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      2086: begin
+      2087: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2087: begin
+      2088: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      2088: begin
+      2089: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      2089: begin
+      2090: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_uncertain;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_uncertain = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_uncertain;
         return $isunknown(held) ? 2 : 1;
       end
-      2090: begin
+      2091: begin
         logic [11:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.aux_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.aux_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.aux_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.aux_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      2091: begin
+      2092: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.aux_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.aux_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.aux_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2092: begin
+      2093: begin
         logic [14:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      2093: begin
+      2094: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2094: begin
+      2095: begin
         logic [14:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      2095: begin
+      2096: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2096: begin
+      2097: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_aux_dbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_aux_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_aux_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_aux_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2097: begin
+      2098: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_aux_sbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_aux_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_aux_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_aux_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2098: begin
+      2099: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2099: begin
+      2100: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2100: begin
+      2101: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2101: begin
+      2102: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2102: begin
+      2103: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2103: begin
+      2104: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2104: begin
+      2105: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2105: begin
+      2106: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2106: begin
+      2107: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[3].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2107: begin
+      2108: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2108: begin
+      2109: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.open;
         dut.u_err_mgr.g_map[3].u_map.found_q.open = ~dut.u_err_mgr.g_map[3].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      2109: begin
+      2110: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2110: begin
+      2111: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2111: begin
+      2112: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[3].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2112: begin
+      2113: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.scan_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.scan_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.scan_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.scan_a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2113: begin
+      2114: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.scan_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.scan_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.scan_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2114: begin
+      2115: begin
         logic [11:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      2115: begin
+      2116: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2116: begin
+      2117: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[3].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2117: begin
+      2118: begin
         logic [12:0] held = dut.u_err_mgr.g_map[3].u_map.map_par;
         dut.u_err_mgr.g_map[3].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_par === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      2118: begin
+      2119: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.aux_dbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.aux_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.aux_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.aux_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2119: begin
+      2120: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.aux_first;
         dut.u_err_mgr.g_map[3].u_map.map_q.aux_first[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.aux_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.aux_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2120: begin
+      2121: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.aux_sbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.aux_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.aux_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.aux_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2121: begin
+      2122: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[3].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2122: begin
+      2123: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[3].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2123: begin
+      2124: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2124: begin
+      2125: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2125: begin
+      2126: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[3].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2126: begin
+      2127: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2127: begin
+      2128: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2128: begin
+      2129: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[3].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2129: begin
+      2130: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[3].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2130: begin
+      2131: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.scan.scan;
         dut.u_err_mgr.g_map[3].u_map.map_q.scan.scan = ~dut.u_err_mgr.g_map[3].u_map.map_q.scan.scan;
         return $isunknown(held) ? 2 : 1;
       end
-      2131: begin
+      2132: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.scan.step;
         dut.u_err_mgr.g_map[3].u_map.map_q.scan.step[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.scan.step[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.scan.step === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2132: begin
+      2133: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.scan.uncertain;
         dut.u_err_mgr.g_map[3].u_map.map_q.scan.uncertain = ~dut.u_err_mgr.g_map[3].u_map.map_q.scan.uncertain;
         return $isunknown(held) ? 2 : 1;
       end
-      2133: begin
+      2134: begin
         logic [13:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.scan.zero;
         dut.u_err_mgr.g_map[3].u_map.map_q.scan.zero[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.scan.zero[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.scan.zero === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2134: begin
+      2135: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2135: begin
+      2136: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2136: begin
+      2137: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2137: begin
+      2138: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2138: begin
+      2139: begin
         logic [11:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      2139: begin
+      2140: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      2140: begin
+      2141: begin
         logic [6:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      2141: begin
+      2142: begin
         logic [2:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      2142: begin
+      2143: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      2143: begin
+      2144: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2144: begin
+      2145: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      2145: begin
+      2146: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      2146: begin
+      2147: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      2147: begin
+      2148: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      2148: begin
+      2149: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2149: begin
+      2150: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2150: begin
+      2151: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2151: begin
+      2152: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      2152: begin
+      2153: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      2153: begin
+      2154: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.reopen_store.nibble;
         dut.u_err_mgr.g_map[3].u_map.reopen_store.nibble[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.reopen_store.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.reopen_store.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2154: begin
+      2155: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.reopen_store.nibble_par;
         dut.u_err_mgr.g_map[3].u_map.reopen_store.nibble_par = ~dut.u_err_mgr.g_map[3].u_map.reopen_store.nibble_par;
         return $isunknown(held) ? 2 : 1;
       end
-      2155: begin
+      2156: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.reopen_store.orbit;
         dut.u_err_mgr.g_map[3].u_map.reopen_store.orbit[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.reopen_store.orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.reopen_store.orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2156: begin
+      2157: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.reopen_store.orbit_par;
         dut.u_err_mgr.g_map[3].u_map.reopen_store.orbit_par = ~dut.u_err_mgr.g_map[3].u_map.reopen_store.orbit_par;
         return $isunknown(held) ? 2 : 1;
       end
-      2157: begin
+      2158: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.scan;
         dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.scan = ~dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.scan;
         return $isunknown(held) ? 2 : 1;
       end
-      2158: begin
+      2159: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.step;
         dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.step[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.step[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.step === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2159: begin
+      2160: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.uncertain;
         dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.uncertain = ~dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.uncertain;
         return $isunknown(held) ? 2 : 1;
       end
-      2160: begin
+      2161: begin
         logic [13:0] held = dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.zero;
         dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.zero[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.zero[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.zero === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2161: begin
+      2162: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.reopen_store.scan_par;
         dut.u_err_mgr.g_map[3].u_map.reopen_store.scan_par = ~dut.u_err_mgr.g_map[3].u_map.reopen_store.scan_par;
         return $isunknown(held) ? 2 : 1;
       end
-      2162: begin
+      2163: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.u_reopen.g_copy[0].u_copy.state;
         dut.u_err_mgr.g_map[3].u_map.u_reopen.g_copy[0].u_copy.state = ~dut.u_err_mgr.g_map[3].u_map.u_reopen.g_copy[0].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2163: begin
+      2164: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.u_reopen.g_copy[1].u_copy.state;
         dut.u_err_mgr.g_map[3].u_map.u_reopen.g_copy[1].u_copy.state = ~dut.u_err_mgr.g_map[3].u_map.u_reopen.g_copy[1].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2164: begin
+      2165: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.u_reopen.g_copy[2].u_copy.state;
         dut.u_err_mgr.g_map[3].u_map.u_reopen.g_copy[2].u_copy.state = ~dut.u_err_mgr.g_map[3].u_map.u_reopen.g_copy[2].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2165: begin
+      2166: begin
         logic [799:0] held = dut.u_err_mgr.u_block_count.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_block_count.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_block_count.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_block_count.g_copy[0].u_copy.state === (held ^ (800'(1) << bit_index)) ? 1 : 0;
       end
-      2166: begin
+      2167: begin
         logic [799:0] held = dut.u_err_mgr.u_block_count.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_block_count.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_block_count.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_block_count.g_copy[1].u_copy.state === (held ^ (800'(1) << bit_index)) ? 1 : 0;
       end
-      2167: begin
+      2168: begin
         logic [799:0] held = dut.u_err_mgr.u_block_count.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_block_count.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_block_count.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_block_count.g_copy[2].u_copy.state === (held ^ (800'(1) << bit_index)) ? 1 : 0;
       end
-      2168: begin
+      2169: begin
         logic [99:0] held = dut.u_err_mgr.u_code_inc.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_code_inc.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_code_inc.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_code_inc.g_copy[0].u_copy.state === (held ^ (100'(1) << bit_index)) ? 1 : 0;
       end
-      2169: begin
+      2170: begin
         logic [99:0] held = dut.u_err_mgr.u_code_inc.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_code_inc.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_code_inc.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_code_inc.g_copy[1].u_copy.state === (held ^ (100'(1) << bit_index)) ? 1 : 0;
       end
-      2170: begin
+      2171: begin
         logic [99:0] held = dut.u_err_mgr.u_code_inc.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_code_inc.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_code_inc.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_code_inc.g_copy[2].u_copy.state === (held ^ (100'(1) << bit_index)) ? 1 : 0;
       end
-      2171: begin
+      2172: begin
         logic [13:0] held = dut.u_err_mgr.u_control.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_control.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_control.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_control.g_copy[0].u_copy.state === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2172: begin
+      2173: begin
         logic [13:0] held = dut.u_err_mgr.u_control.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_control.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_control.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_control.g_copy[1].u_copy.state === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2173: begin
+      2174: begin
         logic [13:0] held = dut.u_err_mgr.u_control.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_control.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_control.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_control.g_copy[2].u_copy.state === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2174: begin
+      2175: begin
         logic [416:0] held = dut.u_err_mgr.u_handover.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_handover.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_handover.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_handover.g_copy[0].u_copy.state === (held ^ (417'(1) << bit_index)) ? 1 : 0;
       end
-      2175: begin
+      2176: begin
         logic [416:0] held = dut.u_err_mgr.u_handover.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_handover.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_handover.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_handover.g_copy[1].u_copy.state === (held ^ (417'(1) << bit_index)) ? 1 : 0;
       end
-      2176: begin
+      2177: begin
         logic [416:0] held = dut.u_err_mgr.u_handover.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_handover.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_handover.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_handover.g_copy[2].u_copy.state === (held ^ (417'(1) << bit_index)) ? 1 : 0;
       end
-      2177: begin
+      2178: begin
         logic [3:0] held = dut.u_err_mgr.u_held.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_held.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_held.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_held.g_copy[0].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2178: begin
+      2179: begin
         logic [3:0] held = dut.u_err_mgr.u_held.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_held.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_held.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_held.g_copy[1].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2179: begin
+      2180: begin
         logic [3:0] held = dut.u_err_mgr.u_held.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_held.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_held.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_held.g_copy[2].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2180: begin
+      2181: begin
         logic held = dut.u_err_mgr.u_pending.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_pending.g_copy[0].u_copy.state = ~dut.u_err_mgr.u_pending.g_copy[0].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2181: begin
+      2182: begin
         logic held = dut.u_err_mgr.u_pending.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_pending.g_copy[1].u_copy.state = ~dut.u_err_mgr.u_pending.g_copy[1].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2182: begin
+      2183: begin
         logic held = dut.u_err_mgr.u_pending.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_pending.g_copy[2].u_copy.state = ~dut.u_err_mgr.u_pending.g_copy[2].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2183: begin
+      2184: begin
         logic [13:0] held = dut.u_err_mgr.u_selftest.addr;
         dut.u_err_mgr.u_selftest.addr[bit_index] = ~dut.u_err_mgr.u_selftest.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_selftest.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2184: begin
+      2185: begin
         logic held = dut.u_err_mgr.u_selftest.busy;
         dut.u_err_mgr.u_selftest.busy = ~dut.u_err_mgr.u_selftest.busy;
         return $isunknown(held) ? 2 : 1;
       end
-      2185: begin
+      2186: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.active;
         dut.u_err_mgr.u_selftest.cmd.active = ~dut.u_err_mgr.u_selftest.cmd.active;
         return $isunknown(held) ? 2 : 1;
       end
-      2186: begin
+      2187: begin
         logic [13:0] held = dut.u_err_mgr.u_selftest.cmd.addr;
         dut.u_err_mgr.u_selftest.cmd.addr[bit_index] = ~dut.u_err_mgr.u_selftest.cmd.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_selftest.cmd.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2187: begin
+      2188: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.ce;
         dut.u_err_mgr.u_selftest.cmd.ce = ~dut.u_err_mgr.u_selftest.cmd.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      2188: begin
+      2189: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.check;
         dut.u_err_mgr.u_selftest.cmd.check = ~dut.u_err_mgr.u_selftest.cmd.check;
         return $isunknown(held) ? 2 : 1;
       end
-      2189: begin
+      2190: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.clear;
         dut.u_err_mgr.u_selftest.cmd.clear = ~dut.u_err_mgr.u_selftest.cmd.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      2190: begin
+      2191: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.data;
         dut.u_err_mgr.u_selftest.cmd.data = ~dut.u_err_mgr.u_selftest.cmd.data;
         return $isunknown(held) ? 2 : 1;
       end
-      2191: begin
+      2192: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.expect_bit;
         dut.u_err_mgr.u_selftest.cmd.expect_bit = ~dut.u_err_mgr.u_selftest.cmd.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      2192: begin
+      2193: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.we;
         dut.u_err_mgr.u_selftest.cmd.we = ~dut.u_err_mgr.u_selftest.cmd.we;
         return $isunknown(held) ? 2 : 1;
       end
-      2193: begin
+      2194: begin
         logic held = dut.u_err_mgr.u_selftest.done;
         dut.u_err_mgr.u_selftest.done = ~dut.u_err_mgr.u_selftest.done;
         return $isunknown(held) ? 2 : 1;
       end
-      2194: begin
+      2195: begin
         logic [3:0] held = dut.u_err_mgr.u_selftest.state;
         dut.u_err_mgr.u_selftest.state[bit_index] = ~dut.u_err_mgr.u_selftest.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_selftest.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2195: begin
+      2196: begin
         logic held = dut.u_err_mgr.u_selftest.write_step;
         dut.u_err_mgr.u_selftest.write_step = ~dut.u_err_mgr.u_selftest.write_step;
         return $isunknown(held) ? 2 : 1;
