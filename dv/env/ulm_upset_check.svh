@@ -234,7 +234,7 @@ class ulm_upset_check;
       end else if (i < int'(first_integral)) begin
         // An untrusted bit may appear; one may vanish only when its groups left the mask
         covered = (rec.words[i] & ~got[i]) == 0 || mask_shrunk || all_invalid;
-      end else if (i < int'(trailer)) begin
+      end else if (i < int'(first_aux)) begin
         int unsigned group = (i - first_integral) / 2;
         covered = got[i] == INT_POISON || integral_parity || !got[4][group] || excluded_grew || all_invalid;
         if (got[i] == INT_POISON) integral_poison = 1;
