@@ -37,9 +37,11 @@
   localparam logic [3:0] FMT_SEC_HEADER = 4'b0011;
   localparam logic [3:0] FMT_SEC_BUNCH = 4'b0101;
   localparam logic [3:0] FMT_SEC_AUX = 4'b1111;
-  // The auxiliary read flag is struck while word 3 of this bunch arrives, so words 4 to 7 still use it
+  // The voted auxiliary read flag is struck while word 3 of this bunch arrives, so words 4 to 7 still
+  // use it. A copy is struck while word 7 arrives, the only word whose status it could change.
   localparam int FMT_AUX_STRIKE_BUNCH = 5;
   localparam int FMT_AUX_STRIKE_WORD = 3;
+  localparam int FMT_AUX_COPY_WORD = 7;
   localparam int FMT_PROGRESS_W = 24;
   // Progress counter of slot s in the guard state: above was_fill, both bounds, fault, timeout and tag
   localparam int FMT_OWNER_AG = 1;
@@ -129,7 +131,8 @@
         live = `TB_FMT_SENDER.record_open === 1'b1 && `TB_FMT_SENDER.section == FMT_SEC_BUNCH;
         FMT_STRIKE_AUX_HOLD_COPY, FMT_STRIKE_AUX_HOLD_VOTED:
         live = `TB_FMT_SENDER.arrive.valid === 1'b1 && `TB_FMT_SENDER.arrive.section == FMT_SEC_AUX &&
-            `TB_FMT_SENDER.arrive.idx == ulm_pkg::REC_AUX_WORDS * FMT_AUX_STRIKE_BUNCH + FMT_AUX_STRIKE_WORD;
+            `TB_FMT_SENDER.arrive.idx == ulm_pkg::REC_AUX_WORDS * FMT_AUX_STRIKE_BUNCH +
+            ((target == FMT_STRIKE_AUX_HOLD_COPY) ? FMT_AUX_COPY_WORD : FMT_AUX_STRIKE_WORD);
         FMT_STRIKE_EVENT: live = `TB_FMT.send_state == 3'b101 && `TB_FMT.event_state.sender_pending === 1'b0;
         FMT_STRIKE_ACCESS: begin
           for (int s = 0; s < ulm_pkg::NUM_REC_SLOTS; s++) begin
@@ -421,9 +424,44 @@
   // The sender's flag that the auxiliary read returned is struck twice in one scan run of 16-orbit
   // nibbles at L = 80 with the auxiliary section on, each time while a bunch's words arrive. One
   // flipped copy is outvoted and rewritten at the next edge, and its record is exact. The voted value
-  // forced to 0 for one edge is written into all three copies, as if they had all flipped, which one
-  // upset cannot do: the rest of the bunch's words fail as after a read that did not return, and the
-  // record goes out with its CRC word inverted and one EV_PARITY (field 5). Every later record is exact.
+  // forced to 0 for one edge is written into all three copies, as if they had all flipped. The bunch
+  // is then sent as after a read that did not return: its status is ECC_UNCORR, every other word is
+  // as the model gives it, the CRC word is good and one EV_PARITY (field 5) is raised. The model has
+  // no such read, so the status word is checked here. Every later record is exact.
+  function automatic void fmt_aux_lost_check(int unsigned bunch);
+    int unsigned length;
+    int unsigned status_word;
+    int unsigned wrong;
+    if (struck_expected == null) begin
+      test_errors++;
+      $error("no struck record was judged");
+      return;
+    end
+    length = struck_expected.words[3][12:0];
+    status_word = ulm_upset_check::aux_first(length) + ulm_pkg::REC_AUX_WORDS * (bunch + 1) - 1;
+    if (struck_words.size() != struck_expected.length() || !ulm_upset_check::crc_good(struck_words)) begin
+      test_errors++;
+      $error("struck record of %0d words, %0d expected, CRC %s", struck_words.size(), struck_expected.length(),
+             ulm_upset_check::crc_good(struck_words) ? "good" : "bad");
+      return;
+    end
+    if (struck_words[status_word][31:30] != ulm_pkg::ECC_UNCORR) begin
+      test_errors++;
+      $error("bunch %0d has status %0d, expected ECC_UNCORR", bunch, struck_words[status_word][31:30]);
+    end
+    wrong = 0;
+    for (int i = 0; i < int'(struck_expected.length()) - 1; i++) begin
+      bit [31:0] want = (i == 5) ? struck_expected.words[i] + skip_adjust : struck_expected.words[i];
+      bit [31:0] diff = (struck_words[i] ^ want) & struck_expected.care[i];
+      if (i == int'(status_word)) diff[31:30] = 2'b00;
+      if (diff != 0) begin
+        wrong++;
+        $error("struck record word %0d is %08h, expected %08h", i, struck_words[i], want);
+      end
+    end
+    test_errors += wrong;
+  endfunction
+
   task automatic fmt_aux_hold_phase(fmt_strike_e target, int expected_outcome, string expected_flag,
                                     output bit done);
     /*verilator no_inline_task*/
@@ -437,6 +475,7 @@
     strike_next_seen = 0;
     strike_marked = 0;
     strike_open = 1;
+    struck_expected = null;
     pause_processing_checkers();
     fmt_strike(target, 0, done);
     if (!done) return;
@@ -471,6 +510,7 @@
       test_errors++;
       $error("%s: the struck record shows '%s', expected %s", target.name(), strike_why, expected_flag);
     end
+    if (target == FMT_STRIKE_AUX_HOLD_VOTED) fmt_aux_lost_check(FMT_AUX_STRIKE_BUNCH);
   endtask
 
   task automatic fmt_aux_hold_exposure();
@@ -502,7 +542,7 @@
     // The voted value, on the record of the next nibble to end
     if (done) begin
       wait_nibbles(1);
-      fmt_aux_hold_phase(FMT_STRIKE_AUX_HOLD_VOTED, ulm_upset_check::FLAGGED, "bad", done);
+      fmt_aux_hold_phase(FMT_STRIKE_AUX_HOLD_VOTED, ulm_upset_check::FLAGGED, "aux_status", done);
     end
     if (!done) begin
       upset_active = 0;

@@ -33,6 +33,8 @@
   int skip_adjust;  // nibbles the block dropped and the model did not, since the last record
   longint last_number;  // nibble of the last record received
   longint busy_window;
+  word_q_t struck_words;  // the last struck record as received
+  ulm_expected_record struck_expected;
 
   always @(posedge clk) begin
     if (upset_active && rdbk_oe === 1'b1) upset_line_cycles <= upset_line_cycles + 1;
@@ -178,6 +180,8 @@
 
     if (strike_open && number >= struck_first && number <= struck_last) begin
       outcome = upset.judge_struck(words, rec, skip_adjust, why, rule_only, raw_moved);
+      struck_words = words;
+      struck_expected = rec;
       if (outcome != upset.NONE) why = $sformatf("record %0d: %s", number, why);
       strike_rule_only |= rule_only;
       strike_raw_moved |= raw_moved;

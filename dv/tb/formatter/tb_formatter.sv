@@ -204,6 +204,7 @@ module tb_formatter;
     logic aux_on;  // record carries the auxiliary section
     ulm_aux_word_t aux_word[];  // as driven on the readout, flips included
     logic [1:0] aux_status[];  // status expected for each bunch
+    int aux_lost[$];  // bunches sent as after a read that did not return
     logic header_parity;  // trailer bits expected after an upset
     logic integral_parity;
     int ones_words[$];  // untrusted words sent as all ones
@@ -296,6 +297,7 @@ module tb_formatter;
       for (int b = 0; aux_on && b < len; b++) begin
         logic [31:0] aux_out[8];
         aux_record_words(aux_word[b], aux_out);
+        foreach (aux_lost[i]) if (aux_lost[i] == b) aux_out[7][31:30] = 2'(ECC_UNCORR);
         aux_status[b] = aux_out[7][31:30];
         for (int i = 0; i < 8; i++) words.push_back(aux_out[i]);
       end
@@ -1596,19 +1598,19 @@ module tb_formatter;
     // edge, and the record is exact. Then the voted value is flipped for one edge, one record per
     // state, which writes it into all three copies as if they had all flipped. Outside the bunch words
     // of the auxiliary section the next codeword load rewrites it before any word uses it, or no word
-    // uses it any more, and the record is exact. While the words of a bunch arrive, a voted 0 fails
-    // them as a read that did not return, and the record goes out with its CRC word inverted. A
-    // flipped voted value stands for all three copies flipped at once, which one upset cannot do: it
-    // is the single flip-flop's exposure that the copies removed.
+    // uses it any more, and the record is exact. While the words of a bunch arrive, a voted 0 marks
+    // the bunch as after a read that did not return. That bunch has status ECC_UNCORR, every other
+    // word is exact, the CRC word is good and one EV_PARITY (field 5) is raised. The bunch is the one
+    // whose words arrive at the strike, or the last one while its words are still in flight.
     set_geometry(MIN_ORBIT);
     ready_percent = 100;
     for (int strike = 0; strike < AUX_FLAG_VOTED + AUX_FLAG_POINTS; strike++) begin
       int copy;
       int only;
-      logic crc_fail;
+      logic flagged;
       copy = (strike < AUX_FLAG_VOTED) ? strike : AUX_FLAG_VOTED;
       only = (strike < AUX_FLAG_VOTED) ? -1 : strike - AUX_FLAG_VOTED;
-      crc_fail = (copy == AUX_FLAG_VOTED) && aux_flag_in_use(only);
+      flagged = (copy == AUX_FLAG_VOTED) && aux_flag_in_use(only);
       if (only <= 0) begin
         aux_flag_wait(0);
         aux_flag_strike(copy, 0);
@@ -1618,12 +1620,21 @@ module tb_formatter;
       for (int point = 1; point < AUX_FLAG_POINTS; point++) begin
         if ((only >= 0) && (point != only)) continue;
         aux_flag_wait(point);
-        if (crc_fail) crc_fail_expected = 1'b1;
+        if (flagged) begin
+          if ((dut.u_sender.arrive.valid === 1'b1) && (dut.u_sender.arrive.section === SENDER_AUX))
+            n.aux_lost.push_back(int'(dut.u_sender.arrive.idx >> 3));
+          else n.aux_lost.push_back(n.len - 1);
+        end
         aux_flag_strike(copy, point);
       end
       expected_records++;
       wait_records(expected_records);
-      if (crc_fail) expect_event(EV_PARITY, n.tag, FIELD_WORD, n.slot, "voted auxiliary read flag");
+      if (flagged) begin
+        $display("auxiliary read flag: bunch %0d of record %0d expected with status ECC_UNCORR", n.aux_lost[0],
+                 n.id);
+        if (n.aux_status[n.aux_lost[0]] != 2'(ECC_UNCORR)) fail("model did not flag the bunch of the voted flag");
+        expect_event(EV_PARITY, n.tag, FIELD_WORD, n.slot, "voted auxiliary read flag");
+      end
       if (events.size() != 0) begin
         fail($sformatf("%0d events after the auxiliary read flag's %s %s", events.size(),
                        (copy < AUX_FLAG_VOTED) ? $sformatf("copy %0d", copy) : "voted value",
