@@ -758,7 +758,9 @@ Each record slot keeps the three codewords of every bunch as the auxiliary histo
 bits included, in an auxiliary RAM of its own. The sender decodes them again when it sends the section:
 it corrects a codeword with one error, sends an uncorrectable one as stored, and gives the status by
 the rules of `Auxiliary histogram`_ from what it decoded. A slot RAM error while the record waits
-therefore shows in the status as well, and it raises no event and is not counted in trailer 0.
+therefore shows in the status as well, and it raises no event and is not counted in trailer 0. When
+the read of a bunch's codewords did not return, its eight words are sent as the sender holds them with
+status ECC_UNCORR (see `Formatter and error manager faults`_).
 
 Error map
 ~~~~~~~~~
@@ -1422,18 +1424,19 @@ The sender checks every record word between the slot and the stream:
   a bunch word whose read did not return fails as well.
 - Each fetch register (header word, bitmap word, integral) keeps the parity of the word it took. A
   bitmap word or integral sent as all ones has parity 0.
-- The codewords of a bunch's auxiliary word are held with a flag that their read returned, and every
-  word of the bunch fails when it did not. The flag is triplicated with refresh, so one flipped bit in
-  it cannot fail the words of a read that returned.
+- The codewords of a bunch's auxiliary word are held with a flag that their read returned. When it
+  did not, the bunch's eight words are sent as held with status ECC_UNCORR, the CRC word stays good,
+  and the bunch counts as a failed word for the event below. The flag is triplicated with refresh, so
+  one flipped bit in it cannot mark the bunch of a read that returned.
 - The word register that feeds the CRC and the skid FIFO has a second register, and the two are
   compared in the cycle in which the word enters the CRC.
 
-A word that fails is sent as it is, and the record's CRC word is sent inverted, so the record fails
-its CRC and the sink discards it. The nibble is not counted in the skip count, so the reader sees its
-number missing. The first failure of a record raises one ``EV_PARITY`` (field 5) with the record's
-tag. The map was handed over at the record's start, so the event reaches the counters only. Upsets
-in the stream registers, the skid FIFO and the CRC register, and in the second word register, also
-give a record whose CRC fails.
+Any other word that fails is sent as it is, and the record's CRC word is sent inverted, so the record
+fails its CRC and the sink discards it. The nibble is not counted in the skip count, so the reader sees
+its number missing. The first failure of a record, an auxiliary read that did not return included,
+raises one ``EV_PARITY`` (field 5) with the record's tag. The map was handed over at the record's
+start, so the event reaches the counters only. Upsets in the stream registers, the skid FIFO and the
+CRC register, and in the second word register, also give a record whose CRC fails.
 
 The untrusted bitmap's write requests pass two register stages. Each stage carries one parity bit
 per slot, formed from the stage before. A request that fails may have written a wrong bit, so the
