@@ -531,9 +531,11 @@ test or run covers says so.
        dropped a record whose words were all correct.
      - moderate
      - The flag is held in three copies, voted and written back every cycle, so one flipped copy is
-       outvoted and the record is exact. The vote feeds only the word check, not the word path. A
-       flipped voted value, which stands for all three copies at once and which one upset cannot make,
-       still fails the rest of the bunch and inverts the record's CRC word.
+       outvoted and the record is exact. A read that did not return no longer fails the record. The
+       bunch's words are sent with status ECC_UNCORR and a good CRC word, and one ``EV_PARITY``
+       (field 5) is raised. A flipped voted value, which stands for all three copies at once, now
+       flags that bunch's auxiliary words in the same way, and the record and every later one are
+       kept. The upset judge had taken auxiliary words for integrals and is corrected.
      - ``tb_formatter`` (each copy, then the voted value, in every state of the sender and idle),
        ``fmt_upset_aux_hold_copy``. The upset campaign was not run again.
    * - R6-1
