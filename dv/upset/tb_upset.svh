@@ -104,11 +104,12 @@
     foreach (env.scoreboard.expected[key]) begin
       if (key < number && !env.scoreboard.expected[key].optional) owed.push_back(key);
     end
+    // A lost nibble that held a slot gives its header's skip count back, with one for itself
     foreach (owed[i]) begin
       longint key = owed[i];
+      skip_adjust += 1 + int'(env.scoreboard.expected[key].words[5]);
       env.scoreboard.expected.delete(key);
       env.scoreboard.released++;
-      skip_adjust++;
       if (strike_open && key >= struck_first && key <= struck_last) begin
         strike_note(upset.FLAGGED, $sformatf("nibble %0d dropped", key));
         if (!stray_open && upset_nibbles.exists(key)) begin
@@ -166,6 +167,8 @@
       number = owed;
     end
     upset_missing_before(number);
+    // The model released the oldest owed map when this record started, which was a lost nibble's
+    env.release_map(int'(number), "record start");
     env.scoreboard.released++;
     last_number = number;
     rec = env.scoreboard.expected[number];
