@@ -208,11 +208,32 @@
   end
 `endif
 
+  // STRAY SETTINGS
+  // Equal groups and one strike to mask or unmask. One group is out of band in the struck nibble only,
+  // so its update masks the group and the next record shows whether the update was skipped.
+  localparam int MU_STRAY_GROUP = 13;
+  localparam real MU_STRAY_SCALE = 0.3;
+
+  function automatic void mu_stray_settings();
+    cfg.stray_strikes = 1;
+    cfg.stray_min_clean = 8;
+    cfg.stray_frac = 8'd64;
+    cfg.group_enable = '1;
+    for (int g = 0; g < TB_GROUPS; g++) begin
+      cfg.group_mask[g] = 16'hF << (4 * (g % 4));
+      cfg.gain[g] = 16'h4000;
+    end
+    for (int p = 0; p < TB_PORTS; p++) cfg.chan_mask[p] = 16'hFFFF;
+    cfg.glow_amplitude = 0.0;
+    cfg.mu_milli = 500;
+  endfunction
+
   // STRUCK RUN
-  // The records are judged as the upset campaign judges them, against the fault-free model. The
-  // stray update is off, so a skipped update cannot change a later record.
+  // The records are judged as the upset campaign judges them, against the fault-free model. With
+  // `stray` set the stray update runs with a strike count of 1, and a strike that skips it must leave
+  // the records after it as the model gives them with the update skipped.
   task automatic mu_exposure(mu_strike_e target, int unsigned copy, int unsigned bit_index, int expected_code,
-                             string expected_flag);
+                             string expected_flag, bit stray = 0);
     /*verilator no_inline_task*/
     string units[$] = '{"u_mu"};
     string classes[$] = '{"ff"};
@@ -221,6 +242,10 @@
     longint deadline;
 
     short_orbit(80);
+    if (stray) begin
+      mu_stray_settings();
+      $display("%s", cfg.describe());
+    end
     hardware_reset();
     configure();
     start_run();
@@ -233,7 +258,12 @@
     upset_active = 1;
 
     // Nibble 1 is read out while nibble 2 is counted
-    wait_nibbles(2);
+    if (stray) begin
+      wait_nibbles(1);
+      env.digitizer.group_scale[MU_STRAY_GROUP] = MU_STRAY_SCALE;
+      wait_nibbles(1);
+      env.digitizer.group_scale[MU_STRAY_GROUP] = 1.0;
+    end else wait_nibbles(2);
     struck_first = env.last_finished.number;
     struck_last = struck_first;
     strike_outcome = upset.NONE;
@@ -285,7 +315,22 @@
         $error("%s: no event of code %0d was counted", target.name(), expected_code);
       end
     end
+    if (stray) mu_stray_skipped(target);
   endtask
+
+  // The modelled update masks the stray group, so only the case with the update skipped can match
+  // the records after the struck one
+  function automatic void mu_stray_skipped(mu_strike_e target);
+    if (stray_cases.size() == 0) begin
+      test_errors++;
+      $error("%s: no stray case was read from the struck record", target.name());
+    end else if (!stray_cases[stray_case].skip) begin
+      test_errors++;
+      $error("%s: the records after nibble %0d match %s, expected the update skipped", target.name(),
+             struck_first, stray_case_text(stray_case));
+    end else $display("%s: the records after nibble %0d match %s", target.name(), struck_first,
+                      stray_case_text(stray_case));
+  endfunction
 
   // The flag names of a judgement as a comma-separated list
   function automatic string words_of(string text);
@@ -311,10 +356,10 @@
       "mu_upset_integral_output": mu_exposure(MU_STRIKE_INT_OUTPUT, 0, 4, EV_ILLEGAL, "");
       "mu_fault_before_claim": mu_exposure(MU_STRIKE_START_FAULT, 0, 0, EV_ILLEGAL, "");
       "mu_fault_before_start": mu_exposure(MU_STRIKE_FAULT_BEFORE_START, 0, 1, EV_ILLEGAL, "dropped");
-      "mu_upset_stray_select": mu_exposure(MU_STRIKE_STRAY_SELECT, 0, 0, EV_PARITY, "map_parity");
-      "mu_upset_stray_compare": mu_exposure(MU_STRIKE_STRAY_COMPARE, 0, 0, EV_PARITY, "map_parity");
-      "mu_upset_stray_limit": mu_exposure(MU_STRIKE_STRAY_LIMIT, 0, 21, EV_PARITY, "map_parity");
-      "mu_upset_stray_band": mu_exposure(MU_STRIKE_STRAY_BAND, 0, 3, EV_PARITY, "map_parity");
+      "mu_upset_stray_select": mu_exposure(MU_STRIKE_STRAY_SELECT, 0, 0, EV_PARITY, "map_parity", 1);
+      "mu_upset_stray_compare": mu_exposure(MU_STRIKE_STRAY_COMPARE, 0, 0, EV_PARITY, "map_parity", 1);
+      "mu_upset_stray_limit": mu_exposure(MU_STRIKE_STRAY_LIMIT, 0, 21, EV_PARITY, "map_parity", 1);
+      "mu_upset_stray_band": mu_exposure(MU_STRIKE_STRAY_BAND, 0, 3, EV_PARITY, "map_parity", 1);
       "mu_upset_integral_event": mu_exposure(MU_STRIKE_INTEGRAL_EVENT, 0, 0, EV_PARITY, "map_parity");
       "mu_upset_saturation_event": mu_exposure(MU_STRIKE_SATURATION_EVENT, 0, 0, EV_SATURATED, "map");
       "mu_upset_idle_event": mu_exposure(MU_STRIKE_IDLE_EVENT, 0, 0, -1, "exact");
