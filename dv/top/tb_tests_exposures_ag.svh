@@ -73,6 +73,7 @@
     int unsigned waited = 0;
     int chosen = -1;
     bit live = 0;
+    logic [$bits(ulm_pkg::ulm_event_t):0] ag_event;
     done = 0;
     if (!faults_compiled()) begin
       test_errors++;
@@ -113,7 +114,8 @@
                `TB_AG_LANE(AG_STRIKE_LANE).coef_q != 0 && `TB_AG_LANE(AG_STRIKE_LANE).coef_q % 3 == 0;
         AG_STRIKE_NEWEST_HISTORY:
         live = `TB_AG.result_write === 1'b1 && 32'(`TB_AG.result_bunch_q) == 32'(`TB_AG.len_q) - 1;
-        default: live = `TB_AG.slot_event === 1'b0 && `TB_AG.state_q == 4'b0101;
+        // The parity event raised by an earlier strike of the job, on its way to the error manager
+        default: live = tb_top.dut.err_ag.valid === 1'b1 && tb_top.dut.err_ag.ev.code == EV_PARITY;
       endcase
     end
     if (!live) begin
@@ -121,7 +123,19 @@
       $error("%s never held a value within %0d cycles", target.name(), AG_STRIKE_WAIT);
       return;
     end
+    if (target == AG_STRIKE_EVENT_OUTPUT) begin
+      ag_event = {tb_top.dut.err_ag.valid, tb_top.dut.err_ag.ev};
+      $display("event on the output: %0h, tag %0d", ag_event, tb_top.dut.err_ag.ev.tag);
+    end
     request_flip(FLIP_UNIT_AG, target, 0, chosen >= 0 ? chosen : int'(bit_index), old_value, new_value);
+    if (target == AG_STRIKE_EVENT_OUTPUT) begin
+      #0.2;
+      if ({tb_top.dut.err_ag.valid, tb_top.dut.err_ag.ev} !== ag_event) begin
+        test_errors++;
+        $error("the voted afterglow event is %0h after the flip, expected %0h",
+               {tb_top.dut.err_ag.valid, tb_top.dut.err_ag.ev}, ag_event);
+      end
+    end
 `endif
     // A path that no longer names the register can leave it unchanged without a compile error
     if (64'(old_value) === 64'(new_value)) begin
@@ -209,7 +223,11 @@
     strike_marked = 0;
     strike_open = 1;
     pause_processing_checkers();
-    ag_strike(target, bit_index, done);
+    // The event output holds an event only after a fault, so the job's pedestal add flag is struck first
+    if (target == AG_STRIKE_EVENT_OUTPUT) begin
+      ag_strike(AG_STRIKE_PEDESTAL_ADD, 0, done);
+      if (done) ag_strike(target, bit_index, done);
+    end else ag_strike(target, bit_index, done);
     if (!done) begin
       upset_active = 0;
       return;
@@ -243,6 +261,7 @@
         $error("%s: the struck record shows '%s', expected ag_parity", target.name(), strike_why);
       end
     end
+    if (target == AG_STRIKE_EVENT_OUTPUT) check_event(EV_PARITY, 1, "parity event of the job");
   endtask
 
   task automatic run_ag_exposure_test(string name, output bit found);
@@ -264,7 +283,7 @@
       "ag_upset_newest_history": ag_exposure(AG_STRIKE_NEWEST_HISTORY, 14, 16, AG_EXPECT_PARITY);
       "ag_upset_parity_pending": ag_exposure(AG_STRIKE_PARITY_PENDING, 16, 16, AG_EXPECT_EXACT);
       "ag_upset_lane_residue": ag_exposure(AG_STRIKE_LANE_RESIDUE, 0, 16, AG_EXPECT_PARITY);
-      "ag_upset_event_output": ag_exposure(AG_STRIKE_EVENT_OUTPUT, 0, 16, AG_EXPECT_EXACT);
+      "ag_upset_event_output": ag_exposure(AG_STRIKE_EVENT_OUTPUT, 0, 16, AG_EXPECT_PARITY);
       default: found = 0;
     endcase
   endtask
