@@ -43,6 +43,7 @@
   localparam int FMT_READ_VALID = 4;
   // Event state copy: index, source, tag, code, valid, then the sender's pending parity and pending flags
   localparam int FMT_EVENT_SENDER_PENDING = $bits(ulm_pkg::ulm_ev_e) + ulm_pkg::NTAG_W + 8 + ulm_pkg::BUNCH_W + 2;
+  localparam int FMT_RAW_UNIT_BIT = 11;  // raw mu 1.0 in a slot word {corrected, raw}, Q4.11
   localparam int FMT_PROGRESS_LOW = ulm_pkg::NUM_REC_SLOTS + 2 * FMT_PROGRESS_W + 2 + ulm_pkg::NTAG_W;
 
   // Afterglow write in a slot's request register, or afterglow read returning from the slot
@@ -126,9 +127,18 @@
             end
           end
         end
-        FMT_STRIKE_READ_RETURN, FMT_STRIKE_AG_READ_DATA: begin
+        FMT_STRIKE_READ_RETURN: begin
           for (int s = 0; s < ulm_pkg::NUM_REC_SLOTS; s++) begin
             if (!live && fmt_ag_return(s)) begin
+              live = 1;
+              slot = s;
+            end
+          end
+        end
+        // A read of the last pass, whose raw value gives the bunch's corrected value directly
+        FMT_STRIKE_AG_READ_DATA: begin
+          for (int s = 0; s < ulm_pkg::NUM_REC_SLOTS; s++) begin
+            if (!live && fmt_ag_return(s) && `ULM_AG_UNIT.last_pass_q === 1'b1 && `ULM_AG_UNIT.bunch_q > 20) begin
               live = 1;
               slot = s;
             end
@@ -406,7 +416,7 @@
       fmt_exposure(FMT_STRIKE_ACCESS, FMT_ACCESS_ADDR_LOW + 3, ulm_upset_check::NONE, -1, "");
       "fmt_upset_read_return_copy":
       fmt_exposure(FMT_STRIKE_READ_RETURN, FMT_READ_VALID, ulm_upset_check::NONE, -1, "");
-      "fmt_upset_ag_read_data": fmt_exposure(FMT_STRIKE_AG_READ_DATA, 3, ulm_upset_check::FLAGGED,
+      "fmt_upset_ag_read_data": fmt_exposure(FMT_STRIKE_AG_READ_DATA, FMT_RAW_UNIT_BIT, ulm_upset_check::FLAGGED,
                                                    int'(ulm_pkg::EV_SLOT_DBE), "slot_dbe");
       "fmt_upset_event_copy": begin
         fmt_quiet_codes.push_back(EV_PARITY);
