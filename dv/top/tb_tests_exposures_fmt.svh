@@ -396,6 +396,95 @@
     end
   endtask
 
+  // SLOT HELD IN CORRECT AT N = 4
+  // The done pulse of the struck nibble's correction is lost, so its slot waits in CORRECT until the
+  // formatter's progress bound of 128 (2L + K + 64) cycles, which at n = 4 outlasts a nibble. The
+  // reinit at the restart orbit after the timeout frees the slot. Only the struck nibble may be lost.
+  localparam logic [3:0] FMT_SLOT_CORRECT = 4'b0101;
+
+  task automatic fmt_held_correct(int unsigned length);
+    /*verilator no_inline_task*/
+    string units[$] = '{"u_formatter"};
+    string classes[$] = '{"ff"};
+    int unsigned slot;
+    ulm_nibble struck;
+    bit missing;
+
+    require_faults(missing);
+    if (missing) return;
+    scan_settings(length, 4, TB_MAX_K);
+    cfg.randomize_aux();
+    cfg.sec_aux = 1;
+    env.sink.stall_permille = 900;
+    $display("%s", cfg.describe());
+    hardware_reset();
+    configure();
+    check_reg(REG_SCAN_CONTROL, 32'h1, "scan mode");
+    start_run();
+    upset = new(units, classes);
+    upset.empty = new[cfg.fill.size()];
+    foreach (cfg.fill[b]) upset.empty[b] = !cfg.fill[b];
+    last_number = -1;
+    skip_adjust = 0;
+    strike_open = 0;
+    upset_active = 1;
+
+    // The nibble read out here is struck in its correction
+    wait_nibbles(2);
+    struck = env.last_finished;
+    struck_first = struck.number;
+    struck_last = struck_first;
+    strike_outcome = upset.NONE;
+    strike_why = "";
+    strike_rule_only = 0;
+    strike_raw_moved = 0;
+    strike_next_seen = 0;
+    strike_marked = 0;
+    strike_open = 1;
+    wait_job_start(slot);
+    if (env.last_finished.number != struck_first) begin
+      test_errors++;
+      $error("nibble %0d finished before the correction of nibble %0d started", env.last_finished.number,
+             struck_first);
+    end
+    @(negedge clk);
+    hold_low(HOLD_JOB_DONE);
+    pause_processing_checkers();
+    do @(posedge clk); while (`ULM_JOB.busy === 1'b1);
+    clocks(4);
+    @(negedge clk);
+    release_hold(HOLD_JOB_DONE);
+    if (`ULM_SLOT_STATE(slot) !== FMT_SLOT_CORRECT) begin
+      test_errors++;
+      $error("slot %0d is in state %b after the lost done, expected CORRECT", slot, `ULM_SLOT_STATE(slot));
+    end
+    $display("cycle %0d crossing %0d: done of nibble %0d lost, slot %0d held in CORRECT", cycles, env.crossing,
+             struck_first, slot);
+
+    // The model must not count the held slot as busy when the next nibbles claim
+    report_drop(struck, 0);
+
+    // The timeout falls in the second nibble after the strike and the reinit at its end
+    wait_nibbles(3);
+    resume_processing_checkers();
+    wait_nibbles(2);
+    stop_run();
+    drain();
+    upset_active = 0;
+    strike_open = 0;
+    env.readout.expected.delete();
+
+    $display("nibble %0d struck: outcome %s (%s), %0d records received", struck_first,
+             ulm_upset_check::outcome_name(strike_outcome), strike_why, env.scoreboard.received);
+    if (strike_outcome > ulm_upset_check::FLAGGED) begin
+      test_errors++;
+      $error("slot held in CORRECT: %s (%s), expected only the struck nibble lost",
+             ulm_upset_check::outcome_name(strike_outcome), strike_why);
+    end
+    check_event(EV_TIMEOUT, 1, "formatter timeout");
+    check_event(EV_ILLEGAL, 0, "no illegal state");
+  endtask
+
   task automatic run_fmt_exposure_test(string name, output bit found);
     /*verilator no_inline_task*/
     found = 1;
@@ -426,6 +515,8 @@
       "fmt_upset_skip_count": fmt_skip_exposure(1, 2);
       "fmt_upset_idle_fifo_count": fmt_exposure(FMT_STRIKE_IDLE_FIFO, 3, ulm_upset_check::NONE, -1, "");
       "fmt_upset_record_state_copy": fmt_exposure(FMT_STRIKE_RECORD_STATE, 1, ulm_upset_check::NONE, -1, "");
+      "fmt_upset_held_correct_n4": fmt_held_correct(256);
+      "fmt_upset_held_correct_n4_full_orbit": fmt_held_correct(TB_NUM_SLOTS);
       default: found = 0;
     endcase
   endtask
