@@ -46,6 +46,7 @@
   localparam int MU_STRAY_BAND = 8;
   localparam int MU_STRAY_SWEEPS = 8;
   localparam int MU_EVENT_VALID_BIT = $bits(ulm_pkg::ulm_event_t);  // above the event in the output register
+  localparam int MU_LIMIT_BIT = 21;
 
   localparam int MU_STRIKE_WAIT = 20_000;  // cycles to find the register holding a value
 
@@ -59,6 +60,7 @@
     int unsigned waited = 0;
     bit live = 0;
     bit handed = 0;
+    logic [$bits(ulm_pkg::ulm_event_t):0] mu_event;
     done = 0;
     if (!faults_compiled()) begin
       test_errors++;
@@ -116,7 +118,8 @@
           live = handed && int'(`TB_MU_STATE) == 0 && tb_top.dut.u_mu.events_open === 1'b0
               && `TB_MU_BUNCH(1).sat_valid === 1'b0;
         end
-        MU_STRIKE_EVENT_OUTPUT: live = int'(`TB_MU_STATE) == 1 && tb_top.dut.u_mu.u_events.out.valid === 1'b0;
+        // The parity event raised by an earlier strike, on its way to the error manager
+        MU_STRIKE_EVENT_OUTPUT: live = tb_top.dut.err_mu.valid === 1'b1 && tb_top.dut.err_mu.ev.code == EV_PARITY;
         MU_STRIKE_HANDOVER: live = `TB_FILL.done === 1'b1;
         default: live = tb_top.dut.rdo.start === 1'b1 && int'(`TB_MU_STATE) == 0;  // S_IDLE
       endcase
@@ -149,7 +152,16 @@
       end
       default: ;
     endcase
+    mu_event = {tb_top.dut.err_mu.valid, tb_top.dut.err_mu.ev};
     request_flip(FLIP_UNIT_MU, target, index, chosen, old_value, new_value);
+    if (target == MU_STRIKE_EVENT_OUTPUT) begin
+      #0.2;
+      if ({tb_top.dut.err_mu.valid, tb_top.dut.err_mu.ev} !== mu_event) begin
+        test_errors++;
+        $error("the voted mu event is %0h after the flip, expected %0h", {tb_top.dut.err_mu.valid, tb_top.dut.err_mu.ev},
+               mu_event);
+      end
+    end
 
     // The readout must still be ahead, or the strike hit the wrong window
     if (target == MU_STRIKE_FAULT_BEFORE_START) begin
@@ -274,7 +286,12 @@
     strike_marked = 0;
     strike_open = 1;
     pause_processing_checkers();
-    mu_strike(target, copy, bit_index, done);
+    // The event output holds an event only after a fault, so the stray limit is struck first. Its
+    // check raises the record's only parity event.
+    if (target == MU_STRIKE_EVENT_OUTPUT) begin
+      mu_strike(MU_STRIKE_STRAY_LIMIT, 0, MU_LIMIT_BIT, done);
+      if (done) mu_strike(target, copy, bit_index, done);
+    end else mu_strike(target, copy, bit_index, done);
     if (!done) begin
       upset_active = 0;
       return;
@@ -315,6 +332,7 @@
         $error("%s: no event of code %0d was counted", target.name(), expected_code);
       end
     end
+    if (target == MU_STRIKE_EVENT_OUTPUT) check_event(EV_PARITY, 1, "parity event of the stray check");
     if (stray) mu_stray_skipped(target);
   endtask
 
@@ -358,12 +376,12 @@
       "mu_fault_before_start": mu_exposure(MU_STRIKE_FAULT_BEFORE_START, 0, 1, EV_ILLEGAL, "dropped");
       "mu_upset_stray_select": mu_exposure(MU_STRIKE_STRAY_SELECT, 0, 0, EV_PARITY, "map_parity", 1);
       "mu_upset_stray_compare": mu_exposure(MU_STRIKE_STRAY_COMPARE, 0, 0, EV_PARITY, "map_parity", 1);
-      "mu_upset_stray_limit": mu_exposure(MU_STRIKE_STRAY_LIMIT, 0, 21, EV_PARITY, "map_parity", 1);
+      "mu_upset_stray_limit": mu_exposure(MU_STRIKE_STRAY_LIMIT, 0, MU_LIMIT_BIT, EV_PARITY, "map_parity", 1);
       "mu_upset_stray_band": mu_exposure(MU_STRIKE_STRAY_BAND, 0, 3, EV_PARITY, "map_parity", 1);
       "mu_upset_integral_event": mu_exposure(MU_STRIKE_INTEGRAL_EVENT, 0, 0, EV_PARITY, "map_parity");
       "mu_upset_saturation_event": mu_exposure(MU_STRIKE_SATURATION_EVENT, 0, 0, EV_SATURATED, "map");
       "mu_upset_idle_event": mu_exposure(MU_STRIKE_IDLE_EVENT, 0, 0, -1, "exact");
-      "mu_upset_event_output_copy": mu_exposure(MU_STRIKE_EVENT_OUTPUT, 0, MU_EVENT_VALID_BIT, -1, "exact");
+      "mu_upset_event_output_copy": mu_exposure(MU_STRIKE_EVENT_OUTPUT, 0, MU_EVENT_VALID_BIT, EV_PARITY, "map_parity");
       "mu_upset_handover_copy": mu_exposure(MU_STRIKE_HANDOVER, 0, 0, -1, "exact");
       default: found = 0;
     endcase
