@@ -227,6 +227,50 @@ strike costs two nibbles, or three in the processing window. A strike whose reco
 by a reset. A run that ends without its summary, exits with an error or is stopped by the wall-clock
 limit fails the target, and so does any silent corruption, later-nibble error or hang.
 
+A nibble that the block loses and the model does not is charged to the next record's skip count
+with one for itself and the skip count its modelled header carried, because a lost nibble that held a
+slot gives that count back.
+
+Directed upset tests
+~~~~~~~~~~~~~~~~~~~~
+
+The rows ``acc_flip_*``, ``mu_upset_*``, ``em_upset_*``, ``seq_upset_*``, ``cmd_upset_*``,
+``fmt_upset_*`` and ``ag_upset_*`` each flip one chosen bit of one register while it holds a live
+value (``dv/top/tb_tests_exposures_*.svh``). The accumulation path and read-back tests tell the model
+which crossing or word the flip spoils, and the scoreboard compares every record exactly. The other
+tests hand the records to the campaign's judge, so the struck nibble's record must be exact or differ
+only in words that it flags, and every later record must match the model. Each test also checks the
+event counters of its case.
+
+A strike must be able to change a record when its protection is missing, or the test shows only that
+a check fires. Four choices need a word:
+
+- The stray check rows (``mu_upset_stray_select``, ``_compare``, ``_limit`` and ``_band``) run with a
+  strike count of 1, equal groups at a mean pile-up of 0.5, and group 13 at 0.3 of that in the struck
+  nibble only. The modelled update masks the group, so the record after the struck one matches the
+  model only with the struck update skipped, and the test requires that case of the judge.
+- ``fmt_upset_ag_read_data`` flips raw bit 11 (1.0 in Q4.11) of a slot read that returns to the
+  afterglow unit in the last pass. Unchecked, the flip would move that bunch's corrected value by
+  about 1.0 with no flag.
+- ``ag_upset_event_output`` first flips the job's pedestal add flag, and then the valid bit of one
+  copy of the event output while it carries the resulting ``EV_PARITY``. Without the vote the event
+  would be lost, and with it the struck record's ``ag_parity`` flag and its count.
+- ``mu_upset_event_output_copy`` does the same in the mu unit after a flipped bit of the stray
+  limit, whose check raises the record's only parity event, and the struck record must keep its
+  ``parity`` flag. Both event registers hold nothing between events, so a flipped valid bit there
+  sends an event of code 0, which no record shows.
+
+The formatter's bound for a slot in CORRECT, 128 (2L + K + 64) cycles, is longer than a nibble at
+n = 4. ``fmt_upset_held_correct_n4`` (L = 256, 256-slot build) and
+``fmt_upset_held_correct_n4_full_orbit`` (L = 4096, long) run that case in scan mode at n = 4 with
+K = 128, the auxiliary section on and the sink stalled 90% of cycles. Long stalls are left out,
+because one slot must then carry every nibble within one nibble's time. The upset is a lost done pulse
+of the correction (the line is held low while the pulse passes), so the slot stays in CORRECT until
+the bound, 1.8 nibbles later at L = 256 and 1.4 at L = 4096. Only the struck nibble may be lost. Both
+rows fail: the next nibble waits in CORRECT behind the held job, and the reinit after the timeout frees
+its slot as well, so two nibbles are lost. The records after them match the model. The rows are marked
+known in the list. On the simulator the short row took 15 s of processor time and the long row 95 s.
+
 Release campaign
 ~~~~~~~~~~~~~~~~
 
