@@ -431,6 +431,7 @@
 
     // The nibble read out here is struck in its correction
     wait_nibbles(2);
+    later_matched = 0;
     struck = env.last_finished;
     struck_first = struck.number;
     struck_last = struck_first;
@@ -474,8 +475,9 @@
     strike_open = 0;
     env.readout.expected.delete();
 
-    $display("nibble %0d struck: outcome %s (%s), %0d records received", struck_first,
-             ulm_upset_check::outcome_name(strike_outcome), strike_why, env.scoreboard.received);
+    $display("nibble %0d struck: outcome %s (%s), %0d records received, %0d after the struck nibble exact",
+             struck_first, ulm_upset_check::outcome_name(strike_outcome), strike_why, env.scoreboard.received,
+             later_matched);
     if (strike_outcome > ulm_upset_check::FLAGGED) begin
       test_errors++;
       $error("slot held in CORRECT: %s (%s), expected only the struck nibble lost",

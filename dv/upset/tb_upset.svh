@@ -33,6 +33,7 @@
   int skip_adjust;  // nibbles the block dropped and the model did not, since the last record
   longint last_number;  // nibble of the last record received
   longint busy_window;
+  int unsigned later_matched;  // records after the struck ones that match the model
 
   always @(posedge clk) begin
     if (upset_active && rdbk_oe === 1'b1) upset_line_cycles <= upset_line_cycles + 1;
@@ -221,7 +222,9 @@
                  later_good ? "matches" : "differs for every case, last", stray_case_text(stray_case));
       end
       stray_open = 0;
+      if (later_good && strike_open && number > struck_last) later_matched++;
       if (!later_good) begin
+        if (strike_open) $display("UPSET_LATER record %0d: %s", number, why);
         if (strike_open) strike_note(upset.LATER, $sformatf("record %0d: %s", number, why));
         else begin
           test_errors++;
