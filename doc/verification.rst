@@ -236,9 +236,9 @@ Directed upset tests
 
 The rows ``acc_flip_*``, ``mu_upset_*``, ``em_upset_*``, ``seq_upset_*``, ``cmd_upset_*``,
 ``fmt_upset_*`` and ``ag_upset_*`` each flip one chosen bit of one register while it holds a live
-value (``dv/top/tb_tests_exposures_*.svh``). The accumulation path and read-back tests tell the model
-which crossing or word the flip spoils, and the scoreboard compares every record exactly. The other
-tests hand the records to the campaign's judge, so the struck nibble's record must be exact or differ
+value (``dv/top/tb_tests_exposures_*.svh``). The accumulation path tests tell the model which crossing
+or word the flip spoils, and they and the read-back tests compare every record exactly in the
+scoreboard. The other tests hand the records to the campaign's judge, so the struck nibble's record must be exact or differ
 only in words that it flags, and every later record must match the model. Each test also checks the
 event counters of its case.
 
@@ -246,8 +246,8 @@ A strike must be able to change a record when its protection is missing, or the 
 a check fires. Four choices need a word:
 
 - The stray check rows (``mu_upset_stray_select``, ``_compare``, ``_limit`` and ``_band``) run with a
-  strike count of 1, equal groups at a mean pile-up of 0.5, and group 13 at 0.3 of that in the struck
-  nibble only. The modelled update masks the group, so the record after the struck one matches the
+  strike count of 1 and equal groups at a mean pile-up of 0.5, with group 13 at 0.3 of that rate in
+  the struck nibble only. The modelled update masks the group, so the record after the struck one matches the
   model only with the struck update skipped, and the test requires that case of the judge.
 - ``fmt_upset_ag_read_data`` flips raw bit 11 (1.0 in Q4.11) of a slot read that returns to the
   afterglow unit in the last pass. Unchecked, the flip would move that bunch's corrected value by
