@@ -246,7 +246,7 @@ A strike must be able to change a record when its protection is missing, or the 
 a check fires. Four choices need a word:
 
 - The stray check rows (``mu_upset_stray_select``, ``_compare``, ``_limit`` and ``_band``) run with a
-  strike count of 1 and equal groups at a mean pile-up of 0.5, with group 13 at 0.3 of that rate in
+  strike count of 1 and equal groups at a mean pile-up of 0.2, with group 13 at 0.3 of that rate in
   the struck nibble only. The modelled update masks the group, so the record after the struck one matches the
   model only with the struck update skipped, and the test requires that case of the judge.
 - ``fmt_upset_ag_read_data`` flips raw bit 11 (1.0 in Q4.11) of a slot read that returns to the

@@ -237,7 +237,7 @@
     end
     for (int p = 0; p < TB_PORTS; p++) cfg.chan_mask[p] = 16'hFFFF;
     cfg.glow_amplitude = 0.0;
-    cfg.mu_milli = 500;
+    cfg.mu_milli = 200;
   endfunction
 
   // STRUCK RUN
