@@ -269,7 +269,8 @@ of the correction (the line is held low while the pulse passes), so the slot sta
 the bound, 1.8 nibbles later at L = 256 and 1.4 at L = 4096. Only the struck nibble may be lost. Both
 rows fail: the next nibble waits in CORRECT behind the held job, and the reinit after the timeout frees
 its slot as well, so two nibbles are lost. The records after them match the model. The rows are marked
-known in the list. On the simulator the short row took 15 s of processor time and the long row 95 s.
+known in the list. On the simulator the short row took 16 s to 19 s of processor time and the long row
+95 s to 109 s in three runs.
 
 Release campaign
 ~~~~~~~~~~~~~~~~
