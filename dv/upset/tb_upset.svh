@@ -35,6 +35,7 @@
   longint busy_window;
   word_q_t struck_words;  // the last struck record as received
   ulm_expected_record struck_expected;
+  int unsigned later_matched;  // records after the struck ones that match the model
 
   always @(posedge clk) begin
     if (upset_active && rdbk_oe === 1'b1) upset_line_cycles <= upset_line_cycles + 1;
@@ -106,11 +107,12 @@
     foreach (env.scoreboard.expected[key]) begin
       if (key < number && !env.scoreboard.expected[key].optional) owed.push_back(key);
     end
+    // A lost nibble that held a slot gives its header's skip count back, with one for itself
     foreach (owed[i]) begin
       longint key = owed[i];
+      skip_adjust += 1 + int'(env.scoreboard.expected[key].words[5]);
       env.scoreboard.expected.delete(key);
       env.scoreboard.released++;
-      skip_adjust++;
       if (strike_open && key >= struck_first && key <= struck_last) begin
         strike_note(upset.FLAGGED, $sformatf("nibble %0d dropped", key));
         if (!stray_open && upset_nibbles.exists(key)) begin
@@ -168,6 +170,8 @@
       number = owed;
     end
     upset_missing_before(number);
+    // The model released the oldest owed map when this record started, which was a lost nibble's
+    env.release_map(int'(number), "record start");
     env.scoreboard.released++;
     last_number = number;
     rec = env.scoreboard.expected[number];
@@ -222,7 +226,9 @@
                  later_good ? "matches" : "differs for every case, last", stray_case_text(stray_case));
       end
       stray_open = 0;
+      if (later_good && strike_open && number > struck_last) later_matched++;
       if (!later_good) begin
+        if (strike_open) $display("UPSET_LATER record %0d: %s", number, why);
         if (strike_open) strike_note(upset.LATER, $sformatf("record %0d: %s", number, why));
         else begin
           test_errors++;
