@@ -247,6 +247,8 @@ module ulm_group_reduce (
   // The 128-channel counts take two stages: per-port counts next to the group counts, and their
   // sums one cycle later. The per-port counts are made before the edge check, to keep the check
   // off their path, and the sums leave out the ports set in the voted port_err of the output stage.
+  // Each per-port count keeps a parity bit of its own, so that the sum stage checks only the counts
+  // that it adds.
   logic [ NUM_BINS-1:0][NUM_PORTS-1:0][HITCNT_W-1:0] bin_port_count;
   logic [NUM_PORTS-1:0][ HITCNT_W-1:0]               oot_port_count;
   logic [NUM_COINC-1:0]                              coinc;
@@ -268,9 +270,9 @@ module ulm_group_reduce (
   end
 
   logic [ NUM_BINS-1:0][NUM_PORTS-1:0][HITCNT_W-1:0] partial_bin;
-  logic [ NUM_BINS-1:0]                              partial_bin_parity;
+  logic [ NUM_BINS-1:0][NUM_PORTS-1:0]               partial_bin_parity;
   logic [NUM_PORTS-1:0][ HITCNT_W-1:0]               partial_oot;
-  logic                                              partial_oot_parity;
+  logic [NUM_PORTS-1:0]                              partial_oot_parity;
   logic [NUM_COINC-1:0]                              partial_coinc;
   logic                                              partial_coinc_parity;
 
@@ -279,16 +281,18 @@ module ulm_group_reduce (
       partial_bin          <= '0;
       partial_bin_parity   <= '0;
       partial_oot          <= '0;
-      partial_oot_parity   <= 1'b0;
+      partial_oot_parity   <= '0;
       partial_coinc        <= '0;
       partial_coinc_parity <= 1'b0;
     end else if (edge_valid) begin
       partial_bin          <= bin_port_count;
       partial_oot          <= oot_port_count;
-      partial_oot_parity   <= ^oot_port_count;
       partial_coinc        <= coinc;
       partial_coinc_parity <= ^coinc;
-      for (int k = 0; k < NUM_BINS; k++) partial_bin_parity[k] <= ^bin_port_count[k];
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        partial_oot_parity[p] <= ^oot_port_count[p];
+        for (int k = 0; k < NUM_BINS; k++) partial_bin_parity[k][p] <= ^bin_port_count[k][p];
+      end
     end
   end
 
@@ -302,8 +306,12 @@ module ulm_group_reduce (
     return {1'b0, level2[0]} + {1'b0, level2[1]};
   endfunction
 
+  logic [NUM_PORTS-1:0]                              port_scanned;  // enters the bin sums
+  logic [NUM_PORTS-1:0]                              port_counted;  // enters the out-of-time sum
   logic [ NUM_BINS-1:0][NUM_PORTS-1:0][HITCNT_W-1:0] scanned_bin;
+  logic [ NUM_BINS-1:0][NUM_PORTS-1:0]               scanned_bin_fail;
   logic [NUM_PORTS-1:0][ HITCNT_W-1:0]               counted_oot;
+  logic [NUM_PORTS-1:0]                              counted_oot_fail;
   logic [ NUM_BINS-1:0][  LECNT_W-1:0]               bin_sum;
   logic [ NUM_BINS-1:0]                              bin_fail;
   logic [  LECNT_W-1:0]                              oot_sum;
@@ -311,18 +319,22 @@ module ulm_group_reduce (
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
+      port_scanned[p] = cfg.cfg.le_scan_ports[p] && !out_carry.port_err[p];
+      port_counted[p] = !out_carry.port_err[p];
       for (int k = 0; k < NUM_BINS; k++) begin
-        scanned_bin[k][p] = (cfg.cfg.le_scan_ports[p] && !out_carry.port_err[p]) ?
-            partial_bin[k][p] : '0;
+        scanned_bin[k][p] = port_scanned[p] ? partial_bin[k][p] : '0;
+        scanned_bin_fail[k][p] = port_scanned[p] &&
+            ((^partial_bin[k][p]) != partial_bin_parity[k][p]);
       end
-      counted_oot[p] = out_carry.port_err[p] ? '0 : partial_oot[p];
+      counted_oot[p] = port_counted[p] ? partial_oot[p] : '0;
+      counted_oot_fail[p] = port_counted[p] && ((^partial_oot[p]) != partial_oot_parity[p]);
     end
     for (int k = 0; k < NUM_BINS; k++) begin
       bin_sum[k]  = add_ports(scanned_bin[k]);
-      bin_fail[k] = (^partial_bin[k]) != partial_bin_parity[k];
+      bin_fail[k] = |scanned_bin_fail[k];
     end
     oot_sum  = add_ports(counted_oot);
-    oot_fail = (^partial_oot) != partial_oot_parity;
+    oot_fail = |counted_oot_fail;
   end
 
   // AUXILIARY OUTPUT
@@ -349,9 +361,9 @@ module ulm_group_reduce (
   assign aux.valid = aux_carry.valid;
   assign aux.ctx   = aux_carry.ctx;
 
-  // A partial count that fails its parity is passed on with its sum's check bit inverted, so the
-  // auxiliary histogram handles it as an auxiliary word error. The coincidence flags keep the
-  // parity bit formed where they were made.
+  // A partial count that enters a sum and fails its parity is passed on with the sum's check bit
+  // inverted, so the auxiliary histogram handles it as an auxiliary word error. The coincidence
+  // flags keep the parity bit formed where they were made.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       aux.le_count  <= '0;
