@@ -634,11 +634,11 @@
       498: begin unit = 4; kind = 0; words = 0; width = 5; end
       499: begin unit = 4; kind = 0; words = 0; width = 5; end
       500: begin unit = 4; kind = 0; words = 0; width = 5; end
-      501: begin unit = 4; kind = 0; words = 0; width = 8; end
+      501: begin unit = 4; kind = 0; words = 8; width = 8; end
       502: begin unit = 4; kind = 0; words = 0; width = 4; end
       503: begin unit = 4; kind = 0; words = 0; width = 1; end
       504: begin unit = 4; kind = 0; words = 8; width = 5; end
-      505: begin unit = 4; kind = 0; words = 0; width = 1; end
+      505: begin unit = 4; kind = 0; words = 0; width = 8; end
       506: begin unit = 4; kind = 1; words = 0; width = 51; end
       507: begin unit = 4; kind = 1; words = 0; width = 51; end
       508: begin unit = 4; kind = 1; words = 0; width = 51; end
@@ -7485,10 +7485,10 @@
         return dut.u_group_reduce.partial_bin[7][7] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       501: begin
-        logic [7:0] held = dut.u_group_reduce.partial_bin_parity;
-        dut.u_group_reduce.partial_bin_parity[bit_index] = ~dut.u_group_reduce.partial_bin_parity[bit_index];
+        logic [7:0] held = dut.u_group_reduce.partial_bin_parity[word];
+        dut.u_group_reduce.partial_bin_parity[word][bit_index] = ~dut.u_group_reduce.partial_bin_parity[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_group_reduce.partial_bin_parity === (held ^ (8'(1) << bit_index)) ? 1 : 0;
+        return dut.u_group_reduce.partial_bin_parity[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       502: begin
         logic [3:0] held = dut.u_group_reduce.partial_coinc;
@@ -7508,9 +7508,10 @@
         return dut.u_group_reduce.partial_oot[word] === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
       505: begin
-        logic held = dut.u_group_reduce.partial_oot_parity;
-        dut.u_group_reduce.partial_oot_parity = ~dut.u_group_reduce.partial_oot_parity;
-        return $isunknown(held) ? 2 : 1;
+        logic [7:0] held = dut.u_group_reduce.partial_oot_parity;
+        dut.u_group_reduce.partial_oot_parity[bit_index] = ~dut.u_group_reduce.partial_oot_parity[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_group_reduce.partial_oot_parity === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
       506: begin
         logic [50:0] held = dut.u_group_reduce.u_aux.g_copy[0].u_copy.state;
