@@ -95,7 +95,9 @@
     ACC_SITE_PORT_EVENT,
     ACC_SITE_BANK_EVENT,
     ACC_SITE_ACC_EVENT,
-    ACC_SITE_BANK_READ_ROW
+    ACC_SITE_BANK_READ_ROW,
+    ACC_SITE_PARTIAL_BIN,
+    ACC_SITE_PARTIAL_OOT
   } acc_site_e;
 
   // The index is the bank where the site has one copy a bank
@@ -398,6 +400,126 @@
     check_event(EV_PORT_PARITY, 0, "no port parity event");
   endtask
 
+  // AUXILIARY PORT COUNTS
+  // A per-port count of the reducer is struck in the cycle in which its sum is formed. A count that
+  // enters the sum must flag the bunch's auxiliary word, so that the next read poisons it, and a count
+  // that LE_SCAN_PORTS or a port error leaves out must change nothing. The rows run in scan mode at
+  // n = 4 to stay short.
+  localparam int AUX_STRIKE_BIN = 3;
+  localparam int AUX_STRIKE_COUNT_BIT = 1;
+  localparam int AUX_STRIKE_FIRST_ORBIT = 5;
+  localparam int AUX_STRIKE_SECOND_ORBIT = 7;
+  localparam int AUX_STRIKE_BUNCH = 32;
+  localparam int AUX_STRIKE_AHEAD = 10;  // past the struck port's delay, for a planted parity error
+
+  task automatic aux_exposure_run_start(bit [7:0] scan_ports);
+    /*verilator no_inline_task*/
+    scan_settings(80, 4, 4);
+    cfg.sec_aux = 1;
+    cfg.drift_edges = 1;
+    cfg.le_scan_ports = scan_ports;
+    for (int p = 0; p < TB_PORTS; p++) begin
+      cfg.oot_first[p] = 3'd4;
+      cfg.oot_last[p] = 3'd7;
+    end
+    set_pair(0, 4 * EXPOSURE_PORT, 4 * EXPOSURE_PORT + 1);
+    set_pair(1, 4 * EXPOSURE_PORT + 2, 9);
+    set_pair(2, 5, 18);
+    set_pair(3, 30, 30);
+    cfg.port_delay[EXPOSURE_PORT] = 6'(EXPOSURE_DELAY);
+    $display("%s", cfg.describe());
+    hardware_reset();
+    configure();
+    start_run();
+    wait_nibbles(1);
+  endtask
+
+  task automatic aux_exposure_run_end();
+    /*verilator no_inline_task*/
+    wait_nibbles(2);
+    stop_run();
+    drain();
+    check_matched(3);
+  endtask
+
+  // The struck crossing of the current nibble, with a parity error of the struck port when asked
+  task automatic plan_aux_strike(int unsigned orbit_index, int unsigned bunch, bit port_error,
+                                 output ulm_nibble struck);
+    /*verilator no_inline_task*/
+    wait_position(orbit_index, bunch - AUX_STRIKE_AHEAD);
+    struck = env.current;
+    if (port_error) begin
+      env.digitizer.parity_fault_at[EXPOSURE_PORT] = env.crossing + AUX_STRIKE_AHEAD;
+      env.coverage.sample_fault(0, 1);
+    end
+  endtask
+
+  // The reducer's checker sees the inverted check bit of a summed count, so it pauses for the strike
+  task automatic aux_count_flip(int unsigned bunch, acc_site_e site, string what);
+    /*verilator no_inline_task*/
+    do @(negedge clk); while (!(`ULM_ACC_GRP.valid === 1'b1 && `ULM_ACC_GRP.ctx.bunch == bunch));
+`ifndef ULM_TB_NO_FAULTS
+    $assertoff(0, `ULM_ACC_REDUCE.u_checker);
+    acc_flip(site, 0, AUX_STRIKE_COUNT_BIT, what);
+    repeat (2) @(negedge clk);
+    $asserton(0, `ULM_ACC_REDUCE.u_checker);
+`endif
+  endtask
+
+  // The struck port is left out of the bins by LE_SCAN_PORTS
+  task automatic acc_flip_reducer_unscanned_count();
+    /*verilator no_inline_task*/
+    ulm_nibble struck;
+    bit missing;
+    require_faults(missing);
+    if (missing) return;
+    aux_exposure_run_start(~8'(1 << EXPOSURE_PORT));
+    plan_aux_strike(AUX_STRIKE_FIRST_ORBIT, AUX_STRIKE_BUNCH, 0, struck);
+    aux_count_flip(AUX_STRIKE_BUNCH, ACC_SITE_PARTIAL_BIN, "bin 3 count of a port left out of the scan");
+    aux_exposure_run_end();
+    check_event(EV_AUX_DBE, 0, "no auxiliary word error");
+    check_event(EV_AUX_SBE, 0, "no corrected auxiliary word");
+    check_event(EV_PORT_PARITY, 0, "no port parity event");
+  endtask
+
+  // The struck port is in error in both struck crossings, each with a parity error of its own
+  task automatic acc_flip_reducer_error_port_count();
+    /*verilator no_inline_task*/
+    ulm_nibble struck;
+    bit missing;
+    require_faults(missing);
+    if (missing) return;
+    aux_exposure_run_start(8'hFF);
+    plan_aux_strike(AUX_STRIKE_FIRST_ORBIT, AUX_STRIKE_BUNCH, 1, struck);
+    aux_count_flip(AUX_STRIKE_BUNCH, ACC_SITE_PARTIAL_BIN, "bin 3 count of a port in error");
+    plan_aux_strike(AUX_STRIKE_SECOND_ORBIT, AUX_STRIKE_BUNCH, 1, struck);
+    aux_count_flip(AUX_STRIKE_BUNCH, ACC_SITE_PARTIAL_OOT, "out-of-time count of a port in error");
+    aux_exposure_run_end();
+    check_event(EV_PORT_PARITY, 2, "port parity events");
+    check_event(EV_AUX_DBE, 0, "no auxiliary word error");
+    check_event(EV_AUX_SBE, 0, "no corrected auxiliary word");
+  endtask
+
+  // The struck port is summed: each struck bunch's word is poisoned by its next update
+  task automatic acc_flip_reducer_summed_count();
+    /*verilator no_inline_task*/
+    ulm_nibble struck;
+    bit missing;
+    require_faults(missing);
+    if (missing) return;
+    aux_exposure_run_start(8'hFF);
+    plan_aux_strike(AUX_STRIKE_FIRST_ORBIT, AUX_STRIKE_BUNCH, 0, struck);
+    aux_count_flip(AUX_STRIKE_BUNCH, ACC_SITE_PARTIAL_BIN, "bin 3 count of a summed port");
+    struck.aux_poison(AUX_STRIKE_BUNCH);
+    plan_aux_strike(AUX_STRIKE_SECOND_ORBIT, AUX_STRIKE_BUNCH + 10, 0, struck);
+    aux_count_flip(AUX_STRIKE_BUNCH + 10, ACC_SITE_PARTIAL_OOT, "out-of-time count of a summed port");
+    struck.aux_poison(AUX_STRIKE_BUNCH + 10);
+    aux_exposure_run_end();
+    check_event(EV_AUX_DBE, 2, "poisoned auxiliary words");
+    check_event(EV_AUX_SBE, 0, "no corrected auxiliary word");
+    check_event(EV_PORT_PARITY, 0, "no port parity event");
+  endtask
+
   // The accumulator's nibble port flags, one copy struck in the middle of the nibble
   task automatic acc_flip_nibble_flags();
     /*verilator no_inline_task*/
@@ -624,6 +746,9 @@
       "acc_flip_port_context": acc_flip_port_context();
       "acc_flip_reducer_context": acc_flip_reducer_context();
       "acc_flip_reducer_port_flag": acc_flip_reducer_port_flag();
+      "acc_flip_reducer_unscanned_count": acc_flip_reducer_unscanned_count();
+      "acc_flip_reducer_error_port_count": acc_flip_reducer_error_port_count();
+      "acc_flip_reducer_summed_count": acc_flip_reducer_summed_count();
       "acc_flip_nibble_flags": acc_flip_nibble_flags();
       "acc_flip_readout_header": acc_flip_readout_header();
       "acc_flip_double_error_flag": acc_flip_double_error_flag();
@@ -677,6 +802,8 @@
           endcase
         end
         ACC_SITE_ACC_EVENT: `TB_SITE_FLIP(`ULM_ACC_HIST.u_event.g_copy[1].u_copy.state)
+        ACC_SITE_PARTIAL_BIN: `TB_SITE_FLIP(`ULM_ACC_REDUCE.partial_bin[AUX_STRIKE_BIN][EXPOSURE_PORT])
+        ACC_SITE_PARTIAL_OOT: `TB_SITE_FLIP(`ULM_ACC_REDUCE.partial_oot[EXPOSURE_PORT])
         ACC_SITE_BANK_READ_ROW: begin
           case (flip_site_index)
             0: `TB_SITE_FLIP(`ULM_ACC_BANK(0).u_ram.g_macro.g_mux.u_row.g_copy[1].u_copy.state)

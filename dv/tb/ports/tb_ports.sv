@@ -287,9 +287,9 @@ module tb_ports;
 
   // REDUCER STRIKES
   // One bit of an edge-stage or partial-count register of the reducer is flipped in the cycle in
-  // which it is read. An edge-stage strike must fail the port in the reducer, and a partial-count
-  // strike must reach the auxiliary output with its check bit inverted, even when the port is left
-  // out of the sum.
+  // which it is read. An edge-stage strike must fail the port in the reducer. A partial-count strike
+  // on a port that enters the sum must reach the auxiliary output with its check bit inverted, and
+  // one on a port left out of the sum, by LE_SCAN_PORTS or by a port error, must change nothing.
   typedef enum {
     SITE_EDGE,
     SITE_FIRST_EDGE,
@@ -307,6 +307,10 @@ module tb_ports;
   } strike_t;
 
   int strikes_done = 0;
+
+  // partial-count strikes by site and port state: summed, not scanned, in error
+  int partial_bin_struck[3] = '{default: 0};
+  int partial_oot_struck[3] = '{default: 0};
 
   function automatic bit is_crossing(input ulm_ctx_t x, input int c);
     return (x.bunch == BUNCH_W'(c % ORBIT)) && (x.orbit == ORBIT_W'(c / ORBIT));
@@ -371,18 +375,27 @@ module tb_ports;
       $assertoff(0, u_group_reduce.u_checker);
       case (hit.site)
         SITE_PARTIAL_BIN: begin
-          if (cfg_bus.cfg.le_scan_ports[hit.port] && !grp_expect[$].port_err[hit.port]) begin
+          if (grp_expect[$].port_err[hit.port]) begin
+            partial_bin_struck[2]++;
+          end else if (!cfg_bus.cfg.le_scan_ports[hit.port]) begin
+            partial_bin_struck[1]++;
+          end else begin
+            partial_bin_struck[0]++;
             aux_expect[$].le_count[hit.index] +=
                 u_group_reduce.partial_bin[hit.index][hit.port][0] ? -1 : 1;
+            aux_expect[$].spoiled[hit.index] = 1'b1;
           end
-          aux_expect[$].spoiled[hit.index] = 1'b1;
           u_group_reduce.partial_bin[hit.index][hit.port][0] =
               ~u_group_reduce.partial_bin[hit.index][hit.port][0];
         end
         SITE_PARTIAL_OOT: begin
-          if (!grp_expect[$].port_err[hit.port])
+          if (grp_expect[$].port_err[hit.port]) begin
+            partial_oot_struck[2]++;
+          end else begin
+            partial_oot_struck[0]++;
             aux_expect[$].oot_count += u_group_reduce.partial_oot[hit.port][0] ? -1 : 1;
-          aux_expect[$].spoiled[NUM_BINS+1] = 1'b1;
+            aux_expect[$].spoiled[NUM_BINS+1] = 1'b1;
+          end
           u_group_reduce.partial_oot[hit.port][0] = ~u_group_reduce.partial_oot[hit.port][0];
         end
         default: begin
@@ -403,9 +416,12 @@ module tb_ports;
   strike_t strikes[] = '{
       '{crossing: 60, site: SITE_OOT, port: 0, index: 3},
       '{crossing: 130, site: SITE_OOT, port: 3, index: 5},
+      '{crossing: 140, site: SITE_PARTIAL_BIN, port: 4, index: 2},
       '{crossing: 210, site: SITE_FIRST_EDGE, port: 0, index: 2},
       '{crossing: 310, site: SITE_EDGE, port: 6, index: 9},
       '{crossing: 410, site: SITE_PARTIAL_BIN, port: 0, index: 1},
+      '{crossing: 418, site: SITE_PARTIAL_BIN, port: 5, index: 0},
+      '{crossing: 430, site: SITE_PARTIAL_OOT, port: 5, index: 0},
       '{crossing: 450, site: SITE_PARTIAL_BIN, port: 0, index: 1},
       '{crossing: 560, site: SITE_PARTIAL_OOT, port: 2, index: 0},
       '{crossing: 610, site: SITE_FIRST_EDGE, port: 4, index: 11},
@@ -612,6 +628,7 @@ module tb_ports;
         sent[6][c].hits[77] = ~sent[6][c].hits[77];
       end
       if (c == 3 * ORBIT + 53) sent[7][c].tag = sent[7][c].tag ^ 12'h010;
+      if (c == 4 * ORBIT + 15) sent[5][c].parity = ~sent[5][c].parity;
       if (c == 6 * ORBIT + 99) sent[0][c].hits[5] = ~sent[0][c].hits[5];
 
       // drive the crossing; the phase-11 hold of a relock is exercised on some crossings
@@ -658,6 +675,19 @@ module tb_ports;
     if (scanned_err_seen == 0) fail("no scanned port in error");
     if (strikes_done != strikes.size())
       fail($sformatf("%0d of %0d reducer strikes made", strikes_done, strikes.size()));
+    if ((partial_bin_struck[0] == 0) || (partial_bin_struck[1] == 0) || (partial_bin_struck[2] == 0))
+      fail($sformatf(
+           "bin count strikes: %0d summed, %0d not scanned, %0d in error",
+           partial_bin_struck[0],
+           partial_bin_struck[1],
+           partial_bin_struck[2]
+           ));
+    if ((partial_oot_struck[0] == 0) || (partial_oot_struck[2] == 0))
+      fail($sformatf(
+           "out-of-time count strikes: %0d summed, %0d in error",
+           partial_oot_struck[0],
+           partial_oot_struck[2]
+           ));
     $display("%0d crossings, %0d port-crossings in error, %0d rejoins, %0d group hits", CROSSINGS,
              port_errors_seen, rejoins_seen, hits_seen);
     $display("auxiliary: %0d scanned port-crossings in error, coincidences set %0d %0d %0d %0d",
