@@ -178,9 +178,11 @@ mismatch:
   add cycle, together with a parity bit over the decoded old word, and on a failure writes the sum
   with check bits 0 and 1 flipped. The word then reads as a double-bit error.
 - The auxiliary values follow the same scheme. The first-edge and out-of-time terms of each channel
-  share the port's edge parity bit, the per-port counts carry parity into the stage that sums them,
-  and each summed value leaves with a parity bit that the auxiliary histogram checks in its add
-  cycle. A failure spoils check bits 0 and 1 of all three codewords.
+  share the port's edge parity bit, and each per-port count carries a parity bit of its own into the
+  stage that sums them. That stage checks only the counts that it adds, so a flip in the count of a
+  port that ``LE_SCAN_PORTS`` or a port error leaves out flags nothing. Each summed value leaves with
+  a parity bit that the auxiliary histogram checks in its add cycle. A failure spoils check bits 0
+  and 1 of all three codewords.
 
 The context and valid bit that travel with the data are not covered by those bits, because a wrong
 bunch or restart moves the counts rather than changing them. We keep them in ``ulm_tmr_reg`` at every

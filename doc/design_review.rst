@@ -524,6 +524,17 @@ test or run covers says so.
      - serious
      - The scrubber's state, address, data and cancel flag are one triplicated register with refresh.
      - ``make upset`` (``--units u_regfile``), ``tb_regs``, ``coefficient_copy_upset``
+   * - LR-11
+     - A flipped bit in a per-port auxiliary count of the reducer inverted the check bit of the sum even
+       when ``LE_SCAN_PORTS`` or a port error left that port out of the sum. The auxiliary histogram
+       then wrote the bunch's word with spoiled check bits, so the record flagged a correct word
+       (ECC_POISON, or ECC_UNCORR in the nibble's last orbit) and counted one ``EV_AUX_DBE`` more.
+     - minor
+     - Each per-port bin and out-of-time count keeps a parity bit of its own from where it is made, and
+       the sum stage checks only the counts that it adds. A failing summed count still inverts the check
+       bit of its sum, formed in the same cycle.
+     - ``tb_ports`` (strikes on summed, unscanned and failed ports), ``acc_flip_reducer_unscanned_count``,
+       ``acc_flip_reducer_error_port_count``, ``acc_flip_reducer_summed_count``
    * - R6-1
      - The upset campaign flipped bit 3 of the sender's FIFO count between two records. The FIFO
        then loaded a stale word outside any record, its reservation count ran below zero and the

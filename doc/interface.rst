@@ -1587,9 +1587,13 @@ a histogram word error.
 The auxiliary path is protected in the same way. Each of ``le_count[0..7]``, ``coinc`` and
 ``oot_count`` carries one even-parity bit, formed in the reducer where the value is made and checked in
 the read-modify-write. The reducer's per-channel edge terms (first-edge bin, out-of-time edge) share
-the port's edge parity bit, so a failure there is a port parity error. Its per-port counts carry parity
-into the stage that sums them, and a failure there inverts the check bit of the sum. The crossing's
-schedule and context travel in three copies per stage. The auxiliary histogram's pending and active
+the port's edge parity bit, so a failure there is a port parity error. Each per-port count carries a
+parity bit of its own, formed where the count is made, into the stage that adds the counts. That stage
+checks only the counts that enter a sum: for ``le_count[k]`` those of the ports set in ``LE_SCAN_PORTS``
+and not in error in the crossing, and for ``oot_count`` those of the ports not in error. A count that
+fails inverts the check bit of its sum, which is formed in the same cycle. A flipped bit in a count
+that is left out of the sum changes nothing. The crossing's schedule and context travel in three
+copies per stage. The auxiliary histogram's pending and active
 control, drop flag, RAM command and event register are held in three copies with the voted value
 written back every cycle. The decoded old word carries one parity bit per codeword from the decoder to
 the adder, the double-bit flags are compared with the stored status, and the check bits of the new word
