@@ -1584,22 +1584,22 @@ bit formed before the register with the data after it. In a normal crossing the 
 decoded word is used only for the compare with the double-bit flag, so a flip in either of them gives
 a histogram word error.
 
-The auxiliary path is protected in the same way. Each of ``le_count[0..7]``, ``coinc`` and
-``oot_count`` carries one even-parity bit, formed in the reducer where the value is made and checked in
-the read-modify-write. The reducer's per-channel edge terms (first-edge bin, out-of-time edge) share
-the port's edge parity bit, so a failure there is a port parity error. Each per-port count carries a
-parity bit of its own, formed where the count is made, into the stage that adds the counts. That stage
-checks only the counts that enter a sum: for ``le_count[k]`` those of the ports set in ``LE_SCAN_PORTS``
-and not in error in the crossing, and for ``oot_count`` those of the ports not in error. A count that
-fails inverts the check bit of its sum, which is formed in the same cycle. A flipped bit in a count
-that is left out of the sum changes nothing. The crossing's schedule and context travel in three
-copies per stage. The auxiliary histogram's pending and active
-control, drop flag, RAM command and event register are held in three copies with the voted value
-written back every cycle. The decoded old word carries one parity bit per codeword from the decoder to
-the adder, the double-bit flags are compared with the stored status, and the check bits of the new word
-are formed before the sum's register. A failure of any of these checks is an auxiliary word error: the
-word is written with its check bits spoiled as given in `Auxiliary histogram`_, and the next read flags
-it. The auxiliary values play no part in the stray update.
+The auxiliary path is protected in the same way. Each of ``le_count[0..7]``, ``coinc`` and ``oot_count``
+carries one even-parity bit, formed in the reducer where the value is made and checked in the
+read-modify-write. The reducer's per-channel edge terms (first-edge bin, out-of-time edge) share the
+port's edge parity bit, so a failure there is a port parity error. Each per-port count carries a parity
+bit of its own, formed where the count is made, into the stage that adds the counts. That stage checks
+only the counts that enter a sum: for ``le_count[k]`` those of the ports set in ``LE_SCAN_PORTS`` and
+not in error in the crossing, and for ``oot_count`` those of the ports not in error. A port parity error
+found by the reducer in that crossing counts as an error here. A count that fails inverts the check bit
+of its sum, which is formed in the same cycle. A flipped bit in a count that is left out of the sum
+changes nothing. The crossing's schedule and context travel in three copies per stage. The auxiliary
+histogram's pending and active control, drop flag, RAM command and event register are held in three
+copies with the voted value written back every cycle. The decoded old word carries one parity bit per
+codeword from the decoder to the adder, the double-bit flags are compared with the stored status, and
+the check bits of the new word are formed before the sum's register. A failure of any of these checks is
+an auxiliary word error: the word is written with its check bits spoiled as given in
+`Auxiliary histogram`_, and the next read flags it. The auxiliary values play no part in the stray update.
 
 Either kind of failure leaves the port's groups out of the clean set of the struck nibble's stray
 update, as any port error or excluded word does. With stray masking on, the masks of later nibbles can
