@@ -227,7 +227,8 @@ A ``SCAN_STEP`` frame has the read frame's length and checks, so the decoder nee
 payload kind. The command receiver passes every well-formed step and every flushed frame to the
 sequencer, which decides what the scan mode makes of them. The step number, the pending step and both
 step-uncertain flags are one triplicated register in ``ulm_orbit_scan``, beside the sequencer's
-counters.
+counters. The same register holds a one-cycle flag for a step that acted without opening a nibble,
+which the register file counts in ``RFC_STEP_IGNORED`` with the steps received in scan mode off.
 
 A step is one more orbit-start command, with one difference: a pending step also acts at a boundary,
 where it turns the boundary's restart orbit into a discard restart. The restart orbit still sweeps

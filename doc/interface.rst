@@ -302,7 +302,7 @@ marked crossing, as a nibble start does, with these differences:
   orbit start and opens a new one with a discard restart.
 - At any other orbit start the step abandons the running nibble and opens a new one with a discard
   restart. It waits for a held tag as a nibble start does.
-- Outside a run a step opens no nibble. It only sets the step number.
+- Outside a run a step opens no nibble. It only sets the step number and is counted (see below).
 
 The step number is 0 after hardware reset and is cleared when a run start or a soft reset acts. A step
 acting at the same orbit start sets its own number instead. The nibble opened when a step acts takes
@@ -319,8 +319,20 @@ flush was already covered by that flush.
 With scan mode off a well-formed ``SCAN_STEP`` does nothing and is counted in ``RFC_STEP_IGNORED``. The
 scan word of every record is then 0, and a step still pending when scan mode is switched off is
 dropped. ``SCAN_STATUS`` gives the scan mode, the step number and, during a run, the running nibble's
-step-uncertain bit, or outside a run the sticky flag. Note that a step acting outside a run only sets
-the number that ``SCAN_STATUS`` shows, because the run start clears it unless a step acts with it.
+step-uncertain bit, or outside a run the sticky flag.
+
+A step that acts outside a run only sets the number that ``SCAN_STATUS`` shows, and the next run start
+clears that number. Such a step is therefore counted in ``RFC_STEP_IGNORED`` too, once, at the orbit
+start where it acts. A step acts outside a run when the run is stopped after that orbit start, which
+covers these cases:
+
+- the run stays stopped, whether the step acts alone or with an ECR, a nibble start or a soft reset
+  (the soft reset then leaves the step its own number)
+- a run disable acts with the step, also at a boundary where the step abandons the ended nibble
+
+A step that acts with a run start or during a run opens a nibble with its number and is not counted.
+A step replaced by a later one before it acts and a step dropped with scan mode are not counted
+either.
 
 Bunch-counter reset
 ~~~~~~~~~~~~~~~~~~~
@@ -1843,7 +1855,8 @@ Index    Name                      Counts
 8        RFC_CFG_VOTE              cycles in which a configuration copy was outvoted
 9        RFC_COEF_VOTE             coefficient reads (loads or scrubs) with a disagreeing copy
 10       RFC_BAD_ADDR              accesses to unmapped or read-only addresses
-11       RFC_STEP_IGNORED          well-formed SCAN_STEP frames with scan mode off
+11       RFC_STEP_IGNORED          well-formed SCAN_STEP frames with scan mode off, and steps that act
+                                   outside a run (see `Scan mode`_)
 ======== ========================= ===================================================================
 
 The error manager counter at 0x080 + code counts every event of that code raised anywhere in the block.
@@ -1967,7 +1980,11 @@ Concurrent requests
        orbit start`_.
    * - Scan step pending at a nibble boundary together with other commands
      - The ended nibble is abandoned and every pending command acts with the step there, see `Scan
-       mode`_. A run disable among them opens no nibble.
+       mode`_. A run disable among them opens no nibble, and the step is counted in
+       ``RFC_STEP_IGNORED``.
+   * - Scan step acting with a run enable or a run disable
+     - With a run enable the step gives the first nibble its number and is not counted. With a run
+       disable it only sets the step number and is counted in ``RFC_STEP_IGNORED``, see `Scan mode`_.
    * - Two scan steps before the orbit start where the first would act
      - One nibble opens, with the number of the later step.
    * - Scan step during a restart orbit
