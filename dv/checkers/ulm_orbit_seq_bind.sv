@@ -36,6 +36,7 @@ bind ulm_orbit_seq ulm_orbit_seq_checker #(
     .nstart_pend    (nstart_pend),
     .sreset_pend    (sreset_pend),
     .step_pend      (step_pend),
+    .step_outside   (step_outside),
     .act_now        (act_now),
     .orbit_start    (orbit_start),
     .mark_now       (mark_now),

@@ -153,7 +153,7 @@ package ulm_pkg;
   localparam int RFC_CFG_VOTE      = 8;   // configuration copy outvoted
   localparam int RFC_COEF_VOTE     = 9;   // coefficient copy outvoted
   localparam int RFC_BAD_ADDR      = 10;  // write or read to an unmapped address
-  localparam int RFC_STEP_IGNORED  = 11;  // SCAN_STEP with scan mode off
+  localparam int RFC_STEP_IGNORED  = 11;  // SCAN_STEP with scan mode off or acting outside a run
   localparam int NUM_RF_COUNT      = 16;
 
   // CONFIGURATION (voted, from the register file)

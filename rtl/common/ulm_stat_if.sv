@@ -6,6 +6,7 @@ interface ulm_stat_if;
   logic seq_locked;          // phase counter locked to the strobe
   logic seq_run;             // run active
   ulm_scan_word_t seq_scan;  // scan word of the running nibble, or of the next one outside a run
+  logic seq_step_outside;    // pulse, a scan step acted outside a run
   logic acc_idle;            // no crossing or readout in flight
   logic aux_idle;            // auxiliary histogram: no crossing, readout or event in flight
   logic mu_idle;
@@ -18,7 +19,8 @@ interface ulm_stat_if;
   logic [5:0] cnt_addr;
   logic [31:0] cnt_data;     // combinational from cnt_addr
 
-  modport seq(output seq_idle, output seq_locked, output seq_run, output seq_scan);
+  modport seq(output seq_idle, output seq_locked, output seq_run, output seq_scan,
+              output seq_step_outside);
   modport acc(output acc_idle);
   modport aux(output aux_idle);
   modport mu(output mu_idle);
@@ -26,8 +28,8 @@ interface ulm_stat_if;
   modport fmt(output fmt_idle, output fmt_slot_state);
   modport em(output em_selftest_busy, output em_selftest_done, output em_selftest_fail,
              input cnt_addr, output cnt_data);
-  modport rf(input seq_idle, input seq_locked, input seq_run, input seq_scan, input acc_idle, input aux_idle,
-             input mu_idle,
-             input ag_idle, input fmt_idle, input fmt_slot_state, input em_selftest_busy,
-             input em_selftest_done, input em_selftest_fail, output cnt_addr, input cnt_data);
+  modport rf(input seq_idle, input seq_locked, input seq_run, input seq_scan, input seq_step_outside,
+             input acc_idle, input aux_idle, input mu_idle, input ag_idle, input fmt_idle,
+             input fmt_slot_state, input em_selftest_busy, input em_selftest_done,
+             input em_selftest_fail, output cnt_addr, input cnt_data);
 endinterface

@@ -14,6 +14,7 @@ module ulm_orbit_scan
     input logic step_clear,  // run start or soft reset acts
     input logic nibble_open,  // a nibble opens at this crossing end
     output logic step_pend,
+    output logic step_outside,  // a step acted at the last crossing end and opened no nibble
     output logic flush_event,  // flush in scan mode during this run crossing
     output ulm_scan_word_t open_word,
     output ulm_scan_word_t status
@@ -26,6 +27,7 @@ module ulm_orbit_scan
     logic              uncertain;      // sticky, a frame was flushed since the last accepted step
     logic              nib_uncertain;  // step-uncertain bit of the running nibble
     logic              flush_seen;
+    logic              outside;        // the step that acted opened no nibble
   } scan_t;
 
   scan_t scan_q;
@@ -53,6 +55,9 @@ module ulm_orbit_scan
     if (cross_end && act_now && scan_q.pend) scan_d.step = scan_q.pend_step;
     else if (cross_end && step_clear) scan_d.step = '0;
 
+    // The run start clears the number of a step that opened no nibble, so the step is counted.
+    scan_d.outside = cross_end && act_now && scan_q.pend && !nibble_open;
+
     if (cross_end && nibble_open) scan_d.nib_uncertain = uncertain_next;
     else if (flush_now) scan_d.nib_uncertain = 1'b1;
 
@@ -74,8 +79,9 @@ module ulm_orbit_scan
   /* verilator lint_on PINCONNECTEMPTY */
 
   // OUTPUTS
-  assign step_pend   = scan_q.pend;
-  assign flush_event = scan_q.flush_seen || flush_now;
+  assign step_pend    = scan_q.pend;
+  assign step_outside = scan_q.outside;
+  assign flush_event  = scan_q.flush_seen || flush_now;
 
   always_comb begin
     open_word           = '0;

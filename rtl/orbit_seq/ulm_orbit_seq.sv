@@ -290,6 +290,7 @@ module ulm_orbit_seq (
   logic  soft_reset_next;
 
   logic           step_pend;
+  logic           step_outside;
   logic           flush_event;
   ulm_scan_word_t open_scan;
   ulm_scan_word_t scan_status;
@@ -516,21 +517,22 @@ module ulm_orbit_seq (
 
   // SCAN STEP
   ulm_orbit_scan u_scan (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .scan_mode  (cfg.cfg.scan_mode),
-      .scan_step  (fast.scan_step),
-      .step_in    (fast.step),
-      .flush      (fast.flush),
-      .run        (count_q.run),
-      .cross_end  (cross_end),
-      .act_now    (act_now),
-      .step_clear (run_start || soft_reset_next),
-      .nibble_open(!first_cross && new_nibble),
-      .step_pend  (step_pend),
-      .flush_event(flush_event),
-      .open_word  (open_scan),
-      .status     (scan_status)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .scan_mode   (cfg.cfg.scan_mode),
+      .scan_step   (fast.scan_step),
+      .step_in     (fast.step),
+      .flush       (fast.flush),
+      .run         (count_q.run),
+      .cross_end   (cross_end),
+      .act_now     (act_now),
+      .step_clear  (run_start || soft_reset_next),
+      .nibble_open (!first_cross && new_nibble),
+      .step_pend   (step_pend),
+      .step_outside(step_outside),
+      .flush_event (flush_event),
+      .open_word   (open_scan),
+      .status      (scan_status)
   );
 
   // CONTEXT
@@ -545,10 +547,11 @@ module ulm_orbit_seq (
   assign ctx.ctx.run     = count_q.run;
   assign ctx.ctx.nib_bad = count_q.nib_bad;
 
-  assign stat.seq_idle   = !count_q.run;
-  assign stat.seq_locked = locked;
-  assign stat.seq_run    = count_q.run;
-  assign stat.seq_scan   = scan_status;
+  assign stat.seq_idle         = !count_q.run;
+  assign stat.seq_locked       = locked;
+  assign stat.seq_run          = count_q.run;
+  assign stat.seq_scan         = scan_status;
+  assign stat.seq_step_outside = step_outside;
 
   // EVENT SLOTS
   // The scan opening has a higher slot than the nibble opening, so it leaves after it.

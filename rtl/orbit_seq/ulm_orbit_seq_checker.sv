@@ -38,6 +38,7 @@ module ulm_orbit_seq_checker
     input logic                          nstart_pend,
     input logic                          sreset_pend,
     input logic                          step_pend,
+    input logic                          step_outside,
     input logic                          act_now,
     input logic                          orbit_start,
     input logic                          mark_now,
@@ -157,6 +158,15 @@ module ulm_orbit_seq_checker
   a_step_number_at_orbit_start :
   assert property (@(posedge clk) disable iff (!rst_n)
       scan_status.step != $past(scan_status.step) |-> $past(cross_end && orbit_start && act_now));
+
+  // A step is counted as acting outside a run exactly when the run is stopped after its orbit start.
+  a_step_outside_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cross_end && act_now && step_pend |=> step_outside == !run);
+
+  a_step_outside_acted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_outside |-> $past(cross_end && act_now && step_pend) && xing);
 
   a_scan_zero_bits :
   assert property (@(posedge clk) disable iff (!rst_n) scan_status.zero == '0);

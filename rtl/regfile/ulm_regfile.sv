@@ -198,6 +198,8 @@ module ulm_regfile (
   logic [     COUNT_W-1:0] rf_count    [NUM_RF_COUNT];
   logic [NUM_RF_COUNT-1:0] count_event;
 
+  // A step that acts outside a run was pending in scan mode, and scan mode changes only by a write
+  // frame, never within a crossing of a step frame, so the two step terms never meet in one cycle.
   always_comb begin
     count_event                       = '0;
     count_event[RFC_CMD_OPCODE]       = reg_bus.err_opcode;
@@ -211,7 +213,8 @@ module ulm_regfile (
     count_event[RFC_CFG_VOTE]         = config_mismatch;
     count_event[RFC_COEF_VOTE]        = coef_repair;
     count_event[RFC_BAD_ADDR]         = bad_address;
-    count_event[RFC_STEP_IGNORED]     = reg_bus.step_seen && !cfg_voted.scan_mode;
+    count_event[RFC_STEP_IGNORED]     = (reg_bus.step_seen && !cfg_voted.scan_mode) ||
+        stat.seq_step_outside;
   end
 
   always_ff @(posedge clk) begin
