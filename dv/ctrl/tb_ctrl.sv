@@ -661,7 +661,10 @@ module tb_ctrl;
       if (address == RegAfterglowK) legal = (data[7:0] <= 128);
       if (model_idle() && legal) shadow[address] = data & field_mask(address);
       else exp_rfc[RfcWriteRefused]++;
-      if (!scan_on()) step_uncertain = 1'b0;
+      if (!scan_on()) begin
+        step_uncertain = 1'b0;
+        pend_step = 1'b0;
+      end
     end
   endfunction
 
@@ -925,6 +928,11 @@ module tb_ctrl;
 
     if (next.acted && !alt_valid) begin
       if (pend_step && cur.run) step_orbits.push_back(next.s.orbit);
+      if (pend_step && !next.s.run) begin
+        exp_rfc[RfcStepIgnored]++;
+        $display("%0t model: step %0d acts outside a run at crossing %0d", $time, pend_step_number,
+                 model_crossing + 1);
+      end
       pend_ecr = 1'b0;
       pend_nstart = 1'b0;
       pend_sreset = 1'b0;
@@ -2610,6 +2618,78 @@ module tb_ctrl;
     check_scan_counters();
   endtask
 
+  // Steps that act outside a run are counted: before the first run alone, with a soft reset and as
+  // the later of two in one orbit, with a run stop and between runs. A step dropped with scan mode
+  // and steps acting with a run start or in a run are not.
+  task automatic test_step_outside_run_counted();
+    /*verilator no_inline_task*/
+    bcr_source_on = 1'b1;
+    configure_scan();
+
+    // before the first run
+    send_step_at(16'h1101, 0, -1, 31);
+    wait_crossings(ScanLength);
+    read_expect(RegScanStatus, ScanFlag | 16'h1101, "SCAN_STATUS after a step before the first run");
+    send_step_at(16'h1102, 0, -1, 31);
+    send_fast(OpcSreset);
+    wait_crossings(ScanLength);
+    read_expect(RegScanStatus, ScanFlag | 16'h1102, "SCAN_STATUS after a step with a soft reset");
+    send_step_at(16'h1103, 0, -1, 31);
+    send_step_at(16'h1104, 0, -1, 71);
+    wait_crossings(ScanLength);
+    read_expect(RegScanStatus, ScanFlag | 16'h1104, "SCAN_STATUS after two steps in one orbit");
+    check_value("model steps counted before the first run", exp_rfc[RfcStepIgnored], 3);
+    check_rf_counter(RfcStepIgnored, 3);
+
+    // a pending step dropped with scan mode, then a step with scan mode off
+    reg_write(RegNibbleSize, NibbleSizeMin);
+    send_step_at(16'h1105, 0, -1, 31);
+    reg_write(RegScanControl, 0);
+    wait_crossings(ScanLength);
+    read_expect(RegScanStatus, 16'h1104, "SCAN_STATUS after a pending step was dropped");
+    send_step(16'h1106);
+    reg_write(RegScanControl, 1);
+    reg_write(RegNibbleSize, ScanSize);
+    read_expect(RegScanStatus, ScanFlag | 16'h1104, "SCAN_STATUS with scan mode on again");
+    check_value("model steps counted with scan mode off", exp_rfc[RfcStepIgnored], 4);
+    check_rf_counter(RfcStepIgnored, 4);
+
+    // with the run start, and in the run
+    send_step_at(16'h1107, 0, -1, 31);
+    reg_write(RegControl, 1);
+    do @(model_stepped); while (!cur.run);
+    check_value("model nibble at the run start", cur.nibble, 0);
+    send_step_at(16'h1108, 1, 3, 40);
+    wait_orbit(2, 2);
+    check_value("model steps counted in the run", exp_rfc[RfcStepIgnored], 4);
+    check_rf_counter(RfcStepIgnored, 4);
+
+    // with the run stop, then between runs
+    send_step_at(16'h1109, 3, 4, 31);
+    reg_write(RegControl, 0);
+    do @(model_stepped); while (cur.run);
+    wait_crossings(ScanLength);
+    read_expect(RegScanStatus, ScanFlag | 16'h1109, "SCAN_STATUS after a step with the run stop");
+    send_step_at(16'h110A, 0, -1, 31);
+    wait_crossings(ScanLength);
+    read_expect(RegScanStatus, ScanFlag | 16'h110A, "SCAN_STATUS after a step between runs");
+    check_value("model steps counted after the run", exp_rfc[RfcStepIgnored], 6);
+    check_rf_counter(RfcStepIgnored, 6);
+
+    // a run start alone clears the number
+    reg_write(RegControl, 1);
+    do @(model_stepped); while (!cur.run);
+    wait_orbit(5, 4);
+
+    check_record_order('{0, 2, 4});
+    check_no_record(1);
+    check_no_record(3);
+    check_scan_record(0, ScanFlag | 16'h1107);
+    check_scan_record(2, ScanFlag | 16'h1108);
+    check_scan_record(4, ScanFlag);
+    check_scan_counters();
+  endtask
+
   task automatic test_scan_registers();
     /*verilator no_inline_task*/
     int base;
@@ -2859,6 +2939,7 @@ module tb_ctrl;
       "scan_step_after_jump_ctrl": test_scan_step_after_jump();
       "scan_step_run_start_held_tag_ctrl": test_scan_step_run_start_held_tag();
       "scan_step_soft_reset_held_tag_ctrl": test_scan_step_soft_reset_held_tag();
+      "step_outside_run_counted_ctrl": test_step_outside_run_counted();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -51,7 +51,7 @@ class ulm_env;
   bit pending_step;
   bit [STEP_W-1:0] pending_step_number;
   bit cmd_sample;  // command bit sampled in this crossing
-  int unsigned steps_ignored;
+  int unsigned steps_ignored;  // with scan mode off, or acting outside a run
   int unsigned steps_acted;
   int unsigned step_boundaries;  // steps that abandoned a nibble at its boundary
   longint step_act_crossing = -1;  // orbit start where the last step acted
@@ -366,6 +366,8 @@ class ulm_env;
     steps_acted++;
     step_act_crossing = crossing;
     if (boundary) step_boundaries++;
+    // The run is stopped after this orbit start, so the next run start clears the step's number.
+    if (!run_enable) steps_ignored++;
     coverage.sample_step_acts(boundary, others);
     $display("model: step %0d acts at the orbit start in crossing %0d%s, nibble %0d %s", pending_step_number,
              crossing, boundary ? " (boundary)" : "", nibble_number, run ? "abandoned" : "outside a run");
@@ -418,10 +420,11 @@ class ulm_env;
     return {1'b1, step_uncertain, 14'b0, step_number};
   endfunction
 
-  // SCAN_STATUS: the running nibble's word, or outside a run the word the next nibble would take
+  // SCAN_STATUS: the running nibble's word, or outside a run the word the next nibble would take.
+  // With scan mode off outside a run it still shows the last step number.
   function bit [31:0] scan_status();
     if (run && current != null) return current.scan_word;
-    return scan_word_now();
+    return {dut_scan_mode, step_uncertain, 14'b0, step_number};
   endfunction
 
   function void clear_scan_counts();
@@ -729,7 +732,10 @@ class ulm_env;
           coverage.sample_scan_refusal(1, int'(dut_nibble_size));
         end else begin
           dut_scan_mode = data[0];
-          if (!data[0]) step_uncertain = 0;
+          if (!data[0]) begin
+            step_uncertain = 0;
+            pending_step = 0;
+          end
         end
       end
       REG_CLEAR: begin

@@ -963,7 +963,7 @@
                value + parity, value, parity, command_flips);
       end
     end
-    check_counter(RFC_STEP_IGNORED, env.steps_ignored, "steps ignored with scan mode off");
+    check_counter(RFC_STEP_IGNORED, env.steps_ignored, "steps ignored with scan mode off or outside a run");
     check_reg(REG_EM_COUNTER + EV_SCAN_OPEN, env.scan_opens, "nibbles opened in scan mode");
     check_reg(REG_EM_COUNTER + EV_STEP_UNCERTAIN, env.uncertain_events, "frames flushed in scan mode during a run");
     $display("scan mode %b: steps acted %0d (%0d at a boundary), flushes in scan mode %0d", env.dut_scan_mode,

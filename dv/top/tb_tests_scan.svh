@@ -301,6 +301,82 @@
     scan_end(3);
   endtask
 
+  // A step acting outside a run is counted with the steps ignored with scan mode off: before the first
+  // run, with a soft reset, with the run stop and between runs. A step acting with the run start or in
+  // the run is not. The orbit holds a step and the CONTROL write before one orbit start.
+  task automatic check_steps_ignored(int unsigned expected, string what);
+    /*verilator no_inline_task*/
+    if (env.steps_ignored != expected) begin
+      test_errors++;
+      $error("%s: the model counts %0d ignored steps, expected %0d", what, env.steps_ignored, expected);
+    end
+    check_counter(RFC_STEP_IGNORED, expected, what);
+  endtask
+
+  task automatic scan_step_before_run_counted();
+    /*verilator no_inline_task*/
+    ulm_frame frame;
+    scan_settings(160, 4, $urandom_range(0, 16));
+    $display("%s", cfg.describe());
+    hardware_reset();
+    configure();
+
+    // before the first run
+    step_at(bunch_of_next_orbit(39), 16'h2001, frame);
+    check_step_acted(next_orbit_start(frame.last_crossing), "step before the first run");
+    check_scan_status("after a step before the first run");
+    step_at(bunch_of_next_orbit(39), 16'h2002, frame);
+    env.commands.push(ulm_frame::fast(OPC_SOFT_RESET));
+    check_step_acted(next_orbit_start(frame.last_crossing), "step with a soft reset outside a run");
+    check_scan_status("after a step with a soft reset outside a run");
+    check_steps_ignored(2, "steps before the first run");
+
+    // with scan mode off
+    env.push_nibble_size(8, 0);
+    wait_commands();
+    step_at(bunch_of_next_orbit(39), 16'h2003, frame);
+    crossings(env.dut_orbit_len);
+    check_scan_status("after a step with scan mode off");
+    env.push_nibble_size(4, 1);
+    wait_commands();
+    check_steps_ignored(3, "steps before the first run and with scan mode off");
+
+    // with the run start, then in the run
+    step_at(bunch_of_next_orbit(39), 16'h2004, frame);
+    env.push_write(REG_CONTROL, 32'h1);
+    check_step_acted(next_orbit_start(frame.last_crossing), "step with the run start");
+    wait_position(1, 10);
+    check_scan_status("after a step with the run start");
+    wait_nibbles(1);
+    step_in_orbit(3, 39, 16'h2005, frame);
+    check_step_acted(next_orbit_start(frame.last_crossing), "step in the run");
+    wait_nibbles(1);
+    check_steps_ignored(3, "steps with the run start and in the run");
+
+    // with the run stop, then between runs
+    step_in_orbit(5, 39, 16'h2006, frame);
+    env.push_write(REG_CONTROL, 32'h0);
+    check_step_acted(next_orbit_start(frame.last_crossing), "step with the run stop");
+    if (env.run) begin
+      test_errors++;
+      $error("the run did not stop with the step");
+    end
+    crossings(env.dut_orbit_len);
+    check_scan_status("after a step with the run stop");
+    step_at(bunch_of_next_orbit(39), 16'h2007, frame);
+    check_step_acted(next_orbit_start(frame.last_crossing), "step between runs");
+    check_scan_status("after a step between runs");
+    check_steps_ignored(5, "steps with the run stop and between runs");
+
+    // a run start alone clears the number
+    start_run();
+    wait_position(1, 10);
+    check_scan_status("after a run start alone");
+    wait_nibbles(1);
+    scan_end(3);
+    check_steps_ignored(5, "steps at the end");
+  endtask
+
   // REGISTERS
   // NIBBLE_SIZE below 8 needs scan mode first, and scan mode can be cleared only once n is 8 or more
   task automatic scan_mode_nibble_size_order();
@@ -614,6 +690,7 @@
       "scan_steps_back_to_back_k128": scan_steps_back_to_back_k128();
       "scan_step_with_soft_reset": scan_step_with_soft_reset();
       "scan_step_with_run_stop": scan_step_with_run_stop();
+      "scan_step_before_run_counted": scan_step_before_run_counted();
       "scan_mode_nibble_size_order": scan_mode_nibble_size_order();
       "scan_step_scan_off": scan_step_scan_off();
       "scan_step_bit_sweep": scan_step_bit_sweep();

@@ -86,6 +86,7 @@ module tb_orbit_seq;
   bit                        model_nib_uncertain;
   logic       [  SCAN_STEP_W-1:0] model_step;
   bit                        model_flush_event;
+  bit                        model_step_outside;
   bit                        model_mark;
   bit                        pend_ecr;
   bit                        pend_nstart;
@@ -105,6 +106,7 @@ module tb_orbit_seq;
   int                        cov_step_stop;
   int                        cov_step_idle;
   int                        cov_step_run_start;
+  int                        cov_step_outside;
   int                        cov_flush_event;
   int                        cov_open_uncertain;
   int                        cov_step_after_mark;
@@ -173,6 +175,8 @@ module tb_orbit_seq;
     end
 
     model_soft_reset = act && pend_sreset;
+    model_step_outside = act && pend_step && !opens;
+    if (model_step_outside) cov_step_outside++;
     model_bunch = bunch_next;
     if (orbit_start) model_orbit = (act && pend_ecr) ? '0 : model_orbit + 1'b1;
     if (act) begin
@@ -261,6 +265,9 @@ module tb_orbit_seq;
       fail($sformatf("soft reset %0b, expected %0b", ctx.soft_reset, model_soft_reset));
     if (stat.seq_scan != model_status())
       fail($sformatf("scan status %h, expected %h", stat.seq_scan, model_status()));
+    if (stat.seq_step_outside != model_step_outside)
+      fail($sformatf("step outside a run %0b, expected %0b", stat.seq_step_outside,
+                     model_step_outside));
     if (model_run) begin
       if (ctx.ctx.tag != NTAG_W'(model_nibble))
         fail($sformatf("tag %0d, expected %0d", ctx.ctx.tag, NTAG_W'(model_nibble)));
@@ -280,6 +287,8 @@ module tb_orbit_seq;
         compare_events();
         model_cross_end();
         compare_crossing();
+      end else if (stat.seq_step_outside) begin
+        fail("step outside a run flagged after the first cycle of a crossing");
       end
     end
   end
@@ -380,6 +389,16 @@ module tb_orbit_seq;
     pulse_flush();
     go_to_bunch(2);
     expect_dut(stat.seq_scan.uncertain, "a flush outside a run sets the sticky flag");
+  endtask
+
+  // A soft reset outside a run yields the number to a step acting with it.
+  task automatic step_with_soft_reset_outside_run();
+    go_to_bunch(5);
+    pulse_soft_reset();
+    pulse_step(16'h0E0E);
+    go_to_bunch(2);
+    expect_dut(stat.seq_scan.step == 16'h0E0E && !ctx.ctx.run,
+               "a step acting with a soft reset outside a run sets its number");
   endtask
 
   // A run start clears the number and the step accepted last clears the flag.
@@ -622,6 +641,7 @@ module tb_orbit_seq;
     model_nib_uncertain = 1'b0;
     model_step = '0;
     model_flush_event = 1'b0;
+    model_step_outside = 1'b0;
     model_mark = 1'b0;
     pend_ecr = 1'b0;
     pend_nstart = 1'b0;
@@ -632,6 +652,7 @@ module tb_orbit_seq;
     synced = 1'b1;
 
     $display("n = %0d", nibble_size);
+    step_with_soft_reset_outside_run();
     step_outside_run();
     run_start_with_and_without_step();
     step_in_ordinary_orbit();
@@ -659,6 +680,7 @@ module tb_orbit_seq;
     if (cov_step_stop == 0) fail("no step acted with a run stop");
     if (cov_step_idle == 0) fail("no step acted outside a run");
     if (cov_step_run_start == 0) fail("no step acted with a run start");
+    if (cov_step_outside < 3) fail("fewer than three steps acted outside a run");
     if (cov_open_uncertain == 0) fail("no nibble opened uncertain");
     if (cov_flush_event < 3) fail("fewer than three flushes raised an event");
     if (cov_step_after_mark < 2) fail("fewer than two steps met a marked crossing");

@@ -716,6 +716,7 @@ module tb_regs;
     reg_bus.err_busy    = 1'b0;
     reg_bus.step_seen   = 1'b0;
     stat.seq_scan       = '0;
+    stat.seq_step_outside = 1'b0;
     stat.seq_idle       = 1'b1;
     stat.seq_locked     = 1'b1;
     stat.seq_run        = 1'b0;
@@ -914,6 +915,33 @@ module tb_regs;
     rf_expect[RFC_STEP_IGNORED] += 3;
     check_config("after scan mode tests");
     check_rf_counts("after steps with scan mode off");
+
+    // STEPS ACTING OUTSIDE A RUN: counted in either mode, one per cycle of the pulse
+    for (int i = 0; i < 2; i++) begin
+      @(negedge clk);
+      stat.seq_step_outside = 1'b1;
+      @(negedge clk);
+      stat.seq_step_outside = 1'b0;
+    end
+    rf_expect[RFC_STEP_IGNORED] += 2;
+    check_rf_counts("after steps outside a run with scan mode off");
+    bus_write(REG_SCAN_CONTROL, 32'h1);
+    shadow[REG_SCAN_CONTROL] = 32'h1;
+    @(negedge clk);
+    stat.seq_step_outside = 1'b1;
+    @(negedge clk);
+    stat.seq_step_outside = 1'b0;
+    reg_bus.step_seen = 1'b1;
+    @(negedge clk);
+    reg_bus.step_seen = 1'b0;
+    stat.seq_step_outside = 1'b1;
+    repeat (3) @(negedge clk);
+    stat.seq_step_outside = 1'b0;
+    rf_expect[RFC_STEP_IGNORED] += 4;
+    check_rf_counts("after steps outside a run in scan mode");
+    bus_write(REG_SCAN_CONTROL, 32'h0);
+    shadow[REG_SCAN_CONTROL] = 32'h0;
+    check_config("after steps outside a run");
 
     // REFUSAL OUTSIDE IDLE
     stat.mu_idle = 1'b0;
