@@ -524,6 +524,21 @@ test or run covers says so.
      - serious
      - The scrubber's state, address, data and cancel flag are one triplicated register with refresh.
      - ``make upset`` (``--units u_regfile``), ``tb_regs``, ``coefficient_copy_upset``
+   * - LR-11
+     - A SCAN_STEP that acts outside a run, before the first run, between runs or with a run disable,
+       only sets the step number, and the next run start clears it. A step sent just before a run
+       start therefore left no trace in any record, counter or event, and the run's first records
+       carried step 0 with the step-uncertain bit clear.
+     - moderate
+     - Such a step is counted in ``RFC_STEP_IGNORED``, which also counts the steps received with scan
+       mode off. The sequencer flags a step that acts without opening a nibble, its own condition for
+       a step outside a run, and the register file counts the flag. A step acting with the run start
+       keeps its number and is not counted. The specification lists the counted cases in its section
+       on scan mode.
+     - ``scan_step_before_run_counted``, ``step_outside_run_counted_ctrl``,
+       ``scan_step_with_run_stop``, ``scan_step_run_stop_ctrl``, ``scan_registers_ctrl``,
+       ``tb_orbit_seq``, ``tb_regs`` and the sequencer checker (``a_step_outside_stopped``,
+       ``a_step_outside_acted``)
    * - R6-1
      - The upset campaign flipped bit 3 of the sender's FIFO count between two records. The FIFO
        then loaded a stale word outside any record, its reservation count ran below zero and the
