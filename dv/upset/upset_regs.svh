@@ -196,9 +196,9 @@
       60: begin unit = 1; kind = 1; words = 0; width = 83; end
       61: begin unit = 1; kind = 1; words = 0; width = 83; end
       62: begin unit = 1; kind = 1; words = 0; width = 83; end
-      63: begin unit = 1; kind = 1; words = 0; width = 36; end
-      64: begin unit = 1; kind = 1; words = 0; width = 36; end
-      65: begin unit = 1; kind = 1; words = 0; width = 36; end
+      63: begin unit = 1; kind = 1; words = 0; width = 37; end
+      64: begin unit = 1; kind = 1; words = 0; width = 37; end
+      65: begin unit = 1; kind = 1; words = 0; width = 37; end
       66: begin unit = 1; kind = 1; words = 0; width = 370; end
       67: begin unit = 1; kind = 1; words = 0; width = 370; end
       68: begin unit = 1; kind = 1; words = 0; width = 370; end
@@ -4906,22 +4906,22 @@
         return dut.u_orbit_seq.u_plan.g_copy[2].u_copy.state === (held ^ (83'(1) << bit_index)) ? 1 : 0;
       end
       63: begin
-        logic [35:0] held = dut.u_orbit_seq.u_scan.u_scan.g_copy[0].u_copy.state;
+        logic [36:0] held = dut.u_orbit_seq.u_scan.u_scan.g_copy[0].u_copy.state;
         dut.u_orbit_seq.u_scan.u_scan.g_copy[0].u_copy.state[bit_index] = ~dut.u_orbit_seq.u_scan.u_scan.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_orbit_seq.u_scan.u_scan.g_copy[0].u_copy.state === (held ^ (36'(1) << bit_index)) ? 1 : 0;
+        return dut.u_orbit_seq.u_scan.u_scan.g_copy[0].u_copy.state === (held ^ (37'(1) << bit_index)) ? 1 : 0;
       end
       64: begin
-        logic [35:0] held = dut.u_orbit_seq.u_scan.u_scan.g_copy[1].u_copy.state;
+        logic [36:0] held = dut.u_orbit_seq.u_scan.u_scan.g_copy[1].u_copy.state;
         dut.u_orbit_seq.u_scan.u_scan.g_copy[1].u_copy.state[bit_index] = ~dut.u_orbit_seq.u_scan.u_scan.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_orbit_seq.u_scan.u_scan.g_copy[1].u_copy.state === (held ^ (36'(1) << bit_index)) ? 1 : 0;
+        return dut.u_orbit_seq.u_scan.u_scan.g_copy[1].u_copy.state === (held ^ (37'(1) << bit_index)) ? 1 : 0;
       end
       65: begin
-        logic [35:0] held = dut.u_orbit_seq.u_scan.u_scan.g_copy[2].u_copy.state;
+        logic [36:0] held = dut.u_orbit_seq.u_scan.u_scan.g_copy[2].u_copy.state;
         dut.u_orbit_seq.u_scan.u_scan.g_copy[2].u_copy.state[bit_index] = ~dut.u_orbit_seq.u_scan.u_scan.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_orbit_seq.u_scan.u_scan.g_copy[2].u_copy.state === (held ^ (36'(1) << bit_index)) ? 1 : 0;
+        return dut.u_orbit_seq.u_scan.u_scan.g_copy[2].u_copy.state === (held ^ (37'(1) << bit_index)) ? 1 : 0;
       end
       66: begin
         logic [369:0] held = dut.u_orbit_seq.u_slot_store.g_copy[0].u_copy.state;
