@@ -7,6 +7,7 @@ class ulm_cfg;
   rand int unsigned bc_offset;
   rand bit [4:0] chip_id;
   bit scan_mode;  // SCAN_CONTROL bit 0
+  int unsigned scan_nibble;  // +SCAN_NIBBLE=n, 0 when not given
   rand bit [7:0] stray_frac;
   rand int unsigned stray_strikes;
   rand int unsigned stray_min_clean;
@@ -56,7 +57,21 @@ class ulm_cfg;
   function new();
     nibble_size = 8;
     orbit_len = TB_MIN_ORBIT;
+    if (!$value$plusargs("SCAN_NIBBLE=%d", scan_nibble)) scan_nibble = 0;
+    if (scan_nibble != 0 && (scan_nibble < NSIZE_SCAN_MIN || scan_nibble >= NSIZE_MIN)) begin
+      $fatal(1, "+SCAN_NIBBLE=%0d is outside the scan-only sizes %0d to %0d", scan_nibble, NSIZE_SCAN_MIN,
+             NSIZE_MIN - 1);
+    end
     set_defaults();
+    apply_scan_nibble();
+  endfunction
+
+  // A row whose case does not depend on the nibble size can run in scan mode at a short one. The size
+  // is set again after every draw and when the settings are written, so it replaces the test's own.
+  function void apply_scan_nibble();
+    if (scan_nibble == 0) return;
+    scan_mode = 1;
+    nibble_size = scan_nibble;
   endfunction
 
   function void set_defaults();
@@ -154,6 +169,7 @@ class ulm_cfg;
     for (int k = 0; k <= TB_MAX_K; k++) h[k] = 0;
     for (int k = 1; k <= int'(afterglow_k); k++) h[k] = 16'($urandom_range(0, 4000) >> (k > 8 ? 4 : 0));
     build_fill();
+    apply_scan_nibble();
   endfunction
 
   function void port_delay_live_reset();

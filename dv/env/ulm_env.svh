@@ -776,6 +776,7 @@ class ulm_env;
 
   function void push_config(bit coefficients = 1);
     bit [31:0] word;
+    cfg.apply_scan_nibble();
     push_write(REG_ORBIT_LEN, cfg.orbit_len);
     push_write(REG_BC_OFFSET, cfg.bc_offset);
     push_nibble_size(cfg.nibble_size, cfg.scan_mode);
