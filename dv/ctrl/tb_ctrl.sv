@@ -5,20 +5,28 @@
 `define TB_ORBIT_LEN_COPY dut.u_regfile.u_config.u_orbit_len.g_copy[0].u_copy.state
 `endif
 
-// One copy of a triplicated register inverted for one cycle
-`define TB_FLIP(PATH) \
-  begin \
-    flip_value = 128'(PATH); \
-    force PATH = ~flip_value; \
-    @(negedge clk); \
-    release PATH; \
-  end
-
-`define TB_FLIP_COPY(BASE, GEN, K) \
+// One copy of a triplicated register inverted until its release
+`define TB_FORCE_COPY(BASE, GEN, K) \
   case (K) \
-    0: `TB_FLIP(BASE.GEN[0].u_copy.state) \
-    1: `TB_FLIP(BASE.GEN[1].u_copy.state) \
-    default: `TB_FLIP(BASE.GEN[2].u_copy.state) \
+    0: begin \
+      flip_value = 128'(BASE.GEN[0].u_copy.state); \
+      force BASE.GEN[0].u_copy.state = ~flip_value; \
+    end \
+    1: begin \
+      flip_value = 128'(BASE.GEN[1].u_copy.state); \
+      force BASE.GEN[1].u_copy.state = ~flip_value; \
+    end \
+    default: begin \
+      flip_value = 128'(BASE.GEN[2].u_copy.state); \
+      force BASE.GEN[2].u_copy.state = ~flip_value; \
+    end \
+  endcase
+
+`define TB_RELEASE_COPY(BASE, GEN, K) \
+  case (K) \
+    0: release BASE.GEN[0].u_copy.state; \
+    1: release BASE.GEN[1].u_copy.state; \
+    default: release BASE.GEN[2].u_copy.state; \
   endcase
 
 module tb_ctrl;
@@ -1337,10 +1345,17 @@ module tb_ctrl;
     for (int i = 0; i < FillWords; i++) reg_write(RegCoefFill0 + i, 32'hFFFF_FFFF);
   endtask
 
+  // With +SCAN_NIBBLE=n a row whose case does not depend on the nibble size runs in scan mode at n
+  int scan_nibble = 0;
+
   task automatic configure_run(int length, int size, int offset);
     /*verilator no_inline_task*/
     write_coefficients();
     reg_write(RegOrbitLen, length);
+    if (scan_nibble != 0) begin
+      reg_write(RegScanControl, 1);
+      size = scan_nibble;
+    end
     reg_write(RegNibbleSize, size);
     reg_write(RegBcOffset, offset);
   endtask
@@ -1659,7 +1674,8 @@ module tb_ctrl;
                   xing_total - xing_mark, strobe_total - strobe_mark);
       read_status(status);
       check_value("STATUS locked after relock", status[StatusLocked], 1);
-      do @(model_stepped); while (!(cur.nibble == nibble && cur.index == (1 << 8) - 1 && cur.bunch == MinOrbit - 1));
+      do @(model_stepped);
+      while (!(cur.nibble == nibble && cur.index == nibble_orbits() - 1 && cur.bunch == MinOrbit - 1));
       if (!dut.ctx_bus.ctx.nib_bad) fail($sformatf("nibble %0d not marked after strobe shift", nibble));
       check_value($sformatf("crossings against strobes to the end of nibble %0d", nibble),
                   xing_total - xing_mark, strobe_total - strobe_mark);
@@ -1673,7 +1689,20 @@ module tb_ctrl;
     check_bcr_counters();
   endtask
 
+  // Forces and releases are made by processes woken by a request, as in the top-level testbench. A
+  // suspendable process that writes a design signal makes a Verilator build evaluate the logic behind
+  // it again at every clock edge.
   logic [31:0] copy_value;
+  logic [31:0] copy_mask;
+  event copy_force_request;
+  event copy_release_request;
+
+  always @(copy_force_request) begin
+    copy_value = `TB_ORBIT_LEN_COPY;
+    force `TB_ORBIT_LEN_COPY = copy_value ^ copy_mask;
+  end
+
+  always @(copy_release_request) release `TB_ORBIT_LEN_COPY;
 
   task automatic test_cfg_upset_outvoted();
     int unsigned votes;
@@ -1685,10 +1714,10 @@ module tb_ctrl;
     // one copy flipped for one cycle while running
     do @(model_stepped); while (cur.bunch != 40);
     @(negedge clk);
-    copy_value = `TB_ORBIT_LEN_COPY;
-    force `TB_ORBIT_LEN_COPY = copy_value ^ 32'h40;
+    copy_mask = 32'h40;
+    ->copy_force_request;
     @(negedge clk);
-    release `TB_ORBIT_LEN_COPY;
+    ->copy_release_request;
     wait_crossings(300);
     read_expect(RegOrbitLen, 100, "ORBIT_LEN after one-copy upset");
     reg_read(RegRfCount0 + RfcCfgVote, votes);
@@ -1699,10 +1728,10 @@ module tb_ctrl;
     do @(model_stepped); while (cur.run);
     wait_idle();
     @(negedge clk);
-    copy_value = `TB_ORBIT_LEN_COPY;
-    force `TB_ORBIT_LEN_COPY = copy_value ^ 32'h1;
+    copy_mask = 32'h1;
+    ->copy_force_request;
     @(negedge clk);
-    release `TB_ORBIT_LEN_COPY;
+    ->copy_release_request;
     wait_crossings(300);
     read_expect(RegOrbitLen, 100, "ORBIT_LEN after idle upset");
     reg_read(RegRfCount0 + RfcCfgVote, votes);
@@ -2064,23 +2093,39 @@ module tb_ctrl;
   logic aux_drive_valid = 1'b0;
   ulm_pkg::ulm_event_t aux_drive_ev = '0;
 
+  event aux_force_request;
+  event aux_release_request;
+  event idle_force_request;
+  event idle_release_request;
+
+  always @(aux_force_request) begin
+    force dut.err_aux.valid = aux_drive_valid;
+    force dut.err_aux.ev = aux_drive_ev;
+  end
+
+  always @(aux_release_request) begin
+    release dut.err_aux.valid;
+    release dut.err_aux.ev;
+  end
+
+  always @(idle_force_request) force dut.stat.aux_idle = 1'b0;
+  always @(idle_release_request) release dut.stat.aux_idle;
+
   task automatic drive_aux_event(ulm_pkg::ulm_ev_e code, int tag, int unsigned a);
     /*verilator no_inline_task*/
     @(negedge clk);
     aux_drive_valid = 1'b1;
     aux_drive_ev = '{code: code, tag: 2'(tag), a: a, b: 32'd0};
-    force dut.err_aux.valid = aux_drive_valid;
-    force dut.err_aux.ev = aux_drive_ev;
+    ->aux_force_request;
   endtask
 
   task automatic stop_aux_events();
     /*verilator no_inline_task*/
     @(negedge clk);
     aux_drive_valid = 1'b0;
-    force dut.err_aux.valid = aux_drive_valid;
+    ->aux_force_request;
     @(negedge clk);
-    release dut.err_aux.valid;
-    release dut.err_aux.ev;
+    ->aux_release_request;
   endtask
 
   task automatic check_aux_words(int nibble, int unsigned count, int unsigned first);
@@ -2107,7 +2152,7 @@ module tb_ctrl;
     $assertoff(0, dut.u_aux_hist);
 
     // refused while the auxiliary histogram is busy
-    force dut.stat.aux_idle = 1'b0;
+    ->idle_force_request;
     aux_busy = 1'b1;
     read_status(status);
     check_value("STATUS idle bit with the auxiliary histogram busy", status[StatusIdle], 0);
@@ -2118,7 +2163,7 @@ module tb_ctrl;
     read_shadow(RegOotWindow0 + 1);
     check_rf_counter(RfcWriteRefused, 2);
     check_rf_counter(RfcSelftestRefused, 1);
-    release dut.stat.aux_idle;
+    ->idle_release_request;
     aux_busy = 1'b0;
     reg_write(RegCoincPair0, 32'h1F03_0201);
     read_shadow(RegCoincPair0);
@@ -2777,28 +2822,57 @@ module tb_ctrl;
   // SEQUENCER UPSETS
   localparam int SeqRegisters = 9;
   logic [127:0] flip_value;
+  int flip_register;
+  int flip_copy;
+  event flip_force_request;
+  event flip_release_request;
 
-  task automatic flip_seq_copy(int register, int copy);
-    case (register)
-      0: `TB_FLIP_COPY(dut.u_orbit_seq, g_count, copy)
-      1: `TB_FLIP_COPY(dut.u_orbit_seq.u_phase, g_copy, copy)
-      2: `TB_FLIP_COPY(dut.u_orbit_seq.u_phase.u_relock, g_copy, copy)
-      3: `TB_FLIP_COPY(dut.u_orbit_seq.u_geom, g_copy, copy)
-      4: `TB_FLIP_COPY(dut.u_orbit_seq.u_mod, g_copy, copy)
-      5: `TB_FLIP_COPY(dut.u_orbit_seq.u_plan, g_copy, copy)
-      6: `TB_FLIP_COPY(dut.u_orbit_seq.u_pend, g_copy, copy)
-      7: `TB_FLIP_COPY(dut.u_orbit_seq.u_check, g_copy, copy)
-      default: `TB_FLIP_COPY(dut.u_orbit_seq.u_slot_valid, g_copy, copy)
+  always @(flip_force_request) begin
+    case (flip_register)
+      0: `TB_FORCE_COPY(dut.u_orbit_seq, g_count, flip_copy)
+      1: `TB_FORCE_COPY(dut.u_orbit_seq.u_phase, g_copy, flip_copy)
+      2: `TB_FORCE_COPY(dut.u_orbit_seq.u_phase.u_relock, g_copy, flip_copy)
+      3: `TB_FORCE_COPY(dut.u_orbit_seq.u_geom, g_copy, flip_copy)
+      4: `TB_FORCE_COPY(dut.u_orbit_seq.u_mod, g_copy, flip_copy)
+      5: `TB_FORCE_COPY(dut.u_orbit_seq.u_plan, g_copy, flip_copy)
+      6: `TB_FORCE_COPY(dut.u_orbit_seq.u_pend, g_copy, flip_copy)
+      7: `TB_FORCE_COPY(dut.u_orbit_seq.u_check, g_copy, flip_copy)
+      default: `TB_FORCE_COPY(dut.u_orbit_seq.u_slot_valid, g_copy, flip_copy)
     endcase
+  end
+
+  always @(flip_release_request) begin
+    case (flip_register)
+      0: `TB_RELEASE_COPY(dut.u_orbit_seq, g_count, flip_copy)
+      1: `TB_RELEASE_COPY(dut.u_orbit_seq.u_phase, g_copy, flip_copy)
+      2: `TB_RELEASE_COPY(dut.u_orbit_seq.u_phase.u_relock, g_copy, flip_copy)
+      3: `TB_RELEASE_COPY(dut.u_orbit_seq.u_geom, g_copy, flip_copy)
+      4: `TB_RELEASE_COPY(dut.u_orbit_seq.u_mod, g_copy, flip_copy)
+      5: `TB_RELEASE_COPY(dut.u_orbit_seq.u_plan, g_copy, flip_copy)
+      6: `TB_RELEASE_COPY(dut.u_orbit_seq.u_pend, g_copy, flip_copy)
+      7: `TB_RELEASE_COPY(dut.u_orbit_seq.u_check, g_copy, flip_copy)
+      default: `TB_RELEASE_COPY(dut.u_orbit_seq.u_slot_valid, g_copy, flip_copy)
+    endcase
+  end
+
+  // Inverted for one cycle, from this negedge to the next
+  task automatic flip_seq_copy(int register, int copy);
+    /*verilator no_inline_task*/
+    flip_register = register;
+    flip_copy = copy;
+    ->flip_force_request;
+    @(negedge clk);
+    ->flip_release_request;
   endtask
 
   // Every copy of every triplicated sequencer register is inverted for one cycle in every phase,
   // across an orbit start, a nibble boundary, a pending ECR and a late BCR
   task automatic test_seq_upset_outvoted();
-    int last_orbit = (1 << 8) - 1;
+    int last_orbit;
     int flips = 0;
     bcr_source_on = 1'b1;
     configure_run(MinOrbit, 8, 10);
+    last_orbit = nibble_orbits() - 1;
     plan_bcr(1, 0, 1);
     start_run();
 
@@ -2826,6 +2900,12 @@ module tb_ctrl;
     model_reset();
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "reg_map_reset_rw";
     trace = $test$plusargs("TRACE");
+    if ($value$plusargs("SCAN_NIBBLE=%d", scan_nibble) &&
+        (scan_nibble < NibbleSizeScanMin || scan_nibble >= NibbleSizeMin)) begin
+      fail($sformatf("+SCAN_NIBBLE=%0d is outside the scan-only sizes %0d to %0d", scan_nibble,
+                     NibbleSizeScanMin, NibbleSizeMin - 1));
+      scan_nibble = 0;
+    end
     $display("tb_ctrl: test %s, NUM_SLOTS %0d", test_name, NumSlots);
 `ifndef TB_CTRL_PEER
     if (test_name == "read_back_to_back") fail("the read-back test needs the second chip (TB_CTRL_PEER)");
