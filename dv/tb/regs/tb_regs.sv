@@ -196,6 +196,7 @@ module tb_regs;
 
   // Raises a held fault and applies its event to the model.
   task automatic raise_fault(input int unit, input bit timeout, input logic [NTAG_W-1:0] tag);
+    /*verilator no_inline_task*/
     ulm_event_t e;
     @(negedge clk);
     e = '{code: timeout ? EV_TIMEOUT : EV_ILLEGAL, tag: tag, a: 32'd0, b: 32'd0};
@@ -225,6 +226,7 @@ module tb_regs;
 
   // One crossing of the given context; every unit drops its fault in the cycle after reinit.
   task automatic crossing(input bit restart, input bit run, input logic [BUNCH_W-1:0] bunch);
+    /*verilator no_inline_task*/
     @(negedge clk);
     ctx_bus.xing = 1'b1;
     ctx_bus.ctx.restart = restart;
@@ -242,6 +244,7 @@ module tb_regs;
 
   // CHECK TASKS
   task automatic check(input bit ok, input string what);
+    /*verilator no_inline_task*/
     if (!ok) begin
       errors++;
       $error("%s", what);
@@ -249,6 +252,7 @@ module tb_regs;
   endtask
 
   task automatic check_eq(input logic [31:0] got, input logic [31:0] want, input string what);
+    /*verilator no_inline_task*/
     if (got !== want) begin
       errors++;
       $error("%s: got %08h, expected %08h", what, got, want);
@@ -257,6 +261,7 @@ module tb_regs;
 
   // REGISTER BUS
   task automatic bus_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data);
+    /*verilator no_inline_task*/
     @(negedge clk);
     reg_bus.wr    = 1'b1;
     reg_bus.addr  = addr;
@@ -267,6 +272,7 @@ module tb_regs;
   endtask
 
   task automatic bus_read(input logic [REG_ADDR_W-1:0] addr, output logic [31:0] data);
+    /*verilator no_inline_task*/
     int waited;
     @(negedge clk);
     reg_bus.rd   = 1'b1;
@@ -284,6 +290,7 @@ module tb_regs;
 
   task automatic expect_read(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] want,
                              input string what);
+    /*verilator no_inline_task*/
     logic [31:0] data;
     bus_read(addr, data);
     check_eq(data, want, $sformatf("%s (address %03h)", what, addr));
@@ -293,6 +300,7 @@ module tb_regs;
   int rf_expect[NUM_RF_COUNT];
 
   task automatic check_rf_counts(input string when);
+    /*verilator no_inline_task*/
     for (int i = 0; i < NUM_RF_COUNT; i++) begin
       expect_read(REG_RF_COUNT + REG_ADDR_W'(i), rf_expect[i], $sformatf(
                   "rf counter %0d %s", i, when));
@@ -318,6 +326,7 @@ module tb_regs;
   endfunction
 
   task automatic build_config_table();
+    /*verilator no_inline_task*/
     config_regs.push_back('{REG_ORBIT_LEN, 32'h0000_1FFF, 32'(NUM_SLOTS)});
     config_regs.push_back('{REG_BC_OFFSET, 32'h0000_0FFF, 32'h0});
     config_regs.push_back('{REG_NIBBLE_SIZE, 32'h0000_000F, 32'd8});
@@ -385,6 +394,7 @@ module tb_regs;
   endfunction
 
   task automatic check_config(input string when);
+    /*verilator no_inline_task*/
     foreach (config_regs[i]) begin
       expect_read(config_regs[i].addr, shadow[config_regs[i].addr], $sformatf("config %s", when));
     end
@@ -409,6 +419,7 @@ module tb_regs;
 
   task automatic coef_client_read(input bit use_ag, input int word, output logic [31:0] data,
                                   output logic disagree);
+    /*verilator no_inline_task*/
     int waited;
     @(negedge clk);
     if (use_ag) begin
@@ -432,6 +443,7 @@ module tb_regs;
   endtask
 
   task automatic coef_client_burst(input bit use_ag, input int count);
+    /*verilator no_inline_task*/
     logic [31:0] data;
     logic disagree;
     int word;
@@ -467,6 +479,7 @@ module tb_regs;
   endfunction
 
   task automatic model_apply(input ulm_event_t e);
+    /*verilator no_inline_task*/
     ulm_map_t m;
     m = model_map[e.tag];
     case (e.code)
@@ -527,6 +540,7 @@ module tb_regs;
   // set one cycle of events and apply them to the model: openings first, then source order
   task automatic apply_events(input logic [NUM_SOURCES-1:0] valid,
                               input ulm_event_t evs[NUM_SOURCES], input bit soft_reset);
+    /*verilator no_inline_task*/
     int s;
     drv_valid = valid;
     for (int i = 0; i < NUM_SOURCES; i++) drv_ev[i] = evs[i];
@@ -553,11 +567,13 @@ module tb_regs;
 
   task automatic drive_events(input logic [NUM_SOURCES-1:0] valid,
                               input ulm_event_t evs[NUM_SOURCES], input bit soft_reset);
+    /*verilator no_inline_task*/
     @(negedge clk);
     apply_events(valid, evs, soft_reset);
   endtask
 
   task automatic random_cycle(input bit allow_soft_reset);
+    /*verilator no_inline_task*/
     logic [NUM_SOURCES-1:0] valid;
     ulm_event_t evs[NUM_SOURCES];
     for (int s = 0; s < NUM_SOURCES; s++) begin
@@ -568,6 +584,7 @@ module tb_regs;
   endtask
 
   task automatic idle_events();
+    /*verilator no_inline_task*/
     @(negedge clk);
     drv_valid          = '0;
     ctx_bus.soft_reset = 1'b0;
@@ -603,6 +620,7 @@ module tb_regs;
 
   // Events of the request cycle belong to the handed-over map, later ones to the cleared entry.
   task automatic take_map(input logic [NTAG_W-1:0] tag, input string what, input bit busy = 1'b0);
+    /*verilator no_inline_task*/
     ulm_map_t want;
     @(negedge clk);
     map_bus.req = 1'b1;
@@ -624,6 +642,7 @@ module tb_regs;
   endtask
 
   task automatic check_em_counts(input string when);
+    /*verilator no_inline_task*/
     for (int k = 0; k < 64; k++) begin
       expect_read(REG_EM_COUNT + REG_ADDR_W'(k), (k < NUM_CODES) ? model_count[k] : 0, $sformatf(
                   "event counter %0d %s", k, when));
@@ -632,6 +651,7 @@ module tb_regs;
 
   // SELF-TEST TASKS
   task automatic wait_selftest_done();
+    /*verilator no_inline_task*/
     logic [31:0] status;
     int polls;
     polls = 0;
@@ -644,6 +664,7 @@ module tb_regs;
   endtask
 
   task automatic check_rams_zero(input string when);
+    /*verilator no_inline_task*/
     int bad;
     bad = 0;
     for (int a = 0; a < DELAY_DEPTH; a++) begin
@@ -675,6 +696,7 @@ module tb_regs;
   always @(posedge clk) if (!rst_n) reset_cycle <= cycles;
 
   task automatic wait_clear_done(input string when);
+    /*verilator no_inline_task*/
     int took;
     while (u_regfile.u_coef.clearing === 1'b1 && cycles - reset_cycle <= CLEAR_BOUND + 2) begin
       @(negedge clk);
@@ -685,6 +707,7 @@ module tb_regs;
   endtask
 
   task automatic check_coef_cleared(input string when);
+    /*verilator no_inline_task*/
     int bad;
     bad = 0;
     for (int a = 0; a < COEF_WORDS; a++) begin
