@@ -37,10 +37,10 @@ elab:
 # run on Verilator with line and branch coverage. The data stays in COV_DIR for make coverage. The builds run two
 # threads each, as many side by side as JOBS allows, and the tests of a build start as soon as it is
 # done. The longest tests and builds start first, by the times of dv/test_seconds.tsv, which each run
-# writes again to COV_DIR/seconds.tsv. A build whose tests take under 30 s in all is compiled at -O1
-# with its initial code at -O0, which took a third of the compile time of tb_mu. Two top-level tests
-# took longer than the default wall-clock limit of 900 s on a loaded machine, so these tests get 1800 s;
-# the cycle watchdog of each test is unchanged.
+# writes again to COV_DIR/seconds.tsv. Every build is compiled at -O1 with its slow code at -O0. This took
+# 90 to 134 processor-seconds for tb_ctrl against 163 to 173 at -O2, and the tests ran as fast. Two
+# top-level tests took longer than the default wall-clock limit of 900 s on a loaded machine, so these
+# tests get 1800 s; the cycle watchdog of each test is unchanged.
 COV_DIR   := $(BUILD)/coverage
 COV_STAMP := $(COV_DIR)/tests.passed
 DV_SOURCES := $(shell find rtl dv -type f -not -path '*/__pycache__/*')
@@ -49,7 +49,7 @@ test:
 	rm -rf $(COV_DIR)/data $(COV_DIR)/no_coverage $(COV_DIR)/merged.dat $(COV_STAMP)
 	ULM_TEST_TIMEOUT=1800 python3 dv/run_tests.py --list dv/tests.list --build $(COV_DIR) --jobs $(JOBS) \
 	  --build-jobs 2 --coverage $(COV_DIR)/data --no-coverage dv/coverage/not_run.tsv \
-	  --sim '$(SIM_RUN)' --sim-rows dv/coverage/sim_rows.tsv --seconds dv/test_seconds.tsv --quick-below 30
+	  --sim '$(SIM_RUN)' --sim-rows dv/coverage/sim_rows.tsv --seconds dv/test_seconds.tsv --quick
 	touch $(COV_STAMP)
 
 # Every short row on Verilator with coverage, outside CI, then the rows whose points the others hold are
@@ -59,7 +59,7 @@ COV_FULL_DIR := $(BUILD)/coverage-full
 coverage-full:
 	rm -rf $(COV_FULL_DIR)/data
 	ULM_TEST_TIMEOUT=1800 python3 dv/run_tests.py --list dv/tests.list --build $(COV_FULL_DIR) --jobs $(JOBS) \
-	  --build-jobs 2 --coverage $(COV_FULL_DIR)/data --seconds dv/test_seconds.tsv --quick-below 30
+	  --build-jobs 2 --coverage $(COV_FULL_DIR)/data --seconds dv/test_seconds.tsv --quick
 	python3 dv/coverage/pick_sim_rows.py --list dv/tests.list --data $(COV_FULL_DIR)/data \
 	  --seconds $(COV_FULL_DIR)/seconds.tsv --out dv/coverage/sim_rows.tsv
 

@@ -150,8 +150,8 @@ def verilator_build(key, test, build, jobs, coverage, quick=False):
     control = os.path.join(os.path.dirname(test["filelist"]), f"{test['top']}.vlt")
     if os.path.isfile(control):
         options += f"{control} "
-    # The evaluation code at -O2 runs about twice as fast as at the default -Os, for a slightly longer build.
-    # A quick build compiles in about a third of the time and runs about 10% slower.
+    # The evaluation code at -O2 runs about twice as fast as at the default -Os. A quick build of tb_ctrl with
+    # coverage took 90 to 134 processor-seconds against 163 to 173 at -O2, and the tests ran as fast.
     flags = "'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'" if quick else "OPT_FAST=-O2"
     cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style {options}"
            f"-MAKEFLAGS {flags} -O2 -j {jobs} --top-module {test['top']} {defines} -f {test['filelist']} "
@@ -180,8 +180,8 @@ def main():
     parser.add_argument("--sim-rows", default="",
                         help="tab-separated list of tests that run on the simulator given by --sim while the "
                              "others run on Verilator, each with its reason")
-    parser.add_argument("--quick-below", type=float, default=0.0,
-                        help="compile a build quickly when its tests are expected to take fewer seconds in all")
+    parser.add_argument("--quick", action="store_true",
+                        help="compile every Verilator build at -O1 with its slow code at -O0")
     parser.add_argument("--seconds", default="",
                         help="tab-separated seconds of each test and build from an earlier run, to start "
                              "the longest first")
@@ -294,14 +294,12 @@ def main():
 
     def build_job(key):
         start = time.time()
-        quick = sum(expected.get(test["name"], median) for test in tests
-                    if test.get("key") == key) < args.quick_below
-        code, processor = verilator_build(key, builds[key], args.build, threads, bool(args.coverage), quick)
+        code, processor = verilator_build(key, builds[key], args.build, threads, bool(args.coverage), args.quick)
         with wake:
             measured[build_name(builds[key])] = (time.time() - start, processor)
             print(f"BUILD  {builds[key]['top']} {builds[key]['defines'] or '(no defines)'}: "
                   f"{'done' if code == 0 else 'FAILED'} in {time.time() - start:.0f} s, {processor:.0f} s processor"
-                  f"{' (quick)' if quick else ''}",
+                  f"{' (quick)' if args.quick else ''}",
                   flush=True)
             if code != 0:
                 failed_builds.add(key)
