@@ -46,23 +46,57 @@ positions (a quarter of them with a flipped bit), a command mix, soft resets at 
 one listed fault per nibble. Scan runs draw no strobe slip, because the model's command decoder
 cannot follow a repeated or lost sample, and no sink stall longer than one short nibble, because the
 model does not predict merged maps. The sweeps place every fault kind at every position in the nibble it can take. In CI the
-random tests are weighted to short orbits and nibble sizes 8 and 9, and they run four nibbles. The same
-seeds run six nibbles in ``make soak`` (``random_short_<seed>_full``), and ``soft_reset_busy_301`` and
-``302`` run six nibbles in CI and ten in soak.
+random tests are weighted to short orbits and nibble sizes 8 and 9, and they run three nibbles. The same
+seeds run six nibbles in ``make soak`` (``random_short_<seed>_full``). ``soft_reset_busy_301`` and
+``302`` run four nibbles in CI and ten in soak, ``303`` (n = 4) runs ten and ``304`` six.
+
+A row whose case does not depend on the nibble size runs in scan mode at a short nibble. A nibble at
+n = 4 takes a sixteenth of the cycles of one at n = 8. The plusarg ``+SCAN_NIBBLE=n`` sets scan mode and n
+(4 to 7) in place of the size that the test picks. It is read by ``dv/env/ulm_cfg.svh`` for the
+top-level testbench and by ``tb_ctrl``, and the row names it in its plusargs. A row takes the smallest n
+whose nibble holds the orbit indices that the test waits for. Its checks are unchanged, and the model
+predicts the scan word and the scan events of its records. The fault sweeps place a strobe slip clear of
+every command frame, so they draw slips in scan mode as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - n
+     - Rows in scan mode
+   * - 4
+     - ``abort_gap_k_above_orbit``, ``afterglow_history_parity``, ``afterglow_illegal_state``, ``afterglow_pedestal_copy_mismatch``, ``afterglow_pedestal_sum_mismatch``, ``aux_backpressure_two_nibbles``, ``aux_bcr_early_in_restart_orbit``, ``aux_coincidence_correlated``, ``aux_coincidence_independent``, ``aux_lr1_processing_fault``, ``aux_phase_scan``, ``aux_port_error_last_crossing``, ``aux_section_on_off``, ``aux_slot_ram_errors``, ``backpressure_two_nibbles_dropped``, ``bcr_early_in_restart_orbit``, ``bcr_jump_at_nibble_boundary``, ``bcr_misplaced_at_boundaries``, ``coefficient_copy_held_through_load``, ``command_bit_at_nibble_end``, ``counting_exact_full_rate_stalled``, ``fault_sweep_bcr``, ``fault_sweep_bcr_edges``, ``fault_sweep_command_edges``, ``fault_sweep_ports``, ``fault_sweep_state``, ``fault_sweep_stores``, ``filled_bunch_last_slot``, ``filled_bunch_last_slot_full_orbit``, ``gain_parity``, ``hist_double_error_at_nibble_edges``, ``hist_double_error_at_restart``, ``hist_single_error_at_nibble_edges``, ``mu_illegal_state``, ``mu_illegal_state_while_sending``, ``mu_integral_parity``, ``mu_stall_timeout``, ``port_parity_error_last_crossing``, ``port_tag_error``, ``records_exact_orbit200``, ``sender_counter_parity``, ``sender_illegal_state``, ``seq_upset_outvoted``, ``short_orbit_run_refused``, ``slot_bitmap_parity``, ``slot_header_parity``, ``slot_illegal_state``, ``slot_illegal_state_counted_once``, ``slot_integral_parity``, ``slot_word_at_nibble_edges``, ``stop_then_selftest_refused``, ``strobe_early_at_nibble_edges``, ``strobe_late_at_nibble_edges``
+   * - 5
+     - ``afterglow_stall_timeout``, ``aux_double_error_restart_and_normal``, ``aux_single_errors``, ``delay_change_refused_in_run``, ``nibble_start_in_traffic``, ``soft_reset_in_traffic``
+   * - 6
+     - ``hw_reset_in_traffic``, ``slot_stall_timeout``, ``strobe_shift_relock``
+   * - 7
+     - ``coefficient_copy_upset``, ``delay_line_bit_flip``, ``mu_illegal_state_idle``, ``strobe_late_1``, ``strobe_late_11``
+
+The random rows, ``records_exact_orbit80``, the nibble-size rows (``records_nibble_size_9`` and ``10``,
+``counting_exact_nibble_size_9``), the stray row, the exposure, tag and scan tests, the upset campaign
+seeds and the rest of ``tb_ctrl`` keep their own nibble sizes. They hold the bins of nibble sizes 8 to
+10 and of a record with scan mode off.
 
 A row goes to the simulator when every line, branch and bin that it hit in a full coverage run is hit
 by the rows left on Verilator. ``make coverage-full`` runs every short row on Verilator with coverage
 and picks the simulator rows again with ``dv/coverage/pick_sim_rows.py``. It keeps every row without
 data on Verilator and then adds rows of any testbench, most new points per second first, until they
 hold every point of the run. A row whose Verilator build is not yet needed is charged that build's time
-as well, so a testbench whose rows all move to the simulator is not built at all. On the simulator a top-level row takes about half the time it takes on Verilator
-with coverage, and the 4096-slot row ``filled_bunch_last_slot_full_orbit`` about a tenth.
+as well, so a testbench whose rows all move to the simulator is not built at all. On the simulator a
+top-level row took a quarter to a seventh of its processor time on Verilator with coverage
+(``fault_sweep_ports`` 52.5 s against 216.7 s, ``random_short_102`` 18.9 s against 138.9 s), and a
+row of ``tb_ctrl`` about an eighth (``aux_events_map_ctrl`` 20.7 s against 163.0 s).
 
 The runner starts the longest builds and tests first, by the times of ``dv/test_seconds.tsv``, and
 writes the times of each run to ``seconds.tsv`` in its build folder. Verilator builds run two threads
-each, with as many side by side as half the job count allows. A build whose tests take under 30 s in
-all compiles at ``-O1`` with its initial code at ``-O0``. The others compile at ``-O2``, which runs
-about twice as fast as Verilator's default of ``-Os``.
+each, with as many side by side as half the job count allows. In ``make test`` and ``make
+coverage-full`` every build compiles at ``-O1`` with its slow code at ``-O0`` (``--quick``). With
+coverage, ``tb_ctrl`` built in 90 to 134 processor-seconds against 163 to 173 at ``-O2``, and rows of
+``tb_ctrl`` and ``tb_top`` ran as fast as at ``-O2`` or faster (``fault_sweep_ports`` 22.7 s against
+25.7 s). At
+``-O0`` throughout, ``tb_afterglow`` built in half the time but its test ran ten times as long. The
+other targets compile at ``-O2``, which runs about twice as fast as Verilator's default of ``-Os``.
 
 Outside CI:
 
@@ -109,15 +143,16 @@ its reason. It is empty.
 Verilator copies a module's task into every caller unless the task is marked, and the tests call the
 step tasks thousands of times. Unmarked, the top-level testbench process became one generated C++
 function of 16 MB (53 MB with the upset table, 10 MB in ``tb_ctrl``), whose compile ran past 45
-minutes. The tasks of ``dv/top/tb_*.svh``, ``dv/upset/tb_upset.svh`` and ``dv/ctrl/tb_ctrl.sv``
-therefore carry ``/*verilator no_inline_task*/`` on the line after their header, so each is compiled as
-a function of its own. The runner passes a control file named after the top and placed beside its file
-list (``dv/top/tb_top.vlt``, ``dv/ctrl/tb_ctrl.vlt``) to every Verilator build of that top, and these
-hold the waiver of the resulting IMPURE warning. A task that writes a design register with a blocking
-assignment or a force from the test process (``flip_seq_copy`` of ``tb_ctrl``) must stay unmarked, and
-so must every task that calls it, because Verilator refuses that write outside the initial process
-(BLKANDNBLK). A wrong marker therefore fails the build, and a missing one only makes the build larger.
-A new test task follows the same rule.
+minutes. The tasks of ``dv/top/tb_*.svh``, ``dv/upset/tb_upset.svh``, ``dv/ctrl/tb_ctrl.sv`` and
+``dv/tb/regs/tb_regs.sv`` therefore carry ``/*verilator no_inline_task*/`` on the line after their
+header, so each is compiled as a function of its own. Unmarked, ``tb_regs`` gave 72 MB of C++ and a
+build of 200 processor-seconds, and marked 10 MB and 44 s. The runner passes a control file named after
+the top and placed beside its file list (``dv/top/tb_top.vlt``, ``dv/ctrl/tb_ctrl.vlt``,
+``dv/tb/regs/tb_regs.vlt``) to every Verilator build of that top, and these hold the waiver of the
+resulting IMPURE warning. A task that writes a design register with a blocking assignment or a force
+from the test process must stay unmarked, and so must every task that calls it, because Verilator
+refuses that write outside the initial process (BLKANDNBLK). A wrong marker therefore fails the build,
+and a missing one only makes the build larger. A new test task follows the same rule.
 
 In the top-level testbench no process that waits on timing writes a design register. Verilator
 evaluates the logic behind a register written by such a process at every clock edge as well as after
@@ -127,7 +162,10 @@ forces and releases of the fault tests are therefore made by processes woken by 
 (``dv/top/tb_flips.svh`` and a site process in each test file): the test sets a request at the negedge
 where it strikes, fires the event, and reads the old and new values back 0.1 ns later, before the next
 rising edge. The RAM flips and the upset campaign's strike are made by ``always @(negedge clk)``
-processes.
+processes. ``tb_ctrl`` makes its forces and releases the same way (the sequencer copies, the orbit
+length copy, the auxiliary events and the auxiliary idle flag). Its rows that kept their settings then
+took about a fifth less processor time on Verilator (``aux_events_map_ctrl`` 133.9 s against 163.0 s),
+measured on a loaded machine.
 
 Read-and-restart proof
 ----------------------
