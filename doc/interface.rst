@@ -1410,8 +1410,21 @@ The tag is that of the lowest failing slot.
 
 Its progress bound counts the cycles that a slot stays in one state, while no recovery is pending. It
 raises ``EV_TIMEOUT`` when a slot stays in FILL for 32 (L + 64) cycles or in CORRECT for
-128 (2L + K + 64) cycles, which covers a readout at 23 cycles per crossing and two corrections in a
-row. At L = 4096 and K = 128 these are 133,120 and 1,073,152 cycles.
+32 (2L + K + 96) cycles. The FILL bound covers a readout at 23 cycles per crossing. The CORRECT bound
+covers one correction job: Q passes of L steps are never more than 2L + K steps, a step takes at most
+32 cycles, and the 3,072 cycles left over cover the coefficient load, drain, pedestal division and
+hand-over. This is 1,024 cycles more than the margin of the afterglow unit's own bound (see
+`Afterglow unit faults`_), so a job that stalls in the afterglow unit times out there first. At
+L = 4096 and K = 128 the bounds are 133,120 and 269,312 cycles, and at L = 80 and K = 128 they are
+4,608 and 12,288 cycles.
+
+A slot does not wait in CORRECT behind another job in normal operation. Readouts take place only in
+restart orbits at nibble boundaries, so they end at least one nibble apart (192 L cycles at n = 4),
+and a job takes at most 96 L cycles plus its overhead. A slot held in CORRECT after an upset therefore
+times out within the next nibble, at every legal L, K and n. The tightest case is n = 4, L = 80 and
+K = 128, where the bound is 12,288 cycles of a 15,360-cycle nibble. That leaves 3,072 cycles for the
+readout, which takes one orbit (960 cycles) and a short pipeline. The reinit at the next restart orbit
+then frees the held slot before the next readout claims one, and only the struck nibble is lost.
 
 The bounds, the progress counters and the held fault with its ``timeout`` flag and tag are
 triplicated with refresh, so one flipped bit neither raises a false ``EV_TIMEOUT`` nor clears a
