@@ -26,8 +26,9 @@ module ulm_fmt_guard #(
 
   localparam int PROGRESS_W = 24;
   localparam int FILL_SHIFT = 5;  // 32 cycles per crossing of the readout orbit, with margin
-  localparam int CORRECT_SHIFT = 7;  // two jobs of up to 33 cycles per step
-  localparam int BOUND_MARGIN = 64;
+  localparam int FILL_MARGIN = 64;
+  localparam int CORRECT_SHIFT = 5;  // one job, steps of up to 32 cycles
+  localparam int CORRECT_MARGIN = 96;  // coefficient load, drain, divide and hand-over
 
   // GUARD STATE
   // The bounds, the progress counters and the held fault are triplicated and refreshed in every
@@ -111,9 +112,9 @@ module ulm_fmt_guard #(
   // The fault is held until reinit.
   always_comb begin
     guard_next = guard;
-    guard_next.fill_bound = (PROGRESS_W'(orbit_len) + PROGRESS_W'(BOUND_MARGIN)) << FILL_SHIFT;
+    guard_next.fill_bound = (PROGRESS_W'(orbit_len) + PROGRESS_W'(FILL_MARGIN)) << FILL_SHIFT;
     guard_next.correct_bound = ((PROGRESS_W'(orbit_len) << 1) + PROGRESS_W'(afterglow_k) +
-                                PROGRESS_W'(BOUND_MARGIN)) << CORRECT_SHIFT;
+                                PROGRESS_W'(CORRECT_MARGIN)) << CORRECT_SHIFT;
     for (int s = 0; s < NUM_REC_SLOTS; s++) begin
       guard_next.was_fill[s] = is_fill[s];
       if (!(is_fill[s] || is_correct[s]) || (guard.was_fill[s] != is_fill[s]) || reinit ||
