@@ -432,9 +432,11 @@
 
   // SLOT HELD IN CORRECT AT N = 4
   // The done pulse of the struck nibble's correction is lost, so its slot waits in CORRECT until the
-  // formatter's progress bound of 128 (2L + K + 64) cycles, which at n = 4 outlasts a nibble. The
-  // reinit at the restart orbit after the timeout frees the slot. Only the struck nibble may be lost.
+  // formatter's progress bound of 32 (2L + K + 96) cycles. The timeout must fall inside the next
+  // nibble, so the reinit at its end frees the held slot before the next readout claims one. Only the
+  // struck nibble may be lost.
   localparam logic [3:0] FMT_SLOT_CORRECT = 4'b0101;
+  localparam int unsigned FMT_TIMEOUT_SLACK = 16;  // hand-over before the job start, guard latency
 
   task automatic fmt_held_correct(int unsigned length);
     /*verilator no_inline_task*/
@@ -443,6 +445,9 @@
     int unsigned slot;
     ulm_nibble struck;
     bit missing;
+    longint unsigned job_cycle;
+    longint unsigned bound;
+    longint unsigned held;
 
     require_faults(missing);
     if (missing) return;
@@ -477,6 +482,8 @@
     strike_marked = 0;
     strike_open = 1;
     wait_job_start(slot);
+    job_cycle = cycles;
+    $display("cycle %0d: job start in orbit %0d bunch %0d of the nibble", cycles, env.orbit_in_nibble, env.bunch);
     if (env.last_finished.number != struck_first) begin
       test_errors++;
       $error("nibble %0d finished before the correction of nibble %0d started", env.last_finished.number,
@@ -499,7 +506,23 @@
     // The model must not count the held slot as busy when the next nibbles claim
     report_drop(struck, 0);
 
-    // The timeout falls in the second nibble after the strike and the reinit at its end
+    // Timeout at the bound, inside the next nibble
+    bound = 32 * (2 * longint'(cfg.orbit_len) + longint'(cfg.afterglow_k) + 96);
+    while (`ULM_FMT_FAULT !== 1'b1 && cycles < job_cycle + bound + FMT_TIMEOUT_SLACK) @(posedge clk);
+    held = cycles - job_cycle;
+    $display("cycle %0d: formatter fault %0d cycles after the job start, bound %0d, orbit %0d bunch %0d of the nibble",
+             cycles, held, bound, env.orbit_in_nibble, env.bunch);
+    if (`ULM_FMT_FAULT !== 1'b1 || held + FMT_TIMEOUT_SLACK < bound) begin
+      test_errors++;
+      $error("formatter fault %0b %0d cycles after the job start, expected within %0d of %0d", `ULM_FMT_FAULT,
+             held, FMT_TIMEOUT_SLACK, bound);
+    end
+    if (env.last_finished.number != struck_first) begin
+      test_errors++;
+      $error("nibble %0d finished before the timeout of nibble %0d", env.last_finished.number, struck_first);
+    end
+
+    // Reinit at the end of the next nibble
     wait_nibbles(3);
     resume_processing_checkers();
     wait_nibbles(2);
@@ -707,6 +730,7 @@
       "fmt_upset_aux_hold_copy": fmt_aux_hold_exposure();
       "fmt_upset_held_correct_n4": fmt_held_correct(256);
       "fmt_upset_held_correct_n4_full_orbit": fmt_held_correct(TB_NUM_SLOTS);
+      "fmt_upset_held_correct_n4_orbit80": fmt_held_correct(80);
       default: found = 0;
     endcase
   endtask

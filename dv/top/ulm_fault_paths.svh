@@ -43,6 +43,7 @@
 `define ULM_RDO_DONE tb_top.dut.rdo.done
 `define ULM_COEF_AG_ACK tb_top.dut.coef_ag.ack
 `define ULM_JOB_DONE tb_top.dut.job.done
+`define ULM_FMT_FAULT tb_top.dut.rcv_fmt.fault
 
 // PROCESSING STATE REGISTERS
 // One flipped bit of each must give an encoding that its unit finds unreachable.

@@ -1021,6 +1021,7 @@ module tb_formatter;
     logic [31:0] skip_before;
     int aux_bunch;
     int aux_start;
+    int correct_bound;
 
     cfg_bus.cfg = '0;
     cfg_bus.ctrl = '0;
@@ -1383,6 +1384,20 @@ module tb_formatter;
     repeat (2) @(posedge clk);
     if (rcv.fault) fail("fault held after reinit");
     if (!stat.fmt_idle) fail("slot left in FILL not freed by reinit");
+
+    // PROGRESS BOUND OF A SLOT HELD IN CORRECT
+    ag_hold = 1'b1;
+    run_nibble(n, taken);
+    correct_bound = 32 * (2 * n.len + int'(n.k) + 96);
+    repeat (correct_bound - 100) @(posedge clk);
+    if (!job.busy) fail("correction job not started");
+    if (rcv.fault) fail("progress bound of CORRECT passed early");
+    wait_fault(300, 1'b1, n.tag, "slot held in CORRECT");
+    reinit_units();
+    repeat (5) @(posedge clk);
+    ag_hold = 1'b0;
+    if (rcv.fault) fail("fault held after reinit");
+    if (!stat.fmt_idle) fail("slot held in CORRECT not freed by reinit");
 
     // A NIBBLE IS STILL CORRECTED AND SENT WHILE ANOTHER UNIT'S RECOVERY IS PENDING
     rcv_hold = 1'b1;
