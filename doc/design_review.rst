@@ -539,6 +539,21 @@ test or run covers says so.
        kept. The upset judge had taken auxiliary words for integrals and is corrected.
      - ``tb_formatter`` (each copy, then the voted value, in every state of the sender and idle),
        ``fmt_upset_aux_hold_copy``. The upset campaign was not run again.
+   * - LR-12
+     - A lost done pulse of a correction at n = 4 held the slot in CORRECT until the formatter's
+       progress bound of 128 (2L + K + 64) cycles, which outlasts a nibble at n = 4 and at n = 5 when
+       L < K + 64. The next nibble's slot waited in CORRECT behind the held job, and the reinit after the
+       late timeout freed it as well, so two nibbles were lost instead of one.
+     - serious
+     - The CORRECT bound is now 32 (2L + K + 96) cycles, which covers one job with 1,024 cycles more
+       than the afterglow unit's own margin. A slot never waits behind another job in normal
+       operation, so the held slot times out within the next nibble and the reinit frees it before the
+       next readout claims a slot. At n = 4, L = 80 and K = 128 the bound is 12,288 cycles of a
+       15,360-cycle nibble. The bound is still computed from the registers with shifts and kept in the
+       triplicated guard state.
+     - ``fmt_upset_held_correct_n4``, ``fmt_upset_held_correct_n4_orbit80``,
+       ``fmt_upset_held_correct_n4_full_orbit``, ``tb_formatter`` (a slot held in CORRECT),
+       ``slot_stall_timeout``, ``afterglow_stall_timeout``
    * - R6-1
      - The upset campaign flipped bit 3 of the sender's FIFO count between two records. The FIFO
        then loaded a stale word outside any record, its reservation count ran below zero and the

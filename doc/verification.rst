@@ -294,17 +294,18 @@ a check fires. Four choices need a word:
   ``parity`` flag. Both event registers hold nothing between events, so a flipped valid bit there
   sends an event of code 0, which no record shows.
 
-The formatter's bound for a slot in CORRECT, 128 (2L + K + 64) cycles, is longer than a nibble at
-n = 4. ``fmt_upset_held_correct_n4`` (L = 256, 256-slot build) and
+A slot held in CORRECT by an upset must time out within the next nibble, or the reinit also frees
+the next nibble's slot. ``fmt_upset_held_correct_n4`` (L = 256, 256-slot build),
+``fmt_upset_held_correct_n4_orbit80`` (L = 80, 256-slot build) and
 ``fmt_upset_held_correct_n4_full_orbit`` (L = 4096, long) run that case in scan mode at n = 4 with
 K = 128, the auxiliary section on and the sink stalled 90% of cycles. Long stalls are left out,
-because one slot must then carry every nibble within one nibble's time. The upset is a lost done pulse
-of the correction (the line is held low while the pulse passes), so the slot stays in CORRECT until
-the bound, 1.8 nibbles later at L = 256 and 1.4 at L = 4096. Only the struck nibble may be lost. Both
-rows fail: the next nibble waits in CORRECT behind the held job, and the reinit after the timeout frees
-its slot as well, so two nibbles are lost. The records after them match the model. The rows are marked
-known in the list. On the simulator the short row took 16 s to 19 s of processor time and the long row
-95 s to 109 s in three runs.
+because the other slot carries every record alone while the held one waits. The upset is a lost done
+pulse of the correction (the line is held low while the pulse passes), so the slot stays in CORRECT
+until the formatter's bound. The test requires the fault within 16 cycles of 32 (2L + K + 96) cycles
+after the job start and before the next nibble ends, and only the struck nibble lost, with every
+later record matching the model. On the simulator the fault came one cycle after the bound (269,313
+cycles after the job start at L = 4096), in orbit 8 of the next nibble's 16 at L = 256 and in
+orbit 13 at L = 80. The short rows took 16 s to 21 s of processor time and the long row 119 s.
 
 Release campaign
 ~~~~~~~~~~~~~~~~
