@@ -1405,7 +1405,8 @@ SEND         1001
 The formatter's processing side raises ``EV_ILLEGAL`` (through its recovery line) for a slot with an
 unreachable code that the sender does not own, two slots in FILL, two in SEND, a slot in SEND that the
 sender does not own, a slot in FILL other than the last one claimed, and a running correction whose
-slot is not in CORRECT. Two slots in CORRECT are legal, because one can wait for the afterglow unit.
+slot is not in CORRECT. Two slots in CORRECT are legal, because after a fault one can wait for the
+afterglow unit.
 The tag is that of the lowest failing slot.
 
 Its progress bound counts the cycles that a slot stays in one state, while no recovery is pending. It
