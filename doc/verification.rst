@@ -90,10 +90,13 @@ every command frame, so they draw slips in scan mode as well.
    * - 7
      - ``coefficient_copy_upset``, ``delay_line_bit_flip``, ``mu_illegal_state_idle``, ``strobe_late_1``, ``strobe_late_11``
 
+The exposure rows of ``dv/top/tb_tests_exposures_*.svh`` run in scan mode too, the ``acc_flip_*`` rows
+at n = 7 because they strike in orbit 100, and the others at n = 4. ``mu_upset_bunch_accumulator`` keeps
+its own size, because at n = 4 its strike no longer lands where the test expects an untrusted bunch.
 The random rows, ``records_exact_orbit80``, the nibble-size rows (``records_nibble_size_9`` and ``10``,
-``counting_exact_nibble_size_9``), the stray row, the exposure, tag and scan tests, the upset campaign
-seeds and the rest of ``tb_ctrl`` keep their own nibble sizes. They hold the bins of nibble sizes 8 to
-10 and of a record with scan mode off.
+``counting_exact_nibble_size_9``), the stray row, the tag and scan tests, the upset campaign seeds and
+the rest of ``tb_ctrl`` keep their own nibble sizes. They hold the bins of nibble sizes 8 to 10 and of a
+record with scan mode off.
 
 A row goes to the simulator when every line, branch and bin that it hit in a full coverage run is hit
 by the rows left on Verilator. ``make coverage-full`` runs every short row on Verilator with coverage
