@@ -183,7 +183,7 @@ PNR_LOGS    := $(PNR_DIR)/logs/asap7/ulm/base
 
 .PHONY: pnr pnr-netlist
 pnr-netlist:
-	rm -f $(SYNTH_DIR)/ulm_pnr/ulm_top.v
+	rm -f $(SYNTH_DIR)/ulm_pnr/ulm_top.v $(SYNTH_DIR)/ulm_pnr/copy_flops.tsv
 	$(call SYNTH_RUN,$(PNR_F),$(SYNTH_DIR)/ulm_pnr)
 
 pnr: pnr-netlist
@@ -221,27 +221,29 @@ netlist-records:
 	$(call NETLIST_SIM,$(NETLIST_DIR)/records.f,tb_top,$(NETLIST_DIR)/records.log,+TEST=netlist_records +SEED=1,netlist_records)
 	$(call NETLIST_SIM,$(NETLIST_DIR)/records.f,tb_top,$(NETLIST_DIR)/records_random.log,+TEST=netlist_records +SEED=1 $(NETLIST_RANDOM_START),netlist_records)
 
-# Single-copy flips of every triplicated register on the same netlist. The flip-flops of each copy are
-# listed from the netlist first, which fails when two copies share a flip-flop or a copy has none.
-# TMR_FLIPS_PER_REGISTER flips of each register are spread over its copies and bits. With 0 every
-# flip-flop of every copy is flipped, but the forced nets slow the simulator down: on a loaded machine the
-# records test took about 7 minutes and this test about 30 with the default of 1,191 flips (107
-# triplicated registers). An earlier run of every copy flip-flop was stopped after 30 minutes with its
-# flips unfinished.
-# The copies are checked against TMR_TABLE, so a triplicated register added since make upset-regs last
-# ran fails the listing. A table regenerated into the build folder can be named instead.
+# Single-copy flips of every triplicated register on the same netlist. Synthesis lists the flip-flops
+# of every kept copy instance beside the netlist, and tmr_flips.py turns that list into the flips. It
+# fails when a copy of TMR_TABLE is missing, when a copy bit has no flip-flop of its own inside the
+# copy, or when a flip-flop is held by two copies. TMR_FLIPS_PER_REGISTER flips of each register are
+# spread over its copies and bits. With 0 every flip-flop of every copy is flipped, but the forced nets
+# slow the simulator down: on a loaded machine the records test took about 7 minutes and this test
+# about 30 with the default of 1,191 flips (107 triplicated registers). An earlier run of every copy
+# flip-flop was stopped after 30 minutes with its flips unfinished.
+# A triplicated register added since make upset-regs last ran fails the list. A table regenerated into
+# the build folder can be named instead.
 TMR_FLIPS_PER_REGISTER ?= 12
 TMR_TABLE ?= dv/upset/upset_regs.tsv
+COPY_FLOPS := $(SYNTH_DIR)/ulm_pnr/copy_flops.tsv
 
 .PHONY: netlist-flips
 netlist-flips:
 	mkdir -p $(NETLIST_DIR)
 	test -f $(PNR_NETLIST) || { echo "no synthesized netlist: run make pnr-netlist first"; exit 1; }
-	python3 dv/netlist/tmr_flops.py --table $(TMR_TABLE) --netlist $(PNR_NETLIST) \
-	  --cell-models $(CELL_MODELS) --out-table $(NETLIST_DIR)/tmr_flops.tsv \
-	  --out-include $(NETLIST_DIR)/tmr_flips.svh --flips-per-register $(TMR_FLIPS_PER_REGISTER) \
-	  > $(NETLIST_DIR)/tmr_flops.log; status=$$?; \
-	grep -v '^  ' $(NETLIST_DIR)/tmr_flops.log; test $$status -eq 0
+	test -f $(COPY_FLOPS) && ! test $(PNR_NETLIST) -nt $(COPY_FLOPS) || \
+	  { echo "no copy flip-flop list of this netlist: run make pnr-netlist again"; exit 1; }
+	python3 dv/netlist/tmr_flips.py --table $(TMR_TABLE) --copies $(COPY_FLOPS) \
+	  --flips-per-register $(TMR_FLIPS_PER_REGISTER) --out $(NETLIST_DIR)/tmr_flips.svh \
+	  > $(NETLIST_DIR)/tmr_flips.log; status=$$?; cat $(NETLIST_DIR)/tmr_flips.log; test $$status -eq 0
 	{ for model in $(CELL_MODELS); do echo "-v $$model"; done; echo +define+ULM_NUM_SLOTS=256; \
 	  echo +define+ULM_NETLIST; echo +define+ULM_TMR_FLIPS; echo $(PNR_NETLIST); cat $(RAM_F); \
 	  echo rtl/common/ulm_pkg.sv; echo +incdir+dv/env; echo +incdir+dv/top; echo +incdir+dv/upset; \

@@ -84,11 +84,14 @@ Outside CI:
 - ``make netlist`` simulates the synthesized netlist of the layout build with the kit's cell models.
   The reset test and the record test (``netlist_records``, two records checked at the ports) start
   every flip-flop at x, and the record test runs once more from a random power-up state. Then come the
-  single-copy flips (``make netlist-flips``). For these, ``dv/netlist/tmr_flops.py`` lists the
-  flip-flops of each copy of every triplicated register from the netlist and fails when two copies
-  share a flip-flop or a net, or a copy has none. The test then flips 12 flip-flops of each triplicated
-  register, one at a time for one cycle during record traffic, and checks both records, every counter,
-  and that the three copies agree a cycle later.
+  single-copy flips (``make netlist-flips``). For these, synthesis lists the flip-flops of every kept
+  copy instance beside the netlist, taken from its own register queries and register record, one line
+  for each bit. ``dv/netlist/tmr_flips.py`` turns that list into the test's flips and fails when a copy
+  of the register table is missing, when a copy bit has no flip-flop of its own inside the copy, or
+  when a flip-flop is held by two copies or two bits. The same sharing check covers the instances of
+  the other kept copy modules. The test then flips 12 flip-flops of each triplicated register, one at a
+  time for one cycle during record traffic, by forcing the flip-flop's output pin, and checks both
+  records, every counter, and that the three copies agree a cycle later.
 
 Coverage
 --------
