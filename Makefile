@@ -227,8 +227,9 @@ netlist-records:
 # copy, or when a flip-flop is held by two copies. TMR_FLIPS_PER_REGISTER flips of each register are
 # spread over its copies and bits. With 0 every flip-flop of every copy is flipped, but the forced nets
 # slow the simulator down: on a loaded machine the records test took about 7 minutes and this test
-# about 30 with the default of 1,191 flips (107 triplicated registers). An earlier run of every copy
-# flip-flop was stopped after 30 minutes with its flips unfinished.
+# about 30 with 1,191 flips (107 triplicated registers). With the default of 1,422 flips (132
+# registers) it took 96 minutes at a load of 12 to 30 on eight cores, and a run of 264 flips beside it
+# took 49. An earlier run of every copy flip-flop was stopped after 30 minutes with its flips unfinished.
 # A triplicated register added since make upset-regs last ran fails the list. A table regenerated into
 # the build folder can be named instead.
 TMR_FLIPS_PER_REGISTER ?= 12
