@@ -148,8 +148,12 @@ def design_script(root, files, top, name):
     ]
     if top.endswith("_equiv"):
         # A wrapper holds the unit's interfaces: undriven signals become inputs and the
-        # others outputs, so the miter compares every interface signal.
+        # others outputs, so the miter compares every interface signal. The front end drives
+        # a signal that nothing assigns from a buffer of x, which hides it from setundef, so
+        # buffers of constants are deleted first. Without this the inputs stay x and are
+        # optimized to constants.
         commands += [
+            "delete t:$buf t:$buf %ci1:+[A] w:* %i %co1:+[A] t:$buf %i %d",
             "setundef -undriven -expose",
             "expose w:* w:dut.* %d w:$* %d x:* %d",
         ]
@@ -196,11 +200,13 @@ def prove(row, proof, root, folder):
     script = list(designs)
     # Both copies start with every register at zero, so the untouched registers merge and
     # only the mutated logic is left to prove. The keep marks of the triplicated copies are
-    # dropped for the same reason.
+    # dropped for the same reason. The miter must not ignore x outputs of the original,
+    # because setundef turns the x of that mask into 0 and the miter then sees only one
+    # direction of every difference.
     script += [
         "design -copy-from gold -as gold gold",
         "design -copy-from gate -as gate gate",
-        "miter -equiv -flatten -make_assert -ignore_gold_x gold gate miter",
+        "miter -equiv -flatten -make_assert gold gate miter",
         "hierarchy -top miter",
         "setattr -unset keep",
         "setundef -zero -init",
