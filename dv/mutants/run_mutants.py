@@ -214,9 +214,11 @@ def prove(row, proof, root, folder):
         "opt_merge -share_all",
         "opt_clean",
     ]
+    # Signal correspondence merges the registers that are equal in both copies before pdr
+    # runs. Without it pdr took 54 s on M13 instead of 4.
     config = os.path.join(work, f"{row['id']}.sby")
     with open(config, "w") as handle:
-        handle.write("[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n")
+        handle.write("[options]\nmode prove\n\n[engines]\nabc scorr; pdr\n\n[script]\n")
         handle.write("\n".join(script) + "\n")
     log = os.path.join(work, "sby.log")
     with open(log, "w") as out:
