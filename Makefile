@@ -10,7 +10,7 @@ WAIVERS  := lint/waivers.vlt
 VERILATOR_LINT = verilator --lint-only -Wall $(WAIVERS) --top-module ulm_top
 
 .PHONY: all lint lint-verilator lint-slang elab test test-sim test-verilator formal-sim soak coverage coverage-full mutants \
-  formal clean
+  planted formal clean
 
 all: lint elab test
 
@@ -151,6 +151,13 @@ upset-collect:
 mutants:
 	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS) --sim '$(SIM_RUN)'
 
+# DELIBERATE TEST BUGS
+# Each row of dv/mutants/planted.tsv removes one protection in a copy of the tree, and passes only when
+# its test fails there.
+planted:
+	python3 dv/mutants/run_mutants.py --table dv/mutants/planted.tsv --planted --build $(BUILD)/planted \
+	  --jobs $(JOBS) --sim '$(SIM_RUN)'
+
 # SYNTHESIS
 include tools/synth.mk
 
@@ -271,4 +278,4 @@ clean:
 
 # CONTINUOUS INTEGRATION
 .PHONY: ci
-ci: lint test elab formal formal-sim mutants coverage
+ci: lint test elab formal formal-sim mutants planted coverage

@@ -169,7 +169,8 @@ def design_script(root, files, top, name):
 
 def prove(row, proof, root, folder):
     """Prove the mutated unit equal to the original, by induction over the registers matched by
-    name (matched) or by a miter of the two units from equal start states (miter)."""
+    name (matched) or by a miter of the two units from equal start states (miter). Gives the
+    state and the processor seconds."""
     work = os.path.join(folder, "proof")
     os.makedirs(work, exist_ok=True)
     designs = design_script(root, proof["files"], proof["top"], "gold")
@@ -189,13 +190,12 @@ def prove(row, proof, root, folder):
         matched = os.path.join(work, "matched.ys")
         with open(matched, "w") as handle:
             handle.write("\n".join(script) + "\n")
-        try:
-            result = subprocess.run(["yosys", "-q", "-l", os.path.join(work, "matched.log"), "-s",
-                                     matched], capture_output=True, timeout=PROOF_TIMEOUT_S,
-                                    cwd=work)
-        except subprocess.TimeoutExpired:
-            return "PROOF TIMEOUT"
-        return "EQUIVALENT" if result.returncode == 0 else "PROOF FAIL"
+        code, _, processor = run_tests.run(f"yosys -q -l matched.log -s {matched}",
+                                           os.path.join(work, "matched.out"), cwd=work,
+                                           limit=PROOF_TIMEOUT_S)
+        if code == -1:
+            return "PROOF TIMEOUT", processor
+        return ("EQUIVALENT" if code == 0 else "PROOF FAIL"), processor
 
     script = list(designs)
     # Both copies start with every register at zero, so the untouched registers merge and
@@ -215,24 +215,22 @@ def prove(row, proof, root, folder):
         "opt_clean",
     ]
     # Signal correspondence merges the registers that are equal in both copies before pdr
-    # runs. Without it pdr took 54 s on M13 instead of 4.
+    # runs. Without it the proof of M13 took 54 processor seconds instead of 4.
     config = os.path.join(work, f"{row['id']}.sby")
     with open(config, "w") as handle:
         handle.write("[options]\nmode prove\n\n[engines]\nabc scorr; pdr\n\n[script]\n")
         handle.write("\n".join(script) + "\n")
-    log = os.path.join(work, "sby.log")
-    with open(log, "w") as out:
-        try:
-            subprocess.run(["sby", "-f", "-d", os.path.join(work, "run"), config], stdout=out,
-                           stderr=subprocess.STDOUT, timeout=PROOF_TIMEOUT_S, cwd=work)
-        except subprocess.TimeoutExpired:
-            return "PROOF TIMEOUT"
+    code, _, processor = run_tests.run(f"sby -f -d run {config}", os.path.join(work, "sby.log"),
+                                       cwd=work, limit=PROOF_TIMEOUT_S)
+    if code == -1:
+        return "PROOF TIMEOUT", processor
     status = os.path.join(work, "run", "status")
     if not os.path.exists(status):
-        return "PROOF ERROR"
+        return "PROOF ERROR", processor
     with open(status) as handle:
         words = handle.read().split()
-    return "EQUIVALENT" if words[:1] == ["PASS"] else f"PROOF {(words or ['ERROR'])[0]}"
+    state = "EQUIVALENT" if words[:1] == ["PASS"] else f"PROOF {(words or ['ERROR'])[0]}"
+    return state, processor
 
 
 def main():
@@ -249,20 +247,26 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--sim", required=True, help="command template of the simulator")
+    parser.add_argument("--planted", action="store_true",
+                        help="the table holds deliberate test bugs, each of which its test must catch")
     args = parser.parse_args()
 
-    with open(args.units) as handle:
-        units = {line.strip() for line in handle if line.strip() and not line.startswith("#")}
-    rows = [row for row in load_table(args.table) if row["file"].split("/")[1] in units]
+    rows = load_table(args.table)
+    if args.planted:
+        waivers = known = proofs = {}
+    else:
+        with open(args.units) as handle:
+            units = {line.strip() for line in handle if line.strip() and not line.startswith("#")}
+        rows = [row for row in rows if row["file"].split("/")[1] in units]
+        waivers = load_waivers(args.waivers)
+        known = load_waivers(args.known)
+        proofs = load_proofs(args.proofs)
     if args.only:
         wanted = set(args.only.split(","))
         rows = [row for row in rows if row["id"] in wanted]
     if not rows:
         sys.exit("no mutant selected")
     tests = {test["name"]: test for test in run_tests.parse_list(args.tests, ["short", "long"])}
-    waivers = load_waivers(args.waivers)
-    known = load_waivers(args.known)
-    proofs = load_proofs(args.proofs)
     commits = row_commits(args.table)
     root = os.getcwd()
 
@@ -276,39 +280,56 @@ def main():
             lines = handle.read().split("\n")
         index, reason = locate(lines, row, commits.get(row["id"]))
         if index is None:
-            return row, f"LINE GONE ({reason})"
+            return row, f"LINE GONE ({reason})", 0.0
         row["found"] = index + 1
         lines[index] = lines[index].replace(row["old"], row["new"])
         with open(target, "w") as handle:
             handle.write("\n".join(lines))
         if row["id"] in proofs:
-            return row, prove(row, proofs[row["id"]], root, folder)
+            return (row, *prove(row, proofs[row["id"]], root, folder))
         test = tests.get(row["test"])
         if test is None:
-            return row, "NO TEST"
-        lint = (f"verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --timing "
+            return row, "NO TEST", 0.0
+        # The testbench's own Verilator control file, as the test runner passes it.
+        control = os.path.join(os.path.dirname(test["filelist"]), f"{test['top']}.vlt")
+        control = control if os.path.isfile(os.path.join(folder, control)) else ""
+        lint = (f"verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --timing {control} "
                 f"--top-module {test['top']} {test['defines']} -f {test['filelist']}")
-        if subprocess.run(lint, shell=True, cwd=folder, capture_output=True).returncode != 0:
-            return row, "NO BUILD"
+        code, _, processor = run_tests.run(lint, os.path.join(folder, "lint.log"), cwd=folder)
+        if code != 0:
+            return row, "NO BUILD", processor
         cmd = args.sim.format(filelist=test["filelist"], top=test["top"], seed=test["seed"],
                               defines=test["defines"], plusargs=test["plusargs"])
         log = os.path.join(folder, "run.log")
-        code, _, _ = run_tests.run(cmd, log, cwd=folder)
+        code, _, seconds = run_tests.run(cmd, log, cwd=folder)
+        processor += seconds
         if run_tests.verdict(test, code, log):
-            return row, "SURVIVED"
+            return row, "SURVIVED", processor
         with open(log, errors="replace") as handle:
             text = handle.read()
         # A wall-clock limit or a compile error of the simulator is no kill.
         if "RUNNER: wall-clock limit" in text:
-            return row, "TIMEOUT"
+            return row, "TIMEOUT", processor
         if COMPILE_ERROR.search(text):
-            return row, "NO BUILD"
-        return row, "KILLED"
+            return row, "NO BUILD", processor
+        return row, "KILLED", processor
 
     killed = survived = other = known_count = equivalent = 0
+    total = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, state in pool.map(one, rows):
-            if state == "KILLED":
+        for row, state, processor in pool.map(one, rows):
+            total += processor
+            if args.planted:
+                # A deliberate test bug passes only when its test fails on it.
+                if state == "KILLED":
+                    state = "CAUGHT"
+                    killed += 1
+                elif state == "SURVIVED":
+                    state = "NOT CAUGHT"
+                    survived += 1
+                else:
+                    other += 1
+            elif state == "KILLED":
                 killed += 1
             elif state == "EQUIVALENT":
                 proof = proofs[row["id"]]
@@ -328,12 +349,14 @@ def main():
             if row.get("found", row["line"]) != row["line"]:
                 where += f" (table line {row['line']})"
             check = "proof" if row["id"] in proofs else row["test"]
-            print(f"{row['id']} {state:9s} {where} by {check}", flush=True)
+            print(f"{row['id']} {state:9s} {where} by {check}, {processor:.1f} s processor", flush=True)
     if known_count:
         print(f"{known_count} surviving mutants listed as known issues")
     if equivalent:
         print(f"{equivalent} mutants proved equivalent")
-    print(f"mutants: {killed + equivalent} passed, {survived + other} failed")
+    kind = "deliberate test bugs" if args.planted else "mutants"
+    print(f"{kind}: {killed + equivalent} passed, {survived + other} failed, "
+          f"{total:.0f} s processor in all")
     return 1 if survived or other else 0
 
 
