@@ -6,9 +6,11 @@ counterexample is still shown, and it fails the run when it passes or ends undec
 import argparse
 import concurrent.futures
 import os
-import subprocess
 import sys
 import time
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), ".."))
+import run_tests  # noqa: E402
 
 TASK_TIMEOUT_S = 3600
 
@@ -29,22 +31,20 @@ def sby_tasks(path):
 
 
 def run_task(config, task, build):
+    """Status, wall-clock and processor seconds and log of one task."""
     folder = os.path.abspath(os.path.join(build, f"{os.path.splitext(os.path.basename(config))[0]}_{task}"))
     log = folder + ".log"
-    start = time.time()
-    with open(log, "w") as out:
-        try:
-            subprocess.run(["sby", "-f", "-d", folder, os.path.basename(config), task], stdout=out,
-                           stderr=subprocess.STDOUT, cwd=os.path.dirname(os.path.abspath(config)),
-                           timeout=TASK_TIMEOUT_S)
-        except subprocess.TimeoutExpired:
-            return task, "TIMEOUT", time.time() - start, log
+    code, seconds, processor = run_tests.run(f"sby -f -d {folder} {os.path.basename(config)} {task}", log,
+                                             cwd=os.path.dirname(os.path.abspath(config)),
+                                             limit=TASK_TIMEOUT_S)
+    if code == -1:
+        return task, "TIMEOUT", seconds, processor, log
     status = os.path.join(folder, "status")
     if not os.path.exists(status):
-        return task, "NO STATUS", time.time() - start, log
+        return task, "NO STATUS", seconds, processor, log
     with open(status) as handle:
         words = handle.read().split()
-    return task, (words[0] if words else "EMPTY STATUS"), time.time() - start, log
+    return task, (words[0] if words else "EMPTY STATUS"), seconds, processor, log
 
 
 def main():
@@ -78,12 +78,14 @@ def main():
 
     os.makedirs(args.build, exist_ok=True)
     passed = failed = 0
+    total = 0.0
     start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_task, config, task, args.build): (config, task)
                    for config, task in work}
         for future in concurrent.futures.as_completed(futures):
-            task, status, seconds, log = future.result()
+            task, status, seconds, processor, log = future.result()
+            total += processor
             if futures[future] in known:
                 if status == "FAIL":
                     passed += 1
@@ -95,8 +97,8 @@ def main():
                 passed += 1
             else:
                 failed += 1
-            print(f"{status:16s} {task:9s} {seconds:7.1f} s  {log}", flush=True)
-    print(f"wall time {time.time() - start:.0f} s")
+            print(f"{status:16s} {task:9s} {seconds:7.1f} s {processor:7.1f} s processor  {log}", flush=True)
+    print(f"wall time {time.time() - start:.0f} s, processor time of the tasks {total:.0f} s")
     print(f"formal: {passed} as expected, {failed} failed")
     return 1 if failed or passed != len(work) else 0
 
