@@ -32,7 +32,9 @@ The test command is ``make ci``. It runs:
   ``dv/mutants/proofs.tsv`` is proved equivalent to the original unit instead of being run. A row is
   followed from the commit that added it to today's file by a line diff, and a row whose line was
   changed or removed fails. A line that the diff shows as moved past its neighbours is still followed
-  when its text is unique in both files and it sits in the same blocks.
+  when its text is unique in both files and it sits in the same blocks (see `Mutants`_).
+- ``make planted``: the deliberate test bugs of ``dv/mutants/planted.tsv``, each of which must make
+  its test fail (see `Deliberate test bugs`_).
 - ``make coverage``: merges the data of ``make test`` and reports it for the files under ``rtl/``
   together with the covergroup bins (see `Coverage`_). It runs ``make test`` first only when that has
   not passed since the last change under ``rtl/`` or ``dv/``.
@@ -129,6 +131,103 @@ where it strikes, fires the event, and reads the old and new values back 0.1 ns 
 rising edge. The RAM flips and the upset campaign's strike are made by ``always @(negedge clk)``
 processes.
 
+Mutants
+-------
+
+``dv/mutants/table.tsv`` holds one changed line per mutant, with the test that must kill it. The table
+is committed before a run, a row leaves it only when its line is gone, and later draws only add rows.
+``run_mutants.py`` copies ``rtl/`` and ``dv/`` for each row, applies the line to the copy, lints the
+test's build and runs the test on the simulator. A mutant is killed when its test fails. A wall-clock
+limit or a compile error is no kill. Every row is printed with its processor seconds, and the run ends
+with the total.
+
+A mutant listed in ``dv/mutants/proofs.tsv`` is proved equivalent instead, with both trees read at
+eight slots. The ``matched`` method pairs the registers of the two copies by name and proves them
+equal by induction. The ``miter`` method proves a miter of the two copies, both started with every
+register at zero, with signal correspondence followed by PDR. A row can name its own top and file
+list. When the top is an ``_equiv`` wrapper, the signals that the unit reads from its interfaces
+become inputs shared by both copies, and the signals it drives are compared.
+
+Two faults of the miter were found while M13 was moved to a smaller harness, and both are fixed:
+
+- The front end drives an interface signal that nothing assigns from a buffer of x. ``setundef``
+  did not take such a signal as undriven, so it never became an input, and the optimization of the
+  miter set it to 0. The runner now deletes these buffers before it exposes the undriven signals.
+- The miter ignored the output bits where the original was x, and ``setundef`` then turned the x of
+  that mask into 0. A difference was only seen where the original held 1. The mask is gone.
+
+Until then the miter rows (M13, M19, M33) were proved with every input of the unit at 0, and the
+matched row with a wrapper (M31) with its inputs tied to x instead of left free. The first run of
+``make mutants`` with free inputs proved all of them but M19, whose miter of the whole port receiver
+has 152,540 flip-flops and was not decided within the 1,200 s limit. M19 is now proved with
+stand-ins for the port receiver's delay-line RAMs, as M13 is below. The mutated loop writes only
+``hits_q`` and ``hits_parity_q``, which no RAM input reads. It took 26 processor seconds, and a
+mutant that inverts the parity bit written in the same loop fails on that harness at step 5.
+
+The last run of ``make mutants`` with two jobs passed and took 906 s, with 943 processor seconds
+over its rows. Every simulated mutant was killed, in 0.8 to 15 processor seconds each. The proofs
+took 5 (M13), 20 (M18), 21 (M19), 16 (M26), 18 (M27), 524 (M31) and 132 (M33) processor seconds.
+
+A row stopped by the time limit is printed with the processor time of the processes that had
+ended, because the killed solver is never waited for.
+
+M13 proof
+~~~~~~~~~
+
+M13 sets the reset value of ``coef_stage2`` in the register file's read pipeline to 1. Once the
+coefficient scrubber's state was triplicated, the miter of the whole register file took about 686 s,
+with every input of the register file at 0. The proof now reads
+``ulm_regfile.sv`` in full and replaces the configuration and the coefficient store in both copies
+by stand-ins without logic (``dv/mutants/equiv/ulm_regfile_stand_ins.sv``), whose outputs become
+inputs shared by the two copies. This covers every behaviour of the real submodules. ``coef_stage2``
+drives only ``reg_bus.rdata``, so both copies give the submodules the same inputs and receive the
+same outputs, and any sequence of those outputs is one of the input sequences of the proof.
+
+We measured the proof with free inputs in three forms, on a loaded machine:
+
+=============================== ================ ======= ===========
+Harness                         Engine           Wall s  Processor s
+=============================== ================ ======= ===========
+Whole register file             scorr, then PDR  104     42
+Stand-ins for the submodules    PDR              113     54
+Stand-ins for the submodules    scorr, then PDR  13      4
+=============================== ================ ======= ===========
+
+The harness must still find a real difference. These mutants of the same read pipeline were run on
+it by hand, with the same method:
+
+============================================== =========== ================================
+Mutant                                         Expected    Result
+============================================== =========== ================================
+``read_stage2`` resets to 1                    different   counterexample at step 2
+``coef_stage2`` takes ``read_stage1``          different   counterexample at step 4
+read data selected by ``coef_stage1``          different   counterexample at step 4
+``coef_stage1`` resets to 1                    equivalent  proved
+============================================== =========== ================================
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/mutants/planted.tsv`` has the format of the mutant table, but its rows are deliberate test
+bugs. Each removes one protection in a copy of the tree, never in the product, and passes only when
+its test fails on that copy. ``make planted`` runs them with ``run_mutants.py --planted``, and
+``make ci`` runs ``make planted``.
+
+===== ========================================================= ==========================
+Row   Protection removed                                        Test that must fail
+===== ========================================================= ==========================
+P01   the second data register of the slot RAM, compared for    ``fmt_upset_ag_read_data``
+      the afterglow's reads
+P02   the vote of the valid bit of the afterglow's event        ``ag_upset_event_output``
+      output, which is taken from the struck copy
+===== ========================================================= ==========================
+
+With the tests of this release, P01 is caught only because ``fmt_upset_ag_read_data`` expects the
+slot_dbe flag. Its struck record was exact. P02 is not caught. The strike flips the valid bit of one
+copy of the event register while no event is held, so the event sent without the vote carries the
+code EV_NONE and changes no record. ``make planted`` therefore fails. The two rows took 27 and 28
+processor seconds.
+
 Read-and-restart proof
 ----------------------
 
@@ -205,7 +304,12 @@ rule.
 The proof is bounded and runs as 18 tasks, one per pair of frame classes (fast, write, read or
 step), with the write pairs split by the crossing of the flip, so that every task reaches 9
 crossings past the last frame bit. With two jobs it took 303 s on this release, against 219 s before
-the step frame was added. Its simulator twin ``tb_cmd_rx_flip`` runs 2,000 random streams and flips
+the step frame was added. A later run of the whole ``make formal`` with two jobs, on a machine shared
+with other work (load average about 25 on 8 cores), took 1,920 s and 987 processor seconds, 893 of
+them in the decoder's tasks. The depth of every decoder task is what its two frames, the longest gap
+and the 9 crossings after the last frame bit need, and no more.
+Task ``fw`` took 123 processor seconds, four times as long as ``wf`` at the same depth of 204
+cycles, and the others took 4 to 72. Its simulator twin ``tb_cmd_rx_flip`` runs 2,000 random streams and flips
 each of the 32 bits of a step frame in turn. Planted faults on copies of the RTL (a flush left out for
 format errors, and a step number read one bit off) fail the proof and both testbenches.
 
