@@ -580,6 +580,63 @@ test or run covers says so.
      - ``fmt_upset_held_correct_n4``, ``fmt_upset_held_correct_n4_orbit80``,
        ``fmt_upset_held_correct_n4_full_orbit``, ``tb_formatter`` (a slot held in CORRECT),
        ``slot_stall_timeout``, ``afterglow_stall_timeout``
+   * - LR-15
+     - The model did not predict the merged error map of a boundary that reopens a held tag. Its tests
+       stopped with an error there, so the random regression kept every sink stall within one short
+       nibble, and ``held_tag_reopened_ctrl`` checked only that something was flagged.
+     - moderate
+     - The model merges the maps by the specification's rules. The random regression draws long
+       stalls again, and in scan runs a long hold of the sink that ends after a boundary reopens a held
+       tag. ``held_tag_reopened_ctrl`` checks both merged maps and their event counts word for word.
+     - ``held_tag_reopened_merged_map``, ``held_tag_reopened_ctrl``, ``random_short_102``,
+       ``random_short_519``, ``model_selftest``
+   * - LR-16
+     - Several upset tests showed only that a check fires. The stray check tests ran with a strike count
+       of 0, and the strikes on the formatter's afterglow read data, the afterglow unit's event output
+       and the mu unit's event output changed no record even without their protection.
+     - moderate
+     - The stray tests run with one strike and a group that the modelled update would mask, so only a
+       skipped update matches the next record. The three strikes now land where an unprotected flip
+       changes a record, which is compared with the model. Two deliberate test bugs, applied to a copy
+       of the tree, remove the read-data compare and the event-output vote, and each test then fails.
+     - ``mu_upset_stray_select``, ``_compare``, ``_limit``, ``_band``, ``fmt_upset_ag_read_data``,
+       ``ag_upset_event_output``, ``mu_upset_event_output_copy``, ``make planted``
+   * - LR-17
+     - The random regression and the fault sweeps checked the histogram single-bit count of a readout
+       and the slot error counters only as lower bounds, so a count that was too high passed.
+     - minor
+     - The environment follows every struck histogram and slot word to its next read and predicts each
+       count. A readout single-bit error is charged to the nibble read out. The counts are compared for
+       equality.
+     - ``random_short_101`` to ``106``, ``random_short_519``, the ``fault_sweep_*`` rows
+   * - LR-18
+     - ``make ci`` needed about 46 minutes alone on eight cores and well over 100 minutes on two, with
+       two features still to come. The simulator ran every test on several threads, most rows ran four
+       or more nibbles of 256 orbits, and rows added since the last coverage pick all ran on Verilator.
+     - serious
+     - The simulator runs one thread per test. Rows whose case does not depend on the nibble size run
+       in scan mode at n = 4 to 7 (``+SCAN_NIBBLE``), the random rows run three nibbles, and the
+       simulator rows were picked again from the data of ``make test`` (``make pick-sim-rows``). Every
+       Verilator build compiles at ``-O1``. The runner and ``.ci/run`` report processor time.
+     - ``.ci/run`` on eight and on two cores, with the figures of the README
+   * - LR-19
+     - The equivalence proof of mutant M13 took about 686 s on the whole register file. The miter also
+       tied every input of its unit to 0 and saw a difference only where the original output was 1, so
+       the proofs of M13, M19, M31 and M33 did not show equivalence for free inputs.
+     - serious
+     - The miter takes its unit's inputs free and compares every output both ways. M13 is proved on the
+       register file's own logic with its two submodules replaced in both copies by stand-ins whose
+       outputs are inputs shared by the copies, and M19 with stand-ins for the delay-line RAMs. Mutants
+       that are not equivalent fail on the same harnesses.
+     - ``make mutants``
+   * - LR-20
+     - The netlist flip test took its list of copy flip-flops from a Verilog netlist parser of 631 lines,
+       a home-made sign-off tool.
+     - minor
+     - Synthesis writes the flip-flops of every kept copy instance with its own selection commands, and
+       a short script turns the list into the test's include. Two copies that share a flip-flop fail the
+       script.
+     - ``make netlist-flips``
    * - R6-1
      - The upset campaign flipped bit 3 of the sender's FIFO count between two records. The FIFO
        then loaded a stale word outside any record, its reservation count ran below zero and the
