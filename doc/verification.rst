@@ -105,13 +105,19 @@ by the rows left on Verilator. ``make coverage-full`` runs every short row on Ve
 and picks the simulator rows again with ``dv/coverage/pick_sim_rows.py``. It keeps every row without
 data on Verilator and then adds rows of any testbench, most new points per second first, until they
 hold every point of the run. A row whose Verilator build is not yet needed is charged that build's time
-as well, so a testbench whose rows all move to the simulator is not built at all. On the simulator a
+as well, so a testbench whose rows all move to the simulator is not built at all. Costs are processor
+seconds. ``make pick-sim-rows`` picks again from the data of the last ``make test`` instead, which holds
+only the rows that ran on Verilator there. The rows that ran on the simulator keep their place, because
+their points were held by the rows that the earlier pick kept, and the cover keeps every point of the
+others. The present pick was made that way. On the simulator a
 top-level row took a quarter to a seventh of its processor time on Verilator with coverage
 (``fault_sweep_ports`` 52.5 s against 216.7 s, ``random_short_102`` 18.9 s against 138.9 s), and a
 row of ``tb_ctrl`` about an eighth (``aux_events_map_ctrl`` 20.7 s against 163.0 s).
 
 The runner starts the longest builds and tests first, by the times of ``dv/test_seconds.tsv``, and
-writes the times of each run to ``seconds.tsv`` in its build folder. Verilator builds run two threads
+writes the wall-clock and processor seconds of each run to ``seconds.tsv`` in its build folder. The
+processor time of a test or build is that of every process it waited for, and the run ends with the
+total. The simulator runs each test on one thread. Verilator builds run two threads
 each, with as many side by side as half the job count allows. In ``make test`` and ``make
 coverage-full`` every build compiles at ``-O1`` with its slow code at ``-O0`` (``--quick``). With
 coverage, ``tb_ctrl`` built in 90 to 134 processor-seconds against 163 to 173 at ``-O2``, and rows of
