@@ -1,0 +1,83 @@
+Known issues
+============
+
+Each line is an open point and its reason. Figures name the make target that measured them.
+
+- CI_TIME_LINE
+- The margin of ``make synth`` moves by up to 230 ps between runs for changes far from the worst path,
+  because synthesis picks different structures each time. On the final RTL it met the clock by
+  +46.1 ps (4096 slots) and +81.6 ps (256 slots), but one run during this work, with only the reducer's
+  change, missed it by 6.5 ps at 256 slots on an unchanged path of the error manager. Synthesis aims at
+  92% of the period, and the routed layout build meets the clock by +299.6 ps.
+- ``make soak`` has not been run as a whole on this RTL, because it takes several hours on Verilator.
+  Its rows were run one at a time through the runner, and the README's results table names the RTL of
+  each figure.
+- The upset campaign last struck the seven data-path units on the RTL before the scan mode, and its
+  testbench keeps scan mode off, so the step register, the scan flags and the scan event slots were
+  never struck with scan mode on. A full campaign takes several hours.
+- A few registers are outside the protection, none in a record's data path (specification, "Remaining
+  exposures"), because a flip there only delays a command or misplaces an event.
+- A flip that a check finds in the checked control state of a processing unit drops the whole nibble in
+  processing or cuts its record, because the unit cannot tell which of its words are still good. The
+  loss is counted in the skip count.
+- With K of 1 or more, one untrusted bunch makes every corrected value and the pedestal of its record
+  untrusted, because the recursion carries a raw value beyond K bunches. How often a fault-free record
+  loses its corrected values this way was not measured.
+- Nibble-start commands wait without a bound while the sink holds the record ahead of a held map,
+  because opening the held tag again would mix the maps of two nibbles.
+- A scan step that acts outside a run is counted in ``RFC_STEP_IGNORED`` but raises no event, and a
+  step still pending when scan mode is switched off is dropped without a count, as the specification
+  gives it. ``SCAN_STATUS`` with scan mode off still shows the last step number.
+- ``rtl/formatter/ulm_formatter.sv`` keeps 586 lines of logic (669 in all), because the tests reach its
+  registers by their paths. Its split was checked by the tests and by the equivalence of the routed
+  netlist, not by a proof between the two RTL versions.
+- Elaboration warns that a read of a flip-flop RAM whose depth is not a power of two can pass the array
+  end. The read is guarded by an address check.
+- ``make equiv`` needs the inner stages of the synthesis run that made the routed netlist, so
+  ``make pnr`` must run before it after any RTL change.
+- The read-and-restart proofs are split between the accumulator and the sequencer, and the
+  accumulator's data task runs with a stand-in for the check-bit code, because the unbounded proof did
+  not finish otherwise. Its harness drives no run stop, nibble start, soft reset, self-test or injected
+  bit error.
+- The auxiliary histogram's proof harness drives no injected bit error, and its unit testbench never
+  gives a double-bit flag that disagrees with the stored status, because neither was written yet.
+- The command decoder proof leaves out a flip inside the idle guard that follows a hardware reset,
+  where a frame can be lost with no flush. Scan mode is off after a reset.
+- The mutant proofs start both copies with every register at zero, so a mutant that differs only from
+  an unknown start is not seen. M16 and M30 follow lines that were rewritten into next-state form. M35
+  is killed only because its accumulator is never reset from an unknown start.
+- The random regression's scan runs draw no strobe slip, because the model's command decoder cannot
+  follow a repeated or lost sample. Its runs at n = 8 and above are too short to reach a merged map, so
+  only the long holds of scan runs reach one in CI.
+- The model leaves out of the compare a map word of a held record that changes within 48 cycles of its
+  hand-over or that holds readout events still on their way, and two jump positions in one merged map,
+  because the specification gives no event latency and does not say which jump position stays.
+- The exact histogram event counts of the random tests take it that a discard restart overwrites a
+  struck word without reading it, which the specification implies but does not state.
+  ``RFC_COEF_VOTE`` is checked as a lower bound, as the specification gives it.
+- When the campaign's struck nibble is dropped, the judge tries the stray update as modelled, skipped,
+  with all groups invalid, and with one more port or one more poisoned group, because the model cannot
+  know which of these the struck unit took. A later record counts as wrong only when none matches.
+- The strikes on outvoted copies that expect an exact record (for example ``ag_upset_parity_pending``,
+  ``mu_upset_handover_copy``, ``fmt_upset_idle_send_copy``) were not shown to change a record without
+  their protection. Deliberate test bugs were made only for ``fmt_upset_ag_read_data`` and
+  ``ag_upset_event_output``.
+- ``fault_sweep_state`` must place every fault kind within three nibbles, which depends on the timing of
+  its setup writes, so it writes the auxiliary registers only when they differ from their reset values.
+- The same random seed draws different settings on the simulator and on Verilator, so moving a random
+  row between them changes what it tests.
+- The top-level testbench samples ``rdbk_out === 1``, so on the simulator a read-back of x counts as 0.
+  The top checker still flags x on the outputs.
+- The testbench tasks run out of line under Verilator (``/*verilator no_inline_task*/``), which
+  Verilator flags as IMPURE. The evidence that the results are unchanged is identical logs and the whole
+  list passing, not a proof.
+- Covergroup bins that no CI row reaches are listed with their reasons in ``dv/coverage/gaps.tsv``.
+- ``dv/coverage/sim_rows.tsv`` was picked again (``make pick-sim-rows``) from the Verilator rows of one
+  ``make test`` run, before the rows were shortened. The rows that ran on the simulator in that run keep
+  their place from the full coverage run on the auxiliary histogram's RTL, and rows added since run on
+  Verilator, because a full coverage run takes over an hour on this machine.
+- The netlist flip test flips 12 flip-flops of each triplicated register with one seed. Its list of copy
+  flip-flops comes from synthesis and covers only the instances of the kept copy modules, so copies
+  written inside one module (such as the coefficient store's flip-flop arrays) are not checked for
+  sharing. Nothing checks that a copy's output comes from the flip-flop that the synthesis register
+  record names, or that every copy reaches its voter, and the routed netlist is not checked.
