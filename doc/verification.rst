@@ -307,11 +307,13 @@ P02   the vote of the valid bit of the afterglow's event        ``ag_upset_event
       output, which is taken from the struck copy
 ===== ========================================================= ==========================
 
-With the tests of this release, P01 is caught only because ``fmt_upset_ag_read_data`` expects the
-slot_dbe flag. Its struck record was exact. P02 is not caught. The strike flips the valid bit of one
-copy of the event register while no event is held, so the event sent without the vote carries the
-code EV_NONE and changes no record. ``make planted`` therefore fails. The two rows took 27 and 28
-processor seconds.
+Both strikes now land where an unprotected flip changes the record. On the final tree ``make planted``
+passed, 54 processor seconds for both rows. With P01 the struck record differs from the model and is
+flagged only by the later word checks ("flags"), where the test expects the slot's double-bit flag.
+With P02 the afterglow unit's parity event leaves without its vote and the record is flagged by the
+reader's rule, where the test expects ``ag_parity``. Neither copy sends a record that the model
+does not predict, because other checks still catch the changed words, so these rows show that the
+tests see the missing protection, not that a record would go out wrong without it.
 
 Read-and-restart proof
 ----------------------
