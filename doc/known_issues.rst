@@ -9,6 +9,12 @@ Each line is an open point and its reason. Figures name the make target that mea
   +46.1 ps (4096 slots) and +81.6 ps (256 slots), but one run during this work, with only the reducer's
   change, missed it by 6.5 ps at 256 slots on an unchanged path of the error manager. Synthesis aims at
   92% of the period, and the routed layout build meets the clock by +299.6 ps.
+- ``make netlist`` was not run on the final RTL, because its flip test took 96 minutes. Its reset and
+  record tests last ran on the RTL before the coefficient scrubber's triplication, and its flip test
+  on the scan mode release's final RTL.
+- The upset campaign (``make upset``) was not run on this landing's RTL changes (the sender's
+  auxiliary read flag, the reducer's per-port parity, the step count and the CORRECT bound), only
+  their directed upset rows and 40 strikes on the reducer.
 - ``make soak`` has not been run as a whole on this RTL, because it takes several hours on Verilator.
   Its rows were run one at a time through the runner, and the README's results table names the RTL of
   each figure.
