@@ -29,6 +29,11 @@ Each line is an open point and its reason. Figures name the make target that mea
 - With K of 1 or more, one untrusted bunch makes every corrected value and the pedestal of its record
   untrusted, because the recursion carries a raw value beyond K bunches. How often a fault-free record
   loses its corrected values this way was not measured.
+- The sender's flag that a record word failed its check (``record_bad``) is one flip-flop, so a flip to
+  1 during a record sends it with a wrong CRC word and the sink drops a good record, as the auxiliary
+  read flag did before its triplication. Its flag that the record's event is out (``fail_raised``) is
+  one flip-flop too, and a flip there can drop or repeat one ``EV_PARITY``. Both were found by reading
+  the RTL after the final runs and were left for the next change of the sender.
 - Nibble-start commands wait without a bound while the sink holds the record ahead of a held map,
   because opening the held tag again would mix the maps of two nibbles.
 - A scan step that acts outside a run is counted in ``RFC_STEP_IGNORED`` but raises no event, and a
