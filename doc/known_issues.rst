@@ -3,7 +3,6 @@ Known issues
 
 Each line is an open point and its reason. Figures name the make target that measured them.
 
-- CI_TIME_LINE
 - The margin of ``make synth`` moves by up to 230 ps between runs for changes far from the worst path,
   because synthesis picks different structures each time. On the final RTL it met the clock by
   +46.1 ps (4096 slots) and +81.6 ps (256 slots), but one run during this work, with only the reducer's
