@@ -519,6 +519,11 @@ and adds nothing to them.
   port's out-of-time window [``oot_first``, ``oot_last``] (``OOT_WINDOW0``, ``OOT_WINDOW1``), both
   inclusive. The window is empty when ``oot_first`` > ``oot_last``, as after reset.
 
+For the background counters the reducer gives ``oot[g]`` (0 to 16) for every group g = 4p + j: the
+number of used channels of port p selected by ``GROUP_MASK`` word g with any leading edge in the
+port's out-of-time window. A channel in several groups counts in each. ``GROUP_ENABLE`` does not apply,
+and a port in error gives 0 for its four groups. Each ``oot[g]`` travels with one even-parity bit.
+
 Histogram
 ---------
 
@@ -582,6 +587,44 @@ counts the word holds.
 While the section is off the unit makes no RAM access, raises no event and sends no word. The word of a
 bunch is first written in the discard restart of a run, so the section can be switched on between
 runs.
+
+Background counters
+-------------------
+
+The background counters run while bit 1 (``bkg``) of ``RECORD_SECTIONS`` is set. For every group g they
+sum ``oot[g]`` over the run crossings of a nibble into a 32-bit sum (at most 16 x 4096 x 4097 < 2^32).
+There are two banks of 32 sums, and the crossings of a nibble go to the bank given by bit 0 of their
+tag, so counts follow the tag of their crossing as the histogram's do.
+
+- The first crossing of a nibble is the first run crossing whose tag differs from that of the last
+  run crossing the unit took. It writes its counts alone into its bank. Every later crossing of the
+  nibble adds its counts.
+- In the 32 crossings after a nibble's first crossing the other bank is handed over, one sum per
+  crossing, group 0 first. Each sum goes to the formatter with its parity and the tag of the ended
+  nibble (the tag of the last crossing before the new nibble), and is then cleared.
+- When the first crossing is part of a discard restart, the other bank belongs to an abandoned nibble.
+  It is cleared in the same 32 crossings and nothing is sent.
+- Crossings still in the pipeline when a soft reset acts belong to an abandoned nibble and are dropped
+  until the discard restart arrives.
+
+The shortest orbit has 80 crossings, so a hand-over always ends inside its restart orbit, before a scan
+step or soft reset can reopen the bank one orbit later.
+
+Each sum keeps one even-parity bit, checked when the sum is read for an addition or a hand-over.
+
+- A sum or a crossing count that fails its check in an addition makes the sum ``BKG_POISON``
+  (0xFFFFFFFF, which no sum reaches), written with good parity. Further additions leave it there.
+  The failure raises one ``EV_PARITY`` of unit ``UNIT_BKG`` (field 1, index of the lowest failing
+  group) with the tag of the crossing.
+- A sum that fails its check at hand-over is sent as ``BKG_POISON`` and raises one ``EV_PARITY`` (field
+  2, index of the group) with the tag of the ended nibble.
+
+The struck nibble's map therefore has its ``parity`` bit set and the sum reads ``BKG_POISON`` in its
+record. The bank is cleared at hand-over, so the next nibble is exact. The unit's control (hand-over
+state, last tag, soft-reset drop flag, pipeline valid and tag, event register) is held in three
+copies, voted and written back every cycle, so one flipped bit in it changes nothing.
+
+While the section is off the unit takes no crossing, hands over nothing and raises no event.
 
 Mu unit
 -------
@@ -684,8 +727,8 @@ Record
 ------
 
 One record is sent per read-out nibble that found a free slot. Records are of version 2. A record has
-L + ceil(L/32) + 85 words (4309 at L = 4096) and 8L more with the auxiliary section (37,077 at
-L = 4096), sent in this order.
+L + ceil(L/32) + 85 words (4309 at L = 4096), 8L more with the auxiliary section and 32 more with the
+background section (37,109 at L = 4096 with both), sent in this order.
 
 .. list-table::
    :header-rows: 1
@@ -694,9 +737,9 @@ L = 4096), sent in this order.
    * - Word
      - Content
    * - 0
-     - Format: ``{0xA7[31:24], version 2 [23:20], 0[19:17], chip_id[16:12], 0[11:1], aux[0]}``. The
-       ``aux`` bit announces the auxiliary section. It is bit 0 of ``RECORD_SECTIONS`` when the
-       nibble's readout started.
+     - Format: ``{0xA7[31:24], version 2 [23:20], 0[19:17], chip_id[16:12], 0[11:2], bkg[1],
+       aux[0]}``. The ``aux`` and ``bkg`` bits announce the auxiliary and background sections. They
+       are bits 0 and 1 of ``RECORD_SECTIONS`` when the nibble's readout started.
    * - 1
      - Nibble number.
    * - 2
@@ -723,14 +766,18 @@ L = 4096), sent in this order.
    * - next 8L
      - Auxiliary section, only when ``aux`` is set: eight words per bunch b = 0 to L-1, see
        `Auxiliary section`_.
+   * - next 32
+     - Background section, only when ``bkg`` is set: the out-of-time sum of group g, for g = 0 to 31
+       (see `Background counters`_).
    * - next
      - Trailer 0: ``{slot DBE count[31:16], slot SBE count[15:0]}`` of the bunch words read while
        sending, saturating.
    * - next
-     - Trailer 1: ``{valid[31], header_parity[30], integral_parity[29], 0[28:12], bunch[11:0]}``.
-       ``header_parity`` is set when a header field of the slot or a word of its map copy failed its
-       parity check between the record's start and this word, and ``integral_parity`` when an
-       integral failed its check. The other fields describe the first bunch word with a double-bit
+     - Trailer 1: ``{valid[31], header_parity[30], integral_parity[29], bkg_parity[28], 0[27:12],
+       bunch[11:0]}``. ``header_parity`` is set when a header field of the slot or a word of its map
+       copy failed its parity check between the record's start and this word, ``integral_parity`` when
+       an integral failed its check, and ``bkg_parity`` when a background sum held in the slot failed
+       its check. The other fields describe the first bunch word with a double-bit
        error read while sending.
    * - last
      - CRC-32, with ``m_axis_tlast``.
@@ -913,7 +960,12 @@ The claim falls in the first crossing of the readout, after the ``reinit`` pulse
 frees every slot in FILL or CORRECT, and before the first readout word of either path is written into a
 slot. The auxiliary words of the nibble are written into the slot it claimed, one per restart
 crossing, while the slot is in FILL or CORRECT. The slot's sections are those of ``RECORD_SECTIONS`` at
-the claim. A slot becomes free for a claim in the cycle after its CRC word is
+the claim.
+
+A claim sets the slot's 32 background sums to ``BKG_POISON`` with good parity. Each sum handed over by
+the background counters with the slot's tag while the slot is in FILL or CORRECT replaces the sum of
+its group, with the parity it came with, so a sum that never arrived is sent as ``BKG_POISON``. A slot
+becomes free for a claim in the cycle after its CRC word is
 accepted, or two cycles after it when a sender fault was raised during the record (see
 `Processing faults and recovery`_).
 
@@ -959,6 +1011,9 @@ that used the word:
   map word, which catches an upset in the tag of the map request. A failing integral is sent as
   ``INT_POISON`` and sets ``integral_parity``. A failing bitmap word is sent as all ones below L, so
   its 32 bunches are untrusted.
+- A record slot keeps each background sum with its parity bit, checked when the sum is sent. A
+  failing sum is sent as ``BKG_POISON`` and sets ``bkg_parity`` in trailer 1, with one ``EV_PARITY``
+  (field 6) per failing sum.
 - The skip counter keeps a parity bit that travels with the count into the header, so an upset in the
   counter shows as ``header_parity`` in the record that reports it.
 - Each word of an error map in the error manager keeps a parity bit, formed from the value written
@@ -979,6 +1034,7 @@ UNIT_FMT  2     integral         integral number (2g mu, 2g + 1 hit)
 UNIT_FMT  3     untrusted word   bitmap word number
 UNIT_FMT  4     sender counter   slot number
 UNIT_FMT  5     record word      slot number
+UNIT_FMT  6     background sum   group number
 UNIT_EM   1     map word         record word number of the lowest failing word (1, 2, 7 to 16)
 ========= ===== ================ ===========================================================
 
@@ -1764,7 +1820,8 @@ any time and write only when idle.
      - RECORD_SECTIONS
      - CFG
      - 0
-     - Bit 0 ``aux``: the auxiliary histogram runs and records carry its section.
+     - Bit 0 ``aux``: the auxiliary histogram runs and records carry its section. Bit 1 ``bkg``: the
+       background counters run and records carry their section.
    * - 0x017
      - LE_SCAN_PORTS
      - CFG
@@ -1841,8 +1898,9 @@ Access rules
 ~~~~~~~~~~~~
 
 The block is idle (STATUS bit 0) when the accepted run enable is 0, the run has stopped, no readout is
-pending, the mu and afterglow units and the auxiliary histogram are idle, both slots are FREE, no self-test is running and the
-coefficient store is not being cleared after a hardware reset.
+pending, the mu and afterglow units, the auxiliary histogram and the background counters are idle,
+both slots are FREE, no self-test is running and the coefficient store is not being cleared after a
+hardware reset.
 
 - A write to a CFG address when the block is not idle is ignored and counted in
   ``RFC_WRITE_REFUSED``.

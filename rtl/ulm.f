@@ -7,6 +7,8 @@ rtl/common/ulm_pdat_if.sv
 rtl/common/ulm_grp_if.sv
 rtl/common/ulm_aux_if.sv
 rtl/common/ulm_ardo_if.sv
+rtl/common/ulm_bkg_if.sv
+rtl/common/ulm_brdo_if.sv
 rtl/common/ulm_rdo_if.sv
 rtl/common/ulm_slot_if.sv
 rtl/common/ulm_fill_if.sv
@@ -30,6 +32,7 @@ rtl/common/ulm_sram_sp.sv
 -f rtl/group_reduce/group_reduce.f
 -f rtl/hist_acc/hist_acc.f
 -f rtl/aux_hist/aux_hist.f
+-f rtl/bkg_count/bkg_count.f
 -f rtl/mu/mu.f
 -f rtl/afterglow/afterglow.f
 -f rtl/formatter/formatter.f

@@ -138,6 +138,7 @@
 #define ULM_OOT_FIRST_SHIFT     0u        /* OOT_WINDOW bytes, laid out as LE_WINDOW */
 #define ULM_OOT_LAST_SHIFT      3u
 #define ULM_SECTIONS_AUX        (1u << 0)
+#define ULM_SECTIONS_BKG        (1u << 1)
 #define ULM_SCAN_CONTROL_SCAN   (1u << 0)
 #define ULM_LE_SCAN_PORTS_MASK  0xFFu
 #define ULM_NUM_COINC           4u
@@ -204,16 +205,18 @@
 #define ULM_REC_SCAN         17u
 #define ULM_REC_HDR_WORDS    18u
 #define ULM_REC_AUX_WORDS    8u    /* per bunch, with the auxiliary section */
+#define ULM_REC_BKG_WORDS    32u   /* with the background section */
 #define ULM_REC_BUNCH(b)          (ULM_REC_HDR_WORDS + (b))
 #define ULM_REC_UNTRUSTED(len)    (ULM_REC_HDR_WORDS + (len))
 #define ULM_REC_INTEGRAL(len, g)  (ULM_REC_UNTRUSTED(len) + ((len) + 31u) / 32u + 2u * (g))
 #define ULM_REC_HIT_INTEGRAL(len, g) (ULM_REC_INTEGRAL(len, g) + 1u)
 #define ULM_REC_AUX(len, b)       (ULM_REC_INTEGRAL(len, 0u) + 2u * ULM_NUM_GROUPS + \
                                    ULM_REC_AUX_WORDS * (b))
-/* aux is 1 when format word bit 0 is set, else 0 */
-#define ULM_REC_TRAILER(len, aux) (ULM_REC_AUX(len, 0u) + (aux) * ULM_REC_AUX_WORDS * (len))
-#define ULM_REC_CRC(len, aux)     (ULM_REC_TRAILER(len, aux) + 2u)
-#define ULM_REC_WORDS(len, aux)   (ULM_REC_CRC(len, aux) + 1u)
+/* aux and bkg are 1 when format word bit 0 or bit 1 is set, else 0 */
+#define ULM_REC_BKG(len, aux, g)  (ULM_REC_AUX(len, 0u) + (aux) * ULM_REC_AUX_WORDS * (len) + (g))
+#define ULM_REC_TRAILER(len, aux, bkg) (ULM_REC_BKG(len, aux, 0u) + (bkg) * ULM_REC_BKG_WORDS)
+#define ULM_REC_CRC(len, aux, bkg)     (ULM_REC_TRAILER(len, aux, bkg) + 2u)
+#define ULM_REC_WORDS(len, aux, bkg)   (ULM_REC_CRC(len, aux, bkg) + 1u)
 
 /* format and geometry words */
 #define ULM_FMT_MAGIC_SHIFT    24u
@@ -221,6 +224,7 @@
 #define ULM_FMT_CHIP_ID_SHIFT  12u
 #define ULM_FMT_CHIP_ID_MASK   0x1Fu
 #define ULM_FMT_AUX            (1u << 0)
+#define ULM_FMT_BKG            (1u << 1)
 #define ULM_GEO_K_SHIFT        24u
 #define ULM_GEO_NSIZE_SHIFT    16u
 #define ULM_GEO_NSIZE_MASK     0xFu
@@ -290,7 +294,9 @@
 #define ULM_TRL_FIRST_VALID      (1u << 31)
 #define ULM_TRL_HEADER_PARITY    (1u << 30)
 #define ULM_TRL_INTEGRAL_PARITY  (1u << 29)
+#define ULM_TRL_BKG_PARITY       (1u << 28)
 #define ULM_INT_POISON           0xFFFFFFFFu
+#define ULM_BKG_POISON           0xFFFFFFFFu
 
 /* EV_PARITY, EV_TIMEOUT and EV_ILLEGAL event fields */
 #define ULM_UNIT_ACC  0u
@@ -301,10 +307,15 @@
 #define ULM_UNIT_CMD  5u
 #define ULM_UNIT_EM   6u
 #define ULM_UNIT_AUX  7u
+#define ULM_UNIT_BKG  8u
 #define ULM_FMT_FIELD_HEADER     1u
 #define ULM_FMT_FIELD_INTEGRAL   2u
 #define ULM_FMT_FIELD_UNTRUSTED  3u
 #define ULM_FMT_FIELD_SENDER     4u
+#define ULM_FMT_FIELD_RECORD     5u
+#define ULM_FMT_FIELD_BKG        6u
+#define ULM_BKG_FIELD_ADD        1u
+#define ULM_BKG_FIELD_HANDOVER   2u
 #define ULM_EM_FIELD_MAP         1u
 
 /* CRC-32 */

@@ -58,6 +58,11 @@ package ulm_pkg;
   localparam int AUX_CHECK_NUM     = NUM_BINS + 2;  // parity bits: one per le_count, coinc, oot_count
   localparam int REC_AUX_WORDS     = 8;   // record words per bunch in the auxiliary section
 
+  // BACKGROUND COUNTERS
+  localparam int BKG_W             = 32;  // out-of-time sum per group and nibble
+  localparam logic [BKG_W-1:0] BKG_POISON = '1;  // a sum that failed parity, never reached
+  localparam int REC_BKG_WORDS     = NUM_GROUPS;  // record words of the background section
+
   // NUMERICS
   localparam int MU_W              = 16;  // raw mu, unsigned Q4.12
   localparam int MU_FRAC           = 12;
@@ -114,7 +119,7 @@ package ulm_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_AFTERGLOW_K = 10'h013;
   localparam logic [REG_ADDR_W-1:0] REG_STRAY       = 10'h014;
   localparam logic [REG_ADDR_W-1:0] REG_GROUP_ENABLE = 10'h015;
-  localparam logic [REG_ADDR_W-1:0] REG_RECORD_SECTIONS = 10'h016;  // bit 0: auxiliary section
+  localparam logic [REG_ADDR_W-1:0] REG_RECORD_SECTIONS = 10'h016;  // bit 0: auxiliary, bit 1: background section
   localparam logic [REG_ADDR_W-1:0] REG_LE_SCAN_PORTS = 10'h017;    // bit p: port p in the bins
   localparam logic [REG_ADDR_W-1:0] REG_PORT_DELAY0 = 10'h018;  // ports 0..3, 8 bits each
   localparam logic [REG_ADDR_W-1:0] REG_PORT_DELAY1 = 10'h019;  // ports 4..7
@@ -169,6 +174,7 @@ package ulm_pkg;
     logic [NUM_COINC-1:0][4:0] coinc_a;                   // first group of each pair
     logic [NUM_COINC-1:0][4:0] coinc_b;                   // second group of each pair
     logic sec_aux;                                        // RECORD_SECTIONS bit 0
+    logic sec_bkg;                                        // RECORD_SECTIONS bit 1
     logic scan_mode;                                      // SCAN_CONTROL bit 0
     logic [NUM_GROUPS-1:0] group_enable;
     logic [LEN_W-1:0] orbit_len;
@@ -253,7 +259,8 @@ package ulm_pkg;
     UNIT_SEQ = 4'd4,
     UNIT_CMD = 4'd5,
     UNIT_EM  = 4'd6,
-    UNIT_AUX = 4'd7
+    UNIT_AUX = 4'd7,
+    UNIT_BKG = 4'd8
   } ulm_unit_e;
 
   // an integral whose working copy failed parity is sent as this value, which no sum can reach
@@ -321,7 +328,7 @@ package ulm_pkg;
   // RECORD LAYOUT (word index)
   localparam logic [7:0] REC_MAGIC   = 8'hA7;
   localparam logic [3:0] REC_VERSION = 4'h2;
-  localparam int REC_FORMAT     = 0;   // {magic, version, 0[2:0], chip_id[4:0], 0[11:1], aux}
+  localparam int REC_FORMAT     = 0;   // {magic, version, 0[2:0], chip_id[4:0], 0[11:2], bkg, aux}
   localparam int REC_NIBBLE     = 1;
   localparam int REC_FIRST_ORB  = 2;
   localparam int REC_GEOMETRY   = 3;   // {K[7:0], 0[3:0], nibble size[3:0], 0[2:0], orbit length[12:0]}
@@ -334,7 +341,7 @@ package ulm_pkg;
   localparam int REC_HDR_WORDS  = 18;
   // then L bunch words {corrected, raw}, ceil(L/32) untrusted words,
   // 32 pairs {mu integral, hit integral}, with the auxiliary section 8 words per bunch,
-  // 2 trailer words, the CRC-32
+  // with the background section 32 sums, 2 trailer words, the CRC-32
 
   // AUXILIARY WORD
   // Three SECDED codewords, each {check, data}, the coincidence codeword in the top bits.

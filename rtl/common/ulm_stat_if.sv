@@ -9,6 +9,7 @@ interface ulm_stat_if;
   logic seq_step_outside;    // pulse, a scan step acted outside a run
   logic acc_idle;            // no crossing or readout in flight
   logic aux_idle;            // auxiliary histogram: no crossing, readout or event in flight
+  logic bkg_idle;            // background counters: no crossing, hand-over or event in flight
   logic mu_idle;
   logic ag_idle;
   logic fmt_idle;            // both slots FREE, nothing being sent
@@ -23,13 +24,14 @@ interface ulm_stat_if;
               output seq_step_outside);
   modport acc(output acc_idle);
   modport aux(output aux_idle);
+  modport bkg(output bkg_idle);
   modport mu(output mu_idle);
   modport ag(output ag_idle);
   modport fmt(output fmt_idle, output fmt_slot_state);
   modport em(output em_selftest_busy, output em_selftest_done, output em_selftest_fail,
              input cnt_addr, output cnt_data);
   modport rf(input seq_idle, input seq_locked, input seq_run, input seq_scan, input seq_step_outside,
-             input acc_idle, input aux_idle, input mu_idle, input ag_idle, input fmt_idle,
+             input acc_idle, input aux_idle, input bkg_idle, input mu_idle, input ag_idle, input fmt_idle,
              input fmt_slot_state, input em_selftest_busy, input em_selftest_done,
              input em_selftest_fail, output cnt_addr, input cnt_data);
 endinterface

@@ -8,6 +8,7 @@ module ulm_err_mgr (
     ulm_err_if.dst err_prx,
     ulm_err_if.dst err_acc,
     ulm_err_if.dst err_aux,
+    ulm_err_if.dst err_bkg,
     ulm_err_if.dst err_mu,
     ulm_err_if.dst err_ag,
     ulm_err_if.dst err_fmt,
@@ -26,7 +27,7 @@ module ulm_err_mgr (
 );
   import ulm_pkg::*;
 
-  localparam int NUM_UNITS = 7;  // event interfaces of the units
+  localparam int NUM_UNITS = 8;  // event interfaces of the units
   localparam int NUM_RCV = 3;  // mu, afterglow, formatter
   localparam int NUM_SOURCES = NUM_UNITS + NUM_RCV + 1;  // and the map parity check
   localparam int NUM_CODES = NUM_EV_CODES;
@@ -181,13 +182,14 @@ module ulm_err_mgr (
     err_fmt.valid,
     err_ag.valid,
     err_mu.valid,
+    err_bkg.valid,
     err_aux.valid,
     err_acc.valid,
     err_prx.valid,
     err_seq.valid
   };
   assign source_ev = {
-    map_ev, rcv_ev, err_fmt.ev, err_ag.ev, err_mu.ev, err_aux.ev, err_acc.ev, err_prx.ev, err_seq.ev
+    map_ev, rcv_ev, err_fmt.ev, err_ag.ev, err_mu.ev, err_bkg.ev, err_aux.ev, err_acc.ev, err_prx.ev, err_seq.ev
   };
 
   // The hand-over marks a map that failed its parity itself, so that event is only counted.

@@ -9,6 +9,7 @@ module ulm_formatter (
     ulm_slot_if.server slot_mu,
     ulm_slot_if.server slot_ag,
     ulm_ardo_if.dst ardo,
+    ulm_brdo_if.dst brdo,
     ulm_job_if.fmt job,
     ulm_map_if.fmt map,
     ulm_err_if.src err,

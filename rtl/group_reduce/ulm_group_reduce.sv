@@ -5,7 +5,8 @@ module ulm_group_reduce (
     ulm_cfg_if.unit cfg,
     ulm_pdat_if.dst in,
     ulm_grp_if.src out,
-    ulm_aux_if.src aux
+    ulm_aux_if.src aux,
+    ulm_bkg_if.src bkg
 );
   import ulm_pkg::*;
 
@@ -379,5 +380,11 @@ module ulm_group_reduce (
       aux.check[NUM_BINS+1] <= (^oot_sum) ^ oot_fail;
     end
   end
+
+  // BACKGROUND COUNTS
+  assign bkg.valid = 1'b0;
+  assign bkg.ctx   = '0;
+  assign bkg.oot   = '0;
+  assign bkg.check = '0;
 
 endmodule

@@ -93,7 +93,8 @@ module ulm_regfile (
   logic                   nsize_short;
 
   assign selftest_active = stat.em_selftest_busy || selftest_start;
-  assign idle = stat.seq_idle && stat.acc_idle && stat.aux_idle && stat.mu_idle && stat.ag_idle &&
+  assign idle = stat.seq_idle && stat.acc_idle && stat.aux_idle && stat.bkg_idle &&
+      stat.mu_idle && stat.ag_idle &&
       stat.fmt_idle && !selftest_active && !coef_init;
 
   // Writes also wait for run enable low, because the sequencer starts a run at the next orbit start.

@@ -48,7 +48,7 @@ module ulm_regfile_config
   logic [          K_W-1:0] afterglow_k;
   logic [      STRAY_W-1:0] stray;
   logic [   NUM_GROUPS-1:0] group_enable;
-  logic                     sec_aux;
+  logic [              1:0] sections;  // {bkg, aux}
   logic                     scan_mode;
   logic [    NUM_PORTS-1:0] le_scan_ports;
   logic [BYTE_FIELDS_W-1:0] port_delay      [          2];
@@ -157,14 +157,14 @@ module ulm_regfile_config
   );
 
   ulm_tmr_reg #(
-      .WIDTH(1),
-      .RESET(1'b0)
+      .WIDTH(2),
+      .RESET(2'b0)
   ) u_record_sections (
       .clk     (clk),
       .rst_n   (rst_n),
       .we      (we && (addr == REG_RECORD_SECTIONS)),
-      .wdata   (wdata[0]),
-      .q       (sec_aux),
+      .wdata   (wdata[1:0]),
+      .q       (sections),
       .mismatch(copy_mismatch[6])
   );
 
@@ -299,7 +299,8 @@ module ulm_regfile_config
     cfg.stray_strikes   = stray[11:8];
     cfg.stray_frac      = stray[7:0];
     cfg.group_enable    = group_enable;
-    cfg.sec_aux         = sec_aux;
+    cfg.sec_aux         = sections[0];
+    cfg.sec_bkg         = sections[1];
     cfg.scan_mode       = scan_mode;
     cfg.le_scan_ports   = le_scan_ports;
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -348,7 +349,7 @@ module ulm_regfile_config
       REG_AFTERGLOW_K:     rdata = REG_DATA_W'(afterglow_k);
       REG_STRAY:           rdata = {10'd0, stray[17:12], 4'd0, stray[11:8], stray[7:0]};
       REG_GROUP_ENABLE:    rdata = group_enable;
-      REG_RECORD_SECTIONS: rdata = REG_DATA_W'(sec_aux);
+      REG_RECORD_SECTIONS: rdata = REG_DATA_W'(sections);
       REG_LE_SCAN_PORTS:   rdata = REG_DATA_W'(le_scan_ports);
       REG_PORT_DELAY0:     rdata = spread_bytes(port_delay[0]);
       REG_PORT_DELAY1:     rdata = spread_bytes(port_delay[1]);

@@ -28,6 +28,8 @@ module ulm_top
   ulm_aux_if aux ();
   ulm_rdo_if rdo ();
   ulm_ardo_if ardo ();
+  ulm_bkg_if bkg ();
+  ulm_brdo_if brdo ();
   ulm_coef_if coef_mu ();
   ulm_coef_if coef_ag ();
   ulm_fill_if fill ();
@@ -40,6 +42,7 @@ module ulm_top
   ulm_err_if err_prx ();
   ulm_err_if err_acc ();
   ulm_err_if err_aux ();
+  ulm_err_if err_bkg ();
   ulm_err_if err_mu ();
   ulm_err_if err_ag ();
   ulm_err_if err_fmt ();
@@ -110,7 +113,8 @@ module ulm_top
       .cfg  (cfg_bus),
       .in   (pdat),
       .out  (grp),
-      .aux  (aux)
+      .aux  (aux),
+      .bkg  (bkg)
   );
 
   ulm_hist_acc u_hist_acc (
@@ -135,6 +139,17 @@ module ulm_top
       .err  (err_aux),
       .stat (stat),
       .bist (bist_aux)
+  );
+
+  ulm_bkg_count u_bkg_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ctx  (ctx_bus),
+      .cfg  (cfg_bus),
+      .in   (bkg),
+      .rdo  (brdo),
+      .err  (err_bkg),
+      .stat (stat)
   );
 
   // PROCESSING PATH
@@ -175,6 +190,7 @@ module ulm_top
       .slot_mu      (slot_mu),
       .slot_ag      (slot_ag),
       .ardo         (ardo),
+      .brdo         (brdo),
       .job          (job),
       .map          (map_bus),
       .err          (err_fmt),
@@ -197,6 +213,7 @@ module ulm_top
       .err_prx         (err_prx),
       .err_acc         (err_acc),
       .err_aux         (err_aux),
+      .err_bkg         (err_bkg),
       .err_mu          (err_mu),
       .err_ag          (err_ag),
       .err_fmt         (err_fmt),

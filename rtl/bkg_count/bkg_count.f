@@ -1,0 +1,1 @@
+rtl/bkg_count/ulm_bkg_count.sv
