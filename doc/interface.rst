@@ -596,9 +596,11 @@ sum ``oot[g]`` over the run crossings of a nibble into a 32-bit sum (at most 16 
 There are two banks of 32 sums, and the crossings of a nibble go to the bank given by bit 0 of their
 tag, so counts follow the tag of their crossing as the histogram's do.
 
-- The first crossing of a nibble is the first run crossing whose tag differs from that of the last
-  run crossing the unit took. It writes its counts alone into its bank. Every later crossing of the
-  nibble adds its counts.
+- The first crossing of a nibble is the first run crossing after hardware reset, or a run crossing
+  whose tag differs from that of the run crossing before it. The unit follows the tags of run crossings
+  whether or not the section is on, so a bank is never continued from an earlier run. The first
+  crossing writes its counts alone into its bank, and every later crossing of the nibble adds its
+  counts.
 - In the 32 crossings after a nibble's first crossing the other bank is handed over, one sum per
   crossing, group 0 first. Each sum goes to the formatter with its parity and the tag of the ended
   nibble (the tag of the last crossing before the new nibble), and is then cleared.
