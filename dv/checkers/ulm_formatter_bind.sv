@@ -18,9 +18,10 @@ bind ulm_formatter ulm_formatter_checker #(
     .send_req     (send_rd_req),
     .aux_read     (send_aux_rd_req),
     .aux_write    (aux_write),
+    .bkg_write    (bkg_write),
     .send_slot    (send_slot),
     .job_start    (job.start),
-    .word_events  ({slot_sbe || slot_dbe, integral_event, untrusted_event}),
+    .word_events  ({slot_sbe || slot_dbe, integral_event, untrusted_event, bkg_event}),
     .fault        (rcv.fault),
     .reinit       (rcv.reinit),
     .soft_reset   (ctx.soft_reset),
@@ -30,7 +31,9 @@ bind ulm_formatter ulm_formatter_checker #(
     .xing_tag     (ctx.ctx.tag),
     .claim        (fill.claim),
     .ardo_valid   (ardo.valid),
-    .ardo_tag     (ardo.tag)
+    .ardo_tag     (ardo.tag),
+    .brdo_valid   (brdo.valid),
+    .brdo_tag     (brdo.tag)
 );
 
 bind ulm_fmt_sender ulm_fmt_sender_checker #(
@@ -48,6 +51,8 @@ bind ulm_fmt_sender ulm_fmt_sender_checker #(
     .rd_valid     (rd_valid),
     .aux_returns  (fetch.valid && (fetch.section == SEC_AUX) && (fetch.idx[2:0] == 3'd0)),
     .aux_rd_valid (aux_rd_valid),
+    .bkg_select   (bkg_select),
+    .bkg_fetch    (bkg_fetch),
     .m_axis_tdata (m_axis_tdata),
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tready(m_axis_tready),

@@ -13,6 +13,10 @@ module ulm_fmt_events #(
     input logic untrusted_bad,
     input logic untrusted_event,
     input logic [ulm_pkg::BUNCH_W-6:0] untrusted_idx,
+    input logic bkg_fetch,
+    input logic bkg_bad,
+    input logic bkg_event,
+    input logic [ulm_fmt_pkg::GROUP_W-1:0] bkg_idx,
     input logic header_flag,
     input logic word_fail,
     input logic send_fault,
@@ -33,6 +37,7 @@ module ulm_fmt_events #(
   localparam logic [3:0] FIELD_UNTRUSTED = 4'd3;
   localparam logic [3:0] FIELD_SENDER = 4'd4;
   localparam logic [3:0] FIELD_WORD = 4'd5;
+  localparam logic [3:0] FIELD_BKG = 4'd6;
 
   // Slot word errors and parity failures of fetched words leave at the arrive stage of their word,
   // so at most one of them is raised per cycle. The fetched word's check result is held one cycle
@@ -42,8 +47,10 @@ module ulm_fmt_events #(
     event_next                     = event_state;
     event_next.integral_event      = integral_fetch && integral_bad;
     event_next.untrusted_event     = untrusted_fetch && untrusted_bad;
+    event_next.bkg_event           = bkg_fetch && bkg_bad;
     event_next.integral_event_idx  = integral_idx;
     event_next.untrusted_event_idx = untrusted_idx;
+    event_next.bkg_event_idx       = bkg_idx;
     event_next.header_flag_q       = header_flag;
     event_next.sender_fault_q      = send_fault || sender_fault;
     if (header_flag && !event_state.header_flag_q) event_next.header_pending = 1'b1;
@@ -76,6 +83,12 @@ module ulm_fmt_events #(
       event_next.tag = send_tag;
       event_next.source = {UNIT_FMT, FIELD_UNTRUSTED};
       event_next.index = BUNCH_W'(event_state.untrusted_event_idx);
+    end else if (bkg_event) begin
+      event_next.valid = 1'b1;
+      event_next.code = EV_PARITY;
+      event_next.tag = send_tag;
+      event_next.source = {UNIT_FMT, FIELD_BKG};
+      event_next.index = BUNCH_W'(event_state.bkg_event_idx);
     end else if (event_state.header_pending) begin
       event_next.header_pending = 1'b0;
       event_next.valid = 1'b1;

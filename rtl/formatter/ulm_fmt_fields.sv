@@ -6,6 +6,7 @@ module ulm_fmt_fields #(
     input logic rst_n,
     input logic [ulm_pkg::CHIP_ID_W-1:0] chip_id,
     input logic sec_aux,  // auxiliary section of the record being sent
+    input logic sec_bkg,  // background section of the record being sent
     // claim
     input logic claim,
     input logic [SLOT_W-1:0] claim_slot,
@@ -237,7 +238,7 @@ module ulm_fmt_fields #(
   assign send_pedestal = slot_pedestal[send_slot];
 
   always_comb begin
-    header[REC_FORMAT] = {REC_MAGIC, REC_VERSION, 3'b0, chip_id, 11'b0, sec_aux};
+    header[REC_FORMAT] = {REC_MAGIC, REC_VERSION, 3'b0, chip_id, 10'b0, sec_bkg, sec_aux};
     header[REC_NIBBLE] = map_q.nibble;
     header[REC_FIRST_ORB] = map_q.first_orbit;
     header[REC_GEOMETRY] = {

@@ -3,6 +3,7 @@ package ulm_fmt_pkg;
   import ulm_pkg::*;
 
   localparam int SLOT_W = $clog2(NUM_REC_SLOTS);
+  localparam int GROUP_W = $clog2(NUM_GROUPS);
 
   // Legal codes have even parity, so one flipped bit always gives an illegal code.
   typedef enum logic [2:0] {
@@ -31,6 +32,8 @@ package ulm_fmt_pkg;
     logic [5:0]         integral_event_idx;
     logic               untrusted_event;
     logic [BUNCH_W-6:0] untrusted_event_idx;
+    logic               bkg_event;
+    logic [GROUP_W-1:0] bkg_event_idx;
     logic               header_flag_q;
     logic               sender_fault_q;
     logic               header_pending;

@@ -9,6 +9,7 @@ module ulm_fmt_sender (
     input logic [ulm_pkg::MUC_W-1:0] pedestal,
     input logic [ulm_pkg::REC_HDR_WORDS-1:0][31:0] header,
     input logic aux_on,  // record carries the auxiliary section
+    input logic bkg_on,  // record carries the background section
     output logic rd_req,
     output logic [$clog2(ulm_pkg::NUM_SLOTS)-1:0] rd_addr,
     input logic rd_valid,
@@ -29,6 +30,13 @@ module ulm_fmt_sender (
     input logic integral_word_par,
     input logic integral_bad,
     output logic integral_fetch,
+    output logic bkg_select,  // background sum to be read from the slot
+    output logic [$clog2(ulm_pkg::NUM_GROUPS)-1:0] bkg_select_idx,
+    input logic [31:0] bkg_word,
+    input logic bkg_word_par,
+    input logic bkg_bad,
+    output logic [$clog2(ulm_pkg::NUM_GROUPS)-1:0] bkg_idx,
+    output logic bkg_fetch,
     output logic slot_sbe,  // bunch word arrived corrected
     output logic slot_dbe,  // bunch word arrived uncorrectable
     output logic [ulm_pkg::BUNCH_W-1:0] slot_bunch,
@@ -53,22 +61,24 @@ module ulm_fmt_sender (
   localparam int TRAILER_WORDS = 2;
   localparam logic [31:0] CRC_POLY_REFLECTED = 32'hEDB8_8320;
 
-  // Legal codes have even parity, so one flipped bit always gives an illegal code.
-  typedef enum logic [3:0] {
-    SEC_IDLE      = 4'b0000,
-    SEC_HEADER    = 4'b0011,
-    SEC_BUNCH     = 4'b0101,
-    SEC_UNTRUSTED = 4'b0110,
-    SEC_INTEGRAL  = 4'b1001,
-    SEC_TRAILER   = 4'b1010,
-    SEC_CRC       = 4'b1100,
-    SEC_AUX       = 4'b1111
+  // Legal codes have even parity, so one flipped bit always gives an illegal code. The four-bit
+  // codes of the first sections keep their values with a leading zero.
+  typedef enum logic [4:0] {
+    SEC_IDLE      = 5'b00000,
+    SEC_HEADER    = 5'b00011,
+    SEC_BUNCH     = 5'b00101,
+    SEC_UNTRUSTED = 5'b00110,
+    SEC_INTEGRAL  = 5'b01001,
+    SEC_TRAILER   = 5'b01010,
+    SEC_CRC       = 5'b01100,
+    SEC_AUX       = 5'b01111,
+    SEC_BKG       = 5'b10001
   } section_e;
 
   function automatic logic section_legal(input section_e code);
     return (code == SEC_IDLE) || (code == SEC_HEADER) || (code == SEC_BUNCH) ||
         (code == SEC_UNTRUSTED) || (code == SEC_INTEGRAL) || (code == SEC_AUX) ||
-        (code == SEC_TRAILER) || (code == SEC_CRC);
+        (code == SEC_BKG) || (code == SEC_TRAILER) || (code == SEC_CRC);
   endfunction
 
   typedef struct packed {
@@ -78,10 +88,11 @@ module ulm_fmt_sender (
   } word_desc_t;
 
   // RECORD GEOMETRY
-  // The section flag is taken with the geometry and shares its parity bit.
+  // The section flags are taken with the geometry and share its parity bit.
   logic [LEN_W-1:0] length_q;
   logic [IDX_W-1:0] untrusted_words;
   logic             aux_q;
+  logic             bkg_q;
   logic             geometry_par;
   logic             aux_follows;
   logic [LEN_W-1:0] untrusted_count;
@@ -93,7 +104,8 @@ module ulm_fmt_sender (
       length_q        <= orbit_len;
       untrusted_words <= IDX_W'(untrusted_count);
       aux_q           <= aux_on;
-      geometry_par    <= ^{orbit_len, untrusted_count, aux_on};
+      bkg_q           <= bkg_on;
+      geometry_par    <= ^{orbit_len, untrusted_count, aux_on, bkg_on};
     end
   end
 
@@ -123,6 +135,7 @@ module ulm_fmt_sender (
       SEC_UNTRUSTED: section_end = idx == untrusted_words - 1'b1;
       SEC_INTEGRAL:  section_end = idx == IDX_W'(NUM_INTEGRALS - 1);
       SEC_AUX:       section_end = idx == IDX_W'({length_q - LEN_W'(1), 3'b111});
+      SEC_BKG:       section_end = idx == IDX_W'(REC_BKG_WORDS - 1);
       SEC_TRAILER:   section_end = idx == IDX_W'(TRAILER_WORDS - 1);
       default:       section_end = 1'b1;
     endcase
@@ -151,8 +164,9 @@ module ulm_fmt_sender (
           SEC_HEADER:    section <= (length_q == '0) ? SEC_INTEGRAL : SEC_BUNCH;
           SEC_BUNCH:     section <= SEC_UNTRUSTED;
           SEC_UNTRUSTED: section <= SEC_INTEGRAL;
-          SEC_INTEGRAL:  section <= aux_follows ? SEC_AUX : SEC_TRAILER;
-          SEC_AUX:       section <= SEC_TRAILER;
+          SEC_INTEGRAL:  section <= aux_follows ? SEC_AUX : (bkg_q ? SEC_BKG : SEC_TRAILER);
+          SEC_AUX:       section <= bkg_q ? SEC_BKG : SEC_TRAILER;
+          SEC_BKG:       section <= SEC_TRAILER;
           SEC_TRAILER:   section <= SEC_CRC;
           default:       section <= SEC_IDLE;
         endcase
@@ -204,6 +218,7 @@ module ulm_fmt_sender (
   logic       [BUNCH_W-1:0] first_dbe_bunch;
   logic                     trailer_par;
   logic                     integral_parity;
+  logic                     bkg_parity;
   logic       [    MUC_W:0] corrected_wide;
   logic       [  MUC_W-1:0] corrected;
   logic       [       31:0] untrusted_mask;
@@ -213,20 +228,29 @@ module ulm_fmt_sender (
   assign arrive = desc[SLOT_RD_LAT];
 
   // Register-held words are fetched one stage early to keep the wide muxes off the word path. Each
-  // fetch register keeps the parity of the word it took.
+  // fetch register keeps the parity of the word it took. A background sum is selected one stage
+  // earlier still, so that the 64-way select and its parity check fall in separate cycles.
   word_desc_t        fetch;
+  word_desc_t        select;
   logic       [31:0] header_q;
   logic       [31:0] untrusted_q;
   logic       [31:0] integral_q;
+  logic       [31:0] bkg_sum_q;
   logic              header_par_q;
   logic              untrusted_par_q;
   logic              integral_par_q;
+  logic              bkg_sum_par_q;
 
   assign fetch           = desc[SLOT_RD_LAT-1];
+  assign select          = desc[SLOT_RD_LAT-2];
   assign untrusted_idx   = fetch.idx[BUNCH_W-6:0];
   assign integral_idx    = fetch.idx[5:0];
   assign untrusted_fetch = fetch.valid && (fetch.section == SEC_UNTRUSTED);
   assign integral_fetch  = fetch.valid && (fetch.section == SEC_INTEGRAL);
+  assign bkg_select      = select.valid && (select.section == SEC_BKG);
+  assign bkg_select_idx  = select.idx[$clog2(NUM_GROUPS)-1:0];
+  assign bkg_idx         = fetch.idx[$clog2(NUM_GROUPS)-1:0];
+  assign bkg_fetch       = fetch.valid && (fetch.section == SEC_BKG);
 
   always_comb begin
     header_word = '0;
@@ -247,6 +271,10 @@ module ulm_fmt_sender (
     if (integral_fetch) begin
       integral_q     <= integral_word;
       integral_par_q <= integral_word_par;
+    end
+    if (bkg_fetch) begin
+      bkg_sum_q     <= bkg_word;
+      bkg_sum_par_q <= bkg_word_par;
     end
   end
 
@@ -314,9 +342,10 @@ module ulm_fmt_sender (
       SEC_UNTRUSTED: word = untrusted_q & untrusted_mask;
       SEC_INTEGRAL:  word = integral_q;
       SEC_AUX:       word = aux_word;
+      SEC_BKG:       word = bkg_sum_q;
       SEC_TRAILER: begin
         if (arrive.idx[0]) begin
-          word = {first_dbe_valid, header_parity, integral_parity, 17'b0, first_dbe_bunch};
+          word = {first_dbe_valid, header_parity, integral_parity, bkg_parity, 16'b0, first_dbe_bunch};
         end else begin
           word = {dbe_count, sbe_count};
         end
@@ -369,6 +398,11 @@ module ulm_fmt_sender (
   always_ff @(posedge clk) begin
     if (!rst_n || start) integral_parity <= 1'b0;
     else if (integral_fetch && integral_bad) integral_parity <= 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) bkg_parity <= 1'b0;
+    else if (bkg_fetch && bkg_bad) bkg_parity <= 1'b1;
   end
 
   // CRC-32
@@ -453,6 +487,7 @@ module ulm_fmt_sender (
         SEC_BUNCH:     fetch_bad = !rd_valid || (!rd_sbe && !rd_dbe && (rd_check != rd_check_expected));
         SEC_UNTRUSTED: fetch_bad = ^{untrusted_q, untrusted_par_q};
         SEC_INTEGRAL:  fetch_bad = ^{integral_q, integral_par_q};
+        SEC_BKG:       fetch_bad = ^{bkg_sum_q, bkg_sum_par_q};
         default:       fetch_bad = 1'b0;
       endcase
     end
@@ -538,7 +573,7 @@ module ulm_fmt_sender (
   assign parity_bad = record_open && ((^{idx, idx_par} != 1'b0) ||
       (^{reserved, reserved_par} != 1'b0) || (^{fifo_wr, fifo_rd, fifo_count, fifo_par} != 1'b0) ||
       (^{sbe_count, dbe_count, first_dbe_valid, first_dbe_bunch, trailer_par} != 1'b0) ||
-      (^{length_q, untrusted_words, aux_q, geometry_par} != 1'b0));
+      (^{length_q, untrusted_words, aux_q, bkg_q, geometry_par} != 1'b0));
 
   always_comb begin
     state_bad = !section_legal(section);

@@ -14,6 +14,8 @@ module ulm_fmt_sender_checker #(
     input logic rd_valid,
     input logic aux_returns,  // descriptor of a bunch's first auxiliary word takes the read data
     input logic aux_rd_valid,
+    input logic bkg_select,
+    input logic bkg_fetch,
     input logic [31:0] m_axis_tdata,
     input logic m_axis_tvalid,
     input logic m_axis_tready,
@@ -44,6 +46,11 @@ module ulm_fmt_sender_checker #(
   a_aux_read_returns :
   assert property (@(posedge clk) disable iff (!rst_n) aux_returns |-> aux_rd_valid)
   else $error("auxiliary read did not return with its first word");
+
+  // A fetched sum is the one selected in the cycle before.
+  a_bkg_selected :
+  assert property (@(posedge clk) disable iff (!rst_n) bkg_fetch |-> $past(bkg_select))
+  else $error("background sum fetched without its select");
 
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy)

@@ -37,6 +37,10 @@ module ulm_fmt_slot_access #(
     input logic [ulm_pkg::NUM_REC_SLOTS-1:0][ulm_pkg::NTAG_W-1:0] slot_tag,
     input logic [SLOT_W-1:0] fill_slot,
     output logic [ulm_pkg::NUM_REC_SLOTS-1:0] aux_write,
+    input logic brdo_valid,
+    input logic [ulm_pkg::NTAG_W-1:0] brdo_tag,
+    input logic sec_bkg,
+    output logic [ulm_pkg::NUM_REC_SLOTS-1:0] bkg_write,
     input logic [ulm_pkg::NUM_REC_SLOTS-1:0] aux_rvalid,
     input ulm_pkg::ulm_aux_word_t [ulm_pkg::NUM_REC_SLOTS-1:0] aux_rdata,
     output logic send_aux_valid,
@@ -130,19 +134,23 @@ module ulm_fmt_slot_access #(
     end
   end
 
-  // AUXILIARY WORD TARGET
+  // AUXILIARY WORD AND BACKGROUND SUM TARGET
   // The slot is chosen from the triplicated tags, held flags and claim pointer, so one flipped bit
   // drops the word at worst and never places it in the other slot. Two matching slots cannot occur
   // within the progress bounds, and the last claim wins if they did.
   logic [NUM_REC_SLOTS-1:0] aux_match;
+  logic [NUM_REC_SLOTS-1:0] bkg_match;
 
   always_comb begin
     for (int s = 0; s < NUM_REC_SLOTS; s++) begin
       aux_match[s] = ardo_valid && sec_aux && held[s] && (slot_tag[s] == ardo_tag) &&
           (is_fill[s] || is_correct[s]);
+      bkg_match[s] = brdo_valid && sec_bkg && held[s] && (slot_tag[s] == brdo_tag) &&
+          (is_fill[s] || is_correct[s]);
     end
     for (int s = 0; s < NUM_REC_SLOTS; s++) begin
       aux_write[s] = aux_match[s] && ((fill_slot == SLOT_W'(s)) || !aux_match[fill_slot]);
+      bkg_write[s] = bkg_match[s] && ((fill_slot == SLOT_W'(s)) || !bkg_match[fill_slot]);
     end
   end
 

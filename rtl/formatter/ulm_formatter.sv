@@ -331,13 +331,14 @@ module ulm_formatter (
   logic          [NUM_REC_SLOTS-1:0]                   aux_rvalid;
   ulm_aux_word_t [NUM_REC_SLOTS-1:0]                   aux_rdata;
   logic          [NUM_REC_SLOTS-1:0]                   aux_fail;
+  logic          [NUM_REC_SLOTS-1:0]                   bkg_write;
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [      BUNCH_W-1:0]                   aux_bunch;  // low bits only at 256 slots
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign aux_bunch = ardo.bunch;
 
-  // The section flag is read from the configuration directly. CFG writes are refused unless both
+  // The section flags are read from the configuration directly. CFG writes are refused unless both
   // slots are FREE, so the value at the claim is the value while the words arrive and are sent.
   ulm_fmt_slot_access #(
       .SLOT_W (SLOT_W),
@@ -377,6 +378,10 @@ module ulm_formatter (
       .slot_tag      (control.tag),
       .fill_slot     (control.fill_slot),
       .aux_write     (aux_write),
+      .brdo_valid    (brdo.valid),
+      .brdo_tag      (brdo.tag),
+      .sec_bkg       (cfg.cfg.sec_bkg),
+      .bkg_write     (bkg_write),
       .aux_rvalid    (aux_rvalid),
       .aux_rdata     (aux_rdata),
       .send_aux_valid(send_aux_valid),
@@ -496,6 +501,7 @@ module ulm_formatter (
       .rst_n         (rst_n),
       .chip_id       (chip_id),
       .sec_aux       (cfg.cfg.sec_aux),
+      .sec_bkg       (cfg.cfg.sec_bkg),
       .claim         (claim_ok),
       .claim_slot    (fill.free_slot),
       .skip_count    (skip_count),
@@ -544,6 +550,79 @@ module ulm_formatter (
     else if ((send_state == SEND_RUN) && header_bad) header_flag <= 1'b1;
   end
 
+  // BACKGROUND SUMS
+  // A matched sum is written one cycle after the hand-over. The target slots and the group are
+  // triplicated, because a flipped group would file the sum, with good parity, under another group.
+  // The sum travels with its own parity bit. A claim wins over a write still on its way, which can
+  // only belong to a nibble dropped in the cycle before.
+  typedef struct packed {
+    logic [NUM_REC_SLOTS-1:0] write;
+    logic [GROUP_W-1:0]       group;
+  } bkg_take_t;
+
+  logic [BKG_W-1:0] bkg_sum [NUM_REC_SLOTS][NUM_GROUPS];
+  logic bkg_parity [NUM_REC_SLOTS][NUM_GROUPS];
+  bkg_take_t bkg_take;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic bkg_take_mismatch;  // repaired by the refresh
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [BKG_W-1:0] bkg_take_sum;
+  logic bkg_take_parity;
+
+  ulm_tmr_reg #(
+      .WIDTH($bits(bkg_take_t))
+  ) u_bkg_take (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   ({bkg_write, brdo.group}),
+      .q       (bkg_take),
+      .mismatch(bkg_take_mismatch)
+  );
+
+  always_ff @(posedge clk) begin
+    if (brdo.valid) begin
+      bkg_take_sum    <= brdo.sum;
+      bkg_take_parity <= brdo.parity;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NUM_REC_SLOTS; s++) begin
+      if (claim_ok && (fill.free_slot == SLOT_W'(s))) begin
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          bkg_sum[s][g]    <= BKG_POISON;
+          bkg_parity[s][g] <= ^BKG_POISON;
+        end
+      end else if (bkg_take.write[s]) begin
+        bkg_sum[s][bkg_take.group]    <= bkg_take_sum;
+        bkg_parity[s][bkg_take.group] <= bkg_take_parity;
+      end
+    end
+  end
+
+  // The sender's slot is in SEND and takes no writes, so the select needs no bypass.
+  logic               bkg_select;
+  logic [GROUP_W-1:0] bkg_select_idx;
+  logic [  BKG_W-1:0] bkg_selected;
+  logic               bkg_selected_parity;
+  logic [GROUP_W-1:0] bkg_idx;
+  logic [  BKG_W-1:0] bkg_word;
+  logic               bkg_word_par;
+  logic               bkg_bad;
+  logic               bkg_fetch;
+
+  always_ff @(posedge clk) begin
+    if (bkg_select) begin
+      bkg_selected        <= bkg_sum[send_slot][bkg_select_idx];
+      bkg_selected_parity <= bkg_parity[send_slot][bkg_select_idx];
+    end
+  end
+
+  assign bkg_bad      = ^{bkg_selected, bkg_selected_parity};
+  assign bkg_word     = bkg_bad ? BKG_POISON : bkg_selected;
+  assign bkg_word_par = bkg_bad ? ^BKG_POISON : bkg_selected_parity;
+
   // RECORD SENDER
   logic               slot_sbe;
   logic               slot_dbe;
@@ -559,6 +638,7 @@ module ulm_formatter (
       .pedestal       (send_pedestal),
       .header         (header),
       .aux_on         (cfg.cfg.sec_aux),
+      .bkg_on         (cfg.cfg.sec_bkg),
       .rd_req         (send_rd_req),
       .rd_addr        (send_rd_addr),
       .rd_valid       (send_rd_valid),
@@ -579,6 +659,13 @@ module ulm_formatter (
       .integral_word_par(integral_word_par),
       .integral_bad   (integral_bad),
       .integral_fetch (integral_fetch),
+      .bkg_select     (bkg_select),
+      .bkg_select_idx (bkg_select_idx),
+      .bkg_word       (bkg_word),
+      .bkg_word_par   (bkg_word_par),
+      .bkg_bad        (bkg_bad),
+      .bkg_idx        (bkg_idx),
+      .bkg_fetch      (bkg_fetch),
       .slot_sbe       (slot_sbe),
       .slot_dbe       (slot_dbe),
       .slot_bunch     (slot_bunch),
@@ -617,10 +704,12 @@ module ulm_formatter (
   logic [NTAG_W-1:0] send_tag;
   logic              integral_event;
   logic              untrusted_event;
+  logic              bkg_event;
 
   assign send_tag        = control.tag[send_slot];
   assign integral_event  = event_state.integral_event;
   assign untrusted_event = event_state.untrusted_event;
+  assign bkg_event       = event_state.bkg_event;
 
   ulm_fmt_events #(
       .SLOT_W(SLOT_W)
@@ -636,6 +725,10 @@ module ulm_formatter (
       .untrusted_bad      (untrusted_bad),
       .untrusted_event    (untrusted_event),
       .untrusted_idx      (untrusted_idx),
+      .bkg_fetch          (bkg_fetch),
+      .bkg_bad            (bkg_bad),
+      .bkg_event          (bkg_event),
+      .bkg_idx            (bkg_idx),
       .header_flag        (header_flag),
       .word_fail          (sender_word_fail),
       .send_fault         (send_fault),

@@ -18,9 +18,10 @@ module ulm_formatter_checker #(
     input logic                      send_req,
     input logic                      aux_read,
     input logic [NUM_SLOTS-1:0]      aux_write,
+    input logic [NUM_SLOTS-1:0]      bkg_write,
     input logic [   SLOT_W-1:0]      send_slot,
     input logic                      job_start,
-    input logic [          2:0]      word_events,    // slot error, integral and bitmap parity
+    input logic [          3:0]      word_events,    // slot error, integral, bitmap and sum parity
     input logic                      fault,
     input logic                      reinit,
     input logic                      soft_reset,
@@ -30,7 +31,9 @@ module ulm_formatter_checker #(
     input logic [   NTAG_W-1:0]      xing_tag,
     input logic                      claim,
     input logic                      ardo_valid,
-    input logic [   NTAG_W-1:0]      ardo_tag
+    input logic [   NTAG_W-1:0]      ardo_tag,
+    input logic                      brdo_valid,
+    input logic [   NTAG_W-1:0]      brdo_tag
 );
 
   // slot state encoding of the design
@@ -85,6 +88,10 @@ module ulm_formatter_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(aux_write))
   else $error("auxiliary word written into both slots");
 
+  a_bkg_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bkg_write))
+  else $error("background sum written into both slots");
+
   a_no_shared_slot :
   assert property (@(posedge clk) disable iff (!rst_n) !(mu_req && ag_req && (mu_slot == ag_slot)))
   else $error("two clients on slot %0d", mu_slot);
@@ -94,6 +101,11 @@ module ulm_formatter_checker #(
     assert property (@(posedge clk) disable iff (!rst_n)
         aux_write[s] |-> ((slot_state[s] == FILL) || (slot_state[s] == CORRECT)))
     else $error("auxiliary word written into slot %0d in state %0d", s, slot_state[s]);
+
+    a_bkg_write_owns :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bkg_write[s] |-> ((slot_state[s] == FILL) || (slot_state[s] == CORRECT)))
+    else $error("background sum taken for slot %0d in state %0d", s, slot_state[s]);
 
     // An illegal code is the design's own detection, checked by the fault tests.
     a_legal_step :
@@ -142,7 +154,7 @@ module ulm_formatter_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(word_events))
   else $error("two word events of the record in one cycle");
 
-  // CLAIM BEFORE AUXILIARY WORDS
+  // CLAIM BEFORE AUXILIARY WORDS AND BACKGROUND SUMS
   // The first crossing of a restart orbit opens the readout of the nibble before it, whose claim
   // follows within the crossing. The claim cycle itself still counts as pending.
   logic              restart_q;
@@ -171,6 +183,11 @@ module ulm_formatter_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(ardo_valid && claim_pending && (ardo_tag == pending_tag)))
   else $error("auxiliary word of tag %0d before the claim of its nibble", ardo_tag);
+
+  a_claim_before_bkg :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(brdo_valid && claim_pending && (brdo_tag == pending_tag)))
+  else $error("background sum of tag %0d before the claim of its nibble", brdo_tag);
 
   // AFTERGLOW JOB
   a_job_pulse :

@@ -11,6 +11,7 @@ rtl/common/ulm_stat_if.sv
 rtl/common/ulm_bist_if.sv
 rtl/common/ulm_rcv_if.sv
 rtl/common/ulm_ardo_if.sv
+rtl/common/ulm_brdo_if.sv
 rtl/common/ulm_vote3.sv
 rtl/common/ulm_tmr_copy.sv
 rtl/common/ulm_tmr_reg.sv

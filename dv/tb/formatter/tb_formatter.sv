@@ -35,6 +35,7 @@ module tb_formatter;
   ulm_err_if err_fmt ();
   ulm_stat_if stat ();
   ulm_ardo_if ardo ();
+  ulm_brdo_if brdo ();
   ulm_bist_if #(.NUM_RAMS(2 * NUM_REC_SLOTS)) bist ();
   ulm_rcv_if rcv ();
   logic        rcv_hold = 1'b0;
@@ -54,6 +55,7 @@ module tb_formatter;
       .slot_mu      (slot_mu),
       .slot_ag      (slot_ag),
       .ardo         (ardo),
+      .brdo         (brdo),
       .job          (job),
       .map          (map_bus),
       .err          (err_fmt),
@@ -205,8 +207,12 @@ module tb_formatter;
     ulm_aux_word_t aux_word[];  // as driven on the readout, flips included
     logic [1:0] aux_status[];  // status expected for each bunch
     int aux_lost[$];  // bunches sent as after a read that did not return
+    logic bkg_on;  // record carries the background section
+    logic [31:0] bkg_word[NUM_GROUPS];  // sums as the record sends them
+    int bkg_events[$];  // groups whose sum fails its check when sent
     logic header_parity;  // trailer bits expected after an upset
     logic integral_parity;
+    logic bkg_parity;
     int ones_words[$];  // untrusted words sent as all ones
     int sbe_bunch[$];  // one flipped bit each
     int sbe_bit[$];
@@ -248,6 +254,16 @@ module tb_formatter;
           16'($urandom());
       header_parity = 1'b0;
       integral_parity = 1'b0;
+      bkg_on = 1'b0;
+      bkg_parity = 1'b0;
+      foreach (bkg_word[g]) bkg_word[g] = BKG_POISON;
+    endfunction
+
+    // A held sum that fails its check is sent as BKG_POISON, with the trailer bit and one event.
+    function void bkg_fails(input int group);
+      bkg_word[group] = BKG_POISON;
+      bkg_parity = 1'b1;
+      bkg_events.push_back(group);
     endfunction
 
     function void build(input logic [CHIP_ID_W-1:0] chip);
@@ -258,7 +274,7 @@ module tb_formatter;
       int first_dbe;
       int untrusted_words;
       words.delete();
-      words.push_back({8'hA7, 4'h2, 3'b0, chip, 11'b0, aux_on});
+      words.push_back({8'hA7, 4'h2, 3'b0, chip, 10'b0, bkg_on, aux_on});
       words.push_back(map_words[0]);
       words.push_back(map_words[1]);
       words.push_back({k, 4'b0, nsize, 3'b0, 13'(len)});
@@ -301,12 +317,14 @@ module tb_formatter;
         aux_status[b] = aux_out[7][31:30];
         for (int i = 0; i < 8; i++) words.push_back(aux_out[i]);
       end
+      for (int g = 0; bkg_on && g < NUM_GROUPS; g++) words.push_back(bkg_word[g]);
       words.push_back({16'(dbe_count), 16'(sbe_count)});
       words.push_back({
                       first_dbe >= 0,
                       header_parity,
                       integral_parity,
-                      17'b0,
+                      bkg_parity,
+                      16'b0,
                       (first_dbe >= 0) ? 12'(first_dbe) : 12'b0
                       });
       crc = '1;
@@ -653,13 +671,20 @@ module tb_formatter;
   end
 
   // MU DRIVER
+  // The drivers set the interfaces between edges with blocking assignments. Verilator gave every
+  // inlined call of a nonblocking assignment its own commit flag, checked in every cycle, and the
+  // flags took most of the run time.
+  task automatic low_phase();
+    if (clk) @(negedge clk);
+  endtask
+
   task automatic claim(input nibble_c n, output logic taken);
     int occupied;
     int lowest_free;
-    fill.claim     <= 1'b1;
-    fill.claim_tag <= n.tag;
+    low_phase();
+    fill.claim     = 1'b1;
+    fill.claim_tag = n.tag;
     @(posedge clk);
-    fill.claim <= 1'b0;
     occupied = 0;
     lowest_free = -1;
     for (int s = NUM_REC_SLOTS - 1; s >= 0; s--) begin
@@ -678,49 +703,59 @@ module tb_formatter;
       n.nsize = cfg_bus.cfg.nibble_size;
       n.k = cfg_bus.cfg.afterglow_k;
       n.aux_on = cfg_bus.cfg.sec_aux;
+      n.bkg_on = cfg_bus.cfg.sec_bkg;
       skip_model = 0;
       slot_nibble[n.slot] = n;
       send_order.push_back(n);
     end else begin
       skip_model++;
     end
+    low_phase();
+    fill.claim = 1'b0;
   endtask
 
   task automatic write_bunches(input nibble_c n, input int first, input int last);
     for (int b = first; b <= last; b++) begin
-      slot_mu.req   <= 1'b1;
-      slot_mu.we    <= 1'b1;
-      slot_mu.slot  <= SLOT_W'(n.slot);
-      slot_mu.addr  <= BUNCH_W'(b);
-      slot_mu.wdata <= {16'h0, n.raw[b]};
-      slot_mu.wflag <= n.mu_flag[b];
+      low_phase();
+      slot_mu.req   = 1'b1;
+      slot_mu.we    = 1'b1;
+      slot_mu.slot  = SLOT_W'(n.slot);
+      slot_mu.addr  = BUNCH_W'(b);
+      slot_mu.wdata = {16'h0, n.raw[b]};
+      slot_mu.wflag = n.mu_flag[b];
       @(posedge clk);
     end
-    slot_mu.req <= 1'b0;
+    low_phase();
+    slot_mu.req = 1'b0;
   endtask
 
   task automatic finish_fill(input nibble_c n);
     for (int b = 0; b < 4; b++) begin
-      slot_mu.req  <= 1'b1;
-      slot_mu.we   <= 1'b0;
-      slot_mu.slot <= SLOT_W'(n.slot);
-      slot_mu.addr <= BUNCH_W'(b);
+      low_phase();
+      slot_mu.req  = 1'b1;
+      slot_mu.we   = 1'b0;
+      slot_mu.slot = SLOT_W'(n.slot);
+      slot_mu.addr = BUNCH_W'(b);
       mu_expect.push_back({16'h0, n.raw[b]});
       @(posedge clk);
     end
-    slot_mu.req <= 1'b0;
+    low_phase();
+    slot_mu.req = 1'b0;
     for (int i = 0; i < 64; i++) begin
-      fill.int_wr   <= 1'b1;
-      fill.int_idx  <= 7'(i);
-      fill.int_data <= n.integral[i];
+      low_phase();
+      fill.int_wr   = 1'b1;
+      fill.int_idx  = 7'(i);
+      fill.int_data = n.integral[i];
       @(posedge clk);
     end
-    fill.int_wr    <= 1'b0;
-    fill.done      <= 1'b1;
-    fill.done_slot <= SLOT_W'(n.slot);
-    fill.done_mask <= n.mask;
+    low_phase();
+    fill.int_wr    = 1'b0;
+    fill.done      = 1'b1;
+    fill.done_slot = SLOT_W'(n.slot);
+    fill.done_mask = n.mask;
     @(posedge clk);
-    fill.done <= 1'b0;
+    low_phase();
+    fill.done = 1'b0;
   endtask
 
   // AUXILIARY READOUT DRIVER
@@ -728,30 +763,86 @@ module tb_formatter;
   int aux_stray_percent = 0;
   int aux_late = 0;  // last words of a nibble sent after its fill, in CORRECT
 
-  // Valid is cleared only before a gap, because Verilator lost a set that followed a clear in the
-  // same time step.
   task automatic drive_aux(input nibble_c n, input int first, input int last);
     for (int b = first; b <= last; b++) begin
       int gap;
       if ($urandom_range(0, 99) < aux_stray_percent) begin
-        ardo.valid <= 1'b1;
-        ardo.tag   <= n.tag + 2'd2;
-        ardo.bunch <= BUNCH_W'(b);
-        ardo.word  <= ~n.aux_word[b];
+        low_phase();
+        ardo.valid = 1'b1;
+        ardo.tag   = n.tag + 2'd2;
+        ardo.bunch = BUNCH_W'(b);
+        ardo.word  = ~n.aux_word[b];
         @(posedge clk);
       end
-      ardo.valid <= 1'b1;
-      ardo.tag   <= n.tag;
-      ardo.bunch <= BUNCH_W'(b);
-      ardo.word  <= n.aux_word[b];
+      low_phase();
+      ardo.valid = 1'b1;
+      ardo.tag   = n.tag;
+      ardo.bunch = BUNCH_W'(b);
+      ardo.word  = n.aux_word[b];
       @(posedge clk);
       gap = $urandom_range(0, 2);
       if (gap > 0) begin
-        ardo.valid <= 1'b0;
+        low_phase();
+        ardo.valid = 1'b0;
         repeat (gap) @(posedge clk);
       end
     end
-    ardo.valid <= 1'b0;
+    low_phase();
+    ardo.valid = 1'b0;
+  endtask
+
+  // BACKGROUND HAND-OVER DRIVER
+  // Sums of another tag follow some of the nibble's own, for the same group, and must be dropped.
+  // Some groups are never sent and stay BKG_POISON, and the group in bkg_flip_group is sent with its
+  // parity bit inverted.
+  localparam int BKG_MAX = 16 * 4096 * 4097;
+
+  int bkg_stray_percent = 0;
+  int bkg_skip_percent = 6;
+  int bkg_flip_group = -1;
+  int bkg_late = 0;  // last groups sent after the fill, in CORRECT
+
+  // Sends one sum; the expected record changes only while the nibble holds a slot with the section.
+  task automatic send_sum(input nibble_c n, input int group, input logic [31:0] sum, input logic bad);
+    low_phase();
+    brdo.valid  = 1'b1;
+    brdo.tag    = n.tag;
+    brdo.group  = 5'(group);
+    brdo.sum    = sum;
+    brdo.parity = (^sum) ^ bad;
+    if (n.bkg_on) begin
+      n.bkg_word[group] = sum;
+      if (bad) n.bkg_fails(group);
+    end
+    @(posedge clk);
+  endtask
+
+  task automatic bkg_quiet();
+    low_phase();
+    brdo.valid = 1'b0;
+  endtask
+
+  task automatic drive_bkg(input nibble_c n, input int first, input int last);
+    for (int g = first; g <= last; g++) begin
+      int gap;
+      if ($urandom_range(0, 99) < bkg_skip_percent) continue;
+      send_sum(n, g, 32'($urandom_range(0, BKG_MAX)), g == bkg_flip_group);
+      if ($urandom_range(0, 99) < bkg_stray_percent) begin
+        low_phase();
+        brdo.valid  = 1'b1;
+        brdo.tag    = n.tag + 2'd2;
+        brdo.group  = 5'(g);
+        brdo.sum    = $urandom();
+        brdo.parity = 1'($urandom());
+        @(posedge clk);
+      end
+      gap = $urandom_range(0, 2);
+      if (gap > 0) begin
+        bkg_quiet();
+        repeat (gap) @(posedge clk);
+      end
+    end
+    bkg_quiet();
   endtask
 
   task automatic flip_aux(input int slot, input int addr, input int bit_idx);
@@ -762,23 +853,47 @@ module tb_formatter;
   endtask
 
   // Claims a slot for a new nibble and fills it; a dropped nibble writes nothing. The auxiliary
-  // words are sent whatever the section, because the formatter must drop them while it is off.
-  task automatic run_nibble(output nibble_c n, output logic taken);
+  // words and background sums are sent whatever the section, because the formatter must drop them
+  // while it is off. One process does the work for every caller, so that Verilator compiles the
+  // drivers once and not at each of the fifty calls.
+  nibble_c served_nibble;
+  logic    served_taken;
+  bit      nibble_request = 1'b0;
+
+  always begin
     int late;
-    n = new(nibble_id, int'(cfg_bus.cfg.orbit_len));
+    int sums_late;
+    wait (nibble_request);
+    served_nibble = new(nibble_id, int'(cfg_bus.cfg.orbit_len));
     nibble_id++;
     late = aux_late;
-    claim(n, taken);
-    if (taken) begin
+    sums_late = bkg_late;
+    claim(served_nibble, served_taken);
+    if (served_taken) begin
       fork
-        write_bunches(n, 0, n.len - 1);
-        drive_aux(n, 0, n.len - 1 - late);
+        write_bunches(served_nibble, 0, served_nibble.len - 1);
+        drive_aux(served_nibble, 0, served_nibble.len - 1 - late);
+        drive_bkg(served_nibble, 0, NUM_GROUPS - 1 - sums_late);
       join
-      finish_fill(n);
-      if (late > 0) drive_aux(n, n.len - late, n.len - 1);
+      finish_fill(served_nibble);
+      fork
+        if (late > 0) drive_aux(served_nibble, served_nibble.len - late, served_nibble.len - 1);
+        if (sums_late > 0) drive_bkg(served_nibble, NUM_GROUPS - sums_late, NUM_GROUPS - 1);
+      join
     end else begin
-      drive_aux(n, 0, n.len - 1);
+      fork
+        drive_aux(served_nibble, 0, served_nibble.len - 1);
+        drive_bkg(served_nibble, 0, NUM_GROUPS - 1);
+      join
     end
+    nibble_request = 1'b0;
+  end
+
+  task automatic run_nibble(output nibble_c n, output logic taken);
+    nibble_request = 1'b1;
+    wait (!nibble_request);
+    n     = served_nibble;
+    taken = served_taken;
   endtask
 
   task automatic set_geometry(input int len);
@@ -809,6 +924,8 @@ module tb_formatter;
   localparam logic [3:0] FIELD_UNTRUSTED = 4'd3;
   localparam logic [3:0] FIELD_SENDER = 4'd4;
   localparam logic [3:0] FIELD_WORD = 4'd5;
+  localparam logic [3:0] FIELD_BKG = 4'd6;
+  localparam int GROUP_BITS = $clog2(NUM_GROUPS);
 
   ulm_event_t events[$];
 
@@ -851,6 +968,15 @@ module tb_formatter;
       foreach (events[i])
       $display("  event %s tag %0d a %08h", events[i].code.name(), events[i].tag, events[i].a);
     end else events.delete(found);
+  endtask
+
+  // Removes one event for each sum of the record that failed its check.
+  task automatic expect_bkg_events(input nibble_c n, input string what);
+    foreach (n.bkg_events[i]) begin
+      expect_event(EV_PARITY, n.tag, FIELD_BKG, n.bkg_events[i], $sformatf("%s, group %0d", what,
+                                                                           n.bkg_events[i]));
+    end
+    n.bkg_events.delete();
   endtask
 
   // Every slot in FILL or CORRECT, and every illegal one, is dropped and counted.
@@ -910,14 +1036,15 @@ module tb_formatter;
   // in the read pipeline, and the end of the record after the last of them.
   localparam int AUX_FLAG_POINTS = 10;
   localparam int AUX_FLAG_VOTED = 3;  // strike number of the voted value, after the three copies
-  localparam logic [3:0] SENDER_IDLE = 4'b0000;
-  localparam logic [3:0] SENDER_HEADER = 4'b0011;
-  localparam logic [3:0] SENDER_BUNCH = 4'b0101;
-  localparam logic [3:0] SENDER_UNTRUSTED = 4'b0110;
-  localparam logic [3:0] SENDER_INTEGRAL = 4'b1001;
-  localparam logic [3:0] SENDER_TRAILER = 4'b1010;
-  localparam logic [3:0] SENDER_CRC = 4'b1100;
-  localparam logic [3:0] SENDER_AUX = 4'b1111;
+  localparam logic [4:0] SENDER_IDLE = 5'b00000;
+  localparam logic [4:0] SENDER_HEADER = 5'b00011;
+  localparam logic [4:0] SENDER_BUNCH = 5'b00101;
+  localparam logic [4:0] SENDER_UNTRUSTED = 5'b00110;
+  localparam logic [4:0] SENDER_INTEGRAL = 5'b01001;
+  localparam logic [4:0] SENDER_TRAILER = 5'b01010;
+  localparam logic [4:0] SENDER_CRC = 5'b01100;
+  localparam logic [4:0] SENDER_AUX = 5'b01111;
+  localparam logic [4:0] SENDER_BKG = 5'b10001;
 
   function automatic string aux_flag_point_name(input int point);
     case (point)
@@ -947,7 +1074,7 @@ module tb_formatter;
   endfunction
 
   function automatic logic aux_flag_point_reached(input int point);
-    logic [3:0] section;
+    logic [4:0] section;
     logic arrives;
     section = dut.u_sender.section;
     arrives = (dut.u_sender.arrive.valid === 1'b1) && (dut.u_sender.arrive.section === SENDER_AUX);
@@ -1057,6 +1184,11 @@ module tb_formatter;
     ardo.tag = '0;
     ardo.bunch = '0;
     ardo.word = '0;
+    brdo.valid = 1'b0;
+    brdo.tag = '0;
+    brdo.group = '0;
+    brdo.sum = '0;
+    brdo.parity = 1'b0;
 
     if (crc_string("123456789") != 32'hCBF4_3926) fail("CRC model fails its check value");
 
@@ -1204,6 +1336,158 @@ module tb_formatter;
       expected_records++;
       wait_records(expected_records);
     end
+
+    // BACKGROUND SECTION UNDER BACKPRESSURE
+    // Sums of another tag come between the nibble's own, some groups never arrive, the last ones
+    // arrive in CORRECT, and one sum comes with its parity bit inverted.
+    cfg_bus.cfg.sec_bkg <= 1'b1;
+    bkg_stray_percent = 20;
+    foreach (aux_ready_list[i]) begin
+      ready_percent = aux_ready_list[i];
+      bkg_late = (i == 1) ? 6 : 0;
+      bkg_flip_group = (i == 2) ? 0 : ((i == 1) ? NUM_GROUPS - 1 : 17);
+      set_geometry(aux_lengths[i]);
+      run_nibble(n, taken);
+      if (!taken) fail("claim refused with free slots");
+      if (!n.bkg_on) fail("background section off with RECORD_SECTIONS bit 1 set");
+      expected_records++;
+      wait_records(expected_records);
+      expect_bkg_events(n, "sum handed over with bad parity");
+    end
+    bkg_late = 0;
+    bkg_flip_group = -1;
+    bkg_stray_percent = 0;
+    if (events.size() != 0) fail($sformatf("%0d events after the background section", events.size()));
+
+    // both sections, with the sink always ready
+    cfg_bus.cfg.sec_aux <= 1'b1;
+    ready_percent = 100;
+    set_geometry(MIN_ORBIT);
+    run_nibble(n, taken);
+    expected_records++;
+    wait_records(expected_records);
+    if (!n.aux_on || !n.bkg_on) fail("both sections not on");
+    cfg_bus.cfg.sec_aux <= 1'b0;
+
+    // HELD SUMS OF EACH SLOT
+    // Slot 0 waits in SEND behind a stalled sink and slot 1 in READY. A sum bit of slot 0 and a
+    // parity bit of slot 1 are flipped, and sums of both tags handed over now are dropped.
+    set_geometry(100);
+    stall = 1'b1;
+    run_nibble(held, taken);
+    wait_state(held.slot, 2'd3);
+    run_nibble(n, taken);
+    wait_state(n.slot, 2'd2);
+    if ((held.slot != 0) || (n.slot != 1)) fail("slots not taken in order");
+    @(negedge clk);
+    dut.bkg_sum[0][3][17] = ~dut.bkg_sum[0][3][17];
+    held.bkg_fails(3);
+    dut.bkg_parity[1][30] = ~dut.bkg_parity[1][30];
+    n.bkg_fails(30);
+    @(posedge clk);
+    begin
+      nibble_c stale;
+      stale = new(n.id, n.len);
+      send_sum(stale, 7, 32'd12345, 1'b0);
+      stale = new(held.id, held.len);
+      send_sum(stale, 8, 32'd54321, 1'b0);
+      bkg_quiet();
+    end
+    stall = 1'b0;
+    expected_records += 2;
+    wait_records(expected_records);
+    expect_bkg_events(held, "flipped sum bit in slot 0");
+    expect_bkg_events(n, "flipped parity bit in slot 1");
+    if (events.size() != 0) fail($sformatf("%0d extra events after held sum flips", events.size()));
+
+    // SENDER UPSETS IN THE BACKGROUND SECTION
+    // A flip in the select register fails that sum's check like a flip in the slot. A flip in the
+    // fetch register fails the record word and inverts the CRC word, and one in the sender counter
+    // cuts the record.
+    set_geometry(MIN_ORBIT);
+    for (int kind = 0; kind < 3; kind++) begin
+      int group;
+      int bkg_start;
+      ready_percent = 60;
+      run_nibble(n, taken);
+      bkg_start = REC_HDR_WORDS + n.len + (n.len + 31) / 32 + 64;
+      wait_state(n.slot, 2'd3);
+      case (kind)
+        0: begin
+          do @(negedge clk); while (!((dut.bkg_fetch === 1'b1) && (dut.u_sender.fetch.idx >= 10)));
+          group = int'(dut.u_sender.fetch.idx[4:0]);
+          dut.bkg_selected[5] = ~dut.bkg_selected[5];
+          n.bkg_fails(group);
+        end
+        1: begin
+          do @(negedge clk); while (!((dut.bkg_fetch === 1'b1) && (dut.u_sender.fetch.idx >= 20)));
+          @(negedge clk);
+          dut.u_sender.bkg_sum_q[4] = ~dut.u_sender.bkg_sum_q[4];
+          crc_fail_expected = 1'b1;
+        end
+        default: begin
+          wait (received.size() >= bkg_start + 10);
+          @(negedge clk);
+          if (dut.u_sender.section !== SENDER_BKG) fail("sender not in the background section");
+          dut.u_sender.idx[1] = ~dut.u_sender.idx[1];
+          cut_expected = 1'b1;
+        end
+      endcase
+      $display("background section sender upset %0d at cycle %0d", kind, cycles);
+      expected_records++;
+      wait_records(expected_records);
+      if (kind == 0) expect_bkg_events(n, "flipped select register");
+      if (kind == 1) expect_event(EV_PARITY, n.tag, FIELD_WORD, n.slot, "background fetch register");
+      if (kind == 2) begin
+        if ((cut_words < bkg_start + 11) || (cut_words > bkg_start + 30))
+          fail($sformatf("sender fault in the background section: record cut after %0d words", cut_words));
+        expect_event(EV_PARITY, n.tag, FIELD_SENDER, -1, "sender counter in the background section");
+        repeat (5) @(posedge clk);
+        run_nibble(n, taken);
+        if (n.skip != 1) fail($sformatf("sender fault in the background section: skip field %0d", n.skip));
+        expected_records++;
+        wait_records(expected_records);
+      end
+      repeat (5) @(posedge clk);
+    end
+    ready_percent = 100;
+    if (events.size() != 0) fail($sformatf("%0d extra events after background sender upsets", events.size()));
+    if (rcv.fault) fail("processing fault raised by a background sender upset");
+
+    // ONE COPY OF THE TAKE REGISTER
+    // A flipped copy of the group or of the other slot's write bit is outvoted before the write.
+    n = new(nibble_id, MIN_ORBIT);
+    nibble_id++;
+    claim(n, taken);
+    write_bunches(n, 0, n.len - 1);
+    send_sum(n, 9, 32'h0012_3456, 1'b0);
+    bkg_quiet();
+    dut.u_bkg_take.g_copy[1].u_copy.state[0] = ~dut.u_bkg_take.g_copy[1].u_copy.state[0];
+    @(posedge clk);
+    send_sum(n, 20, 32'h0065_4321, 1'b0);
+    bkg_quiet();
+    dut.u_bkg_take.g_copy[2].u_copy.state[GROUP_BITS + 1 - n.slot] =
+        ~dut.u_bkg_take.g_copy[2].u_copy.state[GROUP_BITS + 1 - n.slot];
+    @(posedge clk);
+    @(negedge clk);
+    if ((dut.bkg_sum[n.slot][9] !== 32'h0012_3456) || (dut.bkg_sum[n.slot][8] !== BKG_POISON))
+      fail("sum filed under another group after one flipped copy");
+    if (dut.bkg_sum[1-n.slot][20] === 32'h0065_4321) fail("sum written into the other slot");
+    finish_fill(n);
+    expected_records++;
+    wait_records(expected_records);
+
+    // SECTION OFF AGAIN
+    cfg_bus.cfg.sec_bkg <= 1'b0;
+    bkg_flip_group = 5;
+    for (int i = 0; i < 2; i++) begin
+      run_nibble(n, taken);
+      if (n.bkg_on) fail("background section still on after RECORD_SECTIONS cleared");
+      expected_records++;
+      wait_records(expected_records);
+    end
+    bkg_flip_group = -1;
+    if (events.size() != 0) fail($sformatf("%0d events with the background section off", events.size()));
 
     // SLOT RAM SINGLE AND DOUBLE BIT ERRORS
     set_geometry(NUM_SLOTS);
@@ -1575,7 +1859,7 @@ module tb_formatter;
     run_nibble(n, taken);
     wait_state(n.slot, 2'd3);
     @(negedge clk);
-    while (!((dut.u_sender.arrive.valid === 1'b1) && (dut.u_sender.arrive.section === 4'b1111) &&
+    while (!((dut.u_sender.arrive.valid === 1'b1) && (dut.u_sender.arrive.section === SENDER_AUX) &&
              (dut.u_sender.arrive.idx[2:0] === 3'd2) && (dut.u_sender.arrive.idx[15:3] >= 20)))
       @(negedge clk);
     aux_bunch = int'(dut.u_sender.arrive.idx[15:3]);

@@ -4,8 +4,9 @@ module tb_regs;
   import ulm_pkg::*;
 
   localparam int HIST_WORDS = 2 * NUM_SLOTS;
-  localparam int NUM_SOURCES = 7;
+  localparam int NUM_SOURCES = 8;
   localparam int AUX_SRC = 6;  // testbench source of the auxiliary histogram
+  localparam int BKG_SRC = 7;  // testbench source of the background counters
   localparam int MAP_PARITY_SRC = NUM_SOURCES + 3;  // error manager source of the map parity event
   localparam int NUM_CODES = NUM_EV_CODES;
   localparam int WATCHDOG = 400000;
@@ -63,6 +64,7 @@ module tb_regs;
       .err_prx         (err_src[1]),
       .err_acc         (err_src[2]),
       .err_aux         (err_src[AUX_SRC]),
+      .err_bkg         (err_src[BKG_SRC]),
       .err_mu          (err_src[3]),
       .err_ag          (err_src[4]),
       .err_fmt         (err_src[5]),
@@ -168,8 +170,9 @@ module tb_regs;
   );
 
   // EVENT DRIVERS
-  // The error manager takes the auxiliary histogram between the accumulator and the mu unit.
-  localparam int SOURCE_ORDER[NUM_SOURCES] = '{0, 1, 2, AUX_SRC, 3, 4, 5};
+  // The error manager takes the auxiliary histogram and the background counters between the
+  // accumulator and the mu unit.
+  localparam int SOURCE_ORDER[NUM_SOURCES] = '{0, 1, 2, AUX_SRC, BKG_SRC, 3, 4, 5};
 
   logic       [NUM_SOURCES-1:0] drv_valid;
   ulm_event_t [NUM_SOURCES-1:0] drv_ev;
@@ -333,7 +336,7 @@ module tb_regs;
     config_regs.push_back('{REG_AFTERGLOW_K, 32'h0000_00FF, 32'h0});
     config_regs.push_back('{REG_STRAY, 32'h003F_0FFF, 32'h0});
     config_regs.push_back('{REG_GROUP_ENABLE, 32'hFFFF_FFFF, 32'hFFFF_FFFF});
-    config_regs.push_back('{REG_RECORD_SECTIONS, 32'h0000_0001, 32'h0});
+    config_regs.push_back('{REG_RECORD_SECTIONS, 32'h0000_0003, 32'h0});
     config_regs.push_back('{REG_LE_SCAN_PORTS, 32'h0000_00FF, 32'h0000_00FF});
     config_regs.push_back('{REG_PORT_DELAY0, 32'h3F3F_3F3F, 32'h0});
     config_regs.push_back('{REG_PORT_DELAY1, 32'h3F3F_3F3F, 32'h0});
@@ -367,6 +370,7 @@ module tb_regs;
     c.stray_frac      = shadow[REG_STRAY][7:0];
     c.group_enable    = shadow[REG_GROUP_ENABLE];
     c.sec_aux         = shadow[REG_RECORD_SECTIONS][0];
+    c.sec_bkg         = shadow[REG_RECORD_SECTIONS][1];
     c.le_scan_ports   = shadow[REG_LE_SCAN_PORTS][7:0];
     c.scan_mode       = shadow[REG_SCAN_CONTROL][0];
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -745,6 +749,7 @@ module tb_regs;
     stat.seq_run        = 1'b0;
     stat.acc_idle       = 1'b1;
     stat.aux_idle       = 1'b1;
+    stat.bkg_idle       = 1'b1;
     stat.mu_idle        = 1'b1;
     stat.ag_idle        = 1'b1;
     stat.fmt_idle       = 1'b1;
@@ -995,9 +1000,24 @@ module tb_regs;
     check_config("after writes refused by the auxiliary histogram");
     check_rf_counts("after writes refused by the auxiliary histogram");
 
+    // REFUSAL WHILE THE BACKGROUND COUNTERS ARE BUSY
+    stat.bkg_idle = 1'b0;
+    expect_read(REG_STATUS, 32'h0000_0004, "status while the background counters are busy");
+    bus_write(REG_RECORD_SECTIONS, 32'h2 ^ shadow[REG_RECORD_SECTIONS]);
+    bus_write(REG_OOT_WINDOW1, ~shadow[REG_OOT_WINDOW1]);
+    bus_write(REG_GROUP_MASK + 10'd9, ~shadow[REG_GROUP_MASK+10'd9]);
+    bus_write(REG_SELFTEST, 32'h1);
+    rf_expect[RFC_WRITE_REFUSED] += 3;
+    rf_expect[RFC_SELFTEST_REFUSED] += 1;
+    check(!stat.em_selftest_busy, "self-test started while the background counters were busy");
+    stat.bkg_idle = 1'b1;
+    expect_read(REG_STATUS, 32'h0000_0005, "status with the background counters idle again");
+    check_config("after writes refused by the background counters");
+    check_rf_counts("after writes refused by the background counters");
+
     // FIELD LAYOUT OF THE AUXILIARY REGISTERS
     bus_write(REG_RECORD_SECTIONS, 32'hFFFF_FFFF);
-    shadow[REG_RECORD_SECTIONS] = 32'h1;
+    shadow[REG_RECORD_SECTIONS] = 32'h3;
     bus_write(REG_COINC_PAIR0, 32'hFFFF_FFFF);
     shadow[REG_COINC_PAIR0] = 32'h1F1F_1F1F;
     bus_write(REG_COINC_PAIR1, 32'h0A05_1F00);
@@ -1005,7 +1025,15 @@ module tb_regs;
     bus_write(REG_OOT_WINDOW1, 32'hC1C2_C3C4);
     shadow[REG_OOT_WINDOW1] = 32'h0102_0304;
     check_config("after the auxiliary field writes");
-    check(cfg_bus.cfg.sec_aux === 1'b1, "sections bit not in the configuration");
+    check(cfg_bus.cfg.sec_aux === 1'b1, "sections bit 0 not in the configuration");
+    check(cfg_bus.cfg.sec_bkg === 1'b1, "sections bit 1 not in the configuration");
+    bus_write(REG_RECORD_SECTIONS, 32'h2);
+    check(cfg_bus.cfg.sec_aux === 1'b0 && cfg_bus.cfg.sec_bkg === 1'b1, "sections bits 1:0 = 2'b10");
+    expect_read(REG_RECORD_SECTIONS, 32'h2, "sections read back with bit 1 alone");
+    bus_write(REG_RECORD_SECTIONS, 32'hFFFF_FFFD);
+    check(cfg_bus.cfg.sec_aux === 1'b1 && cfg_bus.cfg.sec_bkg === 1'b0, "sections bits 1:0 = 2'b01");
+    expect_read(REG_RECORD_SECTIONS, 32'h1, "sections read back with bit 0 alone");
+    bus_write(REG_RECORD_SECTIONS, 32'h3);
     check(cfg_bus.cfg.coinc_a[2] === 5'd0 && cfg_bus.cfg.coinc_b[2] === 5'd31, "pair 2 fields");
     check(cfg_bus.cfg.coinc_a[3] === 5'd5 && cfg_bus.cfg.coinc_b[3] === 5'd10, "pair 3 fields");
     check(cfg_bus.cfg.oot_first[7] === 3'd1 && cfg_bus.cfg.oot_last[7] === 3'd0, "port 7 window");
@@ -1098,7 +1126,7 @@ module tb_regs;
     check(cfg_bus.cfg === expected_cfg(), "flipped sections or window copy not outvoted");
     @(negedge clk);
     check(
-        u_regfile.u_config.u_record_sections.g_copy[2].u_copy.state === shadow[REG_RECORD_SECTIONS][0],
+        u_regfile.u_config.u_record_sections.g_copy[2].u_copy.state === shadow[REG_RECORD_SECTIONS][1:0],
         "flipped sections copy not repaired");
     u_regfile.u_config.u_le_scan_ports.g_copy[0].u_copy.state =
         u_regfile.u_config.u_le_scan_ports.g_copy[0].u_copy.state ^ 8'h10;
@@ -1475,6 +1503,34 @@ module tb_regs;
     take_map(2'd1, "map with afterglow parity");
     take_map(2'd2, "map with formatter parity");
     take_map(2'd3, "map with mu parity");
+
+    // BACKGROUND COUNTERS: their EV_PARITY sets the map's parity bit alone and is counted, and the
+    // first jump of one cycle follows the source order, with the counters after the auxiliary
+    // histogram and before the mu unit
+    foreach (evs[s]) evs[s] = '0;
+    evs[BKG_SRC] = '{code: EV_PARITY, tag: 2'd0, a: {UNIT_BKG, 4'd2, 24'd7}, b: 32'd0};
+    drive_events(8'b1000_0000, evs, 1'b0);
+    evs[AUX_SRC] = '{code: EV_BCR_JUMP, tag: 2'd1, a: 32'd0, b: 32'h0001_0111};
+    evs[BKG_SRC] = '{code: EV_BCR_JUMP, tag: 2'd1, a: 32'd0, b: 32'h0002_0222};
+    evs[3] = '{code: EV_STROBE, tag: 2'd1, a: 32'd0, b: 32'h0003_0333};
+    drive_events(8'b1100_1000, evs, 1'b0);
+    evs[BKG_SRC] = '{code: EV_STROBE, tag: 2'd2, a: 32'd0, b: 32'h0004_0444};
+    evs[3] = '{code: EV_BCR_JUMP, tag: 2'd2, a: 32'd0, b: 32'h0005_0555};
+    drive_events(8'b1000_1000, evs, 1'b0);
+    evs[2] = '{code: EV_BCR_JUMP, tag: 2'd3, a: 32'd0, b: 32'h0006_0666};
+    evs[BKG_SRC] = '{code: EV_STROBE, tag: 2'd3, a: 32'd0, b: 32'h0007_0777};
+    drive_events(8'b1000_0100, evs, 1'b0);
+    idle_events();
+    check(
+        model_map[0].w7.parity && !model_map[0].w14.ag_parity && model_map[1].jump_pos == 32'h0001_0111 &&
+          model_map[2].jump_pos == 32'h0004_0444 && model_map[3].jump_pos == 32'h0006_0666,
+        "background source model sanity");
+    take_map(2'd0, "map with background counter parity");
+    take_map(2'd1, "first jump of the auxiliary histogram before the background counters");
+    take_map(2'd2, "first jump of the background counters before the mu unit");
+    take_map(2'd3, "first jump of the accumulator before the background counters");
+    repeat (4) @(negedge clk);
+    check_em_counts("after background counter events");
 
     // MAP WORD PARITY: a flipped map bit is handed over as stored with the parity bit set
     evs[0] = '{code: EV_NIB_OPEN, tag: 2'd1, a: 32'd4321, b: 32'd8765};
