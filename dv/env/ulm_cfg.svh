@@ -30,6 +30,9 @@ class ulm_cfg;
   bit [2:0] oot_first[TB_PORTS];
   bit [2:0] oot_last[TB_PORTS];
 
+  // BACKGROUND COUNTERS
+  bit sec_bkg;  // RECORD_SECTIONS bit 1
+
   // STIMULUS SETTINGS
   rand int unsigned mu_milli;  // mean pile-up of a filled bunch, in 1/1000
   int unsigned abort_gap = 8;
@@ -102,6 +105,7 @@ class ulm_cfg;
   // Reset values of the auxiliary registers, section off
   function void aux_defaults();
     sec_aux = 0;
+    sec_bkg = 0;
     le_scan_ports = 8'hFF;
     for (int j = 0; j < TB_COINC; j++) begin
       coinc_a[j] = '0;
@@ -115,10 +119,14 @@ class ulm_cfg;
   endfunction
 
   function bit aux_at_reset();
-    if (sec_aux || le_scan_ports != 8'hFF) return 0;
+    if (sec_aux || sec_bkg || le_scan_ports != 8'hFF) return 0;
     for (int j = 0; j < TB_COINC; j++) if (coinc_a[j] != 0 || coinc_b[j] != 0) return 0;
     for (int p = 0; p < TB_PORTS; p++) if (oot_first[p] != 3'd7 || oot_last[p] != 3'd0) return 0;
     return 1;
+  endfunction
+
+  function bit [31:0] sections();
+    return {30'b0, sec_bkg, sec_aux};
   endfunction
 
   // Drawn only where a test asks, so the directed tests keep their stimulus
@@ -191,10 +199,10 @@ class ulm_cfg;
   endfunction
 
   function string describe();
-    return $sformatf("L=%0d n=%0d K=%0d bc_offset=%0d chip_id=%0d mu=%0.3f enable=%08h strikes=%0d aux=%b scan=%02h drift=%b scan_mode=%b",
+    return $sformatf("L=%0d n=%0d K=%0d bc_offset=%0d chip_id=%0d mu=%0.3f enable=%08h strikes=%0d aux=%b bkg=%b scan=%02h drift=%b scan_mode=%b",
                      orbit_len, nibble_size, afterglow_k, bc_offset, chip_id,
-                     real'(mu_milli) / 1000.0, group_enable, stray_strikes, sec_aux, le_scan_ports, drift_edges,
-                     scan_mode);
+                     real'(mu_milli) / 1000.0, group_enable, stray_strikes, sec_aux, sec_bkg, le_scan_ports,
+                     drift_edges, scan_mode);
   endfunction
 
 endclass

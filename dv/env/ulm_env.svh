@@ -28,6 +28,7 @@ class ulm_env;
   int unsigned dut_orbit_len;
   int unsigned dut_nibble_size;
   bit dut_sec_aux;  // RECORD_SECTIONS bit 0 as the block holds it
+  bit dut_sec_bkg;  // RECORD_SECTIONS bit 1
   bit run;
   bit run_enable;  // accepted CONTROL bit 0
   bit pending_ecr;
@@ -169,6 +170,7 @@ class ulm_env;
     dut_orbit_len = TB_NUM_SLOTS;
     dut_nibble_size = 8;
     dut_sec_aux = 0;
+    dut_sec_bkg = 0;
     dut_scan_mode = 0;
     step_number = '0;
     step_uncertain = 0;
@@ -322,6 +324,7 @@ class ulm_env;
       current.port_tag_errors |= tag_fail;
       for (int g = 0; g < TB_GROUPS; g++) current.add(bunch, g, counts[g]);
       current.add_aux(bunch, le_count, coinc, oot_count);
+      current.add_bkg(model.group_oot);
       coverage.sample_aux(le_count, coinc, oot_count);
     end
 
@@ -753,6 +756,7 @@ class ulm_env;
     finished_nibbles.push_back(current);
     if (finished_nibbles.size() > 16) void'(finished_nibbles.pop_front());
     current.sec_aux = dut_sec_aux;
+    current.sec_bkg = dut_sec_bkg;
     readout.expected.push_back(current);
     nibbles_finished++;
     if (scoreboard.busy_slots() >= 2) begin
@@ -923,7 +927,10 @@ class ulm_env;
         end else if (data[0]) selftest_running = 1;
       end
       REG_ORBIT_LEN: dut_orbit_len = data[12:0];
-      REG_RECORD_SECTIONS: dut_sec_aux = data[0];
+      REG_RECORD_SECTIONS: begin
+        dut_sec_aux = data[SECTION_AUX];
+        dut_sec_bkg = data[SECTION_BKG];
+      end
       REG_NIBBLE_SIZE: begin
         if (data[3:0] < NSIZE_SCAN_MIN || data[3:0] > NSIZE_MAX || data[3:0] < NSIZE_MIN && !dut_scan_mode) begin
           value_refused();
@@ -1000,7 +1007,7 @@ class ulm_env;
       for (int k = 0; k < 4; k++) word[8*k+:8] = {2'b0, cfg.le_last[4*i+k], cfg.le_first[4*i+k]};
       push_write(REG_LE_WINDOW + i, word);
     end
-    if (!cfg.aux_at_reset() || dut_sec_aux) push_aux_config();
+    if (!cfg.aux_at_reset() || dut_sec_aux || dut_sec_bkg) push_aux_config();
     for (int i = 0; i < 4; i++) push_write(REG_CHAN_MASK + i, {cfg.chan_mask[2*i+1], cfg.chan_mask[2*i]});
     for (int i = 0; i < 16; i++) push_write(REG_GROUP_MASK + i, {cfg.group_mask[2*i+1], cfg.group_mask[2*i]});
     if (coefficients) push_coefficients();
@@ -1024,7 +1031,7 @@ class ulm_env;
                                       3'b0, cfg.coinc_b[2*i], 3'b0, cfg.coinc_a[2*i]});
     end
     push_write(REG_LE_SCAN_PORTS, {24'b0, cfg.le_scan_ports});
-    push_write(REG_RECORD_SECTIONS, {31'b0, cfg.sec_aux});
+    push_write(REG_RECORD_SECTIONS, cfg.sections());
   endfunction
 
   function void push_coefficients();
@@ -1046,10 +1053,10 @@ class ulm_env;
       int unsigned length = words[3][12:0];
       for (int b = 0; b < int'(length); b++) stat_raw.push_back(words[REC_HEADER_WORDS+b][15:0]);
     end
-    if (words.size() > REC_HEADER_WORDS && words[0][0]) begin
+    if (words.size() > REC_HEADER_WORDS && words[0][SECTION_AUX]) begin
       int unsigned length = words[3][12:0];
       int unsigned first = REC_HEADER_WORDS + length + (length + 31) / 32 + 2 * TB_GROUPS;
-      if (words.size() == ulm_model::record_length(length, 1)) begin
+      if (words.size() == ulm_model::record_length(length, 1, words[0][SECTION_BKG])) begin
         for (int b = 0; b < int'(length); b++) coverage.sample_aux_status(int'(words[first+8*b+7][31:30]));
       end
     end

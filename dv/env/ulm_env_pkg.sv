@@ -41,6 +41,10 @@ package ulm_env_pkg;
   localparam int AUX_BIN_MAX = (1 << 20) - 1;
   localparam int AUX_COINC_MAX = (1 << 13) - 1;
 
+  // BACKGROUND COUNTERS
+  localparam int REC_BKG_WORDS = TB_GROUPS;
+  localparam bit [31:0] BKG_POISON = 32'hFFFF_FFFF;
+
   // COMMAND CODES
   localparam bit [7:0] OPC_BCR = 8'hC7;
   localparam bit [7:0] OPC_ECR = 8'hAD;

@@ -77,6 +77,10 @@
   localparam int ST_SELFTEST_BUSY = 3;
   localparam int ST_SELFTEST_DONE = 4;
 
+  // RECORD_SECTIONS BITS
+  localparam int SECTION_AUX = 0;
+  localparam int SECTION_BKG = 1;
+
   // SELFTEST_RESULT BITS
   localparam int STR_AUX_HIST = 17;
   localparam int STR_SLOT_AUX = 18;  // slot 0, then slot 1 in bit 19

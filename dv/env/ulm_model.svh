@@ -22,6 +22,7 @@ class ulm_model;
   bit port_error[TB_PORTS];
   bit port_eligible[TB_PORTS];
   bit [15:0] prev_bin7[TB_PORTS];
+  int unsigned group_oot[TB_GROUPS];  // oot[g] of the last crossing through the front end
 
   // RESULTS OF THE LAST PROCESSED NIBBLE
   int unsigned raw[];
@@ -151,6 +152,7 @@ class ulm_model;
       bit clear_edge = first_of_nibble;
       bit [TB_HIT_W-1:0] data;
       bit [15:0] edge_hit = '0;
+      bit [15:0] oot_hit = '0;
       parity_fail[p] = port_eligible[p] && !parity_good;
       tag_fail[p] = port_eligible[p] && !tag_good;
       if (!good) port_error[p] = 1;
@@ -180,10 +182,14 @@ class ulm_model;
         end
         prev_bin7[p][ch] = data[8*ch+7];
         if (first_edge >= 0 && cfg.le_scan_ports[p]) le_count[first_edge]++;
-        if (out_of_time) oot_count++;
+        if (out_of_time) begin
+          oot_count++;
+          oot_hit[ch] = 1;
+        end
       end
       for (int j = 0; j < TB_GROUPS_PER_PORT; j++) begin
         counts[4*p+j] = $countones(edge_hit & cfg.group_mask[4*p+j]);
+        group_oot[4*p+j] = $countones(oot_hit & cfg.group_mask[4*p+j]);
       end
     end
     for (int j = 0; j < TB_COINC; j++) coinc[j] = counts[cfg.coinc_a[j]] != 0 && counts[cfg.coinc_b[j]] != 0;
@@ -361,7 +367,7 @@ class ulm_model;
 
     rec.number = nib.number;
     rec.optional = nib.optional;
-    rec.words.push_back({8'(REC_FORMAT_TAG), 4'(REC_VERSION), 3'b0, cfg.chip_id, 11'b0, nib.sec_aux});
+    rec.words.push_back({8'(REC_FORMAT_TAG), 4'(REC_VERSION), 3'b0, cfg.chip_id, 10'b0, nib.sec_bkg, nib.sec_aux});
     rec.words.push_back(nib.number);
     rec.words.push_back(nib.first_orbit);
     rec.words.push_back({8'(cfg.afterglow_k), 4'b0, 4'(nib.nibble_size), 3'b0, 13'(length)});
@@ -406,8 +412,15 @@ class ulm_model;
       rec.care.push_back(nib.counts_unknown ? 32'h0 : 32'hFFFF_FFFF);
     end
     if (nib.sec_aux) aux_section(nib, rec);
+    if (nib.sec_bkg) begin
+      for (int g = 0; g < TB_GROUPS; g++) begin
+        rec.words.push_back(nib.bkg_word(g));
+        rec.care.push_back(nib.counts_unknown ? 32'h0 : 32'hFFFF_FFFF);
+      end
+    end
     rec.words.push_back('0);
-    rec.words.push_back({1'b0, nib.header_word >= 0, nib.integral_word >= 0, 29'b0});
+    rec.words.push_back({1'b0, nib.header_word >= 0, nib.integral_word >= 0, nib.sec_bkg && nib.bkg_slot_poison != 0,
+                         28'b0});
     rec.care.push_back('1);
     rec.care.push_back('1);
     crc = ulm_crc32::of_words(rec.words, rec.words.size());
@@ -529,9 +542,9 @@ class ulm_model;
     process_readout(copy);
   endfunction
 
-  static function int unsigned record_length(int unsigned length, bit sec_aux = 0);
+  static function int unsigned record_length(int unsigned length, bit sec_aux = 0, bit sec_bkg = 0);
     return REC_HEADER_WORDS + length + (length + 31) / 32 + 2 * TB_GROUPS + (sec_aux ? REC_AUX_WORDS * length : 0) +
-           REC_TRAILER_WORDS + 1;
+           (sec_bkg ? REC_BKG_WORDS : 0) + REC_TRAILER_WORDS + 1;
   endfunction
 
 endclass

@@ -63,6 +63,7 @@ class ulm_model_selftest;
 
     errors += scoreboard_checks();
     errors += aux_checks();
+    errors += bkg_checks();
     errors += decoder_checks();
     errors += merge_checks();
     return errors;
@@ -154,6 +155,111 @@ class ulm_model_selftest;
       errors++;
       $error("selftest: record lengths %0d and %0d at L = 4096", ulm_model::record_length(4096, 0),
              ulm_model::record_length(4096, 1));
+    end
+    return errors;
+  endfunction
+
+  // Out-of-time counts per group from hand-made port words, then the background section of a record
+  static function int unsigned bkg_checks();
+    int unsigned errors = 0;
+    ulm_cfg cfg = new();
+    ulm_model model = new(cfg);
+    ulm_nibble nib = new(0, 0, 80, 8);
+    ulm_expected_record rec;
+    bit [TB_HIT_W-1:0] hits[TB_PORTS];
+    bit [TB_TAG_W-1:0] tag[TB_PORTS];
+    bit parity[TB_PORTS];
+    int unsigned counts[TB_GROUPS];
+    bit [TB_PORTS-1:0] error_now, parity_fail, tag_fail;
+    int unsigned le_count[TB_BINS];
+    bit [TB_COINC-1:0] coinc;
+    int unsigned oot_count;
+    int unsigned first;
+    int unsigned trailer;
+
+    // Out-of-time window 5 to 7 on ports 0 and 1, port 3 keeps its empty reset window. Group 2 also
+    // holds channels 0 to 3, channel 4 of port 0 is unused, and port 1 stays in error.
+    for (int p = 0; p < TB_PORTS; p++) begin
+      hits[p] = '0;
+      tag[p] = '0;
+    end
+    cfg.oot_first[0] = 3'd5;
+    cfg.oot_last[0] = 3'd7;
+    cfg.oot_first[1] = 3'd5;
+    cfg.oot_last[1] = 3'd7;
+    cfg.group_mask[2] = 16'h0F0F;
+    cfg.chan_mask[0] = 16'hFFEF;
+    model.reset_front_end();
+    model.port_eligible[0] = 1;
+    model.port_eligible[3] = 1;
+
+    // Port 0: channel 0 edge at bin 6, channel 1 at bin 2, channel 4 at bin 7, channel 9 at bin 5
+    hits[0][8*0+:8] = 8'b0100_0000;
+    hits[0][8*1+:8] = 8'b0000_0100;
+    hits[0][8*4+:8] = 8'b1000_0000;
+    hits[0][8*9+:8] = 8'b0010_0000;
+    hits[1][8*0+:8] = 8'b0100_0000;
+    hits[3][8*0+:8] = 8'b1000_0000;
+    for (int p = 0; p < TB_PORTS; p++) parity[p] = (^hits[p]) ^ (^tag[p]);
+    model.front_end(0, 1, hits, tag, parity, counts, error_now, parity_fail, tag_fail, le_count, coinc,
+                    oot_count);
+    if (model.group_oot[0] != 1 || model.group_oot[1] != 0 || model.group_oot[2] != 2 || model.group_oot[3] != 0 ||
+        model.group_oot[4] != 0 || model.group_oot[12] != 0) begin
+      errors++;
+      $error("selftest: out-of-time counts of groups 0 to 4 and 12: %0d %0d %0d %0d %0d %0d", model.group_oot[0],
+             model.group_oot[1], model.group_oot[2], model.group_oot[3], model.group_oot[4], model.group_oot[12]);
+    end
+    nib.add_bkg(model.group_oot);
+
+    // Channel 0 has an edge at bin 0, outside the window, and channel 2 one at bin 5
+    foreach (hits[p]) hits[p] = '0;
+    hits[0][8*0+:8] = 8'b0000_0011;
+    hits[0][8*2+:8] = 8'b1110_0000;
+    for (int p = 0; p < TB_PORTS; p++) begin
+      tag[p] = 1;
+      parity[p] = (^hits[p]) ^ (^tag[p]);
+    end
+    model.front_end(1, 0, hits, tag, parity, counts, error_now, parity_fail, tag_fail, le_count, coinc,
+                    oot_count);
+    if (model.group_oot[0] != 1 || model.group_oot[2] != 1) begin
+      errors++;
+      $error("selftest: second crossing gave out-of-time counts %0d and %0d in groups 0 and 2", model.group_oot[0],
+             model.group_oot[2]);
+    end
+    nib.add_bkg(model.group_oot);
+
+    // The section after the integrals, a counter and a slot parity failure
+    nib.sec_bkg = 1;
+    nib.bkg_poison[5] = 1;
+    nib.bkg_slot_poison[7] = 1;
+    model.raw = new[80];
+    model.corrected = new[80];
+    model.untrusted = new[80];
+    rec = model.build_record(nib);
+    first = REC_HEADER_WORDS + 80 + 3 + 2 * TB_GROUPS;
+    trailer = first + REC_BKG_WORDS;
+    if (rec.length() != 80 + 3 + 85 + REC_BKG_WORDS || rec.words[0][1:0] != 2'b10 || rec.words[first] != 2 ||
+        rec.words[first+1] != 0 || rec.words[first+2] != 3 || rec.words[first+5] != BKG_POISON ||
+        rec.words[first+7] != BKG_POISON || rec.words[trailer+1] != 32'h1000_0000) begin
+      errors++;
+      $error("selftest: record of %0d words, format %08h, sums %0d %0d %0d %08h %08h, trailer 1 %08h", rec.length(),
+             rec.words[0], rec.words[first], rec.words[first+1], rec.words[first+2], rec.words[first+5],
+             rec.words[first+7], rec.words[trailer+1]);
+    end
+    nib.bkg_slot_poison = '0;
+    nib.sec_aux = 1;
+    rec = model.build_record(nib);
+    first += REC_AUX_WORDS * 80;
+    if (rec.words[0][1:0] != 2'b11 || rec.words[first] != 2 || rec.words[first+5] != BKG_POISON ||
+        rec.words[first+7] != 0 || rec.words[rec.length()-2][28] != 0) begin
+      errors++;
+      $error("selftest: with both sections, sums %0d %08h %08h, trailer 1 %08h", rec.words[first], rec.words[first+5],
+             rec.words[first+7], rec.words[rec.length()-2]);
+    end
+    if (ulm_model::record_length(4096, 0, 1) != 4341 || ulm_model::record_length(4096, 1, 1) != 37109) begin
+      errors++;
+      $error("selftest: record lengths %0d and %0d at L = 4096 with the background section",
+             ulm_model::record_length(4096, 0, 1), ulm_model::record_length(4096, 1, 1));
     end
     return errors;
   endfunction

@@ -170,6 +170,12 @@ class ulm_nibble;
   int unsigned aux_sbe;
   bit [31:0] aux_first;
 
+  // BACKGROUND COUNTERS
+  bit sec_bkg;  // RECORD_SECTIONS bit 1 at the claim
+  longint unsigned bkg_sum[TB_GROUPS];  // out-of-time channels of the group over the nibble's run crossings
+  bit [31:0] bkg_poison;  // sum failed parity in the counters, sent as BKG_POISON
+  bit [31:0] bkg_slot_poison;  // sum failed parity in its record slot, sent as BKG_POISON with bkg_parity
+
   function new(int unsigned nibble, int unsigned orbit, int unsigned length, int unsigned size);
     number = nibble;
     first_orbit = orbit;
@@ -199,6 +205,7 @@ class ulm_nibble;
       map_care[i] = '1;
       pending_until[i] = -1;
     end
+    foreach (bkg_sum[g]) bkg_sum[g] = 0;
   endfunction
 
   // The first bunch that reads a struck gain is known only within a window
@@ -231,6 +238,16 @@ class ulm_nibble;
       aux_coinc[bunch*TB_COINC+j] = saturate(longint'(aux_coinc[bunch*TB_COINC+j]) + coinc[j], AUX_COINC_MAX);
     end
     aux_oot[bunch] = saturate(longint'(aux_oot[bunch]) + oot_count, AUX_BIN_MAX);
+  endfunction
+
+  function void add_bkg(int unsigned oot[TB_GROUPS]);
+    foreach (bkg_sum[g]) bkg_sum[g] += oot[g];
+  endfunction
+
+  // Background sum of a group as its record sends it
+  function bit [31:0] bkg_word(int unsigned group);
+    if (bkg_poison[group] || bkg_slot_poison[group]) return BKG_POISON;
+    return 32'(bkg_sum[group]);
   endfunction
 
   // An uncorrectable codeword in a normal crossing sets every field of the word to its maximum

@@ -107,7 +107,7 @@ class ulm_scoreboard;
         bad++;
         if (bad <= 8) begin
           $error("record %0d, ended early, word %0d (%s): %08h, expected %08h", rec.number, i,
-                 word_name(i, rec.words[3][12:0], rec.words[0][0]), words[i], rec.words[i]);
+                 word_name(i, rec.words[3][12:0], rec.words[0][0], rec.words[0][1]), words[i], rec.words[i]);
         end
       end
     end
@@ -179,7 +179,7 @@ class ulm_scoreboard;
           bad++;
           if (bad <= 8) begin
             $error("record %0d word %0d (%s): %08h, expected %08h", number, i,
-                   word_name(i, words[3][12:0], rec.words[0][0]),
+                   word_name(i, words[3][12:0], rec.words[0][0], rec.words[0][1]),
                    words[i], rec.words[i]);
           end
         end
@@ -194,7 +194,7 @@ class ulm_scoreboard;
     return 1;
   endfunction
 
-  static function string word_name(int index, int unsigned length, bit sec_aux = 0);
+  static function string word_name(int index, int unsigned length, bit sec_aux = 0, bit sec_bkg = 0);
     int unsigned untrusted = (length + 31) / 32;
     if (index < REC_MAP_FIRST) return $sformatf("header %0d", index);
     if (index < REC_SCAN_WORD) return $sformatf("map %0d", index);
@@ -209,6 +209,8 @@ class ulm_scoreboard;
       return $sformatf("aux bunch %0d word %0d", index / REC_AUX_WORDS, index % REC_AUX_WORDS);
     end
     if (sec_aux) index -= REC_AUX_WORDS * length;
+    if (sec_bkg && index < REC_BKG_WORDS) return $sformatf("background sum %0d", index);
+    if (sec_bkg) index -= REC_BKG_WORDS;
     if (index < REC_TRAILER_WORDS) return $sformatf("trailer %0d", index);
     return "CRC";
   endfunction

@@ -53,8 +53,12 @@ class ulm_upset_check;
     return integral_first(length) + 2 * TB_GROUPS;
   endfunction
 
-  static function int unsigned trailer_first(int unsigned length, bit sec_aux);
+  static function int unsigned bkg_first(int unsigned length, bit sec_aux);
     return aux_first(length) + (sec_aux ? REC_AUX_WORDS * length : 0);
+  endfunction
+
+  static function int unsigned trailer_first(int unsigned length, bit sec_aux, bit sec_bkg);
+    return bkg_first(length, sec_aux) + (sec_bkg ? REC_BKG_WORDS : 0);
   endfunction
 
   // Status of a bunch's auxiliary word in the record
@@ -139,8 +143,10 @@ class ulm_upset_check;
     int unsigned first_untrusted = untrusted_first(length);
     int unsigned first_integral = integral_first(length);
     int unsigned first_aux = aux_first(length);
-    int unsigned trailer = trailer_first(length, rec.words[0][0]);
+    int unsigned first_bkg = bkg_first(length, rec.words[0][0]);
+    int unsigned trailer = trailer_first(length, rec.words[0][0], rec.words[0][1]);
     bit aux_flagged = 0;
+    bit bkg_parity;
     bit [31:0] got_map[REC_MAP_WORDS];
     bit [31:0] want_map[REC_MAP_WORDS];
     bit header_parity, integral_parity, slot_dbe, ag_parity, all_invalid, map_parity, all_suspect;
@@ -176,6 +182,7 @@ class ulm_upset_check;
     // Flags the record carries
     header_parity = got[trailer+1][30];
     integral_parity = got[trailer+1][29];
+    bkg_parity = got[trailer+1][28];
     slot_dbe = got[13][31:16] != 0;
     ag_parity = got[14][12];
     all_invalid = got[7][10];
@@ -243,16 +250,19 @@ class ulm_upset_check;
         // A status other than ECC_OK flags every word of that bunch's section
         covered = aux_status(got, length, (i - first_aux) / REC_AUX_WORDS) != ECC_OK;
         if (covered) aux_flagged = 1;
+      end else if (i >= int'(first_bkg) && i < int'(trailer)) begin
+        // A sum that failed parity is sent as BKG_POISON, flagged in the map or in trailer 1
+        covered = got[i] == BKG_POISON && (map_parity || bkg_parity);
       end else if (i == int'(trailer)) begin
         covered = got[i][31:16] >= rec.words[i][31:16] && got[i][15:0] >= rec.words[i][15:0];
       end else begin
-        covered = (rec.words[i][31:29] & ~got[i][31:29]) == 0 && diff[28:12] == 0 && (got[i][31] || diff[11:0] == 0);
+        covered = (rec.words[i][31:28] & ~got[i][31:28]) == 0 && diff[27:12] == 0 && (got[i][31] || diff[11:0] == 0);
       end
       if (!covered) begin
         silent_words++;
         if (why == "") begin
-          why = $sformatf("word %0d (%s) %08h, expected %08h", i, ulm_scoreboard::word_name(i, length, rec.words[0][0]), got[i],
-                          rec.words[i]);
+          why = $sformatf("word %0d (%s) %08h, expected %08h", i,
+                          ulm_scoreboard::word_name(i, length, rec.words[0][0], rec.words[0][1]), got[i], rec.words[i]);
         end
       end
     end
@@ -276,6 +286,7 @@ class ulm_upset_check;
     if (integral_poison) flags = {flags, " int_poison"};
     if (invalid_group) flags = {flags, " integral_of_invalid_group"};
     if (aux_flagged) flags = {flags, " aux_status"};
+    if (bkg_parity) flags = {flags, " bkg_parity"};
     why = flags.len() > 0 ? flags.substr(1, flags.len() - 1) : "flags";
     return FLAGGED;
   endfunction
@@ -309,7 +320,7 @@ class ulm_upset_check;
                                    bit [31:0] mask_before, output stray_case_t cases[$]);
     int unsigned length = rec.words[3][12:0];
     int unsigned first_integral = integral_first(length);
-    int unsigned trailer = trailer_first(length, rec.words[0][0]);
+    int unsigned trailer = trailer_first(length, rec.words[0][0], rec.words[0][1]);
     stray_case_t found;
     bit port_named = 0;
     bit excluded_grew;
@@ -416,7 +427,7 @@ class ulm_upset_check;
       if (i == 2 && orbit_shift && got[i] == want + 1) continue;
       if (((got[i] ^ want) & rec.care[i]) != 0) begin
         why = $sformatf("word %0d (%s) %08h, expected %08h, %0d words differ", i,
-                        ulm_scoreboard::word_name(i, length, rec.words[0][0]), got[i], want,
+                        ulm_scoreboard::word_name(i, length, rec.words[0][0], rec.words[0][1]), got[i], want,
                         differences(got, rec, extra_skip));
         return 0;
       end

@@ -9,7 +9,8 @@
     FLIP_UNIT_AG,
     FLIP_UNIT_FMT,
     FLIP_UNIT_EM,
-    FLIP_UNIT_CMD
+    FLIP_UNIT_CMD,
+    FLIP_UNIT_BKG
   } flip_unit_e;
 
   // Held inputs of a stalled unit, forced low and later released

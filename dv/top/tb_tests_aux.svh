@@ -93,7 +93,7 @@
 
   function automatic bit record_has_aux(word_q_t words);
     return words.size() > REC_HEADER_WORDS && words[0][0] &&
-           words.size() == ulm_model::record_length(words[3][12:0], 1);
+           words.size() == ulm_model::record_length(words[3][12:0], 1, words[0][SECTION_BKG]);
   endfunction
 
   task automatic check_records_kept(int unsigned count, bit with_aux);
@@ -453,7 +453,7 @@
     write_reg(REG_COINC_PAIR + 1, 32'h1234_5678);
     write_reg(REG_OOT_WINDOW, 32'hFFFF_FFFF);
     write_reg(REG_OOT_WINDOW + 1, 32'h8142_2418);
-    check_reg(REG_RECORD_SECTIONS, 32'h1, "RECORD_SECTIONS read-back");
+    check_reg(REG_RECORD_SECTIONS, 32'h3, "RECORD_SECTIONS read-back");
     check_reg(REG_LE_SCAN_PORTS, 32'h5A, "LE_SCAN_PORTS read-back");
     check_reg(REG_COINC_PAIR, 32'h1F1F_1F1F, "COINC_PAIR0 read-back");
     check_reg(REG_COINC_PAIR + 1, 32'h1214_1618, "COINC_PAIR1 read-back");
@@ -509,7 +509,7 @@
   endtask
 
   // SOAK
-  // K = 128 at the product size with the section on: the CRC word within 400,000 cycles of the nibble's end
+  // K = 128 at the product size with every section on: the CRC word within 400,000 cycles of the nibble's end
   task automatic aux_latency_k128_full_orbit();
     /*verilator no_inline_task*/
     longint unsigned latency;
@@ -523,6 +523,7 @@
       $error("test settings could not be randomized");
     end
     cfg.sec_aux = 1;
+    cfg.sec_bkg = 1;
     cfg.drift_edges = 1;
     cfg.le_scan_ports = 8'hFF;
     for (int p = 0; p < TB_PORTS; p++) begin
@@ -534,7 +535,7 @@
     hardware_reset();
     run_records(1);
     latency = env.sink.last_word_cycle - env.nibble_end_cycle[0];
-    $display("latency from the end of nibble 0 to its CRC word with the auxiliary section: %0d cycles (limit 400000)",
+    $display("latency from the end of nibble 0 to its CRC word with every section: %0d cycles (limit 400000)",
              latency);
     if (env.nibble_end_cycle[0] < 0 || env.scoreboard.received == 0 || latency > 400000) begin
       test_errors++;
@@ -542,7 +543,7 @@
     end
   endtask
 
-  // Sink stalled 90% of cycles at the product size with the section on: nothing dropped
+  // Sink stalled 90% of cycles at the product size with every section on: nothing dropped
   task automatic aux_stall_90_full_orbit();
     /*verilator no_inline_task*/
     int unsigned slots = TB_NUM_SLOTS;
@@ -556,7 +557,12 @@
       $error("test settings could not be randomized");
     end
     cfg.sec_aux = 1;
+    cfg.sec_bkg = 1;
     cfg.drift_edges = 1;
+    for (int p = 0; p < TB_PORTS; p++) begin
+      cfg.oot_first[p] = 3'd5;
+      cfg.oot_last[p] = 3'd7;
+    end
     env.digitizer.rate_permille = 500;
     env.sink.stall_permille = 900;
     env.sink.long_stall_permille = 1;

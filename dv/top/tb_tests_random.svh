@@ -196,6 +196,9 @@
       env.sink.long_stall_cycles = int'(longest);
       if (env.sink.long_stall_permille == 0) env.sink.long_stall_permille = 1;
     end
+
+    // The background section is drawn after every other setting, which it leaves as they were
+    cfg.sec_bkg = $urandom_range(0, 1);
     $display("%s", cfg.describe());
     $display("abort gap %0d, train gap %0d, rate %0d permille, stall %0d permille, long stalls %0d per 10000 cycles up to %0d",
              cfg.abort_gap, cfg.train_gap, env.digitizer.rate_permille, env.sink.stall_permille,
@@ -737,7 +740,7 @@
     int offset = $urandom_range(0, 28) - 27;
     if (env.start_gap > 0) offset = $urandom_range(0, 6) - 3 - env.start_gap;
     @(negedge clk);
-    remaining = ulm_model::record_length(env.dut_orbit_len, env.dut_sec_aux) - env.sink.words.size();
+    remaining = ulm_model::record_length(env.dut_orbit_len, env.dut_sec_aux, env.dut_sec_bkg) - env.sink.words.size();
     orbit_start_cycle = env.cycle - env.phase + longint'(TB_CYCLES_PER_XING) * (env.dut_orbit_len - env.bunch);
     crc_cycle = orbit_start_cycle + ulm_env::SEND_LAST_PHASE + offset;
     release_cycle = crc_cycle - remaining;

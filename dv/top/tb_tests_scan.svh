@@ -572,6 +572,7 @@
     scan_settings(80, 4, $urandom_range(0, TB_MAX_K));
     cfg.randomize_aux();
     cfg.sec_aux = 1;
+    cfg.sec_bkg = 1;
     env.digitizer.rate_permille = 60;
     env.sink.stall_permille = 500;
     $display("%s", cfg.describe());
@@ -589,7 +590,12 @@
     ulm_frame frame;
     scan_settings(TB_NUM_SLOTS, 4, TB_MAX_K);
     cfg.sec_aux = 1;
+    cfg.sec_bkg = 1;
     cfg.drift_edges = 1;
+    for (int p = 0; p < TB_PORTS; p++) begin
+      cfg.oot_first[p] = 3'd5;
+      cfg.oot_last[p] = 3'd7;
+    end
     env.digitizer.rate_permille = 500;
     env.sink.stall_permille = 900;
     env.sink.long_stall_permille = 1;

@@ -203,7 +203,7 @@
   // crossing that begins in `orbit_start_cycle`
   task automatic release_for_start(longint orbit_start_cycle, int unsigned start_phase);
     /*verilator no_inline_task*/
-    int remaining = ulm_model::record_length(env.dut_orbit_len, env.dut_sec_aux) - env.sink.words.size();
+    int remaining = ulm_model::record_length(env.dut_orbit_len, env.dut_sec_aux, env.dut_sec_bkg) - env.sink.words.size();
     longint release_cycle = orbit_start_cycle + start_phase - env.start_gap - remaining;
     while (env.cycle < release_cycle) @(negedge clk);
     env.sink.hold = 0;

@@ -133,6 +133,7 @@ module tb_top;
   `include "tb_tests_tags.svh"
   `include "tb_tests_aux.svh"
   `include "tb_tests_scan.svh"
+  `include "tb_tests_bkg.svh"
 `endif
 
   function automatic int unsigned errors();

@@ -64,6 +64,14 @@
 `define ULM_SLOT_INTEGRAL(slot, word) tb_top.dut.u_formatter.u_fields.slot_integral[slot][word]
 `define ULM_SLOT_BITMAP_BIT(slot, bunch) tb_top.dut.u_formatter.u_fields.untrusted_bits[slot][(bunch)/32][(bunch)%32]
 
+// BACKGROUND SUMS WITH PARITY
+// A counter bank takes the nibbles whose tag has bit 0 equal to its index. A record slot holds the sums
+// handed over with its tag.
+`define ULM_BKG_SUM(bank, group) tb_top.dut.u_bkg_count.sum[bank][group]
+`define ULM_BKG_PARITY(bank, group) tb_top.dut.u_bkg_count.sum_parity[bank][group]
+`define ULM_SLOT_BKG_SUM(slot, group) tb_top.dut.u_formatter.bkg_sum[slot][group]
+`define ULM_SLOT_BKG_PARITY(slot, group) tb_top.dut.u_formatter.bkg_parity[slot][group]
+
 // One bit flipped in place
 `define ULM_FLIP(target, bit_index) target[bit_index] = ~target[bit_index]
 
