@@ -25,5 +25,8 @@ bind ulm_group_reduce ulm_group_reduce_checker u_checker (
     .aux_le_count (aux.le_count),
     .aux_coinc    (aux.coinc),
     .aux_oot_count(aux.oot_count),
-    .aux_check    (aux.check)
+    .aux_check    (aux.check),
+    .bkg_valid    (bkg.valid),
+    .bkg_oot      (bkg.oot),
+    .bkg_check    (bkg.check)
 );

@@ -1,4 +1,4 @@
-// Leading-edge detection, bin windows, group hit counts and the auxiliary values.
+// Leading-edge detection, bin windows, group hit counts, the auxiliary values and the out-of-time counts.
 module ulm_group_reduce (
     input logic clk,
     input logic rst_n,
@@ -192,6 +192,18 @@ module ulm_group_reduce (
     end
   end
 
+  // GROUP OUT-OF-TIME COUNTS
+  logic [NUM_GROUPS-1:0][HITCNT_W-1:0] group_oot;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      logic [PORT_CHANNELS-1:0] counted;
+      counted = (port_fail[g/GROUPS_PER_PORT] || edge_port_err[g/GROUPS_PER_PORT]) ? '0 :
+          (edge_oot[g/GROUPS_PER_PORT] & cfg.cfg.group_mask[g]);
+      group_oot[g] = count_ones(counted);
+    end
+  end
+
   // OUTPUT
   // The port error flags go out in three copies with the context, because no check bit of the
   // counts covers them.
@@ -224,13 +236,15 @@ module ulm_group_reduce (
   assign out.ctx      = out_carry.ctx;
   assign out.port_err = out_carry.port_err;
 
-  // The check bit is formed from the count just computed, after the edge parity check that
-  // covers the count's source.
+  // The check bits are formed from the counts just computed, after the edge parity check that
+  // covers their source.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out.hits        <= '0;
       out.zero        <= '0;
       out.check       <= '0;
+      bkg.oot         <= '0;
+      bkg.check       <= '0;
       in.recheck_fail <= '0;
     end else begin
       in.recheck_fail <= port_fail;
@@ -239,10 +253,16 @@ module ulm_group_reduce (
           out.hits[g]  <= group_hits[g];
           out.zero[g]  <= group_zero[g];
           out.check[g] <= ^{group_hits[g], group_zero[g]};
+          bkg.oot[g]   <= group_oot[g];
+          bkg.check[g] <= ^group_oot[g];
         end
       end
     end
   end
+
+  // The out-of-time counts leave with the group counts, under the same voted context.
+  assign bkg.valid = out_carry.valid;
+  assign bkg.ctx   = out_carry.ctx;
 
   // AUXILIARY PORT COUNTS
   // The 128-channel counts take two stages: per-port counts next to the group counts, and their
@@ -380,11 +400,5 @@ module ulm_group_reduce (
       aux.check[NUM_BINS+1] <= (^oot_sum) ^ oot_fail;
     end
   end
-
-  // BACKGROUND COUNTS
-  assign bkg.valid = 1'b0;
-  assign bkg.ctx   = '0;
-  assign bkg.oot   = '0;
-  assign bkg.check = '0;
 
 endmodule

@@ -1,4 +1,4 @@
-// Bound assertions on the group reducer's input rate, group counts and auxiliary values.
+// Bound assertions on the group reducer's input rate, counts, auxiliary values and out-of-time counts.
 module ulm_group_reduce_checker
   import ulm_pkg::*;
 (
@@ -12,7 +12,10 @@ module ulm_group_reduce_checker
     input logic [     NUM_BINS-1:0][ LECNT_W-1:0] aux_le_count,
     input logic [    NUM_COINC-1:0]               aux_coinc,
     input logic [      LECNT_W-1:0]               aux_oot_count,
-    input logic [AUX_CHECK_NUM-1:0]               aux_check
+    input logic [AUX_CHECK_NUM-1:0]               aux_check,
+    input logic                                   bkg_valid,
+    input logic [   NUM_GROUPS-1:0][HITCNT_W-1:0] bkg_oot,
+    input logic [   NUM_GROUPS-1:0]               bkg_check
 );
 
   // INPUT RATE
@@ -70,5 +73,27 @@ module ulm_group_reduce_checker
         le_total,
         aux_oot_count
     );
+
+  // OUT-OF-TIME COUNTS
+  logic [NUM_GROUPS-1:0] bkg_parity;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) bkg_parity[g] = ^bkg_oot[g];
+  end
+
+  a_bkg_with_out :
+  assert property (@(posedge clk) disable iff (!rst_n) bkg_valid == out_valid)
+  else $error("out-of-time counts not valid with the group counts");
+
+  a_bkg_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) bkg_valid |-> (bkg_check == bkg_parity))
+  else $error("out-of-time check bits %b, counts give %b", bkg_check, bkg_parity);
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_bkg
+    a_bkg_range :
+    assert property (@(posedge clk) disable iff (!rst_n) bkg_valid |->
+        (bkg_oot[g] <= HITCNT_W'(PORT_CHANNELS)))
+    else $error("group %0d out-of-time count %0d out of range", g, bkg_oot[g]);
+  end
 
 endmodule

@@ -10,6 +10,7 @@ module ulm_group_reduce_equiv
   ulm_pdat_if in ();
   ulm_grp_if out ();
   ulm_aux_if aux ();
+  ulm_bkg_if bkg ();
 
   ulm_group_reduce dut (
       .clk  (clk),
@@ -17,7 +18,8 @@ module ulm_group_reduce_equiv
       .cfg  (cfg),
       .in   (in),
       .out  (out),
-      .aux  (aux)
+      .aux  (aux),
+      .bkg  (bkg)
   );
 
 endmodule

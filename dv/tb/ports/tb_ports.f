@@ -4,6 +4,7 @@ rtl/common/ulm_cfg_if.sv
 rtl/common/ulm_pdat_if.sv
 rtl/common/ulm_grp_if.sv
 rtl/common/ulm_aux_if.sv
+rtl/common/ulm_bkg_if.sv
 rtl/common/ulm_err_if.sv
 rtl/common/ulm_bist_if.sv
 rtl/common/ulm_vote3.sv

@@ -7,7 +7,7 @@ module tb_ports;
   localparam int ORBITS = 9;
   localparam int CROSSINGS = ORBIT * ORBITS;
   localparam int PDAT_LATENCY = 5;  // cycles from xing to pdat.valid
-  localparam int GRP_LATENCY = 7;  // cycles from xing to grp.valid
+  localparam int GRP_LATENCY = 7;  // cycles from xing to grp.valid and bkg.valid
   localparam int AUX_LATENCY = 8;  // cycles from xing to aux.valid
   localparam int CONFIG_CROSSINGS = 25;  // crossings between changes of the auxiliary settings
 
@@ -34,6 +34,7 @@ module tb_ports;
   ulm_pdat_if pdat ();
   ulm_grp_if grp ();
   ulm_aux_if aux_bus ();
+  ulm_bkg_if bkg_bus ();
   ulm_err_if err_prx ();
   ulm_bist_if #(.NUM_RAMS(NUM_PORTS)) bist ();
 
@@ -60,7 +61,8 @@ module tb_ports;
       .cfg  (cfg_bus),
       .in   (pdat),
       .out  (grp),
-      .aux  (aux_bus)
+      .aux  (aux_bus),
+      .bkg  (bkg_bus)
   );
 
   // STIMULUS RECORD
@@ -90,6 +92,7 @@ module tb_ports;
 
   typedef struct {
     logic [NUM_GROUPS-1:0][HITCNT_W-1:0] hits;
+    logic [NUM_GROUPS-1:0][HITCNT_W-1:0] oot;
     logic [NUM_PORTS-1:0] port_err;
     ulm_ctx_t ctx;
     int xing_cycle;
@@ -125,6 +128,11 @@ module tb_ports;
   int pair_kind_seen[3] = '{default: 0};  // one group twice, two groups of a port, two ports
   int scanned_err_seen = 0;
 
+  // out-of-time group count coverage
+  int group_oot_seen = 0;
+  int group_oot_shared_seen = 0;  // a channel counted in two groups of its port
+  int group_oot_err_seen = 0;     // a port in error with out-of-time edges in its data
+
   function automatic logic [NUM_BINS-1:0] bins_of(input logic [PORT_HIT_W-1:0] hits, input int ch);
     return hits[ch*NUM_BINS+:NUM_BINS];
   endfunction
@@ -137,6 +145,7 @@ module tb_ports;
     ulm_ctx_t x;
     logic [NUM_PORTS-1:0] parity_bad;
     logic [NUM_PORTS-1:0] tag_bad;
+    logic [NUM_PORTS-1:0] sent_oot;  // the word sent has an edge at bin 1..7 in the window
     x = crossing_ctx[c];
     p.ctx = x;
     p.xing_cycle = xing_cycle;
@@ -151,10 +160,18 @@ module tb_ports;
       port_word_t w;
       d = delay_at[port][c];
       refilled = (c - changed_at[port]) >= d;
+      sent_oot[port] = 1'b0;
       if (refilled) begin
         w = sent[port][c-d];
         parity_bad[port] = ^{w.hits, w.tag, w.parity};
         tag_bad[port] = w.tag != x.bunch;
+        for (int ch = 0; ch < PORT_CHANNELS; ch++) begin
+          for (int k = 1; k < NUM_BINS; k++) begin
+            if (w.hits[ch*NUM_BINS+k] && !w.hits[ch*NUM_BINS+k-1] &&
+                (k >= cfg_bus.cfg.oot_first[port]) && (k <= cfg_bus.cfg.oot_last[port]))
+              sent_oot[port] = 1'b1;
+          end
+        end
       end
       rejoin  = refilled && !parity_bad[port] && !tag_bad[port] && (x.bunch == 0);
       was_err = model_err[port] || (changed_at[port] == c);
@@ -199,6 +216,7 @@ module tb_ports;
     a.pair_b = cfg_bus.cfg.coinc_b;
     for (int port = 0; port < NUM_PORTS; port++) begin
       logic [PORT_CHANNELS-1:0] hit;
+      logic [PORT_CHANNELS-1:0] oot;
       if (p.port_err[port] && cfg_bus.cfg.le_scan_ports[port]) scanned_err_seen++;
       for (int ch = 0; ch < PORT_CHANNELS; ch++) begin
         logic [NUM_BINS-1:0] channel_bins;
@@ -206,6 +224,7 @@ module tb_ports;
         int first;
         logic out_of_time;
         channel_bins = bins_of(p.hits[port], ch);
+        oot[ch] = 1'b0;
         previous = model_last_bin[port][ch];
         if (p.edge_clear[port] || (x.restart && (x.bunch == 0))) previous = 1'b0;
         hit[ch] = 1'b0;
@@ -229,6 +248,7 @@ module tb_ports;
         if (out_of_time) begin
           a.oot_count++;
           a.port_oot_count[port]++;
+          oot[ch] = 1'b1;
         end
         model_last_bin[port][ch] = channel_bins[NUM_BINS-1];
       end
@@ -240,6 +260,16 @@ module tb_ports;
         end
         g.hits[GROUPS_PER_PORT*port+j] = HITCNT_W'(count);
         hits_seen += count;
+      end
+      // A port in error counts no out-of-time edge, whatever its data holds.
+      if (p.port_err[port] && sent_oot[port]) group_oot_err_seen++;
+      for (int j = 0; j < GROUPS_PER_PORT; j++) begin
+        logic [PORT_CHANNELS-1:0] counted;
+        counted = p.port_err[port] ? '0 : (oot & cfg_bus.cfg.group_mask[GROUPS_PER_PORT*port+j]);
+        g.oot[GROUPS_PER_PORT*port+j] = HITCNT_W'($countones(counted));
+        if (counted != '0) group_oot_seen++;
+        if ((j > 0) && ((counted & oot & cfg_bus.cfg.group_mask[GROUPS_PER_PORT*port+j-1]) != '0))
+          group_oot_shared_seen++;
       end
     end
     grp_expect.push_back(g);
@@ -325,7 +355,10 @@ module tb_ports;
   task automatic model_reducer_fail(input int c, input int port);
     ulm_ctx_t x;
     x = crossing_ctx[c];
-    for (int j = 0; j < GROUPS_PER_PORT; j++) grp_expect[$].hits[GROUPS_PER_PORT*port+j] = '0;
+    for (int j = 0; j < GROUPS_PER_PORT; j++) begin
+      grp_expect[$].hits[GROUPS_PER_PORT*port+j] = '0;
+      grp_expect[$].oot[GROUPS_PER_PORT*port+j]  = '0;
+    end
     grp_expect[$].port_err[port] = 1'b1;
     for (int k = 0; k < NUM_BINS; k++) begin
       aux_expect[$].le_count[k] -= aux_expect[$].port_le_count[port][k];
@@ -464,7 +497,18 @@ module tb_ports;
           fail($sformatf("group data after %0d cycles", cycles - g.xing_cycle));
         if (grp.ctx != g.ctx) fail("group context differs");
         if (grp.port_err !== g.port_err) fail("group port_err differs");
+        if (bkg_bus.valid !== 1'b1) fail("no out-of-time counts with the group counts");
+        if (bkg_bus.ctx != g.ctx) fail("out-of-time count context differs");
         for (int i = 0; i < NUM_GROUPS; i++) begin
+          if ((bkg_bus.oot[i] !== g.oot[i]) || (bkg_bus.check[i] !== ^g.oot[i]))
+            fail($sformatf(
+                 "bunch %0d group %0d out-of-time count %0d check %b, expected %0d",
+                 g.ctx.bunch,
+                 i,
+                 bkg_bus.oot[i],
+                 bkg_bus.check[i],
+                 g.oot[i]
+                 ));
           if ((grp.hits[i] !== g.hits[i]) || (grp.zero[i] !== (g.hits[i] == 0))) begin
             fail($sformatf(
                  "bunch %0d group %0d count %0d zero %0d, expected %0d",
@@ -478,6 +522,7 @@ module tb_ports;
         end
       end
     end
+    if (rst_n && bkg_bus.valid && !grp.valid) fail("out-of-time counts without group counts");
     if (rst_n && aux_bus.valid) begin
       aux_t a;
       logic [AUX_CHECK_NUM-1:0] parity;
@@ -673,6 +718,13 @@ module tb_ports;
     for (int kind = 0; kind < 3; kind++)
     if (pair_kind_seen[kind] == 0) fail($sformatf("no pair of kind %0d", kind));
     if (scanned_err_seen == 0) fail("no scanned port in error");
+    if ((group_oot_seen == 0) || (group_oot_shared_seen == 0) || (group_oot_err_seen == 0))
+      fail($sformatf(
+           "out-of-time group counts: %0d non-zero, %0d with a shared channel, %0d ports in error",
+           group_oot_seen,
+           group_oot_shared_seen,
+           group_oot_err_seen
+           ));
     if (strikes_done != strikes.size())
       fail($sformatf("%0d of %0d reducer strikes made", strikes_done, strikes.size()));
     if ((partial_bin_struck[0] == 0) || (partial_bin_struck[1] == 0) || (partial_bin_struck[2] == 0))
@@ -693,6 +745,8 @@ module tb_ports;
     $display("auxiliary: %0d scanned port-crossings in error, coincidences set %0d %0d %0d %0d",
              scanned_err_seen, coinc_set_seen[0], coinc_set_seen[1], coinc_set_seen[2],
              coinc_set_seen[3]);
+    $display("out of time: %0d non-zero group counts, %0d with a shared channel, %0d ports in error",
+             group_oot_seen, group_oot_shared_seen, group_oot_err_seen);
     if (errors == 0) $display("RESULT: PASS tb_ports");
     else $display("RESULT: FAIL tb_ports (%0d errors)", errors);
     $finish;
