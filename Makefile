@@ -75,7 +75,7 @@ test-sim:
 	  --sim '$(SIM_RUN)' --seconds dv/test_seconds.tsv
 
 # The testbenches that hold the concurrent assertions of the formal properties, on the simulator.
-SVA_TESTS := tb_hist_acc_formal,tb_seq_restart_formal,tb_cmd_rx_flip,tb_aux_hist_formal
+SVA_TESTS := tb_hist_acc_formal,tb_seq_restart_formal,tb_cmd_rx_flip,tb_aux_hist_formal,tb_bkg_count_formal
 
 formal-sim:
 	python3 dv/run_tests.py --list dv/tests.list --build $(BUILD)/formal-sim --jobs $(JOBS) \
@@ -112,11 +112,14 @@ coverage: $(COV_STAMP)
 # Every task of the command decoder proof. For the accumulator the check-bit lemma, the unbounded
 # read-and-restart proof in its control and data tasks, and the same properties bounded at 24 cycles
 # with every assertion at once. For the sequencer the unbounded proof that every restart orbit is one
-# sweep of the bunches, once with bc_offset a multiple of the orbit length and once with any offset. A
+# sweep of the bunches, once with bc_offset a multiple of the orbit length and once with any offset. For
+# the background counters the unbounded proof of one watched group's hand-over, in a control task and
+# four data tasks of a quarter of the groups each. A
 # task passes only on a PASS status, so a failed, undecided or missing result fails.
 FORMAL_JOBS ?= $(JOBS)
 FORMAL_PROOFS := dv/formal/cmd_rx/cmd_rx.sby dv/formal/hist_acc/hist_acc.sby:ecc,control,data,bmc \
-  dv/formal/hist_acc/seq_restart.sby:prove_zero,prove_any dv/formal/aux_hist/aux_hist.sby:ecc,prove
+  dv/formal/hist_acc/seq_restart.sby:prove_zero,prove_any dv/formal/aux_hist/aux_hist.sby:ecc,prove \
+  dv/formal/bkg_count/bkg_count.sby:control,data0,data1,data2,data3
 
 formal:
 	python3 dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) $(FORMAL_PROOFS)
@@ -130,7 +133,7 @@ formal:
 # Verilator. UPSET_OPTIONS passes more options to the runner, for example --until 10:35 to start no run
 # that would end after that UTC time. upset-collect adds up the logs again, and UPSET_COLLECT=--every-log
 # takes every log in the build folder, for example after a second call that ran further seeds.
-# The defaults are the release campaign: 11 runs of 20 strikes in each of the 11 units, 2,420 strikes.
+# The defaults are the release campaign: 11 runs of 20 strikes in each of the 12 units, 2,640 strikes.
 # The runs start seed by seed over all units, so a stop time cuts every unit alike.
 UPSET_SEEDS   ?= 11
 UPSET_STRIKES ?= 20

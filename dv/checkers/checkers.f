@@ -28,3 +28,5 @@ rtl/aux_hist/ulm_aux_hist_checker.sv
 dv/checkers/ulm_aux_hist_bind.sv
 rtl/aux_hist/ulm_aux_claim_checker.sv
 dv/checkers/ulm_aux_claim_bind.sv
+rtl/bkg_count/ulm_bkg_count_checker.sv
+dv/checkers/ulm_bkg_count_bind.sv
