@@ -44,7 +44,7 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 # same holds for the two compared copies of the mu unit's front end and bunch path, its integral
 # output check register, the afterglow unit's second pedestal sum and the formatter's second
 # registers.
-set units {ulm_cmd_rx ulm_regfile ulm_orbit_seq ulm_port_rx ulm_group_reduce ulm_hist_acc ulm_aux_hist ulm_mu
+set units {ulm_cmd_rx ulm_regfile ulm_orbit_seq ulm_port_rx ulm_group_reduce ulm_hist_acc ulm_aux_hist ulm_bkg_count ulm_mu
            ulm_afterglow ulm_formatter ulm_err_mgr}
 set copy_modules {ulm_tmr_copy ulm_mu_front ulm_mu_bunch ulm_mu_check_reg ulm_afterglow_pedestal_copy
                   ulm_fmt_copy_reg}
