@@ -15,8 +15,8 @@ import subprocess
 import sys
 import tempfile
 
-UNITS = ["u_cmd_rx", "u_orbit_seq", "u_regfile", "u_port_rx", "u_group_reduce", "u_hist_acc", "u_aux_hist", "u_mu",
-         "u_afterglow", "u_formatter", "u_err_mgr"]
+UNITS = ["u_cmd_rx", "u_orbit_seq", "u_regfile", "u_port_rx", "u_group_reduce", "u_hist_acc", "u_aux_hist",
+         "u_bkg_count", "u_mu", "u_afterglow", "u_formatter", "u_err_mgr"]
 
 # Flip-flop classes
 FF = "ff"          # a register of the logic

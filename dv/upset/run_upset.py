@@ -15,8 +15,8 @@ sys.path.insert(0, os.path.join(os.path.dirname(__file__), ".."))
 import run_tests  # noqa: E402
 
 OUTCOMES = ["none", "flagged", "silent", "later", "hang"]
-UNITS = ["u_cmd_rx", "u_orbit_seq", "u_regfile", "u_port_rx", "u_group_reduce", "u_hist_acc", "u_aux_hist", "u_mu",
-         "u_afterglow", "u_formatter", "u_err_mgr"]
+UNITS = ["u_cmd_rx", "u_orbit_seq", "u_regfile", "u_port_rx", "u_group_reduce", "u_hist_acc", "u_aux_hist",
+         "u_bkg_count", "u_mu", "u_afterglow", "u_formatter", "u_err_mgr"]
 FILELIST = "dv/top/tb_top.f"
 CONTROL = "dv/top/tb_top.vlt"
 # The campaign uses no other fault hook, and without them the simulator runs about twice as fast

@@ -439,9 +439,10 @@
       $error("test settings could not be randomized");
       return;
     end
-    // The auxiliary section is always on, so its flip-flops and RAMs take part in every strike
+    // Both sections are always on, so their flip-flops and RAMs take part in every strike
     cfg.randomize_aux();
     cfg.sec_aux = 1;
+    cfg.sec_bkg = 1;
     stall_permille = $urandom_range(0, 900);
     env.sink.stall_permille = stall_permille;
     env.sink.long_stall_permille = 1;
