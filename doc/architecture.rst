@@ -31,22 +31,26 @@ Units
    * - ``ulm_group_reduce``
      - Leading-edge detection, bin windows, 32 group masks, hit counts and zero flags, checks of the
        port word, held bin 7 and edge terms. First-edge bin counts, pair coincidences and out-of-time
-       counts for the auxiliary histogram.
+       counts for the auxiliary histogram, and out-of-time counts per group for the background
+       counters.
    * - ``ulm_hist_acc``
      - Four histogram banks with SECDED, read-modify-write pipelines with count and word checks,
        triplicated crossing control, read-and-restart, poison.
    * - ``ulm_aux_hist``
      - One 256-bit word per bunch in three SECDED codewords (leading-edge bins, coincidence and
        out-of-time counts), read-modify-write with the histogram's restart, poison and check rules.
+   * - ``ulm_bkg_count``
+     - Two banks of 32 out-of-time sums with parity, one per nibble tag parity, the hand-over of the
+       ended bank to the formatter in the restart orbit, triplicated control.
    * - ``ulm_mu``
      - Three log pipelines, gains, plausibility, reciprocal averaging, integrals, median and stray mask.
        The front end and the bunch path are built twice and compared.
    * - ``ulm_afterglow``
      - Four MAC lanes, 128-entry history window, per-lane coefficient rotators, pedestal divider.
    * - ``ulm_formatter``
-     - Two record slots with their header fields, integrals, untrusted bitmaps and auxiliary RAMs, slot
-       guard and progress bound, header and trailer, auxiliary section decode, CRC-32, AXI4-Stream
-       master.
+     - Two record slots with their header fields, integrals, untrusted bitmaps, background sums and
+       auxiliary RAMs, slot guard and progress bound, header and trailer, auxiliary section decode,
+       CRC-32, AXI4-Stream master.
    * - ``ulm_regfile``
      - Triplicated configuration with refresh, coefficient store in three copies with scrubber,
        status and counters.

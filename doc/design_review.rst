@@ -490,6 +490,19 @@ test or run covers says so.
        running never reaches the maximum. The sender decodes the slot's codewords again and gives the
        same status.
      - ``aux_double_error_restart_and_normal``, ``tb_aux_hist``, ``tb_formatter``
+   * - LR-6
+     - Fetching one filling word every 32 crossings to split the background by bunch class fails at the
+       orbit wrap when L is not a multiple of 32 and after a BCR jump, so bunches of a clean later
+       nibble are classed from the wrong word. A background bank can also be reopened one orbit after
+       its nibble ends, by a scan step or a soft reset.
+     - moderate
+     - There is no filling fetch. The auxiliary word carries a per-bunch out-of-time count, from which
+       the back end takes any bunch class, and ``ulm_bkg_count`` keeps only per-group sums. The ended
+       bank is handed over and cleared in the first 32 crossings of the restart orbit, which the
+       shortest orbit (80 crossings) always holds, and an abandoned bank is cleared there.
+     - ``bkg_orbit3564_n4`` (L = 3564 in the 4096-slot build), ``bkg_bcr_jump_marked``,
+       ``bkg_scan_step_after_restart``, ``bkg_soft_reset_in_traffic``, ``bkg_run_stop_mid_nibble``,
+       ``bkg_records_exact``, ``tb_bkg_count`` and the hand-over proof (``bkg_count.sby``)
    * - LR-7
      - The error map had 10 spare bits, too few for the auxiliary counts and first position. COINC_PAIR
        needs 40 bits, and the slot auxiliary RAM at 256 slots is one macro, not two.

@@ -253,6 +253,12 @@ The last run of ``make mutants`` with two jobs passed and took 906 s, with 943 p
 over its rows. Every simulated mutant was killed, in 0.8 to 15 processor seconds each. The proofs
 took 5 (M13), 20 (M18), 21 (M19), 16 (M26), 18 (M27), 524 (M31) and 132 (M33) processor seconds.
 
+The background counters' rows M46 to M49 were drawn with seed 20 and run alone through the runner
+on this RTL (``run_mutants.py --only``). M46, M48 and M49 were killed by ``tb_bkg_count`` in 2 to 3
+processor seconds. M47 starts the search for the lowest failing group two places above the last
+group, where the failure flags do not exist, and the matched proof on ``ulm_bkg_count_equiv`` showed
+it equivalent in 694 processor seconds.
+
 A row stopped by the time limit is printed with the processor time of the processes that had
 ended, because the killed solver is never waited for.
 
@@ -370,6 +376,19 @@ alone. ``aux_hist.sby ecc`` proves that a word written with its own check bits d
 unbounded), and ``aux_hist.sby prove`` proves the harness by induction at depth 2 with the stand-in
 code. Its simulator twin is ``tb_aux_hist_formal``. Like the accumulator's, the harness drives no
 injected bit error, which ``tb_aux_hist`` and the top-level tests cover.
+
+The background counters have a harness in ``dv/formal/bkg_count`` that watches one group, picked
+by the solver, and keeps a shadow sum of its counts over each nibble. It proves that every ended
+nibble that was not abandoned hands its bank over exactly once per group, with the shadow sum, its
+parity and the ended nibble's tag, that an abandoned bank is only cleared, and that a bank reads 0
+after its hand-over. ``bkg_count.sby control`` proves the tag tracking and hand-over control without
+any value assertion, and ``data0`` to ``data3`` prove the sums for a quarter of the groups each with
+the control invariants assumed, all by induction at depth 1. One task for every group took 6.5
+processor minutes, the five tasks together 271 s. Nibbles in the harness last at least 33 crossings,
+and it drives no soft reset, section switch or injected bit error, which ``tb_bkg_count`` and the
+top-level tests cover. Its simulator twin is ``tb_bkg_count_formal``. On copies of the RTL, a sum
+that does not saturate, a bank that is not cleared and a sum sent after a discard restart each failed
+the proof.
 
 Planted faults were tried on copies of the RTL, with the harness before jumps and longer nibbles
 were added to its stream: a restart write that keeps the old counts fails the data task and the
