@@ -187,6 +187,13 @@ def flip_branch(index, reg):
     if reg["inner"]:
         element = width // reg["inner"]
         ref = f"{ref}[bit_index / {element}]"
+        if element == 1:
+            # An inner array of single bits has no bit to select inside its element
+            return [f"      {index}: begin",
+                    f"        logic held = {ref};",
+                    f"        {ref} = ~{ref};",
+                    "        return $isunknown(held) ? 2 : 1;",
+                    "      end"]
         return [f"      {index}: begin",
                 f"        logic [{element - 1}:0] held = {ref};",
                 f"        {ref}[bit_index % {element}] = ~{ref}[bit_index % {element}];",

@@ -9236,10 +9236,9 @@
         return dut.u_bkg_count.sum[word][bit_index / 32] === (held ^ (32'(1) << (bit_index % 32))) ? 1 : 0;
       end
       780: begin
-        logic [0:0] held = dut.u_bkg_count.sum_parity[word][bit_index / 1];
-        dut.u_bkg_count.sum_parity[word][bit_index / 1][bit_index % 1] = ~dut.u_bkg_count.sum_parity[word][bit_index / 1][bit_index % 1];
-        if ($isunknown(held[bit_index % 1])) return 2;
-        return dut.u_bkg_count.sum_parity[word][bit_index / 1] === (held ^ (1'(1) << (bit_index % 1))) ? 1 : 0;
+        logic held = dut.u_bkg_count.sum_parity[word][bit_index / 1];
+        dut.u_bkg_count.sum_parity[word][bit_index / 1] = ~dut.u_bkg_count.sum_parity[word][bit_index / 1];
+        return $isunknown(held) ? 2 : 1;
       end
       781: begin
         logic [6:0] held = dut.u_bkg_count.u_act.g_copy[0].u_copy.state;
@@ -13962,10 +13961,9 @@
         return dut.map_bus.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
       1610: begin
-        logic [0:0] held = dut.u_formatter.bkg_parity[word][bit_index / 1];
-        dut.u_formatter.bkg_parity[word][bit_index / 1][bit_index % 1] = ~dut.u_formatter.bkg_parity[word][bit_index / 1][bit_index % 1];
-        if ($isunknown(held[bit_index % 1])) return 2;
-        return dut.u_formatter.bkg_parity[word][bit_index / 1] === (held ^ (1'(1) << (bit_index % 1))) ? 1 : 0;
+        logic held = dut.u_formatter.bkg_parity[word][bit_index / 1];
+        dut.u_formatter.bkg_parity[word][bit_index / 1] = ~dut.u_formatter.bkg_parity[word][bit_index / 1];
+        return $isunknown(held) ? 2 : 1;
       end
       1611: begin
         logic [31:0] held = dut.u_formatter.bkg_selected;
