@@ -147,6 +147,8 @@ class ulm_upset_check;
     int unsigned trailer = trailer_first(length, rec.words[0][0], rec.words[0][1]);
     bit aux_flagged = 0;
     bit bkg_parity;
+    bit [7:0] new_ports;
+    bit port_flagged = 0;
     bit [31:0] got_map[REC_MAP_WORDS];
     bit [31:0] want_map[REC_MAP_WORDS];
     bit header_parity, integral_parity, slot_dbe, ag_parity, all_invalid, map_parity, all_suspect;
@@ -183,6 +185,7 @@ class ulm_upset_check;
     header_parity = got[trailer+1][30];
     integral_parity = got[trailer+1][29];
     bkg_parity = got[trailer+1][28];
+    new_ports = got[7][31:24] & ~rec.words[7][31:24];
     slot_dbe = got[13][31:16] != 0;
     ag_parity = got[14][12];
     all_invalid = got[7][10];
@@ -247,12 +250,22 @@ class ulm_upset_check;
         if (got[i] == INT_POISON) integral_poison = 1;
         else if (!got[4][group]) invalid_group = 1;
       end else if (i < int'(first_aux + REC_AUX_WORDS * length) && rec.words[0][0]) begin
-        // A status other than ECC_OK flags every word of that bunch's section
+        // A status other than ECC_OK flags every word of that bunch's section. A port that the
+        // map newly names lost the hits of its crossings in error, which the bins sum over all ports.
         covered = aux_status(got, length, (i - first_aux) / REC_AUX_WORDS) != ECC_OK;
         if (covered) aux_flagged = 1;
+        else if (new_ports != 0) begin
+          covered = 1;
+          port_flagged = 1;
+        end
       end else if (i >= int'(first_bkg) && i < int'(trailer)) begin
-        // A sum that failed parity is sent as BKG_POISON, flagged in the map or in trailer 1
+        // A sum that failed parity is sent as BKG_POISON, flagged in the map or in trailer 1. The
+        // sum of a group whose port the map newly names lost that port's crossings in error.
         covered = got[i] == BKG_POISON && (map_parity || bkg_parity);
+        if (!covered && new_ports[(i - first_bkg) / TB_GROUPS_PER_PORT]) begin
+          covered = 1;
+          port_flagged = 1;
+        end
       end else if (i == int'(trailer)) begin
         covered = got[i][31:16] >= rec.words[i][31:16] && got[i][15:0] >= rec.words[i][15:0];
       end else begin
@@ -287,6 +300,7 @@ class ulm_upset_check;
     if (invalid_group) flags = {flags, " integral_of_invalid_group"};
     if (aux_flagged) flags = {flags, " aux_status"};
     if (bkg_parity) flags = {flags, " bkg_parity"};
+    if (port_flagged) flags = {flags, " port_flags"};
     why = flags.len() > 0 ? flags.substr(1, flags.len() - 1) : "flags";
     return FLAGGED;
   endfunction
