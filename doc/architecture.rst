@@ -79,6 +79,9 @@ pulses.
 - The auxiliary histogram takes the same active crossing as the accumulator. It reads in phase 3,
   decodes in 4, adds in 5 and writes in 7. A restart word leaves in phase 5, three cycles after the
   mu unit's slot claim of the same crossing (phase 2), so the formatter always knows the slot first.
+- The background counters take the same active crossing too. They add the 32 counts in phase 2, and in
+  each of the 32 crossings of a hand-over they read and clear one sum of the other bank in phase 5. The
+  sum reaches the formatter in phase 6, after the claim.
 
 Memories
 --------
@@ -319,7 +322,7 @@ Budgets
      - 348,802 cycles (``aux_latency_k128_full_orbit``)
      - 400,000
    * - Record at 90% sink stall, every section on
-     - about 371,000 cycles (37,077 words)
+     - about 371,300 cycles (37,109 words)
      - 256 x L x 12 cycles per nibble
    * - Slot held at n = 4, L = 4096, K = 128, 90% sink stall, every section on
      - about 683,000 cycles (readout, correction, about 371,500 of sending)
@@ -332,4 +335,4 @@ Every use in the table is computed from the schedule, except the latency to the 
 ``aux_latency_k128_full_orbit`` measured on the simulator. ``scan_n4_stall_90_full_orbit`` runs the
 n = 4 case and drops no nibble, but it does not measure how long a slot is held. The latency splits into readout (49,152
 cycles), correction (2 x 4096 x 32 = 262,144), port delay up to 756, reloads and pedestal divide about
-200, and a record of 37,077 words with the auxiliary section (4309 without it).
+200, and a record of 37,109 words with both sections (4309 with neither).

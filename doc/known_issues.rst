@@ -11,9 +11,21 @@ Each line is an open point and its reason. Figures name the make target that mea
 - ``make netlist`` was not run on the final RTL, because its flip test took 96 minutes. Its reset and
   record tests last ran on the RTL before the coefficient scrubber's triplication, and its flip test
   on the scan mode release's final RTL.
-- The upset campaign (``make upset``) was not run on this landing's RTL changes (the sender's
-  auxiliary read flag, the reducer's per-port parity, the step count and the CORRECT bound), only
-  their directed upset rows and 40 strikes on the reducer.
+- The upset campaign (``make upset``) was not run on the background counters, whose registers are
+  in its table, nor on the earlier changes (the sender's auxiliary read flag, the reducer's per-port
+  parity, the step count and the CORRECT bound). The CI rows ``upset_campaign_31`` to ``33`` strike
+  with both sections on.
+- The latency and 90% stall rows with both sections on (``aux_latency_k128_full_orbit``,
+  ``aux_stall_90_full_orbit``, ``scan_n4_stall_90_full_orbit``) were started on the background
+  counters' RTL but had not finished when this landing was made. The README's figures for them are
+  from the RTL before the background counters, with the auxiliary section alone. Their CI counterpart
+  ``scan_n4_orbit80_all_sections`` runs with both sections and passes.
+- ``.ci/run`` was not timed on two cores after the background counters joined. The last two-core
+  run took 48.0 minutes, before the new rows, proof and mutants.
+- The upset judge takes a port that the struck record's map newly names as covering the auxiliary
+  and background words that differ, because such a port lost the hits of its crossings in error. A
+  flip of the port receiver's masked word in ``upset_campaign_33`` showed that the judge had lacked
+  this rule. The campaign was not rerun with it.
 - ``make soak`` has not been run as a whole on this RTL, because it takes several hours on Verilator.
   Its rows were run one at a time through the runner, and the README's results table names the RTL of
   each figure.
@@ -49,6 +61,14 @@ Each line is an open point and its reason. Figures name the make target that mea
   accumulator's data task runs with a stand-in for the check-bit code, because the unbounded proof did
   not finish otherwise. Its harness drives no run stop, nibble start, soft reset, self-test or injected
   bit error.
+- The background counters' proof harness keeps every nibble at least 33 crossings long and drives no
+  soft reset, section switch or injected bit error. ``tb_bkg_count`` and the ``bkg_*`` top-level tests
+  cover those.
+- The top-level tests check a failing background sum through the map's ``parity`` bit, the
+  ``EV_PARITY`` counter and the sum sent as ``BKG_POISON``, because the event's ``a`` field does not
+  reach the ports. ``tb_bkg_count`` and ``tb_formatter`` check the unit, field and group. A slot sum
+  that never arrived is sent as ``BKG_POISON`` only in ``tb_formatter``, because no single flip at the
+  top level stops a hand-over.
 - The auxiliary histogram's proof harness drives no injected bit error, and its unit testbench never
   gives a double-bit flag that disagrees with the stored status, because neither was written yet.
 - The command decoder proof leaves out a flip inside the idle guard that follows a hardware reset,
