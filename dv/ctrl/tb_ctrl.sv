@@ -505,7 +505,7 @@ module tb_ctrl;
       RegStray: return 32'h003F0FFF;
       RegPortDelay0, RegPortDelay0 + 1: return 32'h3F3F3F3F;
       RegLeWindow0, RegLeWindow0 + 1: return 32'h3F3F3F3F;
-      RegRecordSections: return 32'h1;
+      RegRecordSections: return 32'h3;
       RegLeScanPorts: return 32'hFF;
       RegCoincPair0, RegCoincPair0 + 1: return 32'h1F1F1F1F;
       RegOotWindow0, RegOotWindow0 + 1: return 32'h3F3F3F3F;
