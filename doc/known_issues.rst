@@ -20,8 +20,13 @@ Each line is an open point and its reason. Figures name the make target that mea
   counters' RTL but had not finished when this landing was made. The README's figures for them are
   from the RTL before the background counters, with the auxiliary section alone. Their CI counterpart
   ``scan_n4_orbit80_all_sections`` runs with both sections and passes.
-- ``.ci/run`` was not timed on two cores after the background counters joined. The last two-core
-  run took 48.0 minutes, before the new rows, proof and mutants.
+- CI is over its processor budget since the background counters joined. In ``make ci`` on eight cores
+  the test stage alone took 1,233 s and 163.4 processor minutes (150 allowed for the whole run), and
+  most top-level rows ran about 1.7 times as long as in ``dv/test_seconds.tsv``, also the rows with the
+  section off. The likely cause is the reference model's per-group out-of-time counts, formed in
+  every crossing, which was not profiled. The matched proof of mutant M47 adds 694 processor seconds
+  in one process, so ``make mutants`` lasts at least 12 minutes. ``make formal`` took 270 s and 1,858
+  processor seconds. ``.ci/run`` was not timed on two cores on this RTL (48.0 minutes before).
 - The upset judge takes a port that the struck record's map newly names as covering the auxiliary
   and background words that differ, because such a port lost the hits of its crossings in error. A
   flip of the port receiver's masked word in ``upset_campaign_33`` showed that the judge had lacked
