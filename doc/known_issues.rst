@@ -20,8 +20,9 @@ Each line is an open point and its reason. Figures name the make target that mea
   counters' RTL but had not finished when this landing was made. The README's figures for them are
   from the RTL before the background counters, with the auxiliary section alone. Their CI counterpart
   ``scan_n4_orbit80_all_sections`` runs with both sections and passes.
-- CI is over its processor budget since the background counters joined. In ``make ci`` on eight cores
-  the test stage alone took 1,233 s and 163.4 processor minutes (150 allowed for the whole run), and
+- CI is over its time and processor budgets since the background counters joined. ``.ci/run`` in a
+  clean clone took 2,145 s and 219.7 processor minutes on eight cores (30 minutes and 150 allowed).
+  Its test stage took 1,233 s and 163.4 processor minutes, and
   most top-level rows ran about 1.7 times as long as in ``dv/test_seconds.tsv``, also the rows with the
   section off. The likely cause is the reference model's per-group out-of-time counts, formed in
   every crossing, which was not profiled. The matched proof of mutant M47 adds 694 processor seconds
