@@ -139,7 +139,9 @@ def locate(lines, row, commit):
 
 def design_script(root, files, top, name):
     """Yosys commands that read one tree, open a wrapper's interfaces and name the module."""
-    sources = " ".join(os.path.join(root, file) for file in files)
+    # A word that starts with a dash is an option of the front end, passed as it stands.
+    sources = " ".join(file if file.startswith("-") else os.path.join(root, file)
+                       for file in files)
     commands = [
         f"read_slang {PROOF_DEFINES} {sources} --top {top}",
         f"hierarchy -check -top {top}",
