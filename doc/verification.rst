@@ -230,7 +230,8 @@ A mutant listed in ``dv/mutants/proofs.tsv`` is proved equivalent instead, with 
 eight slots. The ``matched`` method pairs the registers of the two copies by name and proves them
 equal by induction. The ``miter`` method proves a miter of the two copies, both started with every
 register at zero, with signal correspondence followed by PDR. A row can name its own top and file
-list. When the top is an ``_equiv`` wrapper, the signals that the unit reads from its interfaces
+list, and a word of that list that begins with a dash is passed to the front end as an option. When
+the top is an ``_equiv`` wrapper, the signals that the unit reads from its interfaces
 become inputs shared by both copies, and the signals it drives are compared.
 
 Two faults of the miter were found while M13 was moved to a smaller harness, and both are fixed:
@@ -252,12 +253,15 @@ mutant that inverts the parity bit written in the same loop fails on that harnes
 The last run of ``make mutants`` with two jobs passed and took 906 s, with 943 processor seconds
 over its rows. Every simulated mutant was killed, in 0.8 to 15 processor seconds each. The proofs
 took 5 (M13), 20 (M18), 21 (M19), 16 (M26), 18 (M27), 524 (M31) and 132 (M33) processor seconds.
+M31 was still proved on the whole afterglow unit in that run. It has a smaller harness since (see
+`M31 and M47 proofs`_).
 
 The background counters' rows M46 to M49 were drawn with seed 20 and run alone through the runner
 on this RTL (``run_mutants.py --only``). M46, M48 and M49 were killed by ``tb_bkg_count`` in 2 to 3
 processor seconds. M47 starts the search for the lowest failing group two places above the last
-group, where the failure flags do not exist, and the matched proof on ``ulm_bkg_count_equiv`` showed
-it equivalent in 694 processor seconds.
+group, where the failure flags do not exist, and the matched proof on the whole unit
+(``ulm_bkg_count_equiv``) showed it equivalent in 694 processor seconds. It is now proved on a
+smaller harness (see `M31 and M47 proofs`_).
 
 A row stopped by the time limit is printed with the processor time of the processes that had
 ended, because the killed solver is never waited for.
@@ -295,6 +299,82 @@ Mutant                                         Expected    Result
 read data selected by ``coef_stage1``          different   counterexample at step 4
 ``coef_stage1`` resets to 1                    equivalent  proved
 ============================================== =========== ================================
+
+M31 and M47 proofs
+~~~~~~~~~~~~~~~~~~
+
+Both proofs read the mutated file in full and replace the submodules below it by stand-ins without
+logic, as for M13. Their wrappers (``ulm_afterglow_core_equiv`` and ``ulm_bkg_count_core_equiv``)
+also compare every input of every stand-in, through hierarchical references into the unit. The
+proof itself therefore shows that the mutated line changes nothing the submodules receive, which is
+what lets the stand-ins cover every behaviour of the real submodules.
+
+- M31 changes the clamp of K in ``ulm_afterglow.sv`` from ``>`` to ``>=``. At K_MAX both clamp to
+  K_MAX, so ``k_start`` is the same function of ``afterglow_k``. The datapath with its lanes, the
+  fetch, the pedestal copy, both dividers and the guard are stand-ins
+  (``dv/mutants/equiv/ulm_afterglow_stand_ins.sv``), and the triplicated registers stay real. The
+  matched method proves it.
+- M47 starts the search for the lowest failing group at NUM_GROUPS + 1. The unit has only
+  ``ulm_tmr_reg`` below it, and its seven triplicated registers are stand-ins
+  (``dv/mutants/equiv/ulm_tmr_reg_stand_in.sv``). The miter method proves it.
+
+Most of the old M47 time was spent before any proof. The front end takes the sums (two banks of 32
+groups) as a memory with 64 write ports. On the harness with register stand-ins, building the miter
+took 257 processor seconds, 128 of them in the write-port priority pass of ``memory -nomap``, and
+the rest of the 310 went to the solver. The row reads the unit with ``--no-implicit-memories``, so
+the sums are plain flip-flops, which is what ``memory_map`` made of them anyway.
+
+The two extra iterations of M47 read ``add_fail`` past its last bit. The front end gives these bits
+as x, and the miter's ``setundef`` takes them as 0, so the proof shows the mutant with them at 0.
+Synthesis may take them as 1 instead. The iterations then write group 1 or 0 to ``add_fail_group``,
+which any failing group overwrites later in the loop, and the event reads ``add_fail_group`` only
+when some group fails. Two variants that force one or both of those bits to 1 were proved as well
+(below).
+
+We measured the harnesses with ``run_mutants.py --only`` on a machine shared with other work (load
+average 15 to 20 on 8 cores). The matched proof of the whole background counters without memory
+inference was stopped unfinished.
+
+=========================================== ===================== ======== ===========
+Harness                                     Memory inference      Method   Processor s
+=========================================== ===================== ======== ===========
+Whole afterglow unit                        yes                   matched  354
+Afterglow stand-ins, inputs compared        yes                   miter    2
+Afterglow stand-ins, inputs compared        yes                   matched  1
+Whole background counters                   yes                   matched  414
+Whole background counters                   yes                   miter    337
+Register stand-ins, inputs compared         yes                   miter    310
+Whole background counters                   no                    miter    68
+Whole background counters                   no                    matched  over 344
+Register stand-ins, inputs compared         no                    matched  294
+Register stand-ins, inputs compared         no                    miter    45
+=========================================== ===================== ======== ===========
+
+On the final tree, ``run_mutants.py --jobs 2 --only M31,M47`` proved M31 in 1.0 and M47 in 43.8
+processor seconds, 43 s in all, against 354 and 414 s on the whole units in the same conditions.
+Because the runner changed, all eight proof rows were run again with ``--only`` and two jobs. Every
+one stayed equivalent, in 4 (M13), 14 (M18), 16 (M19), 13 (M26), 16 (M27), 1 (M31), 97 (M33) and
+48 (M47) processor seconds, 209 s in all. No full ``make mutants`` was run with these harnesses.
+
+The harnesses must still find a real difference. These changes of the mutated lines were run on
+them by hand, with the row's method and, for M31, with the miter as well to get a trace:
+
+=============================================================== ========== ==========================================
+Change                                                          Expected   Result
+=============================================================== ========== ==========================================
+M31: K above K_MAX clamped to K_MAX - 1                         different  8 cells unproven, counterexample at step 1
+M31: K clamped from K_MAX - 1 up (``>= K_MAX - 1``)             different  8 cells unproven, counterexample at step 1
+M31: K clamped only above K_MAX + 1                             different  1 cell unproven, counterexample at step 1
+M31: K clamped above K_MAX - 1 (``> K_MAX - 1``)                equivalent proved
+M47: search starts at NUM_GROUPS - 2                            different  counterexample at step 1
+M47: search goes upwards, so the highest failing group wins     different  counterexample at step 1
+M47: search stops at group 1                                    different  counterexample at step 1
+M47: search starts at NUM_GROUPS + 1, both extra bits read as 1 equivalent proved
+M47: search starts at NUM_GROUPS + 1, only bit 33 read as 1     equivalent proved
+=============================================================== ========== ==========================================
+
+The counterexamples come at the first step because the outputs of the stand-ins are free from the
+start. None of these changes is in the product or in the mutant tables.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
