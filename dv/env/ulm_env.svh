@@ -29,6 +29,7 @@ class ulm_env;
   int unsigned dut_nibble_size;
   bit dut_sec_aux;  // RECORD_SECTIONS bit 0 as the block holds it
   bit dut_sec_bkg;  // RECORD_SECTIONS bit 1
+  bit [31:0] held_value[bit [9:0]];  // masks and coefficient words whose value the block is known to hold
   bit run;
   bit run_enable;  // accepted CONTROL bit 0
   bit pending_ecr;
@@ -219,6 +220,7 @@ class ulm_env;
     model.clear_coefficients();
     for (int p = 0; p < TB_PORTS; p++) refill_done[p] = 0;
     cfg.port_delay_live_reset();
+    held_reset_values();
   endfunction
 
   // ONE CLOCK EDGE
@@ -850,6 +852,7 @@ class ulm_env;
         endcase
       end
       FRAME_WRITE: begin
+        if (frame.chip_id == cfg.chip_id) held_value.delete(frame.addr);
         if (frame.chip_id == cfg.chip_id && !writable(frame.addr)) begin
           bad_accesses++;
           coverage.sample_refusal(RFC_BAD_ADDR, 6);
@@ -981,6 +984,7 @@ class ulm_env;
   function void selftest_finished();
     selftest_running = 0;
     model.clear_coefficients();
+    held_coefficients_cleared();
     for (int p = 0; p < TB_PORTS; p++) begin
       model.port_error[p] = 1;
       refill_done[p] = crossing + 1 + cfg.port_delay_live[p];
@@ -990,6 +994,36 @@ class ulm_env;
   // SETUP FRAMES
   function void push_write(bit [9:0] addr, bit [31:0] data);
     commands.push(ulm_frame::write(cfg.chip_id, addr, data));
+  endfunction
+
+  // HELD VALUES
+  // A configuration write costs about 700 cycles on the command line, and after a hardware reset or a
+  // self-test most coefficient words and masks still hold the value that a test writes. Such a write is
+  // left out until a write frame for the address has been sent or while one waits.
+  function void held_reset_values();
+    held_value.delete();
+    for (int i = 0; i < 4; i++) held_value[REG_CHAN_MASK + 10'(i)] = '1;
+    for (int i = 0; i < 16; i++) held_value[REG_GROUP_MASK + 10'(i)] = (i % 2 == 0) ? 32'h00F0_000F : 32'hF000_0F00;
+    held_coefficients_cleared();
+  endfunction
+
+  function void held_coefficients_cleared();
+    for (int i = 0; i < 64; i++) held_value[REG_COEF_H + 10'(i)] = '0;
+    for (int i = 0; i < 16; i++) held_value[REG_COEF_GAIN + 10'(i)] = '0;
+    for (int i = 0; i < TB_NUM_SLOTS / 32; i++) held_value[REG_COEF_FILL + 10'(i)] = '0;
+  endfunction
+
+  function bit write_pending(bit [9:0] addr);
+    if (commands.current != null && commands.current.kind == FRAME_WRITE && commands.current.addr == addr) return 1;
+    foreach (commands.pending[i]) begin
+      if (commands.pending[i].kind == FRAME_WRITE && commands.pending[i].addr == addr) return 1;
+    end
+    return 0;
+  endfunction
+
+  function void push_config_write(bit [9:0] addr, bit [31:0] data);
+    if (held_value.exists(addr) && held_value[addr] == data && !write_pending(addr)) return;
+    push_write(addr, data);
   endfunction
 
   function void push_config(bit coefficients = 1);
@@ -1008,8 +1042,8 @@ class ulm_env;
       push_write(REG_LE_WINDOW + i, word);
     end
     if (!cfg.aux_at_reset() || dut_sec_aux || dut_sec_bkg) push_aux_config();
-    for (int i = 0; i < 4; i++) push_write(REG_CHAN_MASK + i, {cfg.chan_mask[2*i+1], cfg.chan_mask[2*i]});
-    for (int i = 0; i < 16; i++) push_write(REG_GROUP_MASK + i, {cfg.group_mask[2*i+1], cfg.group_mask[2*i]});
+    for (int i = 0; i < 4; i++) push_config_write(REG_CHAN_MASK + i, {cfg.chan_mask[2*i+1], cfg.chan_mask[2*i]});
+    for (int i = 0; i < 16; i++) push_config_write(REG_GROUP_MASK + i, {cfg.group_mask[2*i+1], cfg.group_mask[2*i]});
     if (coefficients) push_coefficients();
   endfunction
 
@@ -1035,12 +1069,12 @@ class ulm_env;
   endfunction
 
   function void push_coefficients();
-    for (int i = 0; i < 64; i++) push_write(REG_COEF_H + i, {cfg.h[2*i+2], cfg.h[2*i+1]});
-    for (int i = 0; i < 16; i++) push_write(REG_COEF_GAIN + i, {cfg.gain[2*i+1], cfg.gain[2*i]});
+    for (int i = 0; i < 64; i++) push_config_write(REG_COEF_H + i, {cfg.h[2*i+2], cfg.h[2*i+1]});
+    for (int i = 0; i < 16; i++) push_config_write(REG_COEF_GAIN + i, {cfg.gain[2*i+1], cfg.gain[2*i]});
     for (int i = 0; i < TB_NUM_SLOTS / 32; i++) begin
       bit [31:0] word = '0;
       for (int j = 0; j < 32; j++) if (32 * i + j < int'(cfg.orbit_len)) word[j] = cfg.fill[32*i+j];
-      push_write(REG_COEF_FILL + i, word);
+      push_config_write(REG_COEF_FILL + i, word);
     end
   endfunction
 
