@@ -240,7 +240,7 @@ def main():
     failed_builds = set()
     threads = max(1, min(args.build_jobs, args.jobs))
 
-    def one(test):
+    def one(test, processor_index):
         log = os.path.join(args.build, f"{test['name']}.log")
         if not test["sim"]:
             if test["key"] in failed_builds:
@@ -260,7 +260,10 @@ def main():
         else:
             cmd = args.sim.format(filelist=test["filelist"], top=test["top"], seed=test["seed"],
                                   defines=test["defines"], plusargs=test["plusargs"])
-        code, seconds, processor = run(cmd, log)
+        # Each test is held to its worker's processor. The simulator runs a second thread beside the one
+        # it is given, and four runs held to one processor each took a fifth less processor time and
+        # wall-clock time than four runs sharing the same four processors.
+        code, seconds, processor = run(f"taskset -c {processor_index} {cmd}", log)
         return test, verdict(test, code, log), seconds, processor
 
     # The longest tests start first, so that they do not end the list alone. A test without a time
@@ -309,7 +312,7 @@ def main():
             waiting_tests.sort(key=weight)
             state["builds_running"] -= 1
 
-    def worker():
+    def worker(processor_index):
         while True:
             with wake:
                 while True:
@@ -331,7 +334,7 @@ def main():
                 if job[0] == "build":
                     build_job(job[1])
                 else:
-                    outcome = one(job[1])
+                    outcome = one(job[1], processor_index)
                     with wake:
                         results.append(outcome)
                         measured[outcome[0]["name"]] = outcome[2:]
@@ -345,7 +348,9 @@ def main():
         rows = {key: sum(1 for test in tests if test.get("key") == key) for key in builds}
         waiting_builds = sorted(builds, key=build_weight)
     waiting_tests = sorted((test for test in tests if test["sim"]), key=weight)
-    workers = [threading.Thread(target=worker) for _ in range(max(1, args.jobs))]
+    processors = sorted(os.sched_getaffinity(0))
+    workers = [threading.Thread(target=worker, args=(processors[index % len(processors)],))
+               for index in range(max(1, args.jobs))]
     for thread in workers:
         thread.start()
     for thread in workers:
