@@ -4,6 +4,7 @@ import argparse
 import hashlib
 import os
 import re
+import shutil
 import signal
 import subprocess
 import sys
@@ -188,6 +189,8 @@ def main():
                         help="tab-separated seconds of each test and build from an earlier run, to start "
                              "the longest first")
     args = parser.parse_args()
+    if not shutil.which("taskset"):
+        sys.exit("taskset is missing, so no test can be held to its processor")
     if args.coverage:
         args.verilator = True
         os.makedirs(args.coverage, exist_ok=True)
