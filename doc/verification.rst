@@ -73,9 +73,10 @@ A row whose case does not depend on the nibble size runs in scan mode at a short
 n = 4 takes a sixteenth of the cycles of one at n = 8. The plusarg ``+SCAN_NIBBLE=n`` sets scan mode and n
 (4 to 7) in place of the size that the test picks. It is read by ``dv/env/ulm_cfg.svh`` for the
 top-level testbench and by ``tb_ctrl``, and the row names it in its plusargs. A row takes the smallest n
-whose nibble holds the orbit indices that the test waits for. Its checks are unchanged, and the model
-predicts the scan word and the scan events of its records. The fault sweeps place a strobe slip clear of
-every command frame, so they draw slips in scan mode as well.
+whose nibble holds the orbit indices that the test waits for. A fault or command that only has to fall
+in a normal orbit in the middle of a nibble is placed in orbit 8, so that such a row runs at n = 4. Its
+checks are unchanged, and the model predicts the scan word and the scan events of its records. The
+fault sweeps place a strobe slip clear of every command frame, so they draw slips in scan mode as well.
 
 .. list-table::
    :header-rows: 1
@@ -92,9 +93,9 @@ every command frame, so they draw slips in scan mode as well.
    * - 7
      - ``coefficient_copy_upset``, ``delay_line_bit_flip``, ``mu_illegal_state_idle``, ``strobe_late_1``, ``strobe_late_11``
 
-The exposure rows of ``dv/top/tb_tests_exposures_*.svh`` run in scan mode too, the ``acc_flip_*`` rows
-at n = 7 because they strike in orbit 100, and the others at n = 4. ``mu_upset_bunch_accumulator`` keeps
-its own size, because at n = 4 its strike no longer lands where the test expects an untrusted bunch.
+The exposure rows of ``dv/top/tb_tests_exposures_*.svh`` run in scan mode at n = 4 too.
+``mu_upset_bunch_accumulator`` keeps its own size, because at n = 4 its strike no longer lands where
+the test expects an untrusted bunch.
 The random rows, ``records_exact_orbit80``, the nibble-size rows (``records_nibble_size_9`` and ``10``,
 ``counting_exact_nibble_size_9``), the stray row, the tag and scan tests, the upset campaign seeds and
 the rest of ``tb_ctrl`` keep their own nibble sizes. They hold the bins of nibble sizes 8 to 10 and of a
