@@ -85,13 +85,11 @@ fault sweeps place a strobe slip clear of every command frame, so they draw slip
    * - n
      - Rows in scan mode
    * - 4
-     - ``abort_gap_k_above_orbit``, ``afterglow_history_parity``, ``afterglow_illegal_state``, ``afterglow_pedestal_copy_mismatch``, ``afterglow_pedestal_sum_mismatch``, ``aux_backpressure_two_nibbles``, ``aux_bcr_early_in_restart_orbit``, ``aux_coincidence_correlated``, ``aux_coincidence_independent``, ``aux_lr1_processing_fault``, ``aux_phase_scan``, ``aux_port_error_last_crossing``, ``aux_section_on_off``, ``aux_slot_ram_errors``, ``backpressure_two_nibbles_dropped``, ``bcr_early_in_restart_orbit``, ``bcr_jump_at_nibble_boundary``, ``bcr_misplaced_at_boundaries``, ``coefficient_copy_held_through_load``, ``command_bit_at_nibble_end``, ``counting_exact_full_rate_stalled``, ``fault_sweep_bcr``, ``fault_sweep_bcr_edges``, ``fault_sweep_command_edges``, ``fault_sweep_ports``, ``fault_sweep_state``, ``fault_sweep_stores``, ``filled_bunch_last_slot``, ``filled_bunch_last_slot_full_orbit``, ``gain_parity``, ``hist_double_error_at_nibble_edges``, ``hist_double_error_at_restart``, ``hist_single_error_at_nibble_edges``, ``mu_illegal_state``, ``mu_illegal_state_while_sending``, ``mu_integral_parity``, ``mu_stall_timeout``, ``port_parity_error_last_crossing``, ``port_tag_error``, ``records_exact_orbit200``, ``sender_counter_parity``, ``sender_illegal_state``, ``seq_upset_outvoted``, ``short_orbit_run_refused``, ``slot_bitmap_parity``, ``slot_header_parity``, ``slot_illegal_state``, ``slot_illegal_state_counted_once``, ``slot_integral_parity``, ``slot_word_at_nibble_edges``, ``stop_then_selftest_refused``, ``strobe_early_at_nibble_edges``, ``strobe_late_at_nibble_edges``
+     - ``abort_gap_k_above_orbit``, ``afterglow_history_parity``, ``afterglow_illegal_state``, ``afterglow_pedestal_copy_mismatch``, ``afterglow_pedestal_sum_mismatch``, ``aux_backpressure_two_nibbles``, ``aux_bcr_early_in_restart_orbit``, ``aux_coincidence_correlated``, ``aux_coincidence_independent``, ``aux_double_error_restart_and_normal``, ``aux_lr1_processing_fault``, ``aux_phase_scan``, ``aux_port_error_last_crossing``, ``aux_section_on_off``, ``aux_sections_refused``, ``aux_single_errors``, ``aux_slot_ram_errors``, ``backpressure_two_nibbles_dropped``, ``bcr_early_in_restart_orbit``, ``bcr_jump_at_nibble_boundary``, ``bcr_misplaced_at_boundaries``, ``coef_clear_after_reset_top``, ``coefficient_copy_held_through_load``, ``coefficient_copy_upset``, ``command_bit_at_nibble_end``, ``counting_exact_full_rate_stalled``, ``delay_change_refused_in_run``, ``delay_line_bit_flip``, ``fault_sweep_bcr``, ``fault_sweep_bcr_edges``, ``fault_sweep_command_edges``, ``fault_sweep_ports``, ``fault_sweep_state``, ``fault_sweep_stores``, ``filled_bunch_last_slot``, ``filled_bunch_last_slot_full_orbit``, ``gain_parity``, ``hist_double_error_at_nibble_edges``, ``hist_double_error_at_restart``, ``hist_single_error_at_nibble_edges``, ``hw_reset_in_traffic``, ``mu_illegal_state``, ``mu_illegal_state_idle``, ``mu_illegal_state_while_sending``, ``mu_integral_parity``, ``mu_stall_timeout``, ``nibble_start_in_traffic``, ``port_parity_error_last_crossing``, ``port_tag_error``, ``records_exact_orbit200``, ``sender_counter_parity``, ``sender_illegal_state``, ``seq_upset_outvoted``, ``short_orbit_run_refused``, ``slot_bitmap_parity``, ``slot_header_parity``, ``slot_illegal_state``, ``slot_illegal_state_counted_once``, ``slot_integral_parity``, ``slot_word_at_nibble_edges``, ``soft_reset_in_traffic``, ``stop_then_selftest_refused``, ``strobe_early_at_nibble_edges``, ``strobe_late_1``, ``strobe_late_11``, ``strobe_late_at_nibble_edges``
    * - 5
-     - ``afterglow_stall_timeout``, ``aux_double_error_restart_and_normal``, ``aux_single_errors``, ``delay_change_refused_in_run``, ``nibble_start_in_traffic``, ``soft_reset_in_traffic``
+     - ``afterglow_stall_timeout``
    * - 6
-     - ``hw_reset_in_traffic``, ``slot_stall_timeout``, ``strobe_shift_relock``
-   * - 7
-     - ``coefficient_copy_upset``, ``delay_line_bit_flip``, ``mu_illegal_state_idle``, ``strobe_late_1``, ``strobe_late_11``
+     - ``slot_stall_timeout``, ``strobe_shift_relock``
 
 The exposure rows of ``dv/top/tb_tests_exposures_*.svh`` run in scan mode at n = 4 too.
 ``mu_upset_bunch_accumulator`` keeps its own size, because at n = 4 its strike no longer lands where
