@@ -99,6 +99,17 @@ The random rows, ``records_exact_orbit80``, the nibble-size rows (``records_nibb
 the rest of ``tb_ctrl`` keep their own nibble sizes. They hold the bins of nibble sizes 8 to 10 and of a
 record with scan mode off.
 
+We moved 31 rows to n = 4 in one change: the 18 ``acc_flip_*`` rows, ``coefficient_copy_upset``,
+``delay_line_bit_flip``, ``mu_illegal_state_idle``, ``strobe_late_1`` and ``strobe_late_11`` from n = 7,
+``hw_reset_in_traffic`` from n = 6, ``aux_single_errors``, ``aux_double_error_restart_and_normal``,
+``delay_change_refused_in_run``, ``nibble_start_in_traffic`` and ``soft_reset_in_traffic`` from n = 5,
+and ``aux_sections_refused`` and ``coef_clear_after_reset_top`` from n = 8. Every row keeps its faults,
+commands, checks and number of records. On the simulator the 31 rows ended after 4.76 million cycles in
+all, against 13.54 million before, and took 216 processor-seconds against 431 (one run each, on a
+shared machine, with the elaboration included). The two auxiliary rows, which run on Verilator in
+``make test``, took 4.2 and 4.1 s against 6.2 and 7.2 s on a quick build without coverage. We did not
+run ``make coverage-full`` after the change, so ``dv/coverage/sim_rows.tsv`` holds the earlier pick.
+
 A row goes to the simulator when every line, branch and bin that it hit in a full coverage run is hit
 by the rows left on Verilator. ``make coverage-full`` runs every short row on Verilator with coverage
 and picks the simulator rows again with ``dv/coverage/pick_sim_rows.py``. It keeps every row without
