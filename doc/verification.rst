@@ -106,9 +106,8 @@ We moved 31 rows to n = 4 in one change: the 18 ``acc_flip_*`` rows, ``coefficie
 and ``aux_sections_refused`` and ``coef_clear_after_reset_top`` from n = 8. Every row keeps its faults,
 commands, checks and number of records. On the simulator the 31 rows ended after 4.76 million cycles in
 all, against 13.54 million before, and took 216 processor-seconds against 431 (one run each, on a
-shared machine, with the elaboration included). The two auxiliary rows, which run on Verilator in
-``make test``, took 4.2 and 4.1 s against 6.2 and 7.2 s on a quick build without coverage. We did not
-run ``make coverage-full`` after the change, so ``dv/coverage/sim_rows.tsv`` holds the earlier pick.
+shared machine, with the elaboration included). The two auxiliary rows, which ran on Verilator in
+``make test`` then, took 4.2 and 4.1 s against 6.2 and 7.2 s on a quick build without coverage.
 
 A row goes to the simulator when every line, branch and bin that it hit in a full coverage run is hit
 by the rows left on Verilator. ``make coverage-full`` runs every short row on Verilator with coverage
@@ -119,7 +118,13 @@ as well, so a testbench whose rows all move to the simulator is not built at all
 seconds. ``make pick-sim-rows`` picks again from the data of the last ``make test`` instead, which holds
 only the rows that ran on Verilator there. The rows that ran on the simulator keep their place, because
 their points were held by the rows that the earlier pick kept, and the cover keeps every point of the
-others. The present pick was made that way. On the simulator a
+others. The present pick was made that way, from a ``make test`` in which
+``coefficient_copy_held_through_load``, ``scan_step_last_orbit``, ``soft_reset_busy_301``, ``303`` and
+``stop_then_selftest_refused`` ran on Verilator as well. Four bins (a counted coefficient load, a
+refused self-test, a step in the last orbit and a soft reset after a dropped nibble) had been hit by
+one random or sweep row each, and none of them once the configuration writes were shortened (see
+`Processor time`_). These directed rows hit them every time, and the pick keeps four of them on
+Verilator. On the simulator a
 top-level row took a quarter to a seventh of its processor time on Verilator with coverage
 (``fault_sweep_ports`` 52.5 s against 216.7 s, ``random_short_102`` 18.9 s against 138.9 s), and a
 row of ``tb_ctrl`` about an eighth (``aux_events_map_ctrl`` 20.7 s against 163.0 s).
@@ -127,7 +132,8 @@ row of ``tb_ctrl`` about an eighth (``aux_events_map_ctrl`` 20.7 s against 163.0
 The runner starts the longest builds and tests first, by the times of ``dv/test_seconds.tsv``, and
 writes the wall-clock and processor seconds of each run to ``seconds.tsv`` in its build folder. The
 processor time of a test or build is that of every process it waited for, and the run ends with the
-total. The simulator runs each test on one thread. Verilator builds run two threads
+total. Each test is held to the processor of its worker (``taskset``), and a runner without
+``taskset`` stops before it runs anything. Verilator builds run two threads
 each, with as many side by side as half the job count allows. In ``make test`` and ``make
 coverage-full`` every build compiles at ``-O1`` with its slow code at ``-O0`` (``--quick``). With
 coverage, ``tb_ctrl`` built in 90 to 134 processor-seconds against 163 to 173 at ``-O2``, and rows of
@@ -135,6 +141,66 @@ coverage, ``tb_ctrl`` built in 90 to 134 processor-seconds against 163 to 173 at
 25.7 s). At
 ``-O0`` throughout, ``tb_afterglow`` built in half the time but its test ran ten times as long. The
 other targets compile at ``-O2``, which runs about twice as fast as Verilator's default of ``-Os``.
+
+Processor time
+~~~~~~~~~~~~~~
+
+A top-level row costs its simulated cycles. A profile of ``records_exact_orbit80`` on Verilator with
+coverage (``perf record`` sampling the processor clock) put 87% of the samples in the evaluation of
+the design, 3% in the testbench classes (0.7% in the model's front end) and 4% in Verilator's
+run-time. On the simulator the same run used two threads, with 63% and 37% of the samples.
+
+The background counters did not slow the rows down. ``records_exact_orbit80`` ran alone on an idle
+machine at the commit before the counters and at their last commit:
+
+==================== ================================ ================================
+Engine               Before the counters              With the counters
+==================== ================================ ================================
+Verilator, coverage  61.2 s wall, 61.0 s processor    60.8 s wall, 60.7 s processor
+Simulator            10.3 s wall, 17.7 s processor    11.0 s wall, 19.0 s processor
+==================== ================================ ================================
+
+On the counters' last commit, ``make test`` took 922 s and 78.5 processor minutes on this machine with
+soak and upset runs beside it. Its median row took 0.91 (simulator) and 1.02 (Verilator) of its time
+in the ``dv/test_seconds.tsv`` of that commit, which a run before the counters wrote. The other stages
+of ``make ci``, run one by one on the same tree, took 16.3 (formal), 17.5 (mutants, 6.1 of them for
+M31 and 7.4 for M47) and 0.9 (the rest) processor minutes, 113 in all. An earlier ``.ci/run`` of that
+commit in a clean clone, alone on eight cores, took 43.5 minutes and 258 processor minutes, 190 of
+them in ``make test``. We could not reproduce that figure. What we did see is that the processor time
+of the same work grows with load. Four simulator runs of ``records_exact_orbit80`` sharing four
+processors took 17.1 processor-seconds each, against 13.6 s with each run held to one processor, and
+in a ``make test`` at a load average of about 22 some rows with the same cycles took a third more
+processor time than at about 15.
+
+Five changes cut the processor time:
+
+- Each test is held to one processor, as described above.
+- The environment leaves out a configuration write whose value the block holds since its hardware
+  reset or its last self-test (masks at their reset values, zero coefficient words) until a write frame
+  for that address has been sent. The configuration had taken about 105,000 cycles before a run, and a
+  fifth of the top-level rows' cycles. The saving is largest for a small K, where most h words are
+  zero (``records_exact_orbit80`` starts its run 58,560 cycles earlier), and small at K = 128.
+- 31 rows moved to n = 4 (see the list above).
+- The simulator rows were picked again (see above). The background counters' top-level rows,
+  ``random_short_519`` and three unit testbenches moved to the simulator, and the Verilator builds of
+  the 4096-slot top level, ``tb_bkg_count`` and ``tb_seq_restart_formal`` are gone.
+- M31 and M47 are proved on smaller harnesses (see `M31 and M47 proofs`_).
+
+``.ci/run`` in a clean clone with an empty ``HOME`` then gave:
+
+=================== ==================== ==================================
+Step                Eight cores, alone   Two cores (``taskset -c 0,1``)
+=================== ==================== ==================================
+``make ci``         739 s, 82.5 min      2,647 s, 87.6 min
+``make test``       442 s, 58.5 min      1,900 s, 63.2 min
+``make formal``     168 s, 18.0 min      547 s, 18.1 min
+``make mutants``    5.1 min              5.2 min
+=================== ==================== ==================================
+
+Times are wall-clock seconds and processor minutes. The rest of ``make ci`` (lint, elaboration,
+``formal-sim``, the deliberate test bugs and coverage) took under a minute of processor time. The
+two-core run had the upset campaign beside it on the other six cores. Both passed every step, with
+coverage at 99.2% of lines, 98.0% of branches and 214 of 218 bins, as before the change.
 
 Outside CI:
 
@@ -260,18 +326,17 @@ stand-ins for the port receiver's delay-line RAMs, as M13 is below. The mutated 
 ``hits_q`` and ``hits_parity_q``, which no RAM input reads. It took 26 processor seconds, and a
 mutant that inverts the parity bit written in the same loop fails on that harness at step 5.
 
-The last run of ``make mutants`` with two jobs passed and took 906 s, with 943 processor seconds
-over its rows. Every simulated mutant was killed, in 0.8 to 15 processor seconds each. The proofs
-took 5 (M13), 20 (M18), 21 (M19), 16 (M26), 18 (M27), 524 (M31) and 132 (M33) processor seconds.
-M31 was still proved on the whole afterglow unit in that run. It has a smaller harness since (see
-`M31 and M47 proofs`_).
+The last run of ``make mutants``, in ``.ci/run`` alone on eight cores, passed with 308 processor
+seconds over its rows. Every simulated mutant was killed, in 0.7 to 7.5 processor seconds each. The
+proofs took 5 (M13), 15 (M18), 17 (M19), 12 (M26), 16 (M27), 1 (M31), 87 (M33) and 45 (M47)
+processor seconds.
 
 The background counters' rows M46 to M49 were drawn with seed 20 and run alone through the runner
 on this RTL (``run_mutants.py --only``). M46, M48 and M49 were killed by ``tb_bkg_count`` in 2 to 3
 processor seconds. M47 starts the search for the lowest failing group two places above the last
-group, where the failure flags do not exist, and the matched proof on the whole unit
-(``ulm_bkg_count_equiv``) showed it equivalent in 694 processor seconds. It is now proved on a
-smaller harness (see `M31 and M47 proofs`_).
+group, where the failure flags do not exist. The matched proof on the whole unit showed it
+equivalent in 694 processor seconds, and it is now proved on a smaller harness (see
+`M31 and M47 proofs`_).
 
 A row stopped by the time limit is printed with the processor time of the processes that had
 ended, because the killed solver is never waited for.
@@ -364,7 +429,7 @@ On the final tree, ``run_mutants.py --jobs 2 --only M31,M47`` proved M31 in 1.0 
 processor seconds, 43 s in all, against 354 and 414 s on the whole units in the same conditions.
 Because the runner changed, all eight proof rows were run again with ``--only`` and two jobs. Every
 one stayed equivalent, in 4 (M13), 14 (M18), 16 (M19), 13 (M26), 16 (M27), 1 (M31), 97 (M33) and
-48 (M47) processor seconds, 209 s in all. No full ``make mutants`` was run with these harnesses.
+48 (M47) processor seconds, 209 s in all.
 
 The harnesses must still find a real difference. These changes of the mutated lines were run on
 them by hand, with the row's method and, for M31, with the miter as well to get a trace:
