@@ -11,30 +11,22 @@ Each line is an open point and its reason. Figures name the make target that mea
 - ``make netlist`` was not run on the final RTL, because its flip test took 96 minutes. Its reset and
   record tests last ran on the RTL before the coefficient scrubber's triplication, and its flip test
   on the scan mode release's final RTL.
-- The upset campaign (``make upset``) was not run on the background counters, whose registers are
-  in its table, nor on the earlier changes (the sender's auxiliary read flag, the reducer's per-port
-  parity, the step count and the CORRECT bound). The CI rows ``upset_campaign_31`` to ``33`` strike
-  with both sections on.
-- The latency and 90% stall rows with both sections on (``aux_latency_k128_full_orbit``,
-  ``aux_stall_90_full_orbit``, ``scan_n4_stall_90_full_orbit``) were started on the background
-  counters' RTL but had not finished when this landing was made. The README's figures for them are
-  from the RTL before the background counters, with the auxiliary section alone. Their CI counterpart
-  ``scan_n4_orbit80_all_sections`` runs with both sections and passes.
-- CI is over its time and processor budgets since the background counters joined. ``.ci/run`` in a
-  clean clone took 2,145 s and 219.7 processor minutes on eight cores (30 minutes and 150 allowed).
-  Its test stage took 1,233 s and 163.4 processor minutes, and
-  most top-level rows ran about 1.7 times as long as in ``dv/test_seconds.tsv``, also the rows with the
-  section off. The likely cause is the reference model's per-group out-of-time counts, formed in
-  every crossing, which was not profiled. The matched proof of mutant M47 adds 694 processor seconds
-  in one process, so ``make mutants`` lasts at least 12 minutes. ``make formal`` took 270 s and 1,858
-  processor seconds. ``.ci/run`` was not timed on two cores on this RTL (48.0 minutes before).
+- The upset campaign (``make upset``) struck only the background counters, the group reducer and the
+  formatter on this RTL, 120 strikes each (``UPSET_OPTIONS='--units ...'``). The other nine units, with
+  the step count of the scan mode, were last struck on earlier RTL. The CI rows ``upset_campaign_31``
+  to ``33`` strike with both sections on.
+- The processor time of ``make ci`` depends on the machine and its load. ``.ci/run`` on this RTL took
+  82.5 processor minutes alone on eight cores, and the tree before this change 113 stage by stage on
+  the same machine, but an earlier clean-clone run of that tree took 258. That gap was not reproduced
+  (``doc/verification.rst``, "Processor time"). The afterglow templates will add rows, a larger
+  afterglow unit and mutants, so the budget must be measured again with them.
 - The upset judge takes a port that the struck record's map newly names as covering the auxiliary
   and background words that differ, because such a port lost the hits of its crossings in error. A
   flip of the port receiver's masked word in ``upset_campaign_33`` showed that the judge had lacked
-  this rule. The campaign was not rerun with it.
-- ``make soak`` has not been run as a whole on this RTL, because it takes several hours on Verilator.
-  Its rows were run one at a time through the runner, and the README's results table names the RTL of
-  each figure.
+  this rule. Only the three units above were struck again with it.
+- ``make soak`` itself, which runs the long rows on Verilator, was not run on this RTL, because it
+  takes several hours there. Every long row passed on this RTL on the simulator through the runner
+  (``dv/run_tests.py --sim ... --classes long``, 35 rows, 51.8 processor minutes).
 - The upset campaign last struck the seven data-path units on the RTL before the scan mode, and its
   testbench keeps scan mode off, so the step register, the scan flags and the scan event slots were
   never struck with scan mode on. A full campaign takes several hours.
