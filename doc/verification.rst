@@ -760,6 +760,35 @@ regfile final  100     100       0       0      0                  0
 err_mgr        100     85        15      0      0                  0
 ============== ======= ========= ======= ====== ================== ====
 
+With the background counters the release campaign ran in full on their RTL, with both sections on in
+every run: first ``make upset UPSET_SEEDS=6 UPSET_JOBS=2 UPSET_OPTIONS='--units
+u_bkg_count,u_group_reduce,u_formatter --timeout 3600'`` for the three units that changed, then the
+defaults with ``UPSET_JOBS=4 UPSET_OPTIONS='--keep-finished --until 04:55 --timeout 1800'`` in the
+same build folder, which ran the remaining 114 of the 132 runs. Every run ended with its summary and
+exit 0. The register table was the one committed with the counters. The testbench was that of the
+counters' last commit, before the configuration writes were shortened.
+
+============== ======= ========= ======= ====== ================== ====
+Unit           Strikes No effect Flagged Silent Later nibble wrong Hang
+============== ======= ========= ======= ====== ================== ====
+cmd_rx         220     220       0       0      0                  0
+orbit_seq      220     220       0       0      0                  0
+regfile        220     220       0       0      0                  0
+port_rx        220     207       13      0      0                  0
+group_reduce   220     195       25      0      0                  0
+hist_acc       220     178       42      0      0                  0
+aux_hist       220     203       17      0      0                  0
+bkg_count      220     124       96      0      0                  0
+mu             220     209       11      0      0                  0
+afterglow      220     200       20      0      0                  0
+formatter      220     214       6       0      0                  0
+err_mgr        220     194       26      0      0                  0
+All            2640    2384      256     0      0                  0
+============== ======= ========= ======= ====== ================== ====
+
+Of the 2,640 strikes, 817 fell in a copy of a triplicated register and 162 in a flip-flop RAM, and 818
+fell in the processing window of the nibble before. A strike cost 5.6 to 10.0 s of processor time.
+
 The previous release ran the campaign on Verilator with one build of every unit (696 strikes) and, before
 that, unit by unit on the simulator (451 strikes), with no silent corruption, later-nibble error or
 hang. Before the hardening, 2,000 strikes gave 57 silent corruptions, 2 later-nibble errors and 1 hang.
