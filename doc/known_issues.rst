@@ -8,13 +8,11 @@ Each line is an open point and its reason. Figures name the make target that mea
   +46.1 ps (4096 slots) and +81.6 ps (256 slots), but one run during this work, with only the reducer's
   change, missed it by 6.5 ps at 256 slots on an unchanged path of the error manager. Synthesis aims at
   92% of the period, and the routed layout build meets the clock by +299.6 ps.
-- ``make netlist`` was not run on the final RTL, because its flip test took 96 minutes. Its reset and
-  record tests last ran on the RTL before the coefficient scrubber's triplication, and its flip test
-  on the scan mode release's final RTL.
-- The upset campaign (``make upset``) struck only the background counters, the group reducer and the
-  formatter on this RTL, 120 strikes each (``UPSET_OPTIONS='--units ...'``). The other nine units, with
-  the step count of the scan mode, were last struck on earlier RTL. The CI rows ``upset_campaign_31``
-  to ``33`` strike with both sections on.
+- ``make netlist-flips`` was not run on this RTL, because it took 96 minutes. It last ran on the scan
+  mode release's final RTL. The reset test and both record tests passed on this RTL (``make
+  pnr-netlist netlist-reset netlist-records``).
+- The release campaign of ``make upset`` ran on this RTL with the testbench of the commit before the
+  shortened configuration writes. The CI rows ``upset_campaign_31`` to ``33`` run on the present one.
 - The processor time of ``make ci`` depends on the machine and its load. ``.ci/run`` on this RTL took
   82.5 processor minutes alone on eight cores, and the tree before this change 113 stage by stage on
   the same machine, but an earlier clean-clone run of that tree took 258. That gap was not reproduced
@@ -23,13 +21,12 @@ Each line is an open point and its reason. Figures name the make target that mea
 - The upset judge takes a port that the struck record's map newly names as covering the auxiliary
   and background words that differ, because such a port lost the hits of its crossings in error. A
   flip of the port receiver's masked word in ``upset_campaign_33`` showed that the judge had lacked
-  this rule. Only the three units above were struck again with it.
+  this rule. The campaign on this RTL ran with it.
 - ``make soak`` itself, which runs the long rows on Verilator, was not run on this RTL, because it
   takes several hours there. Every long row passed on this RTL on the simulator through the runner
   (``dv/run_tests.py --sim ... --classes long``, 35 rows, 51.8 processor minutes).
-- The upset campaign last struck the seven data-path units on the RTL before the scan mode, and its
-  testbench keeps scan mode off, so the step register, the scan flags and the scan event slots were
-  never struck with scan mode on. A full campaign takes several hours.
+- The upset campaign's testbench keeps scan mode off, so the step register, the scan flags and the scan
+  event slots were never struck with scan mode on.
 - A few registers are outside the protection, none in a record's data path (specification, "Remaining
   exposures"), because a flip there only delays a command or misplaces an event.
 - A flip that a check finds in the checked control state of a processing unit drops the whole nibble in
