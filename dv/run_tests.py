@@ -74,6 +74,22 @@ def read_seconds(path, processor=False):
     return seconds
 
 
+def processor_slots(jobs):
+    """The processor that each of the workers holds its tests to. Without taskset every test command
+    would fail to start and count as a failed test, so the runner stops instead."""
+    if not shutil.which("taskset"):
+        sys.exit("taskset is missing, so no test can be held to its processor")
+    processors = sorted(os.sched_getaffinity(0))
+    return [processors[index % len(processors)] for index in range(max(1, jobs))]
+
+
+def pinned(cmd, processor):
+    """The command held to one processor. The simulator runs a second thread beside the one it is
+    given, and four runs held to one processor each took a fifth less processor time and wall-clock
+    time than four runs sharing the same four processors."""
+    return f"taskset -c {processor} {cmd}"
+
+
 def build_name(test):
     return f"build {test['top']} {test['defines'] or '(no defines)'}"
 
@@ -189,8 +205,7 @@ def main():
                         help="tab-separated seconds of each test and build from an earlier run, to start "
                              "the longest first")
     args = parser.parse_args()
-    if not shutil.which("taskset"):
-        sys.exit("taskset is missing, so no test can be held to its processor")
+    slots = processor_slots(args.jobs)
     if args.coverage:
         args.verilator = True
         os.makedirs(args.coverage, exist_ok=True)
@@ -263,10 +278,7 @@ def main():
         else:
             cmd = args.sim.format(filelist=test["filelist"], top=test["top"], seed=test["seed"],
                                   defines=test["defines"], plusargs=test["plusargs"])
-        # Each test is held to its worker's processor. The simulator runs a second thread beside the one
-        # it is given, and four runs held to one processor each took a fifth less processor time and
-        # wall-clock time than four runs sharing the same four processors.
-        code, seconds, processor = run(f"taskset -c {processor_index} {cmd}", log)
+        code, seconds, processor = run(pinned(cmd, processor_index), log)
         return test, verdict(test, code, log), seconds, processor
 
     # The longest tests start first, so that they do not end the list alone. A test without a time
@@ -351,9 +363,7 @@ def main():
         rows = {key: sum(1 for test in tests if test.get("key") == key) for key in builds}
         waiting_builds = sorted(builds, key=build_weight)
     waiting_tests = sorted((test for test in tests if test["sim"]), key=weight)
-    processors = sorted(os.sched_getaffinity(0))
-    workers = [threading.Thread(target=worker, args=(processors[index % len(processors)],))
-               for index in range(max(1, args.jobs))]
+    workers = [threading.Thread(target=worker, args=(slot,)) for slot in slots]
     for thread in workers:
         thread.start()
     for thread in workers:

@@ -254,9 +254,10 @@ def main():
                         help="the table holds deliberate test bugs, each of which its test must catch")
     args = parser.parse_args()
 
-    # Without it every simulated mutant would fail its test and count as killed
-    if not shutil.which("taskset"):
-        sys.exit("taskset is missing, so no test can be held to its processor")
+    # Every simulated mutant would fail its test and count as killed if its command could not start
+    free_processors = queue.Queue()
+    for slot in run_tests.processor_slots(args.jobs):
+        free_processors.put(slot)
     rows = load_table(args.table)
     if args.planted:
         waivers = known = proofs = {}
@@ -275,10 +276,6 @@ def main():
     tests = {test["name"]: test for test in run_tests.parse_list(args.tests, ["short", "long"])}
     commits = row_commits(args.table)
     root = os.getcwd()
-    free_processors = queue.Queue()
-    processors = sorted(os.sched_getaffinity(0))
-    for index in range(max(1, args.jobs)):
-        free_processors.put(processors[index % len(processors)])
 
     def one(row):
         folder = os.path.abspath(os.path.join(args.build, row["id"]))
@@ -311,10 +308,9 @@ def main():
         cmd = args.sim.format(filelist=test["filelist"], top=test["top"], seed=test["seed"],
                               defines=test["defines"], plusargs=test["plusargs"])
         log = os.path.join(folder, "run.log")
-        # Held to one processor, as the test runner does
         processor_index = free_processors.get()
         try:
-            code, _, seconds = run_tests.run(f"taskset -c {processor_index} {cmd}", log, cwd=folder)
+            code, _, seconds = run_tests.run(run_tests.pinned(cmd, processor_index), log, cwd=folder)
         finally:
             free_processors.put(processor_index)
         processor += seconds
