@@ -1,5 +1,8 @@
   // COMMON STEPS
 
+  // A normal orbit in the middle of a nibble at n = 4, neither the restart orbit nor the last one
+  localparam int MID_ORBIT = 8;
+
   task automatic clocks(int unsigned count);
     /*verilator no_inline_task*/
     repeat (count) @(posedge clk);

@@ -238,7 +238,7 @@
     configure();
     start_run();
     wait_nibbles(1);
-    wait_position(8, 33);
+    wait_position(MID_ORBIT, 33);
 
     // The write lands in the first crossing after reset, where the decoder still waits for idle
     frame.kind = FRAME_RAW;
@@ -261,7 +261,7 @@
     configure();
     start_run();
     wait_nibbles(1);
-    wait_position(8, 0);
+    wait_position(MID_ORBIT, 0);
     number = env.nibble_number;
     env.commands.push(start_frame);
     wait_sent(start_frame, "nibble start");
@@ -290,7 +290,7 @@
     configure();
     start_run();
     wait_nibbles(1);
-    wait_position(8, 0);
+    wait_position(MID_ORBIT, 0);
     env.commands.push(reset_frame);
     wait_sent(reset_frame, "soft reset");
     probe.not_before = env.crossing + cfg.orbit_len - env.bunch;
@@ -358,7 +358,7 @@
     hardware_reset();
     configure();
     start_run();
-    wait_position(8, 10);
+    wait_position(MID_ORBIT, 10);
     coef_flip(1, 0, 5);
     coef_flip(2, 64, 17);
     wait_nibbles(3);
@@ -486,7 +486,7 @@
     configure();
     start_run();
     wait_nibbles(1);
-    wait_position(8, 30);
+    wait_position(MID_ORBIT, 30);
     env.current.nib_bad = 1;
     env.current.counts_unknown = 1;
     env.current.strobe_flag = 1;
@@ -637,7 +637,7 @@
     configure();
     start_run();
     wait_nibbles(1);
-    wait_position(8, 30);
+    wait_position(MID_ORBIT, 30);
 
     next_free_phase();
     struck = env.crossing;
@@ -672,7 +672,7 @@
     configure();
     start_run();
     wait_nibbles(1);
-    wait_position(8, 10);
+    wait_position(MID_ORBIT, 10);
 
     write_reg(REG_PORT_DELAY, changed);
     if (env.writes_refused != 1) begin

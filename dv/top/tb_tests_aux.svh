@@ -222,7 +222,7 @@
     configure();
     start_run();
     wait_nibbles(1);
-    wait_position(8, normal_bunch + 20);
+    wait_position(MID_ORBIT, normal_bunch + 20);
     aux_flip(0, normal_bunch, 3);
     aux_flip(0, normal_bunch, 41);
     env.current.aux_poison(normal_bunch);
@@ -249,7 +249,7 @@
     configure();
     start_run();
     wait_nibbles(1);
-    wait_position(8, 70);
+    wait_position(MID_ORBIT, 70);
     aux_flip(0, 50, 100);
     env.current.aux_sbe++;
     wait_position((1 << cfg.nibble_size) - 1, 75);

@@ -12,7 +12,7 @@
 
   localparam int EXPOSURE_PORT = 5;
   localparam int EXPOSURE_DELAY = 3;
-  localparam int EXPOSURE_ORBIT = 8;
+  localparam int EXPOSURE_ORBIT = MID_ORBIT;
   localparam int EXPOSURE_BUNCH = 30;
   localparam int EXPOSURE_AHEAD = 2;  // crossings from the planning point to the struck crossing
   localparam int ACT_BUNCH_BIT = 18;  // bunch bit 3 in a copy of the active stage's control

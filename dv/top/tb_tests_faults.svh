@@ -292,7 +292,7 @@
     /*verilator no_inline_task*/
     short_orbit(80);
     fault_run_start();
-    wait_position(8, 0);
+    wait_position(MID_ORBIT, 0);
     flip_register(FLIP_MU_STATE, 0, 0);
     pause_processing_checkers();
     fault_run_end(3);
