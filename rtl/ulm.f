@@ -19,6 +19,7 @@ rtl/common/ulm_map_if.sv
 rtl/common/ulm_stat_if.sv
 rtl/common/ulm_bist_if.sv
 rtl/common/ulm_rcv_if.sv
+rtl/common/ulm_cls_if.sv
 rtl/common/ulm_vote3.sv
 rtl/common/ulm_tmr_copy.sv
 rtl/common/ulm_tmr_reg.sv

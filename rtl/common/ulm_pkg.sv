@@ -73,6 +73,9 @@ package ulm_pkg;
   localparam int H_W               = 16;  // afterglow coefficient, unsigned Q0.16
   localparam int K_MAX             = 128;
   localparam int K_W               = 8;
+  localparam int NUM_TEMPLATES     = 4;   // afterglow templates, one selected per group
+  localparam int TPL_W             = 2;
+  localparam int CLS_N_W           = 6;   // valid groups of one template class at a bunch, 0..32
   localparam int GAIN_W            = 16;  // group gain, unsigned Q2.14
   localparam int GAIN_FRAC         = 14;
   localparam int INT_W             = 32;  // group integrals
@@ -131,19 +134,26 @@ package ulm_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_OOT_WINDOW1 = 10'h01F;  // ports 4..7
   localparam logic [REG_ADDR_W-1:0] REG_CHAN_MASK   = 10'h020;  // 4 words, 2 ports each
   localparam logic [REG_ADDR_W-1:0] REG_SCAN_CONTROL = 10'h024;  // bit 0: scan mode
+  localparam logic [REG_ADDR_W-1:0] REG_TEMPLATE_SELECT0 = 10'h025;  // groups 0..15, bits 2g+1:2g
+  localparam logic [REG_ADDR_W-1:0] REG_TEMPLATE_SELECT1 = 10'h026;  // groups 16..31
   localparam logic [REG_ADDR_W-1:0] REG_GROUP_MASK  = 10'h030;  // 16 words, 2 groups each
   localparam logic [REG_ADDR_W-1:0] REG_RF_COUNT    = 10'h040;  // 16 regfile counters, RO
   localparam logic [REG_ADDR_W-1:0] REG_EM_COUNT    = 10'h080;  // 64 error manager counters, RO
   localparam logic [REG_ADDR_W-1:0] REG_COEF_H      = 10'h100;  // 64 words, h[2i+1] low, h[2i+2] high
   localparam logic [REG_ADDR_W-1:0] REG_COEF_GAIN   = 10'h140;  // 16 words, gain[2i] low, gain[2i+1] high
   localparam logic [REG_ADDR_W-1:0] REG_COEF_FILL   = 10'h200;  // NUM_SLOTS/32 words, bit set = filled bunch
+  localparam logic [REG_ADDR_W-1:0] REG_COEF_HT1    = 10'h280;  // template 1, laid out as REG_COEF_H
+  localparam logic [REG_ADDR_W-1:0] REG_COEF_HT2    = 10'h2C0;  // template 2
+  localparam logic [REG_ADDR_W-1:0] REG_COEF_HT3    = 10'h300;  // template 3
   localparam int H_WORDS    = K_MAX / 2;
   localparam int GAIN_WORDS = NUM_GROUPS / 2;
   localparam int FILL_WORDS = (NUM_SLOTS + 31) / 32;
-  localparam int COEF_WORDS = H_WORDS + GAIN_WORDS + FILL_WORDS;  // coefficient store depth
+  // store layout: template 0, gains, filling mask, templates 1 to 3
+  localparam int COEF_WORDS = NUM_TEMPLATES * H_WORDS + GAIN_WORDS + FILL_WORDS;  // store depth
   localparam int COEF_ADDR_W = $clog2(COEF_WORDS);
   localparam int COEF_GAIN_BASE = H_WORDS;
   localparam int COEF_FILL_BASE = H_WORDS + GAIN_WORDS;
+  localparam int COEF_TPL_BASE  = H_WORDS + GAIN_WORDS + FILL_WORDS;  // template 1, then 2 and 3
   localparam logic [REG_DATA_W-1:0] ID_VALUE = 32'h554C_4D01;
 
   // regfile counters (REG_RF_COUNT + index)
@@ -176,6 +186,7 @@ package ulm_pkg;
     logic sec_aux;                                        // RECORD_SECTIONS bit 0
     logic sec_bkg;                                        // RECORD_SECTIONS bit 1
     logic scan_mode;                                      // SCAN_CONTROL bit 0
+    logic [NUM_GROUPS-1:0][TPL_W-1:0] template_sel;       // TEMPLATE_SELECT0, 1
     logic [NUM_GROUPS-1:0] group_enable;
     logic [LEN_W-1:0] orbit_len;
     logic [BUNCH_W-1:0] bc_offset;
@@ -262,6 +273,10 @@ package ulm_pkg;
     UNIT_AUX = 4'd7,
     UNIT_BKG = 4'd8
   } ulm_unit_e;
+
+  // EV_PARITY field of the afterglow unit for a check that failed inside one series (index: the
+  // series); it marks only the bunches whose value took that series and leaves ag_parity clear
+  localparam logic [3:0] AG_FIELD_SERIES = 4'd8;
 
   // an integral whose working copy failed parity is sent as this value, which no sum can reach
   localparam logic [INT_W-1:0] INT_POISON = '1;
@@ -372,7 +387,23 @@ package ulm_pkg;
     logic clear;      // clear the fail flags
   } ulm_bist_t;
 
+  // TEMPLATE CLASS VALUES, one word of the afterglow class RAM per bunch
+  localparam int CLS_DATA_W  = NUM_TEMPLATES * (MU_W + CLS_N_W);  // 88
+  localparam int CLS_CHECK_W = 8;
+  localparam int CLS_WORD_W  = CLS_DATA_W + CLS_CHECK_W;  // 96
+  typedef struct packed {
+    logic [NUM_TEMPLATES-1:0][CLS_N_W-1:0] n;  // valid groups that select template t
+    logic [NUM_TEMPLATES-1:0][MU_W-1:0] a;     // their mean gain-corrected mu, raw mu when n[t] = 0
+  } ulm_cls_t;
+
   // HELPERS
+  // store address of word i (0..H_WORDS-1) of template t
+  function automatic logic [COEF_ADDR_W-1:0] coef_h_addr(input logic [TPL_W-1:0] t,
+                                                         input logic [$clog2(H_WORDS)-1:0] i);
+    if (t == '0) return COEF_ADDR_W'(i);
+    return COEF_ADDR_W'(COEF_TPL_BASE + (int'(t) - 1) * H_WORDS + int'(i));
+  endfunction
+
   function automatic logic [NTAG_W-1:0] prev_tag(input logic [NTAG_W-1:0] tag);
     return tag - NTAG_W'(1);
   endfunction

@@ -12,6 +12,7 @@ interface ulm_stat_if;
   logic bkg_idle;            // background counters: no crossing, hand-over or event in flight
   logic mu_idle;
   logic ag_idle;
+  logic ag_reload;           // afterglow unit reading the templates of a correction
   logic fmt_idle;            // both slots FREE, nothing being sent
   logic [2*NUM_REC_SLOTS-1:0] fmt_slot_state;
   logic em_selftest_busy;
@@ -26,12 +27,12 @@ interface ulm_stat_if;
   modport aux(output aux_idle);
   modport bkg(output bkg_idle);
   modport mu(output mu_idle);
-  modport ag(output ag_idle);
+  modport ag(output ag_idle, output ag_reload);
   modport fmt(output fmt_idle, output fmt_slot_state);
   modport em(output em_selftest_busy, output em_selftest_done, output em_selftest_fail,
              input cnt_addr, output cnt_data);
   modport rf(input seq_idle, input seq_locked, input seq_run, input seq_scan, input seq_step_outside,
-             input acc_idle, input aux_idle, input bkg_idle, input mu_idle, input ag_idle, input fmt_idle,
+             input acc_idle, input aux_idle, input bkg_idle, input mu_idle, input ag_idle, input ag_reload, input fmt_idle,
              input fmt_slot_state, input em_selftest_busy, input em_selftest_done,
              input em_selftest_fail, output cnt_addr, input cnt_data);
 endinterface

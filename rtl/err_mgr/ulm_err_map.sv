@@ -172,7 +172,8 @@ module ulm_err_map
       is_coef[s]        = hit[s] && (ev[s].code == EV_COEF_LOAD);
       is_timeout[s]     = hit[s] && ((ev[s].code == EV_TIMEOUT) || (ev[s].code == EV_ILLEGAL));
       is_parity[s]      = hit[s] && (ev[s].code == EV_PARITY);
-      is_ag_parity[s]   = is_parity[s] && (ev[s].a[31:28] == UNIT_AG);
+      // a fault inside one afterglow series marks its own bunches through the untrusted bits
+      is_ag_parity[s]   = is_parity[s] && (ev[s].a[31:28] == UNIT_AG) && (ev[s].a[27:24] != AG_FIELD_SERIES);
       is_aux_sbe[s]     = hit[s] && (ev[s].code == EV_AUX_SBE);
       is_aux_dbe[s]     = hit[s] && (ev[s].code == EV_AUX_DBE);
       is_scan_open[s]   = hit[s] && (ev[s].code == EV_SCAN_OPEN);

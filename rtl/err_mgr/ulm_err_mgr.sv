@@ -23,7 +23,8 @@ module ulm_err_mgr (
     ulm_bist_if.ctl bist_acc,
     ulm_bist_if.ctl bist_aux,
     ulm_bist_if.ctl bist_fmt,
-    ulm_bist_if.ctl bist_rf
+    ulm_bist_if.ctl bist_rf,
+    ulm_bist_if.ctl bist_ag
 );
   import ulm_pkg::*;
 
@@ -374,6 +375,7 @@ module ulm_err_mgr (
   (* keep = "yes" *)ulm_bist_t bist_aux_q;
   (* keep = "yes" *)ulm_bist_t bist_fmt_q;
   (* keep = "yes" *)ulm_bist_t bist_rf_q;
+  (* keep = "yes" *)ulm_bist_t bist_ag_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -382,12 +384,14 @@ module ulm_err_mgr (
       bist_aux_q <= '0;
       bist_fmt_q <= '0;
       bist_rf_q  <= '0;
+      bist_ag_q  <= '0;
     end else begin
       bist_prx_q <= march_cmd;
       bist_acc_q <= march_cmd;
       bist_aux_q <= march_cmd;
       bist_fmt_q <= march_cmd;
       bist_rf_q  <= march_cmd;
+      bist_ag_q  <= march_cmd;
     end
   end
 
@@ -396,10 +400,12 @@ module ulm_err_mgr (
   assign bist_aux.cmd = bist_aux_q;
   assign bist_fmt.cmd = bist_fmt_q;
   assign bist_rf.cmd = bist_rf_q;
+  assign bist_ag.cmd = bist_ag_q;
 
   assign stat.em_selftest_busy = march_busy;
   assign stat.em_selftest_done = march_done;
   assign stat.em_selftest_fail = 32'({
+    bist_ag.fail[0],
     bist_fmt.fail[3:2],
     bist_aux.fail[0],
     bist_rf.fail[2:0],

@@ -36,6 +36,7 @@ module ulm_top
   ulm_slot_if slot_mu ();
   ulm_slot_if slot_ag ();
   ulm_job_if job ();
+  ulm_cls_if cls ();
   ulm_map_if map_bus ();
   ulm_stat_if stat ();
   ulm_err_if err_seq ();
@@ -56,6 +57,7 @@ module ulm_top
   ulm_bist_if #(.NUM_RAMS(1)) bist_aux ();
   ulm_bist_if #(.NUM_RAMS(2 * NUM_REC_SLOTS)) bist_fmt ();  // slot RAMs, then their auxiliary RAMs
   ulm_bist_if #(.NUM_RAMS(3)) bist_rf ();
+  ulm_bist_if #(.NUM_RAMS(1)) bist_ag ();  // afterglow class RAM
 
   // CONTROL PATH
   ulm_cmd_rx u_cmd_rx (
@@ -162,6 +164,7 @@ module ulm_top
       .coef (coef_mu),
       .fill (fill),
       .slot (slot_mu),
+      .cls  (cls),
       .err  (err_mu),
       .stat (stat),
       .rcv  (rcv_mu)
@@ -175,6 +178,8 @@ module ulm_top
       .job  (job),
       .coef (coef_ag),
       .slot (slot_ag),
+      .cls  (cls),
+      .bist (bist_ag),
       .err  (err_ag),
       .stat (stat),
       .rcv  (rcv_ag)
@@ -228,7 +233,8 @@ module ulm_top
       .bist_acc        (bist_acc),
       .bist_aux        (bist_aux),
       .bist_fmt        (bist_fmt),
-      .bist_rf         (bist_rf)
+      .bist_rf         (bist_rf),
+      .bist_ag         (bist_ag)
   );
 
 endmodule
