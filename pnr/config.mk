@@ -10,7 +10,7 @@ export SYNTH_NETLIST_FILES = $(ULM_NETLIST)
 export SDC_FILE            = $(ULM_ROOT)/syn/ulm.sdc
 
 # MACROS
-ULM_MACROS = fakeram_256x128 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x256
+ULM_MACROS = fakeram_256x128 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32
 export ADDITIONAL_LEFS = $(foreach macro,$(ULM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(ULM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
