@@ -130,8 +130,10 @@ mask and both record slots. It cuts a record being sent: ``m_axis_tvalid`` falls
 first low ``rst_n`` and the sink must discard the words it holds of that record.
 
 The coefficient store is cleared in hardware once the reset ends. From the cycle after ``rst_n`` rises
-it writes 0 to one word of all three copies per cycle, in address order, and it ends within
-``NUM_SLOTS``/32 + 96 cycles (224 at 4096 slots). While ``rst_n`` is low the store writes 0 to word 0. While it runs, STATUS bit 5 (``coef_init``) is high,
+it writes 0 to one word of all three copies per cycle, in address order. The store holds
+``COEF_WORDS`` = ``NUM_SLOTS``/32 + 272 words (four templates of 64, 16 gain words and the filling
+mask), so the clear ends within ``NUM_SLOTS``/32 + 288 cycles (416 at 4096 slots, 296 at 256). While
+``rst_n`` is low the store writes 0 to word 0. While it runs, STATUS bit 5 (``coef_init``) is high,
 the block is not idle, a coefficient read returns 0, and CFG writes, a run enable and a self-test start
 are refused and counted as outside idle (see `Access rules`_). In normal operation no register access
 can meet the clear, because the decoder first needs 8 idle crossings and the shortest frame lasts 32
@@ -145,7 +147,8 @@ counter or a record before they are written after reset, because:
 - A port stays in error until its delay line is refilled, and no parity or tag check is made during the
   refill.
 - A record slot's words, auxiliary words, header fields, integrals and map copy are written for its
-  nibble before the afterglow unit or the sender reads them.
+  nibble before the afterglow unit or the sender reads them. The afterglow unit's class RAM is read
+  only by the correction of the nibble whose readout wrote every word below L.
 - The mu unit's input FIFO and event queue and the sender's FIFO are read only at entries written since
   reset, because their pointers are reset.
 - The afterglow unit clears its history window, coefficient rings and pedestal sums at every job
@@ -678,6 +681,27 @@ The bunch is untrusted when some nibble-valid group was left out (excluded word 
 with at least one nibble-valid group left out for N0 = 0 raises one ``EV_SATURATED``, so the map's
 ``saturated`` field counts bunches.
 
+Template classes
+~~~~~~~~~~~~~~~~
+
+Every group selects one of four afterglow templates, t = 0 to 3, in ``TEMPLATE_SELECT0`` and
+``TEMPLATE_SELECT1``. The mu unit copies both registers when a readout starts and uses the copy for
+the whole readout. For bunch b the used groups are split by their template into four classes, and
+class t gives:
+
+- n_t[b], the number of used groups that select t, so that n_0 + n_1 + n_2 + n_3 = c
+- A_t[b] = min(0xFFFF, (S_t * R[n_t] + 32768) >> 16), with S_t the sum of mu_g over those groups and R
+  the table above, when n_t[b] > 0
+- A_t[b] = raw[b] when n_t[b] = 0.
+
+A class without a used group at a bunch thus gives its series the bunch's best estimate rather than
+a false zero, and its n_t[b] = 0 keeps it out of the combination (see `Afterglow and pedestal`_).
+With every group on template 0 (the reset value), n_0[b] = c and A_0[b] = raw[b] at every bunch. The
+raw value and the untrusted flag of a bunch do not depend on the selection.
+
+The class values of each bunch are written into the afterglow unit's class RAM beside the bunch's
+slot word. A nibble dropped for lack of a slot writes no class values.
+
 Integrals
 ~~~~~~~~~
 
@@ -711,19 +735,66 @@ the strike counts.
 Afterglow and pedestal
 ----------------------
 
-With x[b] = raw[b], K = ``AFTERGLOW_K`` and h[k] the coefficients (unsigned Q0.16), the correction runs
-Q = 1 + ceil(K / L) passes over the orbit, steps t = 0 to Q*L - 1:
+The block holds four afterglow templates h_t[k], t = 0 to 3, with coefficients k = 1 to K in unsigned
+Q0.16. K = ``AFTERGLOW_K`` is the same for every template. The correction is linear, so we correct per
+template class rather than per group: one series per template runs over the class values A_t of
+`Template classes`_. The four series run in lock step, Q = 1 + ceil(K / L) passes over the orbit,
+steps s = 0 to Q*L - 1:
 
-- y[t] = sat20(x[t mod L] - ((acc + 32768) >>> 16)), with acc = sum over k = 1 to min(K, t) of
-  h[k] * y[t-k]
-- y is signed Q7.12 in 20 bits, sat20 clamps to [-2^19, 2^19 - 1] and >>> is an arithmetic shift
-- mu_c'[b] = sat16((y[(Q-1)L + b] + 1) >>> 1), signed Q4.11, with sat16 clamping to
+- y_t[s] = sat20(A_t[s mod L] - ((acc_t + 32768) >>> 16)), with acc_t = sum over k = 1 to min(K, s)
+  of h_t[k] * y_t[s-k]
+- y_t is signed Q7.12 in 20 bits, sat20 clamps to [-2^19, 2^19 - 1] and >>> is an arithmetic shift
+- C_t[b] = sat16((y_t[(Q-1)L + b] + 1) >>> 1), signed Q4.11, with sat16 clamping to
   [-32768, 32767].
+
+The corrected value of bunch b combines the series by the class sizes of the bunch. With
+N = n_0[b] + n_1[b] + n_2[b] + n_3[b]:
+
+- mu_c'[b] = C_0[b] when N = 0
+- mu_c'[b] = C_t[b] when class t is the only one with n_t[b] > 0
+- otherwise mu_c'[b] = sat16((S * R[min(N, 32)] + 32768) >>> 16), with S the signed sum over t of
+  n_t[b] * C_t[b] and R the reciprocal table of `Averaging`_.
+
+The last shift is arithmetic too, so the weighted mean is rounded half up. N can exceed 32 only in a
+class word with an uncorrectable error.
+
+The mu unit takes the template selection when a nibble's readout starts, and the afterglow unit reads
+the four templates from the coefficient store when the nibble's correction starts. Each keeps its copy
+for the whole nibble, so a write of the selection or of a template acts from the next nibble that
+reaches that point (see `Access rules`_).
+
+With every group on template 0, as after reset, A_0[b] = raw[b] and mu_c'[b] = C_0[b] at every bunch,
+and series 0 is the recursion of the block with a single template. The records are then bit for bit
+those of that block. The templates change neither the record's layout nor its version.
 
 The pedestal uses the bunches marked empty in the filling mask (bit 0). With C empty bunches below L and
 S the sum of their mu_c', pedestal = 0 when C = 0, and otherwise
 sign(S) * floor((2 abs(S) + C) / (2C)), the mean rounded half away from zero. The value sent is
 corrected[b] = sat16(mu_c'[b] - pedestal), signed Q4.11.
+
+Class RAM
+~~~~~~~~~
+
+The class values of a nibble wait for its correction in the class RAM beside the afterglow unit, one
+word per bunch with n_0 to n_3 (6 bits each) and A_0 to A_3 (16 bits each), 88 data bits, and 8 SECDED
+check bits. The mu unit writes the word of each bunch in the readout, and the afterglow unit reads the
+word of a step's bunch once in every step of every pass. There is only one class RAM. A nibble's
+readout starts at least 16 orbits after the one before, and the correction of that one has ended by
+then. The tightest case is n = 4, L = 80 and K = 128, where the passes take 3 x 80 x 32 = 7,680 cycles
+of a 15,360-cycle nibble.
+
+- The RAM keeps the tag of the nibble that wrote it, taken when that nibble claims its slot. A
+  correction whose tag differs from it faults the afterglow unit (``EV_ILLEGAL``).
+- A readout that starts while a correction still runs ends that correction as a processing fault of
+  the correction's nibble (``EV_ILLEGAL``, see `Processing faults and recovery`_), so a job never
+  reads the values of another nibble. This does not happen in normal operation, where a correction
+  always ends first.
+- A nibble dropped for lack of a slot writes nothing, and a faulted or stopped mu unit writes
+  nothing either.
+- A word with a single-bit error is corrected and raises ``EV_SLOT_SBE`` with a = bunch.
+- A word with a double-bit error raises ``EV_SLOT_DBE`` with a = bunch, and its values are used as
+  decoded. The bunch is written untrusted in the last pass, and with K of 1 or more the recursion
+  carries the error to later bunches, as the map's ``slot_dbe`` rule says (see `Error map`_).
 
 Record
 ------
@@ -880,7 +951,7 @@ Words 7 to 16 carry the error map of the nibble (``ulm_map_t`` in the package). 
      - ``excl_first``: same layout as word 10, first excluded word.
    * - 13
      - 31:16, 15:0
-     - ``slot_dbe``, ``slot_sbe``: slot errors seen during correction.
+     - ``slot_dbe``, ``slot_sbe``: slot and class RAM errors seen during correction.
    * - 14
      - 31
      - ``first_slot_dbe_valid``.
@@ -895,7 +966,8 @@ Words 7 to 16 carry the error map of the nibble (``ulm_map_t`` in the package). 
      - Spare, 0.
    * - 14
      - 12
-     - ``ag_parity``: ``EV_PARITY`` of unit ``UNIT_AG`` was raised with the nibble's tag.
+     - ``ag_parity``: ``EV_PARITY`` of unit ``UNIT_AG`` with a field other than ``AG_FIELD_SERIES``
+       was raised with the nibble's tag.
    * - 14
      - 11:0
      - ``first_slot_dbe_bunch``.
@@ -925,9 +997,11 @@ stored with its number and first orbit and taken at the release, with bit 30 set
 was set by then.
 
 A port still waiting to rejoin after an earlier error raises no new event, so it shows only in the
-valid-group mask. A slot double-bit error read during correction also sets the untrusted bit of that
-bunch. The recursion carries the error to later bunches, so a reader must treat every corrected value
-of a record with ``slot_dbe`` != 0 as untrusted.
+valid-group mask. A double-bit error in a slot word or a class RAM word read during correction sets
+the untrusted bit of that bunch. A slot word error touches that bunch only, because the recursion
+takes its inputs from the class RAM, but a class RAM error is carried by the recursion to later
+bunches. The map does not tell the two apart, so a reader must treat every corrected value of a
+record with ``slot_dbe`` != 0 as untrusted.
 
 CRC
 ~~~
@@ -990,17 +1064,20 @@ that used the word:
   (``INT_POISON``), a value that no sum can reach, and its group is not clean for the stray mask.
 - A gain of the mu unit's working copy that failed parity makes untrusted every bunch that read it
   and poisons both integrals of its group (see `Mu unit faults`_).
-- A parity failure in the afterglow unit's coefficients, history, filling mask, pedestal or result
-  words sets ``ag_parity`` (word 14 bit 12).
+- A parity failure inside one afterglow series (its coefficients, history window, pipeline or sum)
+  marks untrusted the bunches whose corrected value took that series (see `Afterglow unit faults`_).
+  A failure in the filling mask, pedestal or result words, or a marked empty bunch that enters the
+  pedestal, sets ``ag_parity`` (word 14 bit 12).
   As with ``slot_dbe``, a reader must then treat every corrected value of the record as untrusted. The
   raw values stay trusted.
-- With K = 0 the corrected value of bunch b is computed from raw[b] and the pedestal, and the pedestal
-  from the raw values of the bunches marked empty in the filling mask. A reader must then treat the
-  corrected value of an untrusted bunch as untrusted, and every corrected value and the pedestal as
-  untrusted when an empty bunch is untrusted.
+- With K = 0 the corrected value of bunch b is computed from the class values of b and the pedestal,
+  and the pedestal from the corrected values of the bunches marked empty in the filling mask. The
+  class values come from the same group values as raw[b]. A reader must then treat the corrected
+  value of an untrusted bunch as untrusted, and every corrected value and the pedestal as untrusted
+  when an empty bunch is untrusted.
 - With K >= 1 the correction feeds back its own results over Q passes around the orbit (see
-  `Afterglow and pedestal`_), so every corrected value and the pedestal depend on every raw value of the
-  orbit. The effect of one raw value falls off with distance, but it can reach well beyond K bunches
+  `Afterglow and pedestal`_), so every corrected value and the pedestal depend on every class value of
+  the orbit. The effect of one class value falls off with distance, but it can reach well beyond K bunches
   and it has no bound that the record lets a reader compute. A reader must therefore treat every
   corrected value and the pedestal as untrusted when any bunch of the record is untrusted. The raw
   values of the trusted bunches stay trusted.
@@ -1122,9 +1199,9 @@ exposures below.
        input FIFO and of the event queue
      - even parity per register
      - unit fault (illegal state)
-   * - Nibble context (tag, n, port flags, all-invalid, valid-group mask), slot claim, gain loader,
-       excluded-port flags, run and load flags, progress counter, fault state, event output
-       register, hand-over register (fill done, its slot and valid-group mask)
+   * - Nibble context (tag, n, port flags, all-invalid, valid-group mask, template selection), slot
+       claim, gain loader, excluded-port flags, run and load flags, progress counter, fault state,
+       event output register, hand-over register (fill done, its slot and valid-group mask)
      - three copies, voted and written back every cycle
      - corrected, no event
    * - Front end: readout input, checked word, input FIFO, unpack buffer, log pipelines, gain
@@ -1135,7 +1212,7 @@ exposures below.
      - even parity per group, formed from the lane value
      - group poisoned (see `Lane compare`_)
    * - Bunch path: lane sums, bunch accumulator, closed bunch, reciprocal, average multiplier,
-       rounding
+       rounding, and the class counts, sums and values of the four templates
      - two copies, compared at the slot write
      - bunch untrusted, or unit fault when the copies disagree on a bunch close
    * - Integral output register (write, index, value)
@@ -1203,8 +1280,8 @@ sum, into the adder inputs of the integrals. A group whose adder input fails thi
 as in the second point. Both failures raise ``EV_PARITY`` field 4 once per group and nibble.
 
 The bunch path is also built twice, and both copies take the lane outputs of copy 0. A bunch whose
-copies disagree on its number, raw value or untrusted flag is written as copy 0 gives it, marked
-untrusted. Copies that disagree on whether a bunch closes fault the unit. An excluded word or a
+copies disagree on its number, raw value, class values or untrusted flag is written as copy 0 gives
+it, marked untrusted, and its class values go to the class RAM as copy 0 gives them. Copies that disagree on whether a bunch closes fault the unit. An excluded word or a
 saturated bunch seen by either copy raises its event, so an upset in one copy can add such an event
 but not remove one.
 
@@ -1358,14 +1435,16 @@ Afterglow unit faults
 ~~~~~~~~~~~~~~~~~~~~~
 
 A job of the afterglow unit runs Q = 1 + ceil(K / L) passes of L steps, each P = max(ceil(K / 4), 8)
-cycles long, after the coefficient load and before the drain and the pedestal division. Its progress
-bound, from the job start to ``done``, is
+cycles long, after the reload of the four templates and before the drain and the pedestal division.
+The reload reads ceil(K / 2) voted words of each template, 256 words at K = 128 where one template took
+64. Its progress bound, from the job start to ``done``, is
 
-    B = Q * L * P + 2048 cycles.
+    B = Q * L * P + 2048 + 1536 cycles.
 
-The unit takes Q as 1 + (K > 0) + (K > L), which equals 1 + ceil(K / L) for every L of 64 and more.
-At K = 128 and L = 4096 the bound is 264,192 cycles, against about 262,500 for a job. The fault with
-``timeout`` rises at most B + 4 cycles after the start.
+The 2048 cycles cover the load of template 0, the drain and the division, and the 1536 cycles the
+reload of templates 1 to 3 (8 cycles for each of their 192 words at K = 128). The unit takes Q as 1 + (K > 0) + (K > L), which equals
+1 + ceil(K / L) for every L of 64 and more. At K = 128 and L = 4096 the bound is 265,728 cycles, against
+about 263,300 for a job. The fault with ``timeout`` rises at most B + 4 cycles after the start.
 
 The elapsed-cycle counter is triplicated with refresh. The bound and the cycles per pass are
 recomputed in every cycle from the checked job settings, and the timeout is taken only when the
@@ -1379,11 +1458,15 @@ The unit checks its control state in every cycle. Each of the following raises t
   flipped bit always gives an unused code.
 - a parity failure of the job settings (slot, tag, K, L and the lengths derived from them), of the
   step, bunch and pass counters, of a divider's step count, or of the coefficient fetch (request,
-  address and word counts).
+  address, template and word counts).
 - a combination that normal operation never produces: a result with no step pending, a step that ends
-  without its result or without its slot read, two slot reads in one step, a read that does not return,
-  a counter out of its range, a filling-mask word used before it arrived, or the two pedestal dividers
-  ending in different cycles.
+  without its result, its slot read or its class read, two slot or class reads in one step, a read that
+  does not return, a counter out of its range, a filling-mask word used before it arrived, the two
+  pedestal dividers ending in different cycles, series whose results are not in lock step, or the two
+  copies of the combination with different pipeline flags.
+- a class RAM that the correction's own nibble did not write: a job whose tag differs from the RAM's
+  writer tag, a readout start (``cls.start``) while the unit is not idle, or a class RAM write in a cycle
+  in which the correction reads it (see `Class RAM`_).
 
 The fault rises within two cycles of the detection and is held, with ``timeout`` and with ``tag`` set to
 the tag of the job (when no job runs, of the last one, or 0 after a reinit), until ``reinit``. While it
@@ -1395,10 +1478,23 @@ the same way, without ``done``. The fault is held both in a flag and in a state 
 flipped bit can neither clear it nor keep it past ``reinit``. The ``timeout`` flag is triplicated with
 refresh.
 
-The following words carry parity. The first failure of a job raises one ``EV_PARITY`` with the job's
-tag and a = ``{UNIT_AG, field, bunch of the step in progress}``. Later failures in the same job raise
-nothing more. The job runs to its end, and ``done`` follows the event by at least one cycle, so the
-event is in the nibble's map before its record is sent.
+Each series keeps its own coefficient rings, history window, lanes and class value, and checks them
+as given in the table below. A failure in series t raises one ``EV_PARITY`` per job and series, with
+the job's tag and a = ``{UNIT_AG, AG_FIELD_SERIES, t}`` (field 8), and marks series t failed for the
+rest of the job. A bunch written in the last pass while a series that its value took is marked is
+written untrusted. The value of bunch b takes series t when n_t[b] > 0, and series 0 when N = 0. The
+event leaves ``ag_parity`` clear, so a failure in a series that no bunch takes changes nothing in the
+record but the event count.
+
+When a bunch marked this way is an empty bunch that enters the pedestal, the unit also raises
+``EV_PARITY`` field 4, because the pedestal and every corrected value then depend on the failed
+series. That event sets ``ag_parity``.
+
+The first failure of a job outside the series raises one ``EV_PARITY`` with the job's tag and
+a = ``{UNIT_AG, field, bunch of the step in progress}``, which sets ``ag_parity``. Later failures
+outside the series in the same job raise nothing more. The job runs to its end, and ``done`` follows
+the last event by at least one cycle, so every event is in the nibble's map before its record is sent.
+Fields 1, 2, 5 and 7 are not raised.
 
 .. list-table::
    :header-rows: 1
@@ -1407,16 +1503,29 @@ event is in the nibble's map before its record is sent.
    * - Field
      - Word
      - Checked
-   * - 1
-     - Coefficient ring entry of a lane, 16 + 1 bits, the copy of it taken for the check, and the
-       coefficient operand of the multiplier with its parity bit.
+   * - 8
+     - Coefficient ring entry of a lane of the series, 16 + 1 bits, the copy of it taken for the
+       check, and the coefficient operand of the multiplier with its parity bit.
      - At every use. The operand is taken again in the cycle of the multiply and checked in the
        next cycle.
-   * - 2
-     - History window entry, 20 + 1 bits, the copy of it taken for the check, and the two copies
-       of the history operand of the multiplier, each with its parity bit.
+   * - 8
+     - History window entry of the series, 20 + 1 bits, the copy of it taken for the check, and the
+       two copies of the history operand of the multiplier, each with its parity bit.
      - At every tap read, and the newest entry also when its result is written. The operand as for
-       field 1.
+       the coefficient.
+   * - 8
+     - Step flags of the series' multiply-accumulate pipeline. The accumulate flags, of which each of
+       its four lanes holds a copy.
+     - Every cycle.
+   * - 8
+     - Sum of a step of the series. Its residue modulo 3 is formed from the operands of every product
+       and compared with the residue of the sum of the four lanes, which covers the partial products,
+       products, accumulators and lane sums. An upset in an expected residue gives a failure in the
+       running job only.
+     - At the end of every step.
+   * - 8
+     - Class value A_t of the step, 16 + 1 bits.
+     - When the step's result is taken.
    * - 3
      - Filling-mask word held for the pass, 32 + 1 bits.
      - Every cycle while held.
@@ -1424,27 +1533,24 @@ event is in the nibble's map before its record is sent.
      - Pedestal sum and count, kept twice, which must agree. Each copy has its own add flag and
        value register. The quotients of the two pedestal dividers, which must agree.
      - Every cycle, and at the end of the division.
-   * - 5
-     - Step flags of the multiply-accumulate pipeline. The accumulate flags, of which each of the four
-       lanes holds a copy.
-     - Every cycle.
    * - 6
-     - Result word (raw value and double-error flag), its bunch and its pass.
-     - At the write.
-   * - 7
-     - Sum of a step. Its residue modulo 3 is formed from the operands of every product and compared
-       with the residue of the sum of the four lanes, which covers the partial products, products,
-       accumulators and lane sums. An upset in an expected residue gives a failure in the running
-       job only.
-     - At the end of every step.
+     - Result word: raw value, slot double-error flag and bunch with one parity bit, the class sizes
+       n_0 to n_3 with the class double-error flag and one parity bit, and the corrected value, taken
+       series and double-error flag of the two copies of the combination, which must agree.
+     - When the combination ends, and again at the write.
 
-A result word that fails its check is not written, so its bunch word keeps the raw value written by
-the fill. The corrected value of that bunch is then whatever the fill left, which ``ag_parity`` already
-marks as untrusted.
+The combination is built twice from the same series values and class sizes, and the corrected value
+of copy 0 is written. The pedestal's second sum adds the values of copy 1.
 
-The slot request, address, data and flag, the event output with the coefficient event held back, and
-the state of the parity event (seen, pending, field and bunch) are triplicated with refresh. A
-flipped bit in them is outvoted and changes no record.
+A result word that fails its check when the combination ends is not written, so its bunch word keeps
+the raw value written by the fill. The corrected value of that bunch is then whatever the fill left,
+which ``ag_parity`` already marks as untrusted.
+
+The slot request, address, data and flag, the marks of failed series, the event output with the
+coefficient event held back, and the state of the parity events (seen, pending, field, bunch and
+pending series) are triplicated with refresh. So are the class RAM's writer tag and write control
+(enable and bunch). A flipped bit in them is outvoted and changes no record. The check bits of a class
+word are formed before its write register, so a flipped bit there reads back as a single-bit error.
 
 No register of the unit is left that can change a value of the struck nibble without a flag. A flip
 that the checks find still costs the whole nibble (see `Remaining exposures`_).
@@ -1483,9 +1589,9 @@ Its progress bound counts the cycles that a slot stays in one state, while no re
 raises ``EV_TIMEOUT`` when a slot stays in FILL for 32 (L + 64) cycles or in CORRECT for
 32 (2L + K + 96) cycles. The FILL bound covers a readout at 23 cycles per crossing. The CORRECT bound
 covers one correction job: Q passes of L steps are never more than 2L + K steps, a step takes at most
-32 cycles, and the 3,072 cycles left over cover the coefficient load, drain, pedestal division and
-hand-over. This is 1,024 cycles more than the margin of the afterglow unit's own bound (see
-`Afterglow unit faults`_), so a job that stalls in the afterglow unit times out there first. At
+32 cycles, and the 3,072 cycles left over cover the template reload, drain, pedestal division and
+hand-over. The afterglow unit's own bound (see `Afterglow unit faults`_) ends first at every L and K,
+so a job that stalls in the afterglow unit times out there. At
 L = 4096 and K = 128 the bounds are 133,120 and 269,312 cycles, and at L = 80 and K = 128 they are
 4,608 and 12,288 cycles.
 
@@ -1742,7 +1848,8 @@ Registers
 
 Addresses are 10 bits and every register is 32 bits. Bits not listed read as 0 and ignore writes.
 Access codes: RO read only, RW read and write at any time, W write at any time (reads 0), CFG read at
-any time and write only when idle.
+any time and write only when idle, TPL read at any time and write at any time except during a template
+reload (see `Access rules`_).
 
 .. list-table::
    :header-rows: 1
@@ -1860,6 +1967,16 @@ any time and write only when idle.
      - CFG
      - 0
      - Bit 0 ``scan``: scan mode, see `Scan mode`_.
+   * - 0x025
+     - TEMPLATE_SELECT0
+     - RW
+     - 0
+     - Bits 2g+1:2g, template of group g for g = 0 to 15, see `Template classes`_.
+   * - 0x026
+     - TEMPLATE_SELECT1
+     - RW
+     - 0
+     - Bits 2g+1:2g, template of group 16 + g for g = 0 to 15.
    * - 0x030 + i
      - GROUP_MASK, i = 0 to 15
      - CFG
@@ -1879,7 +1996,7 @@ any time and write only when idle.
      - COEF_H, i = 0 to 63
      - CFG
      - 0
-     - h[2i+1] in bits 15:0, h[2i+2] in bits 31:16.
+     - Template 0: h_0[2i+1] in bits 15:0, h_0[2i+2] in bits 31:16.
    * - 0x140 + i
      - COEF_GAIN, i = 0 to 15
      - CFG
@@ -1890,11 +2007,26 @@ any time and write only when idle.
      - CFG
      - 0
      - Bunch 32i + j is bit j. Set = filled, clear = empty.
+   * - 0x280 + i
+     - COEF_HT1, i = 0 to 63
+     - TPL
+     - 0
+     - Template 1, laid out as COEF_H.
+   * - 0x2C0 + i
+     - COEF_HT2, i = 0 to 63
+     - TPL
+     - 0
+     - Template 2, laid out as COEF_H.
+   * - 0x300 + i
+     - COEF_HT3, i = 0 to 63
+     - TPL
+     - 0
+     - Template 3, laid out as COEF_H.
 
 At reset group g = 4p + j of every port covers channels 4j to 4j+3, so GROUP_MASK words with even i
 reset to 0x00F0000F and words with odd i to 0xF0000F00. Configuration values are held in triplicated
-registers whose voted value is written back every cycle. The coefficient words (h, gains and filling
-mask) are held in three voted copies that a scrubber repairs.
+registers whose voted value is written back every cycle. The coefficient words (four templates, gains
+and filling mask) are held in three voted copies that a scrubber repairs.
 
 Access rules
 ~~~~~~~~~~~~
@@ -1905,7 +2037,19 @@ both slots are FREE, no self-test is running and the coefficient store is not be
 hardware reset.
 
 - A write to a CFG address when the block is not idle is ignored and counted in
-  ``RFC_WRITE_REFUSED``.
+  ``RFC_WRITE_REFUSED``. Template 0 (COEF_H), the gains and the filling mask are CFG words.
+- TEMPLATE_SELECT0 and 1 are written at any time. The mu unit copies them when a readout starts, so
+  a readout in progress keeps its selection and the write acts from the next readout.
+- A TPL word (templates 1 to 3) is written at any time, except while the afterglow unit reloads the
+  templates of a correction, while a self-test runs and while the coefficient store is cleared after a
+  hardware reset. A write refused there is ignored and counted in ``RFC_WRITE_REFUSED``, so the
+  templates do not change while a correction reads them. The afterglow unit reads the templates when a
+  correction starts, so a write outside the reload acts from the next correction. A refused write
+  leaves the old word, which a read-back shows.
+- A template is written one word at a time, and a correction that starts between two of its writes
+  takes some new and some old words. To change a template that groups select during a run, software
+  can move those groups to another template and wait one nibble before writing it, so that no bunch
+  takes its series while it changes.
 - A SELFTEST start when the block is not idle is ignored and counted in ``RFC_SELFTEST_REFUSED``.
 - A write of NIBBLE_SIZE outside 4 to 12 or of AFTERGLOW_K above 128 is ignored and counted in
   ``RFC_WRITE_REFUSED``, so these registers always hold legal values. A write that would leave
@@ -1934,7 +2078,8 @@ Index    Name                      Counts
 2        RFC_CMD_RELEASE           surveillance releases
 3        RFC_CMD_GUARD             1s after a 0 sampled while waiting for the idle guard
 4        RFC_READ_BUSY             reads refused because the read-back line was busy
-5        RFC_WRITE_REFUSED         CFG writes refused outside idle
+5        RFC_WRITE_REFUSED         CFG writes refused outside idle, TPL writes refused (see
+                                   `Access rules`_)
 6        RFC_RUN_REFUSED           refused run enables
 7        RFC_SELFTEST_REFUSED      refused self-test starts
 8        RFC_CFG_VOTE              cycles in which a configuration copy was outvoted
@@ -1999,8 +2144,8 @@ Self-test
 
 Writing 1 to SELFTEST bit 0 while idle clears SELFTEST_RESULT and ``st_done`` and runs March C- over
 every RAM in parallel: the eight delay lines, the four histogram banks, the auxiliary histogram, the
-two record slots with their two auxiliary RAMs and the three coefficient copies. While it runs, STATUS bit 3 is high, the block is not idle and the crossing
-path writes no RAM. It ends within 2^18 cycles at ``NUM_SLOTS`` = 4096 with every word of every RAM zero,
+two record slots with their two auxiliary RAMs, the three coefficient copies and the afterglow class
+RAM. While it runs, STATUS bit 3 is high, the block is not idle and the crossing path writes no RAM. It ends within 2^18 cycles at ``NUM_SLOTS`` = 4096 with every word of every RAM zero,
 so the coefficient store reads 0 and software must reload it before the next run. Every port is then in
 error as after a delay change.
 
@@ -2013,6 +2158,7 @@ Bits   RAM whose test failed
 16:14  coefficient copy 0 to 2
 17     auxiliary histogram
 19:18  auxiliary RAM of record slot 0 and 1
+20     afterglow class RAM
 ====== ============================================
 
 Concurrent requests
@@ -2060,6 +2206,16 @@ Concurrent requests
        free slot, its words of both paths are written into it, and its record is sent.
    * - ``RECORD_SECTIONS`` (or any CFG register) written while not idle
      - Refused and counted in ``RFC_WRITE_REFUSED``. The sections of a record are those at its claim.
+   * - TEMPLATE_SELECT0 or 1 written during a readout
+     - Accepted. The readout keeps the selection copied at its start, and the write acts from the next
+       readout.
+   * - Word of templates 1 to 3 written during a correction, after its reload
+     - Accepted. The correction keeps the templates it loaded, and the write acts from the next
+       correction.
+   * - Word of templates 1 to 3 written while the afterglow unit reloads
+     - Refused and counted in ``RFC_WRITE_REFUSED``.
+   * - Readout start while a correction still runs
+     - The correction ends as a processing fault of its own nibble (``EV_ILLEGAL``), see `Class RAM`_.
    * - Nibble-start command or run enable that would reopen a held tag
      - It waits with every other pending command for a later orbit start, see `Commands acting at an
        orbit start`_.
