@@ -43,10 +43,13 @@ Units
      - Two banks of 32 out-of-time sums with parity, one per nibble tag parity, the hand-over of the
        ended bank to the formatter in the restart orbit, triplicated control.
    * - ``ulm_mu``
-     - Three log pipelines, gains, plausibility, reciprocal averaging, integrals, median and stray mask.
-       The front end and the bunch path are built twice and compared.
+     - Three log pipelines, gains, plausibility, reciprocal averaging of the bunch and of its four
+       template classes, integrals, median and stray mask, the template selection taken at the readout
+       start. The front end and the bunch path are built twice and compared.
    * - ``ulm_afterglow``
-     - Four MAC lanes, 128-entry history window, per-lane coefficient rotators, pedestal divider.
+     - Four series, one per template, each with four MAC lanes, a 128-entry history window and
+       per-lane coefficient rotators. The class RAM with its writer tag, the combination in two copies,
+       pedestal divider.
    * - ``ulm_formatter``
      - Two record slots with their header fields, integrals, untrusted bitmaps, background sums and
        auxiliary RAMs, slot guard and progress bound, header and trailer, auxiliary section decode,
@@ -117,10 +120,10 @@ and the SECDED check bits above them.
      - 2 per slot
      - 1 per slot
    * - Coefficient copy (3)
-     - 208 or 88 x 32
+     - 400 or 280 x 32
      - ``fakeram7_256x32``
-     - 1 per copy
-     - flip-flops
+     - 2 per copy
+     - 2 per copy
    * - Auxiliary histogram
      - ``NUM_SLOTS`` x 256
      - ``fakeram7_256x256``
@@ -131,13 +134,67 @@ and the SECDED check bits above them.
      - ``fakeram7_256x256``
      - 16 per slot
      - 1 per slot
+   * - Afterglow class RAM
+     - ``NUM_SLOTS`` x 96
+     - ``fakeram_256x128``
+     - 16
+     - 1
 
 The three codewords of an auxiliary word fill the 256 bits exactly (88 + 88 + 80). Each slot keeps
 them as read, check bits included, and the sender decodes them again when it sends the section, so
 an upset while a record waits shows in the word's status.
 
-The delay line wastes 115 bits of each macro word. We accept this because the macro set has no
-narrower 64-word macro.
+The delay line wastes 115 bits of each macro word, and the class RAM 32. We accept this because the
+macro set has no narrower 64-word macro and no 96-bit one. With four templates the coefficient copy
+no longer fits in 4096 bits at 256 slots, so the layout build carries the 256 x 32 macro as well.
+
+Afterglow templates
+-------------------
+
+Groups of one chip can sit on straws whose afterglow differs in length, gas gap or position, so a
+single response for the bunch average under- or over-corrects some of them. The block therefore holds
+four templates, and each group selects one. The correction is linear, so we correct per template
+class rather than per group. Thirty-two per-group recursions would need 128 MAC lanes and 32 windows,
+and four classes need 16 lanes and four windows. The afterglow unit never reads the selection, because
+the class sizes travel with the class values.
+
+In the mu unit:
+
+- The selection is copied into a triplicated register when a readout starts. Each bunch path copy
+  registers one group mask per class from that copy and the nibble's valid groups, which keeps the
+  class decode off the lane sums.
+- Beside the bunch sum, each copy keeps four class sums and counts and runs four more reciprocal
+  multipliers in step with the bunch's own. An empty class takes the bunch's own sum and count, so its
+  average comes out as raw mu through the same multiply and rounding.
+- The class values are compared between the copies with the raw value, and copy 0 sends them on
+  ``ulm_cls_if`` beside the slot write. ``cls.start`` goes out with the slot claim, so a nibble dropped
+  for lack of a slot writes nothing.
+
+In the afterglow unit:
+
+- The class RAM (``ulm_afterglow_class``) encodes a word before its write register and keeps the
+  write enable, the bunch and the writer tag in ``ulm_tmr_reg``. A step reads the word of its bunch
+  when it issues, and the decoded word arrives two cycles later.
+- One class RAM is enough, because a nibble's readout starts at least 16 orbits after the one before
+  and the correction of that one has ended first. A readout start outside idle, a write that meets a
+  read and a job whose tag is not the writer tag all fault the unit, so no job reads another nibble's
+  values.
+- Four copies of ``ulm_afterglow_datapath`` run in lock step from one step sequencer, one slot access
+  and one coefficient fetch. The reload fills the coefficient rings one template after another, and
+  ``stat.ag_reload`` is high while the unit is in ``AG_LOAD``, where the register file refuses
+  template writes.
+- The combination (``ulm_afterglow_combine``) rounds the four pass-final values, weights them by the
+  class sizes, adds, scales by the reciprocal in three 6-bit slices and rounds, in five pipeline
+  stages. The shortest step is 8 cycles, so one bunch is in it at a time. It is built twice as kept
+  instances and the copies are compared before the slot write. The second copy feeds the pedestal's
+  second sum.
+- A check that fails inside series t sets a triplicated sticky mark of that series for the job. Only
+  the bunches whose value took a marked series are written untrusted, because in the reset state
+  series 1 to 3 feed no output and an upset there must not flag any bunch.
+
+The write-back takes the raw value from the slot word, and the recursion takes its inputs from the
+class RAM. A slot word error therefore stays with its own bunch, and a class RAM error is carried by
+the recursion to later bunches.
 
 Protection
 ----------
@@ -151,7 +208,7 @@ Each copy is its own ``ulm_tmr_copy`` module, kept through synthesis and layout,
 would otherwise merge three flip-flops with the same clock, reset and next value and remove the voter.
 The stray mask and strike counters are triplicated in the same way.
 
-The coefficient store (h, gains, filling mask) is held in three copies. Reads are voted word by word,
+The coefficient store (four templates, gains, filling mask) is held in three copies. Reads are voted word by word,
 and a background scrubber writes the voted word back to all three. The scrubber's state, address and
 data are triplicated too, because its write reaches every copy at once. The mu unit and the afterglow load
 working copies once per nibble, so an upset in a working copy lasts at most one nibble. After a
@@ -318,21 +375,32 @@ Budgets
    * - Afterglow recursion latency, K = 128
      - 8 cycles
      - step of 32 cycles
+   * - Afterglow combination per bunch
+     - 5 cycles
+     - step of 8 cycles or more
    * - Nibble end to last word, L = 4096, K = 128, every section on
-     - 348,802 cycles (``aux_latency_k128_full_orbit``)
+     - about 349,600 cycles (estimate)
      - 400,000
    * - Record at 90% sink stall, every section on
      - about 371,300 cycles (37,109 words)
      - 256 x L x 12 cycles per nibble
    * - Slot held at n = 4, L = 4096, K = 128, 90% sink stall, every section on
-     - about 683,000 cycles (readout, correction, about 371,500 of sending)
+     - about 684,000 cycles (readout, correction, about 371,500 of sending)
      - 16 x L x 12 = 786,432 cycles per nibble
    * - Command line per orbit
      - 8 + 64 + 8 crossings
      - L >= 80
 
-Every use in the table is computed from the schedule, except the latency to the last word, which
-``aux_latency_k128_full_orbit`` measured on the simulator. ``scan_n4_stall_90_full_orbit`` runs the
-n = 4 case and drops no nibble, but it does not measure how long a slot is held. The latency splits into readout (49,152
-cycles), correction (2 x 4096 x 32 = 262,144), port delay up to 756, reloads and pedestal divide about
-200, and a record of 37,109 words with both sections (4309 with neither).
+Every use in the table is computed from the schedule or estimated. ``scan_n4_stall_90_full_orbit``
+runs the n = 4 case and drops no nibble, but it does not measure how long a slot is held. The latency
+splits into readout (49,152 cycles), correction (2 x 4096 x 32 = 262,144), port delay up to 756, the
+reloads and the pedestal divide, and a record of 37,109 words with both sections (4309 with neither).
+Before the templates ``aux_latency_k128_full_orbit`` measured 348,802 cycles on the simulator. The
+store answers one client read in about four cycles, so the reload of 256 template words instead of 64
+adds about 770 cycles, which gives the estimate of about 349,600. ``tpl_latency_k128_full_orbit``
+measures it with four distinct templates against the 400,000 limit.
+
+The three added series bring 12 MAC lanes, three history windows and three sets of coefficient
+rotators with their parity bits, about 14,000 to 15,000 flip-flops, so the afterglow unit holds about
+17,500 at any ``NUM_SLOTS``. This estimate has not been checked by synthesis, and ``make synth`` gives
+the count.
