@@ -6,6 +6,7 @@ through it and recomputing its budgets (DR-1 to DR-11). A second review of the r
 five more cases (R2-1 to R2-5). The rows from R3 on were added while the fault protection was extended.
 R3-mu, R3-seq, R3-ag and R3-fmt come from the reviews of each unit's protection, R3-ver from a failing
 test, R3-ups from the upset campaign, and R4, R5 and LR from later reviews, tests, proofs and synthesis.
+The TR rows come from the review of the afterglow templates, made before their design work started.
 
 Every finding below was fixed in the plan, the specification, the RTL or the testbench unless the fix
 column says otherwise. Every test named in the last column is in ``dv/tests.list``, and a row that no
@@ -668,3 +669,57 @@ test or run covers says so.
        gives its length and what register accesses do during it.
      - ``coef_clear_after_reset``, ``coef_clear_after_reset_top``, ``tb_regs`` and
        ``make netlist`` (``netlist_records`` from x)
+   * - TR-1
+     - Class 1 is port 3's four groups and the rest class 0, with a train at mu = 1.0 and
+       h_1[1] = 0.02. A double-bit error in port 3's word at bunch b leaves class 1 without a used
+       group there. A class value of 0 would feed series 1 a false zero, so mu_c'[b+1] would be about
+       5 LSB high (about 200 LSB for a 16-group class at mu = 10) on bunches that go out trusted, and
+       the pedestal would move when b ends a train.
+     - serious
+     - A class with no used group at a bunch takes A_t[b] = raw[b], and n_t[b] = 0 keeps it out of the
+       combination. The specification gives the rule in its section on template classes.
+     - ``tpl_class_empty_dbe`` (against the model, and against an independent per-group recursion
+       within a stated tolerance)
+   * - TR-2
+     - Every group on template 0, only port 0 enabled and a double-bit error at bunch 101. The block
+       with one template gives y = -sum h y there (about -41 LSB), so a rule that a bunch without a
+       used group gives 0 would change the record and its pedestal in the reset state.
+     - minor
+     - With no used group, mu_c'[b] = C_0[b]. With TR-1 every A_t[b] is then raw[b] = 0, which gives
+       the result of the block with one template, and with every group on template 0 the records are
+       bit for bit those of that block.
+     - ``tpl_no_valid_group`` (every group on template 0, then distinct templates), and the rows that
+       keep the reset selection
+   * - TR-3
+     - In the reset state series 1 to 3 feed no output, yet a flip in their window or rotators would
+       mark bunches untrusted. A slot word error no longer feeds the recursion, whose inputs now come
+       from the class RAM, so the rule that the recursion carries it no longer held.
+     - minor
+     - A check that fails in series t raises ``EV_PARITY`` with field ``AG_FIELD_SERIES`` and the
+       series as index, once per job and series, and leaves ``ag_parity`` clear. Only the bunches
+       whose value took C_t are marked, and a marked empty bunch that enters the pedestal also raises
+       the pedestal event, which sets ``ag_parity``. A slot word error marks its own bunch, and a
+       class RAM error is carried by the recursion.
+     - ``tpl_flip_unused_series_window``, ``tpl_flip_unused_series_rotator``,
+       ``tpl_flip_used_series_window``, ``tpl_flip_used_series_rotator``, ``tpl_slot_word_dbe``,
+       ``tpl_class_ram_sbe``, ``tpl_class_ram_dbe``, and the afterglow checker
+       (``a_series_parity_once``, ``a_series_lock_step``)
+   * - TR-4
+     - The cost was given as about 12,000 flip-flops, which the three added windows and rotator sets
+       with their parity bits already exceed. The reload of 4 x 64 voted words makes the job longer,
+       so the latency was not unchanged as stated.
+     - minor
+     - About 14,000 to 15,000 more flip-flops, a latency of about 349,600 cycles at K = 128 and
+       L = 4096 with every section on, and a progress bound of the afterglow unit that grows with the
+       reload.
+     - ``tpl_latency_k128_full_orbit`` (soak, four distinct templates, limit 400,000 cycles),
+       ``tpl_latency_k128``, ``make synth`` and ``make pnr``
+   * - TR-5
+     - A class RAM per record slot would never be used at the same time as the other. A nibble's
+       readout starts at least 16 orbits after the one before, and that one's correction has ended by
+       then (at n = 4, L = 80 and K = 128 its passes take 7,680 cycles of a 15,360-cycle nibble).
+     - minor
+     - One class RAM beside the afterglow unit, which keeps the writer's tag. A readout that starts
+       while a correction still runs, which only a fault can cause, ends that correction as a
+       processing fault of its nibble, and a nibble dropped for lack of a slot writes nothing.
+     - ``tpl_ag_held_into_readout`` and the afterglow checker (``a_class_write_idle``)
