@@ -791,10 +791,12 @@ of a 15,360-cycle nibble.
   always ends first.
 - A nibble dropped for lack of a slot writes nothing, and a faulted or stopped mu unit writes
   nothing either.
-- A word with a single-bit error is corrected and raises ``EV_SLOT_SBE`` with a = bunch.
-- A word with a double-bit error raises ``EV_SLOT_DBE`` with a = bunch, and its values are used as
-  decoded. The bunch is written untrusted in the last pass, and with K of 1 or more the recursion
-  carries the error to later bunches, as the map's ``slot_dbe`` rule says (see `Error map`_).
+- A word with a single-bit error is corrected and raises ``EV_SLOT_SBE`` with a = bunch. The RAM is
+  not written back, so the event comes at every read, once in each pass.
+- A word with a double-bit error raises ``EV_SLOT_DBE`` with a = bunch at every read, and its values
+  are used as decoded. The bunch is written untrusted in the last pass, and with K of 1 or more the
+  recursion carries the error to later bunches, as the map's ``slot_dbe`` rule says (see
+  `Error map`_).
 
 Record
 ------
@@ -1077,10 +1079,10 @@ that used the word:
   when an empty bunch is untrusted.
 - With K >= 1 the correction feeds back its own results over Q passes around the orbit (see
   `Afterglow and pedestal`_), so every corrected value and the pedestal depend on every class value of
-  the orbit. The effect of one class value falls off with distance, but it can reach well beyond K bunches
-  and it has no bound that the record lets a reader compute. A reader must therefore treat every
-  corrected value and the pedestal as untrusted when any bunch of the record is untrusted. The raw
-  values of the trusted bunches stay trusted.
+  the orbit. The effect of one class value falls off with distance, but it can reach well beyond K
+  bunches and it has no bound that the record lets a reader compute. A reader must therefore treat
+  every corrected value and the pedestal as untrusted when any bunch of the record is untrusted. The
+  raw values of the trusted bunches stay trusted.
 - A record slot keeps a parity bit on each header field (skip count, geometry, valid-group mask,
   pedestal), on each word of the map copy taken at the record's start (nibble, first orbit, words 7
   to 16), on each of its 64 integrals and on each 32-bit word of its untrusted bitmap. They are checked
@@ -1281,9 +1283,9 @@ as in the second point. Both failures raise ``EV_PARITY`` field 4 once per group
 
 The bunch path is also built twice, and both copies take the lane outputs of copy 0. A bunch whose
 copies disagree on its number, raw value, class values or untrusted flag is written as copy 0 gives
-it, marked untrusted, and its class values go to the class RAM as copy 0 gives them. Copies that disagree on whether a bunch closes fault the unit. An excluded word or a
-saturated bunch seen by either copy raises its event, so an upset in one copy can add such an event
-but not remove one.
+it, marked untrusted, and its class values go to the class RAM as copy 0 gives them. Copies that
+disagree on whether a bunch closes fault the unit. An excluded word or a saturated bunch seen by
+either copy raises its event, so an upset in one copy can add such an event but not remove one.
 
 An upset in copy 1, in a parity bit or in the integral check register causes the same flag as one in
 the register it checks.
@@ -1364,9 +1366,11 @@ Exposures
 ^^^^^^^^^
 
 No register of the mu unit is left in which one flipped bit changes a value of a record without a
-flag. The fields of the integral parity and saturation events (field, group, bunch) are kept in
-single registers for one cycle per event, because no record holds them. A flipped bit there changes
-the ``a`` or ``b`` field of one event only, and its count and map flag stay as they are.
+flag. The class values have no register of their own after the compare of the two bunch path copies,
+and the class RAM forms its check bits before its write register. The fields of the integral parity
+and saturation events (field, group, bunch) are kept in single registers for one cycle per event,
+because no record holds them. A flipped bit there changes the ``a`` or ``b`` field of one event only,
+and its count and map flag stay as they are.
 
 Orbit sequencer faults
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1436,15 +1440,16 @@ Afterglow unit faults
 
 A job of the afterglow unit runs Q = 1 + ceil(K / L) passes of L steps, each P = max(ceil(K / 4), 8)
 cycles long, after the reload of the four templates and before the drain and the pedestal division.
-The reload reads ceil(K / 2) voted words of each template, 256 words at K = 128 where one template took
-64. Its progress bound, from the job start to ``done``, is
+The reload reads ceil(K / 2) voted words of each template, 256 words at K = 128 where one template
+took 64. Its progress bound, from the job start to ``done``, is
 
     B = Q * L * P + 2048 + 1536 cycles.
 
 The 2048 cycles cover the load of template 0, the drain and the division, and the 1536 cycles the
-reload of templates 1 to 3 (8 cycles for each of their 192 words at K = 128). The unit takes Q as 1 + (K > 0) + (K > L), which equals
-1 + ceil(K / L) for every L of 64 and more. At K = 128 and L = 4096 the bound is 265,728 cycles, against
-about 263,300 for a job. The fault with ``timeout`` rises at most B + 4 cycles after the start.
+reload of templates 1 to 3 (8 cycles for each of their 192 words at K = 128). The unit takes Q as
+1 + (K > 0) + (K > L), which equals 1 + ceil(K / L) for every L of 64 and more. At K = 128 and
+L = 4096 the bound is 265,728 cycles, against about 263,300 for a job. The fault with ``timeout``
+rises at most B + 4 cycles after the start.
 
 The elapsed-cycle counter is triplicated with refresh. The bound and the cycles per pass are
 recomputed in every cycle from the checked job settings, and the timeout is taken only when the
@@ -1534,9 +1539,9 @@ Fields 1, 2, 5 and 7 are not raised.
        value register. The quotients of the two pedestal dividers, which must agree.
      - Every cycle, and at the end of the division.
    * - 6
-     - Result word: raw value, slot double-error flag and bunch with one parity bit, the class sizes
-       n_0 to n_3 with the class double-error flag and one parity bit, and the corrected value, taken
-       series and double-error flag of the two copies of the combination, which must agree.
+     - Result word: raw value, slot double-error flag, bunch and pass with one parity bit, the class
+       sizes n_0 to n_3 with the class double-error flag and one parity bit, and the corrected value,
+       taken series and double-error flag of the two copies of the combination, which must agree.
      - When the combination ends, and again at the write.
 
 The combination is built twice from the same series values and class sizes, and the corrected value
@@ -1552,8 +1557,10 @@ pending series) are triplicated with refresh. So are the class RAM's writer tag 
 (enable and bunch). A flipped bit in them is outvoted and changes no record. The check bits of a class
 word are formed before its write register, so a flipped bit there reads back as a single-bit error.
 
-No register of the unit is left that can change a value of the struck nibble without a flag. A flip
-that the checks find still costs the whole nibble (see `Remaining exposures`_).
+No register of the unit is left that can change a value of the struck nibble without a flag. The
+combination is compared between its copies, and its inputs are checked in their series or carry parity
+(class sizes, class double-error flag). A flip that the checks find still costs the whole nibble (see
+`Remaining exposures`_).
 
 Formatter and error manager faults
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2108,8 +2115,10 @@ Code Event              Raised
 11   EV_HIST_POISON     per word poisoned in a normal crossing
 12   EV_EXCLUDED        per word excluded by the mu unit
 13   EV_SATURATED       per nibble-valid group left out of an average for N0 = 0
-14   EV_SLOT_SBE        per corrected slot word, in correction or while sending
-15   EV_SLOT_DBE        per uncorrectable slot word, in correction or while sending
+14   EV_SLOT_SBE        per corrected slot word, in correction or while sending, and per corrected
+                        class RAM word read in correction
+15   EV_SLOT_DBE        per uncorrectable slot word, in correction or while sending, and per
+                        uncorrectable class RAM word read in correction
 16   EV_COEF_LOAD       per coefficient word loaded with a disagreeing copy
 17   EV_DELAY_SBE       reserved, never raised
 18   EV_TIMEOUT         per fault of a processing unit that passed its progress bound
