@@ -85,8 +85,8 @@ pulses.
 - The background counters take the same active crossing too. They add the 32 counts in phase 2, and in
   each of the 32 crossings of a hand-over they read and clear one sum of the other bank in phase 5. The
   sum reaches the formatter in phase 6, after the claim.
-- The afterglow class RAM is written once per crossing of a readout, in the cycle of the bunch's slot
-  write, and read once per step of a correction. A correction ends before the next readout starts, so
+- The afterglow class RAM is written once per crossing of a readout, beside the bunch's slot write,
+  and read once per step of a correction. A correction ends before the next readout starts, so
   the two never meet in normal operation.
 
 Memories
