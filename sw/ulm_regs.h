@@ -60,18 +60,23 @@
 #define ULM_REG_OOT_WINDOW1     0x01Fu
 #define ULM_REG_CHAN_MASK(i)    (0x020u + (i))   /* i = 0..3 */
 #define ULM_REG_SCAN_CONTROL    0x024u
+#define ULM_REG_TEMPLATE_SELECT0 0x025u  /* groups 0..15 */
+#define ULM_REG_TEMPLATE_SELECT1 0x026u  /* groups 16..31 */
 #define ULM_REG_GROUP_MASK(i)   (0x030u + (i))   /* i = 0..15 */
 #define ULM_REG_RF_COUNT(i)     (0x040u + (i))   /* i = 0..15 */
 #define ULM_REG_EM_COUNT(code)  (0x080u + (code)) /* code = 0..63 */
 #define ULM_REG_COEF_H(i)       (0x100u + (i))   /* i = 0..63 */
 #define ULM_REG_COEF_GAIN(i)    (0x140u + (i))   /* i = 0..15 */
 #define ULM_REG_COEF_FILL(i)    (0x200u + (i))   /* i < ULM_FILL_WORDS */
+#define ULM_REG_COEF_HT(t, i)   (0x280u + 0x40u * ((t) - 1u) + (i))  /* t = 1..3, i = 0..63 */
 
 #define ULM_NUM_RF_COUNT    16u
 #define ULM_NUM_EM_COUNT    64u
 #define ULM_H_WORDS         64u
 #define ULM_GAIN_WORDS      16u
 #define ULM_FILL_WORDS      ((ULM_NUM_SLOTS + 31u) / 32u)
+#define ULM_NUM_TEMPLATES   4u    /* template 0 at COEF_H, 1..3 at COEF_HT */
+#define ULM_COEF_WORDS      (ULM_NUM_TEMPLATES * ULM_H_WORDS + ULM_GAIN_WORDS + ULM_FILL_WORDS)
 #define ULM_ID_VALUE        0x554C4D01u
 
 /* RESET VALUES */
@@ -88,9 +93,10 @@
 #define ULM_RST_CHAN_MASK       0xFFFFFFFFu
 #define ULM_RST_GROUP_MASK_EVEN 0x00F0000Fu
 #define ULM_RST_GROUP_MASK_ODD  0xF0000F00u
-#define ULM_RST_COEF            0u           /* COEF_H, COEF_GAIN, COEF_FILL */
+#define ULM_RST_TEMPLATE_SELECT 0u           /* every group on template 0 */
+#define ULM_RST_COEF            0u           /* COEF_H, COEF_GAIN, COEF_FILL, COEF_HT */
 #define ULM_RST_STATUS          ULM_STATUS_IDLE
-#define ULM_COEF_CLEAR_CYCLES   (ULM_NUM_SLOTS / 32u + 96u)  /* bound of the clear after reset */
+#define ULM_COEF_CLEAR_CYCLES   (ULM_COEF_WORDS + 16u)  /* bound of the clear after reset */
 
 /* CONTROL, CLEAR, SELFTEST */
 #define ULM_CONTROL_RUN_ENABLE  (1u << 0)
@@ -118,6 +124,7 @@
 #define ULM_ST_FAIL_COEF(c)     (1u << (14u + (c)))
 #define ULM_ST_FAIL_AUX         (1u << 17)
 #define ULM_ST_FAIL_SLOT_AUX(s) (1u << (18u + (s)))
+#define ULM_ST_FAIL_CLASS       (1u << 20)
 
 /* CONFIGURATION FIELDS */
 #define ULM_ORBIT_LEN_MASK      0x1FFFu
@@ -146,7 +153,9 @@
 #define ULM_COINC_A_SHIFT       0u
 #define ULM_COINC_B_SHIFT       8u
 #define ULM_COINC_GROUP_MASK    0x1Fu
-#define ULM_HALF_SHIFT(i)       (16u * ((i) & 1u))  /* CHAN_MASK, GROUP_MASK, COEF_H, COEF_GAIN */
+#define ULM_HALF_SHIFT(i)       (16u * ((i) & 1u))  /* CHAN_MASK, GROUP_MASK, COEF_H, COEF_HT, COEF_GAIN */
+#define ULM_TEMPLATE_SEL_SHIFT(g) (2u * ((g) & 15u))  /* word 0 for groups 0..15, word 1 for 16..31 */
+#define ULM_TEMPLATE_SEL_MASK   0x3u
 
 /* REGISTER FILE COUNTERS */
 #define ULM_RFC_CMD_OPCODE       0u
@@ -316,6 +325,7 @@
 #define ULM_FMT_FIELD_BKG        6u
 #define ULM_BKG_FIELD_ADD        1u
 #define ULM_BKG_FIELD_HANDOVER   2u
+#define ULM_AG_FIELD_SERIES      8u   /* index: the series, marks only bunches that took it */
 #define ULM_EM_FIELD_MAP         1u
 
 /* CRC-32 */

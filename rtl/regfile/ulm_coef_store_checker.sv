@@ -19,7 +19,7 @@ module ulm_coef_store_checker
     input logic                   result_disagree
 );
 
-  localparam int CLEAR_BOUND = NUM_SLOTS / 32 + 96;
+  localparam int CLEAR_BOUND = COEF_WORDS + 16;
   localparam int COUNT_W = $clog2(CLEAR_BOUND + 2);
 
   default clocking cb @(posedge clk);

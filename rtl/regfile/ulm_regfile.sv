@@ -15,6 +15,9 @@ module ulm_regfile (
   localparam int COUNT_IDX_W = $clog2(NUM_RF_COUNT);
   localparam logic [REG_ADDR_W-1:0] COEF_GAIN_LAST = REG_COEF_GAIN + REG_ADDR_W'(GAIN_WORDS - 1);
   localparam logic [REG_ADDR_W-1:0] COEF_FILL_LAST = REG_COEF_FILL + REG_ADDR_W'(FILL_WORDS - 1);
+  localparam logic [REG_ADDR_W-1:0] COEF_HT_LAST =
+      REG_COEF_HT1 + REG_ADDR_W'((NUM_TEMPLATES - 1) * H_WORDS - 1);
+  localparam int H_INDEX_W = $clog2(H_WORDS);
 
   // BUS STAGE
   logic                  wr_q;
@@ -47,12 +50,16 @@ module ulm_regfile (
   logic is_result;
   logic is_scan_status;
   logic is_config;
+  logic is_template_select;
+  logic is_template;  // coefficient word of templates 1 to 3
   logic is_rf_count;
   logic is_em_count;
   logic is_coef;
   logic is_read_only;
   logic is_mapped;
   logic [COEF_ADDR_W-1:0] coef_addr;
+  logic [REG_ADDR_W-1:0] template_offset;
+  logic [TPL_W-1:0] template_index;
 
   assign is_id = addr_q == REG_ID;
   assign is_control = addr_q == REG_CONTROL;
@@ -61,21 +68,29 @@ module ulm_regfile (
   assign is_status = addr_q == REG_STATUS;
   assign is_result = addr_q == REG_SELFTEST_RESULT;
   assign is_scan_status = addr_q == REG_SCAN_STATUS;
+  assign is_template_select = (addr_q == REG_TEMPLATE_SELECT0) || (addr_q == REG_TEMPLATE_SELECT1);
+  assign is_template = (addr_q >= REG_COEF_HT1) && (addr_q <= COEF_HT_LAST);
   assign is_config   = ((addr_q >= REG_ORBIT_LEN) && (addr_q <= REG_OOT_WINDOW1)) ||
       (addr_q[REG_ADDR_W-1:2] == REG_CHAN_MASK[REG_ADDR_W-1:2]) || (addr_q == REG_SCAN_CONTROL) ||
-      (addr_q[REG_ADDR_W-1:4] == REG_GROUP_MASK[REG_ADDR_W-1:4]);
+      (addr_q[REG_ADDR_W-1:4] == REG_GROUP_MASK[REG_ADDR_W-1:4]) || is_template_select;
   assign is_rf_count = addr_q[REG_ADDR_W-1:4] == REG_RF_COUNT[REG_ADDR_W-1:4];
   assign is_em_count = addr_q[REG_ADDR_W-1:6] == REG_EM_COUNT[REG_ADDR_W-1:6];
   assign is_coef     = ((addr_q >= REG_COEF_H) && (addr_q <= COEF_GAIN_LAST)) ||
-      ((addr_q >= REG_COEF_FILL) && (addr_q <= COEF_FILL_LAST));
+      ((addr_q >= REG_COEF_FILL) && (addr_q <= COEF_FILL_LAST)) || is_template;
   assign is_read_only = is_id || is_status || is_result || is_scan_status || is_rf_count ||
       is_em_count;
   assign is_mapped = is_read_only || is_control || is_clear || is_selftest || is_config || is_coef;
 
-  // H and gain words sit below the fill words in the store, in register order.
-  assign coef_addr = (addr_q >= REG_COEF_FILL) ?
-      COEF_ADDR_W'(addr_q - REG_COEF_FILL + REG_ADDR_W'(COEF_FILL_BASE)) :
-      COEF_ADDR_W'(addr_q - REG_COEF_H);
+  // Template 0 and the gain words sit below the fill words in the store, in register order.
+  assign template_offset = addr_q - REG_COEF_HT1;
+  assign template_index = TPL_W'(template_offset >> H_INDEX_W) + TPL_W'(1);
+
+  always_comb begin
+    if (is_template) coef_addr = coef_h_addr(template_index, template_offset[H_INDEX_W-1:0]);
+    else if (addr_q >= REG_COEF_FILL)
+      coef_addr = COEF_ADDR_W'(addr_q - REG_COEF_FILL + REG_ADDR_W'(COEF_FILL_BASE));
+    else coef_addr = COEF_ADDR_W'(addr_q - REG_COEF_H);
+  end
 
   // IDLE AND WRITE GUARDS
   ulm_cfg_t               cfg_voted;
@@ -86,6 +101,9 @@ module ulm_regfile (
   logic                   coef_init;
   logic                   idle;
   logic                   write_idle;
+  logic                   template_open;
+  logic                   config_open;
+  logic                   coef_open;
   logic                   value_legal;
   logic                   orbit_legal;
   logic     [NSIZE_W-1:0] nsize_wdata;
@@ -99,6 +117,13 @@ module ulm_regfile (
 
   // Writes also wait for run enable low, because the sequencer starts a run at the next orbit start.
   assign write_idle = idle && !run_enable;
+
+  // The units copy the selection and the templates 1 to 3 when they start work on a nibble, so these
+  // are writable outside idle. A template write is refused while the afterglow unit reloads, so a
+  // correction never takes a half-written template, and while the clear or the self-test owns the store.
+  assign template_open = !stat.ag_reload && !selftest_active && !coef_init;
+  assign config_open   = write_idle || is_template_select;
+  assign coef_open     = is_template ? template_open : write_idle;
 
   assign nsize_wdata = wdata_q[NSIZE_W-1:0];
   assign k_wdata = wdata_q[K_W-1:0];
@@ -132,9 +157,10 @@ module ulm_regfile (
   logic run_blocked;
 
   assign run_blocked      = !orbit_legal || selftest_active || coef_init;
-  assign config_write     = wr_q && is_config && write_idle && value_legal;
-  assign coef_write       = wr_q && is_coef && write_idle;
-  assign write_refused    = wr_q && (is_config || is_coef) && !(write_idle && value_legal);
+  assign config_write     = wr_q && is_config && config_open && value_legal;
+  assign coef_write       = wr_q && is_coef && coef_open;
+  assign write_refused    = wr_q && ((is_config && !(config_open && value_legal)) ||
+      (is_coef && !coef_open));
   assign run_refused      = wr_q && is_control && wdata_q[0] && run_blocked;
   assign run_write        = wr_q && is_control && !run_refused;
   assign selftest_request = wr_q && is_selftest && wdata_q[0];

@@ -23,7 +23,9 @@ module ulm_regfile_checker
 
   localparam int READ_LATENCY = 4;
   localparam int MAX_READ_LATENCY = 8;
-  localparam int MAX_COEF_WAIT = 12;
+  // A client read waits at most for one register access, one scrubber write-back and one read of the
+  // other client, then takes two cycles. Register accesses are at least four cycles apart.
+  localparam int MAX_COEF_WAIT = 5;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -71,8 +73,16 @@ module ulm_regfile_checker
   assert property (run_enable |->
       cfg.orbit_len >= LEN_W'(MIN_ORBIT) && cfg.orbit_len <= LEN_W'(NUM_SLOTS));
 
+  // the template selection is writable in a run
+  function automatic ulm_cfg_t frozen_part(input ulm_cfg_t c);
+    ulm_cfg_t f;
+    f = c;
+    f.template_sel = '0;
+    return f;
+  endfunction
+
   a_config_frozen :
-  assert property (!write_idle |=> $stable(cfg));
+  assert property (!write_idle |=> $stable(frozen_part(cfg)));
 
   // SELF-TEST GUARD
   a_selftest_start_idle :

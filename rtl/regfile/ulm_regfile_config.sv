@@ -24,6 +24,8 @@ module ulm_regfile_config
   localparam int PAIR_FIELDS_W = PAIRS_PER_WORD * PAIR_W;
   localparam int CHAN_WORDS = NUM_PORTS / 2;
   localparam int GMASK_WORDS = NUM_GROUPS / 2;
+  localparam int TSEL_WORDS = 2;
+  localparam int TSEL_GROUPS = NUM_GROUPS / TSEL_WORDS;  // groups per selection word
   localparam int HALF_W = REG_DATA_W / 2;
 
   // RESET VALUES
@@ -57,6 +59,7 @@ module ulm_regfile_config
   logic [BYTE_FIELDS_W-1:0] oot_window      [          2];
   logic [   REG_DATA_W-1:0] chan_mask       [ CHAN_WORDS];
   logic [   REG_DATA_W-1:0] group_mask      [GMASK_WORDS];
+  logic [   REG_DATA_W-1:0] template_select [ TSEL_WORDS];
 
   logic [              8:0] copy_mismatch;
   logic [              1:0] delay_mismatch;
@@ -65,6 +68,7 @@ module ulm_regfile_config
   logic [              1:0] oot_mismatch;
   logic [   CHAN_WORDS-1:0] chan_mismatch;
   logic [  GMASK_WORDS-1:0] gmask_mismatch;
+  logic [   TSEL_WORDS-1:0] tsel_mismatch;
   logic                     run_mismatch;
 
   // WRITE DATA IN FIELD LAYOUT
@@ -285,8 +289,24 @@ module ulm_regfile_config
     );
   end
 
+  // TEMPLATE SELECTION
+  for (genvar w = 0; w < TSEL_WORDS; w++) begin : g_tsel_word
+    ulm_tmr_reg #(
+        .WIDTH(REG_DATA_W),
+        .RESET('0)
+    ) u_template_select (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .we      (we && (addr == REG_TEMPLATE_SELECT0 + REG_ADDR_W'(w))),
+        .wdata   (wdata),
+        .q       (template_select[w]),
+        .mismatch(tsel_mismatch[w])
+    );
+  end
+
   assign mismatch = (|copy_mismatch) || (|delay_mismatch) || (|window_mismatch) ||
-      (|pair_mismatch) || (|oot_mismatch) || (|chan_mismatch) || (|gmask_mismatch) || run_mismatch;
+      (|pair_mismatch) || (|oot_mismatch) || (|chan_mismatch) || (|gmask_mismatch) ||
+      (|tsel_mismatch) || run_mismatch;
 
   // CONFIGURATION RECORD
   always_comb begin
@@ -316,7 +336,8 @@ module ulm_regfile_config
       cfg.coinc_b[j] = coinc_pair[j/PAIRS_PER_WORD][PAIR_W*(j%PAIRS_PER_WORD)+5+:5];
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      cfg.group_mask[g] = group_mask[g/2][HALF_W*(g%2)+:HALF_W];
+      cfg.group_mask[g]   = group_mask[g/2][HALF_W*(g%2)+:HALF_W];
+      cfg.template_sel[g] = template_select[g/TSEL_GROUPS][TPL_W*(g%TSEL_GROUPS)+:TPL_W];
     end
   end
 
@@ -360,6 +381,8 @@ module ulm_regfile_config
       REG_OOT_WINDOW0:     rdata = spread_bytes(oot_window[0]);
       REG_OOT_WINDOW1:     rdata = spread_bytes(oot_window[1]);
       REG_SCAN_CONTROL:    rdata = REG_DATA_W'(scan_mode);
+      REG_TEMPLATE_SELECT0: rdata = template_select[0];
+      REG_TEMPLATE_SELECT1: rdata = template_select[1];
       default: begin
         if (addr[REG_ADDR_W-1:2] == REG_CHAN_MASK[REG_ADDR_W-1:2]) rdata = chan_mask[addr[1:0]];
         else if (addr[REG_ADDR_W-1:4] == REG_GROUP_MASK[REG_ADDR_W-1:4])

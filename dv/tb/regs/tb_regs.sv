@@ -42,6 +42,7 @@ module tb_regs;
   ulm_bist_if #(.NUM_RAMS(1)) bist_aux ();
   ulm_bist_if #(.NUM_RAMS(2 * NUM_REC_SLOTS)) bist_fmt ();
   ulm_bist_if #(.NUM_RAMS(3)) bist_rf ();
+  ulm_bist_if #(.NUM_RAMS(1)) bist_ag ();
 
   // DESIGN
   ulm_regfile u_regfile (
@@ -78,7 +79,8 @@ module tb_regs;
       .bist_acc        (bist_acc),
       .bist_aux        (bist_aux),
       .bist_fmt        (bist_fmt),
-      .bist_rf         (bist_rf)
+      .bist_rf         (bist_rf),
+      .bist_ag         (bist_ag)
   );
 
   // UNIT RAMS UNDER SELF-TEST
@@ -87,6 +89,7 @@ module tb_regs;
   logic [SLOT_WORD_W-1:0] fmt_rdata[NUM_REC_SLOTS];
   logic [AUX_WORD_W-1:0] aux_rdata;
   logic [AUX_WORD_W-1:0] slot_aux_rdata[NUM_REC_SLOTS];
+  logic [CLS_WORD_W-1:0] cls_rdata;
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_prx
     ulm_sram_sp #(
@@ -167,6 +170,21 @@ module tb_regs;
       .rdata    (aux_rdata),
       .bist     (bist_aux.cmd),
       .bist_fail(bist_aux.fail[0])
+  );
+
+  ulm_sram_sp #(
+      .WORDS(NUM_SLOTS),
+      .BITS (CLS_WORD_W)
+  ) u_cls_ram (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ce       (1'b0),
+      .we       (1'b0),
+      .addr     ('0),
+      .wdata    ('0),
+      .rdata    (cls_rdata),
+      .bist     (bist_ag.cmd),
+      .bist_fail(bist_ag.fail[0])
   );
 
   // EVENT DRIVERS
@@ -347,6 +365,8 @@ module tb_regs;
     config_regs.push_back('{REG_OOT_WINDOW0, 32'h3F3F_3F3F, 32'h0707_0707});
     config_regs.push_back('{REG_OOT_WINDOW1, 32'h3F3F_3F3F, 32'h0707_0707});
     config_regs.push_back('{REG_SCAN_CONTROL, 32'h0000_0001, 32'h0});
+    config_regs.push_back('{REG_TEMPLATE_SELECT0, 32'hFFFF_FFFF, 32'h0});
+    config_regs.push_back('{REG_TEMPLATE_SELECT1, 32'hFFFF_FFFF, 32'h0});
     for (int i = 0; i < 4; i++) begin
       config_regs.push_back('{REG_CHAN_MASK + REG_ADDR_W'(i), 32'hFFFF_FFFF, 32'hFFFF_FFFF});
     end
@@ -386,8 +406,10 @@ module tb_regs;
       c.chan_mask[p]  = word[16*(p%2)+:16];
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      word            = shadow[REG_GROUP_MASK+REG_ADDR_W'(g/2)];
-      c.group_mask[g] = word[16*(g%2)+:16];
+      word              = shadow[REG_GROUP_MASK+REG_ADDR_W'(g/2)];
+      c.group_mask[g]   = word[16*(g%2)+:16];
+      word              = shadow[REG_TEMPLATE_SELECT0+REG_ADDR_W'(g/16)];
+      c.template_sel[g] = word[2*(g%16)+:2];
     end
     for (int j = 0; j < NUM_COINC; j++) begin
       word         = shadow[REG_COINC_PAIR0+REG_ADDR_W'(j/2)];
@@ -415,11 +437,71 @@ module tb_regs;
 
   // COEFFICIENT SHADOW
   logic [31:0] coef_shadow[COEF_WORDS];
+  int client_wait_max = 0;  // cycles from a client request to its acknowledge
 
   function automatic logic [REG_ADDR_W-1:0] coef_reg_addr(input int word);
     if (word < COEF_FILL_BASE) return REG_COEF_H + REG_ADDR_W'(word);
-    return REG_COEF_FILL + REG_ADDR_W'(word - COEF_FILL_BASE);
+    if (word < COEF_TPL_BASE) return REG_COEF_FILL + REG_ADDR_W'(word - COEF_FILL_BASE);
+    return REG_COEF_HT1 + REG_ADDR_W'(word - COEF_TPL_BASE);
   endfunction
+
+  function automatic logic [REG_ADDR_W-1:0] template_reg_addr(input int t, input int i);
+    if (t == 0) return REG_COEF_H + REG_ADDR_W'(i);
+    return REG_COEF_HT1 + REG_ADDR_W'(H_WORDS * (t - 1) + i);
+  endfunction
+
+  function automatic int template_word(input int t, input int i);
+    return int'(coef_h_addr(TPL_W'(t), 6'(i)));
+  endfunction
+
+  task automatic check_copies(input string when);
+    /*verilator no_inline_task*/
+    int bad;
+    bad = 0;
+    for (int w = 0; w < COEF_WORDS; w++) begin
+      for (int c = 0; c < 3; c++) begin
+        if (coef_peek(c, w) !== coef_shadow[w]) begin
+          if (bad < 4) $display("word %0d copy %0d: %08h, expected %08h", w, c, coef_peek(c, w),
+                                coef_shadow[w]);
+          bad++;
+        end
+      end
+    end
+    check(bad == 0, $sformatf("%0d coefficient copy words differ from the writes %s", bad, when));
+  endtask
+
+  // The copies are two rows of 256-word macros at either slot count.
+  localparam int COEF_ROW_WORDS = 256;
+
+  function automatic logic [31:0] coef_peek(input int copy, input int word);
+    logic [7:0] a;
+    a = 8'(word % COEF_ROW_WORDS);
+    case (2 * copy + word / COEF_ROW_WORDS)
+      0: return u_regfile.u_coef.g_copy[0].u_ram.g_macro.g_row[0].g_col[0].g_k0.u_macro.u_core.peek(a);
+      1: return u_regfile.u_coef.g_copy[0].u_ram.g_macro.g_row[1].g_col[0].g_k0.u_macro.u_core.peek(a);
+      2: return u_regfile.u_coef.g_copy[1].u_ram.g_macro.g_row[0].g_col[0].g_k0.u_macro.u_core.peek(a);
+      3: return u_regfile.u_coef.g_copy[1].u_ram.g_macro.g_row[1].g_col[0].g_k0.u_macro.u_core.peek(a);
+      4: return u_regfile.u_coef.g_copy[2].u_ram.g_macro.g_row[0].g_col[0].g_k0.u_macro.u_core.peek(a);
+      default:
+      return u_regfile.u_coef.g_copy[2].u_ram.g_macro.g_row[1].g_col[0].g_k0.u_macro.u_core.peek(a);
+    endcase
+  endfunction
+
+  task automatic coef_flip(input int copy, input int word, input int bit_idx);
+    /*verilator no_inline_task*/
+    logic [7:0] a;
+    logic [4:0] b;
+    a = 8'(word % COEF_ROW_WORDS);
+    b = 5'(bit_idx);
+    case (2 * copy + word / COEF_ROW_WORDS)
+      0: u_regfile.u_coef.g_copy[0].u_ram.g_macro.g_row[0].g_col[0].g_k0.u_macro.u_core.flip(a, b);
+      1: u_regfile.u_coef.g_copy[0].u_ram.g_macro.g_row[1].g_col[0].g_k0.u_macro.u_core.flip(a, b);
+      2: u_regfile.u_coef.g_copy[1].u_ram.g_macro.g_row[0].g_col[0].g_k0.u_macro.u_core.flip(a, b);
+      3: u_regfile.u_coef.g_copy[1].u_ram.g_macro.g_row[1].g_col[0].g_k0.u_macro.u_core.flip(a, b);
+      4: u_regfile.u_coef.g_copy[2].u_ram.g_macro.g_row[0].g_col[0].g_k0.u_macro.u_core.flip(a, b);
+      default: u_regfile.u_coef.g_copy[2].u_ram.g_macro.g_row[1].g_col[0].g_k0.u_macro.u_core.flip(a, b);
+    endcase
+  endtask
 
   task automatic coef_client_read(input bit use_ag, input int word, output logic [31:0] data,
                                   output logic disagree);
@@ -439,6 +521,7 @@ module tb_regs;
       waited++;
     end
     check(waited < 20, "coefficient client not acknowledged");
+    if (waited > client_wait_max) client_wait_max = waited;
     data     = use_ag ? coef_ag.rdata : coef_mu.rdata;
     disagree = use_ag ? coef_ag.disagree : coef_mu.disagree;
     @(negedge clk);
@@ -684,16 +767,19 @@ module tb_regs;
       if (g_fmt[0].u_aux_ram.g_macro.g_row[0].g_col[0].g_k4.u_macro.u_core.peek(a) !== '0) bad++;
       if (g_fmt[1].u_aux_ram.g_macro.g_row[0].g_col[0].g_k4.u_macro.u_core.peek(a) !== '0) bad++;
     end
+    for (int a = 0; a < NUM_SLOTS; a++) begin
+      if (u_cls_ram.g_macro.g_row[0].g_col[0].g_k2.u_macro.u_core.peek(8'(a)) !== '0) bad++;
+    end
     for (int a = 0; a < COEF_WORDS; a++) begin
-      if (u_regfile.u_coef.g_copy[0].u_ram.g_ff.mem[a] !== '0) bad++;
-      if (u_regfile.u_coef.g_copy[1].u_ram.g_ff.mem[a] !== '0) bad++;
-      if (u_regfile.u_coef.g_copy[2].u_ram.g_ff.mem[a] !== '0) bad++;
+      for (int c = 0; c < 3; c++) begin
+        if (coef_peek(c, a) !== '0) bad++;
+      end
     end
     check(bad == 0, $sformatf("%0d RAM words not zero %s", bad, when));
   endtask
 
   // CLEAR AFTER RESET
-  localparam int CLEAR_BOUND = NUM_SLOTS / 32 + 96;
+  localparam int CLEAR_BOUND = COEF_WORDS + 16;
 
   int reset_cycle;
 
@@ -706,8 +792,11 @@ module tb_regs;
       @(negedge clk);
     end
     took = cycles - reset_cycle - 1;
+    $display("coefficient clear %s: %0d cycles", when, took);
     check(u_regfile.u_coef.clearing === 1'b0, $sformatf("coefficient clear not ended %s", when));
     check(took <= CLEAR_BOUND, $sformatf("coefficient clear %s took %0d cycles", when, took));
+    check(took == COEF_WORDS, $sformatf("coefficient clear %s took %0d cycles, not one per word", when,
+                                        took));
   endtask
 
   task automatic check_coef_cleared(input string when);
@@ -715,9 +804,9 @@ module tb_regs;
     int bad;
     bad = 0;
     for (int a = 0; a < COEF_WORDS; a++) begin
-      if (u_regfile.u_coef.g_copy[0].u_ram.g_ff.mem[a] !== '0) bad++;
-      if (u_regfile.u_coef.g_copy[1].u_ram.g_ff.mem[a] !== '0) bad++;
-      if (u_regfile.u_coef.g_copy[2].u_ram.g_ff.mem[a] !== '0) bad++;
+      for (int c = 0; c < 3; c++) begin
+        if (coef_peek(c, a) !== '0) bad++;
+      end
     end
     check(bad == 0, $sformatf("%0d coefficient copy words not cleared %s", bad, when));
   endtask
@@ -728,6 +817,10 @@ module tb_regs;
     logic [31:0] value;
     logic disagree;
     logic [12:0] len_before;
+    int word;
+    int index;
+    int flipped[$];
+    logic [31:0] hot_history[4][$];
     ulm_event_t evs[NUM_SOURCES];
     logic [NUM_SOURCES-1:0] valid;
     ulm_map_t held_map;
@@ -752,6 +845,7 @@ module tb_regs;
     stat.bkg_idle       = 1'b1;
     stat.mu_idle        = 1'b1;
     stat.ag_idle        = 1'b1;
+    stat.ag_reload      = 1'b0;
     stat.fmt_idle       = 1'b1;
     stat.fmt_slot_state = 4'b0000;
     ctx_bus.phase       = '0;
@@ -824,6 +918,11 @@ module tb_regs;
     for (int w = 0; w < COEF_WORDS; w += 3) begin
       expect_read(coef_reg_addr(w), 32'h0, "coefficient word after reset");
     end
+    for (int t = 1; t < NUM_TEMPLATES; t++) begin
+      for (int i = 0; i < H_WORDS; i++) begin
+        expect_read(template_reg_addr(t, i), 32'h0, $sformatf("template %0d word %0d after reset", t, i));
+      end
+    end
     coef_client_burst(1'b1, 20);
 
     // CONFIGURATION WRITE AND READ
@@ -836,7 +935,9 @@ module tb_regs;
       check_config($sformatf("after write round %0d", round));
     end
 
-    // RANGE REFUSALS
+    // RANGE REFUSALS, with scan mode off whatever the rounds left
+    bus_write(REG_SCAN_CONTROL, 32'h0);
+    shadow[REG_SCAN_CONTROL] = 32'h0;
     bus_write(REG_NIBBLE_SIZE, 32'd10);
     shadow[REG_NIBBLE_SIZE] = 32'd10;
     bus_write(REG_NIBBLE_SIZE, 32'd7);
@@ -1166,19 +1267,232 @@ module tb_regs;
     // COEFFICIENT UPSET, away from the scrubber's position
     wait (u_regfile.u_coef.scrub_addr == COEF_ADDR_W'(50));
     @(negedge clk);
-    u_regfile.u_coef.g_copy[1].u_ram.g_ff.mem[10][5] =
-        ~u_regfile.u_coef.g_copy[1].u_ram.g_ff.mem[10][5];
+    coef_flip(1, 10, 5);
     coef_client_read(1'b0, 10, data, disagree);
     check_eq(data, coef_shadow[10], "client read of a word with a flipped copy");
     check(disagree === 1'b1, "client read did not report the disagreement");
     repeat (4 * COEF_WORDS + 20) @(negedge clk);
-    check(u_regfile.u_coef.g_copy[1].u_ram.g_ff.mem[10] === coef_shadow[10],
+    check(coef_peek(1, 10) === coef_shadow[10],
           "scrubber did not repair the flipped word");
     coef_client_read(1'b1, 10, data, disagree);
     check_eq(data, coef_shadow[10], "client read after scrubbing");
     check(disagree === 1'b0, "disagreement left after scrubbing");
     rf_expect[RFC_COEF_VOTE] += 1;
     check_rf_counts("after coefficient scrub");
+
+    // TEMPLATE SELECTION FIELDS
+    bus_write(REG_TEMPLATE_SELECT0, 32'hE4E4_E4E4);
+    shadow[REG_TEMPLATE_SELECT0] = 32'hE4E4_E4E4;
+    bus_write(REG_TEMPLATE_SELECT1, 32'h1B1B_1B1B);
+    shadow[REG_TEMPLATE_SELECT1] = 32'h1B1B_1B1B;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      check(cfg_bus.cfg.template_sel[g] === TPL_W'((g < 16) ? g % 4 : 3 - g % 4),
+            $sformatf("template of group %0d", g));
+    end
+    check_config("after the template selection");
+
+    // TEMPLATE WORDS IN THE STORE
+    check(template_word(0, 63) == H_WORDS - 1, "template 0 not at the bottom of the store");
+    check(template_word(1, 0) == COEF_FILL_BASE + FILL_WORDS, "template 1 not above the fill words");
+    check(template_word(3, 63) == COEF_WORDS - 1, "template 3 not at the top of the store");
+    for (int t = 0; t < NUM_TEMPLATES; t++) begin
+      for (int i = 0; i < H_WORDS; i++) begin
+        word = template_word(t, i);
+        coef_shadow[word] = {8'(t), 8'(i), 16'($urandom)};
+        bus_write(template_reg_addr(t, i), coef_shadow[word]);
+      end
+    end
+    check_copies("after the template writes");
+    for (int t = 0; t < NUM_TEMPLATES; t++) begin
+      for (int i = 0; i < H_WORDS; i++) begin
+        word = template_word(t, i);
+        expect_read(template_reg_addr(t, i), coef_shadow[word], $sformatf(
+                    "template %0d word %0d read back", t, i));
+        coef_client_read(i % 2 == 1, word, data, disagree);
+        check_eq(data, coef_shadow[word], $sformatf("client read of template %0d word %0d", t, i));
+        check(!disagree, "client saw a disagreement on a template word");
+      end
+    end
+    check_rf_counts("after the template words");
+
+    // TEMPLATE WRITES OUTSIDE IDLE: the selection and templates 1 to 3 are taken, the rest refused
+    stat.mu_idle = 1'b0;
+    stat.ag_idle = 1'b0;
+    bus_write(REG_TEMPLATE_SELECT0, 32'h5555_AAAA);
+    shadow[REG_TEMPLATE_SELECT0] = 32'h5555_AAAA;
+    bus_write(REG_TEMPLATE_SELECT1, 32'hFFFF_0000);
+    shadow[REG_TEMPLATE_SELECT1] = 32'hFFFF_0000;
+    for (int t = 1; t < NUM_TEMPLATES; t++) begin
+      word = template_word(t, 5 * t);
+      coef_shadow[word] = ~coef_shadow[word];
+      bus_write(template_reg_addr(t, 5 * t), coef_shadow[word]);
+    end
+    bus_write(REG_COEF_H + 10'd7, ~coef_shadow[7]);
+    bus_write(REG_COEF_GAIN + 10'd2, ~coef_shadow[COEF_GAIN_BASE+2]);
+    bus_write(REG_COEF_FILL + 10'd1, ~coef_shadow[COEF_FILL_BASE+1]);
+    bus_write(REG_ORBIT_LEN, 32'd100);
+    rf_expect[RFC_WRITE_REFUSED] += 4;
+    check_config("after template writes outside idle");
+    stat.mu_idle = 1'b1;
+    stat.ag_idle = 1'b1;
+    check_copies("after template writes outside idle");
+    check_rf_counts("after template writes outside idle");
+
+    // the same with run enable set
+    bus_write(REG_CONTROL, 32'h1);
+    expect_read(REG_CONTROL, 32'h1, "run accepted for template writes");
+    bus_write(REG_TEMPLATE_SELECT1, 32'h0123_4567);
+    shadow[REG_TEMPLATE_SELECT1] = 32'h0123_4567;
+    word = template_word(2, 63);
+    coef_shadow[word] = 32'h600D_F00D;
+    bus_write(REG_COEF_HT2 + 10'd63, coef_shadow[word]);
+    bus_write(REG_COEF_H + 10'd63, 32'hBAD0_0000);
+    bus_write(REG_GROUP_ENABLE, 32'h0);
+    rf_expect[RFC_WRITE_REFUSED] += 2;
+    bus_write(REG_CONTROL, 32'h0);
+    check_config("after template writes in a run");
+    check_copies("after template writes in a run");
+    check_rf_counts("after template writes in a run");
+
+    // TEMPLATE WRITES DURING A RELOAD: refused and counted, the selection still taken
+    stat.ag_idle   = 1'b0;
+    stat.ag_reload = 1'b1;
+    for (int t = 1; t < NUM_TEMPLATES; t++) begin
+      bus_write(template_reg_addr(t, t), ~coef_shadow[template_word(t, t)]);
+    end
+    bus_write(REG_COEF_HT3 + 10'd63, 32'h0);
+    bus_write(REG_COEF_H + 10'd1, ~coef_shadow[1]);
+    rf_expect[RFC_WRITE_REFUSED] += 5;
+    bus_write(REG_TEMPLATE_SELECT0, 32'hA5A5_5A5A);
+    shadow[REG_TEMPLATE_SELECT0] = 32'hA5A5_5A5A;
+    for (int t = 1; t < NUM_TEMPLATES; t++) begin
+      expect_read(template_reg_addr(t, t), coef_shadow[template_word(t, t)],
+                  "template word after a write during a reload");
+    end
+    check_config("after writes during a reload");
+    check_copies("after writes during a reload");
+    check_rf_counts("after writes during a reload");
+
+    // a write in the cycle the reload ends is taken
+    word = template_word(1, 33);
+    coef_shadow[word] = 32'h1357_9BDF;
+    fork
+      bus_write(REG_COEF_HT1 + 10'd33, coef_shadow[word]);
+      begin
+        repeat (2) @(negedge clk);
+        stat.ag_reload = 1'b0;
+      end
+    join
+    // a write in the cycle the reload starts is refused, one in the cycle before it is taken
+    fork
+      bus_write(REG_COEF_HT3 + 10'd33, 32'hFFFF_0000);
+      begin
+        repeat (2) @(negedge clk);
+        stat.ag_reload = 1'b1;
+      end
+    join
+    stat.ag_reload = 1'b0;
+    rf_expect[RFC_WRITE_REFUSED] += 1;
+    word = template_word(2, 33);
+    coef_shadow[word] = 32'h2468_ACE0;
+    fork
+      bus_write(REG_COEF_HT2 + 10'd33, coef_shadow[word]);
+      begin
+        repeat (3) @(negedge clk);
+        stat.ag_reload = 1'b1;
+      end
+    join
+    stat.ag_reload = 1'b0;
+    stat.ag_idle   = 1'b1;
+    check_copies("after writes at the edges of a reload");
+    check_rf_counts("after writes at the edges of a reload");
+
+    // CLIENT READS BESIDE TEMPLATE WRITES
+    // The mu client reads the gains and four words of template 2 that the register bus keeps
+    // rewriting, and the afterglow client reads templates 0, 1 and 3 in reload order. Every read
+    // must return a whole written value within the bound. Flipped copies of words that no client
+    // reads keep the scrubber writing back.
+    bus_write(REG_CLEAR, 32'h1);
+    foreach (rf_expect[i]) rf_expect[i] = 0;
+    for (int i = 0; i < 4; i++) hot_history[i].push_back(coef_shadow[template_word(2, i)]);
+    flipped.delete();
+    for (int f = 0; f < FILL_WORDS; f++) flipped.push_back(COEF_FILL_BASE + f);
+    for (int i = 40; i < 48; i++) flipped.push_back(template_word(2, i));
+    foreach (flipped[f]) coef_flip(f % 3, flipped[f], f % 32);
+    client_wait_max = 0;
+    stat.mu_idle = 1'b0;
+    stat.ag_idle = 1'b0;
+    fork
+      begin
+        for (int round = 0; round < 20; round++) begin
+          for (int i = 0; i < GAIN_WORDS; i++) begin
+            coef_client_read(1'b0, COEF_GAIN_BASE + i, data, disagree);
+            check_eq(data, coef_shadow[COEF_GAIN_BASE+i], "gain read beside template writes");
+          end
+          for (int i = 0; i < 4; i++) begin
+            coef_client_read(1'b0, template_word(2, i), data, disagree);
+            check(data inside {hot_history[i]}, $sformatf(
+                  "template 2 word %0d read %08h, a value never written", i, data));
+          end
+        end
+      end
+      begin
+        for (int round = 0; round < 3; round++) begin
+          for (int t = 0; t < NUM_TEMPLATES; t++) begin
+            if (t == 2) continue;
+            for (int i = 0; i < H_WORDS; i++) begin
+              coef_client_read(1'b1, template_word(t, i), data, disagree);
+              check_eq(data, coef_shadow[template_word(t, i)], "template read beside template writes");
+              check(!disagree, "disagreement on a template word beside template writes");
+            end
+          end
+        end
+      end
+      begin
+        for (int n = 0; n < 200; n++) begin
+          index = $urandom_range(0, 3);
+          value = $urandom;
+          hot_history[index].push_back(value);
+          coef_shadow[template_word(2, index)] = value;
+          bus_write(REG_COEF_HT2 + REG_ADDR_W'(index), value);
+        end
+      end
+    join
+    stat.mu_idle = 1'b1;
+    stat.ag_idle = 1'b1;
+    $display("longest client wait beside template writes: %0d cycles", client_wait_max);
+    check(client_wait_max <= 5, $sformatf("client read waited %0d cycles", client_wait_max));
+    repeat (4 * COEF_WORDS + 20) @(negedge clk);
+    check_copies("after client reads beside template writes");
+    rf_expect[RFC_COEF_VOTE] += flipped.size();
+    check_rf_counts("after client reads beside template writes");
+
+    // SCRUBBER IN THE TEMPLATE WORDS, one in each macro row, written outside idle
+    stat.mu_idle = 1'b0;
+    word = template_word(1, 7);
+    coef_shadow[word] = 32'hC0DE_0107;
+    bus_write(REG_COEF_HT1 + 10'd7, coef_shadow[word]);
+    word = template_word(3, 40);
+    coef_shadow[word] = 32'hC0DE_0340;
+    bus_write(REG_COEF_HT3 + 10'd40, coef_shadow[word]);
+    stat.mu_idle = 1'b1;
+    check(template_word(3, 40) >= COEF_ROW_WORDS, "template 3 word 40 not in the second row");
+    wait (u_regfile.u_coef.scrub_addr == COEF_ADDR_W'(30));
+    @(negedge clk);
+    coef_flip(2, template_word(1, 7), 13);
+    coef_flip(0, template_word(3, 40), 31);
+    coef_client_read(1'b1, template_word(3, 40), data, disagree);
+    check_eq(data, coef_shadow[template_word(3, 40)], "client read of a template word with a flipped copy");
+    check(disagree === 1'b1, "client read of a template word did not report the disagreement");
+    wait (u_regfile.u_coef.scrub_addr == COEF_ADDR_W'(template_word(3, 40) + 1));
+    @(negedge clk);
+    check(coef_peek(2, template_word(1, 7)) === coef_shadow[template_word(1, 7)],
+          "template 1 word 7 not repaired");
+    check(coef_peek(0, template_word(3, 40)) === coef_shadow[template_word(3, 40)],
+          "template 3 word 40 not repaired");
+    rf_expect[RFC_COEF_VOTE] += 2;
+    check_copies("after scrubbing template words");
+    check_rf_counts("after scrubbing template words");
 
     // ERROR MAPS: a nibble opens, then all six sources report in one cycle
     foreach (evs[s]) evs[s] = '0;
@@ -1622,6 +1936,11 @@ module tb_regs;
     expect_read(REG_CONTROL, 32'h0, "run refused during self-test");
     rf_expect[RFC_RUN_REFUSED]++;
     rf_expect[RFC_WRITE_REFUSED]++;
+    bus_write(REG_COEF_HT2 + 10'd10, 32'hFFFF_FFFF);
+    rf_expect[RFC_WRITE_REFUSED]++;
+    bus_write(REG_TEMPLATE_SELECT1, 32'h3C3C_C3C3);
+    shadow[REG_TEMPLATE_SELECT1] = 32'h3C3C_C3C3;
+    check_config("with template writes during self-test");
     wait_selftest_done();
     expect_read(REG_SELFTEST_RESULT, 32'h0, "self-test result of good RAMs");
     expect_read(REG_STATUS, 32'h0000_0015, "status after self-test");
@@ -1640,13 +1959,25 @@ module tb_regs;
     g_acc[2].u_ram.g_macro.g_row[0].g_col[0].g_k2.u_macro.u_core.flip(100, 7);
     u_aux_ram.g_macro.g_row[0].g_col[0].g_k4.u_macro.u_core.flip(100, 200);
     g_fmt[1].u_aux_ram.g_macro.g_row[0].g_col[0].g_k4.u_macro.u_core.flip(50, 3);
-    u_regfile.u_coef.g_copy[2].u_ram.g_ff.mem[3][0] = ~u_regfile.u_coef.g_copy[2].u_ram.g_ff.mem[3][0];
+    coef_flip(2, 3, 0);
     wait_selftest_done();
     expect_read(REG_SELFTEST_RESULT,
                 (32'h1 << (8 + 2)) | (32'h1 << (14 + 2)) | (32'h1 << 17) | (32'h1 << (18 + 1)),
                 "self-test result with four upsets");
     check_rams_zero("after a failing self-test");
     check_rf_counts("at the end");
+
+    // SELF-TEST OVER THE TEMPLATE WORDS: flips in template 2 and in the top word, in the second row
+    bus_write(REG_SELFTEST, 32'h1);
+    wait (u_err_mgr.u_selftest.state == 4'd5 && u_err_mgr.u_selftest.addr > 14'(COEF_WORDS + 4));
+    @(negedge clk);
+    coef_flip(1, template_word(2, 5), 9);
+    coef_flip(0, COEF_WORDS - 1, 31);
+    wait_selftest_done();
+    expect_read(REG_SELFTEST_RESULT, (32'h1 << 14) | (32'h1 << 15),
+                "self-test result with upsets in the template words");
+    check_rams_zero("after a self-test with upsets in the template words");
+    check_rf_counts("after the self-test of the template words");
 
     // COEFFICIENT UPSETS IN ADJACENT WORDS, both repaired on one pass
     coef_shadow[20] = 32'hA5C3_0F96;
@@ -1655,15 +1986,13 @@ module tb_regs;
     bus_write(coef_reg_addr(21), coef_shadow[21]);
     wait (u_regfile.u_coef.scrub_addr == COEF_ADDR_W'(10));
     @(negedge clk);
-    u_regfile.u_coef.g_copy[1].u_ram.g_ff.mem[20][4] =
-        ~u_regfile.u_coef.g_copy[1].u_ram.g_ff.mem[20][4];
-    u_regfile.u_coef.g_copy[0].u_ram.g_ff.mem[21][30] =
-        ~u_regfile.u_coef.g_copy[0].u_ram.g_ff.mem[21][30];
+    coef_flip(1, 20, 4);
+    coef_flip(0, 21, 30);
     wait (u_regfile.u_coef.scrub_addr == COEF_ADDR_W'(22));
     @(negedge clk);
-    check(u_regfile.u_coef.g_copy[1].u_ram.g_ff.mem[20] === coef_shadow[20],
+    check(coef_peek(1, 20) === coef_shadow[20],
           "word 20 not repaired on the scrubber's first pass");
-    check(u_regfile.u_coef.g_copy[0].u_ram.g_ff.mem[21] === coef_shadow[21],
+    check(coef_peek(0, 21) === coef_shadow[21],
           "word 21 not repaired on the pass that repaired word 20");
     for (int w = 20; w < 22; w++) begin
       coef_client_read(1'b1, w, data, disagree);
@@ -1685,6 +2014,15 @@ module tb_regs;
     repeat (5) @(negedge clk);
     u_regfile.u_coef.u_clear.g_copy[2].u_copy.state[COEF_ADDR_W-1] =
         ~u_regfile.u_coef.u_clear.g_copy[2].u_copy.state[COEF_ADDR_W-1];
+    expect_read(REG_TEMPLATE_SELECT0, 32'h0, "template selection 0 after a reset");
+    expect_read(REG_TEMPLATE_SELECT1, 32'h0, "template selection 1 after a reset");
+    bus_write(REG_COEF_HT1, 32'hFFFF_FFFF);
+    bus_write(REG_COEF_HT3 + 10'd63, 32'hFFFF_FFFF);
+    bus_write(REG_TEMPLATE_SELECT1, 32'h8000_0001);
+    expect_read(REG_TEMPLATE_SELECT1, 32'h8000_0001, "template selection written during the clear");
+    check(cfg_bus.cfg.template_sel[31] === 2'd2 && cfg_bus.cfg.template_sel[16] === 2'd1,
+          "template selection written during the clear not in the configuration");
+    check(u_regfile.u_coef.clearing === 1'b1, "coefficient clear ended before the writes");
     wait_clear_done("with flipped copies");
     check_coef_cleared("with flipped copies");
     check(
@@ -1692,6 +2030,7 @@ module tb_regs;
         "clear copies differ after the clear");
     foreach (coef_shadow[w]) coef_shadow[w] = '0;
     foreach (rf_expect[i]) rf_expect[i] = 0;
+    rf_expect[RFC_WRITE_REFUSED] = 2;
     coef_client_burst(1'b0, 20);
     repeat (4 * COEF_WORDS + 20) @(negedge clk);
     check_rf_counts("after the clear with flipped copies");
