@@ -94,6 +94,10 @@ module ulm_coef_store
   logic                     grant_scrub_read;
   logic                     grant_scrub_write;
 
+  // A register access takes the port ahead of the clients, because the bus cannot wait. Template
+  // writes arrive while the clients read, but a command frame lasts at least 32 crossings, so a
+  // client read waits for at most one register access, one write-back and one read of the other
+  // client. All three copies take a write in one cycle, so a read sees either the old or the new word.
   assign test_active = bist.cmd.active;
   assign mu_ready    = coef_mu.req && !mu_busy;
   assign ag_ready    = coef_ag.req && !ag_busy;
