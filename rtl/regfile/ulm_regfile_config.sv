@@ -24,8 +24,8 @@ module ulm_regfile_config
   localparam int PAIR_FIELDS_W = PAIRS_PER_WORD * PAIR_W;
   localparam int CHAN_WORDS = NUM_PORTS / 2;
   localparam int GMASK_WORDS = NUM_GROUPS / 2;
-  localparam int TSEL_WORDS = 2;
-  localparam int TSEL_GROUPS = NUM_GROUPS / TSEL_WORDS;  // groups per selection word
+  localparam int SELECT_WORDS = 2;
+  localparam int SELECT_GROUPS = NUM_GROUPS / SELECT_WORDS;  // groups per selection word
   localparam int HALF_W = REG_DATA_W / 2;
 
   // RESET VALUES
@@ -59,7 +59,7 @@ module ulm_regfile_config
   logic [BYTE_FIELDS_W-1:0] oot_window      [          2];
   logic [   REG_DATA_W-1:0] chan_mask       [ CHAN_WORDS];
   logic [   REG_DATA_W-1:0] group_mask      [GMASK_WORDS];
-  logic [   REG_DATA_W-1:0] template_select [ TSEL_WORDS];
+  logic [   REG_DATA_W-1:0] template_select [SELECT_WORDS];
 
   logic [              8:0] copy_mismatch;
   logic [              1:0] delay_mismatch;
@@ -68,7 +68,7 @@ module ulm_regfile_config
   logic [              1:0] oot_mismatch;
   logic [   CHAN_WORDS-1:0] chan_mismatch;
   logic [  GMASK_WORDS-1:0] gmask_mismatch;
-  logic [   TSEL_WORDS-1:0] tsel_mismatch;
+  logic [ SELECT_WORDS-1:0] select_mismatch;
   logic                     run_mismatch;
 
   // WRITE DATA IN FIELD LAYOUT
@@ -290,7 +290,7 @@ module ulm_regfile_config
   end
 
   // TEMPLATE SELECTION
-  for (genvar w = 0; w < TSEL_WORDS; w++) begin : g_tsel_word
+  for (genvar w = 0; w < SELECT_WORDS; w++) begin : g_select_word
     ulm_tmr_reg #(
         .WIDTH(REG_DATA_W),
         .RESET('0)
@@ -300,13 +300,13 @@ module ulm_regfile_config
         .we      (we && (addr == REG_TEMPLATE_SELECT0 + REG_ADDR_W'(w))),
         .wdata   (wdata),
         .q       (template_select[w]),
-        .mismatch(tsel_mismatch[w])
+        .mismatch(select_mismatch[w])
     );
   end
 
   assign mismatch = (|copy_mismatch) || (|delay_mismatch) || (|window_mismatch) ||
       (|pair_mismatch) || (|oot_mismatch) || (|chan_mismatch) || (|gmask_mismatch) ||
-      (|tsel_mismatch) || run_mismatch;
+      (|select_mismatch) || run_mismatch;
 
   // CONFIGURATION RECORD
   always_comb begin
@@ -337,7 +337,7 @@ module ulm_regfile_config
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       cfg.group_mask[g]   = group_mask[g/2][HALF_W*(g%2)+:HALF_W];
-      cfg.template_sel[g] = template_select[g/TSEL_GROUPS][TPL_W*(g%TSEL_GROUPS)+:TPL_W];
+      cfg.template_sel[g] = template_select[g/SELECT_GROUPS][TPL_W*(g%SELECT_GROUPS)+:TPL_W];
     end
   end
 
