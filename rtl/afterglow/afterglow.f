@@ -5,4 +5,6 @@ rtl/afterglow/ulm_afterglow_divider.sv
 rtl/afterglow/ulm_afterglow_fetch.sv
 rtl/afterglow/ulm_afterglow_guard.sv
 rtl/afterglow/ulm_afterglow_pedestal_copy.sv
+rtl/afterglow/ulm_afterglow_class.sv
+rtl/afterglow/ulm_afterglow_combine.sv
 rtl/afterglow/ulm_afterglow.sv

@@ -1,4 +1,4 @@
-// Afterglow recursion over the orbit, with the pedestal of the empty bunches.
+// Afterglow recursion of the four template series over the orbit, with the pedestal of the empty bunches.
 module ulm_afterglow
   import ulm_pkg::*;
 (
@@ -9,6 +9,8 @@ module ulm_afterglow
     ulm_job_if.ag job,
     ulm_coef_if.client coef,
     ulm_slot_if.client slot,
+    ulm_cls_if.ag cls,
+    ulm_bist_if.ram bist,
     ulm_err_if.src err,
     ulm_stat_if.ag stat,
     ulm_rcv_if.unit rcv
@@ -23,8 +25,6 @@ module ulm_afterglow
   localparam int SUM_W = MUC_W + BUNCH_W + 1;
   localparam int COUNT_W = BUNCH_W + 1;
   localparam int SLOT_SEL_W = $clog2(NUM_REC_SLOTS);
-  localparam logic signed [Y_W:0] MUC_MAX = (Y_W + 1)'((1 <<< (MUC_W - 1)) - 1);
-  localparam logic signed [Y_W:0] MUC_MIN = -(Y_W + 1)'(1 <<< (MUC_W - 1));
 
   // Every code has even weight, so one flipped bit gives an unused code.
   typedef enum logic [3:0] {
@@ -37,14 +37,10 @@ module ulm_afterglow
     AG_FAULT  = 4'b1010
   } ag_state_e;
 
-  // parity event fields
-  localparam logic [3:0] FIELD_COEF = 4'd1;
-  localparam logic [3:0] FIELD_HIST = 4'd2;
+  // parity event fields outside the series
   localparam logic [3:0] FIELD_FILL = 4'd3;
   localparam logic [3:0] FIELD_PEDESTAL = 4'd4;
-  localparam logic [3:0] FIELD_PIPE = 4'd5;
   localparam logic [3:0] FIELD_RESULT = 4'd6;
-  localparam logic [3:0] FIELD_SUM = 4'd7;
 
   typedef struct packed {
     logic req;
@@ -113,7 +109,25 @@ module ulm_afterglow
   logic slot_control_mismatch;
   logic slot_word_mismatch;
   logic timeout_mismatch;
+  logic series_bad_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // class values of the step
+  logic class_read;
+  logic class_collision;
+  logic class_rvalid;
+  ulm_cls_t class_rdata;
+  logic class_rsbe;
+  logic class_rdbe;
+  logic [NTAG_W-1:0] writer_tag;
+  logic class_step_read_q;
+  logic [MU_W-1:0] a_hold_q[NUM_TEMPLATES];
+  logic [NUM_TEMPLATES-1:0] a_hold_parity_q;
+  logic [NUM_TEMPLATES-1:0][CLS_N_W-1:0] n_hold_q;
+  logic n_hold_parity_q;  // over the counts and the error flag
+  logic class_dbe_hold_q;
+  logic class_event_q;
+  logic class_event_dbe_q;
 
   // result of the previous step
   logic result_pending_q;
@@ -123,19 +137,65 @@ module ulm_afterglow
   logic [MU_W-1:0] result_x_q;
   logic result_x_parity_q;
   logic result_bunch_parity_q;
-  logic result_bad_q;  // the result word or its bunch failed parity
-  logic result_error;
-  logic signed [Y_W-1:0] y;
+  logic [MU_W-1:0] result_a_q[NUM_TEMPLATES];
+  logic [NUM_TEMPLATES-1:0] result_a_parity_q;
+  logic [NUM_TEMPLATES-1:0][CLS_N_W-1:0] result_n_q;
+  logic result_n_parity_q;
+  logic result_class_dbe_q;
   logic y_valid;
-  logic signed [Y_W:0] y_round;
-  logic signed [Y_W:0] y_half;
+  logic combine_start;
+
+  // series
+  logic signed [Y_W-1:0] series_y[NUM_TEMPLATES];
+  logic [NUM_TEMPLATES-1:0] series_y_valid;
+  logic [NUM_TEMPLATES-1:0] series_coef_error;
+  logic [NUM_TEMPLATES-1:0] series_hist_error;
+  logic [NUM_TEMPLATES-1:0] series_pipe_error;
+  logic [NUM_TEMPLATES-1:0] series_sum_error;
+  logic [NUM_TEMPLATES-1:0] series_input_error_q;  // A_t failed parity
+  logic [NUM_TEMPLATES-1:0] series_error;
+  logic [NUM_TEMPLATES-1:0] series_bad;  // sticky for the job
+  logic [NUM_TEMPLATES-1:0] series_bad_next;
+
+  // combination, two copies
+  logic [4:0] combine_stages;
+  logic [4:0] check_stages;
+  logic combine_valid;
+  logic check_valid;
   logic [MUC_W-1:0] muc;
+  logic [MUC_W-1:0] check_muc;
+  logic [NUM_TEMPLATES-1:0] took;
+  logic [NUM_TEMPLATES-1:0] check_took;
+  logic combine_dbe;
+  logic check_dbe;
+  logic combine_n_error;
+  logic check_n_error;
+  logic combine_mismatch;
+  logic combine_busy;
+
+  // slot write
+  logic [BUNCH_W-1:0] write_bunch_q;
+  logic [MU_W-1:0] write_x_q;
+  logic write_dbe_q;
+  logic write_parity_q;
+  logic write_info_error;
+  logic write_due_q;
+  logic write_due_check_q;
+  logic write_wait_q;
+  logic write_wait_check_q;
+  logic write_blocked;
+  logic write_flag;
+  logic series_marked;
+  logic result_bad_q;  // the word to write failed a check
+  logic result_late_q;  // a check failed in the cycle of the write
+  logic result_error;
   logic result_write;
 
   // coefficient and filling-mask fetch
   logic h_loaded;
   logic h_load;
   logic h_load_odd;
+  logic [TPL_W-1:0] h_tpl;
   logic [RING_W-1:0] h_pos;
   logic [H_W-1:0] h_high;
   logic fill_ready;
@@ -163,12 +223,9 @@ module ulm_afterglow
   logic check_illegal;
 
   // checks
-  logic coef_error;
-  logic hist_error;
-  logic pipe_error;
-  logic sum_error;
   logic fill_error;
   logic pedestal_error_q;
+  logic pedestal_mark_error;
   logic quotient_error;
   logic state_known;
   logic job_error;
@@ -222,7 +279,8 @@ module ulm_afterglow
 
   // STATE
   assign orbit_end = bunch_q == BUNCH_W'(len_q - 1'b1);
-  assign divider_start = state_q == AG_DRAIN && !result_pending_q && !pedestal_add_q;
+  assign divider_start = state_q == AG_DRAIN && !result_pending_q && !combine_busy &&
+                         !pedestal_add_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -314,12 +372,13 @@ module ulm_afterglow
   end
 
   // SLOT ACCESS
-  // Reads go out in the second cycle of a step and return in the fifth. The
-  // write of a result comes in the ninth cycle, which wraps to the first
-  // cycle of the next step when a step is eight cycles long.
+  // Reads go out in the second cycle of a step and return in the fifth. A
+  // result is written once its combination is done, one cycle later when
+  // that would meet the read of a step.
   assign read_return  = read_track_q[SLOT_RD_LAT-1] && slot.rvalid;
-  assign result_write = y_valid && result_pending_q && result_last_q;
-  assign result_error = y_valid && result_pending_q && result_bad_q;
+  assign write_blocked = issue && issue_first;
+  assign result_write = (write_due_q && !write_blocked) || write_wait_q;
+  assign result_error = result_write && result_bad_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -358,7 +417,7 @@ module ulm_afterglow
   always_comb begin
     slot_word_next = slot_word_q;
     if (result_write) begin
-      slot_word_next = '{addr: result_bunch_q, wdata: {muc, result_x_q}, wflag: result_dbe_q};
+      slot_word_next = '{addr: write_bunch_q, wdata: {muc, write_x_q}, wflag: write_flag};
     end else begin
       slot_word_next.addr  = bunch_q;
       slot_word_next.wflag = 1'b0;
@@ -392,6 +451,54 @@ module ulm_afterglow
   assign slot.wdata = slot_word_q.wdata;
   assign slot.wflag = slot_word_q.wflag;
 
+  // CLASS VALUES
+  // The class RAM is read in the first cycle of a step, and its word is
+  // decoded and held two cycles later, one cycle ahead of the slot word.
+  assign class_read = issue && issue_first;
+
+  ulm_afterglow_class u_class (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cls       (cls),
+      .bist      (bist),
+      .read      (class_read),
+      .read_bunch(bunch_q),
+      .collision (class_collision),
+      .rvalid    (class_rvalid),
+      .rdata     (class_rdata),
+      .rsbe      (class_rsbe),
+      .rdbe      (class_rdbe),
+      .writer_tag(writer_tag)
+  );
+
+  always_ff @(posedge clk) begin
+    if (class_rvalid) begin
+      for (int t = 0; t < NUM_TEMPLATES; t++) begin
+        a_hold_q[t] <= class_rdata.a[t];
+        a_hold_parity_q[t] <= ^class_rdata.a[t];
+      end
+      n_hold_q <= class_rdata.n;
+      class_dbe_hold_q <= class_rdbe;
+      n_hold_parity_q <= ^{class_rdbe, class_rdata.n};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      class_step_read_q <= 1'b0;
+      class_event_q <= 1'b0;
+      class_event_dbe_q <= 1'b0;
+    end else begin
+      if (step_end) begin
+        class_step_read_q <= 1'b0;
+      end else if (class_rvalid) begin
+        class_step_read_q <= 1'b1;
+      end
+      class_event_q <= class_rvalid && (class_rsbe || class_rdbe);
+      class_event_dbe_q <= class_rdbe;
+    end
+  end
+
   // RESULTS
   always_ff @(posedge clk) begin
     if (!rst_n || flush || state_q == AG_IDLE) begin
@@ -411,51 +518,154 @@ module ulm_afterglow
       result_x_q <= x_hold_q;
       result_x_parity_q <= x_parity_q;
       result_bunch_parity_q <= ^{last_pass_q, bunch_q};
+      result_a_q <= a_hold_q;
+      result_a_parity_q <= a_hold_parity_q;
+      result_n_q <= n_hold_q;
+      result_n_parity_q <= n_hold_parity_q;
+      result_class_dbe_q <= class_dbe_hold_q;
     end
   end
 
-  // A result word or bunch that fails parity is not written, so the raw value
-  // in the slot stays as it was filled.
+  // SERIES
+  assign y_valid = series_y_valid[0];
+
+  for (genvar t = 0; t < NUM_TEMPLATES; t++) begin : g_series
+    ulm_afterglow_datapath #(
+        .RING_W(RING_W)
+    ) u_datapath (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .flush      (flush),
+        .clear      ((state_q == AG_IDLE && job.start) || flush),
+        .load       (h_load && h_tpl == TPL_W'(t)),
+        .load_odd   (h_load_odd),
+        .load_pos   (h_pos),
+        .load_low   (coef.rdata[H_W-1:0]),
+        .load_high  (h_high),
+        .ring_last  (ring_last_q),
+        .issue      (issue),
+        .issue_first(issue_first),
+        .issue_last (issue_last),
+        .group      (ring_last_q - cycle_q),
+        .x          (result_a_q[t]),
+        .y          (series_y[t]),
+        .y_valid    (series_y_valid[t]),
+        .coef_error (series_coef_error[t]),
+        .hist_error (series_hist_error[t]),
+        .pipe_error (series_pipe_error[t]),
+        .sum_error  (series_sum_error[t])
+    );
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      result_bad_q <= 1'b0;
+      series_input_error_q <= '0;
     end else begin
-      result_bad_q <= result_pending_q &&
-          ((^{result_x_parity_q, result_dbe_q, result_x_q}) ||
-           (^{result_bunch_parity_q, result_last_q, result_bunch_q}));
+      for (int t = 0; t < NUM_TEMPLATES; t++) begin
+        series_input_error_q[t] <= result_pending_q && (^{result_a_parity_q[t], result_a_q[t]});
+      end
     end
   end
 
-  assign y_round = (Y_W + 1)'(y) + (Y_W + 1)'(1);
-  assign y_half = y_round >>> 1;
-  assign muc = (y_half > MUC_MAX) ? MUC_W'(MUC_MAX) :
-               (y_half < MUC_MIN) ? MUC_W'(MUC_MIN) : MUC_W'(y_half);
+  assign series_error = series_coef_error | series_hist_error | series_pipe_error |
+                        series_sum_error | series_input_error_q;
 
-  ulm_afterglow_datapath #(
-      .RING_W(RING_W)
-  ) u_datapath (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (flush),
-      .clear      ((state_q == AG_IDLE && job.start) || flush),
-      .load       (h_load),
-      .load_odd   (h_load_odd),
-      .load_pos   (h_pos),
-      .load_low   (coef.rdata[H_W-1:0]),
-      .load_high  (h_high),
-      .ring_last  (ring_last_q),
-      .issue      (issue),
-      .issue_first(issue_first),
-      .issue_last (issue_last),
-      .group      (ring_last_q - cycle_q),
-      .x          (result_x_q),
-      .y          (y),
-      .y_valid    (y_valid),
-      .coef_error (coef_error),
-      .hist_error (hist_error),
-      .pipe_error (pipe_error),
-      .sum_error  (sum_error)
+  // The marks are voted, because a cleared one would let a bunch that took a
+  // failed series out trusted.
+  always_comb begin
+    series_bad_next = series_bad | (active ? series_error : '0);
+    if (flush || (state_q == AG_IDLE && job.start)) begin
+      series_bad_next = '0;
+    end
+  end
+
+  ulm_tmr_reg #(
+      .WIDTH(NUM_TEMPLATES)
+  ) u_series_bad (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (series_bad_next),
+      .q       (series_bad),
+      .mismatch(series_bad_mismatch)
   );
+
+  // COMBINATION
+  // Two copies combine the last pass, and the word is written only when they
+  // agree. The check copy also feeds the second pedestal sum.
+  assign combine_start = y_valid && result_pending_q && result_last_q;
+
+  ulm_afterglow_combine u_combine (
+      .clk      (clk),
+      .reset    (!rst_n || flush || state_q == AG_IDLE),
+      .in_valid (combine_start),
+      .y        (series_y),
+      .n        (result_n_q),
+      .dbe      (result_class_dbe_q),
+      .n_parity (result_n_parity_q),
+      .stages   (combine_stages),
+      .out_valid(combine_valid),
+      .muc      (muc),
+      .took     (took),
+      .out_dbe  (combine_dbe),
+      .n_error  (combine_n_error)
+  );
+
+  ulm_afterglow_combine u_combine_check (
+      .clk      (clk),
+      .reset    (!rst_n || flush || state_q == AG_IDLE),
+      .in_valid (combine_start),
+      .y        (series_y),
+      .n        (result_n_q),
+      .dbe      (result_class_dbe_q),
+      .n_parity (result_n_parity_q),
+      .stages   (check_stages),
+      .out_valid(check_valid),
+      .muc      (check_muc),
+      .took     (check_took),
+      .out_dbe  (check_dbe),
+      .n_error  (check_n_error)
+  );
+
+  assign combine_mismatch = {muc, took, combine_dbe} != {check_muc, check_took, check_dbe};
+  assign combine_busy = combine_stages != '0 || write_due_q || write_wait_q;
+
+  // SLOT WORD
+  // The bunch, raw value and slot error flag wait here for the combination,
+  // with one parity bit over them formed from those of the step result.
+  always_ff @(posedge clk) begin
+    if (combine_start) begin
+      write_bunch_q <= result_bunch_q;
+      write_x_q <= result_x_q;
+      write_dbe_q <= result_dbe_q;
+      write_parity_q <= result_x_parity_q ^ result_bunch_parity_q ^ 1'b1;
+    end
+  end
+
+  assign write_info_error = ^{write_parity_q, write_dbe_q, write_x_q, write_bunch_q};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || state_q == AG_IDLE) begin
+      write_due_q <= 1'b0;
+      write_due_check_q <= 1'b0;
+      write_wait_q <= 1'b0;
+      write_wait_check_q <= 1'b0;
+      result_bad_q <= 1'b0;
+      result_late_q <= 1'b0;
+    end else begin
+      write_due_q <= combine_valid;
+      write_due_check_q <= check_valid;
+      write_wait_q <= write_due_q && write_blocked;
+      write_wait_check_q <= write_due_check_q && write_blocked;
+      if (combine_valid) begin
+        result_bad_q <= write_info_error || combine_n_error || check_n_error || combine_mismatch;
+      end
+      result_late_q <= result_write && !result_bad_q && (write_info_error || combine_mismatch);
+    end
+  end
+
+  assign series_marked = (took & series_bad) != '0;
+  assign write_flag = write_dbe_q || combine_dbe || series_marked;
 
   // COEFFICIENT AND FILLING-MASK FETCH
   ulm_afterglow_fetch #(
@@ -475,10 +685,11 @@ module ulm_afterglow
       .h_words     (h_words_q),
       .fill_words  (fill_words_q),
       .result_write(result_write),
-      .result_bunch(result_bunch_q),
+      .result_bunch(write_bunch_q),
       .coef        (coef),
       .h_loaded    (h_loaded),
       .load        (h_load),
+      .load_tpl    (h_tpl),
       .load_odd    (h_load_odd),
       .load_pos    (h_pos),
       .load_high   (h_high),
@@ -532,7 +743,7 @@ module ulm_afterglow
       .clear     (state_q == AG_IDLE),
       .load      (result_write),
       .add_next  (result_write && result_empty),
-      .value_next($signed(muc)),
+      .value_next($signed(check_muc)),
       .sum       (pedestal_sum_copy),
       .count     (pedestal_count_copy)
   );
@@ -580,6 +791,7 @@ module ulm_afterglow
   assign job.done = state_q == AG_REPORT && events_quiet && !fault_q;
   assign job.pedestal = divider_quotient;
   assign stat.ag_idle = !job.busy;
+  assign stat.ag_reload = state_q == AG_LOAD;
 
   // PARITY CHECKS
   always_ff @(posedge clk) begin
@@ -591,22 +803,18 @@ module ulm_afterglow
     end
   end
 
-  assign parity_fail = coef_error || hist_error || fill_error || pedestal_error_q ||
-                       quotient_error || pipe_error || sum_error || result_error;
+  // An empty bunch that took a failed series moves the pedestal, and with it
+  // every corrected value.
+  assign pedestal_mark_error = result_write && result_empty && series_marked;
+
+  assign parity_fail = fill_error || pedestal_error_q || quotient_error || pedestal_mark_error ||
+                       result_error || result_late_q;
 
   always_comb begin
-    if (coef_error) begin
-      parity_field = FIELD_COEF;
-    end else if (hist_error) begin
-      parity_field = FIELD_HIST;
-    end else if (fill_error) begin
+    if (fill_error) begin
       parity_field = FIELD_FILL;
-    end else if (pedestal_error_q || quotient_error) begin
+    end else if (pedestal_error_q || quotient_error || pedestal_mark_error) begin
       parity_field = FIELD_PEDESTAL;
-    end else if (pipe_error) begin
-      parity_field = FIELD_PIPE;
-    end else if (sum_error) begin
-      parity_field = FIELD_SUM;
     end else begin
       parity_field = FIELD_RESULT;
     end
@@ -644,6 +852,27 @@ module ulm_afterglow
       combination_error = 1'b1;
     end
     if (divider_done != check_done || divider_illegal || check_illegal) begin
+      combination_error = 1'b1;
+    end
+    if (series_y_valid != {NUM_TEMPLATES{y_valid}}) begin
+      combination_error = 1'b1;
+    end
+    if (combine_stages != check_stages || write_due_q != write_due_check_q ||
+        write_wait_q != write_wait_check_q || (write_wait_q && write_blocked)) begin
+      combination_error = 1'b1;
+    end
+    if (combine_busy && !(state_q inside {AG_RUN, AG_DRAIN, AG_FAULT})) begin
+      combination_error = 1'b1;
+    end
+    if ((class_rvalid && class_step_read_q) || (step_end && !class_step_read_q)) begin
+      combination_error = 1'b1;
+    end
+    // A readout that starts while a correction runs, or writes into its
+    // reads, ends that correction, so that no job takes another nibble's values.
+    if ((cls.start && state_q != AG_IDLE) || class_collision) begin
+      combination_error = 1'b1;
+    end
+    if (active && tag_q != writer_tag) begin
       combination_error = 1'b1;
     end
   end
@@ -693,12 +922,13 @@ module ulm_afterglow
       .timeout     (timeout),
       .tag         (tag_q),
       .bunch       (bunch_q),
-      .slot_event  (slot_event),
-      .slot_rdbe   (slot.rdbe),
+      .slot_event  (slot_event || class_event_q),
+      .slot_rdbe   (class_event_q ? class_event_dbe_q : slot.rdbe),
       .coef_event  (coef_event),
       .coef_addr   (coef_event_addr),
       .parity_fail (parity_fail && active),
       .parity_field(parity_field),
+      .series_fail (active ? series_error : '0),
       .events_quiet(events_quiet),
       .err_valid   (err.valid),
       .err_ev      (err.ev)

@@ -1,4 +1,4 @@
-// Bound assertions on the afterglow unit's job, slot and coefficient ports.
+// Bound assertions on the afterglow unit's job, slot, class and coefficient ports.
 module ulm_afterglow_checker
   import ulm_pkg::*;
 (
@@ -23,6 +23,7 @@ module ulm_afterglow_checker
     input logic                      coef_ack,
     input logic                      err_valid,
     input ulm_ev_e                   err_code,
+    input logic    [             31:0] err_a = '0,
     input logic                      step_end,
     input logic                      result_pending,
     input logic                      y_valid,
@@ -31,7 +32,11 @@ module ulm_afterglow_checker
     input logic    [    BUNCH_W-1:0] result_bunch,
     input logic                      slot_event,
     input logic                      coef_event,
-    input logic                      coef_hold
+    input logic                      coef_hold,
+    input logic                      class_event = 1'b0,
+    input logic                      cls_we = 1'b0,           // class RAM write from a readout
+    input logic                      correcting = 1'b0,       // unit not idle
+    input logic    [NUM_TEMPLATES-1:0] series_valid = '0      // result valid of each series
 );
 
   localparam int STEP_MIN = 8;
@@ -48,6 +53,8 @@ module ulm_afterglow_checker
   logic [LEN_W-1:0] writes_q;
   logic [LEN_W-1:0] skips_q;
   logic parity_sent_q;
+  logic [NUM_TEMPLATES-1:0] series_sent_q;
+  logic series_event;
   logic [NUM_SLOTS-1:0] written_q;
   logic slot_read;
   logic slot_write;
@@ -213,8 +220,26 @@ module ulm_afterglow_checker
 
   a_event_hold :
   assert property (@(posedge clk) disable iff (!rst_n || soft_reset || fault)
-    slot_event && coef_hold |-> !coef_event)
+    (slot_event || class_event) && coef_hold |-> !coef_event)
   else report("a_event_hold");
+
+  a_event_apart :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || fault)
+    !(slot_event && class_event))
+  else report("a_event_apart");
+
+  // SERIES AND CLASS RAM
+  a_series_lock_step :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || fault)
+    series_valid == '0 || series_valid == '1)
+  else report("a_series_lock_step");
+
+  // A readout starts only after the correction of the nibble before has ended, unless a fault
+  // held the unit, and that case is tested with the assertion off.
+  a_class_write_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || fault)
+    cls_we |-> !correcting)
+  else report("a_class_write_idle");
 
   // EVENTS
   a_event_code :
@@ -222,19 +247,29 @@ module ulm_afterglow_checker
     err_valid |-> err_code inside {EV_SLOT_SBE, EV_SLOT_DBE, EV_COEF_LOAD, EV_PARITY})
   else report("a_event_code");
 
-  // PARITY EVENT
+  // PARITY EVENTS
+  // One for the first failure outside the series, and one for each series.
+  assign series_event = err_a[27:24] == AG_FIELD_SERIES;
+
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset || accept) begin
       parity_sent_q <= 1'b0;
+      series_sent_q <= '0;
     end else if (err_valid && err_code == EV_PARITY) begin
-      parity_sent_q <= 1'b1;
+      if (series_event) series_sent_q[err_a[1:0]] <= 1'b1;
+      else parity_sent_q <= 1'b1;
     end
   end
 
   a_parity_once :
   assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
-    err_valid && err_code == EV_PARITY |-> !parity_sent_q)
+    err_valid && err_code == EV_PARITY && !series_event |-> !parity_sent_q)
   else report("a_parity_once");
+
+  a_series_parity_once :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+    err_valid && err_code == EV_PARITY && series_event |-> !series_sent_q[err_a[1:0]])
+  else report("a_series_parity_once");
 
   a_parity_before_done :
   assert property (@(posedge clk) disable iff (!rst_n || soft_reset)

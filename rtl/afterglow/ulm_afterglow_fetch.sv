@@ -22,6 +22,7 @@ module ulm_afterglow_fetch
            ulm_coef_if.client                   coef,
     output logic                                h_loaded,
     output logic                                load,
+    output logic              [      TPL_W-1:0] load_tpl,
     output logic                                load_odd,
     output logic              [     RING_W-1:0] load_pos,
     output logic              [        H_W-1:0] load_high,
@@ -44,7 +45,10 @@ module ulm_afterglow_fetch
   logic [COEF_ADDR_W-1:0] coef_addr_next;
   logic coef_fill_next;
   logic fetch_parity_q;
-  logic [H_COUNT_W-1:0] h_next_q;
+  logic [H_COUNT_W-1:0] h_next_q;  // word of the template being loaded
+  logic [TPL_W-1:0] tpl_q;
+  logic [TPL_W-1:0] tpl_next;
+  logic template_done;
   logic [FILL_W-1:0] fill_next_word_q;
   logic [H_COUNT_W-1:0] h_next_next;
   logic [FILL_W-1:0] fill_next_word_next;
@@ -67,7 +71,8 @@ module ulm_afterglow_fetch
   logic load_error;
   logic order_error;
 
-  assign h_loaded = h_next_q == h_words;
+  assign template_done = h_next_q == h_words;
+  assign h_loaded = template_done && tpl_q == TPL_W'(NUM_TEMPLATES - 1);
   assign fill_ready = fill_cur_valid_q;
   assign empty = !fill_cur_q[result_bunch[BIT_W-1:0]];
   assign coef_addr = coef_addr_q;
@@ -75,12 +80,13 @@ module ulm_afterglow_fetch
   // COEFFICIENT FETCH
   // A request is dropped for one cycle after its ack, so the store never
   // takes the held request for a second one.
-  assign want_h = loading && !h_loaded;
+  assign want_h = loading && !template_done;
   assign want_fill = fetching && fill_next_word_q < fill_words
                      && !(fill_cur_valid_q && fill_next_valid_q);
   assign load = coef.ack && coef_req_q && coef_live_q && !coef_fill_q;
   assign fill_ack = coef.ack && coef_req_q && coef_live_q && coef_fill_q;
-  assign h_word = coef_addr_q[H_COUNT_W-2:0];
+  assign h_word = h_next_q[H_COUNT_W-2:0];
+  assign load_tpl = tpl_q;
   assign load_odd = h_word[0];
   assign load_pos = ring_last - RING_W'(h_word >> 1);
   assign load_high = (K_W'({h_word, 1'b0}) + K_W'(2) > k) ? '0 : coef.rdata[REG_DATA_W-1:H_W];
@@ -101,7 +107,7 @@ module ulm_afterglow_fetch
     end
     if (!coef_req_q) begin
       if (want_h) begin
-        coef_addr_next = COEF_ADDR_W'(h_next_q);
+        coef_addr_next = coef_h_addr(tpl_q, h_word);
         coef_fill_next = 1'b0;
       end else begin
         coef_addr_next = COEF_ADDR_W'(COEF_FILL_BASE) + COEF_ADDR_W'(fill_next_word_q);
@@ -135,17 +141,22 @@ module ulm_afterglow_fetch
 
   always_comb begin
     h_next_next = h_next_q;
+    tpl_next = tpl_q;
     fill_next_word_next = fill_next_word_q;
     fill_cur_valid_next = fill_cur_valid_q;
     fill_next_valid_next = fill_next_valid_q;
     if (idle) begin
       h_next_next = '0;
+      tpl_next = '0;
       fill_next_word_next = '0;
       fill_cur_valid_next = 1'b0;
       fill_next_valid_next = 1'b0;
     end else begin
       if (load) begin
         h_next_next = h_next_q + 1'b1;
+      end else if (loading && template_done && !h_loaded) begin
+        h_next_next = '0;
+        tpl_next = tpl_q + 1'b1;
       end
       if (fill_ack) begin
         fill_next_word_next = fill_next_word_q + 1'b1;
@@ -163,16 +174,18 @@ module ulm_afterglow_fetch
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       h_next_q <= '0;
+      tpl_q <= '0;
       fill_next_word_q <= '0;
       fill_cur_valid_q <= 1'b0;
       fill_next_valid_q <= 1'b0;
       load_parity_q <= 1'b0;
     end else begin
       h_next_q <= h_next_next;
+      tpl_q <= tpl_next;
       fill_next_word_q <= fill_next_word_next;
       fill_cur_valid_q <= fill_cur_valid_next;
       fill_next_valid_q <= fill_next_valid_next;
-      load_parity_q <= ^{h_next_next, fill_next_word_next, fill_cur_valid_next,
+      load_parity_q <= ^{h_next_next, tpl_next, fill_next_word_next, fill_cur_valid_next,
                          fill_next_valid_next};
     end
   end
@@ -204,11 +217,12 @@ module ulm_afterglow_fetch
   // CHECKS
   assign coef_event = coef.ack && coef_req_q && coef_live_q && coef.disagree;
   assign fetch_error = ^{fetch_parity_q, coef_req_q, coef_live_q, coef_addr_q, coef_fill_q};
-  assign load_error = ^{load_parity_q, h_next_q, fill_next_word_q, fill_cur_valid_q,
+  assign load_error = ^{load_parity_q, h_next_q, tpl_q, fill_next_word_q, fill_cur_valid_q,
                         fill_next_valid_q};
   assign order_error = (fill_next_valid_q && !fill_cur_valid_q) ||
       (fill_consume && !fill_cur_valid_q) ||
-      (fill_consume && LEN_W'(result_bunch) < len - 1'b1 && !fill_next_valid_q);
+      (fill_consume && LEN_W'(result_bunch) < len - 1'b1 && !fill_next_valid_q) ||
+      h_next_q > h_words || (load && template_done);
   assign illegal = fetch_error || load_error || order_error;
 
   always_ff @(posedge clk) begin

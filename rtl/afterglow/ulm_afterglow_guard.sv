@@ -15,12 +15,13 @@ module ulm_afterglow_guard
     output logic                         timeout,
     input  logic       [     NTAG_W-1:0] tag,
     input  logic       [    BUNCH_W-1:0] bunch,         // step in progress
-    input  logic                         slot_event,    // slot read with an error
+    input  logic                         slot_event,    // slot or class read with an error
     input  logic                         slot_rdbe,
     input  logic                         coef_event,
     input  logic       [COEF_ADDR_W-1:0] coef_addr,
     input  logic                         parity_fail,
     input  logic       [            3:0] parity_field,
+    input  logic       [NUM_TEMPLATES-1:0] series_fail,
     output logic                         events_quiet,
     output logic                         err_valid,
     output ulm_event_t                   err_ev
@@ -29,7 +30,9 @@ module ulm_afterglow_guard
   localparam int PERIOD_W = RING_W + 1;
   localparam int PASS_CYCLES_W = LEN_W + PERIOD_W;
   localparam int BOUND_W = LEN_W + PERIOD_W + 2;
-  localparam int MARGIN = 2048;  // load, drain and divide
+  localparam int MARGIN = 2048;  // load of template 0, drain and divide
+  localparam int RELOAD_WORD_CYCLES = 8;
+  localparam int RELOAD_MARGIN = (NUM_TEMPLATES - 1) * H_WORDS * RELOAD_WORD_CYCLES;
 
   localparam int A_HIGH_W = 8;  // unit and field of EV_PARITY
   localparam int A_LOW_W = (COEF_ADDR_W > BUNCH_W) ? COEF_ADDR_W : BUNCH_W;  // bunch or word
@@ -39,6 +42,8 @@ module ulm_afterglow_guard
     logic pending;
     logic [3:0] field;
     logic [BUNCH_W-1:0] bunch;
+    logic [NUM_TEMPLATES-1:0] series_seen;
+    logic [NUM_TEMPLATES-1:0] series_pending;
   } parity_state_t;
 
   typedef struct packed {
@@ -63,7 +68,10 @@ module ulm_afterglow_guard
   event_state_t event_q;
   event_state_t event_next;
   logic coef_hold;
+  logic parity_ready;
   logic parity_send;
+  logic series_send;
+  logic [TPL_W-1:0] series_index;
 
   // Every copy that disagrees is outvoted and rewritten in the same cycle, so nothing reads these.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -73,7 +81,7 @@ module ulm_afterglow_guard
   /* verilator lint_on UNUSEDSIGNAL */
 
   // PROGRESS BOUND
-  // The bound is Q passes of L steps of P cycles plus a margin, with
+  // The bound is Q passes of L steps of P cycles plus a margin that holds the reload, with
   // Q = 1 + ceil(K / L) taken as at most 3, which holds for L >= 64. It is
   // recomputed every cycle from the job settings, so an upset in it or in the
   // compare lasts one cycle. The timeout needs the compare to hold in two
@@ -85,10 +93,10 @@ module ulm_afterglow_guard
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pass_cycles_q <= '0;
-      bound_q <= BOUND_W'(MARGIN);
+      bound_q <= BOUND_W'(MARGIN + RELOAD_MARGIN);
     end else begin
       pass_cycles_q <= PASS_CYCLES_W'(len) * PASS_CYCLES_W'(PERIOD_W'(ring_last) + PERIOD_W'(1));
-      bound_q <= job_cycles + BOUND_W'(MARGIN);
+      bound_q <= job_cycles + BOUND_W'(MARGIN + RELOAD_MARGIN);
     end
   end
 
@@ -125,21 +133,41 @@ module ulm_afterglow_guard
 
   assign timeout = over_q && over_seen_q;
 
-  // PARITY EVENT
-  // One EV_PARITY per job, for the first failure. It waits for a cycle free
-  // of slot and coefficient events.
+  // PARITY EVENTS
+  // One EV_PARITY per job for the first failure outside the series, and one
+  // for each series that fails. They wait for a cycle free of slot and
+  // coefficient events.
+  always_comb begin
+    series_index = '0;
+    for (int t = NUM_TEMPLATES - 1; t >= 0; t--) begin
+      if (parity_q.series_pending[t]) series_index = TPL_W'(t);
+    end
+  end
+
   always_comb begin
     parity_next = parity_q;
     if (flush || start) begin
       parity_next.seen = 1'b0;
       parity_next.pending = 1'b0;
-    end else if (parity_fail && !parity_q.seen) begin
-      parity_next.seen = 1'b1;
-      parity_next.pending = 1'b1;
-      parity_next.field = parity_field;
-      parity_next.bunch = bunch;
-    end else if (parity_send) begin
-      parity_next.pending = 1'b0;
+      parity_next.series_seen = '0;
+      parity_next.series_pending = '0;
+    end else begin
+      if (parity_fail && !parity_q.seen) begin
+        parity_next.seen = 1'b1;
+        parity_next.pending = 1'b1;
+        parity_next.field = parity_field;
+        parity_next.bunch = bunch;
+      end else if (parity_send) begin
+        parity_next.pending = 1'b0;
+      end
+      for (int t = 0; t < NUM_TEMPLATES; t++) begin
+        if (series_fail[t] && !parity_q.series_seen[t]) begin
+          parity_next.series_seen[t] = 1'b1;
+          parity_next.series_pending[t] = 1'b1;
+        end else if (series_send && series_index == TPL_W'(t)) begin
+          parity_next.series_pending[t] = 1'b0;
+        end
+      end
     end
   end
 
@@ -157,12 +185,14 @@ module ulm_afterglow_guard
   // EVENT OUTPUT
   // A slot event and a coefficient event can meet in one cycle, so the
   // coefficient event waits one cycle in a holding register.
-  assign parity_send  = parity_q.pending && !slot_event && !coef_event && !coef_hold;
-  assign events_quiet = !parity_q.pending && !event_q.valid;
+  assign parity_ready = !slot_event && !coef_event && !coef_hold;
+  assign parity_send = parity_ready && parity_q.pending;
+  assign series_send = parity_ready && !parity_q.pending && parity_q.series_pending != '0;
+  assign events_quiet = !parity_q.pending && parity_q.series_pending == '0 && !event_q.valid;
 
   always_comb begin
     event_next = event_q;
-    event_next.valid = slot_event || coef_event || event_q.coef_hold || parity_send;
+    event_next.valid = slot_event || coef_event || event_q.coef_hold || parity_send || series_send;
     if (slot_event) begin
       event_next.coef_hold = event_q.coef_hold || coef_event;
     end else begin
@@ -187,6 +217,11 @@ module ulm_afterglow_guard
       event_next.tag = tag;
       event_next.a_high = {UNIT_AG, parity_q.field};
       event_next.a_low = A_LOW_W'(parity_q.bunch);
+    end else if (series_send) begin
+      event_next.code = EV_PARITY;
+      event_next.tag = tag;
+      event_next.a_high = {UNIT_AG, AG_FIELD_SERIES};
+      event_next.a_low = A_LOW_W'(series_index);
     end
 
     if (flush) begin
