@@ -158,8 +158,8 @@ module ulm_afterglow
   logic [NUM_TEMPLATES-1:0] series_bad_next;
 
   // combination, two copies
-  logic [4:0] combine_stages;
-  logic [4:0] check_stages;
+  logic [5:0] combine_stages;
+  logic [5:0] check_stages;
   logic combine_valid;
   logic check_valid;
   logic [MUC_W-1:0] muc;

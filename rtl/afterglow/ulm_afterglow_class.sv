@@ -37,8 +37,13 @@ module ulm_afterglow_class
   /* verilator lint_off UNUSEDSIGNAL */
   logic write_mismatch;
   logic tag_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The unit tells a corrected check bit from a corrected data bit by nothing, and at 256 slots
+  // the top bunch bits address nothing.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic data_fix;
-  logic bunch_unused;  // at 256 slots the top bunch bits address nothing
+  logic bunch_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // WRITER TAG

@@ -10,7 +10,7 @@ module ulm_afterglow_combine
     input  logic        [NUM_TEMPLATES-1:0][CLS_N_W-1:0] n,
     input  logic                                         dbe,                      // class word uncorrectable
     input  logic                                         n_parity,                 // over n and dbe
-    output logic        [                           4:0] stages,                   // valid of every stage
+    output logic        [                           5:0] stages,                   // valid of every stage
     output logic                                         out_valid,
     output logic        [                     MUC_W-1:0] muc,
     output logic        [             NUM_TEMPLATES-1:0] took,                     // series the value took
@@ -22,8 +22,8 @@ module ulm_afterglow_combine
   localparam int TOTAL_W = CLS_N_W + 2;
   localparam int SUM_W = PROD_W + 2;
   localparam int RECIP_W = 17;
-  localparam int CHUNK_W = 6;
-  localparam int NUM_CHUNKS = 3;
+  localparam int CHUNK_W = 5;
+  localparam int NUM_CHUNKS = 4;
   localparam int PART_W = SUM_W + CHUNK_W + 1;
   localparam int SCALED_W = SUM_W + RECIP_W + 1;
   localparam logic signed [Y_W:0] MUC_MAX = (Y_W + 1)'((1 <<< (MUC_W - 1)) - 1);
@@ -81,19 +81,19 @@ module ulm_afterglow_combine
     logic error;
   } carry_t;
 
-  logic [4:0] valid_q;
+  logic [5:0] valid_q;
 
   // PIPELINE FLAGS
   always_ff @(posedge clk) begin
     if (reset) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[3:0], in_valid};
+      valid_q <= {valid_q[4:0], in_valid};
     end
   end
 
   assign stages = valid_q;
-  assign out_valid = valid_q[4];
+  assign out_valid = valid_q[5];
 
   // ROUND
   logic [MUC_W-1:0] c_q[NUM_TEMPLATES];
@@ -163,8 +163,8 @@ module ulm_afterglow_combine
   end
 
   // SCALE
-  // The product with the reciprocal is split by 6-bit slices of the reciprocal and added up in
-  // the next stage.
+  // The product with the reciprocal is split by 5-bit slices of the reciprocal, because a 6-bit
+  // slice missed the clock, and the slices are added up in the next stage.
   logic signed [PART_W-1:0] part_q[NUM_CHUNKS];
   carry_t scale_carry_q;
 
@@ -179,28 +179,38 @@ module ulm_afterglow_combine
     end
   end
 
+  // ADD
+  logic signed [SCALED_W-1:0] scaled_q;
+  carry_t add_carry_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[3]) begin
+      scaled_q <= SCALED_W'(part_q[0]) + (SCALED_W'(part_q[1]) <<< CHUNK_W) +
+                  (SCALED_W'(part_q[2]) <<< (2 * CHUNK_W)) + (SCALED_W'(part_q[3]) <<< (3 * CHUNK_W)) +
+                  HALF;
+      add_carry_q <= scale_carry_q;
+    end
+  end
+
   // ROUND AND SELECT
-  logic signed [SCALED_W-1:0] scaled;
   logic signed [SCALED_W-1:0] mean;
   logic [NUM_TEMPLATES-1:0] took_q;
   logic dbe_out_q;
   logic error_q;
 
-  assign scaled = SCALED_W'(part_q[0]) + (SCALED_W'(part_q[1]) <<< CHUNK_W) +
-                  (SCALED_W'(part_q[2]) <<< (2 * CHUNK_W)) + HALF;
-  assign mean = scaled >>> 16;
+  assign mean = scaled_q >>> 16;
 
   always_ff @(posedge clk) begin
-    if (valid_q[3]) begin
-      if (scale_carry_q.use_bypass) begin
-        muc <= scale_carry_q.bypass;
+    if (valid_q[4]) begin
+      if (add_carry_q.use_bypass) begin
+        muc <= add_carry_q.bypass;
       end else begin
         muc <= (mean > SCALED_MAX) ? MUC_W'(SCALED_MAX) :
                (mean < SCALED_MIN) ? MUC_W'(SCALED_MIN) : MUC_W'(mean);
       end
-      took_q <= scale_carry_q.took;
-      dbe_out_q <= scale_carry_q.dbe;
-      error_q <= scale_carry_q.error;
+      took_q <= add_carry_q.took;
+      dbe_out_q <= add_carry_q.dbe;
+      error_q <= add_carry_q.error;
     end
   end
 
