@@ -867,9 +867,9 @@ module ulm_afterglow
     if ((class_rvalid && class_step_read_q) || (step_end && !class_step_read_q)) begin
       combination_error = 1'b1;
     end
-    // A readout that starts while a correction runs, or writes into its
-    // reads, ends that correction, so that no job takes another nibble's values.
-    if ((cls.start && state_q != AG_IDLE) || class_collision) begin
+    // A readout that starts or writes while a correction runs ends that
+    // correction, so that no job takes another nibble's values.
+    if (((cls.start || cls.we) && state_q != AG_IDLE) || class_collision) begin
       combination_error = 1'b1;
     end
     if (active && tag_q != writer_tag) begin
