@@ -1594,13 +1594,13 @@ The tag is that of the lowest failing slot.
 
 Its progress bound counts the cycles that a slot stays in one state, while no recovery is pending. It
 raises ``EV_TIMEOUT`` when a slot stays in FILL for 32 (L + 64) cycles or in CORRECT for
-32 (2L + K + 96) cycles. The FILL bound covers a readout at 23 cycles per crossing. The CORRECT bound
+32 (2L + K + 144) cycles. The FILL bound covers a readout at 23 cycles per crossing. The CORRECT bound
 covers one correction job: Q passes of L steps are never more than 2L + K steps, a step takes at most
-32 cycles, and the 3,072 cycles left over cover the template reload, drain, pedestal division and
-hand-over. The afterglow unit's own bound (see `Afterglow unit faults`_) ends first at every L and K,
-so a job that stalls in the afterglow unit times out there. At
-L = 4096 and K = 128 the bounds are 133,120 and 269,312 cycles, and at L = 80 and K = 128 they are
-4,608 and 12,288 cycles.
+32 cycles, and the 4,608 cycles left over cover the template reload, drain, pedestal division and
+hand-over. The afterglow unit's own bound (see `Afterglow unit faults`_) leaves 3,584 cycles for these,
+so it ends first at every L and K, and a job that stalls in the afterglow unit times out there. At
+L = 4096 and K = 128 the bounds are 133,120 and 270,848 cycles, and at L = 80 and K = 128 they are
+4,608 and 13,824 cycles.
 
 A slot does not wait in CORRECT behind another job in normal operation. Readouts take place only in
 restart orbits at nibble boundaries, so they end at least one nibble apart (192 L cycles at n = 4),

@@ -21,13 +21,18 @@ bind ulm_afterglow ulm_afterglow_checker u_checker (
     .coef_ack       (coef.ack),
     .err_valid      (err.valid),
     .err_code       (err.ev.code),
+    .err_a          (err.ev.a),
     .step_end       (step_end),
     .result_pending (result_pending_q),
     .y_valid        (y_valid),
     .fill_consume   (u_fetch.fill_consume),
     .fill_next_valid(u_fetch.fill_next_valid_q),
-    .result_bunch   (result_bunch_q),
+    .result_bunch   (write_bunch_q),
     .slot_event     (slot_event),
     .coef_event     (coef_event),
-    .coef_hold      (u_guard.coef_hold)
+    .coef_hold      (u_guard.coef_hold),
+    .class_event    (class_event_q),
+    .cls_we         (cls.we),
+    .correcting     (state_q != AG_IDLE),
+    .series_valid   (series_y_valid)
 );

@@ -432,7 +432,7 @@
 
   // SLOT HELD IN CORRECT AT N = 4
   // The done pulse of the struck nibble's correction is lost, so its slot waits in CORRECT until the
-  // formatter's progress bound of 32 (2L + K + 96) cycles. The timeout must fall inside the next
+  // formatter's progress bound of 32 (2L + K + 144) cycles. The timeout must fall inside the next
   // nibble, so the reinit at its end frees the held slot before the next readout claims one. Only the
   // struck nibble may be lost.
   localparam logic [3:0] FMT_SLOT_CORRECT = 4'b0101;
@@ -507,7 +507,7 @@
     report_drop(struck, 0);
 
     // Timeout at the bound, inside the next nibble
-    bound = 32 * (2 * longint'(cfg.orbit_len) + longint'(cfg.afterglow_k) + 96);
+    bound = 32 * (2 * longint'(cfg.orbit_len) + longint'(cfg.afterglow_k) + 144);
     while (`ULM_FMT_FAULT !== 1'b1 && cycles < job_cycle + bound + FMT_TIMEOUT_SLACK) @(posedge clk);
     held = cycles - job_cycle;
     $display("cycle %0d: formatter fault %0d cycles after the job start, bound %0d, orbit %0d bunch %0d of the nibble",

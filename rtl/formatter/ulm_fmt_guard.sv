@@ -28,7 +28,7 @@ module ulm_fmt_guard #(
   localparam int FILL_SHIFT = 5;  // 32 cycles per crossing of the readout orbit, with margin
   localparam int FILL_MARGIN = 64;
   localparam int CORRECT_SHIFT = 5;  // one job, steps of up to 32 cycles
-  localparam int CORRECT_MARGIN = 96;  // coefficient load, drain, divide and hand-over
+  localparam int CORRECT_MARGIN = 144;  // template reload, drain, divide and hand-over
 
   // GUARD STATE
   // The bounds, the progress counters and the held fault are triplicated and refreshed in every

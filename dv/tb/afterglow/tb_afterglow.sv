@@ -4,7 +4,8 @@ module tb_afterglow;
 
   localparam int WATCHDOG = 2_000_000;
   localparam int FULL_STEPS = 2 * 4096 * 32;  // K = 128, L = 4096
-  localparam int OVERHEAD_MAX = 1000;
+  // The reload of templates 1 to 3 adds up to 8 cycles per word, as the unit's progress bound allows.
+  localparam int OVERHEAD_MAX = 1000 + 3 * 64 * 8;
   localparam int SLOT_ID = 1;
 
   logic clk;

@@ -1672,7 +1672,7 @@ module tb_formatter;
     // PROGRESS BOUND OF A SLOT HELD IN CORRECT
     ag_hold = 1'b1;
     run_nibble(n, taken);
-    correct_bound = 32 * (2 * n.len + int'(n.k) + 96);
+    correct_bound = 32 * (2 * n.len + int'(n.k) + 144);
     repeat (correct_bound - 100) @(posedge clk);
     if (!job.busy) fail("correction job not started");
     if (rcv.fault) fail("progress bound of CORRECT passed early");
