@@ -11,6 +11,7 @@ module ulm_mu
           ulm_coef_if.client coef,
           ulm_fill_if.mu     fill,
           ulm_slot_if.client slot,
+          ulm_cls_if.mu      cls,
           ulm_err_if.src     err,
           ulm_stat_if.mu     stat,
           ulm_rcv_if.unit    rcv
@@ -64,7 +65,7 @@ module ulm_mu
   ulm_event_t coef_event_data;
   // A disagreeing copy is repaired by the refresh and has no event code of its own.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [5:0] copy_mismatch;
+  logic [6:0] copy_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // NIBBLE STATE
@@ -224,6 +225,21 @@ module ulm_mu
   assign nib_bad = nibble.nib_bad;
   assign valid_groups = nibble.valid_groups;
 
+  // TEMPLATE SELECTION
+  // Taken at the readout start, so a register write during a readout acts from the next one.
+  logic [NUM_GROUPS-1:0][TPL_W-1:0] template_sel;
+
+  ulm_tmr_reg #(
+      .WIDTH(NUM_GROUPS * TPL_W)
+  ) u_selection (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (nibble_start),
+      .wdata   (cfg.cfg.template_sel),
+      .q       (template_sel),
+      .mismatch(copy_mismatch[6])
+  );
+
   // SLOT CLAIM
   typedef struct packed {
     logic claim_pending;
@@ -269,6 +285,10 @@ module ulm_mu
   // as a failed claim or when the reinit frees the slot.
   assign fill.claim     = claim_pending;
   assign fill.claim_tag = tag;
+
+  // The class values of a nibble start where the formatter takes its claim.
+  assign cls.start = claim_pending && fill.avail && !restart && !stopped;
+  assign cls.tag   = tag;
 
   // FRONT END IN TWO COPIES
   // Both copies take the same readout words and must give the same lane results. Copy 0 feeds the
@@ -394,6 +414,7 @@ module ulm_mu
   logic [BUNCH_W-1:0] copy_bunch_number[COPIES];
   logic [MU_W-1:0] copy_bunch_raw[COPIES];
   logic [COPIES-1:0] copy_bunch_untrusted;
+  ulm_cls_t copy_bunch_class[COPIES];
   logic [COPIES-1:0] copy_sat_valid;
   logic [GROUP_W-1:0] copy_sat_group[COPIES];
   logic [BUNCH_W-1:0] copy_sat_bunch[COPIES];
@@ -408,10 +429,12 @@ module ulm_mu
         .in_result    (result),
         .in_suspect   (lane_mismatch),
         .valid_groups (valid_groups),
+        .template_sel (template_sel),
         .out_valid    (copy_bunch_valid[c]),
         .out_bunch    (copy_bunch_number[c]),
         .out_raw      (copy_bunch_raw[c]),
         .out_untrusted(copy_bunch_untrusted[c]),
+        .out_class    (copy_bunch_class[c]),
         .sat_valid    (copy_sat_valid[c]),
         .sat_group    (copy_sat_group[c]),
         .sat_bunch    (copy_sat_bunch[c])
@@ -419,8 +442,8 @@ module ulm_mu
   end
 
   // BUNCH COMPARE
-  // A bunch whose copies disagree on its number, raw value or flag is written untrusted. Copies
-  // that disagree on a close fault the unit, as a lost or extra close would.
+  // A bunch whose copies disagree on its number, raw value, class values or flag is written
+  // untrusted. Copies that disagree on a close fault the unit, as a lost or extra close would.
   logic bunch_valid;
   logic [BUNCH_W-1:0] bunch_number;
   logic bunch_mismatch;
@@ -434,7 +457,8 @@ module ulm_mu
   assign close_mismatch = copy_bunch_valid[0] != copy_bunch_valid[1];
   assign bunch_mismatch = (copy_bunch_number[0] != copy_bunch_number[1])
       || (copy_bunch_raw[0] != copy_bunch_raw[1])
-      || (copy_bunch_untrusted[0] != copy_bunch_untrusted[1]);
+      || (copy_bunch_untrusted[0] != copy_bunch_untrusted[1])
+      || (copy_bunch_class[0] != copy_bunch_class[1]);
 
   // either copy raises the saturation event
   assign sat_valid = copy_sat_valid != '0;
@@ -447,6 +471,10 @@ module ulm_mu
   assign slot.addr  = bunch_number;
   assign slot.wdata = {16'h0, copy_bunch_raw[0]};
   assign slot.wflag = copy_bunch_untrusted[0] || bunch_mismatch;
+
+  assign cls.we    = slot.req && !stopped;
+  assign cls.bunch = bunch_number;
+  assign cls.data  = copy_bunch_class[0];
 
   // BUNCH ORDER
   // Bunches close in order 0 to L-1, so a lost or extra close is found at once.

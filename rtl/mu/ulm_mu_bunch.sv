@@ -1,4 +1,4 @@
-// Per-bunch sum of the used groups, reciprocal average and slot word.
+// Per-bunch sums of the used groups, reciprocal averages of the bunch and its template classes.
 (* keep_hierarchy = "yes" *)
 module ulm_mu_bunch
   import ulm_pkg::*;
@@ -10,10 +10,12 @@ module ulm_mu_bunch
     input  ulm_mu_result_t                  in_result    [LANES],
     input  logic           [     LANES-1:0] in_suspect,             // lane copies disagree
     input  logic           [NUM_GROUPS-1:0] valid_groups,
+    input  logic           [NUM_GROUPS-1:0][TPL_W-1:0] template_sel,
     output logic                            out_valid,
     output logic           [   BUNCH_W-1:0] out_bunch,
     output logic           [      MU_W-1:0] out_raw,
     output logic                            out_untrusted,
+    output ulm_cls_t                        out_class,
     output logic                            sat_valid,
     output logic           [   GROUP_W-1:0] sat_group,
     output logic           [   BUNCH_W-1:0] sat_bunch
@@ -63,8 +65,22 @@ module ulm_mu_bunch
     return value;
   endfunction
 
+  // CLASS MASKS
+  // The masks are registered from the nibble's snapshot, so the class decode stays off the lane
+  // sums. They lag valid_groups by one cycle, long before the first value of a readout arrives.
+  logic [NUM_TEMPLATES-1:0][NUM_GROUPS-1:0] class_groups;
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NUM_TEMPLATES; t++) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        class_groups[t][g] <= valid_groups[g] && (template_sel[g] == TPL_W'(t));
+      end
+    end
+  end
+
   // LANE CONTRIBUTIONS
   logic [LANES-1:0] used;
+  logic [NUM_TEMPLATES-1:0][LANES-1:0] class_used;
   logic [LANES-1:0] left_out;
   logic [LANES-1:0] saturated;
   logic [LANES-1:0] closes;
@@ -83,6 +99,10 @@ module ulm_mu_bunch
       saturated[l] = nibble_valid && !in_result[l].side.excluded && in_result[l].side.zero
           && !gain_bad;
       closes[l] = in_result[l].valid && in_result[l].side.last;
+      for (int t = 0; t < NUM_TEMPLATES; t++) begin
+        class_used[t][l] = in_result[l].valid && class_groups[t][in_result[l].side.group]
+            && !in_result[l].side.excluded && !in_result[l].side.zero && !in_result[l].side.gain_bad;
+      end
     end
     close = |closes;
     for (int l = 0; l < LANES; l++) begin
@@ -155,6 +175,31 @@ module ulm_mu_bunch
     end
   end
 
+  // CLASS LANE SUMS
+  logic [NUM_TEMPLATES-1:0][MU_SUM_W-1:0] head_class_sum;
+  logic [NUM_TEMPLATES-1:0][ COUNT_W-1:0] head_class_count;
+  logic [NUM_TEMPLATES-1:0][MU_SUM_W-1:0] tail_class_sum;
+  logic [NUM_TEMPLATES-1:0][ COUNT_W-1:0] tail_class_count;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TEMPLATES; t++) begin
+      head_class_sum[t]   = '0;
+      head_class_count[t] = '0;
+      tail_class_sum[t]   = '0;
+      tail_class_count[t] = '0;
+      for (int l = 0; l < LANES; l++) begin
+        if (class_used[t][l] && before_close[l]) begin
+          head_class_sum[t]   = head_class_sum[t] + MU_SUM_W'(in_result[l].mu);
+          head_class_count[t] = head_class_count[t] + COUNT_W'(1);
+        end
+        if (class_used[t][l] && !before_close[l]) begin
+          tail_class_sum[t]   = tail_class_sum[t] + MU_SUM_W'(in_result[l].mu);
+          tail_class_count[t] = tail_class_count[t] + COUNT_W'(1);
+        end
+      end
+    end
+  end
+
   logic step_close;
   logic [MU_SUM_W-1:0] step_head_sum;
   logic [COUNT_W-1:0] step_head_count;
@@ -167,28 +212,40 @@ module ulm_mu_bunch
   logic step_tail_untrusted;
   logic step_tail_saturated;
   logic [GROUP_W-1:0] step_tail_sat_group;
+  logic [NUM_TEMPLATES-1:0][MU_SUM_W-1:0] step_head_class_sum;
+  logic [NUM_TEMPLATES-1:0][COUNT_W-1:0] step_head_class_count;
+  logic [NUM_TEMPLATES-1:0][MU_SUM_W-1:0] step_tail_class_sum;
+  logic [NUM_TEMPLATES-1:0][COUNT_W-1:0] step_tail_class_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      step_close          <= 1'b0;
-      step_head_sum       <= '0;
-      step_head_count     <= '0;
-      step_head_untrusted <= 1'b0;
-      step_head_saturated <= 1'b0;
-      step_tail_sum       <= '0;
-      step_tail_count     <= '0;
-      step_tail_untrusted <= 1'b0;
-      step_tail_saturated <= 1'b0;
+      step_close            <= 1'b0;
+      step_head_sum         <= '0;
+      step_head_count       <= '0;
+      step_head_untrusted   <= 1'b0;
+      step_head_saturated   <= 1'b0;
+      step_tail_sum         <= '0;
+      step_tail_count       <= '0;
+      step_tail_untrusted   <= 1'b0;
+      step_tail_saturated   <= 1'b0;
+      step_head_class_sum   <= '0;
+      step_head_class_count <= '0;
+      step_tail_class_sum   <= '0;
+      step_tail_class_count <= '0;
     end else begin
-      step_close          <= close;
-      step_head_sum       <= head_sum;
-      step_head_count     <= head_count;
-      step_head_untrusted <= head_untrusted;
-      step_head_saturated <= head_saturated;
-      step_tail_sum       <= tail_sum;
-      step_tail_count     <= tail_count;
-      step_tail_untrusted <= tail_untrusted;
-      step_tail_saturated <= tail_saturated;
+      step_close            <= close;
+      step_head_sum         <= head_sum;
+      step_head_count       <= head_count;
+      step_head_untrusted   <= head_untrusted;
+      step_head_saturated   <= head_saturated;
+      step_tail_sum         <= tail_sum;
+      step_tail_count       <= tail_count;
+      step_tail_untrusted   <= tail_untrusted;
+      step_tail_saturated   <= tail_saturated;
+      step_head_class_sum   <= head_class_sum;
+      step_head_class_count <= head_class_count;
+      step_tail_class_sum   <= tail_class_sum;
+      step_tail_class_count <= tail_class_count;
     end
   end
 
@@ -217,25 +274,43 @@ module ulm_mu_bunch
   assign bunch_saturated = acc_saturated || step_head_saturated;
   assign bunch_sat_group = acc_saturated ? acc_sat_group : step_head_sat_group;
 
+  logic [NUM_TEMPLATES-1:0][MU_SUM_W-1:0] acc_class_sum;
+  logic [NUM_TEMPLATES-1:0][ COUNT_W-1:0] acc_class_count;
+  logic [NUM_TEMPLATES-1:0][MU_SUM_W-1:0] bunch_class_sum;
+  logic [NUM_TEMPLATES-1:0][ COUNT_W-1:0] bunch_class_count;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TEMPLATES; t++) begin
+      bunch_class_sum[t]   = acc_class_sum[t] + step_head_class_sum[t];
+      bunch_class_count[t] = acc_class_count[t] + step_head_class_count[t];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      acc_sum       <= '0;
-      acc_count     <= '0;
-      acc_untrusted <= 1'b0;
-      acc_saturated <= 1'b0;
-      acc_sat_group <= '0;
+      acc_sum         <= '0;
+      acc_count       <= '0;
+      acc_untrusted   <= 1'b0;
+      acc_saturated   <= 1'b0;
+      acc_sat_group   <= '0;
+      acc_class_sum   <= '0;
+      acc_class_count <= '0;
     end else if (step_close) begin
-      acc_sum       <= step_tail_sum;
-      acc_count     <= step_tail_count;
-      acc_untrusted <= step_tail_untrusted;
-      acc_saturated <= step_tail_saturated;
-      acc_sat_group <= step_tail_sat_group;
+      acc_sum         <= step_tail_sum;
+      acc_count       <= step_tail_count;
+      acc_untrusted   <= step_tail_untrusted;
+      acc_saturated   <= step_tail_saturated;
+      acc_sat_group   <= step_tail_sat_group;
+      acc_class_sum   <= step_tail_class_sum;
+      acc_class_count <= step_tail_class_count;
     end else begin
-      acc_sum       <= bunch_sum;
-      acc_count     <= bunch_count;
-      acc_untrusted <= bunch_untrusted;
-      acc_saturated <= bunch_saturated;
-      acc_sat_group <= bunch_sat_group;
+      acc_sum         <= bunch_sum;
+      acc_count       <= bunch_count;
+      acc_untrusted   <= bunch_untrusted;
+      acc_saturated   <= bunch_saturated;
+      acc_sat_group   <= bunch_sat_group;
+      acc_class_sum   <= bunch_class_sum;
+      acc_class_count <= bunch_class_count;
     end
   end
 
@@ -243,6 +318,8 @@ module ulm_mu_bunch
   logic closed_valid;
   logic [MU_SUM_W-1:0] closed_sum;
   logic [COUNT_W-1:0] closed_count;
+  logic [NUM_TEMPLATES-1:0][MU_SUM_W-1:0] closed_class_sum;
+  logic [NUM_TEMPLATES-1:0][COUNT_W-1:0] closed_class_count;
   ulm_mu_bunch_t closed;
 
   always_ff @(posedge clk) begin
@@ -256,11 +333,13 @@ module ulm_mu_bunch
   end
 
   always_ff @(posedge clk) begin
-    closed_sum   <= bunch_sum;
-    closed_count <= bunch_count;
-    closed       <= '{bunch: step_head_bunch, untrusted: bunch_untrusted};
-    sat_group    <= bunch_sat_group;
-    sat_bunch    <= step_head_bunch;
+    closed_sum         <= bunch_sum;
+    closed_count       <= bunch_count;
+    closed_class_sum   <= bunch_class_sum;
+    closed_class_count <= bunch_class_count;
+    closed             <= '{bunch: step_head_bunch, untrusted: bunch_untrusted};
+    sat_group          <= bunch_sat_group;
+    sat_bunch          <= step_head_bunch;
   end
 
   // RECIPROCAL
@@ -278,6 +357,25 @@ module ulm_mu_bunch
     recip_sum   <= closed_sum;
     recip       <= reciprocal(closed_count);
     recip_bunch <= closed;
+  end
+
+  // An empty class is given the bunch's own sum and count, so that its average comes out as raw
+  // mu through the same multiply and rounding.
+  logic [NUM_TEMPLATES-1:0][MU_SUM_W-1:0] recip_class_sum;
+  logic [NUM_TEMPLATES-1:0][ RECIP_W-1:0] recip_class;
+  logic [NUM_TEMPLATES-1:0][ COUNT_W-1:0] recip_class_count;
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NUM_TEMPLATES; t++) begin
+      if (closed_class_count[t] == '0) begin
+        recip_class_sum[t] <= closed_sum;
+        recip_class[t]     <= reciprocal(closed_count);
+      end else begin
+        recip_class_sum[t] <= closed_class_sum[t];
+        recip_class[t]     <= reciprocal(closed_class_count[t]);
+      end
+      recip_class_count[t] <= closed_class_count[t];
+    end
   end
 
   // AVERAGE
@@ -302,10 +400,44 @@ module ulm_mu_bunch
       .out_tag    (averaged)
   );
 
+  // CLASS AVERAGES
+  // The class multipliers run in step with the bunch's own, so their valid outputs are not read.
+  logic [NUM_TEMPLATES-1:0][PRODUCT_W-1:0] class_product;
+  logic [NUM_TEMPLATES-1:0][COUNT_W-1:0] averaged_class_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_TEMPLATES-1:0] class_average_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar t = 0; t < NUM_TEMPLATES; t++) begin : g_class
+    ulm_mu_mult #(
+        .A_W    (MU_SUM_W),
+        .B_W    (RECIP_W),
+        .CHUNK_W(4),
+        .TAG_W  (COUNT_W)
+    ) u_average (
+        .clk        (clk),
+        .rst_n      (rst_n && !clear),
+        .in_valid   (recip_valid),
+        .in_a       (recip_class_sum[t]),
+        .in_b       (recip_class[t]),
+        .in_tag     (recip_class_count[t]),
+        .out_valid  (class_average_valid[t]),
+        .out_product(class_product[t]),
+        .out_tag    (averaged_class_count[t])
+    );
+  end
+
   // ROUND AND SATURATE
   logic [SCALED_W-1:0] scaled;
+  logic [NUM_TEMPLATES-1:0][SCALED_W-1:0] class_scaled;
 
   assign scaled = SCALED_W'((product + HALF) >> 16);
+
+  always_comb begin
+    for (int t = 0; t < NUM_TEMPLATES; t++) begin
+      class_scaled[t] = SCALED_W'((class_product[t] + HALF) >> 16);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) out_valid <= 1'b0;
@@ -316,6 +448,10 @@ module ulm_mu_bunch
     out_raw       <= (scaled > SCALED_W'(MU_SAT)) ? MU_SAT : MU_W'(scaled);
     out_bunch     <= averaged.bunch;
     out_untrusted <= averaged.untrusted;
+    for (int t = 0; t < NUM_TEMPLATES; t++) begin
+      out_class.a[t] <= (class_scaled[t] > SCALED_W'(MU_SAT)) ? MU_SAT : MU_W'(class_scaled[t]);
+      out_class.n[t] <= CLS_N_W'(averaged_class_count[t]);
+    end
   end
 
 endmodule

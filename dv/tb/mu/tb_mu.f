@@ -8,6 +8,7 @@ rtl/common/ulm_pdat_if.sv
 rtl/common/ulm_grp_if.sv
 rtl/common/ulm_rdo_if.sv
 rtl/common/ulm_slot_if.sv
+rtl/common/ulm_cls_if.sv
 rtl/common/ulm_fill_if.sv
 rtl/common/ulm_job_if.sv
 rtl/common/ulm_coef_if.sv

@@ -19,6 +19,9 @@ module tb_mu;
   localparam int SHORT_NIBBLE = 2;  // crossings of 11 cycles
   localparam int STRAY_MASK_BIT = 4 * NUM_GROUPS + STRAY_GROUP;  // mask above the counters
   localparam int PROGRESS_MARGIN = 32;  // crossings beyond the orbit from readout start to idle
+  localparam int SINGLE_GROUP = 13;  // alone in template 2
+  localparam int CLASS_EMPTY_BUNCH = 37;  // excluded word of the bad port, so class 1 is empty
+  localparam int SELECTION_NIBBLE = 5;  // template selection written during its readout
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -31,6 +34,7 @@ module tb_mu;
   ulm_coef_if coef ();
   ulm_fill_if fill ();
   ulm_slot_if slot ();
+  ulm_cls_if cls ();
   ulm_err_if err ();
   ulm_stat_if stat ();
   ulm_rcv_if rcv ();
@@ -44,6 +48,7 @@ module tb_mu;
       .coef (coef),
       .fill (fill),
       .slot (slot),
+      .cls  (cls),
       .err  (err),
       .stat (stat),
       .rcv  (rcv)
@@ -67,9 +72,22 @@ module tb_mu;
   logic [NUM_GROUPS-1:0] expect_mask;
   int expect_excluded;
   int expect_saturated;
+  int expect_used[ORBIT];
+  int expect_class_n[ORBIT][NUM_TEMPLATES];
+  int expect_class_a[ORBIT][NUM_TEMPLATES];
+  logic [NUM_GROUPS-1:0][TPL_W-1:0] model_selection;  // taken at the readout start
+  bit all_template0;
+  int class_empty_bunches[NUM_TEMPLATES];  // bunches with valid groups, none of them in class t
+  int empty_bunches;  // bunches without a valid group
 
   // OBSERVED
   int got_writes;
+  int got_class_writes;
+  int got_class_addr[ORBIT];
+  int got_class_n[ORBIT][NUM_TEMPLATES];
+  int got_class_a[ORBIT][NUM_TEMPLATES];
+  int got_class_starts;
+  int got_class_tag;
   int got_raw[ORBIT];
   bit got_flag[ORBIT];
   int got_addr[ORBIT];
@@ -96,6 +114,9 @@ module tb_mu;
 
   // INJECTED FAULTS
   int bad_gain_group = -1;  // gain copy failing parity for the whole readout
+  int class_upset_bunch = -1;  // class count of the second bunch copy flipped
+  logic [NUM_TEMPLATES-1:0][COUNT_W-1:0] upset_class_count;
+  logic [NUM_GROUPS-1:0][TPL_W-1:0] upset_selection;
   int poison_mu_group = -1;  // integral failing parity during the readout
   int poison_hit_group = -1;
   bit stray_frozen = 1'b0;  // the unit faults, so the stray state keeps its values
@@ -133,6 +154,10 @@ module tb_mu;
     expect_saturated = 0;
     for (int i = 0; i < 2 * NUM_GROUPS; i++) expect_int[i] = 0;
     for (int p = 0; p < NUM_PORTS; p++) port_excluded[p] = 1'b0;
+    model_selection = cfg_bus.cfg.template_sel;
+    all_template0   = (model_selection == '0);
+    empty_bunches   = 0;
+    for (int t = 0; t < NUM_TEMPLATES; t++) class_empty_bunches[t] = 0;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       nibble_valid[g] = cfg_bus.cfg.group_enable[g] && !stray_mask[g]
           && !port_flags[g/GROUPS_PER_PORT] && !nib_bad;
@@ -140,6 +165,7 @@ module tb_mu;
     end
     for (int b = 0; b < ORBIT; b++) begin
       longint sum;
+      longint class_sum[NUM_TEMPLATES];
       int used;
       bit untrusted;
       bit saturated;
@@ -158,8 +184,12 @@ module tb_mu;
           port_excluded[p] = 1'b1;
         end
       end
-      sum = 0;
+      sum  = 0;
       used = 0;
+      for (int t = 0; t < NUM_TEMPLATES; t++) begin
+        class_sum[t] = 0;
+        expect_class_n[b][t] = 0;
+      end
       untrusted = 1'b0;
       saturated = 1'b0;
       for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -177,8 +207,12 @@ module tb_mu;
           if (word_out || zc[b][g] == 0) untrusted = 1'b1;
           if (!word_out && zc[b][g] == 0) saturated = 1'b1;
           if (!word_out && zc[b][g] != 0) begin
+            int t;
+            t = int'(model_selection[g]);
             sum += longint'(value);
             used++;
+            class_sum[t] += longint'(value);
+            expect_class_n[b][t]++;
           end
         end
       end
@@ -188,7 +222,19 @@ module tb_mu;
         average = (sum * recip[used] + 32768) >>> 16;
         expect_raw[b] = (average > 65535) ? 65535 : int'(average);
       end
-      expect_flag[b] = untrusted;
+      expect_flag[b] = untrusted || b == class_upset_bunch;
+      expect_used[b] = used;
+      if (used == 0) empty_bunches++;
+      for (int t = 0; t < NUM_TEMPLATES; t++) begin
+        if (expect_class_n[b][t] == 0) begin
+          expect_class_a[b][t] = expect_raw[b];
+          if (used != 0) class_empty_bunches[t]++;
+        end else begin
+          longint average;
+          average = (class_sum[t] * recip[expect_class_n[b][t]] + 32768) >>> 16;
+          expect_class_a[b][t] = (average > 65535) ? 65535 : int'(average);
+        end
+      end
       if (saturated) expect_saturated++;
     end
 
@@ -295,6 +341,33 @@ module tb_mu;
         got_slot[got_writes] = int'(slot.slot);
       end
       got_writes++;
+      if (!cls.we && !fault_expected) begin
+        errors++;
+        $error("slot write of bunch %0d without class values", slot.addr);
+      end
+    end
+    if (rst_n && cls.we) begin
+      if (!slot.req || cls.bunch != slot.addr) begin
+        errors++;
+        $error("class values of bunch %0d beside slot request %0b of bunch %0d", cls.bunch,
+               slot.req, slot.addr);
+      end
+      if (got_class_writes < ORBIT) begin
+        got_class_addr[got_class_writes] = int'(cls.bunch);
+        for (int t = 0; t < NUM_TEMPLATES; t++) begin
+          got_class_n[got_class_writes][t] = int'(cls.data.n[t]);
+          got_class_a[got_class_writes][t] = int'(cls.data.a[t]);
+        end
+      end
+      got_class_writes++;
+    end
+    if (rst_n && cls.start) begin
+      if (!fill.claim || !fill.avail) begin
+        errors++;
+        $error("class start without a successful claim");
+      end
+      got_class_starts++;
+      got_class_tag = int'(cls.tag);
     end
     if (rst_n && fill.int_wr) begin
       got_int[int'(fill.int_idx)] = longint'(fill.int_data);
@@ -449,9 +522,67 @@ module tb_mu;
   endtask
 
   // COMPARE
+  // Class values are written in bunch order, so write b carries bunch b.
+  task automatic check_class_write(input int nibble, input int write);
+    bit wrong;
+    wrong = (got_class_addr[write] != write);
+    for (int t = 0; t < NUM_TEMPLATES; t++) begin
+      if (got_class_n[write][t] != expect_class_n[write][t]
+          || got_class_a[write][t] != expect_class_a[write][t]) begin
+        wrong = 1'b1;
+      end
+    end
+    if (wrong) begin
+      errors++;
+      $error(
+          "nibble %0d class write %0d: bunch %0d n %0d %0d %0d %0d a %0d %0d %0d %0d, expected n %0d %0d %0d %0d a %0d %0d %0d %0d",
+          nibble, write, got_class_addr[write], got_class_n[write][0], got_class_n[write][1],
+          got_class_n[write][2], got_class_n[write][3], got_class_a[write][0],
+          got_class_a[write][1], got_class_a[write][2], got_class_a[write][3],
+          expect_class_n[write][0], expect_class_n[write][1], expect_class_n[write][2],
+          expect_class_n[write][3], expect_class_a[write][0], expect_class_a[write][1],
+          expect_class_a[write][2], expect_class_a[write][3]);
+    end
+    // with every group on template 0, class 0 is the bunch itself
+    if (all_template0 && write < got_writes
+        && (got_class_a[write][0] != got_raw[write] || got_class_n[write][0] != expect_used[write])) begin
+      errors++;
+      $error("nibble %0d bunch %0d on template 0: a %0d n %0d, raw %0d from %0d groups", nibble,
+             write, got_class_a[write][0], got_class_n[write][0], got_raw[write],
+             expect_used[write]);
+    end
+  endtask
+
+  // The directed selections must reach the cases that they were made for.
+  task automatic check_classes_reached(input int nibble);
+    bit missed;
+    missed = 1'b0;
+    case (nibble)
+      0: missed = !all_template0;
+      1: for (int t = 0; t < NUM_TEMPLATES; t++) if (class_empty_bunches[t] == ORBIT) missed = 1'b1;
+      2:
+      missed = class_empty_bunches[1] == 0 || class_empty_bunches[1] == ORBIT
+          || class_empty_bunches[3] != ORBIT - empty_bunches
+          || expect_class_n[CLASS_EMPTY_BUNCH][1] != 0;
+      3: missed = empty_bunches != ORBIT;
+      SELECTION_NIBBLE: missed = empty_bunches == 0 || empty_bunches == ORBIT;
+      SELECTION_NIBBLE + 1: missed = model_selection != late_selection();
+      default: ;
+    endcase
+    if (missed) begin
+      errors++;
+      $error("nibble %0d: the class case of this nibble was not reached", nibble);
+    end
+  endtask
+
   task automatic check_nibble(input int nibble, input bit claimed, input int slot_index);
     int mask_bits;
     if (!claimed) begin
+      if (got_class_writes != 0 || got_class_starts != 0) begin
+        errors++;
+        $error("nibble %0d dropped, but %0d class writes and %0d class starts", nibble,
+               got_class_writes, got_class_starts);
+      end
       if (got_writes != 0 || got_int_writes != 0 || got_done != 0) begin
         errors++;
         $error("nibble %0d dropped, but %0d slot writes, %0d integral writes, %0d done", nibble,
@@ -462,6 +593,13 @@ module tb_mu;
         errors++;
         $error("nibble %0d: %0d slot writes", nibble, got_writes);
       end
+      if (got_class_starts != 1 || got_class_tag != nibble % NUM_MAPS
+          || got_class_writes != ORBIT) begin
+        errors++;
+        $error("nibble %0d: %0d class starts, tag %0d, %0d class writes", nibble, got_class_starts,
+               got_class_tag, got_class_writes);
+      end
+      for (int b = 0; b < ORBIT && b < got_class_writes; b++) check_class_write(nibble, b);
       for (int b = 0; b < ORBIT && b < got_writes; b++) begin
         if (got_addr[b] != b || got_slot[b] != slot_index || got_raw[b] != expect_raw[b]
             || got_flag[b] != expect_flag[b]) begin
@@ -514,10 +652,17 @@ module tb_mu;
         "nibble %0d: %0s, %0d excluded words, %0d saturated bunches, stray mask after %0d groups (group %0d %0b)",
         nibble, claimed ? "claimed" : "dropped", expect_excluded, expect_saturated, mask_bits,
         STRAY_GROUP, stray_mask[STRAY_GROUP]);
+    $display(
+        "nibble %0d: selection %h, %0d bunches without a valid group, classes empty at %0d %0d %0d %0d others",
+        nibble, model_selection, empty_bunches, class_empty_bunches[0], class_empty_bunches[1],
+        class_empty_bunches[2], class_empty_bunches[3]);
   endtask
 
   task automatic clear_observed();
     got_writes = 0;
+    got_class_writes = 0;
+    got_class_starts = 0;
+    got_class_tag = -1;
     got_int_writes = 0;
     got_done = 0;
     got_excluded = 0;
@@ -598,6 +743,13 @@ module tb_mu;
             nibble, b, got_addr[b], got_raw[b], got_flag[b], expect_raw[b], expect_flag[b]);
       end
     end
+    if (got_class_starts != 1 || got_class_tag != nibble % NUM_MAPS
+        || got_class_writes > got_writes || got_class_writes + 1 < got_writes) begin
+      errors++;
+      $error("nibble %0d faulted: %0d class starts, tag %0d, %0d class writes", nibble,
+             got_class_starts, got_class_tag, got_class_writes);
+    end
+    for (int b = 0; b < got_class_writes && b < ORBIT; b++) check_class_write(nibble, b);
     $display("nibble %0d: faulted (timeout %0b) after %0d slot writes", nibble, rcv.timeout,
              got_writes);
   endtask
@@ -635,6 +787,27 @@ module tb_mu;
 
     // the reload after the restart orbit repairs the copy
     healthy_nibble(nibble++);
+
+    // upset class count in the second bunch copy marks its bunch only, and an upset selection copy
+    // is outvoted
+    class_upset_bunch = ORBIT / 2;
+    fork
+      healthy_nibble(nibble++);
+      begin
+        wait_bunch(ORBIT / 4);
+        upset_selection = dut.u_selection.g_copy[2].u_copy.state;
+        upset_selection[SINGLE_GROUP] = ~upset_selection[SINGLE_GROUP];
+        force dut.u_selection.g_copy[2].u_copy.state = upset_selection;
+        release dut.u_selection.g_copy[2].u_copy.state;
+        @(negedge clk iff (dut.g_bunch[1].u_bunch.closed_valid
+                           && int'(dut.g_bunch[1].u_bunch.closed.bunch) == class_upset_bunch));
+        upset_class_count = dut.g_bunch[1].u_bunch.closed_class_count;
+        upset_class_count[1][0] = !upset_class_count[1][0];
+        force dut.g_bunch[1].u_bunch.closed_class_count = upset_class_count;
+        release dut.g_bunch[1].u_bunch.closed_class_count;
+      end
+    join
+    class_upset_bunch = -1;
 
     // upset integrals, and one copy of the progress counter that must not fault the unit
     poison_mu_group  = 3;
@@ -758,6 +931,17 @@ module tb_mu;
       errors++;
       $error("idle upset: fault %0b timeout %0b tag %0d", rcv.fault, rcv.timeout, rcv.tag);
     end
+
+    // a readout that starts while the unit is faulted still claims, but writes nothing
+    make_data(nibble);
+    clear_observed();
+    readout(nibble);
+    idle_crossings(GAP_CROSSINGS, (nibble + 1) % NUM_MAPS);
+    if (got_writes != 0 || got_class_writes != 0 || got_class_starts != 0) begin
+      errors++;
+      $error("readout while faulted: %0d slot writes, %0d class writes, %0d class starts",
+             got_writes, got_class_writes, got_class_starts);
+    end
     reinit_unit(nibble);
     healthy_nibble(nibble++);
 
@@ -819,6 +1003,32 @@ module tb_mu;
              saturated, excluded, SMALL_NIBBLES);
     end
   endtask
+
+  // TEMPLATE SELECTIONS
+  function automatic logic [NUM_GROUPS-1:0][TPL_W-1:0] selection(input int nibble);
+    logic [NUM_GROUPS-1:0][TPL_W-1:0] chosen;
+    chosen = '0;
+    case (nibble)
+      1: for (int g = 0; g < NUM_GROUPS; g++) chosen[g] = TPL_W'(g % NUM_TEMPLATES);
+      2: begin
+        // class 3 holds only the disabled group, so it is empty at every bunch
+        chosen[SINGLE_GROUP] = TPL_W'(2);
+        for (int j = 0; j < GROUPS_PER_PORT; j++) chosen[GROUPS_PER_PORT*BAD_PORT+j] = TPL_W'(1);
+        chosen[NUM_GROUPS-1] = TPL_W'(3);
+      end
+      3, 4: for (int g = 0; g < NUM_GROUPS; g++) chosen[g] = TPL_W'($urandom_range(0, 3));
+      SELECTION_NIBBLE: for (int g = 0; g < NUM_GROUPS; g++) chosen[g] = TPL_W'(g / 8);
+      default: ;
+    endcase
+    return chosen;
+  endfunction
+
+  // written during the readout of SELECTION_NIBBLE, taken by the next one
+  function automatic logic [NUM_GROUPS-1:0][TPL_W-1:0] late_selection();
+    logic [NUM_GROUPS-1:0][TPL_W-1:0] chosen;
+    for (int g = 0; g < NUM_GROUPS; g++) chosen[g] = TPL_W'(3 - (g + 1) % NUM_TEMPLATES);
+    return chosen;
+  endfunction
 
   // STIMULUS
   initial begin
@@ -887,16 +1097,25 @@ module tb_mu;
       claimed = slot_free;
       slot_index = offered_slot;
       crossing_cycles = (nibble == SHORT_NIBBLE) ? NUM_PHASES - 1 : NUM_PHASES;
+      if (nibble != SELECTION_NIBBLE + 1) cfg_bus.cfg.template_sel = selection(nibble);
       make_data(nibble);
+      if (nibble == 2) ecc[CLASS_EMPTY_BUNCH][BAD_PORT] = ECC_UNCORR;
       model_nibble(port_flags, nib_bad);
       clear_observed();
-      for (int b = 0; b < ORBIT; b++) begin
-        crossing(b, 1'b1, 1'b0, (nibble + 1) % NUM_MAPS, 1'b0, nibble % NUM_MAPS, 1'b1, port_flags,
-                 nib_bad);
-      end
+      fork
+        for (int b = 0; b < ORBIT; b++) begin
+          crossing(b, 1'b1, 1'b0, (nibble + 1) % NUM_MAPS, 1'b0, nibble % NUM_MAPS, 1'b1,
+                   port_flags, nib_bad);
+        end
+        if (nibble == SELECTION_NIBBLE) begin
+          wait_bunch(ORBIT / 2);
+          cfg_bus.cfg.template_sel = late_selection();
+        end
+      join
       crossing_cycles = NUM_PHASES;
       idle_crossings(GAP_CROSSINGS, (nibble + 1) % NUM_MAPS);
       check_nibble(nibble, claimed, slot_index);
+      check_classes_reached(nibble);
       if (claimed) offered_slot = 1 - offered_slot;
       if (!stat.mu_idle) begin
         errors++;
