@@ -101,7 +101,8 @@ module ulm_mu_bunch
       closes[l] = in_result[l].valid && in_result[l].side.last;
       for (int t = 0; t < NUM_TEMPLATES; t++) begin
         class_used[t][l] = in_result[l].valid && class_groups[t][in_result[l].side.group]
-            && !in_result[l].side.excluded && !in_result[l].side.zero && !in_result[l].side.gain_bad;
+            && !in_result[l].side.excluded && !in_result[l].side.zero
+            && !in_result[l].side.gain_bad;
       end
     end
     close = |closes;
@@ -177,9 +178,23 @@ module ulm_mu_bunch
 
   // CLASS LANE SUMS
   logic [NUM_TEMPLATES-1:0][MU_SUM_W-1:0] head_class_sum;
-  logic [NUM_TEMPLATES-1:0][ COUNT_W-1:0] head_class_count;
+  logic [NUM_TEMPLATES-1:0][COUNT_W-1:0] head_class_count;
   logic [NUM_TEMPLATES-1:0][MU_SUM_W-1:0] tail_class_sum;
-  logic [NUM_TEMPLATES-1:0][ COUNT_W-1:0] tail_class_count;
+  logic [NUM_TEMPLATES-1:0][COUNT_W-1:0] tail_class_count;
+
+  logic [NUM_TEMPLATES-1:0][LANES-1:0][MU_SUM_W-1:0] head_class_part;
+  logic [NUM_TEMPLATES-1:0][LANES-1:0][MU_SUM_W-1:0] tail_class_part;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TEMPLATES; t++) begin
+      for (int l = 0; l < LANES; l++) begin
+        head_class_part[t][l] = (class_used[t][l] && before_close[l])
+            ? MU_SUM_W'(in_result[l].mu) : '0;
+        tail_class_part[t][l] = (class_used[t][l] && !before_close[l])
+            ? MU_SUM_W'(in_result[l].mu) : '0;
+      end
+    end
+  end
 
   always_comb begin
     for (int t = 0; t < NUM_TEMPLATES; t++) begin
@@ -188,14 +203,10 @@ module ulm_mu_bunch
       tail_class_sum[t]   = '0;
       tail_class_count[t] = '0;
       for (int l = 0; l < LANES; l++) begin
-        if (class_used[t][l] && before_close[l]) begin
-          head_class_sum[t]   = head_class_sum[t] + MU_SUM_W'(in_result[l].mu);
-          head_class_count[t] = head_class_count[t] + COUNT_W'(1);
-        end
-        if (class_used[t][l] && !before_close[l]) begin
-          tail_class_sum[t]   = tail_class_sum[t] + MU_SUM_W'(in_result[l].mu);
-          tail_class_count[t] = tail_class_count[t] + COUNT_W'(1);
-        end
+        head_class_sum[t]   = head_class_sum[t] + head_class_part[t][l];
+        tail_class_sum[t]   = tail_class_sum[t] + tail_class_part[t][l];
+        head_class_count[t] = head_class_count[t] + COUNT_W'(class_used[t][l] && before_close[l]);
+        tail_class_count[t] = tail_class_count[t] + COUNT_W'(class_used[t][l] && !before_close[l]);
       end
     end
   end
