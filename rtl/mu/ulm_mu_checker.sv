@@ -119,3 +119,64 @@ module ulm_mu_checker #(
   else $error("claim from a faulted unit without a readout start");
 
 endmodule
+
+// Class values of the mu unit, from the slot claim to the last slot write of a readout.
+module ulm_mu_cls_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic fault,
+    input logic reinit,
+    input logic rdo_start,
+    input logic fill_claim,
+    input logic fill_avail,
+    input logic slot_req,
+    input logic cls_start,
+    input logic cls_we
+);
+
+  logic started;  // the class values of this readout have started
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || reinit || rdo_start) started <= 1'b0;
+    else if (cls_start) started <= 1'b1;
+  end
+
+  a_class_start_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cls_start |-> fill_claim && fill_avail && !flush)
+  else $error("class start without a successful slot claim");
+
+  a_one_class_start :
+  assert property (@(posedge clk) disable iff (!rst_n) cls_start |-> !started)
+  else $error("second class start in one readout");
+
+  a_class_write_started :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) cls_we |-> started)
+  else $error("class write before the class start of its readout");
+
+  a_class_write_beside_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) cls_we |-> slot_req)
+  else $error("class write without a slot write");
+
+  a_class_quiet_when_faulted :
+  assert property (@(posedge clk) disable iff (!rst_n) fault |-> !cls_start && !cls_we)
+  else $error("class start or write from a faulted unit");
+
+endmodule
+
+// Bound here rather than in the bind files, so that every testbench that reads this checker also
+// checks the class port.
+bind ulm_mu ulm_mu_cls_checker u_cls_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (ctx.soft_reset),
+    .fault     (rcv.fault),
+    .reinit    (rcv.reinit),
+    .rdo_start (rdo.start),
+    .fill_claim(fill.claim),
+    .fill_avail(fill.avail),
+    .slot_req  (slot.req),
+    .cls_start (cls.start),
+    .cls_we    (cls.we)
+);
