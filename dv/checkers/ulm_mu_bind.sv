@@ -55,3 +55,17 @@ bind ulm_mu_bunch ulm_mu_bunch_checker u_checker (
     .rst_n (rst_n),
     .closes(closes)
 );
+
+bind ulm_mu ulm_mu_cls_checker u_cls_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (ctx.soft_reset),
+    .fault     (rcv.fault),
+    .reinit    (rcv.reinit),
+    .rdo_start (rdo.start),
+    .fill_claim(fill.claim),
+    .fill_avail(fill.avail),
+    .slot_req  (slot.req),
+    .cls_start (cls.start),
+    .cls_we    (cls.we)
+);

@@ -164,19 +164,3 @@ module ulm_mu_cls_checker (
   else $error("class start or write from a faulted unit");
 
 endmodule
-
-// Bound here rather than in the bind files, so that every testbench that reads this checker also
-// checks the class port.
-bind ulm_mu ulm_mu_cls_checker u_cls_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .flush     (ctx.soft_reset),
-    .fault     (rcv.fault),
-    .reinit    (rcv.reinit),
-    .rdo_start (rdo.start),
-    .fill_claim(fill.claim),
-    .fill_avail(fill.avail),
-    .slot_req  (slot.req),
-    .cls_start (cls.start),
-    .cls_we    (cls.we)
-);
