@@ -5,7 +5,7 @@
   // REGISTERS STRUCK
 `define TB_AG tb_top.dut.u_afterglow
 `define TB_AG_GUARD tb_top.dut.u_afterglow.u_guard
-`define TB_AG_LANE(lane) tb_top.dut.u_afterglow.u_datapath.g_lane[lane].u_lane
+`define TB_AG_LANE(lane) tb_top.dut.u_afterglow.g_series[0].u_datapath.g_lane[lane].u_lane
 `define TB_AG_COPY(register, copy) register.g_copy[copy].u_copy.state
 
   typedef enum int {
@@ -106,11 +106,11 @@
         // The other operand is a nonzero multiple of 3, which the residue check cannot see through
         AG_STRIKE_COEF_OPERAND:
         live = `TB_AG.state_q == 4'b0101 && `TB_AG.last_pass_q === 1'b1 &&
-               `TB_AG.u_datapath.operand_q.valid === 1'b1 &&
+               `TB_AG.g_series[0].u_datapath.operand_q.valid === 1'b1 &&
                `TB_AG_LANE(AG_STRIKE_LANE).y_q != 0 && `TB_AG_LANE(AG_STRIKE_LANE).y_q % 3 == 0;
         AG_STRIKE_TAP_OPERAND:
         live = `TB_AG.state_q == 4'b0101 && `TB_AG.last_pass_q === 1'b1 &&
-               `TB_AG.u_datapath.operand_q.valid === 1'b1 &&
+               `TB_AG.g_series[0].u_datapath.operand_q.valid === 1'b1 &&
                `TB_AG_LANE(AG_STRIKE_LANE).coef_q != 0 && `TB_AG_LANE(AG_STRIKE_LANE).coef_q % 3 == 0;
         AG_STRIKE_NEWEST_HISTORY:
         live = `TB_AG.result_write === 1'b1 && 32'(`TB_AG.result_bunch_q) == 32'(`TB_AG.len_q) - 1;
@@ -167,7 +167,7 @@
         AG_STRIKE_TIMEOUT_FLAG: `TB_SITE_FLIP_BIT(`TB_AG_COPY(`TB_AG.u_timeout, 0), 0)
         AG_STRIKE_COEF_OPERAND: `TB_SITE_FLIP(`TB_AG_LANE(AG_STRIKE_LANE).coef_q)
         AG_STRIKE_TAP_OPERAND: `TB_SITE_FLIP(`TB_AG_LANE(AG_STRIKE_LANE).y_q)
-        AG_STRIKE_NEWEST_HISTORY: `TB_SITE_FLIP(`TB_AG.u_datapath.hist_q[0])
+        AG_STRIKE_NEWEST_HISTORY: `TB_SITE_FLIP(`TB_AG.g_series[0].u_datapath.hist_q[0])
         AG_STRIKE_PARITY_PENDING: `TB_SITE_FLIP(`TB_AG_COPY(`TB_AG_GUARD.u_parity, 1))
         AG_STRIKE_LANE_RESIDUE: `TB_SITE_FLIP(`TB_AG_LANE(AG_STRIKE_LANE).acc_residue)
         default: begin
