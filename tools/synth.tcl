@@ -46,7 +46,7 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 # registers.
 set units {ulm_cmd_rx ulm_regfile ulm_orbit_seq ulm_port_rx ulm_group_reduce ulm_hist_acc ulm_aux_hist ulm_bkg_count ulm_mu
            ulm_afterglow ulm_formatter ulm_err_mgr}
-set copy_modules {ulm_tmr_copy ulm_mu_front ulm_mu_bunch ulm_mu_check_reg ulm_afterglow_pedestal_copy
+set copy_modules {ulm_tmr_copy ulm_mu_front ulm_mu_bunch ulm_mu_check_reg ulm_afterglow_pedestal_copy ulm_afterglow_combine
                   ulm_fmt_copy_reg}
 set_keep_hierarchy {*}$copy_modules
 set_keep_hierarchy {*}$units
