@@ -542,6 +542,61 @@ class ulm_model;
     process_readout(copy);
   endfunction
 
+  // TEMPLATE SERIES FAULTS
+  // The combined value of a bunch takes series t when a valid group selects t, and series 0 when no
+  // group is valid. Call after process_readout of the nibble.
+  function bit series_taken(int unsigned bunch, int unsigned template_index);
+    return class_count(bunch, template_index) != 0 || template_index == 0 && classes_at(bunch) == 0;
+  endfunction
+
+  // Bunches marked by the failed series of the nibble. Returns whether an empty bunch is among them,
+  // which makes the pedestal untrusted.
+  function bit series_marks(ulm_nibble nib, output bit marked[]);
+    bit pedestal_marked = 0;
+    marked = new[nib.orbit_len];
+    for (int b = 0; b < int'(nib.orbit_len); b++) begin
+      marked[b] = 0;
+      for (int t = 0; t < TB_TEMPLATES; t++) if (nib.series_bad[t] && series_taken(b, t)) marked[b] = 1;
+      if (marked[b] && !filled(b)) pedestal_marked = 1;
+    end
+    return pedestal_marked;
+  endfunction
+
+  // Series marks and the class RAM and slot word errors of the last pass, put into a record built by
+  // finish_nibble. The slot events go into map words 13 and 14, and the CRC is formed again.
+  function void series_fault_record(ulm_nibble nib, ulm_expected_record rec, bit marked[]);
+    int unsigned length = nib.orbit_len;
+    int unsigned first_bit = REC_HEADER_WORDS + length;
+    int first_dbe = -1;
+    int unsigned dbe = 0;
+    ulm_error_map map;
+    for (int b = 0; b < int'(length); b++) begin
+      bit wrong_raw = b == nib.slot_dbe_bunch;
+      bit wrong_class = b == nib.class_dbe_bunch;
+      if (wrong_raw || wrong_class) begin
+        dbe++;
+        if (first_dbe < 0) first_dbe = b;
+      end
+      if (marked[b] || wrong_raw || wrong_class) rec.words[first_bit+b/32][b%32] = 1'b1;
+      if (marked[b]) rec.care[REC_HEADER_WORDS+b][31:16] = '0;
+      if (wrong_raw) rec.care[REC_HEADER_WORDS+b] = '0;
+    end
+
+    // A class value read as decoded runs on through the recursion into the later bunches and the pedestal
+    if (nib.class_dbe_bunch >= 0) begin
+      rec.care[6] = '0;
+      for (int b = 0; b < int'(length); b++) rec.care[REC_HEADER_WORDS+b][31:16] = '0;
+    end
+
+    map = record_map(nib);
+    map.words[6] = {16'(saturate(dbe, 16'hFFFF)), 16'(saturate(nib.class_sbe, 16'hFFFF))};
+    if (first_dbe >= 0) begin
+      map.words[7][31] = 1'b1;
+      map.words[7][11:0] = 12'(first_dbe);
+    end
+    apply_map(rec, map, record_scan(nib, map));
+  endfunction
+
   static function int unsigned record_length(int unsigned length, bit sec_aux = 0, bit sec_bkg = 0);
     return REC_HEADER_WORDS + length + (length + 31) / 32 + 2 * TB_GROUPS + (sec_aux ? REC_AUX_WORDS * length : 0) +
            (sec_bkg ? REC_BKG_WORDS : 0) + REC_TRAILER_WORDS + 1;

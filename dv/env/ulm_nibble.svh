@@ -148,6 +148,10 @@ class ulm_nibble;
   int header_word = -1;  // slot header word that failed parity while sending
   int integral_word = -1;  // slot integral word, 0 to 63, that failed parity while sending
   int bitmap_word = -1;  // untrusted bitmap word that failed parity while sending
+  bit [3:0] series_bad;  // a check failed in the afterglow series before its last pass
+  int unsigned class_sbe;  // class RAM words corrected in the last pass
+  int class_dbe_bunch = -1;  // class RAM word uncorrectable in the last pass
+  int slot_dbe_bunch = -1;  // slot word uncorrectable at the read for the write-back
   bit ends_early;  // the sender ends the record early
   bit readout_cut;  // words withheld from the mu unit on purpose
   bit short_orbit;  // a jump cut the last orbit short

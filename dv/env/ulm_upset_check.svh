@@ -20,6 +20,7 @@ class ulm_upset_check;
   string reader_rule_notes[$];
   string offenders[$];
   bit empty[];  // filling mask, set = empty bunch
+  bit own_bunch_marks;  // the struck unit marks bunches one by one, see corrected_untrusted
 
   function new(string units[$], string classes[$]);
     unit_names = units;
@@ -79,15 +80,23 @@ class ulm_upset_check;
   // READER RULES FOR CORRECTED VALUES
   // With K >= 1 the recursion runs over the whole orbit, so one untrusted raw value makes every corrected
   // value and the pedestal untrusted. With K = 0 only its own bunch is, and every bunch when it is empty.
-  function void corrected_untrusted(word_q_t got, int unsigned length, int unsigned depth,
-                                    output bit suspect[], output bit all_suspect);
+  // The afterglow unit marks a bunch whose value took a failed series, or whose slot word failed, and
+  // neither reaches another bunch through the recursion. A failed series that reaches the pedestal sets
+  // ag_parity. So for a strike there only the bits that the model expects feed the rules.
+  function void corrected_untrusted(word_q_t got, ulm_expected_record rec, int unsigned length,
+                                    int unsigned depth, output bit suspect[], output bit all_suspect);
     int unsigned first = untrusted_first(length);
     all_suspect = 0;
     suspect = new[length];
     for (int b = 0; b < int'(length); b++) begin
+      bit spreads = untrusted_bit(got, first, b) && (!own_bunch_marks || untrusted_bit(rec.words, first, b));
       suspect[b] = untrusted_bit(got, first, b);
-      if (suspect[b] && (depth > 0 || b < empty.size() && empty[b])) all_suspect = 1;
+      if (spreads && (depth > 0 || b < empty.size() && empty[b])) all_suspect = 1;
     end
+  endfunction
+
+  function void strike_in(string unit);
+    own_bunch_marks = unit == "u_afterglow";
   endfunction
 
   // MAP FIELDS
@@ -190,7 +199,7 @@ class ulm_upset_check;
     ag_parity = got[14][12];
     all_invalid = got[7][10];
     map_parity = got[7][8] && !rec.words[7][8];
-    corrected_untrusted(got, length, rec.words[3][31:24], suspect, all_suspect);
+    corrected_untrusted(got, rec, length, rec.words[3][31:24], suspect, all_suspect);
     mask_shrunk = (got[4] & ~rec.words[4]) == 0 && got[4] != rec.words[4];
     excluded_grew = got[11][15:0] > rec.words[11][15:0];
     for (int i = 0; i < REC_MAP_WORDS; i++) begin
@@ -234,8 +243,11 @@ class ulm_upset_check;
         covered = header_parity;
       end else if (i < int'(first_untrusted)) begin
         int unsigned b = i - REC_HEADER_WORDS;
-        bit trusted_raw = !untrusted_bit(got, first_untrusted, b) && !mask_shrunk && !all_invalid;
-        bit flagged_corrected = !trusted_raw || slot_dbe || ag_parity || header_parity;
+        bit marked = untrusted_bit(got, first_untrusted, b);
+        // A bit that the afterglow unit added covers a raw value only when a slot word failed
+        bit raw_marked = marked && (!own_bunch_marks || untrusted_bit(rec.words, first_untrusted, b) || slot_dbe);
+        bit trusted_raw = !raw_marked && !mask_shrunk && !all_invalid;
+        bit flagged_corrected = marked || mask_shrunk || all_invalid || slot_dbe || ag_parity || header_parity;
         if (diff[15:0] != 0 && trusted_raw) covered = 0;
         if (diff[31:16] != 0 && !flagged_corrected) begin
           if (suspect[b] || all_suspect) rule_only = 1;

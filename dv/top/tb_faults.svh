@@ -50,6 +50,22 @@
   end
 `endif
 
+  // AFTERGLOW CLASS RAM
+  localparam int CLASS_ROWS = (TB_NUM_SLOTS + 255) / 256;
+  localparam int CLASS_MACRO_W = 128;
+
+  bit class_pending;
+  int unsigned class_address;
+  int unsigned class_bit;
+
+`ifndef ULM_TB_NO_FAULTS
+  for (genvar row = 0; row < CLASS_ROWS; row++) begin : g_class_flip
+    always @(negedge clk) begin
+      if (class_pending && class_address / 256 == row) `ULM_AG_CLASS_CORE(row).flip(8'(class_address % 256), 7'(class_bit));
+    end
+  end
+`endif
+
   function automatic bit faults_compiled();
 `ifdef ULM_TB_NO_FAULTS
     return 0;
@@ -136,5 +152,30 @@
       endcase
     end
 `endif
+    flips_done++;
+  endtask
+
+  // Class word of a bunch below 256, which macro row 0 holds in every build
+  function automatic logic [CLASS_MACRO_W-1:0] class_peek(int unsigned bunch);
+`ifdef ULM_TB_NO_FAULTS
+    return 'x;
+`else
+    return `ULM_AG_CLASS_CORE(0).peek(8'(bunch));
+`endif
+  endfunction
+
+  task automatic class_flip(int unsigned bunch, int unsigned bit_index);
+    /*verilator no_inline_task*/
+    if (!faults_compiled()) begin
+      test_errors++;
+      $error("fault injection is not compiled in this build");
+      return;
+    end
+    class_address = bunch;
+    class_bit = bit_index;
+    class_pending = 1;
+    @(negedge clk);
+    @(posedge clk);
+    class_pending = 0;
     flips_done++;
   endtask

@@ -10,14 +10,17 @@
     FLIP_UNIT_FMT,
     FLIP_UNIT_EM,
     FLIP_UNIT_CMD,
-    FLIP_UNIT_BKG
+    FLIP_UNIT_BKG,
+    FLIP_UNIT_TPL
   } flip_unit_e;
 
-  // Held inputs of a stalled unit, forced low and later released
+  // Held inputs of a stalled unit, forced low and later released. The afterglow unit's progress count
+  // is held too where a test keeps the unit busy past its bound on purpose.
   typedef enum int {
     HOLD_READOUT,
     HOLD_COEF_AG_ACK,
-    HOLD_JOB_DONE
+    HOLD_JOB_DONE,
+    HOLD_AG_PROGRESS
   } hold_site_e;
 
   // The requests are named events rather than strobe bits, because a bit given a random start value
@@ -91,6 +94,7 @@
         force `ULM_RDO_DONE = 1'b0;
       end
       HOLD_COEF_AG_ACK: force `ULM_COEF_AG_ACK = 1'b0;
+      HOLD_AG_PROGRESS: force `ULM_AG_ELAPSED = '0;
       default: force `ULM_JOB_DONE = 1'b0;
     endcase
   end
@@ -102,6 +106,7 @@
         release `ULM_RDO_DONE;
       end
       HOLD_COEF_AG_ACK: release `ULM_COEF_AG_ACK;
+      HOLD_AG_PROGRESS: release `ULM_AG_ELAPSED;
       default: release `ULM_JOB_DONE;
     endcase
   end

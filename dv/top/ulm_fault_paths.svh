@@ -28,6 +28,11 @@
 `define ULM_AUX_CORE(ram, row) ram.g_macro.g_row[row].g_col[0].g_k4.u_macro.u_core
 `define ULM_LINE_CORE(line) line.g_macro.g_row[0].g_col[0].g_k3.u_macro.u_core
 
+// AFTERGLOW CLASS RAM
+// NUM_SLOTS words of 96 bits in fakeram_256x128 rows of 256 words, one word per bunch
+`define ULM_AG_CLASS_RAM tb_top.dut.u_afterglow.u_class.u_ram
+`define ULM_AG_CLASS_CORE(row) `ULM_AG_CLASS_RAM.g_macro.g_row[row].g_col[0].g_k2.u_macro.u_core
+
 // PROCESSING UNITS, whose bound checkers are paused while a struck nibble is dropped
 `define ULM_MU_UNIT tb_top.dut.u_mu
 `define ULM_AG_UNIT tb_top.dut.u_afterglow
@@ -43,7 +48,11 @@
 `define ULM_RDO_DONE tb_top.dut.rdo.done
 `define ULM_COEF_AG_ACK tb_top.dut.coef_ag.ack
 `define ULM_JOB_DONE tb_top.dut.job.done
+`define ULM_AG_ELAPSED tb_top.dut.u_afterglow.u_guard.elapsed
 `define ULM_FMT_FAULT tb_top.dut.rcv_fmt.fault
+`define ULM_ERR_AG tb_top.dut.err_ag
+`define ULM_SLOT_AG tb_top.dut.slot_ag
+`define ULM_CLS tb_top.dut.cls
 
 // PROCESSING STATE REGISTERS
 // One flipped bit of each must give an encoding that its unit finds unreachable.
@@ -57,7 +66,9 @@
 // A slot integral is word 2g (mu) or 2g + 1 (hit) of group g, as in the record.
 `define ULM_MU_INTEGRAL(group) tb_top.dut.u_mu.u_integ.mu_low[group]
 `define ULM_MU_GAIN(group) tb_top.dut.u_mu.u_gains.gains[group]
-`define ULM_AG_HISTORY(index) tb_top.dut.u_afterglow.u_datapath.hist_q[index]
+`define ULM_AG_HISTORY(index) `ULM_AG_SERIES_HISTORY(0, index)
+`define ULM_AG_SERIES_HISTORY(series, index) tb_top.dut.u_afterglow.g_series[series].u_datapath.hist_q[index]
+`define ULM_AG_SERIES_RING(series, lane) tb_top.dut.u_afterglow.g_series[series].u_datapath.g_lane[lane].u_lane.ring_q
 `define ULM_AG_PEDESTAL_SUM tb_top.dut.u_afterglow.pedestal_sum_q
 `define ULM_AG_PEDESTAL_COPY tb_top.dut.u_afterglow.u_pedestal_copy.sum_q
 `define ULM_SLOT_SKIP(slot) tb_top.dut.u_formatter.u_fields.slot_skip[slot]

@@ -340,6 +340,7 @@
     strike_bit = draw_bit;
     strike_unit = draw_unit;
     strike_kind = draw_kind;
+    upset.strike_in(upset_unit_name(strike_unit));
     strike_cycle = cycles;
     strike_nibble = env.nibble_number;
     struck_last = crossings_left() <= LINE_REACH ? strike_nibble + 1 : strike_nibble;
