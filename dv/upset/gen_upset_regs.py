@@ -4,7 +4,8 @@
 Yosys with its SystemVerilog front end elaborates ulm_top, flattens it and keeps only the flip-flops
 and the memories that the process step made of register arrays. Every flip-flop below the top is
 written to an SV include, with a function that flips one bit of it by a hierarchical write, and to a
-tab-separated table for reading.
+tab-separated table for reading. The arrays of the macro models are left out, except those named in
+KEPT_MACROS.
 """
 import argparse
 import collections
@@ -22,10 +23,15 @@ UNITS = ["u_cmd_rx", "u_orbit_seq", "u_regfile", "u_port_rx", "u_group_reduce", 
 FF = "ff"          # a register of the logic
 TMR = "tmr"        # one copy of a triplicated register
 FFRAM = "ffram"    # a RAM built from flip-flops behind the RAM wrapper
-CLASSES = [FF, TMR, FFRAM]
+RAM = "ram"        # the array of a macro model that the campaign strikes
+CLASSES = [FF, TMR, FFRAM, RAM]
 
 # Sources whose flip-flops are not listed
 MACRO_MODEL = "dv/ram/"
+# Macro arrays that are listed all the same: the afterglow class RAM, and the coefficient store, which
+# left its flip-flops for macros at 256 slots when the templates came in
+KEPT_MACROS = [re.compile(r"^u_afterglow\.u_class\..*\.u_core\.mem$"),
+               re.compile(r"^u_regfile\.u_coef\..*\.u_core\.mem$")]
 
 
 def run_yosys(yosys, filelists, top, json_path, log_path):
@@ -95,6 +101,8 @@ def unit_of(path, source):
 
 
 def class_of(path, source):
+    if source.startswith(MACRO_MODEL):
+        return RAM
     if source.endswith("ulm_tmr_copy.sv"):
         return TMR
     if source.endswith("ulm_sram_sp.sv") and path.endswith(".g_ff.mem"):
@@ -128,7 +136,9 @@ def collect(design, top):
     for name, cell in module["cells"].items():
         kind = cell["type"]
         source = source_of(cell)
-        if source.startswith(MACRO_MODEL):
+        kept = kind == "$mem_v2" and any(pattern.match(cell["parameters"]["MEMID"].lstrip("\\"))
+                                          for pattern in KEPT_MACROS)
+        if source.startswith(MACRO_MODEL) and not kept:
             skipped["macro model bits"] += int(cell["parameters"].get("WIDTH", "1"), 2) * \
                 int(cell["parameters"].get("SIZE", "1"), 2)
             continue

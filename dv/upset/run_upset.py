@@ -272,7 +272,7 @@ def main():
           f"{f', {not_started} runs not started for lack of time' if not_started else ''}")
     print("\n".join(table(strikes, "unit", UNITS)))
     print()
-    print("\n".join(table(strikes, "kind", ["ff", "tmr", "ffram"])))
+    print("\n".join(table(strikes, "kind", ["ff", "tmr", "ffram", "ram"])))
     print()
     busy = [strike for strike in strikes if strike["window"] == "busy"]
     print(f"{len(busy)} strikes in the processing window of the previous nibble, "
