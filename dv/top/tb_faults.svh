@@ -26,26 +26,13 @@
     end
   end
 
-  // A coefficient copy is flip-flops at 256 slots and a macro above.
-  if (TB_NUM_SLOTS <= 256) begin : g_coef_flip_ff
-    always @(negedge clk) begin
-      if (coef_pending) begin
-        case (coef_copy)
-          0: `ULM_COEF_FF(`ULM_COEF_COPY0)[coef_word][coef_bit] = ~`ULM_COEF_FF(`ULM_COEF_COPY0)[coef_word][coef_bit];
-          1: `ULM_COEF_FF(`ULM_COEF_COPY1)[coef_word][coef_bit] = ~`ULM_COEF_FF(`ULM_COEF_COPY1)[coef_word][coef_bit];
-          default: `ULM_COEF_FF(`ULM_COEF_COPY2)[coef_word][coef_bit] = ~`ULM_COEF_FF(`ULM_COEF_COPY2)[coef_word][coef_bit];
-        endcase
-      end
-    end
-  end else begin : g_coef_flip_macro
-    always @(negedge clk) begin
-      if (coef_pending) begin
-        case (coef_copy)
-          0: `ULM_COEF_CORE(`ULM_COEF_COPY0).flip(coef_word, coef_bit);
-          1: `ULM_COEF_CORE(`ULM_COEF_COPY1).flip(coef_word, coef_bit);
-          default: `ULM_COEF_CORE(`ULM_COEF_COPY2).flip(coef_word, coef_bit);
-        endcase
-      end
+  always @(negedge clk) begin
+    if (coef_pending) begin
+      case (coef_copy)
+        0: `ULM_COEF_CORE(`ULM_COEF_COPY0).flip(coef_word, coef_bit);
+        1: `ULM_COEF_CORE(`ULM_COEF_COPY1).flip(coef_word, coef_bit);
+        default: `ULM_COEF_CORE(`ULM_COEF_COPY2).flip(coef_word, coef_bit);
+      endcase
     end
   end
 `endif

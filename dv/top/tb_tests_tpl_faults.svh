@@ -163,6 +163,8 @@
     end
   endtask
 
+  bit [31:0] no_events[$];
+
   function automatic bit [31:0] tpl_series_event(int unsigned series);
     return {4'(ulm_pkg::UNIT_AG), ulm_pkg::AG_FIELD_SERIES, 24'(series)};
   endfunction
@@ -320,7 +322,7 @@
     else struck.class_sbe = 1;
     void'(tpl_repredict(struck));
     wait_job_done();
-    tpl_check_parity_events('{});
+    tpl_check_parity_events(no_events);
 
     // The changed value reaches the next bunch through h[1]
     if (double) begin
@@ -374,7 +376,7 @@
     struck.slot_dbe_bunch = TPL_STRUCK_BUNCH;
     void'(tpl_repredict(struck));
     wait_job_done();
-    tpl_check_parity_events('{});
+    tpl_check_parity_events(no_events);
     tpl_run_end(3, 0);
     check_event(int'(ulm_pkg::EV_SLOT_SBE), 0, "slot words corrected");
     check_event(int'(ulm_pkg::EV_SLOT_DBE), 1, "slot words uncorrectable");

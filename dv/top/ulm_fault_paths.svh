@@ -17,11 +17,12 @@
 `define ULM_PORT_LINE(port) tb_top.dut.u_port_rx.g_line[port].u_line
 
 // MACRO CORES INSIDE THE WRAPPER
-// A histogram bank is fakeram_256x128 in rows of 256 words; a coefficient copy is
-// fakeram7_256x32 at 4096 slots and flip-flops at 256.
+// A histogram bank is fakeram_256x128 in rows of 256 words. A coefficient copy is fakeram7_256x32 in
+// rows of 256 words in every build, and the words struck lie in row 0, whose array is written directly
+// where a test holds a bit against the scrubber.
 `define ULM_HIST_CORE(bank, row) bank.g_macro.g_row[row].g_col[0].g_k2.u_macro.u_core
 `define ULM_COEF_CORE(copy) copy.g_macro.g_row[0].g_col[0].g_k0.u_macro.u_core
-`define ULM_COEF_FF(copy) copy.g_ff.mem
+`define ULM_COEF_FF(copy) `ULM_COEF_CORE(copy).mem
 // A delay line is one fakeram7_64x256 in every build.
 // The auxiliary histogram and the slot auxiliary RAMs are fakeram7_256x256 in rows of 256 words,
 // each word an ulm_aux_word_t.
