@@ -310,7 +310,6 @@
     tpl_settings(TPL_CLASS_PORT, 16);
     tpl_all_filled();
     tpl_run_to_job(struck);
-    pause_processing_checkers();
     tpl_wait_last_pass();
     tpl_check_class_word();
     fault_free = env.scoreboard.expected[struck.number].words[REC_HEADER_WORDS+next][31:16];
@@ -366,7 +365,6 @@
     struck = env.last_finished;
     wait_job_start(slot);
     tpl_watch_job();
-    pause_processing_checkers();
     tpl_wait_last_pass();
     slot_flip(slot, TPL_STRUCK_BUNCH, TPL_SLOT_BITS[0]);
     slot_flip(slot, TPL_STRUCK_BUNCH, TPL_SLOT_BITS[1]);
