@@ -14,13 +14,14 @@
     FLIP_UNIT_TPL
   } flip_unit_e;
 
-  // Held inputs of a stalled unit, forced low and later released. The afterglow unit's progress count
-  // is held too where a test keeps the unit busy past its bound on purpose.
+  // Held inputs of a stalled unit, forced and later released. A test that keeps the afterglow unit busy
+  // past the bounds on purpose holds its progress count at zero and the formatter's bound paused.
   typedef enum int {
     HOLD_READOUT,
     HOLD_COEF_AG_ACK,
     HOLD_JOB_DONE,
-    HOLD_AG_PROGRESS
+    HOLD_AG_PROGRESS,
+    HOLD_FMT_PROGRESS
   } hold_site_e;
 
   // The requests are named events rather than strobe bits, because a bit given a random start value
@@ -95,6 +96,7 @@
       end
       HOLD_COEF_AG_ACK: force `ULM_COEF_AG_ACK = 1'b0;
       HOLD_AG_PROGRESS: force `ULM_AG_ELAPSED = '0;
+      HOLD_FMT_PROGRESS: force `ULM_FMT_BOUND_PAUSE = 1'b1;
       default: force `ULM_JOB_DONE = 1'b0;
     endcase
   end
@@ -107,6 +109,7 @@
       end
       HOLD_COEF_AG_ACK: release `ULM_COEF_AG_ACK;
       HOLD_AG_PROGRESS: release `ULM_AG_ELAPSED;
+      HOLD_FMT_PROGRESS: release `ULM_FMT_BOUND_PAUSE;
       default: release `ULM_JOB_DONE;
     endcase
   end

@@ -381,10 +381,12 @@
   endtask
 
   // HELD INTO THE NEXT READOUT
-  // The coefficient loads are never acknowledged and the progress count is held at zero, so the unit is
-  // still reloading when nibble 2's readout starts. That start ends the correction as an illegal state
+  // The coefficient loads are never acknowledged, and neither the unit's progress bound nor the
+  // formatter's runs out, so the unit is still reloading when nibble 2's readout starts. That start ends the correction as an illegal state
   // of nibble 1. Nibble 2's slot then waits in CORRECT until the reinit at nibble 3's readout, which drops
   // it as well, and nibble 3 must be exact.
+  localparam int TPL_FAULT_DELAY = 4;  // the fault rises within two cycles of the detection
+
   task automatic tpl_ag_held_into_readout();
     /*verilator no_inline_task*/
     ulm_nibble struck;
@@ -402,24 +404,34 @@
     @(negedge clk);
     hold_low(HOLD_COEF_AG_ACK);
     hold_low(HOLD_AG_PROGRESS);
+    hold_low(HOLD_FMT_PROGRESS);
     pause_processing_checkers();
     pause_store_checker();
     report_drop(struck, 0);
     wait_job_start(slot);
 
-    // Nibble 2's readout starts with the unit still held
+    // Nibble 2's readout starts with the unit still held and no fault raised
     deadline = cycles + 2 * nibble_cycles();
     while (starts == 0 && cycles < deadline) begin
       @(posedge clk);
       if (`ULM_CLS.start === 1'b1) starts++;
-      if (`ULM_JOB.done === 1'b1) begin
+      if (`ULM_JOB.done === 1'b1 || `ULM_AG_RCV.fault === 1'b1) begin
         test_errors++;
-        $error("the held correction reported done");
+        $error("the held correction reported done or a fault before the class start");
+        break;
       end
     end
     if (starts == 0) begin
       test_errors++;
       $error("no class start within %0d cycles", 2 * nibble_cycles());
+    end
+
+    // The start ends the correction as an illegal state of nibble 1
+    clocks(TPL_FAULT_DELAY);
+    if (`ULM_AG_RCV.fault !== 1'b1 || `ULM_AG_RCV.timeout !== 1'b0 || `ULM_AG_RCV.tag != struck.number % 4) begin
+      test_errors++;
+      $error("%0d cycles after the class start the afterglow unit shows fault %b, timeout %b, tag %0d, expected an illegal state of tag %0d",
+             TPL_FAULT_DELAY, `ULM_AG_RCV.fault, `ULM_AG_RCV.timeout, `ULM_AG_RCV.tag, struck.number % 4);
     end
     crossings(4);
     waiting = env.last_finished;
@@ -428,6 +440,7 @@
       $error("nibble %0d finished at the class start, expected %0d", waiting.number, struck.number + 1);
     end
     @(negedge clk);
+    release_hold(HOLD_FMT_PROGRESS);
     release_hold(HOLD_AG_PROGRESS);
     release_hold(HOLD_COEF_AG_ACK);
     report_drop(waiting, 0);

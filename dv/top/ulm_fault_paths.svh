@@ -50,7 +50,9 @@
 `define ULM_COEF_AG_ACK tb_top.dut.coef_ag.ack
 `define ULM_JOB_DONE tb_top.dut.job.done
 `define ULM_AG_ELAPSED tb_top.dut.u_afterglow.u_guard.elapsed
+`define ULM_FMT_BOUND_PAUSE tb_top.dut.u_formatter.rcv_hold
 `define ULM_FMT_FAULT tb_top.dut.rcv_fmt.fault
+`define ULM_AG_RCV tb_top.dut.rcv_ag
 `define ULM_ERR_AG tb_top.dut.err_ag
 `define ULM_SLOT_AG tb_top.dut.slot_ag
 `define ULM_CLS tb_top.dut.cls
