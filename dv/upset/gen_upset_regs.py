@@ -117,6 +117,12 @@ def split_memories(registers, types):
         if not reg.get("memory"):
             continue
         declared = types.get(re.sub(r"\[\d+\]", "", reg["path"]), set())
+        if not declared:
+            # Slang writes the body of an instance once when another instance of the module has the same
+            # parameters, so the variable is found under that one
+            name = reg["path"].rsplit(".", 1)[-1]
+            declared = {kind for path, kinds in types.items() if path.endswith(f".{name}") for kind in kinds
+                        if [reg["words"]] == unpacked_dims(kind)[:1]}
         if len(declared) != 1:
             sys.exit(f"memory {reg['path']}: declared type not found or not unique ({declared})")
         dims = unpacked_dims(next(iter(declared)))
@@ -124,6 +130,15 @@ def split_memories(registers, types):
             reg["inner"] = dims[1]
         elif len(dims) != 1 or dims[0] != reg["words"]:
             sys.exit(f"memory {reg['path']}: dimensions {dims} do not match {reg['words']} words")
+
+
+def kept_macro(name, cell):
+    """Whether a cell of a macro model belongs to an array in KEPT_MACROS."""
+    if cell["type"] == "$mem_v2":
+        path = cell["parameters"]["MEMID"].lstrip("\\")
+    else:
+        path = re.sub(r"\[\d+\]$", "", name[len("$driver$"):])
+    return any(pattern.match(path) for pattern in KEPT_MACROS)
 
 
 def collect(design, top):
@@ -136,9 +151,7 @@ def collect(design, top):
     for name, cell in module["cells"].items():
         kind = cell["type"]
         source = source_of(cell)
-        kept = kind == "$mem_v2" and any(pattern.match(cell["parameters"]["MEMID"].lstrip("\\"))
-                                          for pattern in KEPT_MACROS)
-        if source.startswith(MACRO_MODEL) and not kept:
+        if source.startswith(MACRO_MODEL) and not kept_macro(name, cell):
             skipped["macro model bits"] += int(cell["parameters"].get("WIDTH", "1"), 2) * \
                 int(cell["parameters"].get("SIZE", "1"), 2)
             continue
