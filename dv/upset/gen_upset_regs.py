@@ -4,7 +4,8 @@
 Yosys with its SystemVerilog front end elaborates ulm_top, flattens it and keeps only the flip-flops
 and the memories that the process step made of register arrays. Every flip-flop below the top is
 written to an SV include, with a function that flips one bit of it by a hierarchical write, and to a
-tab-separated table for reading.
+tab-separated table for reading. The arrays of the macro models are left out, except those named in
+KEPT_MACROS.
 """
 import argparse
 import collections
@@ -22,10 +23,15 @@ UNITS = ["u_cmd_rx", "u_orbit_seq", "u_regfile", "u_port_rx", "u_group_reduce", 
 FF = "ff"          # a register of the logic
 TMR = "tmr"        # one copy of a triplicated register
 FFRAM = "ffram"    # a RAM built from flip-flops behind the RAM wrapper
-CLASSES = [FF, TMR, FFRAM]
+RAM = "ram"        # the array of a macro model that the campaign strikes
+CLASSES = [FF, TMR, FFRAM, RAM]
 
 # Sources whose flip-flops are not listed
 MACRO_MODEL = "dv/ram/"
+# Macro arrays that are listed all the same: the afterglow class RAM, and the coefficient store, which
+# left its flip-flops for macros at 256 slots when the templates came in
+KEPT_MACROS = [re.compile(r"^u_afterglow\.u_class\..*\.u_core\.mem$"),
+               re.compile(r"^u_regfile\.u_coef\..*\.u_core\.mem$")]
 
 
 def run_yosys(yosys, filelists, top, json_path, log_path):
@@ -95,6 +101,8 @@ def unit_of(path, source):
 
 
 def class_of(path, source):
+    if source.startswith(MACRO_MODEL):
+        return RAM
     if source.endswith("ulm_tmr_copy.sv"):
         return TMR
     if source.endswith("ulm_sram_sp.sv") and path.endswith(".g_ff.mem"):
@@ -109,6 +117,12 @@ def split_memories(registers, types):
         if not reg.get("memory"):
             continue
         declared = types.get(re.sub(r"\[\d+\]", "", reg["path"]), set())
+        if not declared:
+            # Slang writes the body of an instance once when another instance of the module has the same
+            # parameters, so the variable is found under that one
+            name = reg["path"].rsplit(".", 1)[-1]
+            declared = {kind for path, kinds in types.items() if path.endswith(f".{name}") for kind in kinds
+                        if [reg["words"]] == unpacked_dims(kind)[:1]}
         if len(declared) != 1:
             sys.exit(f"memory {reg['path']}: declared type not found or not unique ({declared})")
         dims = unpacked_dims(next(iter(declared)))
@@ -116,6 +130,15 @@ def split_memories(registers, types):
             reg["inner"] = dims[1]
         elif len(dims) != 1 or dims[0] != reg["words"]:
             sys.exit(f"memory {reg['path']}: dimensions {dims} do not match {reg['words']} words")
+
+
+def kept_macro(name, cell):
+    """Whether a cell of a macro model belongs to an array in KEPT_MACROS."""
+    if cell["type"] == "$mem_v2":
+        path = cell["parameters"]["MEMID"].lstrip("\\")
+    else:
+        path = re.sub(r"\[\d+\]$", "", name[len("$driver$"):])
+    return any(pattern.match(path) for pattern in KEPT_MACROS)
 
 
 def collect(design, top):
@@ -128,7 +151,7 @@ def collect(design, top):
     for name, cell in module["cells"].items():
         kind = cell["type"]
         source = source_of(cell)
-        if source.startswith(MACRO_MODEL):
+        if source.startswith(MACRO_MODEL) and not kept_macro(name, cell):
             skipped["macro model bits"] += int(cell["parameters"].get("WIDTH", "1"), 2) * \
                 int(cell["parameters"].get("SIZE", "1"), 2)
             continue
