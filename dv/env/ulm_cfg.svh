@@ -19,6 +19,8 @@ class ulm_cfg;
   bit [31:0] group_enable;
   bit [15:0] gain[TB_GROUPS];
   bit [15:0] h[TB_MAX_K + 1];  // h[0] unused
+  bit [15:0] h_template[1:TB_TEMPLATES-1][TB_MAX_K + 1];  // templates 1 to 3, laid out as h
+  bit [1:0] template_sel[TB_GROUPS];
   bit fill[];  // set = filled bunch
   bit [5:0] port_delay_live[TB_PORTS];  // delays the block holds now
 
@@ -40,6 +42,11 @@ class ulm_cfg;
   real glow_amplitude = 0.05;
   real glow_decay = 0.5;
   int unsigned glow_length = 6;
+  real template_amplitude[1:TB_TEMPLATES-1];  // afterglow of templates 1 to 3, template 0 above
+  real template_decay[1:TB_TEMPLATES-1];
+  int unsigned template_length[1:TB_TEMPLATES-1];
+  bit glow_follows_select = 1;  // the digitizer's afterglow per group from template_sel or glow_sel
+  bit [1:0] glow_sel[TB_GROUPS];
   real noise_rate = 0.02;  // out-of-window noise per channel and crossing
   bit full_rate = 0;  // every channel near 20 MHz
   bit randomize_delays = 1;
@@ -98,8 +105,84 @@ class ulm_cfg;
     end
     for (int k = 0; k <= TB_MAX_K; k++) h[k] = 0;
     for (int k = 1; k <= 4; k++) h[k] = 16'(3000 >> (k - 1));
+    template_defaults();
     aux_defaults();
     build_fill();
+  endfunction
+
+  // Every group on template 0 and templates 1 to 3 cleared, as after reset. The digitizer's afterglow
+  // of templates 1 to 3 is that of template 0 until a test sets its own.
+  function void template_defaults();
+    glow_follows_select = 1;
+    foreach (template_sel[g]) begin
+      template_sel[g] = 0;
+      glow_sel[g] = 0;
+    end
+    for (int t = 1; t < TB_TEMPLATES; t++) begin
+      for (int k = 0; k <= TB_MAX_K; k++) h_template[t][k] = 0;
+      template_amplitude[t] = glow_amplitude;
+      template_decay[t] = glow_decay;
+      template_length[t] = glow_length;
+    end
+  endfunction
+
+  function bit templates_at_reset();
+    foreach (template_sel[g]) if (template_sel[g] != 0) return 0;
+    for (int t = 1; t < TB_TEMPLATES; t++) begin
+      for (int k = 0; k <= TB_MAX_K; k++) if (h_template[t][k] != 0) return 0;
+    end
+    return 1;
+  endfunction
+
+  function bit [15:0] h_of(int unsigned template_index, int unsigned k);
+    return template_index == 0 ? h[k] : h_template[template_index][k];
+  endfunction
+
+  function void set_h(int unsigned template_index, int unsigned k, bit [15:0] value);
+    if (template_index == 0) h[k] = value;
+    else h_template[template_index][k] = value;
+  endfunction
+
+  function bit [31:0] template_select_word(int unsigned index);
+    bit [31:0] word = '0;
+    for (int j = 0; j < 16; j++) word[2*j+:2] = template_sel[16*index+j];
+    return word;
+  endfunction
+
+  // Afterglow of the digitizer for one template
+  function void glow_of(int unsigned template_index, output real amplitude, output real decay,
+                        output int unsigned length);
+    if (template_index == 0) begin
+      amplitude = glow_amplitude;
+      decay = glow_decay;
+      length = glow_length;
+    end else begin
+      amplitude = template_amplitude[template_index];
+      decay = template_decay[template_index];
+      length = template_length[template_index];
+    end
+  endfunction
+
+  // Template of the digitizer's afterglow for a group
+  function int unsigned glow_template(int unsigned group);
+    return glow_follows_select ? template_sel[group] : glow_sel[group];
+  endfunction
+
+  // Coefficients that undo the digitizer's afterglow of a template exactly: with m[b] = x[b] +
+  // sum a_k x[b-k], the recursion y[b] = m[b] - sum h_k y[b-k] gives y = x when h_k = a_k.
+  function void matched_template(int unsigned template_index);
+    real amplitude;
+    real decay;
+    int unsigned length;
+    real scale;
+    glow_of(template_index, amplitude, decay, length);
+    scale = amplitude;
+    for (int k = 1; k <= TB_MAX_K; k++) begin
+      bit [15:0] value = 0;
+      if (k <= int'(length) && k <= int'(afterglow_k)) value = 16'($rtoi(scale * 65536.0 + 0.5));
+      set_h(template_index, k, value);
+      scale *= decay;
+    end
   endfunction
 
   // Reset values of the auxiliary registers, section off
@@ -184,25 +267,30 @@ class ulm_cfg;
     foreach (port_delay_live[p]) port_delay_live[p] = 0;
   endfunction
 
-  // True mean of visible interactions per group for one bunch, afterglow tail included
-  function real true_mu(int unsigned bunch);
+  // True mean of visible interactions per group for one bunch, afterglow tail of a template included
+  function real true_mu(int unsigned bunch, int unsigned template_index = 0);
     real mu = 0.0;
-    real scale = glow_amplitude;
+    real scale;
+    real decay;
+    int unsigned length;
     if (bunch >= fill.size()) return 0.0;
+    glow_of(template_index, scale, decay, length);
     if (fill[bunch]) mu = real'(mu_milli) / 1000.0;
-    for (int k = 1; k <= int'(glow_length); k++) begin
+    for (int k = 1; k <= int'(length); k++) begin
       int unsigned source = (bunch + orbit_len - k) % orbit_len;
       if (source < fill.size() && fill[source]) mu += scale * real'(mu_milli) / 1000.0;
-      scale *= glow_decay;
+      scale *= decay;
     end
     return mu;
   endfunction
 
   function string describe();
-    return $sformatf("L=%0d n=%0d K=%0d bc_offset=%0d chip_id=%0d mu=%0.3f enable=%08h strikes=%0d aux=%b bkg=%b scan=%02h drift=%b scan_mode=%b",
-                     orbit_len, nibble_size, afterglow_k, bc_offset, chip_id,
-                     real'(mu_milli) / 1000.0, group_enable, stray_strikes, sec_aux, sec_bkg, le_scan_ports,
-                     drift_edges, scan_mode);
+    string text = $sformatf("L=%0d n=%0d K=%0d bc_offset=%0d chip_id=%0d mu=%0.3f enable=%08h strikes=%0d aux=%b bkg=%b scan=%02h drift=%b scan_mode=%b",
+                            orbit_len, nibble_size, afterglow_k, bc_offset, chip_id,
+                            real'(mu_milli) / 1000.0, group_enable, stray_strikes, sec_aux, sec_bkg, le_scan_ports,
+                            drift_edges, scan_mode);
+    if (!templates_at_reset()) text = $sformatf("%s templates=%08h_%08h", text, template_select_word(1), template_select_word(0));
+    return text;
   endfunction
 
 endclass

@@ -28,6 +28,7 @@ class ulm_coverage;
   int scan_refusal;
   int scan_refused_size;
   int scan_word_kind;
+  int class_count;
 
   covergroup cg_command;
     cp_kind: coverpoint frame_kind {bins fast = {0}; bins write = {1}; bins read = {2}; bins raw = {3}; bins step = {4};}
@@ -151,7 +152,13 @@ class ulm_coverage;
     cp_status: coverpoint aux_status {bins ok = {0}; bins corrected = {1}; bins uncorrectable = {2}; bins poison = {3};}
   endgroup
 
+  // Template classes with a valid group at a bunch of a record
+  covergroup cg_classes;
+    cp_classes: coverpoint class_count {bins none = {0}; bins one = {1}; bins several = {[2 : 4]};}
+  endgroup
+
   function new();
+    cg_classes = new();
     cg_command = new();
     cg_refusal = new();
     cg_fault = new();
@@ -259,6 +266,11 @@ class ulm_coverage;
   function void sample_backpressure(int nibbles);
     held_nibbles = nibbles;
     cg_backpressure.sample();
+  endfunction
+
+  function void sample_classes(int unsigned classes);
+    class_count = int'(classes);
+    cg_classes.sample();
   endfunction
 
   function void sample_event(int code);

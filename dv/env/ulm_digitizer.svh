@@ -107,14 +107,21 @@ class ulm_digitizer;
 
   function bit [TB_HIT_W-1:0] physics(int unsigned port, int unsigned bunch, longint target = 0);
     bit [TB_HIT_W-1:0] word = spill[port];
-    real mean = cfg.true_mu(bunch);
+    real mean[TB_TEMPLATES];
+    bit known[TB_TEMPLATES] = '{default: 0};
     int unsigned first = cfg.le_first[port];
     int unsigned last = cfg.le_last[port];
     spill[port] = '0;
 
-    // Interactions seen by each group
+    // Interactions seen by each group, with the afterglow of the group's template
     for (int j = 0; j < TB_GROUPS_PER_PORT; j++) begin
-      int unsigned interactions = poisson(mean * group_scale[4*port+j]);
+      int unsigned glow = cfg.glow_template(4 * port + j);
+      int unsigned interactions;
+      if (!known[glow]) begin
+        mean[glow] = cfg.true_mu(bunch, glow);
+        known[glow] = 1;
+      end
+      interactions = poisson(mean[glow] * group_scale[4*port+j]);
       for (int i = 0; i < int'(interactions); i++) begin
         int unsigned channel = 4 * j + $urandom_range(0, 3);
         int unsigned start = (last >= first) ? $urandom_range(first, last) : first;

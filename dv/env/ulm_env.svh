@@ -128,6 +128,12 @@ class ulm_env;
   // Error map bits that the tests cannot predict
   bit [31:0] map_care_default[REC_MAP_WORDS];
 
+  // TEMPLATES
+  // The afterglow unit reads the templates of a correction while the block's ag_reload is high, and a
+  // template word written then is refused. The test bench copies that level here every cycle.
+  bit ag_reload;
+  int unsigned template_writes_refused;  // also in writes_refused
+
   // Refused writes to check
   int unsigned writes_refused;
   int unsigned values_refused;  // NIBBLE_SIZE or AFTERGLOW_K out of range, also in writes_refused
@@ -218,6 +224,9 @@ class ulm_env;
     model.reset_state();
     model.reset_front_end();
     model.clear_coefficients();
+    model.reset_selection();
+    ag_reload = 0;
+    template_writes_refused = 0;
     for (int p = 0; p < TB_PORTS; p++) refill_done[p] = 0;
     cfg.port_delay_live_reset();
     held_reset_values();
@@ -780,6 +789,7 @@ class ulm_env;
     if (rec != null) begin
       scoreboard.add(rec);
       records_expected++;
+      for (int b = 0; b < int'(current.orbit_len); b++) coverage.sample_classes(model.classes_at(b));
     end
     last_finished = current;
     current = null;
@@ -888,7 +898,8 @@ class ulm_env;
   // ADDRESS MAP
   static function bit mapped(bit [9:0] addr);
     if (addr <= REG_SCAN_STATUS) return 1;
-    if (addr == REG_SCAN_CONTROL) return 1;
+    if (addr == REG_SCAN_CONTROL || addr == REG_TEMPLATE_SELECT0 || addr == REG_TEMPLATE_SELECT1) return 1;
+    if (addr >= REG_COEF_HT1 && addr < REG_COEF_HT3 + 64) return 1;
     if (addr >= REG_ORBIT_LEN && addr <= REG_OOT_WINDOW + 1) return 1;
     if (addr >= REG_CHAN_MASK && addr < REG_CHAN_MASK + 4) return 1;
     if (addr >= REG_GROUP_MASK && addr < REG_GROUP_MASK + 16) return 1;
@@ -908,14 +919,29 @@ class ulm_env;
     return !run && !run_enable && scoreboard.busy_slots() == 0 && !selftest_running;
   endfunction
 
+  static function bit template_word(bit [9:0] addr);
+    return addr >= REG_COEF_HT1 && addr < REG_COEF_HT3 + 64;
+  endfunction
+
+  // The selection and templates 1 to 3 are taken as snapshots by the units, so they are written at
+  // any time, except a template word during the afterglow unit's reload.
   function void apply_write(bit [9:0] addr, bit [31:0] data);
+    bit any_time = addr == REG_TEMPLATE_SELECT0 || addr == REG_TEMPLATE_SELECT1 || template_word(addr);
     bit config_address = addr >= REG_ORBIT_LEN && addr < REG_RF_COUNTER || addr >= REG_COEF_H;
-    if (config_address && !idle()) begin
+    if (config_address && !any_time && !idle()) begin
       writes_refused++;
       coverage.sample_refusal(RFC_WRITE_REFUSED, 1);
       return;
     end
+    if (template_word(addr) && ag_reload) begin
+      writes_refused++;
+      template_writes_refused++;
+      coverage.sample_refusal(RFC_WRITE_REFUSED, 1);
+      $display("model: template word %03h written in crossing %0d during a reload, refused", addr, crossing);
+      return;
+    end
     case (addr)
+      REG_TEMPLATE_SELECT0, REG_TEMPLATE_SELECT1: model.write_selection(addr, data);
       REG_CONTROL: begin
         if (data[0] && (dut_orbit_len < TB_MIN_ORBIT || dut_orbit_len > TB_NUM_SLOTS || selftest_running)) begin
           runs_refused++;
@@ -1004,6 +1030,8 @@ class ulm_env;
     held_value.delete();
     for (int i = 0; i < 4; i++) held_value[REG_CHAN_MASK + 10'(i)] = '1;
     for (int i = 0; i < 16; i++) held_value[REG_GROUP_MASK + 10'(i)] = (i % 2 == 0) ? 32'h00F0_000F : 32'hF000_0F00;
+    held_value[REG_TEMPLATE_SELECT0] = '0;
+    held_value[REG_TEMPLATE_SELECT1] = '0;
     held_coefficients_cleared();
   endfunction
 
@@ -1011,6 +1039,7 @@ class ulm_env;
     for (int i = 0; i < 64; i++) held_value[REG_COEF_H + 10'(i)] = '0;
     for (int i = 0; i < 16; i++) held_value[REG_COEF_GAIN + 10'(i)] = '0;
     for (int i = 0; i < TB_NUM_SLOTS / 32; i++) held_value[REG_COEF_FILL + 10'(i)] = '0;
+    for (int i = 0; i < 3 * 64; i++) held_value[REG_COEF_HT1 + 10'(i)] = '0;
   endfunction
 
   function bit write_pending(bit [9:0] addr);
@@ -1044,7 +1073,20 @@ class ulm_env;
     if (!cfg.aux_at_reset() || dut_sec_aux || dut_sec_bkg) push_aux_config();
     for (int i = 0; i < 4; i++) push_config_write(REG_CHAN_MASK + i, {cfg.chan_mask[2*i+1], cfg.chan_mask[2*i]});
     for (int i = 0; i < 16; i++) push_config_write(REG_GROUP_MASK + i, {cfg.group_mask[2*i+1], cfg.group_mask[2*i]});
+    push_template_select();
     if (coefficients) push_coefficients();
+  endfunction
+
+  function void push_template_select();
+    push_config_write(REG_TEMPLATE_SELECT0, cfg.template_select_word(0));
+    push_config_write(REG_TEMPLATE_SELECT1, cfg.template_select_word(1));
+  endfunction
+
+  function void push_template(int unsigned template_index);
+    for (int i = 0; i < 64; i++) begin
+      push_config_write(template_base(template_index) + 10'(i),
+                        {cfg.h_of(template_index, 2 * i + 2), cfg.h_of(template_index, 2 * i + 1)});
+    end
   endfunction
 
   // Scan mode is set before n goes below 8 and cleared after n is back at 8 or more, so neither write
@@ -1076,6 +1118,7 @@ class ulm_env;
       for (int j = 0; j < 32; j++) if (32 * i + j < int'(cfg.orbit_len)) word[j] = cfg.fill[32*i+j];
       push_config_write(REG_COEF_FILL + i, word);
     end
+    for (int t = 1; t < TB_TEMPLATES; t++) push_template(t);
   endfunction
 
   // RECORDS

@@ -16,6 +16,7 @@ package ulm_env_pkg;
   localparam int TB_HIT_W = TB_CHANNELS * TB_BINS;
   localparam int TB_TAG_W = 12;
   localparam int TB_MAX_K = 128;
+  localparam int TB_TEMPLATES = 4;
   localparam int TB_MIN_ORBIT = 80;
   localparam int TB_CYCLES_PER_XING = 12;
 

@@ -20,13 +20,23 @@
   localparam bit [9:0] REG_OOT_WINDOW = 10'h01E;
   localparam bit [9:0] REG_CHAN_MASK = 10'h020;
   localparam bit [9:0] REG_SCAN_CONTROL = 10'h024;
+  localparam bit [9:0] REG_TEMPLATE_SELECT0 = 10'h025;  // groups 0 to 15
+  localparam bit [9:0] REG_TEMPLATE_SELECT1 = 10'h026;  // groups 16 to 31
   localparam bit [9:0] REG_GROUP_MASK = 10'h030;
   localparam bit [9:0] REG_RF_COUNTER = 10'h040;
   localparam bit [9:0] REG_EM_COUNTER = 10'h080;
   localparam bit [9:0] REG_COEF_H = 10'h100;
   localparam bit [9:0] REG_COEF_GAIN = 10'h140;
   localparam bit [9:0] REG_COEF_FILL = 10'h200;
+  localparam bit [9:0] REG_COEF_HT1 = 10'h280;  // templates 1 to 3, 64 words each
+  localparam bit [9:0] REG_COEF_HT2 = 10'h2C0;
+  localparam bit [9:0] REG_COEF_HT3 = 10'h300;
   localparam bit [31:0] ID_VALUE = 32'h554C_4D01;
+
+  // First coefficient word of a template
+  function automatic bit [9:0] template_base(int unsigned template_index);
+    return template_index == 0 ? REG_COEF_H : REG_COEF_HT1 + 10'(64 * (template_index - 1));
+  endfunction
 
   // RF COUNTERS
   localparam int RFC_CMD_OPCODE = 0;

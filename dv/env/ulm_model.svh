@@ -15,8 +15,10 @@ class ulm_model;
   // self-test. A model built without an environment takes them from the settings instead.
   bit store_used;
   bit [15:0] store_h[TB_MAX_K + 1];
+  bit [15:0] store_template[1:TB_TEMPLATES-1][TB_MAX_K + 1];
   bit [15:0] store_gain[TB_GROUPS];
   bit store_fill[TB_NUM_SLOTS];
+  bit [1:0] held_sel[TB_GROUPS];  // TEMPLATE_SELECT as the block holds it, with store_used
 
   // FRONT-END STATE
   bit port_error[TB_PORTS];
@@ -28,6 +30,10 @@ class ulm_model;
   int unsigned raw[];
   bit untrusted[];
   int signed mu_c_prime[];
+  int unsigned class_n[][TB_TEMPLATES];  // valid groups of each template class per bunch
+  int unsigned class_a[][TB_TEMPLATES];  // their rounded mean, raw mu where the class is empty
+  int signed series_c[TB_TEMPLATES][];  // pass-final value of each series
+  bit [1:0] selection[TB_GROUPS];  // taken at the start of the last readout
   int signed corrected[];
   int signed pedestal;
   bit [31:0] valid_mask;
@@ -56,9 +62,15 @@ class ulm_model;
     foreach (stray_count[g]) stray_count[g] = 0;
   endfunction
 
+  // Hardware reset
+  function void reset_selection();
+    foreach (held_sel[g]) held_sel[g] = 0;
+  endfunction
+
   // Hardware reset and self-test
   function void clear_coefficients();
     foreach (store_h[k]) store_h[k] = '0;
+    for (int t = 1; t < TB_TEMPLATES; t++) foreach (store_template[t][k]) store_template[t][k] = '0;
     foreach (store_gain[g]) store_gain[g] = '0;
     foreach (store_fill[b]) store_fill[b] = 0;
   endfunction
@@ -72,11 +84,29 @@ class ulm_model;
       store_gain[2*(addr-REG_COEF_GAIN)+1] = data[31:16];
     end else if (addr >= REG_COEF_FILL && addr < REG_COEF_FILL + TB_NUM_SLOTS / 32) begin
       for (int j = 0; j < 32; j++) store_fill[32*(addr-REG_COEF_FILL)+j] = data[j];
+    end else if (addr >= REG_COEF_HT1 && addr < REG_COEF_HT3 + 64) begin
+      int unsigned t = 1 + (addr - REG_COEF_HT1) / 64;
+      int unsigned i = (addr - REG_COEF_HT1) % 64;
+      store_template[t][2*i+1] = data[15:0];
+      store_template[t][2*i+2] = data[31:16];
     end
+  endfunction
+
+  function void write_selection(bit [9:0] addr, bit [31:0] data);
+    for (int j = 0; j < 16; j++) held_sel[16*(addr-REG_TEMPLATE_SELECT0)+j] = data[2*j+:2];
   endfunction
 
   function bit [15:0] h(int unsigned k);
     return store_used ? store_h[k] : cfg.h[k];
+  endfunction
+
+  function bit [15:0] template_h(int unsigned template_index, int unsigned k);
+    if (template_index == 0) return h(k);
+    return store_used ? store_template[template_index][k] : cfg.h_template[template_index][k];
+  endfunction
+
+  function bit [1:0] template_of(int unsigned group);
+    return store_used ? held_sel[group] : cfg.template_sel[group];
   endfunction
 
   function bit [15:0] gain(int unsigned group);
@@ -222,6 +252,9 @@ class ulm_model;
     foreach (stray_count[g]) nib.stray_count_before[g] = stray_count[g];
     raw = new[length];
     untrusted = new[length];
+    class_n = new[length];
+    class_a = new[length];
+    foreach (selection[g]) selection[g] = template_of(g);
     saturated_count = 0;
     excluded_count = 0;
     excluded_first = '0;
@@ -237,8 +270,13 @@ class ulm_model;
       bit excluded[TB_PORTS];
       longint sum = 0;
       int unsigned used = 0;
+      longint class_sum[TB_TEMPLATES];
       bit saturated_here;
       untrusted[b] = 0;
+      foreach (class_sum[t]) begin
+        class_sum[t] = 0;
+        class_n[b][t] = 0;
+      end
       for (int p = 0; p < TB_PORTS; p++) begin
         excluded[p] = word_excluded(nib, b, p);
         if (excluded[p]) begin
@@ -268,16 +306,15 @@ class ulm_model;
           end else begin
             sum += mu_g;
             used++;
+            class_sum[selection[g]] += mu_g;
+            class_n[b][selection[g]]++;
           end
         end
       end
       // one count per bunch with a saturated group left out
       if (saturated_here) saturated_count++;
-      if (used == 0) raw[b] = 0;
-      else begin
-        longint scaled = (sum * recip_table[used] + 32768) >>> 16;
-        raw[b] = scaled > MU_SAT ? MU_SAT : int'(scaled);
-      end
+      raw[b] = mean_mu(sum, used);
+      foreach (class_sum[t]) class_a[b][t] = class_n[b][t] == 0 ? raw[b] : mean_mu(class_sum[t], class_n[b][t]);
     end
 
     for (int g = 0; g < TB_GROUPS; g++) begin
@@ -323,24 +360,86 @@ class ulm_model;
     end
   endfunction
 
-  // AFTERGLOW AND PEDESTAL
-  function void correct(int unsigned length, int unsigned k_terms);
+  // Rounded mean of `count` gain-corrected values, as raw mu is formed
+  function int unsigned mean_mu(longint sum, int unsigned count);
+    longint scaled;
+    if (count == 0) return 0;
+    scaled = (sum * recip_table[count > 32 ? 32 : count] + 32768) >>> 16;
+    return scaled > MU_SAT ? MU_SAT : int'(scaled);
+  endfunction
+
+  // TEMPLATE CLASSES
+  // Class values of a bunch. Without class values (a model fed raw mu alone) every group is taken
+  // to be on template 0 with none valid, which gives the single-series result.
+  function int unsigned class_count(int unsigned bunch, int unsigned template_index);
+    return bunch < class_n.size() ? class_n[bunch][template_index] : 0;
+  endfunction
+
+  function int unsigned class_value(int unsigned bunch, int unsigned template_index);
+    return bunch < class_a.size() ? class_a[bunch][template_index] : raw[bunch];
+  endfunction
+
+  // A series only some bunch takes is run; series 0 is always run for the bunches without a valid group
+  function bit series_used(int unsigned length, int unsigned template_index);
+    if (template_index == 0) return 1;
+    for (int b = 0; b < int'(length); b++) if (class_count(b, template_index) != 0) return 1;
+    return 0;
+  endfunction
+
+  // y_t[s] = A_t[s mod L] - sum h_t[k] y_t[s-k] over every pass, then the pass-final value
+  function void run_series(int unsigned template_index, int unsigned length, int unsigned k_terms);
     int unsigned passes = 1 + (k_terms + length - 1) / length;
     int signed y[];
+    y = new[passes * length];
+    for (int s = 0; s < int'(passes * length); s++) begin
+      longint acc = 0;
+      int last_k = (int'(k_terms) < s) ? int'(k_terms) : s;
+      for (int k = 1; k <= last_k; k++) acc += longint'(template_h(template_index, k)) * y[s-k];
+      y[s] = sat20(longint'(class_value(s % length, template_index)) - ((acc + 32768) >>> 16));
+    end
+    series_c[template_index] = new[length];
+    for (int b = 0; b < int'(length); b++) begin
+      series_c[template_index][b] = sat16((longint'(y[(passes-1)*length+b]) + 1) >>> 1);
+    end
+  endfunction
+
+  // No valid group takes series 0, one class its own series, several the count-weighted mean
+  function int signed combine(int unsigned bunch);
+    int unsigned total = 0;
+    int unsigned classes = 0;
+    int last = 0;
+    longint weighted = 0;
+    for (int t = 0; t < TB_TEMPLATES; t++) begin
+      int unsigned n = class_count(bunch, t);
+      if (n == 0) continue;
+      total += n;
+      classes++;
+      last = t;
+      weighted += longint'(n) * series_c[t][bunch];
+    end
+    if (classes == 0) return series_c[0][bunch];
+    if (classes == 1) return series_c[last][bunch];
+    return sat16((weighted * longint'(recip_table[total > 32 ? 32 : total]) + 32768) >>> 16);
+  endfunction
+
+  // Template classes holding a valid group at a bunch, for coverage
+  function int unsigned classes_at(int unsigned bunch);
+    int unsigned classes = 0;
+    for (int t = 0; t < TB_TEMPLATES; t++) if (class_count(bunch, t) != 0) classes++;
+    return classes;
+  endfunction
+
+  // AFTERGLOW AND PEDESTAL
+  function void correct(int unsigned length, int unsigned k_terms);
     longint sum = 0;
     int unsigned count = 0;
 
-    y = new[passes * length];
-    for (int t = 0; t < int'(passes * length); t++) begin
-      longint acc = 0;
-      int last_k = (int'(k_terms) < t) ? int'(k_terms) : t;
-      for (int k = 1; k <= last_k; k++) acc += longint'(h(k)) * y[t-k];
-      y[t] = sat20(longint'(raw[t%length]) - ((acc + 32768) >>> 16));
+    for (int t = 0; t < TB_TEMPLATES; t++) begin
+      if (series_used(length, t)) run_series(t, length, k_terms);
+      else series_c[t] = new[0];
     end
     mu_c_prime = new[length];
-    for (int b = 0; b < int'(length); b++) begin
-      mu_c_prime[b] = sat16((longint'(y[(passes-1)*length+b]) + 1) >>> 1);
-    end
+    for (int b = 0; b < int'(length); b++) mu_c_prime[b] = combine(b);
 
     for (int b = 0; b < int'(length); b++) begin
       if (!filled(b)) begin

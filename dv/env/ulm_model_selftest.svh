@@ -61,6 +61,7 @@ class ulm_model_selftest;
       $error("pedestal %0d, expected 136", model.pedestal);
     end
 
+    errors += template_checks();
     errors += scoreboard_checks();
     errors += aux_checks();
     errors += bkg_checks();
@@ -70,6 +71,51 @@ class ulm_model_selftest;
   endfunction
 
   // Two crossings of hand-made port words through the auxiliary values, then one record section
+  // Class values and combination, L = 4 and K = 0, so that each series gives (A_t + 1) >> 1
+  static function int unsigned template_checks();
+    int unsigned errors = 0;
+    ulm_cfg cfg = new();
+    ulm_model model = new(cfg);
+    int unsigned counts[4][TB_TEMPLATES] = '{'{0, 0, 0, 0}, '{0, 3, 0, 0}, '{1, 2, 0, 0}, '{0, 0, 2, 2}};
+    int unsigned values[4][TB_TEMPLATES] = '{'{100, 100, 100, 100}, '{7, 201, 7, 7}, '{1001, 3001, 9, 9},
+                                            '{13, 13, 8191, 4095}};
+    int signed expect_prime[4] = '{50, 101, 1168, 3072};
+    int signed pairs[3][4] = '{'{-3, 0, 1, 1}, '{-2, -3, 1, 1}, '{-2, 3, 1, 2}};
+    int signed expect_pair[3] = '{-1, -2, 1};
+
+    model.raw = new[4];
+    model.raw = '{100, 7, 9, 13};
+    model.class_n = new[4];
+    model.class_a = new[4];
+    foreach (counts[b]) begin
+      model.class_n[b] = counts[b];
+      model.class_a[b] = values[b];
+    end
+    model.correct(4, 0);
+    foreach (expect_prime[b]) begin
+      if (model.mu_c_prime[b] != expect_prime[b]) begin
+        errors++;
+        $error("combined value of bunch %0d: %0d, expected %0d", b, model.mu_c_prime[b], expect_prime[b]);
+      end
+    end
+
+    // Negative sums round half up: -1.5 to -1, -2.5 to -2, 4/3 to 1
+    foreach (pairs[i]) begin
+      model.series_c[0] = '{pairs[i][0]};
+      model.series_c[1] = '{pairs[i][1]};
+      model.series_c[2] = '{0};
+      model.series_c[3] = '{pairs[i][1]};
+      model.class_n = new[1];
+      model.class_a = new[1];
+      model.class_n[0] = '{pairs[i][2], i == 1 ? 0 : pairs[i][3], 0, i == 1 ? 1 : 0};
+      if (model.combine(0) != expect_pair[i]) begin
+        errors++;
+        $error("combination %0d: %0d, expected %0d", i, model.combine(0), expect_pair[i]);
+      end
+    end
+    return errors;
+  endfunction
+
   static function int unsigned aux_checks();
     int unsigned errors = 0;
     ulm_cfg cfg = new();

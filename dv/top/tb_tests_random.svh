@@ -813,7 +813,7 @@
   task automatic idle_refusals();
     bit [31:0] value;
     bit ok;
-    bit [9:0] unmapped[4] = '{10'h007, 10'h025, 10'h150, 10'h3FF};
+    bit [9:0] unmapped[4] = '{10'h007, 10'h027, 10'h150, 10'h3FF};
     longint limit = env.crossing + 64 * env.dut_orbit_len;
     while (!env.idle() && env.crossing < limit) @(posedge clk);
     crossings(4);
