@@ -132,7 +132,13 @@ class ulm_env;
   // The afterglow unit reads the templates of a correction while the block's ag_reload is high, and a
   // template word written then is refused. The test bench copies that level here every cycle.
   bit ag_reload;
+  longint reload_nibble = -1;  // last finished nibble when the latest reload began
+  longint reload_start = -1;  // crossings where the latest reload began and ended
+  longint reload_end = -1;
+  int unsigned reloads;
+  int unsigned recorrections;  // template words that reached a correction not yet started
   int unsigned template_writes_refused;  // also in writes_refused
+  int unsigned bunches_by_classes[TB_TEMPLATES + 1];  // bunches of expected records by classes in use
 
   // Refused writes to check
   int unsigned writes_refused;
@@ -226,6 +232,9 @@ class ulm_env;
     model.clear_coefficients();
     model.reset_selection();
     ag_reload = 0;
+    reload_nibble = -1;
+    reload_start = -1;
+    reload_end = -1;
     template_writes_refused = 0;
     for (int p = 0; p < TB_PORTS; p++) refill_done[p] = 0;
     cfg.port_delay_live_reset();
@@ -789,7 +798,10 @@ class ulm_env;
     if (rec != null) begin
       scoreboard.add(rec);
       records_expected++;
-      for (int b = 0; b < int'(current.orbit_len); b++) coverage.sample_classes(model.classes_at(b));
+      for (int b = 0; b < int'(current.orbit_len); b++) begin
+        coverage.sample_classes(model.classes_at(b));
+        bunches_by_classes[model.classes_at(b)]++;
+      end
     end
     last_finished = current;
     current = null;
@@ -846,6 +858,30 @@ class ulm_env;
     model.undo_stray_update(nib);
     rec = model.finish_nibble(nib);
     scoreboard.add(rec);
+  endfunction
+
+  // TEMPLATE RELOADS
+  function void note_ag_reload(bit level);
+    if (level && !ag_reload) begin
+      reloads++;
+      reload_start = crossing;
+      if (last_finished != null) reload_nibble = last_finished.number;
+    end else if (!level && ag_reload) reload_end = crossing;
+    ag_reload = level;
+  endfunction
+
+  // A template word written after a readout started and before its correction took the templates acts
+  // on that nibble. Its record is predicted again from the class values it already has.
+  function void template_written();
+    ulm_nibble nib = last_finished;
+    if (nib == null || nib.dropped || reload_nibble == longint'(nib.number)) return;
+    if (!scoreboard.expected.exists(nib.number)) return;
+    model.take_templates();
+    model.correct(nib.orbit_len, cfg.afterglow_k);
+    scoreboard.add(model.build_record(nib));
+    recorrections++;
+    $display("model: nibble %0d corrected again with the template word written in crossing %0d", nib.number,
+             crossing);
   endfunction
 
   // FRAME EFFECTS
@@ -995,7 +1031,10 @@ class ulm_env;
           end
         end
       end
-      default: if (addr >= REG_COEF_H) model.write_coefficient(addr, data);
+      default: begin
+        if (addr >= REG_COEF_H) model.write_coefficient(addr, data);
+        if (template_word(addr)) template_written();
+      end
     endcase
   endfunction
 

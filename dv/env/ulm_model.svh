@@ -20,6 +20,13 @@ class ulm_model;
   bit store_fill[TB_NUM_SLOTS];
   bit [1:0] held_sel[TB_GROUPS];  // TEMPLATE_SELECT as the block holds it, with store_used
 
+  // SNAPSHOTS
+  // The selection is taken when a nibble's readout starts and the templates when its correction
+  // starts, so a nibble predicted again keeps the ones it took.
+  int selection_nibble = -1;
+  int taps_nibble = -1;
+  bit [15:0] taps[TB_TEMPLATES][TB_MAX_K + 1];
+
   // FRONT-END STATE
   bit port_error[TB_PORTS];
   bit port_eligible[TB_PORTS];
@@ -65,6 +72,18 @@ class ulm_model;
   // Hardware reset
   function void reset_selection();
     foreach (held_sel[g]) held_sel[g] = 0;
+    selection_nibble = -1;
+    taps_nibble = -1;
+  endfunction
+
+  function void take_templates();
+    for (int t = 0; t < TB_TEMPLATES; t++) begin
+      for (int k = 0; k <= TB_MAX_K; k++) taps[t][k] = template_h(t, k);
+    end
+  endfunction
+
+  function bit [15:0] tap(int unsigned template_index, int unsigned k);
+    return taps_nibble >= 0 ? taps[template_index][k] : template_h(template_index, k);
   endfunction
 
   // Hardware reset and self-test
@@ -254,7 +273,10 @@ class ulm_model;
     untrusted = new[length];
     class_n = new[length];
     class_a = new[length];
-    foreach (selection[g]) selection[g] = template_of(g);
+    if (selection_nibble != int'(nib.number)) begin
+      foreach (selection[g]) selection[g] = template_of(g);
+      selection_nibble = nib.number;
+    end
     saturated_count = 0;
     excluded_count = 0;
     excluded_first = '0;
@@ -394,7 +416,7 @@ class ulm_model;
     for (int s = 0; s < int'(passes * length); s++) begin
       longint acc = 0;
       int last_k = (int'(k_terms) < s) ? int'(k_terms) : s;
-      for (int k = 1; k <= last_k; k++) acc += longint'(template_h(template_index, k)) * y[s-k];
+      for (int k = 1; k <= last_k; k++) acc += longint'(tap(template_index, k)) * y[s-k];
       y[s] = sat20(longint'(class_value(s % length, template_index)) - ((acc + 32768) >>> 16));
     end
     series_c[template_index] = new[length];
@@ -617,6 +639,10 @@ class ulm_model;
     process_readout(nib);
     nib.own = own_map(nib, 1);
     if (nib.dropped) return null;
+    if (taps_nibble != int'(nib.number)) begin
+      take_templates();
+      taps_nibble = nib.number;
+    end
     correct(nib.orbit_len, cfg.afterglow_k);
     return build_record(nib);
   endfunction
