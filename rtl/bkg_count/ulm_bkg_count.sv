@@ -198,35 +198,41 @@ module ulm_bkg_count (
 
   // ADD
   // A first crossing writes its counts alone and does not read its bank. A failing count or
-  // stored sum, or an overflow, writes poison with good parity.
-  logic                             add_slot;
-  logic                             add_bank;
-  logic [NUM_GROUPS-1:0][BKG_W-1:0] added;
-  logic [NUM_GROUPS-1:0]            added_parity;
-  logic [NUM_GROUPS-1:0]            add_fail;
-  logic [   GROUP_W-1:0]            add_fail_group;
+  // stored sum, or an overflow, writes poison with good parity. Both banks are added side by side
+  // and the voted bank selects only the write, because a bank select in front of the adders did
+  // not meet the clock at 256 slots.
+  logic                                      add_slot;
+  logic                                      add_bank;
+  logic [1:0][NUM_GROUPS-1:0][BKG_W-1:0]     bank_added;
+  logic [1:0][NUM_GROUPS-1:0]                bank_added_parity;
+  logic [1:0][NUM_GROUPS-1:0]                bank_fail;
+  logic [NUM_GROUPS-1:0]                     add_fail;
+  logic [   GROUP_W-1:0]                     add_fail_group;
 
   assign add_slot = act.valid && cfg.cfg.sec_bkg && (ctx.phase == PHASE_W'(ADD_PHASE));
   assign add_bank = act.tag[0];
 
   always_comb begin
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      logic [BKG_W-1:0] stored;
-      logic [  BKG_W:0] total;
+    for (int b = 0; b < 2; b++) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        logic [BKG_W:0] total;
 
-      stored = act.first ? '0 : sum[add_bank][g];
-      total = {1'b0, stored} + (BKG_W + 1)'(act_values.oot[g]);
-      add_fail[g] = (^{act_values.oot[g], act_values.check[g]}) ||
-          (!act.first && (^{sum[add_bank][g], sum_parity[add_bank][g]}));
-      if (add_fail[g] || total[BKG_W]) begin
-        added[g]        = BKG_POISON;
-        added_parity[g] = POISON_PARITY;
-      end else begin
-        added[g]        = total[BKG_W-1:0];
-        added_parity[g] = ^total[BKG_W-1:0];
+        total = act.first ? (BKG_W + 1)'(act_values.oot[g]) :
+            {1'b0, sum[b][g]} + (BKG_W + 1)'(act_values.oot[g]);
+        bank_fail[b][g] = (^{act_values.oot[g], act_values.check[g]}) ||
+            (!act.first && (^{sum[b][g], sum_parity[b][g]}));
+        if (bank_fail[b][g] || total[BKG_W]) begin
+          bank_added[b][g]        = BKG_POISON;
+          bank_added_parity[b][g] = POISON_PARITY;
+        end else begin
+          bank_added[b][g]        = total[BKG_W-1:0];
+          bank_added_parity[b][g] = ^total[BKG_W-1:0];
+        end
       end
     end
   end
+
+  assign add_fail = bank_fail[add_bank];
 
   always_comb begin
     add_fail_group = '0;
@@ -284,8 +290,8 @@ module ulm_bkg_count (
     for (int b = 0; b < 2; b++) begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (add_slot && (add_bank == 1'(b))) begin
-          sum[b][g]        <= added[g];
-          sum_parity[b][g] <= added_parity[g];
+          sum[b][g]        <= bank_added[b][g];
+          sum_parity[b][g] <= bank_added_parity[b][g];
         end else if (handover_slot && (handover.bank == 1'(b)) &&
                      (handover.group == GROUP_W'(g))) begin
           sum[b][g]        <= '0;
