@@ -115,8 +115,10 @@ module tb_ctrl;
   localparam int StepFrameBits = 32;
   localparam int IdleGuard = 8;
   localparam int BcrMissingPlan = 1000;
-  localparam int CoefWords = 64 + 16 + FillWords;
-  localparam int ClearBound = NumSlots / 32 + 96;
+  localparam int RegTemplateSelect0 = 'h025;
+  localparam int RegCoefHt0 = 'h280;  // templates 1 to 3, 64 words each
+  localparam int CoefWords = 4 * 64 + 16 + FillWords;
+  localparam int ClearBound = NumSlots / 32 + 288;
 
   // CLOCK, RESET AND PINS
   logic clk = 1'b0;
@@ -522,7 +524,14 @@ module tb_ctrl;
     if (address >= RegCoefH0 && address < RegCoefH0 + 64) return 1'b1;
     if (address >= RegCoefGain0 && address < RegCoefGain0 + 16) return 1'b1;
     if (address >= RegCoefFill0 && address < RegCoefFill0 + FillWords) return 1'b1;
-    return 1'b0;
+    return is_open(address);
+  endfunction
+
+  // The template selection and templates 1 to 3 are written outside idle as well. Their refusal
+  // during the afterglow reload is not modelled here, because no test writes them in a correction.
+  function automatic bit is_open(int address);
+    if (address >= RegTemplateSelect0 && address < RegTemplateSelect0 + 2) return 1'b1;
+    return address >= RegCoefHt0 && address < RegCoefHt0 + 3 * 64;
   endfunction
 
   function automatic bit is_mapped(int address);
@@ -667,7 +676,7 @@ module tb_ctrl;
       end
       if (address == RegScanControl) legal = data[0] || shadow[RegNibbleSize] >= NibbleSizeMin;
       if (address == RegAfterglowK) legal = (data[7:0] <= 128);
-      if (model_idle() && legal) shadow[address] = data & field_mask(address);
+      if ((model_idle() || is_open(address)) && legal) shadow[address] = data & field_mask(address);
       else exp_rfc[RfcWriteRefused]++;
       if (!scan_on()) begin
         step_uncertain = 1'b0;
@@ -1384,8 +1393,8 @@ module tb_ctrl;
   task automatic test_reg_map_reset_rw();
     /*verilator no_inline_task*/
     int unsigned status;
-    int unmapped[$] = '{'h007, 'h00A, 'h00F, 'h025, 'h028, 'h02F, 'h050, 'h07F, 'h0C0, 'h0FF,
-                        'h150, 'h1FF, 'h200 + FillWords, 'h2FF, 'h3FF};
+    int unmapped[$] = '{'h007, 'h00A, 'h00F, 'h027, 'h028, 'h02F, 'h050, 'h07F, 'h0C0, 'h0FF,
+                        'h150, 'h1FF, 'h200 + FillWords, 'h340, 'h3FF};
     int readonly[$] = '{RegId, RegStatus, RegSelftestResult, RegScanStatus, RegRfCount0, RegEmCount0,
                         'h3FE};
 
@@ -1400,9 +1409,11 @@ module tb_ctrl;
     for (int a = RegOrbitLen; a <= RegConfigLast; a++) read_shadow(a);
     for (int a = RegChanMask0; a < RegChanMask0 + 4; a++) read_shadow(a);
     for (int a = RegGroupMask0; a < RegGroupMask0 + 16; a++) read_shadow(a);
+    for (int a = RegTemplateSelect0; a < RegTemplateSelect0 + 2; a++) read_shadow(a);
     for (int i = 0; i < 64; i++) read_shadow(RegCoefH0 + i);
     for (int i = 0; i < 16; i++) read_shadow(RegCoefGain0 + i);
     for (int i = 0; i < FillWords; i++) read_shadow(RegCoefFill0 + i);
+    for (int i = 0; i < 3 * 64; i++) read_shadow(RegCoefHt0 + i);
     for (int i = 0; i < 16; i++) check_rf_counter(i, 0);
     for (int i = 0; i < 64; i++) check_em_counter(i, 0);
 
@@ -1424,14 +1435,22 @@ module tb_ctrl;
       reg_write(a, 32'h8000_0001 << (a % 8) | a);
       read_shadow(a);
     end
+    for (int a = RegTemplateSelect0; a < RegTemplateSelect0 + 2; a++) begin
+      reg_write(a, 32'hE4E4_1B1B ^ a);
+      read_shadow(a);
+      reg_write(a, 0);
+      read_shadow(a);
+    end
 
     // coefficient store
     for (int i = 0; i < 64; i++) reg_write(RegCoefH0 + i, 32'hA000_0000 + i * 32'h0101_0303);
     for (int i = 0; i < 16; i++) reg_write(RegCoefGain0 + i, 32'h4000_4000 ^ (i * 32'h0011_0077));
     for (int i = 0; i < FillWords; i++) reg_write(RegCoefFill0 + i, ~(32'h1 << i));
+    for (int i = 0; i < 3 * 64; i++) reg_write(RegCoefHt0 + i, 32'h0F00_0000 + i * 32'h0001_0205);
     for (int i = 0; i < 64; i++) read_shadow(RegCoefH0 + i);
     for (int i = 0; i < 16; i++) read_shadow(RegCoefGain0 + i);
     for (int i = 0; i < FillWords; i++) read_shadow(RegCoefFill0 + i);
+    for (int i = 0; i < 3 * 64; i++) read_shadow(RegCoefHt0 + i);
     check_rf_counter(RfcBadAddr, 0);
 
     check_rf_counter(RfcWriteRefused, exp_rfc[RfcWriteRefused]);

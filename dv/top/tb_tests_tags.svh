@@ -12,6 +12,10 @@
   end
 
   // With K = 128 a correction takes eight orbits of 80, so a record starts well after its nibble's end
+  // At L = 80 and K = 128 the correction of the nibble before, with its reload of four templates,
+  // has ended by this orbit of the next nibble, so that record is READY.
+  localparam int unsigned TAG_READY_ORBIT = 12;
+
   task automatic tag_settings();
     /*verilator no_inline_task*/
     if (!cfg.randomize() with {
@@ -188,7 +192,7 @@
     env.sink.hold = 1;
     start_run();
     wait_nibbles(2);
-    wait_position(10, 0);
+    wait_position(TAG_READY_ORBIT, 0);
     env.sink.hold = 0;
     limit = env.crossing + 4 * env.dut_orbit_len;
     while ((env.start_gap <= 0 || env.scoreboard.matched < 2) && env.crossing < limit) @(posedge clk);
@@ -225,7 +229,7 @@
 
     // Record 2 held on the stream, record 3 READY
     wait_nibbles(2);
-    wait_position(10, 0);
+    wait_position(TAG_READY_ORBIT, 0);
     acted = env.soft_resets_acted;
     send_fast(OPC_SOFT_RESET, "soft reset");
     @(negedge clk);
@@ -269,7 +273,7 @@
     end
     waits = env.tag_waits;
     send_fast(OPC_NIBBLE_START, "nibble start on a held tag");
-    wait_position(10, 0);
+    wait_position(TAG_READY_ORBIT, 0);
     @(negedge clk);
     orbit_start = env.crossing + 2 * env.dut_orbit_len;
     orbit_start_cycle = env.cycle - env.phase + longint'(TB_CYCLES_PER_XING) * 2 * env.dut_orbit_len;
