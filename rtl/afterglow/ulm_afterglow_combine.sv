@@ -18,14 +18,18 @@ module ulm_afterglow_combine
     output logic                                         n_error
 );
 
+  // A good class word counts at most 32 groups, so the weighted sum lies within 2^20 and, with two
+  // classes or more, the reciprocal is at most 2^15. Only an uncorrectable word, whose bunch goes out
+  // untrusted, can exceed these widths.
   localparam int PROD_W = MUC_W + CLS_N_W + 1;
   localparam int TOTAL_W = CLS_N_W + 2;
-  localparam int SUM_W = PROD_W + 2;
+  localparam int SUM_W = MUC_W + CLS_N_W;
   localparam int RECIP_W = 17;
-  localparam int CHUNK_W = 5;
-  localparam int NUM_CHUNKS = 4;
+  localparam int SCALE_W = 16;
+  localparam int CHUNK_W = 4;
+  localparam int NUM_CHUNKS = SCALE_W / CHUNK_W;
   localparam int PART_W = SUM_W + CHUNK_W + 1;
-  localparam int SCALED_W = SUM_W + RECIP_W + 1;
+  localparam int SCALED_W = SUM_W + SCALE_W + 1;
   localparam logic signed [Y_W:0] MUC_MAX = (Y_W + 1)'((1 <<< (MUC_W - 1)) - 1);
   localparam logic signed [Y_W:0] MUC_MIN = -(Y_W + 1)'(1 <<< (MUC_W - 1));
   localparam logic signed [SCALED_W-1:0] SCALED_MAX = SCALED_W'((1 <<< (MUC_W - 1)) - 1);
@@ -163,8 +167,8 @@ module ulm_afterglow_combine
   end
 
   // SCALE
-  // The product with the reciprocal is split by 5-bit slices of the reciprocal, because a 6-bit
-  // slice missed the clock, and the slices are added up in the next stage.
+  // The product with the reciprocal is split by 4-bit slices of the reciprocal, because 5-bit slices
+  // missed the clock at 256 slots, and the slices are added up in the next stage.
   logic signed [PART_W-1:0] part_q[NUM_CHUNKS];
   carry_t scale_carry_q;
 
