@@ -1,6 +1,7 @@
   // AFTERGLOW UNIT UPSET TESTS
   // One bit of an afterglow register is flipped while it holds a value of a correction job. The
-  // struck nibble's record must be exact or flagged with ag_parity, and the next record exact.
+  // struck nibble's record must be exact or flagged, with ag_parity outside a series and with the
+  // marks of the bunches that took the series inside one, and the next record exact.
 
   // REGISTERS STRUCK
 `define TB_AG tb_top.dut.u_afterglow
@@ -29,7 +30,8 @@
 
   typedef enum int {
     AG_EXPECT_EXACT,
-    AG_EXPECT_PARITY
+    AG_EXPECT_PARITY,
+    AG_EXPECT_MARKED  // flagged by the untrusted bits of the bunches that took the struck series
   } ag_expect_e;
 
   localparam int AG_STRIKE_WAIT = 40_000;  // cycles to find the register holding a value
@@ -112,8 +114,10 @@
         live = `TB_AG.state_q == 4'b0101 && `TB_AG.last_pass_q === 1'b1 &&
                `TB_AG.g_series[0].u_datapath.operand_q.valid === 1'b1 &&
                `TB_AG_LANE(AG_STRIKE_LANE).coef_q != 0 && `TB_AG_LANE(AG_STRIKE_LANE).coef_q % 3 == 0;
+        // The last step's value of series 0 in the cycle that the newest-entry check reads it
         AG_STRIKE_NEWEST_HISTORY:
-        live = `TB_AG.result_write === 1'b1 && 32'(`TB_AG.result_bunch_q) == 32'(`TB_AG.len_q) - 1;
+        live = `TB_AG.g_series[0].u_datapath.y_valid === 1'b1 && `TB_AG.result_last_q === 1'b1 &&
+               32'(`TB_AG.result_bunch_q) == 32'(`TB_AG.len_q) - 1;
         // The parity event raised by an earlier strike of the job, on its way to the error manager
         default: live = tb_top.dut.err_ag.valid === 1'b1 && tb_top.dut.err_ag.ev.code == EV_PARITY;
       endcase
@@ -261,6 +265,11 @@
         $error("%s: the struck record shows '%s', expected ag_parity", target.name(), strike_why);
       end
     end
+    if (expected == AG_EXPECT_MARKED && strike_outcome != upset.FLAGGED) begin
+      test_errors++;
+      $error("%s: the struck record is %s, expected flagged (%s)", target.name(),
+             ulm_upset_check::outcome_name(strike_outcome), strike_why);
+    end
     if (target == AG_STRIKE_EVENT_OUTPUT) check_event(EV_PARITY, 1, "parity event of the job");
   endtask
 
@@ -280,7 +289,7 @@
       "ag_upset_timeout_flag": ag_exposure(AG_STRIKE_TIMEOUT_FLAG, 0, 16, AG_EXPECT_EXACT);
       "ag_upset_coefficient_operand": ag_exposure(AG_STRIKE_COEF_OPERAND, 15, 16, AG_EXPECT_PARITY);
       "ag_upset_tap_operand": ag_exposure(AG_STRIKE_TAP_OPERAND, 17, 16, AG_EXPECT_PARITY);
-      "ag_upset_newest_history": ag_exposure(AG_STRIKE_NEWEST_HISTORY, 14, 16, AG_EXPECT_PARITY);
+      "ag_upset_newest_history": ag_exposure(AG_STRIKE_NEWEST_HISTORY, 14, 16, AG_EXPECT_MARKED);
       "ag_upset_parity_pending": ag_exposure(AG_STRIKE_PARITY_PENDING, 16, 16, AG_EXPECT_EXACT);
       "ag_upset_lane_residue": ag_exposure(AG_STRIKE_LANE_RESIDUE, 0, 16, AG_EXPECT_PARITY);
       "ag_upset_event_output": ag_exposure(AG_STRIKE_EVENT_OUTPUT, 0, 16, AG_EXPECT_PARITY);

@@ -430,10 +430,10 @@
 
   // WORKING-STATE PARITY
   // The struck nibble keeps its record, flagged as the spec requires, and nothing is dropped
-  task automatic parity_run_end(string what);
+  task automatic parity_run_end(string what, int unsigned parity_events = 1);
     /*verilator no_inline_task*/
     fault_run_end(3);
-    check_event(EV_PARITY, 1, what);
+    check_event(EV_PARITY, parity_events, what);
     check_event(EV_TIMEOUT, 0, "no timeout");
     check_event(EV_ILLEGAL, 0, "no illegal state");
   endtask
@@ -487,10 +487,10 @@
       $error("the correction ended before the history was struck");
     end
     flip_register(FLIP_AG_HISTORY, 37, 5);
-    struck.parity_flag = 1;
-    struck.ag_parity = 1;
-    env.repredict(struck);
-    parity_run_end("afterglow history parity");
+    struck.series_bad[0] = 1;
+    void'(tpl_repredict(struck));
+    // the series event, and the pedestal event when an empty bunch took the series
+    parity_run_end("afterglow history parity", struck.ag_parity ? 2 : 1);
   endtask
 
   // Copy 0 is the pedestal sum that the dividers read, copy 1 the sum kept for the compare
