@@ -20,6 +20,8 @@ module ulm_afterglow_core_equiv
   ulm_err_if err ();
   ulm_stat_if stat ();
   ulm_rcv_if rcv ();
+  ulm_cls_if cls ();
+  ulm_bist_if #(.NUM_RAMS(1)) bist ();
 
   ulm_afterglow dut (
       .clk  (clk),
@@ -29,39 +31,43 @@ module ulm_afterglow_core_equiv
       .job  (job),
       .coef (coef),
       .slot (slot),
+      .cls  (cls),
+      .bist (bist),
       .err  (err),
       .stat (stat),
       .rcv  (rcv)
   );
 
   // DATAPATH INPUTS
-  logic datapath_flush;
-  logic datapath_clear;
-  logic datapath_load;
-  logic datapath_load_odd;
-  logic [RING_W-1:0] datapath_load_pos;
-  logic [H_W-1:0] datapath_load_low;
-  logic [H_W-1:0] datapath_load_high;
-  logic [RING_W-1:0] datapath_ring_last;
-  logic datapath_issue;
-  logic datapath_issue_first;
-  logic datapath_issue_last;
-  logic [RING_W-1:0] datapath_group;
-  logic [MU_W-1:0] datapath_x;
+  logic [NUM_TEMPLATES-1:0] datapath_flush;
+  logic [NUM_TEMPLATES-1:0] datapath_clear;
+  logic [NUM_TEMPLATES-1:0] datapath_load;
+  logic [NUM_TEMPLATES-1:0] datapath_load_odd;
+  logic [NUM_TEMPLATES-1:0][RING_W-1:0] datapath_load_pos;
+  logic [NUM_TEMPLATES-1:0][H_W-1:0] datapath_load_low;
+  logic [NUM_TEMPLATES-1:0][H_W-1:0] datapath_load_high;
+  logic [NUM_TEMPLATES-1:0][RING_W-1:0] datapath_ring_last;
+  logic [NUM_TEMPLATES-1:0] datapath_issue;
+  logic [NUM_TEMPLATES-1:0] datapath_issue_first;
+  logic [NUM_TEMPLATES-1:0] datapath_issue_last;
+  logic [NUM_TEMPLATES-1:0][RING_W-1:0] datapath_group;
+  logic [NUM_TEMPLATES-1:0][MU_W-1:0] datapath_x;
 
-  assign datapath_flush = dut.u_datapath.flush;
-  assign datapath_clear = dut.u_datapath.clear;
-  assign datapath_load = dut.u_datapath.load;
-  assign datapath_load_odd = dut.u_datapath.load_odd;
-  assign datapath_load_pos = dut.u_datapath.load_pos;
-  assign datapath_load_low = dut.u_datapath.load_low;
-  assign datapath_load_high = dut.u_datapath.load_high;
-  assign datapath_ring_last = dut.u_datapath.ring_last;
-  assign datapath_issue = dut.u_datapath.issue;
-  assign datapath_issue_first = dut.u_datapath.issue_first;
-  assign datapath_issue_last = dut.u_datapath.issue_last;
-  assign datapath_group = dut.u_datapath.group;
-  assign datapath_x = dut.u_datapath.x;
+  for (genvar t = 0; t < NUM_TEMPLATES; t++) begin : g_series
+    assign datapath_flush[t] = dut.g_series[t].u_datapath.flush;
+    assign datapath_clear[t] = dut.g_series[t].u_datapath.clear;
+    assign datapath_load[t] = dut.g_series[t].u_datapath.load;
+    assign datapath_load_odd[t] = dut.g_series[t].u_datapath.load_odd;
+    assign datapath_load_pos[t] = dut.g_series[t].u_datapath.load_pos;
+    assign datapath_load_low[t] = dut.g_series[t].u_datapath.load_low;
+    assign datapath_load_high[t] = dut.g_series[t].u_datapath.load_high;
+    assign datapath_ring_last[t] = dut.g_series[t].u_datapath.ring_last;
+    assign datapath_issue[t] = dut.g_series[t].u_datapath.issue;
+    assign datapath_issue_first[t] = dut.g_series[t].u_datapath.issue_first;
+    assign datapath_issue_last[t] = dut.g_series[t].u_datapath.issue_last;
+    assign datapath_group[t] = dut.g_series[t].u_datapath.group;
+    assign datapath_x[t] = dut.g_series[t].u_datapath.x;
+  end
 
   // FETCH INPUTS
   logic fetch_flush;
@@ -87,6 +93,43 @@ module ulm_afterglow_core_equiv
   assign fetch_fill_words = dut.u_fetch.fill_words;
   assign fetch_result_write = dut.u_fetch.result_write;
   assign fetch_result_bunch = dut.u_fetch.result_bunch;
+
+  // CLASS RAM INPUTS
+  logic class_read;
+  logic [BUNCH_W-1:0] class_read_bunch;
+
+  assign class_read = dut.u_class.read;
+  assign class_read_bunch = dut.u_class.read_bunch;
+
+  // COMBINATION INPUTS
+  logic combine_reset;
+  logic combine_in_valid;
+  logic [NUM_TEMPLATES-1:0][Y_W-1:0] combine_y;
+  logic [NUM_TEMPLATES-1:0][CLS_N_W-1:0] combine_n;
+  logic combine_dbe;
+  logic combine_n_parity;
+  logic combine_check_reset;
+  logic combine_check_in_valid;
+  logic [NUM_TEMPLATES-1:0][Y_W-1:0] combine_check_y;
+  logic [NUM_TEMPLATES-1:0][CLS_N_W-1:0] combine_check_n;
+  logic combine_check_dbe;
+  logic combine_check_n_parity;
+
+  assign combine_reset = dut.u_combine.reset;
+  assign combine_in_valid = dut.u_combine.in_valid;
+  assign combine_n = dut.u_combine.n;
+  assign combine_dbe = dut.u_combine.dbe;
+  assign combine_n_parity = dut.u_combine.n_parity;
+  assign combine_check_reset = dut.u_combine_check.reset;
+  assign combine_check_in_valid = dut.u_combine_check.in_valid;
+  assign combine_check_n = dut.u_combine_check.n;
+  assign combine_check_dbe = dut.u_combine_check.dbe;
+  assign combine_check_n_parity = dut.u_combine_check.n_parity;
+
+  for (genvar t = 0; t < NUM_TEMPLATES; t++) begin : g_combine_y
+    assign combine_y[t] = dut.u_combine.y[t];
+    assign combine_check_y[t] = dut.u_combine_check.y[t];
+  end
 
   // PEDESTAL COPY INPUTS
   logic copy_reset;
@@ -136,6 +179,7 @@ module ulm_afterglow_core_equiv
   logic [COEF_ADDR_W-1:0] guard_coef_addr;
   logic guard_parity_fail;
   logic [3:0] guard_parity_field;
+  logic [NUM_TEMPLATES-1:0] guard_series_fail;
 
   assign guard_flush = dut.u_guard.flush;
   assign guard_start = dut.u_guard.start;
@@ -151,5 +195,6 @@ module ulm_afterglow_core_equiv
   assign guard_coef_addr = dut.u_guard.coef_addr;
   assign guard_parity_fail = dut.u_guard.parity_fail;
   assign guard_parity_field = dut.u_guard.parity_field;
+  assign guard_series_fail = dut.u_guard.series_fail;
 
 endmodule

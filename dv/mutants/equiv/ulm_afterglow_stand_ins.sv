@@ -51,6 +51,7 @@ module ulm_afterglow_fetch
            ulm_coef_if.client                   coef,
     output logic                                h_loaded,
     output logic                                load,
+    output logic              [      TPL_W-1:0] load_tpl,
     output logic                                load_odd,
     output logic              [     RING_W-1:0] load_pos,
     output logic              [        H_W-1:0] load_high,
@@ -120,8 +121,46 @@ module ulm_afterglow_guard
     input  logic       [COEF_ADDR_W-1:0] coef_addr,
     input  logic                         parity_fail,
     input  logic       [            3:0] parity_field,
+    input  logic       [NUM_TEMPLATES-1:0] series_fail,
     output logic                         events_quiet,
     output logic                         err_valid,
     output ulm_event_t                   err_ev
+);
+endmodule
+
+module ulm_afterglow_class
+  import ulm_pkg::*;
+(
+    input  logic                   clk,
+    input  logic                   rst_n,
+           ulm_cls_if.ag           cls,
+           ulm_bist_if.ram         bist,
+    input  logic                   read,
+    input  logic [    BUNCH_W-1:0] read_bunch,
+    output logic                   collision,
+    output logic                   rvalid,
+    output ulm_cls_t               rdata,
+    output logic                   rsbe,
+    output logic                   rdbe,
+    output logic [     NTAG_W-1:0] writer_tag
+);
+endmodule
+
+module ulm_afterglow_combine
+  import ulm_pkg::*;
+(
+    input  logic                                         clk,
+    input  logic                                         reset,
+    input  logic                                         in_valid,
+    input  logic signed [                       Y_W-1:0] y        [NUM_TEMPLATES],
+    input  logic        [NUM_TEMPLATES-1:0][CLS_N_W-1:0] n,
+    input  logic                                         dbe,
+    input  logic                                         n_parity,
+    output logic        [                           5:0] stages,
+    output logic                                         out_valid,
+    output logic        [                     MUC_W-1:0] muc,
+    output logic        [             NUM_TEMPLATES-1:0] took,
+    output logic                                         out_dbe,
+    output logic                                         n_error
 );
 endmodule
