@@ -1,5 +1,7 @@
-// Register file with its interfaces opened up for an equivalence proof.
-module ulm_regfile_equiv (
+// Register file with its interfaces opened up, and the inputs of both stand-ins compared as well.
+module ulm_regfile_equiv
+  import ulm_pkg::*;
+(
     input logic clk,
     input logic rst_n
 );
@@ -21,5 +23,29 @@ module ulm_regfile_equiv (
       .stat   (stat),
       .bist   (bist)
   );
+
+  // CONFIGURATION INPUTS
+  logic config_we;
+  logic [REG_ADDR_W-1:0] config_addr;
+  logic [REG_DATA_W-1:0] config_wdata;
+  logic config_run_we;
+  logic config_run_wdata;
+
+  assign config_we = dut.u_config.we;
+  assign config_addr = dut.u_config.addr;
+  assign config_wdata = dut.u_config.wdata;
+  assign config_run_we = dut.u_config.run_we;
+  assign config_run_wdata = dut.u_config.run_wdata;
+
+  // COEFFICIENT STORE INPUTS
+  logic coef_reg_we;
+  logic coef_reg_re;
+  logic [COEF_ADDR_W-1:0] coef_reg_addr;
+  logic [REG_DATA_W-1:0] coef_reg_wdata;
+
+  assign coef_reg_we = dut.u_coef.reg_we;
+  assign coef_reg_re = dut.u_coef.reg_re;
+  assign coef_reg_addr = dut.u_coef.reg_addr;
+  assign coef_reg_wdata = dut.u_coef.reg_wdata;
 
 endmodule
