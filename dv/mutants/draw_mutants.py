@@ -56,6 +56,22 @@ def eligible(path):
     return rows
 
 
+def changed_lines(since, folders):
+    """Lines of today's files that were added or changed since a commit, as (path, number)."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", *folders], capture_output=True,
+                          text=True, check=True).stdout
+    lines = set()
+    path = None
+    for text in diff.split("\n"):
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+        hunk = re.match(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if hunk and path:
+            start, count = int(hunk.group(1)), int(hunk.group(2) or "1")
+            lines.update((path, number) for number in range(start, start + count))
+    return lines
+
+
 def shuf_pick(lines, count, seed):
     data = "".join(f"{index}\n" for index in range(len(lines)))
     source = f"/tmp/ulm_mutant_seed_{seed}"
@@ -73,6 +89,9 @@ def main():
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--catch", required=True, help="unit=test pairs naming each unit's catching test")
+    parser.add_argument("--since", help="draw only lines added or changed since this commit")
+    parser.add_argument("--files", help="comma-separated files of the units to draw from, each "
+                        "optionally with a line range (rtl/mu/ulm_mu.sv:200-300)")
     args = parser.parse_args()
 
     existing = set()
@@ -102,13 +121,32 @@ def main():
     control = [unit for unit in units if unit in CONTROL_UNITS]
     datapath = [unit for unit in units if unit not in CONTROL_UNITS]
 
+    files = None
+    if args.files:
+        files = {}
+        for item in args.files.split(","):
+            path, _, span = item.partition(":")
+            first, _, last = span.partition("-")
+            files.setdefault(path, []).append((int(first or 1), int(last or sys.maxsize)))
+    changed = None
+    if args.since:
+        changed = changed_lines(args.since, [os.path.join("rtl", unit) for unit in units])
+
     def pool(unit_list):
         rows = []
         for unit in unit_list:
             folder = os.path.join("rtl", unit)
             for name in sorted(os.listdir(folder)):
+                path = os.path.join(folder, name)
+                if files is not None and path not in files:
+                    continue
                 if name.endswith(".sv") and "checker" not in name:
-                    rows.extend(eligible(os.path.join(folder, name)))
+                    rows.extend(eligible(path))
+        if files is not None:
+            rows = [row for row in rows
+                    if any(first <= row[1] <= last for first, last in files[row[0]])]
+        if changed is not None:
+            rows = [row for row in rows if (row[0], row[1]) in changed]
         return [row for row in rows if (row[0], str(row[1])) not in existing]
 
     halves = [(control, args.count // 2), (datapath, args.count - args.count // 2)]
