@@ -100,8 +100,13 @@ module ulm_afterglow_combine
   assign out_valid = valid_q[5];
 
   // ROUND
+  // The class counts are also summed and tested here, so that the counts' registers drive only the
+  // products of the next stage, which missed the clock with the extra load.
   logic [MUC_W-1:0] c_q[NUM_TEMPLATES];
   logic [NUM_TEMPLATES-1:0][CLS_N_W-1:0] n_q;
+  logic [NUM_TEMPLATES-1:0] used_q;
+  logic [2:0] used_count_q;
+  logic [TOTAL_W-1:0] count_q;
   logic dbe_q;
   logic n_parity_q;
 
@@ -112,7 +117,10 @@ module ulm_afterglow_combine
         half = ((Y_W + 1)'(y[t]) + (Y_W + 1)'(1)) >>> 1;
         c_q[t] <= (half > MUC_MAX) ? MUC_W'(MUC_MAX) :
                   (half < MUC_MIN) ? MUC_W'(MUC_MIN) : MUC_W'(half);
+        used_q[t] <= n[t] != '0;
       end
+      used_count_q <= 3'(n[0] != '0) + 3'(n[1] != '0) + 3'(n[2] != '0) + 3'(n[3] != '0);
+      count_q <= TOTAL_W'(n[0]) + TOTAL_W'(n[1]) + TOTAL_W'(n[2]) + TOTAL_W'(n[3]);
       n_q <= n;
       dbe_q <= dbe;
       n_parity_q <= n_parity;
@@ -120,33 +128,30 @@ module ulm_afterglow_combine
   end
 
   // WEIGHT
+  // A good word counts at most 32 groups, so a count with bit 5 set is 32 and its product a shift.
   logic signed [PROD_W-1:0] prod_q[NUM_TEMPLATES];
   logic [TOTAL_W-1:0] total_q;
   carry_t weight_carry_q;
-  logic [NUM_TEMPLATES-1:0] used;
   logic [MUC_W-1:0] single_value;
-  logic [2:0] used_count;
 
   always_comb begin
-    used_count = '0;
     single_value = c_q[0];
     for (int t = 0; t < NUM_TEMPLATES; t++) begin
-      used[t] = n_q[t] != '0;
-      used_count = used_count + 3'(used[t]);
-      if (used[t]) single_value = c_q[t];
+      if (used_q[t]) single_value = c_q[t];
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       for (int t = 0; t < NUM_TEMPLATES; t++) begin
-        prod_q[t] <= PROD_W'($signed(c_q[t]) * $signed({1'b0, n_q[t]}));
+        if (n_q[t][CLS_N_W-1]) prod_q[t] <= PROD_W'($signed(c_q[t])) <<< (CLS_N_W - 1);
+        else prod_q[t] <= PROD_W'($signed(c_q[t]) * $signed({1'b0, n_q[t][CLS_N_W-2:0]}));
       end
-      total_q <= TOTAL_W'(n_q[0]) + TOTAL_W'(n_q[1]) + TOTAL_W'(n_q[2]) + TOTAL_W'(n_q[3]);
+      total_q <= count_q;
       weight_carry_q <= '{
-          bypass: (used_count == 3'd1) ? single_value : c_q[0],
-          use_bypass: used_count <= 3'd1,
-          took: (used == '0) ? NUM_TEMPLATES'(1) : used,
+          bypass: (used_count_q == 3'd1) ? single_value : c_q[0],
+          use_bypass: used_count_q <= 3'd1,
+          took: (used_q == '0) ? NUM_TEMPLATES'(1) : used_q,
           dbe: dbe_q,
           error: ^{n_parity_q, dbe_q, n_q}
       };
