@@ -187,8 +187,9 @@ In the afterglow unit:
   ``stat.ag_reload`` is high while the unit is in ``AG_LOAD``, where the register file refuses
   template writes.
 - The combination (``ulm_afterglow_combine``) rounds the four pass-final values, weights them by the
-  class sizes, adds, scales by the reciprocal in three 6-bit slices and rounds, in five pipeline
-  stages. The shortest step is 8 cycles, so one bunch is in it at a time. It is built twice as kept
+  class sizes, adds, scales by the reciprocal in four 4-bit slices, adds the slices and rounds, in six
+  pipeline stages. The class counts are summed and tested in the rounding stage, so that their
+  registers load only the products. The shortest step is 8 cycles, so one bunch is in it at a time. It is built twice as kept
   instances and the copies are compared before the slot write. The second copy feeds the pedestal's
   second sum.
 - A check that fails inside series t sets a triplicated sticky mark of that series for the job. Only
@@ -379,7 +380,7 @@ Budgets
      - 8 cycles
      - step of 32 cycles
    * - Afterglow combination per bunch
-     - 5 cycles
+     - 6 cycles
      - step of 8 cycles or more
    * - Nibble end to last word, L = 4096, K = 128, every section on
      - about 349,600 cycles (estimate)
