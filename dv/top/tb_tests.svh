@@ -747,6 +747,7 @@
         if (!found) run_tag_test(name, found);
         if (!found) run_aux_test(name, found);
         if (!found) run_bkg_test(name, found);
+        if (!found) run_tpl_test(name, found);
         if (!found) random_test(name, found);
         if (!found) upset_or_unknown(name);
       end

@@ -134,6 +134,7 @@ module tb_top;
   `include "tb_tests_aux.svh"
   `include "tb_tests_scan.svh"
   `include "tb_tests_bkg.svh"
+  `include "tb_tests_tpl.svh"
 `endif
 
   function automatic int unsigned errors();
