@@ -26,26 +26,29 @@
     end
   end
 
-  // A coefficient copy is flip-flops at 256 slots and a macro above.
-  if (TB_NUM_SLOTS <= 256) begin : g_coef_flip_ff
-    always @(negedge clk) begin
-      if (coef_pending) begin
-        case (coef_copy)
-          0: `ULM_COEF_FF(`ULM_COEF_COPY0)[coef_word][coef_bit] = ~`ULM_COEF_FF(`ULM_COEF_COPY0)[coef_word][coef_bit];
-          1: `ULM_COEF_FF(`ULM_COEF_COPY1)[coef_word][coef_bit] = ~`ULM_COEF_FF(`ULM_COEF_COPY1)[coef_word][coef_bit];
-          default: `ULM_COEF_FF(`ULM_COEF_COPY2)[coef_word][coef_bit] = ~`ULM_COEF_FF(`ULM_COEF_COPY2)[coef_word][coef_bit];
-        endcase
-      end
+  always @(negedge clk) begin
+    if (coef_pending) begin
+      case (coef_copy)
+        0: `ULM_COEF_CORE(`ULM_COEF_COPY0).flip(coef_word, coef_bit);
+        1: `ULM_COEF_CORE(`ULM_COEF_COPY1).flip(coef_word, coef_bit);
+        default: `ULM_COEF_CORE(`ULM_COEF_COPY2).flip(coef_word, coef_bit);
+      endcase
     end
-  end else begin : g_coef_flip_macro
+  end
+`endif
+
+  // AFTERGLOW CLASS RAM
+  localparam int CLASS_ROWS = (TB_NUM_SLOTS + 255) / 256;
+  localparam int CLASS_MACRO_W = 128;
+
+  bit class_pending;
+  int unsigned class_address;
+  int unsigned class_bit;
+
+`ifndef ULM_TB_NO_FAULTS
+  for (genvar row = 0; row < CLASS_ROWS; row++) begin : g_class_flip
     always @(negedge clk) begin
-      if (coef_pending) begin
-        case (coef_copy)
-          0: `ULM_COEF_CORE(`ULM_COEF_COPY0).flip(coef_word, coef_bit);
-          1: `ULM_COEF_CORE(`ULM_COEF_COPY1).flip(coef_word, coef_bit);
-          default: `ULM_COEF_CORE(`ULM_COEF_COPY2).flip(coef_word, coef_bit);
-        endcase
-      end
+      if (class_pending && class_address / 256 == row) `ULM_AG_CLASS_CORE(row).flip(8'(class_address % 256), 7'(class_bit));
     end
   end
 `endif
@@ -136,5 +139,30 @@
       endcase
     end
 `endif
+    flips_done++;
+  endtask
+
+  // Class word of a bunch below 256, which macro row 0 holds in every build
+  function automatic logic [CLASS_MACRO_W-1:0] class_peek(int unsigned bunch);
+`ifdef ULM_TB_NO_FAULTS
+    return 'x;
+`else
+    return `ULM_AG_CLASS_CORE(0).peek(8'(bunch));
+`endif
+  endfunction
+
+  task automatic class_flip(int unsigned bunch, int unsigned bit_index);
+    /*verilator no_inline_task*/
+    if (!faults_compiled()) begin
+      test_errors++;
+      $error("fault injection is not compiled in this build");
+      return;
+    end
+    class_address = bunch;
+    class_bit = bit_index;
+    class_pending = 1;
+    @(negedge clk);
+    @(posedge clk);
+    class_pending = 0;
     flips_done++;
   endtask

@@ -135,6 +135,7 @@ module tb_top;
   `include "tb_tests_scan.svh"
   `include "tb_tests_bkg.svh"
   `include "tb_tests_tpl.svh"
+  `include "tb_tests_tpl_faults.svh"
 `endif
 
   function automatic int unsigned errors();
