@@ -6,7 +6,7 @@
   end
 
   // SETTINGS
-  task automatic tpl_settings(int unsigned length, int unsigned depth);
+  task automatic template_settings(int unsigned length, int unsigned depth);
     /*verilator no_inline_task*/
     if (!cfg.randomize() with {
       orbit_len == length;
@@ -86,7 +86,7 @@
   // DIRECTED
   task automatic tpl_four_classes();
     /*verilator no_inline_task*/
-    tpl_settings(80, 16);
+    template_settings(80, 16);
     four_glows();
     spread_selection();
     tpl_records(3);
@@ -96,7 +96,7 @@
   task automatic tpl_one_group_class();
     /*verilator no_inline_task*/
     int unsigned group = 13;
-    tpl_settings(80, 8);
+    template_settings(80, 8);
     four_glows();
     cfg.template_sel[group] = 2;
     cfg.group_enable[group] = 1;
@@ -106,7 +106,7 @@
 
   task automatic tpl_depth(int unsigned length, int unsigned depth);
     /*verilator no_inline_task*/
-    tpl_settings(length, depth);
+    template_settings(length, depth);
     four_glows();
     fill_taps();
     spread_selection();
@@ -189,7 +189,7 @@
     real largest = 0.0;
     int worst = -1;
 
-    tpl_settings(80, 16);
+    template_settings(80, 16);
     cfg.mu_milli = 1000;
     cfg.train_gap = 4;
     cfg.build_fill();
@@ -247,7 +247,7 @@
     /*verilator no_inline_task*/
     int unsigned bunch = 101;
     int unsigned port = 0;
-    tpl_settings(160, 16);
+    template_settings(160, 16);
     cfg.group_enable = 32'h0000_000F;
     four_glows();
     $display("%s", cfg.describe());
@@ -295,7 +295,7 @@
     ulm_frame tap;
     longint finish;
     bit [31:0] word;
-    tpl_settings(200, 16);
+    template_settings(200, 16);
     cfg.bc_offset = 0;
     four_glows();
     spread_selection();
@@ -337,7 +337,7 @@
     longint target;
     bit [31:0] word;
     longint limit;
-    tpl_settings(200, 16);
+    template_settings(200, 16);
     cfg.bc_offset = 100;
     four_glows();
     spread_selection();
@@ -464,7 +464,7 @@
     int unsigned samples = 0;
     int unsigned used = 0;
     real z;
-    tpl_settings(80, 16);
+    template_settings(80, 16);
     cfg.randomize_masks = 0;
     cfg.set_defaults();
     cfg.orbit_len = 80;
@@ -534,7 +534,7 @@
   task automatic tpl_latency_k128();
     /*verilator no_inline_task*/
     longint unsigned latency;
-    tpl_settings(TB_NUM_SLOTS, 128);
+    template_settings(TB_NUM_SLOTS, 128);
     tpl_every_section();
     env.sink.stall_permille = 0;
     $display("%s", cfg.describe());
@@ -552,7 +552,7 @@
 
   task automatic tpl_stall_90();
     /*verilator no_inline_task*/
-    tpl_settings(TB_NUM_SLOTS, 128);
+    template_settings(TB_NUM_SLOTS, 128);
     tpl_every_section();
     env.digitizer.rate_permille = 500;
     env.sink.stall_permille = 900;
