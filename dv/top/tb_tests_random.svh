@@ -199,6 +199,7 @@
 
     // The background section is drawn after every other setting, which it leaves as they were
     cfg.sec_bkg = $urandom_range(0, 1);
+    random_templates(long_run);
     $display("%s", cfg.describe());
     $display("abort gap %0d, train gap %0d, rate %0d permille, stall %0d permille, long stalls %0d per 10000 cycles up to %0d",
              cfg.abort_gap, cfg.train_gap, env.digitizer.rate_permille, env.sink.stall_permille,
@@ -209,6 +210,72 @@
                cfg.phase_offset[p], cfg.chan_mask[p]);
     end
     for (int j = 0; j < TB_COINC; j++) $display("pair %0d: groups %0d and %0d", j, cfg.coinc_a[j], cfg.coinc_b[j]);
+  endtask
+
+  // TEMPLATES
+  // Drawn from a seed of their own, so the other draws stay as they were. In the short runs the digitizer
+  // keeps template 0's afterglow for every group, which leaves the stimulus of a run without templates.
+  int template_seed;
+  int unsigned template_writes_done;
+
+  task automatic random_templates(bit long_run);
+    /*verilator no_inline_task*/
+    int unsigned pattern;
+    int unsigned chosen;
+    template_seed = int'(seed) * 7919 + 17;
+    cfg.template_defaults();
+    if ($dist_uniform(template_seed, 0, 3) == 0) return;
+    for (int t = 1; t < TB_TEMPLATES; t++) begin
+      for (int k = 1; k <= int'(cfg.afterglow_k); k++) begin
+        cfg.set_h(t, k, 16'($dist_uniform(template_seed, 0, 4000) >> (k > 8 ? 4 : 0)));
+      end
+      cfg.template_amplitude[t] = real'($dist_uniform(template_seed, 0, 200)) / 1000.0;
+      cfg.template_decay[t] = real'($dist_uniform(template_seed, 200, 800)) / 1000.0;
+      cfg.template_length[t] = $dist_uniform(template_seed, 1, 16);
+    end
+    pattern = $dist_uniform(template_seed, 0, 3);
+    chosen = $dist_uniform(template_seed, 0, TB_GROUPS - 1);
+    foreach (cfg.template_sel[g]) begin
+      case (pattern)
+        0: cfg.template_sel[g] = g == int'(chosen) ? 2'd3 : 2'd0;
+        1: cfg.template_sel[g] = g / TB_GROUPS_PER_PORT == int'(chosen) / TB_GROUPS_PER_PORT ? 2'd2 : 2'd0;
+        default: cfg.template_sel[g] = 2'($dist_uniform(template_seed, 0, 3));
+      endcase
+    end
+    if (!long_run) begin
+      cfg.glow_follows_select = 0;
+      foreach (cfg.glow_sel[g]) cfg.glow_sel[g] = 0;
+    end
+    $display("templates: selection %08h_%08h, pattern %0d, afterglow per group %s", cfg.template_select_word(1),
+             cfg.template_select_word(0), pattern, cfg.glow_follows_select ? "from its template" : "of template 0");
+  endtask
+
+  // A selection word and a template word written in the middle of a nibble, away from the readout and the
+  // reload, so that they act from the next nibble
+  task automatic random_template_write();
+    /*verilator no_inline_task*/
+    int unsigned index = $dist_uniform(template_seed, 0, 1);
+    int unsigned template_index = $dist_uniform(template_seed, 1, TB_TEMPLATES - 1);
+    int unsigned word = $dist_uniform(template_seed, 0, (cfg.afterglow_k + 1) / 2);
+    bit [1:0] selection[16];
+    bit [15:0] taps[2];
+    longint limit = env.crossing + (longint'(env.dut_orbit_len) << env.dut_nibble_size) * 2;
+    if (word > 63) word = 63;
+    foreach (selection[j]) selection[j] = 2'($dist_uniform(template_seed, 0, 3));
+    foreach (taps[i]) taps[i] = 16'($dist_uniform(template_seed, 0, 3000));
+    while (!(env.run && env.orbit_in_nibble == orbits_per_nibble() / 2 && env.bunch == 1 && !env.ag_reload) &&
+           env.crossing < limit) begin
+      @(posedge clk);
+    end
+    if (env.crossing >= limit) return;
+    foreach (selection[j]) cfg.template_sel[16*index+j] = selection[j];
+    cfg.set_h(template_index, 2 * word + 1, taps[0]);
+    cfg.set_h(template_index, 2 * word + 2, taps[1]);
+    env.push_write(index == 0 ? REG_TEMPLATE_SELECT0 : REG_TEMPLATE_SELECT1, cfg.template_select_word(index));
+    env.push_write(template_base(template_index) + 10'(word),
+                   {cfg.h_of(template_index, 2 * word + 2), cfg.h_of(template_index, 2 * word + 1)});
+    template_writes_done++;
+    wait_commands();
   endtask
 
   // FAULTS
@@ -954,6 +1021,7 @@
                                (env.dut_orbit_len << env.dut_nibble_size) / 3));
       if (env.run) random_command();
       else start_run();
+      if (long_run && env.run && $dist_uniform(template_seed, 0, 5) == 0) random_template_write();
     end
     stop_run();
     drain();
@@ -995,6 +1063,8 @@
       $error("%0d holds of the sink across two nibble ends dropped only %0d nibbles", holds_done, env.nibbles_dropped);
     end
     foreach (random_faults[k]) if (random_faults[k] != 0) $display("fault kind %0d injected %0d times", k, random_faults[k]);
+    $display("template writes in the run %0d, template corrections predicted again %0d", template_writes_done,
+             env.recorrections);
     $display("long holds %0d, held maps reopened %0d, merged records %0d, map words left out near a hand-over %0d",
              long_holds_done, env.reopenings, env.merged_records, env.merge_words_open);
     check_word_error_counters();

@@ -116,9 +116,10 @@
 
   // CLASS WITHOUT A VALID GROUP
   // Each group corrected on its own with its template, then averaged over the groups valid at the bunch.
-  // A group left out at a bunch enters its recursion there with raw mu. The result is in LSB of
-  // corrected mu, with the pedestal taken from the same averages.
-  function automatic void per_group_correction(ulm_nibble nib, word_q_t words, output real corrected[]);
+  // A group left out at a bunch enters its recursion there with raw mu, or with zero when `zero_input`.
+  // The result is in LSB of corrected mu, with the pedestal taken from the same averages.
+  function automatic void per_group_correction(ulm_nibble nib, word_q_t words, bit zero_input,
+                                               output real corrected[]);
     int unsigned length = nib.orbit_len;
     int unsigned passes = 1 + (cfg.afterglow_k + length - 1) / length;
     bit [31:0] valid_mask = words[4];
@@ -147,7 +148,7 @@
         real input_value;
         real acc = 0.0;
         if (valid[b]) input_value = real'(env.model.gain_mu(env.model.log_mu(n0, nib.nibble_size), n0, env.model.gain(g)));
-        else input_value = real'(words[REC_HEADER_WORDS+b][15:0]);
+        else input_value = zero_input ? 0.0 : real'(words[REC_HEADER_WORDS+b][15:0]);
         for (int k = 1; k <= int'(cfg.afterglow_k) && k <= s; k++) acc += real'(cfg.h_of(cfg.template_sel[g], k)) / 65536.0 * y[s-k];
         y[s] = input_value - acc;
       end
@@ -186,8 +187,6 @@
     ulm_nibble struck;
     bit found = 0;
     real reference[];
-    real largest = 0.0;
-    int worst = -1;
 
     template_settings(80, 16);
     cfg.mu_milli = 1000;
@@ -207,36 +206,47 @@
     hist_flip(bunch, port, 40);
     struck = env.current;
     env.current.uncorrectable(bunch, port);
-    wait_nibbles(2);
+    wait_nibbles(1);
+    if (env.model.class_count(bunch, 1) != 0 || env.model.class_count(bunch, 0) != TB_GROUPS - TB_GROUPS_PER_PORT) begin
+      test_errors++;
+      $error("bunch %0d kept %0d groups in class 1 and %0d in class 0", bunch, env.model.class_count(bunch, 1),
+             env.model.class_count(bunch, 0));
+    end
+    wait_nibbles(1);
     stop_run();
     drain();
     check_matched(3);
-    if (env.model.class_count(bunch, 1) != 0) $display("note: the last readout had class 1 at bunch %0d", bunch);
 
     foreach (env.kept[i]) begin
       if (env.kept[i].size() <= REC_HEADER_WORDS || env.kept[i][1] != struck.number) continue;
       found = 1;
-      per_group_correction(struck, env.kept[i], reference);
-      foreach (reference[b]) begin
-        real seen = real'($signed(env.kept[i][REC_HEADER_WORDS+b][31:16]));
-        real difference = seen - reference[b];
-        if (difference < 0.0) difference = -difference;
-        if (difference > largest) begin
-          largest = difference;
-          worst = b;
+      for (int zero_input = 0; zero_input < 2; zero_input++) begin
+        real largest = 0.0;
+        int worst = -1;
+        per_group_correction(struck, env.kept[i], zero_input, reference);
+        foreach (reference[b]) begin
+          real difference = real'($signed(env.kept[i][REC_HEADER_WORDS+b][31:16])) - reference[b];
+          if (difference < 0.0) difference = -difference;
+          if (difference > largest) begin
+            largest = difference;
+            worst = b;
+          end
+        end
+        $display("per-group correction with %s for the groups left out: largest difference %0.2f LSB at bunch %0d (limit %0.1f)",
+                 zero_input ? "zero" : "raw mu", largest, worst, TPL_GROUP_TOLERANCE);
+        if (!zero_input && largest > TPL_GROUP_TOLERANCE) begin
+          test_errors++;
+          $error("corrected mu of bunch %0d is %0.2f LSB from the per-group correction", worst, largest);
+        end
+        if (zero_input && largest <= TPL_GROUP_TOLERANCE) begin
+          test_errors++;
+          $error("the tolerance does not tell raw mu from zero in the empty class (%0.2f LSB)", largest);
         end
       end
     end
     if (!found) begin
       test_errors++;
       $error("no record of nibble %0d to compare with the per-group correction", struck.number);
-    end else begin
-      $display("per-group correction: largest difference %0.2f LSB at bunch %0d (limit %0.1f)", largest, worst,
-               TPL_GROUP_TOLERANCE);
-      if (largest > TPL_GROUP_TOLERANCE) begin
-        test_errors++;
-        $error("corrected mu of bunch %0d is %0.2f LSB from the per-group correction", worst, largest);
-      end
     end
   endtask
 
