@@ -405,6 +405,8 @@ adds about 770 cycles, which gives the estimate of about 349,600. ``tpl_latency_
 measures it with four distinct templates against the 400,000 limit.
 
 The three added series bring 12 MAC lanes, three history windows and three sets of coefficient
-rotators with their parity bits, about 14,000 to 15,000 flip-flops, so the afterglow unit holds about
-17,500 at any ``NUM_SLOTS``. This estimate has not been checked by synthesis, and ``make synth`` gives
-the count.
+rotators with their parity bits. The plan had put them at about 14,000 to 15,000 flip-flops and the
+afterglow unit at about 17,500. ``make synth`` of the layout build keeps 28,526 flip-flops in the
+afterglow unit, which holds the four series, the class RAM's hold and write registers and both copies
+of the combination, and 25,520 in the mu unit, where the four class sums, reciprocals and multipliers of
+both bunch copies add about 5,000. The whole layout build keeps 91,463 flip-flops.

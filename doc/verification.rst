@@ -249,6 +249,57 @@ stays. ``held_tag_reopened_merged_map`` has events on both sides of the release 
 word is left out. ``held_tag_reopened_ctrl`` checks both merged maps word by word against values worked
 out by hand from its BCR plan.
 
+Afterglow templates
+-------------------
+
+The model takes the template selection of a nibble at its readout start and the four templates at
+the start of its correction, as the specification gives them. Per bunch it forms the class counts and
+means from the same gain-corrected values and reciprocal table as raw mu, runs the four recursions and
+combines their pass-final values with the rounding points of the specification. A template word
+accepted after a nibble's readout starts but before its reload makes the model predict that
+correction again, and a word written while ``ag_reload`` is high is refused and counted. The
+testbench copies ``ag_reload`` into the environment every cycle for that. With every group on
+template 0 the model gives the release 1.0 values, which every row from before the templates checks.
+
+The digitizer gives each group the afterglow of its own template (amplitude, decay and length per
+template). The random rows draw the templates and the selection from a seed of their own, and the
+long random rows also write a selection word and a template word inside a nibble.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Row
+     - Case
+   * - ``tpl_four_classes``, ``tpl_one_group_class``
+     - Four distinct templates over four classes of eight groups, and a class of one group
+   * - ``tpl_class_empty_dbe``
+     - Class 1 is port 3's groups, and a double-bit error in port 3's word empties it at one bunch.
+       Corrected mu is compared with the model and with an independent per-group recursion within
+       4 LSB. The rounding steps add up to under 3 LSB, the largest difference seen was 1.12 LSB, and
+       feeding zero to the empty class gives 31.8 LSB, so the row fails on that fault.
+   * - ``tpl_no_valid_group``
+     - Only port 0 enabled and a double-bit error at bunch 101, every group on template 0 and then
+       distinct templates
+   * - ``tpl_k0``, ``tpl_k1``, ``tpl_k128``, ``tpl_k128_orbit80``
+     - K = 0, 1 and 128 with four templates, and L = 80 with K = 128 (three passes)
+   * - ``tpl_writes_during_readout``, ``tpl_writes_during_correction``
+     - Selection and template writes in a readout and in a correction act from the next nibble, and a
+       template write in a reload is refused and counted
+   * - ``tpl_mu_statistics``, ``tpl_mu_statistics_long``
+     - Per-group afterglow on four templates, mean of corrected mu within 4 sigma of the true value
+   * - ``tpl_mu_statistics_template0``
+     - The same data corrected with template 0 for every group must miss the bound, which shows
+       that the statistics row can fail
+   * - ``tpl_latency_k128``, ``tpl_latency_k128_full_orbit``
+     - Latency at K = 128 with every section on and four templates, at L = 256 in CI and at L = 4096
+       against the 400,000-cycle target in the soak
+   * - ``tpl_stall_90``, ``tpl_stall_90_full_orbit``
+     - Sink stalling 90% of cycles, no nibble dropped
+
+Covergroup bins count the bunches of the expected records with no class, one class and several
+classes in use.
+
 Coverage
 --------
 
