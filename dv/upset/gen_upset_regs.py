@@ -28,10 +28,8 @@ CLASSES = [FF, TMR, FFRAM, RAM]
 
 # Sources whose flip-flops are not listed
 MACRO_MODEL = "dv/ram/"
-# Macro arrays that are listed all the same: the afterglow class RAM, and the coefficient store, which
-# left its flip-flops for macros at 256 slots when the templates came in
-KEPT_MACROS = [re.compile(r"^u_afterglow\.u_class\..*\.u_core\.mem$"),
-               re.compile(r"^u_regfile\.u_coef\..*\.u_core\.mem$")]
+# Macro arrays that are listed all the same: the afterglow class RAM
+KEPT_MACROS = [re.compile(r"^u_afterglow\.u_class\..*\.u_core\.mem$")]
 
 
 def run_yosys(yosys, filelists, top, json_path, log_path):
