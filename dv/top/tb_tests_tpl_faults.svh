@@ -172,7 +172,7 @@
   // The pedestal field of the afterglow unit's EV_PARITY
   localparam bit [3:0] TPL_FIELD_PEDESTAL = 4'd4;
 
-  // The strike must fall before the last pass, whose first result write ends the wait
+  // The strike must fall before the last pass, so no result may have been written yet
   task automatic tpl_strike_series(tpl_site_e site, int unsigned series, int unsigned index, int unsigned bit_index);
     /*verilator no_inline_task*/
     clocks(TPL_SERIES_DELAY);
