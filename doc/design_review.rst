@@ -723,3 +723,12 @@ test or run covers says so.
        while a correction still runs, which only a fault can cause, ends that correction as a
        processing fault of its nibble, and a nibble dropped for lack of a slot writes nothing.
      - ``tpl_ag_held_into_readout`` and the afterglow checker (``a_class_write_idle``)
+   * - TR-6
+     - Found in the afterglow unit testbench under other seeds: the class RAM kept a read in flight
+       through a soft reset or reinit. Its word came back after the flush and counted as the step's
+       read, so the next job's first read looked like a second one and the unit faulted, which
+       would drop a good nibble after a recovery that lands inside a step.
+     - minor
+     - The class RAM's read track is cleared by the flush, as the slot read track is.
+     - ``tb_afterglow`` at seeds 5, 6, 17, 19 and 24 (which failed before the fix), and its
+       ``reinit_job`` and ``abort_job`` cases

@@ -459,6 +459,7 @@ module ulm_afterglow
   ulm_afterglow_class u_class (
       .clk       (clk),
       .rst_n     (rst_n),
+      .flush     (flush),
       .cls       (cls),
       .bist      (bist),
       .read      (class_read),

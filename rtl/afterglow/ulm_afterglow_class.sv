@@ -4,6 +4,7 @@ module ulm_afterglow_class
 (
     input  logic                   clk,
     input  logic                   rst_n,
+    input  logic                   flush,        // soft reset or reinit
            ulm_cls_if.ag           cls,
            ulm_bist_if.ram         bist,
     input  logic                   read,         // the step's read, lost to a write in the same cycle
@@ -111,8 +112,12 @@ module ulm_afterglow_class
   );
 
   // READ
+  // A read in flight at a flush is dropped, so that its word never counts as the read of the next
+  // job's first step.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      read_track_q <= '0;
+    end else if (flush) begin
       read_track_q <= '0;
     end else begin
       read_track_q <= {read_track_q[0], read && !write_q.we};

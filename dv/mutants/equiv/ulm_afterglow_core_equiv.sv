@@ -95,9 +95,11 @@ module ulm_afterglow_core_equiv
   assign fetch_result_bunch = dut.u_fetch.result_bunch;
 
   // CLASS RAM INPUTS
+  logic class_flush;
   logic class_read;
   logic [BUNCH_W-1:0] class_read_bunch;
 
+  assign class_flush = dut.u_class.flush;
   assign class_read = dut.u_class.read;
   assign class_read_bunch = dut.u_class.read_bunch;
 

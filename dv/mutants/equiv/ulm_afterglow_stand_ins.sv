@@ -133,6 +133,7 @@ module ulm_afterglow_class
 (
     input  logic                   clk,
     input  logic                   rst_n,
+    input  logic                   flush,
            ulm_cls_if.ag           cls,
            ulm_bist_if.ram         bist,
     input  logic                   read,

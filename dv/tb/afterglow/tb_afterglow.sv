@@ -1193,6 +1193,7 @@ module tb_afterglow;
 
     if (y_clamps_total == 0 || muc_clamps_total == 0) fail("saturation limits never reached");
     errors += u_dut.u_checker.failures;
+    $display("%0d cycles of the watchdog's %0d", cycles, WATCHDOG);
     if (errors == 0) begin
       $display("RESULT: PASS tb_afterglow");
     end else begin
