@@ -791,6 +791,7 @@ of a 15,360-cycle nibble.
   always ends first.
 - A nibble dropped for lack of a slot writes nothing, and a faulted or stopped mu unit writes
   nothing either.
+- A soft reset or reinit drops a class RAM read in flight, so the next job starts with no stale read.
 - A word with a single-bit error is corrected and raises ``EV_SLOT_SBE`` with a = bunch. The RAM is
   not written back, so the event comes at every read, once in each pass.
 - A word with a double-bit error raises ``EV_SLOT_DBE`` with a = bunch at every read, and its values
@@ -1448,7 +1449,7 @@ took 64. Its progress bound, from the job start to ``done``, is
 The 2048 cycles cover the load of template 0, the drain and the division, and the 1536 cycles the
 reload of templates 1 to 3 (8 cycles for each of their 192 words at K = 128). The unit takes Q as
 1 + (K > 0) + (K > L), which equals 1 + ceil(K / L) for every L of 64 and more. At K = 128 and
-L = 4096 the bound is 265,728 cycles, against about 263,300 for a job. The fault with ``timeout``
+L = 4096 the bound is 265,728 cycles, against 263,486 for a job in ``tb_afterglow``. The fault with ``timeout``
 rises at most B + 4 cycles after the start.
 
 The elapsed-cycle counter is triplicated with refresh. The bound and the cycles per pass are
