@@ -300,6 +300,61 @@ long random rows also write a selection word and a template word inside a nibble
 Covergroup bins count the bunches of the expected records with no class, one class and several
 classes in use.
 
+The fault rows run at n = 4 and L = 80 on the 256-slot build. They predict the struck nibble again
+with the marks of its failed series (``series_bad``), the pedestal rule and the class RAM and slot
+word errors that the test made, through ``tpl_repredict`` and the model's section on template series
+faults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Row
+     - Case
+   * - ``tpl_flip_unused_series_window``, ``tpl_flip_unused_series_rotator``
+     - Groups on templates 0 to 2 and K = 128. A window entry or a coefficient ring entry of series 3
+       is flipped before the last pass. The record is exact except the map's parity bit, without
+       ``ag_parity``, and exactly one ``EV_PARITY`` with field ``AG_FIELD_SERIES`` and series 3 is
+       counted.
+   * - ``tpl_flip_used_series_window``
+     - Port 3's groups on template 1. A window flip of series 1 marks exactly the bunches that took
+       it. Empty bunches took it, so ``ag_parity`` is set and the series event comes before the
+       pedestal event.
+   * - ``tpl_flip_used_series_rotator``
+     - Every bunch filled and a double-bit error in port 3's word at bunch 40. A ring flip of series 1
+       marks the 79 bunches that took it, bunch 40 stays unmarked and exact, and ``ag_parity`` stays
+       clear.
+   * - ``tpl_class_ram_sbe``, ``tpl_class_ram_dbe``
+     - One or two flips in bunch 40's class RAM word in the last pass. One ``EV_SLOT_SBE`` and an
+       exact record, or one ``EV_SLOT_DBE`` with bunch 40, that bunch untrusted, the raw values exact
+       and bunch 41's corrected value changed by the recursion.
+   * - ``tpl_slot_word_dbe``
+     - Two flips in bunch 40's slot word in the last pass. Only bunch 40 is marked, and the pedestal
+       and every other value are exact.
+   * - ``tpl_ag_held_into_readout``
+     - The afterglow unit's coefficient acknowledge is held low, and its progress count and the
+       formatter's bound are held, so the next readout starts during the correction. Within 4 cycles
+       of the class start the unit raises an illegal-state fault with the correction's tag. Nibbles 1
+       and 2 are dropped, nibble 3 is exact with a skip count of 2, and no timeout is counted.
+
+``afterglow_history_parity`` and ``ag_upset_newest_history`` strike series 0 and are judged by the
+same marks. The newest-entry strike now lands in the cycle in which series 0's last step value is
+checked, because the slot write comes after the combination.
+
+The upset checker takes an untrusted bit that the afterglow unit adds as covering only its own
+bunch's corrected value. Such a bit no longer makes the whole orbit untrusted under the reader rules,
+and it covers a raw value only when a slot double-bit error was counted, so a changed pedestal needs
+``ag_parity``.
+
+``tb_afterglow`` checks the four series and the combination bit for bit against its own reference,
+with four distinct templates at K = 0, 1, 16, 37 and 128, bunches without a valid group, a class of
+one group, class RAM errors, series faults in an unused and in a used series, and a readout during a
+correction. It failed its watchdog at five of twenty seeds, because a class RAM read in flight at a
+flush came back as the next job's first read (design review TR-6). ``tb_mu`` checks the class values
+on the class port bit for bit in every nibble, with a class of one group, an empty class, no valid
+group, a selection write in a readout and a dropped nibble. ``tb_regs`` and ``tb_ctrl`` check the
+template registers, the store mapping, the access rule and the clear of the larger store.
+
 Coverage
 --------
 
@@ -391,6 +446,26 @@ equivalent in 694 processor seconds, and it is now proved on a smaller harness (
 
 A row stopped by the time limit is printed with the processor time of the processes that had
 ended, because the killed solver is never waited for.
+
+The templates' rows M50 to M66 were drawn with seed 30 from the lines added or changed since the
+counters (``draw_mutants.py --since``, which also takes ``--files`` with line ranges). The unit
+testbenches kill M50 to M57 and M61 to M66, some of them through a checker assertion or the cycle
+watchdog. Three are proved equivalent: M58 and M59 (matched, on ``ulm_mu_bunch``) add a loop pass or a
+multiplier past the last template, and M60 (miter, on the M13 harness) subtracts instead of adding
+``REG_COEF_H`` in the store address, which is the same modulo 512 because the store address has 9 bits
+at 8 slots and at 4096. M60 holds only while the store stays within 512 words. M53's line was
+rewritten when a count of 32 became a shift, and M66 mutates the new line. Run alone with three jobs
+on a loaded machine, ``make mutants`` took 538 processor seconds over 59 rows, against 332 s before the
+templates.
+
+The templates changed the harnesses of M13 and M31. M31 now has stand-ins for the four series'
+datapaths, the fetch, the class RAM, both combination copies, the pedestal copy, both dividers and the
+guard, and took 1.8 s. M13's wrapper now compares the inputs of the configuration and store stand-ins
+as well, in 7.2 s. That closed a gap: the old harness proved a store read enable without ``is_coef``
+equivalent, and the new one gives a counterexample. Hand-made changes near both lines still give
+counterexamples (for M31: K clamped to K_MAX - 1, a load that ignores the template index, the class
+parity bit inverted, a class RAM read in every cycle of a step, series failures not gated by
+``active``), and K clamped above K_MAX - 1 still proves.
 
 M13 proof
 ~~~~~~~~~
