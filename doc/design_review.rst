@@ -711,7 +711,8 @@ test or run covers says so.
      - minor
      - About 14,000 to 15,000 more flip-flops, a latency of about 349,600 cycles at K = 128 and
        L = 4096 with every section on, and a progress bound of the afterglow unit that grows with the
-       reload.
+       reload. Synthesis keeps 28,526 flip-flops in the afterglow unit, more than the estimate, and
+       ``tpl_latency_k128_full_orbit`` measured 349,614 cycles.
      - ``tpl_latency_k128_full_orbit`` (soak, four distinct templates, limit 400,000 cycles),
        ``tpl_latency_k128``, ``make synth`` and ``make pnr``
    * - TR-5

@@ -22,9 +22,11 @@ Each line is an open point and its reason. Figures name the make target that mea
   and background words that differ, because such a port lost the hits of its crossings in error. A
   flip of the port receiver's masked word in ``upset_campaign_33`` showed that the judge had lacked
   this rule. The campaign on this RTL ran with it.
-- ``make soak`` itself, which runs the long rows on Verilator, was not run on this RTL, because it
-  takes several hours there. Every long row passed on this RTL on the simulator through the runner
-  (``dv/run_tests.py --sim ... --classes long``, 35 rows, 51.8 processor minutes).
+- ``make soak`` itself, which runs the long rows on Verilator, was not run on the templates' RTL,
+  because it takes several hours there. The three template long rows passed on this RTL on the
+  simulator through the runner (``tpl_latency_k128_full_orbit``, ``tpl_stall_90_full_orbit``,
+  ``tpl_mu_statistics_long``). The other 35 long rows last passed on the background counters' RTL and
+  were not run again.
 - The upset campaign's testbench keeps scan mode off, so the step register, the scan flags and the scan
   event slots were never struck with scan mode on.
 - A few registers are outside the protection, none in a record's data path (specification, "Remaining
@@ -98,11 +100,31 @@ Each line is an open point and its reason. Figures name the make target that mea
   list passing, not a proof.
 - Covergroup bins that no CI row reaches are listed with their reasons in ``dv/coverage/gaps.tsv``.
 - ``dv/coverage/sim_rows.tsv`` was picked again (``make pick-sim-rows``) from the Verilator rows of one
-  ``make test`` run, before the rows were shortened. The rows that ran on the simulator in that run keep
-  their place from the full coverage run on the auxiliary histogram's RTL, and rows added since run on
-  Verilator, because a full coverage run takes over an hour on this machine.
+  ``make test`` run on the templates' RTL, in which every template row ran on Verilator. The rows that
+  ran on the simulator in that run keep their place from earlier picks, which go back to the full
+  coverage run on the auxiliary histogram's RTL, because a full coverage run takes over an hour on this
+  machine. The random rows now draw templates, which lengthens their setup, so three of four short
+  random seeds no longer give the stimulus they gave before. ``make coverage-full`` was not run on this
+  RTL.
 - The netlist flip test flips 12 flip-flops of each triplicated register with one seed. Its list of copy
   flip-flops comes from synthesis and covers only the instances of the kept copy modules, so copies
   written inside one module (such as the coefficient store's flip-flop arrays) are not checked for
   sharing. Nothing checks that a copy's output comes from the flip-flop that the synthesis register
   record names, or that every copy reaches its voter, and the routed netlist is not checked.
+- The mutant proof of M60 holds because the coefficient store address has 9 bits both at the proof's 8
+  slots and at 4096 slots. A store of more than 512 words in the product but not at 8 slots would keep
+  the proof green while the mutant became killable.
+- The upset campaign's register table leaves the coefficient store's macros out, because in the
+  campaign they took 7 of 9 strikes, many in words that are never written. The store is struck by the
+  directed rows (``coefficient_copy_upset``, ``coefficient_copy_held_through_load``).
+- ``tpl_writes_during_correction`` places its refused template write inside a reload of about 12
+  crossings, timed from the reload of the nibble before, so the margin is about 6 crossings for its
+  seed.
+- The afterglow unit keeps 28,526 flip-flops and the mu unit 25,520 in the layout build (``make
+  synth``), against the plan's estimate of about 17,500 for the afterglow unit. The class multipliers of
+  the mu unit's two bunch copies add about 5,000.
+- ``fmt_upset_held_correct_n4_orbit80`` needs the formatter's timeout within the next nibble. With the
+  CORRECT bound grown by the template reload it came in orbit 15 of 16, against orbit 13 before.
+- Lines and branches of the template RTL that ``make coverage`` does not reach: the reciprocals of 26
+  and 27 valid groups in the combination, whose sum in a bunch with several classes no row gives, and
+  the saturation arms of the series values in the combination's rounding stage.
