@@ -11,8 +11,10 @@ Each line is an open point and its reason. Figures name the make target that mea
 - ``make netlist-flips`` was not run on this RTL, because it took 96 minutes. It last ran on the scan
   mode release's final RTL. The reset test and both record tests passed on this RTL (``make
   pnr-netlist netlist-reset netlist-records``).
-- The release campaign of ``make upset`` ran on this RTL with the testbench of the commit before the
-  shortened configuration writes. The CI rows ``upset_campaign_31`` to ``33`` run on the present one.
+- The upset campaign ran on the templates' RTL only in the four units that changed (400 strikes). The
+  release campaign over every unit last ran on the background counters' RTL, with the testbench of the
+  commit before the shortened configuration writes. The CI rows ``upset_campaign_31`` to ``33`` run on
+  the present one.
 - The processor time of ``make ci`` depends on the machine and its load. ``.ci/run`` on this RTL took
   82.5 processor minutes alone on eight cores, and the tree before this change 113 stage by stage on
   the same machine, but an earlier clean-clone run of that tree took 258. That gap was not reproduced

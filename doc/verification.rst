@@ -915,6 +915,26 @@ All            2640    2384      256     0      0                  0
 Of the 2,640 strikes, 817 fell in a copy of a triplicated register and 162 in a flip-flop RAM, and 818
 fell in the processing window of the nibble before. A strike cost 5.6 to 10.0 s of processor time.
 
+With the afterglow templates the register table was regenerated (2,893 flip-flop registers with
+94,755 bits, against 2,241 and 74,921 before, and the class RAM's 32,768 bits), and the campaign ran on
+the four units whose RTL changed, as ``make upset UPSET_SEEDS=5 UPSET_JOBS=3 UPSET_OPTIONS='--units
+u_afterglow,u_mu,u_regfile,u_bkg_count --timeout 3600'``. Every run ended with its summary and exit 0.
+The other units and the full release campaign were not run on this RTL. A strike cost 7.2 to 14.4 s of
+processor time, about twice as much in the mu and afterglow units as before.
+
+============== ======= ========= ======= ====== ================== ====
+Unit           Strikes No effect Flagged Silent Later nibble wrong Hang
+============== ======= ========= ======= ====== ================== ====
+regfile        100     100       0       0      0                  0
+bkg_count      100     54        46      0      0                  0
+mu             100     99        1       0      0                  0
+afterglow      100     95        5       0      0                  0
+All            400     348       52      0      0                  0
+============== ======= ========= ======= ====== ================== ====
+
+Of the 400 strikes, 86 fell in a copy of a triplicated register and 51 in a RAM word, and 111 in the
+processing window of the nibble before.
+
 The previous release ran the campaign on Verilator with one build of every unit (696 strikes) and, before
 that, unit by unit on the simulator (451 strikes), with no silent corruption, later-nibble error or
 hang. Before the hardening, 2,000 strikes gave 57 silent corruptions, 2 later-nibble errors and 1 hang.
