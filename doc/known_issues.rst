@@ -4,10 +4,13 @@ Known issues
 Each line is an open point and its reason. Figures name the make target that measured them.
 
 - The margin of ``make synth`` moves by up to 230 ps between runs for changes far from the worst path,
-  because synthesis picks different structures each time. On the final RTL it met the clock by
-  +46.1 ps (4096 slots) and +81.6 ps (256 slots), but one run during this work, with only the reducer's
-  change, missed it by 6.5 ps at 256 slots on an unchanged path of the error manager. Synthesis aims at
-  92% of the period, and the routed layout build meets the clock by +299.6 ps.
+  because synthesis picks different structures each time. On the templates' final RTL it met the clock
+  by +38.3 ps (4096 slots) and +20.4 ps (256 slots). During this work the 256-slot build missed it by
+  6.3 ps on an unchanged path of the background counters, and by 101 ps and then 27 ps in the
+  afterglow combination. Each was fixed in the RTL (both banks of the counters added side by side, the
+  reciprocal product in 4-bit slices, the class counts summed a stage earlier). A run on the RTL before
+  the last change gave +79.1 ps and +53.2 ps. Synthesis aims at 92% of the period, and the routed
+  layout build meets the clock by +373.4 ps.
 - ``make netlist-flips`` was not run on this RTL, because it took 96 minutes. It last ran on the scan
   mode release's final RTL. The reset test and both record tests passed on this RTL (``make
   pnr-netlist netlist-reset netlist-records``).
