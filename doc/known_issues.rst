@@ -12,8 +12,8 @@ Each line is an open point and its reason. Figures name the make target that mea
   the last change gave +79.1 ps and +53.2 ps. Synthesis aims at 92% of the period, and the routed
   layout build meets the clock by +373.4 ps.
 - ``make netlist-flips`` was not run on this RTL, because it took 96 minutes. It last ran on the scan
-  mode release's final RTL. The reset test and both record tests passed on this RTL (``make
-  pnr-netlist netlist-reset netlist-records``).
+  mode release's final RTL. The reset test and both record tests passed on the templates' final RTL
+  (``make pnr netlist-reset netlist-records``).
 - The upset campaign ran on the templates' RTL only in the four units that changed (400 strikes). The
   release campaign over every unit last ran on the background counters' RTL, with the testbench of the
   commit before the shortened configuration writes. The CI rows ``upset_campaign_31`` to ``33`` run on
