@@ -18,11 +18,15 @@ Each line is an open point and its reason. Figures name the make target that mea
   release campaign over every unit last ran on the background counters' RTL, with the testbench of the
   commit before the shortened configuration writes. The CI rows ``upset_campaign_31`` to ``33`` run on
   the present one.
-- The processor time of ``make ci`` depends on the machine and its load. ``.ci/run`` on this RTL took
-  82.5 processor minutes alone on eight cores, and the tree before this change 113 stage by stage on
-  the same machine, but an earlier clean-clone run of that tree took 258. That gap was not reproduced
-  (``doc/verification.rst``, "Processor time"). The afterglow templates will add rows, a larger
-  afterglow unit and mutants, so the budget must be measured again with them.
+- The processor time of ``make ci`` depends on the machine and its load. ``.ci/run`` on the templates'
+  RTL took 118.3 processor minutes alone on eight cores, against 82.5 on the background counters' RTL,
+  and an earlier clean-clone run of the counters' tree took 258, which was not reproduced
+  (``doc/verification.rst``, "Processor time"). The budget of 150 leaves about 32 minutes. The two-core
+  figure was put together from two runs, because the first stopped at a mutant whose line was gone
+  (see the same section).
+- The M47 proof took 255 processor seconds on the templates' RTL, against 45 s before, because both
+  banks of the background sums are now added side by side and the miter holds both adders. It is
+  already on the harness with register stand-ins.
 - The upset judge takes a port that the struck record's map newly names as covering the auxiliary
   and background words that differ, because such a port lost the hits of its crossings in error. A
   flip of the port receiver's masked word in ``upset_campaign_33`` showed that the judge had lacked
@@ -130,6 +134,3 @@ Each line is an open point and its reason. Figures name the make target that mea
   the mu unit's two bunch copies add about 5,000.
 - ``fmt_upset_held_correct_n4_orbit80`` needs the formatter's timeout within the next nibble. With the
   CORRECT bound grown by the template reload it came in orbit 15 of 16, against orbit 13 before.
-- Lines and branches of the template RTL that ``make coverage`` does not reach: the reciprocals of 26
-  and 27 valid groups in the combination, whose sum in a bunch with several classes no row gives, and
-  the saturation arms of the series values in the combination's rounding stage.

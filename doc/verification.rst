@@ -202,6 +202,33 @@ Times are wall-clock seconds and processor minutes. The rest of ``make ci`` (lin
 two-core run had the upset campaign beside it on the other six cores. Both passed every step, with
 coverage at 99.2% of lines, 98.0% of branches and 214 of 218 bins, as before the change.
 
+With the afterglow templates, ``.ci/run`` in a clean clone with an empty ``HOME`` gave:
+
+=================== ==================== ==================================
+Step                Eight cores, alone   Two cores (``taskset -c 0,1``)
+=================== ==================== ==================================
+``make ci``         1,145 s, 118.3 min   3,544 s, 116.7 min, to the mutants
+``make test``       627 s, 83.2 min      2,639 s, 87.8 min
+``make formal``     194 s, 21.9 min      521 s, 17.2 min
+``make mutants``    12.2 min             11.3 min
+=================== ==================== ==================================
+
+The eight-core run passed every step: 292 tests, 31 of 31 proofs, 59 mutants (48 killed, 11 proved
+equivalent), both deliberate test bugs caught, and coverage at 99.3% of lines, 98.3% of branches and
+217 of 221 bins. The two-core run, made first, passed every step up to the mutants, where the row of
+M48 failed because its line had been rewritten, and ``make ci`` stopped before the deliberate test bugs
+and coverage. After the row was replaced, ``make mutants planted`` ran again on the same two cores and
+passed (666 and 33 processor seconds). Its coverage step was not repeated on two cores. That step only
+merges the data of ``make test`` and took under a minute on eight cores, so the two-core run of the
+whole ``make ci`` comes to about 60 minutes and 118 processor minutes. The synthesis, layout and soak
+runs were not beside either run.
+
+Of the 24.7 more processor minutes of ``make test``, the 22 template rows took 5.4 (322 s), and the 270
+rows from before took 11.3 more, about a fifth, because the design with four series and the class
+multipliers costs more per cycle. The three ``upset_campaign`` rows grew most (85 s to 146 s each).
+The mutants grew by 17 template rows (about 5 minutes) and by the M47 proof (45 s to 255 s, see
+`Mutants`_). The budget of 150 processor minutes leaves about 32.
+
 Outside CI:
 
 - ``make test-sim`` runs every short row on the simulator, ``make test-verilator`` every short row on
