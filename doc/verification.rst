@@ -481,7 +481,10 @@ watchdog. Three are proved equivalent: M58 and M59 (matched, on ``ulm_mu_bunch``
 multiplier past the last template, and M60 (miter, on the M13 harness) subtracts instead of adding
 ``REG_COEF_H`` in the store address, which is the same modulo 512 because the store address has 9 bits
 at 8 slots and at 4096. M60 holds only while the store stays within 512 words. M53's line was
-rewritten when a count of 32 became a shift, and M66 mutates the new line. Run alone with three jobs
+rewritten when a count of 32 became a shift, and M66 mutates the new line. M48's line in the
+background counters was rewritten when both banks were added side by side, and M67 mutates the same
+test on the new line (killed by ``tb_bkg_count``). The same change made the M47 proof slower, 255
+processor seconds in ``.ci/run`` against 45, because its miter now holds both banks' adders. Run alone with three jobs
 on a loaded machine, ``make mutants`` took 538 processor seconds over 59 rows, against 332 s before the
 templates.
 
