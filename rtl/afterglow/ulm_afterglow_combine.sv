@@ -24,7 +24,6 @@ module ulm_afterglow_combine
   localparam int PROD_W = MUC_W + CLS_N_W + 1;
   localparam int TOTAL_W = CLS_N_W + 2;
   localparam int SUM_W = MUC_W + CLS_N_W;
-  localparam int RECIP_W = 17;
   localparam int SCALE_W = 16;
   localparam int CHUNK_W = 4;
   localparam int NUM_CHUNKS = SCALE_W / CHUNK_W;
@@ -35,47 +34,6 @@ module ulm_afterglow_combine
   localparam logic signed [SCALED_W-1:0] SCALED_MAX = SCALED_W'((1 <<< (MUC_W - 1)) - 1);
   localparam logic signed [SCALED_W-1:0] SCALED_MIN = -SCALED_W'(1 <<< (MUC_W - 1));
   localparam logic signed [SCALED_W-1:0] HALF = SCALED_W'(1) <<< 15;
-
-  // Same table as raw mu. Only a corrupted word counts more than 32 groups.
-  function automatic logic [RECIP_W-1:0] reciprocal(input logic [TOTAL_W-1:0] total);
-    logic [RECIP_W-1:0] value;
-    case (total)
-      8'd1: value = 17'd65536;
-      8'd2: value = 17'd32768;
-      8'd3: value = 17'd21845;
-      8'd4: value = 17'd16384;
-      8'd5: value = 17'd13107;
-      8'd6: value = 17'd10923;
-      8'd7: value = 17'd9362;
-      8'd8: value = 17'd8192;
-      8'd9: value = 17'd7282;
-      8'd10: value = 17'd6554;
-      8'd11: value = 17'd5958;
-      8'd12: value = 17'd5461;
-      8'd13: value = 17'd5041;
-      8'd14: value = 17'd4681;
-      8'd15: value = 17'd4369;
-      8'd16: value = 17'd4096;
-      8'd17: value = 17'd3855;
-      8'd18: value = 17'd3641;
-      8'd19: value = 17'd3449;
-      8'd20: value = 17'd3277;
-      8'd21: value = 17'd3121;
-      8'd22: value = 17'd2979;
-      8'd23: value = 17'd2849;
-      8'd24: value = 17'd2731;
-      8'd25: value = 17'd2621;
-      8'd26: value = 17'd2521;
-      8'd27: value = 17'd2427;
-      8'd28: value = 17'd2341;
-      8'd29: value = 17'd2260;
-      8'd30: value = 17'd2185;
-      8'd31: value = 17'd2114;
-      8'd0: value = 17'd0;
-      default: value = 17'd2048;
-    endcase
-    return value;
-  endfunction
 
   typedef struct packed {
     logic [MUC_W-1:0] bypass;  // value of a bunch with one class or none
@@ -160,13 +118,15 @@ module ulm_afterglow_combine
 
   // SUM
   logic signed [SUM_W-1:0] sum_q;
-  logic [RECIP_W-1:0] recip_q;
+  logic [SCALE_W-1:0] recip_q;  // a total of one takes the bypass, so bit 16 of the table is not kept
   carry_t sum_carry_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       sum_q <= SUM_W'(prod_q[0]) + SUM_W'(prod_q[1]) + SUM_W'(prod_q[2]) + SUM_W'(prod_q[3]);
-      recip_q <= reciprocal(total_q);
+      // Only a corrupted word counts more than 32 groups, and it takes the reciprocal of 32.
+      recip_q <= SCALE_W'(group_reciprocal((total_q > TOTAL_W'(32)) ? CLS_N_W'(32)
+                                                                     : CLS_N_W'(total_q)));
       sum_carry_q <= weight_carry_q;
     end
   end
@@ -181,7 +141,7 @@ module ulm_afterglow_combine
     if (valid_q[2]) begin
       for (int i = 0; i < NUM_CHUNKS; i++) begin
         logic [CHUNK_W-1:0] chunk;
-        chunk = CHUNK_W'(({1'b0, recip_q} >> (i * CHUNK_W)));
+        chunk = recip_q[i*CHUNK_W+:CHUNK_W];
         part_q[i] <= PART_W'(sum_q * $signed({1'b0, chunk}));
       end
       scale_carry_q <= sum_carry_q;

@@ -404,6 +404,49 @@ package ulm_pkg;
     return COEF_ADDR_W'(COEF_TPL_BASE + (int'(t) - 1) * H_WORDS + int'(i));
   endfunction
 
+  // round(65536 / count) for an average over count groups, 1 to 32, and 0 for any other count.
+  // The mu unit's bunch and class averages and the afterglow combination share this table.
+  localparam int RECIP_W = 17;
+  function automatic logic [RECIP_W-1:0] group_reciprocal(input logic [CLS_N_W-1:0] count);
+    logic [RECIP_W-1:0] value;
+    case (count)
+      6'd1: value = 17'd65536;
+      6'd2: value = 17'd32768;
+      6'd3: value = 17'd21845;
+      6'd4: value = 17'd16384;
+      6'd5: value = 17'd13107;
+      6'd6: value = 17'd10923;
+      6'd7: value = 17'd9362;
+      6'd8: value = 17'd8192;
+      6'd9: value = 17'd7282;
+      6'd10: value = 17'd6554;
+      6'd11: value = 17'd5958;
+      6'd12: value = 17'd5461;
+      6'd13: value = 17'd5041;
+      6'd14: value = 17'd4681;
+      6'd15: value = 17'd4369;
+      6'd16: value = 17'd4096;
+      6'd17: value = 17'd3855;
+      6'd18: value = 17'd3641;
+      6'd19: value = 17'd3449;
+      6'd20: value = 17'd3277;
+      6'd21: value = 17'd3121;
+      6'd22: value = 17'd2979;
+      6'd23: value = 17'd2849;
+      6'd24: value = 17'd2731;
+      6'd25: value = 17'd2621;
+      6'd26: value = 17'd2521;
+      6'd27: value = 17'd2427;
+      6'd28: value = 17'd2341;
+      6'd29: value = 17'd2260;
+      6'd30: value = 17'd2185;
+      6'd31: value = 17'd2114;
+      6'd32: value = 17'd2048;
+      default: value = '0;
+    endcase
+    return value;
+  endfunction
+
   function automatic logic [NTAG_W-1:0] prev_tag(input logic [NTAG_W-1:0] tag);
     return tag - NTAG_W'(1);
   endfunction

@@ -25,55 +25,15 @@ module ulm_mu_bunch
   localparam int SCALED_W = PRODUCT_W - 16;
   localparam logic [PRODUCT_W-1:0] HALF = PRODUCT_W'(1) << 15;
 
-  function automatic logic [RECIP_W-1:0] reciprocal(input logic [COUNT_W-1:0] count);
-    logic [RECIP_W-1:0] value;
-    case (count)
-      6'd1: value = 17'd65536;
-      6'd2: value = 17'd32768;
-      6'd3: value = 17'd21845;
-      6'd4: value = 17'd16384;
-      6'd5: value = 17'd13107;
-      6'd6: value = 17'd10923;
-      6'd7: value = 17'd9362;
-      6'd8: value = 17'd8192;
-      6'd9: value = 17'd7282;
-      6'd10: value = 17'd6554;
-      6'd11: value = 17'd5958;
-      6'd12: value = 17'd5461;
-      6'd13: value = 17'd5041;
-      6'd14: value = 17'd4681;
-      6'd15: value = 17'd4369;
-      6'd16: value = 17'd4096;
-      6'd17: value = 17'd3855;
-      6'd18: value = 17'd3641;
-      6'd19: value = 17'd3449;
-      6'd20: value = 17'd3277;
-      6'd21: value = 17'd3121;
-      6'd22: value = 17'd2979;
-      6'd23: value = 17'd2849;
-      6'd24: value = 17'd2731;
-      6'd25: value = 17'd2621;
-      6'd26: value = 17'd2521;
-      6'd27: value = 17'd2427;
-      6'd28: value = 17'd2341;
-      6'd29: value = 17'd2260;
-      6'd30: value = 17'd2185;
-      6'd31: value = 17'd2114;
-      6'd32: value = 17'd2048;
-      default: value = '0;
-    endcase
-    return value;
-  endfunction
-
   // CLASS MASKS
-  // The masks are registered from the nibble's snapshot, so the class decode stays off the lane
-  // sums. They lag valid_groups by one cycle, long before the first value of a readout arrives.
+  // The masks are registered from the nibble's selection, so the class decode stays off the lane
+  // sums. A lane counts in class t when it counts in the bunch and its group selects template t.
   logic [NUM_TEMPLATES-1:0][NUM_GROUPS-1:0] class_groups;
 
   always_ff @(posedge clk) begin
     for (int t = 0; t < NUM_TEMPLATES; t++) begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        class_groups[t][g] <= valid_groups[g] && (template_sel[g] == TPL_W'(t));
+        class_groups[t][g] <= template_sel[g] == TPL_W'(t);
       end
     end
   end
@@ -100,9 +60,7 @@ module ulm_mu_bunch
           && !gain_bad;
       closes[l] = in_result[l].valid && in_result[l].side.last;
       for (int t = 0; t < NUM_TEMPLATES; t++) begin
-        class_used[t][l] = in_result[l].valid && class_groups[t][in_result[l].side.group]
-            && !in_result[l].side.excluded && !in_result[l].side.zero
-            && !in_result[l].side.gain_bad;
+        class_used[t][l] = used[l] && class_groups[t][in_result[l].side.group];
       end
     end
     close = |closes;
@@ -366,7 +324,7 @@ module ulm_mu_bunch
 
   always_ff @(posedge clk) begin
     recip_sum   <= closed_sum;
-    recip       <= reciprocal(closed_count);
+    recip       <= group_reciprocal(closed_count);
     recip_bunch <= closed;
   end
 
@@ -380,10 +338,10 @@ module ulm_mu_bunch
     for (int t = 0; t < NUM_TEMPLATES; t++) begin
       if (closed_class_count[t] == '0) begin
         recip_class_sum[t] <= closed_sum;
-        recip_class[t]     <= reciprocal(closed_count);
+        recip_class[t]     <= group_reciprocal(closed_count);
       end else begin
         recip_class_sum[t] <= closed_class_sum[t];
-        recip_class[t]     <= reciprocal(closed_class_count[t]);
+        recip_class[t]     <= group_reciprocal(closed_class_count[t]);
       end
       recip_class_count[t] <= closed_class_count[t];
     end

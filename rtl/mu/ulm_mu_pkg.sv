@@ -7,7 +7,6 @@ package ulm_mu_pkg;
   localparam int PORT_W = $clog2(NUM_PORTS);
   localparam int MU_SUM_W = MU_W + GROUP_W + 1;  // 32 gained values
   localparam int COUNT_W = GROUP_W + 1;  // 0..32 groups
-  localparam int RECIP_W = 17;  // round(65536 / c), 65536 for c = 1
 
   // one readout word waiting for the log pipelines
   typedef struct packed {
