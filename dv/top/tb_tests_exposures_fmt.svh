@@ -30,7 +30,8 @@
     FMT_STRIKE_IDLE_FIFO,
     FMT_STRIKE_RECORD_STATE,
     FMT_STRIKE_AUX_HOLD_COPY,
-    FMT_STRIKE_AUX_HOLD_VOTED
+    FMT_STRIKE_AUX_HOLD_VOTED,
+    FMT_STRIKE_RECORD_FLAGS
   } fmt_strike_e;
 
   localparam int FMT_STRIKE_WAIT = 200_000;  // cycles to find the register holding a value
@@ -128,7 +129,7 @@
         end
         FMT_STRIKE_JOB: live = `TB_FMT.job_request[0] === 1'b1;
         FMT_STRIKE_IDLE_FIFO: live = `TB_FMT_SENDER.record_open === 1'b0 && `TB_FMT.send_state == 3'b000;
-        FMT_STRIKE_RECORD_STATE:
+        FMT_STRIKE_RECORD_STATE, FMT_STRIKE_RECORD_FLAGS:
         live = `TB_FMT_SENDER.record_open === 1'b1 && `TB_FMT_SENDER.section == FMT_SEC_BUNCH;
         FMT_STRIKE_AUX_HOLD_COPY, FMT_STRIKE_AUX_HOLD_VOTED:
         live = `TB_FMT_SENDER.arrive.valid === 1'b1 && `TB_FMT_SENDER.arrive.section == FMT_SEC_AUX &&
@@ -227,6 +228,7 @@
         FMT_STRIKE_SKIP_OPERAND: `TB_SITE_FLIP(`TB_FMT.u_skip.addend_q)
         FMT_STRIKE_IDLE_FIFO: `TB_SITE_FLIP(`TB_FMT_SENDER.fifo_count)
         FMT_STRIKE_RECORD_STATE: `TB_SITE_FLIP(`TB_FMT_SENDER.u_record_state.g_copy[1].u_copy.state)
+        FMT_STRIKE_RECORD_FLAGS: `TB_SITE_FLIP(`TB_FMT_SENDER.u_record_flags.g_copy[2].u_copy.state)
         FMT_STRIKE_AUX_HOLD_COPY: `TB_SITE_FLIP(`TB_FMT_SENDER.u_aux_hold_ok.g_copy[2].u_copy.state)
         default: `TB_SITE_FLIP(`TB_FMT.u_send_control.g_copy[0].u_copy.state)
       endcase
@@ -727,6 +729,9 @@
       "fmt_upset_skip_count": fmt_skip_exposure(1, 2);
       "fmt_upset_idle_fifo_count": fmt_exposure(FMT_STRIKE_IDLE_FIFO, 3, ulm_upset_check::NONE, -1, "");
       "fmt_upset_record_state_copy": fmt_exposure(FMT_STRIKE_RECORD_STATE, 1, ulm_upset_check::NONE, -1, "");
+      // Bit 1 of the record flags is record_bad, bit 0 fail_raised.
+      "fmt_upset_record_bad_copy": fmt_exposure(FMT_STRIKE_RECORD_FLAGS, 1, ulm_upset_check::NONE, -1, "");
+      "fmt_upset_fail_raised_copy": fmt_exposure(FMT_STRIKE_RECORD_FLAGS, 0, ulm_upset_check::NONE, -1, "");
       "fmt_upset_aux_hold_copy": fmt_aux_hold_exposure();
       "fmt_upset_held_correct_n4": fmt_held_correct(256);
       "fmt_upset_held_correct_n4_full_orbit": fmt_held_correct(TB_NUM_SLOTS);

@@ -470,6 +470,10 @@ module ulm_fmt_sender (
   logic                    word_differs;
   logic                    record_bad;
   logic                    fail_raised;  // the record's event is out
+  // An outvoted copy is rewritten in the next cycle and needs no count.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                    record_flags_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   ulm_secded_enc #(
       .DATA_W (SLOT_DATA_W),
@@ -497,15 +501,18 @@ module ulm_fmt_sender (
   assign word_differs = word_valid && !word_is_crc && (word_q != word_copy);
   assign word_fail    = (fetch_bad || word_differs || aux_lost) && !fail_raised;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || start) begin
-      record_bad  <= 1'b0;
-      fail_raised <= 1'b0;
-    end else begin
-      if (fetch_bad || word_differs) record_bad <= 1'b1;
-      if (word_fail) fail_raised <= 1'b1;
-    end
-  end
+  // Both flags are triplicated: a flip of record_bad would invert a good record's CRC word, and a flip
+  // of fail_raised would drop or repeat the record's event.
+  ulm_tmr_reg #(
+      .WIDTH(2)
+  ) u_record_flags (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (start ? 2'b00 : {record_bad || fetch_bad || word_differs, fail_raised || word_fail}),
+      .q       ({record_bad, fail_raised}),
+      .mismatch(record_flags_mismatch)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
