@@ -64,7 +64,7 @@
 `endif
 
   // REGISTER TABLE
-  localparam int UPSET_REGS = 2894;
+  localparam int UPSET_REGS = 2901;
   localparam int UPSET_UNITS = 12;
   localparam int UPSET_CLASSES = 4;
 
@@ -2256,272 +2256,272 @@
       2110: begin unit = 9; kind = 0; words = 0; width = 4; end
       2111: begin unit = 9; kind = 0; words = 0; width = 1; end
       2112: begin unit = 9; kind = 0; words = 4; width = 16; end
-      2113: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2113: begin unit = 9; kind = 0; words = 0; width = 8; end
       2114: begin unit = 9; kind = 0; words = 0; width = 1; end
       2115: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2116: begin unit = 9; kind = 0; words = 0; width = 16; end
-      2117: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2118: begin unit = 9; kind = 0; words = 4; width = 6; end
-      2119: begin unit = 9; kind = 0; words = 4; width = 31; end
-      2120: begin unit = 9; kind = 0; words = 4; width = 23; end
-      2121: begin unit = 9; kind = 0; words = 0; width = 17; end
+      2116: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2117: begin unit = 9; kind = 0; words = 0; width = 16; end
+      2118: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2119: begin unit = 9; kind = 0; words = 4; width = 6; end
+      2120: begin unit = 9; kind = 0; words = 4; width = 27; end
+      2121: begin unit = 9; kind = 0; words = 4; width = 23; end
       2122: begin unit = 9; kind = 0; words = 0; width = 16; end
-      2123: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2123: begin unit = 9; kind = 0; words = 0; width = 16; end
       2124: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2125: begin unit = 9; kind = 0; words = 0; width = 4; end
-      2126: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2127: begin unit = 9; kind = 0; words = 0; width = 43; end
-      2128: begin unit = 9; kind = 0; words = 0; width = 16; end
-      2129: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2125: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2126: begin unit = 9; kind = 0; words = 0; width = 4; end
+      2127: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2128: begin unit = 9; kind = 0; words = 0; width = 39; end
+      2129: begin unit = 9; kind = 0; words = 0; width = 16; end
       2130: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2131: begin unit = 9; kind = 0; words = 0; width = 4; end
-      2132: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2133: begin unit = 9; kind = 0; words = 0; width = 25; end
-      2134: begin unit = 9; kind = 0; words = 0; width = 4; end
-      2135: begin unit = 9; kind = 0; words = 0; width = 8; end
-      2136: begin unit = 9; kind = 0; words = 0; width = 6; end
-      2137: begin unit = 9; kind = 0; words = 0; width = 16; end
-      2138: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2139: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2140: begin unit = 9; kind = 0; words = 0; width = 4; end
+      2131: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2132: begin unit = 9; kind = 0; words = 0; width = 4; end
+      2133: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2134: begin unit = 9; kind = 0; words = 0; width = 22; end
+      2135: begin unit = 9; kind = 0; words = 0; width = 4; end
+      2136: begin unit = 9; kind = 0; words = 0; width = 8; end
+      2137: begin unit = 9; kind = 0; words = 0; width = 3; end
+      2138: begin unit = 9; kind = 0; words = 0; width = 4; end
+      2139: begin unit = 9; kind = 0; words = 0; width = 6; end
+      2140: begin unit = 9; kind = 0; words = 0; width = 16; end
       2141: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2142: begin unit = 9; kind = 0; words = 0; width = 16; end
-      2143: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2142: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2143: begin unit = 9; kind = 0; words = 0; width = 4; end
       2144: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2145: begin unit = 9; kind = 0; words = 0; width = 4; end
+      2145: begin unit = 9; kind = 0; words = 0; width = 16; end
       2146: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2147: begin unit = 9; kind = 0; words = 4; width = 16; end
-      2148: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2147: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2148: begin unit = 9; kind = 0; words = 0; width = 4; end
       2149: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2150: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2151: begin unit = 9; kind = 0; words = 0; width = 16; end
+      2150: begin unit = 9; kind = 0; words = 4; width = 16; end
+      2151: begin unit = 9; kind = 0; words = 0; width = 8; end
       2152: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2153: begin unit = 9; kind = 0; words = 4; width = 6; end
-      2154: begin unit = 9; kind = 0; words = 4; width = 31; end
-      2155: begin unit = 9; kind = 0; words = 4; width = 23; end
-      2156: begin unit = 9; kind = 0; words = 0; width = 17; end
-      2157: begin unit = 9; kind = 0; words = 0; width = 16; end
-      2158: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2159: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2160: begin unit = 9; kind = 0; words = 0; width = 4; end
-      2161: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2162: begin unit = 9; kind = 0; words = 0; width = 43; end
-      2163: begin unit = 9; kind = 0; words = 0; width = 16; end
-      2164: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2153: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2154: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2155: begin unit = 9; kind = 0; words = 0; width = 16; end
+      2156: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2157: begin unit = 9; kind = 0; words = 4; width = 6; end
+      2158: begin unit = 9; kind = 0; words = 4; width = 27; end
+      2159: begin unit = 9; kind = 0; words = 4; width = 23; end
+      2160: begin unit = 9; kind = 0; words = 0; width = 16; end
+      2161: begin unit = 9; kind = 0; words = 0; width = 16; end
+      2162: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2163: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2164: begin unit = 9; kind = 0; words = 0; width = 4; end
       2165: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2166: begin unit = 9; kind = 0; words = 0; width = 4; end
-      2167: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2168: begin unit = 9; kind = 0; words = 0; width = 25; end
-      2169: begin unit = 9; kind = 0; words = 0; width = 4; end
-      2170: begin unit = 9; kind = 0; words = 0; width = 8; end
-      2171: begin unit = 9; kind = 0; words = 0; width = 6; end
-      2172: begin unit = 9; kind = 0; words = 0; width = 16; end
-      2173: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2174: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2175: begin unit = 9; kind = 0; words = 0; width = 4; end
-      2176: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2177: begin unit = 9; kind = 0; words = 0; width = 14; end
-      2178: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2166: begin unit = 9; kind = 0; words = 0; width = 39; end
+      2167: begin unit = 9; kind = 0; words = 0; width = 16; end
+      2168: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2169: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2170: begin unit = 9; kind = 0; words = 0; width = 4; end
+      2171: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2172: begin unit = 9; kind = 0; words = 0; width = 22; end
+      2173: begin unit = 9; kind = 0; words = 0; width = 4; end
+      2174: begin unit = 9; kind = 0; words = 0; width = 8; end
+      2175: begin unit = 9; kind = 0; words = 0; width = 3; end
+      2176: begin unit = 9; kind = 0; words = 0; width = 4; end
+      2177: begin unit = 9; kind = 0; words = 0; width = 6; end
+      2178: begin unit = 9; kind = 0; words = 0; width = 16; end
       2179: begin unit = 9; kind = 0; words = 0; width = 1; end
       2180: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2181: begin unit = 9; kind = 0; words = 0; width = 30; end
-      2182: begin unit = 9; kind = 0; words = 0; width = 16; end
+      2181: begin unit = 9; kind = 0; words = 0; width = 4; end
+      2182: begin unit = 9; kind = 0; words = 0; width = 1; end
       2183: begin unit = 9; kind = 0; words = 0; width = 14; end
-      2184: begin unit = 9; kind = 0; words = 0; width = 3; end
+      2184: begin unit = 9; kind = 0; words = 0; width = 1; end
       2185: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2186: begin unit = 9; kind = 0; words = 0; width = 5; end
-      2187: begin unit = 9; kind = 0; words = 0; width = 14; end
-      2188: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2189: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2190: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2191: begin unit = 9; kind = 0; words = 0; width = 30; end
-      2192: begin unit = 9; kind = 0; words = 0; width = 16; end
+      2186: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2187: begin unit = 9; kind = 0; words = 0; width = 30; end
+      2188: begin unit = 9; kind = 0; words = 0; width = 16; end
+      2189: begin unit = 9; kind = 0; words = 0; width = 14; end
+      2190: begin unit = 9; kind = 0; words = 0; width = 3; end
+      2191: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2192: begin unit = 9; kind = 0; words = 0; width = 5; end
       2193: begin unit = 9; kind = 0; words = 0; width = 14; end
-      2194: begin unit = 9; kind = 0; words = 0; width = 3; end
+      2194: begin unit = 9; kind = 0; words = 0; width = 1; end
       2195: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2196: begin unit = 9; kind = 0; words = 0; width = 5; end
-      2197: begin unit = 9; kind = 0; words = 0; width = 9; end
-      2198: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2199: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2200: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2196: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2197: begin unit = 9; kind = 0; words = 0; width = 30; end
+      2198: begin unit = 9; kind = 0; words = 0; width = 16; end
+      2199: begin unit = 9; kind = 0; words = 0; width = 14; end
+      2200: begin unit = 9; kind = 0; words = 0; width = 3; end
       2201: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2202: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2203: begin unit = 9; kind = 0; words = 0; width = 32; end
+      2202: begin unit = 9; kind = 0; words = 0; width = 5; end
+      2203: begin unit = 9; kind = 0; words = 0; width = 9; end
       2204: begin unit = 9; kind = 0; words = 0; width = 1; end
       2205: begin unit = 9; kind = 0; words = 0; width = 1; end
       2206: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2207: begin unit = 9; kind = 0; words = 0; width = 32; end
+      2207: begin unit = 9; kind = 0; words = 0; width = 1; end
       2208: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2209: begin unit = 9; kind = 0; words = 0; width = 4; end
-      2210: begin unit = 9; kind = 0; words = 0; width = 7; end
+      2209: begin unit = 9; kind = 0; words = 0; width = 32; end
+      2210: begin unit = 9; kind = 0; words = 0; width = 1; end
       2211: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2212: begin unit = 9; kind = 0; words = 0; width = 2; end
-      2213: begin unit = 9; kind = 0; words = 0; width = 21; end
+      2212: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2213: begin unit = 9; kind = 0; words = 0; width = 32; end
       2214: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2215: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2216: begin unit = 9; kind = 0; words = 0; width = 19; end
-      2217: begin unit = 9; kind = 1; words = 0; width = 21; end
-      2218: begin unit = 9; kind = 1; words = 0; width = 21; end
-      2219: begin unit = 9; kind = 1; words = 0; width = 21; end
-      2220: begin unit = 9; kind = 1; words = 0; width = 38; end
-      2221: begin unit = 9; kind = 1; words = 0; width = 38; end
-      2222: begin unit = 9; kind = 1; words = 0; width = 38; end
-      2223: begin unit = 9; kind = 1; words = 0; width = 26; end
-      2224: begin unit = 9; kind = 1; words = 0; width = 26; end
-      2225: begin unit = 9; kind = 1; words = 0; width = 26; end
-      2226: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2227: begin unit = 9; kind = 0; words = 0; width = 13; end
-      2228: begin unit = 9; kind = 0; words = 0; width = 29; end
-      2229: begin unit = 9; kind = 0; words = 0; width = 16; end
-      2230: begin unit = 9; kind = 1; words = 0; width = 4; end
-      2231: begin unit = 9; kind = 1; words = 0; width = 4; end
-      2232: begin unit = 9; kind = 1; words = 0; width = 4; end
-      2233: begin unit = 9; kind = 1; words = 0; width = 2; end
-      2234: begin unit = 9; kind = 1; words = 0; width = 2; end
-      2235: begin unit = 9; kind = 1; words = 0; width = 2; end
-      2236: begin unit = 9; kind = 1; words = 0; width = 45; end
-      2237: begin unit = 9; kind = 1; words = 0; width = 45; end
-      2238: begin unit = 9; kind = 1; words = 0; width = 45; end
-      2239: begin unit = 9; kind = 1; words = 0; width = 1; end
-      2240: begin unit = 9; kind = 1; words = 0; width = 1; end
-      2241: begin unit = 9; kind = 1; words = 0; width = 1; end
-      2242: begin unit = 9; kind = 0; words = 0; width = 12; end
-      2243: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2244: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2245: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2246: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2247: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2248: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2249: begin unit = 9; kind = 0; words = 0; width = 16; end
+      2215: begin unit = 9; kind = 0; words = 0; width = 4; end
+      2216: begin unit = 9; kind = 0; words = 0; width = 7; end
+      2217: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2218: begin unit = 9; kind = 0; words = 0; width = 2; end
+      2219: begin unit = 9; kind = 0; words = 0; width = 21; end
+      2220: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2221: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2222: begin unit = 9; kind = 0; words = 0; width = 19; end
+      2223: begin unit = 9; kind = 1; words = 0; width = 21; end
+      2224: begin unit = 9; kind = 1; words = 0; width = 21; end
+      2225: begin unit = 9; kind = 1; words = 0; width = 21; end
+      2226: begin unit = 9; kind = 1; words = 0; width = 38; end
+      2227: begin unit = 9; kind = 1; words = 0; width = 38; end
+      2228: begin unit = 9; kind = 1; words = 0; width = 38; end
+      2229: begin unit = 9; kind = 1; words = 0; width = 26; end
+      2230: begin unit = 9; kind = 1; words = 0; width = 26; end
+      2231: begin unit = 9; kind = 1; words = 0; width = 26; end
+      2232: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2233: begin unit = 9; kind = 0; words = 0; width = 13; end
+      2234: begin unit = 9; kind = 0; words = 0; width = 29; end
+      2235: begin unit = 9; kind = 0; words = 0; width = 16; end
+      2236: begin unit = 9; kind = 1; words = 0; width = 4; end
+      2237: begin unit = 9; kind = 1; words = 0; width = 4; end
+      2238: begin unit = 9; kind = 1; words = 0; width = 4; end
+      2239: begin unit = 9; kind = 1; words = 0; width = 2; end
+      2240: begin unit = 9; kind = 1; words = 0; width = 2; end
+      2241: begin unit = 9; kind = 1; words = 0; width = 2; end
+      2242: begin unit = 9; kind = 1; words = 0; width = 45; end
+      2243: begin unit = 9; kind = 1; words = 0; width = 45; end
+      2244: begin unit = 9; kind = 1; words = 0; width = 45; end
+      2245: begin unit = 9; kind = 1; words = 0; width = 1; end
+      2246: begin unit = 9; kind = 1; words = 0; width = 1; end
+      2247: begin unit = 9; kind = 1; words = 0; width = 1; end
+      2248: begin unit = 9; kind = 0; words = 0; width = 12; end
+      2249: begin unit = 9; kind = 0; words = 0; width = 1; end
       2250: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2251: begin unit = 9; kind = 0; words = 0; width = 16; end
+      2251: begin unit = 9; kind = 0; words = 0; width = 1; end
       2252: begin unit = 9; kind = 0; words = 0; width = 1; end
-      2253: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2254: begin unit = 10; kind = 0; words = 0; width = 2; end
-      2255: begin unit = 10; kind = 0; words = 2; width = 32; end
-      2256: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2257: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2258: begin unit = 10; kind = 0; words = 2; width = 1024; end
+      2253: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2254: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2255: begin unit = 9; kind = 0; words = 0; width = 16; end
+      2256: begin unit = 9; kind = 0; words = 0; width = 1; end
+      2257: begin unit = 9; kind = 0; words = 0; width = 16; end
+      2258: begin unit = 9; kind = 0; words = 0; width = 1; end
       2259: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2260: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2261: begin unit = 10; kind = 0; words = 0; width = 256; end
-      2262: begin unit = 10; kind = 1; words = 0; width = 11; end
-      2263: begin unit = 10; kind = 1; words = 0; width = 11; end
-      2264: begin unit = 10; kind = 1; words = 0; width = 11; end
+      2260: begin unit = 10; kind = 0; words = 0; width = 2; end
+      2261: begin unit = 10; kind = 0; words = 2; width = 32; end
+      2262: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2263: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2264: begin unit = 10; kind = 0; words = 2; width = 1024; end
       2265: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2266: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2267: begin unit = 10; kind = 0; words = 0; width = 7; end
-      2268: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2269: begin unit = 10; kind = 0; words = 0; width = 7; end
-      2270: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2266: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2267: begin unit = 10; kind = 0; words = 0; width = 256; end
+      2268: begin unit = 10; kind = 1; words = 0; width = 11; end
+      2269: begin unit = 10; kind = 1; words = 0; width = 11; end
+      2270: begin unit = 10; kind = 1; words = 0; width = 11; end
       2271: begin unit = 10; kind = 0; words = 0; width = 1; end
       2272: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2273: begin unit = 10; kind = 1; words = 0; width = 12; end
-      2274: begin unit = 10; kind = 1; words = 0; width = 12; end
-      2275: begin unit = 10; kind = 1; words = 0; width = 12; end
-      2276: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2273: begin unit = 10; kind = 0; words = 0; width = 7; end
+      2274: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2275: begin unit = 10; kind = 0; words = 0; width = 7; end
+      2276: begin unit = 10; kind = 0; words = 0; width = 32; end
       2277: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2278: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2279: begin unit = 10; kind = 1; words = 0; width = 6; end
-      2280: begin unit = 10; kind = 1; words = 0; width = 6; end
-      2281: begin unit = 10; kind = 1; words = 0; width = 6; end
-      2282: begin unit = 10; kind = 0; words = 0; width = 256; end
-      2283: begin unit = 10; kind = 1; words = 0; width = 11; end
-      2284: begin unit = 10; kind = 1; words = 0; width = 11; end
-      2285: begin unit = 10; kind = 1; words = 0; width = 11; end
-      2286: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2287: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2288: begin unit = 10; kind = 0; words = 0; width = 7; end
-      2289: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2290: begin unit = 10; kind = 0; words = 0; width = 7; end
-      2291: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2278: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2279: begin unit = 10; kind = 1; words = 0; width = 12; end
+      2280: begin unit = 10; kind = 1; words = 0; width = 12; end
+      2281: begin unit = 10; kind = 1; words = 0; width = 12; end
+      2282: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2283: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2284: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2285: begin unit = 10; kind = 1; words = 0; width = 6; end
+      2286: begin unit = 10; kind = 1; words = 0; width = 6; end
+      2287: begin unit = 10; kind = 1; words = 0; width = 6; end
+      2288: begin unit = 10; kind = 0; words = 0; width = 256; end
+      2289: begin unit = 10; kind = 1; words = 0; width = 11; end
+      2290: begin unit = 10; kind = 1; words = 0; width = 11; end
+      2291: begin unit = 10; kind = 1; words = 0; width = 11; end
       2292: begin unit = 10; kind = 0; words = 0; width = 1; end
       2293: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2294: begin unit = 10; kind = 1; words = 0; width = 12; end
-      2295: begin unit = 10; kind = 1; words = 0; width = 12; end
-      2296: begin unit = 10; kind = 1; words = 0; width = 12; end
-      2297: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2294: begin unit = 10; kind = 0; words = 0; width = 7; end
+      2295: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2296: begin unit = 10; kind = 0; words = 0; width = 7; end
+      2297: begin unit = 10; kind = 0; words = 0; width = 32; end
       2298: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2299: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2300: begin unit = 10; kind = 1; words = 0; width = 6; end
-      2301: begin unit = 10; kind = 1; words = 0; width = 6; end
-      2302: begin unit = 10; kind = 1; words = 0; width = 6; end
+      2299: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2300: begin unit = 10; kind = 1; words = 0; width = 12; end
+      2301: begin unit = 10; kind = 1; words = 0; width = 12; end
+      2302: begin unit = 10; kind = 1; words = 0; width = 12; end
       2303: begin unit = 10; kind = 0; words = 0; width = 1; end
       2304: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2305: begin unit = 10; kind = 0; words = 2; width = 4; end
-      2306: begin unit = 10; kind = 1; words = 0; width = 7; end
-      2307: begin unit = 10; kind = 1; words = 0; width = 7; end
-      2308: begin unit = 10; kind = 1; words = 0; width = 7; end
-      2309: begin unit = 10; kind = 1; words = 0; width = 11; end
-      2310: begin unit = 10; kind = 1; words = 0; width = 11; end
-      2311: begin unit = 10; kind = 1; words = 0; width = 11; end
-      2312: begin unit = 10; kind = 1; words = 0; width = 55; end
-      2313: begin unit = 10; kind = 1; words = 0; width = 55; end
-      2314: begin unit = 10; kind = 1; words = 0; width = 55; end
-      2315: begin unit = 10; kind = 0; words = 0; width = 2; end
-      2316: begin unit = 10; kind = 0; words = 2; width = 8; end
-      2317: begin unit = 10; kind = 0; words = 0; width = 2; end
-      2318: begin unit = 10; kind = 0; words = 0; width = 2; end
-      2319: begin unit = 10; kind = 0; words = 0; width = 2; end
-      2320: begin unit = 10; kind = 0; words = 0; width = 2; end
+      2305: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2306: begin unit = 10; kind = 1; words = 0; width = 6; end
+      2307: begin unit = 10; kind = 1; words = 0; width = 6; end
+      2308: begin unit = 10; kind = 1; words = 0; width = 6; end
+      2309: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2310: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2311: begin unit = 10; kind = 0; words = 2; width = 4; end
+      2312: begin unit = 10; kind = 1; words = 0; width = 7; end
+      2313: begin unit = 10; kind = 1; words = 0; width = 7; end
+      2314: begin unit = 10; kind = 1; words = 0; width = 7; end
+      2315: begin unit = 10; kind = 1; words = 0; width = 11; end
+      2316: begin unit = 10; kind = 1; words = 0; width = 11; end
+      2317: begin unit = 10; kind = 1; words = 0; width = 11; end
+      2318: begin unit = 10; kind = 1; words = 0; width = 55; end
+      2319: begin unit = 10; kind = 1; words = 0; width = 55; end
+      2320: begin unit = 10; kind = 1; words = 0; width = 55; end
       2321: begin unit = 10; kind = 0; words = 0; width = 2; end
-      2322: begin unit = 10; kind = 0; words = 0; width = 2; end
-      2323: begin unit = 10; kind = 0; words = 2; width = 64; end
-      2324: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2325: begin unit = 10; kind = 0; words = 0; width = 13; end
-      2326: begin unit = 10; kind = 0; words = 0; width = 16; end
-      2327: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2328: begin unit = 10; kind = 0; words = 0; width = 16; end
-      2329: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2330: begin unit = 10; kind = 0; words = 0; width = 16; end
-      2331: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2322: begin unit = 10; kind = 0; words = 2; width = 8; end
+      2323: begin unit = 10; kind = 0; words = 0; width = 2; end
+      2324: begin unit = 10; kind = 0; words = 0; width = 2; end
+      2325: begin unit = 10; kind = 0; words = 0; width = 2; end
+      2326: begin unit = 10; kind = 0; words = 0; width = 2; end
+      2327: begin unit = 10; kind = 0; words = 0; width = 2; end
+      2328: begin unit = 10; kind = 0; words = 0; width = 2; end
+      2329: begin unit = 10; kind = 0; words = 2; width = 64; end
+      2330: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2331: begin unit = 10; kind = 0; words = 0; width = 13; end
       2332: begin unit = 10; kind = 0; words = 0; width = 16; end
       2333: begin unit = 10; kind = 0; words = 0; width = 32; end
       2334: begin unit = 10; kind = 0; words = 0; width = 16; end
       2335: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2336: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2337: begin unit = 10; kind = 0; words = 0; width = 16; end
-      2338: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2339: begin unit = 10; kind = 0; words = 0; width = 16; end
-      2340: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2341: begin unit = 10; kind = 0; words = 0; width = 14; end
-      2342: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2336: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2337: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2338: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2339: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2340: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2341: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2342: begin unit = 10; kind = 0; words = 0; width = 32; end
       2343: begin unit = 10; kind = 0; words = 0; width = 16; end
       2344: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2345: begin unit = 10; kind = 0; words = 0; width = 8; end
-      2346: begin unit = 10; kind = 0; words = 0; width = 12; end
-      2347: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2348: begin unit = 10; kind = 0; words = 0; width = 7; end
-      2349: begin unit = 10; kind = 0; words = 0; width = 3; end
+      2345: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2346: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2347: begin unit = 10; kind = 0; words = 0; width = 14; end
+      2348: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2349: begin unit = 10; kind = 0; words = 0; width = 16; end
       2350: begin unit = 10; kind = 0; words = 0; width = 1; end
       2351: begin unit = 10; kind = 0; words = 0; width = 8; end
-      2352: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2352: begin unit = 10; kind = 0; words = 0; width = 12; end
       2353: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2354: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2355: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2354: begin unit = 10; kind = 0; words = 0; width = 7; end
+      2355: begin unit = 10; kind = 0; words = 0; width = 3; end
       2356: begin unit = 10; kind = 0; words = 0; width = 1; end
       2357: begin unit = 10; kind = 0; words = 0; width = 8; end
-      2358: begin unit = 10; kind = 0; words = 0; width = 8; end
+      2358: begin unit = 10; kind = 0; words = 0; width = 1; end
       2359: begin unit = 10; kind = 0; words = 0; width = 1; end
       2360: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2361: begin unit = 10; kind = 0; words = 0; width = 2; end
-      2362: begin unit = 10; kind = 0; words = 0; width = 2; end
-      2363: begin unit = 10; kind = 0; words = 0; width = 2; end
-      2364: begin unit = 10; kind = 0; words = 0; width = 2; end
-      2365: begin unit = 10; kind = 0; words = 0; width = 2; end
-      2366: begin unit = 10; kind = 0; words = 2; width = 2048; end
-      2367: begin unit = 10; kind = 0; words = 2; width = 8; end
-      2368: begin unit = 10; kind = 0; words = 2; width = 13; end
-      2369: begin unit = 10; kind = 0; words = 2; width = 32; end
-      2370: begin unit = 10; kind = 0; words = 2; width = 4; end
-      2371: begin unit = 10; kind = 0; words = 2; width = 16; end
-      2372: begin unit = 10; kind = 0; words = 2; width = 32; end
-      2373: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2374: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2375: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2376: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2377: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2378: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2361: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2362: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2363: begin unit = 10; kind = 0; words = 0; width = 8; end
+      2364: begin unit = 10; kind = 0; words = 0; width = 8; end
+      2365: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2366: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2367: begin unit = 10; kind = 0; words = 0; width = 2; end
+      2368: begin unit = 10; kind = 0; words = 0; width = 2; end
+      2369: begin unit = 10; kind = 0; words = 0; width = 2; end
+      2370: begin unit = 10; kind = 0; words = 0; width = 2; end
+      2371: begin unit = 10; kind = 0; words = 0; width = 2; end
+      2372: begin unit = 10; kind = 0; words = 2; width = 2048; end
+      2373: begin unit = 10; kind = 0; words = 2; width = 8; end
+      2374: begin unit = 10; kind = 0; words = 2; width = 13; end
+      2375: begin unit = 10; kind = 0; words = 2; width = 32; end
+      2376: begin unit = 10; kind = 0; words = 2; width = 4; end
+      2377: begin unit = 10; kind = 0; words = 2; width = 16; end
+      2378: begin unit = 10; kind = 0; words = 2; width = 32; end
       2379: begin unit = 10; kind = 0; words = 0; width = 32; end
       2380: begin unit = 10; kind = 0; words = 0; width = 32; end
       2381: begin unit = 10; kind = 0; words = 0; width = 32; end
@@ -2532,141 +2532,141 @@
       2386: begin unit = 10; kind = 0; words = 0; width = 32; end
       2387: begin unit = 10; kind = 0; words = 0; width = 32; end
       2388: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2389: begin unit = 10; kind = 0; words = 2; width = 8; end
-      2390: begin unit = 10; kind = 0; words = 2; width = 8; end
-      2391: begin unit = 10; kind = 0; words = 0; width = 2; end
-      2392: begin unit = 10; kind = 0; words = 0; width = 2; end
-      2393: begin unit = 10; kind = 1; words = 0; width = 102; end
-      2394: begin unit = 10; kind = 1; words = 0; width = 102; end
-      2395: begin unit = 10; kind = 1; words = 0; width = 102; end
-      2396: begin unit = 10; kind = 1; words = 0; width = 4; end
-      2397: begin unit = 10; kind = 1; words = 0; width = 4; end
-      2398: begin unit = 10; kind = 1; words = 0; width = 4; end
-      2399: begin unit = 10; kind = 1; words = 0; width = 4; end
-      2400: begin unit = 10; kind = 1; words = 0; width = 4; end
-      2401: begin unit = 10; kind = 1; words = 0; width = 4; end
-      2402: begin unit = 10; kind = 0; words = 0; width = 8; end
-      2403: begin unit = 10; kind = 0; words = 0; width = 8; end
-      2404: begin unit = 10; kind = 0; words = 0; width = 8; end
-      2405: begin unit = 10; kind = 0; words = 4; width = 20; end
-      2406: begin unit = 10; kind = 0; words = 4; width = 20; end
-      2407: begin unit = 10; kind = 0; words = 4; width = 13; end
-      2408: begin unit = 10; kind = 0; words = 0; width = 20; end
-      2409: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2410: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2411: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2412: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2413: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2414: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2415: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2416: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2389: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2390: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2391: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2392: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2393: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2394: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2395: begin unit = 10; kind = 0; words = 2; width = 8; end
+      2396: begin unit = 10; kind = 0; words = 2; width = 8; end
+      2397: begin unit = 10; kind = 0; words = 0; width = 2; end
+      2398: begin unit = 10; kind = 0; words = 0; width = 2; end
+      2399: begin unit = 10; kind = 1; words = 0; width = 102; end
+      2400: begin unit = 10; kind = 1; words = 0; width = 102; end
+      2401: begin unit = 10; kind = 1; words = 0; width = 102; end
+      2402: begin unit = 10; kind = 1; words = 0; width = 4; end
+      2403: begin unit = 10; kind = 1; words = 0; width = 4; end
+      2404: begin unit = 10; kind = 1; words = 0; width = 4; end
+      2405: begin unit = 10; kind = 1; words = 0; width = 4; end
+      2406: begin unit = 10; kind = 1; words = 0; width = 4; end
+      2407: begin unit = 10; kind = 1; words = 0; width = 4; end
+      2408: begin unit = 10; kind = 0; words = 0; width = 8; end
+      2409: begin unit = 10; kind = 0; words = 0; width = 8; end
+      2410: begin unit = 10; kind = 0; words = 0; width = 8; end
+      2411: begin unit = 10; kind = 0; words = 4; width = 20; end
+      2412: begin unit = 10; kind = 0; words = 4; width = 20; end
+      2413: begin unit = 10; kind = 0; words = 4; width = 13; end
+      2414: begin unit = 10; kind = 0; words = 0; width = 20; end
+      2415: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2416: begin unit = 10; kind = 0; words = 0; width = 1; end
       2417: begin unit = 10; kind = 0; words = 0; width = 1; end
       2418: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2419: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2420: begin unit = 10; kind = 0; words = 0; width = 4; end
-      2421: begin unit = 10; kind = 0; words = 8; width = 33; end
-      2422: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2423: begin unit = 10; kind = 0; words = 0; width = 3; end
-      2424: begin unit = 10; kind = 0; words = 0; width = 3; end
-      2425: begin unit = 10; kind = 0; words = 0; width = 12; end
-      2426: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2419: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2420: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2421: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2422: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2423: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2424: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2425: begin unit = 10; kind = 0; words = 0; width = 4; end
+      2426: begin unit = 10; kind = 0; words = 8; width = 33; end
       2427: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2428: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2429: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2430: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2428: begin unit = 10; kind = 0; words = 0; width = 3; end
+      2429: begin unit = 10; kind = 0; words = 0; width = 3; end
+      2430: begin unit = 10; kind = 0; words = 0; width = 12; end
       2431: begin unit = 10; kind = 0; words = 0; width = 1; end
       2432: begin unit = 10; kind = 0; words = 0; width = 1; end
       2433: begin unit = 10; kind = 0; words = 0; width = 1; end
       2434: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2435: begin unit = 10; kind = 0; words = 0; width = 13; end
-      2436: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2435: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2436: begin unit = 10; kind = 0; words = 0; width = 1; end
       2437: begin unit = 10; kind = 0; words = 0; width = 1; end
       2438: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2439: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2440: begin unit = 10; kind = 0; words = 0; width = 4; end
-      2441: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2442: begin unit = 10; kind = 0; words = 0; width = 16; end
-      2443: begin unit = 10; kind = 0; words = 0; width = 5; end
-      2444: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2445: begin unit = 10; kind = 1; words = 0; width = 1; end
-      2446: begin unit = 10; kind = 1; words = 0; width = 1; end
-      2447: begin unit = 10; kind = 1; words = 0; width = 1; end
-      2448: begin unit = 10; kind = 1; words = 0; width = 66; end
-      2449: begin unit = 10; kind = 1; words = 0; width = 66; end
-      2450: begin unit = 10; kind = 1; words = 0; width = 66; end
-      2451: begin unit = 10; kind = 1; words = 0; width = 2; end
-      2452: begin unit = 10; kind = 1; words = 0; width = 2; end
-      2453: begin unit = 10; kind = 1; words = 0; width = 2; end
-      2454: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2439: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2440: begin unit = 10; kind = 0; words = 0; width = 13; end
+      2441: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2442: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2443: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2444: begin unit = 10; kind = 0; words = 0; width = 4; end
+      2445: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2446: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2447: begin unit = 10; kind = 0; words = 0; width = 5; end
+      2448: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2449: begin unit = 10; kind = 1; words = 0; width = 1; end
+      2450: begin unit = 10; kind = 1; words = 0; width = 1; end
+      2451: begin unit = 10; kind = 1; words = 0; width = 1; end
+      2452: begin unit = 10; kind = 1; words = 0; width = 66; end
+      2453: begin unit = 10; kind = 1; words = 0; width = 66; end
+      2454: begin unit = 10; kind = 1; words = 0; width = 66; end
       2455: begin unit = 10; kind = 1; words = 0; width = 2; end
       2456: begin unit = 10; kind = 1; words = 0; width = 2; end
       2457: begin unit = 10; kind = 1; words = 0; width = 2; end
-      2458: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2459: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2460: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2458: begin unit = 10; kind = 1; words = 0; width = 2; end
+      2459: begin unit = 10; kind = 1; words = 0; width = 2; end
+      2460: begin unit = 10; kind = 1; words = 0; width = 2; end
       2461: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2462: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2463: begin unit = 10; kind = 0; words = 0; width = 33; end
-      2464: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2465: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2466: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2467: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2468: begin unit = 10; kind = 0; words = 0; width = 1; end
-      2469: begin unit = 10; kind = 0; words = 0; width = 32; end
-      2470: begin unit = 10; kind = 1; words = 0; width = 4; end
-      2471: begin unit = 10; kind = 1; words = 0; width = 4; end
-      2472: begin unit = 10; kind = 1; words = 0; width = 4; end
-      2473: begin unit = 10; kind = 0; words = 4; width = 33; end
-      2474: begin unit = 10; kind = 0; words = 0; width = 4; end
-      2475: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2476: begin unit = 11; kind = 0; words = 0; width = 14; end
-      2477: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2478: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2479: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2480: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2481: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2462: begin unit = 10; kind = 1; words = 0; width = 2; end
+      2463: begin unit = 10; kind = 1; words = 0; width = 2; end
+      2464: begin unit = 10; kind = 1; words = 0; width = 2; end
+      2465: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2466: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2467: begin unit = 10; kind = 0; words = 0; width = 16; end
+      2468: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2469: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2470: begin unit = 10; kind = 0; words = 0; width = 33; end
+      2471: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2472: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2473: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2474: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2475: begin unit = 10; kind = 0; words = 0; width = 1; end
+      2476: begin unit = 10; kind = 0; words = 0; width = 32; end
+      2477: begin unit = 10; kind = 1; words = 0; width = 4; end
+      2478: begin unit = 10; kind = 1; words = 0; width = 4; end
+      2479: begin unit = 10; kind = 1; words = 0; width = 4; end
+      2480: begin unit = 10; kind = 0; words = 4; width = 33; end
+      2481: begin unit = 10; kind = 0; words = 0; width = 4; end
       2482: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2483: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2484: begin unit = 11; kind = 0; words = 0; width = 14; end
+      2483: begin unit = 11; kind = 0; words = 0; width = 14; end
+      2484: begin unit = 11; kind = 0; words = 0; width = 1; end
       2485: begin unit = 11; kind = 0; words = 0; width = 1; end
       2486: begin unit = 11; kind = 0; words = 0; width = 1; end
       2487: begin unit = 11; kind = 0; words = 0; width = 1; end
       2488: begin unit = 11; kind = 0; words = 0; width = 1; end
       2489: begin unit = 11; kind = 0; words = 0; width = 1; end
       2490: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2491: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2492: begin unit = 11; kind = 0; words = 0; width = 14; end
+      2491: begin unit = 11; kind = 0; words = 0; width = 14; end
+      2492: begin unit = 11; kind = 0; words = 0; width = 1; end
       2493: begin unit = 11; kind = 0; words = 0; width = 1; end
       2494: begin unit = 11; kind = 0; words = 0; width = 1; end
       2495: begin unit = 11; kind = 0; words = 0; width = 1; end
       2496: begin unit = 11; kind = 0; words = 0; width = 1; end
       2497: begin unit = 11; kind = 0; words = 0; width = 1; end
       2498: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2499: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2500: begin unit = 11; kind = 0; words = 0; width = 14; end
+      2499: begin unit = 11; kind = 0; words = 0; width = 14; end
+      2500: begin unit = 11; kind = 0; words = 0; width = 1; end
       2501: begin unit = 11; kind = 0; words = 0; width = 1; end
       2502: begin unit = 11; kind = 0; words = 0; width = 1; end
       2503: begin unit = 11; kind = 0; words = 0; width = 1; end
       2504: begin unit = 11; kind = 0; words = 0; width = 1; end
       2505: begin unit = 11; kind = 0; words = 0; width = 1; end
       2506: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2507: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2508: begin unit = 11; kind = 0; words = 0; width = 14; end
+      2507: begin unit = 11; kind = 0; words = 0; width = 14; end
+      2508: begin unit = 11; kind = 0; words = 0; width = 1; end
       2509: begin unit = 11; kind = 0; words = 0; width = 1; end
       2510: begin unit = 11; kind = 0; words = 0; width = 1; end
       2511: begin unit = 11; kind = 0; words = 0; width = 1; end
       2512: begin unit = 11; kind = 0; words = 0; width = 1; end
       2513: begin unit = 11; kind = 0; words = 0; width = 1; end
       2514: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2515: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2516: begin unit = 11; kind = 0; words = 0; width = 14; end
+      2515: begin unit = 11; kind = 0; words = 0; width = 14; end
+      2516: begin unit = 11; kind = 0; words = 0; width = 1; end
       2517: begin unit = 11; kind = 0; words = 0; width = 1; end
       2518: begin unit = 11; kind = 0; words = 0; width = 1; end
       2519: begin unit = 11; kind = 0; words = 0; width = 1; end
       2520: begin unit = 11; kind = 0; words = 0; width = 1; end
       2521: begin unit = 11; kind = 0; words = 0; width = 1; end
       2522: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2523: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2523: begin unit = 11; kind = 0; words = 0; width = 14; end
       2524: begin unit = 11; kind = 0; words = 0; width = 1; end
       2525: begin unit = 11; kind = 0; words = 0; width = 1; end
       2526: begin unit = 11; kind = 0; words = 0; width = 1; end
@@ -2676,367 +2676,374 @@
       2530: begin unit = 11; kind = 0; words = 0; width = 1; end
       2531: begin unit = 11; kind = 0; words = 0; width = 1; end
       2532: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2533: begin unit = 11; kind = 0; words = 0; width = 12; end
+      2533: begin unit = 11; kind = 0; words = 0; width = 1; end
       2534: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2535: begin unit = 11; kind = 0; words = 0; width = 15; end
+      2535: begin unit = 11; kind = 0; words = 0; width = 1; end
       2536: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2537: begin unit = 11; kind = 0; words = 0; width = 15; end
+      2537: begin unit = 11; kind = 0; words = 0; width = 1; end
       2538: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2539: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2540: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2541: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2542: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2543: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2544: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2545: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2539: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2540: begin unit = 11; kind = 0; words = 0; width = 12; end
+      2541: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2542: begin unit = 11; kind = 0; words = 0; width = 15; end
+      2543: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2544: begin unit = 11; kind = 0; words = 0; width = 15; end
+      2545: begin unit = 11; kind = 0; words = 0; width = 1; end
       2546: begin unit = 11; kind = 0; words = 0; width = 4; end
       2547: begin unit = 11; kind = 0; words = 0; width = 4; end
       2548: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2549: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2550: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2551: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2552: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2553: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2554: begin unit = 11; kind = 0; words = 0; width = 8; end
-      2555: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2556: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2557: begin unit = 11; kind = 0; words = 0; width = 12; end
+      2549: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2550: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2551: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2552: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2553: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2554: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2555: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2556: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2557: begin unit = 11; kind = 0; words = 0; width = 1; end
       2558: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2559: begin unit = 11; kind = 0; words = 0; width = 8; end
-      2560: begin unit = 11; kind = 0; words = 0; width = 13; end
-      2561: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2559: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2560: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2561: begin unit = 11; kind = 0; words = 0; width = 8; end
       2562: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2563: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2564: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2565: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2566: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2567: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2568: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2569: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2570: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2563: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2564: begin unit = 11; kind = 0; words = 0; width = 12; end
+      2565: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2566: begin unit = 11; kind = 0; words = 0; width = 8; end
+      2567: begin unit = 11; kind = 0; words = 0; width = 13; end
+      2568: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2569: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2570: begin unit = 11; kind = 0; words = 0; width = 16; end
       2571: begin unit = 11; kind = 0; words = 0; width = 32; end
       2572: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2573: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2573: begin unit = 11; kind = 0; words = 0; width = 32; end
       2574: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2575: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2576: begin unit = 11; kind = 0; words = 0; width = 14; end
-      2577: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2578: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2579: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2580: begin unit = 11; kind = 0; words = 0; width = 8; end
-      2581: begin unit = 11; kind = 0; words = 0; width = 12; end
+      2575: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2576: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2577: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2578: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2579: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2580: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2581: begin unit = 11; kind = 0; words = 0; width = 16; end
       2582: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2583: begin unit = 11; kind = 0; words = 0; width = 7; end
-      2584: begin unit = 11; kind = 0; words = 0; width = 3; end
-      2585: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2586: begin unit = 11; kind = 0; words = 0; width = 8; end
-      2587: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2588: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2583: begin unit = 11; kind = 0; words = 0; width = 14; end
+      2584: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2585: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2586: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2587: begin unit = 11; kind = 0; words = 0; width = 8; end
+      2588: begin unit = 11; kind = 0; words = 0; width = 12; end
       2589: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2590: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2591: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2592: begin unit = 11; kind = 0; words = 0; width = 8; end
+      2590: begin unit = 11; kind = 0; words = 0; width = 7; end
+      2591: begin unit = 11; kind = 0; words = 0; width = 3; end
+      2592: begin unit = 11; kind = 0; words = 0; width = 1; end
       2593: begin unit = 11; kind = 0; words = 0; width = 8; end
       2594: begin unit = 11; kind = 0; words = 0; width = 1; end
       2595: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2596: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2596: begin unit = 11; kind = 0; words = 0; width = 1; end
       2597: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2598: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2599: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2600: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2601: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2598: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2599: begin unit = 11; kind = 0; words = 0; width = 8; end
+      2600: begin unit = 11; kind = 0; words = 0; width = 8; end
+      2601: begin unit = 11; kind = 0; words = 0; width = 1; end
       2602: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2603: begin unit = 11; kind = 0; words = 0; width = 14; end
+      2603: begin unit = 11; kind = 0; words = 0; width = 32; end
       2604: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2605: begin unit = 11; kind = 1; words = 0; width = 1; end
-      2606: begin unit = 11; kind = 1; words = 0; width = 1; end
-      2607: begin unit = 11; kind = 1; words = 0; width = 1; end
-      2608: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2605: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2606: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2607: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2608: begin unit = 11; kind = 0; words = 0; width = 16; end
       2609: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2610: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2610: begin unit = 11; kind = 0; words = 0; width = 14; end
       2611: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2612: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2613: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2614: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2612: begin unit = 11; kind = 1; words = 0; width = 1; end
+      2613: begin unit = 11; kind = 1; words = 0; width = 1; end
+      2614: begin unit = 11; kind = 1; words = 0; width = 1; end
       2615: begin unit = 11; kind = 0; words = 0; width = 1; end
       2616: begin unit = 11; kind = 0; words = 0; width = 1; end
       2617: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2618: begin unit = 11; kind = 0; words = 0; width = 12; end
+      2618: begin unit = 11; kind = 0; words = 0; width = 1; end
       2619: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2620: begin unit = 11; kind = 0; words = 0; width = 15; end
+      2620: begin unit = 11; kind = 0; words = 0; width = 1; end
       2621: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2622: begin unit = 11; kind = 0; words = 0; width = 15; end
+      2622: begin unit = 11; kind = 0; words = 0; width = 1; end
       2623: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2624: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2625: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2626: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2627: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2628: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2629: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2630: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2624: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2625: begin unit = 11; kind = 0; words = 0; width = 12; end
+      2626: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2627: begin unit = 11; kind = 0; words = 0; width = 15; end
+      2628: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2629: begin unit = 11; kind = 0; words = 0; width = 15; end
+      2630: begin unit = 11; kind = 0; words = 0; width = 1; end
       2631: begin unit = 11; kind = 0; words = 0; width = 4; end
       2632: begin unit = 11; kind = 0; words = 0; width = 4; end
       2633: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2634: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2635: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2636: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2637: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2638: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2639: begin unit = 11; kind = 0; words = 0; width = 8; end
-      2640: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2641: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2642: begin unit = 11; kind = 0; words = 0; width = 12; end
+      2634: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2635: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2636: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2637: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2638: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2639: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2640: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2641: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2642: begin unit = 11; kind = 0; words = 0; width = 1; end
       2643: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2644: begin unit = 11; kind = 0; words = 0; width = 8; end
-      2645: begin unit = 11; kind = 0; words = 0; width = 13; end
-      2646: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2644: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2645: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2646: begin unit = 11; kind = 0; words = 0; width = 8; end
       2647: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2648: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2649: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2650: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2651: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2652: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2653: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2654: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2655: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2648: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2649: begin unit = 11; kind = 0; words = 0; width = 12; end
+      2650: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2651: begin unit = 11; kind = 0; words = 0; width = 8; end
+      2652: begin unit = 11; kind = 0; words = 0; width = 13; end
+      2653: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2654: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2655: begin unit = 11; kind = 0; words = 0; width = 16; end
       2656: begin unit = 11; kind = 0; words = 0; width = 32; end
       2657: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2658: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2658: begin unit = 11; kind = 0; words = 0; width = 32; end
       2659: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2660: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2661: begin unit = 11; kind = 0; words = 0; width = 14; end
-      2662: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2663: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2664: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2665: begin unit = 11; kind = 0; words = 0; width = 8; end
-      2666: begin unit = 11; kind = 0; words = 0; width = 12; end
+      2660: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2661: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2662: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2663: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2664: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2665: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2666: begin unit = 11; kind = 0; words = 0; width = 16; end
       2667: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2668: begin unit = 11; kind = 0; words = 0; width = 7; end
-      2669: begin unit = 11; kind = 0; words = 0; width = 3; end
-      2670: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2671: begin unit = 11; kind = 0; words = 0; width = 8; end
-      2672: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2673: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2668: begin unit = 11; kind = 0; words = 0; width = 14; end
+      2669: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2670: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2671: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2672: begin unit = 11; kind = 0; words = 0; width = 8; end
+      2673: begin unit = 11; kind = 0; words = 0; width = 12; end
       2674: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2675: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2676: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2677: begin unit = 11; kind = 0; words = 0; width = 8; end
+      2675: begin unit = 11; kind = 0; words = 0; width = 7; end
+      2676: begin unit = 11; kind = 0; words = 0; width = 3; end
+      2677: begin unit = 11; kind = 0; words = 0; width = 1; end
       2678: begin unit = 11; kind = 0; words = 0; width = 8; end
       2679: begin unit = 11; kind = 0; words = 0; width = 1; end
       2680: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2681: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2681: begin unit = 11; kind = 0; words = 0; width = 1; end
       2682: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2683: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2684: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2685: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2686: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2683: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2684: begin unit = 11; kind = 0; words = 0; width = 8; end
+      2685: begin unit = 11; kind = 0; words = 0; width = 8; end
+      2686: begin unit = 11; kind = 0; words = 0; width = 1; end
       2687: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2688: begin unit = 11; kind = 0; words = 0; width = 14; end
+      2688: begin unit = 11; kind = 0; words = 0; width = 32; end
       2689: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2690: begin unit = 11; kind = 1; words = 0; width = 1; end
-      2691: begin unit = 11; kind = 1; words = 0; width = 1; end
-      2692: begin unit = 11; kind = 1; words = 0; width = 1; end
-      2693: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2690: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2691: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2692: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2693: begin unit = 11; kind = 0; words = 0; width = 16; end
       2694: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2695: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2695: begin unit = 11; kind = 0; words = 0; width = 14; end
       2696: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2697: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2698: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2699: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2697: begin unit = 11; kind = 1; words = 0; width = 1; end
+      2698: begin unit = 11; kind = 1; words = 0; width = 1; end
+      2699: begin unit = 11; kind = 1; words = 0; width = 1; end
       2700: begin unit = 11; kind = 0; words = 0; width = 1; end
       2701: begin unit = 11; kind = 0; words = 0; width = 1; end
       2702: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2703: begin unit = 11; kind = 0; words = 0; width = 12; end
+      2703: begin unit = 11; kind = 0; words = 0; width = 1; end
       2704: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2705: begin unit = 11; kind = 0; words = 0; width = 15; end
+      2705: begin unit = 11; kind = 0; words = 0; width = 1; end
       2706: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2707: begin unit = 11; kind = 0; words = 0; width = 15; end
+      2707: begin unit = 11; kind = 0; words = 0; width = 1; end
       2708: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2709: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2710: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2711: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2712: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2713: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2714: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2715: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2709: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2710: begin unit = 11; kind = 0; words = 0; width = 12; end
+      2711: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2712: begin unit = 11; kind = 0; words = 0; width = 15; end
+      2713: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2714: begin unit = 11; kind = 0; words = 0; width = 15; end
+      2715: begin unit = 11; kind = 0; words = 0; width = 1; end
       2716: begin unit = 11; kind = 0; words = 0; width = 4; end
       2717: begin unit = 11; kind = 0; words = 0; width = 4; end
       2718: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2719: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2720: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2721: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2722: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2723: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2724: begin unit = 11; kind = 0; words = 0; width = 8; end
-      2725: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2726: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2727: begin unit = 11; kind = 0; words = 0; width = 12; end
+      2719: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2720: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2721: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2722: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2723: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2724: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2725: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2726: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2727: begin unit = 11; kind = 0; words = 0; width = 1; end
       2728: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2729: begin unit = 11; kind = 0; words = 0; width = 8; end
-      2730: begin unit = 11; kind = 0; words = 0; width = 13; end
-      2731: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2729: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2730: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2731: begin unit = 11; kind = 0; words = 0; width = 8; end
       2732: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2733: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2734: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2735: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2736: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2737: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2738: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2739: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2740: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2733: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2734: begin unit = 11; kind = 0; words = 0; width = 12; end
+      2735: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2736: begin unit = 11; kind = 0; words = 0; width = 8; end
+      2737: begin unit = 11; kind = 0; words = 0; width = 13; end
+      2738: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2739: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2740: begin unit = 11; kind = 0; words = 0; width = 16; end
       2741: begin unit = 11; kind = 0; words = 0; width = 32; end
       2742: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2743: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2743: begin unit = 11; kind = 0; words = 0; width = 32; end
       2744: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2745: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2746: begin unit = 11; kind = 0; words = 0; width = 14; end
-      2747: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2748: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2749: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2750: begin unit = 11; kind = 0; words = 0; width = 8; end
-      2751: begin unit = 11; kind = 0; words = 0; width = 12; end
+      2745: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2746: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2747: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2748: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2749: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2750: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2751: begin unit = 11; kind = 0; words = 0; width = 16; end
       2752: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2753: begin unit = 11; kind = 0; words = 0; width = 7; end
-      2754: begin unit = 11; kind = 0; words = 0; width = 3; end
-      2755: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2756: begin unit = 11; kind = 0; words = 0; width = 8; end
-      2757: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2758: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2753: begin unit = 11; kind = 0; words = 0; width = 14; end
+      2754: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2755: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2756: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2757: begin unit = 11; kind = 0; words = 0; width = 8; end
+      2758: begin unit = 11; kind = 0; words = 0; width = 12; end
       2759: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2760: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2761: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2762: begin unit = 11; kind = 0; words = 0; width = 8; end
+      2760: begin unit = 11; kind = 0; words = 0; width = 7; end
+      2761: begin unit = 11; kind = 0; words = 0; width = 3; end
+      2762: begin unit = 11; kind = 0; words = 0; width = 1; end
       2763: begin unit = 11; kind = 0; words = 0; width = 8; end
       2764: begin unit = 11; kind = 0; words = 0; width = 1; end
       2765: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2766: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2766: begin unit = 11; kind = 0; words = 0; width = 1; end
       2767: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2768: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2769: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2770: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2771: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2768: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2769: begin unit = 11; kind = 0; words = 0; width = 8; end
+      2770: begin unit = 11; kind = 0; words = 0; width = 8; end
+      2771: begin unit = 11; kind = 0; words = 0; width = 1; end
       2772: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2773: begin unit = 11; kind = 0; words = 0; width = 14; end
+      2773: begin unit = 11; kind = 0; words = 0; width = 32; end
       2774: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2775: begin unit = 11; kind = 1; words = 0; width = 1; end
-      2776: begin unit = 11; kind = 1; words = 0; width = 1; end
-      2777: begin unit = 11; kind = 1; words = 0; width = 1; end
-      2778: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2775: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2776: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2777: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2778: begin unit = 11; kind = 0; words = 0; width = 16; end
       2779: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2780: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2780: begin unit = 11; kind = 0; words = 0; width = 14; end
       2781: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2782: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2783: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2784: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2782: begin unit = 11; kind = 1; words = 0; width = 1; end
+      2783: begin unit = 11; kind = 1; words = 0; width = 1; end
+      2784: begin unit = 11; kind = 1; words = 0; width = 1; end
       2785: begin unit = 11; kind = 0; words = 0; width = 1; end
       2786: begin unit = 11; kind = 0; words = 0; width = 1; end
       2787: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2788: begin unit = 11; kind = 0; words = 0; width = 12; end
+      2788: begin unit = 11; kind = 0; words = 0; width = 1; end
       2789: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2790: begin unit = 11; kind = 0; words = 0; width = 15; end
+      2790: begin unit = 11; kind = 0; words = 0; width = 1; end
       2791: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2792: begin unit = 11; kind = 0; words = 0; width = 15; end
+      2792: begin unit = 11; kind = 0; words = 0; width = 1; end
       2793: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2794: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2795: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2796: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2797: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2798: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2799: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2800: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2794: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2795: begin unit = 11; kind = 0; words = 0; width = 12; end
+      2796: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2797: begin unit = 11; kind = 0; words = 0; width = 15; end
+      2798: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2799: begin unit = 11; kind = 0; words = 0; width = 15; end
+      2800: begin unit = 11; kind = 0; words = 0; width = 1; end
       2801: begin unit = 11; kind = 0; words = 0; width = 4; end
       2802: begin unit = 11; kind = 0; words = 0; width = 4; end
       2803: begin unit = 11; kind = 0; words = 0; width = 4; end
-      2804: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2805: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2806: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2807: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2808: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2809: begin unit = 11; kind = 0; words = 0; width = 8; end
-      2810: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2811: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2812: begin unit = 11; kind = 0; words = 0; width = 12; end
+      2804: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2805: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2806: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2807: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2808: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2809: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2810: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2811: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2812: begin unit = 11; kind = 0; words = 0; width = 1; end
       2813: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2814: begin unit = 11; kind = 0; words = 0; width = 8; end
-      2815: begin unit = 11; kind = 0; words = 0; width = 13; end
-      2816: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2814: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2815: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2816: begin unit = 11; kind = 0; words = 0; width = 8; end
       2817: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2818: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2819: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2820: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2821: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2822: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2823: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2824: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2825: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2818: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2819: begin unit = 11; kind = 0; words = 0; width = 12; end
+      2820: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2821: begin unit = 11; kind = 0; words = 0; width = 8; end
+      2822: begin unit = 11; kind = 0; words = 0; width = 13; end
+      2823: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2824: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2825: begin unit = 11; kind = 0; words = 0; width = 16; end
       2826: begin unit = 11; kind = 0; words = 0; width = 32; end
       2827: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2828: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2828: begin unit = 11; kind = 0; words = 0; width = 32; end
       2829: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2830: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2831: begin unit = 11; kind = 0; words = 0; width = 14; end
-      2832: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2833: begin unit = 11; kind = 0; words = 0; width = 16; end
-      2834: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2835: begin unit = 11; kind = 0; words = 0; width = 8; end
-      2836: begin unit = 11; kind = 0; words = 0; width = 12; end
+      2830: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2831: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2832: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2833: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2834: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2835: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2836: begin unit = 11; kind = 0; words = 0; width = 16; end
       2837: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2838: begin unit = 11; kind = 0; words = 0; width = 7; end
-      2839: begin unit = 11; kind = 0; words = 0; width = 3; end
-      2840: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2841: begin unit = 11; kind = 0; words = 0; width = 8; end
-      2842: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2843: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2838: begin unit = 11; kind = 0; words = 0; width = 14; end
+      2839: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2840: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2841: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2842: begin unit = 11; kind = 0; words = 0; width = 8; end
+      2843: begin unit = 11; kind = 0; words = 0; width = 12; end
       2844: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2845: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2846: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2847: begin unit = 11; kind = 0; words = 0; width = 8; end
+      2845: begin unit = 11; kind = 0; words = 0; width = 7; end
+      2846: begin unit = 11; kind = 0; words = 0; width = 3; end
+      2847: begin unit = 11; kind = 0; words = 0; width = 1; end
       2848: begin unit = 11; kind = 0; words = 0; width = 8; end
       2849: begin unit = 11; kind = 0; words = 0; width = 1; end
       2850: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2851: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2851: begin unit = 11; kind = 0; words = 0; width = 1; end
       2852: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2853: begin unit = 11; kind = 0; words = 0; width = 32; end
-      2854: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2855: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2856: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2853: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2854: begin unit = 11; kind = 0; words = 0; width = 8; end
+      2855: begin unit = 11; kind = 0; words = 0; width = 8; end
+      2856: begin unit = 11; kind = 0; words = 0; width = 1; end
       2857: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2858: begin unit = 11; kind = 0; words = 0; width = 14; end
+      2858: begin unit = 11; kind = 0; words = 0; width = 32; end
       2859: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2860: begin unit = 11; kind = 1; words = 0; width = 1; end
-      2861: begin unit = 11; kind = 1; words = 0; width = 1; end
-      2862: begin unit = 11; kind = 1; words = 0; width = 1; end
-      2863: begin unit = 11; kind = 1; words = 0; width = 800; end
-      2864: begin unit = 11; kind = 1; words = 0; width = 800; end
-      2865: begin unit = 11; kind = 1; words = 0; width = 800; end
-      2866: begin unit = 11; kind = 1; words = 0; width = 100; end
-      2867: begin unit = 11; kind = 1; words = 0; width = 100; end
-      2868: begin unit = 11; kind = 1; words = 0; width = 100; end
-      2869: begin unit = 11; kind = 1; words = 0; width = 14; end
-      2870: begin unit = 11; kind = 1; words = 0; width = 14; end
-      2871: begin unit = 11; kind = 1; words = 0; width = 14; end
-      2872: begin unit = 11; kind = 1; words = 0; width = 417; end
-      2873: begin unit = 11; kind = 1; words = 0; width = 417; end
-      2874: begin unit = 11; kind = 1; words = 0; width = 417; end
-      2875: begin unit = 11; kind = 1; words = 0; width = 4; end
-      2876: begin unit = 11; kind = 1; words = 0; width = 4; end
-      2877: begin unit = 11; kind = 1; words = 0; width = 4; end
-      2878: begin unit = 11; kind = 1; words = 0; width = 1; end
-      2879: begin unit = 11; kind = 1; words = 0; width = 1; end
-      2880: begin unit = 11; kind = 1; words = 0; width = 1; end
-      2881: begin unit = 11; kind = 0; words = 0; width = 14; end
-      2882: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2883: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2884: begin unit = 11; kind = 0; words = 0; width = 14; end
-      2885: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2886: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2887: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2888: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2860: begin unit = 11; kind = 0; words = 0; width = 32; end
+      2861: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2862: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2863: begin unit = 11; kind = 0; words = 0; width = 16; end
+      2864: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2865: begin unit = 11; kind = 0; words = 0; width = 14; end
+      2866: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2867: begin unit = 11; kind = 1; words = 0; width = 1; end
+      2868: begin unit = 11; kind = 1; words = 0; width = 1; end
+      2869: begin unit = 11; kind = 1; words = 0; width = 1; end
+      2870: begin unit = 11; kind = 1; words = 0; width = 800; end
+      2871: begin unit = 11; kind = 1; words = 0; width = 800; end
+      2872: begin unit = 11; kind = 1; words = 0; width = 800; end
+      2873: begin unit = 11; kind = 1; words = 0; width = 100; end
+      2874: begin unit = 11; kind = 1; words = 0; width = 100; end
+      2875: begin unit = 11; kind = 1; words = 0; width = 100; end
+      2876: begin unit = 11; kind = 1; words = 0; width = 14; end
+      2877: begin unit = 11; kind = 1; words = 0; width = 14; end
+      2878: begin unit = 11; kind = 1; words = 0; width = 14; end
+      2879: begin unit = 11; kind = 1; words = 0; width = 417; end
+      2880: begin unit = 11; kind = 1; words = 0; width = 417; end
+      2881: begin unit = 11; kind = 1; words = 0; width = 417; end
+      2882: begin unit = 11; kind = 1; words = 0; width = 4; end
+      2883: begin unit = 11; kind = 1; words = 0; width = 4; end
+      2884: begin unit = 11; kind = 1; words = 0; width = 4; end
+      2885: begin unit = 11; kind = 1; words = 0; width = 1; end
+      2886: begin unit = 11; kind = 1; words = 0; width = 1; end
+      2887: begin unit = 11; kind = 1; words = 0; width = 1; end
+      2888: begin unit = 11; kind = 0; words = 0; width = 14; end
       2889: begin unit = 11; kind = 0; words = 0; width = 1; end
       2890: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2891: begin unit = 11; kind = 0; words = 0; width = 1; end
-      2892: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2891: begin unit = 11; kind = 0; words = 0; width = 14; end
+      2892: begin unit = 11; kind = 0; words = 0; width = 1; end
       2893: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2894: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2895: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2896: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2897: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2898: begin unit = 11; kind = 0; words = 0; width = 1; end
+      2899: begin unit = 11; kind = 0; words = 0; width = 4; end
+      2900: begin unit = 11; kind = 0; words = 0; width = 1; end
       default: begin unit = 0; kind = 0; words = 0; width = 0; end
     endcase
   endfunction
@@ -5156,787 +5163,794 @@
       2110: return "u_afterglow.u_combine.add_carry_q.took";
       2111: return "u_afterglow.u_combine.add_carry_q.use_bypass";
       2112: return "u_afterglow.u_combine.c_q";
-      2113: return "u_afterglow.u_combine.dbe_out_q";
-      2114: return "u_afterglow.u_combine.dbe_q";
-      2115: return "u_afterglow.u_combine.error_q";
-      2116: return "u_afterglow.u_combine.muc";
-      2117: return "u_afterglow.u_combine.n_parity_q";
-      2118: return "u_afterglow.u_combine.n_q";
-      2119: return "u_afterglow.u_combine.part_q";
-      2120: return "u_afterglow.u_combine.prod_q";
-      2121: return "u_afterglow.u_combine.recip_q";
-      2122: return "u_afterglow.u_combine.scale_carry_q.bypass";
-      2123: return "u_afterglow.u_combine.scale_carry_q.dbe";
-      2124: return "u_afterglow.u_combine.scale_carry_q.error";
-      2125: return "u_afterglow.u_combine.scale_carry_q.took";
-      2126: return "u_afterglow.u_combine.scale_carry_q.use_bypass";
-      2127: return "u_afterglow.u_combine.scaled_q";
-      2128: return "u_afterglow.u_combine.sum_carry_q.bypass";
-      2129: return "u_afterglow.u_combine.sum_carry_q.dbe";
-      2130: return "u_afterglow.u_combine.sum_carry_q.error";
-      2131: return "u_afterglow.u_combine.sum_carry_q.took";
-      2132: return "u_afterglow.u_combine.sum_carry_q.use_bypass";
-      2133: return "u_afterglow.u_combine.sum_q";
-      2134: return "u_afterglow.u_combine.took_q";
-      2135: return "u_afterglow.u_combine.total_q";
-      2136: return "u_afterglow.u_combine.valid_q";
-      2137: return "u_afterglow.u_combine.weight_carry_q.bypass";
-      2138: return "u_afterglow.u_combine.weight_carry_q.dbe";
-      2139: return "u_afterglow.u_combine.weight_carry_q.error";
-      2140: return "u_afterglow.u_combine.weight_carry_q.took";
-      2141: return "u_afterglow.u_combine.weight_carry_q.use_bypass";
-      2142: return "u_afterglow.u_combine_check.add_carry_q.bypass";
-      2143: return "u_afterglow.u_combine_check.add_carry_q.dbe";
-      2144: return "u_afterglow.u_combine_check.add_carry_q.error";
-      2145: return "u_afterglow.u_combine_check.add_carry_q.took";
-      2146: return "u_afterglow.u_combine_check.add_carry_q.use_bypass";
-      2147: return "u_afterglow.u_combine_check.c_q";
-      2148: return "u_afterglow.u_combine_check.dbe_out_q";
-      2149: return "u_afterglow.u_combine_check.dbe_q";
-      2150: return "u_afterglow.u_combine_check.error_q";
-      2151: return "u_afterglow.u_combine_check.muc";
-      2152: return "u_afterglow.u_combine_check.n_parity_q";
-      2153: return "u_afterglow.u_combine_check.n_q";
-      2154: return "u_afterglow.u_combine_check.part_q";
-      2155: return "u_afterglow.u_combine_check.prod_q";
-      2156: return "u_afterglow.u_combine_check.recip_q";
-      2157: return "u_afterglow.u_combine_check.scale_carry_q.bypass";
-      2158: return "u_afterglow.u_combine_check.scale_carry_q.dbe";
-      2159: return "u_afterglow.u_combine_check.scale_carry_q.error";
-      2160: return "u_afterglow.u_combine_check.scale_carry_q.took";
-      2161: return "u_afterglow.u_combine_check.scale_carry_q.use_bypass";
-      2162: return "u_afterglow.u_combine_check.scaled_q";
-      2163: return "u_afterglow.u_combine_check.sum_carry_q.bypass";
-      2164: return "u_afterglow.u_combine_check.sum_carry_q.dbe";
-      2165: return "u_afterglow.u_combine_check.sum_carry_q.error";
-      2166: return "u_afterglow.u_combine_check.sum_carry_q.took";
-      2167: return "u_afterglow.u_combine_check.sum_carry_q.use_bypass";
-      2168: return "u_afterglow.u_combine_check.sum_q";
-      2169: return "u_afterglow.u_combine_check.took_q";
-      2170: return "u_afterglow.u_combine_check.total_q";
-      2171: return "u_afterglow.u_combine_check.valid_q";
-      2172: return "u_afterglow.u_combine_check.weight_carry_q.bypass";
-      2173: return "u_afterglow.u_combine_check.weight_carry_q.dbe";
-      2174: return "u_afterglow.u_combine_check.weight_carry_q.error";
-      2175: return "u_afterglow.u_combine_check.weight_carry_q.took";
-      2176: return "u_afterglow.u_combine_check.weight_carry_q.use_bypass";
-      2177: return "u_afterglow.u_divider.den_q";
-      2178: return "u_afterglow.u_divider.done";
-      2179: return "u_afterglow.u_divider.illegal";
-      2180: return "u_afterglow.u_divider.negative_q";
-      2181: return "u_afterglow.u_divider.num_q";
-      2182: return "u_afterglow.u_divider.quotient";
-      2183: return "u_afterglow.u_divider.rem_q";
-      2184: return "u_afterglow.u_divider.state_q";
-      2185: return "u_afterglow.u_divider.step_parity_q";
-      2186: return "u_afterglow.u_divider.step_q";
-      2187: return "u_afterglow.u_divider_check.den_q";
-      2188: return "u_afterglow.u_divider_check.done";
-      2189: return "u_afterglow.u_divider_check.illegal";
-      2190: return "u_afterglow.u_divider_check.negative_q";
-      2191: return "u_afterglow.u_divider_check.num_q";
-      2192: return "u_afterglow.u_divider_check.quotient";
-      2193: return "u_afterglow.u_divider_check.rem_q";
-      2194: return "u_afterglow.u_divider_check.state_q";
-      2195: return "u_afterglow.u_divider_check.step_parity_q";
-      2196: return "u_afterglow.u_divider_check.step_q";
-      2197: return "u_afterglow.u_fetch.coef_addr_q";
-      2198: return "u_afterglow.u_fetch.coef_fill_q";
-      2199: return "u_afterglow.u_fetch.coef_live_q";
-      2200: return "u_afterglow.u_fetch.coef_req_q";
-      2201: return "u_afterglow.u_fetch.fetch_parity_q";
-      2202: return "u_afterglow.u_fetch.fill_cur_parity_q";
-      2203: return "u_afterglow.u_fetch.fill_cur_q";
-      2204: return "u_afterglow.u_fetch.fill_cur_valid_q";
-      2205: return "u_afterglow.u_fetch.fill_error";
-      2206: return "u_afterglow.u_fetch.fill_next_parity_q";
-      2207: return "u_afterglow.u_fetch.fill_next_q";
-      2208: return "u_afterglow.u_fetch.fill_next_valid_q";
-      2209: return "u_afterglow.u_fetch.fill_next_word_q";
-      2210: return "u_afterglow.u_fetch.h_next_q";
-      2211: return "u_afterglow.u_fetch.load_parity_q";
-      2212: return "u_afterglow.u_fetch.tpl_q";
-      2213: return "u_afterglow.u_guard.bound_q";
-      2214: return "u_afterglow.u_guard.over_q";
-      2215: return "u_afterglow.u_guard.over_seen_q";
-      2216: return "u_afterglow.u_guard.pass_cycles_q";
-      2217: return "u_afterglow.u_guard.u_elapsed.g_copy[0].u_copy.state";
-      2218: return "u_afterglow.u_guard.u_elapsed.g_copy[1].u_copy.state";
-      2219: return "u_afterglow.u_guard.u_elapsed.g_copy[2].u_copy.state";
-      2220: return "u_afterglow.u_guard.u_event.g_copy[0].u_copy.state";
-      2221: return "u_afterglow.u_guard.u_event.g_copy[1].u_copy.state";
-      2222: return "u_afterglow.u_guard.u_event.g_copy[2].u_copy.state";
-      2223: return "u_afterglow.u_guard.u_parity.g_copy[0].u_copy.state";
-      2224: return "u_afterglow.u_guard.u_parity.g_copy[1].u_copy.state";
-      2225: return "u_afterglow.u_guard.u_parity.g_copy[2].u_copy.state";
-      2226: return "u_afterglow.u_pedestal_copy.add_q";
-      2227: return "u_afterglow.u_pedestal_copy.count_q";
-      2228: return "u_afterglow.u_pedestal_copy.sum_q";
-      2229: return "u_afterglow.u_pedestal_copy.value_q";
-      2230: return "u_afterglow.u_series_bad.g_copy[0].u_copy.state";
-      2231: return "u_afterglow.u_series_bad.g_copy[1].u_copy.state";
-      2232: return "u_afterglow.u_series_bad.g_copy[2].u_copy.state";
-      2233: return "u_afterglow.u_slot_control.g_copy[0].u_copy.state";
-      2234: return "u_afterglow.u_slot_control.g_copy[1].u_copy.state";
-      2235: return "u_afterglow.u_slot_control.g_copy[2].u_copy.state";
-      2236: return "u_afterglow.u_slot_word.g_copy[0].u_copy.state";
-      2237: return "u_afterglow.u_slot_word.g_copy[1].u_copy.state";
-      2238: return "u_afterglow.u_slot_word.g_copy[2].u_copy.state";
-      2239: return "u_afterglow.u_timeout.g_copy[0].u_copy.state";
-      2240: return "u_afterglow.u_timeout.g_copy[1].u_copy.state";
-      2241: return "u_afterglow.u_timeout.g_copy[2].u_copy.state";
-      2242: return "u_afterglow.write_bunch_q";
-      2243: return "u_afterglow.write_dbe_q";
-      2244: return "u_afterglow.write_due_check_q";
-      2245: return "u_afterglow.write_due_q";
-      2246: return "u_afterglow.write_parity_q";
-      2247: return "u_afterglow.write_wait_check_q";
-      2248: return "u_afterglow.write_wait_q";
-      2249: return "u_afterglow.write_x_q";
-      2250: return "u_afterglow.x_dbe_q";
-      2251: return "u_afterglow.x_hold_q";
-      2252: return "u_afterglow.x_parity_q";
-      2253: return "map_bus.req";
-      2254: return "map_bus.tag";
-      2255: return "u_formatter.bkg_parity";
-      2256: return "u_formatter.bkg_selected";
-      2257: return "u_formatter.bkg_selected_parity";
-      2258: return "u_formatter.bkg_sum";
-      2259: return "u_formatter.bkg_take_parity";
-      2260: return "u_formatter.bkg_take_sum";
-      2261: return "u_formatter.g_slot[0].aux_wdata";
-      2262: return "u_formatter.g_slot[0].u_aux_access.g_copy[0].u_copy.state";
-      2263: return "u_formatter.g_slot[0].u_aux_access.g_copy[1].u_copy.state";
-      2264: return "u_formatter.g_slot[0].u_aux_access.g_copy[2].u_copy.state";
-      2265: return "u_formatter.g_slot[0].u_aux_ram.bist_fail";
-      2266: return "u_formatter.g_slot[0].u_aux_ram.read_done";
-      2267: return "u_formatter.g_slot[0].u_ram.access_check";
-      2268: return "u_formatter.g_slot[0].u_ram.access_data";
-      2269: return "u_formatter.g_slot[0].u_ram.rcheck";
-      2270: return "u_formatter.g_slot[0].u_ram.rdata";
-      2271: return "u_formatter.g_slot[0].u_ram.rdbe";
-      2272: return "u_formatter.g_slot[0].u_ram.rsbe";
-      2273: return "u_formatter.g_slot[0].u_ram.u_access.g_copy[0].u_copy.state";
-      2274: return "u_formatter.g_slot[0].u_ram.u_access.g_copy[1].u_copy.state";
-      2275: return "u_formatter.g_slot[0].u_ram.u_access.g_copy[2].u_copy.state";
-      2276: return "u_formatter.g_slot[0].u_ram.u_ram.bist_fail";
-      2277: return "u_formatter.g_slot[0].u_ram.u_ram.read_done";
-      2278: return "u_formatter.g_slot[0].u_ram.u_rdata_copy.state";
-      2279: return "u_formatter.g_slot[0].u_ram.u_read.g_copy[0].u_copy.state";
-      2280: return "u_formatter.g_slot[0].u_ram.u_read.g_copy[1].u_copy.state";
-      2281: return "u_formatter.g_slot[0].u_ram.u_read.g_copy[2].u_copy.state";
-      2282: return "u_formatter.g_slot[1].aux_wdata";
-      2283: return "u_formatter.g_slot[1].u_aux_access.g_copy[0].u_copy.state";
-      2284: return "u_formatter.g_slot[1].u_aux_access.g_copy[1].u_copy.state";
-      2285: return "u_formatter.g_slot[1].u_aux_access.g_copy[2].u_copy.state";
-      2286: return "u_formatter.g_slot[1].u_aux_ram.bist_fail";
-      2287: return "u_formatter.g_slot[1].u_aux_ram.read_done";
-      2288: return "u_formatter.g_slot[1].u_ram.access_check";
-      2289: return "u_formatter.g_slot[1].u_ram.access_data";
-      2290: return "u_formatter.g_slot[1].u_ram.rcheck";
-      2291: return "u_formatter.g_slot[1].u_ram.rdata";
-      2292: return "u_formatter.g_slot[1].u_ram.rdbe";
-      2293: return "u_formatter.g_slot[1].u_ram.rsbe";
-      2294: return "u_formatter.g_slot[1].u_ram.u_access.g_copy[0].u_copy.state";
-      2295: return "u_formatter.g_slot[1].u_ram.u_access.g_copy[1].u_copy.state";
-      2296: return "u_formatter.g_slot[1].u_ram.u_access.g_copy[2].u_copy.state";
-      2297: return "u_formatter.g_slot[1].u_ram.u_ram.bist_fail";
-      2298: return "u_formatter.g_slot[1].u_ram.u_ram.read_done";
-      2299: return "u_formatter.g_slot[1].u_ram.u_rdata_copy.state";
-      2300: return "u_formatter.g_slot[1].u_ram.u_read.g_copy[0].u_copy.state";
-      2301: return "u_formatter.g_slot[1].u_ram.u_read.g_copy[1].u_copy.state";
-      2302: return "u_formatter.g_slot[1].u_ram.u_read.g_copy[2].u_copy.state";
-      2303: return "u_formatter.header_flag";
-      2304: return "u_formatter.sent_whole";
-      2305: return "u_formatter.slot_state";
-      2306: return "u_formatter.u_bkg_take.g_copy[0].u_copy.state";
-      2307: return "u_formatter.u_bkg_take.g_copy[1].u_copy.state";
-      2308: return "u_formatter.u_bkg_take.g_copy[2].u_copy.state";
-      2309: return "u_formatter.u_control.g_copy[0].u_copy.state";
-      2310: return "u_formatter.u_control.g_copy[1].u_copy.state";
-      2311: return "u_formatter.u_control.g_copy[2].u_copy.state";
-      2312: return "u_formatter.u_events.g_copy[0].u_copy.state";
-      2313: return "u_formatter.u_events.g_copy[1].u_copy.state";
-      2314: return "u_formatter.u_events.g_copy[2].u_copy.state";
-      2315: return "u_formatter.u_fields.bitmap_bad";
-      2316: return "u_formatter.u_fields.flag_addr_q";
-      2317: return "u_formatter.u_fields.flag_bit_q";
-      2318: return "u_formatter.u_fields.flag_from_mu_q";
-      2319: return "u_formatter.u_fields.flag_par_q";
-      2320: return "u_formatter.u_fields.flag_wr_q";
-      2321: return "u_formatter.u_fields.from_mu_q";
-      2322: return "u_formatter.u_fields.geometry_par";
-      2323: return "u_formatter.u_fields.integral_par";
-      2324: return "u_formatter.u_fields.map_other";
-      2325: return "u_formatter.u_fields.map_par";
-      2326: return "u_formatter.u_fields.map_q.aux_dbe";
-      2327: return "u_formatter.u_fields.map_q.aux_first";
-      2328: return "u_formatter.u_fields.map_q.aux_sbe";
-      2329: return "u_formatter.u_fields.map_q.excl_first";
-      2330: return "u_formatter.u_fields.map_q.excluded";
-      2331: return "u_formatter.u_fields.map_q.first_orbit";
-      2332: return "u_formatter.u_fields.map_q.hist_dbe";
-      2333: return "u_formatter.u_fields.map_q.hist_first";
-      2334: return "u_formatter.u_fields.map_q.hist_sbe";
-      2335: return "u_formatter.u_fields.map_q.jump_pos";
-      2336: return "u_formatter.u_fields.map_q.nibble";
-      2337: return "u_formatter.u_fields.map_q.saturated";
-      2338: return "u_formatter.u_fields.map_q.scan.scan";
-      2339: return "u_formatter.u_fields.map_q.scan.step";
-      2340: return "u_formatter.u_fields.map_q.scan.uncertain";
-      2341: return "u_formatter.u_fields.map_q.scan.zero";
-      2342: return "u_formatter.u_fields.map_q.slot_dbe";
-      2343: return "u_formatter.u_fields.map_q.slot_sbe";
-      2344: return "u_formatter.u_fields.map_q.w14.ag_parity";
-      2345: return "u_formatter.u_fields.map_q.w14.coef_events";
-      2346: return "u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch";
-      2347: return "u_formatter.u_fields.map_q.w14.first_slot_dbe_valid";
-      2348: return "u_formatter.u_fields.map_q.w14.reserved";
-      2349: return "u_formatter.u_fields.map_q.w14.spare";
-      2350: return "u_formatter.u_fields.map_q.w7.all_invalid";
-      2351: return "u_formatter.u_fields.map_q.w7.bcr_count";
-      2352: return "u_formatter.u_fields.map_q.w7.bcr_early";
-      2353: return "u_formatter.u_fields.map_q.w7.bcr_jump";
-      2354: return "u_formatter.u_fields.map_q.w7.bcr_late";
-      2355: return "u_formatter.u_fields.map_q.w7.bcr_missing";
-      2356: return "u_formatter.u_fields.map_q.w7.parity";
-      2357: return "u_formatter.u_fields.map_q.w7.port_flags";
-      2358: return "u_formatter.u_fields.map_q.w7.port_tag_flags";
-      2359: return "u_formatter.u_fields.map_q.w7.strobe";
-      2360: return "u_formatter.u_fields.map_q.w7.timeout";
-      2361: return "u_formatter.u_fields.mask_par";
-      2362: return "u_formatter.u_fields.new_bit_q";
-      2363: return "u_formatter.u_fields.old_bit_q";
-      2364: return "u_formatter.u_fields.pedestal_par";
-      2365: return "u_formatter.u_fields.skip_field_par";
-      2366: return "u_formatter.u_fields.slot_integral";
-      2367: return "u_formatter.u_fields.slot_k";
-      2368: return "u_formatter.u_fields.slot_len";
-      2369: return "u_formatter.u_fields.slot_mask";
-      2370: return "u_formatter.u_fields.slot_nsize";
-      2371: return "u_formatter.u_fields.slot_pedestal";
-      2372: return "u_formatter.u_fields.slot_skip";
-      2373: return "u_formatter.u_fields.untrusted_bits[0][0]";
-      2374: return "u_formatter.u_fields.untrusted_bits[0][1]";
-      2375: return "u_formatter.u_fields.untrusted_bits[0][2]";
-      2376: return "u_formatter.u_fields.untrusted_bits[0][3]";
-      2377: return "u_formatter.u_fields.untrusted_bits[0][4]";
-      2378: return "u_formatter.u_fields.untrusted_bits[0][5]";
-      2379: return "u_formatter.u_fields.untrusted_bits[0][6]";
-      2380: return "u_formatter.u_fields.untrusted_bits[0][7]";
-      2381: return "u_formatter.u_fields.untrusted_bits[1][0]";
-      2382: return "u_formatter.u_fields.untrusted_bits[1][1]";
-      2383: return "u_formatter.u_fields.untrusted_bits[1][2]";
-      2384: return "u_formatter.u_fields.untrusted_bits[1][3]";
-      2385: return "u_formatter.u_fields.untrusted_bits[1][4]";
-      2386: return "u_formatter.u_fields.untrusted_bits[1][5]";
-      2387: return "u_formatter.u_fields.untrusted_bits[1][6]";
-      2388: return "u_formatter.u_fields.untrusted_bits[1][7]";
-      2389: return "u_formatter.u_fields.untrusted_par";
-      2390: return "u_formatter.u_fields.write_addr_q";
-      2391: return "u_formatter.u_fields.write_par_q";
-      2392: return "u_formatter.u_fields.write_q";
-      2393: return "u_formatter.u_guard.u_state.g_copy[0].u_copy.state";
-      2394: return "u_formatter.u_guard.u_state.g_copy[1].u_copy.state";
-      2395: return "u_formatter.u_guard.u_state.g_copy[2].u_copy.state";
-      2396: return "u_formatter.u_job_request.g_copy[0].u_copy.state";
-      2397: return "u_formatter.u_job_request.g_copy[1].u_copy.state";
-      2398: return "u_formatter.u_job_request.g_copy[2].u_copy.state";
-      2399: return "u_formatter.u_send_control.g_copy[0].u_copy.state";
-      2400: return "u_formatter.u_send_control.g_copy[1].u_copy.state";
-      2401: return "u_formatter.u_send_control.g_copy[2].u_copy.state";
-      2402: return "u_formatter.u_sender.aux_hold.check0";
-      2403: return "u_formatter.u_sender.aux_hold.check1";
-      2404: return "u_formatter.u_sender.aux_hold.check2";
-      2405: return "u_formatter.u_sender.aux_hold.data0";
-      2406: return "u_formatter.u_sender.aux_hold.data1";
-      2407: return "u_formatter.u_sender.aux_hold.data2.coinc";
-      2408: return "u_formatter.u_sender.aux_hold.data2.oot";
-      2409: return "u_formatter.u_sender.aux_q";
-      2410: return "u_formatter.u_sender.bkg_parity";
-      2411: return "u_formatter.u_sender.bkg_q";
-      2412: return "u_formatter.u_sender.bkg_sum_par_q";
-      2413: return "u_formatter.u_sender.bkg_sum_q";
-      2414: return "u_formatter.u_sender.crc";
-      2415: return "u_formatter.u_sender.crc_sent";
-      2416: return "u_formatter.u_sender.dbe_count";
-      2417: return "u_formatter.u_sender.fail_raised";
-      2418: return "u_formatter.u_sender.fault";
-      2419: return "u_formatter.u_sender.fault_parity";
-      2420: return "u_formatter.u_sender.fifo_count";
-      2421: return "u_formatter.u_sender.fifo_mem";
-      2422: return "u_formatter.u_sender.fifo_par";
-      2423: return "u_formatter.u_sender.fifo_rd";
-      2424: return "u_formatter.u_sender.fifo_wr";
-      2425: return "u_formatter.u_sender.first_dbe_bunch";
-      2426: return "u_formatter.u_sender.first_dbe_valid";
-      2427: return "u_formatter.u_sender.geometry_par";
-      2428: return "u_formatter.u_sender.header_par_q";
-      2429: return "u_formatter.u_sender.header_q";
-      2430: return "u_formatter.u_sender.idx";
-      2431: return "u_formatter.u_sender.idx_par";
-      2432: return "u_formatter.u_sender.integral_par_q";
-      2433: return "u_formatter.u_sender.integral_parity";
-      2434: return "u_formatter.u_sender.integral_q";
-      2435: return "u_formatter.u_sender.length_q";
-      2436: return "u_formatter.u_sender.m_axis_tdata";
-      2437: return "u_formatter.u_sender.m_axis_tlast";
-      2438: return "u_formatter.u_sender.m_axis_tvalid";
-      2439: return "u_formatter.u_sender.record_bad";
-      2440: return "u_formatter.u_sender.reserved";
-      2441: return "u_formatter.u_sender.reserved_par";
-      2442: return "u_formatter.u_sender.sbe_count";
-      2443: return "u_formatter.u_sender.section";
-      2444: return "u_formatter.u_sender.trailer_par";
-      2445: return "u_formatter.u_sender.u_aux_hold_ok.g_copy[0].u_copy.state";
-      2446: return "u_formatter.u_sender.u_aux_hold_ok.g_copy[1].u_copy.state";
-      2447: return "u_formatter.u_sender.u_aux_hold_ok.g_copy[2].u_copy.state";
-      2448: return "u_formatter.u_sender.u_desc.g_copy[0].u_copy.state";
-      2449: return "u_formatter.u_sender.u_desc.g_copy[1].u_copy.state";
-      2450: return "u_formatter.u_sender.u_desc.g_copy[2].u_copy.state";
-      2451: return "u_formatter.u_sender.u_record_state.g_copy[0].u_copy.state";
-      2452: return "u_formatter.u_sender.u_record_state.g_copy[1].u_copy.state";
-      2453: return "u_formatter.u_sender.u_record_state.g_copy[2].u_copy.state";
-      2454: return "u_formatter.u_sender.u_word_copy.state";
-      2455: return "u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state";
-      2456: return "u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state";
-      2457: return "u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state";
-      2458: return "u_formatter.u_sender.untrusted_par_q";
-      2459: return "u_formatter.u_sender.untrusted_q";
-      2460: return "u_formatter.u_sender.untrusted_words";
-      2461: return "u_formatter.u_sender.word_q";
-      2462: return "u_formatter.u_skip.addend_par_q";
-      2463: return "u_formatter.u_skip.addend_q";
-      2464: return "u_formatter.u_skip.changed_q";
-      2465: return "u_formatter.u_skip.count";
-      2466: return "u_formatter.u_skip.err_q";
-      2467: return "u_formatter.u_skip.par_q";
-      2468: return "u_formatter.u_skip.serving_q";
-      2469: return "u_formatter.u_skip.u_count_copy.state";
-      2470: return "u_formatter.u_skip.u_pending.g_copy[0].u_copy.state";
-      2471: return "u_formatter.u_skip.u_pending.g_copy[1].u_copy.state";
-      2472: return "u_formatter.u_skip.u_pending.g_copy[2].u_copy.state";
-      2473: return "u_formatter.u_skip.value";
-      2474: return "u_formatter.u_skip.value_par";
-      2475: return "u_err_mgr.bist_acc_q.active";
-      2476: return "u_err_mgr.bist_acc_q.addr";
-      2477: return "u_err_mgr.bist_acc_q.ce";
-      2478: return "u_err_mgr.bist_acc_q.check";
-      2479: return "u_err_mgr.bist_acc_q.clear";
-      2480: return "u_err_mgr.bist_acc_q.data";
-      2481: return "u_err_mgr.bist_acc_q.expect_bit";
-      2482: return "u_err_mgr.bist_acc_q.we";
-      2483: return "u_err_mgr.bist_ag_q.active";
-      2484: return "u_err_mgr.bist_ag_q.addr";
-      2485: return "u_err_mgr.bist_ag_q.ce";
-      2486: return "u_err_mgr.bist_ag_q.check";
-      2487: return "u_err_mgr.bist_ag_q.clear";
-      2488: return "u_err_mgr.bist_ag_q.data";
-      2489: return "u_err_mgr.bist_ag_q.expect_bit";
-      2490: return "u_err_mgr.bist_ag_q.we";
-      2491: return "u_err_mgr.bist_aux_q.active";
-      2492: return "u_err_mgr.bist_aux_q.addr";
-      2493: return "u_err_mgr.bist_aux_q.ce";
-      2494: return "u_err_mgr.bist_aux_q.check";
-      2495: return "u_err_mgr.bist_aux_q.clear";
-      2496: return "u_err_mgr.bist_aux_q.data";
-      2497: return "u_err_mgr.bist_aux_q.expect_bit";
-      2498: return "u_err_mgr.bist_aux_q.we";
-      2499: return "u_err_mgr.bist_fmt_q.active";
-      2500: return "u_err_mgr.bist_fmt_q.addr";
-      2501: return "u_err_mgr.bist_fmt_q.ce";
-      2502: return "u_err_mgr.bist_fmt_q.check";
-      2503: return "u_err_mgr.bist_fmt_q.clear";
-      2504: return "u_err_mgr.bist_fmt_q.data";
-      2505: return "u_err_mgr.bist_fmt_q.expect_bit";
-      2506: return "u_err_mgr.bist_fmt_q.we";
-      2507: return "u_err_mgr.bist_prx_q.active";
-      2508: return "u_err_mgr.bist_prx_q.addr";
-      2509: return "u_err_mgr.bist_prx_q.ce";
-      2510: return "u_err_mgr.bist_prx_q.check";
-      2511: return "u_err_mgr.bist_prx_q.clear";
-      2512: return "u_err_mgr.bist_prx_q.data";
-      2513: return "u_err_mgr.bist_prx_q.expect_bit";
-      2514: return "u_err_mgr.bist_prx_q.we";
-      2515: return "u_err_mgr.bist_rf_q.active";
-      2516: return "u_err_mgr.bist_rf_q.addr";
-      2517: return "u_err_mgr.bist_rf_q.ce";
-      2518: return "u_err_mgr.bist_rf_q.check";
-      2519: return "u_err_mgr.bist_rf_q.clear";
-      2520: return "u_err_mgr.bist_rf_q.data";
-      2521: return "u_err_mgr.bist_rf_q.expect_bit";
-      2522: return "u_err_mgr.bist_rf_q.we";
-      2523: return "u_err_mgr.g_map[0].u_map.found_par_q";
-      2524: return "u_err_mgr.g_map[0].u_map.found_q.any_ag_parity";
-      2525: return "u_err_mgr.g_map[0].u_map.found_q.any_early";
-      2526: return "u_err_mgr.g_map[0].u_map.found_q.any_jump";
-      2527: return "u_err_mgr.g_map[0].u_map.found_q.any_late";
-      2528: return "u_err_mgr.g_map[0].u_map.found_q.any_missing";
-      2529: return "u_err_mgr.g_map[0].u_map.found_q.any_parity";
-      2530: return "u_err_mgr.g_map[0].u_map.found_q.any_strobe";
-      2531: return "u_err_mgr.g_map[0].u_map.found_q.any_timeout";
-      2532: return "u_err_mgr.g_map[0].u_map.found_q.any_uncertain";
-      2533: return "u_err_mgr.g_map[0].u_map.found_q.aux_a";
-      2534: return "u_err_mgr.g_map[0].u_map.found_q.aux_seen";
-      2535: return "u_err_mgr.g_map[0].u_map.found_q.excl_a";
-      2536: return "u_err_mgr.g_map[0].u_map.found_q.excl_seen";
-      2537: return "u_err_mgr.g_map[0].u_map.found_q.hist_a";
-      2538: return "u_err_mgr.g_map[0].u_map.found_q.hist_seen";
-      2539: return "u_err_mgr.g_map[0].u_map.found_q.inc_aux_dbe";
-      2540: return "u_err_mgr.g_map[0].u_map.found_q.inc_aux_sbe";
-      2541: return "u_err_mgr.g_map[0].u_map.found_q.inc_bcr";
-      2542: return "u_err_mgr.g_map[0].u_map.found_q.inc_coef";
-      2543: return "u_err_mgr.g_map[0].u_map.found_q.inc_excluded";
-      2544: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe";
-      2545: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe";
-      2546: return "u_err_mgr.g_map[0].u_map.found_q.inc_saturated";
-      2547: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe";
-      2548: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe";
-      2549: return "u_err_mgr.g_map[0].u_map.found_q.jump_b";
-      2550: return "u_err_mgr.g_map[0].u_map.found_q.jump_seen";
-      2551: return "u_err_mgr.g_map[0].u_map.found_q.open";
-      2552: return "u_err_mgr.g_map[0].u_map.found_q.open_nibble";
-      2553: return "u_err_mgr.g_map[0].u_map.found_q.open_orbit";
-      2554: return "u_err_mgr.g_map[0].u_map.found_q.port_or";
-      2555: return "u_err_mgr.g_map[0].u_map.found_q.scan_a";
-      2556: return "u_err_mgr.g_map[0].u_map.found_q.scan_seen";
-      2557: return "u_err_mgr.g_map[0].u_map.found_q.slot_a";
-      2558: return "u_err_mgr.g_map[0].u_map.found_q.slot_seen";
-      2559: return "u_err_mgr.g_map[0].u_map.found_q.tag_or";
-      2560: return "u_err_mgr.g_map[0].u_map.map_par";
-      2561: return "u_err_mgr.g_map[0].u_map.map_q.aux_dbe";
-      2562: return "u_err_mgr.g_map[0].u_map.map_q.aux_first";
-      2563: return "u_err_mgr.g_map[0].u_map.map_q.aux_sbe";
-      2564: return "u_err_mgr.g_map[0].u_map.map_q.excl_first";
-      2565: return "u_err_mgr.g_map[0].u_map.map_q.excluded";
-      2566: return "u_err_mgr.g_map[0].u_map.map_q.first_orbit";
-      2567: return "u_err_mgr.g_map[0].u_map.map_q.hist_dbe";
-      2568: return "u_err_mgr.g_map[0].u_map.map_q.hist_first";
-      2569: return "u_err_mgr.g_map[0].u_map.map_q.hist_sbe";
-      2570: return "u_err_mgr.g_map[0].u_map.map_q.jump_pos";
-      2571: return "u_err_mgr.g_map[0].u_map.map_q.nibble";
-      2572: return "u_err_mgr.g_map[0].u_map.map_q.saturated";
-      2573: return "u_err_mgr.g_map[0].u_map.map_q.scan.scan";
-      2574: return "u_err_mgr.g_map[0].u_map.map_q.scan.step";
-      2575: return "u_err_mgr.g_map[0].u_map.map_q.scan.uncertain";
-      2576: return "u_err_mgr.g_map[0].u_map.map_q.scan.zero";
-      2577: return "u_err_mgr.g_map[0].u_map.map_q.slot_dbe";
-      2578: return "u_err_mgr.g_map[0].u_map.map_q.slot_sbe";
-      2579: return "u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity";
-      2580: return "u_err_mgr.g_map[0].u_map.map_q.w14.coef_events";
-      2581: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch";
-      2582: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid";
-      2583: return "u_err_mgr.g_map[0].u_map.map_q.w14.reserved";
-      2584: return "u_err_mgr.g_map[0].u_map.map_q.w14.spare";
-      2585: return "u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid";
-      2586: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count";
-      2587: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early";
-      2588: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump";
-      2589: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late";
-      2590: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing";
-      2591: return "u_err_mgr.g_map[0].u_map.map_q.w7.parity";
-      2592: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_flags";
-      2593: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags";
-      2594: return "u_err_mgr.g_map[0].u_map.map_q.w7.strobe";
-      2595: return "u_err_mgr.g_map[0].u_map.map_q.w7.timeout";
-      2596: return "u_err_mgr.g_map[0].u_map.reopen_store.nibble";
-      2597: return "u_err_mgr.g_map[0].u_map.reopen_store.nibble_par";
-      2598: return "u_err_mgr.g_map[0].u_map.reopen_store.orbit";
-      2599: return "u_err_mgr.g_map[0].u_map.reopen_store.orbit_par";
-      2600: return "u_err_mgr.g_map[0].u_map.reopen_store.scan.scan";
-      2601: return "u_err_mgr.g_map[0].u_map.reopen_store.scan.step";
-      2602: return "u_err_mgr.g_map[0].u_map.reopen_store.scan.uncertain";
-      2603: return "u_err_mgr.g_map[0].u_map.reopen_store.scan.zero";
-      2604: return "u_err_mgr.g_map[0].u_map.reopen_store.scan_par";
-      2605: return "u_err_mgr.g_map[0].u_map.u_reopen.g_copy[0].u_copy.state";
-      2606: return "u_err_mgr.g_map[0].u_map.u_reopen.g_copy[1].u_copy.state";
-      2607: return "u_err_mgr.g_map[0].u_map.u_reopen.g_copy[2].u_copy.state";
-      2608: return "u_err_mgr.g_map[1].u_map.found_par_q";
-      2609: return "u_err_mgr.g_map[1].u_map.found_q.any_ag_parity";
-      2610: return "u_err_mgr.g_map[1].u_map.found_q.any_early";
-      2611: return "u_err_mgr.g_map[1].u_map.found_q.any_jump";
-      2612: return "u_err_mgr.g_map[1].u_map.found_q.any_late";
-      2613: return "u_err_mgr.g_map[1].u_map.found_q.any_missing";
-      2614: return "u_err_mgr.g_map[1].u_map.found_q.any_parity";
-      2615: return "u_err_mgr.g_map[1].u_map.found_q.any_strobe";
-      2616: return "u_err_mgr.g_map[1].u_map.found_q.any_timeout";
-      2617: return "u_err_mgr.g_map[1].u_map.found_q.any_uncertain";
-      2618: return "u_err_mgr.g_map[1].u_map.found_q.aux_a";
-      2619: return "u_err_mgr.g_map[1].u_map.found_q.aux_seen";
-      2620: return "u_err_mgr.g_map[1].u_map.found_q.excl_a";
-      2621: return "u_err_mgr.g_map[1].u_map.found_q.excl_seen";
-      2622: return "u_err_mgr.g_map[1].u_map.found_q.hist_a";
-      2623: return "u_err_mgr.g_map[1].u_map.found_q.hist_seen";
-      2624: return "u_err_mgr.g_map[1].u_map.found_q.inc_aux_dbe";
-      2625: return "u_err_mgr.g_map[1].u_map.found_q.inc_aux_sbe";
-      2626: return "u_err_mgr.g_map[1].u_map.found_q.inc_bcr";
-      2627: return "u_err_mgr.g_map[1].u_map.found_q.inc_coef";
-      2628: return "u_err_mgr.g_map[1].u_map.found_q.inc_excluded";
-      2629: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe";
-      2630: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe";
-      2631: return "u_err_mgr.g_map[1].u_map.found_q.inc_saturated";
-      2632: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe";
-      2633: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe";
-      2634: return "u_err_mgr.g_map[1].u_map.found_q.jump_b";
-      2635: return "u_err_mgr.g_map[1].u_map.found_q.jump_seen";
-      2636: return "u_err_mgr.g_map[1].u_map.found_q.open";
-      2637: return "u_err_mgr.g_map[1].u_map.found_q.open_nibble";
-      2638: return "u_err_mgr.g_map[1].u_map.found_q.open_orbit";
-      2639: return "u_err_mgr.g_map[1].u_map.found_q.port_or";
-      2640: return "u_err_mgr.g_map[1].u_map.found_q.scan_a";
-      2641: return "u_err_mgr.g_map[1].u_map.found_q.scan_seen";
-      2642: return "u_err_mgr.g_map[1].u_map.found_q.slot_a";
-      2643: return "u_err_mgr.g_map[1].u_map.found_q.slot_seen";
-      2644: return "u_err_mgr.g_map[1].u_map.found_q.tag_or";
-      2645: return "u_err_mgr.g_map[1].u_map.map_par";
-      2646: return "u_err_mgr.g_map[1].u_map.map_q.aux_dbe";
-      2647: return "u_err_mgr.g_map[1].u_map.map_q.aux_first";
-      2648: return "u_err_mgr.g_map[1].u_map.map_q.aux_sbe";
-      2649: return "u_err_mgr.g_map[1].u_map.map_q.excl_first";
-      2650: return "u_err_mgr.g_map[1].u_map.map_q.excluded";
-      2651: return "u_err_mgr.g_map[1].u_map.map_q.first_orbit";
-      2652: return "u_err_mgr.g_map[1].u_map.map_q.hist_dbe";
-      2653: return "u_err_mgr.g_map[1].u_map.map_q.hist_first";
-      2654: return "u_err_mgr.g_map[1].u_map.map_q.hist_sbe";
-      2655: return "u_err_mgr.g_map[1].u_map.map_q.jump_pos";
-      2656: return "u_err_mgr.g_map[1].u_map.map_q.nibble";
-      2657: return "u_err_mgr.g_map[1].u_map.map_q.saturated";
-      2658: return "u_err_mgr.g_map[1].u_map.map_q.scan.scan";
-      2659: return "u_err_mgr.g_map[1].u_map.map_q.scan.step";
-      2660: return "u_err_mgr.g_map[1].u_map.map_q.scan.uncertain";
-      2661: return "u_err_mgr.g_map[1].u_map.map_q.scan.zero";
-      2662: return "u_err_mgr.g_map[1].u_map.map_q.slot_dbe";
-      2663: return "u_err_mgr.g_map[1].u_map.map_q.slot_sbe";
-      2664: return "u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity";
-      2665: return "u_err_mgr.g_map[1].u_map.map_q.w14.coef_events";
-      2666: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch";
-      2667: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid";
-      2668: return "u_err_mgr.g_map[1].u_map.map_q.w14.reserved";
-      2669: return "u_err_mgr.g_map[1].u_map.map_q.w14.spare";
-      2670: return "u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid";
-      2671: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count";
-      2672: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early";
-      2673: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump";
-      2674: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late";
-      2675: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing";
-      2676: return "u_err_mgr.g_map[1].u_map.map_q.w7.parity";
-      2677: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_flags";
-      2678: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags";
-      2679: return "u_err_mgr.g_map[1].u_map.map_q.w7.strobe";
-      2680: return "u_err_mgr.g_map[1].u_map.map_q.w7.timeout";
-      2681: return "u_err_mgr.g_map[1].u_map.reopen_store.nibble";
-      2682: return "u_err_mgr.g_map[1].u_map.reopen_store.nibble_par";
-      2683: return "u_err_mgr.g_map[1].u_map.reopen_store.orbit";
-      2684: return "u_err_mgr.g_map[1].u_map.reopen_store.orbit_par";
-      2685: return "u_err_mgr.g_map[1].u_map.reopen_store.scan.scan";
-      2686: return "u_err_mgr.g_map[1].u_map.reopen_store.scan.step";
-      2687: return "u_err_mgr.g_map[1].u_map.reopen_store.scan.uncertain";
-      2688: return "u_err_mgr.g_map[1].u_map.reopen_store.scan.zero";
-      2689: return "u_err_mgr.g_map[1].u_map.reopen_store.scan_par";
-      2690: return "u_err_mgr.g_map[1].u_map.u_reopen.g_copy[0].u_copy.state";
-      2691: return "u_err_mgr.g_map[1].u_map.u_reopen.g_copy[1].u_copy.state";
-      2692: return "u_err_mgr.g_map[1].u_map.u_reopen.g_copy[2].u_copy.state";
-      2693: return "u_err_mgr.g_map[2].u_map.found_par_q";
-      2694: return "u_err_mgr.g_map[2].u_map.found_q.any_ag_parity";
-      2695: return "u_err_mgr.g_map[2].u_map.found_q.any_early";
-      2696: return "u_err_mgr.g_map[2].u_map.found_q.any_jump";
-      2697: return "u_err_mgr.g_map[2].u_map.found_q.any_late";
-      2698: return "u_err_mgr.g_map[2].u_map.found_q.any_missing";
-      2699: return "u_err_mgr.g_map[2].u_map.found_q.any_parity";
-      2700: return "u_err_mgr.g_map[2].u_map.found_q.any_strobe";
-      2701: return "u_err_mgr.g_map[2].u_map.found_q.any_timeout";
-      2702: return "u_err_mgr.g_map[2].u_map.found_q.any_uncertain";
-      2703: return "u_err_mgr.g_map[2].u_map.found_q.aux_a";
-      2704: return "u_err_mgr.g_map[2].u_map.found_q.aux_seen";
-      2705: return "u_err_mgr.g_map[2].u_map.found_q.excl_a";
-      2706: return "u_err_mgr.g_map[2].u_map.found_q.excl_seen";
-      2707: return "u_err_mgr.g_map[2].u_map.found_q.hist_a";
-      2708: return "u_err_mgr.g_map[2].u_map.found_q.hist_seen";
-      2709: return "u_err_mgr.g_map[2].u_map.found_q.inc_aux_dbe";
-      2710: return "u_err_mgr.g_map[2].u_map.found_q.inc_aux_sbe";
-      2711: return "u_err_mgr.g_map[2].u_map.found_q.inc_bcr";
-      2712: return "u_err_mgr.g_map[2].u_map.found_q.inc_coef";
-      2713: return "u_err_mgr.g_map[2].u_map.found_q.inc_excluded";
-      2714: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe";
-      2715: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe";
-      2716: return "u_err_mgr.g_map[2].u_map.found_q.inc_saturated";
-      2717: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe";
-      2718: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe";
-      2719: return "u_err_mgr.g_map[2].u_map.found_q.jump_b";
-      2720: return "u_err_mgr.g_map[2].u_map.found_q.jump_seen";
-      2721: return "u_err_mgr.g_map[2].u_map.found_q.open";
-      2722: return "u_err_mgr.g_map[2].u_map.found_q.open_nibble";
-      2723: return "u_err_mgr.g_map[2].u_map.found_q.open_orbit";
-      2724: return "u_err_mgr.g_map[2].u_map.found_q.port_or";
-      2725: return "u_err_mgr.g_map[2].u_map.found_q.scan_a";
-      2726: return "u_err_mgr.g_map[2].u_map.found_q.scan_seen";
-      2727: return "u_err_mgr.g_map[2].u_map.found_q.slot_a";
-      2728: return "u_err_mgr.g_map[2].u_map.found_q.slot_seen";
-      2729: return "u_err_mgr.g_map[2].u_map.found_q.tag_or";
-      2730: return "u_err_mgr.g_map[2].u_map.map_par";
-      2731: return "u_err_mgr.g_map[2].u_map.map_q.aux_dbe";
-      2732: return "u_err_mgr.g_map[2].u_map.map_q.aux_first";
-      2733: return "u_err_mgr.g_map[2].u_map.map_q.aux_sbe";
-      2734: return "u_err_mgr.g_map[2].u_map.map_q.excl_first";
-      2735: return "u_err_mgr.g_map[2].u_map.map_q.excluded";
-      2736: return "u_err_mgr.g_map[2].u_map.map_q.first_orbit";
-      2737: return "u_err_mgr.g_map[2].u_map.map_q.hist_dbe";
-      2738: return "u_err_mgr.g_map[2].u_map.map_q.hist_first";
-      2739: return "u_err_mgr.g_map[2].u_map.map_q.hist_sbe";
-      2740: return "u_err_mgr.g_map[2].u_map.map_q.jump_pos";
-      2741: return "u_err_mgr.g_map[2].u_map.map_q.nibble";
-      2742: return "u_err_mgr.g_map[2].u_map.map_q.saturated";
-      2743: return "u_err_mgr.g_map[2].u_map.map_q.scan.scan";
-      2744: return "u_err_mgr.g_map[2].u_map.map_q.scan.step";
-      2745: return "u_err_mgr.g_map[2].u_map.map_q.scan.uncertain";
-      2746: return "u_err_mgr.g_map[2].u_map.map_q.scan.zero";
-      2747: return "u_err_mgr.g_map[2].u_map.map_q.slot_dbe";
-      2748: return "u_err_mgr.g_map[2].u_map.map_q.slot_sbe";
-      2749: return "u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity";
-      2750: return "u_err_mgr.g_map[2].u_map.map_q.w14.coef_events";
-      2751: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch";
-      2752: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid";
-      2753: return "u_err_mgr.g_map[2].u_map.map_q.w14.reserved";
-      2754: return "u_err_mgr.g_map[2].u_map.map_q.w14.spare";
-      2755: return "u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid";
-      2756: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count";
-      2757: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early";
-      2758: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump";
-      2759: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late";
-      2760: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing";
-      2761: return "u_err_mgr.g_map[2].u_map.map_q.w7.parity";
-      2762: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_flags";
-      2763: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags";
-      2764: return "u_err_mgr.g_map[2].u_map.map_q.w7.strobe";
-      2765: return "u_err_mgr.g_map[2].u_map.map_q.w7.timeout";
-      2766: return "u_err_mgr.g_map[2].u_map.reopen_store.nibble";
-      2767: return "u_err_mgr.g_map[2].u_map.reopen_store.nibble_par";
-      2768: return "u_err_mgr.g_map[2].u_map.reopen_store.orbit";
-      2769: return "u_err_mgr.g_map[2].u_map.reopen_store.orbit_par";
-      2770: return "u_err_mgr.g_map[2].u_map.reopen_store.scan.scan";
-      2771: return "u_err_mgr.g_map[2].u_map.reopen_store.scan.step";
-      2772: return "u_err_mgr.g_map[2].u_map.reopen_store.scan.uncertain";
-      2773: return "u_err_mgr.g_map[2].u_map.reopen_store.scan.zero";
-      2774: return "u_err_mgr.g_map[2].u_map.reopen_store.scan_par";
-      2775: return "u_err_mgr.g_map[2].u_map.u_reopen.g_copy[0].u_copy.state";
-      2776: return "u_err_mgr.g_map[2].u_map.u_reopen.g_copy[1].u_copy.state";
-      2777: return "u_err_mgr.g_map[2].u_map.u_reopen.g_copy[2].u_copy.state";
-      2778: return "u_err_mgr.g_map[3].u_map.found_par_q";
-      2779: return "u_err_mgr.g_map[3].u_map.found_q.any_ag_parity";
-      2780: return "u_err_mgr.g_map[3].u_map.found_q.any_early";
-      2781: return "u_err_mgr.g_map[3].u_map.found_q.any_jump";
-      2782: return "u_err_mgr.g_map[3].u_map.found_q.any_late";
-      2783: return "u_err_mgr.g_map[3].u_map.found_q.any_missing";
-      2784: return "u_err_mgr.g_map[3].u_map.found_q.any_parity";
-      2785: return "u_err_mgr.g_map[3].u_map.found_q.any_strobe";
-      2786: return "u_err_mgr.g_map[3].u_map.found_q.any_timeout";
-      2787: return "u_err_mgr.g_map[3].u_map.found_q.any_uncertain";
-      2788: return "u_err_mgr.g_map[3].u_map.found_q.aux_a";
-      2789: return "u_err_mgr.g_map[3].u_map.found_q.aux_seen";
-      2790: return "u_err_mgr.g_map[3].u_map.found_q.excl_a";
-      2791: return "u_err_mgr.g_map[3].u_map.found_q.excl_seen";
-      2792: return "u_err_mgr.g_map[3].u_map.found_q.hist_a";
-      2793: return "u_err_mgr.g_map[3].u_map.found_q.hist_seen";
-      2794: return "u_err_mgr.g_map[3].u_map.found_q.inc_aux_dbe";
-      2795: return "u_err_mgr.g_map[3].u_map.found_q.inc_aux_sbe";
-      2796: return "u_err_mgr.g_map[3].u_map.found_q.inc_bcr";
-      2797: return "u_err_mgr.g_map[3].u_map.found_q.inc_coef";
-      2798: return "u_err_mgr.g_map[3].u_map.found_q.inc_excluded";
-      2799: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe";
-      2800: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe";
-      2801: return "u_err_mgr.g_map[3].u_map.found_q.inc_saturated";
-      2802: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe";
-      2803: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe";
-      2804: return "u_err_mgr.g_map[3].u_map.found_q.jump_b";
-      2805: return "u_err_mgr.g_map[3].u_map.found_q.jump_seen";
-      2806: return "u_err_mgr.g_map[3].u_map.found_q.open";
-      2807: return "u_err_mgr.g_map[3].u_map.found_q.open_nibble";
-      2808: return "u_err_mgr.g_map[3].u_map.found_q.open_orbit";
-      2809: return "u_err_mgr.g_map[3].u_map.found_q.port_or";
-      2810: return "u_err_mgr.g_map[3].u_map.found_q.scan_a";
-      2811: return "u_err_mgr.g_map[3].u_map.found_q.scan_seen";
-      2812: return "u_err_mgr.g_map[3].u_map.found_q.slot_a";
-      2813: return "u_err_mgr.g_map[3].u_map.found_q.slot_seen";
-      2814: return "u_err_mgr.g_map[3].u_map.found_q.tag_or";
-      2815: return "u_err_mgr.g_map[3].u_map.map_par";
-      2816: return "u_err_mgr.g_map[3].u_map.map_q.aux_dbe";
-      2817: return "u_err_mgr.g_map[3].u_map.map_q.aux_first";
-      2818: return "u_err_mgr.g_map[3].u_map.map_q.aux_sbe";
-      2819: return "u_err_mgr.g_map[3].u_map.map_q.excl_first";
-      2820: return "u_err_mgr.g_map[3].u_map.map_q.excluded";
-      2821: return "u_err_mgr.g_map[3].u_map.map_q.first_orbit";
-      2822: return "u_err_mgr.g_map[3].u_map.map_q.hist_dbe";
-      2823: return "u_err_mgr.g_map[3].u_map.map_q.hist_first";
-      2824: return "u_err_mgr.g_map[3].u_map.map_q.hist_sbe";
-      2825: return "u_err_mgr.g_map[3].u_map.map_q.jump_pos";
-      2826: return "u_err_mgr.g_map[3].u_map.map_q.nibble";
-      2827: return "u_err_mgr.g_map[3].u_map.map_q.saturated";
-      2828: return "u_err_mgr.g_map[3].u_map.map_q.scan.scan";
-      2829: return "u_err_mgr.g_map[3].u_map.map_q.scan.step";
-      2830: return "u_err_mgr.g_map[3].u_map.map_q.scan.uncertain";
-      2831: return "u_err_mgr.g_map[3].u_map.map_q.scan.zero";
-      2832: return "u_err_mgr.g_map[3].u_map.map_q.slot_dbe";
-      2833: return "u_err_mgr.g_map[3].u_map.map_q.slot_sbe";
-      2834: return "u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity";
-      2835: return "u_err_mgr.g_map[3].u_map.map_q.w14.coef_events";
-      2836: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch";
-      2837: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid";
-      2838: return "u_err_mgr.g_map[3].u_map.map_q.w14.reserved";
-      2839: return "u_err_mgr.g_map[3].u_map.map_q.w14.spare";
-      2840: return "u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid";
-      2841: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count";
-      2842: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early";
-      2843: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump";
-      2844: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late";
-      2845: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing";
-      2846: return "u_err_mgr.g_map[3].u_map.map_q.w7.parity";
-      2847: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_flags";
-      2848: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags";
-      2849: return "u_err_mgr.g_map[3].u_map.map_q.w7.strobe";
-      2850: return "u_err_mgr.g_map[3].u_map.map_q.w7.timeout";
-      2851: return "u_err_mgr.g_map[3].u_map.reopen_store.nibble";
-      2852: return "u_err_mgr.g_map[3].u_map.reopen_store.nibble_par";
-      2853: return "u_err_mgr.g_map[3].u_map.reopen_store.orbit";
-      2854: return "u_err_mgr.g_map[3].u_map.reopen_store.orbit_par";
-      2855: return "u_err_mgr.g_map[3].u_map.reopen_store.scan.scan";
-      2856: return "u_err_mgr.g_map[3].u_map.reopen_store.scan.step";
-      2857: return "u_err_mgr.g_map[3].u_map.reopen_store.scan.uncertain";
-      2858: return "u_err_mgr.g_map[3].u_map.reopen_store.scan.zero";
-      2859: return "u_err_mgr.g_map[3].u_map.reopen_store.scan_par";
-      2860: return "u_err_mgr.g_map[3].u_map.u_reopen.g_copy[0].u_copy.state";
-      2861: return "u_err_mgr.g_map[3].u_map.u_reopen.g_copy[1].u_copy.state";
-      2862: return "u_err_mgr.g_map[3].u_map.u_reopen.g_copy[2].u_copy.state";
-      2863: return "u_err_mgr.u_block_count.g_copy[0].u_copy.state";
-      2864: return "u_err_mgr.u_block_count.g_copy[1].u_copy.state";
-      2865: return "u_err_mgr.u_block_count.g_copy[2].u_copy.state";
-      2866: return "u_err_mgr.u_code_inc.g_copy[0].u_copy.state";
-      2867: return "u_err_mgr.u_code_inc.g_copy[1].u_copy.state";
-      2868: return "u_err_mgr.u_code_inc.g_copy[2].u_copy.state";
-      2869: return "u_err_mgr.u_control.g_copy[0].u_copy.state";
-      2870: return "u_err_mgr.u_control.g_copy[1].u_copy.state";
-      2871: return "u_err_mgr.u_control.g_copy[2].u_copy.state";
-      2872: return "u_err_mgr.u_handover.g_copy[0].u_copy.state";
-      2873: return "u_err_mgr.u_handover.g_copy[1].u_copy.state";
-      2874: return "u_err_mgr.u_handover.g_copy[2].u_copy.state";
-      2875: return "u_err_mgr.u_held.g_copy[0].u_copy.state";
-      2876: return "u_err_mgr.u_held.g_copy[1].u_copy.state";
-      2877: return "u_err_mgr.u_held.g_copy[2].u_copy.state";
-      2878: return "u_err_mgr.u_pending.g_copy[0].u_copy.state";
-      2879: return "u_err_mgr.u_pending.g_copy[1].u_copy.state";
-      2880: return "u_err_mgr.u_pending.g_copy[2].u_copy.state";
-      2881: return "u_err_mgr.u_selftest.addr";
-      2882: return "u_err_mgr.u_selftest.busy";
-      2883: return "u_err_mgr.u_selftest.cmd.active";
-      2884: return "u_err_mgr.u_selftest.cmd.addr";
-      2885: return "u_err_mgr.u_selftest.cmd.ce";
-      2886: return "u_err_mgr.u_selftest.cmd.check";
-      2887: return "u_err_mgr.u_selftest.cmd.clear";
-      2888: return "u_err_mgr.u_selftest.cmd.data";
-      2889: return "u_err_mgr.u_selftest.cmd.expect_bit";
-      2890: return "u_err_mgr.u_selftest.cmd.we";
-      2891: return "u_err_mgr.u_selftest.done";
-      2892: return "u_err_mgr.u_selftest.state";
-      2893: return "u_err_mgr.u_selftest.write_step";
+      2113: return "u_afterglow.u_combine.count_q";
+      2114: return "u_afterglow.u_combine.dbe_out_q";
+      2115: return "u_afterglow.u_combine.dbe_q";
+      2116: return "u_afterglow.u_combine.error_q";
+      2117: return "u_afterglow.u_combine.muc";
+      2118: return "u_afterglow.u_combine.n_parity_q";
+      2119: return "u_afterglow.u_combine.n_q";
+      2120: return "u_afterglow.u_combine.part_q";
+      2121: return "u_afterglow.u_combine.prod_q";
+      2122: return "u_afterglow.u_combine.recip_q";
+      2123: return "u_afterglow.u_combine.scale_carry_q.bypass";
+      2124: return "u_afterglow.u_combine.scale_carry_q.dbe";
+      2125: return "u_afterglow.u_combine.scale_carry_q.error";
+      2126: return "u_afterglow.u_combine.scale_carry_q.took";
+      2127: return "u_afterglow.u_combine.scale_carry_q.use_bypass";
+      2128: return "u_afterglow.u_combine.scaled_q";
+      2129: return "u_afterglow.u_combine.sum_carry_q.bypass";
+      2130: return "u_afterglow.u_combine.sum_carry_q.dbe";
+      2131: return "u_afterglow.u_combine.sum_carry_q.error";
+      2132: return "u_afterglow.u_combine.sum_carry_q.took";
+      2133: return "u_afterglow.u_combine.sum_carry_q.use_bypass";
+      2134: return "u_afterglow.u_combine.sum_q";
+      2135: return "u_afterglow.u_combine.took_q";
+      2136: return "u_afterglow.u_combine.total_q";
+      2137: return "u_afterglow.u_combine.used_count_q";
+      2138: return "u_afterglow.u_combine.used_q";
+      2139: return "u_afterglow.u_combine.valid_q";
+      2140: return "u_afterglow.u_combine.weight_carry_q.bypass";
+      2141: return "u_afterglow.u_combine.weight_carry_q.dbe";
+      2142: return "u_afterglow.u_combine.weight_carry_q.error";
+      2143: return "u_afterglow.u_combine.weight_carry_q.took";
+      2144: return "u_afterglow.u_combine.weight_carry_q.use_bypass";
+      2145: return "u_afterglow.u_combine_check.add_carry_q.bypass";
+      2146: return "u_afterglow.u_combine_check.add_carry_q.dbe";
+      2147: return "u_afterglow.u_combine_check.add_carry_q.error";
+      2148: return "u_afterglow.u_combine_check.add_carry_q.took";
+      2149: return "u_afterglow.u_combine_check.add_carry_q.use_bypass";
+      2150: return "u_afterglow.u_combine_check.c_q";
+      2151: return "u_afterglow.u_combine_check.count_q";
+      2152: return "u_afterglow.u_combine_check.dbe_out_q";
+      2153: return "u_afterglow.u_combine_check.dbe_q";
+      2154: return "u_afterglow.u_combine_check.error_q";
+      2155: return "u_afterglow.u_combine_check.muc";
+      2156: return "u_afterglow.u_combine_check.n_parity_q";
+      2157: return "u_afterglow.u_combine_check.n_q";
+      2158: return "u_afterglow.u_combine_check.part_q";
+      2159: return "u_afterglow.u_combine_check.prod_q";
+      2160: return "u_afterglow.u_combine_check.recip_q";
+      2161: return "u_afterglow.u_combine_check.scale_carry_q.bypass";
+      2162: return "u_afterglow.u_combine_check.scale_carry_q.dbe";
+      2163: return "u_afterglow.u_combine_check.scale_carry_q.error";
+      2164: return "u_afterglow.u_combine_check.scale_carry_q.took";
+      2165: return "u_afterglow.u_combine_check.scale_carry_q.use_bypass";
+      2166: return "u_afterglow.u_combine_check.scaled_q";
+      2167: return "u_afterglow.u_combine_check.sum_carry_q.bypass";
+      2168: return "u_afterglow.u_combine_check.sum_carry_q.dbe";
+      2169: return "u_afterglow.u_combine_check.sum_carry_q.error";
+      2170: return "u_afterglow.u_combine_check.sum_carry_q.took";
+      2171: return "u_afterglow.u_combine_check.sum_carry_q.use_bypass";
+      2172: return "u_afterglow.u_combine_check.sum_q";
+      2173: return "u_afterglow.u_combine_check.took_q";
+      2174: return "u_afterglow.u_combine_check.total_q";
+      2175: return "u_afterglow.u_combine_check.used_count_q";
+      2176: return "u_afterglow.u_combine_check.used_q";
+      2177: return "u_afterglow.u_combine_check.valid_q";
+      2178: return "u_afterglow.u_combine_check.weight_carry_q.bypass";
+      2179: return "u_afterglow.u_combine_check.weight_carry_q.dbe";
+      2180: return "u_afterglow.u_combine_check.weight_carry_q.error";
+      2181: return "u_afterglow.u_combine_check.weight_carry_q.took";
+      2182: return "u_afterglow.u_combine_check.weight_carry_q.use_bypass";
+      2183: return "u_afterglow.u_divider.den_q";
+      2184: return "u_afterglow.u_divider.done";
+      2185: return "u_afterglow.u_divider.illegal";
+      2186: return "u_afterglow.u_divider.negative_q";
+      2187: return "u_afterglow.u_divider.num_q";
+      2188: return "u_afterglow.u_divider.quotient";
+      2189: return "u_afterglow.u_divider.rem_q";
+      2190: return "u_afterglow.u_divider.state_q";
+      2191: return "u_afterglow.u_divider.step_parity_q";
+      2192: return "u_afterglow.u_divider.step_q";
+      2193: return "u_afterglow.u_divider_check.den_q";
+      2194: return "u_afterglow.u_divider_check.done";
+      2195: return "u_afterglow.u_divider_check.illegal";
+      2196: return "u_afterglow.u_divider_check.negative_q";
+      2197: return "u_afterglow.u_divider_check.num_q";
+      2198: return "u_afterglow.u_divider_check.quotient";
+      2199: return "u_afterglow.u_divider_check.rem_q";
+      2200: return "u_afterglow.u_divider_check.state_q";
+      2201: return "u_afterglow.u_divider_check.step_parity_q";
+      2202: return "u_afterglow.u_divider_check.step_q";
+      2203: return "u_afterglow.u_fetch.coef_addr_q";
+      2204: return "u_afterglow.u_fetch.coef_fill_q";
+      2205: return "u_afterglow.u_fetch.coef_live_q";
+      2206: return "u_afterglow.u_fetch.coef_req_q";
+      2207: return "u_afterglow.u_fetch.fetch_parity_q";
+      2208: return "u_afterglow.u_fetch.fill_cur_parity_q";
+      2209: return "u_afterglow.u_fetch.fill_cur_q";
+      2210: return "u_afterglow.u_fetch.fill_cur_valid_q";
+      2211: return "u_afterglow.u_fetch.fill_error";
+      2212: return "u_afterglow.u_fetch.fill_next_parity_q";
+      2213: return "u_afterglow.u_fetch.fill_next_q";
+      2214: return "u_afterglow.u_fetch.fill_next_valid_q";
+      2215: return "u_afterglow.u_fetch.fill_next_word_q";
+      2216: return "u_afterglow.u_fetch.h_next_q";
+      2217: return "u_afterglow.u_fetch.load_parity_q";
+      2218: return "u_afterglow.u_fetch.tpl_q";
+      2219: return "u_afterglow.u_guard.bound_q";
+      2220: return "u_afterglow.u_guard.over_q";
+      2221: return "u_afterglow.u_guard.over_seen_q";
+      2222: return "u_afterglow.u_guard.pass_cycles_q";
+      2223: return "u_afterglow.u_guard.u_elapsed.g_copy[0].u_copy.state";
+      2224: return "u_afterglow.u_guard.u_elapsed.g_copy[1].u_copy.state";
+      2225: return "u_afterglow.u_guard.u_elapsed.g_copy[2].u_copy.state";
+      2226: return "u_afterglow.u_guard.u_event.g_copy[0].u_copy.state";
+      2227: return "u_afterglow.u_guard.u_event.g_copy[1].u_copy.state";
+      2228: return "u_afterglow.u_guard.u_event.g_copy[2].u_copy.state";
+      2229: return "u_afterglow.u_guard.u_parity.g_copy[0].u_copy.state";
+      2230: return "u_afterglow.u_guard.u_parity.g_copy[1].u_copy.state";
+      2231: return "u_afterglow.u_guard.u_parity.g_copy[2].u_copy.state";
+      2232: return "u_afterglow.u_pedestal_copy.add_q";
+      2233: return "u_afterglow.u_pedestal_copy.count_q";
+      2234: return "u_afterglow.u_pedestal_copy.sum_q";
+      2235: return "u_afterglow.u_pedestal_copy.value_q";
+      2236: return "u_afterglow.u_series_bad.g_copy[0].u_copy.state";
+      2237: return "u_afterglow.u_series_bad.g_copy[1].u_copy.state";
+      2238: return "u_afterglow.u_series_bad.g_copy[2].u_copy.state";
+      2239: return "u_afterglow.u_slot_control.g_copy[0].u_copy.state";
+      2240: return "u_afterglow.u_slot_control.g_copy[1].u_copy.state";
+      2241: return "u_afterglow.u_slot_control.g_copy[2].u_copy.state";
+      2242: return "u_afterglow.u_slot_word.g_copy[0].u_copy.state";
+      2243: return "u_afterglow.u_slot_word.g_copy[1].u_copy.state";
+      2244: return "u_afterglow.u_slot_word.g_copy[2].u_copy.state";
+      2245: return "u_afterglow.u_timeout.g_copy[0].u_copy.state";
+      2246: return "u_afterglow.u_timeout.g_copy[1].u_copy.state";
+      2247: return "u_afterglow.u_timeout.g_copy[2].u_copy.state";
+      2248: return "u_afterglow.write_bunch_q";
+      2249: return "u_afterglow.write_dbe_q";
+      2250: return "u_afterglow.write_due_check_q";
+      2251: return "u_afterglow.write_due_q";
+      2252: return "u_afterglow.write_parity_q";
+      2253: return "u_afterglow.write_wait_check_q";
+      2254: return "u_afterglow.write_wait_q";
+      2255: return "u_afterglow.write_x_q";
+      2256: return "u_afterglow.x_dbe_q";
+      2257: return "u_afterglow.x_hold_q";
+      2258: return "u_afterglow.x_parity_q";
+      2259: return "map_bus.req";
+      2260: return "map_bus.tag";
+      2261: return "u_formatter.bkg_parity";
+      2262: return "u_formatter.bkg_selected";
+      2263: return "u_formatter.bkg_selected_parity";
+      2264: return "u_formatter.bkg_sum";
+      2265: return "u_formatter.bkg_take_parity";
+      2266: return "u_formatter.bkg_take_sum";
+      2267: return "u_formatter.g_slot[0].aux_wdata";
+      2268: return "u_formatter.g_slot[0].u_aux_access.g_copy[0].u_copy.state";
+      2269: return "u_formatter.g_slot[0].u_aux_access.g_copy[1].u_copy.state";
+      2270: return "u_formatter.g_slot[0].u_aux_access.g_copy[2].u_copy.state";
+      2271: return "u_formatter.g_slot[0].u_aux_ram.bist_fail";
+      2272: return "u_formatter.g_slot[0].u_aux_ram.read_done";
+      2273: return "u_formatter.g_slot[0].u_ram.access_check";
+      2274: return "u_formatter.g_slot[0].u_ram.access_data";
+      2275: return "u_formatter.g_slot[0].u_ram.rcheck";
+      2276: return "u_formatter.g_slot[0].u_ram.rdata";
+      2277: return "u_formatter.g_slot[0].u_ram.rdbe";
+      2278: return "u_formatter.g_slot[0].u_ram.rsbe";
+      2279: return "u_formatter.g_slot[0].u_ram.u_access.g_copy[0].u_copy.state";
+      2280: return "u_formatter.g_slot[0].u_ram.u_access.g_copy[1].u_copy.state";
+      2281: return "u_formatter.g_slot[0].u_ram.u_access.g_copy[2].u_copy.state";
+      2282: return "u_formatter.g_slot[0].u_ram.u_ram.bist_fail";
+      2283: return "u_formatter.g_slot[0].u_ram.u_ram.read_done";
+      2284: return "u_formatter.g_slot[0].u_ram.u_rdata_copy.state";
+      2285: return "u_formatter.g_slot[0].u_ram.u_read.g_copy[0].u_copy.state";
+      2286: return "u_formatter.g_slot[0].u_ram.u_read.g_copy[1].u_copy.state";
+      2287: return "u_formatter.g_slot[0].u_ram.u_read.g_copy[2].u_copy.state";
+      2288: return "u_formatter.g_slot[1].aux_wdata";
+      2289: return "u_formatter.g_slot[1].u_aux_access.g_copy[0].u_copy.state";
+      2290: return "u_formatter.g_slot[1].u_aux_access.g_copy[1].u_copy.state";
+      2291: return "u_formatter.g_slot[1].u_aux_access.g_copy[2].u_copy.state";
+      2292: return "u_formatter.g_slot[1].u_aux_ram.bist_fail";
+      2293: return "u_formatter.g_slot[1].u_aux_ram.read_done";
+      2294: return "u_formatter.g_slot[1].u_ram.access_check";
+      2295: return "u_formatter.g_slot[1].u_ram.access_data";
+      2296: return "u_formatter.g_slot[1].u_ram.rcheck";
+      2297: return "u_formatter.g_slot[1].u_ram.rdata";
+      2298: return "u_formatter.g_slot[1].u_ram.rdbe";
+      2299: return "u_formatter.g_slot[1].u_ram.rsbe";
+      2300: return "u_formatter.g_slot[1].u_ram.u_access.g_copy[0].u_copy.state";
+      2301: return "u_formatter.g_slot[1].u_ram.u_access.g_copy[1].u_copy.state";
+      2302: return "u_formatter.g_slot[1].u_ram.u_access.g_copy[2].u_copy.state";
+      2303: return "u_formatter.g_slot[1].u_ram.u_ram.bist_fail";
+      2304: return "u_formatter.g_slot[1].u_ram.u_ram.read_done";
+      2305: return "u_formatter.g_slot[1].u_ram.u_rdata_copy.state";
+      2306: return "u_formatter.g_slot[1].u_ram.u_read.g_copy[0].u_copy.state";
+      2307: return "u_formatter.g_slot[1].u_ram.u_read.g_copy[1].u_copy.state";
+      2308: return "u_formatter.g_slot[1].u_ram.u_read.g_copy[2].u_copy.state";
+      2309: return "u_formatter.header_flag";
+      2310: return "u_formatter.sent_whole";
+      2311: return "u_formatter.slot_state";
+      2312: return "u_formatter.u_bkg_take.g_copy[0].u_copy.state";
+      2313: return "u_formatter.u_bkg_take.g_copy[1].u_copy.state";
+      2314: return "u_formatter.u_bkg_take.g_copy[2].u_copy.state";
+      2315: return "u_formatter.u_control.g_copy[0].u_copy.state";
+      2316: return "u_formatter.u_control.g_copy[1].u_copy.state";
+      2317: return "u_formatter.u_control.g_copy[2].u_copy.state";
+      2318: return "u_formatter.u_events.g_copy[0].u_copy.state";
+      2319: return "u_formatter.u_events.g_copy[1].u_copy.state";
+      2320: return "u_formatter.u_events.g_copy[2].u_copy.state";
+      2321: return "u_formatter.u_fields.bitmap_bad";
+      2322: return "u_formatter.u_fields.flag_addr_q";
+      2323: return "u_formatter.u_fields.flag_bit_q";
+      2324: return "u_formatter.u_fields.flag_from_mu_q";
+      2325: return "u_formatter.u_fields.flag_par_q";
+      2326: return "u_formatter.u_fields.flag_wr_q";
+      2327: return "u_formatter.u_fields.from_mu_q";
+      2328: return "u_formatter.u_fields.geometry_par";
+      2329: return "u_formatter.u_fields.integral_par";
+      2330: return "u_formatter.u_fields.map_other";
+      2331: return "u_formatter.u_fields.map_par";
+      2332: return "u_formatter.u_fields.map_q.aux_dbe";
+      2333: return "u_formatter.u_fields.map_q.aux_first";
+      2334: return "u_formatter.u_fields.map_q.aux_sbe";
+      2335: return "u_formatter.u_fields.map_q.excl_first";
+      2336: return "u_formatter.u_fields.map_q.excluded";
+      2337: return "u_formatter.u_fields.map_q.first_orbit";
+      2338: return "u_formatter.u_fields.map_q.hist_dbe";
+      2339: return "u_formatter.u_fields.map_q.hist_first";
+      2340: return "u_formatter.u_fields.map_q.hist_sbe";
+      2341: return "u_formatter.u_fields.map_q.jump_pos";
+      2342: return "u_formatter.u_fields.map_q.nibble";
+      2343: return "u_formatter.u_fields.map_q.saturated";
+      2344: return "u_formatter.u_fields.map_q.scan.scan";
+      2345: return "u_formatter.u_fields.map_q.scan.step";
+      2346: return "u_formatter.u_fields.map_q.scan.uncertain";
+      2347: return "u_formatter.u_fields.map_q.scan.zero";
+      2348: return "u_formatter.u_fields.map_q.slot_dbe";
+      2349: return "u_formatter.u_fields.map_q.slot_sbe";
+      2350: return "u_formatter.u_fields.map_q.w14.ag_parity";
+      2351: return "u_formatter.u_fields.map_q.w14.coef_events";
+      2352: return "u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch";
+      2353: return "u_formatter.u_fields.map_q.w14.first_slot_dbe_valid";
+      2354: return "u_formatter.u_fields.map_q.w14.reserved";
+      2355: return "u_formatter.u_fields.map_q.w14.spare";
+      2356: return "u_formatter.u_fields.map_q.w7.all_invalid";
+      2357: return "u_formatter.u_fields.map_q.w7.bcr_count";
+      2358: return "u_formatter.u_fields.map_q.w7.bcr_early";
+      2359: return "u_formatter.u_fields.map_q.w7.bcr_jump";
+      2360: return "u_formatter.u_fields.map_q.w7.bcr_late";
+      2361: return "u_formatter.u_fields.map_q.w7.bcr_missing";
+      2362: return "u_formatter.u_fields.map_q.w7.parity";
+      2363: return "u_formatter.u_fields.map_q.w7.port_flags";
+      2364: return "u_formatter.u_fields.map_q.w7.port_tag_flags";
+      2365: return "u_formatter.u_fields.map_q.w7.strobe";
+      2366: return "u_formatter.u_fields.map_q.w7.timeout";
+      2367: return "u_formatter.u_fields.mask_par";
+      2368: return "u_formatter.u_fields.new_bit_q";
+      2369: return "u_formatter.u_fields.old_bit_q";
+      2370: return "u_formatter.u_fields.pedestal_par";
+      2371: return "u_formatter.u_fields.skip_field_par";
+      2372: return "u_formatter.u_fields.slot_integral";
+      2373: return "u_formatter.u_fields.slot_k";
+      2374: return "u_formatter.u_fields.slot_len";
+      2375: return "u_formatter.u_fields.slot_mask";
+      2376: return "u_formatter.u_fields.slot_nsize";
+      2377: return "u_formatter.u_fields.slot_pedestal";
+      2378: return "u_formatter.u_fields.slot_skip";
+      2379: return "u_formatter.u_fields.untrusted_bits[0][0]";
+      2380: return "u_formatter.u_fields.untrusted_bits[0][1]";
+      2381: return "u_formatter.u_fields.untrusted_bits[0][2]";
+      2382: return "u_formatter.u_fields.untrusted_bits[0][3]";
+      2383: return "u_formatter.u_fields.untrusted_bits[0][4]";
+      2384: return "u_formatter.u_fields.untrusted_bits[0][5]";
+      2385: return "u_formatter.u_fields.untrusted_bits[0][6]";
+      2386: return "u_formatter.u_fields.untrusted_bits[0][7]";
+      2387: return "u_formatter.u_fields.untrusted_bits[1][0]";
+      2388: return "u_formatter.u_fields.untrusted_bits[1][1]";
+      2389: return "u_formatter.u_fields.untrusted_bits[1][2]";
+      2390: return "u_formatter.u_fields.untrusted_bits[1][3]";
+      2391: return "u_formatter.u_fields.untrusted_bits[1][4]";
+      2392: return "u_formatter.u_fields.untrusted_bits[1][5]";
+      2393: return "u_formatter.u_fields.untrusted_bits[1][6]";
+      2394: return "u_formatter.u_fields.untrusted_bits[1][7]";
+      2395: return "u_formatter.u_fields.untrusted_par";
+      2396: return "u_formatter.u_fields.write_addr_q";
+      2397: return "u_formatter.u_fields.write_par_q";
+      2398: return "u_formatter.u_fields.write_q";
+      2399: return "u_formatter.u_guard.u_state.g_copy[0].u_copy.state";
+      2400: return "u_formatter.u_guard.u_state.g_copy[1].u_copy.state";
+      2401: return "u_formatter.u_guard.u_state.g_copy[2].u_copy.state";
+      2402: return "u_formatter.u_job_request.g_copy[0].u_copy.state";
+      2403: return "u_formatter.u_job_request.g_copy[1].u_copy.state";
+      2404: return "u_formatter.u_job_request.g_copy[2].u_copy.state";
+      2405: return "u_formatter.u_send_control.g_copy[0].u_copy.state";
+      2406: return "u_formatter.u_send_control.g_copy[1].u_copy.state";
+      2407: return "u_formatter.u_send_control.g_copy[2].u_copy.state";
+      2408: return "u_formatter.u_sender.aux_hold.check0";
+      2409: return "u_formatter.u_sender.aux_hold.check1";
+      2410: return "u_formatter.u_sender.aux_hold.check2";
+      2411: return "u_formatter.u_sender.aux_hold.data0";
+      2412: return "u_formatter.u_sender.aux_hold.data1";
+      2413: return "u_formatter.u_sender.aux_hold.data2.coinc";
+      2414: return "u_formatter.u_sender.aux_hold.data2.oot";
+      2415: return "u_formatter.u_sender.aux_q";
+      2416: return "u_formatter.u_sender.bkg_parity";
+      2417: return "u_formatter.u_sender.bkg_q";
+      2418: return "u_formatter.u_sender.bkg_sum_par_q";
+      2419: return "u_formatter.u_sender.bkg_sum_q";
+      2420: return "u_formatter.u_sender.crc";
+      2421: return "u_formatter.u_sender.crc_sent";
+      2422: return "u_formatter.u_sender.dbe_count";
+      2423: return "u_formatter.u_sender.fault";
+      2424: return "u_formatter.u_sender.fault_parity";
+      2425: return "u_formatter.u_sender.fifo_count";
+      2426: return "u_formatter.u_sender.fifo_mem";
+      2427: return "u_formatter.u_sender.fifo_par";
+      2428: return "u_formatter.u_sender.fifo_rd";
+      2429: return "u_formatter.u_sender.fifo_wr";
+      2430: return "u_formatter.u_sender.first_dbe_bunch";
+      2431: return "u_formatter.u_sender.first_dbe_valid";
+      2432: return "u_formatter.u_sender.geometry_par";
+      2433: return "u_formatter.u_sender.header_par_q";
+      2434: return "u_formatter.u_sender.header_q";
+      2435: return "u_formatter.u_sender.idx";
+      2436: return "u_formatter.u_sender.idx_par";
+      2437: return "u_formatter.u_sender.integral_par_q";
+      2438: return "u_formatter.u_sender.integral_parity";
+      2439: return "u_formatter.u_sender.integral_q";
+      2440: return "u_formatter.u_sender.length_q";
+      2441: return "u_formatter.u_sender.m_axis_tdata";
+      2442: return "u_formatter.u_sender.m_axis_tlast";
+      2443: return "u_formatter.u_sender.m_axis_tvalid";
+      2444: return "u_formatter.u_sender.reserved";
+      2445: return "u_formatter.u_sender.reserved_par";
+      2446: return "u_formatter.u_sender.sbe_count";
+      2447: return "u_formatter.u_sender.section";
+      2448: return "u_formatter.u_sender.trailer_par";
+      2449: return "u_formatter.u_sender.u_aux_hold_ok.g_copy[0].u_copy.state";
+      2450: return "u_formatter.u_sender.u_aux_hold_ok.g_copy[1].u_copy.state";
+      2451: return "u_formatter.u_sender.u_aux_hold_ok.g_copy[2].u_copy.state";
+      2452: return "u_formatter.u_sender.u_desc.g_copy[0].u_copy.state";
+      2453: return "u_formatter.u_sender.u_desc.g_copy[1].u_copy.state";
+      2454: return "u_formatter.u_sender.u_desc.g_copy[2].u_copy.state";
+      2455: return "u_formatter.u_sender.u_record_flags.g_copy[0].u_copy.state";
+      2456: return "u_formatter.u_sender.u_record_flags.g_copy[1].u_copy.state";
+      2457: return "u_formatter.u_sender.u_record_flags.g_copy[2].u_copy.state";
+      2458: return "u_formatter.u_sender.u_record_state.g_copy[0].u_copy.state";
+      2459: return "u_formatter.u_sender.u_record_state.g_copy[1].u_copy.state";
+      2460: return "u_formatter.u_sender.u_record_state.g_copy[2].u_copy.state";
+      2461: return "u_formatter.u_sender.u_word_copy.state";
+      2462: return "u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state";
+      2463: return "u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state";
+      2464: return "u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state";
+      2465: return "u_formatter.u_sender.untrusted_par_q";
+      2466: return "u_formatter.u_sender.untrusted_q";
+      2467: return "u_formatter.u_sender.untrusted_words";
+      2468: return "u_formatter.u_sender.word_q";
+      2469: return "u_formatter.u_skip.addend_par_q";
+      2470: return "u_formatter.u_skip.addend_q";
+      2471: return "u_formatter.u_skip.changed_q";
+      2472: return "u_formatter.u_skip.count";
+      2473: return "u_formatter.u_skip.err_q";
+      2474: return "u_formatter.u_skip.par_q";
+      2475: return "u_formatter.u_skip.serving_q";
+      2476: return "u_formatter.u_skip.u_count_copy.state";
+      2477: return "u_formatter.u_skip.u_pending.g_copy[0].u_copy.state";
+      2478: return "u_formatter.u_skip.u_pending.g_copy[1].u_copy.state";
+      2479: return "u_formatter.u_skip.u_pending.g_copy[2].u_copy.state";
+      2480: return "u_formatter.u_skip.value";
+      2481: return "u_formatter.u_skip.value_par";
+      2482: return "u_err_mgr.bist_acc_q.active";
+      2483: return "u_err_mgr.bist_acc_q.addr";
+      2484: return "u_err_mgr.bist_acc_q.ce";
+      2485: return "u_err_mgr.bist_acc_q.check";
+      2486: return "u_err_mgr.bist_acc_q.clear";
+      2487: return "u_err_mgr.bist_acc_q.data";
+      2488: return "u_err_mgr.bist_acc_q.expect_bit";
+      2489: return "u_err_mgr.bist_acc_q.we";
+      2490: return "u_err_mgr.bist_ag_q.active";
+      2491: return "u_err_mgr.bist_ag_q.addr";
+      2492: return "u_err_mgr.bist_ag_q.ce";
+      2493: return "u_err_mgr.bist_ag_q.check";
+      2494: return "u_err_mgr.bist_ag_q.clear";
+      2495: return "u_err_mgr.bist_ag_q.data";
+      2496: return "u_err_mgr.bist_ag_q.expect_bit";
+      2497: return "u_err_mgr.bist_ag_q.we";
+      2498: return "u_err_mgr.bist_aux_q.active";
+      2499: return "u_err_mgr.bist_aux_q.addr";
+      2500: return "u_err_mgr.bist_aux_q.ce";
+      2501: return "u_err_mgr.bist_aux_q.check";
+      2502: return "u_err_mgr.bist_aux_q.clear";
+      2503: return "u_err_mgr.bist_aux_q.data";
+      2504: return "u_err_mgr.bist_aux_q.expect_bit";
+      2505: return "u_err_mgr.bist_aux_q.we";
+      2506: return "u_err_mgr.bist_fmt_q.active";
+      2507: return "u_err_mgr.bist_fmt_q.addr";
+      2508: return "u_err_mgr.bist_fmt_q.ce";
+      2509: return "u_err_mgr.bist_fmt_q.check";
+      2510: return "u_err_mgr.bist_fmt_q.clear";
+      2511: return "u_err_mgr.bist_fmt_q.data";
+      2512: return "u_err_mgr.bist_fmt_q.expect_bit";
+      2513: return "u_err_mgr.bist_fmt_q.we";
+      2514: return "u_err_mgr.bist_prx_q.active";
+      2515: return "u_err_mgr.bist_prx_q.addr";
+      2516: return "u_err_mgr.bist_prx_q.ce";
+      2517: return "u_err_mgr.bist_prx_q.check";
+      2518: return "u_err_mgr.bist_prx_q.clear";
+      2519: return "u_err_mgr.bist_prx_q.data";
+      2520: return "u_err_mgr.bist_prx_q.expect_bit";
+      2521: return "u_err_mgr.bist_prx_q.we";
+      2522: return "u_err_mgr.bist_rf_q.active";
+      2523: return "u_err_mgr.bist_rf_q.addr";
+      2524: return "u_err_mgr.bist_rf_q.ce";
+      2525: return "u_err_mgr.bist_rf_q.check";
+      2526: return "u_err_mgr.bist_rf_q.clear";
+      2527: return "u_err_mgr.bist_rf_q.data";
+      2528: return "u_err_mgr.bist_rf_q.expect_bit";
+      2529: return "u_err_mgr.bist_rf_q.we";
+      2530: return "u_err_mgr.g_map[0].u_map.found_par_q";
+      2531: return "u_err_mgr.g_map[0].u_map.found_q.any_ag_parity";
+      2532: return "u_err_mgr.g_map[0].u_map.found_q.any_early";
+      2533: return "u_err_mgr.g_map[0].u_map.found_q.any_jump";
+      2534: return "u_err_mgr.g_map[0].u_map.found_q.any_late";
+      2535: return "u_err_mgr.g_map[0].u_map.found_q.any_missing";
+      2536: return "u_err_mgr.g_map[0].u_map.found_q.any_parity";
+      2537: return "u_err_mgr.g_map[0].u_map.found_q.any_strobe";
+      2538: return "u_err_mgr.g_map[0].u_map.found_q.any_timeout";
+      2539: return "u_err_mgr.g_map[0].u_map.found_q.any_uncertain";
+      2540: return "u_err_mgr.g_map[0].u_map.found_q.aux_a";
+      2541: return "u_err_mgr.g_map[0].u_map.found_q.aux_seen";
+      2542: return "u_err_mgr.g_map[0].u_map.found_q.excl_a";
+      2543: return "u_err_mgr.g_map[0].u_map.found_q.excl_seen";
+      2544: return "u_err_mgr.g_map[0].u_map.found_q.hist_a";
+      2545: return "u_err_mgr.g_map[0].u_map.found_q.hist_seen";
+      2546: return "u_err_mgr.g_map[0].u_map.found_q.inc_aux_dbe";
+      2547: return "u_err_mgr.g_map[0].u_map.found_q.inc_aux_sbe";
+      2548: return "u_err_mgr.g_map[0].u_map.found_q.inc_bcr";
+      2549: return "u_err_mgr.g_map[0].u_map.found_q.inc_coef";
+      2550: return "u_err_mgr.g_map[0].u_map.found_q.inc_excluded";
+      2551: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe";
+      2552: return "u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe";
+      2553: return "u_err_mgr.g_map[0].u_map.found_q.inc_saturated";
+      2554: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe";
+      2555: return "u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe";
+      2556: return "u_err_mgr.g_map[0].u_map.found_q.jump_b";
+      2557: return "u_err_mgr.g_map[0].u_map.found_q.jump_seen";
+      2558: return "u_err_mgr.g_map[0].u_map.found_q.open";
+      2559: return "u_err_mgr.g_map[0].u_map.found_q.open_nibble";
+      2560: return "u_err_mgr.g_map[0].u_map.found_q.open_orbit";
+      2561: return "u_err_mgr.g_map[0].u_map.found_q.port_or";
+      2562: return "u_err_mgr.g_map[0].u_map.found_q.scan_a";
+      2563: return "u_err_mgr.g_map[0].u_map.found_q.scan_seen";
+      2564: return "u_err_mgr.g_map[0].u_map.found_q.slot_a";
+      2565: return "u_err_mgr.g_map[0].u_map.found_q.slot_seen";
+      2566: return "u_err_mgr.g_map[0].u_map.found_q.tag_or";
+      2567: return "u_err_mgr.g_map[0].u_map.map_par";
+      2568: return "u_err_mgr.g_map[0].u_map.map_q.aux_dbe";
+      2569: return "u_err_mgr.g_map[0].u_map.map_q.aux_first";
+      2570: return "u_err_mgr.g_map[0].u_map.map_q.aux_sbe";
+      2571: return "u_err_mgr.g_map[0].u_map.map_q.excl_first";
+      2572: return "u_err_mgr.g_map[0].u_map.map_q.excluded";
+      2573: return "u_err_mgr.g_map[0].u_map.map_q.first_orbit";
+      2574: return "u_err_mgr.g_map[0].u_map.map_q.hist_dbe";
+      2575: return "u_err_mgr.g_map[0].u_map.map_q.hist_first";
+      2576: return "u_err_mgr.g_map[0].u_map.map_q.hist_sbe";
+      2577: return "u_err_mgr.g_map[0].u_map.map_q.jump_pos";
+      2578: return "u_err_mgr.g_map[0].u_map.map_q.nibble";
+      2579: return "u_err_mgr.g_map[0].u_map.map_q.saturated";
+      2580: return "u_err_mgr.g_map[0].u_map.map_q.scan.scan";
+      2581: return "u_err_mgr.g_map[0].u_map.map_q.scan.step";
+      2582: return "u_err_mgr.g_map[0].u_map.map_q.scan.uncertain";
+      2583: return "u_err_mgr.g_map[0].u_map.map_q.scan.zero";
+      2584: return "u_err_mgr.g_map[0].u_map.map_q.slot_dbe";
+      2585: return "u_err_mgr.g_map[0].u_map.map_q.slot_sbe";
+      2586: return "u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity";
+      2587: return "u_err_mgr.g_map[0].u_map.map_q.w14.coef_events";
+      2588: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch";
+      2589: return "u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid";
+      2590: return "u_err_mgr.g_map[0].u_map.map_q.w14.reserved";
+      2591: return "u_err_mgr.g_map[0].u_map.map_q.w14.spare";
+      2592: return "u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid";
+      2593: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count";
+      2594: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early";
+      2595: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump";
+      2596: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late";
+      2597: return "u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing";
+      2598: return "u_err_mgr.g_map[0].u_map.map_q.w7.parity";
+      2599: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_flags";
+      2600: return "u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags";
+      2601: return "u_err_mgr.g_map[0].u_map.map_q.w7.strobe";
+      2602: return "u_err_mgr.g_map[0].u_map.map_q.w7.timeout";
+      2603: return "u_err_mgr.g_map[0].u_map.reopen_store.nibble";
+      2604: return "u_err_mgr.g_map[0].u_map.reopen_store.nibble_par";
+      2605: return "u_err_mgr.g_map[0].u_map.reopen_store.orbit";
+      2606: return "u_err_mgr.g_map[0].u_map.reopen_store.orbit_par";
+      2607: return "u_err_mgr.g_map[0].u_map.reopen_store.scan.scan";
+      2608: return "u_err_mgr.g_map[0].u_map.reopen_store.scan.step";
+      2609: return "u_err_mgr.g_map[0].u_map.reopen_store.scan.uncertain";
+      2610: return "u_err_mgr.g_map[0].u_map.reopen_store.scan.zero";
+      2611: return "u_err_mgr.g_map[0].u_map.reopen_store.scan_par";
+      2612: return "u_err_mgr.g_map[0].u_map.u_reopen.g_copy[0].u_copy.state";
+      2613: return "u_err_mgr.g_map[0].u_map.u_reopen.g_copy[1].u_copy.state";
+      2614: return "u_err_mgr.g_map[0].u_map.u_reopen.g_copy[2].u_copy.state";
+      2615: return "u_err_mgr.g_map[1].u_map.found_par_q";
+      2616: return "u_err_mgr.g_map[1].u_map.found_q.any_ag_parity";
+      2617: return "u_err_mgr.g_map[1].u_map.found_q.any_early";
+      2618: return "u_err_mgr.g_map[1].u_map.found_q.any_jump";
+      2619: return "u_err_mgr.g_map[1].u_map.found_q.any_late";
+      2620: return "u_err_mgr.g_map[1].u_map.found_q.any_missing";
+      2621: return "u_err_mgr.g_map[1].u_map.found_q.any_parity";
+      2622: return "u_err_mgr.g_map[1].u_map.found_q.any_strobe";
+      2623: return "u_err_mgr.g_map[1].u_map.found_q.any_timeout";
+      2624: return "u_err_mgr.g_map[1].u_map.found_q.any_uncertain";
+      2625: return "u_err_mgr.g_map[1].u_map.found_q.aux_a";
+      2626: return "u_err_mgr.g_map[1].u_map.found_q.aux_seen";
+      2627: return "u_err_mgr.g_map[1].u_map.found_q.excl_a";
+      2628: return "u_err_mgr.g_map[1].u_map.found_q.excl_seen";
+      2629: return "u_err_mgr.g_map[1].u_map.found_q.hist_a";
+      2630: return "u_err_mgr.g_map[1].u_map.found_q.hist_seen";
+      2631: return "u_err_mgr.g_map[1].u_map.found_q.inc_aux_dbe";
+      2632: return "u_err_mgr.g_map[1].u_map.found_q.inc_aux_sbe";
+      2633: return "u_err_mgr.g_map[1].u_map.found_q.inc_bcr";
+      2634: return "u_err_mgr.g_map[1].u_map.found_q.inc_coef";
+      2635: return "u_err_mgr.g_map[1].u_map.found_q.inc_excluded";
+      2636: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe";
+      2637: return "u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe";
+      2638: return "u_err_mgr.g_map[1].u_map.found_q.inc_saturated";
+      2639: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe";
+      2640: return "u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe";
+      2641: return "u_err_mgr.g_map[1].u_map.found_q.jump_b";
+      2642: return "u_err_mgr.g_map[1].u_map.found_q.jump_seen";
+      2643: return "u_err_mgr.g_map[1].u_map.found_q.open";
+      2644: return "u_err_mgr.g_map[1].u_map.found_q.open_nibble";
+      2645: return "u_err_mgr.g_map[1].u_map.found_q.open_orbit";
+      2646: return "u_err_mgr.g_map[1].u_map.found_q.port_or";
+      2647: return "u_err_mgr.g_map[1].u_map.found_q.scan_a";
+      2648: return "u_err_mgr.g_map[1].u_map.found_q.scan_seen";
+      2649: return "u_err_mgr.g_map[1].u_map.found_q.slot_a";
+      2650: return "u_err_mgr.g_map[1].u_map.found_q.slot_seen";
+      2651: return "u_err_mgr.g_map[1].u_map.found_q.tag_or";
+      2652: return "u_err_mgr.g_map[1].u_map.map_par";
+      2653: return "u_err_mgr.g_map[1].u_map.map_q.aux_dbe";
+      2654: return "u_err_mgr.g_map[1].u_map.map_q.aux_first";
+      2655: return "u_err_mgr.g_map[1].u_map.map_q.aux_sbe";
+      2656: return "u_err_mgr.g_map[1].u_map.map_q.excl_first";
+      2657: return "u_err_mgr.g_map[1].u_map.map_q.excluded";
+      2658: return "u_err_mgr.g_map[1].u_map.map_q.first_orbit";
+      2659: return "u_err_mgr.g_map[1].u_map.map_q.hist_dbe";
+      2660: return "u_err_mgr.g_map[1].u_map.map_q.hist_first";
+      2661: return "u_err_mgr.g_map[1].u_map.map_q.hist_sbe";
+      2662: return "u_err_mgr.g_map[1].u_map.map_q.jump_pos";
+      2663: return "u_err_mgr.g_map[1].u_map.map_q.nibble";
+      2664: return "u_err_mgr.g_map[1].u_map.map_q.saturated";
+      2665: return "u_err_mgr.g_map[1].u_map.map_q.scan.scan";
+      2666: return "u_err_mgr.g_map[1].u_map.map_q.scan.step";
+      2667: return "u_err_mgr.g_map[1].u_map.map_q.scan.uncertain";
+      2668: return "u_err_mgr.g_map[1].u_map.map_q.scan.zero";
+      2669: return "u_err_mgr.g_map[1].u_map.map_q.slot_dbe";
+      2670: return "u_err_mgr.g_map[1].u_map.map_q.slot_sbe";
+      2671: return "u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity";
+      2672: return "u_err_mgr.g_map[1].u_map.map_q.w14.coef_events";
+      2673: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch";
+      2674: return "u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid";
+      2675: return "u_err_mgr.g_map[1].u_map.map_q.w14.reserved";
+      2676: return "u_err_mgr.g_map[1].u_map.map_q.w14.spare";
+      2677: return "u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid";
+      2678: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count";
+      2679: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early";
+      2680: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump";
+      2681: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late";
+      2682: return "u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing";
+      2683: return "u_err_mgr.g_map[1].u_map.map_q.w7.parity";
+      2684: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_flags";
+      2685: return "u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags";
+      2686: return "u_err_mgr.g_map[1].u_map.map_q.w7.strobe";
+      2687: return "u_err_mgr.g_map[1].u_map.map_q.w7.timeout";
+      2688: return "u_err_mgr.g_map[1].u_map.reopen_store.nibble";
+      2689: return "u_err_mgr.g_map[1].u_map.reopen_store.nibble_par";
+      2690: return "u_err_mgr.g_map[1].u_map.reopen_store.orbit";
+      2691: return "u_err_mgr.g_map[1].u_map.reopen_store.orbit_par";
+      2692: return "u_err_mgr.g_map[1].u_map.reopen_store.scan.scan";
+      2693: return "u_err_mgr.g_map[1].u_map.reopen_store.scan.step";
+      2694: return "u_err_mgr.g_map[1].u_map.reopen_store.scan.uncertain";
+      2695: return "u_err_mgr.g_map[1].u_map.reopen_store.scan.zero";
+      2696: return "u_err_mgr.g_map[1].u_map.reopen_store.scan_par";
+      2697: return "u_err_mgr.g_map[1].u_map.u_reopen.g_copy[0].u_copy.state";
+      2698: return "u_err_mgr.g_map[1].u_map.u_reopen.g_copy[1].u_copy.state";
+      2699: return "u_err_mgr.g_map[1].u_map.u_reopen.g_copy[2].u_copy.state";
+      2700: return "u_err_mgr.g_map[2].u_map.found_par_q";
+      2701: return "u_err_mgr.g_map[2].u_map.found_q.any_ag_parity";
+      2702: return "u_err_mgr.g_map[2].u_map.found_q.any_early";
+      2703: return "u_err_mgr.g_map[2].u_map.found_q.any_jump";
+      2704: return "u_err_mgr.g_map[2].u_map.found_q.any_late";
+      2705: return "u_err_mgr.g_map[2].u_map.found_q.any_missing";
+      2706: return "u_err_mgr.g_map[2].u_map.found_q.any_parity";
+      2707: return "u_err_mgr.g_map[2].u_map.found_q.any_strobe";
+      2708: return "u_err_mgr.g_map[2].u_map.found_q.any_timeout";
+      2709: return "u_err_mgr.g_map[2].u_map.found_q.any_uncertain";
+      2710: return "u_err_mgr.g_map[2].u_map.found_q.aux_a";
+      2711: return "u_err_mgr.g_map[2].u_map.found_q.aux_seen";
+      2712: return "u_err_mgr.g_map[2].u_map.found_q.excl_a";
+      2713: return "u_err_mgr.g_map[2].u_map.found_q.excl_seen";
+      2714: return "u_err_mgr.g_map[2].u_map.found_q.hist_a";
+      2715: return "u_err_mgr.g_map[2].u_map.found_q.hist_seen";
+      2716: return "u_err_mgr.g_map[2].u_map.found_q.inc_aux_dbe";
+      2717: return "u_err_mgr.g_map[2].u_map.found_q.inc_aux_sbe";
+      2718: return "u_err_mgr.g_map[2].u_map.found_q.inc_bcr";
+      2719: return "u_err_mgr.g_map[2].u_map.found_q.inc_coef";
+      2720: return "u_err_mgr.g_map[2].u_map.found_q.inc_excluded";
+      2721: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe";
+      2722: return "u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe";
+      2723: return "u_err_mgr.g_map[2].u_map.found_q.inc_saturated";
+      2724: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe";
+      2725: return "u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe";
+      2726: return "u_err_mgr.g_map[2].u_map.found_q.jump_b";
+      2727: return "u_err_mgr.g_map[2].u_map.found_q.jump_seen";
+      2728: return "u_err_mgr.g_map[2].u_map.found_q.open";
+      2729: return "u_err_mgr.g_map[2].u_map.found_q.open_nibble";
+      2730: return "u_err_mgr.g_map[2].u_map.found_q.open_orbit";
+      2731: return "u_err_mgr.g_map[2].u_map.found_q.port_or";
+      2732: return "u_err_mgr.g_map[2].u_map.found_q.scan_a";
+      2733: return "u_err_mgr.g_map[2].u_map.found_q.scan_seen";
+      2734: return "u_err_mgr.g_map[2].u_map.found_q.slot_a";
+      2735: return "u_err_mgr.g_map[2].u_map.found_q.slot_seen";
+      2736: return "u_err_mgr.g_map[2].u_map.found_q.tag_or";
+      2737: return "u_err_mgr.g_map[2].u_map.map_par";
+      2738: return "u_err_mgr.g_map[2].u_map.map_q.aux_dbe";
+      2739: return "u_err_mgr.g_map[2].u_map.map_q.aux_first";
+      2740: return "u_err_mgr.g_map[2].u_map.map_q.aux_sbe";
+      2741: return "u_err_mgr.g_map[2].u_map.map_q.excl_first";
+      2742: return "u_err_mgr.g_map[2].u_map.map_q.excluded";
+      2743: return "u_err_mgr.g_map[2].u_map.map_q.first_orbit";
+      2744: return "u_err_mgr.g_map[2].u_map.map_q.hist_dbe";
+      2745: return "u_err_mgr.g_map[2].u_map.map_q.hist_first";
+      2746: return "u_err_mgr.g_map[2].u_map.map_q.hist_sbe";
+      2747: return "u_err_mgr.g_map[2].u_map.map_q.jump_pos";
+      2748: return "u_err_mgr.g_map[2].u_map.map_q.nibble";
+      2749: return "u_err_mgr.g_map[2].u_map.map_q.saturated";
+      2750: return "u_err_mgr.g_map[2].u_map.map_q.scan.scan";
+      2751: return "u_err_mgr.g_map[2].u_map.map_q.scan.step";
+      2752: return "u_err_mgr.g_map[2].u_map.map_q.scan.uncertain";
+      2753: return "u_err_mgr.g_map[2].u_map.map_q.scan.zero";
+      2754: return "u_err_mgr.g_map[2].u_map.map_q.slot_dbe";
+      2755: return "u_err_mgr.g_map[2].u_map.map_q.slot_sbe";
+      2756: return "u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity";
+      2757: return "u_err_mgr.g_map[2].u_map.map_q.w14.coef_events";
+      2758: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch";
+      2759: return "u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid";
+      2760: return "u_err_mgr.g_map[2].u_map.map_q.w14.reserved";
+      2761: return "u_err_mgr.g_map[2].u_map.map_q.w14.spare";
+      2762: return "u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid";
+      2763: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count";
+      2764: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early";
+      2765: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump";
+      2766: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late";
+      2767: return "u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing";
+      2768: return "u_err_mgr.g_map[2].u_map.map_q.w7.parity";
+      2769: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_flags";
+      2770: return "u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags";
+      2771: return "u_err_mgr.g_map[2].u_map.map_q.w7.strobe";
+      2772: return "u_err_mgr.g_map[2].u_map.map_q.w7.timeout";
+      2773: return "u_err_mgr.g_map[2].u_map.reopen_store.nibble";
+      2774: return "u_err_mgr.g_map[2].u_map.reopen_store.nibble_par";
+      2775: return "u_err_mgr.g_map[2].u_map.reopen_store.orbit";
+      2776: return "u_err_mgr.g_map[2].u_map.reopen_store.orbit_par";
+      2777: return "u_err_mgr.g_map[2].u_map.reopen_store.scan.scan";
+      2778: return "u_err_mgr.g_map[2].u_map.reopen_store.scan.step";
+      2779: return "u_err_mgr.g_map[2].u_map.reopen_store.scan.uncertain";
+      2780: return "u_err_mgr.g_map[2].u_map.reopen_store.scan.zero";
+      2781: return "u_err_mgr.g_map[2].u_map.reopen_store.scan_par";
+      2782: return "u_err_mgr.g_map[2].u_map.u_reopen.g_copy[0].u_copy.state";
+      2783: return "u_err_mgr.g_map[2].u_map.u_reopen.g_copy[1].u_copy.state";
+      2784: return "u_err_mgr.g_map[2].u_map.u_reopen.g_copy[2].u_copy.state";
+      2785: return "u_err_mgr.g_map[3].u_map.found_par_q";
+      2786: return "u_err_mgr.g_map[3].u_map.found_q.any_ag_parity";
+      2787: return "u_err_mgr.g_map[3].u_map.found_q.any_early";
+      2788: return "u_err_mgr.g_map[3].u_map.found_q.any_jump";
+      2789: return "u_err_mgr.g_map[3].u_map.found_q.any_late";
+      2790: return "u_err_mgr.g_map[3].u_map.found_q.any_missing";
+      2791: return "u_err_mgr.g_map[3].u_map.found_q.any_parity";
+      2792: return "u_err_mgr.g_map[3].u_map.found_q.any_strobe";
+      2793: return "u_err_mgr.g_map[3].u_map.found_q.any_timeout";
+      2794: return "u_err_mgr.g_map[3].u_map.found_q.any_uncertain";
+      2795: return "u_err_mgr.g_map[3].u_map.found_q.aux_a";
+      2796: return "u_err_mgr.g_map[3].u_map.found_q.aux_seen";
+      2797: return "u_err_mgr.g_map[3].u_map.found_q.excl_a";
+      2798: return "u_err_mgr.g_map[3].u_map.found_q.excl_seen";
+      2799: return "u_err_mgr.g_map[3].u_map.found_q.hist_a";
+      2800: return "u_err_mgr.g_map[3].u_map.found_q.hist_seen";
+      2801: return "u_err_mgr.g_map[3].u_map.found_q.inc_aux_dbe";
+      2802: return "u_err_mgr.g_map[3].u_map.found_q.inc_aux_sbe";
+      2803: return "u_err_mgr.g_map[3].u_map.found_q.inc_bcr";
+      2804: return "u_err_mgr.g_map[3].u_map.found_q.inc_coef";
+      2805: return "u_err_mgr.g_map[3].u_map.found_q.inc_excluded";
+      2806: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe";
+      2807: return "u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe";
+      2808: return "u_err_mgr.g_map[3].u_map.found_q.inc_saturated";
+      2809: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe";
+      2810: return "u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe";
+      2811: return "u_err_mgr.g_map[3].u_map.found_q.jump_b";
+      2812: return "u_err_mgr.g_map[3].u_map.found_q.jump_seen";
+      2813: return "u_err_mgr.g_map[3].u_map.found_q.open";
+      2814: return "u_err_mgr.g_map[3].u_map.found_q.open_nibble";
+      2815: return "u_err_mgr.g_map[3].u_map.found_q.open_orbit";
+      2816: return "u_err_mgr.g_map[3].u_map.found_q.port_or";
+      2817: return "u_err_mgr.g_map[3].u_map.found_q.scan_a";
+      2818: return "u_err_mgr.g_map[3].u_map.found_q.scan_seen";
+      2819: return "u_err_mgr.g_map[3].u_map.found_q.slot_a";
+      2820: return "u_err_mgr.g_map[3].u_map.found_q.slot_seen";
+      2821: return "u_err_mgr.g_map[3].u_map.found_q.tag_or";
+      2822: return "u_err_mgr.g_map[3].u_map.map_par";
+      2823: return "u_err_mgr.g_map[3].u_map.map_q.aux_dbe";
+      2824: return "u_err_mgr.g_map[3].u_map.map_q.aux_first";
+      2825: return "u_err_mgr.g_map[3].u_map.map_q.aux_sbe";
+      2826: return "u_err_mgr.g_map[3].u_map.map_q.excl_first";
+      2827: return "u_err_mgr.g_map[3].u_map.map_q.excluded";
+      2828: return "u_err_mgr.g_map[3].u_map.map_q.first_orbit";
+      2829: return "u_err_mgr.g_map[3].u_map.map_q.hist_dbe";
+      2830: return "u_err_mgr.g_map[3].u_map.map_q.hist_first";
+      2831: return "u_err_mgr.g_map[3].u_map.map_q.hist_sbe";
+      2832: return "u_err_mgr.g_map[3].u_map.map_q.jump_pos";
+      2833: return "u_err_mgr.g_map[3].u_map.map_q.nibble";
+      2834: return "u_err_mgr.g_map[3].u_map.map_q.saturated";
+      2835: return "u_err_mgr.g_map[3].u_map.map_q.scan.scan";
+      2836: return "u_err_mgr.g_map[3].u_map.map_q.scan.step";
+      2837: return "u_err_mgr.g_map[3].u_map.map_q.scan.uncertain";
+      2838: return "u_err_mgr.g_map[3].u_map.map_q.scan.zero";
+      2839: return "u_err_mgr.g_map[3].u_map.map_q.slot_dbe";
+      2840: return "u_err_mgr.g_map[3].u_map.map_q.slot_sbe";
+      2841: return "u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity";
+      2842: return "u_err_mgr.g_map[3].u_map.map_q.w14.coef_events";
+      2843: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch";
+      2844: return "u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid";
+      2845: return "u_err_mgr.g_map[3].u_map.map_q.w14.reserved";
+      2846: return "u_err_mgr.g_map[3].u_map.map_q.w14.spare";
+      2847: return "u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid";
+      2848: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count";
+      2849: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early";
+      2850: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump";
+      2851: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late";
+      2852: return "u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing";
+      2853: return "u_err_mgr.g_map[3].u_map.map_q.w7.parity";
+      2854: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_flags";
+      2855: return "u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags";
+      2856: return "u_err_mgr.g_map[3].u_map.map_q.w7.strobe";
+      2857: return "u_err_mgr.g_map[3].u_map.map_q.w7.timeout";
+      2858: return "u_err_mgr.g_map[3].u_map.reopen_store.nibble";
+      2859: return "u_err_mgr.g_map[3].u_map.reopen_store.nibble_par";
+      2860: return "u_err_mgr.g_map[3].u_map.reopen_store.orbit";
+      2861: return "u_err_mgr.g_map[3].u_map.reopen_store.orbit_par";
+      2862: return "u_err_mgr.g_map[3].u_map.reopen_store.scan.scan";
+      2863: return "u_err_mgr.g_map[3].u_map.reopen_store.scan.step";
+      2864: return "u_err_mgr.g_map[3].u_map.reopen_store.scan.uncertain";
+      2865: return "u_err_mgr.g_map[3].u_map.reopen_store.scan.zero";
+      2866: return "u_err_mgr.g_map[3].u_map.reopen_store.scan_par";
+      2867: return "u_err_mgr.g_map[3].u_map.u_reopen.g_copy[0].u_copy.state";
+      2868: return "u_err_mgr.g_map[3].u_map.u_reopen.g_copy[1].u_copy.state";
+      2869: return "u_err_mgr.g_map[3].u_map.u_reopen.g_copy[2].u_copy.state";
+      2870: return "u_err_mgr.u_block_count.g_copy[0].u_copy.state";
+      2871: return "u_err_mgr.u_block_count.g_copy[1].u_copy.state";
+      2872: return "u_err_mgr.u_block_count.g_copy[2].u_copy.state";
+      2873: return "u_err_mgr.u_code_inc.g_copy[0].u_copy.state";
+      2874: return "u_err_mgr.u_code_inc.g_copy[1].u_copy.state";
+      2875: return "u_err_mgr.u_code_inc.g_copy[2].u_copy.state";
+      2876: return "u_err_mgr.u_control.g_copy[0].u_copy.state";
+      2877: return "u_err_mgr.u_control.g_copy[1].u_copy.state";
+      2878: return "u_err_mgr.u_control.g_copy[2].u_copy.state";
+      2879: return "u_err_mgr.u_handover.g_copy[0].u_copy.state";
+      2880: return "u_err_mgr.u_handover.g_copy[1].u_copy.state";
+      2881: return "u_err_mgr.u_handover.g_copy[2].u_copy.state";
+      2882: return "u_err_mgr.u_held.g_copy[0].u_copy.state";
+      2883: return "u_err_mgr.u_held.g_copy[1].u_copy.state";
+      2884: return "u_err_mgr.u_held.g_copy[2].u_copy.state";
+      2885: return "u_err_mgr.u_pending.g_copy[0].u_copy.state";
+      2886: return "u_err_mgr.u_pending.g_copy[1].u_copy.state";
+      2887: return "u_err_mgr.u_pending.g_copy[2].u_copy.state";
+      2888: return "u_err_mgr.u_selftest.addr";
+      2889: return "u_err_mgr.u_selftest.busy";
+      2890: return "u_err_mgr.u_selftest.cmd.active";
+      2891: return "u_err_mgr.u_selftest.cmd.addr";
+      2892: return "u_err_mgr.u_selftest.cmd.ce";
+      2893: return "u_err_mgr.u_selftest.cmd.check";
+      2894: return "u_err_mgr.u_selftest.cmd.clear";
+      2895: return "u_err_mgr.u_selftest.cmd.data";
+      2896: return "u_err_mgr.u_selftest.cmd.expect_bit";
+      2897: return "u_err_mgr.u_selftest.cmd.we";
+      2898: return "u_err_mgr.u_selftest.done";
+      2899: return "u_err_mgr.u_selftest.state";
+      2900: return "u_err_mgr.u_selftest.write_step";
       default: return "?";
     endcase
   endfunction
@@ -18118,2054 +18132,2098 @@
         return dut.u_afterglow.u_combine.c_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
       2113: begin
+        logic [7:0] held = dut.u_afterglow.u_combine.count_q;
+        dut.u_afterglow.u_combine.count_q[bit_index] = ~dut.u_afterglow.u_combine.count_q[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_combine.count_q === (held ^ (8'(1) << bit_index)) ? 1 : 0;
+      end
+      2114: begin
         logic held = dut.u_afterglow.u_combine.dbe_out_q;
         dut.u_afterglow.u_combine.dbe_out_q = ~dut.u_afterglow.u_combine.dbe_out_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2114: begin
+      2115: begin
         logic held = dut.u_afterglow.u_combine.dbe_q;
         dut.u_afterglow.u_combine.dbe_q = ~dut.u_afterglow.u_combine.dbe_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2115: begin
+      2116: begin
         logic held = dut.u_afterglow.u_combine.error_q;
         dut.u_afterglow.u_combine.error_q = ~dut.u_afterglow.u_combine.error_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2116: begin
+      2117: begin
         logic [15:0] held = dut.u_afterglow.u_combine.muc;
         dut.u_afterglow.u_combine.muc[bit_index] = ~dut.u_afterglow.u_combine.muc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_combine.muc === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2117: begin
+      2118: begin
         logic held = dut.u_afterglow.u_combine.n_parity_q;
         dut.u_afterglow.u_combine.n_parity_q = ~dut.u_afterglow.u_combine.n_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2118: begin
+      2119: begin
         logic [5:0] held = dut.u_afterglow.u_combine.n_q[word];
         dut.u_afterglow.u_combine.n_q[word][bit_index] = ~dut.u_afterglow.u_combine.n_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_combine.n_q[word] === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      2119: begin
-        logic [30:0] held = dut.u_afterglow.u_combine.part_q[word];
+      2120: begin
+        logic [26:0] held = dut.u_afterglow.u_combine.part_q[word];
         dut.u_afterglow.u_combine.part_q[word][bit_index] = ~dut.u_afterglow.u_combine.part_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_afterglow.u_combine.part_q[word] === (held ^ (31'(1) << bit_index)) ? 1 : 0;
+        return dut.u_afterglow.u_combine.part_q[word] === (held ^ (27'(1) << bit_index)) ? 1 : 0;
       end
-      2120: begin
+      2121: begin
         logic [22:0] held = dut.u_afterglow.u_combine.prod_q[word];
         dut.u_afterglow.u_combine.prod_q[word][bit_index] = ~dut.u_afterglow.u_combine.prod_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_combine.prod_q[word] === (held ^ (23'(1) << bit_index)) ? 1 : 0;
       end
-      2121: begin
-        logic [16:0] held = dut.u_afterglow.u_combine.recip_q;
+      2122: begin
+        logic [15:0] held = dut.u_afterglow.u_combine.recip_q;
         dut.u_afterglow.u_combine.recip_q[bit_index] = ~dut.u_afterglow.u_combine.recip_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_afterglow.u_combine.recip_q === (held ^ (17'(1) << bit_index)) ? 1 : 0;
+        return dut.u_afterglow.u_combine.recip_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2122: begin
+      2123: begin
         logic [15:0] held = dut.u_afterglow.u_combine.scale_carry_q.bypass;
         dut.u_afterglow.u_combine.scale_carry_q.bypass[bit_index] = ~dut.u_afterglow.u_combine.scale_carry_q.bypass[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_combine.scale_carry_q.bypass === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2123: begin
+      2124: begin
         logic held = dut.u_afterglow.u_combine.scale_carry_q.dbe;
         dut.u_afterglow.u_combine.scale_carry_q.dbe = ~dut.u_afterglow.u_combine.scale_carry_q.dbe;
         return $isunknown(held) ? 2 : 1;
       end
-      2124: begin
+      2125: begin
         logic held = dut.u_afterglow.u_combine.scale_carry_q.error;
         dut.u_afterglow.u_combine.scale_carry_q.error = ~dut.u_afterglow.u_combine.scale_carry_q.error;
         return $isunknown(held) ? 2 : 1;
       end
-      2125: begin
+      2126: begin
         logic [3:0] held = dut.u_afterglow.u_combine.scale_carry_q.took;
         dut.u_afterglow.u_combine.scale_carry_q.took[bit_index] = ~dut.u_afterglow.u_combine.scale_carry_q.took[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_combine.scale_carry_q.took === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2126: begin
+      2127: begin
         logic held = dut.u_afterglow.u_combine.scale_carry_q.use_bypass;
         dut.u_afterglow.u_combine.scale_carry_q.use_bypass = ~dut.u_afterglow.u_combine.scale_carry_q.use_bypass;
         return $isunknown(held) ? 2 : 1;
       end
-      2127: begin
-        logic [42:0] held = dut.u_afterglow.u_combine.scaled_q;
+      2128: begin
+        logic [38:0] held = dut.u_afterglow.u_combine.scaled_q;
         dut.u_afterglow.u_combine.scaled_q[bit_index] = ~dut.u_afterglow.u_combine.scaled_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_afterglow.u_combine.scaled_q === (held ^ (43'(1) << bit_index)) ? 1 : 0;
+        return dut.u_afterglow.u_combine.scaled_q === (held ^ (39'(1) << bit_index)) ? 1 : 0;
       end
-      2128: begin
+      2129: begin
         logic [15:0] held = dut.u_afterglow.u_combine.sum_carry_q.bypass;
         dut.u_afterglow.u_combine.sum_carry_q.bypass[bit_index] = ~dut.u_afterglow.u_combine.sum_carry_q.bypass[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_combine.sum_carry_q.bypass === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2129: begin
+      2130: begin
         logic held = dut.u_afterglow.u_combine.sum_carry_q.dbe;
         dut.u_afterglow.u_combine.sum_carry_q.dbe = ~dut.u_afterglow.u_combine.sum_carry_q.dbe;
         return $isunknown(held) ? 2 : 1;
       end
-      2130: begin
+      2131: begin
         logic held = dut.u_afterglow.u_combine.sum_carry_q.error;
         dut.u_afterglow.u_combine.sum_carry_q.error = ~dut.u_afterglow.u_combine.sum_carry_q.error;
         return $isunknown(held) ? 2 : 1;
       end
-      2131: begin
+      2132: begin
         logic [3:0] held = dut.u_afterglow.u_combine.sum_carry_q.took;
         dut.u_afterglow.u_combine.sum_carry_q.took[bit_index] = ~dut.u_afterglow.u_combine.sum_carry_q.took[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_combine.sum_carry_q.took === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2132: begin
+      2133: begin
         logic held = dut.u_afterglow.u_combine.sum_carry_q.use_bypass;
         dut.u_afterglow.u_combine.sum_carry_q.use_bypass = ~dut.u_afterglow.u_combine.sum_carry_q.use_bypass;
         return $isunknown(held) ? 2 : 1;
       end
-      2133: begin
-        logic [24:0] held = dut.u_afterglow.u_combine.sum_q;
+      2134: begin
+        logic [21:0] held = dut.u_afterglow.u_combine.sum_q;
         dut.u_afterglow.u_combine.sum_q[bit_index] = ~dut.u_afterglow.u_combine.sum_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_afterglow.u_combine.sum_q === (held ^ (25'(1) << bit_index)) ? 1 : 0;
+        return dut.u_afterglow.u_combine.sum_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      2134: begin
+      2135: begin
         logic [3:0] held = dut.u_afterglow.u_combine.took_q;
         dut.u_afterglow.u_combine.took_q[bit_index] = ~dut.u_afterglow.u_combine.took_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_combine.took_q === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2135: begin
+      2136: begin
         logic [7:0] held = dut.u_afterglow.u_combine.total_q;
         dut.u_afterglow.u_combine.total_q[bit_index] = ~dut.u_afterglow.u_combine.total_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_combine.total_q === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2136: begin
+      2137: begin
+        logic [2:0] held = dut.u_afterglow.u_combine.used_count_q;
+        dut.u_afterglow.u_combine.used_count_q[bit_index] = ~dut.u_afterglow.u_combine.used_count_q[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_combine.used_count_q === (held ^ (3'(1) << bit_index)) ? 1 : 0;
+      end
+      2138: begin
+        logic [3:0] held = dut.u_afterglow.u_combine.used_q;
+        dut.u_afterglow.u_combine.used_q[bit_index] = ~dut.u_afterglow.u_combine.used_q[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_combine.used_q === (held ^ (4'(1) << bit_index)) ? 1 : 0;
+      end
+      2139: begin
         logic [5:0] held = dut.u_afterglow.u_combine.valid_q;
         dut.u_afterglow.u_combine.valid_q[bit_index] = ~dut.u_afterglow.u_combine.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_combine.valid_q === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      2137: begin
+      2140: begin
         logic [15:0] held = dut.u_afterglow.u_combine.weight_carry_q.bypass;
         dut.u_afterglow.u_combine.weight_carry_q.bypass[bit_index] = ~dut.u_afterglow.u_combine.weight_carry_q.bypass[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_combine.weight_carry_q.bypass === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2138: begin
+      2141: begin
         logic held = dut.u_afterglow.u_combine.weight_carry_q.dbe;
         dut.u_afterglow.u_combine.weight_carry_q.dbe = ~dut.u_afterglow.u_combine.weight_carry_q.dbe;
         return $isunknown(held) ? 2 : 1;
       end
-      2139: begin
+      2142: begin
         logic held = dut.u_afterglow.u_combine.weight_carry_q.error;
         dut.u_afterglow.u_combine.weight_carry_q.error = ~dut.u_afterglow.u_combine.weight_carry_q.error;
         return $isunknown(held) ? 2 : 1;
       end
-      2140: begin
+      2143: begin
         logic [3:0] held = dut.u_afterglow.u_combine.weight_carry_q.took;
         dut.u_afterglow.u_combine.weight_carry_q.took[bit_index] = ~dut.u_afterglow.u_combine.weight_carry_q.took[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_combine.weight_carry_q.took === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2141: begin
+      2144: begin
         logic held = dut.u_afterglow.u_combine.weight_carry_q.use_bypass;
         dut.u_afterglow.u_combine.weight_carry_q.use_bypass = ~dut.u_afterglow.u_combine.weight_carry_q.use_bypass;
         return $isunknown(held) ? 2 : 1;
       end
-      2142: begin
+      2145: begin
         logic [15:0] held = dut.u_afterglow.u_combine_check.add_carry_q.bypass;
         dut.u_afterglow.u_combine_check.add_carry_q.bypass[bit_index] = ~dut.u_afterglow.u_combine_check.add_carry_q.bypass[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_combine_check.add_carry_q.bypass === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2143: begin
+      2146: begin
         logic held = dut.u_afterglow.u_combine_check.add_carry_q.dbe;
         dut.u_afterglow.u_combine_check.add_carry_q.dbe = ~dut.u_afterglow.u_combine_check.add_carry_q.dbe;
         return $isunknown(held) ? 2 : 1;
       end
-      2144: begin
+      2147: begin
         logic held = dut.u_afterglow.u_combine_check.add_carry_q.error;
         dut.u_afterglow.u_combine_check.add_carry_q.error = ~dut.u_afterglow.u_combine_check.add_carry_q.error;
         return $isunknown(held) ? 2 : 1;
       end
-      2145: begin
+      2148: begin
         logic [3:0] held = dut.u_afterglow.u_combine_check.add_carry_q.took;
         dut.u_afterglow.u_combine_check.add_carry_q.took[bit_index] = ~dut.u_afterglow.u_combine_check.add_carry_q.took[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_combine_check.add_carry_q.took === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2146: begin
+      2149: begin
         logic held = dut.u_afterglow.u_combine_check.add_carry_q.use_bypass;
         dut.u_afterglow.u_combine_check.add_carry_q.use_bypass = ~dut.u_afterglow.u_combine_check.add_carry_q.use_bypass;
         return $isunknown(held) ? 2 : 1;
       end
-      2147: begin
+      2150: begin
         logic [15:0] held = dut.u_afterglow.u_combine_check.c_q[word];
         dut.u_afterglow.u_combine_check.c_q[word][bit_index] = ~dut.u_afterglow.u_combine_check.c_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_combine_check.c_q[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2148: begin
+      2151: begin
+        logic [7:0] held = dut.u_afterglow.u_combine_check.count_q;
+        dut.u_afterglow.u_combine_check.count_q[bit_index] = ~dut.u_afterglow.u_combine_check.count_q[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_combine_check.count_q === (held ^ (8'(1) << bit_index)) ? 1 : 0;
+      end
+      2152: begin
         logic held = dut.u_afterglow.u_combine_check.dbe_out_q;
         dut.u_afterglow.u_combine_check.dbe_out_q = ~dut.u_afterglow.u_combine_check.dbe_out_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2149: begin
+      2153: begin
         logic held = dut.u_afterglow.u_combine_check.dbe_q;
         dut.u_afterglow.u_combine_check.dbe_q = ~dut.u_afterglow.u_combine_check.dbe_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2150: begin
+      2154: begin
         logic held = dut.u_afterglow.u_combine_check.error_q;
         dut.u_afterglow.u_combine_check.error_q = ~dut.u_afterglow.u_combine_check.error_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2151: begin
+      2155: begin
         logic [15:0] held = dut.u_afterglow.u_combine_check.muc;
         dut.u_afterglow.u_combine_check.muc[bit_index] = ~dut.u_afterglow.u_combine_check.muc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_combine_check.muc === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2152: begin
+      2156: begin
         logic held = dut.u_afterglow.u_combine_check.n_parity_q;
         dut.u_afterglow.u_combine_check.n_parity_q = ~dut.u_afterglow.u_combine_check.n_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2153: begin
+      2157: begin
         logic [5:0] held = dut.u_afterglow.u_combine_check.n_q[word];
         dut.u_afterglow.u_combine_check.n_q[word][bit_index] = ~dut.u_afterglow.u_combine_check.n_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_combine_check.n_q[word] === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      2154: begin
-        logic [30:0] held = dut.u_afterglow.u_combine_check.part_q[word];
+      2158: begin
+        logic [26:0] held = dut.u_afterglow.u_combine_check.part_q[word];
         dut.u_afterglow.u_combine_check.part_q[word][bit_index] = ~dut.u_afterglow.u_combine_check.part_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_afterglow.u_combine_check.part_q[word] === (held ^ (31'(1) << bit_index)) ? 1 : 0;
+        return dut.u_afterglow.u_combine_check.part_q[word] === (held ^ (27'(1) << bit_index)) ? 1 : 0;
       end
-      2155: begin
+      2159: begin
         logic [22:0] held = dut.u_afterglow.u_combine_check.prod_q[word];
         dut.u_afterglow.u_combine_check.prod_q[word][bit_index] = ~dut.u_afterglow.u_combine_check.prod_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_combine_check.prod_q[word] === (held ^ (23'(1) << bit_index)) ? 1 : 0;
       end
-      2156: begin
-        logic [16:0] held = dut.u_afterglow.u_combine_check.recip_q;
+      2160: begin
+        logic [15:0] held = dut.u_afterglow.u_combine_check.recip_q;
         dut.u_afterglow.u_combine_check.recip_q[bit_index] = ~dut.u_afterglow.u_combine_check.recip_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_afterglow.u_combine_check.recip_q === (held ^ (17'(1) << bit_index)) ? 1 : 0;
+        return dut.u_afterglow.u_combine_check.recip_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2157: begin
+      2161: begin
         logic [15:0] held = dut.u_afterglow.u_combine_check.scale_carry_q.bypass;
         dut.u_afterglow.u_combine_check.scale_carry_q.bypass[bit_index] = ~dut.u_afterglow.u_combine_check.scale_carry_q.bypass[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_combine_check.scale_carry_q.bypass === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2158: begin
+      2162: begin
         logic held = dut.u_afterglow.u_combine_check.scale_carry_q.dbe;
         dut.u_afterglow.u_combine_check.scale_carry_q.dbe = ~dut.u_afterglow.u_combine_check.scale_carry_q.dbe;
         return $isunknown(held) ? 2 : 1;
       end
-      2159: begin
+      2163: begin
         logic held = dut.u_afterglow.u_combine_check.scale_carry_q.error;
         dut.u_afterglow.u_combine_check.scale_carry_q.error = ~dut.u_afterglow.u_combine_check.scale_carry_q.error;
         return $isunknown(held) ? 2 : 1;
       end
-      2160: begin
+      2164: begin
         logic [3:0] held = dut.u_afterglow.u_combine_check.scale_carry_q.took;
         dut.u_afterglow.u_combine_check.scale_carry_q.took[bit_index] = ~dut.u_afterglow.u_combine_check.scale_carry_q.took[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_combine_check.scale_carry_q.took === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2161: begin
+      2165: begin
         logic held = dut.u_afterglow.u_combine_check.scale_carry_q.use_bypass;
         dut.u_afterglow.u_combine_check.scale_carry_q.use_bypass = ~dut.u_afterglow.u_combine_check.scale_carry_q.use_bypass;
         return $isunknown(held) ? 2 : 1;
       end
-      2162: begin
-        logic [42:0] held = dut.u_afterglow.u_combine_check.scaled_q;
+      2166: begin
+        logic [38:0] held = dut.u_afterglow.u_combine_check.scaled_q;
         dut.u_afterglow.u_combine_check.scaled_q[bit_index] = ~dut.u_afterglow.u_combine_check.scaled_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_afterglow.u_combine_check.scaled_q === (held ^ (43'(1) << bit_index)) ? 1 : 0;
+        return dut.u_afterglow.u_combine_check.scaled_q === (held ^ (39'(1) << bit_index)) ? 1 : 0;
       end
-      2163: begin
+      2167: begin
         logic [15:0] held = dut.u_afterglow.u_combine_check.sum_carry_q.bypass;
         dut.u_afterglow.u_combine_check.sum_carry_q.bypass[bit_index] = ~dut.u_afterglow.u_combine_check.sum_carry_q.bypass[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_combine_check.sum_carry_q.bypass === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2164: begin
+      2168: begin
         logic held = dut.u_afterglow.u_combine_check.sum_carry_q.dbe;
         dut.u_afterglow.u_combine_check.sum_carry_q.dbe = ~dut.u_afterglow.u_combine_check.sum_carry_q.dbe;
         return $isunknown(held) ? 2 : 1;
       end
-      2165: begin
+      2169: begin
         logic held = dut.u_afterglow.u_combine_check.sum_carry_q.error;
         dut.u_afterglow.u_combine_check.sum_carry_q.error = ~dut.u_afterglow.u_combine_check.sum_carry_q.error;
         return $isunknown(held) ? 2 : 1;
       end
-      2166: begin
+      2170: begin
         logic [3:0] held = dut.u_afterglow.u_combine_check.sum_carry_q.took;
         dut.u_afterglow.u_combine_check.sum_carry_q.took[bit_index] = ~dut.u_afterglow.u_combine_check.sum_carry_q.took[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_combine_check.sum_carry_q.took === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2167: begin
+      2171: begin
         logic held = dut.u_afterglow.u_combine_check.sum_carry_q.use_bypass;
         dut.u_afterglow.u_combine_check.sum_carry_q.use_bypass = ~dut.u_afterglow.u_combine_check.sum_carry_q.use_bypass;
         return $isunknown(held) ? 2 : 1;
       end
-      2168: begin
-        logic [24:0] held = dut.u_afterglow.u_combine_check.sum_q;
+      2172: begin
+        logic [21:0] held = dut.u_afterglow.u_combine_check.sum_q;
         dut.u_afterglow.u_combine_check.sum_q[bit_index] = ~dut.u_afterglow.u_combine_check.sum_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_afterglow.u_combine_check.sum_q === (held ^ (25'(1) << bit_index)) ? 1 : 0;
+        return dut.u_afterglow.u_combine_check.sum_q === (held ^ (22'(1) << bit_index)) ? 1 : 0;
       end
-      2169: begin
+      2173: begin
         logic [3:0] held = dut.u_afterglow.u_combine_check.took_q;
         dut.u_afterglow.u_combine_check.took_q[bit_index] = ~dut.u_afterglow.u_combine_check.took_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_combine_check.took_q === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2170: begin
+      2174: begin
         logic [7:0] held = dut.u_afterglow.u_combine_check.total_q;
         dut.u_afterglow.u_combine_check.total_q[bit_index] = ~dut.u_afterglow.u_combine_check.total_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_combine_check.total_q === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2171: begin
+      2175: begin
+        logic [2:0] held = dut.u_afterglow.u_combine_check.used_count_q;
+        dut.u_afterglow.u_combine_check.used_count_q[bit_index] = ~dut.u_afterglow.u_combine_check.used_count_q[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_combine_check.used_count_q === (held ^ (3'(1) << bit_index)) ? 1 : 0;
+      end
+      2176: begin
+        logic [3:0] held = dut.u_afterglow.u_combine_check.used_q;
+        dut.u_afterglow.u_combine_check.used_q[bit_index] = ~dut.u_afterglow.u_combine_check.used_q[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_afterglow.u_combine_check.used_q === (held ^ (4'(1) << bit_index)) ? 1 : 0;
+      end
+      2177: begin
         logic [5:0] held = dut.u_afterglow.u_combine_check.valid_q;
         dut.u_afterglow.u_combine_check.valid_q[bit_index] = ~dut.u_afterglow.u_combine_check.valid_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_combine_check.valid_q === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      2172: begin
+      2178: begin
         logic [15:0] held = dut.u_afterglow.u_combine_check.weight_carry_q.bypass;
         dut.u_afterglow.u_combine_check.weight_carry_q.bypass[bit_index] = ~dut.u_afterglow.u_combine_check.weight_carry_q.bypass[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_combine_check.weight_carry_q.bypass === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2173: begin
+      2179: begin
         logic held = dut.u_afterglow.u_combine_check.weight_carry_q.dbe;
         dut.u_afterglow.u_combine_check.weight_carry_q.dbe = ~dut.u_afterglow.u_combine_check.weight_carry_q.dbe;
         return $isunknown(held) ? 2 : 1;
       end
-      2174: begin
+      2180: begin
         logic held = dut.u_afterglow.u_combine_check.weight_carry_q.error;
         dut.u_afterglow.u_combine_check.weight_carry_q.error = ~dut.u_afterglow.u_combine_check.weight_carry_q.error;
         return $isunknown(held) ? 2 : 1;
       end
-      2175: begin
+      2181: begin
         logic [3:0] held = dut.u_afterglow.u_combine_check.weight_carry_q.took;
         dut.u_afterglow.u_combine_check.weight_carry_q.took[bit_index] = ~dut.u_afterglow.u_combine_check.weight_carry_q.took[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_combine_check.weight_carry_q.took === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2176: begin
+      2182: begin
         logic held = dut.u_afterglow.u_combine_check.weight_carry_q.use_bypass;
         dut.u_afterglow.u_combine_check.weight_carry_q.use_bypass = ~dut.u_afterglow.u_combine_check.weight_carry_q.use_bypass;
         return $isunknown(held) ? 2 : 1;
       end
-      2177: begin
+      2183: begin
         logic [13:0] held = dut.u_afterglow.u_divider.den_q;
         dut.u_afterglow.u_divider.den_q[bit_index] = ~dut.u_afterglow.u_divider.den_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider.den_q === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2178: begin
+      2184: begin
         logic held = dut.u_afterglow.u_divider.done;
         dut.u_afterglow.u_divider.done = ~dut.u_afterglow.u_divider.done;
         return $isunknown(held) ? 2 : 1;
       end
-      2179: begin
+      2185: begin
         logic held = dut.u_afterglow.u_divider.illegal;
         dut.u_afterglow.u_divider.illegal = ~dut.u_afterglow.u_divider.illegal;
         return $isunknown(held) ? 2 : 1;
       end
-      2180: begin
+      2186: begin
         logic held = dut.u_afterglow.u_divider.negative_q;
         dut.u_afterglow.u_divider.negative_q = ~dut.u_afterglow.u_divider.negative_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2181: begin
+      2187: begin
         logic [29:0] held = dut.u_afterglow.u_divider.num_q;
         dut.u_afterglow.u_divider.num_q[bit_index] = ~dut.u_afterglow.u_divider.num_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider.num_q === (held ^ (30'(1) << bit_index)) ? 1 : 0;
       end
-      2182: begin
+      2188: begin
         logic [15:0] held = dut.u_afterglow.u_divider.quotient;
         dut.u_afterglow.u_divider.quotient[bit_index] = ~dut.u_afterglow.u_divider.quotient[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider.quotient === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2183: begin
+      2189: begin
         logic [13:0] held = dut.u_afterglow.u_divider.rem_q;
         dut.u_afterglow.u_divider.rem_q[bit_index] = ~dut.u_afterglow.u_divider.rem_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider.rem_q === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2184: begin
+      2190: begin
         logic [2:0] held = dut.u_afterglow.u_divider.state_q;
         dut.u_afterglow.u_divider.state_q[bit_index] = ~dut.u_afterglow.u_divider.state_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider.state_q === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      2185: begin
+      2191: begin
         logic held = dut.u_afterglow.u_divider.step_parity_q;
         dut.u_afterglow.u_divider.step_parity_q = ~dut.u_afterglow.u_divider.step_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2186: begin
+      2192: begin
         logic [4:0] held = dut.u_afterglow.u_divider.step_q;
         dut.u_afterglow.u_divider.step_q[bit_index] = ~dut.u_afterglow.u_divider.step_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider.step_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      2187: begin
+      2193: begin
         logic [13:0] held = dut.u_afterglow.u_divider_check.den_q;
         dut.u_afterglow.u_divider_check.den_q[bit_index] = ~dut.u_afterglow.u_divider_check.den_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider_check.den_q === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2188: begin
+      2194: begin
         logic held = dut.u_afterglow.u_divider_check.done;
         dut.u_afterglow.u_divider_check.done = ~dut.u_afterglow.u_divider_check.done;
         return $isunknown(held) ? 2 : 1;
       end
-      2189: begin
+      2195: begin
         logic held = dut.u_afterglow.u_divider_check.illegal;
         dut.u_afterglow.u_divider_check.illegal = ~dut.u_afterglow.u_divider_check.illegal;
         return $isunknown(held) ? 2 : 1;
       end
-      2190: begin
+      2196: begin
         logic held = dut.u_afterglow.u_divider_check.negative_q;
         dut.u_afterglow.u_divider_check.negative_q = ~dut.u_afterglow.u_divider_check.negative_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2191: begin
+      2197: begin
         logic [29:0] held = dut.u_afterglow.u_divider_check.num_q;
         dut.u_afterglow.u_divider_check.num_q[bit_index] = ~dut.u_afterglow.u_divider_check.num_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider_check.num_q === (held ^ (30'(1) << bit_index)) ? 1 : 0;
       end
-      2192: begin
+      2198: begin
         logic [15:0] held = dut.u_afterglow.u_divider_check.quotient;
         dut.u_afterglow.u_divider_check.quotient[bit_index] = ~dut.u_afterglow.u_divider_check.quotient[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider_check.quotient === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2193: begin
+      2199: begin
         logic [13:0] held = dut.u_afterglow.u_divider_check.rem_q;
         dut.u_afterglow.u_divider_check.rem_q[bit_index] = ~dut.u_afterglow.u_divider_check.rem_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider_check.rem_q === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2194: begin
+      2200: begin
         logic [2:0] held = dut.u_afterglow.u_divider_check.state_q;
         dut.u_afterglow.u_divider_check.state_q[bit_index] = ~dut.u_afterglow.u_divider_check.state_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider_check.state_q === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      2195: begin
+      2201: begin
         logic held = dut.u_afterglow.u_divider_check.step_parity_q;
         dut.u_afterglow.u_divider_check.step_parity_q = ~dut.u_afterglow.u_divider_check.step_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2196: begin
+      2202: begin
         logic [4:0] held = dut.u_afterglow.u_divider_check.step_q;
         dut.u_afterglow.u_divider_check.step_q[bit_index] = ~dut.u_afterglow.u_divider_check.step_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_divider_check.step_q === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      2197: begin
+      2203: begin
         logic [8:0] held = dut.u_afterglow.u_fetch.coef_addr_q;
         dut.u_afterglow.u_fetch.coef_addr_q[bit_index] = ~dut.u_afterglow.u_fetch.coef_addr_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_fetch.coef_addr_q === (held ^ (9'(1) << bit_index)) ? 1 : 0;
       end
-      2198: begin
+      2204: begin
         logic held = dut.u_afterglow.u_fetch.coef_fill_q;
         dut.u_afterglow.u_fetch.coef_fill_q = ~dut.u_afterglow.u_fetch.coef_fill_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2199: begin
+      2205: begin
         logic held = dut.u_afterglow.u_fetch.coef_live_q;
         dut.u_afterglow.u_fetch.coef_live_q = ~dut.u_afterglow.u_fetch.coef_live_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2200: begin
+      2206: begin
         logic held = dut.u_afterglow.u_fetch.coef_req_q;
         dut.u_afterglow.u_fetch.coef_req_q = ~dut.u_afterglow.u_fetch.coef_req_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2201: begin
+      2207: begin
         logic held = dut.u_afterglow.u_fetch.fetch_parity_q;
         dut.u_afterglow.u_fetch.fetch_parity_q = ~dut.u_afterglow.u_fetch.fetch_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2202: begin
+      2208: begin
         logic held = dut.u_afterglow.u_fetch.fill_cur_parity_q;
         dut.u_afterglow.u_fetch.fill_cur_parity_q = ~dut.u_afterglow.u_fetch.fill_cur_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2203: begin
+      2209: begin
         logic [31:0] held = dut.u_afterglow.u_fetch.fill_cur_q;
         dut.u_afterglow.u_fetch.fill_cur_q[bit_index] = ~dut.u_afterglow.u_fetch.fill_cur_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_fetch.fill_cur_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2204: begin
+      2210: begin
         logic held = dut.u_afterglow.u_fetch.fill_cur_valid_q;
         dut.u_afterglow.u_fetch.fill_cur_valid_q = ~dut.u_afterglow.u_fetch.fill_cur_valid_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2205: begin
+      2211: begin
         logic held = dut.u_afterglow.u_fetch.fill_error;
         dut.u_afterglow.u_fetch.fill_error = ~dut.u_afterglow.u_fetch.fill_error;
         return $isunknown(held) ? 2 : 1;
       end
-      2206: begin
+      2212: begin
         logic held = dut.u_afterglow.u_fetch.fill_next_parity_q;
         dut.u_afterglow.u_fetch.fill_next_parity_q = ~dut.u_afterglow.u_fetch.fill_next_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2207: begin
+      2213: begin
         logic [31:0] held = dut.u_afterglow.u_fetch.fill_next_q;
         dut.u_afterglow.u_fetch.fill_next_q[bit_index] = ~dut.u_afterglow.u_fetch.fill_next_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_fetch.fill_next_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2208: begin
+      2214: begin
         logic held = dut.u_afterglow.u_fetch.fill_next_valid_q;
         dut.u_afterglow.u_fetch.fill_next_valid_q = ~dut.u_afterglow.u_fetch.fill_next_valid_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2209: begin
+      2215: begin
         logic [3:0] held = dut.u_afterglow.u_fetch.fill_next_word_q;
         dut.u_afterglow.u_fetch.fill_next_word_q[bit_index] = ~dut.u_afterglow.u_fetch.fill_next_word_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_fetch.fill_next_word_q === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2210: begin
+      2216: begin
         logic [6:0] held = dut.u_afterglow.u_fetch.h_next_q;
         dut.u_afterglow.u_fetch.h_next_q[bit_index] = ~dut.u_afterglow.u_fetch.h_next_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_fetch.h_next_q === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      2211: begin
+      2217: begin
         logic held = dut.u_afterglow.u_fetch.load_parity_q;
         dut.u_afterglow.u_fetch.load_parity_q = ~dut.u_afterglow.u_fetch.load_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2212: begin
+      2218: begin
         logic [1:0] held = dut.u_afterglow.u_fetch.tpl_q;
         dut.u_afterglow.u_fetch.tpl_q[bit_index] = ~dut.u_afterglow.u_fetch.tpl_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_fetch.tpl_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      2213: begin
+      2219: begin
         logic [20:0] held = dut.u_afterglow.u_guard.bound_q;
         dut.u_afterglow.u_guard.bound_q[bit_index] = ~dut.u_afterglow.u_guard.bound_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.bound_q === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      2214: begin
+      2220: begin
         logic held = dut.u_afterglow.u_guard.over_q;
         dut.u_afterglow.u_guard.over_q = ~dut.u_afterglow.u_guard.over_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2215: begin
+      2221: begin
         logic held = dut.u_afterglow.u_guard.over_seen_q;
         dut.u_afterglow.u_guard.over_seen_q = ~dut.u_afterglow.u_guard.over_seen_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2216: begin
+      2222: begin
         logic [18:0] held = dut.u_afterglow.u_guard.pass_cycles_q;
         dut.u_afterglow.u_guard.pass_cycles_q[bit_index] = ~dut.u_afterglow.u_guard.pass_cycles_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.pass_cycles_q === (held ^ (19'(1) << bit_index)) ? 1 : 0;
       end
-      2217: begin
+      2223: begin
         logic [20:0] held = dut.u_afterglow.u_guard.u_elapsed.g_copy[0].u_copy.state;
         dut.u_afterglow.u_guard.u_elapsed.g_copy[0].u_copy.state[bit_index] = ~dut.u_afterglow.u_guard.u_elapsed.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.u_elapsed.g_copy[0].u_copy.state === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      2218: begin
+      2224: begin
         logic [20:0] held = dut.u_afterglow.u_guard.u_elapsed.g_copy[1].u_copy.state;
         dut.u_afterglow.u_guard.u_elapsed.g_copy[1].u_copy.state[bit_index] = ~dut.u_afterglow.u_guard.u_elapsed.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.u_elapsed.g_copy[1].u_copy.state === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      2219: begin
+      2225: begin
         logic [20:0] held = dut.u_afterglow.u_guard.u_elapsed.g_copy[2].u_copy.state;
         dut.u_afterglow.u_guard.u_elapsed.g_copy[2].u_copy.state[bit_index] = ~dut.u_afterglow.u_guard.u_elapsed.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.u_elapsed.g_copy[2].u_copy.state === (held ^ (21'(1) << bit_index)) ? 1 : 0;
       end
-      2220: begin
+      2226: begin
         logic [37:0] held = dut.u_afterglow.u_guard.u_event.g_copy[0].u_copy.state;
         dut.u_afterglow.u_guard.u_event.g_copy[0].u_copy.state[bit_index] = ~dut.u_afterglow.u_guard.u_event.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.u_event.g_copy[0].u_copy.state === (held ^ (38'(1) << bit_index)) ? 1 : 0;
       end
-      2221: begin
+      2227: begin
         logic [37:0] held = dut.u_afterglow.u_guard.u_event.g_copy[1].u_copy.state;
         dut.u_afterglow.u_guard.u_event.g_copy[1].u_copy.state[bit_index] = ~dut.u_afterglow.u_guard.u_event.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.u_event.g_copy[1].u_copy.state === (held ^ (38'(1) << bit_index)) ? 1 : 0;
       end
-      2222: begin
+      2228: begin
         logic [37:0] held = dut.u_afterglow.u_guard.u_event.g_copy[2].u_copy.state;
         dut.u_afterglow.u_guard.u_event.g_copy[2].u_copy.state[bit_index] = ~dut.u_afterglow.u_guard.u_event.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.u_event.g_copy[2].u_copy.state === (held ^ (38'(1) << bit_index)) ? 1 : 0;
       end
-      2223: begin
+      2229: begin
         logic [25:0] held = dut.u_afterglow.u_guard.u_parity.g_copy[0].u_copy.state;
         dut.u_afterglow.u_guard.u_parity.g_copy[0].u_copy.state[bit_index] = ~dut.u_afterglow.u_guard.u_parity.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.u_parity.g_copy[0].u_copy.state === (held ^ (26'(1) << bit_index)) ? 1 : 0;
       end
-      2224: begin
+      2230: begin
         logic [25:0] held = dut.u_afterglow.u_guard.u_parity.g_copy[1].u_copy.state;
         dut.u_afterglow.u_guard.u_parity.g_copy[1].u_copy.state[bit_index] = ~dut.u_afterglow.u_guard.u_parity.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.u_parity.g_copy[1].u_copy.state === (held ^ (26'(1) << bit_index)) ? 1 : 0;
       end
-      2225: begin
+      2231: begin
         logic [25:0] held = dut.u_afterglow.u_guard.u_parity.g_copy[2].u_copy.state;
         dut.u_afterglow.u_guard.u_parity.g_copy[2].u_copy.state[bit_index] = ~dut.u_afterglow.u_guard.u_parity.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_guard.u_parity.g_copy[2].u_copy.state === (held ^ (26'(1) << bit_index)) ? 1 : 0;
       end
-      2226: begin
+      2232: begin
         logic held = dut.u_afterglow.u_pedestal_copy.add_q;
         dut.u_afterglow.u_pedestal_copy.add_q = ~dut.u_afterglow.u_pedestal_copy.add_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2227: begin
+      2233: begin
         logic [12:0] held = dut.u_afterglow.u_pedestal_copy.count_q;
         dut.u_afterglow.u_pedestal_copy.count_q[bit_index] = ~dut.u_afterglow.u_pedestal_copy.count_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_pedestal_copy.count_q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      2228: begin
+      2234: begin
         logic [28:0] held = dut.u_afterglow.u_pedestal_copy.sum_q;
         dut.u_afterglow.u_pedestal_copy.sum_q[bit_index] = ~dut.u_afterglow.u_pedestal_copy.sum_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_pedestal_copy.sum_q === (held ^ (29'(1) << bit_index)) ? 1 : 0;
       end
-      2229: begin
+      2235: begin
         logic [15:0] held = dut.u_afterglow.u_pedestal_copy.value_q;
         dut.u_afterglow.u_pedestal_copy.value_q[bit_index] = ~dut.u_afterglow.u_pedestal_copy.value_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_pedestal_copy.value_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2230: begin
+      2236: begin
         logic [3:0] held = dut.u_afterglow.u_series_bad.g_copy[0].u_copy.state;
         dut.u_afterglow.u_series_bad.g_copy[0].u_copy.state[bit_index] = ~dut.u_afterglow.u_series_bad.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_series_bad.g_copy[0].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2231: begin
+      2237: begin
         logic [3:0] held = dut.u_afterglow.u_series_bad.g_copy[1].u_copy.state;
         dut.u_afterglow.u_series_bad.g_copy[1].u_copy.state[bit_index] = ~dut.u_afterglow.u_series_bad.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_series_bad.g_copy[1].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2232: begin
+      2238: begin
         logic [3:0] held = dut.u_afterglow.u_series_bad.g_copy[2].u_copy.state;
         dut.u_afterglow.u_series_bad.g_copy[2].u_copy.state[bit_index] = ~dut.u_afterglow.u_series_bad.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_series_bad.g_copy[2].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2233: begin
+      2239: begin
         logic [1:0] held = dut.u_afterglow.u_slot_control.g_copy[0].u_copy.state;
         dut.u_afterglow.u_slot_control.g_copy[0].u_copy.state[bit_index] = ~dut.u_afterglow.u_slot_control.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_slot_control.g_copy[0].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      2234: begin
+      2240: begin
         logic [1:0] held = dut.u_afterglow.u_slot_control.g_copy[1].u_copy.state;
         dut.u_afterglow.u_slot_control.g_copy[1].u_copy.state[bit_index] = ~dut.u_afterglow.u_slot_control.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_slot_control.g_copy[1].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      2235: begin
+      2241: begin
         logic [1:0] held = dut.u_afterglow.u_slot_control.g_copy[2].u_copy.state;
         dut.u_afterglow.u_slot_control.g_copy[2].u_copy.state[bit_index] = ~dut.u_afterglow.u_slot_control.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_slot_control.g_copy[2].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      2236: begin
+      2242: begin
         logic [44:0] held = dut.u_afterglow.u_slot_word.g_copy[0].u_copy.state;
         dut.u_afterglow.u_slot_word.g_copy[0].u_copy.state[bit_index] = ~dut.u_afterglow.u_slot_word.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_slot_word.g_copy[0].u_copy.state === (held ^ (45'(1) << bit_index)) ? 1 : 0;
       end
-      2237: begin
+      2243: begin
         logic [44:0] held = dut.u_afterglow.u_slot_word.g_copy[1].u_copy.state;
         dut.u_afterglow.u_slot_word.g_copy[1].u_copy.state[bit_index] = ~dut.u_afterglow.u_slot_word.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_slot_word.g_copy[1].u_copy.state === (held ^ (45'(1) << bit_index)) ? 1 : 0;
       end
-      2238: begin
+      2244: begin
         logic [44:0] held = dut.u_afterglow.u_slot_word.g_copy[2].u_copy.state;
         dut.u_afterglow.u_slot_word.g_copy[2].u_copy.state[bit_index] = ~dut.u_afterglow.u_slot_word.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.u_slot_word.g_copy[2].u_copy.state === (held ^ (45'(1) << bit_index)) ? 1 : 0;
       end
-      2239: begin
+      2245: begin
         logic held = dut.u_afterglow.u_timeout.g_copy[0].u_copy.state;
         dut.u_afterglow.u_timeout.g_copy[0].u_copy.state = ~dut.u_afterglow.u_timeout.g_copy[0].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2240: begin
+      2246: begin
         logic held = dut.u_afterglow.u_timeout.g_copy[1].u_copy.state;
         dut.u_afterglow.u_timeout.g_copy[1].u_copy.state = ~dut.u_afterglow.u_timeout.g_copy[1].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2241: begin
+      2247: begin
         logic held = dut.u_afterglow.u_timeout.g_copy[2].u_copy.state;
         dut.u_afterglow.u_timeout.g_copy[2].u_copy.state = ~dut.u_afterglow.u_timeout.g_copy[2].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2242: begin
+      2248: begin
         logic [11:0] held = dut.u_afterglow.write_bunch_q;
         dut.u_afterglow.write_bunch_q[bit_index] = ~dut.u_afterglow.write_bunch_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.write_bunch_q === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      2243: begin
+      2249: begin
         logic held = dut.u_afterglow.write_dbe_q;
         dut.u_afterglow.write_dbe_q = ~dut.u_afterglow.write_dbe_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2244: begin
+      2250: begin
         logic held = dut.u_afterglow.write_due_check_q;
         dut.u_afterglow.write_due_check_q = ~dut.u_afterglow.write_due_check_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2245: begin
+      2251: begin
         logic held = dut.u_afterglow.write_due_q;
         dut.u_afterglow.write_due_q = ~dut.u_afterglow.write_due_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2246: begin
+      2252: begin
         logic held = dut.u_afterglow.write_parity_q;
         dut.u_afterglow.write_parity_q = ~dut.u_afterglow.write_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2247: begin
+      2253: begin
         logic held = dut.u_afterglow.write_wait_check_q;
         dut.u_afterglow.write_wait_check_q = ~dut.u_afterglow.write_wait_check_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2248: begin
+      2254: begin
         logic held = dut.u_afterglow.write_wait_q;
         dut.u_afterglow.write_wait_q = ~dut.u_afterglow.write_wait_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2249: begin
+      2255: begin
         logic [15:0] held = dut.u_afterglow.write_x_q;
         dut.u_afterglow.write_x_q[bit_index] = ~dut.u_afterglow.write_x_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.write_x_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2250: begin
+      2256: begin
         logic held = dut.u_afterglow.x_dbe_q;
         dut.u_afterglow.x_dbe_q = ~dut.u_afterglow.x_dbe_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2251: begin
+      2257: begin
         logic [15:0] held = dut.u_afterglow.x_hold_q;
         dut.u_afterglow.x_hold_q[bit_index] = ~dut.u_afterglow.x_hold_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_afterglow.x_hold_q === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2252: begin
+      2258: begin
         logic held = dut.u_afterglow.x_parity_q;
         dut.u_afterglow.x_parity_q = ~dut.u_afterglow.x_parity_q;
         return $isunknown(held) ? 2 : 1;
       end
 `endif
 `ifdef ULM_UPSET_FORMATTER_KEPT
-      2253: begin
+      2259: begin
         logic held = dut.map_bus.req;
         dut.map_bus.req = ~dut.map_bus.req;
         return $isunknown(held) ? 2 : 1;
       end
-      2254: begin
+      2260: begin
         logic [1:0] held = dut.map_bus.tag;
         dut.map_bus.tag[bit_index] = ~dut.map_bus.tag[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.map_bus.tag === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      2255: begin
+      2261: begin
         logic held = dut.u_formatter.bkg_parity[word][bit_index / 1];
         dut.u_formatter.bkg_parity[word][bit_index / 1] = ~dut.u_formatter.bkg_parity[word][bit_index / 1];
         return $isunknown(held) ? 2 : 1;
       end
-      2256: begin
+      2262: begin
         logic [31:0] held = dut.u_formatter.bkg_selected;
         dut.u_formatter.bkg_selected[bit_index] = ~dut.u_formatter.bkg_selected[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.bkg_selected === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2257: begin
+      2263: begin
         logic held = dut.u_formatter.bkg_selected_parity;
         dut.u_formatter.bkg_selected_parity = ~dut.u_formatter.bkg_selected_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2258: begin
+      2264: begin
         logic [31:0] held = dut.u_formatter.bkg_sum[word][bit_index / 32];
         dut.u_formatter.bkg_sum[word][bit_index / 32][bit_index % 32] = ~dut.u_formatter.bkg_sum[word][bit_index / 32][bit_index % 32];
         if ($isunknown(held[bit_index % 32])) return 2;
         return dut.u_formatter.bkg_sum[word][bit_index / 32] === (held ^ (32'(1) << (bit_index % 32))) ? 1 : 0;
       end
-      2259: begin
+      2265: begin
         logic held = dut.u_formatter.bkg_take_parity;
         dut.u_formatter.bkg_take_parity = ~dut.u_formatter.bkg_take_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2260: begin
+      2266: begin
         logic [31:0] held = dut.u_formatter.bkg_take_sum;
         dut.u_formatter.bkg_take_sum[bit_index] = ~dut.u_formatter.bkg_take_sum[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.bkg_take_sum === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2261: begin
+      2267: begin
         logic [255:0] held = dut.u_formatter.g_slot[0].aux_wdata;
         dut.u_formatter.g_slot[0].aux_wdata[bit_index] = ~dut.u_formatter.g_slot[0].aux_wdata[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].aux_wdata === (held ^ (256'(1) << bit_index)) ? 1 : 0;
       end
-      2262: begin
+      2268: begin
         logic [10:0] held = dut.u_formatter.g_slot[0].u_aux_access.g_copy[0].u_copy.state;
         dut.u_formatter.g_slot[0].u_aux_access.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_aux_access.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_aux_access.g_copy[0].u_copy.state === (held ^ (11'(1) << bit_index)) ? 1 : 0;
       end
-      2263: begin
+      2269: begin
         logic [10:0] held = dut.u_formatter.g_slot[0].u_aux_access.g_copy[1].u_copy.state;
         dut.u_formatter.g_slot[0].u_aux_access.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_aux_access.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_aux_access.g_copy[1].u_copy.state === (held ^ (11'(1) << bit_index)) ? 1 : 0;
       end
-      2264: begin
+      2270: begin
         logic [10:0] held = dut.u_formatter.g_slot[0].u_aux_access.g_copy[2].u_copy.state;
         dut.u_formatter.g_slot[0].u_aux_access.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_aux_access.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_aux_access.g_copy[2].u_copy.state === (held ^ (11'(1) << bit_index)) ? 1 : 0;
       end
-      2265: begin
+      2271: begin
         logic held = dut.u_formatter.g_slot[0].u_aux_ram.bist_fail;
         dut.u_formatter.g_slot[0].u_aux_ram.bist_fail = ~dut.u_formatter.g_slot[0].u_aux_ram.bist_fail;
         return $isunknown(held) ? 2 : 1;
       end
-      2266: begin
+      2272: begin
         logic held = dut.u_formatter.g_slot[0].u_aux_ram.read_done;
         dut.u_formatter.g_slot[0].u_aux_ram.read_done = ~dut.u_formatter.g_slot[0].u_aux_ram.read_done;
         return $isunknown(held) ? 2 : 1;
       end
-      2267: begin
+      2273: begin
         logic [6:0] held = dut.u_formatter.g_slot[0].u_ram.access_check;
         dut.u_formatter.g_slot[0].u_ram.access_check[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.access_check[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.access_check === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      2268: begin
+      2274: begin
         logic [31:0] held = dut.u_formatter.g_slot[0].u_ram.access_data;
         dut.u_formatter.g_slot[0].u_ram.access_data[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.access_data[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.access_data === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2269: begin
+      2275: begin
         logic [6:0] held = dut.u_formatter.g_slot[0].u_ram.rcheck;
         dut.u_formatter.g_slot[0].u_ram.rcheck[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.rcheck[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.rcheck === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      2270: begin
+      2276: begin
         logic [31:0] held = dut.u_formatter.g_slot[0].u_ram.rdata;
         dut.u_formatter.g_slot[0].u_ram.rdata[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.rdata[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.rdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2271: begin
+      2277: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.rdbe;
         dut.u_formatter.g_slot[0].u_ram.rdbe = ~dut.u_formatter.g_slot[0].u_ram.rdbe;
         return $isunknown(held) ? 2 : 1;
       end
-      2272: begin
+      2278: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.rsbe;
         dut.u_formatter.g_slot[0].u_ram.rsbe = ~dut.u_formatter.g_slot[0].u_ram.rsbe;
         return $isunknown(held) ? 2 : 1;
       end
-      2273: begin
+      2279: begin
         logic [11:0] held = dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[0].u_copy.state;
         dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[0].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      2274: begin
+      2280: begin
         logic [11:0] held = dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[1].u_copy.state;
         dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[1].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      2275: begin
+      2281: begin
         logic [11:0] held = dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[2].u_copy.state;
         dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.u_access.g_copy[2].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      2276: begin
+      2282: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.u_ram.bist_fail;
         dut.u_formatter.g_slot[0].u_ram.u_ram.bist_fail = ~dut.u_formatter.g_slot[0].u_ram.u_ram.bist_fail;
         return $isunknown(held) ? 2 : 1;
       end
-      2277: begin
+      2283: begin
         logic held = dut.u_formatter.g_slot[0].u_ram.u_ram.read_done;
         dut.u_formatter.g_slot[0].u_ram.u_ram.read_done = ~dut.u_formatter.g_slot[0].u_ram.u_ram.read_done;
         return $isunknown(held) ? 2 : 1;
       end
-      2278: begin
+      2284: begin
         logic [31:0] held = dut.u_formatter.g_slot[0].u_ram.u_rdata_copy.state;
         dut.u_formatter.g_slot[0].u_ram.u_rdata_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_rdata_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.u_rdata_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2279: begin
+      2285: begin
         logic [5:0] held = dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[0].u_copy.state;
         dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[0].u_copy.state === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      2280: begin
+      2286: begin
         logic [5:0] held = dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[1].u_copy.state;
         dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[1].u_copy.state === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      2281: begin
+      2287: begin
         logic [5:0] held = dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[2].u_copy.state;
         dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[0].u_ram.u_read.g_copy[2].u_copy.state === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      2282: begin
+      2288: begin
         logic [255:0] held = dut.u_formatter.g_slot[1].aux_wdata;
         dut.u_formatter.g_slot[1].aux_wdata[bit_index] = ~dut.u_formatter.g_slot[1].aux_wdata[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].aux_wdata === (held ^ (256'(1) << bit_index)) ? 1 : 0;
       end
-      2283: begin
+      2289: begin
         logic [10:0] held = dut.u_formatter.g_slot[1].u_aux_access.g_copy[0].u_copy.state;
         dut.u_formatter.g_slot[1].u_aux_access.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_aux_access.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_aux_access.g_copy[0].u_copy.state === (held ^ (11'(1) << bit_index)) ? 1 : 0;
       end
-      2284: begin
+      2290: begin
         logic [10:0] held = dut.u_formatter.g_slot[1].u_aux_access.g_copy[1].u_copy.state;
         dut.u_formatter.g_slot[1].u_aux_access.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_aux_access.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_aux_access.g_copy[1].u_copy.state === (held ^ (11'(1) << bit_index)) ? 1 : 0;
       end
-      2285: begin
+      2291: begin
         logic [10:0] held = dut.u_formatter.g_slot[1].u_aux_access.g_copy[2].u_copy.state;
         dut.u_formatter.g_slot[1].u_aux_access.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_aux_access.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_aux_access.g_copy[2].u_copy.state === (held ^ (11'(1) << bit_index)) ? 1 : 0;
       end
-      2286: begin
+      2292: begin
         logic held = dut.u_formatter.g_slot[1].u_aux_ram.bist_fail;
         dut.u_formatter.g_slot[1].u_aux_ram.bist_fail = ~dut.u_formatter.g_slot[1].u_aux_ram.bist_fail;
         return $isunknown(held) ? 2 : 1;
       end
-      2287: begin
+      2293: begin
         logic held = dut.u_formatter.g_slot[1].u_aux_ram.read_done;
         dut.u_formatter.g_slot[1].u_aux_ram.read_done = ~dut.u_formatter.g_slot[1].u_aux_ram.read_done;
         return $isunknown(held) ? 2 : 1;
       end
-      2288: begin
+      2294: begin
         logic [6:0] held = dut.u_formatter.g_slot[1].u_ram.access_check;
         dut.u_formatter.g_slot[1].u_ram.access_check[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.access_check[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.access_check === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      2289: begin
+      2295: begin
         logic [31:0] held = dut.u_formatter.g_slot[1].u_ram.access_data;
         dut.u_formatter.g_slot[1].u_ram.access_data[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.access_data[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.access_data === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2290: begin
+      2296: begin
         logic [6:0] held = dut.u_formatter.g_slot[1].u_ram.rcheck;
         dut.u_formatter.g_slot[1].u_ram.rcheck[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.rcheck[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.rcheck === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      2291: begin
+      2297: begin
         logic [31:0] held = dut.u_formatter.g_slot[1].u_ram.rdata;
         dut.u_formatter.g_slot[1].u_ram.rdata[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.rdata[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.rdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2292: begin
+      2298: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.rdbe;
         dut.u_formatter.g_slot[1].u_ram.rdbe = ~dut.u_formatter.g_slot[1].u_ram.rdbe;
         return $isunknown(held) ? 2 : 1;
       end
-      2293: begin
+      2299: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.rsbe;
         dut.u_formatter.g_slot[1].u_ram.rsbe = ~dut.u_formatter.g_slot[1].u_ram.rsbe;
         return $isunknown(held) ? 2 : 1;
       end
-      2294: begin
+      2300: begin
         logic [11:0] held = dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[0].u_copy.state;
         dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[0].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      2295: begin
+      2301: begin
         logic [11:0] held = dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[1].u_copy.state;
         dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[1].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      2296: begin
+      2302: begin
         logic [11:0] held = dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[2].u_copy.state;
         dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.u_access.g_copy[2].u_copy.state === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      2297: begin
+      2303: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.u_ram.bist_fail;
         dut.u_formatter.g_slot[1].u_ram.u_ram.bist_fail = ~dut.u_formatter.g_slot[1].u_ram.u_ram.bist_fail;
         return $isunknown(held) ? 2 : 1;
       end
-      2298: begin
+      2304: begin
         logic held = dut.u_formatter.g_slot[1].u_ram.u_ram.read_done;
         dut.u_formatter.g_slot[1].u_ram.u_ram.read_done = ~dut.u_formatter.g_slot[1].u_ram.u_ram.read_done;
         return $isunknown(held) ? 2 : 1;
       end
-      2299: begin
+      2305: begin
         logic [31:0] held = dut.u_formatter.g_slot[1].u_ram.u_rdata_copy.state;
         dut.u_formatter.g_slot[1].u_ram.u_rdata_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_rdata_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.u_rdata_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2300: begin
+      2306: begin
         logic [5:0] held = dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[0].u_copy.state;
         dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[0].u_copy.state === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      2301: begin
+      2307: begin
         logic [5:0] held = dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[1].u_copy.state;
         dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[1].u_copy.state === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      2302: begin
+      2308: begin
         logic [5:0] held = dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[2].u_copy.state;
         dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.g_slot[1].u_ram.u_read.g_copy[2].u_copy.state === (held ^ (6'(1) << bit_index)) ? 1 : 0;
       end
-      2303: begin
+      2309: begin
         logic held = dut.u_formatter.header_flag;
         dut.u_formatter.header_flag = ~dut.u_formatter.header_flag;
         return $isunknown(held) ? 2 : 1;
       end
-      2304: begin
+      2310: begin
         logic held = dut.u_formatter.sent_whole;
         dut.u_formatter.sent_whole = ~dut.u_formatter.sent_whole;
         return $isunknown(held) ? 2 : 1;
       end
-      2305: begin
+      2311: begin
         logic [3:0] held = dut.u_formatter.slot_state[word];
         dut.u_formatter.slot_state[word][bit_index] = ~dut.u_formatter.slot_state[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.slot_state[word] === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2306: begin
+      2312: begin
         logic [6:0] held = dut.u_formatter.u_bkg_take.g_copy[0].u_copy.state;
         dut.u_formatter.u_bkg_take.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_bkg_take.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_bkg_take.g_copy[0].u_copy.state === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      2307: begin
+      2313: begin
         logic [6:0] held = dut.u_formatter.u_bkg_take.g_copy[1].u_copy.state;
         dut.u_formatter.u_bkg_take.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_bkg_take.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_bkg_take.g_copy[1].u_copy.state === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      2308: begin
+      2314: begin
         logic [6:0] held = dut.u_formatter.u_bkg_take.g_copy[2].u_copy.state;
         dut.u_formatter.u_bkg_take.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_bkg_take.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_bkg_take.g_copy[2].u_copy.state === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      2309: begin
+      2315: begin
         logic [10:0] held = dut.u_formatter.u_control.g_copy[0].u_copy.state;
         dut.u_formatter.u_control.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_control.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_control.g_copy[0].u_copy.state === (held ^ (11'(1) << bit_index)) ? 1 : 0;
       end
-      2310: begin
+      2316: begin
         logic [10:0] held = dut.u_formatter.u_control.g_copy[1].u_copy.state;
         dut.u_formatter.u_control.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_control.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_control.g_copy[1].u_copy.state === (held ^ (11'(1) << bit_index)) ? 1 : 0;
       end
-      2311: begin
+      2317: begin
         logic [10:0] held = dut.u_formatter.u_control.g_copy[2].u_copy.state;
         dut.u_formatter.u_control.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_control.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_control.g_copy[2].u_copy.state === (held ^ (11'(1) << bit_index)) ? 1 : 0;
       end
-      2312: begin
+      2318: begin
         logic [54:0] held = dut.u_formatter.u_events.g_copy[0].u_copy.state;
         dut.u_formatter.u_events.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_events.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_events.g_copy[0].u_copy.state === (held ^ (55'(1) << bit_index)) ? 1 : 0;
       end
-      2313: begin
+      2319: begin
         logic [54:0] held = dut.u_formatter.u_events.g_copy[1].u_copy.state;
         dut.u_formatter.u_events.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_events.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_events.g_copy[1].u_copy.state === (held ^ (55'(1) << bit_index)) ? 1 : 0;
       end
-      2314: begin
+      2320: begin
         logic [54:0] held = dut.u_formatter.u_events.g_copy[2].u_copy.state;
         dut.u_formatter.u_events.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_events.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_events.g_copy[2].u_copy.state === (held ^ (55'(1) << bit_index)) ? 1 : 0;
       end
-      2315: begin
+      2321: begin
         logic [1:0] held = dut.u_formatter.u_fields.bitmap_bad;
         dut.u_formatter.u_fields.bitmap_bad[bit_index] = ~dut.u_formatter.u_fields.bitmap_bad[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.bitmap_bad === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      2316: begin
+      2322: begin
         logic [7:0] held = dut.u_formatter.u_fields.flag_addr_q[word];
         dut.u_formatter.u_fields.flag_addr_q[word][bit_index] = ~dut.u_formatter.u_fields.flag_addr_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.flag_addr_q[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2317: begin
+      2323: begin
         logic [1:0] held = dut.u_formatter.u_fields.flag_bit_q;
         dut.u_formatter.u_fields.flag_bit_q[bit_index] = ~dut.u_formatter.u_fields.flag_bit_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.flag_bit_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      2318: begin
+      2324: begin
         logic [1:0] held = dut.u_formatter.u_fields.flag_from_mu_q;
         dut.u_formatter.u_fields.flag_from_mu_q[bit_index] = ~dut.u_formatter.u_fields.flag_from_mu_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.flag_from_mu_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      2319: begin
+      2325: begin
         logic [1:0] held = dut.u_formatter.u_fields.flag_par_q;
         dut.u_formatter.u_fields.flag_par_q[bit_index] = ~dut.u_formatter.u_fields.flag_par_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.flag_par_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      2320: begin
+      2326: begin
         logic [1:0] held = dut.u_formatter.u_fields.flag_wr_q;
         dut.u_formatter.u_fields.flag_wr_q[bit_index] = ~dut.u_formatter.u_fields.flag_wr_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.flag_wr_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      2321: begin
+      2327: begin
         logic [1:0] held = dut.u_formatter.u_fields.from_mu_q;
         dut.u_formatter.u_fields.from_mu_q[bit_index] = ~dut.u_formatter.u_fields.from_mu_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.from_mu_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      2322: begin
+      2328: begin
         logic [1:0] held = dut.u_formatter.u_fields.geometry_par;
         dut.u_formatter.u_fields.geometry_par[bit_index] = ~dut.u_formatter.u_fields.geometry_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.geometry_par === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      2323: begin
+      2329: begin
         logic [63:0] held = dut.u_formatter.u_fields.integral_par[word];
         dut.u_formatter.u_fields.integral_par[word][bit_index] = ~dut.u_formatter.u_fields.integral_par[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.integral_par[word] === (held ^ (64'(1) << bit_index)) ? 1 : 0;
       end
-      2324: begin
+      2330: begin
         logic held = dut.u_formatter.u_fields.map_other;
         dut.u_formatter.u_fields.map_other = ~dut.u_formatter.u_fields.map_other;
         return $isunknown(held) ? 2 : 1;
       end
-      2325: begin
+      2331: begin
         logic [12:0] held = dut.u_formatter.u_fields.map_par;
         dut.u_formatter.u_fields.map_par[bit_index] = ~dut.u_formatter.u_fields.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_par === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      2326: begin
+      2332: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.aux_dbe;
         dut.u_formatter.u_fields.map_q.aux_dbe[bit_index] = ~dut.u_formatter.u_fields.map_q.aux_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.aux_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2327: begin
+      2333: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.aux_first;
         dut.u_formatter.u_fields.map_q.aux_first[bit_index] = ~dut.u_formatter.u_fields.map_q.aux_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.aux_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2328: begin
+      2334: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.aux_sbe;
         dut.u_formatter.u_fields.map_q.aux_sbe[bit_index] = ~dut.u_formatter.u_fields.map_q.aux_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.aux_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2329: begin
+      2335: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.excl_first;
         dut.u_formatter.u_fields.map_q.excl_first[bit_index] = ~dut.u_formatter.u_fields.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2330: begin
+      2336: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.excluded;
         dut.u_formatter.u_fields.map_q.excluded[bit_index] = ~dut.u_formatter.u_fields.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2331: begin
+      2337: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.first_orbit;
         dut.u_formatter.u_fields.map_q.first_orbit[bit_index] = ~dut.u_formatter.u_fields.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2332: begin
+      2338: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.hist_dbe;
         dut.u_formatter.u_fields.map_q.hist_dbe[bit_index] = ~dut.u_formatter.u_fields.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2333: begin
+      2339: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.hist_first;
         dut.u_formatter.u_fields.map_q.hist_first[bit_index] = ~dut.u_formatter.u_fields.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2334: begin
+      2340: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.hist_sbe;
         dut.u_formatter.u_fields.map_q.hist_sbe[bit_index] = ~dut.u_formatter.u_fields.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2335: begin
+      2341: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.jump_pos;
         dut.u_formatter.u_fields.map_q.jump_pos[bit_index] = ~dut.u_formatter.u_fields.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2336: begin
+      2342: begin
         logic [31:0] held = dut.u_formatter.u_fields.map_q.nibble;
         dut.u_formatter.u_fields.map_q.nibble[bit_index] = ~dut.u_formatter.u_fields.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2337: begin
+      2343: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.saturated;
         dut.u_formatter.u_fields.map_q.saturated[bit_index] = ~dut.u_formatter.u_fields.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2338: begin
+      2344: begin
         logic held = dut.u_formatter.u_fields.map_q.scan.scan;
         dut.u_formatter.u_fields.map_q.scan.scan = ~dut.u_formatter.u_fields.map_q.scan.scan;
         return $isunknown(held) ? 2 : 1;
       end
-      2339: begin
+      2345: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.scan.step;
         dut.u_formatter.u_fields.map_q.scan.step[bit_index] = ~dut.u_formatter.u_fields.map_q.scan.step[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.scan.step === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2340: begin
+      2346: begin
         logic held = dut.u_formatter.u_fields.map_q.scan.uncertain;
         dut.u_formatter.u_fields.map_q.scan.uncertain = ~dut.u_formatter.u_fields.map_q.scan.uncertain;
         return $isunknown(held) ? 2 : 1;
       end
-      2341: begin
+      2347: begin
         logic [13:0] held = dut.u_formatter.u_fields.map_q.scan.zero;
         dut.u_formatter.u_fields.map_q.scan.zero[bit_index] = ~dut.u_formatter.u_fields.map_q.scan.zero[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.scan.zero === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2342: begin
+      2348: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.slot_dbe;
         dut.u_formatter.u_fields.map_q.slot_dbe[bit_index] = ~dut.u_formatter.u_fields.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2343: begin
+      2349: begin
         logic [15:0] held = dut.u_formatter.u_fields.map_q.slot_sbe;
         dut.u_formatter.u_fields.map_q.slot_sbe[bit_index] = ~dut.u_formatter.u_fields.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2344: begin
+      2350: begin
         logic held = dut.u_formatter.u_fields.map_q.w14.ag_parity;
         dut.u_formatter.u_fields.map_q.w14.ag_parity = ~dut.u_formatter.u_fields.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2345: begin
+      2351: begin
         logic [7:0] held = dut.u_formatter.u_fields.map_q.w14.coef_events;
         dut.u_formatter.u_fields.map_q.w14.coef_events[bit_index] = ~dut.u_formatter.u_fields.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2346: begin
+      2352: begin
         logic [11:0] held = dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch;
         dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      2347: begin
+      2353: begin
         logic held = dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_valid;
         dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_valid = ~dut.u_formatter.u_fields.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      2348: begin
+      2354: begin
         logic [6:0] held = dut.u_formatter.u_fields.map_q.w14.reserved;
         dut.u_formatter.u_fields.map_q.w14.reserved[bit_index] = ~dut.u_formatter.u_fields.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      2349: begin
+      2355: begin
         logic [2:0] held = dut.u_formatter.u_fields.map_q.w14.spare;
         dut.u_formatter.u_fields.map_q.w14.spare[bit_index] = ~dut.u_formatter.u_fields.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      2350: begin
+      2356: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.all_invalid;
         dut.u_formatter.u_fields.map_q.w7.all_invalid = ~dut.u_formatter.u_fields.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      2351: begin
+      2357: begin
         logic [7:0] held = dut.u_formatter.u_fields.map_q.w7.bcr_count;
         dut.u_formatter.u_fields.map_q.w7.bcr_count[bit_index] = ~dut.u_formatter.u_fields.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2352: begin
+      2358: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.bcr_early;
         dut.u_formatter.u_fields.map_q.w7.bcr_early = ~dut.u_formatter.u_fields.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      2353: begin
+      2359: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.bcr_jump;
         dut.u_formatter.u_fields.map_q.w7.bcr_jump = ~dut.u_formatter.u_fields.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      2354: begin
+      2360: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.bcr_late;
         dut.u_formatter.u_fields.map_q.w7.bcr_late = ~dut.u_formatter.u_fields.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      2355: begin
+      2361: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.bcr_missing;
         dut.u_formatter.u_fields.map_q.w7.bcr_missing = ~dut.u_formatter.u_fields.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      2356: begin
+      2362: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.parity;
         dut.u_formatter.u_fields.map_q.w7.parity = ~dut.u_formatter.u_fields.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2357: begin
+      2363: begin
         logic [7:0] held = dut.u_formatter.u_fields.map_q.w7.port_flags;
         dut.u_formatter.u_fields.map_q.w7.port_flags[bit_index] = ~dut.u_formatter.u_fields.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2358: begin
+      2364: begin
         logic [7:0] held = dut.u_formatter.u_fields.map_q.w7.port_tag_flags;
         dut.u_formatter.u_fields.map_q.w7.port_tag_flags[bit_index] = ~dut.u_formatter.u_fields.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2359: begin
+      2365: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.strobe;
         dut.u_formatter.u_fields.map_q.w7.strobe = ~dut.u_formatter.u_fields.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      2360: begin
+      2366: begin
         logic held = dut.u_formatter.u_fields.map_q.w7.timeout;
         dut.u_formatter.u_fields.map_q.w7.timeout = ~dut.u_formatter.u_fields.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      2361: begin
+      2367: begin
         logic [1:0] held = dut.u_formatter.u_fields.mask_par;
         dut.u_formatter.u_fields.mask_par[bit_index] = ~dut.u_formatter.u_fields.mask_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.mask_par === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      2362: begin
+      2368: begin
         logic [1:0] held = dut.u_formatter.u_fields.new_bit_q;
         dut.u_formatter.u_fields.new_bit_q[bit_index] = ~dut.u_formatter.u_fields.new_bit_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.new_bit_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      2363: begin
+      2369: begin
         logic [1:0] held = dut.u_formatter.u_fields.old_bit_q;
         dut.u_formatter.u_fields.old_bit_q[bit_index] = ~dut.u_formatter.u_fields.old_bit_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.old_bit_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      2364: begin
+      2370: begin
         logic [1:0] held = dut.u_formatter.u_fields.pedestal_par;
         dut.u_formatter.u_fields.pedestal_par[bit_index] = ~dut.u_formatter.u_fields.pedestal_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.pedestal_par === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      2365: begin
+      2371: begin
         logic [1:0] held = dut.u_formatter.u_fields.skip_field_par;
         dut.u_formatter.u_fields.skip_field_par[bit_index] = ~dut.u_formatter.u_fields.skip_field_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.skip_field_par === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      2366: begin
+      2372: begin
         logic [31:0] held = dut.u_formatter.u_fields.slot_integral[word][bit_index / 32];
         dut.u_formatter.u_fields.slot_integral[word][bit_index / 32][bit_index % 32] = ~dut.u_formatter.u_fields.slot_integral[word][bit_index / 32][bit_index % 32];
         if ($isunknown(held[bit_index % 32])) return 2;
         return dut.u_formatter.u_fields.slot_integral[word][bit_index / 32] === (held ^ (32'(1) << (bit_index % 32))) ? 1 : 0;
       end
-      2367: begin
+      2373: begin
         logic [7:0] held = dut.u_formatter.u_fields.slot_k[word];
         dut.u_formatter.u_fields.slot_k[word][bit_index] = ~dut.u_formatter.u_fields.slot_k[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_k[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2368: begin
+      2374: begin
         logic [12:0] held = dut.u_formatter.u_fields.slot_len[word];
         dut.u_formatter.u_fields.slot_len[word][bit_index] = ~dut.u_formatter.u_fields.slot_len[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_len[word] === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      2369: begin
+      2375: begin
         logic [31:0] held = dut.u_formatter.u_fields.slot_mask[word];
         dut.u_formatter.u_fields.slot_mask[word][bit_index] = ~dut.u_formatter.u_fields.slot_mask[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_mask[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2370: begin
+      2376: begin
         logic [3:0] held = dut.u_formatter.u_fields.slot_nsize[word];
         dut.u_formatter.u_fields.slot_nsize[word][bit_index] = ~dut.u_formatter.u_fields.slot_nsize[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_nsize[word] === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2371: begin
+      2377: begin
         logic [15:0] held = dut.u_formatter.u_fields.slot_pedestal[word];
         dut.u_formatter.u_fields.slot_pedestal[word][bit_index] = ~dut.u_formatter.u_fields.slot_pedestal[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_pedestal[word] === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2372: begin
+      2378: begin
         logic [31:0] held = dut.u_formatter.u_fields.slot_skip[word];
         dut.u_formatter.u_fields.slot_skip[word][bit_index] = ~dut.u_formatter.u_fields.slot_skip[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.slot_skip[word] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2373: begin
+      2379: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][0];
         dut.u_formatter.u_fields.untrusted_bits[0][0][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][0][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][0] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2374: begin
+      2380: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][1];
         dut.u_formatter.u_fields.untrusted_bits[0][1][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][1][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][1] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2375: begin
+      2381: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][2];
         dut.u_formatter.u_fields.untrusted_bits[0][2][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][2][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][2] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2376: begin
+      2382: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][3];
         dut.u_formatter.u_fields.untrusted_bits[0][3][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][3][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][3] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2377: begin
+      2383: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][4];
         dut.u_formatter.u_fields.untrusted_bits[0][4][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][4][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][4] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2378: begin
+      2384: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][5];
         dut.u_formatter.u_fields.untrusted_bits[0][5][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][5][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][5] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2379: begin
+      2385: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][6];
         dut.u_formatter.u_fields.untrusted_bits[0][6][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][6][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][6] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2380: begin
+      2386: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[0][7];
         dut.u_formatter.u_fields.untrusted_bits[0][7][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[0][7][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[0][7] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2381: begin
+      2387: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][0];
         dut.u_formatter.u_fields.untrusted_bits[1][0][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][0][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][0] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2382: begin
+      2388: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][1];
         dut.u_formatter.u_fields.untrusted_bits[1][1][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][1][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][1] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2383: begin
+      2389: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][2];
         dut.u_formatter.u_fields.untrusted_bits[1][2][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][2][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][2] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2384: begin
+      2390: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][3];
         dut.u_formatter.u_fields.untrusted_bits[1][3][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][3][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][3] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2385: begin
+      2391: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][4];
         dut.u_formatter.u_fields.untrusted_bits[1][4][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][4][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][4] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2386: begin
+      2392: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][5];
         dut.u_formatter.u_fields.untrusted_bits[1][5][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][5][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][5] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2387: begin
+      2393: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][6];
         dut.u_formatter.u_fields.untrusted_bits[1][6][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][6][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][6] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2388: begin
+      2394: begin
         logic [31:0] held = dut.u_formatter.u_fields.untrusted_bits[1][7];
         dut.u_formatter.u_fields.untrusted_bits[1][7][bit_index] = ~dut.u_formatter.u_fields.untrusted_bits[1][7][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_bits[1][7] === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2389: begin
+      2395: begin
         logic [7:0] held = dut.u_formatter.u_fields.untrusted_par[word];
         dut.u_formatter.u_fields.untrusted_par[word][bit_index] = ~dut.u_formatter.u_fields.untrusted_par[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.untrusted_par[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2390: begin
+      2396: begin
         logic [7:0] held = dut.u_formatter.u_fields.write_addr_q[word];
         dut.u_formatter.u_fields.write_addr_q[word][bit_index] = ~dut.u_formatter.u_fields.write_addr_q[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.write_addr_q[word] === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2391: begin
+      2397: begin
         logic [1:0] held = dut.u_formatter.u_fields.write_par_q;
         dut.u_formatter.u_fields.write_par_q[bit_index] = ~dut.u_formatter.u_fields.write_par_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.write_par_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      2392: begin
+      2398: begin
         logic [1:0] held = dut.u_formatter.u_fields.write_q;
         dut.u_formatter.u_fields.write_q[bit_index] = ~dut.u_formatter.u_fields.write_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_fields.write_q === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      2393: begin
+      2399: begin
         logic [101:0] held = dut.u_formatter.u_guard.u_state.g_copy[0].u_copy.state;
         dut.u_formatter.u_guard.u_state.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_guard.u_state.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_guard.u_state.g_copy[0].u_copy.state === (held ^ (102'(1) << bit_index)) ? 1 : 0;
       end
-      2394: begin
+      2400: begin
         logic [101:0] held = dut.u_formatter.u_guard.u_state.g_copy[1].u_copy.state;
         dut.u_formatter.u_guard.u_state.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_guard.u_state.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_guard.u_state.g_copy[1].u_copy.state === (held ^ (102'(1) << bit_index)) ? 1 : 0;
       end
-      2395: begin
+      2401: begin
         logic [101:0] held = dut.u_formatter.u_guard.u_state.g_copy[2].u_copy.state;
         dut.u_formatter.u_guard.u_state.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_guard.u_state.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_guard.u_state.g_copy[2].u_copy.state === (held ^ (102'(1) << bit_index)) ? 1 : 0;
       end
-      2396: begin
+      2402: begin
         logic [3:0] held = dut.u_formatter.u_job_request.g_copy[0].u_copy.state;
         dut.u_formatter.u_job_request.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_job_request.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_job_request.g_copy[0].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2397: begin
+      2403: begin
         logic [3:0] held = dut.u_formatter.u_job_request.g_copy[1].u_copy.state;
         dut.u_formatter.u_job_request.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_job_request.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_job_request.g_copy[1].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2398: begin
+      2404: begin
         logic [3:0] held = dut.u_formatter.u_job_request.g_copy[2].u_copy.state;
         dut.u_formatter.u_job_request.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_job_request.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_job_request.g_copy[2].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2399: begin
+      2405: begin
         logic [3:0] held = dut.u_formatter.u_send_control.g_copy[0].u_copy.state;
         dut.u_formatter.u_send_control.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_send_control.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_send_control.g_copy[0].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2400: begin
+      2406: begin
         logic [3:0] held = dut.u_formatter.u_send_control.g_copy[1].u_copy.state;
         dut.u_formatter.u_send_control.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_send_control.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_send_control.g_copy[1].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2401: begin
+      2407: begin
         logic [3:0] held = dut.u_formatter.u_send_control.g_copy[2].u_copy.state;
         dut.u_formatter.u_send_control.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_send_control.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_send_control.g_copy[2].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2402: begin
+      2408: begin
         logic [7:0] held = dut.u_formatter.u_sender.aux_hold.check0;
         dut.u_formatter.u_sender.aux_hold.check0[bit_index] = ~dut.u_formatter.u_sender.aux_hold.check0[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.aux_hold.check0 === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2403: begin
+      2409: begin
         logic [7:0] held = dut.u_formatter.u_sender.aux_hold.check1;
         dut.u_formatter.u_sender.aux_hold.check1[bit_index] = ~dut.u_formatter.u_sender.aux_hold.check1[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.aux_hold.check1 === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2404: begin
+      2410: begin
         logic [7:0] held = dut.u_formatter.u_sender.aux_hold.check2;
         dut.u_formatter.u_sender.aux_hold.check2[bit_index] = ~dut.u_formatter.u_sender.aux_hold.check2[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.aux_hold.check2 === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2405: begin
+      2411: begin
         logic [19:0] held = dut.u_formatter.u_sender.aux_hold.data0[word];
         dut.u_formatter.u_sender.aux_hold.data0[word][bit_index] = ~dut.u_formatter.u_sender.aux_hold.data0[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.aux_hold.data0[word] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      2406: begin
+      2412: begin
         logic [19:0] held = dut.u_formatter.u_sender.aux_hold.data1[word];
         dut.u_formatter.u_sender.aux_hold.data1[word][bit_index] = ~dut.u_formatter.u_sender.aux_hold.data1[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.aux_hold.data1[word] === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      2407: begin
+      2413: begin
         logic [12:0] held = dut.u_formatter.u_sender.aux_hold.data2.coinc[word];
         dut.u_formatter.u_sender.aux_hold.data2.coinc[word][bit_index] = ~dut.u_formatter.u_sender.aux_hold.data2.coinc[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.aux_hold.data2.coinc[word] === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      2408: begin
+      2414: begin
         logic [19:0] held = dut.u_formatter.u_sender.aux_hold.data2.oot;
         dut.u_formatter.u_sender.aux_hold.data2.oot[bit_index] = ~dut.u_formatter.u_sender.aux_hold.data2.oot[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.aux_hold.data2.oot === (held ^ (20'(1) << bit_index)) ? 1 : 0;
       end
-      2409: begin
+      2415: begin
         logic held = dut.u_formatter.u_sender.aux_q;
         dut.u_formatter.u_sender.aux_q = ~dut.u_formatter.u_sender.aux_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2410: begin
+      2416: begin
         logic held = dut.u_formatter.u_sender.bkg_parity;
         dut.u_formatter.u_sender.bkg_parity = ~dut.u_formatter.u_sender.bkg_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2411: begin
+      2417: begin
         logic held = dut.u_formatter.u_sender.bkg_q;
         dut.u_formatter.u_sender.bkg_q = ~dut.u_formatter.u_sender.bkg_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2412: begin
+      2418: begin
         logic held = dut.u_formatter.u_sender.bkg_sum_par_q;
         dut.u_formatter.u_sender.bkg_sum_par_q = ~dut.u_formatter.u_sender.bkg_sum_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2413: begin
+      2419: begin
         logic [31:0] held = dut.u_formatter.u_sender.bkg_sum_q;
         dut.u_formatter.u_sender.bkg_sum_q[bit_index] = ~dut.u_formatter.u_sender.bkg_sum_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.bkg_sum_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2414: begin
+      2420: begin
         logic [31:0] held = dut.u_formatter.u_sender.crc;
         dut.u_formatter.u_sender.crc[bit_index] = ~dut.u_formatter.u_sender.crc[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.crc === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2415: begin
+      2421: begin
         logic [31:0] held = dut.u_formatter.u_sender.crc_sent;
         dut.u_formatter.u_sender.crc_sent[bit_index] = ~dut.u_formatter.u_sender.crc_sent[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.crc_sent === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2416: begin
+      2422: begin
         logic [15:0] held = dut.u_formatter.u_sender.dbe_count;
         dut.u_formatter.u_sender.dbe_count[bit_index] = ~dut.u_formatter.u_sender.dbe_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.dbe_count === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2417: begin
-        logic held = dut.u_formatter.u_sender.fail_raised;
-        dut.u_formatter.u_sender.fail_raised = ~dut.u_formatter.u_sender.fail_raised;
-        return $isunknown(held) ? 2 : 1;
-      end
-      2418: begin
+      2423: begin
         logic held = dut.u_formatter.u_sender.fault;
         dut.u_formatter.u_sender.fault = ~dut.u_formatter.u_sender.fault;
         return $isunknown(held) ? 2 : 1;
       end
-      2419: begin
+      2424: begin
         logic held = dut.u_formatter.u_sender.fault_parity;
         dut.u_formatter.u_sender.fault_parity = ~dut.u_formatter.u_sender.fault_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2420: begin
+      2425: begin
         logic [3:0] held = dut.u_formatter.u_sender.fifo_count;
         dut.u_formatter.u_sender.fifo_count[bit_index] = ~dut.u_formatter.u_sender.fifo_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_count === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2421: begin
+      2426: begin
         logic [32:0] held = dut.u_formatter.u_sender.fifo_mem[word];
         dut.u_formatter.u_sender.fifo_mem[word][bit_index] = ~dut.u_formatter.u_sender.fifo_mem[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_mem[word] === (held ^ (33'(1) << bit_index)) ? 1 : 0;
       end
-      2422: begin
+      2427: begin
         logic held = dut.u_formatter.u_sender.fifo_par;
         dut.u_formatter.u_sender.fifo_par = ~dut.u_formatter.u_sender.fifo_par;
         return $isunknown(held) ? 2 : 1;
       end
-      2423: begin
+      2428: begin
         logic [2:0] held = dut.u_formatter.u_sender.fifo_rd;
         dut.u_formatter.u_sender.fifo_rd[bit_index] = ~dut.u_formatter.u_sender.fifo_rd[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_rd === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      2424: begin
+      2429: begin
         logic [2:0] held = dut.u_formatter.u_sender.fifo_wr;
         dut.u_formatter.u_sender.fifo_wr[bit_index] = ~dut.u_formatter.u_sender.fifo_wr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.fifo_wr === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      2425: begin
+      2430: begin
         logic [11:0] held = dut.u_formatter.u_sender.first_dbe_bunch;
         dut.u_formatter.u_sender.first_dbe_bunch[bit_index] = ~dut.u_formatter.u_sender.first_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.first_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      2426: begin
+      2431: begin
         logic held = dut.u_formatter.u_sender.first_dbe_valid;
         dut.u_formatter.u_sender.first_dbe_valid = ~dut.u_formatter.u_sender.first_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      2427: begin
+      2432: begin
         logic held = dut.u_formatter.u_sender.geometry_par;
         dut.u_formatter.u_sender.geometry_par = ~dut.u_formatter.u_sender.geometry_par;
         return $isunknown(held) ? 2 : 1;
       end
-      2428: begin
+      2433: begin
         logic held = dut.u_formatter.u_sender.header_par_q;
         dut.u_formatter.u_sender.header_par_q = ~dut.u_formatter.u_sender.header_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2429: begin
+      2434: begin
         logic [31:0] held = dut.u_formatter.u_sender.header_q;
         dut.u_formatter.u_sender.header_q[bit_index] = ~dut.u_formatter.u_sender.header_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.header_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2430: begin
+      2435: begin
         logic [15:0] held = dut.u_formatter.u_sender.idx;
         dut.u_formatter.u_sender.idx[bit_index] = ~dut.u_formatter.u_sender.idx[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.idx === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2431: begin
+      2436: begin
         logic held = dut.u_formatter.u_sender.idx_par;
         dut.u_formatter.u_sender.idx_par = ~dut.u_formatter.u_sender.idx_par;
         return $isunknown(held) ? 2 : 1;
       end
-      2432: begin
+      2437: begin
         logic held = dut.u_formatter.u_sender.integral_par_q;
         dut.u_formatter.u_sender.integral_par_q = ~dut.u_formatter.u_sender.integral_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2433: begin
+      2438: begin
         logic held = dut.u_formatter.u_sender.integral_parity;
         dut.u_formatter.u_sender.integral_parity = ~dut.u_formatter.u_sender.integral_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2434: begin
+      2439: begin
         logic [31:0] held = dut.u_formatter.u_sender.integral_q;
         dut.u_formatter.u_sender.integral_q[bit_index] = ~dut.u_formatter.u_sender.integral_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.integral_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2435: begin
+      2440: begin
         logic [12:0] held = dut.u_formatter.u_sender.length_q;
         dut.u_formatter.u_sender.length_q[bit_index] = ~dut.u_formatter.u_sender.length_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.length_q === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      2436: begin
+      2441: begin
         logic [31:0] held = dut.u_formatter.u_sender.m_axis_tdata;
         dut.u_formatter.u_sender.m_axis_tdata[bit_index] = ~dut.u_formatter.u_sender.m_axis_tdata[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.m_axis_tdata === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2437: begin
+      2442: begin
         logic held = dut.u_formatter.u_sender.m_axis_tlast;
         dut.u_formatter.u_sender.m_axis_tlast = ~dut.u_formatter.u_sender.m_axis_tlast;
         return $isunknown(held) ? 2 : 1;
       end
-      2438: begin
+      2443: begin
         logic held = dut.u_formatter.u_sender.m_axis_tvalid;
         dut.u_formatter.u_sender.m_axis_tvalid = ~dut.u_formatter.u_sender.m_axis_tvalid;
         return $isunknown(held) ? 2 : 1;
       end
-      2439: begin
-        logic held = dut.u_formatter.u_sender.record_bad;
-        dut.u_formatter.u_sender.record_bad = ~dut.u_formatter.u_sender.record_bad;
-        return $isunknown(held) ? 2 : 1;
-      end
-      2440: begin
+      2444: begin
         logic [3:0] held = dut.u_formatter.u_sender.reserved;
         dut.u_formatter.u_sender.reserved[bit_index] = ~dut.u_formatter.u_sender.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.reserved === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2441: begin
+      2445: begin
         logic held = dut.u_formatter.u_sender.reserved_par;
         dut.u_formatter.u_sender.reserved_par = ~dut.u_formatter.u_sender.reserved_par;
         return $isunknown(held) ? 2 : 1;
       end
-      2442: begin
+      2446: begin
         logic [15:0] held = dut.u_formatter.u_sender.sbe_count;
         dut.u_formatter.u_sender.sbe_count[bit_index] = ~dut.u_formatter.u_sender.sbe_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.sbe_count === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2443: begin
+      2447: begin
         logic [4:0] held = dut.u_formatter.u_sender.section;
         dut.u_formatter.u_sender.section[bit_index] = ~dut.u_formatter.u_sender.section[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.section === (held ^ (5'(1) << bit_index)) ? 1 : 0;
       end
-      2444: begin
+      2448: begin
         logic held = dut.u_formatter.u_sender.trailer_par;
         dut.u_formatter.u_sender.trailer_par = ~dut.u_formatter.u_sender.trailer_par;
         return $isunknown(held) ? 2 : 1;
       end
-      2445: begin
+      2449: begin
         logic held = dut.u_formatter.u_sender.u_aux_hold_ok.g_copy[0].u_copy.state;
         dut.u_formatter.u_sender.u_aux_hold_ok.g_copy[0].u_copy.state = ~dut.u_formatter.u_sender.u_aux_hold_ok.g_copy[0].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2446: begin
+      2450: begin
         logic held = dut.u_formatter.u_sender.u_aux_hold_ok.g_copy[1].u_copy.state;
         dut.u_formatter.u_sender.u_aux_hold_ok.g_copy[1].u_copy.state = ~dut.u_formatter.u_sender.u_aux_hold_ok.g_copy[1].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2447: begin
+      2451: begin
         logic held = dut.u_formatter.u_sender.u_aux_hold_ok.g_copy[2].u_copy.state;
         dut.u_formatter.u_sender.u_aux_hold_ok.g_copy[2].u_copy.state = ~dut.u_formatter.u_sender.u_aux_hold_ok.g_copy[2].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2448: begin
+      2452: begin
         logic [65:0] held = dut.u_formatter.u_sender.u_desc.g_copy[0].u_copy.state;
         dut.u_formatter.u_sender.u_desc.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_desc.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_desc.g_copy[0].u_copy.state === (held ^ (66'(1) << bit_index)) ? 1 : 0;
       end
-      2449: begin
+      2453: begin
         logic [65:0] held = dut.u_formatter.u_sender.u_desc.g_copy[1].u_copy.state;
         dut.u_formatter.u_sender.u_desc.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_desc.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_desc.g_copy[1].u_copy.state === (held ^ (66'(1) << bit_index)) ? 1 : 0;
       end
-      2450: begin
+      2454: begin
         logic [65:0] held = dut.u_formatter.u_sender.u_desc.g_copy[2].u_copy.state;
         dut.u_formatter.u_sender.u_desc.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_desc.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_desc.g_copy[2].u_copy.state === (held ^ (66'(1) << bit_index)) ? 1 : 0;
       end
-      2451: begin
+      2455: begin
+        logic [1:0] held = dut.u_formatter.u_sender.u_record_flags.g_copy[0].u_copy.state;
+        dut.u_formatter.u_sender.u_record_flags.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_record_flags.g_copy[0].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.u_record_flags.g_copy[0].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
+      end
+      2456: begin
+        logic [1:0] held = dut.u_formatter.u_sender.u_record_flags.g_copy[1].u_copy.state;
+        dut.u_formatter.u_sender.u_record_flags.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_record_flags.g_copy[1].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.u_record_flags.g_copy[1].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
+      end
+      2457: begin
+        logic [1:0] held = dut.u_formatter.u_sender.u_record_flags.g_copy[2].u_copy.state;
+        dut.u_formatter.u_sender.u_record_flags.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_record_flags.g_copy[2].u_copy.state[bit_index];
+        if ($isunknown(held[bit_index])) return 2;
+        return dut.u_formatter.u_sender.u_record_flags.g_copy[2].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
+      end
+      2458: begin
         logic [1:0] held = dut.u_formatter.u_sender.u_record_state.g_copy[0].u_copy.state;
         dut.u_formatter.u_sender.u_record_state.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_record_state.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_record_state.g_copy[0].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      2452: begin
+      2459: begin
         logic [1:0] held = dut.u_formatter.u_sender.u_record_state.g_copy[1].u_copy.state;
         dut.u_formatter.u_sender.u_record_state.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_record_state.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_record_state.g_copy[1].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      2453: begin
+      2460: begin
         logic [1:0] held = dut.u_formatter.u_sender.u_record_state.g_copy[2].u_copy.state;
         dut.u_formatter.u_sender.u_record_state.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_record_state.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_record_state.g_copy[2].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      2454: begin
+      2461: begin
         logic [31:0] held = dut.u_formatter.u_sender.u_word_copy.state;
         dut.u_formatter.u_sender.u_word_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_word_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_word_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2455: begin
+      2462: begin
         logic [1:0] held = dut.u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state;
         dut.u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_word_flags.g_copy[0].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      2456: begin
+      2463: begin
         logic [1:0] held = dut.u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state;
         dut.u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_word_flags.g_copy[1].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      2457: begin
+      2464: begin
         logic [1:0] held = dut.u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state;
         dut.u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.u_word_flags.g_copy[2].u_copy.state === (held ^ (2'(1) << bit_index)) ? 1 : 0;
       end
-      2458: begin
+      2465: begin
         logic held = dut.u_formatter.u_sender.untrusted_par_q;
         dut.u_formatter.u_sender.untrusted_par_q = ~dut.u_formatter.u_sender.untrusted_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2459: begin
+      2466: begin
         logic [31:0] held = dut.u_formatter.u_sender.untrusted_q;
         dut.u_formatter.u_sender.untrusted_q[bit_index] = ~dut.u_formatter.u_sender.untrusted_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.untrusted_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2460: begin
+      2467: begin
         logic [15:0] held = dut.u_formatter.u_sender.untrusted_words;
         dut.u_formatter.u_sender.untrusted_words[bit_index] = ~dut.u_formatter.u_sender.untrusted_words[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.untrusted_words === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2461: begin
+      2468: begin
         logic [31:0] held = dut.u_formatter.u_sender.word_q;
         dut.u_formatter.u_sender.word_q[bit_index] = ~dut.u_formatter.u_sender.word_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_sender.word_q === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2462: begin
+      2469: begin
         logic held = dut.u_formatter.u_skip.addend_par_q;
         dut.u_formatter.u_skip.addend_par_q = ~dut.u_formatter.u_skip.addend_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2463: begin
+      2470: begin
         logic [32:0] held = dut.u_formatter.u_skip.addend_q;
         dut.u_formatter.u_skip.addend_q[bit_index] = ~dut.u_formatter.u_skip.addend_q[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.addend_q === (held ^ (33'(1) << bit_index)) ? 1 : 0;
       end
-      2464: begin
+      2471: begin
         logic held = dut.u_formatter.u_skip.changed_q;
         dut.u_formatter.u_skip.changed_q = ~dut.u_formatter.u_skip.changed_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2465: begin
+      2472: begin
         logic [31:0] held = dut.u_formatter.u_skip.count;
         dut.u_formatter.u_skip.count[bit_index] = ~dut.u_formatter.u_skip.count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.count === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2466: begin
+      2473: begin
         logic held = dut.u_formatter.u_skip.err_q;
         dut.u_formatter.u_skip.err_q = ~dut.u_formatter.u_skip.err_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2467: begin
+      2474: begin
         logic held = dut.u_formatter.u_skip.par_q;
         dut.u_formatter.u_skip.par_q = ~dut.u_formatter.u_skip.par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2468: begin
+      2475: begin
         logic held = dut.u_formatter.u_skip.serving_q;
         dut.u_formatter.u_skip.serving_q = ~dut.u_formatter.u_skip.serving_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2469: begin
+      2476: begin
         logic [31:0] held = dut.u_formatter.u_skip.u_count_copy.state;
         dut.u_formatter.u_skip.u_count_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_count_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_count_copy.state === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2470: begin
+      2477: begin
         logic [3:0] held = dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state;
         dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_pending.g_copy[0].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2471: begin
+      2478: begin
         logic [3:0] held = dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state;
         dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_pending.g_copy[1].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2472: begin
+      2479: begin
         logic [3:0] held = dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state;
         dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state[bit_index] = ~dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.u_pending.g_copy[2].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2473: begin
+      2480: begin
         logic [32:0] held = dut.u_formatter.u_skip.value[word];
         dut.u_formatter.u_skip.value[word][bit_index] = ~dut.u_formatter.u_skip.value[word][bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_formatter.u_skip.value[word] === (held ^ (33'(1) << bit_index)) ? 1 : 0;
       end
-      2474: begin
+      2481: begin
         logic [3:0] held = dut.u_formatter.u_skip.value_par;
         dut.u_formatter.u_skip.value_par[bit_index] = ~dut.u_formatter.u_skip.value_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
@@ -20173,2313 +20231,2313 @@
       end
 `endif
 `ifdef ULM_UPSET_ERR_MGR_KEPT
-      2475: begin
+      2482: begin
         logic held = dut.u_err_mgr.bist_acc_q.active;
         dut.u_err_mgr.bist_acc_q.active = ~dut.u_err_mgr.bist_acc_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      2476: begin
+      2483: begin
         logic [13:0] held = dut.u_err_mgr.bist_acc_q.addr;
         dut.u_err_mgr.bist_acc_q.addr[bit_index] = ~dut.u_err_mgr.bist_acc_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_acc_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2477: begin
+      2484: begin
         logic held = dut.u_err_mgr.bist_acc_q.ce;
         dut.u_err_mgr.bist_acc_q.ce = ~dut.u_err_mgr.bist_acc_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      2478: begin
+      2485: begin
         logic held = dut.u_err_mgr.bist_acc_q.check;
         dut.u_err_mgr.bist_acc_q.check = ~dut.u_err_mgr.bist_acc_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      2479: begin
+      2486: begin
         logic held = dut.u_err_mgr.bist_acc_q.clear;
         dut.u_err_mgr.bist_acc_q.clear = ~dut.u_err_mgr.bist_acc_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      2480: begin
+      2487: begin
         logic held = dut.u_err_mgr.bist_acc_q.data;
         dut.u_err_mgr.bist_acc_q.data = ~dut.u_err_mgr.bist_acc_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      2481: begin
+      2488: begin
         logic held = dut.u_err_mgr.bist_acc_q.expect_bit;
         dut.u_err_mgr.bist_acc_q.expect_bit = ~dut.u_err_mgr.bist_acc_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      2482: begin
+      2489: begin
         logic held = dut.u_err_mgr.bist_acc_q.we;
         dut.u_err_mgr.bist_acc_q.we = ~dut.u_err_mgr.bist_acc_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      2483: begin
+      2490: begin
         logic held = dut.u_err_mgr.bist_ag_q.active;
         dut.u_err_mgr.bist_ag_q.active = ~dut.u_err_mgr.bist_ag_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      2484: begin
+      2491: begin
         logic [13:0] held = dut.u_err_mgr.bist_ag_q.addr;
         dut.u_err_mgr.bist_ag_q.addr[bit_index] = ~dut.u_err_mgr.bist_ag_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_ag_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2485: begin
+      2492: begin
         logic held = dut.u_err_mgr.bist_ag_q.ce;
         dut.u_err_mgr.bist_ag_q.ce = ~dut.u_err_mgr.bist_ag_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      2486: begin
+      2493: begin
         logic held = dut.u_err_mgr.bist_ag_q.check;
         dut.u_err_mgr.bist_ag_q.check = ~dut.u_err_mgr.bist_ag_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      2487: begin
+      2494: begin
         logic held = dut.u_err_mgr.bist_ag_q.clear;
         dut.u_err_mgr.bist_ag_q.clear = ~dut.u_err_mgr.bist_ag_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      2488: begin
+      2495: begin
         logic held = dut.u_err_mgr.bist_ag_q.data;
         dut.u_err_mgr.bist_ag_q.data = ~dut.u_err_mgr.bist_ag_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      2489: begin
+      2496: begin
         logic held = dut.u_err_mgr.bist_ag_q.expect_bit;
         dut.u_err_mgr.bist_ag_q.expect_bit = ~dut.u_err_mgr.bist_ag_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      2490: begin
+      2497: begin
         logic held = dut.u_err_mgr.bist_ag_q.we;
         dut.u_err_mgr.bist_ag_q.we = ~dut.u_err_mgr.bist_ag_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      2491: begin
+      2498: begin
         logic held = dut.u_err_mgr.bist_aux_q.active;
         dut.u_err_mgr.bist_aux_q.active = ~dut.u_err_mgr.bist_aux_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      2492: begin
+      2499: begin
         logic [13:0] held = dut.u_err_mgr.bist_aux_q.addr;
         dut.u_err_mgr.bist_aux_q.addr[bit_index] = ~dut.u_err_mgr.bist_aux_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_aux_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2493: begin
+      2500: begin
         logic held = dut.u_err_mgr.bist_aux_q.ce;
         dut.u_err_mgr.bist_aux_q.ce = ~dut.u_err_mgr.bist_aux_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      2494: begin
+      2501: begin
         logic held = dut.u_err_mgr.bist_aux_q.check;
         dut.u_err_mgr.bist_aux_q.check = ~dut.u_err_mgr.bist_aux_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      2495: begin
+      2502: begin
         logic held = dut.u_err_mgr.bist_aux_q.clear;
         dut.u_err_mgr.bist_aux_q.clear = ~dut.u_err_mgr.bist_aux_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      2496: begin
+      2503: begin
         logic held = dut.u_err_mgr.bist_aux_q.data;
         dut.u_err_mgr.bist_aux_q.data = ~dut.u_err_mgr.bist_aux_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      2497: begin
+      2504: begin
         logic held = dut.u_err_mgr.bist_aux_q.expect_bit;
         dut.u_err_mgr.bist_aux_q.expect_bit = ~dut.u_err_mgr.bist_aux_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      2498: begin
+      2505: begin
         logic held = dut.u_err_mgr.bist_aux_q.we;
         dut.u_err_mgr.bist_aux_q.we = ~dut.u_err_mgr.bist_aux_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      2499: begin
+      2506: begin
         logic held = dut.u_err_mgr.bist_fmt_q.active;
         dut.u_err_mgr.bist_fmt_q.active = ~dut.u_err_mgr.bist_fmt_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      2500: begin
+      2507: begin
         logic [13:0] held = dut.u_err_mgr.bist_fmt_q.addr;
         dut.u_err_mgr.bist_fmt_q.addr[bit_index] = ~dut.u_err_mgr.bist_fmt_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_fmt_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2501: begin
+      2508: begin
         logic held = dut.u_err_mgr.bist_fmt_q.ce;
         dut.u_err_mgr.bist_fmt_q.ce = ~dut.u_err_mgr.bist_fmt_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      2502: begin
+      2509: begin
         logic held = dut.u_err_mgr.bist_fmt_q.check;
         dut.u_err_mgr.bist_fmt_q.check = ~dut.u_err_mgr.bist_fmt_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      2503: begin
+      2510: begin
         logic held = dut.u_err_mgr.bist_fmt_q.clear;
         dut.u_err_mgr.bist_fmt_q.clear = ~dut.u_err_mgr.bist_fmt_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      2504: begin
+      2511: begin
         logic held = dut.u_err_mgr.bist_fmt_q.data;
         dut.u_err_mgr.bist_fmt_q.data = ~dut.u_err_mgr.bist_fmt_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      2505: begin
+      2512: begin
         logic held = dut.u_err_mgr.bist_fmt_q.expect_bit;
         dut.u_err_mgr.bist_fmt_q.expect_bit = ~dut.u_err_mgr.bist_fmt_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      2506: begin
+      2513: begin
         logic held = dut.u_err_mgr.bist_fmt_q.we;
         dut.u_err_mgr.bist_fmt_q.we = ~dut.u_err_mgr.bist_fmt_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      2507: begin
+      2514: begin
         logic held = dut.u_err_mgr.bist_prx_q.active;
         dut.u_err_mgr.bist_prx_q.active = ~dut.u_err_mgr.bist_prx_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      2508: begin
+      2515: begin
         logic [13:0] held = dut.u_err_mgr.bist_prx_q.addr;
         dut.u_err_mgr.bist_prx_q.addr[bit_index] = ~dut.u_err_mgr.bist_prx_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_prx_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2509: begin
+      2516: begin
         logic held = dut.u_err_mgr.bist_prx_q.ce;
         dut.u_err_mgr.bist_prx_q.ce = ~dut.u_err_mgr.bist_prx_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      2510: begin
+      2517: begin
         logic held = dut.u_err_mgr.bist_prx_q.check;
         dut.u_err_mgr.bist_prx_q.check = ~dut.u_err_mgr.bist_prx_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      2511: begin
+      2518: begin
         logic held = dut.u_err_mgr.bist_prx_q.clear;
         dut.u_err_mgr.bist_prx_q.clear = ~dut.u_err_mgr.bist_prx_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      2512: begin
+      2519: begin
         logic held = dut.u_err_mgr.bist_prx_q.data;
         dut.u_err_mgr.bist_prx_q.data = ~dut.u_err_mgr.bist_prx_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      2513: begin
+      2520: begin
         logic held = dut.u_err_mgr.bist_prx_q.expect_bit;
         dut.u_err_mgr.bist_prx_q.expect_bit = ~dut.u_err_mgr.bist_prx_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      2514: begin
+      2521: begin
         logic held = dut.u_err_mgr.bist_prx_q.we;
         dut.u_err_mgr.bist_prx_q.we = ~dut.u_err_mgr.bist_prx_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      2515: begin
+      2522: begin
         logic held = dut.u_err_mgr.bist_rf_q.active;
         dut.u_err_mgr.bist_rf_q.active = ~dut.u_err_mgr.bist_rf_q.active;
         return $isunknown(held) ? 2 : 1;
       end
-      2516: begin
+      2523: begin
         logic [13:0] held = dut.u_err_mgr.bist_rf_q.addr;
         dut.u_err_mgr.bist_rf_q.addr[bit_index] = ~dut.u_err_mgr.bist_rf_q.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.bist_rf_q.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2517: begin
+      2524: begin
         logic held = dut.u_err_mgr.bist_rf_q.ce;
         dut.u_err_mgr.bist_rf_q.ce = ~dut.u_err_mgr.bist_rf_q.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      2518: begin
+      2525: begin
         logic held = dut.u_err_mgr.bist_rf_q.check;
         dut.u_err_mgr.bist_rf_q.check = ~dut.u_err_mgr.bist_rf_q.check;
         return $isunknown(held) ? 2 : 1;
       end
-      2519: begin
+      2526: begin
         logic held = dut.u_err_mgr.bist_rf_q.clear;
         dut.u_err_mgr.bist_rf_q.clear = ~dut.u_err_mgr.bist_rf_q.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      2520: begin
+      2527: begin
         logic held = dut.u_err_mgr.bist_rf_q.data;
         dut.u_err_mgr.bist_rf_q.data = ~dut.u_err_mgr.bist_rf_q.data;
         return $isunknown(held) ? 2 : 1;
       end
-      2521: begin
+      2528: begin
         logic held = dut.u_err_mgr.bist_rf_q.expect_bit;
         dut.u_err_mgr.bist_rf_q.expect_bit = ~dut.u_err_mgr.bist_rf_q.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      2522: begin
+      2529: begin
         logic held = dut.u_err_mgr.bist_rf_q.we;
         dut.u_err_mgr.bist_rf_q.we = ~dut.u_err_mgr.bist_rf_q.we;
         return $isunknown(held) ? 2 : 1;
       end
-      2523: begin
+      2530: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_par_q;
         dut.u_err_mgr.g_map[0].u_map.found_par_q = ~dut.u_err_mgr.g_map[0].u_map.found_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2524: begin
+      2531: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2525: begin
+      2532: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      2526: begin
+      2533: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      2527: begin
+      2534: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      2528: begin
+      2535: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      2529: begin
+      2536: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2530: begin
+      2537: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      2531: begin
+      2538: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      2532: begin
+      2539: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.any_uncertain;
         dut.u_err_mgr.g_map[0].u_map.found_q.any_uncertain = ~dut.u_err_mgr.g_map[0].u_map.found_q.any_uncertain;
         return $isunknown(held) ? 2 : 1;
       end
-      2533: begin
+      2540: begin
         logic [11:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.aux_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.aux_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.aux_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.aux_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      2534: begin
+      2541: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.aux_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.aux_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.aux_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2535: begin
+      2542: begin
         logic [14:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      2536: begin
+      2543: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2537: begin
+      2544: begin
         logic [14:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      2538: begin
+      2545: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2539: begin
+      2546: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_aux_dbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_aux_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_aux_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_aux_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2540: begin
+      2547: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_aux_sbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_aux_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_aux_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_aux_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2541: begin
+      2548: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2542: begin
+      2549: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2543: begin
+      2550: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2544: begin
+      2551: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2545: begin
+      2552: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2546: begin
+      2553: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2547: begin
+      2554: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2548: begin
+      2555: begin
         logic [3:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2549: begin
+      2556: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[0].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2550: begin
+      2557: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2551: begin
+      2558: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.open;
         dut.u_err_mgr.g_map[0].u_map.found_q.open = ~dut.u_err_mgr.g_map[0].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      2552: begin
+      2559: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2553: begin
+      2560: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2554: begin
+      2561: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[0].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2555: begin
+      2562: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.scan_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.scan_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.scan_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.scan_a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2556: begin
+      2563: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.scan_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.scan_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.scan_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2557: begin
+      2564: begin
         logic [11:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[0].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      2558: begin
+      2565: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[0].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[0].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2559: begin
+      2566: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[0].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2560: begin
+      2567: begin
         logic [12:0] held = dut.u_err_mgr.g_map[0].u_map.map_par;
         dut.u_err_mgr.g_map[0].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_par === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      2561: begin
+      2568: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.aux_dbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.aux_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.aux_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.aux_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2562: begin
+      2569: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.aux_first;
         dut.u_err_mgr.g_map[0].u_map.map_q.aux_first[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.aux_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.aux_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2563: begin
+      2570: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.aux_sbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.aux_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.aux_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.aux_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2564: begin
+      2571: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[0].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2565: begin
+      2572: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[0].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2566: begin
+      2573: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2567: begin
+      2574: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2568: begin
+      2575: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[0].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2569: begin
+      2576: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2570: begin
+      2577: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2571: begin
+      2578: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[0].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2572: begin
+      2579: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[0].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2573: begin
+      2580: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.scan.scan;
         dut.u_err_mgr.g_map[0].u_map.map_q.scan.scan = ~dut.u_err_mgr.g_map[0].u_map.map_q.scan.scan;
         return $isunknown(held) ? 2 : 1;
       end
-      2574: begin
+      2581: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.scan.step;
         dut.u_err_mgr.g_map[0].u_map.map_q.scan.step[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.scan.step[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.scan.step === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2575: begin
+      2582: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.scan.uncertain;
         dut.u_err_mgr.g_map[0].u_map.map_q.scan.uncertain = ~dut.u_err_mgr.g_map[0].u_map.map_q.scan.uncertain;
         return $isunknown(held) ? 2 : 1;
       end
-      2576: begin
+      2583: begin
         logic [13:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.scan.zero;
         dut.u_err_mgr.g_map[0].u_map.map_q.scan.zero[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.scan.zero[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.scan.zero === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2577: begin
+      2584: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2578: begin
+      2585: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2579: begin
+      2586: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2580: begin
+      2587: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2581: begin
+      2588: begin
         logic [11:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      2582: begin
+      2589: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      2583: begin
+      2590: begin
         logic [6:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      2584: begin
+      2591: begin
         logic [2:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      2585: begin
+      2592: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      2586: begin
+      2593: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2587: begin
+      2594: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      2588: begin
+      2595: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      2589: begin
+      2596: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      2590: begin
+      2597: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      2591: begin
+      2598: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2592: begin
+      2599: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2593: begin
+      2600: begin
         logic [7:0] held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2594: begin
+      2601: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      2595: begin
+      2602: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[0].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[0].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      2596: begin
+      2603: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.reopen_store.nibble;
         dut.u_err_mgr.g_map[0].u_map.reopen_store.nibble[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.reopen_store.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.reopen_store.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2597: begin
+      2604: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.reopen_store.nibble_par;
         dut.u_err_mgr.g_map[0].u_map.reopen_store.nibble_par = ~dut.u_err_mgr.g_map[0].u_map.reopen_store.nibble_par;
         return $isunknown(held) ? 2 : 1;
       end
-      2598: begin
+      2605: begin
         logic [31:0] held = dut.u_err_mgr.g_map[0].u_map.reopen_store.orbit;
         dut.u_err_mgr.g_map[0].u_map.reopen_store.orbit[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.reopen_store.orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.reopen_store.orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2599: begin
+      2606: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.reopen_store.orbit_par;
         dut.u_err_mgr.g_map[0].u_map.reopen_store.orbit_par = ~dut.u_err_mgr.g_map[0].u_map.reopen_store.orbit_par;
         return $isunknown(held) ? 2 : 1;
       end
-      2600: begin
+      2607: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.scan;
         dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.scan = ~dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.scan;
         return $isunknown(held) ? 2 : 1;
       end
-      2601: begin
+      2608: begin
         logic [15:0] held = dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.step;
         dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.step[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.step[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.step === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2602: begin
+      2609: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.uncertain;
         dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.uncertain = ~dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.uncertain;
         return $isunknown(held) ? 2 : 1;
       end
-      2603: begin
+      2610: begin
         logic [13:0] held = dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.zero;
         dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.zero[bit_index] = ~dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.zero[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[0].u_map.reopen_store.scan.zero === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2604: begin
+      2611: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.reopen_store.scan_par;
         dut.u_err_mgr.g_map[0].u_map.reopen_store.scan_par = ~dut.u_err_mgr.g_map[0].u_map.reopen_store.scan_par;
         return $isunknown(held) ? 2 : 1;
       end
-      2605: begin
+      2612: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.u_reopen.g_copy[0].u_copy.state;
         dut.u_err_mgr.g_map[0].u_map.u_reopen.g_copy[0].u_copy.state = ~dut.u_err_mgr.g_map[0].u_map.u_reopen.g_copy[0].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2606: begin
+      2613: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.u_reopen.g_copy[1].u_copy.state;
         dut.u_err_mgr.g_map[0].u_map.u_reopen.g_copy[1].u_copy.state = ~dut.u_err_mgr.g_map[0].u_map.u_reopen.g_copy[1].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2607: begin
+      2614: begin
         logic held = dut.u_err_mgr.g_map[0].u_map.u_reopen.g_copy[2].u_copy.state;
         dut.u_err_mgr.g_map[0].u_map.u_reopen.g_copy[2].u_copy.state = ~dut.u_err_mgr.g_map[0].u_map.u_reopen.g_copy[2].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2608: begin
+      2615: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_par_q;
         dut.u_err_mgr.g_map[1].u_map.found_par_q = ~dut.u_err_mgr.g_map[1].u_map.found_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2609: begin
+      2616: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2610: begin
+      2617: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      2611: begin
+      2618: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      2612: begin
+      2619: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      2613: begin
+      2620: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      2614: begin
+      2621: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2615: begin
+      2622: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      2616: begin
+      2623: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      2617: begin
+      2624: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.any_uncertain;
         dut.u_err_mgr.g_map[1].u_map.found_q.any_uncertain = ~dut.u_err_mgr.g_map[1].u_map.found_q.any_uncertain;
         return $isunknown(held) ? 2 : 1;
       end
-      2618: begin
+      2625: begin
         logic [11:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.aux_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.aux_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.aux_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.aux_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      2619: begin
+      2626: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.aux_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.aux_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.aux_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2620: begin
+      2627: begin
         logic [14:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      2621: begin
+      2628: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2622: begin
+      2629: begin
         logic [14:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      2623: begin
+      2630: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2624: begin
+      2631: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_aux_dbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_aux_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_aux_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_aux_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2625: begin
+      2632: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_aux_sbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_aux_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_aux_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_aux_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2626: begin
+      2633: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2627: begin
+      2634: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2628: begin
+      2635: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2629: begin
+      2636: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2630: begin
+      2637: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2631: begin
+      2638: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2632: begin
+      2639: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2633: begin
+      2640: begin
         logic [3:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2634: begin
+      2641: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[1].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2635: begin
+      2642: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2636: begin
+      2643: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.open;
         dut.u_err_mgr.g_map[1].u_map.found_q.open = ~dut.u_err_mgr.g_map[1].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      2637: begin
+      2644: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2638: begin
+      2645: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2639: begin
+      2646: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[1].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2640: begin
+      2647: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.scan_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.scan_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.scan_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.scan_a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2641: begin
+      2648: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.scan_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.scan_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.scan_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2642: begin
+      2649: begin
         logic [11:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[1].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      2643: begin
+      2650: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[1].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[1].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2644: begin
+      2651: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[1].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2645: begin
+      2652: begin
         logic [12:0] held = dut.u_err_mgr.g_map[1].u_map.map_par;
         dut.u_err_mgr.g_map[1].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_par === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      2646: begin
+      2653: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.aux_dbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.aux_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.aux_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.aux_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2647: begin
+      2654: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.aux_first;
         dut.u_err_mgr.g_map[1].u_map.map_q.aux_first[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.aux_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.aux_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2648: begin
+      2655: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.aux_sbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.aux_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.aux_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.aux_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2649: begin
+      2656: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[1].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2650: begin
+      2657: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[1].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2651: begin
+      2658: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2652: begin
+      2659: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2653: begin
+      2660: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[1].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2654: begin
+      2661: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2655: begin
+      2662: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2656: begin
+      2663: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[1].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2657: begin
+      2664: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[1].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2658: begin
+      2665: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.scan.scan;
         dut.u_err_mgr.g_map[1].u_map.map_q.scan.scan = ~dut.u_err_mgr.g_map[1].u_map.map_q.scan.scan;
         return $isunknown(held) ? 2 : 1;
       end
-      2659: begin
+      2666: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.scan.step;
         dut.u_err_mgr.g_map[1].u_map.map_q.scan.step[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.scan.step[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.scan.step === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2660: begin
+      2667: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.scan.uncertain;
         dut.u_err_mgr.g_map[1].u_map.map_q.scan.uncertain = ~dut.u_err_mgr.g_map[1].u_map.map_q.scan.uncertain;
         return $isunknown(held) ? 2 : 1;
       end
-      2661: begin
+      2668: begin
         logic [13:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.scan.zero;
         dut.u_err_mgr.g_map[1].u_map.map_q.scan.zero[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.scan.zero[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.scan.zero === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2662: begin
+      2669: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2663: begin
+      2670: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2664: begin
+      2671: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2665: begin
+      2672: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2666: begin
+      2673: begin
         logic [11:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      2667: begin
+      2674: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      2668: begin
+      2675: begin
         logic [6:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      2669: begin
+      2676: begin
         logic [2:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      2670: begin
+      2677: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      2671: begin
+      2678: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2672: begin
+      2679: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      2673: begin
+      2680: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      2674: begin
+      2681: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      2675: begin
+      2682: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      2676: begin
+      2683: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2677: begin
+      2684: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2678: begin
+      2685: begin
         logic [7:0] held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2679: begin
+      2686: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      2680: begin
+      2687: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[1].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[1].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      2681: begin
+      2688: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.reopen_store.nibble;
         dut.u_err_mgr.g_map[1].u_map.reopen_store.nibble[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.reopen_store.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.reopen_store.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2682: begin
+      2689: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.reopen_store.nibble_par;
         dut.u_err_mgr.g_map[1].u_map.reopen_store.nibble_par = ~dut.u_err_mgr.g_map[1].u_map.reopen_store.nibble_par;
         return $isunknown(held) ? 2 : 1;
       end
-      2683: begin
+      2690: begin
         logic [31:0] held = dut.u_err_mgr.g_map[1].u_map.reopen_store.orbit;
         dut.u_err_mgr.g_map[1].u_map.reopen_store.orbit[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.reopen_store.orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.reopen_store.orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2684: begin
+      2691: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.reopen_store.orbit_par;
         dut.u_err_mgr.g_map[1].u_map.reopen_store.orbit_par = ~dut.u_err_mgr.g_map[1].u_map.reopen_store.orbit_par;
         return $isunknown(held) ? 2 : 1;
       end
-      2685: begin
+      2692: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.scan;
         dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.scan = ~dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.scan;
         return $isunknown(held) ? 2 : 1;
       end
-      2686: begin
+      2693: begin
         logic [15:0] held = dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.step;
         dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.step[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.step[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.step === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2687: begin
+      2694: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.uncertain;
         dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.uncertain = ~dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.uncertain;
         return $isunknown(held) ? 2 : 1;
       end
-      2688: begin
+      2695: begin
         logic [13:0] held = dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.zero;
         dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.zero[bit_index] = ~dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.zero[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[1].u_map.reopen_store.scan.zero === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2689: begin
+      2696: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.reopen_store.scan_par;
         dut.u_err_mgr.g_map[1].u_map.reopen_store.scan_par = ~dut.u_err_mgr.g_map[1].u_map.reopen_store.scan_par;
         return $isunknown(held) ? 2 : 1;
       end
-      2690: begin
+      2697: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.u_reopen.g_copy[0].u_copy.state;
         dut.u_err_mgr.g_map[1].u_map.u_reopen.g_copy[0].u_copy.state = ~dut.u_err_mgr.g_map[1].u_map.u_reopen.g_copy[0].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2691: begin
+      2698: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.u_reopen.g_copy[1].u_copy.state;
         dut.u_err_mgr.g_map[1].u_map.u_reopen.g_copy[1].u_copy.state = ~dut.u_err_mgr.g_map[1].u_map.u_reopen.g_copy[1].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2692: begin
+      2699: begin
         logic held = dut.u_err_mgr.g_map[1].u_map.u_reopen.g_copy[2].u_copy.state;
         dut.u_err_mgr.g_map[1].u_map.u_reopen.g_copy[2].u_copy.state = ~dut.u_err_mgr.g_map[1].u_map.u_reopen.g_copy[2].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2693: begin
+      2700: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_par_q;
         dut.u_err_mgr.g_map[2].u_map.found_par_q = ~dut.u_err_mgr.g_map[2].u_map.found_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2694: begin
+      2701: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2695: begin
+      2702: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      2696: begin
+      2703: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      2697: begin
+      2704: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      2698: begin
+      2705: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      2699: begin
+      2706: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2700: begin
+      2707: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      2701: begin
+      2708: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      2702: begin
+      2709: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.any_uncertain;
         dut.u_err_mgr.g_map[2].u_map.found_q.any_uncertain = ~dut.u_err_mgr.g_map[2].u_map.found_q.any_uncertain;
         return $isunknown(held) ? 2 : 1;
       end
-      2703: begin
+      2710: begin
         logic [11:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.aux_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.aux_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.aux_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.aux_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      2704: begin
+      2711: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.aux_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.aux_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.aux_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2705: begin
+      2712: begin
         logic [14:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      2706: begin
+      2713: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2707: begin
+      2714: begin
         logic [14:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      2708: begin
+      2715: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2709: begin
+      2716: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_aux_dbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_aux_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_aux_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_aux_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2710: begin
+      2717: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_aux_sbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_aux_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_aux_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_aux_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2711: begin
+      2718: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2712: begin
+      2719: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2713: begin
+      2720: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2714: begin
+      2721: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2715: begin
+      2722: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2716: begin
+      2723: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2717: begin
+      2724: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2718: begin
+      2725: begin
         logic [3:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2719: begin
+      2726: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[2].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2720: begin
+      2727: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2721: begin
+      2728: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.open;
         dut.u_err_mgr.g_map[2].u_map.found_q.open = ~dut.u_err_mgr.g_map[2].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      2722: begin
+      2729: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2723: begin
+      2730: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2724: begin
+      2731: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[2].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2725: begin
+      2732: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.scan_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.scan_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.scan_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.scan_a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2726: begin
+      2733: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.scan_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.scan_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.scan_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2727: begin
+      2734: begin
         logic [11:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[2].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      2728: begin
+      2735: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[2].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[2].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2729: begin
+      2736: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[2].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2730: begin
+      2737: begin
         logic [12:0] held = dut.u_err_mgr.g_map[2].u_map.map_par;
         dut.u_err_mgr.g_map[2].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_par === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      2731: begin
+      2738: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.aux_dbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.aux_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.aux_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.aux_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2732: begin
+      2739: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.aux_first;
         dut.u_err_mgr.g_map[2].u_map.map_q.aux_first[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.aux_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.aux_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2733: begin
+      2740: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.aux_sbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.aux_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.aux_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.aux_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2734: begin
+      2741: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[2].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2735: begin
+      2742: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[2].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2736: begin
+      2743: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2737: begin
+      2744: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2738: begin
+      2745: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[2].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2739: begin
+      2746: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2740: begin
+      2747: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2741: begin
+      2748: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[2].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2742: begin
+      2749: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[2].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2743: begin
+      2750: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.scan.scan;
         dut.u_err_mgr.g_map[2].u_map.map_q.scan.scan = ~dut.u_err_mgr.g_map[2].u_map.map_q.scan.scan;
         return $isunknown(held) ? 2 : 1;
       end
-      2744: begin
+      2751: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.scan.step;
         dut.u_err_mgr.g_map[2].u_map.map_q.scan.step[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.scan.step[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.scan.step === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2745: begin
+      2752: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.scan.uncertain;
         dut.u_err_mgr.g_map[2].u_map.map_q.scan.uncertain = ~dut.u_err_mgr.g_map[2].u_map.map_q.scan.uncertain;
         return $isunknown(held) ? 2 : 1;
       end
-      2746: begin
+      2753: begin
         logic [13:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.scan.zero;
         dut.u_err_mgr.g_map[2].u_map.map_q.scan.zero[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.scan.zero[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.scan.zero === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2747: begin
+      2754: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2748: begin
+      2755: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2749: begin
+      2756: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2750: begin
+      2757: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2751: begin
+      2758: begin
         logic [11:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      2752: begin
+      2759: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      2753: begin
+      2760: begin
         logic [6:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      2754: begin
+      2761: begin
         logic [2:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      2755: begin
+      2762: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      2756: begin
+      2763: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2757: begin
+      2764: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      2758: begin
+      2765: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      2759: begin
+      2766: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      2760: begin
+      2767: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      2761: begin
+      2768: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2762: begin
+      2769: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2763: begin
+      2770: begin
         logic [7:0] held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2764: begin
+      2771: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      2765: begin
+      2772: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[2].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[2].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      2766: begin
+      2773: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.reopen_store.nibble;
         dut.u_err_mgr.g_map[2].u_map.reopen_store.nibble[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.reopen_store.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.reopen_store.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2767: begin
+      2774: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.reopen_store.nibble_par;
         dut.u_err_mgr.g_map[2].u_map.reopen_store.nibble_par = ~dut.u_err_mgr.g_map[2].u_map.reopen_store.nibble_par;
         return $isunknown(held) ? 2 : 1;
       end
-      2768: begin
+      2775: begin
         logic [31:0] held = dut.u_err_mgr.g_map[2].u_map.reopen_store.orbit;
         dut.u_err_mgr.g_map[2].u_map.reopen_store.orbit[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.reopen_store.orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.reopen_store.orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2769: begin
+      2776: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.reopen_store.orbit_par;
         dut.u_err_mgr.g_map[2].u_map.reopen_store.orbit_par = ~dut.u_err_mgr.g_map[2].u_map.reopen_store.orbit_par;
         return $isunknown(held) ? 2 : 1;
       end
-      2770: begin
+      2777: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.scan;
         dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.scan = ~dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.scan;
         return $isunknown(held) ? 2 : 1;
       end
-      2771: begin
+      2778: begin
         logic [15:0] held = dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.step;
         dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.step[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.step[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.step === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2772: begin
+      2779: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.uncertain;
         dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.uncertain = ~dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.uncertain;
         return $isunknown(held) ? 2 : 1;
       end
-      2773: begin
+      2780: begin
         logic [13:0] held = dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.zero;
         dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.zero[bit_index] = ~dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.zero[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[2].u_map.reopen_store.scan.zero === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2774: begin
+      2781: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.reopen_store.scan_par;
         dut.u_err_mgr.g_map[2].u_map.reopen_store.scan_par = ~dut.u_err_mgr.g_map[2].u_map.reopen_store.scan_par;
         return $isunknown(held) ? 2 : 1;
       end
-      2775: begin
+      2782: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.u_reopen.g_copy[0].u_copy.state;
         dut.u_err_mgr.g_map[2].u_map.u_reopen.g_copy[0].u_copy.state = ~dut.u_err_mgr.g_map[2].u_map.u_reopen.g_copy[0].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2776: begin
+      2783: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.u_reopen.g_copy[1].u_copy.state;
         dut.u_err_mgr.g_map[2].u_map.u_reopen.g_copy[1].u_copy.state = ~dut.u_err_mgr.g_map[2].u_map.u_reopen.g_copy[1].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2777: begin
+      2784: begin
         logic held = dut.u_err_mgr.g_map[2].u_map.u_reopen.g_copy[2].u_copy.state;
         dut.u_err_mgr.g_map[2].u_map.u_reopen.g_copy[2].u_copy.state = ~dut.u_err_mgr.g_map[2].u_map.u_reopen.g_copy[2].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2778: begin
+      2785: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_par_q;
         dut.u_err_mgr.g_map[3].u_map.found_par_q = ~dut.u_err_mgr.g_map[3].u_map.found_par_q;
         return $isunknown(held) ? 2 : 1;
       end
-      2779: begin
+      2786: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_ag_parity;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_ag_parity = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2780: begin
+      2787: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_early;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_early = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_early;
         return $isunknown(held) ? 2 : 1;
       end
-      2781: begin
+      2788: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_jump;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_jump = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      2782: begin
+      2789: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_late;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_late = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_late;
         return $isunknown(held) ? 2 : 1;
       end
-      2783: begin
+      2790: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_missing;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_missing = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      2784: begin
+      2791: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_parity;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_parity = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2785: begin
+      2792: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_strobe;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_strobe = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      2786: begin
+      2793: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_timeout;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_timeout = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      2787: begin
+      2794: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.any_uncertain;
         dut.u_err_mgr.g_map[3].u_map.found_q.any_uncertain = ~dut.u_err_mgr.g_map[3].u_map.found_q.any_uncertain;
         return $isunknown(held) ? 2 : 1;
       end
-      2788: begin
+      2795: begin
         logic [11:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.aux_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.aux_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.aux_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.aux_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      2789: begin
+      2796: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.aux_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.aux_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.aux_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2790: begin
+      2797: begin
         logic [14:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.excl_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.excl_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.excl_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.excl_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      2791: begin
+      2798: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.excl_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.excl_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.excl_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2792: begin
+      2799: begin
         logic [14:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.hist_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.hist_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.hist_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.hist_a === (held ^ (15'(1) << bit_index)) ? 1 : 0;
       end
-      2793: begin
+      2800: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.hist_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.hist_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.hist_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2794: begin
+      2801: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_aux_dbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_aux_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_aux_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_aux_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2795: begin
+      2802: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_aux_sbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_aux_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_aux_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_aux_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2796: begin
+      2803: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_bcr === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2797: begin
+      2804: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_coef === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2798: begin
+      2805: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_excluded === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2799: begin
+      2806: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2800: begin
+      2807: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_hist_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2801: begin
+      2808: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_saturated === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2802: begin
+      2809: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_dbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2803: begin
+      2810: begin
         logic [3:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe;
         dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.inc_slot_sbe === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2804: begin
+      2811: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.jump_b;
         dut.u_err_mgr.g_map[3].u_map.found_q.jump_b[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.jump_b[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.jump_b === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2805: begin
+      2812: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.jump_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.jump_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.jump_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2806: begin
+      2813: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.open;
         dut.u_err_mgr.g_map[3].u_map.found_q.open = ~dut.u_err_mgr.g_map[3].u_map.found_q.open;
         return $isunknown(held) ? 2 : 1;
       end
-      2807: begin
+      2814: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble;
         dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.open_nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2808: begin
+      2815: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit;
         dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.open_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2809: begin
+      2816: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.port_or;
         dut.u_err_mgr.g_map[3].u_map.found_q.port_or[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.port_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.port_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2810: begin
+      2817: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.scan_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.scan_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.scan_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.scan_a === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2811: begin
+      2818: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.scan_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.scan_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.scan_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2812: begin
+      2819: begin
         logic [11:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.slot_a;
         dut.u_err_mgr.g_map[3].u_map.found_q.slot_a[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.slot_a[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.slot_a === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      2813: begin
+      2820: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.found_q.slot_seen;
         dut.u_err_mgr.g_map[3].u_map.found_q.slot_seen = ~dut.u_err_mgr.g_map[3].u_map.found_q.slot_seen;
         return $isunknown(held) ? 2 : 1;
       end
-      2814: begin
+      2821: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.found_q.tag_or;
         dut.u_err_mgr.g_map[3].u_map.found_q.tag_or[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.found_q.tag_or[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.found_q.tag_or === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2815: begin
+      2822: begin
         logic [12:0] held = dut.u_err_mgr.g_map[3].u_map.map_par;
         dut.u_err_mgr.g_map[3].u_map.map_par[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_par[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_par === (held ^ (13'(1) << bit_index)) ? 1 : 0;
       end
-      2816: begin
+      2823: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.aux_dbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.aux_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.aux_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.aux_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2817: begin
+      2824: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.aux_first;
         dut.u_err_mgr.g_map[3].u_map.map_q.aux_first[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.aux_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.aux_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2818: begin
+      2825: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.aux_sbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.aux_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.aux_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.aux_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2819: begin
+      2826: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.excl_first;
         dut.u_err_mgr.g_map[3].u_map.map_q.excl_first[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.excl_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.excl_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2820: begin
+      2827: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.excluded;
         dut.u_err_mgr.g_map[3].u_map.map_q.excluded[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.excluded[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.excluded === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2821: begin
+      2828: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit;
         dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.first_orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2822: begin
+      2829: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.hist_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2823: begin
+      2830: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.hist_first;
         dut.u_err_mgr.g_map[3].u_map.map_q.hist_first[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.hist_first[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.hist_first === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2824: begin
+      2831: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.hist_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2825: begin
+      2832: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos;
         dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.jump_pos === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2826: begin
+      2833: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.nibble;
         dut.u_err_mgr.g_map[3].u_map.map_q.nibble[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2827: begin
+      2834: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.saturated;
         dut.u_err_mgr.g_map[3].u_map.map_q.saturated[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.saturated[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.saturated === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2828: begin
+      2835: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.scan.scan;
         dut.u_err_mgr.g_map[3].u_map.map_q.scan.scan = ~dut.u_err_mgr.g_map[3].u_map.map_q.scan.scan;
         return $isunknown(held) ? 2 : 1;
       end
-      2829: begin
+      2836: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.scan.step;
         dut.u_err_mgr.g_map[3].u_map.map_q.scan.step[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.scan.step[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.scan.step === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2830: begin
+      2837: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.scan.uncertain;
         dut.u_err_mgr.g_map[3].u_map.map_q.scan.uncertain = ~dut.u_err_mgr.g_map[3].u_map.map_q.scan.uncertain;
         return $isunknown(held) ? 2 : 1;
       end
-      2831: begin
+      2838: begin
         logic [13:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.scan.zero;
         dut.u_err_mgr.g_map[3].u_map.map_q.scan.zero[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.scan.zero[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.scan.zero === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2832: begin
+      2839: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.slot_dbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2833: begin
+      2840: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe;
         dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.slot_sbe === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2834: begin
+      2841: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.ag_parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2835: begin
+      2842: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.coef_events === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2836: begin
+      2843: begin
         logic [11:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_bunch === (held ^ (12'(1) << bit_index)) ? 1 : 0;
       end
-      2837: begin
+      2844: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.first_slot_dbe_valid;
         return $isunknown(held) ? 2 : 1;
       end
-      2838: begin
+      2845: begin
         logic [6:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.reserved === (held ^ (7'(1) << bit_index)) ? 1 : 0;
       end
-      2839: begin
+      2846: begin
         logic [2:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare;
         dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w14.spare === (held ^ (3'(1) << bit_index)) ? 1 : 0;
       end
-      2840: begin
+      2847: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.all_invalid;
         return $isunknown(held) ? 2 : 1;
       end
-      2841: begin
+      2848: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_count === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2842: begin
+      2849: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_early;
         return $isunknown(held) ? 2 : 1;
       end
-      2843: begin
+      2850: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_jump;
         return $isunknown(held) ? 2 : 1;
       end
-      2844: begin
+      2851: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_late;
         return $isunknown(held) ? 2 : 1;
       end
-      2845: begin
+      2852: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.bcr_missing;
         return $isunknown(held) ? 2 : 1;
       end
-      2846: begin
+      2853: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.parity;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.parity = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.parity;
         return $isunknown(held) ? 2 : 1;
       end
-      2847: begin
+      2854: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2848: begin
+      2855: begin
         logic [7:0] held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.map_q.w7.port_tag_flags === (held ^ (8'(1) << bit_index)) ? 1 : 0;
       end
-      2849: begin
+      2856: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.strobe;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.strobe = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.strobe;
         return $isunknown(held) ? 2 : 1;
       end
-      2850: begin
+      2857: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.map_q.w7.timeout;
         dut.u_err_mgr.g_map[3].u_map.map_q.w7.timeout = ~dut.u_err_mgr.g_map[3].u_map.map_q.w7.timeout;
         return $isunknown(held) ? 2 : 1;
       end
-      2851: begin
+      2858: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.reopen_store.nibble;
         dut.u_err_mgr.g_map[3].u_map.reopen_store.nibble[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.reopen_store.nibble[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.reopen_store.nibble === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2852: begin
+      2859: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.reopen_store.nibble_par;
         dut.u_err_mgr.g_map[3].u_map.reopen_store.nibble_par = ~dut.u_err_mgr.g_map[3].u_map.reopen_store.nibble_par;
         return $isunknown(held) ? 2 : 1;
       end
-      2853: begin
+      2860: begin
         logic [31:0] held = dut.u_err_mgr.g_map[3].u_map.reopen_store.orbit;
         dut.u_err_mgr.g_map[3].u_map.reopen_store.orbit[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.reopen_store.orbit[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.reopen_store.orbit === (held ^ (32'(1) << bit_index)) ? 1 : 0;
       end
-      2854: begin
+      2861: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.reopen_store.orbit_par;
         dut.u_err_mgr.g_map[3].u_map.reopen_store.orbit_par = ~dut.u_err_mgr.g_map[3].u_map.reopen_store.orbit_par;
         return $isunknown(held) ? 2 : 1;
       end
-      2855: begin
+      2862: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.scan;
         dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.scan = ~dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.scan;
         return $isunknown(held) ? 2 : 1;
       end
-      2856: begin
+      2863: begin
         logic [15:0] held = dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.step;
         dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.step[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.step[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.step === (held ^ (16'(1) << bit_index)) ? 1 : 0;
       end
-      2857: begin
+      2864: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.uncertain;
         dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.uncertain = ~dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.uncertain;
         return $isunknown(held) ? 2 : 1;
       end
-      2858: begin
+      2865: begin
         logic [13:0] held = dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.zero;
         dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.zero[bit_index] = ~dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.zero[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.g_map[3].u_map.reopen_store.scan.zero === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2859: begin
+      2866: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.reopen_store.scan_par;
         dut.u_err_mgr.g_map[3].u_map.reopen_store.scan_par = ~dut.u_err_mgr.g_map[3].u_map.reopen_store.scan_par;
         return $isunknown(held) ? 2 : 1;
       end
-      2860: begin
+      2867: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.u_reopen.g_copy[0].u_copy.state;
         dut.u_err_mgr.g_map[3].u_map.u_reopen.g_copy[0].u_copy.state = ~dut.u_err_mgr.g_map[3].u_map.u_reopen.g_copy[0].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2861: begin
+      2868: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.u_reopen.g_copy[1].u_copy.state;
         dut.u_err_mgr.g_map[3].u_map.u_reopen.g_copy[1].u_copy.state = ~dut.u_err_mgr.g_map[3].u_map.u_reopen.g_copy[1].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2862: begin
+      2869: begin
         logic held = dut.u_err_mgr.g_map[3].u_map.u_reopen.g_copy[2].u_copy.state;
         dut.u_err_mgr.g_map[3].u_map.u_reopen.g_copy[2].u_copy.state = ~dut.u_err_mgr.g_map[3].u_map.u_reopen.g_copy[2].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2863: begin
+      2870: begin
         logic [799:0] held = dut.u_err_mgr.u_block_count.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_block_count.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_block_count.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_block_count.g_copy[0].u_copy.state === (held ^ (800'(1) << bit_index)) ? 1 : 0;
       end
-      2864: begin
+      2871: begin
         logic [799:0] held = dut.u_err_mgr.u_block_count.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_block_count.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_block_count.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_block_count.g_copy[1].u_copy.state === (held ^ (800'(1) << bit_index)) ? 1 : 0;
       end
-      2865: begin
+      2872: begin
         logic [799:0] held = dut.u_err_mgr.u_block_count.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_block_count.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_block_count.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_block_count.g_copy[2].u_copy.state === (held ^ (800'(1) << bit_index)) ? 1 : 0;
       end
-      2866: begin
+      2873: begin
         logic [99:0] held = dut.u_err_mgr.u_code_inc.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_code_inc.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_code_inc.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_code_inc.g_copy[0].u_copy.state === (held ^ (100'(1) << bit_index)) ? 1 : 0;
       end
-      2867: begin
+      2874: begin
         logic [99:0] held = dut.u_err_mgr.u_code_inc.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_code_inc.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_code_inc.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_code_inc.g_copy[1].u_copy.state === (held ^ (100'(1) << bit_index)) ? 1 : 0;
       end
-      2868: begin
+      2875: begin
         logic [99:0] held = dut.u_err_mgr.u_code_inc.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_code_inc.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_code_inc.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_code_inc.g_copy[2].u_copy.state === (held ^ (100'(1) << bit_index)) ? 1 : 0;
       end
-      2869: begin
+      2876: begin
         logic [13:0] held = dut.u_err_mgr.u_control.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_control.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_control.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_control.g_copy[0].u_copy.state === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2870: begin
+      2877: begin
         logic [13:0] held = dut.u_err_mgr.u_control.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_control.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_control.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_control.g_copy[1].u_copy.state === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2871: begin
+      2878: begin
         logic [13:0] held = dut.u_err_mgr.u_control.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_control.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_control.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_control.g_copy[2].u_copy.state === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2872: begin
+      2879: begin
         logic [416:0] held = dut.u_err_mgr.u_handover.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_handover.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_handover.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_handover.g_copy[0].u_copy.state === (held ^ (417'(1) << bit_index)) ? 1 : 0;
       end
-      2873: begin
+      2880: begin
         logic [416:0] held = dut.u_err_mgr.u_handover.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_handover.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_handover.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_handover.g_copy[1].u_copy.state === (held ^ (417'(1) << bit_index)) ? 1 : 0;
       end
-      2874: begin
+      2881: begin
         logic [416:0] held = dut.u_err_mgr.u_handover.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_handover.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_handover.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_handover.g_copy[2].u_copy.state === (held ^ (417'(1) << bit_index)) ? 1 : 0;
       end
-      2875: begin
+      2882: begin
         logic [3:0] held = dut.u_err_mgr.u_held.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_held.g_copy[0].u_copy.state[bit_index] = ~dut.u_err_mgr.u_held.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_held.g_copy[0].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2876: begin
+      2883: begin
         logic [3:0] held = dut.u_err_mgr.u_held.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_held.g_copy[1].u_copy.state[bit_index] = ~dut.u_err_mgr.u_held.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_held.g_copy[1].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2877: begin
+      2884: begin
         logic [3:0] held = dut.u_err_mgr.u_held.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_held.g_copy[2].u_copy.state[bit_index] = ~dut.u_err_mgr.u_held.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_held.g_copy[2].u_copy.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2878: begin
+      2885: begin
         logic held = dut.u_err_mgr.u_pending.g_copy[0].u_copy.state;
         dut.u_err_mgr.u_pending.g_copy[0].u_copy.state = ~dut.u_err_mgr.u_pending.g_copy[0].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2879: begin
+      2886: begin
         logic held = dut.u_err_mgr.u_pending.g_copy[1].u_copy.state;
         dut.u_err_mgr.u_pending.g_copy[1].u_copy.state = ~dut.u_err_mgr.u_pending.g_copy[1].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2880: begin
+      2887: begin
         logic held = dut.u_err_mgr.u_pending.g_copy[2].u_copy.state;
         dut.u_err_mgr.u_pending.g_copy[2].u_copy.state = ~dut.u_err_mgr.u_pending.g_copy[2].u_copy.state;
         return $isunknown(held) ? 2 : 1;
       end
-      2881: begin
+      2888: begin
         logic [13:0] held = dut.u_err_mgr.u_selftest.addr;
         dut.u_err_mgr.u_selftest.addr[bit_index] = ~dut.u_err_mgr.u_selftest.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_selftest.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2882: begin
+      2889: begin
         logic held = dut.u_err_mgr.u_selftest.busy;
         dut.u_err_mgr.u_selftest.busy = ~dut.u_err_mgr.u_selftest.busy;
         return $isunknown(held) ? 2 : 1;
       end
-      2883: begin
+      2890: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.active;
         dut.u_err_mgr.u_selftest.cmd.active = ~dut.u_err_mgr.u_selftest.cmd.active;
         return $isunknown(held) ? 2 : 1;
       end
-      2884: begin
+      2891: begin
         logic [13:0] held = dut.u_err_mgr.u_selftest.cmd.addr;
         dut.u_err_mgr.u_selftest.cmd.addr[bit_index] = ~dut.u_err_mgr.u_selftest.cmd.addr[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_selftest.cmd.addr === (held ^ (14'(1) << bit_index)) ? 1 : 0;
       end
-      2885: begin
+      2892: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.ce;
         dut.u_err_mgr.u_selftest.cmd.ce = ~dut.u_err_mgr.u_selftest.cmd.ce;
         return $isunknown(held) ? 2 : 1;
       end
-      2886: begin
+      2893: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.check;
         dut.u_err_mgr.u_selftest.cmd.check = ~dut.u_err_mgr.u_selftest.cmd.check;
         return $isunknown(held) ? 2 : 1;
       end
-      2887: begin
+      2894: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.clear;
         dut.u_err_mgr.u_selftest.cmd.clear = ~dut.u_err_mgr.u_selftest.cmd.clear;
         return $isunknown(held) ? 2 : 1;
       end
-      2888: begin
+      2895: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.data;
         dut.u_err_mgr.u_selftest.cmd.data = ~dut.u_err_mgr.u_selftest.cmd.data;
         return $isunknown(held) ? 2 : 1;
       end
-      2889: begin
+      2896: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.expect_bit;
         dut.u_err_mgr.u_selftest.cmd.expect_bit = ~dut.u_err_mgr.u_selftest.cmd.expect_bit;
         return $isunknown(held) ? 2 : 1;
       end
-      2890: begin
+      2897: begin
         logic held = dut.u_err_mgr.u_selftest.cmd.we;
         dut.u_err_mgr.u_selftest.cmd.we = ~dut.u_err_mgr.u_selftest.cmd.we;
         return $isunknown(held) ? 2 : 1;
       end
-      2891: begin
+      2898: begin
         logic held = dut.u_err_mgr.u_selftest.done;
         dut.u_err_mgr.u_selftest.done = ~dut.u_err_mgr.u_selftest.done;
         return $isunknown(held) ? 2 : 1;
       end
-      2892: begin
+      2899: begin
         logic [3:0] held = dut.u_err_mgr.u_selftest.state;
         dut.u_err_mgr.u_selftest.state[bit_index] = ~dut.u_err_mgr.u_selftest.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
         return dut.u_err_mgr.u_selftest.state === (held ^ (4'(1) << bit_index)) ? 1 : 0;
       end
-      2893: begin
+      2900: begin
         logic held = dut.u_err_mgr.u_selftest.write_step;
         dut.u_err_mgr.u_selftest.write_step = ~dut.u_err_mgr.u_selftest.write_step;
         return $isunknown(held) ? 2 : 1;
