@@ -4,12 +4,13 @@ Known issues
 Each line is an open point and its reason. Figures name the make target that measured them.
 
 - The margin of ``make synth`` moves by up to 230 ps between runs for changes far from the worst path,
-  because synthesis picks different structures each time. On the templates' final RTL it met the clock
-  by +38.3 ps (4096 slots) and +20.4 ps (256 slots). During this work the 256-slot build missed it by
-  6.3 ps on an unchanged path of the background counters, and by 101 ps and then 27 ps in the
-  afterglow combination. Each was fixed in the RTL (both banks of the counters added side by side, the
-  reciprocal product in 4-bit slices, the class counts summed a stage earlier). A run on the RTL before
-  the last change gave +79.1 ps and +53.2 ps. Synthesis aims at 92% of the period, and the routed
+  because synthesis picks different structures each time. On the templates' RTL, before the shared
+  reciprocal table and the sender's triplicated record flags, it met the clock by +38.3 ps (4096 slots)
+  and +20.4 ps (256 slots). It was not run after those two changes. During this work the 256-slot build
+  missed it by 6.3 ps on an unchanged path of the background counters, and by 101 ps and then 27 ps in
+  the afterglow combination. Each was fixed in the RTL (both banks of the counters added side by side,
+  the reciprocal product in 4-bit slices, the class counts summed a stage earlier). A run on the RTL
+  before the last change gave +79.1 ps and +53.2 ps. Synthesis aims at 92% of the period, and the routed
   layout build meets the clock by +373.4 ps.
 - ``make netlist-flips`` was not run on this RTL, because it took 96 minutes. It last ran on the scan
   mode release's final RTL. The reset test and both record tests passed on the templates' final RTL
@@ -30,7 +31,7 @@ Each line is an open point and its reason. Figures name the make target that mea
 - The upset judge takes a port that the struck record's map newly names as covering the auxiliary
   and background words that differ, because such a port lost the hits of its crossings in error. A
   flip of the port receiver's masked word in ``upset_campaign_33`` showed that the judge had lacked
-  this rule. The campaign on this RTL ran with it.
+  this rule. The campaign on the templates' RTL ran with it.
 - ``make soak`` itself, which runs the long rows on Verilator, was not run on the templates' RTL,
   because it takes several hours there. The three template long rows passed on this RTL on the
   simulator through the runner (``tpl_latency_k128_full_orbit``, ``tpl_stall_90_full_orbit``,
@@ -46,17 +47,12 @@ Each line is an open point and its reason. Figures name the make target that mea
 - With K of 1 or more, one untrusted bunch makes every corrected value and the pedestal of its record
   untrusted, because the recursion carries a raw value beyond K bunches. How often a fault-free record
   loses its corrected values this way was not measured.
-- The sender's flag that a record word failed its check (``record_bad``) is one flip-flop, so a flip to
-  1 during a record sends it with a wrong CRC word and the sink drops a good record, as the auxiliary
-  read flag did before its triplication. Its flag that the record's event is out (``fail_raised``) is
-  one flip-flop too, and a flip there can drop or repeat one ``EV_PARITY``. Both were found by reading
-  the RTL after the final runs and were left for the next change of the sender.
 - Nibble-start commands wait without a bound while the sink holds the record ahead of a held map,
   because opening the held tag again would mix the maps of two nibbles.
 - A scan step that acts outside a run is counted in ``RFC_STEP_IGNORED`` but raises no event, and a
   step still pending when scan mode is switched off is dropped without a count, as the specification
   gives it. ``SCAN_STATUS`` with scan mode off still shows the last step number.
-- ``rtl/formatter/ulm_formatter.sv`` keeps 586 lines of logic (669 in all), because the tests reach its
+- ``rtl/formatter/ulm_formatter.sv`` keeps 666 lines of logic (763 in all), because the tests reach its
   registers by their paths. Its split was checked by the tests and by the equivalence of the routed
   netlist, not by a proof between the two RTL versions.
 - Elaboration warns that a read of a flip-flop RAM whose depth is not a power of two can pass the array
@@ -95,9 +91,9 @@ Each line is an open point and its reason. Figures name the make target that mea
   with all groups invalid, and with one more port or one more poisoned group, because the model cannot
   know which of these the struck unit took. A later record counts as wrong only when none matches.
 - The strikes on outvoted copies that expect an exact record (for example ``ag_upset_parity_pending``,
-  ``mu_upset_handover_copy``, ``fmt_upset_idle_send_copy``) were not shown to change a record without
-  their protection. Deliberate test bugs were made only for ``fmt_upset_ag_read_data`` and
-  ``ag_upset_event_output``.
+  ``mu_upset_handover_copy``, ``fmt_upset_idle_send_copy``, ``fmt_upset_record_bad_copy``,
+  ``fmt_upset_fail_raised_copy``) were not shown to change a record without their protection. Deliberate
+  test bugs were made only for ``fmt_upset_ag_read_data`` and ``ag_upset_event_output``.
 - ``fault_sweep_state`` must place every fault kind within three nibbles, which depends on the timing of
   its setup writes, so it writes the auxiliary registers only when they differ from their reset values.
 - The same random seed draws different settings on the simulator and on Verilator, so moving a random
@@ -117,9 +113,9 @@ Each line is an open point and its reason. Figures name the make target that mea
   RTL.
 - The netlist flip test flips 12 flip-flops of each triplicated register with one seed. Its list of copy
   flip-flops comes from synthesis and covers only the instances of the kept copy modules, so copies
-  written inside one module (such as the coefficient store's flip-flop arrays) are not checked for
-  sharing. Nothing checks that a copy's output comes from the flip-flop that the synthesis register
-  record names, or that every copy reaches its voter, and the routed netlist is not checked.
+  written inside one module are not checked for sharing. Nothing checks that a copy's output comes from
+  the flip-flop that the synthesis register record names, or that every copy reaches its voter, and the
+  routed netlist is not checked.
 - The mutant proof of M60 holds because the coefficient store address has 9 bits both at the proof's 8
   slots and at 4096 slots. A store of more than 512 words in the product but not at 8 slots would keep
   the proof green while the mutant became killable.
@@ -130,7 +126,8 @@ Each line is an open point and its reason. Figures name the make target that mea
   crossings, timed from the reload of the nibble before, so the margin is about 6 crossings for its
   seed.
 - The afterglow unit keeps 28,526 flip-flops and the mu unit 25,520 in the layout build (``make
-  synth``), against the plan's estimate of about 17,500 for the afterglow unit. The class multipliers of
-  the mu unit's two bunch copies add about 5,000.
+  synth`` on the templates' RTL, before the shared reciprocal table), against the plan's estimate of
+  about 17,500 for the afterglow unit. The class multipliers of the mu unit's two bunch copies add
+  about 5,000.
 - ``fmt_upset_held_correct_n4_orbit80`` needs the formatter's timeout within the next nibble. With the
   CORRECT bound grown by the template reload it came in orbit 15 of 16, against orbit 13 before.
