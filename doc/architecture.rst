@@ -63,6 +63,8 @@ Units
 
 The shared pieces sit in ``rtl/common``: the package, one interface per unit boundary, the RAM wrapper
 ``ulm_sram_sp``, the SECDED encoder and decoder, ``ulm_tmr_copy``, ``ulm_tmr_reg`` and ``ulm_vote3``.
+The package also holds the reciprocal table (``group_reciprocal``, round(65536 / n) for n of 1 to 32
+and 0 otherwise), which the mu unit's averages and the afterglow combination share.
 
 Crossing schedule
 -----------------
@@ -164,8 +166,9 @@ the class sizes travel with the class values.
 In the mu unit:
 
 - The selection is copied into a triplicated register when a readout starts. Each bunch path copy
-  registers one group mask per class from that copy and the nibble's valid groups, which keeps the
-  class decode off the lane sums.
+  registers one group mask per class from the voted selection, which keeps the class decode off the
+  lane sums. A lane counts in class t when it counts in the bunch sum and its group selects template
+  t, so the class lanes apply the same validity, exclusion, zero and gain tests as the bunch.
 - Beside the bunch sum, each copy keeps four class sums and counts and runs four more reciprocal
   multipliers in step with the bunch's own. An empty class takes the bunch's own sum and count, so its
   average comes out as raw mu through the same multiply and rounding.
@@ -189,9 +192,12 @@ In the afterglow unit:
 - The combination (``ulm_afterglow_combine``) rounds the four pass-final values, weights them by the
   class sizes, adds, scales by the reciprocal in four 4-bit slices, adds the slices and rounds, in six
   pipeline stages. The class counts are summed and tested in the rounding stage, so that their
-  registers load only the products. The shortest step is 8 cycles, so one bunch is in it at a time. It is built twice as kept
-  instances and the copies are compared before the slot write. The second copy feeds the pedestal's
-  second sum.
+  registers load only the products. A bunch with one class or none takes the single class value
+  directly, so the scaled path sees a total of at least two and keeps only the low 16 bits of the
+  table value. A total above 32, which only a corrupted class word gives, is clamped to 32 before the
+  table. The shortest step is 8 cycles, so one bunch is in it at a time. The combination is built
+  twice as kept instances and the copies are compared before the slot write. The second copy feeds the
+  pedestal's second sum.
 - A check that fails inside series t sets a triplicated sticky mark of that series for the job. Only
   the bunches whose value took a marked series are written untrusted, because in the reset state
   series 1 to 3 feed no output and an upset there must not flag any bunch.
@@ -212,13 +218,17 @@ Each copy is its own ``ulm_tmr_copy`` module, kept through synthesis and layout,
 would otherwise merge three flip-flops with the same clock, reset and next value and remove the voter.
 The stray mask and strike counters are triplicated in the same way.
 
-The coefficient store (four templates, gains, filling mask) is held in three copies. Reads are voted word by word,
-and a background scrubber writes the voted word back to all three. The scrubber's state, address and
-data are triplicated too, because its write reaches every copy at once. The mu unit and the afterglow load
-working copies once per nibble, so an upset in a working copy lasts at most one nibble. After a
-hardware reset the store writes 0 to every word of the three copies, one word per cycle, before any
-client or the scrubber may read it. Without that the scrubber compared copies that had never been
-written, and the synthesized netlist from x never sent a record.
+The coefficient store is held in three copies. Each copy holds template 0 (64 words), the gains (16
+words), the filling mask (``NUM_SLOTS`` / 32 words) and templates 1 to 3 (64 words each), in that
+order, so the first three blocks keep the addresses they had with one template. That is 400 words at
+4096 slots and 280 at 256. Reads are voted word by word, and a background scrubber writes the voted
+word back to all three. The scrubber's state, address, data and cancel flag are triplicated too,
+because its write reaches every copy at once. The mu unit and the afterglow load working copies once
+per nibble, so an upset in a working copy lasts at most one nibble. After a hardware reset the store
+writes 0 to every word of the three copies, one word per cycle, before any client or the scrubber may
+read it. Without that the scrubber compared copies that had never been written, and the synthesized
+netlist from x never sent a record. The sweep's state is triplicated as well, because a sweep ended
+early would leave a word that outvotes a later write.
 
 SECDED
 ~~~~~~
@@ -324,8 +334,19 @@ hand-over check.
 
 Control state uses codes with a Hamming distance of two (slot states, send control, sender sections),
 and the slot pointers, tags and the recovery-pending flag are triplicated with ``ulm_tmr_reg``. The
-sender's counters and pointers carry parity checked in every cycle. A slot guard (``ulm_fmt_guard``)
-finds impossible slot combinations and keeps the progress bound.
+sender's counters and pointers carry parity checked in every cycle. The sender's registers that decide
+which words leave and how the record ends are triplicated with refresh as well:
+
+- the three descriptor stages (valid, section and word index)
+- the valid and CRC flags of the word register
+- the record-open and cut flags
+- the flag that the read of the held auxiliary codewords returned
+- ``record_bad`` and ``fail_raised``, held together in ``u_record_flags``
+
+A flip of ``record_bad`` would invert a good record's CRC word, so the sink would drop the record, and
+a flip of ``fail_raised`` would drop or repeat the record's ``EV_PARITY``.
+
+A slot guard (``ulm_fmt_guard``) finds impossible slot combinations and keeps the progress bound.
 
 The mu unit's datapath lives only a few cycles per value, so it is checked by duplication rather
 than by parity. Its front end (readout registers, input FIFO, unpack buffer and the three log and
@@ -406,7 +427,8 @@ measures it with four distinct templates against the 400,000 limit.
 
 The three added series bring 12 MAC lanes, three history windows and three sets of coefficient
 rotators with their parity bits. The plan had put them at about 14,000 to 15,000 flip-flops and the
-afterglow unit at about 17,500. ``make synth`` of the layout build keeps 28,526 flip-flops in the
-afterglow unit, which holds the four series, the class RAM's hold and write registers and both copies
-of the combination, and 25,520 in the mu unit, where the four class sums, reciprocals and multipliers of
-both bunch copies add about 5,000. The whole layout build keeps 91,463 flip-flops.
+afterglow unit at about 17,500. ``make synth`` of the layout build, run on the templates' RTL before
+the shared reciprocal table, kept 28,526 flip-flops in the afterglow unit, which holds the four
+series, the class RAM's hold and write registers and both copies of the combination, and 25,520 in the
+mu unit, where the four class sums, reciprocals and multipliers of both bunch copies add about 5,000.
+The whole layout build kept 91,463 flip-flops.
