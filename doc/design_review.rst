@@ -651,6 +651,16 @@ test or run covers says so.
        a short script turns the list into the test's include. Two copies that share a flip-flop fail the
        script.
      - ``make netlist-flips``
+   * - LR-21
+     - The sender held ``record_bad`` and ``fail_raised`` in single flip-flops. A flip of ``record_bad``
+       to 1 during a record sent it with its CRC word inverted, so the sink dropped a record whose
+       words were all correct. A flip of ``fail_raised`` dropped or repeated the record's
+       ``EV_PARITY``.
+     - moderate
+     - Both flags are one triplicated register with refresh (``u_record_flags``), so one flipped copy
+       is outvoted and the record is exact.
+     - ``fmt_upset_record_bad_copy``, ``fmt_upset_fail_raised_copy``. The upset campaign was not run
+       again.
    * - R6-1
      - The upset campaign flipped bit 3 of the sender's FIFO count between two records. The FIFO
        then loaded a stale word outside any record, its reservation count ran below zero and the
@@ -711,7 +721,8 @@ test or run covers says so.
      - minor
      - About 14,000 to 15,000 more flip-flops, a latency of about 349,600 cycles at K = 128 and
        L = 4096 with every section on, and a progress bound of the afterglow unit that grows with the
-       reload. Synthesis keeps 28,526 flip-flops in the afterglow unit, more than the estimate, and
+       reload. Synthesis of the templates' RTL, before the shared reciprocal table, kept 28,526
+       flip-flops in the afterglow unit, more than the estimate, and
        ``tpl_latency_k128_full_orbit`` measured 349,614 cycles.
      - ``tpl_latency_k128_full_orbit`` (soak, four distinct templates, limit 400,000 cycles),
        ``tpl_latency_k128``, ``make synth`` and ``make pnr``
