@@ -94,6 +94,8 @@ Each line is an open point and its reason. Figures name the make target that mea
   ``mu_upset_handover_copy``, ``fmt_upset_idle_send_copy``, ``fmt_upset_record_bad_copy``,
   ``fmt_upset_fail_raised_copy``) were not shown to change a record without their protection. Deliberate
   test bugs were made only for ``fmt_upset_ag_read_data`` and ``ag_upset_event_output``.
+  ``fmt_upset_fail_raised_copy`` strikes a record without a failing word, where an unprotected flip
+  would change nothing.
 - ``fault_sweep_state`` must place every fault kind within three nibbles, which depends on the timing of
   its setup writes, so it writes the auxiliary registers only when they differ from their reset values.
 - The same random seed draws different settings on the simulator and on Verilator, so moving a random

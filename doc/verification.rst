@@ -781,6 +781,15 @@ a check fires. Four choices need a word:
   ``parity`` flag. Both event registers hold nothing between events, so a flipped valid bit there
   sends an event of code 0, which no record shows.
 
+The formatter's copy rows flip one copy of a triplicated register of the sender while a record is
+sent and require the exact record: ``fmt_upset_descriptor_copy``, ``fmt_upset_word_flags_copy``,
+``fmt_upset_record_state_copy``, ``fmt_upset_record_bad_copy`` and ``fmt_upset_fail_raised_copy``.
+``fmt_upset_aux_hold_copy`` does the same and then strikes the voted value, whose record must flag the
+bunch's auxiliary status. The two rows of the record flags strike copy 2 of ``u_record_flags`` in
+the bunch section, ``record_bad`` (bit 1) and ``fail_raised`` (bit 0) respectively. That record has no
+failing word, so without the vote the ``record_bad`` strike would invert its CRC word, but the
+``fail_raised`` strike would change nothing. That row shows only that the copy is outvoted.
+
 A slot held in CORRECT by an upset must time out within the next nibble, or the reinit also frees
 the next nibble's slot. ``fmt_upset_held_correct_n4`` (L = 256, 256-slot build),
 ``fmt_upset_held_correct_n4_orbit80`` (L = 80, 256-slot build) and
