@@ -132,10 +132,11 @@ first low ``rst_n`` and the sink must discard the words it holds of that record.
 The coefficient store is cleared in hardware once the reset ends. From the cycle after ``rst_n`` rises
 it writes 0 to one word of all three copies per cycle, in address order. The store holds
 ``COEF_WORDS`` = ``NUM_SLOTS``/32 + 272 words (four templates of 64, 16 gain words and the filling
-mask), so the clear ends within ``NUM_SLOTS``/32 + 288 cycles (416 at 4096 slots, 296 at 256). While
-``rst_n`` is low the store writes 0 to word 0. While it runs, STATUS bit 5 (``coef_init``) is high,
-the block is not idle, a coefficient read returns 0, and CFG writes, a run enable and a self-test start
-are refused and counted as outside idle (see `Access rules`_). In normal operation no register access
+mask), 400 words at 4096 slots and 280 at 256, so the clear ends within ``NUM_SLOTS``/32 + 288 cycles
+(416 at 4096 slots, 296 at 256). While ``rst_n`` is low the store writes 0 to word 0. While it runs,
+STATUS bit 5 (``coef_init``) is high, the block is not idle, a coefficient read returns 0, and CFG
+writes, a run enable and a self-test start are refused and counted as outside idle (see `Access
+rules`_). In normal operation no register access
 can meet the clear, because the decoder first needs 8 idle crossings and the shortest frame lasts 32
 crossings.
 
@@ -803,8 +804,9 @@ Record
 ------
 
 One record is sent per read-out nibble that found a free slot. Records are of version 2. A record has
-L + ceil(L/32) + 85 words (4309 at L = 4096), 8L more with the auxiliary section and 32 more with the
-background section (37,109 at L = 4096 with both), sent in this order.
+L + ceil(L/32) + 85 words (4309 at L = 4096, 349 at L = 256), 8L more with the auxiliary section and 32
+more with the background section (37,109 at L = 4096 and 2429 at L = 256 with both), sent in this
+order.
 
 .. list-table::
    :header-rows: 1
@@ -1570,11 +1572,11 @@ Slot states and the send-control state use codes of even parity, so one flipped 
 unreachable code. The sender's section code is built the same way. Slot pointers and tags, the job
 flag and the recovery-pending flag are triplicated with refresh, and so are the send-control state
 with the sender's start pulse, the sender's three descriptor stages (valid, section and word index)
-and the valid and CRC flags of its word register, the sender's record-open and cut flags, and its
-flag that the read of the held auxiliary codewords returned. One flipped bit in them is outvoted and
-the record is exact. Between records the sender holds its FIFO pointers and counters at zero and its
-section code idle, and no word leaves while no record is open, so a flip there is cleared in the next
-cycle and never sends a word.
+and the valid and CRC flags of its word register, the sender's record-open and cut flags, its flags
+that the record has failed and that its event has been raised, and its flag that the read of the held
+auxiliary codewords returned. One flipped bit in them is outvoted and the record is exact. Between
+records the sender holds its FIFO pointers and counters at zero and its section code idle, and no word
+leaves while no record is open, so a flip there is cleared in the next cycle and never sends a word.
 
 ============ ======== ==================== ========
 Slot state   Code     Send-control state   Code
@@ -1679,7 +1681,7 @@ or sets the ``parity`` bit of the struck nibble's map.
    * - Number and first orbit of the nibble that reopened a held tag
      - even parity per word
      - as a failing word 1 or 2 of that map, once the map takes them
-   * - Map output register with its acknowledge, block counters (EM counters 0 to 20) with their
+   * - Map output register with its acknowledge, block counters (EM counters 0 to 24) with their
        registered increments, map request with its tag, recovery line edge detector, reinit pulse,
        the soft reset that clears the maps, the held tags and the reopening flag of each map
      - three copies, voted and written back every cycle
@@ -2039,10 +2041,12 @@ and filling mask) are held in three voted copies that a scrubber repairs.
 Access rules
 ~~~~~~~~~~~~
 
-The block is idle (STATUS bit 0) when the accepted run enable is 0, the run has stopped, no readout is
-pending, the mu and afterglow units, the auxiliary histogram and the background counters are idle,
-both slots are FREE, no self-test is running and the coefficient store is not being cleared after a
-hardware reset.
+The block is idle (STATUS bit 0) when the run has stopped, no readout is pending, the mu and
+afterglow units, the auxiliary histogram and the background counters are idle, both slots are FREE, no
+self-test is running and the coefficient store is not being cleared after a hardware reset. A run
+starts at the first orbit start after the run enable, so STATUS bit 0 can still read 1 while CONTROL
+bit 0 is 1. CFG writes and a self-test start therefore need CONTROL bit 0 at 0 as well, and "idle" in
+the rules below includes it.
 
 - A write to a CFG address when the block is not idle is ignored and counted in
   ``RFC_WRITE_REFUSED``. Template 0 (COEF_H), the gains and the filling mask are CFG words.
@@ -2086,19 +2090,21 @@ Index    Name                      Counts
 2        RFC_CMD_RELEASE           surveillance releases
 3        RFC_CMD_GUARD             1s after a 0 sampled while waiting for the idle guard
 4        RFC_READ_BUSY             reads refused because the read-back line was busy
-5        RFC_WRITE_REFUSED         CFG writes refused outside idle, TPL writes refused (see
-                                   `Access rules`_)
+5        RFC_WRITE_REFUSED         refused CFG and TPL writes (see `Access rules`_)
 6        RFC_RUN_REFUSED           refused run enables
 7        RFC_SELFTEST_REFUSED      refused self-test starts
 8        RFC_CFG_VOTE              cycles in which a configuration copy was outvoted
-9        RFC_COEF_VOTE             coefficient reads (loads or scrubs) with a disagreeing copy
-10       RFC_BAD_ADDR              accesses to unmapped or read-only addresses
+9        RFC_COEF_VOTE             coefficient words that the scrubber rewrote after a disagreeing
+                                   copy
+10       RFC_BAD_ADDR              accesses to unmapped addresses, writes to read-only ones
 11       RFC_STEP_IGNORED          well-formed SCAN_STEP frames with scan mode off, and steps that act
                                    outside a run (see `Scan mode`_)
 ======== ========================= ===================================================================
 
 The error manager counter at 0x080 + code counts every event of that code raised anywhere in the block.
-An upset in one coefficient copy is counted at least once in ``RFC_COEF_VOTE``.
+An upset in one coefficient copy is counted once in ``RFC_COEF_VOTE`` when the scrubber repairs it,
+and not at all when a register write replaces the word first. A load that reads the word before the
+repair also raises ``EV_COEF_LOAD``.
 
 ==== ================== ======================================================================
 Code Event              Raised
