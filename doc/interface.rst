@@ -224,10 +224,10 @@ start and a soft reset during a run. Outside a
 run there are no nibbles and the nibble number stays. The nibble tag is the nibble number modulo 4.
 
 The first orbit of every nibble is its restart orbit. In its crossings the histogram words of the
-previous nibble are read out and restarted with the current crossing. After a run start, a
-nibble-start command, a scan step or a soft reset the restart orbit is a discard restart, in which the old words
-are overwritten and not read out. A nibble counts every crossing of its N orbits, restart orbit
-included, so each group sees exactly N crossings per bunch.
+previous nibble are read out and restarted with the current crossing. After a run start, a nibble-start
+command, a scan step or a soft reset the restart orbit is a discard restart, in which the old words are
+overwritten and not read out. A nibble counts every crossing of its N orbits, restart orbit included, so
+each group sees exactly N crossings per bunch.
 
 Marked crossings
 ~~~~~~~~~~~~~~~~
@@ -264,16 +264,16 @@ advances at most once, a run disable wins over a nibble start or soft reset (no 
 ECR applies in every case.
 
 A nibble-start command, a scan step at an orbit start that is not a boundary, or a run start never
-reopens a tag whose error map is still held. The map of a
-nibble is held from the end of the nibble until its record starts, until the nibble is dropped (no free
-slot, or a processing fault), or until a soft reset clears it. The pending commands are decided in the
-last cycle of the crossing before the orbit start. When together they would open a nibble (nibble-start
-command, scan step or run enable) whose tag is held, none of them acts at that orbit start, ECR and run disable
-included. They stay pending and act together at the first later orbit start that meets the rules above
-with the tag released. A run disable pending with a nibble start opens no nibble and does not wait. The
-nibble in progress goes on meanwhile, so it lasts longer than N orbits, and it still ends at its
-boundary. A soft reset frees the maps of every nibble whose record has not started, so pending commands
-that include a soft reset never wait for a tag.
+reopens a tag whose error map is still held. The map of a nibble is held from the end of the nibble
+until its record starts, until the nibble is dropped (no free slot, or a processing fault), or until a
+soft reset clears it. The pending commands are decided in the last cycle of the crossing before the
+orbit start. When together they would open a nibble (nibble-start command, scan step or run enable)
+whose tag is held, none of them acts at that orbit start, ECR and run disable included. They stay
+pending and act together at the first later orbit start that meets the rules above with the tag
+released. A run disable pending with a nibble start opens no nibble and does not wait. The nibble in
+progress goes on meanwhile, so it lasts longer than N orbits, and it still ends at its boundary. A soft
+reset frees the maps of every nibble whose record has not started, so pending commands that include a
+soft reset never wait for a tag.
 
 A held tag counts as released at an orbit start when the first word of its nibble's record is presented
 on ``m_axis_tvalid`` no later than the ninth cycle (phase 8) of the orbit-start crossing. The map is
@@ -401,8 +401,8 @@ bits, in order, are:
 - step (21 bits): ``step[15:0]``, parity, four 0 pads
 
 Parity is even: the parity bit equals the XOR of ``chip_id``, ``addr`` and, for a write, ``data``, or
-for a step the XOR of ``step``. Fast commands and steps need no chip id and act in every chip. A write or read acts only in the chip whose
-``chip_id`` pin equals the frame's field. There is no broadcast id.
+for a step the XOR of ``step``. Fast commands and steps need no chip id and act in every chip. A write
+or read acts only in the chip whose ``chip_id`` pin equals the frame's field. There is no broadcast id.
 
 Errors, flush and idle guard
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -860,14 +860,13 @@ order.
    * - last
      - CRC-32, with ``m_axis_tlast``.
 
-The skip count is the number of nibbles dropped since the previous whole record's nibble, for lack of
-a free slot, by a processing fault or by a cut record. It is copied into the header when a nibble
-claims a slot and then cleared, saturates at 2^32 - 1, and is cleared by hardware and soft reset. When
-a nibble that holds a slot is dropped or its record is cut, the skip count of its header comes back
-into the counter with one more for the nibble itself, because the sink never sees that header. A
-nibble lost less than eight cycles before a claim can be counted in the following record.
-Nibbles abandoned by run disable, nibble start, scan step or soft reset are not counted. Their numbers are simply
-missing.
+The skip count is the number of nibbles dropped since the previous whole record's nibble, for lack of a
+free slot, by a processing fault or by a cut record. It is copied into the header when a nibble claims a
+slot and then cleared, saturates at 2^32 - 1, and is cleared by hardware and soft reset. When a nibble
+that holds a slot is dropped or its record is cut, the skip count of its header comes back into the
+counter with one more for the nibble itself, because the sink never sees that header. A nibble lost less
+than eight cycles before a claim can be counted in the following record. Nibbles abandoned by run
+disable, nibble start, scan step or soft reset are not counted. Their numbers are simply missing.
 
 Auxiliary section
 ~~~~~~~~~~~~~~~~~
@@ -1307,15 +1306,15 @@ values, when one of the following occurs before that cycle:
 - an integral of a group of the clean set fails parity
 - the unit faults.
 
-The clean groups' ranks are a permutation of 0 to n - 1, so they must add up to n(n - 1)/2. One
-flipped bit in a select or compare register moves ranks in one direction only and changes the sum.
-The limit must have the residue modulo 3 of median * fraction in both cycles that read it, and the
-low and high band bounds must add up to twice the median. The sum is formed from copies of the
-bounds taken one cycle after them, and the band test, which reads the bounds after the copies of
-their low halves were taken, also requires those halves to equal their copies. One flipped bit
-changes a product, a partial sum or the limit by a power of 2, which 3 never divides. Each failing check raises the
-stray ``EV_PARITY`` (field 3) once per readout, as a failing working word does. A flip in a check
-register can only skip the update.
+The clean groups' ranks are a permutation of 0 to n - 1, so they must add up to n(n - 1)/2. One flipped
+bit in a select or compare register moves ranks in one direction only and changes the sum. The limit
+must have the residue modulo 3 of median * fraction in both cycles that read it, and the low and high
+band bounds must add up to twice the median. The sum is formed from copies of the bounds taken one cycle
+after them, and the band test, which reads the bounds after the copies of their low halves were taken,
+also requires those halves to equal their copies. One flipped bit changes a product, a partial sum or
+the limit by a power of 2, which 3 never divides. Each failing check raises the stray ``EV_PARITY``
+(field 3) once per readout, as a failing working word does. A flip in a check register can only skip the
+update.
 
 A fault found after the hand-over leaves the update in place.
 
@@ -1448,11 +1447,11 @@ took 64. Its progress bound, from the job start to ``done``, is
 
     B = Q * L * P + 2048 + 1536 cycles.
 
-The 2048 cycles cover the load of template 0, the drain and the division, and the 1536 cycles the
-reload of templates 1 to 3 (8 cycles for each of their 192 words at K = 128). The unit takes Q as
-1 + (K > 0) + (K > L), which equals 1 + ceil(K / L) for every L of 64 and more. At K = 128 and
-L = 4096 the bound is 265,728 cycles, against 263,486 for a job in ``tb_afterglow``. The fault with ``timeout``
-rises at most B + 4 cycles after the start.
+The 2048 cycles cover the load of template 0, the drain and the division, and the 1536 cycles the reload
+of templates 1 to 3 (8 cycles for each of their 192 words at K = 128). The unit takes Q as 1 + (K > 0) +
+(K > L), which equals 1 + ceil(K / L) for every L of 64 and more. At K = 128 and L = 4096 the bound is
+265,728 cycles, against 263,486 for a job in ``tb_afterglow``. The fault with ``timeout`` rises at most
+B + 4 cycles after the start.
 
 The elapsed-cycle counter is triplicated with refresh. The bound and the cycles per pass are
 recomputed in every cycle from the checked job settings, and the timeout is taken only when the
@@ -1805,8 +1804,8 @@ histogram's pending and active control, drop flag, RAM command and event registe
 copies with the voted value written back every cycle. The decoded old word carries one parity bit per
 codeword from the decoder to the adder, the double-bit flags are compared with the stored status, and
 the check bits of the new word are formed before the sum's register. A failure of any of these checks is
-an auxiliary word error: the word is written with its check bits spoiled as given in
-`Auxiliary histogram`_, and the next read flags it. The auxiliary values play no part in the stray update.
+an auxiliary word error: the word is written with its check bits spoiled as given in `Auxiliary
+histogram`_, and the next read flags it. The auxiliary values play no part in the stray update.
 
 Either kind of failure leaves the port's groups out of the clean set of the struck nibble's stray
 update, as any port error or excluded word does. With stray masking on, the masks of later nibbles can
@@ -2159,11 +2158,12 @@ Self-test
 ~~~~~~~~~
 
 Writing 1 to SELFTEST bit 0 while idle clears SELFTEST_RESULT and ``st_done`` and runs March C- over
-every RAM in parallel: the eight delay lines, the four histogram banks, the auxiliary histogram, the
-two record slots with their two auxiliary RAMs, the three coefficient copies and the afterglow class
-RAM. While it runs, STATUS bit 3 is high, the block is not idle and the crossing path writes no RAM. It ends within 2^18 cycles at ``NUM_SLOTS`` = 4096 with every word of every RAM zero,
-so the coefficient store reads 0 and software must reload it before the next run. Every port is then in
-error as after a delay change.
+every RAM in parallel: the eight delay lines, the four histogram banks, the auxiliary histogram, the two
+record slots with their two auxiliary RAMs, the three coefficient copies and the afterglow class RAM.
+While it runs, STATUS bit 3 is high, the block is not idle and the crossing path writes no RAM. It ends
+within 2^18 cycles at ``NUM_SLOTS`` = 4096 with every word of every RAM zero, so the coefficient store
+reads 0 and software must reload it before the next run. Every port is then in error as after a delay
+change.
 
 ====== ============================================
 Bits   RAM whose test failed
@@ -2215,7 +2215,7 @@ Concurrent requests
      - See `Commands acting at an orbit start`_.
    * - Two reads less than 36 crossings apart
      - The second is refused by every chip and counted.
-   * - Run enable while a self-test runs, or while the coefficient store is cleared after a hardware reset
+    * - Run enable while a self-test runs or while the coefficient store is cleared after reset
      - Refused and counted.
    * - A readout start while a recovery is pending
      - The ``reinit`` pulse frees the slots of the faulted nibble first. The new nibble then claims a
