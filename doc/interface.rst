@@ -2215,7 +2215,7 @@ Concurrent requests
      - See `Commands acting at an orbit start`_.
    * - Two reads less than 36 crossings apart
      - The second is refused by every chip and counted.
-    * - Run enable while a self-test runs or while the coefficient store is cleared after reset
+   * - Run enable during a self-test or the clear of the coefficient store after a hardware reset
      - Refused and counted.
    * - A readout start while a recovery is pending
      - The ``reinit`` pulse frees the slots of the faulted nibble first. The new nibble then claims a
