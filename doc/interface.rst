@@ -1501,7 +1501,7 @@ The first failure of a job outside the series raises one ``EV_PARITY`` with the 
 a = ``{UNIT_AG, field, bunch of the step in progress}``, which sets ``ag_parity``. Later failures
 outside the series in the same job raise nothing more. The job runs to its end, and ``done`` follows
 the last event by at least one cycle, so every event is in the nibble's map before its record is sent.
-Fields 1, 2, 5 and 7 are not raised.
+Only fields 3, 4, 6 and 8 are raised.
 
 .. list-table::
    :header-rows: 1
@@ -1858,7 +1858,7 @@ Registers
 Addresses are 10 bits and every register is 32 bits. Bits not listed read as 0 and ignore writes.
 Access codes: RO read only, RW read and write at any time, W write at any time (reads 0), CFG read at
 any time and write only when idle, TPL read at any time and write at any time except during a template
-reload (see `Access rules`_).
+reload, a self-test or the clear after a hardware reset (see `Access rules`_).
 
 .. list-table::
    :header-rows: 1
