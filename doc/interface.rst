@@ -676,7 +676,7 @@ number of used groups:
 
 - raw[b] = 0 when c = 0
 - otherwise raw[b] = min(0xFFFF, (S * R[c] + 32768) >> 16), with S the sum of mu_g over the used
-  groups, R[c] = round(65536 / c) for c = 2 to 32 and R[1] = 65536.
+  groups and R[c] = round(65536 / c) for c = 1 to 32.
 
 The bunch is untrusted when some nibble-valid group was left out (excluded word or N0 = 0). A bunch
 with at least one nibble-valid group left out for N0 = 0 raises one ``EV_SATURATED``, so the map's
