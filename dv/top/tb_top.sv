@@ -136,6 +136,7 @@ module tb_top;
   `include "tb_tests_bkg.svh"
   `include "tb_tests_tpl.svh"
   `include "tb_tests_tpl_faults.svh"
+  `include "tb_tests_release.svh"
 `endif
 
   function automatic int unsigned errors();
@@ -163,6 +164,7 @@ module tb_top;
 `ifndef ULM_NETLIST
       env_ready = 1;
       run_scan_test(test_name, found);
+      if (!found) run_release_test(test_name, found);
 `endif
       if (!found) run_test(test_name);
     end
