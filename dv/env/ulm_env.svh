@@ -960,7 +960,7 @@ class ulm_env;
   endfunction
 
   // The selection and templates 1 to 3 are taken as snapshots by the units, so they are written at
-  // any time, except a template word during the afterglow unit's reload.
+  // any time, except a template word during the afterglow unit's reload or a self-test.
   function void apply_write(bit [9:0] addr, bit [31:0] data);
     bit any_time = addr == REG_TEMPLATE_SELECT0 || addr == REG_TEMPLATE_SELECT1 || template_word(addr);
     bit config_address = addr >= REG_ORBIT_LEN && addr < REG_RF_COUNTER || addr >= REG_COEF_H;
@@ -969,11 +969,12 @@ class ulm_env;
       coverage.sample_refusal(RFC_WRITE_REFUSED, 1);
       return;
     end
-    if (template_word(addr) && ag_reload) begin
+    if (template_word(addr) && (ag_reload || selftest_running)) begin
       writes_refused++;
       template_writes_refused++;
       coverage.sample_refusal(RFC_WRITE_REFUSED, 1);
-      $display("model: template word %03h written in crossing %0d during a reload, refused", addr, crossing);
+      $display("model: template word %03h written in crossing %0d during a %s, refused", addr, crossing,
+               selftest_running ? "self-test" : "reload");
       return;
     end
     case (addr)
