@@ -26,6 +26,7 @@ TIMING = "RUNNER: ended after"
 COMMAND = "RUNNER: command"
 TIMED = re.compile(r"^RUNNER: ended after ([0-9.]+) s wall, ([0-9.]+) s processor(?:, exit (-?\d+))?$")
 # Verilator prints a literal chosen by ?: right-aligned to the longer one, so the window may be " any"
+SETTINGS = re.compile(r"^L=\d+ n=(\d+) .*\bscan_mode=([01])\b")
 STRIKE = re.compile(r"^UPSET_STRIKE (\d+) unit=(\S+) class=(\S+) reg=(\S+) cycle=(\d+) nibble=(\d+) "
                     r"struck=(\d+)\.\.(\d+) window= ?(\S+) outcome=(\S+) why=(.*)$")
 
@@ -58,10 +59,13 @@ def parse(log):
     finished = False
     unparsed = []
     timing = None
+    scan = False
     with open(log, errors="replace") as handle:
         for line in handle:
             line = line.rstrip("\n")
-            if TIMED.match(line):
+            if SETTINGS.match(line):
+                scan = SETTINGS.match(line).group(2) == "1"
+            elif TIMED.match(line):
                 timing = tuple(None if value is None else float(value) for value in TIMED.match(line).groups())
             elif line.startswith("UPSET_STRIKE"):
                 match = STRIKE.match(line)
@@ -71,24 +75,30 @@ def parse(log):
                 strikes.append(dict(unit=match.group(2), kind=match.group(3), reg=match.group(4),
                                     window=match.group(9), outcome=match.group(10), why=match.group(11),
                                     number=int(match.group(1)), cycle=int(match.group(5)),
-                                    nibble=int(match.group(6)), log=log))
+                                    nibble=int(match.group(6)), scan=scan, log=log))
             elif line.startswith("upset campaign:") and " records, " in line:
                 finished = True
     return strikes, finished, unparsed, timing
 
 
 def table(strikes, key, names):
+    """Outcomes by unit or class, and the strikes made with scan mode on."""
     rows = collections.OrderedDict((name, collections.Counter()) for name in names)
     for strike in strikes:
-        rows.setdefault(strike[key], collections.Counter())[strike["outcome"]] += 1
-    lines = [f"{'':16s} {'strikes':>8s} {'no effect':>10s} {'flagged':>8s} {'silent':>8s} {'later':>8s} {'hang':>6s}"]
+        counts = rows.setdefault(strike[key], collections.Counter())
+        counts[strike["outcome"]] += 1
+        counts["scan"] += strike["scan"]
+    lines = [f"{'':16s} {'strikes':>8s} {'no effect':>10s} {'flagged':>8s} {'silent':>8s} {'later':>8s} {'hang':>6s} "
+             f"{'scan on':>8s}"]
     total = collections.Counter()
-    for name, counts in rows.items():
-        total.update(counts)
-        lines.append(f"{name:16s} {sum(counts.values()):8d} {counts['none']:10d} {counts['flagged']:8d} "
-                     f"{counts['silent']:8d} {counts['later']:8d} {counts['hang']:6d}")
-    lines.append(f"{'all':16s} {sum(total.values()):8d} {total['none']:10d} {total['flagged']:8d} "
-                 f"{total['silent']:8d} {total['later']:8d} {total['hang']:6d}")
+    for name, counts in list(rows.items()) + [("all", None)]:
+        if counts is None:
+            counts = total
+        else:
+            total.update(counts)
+        lines.append(f"{name:16s} {sum(counts[outcome] for outcome in OUTCOMES):8d} {counts['none']:10d} "
+                     f"{counts['flagged']:8d} {counts['silent']:8d} {counts['later']:8d} {counts['hang']:6d} "
+                     f"{counts['scan']:8d}")
     return lines
 
 
@@ -102,6 +112,8 @@ def main():
     parser.add_argument("--sim", help="command template of the simulator")
     parser.add_argument("--verilator", action="store_true")
     parser.add_argument("--plusargs", default="")
+    parser.add_argument("--scan", choices=["even", "on", "off"], default="even",
+                        help="runs with scan mode on: those of even seeds, every run or none")
     parser.add_argument("--fail-on", default="silent,later,hang")
     parser.add_argument("--timeout", type=int, default=6 * 3600)
     parser.add_argument("--per-unit", action="store_true",
@@ -131,6 +143,8 @@ def main():
     runs = []
     for number in range(args.seeds):
         seed = args.first_seed + number
+        scan = args.scan == "on" or args.scan == "even" and seed % 2 == 0
+        scan_plusarg = " +UPSET_SCAN=1" if scan else ""
         if args.per_unit:
             for index, unit in enumerate(UNITS):
                 if args.units and unit not in args.units.split(","):
@@ -138,9 +152,9 @@ def main():
                 macro = f"ULM_UPSET_{unit[2:].upper()}"
                 runs.append(dict(name=f"{unit}_{seed}", seed=seed * 100 + index,
                                  defines=f"{DEFINES} +define+ULM_UPSET_ONE_UNIT +define+{macro}",
-                                 plusargs=f"+UPSET_UNIT={unit}", binary=os.path.join(args.build, f"vl_{unit}", "sim")))
+                                 plusargs=f"+UPSET_UNIT={unit}{scan_plusarg}", binary=os.path.join(args.build, f"vl_{unit}", "sim")))
         else:
-            runs.append(dict(name=f"{seed}", seed=seed, defines=DEFINES, plusargs="",
+            runs.append(dict(name=f"{seed}", seed=seed, defines=DEFINES, plusargs=scan_plusarg.strip(),
                              binary=os.path.join(args.build, "vl", "sim")))
     for item in runs:
         item["log"] = os.path.join(args.build, f"upset_{item['name']}.log")
@@ -255,7 +269,8 @@ def main():
         strikes += found
         if timing and found:
             units = {strike["unit"] for strike in found}
-            cost = costs.setdefault(units.pop() if len(units) == 1 else "mixed", [0, 0.0, 0.0])
+            unit = units.pop() if len(units) == 1 else "mixed"
+            cost = costs.setdefault((unit, found[0]["scan"]), [0, 0.0, 0.0])
             cost[0] += len(found)
             cost[1] += timing[0]
             cost[2] += timing[1]
@@ -274,6 +289,8 @@ def main():
     print()
     print("\n".join(table(strikes, "kind", ["ff", "tmr", "ffram", "ram"])))
     print()
+    scanned = [strike for strike in strikes if strike["scan"]]
+    print(f"{len(scanned)} strikes with scan mode on and nibbles of 16 orbits, {len(strikes) - len(scanned)} with it off")
     busy = [strike for strike in strikes if strike["window"] == "busy"]
     print(f"{len(busy)} strikes in the processing window of the previous nibble, "
           f"{len(strikes) - len(busy)} anywhere in the nibble")
@@ -292,17 +309,20 @@ def main():
     for strike in cases:
         with open(strike["log"], errors="replace") as handle:
             first = handle.readline().rstrip("\n")
-        print(f"\ncase: {strike['outcome']} {strike['reg']} strike {strike['number']} at cycle {strike['cycle']} "
+        print(f"\ncase: {strike['outcome']} {strike['reg']} {'scan mode on, ' if strike['scan'] else ''}strike {strike['number']} at cycle {strike['cycle']} "
               f"in nibble {strike['nibble']} ({strike['window']}), {strike['why']}\n  log {strike['log']}")
         if first.startswith(COMMAND):
             print(f"  rerun {first[len(COMMAND) + 1:]}")
 
     if costs:
-        print("\nseconds per strike by unit, from the runs that logged their time (strikes, wall, processor):")
+        print("\nseconds per strike by unit and scan mode, from the runs that logged their time "
+              "(strikes, wall, processor):")
         for unit in UNITS + ["mixed"]:
-            if unit in costs:
-                count, wall, processor = costs[unit]
-                print(f"{unit:16s} {count:8d} {wall / count:8.1f} {processor / count:8.1f}")
+            for scan in (False, True):
+                if (unit, scan) in costs:
+                    count, wall, processor = costs[(unit, scan)]
+                    print(f"{unit:16s} {'scan on' if scan else 'scan off':8s} {count:8d} {wall / count:8.1f} "
+                          f"{processor / count:8.1f}")
 
     failing = [strike for strike in strikes if strike["outcome"] in args.fail_on.split(",")]
     for problem in problems:

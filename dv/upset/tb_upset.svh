@@ -396,6 +396,71 @@
     upset_active = 1;
   endtask
 
+  // TEMPLATES
+  // Drawn from a seed of their own, so that the other draws of a seed stay as they were. Groups 0, 8, 16
+  // and 24 are always enabled and take templates 0 to 3, so that every series and class carries values.
+  function automatic void upset_templates();
+    int draw_seed = int'(seed) * 7919 + 29;
+    cfg.template_defaults();
+    for (int t = 1; t < TB_TEMPLATES; t++) begin
+      for (int k = 1; k <= int'(cfg.afterglow_k); k++) begin
+        cfg.set_h(t, k, 16'($dist_uniform(draw_seed, 0, 4000) >> (k > 8 ? 4 : 0)));
+      end
+      cfg.template_amplitude[t] = real'($dist_uniform(draw_seed, 0, 200)) / 1000.0;
+      cfg.template_decay[t] = real'($dist_uniform(draw_seed, 200, 800)) / 1000.0;
+      cfg.template_length[t] = $dist_uniform(draw_seed, 1, 16);
+
+      // Distinct taps where K leaves any, compared again from the start after each change
+      for (int other = 0; other < t && cfg.afterglow_k != 0; other++) begin
+        bit equal = 1;
+        for (int k = 1; k <= int'(cfg.afterglow_k); k++) if (cfg.h_of(t, k) != cfg.h_of(other, k)) equal = 0;
+        if (equal) begin
+          cfg.set_h(t, 1, cfg.h_of(t, 1) + 16'd1);
+          other = -1;
+        end
+      end
+    end
+    foreach (cfg.template_sel[g]) cfg.template_sel[g] = 2'($dist_uniform(draw_seed, 0, 3));
+    for (int t = 0; t < TB_TEMPLATES; t++) cfg.template_sel[8 * t] = 2'(t);
+  endfunction
+
+  // SCAN STEPS
+  // Sent between strikes only. A step that acted inside a struck nibble would end it early, and a strike
+  // near its end could then reach a nibble that the judge takes as clean.
+  int unsigned upset_steps_sent;
+  int unsigned upset_steps_flipped;
+
+  task automatic upset_step();
+    /*verilator no_inline_task*/
+    ulm_frame frame;
+    bit flip = $urandom_range(0, 3) == 0;
+    int unsigned acted = env.steps_acted;
+    longint deadline;
+    frame = ulm_frame::scan_step(16'($urandom), flip ? $urandom_range(0, 31) : -1);
+    frame.free_position = 1;
+    wait_commands();
+
+    // A flipped frame starts right after the BCR, so that its guard ends before the next one
+    if (flip) while (env.bunch != cfg.bc_offset % env.dut_orbit_len) @(posedge clk);
+    else frame.not_before = env.crossing + $urandom_range(0, env.dut_orbit_len << env.dut_nibble_size);
+    env.commands.push(frame);
+    wait_sent(frame, "step frame", (env.dut_orbit_len << env.dut_nibble_size) + 2 * env.dut_orbit_len);
+    upset_steps_sent++;
+    if (flip) begin
+      upset_steps_flipped++;
+      crossings(IDLE_GUARD + 2);
+      return;
+    end
+
+    // A step that would reopen a held tag waits for its record
+    deadline = cycles + 4 * nibble_cycles() + 20 * env.sink.long_stall_cycles + 200_000;
+    while (env.steps_acted == acted && cycles < deadline) @(posedge clk);
+    if (env.steps_acted == acted) begin
+      test_errors++;
+      $error("the step sent in crossing %0d did not act in the model", frame.last_crossing);
+    end
+  endtask
+
   // CAMPAIGN
   task automatic upset_campaign();
     /*verilator no_inline_task*/
@@ -411,8 +476,10 @@
     longint unsigned nibble_length;
     string units[$];
     string classes[$];
+    bit scan;
 
     if (!$value$plusargs("UPSET_STRIKES=%d", strikes)) strikes = 10;
+    if (!$value$plusargs("UPSET_SCAN=%d", scan)) scan = 0;
     if (!$value$plusargs("UPSET_BUSY_PERMILLE=%d", busy_permille)) busy_permille = 300;
     if (!$value$plusargs("UPSET_DRAW=%s", draw)) draw = "bit";
     if (!$value$plusargs("UPSET_UNIT=%s", only_unit)) only_unit = "";
@@ -444,6 +511,13 @@
     cfg.randomize_aux();
     cfg.sec_aux = 1;
     cfg.sec_bkg = 1;
+    upset_templates();
+
+    // Scan mode at n = 4 reaches the step number, the scan flags and the scan events
+    if (scan) begin
+      cfg.scan_mode = 1;
+      cfg.nibble_size = 4;
+    end
     stall_permille = $urandom_range(0, 900);
     env.sink.stall_permille = stall_permille;
     env.sink.long_stall_permille = 1;
@@ -457,6 +531,8 @@
     $display("upset campaign: %0d strikes, %0d registers, %0d bits%s, draw %s, %0d permille in the processing window, sink stalls %0d permille, hit rate %0d permille, failing on %s",
              strikes, UPSET_REGS, upset_bits_total, only_unit == "" ? "" : {" of ", only_unit}, draw, busy_permille,
              stall_permille, env.digitizer.rate_permille, fail_on);
+    $display("upset campaign: scan mode %s, templates %08h_%08h", scan ? "on" : "off", cfg.template_select_word(1),
+             cfg.template_select_word(0));
 
     // Checkers inside the block see the upsets too: they are off, and the records are judged instead
     $assertoff(0, dut);
@@ -471,6 +547,11 @@
       longint offset;
       longint deadline;
       watchdog_cycles = cycles + 10 * nibble_length + 1_000_000;
+      if (scan && $urandom_range(0, 3) != 0) begin
+        watchdog_cycles += 6 * nibble_length + 20 * env.sink.long_stall_cycles;
+        upset_step();
+        next_nibble = env.nibble_number;
+      end
 
       // In the window in which the previous nibble is processed and sent, or anywhere in what is left
       // of the nibble being counted, once the record after the last struck nibble has come
@@ -511,6 +592,10 @@
     end
 
     upset_active = 0;
+    if (scan) begin
+      $display("upset campaign: %0d steps sent, %0d of them flipped, %0d acted, %0d nibbles opened in scan mode, %0d frames flushed in scan mode",
+               upset_steps_sent, upset_steps_flipped, env.steps_acted, env.scan_opens, env.scan_flushes);
+    end
     $display("upset campaign: %0d strikes, %0d records, read-back line driven in %0d cycles", strike_count,
              env.scoreboard.received, upset_line_cycles);
     upset.report();
