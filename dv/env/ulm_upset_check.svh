@@ -239,6 +239,9 @@ class ulm_upset_check;
         end
       end else if (i < REC_SCAN_WORD) begin
         covered = header_parity || map_parity || !map_lost && (map_grew || !map_moved);
+      end else if (i == REC_SCAN_WORD) begin
+        // The scan word is a word of the map
+        covered = header_parity || map_parity;
       end else if (i < REC_HEADER_WORDS) begin
         covered = header_parity;
       end else if (i < int'(first_untrusted)) begin
