@@ -133,13 +133,17 @@ formal:
 # Verilator. UPSET_OPTIONS passes more options to the runner, for example --until 10:35 to start no run
 # that would end after that UTC time. upset-collect adds up the logs again, and UPSET_COLLECT=--every-log
 # takes every log in the build folder, for example after a second call that ran further seeds.
-# The defaults are the release campaign: 11 runs of 20 strikes in each of the 12 units, 2,640 strikes.
+# Runs of an even seed strike with scan mode on, nibbles of 16 orbits and steps sent between strikes.
+# UPSET_SCAN=on or off sets scan mode for every run.
+# The defaults are the release campaign: 11 runs of 20 strikes in each of the 12 units, 2,640 strikes,
+# of which 5 runs per unit (1,200 strikes) are in scan mode.
 # The runs start seed by seed over all units, so a stop time cuts every unit alike.
 UPSET_SEEDS   ?= 11
 UPSET_STRIKES ?= 20
 UPSET_JOBS    ?= 3
 UPSET_RUN     ?= --sim '$(SIM_RUN)'
 UPSET_SPLIT   ?= --per-unit
+UPSET_SCAN    ?= even
 UPSET_OPTIONS ?=
 UPSET_COLLECT ?=
 
@@ -150,7 +154,7 @@ upset-regs:
 
 upset:
 	python3 dv/upset/run_upset.py --build $(BUILD)/upset --seeds $(UPSET_SEEDS) --strikes $(UPSET_STRIKES) \
-	  --jobs $(UPSET_JOBS) $(UPSET_SPLIT) $(UPSET_OPTIONS) $(UPSET_RUN)
+	  --jobs $(UPSET_JOBS) $(UPSET_SPLIT) --scan $(UPSET_SCAN) $(UPSET_OPTIONS) $(UPSET_RUN)
 
 upset-collect:
 	python3 dv/upset/run_upset.py --build $(BUILD)/upset --seeds $(UPSET_SEEDS) --strikes $(UPSET_STRIKES) \
