@@ -734,8 +734,8 @@ Upset campaign
 --------------
 
 ``make upset`` flips one bit of one flip-flop per strike in the 256-slot build with full traffic on the
-shortest orbit (L = 80) and nibbles of 2^8 orbits, K up to 128, the auxiliary section on and a sink
-stalling up to 90%, and judges every record against the model. An auxiliary word whose status is not
+shortest orbit (L = 80) and nibbles of 2^8 orbits, K up to 128, both sections on, four distinct
+afterglow templates and a sink stalling up to 90%, and judges every record against the model. An auxiliary word whose status is not
 ECC_OK flags its eight section words. The struck nibble must be exact or differ only in values that its
 record flags, where the reader rules of the specification (section "Fault handling") decide which
 corrected values a flag covers. The later records must match the model after it has redone the struck
@@ -751,6 +751,17 @@ limit fails the target, and so does any silent corruption, later-nibble error or
 A nibble that the block loses and the model does not is charged to the next record's skip count
 with one for itself and the skip count its modelled header carried, because a lost nibble that held a
 slot gives that count back.
+
+Runs of an even seed strike with scan mode on and nibbles of 16 orbits, so the step register, the scan
+flags and the scan event slots are struck while they hold live values. Between strikes, once the record
+after the struck nibbles has come, a step is sent before three strikes in four, one step in four with a
+flipped bit. The next strike waits until the model has acted on the step, because a step that acts
+inside a struck nibble ends it early. Records therefore carry changing step numbers and the
+step-uncertain bit. In both modes templates 1 to 3 are drawn distinct from template 0 and from each
+other, every group takes a random template, and groups 0, 8, 16 and 24 take templates 0 to 3, so the
+class RAM and all four series carry values. The scan word travels in the error map, so the map's
+``parity`` bit covers it as it covers the other map words. ``upset_campaign_34`` runs 12 strikes in
+scan mode in CI.
 
 Directed upset tests
 ~~~~~~~~~~~~~~~~~~~~
