@@ -100,8 +100,10 @@ Strobe check and relock
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The strobe is checked in every crossing. A crossing mismatches when the strobe is not high in its
-phase-0 cycle or is high in any other cycle. Each mismatching crossing of a run raises ``EV_STROBE``
-and marks its nibble all invalid. While the mismatch lasts the block keeps sampling at its own phase 0.
+phase-0 cycle or is high in any other cycle. The first mismatching crossing since the strobe was last
+aligned raises one ``EV_STROBE`` when it lies in a run, and marks its nibble all invalid. Later
+mismatches raise nothing until a strobe falls in phase 0 again outside a relock. While the mismatch
+lasts the block keeps sampling at its own phase 0.
 
 When two consecutive strobes fall in the same phase p (1 to 11), the counter relocks without losing
 or repeating a crossing:
@@ -114,8 +116,8 @@ or repeating a crossing:
   p = 7 to 11 is early.
 
 Every strobe period maps to exactly one crossing before, during and after a relock. A single missing
-or stray strobe does not relock the counter. All mismatches of one relock are charged to the nibble of
-the first, and the number of ``EV_STROBE`` events in one relock is not specified.
+or stray strobe does not relock the counter. No mismatch is checked while phase 11 is held or skipped,
+so a relock raises one ``EV_STROBE``, charged to the nibble of its first mismatch.
 
 Reset
 -----
@@ -412,7 +414,7 @@ The decoder checks a frame bit by bit and flushes it at the first of these check
 - an opcode that is not in the table, at its eighth bit (``RFC_CMD_OPCODE``)
 - a marker that is 0, at that bit (``RFC_CMD_PARITY``)
 - a pad that is 1 or a wrong parity, at the frame's last bit (``RFC_CMD_PARITY``)
-- a frame still open 171 crossings after its first bit, which only an upset can cause
+- a frame still open after its 171st bit, counted from its first, which only an upset can cause
   (``RFC_CMD_RELEASE``, after the release of The ATLAS TRT Electronics, section 2.4.4)
 
 Every chip checks every frame and counts these errors. After a flush the decoder accepts nothing until
@@ -421,6 +423,10 @@ flush. Because a frame never holds 8 zeros in a row, the guard always ends in a 
 sampled during the wait whose previous sample was 0 counts once in ``RFC_CMD_GUARD``. The decoder
 leaves a hardware reset in this wait, with the sample before the first crossing taken as 0. A 1 in the
 crossing after the eighth idle crossing starts a frame.
+
+The surveillance count goes on through the idle guard. A line that stays busy is therefore released
+again every 171 crossings, counted from the first bit of the flushed frame, and each release counts in
+``RFC_CMD_RELEASE`` and restarts the guard.
 
 Fast commands
 ~~~~~~~~~~~~~
@@ -541,13 +547,14 @@ port and bunch form one word, protected by SECDED.
   counts alone are written.
 - In a discard restart the counts alone are written and nothing is sent.
 - A double-bit error in a normal crossing poisons the word (``EV_HIST_POISON``). Its zero counts
-  become 8191 and stay there because the additions saturate.
+  become 8191 and its hit sums 131071, and they stay there because every addition saturates.
 - A word whose crossing counts or old value fail their check in the read-modify-write is written with
   check bits that decode as a double-bit error (see `Accumulation path checks`_).
 
 Each word read out has one of four statuses. An uncorrectable word read in a restart crossing has
 status ECC_UNCORR, a word with any zero count equal to 8191 has ECC_POISON, a corrected word
-ECC_CORR and any other ECC_OK. Each ECC_UNCORR or ECC_POISON word raises one ``EV_HIST_DBE``. The data of
+ECC_CORR and any other ECC_OK. Each ECC_UNCORR or ECC_POISON word raises one ``EV_HIST_DBE`` and each
+ECC_CORR word one ``EV_HIST_SBE``. The data of
 an uncorrectable word is used as stored. Events of a readout carry the tag of the nibble being read.
 
 Auxiliary histogram
@@ -1405,13 +1412,13 @@ Command receiver faults
 
 The command receiver triplicates its control state in the same way: the frame mode and bit count, the
 sample strobe, the surveillance counter, the line-busy flag and count, the register access (write and
-read pulses, address, write data) and the read-back control (data wait, armed flag, crossings to the
-preamble, bits left), with the read data, the read-back shifter and the ``rdbk_out`` and ``rdbk_oe``
+read pulses, address, write data), the scan step (pulse and step number) and the read-back control
+(data wait, armed flag, crossings to the preamble, bits left), with the read data, the read-back shifter and the ``rdbk_out`` and ``rdbk_oe``
 flip-flops. Each fast-command decoder has its own output register and the three are voted.
 
 The other data registers are not triplicated. A flipped bit there costs at most the frame it hits, as
 one flipped bit on the line does, because the opcodes differ in at least 3 bits and every payload bit
-of a write or read is covered by the parity bit or is a pad checked for 0.
+of a write, read or step is covered by the parity bit or is a pad checked for 0.
 
 .. list-table::
    :header-rows: 1
@@ -1433,6 +1440,10 @@ of a write or read is covered by the parity bit or is a pad checked for 0.
    * - Error pulses to the counters
      - 1 cycle
      - One count more or less in one of ``RFC_CMD_OPCODE`` to ``RFC_READ_BUSY``.
+   * - Flush pulse to the sequencer
+     - 1 cycle
+     - In scan mode a false pulse sets the step-uncertain flag (see `Scan mode`_), and a lost one leaves
+       it clear.
 
 A flush leaves the decoder in the idle guard, so frames sent before the next 8 idle crossings are lost
 as after a flipped line bit (see `Minimum orbit length`_).
