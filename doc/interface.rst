@@ -1413,8 +1413,9 @@ Command receiver faults
 The command receiver triplicates its control state in the same way: the frame mode and bit count, the
 sample strobe, the surveillance counter, the line-busy flag and count, the register access (write and
 read pulses, address, write data), the scan step (pulse and step number) and the read-back control
-(data wait, armed flag, crossings to the preamble, bits left), with the read data, the read-back shifter and the ``rdbk_out`` and ``rdbk_oe``
-flip-flops. Each fast-command decoder has its own output register and the three are voted.
+(data wait, armed flag, crossings to the preamble, bits left), with the read data, the read-back
+shifter and the ``rdbk_out`` and ``rdbk_oe`` flip-flops. Each fast-command decoder has its own output
+register and the three are voted.
 
 The other data registers are not triplicated. A flipped bit there costs at most the frame it hits, as
 one flipped bit on the line does, because the opcodes differ in at least 3 bits and every payload bit
