@@ -479,7 +479,7 @@ bypasses the line.
 - The tag is good when it equals the local bunch of the crossing in which the word is used.
 - Channel masks (``CHAN_MASK``, bit set = channel used) clear the hits of unused channels.
 
-A port is in error after hardware reset, after a change of its delay and after a self-test. It leaves
+A port is in error after hardware reset and after a change of its delay. It leaves
 error once both conditions hold: its delay line has been refilled (delay crossings written since the
 change), and a crossing with bunch 0 has good parity and tag 0. It rejoins on that crossing, whose hits
 are used. A parity or tag error puts a port in error at once, the failing crossing included. While a
@@ -2174,8 +2174,9 @@ every RAM in parallel: the eight delay lines, the four histogram banks, the auxi
 record slots with their two auxiliary RAMs, the three coefficient copies and the afterglow class RAM.
 While it runs, STATUS bit 3 is high, the block is not idle and the crossing path writes no RAM. It ends
 within 2^18 cycles at ``NUM_SLOTS`` = 4096 with every word of every RAM zero, so the coefficient store
-reads 0 and software must reload it before the next run. Every port is then in error as after a delay
-change.
+reads 0 and software must reload it before the next run. The self-test does not put the ports in
+error. For the delay crossings after it a port reads the zeros that the test left in its line, so a
+port with a delay of 2 or more fails the tag check and is in error until it rejoins.
 
 ====== ============================================
 Bits   RAM whose test failed

@@ -47,6 +47,12 @@ Each line is an open point and its reason. Figures name the make target that mea
 - With K of 1 or more, one untrusted bunch makes every corrected value and the pedestal of its record
   untrusted, because the recursion carries a raw value beyond K bunches. How often a fault-free record
   loses its corrected values this way was not measured.
+- A self-test does not put the ports in error, although the delay lines hold zeros after it. A port
+  with a delay of 1 uses one zero word, which passes both checks when its crossing has bunch 0, so a run
+  that starts counting in the crossing after the self-test ends would count that crossing as empty
+  for the port's groups without a flag. Software waits for ``st_done`` and then writes the run enable,
+  which takes a whole register frame, so this needs a frame sent before the self-test ended. It was
+  found by reading the RTL after the final runs, and no test covers it.
 - Nibble-start commands wait without a bound while the sink holds the record ahead of a held map,
   because opening the held tag again would mix the maps of two nibbles.
 - A scan step that acts outside a run is counted in ``RFC_STEP_IGNORED`` but raises no event, and a
