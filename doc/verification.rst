@@ -20,14 +20,16 @@ The test command is ``make ci``. It runs:
   fails when a test fails, times out or does not run.
 - ``make elab``: synthesis reads the whole design and refuses latches, combinational loops, undriven
   and multiply driven nets.
-- ``make formal``: the bounded proofs of the command decoder (``dv/formal/cmd_rx``), and in
-  ``dv/formal/hist_acc`` and ``dv/formal/aux_hist`` the read-and-restart proofs at eight slots (see
-  `Read-and-restart proof`_).
-  A task passes only on a PASS status, so a failed, undecided or missing result fails.
+- ``make formal``: the bounded proof of the command decoder (``dv/formal/cmd_rx``), the
+  read-and-restart proofs of the accumulator and the sequencer (``dv/formal/hist_acc``) and of the
+  auxiliary histogram (``dv/formal/aux_hist``) at eight slots, and the hand-over proof of the
+  background counters (``dv/formal/bkg_count``), 31 tasks in all (see `Command decoder proof`_ and
+  `Read-and-restart proof`_). A task passes only on a PASS status, so a failed, undecided or missing
+  result fails.
 - ``make formal-sim``: the testbenches that hold the concurrent-assertion twins of the proofs
-  (``tb_hist_acc_formal``, ``tb_seq_restart_formal``, ``tb_cmd_rx_flip``, ``tb_aux_hist_formal``) on
-  the simulator. They also
-  run on Verilator in ``make test``.
+  (``tb_hist_acc_formal``, ``tb_seq_restart_formal``, ``tb_cmd_rx_flip``, ``tb_aux_hist_formal``,
+  ``tb_bkg_count_formal``) on the simulator. They also run in ``make test``, where
+  ``tb_bkg_count_formal`` is the only one left on Verilator.
 - ``make mutants``: the mutants of ``dv/mutants/table.tsv`` on the simulator. A mutant listed in
   ``dv/mutants/proofs.tsv`` is proved equivalent to the original unit instead of being run. A row is
   followed from the commit that added it to today's file by a line diff, and a row whose line was
@@ -40,7 +42,8 @@ The test command is ``make ci``. It runs:
   not passed since the last change under ``rtl/`` or ``dv/``.
 
 The top-level list holds directed tests, fault tests, random tests (``random_short_<seed>``), fault
-sweeps and three short seeds of the upset campaign. A random test draws every setting from its seed:
+sweeps and four short seeds of the upset campaign (``upset_campaign_31`` to ``34``, the last in scan
+mode). A random test draws every setting from its seed:
 orbit length, nibble size, K and h, gains, masks, windows, port delays, stray settings, the filling
 scheme, hit rates, sink stalls, the auxiliary section with its scan ports, pairs, out-of-time windows
 and the digitizer's clock phase per port, scan mode with nibble sizes 4 to 7 and steps at random
@@ -91,9 +94,14 @@ fault sweeps place a strobe slip clear of every command frame, so they draw slip
    * - 6
      - ``slot_stall_timeout``, ``strobe_shift_relock``
 
-The exposure rows of ``dv/top/tb_tests_exposures_*.svh`` run in scan mode at n = 4 too.
+The exposure rows of ``dv/top/tb_tests_exposures_*.svh``, the short rows of the background counters
+and the short template rows run in scan mode at n = 4 too. Most of them take the plusarg, and the
+auxiliary count rows (``acc_flip_reducer_unscanned_count``, ``_error_port_count`` and
+``_summed_count``), ``fmt_upset_aux_hold_copy``, ``fmt_upset_held_correct_n4*``,
+``bkg_scan_step_after_restart`` and ``bkg_orbit3564_n4`` (L = 3564 on the 4096-slot build) set scan
+mode at n = 4 in their own settings.
 ``mu_upset_bunch_accumulator`` keeps its own size, because at n = 4 its strike no longer lands where
-the test expects an untrusted bunch.
+the test expects an untrusted bunch, and ``tpl_class_empty_dbe`` keeps n = 8.
 The random rows, ``records_exact_orbit80``, the nibble-size rows (``records_nibble_size_9`` and ``10``,
 ``counting_exact_nibble_size_9``), the stray row, the tag and scan tests, the upset campaign seeds and
 the rest of ``tb_ctrl`` keep their own nibble sizes. They hold the bins of nibble sizes 8 to 10 and of a
@@ -124,7 +132,9 @@ others. The present pick was made that way, from a ``make test`` in which
 refused self-test, a step in the last orbit and a soft reset after a dropped nibble) had been hit by
 one random or sweep row each, and none of them once the configuration writes were shortened (see
 `Processor time`_). These directed rows hit them every time, and the pick keeps four of them on
-Verilator. On the simulator a
+Verilator. The rows added after
+that pick (``upset_campaign_34`` and the four ``release_*`` rows) are not in
+``dv/coverage/sim_rows.tsv``, so they run on Verilator until the next pick. On the simulator a
 top-level row took a quarter to a seventh of its processor time on Verilator with coverage
 (``fault_sweep_ports`` 52.5 s against 216.7 s, ``random_short_102`` 18.9 s against 138.9 s), and a
 row of ``tb_ctrl`` about an eighth (``aux_events_map_ctrl`` 20.7 s against 163.0 s).
