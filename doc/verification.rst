@@ -294,7 +294,8 @@ the start of its correction, as the specification gives them. Per bunch it forms
 means from the same gain-corrected values and reciprocal table as raw mu, runs the four recursions and
 combines their pass-final values with the rounding points of the specification. A template word
 accepted after a nibble's readout starts but before its reload makes the model predict that
-correction again, and a word written while ``ag_reload`` is high is refused and counted. The
+correction again. A word written while ``ag_reload`` is high or while a self-test runs is refused and
+counted in ``RFC_WRITE_REFUSED``. The
 testbench copies ``ag_reload`` into the environment every cycle for that. With every group on
 template 0 the model gives the release 1.0 values, which every row from before the templates checks.
 
@@ -391,6 +392,39 @@ flush came back as the next job's first read (design review TR-6). ``tb_mu`` che
 on the class port bit for bit in every nibble, with a class of one group, an empty class, no valid
 group, a selection write in a readout and a dropped nibble. ``tb_regs`` and ``tb_ctrl`` check the
 template registers, the store mapping, the access rule and the clear of the larger store.
+
+Release checks
+--------------
+
+The rows of ``dv/top/tb_tests_release.svh`` check the registers, RAMs and counters added since release
+1.0 across a self-test, a hardware reset, a soft reset and CLEAR. The last two rows run in scan mode at
+n = 4 and L = 80 with both sections on, LE_SCAN_PORTS, the pairs and the out-of-time windows away from
+their reset values, and all four templates in use. The first two run at L = 80 with the default
+settings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Row
+     - Case
+   * - ``release_template_writes_in_selftest``
+     - Writes to templates 1 to 3 sent right behind a self-test start are refused and counted, and a
+       template word reads 0 during the self-test. A selection write in the self-test is taken. STATUS
+       read after the writes must show the self-test still running, and every template word reads 0
+       after it.
+   * - ``release_selftest_class_ram``
+     - Bit 7 of word 5 held at 1 in the afterglow class RAM and in the auxiliary RAM of slot 0 sets
+       exactly SELFTEST_RESULT bits 20 and 18. A second self-test with the bits free gives 0.
+   * - ``release_hw_reset_values``
+     - A step before the run, a step and a flushed step in the run, then a hardware reset in orbit 2.
+       The later registers, SCAN_STATUS, NIBBLE_SIZE, the template words, ``RFC_STEP_IGNORED`` and
+       event counters 21 to 24 must read their reset values.
+   * - ``release_soft_reset_and_clear``
+     - A soft reset after a flushed step clears the step number and keeps the step-uncertain flag
+       (SCAN_STATUS 0xC000_0000), every later register and every counter. The next accepted step
+       clears the flag. At least three records must match the model, and CLEAR then zeroes ``RFC_STEP_IGNORED``
+       and event counters 21 to 24 and leaves the registers.
 
 Coverage
 --------
