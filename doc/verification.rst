@@ -541,6 +541,11 @@ counterexamples (for M31: K clamped to K_MAX - 1, a load that ignores the templa
 parity bit inverted, a class RAM read in every cycle of a step, series failures not gated by
 ``active``), and K clamped above K_MAX - 1 still proves.
 
+M68 drops the sender's own ``record_bad`` from the next value of its record flags, so the flag
+stays set only for the cycle after a failing word and a record whose failing word is not the last
+before the CRC goes out with a good CRC word. It goes with the copy strikes on the same flags (see
+`Directed upset tests`_), and its catching test is ``tb_formatter``.
+
 M13 proof
 ~~~~~~~~~
 
@@ -862,8 +867,10 @@ Release campaign
 ~~~~~~~~~~~~~~~~
 
 The release campaign is the default of ``make upset``. It runs on the simulator with one build per
-unit, 11 runs of 20 strikes in each of the 11 units, which gives 220 strikes per unit and 2,420 in all.
-The runs start seed by seed over all units, so a stop time cuts every unit alike. After an RTL change it
+unit, 11 runs of 20 strikes in each of the 12 units, which gives 220 strikes per unit and 2,640 in all.
+The seeds are 101 to 111, and the runs of the five even seeds strike with scan mode on (1,200 strikes).
+``UPSET_SCAN=on`` or ``off`` (the runner's ``--scan``) sets scan mode for every run instead. The runs
+start seed by seed over all units, so a stop time cuts every unit alike. After an RTL change it
 is run as follows, here with 6 jobs and a stop time (17:45 UTC as an example):
 
 .. code-block:: text
@@ -876,9 +883,9 @@ is run as follows, here with 6 jobs and a stop time (17:45 UTC as an example):
 ``upset-regs`` must run first, because the flips are hierarchical writes to the registers of the
 elaborated design. Its diff shows which registers moved. The runner starts no run that would end after
 the stop time, judged by its longest run so far, and counts and prints every run it left out. The
-collect step prints the tally by unit and by class, every silent corruption, later-nibble error or
-hang with the command that reruns it from the repository root, and the wall-clock and processor
-seconds per strike of each unit.
+collect step prints the tally by unit and by class with the strikes made in scan mode, every silent
+corruption, later-nibble error or hang with the command that reruns it from the repository root, and
+the wall-clock and processor seconds per strike of each unit with scan mode off and on.
 
 The simulator compiles a run in about a second (its command of a per-unit run, given an unknown test
 name, ended after 1.2 s), so the runs need no build of their own. On Verilator a build of one unit
@@ -965,7 +972,7 @@ and ``fmt_upset_record_state_copy``, and the campaign above ran after it.
 With the scan mode the register table was regenerated for the step register, the scan flags and the
 sequencer's two new event slots, and the campaign ran on the four control units that changed, as
 ``make upset UPSET_SEEDS=5 UPSET_JOBS=5 UPSET_OPTIONS='--units u_cmd_rx,u_orbit_seq,u_regfile,u_err_mgr'``.
-The campaign testbench keeps scan mode off. One strike of the register file flipped bit 1 of the
+The campaign testbench kept scan mode off then. One strike of the register file flipped bit 1 of the
 coefficient scrubber's state, which wrote a stale word into all three copies and corrupted the next
 nibble (design review LR-10). The scrubber's state is now triplicated, and the register file's five
 runs were made again on the final RTL (row ``regfile final``). The other units were not struck again.
