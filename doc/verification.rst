@@ -322,8 +322,9 @@ long random rows also write a selection word and a template word inside a nibble
    * - ``tpl_k0``, ``tpl_k1``, ``tpl_k128``, ``tpl_k128_orbit80``
      - K = 0, 1 and 128 with four templates, and L = 80 with K = 128 (three passes)
    * - ``tpl_writes_during_readout``, ``tpl_writes_during_correction``
-     - Selection and template writes in a readout and in a correction act from the next nibble, and a
-       template write in a reload is refused and counted
+     - A selection write in a readout acts from the next nibble, and a template word from the nibble
+       read out, whose correction the model predicts again. Writes in a correction act from the next
+       nibble, and a template write in a reload is refused and counted
    * - ``tpl_mu_statistics``, ``tpl_mu_statistics_long``
      - Per-group afterglow on four templates, mean of corrected mu within 4 sigma of the true value
    * - ``tpl_mu_statistics_template0``
