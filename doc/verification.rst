@@ -103,8 +103,11 @@ mode at n = 4 in their own settings.
 ``mu_upset_bunch_accumulator`` keeps its own size, because at n = 4 its strike no longer lands where
 the test expects an untrusted bunch, and ``tpl_class_empty_dbe`` keeps n = 8.
 The random rows, ``records_exact_orbit80``, the nibble-size rows (``records_nibble_size_9`` and ``10``,
-``counting_exact_nibble_size_9``), the stray row, the tag and scan tests, the upset campaign seeds and
-the rest of ``tb_ctrl`` keep their own nibble sizes. They hold the bins of nibble sizes 8 to 10 and of a
+``counting_exact_nibble_size_9``), the stray row, the tag and scan tests, the upset campaign seeds,
+the register and self-test rows (``back_to_back_reads``, ``config_registers_read_back``,
+``command_guard_after_reset``, ``event_counters_unused_read_zero``, ``aux_registers``,
+``aux_selftest_stuck_bit``, ``release_template_writes_in_selftest`` and
+``release_selftest_class_ram``) and the rest of ``tb_ctrl`` keep their own nibble sizes. They hold the bins of nibble sizes 8 to 10 and of a
 record with scan mode off.
 
 We moved 31 rows to n = 4 in one change: the 18 ``acc_flip_*`` rows, ``coefficient_copy_upset``,
