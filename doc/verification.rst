@@ -427,8 +427,8 @@ settings.
    * - ``release_soft_reset_and_clear``
      - A soft reset after a flushed step clears the step number and keeps the step-uncertain flag
        (SCAN_STATUS 0xC000_0000), every later register and every counter. The next accepted step
-       clears the flag. At least three records must match the model, and CLEAR then zeroes ``RFC_STEP_IGNORED``
-       and event counters 21 to 24 and leaves the registers.
+       clears the flag. At least three records must match the model, and CLEAR then zeroes
+       ``RFC_STEP_IGNORED`` and event counters 21 to 24 and leaves the registers.
 
 Coverage
 --------
