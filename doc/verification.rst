@@ -107,8 +107,8 @@ The random rows, ``records_exact_orbit80``, the nibble-size rows (``records_nibb
 the register and self-test rows (``back_to_back_reads``, ``config_registers_read_back``,
 ``command_guard_after_reset``, ``event_counters_unused_read_zero``, ``aux_registers``,
 ``aux_selftest_stuck_bit``, ``release_template_writes_in_selftest`` and
-``release_selftest_class_ram``) and the rest of ``tb_ctrl`` keep their own nibble sizes. They hold the bins of nibble sizes 8 to 10 and of a
-record with scan mode off.
+``release_selftest_class_ram``) and the rest of ``tb_ctrl`` keep their own nibble sizes. They hold
+the bins of nibble sizes 8 to 10 and of a record with scan mode off.
 
 We moved 31 rows to n = 4 in one change: the 18 ``acc_flip_*`` rows, ``coefficient_copy_upset``,
 ``delay_line_bit_flip``, ``mu_illegal_state_idle``, ``strobe_late_1`` and ``strobe_late_11`` from n = 7,
