@@ -247,6 +247,9 @@ Outside CI:
 - ``make test-sim`` runs every short row on the simulator, ``make test-verilator`` every short row on
   Verilator without coverage, and ``make soak`` the long rows on Verilator (the 4096-slot runs, nibble
   sizes 11 and 12, and random seeds up to L = 4096 and n = 12).
+- Each run of ``dv/run_tests.py`` holds its tests to the first processors of its own affinity, so
+  two runs side by side (for example ``make soak`` and ``make coverage-full``) share processors unless
+  each is started under ``taskset`` with processors of its own.
 - ``make upset`` runs the upset campaign (see `Upset campaign`_). ``make upset-regs`` regenerates its
   register table (``dv/upset/upset_regs.*``) from the elaborated design after a register change.
 - ``make synth`` synthesizes both builds at the slow corner.
