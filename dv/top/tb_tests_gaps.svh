@@ -442,6 +442,53 @@
     end
   endtask
 
+  // COEFFICIENT PORT HANDSHAKE COPY
+  // One copy of a client's busy flag is set while the client has no read in flight. A single flag
+  // would then hold the client's requests back for good, so the gain loads after the next restart
+  // orbit would never finish.
+  localparam int COEF_HANDSHAKE_MU_BUSY = 9;
+  localparam int COEF_HANDSHAKE_AG_BUSY = 8;
+
+  task automatic coef_handshake_strike(int unsigned copy, int unsigned bit_index);
+    /*verilator no_inline_task*/
+`ifndef ULM_TB_NO_FAULTS
+    int unsigned waited = 0;
+    @(negedge clk);
+    while (tb_top.dut.u_regfile.u_coef.handshake[bit_index] !== 1'b0 && waited < 100_000) begin
+      @(negedge clk);
+      waited++;
+    end
+    case (copy)
+      0: tb_top.dut.u_regfile.u_coef.u_handshake.g_copy[0].u_copy.state[bit_index] = 1'b1;
+      1: tb_top.dut.u_regfile.u_coef.u_handshake.g_copy[1].u_copy.state[bit_index] = 1'b1;
+      default: tb_top.dut.u_regfile.u_coef.u_handshake.g_copy[2].u_copy.state[bit_index] = 1'b1;
+    endcase
+    $display("crossing %0d: handshake bit %0d of copy %0d set", env.crossing, bit_index, copy);
+`endif
+  endtask
+
+  task automatic coef_upset_handshake_copy();
+    /*verilator no_inline_task*/
+    if (!faults_compiled()) begin
+      test_errors++;
+      $error("fault injection is not compiled in this build");
+      return;
+    end
+    short_orbit(80);
+    $display("%s", cfg.describe());
+    hardware_reset();
+    configure();
+    start_run();
+    wait_nibbles(1);
+    coef_handshake_strike(1, COEF_HANDSHAKE_MU_BUSY);
+    wait_nibbles(1);
+    coef_handshake_strike(2, COEF_HANDSHAKE_AG_BUSY);
+    wait_nibbles(2);
+    stop_run();
+    drain();
+    check_matched(4);
+  endtask
+
   task automatic run_gap_test(string name, output bit found);
     /*verilator no_inline_task*/
     found = 1;
@@ -453,6 +500,7 @@
       "strobe_late_at_nibble_edges": strobe_slip_at_nibble_edges(3);
       "strobe_early_at_nibble_edges": strobe_slip_at_nibble_edges(10);
       "coefficient_copy_held_through_load": coefficient_copy_held_through_load();
+      "coef_upset_handshake_copy": coef_upset_handshake_copy();
       default: found = 0;
     endcase
   endtask

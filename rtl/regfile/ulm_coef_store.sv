@@ -169,8 +169,6 @@ module ulm_coef_store
   end
 
   // READ PIPELINE
-  logic                    read_valid;
-  owner_e                  read_owner;
   logic                    read_void;  // issued while the self-test or the clear owned the RAMs
   logic   [REG_DATA_W-1:0] voted;
   logic                    voted_mismatch;
@@ -191,19 +189,9 @@ module ulm_coef_store
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_valid      <= 1'b0;
-      read_owner      <= OWNER_REG;
-      read_void       <= 1'b0;
-      result_valid    <= 1'b0;
-      result_owner    <= OWNER_REG;
       result_data     <= '0;
       result_disagree <= 1'b0;
     end else begin
-      read_valid      <= issue_read;
-      read_owner      <= issue_owner;
-      read_void       <= test_active || clearing;
-      result_valid    <= read_valid;
-      result_owner    <= read_owner;
       result_data     <= read_void ? '0 : voted;
       result_disagree <= !read_void && voted_mismatch;
     end
@@ -224,19 +212,55 @@ module ulm_coef_store
   assign coef_ag.rdata    = result_data;
   assign coef_ag.disagree = result_disagree;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mu_busy <= 1'b0;
-      ag_busy <= 1'b0;
-      last_ag <= 1'b0;
-    end else begin
-      if (grant_mu) mu_busy <= 1'b1;
-      else if (ack_mu) mu_busy <= 1'b0;
-      if (grant_ag) ag_busy <= 1'b1;
-      else if (ack_ag) ag_busy <= 1'b0;
-      if (grant_mu || grant_ag) last_ag <= grant_ag;
-    end
+  // The busy flags and the read pipeline's valid and owner bits are triplicated, because a flipped
+  // busy flag or a read acknowledged to the wrong client would leave a client waiting for good.
+  typedef struct packed {
+    logic   mu_busy;
+    logic   ag_busy;
+    logic   last_ag;
+    logic   read_valid;
+    owner_e read_owner;
+    logic   read_void;
+    logic   result_valid;
+    owner_e result_owner;
+  } handshake_t;
+
+  handshake_t handshake;
+  handshake_t handshake_next;
+
+  always_comb begin
+    handshake_next              = handshake;
+    handshake_next.read_valid   = issue_read;
+    handshake_next.read_owner   = issue_owner;
+    handshake_next.read_void    = test_active || clearing;
+    handshake_next.result_valid = handshake.read_valid;
+    handshake_next.result_owner = handshake.read_owner;
+    if (grant_mu) handshake_next.mu_busy = 1'b1;
+    else if (ack_mu) handshake_next.mu_busy = 1'b0;
+    if (grant_ag) handshake_next.ag_busy = 1'b1;
+    else if (ack_ag) handshake_next.ag_busy = 1'b0;
+    if (grant_mu || grant_ag) handshake_next.last_ag = grant_ag;
   end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ulm_tmr_reg #(
+      .WIDTH($bits(handshake_t))
+  ) u_handshake (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (handshake_next),
+      .q       (handshake),
+      .mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign mu_busy      = handshake.mu_busy;
+  assign ag_busy      = handshake.ag_busy;
+  assign last_ag      = handshake.last_ag;
+  assign read_void    = handshake.read_void;
+  assign result_valid = handshake.result_valid;
+  assign result_owner = handshake.result_owner;
 
   // SCRUBBER
   logic                   scrub_result;
