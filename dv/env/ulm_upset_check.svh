@@ -208,6 +208,13 @@ class ulm_upset_check;
     end
     // Groups that left the mask raise no EV_SATURATED, so that count may fall with them
     if ((mask_shrunk || all_invalid) && got_map[4][31:16] < want_map[4][31:16]) want_map[4][31:16] = got_map[4][31:16];
+    // A poisoned histogram word is excluded where it would have saturated, so EV_SATURATED may fall by
+    // as many as EV_EXCLUDED grew when the map shows a new EV_HIST_DBE
+    if (got_map[2][31:16] > want_map[2][31:16] && got_map[4][31:16] < want_map[4][31:16] &&
+        got_map[4][15:0] > want_map[4][15:0] &&
+        want_map[4][31:16] - got_map[4][31:16] <= got_map[4][15:0] - want_map[4][15:0]) begin
+      want_map[4][31:16] = got_map[4][31:16];
+    end
     map_compare(got_map, want_map, map_grew, map_lost, map_moved);
     new_untrusted = 0;
     for (int w = int'(first_untrusted); w < int'(first_integral); w++) begin
@@ -287,6 +294,9 @@ class ulm_upset_check;
         covered = (rec.words[i][31:28] & ~got[i][31:28]) == 0 && diff[27:12] == 0 && (got[i][31] || diff[11:0] == 0);
       end
       if (!covered) begin
+        $display("judge: unflagged word %0d (%s) %08h, expected %08h, map grew %0d lost %0d moved %0d", i,
+                 ulm_scoreboard::word_name(i, length, rec.words[0][0], rec.words[0][1]), got[i], rec.words[i],
+                 map_grew, map_lost, map_moved);
         silent_words++;
         if (why == "") begin
           why = $sformatf("word %0d (%s) %08h, expected %08h", i,
