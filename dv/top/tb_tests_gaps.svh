@@ -449,6 +449,22 @@
   localparam int COEF_HANDSHAKE_MU_BUSY = 9;
   localparam int COEF_HANDSHAKE_AG_BUSY = 8;
 
+  // The flip is made by a process woken by the request, because a suspendable process must not write
+  // a design register
+  event coef_handshake_flip;
+  int unsigned coef_flip_copy;
+  int unsigned coef_flip_bit;
+
+`ifndef ULM_TB_NO_FAULTS
+  always @(coef_handshake_flip) begin
+    case (coef_flip_copy)
+      0: tb_top.dut.u_regfile.u_coef.u_handshake.g_copy[0].u_copy.state[coef_flip_bit] = 1'b1;
+      1: tb_top.dut.u_regfile.u_coef.u_handshake.g_copy[1].u_copy.state[coef_flip_bit] = 1'b1;
+      default: tb_top.dut.u_regfile.u_coef.u_handshake.g_copy[2].u_copy.state[coef_flip_bit] = 1'b1;
+    endcase
+  end
+`endif
+
   task automatic coef_handshake_strike(int unsigned copy, int unsigned bit_index);
     /*verilator no_inline_task*/
 `ifndef ULM_TB_NO_FAULTS
@@ -458,11 +474,10 @@
       @(negedge clk);
       waited++;
     end
-    case (copy)
-      0: tb_top.dut.u_regfile.u_coef.u_handshake.g_copy[0].u_copy.state[bit_index] = 1'b1;
-      1: tb_top.dut.u_regfile.u_coef.u_handshake.g_copy[1].u_copy.state[bit_index] = 1'b1;
-      default: tb_top.dut.u_regfile.u_coef.u_handshake.g_copy[2].u_copy.state[bit_index] = 1'b1;
-    endcase
+    coef_flip_copy = copy;
+    coef_flip_bit = bit_index;
+    ->coef_handshake_flip;
+    #(FLIP_SETTLE);
     $display("crossing %0d: handshake bit %0d of copy %0d set", env.crossing, bit_index, copy);
 `endif
   endtask

@@ -169,6 +169,9 @@ module ulm_coef_store
   end
 
   // READ PIPELINE
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                    read_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                    read_void;  // issued while the self-test or the clear owned the RAMs
   logic   [REG_DATA_W-1:0] voted;
   logic                    voted_mismatch;
@@ -258,6 +261,7 @@ module ulm_coef_store
   assign mu_busy      = handshake.mu_busy;
   assign ag_busy      = handshake.ag_busy;
   assign last_ag      = handshake.last_ag;
+  assign read_valid   = handshake.read_valid;  // read by the bound checker
   assign read_void    = handshake.read_void;
   assign result_valid = handshake.result_valid;
   assign result_owner = handshake.result_owner;
