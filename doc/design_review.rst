@@ -659,8 +659,20 @@ test or run covers says so.
      - moderate
      - Both flags are one triplicated register with refresh (``u_record_flags``), so one flipped copy
        is outvoted and the record is exact.
-     - ``fmt_upset_record_bad_copy``, ``fmt_upset_fail_raised_copy``. The upset campaign was not run
-       again.
+     - ``fmt_upset_record_bad_copy``, ``fmt_upset_fail_raised_copy``, and the release campaign that
+       followed.
+   * - LR-22
+     - The release campaign flipped the coefficient store's ``mu_busy`` flag to 1 while the mu unit had
+       no read in flight. The port then never granted the mu unit again, its gain load after the next
+       restart orbit never finished, and after its timeout and reinit the unit waited again, so no
+       record came (a hang). The read pipeline's valid and owner bits were single flip-flops too, and a
+       read acknowledged to the wrong client would have left the same wait.
+     - serious
+     - The busy flags, the round-robin bit and the read pipeline's valid, owner and void bits are one
+       triplicated register with refresh (``u_handshake``).
+     - ``coef_upset_handshake_copy`` sets one copy of each busy flag while its client is idle and
+       expects exact records. With all three copies set it fails on its timeouts and record mismatches.
+       The register file's campaign runs were made again on the fixed RTL.
    * - R6-1
      - The upset campaign flipped bit 3 of the sender's FIFO count between two records. The FIFO
        then loaded a stale word outside any record, its reservation count ran below zero and the

@@ -4,41 +4,28 @@ Known issues
 Each line is an open point and its reason. Figures name the make target that measured them.
 
 - The margin of ``make synth`` moves by up to 230 ps between runs for changes far from the worst path,
-  because synthesis picks different structures each time. On the templates' RTL, before the shared
-  reciprocal table and the sender's triplicated record flags, it met the clock by +38.3 ps (4096 slots)
-  and +20.4 ps (256 slots). It was not run after those two changes. During this work the 256-slot build
-  missed it by 6.3 ps on an unchanged path of the background counters, and by 101 ps and then 27 ps in
-  the afterglow combination. Each was fixed in the RTL (both banks of the counters added side by side,
-  the reciprocal product in 4-bit slices, the class counts summed a stage earlier). A run on the RTL
-  before the last change gave +79.1 ps and +53.2 ps. Synthesis aims at 92% of the period, and the routed
-  layout build meets the clock by +373.4 ps.
-- ``make netlist-flips`` was not run on this RTL, because it took 96 minutes. It last ran on the scan
-  mode release's final RTL. The reset test and both record tests passed on the templates' final RTL
-  (``make pnr netlist-reset netlist-records``).
-- The upset campaign ran on the templates' RTL only in the four units that changed (400 strikes). The
-  release campaign over every unit last ran on the background counters' RTL, with the testbench of the
-  commit before the shortened configuration writes. The CI rows ``upset_campaign_31`` to ``33`` run on
-  the present one.
-- The processor time of ``make ci`` depends on the machine and its load. ``.ci/run`` on the templates'
-  RTL took 118.3 processor minutes alone on eight cores, against 82.5 on the background counters' RTL,
-  and an earlier clean-clone run of the counters' tree took 258, which was not reproduced
-  (``doc/verification.rst``, "Processor time"). The budget of 150 leaves about 32 minutes. The two-core
-  figure was put together from two runs, because the first stopped at a mutant whose line was gone
-  (see the same section).
-- The M47 proof took 255 processor seconds on the templates' RTL, against 45 s before, because both
-  banks of the background sums are now added side by side and the miter holds both adders. It is
-  already on the harness with register stand-ins.
+  because synthesis picks different structures each time. On the final RTL it met the clock by
+  +8.3 ps (4096 slots) and +20.7 ps (256 slots), against +78.7 ps and +82.5 ps one
+  change earlier. During the templates' work the 256-slot build missed it three times (6.3 ps, 101 ps and
+  27 ps), each fixed in the RTL. Synthesis aims at 92% of the period.
+- The last RTL change, the coefficient port's triplicated handshake (design review LR-22), came from
+  the release upset campaign. Several long runs had finished on the RTL just before it and were not
+  repeated, because the change only adds copies and voters to ten control bits of the coefficient
+  port and leaves its timing unchanged: ``make soak`` in full (38 rows on Verilator, @SOAKREST@),
+  ``make coverage-full`` with its pick of the simulator rows, ``make netlist-flips`` (1,593 flips of
+  151 triplicated registers, passed) and the campaign's strikes outside the register file and the
+  accumulator. Each figure in the README says which RTL it was measured on.
+- The processor time of ``make ci`` depends on the machine and its load (``doc/verification.rst``,
+  "Processor time"). @CI@
+- The M47 proof took about 255 processor seconds, against 45 s before the background sums of both
+  banks were added side by side, because the miter holds both adders. It is already on the harness
+  with register stand-ins.
 - The upset judge takes a port that the struck record's map newly names as covering the auxiliary
-  and background words that differ, because such a port lost the hits of its crossings in error. A
-  flip of the port receiver's masked word in ``upset_campaign_33`` showed that the judge had lacked
-  this rule. The campaign on the templates' RTL ran with it.
-- ``make soak`` itself, which runs the long rows on Verilator, was not run on the templates' RTL,
-  because it takes several hours there. The three template long rows passed on this RTL on the
-  simulator through the runner (``tpl_latency_k128_full_orbit``, ``tpl_stall_90_full_orbit``,
-  ``tpl_mu_statistics_long``). The other 35 long rows last passed on the background counters' RTL and
-  were not run again.
-- The upset campaign's testbench keeps scan mode off, so the step register, the scan flags and the scan
-  event slots were never struck with scan mode on.
+  and background words that differ, because such a port lost the hits of its crossings in error. It
+  also lets ``EV_SATURATED`` fall by as many as ``EV_EXCLUDED`` grew when the map shows a new
+  ``EV_HIST_DBE``, because a poisoned histogram word is excluded where it would have saturated. The
+  release campaign found the second rule missing in a scan-mode run at n = 4, where saturated values
+  are common, and the accumulator's runs were made again with it.
 - A few registers are outside the protection, none in a record's data path (specification, "Remaining
   exposures"), because a flip there only delays a command or misplaces an event.
 - A flip that a check finds in the checked control state of a processing unit drops the whole nibble in
@@ -92,7 +79,7 @@ Each line is an open point and its reason. Figures name the make target that mea
   because the specification gives no event latency and does not say which jump position stays.
 - The exact histogram event counts of the random tests take it that a discard restart overwrites a
   struck word without reading it, which the specification implies but does not state.
-  ``RFC_COEF_VOTE`` is checked as a lower bound, as the specification gives it.
+  ``RFC_COEF_VOTE`` is checked as a lower bound, because the model does not follow the scrubber.
 - When the campaign's struck nibble is dropped, the judge tries the stray update as modelled, skipped,
   with all groups invalid, and with one more port or one more poisoned group, because the model cannot
   know which of these the struck unit took. A later record counts as wrong only when none matches.
@@ -112,13 +99,10 @@ Each line is an open point and its reason. Figures name the make target that mea
   Verilator flags as IMPURE. The evidence that the results are unchanged is identical logs and the whole
   list passing, not a proof.
 - Covergroup bins that no CI row reaches are listed with their reasons in ``dv/coverage/gaps.tsv``.
-- ``dv/coverage/sim_rows.tsv`` was picked again (``make pick-sim-rows``) from the Verilator rows of one
-  ``make test`` run on the templates' RTL, in which every template row ran on Verilator. The rows that
-  ran on the simulator in that run keep their place from earlier picks, which go back to the full
-  coverage run on the auxiliary histogram's RTL, because a full coverage run takes over an hour on this
-  machine. The random rows now draw templates, which lengthens their setup, so three of four short
-  random seeds no longer give the stimulus they gave before. ``make coverage-full`` was not run on this
-  RTL.
+- ``dv/coverage/sim_rows.tsv`` was picked by ``make coverage-full`` on the RTL before the coefficient
+  port's fix, with the data of the five rows added during that run (the four release rows and
+  ``upset_campaign_34``) put into the same folder before the pick. ``coef_upset_handshake_copy`` came
+  later and runs on Verilator.
 - The netlist flip test flips 12 flip-flops of each triplicated register with one seed. Its list of copy
   flip-flops comes from synthesis and covers only the instances of the kept copy modules, so copies
   written inside one module are not checked for sharing. Nothing checks that a copy's output comes from

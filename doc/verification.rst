@@ -242,6 +242,27 @@ multipliers costs more per cycle. The three ``upset_campaign`` rows grew most (8
 The mutants grew by 17 template rows (about 5 minutes) and by the M47 proof (45 s to 255 s, see
 `Mutants`_). The budget of 150 processor minutes leaves about 32.
 
+For release 2.0, ``.ci/run`` in a clean clone with an empty ``HOME`` gave:
+
+=================== ==================== ==================================
+Step                Eight cores          Two cores (``taskset -c 0,1``)
+=================== ==================== ==================================
+``make ci``         1,049 s, 93.5 min    @CI2ALL@
+``make test``       619 s, 69.0 min      @CI2TEST@
+``make formal``     153 s, 14.2 min      @CI2FORMAL@
+``make mutants``    9.4 min              @CI2MUT@
+=================== ==================== ==================================
+
+Both runs were made at the same time, because the session had no room for them one after the other,
+so the eight-core run shared cores 0 and 1 with the two-core run and, in its last two minutes, had the
+layout and synthesis runs beside it on cores 2 to 7. The eight-core run passed every step: 300 tests,
+31 of 31 proofs, 60 mutants (49 killed, 11 proved equivalent), both deliberate test bugs caught, and
+coverage at 99.2% of lines, 98.3% of branches and 217 of 221 bins. It took less processor time than
+the templates' run (93.5 against 118.3 minutes). The simulator rows were picked again from a full
+coverage run (235 rows, against 234, but not the same ones), and how much of the difference comes from
+the pick and how much from the load of the earlier run was not measured. The budget of 150 processor
+minutes leaves about 56.
+
 Outside CI:
 
 - ``make test-sim`` runs every short row on the simulator, ``make test-verilator`` every short row on
@@ -937,6 +958,40 @@ Tally of the logs                               ``upset-collect``               
 
 Results
 ~~~~~~~
+
+For release 2.0 the campaign ran as ``make upset-regs``, then ``make upset UPSET_SEEDS=9 UPSET_JOBS=6
+UPSET_OPTIONS='--until 11:40 --timeout 3600'``: 9 runs of 20 strikes in each of the 12 units, the
+runs of seeds 102, 104, 106 and 108 in scan mode, with both sections on and four distinct templates in
+every run. Every run ended with its summary. The RTL was the final one except the coefficient port's
+handshake, which this campaign led to.
+
+============== ======= ========= ======= ====== ================== ==== =======
+Unit           Strikes No effect Flagged Silent Later nibble wrong Hang Scan on
+============== ======= ========= ======= ====== ================== ==== =======
+cmd_rx         180     180       0       0      0                  0    80
+orbit_seq      180     180       0       0      0                  0    80
+regfile        180     179       0       0      0                  1    80
+port_rx        180     162       18      0      0                  0    80
+group_reduce   180     163       17      0      0                  0    80
+hist_acc       180     144       35      1      0                  0    80
+aux_hist       180     160       20      0      0                  0    80
+bkg_count      180     107       73      0      0                  0    80
+mu             180     176       4       0      0                  0    80
+afterglow      180     165       15      0      0                  0    80
+formatter      180     168       12      0      0                  0    80
+err_mgr        180     158       22      0      0                  0    80
+All            2160    1942      216     1      0                  1    960
+============== ======= ========= ======= ====== ================== ==== =======
+
+- The hang was a flip of the coefficient store's ``mu_busy`` flag in scan mode, which left the mu
+  unit's gain load waiting for good (design review LR-22). The port's handshake is now triplicated,
+  the register table was regenerated, and the register file's runs were made again.
+- The silent strike was a judge fault. A flip of the accumulator's pending hit count poisoned one
+  histogram word, which the record flags with ``hist_dbe`` and ``hist_first``, and the value that
+  would have saturated was excluded instead, so ``saturated`` fell by one as ``excluded`` grew by
+  one. The judge now accepts that (see the known issues), and the accumulator's runs were made again.
+
+@RERUN@
 
 With the auxiliary histogram the campaign ran as ``make upset-regs``, then
 ``make upset UPSET_JOBS=2 UPSET_OPTIONS='--until 22:10 --timeout 1800'`` on two cores beside other work,
