@@ -9,12 +9,15 @@ Each line is an open point and its reason. Figures name the make target that mea
   change earlier. During the templates' work the 256-slot build missed it three times (6.3 ps, 101 ps and
   27 ps), each fixed in the RTL. Synthesis aims at 92% of the period.
 - The last RTL change, the coefficient port's triplicated handshake (design review LR-22), came from
-  the release upset campaign. Several long runs had finished on the RTL just before it and were not
-  repeated, because the change only adds copies and voters to ten control bits of the coefficient
-  port and leaves its timing unchanged: ``make soak`` in full (38 rows on Verilator, @SOAKREST@),
-  ``make coverage-full`` with its pick of the simulator rows, ``make netlist-flips`` (1,593 flips of
-  151 triplicated registers, passed) and the campaign's strikes outside the register file and the
-  accumulator. Each figure in the README says which RTL it was measured on.
+  the release upset campaign. It adds copies and voters to ten control bits of the coefficient port
+  and keeps their timing, so these runs on the RTL just before it were not repeated for lack of time:
+  ``make soak`` in full (38 rows on Verilator, 258 processor minutes, all passed), ``make
+  coverage-full`` with its pick of the simulator rows, ``make netlist-flips`` (1,593 flips of 151
+  triplicated registers, passed) and the campaign's strikes outside the register file and the
+  accumulator. The soak's five target rows (``tpl_latency_k128_full_orbit``,
+  ``tpl_stall_90_full_orbit``, ``tpl_mu_statistics_long``, ``mu_statistics``,
+  ``scan_mu_statistics_n4``) ran again on the final RTL through the soak's runner and gave the same
+  results. Each figure in the README says which RTL it was measured on.
 - The processor time of ``make ci`` depends on the machine and its load (``doc/verification.rst``,
   "Processor time"). @CI@
 - The M47 proof took about 255 processor seconds, against 45 s before the background sums of both

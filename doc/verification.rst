@@ -991,7 +991,18 @@ All            2160    1942      216     1      0                  1    960
   would have saturated was excluded instead, so ``saturated`` fell by one as ``excluded`` grew by
   one. The judge now accepts that (see the known issues), and the accumulator's runs were made again.
 
-@RERUN@
+On the final RTL the register file's and the accumulator's runs were made again with ``make upset
+UPSET_SEEDS=9 UPSET_JOBS=2 UPSET_OPTIONS='--units u_regfile,u_hist_acc --timeout 1800'`` in a fresh
+build folder. Every run ended with its summary.
+
+============== ======= ========= ======= ====== ================== ==== =======
+Unit           Strikes No effect Flagged Silent Later nibble wrong Hang Scan on
+============== ======= ========= ======= ====== ================== ==== =======
+regfile        180     180       0       0      0                  0    80
+hist_acc       180     144       36      0      0                  0    80
+============== ======= ========= ======= ====== ================== ==== =======
+
+The other ten units were not struck again, because the fix changed only the coefficient port.
 
 With the auxiliary histogram the campaign ran as ``make upset-regs``, then
 ``make upset UPSET_JOBS=2 UPSET_OPTIONS='--until 22:10 --timeout 1800'`` on two cores beside other work,
