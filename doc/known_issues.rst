@@ -19,7 +19,7 @@ Each line is an open point and its reason. Figures name the make target that mea
   ``scan_mu_statistics_n4``) ran again on the final RTL through the soak's runner and gave the same
   results. Each figure in the README says which RTL it was measured on.
 - The processor time of ``make ci`` depends on the machine and its load (``doc/verification.rst``,
-  "Processor time"). @CI@
+  "Processor time"). ``.ci/run`` on the final RTL took 93.5 processor minutes on eight cores and 97.8 on two, against 118.3 on the templates' RTL. The two runs were made at the same time, because the session had no room for them one after the other, so the eight-core figure was not measured alone.
 - The M47 proof took about 255 processor seconds, against 45 s before the background sums of both
   banks were added side by side, because the miter holds both adders. It is already on the harness
   with register stand-ins.

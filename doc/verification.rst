@@ -247,17 +247,18 @@ For release 2.0, ``.ci/run`` in a clean clone with an empty ``HOME`` gave:
 =================== ==================== ==================================
 Step                Eight cores          Two cores (``taskset -c 0,1``)
 =================== ==================== ==================================
-``make ci``         1,049 s, 93.5 min    @CI2ALL@
-``make test``       619 s, 69.0 min      @CI2TEST@
-``make formal``     153 s, 14.2 min      @CI2FORMAL@
-``make mutants``    9.4 min              @CI2MUT@
+``make ci``         1,049 s, 93.5 min    3,158 s, 97.8 min
+``make test``       619 s, 69.0 min      2,346 s, 71.7 min
+``make formal``     153 s, 14.2 min      454 s, 14.9 min
+``make mutants``    9.4 min              10.2 min
 =================== ==================== ==================================
 
 Both runs were made at the same time, because the session had no room for them one after the other,
 so the eight-core run shared cores 0 and 1 with the two-core run and, in its last two minutes, had the
 layout and synthesis runs beside it on cores 2 to 7. The eight-core run passed every step: 300 tests,
 31 of 31 proofs, 60 mutants (49 killed, 11 proved equivalent), both deliberate test bugs caught, and
-coverage at 99.2% of lines, 98.3% of branches and 217 of 221 bins. It took less processor time than
+coverage at 99.2% of lines, 98.3% of branches and 217 of 221 bins, and so did the two-core run. The
+eight-core run took less processor time than
 the templates' run (93.5 against 118.3 minutes). The simulator rows were picked again from a full
 coverage run (235 rows, against 234, but not the same ones), and how much of the difference comes from
 the pick and how much from the load of the earlier run was not measured. The budget of 150 processor
