@@ -12,7 +12,8 @@
     FLIP_AG_PEDESTAL,
     FLIP_SLOT_SKIP,
     FLIP_SLOT_INTEGRAL,
-    FLIP_SLOT_BITMAP
+    FLIP_SLOT_BITMAP,
+    FLIP_COEF_HANDSHAKE
   } flip_target_e;
 
   localparam int STRUCK_READOUT_BUNCH = 40;
@@ -71,6 +72,11 @@
         FLIP_SLOT_BITMAP: begin
           if (flip_site_index == 0) `TB_SITE_FLIP_SCALAR(`ULM_SLOT_BITMAP_BIT(0, flip_site_bit))
           else `TB_SITE_FLIP_SCALAR(`ULM_SLOT_BITMAP_BIT(1, flip_site_bit))
+        end
+        FLIP_COEF_HANDSHAKE: begin
+          if (flip_site_index == 0) `TB_SITE_FLIP(`ULM_COEF_HANDSHAKE_COPY(0))
+          else if (flip_site_index == 1) `TB_SITE_FLIP(`ULM_COEF_HANDSHAKE_COPY(1))
+          else `TB_SITE_FLIP(`ULM_COEF_HANDSHAKE_COPY(2))
         end
         default: ;
       endcase

@@ -443,42 +443,21 @@
   endtask
 
   // COEFFICIENT PORT HANDSHAKE COPY
-  // One copy of a client's busy flag is set while the client has no read in flight. A single flag
+  // One copy of a client's busy flag is flipped while the client has no read in flight. A single flag
   // would then hold the client's requests back for good, so the gain loads after the next restart
   // orbit would never finish.
   localparam int COEF_HANDSHAKE_MU_BUSY = 9;
   localparam int COEF_HANDSHAKE_AG_BUSY = 8;
 
-  // The flip is made by a process woken by the request, because a suspendable process must not write
-  // a design register
-  event coef_handshake_flip;
-  int unsigned coef_flip_copy;
-  int unsigned coef_flip_bit;
-
-`ifndef ULM_TB_NO_FAULTS
-  always @(coef_handshake_flip) begin
-    case (coef_flip_copy)
-      0: tb_top.dut.u_regfile.u_coef.u_handshake.g_copy[0].u_copy.state[coef_flip_bit] = 1'b1;
-      1: tb_top.dut.u_regfile.u_coef.u_handshake.g_copy[1].u_copy.state[coef_flip_bit] = 1'b1;
-      default: tb_top.dut.u_regfile.u_coef.u_handshake.g_copy[2].u_copy.state[coef_flip_bit] = 1'b1;
-    endcase
-  end
-`endif
-
   task automatic coef_handshake_strike(int unsigned copy, int unsigned bit_index);
     /*verilator no_inline_task*/
 `ifndef ULM_TB_NO_FAULTS
     int unsigned waited = 0;
-    @(negedge clk);
-    while (tb_top.dut.u_regfile.u_coef.handshake[bit_index] !== 1'b0 && waited < 100_000) begin
+    while (`ULM_COEF_HANDSHAKE[bit_index] !== 1'b0 && waited < 100_000) begin
       @(negedge clk);
       waited++;
     end
-    coef_flip_copy = copy;
-    coef_flip_bit = bit_index;
-    ->coef_handshake_flip;
-    #(FLIP_SETTLE);
-    $display("crossing %0d: handshake bit %0d of copy %0d set", env.crossing, bit_index, copy);
+    flip_register(FLIP_COEF_HANDSHAKE, copy, bit_index);
 `endif
   endtask
 

@@ -69,6 +69,8 @@
 // A slot integral is word 2g (mu) or 2g + 1 (hit) of group g, as in the record.
 `define ULM_MU_INTEGRAL(group) tb_top.dut.u_mu.u_integ.mu_low[group]
 `define ULM_MU_GAIN(group) tb_top.dut.u_mu.u_gains.gains[group]
+`define ULM_COEF_HANDSHAKE tb_top.dut.u_regfile.u_coef.handshake
+`define ULM_COEF_HANDSHAKE_COPY(copy) tb_top.dut.u_regfile.u_coef.u_handshake.g_copy[copy].u_copy.state
 `define ULM_AG_HISTORY(index) `ULM_AG_SERIES_HISTORY(0, index)
 `define ULM_AG_SERIES_HISTORY(series, index) tb_top.dut.u_afterglow.g_series[series].u_datapath.hist_q[index]
 `define ULM_AG_SERIES_RING(series, lane) tb_top.dut.u_afterglow.g_series[series].u_datapath.g_lane[lane].u_lane.ring_q
