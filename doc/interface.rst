@@ -65,7 +65,7 @@ Ports
    * - ``m_axis_tdata``
      - out
      - 32
-     - Record word.
+     - Record word, undefined while ``m_axis_tvalid`` is low.
    * - ``m_axis_tvalid``
      - out
      - 1
@@ -125,11 +125,12 @@ Reset
 Hardware reset
 ~~~~~~~~~~~~~~
 
-``rst_n`` is synchronous and one low cycle is enough. While it is low and in the cycle after it rises,
-every output is low and no input is sampled. The reset clears the registers to the values of the
-register tables, every counter, the phase, bunch, orbit and nibble counters, the error maps, the stray
-mask and both record slots. It cuts a record being sent: ``m_axis_tvalid`` falls in the cycle after the
-first low ``rst_n`` and the sink must discard the words it holds of that record.
+``rst_n`` is synchronous and one low cycle is enough. From the cycle after the first low ``rst_n`` to
+the cycle after it rises, every output except ``m_axis_tdata`` is low. No input is sampled while it is
+low. In the cycle after it rises only ``bx_strobe`` is sampled, and a strobe there locks the phase
+counter. The reset clears the registers to the values of the register tables, every counter, the
+phase, bunch, orbit and nibble counters, the error maps, the stray mask and both record slots. It cuts
+a record being sent, and the sink must discard the words it holds of that record.
 
 The coefficient store is cleared in hardware once the reset ends. From the cycle after ``rst_n`` rises
 it writes 0 to one word of all three copies per cycle, in address order. The store holds
