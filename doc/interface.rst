@@ -686,9 +686,10 @@ number of used groups:
 - otherwise raw[b] = min(0xFFFF, (S * R[c] + 32768) >> 16), with S the sum of mu_g over the used
   groups and R[c] = round(65536 / c) for c = 1 to 32.
 
-The bunch is untrusted when some nibble-valid group was left out (excluded word or N0 = 0). A bunch
-with at least one nibble-valid group left out for N0 = 0 raises one ``EV_SATURATED``, so the map's
-``saturated`` field counts bunches.
+The bunch is untrusted when some nibble-valid group was left out (excluded word or N0 = 0). A group of
+an excluded word counts as left out for the exclusion, not for N0 = 0. A bunch with at least one
+nibble-valid group left out for N0 = 0 raises one ``EV_SATURATED``, so the map's ``saturated`` field
+counts bunches.
 
 Template classes
 ~~~~~~~~~~~~~~~~
@@ -2133,7 +2134,7 @@ Code Event              Raised
 10   EV_HIST_DBE        per word read out with status ECC_UNCORR or ECC_POISON
 11   EV_HIST_POISON     per word poisoned in a normal crossing
 12   EV_EXCLUDED        per word excluded by the mu unit
-13   EV_SATURATED       per nibble-valid group left out of an average for N0 = 0
+13   EV_SATURATED       per bunch with a nibble-valid group left out of its average for N0 = 0
 14   EV_SLOT_SBE        per corrected slot word, in correction or while sending, and per corrected
                         class RAM word read in correction
 15   EV_SLOT_DBE        per uncorrectable slot word, in correction or while sending, and per
