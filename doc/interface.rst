@@ -739,8 +739,8 @@ M = ``strikes``:
   0. Out of band, s returns to 0.
 - A group that is not clean keeps s and its mask bit. M = 0 disables masking and keeps every mask bit 0.
 
-The new mask applies from the next nibble. Hardware reset, soft reset and run start clear the mask and
-the strike counts.
+The new mask applies from the next readout. Hardware reset, soft reset and run start clear the mask
+and the strike counts.
 
 Afterglow and pedestal
 ----------------------
