@@ -1047,9 +1047,10 @@ still updated, but nothing is sent and the skip count grows by one.
 The claim falls in the first crossing of the readout, after the ``reinit`` pulse of a pending recovery
 (one cycle after the first crossing of the restart orbit, see `Processing faults and recovery`_), which
 frees every slot in FILL or CORRECT, and before the first readout word of either path is written into a
-slot. The auxiliary words of the nibble are written into the slot it claimed, one per restart
-crossing, while the slot is in FILL or CORRECT. The slot's sections are those of ``RECORD_SECTIONS`` at
-the claim.
+slot. Outside a strobe relock that is 14 cycles after the sampling cycle of the restart orbit's first
+crossing, and a CRC word accepted in an earlier cycle leaves its slot free for the claim. The auxiliary
+words of the nibble are written into the slot it claimed, one per restart crossing, while the slot is in
+FILL or CORRECT. The slot's sections are those of ``RECORD_SECTIONS`` at the claim.
 
 A claim sets the slot's 32 background sums to ``BKG_POISON`` with good parity. Each sum handed over by
 the background counters with the slot's tag while the slot is in FILL or CORRECT replaces the sum of
