@@ -218,8 +218,9 @@ Bunch and orbit counters
 Once locked, the bunch and orbit counters run in every crossing whether or not a run is active. The
 bunch counter counts 0 to L-1, and an orbit starts in the crossing with bunch 0, where the orbit
 counter advances. A new orbit length applies at once: the counter wraps to 0 after the first crossing
-whose bunch is at least min(L, ``NUM_SLOTS``) - 1. An ECR sets the orbit number of the orbit start
-where it acts to 0.
+whose bunch is at least min(L, ``NUM_SLOTS``) - 1. The wrap after the crossing in which the write's
+last bit is sampled already uses the new L. An ECR sets the orbit number of the orbit start where it
+acts to 0.
 
 A nibble is N orbits, starting at an orbit start. The nibble number advances by one at every nibble
 start: a nibble boundary, a nibble-start command, a scan step during a run (see `Scan mode`_), a run
