@@ -304,11 +304,12 @@ Scan steps
 ~~~~~~~~~~
 
 A ``SCAN_STEP`` frame has the read frame's length and checks, so the decoder needed only a third
-payload kind. The command receiver passes every well-formed step and every flushed frame to the
-sequencer, which decides what the scan mode makes of them. The step number, the pending step and both
-step-uncertain flags are one triplicated register in ``ulm_orbit_scan``, beside the sequencer's
-counters. The same register holds a one-cycle flag for a step that acted without opening a nibble,
-which the register file counts in ``RFC_STEP_IGNORED`` with the steps received in scan mode off.
+payload kind. The command receiver passes every well-formed step and every flush to the sequencer,
+releases of a busy line included, and the sequencer decides what the scan mode makes of them. The step
+number, the pending step and both step-uncertain flags are one triplicated register in
+``ulm_orbit_scan``, beside the sequencer's counters. The same register holds a one-cycle flag for a
+step that acted without opening a nibble, which the register file counts in ``RFC_STEP_IGNORED`` with
+the steps received in scan mode off.
 
 A step is one more orbit-start command, with one difference: a pending step also acts at a boundary,
 where it turns the boundary's restart orbit into a discard restart. The restart orbit still sweeps
@@ -316,12 +317,12 @@ every word once, so the histogram, auxiliary histogram and read-and-restart proo
 step that arrives inside a restart orbit reaches no orbit start before that orbit ends, so the
 readout is never cut.
 
-The step number reaches the record through the error map rather than through the crossing context.
-The sequencer raises ``EV_SCAN_OPEN`` with the new nibble's scan word right after ``EV_NIB_OPEN``, and
-``EV_STEP_UNCERTAIN`` for a frame flushed during a run. The map keeps the word as record word 17 with
-its own parity bit, and a reopening of a held tag stores it beside the nibble number and first orbit.
-This keeps the step with the nibble's tag through a held map, a drop or a soft reset, as every other
-per-nibble fact already is.
+The step number reaches the record through the error map rather than through the crossing context. The
+sequencer raises ``EV_SCAN_OPEN`` with the new nibble's scan word right after ``EV_NIB_OPEN``, and
+``EV_STEP_UNCERTAIN`` for each flush in scan mode during a run. The map keeps the word as record word
+17 with its own parity bit, and a reopening of a held tag stores it beside the nibble number and first
+orbit. This keeps the step with the nibble's tag through a held map, a drop or a soft reset, as every
+other per-nibble fact already is.
 
 Fault detection and recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

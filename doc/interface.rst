@@ -318,11 +318,12 @@ the frame's step number, and every later nibble takes the same number until the 
 recorded nibble never holds crossings from both sides of a step's orbit start.
 
 A frame flushed while scan mode is on (``RFC_CMD_OPCODE``, ``RFC_CMD_PARITY`` or ``RFC_CMD_RELEASE``)
-may have been a lost step. The sequencer then sets a sticky step-uncertain flag, and during a run it
-raises ``EV_STEP_UNCERTAIN`` with the tag of the crossing in which the flushing bit was sampled. Every
-nibble opened while the flag is set starts with its step-uncertain bit set. The flag is cleared by the
-last bit of an accepted ``SCAN_STEP`` and while scan mode is off. A frame lost in the idle guard after a
-flush was already covered by that flush.
+may have been a lost step. Each count of these three counters in scan mode counts as a flushed frame,
+the releases of a line that stays busy included. The sequencer then sets a sticky step-uncertain flag,
+and during a run it raises ``EV_STEP_UNCERTAIN`` with the tag of the crossing in which the flushing bit
+was sampled. Every nibble opened while the flag is set starts with its step-uncertain bit set. The flag
+is cleared by the last bit of an accepted ``SCAN_STEP`` and while scan mode is off. A frame lost in the
+idle guard after a flush was already covered by that flush.
 
 With scan mode off a well-formed ``SCAN_STEP`` does nothing and is counted in ``RFC_STEP_IGNORED``. The
 scan word of every record is then 0, and a step still pending when scan mode is switched off is
@@ -2149,7 +2150,8 @@ Code Event              Raised
 21   EV_AUX_SBE         per auxiliary word corrected in a normal crossing or read out with ECC_CORR
 22   EV_AUX_DBE         per auxiliary word read out with status ECC_UNCORR or ECC_POISON
 23   EV_SCAN_OPEN       per nibble opened in scan mode, a: the nibble's scan word
-24   EV_STEP_UNCERTAIN  per frame flushed in scan mode during a run
+24   EV_STEP_UNCERTAIN  per count of RFC_CMD_OPCODE, RFC_CMD_PARITY or RFC_CMD_RELEASE in scan
+                        mode during a run
 ==== ================== ======================================================================
 
 STATUS
