@@ -291,8 +291,9 @@ Error attribution
 
 Every detection is sent to the error manager as an event with the nibble tag of the crossing, or of
 the nibble whose data it concerns. Histogram readout events carry the previous tag, and BCR flags the
-tag of the expected position. The error manager keeps one map per tag and hands it to the formatter
-for the record, which keeps a fault inside the nibble it struck.
+tag of the expected position, except an adopted early BCR, which carries the tag of its own crossing.
+The error manager keeps one map per tag and hands it to the formatter for the record, which keeps a
+fault inside the nibble it struck.
 
 A map is held from the end of its nibble until the sender asks for it. The formatter derives the held
 tags from its slot control, and the error manager passes them, voted, to the sequencer, which holds

@@ -352,9 +352,11 @@ offset absorbs the command and digitizer latency, so that after the port delays 
 equals the local bunch.
 
 Each BCR is classified against the nearest expected position. With d = (bunch of C - expected) mod L
-folded into -L/2 < d <= L/2, the BCR is early for d < 0 and late for d > 0. An expected position with
-no BCR is missing when its window closes, L/2 crossings after it. Each flag is charged to the nibble of
-the expected position (``EV_BCR_EARLY``, ``EV_BCR_LATE``, ``EV_BCR_MISSING``).
+folded into -L/2 < d <= L/2, the BCR is early for d < 0 and late for d > 0. An expected position with no
+BCR is missing when its window closes, L/2 crossings after it. Each flag is charged to the nibble of the
+expected position (``EV_BCR_EARLY``, ``EV_BCR_LATE``, ``EV_BCR_MISSING``). An early BCR that is adopted
+is charged to the nibble of its own crossing. An early or late BCR raises its event when its own
+crossing lies in a run, a missing BCR when its expected position does.
 
 The counters flywheel through a single anomaly. After an anomaly the next BCR is adopted whatever its
 position, and it is classified like any other BCR, so an adopted BCR off its expected position also
