@@ -16,6 +16,7 @@ module ulm_orbit_phase
   localparam int BALANCE_W = 4;
   localparam logic signed [BALANCE_W-1:0] BALANCE_MAX = {1'b0, {(BALANCE_W - 1) {1'b1}}};
   localparam logic signed [BALANCE_W-1:0] BALANCE_MIN = {1'b1, {(BALANCE_W - 1) {1'b0}}};
+  localparam logic signed [BALANCE_W-1:0] BALANCE_ZERO = '0;
   localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(NUM_PHASES - 1);
   localparam logic [PHASE_W-1:0] SKIP_PHASE = PHASE_W'(NUM_PHASES - 2);
 
@@ -87,10 +88,12 @@ module ulm_orbit_phase
 
   // A strobe shifted later by more than half a crossing shows the phase of an early one. Holding
   // leaves the balance as it is and skipping adds one crossing, so the balance picks the direction
-  // that keeps one crossing per strobe period. The phase decides only when neither can.
+  // that keeps one crossing per strobe period. The balance falls below zero when strobes are
+  // missing, and every strobe has then had its crossing as well. The phase decides only when the
+  // balance leaves both directions open.
   assign balance_now = (balance == BALANCE_MAX) ? balance : balance + 1'b1;
   always_comb begin
-    if (balance_now == '0) relock_late = 1'b1;
+    if (balance_now <= BALANCE_ZERO) relock_late = 1'b1;
     else if (balance_now == BALANCE_W'(1)) relock_late = 1'b0;
     else relock_late = state_q.phase <= PHASE_W'(LAST_LATE);
   end
