@@ -364,6 +364,7 @@ module ulm_orbit_seq (
   logic              at_close;
   logic              defer;
   logic              adopt;
+  logic              missing;
   logic              flag_early;
   logic              flag_early_adopt;
   logic              flag_late;
@@ -384,9 +385,11 @@ module ulm_orbit_seq (
   // An adoption is deferred while the flywheel count puts the next crossing in a restart orbit.
   // An on-time BCR would not move the count, so it ends the anomaly instead.
   assign adopt = bcr_now && check_q.anomaly && !on_time && !defer;
+  // The run bit of the expected position gates only the missing event. A missing BCR sets the
+  // anomaly in or out of a run.
+  assign missing = at_close && check_q.expect_valid && !check_q.found_cur && !is_late && !on_time;
   assign flag_late = is_late && count_q.run;
-  assign flag_missing = at_close && check_q.expect_valid && !check_q.found_cur && !is_late &&
-      !on_time && check_q.expect_run;
+  assign flag_missing = missing && check_q.expect_run;
   assign flag_jump = adopt && count_q.run;
   assign flag_strobe = strobe_now && count_q.run;
 
@@ -427,7 +430,7 @@ module ulm_orbit_seq (
         check_d.early_pos  = here_pos;
       end
 
-      if (is_early || is_late || flag_missing) check_d.anomaly = 1'b1;
+      if (is_early || is_late || missing) check_d.anomaly = 1'b1;
       else if (on_time) check_d.anomaly = 1'b0;
     end
   end
