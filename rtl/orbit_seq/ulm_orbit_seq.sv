@@ -340,38 +340,50 @@ module ulm_orbit_seq (
   assign first_cross = pend_q.first_cross;
 
   // BCR CHECK
+  // A BCR frame is its opcode alone, so at most one BCR falls in every OPCODE_W crossings and the
+  // early window before an expected position holds at most EARLY_MAX of them. The early counts
+  // saturate there, which only a BCR source faster than the command line can reach.
+  localparam int EARLY_MAX = (NUM_SLOTS / 2 + OPCODE_W - 1) / OPCODE_W;
+  localparam int EARLY_W = $clog2(EARLY_MAX + 1);
+  localparam logic [EARLY_W:0] EARLY_TOP = (EARLY_W + 1)'(EARLY_MAX);
+
   typedef struct packed {
-    logic              found_cur;
-    logic              found_next;
-    logic              expect_valid;
-    logic              expect_run;
-    logic [NTAG_W-1:0] expect_tag;
-    logic [31:0]       expect_pos;
-    logic              early_pend;
-    logic              early_run;
-    logic [31:0]       early_pos;
-    logic              anomaly;
+    logic               found_cur;
+    logic               found_next;
+    logic               expect_valid;
+    logic               expect_run;
+    logic [NTAG_W-1:0]  expect_tag;
+    logic [31:0]        expect_pos;
+    logic [EARLY_W-1:0] early_pend;  // early BCRs in a run against the next expected position
+    logic [EARLY_W-1:0] early_left;  // their events not yet raised
+    logic [NTAG_W-1:0]  early_tag;
+    logic [31:0]        early_pos;   // first early BCR pending
+    logic               anomaly;
   } check_t;
 
-  check_t            check_q;
-  check_t            check_d;
-  logic              bcr_now;
-  logic              strobe_now;
-  logic              on_time;
-  logic              is_late;
-  logic              is_early;
-  logic              at_expect;
-  logic              at_close;
-  logic              defer;
-  logic              adopt;
-  logic              missing;
-  logic              flag_early;
-  logic              flag_early_adopt;
-  logic              flag_late;
-  logic              flag_missing;
-  logic              flag_jump;
-  logic              flag_strobe;
-  logic [      31:0] here_pos;
+  check_t               check_q;
+  check_t               check_d;
+  logic                 bcr_now;
+  logic                 strobe_now;
+  logic                 on_time;
+  logic                 is_late;
+  logic                 is_early;
+  logic                 at_expect;
+  logic                 at_close;
+  logic                 defer;
+  logic                 adopt;
+  logic                 missing;
+  logic                 early_start;
+  logic   [  EARLY_W:0] early_total;
+  logic   [EARLY_W-1:0] early_merged;
+  logic                 flag_early;
+  logic                 flag_early_adopt;
+  logic                 flag_late;
+  logic                 flag_missing;
+  logic                 flag_jump;
+  logic                 flag_strobe;
+  logic   [ NTAG_W-1:0] early_tag;
+  logic   [       31:0] here_pos;
 
   assign bcr_now = locked && (bcr_seen || fast.bcr);
   assign strobe_now = strobe_pend || strobe_first;
@@ -393,13 +405,32 @@ module ulm_orbit_seq (
   assign flag_jump = adopt && count_q.run;
   assign flag_strobe = strobe_now && count_q.run;
 
-  // An early flag waits for its expected crossing, so that it carries the tag of that nibble. The
-  // adopting BCR moves the count past that crossing, so its own early flag is raised at once.
-  assign flag_early = check_q.early_pend && (at_expect || adopt) && check_q.early_run;
+  // Early BCRs wait for their expected crossing, so that they carry the tag of that nibble. From
+  // there one event leaves per crossing, with that tag held, until every pending BCR has had its
+  // own. An adoption moves the count past the expected crossing, so the pending BCRs start there
+  // with the adopting crossing's tag, and the adopted BCR raises its own early flag at once. One
+  // crossing per pending BCR ends the events long before the L/2 crossings in which a late BCR can
+  // still be charged to the same nibble.
+  assign early_start = (at_expect || adopt) && check_q.early_pend != '0;
+  assign early_total = {1'b0, check_q.early_left} + {1'b0, check_q.early_pend};
+  assign early_merged = (early_total > EARLY_TOP) ? EARLY_W'(EARLY_MAX - 1) :
+      EARLY_W'(early_total - 1'b1);
+  assign flag_early = (check_q.early_left != '0) || early_start;
+  assign early_tag = (check_q.early_left != '0) ? check_q.early_tag : count_q.nibble[NTAG_W-1:0];
   assign flag_early_adopt = adopt && is_early && count_q.run;
 
   always_comb begin
     check_d = check_q;
+    if (cross_end) begin
+      if (flag_early) check_d.early_tag = early_tag;
+      if (early_start) begin
+        check_d.early_pend = '0;
+        check_d.early_left = early_merged;
+      end else if (flag_early) begin
+        check_d.early_left = check_q.early_left - 1'b1;
+      end
+    end
+
     if (cross_end && adopt) begin
       check_d.found_cur    = 1'b1;
       check_d.found_next   = 1'b0;
@@ -407,7 +438,6 @@ module ulm_orbit_seq (
       check_d.expect_run   = count_q.run;
       check_d.expect_tag   = count_q.nibble[NTAG_W-1:0];
       check_d.expect_pos   = here_pos;
-      check_d.early_pend   = 1'b0;
       check_d.anomaly      = 1'b0;
     end else if (cross_end) begin
       if (at_expect) begin
@@ -423,11 +453,9 @@ module ulm_orbit_seq (
         check_d.found_next = 1'b1;
       end
 
-      if (at_expect) check_d.early_pend = 1'b0;
-      if (is_early && (!check_q.early_pend || at_expect)) begin
-        check_d.early_pend = 1'b1;
-        check_d.early_run  = count_q.run;
-        check_d.early_pos  = here_pos;
+      if (is_early && count_q.run && check_q.early_pend != EARLY_W'(EARLY_MAX)) begin
+        check_d.early_pend = check_q.early_pend + 1'b1;
+        if (check_q.early_pend == '0) check_d.early_pos = here_pos;
       end
 
       if (is_early || is_late || missing) check_d.anomaly = 1'b1;
@@ -610,7 +638,7 @@ module ulm_orbit_seq (
     push_ev[SLOT_JUMP] = '{EV_BCR_JUMP, count_tag, '0, here_pos};
 
     slot_push[SLOT_EARLY] = cross_end && !first_cross && flag_early;
-    push_ev[SLOT_EARLY] = '{EV_BCR_EARLY, count_tag, '0, check_q.early_pos};
+    push_ev[SLOT_EARLY] = '{EV_BCR_EARLY, early_tag, '0, check_q.early_pos};
 
     slot_push[SLOT_LATE] = cross_end && !first_cross && flag_late;
     push_ev[SLOT_LATE] = '{EV_BCR_LATE, check_q.expect_tag, '0, here_pos};
