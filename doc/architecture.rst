@@ -286,6 +286,11 @@ bank 0 arms its read of port 0 in phases 10 and 11 and issues it only when the p
 enable still passes the phase compare, which adds a few gates ahead of the row enables. The bound
 checker compares the registered command with the schedule decoded from the phase in every cycle.
 
+The direction of a relock comes from the strobes minus the crossings since the strobe was last
+aligned, a saturating count in a triplicated register of ``ulm_orbit_phase``. Counting the strobe
+that relocks, a balance of zero or below holds phase 11 and a balance of one skips it. Only a larger
+balance leaves the choice to the phase.
+
 Error attribution
 ~~~~~~~~~~~~~~~~~
 
@@ -294,6 +299,15 @@ the nibble whose data it concerns. Histogram readout events carry the previous t
 tag of the expected position, except an adopted early BCR, which carries the tag of its own crossing.
 The error manager keeps one map per tag and hands it to the formatter for the record, which keeps a
 fault inside the nibble it struck.
+
+The BCR check keeps a count of the early BCRs of a run pending against the next expected position.
+From the expected crossing on, or from an adoption that moves the count past it, one ``EV_BCR_EARLY``
+per crossing leaves with the tag of that position held until the count is empty. A BCR frame lasts
+eight crossings, so the early window of the longest orbit holds at most 256 of them, and the count
+saturates there. Its events therefore end well within the L/2 crossings after the expected position
+in which a late BCR is still charged to the same nibble. A missing BCR sets the anomaly whether or
+not its expected position lies in a run, and the run bit only decides whether ``EV_BCR_MISSING`` is
+raised.
 
 A map is held from the end of its nibble until the sender asks for it. The formatter derives the held
 tags from its slot control, and the error manager passes them, voted, to the sequencer, which holds
