@@ -182,9 +182,9 @@
       36: begin unit = 1; kind = 1; words = 0; width = 93; end
       37: begin unit = 1; kind = 1; words = 0; width = 93; end
       38: begin unit = 1; kind = 1; words = 0; width = 93; end
-      39: begin unit = 1; kind = 1; words = 0; width = 73; end
-      40: begin unit = 1; kind = 1; words = 0; width = 73; end
-      41: begin unit = 1; kind = 1; words = 0; width = 73; end
+      39: begin unit = 1; kind = 1; words = 0; width = 83; end
+      40: begin unit = 1; kind = 1; words = 0; width = 83; end
+      41: begin unit = 1; kind = 1; words = 0; width = 83; end
       42: begin unit = 1; kind = 1; words = 0; width = 72; end
       43: begin unit = 1; kind = 1; words = 0; width = 72; end
       44: begin unit = 1; kind = 1; words = 0; width = 72; end
@@ -6176,22 +6176,22 @@
         return dut.u_orbit_seq.g_count[2].u_copy.state === (held ^ (93'(1) << bit_index)) ? 1 : 0;
       end
       39: begin
-        logic [72:0] held = dut.u_orbit_seq.u_check.g_copy[0].u_copy.state;
+        logic [82:0] held = dut.u_orbit_seq.u_check.g_copy[0].u_copy.state;
         dut.u_orbit_seq.u_check.g_copy[0].u_copy.state[bit_index] = ~dut.u_orbit_seq.u_check.g_copy[0].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_orbit_seq.u_check.g_copy[0].u_copy.state === (held ^ (73'(1) << bit_index)) ? 1 : 0;
+        return dut.u_orbit_seq.u_check.g_copy[0].u_copy.state === (held ^ (83'(1) << bit_index)) ? 1 : 0;
       end
       40: begin
-        logic [72:0] held = dut.u_orbit_seq.u_check.g_copy[1].u_copy.state;
+        logic [82:0] held = dut.u_orbit_seq.u_check.g_copy[1].u_copy.state;
         dut.u_orbit_seq.u_check.g_copy[1].u_copy.state[bit_index] = ~dut.u_orbit_seq.u_check.g_copy[1].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_orbit_seq.u_check.g_copy[1].u_copy.state === (held ^ (73'(1) << bit_index)) ? 1 : 0;
+        return dut.u_orbit_seq.u_check.g_copy[1].u_copy.state === (held ^ (83'(1) << bit_index)) ? 1 : 0;
       end
       41: begin
-        logic [72:0] held = dut.u_orbit_seq.u_check.g_copy[2].u_copy.state;
+        logic [82:0] held = dut.u_orbit_seq.u_check.g_copy[2].u_copy.state;
         dut.u_orbit_seq.u_check.g_copy[2].u_copy.state[bit_index] = ~dut.u_orbit_seq.u_check.g_copy[2].u_copy.state[bit_index];
         if ($isunknown(held[bit_index])) return 2;
-        return dut.u_orbit_seq.u_check.g_copy[2].u_copy.state === (held ^ (73'(1) << bit_index)) ? 1 : 0;
+        return dut.u_orbit_seq.u_check.g_copy[2].u_copy.state === (held ^ (83'(1) << bit_index)) ? 1 : 0;
       end
       42: begin
         logic [71:0] held = dut.u_orbit_seq.u_event_out.g_copy[0].u_copy.state;
