@@ -1,4 +1,4 @@
-// Directed testbench of the orbit sequencer's scan steps against a crossing-level model.
+// Directed testbench of the orbit sequencer's scan steps, BCR check and strobe relock.
 module tb_orbit_seq;
   import ulm_pkg::*;
 
@@ -16,6 +16,8 @@ module tb_orbit_seq;
   logic                run_enable;
   logic                scan_mode;
   logic [ NSIZE_W-1:0] nibble_size;
+  int                  orbit_len_cfg;
+  int                  bc_offset_cfg;
 
   ulm_fast_if fast ();
   ulm_cfg_if cfg ();
@@ -37,8 +39,8 @@ module tb_orbit_seq;
 
   always_comb begin
     cfg.cfg             = '0;
-    cfg.cfg.orbit_len   = LEN_W'(ORBIT_LEN);
-    cfg.cfg.bc_offset   = '0;
+    cfg.cfg.orbit_len   = LEN_W'(orbit_len_cfg);
+    cfg.cfg.bc_offset   = BUNCH_W'(bc_offset_cfg);
     cfg.cfg.nibble_size = nibble_size;
     cfg.cfg.scan_mode   = scan_mode;
     cfg.ctrl            = '0;
@@ -60,14 +62,65 @@ module tb_orbit_seq;
     if (cycle > WATCHDOG) $fatal(1, "watchdog expired");
   end
 
-  bit stray_strobe;
+  // BEAM
+  // The strobe and the command line follow crossings of the beam, which keep the twelve-cycle grid
+  // of the cycle counter until a crossing is stretched. The beam's bunch count follows every BCR
+  // except the stray ones.
+  bit     stray_strobe;
+  int     beam_phase;
+  int     beam_length;
+  longint beam_crossing;
+  int     beam_bunch;
+  int     stretch_at      [longint];  // cycles added to a beam crossing
+  bit     strobe_drop_at  [longint];
+  bit     bcr_drop_at     [longint];  // on-time BCRs left out
+  bit     bcr_extra_at    [longint];  // other BCRs, 1 when the beam's count follows it
+  bit     bcr_follow;                 // on-time BCRs by the block's own count
 
-  always @(negedge clk) bx_strobe <= ((cycle % NUM_PHASES) == 0) || stray_strobe;
+  initial begin
+    beam_phase    = 0;
+    beam_length   = NUM_PHASES;
+    beam_crossing = 0;
+    beam_bunch    = 0;
+  end
 
-  // On-time BCRs keep the flywheel quiet, so every event the sequencer raises here is a scan or
-  // opening event.
+  function automatic bit bcr_on_time(input longint crossing, input int bunch);
+    int expected;
+    expected = (bc_offset_cfg % orbit_len_cfg + orbit_len_cfg - 1) % orbit_len_cfg;
+    return bunch == expected && !bcr_drop_at.exists(crossing);
+  endfunction
+
+  function automatic bit bcr_sent(input longint crossing, input int bunch);
+    return bcr_on_time(crossing, bunch) || bcr_extra_at.exists(crossing);
+  endfunction
+
+  function automatic bit bcr_moves(input longint crossing, input int bunch);
+    return bcr_on_time(crossing, bunch) || (bcr_extra_at.exists(crossing) && bcr_extra_at[crossing]);
+  endfunction
+
+  always @(posedge clk) begin
+    if (beam_phase + 1 < beam_length) begin
+      beam_phase <= beam_phase + 1;
+    end else begin
+      beam_phase    <= 0;
+      beam_crossing <= beam_crossing + 1;
+      beam_length   <= NUM_PHASES +
+          (stretch_at.exists(beam_crossing + 1) ? stretch_at[beam_crossing+1] : 0);
+      beam_bunch    <= bcr_moves(beam_crossing, beam_bunch) ? bc_offset_cfg % orbit_len_cfg :
+          (beam_bunch + 1) % orbit_len_cfg;
+    end
+  end
+
   always @(negedge clk) begin
-    fast.bcr <= rst_n && ctx.phase == PHASE_W'(BCR_PHASE) && int'(ctx.ctx.bunch) == LAST_BUNCH;
+    bx_strobe <= (beam_phase == 0 && !strobe_drop_at.exists(beam_crossing)) || stray_strobe;
+  end
+
+  // On-time BCRs keep the flywheel quiet during the scan part, so every event the sequencer raises
+  // there is a scan or opening event.
+  always @(negedge clk) begin
+    if (bcr_follow)
+      fast.bcr <= rst_n && ctx.phase == PHASE_W'(BCR_PHASE) && int'(ctx.ctx.bunch) == LAST_BUNCH;
+    else fast.bcr <= beam_phase == BCR_PHASE && bcr_sent(beam_crossing, beam_bunch);
   end
 
   // MODEL
@@ -292,6 +345,61 @@ module tb_orbit_seq;
       end
     end
   end
+
+  // BEAM CHECK
+  // Every beam crossing outside the skipped ones starts with a crossing of the block at the beam's
+  // bunch, and no crossing of the block starts elsewhere. Only the first few mismatches of a case
+  // are printed.
+  bit         beam_check;
+  longint     skip_from;
+  longint     skip_to;
+  int         beam_errors;
+  int         ev_count     [32];
+  ulm_event_t bcr_events   [$];
+
+  function automatic void beam_fail(string message);
+    if (beam_errors < 5) fail(message);
+    else errors++;
+    beam_errors++;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && beam_check && !(beam_crossing >= skip_from && beam_crossing <= skip_to)) begin
+      if (beam_phase == 0 && !ctx.xing)
+        beam_fail($sformatf("beam crossing %0d starts inside a crossing of the block", beam_crossing));
+      else if (beam_phase == 0 && int'(ctx.ctx.bunch) != beam_bunch)
+        beam_fail($sformatf("bunch %0d at beam crossing %0d, expected %0d", ctx.ctx.bunch,
+                            beam_crossing, beam_bunch));
+      if (ctx.xing && beam_phase != 0)
+        beam_fail($sformatf("crossing of the block starts in phase %0d of beam crossing %0d",
+                            beam_phase, beam_crossing));
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && !synced && err.valid) begin
+      ev_count[err.ev.code]++;
+      if (err.ev.code inside {EV_BCR_EARLY, EV_BCR_LATE, EV_BCR_MISSING, EV_BCR_JUMP})
+        bcr_events.push_back(err.ev);
+    end
+  end
+
+  function automatic void clear_events();
+    foreach (ev_count[i]) ev_count[i] = 0;
+    bcr_events.delete();
+  endfunction
+
+  function automatic void expect_count(input ulm_ev_e code, input int count);
+    if (ev_count[code] != count)
+      fail($sformatf("%s raised %0d times, expected %0d", code.name(), ev_count[code], count));
+  endfunction
+
+  function automatic void expect_tags(input ulm_ev_e code, input logic [NTAG_W-1:0] tag);
+    foreach (bcr_events[i]) begin
+      if (bcr_events[i].code == code && bcr_events[i].tag != tag)
+        fail($sformatf("%s with tag %0d, expected %0d", code.name(), bcr_events[i].tag, tag));
+    end
+  endfunction
 
   // STIMULUS
   task automatic wait_xing();
@@ -606,6 +714,121 @@ module tb_orbit_seq;
                "a step on the last crossing of a 4096-orbit nibble acts at its boundary");
   endtask
 
+  // BCR AND STROBE CASES
+  task automatic wait_beam(input longint crossing);
+    do @(negedge clk); while (!(beam_crossing == crossing && beam_phase == 0));
+  endtask
+
+  task automatic wait_beam_bunch(input int bunch);
+    do @(negedge clk); while (!(beam_phase == 0 && beam_bunch == bunch));
+  endtask
+
+  // The block is reset with a new geometry. The first BCR sets the anomaly and the second is
+  // adopted, so three orbits later the block follows the beam.
+  task automatic restart_block(input int length, input int offset);
+    synced        = 1'b0;
+    beam_check    = 1'b0;
+    bcr_follow    = 1'b0;
+    run_enable    = 1'b0;
+    scan_mode     = 1'b0;
+    tag_held      = '0;
+    nibble_size   = NSIZE_W'(NSIZE_SCAN_MIN);
+    rst_n         = 1'b0;
+    orbit_len_cfg = length;
+    bc_offset_cfg = offset;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    wait_beam(beam_crossing + 3 * length + 1);
+    skip_from   = -1;
+    skip_to     = -1;
+    beam_errors = 0;
+    beam_check  = 1'b1;
+    clear_events();
+  endtask
+
+  // The strobe moves p cycles later for good and the first moved strobe is left out. The two
+  // strobes after it fall in phase p with every strobe matched by a crossing, so the block holds
+  // phase 11 and gains no crossing, whatever p.
+  task automatic strobe_late_shift();
+    longint shift;
+    int     errors_before;
+    restart_block(80, 40);
+    run_enable = 1'b1;
+    wait_beam(beam_crossing + 2 * 80);
+    for (int p = 1; p < NUM_PHASES; p++) begin
+      wait_beam_bunch(60);
+      errors_before = beam_errors;
+      shift = beam_crossing + 1;
+      stretch_at[shift] = p;
+      strobe_drop_at[shift+1] = 1'b1;
+      skip_from = shift;
+      skip_to = shift + 3;
+      wait_beam(shift + 3 * 80);
+      if (beam_errors != errors_before)
+        $display("shift by %0d: %0d mismatches with the beam", p, beam_errors - errors_before);
+    end
+    expect_count(EV_STROBE, NUM_PHASES - 1);
+    expect_count(EV_BCR_EARLY, 0);
+    expect_count(EV_BCR_LATE, 0);
+    expect_count(EV_BCR_MISSING, 0);
+    expect_count(EV_BCR_JUMP, 0);
+  endtask
+
+  // The run starts at orbit start S, and the BCR expected just before S is missing. Its window
+  // closes inside the run, so it sets the anomaly without an event, and the next BCR, two
+  // crossings late in the run's second orbit, is adopted.
+  task automatic bcr_missing_before_run(input bit two);
+    longint start;
+    restart_block(80, 0);
+    wait_beam_bunch(10);
+    start = beam_crossing + 70 + 80;
+    bcr_drop_at[start-1] = 1'b1;
+    if (two) bcr_drop_at[start-80-1] = 1'b1;
+    bcr_drop_at[start+80-1] = 1'b1;
+    bcr_extra_at[start+80+1] = 1'b1;
+    wait_beam(start - 80 + 10);
+    run_enable = 1'b1;
+    wait_beam(start);
+    expect_dut(ctx.ctx.run && ctx.ctx.restart, "the run starts at the planned orbit start");
+    wait_beam(start + 4 * 80);
+    expect_count(EV_BCR_EARLY, 0);
+    expect_count(EV_BCR_LATE, 1);
+    expect_count(EV_BCR_MISSING, 0);
+    expect_count(EV_BCR_JUMP, 1);
+  endtask
+
+  // The BCR of a nibble's last orbit is missing, and two BCRs come early in the next restart orbit,
+  // where neither can be adopted. Each raises its event with the tag of the restart orbit's nibble.
+  task automatic two_early_bcrs_in_restart_orbit();
+    longint restart;
+    longint last_expect;
+    longint next_expect;
+    logic [NTAG_W-1:0] last_tag;
+    logic [NTAG_W-1:0] next_tag;
+    restart_block(100, 90);
+    run_enable = 1'b1;
+    do @(negedge clk); while (!(ctx.xing && ctx.ctx.run && ctx.ctx.restart && ctx.ctx.bunch == '0));
+    restart = beam_crossing;
+    last_expect = restart + 15 * 100 + 89;
+    next_expect = restart + 16 * 100 + 89;
+    bcr_drop_at[last_expect] = 1'b1;
+    bcr_extra_at[next_expect-35] = 1'b0;
+    bcr_extra_at[next_expect-5] = 1'b0;
+    bcr_drop_at[next_expect] = 1'b1;
+    wait_beam(last_expect);
+    last_tag = ctx.ctx.tag;
+    wait_beam(next_expect);
+    next_tag = ctx.ctx.tag;
+    expect_dut(ctx.ctx.restart && next_tag != last_tag, "the second BCR pair lies in a restart orbit");
+    wait_beam(next_expect + 3 * 100);
+    expect_count(EV_BCR_EARLY, 2);
+    expect_count(EV_BCR_LATE, 0);
+    expect_count(EV_BCR_MISSING, 1);
+    expect_count(EV_BCR_JUMP, 0);
+    expect_tags(EV_BCR_EARLY, next_tag);
+    expect_tags(EV_BCR_MISSING, last_tag);
+  endtask
+
   // MAIN
   initial begin
     rst_n             = 1'b0;
@@ -613,6 +836,10 @@ module tb_orbit_seq;
     run_enable        = 1'b0;
     scan_mode         = 1'b1;
     nibble_size       = NSIZE_W'(NSIZE_SCAN_MIN);
+    orbit_len_cfg     = ORBIT_LEN;
+    bc_offset_cfg     = 0;
+    bcr_follow        = 1'b1;
+    beam_check        = 1'b0;
     fast.bcr          = 1'b0;
     fast.ecr          = 1'b0;
     fast.soft_reset   = 1'b0;
@@ -686,6 +913,14 @@ module tb_orbit_seq;
     if (cov_step_after_mark < 2) fail("fewer than two steps met a marked crossing");
     $display("steps acted %0d, at a boundary %0d, waited %0d crossings", cov_step_act,
              cov_step_boundary, cov_step_wait);
+
+    $display("strobe late by 1 to 11 cycles, first moved strobe missing");
+    strobe_late_shift();
+    $display("BCR missing before a run");
+    bcr_missing_before_run(1'b0);
+    bcr_missing_before_run(1'b1);
+    $display("two early BCRs in a restart orbit");
+    two_early_bcrs_in_restart_orbit();
     if (errors == 0) $display("RESULT: PASS tb_orbit_seq");
     else $display("RESULT: FAIL tb_orbit_seq with %0d errors", errors);
     $finish;
