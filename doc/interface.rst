@@ -355,8 +355,9 @@ Each BCR is classified against the nearest expected position. With d = (bunch of
 folded into -L/2 < d <= L/2, the BCR is early for d < 0 and late for d > 0. An expected position with no
 BCR is missing when its window closes, L/2 crossings after it. Each flag is charged to the nibble of the
 expected position (``EV_BCR_EARLY``, ``EV_BCR_LATE``, ``EV_BCR_MISSING``). An early BCR that is adopted
-is charged to the nibble of its own crossing. An early or late BCR raises its event when its own
-crossing lies in a run, a missing BCR when its expected position does.
+is charged to the nibble of its own crossing, and so are the early BCRs still waiting for their expected
+position when a BCR is adopted. An early or late BCR raises its event when its own crossing lies in a
+run, a missing BCR when its expected position does.
 
 The counters flywheel through a single anomaly. After an anomaly the next BCR is adopted whatever its
 position, and it is classified like any other BCR, so an adopted BCR off its expected position also
@@ -1405,8 +1406,9 @@ next cycle:
 - the crossing plan, the values of the next crossing that all counter copies take when a crossing ends
 - the pending ECR, soft reset and nibble start, the first-crossing flag, the BCR and strobe mismatch
   seen in the current crossing, and the soft-reset pulse of the context
-- the BCR classification (found flags, expected position with its run bit and tag, pending early BCR
-  with its position, anomaly)
+- the BCR classification (found flags, expected position with its run bit and tag, the count of early
+  BCRs pending against it with the position of the first, the count of their events still to raise
+  with their tag, anomaly)
 - the event slots (valid bit, tag and position, and the nibble number of the opening) and the event
   output register (valid and event), so one upset changes no event and charges none to another
   nibble's map
