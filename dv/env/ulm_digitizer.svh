@@ -27,6 +27,11 @@ class ulm_digitizer;
   bit [TB_TAG_W-1:0] drive_tag[TB_PORTS];
   bit drive_parity[TB_PORTS];
 
+  // Inputs of the crossing before
+  bit [TB_HIT_W-1:0] last_hits[TB_PORTS];
+  bit [TB_TAG_W-1:0] last_tag[TB_PORTS];
+  bit last_parity[TB_PORTS];
+
   longint unsigned channel_hits;  // channels with at least one bin set
   longint unsigned channel_samples;
 
@@ -179,12 +184,25 @@ class ulm_digitizer;
       end
       for (int ch = 0; ch < TB_CHANNELS; ch++) if (hits[8*ch+:8] != 0) channel_hits++;
       channel_samples += TB_CHANNELS;
+      last_hits[p] = drive_hits[p];
+      last_tag[p] = drive_tag[p];
+      last_parity[p] = drive_parity[p];
       ring_hits[p][slot] = hits;
       ring_tag[p][slot] = tag;
       ring_parity[p][slot] = parity;
       drive_hits[p] = hits;
       drive_tag[p] = tag;
       drive_parity[p] = parity;
+    end
+  endfunction
+
+  // The block sampled the inputs of the crossing before in place of this crossing's
+  function void sample_previous(longint crossing);
+    for (int p = 0; p < TB_PORTS; p++) begin
+      int unsigned slot = int'((crossing + cfg.port_delay[p]) % 64);
+      ring_hits[p][slot] = last_hits[p];
+      ring_tag[p][slot] = last_tag[p];
+      ring_parity[p][slot] = last_parity[p];
     end
   endfunction
 

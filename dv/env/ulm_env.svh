@@ -16,9 +16,18 @@ class ulm_env;
   int unsigned crossing_cycles = TB_CYCLES_PER_XING;
   int unsigned stretch_next;  // extra cycles in the next crossing only
   int unsigned shorten_left;  // crossings of eleven cycles still to come
+  bit strobe_left_out;  // the next crossing starts without its strobe
+  bit drive;  // first cycle of a crossing, where the inputs change
   bit strobe;
   int unsigned locking;  // strobes still to come before crossing 0
   longint cycle;
+
+  // RELOCK SAMPLES
+  // In a late relock the block samples ahead of the strobe, so these crossings take the inputs driven
+  // in the crossing before.
+  longint lag_first = -1;
+  longint lag_last = -1;
+  bit last_cmd_bit;  // command bit driven in the crossing before
 
   // LOCAL COUNTERS AS THE BLOCK SHOULD KEEP THEM
   longint crossing = -1;
@@ -124,6 +133,7 @@ class ulm_env;
   int unsigned nibbles_finished;
   int unsigned nibbles_dropped;
   int unsigned records_expected;
+  int unsigned port_tag_events;  // run crossings with a tag error on any port
 
   // Error map bits that the tests cannot predict
   bit [31:0] map_care_default[REC_MAP_WORDS];
@@ -177,6 +187,9 @@ class ulm_env;
   function void hw_reset();
     crossing = -1;
     locking = 2;
+    lag_first = -1;
+    lag_last = -1;
+    port_tag_events = 0;
     bunch = 0;
     next_bunch = 0;
     orbit = 0;
@@ -249,7 +262,9 @@ class ulm_env;
     if (phase + 1 >= crossing_cycles) begin
       if (crossing >= 0) rdbk.sample(crossing, rdbk_oe, rdbk_out);
       phase = 0;
-      strobe = 1;
+      drive = 1;
+      strobe = !strobe_left_out;
+      strobe_left_out = 0;
       crossing_cycles = TB_CYCLES_PER_XING + stretch_next;
       stretch_next = 0;
       if (shorten_left != 0) begin
@@ -262,6 +277,7 @@ class ulm_env;
       end else crossing_step();
     end else begin
       phase++;
+      drive = 0;
       strobe = 0;
     end
   endfunction
@@ -295,9 +311,14 @@ class ulm_env;
   function void crossing_step();
     crossing++;
     bunch = next_bunch;
+    last_cmd_bit = cmd_bit;
     cmd_bit = commands.next_bit(crossing, bunch, dut_orbit_len);
     cmd_sample = cmd_bit;
     digitizer.generate_crossing(crossing, bunch, dut_orbit_len);
+    if (crossing >= lag_first && crossing <= lag_last) begin
+      cmd_sample = last_cmd_bit;
+      digitizer.sample_previous(crossing);
+    end
     note_merges();
 
     // A held tag released by phase 8 of the orbit-start crossing lets the pending commands act there
@@ -342,6 +363,7 @@ class ulm_env;
       current.port_flags |= error_now;
       current.port_errors |= parity_fail | tag_fail;
       current.port_tag_errors |= tag_fail;
+      if (tag_fail != 0) port_tag_events++;
       for (int g = 0; g < TB_GROUPS; g++) current.add(bunch, g, counts[g]);
       current.add_aux(bunch, le_count, coinc, oot_count);
       current.add_bkg(model.group_oot);
@@ -1019,6 +1041,7 @@ class ulm_env;
         if (data[0]) begin
           clear_scan_counts();
           clear_hist_events();
+          port_tag_events = 0;
           decoder.clear_counts();
         end
       end

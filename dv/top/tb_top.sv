@@ -73,7 +73,7 @@ module tb_top;
       end
       env.tick(rdbk_oe === 1'b1 && !upset_active, rdbk_out === 1'b1 && !upset_active);
       bx_strobe <= env.strobe;
-      if (env.strobe) begin
+      if (env.drive) begin
         cmd_in <= env.cmd_bit;
         for (int p = 0; p < TB_PORTS; p++) begin
           port_hits[p] <= env.digitizer.drive_hits[p];
