@@ -137,6 +137,7 @@ module tb_top;
   `include "tb_tests_tpl.svh"
   `include "tb_tests_tpl_faults.svh"
   `include "tb_tests_release.svh"
+  `include "tb_tests_seq.svh"
 `endif
 
   function automatic int unsigned errors();
@@ -165,6 +166,7 @@ module tb_top;
       env_ready = 1;
       run_scan_test(test_name, found);
       if (!found) run_release_test(test_name, found);
+      if (!found) run_seq_test(test_name, found);
 `endif
       if (!found) run_test(test_name);
     end
