@@ -381,9 +381,11 @@ class ulm_env;
   function void orbit_start();
     bit boundary = 0;
     orbit++;
-    // The marked nibble goes on for one orbit more, and the next one opens at the orbit start after it
+    // An orbit start after a marked crossing counts as an orbit of the nibble but never ends it, and no
+    // command acts there. Where it would have been the boundary, the nibble goes on for one orbit more.
     if (marked_orbit_start) begin
       marked_orbit_start = 0;
+      if (run && orbit_in_nibble + 1 < (1 << dut_nibble_size)) orbit_in_nibble++;
       return;
     end
     if (run) begin
