@@ -239,10 +239,11 @@ Marked crossings
 A crossing C of a run is marked when a BCR adopted in it makes a jump (see `Bunch-counter reset`_) or
 when it holds the first strobe mismatch since the strobe was last aligned (see `Strobe check and
 relock`_). Its nibble is then all invalid. When C+1 is an orbit start, that orbit start never ends the
-nibble and no command acts there. The nibble containing C goes on to the next orbit start, so it can
-last one orbit more than N, and the next nibble opens clean there. The orbit counter advances as at any
-other orbit start. A nibble that ran one orbit long can show excluded words, because a zero count of
-N + 1 fails the plausibility check.
+nibble and no command acts there. The nibble containing C goes on to the next orbit start, so it lasts
+one orbit more than N for each such orbit start where it would have ended, and the next nibble opens
+clean there. Inside a nibble such an orbit start counts as one of its N orbits. The orbit counter
+advances as at any other orbit start. A nibble that ran one orbit long can show excluded words,
+because a zero count of N + 1 fails the plausibility check.
 
 Commands acting at an orbit start
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
