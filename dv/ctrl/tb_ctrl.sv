@@ -3023,6 +3023,136 @@ module tb_ctrl;
     check_em_counter(EvStrobe, 0);
   endtask
 
+  // ONE-CYCLE RESET IN A READ-BACK
+  // rst_n falls the given number of cycles after rdbk_oe rises and is low for exactly one cycle
+  task automatic test_rdbk_one_cycle_reset(int offset);
+    /*verilator no_inline_task*/
+    bit bits[$];
+    int last;
+    int unsigned status;
+
+    // state that the reset must clear
+    reg_write(RegOrbitLen, 120);
+    read_expect(RegOrbitLen, 120, "ORBIT_LEN before the reset");
+    read_expect(RegId + 'h3FF, 0, "unmapped address before the reset");
+    check_rf_counter(RfcBadAddr, 1);
+
+    frame_read(ChipA, RegId, bits);
+    while (crossing < last_read_crossing + 40) @(strobe_event);
+    send_bits(bits, last);
+    do begin
+      @(posedge clk);
+      #0.1;
+    end while (rdbk_oe_a !== 1'b1 && crossing <= last + 4);
+    if (rdbk_oe_a !== 1'b1) fail("read-back of ID did not start");
+    repeat (offset) @(posedge clk);
+    if (rdbk_oe_a !== 1'b1) fail($sformatf("rdbk_oe low %0d cycles into the read-back", offset));
+
+    // one low cycle
+    rst_n <= 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    #0.1;
+    if (rdbk_oe_a !== 1'b0 || rdbk_out_a !== 1'b0 || tvalid_a !== 1'b0 || tlast_a !== 1'b0) begin
+      fail($sformatf("outputs after the low rst_n: rdbk_oe %b rdbk_out %b tvalid %b tlast %b", rdbk_oe_a,
+                     rdbk_out_a, tvalid_a, tlast_a));
+    end
+    @(posedge clk);
+    #0.1;
+    if (rdbk_oe_a !== 1'b0 || rdbk_out_a !== 1'b0 || tvalid_a !== 1'b0 || tlast_a !== 1'b0) begin
+      fail($sformatf("outputs in the cycle after rst_n rose: rdbk_oe %b rdbk_out %b tvalid %b tlast %b",
+                     rdbk_oe_a, rdbk_out_a, tvalid_a, tlast_a));
+    end
+
+    // the cut read-back stays off
+    while (crossing <= last + 40) @(strobe_event);
+    check_no_readback(last + 5, last + 40, "read-back cut by the reset");
+    last_read_crossing = last;
+    if (!model_started) fail("no crossing after the one-cycle reset");
+
+    // the block answers again, from reset values
+    wait_crossings(IdleGuard + 2);
+    read_expect(RegId, IdValue, "ID after the one-cycle reset");
+    read_expect(RegOrbitLen, NumSlots, "ORBIT_LEN after the one-cycle reset");
+    read_status(status);
+    check_value("STATUS after the one-cycle reset", status, 32'h5);
+    check_rf_counter(RfcBadAddr, 0);
+    check_rf_counter(RfcCmdGuard, exp_rfc[RfcCmdGuard]);
+    check_rf_counter(RfcReadBusy, 0);
+  endtask
+
+  // TWO MARKED ORBIT STARTS IN ONE NIBBLE
+  // BCR frame whose last bit falls in the given crossing of the model
+  task automatic send_bcr_at(int nibble, int index, int last_bunch);
+    /*verilator no_inline_task*/
+    do @(model_stepped); while (!(cur.nibble == nibble && cur.index == index && cur.bunch == last_bunch - 7));
+    if (cmd_queue.size() != 0) fail("testbench: command line busy at a timed BCR");
+    for (int i = 7; i >= 0; i--) cmd_queue.push_back(OpcBcr[i]);
+    bits_queued += 8;
+  endtask
+
+  // With bc_offset 0 a jump adopted at bunch 74 makes the next crossing an orbit start. Nibble 1 takes
+  // such a jump in its last orbit and again in the orbit that this adds, so it lasts N + 2 orbits. Each
+  // jump follows an early BCR at bunch 60 of the same orbit.
+  task automatic test_bcr_jump_twice_at_nibble_end();
+    /*verilator no_inline_task*/
+    int size = 4;
+    int last_orbit = (1 << size) - 1;
+    int early_bunch = MinOrbit - 1 - 19;
+    int jump_bunch = MinOrbit - 1 - 5;
+    int unsigned geometry = {8'd0, 4'd0, 4'(size), 3'd0, 13'(MinOrbit)};
+    int unsigned scan_word = ScanFlag;
+    bcr_source_on = 1'b1;
+    reg_write(RegScanControl, 1);
+    configure_run(MinOrbit, size, 0);
+    plan_bcr(1, last_orbit, -5);
+    plan_bcr(1, last_orbit + 1, -5);
+    start_run();
+
+    for (int extra = 0; extra < 2; extra++) begin
+      send_bcr_at(1, last_orbit + extra, early_bunch);
+      do @(model_stepped); while (!(cur.index == last_orbit + extra && cur.bunch == jump_bunch));
+      @(model_stepped);
+      check_value($sformatf("model bunch after jump %0d", extra + 1), cur.bunch, 0);
+      check_value($sformatf("model nibble after jump %0d", extra + 1), cur.nibble, 1);
+      check_value($sformatf("model orbit index after jump %0d", extra + 1), cur.index, last_orbit + extra + 1);
+      @(model_stepped);
+      check_value($sformatf("bunch after jump %0d", extra + 1), dut.ctx_bus.ctx.bunch, 0);
+      if (dut.ctx_bus.ctx.restart) fail($sformatf("orbit start after jump %0d restarts", extra + 1));
+    end
+    check_value("model jumps", exp_ev[EvBcrJump], 2);
+    check_value("model early", exp_ev[EvBcrEarly], 4);
+
+    // nibble 2 opens clean after N + 2 orbits
+    do @(model_stepped); while (!(cur.nibble == 2 && cur.index == 0 && cur.bunch == 1));
+    if (dut.ctx_bus.ctx.nib_bad) fail("nibble after the jumps marked");
+    check_first_orbit(2, 1, (1 << size) + 2);
+    do @(model_stepped); while (!(cur.nibble == 2 && cur.index == 2));
+    check_bcr_counters();
+    check_em_counter(EvStrobe, 0);
+
+    // records of nibbles 0 to 2
+    wait_orbit(3, 6);
+    check_record_order('{0, 1, 2});
+    for (int nibble = 0; nibble <= 2; nibble++) begin
+      if (!rec_map.exists(nibble)) continue;
+      $display("tb_ctrl: record of nibble %0d, first orbit %0d, valid groups 0x%08h, map 0x%08h 0x%08h", nibble,
+               rec_first_orbit[nibble], rec_valid_groups[nibble], rec_map[nibble][0], rec_map[nibble][1]);
+      check_header(nibble, open_orbit[nibble], 0);
+      check_value($sformatf("nibble %0d geometry", nibble), rec_geometry[nibble], geometry);
+      check_value($sformatf("nibble %0d scan word", nibble), rec_scan[nibble], scan_word);
+    end
+    if (rec_map.exists(1)) begin
+      check_value("nibble 1 map word 7", rec_map[1][0], 32'h0000_9404);
+      check_value("nibble 1 jump position", rec_map[1][1], {20'(last_orbit), 12'(jump_bunch)});
+      check_value("nibble 1 valid groups", rec_valid_groups[1], 0);
+    end
+    if (rec_map.exists(2)) begin
+      check_map(2, 0, scan_word);
+      if (rec_valid_groups[2] == 0) fail("no valid group in the nibble after the jumps");
+    end
+  endtask
+
   // MAIN
   initial begin
     model_reset();
@@ -3068,6 +3198,9 @@ module tb_ctrl;
       "scan_step_run_start_held_tag_ctrl": test_scan_step_run_start_held_tag();
       "scan_step_soft_reset_held_tag_ctrl": test_scan_step_soft_reset_held_tag();
       "step_outside_run_counted_ctrl": test_step_outside_run_counted();
+      "rdbk_one_cycle_reset_5": test_rdbk_one_cycle_reset(5);
+      "rdbk_one_cycle_reset_17": test_rdbk_one_cycle_reset(17);
+      "bcr_jump_twice_at_nibble_end": test_bcr_jump_twice_at_nibble_end();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
