@@ -295,6 +295,7 @@ module tb_cmd_rx;
   int phase_count;
   bit running;
   bit release_reset;
+  bit pulse_reset;
   longint reset_exit_cycle;
   outcome_t expected[NUM_DUT];
   bit seen_any[NUM_DUT];
@@ -424,6 +425,17 @@ module tb_cmd_rx;
         ctx_bus.xing <= 1'b0;
       end
       phase_count = (phase_count == NUM_PHASES - 1) ? 0 : phase_count + 1;
+      // One low cycle of rst_n, released at the next falling edge with a new crossing
+      if (pulse_reset) begin
+        pulse_reset   = 0;
+        rst_n         = 1'b0;
+        release_reset = 1;
+        ctx_bus.xing <= 1'b0;
+        line_q        = {};
+        running       = 0;
+        phase_count   = 0;
+        for (int d = 0; d < NUM_DUT; d++) model[d].reset();
+      end
     end
   end
 
@@ -855,6 +867,31 @@ module tb_cmd_rx;
     expect_counts("reset", 0, 0, 1, 1, 0, 0, 0, -1, 0);
   endtask
 
+  // One low cycle of rst_n, the given number of cycles into a read-back of ID and never in the
+  // first cycle of a crossing. The line falls at once and the next read is served in full.
+  task automatic test_reset_in_readback(int delay);
+    clear_counts();
+    push_idle(2);
+    push_read(CHIP_A, REG_ID);
+    @(posedge rdbk_oe[0]);
+    repeat (delay) @(posedge clk);
+    if (phase_count == 0) fail("one-cycle reset placed in the first cycle of a crossing");
+    pulse_reset = 1;
+    wait (!rst_n);
+    wait (rst_n);
+    for (int d = 0; d < NUM_DUT; d++)
+      if (rdbk_oe[d] !== 1'b0 || rdbk_out[d] !== 1'b0)
+        fail($sformatf("chip %0d read-back line still driven after a one-cycle reset", d));
+    if (xing_cycle != reset_exit_cycle) fail("first xing after a one-cycle reset came late");
+    push_idle(IDLE_GUARD);
+    push_read(CHIP_A, REG_ID);
+    drain(45);
+    expect_counts("one-cycle reset", 0, 0, 0, 2, 0, 0, 0, -1, 0);
+    expect_counts("one-cycle reset", 1, 0, 0, 0, 0, 0, 0, -1, 0);
+    if (count_rdbk_bits[0] != delay + 1 + RDBK_BITS * NUM_PHASES)
+      fail($sformatf("chip 0 drove %0d cycles around a one-cycle reset", count_rdbk_bits[0]));
+  endtask
+
   task automatic test_random(int crossings);
     int n;
     n = 0;
@@ -957,6 +994,7 @@ module tb_cmd_rx;
     cmd_in        = 1'b0;
     ctx_bus.phase = '0;
     ctx_bus.xing  = 1'b0;
+    pulse_reset   = 0;
     rst_n         = 1'b0;
     repeat (10) @(negedge clk);
     rst_n = 1'b1;
@@ -974,6 +1012,8 @@ module tb_cmd_rx;
     test_read_spacing();
     test_upset();
     test_control_upset();
+    test_reset_in_readback(5);
+    test_reset_in_readback(17);
     test_reset();
     test_random(6000);
 
