@@ -68,6 +68,18 @@ module ulm_afterglow_checker
   assign k_start = (afterglow_k > K_W'(K_MAX)) ? K_W'(K_MAX) : afterglow_k;
   assign k_groups = (k_start + K_W'(3)) >> 2;
 
+  // CYCLES SINCE RESET
+  // The design keeps its register values through a low cycle of rst_n, so a sampled value can
+  // reach back across a short reset. A check that looks N cycles back starts N cycles after the
+  // reset. The condition sits in the antecedent, because a disable condition is read with current
+  // values rather than sampled ones.
+  logic [$clog2(SLOT_RD_LAT+1)-1:0] since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_reset <= '0;
+    else if (since_reset != '1) since_reset <= since_reset + 1'b1;
+  end
+
   // JOB TRACKING
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset) begin
@@ -190,9 +202,8 @@ module ulm_afterglow_checker
   else report("a_step_period");
 
   a_read_return :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_rvalid |-> $past(
-      slot_read, SLOT_RD_LAT
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset >= SLOT_RD_LAT && slot_rvalid |-> $past(slot_read, SLOT_RD_LAT))
   else report("a_read_return");
 
   // COEFFICIENT HANDSHAKE

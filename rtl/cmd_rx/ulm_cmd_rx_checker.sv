@@ -36,6 +36,18 @@ module ulm_cmd_rx_checker
     else if (since_fast != '1) since_fast <= since_fast + 1'b1;
   end
 
+  // CYCLES SINCE RESET
+  // The design keeps its register values through a low cycle of rst_n, so a sampled value can
+  // reach back across a short reset. A check that looks N cycles back starts N cycles after the
+  // reset. The condition sits in the antecedent, because a disable condition is read with current
+  // values rather than sampled ones.
+  logic [1:0] since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_reset <= '0;
+    else if (since_reset != '1) since_reset <= since_reset + 1'b1;
+  end
+
   // CROSSING STROBE
   a_xing_single :
   assert property (@(posedge clk) disable iff (!rst_n) xing |=> !xing);
@@ -45,7 +57,8 @@ module ulm_cmd_rx_checker
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fast));
 
   a_fast_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) any_fast |-> $past(xing, 2));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset >= 2 && any_fast |-> $past(xing, 2));
 
   a_fast_per_crossing :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -53,7 +66,8 @@ module ulm_cmd_rx_checker
 
   // SCAN STEP
   a_step_at_last_bit :
-  assert property (@(posedge clk) disable iff (!rst_n) scan_step |-> $past(step_last));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset >= 1 && scan_step |-> $past(step_last));
 
   a_step_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) scan_step |=> !scan_step);
@@ -62,14 +76,16 @@ module ulm_cmd_rx_checker
   assert property (@(posedge clk) disable iff (!rst_n) step_seen == scan_step);
 
   a_step_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !scan_step |-> $stable(step));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset >= 1 && !scan_step |-> $stable(step));
 
   a_step_not_with_fast :
   assert property (@(posedge clk) disable iff (!rst_n) !(scan_step && any_fast));
 
   // FLUSH
   a_flush_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) flush |-> $past(xing, 2));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset >= 2 && flush |-> $past(xing, 2));
 
   a_flush_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) flush |=> !flush);
@@ -79,9 +95,8 @@ module ulm_cmd_rx_checker
   assert property (@(posedge clk) disable iff (!rst_n) !(wr && rd));
 
   a_bus_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) (wr || rd || errors != '0) |-> $past(
-      xing, 2
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset >= 2 && (wr || rd || errors != '0) |-> $past(xing, 2));
 
   a_rvalid_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) rd |-> ##[1:RVALID_LIMIT] rvalid);
@@ -94,13 +109,8 @@ module ulm_cmd_rx_checker
   assert property (@(posedge clk) disable iff (!rst_n) rdbk_out |-> rdbk_oe);
 
   a_line_after_xing :
-  assert property (@(posedge clk) disable iff (!rst_n) ($changed(
-      rdbk_oe
-  ) || $changed(
-      rdbk_out
-  )) |-> $past(
-      xing
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset >= 1 && ($changed(rdbk_oe) || $changed(rdbk_out)) |-> $past(xing));
 
   // SURVEILLANCE
   a_surv_bound :

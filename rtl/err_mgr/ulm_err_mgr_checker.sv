@@ -28,12 +28,24 @@ module ulm_err_mgr_checker
 
   default disable iff (!rst_n);
 
+  // CYCLES SINCE RESET
+  // The design keeps its register values through a low cycle of rst_n, so a sampled value can
+  // reach back across a short reset. A check that looks N cycles back starts N cycles after the
+  // reset. The condition sits in the antecedent, because a disable condition is read with current
+  // values rather than sampled ones.
+  logic [$clog2(ACK_LATENCY+1)-1:0] since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_reset <= '0;
+    else if (since_reset != '1) since_reset <= since_reset + 1'b1;
+  end
+
   // MAP HAND-OVER
   a_map_acked :
   assert property (map_req |-> ##ACK_LATENCY map_ack);
 
   a_map_ack_after_req :
-  assert property (map_ack |-> $past(map_req, ACK_LATENCY));
+  assert property (since_reset >= ACK_LATENCY && map_ack |-> $past(map_req, ACK_LATENCY));
 
   // SELF-TEST
   a_busy_done_exclusive :
@@ -55,16 +67,16 @@ module ulm_err_mgr_checker
   assert property (selftest_busy |-> !run_enable);
 
   a_done_on_finish :
-  assert property ($fell(selftest_busy) |-> selftest_done);
+  assert property (since_reset >= 1 && $fell(selftest_busy) |-> selftest_done);
 
   // RECOVERY
   a_reinit_pulse :
   assert property (reinit |=> !reinit);
 
   a_reinit_pending :
-  assert property (reinit |-> $past(pending));
+  assert property (since_reset >= 1 && reinit |-> $past(pending));
 
   a_fault_pends :
-  assert property (($rose(fault) && !reinit && !$past(reinit)) |=> pending);
+  assert property (since_reset >= 1 && $rose(fault) && !reinit && !$past(reinit) |=> pending);
 
 endmodule

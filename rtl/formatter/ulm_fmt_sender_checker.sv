@@ -24,6 +24,18 @@ module ulm_fmt_sender_checker #(
 
   localparam int FIFO_AW = $clog2(FIFO_DEPTH);
 
+  // CYCLES SINCE RESET
+  // The design keeps its register values through a low cycle of rst_n, so a sampled value can
+  // reach back across a short reset. A check that looks N cycles back starts N cycles after the
+  // reset. The condition sits in the antecedent, because a disable condition is read with current
+  // values rather than sampled ones.
+  logic [1:0] since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_reset <= '0;
+    else if (since_reset != '1) since_reset <= since_reset + 1'b1;
+  end
+
   // SKID FIFO
   a_fifo_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -49,7 +61,8 @@ module ulm_fmt_sender_checker #(
 
   // A fetched sum is the one selected in the cycle before.
   a_bkg_selected :
-  assert property (@(posedge clk) disable iff (!rst_n) bkg_fetch |-> $past(bkg_select))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset >= 1 && bkg_fetch |-> $past(bkg_select))
   else $error("background sum fetched without its select");
 
   a_start_idle :

@@ -48,6 +48,18 @@ module ulm_formatter_checker #(
         (code == SEND);
   endfunction
 
+  // CYCLES SINCE RESET
+  // The design keeps its register values through a low cycle of rst_n, so a sampled value can
+  // reach back across a short reset. A check that looks N cycles back starts N cycles after the
+  // reset. The condition sits in the antecedent, because a disable condition is read with current
+  // values rather than sampled ones.
+  logic [1:0] since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_reset <= '0;
+    else if (since_reset != '1) since_reset <= since_reset + 1'b1;
+  end
+
   // STREAM STABILITY
   a_tvalid_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -109,7 +121,8 @@ module ulm_formatter_checker #(
 
     // An illegal code is the design's own detection, checked by the fault tests.
     a_legal_step :
-    assert property (@(posedge clk) disable iff (!rst_n) ((slot_state[s] != $past(
+    assert property (@(posedge clk) disable iff (!rst_n)
+        since_reset >= 1 && ((slot_state[s] != $past(
         slot_state[s]
     )) && legal(
         slot_state[s]

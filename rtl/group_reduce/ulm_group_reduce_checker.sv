@@ -18,6 +18,18 @@ module ulm_group_reduce_checker
     input logic [   NUM_GROUPS-1:0]               bkg_check
 );
 
+  // CYCLES SINCE RESET
+  // The design keeps its register values through a low cycle of rst_n, so a sampled value can
+  // reach back across a short reset. A check that looks N cycles back starts N cycles after the
+  // reset. The condition sits in the antecedent, because a disable condition is read with current
+  // values rather than sampled ones.
+  logic [1:0] since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_reset <= '0;
+    else if (since_reset != '1) since_reset <= since_reset + 1'b1;
+  end
+
   // INPUT RATE
   a_one_per_crossing :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid)
@@ -53,7 +65,8 @@ module ulm_group_reduce_checker
   else $error("no auxiliary values one cycle after the group counts");
 
   a_aux_after_out :
-  assert property (@(posedge clk) disable iff (!rst_n) aux_valid |-> $past(out_valid))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset >= 1 && aux_valid |-> $past(out_valid))
   else $error("auxiliary values without group counts one cycle before");
 
   a_aux_one_per_crossing :

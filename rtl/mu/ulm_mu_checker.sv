@@ -23,6 +23,18 @@ module ulm_mu_checker #(
     input logic [$clog2(INPUT_DEPTH+1)-1:0] input_level
 );
 
+  // CYCLES SINCE RESET
+  // The design keeps its register values through a low cycle of rst_n, so a sampled value can
+  // reach back across a short reset. A check that looks N cycles back starts N cycles after the
+  // reset. The condition sits in the antecedent, because a disable condition is read with current
+  // values rather than sampled ones.
+  logic [1:0] since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_reset <= '0;
+    else if (since_reset != '1) since_reset <= since_reset + 1'b1;
+  end
+
   // READOUT ORDER
   // The unit closes a bunch after its eighth word, so the words of one bunch must be contiguous.
   logic [$clog2(ulm_pkg::NUM_PORTS)-1:0] word_count;
@@ -115,7 +127,8 @@ module ulm_mu_checker #(
 
   // Only the claim of a readout that started just before the fault may still go out.
   a_claim_when_faulted :
-  assert property (@(posedge clk) disable iff (!rst_n) fault && fill_claim |-> $past(rdo_start))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset >= 1 && fault && fill_claim |-> $past(rdo_start))
   else $error("claim from a faulted unit without a readout start");
 
 endmodule

@@ -67,6 +67,18 @@ module ulm_orbit_seq_checker
     else if (len_stable != '1) len_stable <= len_stable + 1'b1;
   end
 
+  // CYCLES SINCE RESET
+  // The design keeps its register values through a low cycle of rst_n, so a sampled value can
+  // reach back across a short reset. A check that looks N cycles back starts N cycles after the
+  // reset. The condition sits in the antecedent, because a disable condition is read with current
+  // values rather than sampled ones.
+  logic [1:0] since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_reset <= '0;
+    else if (since_reset != '1) since_reset <= since_reset + 1'b1;
+  end
+
   // PHASE
   a_phase_range :
   assert property (@(posedge clk) disable iff (!rst_n) phase < PHASE_W'(NUM_PHASES));
@@ -94,9 +106,8 @@ module ulm_orbit_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n) restart |-> orbit_in_nibble == '0);
 
   a_restart_at_orbit_start :
-  assert property (@(posedge clk) disable iff (!rst_n) xing && restart && !$past(
-      restart
-  ) |-> bunch == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset >= 1 && xing && restart && !$past(restart) |-> bunch == '0);
 
   // A marked nibble may run one orbit long, never more
   a_nibble_length :
@@ -111,7 +122,8 @@ module ulm_orbit_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n) (slot_push & slot_valid & ~slot_pop) == '0);
 
   a_event_from_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> $past(slot_pop != '0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset >= 1 && err_valid |-> $past(slot_pop != '0));
 
   // The slots take their fields from registers, so check them against the counters they precede
   a_open_fields :
@@ -157,7 +169,8 @@ module ulm_orbit_seq_checker
 
   a_step_number_at_orbit_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-      scan_status.step != $past(scan_status.step) |-> $past(cross_end && orbit_start && act_now));
+      since_reset >= 1 && scan_status.step != $past(scan_status.step) |->
+      $past(cross_end && orbit_start && act_now));
 
   // A step is counted as acting outside a run exactly when the run is stopped after its orbit start.
   a_step_outside_stopped :
@@ -166,14 +179,14 @@ module ulm_orbit_seq_checker
 
   a_step_outside_acted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      step_outside |-> $past(cross_end && act_now && step_pend) && xing);
+      since_reset >= 1 && step_outside |-> $past(cross_end && act_now && step_pend) && xing);
 
   a_scan_zero_bits :
   assert property (@(posedge clk) disable iff (!rst_n) scan_status.zero == '0);
 
   a_uncertain_off :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !$past(scan_mode) && !run |-> !scan_status.uncertain);
+      since_reset >= 1 && !$past(scan_mode) && !run |-> !scan_status.uncertain);
 
   // The error manager sets the scan word only after the opening has cleared the map.
   a_scan_open_with_open :

@@ -32,12 +32,24 @@ module ulm_regfile_checker
 
   default disable iff (!rst_n);
 
+  // CYCLES SINCE RESET
+  // The design keeps its register values through a low cycle of rst_n, so a sampled value can
+  // reach back across a short reset. A check that looks N cycles back starts N cycles after the
+  // reset. The condition sits in the antecedent, because a disable condition is read with current
+  // values rather than sampled ones.
+  logic [$clog2(READ_LATENCY+1)-1:0] since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_reset <= '0;
+    else if (since_reset != '1) since_reset <= since_reset + 1'b1;
+  end
+
   // REGISTER BUS
   a_read_answered :
   assert property (rd |-> ##[1:MAX_READ_LATENCY] rvalid);
 
   a_read_latency :
-  assert property (rvalid |-> $past(rd, READ_LATENCY));
+  assert property (since_reset >= READ_LATENCY && rvalid |-> $past(rd, READ_LATENCY));
 
   // COEFFICIENT HANDSHAKES
   a_mu_ack_after_req :
@@ -86,7 +98,7 @@ module ulm_regfile_checker
 
   // SELF-TEST GUARD
   a_selftest_start_idle :
-  assert property (selftest_start |-> $past(write_idle));
+  assert property (since_reset >= 1 && selftest_start |-> $past(write_idle));
 
   a_no_run_during_selftest :
   assert property (selftest_busy |-> !run_enable);
