@@ -109,10 +109,19 @@ module ulm_orbit_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       since_reset >= 1 && xing && restart && !$past(restart) |-> bunch == '0);
 
-  // A marked nibble may run one orbit long, never more
+  // An orbit start after a marked crossing never ends the nibble. Each one that falls where the
+  // nibble would end lets it run one orbit more, and nothing else does.
+  logic [NSIZE_MAX:0] extra_orbits;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || open_push) extra_orbits <= '0;
+    else if ((jump_push || strobe_push) && orbit_start && orbit_in_nibble >= nibble_last)
+      extra_orbits <= extra_orbits + 1'b1;
+  end
+
   a_nibble_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-      xing && run |-> orbit_in_nibble <= nibble_last + 1'b1);
+      xing && run |-> 32'(orbit_in_nibble) <= 32'(nibble_last) + 32'(extra_orbits));
 
   a_discard_in_restart :
   assert property (@(posedge clk) disable iff (!rst_n) discard |-> restart);
