@@ -70,9 +70,10 @@ module ulm_afterglow_checker
 
   // CYCLES SINCE RESET
   // The design keeps its register values through a low cycle of rst_n, so a sampled value can
-  // reach back across a short reset. A check that looks N cycles back starts N cycles after the
-  // reset. The condition sits in the antecedent, because a disable condition is read with current
-  // values rather than sampled ones.
+  // reach back across a short reset. A check whose trigger looks N cycles back starts N cycles after
+  // the reset. An effect that must follow its cause by N cycles is refused in those cycles, because
+  // no cause has been sampled since the reset. The count stays out of the disable conditions, which
+  // are read with current values rather than sampled ones.
   logic [$clog2(SLOT_RD_LAT+1)-1:0] since_reset;
 
   always_ff @(posedge clk) begin
@@ -203,7 +204,7 @@ module ulm_afterglow_checker
 
   a_read_return :
   assert property (@(posedge clk) disable iff (!rst_n)
-      since_reset >= SLOT_RD_LAT && slot_rvalid |-> $past(slot_read, SLOT_RD_LAT))
+      slot_rvalid |-> since_reset >= SLOT_RD_LAT && $past(slot_read, SLOT_RD_LAT))
   else report("a_read_return");
 
   // COEFFICIENT HANDSHAKE

@@ -38,9 +38,10 @@ module ulm_cmd_rx_checker
 
   // CYCLES SINCE RESET
   // The design keeps its register values through a low cycle of rst_n, so a sampled value can
-  // reach back across a short reset. A check that looks N cycles back starts N cycles after the
-  // reset. The condition sits in the antecedent, because a disable condition is read with current
-  // values rather than sampled ones.
+  // reach back across a short reset. A check whose trigger looks N cycles back starts N cycles after
+  // the reset. An effect that must follow its cause by N cycles is refused in those cycles, because
+  // no cause has been sampled since the reset. The count stays out of the disable conditions, which
+  // are read with current values rather than sampled ones.
   logic [1:0] since_reset;
 
   always_ff @(posedge clk) begin
@@ -58,7 +59,7 @@ module ulm_cmd_rx_checker
 
   a_fast_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      since_reset >= 2 && any_fast |-> $past(xing, 2));
+      any_fast |-> since_reset >= 2 && $past(xing, 2));
 
   a_fast_per_crossing :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -67,7 +68,7 @@ module ulm_cmd_rx_checker
   // SCAN STEP
   a_step_at_last_bit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      since_reset >= 1 && scan_step |-> $past(step_last));
+      scan_step |-> since_reset >= 1 && $past(step_last));
 
   a_step_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) scan_step |=> !scan_step);
@@ -85,7 +86,7 @@ module ulm_cmd_rx_checker
   // FLUSH
   a_flush_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      since_reset >= 2 && flush |-> $past(xing, 2));
+      flush |-> since_reset >= 2 && $past(xing, 2));
 
   a_flush_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) flush |=> !flush);
@@ -96,7 +97,7 @@ module ulm_cmd_rx_checker
 
   a_bus_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      since_reset >= 2 && (wr || rd || errors != '0) |-> $past(xing, 2));
+      (wr || rd || errors != '0) |-> since_reset >= 2 && $past(xing, 2));
 
   a_rvalid_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) rd |-> ##[1:RVALID_LIMIT] rvalid);

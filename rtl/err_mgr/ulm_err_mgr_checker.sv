@@ -30,9 +30,10 @@ module ulm_err_mgr_checker
 
   // CYCLES SINCE RESET
   // The design keeps its register values through a low cycle of rst_n, so a sampled value can
-  // reach back across a short reset. A check that looks N cycles back starts N cycles after the
-  // reset. The condition sits in the antecedent, because a disable condition is read with current
-  // values rather than sampled ones.
+  // reach back across a short reset. A check whose trigger looks N cycles back starts N cycles after
+  // the reset. An effect that must follow its cause by N cycles is refused in those cycles, because
+  // no cause has been sampled since the reset. The count stays out of the disable conditions, which
+  // are read with current values rather than sampled ones.
   logic [$clog2(ACK_LATENCY+1)-1:0] since_reset;
 
   always_ff @(posedge clk) begin
@@ -45,7 +46,7 @@ module ulm_err_mgr_checker
   assert property (map_req |-> ##ACK_LATENCY map_ack);
 
   a_map_ack_after_req :
-  assert property (since_reset >= ACK_LATENCY && map_ack |-> $past(map_req, ACK_LATENCY));
+  assert property (map_ack |-> since_reset >= ACK_LATENCY && $past(map_req, ACK_LATENCY));
 
   // SELF-TEST
   a_busy_done_exclusive :
@@ -74,7 +75,7 @@ module ulm_err_mgr_checker
   assert property (reinit |=> !reinit);
 
   a_reinit_pending :
-  assert property (since_reset >= 1 && reinit |-> $past(pending));
+  assert property (reinit |-> since_reset >= 1 && $past(pending));
 
   a_fault_pends :
   assert property (since_reset >= 1 && $rose(fault) && !reinit && !$past(reinit) |=> pending);

@@ -50,9 +50,10 @@ module ulm_formatter_checker #(
 
   // CYCLES SINCE RESET
   // The design keeps its register values through a low cycle of rst_n, so a sampled value can
-  // reach back across a short reset. A check that looks N cycles back starts N cycles after the
-  // reset. The condition sits in the antecedent, because a disable condition is read with current
-  // values rather than sampled ones.
+  // reach back across a short reset. A check whose trigger looks N cycles back starts N cycles after
+  // the reset. An effect that must follow its cause by N cycles is refused in those cycles, because
+  // no cause has been sampled since the reset. The count stays out of the disable conditions, which
+  // are read with current values rather than sampled ones.
   logic [1:0] since_reset;
 
   always_ff @(posedge clk) begin

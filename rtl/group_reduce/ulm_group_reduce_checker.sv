@@ -20,9 +20,10 @@ module ulm_group_reduce_checker
 
   // CYCLES SINCE RESET
   // The design keeps its register values through a low cycle of rst_n, so a sampled value can
-  // reach back across a short reset. A check that looks N cycles back starts N cycles after the
-  // reset. The condition sits in the antecedent, because a disable condition is read with current
-  // values rather than sampled ones.
+  // reach back across a short reset. A check whose trigger looks N cycles back starts N cycles after
+  // the reset. An effect that must follow its cause by N cycles is refused in those cycles, because
+  // no cause has been sampled since the reset. The count stays out of the disable conditions, which
+  // are read with current values rather than sampled ones.
   logic [1:0] since_reset;
 
   always_ff @(posedge clk) begin
@@ -66,7 +67,7 @@ module ulm_group_reduce_checker
 
   a_aux_after_out :
   assert property (@(posedge clk) disable iff (!rst_n)
-      since_reset >= 1 && aux_valid |-> $past(out_valid))
+      aux_valid |-> since_reset >= 1 && $past(out_valid))
   else $error("auxiliary values without group counts one cycle before");
 
   a_aux_one_per_crossing :

@@ -25,9 +25,10 @@ module ulm_mu_checker #(
 
   // CYCLES SINCE RESET
   // The design keeps its register values through a low cycle of rst_n, so a sampled value can
-  // reach back across a short reset. A check that looks N cycles back starts N cycles after the
-  // reset. The condition sits in the antecedent, because a disable condition is read with current
-  // values rather than sampled ones.
+  // reach back across a short reset. A check whose trigger looks N cycles back starts N cycles after
+  // the reset. An effect that must follow its cause by N cycles is refused in those cycles, because
+  // no cause has been sampled since the reset. The count stays out of the disable conditions, which
+  // are read with current values rather than sampled ones.
   logic [1:0] since_reset;
 
   always_ff @(posedge clk) begin
@@ -128,7 +129,7 @@ module ulm_mu_checker #(
   // Only the claim of a readout that started just before the fault may still go out.
   a_claim_when_faulted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      since_reset >= 1 && fault && fill_claim |-> $past(rdo_start))
+      fault && fill_claim |-> since_reset >= 1 && $past(rdo_start))
   else $error("claim from a faulted unit without a readout start");
 
 endmodule

@@ -69,9 +69,10 @@ module ulm_orbit_seq_checker
 
   // CYCLES SINCE RESET
   // The design keeps its register values through a low cycle of rst_n, so a sampled value can
-  // reach back across a short reset. A check that looks N cycles back starts N cycles after the
-  // reset. The condition sits in the antecedent, because a disable condition is read with current
-  // values rather than sampled ones.
+  // reach back across a short reset. A check whose trigger looks N cycles back starts N cycles after
+  // the reset. An effect that must follow its cause by N cycles is refused in those cycles, because
+  // no cause has been sampled since the reset. The count stays out of the disable conditions, which
+  // are read with current values rather than sampled ones.
   logic [1:0] since_reset;
 
   always_ff @(posedge clk) begin
@@ -132,7 +133,7 @@ module ulm_orbit_seq_checker
 
   a_event_from_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      since_reset >= 1 && err_valid |-> $past(slot_pop != '0));
+      err_valid |-> since_reset >= 1 && $past(slot_pop != '0));
 
   // The slots take their fields from registers, so check them against the counters they precede
   a_open_fields :
@@ -188,7 +189,7 @@ module ulm_orbit_seq_checker
 
   a_step_outside_acted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      since_reset >= 1 && step_outside |-> $past(cross_end && act_now && step_pend) && xing);
+      step_outside |-> since_reset >= 1 && $past(cross_end && act_now && step_pend) && xing);
 
   a_scan_zero_bits :
   assert property (@(posedge clk) disable iff (!rst_n) scan_status.zero == '0);

@@ -34,9 +34,10 @@ module ulm_regfile_checker
 
   // CYCLES SINCE RESET
   // The design keeps its register values through a low cycle of rst_n, so a sampled value can
-  // reach back across a short reset. A check that looks N cycles back starts N cycles after the
-  // reset. The condition sits in the antecedent, because a disable condition is read with current
-  // values rather than sampled ones.
+  // reach back across a short reset. A check whose trigger looks N cycles back starts N cycles after
+  // the reset. An effect that must follow its cause by N cycles is refused in those cycles, because
+  // no cause has been sampled since the reset. The count stays out of the disable conditions, which
+  // are read with current values rather than sampled ones.
   logic [$clog2(READ_LATENCY+1)-1:0] since_reset;
 
   always_ff @(posedge clk) begin
@@ -49,7 +50,7 @@ module ulm_regfile_checker
   assert property (rd |-> ##[1:MAX_READ_LATENCY] rvalid);
 
   a_read_latency :
-  assert property (since_reset >= READ_LATENCY && rvalid |-> $past(rd, READ_LATENCY));
+  assert property (rvalid |-> since_reset >= READ_LATENCY && $past(rd, READ_LATENCY));
 
   // COEFFICIENT HANDSHAKES
   a_mu_ack_after_req :
@@ -98,7 +99,7 @@ module ulm_regfile_checker
 
   // SELF-TEST GUARD
   a_selftest_start_idle :
-  assert property (since_reset >= 1 && selftest_start |-> $past(write_idle));
+  assert property (selftest_start |-> since_reset >= 1 && $past(write_idle));
 
   a_no_run_during_selftest :
   assert property (selftest_busy |-> !run_enable);
