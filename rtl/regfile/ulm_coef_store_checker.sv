@@ -40,7 +40,7 @@ module ulm_coef_store_checker
   assert property (clearing |-> since_reset < COUNT_W'(CLEAR_BOUND));
 
   a_clear_once :
-  assert property (!clearing |=> !clearing);
+  assert property (rst_n && !clearing |=> !clearing);
 
   a_clear_writes_zero :
   assert property (clearing |-> ram_ce && ram_we && ram_addr == clear_addr && ram_wdata == '0);
