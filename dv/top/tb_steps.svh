@@ -29,6 +29,38 @@
     @(posedge clk);
   endtask
 
+  function automatic void check_outputs_low(string when);
+    if (m_axis_tvalid !== 1'b0 || m_axis_tlast !== 1'b0 || rdbk_oe !== 1'b0 || rdbk_out !== 1'b0) begin
+      test_errors++;
+      $error("%s: tvalid %b tlast %b rdbk_oe %b rdbk_out %b, expected all low", when, m_axis_tvalid,
+             m_axis_tlast, rdbk_oe, rdbk_out);
+    end
+  endfunction
+
+  // Short reset, its first low cycle in the given phase
+  // rst_n changes at the falling edge so that the model takes the reset between the ticks of two rising
+  // edges, whatever the order of the processes at an edge. The outputs are checked at the falling edge
+  // of every cycle from the one after the first low cycle to the one after the first high cycle.
+  task automatic short_reset(int unsigned low_cycles, int unsigned phase, ulm_frame first_frame = null);
+    /*verilator no_inline_task*/
+    longint first_low;
+    do @(negedge clk); while (env.phase != phase);
+    first_low = cycles;
+    $display("cycle %0d: rst_n low for %0d cycles from phase %0d", first_low, low_cycles, phase);
+    rst_n = 1'b0;
+    chip_id = cfg.chip_id;
+    env.hw_reset();
+    repeat (low_cycles) begin
+      @(negedge clk);
+      check_outputs_low($sformatf("cycle %0d of a reset from cycle %0d", cycles - first_low, first_low));
+    end
+    rst_n = 1'b1;
+    env.hw_reset();
+    if (first_frame != null) env.commands.push(first_frame);
+    @(negedge clk);
+    check_outputs_low($sformatf("cycle after rst_n rose, reset from cycle %0d", first_low));
+  endtask
+
   task automatic wait_sent(ulm_frame frame, string what, int unsigned limit = 1000);
     /*verilator no_inline_task*/
     longint start = env.crossing;

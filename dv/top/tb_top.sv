@@ -138,6 +138,7 @@ module tb_top;
   `include "tb_tests_tpl_faults.svh"
   `include "tb_tests_release.svh"
   `include "tb_tests_seq.svh"
+  `include "tb_tests_reset.svh"
 `endif
 
   function automatic int unsigned errors();
@@ -167,6 +168,7 @@ module tb_top;
       run_scan_test(test_name, found);
       if (!found) run_release_test(test_name, found);
       if (!found) run_seq_test(test_name, found);
+      if (!found) run_reset_test(test_name, found);
 `endif
       if (!found) run_test(test_name);
     end
