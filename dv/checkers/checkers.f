@@ -1,3 +1,4 @@
+rtl/common/ulm_reset_age.sv
 rtl/hist_acc/ulm_hist_acc_checker.sv
 rtl/hist_acc/ulm_hist_bank_checker.sv
 rtl/cmd_rx/ulm_cmd_rx_checker.sv

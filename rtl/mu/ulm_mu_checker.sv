@@ -24,17 +24,13 @@ module ulm_mu_checker #(
 );
 
   // CYCLES SINCE RESET
-  // The design keeps its register values through a low cycle of rst_n, so a sampled value can
-  // reach back across a short reset. A check whose trigger looks N cycles back starts N cycles after
-  // the reset. An effect that must follow its cause by N cycles is refused in those cycles, because
-  // no cause has been sampled since the reset. The count stays out of the disable conditions, which
-  // are read with current values rather than sampled ones.
   logic [1:0] since_reset;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) since_reset <= '0;
-    else if (since_reset != '1) since_reset <= since_reset + 1'b1;
-  end
+  ulm_reset_age #(.LIMIT(3)) u_since_reset (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .count(since_reset)
+  );
 
   // READOUT ORDER
   // The unit closes a bunch after its eighth word, so the words of one bunch must be contiguous.

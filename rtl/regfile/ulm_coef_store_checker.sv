@@ -30,10 +30,11 @@ module ulm_coef_store_checker
   // CYCLES SINCE RESET
   logic [COUNT_W-1:0] since_reset;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) since_reset <= '0;
-    else if (since_reset <= COUNT_W'(CLEAR_BOUND)) since_reset <= since_reset + COUNT_W'(1);
-  end
+  ulm_reset_age #(.LIMIT(CLEAR_BOUND + 1)) u_since_reset (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .count(since_reset)
+  );
 
   // CLEAR
   a_clear_bound :

@@ -9,6 +9,7 @@ rtl/common/ulm_vote3.sv
 rtl/common/ulm_tmr_copy.sv
 rtl/common/ulm_tmr_reg.sv
 -f rtl/orbit_seq/orbit_seq.f
+rtl/common/ulm_reset_age.sv
 rtl/orbit_seq/ulm_orbit_seq_checker.sv
 dv/checkers/ulm_orbit_seq_bind.sv
 dv/formal/hist_acc/ulm_seq_restart_formal.sv

@@ -18,6 +18,7 @@ rtl/common/ulm_secded_dec.sv
 rtl/common/ulm_sram_sp.sv
 -f dv/ram/ram_models.f
 -f rtl/afterglow/afterglow.f
+rtl/common/ulm_reset_age.sv
 rtl/afterglow/ulm_afterglow_checker.sv
 dv/checkers/ulm_afterglow_bind.sv
 dv/tb/afterglow/tb_afterglow.sv

@@ -20,6 +20,7 @@ rtl/common/ulm_secded_dec.sv
 rtl/common/ulm_sram_sp.sv
 -f rtl/formatter/formatter.f
 -f dv/ram/ram_models.f
+rtl/common/ulm_reset_age.sv
 rtl/formatter/ulm_formatter_checker.sv
 rtl/formatter/ulm_fmt_sender_checker.sv
 dv/checkers/ulm_formatter_bind.sv

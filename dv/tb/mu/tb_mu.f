@@ -25,6 +25,7 @@ rtl/common/ulm_secded_dec.sv
 rtl/common/ulm_sram_sp.sv
 -f dv/ram/ram_models.f
 -f rtl/mu/mu.f
+rtl/common/ulm_reset_age.sv
 rtl/mu/ulm_mu_checker.sv
 rtl/mu/ulm_mu_fifo_checker.sv
 rtl/mu/ulm_mu_events_checker.sv

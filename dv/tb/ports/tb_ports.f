@@ -14,6 +14,7 @@ rtl/common/ulm_sram_sp.sv
 -f rtl/port_rx/port_rx.f
 -f rtl/group_reduce/group_reduce.f
 -f dv/ram/ram_models.f
+rtl/common/ulm_reset_age.sv
 rtl/port_rx/ulm_port_rx_checker.sv
 rtl/group_reduce/ulm_group_reduce_checker.sv
 dv/checkers/ulm_ports_bind.sv

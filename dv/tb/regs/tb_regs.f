@@ -15,6 +15,7 @@ rtl/common/ulm_tmr_reg.sv
 rtl/common/ulm_sram_sp.sv
 -f rtl/regfile/regfile.f
 -f rtl/err_mgr/err_mgr.f
+rtl/common/ulm_reset_age.sv
 rtl/regfile/ulm_regfile_checker.sv
 rtl/regfile/ulm_coef_store_checker.sv
 rtl/err_mgr/ulm_err_mgr_checker.sv
