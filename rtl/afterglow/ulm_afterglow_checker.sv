@@ -77,6 +77,9 @@ module ulm_afterglow_checker
       .count(since_reset)
   );
 
+  // Disable conditions are read with current values, so an attempt that starts at the edge ending a
+  // reset is not disabled. Checks that look forward take the sampled rst_n into their antecedent.
+
   // JOB TRACKING
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset) begin
@@ -143,12 +146,12 @@ module ulm_afterglow_checker
   // disable that is high only in the first cycle of an attempt, so the antecedents exclude it too.
   a_busy_after_start :
   assert property (@(posedge clk) disable iff (!rst_n || soft_reset || fault)
-    accept && !soft_reset |=> job_busy)
+    rst_n && accept && !soft_reset |=> job_busy)
   else report("a_busy_after_start");
 
   a_busy_until_done :
   assert property (@(posedge clk) disable iff (!rst_n || soft_reset || fault)
-    job_busy && !job_done && !soft_reset |=> job_busy)
+    rst_n && job_busy && !job_done && !soft_reset |=> job_busy)
   else report("a_busy_until_done");
 
   a_done_while_busy :
@@ -206,7 +209,7 @@ module ulm_afterglow_checker
   // COEFFICIENT HANDSHAKE
   a_coef_hold :
   assert property (@(posedge clk) disable iff (!rst_n || fetch_upset)
-    coef_req && !coef_ack |=> coef_req && $stable(
+    rst_n && coef_req && !coef_ack |=> coef_req && $stable(
       coef_addr
   ))
   else report("a_coef_hold");
@@ -290,7 +293,7 @@ module ulm_afterglow_checker
   else report("a_fault_quiet");
 
   a_fault_held :
-  assert property (@(posedge clk) disable iff (!rst_n) fault && !soft_reset |=> fault)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && fault && !soft_reset |=> fault)
   else report("a_fault_held");
 
   a_fault_busy :

@@ -45,6 +45,9 @@ module ulm_cmd_rx_checker
       .count(since_reset)
   );
 
+  // Disable conditions are read with current values, so an attempt that starts at the edge ending a
+  // reset is not disabled. Checks that look forward take the sampled rst_n into their antecedent.
+
   // CROSSING STROBE
   a_xing_single :
   assert property (@(posedge clk) disable iff (!rst_n) xing |=> !xing);
@@ -96,7 +99,7 @@ module ulm_cmd_rx_checker
       (wr || rd || errors != '0) |-> since_reset >= 2 && $past(xing, 2));
 
   a_rvalid_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) rd |-> ##[1:RVALID_LIMIT] rvalid);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && rd |-> ##[1:RVALID_LIMIT] rvalid);
 
   // READ-BACK LINE
   a_oe_in_window :

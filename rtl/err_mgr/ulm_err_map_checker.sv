@@ -112,10 +112,12 @@ module ulm_err_map_checker
   assign holding = reopen_waiting && !release_now && !flush;
   assign held_fields = map_scan & ~UNCERTAIN_MASK;
 
+  // The disable condition reads rst_n as it is now, so an attempt that starts at the edge ending a
+  // reset is not disabled. The sampled rst_n in the antecedent skips it.
   a_held_scan_word :
-  assert property (holding |=> $stable(held_fields));
+  assert property (rst_n && holding |=> $stable(held_fields));
 
   a_held_uncertain_kept :
-  assert property (holding && map_scan.uncertain |=> map_scan.uncertain);
+  assert property (rst_n && holding && map_scan.uncertain |=> map_scan.uncertain);
 
 endmodule

@@ -37,9 +37,12 @@ module ulm_err_mgr_checker
       .count(since_reset)
   );
 
+  // Disable conditions are read with current values, so an attempt that starts at the edge ending a
+  // reset is not disabled. Checks that look forward take the sampled rst_n into their antecedent.
+
   // MAP HAND-OVER
   a_map_acked :
-  assert property (map_req |-> ##ACK_LATENCY map_ack);
+  assert property (rst_n && map_req |-> ##ACK_LATENCY map_ack);
 
   a_map_ack_after_req :
   assert property (map_ack |-> since_reset >= ACK_LATENCY && $past(map_req, ACK_LATENCY));
@@ -74,6 +77,6 @@ module ulm_err_mgr_checker
   assert property (reinit |-> since_reset >= 1 && $past(pending));
 
   a_fault_pends :
-  assert property (since_reset >= 1 && $rose(fault) && !reinit && !$past(reinit) |=> pending);
+  assert property (rst_n && since_reset >= 1 && $rose(fault) && !reinit && !$past(reinit) |=> pending);
 
 endmodule

@@ -33,6 +33,9 @@ module ulm_fmt_sender_checker #(
       .count(since_reset)
   );
 
+  // Disable conditions are read with current values, so an attempt that starts at the edge ending a
+  // reset is not disabled. Checks that look forward take the sampled rst_n into their antecedent.
+
   // SKID FIFO
   a_fifo_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -69,12 +72,12 @@ module ulm_fmt_sender_checker #(
   // STREAM OUTPUT
   a_tvalid_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (m_axis_tvalid && !m_axis_tready) |=> m_axis_tvalid)
+      rst_n && m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid)
   else $error("TVALID dropped without TREADY");
 
   a_tdata_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (m_axis_tvalid && !m_axis_tready) |=> ($stable(
+      rst_n && m_axis_tvalid && !m_axis_tready |=> ($stable(
       m_axis_tdata
   ) && $stable(
       m_axis_tlast

@@ -57,15 +57,18 @@ module ulm_formatter_checker #(
       .count(since_reset)
   );
 
+  // Disable conditions are read with current values, so an attempt that starts at the edge ending a
+  // reset is not disabled. Checks that look forward take the sampled rst_n into their antecedent.
+
   // STREAM STABILITY
   a_tvalid_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (m_axis_tvalid && !m_axis_tready) |=> m_axis_tvalid)
+      rst_n && m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid)
   else $error("TVALID dropped before TREADY");
 
   a_tdata_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (m_axis_tvalid && !m_axis_tready) |=> ($stable(
+      rst_n && m_axis_tvalid && !m_axis_tready |=> ($stable(
       m_axis_tdata
   ) && $stable(
       m_axis_tlast
@@ -148,7 +151,7 @@ module ulm_formatter_checker #(
 
   // RECOVERY
   a_fault_held :
-  assert property (@(posedge clk) disable iff (!rst_n) (fault && !reinit && !soft_reset) |=> fault)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && fault && !reinit && !soft_reset |=> fault)
   else $error("processing fault dropped before reinit");
 
   a_fault_cleared :

@@ -27,6 +27,9 @@ module ulm_group_reduce_checker
       .count(since_reset)
   );
 
+  // Disable conditions are read with current values, so an attempt that starts at the edge ending a
+  // reset is not disabled. Checks that look forward take the sampled rst_n into their antecedent.
+
   // INPUT RATE
   a_one_per_crossing :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid)
@@ -58,7 +61,7 @@ module ulm_group_reduce_checker
   end
 
   a_aux_follows_out :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |=> aux_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && out_valid |=> aux_valid)
   else $error("no auxiliary values one cycle after the group counts");
 
   a_aux_after_out :

@@ -32,6 +32,9 @@ module ulm_mu_checker #(
       .count(since_reset)
   );
 
+  // Disable conditions are read with current values, so an attempt that starts at the edge ending a
+  // reset is not disabled. Checks that look forward take the sampled rst_n into their antecedent.
+
   // READOUT ORDER
   // The unit closes a bunch after its eighth word, so the words of one bunch must be contiguous.
   logic [$clog2(ulm_pkg::NUM_PORTS)-1:0] word_count;
@@ -110,7 +113,7 @@ module ulm_mu_checker #(
 
   // FAULT
   a_fault_held :
-  assert property (@(posedge clk) disable iff (!rst_n) fault && !reinit |=> fault)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && fault && !reinit |=> fault)
   else $error("fault dropped without a reinit");
 
   a_reinit_clears :

@@ -76,6 +76,9 @@ module ulm_orbit_seq_checker
       .count(since_reset)
   );
 
+  // Disable conditions are read with current values, so an attempt that starts at the edge ending a
+  // reset is not disabled. Checks that look forward take the sampled rst_n into their antecedent.
+
   // PHASE
   a_phase_range :
   assert property (@(posedge clk) disable iff (!rst_n) phase < PHASE_W'(NUM_PHASES));
@@ -134,16 +137,16 @@ module ulm_orbit_seq_checker
   // The slots take their fields from registers, so check them against the counters they precede
   a_open_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-      open_push |=> open_ev.tag == nibble[NTAG_W-1:0] && open_ev.a == 32'(nibble) &&
+      rst_n && open_push |=> open_ev.tag == nibble[NTAG_W-1:0] && open_ev.a == 32'(nibble) &&
           open_ev.b == 32'(orbit));
 
   a_strobe_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
-      strobe_push |=> strobe_ev.tag == nibble[NTAG_W-1:0]);
+      rst_n && strobe_push |=> strobe_ev.tag == nibble[NTAG_W-1:0]);
 
   a_jump_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
-      jump_push |=> jump_ev.tag == nibble[NTAG_W-1:0]);
+      rst_n && jump_push |=> jump_ev.tag == nibble[NTAG_W-1:0]);
 
   // HELD TAGS
   // Only a boundary or a soft reset opens a tag whose map is held.
@@ -154,11 +157,11 @@ module ulm_orbit_seq_checker
   // A boundary never waits, so a step pending there acts with every other command.
   a_wait_keeps_nstart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cross_end && tag_wait && nstart_pend && !boundary |=> nstart_pend);
+      rst_n && cross_end && tag_wait && nstart_pend && !boundary |=> nstart_pend);
 
   a_wait_keeps_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cross_end && tag_wait && step_pend && !boundary && scan_mode |=> step_pend);
+      rst_n && cross_end && tag_wait && step_pend && !boundary && scan_mode |=> step_pend);
 
   a_wait_not_sreset :
   assert property (@(posedge clk) disable iff (!rst_n) tag_wait |-> !sreset_pend);
@@ -170,7 +173,7 @@ module ulm_orbit_seq_checker
 
   a_step_boundary_discard :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cross_end && boundary && step_pend |->
+      rst_n && cross_end && boundary && step_pend |->
       act_now ##1 (!run || (restart && discard && bunch == '0)));
 
   a_step_number_at_orbit_start :
@@ -181,7 +184,7 @@ module ulm_orbit_seq_checker
   // A step is counted as acting outside a run exactly when the run is stopped after its orbit start.
   a_step_outside_stopped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cross_end && act_now && step_pend |=> step_outside == !run);
+      rst_n && cross_end && act_now && step_pend |=> step_outside == !run);
 
   a_step_outside_acted :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -200,7 +203,7 @@ module ulm_orbit_seq_checker
 
   a_scan_open_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-      scan_open_push |=> scan_open_ev.tag == nibble[NTAG_W-1:0] &&
+      rst_n && scan_open_push |=> scan_open_ev.tag == nibble[NTAG_W-1:0] &&
           scan_open_ev.a == 32'({1'b1, scan_status.uncertain, 14'd0, scan_status.step}) &&
           scan_open_ev.b == '0);
 

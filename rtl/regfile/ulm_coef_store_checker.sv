@@ -36,6 +36,9 @@ module ulm_coef_store_checker
       .count(since_reset)
   );
 
+  // Disable conditions are read with current values, so an attempt that starts at the edge ending a
+  // reset is not disabled. Checks that look forward take the sampled rst_n into their antecedent.
+
   // CLEAR
   a_clear_bound :
   assert property (clearing |-> since_reset < COUNT_W'(CLEAR_BOUND));
@@ -60,6 +63,6 @@ module ulm_coef_store_checker
   assert property (clearing |-> !client_grant && !scrub_grant);
 
   a_void_read_zero :
-  assert property (read_valid && read_void |=> result_valid && result_data == '0 && !result_disagree);
+  assert property (rst_n && read_valid && read_void |=> result_valid && result_data == '0 && !result_disagree);
 
 endmodule

@@ -41,9 +41,12 @@ module ulm_regfile_checker
       .count(since_reset)
   );
 
+  // Disable conditions are read with current values, so an attempt that starts at the edge ending a
+  // reset is not disabled. Checks that look forward take the sampled rst_n into their antecedent.
+
   // REGISTER BUS
   a_read_answered :
-  assert property (rd |-> ##[1:MAX_READ_LATENCY] rvalid);
+  assert property (rst_n && rd |-> ##[1:MAX_READ_LATENCY] rvalid);
 
   a_read_latency :
   assert property (rvalid |-> since_reset >= READ_LATENCY && $past(rd, READ_LATENCY));
@@ -56,10 +59,10 @@ module ulm_regfile_checker
   assert property (ag_ack |-> ag_req);
 
   a_mu_req_held :
-  assert property (mu_req && !mu_ack |=> mu_req && $stable(mu_addr));
+  assert property (rst_n && mu_req && !mu_ack |=> mu_req && $stable(mu_addr));
 
   a_ag_req_held :
-  assert property (ag_req && !ag_ack |=> ag_req && $stable(ag_addr));
+  assert property (rst_n && ag_req && !ag_ack |=> ag_req && $stable(ag_addr));
 
   a_mu_served :
   assert property (disable iff (!rst_n || test_active || coef_init) mu_req |-> ##[0:MAX_COEF_WAIT] mu_ack);
@@ -91,7 +94,7 @@ module ulm_regfile_checker
   endfunction
 
   a_config_frozen :
-  assert property (!write_idle |=> $stable(frozen_part(cfg)));
+  assert property (rst_n && !write_idle |=> $stable(frozen_part(cfg)));
 
   // SELF-TEST GUARD
   a_selftest_start_idle :

@@ -74,10 +74,12 @@ module ulm_cmd_flip_checker
   initial failures = 0;
 
   // CLEAN STREAM
+  // The disable condition reads rst_n as it is now, so an attempt that starts at the edge ending a
+  // reset is not disabled. The sampled rst_n in the antecedent skips it.
   for (genvar k = 0; k < 2; k++) begin : g_clean
     a_frame_taken :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (!flip && xing && frame_end[k] && exp_taken[k]) |-> ##LATENCY agrees[k])
+        (rst_n && !flip && xing && frame_end[k] && exp_taken[k]) |-> ##LATENCY agrees[k])
     else begin
       failures++;
       $error("frame %0d not taken as sent", k);
