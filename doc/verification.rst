@@ -88,7 +88,7 @@ fault sweeps place a strobe slip clear of every command frame, so they draw slip
    * - n
      - Rows in scan mode
    * - 4
-     - ``abort_gap_k_above_orbit``, ``afterglow_history_parity``, ``afterglow_illegal_state``, ``afterglow_pedestal_copy_mismatch``, ``afterglow_pedestal_sum_mismatch``, ``aux_backpressure_two_nibbles``, ``aux_bcr_early_in_restart_orbit``, ``aux_coincidence_correlated``, ``aux_coincidence_independent``, ``aux_double_error_restart_and_normal``, ``aux_lr1_processing_fault``, ``aux_phase_scan``, ``aux_port_error_last_crossing``, ``aux_section_on_off``, ``aux_sections_refused``, ``aux_single_errors``, ``aux_slot_ram_errors``, ``backpressure_two_nibbles_dropped``, ``bcr_early_in_restart_orbit``, ``bcr_jump_at_nibble_boundary``, ``bcr_misplaced_at_boundaries``, ``coef_clear_after_reset_top``, ``coefficient_copy_held_through_load``, ``coefficient_copy_upset``, ``command_bit_at_nibble_end``, ``counting_exact_full_rate_stalled``, ``delay_change_refused_in_run``, ``delay_line_bit_flip``, ``fault_sweep_bcr``, ``fault_sweep_bcr_edges``, ``fault_sweep_command_edges``, ``fault_sweep_ports``, ``fault_sweep_state``, ``fault_sweep_stores``, ``filled_bunch_last_slot``, ``filled_bunch_last_slot_full_orbit``, ``gain_parity``, ``hist_double_error_at_nibble_edges``, ``hist_double_error_at_restart``, ``hist_single_error_at_nibble_edges``, ``hw_reset_in_traffic``, ``mu_illegal_state``, ``mu_illegal_state_idle``, ``mu_illegal_state_while_sending``, ``mu_integral_parity``, ``mu_stall_timeout``, ``nibble_start_in_traffic``, ``port_parity_error_last_crossing``, ``port_tag_error``, ``records_exact_orbit200``, ``sender_counter_parity``, ``sender_illegal_state``, ``seq_upset_outvoted``, ``short_orbit_run_refused``, ``slot_bitmap_parity``, ``slot_header_parity``, ``slot_illegal_state``, ``slot_illegal_state_counted_once``, ``slot_integral_parity``, ``slot_word_at_nibble_edges``, ``soft_reset_in_traffic``, ``stop_then_selftest_refused``, ``strobe_early_at_nibble_edges``, ``strobe_late_1``, ``strobe_late_11``, ``strobe_late_at_nibble_edges``
+     - ``abort_gap_k_above_orbit``, ``afterglow_history_parity``, ``afterglow_illegal_state``, ``afterglow_pedestal_copy_mismatch``, ``afterglow_pedestal_sum_mismatch``, ``aux_backpressure_two_nibbles``, ``aux_bcr_early_in_restart_orbit``, ``aux_coincidence_correlated``, ``aux_coincidence_independent``, ``aux_double_error_restart_and_normal``, ``aux_lr1_processing_fault``, ``aux_phase_scan``, ``aux_port_error_last_crossing``, ``aux_section_on_off``, ``aux_sections_refused``, ``aux_single_errors``, ``aux_slot_ram_errors``, ``backpressure_two_nibbles_dropped``, ``bcr_early_in_restart_orbit``, ``bcr_jump_at_nibble_boundary``, ``bcr_misplaced_at_boundaries``, ``bcr_missing_before_run_start``, ``bcr_two_early_in_restart_orbit``, ``coef_clear_after_reset_top``, ``coefficient_copy_held_through_load``, ``coefficient_copy_upset``, ``command_bit_at_nibble_end``, ``counting_exact_full_rate_stalled``, ``delay_change_refused_in_run``, ``delay_line_bit_flip``, ``fault_sweep_bcr``, ``fault_sweep_bcr_edges``, ``fault_sweep_command_edges``, ``fault_sweep_ports``, ``fault_sweep_state``, ``fault_sweep_stores``, ``filled_bunch_last_slot``, ``filled_bunch_last_slot_full_orbit``, ``gain_parity``, ``hist_double_error_at_nibble_edges``, ``hist_double_error_at_restart``, ``hist_single_error_at_nibble_edges``, ``hw_reset_in_traffic``, ``hw_reset_one_cycle_sweep``, ``mu_illegal_state``, ``mu_illegal_state_idle``, ``mu_illegal_state_while_sending``, ``mu_integral_parity``, ``mu_stall_timeout``, ``nibble_start_in_traffic``, ``port_parity_error_last_crossing``, ``port_tag_error``, ``records_exact_orbit200``, ``sender_counter_parity``, ``sender_illegal_state``, ``seq_upset_outvoted``, ``short_orbit_run_refused``, ``slot_bitmap_parity``, ``slot_header_parity``, ``slot_illegal_state``, ``slot_illegal_state_counted_once``, ``slot_integral_parity``, ``slot_word_at_nibble_edges``, ``soft_reset_in_traffic``, ``stop_then_selftest_refused``, ``strobe_early_at_nibble_edges``, ``strobe_late_1``, ``strobe_late_11``, ``strobe_late_at_nibble_edges``, ``strobe_late_first_strobe_missing``
    * - 5
      - ``afterglow_stall_timeout``
    * - 6
@@ -454,6 +454,57 @@ settings.
        (SCAN_STATUS 0xC000_0000), every later register and every counter. The next accepted step
        clears the flag. At least three records must match the model, and CLEAR then zeroes
        ``RFC_STEP_IGNORED`` and event counters 21 to 24 and leaves the registers.
+
+Sequencer and reset rows
+------------------------
+
+These rows check the strobe relock, the BCR check and short hardware resets at the ports. Each of the
+first six failed on the RTL before its mend, on both engines. The testbench can leave out one strobe
+while the inputs still change on the driver's crossings, and a test can name the crossings that the
+block samples early during a late relock, where the model takes the previous crossing's port words and
+command bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Row
+     - Case
+   * - ``strobe_late_first_strobe_missing``
+     - The strobe moves p = 7 to 11 cycles later for good and its first moved strobe is left out, one
+       shift per nibble (L = 80 to 99, bc_offset L/2). Every strobe has had its crossing, so the relock
+       is late: no crossing gained, BCRs on time, map word 7 0xffff0c00 and three ``EV_PORT_TAG`` per
+       shift, as the model gives them.
+   * - ``bcr_missing_before_run_start``
+     - The BCR before the run's first orbit start is left out (once one, once two), and the next comes
+       two crossings late inside the run (L = 80, bc_offset 0). It is adopted as a jump: map word 7
+       0x00005401, no tag errors.
+   * - ``bcr_two_early_in_restart_orbit``
+     - Two BCRs early against one expected position in a restart orbit, where no jump is taken (L =
+       100 to 119, bc_offset 7L/8 to L-1). Two ``EV_BCR_EARLY``, both in the restart orbit's
+       ``bcr_count``.
+   * - ``rdbk_one_cycle_reset_5``, ``_17`` (``tb_ctrl``)
+     - ``rst_n`` low for one cycle 5 and 17 cycles after ``rdbk_oe`` rises on a read of ID. The outputs
+       are low as specified, no checker fires, and later reads return the reset values.
+   * - ``bcr_jump_twice_at_nibble_end`` (``tb_ctrl``)
+     - Two jumps to bunch 0, each making the next orbit start follow a marked crossing at the end of
+       the nibble, so the nibble runs N + 2 orbits (n = 4, L = 80). Map word 7 0x00009404 and the
+       counters as the model gives them, and no checker fires.
+   * - ``hw_reset_one_cycle_sweep``
+     - Ten one-cycle and two two-cycle resets, one in each phase, during a record with the sink
+       stalled, a read-back, a write frame, the coefficient clear, a self-test, processing and a nibble
+       boundary. After each, the outputs are low as specified, a frame in the first crossing is lost to
+       the idle guard, and a record matches the model.
+
+``tb_orbit_seq`` checks the same three sequencer cases against a beam model, and ``tb_cmd_rx`` the
+one-cycle reset in a read-back.
+
+A bound checker must not fire on a legal reset of any length. Registers keep their values through a low
+cycle of ``rst_n``, so a check that looks N cycles back starts N cycles after the reset, counted by a
+shared counter. A check whose effect needs a cause N cycles earlier refuses the effect in those
+cycles instead. On the simulator a disable condition reads the current ``rst_n``, so the attempt that
+starts at the edge sampling the last low cycle is not disabled there, and forward checks take the
+sampled ``rst_n`` in their antecedent.
 
 Coverage
 --------
