@@ -5,21 +5,24 @@ Each line is an open point and its reason. Figures name the make target that mea
 
 - The margin of ``make synth`` moves by up to 230 ps between runs for changes far from the worst path,
   because synthesis picks different structures each time. On the final RTL it met the clock by
-  +8.3 ps (4096 slots) and +20.7 ps (256 slots), against +78.7 ps and +82.5 ps one
-  change earlier. During the templates' work the 256-slot build missed it three times (6.3 ps, 101 ps and
+  +11.1 ps (4096 slots) and +42.0 ps (256 slots), against +8.3 ps and +20.7 ps on the release 2.0
+  RTL. During the templates' work the 256-slot build missed it three times (6.3 ps, 101 ps and
   27 ps), each fixed in the RTL. Synthesis aims at 92% of the period.
-- The last RTL change, the coefficient port's triplicated handshake (design review LR-22), came from
-  the release upset campaign. It adds copies and voters to ten control bits of the coefficient port
-  and keeps their timing, so these runs on the RTL just before it were not repeated for lack of time:
-  ``make soak`` in full (38 rows on Verilator, 258 processor minutes, all passed), ``make
-  coverage-full`` with its pick of the simulator rows, ``make netlist-flips`` (1,593 flips of 151
-  triplicated registers, passed) and the campaign's strikes outside the register file and the
-  accumulator. The soak's five target rows (``tpl_latency_k128_full_orbit``,
-  ``tpl_stall_90_full_orbit``, ``tpl_mu_statistics_long``, ``mu_statistics``,
-  ``scan_mu_statistics_n4``) ran again on the final RTL through the soak's runner and gave the same
-  results. Each figure in the README says which RTL it was measured on.
+- The last RTL change mended three faults of the sequencer (the relock direction when strobes are
+  missing, the anomaly after a BCR missing outside a run and one event per early BCR). It touches only
+  the sequencer's BCR check and relock decision. On the final RTL we ran ``make test``, ``make
+  synth``, ``make pnr``, ``make equiv``, ``make netlist`` (with the flips), the soak's five target rows
+  (``tpl_latency_k128_full_orbit``, ``tpl_stall_90_full_orbit``, ``tpl_mu_statistics_long``,
+  ``mu_statistics``, ``scan_mu_statistics_n4``) and the sequencer's share of the upset campaign. The
+  rest of ``make soak`` and of the upset campaign, and ``make coverage-full`` with its pick of the
+  simulator rows, were not repeated for lack of time. Their last runs were before the coefficient
+  port's fix (design review LR-22), except the register file's and the accumulator's upset runs, which
+  ran on the release 2.0 RTL. Each figure in the README says which RTL it was measured on.
 - The processor time of ``make ci`` depends on the machine and its load (``doc/verification.rst``,
-  "Processor time"). ``.ci/run`` on the final RTL took 93.5 processor minutes on eight cores and 97.8 on two, against 118.3 on the templates' RTL. The two runs were made at the same time, because the session had no room for them one after the other, so the eight-core figure was not measured alone.
+  "Processor time"). ``.ci/run`` on the final RTL took 124.5 processor minutes alone on eight cores
+  and 112.8 on two, which leaves 25.5 minutes of the budget of 150 on eight cores. The same work costs
+  more processor time when more of it runs side by side, and the share of that in the growth since
+  release 2.0 (93.5 minutes on eight cores, not measured alone) was not measured.
 - The M47 proof took about 255 processor seconds, against 45 s before the background sums of both
   banks were added side by side, because the miter holds both adders. It is already on the harness
   with register stand-ins.
@@ -69,6 +72,10 @@ Each line is an open point and its reason. Figures name the make target that mea
   top level stops a hand-over.
 - The auxiliary histogram's proof harness drives no injected bit error, and its unit testbench never
   gives a double-bit flag that disagrees with the stored status, because neither was written yet.
+- The sequencer's bound checker has no assertion for the relock direction, for the anomaly that a
+  missing BCR sets or for the early BCR events that leave one per crossing after the expected
+  position. ``tb_orbit_seq`` and the top-level rows ``strobe_late_first_strobe_missing``,
+  ``bcr_missing_before_run_start`` and ``bcr_two_early_in_restart_orbit`` check them at the ports.
 - The command decoder proof leaves out a flip inside the idle guard that follows a hardware reset,
   where a frame can be lost with no flush. Scan mode is off after a reset.
 - The mutant proofs start both copies with every register at zero, so a mutant that differs only from
