@@ -264,6 +264,29 @@ coverage run (235 rows, against 234, but not the same ones), and how much of the
 the pick and how much from the load of the earlier run was not measured. The budget of 150 processor
 minutes leaves about 56.
 
+With the sequencer's fixes, the checkers' reset rules and seven new rows, ``.ci/run`` in a clean clone
+with an empty ``HOME`` gave:
+
+=================== ==================== ==================================
+Step                Eight cores, alone   Two cores (``taskset -c 0,1``)
+=================== ==================== ==================================
+``make ci``         1,266 s, 124.5 min   3,434 s, 112.8 min
+``make test``       719 s, 90.4 min      2,460 s, 81.7 min
+``make formal``     175 s, 19.3 min      536 s, 17.6 min
+``make mutants``    13.6 min             12.5 min
+=================== ==================== ==================================
+
+The two-core run came first, with the netlist flip test on core 7 for its first four minutes, and the
+eight-core run after it, alone. Both passed every step: 307 tests, 31 of 31 proofs, 60 mutants (49
+killed, 11 proved equivalent), both deliberate test bugs caught, and coverage at 99.2% of lines, 98.4%
+of branches and 217 of 221 bins. The seven new rows took 2.4 processor minutes in the two-core run
+(``hw_reset_one_cycle_sweep`` 80.7 s on Verilator with coverage). The 299 rows that both
+``dv/test_seconds.tsv`` and that run hold took 75.7 minutes there, against 101.4 in the file, which an
+earlier and more loaded run wrote. The eight-core run took 8.7 more processor minutes in ``make test``
+than the two-core run for the same work. Against release 2.0 (93.5 minutes on eight cores, made beside
+the two-core run) the eight-core figure grew by 31 minutes, and how much of that is load and how much
+the change was not measured. The budget of 150 processor minutes leaves 25.5.
+
 Outside CI:
 
 - ``make test-sim`` runs every short row on the simulator, ``make test-verilator`` every short row on
