@@ -77,6 +77,7 @@ module ulm_err_mgr_checker
   assert property (reinit |-> since_reset >= 1 && $past(pending));
 
   a_fault_pends :
-  assert property (rst_n && since_reset >= 1 && $rose(fault) && !reinit && !$past(reinit) |=> pending);
+  assert property (rst_n && since_reset >= 1 && $rose(fault) && !reinit && !$past(reinit) |=>
+      pending);
 
 endmodule

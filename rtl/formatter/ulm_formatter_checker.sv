@@ -151,7 +151,8 @@ module ulm_formatter_checker #(
 
   // RECOVERY
   a_fault_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && fault && !reinit && !soft_reset |=> fault)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && fault && !reinit && !soft_reset |=> fault)
   else $error("processing fault dropped before reinit");
 
   a_fault_cleared :

@@ -63,6 +63,7 @@ module ulm_coef_store_checker
   assert property (clearing |-> !client_grant && !scrub_grant);
 
   a_void_read_zero :
-  assert property (rst_n && read_valid && read_void |=> result_valid && result_data == '0 && !result_disagree);
+  assert property (rst_n && read_valid && read_void |=>
+      result_valid && result_data == '0 && !result_disagree);
 
 endmodule
